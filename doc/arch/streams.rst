@@ -1,0 +1,157 @@
+Unit interfaces
+---------------
+
+Every stream between units is a one-cycle valid strobe with its data and
+tags, with no ready, delivered in order. Widths are the localparams of
+``pcpm_defs.vh``. Signed values are two's complement. A unit drives its
+outputs from flops unless a row says otherwise. Each unit takes ``clk`` and
+``rst_n``, the datapath reset (asserted by either the chip reset or the
+soft reset). ``pcpm_fs`` also takes ``chip_rst_n`` for its output side, and
+``pcpm_reg`` takes ``chip_rst_n`` as its own ``rst_n``.
+
+The symbol index U (0 to 3) names the symbol alpha = 2U - 3. A symbol pair
+index is ``{U(n-1), U(n)}``. A trellis state index is ``{label[1:0],
+U(n-1)}``, and a branch index is ``{state[3:0], U(n)}``. Hypothesis A
+(index 0) uses waveform bank ``parity`` for a symbol of parity ``parity``,
+and hypothesis B (index 1) the other bank. Bank b holds the waveforms of
+index h_b, where h_0 and h_1 are the first and second index of the pair.
+
+The stream signals are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``in_valid``, ``in_i``, ``in_q``
+     - 1, 16, 16
+     - Conditioned sample after DC removal, AGC and blanking. At most one
+       strobe in any 4 clocks.
+   * - ``in_blank``
+     - 1
+     - The sample was blanked (it is zero).
+   * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``
+     - 1, 16, 16
+     - Farrow output at 4 samples per symbol. At most two strobes per input
+       sample and at least one idle clock between strobes.
+   * - ``rsmp_sym_phase``, ``rsmp_parity``
+     - 2, 1
+     - Sample position in its symbol (0 opens the symbol) and the symbol's
+       parity. The parity toggles when the phase wraps from 3 to 0.
+   * - ``rsmp_sym_start``
+     - 1
+     - ``rsmp_valid`` with phase 0. It marks the symbol boundary used by
+       the commit.
+   * - ``nco_valid``, ``nco_i``, ``nco_q``, ``nco_sym_phase``, ``nco_parity``
+     - 1, 16, 16, 2, 1
+     - Derotated sample with the tags of the resampler output, after a fixed
+       latency.
+   * - ``mf_valid``, ``mf_hyp``, ``mf_prev_sym``, ``mf_corr_re``,
+       ``mf_corr_im``
+     - 1, 1, 2, 4x18, 4x18
+     - One beat carries the four correlations Z(U(n-1) = ``mf_prev_sym``,
+       U(n) = 0..3) of hypothesis ``mf_hyp``, element U(n) in bits
+       ``[18*U(n) +: 18]``. A symbol produces eight beats, the four of one
+       hypothesis in ``mf_prev_sym`` order and then those of the other.
+       ``mf_last`` marks the eighth beat.
+   * - ``mf_sym_id``
+     - 8
+     - Symbol tag, counting matched-filter symbols modulo 256. It goes
+       with the symbol through ``pcpm_ssp`` and ``pcpm_vit`` and comes back
+       with the tentative decision.
+   * - ``vit_tent_valid``, ``vit_tent_sym_id``, ``vit_tent_pair``,
+       ``vit_tent_phase``, ``vit_tent_hyp``
+     - 1, 8, 4, 4, 1
+     - Tentative decision at depth D for symbol ``vit_tent_sym_id``: the
+       decided pair index, the survivor phase of its predecessor state
+       (the phase used in that branch's metric) and the hypothesis.
+   * - ``mf_dec_*``
+     - 18 per part
+     - On-time, early and late correlations of the decided pair with the
+       decision's tag and phase passed through. Early pairs each reference
+       sample with the received sample one step before, late with one
+       step after.
+   * - ``ssp_bm_valid``, ``ssp_bm_hyp``, ``ssp_bm_sym_id``, ``ssp_bm``
+     - 1, 1, 8, 64x18
+     - All 64 branch metrics of one hypothesis for one symbol, branch b in
+       bits ``[18*b +: 18]``, signed.
+   * - ``vit_surv_phase_a``, ``vit_surv_phase_b``
+     - 16x4 each
+     - Survivor phase of each state of each hypothesis, state s in bits
+       ``[4*s +: 4]``. The two low bits of each equal the state's label.
+   * - ``vit_acs_done``, ``vit_acs_hyp``
+     - 1, 1
+     - Strobe when the survivor phases of hypothesis ``vit_acs_hyp`` have
+       been updated for the last symbol given to the ACS.
+   * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
+     - 1, 18 per part
+     - Y_on, Y_e and Y_l: the decided correlations rotated by
+       exp(-j 2 pi phase / 16), with Y_e also rotated by exp(-j dR) and Y_l
+       by exp(+j dR), where dR is the tilt ramp step of one sample.
+   * - ``ssp_srch_valid``, ``ssp_srch_a``, ``ssp_srch_b``
+     - 1, 20, 20
+     - Once per symbol, the largest \|Re\|+\|Im\| over the 16 pairs of
+       each hypothesis.
+   * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
+     - 1, 1, 24
+     - At the end of each resolver window, the winning hypothesis and the
+       accumulated difference of the best-metric increments, signed,
+       positive when hypothesis B is ahead.
+   * - ``vit_metric_valid``, ``vit_metric_inc``
+     - 1, 20
+     - Once per symbol, the growth of the selected hypothesis's best metric.
+   * - ``vit_sym_valid``, ``vit_sym``
+     - 1, 2
+     - Decoded symbol index, in time order.
+   * - ``vit_sym_restart``
+     - 1
+     - The decoded stream restarts. The next symbol does not follow the last
+       one, so frame search starts again.
+
+The control signals from the acquisition controller are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sync_state``
+     - 3
+     - Acquisition state, encoded as in ``pcpm_defs.vh``.
+   * - ``sync_dc_freeze``
+     - 1
+     - Hold the DC estimate (PLL state onward).
+   * - ``sync_fll_en``, ``sync_pll_en``
+     - 1, 1
+     - Close the frequency loop, close the phase loop.
+   * - ``sync_gear``
+     - 1
+     - 0 selects the acquisition gains, 1 the tracking gains.
+   * - ``sync_freq_hold``
+     - 1
+     - Hold the NCO frequency integrator (LOST).
+   * - ``sync_loop_clear``
+     - 1
+     - Strobe that clears the carrier loop integrators and the NCO phase.
+   * - ``sync_timing_corr``
+     - 26
+     - Signed correction added to the Farrow step, in step LSBs.
+   * - ``sync_slip``
+     - 1
+     - Strobe that slips the symbol phase by one sample.
+   * - ``sync_hyp_sel``
+     - 1
+     - Selected hypothesis.
+   * - ``sync_out_en``, ``sync_lost``
+     - 1, 1
+     - Output enabled (TRACK), loss of lock declared (LOST).
+
+The commit strobes from ``pcpm_reg`` all last one cycle. ``reg_commit``
+comes with every commit. ``reg_commit_acq`` comes with it when the rate or
+index pair changed, ``reg_commit_frame`` when the bit map, sync pattern,
+sync settings or frame length changed, and ``reg_commit_trellis`` when the
+traceback or tentative depth changed.

@@ -1,0 +1,666 @@
+// ============================================================================
+// pcpm_top.v : Phecda-CPM demodulator top level
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_top #(
+    parameter integer SAMPLE_W = 16
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+
+    // Sample input
+    input  wire        s_axis_tvalid,
+    output wire        s_axis_tready,
+    input  wire [31:0] s_axis_tdata,
+
+    // Byte output
+    output wire        m_axis_tvalid,
+    input  wire        m_axis_tready,
+    output wire [7:0]  m_axis_tdata,
+    output wire        m_axis_tuser,
+    output wire        m_axis_tlast,
+
+    // APB4
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [11:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [3:0]  pstrb,
+    input  wire [2:0]  pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+
+    output wire        irq
+);
+
+`include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Resets
+  // ==========================================================================
+  wire chip_rst_n;
+  wire dp_rst_n;
+  wire reg_soft_rst;
+
+  pcpm_rst_sync u_chip_rst (
+      .clk     (clk),
+      .arst_n  (rst_n),
+      .srst    (1'b0),
+      .rst_n_o (chip_rst_n)
+  );
+
+  pcpm_rst_sync u_dp_rst (
+      .clk     (clk),
+      .arst_n  (rst_n),
+      .srst    (reg_soft_rst),
+      .rst_n_o (dp_rst_n)
+  );
+
+  // ==========================================================================
+  // Register outputs
+  // ==========================================================================
+  wire                       reg_enable;
+  wire                       reg_acq_restart;
+  wire                       reg_commit;
+  wire                       reg_commit_acq;
+  wire                       reg_commit_frame;
+  wire                       reg_commit_trellis;
+
+  // shadowed
+  wire [6:0]                 reg_cic_factor;
+  wire [1:0]                 reg_hb_mode;
+  wire [PCPM_STEP_W-1:0]     reg_farrow_step;
+  wire [1:0]                 reg_index_pair;
+  wire [7:0]                 reg_bit_map;
+  wire [63:0]                reg_sync_pattern;
+  wire [6:0]                 reg_sync_len;
+  wire [5:0]                 reg_sync_tol;
+  wire [3:0]                 reg_check_count;
+  wire [3:0]                 reg_flywheel;
+  wire [15:0]                reg_frame_len;
+  wire [6:0]                 reg_tb_depth;
+  wire [2:0]                 reg_tent_depth;
+
+  // direct
+  wire [3:0]                 reg_dc_shift;
+  wire                       reg_dc_enable;
+  wire [15:0]                reg_agc_ref;
+  wire [3:0]                 reg_agc_attack;
+  wire [3:0]                 reg_agc_decay;
+  wire                       reg_agc_enable;
+  wire [7:0]                 reg_imp_mult;
+  wire [7:0]                 reg_imp_hold;
+  wire [7:0]                 reg_imp_max_run;
+  wire                       reg_imp_enable;
+  wire [15:0]                reg_imp_lockout;
+  wire [4:0]                 reg_fll_gain;
+  wire [4:0]                 reg_pll_kp_acq;
+  wire [4:0]                 reg_pll_ki_acq;
+  wire [4:0]                 reg_pll_kp_trk;
+  wire [4:0]                 reg_pll_ki_trk;
+  wire [4:0]                 reg_tim_kp_acq;
+  wire [4:0]                 reg_tim_ki_acq;
+  wire [4:0]                 reg_tim_kp_trk;
+  wire [4:0]                 reg_tim_ki_trk;
+  wire [15:0]                reg_search_dwell;
+  wire [15:0]                reg_fll_dwell;
+  wire [15:0]                reg_pll_dwell;
+  wire [15:0]                reg_verify_win;
+  wire [15:0]                reg_lost_timeout;
+  wire [15:0]                reg_lost_win;
+  wire [3:0]                 reg_car_win;
+  wire [3:0]                 reg_tim_win;
+  wire [3:0]                 reg_trl_win;
+  wire [15:0]                reg_car_on;
+  wire [15:0]                reg_car_off;
+  wire [15:0]                reg_tim_on;
+  wire [15:0]                reg_tim_off;
+  wire [15:0]                reg_trl_on;
+  wire [15:0]                reg_trl_off;
+  wire [15:0]                reg_res_window;
+  wire [15:0]                reg_res_switch;
+  wire [15:0]                reg_fll_settle;
+
+  // ==========================================================================
+  // Unit outputs
+  // ==========================================================================
+  // pcpm_in
+  wire                       in_valid;
+  wire [PCPM_SMP_W-1:0]      in_i;
+  wire [PCPM_SMP_W-1:0]      in_q;
+  wire                       in_blank;
+  wire [PCPM_GAIN_W-1:0]     in_agc_gain;
+  wire [PCPM_SMP_W-1:0]      in_dc_i;
+  wire [PCPM_SMP_W-1:0]      in_dc_q;
+  wire                       in_ev_impulse;
+  wire                       in_ev_blanked;
+  wire                       in_blanking;
+
+  // pcpm_rsmp
+  wire                       rsmp_valid;
+  wire [PCPM_SMP_W-1:0]      rsmp_i;
+  wire [PCPM_SMP_W-1:0]      rsmp_q;
+  wire [1:0]                 rsmp_sym_phase;
+  wire                       rsmp_parity;
+  wire                       rsmp_sym_start;
+
+  // pcpm_nco
+  wire                       nco_valid;
+  wire [PCPM_SMP_W-1:0]      nco_i;
+  wire [PCPM_SMP_W-1:0]      nco_q;
+  wire [1:0]                 nco_sym_phase;
+  wire                       nco_parity;
+  wire [PCPM_NCO_W-1:0]      nco_freq;
+  wire [PCPM_FLLERR_W-1:0]   nco_fll_err;
+
+  // pcpm_mf
+  wire                       mf_valid;
+  wire                       mf_hyp;
+  wire [1:0]                 mf_prev_sym;
+  wire                       mf_last;
+  wire [PCPM_SYMID_W-1:0]    mf_sym_id;
+  wire [4*PCPM_CORR_W-1:0]   mf_corr_re;
+  wire [4*PCPM_CORR_W-1:0]   mf_corr_im;
+  wire                       mf_dec_valid;
+  wire [PCPM_SYMID_W-1:0]    mf_dec_sym_id;
+  wire [PCPM_PHASE_W-1:0]    mf_dec_phase;
+  wire [PCPM_CORR_W-1:0]     mf_dec_on_re;
+  wire [PCPM_CORR_W-1:0]     mf_dec_on_im;
+  wire [PCPM_CORR_W-1:0]     mf_dec_early_re;
+  wire [PCPM_CORR_W-1:0]     mf_dec_early_im;
+  wire [PCPM_CORR_W-1:0]     mf_dec_late_re;
+  wire [PCPM_CORR_W-1:0]     mf_dec_late_im;
+  wire                       mf_ev_overrun;
+
+  // pcpm_ssp
+  wire                       ssp_bm_valid;
+  wire                       ssp_bm_hyp;
+  wire [PCPM_SYMID_W-1:0]    ssp_bm_sym_id;
+  wire [PCPM_NUM_BRANCH*PCPM_BM_W-1:0] ssp_bm;
+  wire                       ssp_dec_valid;
+  wire [PCPM_Y_W-1:0]        ssp_yon_re;
+  wire [PCPM_Y_W-1:0]        ssp_yon_im;
+  wire [PCPM_Y_W-1:0]        ssp_ye_re;
+  wire [PCPM_Y_W-1:0]        ssp_ye_im;
+  wire [PCPM_Y_W-1:0]        ssp_yl_re;
+  wire [PCPM_Y_W-1:0]        ssp_yl_im;
+  wire                       ssp_srch_valid;
+  wire [PCPM_SRCH_W-1:0]     ssp_srch_a;
+  wire [PCPM_SRCH_W-1:0]     ssp_srch_b;
+
+  // pcpm_vit
+  wire [PCPM_NUM_STATES*PCPM_PHASE_W-1:0] vit_surv_phase_a;
+  wire [PCPM_NUM_STATES*PCPM_PHASE_W-1:0] vit_surv_phase_b;
+  wire                       vit_acs_done;
+  wire                       vit_acs_hyp;
+  wire                       vit_tent_valid;
+  wire [PCPM_SYMID_W-1:0]    vit_tent_sym_id;
+  wire [3:0]                 vit_tent_pair;
+  wire [PCPM_PHASE_W-1:0]    vit_tent_phase;
+  wire                       vit_tent_hyp;
+  wire                       vit_res_valid;
+  wire                       vit_res_winner;
+  wire [PCPM_MARGIN_W-1:0]   vit_res_margin;
+  wire                       vit_metric_valid;
+  wire [PCPM_METRIC_W-1:0]   vit_metric_inc;
+  wire                       vit_sym_valid;
+  wire [PCPM_SYM_W-1:0]      vit_sym;
+  wire                       vit_sym_restart;
+
+  // pcpm_sync
+  wire [PCPM_ACQ_W-1:0]      sync_state;
+  wire                       sync_dc_freeze;
+  wire                       sync_fll_en;
+  wire                       sync_pll_en;
+  wire                       sync_gear;
+  wire                       sync_freq_hold;
+  wire                       sync_loop_clear;
+  wire [PCPM_TCORR_W-1:0]    sync_timing_corr;
+  wire [31:0]                sync_timing_int;
+  wire                       sync_slip;
+  wire                       sync_hyp_sel;
+  wire                       sync_out_en;
+  wire                       sync_lost;
+  wire                       sync_carrier_lock;
+  wire                       sync_timing_lock;
+  wire                       sync_trellis_lock;
+  wire                       sync_ev_lock;
+  wire                       sync_ev_lost;
+
+  // pcpm_fs
+  wire [PCPM_FRM_W-1:0]      fs_state;
+  wire                       fs_ev_frame_lock;
+  wire                       fs_ev_frame_loss;
+  wire                       fs_ev_overflow;
+  wire                       fs_overflow;
+  wire                       fs_ev_drop_byte;
+  wire                       fs_ev_trunc_frame;
+  wire                       fs_ev_frame_done;
+  wire                       fs_ev_sync_err;
+
+  // ==========================================================================
+  // Input conditioning
+  // ==========================================================================
+  pcpm_in #(
+      .SAMPLE_W (SAMPLE_W)
+  ) u_in (
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .reg_dc_shift    (reg_dc_shift),
+      .reg_dc_enable   (reg_dc_enable),
+      .reg_agc_ref     (reg_agc_ref),
+      .reg_agc_attack  (reg_agc_attack),
+      .reg_agc_decay   (reg_agc_decay),
+      .reg_agc_enable  (reg_agc_enable),
+      .reg_imp_mult    (reg_imp_mult),
+      .reg_imp_hold    (reg_imp_hold),
+      .reg_imp_max_run (reg_imp_max_run),
+      .reg_imp_enable  (reg_imp_enable),
+      .reg_imp_lockout (reg_imp_lockout),
+      .sync_dc_freeze  (sync_dc_freeze),
+      .in_valid        (in_valid),
+      .in_i            (in_i),
+      .in_q            (in_q),
+      .in_blank        (in_blank),
+      .in_agc_gain     (in_agc_gain),
+      .in_dc_i         (in_dc_i),
+      .in_dc_q         (in_dc_q),
+      .in_ev_impulse   (in_ev_impulse),
+      .in_ev_blanked   (in_ev_blanked),
+      .in_blanking     (in_blanking)
+  );
+
+  // ==========================================================================
+  // Resampler
+  // ==========================================================================
+  pcpm_rsmp u_rsmp (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .reg_cic_factor   (reg_cic_factor),
+      .reg_hb_mode      (reg_hb_mode),
+      .reg_farrow_step  (reg_farrow_step),
+      .reg_commit_acq   (reg_commit_acq),
+      .sync_timing_corr (sync_timing_corr),
+      .sync_slip        (sync_slip),
+      .in_valid         (in_valid),
+      .in_i             (in_i),
+      .in_q             (in_q),
+      .rsmp_valid       (rsmp_valid),
+      .rsmp_i           (rsmp_i),
+      .rsmp_q           (rsmp_q),
+      .rsmp_sym_phase   (rsmp_sym_phase),
+      .rsmp_parity      (rsmp_parity),
+      .rsmp_sym_start   (rsmp_sym_start)
+  );
+
+  // ==========================================================================
+  // Carrier NCO and derotator
+  // ==========================================================================
+  pcpm_nco u_nco (
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .reg_index_pair  (reg_index_pair),
+      .reg_fll_gain    (reg_fll_gain),
+      .reg_pll_kp_acq  (reg_pll_kp_acq),
+      .reg_pll_ki_acq  (reg_pll_ki_acq),
+      .reg_pll_kp_trk  (reg_pll_kp_trk),
+      .reg_pll_ki_trk  (reg_pll_ki_trk),
+      .reg_commit_acq  (reg_commit_acq),
+      .sync_fll_en     (sync_fll_en),
+      .sync_pll_en     (sync_pll_en),
+      .sync_gear       (sync_gear),
+      .sync_freq_hold  (sync_freq_hold),
+      .sync_loop_clear (sync_loop_clear),
+      .rsmp_valid      (rsmp_valid),
+      .rsmp_i          (rsmp_i),
+      .rsmp_q          (rsmp_q),
+      .rsmp_sym_phase  (rsmp_sym_phase),
+      .rsmp_parity     (rsmp_parity),
+      .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_yon_re      (ssp_yon_re),
+      .ssp_yon_im      (ssp_yon_im),
+      .nco_valid       (nco_valid),
+      .nco_i           (nco_i),
+      .nco_q           (nco_q),
+      .nco_sym_phase   (nco_sym_phase),
+      .nco_parity      (nco_parity),
+      .nco_freq        (nco_freq),
+      .nco_fll_err     (nco_fll_err)
+  );
+
+  // ==========================================================================
+  // Matched filters
+  // ==========================================================================
+  pcpm_mf u_mf (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .reg_index_pair   (reg_index_pair),
+      .reg_commit_acq   (reg_commit_acq),
+      .nco_valid        (nco_valid),
+      .nco_i            (nco_i),
+      .nco_q            (nco_q),
+      .nco_sym_phase    (nco_sym_phase),
+      .nco_parity       (nco_parity),
+      .vit_tent_valid   (vit_tent_valid),
+      .vit_tent_sym_id  (vit_tent_sym_id),
+      .vit_tent_pair    (vit_tent_pair),
+      .vit_tent_phase   (vit_tent_phase),
+      .vit_tent_hyp     (vit_tent_hyp),
+      .mf_valid         (mf_valid),
+      .mf_hyp           (mf_hyp),
+      .mf_prev_sym      (mf_prev_sym),
+      .mf_last          (mf_last),
+      .mf_sym_id        (mf_sym_id),
+      .mf_corr_re       (mf_corr_re),
+      .mf_corr_im       (mf_corr_im),
+      .mf_dec_valid     (mf_dec_valid),
+      .mf_dec_sym_id    (mf_dec_sym_id),
+      .mf_dec_phase     (mf_dec_phase),
+      .mf_dec_on_re     (mf_dec_on_re),
+      .mf_dec_on_im     (mf_dec_on_im),
+      .mf_dec_early_re  (mf_dec_early_re),
+      .mf_dec_early_im  (mf_dec_early_im),
+      .mf_dec_late_re   (mf_dec_late_re),
+      .mf_dec_late_im   (mf_dec_late_im),
+      .mf_ev_overrun    (mf_ev_overrun)
+  );
+
+  // ==========================================================================
+  // State-space partition and branch metrics
+  // ==========================================================================
+  pcpm_ssp u_ssp (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .reg_index_pair   (reg_index_pair),
+      .mf_valid         (mf_valid),
+      .mf_hyp           (mf_hyp),
+      .mf_prev_sym      (mf_prev_sym),
+      .mf_last          (mf_last),
+      .mf_sym_id        (mf_sym_id),
+      .mf_corr_re       (mf_corr_re),
+      .mf_corr_im       (mf_corr_im),
+      .mf_dec_valid     (mf_dec_valid),
+      .mf_dec_sym_id    (mf_dec_sym_id),
+      .mf_dec_phase     (mf_dec_phase),
+      .mf_dec_on_re     (mf_dec_on_re),
+      .mf_dec_on_im     (mf_dec_on_im),
+      .mf_dec_early_re  (mf_dec_early_re),
+      .mf_dec_early_im  (mf_dec_early_im),
+      .mf_dec_late_re   (mf_dec_late_re),
+      .mf_dec_late_im   (mf_dec_late_im),
+      .vit_surv_phase_a (vit_surv_phase_a),
+      .vit_surv_phase_b (vit_surv_phase_b),
+      .vit_acs_done     (vit_acs_done),
+      .vit_acs_hyp      (vit_acs_hyp),
+      .sync_hyp_sel     (sync_hyp_sel),
+      .ssp_bm_valid     (ssp_bm_valid),
+      .ssp_bm_hyp       (ssp_bm_hyp),
+      .ssp_bm_sym_id    (ssp_bm_sym_id),
+      .ssp_bm           (ssp_bm),
+      .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_yon_re       (ssp_yon_re),
+      .ssp_yon_im       (ssp_yon_im),
+      .ssp_ye_re        (ssp_ye_re),
+      .ssp_ye_im        (ssp_ye_im),
+      .ssp_yl_re        (ssp_yl_re),
+      .ssp_yl_im        (ssp_yl_im),
+      .ssp_srch_valid   (ssp_srch_valid),
+      .ssp_srch_a       (ssp_srch_a),
+      .ssp_srch_b       (ssp_srch_b)
+  );
+
+  // ==========================================================================
+  // Trellis
+  // ==========================================================================
+  pcpm_vit u_vit (
+      .clk                (clk),
+      .rst_n              (dp_rst_n),
+      .reg_index_pair     (reg_index_pair),
+      .reg_tb_depth       (reg_tb_depth),
+      .reg_tent_depth     (reg_tent_depth),
+      .reg_res_window     (reg_res_window),
+      .reg_commit_acq     (reg_commit_acq),
+      .reg_commit_trellis (reg_commit_trellis),
+      .sync_hyp_sel       (sync_hyp_sel),
+      .ssp_bm_valid       (ssp_bm_valid),
+      .ssp_bm_hyp         (ssp_bm_hyp),
+      .ssp_bm_sym_id      (ssp_bm_sym_id),
+      .ssp_bm             (ssp_bm),
+      .vit_surv_phase_a   (vit_surv_phase_a),
+      .vit_surv_phase_b   (vit_surv_phase_b),
+      .vit_acs_done       (vit_acs_done),
+      .vit_acs_hyp        (vit_acs_hyp),
+      .vit_tent_valid     (vit_tent_valid),
+      .vit_tent_sym_id    (vit_tent_sym_id),
+      .vit_tent_pair      (vit_tent_pair),
+      .vit_tent_phase     (vit_tent_phase),
+      .vit_tent_hyp       (vit_tent_hyp),
+      .vit_res_valid      (vit_res_valid),
+      .vit_res_winner     (vit_res_winner),
+      .vit_res_margin     (vit_res_margin),
+      .vit_metric_valid   (vit_metric_valid),
+      .vit_metric_inc     (vit_metric_inc),
+      .vit_sym_valid      (vit_sym_valid),
+      .vit_sym            (vit_sym),
+      .vit_sym_restart    (vit_sym_restart)
+  );
+
+  // ==========================================================================
+  // Loops and acquisition
+  // ==========================================================================
+  pcpm_sync u_sync (
+      .clk               (clk),
+      .rst_n             (dp_rst_n),
+      .reg_enable        (reg_enable),
+      .reg_acq_restart   (reg_acq_restart),
+      .reg_commit_acq    (reg_commit_acq),
+      .reg_tim_kp_acq    (reg_tim_kp_acq),
+      .reg_tim_ki_acq    (reg_tim_ki_acq),
+      .reg_tim_kp_trk    (reg_tim_kp_trk),
+      .reg_tim_ki_trk    (reg_tim_ki_trk),
+      .reg_search_dwell  (reg_search_dwell),
+      .reg_fll_dwell     (reg_fll_dwell),
+      .reg_pll_dwell     (reg_pll_dwell),
+      .reg_verify_win    (reg_verify_win),
+      .reg_lost_timeout  (reg_lost_timeout),
+      .reg_lost_win      (reg_lost_win),
+      .reg_car_win       (reg_car_win),
+      .reg_tim_win       (reg_tim_win),
+      .reg_trl_win       (reg_trl_win),
+      .reg_car_on        (reg_car_on),
+      .reg_car_off       (reg_car_off),
+      .reg_tim_on        (reg_tim_on),
+      .reg_tim_off       (reg_tim_off),
+      .reg_trl_on        (reg_trl_on),
+      .reg_trl_off       (reg_trl_off),
+      .reg_res_switch    (reg_res_switch),
+      .reg_fll_settle    (reg_fll_settle),
+      .ssp_dec_valid     (ssp_dec_valid),
+      .ssp_yon_re        (ssp_yon_re),
+      .ssp_yon_im        (ssp_yon_im),
+      .ssp_ye_re         (ssp_ye_re),
+      .ssp_ye_im         (ssp_ye_im),
+      .ssp_yl_re         (ssp_yl_re),
+      .ssp_yl_im         (ssp_yl_im),
+      .ssp_srch_valid    (ssp_srch_valid),
+      .ssp_srch_a        (ssp_srch_a),
+      .ssp_srch_b        (ssp_srch_b),
+      .vit_res_valid     (vit_res_valid),
+      .vit_res_winner    (vit_res_winner),
+      .vit_res_margin    (vit_res_margin),
+      .vit_metric_valid  (vit_metric_valid),
+      .vit_metric_inc    (vit_metric_inc),
+      .nco_fll_err       (nco_fll_err),
+      .sync_state        (sync_state),
+      .sync_dc_freeze    (sync_dc_freeze),
+      .sync_fll_en       (sync_fll_en),
+      .sync_pll_en       (sync_pll_en),
+      .sync_gear         (sync_gear),
+      .sync_freq_hold    (sync_freq_hold),
+      .sync_loop_clear   (sync_loop_clear),
+      .sync_timing_corr  (sync_timing_corr),
+      .sync_timing_int   (sync_timing_int),
+      .sync_slip         (sync_slip),
+      .sync_hyp_sel      (sync_hyp_sel),
+      .sync_out_en       (sync_out_en),
+      .sync_lost         (sync_lost),
+      .sync_carrier_lock (sync_carrier_lock),
+      .sync_timing_lock  (sync_timing_lock),
+      .sync_trellis_lock (sync_trellis_lock),
+      .sync_ev_lock      (sync_ev_lock),
+      .sync_ev_lost      (sync_ev_lost)
+  );
+
+  // ==========================================================================
+  // Frame synchronizer and byte output
+  // ==========================================================================
+  pcpm_fs u_fs (
+      .clk               (clk),
+      .chip_rst_n        (chip_rst_n),
+      .rst_n             (dp_rst_n),
+      .reg_bit_map       (reg_bit_map),
+      .reg_sync_pattern  (reg_sync_pattern),
+      .reg_sync_len      (reg_sync_len),
+      .reg_sync_tol      (reg_sync_tol),
+      .reg_check_count   (reg_check_count),
+      .reg_flywheel      (reg_flywheel),
+      .reg_frame_len     (reg_frame_len),
+      .reg_commit        (reg_commit),
+      .reg_commit_frame  (reg_commit_frame),
+      .vit_sym_valid     (vit_sym_valid),
+      .vit_sym           (vit_sym),
+      .vit_sym_restart   (vit_sym_restart),
+      .sync_out_en       (sync_out_en),
+      .sync_lost         (sync_lost),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tuser      (m_axis_tuser),
+      .m_axis_tlast      (m_axis_tlast),
+      .fs_state          (fs_state),
+      .fs_ev_frame_lock  (fs_ev_frame_lock),
+      .fs_ev_frame_loss  (fs_ev_frame_loss),
+      .fs_ev_overflow    (fs_ev_overflow),
+      .fs_overflow       (fs_overflow),
+      .fs_ev_drop_byte   (fs_ev_drop_byte),
+      .fs_ev_trunc_frame (fs_ev_trunc_frame),
+      .fs_ev_frame_done  (fs_ev_frame_done),
+      .fs_ev_sync_err    (fs_ev_sync_err)
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  pcpm_reg u_reg (
+      .clk                (clk),
+      .rst_n              (chip_rst_n),
+      .dp_rst_n           (dp_rst_n),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .reg_soft_rst       (reg_soft_rst),
+      .reg_enable         (reg_enable),
+      .reg_acq_restart    (reg_acq_restart),
+      .reg_commit         (reg_commit),
+      .reg_commit_acq     (reg_commit_acq),
+      .reg_commit_frame   (reg_commit_frame),
+      .reg_commit_trellis (reg_commit_trellis),
+      .reg_cic_factor     (reg_cic_factor),
+      .reg_hb_mode        (reg_hb_mode),
+      .reg_farrow_step    (reg_farrow_step),
+      .reg_index_pair     (reg_index_pair),
+      .reg_bit_map        (reg_bit_map),
+      .reg_sync_pattern   (reg_sync_pattern),
+      .reg_sync_len       (reg_sync_len),
+      .reg_sync_tol       (reg_sync_tol),
+      .reg_check_count    (reg_check_count),
+      .reg_flywheel       (reg_flywheel),
+      .reg_frame_len      (reg_frame_len),
+      .reg_tb_depth       (reg_tb_depth),
+      .reg_tent_depth     (reg_tent_depth),
+      .reg_dc_shift       (reg_dc_shift),
+      .reg_dc_enable      (reg_dc_enable),
+      .reg_agc_ref        (reg_agc_ref),
+      .reg_agc_attack     (reg_agc_attack),
+      .reg_agc_decay      (reg_agc_decay),
+      .reg_agc_enable     (reg_agc_enable),
+      .reg_imp_mult       (reg_imp_mult),
+      .reg_imp_hold       (reg_imp_hold),
+      .reg_imp_max_run    (reg_imp_max_run),
+      .reg_imp_enable     (reg_imp_enable),
+      .reg_imp_lockout    (reg_imp_lockout),
+      .reg_fll_gain       (reg_fll_gain),
+      .reg_pll_kp_acq     (reg_pll_kp_acq),
+      .reg_pll_ki_acq     (reg_pll_ki_acq),
+      .reg_pll_kp_trk     (reg_pll_kp_trk),
+      .reg_pll_ki_trk     (reg_pll_ki_trk),
+      .reg_tim_kp_acq     (reg_tim_kp_acq),
+      .reg_tim_ki_acq     (reg_tim_ki_acq),
+      .reg_tim_kp_trk     (reg_tim_kp_trk),
+      .reg_tim_ki_trk     (reg_tim_ki_trk),
+      .reg_search_dwell   (reg_search_dwell),
+      .reg_fll_dwell      (reg_fll_dwell),
+      .reg_pll_dwell      (reg_pll_dwell),
+      .reg_verify_win     (reg_verify_win),
+      .reg_lost_timeout   (reg_lost_timeout),
+      .reg_lost_win       (reg_lost_win),
+      .reg_car_win        (reg_car_win),
+      .reg_tim_win        (reg_tim_win),
+      .reg_trl_win        (reg_trl_win),
+      .reg_car_on         (reg_car_on),
+      .reg_car_off        (reg_car_off),
+      .reg_tim_on         (reg_tim_on),
+      .reg_tim_off        (reg_tim_off),
+      .reg_trl_on         (reg_trl_on),
+      .reg_trl_off        (reg_trl_off),
+      .reg_res_window     (reg_res_window),
+      .reg_res_switch     (reg_res_switch),
+      .reg_fll_settle     (reg_fll_settle),
+      .rsmp_sym_start     (rsmp_sym_start),
+      .sync_state         (sync_state),
+      .sync_carrier_lock  (sync_carrier_lock),
+      .sync_timing_lock   (sync_timing_lock),
+      .sync_trellis_lock  (sync_trellis_lock),
+      .sync_hyp_sel       (sync_hyp_sel),
+      .sync_ev_lock       (sync_ev_lock),
+      .sync_ev_lost       (sync_ev_lost),
+      .sync_timing_int    (sync_timing_int),
+      .fs_state           (fs_state),
+      .fs_ev_frame_lock   (fs_ev_frame_lock),
+      .fs_ev_frame_loss   (fs_ev_frame_loss),
+      .fs_ev_overflow     (fs_ev_overflow),
+      .fs_overflow        (fs_overflow),
+      .fs_ev_drop_byte    (fs_ev_drop_byte),
+      .fs_ev_trunc_frame  (fs_ev_trunc_frame),
+      .fs_ev_frame_done   (fs_ev_frame_done),
+      .fs_ev_sync_err     (fs_ev_sync_err),
+      .in_agc_gain        (in_agc_gain),
+      .in_dc_i            (in_dc_i),
+      .in_dc_q            (in_dc_q),
+      .in_ev_impulse      (in_ev_impulse),
+      .in_ev_blanked      (in_ev_blanked),
+      .in_blanking        (in_blanking),
+      .nco_freq           (nco_freq),
+      .vit_res_winner     (vit_res_winner),
+      .vit_res_margin     (vit_res_margin),
+      .mf_ev_overrun      (mf_ev_overrun)
+  );
+
+endmodule
+
+`default_nettype wire
