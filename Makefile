@@ -1,0 +1,66 @@
+# ============================================================================
+# Makefile : lint, test, elaboration and mutation runs
+# ============================================================================
+
+include tools/tools.mk
+
+PYTHON      ?= python3
+BUILD       ?= build
+SEED        ?= 1
+JOBS        ?= $(shell nproc)
+SAMPLE_WS   ?= 16 12
+RTL_LIST     = rtl/pcpm.f
+export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
+
+.PHONY: all ci lint test elab mutants mutants-draw model regs synth clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# ----------------------------------------------------------------------------
+# Lint, each shipped build
+# ----------------------------------------------------------------------------
+lint:
+	@for width in $(SAMPLE_WS); do \
+	  echo "lint: Verilator, SAMPLE_W=$$width"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_LIST) \
+	    --top-module pcpm_top -GSAMPLE_W=$$width || exit 1; \
+	  echo "lint: slang, SAMPLE_W=$$width"; \
+	  slang -q -f $(RTL_LIST) --top pcpm_top -GSAMPLE_W=$$width \
+	    -Wextra --error-limit 50 || exit 1; \
+	done
+	@echo "lint: clean"
+
+# ----------------------------------------------------------------------------
+# Self-checking simulations
+# ----------------------------------------------------------------------------
+test: regs
+	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
+
+regs:
+	$(PYTHON) scripts/check_regs_header.py
+
+model:
+	$(PYTHON) dv/model/test_model.py
+
+# ----------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# ----------------------------------------------------------------------------
+elab:
+	$(ELAB_CMD)
+	@echo "elab: clean"
+
+# ----------------------------------------------------------------------------
+# Mutation testing
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv \
+	  --units dv/mutants/active_units.txt --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table dv/mutants/mutants.tsv \
+	  --shares dv/mutants/shares.txt --unit $(UNIT)
+
+clean:
+	rm -rf $(BUILD) obj_dir

@@ -1,0 +1,4 @@
+`verilator_config
+// ============================================================================
+// verilator.vlt : lint waivers, each with its reason
+// ============================================================================
