@@ -1,4 +1,16 @@
 `verilator_config
-// ============================================================================
-// verilator.vlt : lint waivers, each with its reason
-// ============================================================================
+/* ==========================================================================
+ * verilator.vlt : lint waivers, each with its reason
+ * ========================================================================== */
+
+/* The shared include files are read inside every module, and each module
+ * uses only some of their constants */
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'PCPM_*'"
+
+/* The last stage of each reset synchronizer is both the next stage's data
+ * and the asynchronous reset of the logic it releases, as intended */
+lint_off -rule SYNCASYNCNET -file "*rtl/pcpm_rst_sync.v"
+
+/* The blanking flag of each sample goes to the capture memory, which is not
+ * part of this build */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pcpm_top.v" -match "*'in_blank'"

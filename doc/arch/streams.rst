@@ -1,6 +1,11 @@
 Unit interfaces
 ---------------
 
+The receiver's symbol interval n starts T/2 after the transmitter's symbol
+start nT, because the truncated phase pulse takes the central 2T of the 3RC
+phase pulse. Sample k of the four in a symbol lies nominally at
+(k + 1/2)T/4 within that interval.
+
 Every stream between units is a one-cycle valid strobe with its data and
 tags, with no ready, delivered in order. Widths are the localparams of
 ``pcpm_defs.vh``. Signed values are two's complement. A unit drives its
@@ -53,8 +58,8 @@ The stream signals are listed in the table below.
      - 1, 1, 2, 4x18, 4x18
      - One beat carries the four correlations Z(U(n-1) = ``mf_prev_sym``,
        U(n) = 0..3) of hypothesis ``mf_hyp``, element U(n) in bits
-       ``[18*U(n) +: 18]``. A symbol produces eight beats, the four of one
-       hypothesis in ``mf_prev_sym`` order and then those of the other.
+       ``[18*U(n) +: 18]``. A symbol produces eight beats, the four of
+       hypothesis A in ``mf_prev_sym`` order and then those of hypothesis B.
        ``mf_last`` marks the eighth beat.
    * - ``mf_sym_id``
      - 8

@@ -1,0 +1,152 @@
+// ============================================================================
+// pcpm_mf_chk.sv : bound assertions for the matched filter
+// ============================================================================
+
+module pcpm_mf_chk #(
+    parameter int FIFO_DEPTH = 16,
+    parameter int NUM_SLOTS  = 16
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 reg_commit_acq,
+    input logic                 nco_valid,
+    input logic [          4:0] mf_fifo_count,
+    input logic                 mf_fifo_full,
+    input logic                 mf_fifo_pop,
+    input logic                 mf_fifo_empty,
+    input logic                 mf_ev_overrun,
+    input logic                 mf_valid,
+    input logic                 mf_last,
+    input logic [          1:0] mf_prev_sym,
+    input logic                 mf_hyp,
+    input logic [          7:0] mf_sym_id,
+    input logic                 mf_req_take,
+    input logic [NUM_SLOTS-1:0] mf_slot_valid,
+    input logic [          7:0] mf_req_slot_id,
+    input logic [          7:0] mf_req_id,
+    input logic [          3:0] mf_req_slot
+);
+
+  // --------------------------------------------------------------------------
+  // Elastic buffer
+  // --------------------------------------------------------------------------
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_fifo_count <= 5'(FIFO_DEPTH))
+  else $error("pcpm_mf: input buffer holds %0d samples", mf_fifo_count);
+
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_fifo_pop |-> !mf_fifo_empty)
+  else $error("pcpm_mf: pop from an empty input buffer");
+
+  a_overrun_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (nco_valid && mf_fifo_full && !reg_commit_acq) |=> mf_ev_overrun)
+  else $error("pcpm_mf: sample lost without an overrun event");
+
+  // --------------------------------------------------------------------------
+  // Output framing
+  // --------------------------------------------------------------------------
+  logic [2:0] beat;
+  logic [7:0] burst_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat     <= 3'd0;
+      burst_id <= 8'd0;
+    end else if (mf_valid) begin
+      beat <= beat + 3'd1;
+      if (beat == 3'd0) burst_id <= mf_sym_id;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid |-> (mf_hyp == beat[2]) && (mf_prev_sym == beat[1:0]) && (mf_last == (beat == 3'd7)))
+  else $error("pcpm_mf: beat %0d out of order", beat);
+
+  a_burst_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) (mf_valid && !mf_last) |=> mf_valid)
+  else $error("pcpm_mf: symbol burst broken");
+
+  a_burst_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mf_valid && beat != 3'd0) |-> (mf_sym_id == burst_id))
+  else $error("pcpm_mf: symbol tag changed inside a burst");
+
+  // --------------------------------------------------------------------------
+  // Correlation history
+  // --------------------------------------------------------------------------
+  a_slot_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mf_req_take && mf_slot_valid[mf_req_slot]) |-> (mf_req_slot_id == mf_req_id))
+  else
+    $error(
+        "pcpm_mf: decision for symbol %0d found slot overwritten by %0d", mf_req_id, mf_req_slot_id
+    );
+
+endmodule
+
+module pcpm_mf_el_chk #(
+    parameter int HIST_DEPTH = 64
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       el_flush,
+    input logic       el_start,
+    input logic       el_busy,
+    input logic [7:0] el_smp_index,
+    input logic [7:0] el_rd_index_s0
+);
+
+  logic [7:0] age;
+
+  assign age = el_smp_index - el_rd_index_s0;
+
+  a_history_read_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || el_flush)
+      el_busy |-> (age >= 8'd1) && (age <= 8'(HIST_DEPTH)))
+  else
+    $error(
+        "pcpm_mf_el: sample %0d read with age %0d outside the %0d-sample history",
+        el_rd_index_s0,
+        age,
+        HIST_DEPTH
+    );
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) el_start |-> !el_busy)
+  else $error("pcpm_mf_el: start while busy");
+
+endmodule
+
+bind pcpm_mf pcpm_mf_chk u_mf_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_commit_acq(reg_commit_acq),
+    .nco_valid     (nco_valid),
+    .mf_fifo_count (mf_fifo_count),
+    .mf_fifo_full  (mf_fifo_full),
+    .mf_fifo_pop   (mf_fifo_pop),
+    .mf_fifo_empty (mf_fifo_empty),
+    .mf_ev_overrun (mf_ev_overrun),
+    .mf_valid      (mf_valid),
+    .mf_last       (mf_last),
+    .mf_prev_sym   (mf_prev_sym),
+    .mf_hyp        (mf_hyp),
+    .mf_sym_id     (mf_sym_id),
+    .mf_req_take   (mf_req_take),
+    .mf_slot_valid (mf_slot_valid),
+    .mf_req_slot_id(mf_slot_id[mf_req_slot]),
+    .mf_req_id     (mf_req_id),
+    .mf_req_slot   (mf_req_slot)
+);
+
+bind pcpm_mf_el pcpm_mf_el_chk u_el_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .el_flush      (el_flush),
+    .el_start      (el_start),
+    .el_busy       (el_busy),
+    .el_smp_index  (el_smp_index),
+    .el_rd_index_s0(el_rd_index_s0)
+);

@@ -1,0 +1,591 @@
+// ============================================================================
+// pcpm_mf.v : matched filter banks and decided-pair correlations
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_mf (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [1:0] reg_index_pair,
+    input wire       reg_commit_acq,
+
+    input wire        nco_valid,
+    input wire [15:0] nco_i,
+    input wire [15:0] nco_q,
+    input wire [ 1:0] nco_sym_phase,
+    input wire        nco_parity,
+
+    input wire       vit_tent_valid,
+    input wire [7:0] vit_tent_sym_id,
+    input wire [3:0] vit_tent_pair,
+    input wire [3:0] vit_tent_phase,
+    input wire       vit_tent_hyp,
+
+    output reg        mf_valid,
+    output reg        mf_hyp,
+    output reg [ 1:0] mf_prev_sym,
+    output reg        mf_last,
+    output reg [ 7:0] mf_sym_id,
+    output reg [71:0] mf_corr_re,
+    output reg [71:0] mf_corr_im,
+
+    output wire        mf_dec_valid,
+    output wire [ 7:0] mf_dec_sym_id,
+    output wire [ 3:0] mf_dec_phase,
+    output wire [17:0] mf_dec_on_re,
+    output wire [17:0] mf_dec_on_im,
+    output wire [17:0] mf_dec_early_re,
+    output wire [17:0] mf_dec_early_im,
+    output wire [17:0] mf_dec_late_re,
+    output wire [17:0] mf_dec_late_im,
+
+    output reg mf_ev_overrun
+);
+
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer NUM_LANES = 8;
+  localparam integer COEF_W = 12;
+  localparam integer PROD_W = PCPM_SMP_W + COEF_W;
+  localparam integer CPROD_W = PROD_W + 1;
+  localparam integer ACC_W = CPROD_W + 2;
+  localparam integer ROUND_SHIFT = 11;
+  localparam integer SHIFT_W = ACC_W - ROUND_SHIFT;
+  localparam integer SIDX_W = 8;
+  localparam integer FIFO_AW = 4;
+  localparam integer FIFO_DEPTH = 1 << FIFO_AW;
+  localparam integer FIFO_W = SIDX_W + 3 + 2 * PCPM_SMP_W;
+  localparam integer SLOT_AW = 4;
+  localparam integer NUM_SLOTS = 1 << SLOT_AW;
+  localparam integer GROUP_W = 4 * PCPM_CORR_W;
+  localparam integer HIST_WORDS = NUM_SLOTS * 8;
+  localparam integer CTX_W = PCPM_SYMID_W + PCPM_PHASE_W + 2 * PCPM_CORR_W;
+
+  localparam [1:0] LAST_PHASE = 2'd3;
+  localparam [1:0] LAST_CLOCK = 2'd3;
+  localparam [2:0] LAST_BEAT = 3'd7;
+  localparam signed [SHIFT_W-1:0] SAT_POS = (1 <<< (PCPM_CORR_W - 1)) - 1;
+  localparam signed [SHIFT_W-1:0] SAT_NEG = -((1 <<< (PCPM_CORR_W - 1)) - 1);
+
+  // ==========================================================================
+  // Input sample index
+  // ==========================================================================
+  reg [SIDX_W-1:0] mf_sidx_in;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_sidx_in <= {SIDX_W{1'b0}};
+    end else if (reg_commit_acq) begin
+      mf_sidx_in <= {SIDX_W{1'b0}};
+    end else if (nco_valid) begin
+      mf_sidx_in <= mf_sidx_in + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Elastic input buffer
+  // ==========================================================================
+  reg  [FIFO_W-1:0] mf_fifo_mem   [0:FIFO_DEPTH-1];
+  reg  [ FIFO_AW:0] mf_fifo_wr;
+  reg  [ FIFO_AW:0] mf_fifo_rd;
+  wire [ FIFO_AW:0] mf_fifo_count;
+  wire              mf_fifo_full;
+  wire              mf_fifo_empty;
+  wire              mf_fifo_push;
+  wire              mf_fifo_pop;
+  wire [FIFO_W-1:0] mf_fifo_head;
+
+  assign mf_fifo_count = mf_fifo_wr - mf_fifo_rd;
+  assign mf_fifo_full  = (mf_fifo_count == FIFO_DEPTH[FIFO_AW:0]);
+  assign mf_fifo_empty = (mf_fifo_count == {(FIFO_AW + 1) {1'b0}});
+  assign mf_fifo_push  = nco_valid && !mf_fifo_full && !reg_commit_acq;
+  assign mf_fifo_head  = mf_fifo_mem[mf_fifo_rd[FIFO_AW-1:0]];
+
+  always @(posedge clk) begin
+    if (mf_fifo_push) begin
+      mf_fifo_mem[mf_fifo_wr[FIFO_AW-1:0]] <= {mf_sidx_in, nco_parity, nco_sym_phase, nco_i, nco_q};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_fifo_wr <= {(FIFO_AW + 1) {1'b0}};
+      mf_fifo_rd <= {(FIFO_AW + 1) {1'b0}};
+    end else if (reg_commit_acq) begin
+      mf_fifo_wr <= {(FIFO_AW + 1) {1'b0}};
+      mf_fifo_rd <= {(FIFO_AW + 1) {1'b0}};
+    end else begin
+      if (mf_fifo_push) mf_fifo_wr <= mf_fifo_wr + 1'b1;
+      if (mf_fifo_pop) mf_fifo_rd <= mf_fifo_rd + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Sample issue and symbol framing
+  // ==========================================================================
+  wire [      SIDX_W-1:0] mf_head_sidx;
+  wire                    mf_head_parity;
+  wire [             1:0] mf_head_phase;
+  wire [  PCPM_SMP_W-1:0] mf_head_i;
+  wire [  PCPM_SMP_W-1:0] mf_head_q;
+  wire                    mf_head_in_seq;
+  wire                    mf_head_complete;
+
+  reg                     mf_busy_s0;
+  reg  [             1:0] mf_clock_s0;
+  reg                     mf_first_s0;
+  reg                     mf_final_s0;
+  reg  [             1:0] mf_phase_s0;
+  reg  [  PCPM_SMP_W-1:0] mf_i_s0;
+  reg  [  PCPM_SMP_W-1:0] mf_q_s0;
+
+  reg                     mf_sym_ok;
+  reg  [             1:0] mf_sym_next;
+  reg                     mf_sym_parity;
+  reg  [      SIDX_W-1:0] mf_sym_base;
+  reg  [PCPM_SYMID_W-1:0] mf_sym_count;
+  reg  [PCPM_SYMID_W-1:0] mf_fin_id;
+  reg                     mf_fin_parity;
+  reg  [      SIDX_W-1:0] mf_fin_base;
+
+  assign {mf_head_sidx, mf_head_parity, mf_head_phase, mf_head_i, mf_head_q} = mf_fifo_head;
+
+  assign mf_fifo_pop      = !mf_fifo_empty && (!mf_busy_s0 || (mf_clock_s0 == LAST_CLOCK))
+                            && !reg_commit_acq;
+  assign mf_head_in_seq = (mf_head_phase == 2'd0) || (mf_sym_ok && (mf_head_phase == mf_sym_next));
+  assign mf_head_complete = mf_head_in_seq && (mf_head_phase == LAST_PHASE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_busy_s0    <= 1'b0;
+      mf_clock_s0   <= 2'd0;
+      mf_first_s0   <= 1'b0;
+      mf_final_s0   <= 1'b0;
+      mf_sym_ok     <= 1'b0;
+      mf_sym_next   <= 2'd0;
+      mf_sym_parity <= 1'b0;
+      mf_sym_base   <= {SIDX_W{1'b0}};
+      mf_sym_count  <= {PCPM_SYMID_W{1'b0}};
+      mf_fin_id     <= {PCPM_SYMID_W{1'b0}};
+      mf_fin_parity <= 1'b0;
+      mf_fin_base   <= {SIDX_W{1'b0}};
+    end else if (reg_commit_acq) begin
+      mf_busy_s0   <= 1'b0;
+      mf_clock_s0  <= 2'd0;
+      mf_first_s0  <= 1'b0;
+      mf_final_s0  <= 1'b0;
+      mf_sym_ok    <= 1'b0;
+      mf_sym_count <= {PCPM_SYMID_W{1'b0}};
+    end else if (mf_fifo_pop) begin
+      mf_busy_s0  <= 1'b1;
+      mf_clock_s0 <= 2'd0;
+      mf_first_s0 <= (mf_head_phase == 2'd0);
+      mf_final_s0 <= mf_head_complete;
+      mf_sym_ok   <= mf_head_in_seq;
+      mf_sym_next <= mf_head_phase + 1'b1;
+      if (mf_head_phase == 2'd0) begin
+        mf_sym_parity <= mf_head_parity;
+        mf_sym_base   <= mf_head_sidx;
+      end
+      if (mf_head_complete) begin
+        mf_sym_count  <= mf_sym_count + 1'b1;
+        mf_fin_id     <= mf_sym_count;
+        mf_fin_parity <= mf_sym_parity;
+        mf_fin_base   <= mf_sym_base;
+      end
+    end else if (mf_busy_s0) begin
+      mf_busy_s0  <= (mf_clock_s0 != LAST_CLOCK);
+      mf_clock_s0 <= mf_clock_s0 + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mf_fifo_pop) begin
+      mf_phase_s0 <= mf_head_phase;
+      mf_i_s0     <= mf_head_i;
+      mf_q_s0     <= mf_head_q;
+    end
+  end
+
+  // ==========================================================================
+  // Control pipeline
+  // ==========================================================================
+  reg       mf_valid_s1;
+  reg       mf_valid_s2;
+  reg       mf_valid_s3;
+  reg       mf_valid_s4;
+  reg       mf_valid_s5;
+  reg [1:0] mf_clock_s1;
+  reg [1:0] mf_clock_s2;
+  reg [1:0] mf_clock_s3;
+  reg [1:0] mf_clock_s4;
+  reg [1:0] mf_clock_s5;
+  reg       mf_first_s1;
+  reg       mf_first_s2;
+  reg       mf_first_s3;
+  reg       mf_final_s1;
+  reg       mf_final_s2;
+  reg       mf_final_s3;
+  reg       mf_final_s4;
+  reg       mf_final_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_valid_s1 <= 1'b0;
+      mf_valid_s2 <= 1'b0;
+      mf_valid_s3 <= 1'b0;
+      mf_valid_s4 <= 1'b0;
+      mf_valid_s5 <= 1'b0;
+      mf_clock_s1 <= 2'd0;
+      mf_clock_s2 <= 2'd0;
+      mf_clock_s3 <= 2'd0;
+      mf_clock_s4 <= 2'd0;
+      mf_clock_s5 <= 2'd0;
+      mf_first_s1 <= 1'b0;
+      mf_first_s2 <= 1'b0;
+      mf_first_s3 <= 1'b0;
+      mf_final_s1 <= 1'b0;
+      mf_final_s2 <= 1'b0;
+      mf_final_s3 <= 1'b0;
+      mf_final_s4 <= 1'b0;
+      mf_final_s5 <= 1'b0;
+    end else begin
+      mf_valid_s1 <= mf_busy_s0 && !reg_commit_acq;
+      mf_valid_s2 <= mf_valid_s1 && !reg_commit_acq;
+      mf_valid_s3 <= mf_valid_s2 && !reg_commit_acq;
+      mf_valid_s4 <= mf_valid_s3 && !reg_commit_acq;
+      mf_valid_s5 <= mf_valid_s4 && !reg_commit_acq;
+      mf_clock_s1 <= mf_clock_s0;
+      mf_clock_s2 <= mf_clock_s1;
+      mf_clock_s3 <= mf_clock_s2;
+      mf_clock_s4 <= mf_clock_s3;
+      mf_clock_s5 <= mf_clock_s4;
+      mf_first_s1 <= mf_first_s0;
+      mf_first_s2 <= mf_first_s1;
+      mf_first_s3 <= mf_first_s2;
+      mf_final_s1 <= mf_final_s0 && mf_busy_s0;
+      mf_final_s2 <= mf_final_s1;
+      mf_final_s3 <= mf_final_s2;
+      mf_final_s4 <= mf_final_s3 && mf_valid_s3;
+      mf_final_s5 <= mf_final_s4 && mf_valid_s4;
+    end
+  end
+
+  // ==========================================================================
+  // Correlator lanes
+  // ==========================================================================
+  // Lane j at issue clock c serves correlator {bank, prev, cur} = {c, j}, so
+  // one issue clock finishes two whole (bank, prev) groups.
+  reg  [           PCPM_SMP_W-1:0] mf_i_s1;
+  reg  [           PCPM_SMP_W-1:0] mf_q_s1;
+  wire [NUM_LANES*PCPM_CORR_W-1:0] mf_sat_re_s5;
+  wire [NUM_LANES*PCPM_CORR_W-1:0] mf_sat_im_s5;
+
+  always @(posedge clk) begin
+    mf_i_s1 <= mf_i_s0;
+    mf_q_s1 <= mf_q_s0;
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+      localparam [2:0] LANE_ID = lane;
+
+      wire        [ COEF_W-1:0] rom_re;
+      wire        [ COEF_W-1:0] rom_im;
+      reg signed  [ COEF_W-1:0] coef_re_s1;
+      reg signed  [ COEF_W-1:0] coef_im_s1;
+      reg signed  [ PROD_W-1:0] prod_rr_s2;
+      reg signed  [ PROD_W-1:0] prod_qi_s2;
+      reg signed  [ PROD_W-1:0] prod_ri_s2;
+      reg signed  [ PROD_W-1:0] prod_qr_s2;
+      reg signed  [CPROD_W-1:0] prod_re_s3;
+      reg signed  [CPROD_W-1:0] prod_im_s3;
+      reg signed  [  ACC_W-1:0] acc_re      [0:3];
+      reg signed  [  ACC_W-1:0] acc_im      [0:3];
+      wire signed [  ACC_W-1:0] base_re_s3;
+      wire signed [  ACC_W-1:0] base_im_s3;
+      wire signed [  ACC_W-1:0] sum_re_s3;
+      wire signed [  ACC_W-1:0] sum_im_s3;
+      reg signed  [  SHIFT_W:0] sum_re_s4;
+      reg signed  [  SHIFT_W:0] sum_im_s4;
+      reg signed  [SHIFT_W-1:0] shift_re_s5;
+      reg signed  [SHIFT_W-1:0] shift_im_s5;
+
+      // Reference lookup
+      pcpm_mf_rom u_rom (
+          .rom_set  (reg_index_pair),
+          .rom_bank (mf_clock_s0[1]),
+          .rom_pair ({mf_clock_s0[0], LANE_ID}),
+          .rom_phase(mf_phase_s0),
+          .rom_re   (rom_re),
+          .rom_im   (rom_im)
+      );
+
+      always @(posedge clk) begin
+        coef_re_s1 <= rom_re;
+        coef_im_s1 <= rom_im;
+      end
+
+      // Real products
+      always @(posedge clk) begin
+        prod_rr_s2 <= $signed(mf_i_s1) * coef_re_s1;
+        prod_qi_s2 <= $signed(mf_q_s1) * coef_im_s1;
+        prod_ri_s2 <= $signed(mf_i_s1) * coef_im_s1;
+        prod_qr_s2 <= $signed(mf_q_s1) * coef_re_s1;
+      end
+
+      // Complex sum
+      always @(posedge clk) begin
+        prod_re_s3 <= {prod_rr_s2[PROD_W-1], prod_rr_s2} - {prod_qi_s2[PROD_W-1], prod_qi_s2};
+        prod_im_s3 <= {prod_ri_s2[PROD_W-1], prod_ri_s2} + {prod_qr_s2[PROD_W-1], prod_qr_s2};
+      end
+
+      // Integrate and dump
+      assign base_re_s3 = mf_first_s3 ? {ACC_W{1'b0}} : acc_re[mf_clock_s3];
+      assign base_im_s3 = mf_first_s3 ? {ACC_W{1'b0}} : acc_im[mf_clock_s3];
+      assign sum_re_s3  = base_re_s3 + {{(ACC_W - CPROD_W) {prod_re_s3[CPROD_W-1]}}, prod_re_s3};
+      assign sum_im_s3  = base_im_s3 + {{(ACC_W - CPROD_W) {prod_im_s3[CPROD_W-1]}}, prod_im_s3};
+
+      always @(posedge clk) begin
+        if (mf_valid_s3) begin
+          acc_re[mf_clock_s3] <= sum_re_s3;
+          acc_im[mf_clock_s3] <= sum_im_s3;
+        end
+        sum_re_s4 <= sum_re_s3[ACC_W-1:ROUND_SHIFT-1];
+        sum_im_s4 <= sum_im_s3[ACC_W-1:ROUND_SHIFT-1];
+      end
+
+      // Round half up and saturate
+      always @(posedge clk) begin
+        shift_re_s5 <= sum_re_s4[SHIFT_W:1] + {{(SHIFT_W - 1) {1'b0}}, sum_re_s4[0]};
+        shift_im_s5 <= sum_im_s4[SHIFT_W:1] + {{(SHIFT_W - 1) {1'b0}}, sum_im_s4[0]};
+      end
+
+      assign mf_sat_re_s5[lane*PCPM_CORR_W+:PCPM_CORR_W] =
+          (shift_re_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
+          (shift_re_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : shift_re_s5[PCPM_CORR_W-1:0];
+      assign mf_sat_im_s5[lane*PCPM_CORR_W+:PCPM_CORR_W] =
+          (shift_im_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
+          (shift_im_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : shift_im_s5[PCPM_CORR_W-1:0];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Correlation history
+  // ==========================================================================
+  // Word {slot, bank, prev} holds the four correlations of U(n) = 0..3. The
+  // history is a flat register because synthesis refuses arrays of this size.
+  reg  [HIST_WORDS*GROUP_W-1:0] mf_hist_re;
+  reg  [HIST_WORDS*GROUP_W-1:0] mf_hist_im;
+  reg  [         NUM_SLOTS-1:0] mf_slot_valid;
+  reg  [      PCPM_SYMID_W-1:0] mf_slot_id     [0:NUM_SLOTS-1];
+  reg  [         NUM_SLOTS-1:0] mf_slot_parity;
+  reg  [            SIDX_W-1:0] mf_slot_base   [0:NUM_SLOTS-1];
+  wire [           SLOT_AW-1:0] mf_fin_slot;
+  wire                          mf_sym_done;
+
+  assign mf_fin_slot = mf_fin_id[SLOT_AW-1:0];
+  assign mf_sym_done = mf_valid_s5 && mf_final_s5 && (mf_clock_s5 == LAST_CLOCK);
+
+  always @(posedge clk) begin
+    if (mf_valid_s5 && mf_final_s5) begin
+      mf_hist_re[{mf_fin_slot, mf_clock_s5}*(2*GROUP_W)+:2*GROUP_W] <= mf_sat_re_s5;
+      mf_hist_im[{mf_fin_slot, mf_clock_s5}*(2*GROUP_W)+:2*GROUP_W] <= mf_sat_im_s5;
+    end
+    if (mf_sym_done) begin
+      mf_slot_id[mf_fin_slot]   <= mf_fin_id;
+      mf_slot_base[mf_fin_slot] <= mf_fin_base;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_slot_valid  <= {NUM_SLOTS{1'b0}};
+      mf_slot_parity <= {NUM_SLOTS{1'b0}};
+    end else if (reg_commit_acq) begin
+      mf_slot_valid <= {NUM_SLOTS{1'b0}};
+    end else if (mf_sym_done) begin
+      mf_slot_valid[mf_fin_slot]  <= 1'b1;
+      mf_slot_parity[mf_fin_slot] <= mf_fin_parity;
+    end
+  end
+
+  // ==========================================================================
+  // Symbol output
+  // ==========================================================================
+  reg                     mf_out_busy;
+  reg  [             2:0] mf_out_beat;
+  reg  [     SLOT_AW-1:0] mf_out_slot;
+  reg                     mf_out_parity;
+  reg  [PCPM_SYMID_W-1:0] mf_out_id;
+  wire [     SLOT_AW+2:0] mf_out_word;
+
+  assign mf_out_word = {mf_out_slot, mf_out_parity ^ mf_out_beat[2], mf_out_beat[1:0]};
+
+  // A symbol already handed to the output is sent whole even across a
+  // commit, because the branch-metric unit frames its input on mf_last.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_out_busy   <= 1'b0;
+      mf_out_beat   <= 3'd0;
+      mf_out_slot   <= {SLOT_AW{1'b0}};
+      mf_out_parity <= 1'b0;
+      mf_out_id     <= {PCPM_SYMID_W{1'b0}};
+    end else if (mf_sym_done && !reg_commit_acq) begin
+      mf_out_busy   <= 1'b1;
+      mf_out_beat   <= 3'd0;
+      mf_out_slot   <= mf_fin_slot;
+      mf_out_parity <= mf_fin_parity;
+      mf_out_id     <= mf_fin_id;
+    end else if (mf_out_busy) begin
+      mf_out_busy <= (mf_out_beat != LAST_BEAT);
+      mf_out_beat <= mf_out_beat + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_valid    <= 1'b0;
+      mf_hyp      <= 1'b0;
+      mf_prev_sym <= 2'd0;
+      mf_last     <= 1'b0;
+      mf_sym_id   <= {PCPM_SYMID_W{1'b0}};
+      mf_corr_re  <= {GROUP_W{1'b0}};
+      mf_corr_im  <= {GROUP_W{1'b0}};
+    end else begin
+      mf_valid <= mf_out_busy;
+      mf_last  <= mf_out_busy && (mf_out_beat == LAST_BEAT);
+      if (mf_out_busy) begin
+        mf_hyp      <= mf_out_beat[2];
+        mf_prev_sym <= mf_out_beat[1:0];
+        mf_sym_id   <= mf_out_id;
+        mf_corr_re  <= mf_hist_re[mf_out_word*GROUP_W+:GROUP_W];
+        mf_corr_im  <= mf_hist_im[mf_out_word*GROUP_W+:GROUP_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tentative decision requests
+  // ==========================================================================
+  reg                     mf_req_valid;
+  reg  [PCPM_SYMID_W-1:0] mf_req_id;
+  reg  [             3:0] mf_req_pair;
+  reg  [PCPM_PHASE_W-1:0] mf_req_phase;
+  reg                     mf_req_hyp;
+  wire                    mf_req_take;
+  wire                    mf_req_drop;
+  wire [     SLOT_AW-1:0] mf_req_slot;
+  wire                    mf_req_hit;
+  wire                    mf_req_bank;
+  wire [     SLOT_AW+2:0] mf_req_word;
+  wire [ PCPM_CORR_W-1:0] mf_req_on_re;
+  wire [ PCPM_CORR_W-1:0] mf_req_on_im;
+
+  reg                     mf_lk_valid;
+  reg  [      SIDX_W-1:0] mf_lk_base;
+  reg                     mf_lk_bank;
+  reg  [             3:0] mf_lk_pair;
+  reg  [       CTX_W-1:0] mf_lk_ctx;
+  wire                    mf_el_busy;
+
+  assign mf_req_take  = mf_req_valid && !mf_el_busy && !mf_lk_valid;
+  assign mf_req_drop  = vit_tent_valid && mf_req_valid && !mf_req_take;
+  assign mf_req_slot  = mf_req_id[SLOT_AW-1:0];
+  assign mf_req_hit   = mf_slot_valid[mf_req_slot] && (mf_slot_id[mf_req_slot] == mf_req_id);
+  assign mf_req_bank  = mf_slot_parity[mf_req_slot] ^ mf_req_hyp;
+  assign mf_req_word  = {mf_req_slot, mf_req_bank, mf_req_pair[3:2]};
+  assign mf_req_on_re = mf_hist_re[{mf_req_word, mf_req_pair[1:0]}*PCPM_CORR_W+:PCPM_CORR_W];
+  assign mf_req_on_im = mf_hist_im[{mf_req_word, mf_req_pair[1:0]}*PCPM_CORR_W+:PCPM_CORR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_req_valid <= 1'b0;
+      mf_req_id    <= {PCPM_SYMID_W{1'b0}};
+      mf_req_pair  <= 4'd0;
+      mf_req_phase <= {PCPM_PHASE_W{1'b0}};
+      mf_req_hyp   <= 1'b0;
+    end else if (reg_commit_acq) begin
+      mf_req_valid <= 1'b0;
+    end else if (vit_tent_valid && (!mf_req_valid || mf_req_take)) begin
+      mf_req_valid <= 1'b1;
+      mf_req_id    <= vit_tent_sym_id;
+      mf_req_pair  <= vit_tent_pair;
+      mf_req_phase <= vit_tent_phase;
+      mf_req_hyp   <= vit_tent_hyp;
+    end else if (mf_req_take) begin
+      mf_req_valid <= 1'b0;
+    end
+  end
+
+  // A request whose symbol has left the history (or was flushed) is dropped
+  // here. The checker flags the overwritten case.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_lk_valid <= 1'b0;
+    end else begin
+      mf_lk_valid <= mf_req_take && mf_req_hit && !reg_commit_acq;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mf_req_take) begin
+      mf_lk_base <= mf_slot_base[mf_req_slot];
+      mf_lk_bank <= mf_req_bank;
+      mf_lk_pair <= mf_req_pair;
+      mf_lk_ctx  <= {mf_req_id, mf_req_phase, mf_req_on_re, mf_req_on_im};
+    end
+  end
+
+  // ==========================================================================
+  // Early and late correlator
+  // ==========================================================================
+  wire [CTX_W-1:0] mf_el_ctx;
+
+  pcpm_mf_el #(
+      .CTX_W(CTX_W)
+  ) u_el (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .el_set      (reg_index_pair),
+      .el_flush    (reg_commit_acq),
+      .el_smp_valid(nco_valid),
+      .el_smp_index(mf_sidx_in),
+      .el_smp_i    (nco_i),
+      .el_smp_q    (nco_q),
+      .el_start    (mf_lk_valid),
+      .el_base     (mf_lk_base),
+      .el_bank     (mf_lk_bank),
+      .el_pair     (mf_lk_pair),
+      .el_ctx      (mf_lk_ctx),
+      .el_busy     (mf_el_busy),
+      .el_valid    (mf_dec_valid),
+      .el_ctx_out  (mf_el_ctx),
+      .el_early_re (mf_dec_early_re),
+      .el_early_im (mf_dec_early_im),
+      .el_late_re  (mf_dec_late_re),
+      .el_late_im  (mf_dec_late_im)
+  );
+
+  assign {mf_dec_sym_id, mf_dec_phase, mf_dec_on_re, mf_dec_on_im} = mf_el_ctx;
+
+  // ==========================================================================
+  // Overrun event
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_ev_overrun <= 1'b0;
+    end else begin
+      mf_ev_overrun <= (nco_valid && mf_fifo_full && !reg_commit_acq) || mf_req_drop;
+    end
+  end
+
+endmodule
+
+`default_nettype wire
