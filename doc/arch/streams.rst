@@ -144,7 +144,8 @@ The control signals from the acquisition controller are listed below.
      - Strobe that clears the carrier loop integrators and the NCO phase.
    * - ``sync_timing_corr``
      - 26
-     - Signed correction added to the Farrow step, in step LSBs.
+     - Signed correction added to the Farrow step, in step LSBs. It is
+       positive when the samples are early, so the step grows.
    * - ``sync_slip``
      - 1
      - Strobe that slips the symbol phase by one sample.

@@ -147,8 +147,8 @@ localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
 localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
-localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0A04;
-localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_0E06;
+localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0C04;
+localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_1006;
 localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0C05;
 localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_1007;
 // ACQ_DWELL1: [15:0] search dwell per phase, [31:16] FLL dwell (symbols)
@@ -160,10 +160,10 @@ localparam [31:0] PCPM_R_ACQ_LOST        = 32'h0040_05DC;
 // LOCK_WIN: [3:0] carrier, [7:4] timing, [11:8] trellis window, log2 symbols
 localparam [31:0] PCPM_R_LOCK_WIN        = 32'h0000_0666;
 // LOCK_CAR, LOCK_TIM, LOCK_TRL: [15:0] lock threshold, [31:16] unlock threshold
-localparam [31:0] PCPM_R_LOCK_CAR        = 32'h0000_0000;
-localparam [31:0] PCPM_R_LOCK_TIM        = 32'h0000_0000;
-localparam [31:0] PCPM_R_LOCK_TRL        = 32'h0000_0000;
+localparam [31:0] PCPM_R_LOCK_CAR        = 32'h1000_2000;
+localparam [31:0] PCPM_R_LOCK_TIM        = 32'h4000_3000;
+localparam [31:0] PCPM_R_LOCK_TRL        = 32'h1000_2000;
 // RESOLVER: [15:0] window (symbols), [31:16] switch margin
-localparam [31:0] PCPM_R_RESOLVER        = 32'h0000_0040;
+localparam [31:0] PCPM_R_RESOLVER        = 32'h4000_0040;
 // FLL_SETTLE: [15:0] settled threshold on the filtered FLL error
-localparam [31:0] PCPM_R_FLL_SETTLE      = 32'h0000_0000;
+localparam [31:0] PCPM_R_FLL_SETTLE      = 32'h0000_0020;

@@ -1,0 +1,468 @@
+=========================================
+pcpm_nco carrier NCO and derotator
+=========================================
+
+1. Design
+=========
+
+``pcpm_nco`` removes the carrier and the mean tilt ramp from every 4-sps
+sample and closes the two carrier loops. A 32-bit phase accumulator advances
+once per sample by a frequency word, the sum of the loop frequency
+integrator and the tilt ramp of the committed index pair. Each sample is
+rotated by exp(−jθ), where θ is the accumulator plus a phase offset that
+collects the proportional kicks of the PLL. The frequency integrator is
+shared: the FLL drives it during acquisition, and the integral path of the
+PLL drives it from the PLL state onward. It has three parts:
+
+* ``pcpm_nco``: frequency word, phase accumulator, derotator, PLL phase
+  detector and loop filter, frequency integrator.
+* ``pcpm_nco_sincos``: quarter-wave sine table and quadrant fold.
+* ``pcpm_nco_fll``: lag-product frequency discriminator, symbol sum and the
+  settling filter behind ``nco_fll_err``.
+
+Phases are in units of 2^−32 cycle and frequencies in 2^−32 cycle per
+sample. All arithmetic is two's complement. ⌊x⌋ is the floor, so an
+arithmetic right shift of a negative value rounds toward −∞.
+
+2. Ports
+========
+
+The ports are listed below. The streams are those of the unit interfaces
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and datapath reset, active low
+   * - ``reg_index_pair``
+     - in
+     - 2
+     - Index pair, selects the ramp (3 acts as 0)
+   * - ``reg_fll_gain``
+     - in
+     - 5
+     - FLL gain shift G
+   * - ``reg_pll_kp_acq``, ``reg_pll_ki_acq``
+     - in
+     - 5, 5
+     - PLL shifts with ``sync_gear`` low
+   * - ``reg_pll_kp_trk``, ``reg_pll_ki_trk``
+     - in
+     - 5, 5
+     - PLL shifts with ``sync_gear`` high
+   * - ``reg_commit_acq``
+     - in
+     - 1
+     - Clears the loops, like ``sync_loop_clear``
+   * - ``sync_fll_en``, ``sync_pll_en``
+     - in
+     - 1, 1
+     - Close the FLL, close the PLL
+   * - ``sync_gear``
+     - in
+     - 1
+     - Selects the tracking shifts
+   * - ``sync_freq_hold``
+     - in
+     - 1
+     - Holds the frequency integrator
+   * - ``sync_loop_clear``
+     - in
+     - 1
+     - Clears the integrator, the phase and the FLL state
+   * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``, ``rsmp_sym_phase``,
+       ``rsmp_parity``
+     - in
+     - 1, 16, 16, 2, 1
+     - Resampled samples and their tags
+   * - ``ssp_dec_valid``, ``ssp_yon_re``, ``ssp_yon_im``
+     - in
+     - 1, 18, 18
+     - Decided on-time correlation Y_on
+   * - ``nco_valid``, ``nco_i``, ``nco_q``, ``nco_sym_phase``,
+       ``nco_parity``
+     - out
+     - 1, 16, 16, 2, 1
+     - Derotated samples, tags unchanged, 6 clocks after the input
+   * - ``nco_freq``
+     - out
+     - 32
+     - Frequency integrator F, signed, without the ramp
+   * - ``nco_fll_err``
+     - out
+     - 16
+     - Filtered FLL error, signed (section 4.3)
+
+3. Derotation
+=============
+
+3.1 Phase accumulator
+---------------------
+
+The tilt ramp R of the index pair is the ``PCPM_RAMP_*`` value in 1/256
+cycle per sample, so the ramp word is R·2^24. The frequency word and the
+derotation angle are
+
+.. math::
+
+   W = (F + R \cdot 2^{24}) \bmod 2^{32}, \qquad
+   \theta_n = (A_n + P) \bmod 2^{32}, \qquad A_{n+1} = (A_n + W) \bmod 2^{32},
+
+where A is the accumulator, P the PLL phase offset and n counts input
+samples. A and P wrap modulo one cycle by design. W is a register loaded
+every clock from F and a registered copy of R, so a change of F reaches W
+one clock later and a change of ``reg_index_pair`` two clocks later. The
+sample presented in clock c uses the A, P and W held in clock c.
+
+3.2 Sine and cosine
+-------------------
+
+Only the top byte p = θ[31:24] addresses the table. The table holds one
+quarter wave of 64 entries,
+
+.. math::
+
+   S(k) = \mathrm{round}\left(32767 \sin\frac{(k + 1/2)\,2\pi}{256}\right),
+   \qquad k = 0 \ldots 63,
+
+rounded to the nearest integer, so the angle used is (p + 1/2)·2π/256. With
+quadrant q = p[7:6] and k = p[5:0], the 16-bit signed values are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - q
+     - cos
+     - sin
+   * - 0
+     - S(63 − k)
+     - S(k)
+   * - 1
+     - −S(k)
+     - S(63 − k)
+   * - 2
+     - −S(63 − k)
+     - −S(k)
+   * - 3
+     - S(k)
+     - −S(63 − k)
+
+The first entries are S(0) = 402, S(1) = 1206 and S(2) = 2009, and the last
+are S(62) = 32745 and S(63) = 32765.
+
+3.3 Rotation
+------------
+
+With x = I + jQ the input sample and (c, s) the table pair of θ,
+
+.. math::
+
+   y_I = \mathrm{sat}\left(\left\lfloor\frac{Ic + Qs + 2^{14}}{2^{15}}\right\rfloor\right),
+   \qquad
+   y_Q = \mathrm{sat}\left(\left\lfloor\frac{Qc - Is + 2^{14}}{2^{15}}\right\rfloor\right),
+
+with sat() limiting to −32768..32767. Only inputs near the corners of the
+I/Q square can saturate. The tags travel with the sample, and ``nco_valid``
+follows ``rsmp_valid`` by exactly 6 clocks.
+
+3.4 Accuracy
+------------
+
+The angle error of the table is at most half a step, π/256 rad (0.70°),
+uniform with 0.41° rms. Each output part therefore lies within
+\|x\|·sin(π/256) + 1 LSB of the ideal rotation, which the testbench checks.
+At the AGC level (\|x\| near 6,400) the rms phase error is −43 dBc of the
+signal, which costs about 0.003 dB at the Es/N0 of BER 1e-3 and leaves
+almost all of the 0.4 dB implementation-loss budget to the detector and the
+loops. The 15-bit amplitude adds less than 0.2 LSB. A finer table would
+halve an error that is already negligible, so 64 entries were kept.
+
+4. Frequency discriminator
+==========================
+
+4.1 Lag product
+---------------
+
+Every derotated output y_n = (y_I, y_Q) forms a lag product with the output
+before it, y_{n−1}, whatever their tags. Reset sets the previous output to
+zero, and a clear does not change it. The product is scaled and saturated
+to 16 bits,
+
+.. math::
+
+   z_{re} = \mathrm{sat}\left(\left\lfloor\frac{y_I p_I + y_Q p_Q + 2^{13}}{2^{14}}\right\rfloor\right),
+   \qquad
+   z_{im} = \mathrm{sat}\left(\left\lfloor\frac{y_Q p_I - y_I p_Q + 2^{13}}{2^{14}}\right\rfloor\right),
+
+where (p_I, p_Q) = y_{n−1}. Because the derotation adds the tilt ramp, the
+lag product carries a known rotation of −2πR/256 per sample. It is rotated
+back, and only the imaginary part is kept:
+
+.. math::
+
+   e_n = \left\lfloor\frac{z_{im} C_R + z_{re} S_R + 2^{14}}{2^{15}}\right\rfloor .
+
+The constants are listed below, round(32767 cos) and round(32767 sin) of
+2πR/256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - ``reg_index_pair``
+     - R
+     - C_R
+     - S_R
+   * - 0, 3
+     - −27
+     - 25832
+     - −20159
+   * - 1
+     - −33
+     - 22594
+     - −23731
+   * - 2
+     - −57
+     - 5602
+     - −32285
+
+The constants are registered from ``reg_index_pair``, one clock after it
+changes.
+
+4.2 Symbol sum
+--------------
+
+The e_n of one symbol are summed in 20 bits. The sum closes on the output
+whose ``nco_sym_phase`` is 3 and restarts at zero. That symbol error E is
+presented 6 clocks after the output with phase 3 (``nco_valid`` of that
+output in clock m, E in clock m + 6). For a tone of amplitude A and
+frequency error δ rad per sample, E ≈ 4 (A²/2^14) sin δ, about 10,000·δ at
+A = 6,400. Because E is an integer, a clean carrier leaves the loop within
+about 2e−5 cycle per sample of the true frequency. A clear empties the sum
+and drops the products in flight.
+
+4.3 Settling filter
+-------------------
+
+``nco_fll_err`` is a leaky mean of E over about 64 symbols, held in a
+28-bit register M with 6 fraction bits:
+
+.. math::
+
+   M \leftarrow M + \left(E - \lfloor M / 64 \rfloor\right), \qquad
+   \texttt{nco\_fll\_err} = \mathrm{sat}_{16}\left(\lfloor M / 64 \rfloor\right).
+
+The update uses the M of the clock of E. M takes its new value 2 clocks
+after E, and ``nco_fll_err`` 3 clocks after E. The magnitude of
+M stays below 64 times the largest \|E\| plus 64, so M cannot overflow. It
+runs whether or not the FLL is enabled and is cleared by a clear.
+
+With modulated data the lag phase carries the data phase walk, which
+averages out only slowly. With random quaternary data at h near 0.3 the
+filtered error has a standard deviation of several hundred, so the settle
+threshold is met only on a clean carrier, and the FLL dwell normally ends
+the FLL state.
+
+5. Carrier loops
+================
+
+5.1 FLL increment
+-----------------
+
+When E is presented with ``sync_fll_en`` high, the increment
+
+.. math::
+
+   \Delta_F = \mathrm{sat}_{32}\left(\left\lfloor E \cdot 2^{20} / 2^{G} \right\rfloor\right)
+
+is formed, G being ``reg_fll_gain`` at that clock, and reaches the
+integrator as in section 5.4. The first-order loop gain per symbol is about
+2^(20−G)·1.46e−5 at A = 6,400, times the mean of cos of the data lag phase.
+At the default G = 12 this is 0.0037, a time constant near 300 symbols.
+
+With random data, F wanders because the data phase walk averages out only
+slowly. On the quaternary CPM-like signal of the testbench (rectangular
+pulse, h = 9/32) its standard deviation was 0.0022 cycle per sample (0.9% of
+the symbol rate) at G = 12 and 0.0011 at G = 14. The FLL thus narrows a 2%
+offset to about 1%, and the PLL must pull in from there.
+
+5.2 PLL phase error
+-------------------
+
+On ``ssp_dec_valid`` with ``sync_pll_en`` high, the error e is taken from
+Y_on as listed below. Beyond 90° the imaginary part folds back toward zero,
+so the error is pinned to full scale instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - e
+   * - Re(Y_on) < 0
+     - +32767 if Im(Y_on) ≥ 0, else −32767
+   * - Im(Y_on) > 32767
+     - +32767
+   * - Im(Y_on) < −32767
+     - −32767
+   * - otherwise
+     - Im(Y_on)
+
+The shifts kp and ki are taken in the same clock, the tracking pair when
+``sync_gear`` is high and the acquisition pair otherwise.
+
+5.3 PLL filter
+--------------
+
+With w = e·2^14 (32 bits signed), the proportional and integral terms are
+
+.. math::
+
+   P \leftarrow (P + \lfloor w / 2^{kp} \rfloor) \bmod 2^{32}, \qquad
+   \Delta_P = \lfloor w / 2^{ki} \rfloor .
+
+P is the phase offset of section 3.1. For ``ssp_dec_valid`` in clock d, P
+changes in clock d + 3 and is used by a sample presented in that clock.
+
+5.4 Frequency integrator
+------------------------
+
+The FLL and PLL increments are added in 33 bits (an increment absent in a
+clock counts as zero) and then to F with saturation:
+
+.. math::
+
+   F \leftarrow \min\left(\max\left(F + \Delta_F + \Delta_P,\ -2^{31}\right),\ 2^{31} - 1\right).
+
+F never wraps, which the bound checker asserts. The update is skipped while
+``sync_freq_hold`` is high in the update clock. ``nco_freq`` shows F. The
+timing of an update is listed below, counted from the clock of E or of
+``ssp_dec_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Source
+     - Update clock
+     - ``nco_freq``
+     - W
+   * - FLL (E in clock m + 6)
+     - m + 9
+     - m + 10
+     - m + 11
+   * - PLL (``ssp_dec_valid`` in d)
+     - d + 3
+     - d + 4
+     - d + 5
+
+An FLL and a PLL increment that reach the update clock together are applied
+as one sum. ``sync_freq_hold`` is sampled in the update clock.
+
+5.5 Clear
+---------
+
+``sync_loop_clear`` or ``reg_commit_acq`` high in a clock sets F, A and P to
+zero at the end of that clock, empties the FLL symbol sum and settling
+filter, and drops every increment in flight. A sample presented in the clear
+clock still uses the old A and P, and the next one uses θ = 0.
+
+6. Gains
+========
+
+The default shifts assume \|Y_on\| near 4A = 25,600, the correlation of the
+matched filter at the AGC reference. For a phase error φ, e ≈ \|Y_on\| φ, and
+the loop gains per symbol are
+
+.. math::
+
+   K_p = 2\pi\,|Y_{on}|\,2^{-18-kp}, \qquad K_i = 2\pi\,|Y_{on}|\,2^{-16-ki}.
+
+The defaults are listed below, for \|Y_on\| = 25,600.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 10 20 20 20
+
+   * - Register
+     - kp
+     - ki
+     - K_p
+     - K_i
+     - Damping
+   * - ``PLL_ACQ``
+     - 4
+     - 12
+     - 0.038
+     - 6.0e−4
+     - 0.78
+   * - ``PLL_TRK``
+     - 6
+     - 16
+     - 0.0096
+     - 3.7e−5
+     - 0.78
+
+The loop delay from a sample to its correction is up to D + 4 = 8 symbols at
+the top rate. At the acquisition gains the crossover lies near 0.05 rad per
+symbol, where 8 symbols of delay take about 23° of phase margin, so the
+acquisition shifts should not be lowered further. A closed-loop test with 6
+symbols of delay and ideal decisions pulls in a frequency step of 1% of the
+symbol rate within its 600 symbols.
+
+7. Reset
+========
+
+``rst_n`` clears every register, except that the ramp register and W reset
+to the ramp of pair 0. W therefore holds that ramp for the first two clocks
+after reset, whatever the index pair. The table needs no reset.
+
+8. Verification
+===============
+
+The unit testbench is run from the repository root with
+``poppy sim -f dv/unit/nco/files.f --top tb_nco --seed 1``. Its reference
+model follows this document. The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Check
+   * - ``derotate_tone``, ``derotate_random``
+     - Bit-exact output, 6-clock latency, tags, and the bound of section 3.4
+       against an ideal rotation, for a tone and for full-range random
+       samples
+   * - ``tilt_ramp_pair0`` to ``pair3``
+     - Bit-exact output of a constant input under each ramp
+   * - ``fll_error_sign``
+     - Sign and size of ``nco_fll_err`` with the loop open
+   * - ``fll_tone_plus_2pct``, ``fll_tone_minus_2pct``, ``fll_tone_pair1``,
+       ``fll_tone_pair2``
+     - F within 5e−5 cycle per sample of the offset after 1,000 symbols,
+       ±2% with pair 0 and 1.6% with pairs 1 and 2
+   * - ``fll_cpm_plus_2pct``, ``fll_cpm_minus_2pct``
+     - Mean F within 0.0015 cycle per sample on a quaternary CPM-like signal
+   * - ``pll_filter_exact``
+     - F and P after each update, both gears, the fold and the clamp
+   * - ``pll_phase_step``, ``pll_phase_and_frequency_step``,
+       ``pll_pull_in_1pct``
+     - Closed loop with 6 symbols of delay and ideal decisions: a 40° step, a
+       −72° step with a 0.08% frequency step, and a 1% frequency step
+   * - ``freq_hold``, ``clear_by_*``
+     - Hold, and clear by either strobe
+   * - ``freq_saturation``
+     - F reaches a limit without wrapping, also asserted by the checker
+   * - ``reset_mid_run``
+     - Reset during FLL operation

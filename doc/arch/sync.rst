@@ -1,0 +1,487 @@
+==============================================
+pcpm_sync timing loop, lock and acquisition
+==============================================
+
+1. Design
+=========
+
+``pcpm_sync`` closes the symbol timing loop, judges carrier, timing and
+trellis lock, and runs the acquisition controller that steers the carrier
+loops, the symbol phase and the hypothesis. Everything in it runs on symbol
+strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has four parts:
+
+* ``pcpm_sync``: carrier lock value, trellis lock gating and the wiring.
+* ``pcpm_sync_tloop``: early-late timing detector and proportional-integral
+  loop filter.
+* ``pcpm_sync_lock``: windowed mean with hysteresis, used three times.
+* ``pcpm_sync_ctrl``: acquisition state machine, symbol phase search and
+  resolver handling.
+
+All values are two's complement. ⌊x⌋ is the floor, so an arithmetic right
+shift of a negative value rounds toward −∞. sat_n() limits to the range of
+an n-bit signed value.
+
+2. Ports
+========
+
+The ports are listed below. The streams and controls are those of the unit
+interfaces document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and datapath reset, active low
+   * - ``reg_enable``, ``reg_acq_restart``, ``reg_commit_acq``
+     - in
+     - 1, 1, 1
+     - Enable, restart strobes (section 5.2)
+   * - ``reg_tim_kp_acq``, ``reg_tim_ki_acq``, ``reg_tim_kp_trk``,
+       ``reg_tim_ki_trk``
+     - in
+     - 5 each
+     - Timing loop shifts
+   * - ``reg_search_dwell``, ``reg_fll_dwell``, ``reg_pll_dwell``,
+       ``reg_verify_win``, ``reg_lost_timeout``, ``reg_lost_win``
+     - in
+     - 16 each
+     - Dwell lengths in symbols
+   * - ``reg_car_win``, ``reg_tim_win``, ``reg_trl_win``
+     - in
+     - 4 each
+     - Lock windows, log2 symbols
+   * - ``reg_car_on``, ``reg_car_off``, ``reg_tim_on``, ``reg_tim_off``,
+       ``reg_trl_on``, ``reg_trl_off``
+     - in
+     - 16 each
+     - Lock and unlock thresholds, unsigned
+   * - ``reg_res_switch``
+     - in
+     - 16
+     - Resolver margin that switches the hypothesis
+   * - ``reg_fll_settle``
+     - in
+     - 16
+     - Settled threshold on ``nco_fll_err``
+   * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
+     - in
+     - 1, 18 per part
+     - Decided correlations. The imaginary parts of Y_e and Y_l are unused.
+   * - ``ssp_srch_valid``, ``ssp_srch_a``, ``ssp_srch_b``
+     - in
+     - 1, 20, 20
+     - Search metrics. ``ssp_srch_valid`` is the symbol tick.
+   * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
+     - in
+     - 1, 1, 24
+     - Resolver report
+   * - ``vit_metric_valid``, ``vit_metric_inc``
+     - in
+     - 1, 20
+     - Best-metric growth, signed
+   * - ``nco_fll_err``
+     - in
+     - 16
+     - Filtered FLL error, signed
+   * - ``sync_state``
+     - out
+     - 3
+     - Acquisition state
+   * - ``sync_dc_freeze``, ``sync_fll_en``, ``sync_pll_en``, ``sync_gear``,
+       ``sync_freq_hold``, ``sync_out_en``, ``sync_lost``
+     - out
+     - 1 each
+     - Controls decoded from the state (section 5.1)
+   * - ``sync_loop_clear``, ``sync_slip``
+     - out
+     - 1, 1
+     - One-clock strobes
+   * - ``sync_hyp_sel``
+     - out
+     - 1
+     - Selected hypothesis
+   * - ``sync_timing_corr``, ``sync_timing_int``
+     - out
+     - 26, 32
+     - Step correction and timing integrator, signed
+   * - ``sync_carrier_lock``, ``sync_timing_lock``, ``sync_trellis_lock``
+     - out
+     - 1 each
+     - Lock flags
+   * - ``sync_ev_lock``, ``sync_ev_lost``
+     - out
+     - 1, 1
+     - Entry to TRACK, entry to LOST
+
+Every output is driven from a flop.
+
+3. Timing loop
+==============
+
+3.1 Detector
+------------
+
+On each ``ssp_dec_valid`` the detector forms the 19-bit difference
+d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, 32767), −32767).
+A positive d means the late correlation is the larger one, so the samples
+are early, and the loop raises the step to sample later. The correction
+therefore has the sign of d.
+
+3.2 Loop filter
+---------------
+
+The loop runs while the state is PLL, VERIFY or TRACK. For a strobe in clock
+c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
+high. With w = e·2^14,
+
+.. math::
+
+   p \leftarrow \lfloor w / 2^{kp} \rfloor, \qquad
+   I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
+   \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
+
+I never wraps, which the bound checker asserts. The proportional term p is
+kept until the next strobe, because the correction is a rate. I and p change
+in clock c + 5, ``sync_timing_int`` (I sign-extended) with them, and
+``sync_timing_corr`` in clock c + 6.
+
+In any other state the loop is stopped: p is zero from the clock after the
+state leaves PLL, VERIFY and TRACK, and I is held. In LOST the Farrow step
+therefore carries I alone. A clear (section 5.3) sets I and p to zero, and
+a strobe in a clear clock is dropped.
+
+3.3 Gains
+---------
+
+A correction held for one symbol moves the sampling instant by 4·corr·2^−30
+samples. With a detector slope of K_e LSB per sample of timing error, the
+loop gains per symbol are K_p = K_e·2^(−14−kp) and K_i = K_e·2^(−14−ki). The
+defaults assume K_e near 2^14, about 0.64 \|Y_on\| at the AGC reference, and
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 20 20 15
+
+   * - Register
+     - kp
+     - ki
+     - K_p
+     - K_i
+     - Damping
+   * - ``TIM_ACQ``
+     - 5
+     - 12
+     - 0.031
+     - 2.4e−4
+     - 1.0
+   * - ``TIM_TRK``
+     - 7
+     - 16
+     - 0.0078
+     - 1.5e−5
+     - 1.0
+
+A 100 ppm clock error at 5 samples per symbol needs I near 1.3e5, well
+inside the range of ±2^25.
+
+4. Lock detectors
+=================
+
+4.1 Values
+----------
+
+Each detector takes one value per strobe, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 35 20
+
+   * - Detector
+     - Strobe
+     - Value
+     - Good when
+   * - Carrier
+     - ``ssp_dec_valid``
+     - Re(Y_on) − \|Im(Y_on)\|
+     - high
+   * - Timing
+     - ``ssp_dec_valid``
+     - \|Re(Y_l) − Re(Y_e)\|
+     - low
+   * - Trellis
+     - ``vit_metric_valid``
+     - ``vit_metric_inc``
+     - high
+
+4.2 Windows and hysteresis
+--------------------------
+
+A detector sums its values from its last clear. The value that brings the
+count to 2^W closes the window, W being the window register. Its mean is
+M = ⌊S / 2^W⌋, where S is the exact sum of the window, and the sum restarts
+at zero. Windows run back to back in every state except IDLE. W is read with
+each value, so a change in the middle of a window ends that window early or
+late. Window registers should therefore be changed in IDLE.
+
+At each closed window the flag is updated from M and the unsigned
+thresholds. The carrier and trellis flags are set when M ≥ on and cleared
+when M < off. The timing flag is set when M ≤ on and cleared when M > off.
+A flag otherwise keeps its value. Counted from the strobe of the closing
+value, ``sync_carrier_lock`` changes 5 clocks later, ``sync_timing_lock`` 6
+and ``sync_trellis_lock`` 5.
+
+4.3 Resolver gate
+-----------------
+
+``sync_trellis_lock`` is the trellis flag AND a resolver flag. For a report
+in clock r, the lead of the other hypothesis is L = ``vit_res_margin`` when
+``sync_hyp_sel`` is 0 and −``vit_res_margin`` when it is 1, both taken in
+clock r. The report is against the selection when ``vit_res_winner`` ≠
+``sync_hyp_sel``, and strong when it is also L ≥ ``reg_res_switch``. Each
+report clears the resolver flag if it is strong and sets it otherwise. The
+controller sees the report in clock r + 2, and ``sync_trellis_lock`` follows
+in clock r + 4. A clear and a hypothesis switch also set the resolver flag.
+
+4.4 Defaults and scale
+----------------------
+
+The thresholds assume \|Y_on\| near 4A = 25,600 on the true branch, the
+matched-filter output at the AGC reference, and a best-metric growth of the
+same order. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 15 45
+
+   * - Register
+     - on
+     - off
+     - Reasoning
+   * - ``LOCK_CAR``
+     - 0x2000
+     - 0x1000
+     - 0.32 and 0.16 of \|Y_on\|. Noise alone or an unlocked carrier gives a
+       negative mean.
+   * - ``LOCK_TIM``
+     - 0x3000
+     - 0x4000
+     - 0.48 and 0.64 of \|Y_on\|
+   * - ``LOCK_TRL``
+     - 0x2000
+     - 0x1000
+     - 0.32 and 0.16 of the growth on the right hypothesis
+   * - ``RESOLVER`` margin
+     - 0x4000
+     -
+     - Lead that switches the hypothesis
+   * - ``FLL_SETTLE``
+     - 0x0020
+     -
+     - About 0.2% of the symbol rate on a clean carrier
+
+The windows keep their default of 2^6 symbols, so a dropout is flagged within
+two windows (128 symbols).
+
+5. Acquisition controller
+=========================
+
+5.1 States
+----------
+
+The controller counts symbols (ticks) on ``ssp_srch_valid``. A dwell of N
+symbols ends on the tick that brings the ticks counted in it to max(N, 1).
+The tick on which a state is entered belongs to the state before. A decision
+on a tick is made one clock after its ``ssp_srch_valid``, a decision on a
+resolver report two clocks after ``vit_res_valid``, and any other decision
+in the clock of its cause. ``sync_state`` and every decoded output change
+one clock after the decision. The outputs of each state are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 12 12 12 12 12 16
+
+   * - State
+     - fll_en
+     - pll_en, dc_freeze
+     - gear
+     - freq_hold, lost
+     - out_en
+     - timing loop
+     - Leaves
+   * - IDLE
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - cleared
+     - enable
+   * - SEARCH
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - stopped
+     - 5.4
+   * - FLL
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - stopped
+     - 5.5
+   * - PLL
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - runs
+     - 5.5
+   * - VERIFY
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - runs
+     - 5.6
+   * - TRACK
+     - 0
+     - 1
+     - 1
+     - 0
+     - 1
+     - runs
+     - 5.7
+   * - LOST
+     - 0
+     - 1
+     - 0
+     - 1
+     - 0
+     - stopped
+     - 5.7
+
+5.2 Enable and restart
+----------------------
+
+While ``reg_enable`` is low the next state is IDLE, from any state. With it
+high, ``reg_acq_restart`` or ``reg_commit_acq`` makes the next state SEARCH
+from any state, SEARCH included, which then starts afresh. Otherwise IDLE
+goes to SEARCH in the first clock of ``reg_enable``.
+
+5.3 Clear
+---------
+
+``sync_loop_clear`` is a one-clock strobe in the first clock of IDLE after
+another state and in the first clock of each entry to SEARCH. The timing
+loop and the lock detectors are cleared in those clocks and in every clock
+of IDLE. A clear discards every value presented in its clock or before, and
+resets the flags to 0 and the resolver flag to 1. Reset leaves the
+controller in IDLE without a strobe.
+
+5.4 Symbol phase search
+-----------------------
+
+SEARCH tries the four symbol phases in turn. For d = 0 to 3 it skips a guard
+of 4 ticks, which lets the matched filter settle after a slip, and then
+sums over ``reg_search_dwell`` ticks the metrics A_d = Σ ``ssp_srch_a`` and
+B_d = Σ ``ssp_srch_b`` in 36 bits. The candidate of dwell d is B_d with
+hypothesis B if B_d > A_d, else A_d with hypothesis A. It becomes the best
+if d = 0 or it exceeds the best so far, so a tie keeps the earlier one.
+
+After dwells 0, 1 and 2 the controller slips the symbol phase once, so
+dwell d runs d slips after entry. That ``sync_slip`` comes 4 clocks after
+the ``ssp_srch_valid`` of the last tick of the dwell. After dwell 3 it
+issues (b + 1) mod 4 further slips, one on each tick, 2 clocks after its
+``ssp_srch_valid``, where b is the best dwell, which brings the phase back to that of dwell b. On the next tick it
+goes to FLL and ``sync_hyp_sel`` takes the best hypothesis. SEARCH thus
+issues 3 + (b + 1) mod 4 slips and lasts 4 (4 + N) + (b + 1) mod 4 + 1
+ticks, N being the dwell.
+
+5.5 FLL and PLL
+---------------
+
+FLL ends on its dwell ``reg_fll_dwell``, or earlier on the sixteenth
+consecutive tick in FLL with \|``nco_fll_err``\| < ``reg_fll_settle``,
+compared in the clock of ``ssp_srch_valid``. A
+threshold of 0 never settles. PLL ends on ``reg_pll_dwell``. Both go on to
+the next state, FLL to PLL and PLL to VERIFY.
+
+5.6 Verify
+----------
+
+A verify window opens with a verify flag set. The flag is cleared in any
+clock in which one of the three lock outputs falls or a resolver report
+against the selection is seen. The window passes on its last tick if the
+flag still holds, with nothing clearing it in that clock, and all three lock
+outputs are high.
+
+VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
+failure to SEARCH. A strong resolver report seen in VERIFY switches
+``sync_hyp_sel``, sets the resolver flag, and goes back to PLL for a full
+PLL dwell, and this takes priority over the end of the window.
+
+5.7 Track and lost
+------------------
+
+TRACK goes to LOST in the clock after any lock output is low. LOST repeats
+pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
+window under the rules of section 5.6 without switching. A pass goes to
+TRACK. The LOST timeout counts ticks from entry and goes to SEARCH on tick
+max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. ``sync_ev_lock``
+and ``sync_ev_lost`` pulse in the first clock of each entry to TRACK and to
+LOST.
+
+6. Reset
+========
+
+``rst_n`` clears every register. The state is IDLE, the flags and strobes
+are low, the detectors are held clear and the timing outputs are zero.
+
+7. Verification
+===============
+
+The unit testbench is run from the repository root with
+``poppy sim -f dv/unit/sync/files.f --top tb_sync --seed 1``. It drives
+synthetic symbol streams and models the lock detectors and the timing loop
+from this document, comparing them with the outputs on every symbol. The
+cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Check
+   * - ``walk_phase*_hyp*``
+     - IDLE to TRACK with the dwell length of every state, the number of
+       slips, the hypothesis, the events and the clears, for three phase and
+       hypothesis pairs, then IDLE on disable
+   * - ``fll_settle_exit``
+     - FLL ends after 16 settled ticks
+   * - ``hypothesis_switch``
+     - Search picks the wrong hypothesis, the resolver switches it in VERIFY
+   * - ``track_lost_track``
+     - Signal loss, LOST controls, relock at the end of a verify window
+   * - ``lost_timeout_search``, ``verify_timeout_search``
+     - LOST timeout and a failed verify return to SEARCH
+   * - ``restart_by_register``, ``restart_by_commit``
+     - Restart from TRACK clears the loops and searches again
+   * - ``timing_loop_sign_and_limits``
+     - Correction sign, and both integrator limits without wrap
+   * - ``carrier_lock_hysteresis``
+     - Carrier flag across both thresholds in both directions
+   * - ``reset_mid_track``
+     - Reset in TRACK, then a full walk

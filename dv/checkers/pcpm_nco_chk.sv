@@ -1,0 +1,86 @@
+// ============================================================================
+// pcpm_nco_chk.sv : NCO integrator and latency assertions
+// ============================================================================
+
+module pcpm_nco_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               nco_clear,
+    input logic               sync_freq_hold,
+    input logic               rsmp_valid,
+    input logic               nco_valid,
+    input logic               nco_inc_valid_s2,
+    input logic signed [32:0] nco_inc_s2,
+    input logic signed [31:0] nco_freq_int,
+    input logic        [31:0] nco_phase_acc,
+    input logic        [31:0] nco_phase_ofs
+);
+
+  localparam int LATENCY = 6;
+
+  // Frequency integrator saturates
+  property p_freq_up;
+    @(posedge clk) disable iff (!rst_n)
+      nco_inc_valid_s2 && !sync_freq_hold && !nco_clear && nco_inc_s2 >= 0
+      |=> nco_freq_int >= $past(
+        nco_freq_int
+    );
+  endproperty
+  a_freq_up :
+  assert property (p_freq_up)
+  else $error("frequency integrator wrapped upward");
+
+  property p_freq_down;
+    @(posedge clk) disable iff (!rst_n)
+      nco_inc_valid_s2 && !sync_freq_hold && !nco_clear && nco_inc_s2 < 0
+      |=> nco_freq_int <= $past(
+        nco_freq_int
+    );
+  endproperty
+  a_freq_down :
+  assert property (p_freq_down)
+  else $error("frequency integrator wrapped downward");
+
+  // Hold and clear
+  a_freq_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_freq_hold && !nco_clear |=> nco_freq_int == $past(
+      nco_freq_int
+  ))
+  else $error("frequency integrator moved while held");
+
+  a_clear :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      nco_clear |=> nco_freq_int == 0 && nco_phase_acc == 0 && nco_phase_ofs == 0)
+  else $error("loop clear left state behind");
+
+  // Fixed latency
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rsmp_valid |-> ##LATENCY nco_valid)
+  else $error("derotated sample missing after the fixed latency");
+
+  a_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_valid |-> $past(rsmp_valid, LATENCY))
+  else $error("derotated sample without an input sample");
+
+endmodule
+
+module pcpm_nco_fll_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic signed [27:0] fll_filt_acc
+);
+
+  // Settling filter stays inside its proven range
+  a_filt_bound :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      fll_filt_acc <= 28'sd33554432 && fll_filt_acc >= -28'sd33554432)
+  else $error("FLL settling filter out of range");
+
+endmodule
+
+bind pcpm_nco pcpm_nco_chk u_nco_chk (.*);
+bind pcpm_nco_fll pcpm_nco_fll_chk u_fll_chk (.*);

@@ -1,0 +1,145 @@
+// ============================================================================
+// pcpm_sync_chk.sv : acquisition controller and timing loop assertions
+// ============================================================================
+
+module pcpm_sync_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] sync_state,
+    input logic        sync_out_en,
+    input logic        sync_lost,
+    input logic        sync_freq_hold,
+    input logic        sync_fll_en,
+    input logic        sync_pll_en,
+    input logic        sync_slip,
+    input logic        sync_ev_lock,
+    input logic        sync_ev_lost,
+    input logic        sync_carrier_lock,
+    input logic        sync_timing_lock,
+    input logic        sync_trellis_lock,
+    input logic [25:0] sync_timing_corr,
+    input logic [31:0] sync_timing_int
+);
+
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] SEARCH = 3'd1;
+  localparam logic [2:0] FLL = 3'd2;
+  localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [2:0] LOST = 3'd6;
+
+  // Legal state and decoded outputs
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_state <= LOST)
+  else $error("illegal acquisition state");
+
+  a_out_en :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_out_en == (sync_state == TRACK))
+  else $error("output enable outside TRACK");
+
+  a_lost :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_lost == (sync_state == LOST) && sync_freq_hold == (sync_state == LOST))
+  else $error("loss flag or frequency hold outside LOST");
+
+  a_loops_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sync_fll_en && sync_pll_en))
+  else $error("FLL and PLL enabled together");
+
+  a_slip_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slip |-> sync_state == SEARCH)
+  else $error("slip outside SEARCH");
+
+  a_slip_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_slip |=> !sync_slip)
+  else $error("slip longer than one cycle");
+
+  // Events mark entries only
+  a_ev_lock :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_ev_lock == (sync_state == TRACK && $past(
+      sync_state
+  ) != TRACK))
+  else $error("lock event without entry to TRACK");
+
+  a_ev_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_ev_lost == (sync_state == LOST && $past(
+      sync_state
+  ) != LOST))
+  else $error("lost event without entry to LOST");
+
+  a_idle_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_state == IDLE && $past(
+      sync_state
+  ) == IDLE && $past(
+      sync_state, 2
+  ) == IDLE |-> !sync_carrier_lock && !sync_timing_lock && !sync_trellis_lock)
+  else $error("lock flag set in IDLE");
+
+  // Timing integrator range
+  a_int_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      sync_timing_int
+  ) <= 32'sd33554431 && $signed(
+      sync_timing_int
+  ) >= -32'sd33554432)
+  else $error("timing integrator out of range");
+
+endmodule
+
+module pcpm_sync_tloop_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               tloop_clear,
+    input logic               tloop_run,
+    input logic               tloop_valid_s3,
+    input logic signed [32:0] tloop_sum_s3,
+    input logic signed [25:0] tloop_int
+);
+
+  function automatic logic signed [25:0] clamp26(logic signed [32:0] value);
+    if (value > 33'sd33554431) return 26'sd33554431;
+    if (value < -33'sd33554432) return -26'sd33554432;
+    return value[25:0];
+  endfunction
+
+  // Integrator saturates and never wraps
+  a_int_sat :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear |=> tloop_int == clamp26(
+      $past(tloop_sum_s3)
+  ))
+  else $error("timing integrator not saturated");
+
+  a_int_up :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear && tloop_sum_s3 >= tloop_int
+      |=> tloop_int >= $past(
+      tloop_int
+  ))
+  else $error("timing integrator wrapped upward");
+
+  a_int_down :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear && tloop_sum_s3 < tloop_int
+      |=> tloop_int <= $past(
+      tloop_int
+  ))
+  else $error("timing integrator wrapped downward");
+
+  a_int_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      !tloop_run && !tloop_clear |=> tloop_int == $past(
+      tloop_int
+  ))
+  else $error("timing integrator moved while stopped");
+
+endmodule
+
+bind pcpm_sync pcpm_sync_chk u_sync_chk (.*);
+bind pcpm_sync_tloop pcpm_sync_tloop_chk u_tloop_chk (.*);

@@ -1,0 +1,772 @@
+// ============================================================================
+// tb_sync.sv : pcpm_sync unit testbench
+// ============================================================================
+
+module tb_sync;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int SYMBOL_CLOCKS = 20;
+  localparam int DEC_OFFSET = 7;
+  localparam int METRIC_OFFSET = 9;
+  localparam int RES_OFFSET = 11;
+  localparam int RES_PERIOD = 64;
+  localparam int GUARD_TICKS = 4;
+  localparam int SETTLE_TICKS = 16;
+
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] SEARCH = 3'd1;
+  localparam logic [2:0] FLL = 3'd2;
+  localparam logic [2:0] PLL = 3'd3;
+  localparam logic [2:0] VERIFY = 3'd4;
+  localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [2:0] LOST = 3'd6;
+
+  localparam longint CORR_MAX = 33554431;
+  localparam longint CORR_MIN = -33554432;
+
+  // ==========================================================================
+  // Clock, reset and registers
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic        reg_enable = 1'b0;
+  logic        reg_acq_restart = 1'b0;
+  logic        reg_commit_acq = 1'b0;
+  logic [ 4:0] reg_tim_kp_acq = 5'd5;
+  logic [ 4:0] reg_tim_ki_acq = 5'd12;
+  logic [ 4:0] reg_tim_kp_trk = 5'd7;
+  logic [ 4:0] reg_tim_ki_trk = 5'd16;
+  logic [15:0] reg_search_dwell = 16'd16;
+  logic [15:0] reg_fll_dwell = 16'd40;
+  logic [15:0] reg_pll_dwell = 16'd40;
+  logic [15:0] reg_verify_win = 16'd64;
+  logic [15:0] reg_lost_timeout = 16'd300;
+  logic [15:0] reg_lost_win = 16'd32;
+  logic [ 3:0] reg_car_win = 4'd4;
+  logic [ 3:0] reg_tim_win = 4'd4;
+  logic [ 3:0] reg_trl_win = 4'd4;
+  logic [15:0] reg_car_on = 16'h2000;
+  logic [15:0] reg_car_off = 16'h1000;
+  logic [15:0] reg_tim_on = 16'h3000;
+  logic [15:0] reg_tim_off = 16'h4000;
+  logic [15:0] reg_trl_on = 16'h2000;
+  logic [15:0] reg_trl_off = 16'h1000;
+  logic [15:0] reg_res_switch = 16'h4000;
+  logic [15:0] reg_fll_settle = 16'h0020;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic        ssp_dec_valid = 1'b0;
+  logic [17:0] ssp_yon_re = '0;
+  logic [17:0] ssp_yon_im = '0;
+  logic [17:0] ssp_ye_re = '0;
+  logic [17:0] ssp_ye_im = '0;
+  logic [17:0] ssp_yl_re = '0;
+  logic [17:0] ssp_yl_im = '0;
+  logic        ssp_srch_valid = 1'b0;
+  logic [19:0] ssp_srch_a = '0;
+  logic [19:0] ssp_srch_b = '0;
+  logic        vit_res_valid = 1'b0;
+  logic        vit_res_winner = 1'b0;
+  logic [23:0] vit_res_margin = '0;
+  logic        vit_metric_valid = 1'b0;
+  logic [19:0] vit_metric_inc = '0;
+  logic [15:0] nco_fll_err = 16'h1000;
+
+  wire  [ 2:0] sync_state;
+  wire         sync_dc_freeze;
+  wire         sync_fll_en;
+  wire         sync_pll_en;
+  wire         sync_gear;
+  wire         sync_freq_hold;
+  wire         sync_loop_clear;
+  wire  [25:0] sync_timing_corr;
+  wire  [31:0] sync_timing_int;
+  wire         sync_slip;
+  wire         sync_hyp_sel;
+  wire         sync_out_en;
+  wire         sync_lost;
+  wire         sync_carrier_lock;
+  wire         sync_timing_lock;
+  wire         sync_trellis_lock;
+  wire         sync_ev_lock;
+  wire         sync_ev_lost;
+
+  pcpm_sync dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_enable       (reg_enable),
+      .reg_acq_restart  (reg_acq_restart),
+      .reg_commit_acq   (reg_commit_acq),
+      .reg_tim_kp_acq   (reg_tim_kp_acq),
+      .reg_tim_ki_acq   (reg_tim_ki_acq),
+      .reg_tim_kp_trk   (reg_tim_kp_trk),
+      .reg_tim_ki_trk   (reg_tim_ki_trk),
+      .reg_search_dwell (reg_search_dwell),
+      .reg_fll_dwell    (reg_fll_dwell),
+      .reg_pll_dwell    (reg_pll_dwell),
+      .reg_verify_win   (reg_verify_win),
+      .reg_lost_timeout (reg_lost_timeout),
+      .reg_lost_win     (reg_lost_win),
+      .reg_car_win      (reg_car_win),
+      .reg_tim_win      (reg_tim_win),
+      .reg_trl_win      (reg_trl_win),
+      .reg_car_on       (reg_car_on),
+      .reg_car_off      (reg_car_off),
+      .reg_tim_on       (reg_tim_on),
+      .reg_tim_off      (reg_tim_off),
+      .reg_trl_on       (reg_trl_on),
+      .reg_trl_off      (reg_trl_off),
+      .reg_res_switch   (reg_res_switch),
+      .reg_fll_settle   (reg_fll_settle),
+      .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_yon_re       (ssp_yon_re),
+      .ssp_yon_im       (ssp_yon_im),
+      .ssp_ye_re        (ssp_ye_re),
+      .ssp_ye_im        (ssp_ye_im),
+      .ssp_yl_re        (ssp_yl_re),
+      .ssp_yl_im        (ssp_yl_im),
+      .ssp_srch_valid   (ssp_srch_valid),
+      .ssp_srch_a       (ssp_srch_a),
+      .ssp_srch_b       (ssp_srch_b),
+      .vit_res_valid    (vit_res_valid),
+      .vit_res_winner   (vit_res_winner),
+      .vit_res_margin   (vit_res_margin),
+      .vit_metric_valid (vit_metric_valid),
+      .vit_metric_inc   (vit_metric_inc),
+      .nco_fll_err      (nco_fll_err),
+      .sync_state       (sync_state),
+      .sync_dc_freeze   (sync_dc_freeze),
+      .sync_fll_en      (sync_fll_en),
+      .sync_pll_en      (sync_pll_en),
+      .sync_gear        (sync_gear),
+      .sync_freq_hold   (sync_freq_hold),
+      .sync_loop_clear  (sync_loop_clear),
+      .sync_timing_corr (sync_timing_corr),
+      .sync_timing_int  (sync_timing_int),
+      .sync_slip        (sync_slip),
+      .sync_hyp_sel     (sync_hyp_sel),
+      .sync_out_en      (sync_out_en),
+      .sync_lost        (sync_lost),
+      .sync_carrier_lock(sync_carrier_lock),
+      .sync_timing_lock (sync_timing_lock),
+      .sync_trellis_lock(sync_trellis_lock),
+      .sync_ev_lock     (sync_ev_lock),
+      .sync_ev_lost     (sync_ev_lost)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int passed = 0;
+  int failed = 0;
+  int case_errors = 0;
+
+  function automatic void note_error(string what);
+    case_errors++;
+    if (case_errors <= 6) $display("  error at %0t: %s", $time, what);
+  endfunction
+
+  task automatic finish_case(string name);
+    if (case_errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, case_errors);
+    end
+    case_errors = 0;
+  endtask
+
+  logic [31:0] rng_state = 32'h0BAD_5EED;
+  function automatic int rnd(int span);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return int'(rng_state % 32'(2 * span + 1)) - span;
+  endfunction
+
+  // ==========================================================================
+  // Synthetic channel
+  // ==========================================================================
+  // The signal is good when the tb says so and the symbol phase reached by
+  // the slips equals the true phase. The trellis also wants the right
+  // hypothesis. The search metric favours search_hyp at the true phase.
+  bit signal_on = 1'b1;
+  int true_phase = 2;
+  bit true_hyp = 1'b1;
+  bit search_hyp = 1'b1;
+  int slips = 0;
+  int tick_count = 0;
+  int symbol_clock = 0;
+  int res_count = 0;
+  int timing_bias = 0;
+  bit timing_bias_on = 1'b0;
+  int carrier_level = 0;
+  bit carrier_level_on = 1'b0;
+
+  function automatic bit phase_ok();
+    return signal_on && ((slips % 4) == true_phase);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && sync_slip) slips <= slips + 1;
+  end
+
+  always @(negedge clk) begin
+    ssp_srch_valid   = 1'b0;
+    ssp_dec_valid    = 1'b0;
+    vit_metric_valid = 1'b0;
+    vit_res_valid    = 1'b0;
+    symbol_clock     = (symbol_clock + 1) % SYMBOL_CLOCKS;
+    if (symbol_clock == 0) begin
+      automatic bit at_phase = signal_on && ((slips % 4) == true_phase);
+      ssp_srch_valid = 1'b1;
+      ssp_srch_a =
+          20'(20000 + rnd(1000) + ((at_phase && !search_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
+      ssp_srch_b =
+          20'(20000 + rnd(1000) + ((at_phase && search_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
+    end
+    if (symbol_clock == DEC_OFFSET) begin
+      ssp_dec_valid = 1'b1;
+      if (phase_ok()) begin
+        ssp_yon_re = 18'(20000 + rnd(500));
+        ssp_yon_im = 18'(rnd(1000));
+        ssp_ye_re  = 18'(10000 + rnd(500));
+        ssp_yl_re  = 18'(10000 + rnd(500));
+      end else begin
+        ssp_yon_re = 18'(rnd(20000));
+        ssp_yon_im = 18'(rnd(20000));
+        ssp_ye_re  = 18'((tick_count % 2) ? 20000 : -20000);
+        ssp_yl_re  = 18'((tick_count % 2) ? -20000 : 20000);
+      end
+      if (carrier_level_on) begin
+        ssp_yon_re = 18'(carrier_level + 100);
+        ssp_yon_im = 18'((tick_count % 2) ? 100 : -100);
+      end
+      if (timing_bias_on) begin
+        ssp_ye_re = 18'(-timing_bias / 2);
+        ssp_yl_re = 18'(timing_bias - timing_bias / 2);
+      end
+      ssp_ye_im = 18'(rnd(3000));
+      ssp_yl_im = 18'(rnd(3000));
+    end
+    if (symbol_clock == METRIC_OFFSET) begin
+      vit_metric_valid = 1'b1;
+      vit_metric_inc = (phase_ok() && sync_hyp_sel == true_hyp) ? 20'(20000 + rnd(500)) :
+          20'(2000 + rnd(500));
+    end
+    if (symbol_clock == RES_OFFSET) begin
+      res_count++;
+      if (res_count % RES_PERIOD == 0) begin
+        vit_res_valid = 1'b1;
+        if (phase_ok()) begin
+          vit_res_winner = true_hyp;
+          vit_res_margin = true_hyp ? 24'(40000) : 24'(-40000);
+        end else begin
+          vit_res_margin = 24'(rnd(5000));
+          vit_res_winner = $signed(vit_res_margin) > 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ssp_srch_valid) tick_count <= tick_count + 1;
+  end
+
+  // ==========================================================================
+  // Detector and timing loop reference
+  // ==========================================================================
+  typedef struct {
+    longint sum;
+    int     count;
+    bit     flag;
+  } detector_t;
+
+  detector_t car_model;
+  detector_t tim_model;
+  detector_t trl_model;
+  bit        res_ok_model = 1'b1;
+  longint    tim_int_model = 0;
+  longint    tim_prop_model = 0;
+
+  function automatic void detector_step(ref detector_t d, input longint value, input int win,
+                                        input int on, input int off, input bit high_good);
+    d.sum   = d.sum + value;
+    d.count = d.count + 1;
+    if (d.count == (1 << win)) begin
+      longint mean = d.sum >>> win;
+      if (high_good) begin
+        if (!d.flag && mean >= on) d.flag = 1'b1;
+        else if (d.flag && mean < off) d.flag = 1'b0;
+      end else begin
+        if (!d.flag && mean <= on) d.flag = 1'b1;
+        else if (d.flag && mean > off) d.flag = 1'b0;
+      end
+      d.sum   = 0;
+      d.count = 0;
+    end
+  endfunction
+
+  function automatic void detector_clear(ref detector_t d);
+    d.sum   = 0;
+    d.count = 0;
+    d.flag  = 1'b0;
+  endfunction
+
+  function automatic longint sat(longint v, longint lo, longint hi);
+    return (v > hi) ? hi : ((v < lo) ? lo : v);
+  endfunction
+
+  function automatic bit loop_runs(logic [2:0] s);
+    return s == PLL || s == VERIFY || s == TRACK;
+  endfunction
+
+  logic [2:0] model_last_state = IDLE;
+
+  always @(posedge clk) begin
+    model_last_state <= sync_state;
+    if (sync_state == PLL && model_last_state == VERIFY) res_ok_model = 1'b1;
+    if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
+      detector_clear(car_model);
+      detector_clear(tim_model);
+      detector_clear(trl_model);
+      res_ok_model   = 1'b1;
+      tim_int_model  = 0;
+      tim_prop_model = 0;
+    end else begin
+      if (!loop_runs(sync_state)) tim_prop_model = 0;
+      if (ssp_dec_valid) begin
+        automatic longint re = $signed(ssp_yon_re);
+        automatic longint im = $signed(ssp_yon_im);
+        automatic longint e = longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
+        detector_step(car_model, re - ((im < 0) ? -im : im), reg_car_win, reg_car_on, reg_car_off,
+                      1'b1);
+        detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
+        if (loop_runs(sync_state)) begin
+          automatic longint es = sat(e, -32767, 32767) <<< 14;
+          automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
+          automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+          tim_prop_model = es >>> kp;
+          tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
+        end
+      end
+      if (vit_metric_valid) begin
+        detector_step(trl_model, $signed(vit_metric_inc), reg_trl_win, reg_trl_on, reg_trl_off,
+                      1'b1);
+      end
+      if (vit_res_valid) begin
+        automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
+        res_ok_model = !(vit_res_winner != sync_hyp_sel && lead >= reg_res_switch);
+      end
+    end
+  end
+
+  // Compare once per symbol, well after every update has landed
+  always @(posedge clk) begin
+    if (rst_n && ssp_srch_valid) begin
+      if (sync_carrier_lock != car_model.flag) note_error("carrier lock differs from model");
+      if (sync_timing_lock != tim_model.flag) note_error("timing lock differs from model");
+      if (res_ok_model && sync_trellis_lock != trl_model.flag) begin
+        note_error("trellis lock differs from model");
+      end
+      if (!res_ok_model && sync_trellis_lock) note_error("trellis lock despite the resolver");
+      if ($signed(sync_timing_int) != tim_int_model) begin
+        note_error($sformatf(
+                   "timing integrator %0d, model %0d", $signed(sync_timing_int), tim_int_model));
+      end
+      if ($signed(
+              sync_timing_corr
+          ) != sat(
+              tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
+          )) begin
+        note_error($sformatf(
+                   "timing correction %0d, model %0d",
+                   $signed(
+                       sync_timing_corr
+                   ),
+                   sat(
+                       tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
+                   )
+                   ));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // State log
+  // ==========================================================================
+  logic [2:0] state_log         [$];
+  int         tick_log          [$];
+  int         ev_lock_count = 0;
+  int         ev_lost_count = 0;
+  int         clear_count = 0;
+  logic [2:0] last_state = IDLE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_state <= IDLE;
+    end else begin
+      last_state <= sync_state;
+      if (sync_state != last_state) begin
+        state_log.push_back(sync_state);
+        tick_log.push_back(tick_count);
+      end
+      if (sync_ev_lock) ev_lock_count++;
+      if (sync_ev_lost) ev_lost_count++;
+      if (sync_loop_clear) clear_count++;
+      // Controls decoded from the state
+      if (sync_fll_en != (sync_state == SEARCH || sync_state == FLL)) note_error("fll_en");
+      if (sync_pll_en != (sync_state >= PLL && sync_state <= LOST)) note_error("pll_en");
+      if (sync_dc_freeze != (sync_state >= PLL && sync_state <= LOST)) note_error("dc_freeze");
+      if (sync_gear != (sync_state == TRACK)) note_error("gear");
+    end
+  end
+
+  task automatic clear_log();
+    state_log.delete();
+    tick_log.delete();
+    ev_lock_count = 0;
+    ev_lost_count = 0;
+    clear_count   = 0;
+  endtask
+
+  function automatic string state_name(logic [2:0] s);
+    case (s)
+      IDLE: return "IDLE";
+      SEARCH: return "SEARCH";
+      FLL: return "FLL";
+      PLL: return "PLL";
+      VERIFY: return "VERIFY";
+      TRACK: return "TRACK";
+      LOST: return "LOST";
+      default: return "?";
+    endcase
+  endfunction
+
+  // Checks the logged walk against the expected one, and the symbols spent in
+  // each state against the dwell lengths where a length is given (-1 skips).
+  task automatic expect_walk(logic [2:0] states[], int dwells[]);
+    string got = "";
+    foreach (state_log[i]) got = {got, " ", state_name(state_log[i])};
+    if (state_log.size() < states.size()) begin
+      note_error($sformatf("walk too short:%s", got));
+      return;
+    end
+    foreach (states[i]) begin
+      if (state_log[i] != states[i]) begin
+        note_error($sformatf("walk:%s", got));
+        return;
+      end
+      if (i + 1 < state_log.size() && dwells[i] >= 0) begin
+        if (tick_log[i+1] - tick_log[i] != dwells[i]) begin
+          note_error($sformatf(
+                     "%s lasted %0d symbols, expected %0d",
+                     state_name(
+                         states[i]
+                     ),
+                     tick_log[i+1] - tick_log[i],
+                     dwells[i]
+                     ));
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_symbols(int n);
+    repeat (n * SYMBOL_CLOCKS) @(negedge clk);
+  endtask
+
+  task automatic wait_state(logic [2:0] s, int max_symbols);
+    for (int k = 0; k < max_symbols * SYMBOL_CLOCKS; k++) begin
+      if (sync_state == s) begin
+        repeat (2) @(negedge clk);
+        return;
+      end
+      @(negedge clk);
+    end
+    note_error($sformatf("state %s not reached", state_name(s)));
+  endtask
+
+  // Enable at a symbol boundary, away from the strobes
+  task automatic start(bit by_restart);
+    while (symbol_clock != 15) @(negedge clk);
+    if (by_restart) reg_acq_restart = 1'b1;
+    else reg_enable = 1'b1;
+    @(negedge clk);
+    reg_acq_restart = 1'b0;
+  endtask
+
+  task automatic stop();
+    while (symbol_clock != 15) @(negedge clk);
+    reg_enable = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  function automatic int search_symbols(int phase);
+    return 4 * (GUARD_TICKS + reg_search_dwell) + ((phase + 1) % 4) + 1;
+  endfunction
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  task automatic case_walk(int phase, bit hyp);
+    int slips_at_fll;
+    true_phase = phase;
+    true_hyp   = hyp;
+    search_hyp = hyp;
+    signal_on  = 1'b1;
+    slips      = 0;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
+                '{search_symbols(phase), reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+    if (slips != 3 + (phase + 1) % 4) note_error($sformatf("%0d slips", slips));
+    if (sync_hyp_sel != hyp) note_error("wrong hypothesis");
+    if (!sync_out_en) note_error("output not enabled");
+    if (ev_lock_count != 1) note_error("lock event count");
+    if (clear_count != 1) note_error("loop clear count");
+    stop();
+    if (sync_state != IDLE || sync_out_en) note_error("not idle after disable");
+    if (clear_count != 2) note_error("no loop clear on disable");
+    finish_case($sformatf("walk_phase%0d_hyp%0d", phase, hyp));
+  endtask
+
+  task automatic case_fll_settle();
+    true_phase = 1;
+    true_hyp = 1'b0;
+    search_hyp = 1'b0;
+    slips = 0;
+    nco_fll_err = 16'hFFF0;
+    reg_fll_dwell = 16'd200;
+    clear_log();
+    start(1'b0);
+    wait_state(PLL, 2000);
+    expect_walk('{SEARCH, FLL, PLL}, '{search_symbols(1), SETTLE_TICKS, -1});
+    nco_fll_err   = 16'h1000;
+    reg_fll_dwell = 16'd40;
+    stop();
+    finish_case("fll_settle_exit");
+  endtask
+
+  task automatic case_hyp_switch();
+    true_phase = 0;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b0;
+    slips      = 0;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 4000);
+    wait_symbols(2);
+    expect_walk(
+        '{SEARCH, FLL, PLL, VERIFY, PLL, VERIFY, TRACK},
+        '{search_symbols(0), reg_fll_dwell, reg_pll_dwell, -1, reg_pll_dwell, reg_verify_win, -1});
+    if (sync_hyp_sel != 1'b1) note_error("hypothesis not switched");
+    stop();
+    finish_case("hypothesis_switch");
+  endtask
+
+  task automatic case_lost_and_back();
+    int lost_ticks;
+    true_phase = 3;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(50);
+    clear_log();
+    signal_on = 1'b0;
+    wait_state(LOST, 100);
+    if (ev_lost_count != 1) note_error("lost event count");
+    if (!sync_freq_hold || !sync_lost || sync_out_en) note_error("LOST controls");
+    wait_symbols(20);
+    signal_on = 1'b1;
+    wait_state(TRACK, 200);
+    wait_symbols(2);
+    expect_walk('{LOST, TRACK}, '{-1, -1});
+    lost_ticks = tick_log[1] - tick_log[0];
+    // Passes at the end of a verify window, an even number of retry windows
+    if (lost_ticks % (2 * reg_lost_win) != 0) note_error($sformatf("LOST lasted %0d", lost_ticks));
+    if (ev_lock_count != 1) note_error("lock event on return");
+    stop();
+    finish_case("track_lost_track");
+  endtask
+
+  task automatic case_lost_timeout();
+    true_phase = 2;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    clear_log();
+    signal_on = 1'b0;
+    wait_state(LOST, 100);
+    wait_state(SEARCH, 400);
+    wait_symbols(1);
+    expect_walk('{LOST, SEARCH}, '{reg_lost_timeout, -1});
+    if (clear_count != 1) note_error("no loop clear on timeout");
+    signal_on = 1'b1;
+    stop();
+    finish_case("lost_timeout_search");
+  endtask
+
+  task automatic case_verify_timeout();
+    true_phase = 1;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    signal_on = 1'b0;
+    wait_state(SEARCH, 200);
+    wait_symbols(1);
+    expect_walk('{SEARCH, FLL, PLL, VERIFY, SEARCH}, '{-1, -1, -1, reg_verify_win, -1});
+    signal_on = 1'b1;
+    stop();
+    finish_case("verify_timeout_search");
+  endtask
+
+  task automatic case_restart(bit by_commit);
+    true_phase = 0;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    clear_log();
+    while (symbol_clock != 15) @(negedge clk);
+    if (by_commit) reg_commit_acq = 1'b1;
+    else reg_acq_restart = 1'b1;
+    @(negedge clk);
+    reg_commit_acq  = 1'b0;
+    reg_acq_restart = 1'b0;
+    repeat (3) @(negedge clk);
+    if (sync_state != SEARCH || clear_count != 1) note_error("no restart at SEARCH");
+    if (sync_carrier_lock || sync_timing_lock || sync_trellis_lock) note_error("locks kept");
+    if (sync_timing_int != 0) note_error("timing integrator kept");
+    slips = 0;
+    wait_state(TRACK, 2000);
+    if (slips != 3 + 1) note_error($sformatf("%0d slips after restart", slips));
+    stop();
+    finish_case(by_commit ? "restart_by_commit" : "restart_by_register");
+  endtask
+
+  task automatic case_timing_loop();
+    true_phase     = 2;
+    true_hyp       = 1'b1;
+    search_hyp     = 1'b1;
+    slips          = 0;
+    reg_verify_win = 16'd2000;
+    start(1'b0);
+    wait_state(PLL, 2000);
+    // Early samples give a positive error and a larger step
+    timing_bias_on = 1'b1;
+    timing_bias = 8000;
+    wait_symbols(20);
+    if ($signed(sync_timing_corr) <= 0) note_error("correction sign");
+    // Integrator limits with the integral shift at zero
+    reg_tim_ki_acq = 5'd0;
+    timing_bias = 30000;
+    wait_symbols(4);
+    if ($signed(sync_timing_int) != CORR_MAX) note_error("upper limit not held");
+    timing_bias = -30000;
+    wait_symbols(6);
+    if ($signed(sync_timing_int) != CORR_MIN) note_error("lower limit not held");
+    timing_bias_on = 1'b0;
+    reg_tim_ki_acq = 5'd12;
+    reg_verify_win = 16'd64;
+    stop();
+    finish_case("timing_loop_sign_and_limits");
+  endtask
+
+  task automatic case_hysteresis();
+    // Stay in SEARCH, where the detectors run uncleared, and hold each
+    // carrier metric level for three windows
+    int levels[8] = '{0, 9000, 5000, 3000, 5000, 9000, 3000, 12000};
+    bit expect_flag[8] = '{0, 1, 1, 0, 0, 1, 0, 1};
+    reg_search_dwell = 16'd5000;
+    signal_on = 1'b0;
+    start(1'b0);
+    carrier_level_on = 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      carrier_level = levels[n];
+      wait_symbols(3 << reg_car_win);
+      if (sync_carrier_lock != expect_flag[n]) begin
+        note_error($sformatf("level %0d: flag %0d", levels[n], sync_carrier_lock));
+      end
+    end
+    carrier_level_on = 1'b0;
+    reg_search_dwell = 16'd16;
+    signal_on = 1'b1;
+    stop();
+    finish_case("carrier_lock_hysteresis");
+  endtask
+
+  task automatic case_reset_mid();
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (sync_state != IDLE || sync_out_en || sync_timing_corr != 0 || sync_carrier_lock ||
+        sync_slip || sync_pll_en) begin
+      note_error("outputs not reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    slips = 0;
+    clear_log();
+    wait_state(TRACK, 2000);
+    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
+                '{search_symbols(1) + 0, reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+    stop();
+    finish_case("reset_mid_track");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    case_walk(2, 1'b1);
+    case_walk(3, 1'b0);
+    case_walk(0, 1'b1);
+    case_fll_settle();
+    case_hyp_switch();
+    case_lost_and_back();
+    case_lost_timeout();
+    case_verify_timeout();
+    case_restart(1'b0);
+    case_restart(1'b1);
+    case_timing_loop();
+    case_hysteresis();
+    case_reset_mid();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_sync failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,419 @@
+// ============================================================================
+// pcpm_nco.v : carrier NCO, derotator and carrier loop filters
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_nco (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 1:0] reg_index_pair,
+    input  wire [ 4:0] reg_fll_gain,
+    input  wire [ 4:0] reg_pll_kp_acq,
+    input  wire [ 4:0] reg_pll_ki_acq,
+    input  wire [ 4:0] reg_pll_kp_trk,
+    input  wire [ 4:0] reg_pll_ki_trk,
+    input  wire        reg_commit_acq,
+    input  wire        sync_fll_en,
+    input  wire        sync_pll_en,
+    input  wire        sync_gear,
+    input  wire        sync_freq_hold,
+    input  wire        sync_loop_clear,
+    input  wire        rsmp_valid,
+    input  wire [15:0] rsmp_i,
+    input  wire [15:0] rsmp_q,
+    input  wire [ 1:0] rsmp_sym_phase,
+    input  wire        rsmp_parity,
+    input  wire        ssp_dec_valid,
+    input  wire [17:0] ssp_yon_re,
+    input  wire [17:0] ssp_yon_im,
+    output reg         nco_valid,
+    output reg  [15:0] nco_i,
+    output reg  [15:0] nco_q,
+    output reg  [ 1:0] nco_sym_phase,
+    output reg         nco_parity,
+    output wire [31:0] nco_freq,
+    output wire [15:0] nco_fll_err
+);
+
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam signed [31:0] RAMP_4_5 = PCPM_RAMP_4_5 * 16777216;
+  localparam signed [31:0] RAMP_5_6 = PCPM_RAMP_5_6 * 16777216;
+  localparam signed [31:0] RAMP_9_10 = PCPM_RAMP_9_10 * 16777216;
+
+  localparam integer ROUND_SHIFT = 15;
+  localparam integer LOOP_SHIFT = 14;
+  localparam integer FLL_SHIFT = 20;
+  localparam signed [15:0] ERR_MAX = 16'sd32767;
+  localparam signed [15:0] ERR_MIN = -16'sd32767;
+  localparam signed [33:0] FREQ_MAX = 34'sh0_7FFF_FFFF;
+  localparam signed [33:0] FREQ_MIN = -34'sh0_8000_0000;
+
+  wire              nco_clear = sync_loop_clear | reg_commit_acq;
+
+  // ==========================================================================
+  // Frequency word
+  // ==========================================================================
+  reg signed [31:0] nco_freq_int;
+  reg signed [31:0] nco_ramp;
+  reg        [31:0] nco_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_ramp <= RAMP_4_5;
+      nco_step <= RAMP_4_5;
+    end else begin
+      case (reg_index_pair)
+        PCPM_IDX_5_6:  nco_ramp <= RAMP_5_6;
+        PCPM_IDX_9_10: nco_ramp <= RAMP_9_10;
+        default:       nco_ramp <= RAMP_4_5;
+      endcase
+      nco_step <= nco_freq_int + nco_ramp;
+    end
+  end
+
+  // ==========================================================================
+  // Phase accumulator
+  // ==========================================================================
+  // The phase and the proportional offset wrap modulo one cycle on purpose.
+  reg  [31:0] nco_phase_acc;
+  reg  [31:0] nco_phase_ofs;
+  reg  [ 7:0] nco_theta_s0;
+  // Only the top byte addresses the table, the rest just carries into it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] nco_theta = nco_phase_acc + nco_phase_ofs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg         nco_valid_s0;
+  reg  [15:0] nco_i_s0;
+  reg  [15:0] nco_q_s0;
+  reg  [ 1:0] nco_tag_phase_s0;
+  reg         nco_tag_parity_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_phase_acc     <= 32'd0;
+      nco_theta_s0      <= 8'd0;
+      nco_valid_s0      <= 1'b0;
+      nco_i_s0          <= 16'd0;
+      nco_q_s0          <= 16'd0;
+      nco_tag_phase_s0  <= 2'd0;
+      nco_tag_parity_s0 <= 1'b0;
+    end else begin
+      nco_valid_s0 <= rsmp_valid;
+      if (nco_clear) begin
+        nco_phase_acc <= 32'd0;
+      end else if (rsmp_valid) begin
+        nco_phase_acc <= nco_phase_acc + nco_step;
+      end
+      if (rsmp_valid) begin
+        nco_theta_s0      <= nco_theta[31:24];
+        nco_i_s0          <= rsmp_i;
+        nco_q_s0          <= rsmp_q;
+        nco_tag_phase_s0  <= rsmp_sym_phase;
+        nco_tag_parity_s0 <= rsmp_parity;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sine and cosine
+  // ==========================================================================
+  wire [15:0] nco_cos_s2;
+  wire [15:0] nco_sin_s2;
+
+  pcpm_nco_sincos u_sincos (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .nco_phase_s0(nco_theta_s0),
+      .nco_cos_s2  (nco_cos_s2),
+      .nco_sin_s2  (nco_sin_s2)
+  );
+
+  reg        nco_valid_s1;
+  reg [15:0] nco_i_s1;
+  reg [15:0] nco_q_s1;
+  reg [ 1:0] nco_tag_phase_s1;
+  reg        nco_tag_parity_s1;
+  reg        nco_valid_s2;
+  reg [15:0] nco_i_s2;
+  reg [15:0] nco_q_s2;
+  reg [ 1:0] nco_tag_phase_s2;
+  reg        nco_tag_parity_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_valid_s1      <= 1'b0;
+      nco_i_s1          <= 16'd0;
+      nco_q_s1          <= 16'd0;
+      nco_tag_phase_s1  <= 2'd0;
+      nco_tag_parity_s1 <= 1'b0;
+      nco_valid_s2      <= 1'b0;
+      nco_i_s2          <= 16'd0;
+      nco_q_s2          <= 16'd0;
+      nco_tag_phase_s2  <= 2'd0;
+      nco_tag_parity_s2 <= 1'b0;
+    end else begin
+      nco_valid_s1      <= nco_valid_s0;
+      nco_i_s1          <= nco_i_s0;
+      nco_q_s1          <= nco_q_s0;
+      nco_tag_phase_s1  <= nco_tag_phase_s0;
+      nco_tag_parity_s1 <= nco_tag_parity_s0;
+      nco_valid_s2      <= nco_valid_s1;
+      nco_i_s2          <= nco_i_s1;
+      nco_q_s2          <= nco_q_s1;
+      nco_tag_phase_s2  <= nco_tag_phase_s1;
+      nco_tag_parity_s2 <= nco_tag_parity_s1;
+    end
+  end
+
+  // ==========================================================================
+  // Derotation products
+  // ==========================================================================
+  wire signed [15:0] nco_i_sgn_s2 = nco_i_s2;
+  wire signed [15:0] nco_q_sgn_s2 = nco_q_s2;
+  wire signed [15:0] nco_cos_sgn_s2 = nco_cos_s2;
+  wire signed [15:0] nco_sin_sgn_s2 = nco_sin_s2;
+
+  reg                nco_valid_s3;
+  reg         [ 1:0] nco_tag_phase_s3;
+  reg                nco_tag_parity_s3;
+  reg signed  [31:0] nco_ic_s3;
+  reg signed  [31:0] nco_qs_s3;
+  reg signed  [31:0] nco_qc_s3;
+  reg signed  [31:0] nco_is_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_valid_s3      <= 1'b0;
+      nco_tag_phase_s3  <= 2'd0;
+      nco_tag_parity_s3 <= 1'b0;
+      nco_ic_s3         <= 32'sd0;
+      nco_qs_s3         <= 32'sd0;
+      nco_qc_s3         <= 32'sd0;
+      nco_is_s3         <= 32'sd0;
+    end else begin
+      nco_valid_s3      <= nco_valid_s2;
+      nco_tag_phase_s3  <= nco_tag_phase_s2;
+      nco_tag_parity_s3 <= nco_tag_parity_s2;
+      nco_ic_s3         <= nco_i_sgn_s2 * nco_cos_sgn_s2;
+      nco_qs_s3         <= nco_q_sgn_s2 * nco_sin_sgn_s2;
+      nco_qc_s3         <= nco_q_sgn_s2 * nco_cos_sgn_s2;
+      nco_is_s3         <= nco_i_sgn_s2 * nco_sin_sgn_s2;
+    end
+  end
+
+  // ==========================================================================
+  // Derotation sums
+  // ==========================================================================
+  reg               nco_valid_s4;
+  reg        [ 1:0] nco_tag_phase_s4;
+  reg               nco_tag_parity_s4;
+  reg signed [32:0] nco_re_s4;
+  reg signed [32:0] nco_im_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_valid_s4      <= 1'b0;
+      nco_tag_phase_s4  <= 2'd0;
+      nco_tag_parity_s4 <= 1'b0;
+      nco_re_s4         <= 33'sd0;
+      nco_im_s4         <= 33'sd0;
+    end else begin
+      nco_valid_s4      <= nco_valid_s3;
+      nco_tag_phase_s4  <= nco_tag_phase_s3;
+      nco_tag_parity_s4 <= nco_tag_parity_s3;
+      nco_re_s4         <= {nco_ic_s3[31], nco_ic_s3} + {nco_qs_s3[31], nco_qs_s3};
+      nco_im_s4         <= {nco_qc_s3[31], nco_qc_s3} - {nco_is_s3[31], nco_is_s3};
+    end
+  end
+
+  // ==========================================================================
+  // Round and saturate
+  // ==========================================================================
+  function [15:0] round_sat16;
+    input signed [32:0] value;
+    reg signed [32:0] rounded;
+    begin
+      rounded = (value + 33'sd16384) >>> ROUND_SHIFT;
+      if (rounded > 33'sd32767) round_sat16 = 16'h7FFF;
+      else if (rounded < -33'sd32768) round_sat16 = 16'h8000;
+      else round_sat16 = rounded[15:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_valid     <= 1'b0;
+      nco_i         <= 16'd0;
+      nco_q         <= 16'd0;
+      nco_sym_phase <= 2'd0;
+      nco_parity    <= 1'b0;
+    end else begin
+      nco_valid     <= nco_valid_s4;
+      nco_i         <= round_sat16(nco_re_s4);
+      nco_q         <= round_sat16(nco_im_s4);
+      nco_sym_phase <= nco_tag_phase_s4;
+      nco_parity    <= nco_tag_parity_s4;
+    end
+  end
+
+  // ==========================================================================
+  // Frequency discriminator
+  // ==========================================================================
+  wire        fll_sym_valid;
+  wire [19:0] fll_sym_err;
+
+  pcpm_nco_fll u_fll (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .nco_clear     (nco_clear),
+      .reg_index_pair(reg_index_pair),
+      .nco_valid     (nco_valid),
+      .nco_i         (nco_i),
+      .nco_q         (nco_q),
+      .nco_sym_phase (nco_sym_phase),
+      .fll_sym_valid (fll_sym_valid),
+      .fll_sym_err   (fll_sym_err),
+      .fll_err_filt  (nco_fll_err)
+  );
+
+  // ==========================================================================
+  // FLL increment
+  // ==========================================================================
+  wire signed [39:0] nco_fll_wide = {{20{fll_sym_err[19]}}, fll_sym_err} <<< FLL_SHIFT;
+
+  reg                nco_fll_valid_s0;
+  reg signed  [39:0] nco_fll_inc_s0;
+  reg                nco_fll_valid_s1;
+  reg signed  [31:0] nco_fll_inc_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_fll_valid_s0 <= 1'b0;
+      nco_fll_inc_s0   <= 40'sd0;
+      nco_fll_valid_s1 <= 1'b0;
+      nco_fll_inc_s1   <= 32'sd0;
+    end else if (nco_clear) begin
+      nco_fll_valid_s0 <= 1'b0;
+      nco_fll_inc_s0   <= 40'sd0;
+      nco_fll_valid_s1 <= 1'b0;
+      nco_fll_inc_s1   <= 32'sd0;
+    end else begin
+      nco_fll_valid_s0 <= fll_sym_valid & sync_fll_en;
+      nco_fll_inc_s0   <= nco_fll_wide >>> reg_fll_gain;
+      nco_fll_valid_s1 <= nco_fll_valid_s0;
+      if (nco_fll_inc_s0 > 40'sh00_7FFF_FFFF) nco_fll_inc_s1 <= 32'h7FFF_FFFF;
+      else if (nco_fll_inc_s0 < -40'sh00_8000_0000) nco_fll_inc_s1 <= 32'h8000_0000;
+      else nco_fll_inc_s1 <= nco_fll_inc_s0[31:0];
+    end
+  end
+
+  // ==========================================================================
+  // PLL phase detector
+  // ==========================================================================
+  // Beyond 90 degrees of error the imaginary part folds back, so the error
+  // is pinned to full scale with the sign of the imaginary part instead.
+  wire signed [17:0] nco_yon_re = ssp_yon_re;
+  wire signed [17:0] nco_yon_im = ssp_yon_im;
+
+  reg                nco_pll_valid_s0;
+  reg signed  [15:0] nco_pll_err_s0;
+  reg         [ 4:0] nco_pll_kp_s0;
+  reg         [ 4:0] nco_pll_ki_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_pll_valid_s0 <= 1'b0;
+      nco_pll_err_s0   <= 16'sd0;
+      nco_pll_kp_s0    <= 5'd0;
+      nco_pll_ki_s0    <= 5'd0;
+    end else if (nco_clear) begin
+      nco_pll_valid_s0 <= 1'b0;
+      nco_pll_err_s0   <= 16'sd0;
+      nco_pll_kp_s0    <= 5'd0;
+      nco_pll_ki_s0    <= 5'd0;
+    end else begin
+      nco_pll_valid_s0 <= ssp_dec_valid & sync_pll_en;
+      nco_pll_kp_s0    <= sync_gear ? reg_pll_kp_trk : reg_pll_kp_acq;
+      nco_pll_ki_s0    <= sync_gear ? reg_pll_ki_trk : reg_pll_ki_acq;
+      if (nco_yon_re < 18'sd0) begin
+        nco_pll_err_s0 <= nco_yon_im[17] ? ERR_MIN : ERR_MAX;
+      end else if (nco_yon_im > 18'sd32767) begin
+        nco_pll_err_s0 <= ERR_MAX;
+      end else if (nco_yon_im < -18'sd32767) begin
+        nco_pll_err_s0 <= ERR_MIN;
+      end else begin
+        nco_pll_err_s0 <= nco_yon_im[15:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // PLL loop filter
+  // ==========================================================================
+  wire signed [31:0] nco_pll_wide_s0 = {{16{nco_pll_err_s0[15]}}, nco_pll_err_s0} <<< LOOP_SHIFT;
+
+  reg                nco_pll_valid_s1;
+  reg signed  [31:0] nco_pll_prop_s1;
+  reg signed  [31:0] nco_pll_inc_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_pll_valid_s1 <= 1'b0;
+      nco_pll_prop_s1  <= 32'sd0;
+      nco_pll_inc_s1   <= 32'sd0;
+      nco_phase_ofs    <= 32'd0;
+    end else if (nco_clear) begin
+      nco_pll_valid_s1 <= 1'b0;
+      nco_pll_prop_s1  <= 32'sd0;
+      nco_pll_inc_s1   <= 32'sd0;
+      nco_phase_ofs    <= 32'd0;
+    end else begin
+      nco_pll_valid_s1 <= nco_pll_valid_s0;
+      nco_pll_prop_s1  <= nco_pll_wide_s0 >>> nco_pll_kp_s0;
+      nco_pll_inc_s1   <= nco_pll_wide_s0 >>> nco_pll_ki_s0;
+      if (nco_pll_valid_s1) begin
+        nco_phase_ofs <= nco_phase_ofs + nco_pll_prop_s1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Frequency integrator
+  // ==========================================================================
+  reg nco_inc_valid_s2;
+  reg signed [32:0] nco_inc_s2;
+  wire signed [32:0] nco_fll_term_s1 = nco_fll_valid_s1 ? {nco_fll_inc_s1[31], nco_fll_inc_s1} : 33'sd0;
+  wire signed [32:0] nco_pll_term_s1 = nco_pll_valid_s1 ? {nco_pll_inc_s1[31], nco_pll_inc_s1} : 33'sd0;
+  wire signed [33:0] nco_freq_sum_s2 = {nco_freq_int[31], nco_freq_int[31], nco_freq_int}
+                                     + {nco_inc_s2[32], nco_inc_s2};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_inc_valid_s2 <= 1'b0;
+      nco_inc_s2       <= 33'sd0;
+      nco_freq_int     <= 32'sd0;
+    end else if (nco_clear) begin
+      nco_inc_valid_s2 <= 1'b0;
+      nco_inc_s2       <= 33'sd0;
+      nco_freq_int     <= 32'sd0;
+    end else begin
+      nco_inc_valid_s2 <= nco_fll_valid_s1 | nco_pll_valid_s1;
+      nco_inc_s2       <= nco_fll_term_s1 + nco_pll_term_s1;
+      if (nco_inc_valid_s2 && !sync_freq_hold) begin
+        if (nco_freq_sum_s2 > FREQ_MAX) nco_freq_int <= 32'h7FFF_FFFF;
+        else if (nco_freq_sum_s2 < FREQ_MIN) nco_freq_int <= 32'h8000_0000;
+        else nco_freq_int <= nco_freq_sum_s2[31:0];
+      end
+    end
+  end
+
+  assign nco_freq = nco_freq_int;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,231 @@
+// ============================================================================
+// pcpm_sync.v : timing loop, lock detectors and acquisition
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_sync (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        reg_enable,
+    input  wire        reg_acq_restart,
+    input  wire        reg_commit_acq,
+    input  wire [ 4:0] reg_tim_kp_acq,
+    input  wire [ 4:0] reg_tim_ki_acq,
+    input  wire [ 4:0] reg_tim_kp_trk,
+    input  wire [ 4:0] reg_tim_ki_trk,
+    input  wire [15:0] reg_search_dwell,
+    input  wire [15:0] reg_fll_dwell,
+    input  wire [15:0] reg_pll_dwell,
+    input  wire [15:0] reg_verify_win,
+    input  wire [15:0] reg_lost_timeout,
+    input  wire [15:0] reg_lost_win,
+    input  wire [ 3:0] reg_car_win,
+    input  wire [ 3:0] reg_tim_win,
+    input  wire [ 3:0] reg_trl_win,
+    input  wire [15:0] reg_car_on,
+    input  wire [15:0] reg_car_off,
+    input  wire [15:0] reg_tim_on,
+    input  wire [15:0] reg_tim_off,
+    input  wire [15:0] reg_trl_on,
+    input  wire [15:0] reg_trl_off,
+    input  wire [15:0] reg_res_switch,
+    input  wire [15:0] reg_fll_settle,
+    input  wire        ssp_dec_valid,
+    input  wire [17:0] ssp_yon_re,
+    input  wire [17:0] ssp_yon_im,
+    input  wire [17:0] ssp_ye_re,
+    // Only the real parts of Y_e and Y_l are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [17:0] ssp_ye_im,
+    input  wire [17:0] ssp_yl_re,
+    input  wire [17:0] ssp_yl_im,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        ssp_srch_valid,
+    input  wire [19:0] ssp_srch_a,
+    input  wire [19:0] ssp_srch_b,
+    input  wire        vit_res_valid,
+    input  wire        vit_res_winner,
+    input  wire [23:0] vit_res_margin,
+    input  wire        vit_metric_valid,
+    input  wire [19:0] vit_metric_inc,
+    input  wire [15:0] nco_fll_err,
+    output wire [ 2:0] sync_state,
+    output wire        sync_dc_freeze,
+    output wire        sync_fll_en,
+    output wire        sync_pll_en,
+    output wire        sync_gear,
+    output wire        sync_freq_hold,
+    output wire        sync_loop_clear,
+    output wire [25:0] sync_timing_corr,
+    output wire [31:0] sync_timing_int,
+    output wire        sync_slip,
+    output wire        sync_hyp_sel,
+    output wire        sync_out_en,
+    output wire        sync_lost,
+    output wire        sync_carrier_lock,
+    output wire        sync_timing_lock,
+    output reg         sync_trellis_lock,
+    output wire        sync_ev_lock,
+    output wire        sync_ev_lost
+);
+
+  wire        ctrl_res_ok;
+  wire        ctrl_det_clear;
+  wire        ctrl_tim_run;
+
+  // ==========================================================================
+  // Timing loop
+  // ==========================================================================
+  wire        tloop_err_valid;
+  wire [19:0] tloop_err_abs;
+
+  pcpm_sync_tloop u_tloop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tloop_clear     (ctrl_det_clear),
+      .tloop_run       (ctrl_tim_run),
+      .sync_gear       (sync_gear),
+      .reg_tim_kp_acq  (reg_tim_kp_acq),
+      .reg_tim_ki_acq  (reg_tim_ki_acq),
+      .reg_tim_kp_trk  (reg_tim_kp_trk),
+      .reg_tim_ki_trk  (reg_tim_ki_trk),
+      .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_ye_re       (ssp_ye_re),
+      .ssp_yl_re       (ssp_yl_re),
+      .tloop_err_valid (tloop_err_valid),
+      .tloop_err_abs   (tloop_err_abs),
+      .sync_timing_corr(sync_timing_corr),
+      .sync_timing_int (sync_timing_int)
+  );
+
+  // ==========================================================================
+  // Carrier lock
+  // ==========================================================================
+  wire signed [17:0] sync_yon_re = ssp_yon_re;
+  wire signed [17:0] sync_yon_im = ssp_yon_im;
+  wire signed [19:0] sync_yon_re_ext = {{2{sync_yon_re[17]}}, sync_yon_re};
+  wire signed [19:0] sync_yon_im_ext = {{2{sync_yon_im[17]}}, sync_yon_im};
+  wire signed [19:0] sync_yon_im_abs = sync_yon_im[17] ? 20'sd0 - sync_yon_im_ext : sync_yon_im_ext;
+
+  reg sync_car_valid_s0;
+  reg [19:0] sync_car_value_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_car_valid_s0 <= 1'b0;
+      sync_car_value_s0 <= 20'd0;
+    end else begin
+      sync_car_valid_s0 <= ssp_dec_valid & ~ctrl_det_clear;
+      if (ssp_dec_valid) sync_car_value_s0 <= sync_yon_re_ext - sync_yon_im_abs;
+    end
+  end
+
+
+  pcpm_sync_lock #(
+      .HIGH_GOOD(1)
+  ) u_car_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lock_clear(ctrl_det_clear),
+      .lock_valid(sync_car_valid_s0),
+      .lock_value(sync_car_value_s0),
+      .lock_win  (reg_car_win),
+      .lock_on   (reg_car_on),
+      .lock_off  (reg_car_off),
+      .lock_flag (sync_carrier_lock)
+  );
+
+  // ==========================================================================
+  // Timing lock
+  // ==========================================================================
+
+  pcpm_sync_lock #(
+      .HIGH_GOOD(0)
+  ) u_tim_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lock_clear(ctrl_det_clear),
+      .lock_valid(tloop_err_valid),
+      .lock_value(tloop_err_abs),
+      .lock_win  (reg_tim_win),
+      .lock_on   (reg_tim_on),
+      .lock_off  (reg_tim_off),
+      .lock_flag (sync_timing_lock)
+  );
+
+  // ==========================================================================
+  // Trellis lock
+  // ==========================================================================
+  wire sync_trl_flag;
+
+  pcpm_sync_lock #(
+      .HIGH_GOOD(1)
+  ) u_trl_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lock_clear(ctrl_det_clear),
+      .lock_valid(vit_metric_valid),
+      .lock_value(vit_metric_inc),
+      .lock_win  (reg_trl_win),
+      .lock_on   (reg_trl_on),
+      .lock_off  (reg_trl_off),
+      .lock_flag (sync_trl_flag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_trellis_lock <= 1'b0;
+    end else begin
+      sync_trellis_lock <= sync_trl_flag & ctrl_res_ok;
+    end
+  end
+
+  // ==========================================================================
+  // Acquisition controller
+  // ==========================================================================
+  pcpm_sync_ctrl u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_enable      (reg_enable),
+      .reg_acq_restart (reg_acq_restart),
+      .reg_commit_acq  (reg_commit_acq),
+      .reg_search_dwell(reg_search_dwell),
+      .reg_fll_dwell   (reg_fll_dwell),
+      .reg_pll_dwell   (reg_pll_dwell),
+      .reg_verify_win  (reg_verify_win),
+      .reg_lost_timeout(reg_lost_timeout),
+      .reg_lost_win    (reg_lost_win),
+      .reg_res_switch  (reg_res_switch),
+      .reg_fll_settle  (reg_fll_settle),
+      .ssp_srch_valid  (ssp_srch_valid),
+      .ssp_srch_a      (ssp_srch_a),
+      .ssp_srch_b      (ssp_srch_b),
+      .vit_res_valid   (vit_res_valid),
+      .vit_res_winner  (vit_res_winner),
+      .vit_res_margin  (vit_res_margin),
+      .nco_fll_err     (nco_fll_err),
+      .ctrl_car_lock   (sync_carrier_lock),
+      .ctrl_tim_lock   (sync_timing_lock),
+      .ctrl_trl_lock   (sync_trellis_lock),
+      .sync_state      (sync_state),
+      .sync_dc_freeze  (sync_dc_freeze),
+      .sync_fll_en     (sync_fll_en),
+      .sync_pll_en     (sync_pll_en),
+      .sync_gear       (sync_gear),
+      .sync_freq_hold  (sync_freq_hold),
+      .sync_loop_clear (sync_loop_clear),
+      .sync_slip       (sync_slip),
+      .sync_hyp_sel    (sync_hyp_sel),
+      .sync_out_en     (sync_out_en),
+      .sync_lost       (sync_lost),
+      .sync_ev_lock    (sync_ev_lock),
+      .sync_ev_lost    (sync_ev_lost),
+      .ctrl_res_ok     (ctrl_res_ok),
+      .ctrl_det_clear  (ctrl_det_clear),
+      .ctrl_tim_run    (ctrl_tim_run)
+  );
+
+endmodule
+
+`default_nettype wire
