@@ -114,6 +114,8 @@ localparam integer PCPM_CNT_CLEAR        = 1;
 // ----------------------------------------------------------------------------
 localparam [31:0] PCPM_ID_VALUE          = 32'h5043_4D31;  // "PCM1"
 localparam [31:0] PCPM_VERSION_VALUE     = 32'h0001_0000;
+localparam [31:0] PCPM_R_CTRL            = 32'h0000_0000;
+localparam [31:0] PCPM_R_IRQ_ENABLE      = 32'h0000_0000;
 localparam [31:0] PCPM_R_COMMIT_TIMEOUT  = 32'h0001_0000;  // clocks
 // RATE: [6:0] CIC factor 1..64, [9:8] half-band mode
 localparam [31:0] PCPM_R_RATE            = 32'h0000_0001;

@@ -1,0 +1,773 @@
+===========================
+Phecda-CPM block interface
+===========================
+
+1. Design
+=========
+
+Phecda-CPM is a multi-h CPM telemetry demodulator with one clock, ``clk``.
+Complex baseband samples enter on an AXI4-Stream slave port, decided bits
+leave as framed bytes on an AXI4-Stream master port, and an APB4 slave port
+holds the registers and the level interrupt ``irq``. Every port is sampled
+and driven on the rising edge of ``clk``. The parameter ``SAMPLE_W`` (12 to
+16, default 16) sets how many bits of each input sample are used.
+
+Clock cycles are counted in this document from the APB4 access phase of the
+transfer that starts an action. Cycle A is the access phase (``psel``,
+``penable`` and ``pready`` high), A+1 the cycle after it, and so on.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``pcpm_top`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - 575 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Chip reset, active low, asynchronous assertion
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Sample valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Sample ready
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - I in ``[15:0]``, Q in ``[31:16]``
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Byte valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Byte ready
+   * - ``m_axis_tdata``
+     - out
+     - 8
+     - Decided bits, first bit in time in bit 7
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - First byte of a frame
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last byte of a frame
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection type, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 transfer done
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 transfer error
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high level
+
+2.2 Sample input
+----------------
+
+I sits in ``s_axis_tdata[15:0]`` and Q in ``s_axis_tdata[31:16]``. Both are
+signed two's complement and left-justified, and only the top ``SAMPLE_W``
+bits of each half are used. A transfer takes place in a cycle where
+``s_axis_tvalid`` and ``s_axis_tready`` are both high.
+
+``s_axis_tready`` does not depend on ``s_axis_tvalid``. It is low while
+either reset is asserted (section 3). Out of reset it is high, except that
+after each accepted transfer it is held low for exactly 3 clocks. A source
+behind a FIFO is therefore paced to at most one sample per 4 clocks, which
+is the highest input rate the block supports. There is no other
+backpressure, and a source that cannot wait (an ADC) must not exceed this
+rate.
+
+2.3 Byte output
+---------------
+
+The output is AXI4-Stream with ``m_axis_tdata[7:0]``, ``m_axis_tuser`` and
+``m_axis_tlast``. The first decided bit in time is placed in bit 7 of each
+byte. ``m_axis_tuser`` is high on the first byte of a frame and
+``m_axis_tlast`` on its last. Once ``m_axis_tvalid`` is high it stays high,
+with its data unchanged, until the byte is taken, and this also holds
+through the soft reset. Every frame that has started ends with a byte
+carrying ``m_axis_tlast``, including a frame cut short by an output
+overflow, a loss of lock, a commit or the soft reset. A complete frame
+holds FRAME_LEN / 8 bytes, counted from the first bit of its sync pattern.
+
+The output FIFO holds 256 bytes. When it is full, the frame being written
+is closed with ``m_axis_tlast`` on the byte already held, the rest of that
+frame is dropped and counted (section 7), and output resumes at the next
+frame start that finds at least two free entries.
+
+2.4 APB4
+--------
+
+The APB4 port follows the AMBA APB protocol specification (issue C). The
+address is a 12-bit byte address of a 32-bit word. ``paddr[1:0]`` are
+ignored, so an access acts on the word that contains its address. Every
+transfer completes with zero wait states: ``pready`` is high in the first
+cycle of the access phase. The only exception is the first transfer after
+the chip reset (section 3). ``pready``, ``pslverr`` and ``prdata`` are
+driven from flops loaded at the end of the setup phase, and they are low
+(``prdata`` zero) outside the access phase of a transfer.
+
+A read returns the value the register holds in the setup phase, that is,
+before any event of the setup cycle takes effect. A write takes effect at
+the end of cycle A, so its new value is seen from cycle A+1, and a read
+whose setup phase is cycle A+1 returns it.
+
+``pslverr`` is asserted, and the transfer has no side effect, for any
+access to an unmapped address and for a write to a read-only register. An
+erroneous read returns zero. ``pprot`` is ignored. ``pstrb`` is honoured
+on every writable register, including the W1C, W1S and write-only ones. A
+byte lane whose strobe is low is left unchanged, and a write to a writable
+register with all strobes low changes nothing and completes without error.
+
+2.5 Interrupt
+-------------
+
+``irq`` is a flop output. It is high in the cycle after any bit of
+IRQ_STATUS and the same bit of IRQ_ENABLE are both set, and it falls in the
+cycle after the last such pair is cleared (section 8).
+
+3. Resets
+=========
+
+The chip reset ``rst_n`` is asserted asynchronously and released through a
+synchronizer of two flops. The internal logic leaves reset at the second
+rising edge of ``clk`` after ``rst_n`` rises. It clears every register,
+counter and state of the block.
+
+The datapath soft reset is CTRL.SOFT_RST. While it is set, every unit is
+held in reset except the registers, whose configuration, status and
+counters persist, and except the read side of the output FIFO
+and the AXI4-Stream output stage. Those keep draining what the FIFO holds,
+and a frame left open is closed with ``m_axis_tlast``. If SOFT_RST is set
+in cycle A, the datapath is in reset from cycle A+2. If it is cleared in
+cycle A, the datapath leaves reset in cycle A+3. STATUS.SOFT_RST shows
+whether the datapath is in reset.
+
+The behaviour of each port during the resets is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Port
+     - During ``rst_n``
+     - During the soft reset
+   * - ``s_axis_tready``
+     - Low
+     - Low
+   * - ``m_axis_tvalid``
+     - Low
+     - Drains the FIFO, then low
+   * - ``pready``
+     - Low, no transfer is answered
+     - Normal, all registers accessible
+   * - ``irq``
+     - Low
+     - Normal
+
+No port accepts a transfer while the logic behind it is in reset. A
+transfer whose setup phase starts at or after the edge at which the chip
+reset is released completes with zero wait states. A transfer whose setup
+phase falls before that edge is answered one clock later, with one wait
+state.
+
+4. Registers
+============
+
+4.1 Access types
+----------------
+
+Every register is 32 bits wide. Bits not named in a table read zero and
+ignore writes. The access types are the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. A write returns ``pslverr`` and has no effect.
+   * - RW
+     - Read and write. A read returns the last value written.
+   * - W1C
+     - Reads the sticky bits. Writing 1 to a bit clears it, writing 0 has no
+       effect.
+   * - W1S
+     - Writing 1 to a bit starts an action. A read returns its state.
+   * - WO
+     - Write only. A read returns zero without error.
+
+Shadowed registers are RW registers whose written value stays in a shadow
+copy until a commit loads it into the active copy that drives the
+datapath (section 5). A read returns the shadow copy. Direct registers
+drive the datapath from the cycle after the write, with no range check.
+
+4.2 Control and status
+----------------------
+
+The control and status registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 8 12 54
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5043_4D31
+     - ``[31:0]`` block identifier, "PCM1" in ASCII
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - ``[31:16]`` major, ``[15:0]`` minor
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x0000_0000
+     - ``[0]`` ENABLE, ``[1]`` SOFT_RST, ``[2]`` ACQ_RESTART (reads 0)
+   * - 0x00C
+     - COMMIT
+     - W1S
+     - 0x0000_0000
+     - ``[0]`` COMMIT, reads 1 while a commit is pending
+   * - 0x010
+     - STATUS
+     - RO
+     - see below
+     - Live state of the datapath
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0x0000_0000
+     - ``[7:0]`` sticky interrupt events (section 8)
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0x0000_0000
+     - ``[7:0]`` enable of the IRQ_STATUS bit of the same position
+   * - 0x01C
+     - COMMIT_TIMEOUT
+     - RW
+     - 0x0001_0000
+     - ``[31:0]`` commit timeout in clocks, 0 acts as 1 (section 5)
+
+CTRL.ENABLE starts acquisition, and clearing it returns the acquisition
+controller to IDLE. Writing 1 to CTRL.ACQ_RESTART restarts acquisition
+with a one-clock pulse in cycle A+1, and the bit itself is not stored.
+
+The fields of STATUS are listed below. They are read live.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Name
+     - Meaning
+   * - ``[2:0]``
+     - ACQ_STATE
+     - Acquisition state: 0 IDLE, 1 SEARCH, 2 FLL, 3 PLL, 4 VERIFY,
+       5 TRACK, 6 LOST
+   * - ``[3]``
+     - CAR_LOCK
+     - Carrier lock detector
+   * - ``[4]``
+     - TIM_LOCK
+     - Timing lock detector
+   * - ``[5]``
+     - TRL_LOCK
+     - Trellis lock detector
+   * - ``[7:6]``
+     - FRM_STATE
+     - Frame state: 0 SEARCH, 1 CHECK, 2 LOCK, 3 FLYWHEEL
+   * - ``[8]``
+     - HYP_SEL
+     - Selected index-phase hypothesis
+   * - ``[9]``
+     - COMMIT_PEND
+     - A commit is pending (same as COMMIT)
+   * - ``[10]``
+     - SOFT_RST
+     - The datapath is in reset
+   * - ``[11]``
+     - OVERFLOW
+     - Output FIFO overflow flag of the frame synchronizer
+   * - ``[12]``
+     - BLANKING
+     - The impulse blanker is blanking
+
+4.3 Shadowed configuration
+--------------------------
+
+The shadowed registers are listed below. Each stores the written bits of
+its fields. The value loaded into the active copy is the written value
+clamped into its range as the table states, so the datapath never sees an
+out-of-range value, while a read still returns the value as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 15 12 64
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x040
+     - RATE
+     - 0x0000_0001
+     - ``[6:0]`` CIC decimation factor 1 to 64 (0 acts as 1, above 64 acts
+       as 64). ``[9:8]`` half-band mode: 0 bypass, 1 filter and decimate by
+       2, 2 filter at the input rate, 3 acts as 0.
+   * - 0x044
+     - FARROW_STEP
+     - 0x5000_0000
+     - ``[31:0]`` nominal Farrow step, unsigned Q2.30 input samples per
+       output sample (0x5000_0000 is 1.25, from 5 to 4 samples per
+       symbol). Not clamped.
+   * - 0x048
+     - INDEX
+     - 0x0000_0000
+     - ``[1:0]`` index pair: 0 {4/16, 5/16}, 1 {5/16, 6/16}, 2 {9/16, 10/16},
+       3 acts as 0.
+   * - 0x04C
+     - BIT_MAP
+     - 0x0000_00E4
+     - ``[2U+1:2U]`` dibit sent for symbol index U (alpha = 2U - 3), first
+       bit in the upper position. Not clamped.
+   * - 0x050
+     - SYNC_PAT_LO
+     - 0xFE6B_2840
+     - ``[31:0]`` bits 31 to 0 of the sync pattern
+   * - 0x054
+     - SYNC_PAT_HI
+     - 0x0000_0000
+     - ``[31:0]`` bits 63 to 32 of the sync pattern
+   * - 0x058
+     - SYNC_CFG
+     - 0x0302_0220
+     - ``[6:0]`` sync length 16 to 64 bits (below 16 acts as 16, above 64
+       as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
+       before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL.
+   * - 0x05C
+     - FRAME_LEN
+     - 0x0000_0400
+     - ``[15:0]`` bits from one sync start to the next. Bits ``[2:0]`` act
+       as 0, and a value below 64 acts as 64.
+   * - 0x060
+     - TRELLIS
+     - 0x0000_0240
+     - ``[6:0]`` traceback depth 32 to 96 (below 32 acts as 32, above 96 as
+       96). ``[10:8]`` tentative decision depth 1 to 4 (0 acts as 1, above
+       4 as 4).
+
+The sync pattern occupies the low SYNC_LEN bits of {SYNC_PAT_HI,
+SYNC_PAT_LO}, and its first bit in time is the most significant of them.
+The default is the 32-bit pattern 0xFE6B2840 with 2 tolerated errors, 2
+checks and 3 flywheel misses.
+
+4.4 Direct configuration
+------------------------
+
+The direct registers are listed below. They are RW and not clamped, and
+each field reaches its unit as written. Shifts are right shifts by the
+given number of bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 14 12 65
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x080
+     - IN_DC
+     - 0x0000_010C
+     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable
+   * - 0x084
+     - IN_AGC
+     - 0x0184_2000
+     - ``[15:0]`` AGC reference level, ``[19:16]`` attack shift,
+       ``[23:20]`` decay shift, ``[24]`` AGC enable
+   * - 0x088
+     - IN_IMP
+     - 0x0140_0430
+     - ``[7:0]`` impulse threshold as a multiple of the AGC reference,
+       unsigned Q4.4, ``[15:8]`` hold after a detection (samples),
+       ``[23:16]`` longest blanking run before a level step is assumed
+       (samples), ``[24]`` impulse blanking enable
+   * - 0x08C
+     - IN_LOCKOUT
+     - 0x0000_0400
+     - ``[15:0]`` detection lockout after a level step (samples)
+   * - 0x090
+     - NCO_FLL
+     - 0x0000_000C
+     - ``[4:0]`` FLL gain shift
+   * - 0x094
+     - PLL_ACQ
+     - 0x0000_0C04
+     - ``[4:0]`` PLL proportional shift, ``[12:8]`` PLL integral shift, at
+       acquisition
+   * - 0x098
+     - PLL_TRK
+     - 0x0000_1006
+     - As PLL_ACQ, in tracking
+   * - 0x09C
+     - TIM_ACQ
+     - 0x0000_0C05
+     - ``[4:0]`` timing proportional shift, ``[12:8]`` timing integral
+       shift, at acquisition
+   * - 0x0A0
+     - TIM_TRK
+     - 0x0000_1007
+     - As TIM_ACQ, in tracking
+   * - 0x0A4
+     - ACQ_DWELL1
+     - 0x01F4_0080
+     - ``[15:0]`` search dwell per symbol phase, ``[31:16]`` FLL dwell
+       (symbols)
+   * - 0x0A8
+     - ACQ_DWELL2
+     - 0x0100_01F4
+     - ``[15:0]`` PLL dwell, ``[31:16]`` verify window (symbols)
+   * - 0x0AC
+     - ACQ_LOST
+     - 0x0040_05DC
+     - ``[15:0]`` LOST timeout before SEARCH, ``[31:16]`` LOST retry
+       window (symbols)
+   * - 0x0B0
+     - LOCK_WIN
+     - 0x0000_0666
+     - ``[3:0]`` carrier, ``[7:4]`` timing, ``[11:8]`` trellis lock
+       detector window, as log2 of symbols
+   * - 0x0B4
+     - LOCK_CAR
+     - 0x1000_2000
+     - ``[15:0]`` carrier lock threshold, ``[31:16]`` unlock threshold
+   * - 0x0B8
+     - LOCK_TIM
+     - 0x4000_3000
+     - As LOCK_CAR, timing
+   * - 0x0BC
+     - LOCK_TRL
+     - 0x1000_2000
+     - As LOCK_CAR, trellis
+   * - 0x0C0
+     - RESOLVER
+     - 0x4000_0040
+     - ``[15:0]`` hypothesis resolver window (symbols), ``[31:16]`` margin
+       needed to switch hypothesis
+   * - 0x0C4
+     - FLL_SETTLE
+     - 0x0000_0020
+     - ``[15:0]`` threshold on the filtered FLL error below which the FLL
+       is settled
+
+4.5 Measurements
+----------------
+
+The measurement registers are read only and read live. While the datapath
+is in reset they return the reset values of their sources, which are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 14 77
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x100
+     - NCO_FREQ
+     - ``[31:0]`` carrier NCO frequency word, signed, cycles per resampler
+       sample times 2^32
+   * - 0x104
+     - AGC_GAIN
+     - ``[15:0]`` AGC gain, unsigned Q4.12
+   * - 0x108
+     - TIMING_INT
+     - ``[31:0]`` timing loop integrator, signed, Farrow step LSBs
+   * - 0x10C
+     - RES_MARGIN
+     - ``[23:0]`` last hypothesis resolver margin, signed, positive when
+       hypothesis B is ahead. ``[31]`` last winner (0 A, 1 B).
+   * - 0x110
+     - DC_EST
+     - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
+       in the scale of the 16-bit left-justified input
+
+4.6 Event counters
+------------------
+
+The counter registers are listed below. CNT_CTRL is write only and every
+other counter register is read only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 8 65
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x140
+     - CNT_CTRL
+     - WO
+     - ``[0]`` SNAPSHOT, ``[1]`` CLEAR (section 7)
+   * - 0x144
+     - CNT_IMPULSE
+     - RO
+     - Impulse runs detected
+   * - 0x148
+     - CNT_BLANKED
+     - RO
+     - Input samples blanked
+   * - 0x14C
+     - CNT_DROP_BYTES
+     - RO
+     - Bytes dropped at the full output FIFO
+   * - 0x150
+     - CNT_TRUNC
+     - RO
+     - Frames truncated at the full output FIFO
+   * - 0x154
+     - CNT_FRAMES
+     - RO
+     - Complete frames written to the output FIFO
+   * - 0x158
+     - CNT_LOSS
+     - RO
+     - Losses of lock (entries into LOST)
+   * - 0x15C
+     - CNT_MF_OVERRUN
+     - RO
+     - Matched-filter input buffer overruns
+   * - 0x160
+     - CNT_SYNC_ERR
+     - RO
+     - Sync patterns found with at least one bit error in CHECK, LOCK or
+       FLYWHEEL
+
+4.7 Unmapped addresses
+----------------------
+
+Every address not listed in section 4 is unmapped. An access to it returns
+``pslverr`` and, for a read, zero. The addresses 0x200 to 0xFFF are
+reserved for the capture and quality units, which are not yet built, and
+are unmapped. A later capture unit will answer a read of its data register
+with ``pslverr``, with no wait state, while the soft reset is active or the
+capture is not stopped.
+
+5. Shadow registers and commit
+==============================
+
+A write to a shadowed register (section 4.3) changes only its shadow copy.
+Writing 1 to COMMIT bit 0 in cycle A arms a commit, and COMMIT and
+STATUS.COMMIT_PEND read 1 from cycle A+1 until the commit takes effect.
+
+An armed commit is carried out at the end of the first cycle L, from
+cycle A+1 on, in which any of the following holds:
+
+* the resampler marks a symbol boundary (the first sample of a symbol at
+  4 samples per symbol),
+* the datapath is in soft reset,
+* the acquisition controller is in IDLE,
+* the commit timeout expires.
+
+At the end of cycle L every active copy is loaded from its shadow copy, as
+the shadow holds it in cycle L, and the pending flag is cleared. In cycle
+L+1 the datapath sees the new values together with the commit strobes, and
+IRQ_STATUS.COMMIT_DONE is set. A symbol boundary in cycle A itself does not
+count, so in soft reset or IDLE the commit takes effect in cycle A+2.
+
+The commit timeout is loaded from COMMIT_TIMEOUT at the end of cycle A and
+counts the cycles from A+1 on. With COMMIT_TIMEOUT = N (0 acts as 1), it
+expires in cycle A+N, so the commit takes effect no later than cycle
+A+N+1, whether or not a symbol boundary has come. This keeps a host that
+stops the sample source to change the rate from waiting on a boundary that
+will not come. A change of COMMIT_TIMEOUT while a commit is pending applies
+to the next commit.
+
+Every commit sends one strobe to every unit, and further strobes depending
+on what changed. A group counts as changed when the value that takes
+effect (after clamping) differs from the active value before the commit.
+The strobes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Strobe
+     - Sent when
+   * - Commit
+     - Every commit
+   * - Acquisition commit
+     - RATE, FARROW_STEP or INDEX changed. Acquisition restarts.
+   * - Frame commit
+     - BIT_MAP, SYNC_PAT_LO, SYNC_PAT_HI, SYNC_CFG or FRAME_LEN changed.
+       Frame search restarts.
+   * - Trellis commit
+     - TRELLIS changed. Traceback and frame search restart.
+
+6. Collisions
+=============
+
+The outcome of every case where two requests meet on one register or
+resource is listed below. Cycle L is the commit cycle of section 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Write to a shadowed register while a commit is pending, completed
+       before cycle L
+     - The value written is loaded by the commit.
+   * - Write to a shadowed register in cycle L
+     - The commit loads the shadow value from before the write. The new
+       value stays in the shadow copy for the next commit.
+   * - Second COMMIT write while a commit is pending, up to and including
+       cycle L
+     - Absorbed. One load takes place, and the timeout is not restarted.
+   * - COMMIT written while the datapath is in soft reset or the
+       acquisition controller is in IDLE
+     - Takes effect in cycle A+2.
+   * - COMMIT and SOFT_RST
+     - They are at different addresses and cannot meet in one write. A
+       commit armed just after SOFT_RST is set finds the datapath in reset
+       and takes effect in cycle A+2. A commit pending when SOFT_RST is
+       set takes effect no later than the cycle after the datapath enters
+       reset. The units see the strobes while in reset and ignore them.
+   * - Chip reset while a commit is pending
+     - The commit is dropped, and every register returns to its reset
+       value.
+   * - ENABLE, SOFT_RST and ACQ_RESTART in one CTRL write
+     - All take effect at the end of cycle A. With SOFT_RST set the
+       acquisition restart has no effect.
+   * - Event and W1C clear of the same IRQ_STATUS bit in one cycle
+     - The event wins and the bit stays set.
+   * - Interrupt enabled in cycle A after its status bit is set
+     - ``irq`` rises in cycle A+2.
+   * - Counter read while it increments
+     - Counters are only read through their snapshots (section 7), so a
+       read never sees a counter change.
+   * - Event in the cycle of a snapshot
+     - It counts after the snapshot: it is in the live counter, not in the
+       snapshot.
+   * - Event in the cycle of a clear
+     - It counts after the clear: the live counter becomes 1.
+   * - SNAPSHOT and CLEAR in one write
+     - Snapshot first, then clear. No event is lost or counted twice.
+   * - Read of a register in the cycle an event changes it
+     - The read returns the value of the setup cycle, before the event.
+
+7. Counters
+===========
+
+There are eight event counters, one per event source, listed in section
+4.6. Each is 32 bits wide and unsigned, counts one per event, and
+saturates at 0xFFFF_FFFF. Counters persist through the soft reset and are
+cleared only by the chip reset and CNT_CTRL.CLEAR.
+
+Each counter has a live value, which counts, and a snapshot, which is what
+its register reads. Writing 1 to CNT_CTRL.SNAPSHOT in cycle A copies all
+eight live values, as they stand at the start of cycle A, into the
+snapshots at the end of cycle A, so the snapshots form one consistent set.
+Writing 1 to CNT_CTRL.CLEAR zeroes all eight live values at the end of
+cycle A, and an event of cycle A is counted after the clear. The snapshots
+are not cleared. Snapshots reset to zero.
+
+8. Interrupts
+=============
+
+IRQ_STATUS holds one sticky bit per event source, set by the event and
+cleared by writing 1 (W1C). ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE,
+registered once, and is a level. The sources are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - LOCK
+     - The acquisition controller enters TRACK
+   * - 1
+     - LOST
+     - The acquisition controller declares loss of lock (enters LOST)
+   * - 2
+     - FRAME_LOCK
+     - The frame synchronizer enters LOCK
+   * - 3
+     - FRAME_LOSS
+     - The frame synchronizer leaves LOCK or FLYWHEEL for SEARCH
+   * - 4
+     - OVERFLOW
+     - The output FIFO overflows and a frame is truncated
+   * - 5
+     - IMPULSE
+     - An impulse run is detected at the input
+   * - 6
+     - MF_OVERRUN
+     - The matched-filter input buffer overruns
+   * - 7
+     - COMMIT_DONE
+     - A commit takes effect (cycle L+1)
