@@ -1,0 +1,399 @@
+=================================================
+pcpm_fs frame synchronizer and byte stream output
+=================================================
+
+1. Design
+=========
+
+``pcpm_fs`` turns decided symbols into bits, finds the frame sync pattern
+in the bit stream, packs the bits of each frame into bytes and sends them
+on the AXI4-Stream master port through a 256-entry FIFO. It has four parts,
+one module each:
+
+* ``pcpm_fs_sync`` holds the symbol-to-dibit map, the 65-bit bit history,
+  the Hamming distance pipeline and the frame state machine.
+* ``pcpm_fs_pack`` packs frame bits into bytes, 64 bits behind the state
+  machine.
+* ``pcpm_fs_fifo`` contains the held-byte register, the admission and
+  overflow control, and the FIFO storage (a 256 x 10 flop array).
+* ``pcpm_fs_out`` is the AXI4-Stream output register.
+
+The first two parts are in the datapath reset (``rst_n``), the last two in
+the chip reset (``chip_rst_n``). Section 7 describes the boundary.
+
+All clock counts in this document are taken from the cycle in which
+``vit_sym_valid`` is high, called cycle 0.
+
+2. Ports
+========
+
+The ports are listed in the table below. Widths and meanings of the stream
+and control inputs are those of the unit interfaces document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``chip_rst_n``
+     - in
+     - 1
+     - Chip reset, active low. Resets the FIFO and the output stage.
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset (chip or soft reset), active low
+   * - ``reg_bit_map``
+     - in
+     - 8
+     - Dibit of symbol U in ``[2U+1:2U]``
+   * - ``reg_sync_pattern``
+     - in
+     - 64
+     - Pattern in the low L bits, first bit most significant
+   * - ``reg_sync_len``
+     - in
+     - 7
+     - Pattern length L
+   * - ``reg_sync_tol``
+     - in
+     - 6
+     - Largest Hamming distance that counts as a match
+   * - ``reg_check_count``
+     - in
+     - 4
+     - Syncs to confirm in CHECK
+   * - ``reg_flywheel``
+     - in
+     - 4
+     - Consecutive missed syncs tolerated in LOCK and FLYWHEEL
+   * - ``reg_frame_len``
+     - in
+     - 16
+     - Frame length F in bits, sync start to sync start
+   * - ``reg_commit``
+     - in
+     - 1
+     - Commit strobe. Cuts the open frame.
+   * - ``reg_commit_frame``
+     - in
+     - 1
+     - Frame settings changed. Restarts the frame search.
+   * - ``vit_sym_valid``, ``vit_sym``
+     - in
+     - 1, 2
+     - Decided symbol index U
+   * - ``vit_sym_restart``
+     - in
+     - 1
+     - Decoded stream restarts. Restarts the frame search.
+   * - ``sync_out_en``
+     - in
+     - 1
+     - Output enabled
+   * - ``sync_lost``
+     - in
+     - 1
+     - Loss of lock. Holds the frame state and suppresses output.
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - AXI4-Stream handshake
+   * - ``m_axis_tdata``
+     - out
+     - 8
+     - Frame byte, first bit in time in bit 7
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - First byte of a frame
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last byte of a frame, complete or truncated
+   * - ``fs_state``
+     - out
+     - 2
+     - Frame state (``PCPM_FRM_*``)
+   * - ``fs_ev_frame_lock``
+     - out
+     - 1
+     - Strobe on entry to LOCK from SEARCH or CHECK
+   * - ``fs_ev_frame_loss``
+     - out
+     - 1
+     - Strobe on a return from LOCK or FLYWHEEL to SEARCH
+   * - ``fs_ev_overflow``
+     - out
+     - 1
+     - Strobe when ``fs_overflow`` rises
+   * - ``fs_overflow``
+     - out
+     - 1
+     - Bytes are being dropped for lack of FIFO space
+   * - ``fs_ev_drop_byte``
+     - out
+     - 1
+     - Strobe for each byte dropped for lack of FIFO space
+   * - ``fs_ev_trunc_frame``
+     - out
+     - 1
+     - Strobe for each frame closed before its last byte
+   * - ``fs_ev_frame_done``
+     - out
+     - 1
+     - Strobe for each complete frame written to the FIFO
+   * - ``fs_ev_sync_err``
+     - out
+     - 1
+     - Strobe for each sync checked in LOCK or FLYWHEEL with one or more
+       bit errors
+
+3. Configuration
+================
+
+The register fields are used as shown below. They are read every clock and
+are expected to change only together with ``reg_commit_frame``. Derived
+values are registered, so a change takes effect one clock later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Value
+     - Rule
+   * - Pattern length L
+     - ``reg_sync_len`` limited to 16..64. Values below 16 give 16 and
+       values above 64 give 64.
+   * - Frame length F
+     - ``reg_frame_len`` with bits ``[2:0]`` cleared. A result below 64
+       gives 64. The frame holds F/8 bytes.
+   * - Tolerance
+     - ``reg_sync_tol`` as is (0 to 63). A distance equal to it matches.
+   * - Checks
+     - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK.
+   * - Flywheel
+     - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss.
+
+4. Bit stream and sync detection
+================================
+
+4.1 Symbol map
+--------------
+
+Symbol U gives the dibit ``reg_bit_map[2U+1:2U]``. Bit ``2U+1`` is the
+earlier bit in time. The upper bit enters the bit stream in cycle 1 and the
+lower bit in cycle 2, so ``vit_sym_valid`` must not be high in two adjacent
+cycles. Consecutive bits of the stream are numbered n = 0, 1, 2 from the
+last restart.
+
+4.2 Distance
+------------
+
+For each bit n the window W(n) holds bits n-L+1 to n, bit n in position 0
+and bit n-L+1 in position L-1. The distance D(n) is the number of positions
+k in 0..L-1 where W(n) bit k differs from ``reg_sync_pattern[k]``, so the
+first pattern bit ``reg_sync_pattern[L-1]`` is compared with the oldest bit
+of the window. D(n) is valid only when at least L bits have arrived since
+the last restart or datapath reset. Bit n matches when D(n) is valid and D(n) <= tolerance.
+Because every bit is tested, the pattern is found at either bit of a
+dibit. The state machine takes D(n) in cycle 6 for an upper bit and in
+cycle 7 for a lower bit.
+
+5. Frame states
+===============
+
+5.1 Position
+------------
+
+The state machine keeps the frame position P of the newest bit, 0 to F-1.
+A match found in SEARCH sets P to L-1, so frame bit 0 is the first bit of
+the pattern. Every later bit advances P by one, wrapping from F-1 to 0. The
+sync at the next frame is checked on the bit that lands on P = L-1. The
+position keeps counting in every state, also while ``sync_lost`` is high.
+
+5.2 Transitions
+---------------
+
+The transitions are listed in the table below. A check is made only while
+``sync_lost`` is low. With ``sync_lost`` high, SEARCH finds nothing and
+no sync is checked, so the state, check count and miss count hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 20 36
+
+   * - State
+     - Event
+     - Next state
+     - Action
+   * - SEARCH
+     - match, checks = 0
+     - LOCK
+     - P = L-1, ``fs_ev_frame_lock``, frame accepted
+   * - SEARCH
+     - match, checks > 0
+     - CHECK
+     - P = L-1, confirmed = 0
+   * - CHECK
+     - check matches, confirmed + 1 < checks
+     - CHECK
+     - confirmed + 1
+   * - CHECK
+     - check matches, confirmed + 1 >= checks
+     - LOCK
+     - ``fs_ev_frame_lock``, frame accepted
+   * - CHECK
+     - check misses
+     - SEARCH
+     -
+   * - LOCK, FLYWHEEL
+     - check matches
+     - LOCK
+     - misses = 0, frame accepted
+   * - LOCK, FLYWHEEL
+     - check misses, misses < flywheel
+     - FLYWHEEL
+     - misses + 1, frame accepted
+   * - LOCK, FLYWHEEL
+     - check misses, misses >= flywheel
+     - SEARCH
+     - ``fs_ev_frame_loss``
+   * - any
+     - restart
+     - SEARCH
+     - history emptied, ``fs_ev_frame_loss`` from LOCK or FLYWHEEL
+
+Every check in LOCK or FLYWHEEL with D(n) not zero, a miss included, gives
+one ``fs_ev_sync_err`` strobe. The misses count is cleared when LOCK is
+entered.
+
+A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
+bits in flight and the bit count, so the search needs L new bits. A symbol
+in the same clock as the restart is the first symbol after it.
+
+6. Frame output
+===============
+
+6.1 Accepted frames
+-------------------
+
+A frame starts at frame bit 0 and holds bits 0 to F-1. It is accepted
+when the sync checked at its bit L-1 leaves the state in LOCK or FLYWHEEL
+(the "frame accepted" rows of section 5.2). A frame is output when it was
+accepted and no cut (section 7) occurs from the clock after that check
+to the clock in which its last bit is packed. A cut ends the frame.
+
+6.2 Packing
+-----------
+
+The packer takes bit n-64 of the bit history one clock after the state
+machine takes bit n, together with any frame start decided on bit n. The
+frame decision is therefore known 65-L bits before frame bit 0 reaches the
+packer, and at most one frame start is pending at a time. Frame bits j = 8m
+to 8m+7 form byte m, bit j = 8m in bit 7 of the byte. Byte 0 carries
+``tuser`` and byte F/8-1 carries ``tlast``. A byte leaves the packer in
+cycle 8 when its last bit is an upper bit, and the write decision for it
+is made in the same clock.
+
+6.3 Held byte
+-------------
+
+Every byte passes through a held-byte register in front of the FIFO, so
+that a frame can always be closed with ``tlast``. Each byte is decided as
+shown in the table below, where "count" is the number of FIFO entries,
+including the entry in the output register and any write in progress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Action
+   * - First byte, count <= 254
+     - Frame admitted. The byte is held. ``fs_overflow`` falls.
+   * - First byte, count > 254
+     - Frame refused. The byte and the rest of the frame are dropped.
+   * - Later byte, count <= 254
+     - The held byte is written and the new byte is held.
+   * - Later byte, count > 254
+     - The held byte is written with ``tlast``, the frame is truncated,
+       and the new byte and the rest of the frame are dropped.
+   * - Held last byte
+     - Written with ``tlast`` in the next clock, ``fs_ev_frame_done``.
+
+A frame is therefore admitted only with two entries free, and the entry
+for the held byte is always free while a byte is held. Output resumes at
+the first frame whose first byte finds two entries free.
+
+6.4 Overflow
+------------
+
+Each dropped byte gives one ``fs_ev_drop_byte`` strobe, and each frame
+written with ``tlast`` before byte F/8-1 gives one ``fs_ev_trunc_frame``
+strobe, whatever the cause. ``fs_overflow`` rises with the first dropped
+byte (``fs_ev_overflow`` strobes once) and falls when a frame is admitted,
+at a cut, or when the packer holds no frame and no frame start is pending.
+A frame refused while ``fs_overflow`` is high does not strobe
+``fs_ev_overflow`` again.
+
+7. Cuts and resets
+==================
+
+A cut closes the open frame. The cut conditions are:
+
+* ``sync_out_en`` low or ``sync_lost`` high
+* ``reg_commit`` or a restart
+* the datapath reset (``rst_n`` low) while ``chip_rst_n`` is high
+
+In the clock of a cut, the packer forgets its frame and any pending frame
+start, and a byte leaving the packer in that clock is discarded without a
+strobe. A held byte is written with ``tlast``. It counts as truncated
+unless it was already the last byte of its frame.
+
+The datapath reset returns the state machine to SEARCH with an empty bit
+history and no ``fs_ev_frame_loss`` strobe. The held byte, the admission
+and overflow control, the FIFO and the output register are reset only by
+``chip_rst_n``. They take ``rst_n`` low as a cut, so the soft reset closes
+an open frame and the FIFO keeps draining.
+``m_axis_tvalid`` never falls without a transfer outside the chip reset.
+During the chip reset ``m_axis_tvalid`` is low.
+
+8. FIFO and output timing
+=========================
+
+The FIFO holds 256 entries of ``{tuser, tlast, tdata}``, counting the
+output register. A write decided in cycle c is stored at the end of cycle
+c+1. The output register loads the oldest entry in the next clock when it
+is empty or being taken, so a byte written to an empty FIFO is presented on
+``m_axis_tvalid`` in cycle c+3. The output register gives one transfer per
+clock while ``m_axis_tready`` is high.
+
+The latencies from the symbol strobe are listed below for an upper bit.
+A lower bit takes one clock more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycle
+   * - Bit is in the bit history
+     - 2
+   * - ``fs_state`` and the frame events change
+     - 7
+   * - Byte that the bit completes leaves the packer
+     - 8
+   * - ``fs_ev_drop_byte`` and ``fs_ev_trunc_frame`` for that byte
+     - 9
+   * - ``fs_ev_frame_done`` when it is the last byte of its frame
+     - 10
+   * - ``m_axis_tvalid`` for a byte written in cycle 8 to an empty FIFO
+     - 11

@@ -1,0 +1,971 @@
+// ============================================================================
+// tb_fs.sv : pcpm_fs unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_fs;
+
+  // ==========================================================================
+  // Clock and DUT
+  // ==========================================================================
+  logic        clk = 1'b0;
+  logic        chip_rst_n;
+  logic        rst_n;
+  logic [ 7:0] reg_bit_map = 8'hE4;
+  logic [63:0] reg_sync_pattern = 64'hFE6B_2840;
+  logic [ 6:0] reg_sync_len = 7'd32;
+  logic [ 5:0] reg_sync_tol = 6'd2;
+  logic [ 3:0] reg_check_count = 4'd2;
+  logic [ 3:0] reg_flywheel = 4'd3;
+  logic [15:0] reg_frame_len = 16'd1024;
+  logic        reg_commit = 1'b0;
+  logic        reg_commit_frame = 1'b0;
+  logic        vit_sym_valid = 1'b0;
+  logic [ 1:0] vit_sym = 2'd0;
+  logic        vit_sym_restart = 1'b0;
+  logic        sync_out_en = 1'b1;
+  logic        sync_lost = 1'b0;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready = 1'b0;
+  logic [ 7:0] m_axis_tdata;
+  logic        m_axis_tuser;
+  logic        m_axis_tlast;
+  logic [ 1:0] fs_state;
+  logic        fs_ev_frame_lock;
+  logic        fs_ev_frame_loss;
+  logic        fs_ev_overflow;
+  logic        fs_overflow;
+  logic        fs_ev_drop_byte;
+  logic        fs_ev_trunc_frame;
+  logic        fs_ev_frame_done;
+  logic        fs_ev_sync_err;
+
+  always #1 clk = ~clk;
+
+  pcpm_fs u_dut (
+      .clk              (clk),
+      .chip_rst_n       (chip_rst_n),
+      .rst_n            (rst_n),
+      .reg_bit_map      (reg_bit_map),
+      .reg_sync_pattern (reg_sync_pattern),
+      .reg_sync_len     (reg_sync_len),
+      .reg_sync_tol     (reg_sync_tol),
+      .reg_check_count  (reg_check_count),
+      .reg_flywheel     (reg_flywheel),
+      .reg_frame_len    (reg_frame_len),
+      .reg_commit       (reg_commit),
+      .reg_commit_frame (reg_commit_frame),
+      .vit_sym_valid    (vit_sym_valid),
+      .vit_sym          (vit_sym),
+      .vit_sym_restart  (vit_sym_restart),
+      .sync_out_en      (sync_out_en),
+      .sync_lost        (sync_lost),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tuser     (m_axis_tuser),
+      .m_axis_tlast     (m_axis_tlast),
+      .fs_state         (fs_state),
+      .fs_ev_frame_lock (fs_ev_frame_lock),
+      .fs_ev_frame_loss (fs_ev_frame_loss),
+      .fs_ev_overflow   (fs_ev_overflow),
+      .fs_overflow      (fs_overflow),
+      .fs_ev_drop_byte  (fs_ev_drop_byte),
+      .fs_ev_trunc_frame(fs_ev_trunc_frame),
+      .fs_ev_frame_done (fs_ev_frame_done),
+      .fs_ev_sync_err   (fs_ev_sync_err)
+  );
+
+  // ==========================================================================
+  // Check counting
+  // ==========================================================================
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [%0t] %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Data generator
+  // ==========================================================================
+  // xorshift32 with its own seed, so the stimulus is the same in every
+  // simulator
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rng_range(int limit);
+    return int'(rng_next() % limit);
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  localparam int DATA_RANDOM = 0;
+  localparam int DATA_ZERO = 1;
+  localparam int DATA_ONE = 2;
+  localparam int DATA_ALT = 3;
+  localparam int DATA_EMULATE = 4;
+
+  bit stim_bits[$];
+
+  // per-symbol controls, applied at the start of the symbol's slot
+  int ctl_lost[int];
+  int ctl_oen[int];
+  int ctl_commit[int];
+  int ctl_commit_frame[int];
+  int ctl_restart[int];
+  int ctl_soft_reset[int];
+  int ctl_chip_reset[int];
+  int ctl_consumer[int];
+  int ctl_budget[int];
+  int ctl_skip[int];
+
+  int sym_gap = 16;
+
+  function automatic void stim_clear();
+    stim_bits.delete();
+    ctl_lost.delete();
+    ctl_oen.delete();
+    ctl_commit.delete();
+    ctl_commit_frame.delete();
+    ctl_restart.delete();
+    ctl_soft_reset.delete();
+    ctl_chip_reset.delete();
+    ctl_consumer.delete();
+    ctl_budget.delete();
+    ctl_skip.delete();
+  endfunction
+
+  function automatic int cfg_len();
+    int length = reg_sync_len;
+    if (length < 16) length = 16;
+    if (length > 64) length = 64;
+    return length;
+  endfunction
+
+  function automatic int cfg_frame();
+    int length = reg_frame_len & 16'hFFF8;
+    if (length < 64) length = 64;
+    return length;
+  endfunction
+
+  function automatic void add_random(int count);
+    for (int i = 0; i < count; i++) stim_bits.push_back(rng_next() >> 31);
+  endfunction
+
+  // sync pattern with errors bits flipped at spread positions
+  function automatic void add_pattern(int errors);
+    int length = cfg_len();
+    bit value;
+    for (int i = 0; i < length; i++) begin
+      value = reg_sync_pattern[length-1-i];
+      if (errors > 0 && (i % (length / errors)) == 0 && (i / (length / errors)) < errors) begin
+        value = !value;
+      end
+      stim_bits.push_back(value);
+    end
+  endfunction
+
+  function automatic void add_payload(int count, int mode);
+    int length = cfg_len();
+    int start = stim_bits.size();
+    for (int i = 0; i < count; i++) begin
+      case (mode)
+        DATA_ZERO: stim_bits.push_back(1'b0);
+        DATA_ONE:  stim_bits.push_back(1'b1);
+        DATA_ALT:  stim_bits.push_back(i[0]);
+        default:   stim_bits.push_back(rng_next() >> 31);
+      endcase
+    end
+    // a copy of the pattern inside the payload, at an odd offset
+    if (mode == DATA_EMULATE && count > length + 101) begin
+      for (int i = 0; i < length; i++) stim_bits[start+101+i] = reg_sync_pattern[length-1-i];
+    end
+  endfunction
+
+  // frames[f] gets errors[f] sync bit errors (-1 leaves the pattern out)
+  function automatic void add_frames(int count, int mode, int errors[$]);
+    int length = cfg_len();
+    int frame = cfg_frame();
+    int errs;
+    for (int f = 0; f < count; f++) begin
+      errs = (f < errors.size()) ? errors[f] : 0;
+      if (errs < 0) add_random(length);
+      else add_pattern(errs);
+      add_payload(frame - length, mode);
+    end
+  endfunction
+
+  function automatic int frame_symbol(int pad, int frame_index);
+    return (pad + frame_index * cfg_frame()) / 2;
+  endfunction
+
+  // ==========================================================================
+  // Consumer
+  // ==========================================================================
+  localparam int CONS_READY = 0;
+  localparam int CONS_RANDOM = 1;
+  localparam int CONS_BUDGET = 2;
+
+  int cons_mode = CONS_READY;
+  int cons_budget = 0;
+  int cons_permille = 700;
+
+  always @(negedge clk) begin
+    case (cons_mode)
+      CONS_RANDOM: m_axis_tready <= ($urandom_range(999) < cons_permille);
+      CONS_BUDGET: m_axis_tready <= (cons_budget > 0);
+      default:     m_axis_tready <= 1'b1;
+    endcase
+  end
+
+  // ==========================================================================
+  // Output monitor and event counts
+  // ==========================================================================
+  bit [7:0] rx_data[$];
+  int rx_len[$];
+  int rx_open;
+  int rx_count;
+  int cnt_lock, cnt_loss, cnt_err, cnt_ovf, cnt_drop, cnt_trunc, cnt_done;
+
+  always @(posedge clk) begin
+    if (!chip_rst_n) begin
+      rx_open = 0;
+    end else begin
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (cons_mode == CONS_BUDGET && cons_budget > 0) cons_budget--;
+        if (m_axis_tuser) rx_count = 0;
+        rx_data.push_back(m_axis_tdata);
+        rx_count++;
+        rx_open = 1;
+        if (m_axis_tlast) begin
+          rx_len.push_back(rx_count);
+          rx_open  = 0;
+          rx_count = 0;
+        end
+      end
+      cnt_lock += fs_ev_frame_lock;
+      cnt_loss += fs_ev_frame_loss;
+      cnt_err += fs_ev_sync_err;
+      cnt_ovf += fs_ev_overflow;
+      cnt_drop += fs_ev_drop_byte;
+      cnt_trunc += fs_ev_trunc_frame;
+      cnt_done += fs_ev_frame_done;
+    end
+  end
+
+  // a byte waiting in the FIFO must follow a transfer without a gap
+  int bubbles;
+  bit ovf_seen;
+  bit prev_xfer;
+  bit prev_fifo_ready;
+
+  always @(posedge clk) begin
+    if (!chip_rst_n) begin
+      prev_xfer <= 1'b0;
+      prev_fifo_ready <= 1'b0;
+    end else begin
+      if (prev_xfer && prev_fifo_ready && !m_axis_tvalid) bubbles++;
+      if (fs_overflow) ovf_seen = 1'b1;
+      prev_xfer <= m_axis_tvalid && m_axis_tready;
+      prev_fifo_ready <= u_dut.u_fifo.fifo_ready;
+    end
+  end
+
+  function automatic void rx_clear();
+    rx_data.delete();
+    rx_len.delete();
+    rx_count  = 0;
+    bubbles   = 0;
+    ovf_seen  = 1'b0;
+    cnt_lock  = 0;
+    cnt_loss  = 0;
+    cnt_err   = 0;
+    cnt_ovf   = 0;
+    cnt_drop  = 0;
+    cnt_trunc = 0;
+    cnt_done  = 0;
+  endfunction
+
+  // ==========================================================================
+  // Bit log for the model
+  // ==========================================================================
+  bit log_value[$];
+  bit log_hold[$];
+  bit log_gate[$];
+  bit log_cut[$];
+  bit log_restart[$];
+  bit log_reset[$];
+
+  function automatic void log_clear();
+    log_value.delete();
+    log_hold.delete();
+    log_gate.delete();
+    log_cut.delete();
+    log_restart.delete();
+    log_reset.delete();
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  task automatic chip_reset(int cycles);
+    @(negedge clk);
+    chip_rst_n = 1'b0;
+    rst_n = 1'b0;
+    vit_sym_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    check(!m_axis_tvalid, "tvalid low during the chip reset");
+    rx_clear();
+    log_clear();
+    chip_rst_n = 1'b1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic soft_reset(int cycles);
+    rst_n = 1'b0;
+    vit_sym_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // One symbol slot of sym_gap clocks. Called at a falling edge; returns at
+  // the falling edge that opens the next slot.
+  int pending_reset_mark;
+  int first_cycle_checks;
+
+  task automatic play_symbol(int index, bit [1:0] u, bit [1:0] upper_lower);
+    bit cut_mark;
+    bit restart_mark;
+    cut_mark = 1'b0;
+    restart_mark = 1'b0;
+
+    if (ctl_consumer.exists(index)) begin
+      cons_mode = ctl_consumer[index];
+      if (ctl_budget.exists(index)) cons_budget = ctl_budget[index];
+    end
+    if (ctl_lost.exists(index)) sync_lost = ctl_lost[index][0];
+    if (ctl_oen.exists(index)) sync_out_en = ctl_oen[index][0];
+
+    if (ctl_chip_reset.exists(index)) begin
+      check(m_axis_tvalid, "a byte waits when the chip reset comes");
+      chip_reset(ctl_chip_reset[index]);
+    end
+    if (ctl_soft_reset.exists(index)) begin
+      soft_reset(ctl_soft_reset[index]);
+      pending_reset_mark = 1;
+    end
+
+    reg_commit = 1'b0;
+    reg_commit_frame = 1'b0;
+    vit_sym_restart = 1'b0;
+    if (ctl_commit.exists(index)) begin
+      reg_commit = 1'b1;
+      cut_mark   = 1'b1;
+    end
+    if (ctl_commit_frame.exists(index)) begin
+      reg_commit = 1'b1;
+      reg_commit_frame = 1'b1;
+      cut_mark = 1'b1;
+      restart_mark = 1'b1;
+    end
+    if (ctl_restart.exists(index)) begin
+      vit_sym_restart = 1'b1;
+      cut_mark = 1'b1;
+      restart_mark = 1'b1;
+    end
+
+    vit_sym_valid = 1'b1;
+    vit_sym = u;
+    for (int b = 0; b < 2; b++) begin
+      log_value.push_back(upper_lower[1-b]);
+      log_hold.push_back(sync_lost);
+      log_gate.push_back(sync_out_en && !sync_lost);
+      log_cut.push_back(b == 0 && cut_mark);
+      log_restart.push_back(b == 0 && restart_mark);
+      log_reset.push_back(b == 0 && pending_reset_mark != 0);
+    end
+    pending_reset_mark = 0;
+
+    @(negedge clk);
+    vit_sym_valid = 1'b0;
+    reg_commit = 1'b0;
+    reg_commit_frame = 1'b0;
+    vit_sym_restart = 1'b0;
+    repeat (sym_gap - 1) @(negedge clk);
+  endtask
+
+  task automatic play();
+    bit [1:0] inverse[4];
+    bit [1:0] dibit;
+    int index;
+    for (int u = 0; u < 4; u++) inverse[reg_bit_map[2*u+:2]] = u[1:0];
+    if (stim_bits.size() % 2 != 0) stim_bits.push_back(1'b0);
+    index = 0;
+    for (int i = 0; i < stim_bits.size(); i += 2) begin
+      if (ctl_skip.exists(index)) begin
+        i += ctl_skip[index];
+        if (i + 1 >= stim_bits.size()) break;
+      end
+      dibit = {stim_bits[i], stim_bits[i+1]};
+      play_symbol(index, inverse[dibit], dibit);
+      index++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Framing model
+  // ==========================================================================
+  localparam int M_SEARCH = 0;
+  localparam int M_CHECK = 1;
+  localparam int M_LOCK = 2;
+  localparam int M_FLYWHEEL = 3;
+  localparam int LAG = 64;
+
+  bit [7:0] exp_data[$];
+  int exp_len[$];
+  bit exp_complete[$];
+  int exp_lock, exp_loss, exp_err, exp_state;
+
+  int pk_pending;
+  int pk_open;
+  int pk_pos;
+  int pk_count;
+  bit [7:0] pk_byte;
+
+  function automatic void model_cut();
+    if (pk_open && pk_count > 0) begin
+      exp_len.push_back(pk_count);
+      exp_complete.push_back(1'b0);
+    end
+    pk_open = 0;
+    pk_pending = -1;
+  endfunction
+
+  function automatic void run_model();
+    int length = cfg_len();
+    int frame = cfg_frame();
+    int state = M_SEARCH;
+    int pos = 0;
+    int count = 0;
+    int fill = 0;
+    int distance;
+    bit match, exact, check, accept;
+    int k;
+
+    exp_data.delete();
+    exp_len.delete();
+    exp_complete.delete();
+    exp_lock = 0;
+    exp_loss = 0;
+    exp_err = 0;
+    pk_pending = -1;
+    pk_open = 0;
+
+    for (int m = 0; m < log_value.size(); m++) begin
+      // cuts and restarts ahead of this bit
+      if (log_reset[m] || log_restart[m]) begin
+        model_cut();
+        if (log_restart[m] && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
+        state = M_SEARCH;
+        count = 0;
+        fill  = 0;
+      end else if (log_cut[m]) begin
+        model_cut();
+      end
+      if (!log_gate[m]) model_cut();
+
+      // distance of the window ending at bit m
+      fill++;
+      distance = 0;
+      if (fill >= length) begin
+        for (int i = 0; i < length; i++) distance += (log_value[m-i] != reg_sync_pattern[i]);
+      end
+      match  = (fill >= length) && (distance <= reg_sync_tol);
+      exact  = (fill >= length) && (distance == 0);
+      accept = 1'b0;
+      pos    = (pos == frame - 1) ? 0 : pos + 1;
+      check  = (pos == length - 1) && !log_hold[m];
+
+      case (state)
+        M_SEARCH: begin
+          if (match && !log_hold[m]) begin
+            pos   = length - 1;
+            count = 0;
+            if (reg_check_count == 0) begin
+              state = M_LOCK;
+              exp_lock++;
+              accept = 1'b1;
+            end else begin
+              state = M_CHECK;
+            end
+          end
+        end
+        M_CHECK: begin
+          if (check) begin
+            if (!match) begin
+              state = M_SEARCH;
+            end else if (count + 1 >= reg_check_count) begin
+              state = M_LOCK;
+              count = 0;
+              exp_lock++;
+              accept = 1'b1;
+            end else begin
+              count++;
+            end
+          end
+        end
+        default: begin
+          if (check) begin
+            if (!exact) exp_err++;
+            if (match) begin
+              state  = M_LOCK;
+              count  = 0;
+              accept = 1'b1;
+            end else if (count >= reg_flywheel) begin
+              state = M_SEARCH;
+              exp_loss++;
+            end else begin
+              state = M_FLYWHEEL;
+              count++;
+              accept = 1'b1;
+            end
+          end
+        end
+      endcase
+
+      // packer, LAG bits behind
+      k = m - LAG;
+      if (log_gate[m] && k >= 0) begin
+        if (pk_pending >= 0 && k == pk_pending) begin
+          pk_open    = 1;
+          pk_pos     = 0;
+          pk_count   = 0;
+          pk_pending = -1;
+        end
+        if (pk_open) begin
+          pk_byte = {pk_byte[6:0], log_value[k]};
+          pk_pos++;
+          if (pk_pos % 8 == 0) begin
+            exp_data.push_back(pk_byte);
+            pk_count++;
+          end
+          if (pk_pos == frame) begin
+            exp_len.push_back(pk_count);
+            exp_complete.push_back(1'b1);
+            pk_open = 0;
+          end
+        end
+      end
+      if (accept && log_gate[m]) pk_pending = m - length + 1;
+    end
+    model_cut();
+    exp_state = state;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  int match_len[$];
+
+  // strict: every expected packet arrives whole; otherwise a received
+  // packet may be a shortened copy of an expected one, and expected
+  // packets may be missing
+  task automatic compare(string name, bit strict);
+    int frame_bytes = cfg_frame() / 8;
+    int e, ebase, rbase, r;
+    int drops, done, trunc;
+    bit ok, all_ok;
+
+    run_model();
+    match_len.delete();
+    drops  = 0;
+    done   = 0;
+    trunc  = 0;
+    all_ok = 1'b1;
+    e      = 0;
+    ebase  = 0;
+    rbase  = 0;
+    for (int i = 0; i < exp_len.size(); i++) match_len.push_back(-1);
+
+    for (r = 0; r < rx_len.size(); r++) begin
+      ok = 1'b0;
+      while (!ok && e < exp_len.size()) begin
+        ok = (rx_len[r] <= exp_len[e]) && (!strict || rx_len[r] == exp_len[e]);
+        for (int i = 0; ok && i < rx_len[r]; i++) ok = (rx_data[rbase+i] == exp_data[ebase+i]);
+        if (!ok) begin
+          if (strict) break;
+          drops += exp_len[e];
+          ebase += exp_len[e];
+          e++;
+        end
+      end
+      if (!ok) begin
+        all_ok = 1'b0;
+        $display("  %s: packet %0d (%0d bytes) matches no expected frame", name, r, rx_len[r]);
+        break;
+      end
+      match_len[e] = rx_len[r];
+      drops += exp_len[e] - rx_len[r];
+      if (rx_len[r] == frame_bytes && exp_complete[e]) done++;
+      else trunc++;
+      ebase += exp_len[e];
+      rbase += rx_len[r];
+      e++;
+    end
+    for (; e < exp_len.size(); e++) drops += exp_len[e];
+
+    check(all_ok, $sformatf("%s: received packets match the model", name));
+    if (strict) begin
+      check(rx_len.size() == exp_len.size(), $sformatf(
+            "%s: %0d packets received, %0d expected", name, rx_len.size(), exp_len.size()));
+      check(drops == 0, $sformatf("%s: no byte lost (%0d)", name, drops));
+    end
+    check(cnt_done == done, $sformatf("%s: frames done %0d, expected %0d", name, cnt_done, done));
+    check(cnt_trunc == trunc, $sformatf("%s: truncated %0d, expected %0d", name, cnt_trunc, trunc));
+    check(cnt_drop == drops, $sformatf("%s: dropped %0d, expected %0d", name, cnt_drop, drops));
+    check((cnt_ovf > 0) == (drops > 0), $sformatf("%s: overflow events %0d", name, cnt_ovf));
+    check(cnt_lock == exp_lock, $sformatf(
+          "%s: frame locks %0d, expected %0d", name, cnt_lock, exp_lock));
+    check(cnt_loss == exp_loss, $sformatf(
+          "%s: frame losses %0d, expected %0d", name, cnt_loss, exp_loss));
+    check(cnt_err == exp_err, $sformatf("%s: sync errors %0d, expected %0d", name, cnt_err, exp_err
+          ));
+    check(fs_state == exp_state[1:0], $sformatf(
+          "%s: state %0d, expected %0d", name, fs_state, exp_state));
+    check(!fs_overflow, $sformatf("%s: overflow flag clear after release", name));
+    check(!rx_open, $sformatf("%s: no packet left open", name));
+    check(bubbles == 0, $sformatf("%s: %0d gaps in the output stream", name, bubbles));
+    check(ovf_seen == (drops > 0), $sformatf("%s: overflow flag seen %0b", name, ovf_seen));
+    $display("  %s: %0d packets (%0d complete), %0d expected, %0d dropped", name, rx_len.size(),
+             done, exp_len.size(), drops);
+  endtask
+
+  // ==========================================================================
+  // Case frame
+  // ==========================================================================
+  task automatic start_case();
+    stim_clear();
+    sym_gap = 16;
+    sync_out_en = 1'b1;
+    sync_lost = 1'b0;
+    cons_mode = CONS_RANDOM;
+    cons_permille = 700;
+    pending_reset_mark = 0;
+    chip_reset(4);
+    // output starts disabled, as after an acquisition
+    ctl_oen[0] = 0;
+    ctl_oen[2] = 1;
+  endtask
+
+  // close the last frame with a cut, drain the FIFO and compare
+  task automatic finish_case(string name, bit strict);
+    repeat (20) @(negedge clk);
+    sync_out_en = 1'b0;
+    repeat (4) @(negedge clk);
+    cons_mode = CONS_READY;
+    repeat (700) @(negedge clk);
+    sync_out_en = 1'b1;
+    compare(name, strict);
+  endtask
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+  task automatic case_basic(int pad, int mode, string name);
+    int errors[$];
+    start_case();
+    add_random(pad);
+    add_frames(7, mode, errors);
+    add_random(70);
+    play();
+    finish_case(name, 1'b1);
+  endtask
+
+  task automatic case_errors();
+    int errors[$];
+    int tol = reg_sync_tol;
+    start_case();
+    add_random(3);
+    // in tolerance, then misses up to the flywheel limit, then one more
+    errors = '{0, 0, 0, 1, tol, tol + 1, 0, tol + 2, tol + 1, 5, 0, -1, -1, -1, -1, 0, 0, 0, 0};
+    add_frames(errors.size(), DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("sync errors and flywheel", 1'b1);
+  endtask
+
+  task automatic case_bit_maps();
+    int errors[$];
+    bit [1:0] perm[4];
+    int count;
+    reg_frame_len = 16'd256;
+    reg_sync_len = 7'd16;
+    reg_sync_pattern = 64'h0000_0000_0000_EB90;
+    reg_sync_tol = 6'd0;
+    reg_check_count = 4'd1;
+    count = 0;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = 0; b < 4; b++) begin
+        for (int c = 0; c < 4; c++) begin
+          if (a != b && a != c && b != c) begin
+            perm[0] = a[1:0];
+            perm[1] = b[1:0];
+            perm[2] = c[1:0];
+            perm[3] = a[1:0] ^ b[1:0] ^ c[1:0];
+            reg_bit_map = {perm[3], perm[2], perm[1], perm[0]};
+            start_case();
+            add_random(1 + count % 2);
+            add_frames(4, DATA_RANDOM, errors);
+            add_random(70);
+            play();
+            finish_case($sformatf("bit map %02h", reg_bit_map), 1'b1);
+            count++;
+          end
+        end
+      end
+    end
+    reg_bit_map = 8'hE4;
+  endtask
+
+  task automatic case_lengths();
+    int errors [$] = '{0, 0, 0, 2, 3, 4, 1};
+    int lengths[$] = '{16, 24, 33, 64, 8, 100};
+    reg_frame_len = 16'd512;
+    reg_sync_pattern = 64'hA5C3_1E0F_96D2_4B78;
+    reg_sync_tol = 6'd3;
+    foreach (lengths[i]) begin
+      reg_sync_len = lengths[i][6:0];
+      start_case();
+      add_random(i);
+      add_frames(errors.size(), DATA_EMULATE, errors);
+      add_random(70);
+      play();
+      finish_case($sformatf("pattern length %0d", lengths[i]), 1'b1);
+    end
+  endtask
+
+  // no checks and no flywheel: lock on the first sync, lose it on the first miss
+  task automatic case_direct_lock();
+    int errors[$] = '{0, 0, 3, 0, -1, 0, 0, 1};
+    reg_check_count = 4'd0;
+    reg_flywheel = 4'd0;
+    start_case();
+    add_random(7);
+    add_frames(errors.size(), DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("no checks, no flywheel", 1'b1);
+    reg_check_count = 4'd2;
+    reg_flywheel = 4'd3;
+  endtask
+
+  task automatic case_fast();
+    int errors[$];
+    start_case();
+    sym_gap = 2;
+    cons_permille = 500;
+    add_random(5);
+    add_frames(6, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("symbols every 2 clocks", 1'b1);
+  endtask
+
+  // DR-07 overflow: the consumer takes budget bytes and stalls, then is
+  // released in the middle of the fourth output frame
+  task automatic case_overflow(int budget, int third_len, string name);
+    int errors  [$];
+    int pad = 6;
+    start_case();
+    add_random(pad);
+    add_frames(9, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_consumer[0] = CONS_BUDGET;
+    ctl_budget[0] = budget;
+    ctl_consumer[frame_symbol(pad, 5)+100] = CONS_READY;
+    play();
+    check(!fs_overflow, $sformatf("%s: overflow flag clears when output resumes", name));
+    finish_case(name, 1'b0);
+    check(match_len.size() > 4 && match_len[2] == third_len, $sformatf(
+          "%s: third frame gives %0d bytes, expected %0d",
+          name,
+          (match_len.size() > 2) ? match_len[2] : -2,
+          third_len
+          ));
+    check(match_len.size() > 5 && match_len[4] == 128 && match_len[5] == 128, $sformatf(
+          "%s: output resumes whole after release", name));
+  endtask
+
+  // the overflow flag must also clear when frames stop coming
+  task automatic case_overflow_then_loss();
+    int errors[$] = '{0, 0, 0, 0, 0, 0, -1, -1, -1, -1, -1};
+    start_case();
+    add_random(4);
+    add_frames(errors.size(), DATA_RANDOM, errors);
+    add_random(70);
+    ctl_consumer[0] = CONS_BUDGET;
+    ctl_budget[0]   = 10;
+    play();
+    check(ovf_seen && !fs_overflow, "overflow flag clears when frames stop");
+    finish_case("overflow, then loss of frame lock", 1'b0);
+  endtask
+
+  task automatic case_random_stalls();
+    int errors[$];
+    start_case();
+    cons_permille = 3;
+    add_random(1);
+    add_frames(8, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_consumer[frame_symbol(1, 6)] = CONS_READY;
+    play();
+    finish_case("random stalls with overflow", 1'b0);
+  endtask
+
+  task automatic case_cuts();
+    int errors  [$] = '{0, 0, 0, 0, 0, -1};
+    int pad = 1;
+    start_case();
+    add_random(pad);
+    add_frames(14, DATA_RANDOM, errors);
+    add_random(70);
+    // loss of lock mid-frame, away from a sync
+    ctl_lost[frame_symbol(pad, 3)+200] = 1;
+    ctl_lost[frame_symbol(pad, 3)+230] = 0;
+    // loss of lock across a sync position
+    ctl_lost[frame_symbol(pad, 5)-10] = 1;
+    ctl_lost[frame_symbol(pad, 5)+40] = 0;
+    // output disabled mid-frame
+    ctl_oen[frame_symbol(pad, 7)+300] = 0;
+    ctl_oen[frame_symbol(pad, 7)+301] = 1;
+    // commit without frame settings
+    ctl_commit[frame_symbol(pad, 9)+77] = 1;
+    // commit of frame settings
+    ctl_commit_frame[frame_symbol(pad, 10)+333] = 1;
+    play();
+    finish_case("loss of lock, output enable and commits", 1'b1);
+  endtask
+
+  // DR-08: a restart with a gap in the bit stream
+  task automatic case_restart();
+    int errors  [$];
+    int pad = 0;
+    start_case();
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_restart[frame_symbol(pad, 4)+150] = 1;
+    ctl_skip[frame_symbol(pad, 4)+150] = 37;
+    ctl_restart[frame_symbol(pad, 8)+10] = 1;
+    play();
+    finish_case("symbol stream restart", 1'b1);
+  endtask
+
+  // soft reset mid-frame with bytes waiting in the FIFO
+  bit soft_xfer_seen;
+
+  task automatic case_soft_reset();
+    int errors  [$];
+    int pad = 3;
+    int index;
+    start_case();
+    add_random(pad);
+    add_frames(10, DATA_RANDOM, errors);
+    add_random(70);
+    index = frame_symbol(pad, 4) + 211;
+    ctl_consumer[index-120] = CONS_BUDGET;
+    ctl_budget[index-120] = 0;
+    ctl_consumer[index] = CONS_READY;
+    ctl_soft_reset[index] = 6;
+    play();
+    finish_case("soft reset mid-frame", 1'b1);
+  endtask
+
+  // the first clock after a soft reset must move a byte if one waits
+  bit prev_rst_n;
+  bit prev_chip_rst_n;
+
+  always @(posedge clk) begin
+    if (chip_rst_n && rst_n && !prev_rst_n && prev_chip_rst_n) begin
+      first_cycle_checks++;
+      check(m_axis_tvalid && m_axis_tready, "transfer in the first clock after the soft reset");
+    end
+    prev_rst_n <= rst_n;
+    prev_chip_rst_n <= chip_rst_n;
+  end
+
+  task automatic case_chip_reset();
+    int errors  [$];
+    int pad = 2;
+    int index;
+    start_case();
+    add_random(pad);
+    add_frames(9, DATA_RANDOM, errors);
+    add_random(70);
+    index = frame_symbol(pad, 3) + 170;
+    ctl_consumer[index-60] = CONS_BUDGET;
+    ctl_budget[index-60] = 3;
+    ctl_consumer[index] = CONS_RANDOM;
+    ctl_chip_reset[index] = 5;
+    play();
+    finish_case("chip reset in traffic", 1'b1);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  // the resets fall after time zero, so that a random start state is
+  // cleared by a real reset edge
+  initial begin
+    chip_rst_n = 1'b1;
+    rst_n = 1'b1;
+    #0.2;
+    chip_rst_n = 1'b0;
+    rst_n = 1'b0;
+    passed = 0;
+    failed = 0;
+    first_cycle_checks = 0;
+    rx_clear();
+
+    case_basic(0, DATA_RANDOM, "frames at the upper bit");
+    case_basic(1, DATA_EMULATE, "frames at the lower bit, pattern in the data");
+    case_basic(5, DATA_ZERO, "constant zero data");
+    case_basic(2, DATA_ONE, "constant one data");
+    case_basic(3, DATA_ALT, "alternating data");
+    case_errors();
+    case_direct_lock();
+    case_fast();
+    case_cuts();
+    case_restart();
+    case_soft_reset();
+    case_chip_reset();
+    case_overflow(0, -1, "overflow at frame start");
+    case_overflow(56, 56, "overflow mid-frame");
+    case_overflow(127, 127, "overflow at the last byte");
+    case_overflow(2, 2, "overflow after two bytes");
+    case_overflow_then_loss();
+    case_random_stalls();
+    case_lengths();
+    case_bit_maps();
+
+    check(first_cycle_checks == 1, "first-clock check ran after the soft reset");
+    check(u_dut.u_fs_chk.error_count == 0, "bound checker reported no error");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_fs: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

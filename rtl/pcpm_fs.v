@@ -1,0 +1,155 @@
+// ============================================================================
+// pcpm_fs.v : frame synchronizer and byte stream output
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_fs (
+    input  wire        clk,
+    input  wire        chip_rst_n,
+    input  wire        rst_n,
+    input  wire [ 7:0] reg_bit_map,
+    input  wire [63:0] reg_sync_pattern,
+    input  wire [ 6:0] reg_sync_len,
+    input  wire [ 5:0] reg_sync_tol,
+    input  wire [ 3:0] reg_check_count,
+    input  wire [ 3:0] reg_flywheel,
+    input  wire [15:0] reg_frame_len,
+    input  wire        reg_commit,
+    input  wire        reg_commit_frame,
+    input  wire        vit_sym_valid,
+    input  wire [ 1:0] vit_sym,
+    input  wire        vit_sym_restart,
+    input  wire        sync_out_en,
+    input  wire        sync_lost,
+    output wire        m_axis_tvalid,
+    input  wire        m_axis_tready,
+    output wire [ 7:0] m_axis_tdata,
+    output wire        m_axis_tuser,
+    output wire        m_axis_tlast,
+    output wire [ 1:0] fs_state,
+    output wire        fs_ev_frame_lock,
+    output wire        fs_ev_frame_loss,
+    output wire        fs_ev_overflow,
+    output wire        fs_overflow,
+    output wire        fs_ev_drop_byte,
+    output wire        fs_ev_trunc_frame,
+    output wire        fs_ev_frame_done,
+    output wire        fs_ev_sync_err
+);
+
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Restart and cut
+  // ==========================================================================
+  // The output side takes the datapath reset as a cut, so a soft reset
+  // closes the open frame instead of clearing it.
+  wire fs_restart;
+  wire fs_cut;
+  wire fs_chip_cut;
+
+  assign fs_restart  = vit_sym_restart || reg_commit_frame;
+  assign fs_cut      = fs_restart || reg_commit || !sync_out_en || sync_lost;
+  assign fs_chip_cut = fs_cut || !rst_n;
+
+  // ==========================================================================
+  // Datapath reset domain
+  // ==========================================================================
+  wire        frame_start_s7;
+  wire        frame_bit_valid_s7;
+  wire        frame_bit_s7;
+  wire [ 5:0] frame_lead;
+  wire [15:0] frame_last_bit;
+  wire        pack_valid_s8;
+  wire [ 7:0] pack_data_s8;
+  wire        pack_first_s8;
+  wire        pack_last_s8;
+  wire        pack_busy_s8;
+
+  pcpm_fs_sync u_sync (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_bit_map       (reg_bit_map),
+      .reg_sync_pattern  (reg_sync_pattern),
+      .reg_sync_len      (reg_sync_len),
+      .reg_sync_tol      (reg_sync_tol),
+      .reg_check_count   (reg_check_count),
+      .reg_flywheel      (reg_flywheel),
+      .reg_frame_len     (reg_frame_len),
+      .restart           (fs_restart),
+      .hold              (sync_lost),
+      .vit_sym_valid     (vit_sym_valid),
+      .vit_sym           (vit_sym),
+      .frame_state_s7    (fs_state),
+      .frame_ev_lock_s7  (fs_ev_frame_lock),
+      .frame_ev_loss_s7  (fs_ev_frame_loss),
+      .frame_ev_err_s7   (fs_ev_sync_err),
+      .frame_start_s7    (frame_start_s7),
+      .frame_bit_valid_s7(frame_bit_valid_s7),
+      .frame_bit_s7      (frame_bit_s7),
+      .frame_lead        (frame_lead),
+      .frame_last_bit    (frame_last_bit)
+  );
+
+  pcpm_fs_pack u_pack (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cut               (fs_cut),
+      .frame_start_s7    (frame_start_s7),
+      .frame_bit_valid_s7(frame_bit_valid_s7),
+      .frame_bit_s7      (frame_bit_s7),
+      .frame_lead        (frame_lead),
+      .frame_last_bit    (frame_last_bit),
+      .pack_valid_s8     (pack_valid_s8),
+      .pack_data_s8      (pack_data_s8),
+      .pack_first_s8     (pack_first_s8),
+      .pack_last_s8      (pack_last_s8),
+      .pack_busy_s8      (pack_busy_s8)
+  );
+
+  // ==========================================================================
+  // Chip reset domain
+  // ==========================================================================
+  wire       fifo_ready;
+  wire [9:0] fifo_head;
+  wire       out_pop;
+  wire       out_transfer;
+
+  pcpm_fs_fifo u_fifo (
+      .clk                (clk),
+      .chip_rst_n         (chip_rst_n),
+      .cut                (fs_chip_cut),
+      .pack_valid_s8      (pack_valid_s8),
+      .pack_data_s8       (pack_data_s8),
+      .pack_first_s8      (pack_first_s8),
+      .pack_last_s8       (pack_last_s8),
+      .pack_busy_s8       (pack_busy_s8),
+      .out_pop            (out_pop),
+      .out_transfer       (out_transfer),
+      .fifo_ready         (fifo_ready),
+      .fifo_head          (fifo_head),
+      .fifo_ev_overflow   (fs_ev_overflow),
+      .fifo_overflow      (fs_overflow),
+      .fifo_ev_drop_byte  (fs_ev_drop_byte),
+      .fifo_ev_trunc_frame(fs_ev_trunc_frame),
+      .fifo_ev_frame_done (fs_ev_frame_done)
+  );
+
+  pcpm_fs_out u_out (
+      .clk          (clk),
+      .chip_rst_n   (chip_rst_n),
+      .fifo_ready   (fifo_ready),
+      .fifo_head    (fifo_head),
+      .out_pop      (out_pop),
+      .out_transfer (out_transfer),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,389 @@
+// ============================================================================
+// pcpm_fs_sync.v : dibit map, sync correlator and frame state
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_fs_sync (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 7:0] reg_bit_map,
+    input  wire [63:0] reg_sync_pattern,
+    input  wire [ 6:0] reg_sync_len,
+    input  wire [ 5:0] reg_sync_tol,
+    input  wire [ 3:0] reg_check_count,
+    input  wire [ 3:0] reg_flywheel,
+    input  wire [15:0] reg_frame_len,
+    input  wire        restart,
+    input  wire        hold,
+    input  wire        vit_sym_valid,
+    input  wire [ 1:0] vit_sym,
+    output reg  [ 1:0] frame_state_s7,
+    output reg         frame_ev_lock_s7,
+    output reg         frame_ev_loss_s7,
+    output reg         frame_ev_err_s7,
+    output reg         frame_start_s7,
+    output reg         frame_bit_valid_s7,
+    output reg         frame_bit_s7,
+    output reg  [ 5:0] frame_lead,
+    output reg  [15:0] frame_last_bit
+);
+
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam integer WINDOW_W = 64;
+  localparam integer DELAY = 64;
+  localparam integer NIBBLES = WINDOW_W / 4;
+  localparam integer QUARTERS = NIBBLES / 4;
+  localparam [6:0] LEN_MIN = 7'd16;
+  localparam [6:0] LEN_MAX = 7'd64;
+  localparam [15:0] FRAME_MIN = 16'd64;
+
+  integer                k;
+
+  // ==========================================================================
+  // Configuration, registered
+  // ==========================================================================
+  reg     [         6:0] cfg_len;
+  reg     [         6:0] cfg_len_minus2;
+  reg     [WINDOW_W-1:0] cfg_mask;
+  reg     [WINDOW_W-1:0] cfg_pattern;
+
+  wire    [         6:0] len_clamped;
+  wire    [        15:0] frame_rounded;
+  wire    [        15:0] frame_clamped;
+  wire    [         5:0] lead_value;
+
+  assign len_clamped = (reg_sync_len < LEN_MIN) ? LEN_MIN :
+                       (reg_sync_len > LEN_MAX) ? LEN_MAX : reg_sync_len;
+  // DELAY + 1 - length, taken modulo 64 (1 to 49 over the length range)
+  assign lead_value = 6'd1 - len_clamped[5:0];
+  assign frame_rounded = reg_frame_len & ~16'd7;
+  assign frame_clamped = (frame_rounded < FRAME_MIN) ? FRAME_MIN : frame_rounded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_len        <= LEN_MAX;
+      cfg_len_minus2 <= LEN_MAX - 7'd2;
+      cfg_mask       <= {WINDOW_W{1'b0}};
+      cfg_pattern    <= {WINDOW_W{1'b0}};
+      frame_lead     <= 6'd1;
+      frame_last_bit <= FRAME_MIN - 16'd1;
+    end else begin
+      cfg_len    <= len_clamped;
+      cfg_len_minus2 <= len_clamped - 7'd2;
+      for (k = 0; k < WINDOW_W; k = k + 1) begin
+        cfg_mask[k]    <= (k < len_clamped);
+        cfg_pattern[k] <= (k < len_clamped) & reg_sync_pattern[k];
+      end
+      frame_lead     <= lead_value;
+      frame_last_bit <= frame_clamped - 16'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Map and serialize
+  // ==========================================================================
+  // The upper bit of a dibit goes out in the clock after the symbol and
+  // the lower bit in the clock after that.
+  reg        frame_valid_s1;
+  reg        frame_bit_s1;
+  reg        frame_low_pending;
+  reg        frame_low_bit;
+
+  wire [1:0] frame_dibit;
+
+  assign frame_dibit = reg_bit_map[2*vit_sym+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_valid_s1 <= 1'b0;
+      frame_bit_s1 <= 1'b0;
+      frame_low_pending <= 1'b0;
+      frame_low_bit <= 1'b0;
+    end else if (vit_sym_valid) begin
+      frame_valid_s1 <= 1'b1;
+      frame_bit_s1 <= frame_dibit[1];
+      frame_low_pending <= 1'b1;
+      frame_low_bit <= frame_dibit[0];
+    end else if (frame_low_pending && !restart) begin
+      frame_valid_s1 <= 1'b1;
+      frame_bit_s1 <= frame_low_bit;
+      frame_low_pending <= 1'b0;
+    end else begin
+      frame_valid_s1 <= 1'b0;
+      frame_low_pending <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Bit history
+  // ==========================================================================
+  // Bit 0 is the newest. Bit DELAY leaves for the packer, exactly DELAY
+  // bits behind the newest bit.
+  reg [DELAY:0] frame_history_s2;
+  reg [    6:0] frame_fill_s2;
+  reg           frame_valid_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_history_s2 <= {(DELAY + 1) {1'b0}};
+      frame_fill_s2 <= 7'd0;
+      frame_valid_s2 <= 1'b0;
+    end else if (restart) begin
+      frame_fill_s2  <= 7'd0;
+      frame_valid_s2 <= 1'b0;
+    end else begin
+      frame_valid_s2 <= frame_valid_s1;
+      if (frame_valid_s1) begin
+        frame_history_s2 <= {frame_history_s2[DELAY-1:0], frame_bit_s1};
+        if (frame_fill_s2 != LEN_MAX) begin
+          frame_fill_s2 <= frame_fill_s2 + 7'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hamming distance
+  // ==========================================================================
+  reg [  WINDOW_W-1:0] frame_diff_s3;
+  reg                  frame_full_s3;
+  reg                  frame_valid_s3;
+  reg                  frame_bit_s3;
+  reg [ 3*NIBBLES-1:0] frame_nibble_s4;
+  reg                  frame_full_s4;
+  reg                  frame_valid_s4;
+  reg                  frame_bit_s4;
+  reg [5*QUARTERS-1:0] frame_quarter_s5;
+  reg                  frame_full_s5;
+  reg                  frame_valid_s5;
+  reg                  frame_bit_s5;
+  reg [           6:0] frame_distance_s6;
+  reg                  frame_full_s6;
+  reg                  frame_valid_s6;
+  reg                  frame_bit_s6;
+
+  function [2:0] count_ones;
+    input [3:0] value;
+    begin
+      count_ones = {2'b00, value[0]} + {2'b00, value[1]} + {2'b00, value[2]} + {2'b00, value[3]};
+    end
+  endfunction
+
+  function [4:0] sum_nibbles;
+    input [11:0] counts;
+    begin
+      sum_nibbles = {2'b00, counts[2:0]} + {2'b00, counts[5:3]} +
+          {2'b00, counts[8:6]} + {2'b00, counts[11:9]};
+    end
+  endfunction
+
+  function [6:0] sum_quarters;
+    input [19:0] counts;
+    begin
+      sum_quarters = {2'b00, counts[4:0]} + {2'b00, counts[9:5]} +
+          {2'b00, counts[14:10]} + {2'b00, counts[19:15]};
+    end
+  endfunction
+
+  // mismatches inside the pattern length
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_diff_s3  <= {WINDOW_W{1'b0}};
+      frame_full_s3  <= 1'b0;
+      frame_valid_s3 <= 1'b0;
+      frame_bit_s3   <= 1'b0;
+    end else begin
+      frame_diff_s3  <= (frame_history_s2[WINDOW_W-1:0] ^ cfg_pattern) & cfg_mask;
+      frame_full_s3  <= (frame_fill_s2 >= cfg_len);
+      frame_valid_s3 <= frame_valid_s2 & ~restart;
+      frame_bit_s3   <= frame_history_s2[DELAY];
+    end
+  end
+
+  // nibble counts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_nibble_s4 <= {(3 * NIBBLES) {1'b0}};
+      frame_full_s4 <= 1'b0;
+      frame_valid_s4 <= 1'b0;
+      frame_bit_s4 <= 1'b0;
+    end else begin
+      for (k = 0; k < NIBBLES; k = k + 1) begin
+        frame_nibble_s4[3*k+:3] <= count_ones(frame_diff_s3[4*k+:4]);
+      end
+      frame_full_s4  <= frame_full_s3;
+      frame_valid_s4 <= frame_valid_s3 & ~restart;
+      frame_bit_s4   <= frame_bit_s3;
+    end
+  end
+
+  // sums of four nibbles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_quarter_s5 <= {(5 * QUARTERS) {1'b0}};
+      frame_full_s5 <= 1'b0;
+      frame_valid_s5 <= 1'b0;
+      frame_bit_s5 <= 1'b0;
+    end else begin
+      for (k = 0; k < QUARTERS; k = k + 1) begin
+        frame_quarter_s5[5*k+:5] <= sum_nibbles(frame_nibble_s4[12*k+:12]);
+      end
+      frame_full_s5  <= frame_full_s4;
+      frame_valid_s5 <= frame_valid_s4 & ~restart;
+      frame_bit_s5   <= frame_bit_s4;
+    end
+  end
+
+  // total
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_distance_s6 <= 7'd0;
+      frame_full_s6 <= 1'b0;
+      frame_valid_s6 <= 1'b0;
+      frame_bit_s6 <= 1'b0;
+    end else begin
+      frame_distance_s6 <= sum_quarters(frame_quarter_s5);
+      frame_full_s6 <= frame_full_s5;
+      frame_valid_s6 <= frame_valid_s5 & ~restart;
+      frame_bit_s6 <= frame_bit_s5;
+    end
+  end
+
+  // ==========================================================================
+  // Frame state
+  // ==========================================================================
+  // frame_position_s7 is the frame position of the last bit taken. A sync is
+  // checked on the bit that lands at position length - 1.
+  reg  [PCPM_FRM_W-1:0] frame_next_state;
+  reg  [          15:0] frame_position_s7;
+  reg  [          15:0] frame_next_position;
+  reg  [           3:0] frame_count_s7;
+  reg  [           3:0] frame_next_count;
+  reg                   frame_next_lock;
+  reg                   frame_next_loss;
+  reg                   frame_next_err;
+  reg                   frame_next_start;
+
+  wire                  frame_match;
+  wire                  frame_exact;
+  wire                  frame_at_end;
+  wire                  frame_at_check;
+  wire [          15:0] frame_position_inc;
+  wire [           4:0] frame_count_inc;
+  wire                  frame_tracking;
+
+  assign frame_match = frame_full_s6 && (frame_distance_s6 <= {1'b0, reg_sync_tol});
+  assign frame_exact = frame_full_s6 && (frame_distance_s6 == 7'd0);
+  assign frame_at_end = (frame_position_s7 == frame_last_bit);
+  assign frame_at_check = (frame_position_s7 == {9'd0, cfg_len_minus2}) && !hold;
+  assign frame_position_inc = frame_at_end ? 16'd0 : frame_position_s7 + 16'd1;
+  assign frame_count_inc = {1'b0, frame_count_s7} + 5'd1;
+  assign frame_tracking = (frame_state_s7 == PCPM_FRM_LOCK) ||
+      (frame_state_s7 == PCPM_FRM_FLYWHEEL);
+
+  always @(*) begin
+    frame_next_state = frame_state_s7;
+    frame_next_position = frame_position_inc;
+    frame_next_count = frame_count_s7;
+    frame_next_lock = 1'b0;
+    frame_next_loss = 1'b0;
+    frame_next_err = 1'b0;
+    frame_next_start = 1'b0;
+
+    case (frame_state_s7)
+      PCPM_FRM_SEARCH: begin
+        if (frame_match && !hold) begin
+          frame_next_position = {9'd0, cfg_len} - 16'd1;
+          frame_next_count = 4'd0;
+          if (reg_check_count == 4'd0) begin
+            frame_next_state = PCPM_FRM_LOCK;
+            frame_next_lock  = 1'b1;
+            frame_next_start = 1'b1;
+          end else begin
+            frame_next_state = PCPM_FRM_CHECK;
+          end
+        end
+      end
+
+      PCPM_FRM_CHECK: begin
+        if (frame_at_check) begin
+          if (!frame_match) begin
+            frame_next_state = PCPM_FRM_SEARCH;
+          end else if (frame_count_inc >= {1'b0, reg_check_count}) begin
+            frame_next_state = PCPM_FRM_LOCK;
+            frame_next_count = 4'd0;
+            frame_next_lock  = 1'b1;
+            frame_next_start = 1'b1;
+          end else begin
+            frame_next_count = frame_count_inc[3:0];
+          end
+        end
+      end
+
+      default: begin
+        if (frame_at_check) begin
+          frame_next_err = !frame_exact;
+          if (frame_match) begin
+            frame_next_state = PCPM_FRM_LOCK;
+            frame_next_count = 4'd0;
+            frame_next_start = 1'b1;
+          end else if (frame_count_s7 >= reg_flywheel) begin
+            frame_next_state = PCPM_FRM_SEARCH;
+            frame_next_loss  = 1'b1;
+          end else begin
+            frame_next_state = PCPM_FRM_FLYWHEEL;
+            frame_next_count = frame_count_inc[3:0];
+            frame_next_start = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_state_s7     <= PCPM_FRM_SEARCH;
+      frame_position_s7  <= 16'd0;
+      frame_count_s7     <= 4'd0;
+      frame_ev_lock_s7   <= 1'b0;
+      frame_ev_loss_s7   <= 1'b0;
+      frame_ev_err_s7    <= 1'b0;
+      frame_start_s7     <= 1'b0;
+      frame_bit_valid_s7 <= 1'b0;
+      frame_bit_s7       <= 1'b0;
+    end else if (restart) begin
+      frame_state_s7     <= PCPM_FRM_SEARCH;
+      frame_position_s7  <= 16'd0;
+      frame_count_s7     <= 4'd0;
+      frame_ev_lock_s7   <= 1'b0;
+      frame_ev_loss_s7   <= frame_tracking;
+      frame_ev_err_s7    <= 1'b0;
+      frame_start_s7     <= 1'b0;
+      frame_bit_valid_s7 <= 1'b0;
+    end else begin
+      frame_ev_lock_s7   <= 1'b0;
+      frame_ev_loss_s7   <= 1'b0;
+      frame_ev_err_s7    <= 1'b0;
+      frame_start_s7     <= 1'b0;
+      frame_bit_valid_s7 <= frame_valid_s6;
+      frame_bit_s7       <= frame_bit_s6;
+      if (frame_valid_s6) begin
+        frame_state_s7    <= frame_next_state;
+        frame_position_s7 <= frame_next_position;
+        frame_count_s7    <= frame_next_count;
+        frame_ev_lock_s7  <= frame_next_lock;
+        frame_ev_loss_s7  <= frame_next_loss;
+        frame_ev_err_s7   <= frame_next_err;
+        frame_start_s7    <= frame_next_start;
+      end
+    end
+  end
+
+endmodule
+
+`default_nettype wire
