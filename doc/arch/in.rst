@@ -1,0 +1,285 @@
+=========================================
+pcpm_in sample input and conditioning
+=========================================
+
+1. Design
+=========
+
+``pcpm_in`` takes complex samples from the AXI4-Stream input port, removes
+their DC offset, scales them with a digital AGC and blanks impulses. Each
+accepted sample passes a fixed five-stage pipeline and leaves as one strobe
+on ``in_valid``. The AGC gain and the DC estimate are updated once per
+sample, and each update completes before the next sample can need it, so
+the output depends only on the sequence of accepted samples and the
+settings captured with them, never on the spacing between them.
+
+All arithmetic is two's complement. ⌊x⌋ is the floor, so an arithmetic
+right shift (``>>>``) of a negative value rounds toward −∞. sat16(x) clamps
+x to −32768..32767.
+
+2. Ports
+========
+
+The ports are listed below. The streams are those of the unit interfaces
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and datapath reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``
+     - in, out, in
+     - 1, 1, 32
+     - Sample input, I in ``[15:0]`` and Q in ``[31:16]``
+   * - ``reg_dc_shift``, ``reg_dc_enable``
+     - in
+     - 4, 1
+     - DC estimator shift S\ :sub:`dc`, DC removal enable
+   * - ``reg_agc_ref``
+     - in
+     - 16
+     - AGC reference level REF, in \|I\|+\|Q\| units
+   * - ``reg_agc_attack``, ``reg_agc_decay``
+     - in
+     - 4, 4
+     - AGC shifts S\ :sub:`a` (level above REF) and S\ :sub:`d` (below)
+   * - ``reg_agc_enable``
+     - in
+     - 1
+     - AGC enable, 0 holds the gain
+   * - ``reg_imp_mult``
+     - in
+     - 8
+     - Impulse threshold M as a multiple of REF, unsigned Q4.4
+   * - ``reg_imp_hold``, ``reg_imp_max_run``
+     - in
+     - 8, 8
+     - Samples blanked after the last detection (H), longest run (RMAX)
+   * - ``reg_imp_enable``
+     - in
+     - 1
+     - Impulse blanking enable
+   * - ``reg_imp_lockout``
+     - in
+     - 16
+     - Detection lockout after a level step, samples (LOCK)
+   * - ``sync_dc_freeze``
+     - in
+     - 1
+     - Hold the DC estimate
+   * - ``in_valid``, ``in_i``, ``in_q``
+     - out
+     - 1, 16, 16
+     - Conditioned sample
+   * - ``in_blank``
+     - out
+     - 1
+     - The sample on ``in_i``, ``in_q`` was blanked
+   * - ``in_agc_gain``
+     - out
+     - 16
+     - Current AGC gain G, unsigned Q4.12
+   * - ``in_dc_i``, ``in_dc_q``
+     - out
+     - 16, 16
+     - Current DC estimates, signed, in input LSBs
+   * - ``in_ev_impulse``
+     - out
+     - 1
+     - Strobe with the first blanked sample of a run
+   * - ``in_ev_blanked``
+     - out
+     - 1
+     - Strobe with every blanked sample
+   * - ``in_blanking``
+     - out
+     - 1
+     - Level, the last output sample was blanked
+
+The parameter ``SAMPLE_W`` (12 to 16) sets how many bits of each half of
+``s_axis_tdata`` are used.
+
+3. Input port
+=============
+
+A transfer takes place at a rising edge where ``s_axis_tvalid`` and
+``s_axis_tready`` are both high. ``s_axis_tready`` does not depend on
+``s_axis_tvalid``. It is low while ``rst_n`` is low, including the cycles
+before the first clock edge of the reset, and high in the first cycle after
+``rst_n`` rises. After each transfer it is low for exactly 3 clocks and then
+high again, so transfers are at least 4 clocks apart. A source that holds
+``s_axis_tvalid`` high is taken once every 4 clocks, and a source that
+offers one sample per 4 clocks is never slowed.
+
+Each half of ``s_axis_tdata`` is read as a signed 16-bit value with its low
+16 − ``SAMPLE_W`` bits forced to zero. The result x (x\ :sub:`I`,
+x\ :sub:`Q`) is the left-justified sample in the 16-bit internal scale.
+
+The register inputs and ``sync_dc_freeze`` are captured at the edge of the
+transfer and apply to that sample only. They may therefore change at any
+time.
+
+4. Processing
+=============
+
+4.1 DC removal
+--------------
+
+Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
+(E/2^16 input LSBs), reset to 0. The reported estimate is
+``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). For a sample x, with E the
+estimate left by the previous sample:
+
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). If
+  ``sync_dc_freeze`` is 0, E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋,
+  otherwise E is kept.
+* With ``reg_dc_enable`` = 0, y = x and E becomes 0.
+
+The update keeps E between its old value and x·2^16, so it needs no
+saturation. The time constant is 2^S\ :sub:`dc` samples.
+
+4.2 Gain
+--------
+
+The AGC integrator A is a 20-bit unsigned value with 16 fraction bits,
+reset to 2^16 (a gain of 1.0). The gain is G = ⌊A / 16⌋, unsigned Q4.12,
+which is ``in_agc_gain``. Each rail of the sample is scaled as
+g = sat16(⌊(y·G + 2048) / 4096⌋).
+
+The level of the gained sample is L = \|g\ :sub:`I`\ \| + \|g\ :sub:`Q`\ \|
+(17 bits, so \|−32768\| is exact), and the level error is e = REF − L.
+
+4.3 Impulse blanker
+-------------------
+
+The blanker keeps a hold count h, a run count r, a lockout count k and a
+blanking flag b, all reset to 0. For each sample:
+
+* over = 16·L > M·REF, comparing the level with M/16 times REF exactly.
+* locked = (k ≠ 0).
+* trigger = ``reg_imp_enable`` ∧ over ∧ ¬locked.
+* want = ``reg_imp_enable`` ∧ (trigger ∨ (b ∧ h ≠ 0)).
+* step = want ∧ (r ≥ RMAX).
+* blank = want ∧ ¬step.
+
+The counts then change as follows, all from their values before the sample:
+
+* If blank, r becomes r + 1 and h becomes H if trigger, h − 1 otherwise.
+  If not blank, r and h become 0.
+* If step, k becomes LOCK. Otherwise, if locked, k becomes k − 1.
+* b becomes blank.
+
+A blanking run therefore holds at most RMAX samples. The sample that would
+extend it past RMAX is a level step: it is passed unblanked, the run ends,
+and detection is locked out for the next LOCK samples while the AGC follows
+the new level. With RMAX = 0 every detection is a level step. With
+``reg_imp_enable`` = 0 no sample is blanked, and the hold count is dropped.
+
+4.4 Gain update
+---------------
+
+When ``reg_agc_enable`` = 1 and the sample is not blanked, A becomes
+A + ⌊e / 2^S⌋, clamped to 0..2^20 − 1, where S is S\ :sub:`a` if e < 0
+(level above REF, gain falls) and S\ :sub:`d` otherwise. Otherwise A is
+kept. The integrator saturates and never wraps.
+
+Because \|y\ :sub:`I`\ \|+\|y\ :sub:`Q`\ \| is at most 2^16, one LSB of A
+moves L by at most one, so the loop gain per sample is at most 2^−S and any
+shift from 1 up gives a smooth approach. With a gain of 0 the level is 0 and the gain can
+only rise, provided ⌊REF / 2^S\ :sub:`d`\ ⌋ is not 0. When attack and decay
+differ, the loop settles where the two kinds of step balance, which for a
+signal whose \|I\|+\|Q\| ripples is a little below REF (about 10% with the
+reset shifts of 4 and 8).
+
+4.5 Output
+----------
+
+The output sample is (0, 0) if blank and (g\ :sub:`I`, g\ :sub:`Q`)
+otherwise, with ``in_blank`` = blank. ``in_ev_blanked`` = blank and
+``in_ev_impulse`` = blank ∧ ¬b (b from before the sample) are strobes with
+``in_valid``. ``in_blanking`` is b after the sample and holds until the
+next output.
+
+5. Timing
+=========
+
+The latency and rates are listed below. Edge n is the rising edge that
+takes the transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - ``in_valid`` and its data, tags and events
+     - high in the clock after edge n + 5
+   * - ``in_agc_gain``, ``in_dc_i``, ``in_dc_q`` with ``in_valid``
+     - values after this sample's updates
+   * - ``in_blanking`` with ``in_valid``
+     - b after this sample
+   * - Output strobes
+     - at least 4 clocks apart
+
+The pipeline stages are: capture (0), DC correction and estimator error
+(1), gain multiply and estimator shift (2), rounding, saturation and
+estimate update (3), level error and threshold comparison (4), blanker,
+gain update and output (5). At the highest input rate the gain of one
+sample is written at the edge just before the multiply of the next, and
+the estimate one clock before the next correction, so neither needs a
+bypass.
+
+6. Reset
+========
+
+``rst_n`` clears the pipeline, so samples in flight are lost, and returns
+E to 0, A to 2^16, and h, r, k and b to 0. ``s_axis_tready`` is low during
+the reset and high in the first cycle after it.
+
+7. Verification
+===============
+
+The unit testbench compares every output sample, tag, event, gain and
+estimate with a reference model of sections 3 and 4, and checks the
+latency of section 5. It runs at ``SAMPLE_W`` 16 and 12. The bound checker
+asserts the tready pacing, the output spacing, the saturation and direction
+of every gain update, and the blanking run bound. The cases are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Checked
+   * - Reset
+     - ``s_axis_tready`` low in reset with ``s_axis_tvalid`` high
+   * - Random data with valid gaps
+     - bit-exact output, full-scale random words and a tone with DC offset
+   * - FIFO source
+     - exactly one transfer every 4 clocks with ``s_axis_tvalid`` held high
+   * - Reset in mid-traffic
+     - ``s_axis_tready`` and ``in_valid`` low in reset, a transfer taken in
+       the first cycle after it
+   * - DC estimate
+     - converges on an offset, holds exactly while ``sync_dc_freeze`` is
+       high, converges again after it, clears when disabled
+   * - AGC settling
+     - level within 15% of REF from a weak and a strong tone
+   * - Gain limits
+     - the gain reaches 0xFFFF on zero input and 0 with a zero reference
+   * - Impulse bursts
+     - four 20 dB, 50-sample bursts give four impulse events and runs of
+       50 + H samples
+   * - Level steps
+     - +20 and +30 dB after noise alone and after zero input, and −20 dB,
+       each with and without 20 dB bursts: no run past RMAX, level within
+       25% of REF and gain steady at the end

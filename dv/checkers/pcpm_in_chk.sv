@@ -1,0 +1,95 @@
+// ============================================================================
+// pcpm_in_chk.sv : input pacing, spacing and AGC saturation assertions
+// ============================================================================
+
+module pcpm_in_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               s_axis_tready,
+    input logic               in_accept,
+    input logic               in_valid,
+    input logic               in_blank,
+    input logic               in_agc_update,
+    input logic               in_agc_low,
+    input logic               in_agc_high,
+    input logic        [19:0] in_agc_acc,
+    input logic signed [17:0] in_level_err_s4,
+    input logic        [ 7:0] in_run_cnt,
+    input logic        [ 7:0] in_imp_max_run_s3,
+    input logic               in_v_s4,
+    input logic               in_blank_now
+);
+
+  localparam logic [19:0] AGC_MAX = 20'hF_FFFF;
+
+  // Port pacing
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else $error("tready high during reset");
+
+  a_pace_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_accept |=> !s_axis_tready [*3] ##1 s_axis_tready)
+  else $error("tready not held low for exactly 3 clocks after a transfer");
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_accept [* 4] |-> s_axis_tready)
+  else $error("tready low with no transfer in the last 4 clocks");
+
+  // Output spacing
+  a_out_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid [* 3])
+  else $error("output samples closer than 4 clocks");
+
+  // Gain integrator saturates, never wraps
+  a_agc_floor :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_agc_update && in_agc_low |=> in_agc_acc == 20'd0)
+  else $error("gain integrator did not stop at zero");
+
+  a_agc_ceiling :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_agc_update && in_agc_high |=> in_agc_acc == AGC_MAX)
+  else $error("gain integrator did not stop at its maximum");
+
+  a_agc_fall :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_agc_update && in_level_err_s4 < 0 |=> in_agc_acc <= $past(
+      in_agc_acc
+  ))
+  else $error("gain rose on a level above the reference");
+
+  a_agc_rise :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_agc_update && in_level_err_s4 >= 0 |=> in_agc_acc >= $past(
+      in_agc_acc
+  ))
+  else $error("gain fell on a level below the reference");
+
+  a_agc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_agc_update |=> in_agc_acc == $past(
+      in_agc_acc
+  ))
+  else $error("gain moved without an update");
+
+  // Blanking run bound
+  a_run_bound :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_blank_now |=> in_run_cnt <= $past(
+      in_imp_max_run_s3
+  ))
+  else $error("blanking run past its maximum");
+
+  // Blanked samples are zero
+  c_blanked :
+  cover property (@(posedge clk) in_valid && in_blank);
+
+endmodule
+
+bind pcpm_in pcpm_in_chk u_in_chk (.*);

@@ -1,0 +1,645 @@
+// ============================================================================
+// tb_in.sv : pcpm_in unit testbench with reference model
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+`ifndef SAMPLE_W
+`define SAMPLE_W 16
+`endif
+
+module tb_in;
+
+  localparam int SAMPLE_W = `SAMPLE_W;
+  localparam int LATENCY = 6;
+  localparam real PI = 3.14159265358979;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b1;
+  logic        s_axis_tvalid = 1'b0;
+  logic        s_axis_tready;
+  logic [31:0] s_axis_tdata = '0;
+  logic [ 3:0] reg_dc_shift = 4'd6;
+  logic        reg_dc_enable = 1'b1;
+  logic [15:0] reg_agc_ref = 16'h2000;
+  logic [ 3:0] reg_agc_attack = 4'd4;
+  logic [ 3:0] reg_agc_decay = 4'd8;
+  logic        reg_agc_enable = 1'b1;
+  logic [ 7:0] reg_imp_mult = 8'h30;
+  logic [ 7:0] reg_imp_hold = 8'd4;
+  logic [ 7:0] reg_imp_max_run = 8'd64;
+  logic        reg_imp_enable = 1'b1;
+  logic [15:0] reg_imp_lockout = 16'd1024;
+  logic        sync_dc_freeze = 1'b0;
+  logic        in_valid;
+  logic [15:0] in_i;
+  logic [15:0] in_q;
+  logic        in_blank;
+  logic [15:0] in_agc_gain;
+  logic [15:0] in_dc_i;
+  logic [15:0] in_dc_q;
+  logic        in_ev_impulse;
+  logic        in_ev_blanked;
+  logic        in_blanking;
+
+  always #0.87 clk = ~clk;
+
+  pcpm_in #(
+      .SAMPLE_W(SAMPLE_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .reg_dc_shift   (reg_dc_shift),
+      .reg_dc_enable  (reg_dc_enable),
+      .reg_agc_ref    (reg_agc_ref),
+      .reg_agc_attack (reg_agc_attack),
+      .reg_agc_decay  (reg_agc_decay),
+      .reg_agc_enable (reg_agc_enable),
+      .reg_imp_mult   (reg_imp_mult),
+      .reg_imp_hold   (reg_imp_hold),
+      .reg_imp_max_run(reg_imp_max_run),
+      .reg_imp_enable (reg_imp_enable),
+      .reg_imp_lockout(reg_imp_lockout),
+      .sync_dc_freeze (sync_dc_freeze),
+      .in_valid       (in_valid),
+      .in_i           (in_i),
+      .in_q           (in_q),
+      .in_blank       (in_blank),
+      .in_agc_gain    (in_agc_gain),
+      .in_dc_i        (in_dc_i),
+      .in_dc_q        (in_dc_q),
+      .in_ev_impulse  (in_ev_impulse),
+      .in_ev_blanked  (in_ev_blanked),
+      .in_blanking    (in_blanking)
+  );
+
+  // ==========================================================================
+  // Check counters
+  // ==========================================================================
+  int n_pass = 0;
+  int n_fail = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      if (n_fail <= 20) $display("FAIL @%0t: %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Random source
+  // ==========================================================================
+  longint unsigned rng_state = 64'h0123_4567_89AB_CDEF;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic real uniform();
+    return (real'(rnd32()) + 1.0) / 4294967297.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  typedef struct {
+    int     out_i;
+    int     out_q;
+    bit     blank;
+    bit     ev_impulse;
+    bit     blanking;
+    int     gain;
+    int     dc_i;
+    int     dc_q;
+    longint due;
+  } expect_t;
+
+  expect_t expected   [$];
+
+  longint  m_dc_i;
+  longint  m_dc_q;
+  int      m_acc;
+  int      m_hold;
+  int      m_run;
+  int      m_lockout;
+  bit      m_blanking;
+
+  function automatic void model_reset();
+    m_dc_i = 0;
+    m_dc_q = 0;
+    m_acc = 32'h1_0000;
+    m_hold = 0;
+    m_run = 0;
+    m_lockout = 0;
+    m_blanking = 0;
+    expected.delete();
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  function automatic int iabs(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic int field16(logic [15:0] half);
+    logic [15:0] masked;
+    masked = half & ~((16'd1 << (16 - SAMPLE_W)) - 16'd1);
+    return int'($signed(masked));
+  endfunction
+
+  longint cycle = 0;
+
+  function automatic void model_sample(logic [31:0] data);
+    expect_t e;
+    int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
+    longint p_i, p_q, sum;
+    bit over, locked, trigger, want, level_step, blank;
+
+    x_i = field16(data[15:0]);
+    x_q = field16(data[31:16]);
+
+    // DC removal with the estimate before this sample
+    if (reg_dc_enable) begin
+      y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
+      y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
+      if (!sync_dc_freeze) begin
+        m_dc_i = m_dc_i + (((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift);
+        m_dc_q = m_dc_q + (((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift);
+      end
+    end else begin
+      y_i = x_i;
+      y_q = x_q;
+      m_dc_i = 0;
+      m_dc_q = 0;
+    end
+
+    // Gain
+    gain = m_acc >> 4;
+    p_i = longint'(y_i) * gain;
+    p_q = longint'(y_q) * gain;
+    g_i = sat16((p_i + 2048) >>> 12);
+    g_q = sat16((p_q + 2048) >>> 12);
+    level = iabs(g_i) + iabs(g_q);
+    err = int'(reg_agc_ref) - level;
+    over = (longint'(level) * 16) > (longint'(reg_imp_mult) * reg_agc_ref);
+
+    // Blanker
+    locked = (m_lockout != 0);
+    trigger = reg_imp_enable && over && !locked;
+    want = reg_imp_enable && (trigger || (m_blanking && m_hold != 0));
+    level_step = want && (m_run >= reg_imp_max_run);
+    blank = want && !level_step;
+    e.ev_impulse = blank && !m_blanking;
+    if (blank) begin
+      m_run++;
+      m_hold = trigger ? int'(reg_imp_hold) : m_hold - 1;
+    end else begin
+      m_run  = 0;
+      m_hold = 0;
+    end
+    if (level_step) m_lockout = reg_imp_lockout;
+    else if (locked) m_lockout--;
+    m_blanking = blank;
+
+    // Gain integrator
+    if (reg_agc_enable && !blank) begin
+      shift = (err < 0) ? reg_agc_attack : reg_agc_decay;
+      sum   = longint'(m_acc) + (err >>> shift);
+      if (sum < 0) sum = 0;
+      if (sum > 32'hF_FFFF) sum = 32'hF_FFFF;
+      m_acc = int'(sum);
+    end
+
+    e.out_i = blank ? 0 : g_i;
+    e.out_q = blank ? 0 : g_q;
+    e.blank = blank;
+    e.blanking = blank;
+    e.gain = m_acc >> 4;
+    e.dc_i = int'(m_dc_i >>> 16);
+    e.dc_q = int'(m_dc_q >>> 16);
+    e.due = cycle + LATENCY;
+    expected.push_back(e);
+  endfunction
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  int     n_out = 0;
+  int     run_now = 0;
+  int     run_longest = 0;
+  int     n_impulse = 0;
+  longint last_accept = -100;
+  longint last_valid = -100;
+  longint level_sum = 0;
+  int     level_count = 0;
+  bit     pace_check = 0;
+  int     pace_errors = 0;
+  bit     fifo_source = 0;
+  int     gain_low = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      if (s_axis_tready) check(0, "tready high in reset");
+      if (in_valid) check(0, "in_valid high in reset");
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (fifo_source && last_accept >= 0 && cycle - last_accept != 4) pace_errors++;
+        if (cycle - last_accept < 4) check(0, "transfers closer than 4 clocks");
+        last_accept = cycle;
+        model_sample(s_axis_tdata);
+      end
+      if (fifo_source && s_axis_tvalid && !s_axis_tready && cycle - last_accept >= 4) pace_errors++;
+
+      if (in_valid) begin
+        expect_t e;
+        if (cycle - last_valid < 4) check(0, "in_valid closer than 4 clocks");
+        last_valid = cycle;
+        if (expected.size() == 0) begin
+          check(0, "unexpected output sample");
+        end else begin
+          e = expected.pop_front();
+          check(e.due == cycle, $sformatf("latency: due %0d at %0d", e.due, cycle));
+          check($signed(in_i) == e.out_i && $signed(in_q
+                ) == e.out_q && in_blank == e.blank && in_ev_impulse == e.ev_impulse &&
+                    in_ev_blanked == e.blank,
+                $sformatf(
+                "sample %0d: got %0d,%0d b%0b want %0d,%0d b%0b",
+                n_out,
+                $signed(
+                    in_i
+                ),
+                $signed(
+                    in_q
+                ),
+                in_blank,
+                e.out_i,
+                e.out_q,
+                e.blank
+                ));
+          check(in_agc_gain == e.gain[15:0] && $signed(in_dc_i) == e.dc_i && $signed(in_dc_q
+                ) == e.dc_q, $sformatf(
+                "sample %0d: gain %0d dc %0d,%0d want %0d dc %0d,%0d",
+                n_out,
+                in_agc_gain,
+                $signed(
+                    in_dc_i
+                ),
+                $signed(
+                    in_dc_q
+                ),
+                e.gain,
+                e.dc_i,
+                e.dc_q
+                ));
+        end
+        n_out++;
+        run_now = in_blank ? run_now + 1 : 0;
+        if (run_now > run_longest) run_longest = run_now;
+        if (in_ev_impulse) n_impulse++;
+        if (in_agc_gain < gain_low) gain_low = in_agc_gain;
+        if (!in_blank) begin
+          level_sum += iabs($signed(in_i)) + iabs($signed(in_q));
+          level_count++;
+        end
+      end else begin
+        if (in_ev_impulse || in_ev_blanked) check(0, "event without a sample");
+      end
+      if (expected.size() != 0 && expected[0].due < cycle) begin
+        check(0, "output sample missing");
+        void'(expected.pop_front());
+      end
+    end
+  end
+
+  // The blanking flag follows the last output sample
+  always @(posedge clk) begin
+    if (rst_n && in_valid) begin
+      check(in_blanking == in_blank, "in_blanking does not follow in_blank");
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  function automatic logic [31:0] pack(real value_i, real value_q);
+    int a, b;
+    a = (value_i > 32767.0) ? 32767 : (value_i < -32768.0) ? -32768 : $rtoi(value_i);
+    b = (value_q > 32767.0) ? 32767 : (value_q < -32768.0) ? -32768 : $rtoi(value_q);
+    return {b[15:0], a[15:0]};
+  endfunction
+
+  // Drive one sample, waiting for tready; gap_chance adds idle clocks
+  task automatic send(logic [31:0] data, real gap_chance = 0.0);
+    while (uniform() < gap_chance) begin
+      s_axis_tvalid = 1'b0;
+      @(negedge clk);
+    end
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = data;
+    wait_accept();
+    s_axis_tvalid = 1'b0;
+  endtask
+
+  // Called on a falling edge with tvalid set. tready is stable until the
+  // next rising edge, so reading it here tells whether that edge takes the
+  // transfer without racing the DUT.
+  task automatic wait_accept();
+    bit ready;
+    ready = 1'b0;
+    while (!ready) begin
+      ready = s_axis_tready;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic idle(int clocks);
+    s_axis_tvalid = 1'b0;
+    repeat (clocks) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    idle(LATENCY + 4);
+  endtask
+
+  task automatic do_reset(int clocks);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (clocks) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Constant-envelope tone with noise, amplitude in LSBs
+  real tone_phase = 0.0;
+
+  function automatic logic [31:0] tone(real amplitude, real noise, real dc_i = 0.0,
+                                       real dc_q = 0.0);
+    tone_phase += 2.0 * PI * 0.0173;
+    return pack(
+        amplitude * $cos(
+            tone_phase
+        ) + noise * gauss() + dc_i,
+        amplitude * $sin(
+            tone_phase) + noise * gauss() + dc_q
+    );
+  endfunction
+
+  // Impulse of fixed magnitude and random phase
+  function automatic logic [31:0] impulse(real amplitude);
+    real angle;
+    angle = 2.0 * PI * uniform();
+    return pack(amplitude * $cos(angle), amplitude * $sin(angle));
+  endfunction
+
+  function automatic real mean_level();
+    return (level_count == 0) ? 0.0 : real'(level_sum) / level_count;
+  endfunction
+
+  task automatic level_reset();
+    level_sum   = 0;
+    level_count = 0;
+  endtask
+
+  // One level-step case: a quiet or zero lead-in, then a step to amplitude
+  // 'step_amp', optionally with impulse bursts, and the AGC must settle.
+  task automatic step_case(string name, real lead_amp, real lead_noise, real step_amp, bit bursts);
+    real level;
+    int  gain_mark;
+    do_reset(3);
+    @(negedge clk);
+    run_longest = 0;
+    for (int n = 0; n < 4000; n++) send(tone(lead_amp, lead_noise), 0.0);
+    for (int n = 0; n < 30000; n++) begin
+      if (bursts && n % 6000 == 1500 && n < 27000) begin
+        for (int k = 0; k < 50; k++) send(impulse(10.0 * step_amp));
+      end
+      if (n == 28000) begin
+        level_reset();
+        gain_mark = in_agc_gain;
+      end
+      send(tone(step_amp, step_amp * 0.05), 0.0);
+    end
+    drain();
+    level = mean_level();
+    check(run_longest <= reg_imp_max_run, $sformatf("%s: blanking run %0d", name, run_longest));
+    // Attack is faster than decay, so the loop settles a little below the
+    // reference when |I|+|Q| ripples, most of all for a clipped tone.
+    check(level > 0.75 * reg_agc_ref && level < 1.15 * reg_agc_ref, $sformatf(
+          "%s: settled level %0.1f", name, level));
+    check(in_agc_gain > 0.97 * gain_mark && in_agc_gain < 1.03 * gain_mark, $sformatf(
+          "%s: gain still moving, %0d to %0d", name, gain_mark, in_agc_gain));
+    $display("%s: longest blanking run %0d, settled level %0.1f, gain %0d", name, run_longest,
+             level, in_agc_gain);
+  endtask
+
+  initial begin
+    int  bursts_seen;
+    real level;
+    int  held_i;
+    int  held_q;
+
+    // a falling edge at time 0 resets the DUT whatever its start state
+    rst_n = 1'b0;
+
+    // ------------------------------------------------------------------------
+    // tready low in reset
+    // ------------------------------------------------------------------------
+    s_axis_tvalid = 1'b1;
+    model_reset();
+    repeat (5) begin
+      @(negedge clk);
+      check(!s_axis_tready, "tready high in reset");
+    end
+    s_axis_tvalid = 1'b0;
+    rst_n = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Random data with gaps
+    // ------------------------------------------------------------------------
+    @(negedge clk);
+    reg_imp_enable = 1'b1;
+    for (int n = 0; n < 3000; n++) begin
+      send({rnd32()}, 0.6);
+    end
+    for (int n = 0; n < 2000; n++) begin
+      send(tone(3000.0, 400.0, 900.0, -700.0), 0.3);
+    end
+    drain();
+
+    // ------------------------------------------------------------------------
+    // FIFO source holding tvalid high: one transfer every 4 clocks
+    // ------------------------------------------------------------------------
+    fifo_source   = 1'b1;
+    pace_errors   = 0;
+    last_accept   = -100;
+    s_axis_tvalid = 1'b1;
+    for (int n = 0; n < 400; n++) begin
+      s_axis_tdata = tone(4000.0, 200.0);
+      wait_accept();
+    end
+    s_axis_tvalid = 1'b0;
+    fifo_source   = 1'b0;
+    check(pace_errors == 0, $sformatf("FIFO source pacing errors %0d", pace_errors));
+    drain();
+
+    // ------------------------------------------------------------------------
+    // Reset in mid-traffic, transfer in the first cycle after reset
+    // ------------------------------------------------------------------------
+    s_axis_tvalid = 1'b1;
+    for (int n = 0; n < 50; n++) begin
+      s_axis_tdata = tone(4000.0, 200.0);
+      wait_accept();
+    end
+    #0.3 rst_n = 1'b0;
+    model_reset();
+    repeat (4) begin
+      @(negedge clk);
+      check(!s_axis_tready && !in_valid, "tready or in_valid high in reset");
+    end
+    s_axis_tdata = tone(4000.0, 200.0);
+    rst_n = 1'b1;
+    #0.1 check(s_axis_tready, "tready low in the first cycle after reset");
+    @(posedge clk);
+    #0.1;
+    check(!s_axis_tready, "first transfer after reset not taken");
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    drain();
+    check(n_out > 0 && expected.size() == 0, "first sample after reset not delivered");
+
+    // ------------------------------------------------------------------------
+    // DC estimate converges while free and holds while frozen
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_dc_shift   = 4'd10;
+    reg_imp_enable = 1'b0;
+    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
+    drain();
+    check(iabs($signed(in_dc_i) - 2000) < 60 && iabs($signed(in_dc_q) + 1500) < 60, $sformatf(
+          "DC estimate %0d,%0d after convergence", $signed(in_dc_i), $signed(in_dc_q)));
+    sync_dc_freeze = 1'b1;
+    held_i = $signed(in_dc_i);
+    held_q = $signed(in_dc_q);
+    for (int n = 0; n < 2000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
+    drain();
+    check($signed(in_dc_i) == held_i && $signed(in_dc_q) == held_q,
+          "DC estimate moved while frozen");
+    sync_dc_freeze = 1'b0;
+    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
+    drain();
+    check(iabs($signed(in_dc_i) + 3000) < 60 && iabs($signed(in_dc_q) - 2500) < 60, $sformatf(
+          "DC estimate %0d,%0d after release", $signed(in_dc_i), $signed(in_dc_q)));
+    reg_dc_enable = 1'b0;
+    send(tone(3000.0, 300.0), 0.0);
+    drain();
+    check(in_dc_i == 0 && in_dc_q == 0, "DC estimate not cleared when disabled");
+    reg_dc_enable  = 1'b1;
+    reg_dc_shift   = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // AGC settling from a weak and a strong tone
+    // ------------------------------------------------------------------------
+    reg_imp_enable = 1'b1;
+    do_reset(2);
+    for (int n = 0; n < 20000; n++) begin
+      if (n == 18000) level_reset();
+      send(tone(1500.0, 30.0), 0.0);
+    end
+    drain();
+    level = mean_level();
+    check(level > 0.85 * reg_agc_ref && level < 1.15 * reg_agc_ref, $sformatf(
+          "AGC settled level %0.1f from a weak tone", level));
+    do_reset(2);
+    for (int n = 0; n < 3000; n++) begin
+      if (n == 2000) level_reset();
+      send(tone(20000.0, 300.0), 0.0);
+    end
+    drain();
+    level = mean_level();
+    check(level > 0.85 * reg_agc_ref && level < 1.15 * reg_agc_ref, $sformatf(
+          "AGC settled level %0.1f from a strong tone", level));
+
+    // ------------------------------------------------------------------------
+    // Gain limits: zero input drives the gain to its ceiling, and full scale
+    // with a zero reference and no attack shift takes it down to zero
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_agc_decay = 4'd1;
+    for (int n = 0; n < 400; n++) send(32'd0, 0.0);
+    drain();
+    check(in_agc_gain == 16'hFFFF, $sformatf("gain ceiling %0d", in_agc_gain));
+    reg_agc_attack = 4'd0;
+    reg_agc_ref = 16'd0;
+    reg_imp_enable = 1'b0;
+    gain_low = 16'hFFFF;
+    for (int n = 0; n < 400; n++) send(pack(-32768.0, -32768.0), 0.0);
+    drain();
+    check(gain_low == 0 && in_agc_gain == 0, $sformatf("gain floor, lowest gain %0d", gain_low));
+    reg_agc_ref = 16'h2000;
+    reg_agc_attack = 4'd4;
+    reg_agc_decay = 4'd8;
+    reg_imp_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Impulse bursts, 20 dB and 50 samples, are blanked
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    for (int n = 0; n < 8000; n++) send(tone(2000.0, 100.0), 0.0);
+    drain();
+    bursts_seen = n_impulse;
+    run_longest = 0;
+    for (int burst = 0; burst < 4; burst++) begin
+      for (int k = 0; k < 50; k++) send(impulse(20000.0));
+      for (int n = 0; n < 1000; n++) send(tone(2000.0, 100.0), 0.0);
+    end
+    drain();
+    check(n_impulse - bursts_seen == 4, $sformatf(
+          "impulse events %0d for 4 bursts", n_impulse - bursts_seen));
+    check(run_longest == 50 + reg_imp_hold, $sformatf("burst blanking run %0d", run_longest));
+
+    // ------------------------------------------------------------------------
+    // Level steps (DR-03)
+    // ------------------------------------------------------------------------
+    // After noise the step is measured from the noise power. After zero
+    // input it is measured from the nominal tone amplitude of 2000.
+    step_case("+20 dB after noise", 0.0, 141.0, 2000.0, 0);
+    step_case("+30 dB after noise", 0.0, 45.0, 2000.0, 0);
+    step_case("+20 dB after zero", 0.0, 0.0, 20000.0, 0);
+    step_case("+30 dB after zero", 0.0, 0.0, 63000.0, 0);
+    step_case("-20 dB", 20000.0, 300.0, 2000.0, 0);
+    step_case("+20 dB after noise, bursts", 0.0, 141.0, 2000.0, 1);
+    step_case("+30 dB after noise, bursts", 0.0, 45.0, 2000.0, 1);
+    step_case("+20 dB after zero, bursts", 0.0, 0.0, 20000.0, 1);
+    step_case("+30 dB after zero, bursts", 0.0, 0.0, 63000.0, 1);
+    step_case("-20 dB, bursts", 20000.0, 300.0, 2000.0, 1);
+
+    // ------------------------------------------------------------------------
+    // Done
+    // ------------------------------------------------------------------------
+    drain();
+    check(expected.size() == 0, "samples left in the model queue");
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "pcpm_in unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,435 @@
+// ============================================================================
+// pcpm_in.v : sample input, DC removal, AGC and impulse blanker
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_in #(
+    parameter integer SAMPLE_W = 16
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        s_axis_tvalid,
+    output wire        s_axis_tready,
+    input  wire [31:0] s_axis_tdata,
+    input  wire [ 3:0] reg_dc_shift,
+    input  wire        reg_dc_enable,
+    input  wire [15:0] reg_agc_ref,
+    input  wire [ 3:0] reg_agc_attack,
+    input  wire [ 3:0] reg_agc_decay,
+    input  wire        reg_agc_enable,
+    input  wire [ 7:0] reg_imp_mult,
+    input  wire [ 7:0] reg_imp_hold,
+    input  wire [ 7:0] reg_imp_max_run,
+    input  wire        reg_imp_enable,
+    input  wire [15:0] reg_imp_lockout,
+    input  wire        sync_dc_freeze,
+    output reg         in_valid,
+    output reg  [15:0] in_i,
+    output reg  [15:0] in_q,
+    output reg         in_blank,
+    output wire [15:0] in_agc_gain,
+    output wire [15:0] in_dc_i,
+    output wire [15:0] in_dc_q,
+    output reg         in_ev_impulse,
+    output reg         in_ev_blanked,
+    output reg         in_blanking
+);
+
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam integer SW = PCPM_SMP_W;
+  localparam integer DC_W = 32;
+  localparam integer DC_FRAC_W = 16;
+  localparam integer AGC_W = 20;
+  localparam integer AGC_EXTRA_W = AGC_W - PCPM_GAIN_W;
+  localparam integer PROD_W = 33;
+  localparam integer GAIN_FRAC_W = 12;
+  localparam integer ERR_W = 18;
+  localparam integer THR_W = 24;
+  localparam integer LEVEL_W = SW + 1;
+
+  localparam [1:0] PACE_CLOCKS = 2'd3;
+  localparam [PROD_W-1:0] GAIN_HALF = 33'd1 << (GAIN_FRAC_W - 1);
+  localparam [15:0] IN_MASK = ~((16'd1 << (16 - SAMPLE_W)) - 16'd1);
+  localparam [AGC_W-1:0] AGC_UNITY = 20'h1_0000;
+  localparam [AGC_W-1:0] AGC_MAX = 20'hF_FFFF;
+  localparam signed [SW-1:0] SMP_MAX = 16'sh7FFF;
+  localparam signed [SW-1:0] SMP_MIN = -16'sh8000;
+
+  // ==========================================================================
+  // Input port and pacing
+  // ==========================================================================
+  reg  [1:0] in_pace_cnt;
+  wire       in_accept;
+
+  // A source that holds tvalid high is taken once every 4 clocks. tready
+  // includes rst_n so that it is low for the whole reset, not just until
+  // the first clock edge.
+  assign s_axis_tready = rst_n & (in_pace_cnt == 2'd0);
+  assign in_accept = s_axis_tvalid & s_axis_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pace_cnt <= 2'd0;
+    end else if (in_accept) begin
+      in_pace_cnt <= PACE_CLOCKS;
+    end else if (in_pace_cnt != 2'd0) begin
+      in_pace_cnt <= in_pace_cnt - 2'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 0: sample and settings capture
+  // ==========================================================================
+  reg                 in_v_s0;
+  reg signed [SW-1:0] in_x_i_s0;
+  reg signed [SW-1:0] in_x_q_s0;
+  reg        [   3:0] in_dc_shift_s0;
+  reg                 in_dc_enable_s0;
+  reg                 in_dc_freeze_s0;
+  reg        [  15:0] in_agc_ref_s0;
+  reg        [   3:0] in_agc_attack_s0;
+  reg        [   3:0] in_agc_decay_s0;
+  reg                 in_agc_enable_s0;
+  reg        [   7:0] in_imp_mult_s0;
+  reg        [   7:0] in_imp_hold_s0;
+  reg        [   7:0] in_imp_max_run_s0;
+  reg                 in_imp_enable_s0;
+  reg        [  15:0] in_imp_lockout_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_s0           <= 1'b0;
+      in_x_i_s0         <= {SW{1'b0}};
+      in_x_q_s0         <= {SW{1'b0}};
+      in_dc_shift_s0    <= 4'd0;
+      in_dc_enable_s0   <= 1'b0;
+      in_dc_freeze_s0   <= 1'b0;
+      in_agc_ref_s0     <= 16'd0;
+      in_agc_attack_s0  <= 4'd0;
+      in_agc_decay_s0   <= 4'd0;
+      in_agc_enable_s0  <= 1'b0;
+      in_imp_mult_s0    <= 8'd0;
+      in_imp_hold_s0    <= 8'd0;
+      in_imp_max_run_s0 <= 8'd0;
+      in_imp_enable_s0  <= 1'b0;
+      in_imp_lockout_s0 <= 16'd0;
+    end else begin
+      in_v_s0 <= in_accept;
+      if (in_accept) begin
+        in_x_i_s0         <= s_axis_tdata[15:0] & IN_MASK;
+        in_x_q_s0         <= s_axis_tdata[31:16] & IN_MASK;
+        in_dc_shift_s0    <= reg_dc_shift;
+        in_dc_enable_s0   <= reg_dc_enable;
+        in_dc_freeze_s0   <= sync_dc_freeze;
+        in_agc_ref_s0     <= reg_agc_ref;
+        in_agc_attack_s0  <= reg_agc_attack;
+        in_agc_decay_s0   <= reg_agc_decay;
+        in_agc_enable_s0  <= reg_agc_enable;
+        in_imp_mult_s0    <= reg_imp_mult;
+        in_imp_hold_s0    <= reg_imp_hold;
+        in_imp_max_run_s0 <= reg_imp_max_run;
+        in_imp_enable_s0  <= reg_imp_enable;
+        in_imp_lockout_s0 <= reg_imp_lockout;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 1: DC correction and estimator error
+  // ==========================================================================
+  reg signed  [DC_W-1:0] in_dc_est_i;
+  reg signed  [DC_W-1:0] in_dc_est_q;
+
+  wire signed [    SW:0] in_dc_diff_i = in_x_i_s0 - $signed(in_dc_est_i[DC_W-1:DC_FRAC_W]);
+  wire signed [    SW:0] in_dc_diff_q = in_x_q_s0 - $signed(in_dc_est_q[DC_W-1:DC_FRAC_W]);
+  wire signed [  DC_W:0] in_dc_err_i = $signed({in_x_i_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_i;
+  wire signed [  DC_W:0] in_dc_err_q = $signed({in_x_q_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_q;
+
+  reg                    in_v_s1;
+  reg signed  [  SW-1:0] in_y_i_s1;
+  reg signed  [  SW-1:0] in_y_q_s1;
+  reg signed  [  DC_W:0] in_dc_err_i_s1;
+  reg signed  [  DC_W:0] in_dc_err_q_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_s1        <= 1'b0;
+      in_y_i_s1      <= {SW{1'b0}};
+      in_y_q_s1      <= {SW{1'b0}};
+      in_dc_err_i_s1 <= {(DC_W + 1) {1'b0}};
+      in_dc_err_q_s1 <= {(DC_W + 1) {1'b0}};
+    end else begin
+      in_v_s1 <= in_v_s0;
+      if (in_v_s0) begin
+        in_y_i_s1 <= in_dc_enable_s0 ? sat_sample(
+            {{4{in_dc_diff_i[SW]}}, in_dc_diff_i}
+        ) : in_x_i_s0;
+        in_y_q_s1 <= in_dc_enable_s0 ? sat_sample(
+            {{4{in_dc_diff_q[SW]}}, in_dc_diff_q}
+        ) : in_x_q_s0;
+        in_dc_err_i_s1 <= in_dc_err_i;
+        in_dc_err_q_s1 <= in_dc_err_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: gain multiply and DC step
+  // ==========================================================================
+  reg        [      AGC_W-1:0] in_agc_acc;
+  wire       [PCPM_GAIN_W-1:0] in_gain = in_agc_acc[AGC_W-1:AGC_EXTRA_W];
+
+  reg                          in_v_s2;
+  reg signed [     PROD_W-1:0] in_prod_i_s2;
+  reg signed [     PROD_W-1:0] in_prod_q_s2;
+  reg signed [         DC_W:0] in_dc_step_i_s2;
+  reg signed [         DC_W:0] in_dc_step_q_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_s2         <= 1'b0;
+      in_prod_i_s2    <= {PROD_W{1'b0}};
+      in_prod_q_s2    <= {PROD_W{1'b0}};
+      in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
+      in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
+    end else begin
+      in_v_s2 <= in_v_s1;
+      if (in_v_s1) begin
+        in_prod_i_s2    <= in_y_i_s1 * $signed({1'b0, in_gain});
+        in_prod_q_s2    <= in_y_q_s1 * $signed({1'b0, in_gain});
+        in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
+        in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 3: DC estimate update, gain rounding
+  // ==========================================================================
+  // The top sum bit and the rounded-off product bits are dropped by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DC_W:0] in_dc_next_i = in_dc_est_i + in_dc_step_i_s2;
+  wire signed [DC_W:0] in_dc_next_q = in_dc_est_q + in_dc_step_q_s2;
+  wire signed [PROD_W-1:0] in_round_i = in_prod_i_s2 + GAIN_HALF;
+  wire signed [PROD_W-1:0] in_round_q = in_prod_q_s2 + GAIN_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The estimate moves toward the sample by a fraction of the error, so it
+  // stays inside the sample range and the sum needs no saturation.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_dc_est_i <= {DC_W{1'b0}};
+      in_dc_est_q <= {DC_W{1'b0}};
+    end else if (in_v_s2) begin
+      if (!in_dc_enable_s0) begin
+        in_dc_est_i <= {DC_W{1'b0}};
+        in_dc_est_q <= {DC_W{1'b0}};
+      end else if (!in_dc_freeze_s0) begin
+        in_dc_est_i <= in_dc_next_i[DC_W-1:0];
+        in_dc_est_q <= in_dc_next_q[DC_W-1:0];
+      end
+    end
+  end
+
+  assign in_dc_i = in_dc_est_i[DC_W-1:DC_FRAC_W];
+  assign in_dc_q = in_dc_est_q[DC_W-1:DC_FRAC_W];
+
+
+  reg                    in_v_s3;
+  reg signed [   SW-1:0] in_g_i_s3;
+  reg signed [   SW-1:0] in_g_q_s3;
+  reg        [THR_W-1:0] in_imp_thr_s3;
+  reg        [      3:0] in_agc_attack_s3;
+  reg        [      3:0] in_agc_decay_s3;
+  reg                    in_agc_enable_s3;
+  reg        [      7:0] in_imp_hold_s3;
+  reg        [      7:0] in_imp_max_run_s3;
+  reg                    in_imp_enable_s3;
+  reg        [     15:0] in_imp_lockout_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_s3           <= 1'b0;
+      in_g_i_s3         <= {SW{1'b0}};
+      in_g_q_s3         <= {SW{1'b0}};
+      in_imp_thr_s3     <= {THR_W{1'b0}};
+      in_agc_attack_s3  <= 4'd0;
+      in_agc_decay_s3   <= 4'd0;
+      in_agc_enable_s3  <= 1'b0;
+      in_imp_hold_s3    <= 8'd0;
+      in_imp_max_run_s3 <= 8'd0;
+      in_imp_enable_s3  <= 1'b0;
+      in_imp_lockout_s3 <= 16'd0;
+    end else begin
+      in_v_s3 <= in_v_s2;
+      if (in_v_s2) begin
+        in_g_i_s3         <= sat_sample(in_round_i[PROD_W-1:GAIN_FRAC_W]);
+        in_g_q_s3         <= sat_sample(in_round_q[PROD_W-1:GAIN_FRAC_W]);
+        in_imp_thr_s3     <= in_imp_mult_s0 * in_agc_ref_s0;
+        in_agc_attack_s3  <= in_agc_attack_s0;
+        in_agc_decay_s3   <= in_agc_decay_s0;
+        in_agc_enable_s3  <= in_agc_enable_s0;
+        in_imp_hold_s3    <= in_imp_hold_s0;
+        in_imp_max_run_s3 <= in_imp_max_run_s0;
+        in_imp_enable_s3  <= in_imp_enable_s0;
+        in_imp_lockout_s3 <= in_imp_lockout_s0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4: level error and impulse threshold
+  // ==========================================================================
+  // |I| + |Q| is formed as the ones' complement magnitudes plus the two sign
+  // bits, so the level, the error and the comparison share one adder each.
+  wire in_sign_i = in_g_i_s3[SW-1];
+  wire in_sign_q = in_g_q_s3[SW-1];
+  wire [SW-1:0] in_ones_i = in_g_i_s3 ^ {SW{in_sign_i}};
+  wire [SW-1:0] in_ones_q = in_g_q_s3 ^ {SW{in_sign_q}};
+  wire [LEVEL_W-1:0] in_level = {1'b0, in_ones_i} + {1'b0, in_ones_q} + in_sign_i + in_sign_q;
+  wire signed [ERR_W-1:0] in_level_err = $signed(
+      {2'b00, in_agc_ref_s0}
+  ) - $signed(
+      {1'b0, in_level}
+  );
+  wire in_over = {3'b000, in_level, 4'b0000} > in_imp_thr_s3;
+
+  reg in_v_s4;
+  reg signed [SW-1:0] in_g_i_s4;
+  reg signed [SW-1:0] in_g_q_s4;
+  reg signed [ERR_W-1:0] in_level_err_s4;
+  reg in_over_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_v_s4         <= 1'b0;
+      in_g_i_s4       <= {SW{1'b0}};
+      in_g_q_s4       <= {SW{1'b0}};
+      in_level_err_s4 <= {ERR_W{1'b0}};
+      in_over_s4      <= 1'b0;
+    end else begin
+      in_v_s4 <= in_v_s3;
+      if (in_v_s3) begin
+        in_g_i_s4       <= in_g_i_s3;
+        in_g_q_s4       <= in_g_q_s3;
+        in_level_err_s4 <= in_level_err;
+        in_over_s4      <= in_over;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: blanker decision
+  // ==========================================================================
+  reg [7:0] in_hold_cnt;
+  reg [7:0] in_run_cnt;
+  reg [15:0] in_lockout_cnt;
+
+  wire in_locked = (in_lockout_cnt != 16'd0);
+  wire in_trigger = in_imp_enable_s3 & in_over_s4 & ~in_locked;
+  wire in_want = in_imp_enable_s3 & (in_trigger | (in_blanking & (in_hold_cnt != 8'd0)));
+  wire in_level_step = in_want & (in_run_cnt >= in_imp_max_run_s3);
+  wire in_blank_now = in_want & ~in_level_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_hold_cnt    <= 8'd0;
+      in_run_cnt     <= 8'd0;
+      in_lockout_cnt <= 16'd0;
+      in_blanking    <= 1'b0;
+    end else if (in_v_s4) begin
+      in_blanking <= in_blank_now;
+
+      if (in_blank_now) begin
+        in_run_cnt  <= in_run_cnt + 8'd1;
+        in_hold_cnt <= in_trigger ? in_imp_hold_s3 : in_hold_cnt - 8'd1;
+      end else begin
+        in_run_cnt  <= 8'd0;
+        in_hold_cnt <= 8'd0;
+      end
+
+      if (in_level_step) begin
+        in_lockout_cnt <= in_imp_lockout_s3;
+      end else if (in_locked) begin
+        in_lockout_cnt <= in_lockout_cnt - 16'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: gain integrator
+  // ==========================================================================
+  wire [3:0] in_agc_shift = in_level_err_s4[ERR_W-1] ? in_agc_attack_s3 : in_agc_decay_s3;
+  wire signed [ERR_W-1:0] in_agc_step = in_level_err_s4 >>> in_agc_shift;
+  wire signed [AGC_W+1:0] in_agc_sum = $signed(
+      {2'b00, in_agc_acc}
+  ) + {{4{in_agc_step[ERR_W-1]}}, in_agc_step};
+  wire in_agc_low = in_agc_sum[AGC_W+1];
+  wire in_agc_high = ~in_agc_sum[AGC_W+1] & in_agc_sum[AGC_W];
+  wire in_agc_update = in_v_s4 & in_agc_enable_s3 & ~in_blank_now;
+
+  // The step is under 2^17 in magnitude, so two extra sum bits tell both
+  // overflow directions apart and the integrator clamps instead of wrapping.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_agc_acc <= AGC_UNITY;
+    end else if (in_agc_update) begin
+      if (in_agc_low) begin
+        in_agc_acc <= {AGC_W{1'b0}};
+      end else if (in_agc_high) begin
+        in_agc_acc <= AGC_MAX;
+      end else begin
+        in_agc_acc <= in_agc_sum[AGC_W-1:0];
+      end
+    end
+  end
+
+  assign in_agc_gain = in_gain;
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid      <= 1'b0;
+      in_i          <= {SW{1'b0}};
+      in_q          <= {SW{1'b0}};
+      in_blank      <= 1'b0;
+      in_ev_impulse <= 1'b0;
+      in_ev_blanked <= 1'b0;
+    end else begin
+      in_valid      <= in_v_s4;
+      in_ev_impulse <= in_v_s4 & in_blank_now & ~in_blanking;
+      in_ev_blanked <= in_v_s4 & in_blank_now;
+      if (in_v_s4) begin
+        in_i     <= in_blank_now ? {SW{1'b0}} : in_g_i_s4;
+        in_q     <= in_blank_now ? {SW{1'b0}} : in_g_q_s4;
+        in_blank <= in_blank_now;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Functions
+  // ==========================================================================
+  function automatic [SW-1:0] sat_sample;
+    input signed [20:0] value;
+    begin
+      if (value > $signed({{5{1'b0}}, SMP_MAX})) begin
+        sat_sample = SMP_MAX;
+      end else if (value < $signed({{5{1'b1}}, SMP_MIN})) begin
+        sat_sample = SMP_MIN;
+      end else begin
+        sat_sample = value[SW-1:0];
+      end
+    end
+  endfunction
+
+endmodule
+
+`default_nettype wire
