@@ -200,6 +200,9 @@ def run_row(row, build, template):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
+    if row["test"] == "equivalence-proof":
+        return prove_equivalent(row, work)
+
     fields = find_test(row["test"])
     if fields is None:
         return row["id"], "error", f"test {row['test']} is not listed"
@@ -227,6 +230,31 @@ def run_row(row, build, template):
     if proc.returncode == 0:
         return row["id"], "survived", "test passed"
     return row["id"], "killed", f"exit {proc.returncode}"
+
+
+def prove_equivalent(row, work):
+    # The mutated copy is proved equal to the original module with eqy
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    original = os.path.abspath(row["file"])
+    config = os.path.join(work, "equivalence.eqy")
+    with open(config, "w") as handle:
+        handle.write(
+            "[gold]\n"
+            f"read_verilog -sv -I{os.path.abspath('rtl/include')} {original}\n"
+            f"prep -top {module}\n\n"
+            "[gate]\n"
+            f"read_verilog -sv -Irtl/include {row['file']}\n"
+            f"prep -top {module}\n\n"
+            "[strategy sat]\nuse sat\ndepth 5\n"
+        )
+    try:
+        proc = subprocess.run(["eqy", "-f", "equivalence.eqy"], cwd=work,
+                              capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived", "equivalence proof did not finish"
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout:
+        return row["id"], "equivalent", "proved equal to the original"
+    return row["id"], "survived", "equivalence not proved"
 
 
 def run(args):
@@ -260,7 +288,8 @@ def run(args):
         for outcome in pool.map(lambda r: run_row(r, args.build, template), selected):
             results.append(outcome)
             print(f"{outcome[0]:4} {outcome[1]:9} {outcome[2]}", flush=True)
-    good = [r for r in results if r[1] == "killed" or (r[1] == "survived" and r[0] in waived)]
+    good = [r for r in results
+            if r[1] in ("killed", "equivalent") or (r[1] == "survived" and r[0] in waived)]
     bad = [r for r in results if r not in good]
     for key in waived:
         print(f"waived: {key}: {waived[key]}")
