@@ -35,7 +35,7 @@ lint:
 # ----------------------------------------------------------------------------
 # Self-checking simulations
 # ----------------------------------------------------------------------------
-test: regs
+test: regs model
 	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
 
 regs:

@@ -1,0 +1,600 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_vectors.py : expected per-unit streams from the models
+# ============================================================================
+
+import argparse
+import os
+import sys
+from dataclasses import replace
+
+import numpy as np
+
+from pcpm_model import chain, channel, conditioner, cpm, fs, mf, nco, rsmp, ssp, stimulus, sync, vit
+
+GENERATORS = {}
+REPLAYS = {}
+
+
+def generator(name):
+    def register(func):
+        GENERATORS[name] = func
+        return func
+    return register
+
+
+def replayer(name):
+    def register(func):
+        REPLAYS[name] = func
+        return func
+    return register
+
+
+def write_lines(path, header, rows):
+    with open(path, "w") as handle:
+        handle.write(f"# {header}\n")
+        for row in rows:
+            handle.write(" ".join(str(v) for v in row) + "\n")
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def clip16(value):
+    return int(np.clip(round(value), -32768, 32767))
+
+
+# ----------------------------------------------------------------------------
+# pcpm_in
+# ----------------------------------------------------------------------------
+IN_FIELDS = ("dc_freeze", "dc_enable", "imp_enable", "agc_enable")
+
+
+@generator("in")
+def in_generate(out, seed, length):
+    """CPM with DC, impulse bursts, a level step, a freeze and disables."""
+    rng = np.random.default_rng(seed)
+    count = max(20000, length)
+    data = cpm.random_symbols(count // 5 + 2, rng)
+    x = 0.08 * cpm.modulate(data, 0, 5.0, num_samples=count)
+    x = channel.awgn(x, 10.0, 5.0, rng, amplitude=0.08) + (0.02 - 0.01j)
+    x[count // 2:] *= 8.0
+    for start in range(count // 10, count, count // 5):
+        x[start:start + 50] += 2.0 * channel.box_muller(50, rng)
+    changes = {int(0.3 * count): ("dc_freeze", 1), int(0.4 * count): ("dc_freeze", 0),
+               int(0.8 * count): ("imp_enable", 0), int(0.9 * count): ("dc_enable", 0)}
+    paths = []
+    for width in (16, 12):
+        i, q = channel.quantize(x, width, 1.0)
+        words = channel.pack_tdata(i, q)
+        state = {"dc_freeze": 0, "dc_enable": 1, "imp_enable": 1, "agc_enable": 1}
+        rows = [("W", width)]
+        for n, word in enumerate(words):
+            if n in changes:
+                state[changes[n][0]] = changes[n][1]
+            rows.append((f"{int(word):08x}",) + tuple(state[k] for k in IN_FIELDS))
+        path = os.path.join(out, f"in_w{width}_in.txt")
+        write_lines(path, "W sample_w | tdata dc_freeze dc_enable imp_enable agc_enable "
+                          "(other registers at their reset values)", rows)
+        paths.append(path)
+    return paths
+
+
+@replayer("in")
+def in_replay(path, out):
+    rows = read_lines(path)
+    width = int(rows[0][1])
+    settings = conditioner.settings_from_registers(sample_w=width)
+    stage = conditioner.InputStage()
+    outputs = []
+    for row in rows[1:]:
+        flags = dict(zip(IN_FIELDS, (bool(int(v)) for v in row[1:])))
+        o = stage.sample(int(row[0], 16), replace(settings, **flags))
+        outputs.append(tuple(o[k] for k in ("i", "q", "blank", "impulse", "gain", "dc_i", "dc_q", "blanking")))
+    name = os.path.basename(path).replace("_in.txt", "_out.txt")
+    write_lines(os.path.join(out, name), "i q blank impulse gain dc_i dc_q blanking", outputs)
+    return f"{name}: {len(outputs)} samples"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_rsmp
+# ----------------------------------------------------------------------------
+@generator("rsmp")
+def rsmp_generate(out, seed, length):
+    """Segments of each rate plan, each after a commit, with slips."""
+    rng = np.random.default_rng(seed)
+    segments = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
+                (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
+                (4.0, 1, 3, -100.0)]
+    rows = []
+    symbols = max(400, length // 40)
+    for rate, factor, mode, ppm in segments:
+        count = int(symbols * rate)
+        data = cpm.random_symbols(symbols + 4, rng)
+        x = 8000 * cpm.modulate(data, 1, rate, 0, 0.0, ppm, num_samples=count)
+        x = channel.awgn(x, 15.0, rate, rng, amplitude=8000)
+        farrow_rate = rate / factor / (2 if mode == rsmp.HB_DECIM else 1)
+        rows.append(("C", factor, mode, int(round(rsmp.ONE * farrow_rate / 4))))
+        slips = set(int(v) for v in rng.integers(count // 4, count, size=2))
+        for n, v in enumerate(x):
+            if n in slips:
+                rows.append(("L",))
+            rows.append(("S", clip16(v.real), clip16(v.imag)))
+    path = os.path.join(out, "rsmp_in.txt")
+    write_lines(path, "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | S i q", rows)
+    return [path]
+
+
+@replayer("rsmp")
+def rsmp_replay(path, out):
+    model = rsmp.Resampler()
+    step = rsmp.ONE
+    outputs = []
+    for line, row in enumerate(read_lines(path)):
+        if row[0] == "C":
+            model.configure(int(row[1]), int(row[2]))
+            step = int(row[3])
+        elif row[0] == "L":
+            model.slip()
+        else:
+            for o in model.push(int(row[1]), int(row[2]), step):
+                outputs.append((line,) + tuple(int(v) for v in o))
+    write_lines(os.path.join(out, "rsmp_out.txt"),
+                "input line (from 0, comments skipped) i q phase parity sym_start", outputs)
+    return f"rsmp_out.txt: {len(outputs)} outputs"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_nco
+# ----------------------------------------------------------------------------
+NCO_FIELDS = ("index_pair", "fll_gain", "pll_kp_acq", "pll_ki_acq", "pll_kp_trk", "pll_ki_trk",
+              "fll_en", "pll_en", "gear", "freq_hold")
+
+
+@generator("nco")
+def nco_generate(out, seed, length):
+    """CPM at a 1.5% offset through FLL, PLL at both gears, hold and clears."""
+    rng = np.random.default_rng(seed)
+    symbols = max(400, length // 4)
+    count = 4 * symbols
+    data = cpm.random_symbols(symbols, rng)
+    x = cpm.modulate(data, 0, 4, 0, 0.37, num_samples=count)
+    x = channel.awgn(6400 * channel.carrier(x, 4, 0.015, 0.0, 1.0), 12.0, 4, rng, amplitude=6400)
+    clocks = np.cumsum(rng.choice([4, 5, 5, 6], size=count)) + 10
+    phase3 = clocks[3::4]
+    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.55, 0.7, 0.8, 0.9)]
+    controls = {
+        0: nco.NcoControls(fll_en=True),
+        marks[0]: nco.NcoControls(pll_en=True),
+        marks[1]: nco.NcoControls(pll_en=True, gear=True),
+        marks[2]: nco.NcoControls(pll_en=True, gear=True, freq_hold=True),
+        marks[3]: nco.NcoControls(index_pair=2, fll_en=True, fll_gain=10),
+        marks[4]: nco.NcoControls(index_pair=2, pll_en=True, pll_kp_acq=3, pll_ki_acq=9),
+    }
+    events = {}
+    for c, k in controls.items():
+        events.setdefault(c, []).append(("K",) + tuple(int(getattr(k, f)) for f in NCO_FIELDS))
+    for j, (c, v) in enumerate(zip(clocks, x)):
+        events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2))
+    for c in phase3[symbols // 3:]:
+        angle, magnitude = rng.normal(0.0, 0.6), rng.normal(25600, 3000)
+        events.setdefault(int(c) + 30, []).append(("Y", int(magnitude * np.cos(angle)), int(magnitude * np.sin(angle))))
+    for c in (marks[3] + 1, marks[4] + 2):
+        events.setdefault(c, []).append(("C",))
+    rows = [(c,) + e for c in sorted(events) for e in events[c]]
+    path = os.path.join(out, "nco_in.txt")
+    write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity"
+                      " | clock Y yon_re yon_im | clock C (loop clear)", rows)
+    return [path]
+
+
+@replayer("nco")
+def nco_replay(path, out):
+    samples, yon, clears, controls = {}, {}, [], {}
+    for row in read_lines(path):
+        c = int(row[0])
+        values = [int(v) for v in row[2:]]
+        if row[1] == "K":
+            controls[c] = nco.NcoControls(**{f: (bool(v) if f in ("fll_en", "pll_en", "gear", "freq_hold") else v)
+                                             for f, v in zip(NCO_FIELDS, values)})
+        elif row[1] == "S":
+            samples[c] = tuple(values)
+        elif row[1] == "Y":
+            yon[c] = tuple(values)
+        else:
+            clears.append(c)
+    total = max(list(samples) + list(yon) + clears + list(controls)) + 40
+    outputs, freq, err = nco.run(samples, total, yon, clears, controls)
+    write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity", outputs)
+    for name, values in (("nco_freq.txt", freq), ("nco_fll_err.txt", err)):
+        changes = [0] + [c for c in range(1, total) if values[c] != values[c - 1]]
+        write_lines(os.path.join(out, name), "clock value (from this clock on)", [(c, int(values[c])) for c in changes])
+    return f"nco_out.txt: {total} clocks, {len(outputs)} samples"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_mf
+# ----------------------------------------------------------------------------
+@generator("mf")
+def mf_generate(out, seed, length):
+    """Noisy derotated samples, a broken run, commits and decision requests.
+
+    A request for symbol n follows the first sample of symbol n + 3, and the
+    commits follow a gap after the last complete symbol, so the stream has
+    one outcome whatever the sample spacing of the testbench (at least 4
+    clocks, commit at least 32 clocks after the previous sample).
+    """
+    rng = np.random.default_rng(seed)
+    rows = []
+    for index_set in range(3):
+        symbols = max(64, length // 12)
+        data = cpm.random_symbols(symbols, rng)
+        i, q, phase, parity = stimulus.derotated_samples(data, index_set, index_set % 2, 8192, 8.0, rng,
+                                                         phase=2 * np.pi * rng.random())
+        phase = phase.copy()
+        phase[4 * (symbols // 3) + 2] = 3
+        model = mf.MatchedFilter(index_set)
+        rows.append(("P", index_set))
+        requested = set()
+        for j in range(len(i)):
+            rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j])))
+            model.sample(i[j], q[j], phase[j], parity[j])
+            if phase[j] == 0 and len(model.symbols) >= 3 and model.symbols[-3].number not in requested:
+                target = model.symbols[-3]
+                requested.add(target.number)
+                n = target.base // 4
+                pair = 4 * int(data[max(n - 1, 0)]) + int(data[n])
+                rows.append(("R", target.sym_id, pair, int(rng.integers(0, 16)), int(rng.integers(0, 2))))
+    path = os.path.join(out, "mf_in.txt")
+    write_lines(path, "P set (index pair, with a commit) | C commit | S i q phase parity | "
+                      "R sym_id pair phase hyp", rows)
+    return [path]
+
+
+@replayer("mf")
+def mf_replay(path, out):
+    beats, results = [], []
+    model = None
+    index_set = 0
+
+    def flush():
+        if model is None:
+            return
+        for s in model.symbols:
+            for hyp, prev, values in s.beats:
+                beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair))
+        for sym_id, tag, on, early, late in model.results:
+            results.append((index_set, sym_id, tag) + on + early + late)
+
+    for row in read_lines(path):
+        if row[0] == "P":
+            flush()
+            index_set = int(row[1])
+            model = mf.MatchedFilter(index_set)
+        elif row[0] == "C":
+            flush()
+            model = mf.MatchedFilter(index_set)
+        elif row[0] == "S":
+            model.sample(*(int(v) for v in row[1:]))
+        else:
+            model.request(*(int(v) for v in row[1:]))
+    flush()
+    write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3", beats)
+    write_lines(os.path.join(out, "mf_dec.txt"),
+                "set sym_id phase on_re on_im early_re early_im late_re late_im", results)
+    write_lines(os.path.join(out, "mf_rom.txt"), "address re im",
+                [(a, re, im) for a, (re, im) in enumerate(mf.rom_words())])
+    return f"mf_beats.txt: {len(beats) // 8} symbols, {len(results)} decided-pair results"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_ssp and pcpm_vit
+# ----------------------------------------------------------------------------
+def detector_stream(seed, length):
+    """MF beats through SSP and VIT, with a switch to hypothesis B late."""
+    rng = np.random.default_rng(seed)
+    records = []
+    for index_set in range(3):
+        count = max(300, length // 12)
+        data = cpm.random_symbols(count, rng)
+        offset = -chain.carrier_constant(index_set, 0)
+        i, q, phase, parity = stimulus.derotated_samples(data, index_set, 0, chain.AMPLITUDE, 6.0, rng,
+                                                         phase=offset)
+        matched = mf.MatchedFilter(index_set)
+        for a, b, c, d in zip(i, q, phase, parity):
+            matched.sample(a, b, c, d)
+        model = vit.Viterbi(index_pair=index_set, res_window=32)
+        for n, symbol in enumerate(matched.symbols):
+            if n == int(0.8 * count):
+                model.set_hyp(1)
+            for hyp in (model.hyp_sel, 1 - model.hyp_sel):
+                beats = symbol.beats[4 * hyp:4 * hyp + 4]
+                z_re = np.array([[v[0] for v in beat[2]] for beat in beats])
+                z_im = np.array([[v[1] for v in beat[2]] for beat in beats])
+                phases = model.trellis[hyp].phase[0].copy()
+                bm = ssp.branch_metrics(z_re, z_im, phases)
+                model.metrics(hyp, symbol.sym_id, bm)
+                records.append((index_set, symbol.sym_id, hyp, model.hyp_sel, z_re, z_im, phases, bm))
+    return records
+
+
+@generator("ssp")
+def ssp_generate(out, seed, length):
+    """Beats with the survivor phases in effect at each issue, and decided pairs."""
+    rng = np.random.default_rng(seed + 1)
+    rows = []
+    for index_set, sym_id, hyp, _, z_re, z_im, phases, _ in detector_stream(seed, length):
+        for a in range(4):
+            rows.append(("B", index_set, sym_id, hyp, a) + tuple(int(v) for u in range(4)
+                                                                  for v in (z_re[a, u], z_im[a, u])))
+        rows.append(("I", index_set, sym_id, hyp) + tuple(int(p) for p in phases))
+    for _ in range(2000):
+        values = tuple(int(v) for v in rng.integers(-131072, 131072, size=6))
+        rows.append(("D", int(rng.integers(0, 3)), int(rng.integers(0, 16))) + values)
+    path = os.path.join(out, "ssp_in.txt")
+    write_lines(path, "B set sym_id hyp prev_sym re0 im0 .. re3 im3 (beat) | I set sym_id hyp phase[0..15] "
+                      "(issue with these survivor phases) | D set phase on_re on_im early_re early_im late_re late_im",
+                rows)
+    return [path]
+
+
+@replayer("ssp")
+def ssp_replay(path, out):
+    bank = {}
+    metrics, search, decided = [], [], []
+    for row in read_lines(path):
+        values = [int(v) for v in row[1:]]
+        if row[0] == "B":
+            index_set, sym_id, hyp, a = values[:4]
+            bank[(hyp, a)] = values[4:]
+        elif row[0] == "I":
+            index_set, sym_id, hyp = values[:3]
+            z = np.array([bank[(hyp, a)] for a in range(4)]).reshape(4, 4, 2)
+            bm = ssp.branch_metrics(z[..., 0], z[..., 1], np.array(values[3:]))
+            metrics.append((index_set, sym_id, hyp) + tuple(int(v) for v in bm))
+            search.append((index_set, sym_id, hyp, int(ssp.search_metric(z[..., 0], z[..., 1]))))
+        else:
+            index_set, phase = values[:2]
+            v = values[2:]
+            y_on, y_e, y_l = ssp.decided((v[0], v[1]), (v[2], v[3]), (v[4], v[5]), phase, index_set)
+            decided.append(y_on + y_e + y_l)
+    write_lines(os.path.join(out, "ssp_bm.txt"), "set sym_id hyp bm[0..63] (branch 4s+U)", metrics)
+    write_lines(os.path.join(out, "ssp_srch.txt"), "set sym_id hyp max(|re|+|im|) of the hypothesis", search)
+    write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im", decided)
+    return f"ssp_bm.txt: {len(metrics)} metric sets, {len(decided)} decided branches"
+
+
+@generator("vit")
+def vit_generate(out, seed, length):
+    """Metric sets of both hypotheses with a hypothesis switch, per index set.
+
+    Each set starts after a reset or reg_commit_acq, with TB 64, D 2 and a
+    resolver window of 32.
+    """
+    rows = [(index_set, sym_id, hyp, sel) + tuple(int(v) for v in bm)
+            for index_set, sym_id, hyp, sel, _, _, _, bm in detector_stream(seed, length)]
+    path = os.path.join(out, "vit_in.txt")
+    write_lines(path, "set sym_id hyp sync_hyp_sel bm[0..63]", rows)
+    return [path]
+
+
+@replayer("vit")
+def vit_replay(path, out):
+    phases, tent, reports, growth, decoded = [], [], [], [], []
+    model = None
+    current = None
+    for row in read_lines(path):
+        values = [int(v) for v in row]
+        index_set, sym_id, hyp, sel = values[:4]
+        if index_set != current:
+            current = index_set
+            model = vit.Viterbi(index_pair=index_set, res_window=32)
+        marks = (len(model.tentative), len(model.reports), len(model.growth), len(model.decoded))
+        model.set_hyp(sel)
+        model.metrics(hyp, sym_id, np.array(values[4:]))
+        phases.append((index_set, sym_id, hyp) + tuple(int(p) for p in model.trellis[hyp].phase[0]))
+        tent.extend((index_set,) + t for t in model.tentative[marks[0]:])
+        reports.extend((index_set,) + r for r in model.reports[marks[1]:])
+        growth.extend((index_set, g) for g in model.growth[marks[2]:])
+        decoded.extend((index_set, u) for u in model.decoded[marks[3]:])
+    write_lines(os.path.join(out, "vit_phase.txt"), "set sym_id hyp phase[0..15] after the ACS", phases)
+    write_lines(os.path.join(out, "vit_tent.txt"), "set sym_id pair phase hyp (D = 2)", tent)
+    write_lines(os.path.join(out, "vit_res.txt"), "set winner margin (window 32)", reports)
+    write_lines(os.path.join(out, "vit_metric.txt"), "set metric_inc of the selected hypothesis", growth)
+    write_lines(os.path.join(out, "vit_sym.txt"), "set decoded symbol (TB 64), restarted at the switch", decoded)
+    return f"vit: {len(phases)} metric sets, {len(decoded)} decoded symbols, {len(reports)} reports"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_sync
+# ----------------------------------------------------------------------------
+SYNC_OUTPUTS = ("state", "fll_en", "pll_en", "dc_freeze", "gear", "freq_hold", "lost", "out_en",
+                "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int", "car_lock", "tim_lock",
+                "trl_lock", "ev_lock", "ev_lost")
+SYNC_REGS = tuple(vars(sync.SyncRegs()))
+
+
+def sync_inputs(row):
+    inputs = sync.SyncInputs()
+    values = [int(v) for v in row[2:]]
+    if row[1] == "S":
+        inputs.srch = tuple(values)
+    elif row[1] == "D":
+        inputs.dec = tuple(values)
+    elif row[1] == "V":
+        inputs.res = tuple(values)
+    elif row[1] == "M":
+        inputs.metric = values[0]
+    elif row[1] == "X":
+        inputs.restart = True
+    elif row[1] == "K":
+        inputs.commit = True
+    return inputs
+
+
+@generator("sync")
+def sync_generate(out, seed, length):
+    """Acquisition with a hypothesis switch, dropouts, a timeout and restarts.
+
+    Inputs follow the model's own state (a strong report is sent in VERIFY),
+    so the file replays exactly on a design that matches the model.
+    """
+    rng = np.random.default_rng(seed)
+    regs = sync.SyncRegs(search_dwell=16, fll_dwell=100, pll_dwell=60, verify_win=128,
+                         lost_timeout=400, lost_win=32)
+    symbols = max(3000, length // 4)
+    model = sync.Sync()
+    rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
+    switched = False
+    clock = 0
+    fll_err = 0
+    for n in range(symbols):
+        period = int(rng.choice([15, 16, 20, 23]))
+        good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
+        for k in range(period):
+            inputs = sync.SyncInputs(fll_err=fll_err)
+            if k == 0:
+                fll_err = int(rng.integers(-40, 40))
+                inputs.fll_err = fll_err
+                rows.append((clock, "F", fll_err))
+            if k == 1:
+                inputs.srch = tuple(int(v) for v in rng.integers(20000, 30000, size=2))
+            if k == 4:
+                error = int(rng.normal(0, 2000))
+                if good:
+                    inputs.dec = (int(rng.normal(25600, 2000)), int(rng.normal(0, 2000)), 9000, 9000 + error)
+                else:
+                    inputs.dec = tuple(int(v) for v in rng.normal(0, 8000, size=2)) + (9000, 9000 + 5 * error)
+            if k == 6:
+                inputs.metric = int(rng.normal(20000 if good else 0, 3000))
+            if k == 8 and n % 32 == 31:
+                strong = model.state == sync.VERIFY and not switched
+                switched = switched or strong
+                inputs.res = (1 - model.hyp, 30000) if strong else (model.hyp, int(rng.integers(0, 4000)))
+            inputs.restart = n == int(0.92 * symbols) and k == 2
+            inputs.commit = n == int(0.96 * symbols) and k == 3
+            if n == symbols - 40 and k == 0:
+                regs.enable = False
+                rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
+            for code, value in (("S", inputs.srch), ("D", inputs.dec), ("V", inputs.res)):
+                if value is not None:
+                    rows.append((clock, code) + tuple(int(v) for v in value))
+            if inputs.metric is not None:
+                rows.append((clock, "M", inputs.metric))
+            if inputs.restart:
+                rows.append((clock, "X"))
+            if inputs.commit:
+                rows.append((clock, "K"))
+            model.clock(inputs, regs)
+            clock += 1
+    rows.append((clock, "E"))
+    path = os.path.join(out, "sync_in.txt")
+    write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S a b | clock D yon_re yon_im ye_re yl_re"
+                      " | clock V winner margin | clock M metric | clock F fll_err (held) | clock X restart"
+                      " | clock K commit | clock E (end)", rows)
+    return [path]
+
+
+@replayer("sync")
+def sync_replay(path, out):
+    events = {}
+    for row in read_lines(path):
+        events.setdefault(int(row[0]), []).append(row)
+    end = max(events)
+    model = sync.Sync()
+    regs = sync.SyncRegs()
+    fll_err = 0
+    last = {}
+    outputs = []
+    for c in range(end):
+        inputs = sync.SyncInputs()
+        for row in events.get(c, []):
+            if row[1] == "R":
+                regs = sync.SyncRegs(**{name: int(v) for name, v in zip(SYNC_REGS, row[2:])})
+                continue
+            if row[1] == "F":
+                fll_err = int(row[2])
+                continue
+            parsed = sync_inputs(row)
+            for name in ("srch", "dec", "res", "metric"):
+                if getattr(parsed, name) is not None:
+                    setattr(inputs, name, getattr(parsed, name))
+            inputs.restart |= parsed.restart
+            inputs.commit |= parsed.commit
+        inputs.fll_err = fll_err
+        result = model.clock(inputs, regs)
+        for name in SYNC_OUTPUTS:
+            if last.get(name) != result[name]:
+                outputs.append((c, name, int(result[name])))
+                last[name] = result[name]
+    write_lines(os.path.join(out, "sync_out.txt"), "clock output value (changes only)", outputs)
+    return f"sync_out.txt: {end} clocks, {sum(1 for o in outputs if o[1] == 'state')} state changes"
+
+
+# ----------------------------------------------------------------------------
+# pcpm_fs
+# ----------------------------------------------------------------------------
+FS_FLAGS = ("out_en", "lost", "commit", "commit_frame", "restart", "ready", "soft_reset")
+
+
+@generator("fs")
+def fs_generate(out, seed, length):
+    """Frames with sync errors, a stall, a loss of lock, a restart and a soft reset."""
+    rng = np.random.default_rng(seed)
+    registers = (0xB4, 0xFE6B2840, 0, 0x01020220, 0x200)
+    cfg = fs.config_from_registers(*registers)
+    frames = max(8, length // cfg.frame_bits)
+    bad = {4: [3], 7: list(range(8)), 8: list(range(8)), 9: list(range(8))}
+    bits, _ = stimulus.framed_bits(cfg, frames, rng, sync_errors=bad, lead=77)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+    count = len(symbols)
+    marks = rng.choice(np.arange(count // 4, count), size=5, replace=False)
+    stall = range(marks[0], marks[0] + 2200)
+    lost = range(marks[1], marks[1] + 150)
+    rows = [("R",) + tuple(f"{v:08x}" for v in registers)]
+    for n, u in enumerate(symbols):
+        flags = (1, int(n in lost), int(n == marks[2]), 0, int(n == marks[3]), int(n not in stall),
+                 int(n == marks[4]))
+        rows.append((int(u),) + flags)
+    path = os.path.join(out, "fs_in.txt")
+    write_lines(path, "R bit_map sync_pat_lo sync_pat_hi sync_cfg frame_len (hex) | symbol " + " ".join(FS_FLAGS)
+                      + " (strobes before the symbol, levels for all of it)", rows)
+    return [path]
+
+
+@replayer("fs")
+def fs_replay(path, out):
+    rows = read_lines(path)
+    cfg = fs.config_from_registers(*(int(v, 16) for v in rows[0][1:]))
+    model = fs.FrameSync(cfg)
+    for row in rows[1:]:
+        model.step(int(row[0]), **{name: bool(int(v)) for name, v in zip(FS_FLAGS, row[1:])})
+    write_lines(os.path.join(out, "fs_bytes.txt"), "tdata tuser tlast",
+                [(f"{d:02x}", int(u), int(t)) for d, u, t in model.output])
+    write_lines(os.path.join(out, "fs_state.txt"), "bit state position distance (-1 not valid)", model.trace)
+    write_lines(os.path.join(out, "fs_counters.txt"), "event count", list(vars(model.counters).items()))
+    return f"fs_bytes.txt: {len(rows) - 1} symbols, {len(model.output)} bytes, {model.counters}"
+
+
+# ----------------------------------------------------------------------------
+# Command line
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description="Write expected per-unit streams")
+    parser.add_argument("--unit", required=True, choices=sorted(GENERATORS))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--input", help="replay this input file instead of generating one")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--length", type=int, default=20000, help="stream length, bits or samples")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    paths = [args.input] if args.input else GENERATORS[args.unit](args.out, args.seed, args.length)
+    for path in paths:
+        print(REPLAYS[args.unit](path, args.out))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,115 @@
+# ============================================================================
+# conditioner.py : bit-accurate input DC removal, AGC and blanker
+# ============================================================================
+
+from dataclasses import dataclass, field, replace
+
+A_MAX = (1 << 20) - 1
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+@dataclass
+class InputSettings:
+    sample_w: int = 16
+    dc_shift: int = 12
+    dc_enable: bool = True
+    agc_ref: int = 0x2000
+    agc_attack: int = 4
+    agc_decay: int = 8
+    agc_enable: bool = True
+    imp_mult: int = 0x30
+    imp_hold: int = 4
+    imp_max_run: int = 64
+    imp_enable: bool = True
+    imp_lockout: int = 0x400
+    dc_freeze: bool = False
+
+
+def settings_from_registers(in_dc=0x10C, in_agc=0x01842000, in_imp=0x01400430, in_lockout=0x400,
+                            sample_w=16, dc_freeze=False):
+    return InputSettings(
+        sample_w=sample_w,
+        dc_shift=in_dc & 0xF, dc_enable=bool((in_dc >> 8) & 1),
+        agc_ref=in_agc & 0xFFFF, agc_attack=(in_agc >> 16) & 0xF, agc_decay=(in_agc >> 20) & 0xF,
+        agc_enable=bool((in_agc >> 24) & 1),
+        imp_mult=in_imp & 0xFF, imp_hold=(in_imp >> 8) & 0xFF, imp_max_run=(in_imp >> 16) & 0xFF,
+        imp_enable=bool((in_imp >> 24) & 1), imp_lockout=in_lockout & 0xFFFF, dc_freeze=dc_freeze)
+
+
+@dataclass
+class InputStage:
+    """Sample-by-sample model of pcpm_in from the accepted transfers."""
+    est: list = field(default_factory=lambda: [0, 0])
+    acc: int = 1 << 16
+    hold: int = 0
+    run: int = 0
+    lock: int = 0
+    blanking: bool = False
+
+    def sample(self, word, s):
+        """One accepted tdata word under settings s. Returns the outputs."""
+        mask = ~((1 << (16 - s.sample_w)) - 1)
+        raw = [word & 0xFFFF, (word >> 16) & 0xFFFF]
+        x = [((v ^ 0x8000) - 0x8000) & mask for v in raw]
+
+        # DC removal
+        y = []
+        for rail in range(2):
+            if s.dc_enable:
+                y.append(sat16(x[rail] - (self.est[rail] >> 16)))
+                if not s.dc_freeze:
+                    self.est[rail] += ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
+            else:
+                y.append(x[rail])
+                self.est[rail] = 0
+
+        # gain and level
+        gain = self.acc >> 4
+        g = [sat16((v * gain + 2048) >> 12) for v in y]
+        level = abs(g[0]) + abs(g[1])
+        error = s.agc_ref - level
+
+        # impulse blanker
+        over = 16 * level > s.imp_mult * s.agc_ref
+        locked = self.lock != 0
+        trigger = s.imp_enable and over and not locked
+        want = s.imp_enable and (trigger or (self.blanking and self.hold != 0))
+        step = want and self.run >= s.imp_max_run
+        blank = want and not step
+        if blank:
+            self.run += 1
+            self.hold = s.imp_hold if trigger else self.hold - 1
+        else:
+            self.run = 0
+            self.hold = 0
+        if step:
+            self.lock = s.imp_lockout
+        elif locked:
+            self.lock -= 1
+        impulse = blank and not self.blanking
+        self.blanking = blank
+
+        # gain update
+        if s.agc_enable and not blank:
+            shift = s.agc_attack if error < 0 else s.agc_decay
+            self.acc = max(0, min(A_MAX, self.acc + (error >> shift)))
+
+        out = (0, 0) if blank else (g[0], g[1])
+        return {"i": out[0], "q": out[1], "blank": int(blank), "impulse": int(impulse),
+                "gain": self.acc >> 4, "dc_i": self.est[0] >> 16, "dc_q": self.est[1] >> 16,
+                "blanking": int(self.blanking)}
+
+
+def run(words, settings, per_sample=None):
+    """Process a word stream. per_sample maps an index to new settings."""
+    stage = InputStage()
+    outputs = []
+    s = settings
+    for n, word in enumerate(words):
+        if per_sample and n in per_sample:
+            s = replace(s, **per_sample[n])
+        outputs.append(stage.sample(int(word), s))
+    return outputs

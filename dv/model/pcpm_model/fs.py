@@ -1,0 +1,265 @@
+# ============================================================================
+# fs.py : frame synchronizer and byte output model
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+SEARCH, CHECK, LOCK, FLYWHEEL = 0, 1, 2, 3
+STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
+PACK_DELAY = 64            # packer lags the state machine by 64 bits
+FIFO_DEPTH = 256
+ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
+
+
+# ----------------------------------------------------------------------------
+# Configuration
+# ----------------------------------------------------------------------------
+@dataclass
+class FrameConfig:
+    bit_map: int = 0xE4
+    pattern: int = 0xFE6B2840
+    sync_len: int = 32
+    tolerance: int = 2
+    checks: int = 2
+    flywheel: int = 3
+    frame_len: int = 1024
+
+    @property
+    def length(self):
+        return min(max(self.sync_len, 16), 64)
+
+    @property
+    def frame_bits(self):
+        return max(self.frame_len & ~7, 64)
+
+
+def config_from_registers(bit_map=0xE4, pattern_lo=0xFE6B2840, pattern_hi=0,
+                          sync_cfg=0x03020220, frame_len=0x400):
+    return FrameConfig(
+        bit_map=bit_map & 0xFF,
+        pattern=((pattern_hi & 0xFFFFFFFF) << 32) | (pattern_lo & 0xFFFFFFFF),
+        sync_len=sync_cfg & 0x7F,
+        tolerance=(sync_cfg >> 8) & 0x3F,
+        checks=(sync_cfg >> 16) & 0xF,
+        flywheel=(sync_cfg >> 24) & 0xF,
+        frame_len=frame_len & 0xFFFF,
+    )
+
+
+@dataclass
+class Counters:
+    frame_lock: int = 0
+    frame_loss: int = 0
+    overflow: int = 0
+    drop_byte: int = 0
+    trunc_frame: int = 0
+    frame_done: int = 0
+    sync_err: int = 0
+
+
+# ----------------------------------------------------------------------------
+# Model
+# ----------------------------------------------------------------------------
+@dataclass
+class FrameSync:
+    """Bit-level model of pcpm_fs, one call of step() per decided symbol.
+
+    Level inputs (out_en, lost) apply to the whole symbol, and strobes
+    (commit, commit_frame, restart) and a datapath reset (soft_reset)
+    occur before its bits. With ready
+    False the consumer takes nothing during the symbol; with ready True
+    it empties the FIFO first, which holds whenever the consumer is
+    ready for the 15 or more clocks between symbols.
+    """
+    cfg: FrameConfig
+    state: int = SEARCH
+    history: int = 0
+    count: int = 0                 # bits since the last restart
+    position: int = 0
+    confirmed: int = 0
+    misses: int = 0
+    pending: list = field(default_factory=list)
+    frame_start: int = -1          # bit index of the frame in the packer
+    frame_bytes: list = field(default_factory=list)
+    dropping: bool = False
+    held: tuple = None
+    fifo_count: int = 0
+    overflow: bool = False
+    bits: list = field(default_factory=list)
+    output: list = field(default_factory=list)
+    trace: list = field(default_factory=list)
+    counters: Counters = field(default_factory=Counters)
+
+    # packer and FIFO
+    def write(self, data, first, last):
+        self.output.append((data, first, last))
+        self.fifo_count += 1
+
+    def drop(self):
+        self.counters.drop_byte += 1
+        if not self.overflow:
+            self.overflow = True
+            self.counters.overflow += 1
+
+    def cut(self):
+        if self.held is not None:
+            data, first, is_last = self.held
+            self.write(data, first, True)
+            if not is_last:
+                self.counters.trunc_frame += 1
+            self.held = None
+        self.pending = []
+        self.frame_start = -1
+        self.dropping = False
+        self.overflow = False
+
+    def byte_out(self, data, index):
+        first = index == 0
+        last = index == self.cfg.frame_bits // 8 - 1
+        if first:
+            if self.fifo_count <= ADMIT_LIMIT:
+                self.held = (data, True, last)
+                self.overflow = False
+                self.dropping = False
+            else:
+                self.dropping = True
+                self.drop()
+        elif self.dropping:
+            self.drop()
+        elif self.fifo_count <= ADMIT_LIMIT:
+            self.write(*self.held[:2], False)
+            self.held = (data, False, last)
+        else:
+            self.write(self.held[0], self.held[1], True)
+            self.counters.trunc_frame += 1
+            self.held = None
+            self.dropping = True
+            self.drop()
+        if last and self.held is not None:
+            self.write(self.held[0], self.held[1], True)
+            self.counters.frame_done += 1
+            self.held = None
+        if last:
+            self.frame_start = -1
+            self.dropping = False
+            if not self.pending:
+                self.overflow = False
+
+    def pack(self, index):
+        if index < 0:
+            return
+        if self.frame_start < 0 and self.pending and self.pending[0] == index:
+            self.frame_start = self.pending.pop(0)
+            self.frame_bytes = []
+        if self.frame_start < 0:
+            if not self.pending:
+                self.overflow = False
+            return
+        offset = index - self.frame_start
+        self.frame_bytes.append(self.bits[index])
+        if offset % 8 == 7:
+            data = 0
+            for b in self.frame_bytes[-8:]:
+                data = (data << 1) | b
+            self.byte_out(data, offset // 8)
+
+    # state machine
+    def accept(self, bit_index):
+        self.pending.append(bit_index - self.cfg.length + 1)
+
+    def enter_search(self):
+        if self.state in (LOCK, FLYWHEEL):
+            self.counters.frame_loss += 1
+        self.state = SEARCH
+
+    def sync_bit(self, bit, lost):
+        cfg = self.cfg
+        length = cfg.length
+        n = len(self.bits)
+        self.bits.append(bit)
+        self.history = ((self.history << 1) | bit) & ((1 << 64) - 1)
+        self.count += 1
+        self.position = (self.position + 1) % cfg.frame_bits
+        mask = (1 << length) - 1
+        distance = bin((self.history ^ cfg.pattern) & mask).count("1")
+        valid = self.count >= length
+        match = valid and distance <= cfg.tolerance
+
+        if lost:
+            pass
+        elif self.state == SEARCH:
+            if match:
+                self.position = length - 1
+                if cfg.checks == 0:
+                    self.state = LOCK
+                    self.misses = 0
+                    self.counters.frame_lock += 1
+                    self.accept(n)
+                else:
+                    self.state = CHECK
+                    self.confirmed = 0
+        elif self.position == length - 1:
+            if self.state == CHECK:
+                if match:
+                    if self.confirmed + 1 >= cfg.checks:
+                        self.state = LOCK
+                        self.misses = 0
+                        self.counters.frame_lock += 1
+                        self.accept(n)
+                    else:
+                        self.confirmed += 1
+                else:
+                    self.state = SEARCH
+            else:
+                if distance != 0 or not valid:
+                    self.counters.sync_err += 1
+                if match:
+                    self.state = LOCK
+                    self.misses = 0
+                    self.accept(n)
+                elif self.misses < cfg.flywheel:
+                    self.state = FLYWHEEL
+                    self.misses += 1
+                    self.accept(n)
+                else:
+                    self.enter_search()
+        self.trace.append((n, self.state, self.position, distance if valid else -1))
+        self.pack(n - PACK_DELAY)
+
+    def restart(self, loss_event=True):
+        if loss_event:
+            self.enter_search()
+        self.state = SEARCH
+        self.history = 0
+        self.count = 0
+        self.bits = []
+        self.position = 0
+        self.confirmed = 0
+        self.misses = 0
+
+    def step(self, symbol, out_en=True, lost=False, commit=False,
+             commit_frame=False, restart=False, ready=True, soft_reset=False):
+        if ready:
+            self.fifo_count = 0
+        if soft_reset:
+            self.restart(loss_event=False)
+        elif restart or commit_frame:
+            self.restart()
+        if soft_reset or restart or commit_frame or commit or lost or not out_en:
+            self.cut()
+        dibit = (self.cfg.bit_map >> (2 * symbol)) & 3
+        self.sync_bit(dibit >> 1, lost)
+        self.sync_bit(dibit & 1, lost)
+        if lost or not out_en:
+            self.cut()
+
+
+def frames_from_output(output):
+    """Split the byte stream into frames at tlast."""
+    frames, current = [], []
+    for data, first, last in output:
+        current.append((data, first))
+        if last:
+            frames.append(current)
+            current = []
+    return frames, current

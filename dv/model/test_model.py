@@ -1,0 +1,862 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_model.py : self-checks of the reference model
+# ============================================================================
+
+import os
+import subprocess
+import sys
+import tempfile
+import traceback
+
+import numpy as np
+
+from pcpm_model import (chain, channel, conditioner, cpm, detect, fs, mf, nco, rsmp, ssp, stimulus, sync, vit,
+                         waveforms)
+
+TESTS = []
+
+
+def test(func):
+    TESTS.append(func)
+    return func
+
+
+def check(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+# ----------------------------------------------------------------------------
+# Pulse and transmitter
+# ----------------------------------------------------------------------------
+@test
+def pulse_shape():
+    t = np.linspace(0, 3, 301)
+    check(abs(cpm.q_full(0.0)) < 1e-15 and abs(cpm.q_full(3.0) - 0.5) < 1e-15, "q ends")
+    check(np.allclose(cpm.q_full(t) + cpm.q_full(3 - t), 0.5), "q symmetry")
+    check(np.all(np.diff(cpm.q_full(t)) >= 0), "q monotonic")
+    check(np.isclose(cpm.q_trunc(0.0), cpm.q_full(0.5)), "q0 start")
+    check(np.isclose(cpm.q_trunc(1.999999), cpm.q_full(2.5), atol=1e-6), "q0 end")
+    check(cpm.q_trunc(-0.1) == 0.0 and cpm.q_trunc(2.0) == 0.5, "q0 outside")
+
+
+@test
+def transmitter_against_integration():
+    """Lookup-table phase matches a direct integral of the frequency pulse."""
+    rng = np.random.default_rng(3)
+    for pair in cpm.INDEX_PAIRS:
+        for start in (0, 1):
+            data = cpm.random_symbols(60, rng)
+            sps, offset, ppm = 4.37, 0.23, 150.0
+            x = cpm.modulate(data, pair, sps, start, offset, ppm)
+            k = cpm.index_sequence(pair, len(data), start)
+            fine = 4096
+            grid = np.arange(len(data) * fine + 3 * fine) / fine
+            freq = np.zeros_like(grid)
+            for n, (kn, a) in enumerate(zip(k, cpm.symbols_to_alpha(data))):
+                local = grid[n * fine:(n + 3) * fine] - n
+                g = (1 - np.cos(2 * np.pi * local / 3)) / 6.0
+                freq[n * fine:(n + 3) * fine] += 2 * np.pi * kn / 16.0 * a * g
+            phase = np.concatenate(([0.0], np.cumsum((freq[1:] + freq[:-1]) / 2) / fine))
+            t = offset + np.arange(len(x)) * (1 + ppm * 1e-6) / sps
+            expected = np.exp(1j * np.interp(t, grid, phase))
+            check(np.max(np.abs(x - expected)) < 1e-5, f"pair {pair} start {start}")
+
+
+@test
+def transmitter_envelope_and_table():
+    rng = np.random.default_rng(4)
+    for pair in cpm.INDEX_PAIRS:
+        data = cpm.random_symbols(2000, rng)
+        x = cpm.modulate(data, pair, 4, 1)
+        check(np.allclose(np.abs(x), 1.0), "constant envelope")
+        step = np.abs(np.angle(x[1:] * np.conj(x[:-1])))
+        kmax = max(cpm.pair_numerators(pair))
+        check(np.max(step) <= 3 * np.pi * kmax / 16 / 4 + 1e-9, "phase step bound")
+        table = cpm.segment_table(pair, 1, np.arange(4) / 4)
+        n = np.arange(3, 1990)
+        k = cpm.index_sequence(pair, len(data), 1)
+        cum = np.cumsum(k * cpm.symbols_to_alpha(data)) % 32
+        for m in range(4):
+            parity = (n + 1) % 2
+            phase = 2 * np.pi * cum[n - 3] / 32 + table[parity, data[n - 2], data[n - 1], data[n], m]
+            check(np.allclose(x[4 * n + m], np.exp(1j * phase)), "segment table")
+
+
+@test
+def bit_map_round_trip():
+    rng = np.random.default_rng(5)
+    data = cpm.random_symbols(100, rng)
+    for bit_map in (0xE4, 0xB4, 0x1B):
+        bits = cpm.symbols_to_bits(data, bit_map)
+        check(np.array_equal(cpm.bits_to_symbols(bits, bit_map), data), f"map {bit_map:02X}")
+    check(list(cpm.symbols_to_bits([0, 1, 2, 3])) == [0, 0, 0, 1, 1, 0, 1, 1], "default map")
+
+
+# ----------------------------------------------------------------------------
+# Channel
+# ----------------------------------------------------------------------------
+@test
+def noise_statistics():
+    rng = np.random.default_rng(6)
+    w = channel.box_muller(400000, rng)
+    check(abs(np.mean(np.abs(w) ** 2) - 1.0) < 0.01, "unit variance")
+    check(abs(np.var(w.real) - 0.5) < 0.01 and abs(np.mean(w.real * w.imag)) < 0.01, "circular")
+    kurt = np.mean(w.real ** 4) / np.var(w.real) ** 2
+    check(abs(kurt - 3.0) < 0.05, "Gaussian kurtosis")
+
+
+@test
+def noise_level_from_matched_filter():
+    """Es/N0 seen at the matched filter equals the requested value."""
+    rng = np.random.default_rng(7)
+    data = cpm.random_symbols(20000, rng)
+    x = cpm.modulate(data, 0, 4, 0, detect.first_sample(), num_samples=4 * 20000)
+    y = channel.awgn(x, 6.0, 4, rng)
+    z = detect.reduced_correlations(y - x, 0)
+    n = np.arange(2, 19990)
+    noise = np.mean(np.abs(z[n, data[n - 1], data[n]]) ** 2)
+    esn0 = 10 * np.log10(16.0 / noise)
+    check(abs(esn0 - 9.01) < 0.1, f"Es/N0 {esn0:.2f} dB")
+
+
+@test
+def carrier_and_impairments():
+    x = np.ones(4000, dtype=complex)
+    y = channel.carrier(x, 4, 0.01, 1e-5, 0.3)
+    d = np.angle(y[1:] * np.conj(y[:-1]))
+    check(np.isclose(d[0], 2 * np.pi * (0.01 / 4 + 0.5e-5 / 16)), "offset")
+    check(np.isclose(d[-1] - d[0], 2 * np.pi * 1e-5 * 3998 / 16), "ramp")
+    f = channel.fade(x, 100, 50, None)
+    check(np.all(f[100:150] == 0) and f[99] == 1 and f[150] == 1, "dropout")
+    rng = np.random.default_rng(8)
+    big, starts = channel.impulses(x, 1000, 50, 20.0, rng)
+    check(list(starts) == [500, 1500, 2500, 3500], "impulse positions")
+    check(np.all(big[:500] == 1) and np.mean(np.abs(big[500:550] - 1) ** 2) > 30, "impulse level")
+    s = rng.standard_normal(100000) + 1j * rng.standard_normal(100000)
+    level = channel.clip_level_for_fraction(s, 0.10)
+    c = channel.clip(s, level)
+    clipped = np.mean((np.abs(c.real) >= level) | (np.abs(c.imag) >= level))
+    check(abs(clipped - 0.10) < 0.005, "clip fraction")
+
+
+@test
+def adc_codes():
+    x = np.array([0.5 + 0.25j, -1.2 - 0.0001j, 1.2 + 1j])
+    for bits in (12, 14, 16):
+        i, q = channel.quantize(x, bits, 1.0)
+        shift = 16 - bits
+        check(np.all((i.astype(np.int64) & ((1 << shift) - 1)) == 0), "left justified")
+        check(i[1] == -32768 and i[2] == 32767 - ((1 << shift) - 1), "saturation")
+        check(i[0] == (2 ** (bits - 2)) << shift, "code value")
+        words = channel.pack_tdata(i, q)
+        i2, q2 = channel.unpack_tdata(words)
+        check(np.array_equal(i, i2) and np.array_equal(q, q2), "tdata round trip")
+
+
+# ----------------------------------------------------------------------------
+# Detectors
+# ----------------------------------------------------------------------------
+def noisy_blocks(pair, start, detector, ebn0, blocks, length, seed):
+    rng = np.random.default_rng(seed)
+    data = cpm.random_symbols(blocks * length, rng).reshape(blocks, length)
+    data[:, :2] = [1, 2]
+    first = detect.first_sample(detector)
+    x = np.stack([cpm.modulate(d, pair, 4, start, first, num_samples=4 * length) for d in data])
+    if ebn0 is not None:
+        x = x + np.sqrt(channel.noise_variance(ebn0, 4)) * channel.box_muller(x.size, rng).reshape(x.shape)
+    return data, x
+
+
+@test
+def detectors_noise_free():
+    for pair in cpm.INDEX_PAIRS:
+        for start in (0, 1):
+            for detector in ("reduced", "full"):
+                data, x = noisy_blocks(pair, start, detector, None, 4, 300, pair + 10 * start)
+                got = detect.detect(x, pair, [1, 2], start, detector)
+                check(np.array_equal(got, data[:, 2:]), f"{detector} pair {pair} start {start}")
+
+
+def scalar_reduced_viterbi(z, k_prev, init_phase, init_symbol):
+    """Plain per-state survivor-phase Viterbi, for cross-checking."""
+    count = z.shape[0]
+    metric = [-1e30] * 16
+    phase = [(s // 4) for s in range(16)]
+    first = 4 * (init_phase % 4) + init_symbol
+    metric[first] = 0.0
+    phase[first] = init_phase
+    history = []
+    for n in range(count):
+        k = int(k_prev[n])
+        new_metric = [-np.inf] * 16
+        new_phase = [0] * 16
+        choice = [0] * 16
+        for s in range(16):
+            label, a = s // 4, s % 4
+            for u in range(4):
+                bm = (z[n, a, u] * np.exp(-2j * np.pi * phase[s] / 16)).real
+                t = 4 * ((label + k * a) % 4) + u
+                if metric[s] + bm > new_metric[t]:
+                    new_metric[t] = metric[s] + bm
+                    new_phase[t] = (phase[s] + k * a) % 16
+                    choice[t] = s
+        best = max(new_metric)
+        metric = [m - best for m in new_metric]
+        phase = new_phase
+        history.append(choice)
+        for t in range(16):
+            check(phase[t] % 4 == t // 4, "survivor phase low bits equal label")
+    state = int(np.argmax(metric))
+    out = []
+    for n in range(count - 1, -1, -1):
+        out.append(state % 4)
+        state = history[n][state]
+    return out[::-1]
+
+
+@test
+def reduced_trellis_against_scalar():
+    pair, start = 2, 1
+    data, x = noisy_blocks(pair, start, "reduced", 2.0, 1, 200, 21)
+    k = cpm.index_sequence(pair, 200, start)
+    z = detect.reduced_correlations(x, pair, start)[:, 2:]
+    init_phase = int(k[0] * data[0, 0]) % 16
+    fast = detect.reduced_viterbi(z, k[1:199], init_phase, int(data[0, 1]))[0]
+    slow = scalar_reduced_viterbi(z[0], k[1:199], init_phase, int(data[0, 1]))
+    check(list(fast) == slow, "vectorized and scalar decisions differ")
+    check(np.sum(fast != data[0, 2:]) > 0, "test too easy, no errors at 2 dB")
+
+
+@test
+def survivor_phase_invariant():
+    pair, start = 0, 0
+    data, x = noisy_blocks(pair, start, "reduced", 6.0, 3, 200, 22)
+    k = cpm.index_sequence(pair, 200, start)
+    z = detect.reduced_correlations(x, pair, start)[:, 2:]
+    trace = []
+    detect.reduced_viterbi(z, k[1:199], int(k[0] * 1) % 16, 2, trace)
+    labels = np.arange(16) // 4
+    check(all(np.all(phase % 4 == labels) for phase, _ in trace), "low bits equal label")
+
+
+@test
+def ber_ordering():
+    reduced = detect.float_ber(0, 8.0, 20000, seed=2)
+    full = detect.float_ber(0, 8.0, 20000, seed=2, detector="full")
+    check(3e-3 < reduced < 3e-2, f"16-state BER {reduced:.2e} at 8 dB")
+    check(full < reduced, "MLSD not better than the reduced trellis")
+    check(np.isclose(detect.ebn0_at_ber([6, 7, 8], [1e-2, 1e-3, 1e-4]), 7.0), "interpolation")
+
+
+# ----------------------------------------------------------------------------
+# Tilt split
+# ----------------------------------------------------------------------------
+@test
+def tilt_remainder_periodic():
+    for pair in cpm.INDEX_PAIRS:
+        rem = waveforms.tilt_remainder(pair)
+        step = waveforms.ramp_radians(pair)
+        for n in range(2, 40):
+            residue = waveforms.tilt_phase(pair, n) - step * (4 * n + np.arange(4)) - rem[n % 2]
+            check(np.allclose(np.exp(1j * residue), 1.0), f"pair {pair} symbol {n}")
+
+
+@test
+def bank_correlations_match_tilted():
+    rng = np.random.default_rng(9)
+    for pair in cpm.INDEX_PAIRS:
+        for start in (0, 1):
+            data = cpm.random_symbols(40, rng)
+            x = cpm.modulate(data, pair, 4, start, detect.first_sample(), num_samples=160)
+            z_ref = detect.reduced_correlations(x, pair, start)[2:]
+            banks = (np.arange(40) + start) % 2
+            z_bank = waveforms.bank_correlations(waveforms.derotate_ramp(x, pair), pair, banks)[2:]
+            ratio = z_bank / z_ref
+            check(np.allclose(ratio, ratio[0, 0, 0]) and np.isclose(abs(ratio[0, 0, 0]), 1.0),
+                  f"pair {pair} start {start}")
+
+
+# ----------------------------------------------------------------------------
+# Frame synchronizer
+# ----------------------------------------------------------------------------
+def run_fs(cfg, symbols, **flags):
+    model = fs.FrameSync(cfg)
+    for i, u in enumerate(symbols):
+        model.step(int(u), **{name: value[i] for name, value in flags.items()})
+    model.cut()
+    return model
+
+
+def frame_numbers(frames, payloads):
+    numbers = []
+    for frame in frames:
+        data = bytes(d for d, _ in frame)
+        numbers.append(next((f for f, p in enumerate(payloads) if p == data), None))
+    return numbers
+
+
+@test
+def fs_lock_and_bytes():
+    rng = np.random.default_rng(30)
+    cfg = fs.config_from_registers()
+    bits, payloads = stimulus.framed_bits(cfg, 8, rng, lead=101)
+    model = run_fs(cfg, stimulus.bits_to_symbols(bits, cfg))
+    frames, tail = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[:-1], payloads) == [2, 3, 4, 5, 6, 7], "two checks, then frames 2 to 7")
+    check(not tail and len(frames[-1]) < cfg.frame_bits // 8, "flywheel frame cut at the end")
+    for frame in frames:
+        check(frame[0][1] and not any(u for _, u in frame[1:]), "tuser on first byte only")
+    check(model.counters.frame_lock == 1 and model.counters.frame_done == 6, "events")
+    check(model.counters.trunc_frame == 1 and model.counters.sync_err == 1, "cut and sync error")
+
+
+@test
+def fs_flywheel_and_loss():
+    rng = np.random.default_rng(31)
+    cfg = fs.config_from_registers(sync_cfg=0x01000220)      # checks 0, flywheel 1
+    bad = {2: list(range(10)), 3: list(range(10)), 5: [0]}
+    bits, payloads = stimulus.framed_bits(cfg, 8, rng, sync_errors=bad, lead=64)
+    model = run_fs(cfg, stimulus.bits_to_symbols(bits, cfg))
+    frames, _ = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[:-1], payloads) == [0, 1, 2, 4, 5, 6, 7],
+          "frames 0, 1, flywheel 2, loss at 3, relock at 4")
+    check(model.counters.frame_loss == 1 and model.counters.frame_lock == 2, "lock and loss events")
+    check(model.counters.sync_err == 4, f"sync errors {model.counters.sync_err}")
+
+
+@test
+def fs_cut_and_overflow():
+    rng = np.random.default_rng(32)
+    cfg = fs.config_from_registers(sync_cfg=0x03000220, frame_len=512)
+    bits, _ = stimulus.framed_bits(cfg, 40, rng, lead=10)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+    count = len(symbols)
+    ready = [i < 700 or i > 6000 for i in range(count)]
+    model = run_fs(cfg, symbols, ready=ready)
+    frames, tail = fs.frames_from_output(model.output)
+    check(not tail, "every frame closed with tlast")
+    check(model.counters.trunc_frame == 2 and model.counters.overflow == 1, "overflow and end cut truncate")
+    sizes = [len(f) for f in frames]
+    check(sizes[6] < 64 and all(s == 64 for s in sizes[:6] + sizes[7:-1]), "one frame cut by the full FIFO")
+    check(model.counters.drop_byte % 64 == 64 - sizes[6], "dropped bytes")
+    lost = [400 <= i < 420 for i in range(count)]
+    model = run_fs(cfg, symbols, lost=lost)
+    frames, tail = fs.frames_from_output(model.output)
+    check(not tail and model.counters.trunc_frame == 2, "loss of lock and end cut truncate")
+
+
+# ----------------------------------------------------------------------------
+# Input conditioning
+# ----------------------------------------------------------------------------
+def words_from_complex(x, bits=16):
+    i, q = channel.quantize(x, bits, 1.0)
+    return channel.pack_tdata(i, q)
+
+
+@test
+def in_dc_and_agc():
+    rng = np.random.default_rng(100)
+    n = 20000
+    x = 0.1 * np.exp(2j * np.pi * 0.1 * np.arange(n)) + (0.05 - 0.03j)
+    settings = conditioner.settings_from_registers(in_dc=0x10A)
+    out = conditioner.run(words_from_complex(x), settings, {15000: {"dc_freeze": True}})
+    check(abs(out[14999]["dc_i"] - 0.05 * 32768) < 40 and abs(out[14999]["dc_q"] + 0.03 * 32768) < 40, "DC converges")
+    check(all(o["dc_i"] == out[15000]["dc_i"] for o in out[15000:]), "DC held by the freeze")
+    level = np.mean([abs(o["i"]) + abs(o["q"]) for o in out[-2000:]])
+    check(abs(level - 0x2000) < 0.15 * 0x2000, f"AGC level {level:.0f}")
+    off = conditioner.run(words_from_complex(x[:100]), conditioner.InputSettings(dc_enable=False, agc_enable=False))
+    i, q = channel.quantize(x[:100], 16, 1.0)
+    check([o["i"] for o in off] == [int(v) for v in i] and off[-1]["gain"] == 4096, "pass-through at unity gain")
+    w = conditioner.run(words_from_complex(x[:10], 12), conditioner.InputSettings(sample_w=12, dc_enable=False,
+                                                                                  agc_enable=False))
+    check(all(o["i"] % 16 == 0 for o in w), "12-bit samples keep their low bits clear")
+
+
+@test
+def in_impulse_bursts_and_steps():
+    rng = np.random.default_rng(101)
+    n = 24000
+    x = 0.25 * np.exp(2j * np.pi * rng.random(n))
+    for start in (4000, 9000, 14000, 19000):
+        x[start:start + 50] += 2.5 * np.exp(2j * np.pi * rng.random(50))
+    settings = conditioner.settings_from_registers(in_dc=0x000)
+    out = conditioner.run(words_from_complex(x), settings)
+    events = [n for n, o in enumerate(out) if o["impulse"]]
+    check(len(events) == 4, f"impulse events {events}")
+    for e in events:
+        run_length = 0
+        while out[e + run_length]["blank"]:
+            run_length += 1
+        check(run_length == 50 + settings.imp_hold, f"run {run_length}")
+    step = np.concatenate([0.02 * np.exp(2j * np.pi * rng.random(6000)), 0.2 * np.exp(2j * np.pi * rng.random(8000))])
+    out = conditioner.run(words_from_complex(step), settings)
+    runs, current = [], 0
+    for o in out:
+        current = current + 1 if o["blank"] else 0
+        runs.append(current)
+    check(max(runs) <= settings.imp_max_run, "no run past RMAX")
+    level = np.mean([abs(o["i"]) + abs(o["q"]) for o in out[-1000:]])
+    check(abs(level - 0x2000) < 0.25 * 0x2000, f"level after a +20 dB step {level:.0f}")
+
+
+# ----------------------------------------------------------------------------
+# Resampler
+# ----------------------------------------------------------------------------
+@test
+def rsmp_constants():
+    check(32768 + 2 * sum(rsmp.HB_TAPS.values()) == 65536, "half-band DC gain")
+    for factor in range(1, 65):
+        s, m = rsmp.gain_constants(factor)
+        check(2 ** s >= factor ** 4 and 2 ** 15 <= m <= 2 ** 16 and s <= 24, f"R {factor}")
+        check(abs(factor ** 4 / 2 ** s * m / 2 ** 15 - 1) < 2e-5, f"gain at R {factor}")
+    check(rsmp.gain_constants(1) == (0, 32768), "unity at R = 1")
+
+
+@test
+def rsmp_pass_through_and_dc():
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    out = []
+    for n in range(40):
+        out.extend(model.push(100 * n - 1000, -7 * n, rsmp.ONE))
+    check([o[0] for o in out] == [100 * n - 1000 for n in range(38)], "step 1.0 passes the samples")
+    check([o[2] for o in out[:6]] == [0, 1, 2, 3, 0, 1] and [o[3] for o in out[:6]] == [0, 0, 0, 0, 1, 1], "tags")
+    for factor, mode in ((37, rsmp.HB_DECIM), (64, rsmp.HB_FILTER), (3, 3)):
+        for level in (32767, -32768):
+            model = rsmp.Resampler(factor, mode)
+            out = []
+            for _ in range(factor * 60):
+                out.extend(model.push(level, -level // 2, rsmp.ONE))
+            check(abs(out[-1][0] - level) <= 1, f"DC at R {factor} mode {mode}: {out[-1][0]}")
+
+
+@test
+def rsmp_fast_clock_and_slip():
+    ppm = 100e-6
+    step = int(round(rsmp.ONE / (1 + ppm)))
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    counts = []
+    total = 0
+    for n in range(4 * 20000):
+        got = model.push(1000, 0, step)
+        counts.append(len(got))
+        total += len(got)
+    check(abs(total - 4 * 20000 * (1 + ppm)) <= 3 and max(counts) == 2, f"{total} outputs")
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    tags = []
+    for n in range(20):
+        if n == 9:
+            model.slip()
+            model.slip()
+        tags.extend((o[2], o[3]) for o in model.push(0, 0, rsmp.ONE))
+    check(tags[6] == tags[7] and tags[8] == ((tags[7][0] + 1) % 4, tags[7][1]), "one slip repeats one tag")
+
+
+@test
+def rsmp_interpolation_accuracy():
+    ratio = 4.9 / 4
+    x = 20000 * np.exp(2j * np.pi * 0.02 * np.arange(3000))
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    out = []
+    for v in x:
+        out.extend(model.push(int(round(v.real)), int(round(v.imag)), int(round(ratio * rsmp.ONE))))
+    y = np.array([o[0] + 1j * o[1] for o in out[10:]])
+    t = np.arange(10, 10 + len(y)) * ratio
+    error = y - 20000 * np.exp(2j * np.pi * 0.02 * t)
+    check(np.sqrt(np.mean(np.abs(error) ** 2)) < 20, "Catmull-Rom error on a slow tone")
+
+
+# ----------------------------------------------------------------------------
+# Matched filter
+# ----------------------------------------------------------------------------
+@test
+def mf_rom_check_entries():
+    entries = [(0, 0, 0, 0, 0, (116, 2044)), (0, 0, 3, 0, 2, (-1856, 864)),
+               (1, 1, 1, 2, 3, (-1040, -1763)), (2, 1, 2, 3, 2, (2047, 22))]
+    for index_set, bank, up, u, k, expected in entries:
+        re, im = mf.rom_table(index_set)
+        check((re[bank, up, u, k], im[bank, up, u, k]) == expected, f"entry {index_set} {bank} {up} {u} {k}")
+    re, im = mf.rom_table(3)
+    check(np.array_equal(re, mf.rom_table(0)[0]), "set 3 acts as set 0")
+    check(len(mf.rom_words()) == 384, "ROM size")
+    for index_set in range(3):
+        re, im = mf.rom_table(index_set)
+        check(np.max(np.abs(re)) <= 2047 and np.max(np.abs(im)) <= 2047, "12-bit range")
+
+
+@test
+def mf_rounding():
+    cases = {0: 0, 1023: 0, 1024: 1, -1024: 0, -1025: -1, 3071: 1, 3072: 2,
+             2 ** 29 - 1: 131071, -(2 ** 29): -131071}
+    for value, expected in cases.items():
+        check(mf.round_saturate(value) == expected, f"round {value}")
+
+
+def mf_run(pair, start, count, seed, ebn0=None):
+    rng = np.random.default_rng(seed)
+    data = cpm.random_symbols(count, rng)
+    i, q, phase, parity = stimulus.derotated_samples(data, pair, start, 8192, ebn0, rng)
+    model = mf.MatchedFilter(pair)
+    for a, b, c, d in zip(i, q, phase, parity):
+        model.sample(a, b, c, d)
+    return data, (i, q), model
+
+
+def mf_z(model, hyp=0):
+    return np.array([[[complex(*v) for v in s.beats[4 * hyp + up][2]] for up in range(4)]
+                     for s in model.symbols])
+
+
+@test
+def mf_banks_match_float_trellis():
+    """ROM correlations equal the float tilted correlations up to one phase."""
+    for pair in cpm.INDEX_PAIRS:
+        for start in (0, 1):
+            data, _, model = mf_run(pair, start, 120, 40 + pair)
+            z = mf_z(model)[2:]
+            x = cpm.modulate(data, pair, 4, start, detect.first_sample(), num_samples=480)
+            ref = detect.reduced_correlations(x, pair, start)[2:] * 8192 * 2047 / 2048
+            ratio = z / ref
+            n = np.arange(len(z))
+            true = ratio[n, data[1:-1], data[2:]]
+            check(np.ptp(np.angle(true)) < 2e-3 and np.ptp(np.abs(true)) < 2e-3, f"pair {pair} start {start}")
+
+
+@test
+def mf_decode_noise_free():
+    for pair in cpm.INDEX_PAIRS:
+        data, _, model = mf_run(pair, 1, 300, 50 + pair)
+        z = mf_z(model)[2:]
+        k = cpm.index_sequence(pair, 300, 1)
+        theta0 = int(k[0] * data[0]) % 16
+        z = z * np.exp(-1j * np.angle(z[0, data[1], data[2]])) * np.exp(2j * np.pi * theta0 / 16)
+        got = detect.reduced_viterbi(z[None], k[1:299], theta0, int(data[1]))[0]
+        check(np.array_equal(got, data[2:]), f"pair {pair}")
+
+
+@test
+def mf_framing_and_commit():
+    model = mf.MatchedFilter(0)
+    phases = [0, 1, 2, 3, 0, 1, 3, 0, 1, 2, 3, 2, 3, 0, 1, 2, 3]
+    for n, p in enumerate(phases):
+        model.sample(100 + n, -n, p, n % 2)
+    check([s.base for s in model.symbols] == [0, 7, 13], "runs broken at samples 6 and 11")
+    check([s.sym_id for s in model.symbols] == [0, 1, 2], "symbol numbers")
+    model.commit()
+    for n in range(8):
+        model.sample(n, n, n % 4, 1)
+    check([s.base for s in model.symbols[3:]] == [0, 4], "index restarts after commit")
+    check(model.symbols[3].sym_id == 0 and model.symbols[3].parity == 1, "number and parity")
+
+
+@test
+def mf_decided_pair():
+    data, (i, q), model = mf_run(2, 0, 60, 60, ebn0=10.0)
+    rng = np.random.default_rng(61)
+    for n in rng.integers(20, 30, size=6):
+        # request as the ninth-multiplier path would see it, a few symbols late
+        probe = mf.MatchedFilter(2)
+        for j in range(4 * (n + 4)):
+            probe.sample(i[j], q[j], j % 4, (j // 4) % 2)
+        pair = int(4 * data[n - 1] + data[n])
+        hyp = int(rng.integers(0, 2))
+        sym_id, phase, on, early, late = probe.request(int(n), pair, 5, hyp)
+        bank = (n % 2) ^ hyp
+        re, im = mf.rom_table(2)
+        c = re[bank, pair >> 2, pair & 3] + 1j * im[bank, pair >> 2, pair & 3]
+        x = i + 1j * q
+        for got, shift in ((early, -1), (late, 1), (on, 0)):
+            exact = np.sum(x[4 * n + shift:4 * n + shift + 4] * c)
+            check(got == (mf.round_saturate(exact.real), mf.round_saturate(exact.imag)), f"shift {shift}")
+        check(on == probe.symbols[n].beats[4 * hyp + (pair >> 2)][2][pair & 3], "on-time from history")
+    probe = mf.MatchedFilter(2)
+    for j in range(4 * 40):
+        probe.sample(i[j], q[j], j % 4, (j // 4) % 2)
+    check(probe.request(20, 0, 0, 0) is None and len(probe.dropped) == 1, "overwritten symbol dropped")
+
+
+# ----------------------------------------------------------------------------
+# Carrier NCO
+# ----------------------------------------------------------------------------
+@test
+def nco_tables():
+    check(nco.SINE[:3] == [402, 1206, 2009] and nco.SINE[62:] == [32745, 32765], "sine table")
+    expected = {0: (-27, 25832, -20159), 1: (-33, 22594, -23731), 2: (-57, 5602, -32285), 3: (-27, 25832, -20159)}
+    for pair, value in expected.items():
+        check(nco.ramp_constants(pair) == value, f"ramp constants {pair}")
+
+
+@test
+def nco_derotation_bound():
+    rng = np.random.default_rng(70)
+    for _ in range(3000):
+        i, q = (int(v) for v in rng.integers(-32768, 32768, size=2))
+        theta = int(rng.integers(0, 1 << 32))
+        yi, yq = nco.rotate(i, q, theta)
+        ideal = (i + 1j * q) * np.exp(-2j * np.pi * theta / 2 ** 32)
+        bound = abs(i + 1j * q) * np.sin(np.pi / 256) + 1
+        if abs(ideal.real) < 32767 and abs(ideal.imag) < 32767:
+            check(abs(yi - ideal.real) <= bound and abs(yq - ideal.imag) <= bound, f"bound at {theta}")
+
+
+def tone_samples(freq, count, spacing=5, amplitude=6400):
+    x = amplitude * np.exp(2j * np.pi * freq * np.arange(count))
+    return {spacing * j: (int(round(x[j].real)), int(round(x[j].imag)), j % 4, (j // 4) % 2)
+            for j in range(count)}
+
+
+@test
+def nco_latency_and_ramp():
+    samples = {4 * j + 3: (10000, 0, j % 4, (j // 4) % 2) for j in range(40)}
+    out, freq, _ = nco.run(samples, 200, controls={0: nco.NcoControls(index_pair=2)})
+    check([o[0] for o in out] == [4 * j + 9 for j in range(40)], "6-clock latency")
+    check([o[3] for o in out] == [j % 4 for j in range(40)], "tags")
+    angles = np.angle([complex(o[1], o[2]) for o in out])
+    steps = np.angle(np.exp(1j * np.diff(angles[3:]))) / (2 * np.pi) * 256
+    check(np.allclose(steps, 57, atol=1.01), "ramp of pair 2 removed, -57/256 per sample")
+    check(np.all(freq == 0), "F stays zero with the loops open")
+
+
+@test
+def nco_fll_tone():
+    for freq in (0.005, -0.005):
+        out, f, err = nco.run(tone_samples(freq, 9600), 5 * 9600 + 20,
+                              controls={0: nco.NcoControls(fll_en=True)})
+        check(abs(f[-1] / 2 ** 32 - freq) < 2.5e-5, f"F {f[-1] / 2 ** 32:.6f} for {freq}")
+    out, f, err = nco.run(tone_samples(0.005, 400), 5 * 400 + 20)
+    check(err[-1] > 0 and f[-1] == 0, "open-loop error sign")
+
+
+@test
+def nco_pll_filter_exact():
+    samples = tone_samples(0.0, 40)
+    yon = {50: (20000, 3000), 90: (-5, -7), 130: (20000, 40000), 170: (100, -2000)}
+    gears = {0: nco.NcoControls(pll_en=True), 120: nco.NcoControls(pll_en=True, gear=True)}
+    model = nco.Nco()
+    expected_freq = 0
+    expected_phase = 0
+    ctl = gears[0]
+    for c in range(220):
+        ctl = gears.get(c, ctl)
+        _, f, _ = model.clock(samples.get(c), yon.get(c), False, ctl)
+        d = c - 4
+        if d in yon:
+            e = nco.pll_error(*yon[d])
+            ki = 16 if d >= 120 else 12
+            expected_freq += (e << 14) >> ki
+        check(f == expected_freq, f"F at clock {c}")
+        if c - 2 in yon:
+            d = c - 2
+            kp = 6 if d >= 120 else 4
+            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
+        check(model.phase == expected_phase, f"P at clock {c}")
+    check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
+
+
+@test
+def nco_hold_clear_saturation():
+    samples = tone_samples(0.0, 200)
+    yon = {c: (1000, 32767) for c in range(30, 900, 20)}
+    ctl = {0: nco.NcoControls(pll_en=True, pll_ki_acq=0), 500: nco.NcoControls(pll_en=True, pll_ki_acq=0, freq_hold=True)}
+    out, f, _ = nco.run(samples, 1000, yon=yon, controls=ctl)
+    check(f.max() == 2 ** 31 - 1 and np.all(np.diff(f[:505]) >= 0), "F saturates without wrap")
+    check(np.all(f[505:] == f[505]), "hold")
+    out, f, err = nco.run(samples, 1000, yon=yon, clears=[700], controls=ctl)
+    check(f[701] == 0 and np.all(f[701:] == 0), "clear, then hold keeps zero")
+
+
+# ----------------------------------------------------------------------------
+# Label rotation and trellis
+# ----------------------------------------------------------------------------
+@test
+def ssp_constants_and_metrics():
+    check(ssp.check_constants(), "shift-and-add and tilt constants")
+    rng = np.random.default_rng(80)
+    z_re = rng.integers(-90000, 90000, size=(20, 4, 4))
+    z_im = rng.integers(-90000, 90000, size=(20, 4, 4))
+    phases = 4 * rng.integers(0, 4, size=(20, 16)) + np.arange(16) // 4
+    bm = ssp.branch_metrics(z_re, z_im, phases)
+    z = z_re + 1j * z_im
+    s, u = np.arange(64) // 4, np.arange(64) % 4
+    exact = (z[:, s % 4, u] * np.exp(-2j * np.pi * phases[:, s] / 16)).real
+    check(np.max(np.abs(bm - exact)) < 3, "metrics within rounding of Re[Z exp(-j 2 pi phi / 16)]")
+    check(ssp.label_rotations(-131072, 0)[0][0] == -131071, "symmetric saturation")
+
+
+@test
+def ssp_decided_rotation():
+    rng = np.random.default_rng(81)
+    for pair in range(3):
+        step = 2 * np.pi * cpm.ramp_step(pair) / 256
+        for _ in range(50):
+            on, early, late = (tuple(int(v) for v in rng.integers(-60000, 60000, size=2)) for _ in range(3))
+            phase = int(rng.integers(0, 16))
+            y_on, y_e, y_l = ssp.decided(on, early, late, phase, pair)
+            rot = np.exp(-2j * np.pi * phase / 16)
+            for got, value, extra in ((y_on, on, 1), (y_e, early, np.exp(-1j * step)), (y_l, late, np.exp(1j * step))):
+                exact = complex(*value) * rot * extra
+                check(abs(got[0] - exact.real) < 4 and abs(got[1] - exact.imag) < 4, f"pair {pair}")
+
+
+@test
+def vit_chain_noise_free():
+    for pair in cpm.INDEX_PAIRS:
+        errors, bits = chain.run(pair, 40.0, 8000, seed=pair, block=1024, chunk=4)
+        check(errors == 0, f"pair {pair}: {errors} errors")
+    errors, bits = chain.run(0, 40.0, 8000, seed=3, block=1024, chunk=4, start=1)
+    check(errors > bits // 10, "tag parity 1 at symbol 0 breaks hypothesis A")
+
+
+def unit_chain(pair, count, seed, ebn0=None, hyp_sel=0):
+    """MF, SSP and VIT models symbol by symbol, both hypotheses."""
+    rng = np.random.default_rng(seed)
+    data = cpm.random_symbols(count, rng)
+    offset = -chain.carrier_constant(pair, 0)
+    i, q, phase, parity = stimulus.derotated_samples(data, pair, 0, chain.AMPLITUDE, ebn0, rng, phase=offset)
+    matched = mf.MatchedFilter(pair)
+    for a, b, c, d in zip(i, q, phase, parity):
+        matched.sample(a, b, c, d)
+    model = vit.Viterbi(index_pair=pair, hyp_sel=hyp_sel, res_window=32)
+    for symbol in matched.symbols:
+        for hyp in (hyp_sel, 1 - hyp_sel):
+            beats = symbol.beats[4 * hyp:4 * hyp + 4]
+            z_re = np.array([[v[0] for v in beat[2]] for beat in beats])
+            z_im = np.array([[v[1] for v in beat[2]] for beat in beats])
+            bm = ssp.branch_metrics(z_re, z_im, model.trellis[hyp].phase[0])
+            model.metrics(hyp, symbol.sym_id, bm)
+    return data, model
+
+
+@test
+def vit_unit_model():
+    data, model = unit_chain(0, 400, 90)
+    decoded = np.array(model.decoded)
+    check(len(decoded) == 32 * ((400 - 64 - 31 + 31) // 32) and np.array_equal(decoded, data[:len(decoded)]),
+          "block traceback decodes from the first symbol")
+    check(all(w == 0 and m < 0 for w, m in model.reports), "resolver favours hypothesis A")
+    k = cpm.index_sequence(0, 400, 0)
+    for n, (tag, pair, phase, hyp) in enumerate(model.tentative):
+        if n >= 10:
+            check(tag == n % 256 and pair == 4 * data[n - 1] + data[n], f"tentative pair at {n}")
+            check(phase == np.sum(k[:n - 1] * data[:n - 1]) % 16, f"tentative phase at {n}")
+    check(max(model.spreads) <= vit.SPREAD_BOUND, "metric spread bound")
+    data, model = unit_chain(2, 300, 91, ebn0=3.0)
+    check(max(model.spreads) <= vit.SPREAD_BOUND, "metric spread bound with noise")
+    check(all(np.all(t.phase % 4 == np.arange(16) // 4) for t in model.trellis), "phase low bits equal label")
+
+
+# ----------------------------------------------------------------------------
+# Acquisition controller
+# ----------------------------------------------------------------------------
+def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None):
+    """Synthetic symbol strobes every 20 clocks, the search peak at one phase."""
+    regs = regs or sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=20, verify_win=64)
+    model = sync.Sync()
+    slips = 0
+    trace = []
+    for c in range(20 * symbols):
+        inputs = sync.SyncInputs()
+        symbol = c // 20
+        good = not (drop and drop[0] <= symbol < drop[1])
+        if c % 20 == 5:
+            hit = 1000 if slips % 4 == target else 900
+            inputs.srch = (900, hit) if best_hyp else (hit, 900)
+        if c % 20 == 9:
+            late = timing(symbol) if timing else 3000
+            inputs.dec = (25600, 100, 3000, late) if good else (-2000, 5000, 3000, 9000)
+        if c % 20 == 11:
+            inputs.metric = 20000 if good else -500
+        if c % 20 == 13 and symbol % 64 == 63:
+            inputs.res = (model.hyp, 100)
+        out = model.clock(inputs, regs)
+        slips += out["slip"]
+        trace.append(out)
+    return trace
+
+
+def state_changes(trace):
+    states = [t["state"] for t in trace]
+    return [(i // 20, sync.STATE_NAMES[states[i]]) for i in range(1, len(states)) if states[i] != states[i - 1]]
+
+
+@test
+def sync_walk_to_track():
+    for target, best_hyp in ((0, 0), (2, 1), (3, 1)):
+        trace = sync_walk(target, best_hyp, 400)
+        search = 4 * (4 + 8) + (target + 1) % 4 + 1
+        expected = [(0, "SEARCH"), (search - 1, "FLL"), (search + 15, "PLL"), (search + 35, "VERIFY"),
+                    (search + 99, "TRACK")]
+        check(state_changes(trace) == expected, f"walk {target} {best_hyp}: {state_changes(trace)}")
+        check(sum(t["slip"] for t in trace) == 3 + (target + 1) % 4, "slips")
+        check(trace[-1]["hyp_sel"] == best_hyp and trace[-1]["out_en"] == 1, "hypothesis and output")
+        check(sum(t["ev_lock"] for t in trace) == 1 and sum(t["loop_clear"] for t in trace) == 1, "events")
+
+
+@test
+def sync_loss_and_relock():
+    trace = sync_walk(1, 0, 2400, drop=(1500, 2000))
+    changes = state_changes(trace)
+    check([name for _, name in changes] == ["SEARCH", "FLL", "PLL", "VERIFY", "TRACK", "LOST", "TRACK"], str(changes))
+    lost_at, relock_at = changes[5][0], changes[6][0]
+    check(lost_at - 1500 <= 128 + 2 and relock_at - 2000 <= 3 * 64 + 2, f"lost {lost_at}, relock {relock_at}")
+    lost = [t for t in trace[20 * lost_at + 40:20 * relock_at] if t["state"] == sync.LOST]
+    check(all(t["freq_hold"] and t["lost"] and t["pll_en"] and not t["out_en"] for t in lost), "LOST controls")
+
+
+@test
+def sync_timing_loop_exact():
+    regs = sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=20, verify_win=64)
+    trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40)
+    integ = 0
+    for c in range(len(trace) - 6):
+        if c % 20 == 9 and trace[c]["state"] in sync.RUNNING:
+            e = 37 * ((c // 20) % 5) - 40
+            kp, ki = (7, 16) if trace[c]["gear"] else (5, 12)
+            integ = sync.sat(integ + ((e << 14) >> ki), 26)
+            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
+            check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
+
+
+# ----------------------------------------------------------------------------
+# Vector files
+# ----------------------------------------------------------------------------
+@test
+def vectors_replay():
+    """A generated input file replayed alone gives the same outputs."""
+    script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "gen_vectors.py")
+    for unit, outputs in (("fs", ["fs_bytes.txt", "fs_state.txt"]), ("in", ["in_w16_out.txt"])):
+        with tempfile.TemporaryDirectory() as first, tempfile.TemporaryDirectory() as second:
+            subprocess.run([sys.executable, "-B", script, "--unit", unit, "--out", first, "--length", "2000"],
+                           check=True, capture_output=True)
+            source = os.path.join(first, "in_w16_in.txt" if unit == "in" else unit + "_in.txt")
+            subprocess.run([sys.executable, "-B", script, "--unit", unit, "--out", second, "--input", source],
+                           check=True, capture_output=True)
+            for name in outputs:
+                with open(os.path.join(first, name)) as a, open(os.path.join(second, name)) as b:
+                    check(a.read() == b.read(), f"{unit} {name}")
+
+
+# ----------------------------------------------------------------------------
+# Runner
+# ----------------------------------------------------------------------------
+def main():
+    selected = sys.argv[1:]
+    passed = failed = 0
+    for func in TESTS:
+        if selected and func.__name__ not in selected:
+            continue
+        try:
+            func()
+            passed += 1
+            print(f"PASS {func.__name__}")
+        except Exception:
+            failed += 1
+            print(f"FAIL {func.__name__}")
+            traceback.print_exc()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
