@@ -95,12 +95,15 @@ at the Farrow input rate and removes that band, and neither other mode
 does: in decimate mode its stopband lies above the Farrow input rate. The
 rule is therefore:
 
-* When F exceeds 6, the half-band must be in filter mode.
-* When F is 6 or less, any mode that gives F may be used. Decimate mode is
-  preferred where it applies, because it filters at twice the rate.
+* When F exceeds 5, the half-band must be in filter mode.
+* When F is 5 or less, bypass may be used.
+
+The reference model puts the folded-noise loss of the unfiltered cubic at
+0.38 to 0.52 dB for F = 6 and under 0.1 dB for F = 5, so bypass above 5
+would take the whole implementation-loss budget.
 
 Typical settings are listed below. Together they cover F\ :sub:`in` from 4
-to 768.
+to 640.
 
 .. list-table::
    :header-rows: 1
@@ -110,26 +113,22 @@ to 768.
      - R
      - Mode
      - F
-   * - 4 to 6
+   * - 4 to 5
      - 1
      - bypass or filter
      - F\ :sub:`in`
-   * - above 6 to 8
+   * - above 5 to 8
      - 1
      - filter
      - F\ :sub:`in`
-   * - above 8 to 12
-     - 1
-     - decimate
-     - 4 to 6
-   * - above 12 to 16
-     - 2
+   * - above 8 to 512
+     - ⌈F\ :sub:`in` / 8⌉
      - filter
-     - above 6 to 8
-   * - above 16 to 768
-     - ⌈F\ :sub:`in` / 12⌉
+     - above 4 to 8
+   * - above 512 to 640
+     - 64
      - decimate
-     - 4 to 6
+     - above 4 to 5
 
 4. Settings and flush
 =====================
