@@ -345,6 +345,7 @@ module tb_fs;
   // One symbol slot of sym_gap clocks. Called at a falling edge; returns at
   // the falling edge that opens the next slot.
   int pending_reset_mark;
+  int pending_cut_mark;
   int first_cycle_checks;
 
   task automatic play_symbol(int index, bit [1:0] u, bit [1:0] upper_lower);
@@ -394,11 +395,12 @@ module tb_fs;
       log_value.push_back(upper_lower[1-b]);
       log_hold.push_back(sync_lost);
       log_gate.push_back(sync_out_en && !sync_lost);
-      log_cut.push_back(b == 0 && cut_mark);
+      log_cut.push_back(b == 0 && (cut_mark || pending_cut_mark != 0));
       log_restart.push_back(b == 0 && restart_mark);
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
     end
     pending_reset_mark = 0;
+    pending_cut_mark = 0;
 
     @(negedge clk);
     vit_sym_valid = 1'b0;
@@ -665,6 +667,7 @@ module tb_fs;
     cons_mode = CONS_RANDOM;
     cons_permille = 700;
     pending_reset_mark = 0;
+    pending_cut_mark = 0;
     chip_reset(4);
     // output starts disabled, as after an acquisition
     ctl_oen[0] = 0;
@@ -924,6 +927,83 @@ module tb_fs;
     finish_case("chip reset in traffic", 1'b1);
   endtask
 
+  // Overflow ended by a cut, then a quiet output until frames return
+  localparam int CUT_SOFT_RESET = 0;
+  localparam int CUT_COMMIT = 1;
+  localparam int CUT_OUTPUT_OFF = 2;
+
+  task automatic case_cut_idle(int kind, string name);
+    int errors[$];
+    int strobes;
+    int tail_valid;
+    logic [1:0] state_before;
+    reg_frame_len = 16'd1024;
+    reg_sync_len = 7'd32;
+    reg_sync_pattern = 64'hFE6B_2840;
+    reg_sync_tol = 6'd2;
+    reg_check_count = 4'd2;
+    start_case();
+    sym_gap = 4;
+    strobes = 0;
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      strobes += fs_ev_frame_lock + fs_ev_frame_loss + fs_ev_overflow + fs_overflow +
+          fs_ev_drop_byte + fs_ev_trunc_frame + fs_ev_frame_done + fs_ev_sync_err + m_axis_tvalid;
+    end
+    check(strobes == 0 && fs_state == M_SEARCH, $sformatf(
+          "%s: activity after the chip reset", name));
+
+    add_random(3);
+    add_frames(7, DATA_RANDOM, errors);
+    ctl_consumer[0] = CONS_BUDGET;
+    ctl_budget[0] = 0;
+    play();
+    // Wait until the last byte has left the packer, because the model does
+    // not see a byte that the cut discards.
+    repeat (16) @(negedge clk);
+    check(fs_overflow, $sformatf("%s: no overflow before the cut", name));
+
+    cons_mode = CONS_READY;
+    state_before = fs_state;
+    case (kind)
+      CUT_SOFT_RESET: rst_n = 1'b0;
+      CUT_COMMIT:     reg_commit = 1'b1;
+      default:        sync_out_en = 1'b0;
+    endcase
+    @(negedge clk);
+    reg_commit = 1'b0;
+    @(negedge clk);
+    check(!fs_overflow, $sformatf("%s: overflow flag not cleared by the cut", name));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    sync_out_en = 1'b1;
+    if (kind == CUT_SOFT_RESET) pending_reset_mark = 1;
+    else pending_cut_mark = 1;
+
+    strobes = 0;
+    tail_valid = 0;
+    repeat (4) @(negedge clk);
+    for (int k = 0; k < 600; k++) begin
+      @(negedge clk);
+      strobes += fs_ev_frame_lock + fs_ev_frame_loss + fs_ev_overflow + fs_overflow +
+          fs_ev_drop_byte + fs_ev_trunc_frame + fs_ev_frame_done + fs_ev_sync_err;
+      if (fs_state != ((kind == CUT_SOFT_RESET) ? M_SEARCH : state_before)) strobes++;
+      if (k >= 400) tail_valid += m_axis_tvalid;
+    end
+    check(strobes == 0, $sformatf("%s: %0d events without symbols", name, strobes));
+    check(tail_valid == 0, $sformatf("%s: output still valid after the FIFO drained", name));
+
+    stim_clear();
+    add_random(5);
+    add_frames(10, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case(name, 1'b0);
+    check(match_len.size() >= 3 && match_len[match_len.size()-3] == 128 &&
+          match_len[match_len.size()-2] == 128 && match_len[match_len.size()-1] == 128,
+          $sformatf("%s: frames after the cut come out whole", name));
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -960,8 +1040,11 @@ module tb_fs;
     case_random_stalls();
     case_lengths();
     case_bit_maps();
+    case_cut_idle(CUT_SOFT_RESET, "overflow ended by the soft reset");
+    case_cut_idle(CUT_COMMIT, "overflow ended by a commit");
+    case_cut_idle(CUT_OUTPUT_OFF, "overflow ended by output disable");
 
-    check(first_cycle_checks == 1, "first-clock check ran after the soft reset");
+    check(first_cycle_checks == 2, "first-clock check ran after the soft reset");
     check(u_dut.u_fs_chk.error_count == 0, "bound checker reported no error");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fs: %0d checks failed", failed);

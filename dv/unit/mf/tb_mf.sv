@@ -649,6 +649,83 @@ module tb_mf;
     check(m_dec_expect.size() == 0, "commit under traffic: decisions missing");
   endtask
 
+  // Reset quiet, then one symbol from the first clock after release
+  longint phase3_cycle = -1;
+  longint first_beat_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && nco_valid && nco_sym_phase == 2'd3) phase3_cycle <= cycle;
+    if (rst_n && mf_valid && first_beat_cycle < 0) first_beat_cycle <= cycle;
+  end
+
+  function automatic bit outputs_zero();
+    return !mf_valid && !mf_hyp && mf_prev_sym == 0 && !mf_last && mf_sym_id == 0 &&
+        mf_corr_re == 0 && mf_corr_im == 0 && !mf_dec_valid && mf_dec_sym_id == 0 &&
+        mf_dec_phase == 0 && mf_dec_on_re == 0 && mf_dec_on_im == 0 && mf_dec_early_re == 0 &&
+        mf_dec_early_im == 0 && mf_dec_late_re == 0 && mf_dec_late_im == 0 && !mf_ev_overrun;
+  endfunction
+
+  task automatic test_reset_quiet();
+    int strobes;
+    int decisions_before;
+    int symbols_before;
+    reg_index_pair = 2'd2;
+    m_set = 2;
+    do_reset();
+    dec_depth = 2;
+    random_symbols(30, 2, 0);
+    dec_depth = 0;
+
+    // reset in the middle of a burst
+    while (!(mf_valid && mf_prev_sym == 2'd2)) @(negedge clk);
+    rst_n <= 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      check(outputs_zero(), $sformatf("reset: outputs not zero in reset clock %0d", k));
+    end
+
+    // nothing comes out without input
+    strobes = 0;
+    rst_n <= 1'b1;
+    for (int k = 0; k < 200; k++) begin
+      @(negedge clk);
+      strobes += mf_valid + mf_dec_valid + mf_ev_overrun;
+    end
+    check(strobes == 0, $sformatf("reset: %0d output strobes without input", strobes));
+
+    // A request for a symbol the reset removed gets no result. The decision
+    // source drops vit_tent_valid on every falling edge, so the request is
+    // driven just after one.
+    decisions_before = decisions_seen;
+    #0.1;
+    vit_tent_valid  = 1'b1;
+    vit_tent_sym_id = 8'd29;
+    vit_tent_pair   = 4'd5;
+    vit_tent_phase  = 4'd3;
+    vit_tent_hyp    = 1'b0;
+    @(negedge clk);
+    drain(40);
+    check(decisions_seen == decisions_before && !mf_ev_overrun,
+          "reset: result for a symbol from before the reset");
+
+    // one symbol, its first sample in the first clock out of reset
+    rst_n <= 1'b0;
+    drain(3);
+    symbols_before   = symbols_seen;
+    phase3_cycle     = -1;
+    first_beat_cycle = -1;
+    rst_n <= 1'b1;
+    send_at(2, 1000, -2000, 0, 1);
+    send_at(5, -3000, 4000, 1, 1);
+    send_at(5, 5000, 6000, 2, 1);
+    send_at(5, -7000, -8000, 3, 1);
+    drain(40);
+    check(symbols_seen - symbols_before == 1, "reset: first symbol not sent once");
+    check(first_beat_cycle - phase3_cycle >= 12 && first_beat_cycle - phase3_cycle <= 15,
+          $sformatf("reset: first beat %0d clocks after phase 3", first_beat_cycle - phase3_cycle));
+    check(m_expect.size() == 0, "reset: first symbol missing");
+  endtask
+
   initial begin
     string only;
     build_coefs();
@@ -666,6 +743,7 @@ module tb_mf;
     end
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "commit") test_commit();
+    if (only == "all" || only == "reset_quiet") test_reset_quiet();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mf: %0d checks failed", failed);
     $finish;

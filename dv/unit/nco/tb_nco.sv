@@ -645,6 +645,179 @@ module tb_nco;
   endtask
 
   // ==========================================================================
+  // FLL error and frequency reference
+  // ==========================================================================
+  // Rebuilds E from the observed outputs, then the settling filter and the
+  // integrator with their documented delays, and compares both outputs in
+  // every clock while fll_watch is set. A clear must fall at least 12 clocks
+  // after the last output, so no product or increment is in flight. The gain
+  // and the FLL enable are read at the output with phase 3 instead of at E,
+  // so they must hold steady during a watch.
+  bit fll_watch = 1'b0;
+  int fll_prev_i = 0;
+  int fll_prev_q = 0;
+  longint fll_sum = 0;
+  longint fll_filter = 0;
+  longint fll_freq = 0;
+  int fll_symbols = 0;
+  int fll_err_expect = 0;
+  longint fll_freq_expect = 0;
+  longint fll_err_due[$];
+  int fll_err_value[$];
+  longint fll_freq_due[$];
+  longint fll_freq_value[$];
+
+  function automatic longint sat_to(longint v, longint lo, longint hi);
+    return (v > hi) ? hi : ((v < lo) ? lo : v);
+  endfunction
+
+  function automatic void ramp_step_of(logic [1:0] pair, output longint c, output longint s);
+    case (pair)
+      2'd1: begin
+        c = 22594;
+        s = -23731;
+      end
+      2'd2: begin
+        c = 5602;
+        s = -32285;
+      end
+      default: begin
+        c = 25832;
+        s = -20159;
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fll_prev_i = 0;
+      fll_prev_q = 0;
+      fll_sum    = 0;
+      fll_filter = 0;
+      fll_freq   = 0;
+    end else if (fll_watch) begin
+      while (fll_err_due.size() > 0 && fll_err_due[0] <= cycle) begin
+        void'(fll_err_due.pop_front());
+        fll_err_expect = fll_err_value.pop_front();
+      end
+      while (fll_freq_due.size() > 0 && fll_freq_due[0] <= cycle) begin
+        void'(fll_freq_due.pop_front());
+        fll_freq_expect = fll_freq_value.pop_front();
+      end
+      if ($signed(nco_fll_err) != fll_err_expect) begin
+        note_error($sformatf("fll_err %0d expected %0d", $signed(nco_fll_err), fll_err_expect));
+      end
+      if ($signed(nco_freq) != fll_freq_expect) begin
+        note_error($sformatf("freq %0d expected %0d", $signed(nco_freq), fll_freq_expect));
+      end
+      if (sync_loop_clear || reg_commit_acq) begin
+        fll_sum    = 0;
+        fll_filter = 0;
+        fll_freq   = 0;
+        fll_err_due.delete();
+        fll_err_value.delete();
+        fll_freq_due.delete();
+        fll_freq_value.delete();
+        fll_err_due.push_back(cycle + 1);
+        fll_err_value.push_back(0);
+        fll_freq_due.push_back(cycle + 1);
+        fll_freq_value.push_back(0);
+      end else if (nco_valid) begin
+        automatic longint yi = $signed(nco_i);
+        automatic longint yq = $signed(nco_q);
+        automatic longint z_re = sat_to((yi * fll_prev_i + yq * fll_prev_q + 8192) >>> 14,
+                                        -32768, 32767);
+        automatic longint z_im = sat_to((yq * fll_prev_i - yi * fll_prev_q + 8192) >>> 14,
+                                        -32768, 32767);
+        automatic longint c_r, s_r;
+        ramp_step_of(reg_index_pair, c_r, s_r);
+        fll_sum += (z_im * c_r + z_re * s_r + 16384) >>> 15;
+        fll_prev_i = int'(yi);
+        fll_prev_q = int'(yq);
+        if (nco_sym_phase == 2'd3) begin
+          automatic longint e = fll_sum;
+          automatic longint step = sat_to((e <<< 20) >>> reg_fll_gain, FREQ_MIN, FREQ_MAX);
+          fll_filter = fll_filter + (e - (fll_filter >>> 6));
+          fll_err_due.push_back(cycle + LATENCY + 3);
+          fll_err_value.push_back(int'(sat_to(fll_filter >>> 6, -32768, 32767)));
+          if (sync_fll_en) begin
+            fll_freq = sat_to(fll_freq + step, FREQ_MIN, FREQ_MAX);
+            fll_freq_due.push_back(cycle + LATENCY + 4);
+            fll_freq_value.push_back(fll_freq);
+          end
+          fll_sum = 0;
+          fll_symbols++;
+        end
+      end
+    end
+  end
+
+  // Known tone with the watch on, 24 symbols from phase 0
+  task automatic watched_tone(string what);
+    int nonzero = 0;
+    fll_symbols = 0;
+    for (int n = 0; n < 24; n++) begin
+      send_tone(4, 0.004, AMP);
+      if (nco_fll_err != 0) nonzero++;
+    end
+    drain();
+    if (fll_symbols != 24) note_error($sformatf("%s: %0d symbol errors", what, fll_symbols));
+    if (nonzero == 0) note_error($sformatf("%s: filtered error stayed at zero", what));
+  endtask
+
+  // Reset, then each clear, with the filter and the integrator loaded
+  task automatic case_reset_fll();
+    reg_index_pair = 2'd1;
+    repeat (4) @(negedge clk);
+    clear_loops();
+    sync_fll_en = 1'b1;
+    tone_phase  = 0.2;
+    send_tone(300, 0.004, AMP);
+    if (nco_fll_err == 0 || nco_freq == 0) note_error("nothing to reset");
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    expect_q.delete();
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      if (nco_valid || nco_freq != 0 || nco_fll_err != 0) note_error("outputs not reset");
+    end
+
+    fll_err_due.delete();
+    fll_err_value.delete();
+    fll_freq_due.delete();
+    fll_freq_value.delete();
+    fll_err_expect  = 0;
+    fll_freq_expect = 0;
+    drive_phase     = '0;
+    model_exact     = 1'b0;
+    rst_n           = 1'b1;
+    fll_watch       = 1'b1;
+    watched_tone("after reset");
+
+    repeat (8) @(negedge clk);
+    sync_loop_clear = 1'b1;
+    @(negedge clk);
+    sync_loop_clear = 1'b0;
+    repeat (4) @(negedge clk);
+    watched_tone("after loop clear");
+
+    repeat (8) @(negedge clk);
+    reg_commit_acq = 1'b1;
+    @(negedge clk);
+    reg_commit_acq = 1'b0;
+    repeat (4) @(negedge clk);
+    watched_tone("after commit");
+
+    fll_watch   = 1'b0;
+    sync_fll_en = 1'b0;
+    reg_index_pair = 2'd0;
+    repeat (4) @(negedge clk);
+    clear_loops();
+    finish_case("reset_fll_error");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -674,6 +847,7 @@ module tb_nco;
     case_clear(1'b1);
     case_saturation();
     case_reset_mid();
+    case_reset_fll();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_nco failed");

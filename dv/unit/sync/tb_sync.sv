@@ -209,6 +209,8 @@ module tb_sync;
   bit timing_bias_on = 1'b0;
   int carrier_level = 0;
   bit carrier_level_on = 1'b0;
+  int metric_level = 0;
+  bit metric_level_on = 1'b0;
 
   function automatic bit phase_ok();
     return signal_on && ((slips % 4) == true_phase);
@@ -260,6 +262,7 @@ module tb_sync;
       vit_metric_valid = 1'b1;
       vit_metric_inc = (phase_ok() && sync_hyp_sel == true_hyp) ? 20'(20000 + rnd(500)) :
           20'(2000 + rnd(500));
+      if (metric_level_on) vit_metric_inc = 20'(metric_level + rnd(500));
     end
     if (symbol_clock == RES_OFFSET) begin
       res_count++;
@@ -743,6 +746,120 @@ module tb_sync;
   endtask
 
   // ==========================================================================
+  // First windows after a reset
+  // ==========================================================================
+  // Counts the values each detector keeps after the clears that follow a
+  // release, and the clock of the value that fills the first window.
+  longint cycle = 0;
+  bit     window_watch = 1'b0;
+  longint release_cycle = -1;
+  bit     was_reset = 1'b0;
+  int     dec_kept = 0;
+  int     metric_kept = 0;
+  longint dec_close = -1;
+  longint metric_close = -1;
+  longint car_rise = -1;
+  longint tim_rise = -1;
+  longint trl_rise = -1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    was_reset <= !rst_n;
+    if (rst_n && was_reset) release_cycle = cycle;
+    if (window_watch && rst_n) begin
+      if (sync_state != IDLE && !sync_loop_clear) begin
+        if (ssp_dec_valid) begin
+          dec_kept++;
+          if (dec_kept == (1 << reg_car_win)) dec_close = cycle;
+        end
+        if (vit_metric_valid) begin
+          metric_kept++;
+          if (metric_kept == (1 << reg_trl_win)) metric_close = cycle;
+        end
+      end
+      if (sync_carrier_lock && car_rise < 0) car_rise = cycle;
+      if (sync_timing_lock && tim_rise < 0) tim_rise = cycle;
+      if (sync_trellis_lock && trl_rise < 0) trl_rise = cycle;
+      if (cycle == release_cycle && (sync_state != IDLE || sync_loop_clear || sync_slip)) begin
+        note_error("first clock after reset not a quiet IDLE");
+      end
+      if (cycle == release_cycle + 1 && (sync_state != SEARCH || !sync_loop_clear)) begin
+        note_error("no entry to SEARCH with a clear after reset");
+      end
+    end
+  end
+
+  // Enable stays high through the reset. Good values on every strobe set
+  // each flag on its first window, so the flag rises a fixed delay after
+  // the value that fills that window.
+  task automatic case_reset_first_window();
+    reg_car_win = 4'd2;
+    reg_tim_win = 4'd2;
+    reg_trl_win = 4'd2;
+    reg_search_dwell = 16'd5000;
+    signal_on = 1'b0;
+    carrier_level = 12000;
+    carrier_level_on = 1'b1;
+    timing_bias = 0;
+    timing_bias_on = 1'b1;
+    metric_level = 12000;
+    metric_level_on = 1'b1;
+    start(1'b0);
+    wait_symbols(12);
+    if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock) begin
+      note_error("no lock to reset");
+    end
+
+    for (int offset = 0; offset < 4; offset++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      if (sync_state != IDLE || sync_carrier_lock || sync_timing_lock || sync_trellis_lock ||
+          sync_loop_clear || sync_timing_int != 0 || sync_timing_corr != 0) begin
+        note_error("outputs not reset");
+      end
+      while (symbol_clock != (DEC_OFFSET + SYMBOL_CLOCKS - 1 - offset) % SYMBOL_CLOCKS) begin
+        @(negedge clk);
+      end
+      dec_kept     = 0;
+      metric_kept  = 0;
+      dec_close    = -1;
+      metric_close = -1;
+      car_rise     = -1;
+      tim_rise     = -1;
+      trl_rise     = -1;
+      window_watch = 1'b1;
+      rst_n = 1'b1;
+      wait_symbols(8);
+      window_watch = 1'b0;
+      if (dec_close < 0 || metric_close < 0) note_error("first windows not filled");
+      if (car_rise != dec_close + 5) begin
+        note_error($sformatf("offset %0d: carrier lock %0d clocks after the window", offset,
+                             car_rise - dec_close));
+      end
+      if (tim_rise != dec_close + 6) begin
+        note_error($sformatf("offset %0d: timing lock %0d clocks after the window", offset,
+                             tim_rise - dec_close));
+      end
+      if (trl_rise != metric_close + 5) begin
+        note_error($sformatf("offset %0d: trellis lock %0d clocks after the window", offset,
+                             trl_rise - metric_close));
+      end
+    end
+
+    carrier_level_on = 1'b0;
+    timing_bias_on = 1'b0;
+    metric_level_on = 1'b0;
+    signal_on = 1'b1;
+    reg_car_win = 4'd4;
+    reg_tim_win = 4'd4;
+    reg_trl_win = 4'd4;
+    reg_search_dwell = 16'd16;
+    stop();
+    finish_case("reset_first_window");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
@@ -763,6 +880,7 @@ module tb_sync;
     case_timing_loop();
     case_hysteresis();
     case_reset_mid();
+    case_reset_first_window();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sync failed");
