@@ -1,0 +1,266 @@
+// ============================================================================
+// pcpm_vit_chk.sv : trellis invariants and pipeline hazards
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+// ============================================================================
+// Path metrics and survivor phases
+// ============================================================================
+module pcpm_vit_acs_chk #(
+    parameter int PM_W   = 21,
+    parameter int SPREAD = 786429
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [16*PM_W-1:0] pm_a,
+    input logic [16*PM_W-1:0] pm_b,
+    input logic [       63:0] surv_phase_a,
+    input logic [       63:0] surv_phase_b,
+    input logic [        3:0] acs_k0,
+    input logic [        3:0] acs_k1,
+    input logic               col_valid,
+    input logic               col_hyp,
+    input logic [        7:0] col_sym_id,
+    input logic [       31:0] col_dec,
+    input logic [       63:0] col_phase,
+    input logic               bm_valid,
+    input logic               bm_hyp,
+    input logic               acs_done,
+    input logic               acs_hyp
+);
+
+  int unsigned       error_count;
+  int                max_spread;
+  logic        [1:0] in_flight;
+
+  // spread taken against state 0, valid while the true spread is below 2^20
+  function automatic int spread_of(input logic [16*PM_W-1:0] pm);
+    int top;
+    int bottom;
+    top    = 0;
+    bottom = 0;
+    for (int s = 1; s < 16; s++) begin
+      logic [PM_W-1:0] diff;
+      int value;
+      diff  = pm[PM_W*s+:PM_W] - pm[0+:PM_W];
+      value = int'($signed(diff));
+      if (value > top) top = value;
+      if (value < bottom) bottom = value;
+    end
+    return top - bottom;
+  endfunction
+
+  function automatic bit labels_ok(input logic [63:0] phase);
+    for (int s = 0; s < 16; s++) begin
+      if (phase[4*s+:2] != s[3:2]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // survivor phase of every state is its chosen predecessor's plus k U
+  function automatic bit branch_ok(input logic [63:0] old_phase, input logic [63:0] new_phase,
+                                   input logic [31:0] dec, input logic [3:0] k);
+    for (int d = 0; d < 16; d++) begin
+      logic [1:0] prev;
+      logic [1:0] label;
+      logic [3:0] pred;
+      logic [3:0] expect_phase;
+      prev         = dec[2*d+:2];
+      label        = d[3:2] - k[1:0] * prev;
+      pred         = {label, prev};
+      expect_phase = old_phase[4*pred+:4] + k * prev;
+      if (new_phase[4*d+:4] != expect_phase) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  wire [3:0] col_k = (col_sym_id[0] ^ ~col_hyp) ? acs_k1 : acs_k0;
+
+  a_spread_a :
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_a) <= SPREAD)
+  else begin
+    error_count++;
+    $error("vit: metric spread %0d of hypothesis A above %0d", spread_of(pm_a), SPREAD);
+  end
+
+  a_spread_b :
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_b) <= SPREAD)
+  else begin
+    error_count++;
+    $error("vit: metric spread %0d of hypothesis B above %0d", spread_of(pm_b), SPREAD);
+  end
+
+  a_labels :
+  assert property (@(posedge clk) disable iff (!rst_n) labels_ok(
+      surv_phase_a
+  ) && labels_ok(
+      surv_phase_b
+  ))
+  else begin
+    error_count++;
+    $error("vit: survivor phase low bits differ from the label");
+  end
+
+  a_branch_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> branch_ok(
+      col_phase, col_hyp ? surv_phase_b : surv_phase_a, col_dec, col_k
+  ))
+  else begin
+    error_count++;
+    $error("vit: survivor phase does not follow the chosen branch");
+  end
+
+  a_acs_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_valid |-> ##4 (acs_done && acs_hyp == $past(
+      bm_hyp, 4
+  )))
+  else begin
+    error_count++;
+    $error("vit: ACS result not four clocks after its branch metrics");
+  end
+
+  // one symbol of a hypothesis in the ACS at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight  <= 2'b00;
+      max_spread <= 0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (bm_valid && bm_hyp == h) begin
+          in_flight[h] <= 1'b1;
+        end else if (acs_done && acs_hyp == h) begin
+          in_flight[h] <= 1'b0;
+        end
+      end
+      if (spread_of(pm_a) > max_spread) max_spread <= spread_of(pm_a);
+      if (spread_of(pm_b) > max_spread) max_spread <= spread_of(pm_b);
+    end
+  end
+
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) bm_valid |-> !in_flight[bm_hyp])
+  else begin
+    error_count++;
+    $error("vit: branch metrics of hypothesis %0d before its previous ACS ended", bm_hyp);
+  end
+
+endmodule
+
+// ============================================================================
+// Traceback and reorder buffer
+// ============================================================================
+module pcpm_vit_tb_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tb_restart,
+    input logic       eng_start,
+    input logic       eng_busy,
+    input logic       trig_wait,
+    input logic       col_take,
+    input logic       rd_q,
+    input logic       proc_out,
+    input logic       fill_bank,
+    input logic [1:0] bank_full,
+    input logic       wr_pend
+);
+
+  int unsigned error_count;
+
+  a_engine_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (col_take && !tb_restart && trig_wait) |-> !eng_busy)
+  else begin
+    error_count++;
+    $error("vit: traceback block still waiting when the next column came");
+  end
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> !eng_busy)
+  else begin
+    error_count++;
+    $error("vit: traceback started while busy");
+  end
+
+  a_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_q && proc_out && !tb_restart) |-> !bank_full[fill_bank])
+  else begin
+    error_count++;
+    $error("vit: reorder bank %0d written before it was emptied", fill_bank);
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) col_take |-> !wr_pend)
+  else begin
+    error_count++;
+    $error("vit: decision column arrived before the previous one was written");
+  end
+
+endmodule
+
+// ============================================================================
+// Tentative decision
+// ============================================================================
+module pcpm_vit_tent_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic tent_restart,
+    input logic col_take,
+    input logic trace_busy
+);
+
+  int unsigned error_count;
+
+  a_trace_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (col_take && !tent_restart) |-> !trace_busy)
+  else begin
+    error_count++;
+    $error("vit: tentative trace still running when a new column came");
+  end
+
+endmodule
+
+bind pcpm_vit_acs pcpm_vit_acs_chk u_acs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pm_a        (acs_pm_a),
+    .pm_b        (acs_pm_b),
+    .surv_phase_a(surv_phase_a),
+    .surv_phase_b(surv_phase_b),
+    .acs_k0      (acs_k0),
+    .acs_k1      (acs_k1),
+    .col_valid   (col_valid),
+    .col_hyp     (col_hyp),
+    .col_sym_id  (col_sym_id),
+    .col_dec     (col_dec),
+    .col_phase   (col_phase),
+    .bm_valid    (bm_valid),
+    .bm_hyp      (bm_hyp),
+    .acs_done    (acs_done),
+    .acs_hyp     (acs_hyp)
+);
+
+bind pcpm_vit_tb pcpm_vit_tb_chk u_tb_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .tb_restart(tb_restart),
+    .eng_start (tb_eng_start),
+    .eng_busy  (tb_eng_busy),
+    .trig_wait (tb_trig_wait),
+    .col_take  (tb_col_take),
+    .rd_q      (tb_rd_q),
+    .proc_out  (tb_proc_out),
+    .fill_bank (tb_fill_bank),
+    .bank_full (tb_bank_full),
+    .wr_pend   (tb_wr_pend)
+);
+
+bind pcpm_vit_tent pcpm_vit_tent_chk u_tent_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tent_restart(tent_restart),
+    .col_take    (tent_col_take),
+    .trace_busy  (tent_trace_busy)
+);
