@@ -216,8 +216,9 @@ The behaviour of each port during the resets is listed below.
 No port accepts a transfer while the logic behind it is in reset. A
 transfer whose setup phase starts at or after the edge at which the chip
 reset is released completes with zero wait states. A transfer whose setup
-phase falls before that edge is answered one clock later, with one wait
-state.
+phase falls before that edge waits in its access phase and completes in the
+first clock after that edge. Because the chip reset is released two clocks
+after ``rst_n`` rises, such a transfer sees one or two wait states.
 
 4. Registers
 ============
@@ -523,7 +524,8 @@ given number of bits.
 ----------------
 
 The measurement registers are read only and read live. While the datapath
-is in reset they return the reset values of their sources, which are zero.
+is in reset they return the reset values of their sources. These are zero
+except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
 
 .. list-table::
    :header-rows: 1

@@ -67,9 +67,9 @@ module pcpm_reg_chk (
   assert property (pready |-> (psel && penable))
   else $error("pcpm_reg_chk: pready outside an access phase");
 
-  a_one_wait_at_most :
-  assert property ((psel && penable && !pready) |=> pready)
-  else $error("pcpm_reg_chk: more than one wait state");
+  a_wait_only_at_release :
+  assert property ((psel && penable && !pready) |-> !$past(rst_n))
+  else $error("pcpm_reg_chk: wait state outside the first clock after reset");
 
   a_error_on_completion :
   assert property (pslverr |-> (psel && penable && pready))

@@ -1,0 +1,224 @@
+// ============================================================================
+// pcpm_frames.svh : frame generator and received-frame scoreboard
+// ============================================================================
+
+typedef byte unsigned pcpm_bytes_t[];
+
+// ============================================================================
+// Frame generator
+// ============================================================================
+// Frames are built one at a time as the transmitter pulls bits. Every frame
+// starts with the sync pattern, first bit most significant, and the payload
+// continues one PN23 sequence (x^23 + x^18 + 1) across frames. FILL repeats
+// the byte 0xB4, which under the default bit map is the symbol sequence
+// (+1, +3, -1, -3). SYNC is PN with a copy of the sync pattern in the middle
+// of every frame.
+
+typedef enum {
+  PCPM_DATA_PN,
+  PCPM_DATA_ZERO,
+  PCPM_DATA_ONE,
+  PCPM_DATA_ALT,
+  PCPM_DATA_FILL,
+  PCPM_DATA_SYNC
+} pcpm_data_e;
+
+class pcpm_frame_gen;
+
+  int unsigned     frame_len    = 1024;
+  bit [63:0]       sync_pattern = 64'hFE6B_2840;
+  int unsigned     sync_len     = 32;
+  pcpm_data_e      data_mode    = PCPM_DATA_PN;
+  bit [22:0]       pn_state     = 23'h7F_FFFF;
+
+  int unsigned     frame_count;
+  pcpm_bytes_t     frames[$];
+
+  protected bit    frame_bits[];
+  protected int    bit_index;
+  protected bit    alt_bit;
+
+  function new();
+    bit_index = -1;
+  endfunction
+
+  function bit pn_bit();
+    bit feedback = pn_state[22] ^ pn_state[17];
+    pn_state = {pn_state[21:0], feedback};
+    return feedback;
+  endfunction
+
+  function bit payload_bit(int position);
+    bit [7:0] fill = 8'hB4;
+    case (data_mode)
+      PCPM_DATA_FILL: return fill[7 - position % 8];
+      PCPM_DATA_SYNC: begin
+        int offset = position - frame_len / 2;
+        if (offset >= 0 && offset < sync_len) return sync_pattern[sync_len-1-offset];
+        return pn_bit();
+      end
+      PCPM_DATA_ZERO: return 1'b0;
+      PCPM_DATA_ONE:  return 1'b1;
+      PCPM_DATA_ALT: begin
+        alt_bit = ~alt_bit;
+        return alt_bit;
+      end
+      default:        return pn_bit();
+    endcase
+  endfunction
+
+  function void build_frame();
+    pcpm_bytes_t packed_bytes;
+    frame_bits = new[frame_len];
+    for (int i = 0; i < frame_len; i++) begin
+      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i];
+      else              frame_bits[i] = payload_bit(i);
+    end
+
+    packed_bytes = new[frame_len / 8];
+    foreach (packed_bytes[b]) begin
+      for (int i = 0; i < 8; i++) packed_bytes[b] = {packed_bytes[b][6:0], frame_bits[8*b+i]};
+    end
+    frames.push_back(packed_bytes);
+    frame_count++;
+    bit_index = 0;
+  endfunction
+
+  function bit next_bit();
+    bit value;
+    if (bit_index < 0 || bit_index >= frame_len) build_frame();
+    value = frame_bits[bit_index];
+    bit_index++;
+    return value;
+  endfunction
+
+endclass
+
+// ============================================================================
+// Scoreboard
+// ============================================================================
+// A received frame is matched against the transmitted frames after the last
+// matched one. Frames skipped between two received frames are counted, and
+// a frame that ends early with tlast counts as truncated when every byte it
+// carries is correct.
+
+class pcpm_frame_scoreboard;
+
+  string           name = "frames";
+  pcpm_frame_gen   source;
+  int unsigned     search_window = 64;
+  int unsigned     max_reports   = 8;
+
+  int unsigned     bytes_received;
+  int unsigned     frames_ok;
+  int unsigned     frames_truncated;
+  int unsigned     frames_bad;
+  int unsigned     frames_skipped;
+  int unsigned     byte_errors;
+  int unsigned     framing_errors;
+  int              last_match = -1;
+
+  protected byte unsigned current[$];
+  protected bit           in_frame;
+  protected int unsigned  reports;
+
+  function new(pcpm_frame_gen source);
+    this.source = source;
+  endfunction
+
+  function bit open_frame();
+    return in_frame;
+  endfunction
+
+  function void reset_stream();
+    current.delete();
+    in_frame = 0;
+  endfunction
+
+  function void report(string text);
+    if (reports < max_reports) $display("[%0t] %s: %s", $time, name, text);
+    reports++;
+  endfunction
+
+  function void put(byte unsigned data, bit user, bit last);
+    bytes_received++;
+    if (user) begin
+      if (in_frame) begin
+        framing_errors++;
+        report($sformatf("tuser inside a frame after %0d bytes", current.size()));
+      end
+      current.delete();
+      in_frame = 1;
+    end else if (!in_frame) begin
+      framing_errors++;
+      report($sformatf("byte 0x%02x outside a frame", data));
+      if (last) return;
+      in_frame = 1;
+    end
+
+    current.push_back(data);
+    if (last) begin
+      check_frame();
+      current.delete();
+      in_frame = 0;
+    end
+  endfunction
+
+  protected function int count_matches(int index);
+    int matched = 0;
+    int length  = source.frames[index].size();
+    for (int i = 0; i < current.size() && i < length; i++)
+      if (current[i] == source.frames[index][i]) matched++;
+    return matched;
+  endfunction
+
+  protected function void check_frame();
+    int first;
+    int last;
+    int best       = -1;
+    int best_count = -1;
+    int length;
+
+    first = (last_match < 0) ? 0 : last_match + 1;
+    last  = (last_match < 0) ? source.frames.size() - 1 : last_match + search_window;
+    if (last > source.frames.size() - 1) last = source.frames.size() - 1;
+    for (int index = first; index <= last; index++) begin
+      int count = count_matches(index);
+      if (count > best_count) begin
+        best       = index;
+        best_count = count;
+      end
+    end
+
+    if (best < 0) begin
+      frames_bad++;
+      byte_errors += current.size();
+      report($sformatf("frame of %0d bytes with no transmitted frame to match", current.size()));
+      return;
+    end
+
+    length = source.frames[best].size();
+    if (best_count == current.size() && current.size() == length) begin
+      frames_ok++;
+    end else if (best_count == current.size() && current.size() < length) begin
+      frames_truncated++;
+    end else begin
+      int errors = current.size() - best_count;
+      if (current.size() > length) errors = length - best_count + current.size() - length;
+      frames_bad++;
+      byte_errors += errors;
+      report($sformatf("frame %0d: %0d of %0d bytes wrong (expected %0d bytes)",
+                       best, errors, current.size(), length));
+    end
+
+    if (last_match >= 0 && best > last_match + 1) frames_skipped += best - last_match - 1;
+    last_match = best;
+  endfunction
+
+  function string summary();
+    return $sformatf("%0d bytes, frames ok %0d truncated %0d bad %0d skipped %0d, byte errors %0d, framing errors %0d",
+                     bytes_received, frames_ok, frames_truncated, frames_bad, frames_skipped,
+                     byte_errors, framing_errors);
+  endfunction
+
+endclass

@@ -1,0 +1,127 @@
+// ============================================================================
+// pcpm_tb.sv : top-level testbench, test chosen by +TEST
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module pcpm_tb;
+
+  import pcpm_tb_pkg::*;
+
+  parameter int SAMPLE_W = 16;
+
+  // ==========================================================================
+  // Clock, reset and interfaces
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle;
+
+  always #(pcpm_clock_period / 2.0) clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  pcpm_axis_if #(.DATA_W(32)) s_axis (.clk(clk));
+  pcpm_axis_if #(.DATA_W(8))  m_axis (.clk(clk));
+  pcpm_apb_if                 apb    (.clk(clk));
+  wire                        irq;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  pcpm_top #(
+      .SAMPLE_W (SAMPLE_W)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis.tvalid),
+      .s_axis_tready (s_axis.tready),
+      .s_axis_tdata  (s_axis.tdata),
+      .m_axis_tvalid (m_axis.tvalid),
+      .m_axis_tready (m_axis.tready),
+      .m_axis_tdata  (m_axis.tdata),
+      .m_axis_tuser  (m_axis.tuser),
+      .m_axis_tlast  (m_axis.tlast),
+      .psel          (apb.psel),
+      .penable       (apb.penable),
+      .pwrite        (apb.pwrite),
+      .paddr         (apb.paddr),
+      .pwdata        (apb.pwdata),
+      .pstrb         (apb.pstrb),
+      .pprot         (apb.pprot),
+      .prdata        (apb.prdata),
+      .pready        (apb.pready),
+      .pslverr       (apb.pslverr),
+      .irq           (irq)
+  );
+
+  pcpm_tb_binds u_binds ();
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  pcpm_rng              rng;
+  pcpm_rng              sink_rng;
+  pcpm_frame_gen        frames;
+  pcpm_cpm_tx           tx;
+  pcpm_channel          channel;
+  pcpm_frame_scoreboard scoreboard;
+  pcpm_axis_source      source;
+  pcpm_axis_sink        sink;
+  pcpm_reg_model        model;
+  pcpm_apb_host         host;
+
+  string                test_name;
+  longint unsigned      seed;
+  longint unsigned      watchdog_cycles = 2_000_000;
+
+  `include "pcpm_tb_tasks.svh"
+  `include "pcpm_test_regs.svh"
+  `include "pcpm_test_commit.svh"
+  `include "pcpm_test_resets.svh"
+  `include "pcpm_test_e2e.svh"
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 64'($urandom());
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    note($sformatf("test %s, seed %0d, SAMPLE_W %0d", test_name, seed, SAMPLE_W));
+
+    build_env();
+    rst_n = 1'b0;
+    host.drive_idle();
+    source.drive_idle();
+    m_axis.tready = 1'b0;
+    fork
+      source.run();
+      sink.run();
+      watchdog();
+    join_none
+
+    case (test_name)
+      "regs":         test_regs();
+      "commit":       test_commit();
+      "resets":       test_resets();
+      "e2e_idx0":     test_e2e_index(0);
+      "e2e_idx1":     test_e2e_index(1);
+      "e2e_idx2":     test_e2e_index(2);
+      "e2e_top_rate": test_e2e_top_rate();
+      "e2e_low_rate": test_e2e_low_rate();
+      "e2e_gaps":     test_e2e_gaps();
+      "e2e_stall":    test_e2e_stall();
+      "e2e_resets":   test_e2e_resets();
+      "e2e_impair":   test_e2e_impair();
+      "e2e_dropout":  test_e2e_dropout();
+      "e2e_noise":    test_e2e_noise();
+      "e2e_reconfig": test_e2e_reconfig();
+      "e2e_trellis":  test_e2e_trellis();
+      "e2e_level":    test_e2e_level();
+      "e2e_hold":     test_e2e_hold();
+      default:        check(0, $sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

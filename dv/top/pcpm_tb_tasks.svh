@@ -1,0 +1,181 @@
+// ============================================================================
+// pcpm_tb_tasks.svh : shared testbench tasks
+// ============================================================================
+
+// ============================================================================
+// Environment
+// ============================================================================
+function automatic void build_env();
+  rng        = new(seed);
+  sink_rng   = new(seed + 7);
+  frames     = new();
+  tx         = new(frames);
+  channel    = new(tx, rng);
+  scoreboard = new(frames);
+  source     = new(s_axis, channel);
+  sink       = new(m_axis, scoreboard, sink_rng);
+  model      = new();
+  host       = new(apb, model);
+  channel.sample_w = SAMPLE_W;
+endfunction
+
+// ============================================================================
+// Resets
+// ============================================================================
+task automatic apply_reset(int unsigned clocks = 16);
+  #(pcpm_clock_period * 0.3);
+  rst_n = 1'b0;
+  model.reset();
+  scoreboard.reset_stream();
+  repeat (clocks) @(posedge clk);
+  rst_n <= 1'b1;
+endtask
+
+// ============================================================================
+// Configuration
+// ============================================================================
+typedef struct {
+  bit [1:0]    index_pair;
+  real         clocks_per_symbol;
+  real         samples_per_symbol;
+  int unsigned cic_factor;
+  bit [1:0]    hb_mode;
+  real         ebn0_db;
+  real         freq_offset;
+  real         clock_ppm;
+  int unsigned frame_len;
+  int unsigned frames_wanted;
+  int unsigned spare_frames;
+  int unsigned tb_depth;
+  int unsigned tent_depth;
+  bit [7:0]    bit_map;
+} pcpm_link_t;
+
+function automatic pcpm_link_t default_link();
+  pcpm_link_t link;
+  link.index_pair         = 0;
+  link.clocks_per_symbol  = 25.0;
+  link.samples_per_symbol = 5.0;
+  link.cic_factor         = 1;
+  link.hb_mode            = PCPM_HB_BYPASS;
+  link.ebn0_db            = 30.0;
+  link.freq_offset        = 0.01;
+  link.clock_ppm          = 100.0;
+  link.frame_len          = 1024;
+  link.frames_wanted      = 4;
+  link.spare_frames       = 2;
+  link.tb_depth           = 64;
+  link.tent_depth         = 2;
+  link.bit_map            = 8'hE4;
+  return link;
+endfunction
+
+// Farrow step in Q2.30: Farrow input samples per output sample
+function automatic bit [31:0] farrow_step(pcpm_link_t link);
+  real rate = link.samples_per_symbol / link.cic_factor;
+  if (link.hb_mode == PCPM_HB_DECIM) rate = rate / 2.0;
+  return $rtoi(rate / 4.0 * 1073741824.0 + 0.5);
+endfunction
+
+// Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
+// symbol rate), +PPM and +DATA (pn, zero, one, alt, fill or sync), and the
+// detector depths: +TB_DEPTH and +TENT_DEPTH
+function automatic pcpm_link_t link_overrides(pcpm_link_t link);
+  string data = "pn";
+  void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
+  void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
+  void'($value$plusargs("EBN0=%f", link.ebn0_db));
+  void'($value$plusargs("OFFSET=%f", link.freq_offset));
+  void'($value$plusargs("PPM=%f", link.clock_ppm));
+  void'($value$plusargs("DATA=%s", data));
+  case (data)
+    "zero":  frames.data_mode = PCPM_DATA_ZERO;
+    "one":   frames.data_mode = PCPM_DATA_ONE;
+    "alt":   frames.data_mode = PCPM_DATA_ALT;
+    "fill":  frames.data_mode = PCPM_DATA_FILL;
+    "sync":  frames.data_mode = PCPM_DATA_SYNC;
+    default: frames.data_mode = PCPM_DATA_PN;
+  endcase
+  return link;
+endfunction
+
+task automatic setup_link(pcpm_link_t link);
+  tx.set_index_pair(link.index_pair);
+  tx.sps                   = link.samples_per_symbol;
+  tx.clock_ppm             = link.clock_ppm;
+  tx.bit_map               = link.bit_map;
+  channel.noise_on         = 1;
+  channel.ebn0_db          = link.ebn0_db;
+  channel.freq_offset      = link.freq_offset;
+  frames.frame_len         = link.frame_len;
+  sink.frame_bytes         = link.frame_len / 8;
+  source.clocks_per_sample = link.clocks_per_symbol / link.samples_per_symbol;
+endtask
+
+task automatic program_link(pcpm_link_t link);
+  host.write(PCPM_A_RATE,        {22'h0, link.hb_mode, 8'(link.cic_factor)});
+  host.write(PCPM_A_FARROW_STEP, farrow_step(link));
+  host.write(PCPM_A_INDEX,       {30'h0, link.index_pair});
+  host.write(PCPM_A_BIT_MAP,     {24'h0, link.bit_map});
+  host.write(PCPM_A_SYNC_PAT_LO, frames.sync_pattern[31:0]);
+  host.write(PCPM_A_SYNC_PAT_HI, frames.sync_pattern[63:32]);
+  host.write(PCPM_A_FRAME_LEN,   link.frame_len);
+  host.write(PCPM_A_TRELLIS,     {21'h0, 3'(link.tent_depth), 1'b0, 7'(link.tb_depth)});
+  host.write(PCPM_A_COMMIT,      32'h1);
+  model.commit();
+endtask
+
+// ============================================================================
+// Status
+// ============================================================================
+function automatic string status_text(bit [31:0] status);
+  return $sformatf("acq %0d car %b tim %b trl %b frame %0d hyp %b pend %b soft %b ovf %b blank %b",
+                   status[2:0], status[PCPM_ST_CAR_LOCK], status[PCPM_ST_TIM_LOCK],
+                   status[PCPM_ST_TRL_LOCK], status[7:6], status[PCPM_ST_HYP_SEL],
+                   status[PCPM_ST_COMMIT_PEND], status[PCPM_ST_SOFT_RST],
+                   status[PCPM_ST_OVERFLOW], status[PCPM_ST_BLANKING]);
+endfunction
+
+// Poll STATUS until enough good frames arrive or the budget runs out.
+// Every change of STATUS is logged, and the first frame LOCK is kept.
+longint unsigned frame_lock_symbol;
+
+task automatic wait_frames(int unsigned wanted, longint unsigned budget, output bit [31:0] status);
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  longint unsigned start       = cycle;
+  frame_lock_symbol = 0;
+  while (scoreboard.frames_ok < wanted && cycle - start < budget) begin
+    repeat (2000) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[7:6] == PCPM_FRM_LOCK && frame_lock_symbol == 0) frame_lock_symbol = tx.symbol_count;
+    if (status != last_status) begin
+      note($sformatf("symbol %0d: %s, %s", tx.symbol_count, status_text(status), scoreboard.summary()));
+      last_status = status;
+    end
+  end
+endtask
+
+// ============================================================================
+// End of test
+// ============================================================================
+task automatic watchdog();
+  while (cycle < watchdog_cycles) @(posedge clk);
+  check(0, $sformatf("watchdog: test %s still running after %0d clocks", test_name, watchdog_cycles));
+  finish_test();
+endtask
+
+function automatic int unsigned checker_errors();
+  return u_dut.u_s_axis_chk.error_count + u_dut.u_m_axis_chk.error_count +
+         u_dut.u_apb_chk.error_count + u_dut.u_top_chk.error_count;
+endfunction
+
+task automatic finish_test();
+  int unsigned assertion_errors = checker_errors();
+  int unsigned passed = checks_passed + host.passed;
+  int unsigned failed = checks_failed + host.failed + assertion_errors;
+  if (assertion_errors > 0) note($sformatf("%0d assertion failures", assertion_errors));
+  note($sformatf("test %s done at cycle %0d: %s", test_name, cycle, scoreboard.summary()));
+  $display("%0d passed, %0d failed", passed, failed);
+  if (failed > 0) $fatal(1, "test %s failed", test_name);
+  $finish;
+endtask

@@ -1,0 +1,428 @@
+// ============================================================================
+// pcpm_test_e2e.svh : cold start to frame lock, bytes against frames
+// ============================================================================
+
+// Budget: 6,000 symbols of acquisition, then the wanted and spare frames
+function automatic longint unsigned link_budget(pcpm_link_t link);
+  real symbols = 6000.0 + (link.frames_wanted + link.spare_frames) * link.frame_len / 2.0;
+  return longint'(symbols * link.clocks_per_symbol);
+endfunction
+
+// Snapshot and print the event counters
+task automatic report_counters();
+  bit [31:0] value;
+  string     text = "counters:";
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  for (bit [11:0] addr = PCPM_A_CNT_IMPULSE; addr <= PCPM_A_CNT_SYNC_ERR; addr += 4) begin
+    host.read(addr, value);
+    text = {text, $sformatf(" %s %0d", model.name_of(addr), value)};
+    if (addr == PCPM_A_CNT_MF_OVERRUN) check(value == 0, $sformatf("%0d matched-filter overruns", value));
+  end
+  note(text);
+endtask
+
+task automatic run_link(pcpm_link_t link, bit overflow_allowed = 0, bit errors_allowed = 0);
+  bit [31:0]       status;
+  longint unsigned budget;
+
+  link   = link_overrides(link);
+  budget = link_budget(link);
+  note($sformatf("link: pair %0d, %.2f clocks and %.3f samples per symbol, CIC %0d, half-band %0d, step 0x%08x",
+                 link.index_pair, link.clocks_per_symbol, link.samples_per_symbol,
+                 link.cic_factor, link.hb_mode, farrow_step(link)));
+  note($sformatf("link: Eb/N0 %.1f dB, offset %.3f of symbol rate, %.0f ppm, budget %0d clocks",
+                 link.ebn0_db, link.freq_offset, link.clock_ppm, budget));
+  note($sformatf("link: traceback depth %0d, tentative depth %0d", link.tb_depth, link.tent_depth));
+  if (watchdog_cycles < cycle + budget + 20_000) watchdog_cycles = cycle + budget + 20_000;
+
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+
+  wait_frames(link.frames_wanted, budget, status);
+  report_counters();
+  note($sformatf("first frame LOCK seen at symbol %0d", frame_lock_symbol));
+
+  check(scoreboard.frames_ok >= link.frames_wanted,
+        $sformatf("%0d good frames received, %0d wanted", scoreboard.frames_ok, link.frames_wanted));
+  check(frame_lock_symbol > 0 && frame_lock_symbol <= 6000,
+        $sformatf("frame LOCK at symbol %0d of a cold start, 6,000 allowed", frame_lock_symbol));
+  check(status[7:6] == PCPM_FRM_LOCK, $sformatf("frame state %0d at the end", status[7:6]));
+  check(status[2:0] == PCPM_ACQ_TRACK, $sformatf("acquisition state %0d at the end", status[2:0]));
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h5, 32'h5, "LOCK and FRAME_LOCK interrupts");
+  check(irq === 1'b1, "irq high with enabled events pending");
+  if (!errors_allowed)
+    check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+          $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+  check(scoreboard.framing_errors == 0, $sformatf("%0d framing errors", scoreboard.framing_errors));
+  if (!overflow_allowed) begin
+    check(scoreboard.frames_truncated == 0 && scoreboard.frames_skipped == 0,
+          $sformatf("%0d truncated and %0d skipped frames without stalls",
+                    scoreboard.frames_truncated, scoreboard.frames_skipped));
+  end
+  if (source.gaps.size() == 0)
+    check(source.max_backlog < 64, $sformatf("source backlog reached %0d samples", source.max_backlog));
+endtask
+
+task automatic test_e2e_index(int unsigned pair);
+  pcpm_link_t link = default_link();
+  link.index_pair = 2'(pair);
+  run_link(link);
+endtask
+
+// 28.75 Msym/s: 20 clocks per symbol, 5 input samples per symbol
+task automatic test_e2e_top_rate();
+  pcpm_link_t link = default_link();
+  link.clocks_per_symbol  = 20.0;
+  link.samples_per_symbol = 5.0;
+  run_link(link);
+endtask
+
+// 1.15 Msym/s: 100 samples per symbol, CIC by 10, half-band by 2
+task automatic test_e2e_low_rate();
+  pcpm_link_t link = default_link();
+  link.clocks_per_symbol  = 500.0;
+  link.samples_per_symbol = 100.0;
+  link.cic_factor         = 10;
+  link.hb_mode            = PCPM_HB_DECIM;
+  link.frames_wanted      = 2;
+  run_link(link);
+endtask
+
+// Top rate at exactly 4 samples per symbol. Once the first good frame is
+// out, valid gaps of 200 and 1,000 clocks are placed 1,000 symbols apart.
+task automatic test_e2e_gaps();
+  pcpm_link_t link = default_link();
+  link.clocks_per_symbol  = 20.0;
+  link.samples_per_symbol = 4.0;
+  link.frames_wanted      = 10;
+  fork
+    begin
+      while (scoreboard.frames_ok < 1) @(posedge clk);
+      for (int g = 0; g < 3; g++) begin
+        source.add_gap(source.sent_count + 2000 + g * 8000, 200);
+        source.add_gap(source.sent_count + 6000 + g * 8000, 1000);
+      end
+    end
+  join_none
+  run_link(link);
+  check(source.max_backlog >= 150, $sformatf("gaps built a backlog of %0d samples", source.max_backlog));
+endtask
+
+// Consumer stalls that overflow the output FIFO. +STALL picks the pattern:
+// start (default), mid, last, long or random.
+task automatic test_e2e_stall();
+  pcpm_link_t link = default_link();
+  bit [31:0]  dropped;
+  string      pattern = "start";
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 6;
+  link.spare_frames      = 8;
+  void'($value$plusargs("STALL=%s", pattern));
+  case (pattern)
+    "mid":    sink.mode = PCPM_STALL_MID_FRAME;
+    "last":   sink.mode = PCPM_STALL_LAST_BYTE;
+    "long":   sink.mode = PCPM_STALL_LONG;
+    "random": sink.mode = PCPM_STALL_RANDOM;
+    default:  sink.mode = PCPM_STALL_FRAME_START;
+  endcase
+  sink.event_length = 30_000;
+  sink.event_every  = 3;
+  sink.long_period  = 120_000;
+  sink.long_length  = 40_000;
+  sink.ready_chance = 0.3;
+  note($sformatf("stall pattern %s", pattern));
+  run_link(link, 1);
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_DROP_BYTES, dropped);
+  if (sink.mode != PCPM_STALL_RANDOM) check(dropped > 0, "the stalls overflowed the output FIFO");
+  if (dropped > 0)
+    host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_OVERFLOW, 32'h1 << PCPM_IRQ_OVERFLOW,
+                    "OVERFLOW interrupt after the stalls");
+endtask
+
+// Wait for the sink to be in the middle of a frame
+task automatic wait_mid_frame(int unsigned limit = 200_000);
+  int unsigned clocks = 0;
+  while ((sink.byte_in_frame != sink.frame_bytes / 2 || !scoreboard.open_frame()) && clocks < limit) begin
+    @(posedge clk);
+    clocks++;
+  end
+  check(clocks < limit, "output reached the middle of a frame");
+endtask
+
+// Soft reset and then chip reset in mid-frame on a locked link. The open
+// frame must close with tlast during the soft reset, and output must come
+// back with good frames after each reset.
+task automatic test_e2e_resets();
+  pcpm_link_t      link = default_link();
+  bit [31:0]       status;
+  int unsigned     truncated;
+  int unsigned     framing;
+  int unsigned     good;
+  int unsigned     high_count;
+  longint unsigned budget;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  budget                 = link_budget(link);
+  watchdog_cycles        = 3 * budget + 100_000;
+  run_link(link);
+
+  // Soft reset in mid-frame
+  wait_mid_frame();
+  truncated = scoreboard.frames_truncated;
+  framing   = scoreboard.framing_errors;
+  host.write(PCPM_A_CTRL, 32'h0000_0003);
+  repeat (2) @(posedge clk);
+  sample_ready(3000, high_count);
+  check(high_count == 0, "tready low through the soft reset");
+  check(m_axis.tvalid === 1'b0, "output drained during the soft reset");
+  check(!scoreboard.open_frame(), "open frame closed with tlast during the soft reset");
+  check(scoreboard.frames_truncated == truncated + 1 && scoreboard.framing_errors == framing,
+        $sformatf("soft reset: %0d frames cut, %0d framing errors",
+                  scoreboard.frames_truncated - truncated, scoreboard.framing_errors - framing));
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  good = scoreboard.frames_ok;
+  wait_frames(good + 2, budget, status);
+  check(scoreboard.frames_ok >= good + 2, "good frames again after the soft reset");
+
+  // Chip reset in mid-frame
+  wait_mid_frame();
+  #(pcpm_clock_period * 0.3);
+  rst_n = 1'b0;
+  model.reset();
+  scoreboard.reset_stream();
+  #(pcpm_clock_period * 0.1);
+  check(m_axis.tvalid === 1'b0, "m_axis_tvalid drops with rst_n");
+  repeat (16) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (4) @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  good = scoreboard.frames_ok;
+  wait_frames(good + 2, budget, status);
+  check(scoreboard.frames_ok >= good + 2, "good frames again after the chip reset");
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+endtask
+
+// Clipping, DC offset and impulse bursts on a top-rate link. Only frames
+// hit by a burst may carry errors.
+task automatic test_e2e_impair();
+  pcpm_link_t link = default_link();
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 6;
+  link.spare_frames      = 4;
+  channel.clip_fraction  = 0.10;
+  channel.dc_i           = 0.02;
+  channel.dc_q           = -0.015;
+  channel.impulse_period = 5000 * 5;
+  channel.impulse_start  = 3000 * 5;
+  channel.impulse_length = 50;
+  channel.impulse_db     = 20.0;
+  run_link(link, 0, 1);
+  note($sformatf("%0d of %0d samples clipped, %0d impulse samples", channel.clipped_count,
+                 channel.sample_count, channel.impulse_count));
+  check(longint'(scoreboard.frames_bad) <= channel.impulse_count / 50,
+        $sformatf("%0d bad frames with %0d bursts", scoreboard.frames_bad, channel.impulse_count / 50));
+endtask
+
+// A 500-symbol dropout once frames flow: loss of lock is flagged within 256
+// symbols and good frames return within 3,000 symbols of the signal.
+task automatic test_e2e_dropout();
+  pcpm_link_t      link = default_link();
+  pcpm_fade_t      fade;
+  bit [31:0]       data;
+  bit [31:0]       status;
+  longint unsigned start;
+  longint unsigned flagged = 0;
+  int unsigned     good;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  run_link(link);
+  watchdog_cycles = cycle + 6000 * 20 + 100_000;
+
+  host.write(PCPM_A_IRQ_STATUS, 32'hFF);
+  fade.start   = channel.sample_count + 100;
+  fade.length  = 500 * 5;
+  fade.gain_db = -300.0;
+  channel.fades.push_back(fade);
+  while (channel.sample_count < fade.start) @(posedge clk);
+  start = tx.symbol_count;
+
+  // Loss of lock
+  while (tx.symbol_count < start + 500 && flagged == 0) begin
+    repeat (100) @(posedge clk);
+    host.read(PCPM_A_IRQ_STATUS, data);
+    if (data[PCPM_IRQ_LOST]) flagged = tx.symbol_count - start;
+  end
+  check(flagged > 0 && flagged <= 256, $sformatf("loss of lock flagged %0d symbols into the dropout", flagged));
+
+  // Relock
+  while (channel.sample_count < fade.start + fade.length) @(posedge clk);
+  start = tx.symbol_count;
+  good  = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 1 && tx.symbol_count < start + 3000) @(posedge clk);
+  check(scoreboard.frames_ok > good, $sformatf("good frame %0d symbols after the signal returned",
+                                               tx.symbol_count - start));
+  host.read(PCPM_A_STATUS, status);
+  note(status_text(status));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+endtask
+
+// Noise alone for 200,000 symbols at the top rate: no lock, no bytes
+task automatic test_e2e_noise();
+  pcpm_link_t link = default_link();
+  bit [31:0]  data;
+  bit [31:0]  status;
+  link.clocks_per_symbol = 20.0;
+  link.ebn0_db           = 6.0;
+  watchdog_cycles        = 200_000 * 20 + 100_000;
+
+  setup_link(link);
+  channel.noise_on = 1;
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+
+  // The signal is switched off after the noise level is set from it
+  channel.fades.push_back('{0, 64'hFFFF_FFFF_FFFF, -300.0});
+  while (tx.symbol_count < 200_000) begin
+    repeat (20_000) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    check(status[2:0] != PCPM_ACQ_TRACK, $sformatf("TRACK on noise at symbol %0d", tx.symbol_count));
+    if (status[2:0] == PCPM_ACQ_TRACK) break;
+  end
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, (32'h1 << PCPM_IRQ_LOCK) | (32'h1 << PCPM_IRQ_FRAME_LOCK),
+                  "no LOCK or FRAME_LOCK on noise");
+  check(scoreboard.bytes_received == 0, $sformatf("%0d bytes out on noise", scoreboard.bytes_received));
+endtask
+
+// Index pair change in service: the transmitter moves from {4/16,5/16} to
+// {9/16,10/16} and the new INDEX is committed at once. Good frames must
+// return within the acquisition budget.
+task automatic test_e2e_reconfig();
+  pcpm_link_t      link = default_link();
+  bit [31:0]       status;
+  int unsigned     good;
+  longint unsigned budget;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  budget                 = link_budget(link);
+  watchdog_cycles        = 2 * budget + 100_000;
+  run_link(link);
+
+  tx.set_index_pair(PCPM_IDX_9_10);
+  host.write(PCPM_A_INDEX, {30'h0, PCPM_IDX_9_10});
+  host.write(PCPM_A_COMMIT, 32'h1);
+  good = scoreboard.frames_ok;
+  wait_frames(good + 2, budget, status);
+  check(scoreboard.frames_ok >= good + 2, "good frames after the index pair change");
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+endtask
+
+// Traceback depth commits in TRACK, 96 to 32 and back. Output stops until
+// frame sync is found again, and no bit may be lost or repeated, so every
+// frame after each change must match.
+task automatic test_e2e_trellis();
+  pcpm_link_t      link = default_link();
+  bit [31:0]       status;
+  int unsigned     good;
+  int unsigned     depths[] = '{32, 96};
+  longint unsigned budget;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  link.tb_depth          = 96;
+  budget                 = link_budget(link);
+  watchdog_cycles        = 3 * budget + 100_000;
+  run_link(link);
+
+  foreach (depths[d]) begin
+    host.write(PCPM_A_TRELLIS, {21'h0, 3'(link.tent_depth), 1'b0, 7'(depths[d])});
+    host.write(PCPM_A_COMMIT, 32'h1);
+    good = scoreboard.frames_ok;
+    wait_frames(good + 2, budget, status);
+    check(scoreboard.frames_ok >= good + 2, $sformatf("good frames after the change to depth %0d", depths[d]));
+  end
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+endtask
+
+// Level steps: the link starts 20 dB down, steps up 20 dB once frames flow,
+// then down 20 dB again. Good frames must return within 3,000 symbols of
+// each step.
+task automatic test_e2e_level();
+  pcpm_link_t      link = default_link();
+  pcpm_fade_t      fade;
+  longint unsigned start;
+  int unsigned     good;
+
+  link.clocks_per_symbol = 20.0;
+  link.ebn0_db           = 40.0;
+  link.frames_wanted     = 2;
+  fade.start   = 0;
+  fade.length  = 64'hFFFF_FFFF_FFFF;
+  fade.gain_db = -20.0;
+  channel.fades.push_back(fade);
+  run_link(link);
+  watchdog_cycles = cycle + 2 * 4000 * 20 + 100_000;
+
+  // Up 20 dB
+  channel.fades[0].length = channel.sample_count;
+  start = tx.symbol_count;
+  good  = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 3000) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a +20 dB step",
+                                                    tx.symbol_count - start));
+
+  // Down 20 dB
+  fade.start = channel.sample_count;
+  channel.fades.push_back(fade);
+  start = tx.symbol_count;
+  good  = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 3000) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a -20 dB step",
+                                                    tx.symbol_count - start));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+endtask
+
+// Lock held for 20,000 symbols at exactly 4 samples per symbol: no frame
+// lost, no loss of lock. +PPM=-100 gives the slow transmitter.
+task automatic test_e2e_hold();
+  pcpm_link_t      link = default_link();
+  bit [31:0]       value;
+  longint unsigned start;
+  int unsigned     good;
+
+  link.clocks_per_symbol  = 20.0;
+  link.samples_per_symbol = 4.0;
+  link.frames_wanted      = 2;
+  run_link(link);
+  watchdog_cycles = cycle + 21_000 * 20 + 100_000;
+
+  host.write(PCPM_A_CNT_CTRL, 32'h3);
+  start = tx.symbol_count;
+  good  = scoreboard.frames_ok;
+  while (tx.symbol_count < start + 20_000) @(posedge clk);
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, value);
+  check(value == 0, $sformatf("%0d losses of lock while holding", value));
+  check(scoreboard.frames_ok >= good + 38, $sformatf("%0d good frames in 20,000 symbols",
+                                                     scoreboard.frames_ok - good));
+  check(scoreboard.frames_bad == 0 && scoreboard.frames_skipped == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad and %0d skipped frames, %0d byte errors", scoreboard.frames_bad,
+                  scoreboard.frames_skipped, scoreboard.byte_errors));
+endtask
