@@ -10,6 +10,8 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 SAMPLE_WS   ?= 16 12
 RTL_LIST     = rtl/pcpm.f
+# Units built but not yet instantiated in the top
+LINT_UNIT_TOPS = pcpm_srch
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
 .PHONY: all ci lint test elab mutants mutants-draw model regs synth clean
@@ -29,6 +31,11 @@ lint:
 	  echo "lint: slang, SAMPLE_W=$$width"; \
 	  slang -q -f $(RTL_LIST) --top pcpm_top -GSAMPLE_W=$$width \
 	    -Wextra --error-limit 50 || exit 1; \
+	done
+	@for top in $(LINT_UNIT_TOPS); do \
+	  echo "lint: Verilator and slang, $$top"; \
+	  verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_LIST) --top-module $$top || exit 1; \
+	  slang -q -f $(RTL_LIST) --top $$top -Wextra --error-limit 50 || exit 1; \
 	done
 	@echo "lint: clean"
 

@@ -20,6 +20,8 @@ rtl/pcpm_rsmp.v
 rtl/pcpm_rsmp_cic.v
 rtl/pcpm_rsmp_farrow.v
 rtl/pcpm_rsmp_hb.v
+rtl/pcpm_srch_acs.v
+rtl/pcpm_srch.v
 rtl/pcpm_ssp.v
 rtl/pcpm_ssp_dec.v
 rtl/pcpm_ssp_rot.v

@@ -193,9 +193,14 @@ def run_row(row, build, template):
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
+    # Edits above the drawn line move it, so the text is looked up nearest
+    # to its recorded line
     number = int(row["line"])
-    if number > len(lines) or row["old"] not in lines[number - 1]:
-        return row["id"], "line-gone", "the drawn text is no longer on its line"
+    matches = [i + 1 for i, text in enumerate(lines)
+               if text.split("//", 1)[0].strip() == row["old"]]
+    if not matches:
+        return row["id"], "line-gone", "the drawn text is gone; remove the row"
+    number = min(matches, key=lambda i: abs(i - number))
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
