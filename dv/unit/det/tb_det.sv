@@ -824,6 +824,69 @@ module tb_det;
   end
 
   // ==========================================================================
+  // Strobe log, in clocks since the end of reset
+  // ==========================================================================
+  localparam int STROBES = 9;
+  localparam int ST_BM = 0;
+  localparam int ST_DEC = 1;
+  localparam int ST_SRCH = 2;
+  localparam int ST_ACS = 3;
+  localparam int ST_TENT = 4;
+  localparam int ST_RES = 5;
+  localparam int ST_METRIC = 6;
+  localparam int ST_SYM = 7;
+  localparam int ST_RESTART = 8;
+
+  string strobe_name[STROBES] = '{
+      "ssp_bm_valid",
+      "ssp_dec_valid",
+      "ssp_srch_valid",
+      "vit_acs_done",
+      "vit_tent_valid",
+      "vit_res_valid",
+      "vit_metric_valid",
+      "vit_sym_valid",
+      "vit_sym_restart"
+  };
+
+  wire [STROBES-1:0] strobe_now = {
+    vit_sym_restart,
+    vit_sym_valid,
+    vit_metric_valid,
+    vit_res_valid,
+    vit_tent_valid,
+    vit_acs_done,
+    ssp_srch_valid,
+    ssp_dec_valid,
+    ssp_bm_valid
+  };
+
+  int since_reset = 0;
+  int first_beat = 0;
+  int first_dec = 0;
+  int strobe_at[STROBES][$];
+  int acs_hyp_seen[$];
+
+  // an unknown strobe is logged like a high one
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      since_reset = 0;
+      first_beat  = 0;
+      first_dec   = 0;
+      for (int i = 0; i < STROBES; i++) strobe_at[i].delete();
+      acs_hyp_seen.delete();
+    end else begin
+      since_reset++;
+      if (mf_valid && first_beat == 0) first_beat = since_reset;
+      if (mf_dec_valid && first_dec == 0) first_dec = since_reset;
+      for (int i = 0; i < STROBES; i++) begin
+        if (strobe_now[i] !== 1'b0) strobe_at[i].push_back(since_reset);
+      end
+      if (vit_acs_done === 1'b1) acs_hyp_seen.push_back(int'(vit_acs_hyp));
+    end
+  end
+
+  // ==========================================================================
   // Case control
   // ==========================================================================
   task automatic clear_queues();
@@ -842,16 +905,17 @@ module tb_det;
 
   // reset both the DUT and the model, with the current settings
   task automatic reset_all(input int pair, input int tb, input int depth, input int window,
-                           input int sel, input int hyp);
+                           input int sel, input int hyp, input int hold = 3);
     rst_n          <= 1'b0;
     mf_valid       <= 1'b0;
+    mf_last        <= 1'b0;
     mf_dec_valid   <= 1'b0;
     reg_index_pair <= pair[1:0];
     reg_tb_depth   <= tb[6:0];
     reg_tent_depth <= depth[2:0];
     reg_res_window <= window[15:0];
     sync_hyp_sel   <= sel[0];
-    repeat (3) @(posedge clk);
+    repeat (hold) @(posedge clk);
     clear_queues();
     m_pair   = pair;
     m_sel    = sel;
@@ -1169,6 +1233,135 @@ module tb_det;
     end_case(name, errors_start);
   endtask
 
+  // ==========================================================================
+  // Quiet after reset, then one symbol
+  // ==========================================================================
+  localparam int QUIET = 240;
+
+  function automatic string clock_list(input int clocks[$]);
+    string text;
+    if (clocks.size() == 0) return "none";
+    text = $sformatf("%0d", clocks[0]);
+    for (int i = 1; i < clocks.size(); i++) text = {text, $sformatf(" %0d", clocks[i])};
+    return text;
+  endfunction
+
+  // clocks counted from the end of reset, with the first beat and decided
+  // pair as the monitor saw them
+  task automatic check_after_reset(input string name);
+    int expect_at[STROBES][$];
+    int expect_hyp[$];
+    checks++;
+    if (first_beat <= 200 || first_dec <= 200) begin
+      fail($sformatf("%s: first beat %0d and decided pair %0d clocks after reset", name,
+                     first_beat, first_dec));
+    end
+    expect_at[ST_RESTART] = '{2};
+    expect_at[ST_DEC]     = '{first_dec + 10};
+    expect_at[ST_BM]      = '{first_beat + 12, first_beat + 16};
+    expect_at[ST_SRCH]    = '{first_beat + 13};
+    expect_at[ST_ACS]     = '{first_beat + 16, first_beat + 20};
+    expect_at[ST_METRIC]  = '{first_beat + 21};
+    expect_at[ST_RES]     = '{first_beat + 28};
+    expect_hyp            = '{m_sel, 1 - m_sel};
+    for (int i = 0; i < STROBES; i++) begin
+      if (strobe_at[i] != expect_at[i]) begin
+        fail($sformatf(
+             "%s: %s in clocks %s, expected %s",
+             name,
+             strobe_name[i],
+             clock_list(
+                 strobe_at[i]
+             ),
+             clock_list(
+                 expect_at[i]
+             )
+             ));
+      end
+    end
+    if (acs_hyp_seen != expect_hyp) begin
+      fail($sformatf(
+           "%s: vit_acs_hyp %s, expected %s",
+           name,
+           clock_list(
+               acs_hyp_seen
+           ),
+           clock_list(
+               expect_hyp
+           )
+           ));
+    end
+  endtask
+
+  // decided pair at phase 0 with no early or late part, so Y_on is the input
+  task automatic quiet_then_symbol(input string name);
+    longint on_re;
+    longint on_im;
+    repeat (QUIET) @(posedge clk);
+    on_re = rng_below(262143) - 131071;
+    on_im = rng_below(262143) - 131071;
+    exp_y.push_back(on_re);
+    exp_y.push_back(on_im);
+    repeat (4) exp_y.push_back(0);
+    mf_dec_valid    <= 1'b1;
+    mf_dec_sym_id   <= 8'd0;
+    mf_dec_phase    <= 4'd0;
+    mf_dec_on_re    <= on_re[17:0];
+    mf_dec_on_im    <= on_im[17:0];
+    mf_dec_early_re <= '0;
+    mf_dec_early_im <= '0;
+    mf_dec_late_re  <= '0;
+    mf_dec_late_im  <= '0;
+    @(posedge clk);
+    mf_dec_valid <= 1'b0;
+    send_symbol(next_data(2, tx_sym), 60);
+    check_after_reset(name);
+    check_drained(name);
+  endtask
+
+  // A short reset can end while the cut symbol's beats would still be in
+  // flight, so every clock of a symbol is tried as the cut point.
+  task automatic case_post_reset();
+    int errors_start;
+    int holds[4] = '{1, 2, 3, 16};
+    string name;
+    name         = "quiet after reset and first symbol";
+    errors_start = errors;
+    noise_sigma  = 2000.0;
+    carrier_deg  = 0.0;
+    drive_order  = 2;
+    for (int sel = 0; sel < 2; sel++) begin
+      // window 0 acts as 1
+      reset_all(0, 32, 1, 1 - sel, sel, 0);
+      quiet_then_symbol($sformatf("%s, %s reset, selected %0d", name, sel ? "idle" : "power-up",
+                                  sel));
+      foreach (holds[h]) begin
+        for (int cut = 0; cut < 20; cut++) begin
+          repeat (2) send_symbol(next_data(2, tx_sym), 20);
+          fork
+            begin
+              fork
+                send_symbol(next_data(2, tx_sym), 20);
+                repeat (cut) @(posedge clk);
+              join_any
+              disable fork;
+            end
+          join
+          reset_all(0, 32, 1, 1 - sel, sel, 0, holds[h]);
+          quiet_then_symbol($sformatf(
+                            "%s, selected %0d, %0d-clock reset %0d clocks into a symbol",
+                            name,
+                            sel,
+                            holds[h],
+                            cut
+                            ));
+        end
+      end
+    end
+    drive_order = 0;
+    end_case(name, errors_start);
+  endtask
+
   // DR-01: symmetric early and late with a static carrier offset
   task automatic case_tilt(input int pair);
     int errors_start;
@@ -1254,6 +1447,8 @@ module tb_det;
     rng_seed(longint'(seed));
     drive_order = 0;
 
+    // first, so that its first reset is the one at power-up
+    case_post_reset();
     for (int pair = 0; pair < 3; pair++) case_tilt(pair);
 
     // settings sweep, noise free, every index pair
