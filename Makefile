@@ -69,5 +69,13 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table dv/mutants/mutants.tsv \
 	  --shares dv/mutants/shares.txt --unit $(UNIT)
 
+# ----------------------------------------------------------------------------
+# Synthesis at the slow corner, the top or one unit (UNIT=vit)
+# ----------------------------------------------------------------------------
+SYNTH_TOP    = $(if $(UNIT),pcpm_$(UNIT),pcpm_top)
+
+synth:
+	$(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth/$(SYNTH_TOP)
+
 clean:
 	rm -rf $(BUILD) obj_dir
