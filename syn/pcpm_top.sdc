@@ -1,0 +1,25 @@
+# ============================================================================
+# pcpm_top.sdc : 575 MHz clock and port delays
+# ============================================================================
+# ASAP7 times are in picoseconds.
+
+set clock_period 1739
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# ----------------------------------------------------------------------------
+# Port delays, separate minimum and maximum
+# ----------------------------------------------------------------------------
+set data_inputs [list s_axis_tvalid s_axis_tdata* m_axis_tready \
+                      psel penable pwrite paddr* pwdata* pstrb* pprot*]
+set data_outputs [list s_axis_tready m_axis_tvalid m_axis_tdata* m_axis_tuser \
+                       m_axis_tlast prdata* pready pslverr irq]
+
+set_input_delay  -max [expr {0.40 * $clock_period}] -clock clk [get_ports $data_inputs]
+set_input_delay  -min [expr {0.05 * $clock_period}] -clock clk [get_ports $data_inputs]
+set_output_delay -max [expr {0.40 * $clock_period}] -clock clk [get_ports $data_outputs]
+set_output_delay -min [expr {0.00 * $clock_period}] -clock clk [get_ports $data_outputs]
+
+# The reset input goes straight into the two reset synchronizers and is
+# released synchronously, so only data pins are timed before placement
+set_false_path -from [get_ports rst_n]
