@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+# ============================================================================
+# xcheck_vectors.py : cross-check vectors, parity-rule tags, short resampler plans
+# ============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+import gen_vectors
+from pcpm_model import channel, cpm, mf, rsmp
+
+DEFAULTS = {"mf": 2400, "rsmp": 60}
+RSMP_SEGMENTS = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
+                 (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
+                 (4.0, 1, 3, -100.0)]
+
+
+def rsmp_generate(out, seed, symbols):
+    """The rate plans of gen_vectors.py with fewer symbols per segment.
+
+    The generator there writes at least 400 symbols per plan, which at
+    444 samples per symbol is several megabytes of input.
+    """
+    rng = np.random.default_rng(seed)
+    rows = []
+    for rate, factor, mode, ppm in RSMP_SEGMENTS:
+        count = int(symbols * rate)
+        data = cpm.random_symbols(symbols + 4, rng)
+        x = 8000 * cpm.modulate(data, 1, rate, 0, 0.0, ppm, num_samples=count)
+        x = channel.awgn(x, 15.0, rate, rng, amplitude=8000)
+        farrow_rate = rate / factor / (2 if mode == rsmp.HB_DECIM else 1)
+        rows.append(("C", factor, mode, int(round(rsmp.ONE * farrow_rate / 4))))
+        slips = set(int(v) for v in rng.integers(count // 4, count, size=2))
+        for n, v in enumerate(x):
+            if n in slips:
+                rows.append(("L",))
+            rows.append(("S", gen_vectors.clip16(v.real), gen_vectors.clip16(v.imag)))
+    path = os.path.join(out, "rsmp_in.txt")
+    gen_vectors.write_lines(path, "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | "
+                                  "S i q", rows)
+    return [path]
+
+
+def parity_tags(path):
+    """Symbol tags whose bit 0 equals the parity, one row per emitted symbol.
+
+    The model counts symbols without skipping, so the tag that the unit
+    interfaces document asks for is worked out here from the model's own
+    symbols: the first symbol after a commit takes 0 or 1 by its parity,
+    and every later one the next number with the right bit 0.
+    """
+    rows = []
+    model, index_set = None, 0
+
+    def flush():
+        if model is None:
+            return
+        tag = -1
+        for symbol in model.symbols:
+            tag += 1
+            if (tag & 1) != symbol.parity:
+                tag += 1
+            rows.append((index_set, symbol.sym_id, symbol.parity, tag % 256))
+
+    for row in gen_vectors.read_lines(path):
+        if row[0] in ("P", "C"):
+            flush()
+            if row[0] == "P":
+                index_set = int(row[1])
+            model = mf.MatchedFilter(index_set)
+        elif row[0] == "S":
+            model.sample(*(int(v) for v in row[1:]))
+    flush()
+    gen_vectors.write_lines(os.path.join(os.path.dirname(path), "mf_tags.txt"),
+                            "set model_sym_id parity tag (bit 0 = parity)", rows)
+    return f"mf_tags.txt: {len(rows)} symbols"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the cross-check vectors of one unit")
+    parser.add_argument("--unit", required=True, choices=sorted(gen_vectors.GENERATORS))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--length", type=int, help="stream length (symbols per rate plan for rsmp)")
+    args = parser.parse_args()
+    length = args.length or DEFAULTS.get(args.unit, 20000)
+    os.makedirs(args.out, exist_ok=True)
+    generate = rsmp_generate if args.unit == "rsmp" else gen_vectors.GENERATORS[args.unit]
+    for path in generate(args.out, args.seed, length):
+        print(gen_vectors.REPLAYS[args.unit](path, args.out))
+        if args.unit == "mf":
+            print(parity_tags(path))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,5 @@
+--timescale 1ns/1ps
++incdir+rtl/include
+rtl/pcpm_in.v
+dv/checkers/pcpm_in_chk.sv
+dv/xcheck/tb_x_in.sv

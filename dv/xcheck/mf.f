@@ -1,0 +1,7 @@
+--timescale 1ns/1ps
++incdir+rtl/include
+rtl/pcpm_mf_rom.v
+rtl/pcpm_mf_el.v
+rtl/pcpm_mf.v
+dv/checkers/pcpm_mf_chk.sv
+dv/xcheck/tb_x_mf.sv
