@@ -462,7 +462,7 @@ given number of bits.
      - ``[4:0]`` FLL gain shift
    * - 0x094
      - PLL_ACQ
-     - 0x0000_0C04
+     - 0x0000_0902
      - ``[4:0]`` PLL proportional shift, ``[12:8]`` PLL integral shift, at
        acquisition
    * - 0x098
@@ -471,12 +471,12 @@ given number of bits.
      - As PLL_ACQ, in tracking
    * - 0x09C
      - TIM_ACQ
-     - 0x0000_0C05
+     - 0x0000_0B03
      - ``[4:0]`` timing proportional shift, ``[12:8]`` timing integral
        shift, at acquisition
    * - 0x0A0
      - TIM_TRK
-     - 0x0000_1007
+     - 0x0000_0D05
      - As TIM_ACQ, in tracking
    * - 0x0A4
      - ACQ_DWELL1

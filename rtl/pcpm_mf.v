@@ -157,6 +157,12 @@ module pcpm_mf (
 
   assign mf_fifo_pop      = !mf_fifo_empty && (!mf_busy_s0 || (mf_clock_s0 == LAST_CLOCK))
                             && !reg_commit_acq;
+  // The trellis takes a symbol's parity from bit 0 of its tag, so a number
+  // is skipped when a dropped symbol has put the count out of step
+  wire [PCPM_SYMID_W-1:0] mf_id_aligned;
+
+  assign mf_id_aligned = (mf_sym_count[0] == mf_sym_parity) ? mf_sym_count : mf_sym_count + 1'b1;
+
   assign mf_head_in_seq = (mf_head_phase == 2'd0) || (mf_sym_ok && (mf_head_phase == mf_sym_next));
   assign mf_head_complete = mf_head_in_seq && (mf_head_phase == LAST_PHASE);
 
@@ -193,8 +199,8 @@ module pcpm_mf (
         mf_sym_base   <= mf_head_sidx;
       end
       if (mf_head_complete) begin
-        mf_sym_count  <= mf_sym_count + 1'b1;
-        mf_fin_id     <= mf_sym_count;
+        mf_sym_count  <= mf_id_aligned + 1'b1;
+        mf_fin_id     <= mf_id_aligned;
         mf_fin_parity <= mf_sym_parity;
         mf_fin_base   <= mf_sym_base;
       end

@@ -67,9 +67,10 @@ module pcpm_sync_ctrl (
   reg                ctrl_res_valid_s0;
   reg                ctrl_res_against_s0;
   reg signed  [24:0] ctrl_res_lead_s0;
+  reg signed  [24:0] ctrl_res_ahead_s0;
   reg                ctrl_res_valid_s1;
-  reg                ctrl_res_against_s1;
   reg                ctrl_res_strong_s1;
+  reg                ctrl_res_firm_s1;
 
   wire signed [24:0] ctrl_margin_ext = {vit_res_margin[23], vit_res_margin};
   wire signed [24:0] ctrl_switch_ext = {9'd0, reg_res_switch};
@@ -79,21 +80,25 @@ module pcpm_sync_ctrl (
       ctrl_res_valid_s0   <= 1'b0;
       ctrl_res_against_s0 <= 1'b0;
       ctrl_res_lead_s0    <= 25'sd0;
+      ctrl_res_ahead_s0   <= 25'sd0;
       ctrl_res_valid_s1   <= 1'b0;
-      ctrl_res_against_s1 <= 1'b0;
       ctrl_res_strong_s1  <= 1'b0;
+      ctrl_res_firm_s1    <= 1'b0;
     end else begin
       ctrl_res_valid_s0   <= vit_res_valid;
       ctrl_res_against_s0 <= vit_res_winner != sync_hyp_sel;
       ctrl_res_lead_s0    <= sync_hyp_sel ? 25'sd0 - ctrl_margin_ext : ctrl_margin_ext;
+      ctrl_res_ahead_s0   <= sync_hyp_sel ? ctrl_margin_ext : 25'sd0 - ctrl_margin_ext;
       ctrl_res_valid_s1   <= ctrl_res_valid_s0;
-      ctrl_res_against_s1 <= ctrl_res_against_s0;
       ctrl_res_strong_s1  <= ctrl_res_against_s0 & (ctrl_res_lead_s0 >= ctrl_switch_ext);
+      ctrl_res_firm_s1    <= ~ctrl_res_against_s0 & (ctrl_res_ahead_s0 >= ctrl_switch_ext);
     end
   end
 
-  wire        ctrl_res_bad = ctrl_res_valid_s1 & ctrl_res_against_s1;
+  wire        ctrl_res_bad = ctrl_res_valid_s1 & ~ctrl_res_firm_s1;
   wire        ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1;
+  wire        ctrl_res_confirm = ctrl_res_valid_s1 & ctrl_res_firm_s1;
+  wire        ctrl_res_found = ctrl_res_switch | ctrl_res_confirm;
 
   // ==========================================================================
   // Symbol tick
@@ -202,7 +207,7 @@ module pcpm_sync_ctrl (
           end
         end
         PCPM_ACQ_FLL: begin
-          if (ctrl_dwell_end || ctrl_fll_settled) ctrl_state_next = PCPM_ACQ_PLL;
+          if (ctrl_dwell_end || ctrl_fll_settled || ctrl_res_found) ctrl_state_next = PCPM_ACQ_PLL;
         end
         PCPM_ACQ_PLL: begin
           if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_VERIFY;
@@ -372,6 +377,12 @@ module pcpm_sync_ctrl (
                          | (~ctrl_change & (ctrl_state == PCPM_ACQ_LOST)
                             & ctrl_dwell_end & ~ctrl_lost_verify);
 
+  wire ctrl_hyp_switch = (ctrl_state == PCPM_ACQ_VERIFY && ctrl_state_next == PCPM_ACQ_PLL)
+                       | (ctrl_state == PCPM_ACQ_FLL && ctrl_state_next == PCPM_ACQ_PLL
+                          && ctrl_res_switch)
+                       | (ctrl_state == PCPM_ACQ_PLL && ctrl_state_next == PCPM_ACQ_PLL
+                          && ctrl_res_switch && !ctrl_restart);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_verify_ok  <= 1'b0;
@@ -383,15 +394,18 @@ module pcpm_sync_ctrl (
       if (ctrl_verify_start) ctrl_verify_ok <= 1'b1;
       else ctrl_verify_ok <= ctrl_verify_keep;
 
+      // A dwell other than the last is followed by four more slips, one whole
+      // symbol, which swaps the parity of every later symbol. The hypothesis
+      // found in it is therefore inverted.
       if (ctrl_state == PCPM_ACQ_SEARCH && ctrl_state_next == PCPM_ACQ_FLL) begin
-        sync_hyp_sel <= ctrl_best_hyp;
-      end else if (ctrl_state == PCPM_ACQ_VERIFY && ctrl_state_next == PCPM_ACQ_PLL) begin
+        sync_hyp_sel <= ctrl_best_hyp ^ (ctrl_best_phase != LAST_DWELL);
+      end else if (ctrl_hyp_switch) begin
         sync_hyp_sel <= ~sync_hyp_sel;
       end
 
       if (ctrl_enter_search || ctrl_enter_idle || ctrl_state_next == PCPM_ACQ_IDLE) begin
         ctrl_res_ok <= 1'b1;
-      end else if (ctrl_state == PCPM_ACQ_VERIFY && ctrl_state_next == PCPM_ACQ_PLL) begin
+      end else if (ctrl_hyp_switch) begin
         ctrl_res_ok <= 1'b1;
       end else if (ctrl_res_valid_s1) begin
         ctrl_res_ok <= ~ctrl_res_switch;

@@ -133,6 +133,7 @@ module pcpm_vit (
       .rst_n           (rst_n),
       .res_restart     (reg_commit_acq),
       .reg_res_window  (reg_res_window),
+      .reg_index_pair  (reg_index_pair),
       .sync_hyp_sel    (sync_hyp_sel),
       .col_valid       (vit_col_valid),
       .col_hyp         (vit_col_hyp),

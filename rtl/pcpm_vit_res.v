@@ -9,6 +9,7 @@ module pcpm_vit_res (
     input  wire         rst_n,
     input  wire         res_restart,
     input  wire [ 15:0] reg_res_window,
+    input  wire [  1:0] reg_index_pair,
     input  wire         sync_hyp_sel,
     input  wire         col_valid,
     input  wire         col_hyp,
@@ -188,6 +189,12 @@ module pcpm_vit_res (
   wire [  IW:0] res_value_b = res_inc_hyp ? {res_inc_value[IW-1], res_inc_value} : {res_hold_value[IW-1], res_hold_value};
   wire [  IW:0] res_value_a = res_inc_hyp ? {res_hold_value[IW-1], res_hold_value} : {res_inc_value[IW-1], res_inc_value};
 
+  // The wrong hypothesis of {9/16,10/16} falls behind about four times as
+  // fast as that of the other pairs, so its differences are scaled down and
+  // one switch margin serves every pair.
+  wire [IW:0] res_value_diff = res_value_b - res_value_a;
+  wire [  IW:0] res_pair_scaled = (reg_index_pair == 2'd2) ? {{2{res_value_diff[IW]}}, res_value_diff[IW:2]} : res_value_diff;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_hold_valid <= 1'b0;
@@ -202,7 +209,7 @@ module pcpm_vit_res (
         res_hold_valid <= 1'b0;
       end else if (res_pair_match) begin
         res_hold_valid <= 1'b0;
-        res_pair_diff  <= res_value_b - res_value_a;
+        res_pair_diff  <= res_pair_scaled;
       end else if (res_inc_valid) begin
         res_hold_valid <= 1'b1;
         res_hold_hyp   <= res_inc_hyp;

@@ -216,10 +216,10 @@
 #define PCPM_R_IN_IMP             0x01400430u
 #define PCPM_R_IN_LOCKOUT         0x00000400u
 #define PCPM_R_NCO_FLL            0x0000000Cu
-#define PCPM_R_PLL_ACQ            0x00000C04u
+#define PCPM_R_PLL_ACQ            0x00000902u
 #define PCPM_R_PLL_TRK            0x00001006u
-#define PCPM_R_TIM_ACQ            0x00000C05u
-#define PCPM_R_TIM_TRK            0x00001007u
+#define PCPM_R_TIM_ACQ            0x00000B03u
+#define PCPM_R_TIM_TRK            0x00000D05u
 #define PCPM_R_ACQ_DWELL1         0x01F40080u
 #define PCPM_R_ACQ_DWELL2         0x010001F4u
 #define PCPM_R_ACQ_LOST           0x004005DCu

@@ -401,11 +401,11 @@ The defaults are listed below, for \|Y_on\| = 25,600.
      - K_i
      - Damping
    * - ``PLL_ACQ``
-     - 4
-     - 12
-     - 0.038
-     - 6.0e−4
-     - 0.78
+     - 2
+     - 9
+     - 0.15
+     - 4.8e−3
+     - 1.1
    * - ``PLL_TRK``
      - 6
      - 16
@@ -413,10 +413,16 @@ The defaults are listed below, for \|Y_on\| = 25,600.
      - 3.7e−5
      - 0.78
 
-The loop delay from a sample to its correction is up to D + 4 = 8 symbols at
-the top rate. At the acquisition gains the crossover lies near 0.05 rad per
-symbol, where 8 symbols of delay take about 23° of phase margin, so the
-acquisition shifts should not be lowered further. A closed-loop test with 6
+The phase detector repeats every 2π/16, because the trellis absorbs a
+phase error of one survivor-phase step as a change of path. The PLL
+therefore pulls in an offset directly only while it stays below about
+K_p/32 cycles per symbol, 0.5% of the symbol rate at the acquisition gains,
+and the FLL alone leaves more than that on modulated data. The acquisition
+pair is set as wide as the loop delay allows. The delay from a sample to
+its correction is up to D + 4 symbols at the top rate, and the crossover
+near 0.15 rad per symbol leaves about 25° of phase margin at D = 2 and less
+than 10° at D = 4, so the acquisition shifts should not be lowered
+further. A closed-loop test with 6
 symbols of delay and ideal decisions pulls in a frequency step of 1% of the
 symbol rate within its 600 symbols.
 

@@ -63,9 +63,11 @@ The stream signals are listed in the table below.
        ``mf_last`` marks the eighth beat.
    * - ``mf_sym_id``
      - 8
-     - Symbol tag, counting matched-filter symbols modulo 256. It goes
-       with the symbol through ``pcpm_ssp`` and ``pcpm_vit`` and comes back
-       with the tentative decision.
+     - Symbol tag, counting matched-filter symbols modulo 256. Bit 0
+       always equals the symbol's parity, so a number is skipped when a
+       dropped symbol has put the count out of step. It goes with the symbol
+       through ``pcpm_ssp`` and ``pcpm_vit``, which take the parity from it,
+       and comes back with the tentative decision.
    * - ``vit_tent_valid``, ``vit_tent_sym_id``, ``vit_tent_pair``,
        ``vit_tent_phase``, ``vit_tent_hyp``
      - 1, 8, 4, 4, 1

@@ -162,9 +162,10 @@ a strobe in a clear clock is dropped.
 
 A correction held for one symbol moves the sampling instant by 4·corr·2^−30
 samples. With a detector slope of K_e LSB per sample of timing error, the
-loop gains per symbol are K_p = K_e·2^(−14−kp) and K_i = K_e·2^(−14−ki). The
-defaults assume K_e near 2^14, about 0.64 \|Y_on\| at the AGC reference, and
-are listed below.
+loop gains per symbol are K_p = K_e·2^(−14−kp) and K_i = K_e·2^(−14−ki).
+Near lock K_e is about 9,000 (0.39 \|Y_on\| at the AGC level), and beyond
+half a sample the detector flattens near ±3,500. The defaults are listed
+below for K_e = 9,000.
 
 .. list-table::
    :header-rows: 1
@@ -177,20 +178,25 @@ are listed below.
      - K_i
      - Damping
    * - ``TIM_ACQ``
-     - 5
-     - 12
-     - 0.031
-     - 2.4e−4
-     - 1.0
+     - 3
+     - 11
+     - 0.069
+     - 2.7e−4
+     - 2.1
    * - ``TIM_TRK``
-     - 7
-     - 16
-     - 0.0078
-     - 1.5e−5
-     - 1.0
+     - 5
+     - 13
+     - 0.017
+     - 6.7e−5
+     - 1.05
 
-A 100 ppm clock error at 5 samples per symbol needs I near 1.3e5, well
-inside the range of ±2^25.
+The acquisition pair is overdamped on purpose. Its wide proportional path
+pulls in a symbol phase up to half a symbol off within the PLL dwell,
+because the search metric hardly varies with the phase and often leaves
+one. The tracking pair must hold the integrator left by acquisition, which
+can be several times its final value, without the error leaving the
+linear part of the detector. A 100 ppm clock error at 5 samples
+per symbol needs I near 1.3e5, well inside the range of ±2^25.
 
 4. Lock detectors
 =================
@@ -281,7 +287,10 @@ same order. They are listed below.
    * - ``RESOLVER`` margin
      - 0x4000
      -
-     - Lead that switches the hypothesis
+     - Lead that switches the hypothesis or ends FLL, and that every report
+       in a verify window must reach. A true lock leads by about 60,000
+       over 64 symbols at 30 dB and 40,000 at 10 dB Eb/N0, and a false lock
+       rarely passes 25,000.
    * - ``FLL_SETTLE``
      - 0x0020
      -
@@ -405,26 +414,41 @@ After dwells 0, 1 and 2 the controller slips the symbol phase once, so
 dwell d runs d slips after entry. That ``sync_slip`` comes 4 clocks after
 the ``ssp_srch_valid`` of the last tick of the dwell. After dwell 3 it
 issues (b + 1) mod 4 further slips, one on each tick, 2 clocks after its
-``ssp_srch_valid``, where b is the best dwell, which brings the phase back to that of dwell b. On the next tick it
-goes to FLL and ``sync_hyp_sel`` takes the best hypothesis. SEARCH thus
+``ssp_srch_valid``, where b is the best dwell, which brings the phase back
+to that of dwell b. On the next tick it goes to FLL and ``sync_hyp_sel``
+takes the best hypothesis, inverted when b < 3. For b < 3 the phase is
+reached four slips (one whole symbol) after dwell b, which swaps the parity
+of every later symbol and so the bank each hypothesis uses. SEARCH thus
 issues 3 + (b + 1) mod 4 slips and lasts 4 (4 + N) + (b + 1) mod 4 + 1
 ticks, N being the dwell.
 
 5.5 FLL and PLL
 ---------------
 
+A report is firm when the selected hypothesis leads by at least
+``reg_res_switch`` (−L ≥ ``reg_res_switch`` with the winner equal to
+``sync_hyp_sel``), and strong as defined in section 4.3.
+
 FLL ends on its dwell ``reg_fll_dwell``, or earlier on the sixteenth
 consecutive tick in FLL with \|``nco_fll_err``\| < ``reg_fll_settle``,
-compared in the clock of ``ssp_srch_valid``. A
-threshold of 0 never settles. PLL ends on ``reg_pll_dwell``. Both go on to
-the next state, FLL to PLL and PLL to VERIFY.
+compared in the clock of ``ssp_srch_valid``, or on a firm or strong
+resolver report. A threshold of 0 never settles. The FLL leaves a residual
+offset of up to about 1% of the symbol rate on modulated data, well outside
+the pull-in of the PLL, but the trellis gives firm reports whenever that
+offset passes near zero, so the report ends FLL at a good moment. A strong
+report also switches ``sync_hyp_sel`` and sets the resolver flag. PLL ends
+on ``reg_pll_dwell``. A strong report in PLL switches ``sync_hyp_sel`` and
+sets the resolver flag, and the dwell goes on. Both states go on to the
+next, FLL to PLL and PLL to VERIFY.
 
 5.6 Verify
 ----------
 
 A verify window opens with a verify flag set. The flag is cleared in any
 clock in which one of the three lock outputs falls or a resolver report
-against the selection is seen. The window passes on its last tick if the
+that is not firm is seen. A false lock on a wrong frequency or timing
+phase still gives reports of either sign, well below those of a true lock,
+so a report that is not firm fails the window. The window passes on its last tick if the
 flag still holds, with nothing clearing it in that clock, and all three lock
 outputs are high.
 
@@ -466,13 +490,17 @@ cases are listed below.
    * - Case
      - Check
    * - ``walk_phase*_hyp*``
-     - IDLE to TRACK with the dwell length of every state, the number of
-       slips, the hypothesis, the events and the clears, for three phase and
-       hypothesis pairs, then IDLE on disable
+     - IDLE to TRACK with the dwell length of every state (FLL ending on
+       its dwell or on a firm report), the number of slips, the hypothesis,
+       the events and the clears, for three phase and hypothesis pairs, then
+       IDLE on disable
    * - ``fll_settle_exit``
-     - FLL ends after 16 settled ticks
-   * - ``hypothesis_switch``
-     - Search picks the wrong hypothesis, the resolver switches it in VERIFY
+     - FLL ends after 16 settled ticks, with weak resolver reports
+   * - ``hypothesis_switch_fll``, ``hypothesis_switch_pll``,
+       ``hypothesis_switch_verify``
+     - Search picks the wrong hypothesis, and the first strong resolver
+       report switches it in FLL (ending FLL), in PLL (keeping the dwell) or
+       in VERIFY (back to PLL)
    * - ``track_lost_track``
      - Signal loss, LOST controls, relock at the end of a verify window
    * - ``lost_timeout_search``, ``verify_timeout_search``

@@ -222,7 +222,10 @@ signed) with ``vit_metric_valid``, once per symbol.
 The resolver pairs the growths of the two hypotheses of one symbol by their
 tag. A growth waits in a holding register until the other hypothesis's
 growth of the same tag arrives, and a growth that finds no partner replaces
-the held one. Each pair gives d = G_B − G_A, which is added to a 24-bit
+the held one. Each pair gives d = G_B − G_A. For {9/16,10/16} (pair 2) d is
+replaced by ⌊d / 4⌋, because the wrong hypothesis of that pair falls behind
+about four times as fast as with the other pairs, and one switch margin in
+``pcpm_sync`` then serves every pair. The result is added to a 24-bit
 accumulator with saturation to −2^23 .. 2^23 − 1. The symbol count is raised
 by one per pair. When the count reaches ``reg_res_window`` (0 acts as 1),
 ``vit_res_valid`` is raised with ``vit_res_margin`` equal to the saturated

@@ -149,10 +149,10 @@ localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
 localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
-localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0C04;
+localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0902;
 localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_1006;
-localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0C05;
-localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_1007;
+localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0B03;
+localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
 // ACQ_DWELL1: [15:0] search dwell per phase, [31:16] FLL dwell (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h01F4_0080;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)

@@ -247,6 +247,7 @@ module tb_mf;
     m_next = (phase + 1) % 4;
     if (m_ok && phase == 3) begin
       sym_t s;
+      if (m_count % 2 != m_parity) m_count++;
       s.id = m_count % 256;
       s.parity = m_parity;
       s.base = m_base;

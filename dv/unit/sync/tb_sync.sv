@@ -216,6 +216,15 @@ module tb_sync;
     return signal_on && ((slips % 4) == true_phase);
   endfunction
 
+  // Four slips move the symbols by one, which swaps their parity and so the
+  // hypothesis that fits them
+  function automatic bit want_hyp();
+    return true_hyp ^ ((slips / 4) % 2 == 1);
+  endfunction
+
+  // Weak reports from the resolver only, whatever the signal
+  bit res_quiet = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && sync_slip) slips <= slips + 1;
   end
@@ -228,11 +237,12 @@ module tb_sync;
     symbol_clock     = (symbol_clock + 1) % SYMBOL_CLOCKS;
     if (symbol_clock == 0) begin
       automatic bit at_phase = signal_on && ((slips % 4) == true_phase);
+      automatic bit srch_hyp = search_hyp ^ ((slips / 4) % 2 == 1);
       ssp_srch_valid = 1'b1;
       ssp_srch_a =
-          20'(20000 + rnd(1000) + ((at_phase && !search_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
+          20'(20000 + rnd(1000) + ((at_phase && !srch_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
       ssp_srch_b =
-          20'(20000 + rnd(1000) + ((at_phase && search_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
+          20'(20000 + rnd(1000) + ((at_phase && srch_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
     end
     if (symbol_clock == DEC_OFFSET) begin
       ssp_dec_valid = 1'b1;
@@ -260,7 +270,7 @@ module tb_sync;
     end
     if (symbol_clock == METRIC_OFFSET) begin
       vit_metric_valid = 1'b1;
-      vit_metric_inc = (phase_ok() && sync_hyp_sel == true_hyp) ? 20'(20000 + rnd(500)) :
+      vit_metric_inc = (phase_ok() && sync_hyp_sel == want_hyp()) ? 20'(20000 + rnd(500)) :
           20'(2000 + rnd(500));
       if (metric_level_on) vit_metric_inc = 20'(metric_level + rnd(500));
     end
@@ -268,9 +278,9 @@ module tb_sync;
       res_count++;
       if (res_count % RES_PERIOD == 0) begin
         vit_res_valid = 1'b1;
-        if (phase_ok()) begin
-          vit_res_winner = true_hyp;
-          vit_res_margin = true_hyp ? 24'(40000) : 24'(-40000);
+        if (phase_ok() && !res_quiet) begin
+          vit_res_winner = want_hyp();
+          vit_res_margin = want_hyp() ? 24'(40000) : 24'(-40000);
         end else begin
           vit_res_margin = 24'(rnd(5000));
           vit_res_winner = $signed(vit_res_margin) > 0;
@@ -281,6 +291,18 @@ module tb_sync;
 
   always @(posedge clk) begin
     if (ssp_srch_valid) tick_count <= tick_count + 1;
+  end
+
+  longint clock_count = 0;
+  longint fll_report_cycle = -1;
+  longint fll_end_cycle = -1;
+  logic [2:0] fll_last_state = IDLE;
+
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    fll_last_state <= sync_state;
+    if (vit_res_valid && sync_state == FLL) fll_report_cycle <= clock_count;
+    if (fll_last_state == FLL && sync_state != FLL) fll_end_cycle <= clock_count;
   end
 
   // ==========================================================================
@@ -335,7 +357,6 @@ module tb_sync;
 
   always @(posedge clk) begin
     model_last_state <= sync_state;
-    if (sync_state == PLL && model_last_state == VERIFY) res_ok_model = 1'b1;
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
       detector_clear(tim_model);
@@ -364,9 +385,12 @@ module tb_sync;
         detector_step(trl_model, $signed(vit_metric_inc), reg_trl_win, reg_trl_on, reg_trl_off,
                       1'b1);
       end
+      // A strong report against the selection clears the resolver flag,
+      // unless it switches the hypothesis (FLL, PLL, VERIFY), which sets it
       if (vit_res_valid) begin
         automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
-        res_ok_model = !(vit_res_winner != sync_hyp_sel && lead >= reg_res_switch);
+        automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= reg_res_switch;
+        res_ok_model = !against_strong || sync_state == FLL || sync_state == PLL || sync_state == VERIFY;
       end
     end
   end
@@ -482,6 +506,17 @@ module tb_sync;
     end
   endtask
 
+  // FLL ends on its dwell or two clocks after a strong resolver report
+  task automatic expect_fll_end();
+    int ticks;
+    if (state_log.size() < 3 || state_log[1] != FLL) return;
+    ticks = tick_log[2] - tick_log[1];
+    if (ticks > reg_fll_dwell) note_error($sformatf("FLL lasted %0d symbols", ticks));
+    if (ticks < reg_fll_dwell && fll_report_cycle + 3 != fll_end_cycle) begin
+      note_error($sformatf("FLL ended after %0d symbols without a report", ticks));
+    end
+  endtask
+
   task automatic wait_symbols(int n);
     repeat (n * SYMBOL_CLOCKS) @(negedge clk);
   endtask
@@ -531,9 +566,10 @@ module tb_sync;
     wait_state(TRACK, 2000);
     wait_symbols(2);
     expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(phase), reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+                '{search_symbols(phase), -1, reg_pll_dwell, reg_verify_win, -1});
+    expect_fll_end();
     if (slips != 3 + (phase + 1) % 4) note_error($sformatf("%0d slips", slips));
-    if (sync_hyp_sel != hyp) note_error("wrong hypothesis");
+    if (sync_hyp_sel != (hyp ^ (phase != 3))) note_error("wrong hypothesis");
     if (!sync_out_en) note_error("output not enabled");
     if (ev_lock_count != 1) note_error("lock event count");
     if (clear_count != 1) note_error("loop clear count");
@@ -544,6 +580,7 @@ module tb_sync;
   endtask
 
   task automatic case_fll_settle();
+    res_quiet = 1'b1;
     true_phase = 1;
     true_hyp = 1'b0;
     search_hyp = 1'b0;
@@ -556,25 +593,73 @@ module tb_sync;
     expect_walk('{SEARCH, FLL, PLL}, '{search_symbols(1), SETTLE_TICKS, -1});
     nco_fll_err   = 16'h1000;
     reg_fll_dwell = 16'd40;
+    res_quiet     = 1'b0;
     stop();
     finish_case("fll_settle_exit");
   endtask
 
-  task automatic case_hyp_switch();
+  // The search picks the wrong hypothesis. The first strong report, in FLL,
+  // switches it and ends FLL.
+  task automatic case_hyp_switch_fll();
     true_phase = 0;
     true_hyp   = 1'b1;
     search_hyp = 1'b0;
     slips      = 0;
     clear_log();
     start(1'b0);
+    wait_state(FLL, 2000);
+    if (sync_hyp_sel != 1'b1) note_error("search did not pick hypothesis B");
+    wait_state(TRACK, 4000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
+                '{search_symbols(0), -1, reg_pll_dwell, reg_verify_win, -1});
+    expect_fll_end();
+    if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
+    stop();
+    finish_case("hypothesis_switch_fll");
+  endtask
+
+  // As above, with weak reports until PLL, where the switch keeps the dwell
+  task automatic case_hyp_switch_pll();
+    true_phase = 0;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b0;
+    slips      = 0;
+    res_quiet  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(PLL, 2000);
+    res_quiet = 1'b0;
+    wait_state(VERIFY, 2000);
+    if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched in PLL");
+    wait_state(TRACK, 4000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
+                '{search_symbols(0), reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+    stop();
+    finish_case("hypothesis_switch_pll");
+  endtask
+
+  // As above, with weak reports until VERIFY, where the switch goes back to
+  // PLL for a full dwell
+  task automatic case_hyp_switch_verify();
+    true_phase = 0;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b0;
+    slips      = 0;
+    res_quiet  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    res_quiet = 1'b0;
     wait_state(TRACK, 4000);
     wait_symbols(2);
     expect_walk(
         '{SEARCH, FLL, PLL, VERIFY, PLL, VERIFY, TRACK},
         '{search_symbols(0), reg_fll_dwell, reg_pll_dwell, -1, reg_pll_dwell, reg_verify_win, -1});
-    if (sync_hyp_sel != 1'b1) note_error("hypothesis not switched");
+    if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
-    finish_case("hypothesis_switch");
+    finish_case("hypothesis_switch_verify");
   endtask
 
   task automatic case_lost_and_back();
@@ -740,7 +825,8 @@ module tb_sync;
     clear_log();
     wait_state(TRACK, 2000);
     expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(1) + 0, reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+                '{search_symbols(1) + 0, -1, reg_pll_dwell, reg_verify_win, -1});
+    expect_fll_end();
     stop();
     finish_case("reset_mid_track");
   endtask
@@ -871,7 +957,9 @@ module tb_sync;
     case_walk(3, 1'b0);
     case_walk(0, 1'b1);
     case_fll_settle();
-    case_hyp_switch();
+    case_hyp_switch_fll();
+    case_hyp_switch_pll();
+    case_hyp_switch_verify();
     case_lost_and_back();
     case_lost_timeout();
     case_verify_timeout();
