@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS = pcpm_srch
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model regs synth clean
 
 all: ci
 
@@ -50,6 +50,10 @@ regs:
 
 model:
 	$(PYTHON) dv/model/test_model.py
+
+# Float BER references of the reference model, 200,000 bits per point
+ber-model:
+	$(PYTHON) dv/model/ber_curves.py --bits 200000
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets

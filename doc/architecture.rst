@@ -39,7 +39,29 @@ pcpm_reg       APB4 registers, shadow commit, interrupts, counters             A
 =============  ==============================================================  ======================
 
 The quality monitor (Eb/N0 estimate and PN tester) and the capture memory
-are not part of this build.
+are not part of this build. The trellis-scored frequency search
+``pcpm_srch``, which is to replace the lag-product FLL and the noncoherent
+symbol-phase search in acquisition, is built and tested as a unit but not
+yet instantiated in the top.
+
+Each unit has a chapter of its own, listed below, with every width, rounding
+rule, saturation rule and latency that a bit-accurate model needs.
+
+==================  ==========================================================
+Chapter             Unit
+==================  ==========================================================
+arch/in.rst         ``pcpm_in``
+arch/rsmp.rst       ``pcpm_rsmp``
+arch/nco.rst        ``pcpm_nco``
+arch/mf.rst         ``pcpm_mf`` and the generated waveform ROM
+arch/ssp.rst        ``pcpm_ssp``
+arch/vit.rst        ``pcpm_vit``, with the proof of the path-metric spread bound
+arch/sync.rst       ``pcpm_sync``
+arch/fs.rst         ``pcpm_fs``
+arch/reg.rst        ``pcpm_reg``
+arch/srch.rst       ``pcpm_srch``
+arch/acq_plan.rst   the acquisition sequence that ``pcpm_srch`` is built for
+==================  ==========================================================
 
 Clock, reset and rates
 ======================

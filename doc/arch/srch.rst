@@ -212,7 +212,7 @@ of the trellis's hypothesis as R, I, −R or −I for t[3:2] = 0, 1, 2 or 3.
 ----------------------
 
 The ACS follows the ``pcpm_vit`` document, sections 3 and 4, with the k of
-the previous symbol taken from bank ~(``ssp_rot_sym_id``[0] ^ hypothesis).
+the previous symbol taken from bank NOT(``ssp_rot_sym_id[0]`` XOR hypothesis).
 Candidates are the 21-bit modulo sums of the predecessor's metric and the
 sign-extended branch metric. They are compared as a tree, a = 1 against 0
 and a = 3 against 2 and then the two winners, the higher one winning only

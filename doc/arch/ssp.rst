@@ -195,7 +195,7 @@ the beat stream and needs no other input register.
 5. Search metric
 ================
 
-For each beat the unit forms |Re| + |Im| of the four unrotated correlations
+For each beat the unit forms \|Re\| + \|Im\| of the four unrotated correlations
 (19 bits, unsigned) and keeps their maximum. The beat with U(n−1) = 0
 restarts the running maximum of its hypothesis, and the other beats raise
 it. At the beat with ``mf_last``, ``ssp_srch_valid`` is raised and

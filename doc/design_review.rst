@@ -1,0 +1,187 @@
+=============
+Design review
+=============
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later from the plan alone. Each finding
+below is a case that failed on the plan, its severity, the fix now in the
+design and the test or run that covers it. A test named here is a row of
+``dv/tests.list``. The status column says whether that test passes on the
+current design.
+
+1.1 First review
+----------------
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-01
+     - Early and late correlations carry one sample's step of the tilt ramp,
+       so the timing detector loses up to 15 dB of SNR at {9/16,10/16} and
+       picks up carrier phase error.
+     - serious
+     - ``pcpm_ssp`` rotates Y_e by exp(-j dR) and Y_l by exp(+j dR), one
+       constant per index pair.
+     - ``unit_det`` (tilt cases)
+     - passes
+   * - DR-02
+     - At exactly 4 samples per symbol with a fast transmitter clock a
+       modulo-1 interpolation control drops a sample every 2,500 symbols.
+     - serious
+     - The Farrow control has an integer part and emits up to two outputs
+       per input. Downstream units absorb the short symbol.
+     - ``unit_rsmp`` (4.0 samples per symbol at +-100 ppm),
+       ``top_e2e_hold``
+     - unit passes, top known issue
+   * - DR-03
+     - An impulse blanker tied to a frozen AGC can blank every sample for
+       good after a level step.
+     - serious
+     - Detection on the gained sample, and a blanking run longer than the
+       programmed maximum ends blanking and locks detection out while the
+       AGC follows.
+     - ``unit_in`` (level-step cases), ``top_e2e_level``
+     - unit passes, top known issue
+   * - DR-04
+     - Legal input bursts after a gap in ``s_axis_tvalid`` deliver symbols
+       every 16 clocks, which a 17-clock matched filter cannot follow.
+     - serious
+     - 128 on-time products on 8 multipliers in 16 clocks, early and late
+       on a ninth, an elastic buffer with an asserted bound.
+     - ``unit_mf``, ``unit_det`` (16-clock symbols), ``top_e2e_gaps``
+     - units pass, top known issue
+   * - DR-05
+     - The early and late sample history was too short for the decision
+       latency at the top rate.
+     - serious
+     - A 64-sample history, sized for D = 4, with every read asserted inside
+       it.
+     - ``unit_mf`` (decisions at D = 1 and 4)
+     - passes
+   * - DR-06
+     - A single retry in LOST could push relock past 3,000 symbols.
+     - serious
+     - LOST holds the NCO frequency and Farrow step and repeats short PLL and
+       verify windows until a timeout.
+     - ``unit_sync`` (LOST cases), ``top_e2e_dropout``
+     - unit passes, top known issue
+   * - DR-07
+     - Frames cut by overflow, loss of lock, a commit or the soft reset
+       lacked ``tlast``, and the soft reset withdrew ``tvalid``.
+     - serious
+     - One byte held back, a frame admitted with two entries free, truncated
+       frames counted, FIFO read side and output stage outside the soft
+       reset.
+     - ``unit_fs`` (overflow and cut cases), ``top_e2e_stall``,
+       ``top_e2e_resets``
+     - unit passes, top known issues
+   * - DR-08
+     - A committed change of traceback depth dropped or repeated up to 64
+       symbols.
+     - serious
+     - Depth latched per block, a change restarts traceback and frame
+       search and suppresses output until TB+32 columns are written.
+     - ``unit_det`` (depth commits), ``unit_fs`` (restart case),
+       ``top_e2e_trellis``
+     - units pass, top known issue
+   * - DR-09
+     - DC removal converged on the carrier line of fill data.
+     - serious
+     - The DC estimate freezes from the PLL state onward.
+     - ``unit_in`` (freeze case); fill and alternating data at the top
+       level are not run yet
+     - unit passes
+   * - DR-10
+     - The APB window cannot hold the capture memory.
+     - minor
+     - Indirect read port for the capture memory.
+     - not built yet
+     - open
+
+1.2 Second review
+-----------------
+
+The second review worked cases through the plan without running anything.
+Its findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - R2-1
+     - Random data leaves the lag-product FLL with a frequency error of up
+       to about 2% of the symbol rate over the FLL dwell, so the
+       decision-directed PLL may slip.
+     - serious
+     - A trellis-scored frequency search replaces the FLL. It is planned
+       in the acquisition plan chapter and built as ``pcpm_srch``, which is
+       not yet wired into the top.
+     - ``analysis_fll.py`` and ``analysis_acq.py`` in the model,
+       ``unit_srch``
+     - confirmed (1.0 to 2.2% rms); fix not integrated
+   * - R2-2
+     - At 7.9 samples per symbol the Farrow decimates by almost 2 with no
+       anti-alias filter and folds noise onto the signal.
+     - serious
+     - The half-band gets a mode that filters without decimating, required
+       above about 6 samples per symbol.
+     - ``unit_rsmp`` (half-band modes), ``analysis_farrow.py`` in the model
+     - confirmed (1.5 to 1.8 dB without the filter); unit passes
+   * - R2-3
+     - A FIFO source holding ``tvalid`` high delivers samples back to back,
+       overrunning the datapath.
+     - serious
+     - ``s_axis_tready`` is held low for three clocks after each accepted
+       sample.
+     - ``unit_in`` (FIFO source case), ``top_resets``
+     - passes
+   * - R2-4
+     - A capture read during the soft reset could hold the APB bus for good.
+     - serious
+     - The capture data register answers with ``pslverr`` at once while the
+       soft reset is active or the capture is not stopped.
+     - not built yet (rule in the interface specification)
+     - open
+   * - R2-5
+     - The noncoherent metric separates right and wrong symbol phases too
+       little to choose the phase in SEARCH.
+     - serious
+     - The coarse search of ``pcpm_srch`` scores each symbol phase by
+       trellis growth under a frequency grid.
+     - ``analysis_search.py`` and ``analysis_acq.py`` in the model,
+       ``unit_srch``
+     - confirmed (phase chosen at chance); fix not integrated
+   * - R2-6
+     - A commit never completes if the host stops the sample source first.
+     - serious
+     - An armed commit also takes effect after COMMIT_TIMEOUT clocks
+       without a symbol boundary.
+     - ``unit_reg`` (commit timeout case), ``top_commit``
+     - passes
+
+2. Status
+=========
+
+The status column gives the result of ``make test`` on the current design.
+A known issue is a test listed in ``dv/known_issues.txt``. Every top-level
+end-to-end test except ``top_e2e_idx2``, ``top_e2e_impair`` and
+``top_e2e_noise`` depends on a reliable cold start, which waits for the
+frequency search of R2-1 and R2-5.

@@ -1,0 +1,207 @@
+============
+Verification
+============
+
+.. sectnum::
+   :depth: 2
+
+Approach
+========
+
+The block is verified at two levels. The hardest units (the matched
+filter, and the partition unit with the trellis) and every other unit have
+self-checking testbenches of their own, whose expected values come from a
+behavioral reference written from the unit's chapter of the
+microarchitecture document. The top-level testbench drives ``pcpm_top``
+through its ports only: a lookup-table transmitter with the full L=3 3RC
+pulse, a channel model, an AXI4-Stream source and sink, an APB host with a
+register model written from the interface specification, and a frame
+scoreboard that compares received bytes with the transmitted frames. A
+NumPy reference model (``dv/model``) gives the floating-point BER
+references and bit-accurate models of the units, written from the same
+documents by engineers who did not read the RTL.
+
+Bound SystemVerilog checkers run in every simulation. They hold the
+AXI4-Stream and APB4 rules at the ports, and the invariants of each unit:
+the path-metric spread bound, the survivor-phase rule, saturation without
+wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
+late history bound, input pacing and the resampler's output limit.
+
+Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
+seed. A test passes when the simulator exits 0 and its log closes with
+``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
+module from a random register state.
+
+Tests
+=====
+
+Unit tests
+----------
+
+The unit tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Scope
+   * - ``unit_in``, ``unit_in_w12``
+     - input pacing, DC removal and freeze, AGC, blanking, level steps after
+       noise and after zero input, with and without bursts, at sample widths
+       16 and 12
+   * - ``unit_rsmp``
+     - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps
+       at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
+       symbols, slip, flush, reset in traffic
+   * - ``unit_nco``
+     - derotation, tilt ramp per index pair, FLL, PLL step response, hold
+       and clear, filtered FLL error after reset and clear
+   * - ``unit_mf``
+     - noise-free CPM for each index pair, random samples bit-exact,
+       16-clock symbols with 15-clock intervals, overload, decisions at
+       D = 1 and 4 at the top rate, reset and commit in traffic
+   * - ``unit_det``
+     - partition unit and trellis: all index pairs, traceback depth 32, 64
+       and 96, tentative depth 1 to 4, constant, alternating and random
+       data, noise, wrong index phase, early and late rotation per index
+       pair, traceback depth commits, reset in traffic
+   * - ``unit_sync``
+     - acquisition state walk, phase and hypothesis choice, hypothesis
+       switch, LOST retries and timeout, timing loop sign and saturation,
+       lock hysteresis, first window after reset
+   * - ``unit_fs``
+     - frame sync at both bit alignments, bit errors, pattern emulation,
+       every bit map, overflow at frame start, mid-frame and last byte,
+       cuts by loss of lock, commit and soft reset, restart
+   * - ``unit_reg``
+     - every field's reset value and access, byte strobes, error responses,
+       W1C, shadow and commit, commit timeout, every collision of the
+       interface specification, counters and snapshots, interrupt
+   * - ``unit_srch``
+     - frequency search unit: coarse, fine and verify grids for each index
+       pair, metric wrap, dwell restart, reset in mid-dwell
+   * - ``*_rand``
+     - the same test from a random initial state of the unit
+
+Model cross-checks
+------------------
+
+The ``xcheck_*`` tests drive a unit with an input stream written by the
+reference model and compare every output with the model's expected stream.
+The streams are in ``dv/tests/cases``, whose README gives the command that
+wrote each folder. The matched filter, frame output, trellis and resampler
+models are transaction-level, so their cross-checks compare values and order
+but not clock timing. The NCO and loop models are clock-accurate.
+
+Top-level tests
+---------------
+
+The top-level tests are listed below. The end-to-end tests need the whole
+chain to acquire and hold lock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scope
+   * - ``top_regs``
+     - register map through the ports, soft reset, measurements
+   * - ``top_commit``
+     - shadow and commit at a symbol boundary, at once in IDLE and soft
+       reset, commit timeout with the source stopped
+   * - ``top_resets``, ``top_resets_rand``
+     - each reset alone in traffic, an APB access and a stream transfer in
+       the first cycle after each reset, ``s_axis_tready`` low in reset,
+       input pacing
+   * - ``top_e2e_idx0`` to ``top_e2e_idx2``
+     - cold start per index pair at 30 dB Eb/N0, 1% carrier offset, 100 ppm,
+       every byte checked
+   * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
+     - cold start at 20 clocks per symbol, and at 100 samples per symbol
+       through the CIC and half-band
+   * - ``top_e2e_gaps``, ``top_e2e_hold``
+     - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
+       at 4.0 samples per symbol and +-100 ppm
+   * - ``top_e2e_impair``
+     - 10% clipping, DC offset, 20 dB 50-sample impulse bursts every 5,000
+       symbols
+   * - ``top_e2e_noise``
+     - no lock and no byte in 200,000 symbols of noise alone
+   * - ``top_e2e_stall``, ``top_e2e_resets``, ``top_e2e_dropout``,
+       ``top_e2e_reconfig``, ``top_e2e_trellis``, ``top_e2e_level``
+     - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
+       and sync pattern commits, traceback depth commits, input level
+       steps, each after lock
+
+Mutation testing
+================
+
+Thirty one-line faults are drawn across the units by
+``scripts/mutants.py``, half of them on control lines, from a fixed list of
+operators. These are deliberate test bugs. Each is applied to a copy of the
+tree and run against the test named in its row of
+``dv/mutants/mutants.tsv``. A build error or a wall-clock limit is not a
+kill, and the testbench's cycle watchdog is. A survivor needs a new test or
+a proof of equivalence (``equivalence-proof`` in the test column), and at
+most two are waived in ``dv/mutants/waivers.txt``. A unit's rows are drawn,
+and join ``make mutants``, when its own tests first pass. The share of each
+unit is fixed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Share
+     - Drawn
+   * - pcpm_in, pcpm_rsmp, pcpm_nco, pcpm_mf, pcpm_sync, pcpm_fs, pcpm_reg
+     - 3 each
+     - yes
+   * - pcpm_ssp
+     - 3
+     - yes
+   * - pcpm_vit
+     - 4
+     - yes
+   * - pcpm_qm, pcpm_cap
+     - 1 each
+     - not built
+
+Of the 28 faults drawn, M06 and M07 are waived and M02 and M13 are listed
+as known issues. All four change a reset or clear value with no effect at
+the unit's ports, but neither a kill nor a completed proof was found for
+them. The equivalence proof of the runner is Yosys's equivalence cells with
+simple and inductive steps, which is sound but does not close when the
+mutated state differs from the original for a while.
+
+Not run yet
+===========
+
+The following checks of the requirements are not run by any target yet:
+line and branch coverage and the cover points, formal proofs, the BER of
+the hardware chain against the float model (implementation loss), the
+acquisition statistics over 40 seeded trials, the Eb/N0 estimate, place and
+route, and gate-level simulation of the netlist.
+
+Known issues
+============
+
+Failing tests and unmet checks are listed in ``dv/known_issues.txt`` with a
+reason each. They are reported by ``make test`` and ``make mutants`` but do
+not fail them. Further weaknesses found by reasoning are listed below.
+
+* The matched filter always sends hypothesis A's beats first, so when B is
+  selected its tentative decision comes 4 clocks later than the trellis
+  chapter's "selected hypothesis first" rule intends. The two chapters
+  disagree on this point.
+* A cut of an open frame acts at once while the byte packer runs 64 bits
+  behind, so up to 8 bytes of a frame that has fully arrived are lost to a
+  cut.
+* The AGC needs over 4,000 symbols to settle from a -20 dB step at the
+  default decay shift.
+* The matched filter keeps the on-time correlations of 16 symbols (18.4
+  kbit of flops) to avoid recomputing the decided one.
+* The testbench's own stand-in checks (a behavioral top and transmitter
+  self-checks) are kept out of the tree.

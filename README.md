@@ -1,0 +1,106 @@
+# Phecda-CPM
+
+Phecda-CPM is a single-channel multi-h CPM telemetry demodulator IP block in
+Verilog-2005. It takes complex baseband samples on an AXI4-Stream port and
+delivers frame-synchronized bytes on another, with an APB4 register port and
+a level interrupt. It handles quaternary 3RC signals with the index pairs
+{4/16,5/16}, {5/16,6/16} and {9/16,10/16} and runs from one 575 MHz clock
+(ASAP7), with samples, symbols and bits on enables.
+
+```
+             +---------+   +-----------+   +----------+   +---------+
+ s_axis ---->| pcpm_in |-->| pcpm_rsmp |-->| pcpm_nco |-->| pcpm_mf |--+
+ (I/Q)       | DC, AGC,|   | CIC, HB,  |   | NCO, FLL,|   | 32 corr.|  |
+             | blanker |   | Farrow    |   | PLL      |   | + E/L   |  |
+             +---------+   +-----------+   +----------+   +---------+  |
+                  ^             ^  timing      ^ phase         ^        |
+                  | DC freeze   |  corr.       | error         | tent.  v
+             +-----------------------------------------+   +---------+  +----------+
+             |               pcpm_sync                 |<--| pcpm_vit|<-| pcpm_ssp |
+             | timing loop, lock detectors, acquisition|   | 2 x 16- |  | rotations|
+             +-----------------------------------------+   | state   |->| branch   |
+                                                           | ACS, TB |  | metrics  |
+ APB4 <---> pcpm_reg (registers, commit, irq, counters)    +---------+  +----------+
+                                                                |
+ m_axis <---------------- pcpm_fs (dibit map, frame sync, FIFO) <+
+ (bytes)
+```
+
+## Features
+
+- Tilted-phase detector with frequency-pulse truncation to L'=2 and a
+  four-way state-space partition: 16 states, 32 matched filters on 8
+  time-shared complex multipliers, survivor phase fed back into the branch
+  metrics, two index-phase hypotheses resolved by metric.
+- Block traceback of depth 32 to 96 in a one-port 256 x 32 RAM, with a
+  tentative decision at depth 1 to 4 for the loops.
+- DC removal, digital AGC and impulse blanking with level-step detection;
+  input pacing to one sample per 4 clocks.
+- CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
+  filter at the input rate) and a cubic Farrow interpolator that can emit two
+  outputs for one input.
+- Carrier NCO with FLL and decision-directed PLL, early-late timing loop,
+  carrier, timing and trellis lock detectors and an acquisition controller.
+- Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
+  flywheel, 256-entry output FIFO in which every started frame ends with
+  `tlast`.
+- Shadow registers committed at a symbol boundary, W1C interrupts, event
+  counters with snapshots.
+
+The quality monitor (Eb/N0 estimate, PN tester) and the capture memory are
+not built yet.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | ports, resets, registers, collision rules |
+| `doc/architecture.rst` | microarchitecture, unit interfaces, per-unit chapters in `doc/arch/` |
+| `doc/design_review.rst` | review findings, fixes and the tests that cover them |
+| `doc/verification.rst` | test plan, cover points, mutation table, known issues |
+| `sw/pcpm_regs.h` | register header for software |
+| `tools/README.rst` | the simulator and synthesis tools, versions and steps |
+
+## Build and test
+
+The test command is `make ci`, which runs `lint`, `test`, `elab` and
+`mutants`. The tool commands are in `tools/`, and `.ci/run` installs the
+Python and Debian packages the checks use before running `make ci`.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
+| `make test` | register header check, model self-test, every simulation in `dv/tests.list` |
+| `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
+| `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
+| `make model` | self-test of the NumPy reference model |
+
+## Measured results
+
+Each figure below names the make target that measured it. The requirements'
+targets for implementation loss with all loops closed, acquisition success
+over 40 seeded trials, relock after a dropout and the Eb/N0 estimate are not
+measured by any target yet.
+
+| Result | Value | Target |
+|---|---|---|
+| Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
+| Mutants drawn so far (28 of 30) | all killed or proved equal, two waived, two listed as known issues | `make mutants` |
+| Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
+| Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
+| Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
+| Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
+| Synthesis of the top at the ASAP7 slow corner | 244,898 cells, 58,455 registers, 37,810 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate | met with 3 ps to spare | `make synth` |
+| Timing at 1739 ps, ideal clock before any buffering | worst slack -303 ps | `make synth` |
+
+The design has not been placed or routed, and no equivalence check of the
+whole top has been run.
+
+## Known limits
+
+- Acquisition uses the planned lag-product FLL and noncoherent symbol-phase
+  search, which the reference model shows cannot meet 38 of 40 trials
+  within 6,000 symbols. The trellis-scored frequency search that replaces
+  them is built as `pcpm_srch` but not yet wired in.
+- The quality monitor and the capture memory are not built.
