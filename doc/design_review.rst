@@ -68,8 +68,10 @@ The findings of the first review are listed below.
      - serious
      - A 64-sample history, sized for D = 4, with every read asserted inside
        it.
-     - ``unit_mf`` (decisions at D = 1 and 4)
-     - passes
+     - ``unit_mf`` (decisions at D = 1 and 4), ``top_e2e_d1``,
+       ``top_e2e_d4``
+     - unit and ``top_e2e_d4`` pass, ``top_e2e_d1`` known issue (late
+       lock)
    * - DR-06
      - A single retry in LOST could push relock past 3,000 symbols.
      - serious
@@ -100,9 +102,8 @@ The findings of the first review are listed below.
      - DC removal converged on the carrier line of fill data.
      - serious
      - The DC estimate freezes from the PLL state onward.
-     - ``unit_in`` (freeze case); fill and alternating data at the top
-       level are not run yet
-     - unit passes
+     - ``unit_in`` (freeze case), ``top_e2e_fill``, ``top_e2e_alt``
+     - unit passes, top known issues (no acquisition on these patterns)
    * - DR-10
      - The APB window cannot hold the capture memory.
      - minor
