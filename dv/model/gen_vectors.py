@@ -436,10 +436,11 @@ def sync_inputs(row):
 
 @generator("sync")
 def sync_generate(out, seed, length):
-    """Acquisition with a hypothesis switch, dropouts, a timeout and restarts.
+    """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
 
-    Inputs follow the model's own state (a strong report is sent in VERIFY),
-    so the file replays exactly on a design that matches the model.
+    Inputs follow the model's own state (the first report seen in each of
+    FLL, PLL and VERIFY is strong), so the file replays exactly on a design
+    that matches the model.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(search_dwell=16, fll_dwell=100, pll_dwell=60, verify_win=128,
@@ -447,7 +448,7 @@ def sync_generate(out, seed, length):
     symbols = max(3000, length // 4)
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
-    switched = False
+    switched = set()
     clock = 0
     fll_err = 0
     for n in range(symbols):
@@ -470,9 +471,14 @@ def sync_generate(out, seed, length):
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
             if k == 8 and n % 32 == 31:
-                strong = model.state == sync.VERIFY and not switched
-                switched = switched or strong
-                inputs.res = (1 - model.hyp, 30000) if strong else (model.hyp, int(rng.integers(0, 4000)))
+                strong = model.state in (sync.FLL, sync.PLL, sync.VERIFY) and model.state not in switched
+                lead = int(rng.integers(0x4000, 40000)) if strong or good else int(rng.integers(0, 0x4000))
+                if strong:
+                    switched.add(model.state)
+                    winner = 1 - model.hyp
+                else:
+                    winner = model.hyp if good or rng.integers(0, 2) else 1 - model.hyp
+                inputs.res = (winner, lead if winner else -lead)
             inputs.restart = n == int(0.92 * symbols) and k == 2
             inputs.commit = n == int(0.96 * symbols) and k == 3
             if n == symbols - 40 and k == 0:

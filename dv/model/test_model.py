@@ -542,12 +542,19 @@ def mf_framing_and_commit():
     for n, p in enumerate(phases):
         model.sample(100 + n, -n, p, n % 2)
     check([s.base for s in model.symbols] == [0, 7, 13], "runs broken at samples 6 and 11")
-    check([s.sym_id for s in model.symbols] == [0, 1, 2], "symbol numbers")
+    check([s.sym_id for s in model.symbols] == [0, 1, 3], "tags follow the parity")
     model.commit()
     for n in range(8):
         model.sample(n, n, n % 4, 1)
     check([s.base for s in model.symbols[3:]] == [0, 4], "index restarts after commit")
-    check(model.symbols[3].sym_id == 0 and model.symbols[3].parity == 1, "number and parity")
+    check([s.sym_id for s in model.symbols[3:]] == [1, 3], "first tag after a commit by its parity")
+
+    model = mf.MatchedFilter(0)
+    parities = [0, 1, 0, 1, 0, 0]
+    for symbol, parity in enumerate(parities):
+        for p in range(4):
+            model.sample(symbol, p, p, parity)
+    check([s.sym_id for s in model.symbols] == [0, 1, 2, 3, 4, 6], "number skipped after a dropped symbol")
 
 
 @test
@@ -632,7 +639,8 @@ def nco_fll_tone():
 def nco_pll_filter_exact():
     samples = tone_samples(0.0, 40)
     yon = {50: (20000, 3000), 90: (-5, -7), 130: (20000, 40000), 170: (100, -2000)}
-    gears = {0: nco.NcoControls(pll_en=True), 120: nco.NcoControls(pll_en=True, gear=True)}
+    acquisition, tracking = nco.NcoControls(pll_en=True), nco.NcoControls(pll_en=True, gear=True)
+    gears = {0: acquisition, 120: tracking}
     model = nco.Nco()
     expected_freq = 0
     expected_phase = 0
@@ -643,12 +651,12 @@ def nco_pll_filter_exact():
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
-            ki = 16 if d >= 120 else 12
+            ki = tracking.pll_ki_trk if d >= 120 else acquisition.pll_ki_acq
             expected_freq += (e << 14) >> ki
         check(f == expected_freq, f"F at clock {c}")
         if c - 2 in yon:
             d = c - 2
-            kp = 6 if d >= 120 else 4
+            kp = tracking.pll_kp_trk if d >= 120 else acquisition.pll_kp_acq
             expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
         check(model.phase == expected_phase, f"P at clock {c}")
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
@@ -749,9 +757,17 @@ def vit_unit_model():
 # ----------------------------------------------------------------------------
 # Acquisition controller
 # ----------------------------------------------------------------------------
-def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None):
+def firm_report(model, good=True):
+    """Lead of the selected hypothesis well past the switch margin, or a weak one."""
+    if not good:
+        return (model.hyp, 2000 if model.hyp else -2000)
+    return (model.hyp, 30000 if model.hyp else -30000)
+
+
+def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None):
     """Synthetic symbol strobes every 20 clocks, the search peak at one phase."""
     regs = regs or sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=20, verify_win=64)
+    report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
     slips = 0
     trace = []
@@ -768,7 +784,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None):
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
         if c % 20 == 13 and symbol % 64 == 63:
-            inputs.res = (model.hyp, 100)
+            inputs.res = report(symbol, model, good)
         out = model.clock(inputs, regs)
         slips += out["slip"]
         trace.append(out)
@@ -780,17 +796,64 @@ def state_changes(trace):
     return [(i // 20, sync.STATE_NAMES[states[i]]) for i in range(1, len(states)) if states[i] != states[i - 1]]
 
 
+def search_length(target):
+    return 4 * (4 + 8) + (target + 1) % 4 + 1
+
+
 @test
 def sync_walk_to_track():
     for target, best_hyp in ((0, 0), (2, 1), (3, 1)):
         trace = sync_walk(target, best_hyp, 400)
-        search = 4 * (4 + 8) + (target + 1) % 4 + 1
-        expected = [(0, "SEARCH"), (search - 1, "FLL"), (search + 15, "PLL"), (search + 35, "VERIFY"),
-                    (search + 99, "TRACK")]
+        search = search_length(target)
+        reports = [s for s in range(search - 1, search + 15) if s % 64 == 63]
+        fll_end = reports[0] if reports else search + 15
+        expected = [(0, "SEARCH"), (search - 1, "FLL"), (fll_end, "PLL"), (fll_end + 20, "VERIFY"),
+                    (fll_end + 84, "TRACK")]
         check(state_changes(trace) == expected, f"walk {target} {best_hyp}: {state_changes(trace)}")
         check(sum(t["slip"] for t in trace) == 3 + (target + 1) % 4, "slips")
-        check(trace[-1]["hyp_sel"] == best_hyp and trace[-1]["out_en"] == 1, "hypothesis and output")
+        hyp = best_hyp ^ int(target < 3)
+        check(trace[-1]["hyp_sel"] == hyp and trace[-1]["out_en"] == 1, "hypothesis and output")
         check(sum(t["ev_lock"] for t in trace) == 1 and sum(t["loop_clear"] for t in trace) == 1, "events")
+
+
+@test
+def sync_fll_settle_and_weak_reports():
+    weak = lambda symbol, model, good: firm_report(model, False)
+    for target in (0, 3):
+        trace = sync_walk(target, 0, 400, report=weak)
+        search = search_length(target)
+        changes = state_changes(trace)
+        check(changes[:4] == [(0, "SEARCH"), (search - 1, "FLL"), (search + 15, "PLL"), (search + 35, "VERIFY")],
+              f"settled FLL {target}: {changes[:4]}")
+        check(changes[4] == (search + 99, "SEARCH"), f"weak reports fail the verify window: {changes[4]}")
+
+
+@test
+def sync_hypothesis_switch():
+    # the search leaves hypothesis 0 (dwell 3), the stream wants hypothesis 1
+    def strong_at(first):
+        def report(symbol, model, good):
+            if symbol >= first and model.hyp == 0:
+                return (1, 30000)
+            return firm_report(model)
+        return report
+
+    regs = sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=100, verify_win=128)
+    search = search_length(3)
+    trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(0))
+    changes = state_changes(trace)
+    check(changes[:3] == [(0, "SEARCH"), (search - 1, "FLL"), (63, "PLL")], f"switch in FLL: {changes[:3]}")
+    check(trace[20 * 64]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in FLL")
+
+    trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(127))
+    changes = state_changes(trace)
+    check(changes[2:4] == [(63, "PLL"), (163, "VERIFY")], f"switch in PLL keeps the dwell: {changes[2:4]}")
+    check(trace[20 * 128]["hyp_sel"] == 1 and trace[-1]["hyp_sel"] == 1, "switched in PLL")
+
+    trace = sync_walk(3, 0, 900, regs=regs, report=strong_at(191))
+    changes = state_changes(trace)
+    check(changes[3:6] == [(163, "VERIFY"), (191, "PLL"), (291, "VERIFY")], f"switch in VERIFY: {changes[3:6]}")
+    check(trace[20 * 192]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in VERIFY")
 
 
 @test
@@ -812,7 +875,10 @@ def sync_timing_loop_exact():
     for c in range(len(trace) - 6):
         if c % 20 == 9 and trace[c]["state"] in sync.RUNNING:
             e = 37 * ((c // 20) % 5) - 40
-            kp, ki = (7, 16) if trace[c]["gear"] else (5, 12)
+            if trace[c]["gear"]:
+                kp, ki = regs.tim_kp_trk, regs.tim_ki_trk
+            else:
+                kp, ki = regs.tim_kp_acq, regs.tim_ki_acq
             integ = sync.sat(integ + ((e << 14) >> ki), 26)
             check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
             check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# xcheck_vectors.py : cross-check vectors, parity-rule tags, short resampler plans
+# xcheck_vectors.py : cross-check vectors, symbol tags, short resampler plans
 # ============================================================================
 
 import argparse
@@ -45,25 +45,13 @@ def rsmp_generate(out, seed, symbols):
 
 
 def parity_tags(path):
-    """Symbol tags whose bit 0 equals the parity, one row per emitted symbol.
-
-    The model counts symbols without skipping, so the tag that the unit
-    interfaces document asks for is worked out here from the model's own
-    symbols: the first symbol after a commit takes 0 or 1 by its parity,
-    and every later one the next number with the right bit 0.
-    """
+    """The tag of every emitted symbol, one row per symbol, for tb_x_mf."""
     rows = []
     model, index_set = None, 0
 
     def flush():
-        if model is None:
-            return
-        tag = -1
-        for symbol in model.symbols:
-            tag += 1
-            if (tag & 1) != symbol.parity:
-                tag += 1
-            rows.append((index_set, symbol.sym_id, symbol.parity, tag % 256))
+        if model is not None:
+            rows.extend((index_set, s.sym_id, s.parity, s.sym_id) for s in model.symbols)
 
     for row in gen_vectors.read_lines(path):
         if row[0] in ("P", "C"):

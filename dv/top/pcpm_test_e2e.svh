@@ -362,12 +362,19 @@ endtask
 
 // Level steps: the link starts 20 dB down, steps up 20 dB once frames flow,
 // then down 20 dB again. Good frames must return within 3,000 symbols of
-// each step.
+// each step. Only a frame sent from 16 symbols before a step to 64 after it
+// may arrive with errors, because a rise is blanked for up to the maximum
+// run before it is taken as a level step.
 task automatic test_e2e_level();
   pcpm_link_t      link = default_link();
   pcpm_fade_t      fade;
   longint unsigned start;
   int unsigned     good;
+  int unsigned     bad;
+  int unsigned     excused = 0;
+  int              first_hit;
+  int              last_hit;
+  string           names[2] = '{"+20 dB", "-20 dB"};
 
   link.clocks_per_symbol = 20.0;
   link.ebn0_db           = 40.0;
@@ -377,26 +384,44 @@ task automatic test_e2e_level();
   fade.gain_db = -20.0;
   channel.fades.push_back(fade);
   run_link(link);
-  watchdog_cycles = cycle + 2 * 4000 * 20 + 100_000;
+  watchdog_cycles = cycle + 2 * 4100 * 20 + 100_000;
 
-  // Up 20 dB
-  channel.fades[0].length = channel.sample_count;
-  start = tx.symbol_count;
-  good  = scoreboard.frames_ok;
-  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 3000) @(posedge clk);
-  check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a +20 dB step",
-                                                    tx.symbol_count - start));
+  foreach (names[step]) begin
+    start = tx.symbol_count;
+    while (tx.symbol_count < start + 16) @(posedge clk);
+    first_hit = frames.frame_count - 1;
 
-  // Down 20 dB
-  fade.start = channel.sample_count;
-  channel.fades.push_back(fade);
-  start = tx.symbol_count;
-  good  = scoreboard.frames_ok;
-  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 3000) @(posedge clk);
-  check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a -20 dB step",
-                                                    tx.symbol_count - start));
-  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
-        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+    // Step
+    if (step == 0) begin
+      channel.fades[0].length = channel.sample_count;
+    end else begin
+      fade.start = channel.sample_count;
+      channel.fades.push_back(fade);
+    end
+    start    = tx.symbol_count;
+    good     = scoreboard.frames_ok;
+    bad      = scoreboard.frames_bad;
+    last_hit = -1;
+
+    // Relock, with bad frames only among those hit
+    while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 3000) begin
+      @(posedge clk);
+      if (last_hit < 0 && tx.symbol_count >= start + 64) last_hit = frames.frame_count - 1;
+      if (scoreboard.frames_bad != bad) begin
+        int hit_end = (last_hit < 0) ? frames.frame_count - 1 : last_hit;
+        bad = scoreboard.frames_bad;
+        if (scoreboard.last_match >= first_hit && scoreboard.last_match <= hit_end) excused++;
+        else check(0, $sformatf("bad frame %0d outside frames %0d to %0d of the %s step",
+                                scoreboard.last_match, first_hit, hit_end, names[step]));
+      end
+    end
+    check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a %s step",
+                                                      tx.symbol_count - start, names[step]));
+  end
+
+  note(scoreboard.summary());
+  check(scoreboard.frames_bad == excused, $sformatf("%0d bad frames, %0d of them hit by a step",
+                                                    scoreboard.frames_bad, excused));
 endtask
 
 // Lock held for 20,000 symbols at exactly 4 samples per symbol: no frame

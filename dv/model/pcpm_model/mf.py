@@ -101,6 +101,7 @@ class MatchedFilter:
     index: int = 0
     run: list = field(default_factory=list)
     number: int = 0
+    next_tag: int = 0
     symbols: list = field(default_factory=list)
     history: list = field(default_factory=list)
     results: list = field(default_factory=list)
@@ -114,6 +115,7 @@ class MatchedFilter:
         self.index = 0
         self.run = []
         self.number = 0
+        self.next_tag = 0
         self.history = []
 
     def sample(self, i, q, phase, parity):
@@ -142,7 +144,9 @@ class MatchedFilter:
                 values = [correlate(i, q, self.rom[0][bank, prev, u], self.rom[1][bank, prev, u])
                           for u in range(4)]
                 beats.append((hyp, prev, values))
-        symbol = Symbol(self.number % 256, self.number, base, parity, beats)
+        tag = self.next_tag + ((self.next_tag ^ parity) & 1)
+        self.next_tag = tag + 1
+        symbol = Symbol(tag % 256, self.number, base, parity, beats)
         self.number += 1
         self.symbols.append(symbol)
         self.history.append(symbol)

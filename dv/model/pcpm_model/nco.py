@@ -74,8 +74,8 @@ def pll_error(yon_re, yon_im):
 class NcoControls:
     index_pair: int = 0
     fll_gain: int = 12
-    pll_kp_acq: int = 4
-    pll_ki_acq: int = 12
+    pll_kp_acq: int = 2
+    pll_ki_acq: int = 9
     pll_kp_trk: int = 6
     pll_ki_trk: int = 16
     fll_en: bool = False
@@ -97,8 +97,8 @@ class Nco:
         self.freq = 0
         self.acc = 0
         self.phase = 0
-        self.word = 0
         self.ramp = ramp_constants(0)[0]
+        self.word = (self.ramp << 24) & MASK32
         self.rot = ramp_constants(0)[1:]
         self.prev = (0, 0)
         self.fsum = 0

@@ -38,10 +38,10 @@ def sat(value, bits):
 @dataclass
 class SyncRegs:
     enable: bool = True
-    tim_kp_acq: int = 5
-    tim_ki_acq: int = 12
-    tim_kp_trk: int = 7
-    tim_ki_trk: int = 16
+    tim_kp_acq: int = 3
+    tim_ki_acq: int = 11
+    tim_kp_trk: int = 5
+    tim_ki_trk: int = 13
     search_dwell: int = 128
     fll_dwell: int = 500
     pll_dwell: int = 500
@@ -202,10 +202,10 @@ class Sync:
         if inputs.res is not None and not clear:
             winner, margin = inputs.res
             lead = margin if self.hyp == 0 else -margin
-            against = winner != self.hyp
-            strong = against and lead >= regs.res_switch
+            firm = winner == self.hyp and -lead >= regs.res_switch
+            strong = winner != self.hyp and lead >= regs.res_switch
             self.schedule(c + RESOLVER_DELAY - 1, "resolver", int(not strong))
-            self.schedule(c + REPORT_DELAY, "report", (against, strong))
+            self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.srch is not None:
             self.schedule(c + TICK_DELAY, "tick", (inputs.srch[0], inputs.srch[1], inputs.fll_err))
 
@@ -269,7 +269,14 @@ class Sync:
             if tick:
                 self.search_tick(c, tick, regs)
             return
+        firm = report_seen is not None and report_seen[0]
+        strong = report_seen is not None and report_seen[1]
         if state == FLL:
+            if strong:
+                self.switch(c)
+            if firm or strong:
+                self.go(PLL)
+                return
             if tick:
                 self.ticks += 1
                 settled = regs.fll_settle != 0 and abs(tick[2]) < regs.fll_settle
@@ -278,18 +285,19 @@ class Sync:
                     self.go(PLL)
             return
         if state == PLL:
+            if strong:
+                self.switch(c)
             if tick:
                 self.ticks += 1
                 if self.ticks >= max(regs.pll_dwell, 1):
                     self.go(VERIFY)
             return
         if state == VERIFY:
-            if report_seen is not None and report_seen[1]:
-                self.hyp ^= 1
-                self.switched = True
+            if strong:
+                self.switch(c)
                 self.go(PLL)
                 return
-            cleared = fell or (report_seen is not None and report_seen[0])
+            cleared = fell or (report_seen is not None and not firm)
             if cleared:
                 self.verify_ok = False
             if tick:
@@ -305,7 +313,7 @@ class Sync:
                 self.go(LOST)
             return
         if state == LOST:
-            cleared = fell or (report_seen is not None and report_seen[0])
+            cleared = fell or (report_seen is not None and not firm)
             if cleared:
                 self.verify_ok = False
             if tick:
@@ -324,6 +332,15 @@ class Sync:
                     self.go(TRACK)
                 elif self.lost_ticks >= max(regs.lost_timeout, 1):
                     self.go(SEARCH)
+
+    def switch(self, c):
+        # The switching report leaves the resolver flag set, so its own clear,
+        # due one clock later, is turned into a set.
+        self.hyp ^= 1
+        self.switched = True
+        when = c + RESOLVER_DELAY - 1 - REPORT_DELAY
+        self.events[when] = [("resolver", 1) if kind == "resolver" else (kind, value)
+                             for kind, value in self.events[when]]
 
     def search_tick(self, c, tick, regs):
         s = self.search
@@ -355,5 +372,7 @@ class Sync:
             s["slips"] -= 1
             self.slip_at.add(c + RETURN_SLIP_DELAY - TICK_DELAY)
             return
-        self.hyp = s["hyp"]
+        # Below dwell 3 the return takes a whole symbol more, which swaps the parity
+        # of every later symbol and with it the bank of each hypothesis.
+        self.hyp = s["hyp"] ^ int(s["index"] < 3)
         self.go(FLL)

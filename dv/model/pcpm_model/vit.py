@@ -203,7 +203,10 @@ class Viterbi:
             return
         g = {hyp: growth, self.held[0]: self.held[2]}
         self.held = None
-        self.res_sum = max(-RES_LIMIT, min(RES_LIMIT - 1, self.res_sum + g[1] - g[0]))
+        difference = g[1] - g[0]
+        if self.index_pair == 2:
+            difference //= 4
+        self.res_sum = max(-RES_LIMIT, min(RES_LIMIT - 1, self.res_sum + difference))
         self.res_count += 1
         if self.res_count >= max(self.res_window, 1):
             self.reports.append((int(self.res_sum > 0), self.res_sum))
