@@ -239,7 +239,6 @@ module pcpm_in #(
   assign in_dc_i = in_dc_est_i[DC_W-1:DC_FRAC_W];
   assign in_dc_q = in_dc_est_q[DC_W-1:DC_FRAC_W];
 
-
   reg                    in_v_s3;
   reg signed [   SW-1:0] in_g_i_s3;
   reg signed [   SW-1:0] in_g_q_s3;

@@ -121,7 +121,6 @@ module pcpm_sync (
     end
   end
 
-
   pcpm_sync_lock #(
       .HIGH_GOOD(1)
   ) u_car_lock (
