@@ -322,7 +322,7 @@ The fields of STATUS are listed below. They are read live.
      - Meaning
    * - ``[2:0]``
      - ACQ_STATE
-     - Acquisition state: 0 IDLE, 1 SEARCH, 2 FLL, 3 PLL, 4 VERIFY,
+     - Acquisition state: 0 IDLE, 1 SEARCH, 2 FINE, 3 PLL, 4 VERIFY,
        5 TRACK, 6 LOST
    * - ``[3]``
      - CAR_LOCK
@@ -459,7 +459,7 @@ given number of bits.
    * - 0x090
      - NCO_FLL
      - 0x0000_000C
-     - ``[4:0]`` FLL gain shift
+     - ``[4:0]`` stored only, with no effect in this design
    * - 0x094
      - PLL_ACQ
      - 0x0000_0902
@@ -480,9 +480,9 @@ given number of bits.
      - As TIM_ACQ, in tracking
    * - 0x0A4
      - ACQ_DWELL1
-     - 0x01F4_0080
-     - ``[15:0]`` search dwell per symbol phase, ``[31:16]`` FLL dwell
-       (symbols)
+     - 0x0100_0180
+     - ``[15:0]`` coarse search dwell per symbol phase, ``[31:16]`` fine
+       search dwell (symbols). Each dwell follows a guard of 8 symbols.
    * - 0x0A8
      - ACQ_DWELL2
      - 0x0100_01F4
@@ -517,8 +517,7 @@ given number of bits.
    * - 0x0C4
      - FLL_SETTLE
      - 0x0000_0020
-     - ``[15:0]`` threshold on the filtered FLL error below which the FLL
-       is settled
+     - ``[15:0]`` stored only, with no effect in this design
 
 4.5 Measurements
 ----------------

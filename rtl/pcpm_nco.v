@@ -8,17 +8,17 @@ module pcpm_nco (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [ 1:0] reg_index_pair,
-    input  wire [ 4:0] reg_fll_gain,
     input  wire [ 4:0] reg_pll_kp_acq,
     input  wire [ 4:0] reg_pll_ki_acq,
     input  wire [ 4:0] reg_pll_kp_trk,
     input  wire [ 4:0] reg_pll_ki_trk,
     input  wire        reg_commit_acq,
-    input  wire        sync_fll_en,
     input  wire        sync_pll_en,
     input  wire        sync_gear,
     input  wire        sync_freq_hold,
     input  wire        sync_loop_clear,
+    input  wire        sync_freq_load,
+    input  wire [31:0] sync_freq_word,
     input  wire        rsmp_valid,
     input  wire [15:0] rsmp_i,
     input  wire [15:0] rsmp_q,
@@ -32,8 +32,7 @@ module pcpm_nco (
     output reg  [15:0] nco_q,
     output reg  [ 1:0] nco_sym_phase,
     output reg         nco_parity,
-    output wire [31:0] nco_freq,
-    output wire [15:0] nco_fll_err
+    output wire [31:0] nco_freq
 );
 
   `include "pcpm_defs.vh"
@@ -47,7 +46,6 @@ module pcpm_nco (
 
   localparam integer ROUND_SHIFT = 15;
   localparam integer LOOP_SHIFT = 14;
-  localparam integer FLL_SHIFT = 20;
   localparam signed [15:0] ERR_MAX = 16'sd32767;
   localparam signed [15:0] ERR_MIN = -16'sd32767;
   localparam signed [33:0] FREQ_MAX = 34'sh0_7FFF_FFFF;
@@ -262,57 +260,6 @@ module pcpm_nco (
   end
 
   // ==========================================================================
-  // Frequency discriminator
-  // ==========================================================================
-  wire        fll_sym_valid;
-  wire [19:0] fll_sym_err;
-
-  pcpm_nco_fll u_fll (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .nco_clear     (nco_clear),
-      .reg_index_pair(reg_index_pair),
-      .nco_valid     (nco_valid),
-      .nco_i         (nco_i),
-      .nco_q         (nco_q),
-      .nco_sym_phase (nco_sym_phase),
-      .fll_sym_valid (fll_sym_valid),
-      .fll_sym_err   (fll_sym_err),
-      .fll_err_filt  (nco_fll_err)
-  );
-
-  // ==========================================================================
-  // FLL increment
-  // ==========================================================================
-  wire signed [39:0] nco_fll_wide = {{20{fll_sym_err[19]}}, fll_sym_err} <<< FLL_SHIFT;
-
-  reg                nco_fll_valid_s0;
-  reg signed  [39:0] nco_fll_inc_s0;
-  reg                nco_fll_valid_s1;
-  reg signed  [31:0] nco_fll_inc_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nco_fll_valid_s0 <= 1'b0;
-      nco_fll_inc_s0   <= 40'sd0;
-      nco_fll_valid_s1 <= 1'b0;
-      nco_fll_inc_s1   <= 32'sd0;
-    end else if (nco_clear) begin
-      nco_fll_valid_s0 <= 1'b0;
-      nco_fll_inc_s0   <= 40'sd0;
-      nco_fll_valid_s1 <= 1'b0;
-      nco_fll_inc_s1   <= 32'sd0;
-    end else begin
-      nco_fll_valid_s0 <= fll_sym_valid & sync_fll_en;
-      nco_fll_inc_s0   <= nco_fll_wide >>> reg_fll_gain;
-      nco_fll_valid_s1 <= nco_fll_valid_s0;
-      if (nco_fll_inc_s0 > 40'sh00_7FFF_FFFF) nco_fll_inc_s1 <= 32'h7FFF_FFFF;
-      else if (nco_fll_inc_s0 < -40'sh00_8000_0000) nco_fll_inc_s1 <= 32'h8000_0000;
-      else nco_fll_inc_s1 <= nco_fll_inc_s0[31:0];
-    end
-  end
-
-  // ==========================================================================
   // PLL phase detector
   // ==========================================================================
   // Beyond 90 degrees of error the imaginary part folds back, so the error
@@ -385,10 +332,10 @@ module pcpm_nco (
   // ==========================================================================
   // Frequency integrator
   // ==========================================================================
+  // A load from the search replaces the word and drops a PLL increment of
+  // the same clock.
   reg nco_inc_valid_s2;
   reg signed [32:0] nco_inc_s2;
-  wire signed [32:0] nco_fll_term_s1 = nco_fll_valid_s1 ? {nco_fll_inc_s1[31], nco_fll_inc_s1} : 33'sd0;
-  wire signed [32:0] nco_pll_term_s1 = nco_pll_valid_s1 ? {nco_pll_inc_s1[31], nco_pll_inc_s1} : 33'sd0;
   wire signed [33:0] nco_freq_sum_s2 = {nco_freq_int[31], nco_freq_int[31], nco_freq_int}
                                      + {nco_inc_s2[32], nco_inc_s2};
 
@@ -402,9 +349,11 @@ module pcpm_nco (
       nco_inc_s2       <= 33'sd0;
       nco_freq_int     <= 32'sd0;
     end else begin
-      nco_inc_valid_s2 <= nco_fll_valid_s1 | nco_pll_valid_s1;
-      nco_inc_s2       <= nco_fll_term_s1 + nco_pll_term_s1;
-      if (nco_inc_valid_s2 && !sync_freq_hold) begin
+      nco_inc_valid_s2 <= nco_pll_valid_s1;
+      nco_inc_s2       <= {nco_pll_inc_s1[31], nco_pll_inc_s1};
+      if (sync_freq_load) begin
+        nco_freq_int <= sync_freq_word;
+      end else if (nco_inc_valid_s2 && !sync_freq_hold) begin
         if (nco_freq_sum_s2 > FREQ_MAX) nco_freq_int <= 32'h7FFF_FFFF;
         else if (nco_freq_sum_s2 < FREQ_MIN) nco_freq_int <= 32'h8000_0000;
         else nco_freq_int <= nco_freq_sum_s2[31:0];

@@ -58,7 +58,6 @@ module pcpm_reg (
     output wire [ 7:0] reg_imp_max_run,
     output wire        reg_imp_enable,
     output wire [15:0] reg_imp_lockout,
-    output wire [ 4:0] reg_fll_gain,
     output wire [ 4:0] reg_pll_kp_acq,
     output wire [ 4:0] reg_pll_ki_acq,
     output wire [ 4:0] reg_pll_kp_trk,
@@ -68,7 +67,7 @@ module pcpm_reg (
     output wire [ 4:0] reg_tim_kp_trk,
     output wire [ 4:0] reg_tim_ki_trk,
     output wire [15:0] reg_search_dwell,
-    output wire [15:0] reg_fll_dwell,
+    output wire [15:0] reg_fine_dwell,
     output wire [15:0] reg_pll_dwell,
     output wire [15:0] reg_verify_win,
     output wire [15:0] reg_lost_timeout,
@@ -84,7 +83,6 @@ module pcpm_reg (
     output wire [15:0] reg_trl_off,
     output wire [15:0] reg_res_window,
     output wire [15:0] reg_res_switch,
-    output wire [15:0] reg_fll_settle,
 
     // Status and events
     input wire        rsmp_sym_start,
@@ -313,7 +311,6 @@ module pcpm_reg (
       .reg_imp_max_run    (reg_imp_max_run),
       .reg_imp_enable     (reg_imp_enable),
       .reg_imp_lockout    (reg_imp_lockout),
-      .reg_fll_gain       (reg_fll_gain),
       .reg_pll_kp_acq     (reg_pll_kp_acq),
       .reg_pll_ki_acq     (reg_pll_ki_acq),
       .reg_pll_kp_trk     (reg_pll_kp_trk),
@@ -323,7 +320,7 @@ module pcpm_reg (
       .reg_tim_kp_trk     (reg_tim_kp_trk),
       .reg_tim_ki_trk     (reg_tim_ki_trk),
       .reg_search_dwell   (reg_search_dwell),
-      .reg_fll_dwell      (reg_fll_dwell),
+      .reg_fine_dwell     (reg_fine_dwell),
       .reg_pll_dwell      (reg_pll_dwell),
       .reg_verify_win     (reg_verify_win),
       .reg_lost_timeout   (reg_lost_timeout),
@@ -338,8 +335,7 @@ module pcpm_reg (
       .reg_trl_on         (reg_trl_on),
       .reg_trl_off        (reg_trl_off),
       .reg_res_window     (reg_res_window),
-      .reg_res_switch     (reg_res_switch),
-      .reg_fll_settle     (reg_fll_settle)
+      .reg_res_switch     (reg_res_switch)
   );
 
   // Counter order follows the register addresses

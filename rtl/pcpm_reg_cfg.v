@@ -50,7 +50,6 @@ module pcpm_reg_cfg (
     output wire [ 7:0] reg_imp_max_run,
     output wire        reg_imp_enable,
     output wire [15:0] reg_imp_lockout,
-    output wire [ 4:0] reg_fll_gain,
     output wire [ 4:0] reg_pll_kp_acq,
     output wire [ 4:0] reg_pll_ki_acq,
     output wire [ 4:0] reg_pll_kp_trk,
@@ -60,7 +59,7 @@ module pcpm_reg_cfg (
     output wire [ 4:0] reg_tim_kp_trk,
     output wire [ 4:0] reg_tim_ki_trk,
     output wire [15:0] reg_search_dwell,
-    output wire [15:0] reg_fll_dwell,
+    output wire [15:0] reg_fine_dwell,
     output wire [15:0] reg_pll_dwell,
     output wire [15:0] reg_verify_win,
     output wire [15:0] reg_lost_timeout,
@@ -75,8 +74,7 @@ module pcpm_reg_cfg (
     output wire [15:0] reg_trl_on,
     output wire [15:0] reg_trl_off,
     output wire [15:0] reg_res_window,
-    output wire [15:0] reg_res_switch,
-    output wire [15:0] reg_fll_settle
+    output wire [15:0] reg_res_switch
 );
 
   `include "pcpm_defs.vh"
@@ -385,7 +383,6 @@ module pcpm_reg_cfg (
   assign reg_imp_max_run  = direct_in_imp[23:16];
   assign reg_imp_enable   = direct_in_imp[24];
   assign reg_imp_lockout  = direct_in_lockout[15:0];
-  assign reg_fll_gain     = direct_nco_fll[4:0];
   assign reg_pll_kp_acq   = direct_pll_acq[4:0];
   assign reg_pll_ki_acq   = direct_pll_acq[12:8];
   assign reg_pll_kp_trk   = direct_pll_trk[4:0];
@@ -395,7 +392,7 @@ module pcpm_reg_cfg (
   assign reg_tim_kp_trk   = direct_tim_trk[4:0];
   assign reg_tim_ki_trk   = direct_tim_trk[12:8];
   assign reg_search_dwell = direct_acq_dwell1[15:0];
-  assign reg_fll_dwell    = direct_acq_dwell1[31:16];
+  assign reg_fine_dwell   = direct_acq_dwell1[31:16];
   assign reg_pll_dwell    = direct_acq_dwell2[15:0];
   assign reg_verify_win   = direct_acq_dwell2[31:16];
   assign reg_lost_timeout = direct_acq_lost[15:0];
@@ -411,19 +408,19 @@ module pcpm_reg_cfg (
   assign reg_trl_off      = direct_lock_trl[31:16];
   assign reg_res_window   = direct_resolver[15:0];
   assign reg_res_switch   = direct_resolver[31:16];
-  assign reg_fll_settle   = direct_fll_settle[15:0];
 
-  // Bits outside the fields are constant zero
+  // Bits outside the fields are constant zero. NCO_FLL and FLL_SETTLE are
+  // stored for software and drive nothing.
   wire reg_cfg_unused = &{1'b0, shadow_rate[31:10], shadow_rate[7], shadow_index[31:2],
                           shadow_bit_map[31:8], shadow_sync_cfg[31:28], shadow_sync_cfg[23:20],
                           shadow_sync_cfg[15:14], shadow_sync_cfg[7], shadow_frame_len[31:16],
                           shadow_frame_len[2:0], shadow_trellis[31:11], shadow_trellis[7],
                           direct_in_dc[31:9], direct_in_dc[7:4], direct_in_agc[31:25],
-                          direct_in_imp[31:25], direct_in_lockout[31:16], direct_nco_fll[31:5],
+                          direct_in_imp[31:25], direct_in_lockout[31:16], direct_nco_fll,
                           direct_pll_acq[31:13], direct_pll_acq[7:5], direct_pll_trk[31:13],
                           direct_pll_trk[7:5], direct_tim_acq[31:13], direct_tim_acq[7:5],
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
-                          direct_fll_settle[31:16]};
+                          direct_fll_settle};
 
 endmodule
 

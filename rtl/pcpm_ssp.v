@@ -31,6 +31,7 @@ module pcpm_ssp (
     input  wire          vit_acs_done,
     input  wire          vit_acs_hyp,
     input  wire          sync_hyp_sel,
+    input  wire          srch_rot_bank,
     output reg           ssp_bm_valid,
     output reg           ssp_bm_hyp,
     output reg  [   7:0] ssp_bm_sym_id,
@@ -43,8 +44,10 @@ module pcpm_ssp (
     output wire [  17:0] ssp_yl_re,
     output wire [  17:0] ssp_yl_im,
     output reg           ssp_srch_valid,
-    output reg  [  19:0] ssp_srch_a,
-    output reg  [  19:0] ssp_srch_b
+    output reg           ssp_rot_valid,
+    output reg  [   7:0] ssp_rot_sym_id,
+    output wire [1151:0] ssp_rot_re,
+    output wire [1151:0] ssp_rot_im
 );
 
   `include "pcpm_defs.vh"
@@ -54,10 +57,8 @@ module pcpm_ssp (
   // ==========================================================================
   localparam integer CW = PCPM_CORR_W;
   localparam integer BW = PCPM_BM_W;
-  localparam integer SW = PCPM_SRCH_W;
   localparam integer ROT_LAT = 6;
   localparam integer BANK_W = 64 * CW;  // {a, u, label} per hypothesis
-  localparam integer MAG_W = CW + 1;
 
   // ==========================================================================
   // Input register
@@ -90,9 +91,9 @@ module pcpm_ssp (
   // ==========================================================================
   // Label rotations, one rotator per symbol U(n)
   // ==========================================================================
-  wire [     3:0] ssp_rot_valid;
-  wire [4*CW-1:0] ssp_rot_re    [0:3];
-  wire [4*CW-1:0] ssp_rot_im    [0:3];
+  wire [     3:0] ssp_lane_valid;
+  wire [4*CW-1:0] ssp_lane_re    [0:3];
+  wire [4*CW-1:0] ssp_lane_im    [0:3];
 
   genvar gu;
   generate
@@ -103,26 +104,33 @@ module pcpm_ssp (
           .rot_in_valid (ssp_beat_valid_s0),
           .rot_in_re    (ssp_beat_re_s0[CW*gu+:CW]),
           .rot_in_im    (ssp_beat_im_s0[CW*gu+:CW]),
-          .rot_out_valid(ssp_rot_valid[gu]),
-          .rot_out_re   (ssp_rot_re[gu]),
-          .rot_out_im   (ssp_rot_im[gu])
+          .rot_out_valid(ssp_lane_valid[gu]),
+          .rot_out_re   (ssp_lane_re[gu]),
+          .rot_out_im   (ssp_lane_im[gu])
       );
     end
   endgenerate
 
   // tags beside the rotators
-  reg [11*ROT_LAT-1:0] ssp_beat_tag_pipe;
+  localparam integer TAG_W = 12;
+
+  reg [TAG_W*ROT_LAT-1:0] ssp_beat_tag_pipe;
 
   always @(posedge clk) begin
     ssp_beat_tag_pipe <= {
-      ssp_beat_tag_pipe[11*ROT_LAT-12:0], ssp_beat_hyp_s0, ssp_beat_prev_s0, ssp_beat_sym_s0
+      ssp_beat_tag_pipe[TAG_W*(ROT_LAT-1)-1:0],
+      ssp_beat_last_s0,
+      ssp_beat_hyp_s0,
+      ssp_beat_prev_s0,
+      ssp_beat_sym_s0
     };
   end
 
-  wire                 ssp_rot_hyp = ssp_beat_tag_pipe[11*ROT_LAT-1];
-  wire    [       1:0] ssp_rot_prev = ssp_beat_tag_pipe[11*ROT_LAT-2-:2];
-  wire    [       7:0] ssp_rot_sym = ssp_beat_tag_pipe[11*ROT_LAT-4-:8];
-  wire                 ssp_rot_write = &ssp_rot_valid;
+  wire                 ssp_rot_last = ssp_beat_tag_pipe[TAG_W*ROT_LAT-1];
+  wire                 ssp_rot_hyp = ssp_beat_tag_pipe[TAG_W*ROT_LAT-2];
+  wire    [       1:0] ssp_rot_prev = ssp_beat_tag_pipe[TAG_W*ROT_LAT-3-:2];
+  wire    [       7:0] ssp_rot_sym = ssp_beat_tag_pipe[TAG_W*ROT_LAT-5-:8];
+  wire                 ssp_rot_write = &ssp_lane_valid;
 
   // ==========================================================================
   // Rotated correlation banks
@@ -142,11 +150,11 @@ module pcpm_ssp (
       for (u = 0; u < 4; u = u + 1) begin
         for (l = 0; l < 4; l = l + 1) begin
           if (ssp_rot_hyp) begin
-            ssp_bank_re_b[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_rot_re[u][CW*l+:CW];
-            ssp_bank_im_b[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_rot_im[u][CW*l+:CW];
+            ssp_bank_re_b[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_lane_re[u][CW*l+:CW];
+            ssp_bank_im_b[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_lane_im[u][CW*l+:CW];
           end else begin
-            ssp_bank_re_a[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_rot_re[u][CW*l+:CW];
-            ssp_bank_im_a[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_rot_im[u][CW*l+:CW];
+            ssp_bank_re_a[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_lane_re[u][CW*l+:CW];
+            ssp_bank_im_a[CW*(16*ssp_rot_prev+4*u+l)+:CW] <= ssp_lane_im[u][CW*l+:CW];
           end
         end
       end
@@ -249,103 +257,56 @@ module pcpm_ssp (
   end
 
   // ==========================================================================
-  // Noncoherent search metric
+  // Search bank port
   // ==========================================================================
-  reg               ssp_srch_valid_s1;
-  reg               ssp_srch_valid_s2;
-  reg               ssp_srch_valid_s3;
-  reg               ssp_srch_valid_s4;
-  reg [        3:0] ssp_srch_tag_s1;
-  reg [        3:0] ssp_srch_tag_s2;
-  reg [        3:0] ssp_srch_tag_s3;
-  reg [        3:0] ssp_srch_tag_s4;
-  reg [   8*CW-1:0] ssp_srch_abs_s1;
-  reg [4*MAG_W-1:0] ssp_srch_mag_s2;
-  reg [2*MAG_W-1:0] ssp_srch_max_s3;
-  reg [  MAG_W-1:0] ssp_srch_max_s4;
-  reg [  MAG_W-1:0] ssp_srch_acc_a;
-  reg [  MAG_W-1:0] ssp_srch_acc_b;
-
-  function [CW-1:0] magnitude;
-    input [CW-1:0] value;
-    begin
-      magnitude = value[CW-1] ? -value : value;
-    end
-  endfunction
-
-  function [MAG_W-1:0] larger;
-    input [MAG_W-1:0] first;
-    input [MAG_W-1:0] second;
-    begin
-      larger = (second > first) ? second : first;
-    end
-  endfunction
-
-  integer c;
-
+  // Both banks of a symbol are complete in the clock after its last beat is
+  // written, and the next symbol's beats come at least 8 clocks later.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ssp_srch_valid_s1 <= 1'b0;
-      ssp_srch_valid_s2 <= 1'b0;
-      ssp_srch_valid_s3 <= 1'b0;
-      ssp_srch_valid_s4 <= 1'b0;
+      ssp_rot_valid <= 1'b0;
     end else begin
-      ssp_srch_valid_s1 <= ssp_beat_valid_s0;
-      ssp_srch_valid_s2 <= ssp_srch_valid_s1;
-      ssp_srch_valid_s3 <= ssp_srch_valid_s2;
-      ssp_srch_valid_s4 <= ssp_srch_valid_s3;
+      ssp_rot_valid <= ssp_rot_write & ssp_rot_last;
     end
   end
 
   always @(posedge clk) begin
-    ssp_srch_tag_s1 <= {ssp_beat_hyp_s0, ssp_beat_last_s0, ssp_beat_prev_s0};
-    ssp_srch_tag_s2 <= ssp_srch_tag_s1;
-    ssp_srch_tag_s3 <= ssp_srch_tag_s2;
-    ssp_srch_tag_s4 <= ssp_srch_tag_s3;
-    for (c = 0; c < 4; c = c + 1) begin
-      ssp_srch_abs_s1[CW*(2*c)+:CW] <= magnitude(ssp_beat_re_s0[CW*c+:CW]);
-      ssp_srch_abs_s1[CW*(2*c+1)+:CW] <= magnitude(ssp_beat_im_s0[CW*c+:CW]);
-      ssp_srch_mag_s2[MAG_W*c+:MAG_W] <= {1'b0, ssp_srch_abs_s1[CW*(2*c)+:CW]}
-          + {1'b0, ssp_srch_abs_s1[CW*(2*c+1)+:CW]};
+    if (ssp_rot_write && ssp_rot_last) begin
+      ssp_rot_sym_id <= ssp_rot_sym;
     end
-    ssp_srch_max_s3[0+:MAG_W] <= larger(ssp_srch_mag_s2[0+:MAG_W], ssp_srch_mag_s2[MAG_W+:MAG_W]);
-    ssp_srch_max_s3[MAG_W+:MAG_W] <= larger(
-        ssp_srch_mag_s2[2*MAG_W+:MAG_W], ssp_srch_mag_s2[3*MAG_W+:MAG_W]
-    );
-    ssp_srch_max_s4 <= larger(ssp_srch_max_s3[0+:MAG_W], ssp_srch_max_s3[MAG_W+:MAG_W]);
   end
 
-  // the first beat of each hypothesis (U(n-1) = 0) restarts its maximum
-  wire ssp_srch_hyp = ssp_srch_tag_s4[3];
-  wire ssp_srch_last = ssp_srch_tag_s4[2];
-  wire ssp_srch_first = (ssp_srch_tag_s4[1:0] == 2'd0);
-  wire [MAG_W-1:0] ssp_srch_new_a = ssp_srch_first ? ssp_srch_max_s4 : larger(
-      ssp_srch_acc_a, ssp_srch_max_s4
-  );
-  wire [MAG_W-1:0] ssp_srch_new_b = ssp_srch_first ? ssp_srch_max_s4 : larger(
-      ssp_srch_acc_b, ssp_srch_max_s4
-  );
+  // Exception to the flop-output rule: the selected bank leaves through a
+  // plain multiplexer so that pcpm_srch can copy both banks in two clocks.
+  wire [BANK_W-1:0] ssp_show_re = srch_rot_bank ? ssp_bank_re_b : ssp_bank_re_a;
+  wire [BANK_W-1:0] ssp_show_im = srch_rot_bank ? ssp_bank_im_b : ssp_bank_im_a;
+
+  // bank entry {a, u, label} leaves as entry {label, a, u}
+  genvar gl;
+  genvar ga;
+  genvar gb;
+  generate
+    for (gl = 0; gl < 4; gl = gl + 1) begin : g_show_l
+      for (ga = 0; ga < 4; ga = ga + 1) begin : g_show_a
+        for (gb = 0; gb < 4; gb = gb + 1) begin : g_show_u
+          assign ssp_rot_re[CW*(16*gl+4*ga+gb)+:CW] = ssp_show_re[CW*(16*ga+4*gb+gl)+:CW];
+          assign ssp_rot_im[CW*(16*gl+4*ga+gb)+:CW] = ssp_show_im[CW*(16*ga+4*gb+gl)+:CW];
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Symbol tick
+  // ==========================================================================
+  reg [3:0] ssp_tick_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ssp_srch_acc_a <= {MAG_W{1'b0}};
-      ssp_srch_acc_b <= {MAG_W{1'b0}};
+      ssp_tick_pipe  <= 4'd0;
       ssp_srch_valid <= 1'b0;
-      ssp_srch_a     <= {SW{1'b0}};
-      ssp_srch_b     <= {SW{1'b0}};
     end else begin
-      ssp_srch_valid <= ssp_srch_valid_s4 & ssp_srch_last;
-      if (ssp_srch_valid_s4) begin
-        if (ssp_srch_hyp) begin
-          ssp_srch_acc_b <= ssp_srch_new_b;
-        end else begin
-          ssp_srch_acc_a <= ssp_srch_new_a;
-        end
-      end
-      if (ssp_srch_valid_s4 & ssp_srch_last) begin
-        ssp_srch_a <= {{(SW - MAG_W) {1'b0}}, ssp_srch_hyp ? ssp_srch_acc_a : ssp_srch_new_a};
-        ssp_srch_b <= {{(SW - MAG_W) {1'b0}}, ssp_srch_hyp ? ssp_srch_new_b : ssp_srch_acc_b};
-      end
+      ssp_tick_pipe  <= {ssp_tick_pipe[2:0], ssp_beat_valid_s0 & ssp_beat_last_s0};
+      ssp_srch_valid <= ssp_tick_pipe[3];
     end
   end
 

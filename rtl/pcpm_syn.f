@@ -11,7 +11,6 @@ rtl/pcpm_mf.v
 rtl/pcpm_mf_el.v
 rtl/pcpm_mf_rom.v
 rtl/pcpm_nco.v
-rtl/pcpm_nco_fll.v
 rtl/pcpm_nco_sincos.v
 rtl/pcpm_reg.v
 rtl/pcpm_reg_cfg.v

@@ -97,7 +97,6 @@ module pcpm_top #(
   wire [7:0]                 reg_imp_max_run;
   wire                       reg_imp_enable;
   wire [15:0]                reg_imp_lockout;
-  wire [4:0]                 reg_fll_gain;
   wire [4:0]                 reg_pll_kp_acq;
   wire [4:0]                 reg_pll_ki_acq;
   wire [4:0]                 reg_pll_kp_trk;
@@ -107,7 +106,7 @@ module pcpm_top #(
   wire [4:0]                 reg_tim_kp_trk;
   wire [4:0]                 reg_tim_ki_trk;
   wire [15:0]                reg_search_dwell;
-  wire [15:0]                reg_fll_dwell;
+  wire [15:0]                reg_fine_dwell;
   wire [15:0]                reg_pll_dwell;
   wire [15:0]                reg_verify_win;
   wire [15:0]                reg_lost_timeout;
@@ -123,7 +122,6 @@ module pcpm_top #(
   wire [15:0]                reg_trl_off;
   wire [15:0]                reg_res_window;
   wire [15:0]                reg_res_switch;
-  wire [15:0]                reg_fll_settle;
 
   // ==========================================================================
   // Unit outputs
@@ -155,7 +153,6 @@ module pcpm_top #(
   wire [1:0]                 nco_sym_phase;
   wire                       nco_parity;
   wire [PCPM_NCO_W-1:0]      nco_freq;
-  wire [PCPM_FLLERR_W-1:0]   nco_fll_err;
 
   // pcpm_mf
   wire                       mf_valid;
@@ -189,8 +186,23 @@ module pcpm_top #(
   wire [PCPM_Y_W-1:0]        ssp_yl_re;
   wire [PCPM_Y_W-1:0]        ssp_yl_im;
   wire                       ssp_srch_valid;
-  wire [PCPM_SRCH_W-1:0]     ssp_srch_a;
-  wire [PCPM_SRCH_W-1:0]     ssp_srch_b;
+  wire                       ssp_rot_valid;
+  wire [PCPM_SYMID_W-1:0]    ssp_rot_sym_id;
+  wire [PCPM_ROT_W-1:0]      ssp_rot_re;
+  wire [PCPM_ROT_W-1:0]      ssp_rot_im;
+
+  // pcpm_srch
+  wire                       srch_rot_bank;
+  wire                       srch_done;
+  wire [3:0]                 srch_index;
+  wire                       srch_hyp;
+  wire [PCPM_SCORE_W-1:0]    srch_contrast;
+  // Verify increments are not used by the controller yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       srch_inc_valid;
+  wire [PCPM_METRIC_W-1:0]   srch_peak_inc;
+  wire [PCPM_METRIC_W-1:0]   srch_res_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // pcpm_vit
   wire [PCPM_NUM_STATES*PCPM_PHASE_W-1:0] vit_surv_phase_a;
@@ -214,11 +226,14 @@ module pcpm_top #(
   // pcpm_sync
   wire [PCPM_ACQ_W-1:0]      sync_state;
   wire                       sync_dc_freeze;
-  wire                       sync_fll_en;
   wire                       sync_pll_en;
   wire                       sync_gear;
   wire                       sync_freq_hold;
   wire                       sync_loop_clear;
+  wire [1:0]                 sync_srch_mode;
+  wire                       sync_srch_start;
+  wire                       sync_freq_load;
+  wire [PCPM_NCO_W-1:0]      sync_freq_word;
   wire [PCPM_TCORR_W-1:0]    sync_timing_corr;
   wire [31:0]                sync_timing_int;
   wire                       sync_slip;
@@ -307,17 +322,17 @@ module pcpm_top #(
       .clk             (clk),
       .rst_n           (dp_rst_n),
       .reg_index_pair  (reg_index_pair),
-      .reg_fll_gain    (reg_fll_gain),
       .reg_pll_kp_acq  (reg_pll_kp_acq),
       .reg_pll_ki_acq  (reg_pll_ki_acq),
       .reg_pll_kp_trk  (reg_pll_kp_trk),
       .reg_pll_ki_trk  (reg_pll_ki_trk),
       .reg_commit_acq  (reg_commit_acq),
-      .sync_fll_en     (sync_fll_en),
       .sync_pll_en     (sync_pll_en),
       .sync_gear       (sync_gear),
       .sync_freq_hold  (sync_freq_hold),
       .sync_loop_clear (sync_loop_clear),
+      .sync_freq_load  (sync_freq_load),
+      .sync_freq_word  (sync_freq_word),
       .rsmp_valid      (rsmp_valid),
       .rsmp_i          (rsmp_i),
       .rsmp_q          (rsmp_q),
@@ -331,8 +346,7 @@ module pcpm_top #(
       .nco_q           (nco_q),
       .nco_sym_phase   (nco_sym_phase),
       .nco_parity      (nco_parity),
-      .nco_freq        (nco_freq),
-      .nco_fll_err     (nco_fll_err)
+      .nco_freq        (nco_freq)
   );
 
   // ==========================================================================
@@ -400,6 +414,7 @@ module pcpm_top #(
       .vit_acs_done     (vit_acs_done),
       .vit_acs_hyp      (vit_acs_hyp),
       .sync_hyp_sel     (sync_hyp_sel),
+      .srch_rot_bank    (srch_rot_bank),
       .ssp_bm_valid     (ssp_bm_valid),
       .ssp_bm_hyp       (ssp_bm_hyp),
       .ssp_bm_sym_id    (ssp_bm_sym_id),
@@ -412,8 +427,39 @@ module pcpm_top #(
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
       .ssp_srch_valid   (ssp_srch_valid),
-      .ssp_srch_a       (ssp_srch_a),
-      .ssp_srch_b       (ssp_srch_b)
+      .ssp_rot_valid    (ssp_rot_valid),
+      .ssp_rot_sym_id   (ssp_rot_sym_id),
+      .ssp_rot_re       (ssp_rot_re),
+      .ssp_rot_im       (ssp_rot_im)
+  );
+
+  // ==========================================================================
+  // Frequency search
+  // ==========================================================================
+  pcpm_srch u_srch (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .reg_index_pair   (reg_index_pair),
+      .reg_search_dwell (reg_search_dwell),
+      .reg_fine_dwell   (reg_fine_dwell),
+      .reg_coarse_step  (PCPM_COARSE_STEP),
+      .reg_fine_step    (PCPM_FINE_STEP),
+      .reg_side_step    (PCPM_SIDE_STEP),
+      .sync_srch_mode   (sync_srch_mode),
+      .sync_srch_start  (sync_srch_start),
+      .sync_hyp_sel     (sync_hyp_sel),
+      .ssp_rot_valid    (ssp_rot_valid),
+      .ssp_rot_sym_id   (ssp_rot_sym_id),
+      .ssp_rot_re       (ssp_rot_re),
+      .ssp_rot_im       (ssp_rot_im),
+      .srch_rot_bank    (srch_rot_bank),
+      .srch_done        (srch_done),
+      .srch_index       (srch_index),
+      .srch_hyp         (srch_hyp),
+      .srch_contrast    (srch_contrast),
+      .srch_inc_valid   (srch_inc_valid),
+      .srch_peak_inc    (srch_peak_inc),
+      .srch_res_inc     (srch_res_inc)
   );
 
   // ==========================================================================
@@ -465,8 +511,8 @@ module pcpm_top #(
       .reg_tim_ki_acq    (reg_tim_ki_acq),
       .reg_tim_kp_trk    (reg_tim_kp_trk),
       .reg_tim_ki_trk    (reg_tim_ki_trk),
-      .reg_search_dwell  (reg_search_dwell),
-      .reg_fll_dwell     (reg_fll_dwell),
+      .reg_coarse_step   (PCPM_COARSE_STEP),
+      .reg_fine_step     (PCPM_FINE_STEP),
       .reg_pll_dwell     (reg_pll_dwell),
       .reg_verify_win    (reg_verify_win),
       .reg_lost_timeout  (reg_lost_timeout),
@@ -481,7 +527,6 @@ module pcpm_top #(
       .reg_trl_on        (reg_trl_on),
       .reg_trl_off       (reg_trl_off),
       .reg_res_switch    (reg_res_switch),
-      .reg_fll_settle    (reg_fll_settle),
       .ssp_dec_valid     (ssp_dec_valid),
       .ssp_yon_re        (ssp_yon_re),
       .ssp_yon_im        (ssp_yon_im),
@@ -490,21 +535,25 @@ module pcpm_top #(
       .ssp_yl_re         (ssp_yl_re),
       .ssp_yl_im         (ssp_yl_im),
       .ssp_srch_valid    (ssp_srch_valid),
-      .ssp_srch_a        (ssp_srch_a),
-      .ssp_srch_b        (ssp_srch_b),
+      .srch_done         (srch_done),
+      .srch_index        (srch_index),
+      .srch_hyp          (srch_hyp),
+      .srch_contrast     (srch_contrast),
       .vit_res_valid     (vit_res_valid),
       .vit_res_winner    (vit_res_winner),
       .vit_res_margin    (vit_res_margin),
       .vit_metric_valid  (vit_metric_valid),
       .vit_metric_inc    (vit_metric_inc),
-      .nco_fll_err       (nco_fll_err),
       .sync_state        (sync_state),
       .sync_dc_freeze    (sync_dc_freeze),
-      .sync_fll_en       (sync_fll_en),
       .sync_pll_en       (sync_pll_en),
       .sync_gear         (sync_gear),
       .sync_freq_hold    (sync_freq_hold),
       .sync_loop_clear   (sync_loop_clear),
+      .sync_srch_mode    (sync_srch_mode),
+      .sync_srch_start   (sync_srch_start),
+      .sync_freq_load    (sync_freq_load),
+      .sync_freq_word    (sync_freq_word),
       .sync_timing_corr  (sync_timing_corr),
       .sync_timing_int   (sync_timing_int),
       .sync_slip         (sync_slip),
@@ -604,7 +653,6 @@ module pcpm_top #(
       .reg_imp_max_run    (reg_imp_max_run),
       .reg_imp_enable     (reg_imp_enable),
       .reg_imp_lockout    (reg_imp_lockout),
-      .reg_fll_gain       (reg_fll_gain),
       .reg_pll_kp_acq     (reg_pll_kp_acq),
       .reg_pll_ki_acq     (reg_pll_ki_acq),
       .reg_pll_kp_trk     (reg_pll_kp_trk),
@@ -614,7 +662,7 @@ module pcpm_top #(
       .reg_tim_kp_trk     (reg_tim_kp_trk),
       .reg_tim_ki_trk     (reg_tim_ki_trk),
       .reg_search_dwell   (reg_search_dwell),
-      .reg_fll_dwell      (reg_fll_dwell),
+      .reg_fine_dwell     (reg_fine_dwell),
       .reg_pll_dwell      (reg_pll_dwell),
       .reg_verify_win     (reg_verify_win),
       .reg_lost_timeout   (reg_lost_timeout),
@@ -630,7 +678,6 @@ module pcpm_top #(
       .reg_trl_off        (reg_trl_off),
       .reg_res_window     (reg_res_window),
       .reg_res_switch     (reg_res_switch),
-      .reg_fll_settle     (reg_fll_settle),
       .rsmp_sym_start     (rsmp_sym_start),
       .sync_state         (sync_state),
       .sync_carrier_lock  (sync_carrier_lock),

@@ -420,8 +420,39 @@ The following are not yet settled:
   the lock detectors.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
-* ``pcpm_ssp`` overwrites its banks as the next symbol's beats arrive. The
-  unit documents must settle whether the banks are held or copied.
 * The 100 ppm clock error, phase noise and the Doppler ramp of the
   acceptance test were not applied. The requirement gives no ramp value.
 * Implementation loss with all loops closed is not measured here.
+
+9. Integration status
+=====================
+
+SEARCH and FINE run on ``pcpm_srch`` in the chain, and the lag-product FLL
+and the noncoherent search metric are removed from it. The rest of the plan
+is not yet built, and the differences are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Verify
+     - Still judged by the three lock flags and the resolver reports. The
+       verify increments of ``pcpm_srch`` are wired to the top but unused,
+       and ``sync_srch_mode`` never selects the verify grid
+   * - ACQ_GRID, ACQ_SIDE, ACQ_VERIFY
+     - Not mapped. The grid steps are the constants ``PCPM_COARSE_STEP``,
+       ``PCPM_FINE_STEP`` and ``PCPM_SIDE_STEP`` of ``pcpm_defs.vh``, at the
+       reset values of section 6.3. The register test of the top-level
+       testbench still expects 0x0C8 to be unmapped
+   * - NCO_FLL, FLL_SETTLE
+     - Still mapped and stored, with no effect, because the register model
+       of the top-level testbench still holds them
+   * - ACQ_DWELL1
+     - Reset value 0x0100_0180 as planned, with ``[31:16]`` the fine dwell
+
+With these changes every one of 16 seeds of each index pair passed the
+cold-start test of the top-level testbench at the default channel (30 dB Eb/N0, 1%
+offset, 100 ppm) and at an offset of 2% of the symbol rate, against 87 of
+96 with the FLL.

@@ -11,14 +11,13 @@ once per sample by a frequency word, the sum of the loop frequency
 integrator and the tilt ramp of the committed index pair. Each sample is
 rotated by exp(−jθ), where θ is the accumulator plus a phase offset that
 collects the proportional kicks of the PLL. The frequency integrator is
-shared: the FLL drives it during acquisition, and the integral path of the
-PLL drives it from the PLL state onward. It has three parts:
+shared. ``pcpm_sync`` loads it with the result of the frequency search
+during acquisition, and the integral path of the PLL drives it from the PLL
+state onward. It has two parts:
 
 * ``pcpm_nco``: frequency word, phase accumulator, derotator, PLL phase
   detector and loop filter, frequency integrator.
 * ``pcpm_nco_sincos``: quarter-wave sine table and quadrant fold.
-* ``pcpm_nco_fll``: lag-product frequency discriminator, symbol sum and the
-  settling filter behind ``nco_fll_err``.
 
 Phases are in units of 2^−32 cycle and frequencies in 2^−32 cycle per
 sample. All arithmetic is two's complement. ⌊x⌋ is the floor, so an
@@ -46,10 +45,6 @@ document.
      - in
      - 2
      - Index pair, selects the ramp (3 acts as 0)
-   * - ``reg_fll_gain``
-     - in
-     - 5
-     - FLL gain shift G
    * - ``reg_pll_kp_acq``, ``reg_pll_ki_acq``
      - in
      - 5, 5
@@ -62,10 +57,10 @@ document.
      - in
      - 1
      - Clears the loops, like ``sync_loop_clear``
-   * - ``sync_fll_en``, ``sync_pll_en``
+   * - ``sync_pll_en``
      - in
-     - 1, 1
-     - Close the FLL, close the PLL
+     - 1
+     - Closes the PLL
    * - ``sync_gear``
      - in
      - 1
@@ -77,7 +72,11 @@ document.
    * - ``sync_loop_clear``
      - in
      - 1
-     - Clears the integrator, the phase and the FLL state
+     - Clears the integrator and the phase
+   * - ``sync_freq_load``, ``sync_freq_word``
+     - in
+     - 1, 32
+     - Loads the frequency integrator (section 4)
    * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``, ``rsmp_sym_phase``,
        ``rsmp_parity``
      - in
@@ -96,10 +95,6 @@ document.
      - out
      - 32
      - Frequency integrator F, signed, without the ramp
-   * - ``nco_fll_err``
-     - out
-     - 16
-     - Filtered FLL error, signed (section 4.3)
 
 3. Derotation
 =============
@@ -187,116 +182,20 @@ almost all of the 0.4 dB implementation-loss budget to the detector and the
 loops. The 15-bit amplitude adds less than 0.2 LSB. A finer table would
 halve an error that is already negligible, so 64 entries were kept.
 
-4. Frequency discriminator
-==========================
+4. Frequency load
+=================
 
-4.1 Lag product
----------------
-
-Every derotated output y_n = (y_I, y_Q) forms a lag product with the output
-before it, y_{n−1}, whatever their tags. Reset sets the previous output to
-zero, and a clear does not change it. The product is scaled and saturated
-to 16 bits,
-
-.. math::
-
-   z_{re} = \mathrm{sat}\left(\left\lfloor\frac{y_I p_I + y_Q p_Q + 2^{13}}{2^{14}}\right\rfloor\right),
-   \qquad
-   z_{im} = \mathrm{sat}\left(\left\lfloor\frac{y_Q p_I - y_I p_Q + 2^{13}}{2^{14}}\right\rfloor\right),
-
-where (p_I, p_Q) = y_{n−1}. Because the derotation adds the tilt ramp, the
-lag product carries a known rotation of −2πR/256 per sample. It is rotated
-back, and only the imaginary part is kept:
-
-.. math::
-
-   e_n = \left\lfloor\frac{z_{im} C_R + z_{re} S_R + 2^{14}}{2^{15}}\right\rfloor .
-
-The constants are listed below, round(32767 cos) and round(32767 sin) of
-2πR/256.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - ``reg_index_pair``
-     - R
-     - C_R
-     - S_R
-   * - 0, 3
-     - −27
-     - 25832
-     - −20159
-   * - 1
-     - −33
-     - 22594
-     - −23731
-   * - 2
-     - −57
-     - 5602
-     - −32285
-
-The constants are registered from ``reg_index_pair``, one clock after it
-changes.
-
-4.2 Symbol sum
---------------
-
-The e_n of one symbol are summed in 20 bits. The sum closes on the output
-whose ``nco_sym_phase`` is 3 and restarts at zero. That symbol error E is
-presented 6 clocks after the output with phase 3 (``nco_valid`` of that
-output in clock m, E in clock m + 6). For a tone of amplitude A and
-frequency error δ rad per sample, E ≈ 4 (A²/2^14) sin δ, about 10,000·δ at
-A = 6,400. Because E is an integer, a clean carrier leaves the loop within
-about 2e−5 cycle per sample of the true frequency. A clear empties the sum
-and drops the products in flight.
-
-4.3 Settling filter
--------------------
-
-``nco_fll_err`` is a leaky mean of E over about 64 symbols, held in a
-28-bit register M with 6 fraction bits:
-
-.. math::
-
-   M \leftarrow M + \left(E - \lfloor M / 64 \rfloor\right), \qquad
-   \texttt{nco\_fll\_err} = \mathrm{sat}_{16}\left(\lfloor M / 64 \rfloor\right).
-
-The update uses the M of the clock of E. M takes its new value 2 clocks
-after E, and ``nco_fll_err`` 3 clocks after E. The magnitude of
-M stays below 64 times the largest \|E\| plus 64, so M cannot overflow. It
-runs whether or not the FLL is enabled and is cleared by a clear.
-
-With modulated data the lag phase carries the data phase walk, which
-averages out only slowly. With random quaternary data at h near 0.3 the
-filtered error has a standard deviation of several hundred, so the settle
-threshold is met only on a clean carrier, and the FLL dwell normally ends
-the FLL state.
+``sync_freq_load`` high in a clock sets F to ``sync_freq_word`` at the end
+of that clock, and ``nco_freq`` shows it in the next. The search gives the
+offset in 2^−16 cycle per symbol, and at 4 samples per symbol the word is
+that offset times 2^14. A load takes priority over a PLL increment that
+reaches the update clock together with it, which is then lost, and also over
+``sync_freq_hold``. A clear in the same clock wins over the load.
 
 5. Carrier loops
 ================
 
-5.1 FLL increment
------------------
-
-When E is presented with ``sync_fll_en`` high, the increment
-
-.. math::
-
-   \Delta_F = \mathrm{sat}_{32}\left(\left\lfloor E \cdot 2^{20} / 2^{G} \right\rfloor\right)
-
-is formed, G being ``reg_fll_gain`` at that clock, and reaches the
-integrator as in section 5.4. The first-order loop gain per symbol is about
-2^(20−G)·1.46e−5 at A = 6,400, times the mean of cos of the data lag phase.
-At the default G = 12 this is 0.0037, a time constant near 300 symbols.
-
-With random data, F wanders because the data phase walk averages out only
-slowly. On the quaternary CPM-like signal of the testbench (rectangular
-pulse, h = 9/32) its standard deviation was 0.0022 cycle per sample (0.9% of
-the symbol rate) at G = 12 and 0.0011 at G = 14. The FLL thus narrows a 2%
-offset to about 1%, and the PLL must pull in from there.
-
-5.2 PLL phase error
+5.1 PLL phase error
 -------------------
 
 On ``ssp_dec_valid`` with ``sync_pll_en`` high, the error e is taken from
@@ -321,7 +220,7 @@ so the error is pinned to full scale instead.
 The shifts kp and ki are taken in the same clock, the tracking pair when
 ``sync_gear`` is high and the acquisition pair otherwise.
 
-5.3 PLL filter
+5.2 PLL filter
 --------------
 
 With w = e·2^14 (32 bits signed), the proportional and integral terms are
@@ -334,19 +233,18 @@ With w = e·2^14 (32 bits signed), the proportional and integral terms are
 P is the phase offset of section 3.1. For ``ssp_dec_valid`` in clock d, P
 changes in clock d + 3 and is used by a sample presented in that clock.
 
-5.4 Frequency integrator
+5.3 Frequency integrator
 ------------------------
 
-The FLL and PLL increments are added in 33 bits (an increment absent in a
-clock counts as zero) and then to F with saturation:
+The PLL increment is added to F with saturation:
 
 .. math::
 
-   F \leftarrow \min\left(\max\left(F + \Delta_F + \Delta_P,\ -2^{31}\right),\ 2^{31} - 1\right).
+   F \leftarrow \min\left(\max\left(F + \Delta_P,\ -2^{31}\right),\ 2^{31} - 1\right).
 
 F never wraps, which the bound checker asserts. The update is skipped while
 ``sync_freq_hold`` is high in the update clock. ``nco_freq`` shows F. The
-timing of an update is listed below, counted from the clock of E or of
+timing of an update is listed below, counted from the clock of
 ``ssp_dec_valid``.
 
 .. list-table::
@@ -357,24 +255,18 @@ timing of an update is listed below, counted from the clock of E or of
      - Update clock
      - ``nco_freq``
      - W
-   * - FLL (E in clock m + 6)
-     - m + 9
-     - m + 10
-     - m + 11
    * - PLL (``ssp_dec_valid`` in d)
      - d + 3
      - d + 4
      - d + 5
 
-An FLL and a PLL increment that reach the update clock together are applied
-as one sum. ``sync_freq_hold`` is sampled in the update clock.
+``sync_freq_hold`` is sampled in the update clock.
 
-5.5 Clear
+5.4 Clear
 ---------
 
 ``sync_loop_clear`` or ``reg_commit_acq`` high in a clock sets F, A and P to
-zero at the end of that clock, empties the FLL symbol sum and settling
-filter, and drops every increment in flight. A sample presented in the clear
+zero at the end of that clock and drops every increment in flight. A sample presented in the clear
 clock still uses the old A and P, and the next one uses θ = 0.
 
 6. Gains
@@ -417,7 +309,7 @@ The phase detector repeats every 2π/16, because the trellis absorbs a
 phase error of one survivor-phase step as a change of path. The PLL
 therefore pulls in an offset directly only while it stays below about
 K_p/32 cycles per symbol, 0.5% of the symbol rate at the acquisition gains,
-and the FLL alone leaves more than that on modulated data. The acquisition
+so the fine search must leave less than that. The acquisition
 pair is set as wide as the loop delay allows. The delay from a sample to
 its correction is up to D + 4 symbols at the top rate, and the crossover
 near 0.15 rad per symbol leaves about 25° of phase margin at D = 2 and less
@@ -452,14 +344,11 @@ model follows this document. The cases are listed below.
        samples
    * - ``tilt_ramp_pair0`` to ``pair3``
      - Bit-exact output of a constant input under each ramp
-   * - ``fll_error_sign``
-     - Sign and size of ``nco_fll_err`` with the loop open
-   * - ``fll_tone_plus_2pct``, ``fll_tone_minus_2pct``, ``fll_tone_pair1``,
-       ``fll_tone_pair2``
-     - F within 5e−5 cycle per sample of the offset after 1,000 symbols,
-       ±2% with pair 0 and 1.6% with pairs 1 and 2
-   * - ``fll_cpm_plus_2pct``, ``fll_cpm_minus_2pct``
-     - Mean F within 0.0015 cycle per sample on a quaternary CPM-like signal
+   * - ``freq_load_plus_2pct``, ``freq_load_minus_2pct``
+     - A load sets F exactly, and a tone at the loaded offset leaves F
+       unchanged
+   * - ``load_over_pll``
+     - A load wins over a PLL increment
    * - ``pll_filter_exact``
      - F and P after each update, both gears, the fold and the clamp
    * - ``pll_phase_step``, ``pll_phase_and_frequency_step``,
@@ -469,6 +358,7 @@ model follows this document. The cases are listed below.
    * - ``freq_hold``, ``clear_by_*``
      - Hold, and clear by either strobe
    * - ``freq_saturation``
-     - F reaches a limit without wrapping, also asserted by the checker
+     - F reaches both limits through the PLL integral without wrapping,
+       also asserted by the checker
    * - ``reset_mid_run``
-     - Reset during FLL operation
+     - Reset after a load, with a tone running

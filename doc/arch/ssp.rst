@@ -12,10 +12,11 @@ hypothesis. When a bank is complete and the trellis has returned the
 survivor phases of the previous symbol, 16 four-way multiplexers pick the
 quadrant of each state and the 64 metrics leave in one clock. The unit also
 rotates the decided pair's on-time, early and late correlations for the
-loops and forms the noncoherent search metric. It has three parts:
+loops and shows its banks to the frequency search ``pcpm_srch``. It has
+three parts:
 
 * ``pcpm_ssp``: beat register, label rotators, banks, issue control, label
-  multiplexers and search metric.
+  multiplexers and search bank port.
 * ``pcpm_ssp_rot``: rotation of one complex value by 0, π/8, π/4 and 3π/8
   with constant shift-and-add multipliers.
 * ``pcpm_ssp_dec``: rotation of the decided correlations by the decided
@@ -79,6 +80,10 @@ document.
      - in
      - 1
      - Selected hypothesis, issued first
+   * - ``srch_rot_bank``
+     - in
+     - 1
+     - Bank shown on ``ssp_rot_re`` and ``ssp_rot_im``
    * - ``ssp_bm_valid``, ``ssp_bm_hyp``, ``ssp_bm_sym_id``, ``ssp_bm``
      - out
      - 1, 1, 8, 1152
@@ -87,12 +92,21 @@ document.
      - out
      - 1, 18 each
      - Rotated decided correlations Y_on, Y_e and Y_l
-   * - ``ssp_srch_valid``, ``ssp_srch_a``, ``ssp_srch_b``
+   * - ``ssp_srch_valid``
      - out
-     - 1, 20, 20
-     - Search metric of each hypothesis, once per symbol
+     - 1
+     - Symbol tick, once per symbol
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``
+     - out
+     - 1, 8
+     - Both banks of one symbol are complete, and its tag
+   * - ``ssp_rot_re``, ``ssp_rot_im``
+     - out
+     - 1152, 1152
+     - Bank ``srch_rot_bank``, entry e = 16l + 4a + U in ``[18e +: 18]``
 
-Every output is driven from a flop.
+Every output is driven from a flop, except ``ssp_rot_re`` and
+``ssp_rot_im`` (section 5).
 
 3. Label rotation
 =================
@@ -192,16 +206,21 @@ clocks apart, the bank is issued 11 clocks before the next symbol's
 first beat of the same hypothesis is written. The unit is fully pipelined on
 the beat stream and needs no other input register.
 
-5. Search metric
-================
+5. Search bank port
+===================
 
-For each beat the unit forms \|Re\| + \|Im\| of the four unrotated correlations
-(19 bits, unsigned) and keeps their maximum. The beat with U(n−1) = 0
-restarts the running maximum of its hypothesis, and the other beats raise
-it. At the beat with ``mf_last``, ``ssp_srch_valid`` is raised and
-``ssp_srch_a`` and ``ssp_srch_b`` carry the running maxima of hypotheses A
-and B, zero-extended to 20 bits. Both maxima cover the same symbol when the
-eight beats of a symbol come together and ``mf_last`` marks the eighth.
+``ssp_rot_valid`` is high for one clock when the beat with ``mf_last`` has
+been written, so both banks hold the same symbol, whose ``mf_sym_id`` is on
+``ssp_rot_sym_id``. Entry e = 16l + 4a + U of the port holds W_l(a, U) of
+the bank selected by ``srch_rot_bank`` (0 for hypothesis A). The port is a
+multiplexer straight off the bank registers with no flop, so that
+``pcpm_srch`` can copy one bank in the clock of ``ssp_rot_valid`` and the
+other one in the next. The next symbol's first beat is written at least 8
+clocks after ``ssp_rot_valid``, so both banks are unchanged in those two
+clocks.
+
+``ssp_srch_valid`` is a one-clock tick per symbol at the latency listed in
+section 7.
 
 6. Decided branch
 =================
@@ -288,6 +307,8 @@ strobe is high to the clock in which the output strobe is high.
      - 9
    * - Beat with ``mf_last`` to ``ssp_srch_valid``
      - 6
+   * - Beat with ``mf_last`` to ``ssp_rot_valid``
+     - 9
    * - ``mf_dec_valid`` to ``ssp_dec_valid``
      - 10
 

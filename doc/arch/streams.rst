@@ -97,10 +97,26 @@ The stream signals are listed in the table below.
      - Y_on, Y_e and Y_l: the decided correlations rotated by
        exp(-j 2 pi phase / 16), with Y_e also rotated by exp(-j dR) and Y_l
        by exp(+j dR), where dR is the tilt ramp step of one sample.
-   * - ``ssp_srch_valid``, ``ssp_srch_a``, ``ssp_srch_b``
+   * - ``ssp_srch_valid``
+     - 1
+     - Symbol tick, once per symbol.
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_re``,
+       ``ssp_rot_im``
+     - 1, 8, 64x18 each
+     - Both rotation banks of one symbol are complete. The re and im buses
+       show bank ``srch_rot_bank``, entry 16l + 4a + U in bits
+       ``[18*e +: 18]``, straight from the bank registers.
+   * - ``srch_rot_bank``
+     - 1
+     - Bank that ``pcpm_srch`` reads, 0 for hypothesis A.
+   * - ``srch_done``, ``srch_index``, ``srch_hyp``, ``srch_contrast``
+     - 1, 4, 1, 36
+     - End of a search dwell: the best trellis, its hypothesis and its
+       score less the mean of the scores.
+   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
      - 1, 20, 20
-     - Once per symbol, the largest \|Re\|+\|Im\| over the 16 pairs of
-       each hypothesis.
+     - Verify increments of the search unit, once per symbol, signed. Not
+       used by ``pcpm_sync`` yet.
    * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
      - 1, 1, 24
      - At the end of each resolver window, the winning hypothesis and the
@@ -132,9 +148,16 @@ The control signals from the acquisition controller are listed below.
    * - ``sync_dc_freeze``
      - 1
      - Hold the DC estimate (PLL state onward).
-   * - ``sync_fll_en``, ``sync_pll_en``
-     - 1, 1
-     - Close the frequency loop, close the phase loop.
+   * - ``sync_pll_en``
+     - 1
+     - Close the phase loop.
+   * - ``sync_srch_mode``, ``sync_srch_start``
+     - 2, 1
+     - Grid of the next search dwell (0 off, 1 coarse, 2 fine) and the
+       strobe that starts it.
+   * - ``sync_freq_load``, ``sync_freq_word``
+     - 1, 32
+     - Strobe that loads the NCO frequency integrator with the word.
    * - ``sync_gear``
      - 1
      - 0 selects the acquisition gains, 1 the tracking gains.

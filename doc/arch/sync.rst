@@ -14,8 +14,8 @@ strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has four parts:
 * ``pcpm_sync_tloop``: early-late timing detector and proportional-integral
   loop filter.
 * ``pcpm_sync_lock``: windowed mean with hysteresis, used three times.
-* ``pcpm_sync_ctrl``: acquisition state machine, symbol phase search and
-  resolver handling.
+* ``pcpm_sync_ctrl``: acquisition state machine, sequencing of the
+  frequency search, frequency loads and resolver handling.
 
 All values are two's complement. ⌊x⌋ is the floor, so an arithmetic right
 shift of a negative value rounds toward −∞. sat_n() limits to the range of
@@ -48,8 +48,12 @@ interfaces document.
      - in
      - 5 each
      - Timing loop shifts
-   * - ``reg_search_dwell``, ``reg_fll_dwell``, ``reg_pll_dwell``,
-       ``reg_verify_win``, ``reg_lost_timeout``, ``reg_lost_win``
+   * - ``reg_coarse_step``, ``reg_fine_step``
+     - in
+     - 16, 16
+     - Grid steps of ``pcpm_srch`` in 2^−16 cycle per symbol
+   * - ``reg_pll_dwell``, ``reg_verify_win``, ``reg_lost_timeout``,
+       ``reg_lost_win``
      - in
      - 16 each
      - Dwell lengths in symbols
@@ -66,18 +70,18 @@ interfaces document.
      - in
      - 16
      - Resolver margin that switches the hypothesis
-   * - ``reg_fll_settle``
-     - in
-     - 16
-     - Settled threshold on ``nco_fll_err``
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
      - Decided correlations. The imaginary parts of Y_e and Y_l are unused.
-   * - ``ssp_srch_valid``, ``ssp_srch_a``, ``ssp_srch_b``
+   * - ``ssp_srch_valid``
      - in
-     - 1, 20, 20
-     - Search metrics. ``ssp_srch_valid`` is the symbol tick.
+     - 1
+     - Symbol tick
+   * - ``srch_done``, ``srch_index``, ``srch_hyp``, ``srch_contrast``
+     - in
+     - 1, 4, 1, 36
+     - Dwell result of ``pcpm_srch``
    * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
      - in
      - 1, 1, 24
@@ -86,15 +90,11 @@ interfaces document.
      - in
      - 1, 20
      - Best-metric growth, signed
-   * - ``nco_fll_err``
-     - in
-     - 16
-     - Filtered FLL error, signed
    * - ``sync_state``
      - out
      - 3
      - Acquisition state
-   * - ``sync_dc_freeze``, ``sync_fll_en``, ``sync_pll_en``, ``sync_gear``,
+   * - ``sync_dc_freeze``, ``sync_pll_en``, ``sync_gear``,
        ``sync_freq_hold``, ``sync_out_en``, ``sync_lost``
      - out
      - 1 each
@@ -106,7 +106,15 @@ interfaces document.
    * - ``sync_hyp_sel``
      - out
      - 1
-     - Selected hypothesis
+     - Selected hypothesis, also read by ``pcpm_srch``
+   * - ``sync_srch_mode``, ``sync_srch_start``
+     - out
+     - 2, 1
+     - Grid of the next search dwell (0 off, 1 coarse, 2 fine) and its start
+   * - ``sync_freq_load``, ``sync_freq_word``
+     - out
+     - 1, 32
+     - Loads the NCO frequency integrator
    * - ``sync_timing_corr``, ``sync_timing_int``
      - out
      - 26, 32
@@ -192,7 +200,7 @@ below for K_e = 9,000.
 
 The acquisition pair is overdamped on purpose. Its wide proportional path
 pulls in a symbol phase up to half a symbol off within the PLL dwell,
-because the search metric hardly varies with the phase and often leaves
+because the coarse search resolves the phase only to a quarter of a symbol and can leave
 one. The tracking pair must hold the integrator left by acquisition, which
 can be several times its final value, without the error leaving the
 linear part of the detector. A 100 ppm clock error at 5 samples
@@ -287,14 +295,10 @@ same order. They are listed below.
    * - ``RESOLVER`` margin
      - 0x4000
      -
-     - Lead that switches the hypothesis or ends FLL, and that every report
-       in a verify window must reach. A true lock leads by about 60,000
+     - Lead that switches the hypothesis, and that every report in a verify
+       window must reach. A true lock leads by about 60,000
        over 64 symbols at 30 dB and 40,000 at 10 dB Eb/N0, and a false lock
        rarely passes 25,000.
-   * - ``FLL_SETTLE``
-     - 0x0020
-     -
-     - About 0.2% of the symbol rate on a clean carrier
 
 The windows keep their default of 2^6 symbols, so a dropout is flagged within
 two windows (128 symbols).
@@ -318,7 +322,7 @@ one clock after the decision. The outputs of each state are listed below.
    :widths: 12 12 12 12 12 12 12 16
 
    * - State
-     - fll_en
+     - search grid
      - pll_en, dc_freeze
      - gear
      - freq_hold, lost
@@ -326,7 +330,7 @@ one clock after the decision. The outputs of each state are listed below.
      - timing loop
      - Leaves
    * - IDLE
-     - 0
+     - off
      - 0
      - 0
      - 0
@@ -334,15 +338,15 @@ one clock after the decision. The outputs of each state are listed below.
      - cleared
      - enable
    * - SEARCH
-     - 1
+     - coarse
      - 0
      - 0
      - 0
      - 0
      - stopped
      - 5.4
-   * - FLL
-     - 1
+   * - FINE
+     - fine
      - 0
      - 0
      - 0
@@ -350,7 +354,7 @@ one clock after the decision. The outputs of each state are listed below.
      - stopped
      - 5.5
    * - PLL
-     - 0
+     - off
      - 1
      - 0
      - 0
@@ -358,7 +362,7 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.5
    * - VERIFY
-     - 0
+     - off
      - 1
      - 0
      - 0
@@ -366,7 +370,7 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.6
    * - TRACK
-     - 0
+     - off
      - 1
      - 1
      - 0
@@ -374,7 +378,7 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.7
    * - LOST
-     - 0
+     - off
      - 1
      - 0
      - 1
@@ -400,46 +404,47 @@ of IDLE. A clear discards every value presented in its clock or before, and
 resets the flags to 0 and the resolver flag to 1. Reset leaves the
 controller in IDLE without a strobe.
 
-5.4 Symbol phase search
+5.4 Coarse search
+-----------------
+
+SEARCH runs one coarse dwell of ``pcpm_srch`` at each of the four symbol
+phases. The controller raises ``sync_srch_start`` with ``sync_srch_mode`` =
+1 in the first clock of SEARCH and after each slip, and the unit's own guard
+of 8 symbols lets the matched filter settle. For dwell d = 0 to 3 it keeps
+``srch_index``, ``srch_hyp`` and ``srch_contrast`` from ``srch_done``. The
+result of dwell d becomes the best if d = 0 or its contrast, compared as a
+signed number, exceeds the best so far, so a tie keeps the earlier phase.
+
+After dwells 0, 1 and 2 the controller slips the symbol phase once and
+starts the next dwell in the same clock, 4 clocks after ``srch_done``. After
+dwell 3 it issues (b + 1) mod 4 further slips, one on each tick, 2 clocks
+after its ``ssp_srch_valid``, where b is the best dwell, which brings the
+phase back to that of dwell b. On the next tick it goes to FINE and
+``sync_hyp_sel`` takes the best hypothesis, inverted when b < 3. For b < 3
+the phase is reached four slips (one whole symbol) after dwell b, which
+swaps the parity of every later symbol and so the bank each hypothesis uses.
+SEARCH thus issues 3 + (b + 1) mod 4 slips and lasts 4 (8 + N) + (b + 1) mod
+4 + 1 ticks, N being the search dwell.
+
+5.5 Fine search and PLL
 -----------------------
 
-SEARCH tries the four symbol phases in turn. For d = 0 to 3 it skips a guard
-of 4 ticks, which lets the matched filter settle after a slip, and then
-sums over ``reg_search_dwell`` ticks the metrics A_d = Σ ``ssp_srch_a`` and
-B_d = Σ ``ssp_srch_b`` in 36 bits. The candidate of dwell d is B_d with
-hypothesis B if B_d > A_d, else A_d with hypothesis A. It becomes the best
-if d = 0 or it exceeds the best so far, so a tie keeps the earlier one.
-
-After dwells 0, 1 and 2 the controller slips the symbol phase once, so
-dwell d runs d slips after entry. That ``sync_slip`` comes 4 clocks after
-the ``ssp_srch_valid`` of the last tick of the dwell. After dwell 3 it
-issues (b + 1) mod 4 further slips, one on each tick, 2 clocks after its
-``ssp_srch_valid``, where b is the best dwell, which brings the phase back
-to that of dwell b. On the next tick it goes to FLL and ``sync_hyp_sel``
-takes the best hypothesis, inverted when b < 3. For b < 3 the phase is
-reached four slips (one whole symbol) after dwell b, which swaps the parity
-of every later symbol and so the bank each hypothesis uses. SEARCH thus
-issues 3 + (b + 1) mod 4 slips and lasts 4 (4 + N) + (b + 1) mod 4 + 1
-ticks, N being the dwell.
-
-5.5 FLL and PLL
----------------
+In the first clock of FINE the controller loads the NCO frequency integrator
+with W_c = (2i − 7)·S_c·2^13, i being ``srch_index`` of the best dwell and
+S_c ``reg_coarse_step``, and starts a fine dwell (``sync_srch_mode`` = 2) on
+the new ``sync_hyp_sel``. Three clocks after its ``srch_done`` it goes to
+PLL and loads W_c + (j − 7)·S_f·2^14, j being the fine ``srch_index`` and S_f
+``reg_fine_step``. FINE thus lasts 8 + N ticks, N being the fine dwell. Both
+words are taken modulo 2^32. The frequency is then left to the PLL.
 
 A report is firm when the selected hypothesis leads by at least
 ``reg_res_switch`` (−L ≥ ``reg_res_switch`` with the winner equal to
-``sync_hyp_sel``), and strong as defined in section 4.3.
-
-FLL ends on its dwell ``reg_fll_dwell``, or earlier on the sixteenth
-consecutive tick in FLL with \|``nco_fll_err``\| < ``reg_fll_settle``,
-compared in the clock of ``ssp_srch_valid``, or on a firm or strong
-resolver report. A threshold of 0 never settles. The FLL leaves a residual
-offset of up to about 1% of the symbol rate on modulated data, well outside
-the pull-in of the PLL, but the trellis gives firm reports whenever that
-offset passes near zero, so the report ends FLL at a good moment. A strong
-report also switches ``sync_hyp_sel`` and sets the resolver flag. PLL ends
-on ``reg_pll_dwell``. A strong report in PLL switches ``sync_hyp_sel`` and
-sets the resolver flag, and the dwell goes on. Both states go on to the
-next, FLL to PLL and PLL to VERIFY.
+``sync_hyp_sel``), and strong as defined in section 4.3. A strong report in
+FINE only clears the resolver flag, because the fine dwell runs on one
+hypothesis. PLL ends on ``reg_pll_dwell``. A strong report in PLL switches
+``sync_hyp_sel`` and sets the resolver flag, and the dwell goes on. Every
+change to a state other than SEARCH and FINE raises ``sync_srch_start``
+with ``sync_srch_mode`` = 0, which stops the search unit.
 
 5.6 Verify
 ----------
@@ -479,8 +484,9 @@ are low, the detectors are held clear and the timing outputs are zero.
 
 The unit testbench is run from the repository root with
 ``poppy sim -f dv/unit/sync/files.f --top tb_sync --seed 1``. It drives
-synthetic symbol streams and models the lock detectors and the timing loop
-from this document, comparing them with the outputs on every symbol. The
+synthetic symbol streams, answers each search dwell from a stub of
+``pcpm_srch``, and models the lock detectors and the timing loop from this
+document, comparing them with the outputs on every symbol. The
 cases are listed below.
 
 .. list-table::
@@ -490,16 +496,13 @@ cases are listed below.
    * - Case
      - Check
    * - ``walk_phase*_hyp*``
-     - IDLE to TRACK with the dwell length of every state (FLL ending on
-       its dwell or on a firm report), the number of slips, the hypothesis,
-       the events and the clears, for three phase and hypothesis pairs, then
-       IDLE on disable
-   * - ``fll_settle_exit``
-     - FLL ends after 16 settled ticks, with weak resolver reports
-   * - ``hypothesis_switch_fll``, ``hypothesis_switch_pll``,
+     - IDLE to TRACK with the dwell length of every state, the two frequency
+       loads, the number of slips, the hypothesis, the events and the clears,
+       for three phase and hypothesis pairs, then IDLE on disable
+   * - ``hypothesis_switch_fine``, ``hypothesis_switch_pll``,
        ``hypothesis_switch_verify``
-     - Search picks the wrong hypothesis, and the first strong resolver
-       report switches it in FLL (ending FLL), in PLL (keeping the dwell) or
+     - Search picks the wrong hypothesis. A strong report in FINE leaves it,
+       and the first strong report switches it in PLL (keeping the dwell) or
        in VERIFY (back to PLL)
    * - ``track_lost_track``
      - Signal loss, LOST controls, relock at the end of a verify window

@@ -7,6 +7,7 @@ module pcpm_nco_chk (
     input logic               rst_n,
     input logic               nco_clear,
     input logic               sync_freq_hold,
+    input logic               sync_freq_load,
     input logic               rsmp_valid,
     input logic               nco_valid,
     input logic               nco_inc_valid_s2,
@@ -21,7 +22,7 @@ module pcpm_nco_chk (
   // Frequency integrator saturates
   property p_freq_up;
     @(posedge clk) disable iff (!rst_n)
-      nco_inc_valid_s2 && !sync_freq_hold && !nco_clear && nco_inc_s2 >= 0
+      nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear && nco_inc_s2 >= 0
       |=> nco_freq_int >= $past(
         nco_freq_int
     );
@@ -32,7 +33,7 @@ module pcpm_nco_chk (
 
   property p_freq_down;
     @(posedge clk) disable iff (!rst_n)
-      nco_inc_valid_s2 && !sync_freq_hold && !nco_clear && nco_inc_s2 < 0
+      nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear && nco_inc_s2 < 0
       |=> nco_freq_int <= $past(
         nco_freq_int
     );
@@ -67,20 +68,4 @@ module pcpm_nco_chk (
 
 endmodule
 
-module pcpm_nco_fll_chk (
-    input logic               clk,
-    input logic               rst_n,
-    input logic signed [27:0] fll_filt_acc
-);
-
-  // Settling filter stays inside its proven range
-  a_filt_bound :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-      fll_filt_acc <= 28'sd33554432 && fll_filt_acc >= -28'sd33554432)
-  else $error("FLL settling filter out of range");
-
-endmodule
-
 bind pcpm_nco pcpm_nco_chk u_nco_chk (.*);
-bind pcpm_nco_fll pcpm_nco_fll_chk u_fll_chk (.*);

@@ -9,7 +9,7 @@ module pcpm_sync_chk (
     input logic        sync_out_en,
     input logic        sync_lost,
     input logic        sync_freq_hold,
-    input logic        sync_fll_en,
+    input logic        sync_freq_load,
     input logic        sync_pll_en,
     input logic        sync_slip,
     input logic        sync_ev_lock,
@@ -23,7 +23,8 @@ module pcpm_sync_chk (
 
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] SEARCH = 3'd1;
-  localparam logic [2:0] FLL = 3'd2;
+  localparam logic [2:0] FINE = 3'd2;
+  localparam logic [2:0] PLL = 3'd3;
   localparam logic [2:0] TRACK = 3'd5;
   localparam logic [2:0] LOST = 3'd6;
 
@@ -42,9 +43,15 @@ module pcpm_sync_chk (
       sync_lost == (sync_state == LOST) && sync_freq_hold == (sync_state == LOST))
   else $error("loss flag or frequency hold outside LOST");
 
-  a_loops_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sync_fll_en && sync_pll_en))
-  else $error("FLL and PLL enabled together");
+  a_pll_after_search :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) sync_pll_en |-> sync_state != SEARCH && sync_state != FINE)
+  else $error("PLL enabled during the search");
+
+  a_freq_load :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) sync_freq_load |-> sync_state == FINE || sync_state == PLL)
+  else $error("frequency load outside the search");
 
   a_slip_in_search :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slip |-> sync_state == SEARCH)

@@ -11,15 +11,15 @@ localparam integer PCPM_SMP_W       = 16;  // internal I or Q after the AGC
 localparam integer PCPM_CORR_W      = 18;  // matched-filter correlation, per part
 localparam integer PCPM_BM_W        = 18;  // branch metric
 localparam integer PCPM_Y_W         = 18;  // decided rotated correlations
-localparam integer PCPM_SRCH_W      = 20;  // noncoherent search metric
 localparam integer PCPM_METRIC_W    = 20;  // best-metric growth per symbol
 localparam integer PCPM_MARGIN_W    = 24;  // resolver margin, signed
 localparam integer PCPM_SYMID_W     = 8;   // symbol tag, modulo 256
 localparam integer PCPM_NCO_W       = 32;  // carrier phase accumulator
 localparam integer PCPM_STEP_W      = 32;  // Farrow step, unsigned Q2.30
 localparam integer PCPM_TCORR_W     = 26;  // timing correction, signed, step LSBs
-localparam integer PCPM_FLLERR_W    = 16;  // filtered FLL error, signed
 localparam integer PCPM_GAIN_W      = 16;  // AGC gain, unsigned Q4.12
+localparam integer PCPM_ROT_W       = 1152;  // rotation bank, 64 entries
+localparam integer PCPM_SCORE_W     = 36;  // search score and contrast
 
 // ----------------------------------------------------------------------------
 // Trellis
@@ -58,12 +58,19 @@ localparam integer PCPM_RAMP_5_6    = -33;
 localparam integer PCPM_RAMP_9_10   = -57;
 
 // ----------------------------------------------------------------------------
+// Frequency search grid steps, 2^-16 cycle per symbol
+// ----------------------------------------------------------------------------
+localparam [15:0] PCPM_COARSE_STEP  = 16'd393;  // 0.5997% of Rs
+localparam [15:0] PCPM_FINE_STEP    = 16'd66;   // 0.1007% of Rs
+localparam [15:0] PCPM_SIDE_STEP    = 16'd262;  // 0.3998% of Rs
+
+// ----------------------------------------------------------------------------
 // Acquisition controller states
 // ----------------------------------------------------------------------------
 localparam integer PCPM_ACQ_W       = 3;
 localparam [2:0] PCPM_ACQ_IDLE      = 3'd0;
 localparam [2:0] PCPM_ACQ_SEARCH    = 3'd1;
-localparam [2:0] PCPM_ACQ_FLL       = 3'd2;
+localparam [2:0] PCPM_ACQ_FINE      = 3'd2;
 localparam [2:0] PCPM_ACQ_PLL       = 3'd3;
 localparam [2:0] PCPM_ACQ_VERIFY    = 3'd4;
 localparam [2:0] PCPM_ACQ_TRACK     = 3'd5;

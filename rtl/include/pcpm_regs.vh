@@ -145,7 +145,7 @@ localparam [31:0] PCPM_R_IN_AGC          = 32'h0184_2000;
 localparam [31:0] PCPM_R_IN_IMP          = 32'h0140_0430;
 // IN_LOCKOUT: [15:0] detection lockout after a level step, samples
 localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
-// NCO_FLL: [4:0] gain shift
+// NCO_FLL: [4:0] stored only, no effect
 localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
@@ -153,8 +153,8 @@ localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0902;
 localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_1006;
 localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0B03;
 localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
-// ACQ_DWELL1: [15:0] search dwell per phase, [31:16] FLL dwell (symbols)
-localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h01F4_0080;
+// ACQ_DWELL1: [15:0] coarse dwell per phase, [31:16] fine dwell (symbols)
+localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0100_0180;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_01F4;
 // ACQ_LOST: [15:0] lost timeout, [31:16] lost retry window (symbols)
@@ -167,5 +167,5 @@ localparam [31:0] PCPM_R_LOCK_TIM        = 32'h4000_3000;
 localparam [31:0] PCPM_R_LOCK_TRL        = 32'h1000_2000;
 // RESOLVER: [15:0] window (symbols), [31:16] switch margin
 localparam [31:0] PCPM_R_RESOLVER        = 32'h4000_0040;
-// FLL_SETTLE: [15:0] settled threshold on the filtered FLL error
+// FLL_SETTLE: [15:0] stored only, no effect
 localparam [31:0] PCPM_R_FLL_SETTLE      = 32'h0000_0020;

@@ -60,8 +60,13 @@ module tb_det;
   wire [17:0] ssp_yl_re;
   wire [17:0] ssp_yl_im;
   wire ssp_srch_valid;
-  wire [19:0] ssp_srch_a;
-  wire [19:0] ssp_srch_b;
+  wire ssp_rot_valid;
+  wire [7:0] ssp_rot_sym_id;
+  wire [1151:0] ssp_rot_re;
+  wire [1151:0] ssp_rot_im;
+  logic srch_rot_bank = 1'b0;
+  logic rot_first = 1'b0;
+  logic rot_second = 1'b0;
   wire [63:0] vit_surv_phase_a;
   wire [63:0] vit_surv_phase_b;
   wire vit_acs_done;
@@ -105,6 +110,7 @@ module tb_det;
       .vit_acs_done    (vit_acs_done),
       .vit_acs_hyp     (vit_acs_hyp),
       .sync_hyp_sel    (sync_hyp_sel),
+      .srch_rot_bank   (srch_rot_bank),
       .ssp_bm_valid    (ssp_bm_valid),
       .ssp_bm_hyp      (ssp_bm_hyp),
       .ssp_bm_sym_id   (ssp_bm_sym_id),
@@ -117,8 +123,10 @@ module tb_det;
       .ssp_yl_re       (ssp_yl_re),
       .ssp_yl_im       (ssp_yl_im),
       .ssp_srch_valid  (ssp_srch_valid),
-      .ssp_srch_a      (ssp_srch_a),
-      .ssp_srch_b      (ssp_srch_b)
+      .ssp_rot_valid   (ssp_rot_valid),
+      .ssp_rot_sym_id  (ssp_rot_sym_id),
+      .ssp_rot_re      (ssp_rot_re),
+      .ssp_rot_im      (ssp_rot_im)
   );
 
   pcpm_vit u_vit (
@@ -311,8 +319,14 @@ module tb_det;
   } res_item_t;
 
   bm_item_t exp_bm[2][$];
-  longint exp_srch_a[$];
-  longint exp_srch_b[$];
+  typedef struct {
+    int sym;
+    longint re[2][4][4][4];
+    longint im[2][4][4][4];
+  } rot_item_t;
+
+  rot_item_t exp_rot[$];
+  int exp_tick[$];
   longint exp_inc[$];
   res_item_t exp_res[$];
   tent_item_t exp_tent[$];
@@ -599,8 +613,7 @@ module tb_det;
     longint z_re[2][4][4];
     longint z_im[2][4][4];
     longint inc[2];
-    longint best_a;
-    longint best_b;
+    rot_item_t rot;
     int first;
     int sym_id;
 
@@ -608,23 +621,19 @@ module tb_det;
     tx_correlate(u_now, z_re, z_im);
     tx_data.push_back(u_now);
 
-    // expected search metrics
+    // expected rotation banks and symbol tick
+    rot.sym = sym_id;
     for (int h = 0; h < 2; h++) begin
-      longint top;
-      top = 0;
-      for (int a = 0; a < 4; a++) begin
-        for (int u = 0; u < 4; u++) begin
-          longint mag;
-          mag = (z_re[h][a][u] < 0 ? -z_re[h][a][u] : z_re[h][a][u])
-              + (z_im[h][a][u] < 0 ? -z_im[h][a][u] : z_im[h][a][u]);
-          if (mag > top) top = mag;
+      for (int l = 0; l < 4; l++) begin
+        for (int a = 0; a < 4; a++) begin
+          for (int u = 0; u < 4; u++) begin
+            label_rotate(z_re[h][a][u], z_im[h][a][u], l, rot.re[h][l][a][u], rot.im[h][l][a][u]);
+          end
         end
       end
-      if (h == 0) best_a = top;
-      else best_b = top;
     end
-    exp_srch_a.push_back(best_a);
-    exp_srch_b.push_back(best_b);
+    exp_rot.push_back(rot);
+    exp_tick.push_back(sym_id);
 
     // reference model, selected hypothesis first
     inc[m_sel] = model_acs(m_sel, sym_id, z_re[m_sel], z_im[m_sel]);
@@ -660,6 +669,20 @@ module tb_det;
     tx_prev       = u_now;
     tx_sym++;
   endtask
+
+  // ==========================================================================
+  // Rotation bank reader
+  // ==========================================================================
+  // The first bank alternates from symbol to symbol
+  always @(posedge clk) begin
+    rot_second <= ssp_rot_valid;
+    if (rot_second) begin
+      rot_first     <= ~rot_first;
+      srch_rot_bank <= ~rot_first;
+    end else begin
+      srch_rot_bank <= rot_first ^ ssp_rot_valid;
+    end
+  end
 
   // ==========================================================================
   // Output monitors
@@ -703,16 +726,32 @@ module tb_det;
 
       if (ssp_srch_valid) begin
         checks++;
-        if (exp_srch_a.size() == 0) begin
-          fail("unexpected search metric");
+        if (exp_tick.size() == 0) begin
+          fail("unexpected symbol tick");
         end else begin
-          longint ea;
-          longint eb;
-          ea = exp_srch_a.pop_front();
-          eb = exp_srch_b.pop_front();
-          if (ssp_srch_a != ea || ssp_srch_b != eb) begin
-            fail($sformatf("search %0d %0d, expected %0d %0d", ssp_srch_a, ssp_srch_b, ea, eb));
+          void'(exp_tick.pop_front());
+        end
+      end
+
+      // Both banks are read, the first in the valid clock and the other one
+      // in the next, as the search unit copies them.
+      if (ssp_rot_valid || rot_second) begin
+        checks++;
+        if (exp_rot.size() == 0) begin
+          fail("unexpected rotation bank");
+        end else begin
+          if (ssp_rot_valid && ssp_rot_sym_id != 8'(exp_rot[0].sym)) begin
+            fail($sformatf("rotation bank tag %0d, expected %0d", ssp_rot_sym_id, exp_rot[0].sym));
           end
+          for (int e = 0; e < 64; e++) begin
+            if (sext18(ssp_rot_re[18*e+:18]) != exp_rot[0].re[srch_rot_bank][e/16][(e/4)%4][e%4]
+                || sext18(ssp_rot_im[18*e+:18])
+                   != exp_rot[0].im[srch_rot_bank][e/16][(e/4)%4][e%4]) begin
+              fail($sformatf("rotation bank %0d entry %0d", srch_rot_bank, e));
+              break;
+            end
+          end
+          if (rot_second) void'(exp_rot.pop_front());
         end
       end
 
@@ -894,8 +933,8 @@ module tb_det;
   task automatic clear_queues();
     exp_bm[0].delete();
     exp_bm[1].delete();
-    exp_srch_a.delete();
-    exp_srch_b.delete();
+    exp_rot.delete();
+    exp_tick.delete();
     exp_inc.delete();
     exp_res.delete();
     exp_tent.delete();
@@ -1071,14 +1110,14 @@ module tb_det;
 
   task automatic check_drained(input string name);
     checks++;
-    if (exp_bm[0].size() || exp_bm[1].size() || exp_srch_a.size() || exp_inc.size()
+    if (exp_bm[0].size() || exp_bm[1].size() || exp_tick.size() || exp_rot.size() || exp_inc.size()
         || exp_tent.size() || exp_y.size()) begin
       fail($sformatf(
            "%s: outputs missing (bm %0d %0d, search %0d, inc %0d, tent %0d, y %0d)",
            name,
            exp_bm[0].size(),
            exp_bm[1].size(),
-           exp_srch_a.size(),
+           exp_tick.size(),
            exp_inc.size(),
            exp_tent.size(),
            exp_y.size()

@@ -118,7 +118,7 @@ module tb_reg;
       32'h0000_1006,
       32'h0000_0B03,
       32'h0000_0D05,
-      32'h01F4_0080,
+      32'h0100_0180,
       32'h0100_01F4,
       32'h0040_05DC,
       32'h0000_0666,
@@ -210,7 +210,6 @@ module tb_reg;
   wire  [ 7:0] reg_imp_max_run;
   wire         reg_imp_enable;
   wire  [15:0] reg_imp_lockout;
-  wire  [ 4:0] reg_fll_gain;
   wire  [ 4:0] reg_pll_kp_acq;
   wire  [ 4:0] reg_pll_ki_acq;
   wire  [ 4:0] reg_pll_kp_trk;
@@ -220,7 +219,7 @@ module tb_reg;
   wire  [ 4:0] reg_tim_kp_trk;
   wire  [ 4:0] reg_tim_ki_trk;
   wire  [15:0] reg_search_dwell;
-  wire  [15:0] reg_fll_dwell;
+  wire  [15:0] reg_fine_dwell;
   wire  [15:0] reg_pll_dwell;
   wire  [15:0] reg_verify_win;
   wire  [15:0] reg_lost_timeout;
@@ -236,7 +235,6 @@ module tb_reg;
   wire  [15:0] reg_trl_off;
   wire  [15:0] reg_res_window;
   wire  [15:0] reg_res_switch;
-  wire  [15:0] reg_fll_settle;
 
   // Datapath reset as the top builds it: two flops, cleared by SOFT_RST
   always @(posedge clk or negedge rst_n) begin
@@ -299,7 +297,6 @@ module tb_reg;
       .reg_imp_max_run   (reg_imp_max_run),
       .reg_imp_enable    (reg_imp_enable),
       .reg_imp_lockout   (reg_imp_lockout),
-      .reg_fll_gain      (reg_fll_gain),
       .reg_pll_kp_acq    (reg_pll_kp_acq),
       .reg_pll_ki_acq    (reg_pll_ki_acq),
       .reg_pll_kp_trk    (reg_pll_kp_trk),
@@ -309,7 +306,7 @@ module tb_reg;
       .reg_tim_kp_trk    (reg_tim_kp_trk),
       .reg_tim_ki_trk    (reg_tim_ki_trk),
       .reg_search_dwell  (reg_search_dwell),
-      .reg_fll_dwell     (reg_fll_dwell),
+      .reg_fine_dwell     (reg_fine_dwell),
       .reg_pll_dwell     (reg_pll_dwell),
       .reg_verify_win    (reg_verify_win),
       .reg_lost_timeout  (reg_lost_timeout),
@@ -325,7 +322,6 @@ module tb_reg;
       .reg_trl_off       (reg_trl_off),
       .reg_res_window    (reg_res_window),
       .reg_res_switch    (reg_res_switch),
-      .reg_fll_settle    (reg_fll_settle),
       .rsmp_sym_start    (rsmp_sym_start),
       .sync_state        (sync_state),
       .sync_carrier_lock (sync_carrier_lock),
@@ -743,13 +739,13 @@ module tb_reg;
         {d[11][7:0], d[11][15:8], d[11][23:16], d[11][24], d[12][15:0]}) begin
       mismatch("IN_IMP or IN_LOCKOUT outputs", 64'(d[11]), 64'(d[12]));
     end
-    if ({reg_fll_gain, reg_pll_kp_acq, reg_pll_ki_acq, reg_pll_kp_trk, reg_pll_ki_trk,
+    if ({reg_pll_kp_acq, reg_pll_ki_acq, reg_pll_kp_trk, reg_pll_ki_trk,
          reg_tim_kp_acq, reg_tim_ki_acq, reg_tim_kp_trk, reg_tim_ki_trk} !==
-        {d[13][4:0], d[14][4:0], d[14][12:8], d[15][4:0], d[15][12:8], d[16][4:0],
+        {d[14][4:0], d[14][12:8], d[15][4:0], d[15][12:8], d[16][4:0],
          d[16][12:8], d[17][4:0], d[17][12:8]}) begin
       mismatch("loop gain outputs", 64'(d[14]), 64'(d[16]));
     end
-    if ({reg_search_dwell, reg_fll_dwell, reg_pll_dwell, reg_verify_win, reg_lost_timeout,
+    if ({reg_search_dwell, reg_fine_dwell, reg_pll_dwell, reg_verify_win, reg_lost_timeout,
          reg_lost_win} !== {d[18][15:0], d[18][31:16], d[19][15:0], d[19][31:16], d[20][15:0],
                             d[20][31:16]}) begin
       mismatch("dwell outputs", {d[18], d[19]}, 64'(d[20]));
@@ -759,9 +755,8 @@ module tb_reg;
          d[22][15:0], d[22][31:16], d[23][15:0], d[23][31:16], d[24][15:0], d[24][31:16]}) begin
       mismatch("lock detector outputs", {d[22], d[23]}, 64'(d[24]));
     end
-    if ({reg_res_window, reg_res_switch, reg_fll_settle} !==
-        {d[25][15:0], d[25][31:16], d[26][15:0]}) begin
-      mismatch("resolver and FLL outputs", 64'(d[25]), 64'(d[26]));
+    if ({reg_res_window, reg_res_switch} !== {d[25][15:0], d[25][31:16]}) begin
+      mismatch("resolver outputs", 64'(d[25]), 64'(d[26]));
     end
     if (psel && penable && m_ready) begin
       if (pready !== 1'b1) mismatch("pready", 64'(pready), 64'd1);

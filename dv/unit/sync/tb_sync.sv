@@ -12,12 +12,13 @@ module tb_sync;
   localparam int METRIC_OFFSET = 9;
   localparam int RES_OFFSET = 11;
   localparam int RES_PERIOD = 64;
-  localparam int GUARD_TICKS = 4;
-  localparam int SETTLE_TICKS = 16;
+  localparam int GUARD_TICKS = 8;
+  localparam int TRUE_COARSE = 5;
+  localparam int TRUE_FINE = 9;
 
   localparam logic [2:0] IDLE = 3'd0;
   localparam logic [2:0] SEARCH = 3'd1;
-  localparam logic [2:0] FLL = 3'd2;
+  localparam logic [2:0] FINE = 3'd2;
   localparam logic [2:0] PLL = 3'd3;
   localparam logic [2:0] VERIFY = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
@@ -41,7 +42,9 @@ module tb_sync;
   logic [ 4:0] reg_tim_kp_trk = 5'd7;
   logic [ 4:0] reg_tim_ki_trk = 5'd16;
   logic [15:0] reg_search_dwell = 16'd16;
-  logic [15:0] reg_fll_dwell = 16'd40;
+  logic [15:0] reg_fine_dwell = 16'd40;
+  logic [15:0] reg_coarse_step = 16'd393;
+  logic [15:0] reg_fine_step = 16'd66;
   logic [15:0] reg_pll_dwell = 16'd40;
   logic [15:0] reg_verify_win = 16'd64;
   logic [15:0] reg_lost_timeout = 16'd300;
@@ -56,7 +59,6 @@ module tb_sync;
   logic [15:0] reg_trl_on = 16'h2000;
   logic [15:0] reg_trl_off = 16'h1000;
   logic [15:0] reg_res_switch = 16'h4000;
-  logic [15:0] reg_fll_settle = 16'h0020;
 
   // ==========================================================================
   // DUT
@@ -69,22 +71,26 @@ module tb_sync;
   logic [17:0] ssp_yl_re = '0;
   logic [17:0] ssp_yl_im = '0;
   logic        ssp_srch_valid = 1'b0;
-  logic [19:0] ssp_srch_a = '0;
-  logic [19:0] ssp_srch_b = '0;
+  logic        srch_done = 1'b0;
+  logic [ 3:0] srch_index = '0;
+  logic        srch_hyp = 1'b0;
+  logic [35:0] srch_contrast = '0;
   logic        vit_res_valid = 1'b0;
   logic        vit_res_winner = 1'b0;
   logic [23:0] vit_res_margin = '0;
   logic        vit_metric_valid = 1'b0;
   logic [19:0] vit_metric_inc = '0;
-  logic [15:0] nco_fll_err = 16'h1000;
 
   wire  [ 2:0] sync_state;
   wire         sync_dc_freeze;
-  wire         sync_fll_en;
   wire         sync_pll_en;
   wire         sync_gear;
   wire         sync_freq_hold;
   wire         sync_loop_clear;
+  wire  [ 1:0] sync_srch_mode;
+  wire         sync_srch_start;
+  wire         sync_freq_load;
+  wire  [31:0] sync_freq_word;
   wire  [25:0] sync_timing_corr;
   wire  [31:0] sync_timing_int;
   wire         sync_slip;
@@ -107,8 +113,8 @@ module tb_sync;
       .reg_tim_ki_acq   (reg_tim_ki_acq),
       .reg_tim_kp_trk   (reg_tim_kp_trk),
       .reg_tim_ki_trk   (reg_tim_ki_trk),
-      .reg_search_dwell (reg_search_dwell),
-      .reg_fll_dwell    (reg_fll_dwell),
+      .reg_coarse_step  (reg_coarse_step),
+      .reg_fine_step    (reg_fine_step),
       .reg_pll_dwell    (reg_pll_dwell),
       .reg_verify_win   (reg_verify_win),
       .reg_lost_timeout (reg_lost_timeout),
@@ -123,7 +129,6 @@ module tb_sync;
       .reg_trl_on       (reg_trl_on),
       .reg_trl_off      (reg_trl_off),
       .reg_res_switch   (reg_res_switch),
-      .reg_fll_settle   (reg_fll_settle),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_yon_re       (ssp_yon_re),
       .ssp_yon_im       (ssp_yon_im),
@@ -132,21 +137,25 @@ module tb_sync;
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
       .ssp_srch_valid   (ssp_srch_valid),
-      .ssp_srch_a       (ssp_srch_a),
-      .ssp_srch_b       (ssp_srch_b),
+      .srch_done        (srch_done),
+      .srch_index       (srch_index),
+      .srch_hyp         (srch_hyp),
+      .srch_contrast    (srch_contrast),
       .vit_res_valid    (vit_res_valid),
       .vit_res_winner   (vit_res_winner),
       .vit_res_margin   (vit_res_margin),
       .vit_metric_valid (vit_metric_valid),
       .vit_metric_inc   (vit_metric_inc),
-      .nco_fll_err      (nco_fll_err),
       .sync_state       (sync_state),
       .sync_dc_freeze   (sync_dc_freeze),
-      .sync_fll_en      (sync_fll_en),
       .sync_pll_en      (sync_pll_en),
       .sync_gear        (sync_gear),
       .sync_freq_hold   (sync_freq_hold),
       .sync_loop_clear  (sync_loop_clear),
+      .sync_srch_mode   (sync_srch_mode),
+      .sync_srch_start  (sync_srch_start),
+      .sync_freq_load   (sync_freq_load),
+      .sync_freq_word   (sync_freq_word),
       .sync_timing_corr (sync_timing_corr),
       .sync_timing_int  (sync_timing_int),
       .sync_slip        (sync_slip),
@@ -196,7 +205,7 @@ module tb_sync;
   // ==========================================================================
   // The signal is good when the tb says so and the symbol phase reached by
   // the slips equals the true phase. The trellis also wants the right
-  // hypothesis. The search metric favours search_hyp at the true phase.
+  // hypothesis. The search stub favours search_hyp at the true phase.
   bit signal_on = 1'b1;
   int true_phase = 2;
   bit true_hyp = 1'b1;
@@ -236,13 +245,7 @@ module tb_sync;
     vit_res_valid    = 1'b0;
     symbol_clock     = (symbol_clock + 1) % SYMBOL_CLOCKS;
     if (symbol_clock == 0) begin
-      automatic bit at_phase = signal_on && ((slips % 4) == true_phase);
-      automatic bit srch_hyp = search_hyp ^ ((slips / 4) % 2 == 1);
       ssp_srch_valid = 1'b1;
-      ssp_srch_a =
-          20'(20000 + rnd(1000) + ((at_phase && !srch_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
-      ssp_srch_b =
-          20'(20000 + rnd(1000) + ((at_phase && srch_hyp) ? 40000 : 0) + (at_phase ? 10000 : 0));
     end
     if (symbol_clock == DEC_OFFSET) begin
       ssp_dec_valid = 1'b1;
@@ -293,17 +296,68 @@ module tb_sync;
     if (ssp_srch_valid) tick_count <= tick_count + 1;
   end
 
-  longint clock_count = 0;
-  longint fll_report_cycle = -1;
-  longint fll_end_cycle = -1;
-  logic [2:0] fll_last_state = IDLE;
+  // ==========================================================================
+  // Search stub
+  // ==========================================================================
+  // A dwell lasts the guard and the dwell register in symbol ticks, and ends
+  // with a result one clock after its last tick.
+  logic [1:0] stub_mode = 2'd0;
+  bit         stub_hyp_sel = 1'b0;
+  int         stub_left = 0;
+  logic [31:0] load_log[$];
 
   always @(posedge clk) begin
-    clock_count <= clock_count + 1;
-    fll_last_state <= sync_state;
-    if (vit_res_valid && sync_state == FLL) fll_report_cycle <= clock_count;
-    if (fll_last_state == FLL && sync_state != FLL) fll_end_cycle <= clock_count;
+    srch_done <= 1'b0;
+    if (!rst_n) begin
+      stub_left <= 0;
+    end else if (sync_srch_start) begin
+      stub_mode    <= sync_srch_mode;
+      stub_hyp_sel <= sync_hyp_sel;
+      case (sync_srch_mode)
+        2'd1: stub_left <= GUARD_TICKS + reg_search_dwell;
+        2'd2: stub_left <= GUARD_TICKS + reg_fine_dwell;
+        default: stub_left <= 0;
+      endcase
+    end else if (ssp_srch_valid && stub_left > 0) begin
+      stub_left <= stub_left - 1;
+      if (stub_left == 1) begin
+        srch_done <= 1'b1;
+        if (stub_mode == 2'd1) begin
+          if (signal_on && (slips % 4) == true_phase) begin
+            srch_index    <= 4'(TRUE_COARSE);
+            srch_hyp      <= search_hyp ^ ((slips / 4) % 2 == 1);
+            srch_contrast <= 36'(50000 + rnd(1000));
+          end else begin
+            srch_index    <= 4'(rnd(3) + 3);
+            srch_hyp      <= rnd(1) > 0;
+            srch_contrast <= 36'(5000 + rnd(1000));
+          end
+        end else begin
+          srch_index    <= 4'(TRUE_FINE);
+          srch_hyp      <= stub_hyp_sel;
+          srch_contrast <= 36'(20000 + rnd(1000));
+        end
+      end
+    end
+    if (rst_n && sync_freq_load) load_log.push_back(sync_freq_word);
   end
+
+  // Coarse load, then the fine word on the way to PLL
+  task automatic expect_loads();
+    longint coarse = longint'(2 * TRUE_COARSE - 7) * reg_coarse_step * 8192;
+    longint fine = coarse + longint'(TRUE_FINE - 7) * reg_fine_step * 16384;
+    if (load_log.size() < 2) begin
+      note_error($sformatf("%0d frequency loads", load_log.size()));
+    end else begin
+      if ($signed(load_log[0]) != coarse) begin
+        note_error($sformatf("coarse load %0d, expected %0d", $signed(load_log[0]), coarse));
+      end
+      if ($signed(load_log[1]) != fine) begin
+        note_error($sformatf("fine load %0d, expected %0d", $signed(load_log[1]), fine));
+      end
+    end
+  endtask
+
 
   // ==========================================================================
   // Detector and timing loop reference
@@ -386,11 +440,11 @@ module tb_sync;
                       1'b1);
       end
       // A strong report against the selection clears the resolver flag,
-      // unless it switches the hypothesis (FLL, PLL, VERIFY), which sets it
+      // unless it switches the hypothesis (PLL, VERIFY), which sets it
       if (vit_res_valid) begin
         automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
         automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= reg_res_switch;
-        res_ok_model = !against_strong || sync_state == FLL || sync_state == PLL || sync_state == VERIFY;
+        res_ok_model = !against_strong || sync_state == PLL || sync_state == VERIFY;
       end
     end
   end
@@ -449,7 +503,7 @@ module tb_sync;
       if (sync_ev_lost) ev_lost_count++;
       if (sync_loop_clear) clear_count++;
       // Controls decoded from the state
-      if (sync_fll_en != (sync_state == SEARCH || sync_state == FLL)) note_error("fll_en");
+      if (sync_freq_load && sync_state != FINE && sync_state != PLL) note_error("freq_load");
       if (sync_pll_en != (sync_state >= PLL && sync_state <= LOST)) note_error("pll_en");
       if (sync_dc_freeze != (sync_state >= PLL && sync_state <= LOST)) note_error("dc_freeze");
       if (sync_gear != (sync_state == TRACK)) note_error("gear");
@@ -462,13 +516,14 @@ module tb_sync;
     ev_lock_count = 0;
     ev_lost_count = 0;
     clear_count   = 0;
+    load_log.delete();
   endtask
 
   function automatic string state_name(logic [2:0] s);
     case (s)
       IDLE: return "IDLE";
       SEARCH: return "SEARCH";
-      FLL: return "FLL";
+      FINE: return "FINE";
       PLL: return "PLL";
       VERIFY: return "VERIFY";
       TRACK: return "TRACK";
@@ -506,17 +561,6 @@ module tb_sync;
     end
   endtask
 
-  // FLL ends on its dwell or two clocks after a strong resolver report
-  task automatic expect_fll_end();
-    int ticks;
-    if (state_log.size() < 3 || state_log[1] != FLL) return;
-    ticks = tick_log[2] - tick_log[1];
-    if (ticks > reg_fll_dwell) note_error($sformatf("FLL lasted %0d symbols", ticks));
-    if (ticks < reg_fll_dwell && fll_report_cycle + 3 != fll_end_cycle) begin
-      note_error($sformatf("FLL ended after %0d symbols without a report", ticks));
-    end
-  endtask
-
   task automatic wait_symbols(int n);
     repeat (n * SYMBOL_CLOCKS) @(negedge clk);
   endtask
@@ -551,11 +595,14 @@ module tb_sync;
     return 4 * (GUARD_TICKS + reg_search_dwell) + ((phase + 1) % 4) + 1;
   endfunction
 
+  function automatic int fine_symbols();
+    return GUARD_TICKS + reg_fine_dwell;
+  endfunction
+
   // ==========================================================================
   // Cases
   // ==========================================================================
   task automatic case_walk(int phase, bit hyp);
-    int slips_at_fll;
     true_phase = phase;
     true_hyp   = hyp;
     search_hyp = hyp;
@@ -565,9 +612,9 @@ module tb_sync;
     start(1'b0);
     wait_state(TRACK, 2000);
     wait_symbols(2);
-    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(phase), -1, reg_pll_dwell, reg_verify_win, -1});
-    expect_fll_end();
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(phase), fine_symbols(), reg_pll_dwell, reg_verify_win, -1});
+    expect_loads();
     if (slips != 3 + (phase + 1) % 4) note_error($sformatf("%0d slips", slips));
     if (sync_hyp_sel != (hyp ^ (phase != 3))) note_error("wrong hypothesis");
     if (!sync_out_en) note_error("output not enabled");
@@ -579,44 +626,26 @@ module tb_sync;
     finish_case($sformatf("walk_phase%0d_hyp%0d", phase, hyp));
   endtask
 
-  task automatic case_fll_settle();
-    res_quiet = 1'b1;
-    true_phase = 1;
-    true_hyp = 1'b0;
-    search_hyp = 1'b0;
-    slips = 0;
-    nco_fll_err = 16'hFFF0;
-    reg_fll_dwell = 16'd200;
-    clear_log();
-    start(1'b0);
-    wait_state(PLL, 2000);
-    expect_walk('{SEARCH, FLL, PLL}, '{search_symbols(1), SETTLE_TICKS, -1});
-    nco_fll_err   = 16'h1000;
-    reg_fll_dwell = 16'd40;
-    res_quiet     = 1'b0;
-    stop();
-    finish_case("fll_settle_exit");
-  endtask
-
-  // The search picks the wrong hypothesis. The first strong report, in FLL,
-  // switches it and ends FLL.
-  task automatic case_hyp_switch_fll();
+  // The search picks the wrong hypothesis. A strong report in FINE only
+  // clears the resolver flag. The next one falls in VERIFY and switches it.
+  task automatic case_hyp_switch_fine();
     true_phase = 0;
     true_hyp   = 1'b1;
     search_hyp = 1'b0;
     slips      = 0;
     clear_log();
     start(1'b0);
-    wait_state(FLL, 2000);
+    wait_state(FINE, 2000);
     if (sync_hyp_sel != 1'b1) note_error("search did not pick hypothesis B");
     wait_state(TRACK, 4000);
     wait_symbols(2);
-    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(0), -1, reg_pll_dwell, reg_verify_win, -1});
-    expect_fll_end();
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, reg_pll_dwell,
+                  reg_verify_win, -1});
+    expect_loads();
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
-    finish_case("hypothesis_switch_fll");
+    finish_case("hypothesis_switch_fine");
   endtask
 
   // As above, with weak reports until PLL, where the switch keeps the dwell
@@ -634,8 +663,8 @@ module tb_sync;
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched in PLL");
     wait_state(TRACK, 4000);
     wait_symbols(2);
-    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(0), reg_fll_dwell, reg_pll_dwell, reg_verify_win, -1});
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, reg_verify_win, -1});
     stop();
     finish_case("hypothesis_switch_pll");
   endtask
@@ -655,8 +684,8 @@ module tb_sync;
     wait_state(TRACK, 4000);
     wait_symbols(2);
     expect_walk(
-        '{SEARCH, FLL, PLL, VERIFY, PLL, VERIFY, TRACK},
-        '{search_symbols(0), reg_fll_dwell, reg_pll_dwell, -1, reg_pll_dwell, reg_verify_win, -1});
+        '{SEARCH, FINE, PLL, VERIFY, PLL, VERIFY, TRACK},
+        '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, reg_pll_dwell, reg_verify_win, -1});
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
     finish_case("hypothesis_switch_verify");
@@ -723,7 +752,7 @@ module tb_sync;
     signal_on = 1'b0;
     wait_state(SEARCH, 200);
     wait_symbols(1);
-    expect_walk('{SEARCH, FLL, PLL, VERIFY, SEARCH}, '{-1, -1, -1, reg_verify_win, -1});
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, SEARCH}, '{-1, -1, -1, reg_verify_win, -1});
     signal_on = 1'b1;
     stop();
     finish_case("verify_timeout_search");
@@ -824,9 +853,9 @@ module tb_sync;
     slips = 0;
     clear_log();
     wait_state(TRACK, 2000);
-    expect_walk('{SEARCH, FLL, PLL, VERIFY, TRACK},
-                '{search_symbols(1) + 0, -1, reg_pll_dwell, reg_verify_win, -1});
-    expect_fll_end();
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(1) + 0, fine_symbols(), reg_pll_dwell, reg_verify_win, -1});
+    expect_loads();
     stop();
     finish_case("reset_mid_track");
   endtask
@@ -956,8 +985,7 @@ module tb_sync;
     case_walk(2, 1'b1);
     case_walk(3, 1'b0);
     case_walk(0, 1'b1);
-    case_fll_settle();
-    case_hyp_switch_fll();
+    case_hyp_switch_fine();
     case_hyp_switch_pll();
     case_hyp_switch_verify();
     case_lost_and_back();
