@@ -140,12 +140,22 @@ def draw(args):
     shares = read_shares(args.shares)
     if args.unit not in shares:
         sys.exit(f"unit {args.unit} has no share")
-    if any(r["unit"] == args.unit for r in rows):
-        sys.exit(f"unit {args.unit} was drawn already; later draws only add rows")
-    count, test = shares[args.unit]
+    # A unit is drawn up to its share; rows that left the table because
+    # their line is gone are made up by later draws, which only add rows
+    share, test = shares[args.unit]
+    present = [r for r in rows if r["unit"] == args.unit]
+    count = share - len(present)
+    if count <= 0:
+        sys.exit(f"unit {args.unit} holds its share already")
+    taken = {f"{r['file']}:{r['line']}" for r in present}
     control, data = candidates(args.unit)
-    picked = [("control", e) for e in shuffle(control, (count + 1) // 2, args.unit + "c")]
-    picked += [("data", e) for e in shuffle(data, count - len(picked), args.unit + "d")]
+    control = [e for e in control if e not in taken]
+    data = [e for e in data if e not in taken]
+    rounds = str(len(present))
+    want_control = (share + 1) // 2 - sum(r["class"] == "control" for r in present)
+    picked = [("control", e) for e in
+              shuffle(control, max(0, min(count, want_control)), args.unit + "c" + rounds)]
+    picked += [("data", e) for e in shuffle(data, count - len(picked), args.unit + "d" + rounds)]
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for kind, entry in picked:
         path, number = entry.rsplit(":", 1)

@@ -23,17 +23,17 @@ module tb_nco;
   always #1 clk = ~clk;
 
   logic [ 1:0] reg_index_pair = 2'd0;
-  logic [ 4:0] reg_fll_gain = 5'd12;
   logic [ 4:0] reg_pll_kp_acq = 5'd4;
   logic [ 4:0] reg_pll_ki_acq = 5'd12;
   logic [ 4:0] reg_pll_kp_trk = 5'd6;
   logic [ 4:0] reg_pll_ki_trk = 5'd16;
   logic        reg_commit_acq = 1'b0;
-  logic        sync_fll_en = 1'b0;
   logic        sync_pll_en = 1'b0;
   logic        sync_gear = 1'b0;
   logic        sync_freq_hold = 1'b0;
   logic        sync_loop_clear = 1'b0;
+  logic        sync_freq_load = 1'b0;
+  logic [31:0] sync_freq_word = '0;
   logic        rsmp_valid = 1'b0;
   logic [15:0] rsmp_i = '0;
   logic [15:0] rsmp_q = '0;
@@ -55,23 +55,22 @@ module tb_nco;
   wire  [ 1:0] nco_sym_phase;
   wire         nco_parity;
   wire  [31:0] nco_freq;
-  wire  [15:0] nco_fll_err;
 
   pcpm_nco dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .reg_index_pair (reg_index_pair),
-      .reg_fll_gain   (reg_fll_gain),
       .reg_pll_kp_acq (reg_pll_kp_acq),
       .reg_pll_ki_acq (reg_pll_ki_acq),
       .reg_pll_kp_trk (reg_pll_kp_trk),
       .reg_pll_ki_trk (reg_pll_ki_trk),
       .reg_commit_acq (reg_commit_acq),
-      .sync_fll_en    (sync_fll_en),
       .sync_pll_en    (sync_pll_en),
       .sync_gear      (sync_gear),
       .sync_freq_hold (sync_freq_hold),
       .sync_loop_clear(sync_loop_clear),
+      .sync_freq_load (sync_freq_load),
+      .sync_freq_word (sync_freq_word),
       .rsmp_valid     (rsmp_valid),
       .rsmp_i         (rsmp_i),
       .rsmp_q         (rsmp_q),
@@ -85,8 +84,7 @@ module tb_nco;
       .nco_q          (nco_q),
       .nco_sym_phase  (nco_sym_phase),
       .nco_parity     (nco_parity),
-      .nco_freq       (nco_freq),
-      .nco_fll_err    (nco_fll_err)
+      .nco_freq       (nco_freq)
   );
 
   // ==========================================================================
@@ -436,46 +434,52 @@ module tb_nco;
     repeat (4) @(negedge clk);
   endtask
 
-  // The CPM case runs a slower loop and reads the mean of the integrator
-  // over its last 4000 symbols, because the data phase walk moves the
-  // integrator from symbol to symbol.
-  task automatic case_fll(string name, real f, bit cpm);
+  task automatic load_word(logic [31:0] word);
+    @(negedge clk);
+    sync_freq_word = word;
+    sync_freq_load = 1'b1;
+    @(negedge clk);
+    sync_freq_load = 1'b0;
+  endtask
+
+  // A loaded word sets the frequency at once and removes a matching tone
+  task automatic case_freq_load(string name, real f);
     real got = 0.0;
-    reg_fll_gain = cpm ? 5'd13 : 5'd11;
+    logic [31:0] word;
     clear_loops();
-    sync_fll_en = 1'b1;
-    tone_phase  = 0.3;
-    if (cpm) begin
-      send_cpm(2000, f);
-      for (int k = 0; k < 4000; k++) begin
-        send_cpm(1, f);
-        got += freq_of_reg() / 4000.0;
-      end
-    end else begin
-      send_tone(4000, f, AMP);
-      got = freq_of_reg();
-    end
-    $display("  offset %0.6f cycles per sample, FLL %0.6f, filtered error %0d", f, got,
-             $signed(nco_fll_err));
-    if (fabs(got - f) > (cpm ? 0.0015 : 0.00005)) note_error("FLL did not pull in");
-    if (!cpm && ($signed(nco_fll_err) > 32 || $signed(nco_fll_err) < -32)) begin
-      note_error("filtered FLL error did not settle");
-    end
-    sync_fll_en = 1'b0;
+    word = 32'($rtoi(f * 4294967296.0));
+    load_word(word);
+    if (nco_freq != word) note_error($sformatf("freq %h after a load of %h", nco_freq, word));
+    tone_phase = 0.3;
+    send_tone(400, f, AMP);
+    got = freq_of_reg();
+    if (fabs(got - f) > 0.000001) note_error("loaded frequency not kept");
+    load_word(32'h0);
+    if (nco_freq != 0) note_error("second load ignored");
     drain();
     finish_case(name);
   endtask
 
-  task automatic case_fll_err_sign();
+  // A load wins over a PLL increment in the same clock
+  task automatic case_load_over_pll();
     clear_loops();
-    tone_phase = 0.0;
-    send_tone(600, 0.004, AMP);
-    // Loop open, so the filtered error holds the offset with positive sign
-    if ($signed(nco_fll_err) < 150) note_error($sformatf("fll_err %0d", $signed(nco_fll_err)));
-    send_tone(600, -0.004, AMP);
-    if ($signed(nco_fll_err) > -150) note_error($sformatf("fll_err %0d", $signed(nco_fll_err)));
+    sync_pll_en = 1'b1;
+    @(negedge clk);
+    dec_re    = 18'(20000);
+    dec_im    = 18'(4000);
+    dec_valid = 1'b1;
+    @(negedge clk);
+    dec_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    sync_freq_word = 32'h0123_4567;
+    sync_freq_load = 1'b1;
+    @(negedge clk);
+    sync_freq_load = 1'b0;
+    repeat (4) @(negedge clk);
+    if (nco_freq != 32'h0123_4567) note_error($sformatf("freq %h after a load and an increment", nco_freq));
+    sync_pll_en = 1'b0;
     drain();
-    finish_case("fll_error_sign");
+    finish_case("load_over_pll");
   endtask
 
   task automatic case_pll_filter();
@@ -529,15 +533,14 @@ module tb_nco;
     logic [31:0] held;
     logic [31:0] ofs_before;
     clear_loops();
-    sync_fll_en = 1'b1;
-    tone_phase  = 0.0;
+    load_word(32'($rtoi(0.003 * 4294967296.0)));
+    tone_phase = 0.0;
     send_tone(400, 0.003, AMP);
     sync_freq_hold = 1'b1;
     repeat (4) @(negedge clk);
     held = nco_freq;
     send_tone(800, 0.003, AMP);
     if (nco_freq != held) note_error("frequency moved while held");
-    sync_fll_en = 1'b0;
     sync_pll_en = 1'b1;
     ofs_before  = dut.nco_phase_ofs;
     send_dec(20000, 4000);
@@ -551,7 +554,7 @@ module tb_nco;
 
   task automatic case_clear(bit by_commit);
     clear_loops();
-    sync_fll_en = 1'b1;
+    load_word(32'($rtoi(0.003 * 4294967296.0)));
     sync_pll_en = 1'b1;
     send_tone(400, 0.003, AMP);
     send_dec(20000, 4000);
@@ -563,7 +566,6 @@ module tb_nco;
     @(negedge clk);
     reg_commit_acq  = 1'b0;
     sync_loop_clear = 1'b0;
-    sync_fll_en     = 1'b0;
     sync_pll_en     = 1'b0;
     repeat (8) @(negedge clk);
     if (nco_freq != 0) note_error("frequency not cleared");
@@ -581,22 +583,21 @@ module tb_nco;
     int hits_max = 0;
     int hits_min = 0;
     longint prev = 0;
-    reg_fll_gain = 5'd0;
     clear_loops();
-    sync_fll_en = 1'b1;
-    tone_phase  = 0.0;
+    reg_pll_ki_acq = 5'd0;
+    sync_pll_en    = 1'b1;
     for (int k = 0; k < 400; k++) begin
-      send_tone(1, 0.2, AMP);
+      send_dec(20000, (k < 200) ? 32767 : -32767);
       if ($signed(nco_freq) == FREQ_MAX) hits_max++;
       if ($signed(nco_freq) == FREQ_MIN) hits_min++;
       if (prev > 64'sd1073741824 && $signed(nco_freq) < -64'sd1073741824) note_error("wrapped");
       if (prev < -64'sd1073741824 && $signed(nco_freq) > 64'sd1073741824) note_error("wrapped");
       prev = $signed(nco_freq);
     end
-    $display("  samples at the upper limit %0d, lower limit %0d", hits_max, hits_min);
-    if (hits_max + hits_min == 0) note_error("integrator never reached a limit");
-    sync_fll_en  = 1'b0;
-    reg_fll_gain = 5'd11;
+    $display("  symbols at the upper limit %0d, lower limit %0d", hits_max, hits_min);
+    if (hits_max == 0 || hits_min == 0) note_error("integrator did not reach both limits");
+    sync_pll_en    = 1'b0;
+    reg_pll_ki_acq = 5'd12;
     drain();
     finish_case("freq_saturation");
   endtask
@@ -604,14 +605,13 @@ module tb_nco;
   // The first sample is presented in the first clock after reset
   task automatic case_reset_mid();
     sample_t e;
-    sync_fll_en = 1'b1;
+    load_word(32'($rtoi(0.003 * 4294967296.0)));
     send_tone(200, 0.003, AMP);
     @(negedge clk);
     rst_n = 1'b0;
     expect_q.delete();
     repeat (3) @(negedge clk);
-    if (nco_valid || nco_freq != 0 || nco_fll_err != 0) note_error("outputs not reset");
-    sync_fll_en = 1'b0;
+    if (nco_valid || nco_freq != 0) note_error("outputs not reset");
     model_acc   = '0;
     model_ofs   = '0;
     model_exact = 1'b1;
@@ -644,177 +644,23 @@ module tb_nco;
     finish_case("reset_mid_run");
   endtask
 
-  // ==========================================================================
-  // FLL error and frequency reference
-  // ==========================================================================
-  // Rebuilds E from the observed outputs, then the settling filter and the
-  // integrator with their documented delays, and compares both outputs in
-  // every clock while fll_watch is set. A clear must fall at least 12 clocks
-  // after the last output, so no product or increment is in flight. The gain
-  // and the FLL enable are read at the output with phase 3 instead of at E,
-  // so they must hold steady during a watch.
-  bit fll_watch = 1'b0;
-  int fll_prev_i = 0;
-  int fll_prev_q = 0;
-  longint fll_sum = 0;
-  longint fll_filter = 0;
-  longint fll_freq = 0;
-  int fll_symbols = 0;
-  int fll_err_expect = 0;
-  longint fll_freq_expect = 0;
-  longint fll_err_due[$];
-  int fll_err_value[$];
-  longint fll_freq_due[$];
-  longint fll_freq_value[$];
-
-  function automatic longint sat_to(longint v, longint lo, longint hi);
-    return (v > hi) ? hi : ((v < lo) ? lo : v);
-  endfunction
-
-  function automatic void ramp_step_of(logic [1:0] pair, output longint c, output longint s);
-    case (pair)
-      2'd1: begin
-        c = 22594;
-        s = -23731;
-      end
-      2'd2: begin
-        c = 5602;
-        s = -32285;
-      end
-      default: begin
-        c = 25832;
-        s = -20159;
-      end
-    endcase
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fll_prev_i = 0;
-      fll_prev_q = 0;
-      fll_sum    = 0;
-      fll_filter = 0;
-      fll_freq   = 0;
-    end else if (fll_watch) begin
-      while (fll_err_due.size() > 0 && fll_err_due[0] <= cycle) begin
-        void'(fll_err_due.pop_front());
-        fll_err_expect = fll_err_value.pop_front();
-      end
-      while (fll_freq_due.size() > 0 && fll_freq_due[0] <= cycle) begin
-        void'(fll_freq_due.pop_front());
-        fll_freq_expect = fll_freq_value.pop_front();
-      end
-      if ($signed(nco_fll_err) != fll_err_expect) begin
-        note_error($sformatf("fll_err %0d expected %0d", $signed(nco_fll_err), fll_err_expect));
-      end
-      if ($signed(nco_freq) != fll_freq_expect) begin
-        note_error($sformatf("freq %0d expected %0d", $signed(nco_freq), fll_freq_expect));
-      end
-      if (sync_loop_clear || reg_commit_acq) begin
-        fll_sum    = 0;
-        fll_filter = 0;
-        fll_freq   = 0;
-        fll_err_due.delete();
-        fll_err_value.delete();
-        fll_freq_due.delete();
-        fll_freq_value.delete();
-        fll_err_due.push_back(cycle + 1);
-        fll_err_value.push_back(0);
-        fll_freq_due.push_back(cycle + 1);
-        fll_freq_value.push_back(0);
-      end else if (nco_valid) begin
-        automatic longint yi = $signed(nco_i);
-        automatic longint yq = $signed(nco_q);
-        automatic longint z_re = sat_to((yi * fll_prev_i + yq * fll_prev_q + 8192) >>> 14,
-                                        -32768, 32767);
-        automatic longint z_im = sat_to((yq * fll_prev_i - yi * fll_prev_q + 8192) >>> 14,
-                                        -32768, 32767);
-        automatic longint c_r, s_r;
-        ramp_step_of(reg_index_pair, c_r, s_r);
-        fll_sum += (z_im * c_r + z_re * s_r + 16384) >>> 15;
-        fll_prev_i = int'(yi);
-        fll_prev_q = int'(yq);
-        if (nco_sym_phase == 2'd3) begin
-          automatic longint e = fll_sum;
-          automatic longint step = sat_to((e <<< 20) >>> reg_fll_gain, FREQ_MIN, FREQ_MAX);
-          fll_filter = fll_filter + (e - (fll_filter >>> 6));
-          fll_err_due.push_back(cycle + LATENCY + 3);
-          fll_err_value.push_back(int'(sat_to(fll_filter >>> 6, -32768, 32767)));
-          if (sync_fll_en) begin
-            fll_freq = sat_to(fll_freq + step, FREQ_MIN, FREQ_MAX);
-            fll_freq_due.push_back(cycle + LATENCY + 4);
-            fll_freq_value.push_back(fll_freq);
-          end
-          fll_sum = 0;
-          fll_symbols++;
-        end
-      end
-    end
-  end
-
-  // Known tone with the watch on, 24 symbols from phase 0
-  task automatic watched_tone(string what);
-    int nonzero = 0;
-    fll_symbols = 0;
-    for (int n = 0; n < 24; n++) begin
-      send_tone(4, 0.004, AMP);
-      if (nco_fll_err != 0) nonzero++;
-    end
-    drain();
-    if (fll_symbols != 24) note_error($sformatf("%s: %0d symbol errors", what, fll_symbols));
-    if (nonzero == 0) note_error($sformatf("%s: filtered error stayed at zero", what));
-  endtask
-
-  // Reset, then each clear, with the filter and the integrator loaded
-  task automatic case_reset_fll();
-    reg_index_pair = 2'd1;
-    repeat (4) @(negedge clk);
-    clear_loops();
-    sync_fll_en = 1'b1;
-    tone_phase  = 0.2;
-    send_tone(300, 0.004, AMP);
-    if (nco_fll_err == 0 || nco_freq == 0) note_error("nothing to reset");
-
+  // Every register clears in reset and only samples move the pipeline, so
+  // the outputs hold zero until the first sample
+  task automatic case_reset_quiet();
     @(negedge clk);
     rst_n = 1'b0;
     expect_q.delete();
-    for (int k = 0; k < 3; k++) begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (40) begin
       @(negedge clk);
-      if (nco_valid || nco_freq != 0 || nco_fll_err != 0) note_error("outputs not reset");
+      if (nco_valid || nco_i != 0 || nco_q != 0 || nco_sym_phase != 0 || nco_parity)
+        note_error("output moved after reset with no sample");
     end
-
-    fll_err_due.delete();
-    fll_err_value.delete();
-    fll_freq_due.delete();
-    fll_freq_value.delete();
-    fll_err_expect  = 0;
-    fll_freq_expect = 0;
-    drive_phase     = '0;
-    model_exact     = 1'b0;
-    rst_n           = 1'b1;
-    fll_watch       = 1'b1;
-    watched_tone("after reset");
-
-    repeat (8) @(negedge clk);
-    sync_loop_clear = 1'b1;
-    @(negedge clk);
-    sync_loop_clear = 1'b0;
-    repeat (4) @(negedge clk);
-    watched_tone("after loop clear");
-
-    repeat (8) @(negedge clk);
-    reg_commit_acq = 1'b1;
-    @(negedge clk);
-    reg_commit_acq = 1'b0;
-    repeat (4) @(negedge clk);
-    watched_tone("after commit");
-
-    fll_watch   = 1'b0;
-    sync_fll_en = 1'b0;
-    reg_index_pair = 2'd0;
-    repeat (4) @(negedge clk);
-    clear_loops();
-    finish_case("reset_fll_error");
+    model_acc   = '0;
+    model_ofs   = '0;
+    drive_phase = '0;
+    finish_case("reset_quiet");
   endtask
 
   // ==========================================================================
@@ -828,16 +674,9 @@ module tb_nco;
     case_derotate_tone();
     case_derotate_random();
     for (int p = 0; p < 4; p++) case_ramp(p[1:0]);
-    case_fll_err_sign();
-    case_fll("fll_tone_plus_2pct", 0.005, 1'b0);
-    case_fll("fll_tone_minus_2pct", -0.005, 1'b0);
-    for (int p = 1; p < 3; p++) begin
-      reg_index_pair = p[1:0];
-      case_fll($sformatf("fll_tone_pair%0d", p), 0.004, 1'b0);
-    end
-    reg_index_pair = 2'd0;
-    case_fll("fll_cpm_plus_2pct", 0.005, 1'b1);
-    case_fll("fll_cpm_minus_2pct", -0.005, 1'b1);
+    case_freq_load("freq_load_plus_2pct", 0.005);
+    case_freq_load("freq_load_minus_2pct", -0.005);
+    case_load_over_pll();
     case_pll_filter();
     case_pll_step("pll_phase_step", 0.0, 0.11);
     case_pll_step("pll_phase_and_frequency_step", 0.0002, -0.2);
@@ -847,7 +686,7 @@ module tb_nco;
     case_clear(1'b1);
     case_saturation();
     case_reset_mid();
-    case_reset_fll();
+    case_reset_quiet();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_nco failed");
