@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model analysis regs synth clean
 
 all: ci
 
@@ -50,6 +50,14 @@ regs:
 
 model:
 	$(PYTHON) dv/model/test_model.py
+
+# Analyses of the reference model: FLL self-noise, symbol-phase search,
+# Farrow folding loss and the trellis-scored acquisition
+analysis:
+	$(PYTHON) dv/model/analysis_fll.py
+	$(PYTHON) dv/model/analysis_search.py
+	$(PYTHON) dv/model/analysis_farrow.py
+	$(PYTHON) dv/model/analysis_acq.py
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

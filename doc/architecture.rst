@@ -26,13 +26,14 @@ Unit           Function                                                        R
 pcpm_in        AXI4-Stream input, DC removal, AGC, impulse blanking            input samples
 pcpm_rsmp      CIC decimation, half-band FIR, cubic Farrow to 4 samples        input to 4 sps
                per symbol
-pcpm_nco       carrier NCO, derotator with tilt ramp, FLL, PLL                 4 sps
+pcpm_nco       carrier NCO, derotator with tilt ramp, PLL, frequency loads      4 sps
 pcpm_mf        waveform ROM, 32 correlators on 8 multipliers, early and        4 sps in, symbols out
                late correlations on a ninth
 pcpm_ssp       label rotations, 32 four-way label multiplexers, branch         symbol
                metrics, decided rotated correlations
 pcpm_vit       two 16-state ACS hypotheses, resolver, tentative decision,      symbol
                block traceback
+pcpm_srch      16 small trellises under a grid of frequency offsets            symbol
 pcpm_sync      timing loop, lock detectors, acquisition controller             symbol
 pcpm_fs        dibit map, frame synchronizer, output FIFO, AXI4-Stream         bits, bytes
 pcpm_reg       APB4 registers, shadow commit, interrupts, counters             APB
@@ -40,9 +41,10 @@ pcpm_reg       APB4 registers, shadow commit, interrupts, counters             A
 
 The quality monitor (Eb/N0 estimate and PN tester) and the capture memory
 are not part of this build. The trellis-scored frequency search
-``pcpm_srch``, which is to replace the lag-product FLL and the noncoherent
-symbol-phase search in acquisition, is built and tested as a unit but not
-yet instantiated in the top.
+``pcpm_srch`` runs the coarse and fine frequency search of acquisition in
+place of the lag-product FLL and the noncoherent symbol-phase search of the
+original plan, which the reference model showed cannot meet the acquisition
+figures. Its verify statistics are not used yet.
 
 Each unit has a chapter of its own, listed below, with every width, rounding
 rule, saturation rule and latency that a bit-accurate model needs.

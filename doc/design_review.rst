@@ -132,12 +132,13 @@ Its findings are listed below.
        to about 2% of the symbol rate over the FLL dwell, so the
        decision-directed PLL may slip.
      - serious
-     - A trellis-scored frequency search replaces the FLL. It is planned
-       in the acquisition plan chapter and built as ``pcpm_srch``, which is
-       not yet wired into the top.
+     - A trellis-scored frequency search, ``pcpm_srch``, replaces the FLL
+       for the coarse and fine search. Its verify statistics are not used
+       yet.
      - ``analysis_fll.py`` and ``analysis_acq.py`` in the model,
        ``unit_srch``
-     - confirmed (1.0 to 2.2% rms); fix not integrated
+     - confirmed, 1.0 to 2.2% rms (``make analysis``); search in the
+       chain, its verify statistics not used yet
    * - R2-2
      - At 7.9 samples per symbol the Farrow decimates by almost 2 with no
        anti-alias filter and folds noise onto the signal.
@@ -145,7 +146,8 @@ Its findings are listed below.
      - The half-band gets a mode that filters without decimating, required
        above about 6 samples per symbol.
      - ``unit_rsmp`` (half-band modes), ``analysis_farrow.py`` in the model
-     - confirmed (1.5 to 1.8 dB without the filter); unit passes
+     - confirmed, 1.5 to 1.8 dB without the filter (``make analysis``);
+       unit passes
    * - R2-3
      - A FIFO source holding ``tvalid`` high delivers samples back to back,
        overrunning the datapath.
@@ -169,7 +171,8 @@ Its findings are listed below.
        trellis growth under a frequency grid.
      - ``analysis_search.py`` and ``analysis_acq.py`` in the model,
        ``unit_srch``
-     - confirmed (phase chosen at chance); fix not integrated
+     - confirmed, phase chosen at chance (``make analysis``); search in
+       the chain
    * - R2-6
      - A commit never completes if the host stops the sample source first.
      - serious
@@ -182,7 +185,6 @@ Its findings are listed below.
 =========
 
 The status column gives the result of ``make test`` on the current design.
-A known issue is a test listed in ``dv/known_issues.txt``. Every top-level
-end-to-end test except ``top_e2e_idx2``, ``top_e2e_impair`` and
-``top_e2e_noise`` depends on a reliable cold start, which waits for the
-frequency search of R2-1 and R2-5.
+A known issue is a test listed in ``dv/known_issues.txt``. The cold-start
+tests each run one seed, so the acquisition statistics of the requirements
+are not yet measured.

@@ -55,8 +55,8 @@ The unit tests are listed below.
        at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
        symbols, slip, flush, reset in traffic
    * - ``unit_nco``
-     - derotation, tilt ramp per index pair, FLL, PLL step response, hold
-       and clear, filtered FLL error after reset and clear
+     - derotation, tilt ramp per index pair, frequency loads, PLL step
+       response, hold and clear, outputs quiet after reset
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
@@ -79,8 +79,8 @@ The unit tests are listed below.
        W1C, shadow and commit, commit timeout, every collision of the
        interface specification, counters and snapshots, interrupt
    * - ``unit_srch``
-     - frequency search unit: coarse, fine and verify grids for each index
-       pair, metric wrap, dwell restart, reset in mid-dwell
+     - frequency search: coarse, fine and verify grids for each index pair,
+       metric wrap, dwell restart, reset in mid-dwell
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
@@ -169,12 +169,16 @@ unit is fixed below.
      - 1 each
      - not built
 
-Of the 28 faults drawn, M06 and M07 are waived and M02 and M13 are listed
-as known issues. All four change a reset or clear value with no effect at
-the unit's ports, but neither a kill nor a completed proof was found for
-them. The equivalence proof of the runner is Yosys's equivalence cells with
+Twenty-eight faults are in the table. Rows M04 to M06 and M22 left it
+because the lines they were drawn on were removed with the FLL and the
+noncoherent search metric, and M29 to M32 were drawn to make up the shares
+of ``pcpm_nco`` and ``pcpm_ssp``. M02 and M07 are waived and M13 is listed
+as a known issue. All three change a reset value with no effect at the
+unit's ports, but neither a kill nor a completed proof was found for them.
+The equivalence proof of the runner is Yosys's equivalence cells with
 simple and inductive steps, which is sound but does not close when the
-mutated state differs from the original for a while.
+mutated state differs from the original for a while. ``pcpm_srch`` has no
+share of the thirty yet.
 
 Not run yet
 ===========

@@ -326,9 +326,8 @@ carrier phase and Eb/N0 at the 1e-3 point of the float trellis. A trial
 succeeds when verify passes within two rounds and the tentative symbol error
 rate over the next 1,024 symbols is below 5%. The model runs those 1,024
 symbols before a second round, so its retry starts later than the
-controller's, and the times below are the controller's. The default run
-takes about 50 s on eight cores and ``--smoke`` about 10 s. The results are
-as follows.
+controller's, and the times below are the controller's. The results below
+were measured by ``make analysis``.
 
 .. list-table::
    :header-rows: 1
@@ -452,7 +451,6 @@ is not yet built, and the differences are listed below.
    * - ACQ_DWELL1
      - Reset value 0x0100_0180 as planned, with ``[31:16]`` the fine dwell
 
-With these changes every one of 16 seeds of each index pair passed the
-cold-start test of the top-level testbench at the default channel (30 dB Eb/N0, 1%
-offset, 100 ppm) and at an offset of 2% of the symbol rate, against 87 of
-96 with the FLL.
+The acquisition statistics of the requirements (38 of 40 seeded trials
+within 6,000 symbols) are not yet measured by a make target on the design.
+The cold-start tests of ``make test`` each run one seed.

@@ -98,9 +98,9 @@ rule is therefore:
 * When F exceeds 5, the half-band must be in filter mode.
 * When F is 5 or less, bypass may be used.
 
-The reference model puts the folded-noise loss of the unfiltered cubic at
-0.38 to 0.52 dB for F = 6 and under 0.1 dB for F = 5, so bypass above 5
-would take the whole implementation-loss budget.
+The reference model (``make analysis``) puts the folded-noise loss of the
+unfiltered cubic at 0.38 to 0.52 dB for F = 6 and under 0.1 dB for F = 5,
+so bypass above 5 would take the whole implementation-loss budget.
 
 Typical settings are listed below. Together they cover F\ :sub:`in` from 4
 to 640.

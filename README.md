@@ -10,20 +10,23 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
 ```
              +---------+   +-----------+   +----------+   +---------+
  s_axis ---->| pcpm_in |-->| pcpm_rsmp |-->| pcpm_nco |-->| pcpm_mf |--+
- (I/Q)       | DC, AGC,|   | CIC, HB,  |   | NCO, FLL,|   | 32 corr.|  |
-             | blanker |   | Farrow    |   | PLL      |   | + E/L   |  |
+ (I/Q)       | DC, AGC,|   | CIC, HB,  |   | NCO, PLL,|   | 32 corr.|  |
+             | blanker |   | Farrow    |   | tilt     |   | + E/L   |  |
              +---------+   +-----------+   +----------+   +---------+  |
-                  ^             ^  timing      ^ phase         ^        |
-                  | DC freeze   |  corr.       | error         | tent.  v
-             +-----------------------------------------+   +---------+  +----------+
-             |               pcpm_sync                 |<--| pcpm_vit|<-| pcpm_ssp |
-             | timing loop, lock detectors, acquisition|   | 2 x 16- |  | rotations|
-             +-----------------------------------------+   | state   |->| branch   |
-                                                           | ACS, TB |  | metrics  |
- APB4 <---> pcpm_reg (registers, commit, irq, counters)    +---------+  +----------+
-                                                                |
- m_axis <---------------- pcpm_fs (dibit map, frame sync, FIFO) <+
+                  ^             ^  timing      ^ phase,        ^        v
+                  | DC freeze   |  corr.       | frequency     | tent. +----------+
+             +-----------------------------------------+   +---------+ | pcpm_ssp |
+             |               pcpm_sync                 |<--| pcpm_vit|<| rotations|
+             | timing loop, lock detectors, acquisition|   | 2 x 16- | | branch   |
+             +-----------------------------------------+   | state   |>| metrics  |
+                  ^ dwell results                          | ACS, TB | +----------+
+             +-----------+                                 +---------+      |
+             | pcpm_srch |<------------- rotation banks ---------|------------+
+             +-----------+                                       |
+                                                                 v
+ m_axis <------------------ pcpm_fs (dibit map, frame sync, FIFO)
  (bytes)
+ APB4 <---> pcpm_reg (registers, commit, interrupt, counters)
 ```
 
 ## Features
@@ -39,8 +42,10 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
 - CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
   filter at the input rate) and a cubic Farrow interpolator that can emit two
   outputs for one input.
-- Carrier NCO with FLL and decision-directed PLL, early-late timing loop,
-  carrier, timing and trellis lock detectors and an acquisition controller.
+- Carrier NCO with a decision-directed PLL, early-late timing loop,
+  carrier, timing and trellis lock detectors, and an acquisition controller
+  whose coarse and fine frequency search runs 16 small trellises under a
+  grid of frequency offsets (`pcpm_srch`).
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
   `tlast`.
@@ -74,6 +79,9 @@ Python and Debian packages the checks use before running `make ci`.
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
+| `make ber-model` | float BER references of the model, 200,000 bits per point |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
+| `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
 ## Measured results
 
@@ -85,7 +93,7 @@ measured by any target yet.
 | Result | Value | Target |
 |---|---|---|
 | Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
-| Mutants drawn so far (28 of 30) | all killed or proved equal, two waived, two listed as known issues | `make mutants` |
+| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived and one listed as a known issue | `make mutants` |
 | Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
@@ -99,8 +107,8 @@ whole top has been run.
 
 ## Known limits
 
-- Acquisition uses the planned lag-product FLL and noncoherent symbol-phase
-  search, which the reference model shows cannot meet 38 of 40 trials
-  within 6,000 symbols. The trellis-scored frequency search that replaces
-  them is built as `pcpm_srch` but not yet wired in.
+- Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
+  but its verify statistics and their registers are not built yet, and
+  the acquisition statistics over 40 seeded trials are not measured on
+  the design.
 - The quality monitor and the capture memory are not built.
