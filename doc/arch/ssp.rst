@@ -308,7 +308,7 @@ strobe is high to the clock in which the output strobe is high.
    * - Beat with ``mf_last`` to ``ssp_srch_valid``
      - 6
    * - Beat with ``mf_last`` to ``ssp_rot_valid``
-     - 9
+     - 8
    * - ``mf_dec_valid`` to ``ssp_dec_valid``
      - 10
 

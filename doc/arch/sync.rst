@@ -432,7 +432,7 @@ SEARCH thus issues 3 + (b + 1) mod 4 slips and lasts 4 (8 + N) + (b + 1) mod
 In the first clock of FINE the controller loads the NCO frequency integrator
 with W_c = (2i − 7)·S_c·2^13, i being ``srch_index`` of the best dwell and
 S_c ``reg_coarse_step``, and starts a fine dwell (``sync_srch_mode`` = 2) on
-the new ``sync_hyp_sel``. Three clocks after its ``srch_done`` it goes to
+the new ``sync_hyp_sel``. Four clocks after its ``srch_done`` it goes to
 PLL and loads W_c + (j − 7)·S_f·2^14, j being the fine ``srch_index`` and S_f
 ``reg_fine_step``. FINE thus lasts 8 + N ticks, N being the fine dwell. Both
 words are taken modulo 2^32. The frequency is then left to the PLL.

@@ -46,7 +46,7 @@ module pcpm_nco_chk (
   a_freq_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_freq_hold && !nco_clear |=> nco_freq_int == $past(
+      sync_freq_hold && !nco_clear && !sync_freq_load |=> nco_freq_int == $past(
       nco_freq_int
   ))
   else $error("frequency integrator moved while held");

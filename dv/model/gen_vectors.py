@@ -149,13 +149,20 @@ def rsmp_replay(path, out):
 # ----------------------------------------------------------------------------
 # pcpm_nco
 # ----------------------------------------------------------------------------
-NCO_FIELDS = ("index_pair", "fll_gain", "pll_kp_acq", "pll_ki_acq", "pll_kp_trk", "pll_ki_trk",
-              "fll_en", "pll_en", "gear", "freq_hold")
+NCO_FIELDS = ("index_pair", "pll_kp_acq", "pll_ki_acq", "pll_kp_trk", "pll_ki_trk", "pll_en", "gear", "freq_hold")
+NCO_FLAGS = ("pll_en", "gear", "freq_hold")
+
+
+def freq_word(cycles_per_sample):
+    return int(round(cycles_per_sample * 2 ** 32)) & nco.MASK32
 
 
 @generator("nco")
 def nco_generate(out, seed, length):
-    """CPM at a 1.5% offset through FLL, PLL at both gears, hold and clears."""
+    """CPM at a 1.5% offset: loads, PLL at both gears, hold and clears.
+
+    Loads also fall on a PLL update clock, in a hold and in a clear clock.
+    """
     rng = np.random.default_rng(seed)
     symbols = max(400, length // 4)
     count = 4 * symbols
@@ -166,11 +173,11 @@ def nco_generate(out, seed, length):
     phase3 = clocks[3::4]
     marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.55, 0.7, 0.8, 0.9)]
     controls = {
-        0: nco.NcoControls(fll_en=True),
+        0: nco.NcoControls(),
         marks[0]: nco.NcoControls(pll_en=True),
         marks[1]: nco.NcoControls(pll_en=True, gear=True),
         marks[2]: nco.NcoControls(pll_en=True, gear=True, freq_hold=True),
-        marks[3]: nco.NcoControls(index_pair=2, fll_en=True, fll_gain=10),
+        marks[3]: nco.NcoControls(index_pair=2),
         marks[4]: nco.NcoControls(index_pair=2, pll_en=True, pll_kp_acq=3, pll_ki_acq=9),
     }
     events = {}
@@ -178,39 +185,51 @@ def nco_generate(out, seed, length):
         events.setdefault(c, []).append(("K",) + tuple(int(getattr(k, f)) for f in NCO_FIELDS))
     for j, (c, v) in enumerate(zip(clocks, x)):
         events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2))
-    for c in phase3[symbols // 3:]:
+    decided = [int(c) + 30 for c in phase3[symbols // 3:]]
+    for c in decided:
         angle, magnitude = rng.normal(0.0, 0.6), rng.normal(25600, 3000)
-        events.setdefault(int(c) + 30, []).append(("Y", int(magnitude * np.cos(angle)), int(magnitude * np.sin(angle))))
+        events.setdefault(c, []).append(("Y", int(magnitude * np.cos(angle)), int(magnitude * np.sin(angle))))
+    loads = {int(clocks[40]): freq_word(0.0035),
+             int(phase3[symbols // 6]): freq_word(0.00375),
+             decided[12] + nco.PLL_UPDATE: freq_word(0.0036),
+             (marks[2] + marks[3]) // 2: freq_word(-0.0041),
+             marks[3] + 1: freq_word(0.002),
+             marks[3] + 60: freq_word(-0.5),
+             marks[4] + 2: freq_word(0.0037)}
+    for c, word in loads.items():
+        events.setdefault(c, []).append(("L", nco.to_signed32(word)))
     for c in (marks[3] + 1, marks[4] + 2):
         events.setdefault(c, []).append(("C",))
     rows = [(c,) + e for c in sorted(events) for e in events[c]]
     path = os.path.join(out, "nco_in.txt")
     write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity"
-                      " | clock Y yon_re yon_im | clock C (loop clear)", rows)
+                      " | clock Y yon_re yon_im | clock L word (frequency load) | clock C (loop clear)", rows)
     return [path]
 
 
 @replayer("nco")
 def nco_replay(path, out):
-    samples, yon, clears, controls = {}, {}, [], {}
+    samples, yon, clears, controls, loads = {}, {}, [], {}, {}
     for row in read_lines(path):
         c = int(row[0])
         values = [int(v) for v in row[2:]]
         if row[1] == "K":
-            controls[c] = nco.NcoControls(**{f: (bool(v) if f in ("fll_en", "pll_en", "gear", "freq_hold") else v)
+            controls[c] = nco.NcoControls(**{f: (bool(v) if f in NCO_FLAGS else v)
                                              for f, v in zip(NCO_FIELDS, values)})
         elif row[1] == "S":
             samples[c] = tuple(values)
         elif row[1] == "Y":
             yon[c] = tuple(values)
+        elif row[1] == "L":
+            loads[c] = values[0] & nco.MASK32
         else:
             clears.append(c)
-    total = max(list(samples) + list(yon) + clears + list(controls)) + 40
-    outputs, freq, err = nco.run(samples, total, yon, clears, controls)
+    total = max(list(samples) + list(yon) + clears + list(controls) + list(loads)) + 40
+    outputs, freq = nco.run(samples, total, yon, clears, controls, loads)
     write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity", outputs)
-    for name, values in (("nco_freq.txt", freq), ("nco_fll_err.txt", err)):
-        changes = [0] + [c for c in range(1, total) if values[c] != values[c - 1]]
-        write_lines(os.path.join(out, name), "clock value (from this clock on)", [(c, int(values[c])) for c in changes])
+    changes = [0] + [c for c in range(1, total) if freq[c] != freq[c - 1]]
+    write_lines(os.path.join(out, "nco_freq.txt"), "clock value (from this clock on)",
+                [(c, int(freq[c])) for c in changes])
     return f"nco_out.txt: {total} clocks, {len(outputs)} samples"
 
 
@@ -343,7 +362,7 @@ def ssp_generate(out, seed, length):
 @replayer("ssp")
 def ssp_replay(path, out):
     bank = {}
-    metrics, search, decided = [], [], []
+    metrics, banks, decided = [], [], []
     for row in read_lines(path):
         values = [int(v) for v in row[1:]]
         if row[0] == "B":
@@ -354,14 +373,15 @@ def ssp_replay(path, out):
             z = np.array([bank[(hyp, a)] for a in range(4)]).reshape(4, 4, 2)
             bm = ssp.branch_metrics(z[..., 0], z[..., 1], np.array(values[3:]))
             metrics.append((index_set, sym_id, hyp) + tuple(int(v) for v in bm))
-            search.append((index_set, sym_id, hyp, int(ssp.search_metric(z[..., 0], z[..., 1]))))
+            re, im = ssp.rotation_bank(z[..., 0], z[..., 1])
+            banks.append((index_set, sym_id, hyp) + tuple(int(v) for v in re) + tuple(int(v) for v in im))
         else:
             index_set, phase = values[:2]
             v = values[2:]
             y_on, y_e, y_l = ssp.decided((v[0], v[1]), (v[2], v[3]), (v[4], v[5]), phase, index_set)
             decided.append(y_on + y_e + y_l)
     write_lines(os.path.join(out, "ssp_bm.txt"), "set sym_id hyp bm[0..63] (branch 4s+U)", metrics)
-    write_lines(os.path.join(out, "ssp_srch.txt"), "set sym_id hyp max(|re|+|im|) of the hypothesis", search)
+    write_lines(os.path.join(out, "ssp_rot.txt"), "set sym_id hyp re[0..63] im[0..63] (entry 16l+4a+U)", banks)
     write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im", decided)
     return f"ssp_bm.txt: {len(metrics)} metric sets, {len(decided)} decided branches"
 
@@ -410,9 +430,9 @@ def vit_replay(path, out):
 # ----------------------------------------------------------------------------
 # pcpm_sync
 # ----------------------------------------------------------------------------
-SYNC_OUTPUTS = ("state", "fll_en", "pll_en", "dc_freeze", "gear", "freq_hold", "lost", "out_en",
-                "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int", "car_lock", "tim_lock",
-                "trl_lock", "ev_lock", "ev_lost")
+SYNC_OUTPUTS = ("state", "srch_mode", "srch_start", "freq_load", "freq_word", "pll_en", "dc_freeze", "gear",
+                "freq_hold", "lost", "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int",
+                "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost")
 SYNC_REGS = tuple(vars(sync.SyncRegs()))
 
 
@@ -420,7 +440,9 @@ def sync_inputs(row):
     inputs = sync.SyncInputs()
     values = [int(v) for v in row[2:]]
     if row[1] == "S":
-        inputs.srch = tuple(values)
+        inputs.tick = True
+    elif row[1] == "N":
+        inputs.done = tuple(values)
     elif row[1] == "D":
         inputs.dec = tuple(values)
     elif row[1] == "V":
@@ -439,29 +461,38 @@ def sync_generate(out, seed, length):
     """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
 
     Inputs follow the model's own state (the first report seen in each of
-    FLL, PLL and VERIFY is strong), so the file replays exactly on a design
-    that matches the model.
+    FINE, PLL and VERIFY is strong, and a search stand-in answers each
+    dwell), so the file replays exactly on a design that matches the model.
+    Restarts wait until no slip or dwell start is due.
     """
     rng = np.random.default_rng(seed)
-    regs = sync.SyncRegs(search_dwell=16, fll_dwell=100, pll_dwell=60, verify_win=128,
-                         lost_timeout=400, lost_win=32)
+    regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=400, lost_win=32)
     symbols = max(3000, length // 4)
+    periods = [int(rng.choice([15, 16, 20, 23])) for _ in range(symbols)]
+    starts = np.concatenate(([0], np.cumsum(periods)[:-1]))
+    search = {"slips": 0, "target": 0}
+
+    def answer(mode, hyp_sel):
+        if mode == sync.MODE_FINE:
+            return (int(rng.integers(0, 15)), hyp_sel, int(rng.integers(-40000, 40000)))
+        if search["slips"] % 4 == search["target"]:
+            return (int(rng.integers(0, 8)), int(rng.integers(0, 2)), int(rng.integers(30000, 60000)))
+        contrast = int(rng.choice([-20000, 0, 12345])) if rng.random() < 0.3 else int(rng.integers(-30000, 29000))
+        return (int(rng.integers(0, 8)), int(rng.integers(0, 2)), contrast)
+
+    stub = sync.SearchStub(16, 24, answer, avoid=[int(v) + 1 for v in starts])
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
     switched = set()
     clock = 0
-    fll_err = 0
+    due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     for n in range(symbols):
-        period = int(rng.choice([15, 16, 20, 23]))
+        period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         for k in range(period):
-            inputs = sync.SyncInputs(fll_err=fll_err)
-            if k == 0:
-                fll_err = int(rng.integers(-40, 40))
-                inputs.fll_err = fll_err
-                rows.append((clock, "F", fll_err))
-            if k == 1:
-                inputs.srch = tuple(int(v) for v in rng.integers(20000, 30000, size=2))
+            inputs = sync.SyncInputs()
+            inputs.tick = k == 1
+            inputs.done = stub.done(clock)
             if k == 4:
                 error = int(rng.normal(0, 2000))
                 if good:
@@ -471,7 +502,7 @@ def sync_generate(out, seed, length):
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
             if k == 8 and n % 32 == 31:
-                strong = model.state in (sync.FLL, sync.PLL, sync.VERIFY) and model.state not in switched
+                strong = model.state in (sync.FINE, sync.PLL, sync.VERIFY) and model.state not in switched
                 lead = int(rng.integers(0x4000, 40000)) if strong or good else int(rng.integers(0, 0x4000))
                 if strong:
                     switched.add(model.state)
@@ -479,12 +510,19 @@ def sync_generate(out, seed, length):
                 else:
                     winner = model.hyp if good or rng.integers(0, 2) else 1 - model.hyp
                 inputs.res = (winner, lead if winner else -lead)
-            inputs.restart = n == int(0.92 * symbols) and k == 2
-            inputs.commit = n == int(0.96 * symbols) and k == 3
+            quiet = not model.slip_at and not model.start_at and not any(c > clock - 6 for c in stub.results)
+            if k == 2 and quiet:
+                for code in ("X", "K"):
+                    if due[code] is not None and n >= due[code]:
+                        setattr(inputs, "restart" if code == "X" else "commit", True)
+                        due[code] = None
+                        break
             if n == symbols - 40 and k == 0:
                 regs.enable = False
                 rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
-            for code, value in (("S", inputs.srch), ("D", inputs.dec), ("V", inputs.res)):
+            if inputs.tick:
+                rows.append((clock, "S"))
+            for code, value in (("N", inputs.done), ("D", inputs.dec), ("V", inputs.res)):
                 if value is not None:
                     rows.append((clock, code) + tuple(int(v) for v in value))
             if inputs.metric is not None:
@@ -493,13 +531,18 @@ def sync_generate(out, seed, length):
                 rows.append((clock, "X"))
             if inputs.commit:
                 rows.append((clock, "K"))
-            model.clock(inputs, regs)
+            result = model.clock(inputs, regs)
+            stub.observe(clock, inputs.tick, result)
+            search["slips"] += result["slip"]
+            if result["loop_clear"] and result["state"] == sync.SEARCH:
+                search["slips"] = 0
+                search["target"] = int(rng.integers(0, 4))
             clock += 1
     rows.append((clock, "E"))
     path = os.path.join(out, "sync_in.txt")
-    write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S a b | clock D yon_re yon_im ye_re yl_re"
-                      " | clock V winner margin | clock M metric | clock F fll_err (held) | clock X restart"
-                      " | clock K commit | clock E (end)", rows)
+    write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S (tick) | clock N index hyp contrast (srch_done)"
+                      " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric"
+                      " | clock X restart | clock K commit | clock E (end)", rows)
     return [path]
 
 
@@ -511,7 +554,6 @@ def sync_replay(path, out):
     end = max(events)
     model = sync.Sync()
     regs = sync.SyncRegs()
-    fll_err = 0
     last = {}
     outputs = []
     for c in range(end):
@@ -520,16 +562,13 @@ def sync_replay(path, out):
             if row[1] == "R":
                 regs = sync.SyncRegs(**{name: int(v) for name, v in zip(SYNC_REGS, row[2:])})
                 continue
-            if row[1] == "F":
-                fll_err = int(row[2])
-                continue
             parsed = sync_inputs(row)
-            for name in ("srch", "dec", "res", "metric"):
+            for name in ("done", "dec", "res", "metric"):
                 if getattr(parsed, name) is not None:
                     setattr(inputs, name, getattr(parsed, name))
+            inputs.tick |= parsed.tick
             inputs.restart |= parsed.restart
             inputs.commit |= parsed.commit
-        inputs.fll_err = fll_err
         result = model.clock(inputs, regs)
         for name in SYNC_OUTPUTS:
             if last.get(name) != result[name]:

@@ -589,9 +589,8 @@ def mf_decided_pair():
 @test
 def nco_tables():
     check(nco.SINE[:3] == [402, 1206, 2009] and nco.SINE[62:] == [32745, 32765], "sine table")
-    expected = {0: (-27, 25832, -20159), 1: (-33, 22594, -23731), 2: (-57, 5602, -32285), 3: (-27, 25832, -20159)}
-    for pair, value in expected.items():
-        check(nco.ramp_constants(pair) == value, f"ramp constants {pair}")
+    for pair, value in {0: -27, 1: -33, 2: -57, 3: -27}.items():
+        check(nco.ramp_step(pair) == value, f"ramp of pair {pair}")
 
 
 @test
@@ -616,7 +615,7 @@ def tone_samples(freq, count, spacing=5, amplitude=6400):
 @test
 def nco_latency_and_ramp():
     samples = {4 * j + 3: (10000, 0, j % 4, (j // 4) % 2) for j in range(40)}
-    out, freq, _ = nco.run(samples, 200, controls={0: nco.NcoControls(index_pair=2)})
+    out, freq = nco.run(samples, 200, controls={0: nco.NcoControls(index_pair=2)})
     check([o[0] for o in out] == [4 * j + 9 for j in range(40)], "6-clock latency")
     check([o[3] for o in out] == [j % 4 for j in range(40)], "tags")
     angles = np.angle([complex(o[1], o[2]) for o in out])
@@ -626,13 +625,26 @@ def nco_latency_and_ramp():
 
 
 @test
-def nco_fll_tone():
-    for freq in (0.005, -0.005):
-        out, f, err = nco.run(tone_samples(freq, 9600), 5 * 9600 + 20,
-                              controls={0: nco.NcoControls(fll_en=True)})
-        check(abs(f[-1] / 2 ** 32 - freq) < 2.5e-5, f"F {f[-1] / 2 ** 32:.6f} for {freq}")
-    out, f, err = nco.run(tone_samples(0.005, 400), 5 * 400 + 20)
-    check(err[-1] > 0 and f[-1] == 0, "open-loop error sign")
+def nco_freq_load():
+    for offset in (0.005, -0.005):
+        word = int(round(offset * 2 ** 32)) & nco.MASK32
+        out, f = nco.run(tone_samples(offset, 400, spacing=5), 5 * 400 + 20, loads={3: word})
+        check(f[3] == 0 and np.all(f[4:] == nco.to_signed32(word)), f"load of {offset}")
+        angles = np.angle([complex(o[1], o[2]) for o in out[4:]])
+        steps = np.angle(np.exp(1j * np.diff(angles))) / (2 * np.pi) * 256
+        check(np.allclose(steps, 27, atol=1.01), f"tone at {offset} leaves the ramp alone")
+
+    # load against a PLL increment, a hold and a clear in its update clock
+    yon = {50: (20000, 3000)}
+    pll = nco.NcoControls(pll_en=True)
+    _, f = nco.run({}, 80, yon=yon, controls={0: pll})
+    check(f[54] == (3000 << 14) >> pll.pll_ki_acq, "increment alone")
+    _, f = nco.run({}, 80, yon=yon, controls={0: pll}, loads={53: 12345})
+    check(f[53] == 0 and np.all(f[54:] == 12345), "load wins over the increment")
+    _, f = nco.run({}, 80, controls={0: nco.NcoControls(freq_hold=True)}, loads={10: 0xFFFF0000})
+    check(np.all(f[11:] == -65536), "load wins over the hold")
+    _, f = nco.run({}, 80, clears=[10], loads={10: 777})
+    check(np.all(f == 0), "clear wins over the load")
 
 
 @test
@@ -647,7 +659,7 @@ def nco_pll_filter_exact():
     ctl = gears[0]
     for c in range(220):
         ctl = gears.get(c, ctl)
-        _, f, _ = model.clock(samples.get(c), yon.get(c), False, ctl)
+        _, f = model.clock(samples.get(c), yon.get(c), False, ctl)
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
@@ -667,10 +679,10 @@ def nco_hold_clear_saturation():
     samples = tone_samples(0.0, 200)
     yon = {c: (1000, 32767) for c in range(30, 900, 20)}
     ctl = {0: nco.NcoControls(pll_en=True, pll_ki_acq=0), 500: nco.NcoControls(pll_en=True, pll_ki_acq=0, freq_hold=True)}
-    out, f, _ = nco.run(samples, 1000, yon=yon, controls=ctl)
+    out, f = nco.run(samples, 1000, yon=yon, controls=ctl)
     check(f.max() == 2 ** 31 - 1 and np.all(np.diff(f[:505]) >= 0), "F saturates without wrap")
     check(np.all(f[505:] == f[505]), "hold")
-    out, f, err = nco.run(samples, 1000, yon=yon, clears=[700], controls=ctl)
+    out, f = nco.run(samples, 1000, yon=yon, clears=[700], controls=ctl)
     check(f[701] == 0 and np.all(f[701:] == 0), "clear, then hold keeps zero")
 
 
@@ -690,6 +702,11 @@ def ssp_constants_and_metrics():
     exact = (z[:, s % 4, u] * np.exp(-2j * np.pi * phases[:, s] / 16)).real
     check(np.max(np.abs(bm - exact)) < 3, "metrics within rounding of Re[Z exp(-j 2 pi phi / 16)]")
     check(ssp.label_rotations(-131072, 0)[0][0] == -131071, "symmetric saturation")
+    re, im = ssp.rotation_bank(z_re[0], z_im[0])
+    rot_re, rot_im = ssp.label_rotations(z_re[0], z_im[0])
+    for e in range(64):
+        label, prev, u = e // 16, (e // 4) % 4, e % 4
+        check(re[e] == rot_re[prev, u, label] and im[e] == rot_im[prev, u, label], f"bank entry {e}")
 
 
 @test
@@ -757,6 +774,10 @@ def vit_unit_model():
 # ----------------------------------------------------------------------------
 # Acquisition controller
 # ----------------------------------------------------------------------------
+TRUE_COARSE = 5
+TRUE_FINE = 9
+
+
 def firm_report(model, good=True):
     """Lead of the selected hypothesis well past the switch margin, or a weak one."""
     if not good:
@@ -764,20 +785,33 @@ def firm_report(model, good=True):
     return (model.hyp, 30000 if model.hyp else -30000)
 
 
-def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None):
-    """Synthetic symbol strobes every 20 clocks, the search peak at one phase."""
-    regs = regs or sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=20, verify_win=64)
+def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
+              dwells=(8, 16)):
+    """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase."""
+    regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
     slips = 0
+    coarse = []
+
+    def answer(mode, hyp_sel):
+        if mode == sync.MODE_FINE:
+            return (TRUE_FINE, hyp_sel, 20000)
+        coarse.append(slips)
+        if contrasts:
+            return (len(coarse), best_hyp, contrasts[len(coarse) - 1])
+        if slips % 4 == target:
+            return (TRUE_COARSE, best_hyp, 50000)
+        return (slips % 3 + 1, 1 - best_hyp, 5000 - 100 * slips)
+
+    stub = sync.SearchStub(dwells[0], dwells[1], answer)
     trace = []
     for c in range(20 * symbols):
         inputs = sync.SyncInputs()
         symbol = c // 20
         good = not (drop and drop[0] <= symbol < drop[1])
-        if c % 20 == 5:
-            hit = 1000 if slips % 4 == target else 900
-            inputs.srch = (900, hit) if best_hyp else (hit, 900)
+        inputs.tick = c % 20 == 5
+        inputs.done = stub.done(c)
         if c % 20 == 9:
             late = timing(symbol) if timing else 3000
             inputs.dec = (25600, 100, 3000, late) if good else (-2000, 5000, 3000, 9000)
@@ -786,6 +820,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         if c % 20 == 13 and symbol % 64 == 63:
             inputs.res = report(symbol, model, good)
         out = model.clock(inputs, regs)
+        stub.observe(c, inputs.tick, out)
         slips += out["slip"]
         trace.append(out)
     return trace
@@ -796,36 +831,50 @@ def state_changes(trace):
     return [(i // 20, sync.STATE_NAMES[states[i]]) for i in range(1, len(states)) if states[i] != states[i - 1]]
 
 
-def search_length(target):
-    return 4 * (4 + 8) + (target + 1) % 4 + 1
+def search_length(best, dwell=8):
+    # At 20 clocks per symbol srch_done comes 32 clocks after the last tick of
+    # a dwell, so the symbol in between is lost to dwells 1 to 3.
+    return 4 * (sync.SRCH_GUARD + dwell) + 3 + (best + 1) % 4 + 1
+
+
+def expected_loads(regs, coarse=TRUE_COARSE, fine=TRUE_FINE):
+    word = sync.coarse_word(coarse, regs.coarse_step)
+    return [sync.signed32(word), sync.signed32(sync.fine_word(word, fine, regs.fine_step))]
 
 
 @test
 def sync_walk_to_track():
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     for target, best_hyp in ((0, 0), (2, 1), (3, 1)):
-        trace = sync_walk(target, best_hyp, 400)
+        trace = sync_walk(target, best_hyp, 400, regs=regs)
         search = search_length(target)
-        reports = [s for s in range(search - 1, search + 15) if s % 64 == 63]
-        fll_end = reports[0] if reports else search + 15
-        expected = [(0, "SEARCH"), (search - 1, "FLL"), (fll_end, "PLL"), (fll_end + 20, "VERIFY"),
-                    (fll_end + 84, "TRACK")]
+        fine = search + sync.SRCH_GUARD + 16
+        expected = [(0, "SEARCH"), (search, "FINE"), (fine, "PLL"), (fine + 20, "VERIFY"), (fine + 84, "TRACK")]
         check(state_changes(trace) == expected, f"walk {target} {best_hyp}: {state_changes(trace)}")
         check(sum(t["slip"] for t in trace) == 3 + (target + 1) % 4, "slips")
         hyp = best_hyp ^ int(target < 3)
         check(trace[-1]["hyp_sel"] == hyp and trace[-1]["out_en"] == 1, "hypothesis and output")
         check(sum(t["ev_lock"] for t in trace) == 1 and sum(t["loop_clear"] for t in trace) == 1, "events")
+        check([t["freq_word"] for t in trace if t["freq_load"]] == expected_loads(regs), "frequency loads")
+        starts = [(t["state"], t["srch_mode"]) for t in trace if t["srch_start"]]
+        check(starts == [(sync.SEARCH, 1)] * 4 + [(sync.FINE, 2), (sync.PLL, 0), (sync.VERIFY, 0), (sync.TRACK, 0)],
+              f"search starts {starts}")
+        check(all(t["srch_mode"] == sync.DECODE[t["state"]][0] for t in trace), "grid decoded from the state")
+        load = [c for c, t in enumerate(trace) if t["freq_load"]]
+        check(trace[load[0]]["state"] == sync.FINE and trace[load[0] - 1]["state"] == sync.SEARCH, "coarse load")
+        check(trace[load[1]]["state"] == sync.PLL and trace[load[1] - 1]["state"] == sync.FINE, "fine load")
 
 
 @test
-def sync_fll_settle_and_weak_reports():
-    weak = lambda symbol, model, good: firm_report(model, False)
-    for target in (0, 3):
-        trace = sync_walk(target, 0, 400, report=weak)
-        search = search_length(target)
-        changes = state_changes(trace)
-        check(changes[:4] == [(0, "SEARCH"), (search - 1, "FLL"), (search + 15, "PLL"), (search + 35, "VERIFY")],
-              f"settled FLL {target}: {changes[:4]}")
-        check(changes[4] == (search + 99, "SEARCH"), f"weak reports fail the verify window: {changes[4]}")
+def sync_search_contrast_order():
+    # signed contrasts, the tie keeps the earlier dwell
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    trace = sync_walk(0, 1, 200, regs=regs, contrasts=[-500, -300, -300, -1000])
+    check(sum(t["slip"] for t in trace) == 3 + 2, "returns to dwell 1")
+    check([t["freq_word"] for t in trace if t["freq_load"]][0] == sync.signed32(sync.coarse_word(2, 393)),
+          "index of dwell 1")
+    fine = [t for t in trace if t["state"] == sync.FINE]
+    check(fine and fine[0]["hyp_sel"] == 0, "hypothesis inverted below dwell 3")
 
 
 @test
@@ -838,29 +887,39 @@ def sync_hypothesis_switch():
             return firm_report(model)
         return report
 
-    regs = sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=100, verify_win=128)
+    regs = sync.SyncRegs(pll_dwell=100, verify_win=128)
     search = search_length(3)
-    trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(0))
+    fine = search + sync.SRCH_GUARD + 16
+    long_fine = search + sync.SRCH_GUARD + 64
+    trace = sync_walk(3, 0, 800, regs=regs, report=strong_at(search), dwells=(8, 64))
     changes = state_changes(trace)
-    check(changes[:3] == [(0, "SEARCH"), (search - 1, "FLL"), (63, "PLL")], f"switch in FLL: {changes[:3]}")
-    check(trace[20 * 64]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in FLL")
+    check(changes[:3] == [(0, "SEARCH"), (search, "FINE"), (long_fine, "PLL")],
+          f"strong report in FINE: {changes[:3]}")
+    in_fine = [c for c, t in enumerate(trace) if t["state"] == sync.FINE]
+    check(all(trace[c]["hyp_sel"] == 0 for c in in_fine), "no switch in FINE")
+    report = 20 * 127 + 13
+    check(trace[report]["trl_lock"] == 1 and all(trace[c]["trl_lock"] == 0 for c in range(report + 4, in_fine[-1])),
+          "resolver flag cleared in FINE")
+    check(trace[-1]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in PLL afterwards")
 
     trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(127))
     changes = state_changes(trace)
-    check(changes[2:4] == [(63, "PLL"), (163, "VERIFY")], f"switch in PLL keeps the dwell: {changes[2:4]}")
+    check(changes[2:4] == [(fine, "PLL"), (fine + 100, "VERIFY")], f"switch in PLL keeps the dwell: {changes[2:4]}")
     check(trace[20 * 128]["hyp_sel"] == 1 and trace[-1]["hyp_sel"] == 1, "switched in PLL")
 
-    trace = sync_walk(3, 0, 900, regs=regs, report=strong_at(191))
+    trace = sync_walk(3, 0, 900, regs=regs, report=strong_at(fine + 100))
     changes = state_changes(trace)
-    check(changes[3:6] == [(163, "VERIFY"), (191, "PLL"), (291, "VERIFY")], f"switch in VERIFY: {changes[3:6]}")
-    check(trace[20 * 192]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in VERIFY")
+    switch = [s for s in range(fine + 100, 900) if s % 64 == 63][0]
+    check(changes[3:6] == [(fine + 100, "VERIFY"), (switch, "PLL"), (switch + 100, "VERIFY")],
+          f"switch in VERIFY: {changes[3:6]}")
+    check(trace[20 * (switch + 1)]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in VERIFY")
 
 
 @test
 def sync_loss_and_relock():
     trace = sync_walk(1, 0, 2400, drop=(1500, 2000))
     changes = state_changes(trace)
-    check([name for _, name in changes] == ["SEARCH", "FLL", "PLL", "VERIFY", "TRACK", "LOST", "TRACK"], str(changes))
+    check([name for _, name in changes] == ["SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST", "TRACK"], str(changes))
     lost_at, relock_at = changes[5][0], changes[6][0]
     check(lost_at - 1500 <= 128 + 2 and relock_at - 2000 <= 3 * 64 + 2, f"lost {lost_at}, relock {relock_at}")
     lost = [t for t in trace[20 * lost_at + 40:20 * relock_at] if t["state"] == sync.LOST]
@@ -869,7 +928,7 @@ def sync_loss_and_relock():
 
 @test
 def sync_timing_loop_exact():
-    regs = sync.SyncRegs(search_dwell=8, fll_dwell=50, pll_dwell=20, verify_win=64)
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40)
     integ = 0
     for c in range(len(trace) - 6):

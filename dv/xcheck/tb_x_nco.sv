@@ -15,17 +15,17 @@ module tb_x_nco;
   logic        clk = 1'b0;
   logic        rst_n;
   logic [ 1:0] reg_index_pair = '0;
-  logic [ 4:0] reg_fll_gain = 5'd12;
   logic [ 4:0] reg_pll_kp_acq = 5'd4;
   logic [ 4:0] reg_pll_ki_acq = 5'd12;
   logic [ 4:0] reg_pll_kp_trk = 5'd6;
   logic [ 4:0] reg_pll_ki_trk = 5'd16;
   logic        reg_commit_acq = 1'b0;
-  logic        sync_fll_en = 1'b0;
   logic        sync_pll_en = 1'b0;
   logic        sync_gear = 1'b0;
   logic        sync_freq_hold = 1'b0;
   logic        sync_loop_clear = 1'b0;
+  logic        sync_freq_load = 1'b0;
+  logic [31:0] sync_freq_word = '0;
   logic        rsmp_valid = 1'b0;
   logic [15:0] rsmp_i = '0;
   logic [15:0] rsmp_q = '0;
@@ -41,7 +41,6 @@ module tb_x_nco;
   logic [ 1:0] nco_sym_phase;
   logic        nco_parity;
   logic [31:0] nco_freq;
-  logic [15:0] nco_fll_err;
 
   always #0.87 clk = ~clk;
 
@@ -51,20 +50,20 @@ module tb_x_nco;
   // Input events and expected streams, indexed by clock
   // ==========================================================================
   bit has_controls [MAX_CLOCKS];
-  int controls [MAX_CLOCKS][10];
+  int controls [MAX_CLOCKS][8];
   bit has_sample [MAX_CLOCKS];
   int sample [MAX_CLOCKS][4];
   bit has_yon [MAX_CLOCKS];
   int yon [MAX_CLOCKS][2];
+  bit has_load [MAX_CLOCKS];
+  int load_word [MAX_CLOCKS];
   bit has_clear [MAX_CLOCKS];
   int last_clock = 0;
 
   int out_row [MAX_CLOCKS][5];
   int out_count = 0;
   int freq_at [MAX_CLOCKS];
-  int err_at [MAX_CLOCKS];
   int freq_changes = 0;
-  int err_changes = 0;
 
   string cases = "dv/tests/cases/nco/";
   int passed = 0;
@@ -99,18 +98,19 @@ module tb_x_nco;
 
   task automatic load_case();
     string line, code;
-    int fd, clock, v[10];
+    int fd, clock, v[8];
 
     fd = open_case("nco_in.txt");
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
-      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d", clock, code, v[0], v[1], v[2], v[3], v[4], v[5],
-                    v[6], v[7], v[8], v[9]));
+      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d", clock, code, v[0], v[1], v[2], v[3], v[4], v[5],
+                    v[6], v[7]));
       if (clock >= MAX_CLOCKS - 64) $fatal(1, "clock %0d beyond the testbench arrays", clock);
       case (code)
         "K": begin has_controls[clock] = 1'b1; controls[clock] = v; end
         "S": begin has_sample[clock] = 1'b1; sample[clock] = '{v[0], v[1], v[2], v[3]}; end
         "Y": begin has_yon[clock] = 1'b1; yon[clock] = '{v[0], v[1]}; end
+        "L": begin has_load[clock] = 1'b1; load_word[clock] = v[0]; end
         "C": has_clear[clock] = 1'b1;
         default: $fatal(1, "unknown input line %s", line);
       endcase
@@ -128,7 +128,6 @@ module tb_x_nco;
     $fclose(fd);
 
     load_levels("nco_freq.txt", freq_at, freq_changes);
-    load_levels("nco_fll_err.txt", err_at, err_changes);
   endtask
 
   function automatic void report(string text);
@@ -147,15 +146,13 @@ module tb_x_nco;
   task automatic set_inputs(int c);
     if (has_controls[c]) begin
       reg_index_pair <= controls[c][0][1:0];
-      reg_fll_gain <= controls[c][1][4:0];
-      reg_pll_kp_acq <= controls[c][2][4:0];
-      reg_pll_ki_acq <= controls[c][3][4:0];
-      reg_pll_kp_trk <= controls[c][4][4:0];
-      reg_pll_ki_trk <= controls[c][5][4:0];
-      sync_fll_en <= controls[c][6][0];
-      sync_pll_en <= controls[c][7][0];
-      sync_gear <= controls[c][8][0];
-      sync_freq_hold <= controls[c][9][0];
+      reg_pll_kp_acq <= controls[c][1][4:0];
+      reg_pll_ki_acq <= controls[c][2][4:0];
+      reg_pll_kp_trk <= controls[c][3][4:0];
+      reg_pll_ki_trk <= controls[c][4][4:0];
+      sync_pll_en <= controls[c][5][0];
+      sync_gear <= controls[c][6][0];
+      sync_freq_hold <= controls[c][7][0];
     end
     rsmp_valid <= has_sample[c];
     rsmp_i <= sample[c][0][15:0];
@@ -166,6 +163,8 @@ module tb_x_nco;
     ssp_yon_re <= yon[c][0][17:0];
     ssp_yon_im <= yon[c][1][17:0];
     sync_loop_clear <= has_clear[c];
+    sync_freq_load <= has_load[c];
+    sync_freq_word <= load_word[c];
   endtask
 
   function automatic void check_outputs(int c);
@@ -185,8 +184,6 @@ module tb_x_nco;
     end
     if ($signed(nco_freq) != freq_at[c])
       report($sformatf("clock %0d: nco_freq expected %0d, seen %0d", c, freq_at[c], $signed(nco_freq)));
-    if ($signed(nco_fll_err) != err_at[c])
-      report($sformatf("clock %0d: nco_fll_err expected %0d, seen %0d", c, err_at[c], $signed(nco_fll_err)));
   endfunction
 
   always @(posedge clk) begin
@@ -214,7 +211,7 @@ module tb_x_nco;
     end
     if (prints > MAX_PRINTS) $display("(%0d more mismatches not shown)", prints - MAX_PRINTS);
     // Each value change that matched throughout counts once
-    if (failed == 0) passed += freq_changes + err_changes;
+    if (failed == 0) passed += freq_changes;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_nco: %0d mismatches", failed);
     $finish;

@@ -36,6 +36,7 @@ module tb_x_ssp;
   logic          vit_acs_done = 1'b0;
   logic          vit_acs_hyp = 1'b0;
   logic          sync_hyp_sel = 1'b0;
+  logic          srch_rot_bank = 1'b0;
 
   logic          ssp_bm_valid;
   logic          ssp_bm_hyp;
@@ -49,8 +50,10 @@ module tb_x_ssp;
   logic [  17:0] ssp_yl_re;
   logic [  17:0] ssp_yl_im;
   logic          ssp_srch_valid;
-  logic [  19:0] ssp_srch_a;
-  logic [  19:0] ssp_srch_b;
+  logic          ssp_rot_valid;
+  logic [   7:0] ssp_rot_sym_id;
+  logic [1151:0] ssp_rot_re;
+  logic [1151:0] ssp_rot_im;
 
   always #0.87 clk = ~clk;
 
@@ -67,7 +70,7 @@ module tb_x_ssp;
 
   row_t     inputs [$];
   values_t  bm_rows [$];
-  values_t  srch_rows [$];
+  values_t  rot_rows [$];
   values_t  dec_rows [$];
   values_t  phase_list [2][$];
 
@@ -121,7 +124,7 @@ module tb_x_ssp;
     end
     $fclose(fd);
     load_rows("ssp_bm.txt", bm_rows);
-    load_rows("ssp_srch.txt", srch_rows);
+    load_rows("ssp_rot.txt", rot_rows);
     load_rows("ssp_dec.txt", dec_rows);
   endtask
 
@@ -161,9 +164,19 @@ module tb_x_ssp;
   // ==========================================================================
   // Output checks
   // ==========================================================================
+  localparam int SRCH_LATENCY = 6;
+  localparam int ROT_LATENCY = 9;
+
   int bm_seen = 0;
-  int srch_seen = 0;
+  int tick_seen = 0;
+  int rot_seen = 0;
   int dec_seen = 0;
+  int cycle = 0;
+  int last_beat_clock [$];
+  bit rot_second = 1'b0;
+  bit rot_rest = 1'b0;
+
+  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
   function automatic void mismatch(string text);
     failed++;
@@ -189,20 +202,48 @@ module tb_x_ssp;
       bm_seen++;
     end
 
+    if (rst_n && mf_valid && mf_last) last_beat_clock.push_back(cycle);
+
     if (rst_n && ssp_srch_valid) begin
-      if (srch_seen + 1 >= srch_rows.size()) mismatch("unexpected search metric");
-      else begin
-        automatic values_t first = srch_rows[srch_seen];
-        automatic values_t second = srch_rows[srch_seen+1];
-        automatic int expected_a = first[2] == 0 ? first[3] : second[3];
-        automatic int expected_b = first[2] == 1 ? first[3] : second[3];
-        if (ssp_srch_a == expected_a && ssp_srch_b == expected_b) passed++;
-        else
-          mismatch($sformatf("search %0d (set %0d tag %0d): expected %0d %0d, seen %0d %0d", srch_seen / 2, first[0],
-                             first[1], expected_a, expected_b, ssp_srch_a, ssp_srch_b));
-      end
-      srch_seen += 2;
+      if (tick_seen >= last_beat_clock.size() || last_beat_clock[tick_seen] + SRCH_LATENCY != cycle)
+        mismatch($sformatf("symbol tick %0d at clock %0d, expected %0d", tick_seen, cycle,
+                           tick_seen < last_beat_clock.size() ? last_beat_clock[tick_seen] + SRCH_LATENCY : -1));
+      else passed++;
+      tick_seen++;
     end
+
+    // The port rests on the bank of the selected hypothesis, shows the other
+    // bank in the clock after ssp_rot_valid, and is read as the search unit
+    // reads it.
+    if (rst_n && (ssp_rot_valid || rot_second)) begin
+      automatic int index = rot_second ? rot_seen - 1 : rot_seen;
+      automatic bit bank = srch_rot_bank;
+      if (ssp_rot_valid && rot_second) mismatch($sformatf("ssp_rot_valid in two clocks at clock %0d", cycle));
+      if (!rot_second && (index >= last_beat_clock.size() || last_beat_clock[index] + ROT_LATENCY != cycle))
+        mismatch($sformatf("ssp_rot_valid %0d at clock %0d, expected %0d", index, cycle,
+                           index < last_beat_clock.size() ? last_beat_clock[index] + ROT_LATENCY : -1));
+      if (2 * index + 1 >= rot_rows.size()) mismatch("unexpected rotation bank");
+      else begin
+        automatic values_t e = rot_rows[2*index][2] == bank ? rot_rows[2*index] : rot_rows[2*index+1];
+        automatic int first_wrong = -1;
+        for (int k = 0; k < 64; k++)
+          if (first_wrong < 0 && ($signed(ssp_rot_re[18*k+:18]) != e[3+k] || $signed(ssp_rot_im[18*k+:18]) != e[67+k]))
+            first_wrong = k;
+        if (e[2] != bank) mismatch($sformatf("rotation bank %0d: no row for bank %0d", index, bank));
+        else if (first_wrong >= 0 || (!rot_second && ssp_rot_sym_id != e[1][7:0]))
+          mismatch($sformatf({"rotation bank %0d (set %0d tag %0d hyp %0d): seen tag %0d, ",
+                              "entry %0d %0d %0d, expected %0d %0d"}, index, e[0], e[1], e[2], ssp_rot_sym_id, first_wrong,
+                             first_wrong < 0 ? 0 : $signed(ssp_rot_re[18*first_wrong+:18]),
+                             first_wrong < 0 ? 0 : $signed(ssp_rot_im[18*first_wrong+:18]),
+                             first_wrong < 0 ? 0 : e[3+first_wrong], first_wrong < 0 ? 0 : e[67+first_wrong]));
+        else passed++;
+      end
+      if (!rot_second) begin
+        rot_seen++;
+        srch_rot_bank <= ~bank;
+      end else srch_rot_bank <= sync_hyp_sel;
+      rot_second <= !rot_second;
+    end else if (rst_n) srch_rot_bank <= sync_hyp_sel;
 
     if (rst_n && ssp_dec_valid) begin
       if (dec_seen >= dec_rows.size()) mismatch("unexpected decided branch");
@@ -294,7 +335,10 @@ module tb_x_ssp;
     idle(40);
 
     if (bm_seen != bm_rows.size()) mismatch($sformatf("%0d metric sets, %0d expected", bm_seen, bm_rows.size()));
-    if (srch_seen != srch_rows.size()) mismatch($sformatf("%0d search rows, %0d expected", srch_seen, srch_rows.size()));
+    if (tick_seen != last_beat_clock.size())
+      mismatch($sformatf("%0d symbol ticks, %0d expected", tick_seen, last_beat_clock.size()));
+    if (2 * rot_seen != rot_rows.size())
+      mismatch($sformatf("%0d rotation banks, %0d expected", 2 * rot_seen, rot_rows.size()));
     if (dec_seen != dec_rows.size()) mismatch($sformatf("%0d decided branches, %0d expected", dec_seen, dec_rows.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_ssp: %0d mismatches", failed);

@@ -8,8 +8,9 @@ module tb_x_sync;
 
   localparam int MAX_CLOCKS = 65536;
   localparam int MAX_CHANGES = 8192;
-  localparam int OUTPUTS = 18;
-  localparam int REGS = 22;
+  localparam int OUTPUTS = 21;
+  localparam int REGS = 21;
+  localparam int FREQ_WORD = 4;
   localparam int MAX_PRINTS = 20;
 
   // ==========================================================================
@@ -24,8 +25,8 @@ module tb_x_sync;
   logic [ 4:0] reg_tim_ki_acq = '0;
   logic [ 4:0] reg_tim_kp_trk = '0;
   logic [ 4:0] reg_tim_ki_trk = '0;
-  logic [15:0] reg_search_dwell = '0;
-  logic [15:0] reg_fll_dwell = '0;
+  logic [15:0] reg_coarse_step = '0;
+  logic [15:0] reg_fine_step = '0;
   logic [15:0] reg_pll_dwell = '0;
   logic [15:0] reg_verify_win = '0;
   logic [15:0] reg_lost_timeout = '0;
@@ -40,7 +41,6 @@ module tb_x_sync;
   logic [15:0] reg_trl_on = '0;
   logic [15:0] reg_trl_off = '0;
   logic [15:0] reg_res_switch = '0;
-  logic [15:0] reg_fll_settle = '0;
   logic        ssp_dec_valid = 1'b0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
@@ -49,18 +49,22 @@ module tb_x_sync;
   logic [17:0] ssp_yl_re = '0;
   logic [17:0] ssp_yl_im = '0;
   logic        ssp_srch_valid = 1'b0;
-  logic [19:0] ssp_srch_a = '0;
-  logic [19:0] ssp_srch_b = '0;
+  logic        srch_done = 1'b0;
+  logic [ 3:0] srch_index = '0;
+  logic        srch_hyp = 1'b0;
+  logic [35:0] srch_contrast = '0;
   logic        vit_res_valid = 1'b0;
   logic        vit_res_winner = 1'b0;
   logic [23:0] vit_res_margin = '0;
   logic        vit_metric_valid = 1'b0;
   logic [19:0] vit_metric_inc = '0;
-  logic [15:0] nco_fll_err = '0;
 
   logic [ 2:0] sync_state;
   logic        sync_dc_freeze;
-  logic        sync_fll_en;
+  logic [ 1:0] sync_srch_mode;
+  logic        sync_srch_start;
+  logic        sync_freq_load;
+  logic [31:0] sync_freq_word;
   logic        sync_pll_en;
   logic        sync_gear;
   logic        sync_freq_hold;
@@ -86,8 +90,9 @@ module tb_x_sync;
   // ==========================================================================
   // Output order of the model's change file
   localparam string OUTPUT_NAME [OUTPUTS] = '{
-      "state", "fll_en", "pll_en", "dc_freeze", "gear", "freq_hold", "lost", "out_en", "loop_clear", "slip",
-      "hyp_sel", "timing_corr", "timing_int", "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost"};
+      "state", "srch_mode", "srch_start", "freq_load", "freq_word", "pll_en", "dc_freeze", "gear", "freq_hold", "lost",
+      "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int", "car_lock", "tim_lock", "trl_lock",
+      "ev_lock", "ev_lost"};
 
   typedef struct {
     int clock;
@@ -131,11 +136,11 @@ module tb_x_sync;
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
       item.value = '{default: 0};
-      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", item.clock,
+      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", item.clock,
                     item.code, item.value[0], item.value[1], item.value[2], item.value[3], item.value[4],
                     item.value[5], item.value[6], item.value[7], item.value[8], item.value[9], item.value[10],
                     item.value[11], item.value[12], item.value[13], item.value[14], item.value[15], item.value[16],
-                    item.value[17], item.value[18], item.value[19], item.value[20], item.value[21]));
+                    item.value[17], item.value[18], item.value[19], item.value[20]));
       if (item.code == "E") end_clock = item.clock;
       else events.push_back(item);
     end
@@ -168,6 +173,7 @@ module tb_x_sync;
   task automatic set_inputs(int c);
     ssp_dec_valid <= 1'b0;
     ssp_srch_valid <= 1'b0;
+    srch_done <= 1'b0;
     vit_res_valid <= 1'b0;
     vit_metric_valid <= 1'b0;
     reg_acq_restart <= 1'b0;
@@ -181,8 +187,8 @@ module tb_x_sync;
           reg_tim_ki_acq <= e.value[2][4:0];
           reg_tim_kp_trk <= e.value[3][4:0];
           reg_tim_ki_trk <= e.value[4][4:0];
-          reg_search_dwell <= e.value[5][15:0];
-          reg_fll_dwell <= e.value[6][15:0];
+          reg_coarse_step <= e.value[5][15:0];
+          reg_fine_step <= e.value[6][15:0];
           reg_pll_dwell <= e.value[7][15:0];
           reg_verify_win <= e.value[8][15:0];
           reg_lost_timeout <= e.value[9][15:0];
@@ -197,12 +203,13 @@ module tb_x_sync;
           reg_trl_on <= e.value[18][15:0];
           reg_trl_off <= e.value[19][15:0];
           reg_res_switch <= e.value[20][15:0];
-          reg_fll_settle <= e.value[21][15:0];
         end
-        "S": begin
-          ssp_srch_valid <= 1'b1;
-          ssp_srch_a <= e.value[0][19:0];
-          ssp_srch_b <= e.value[1][19:0];
+        "S": ssp_srch_valid <= 1'b1;
+        "N": begin
+          srch_done <= 1'b1;
+          srch_index <= e.value[0][3:0];
+          srch_hyp <= e.value[1][0];
+          srch_contrast <= 36'(signed'(e.value[2]));
         end
         "D": begin
           ssp_dec_valid <= 1'b1;
@@ -220,7 +227,6 @@ module tb_x_sync;
           vit_metric_valid <= 1'b1;
           vit_metric_inc <= e.value[0][19:0];
         end
-        "F": nco_fll_err <= e.value[0][15:0];
         "X": reg_acq_restart <= 1'b1;
         "K": reg_commit_acq <= 1'b1;
         default: $fatal(1, "unknown input code %s", e.code);
@@ -231,13 +237,16 @@ module tb_x_sync;
 
   function automatic void check_outputs(int c);
     int seen [OUTPUTS];
-    seen = '{sync_state, sync_fll_en, sync_pll_en, sync_dc_freeze, sync_gear, sync_freq_hold, sync_lost, sync_out_en,
-             sync_loop_clear, sync_slip, sync_hyp_sel, $signed(sync_timing_corr), $signed(sync_timing_int),
-             sync_carrier_lock, sync_timing_lock, sync_trellis_lock, sync_ev_lock, sync_ev_lost};
+    seen = '{sync_state, sync_srch_mode, sync_srch_start, sync_freq_load, $signed(sync_freq_word), sync_pll_en,
+             sync_dc_freeze, sync_gear, sync_freq_hold, sync_lost, sync_out_en, sync_loop_clear, sync_slip, sync_hyp_sel,
+             $signed(sync_timing_corr), $signed(sync_timing_int), sync_carrier_lock, sync_timing_lock,
+             sync_trellis_lock, sync_ev_lock, sync_ev_lost};
     while (next_change < change_count && change_clock[next_change] == c) begin
       expected[change_output[next_change]] = change_value[next_change];
       next_change++;
     end
+    // The word is defined only with its load strobe
+    if (expected[FREQ_WORD - 1] == 0) seen[FREQ_WORD] = expected[FREQ_WORD];
     for (int k = 0; k < OUTPUTS; k++) begin
       if (seen[k] != expected[k]) begin
         failed++;

@@ -53,10 +53,11 @@ def branch_metrics(z_re, z_im, phases):
     return metric.reshape(metric.shape[:-2] + (64,))
 
 
-def search_metric(z_re, z_im):
-    """Largest |Re| + |Im| over the 16 unrotated correlations."""
-    return np.max(np.abs(np.asarray(z_re, dtype=np.int64)) + np.abs(np.asarray(z_im, dtype=np.int64)),
-                  axis=(-2, -1))
+def rotation_bank(z_re, z_im):
+    """Bank of one hypothesis as on ssp_rot_re and ssp_rot_im, entry 16 l + 4 a + U."""
+    re, im = label_rotations(z_re, z_im)
+    shape = re.shape[:-3] + (64,)
+    return np.moveaxis(re, -1, -3).reshape(shape), np.moveaxis(im, -1, -3).reshape(shape)
 
 
 def rotate_phase(x, y, phase):

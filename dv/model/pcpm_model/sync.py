@@ -5,28 +5,30 @@
 from collections import defaultdict
 from dataclasses import dataclass
 
-IDLE, SEARCH, FLL, PLL, VERIFY, TRACK, LOST = range(7)
-STATE_NAMES = ("IDLE", "SEARCH", "FLL", "PLL", "VERIFY", "TRACK", "LOST")
+IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST = range(7)
+STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST")
 RUNNING = (PLL, VERIFY, TRACK)
 LOOP_DELAY = 5             # strobe to I and p, corr one clock later
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
 RESOLVER_DELAY = 4         # resolver report to sync_trellis_lock
 TICK_DELAY = 1             # ssp_srch_valid to its decision
-SLIP_DELAY = 4             # last tick of dwells 0 to 2 to sync_slip
+SLIP_DELAY = 4             # srch_done of dwells 0 to 2 to sync_slip and the next start
 RETURN_SLIP_DELAY = 2      # tick to each final slip
-SEARCH_GUARD = 4
-SETTLE_TICKS = 16
+FINE_DELAY = 3             # fine srch_done to the first clock of PLL
+SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
+MODE_OFF, MODE_COARSE, MODE_FINE = 0, 1, 2
+MASK32 = (1 << 32) - 1
 
-# decoded outputs per state: fll_en, pll_en, gear, freq_hold, out_en
+# decoded outputs per state: search grid, pll_en, gear, freq_hold, out_en
 DECODE = {
-    IDLE: (0, 0, 0, 0, 0),
-    SEARCH: (1, 0, 0, 0, 0),
-    FLL: (1, 0, 0, 0, 0),
-    PLL: (0, 1, 0, 0, 0),
-    VERIFY: (0, 1, 0, 0, 0),
-    TRACK: (0, 1, 1, 0, 1),
-    LOST: (0, 1, 0, 1, 0),
+    IDLE: (MODE_OFF, 0, 0, 0, 0),
+    SEARCH: (MODE_COARSE, 0, 0, 0, 0),
+    FINE: (MODE_FINE, 0, 0, 0, 0),
+    PLL: (MODE_OFF, 1, 0, 0, 0),
+    VERIFY: (MODE_OFF, 1, 0, 0, 0),
+    TRACK: (MODE_OFF, 1, 1, 0, 1),
+    LOST: (MODE_OFF, 1, 0, 1, 0),
 }
 
 
@@ -42,8 +44,8 @@ class SyncRegs:
     tim_ki_acq: int = 11
     tim_kp_trk: int = 5
     tim_ki_trk: int = 13
-    search_dwell: int = 128
-    fll_dwell: int = 500
+    coarse_step: int = 393
+    fine_step: int = 66
     pll_dwell: int = 500
     verify_win: int = 256
     lost_timeout: int = 1500
@@ -58,16 +60,15 @@ class SyncRegs:
     trl_on: int = 0x2000
     trl_off: int = 0x1000
     res_switch: int = 0x4000
-    fll_settle: int = 0x0020
 
 
 @dataclass
 class SyncInputs:
     dec: tuple = None          # (yon_re, yon_im, ye_re, yl_re)
-    srch: tuple = None         # (a, b)
+    tick: bool = False
+    done: tuple = None         # (index, hyp, contrast)
     res: tuple = None          # (winner, margin)
     metric: int = None
-    fll_err: int = 0
     restart: bool = False
     commit: bool = False
 
@@ -106,6 +107,19 @@ class Window:
         return self.flag
 
 
+def coarse_word(index, step):
+    return ((2 * index - 7) * step * (1 << 13)) & MASK32
+
+
+def fine_word(coarse, index, step):
+    return (coarse + (index - 7) * step * (1 << 14)) & MASK32
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
 class Sync:
     """Clock-by-clock model of pcpm_sync."""
 
@@ -113,6 +127,7 @@ class Sync:
         self.cycle = 0
         self.state = IDLE
         self.entered = False
+        self.entry = 0
         self.hyp = 0
         self.integ = 0
         self.prop = 0
@@ -122,14 +137,18 @@ class Sync:
         self.events = defaultdict(list)
         self.lock_prev = (0, 0, 0)
         self.slip_at = set()
+        self.start_at = set()
+        self.word = 0
+        self.load = False
+        self.load_next = None
+        self.coarse = 0
         self.start_state(IDLE)
 
     # controller bookkeeping
     def start_state(self, state):
         self.ticks = 0
-        self.settled = 0
         self.verify_ok = True
-        self.search = {"d": 0, "phase": "guard", "a": 0, "b": 0, "best": None, "hyp": 0, "slips": 0}
+        self.search = {"d": 0, "phase": "dwell", "best": None, "slips": 0}
         self.lost_ticks = 0
         self.lost_part = "pll"
 
@@ -147,16 +166,19 @@ class Sync:
         self.integ = 0
         self.prop = 0
         for when in list(self.events):
-            self.events[when] = [e for e in self.events[when] if e[0] == "tick"]
+            self.events[when] = [e for e in self.events[when] if e[0] in ("tick", "fine_end")]
 
     def clock(self, inputs, regs):
         c = self.cycle
         state = self.state
         pending = self.events.pop(c, [])
         locks = self.locks()
-        fll_en, pll_en, gear, freq_hold, out_en = DECODE[state]
+        mode, pll_en, gear, freq_hold, out_en = DECODE[state]
+        start = self.entered or c in self.start_at
         outputs = {
-            "state": state, "fll_en": fll_en, "pll_en": pll_en, "dc_freeze": pll_en, "gear": gear,
+            "state": state, "srch_mode": mode, "srch_start": int(start),
+            "freq_load": int(self.load), "freq_word": signed32(self.word),
+            "pll_en": pll_en, "dc_freeze": pll_en, "gear": gear,
             "freq_hold": freq_hold, "lost": int(state == LOST), "out_en": out_en,
             "loop_clear": int(self.entered and state in (IDLE, SEARCH)),
             "slip": int(c in self.slip_at), "hyp_sel": self.hyp,
@@ -165,11 +187,13 @@ class Sync:
             "ev_lock": int(self.entered and state == TRACK), "ev_lost": int(self.entered and state == LOST),
         }
         self.slip_at.discard(c)
+        self.start_at.discard(c)
         clear = outputs["loop_clear"] or state == IDLE
 
         # scheduled register writes of this clock
         report_seen = None
-        tick = None
+        tick = False
+        fine_end = None
         integ_next, prop_next = self.integ, self.prop
         flag_writes = {}
         resolver_next = self.resolver
@@ -181,9 +205,11 @@ class Sync:
             elif kind == "report":
                 report_seen = value
             elif kind == "tick":
-                tick = value
+                tick = True
             elif kind == "resolver":
                 resolver_next = value
+            elif kind == "fine_end":
+                fine_end = value
 
         # timing detector and loop filter
         if inputs.dec is not None and not clear:
@@ -206,17 +232,15 @@ class Sync:
             strong = winner != self.hyp and lead >= regs.res_switch
             self.schedule(c + RESOLVER_DELAY - 1, "resolver", int(not strong))
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
-        if inputs.srch is not None:
-            self.schedule(c + TICK_DELAY, "tick", (inputs.srch[0], inputs.srch[1], inputs.fll_err))
+        if inputs.tick:
+            self.schedule(c + TICK_DELAY, "tick")
 
         # controller
-        self.decide(c, tick, inputs, regs, state, locks, report_seen)
+        self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
 
         # end of clock
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
-        if self.switched:
-            resolver_next = 1
         self.resolver = resolver_next
         if state not in RUNNING:
             prop_next = 0
@@ -226,7 +250,13 @@ class Sync:
             self.clear_all(c)
         self.lock_prev = locks
         self.entered = self.next_state_entered
+        if self.entered:
+            self.entry += 1
         self.state = self.next_state_value
+        self.load = self.load_next is not None
+        if self.load:
+            self.word = self.load_next
+        self.load_next = None
         self.cycle += 1
         return outputs
 
@@ -249,10 +279,9 @@ class Sync:
         self.next_state_entered = True
         self.start_state(state)
 
-    def decide(self, c, tick, inputs, regs, state, locks, report_seen):
+    def decide(self, c, tick, done, fine_end, inputs, regs, state, locks, report_seen):
         self.next_state_value = state
         self.next_state_entered = False
-        self.switched = False
         fell = any(p == 1 and n == 0 for p, n in zip(self.lock_prev, locks))
 
         if not regs.enable:
@@ -267,22 +296,19 @@ class Sync:
             return
         if state == SEARCH:
             if tick:
-                self.search_tick(c, tick, regs)
+                self.search_tick(c, regs)
+            if done is not None:
+                self.search_done(c, done)
             return
         firm = report_seen is not None and report_seen[0]
         strong = report_seen is not None and report_seen[1]
-        if state == FLL:
-            if strong:
-                self.switch(c)
-            if firm or strong:
+        if state == FINE:
+            # a strong report only clears the resolver flag here
+            if done is not None:
+                self.schedule(c + FINE_DELAY - 1, "fine_end", (self.entry, done[0]))
+            if fine_end is not None and fine_end[0] == self.entry:
                 self.go(PLL)
-                return
-            if tick:
-                self.ticks += 1
-                settled = regs.fll_settle != 0 and abs(tick[2]) < regs.fll_settle
-                self.settled = self.settled + 1 if settled else 0
-                if self.ticks >= max(regs.fll_dwell, 1) or self.settled >= SETTLE_TICKS:
-                    self.go(PLL)
+                self.load_next = fine_word(self.coarse, fine_end[1], regs.fine_step)
             return
         if state == PLL:
             if strong:
@@ -334,39 +360,31 @@ class Sync:
                     self.go(SEARCH)
 
     def switch(self, c):
-        # The switching report leaves the resolver flag set, so its own clear,
-        # due one clock later, is turned into a set.
+        # The switching report sets the resolver flag in place of its own
+        # clear, so sync_trellis_lock still follows the report by 4 clocks.
         self.hyp ^= 1
-        self.switched = True
         when = c + RESOLVER_DELAY - 1 - REPORT_DELAY
         self.events[when] = [("resolver", 1) if kind == "resolver" else (kind, value)
                              for kind, value in self.events[when]]
 
-    def search_tick(self, c, tick, regs):
+    def search_done(self, c, done):
         s = self.search
-        self.ticks += 1
-        if s["phase"] == "guard":
-            if self.ticks >= SEARCH_GUARD:
-                s["phase"] = "dwell"
-                self.ticks = 0
+        if s["phase"] != "dwell":
             return
-        if s["phase"] == "dwell":
-            s["a"] += tick[0]
-            s["b"] += tick[1]
-            if self.ticks < max(regs.search_dwell, 1):
-                return
-            hyp, value = (1, s["b"]) if s["b"] > s["a"] else (0, s["a"])
-            if s["d"] == 0 or value > s["best"]:
-                s["best"], s["hyp"], s["index"] = value, hyp, s["d"]
-            s["a"] = s["b"] = 0
-            self.ticks = 0
-            if s["d"] < 3:
-                self.slip_at.add(c + SLIP_DELAY - TICK_DELAY)
-                s["d"] += 1
-                s["phase"] = "guard"
-            else:
-                s["phase"] = "final"
-                s["slips"] = (s["index"] + 1) % 4
+        index, hyp, contrast = done
+        if s["d"] == 0 or contrast > s["best"]:
+            s["best"], s["index"], s["hyp"], s["b"] = contrast, index, hyp, s["d"]
+        if s["d"] < 3:
+            self.slip_at.add(c + SLIP_DELAY)
+            self.start_at.add(c + SLIP_DELAY)
+            s["d"] += 1
+        else:
+            s["phase"] = "final"
+            s["slips"] = (s["b"] + 1) % 4
+
+    def search_tick(self, c, regs):
+        s = self.search
+        if s["phase"] != "final":
             return
         if s["slips"] > 0:
             s["slips"] -= 1
@@ -374,5 +392,58 @@ class Sync:
             return
         # Below dwell 3 the return takes a whole symbol more, which swaps the parity
         # of every later symbol and with it the bank of each hypothesis.
-        self.hyp = s["hyp"] ^ int(s["index"] < 3)
-        self.go(FLL)
+        self.hyp = s["hyp"] ^ int(s["b"] < 3)
+        self.coarse = coarse_word(s["index"], regs.coarse_step)
+        self.load_next = self.coarse
+        self.go(FINE)
+
+
+# ----------------------------------------------------------------------------
+# Search unit stand-in
+# ----------------------------------------------------------------------------
+ROT_DELAY = 3              # ssp_srch_valid to ssp_rot_valid of the same symbol
+DONE_DELAY = 13            # last slot to srch_done
+SLOTS = {MODE_COARSE: 16, MODE_FINE: 15}
+
+
+class SearchStub:
+    """Dwell timing of pcpm_srch, with the results given by answer(mode, hyp_sel).
+
+    Call done(c) for the srch_done of clock c before the controller runs,
+    and observe(c, tick, outputs) with the controller outputs of that clock.
+    A result that would reach the controller in the clock of a tick decision
+    (listed in avoid) is moved one clock later.
+    """
+
+    def __init__(self, coarse_dwell, fine_dwell, answer, avoid=()):
+        self.dwell = {MODE_COARSE: max(coarse_dwell, 1), MODE_FINE: max(fine_dwell, 1)}
+        self.answer = answer
+        self.avoid = set(avoid)
+        self.mode = MODE_OFF
+        self.rot = set()
+        self.results = {}
+
+    def done(self, c):
+        return self.results.pop(c, None)
+
+    def observe(self, c, tick, outputs):
+        if tick:
+            self.rot.add(c + ROT_DELAY)
+        if outputs["srch_start"]:
+            self.mode = outputs["srch_mode"]
+            self.hyp = outputs["hyp_sel"]
+            self.counted = 0
+            self.results.clear()
+            self.rot.discard(c)
+            return
+        if c not in self.rot:
+            return
+        self.rot.discard(c)
+        if self.mode not in SLOTS or self.counted >= SRCH_GUARD + self.dwell[self.mode]:
+            return
+        self.counted += 1
+        if self.counted == SRCH_GUARD + self.dwell[self.mode]:
+            when = c + SLOTS[self.mode] + DONE_DELAY
+            while when - TICK_DELAY in self.avoid:
+                when += 1
+            self.results[when] = self.answer(self.mode, self.hyp)
