@@ -98,9 +98,9 @@ measured by any target yet.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Synthesis of the top at the ASAP7 slow corner | 244,898 cells, 58,455 registers, 37,810 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate | met with 3 ps to spare | `make synth` |
-| Timing at 1739 ps, ideal clock before any buffering | worst slack -303 ps | `make synth` |
+| Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
+| Timing at 1739 ps, ideal clock before any buffering | worst slack -272 ps | `make synth` |
 
 The design has not been placed or routed, and no equivalence check of the
 whole top has been run.
