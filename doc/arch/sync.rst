@@ -434,7 +434,10 @@ with W_c = (2i − 7)·S_c·2^13, i being ``srch_index`` of the best dwell and
 S_c ``reg_coarse_step``, and starts a fine dwell (``sync_srch_mode`` = 2) on
 the new ``sync_hyp_sel``. Four clocks after its ``srch_done`` it goes to
 PLL and loads W_c + (j − 7)·S_f·2^14, j being the fine ``srch_index`` and S_f
-``reg_fine_step``. FINE thus lasts 8 + N ticks, N being the fine dwell. Both
+``reg_fine_step``. FINE thus lasts 8 + N ticks, N being the fine dwell, or
+8 + N + 1 when symbols are less than about 35 clocks apart, because the bank
+of the tick that enters FINE then arrives with the fine start and is not
+used. Both
 words are taken modulo 2^32. The frequency is then left to the PLL.
 
 A report is firm when the selected hypothesis leads by at least

@@ -51,15 +51,71 @@ def self_noise(x, pair, windows):
     return d.reshape(windows, -1).mean(axis=1)
 
 
+# ----------------------------------------------------------------------------
+# Lag-product FLL of the original plan
+# ----------------------------------------------------------------------------
+FLL_GAIN = 12
+LOOP_DELAY = 4             # samples from the last sample of a symbol to the step that takes its E
+MASK32 = (1 << 32) - 1
+SINE = [int(v) for v in np.round(32767 * np.sin((np.arange(64) + 0.5) * 2 * np.pi / 256))]
+
+
+def sat(value, bits):
+    top = 1 << (bits - 1)
+    return max(-top, min(top - 1, value))
+
+
+def sincos(theta):
+    p = (theta >> 24) & 0xFF
+    quadrant, k = p >> 6, p & 63
+    a, b = SINE[63 - k], SINE[k]
+    return ((a, b), (-b, a), (-a, -b), (b, -a))[quadrant]
+
+
+def derotate(i, q, theta):
+    c, s = sincos(theta)
+    return sat((i * c + q * s + (1 << 14)) >> 15, 16), sat((q * c - i * s + (1 << 14)) >> 15, 16)
+
+
+def fll_loop(x, pair, gain=FLL_GAIN):
+    """Frequency word per sample of the integer FLL closed through the NCO.
+
+    Every sample is derotated by the top byte of the phase accumulator, whose
+    step is F plus the mean ramp. The lag product of successive outputs,
+    turned back by the ramp step, is summed over the four samples of a
+    symbol into E, and F takes (E << 20) >> G after LOOP_DELAY samples.
+    """
+    ramp = cpm.ramp_step(pair)
+    angle = 2 * np.pi * ramp / 256.0
+    ramp_cos, ramp_sin = int(round(32767 * np.cos(angle))), int(round(32767 * np.sin(angle)))
+    freq = acc = 0
+    prev = (0, 0)
+    total = 0
+    pending = {}
+    words = np.zeros(len(x))
+    for j, v in enumerate(x):
+        if j in pending:
+            freq = sat(freq + pending.pop(j), 32)
+        yi, yq = derotate(int(round(v.real)), int(round(v.imag)), acc)
+        acc = (acc + freq + (ramp << 24)) & MASK32
+        z_re = sat((yi * prev[0] + yq * prev[1] + (1 << 13)) >> 14, 16)
+        z_im = sat((yq * prev[0] - yi * prev[1] + (1 << 13)) >> 14, 16)
+        total += (z_im * ramp_cos + z_re * ramp_sin + (1 << 14)) >> 15
+        prev = (yi, yq)
+        if j % SPS == SPS - 1:
+            pending[j + LOOP_DELAY] = sat((total << 20) >> gain, 32)
+            total = 0
+        words[j] = freq
+    return words
+
+
 def closed_loop(pair, symbols, rng, offset=0.015, amplitude=6400):
-    """Steady-state F of the bit-accurate FLL at the default gain, % of Rs."""
+    """Mean error and rms of F after the pull-in, % of Rs."""
     count = SPS * symbols
     data = cpm.random_symbols(symbols, rng)
     x = amplitude * cpm.modulate(data, pair, SPS, 0, rng.random(), num_samples=count)
     x = channel.carrier(x, SPS, offset, 0.0, 2 * np.pi * rng.random())
-    samples = {5 * j: (int(round(v.real)), int(round(v.imag)), j % 4, (j // 4) % 2) for j, v in enumerate(x)}
-    _, freq, _ = nco.run(samples, 5 * count + 20, controls={0: nco.NcoControls(index_pair=pair, fll_en=True)})
-    settled = freq[5 * count // 3::20] / 2.0 ** 32 * SPS * 100.0
+    settled = fll_loop(x, pair)[count // 3::4] / 2.0 ** 32 * SPS * 100.0
     return settled.mean() - 100.0 * offset, settled.std()
 
 
@@ -97,7 +153,7 @@ def main():
     kp = 2 * np.pi * 25600 * 2.0 ** (-18 - nco.NcoControls().pll_kp_acq)
     pll_range = 100.0 * kp / (2 * np.pi)
     loop_symbols = 1500 if args.smoke else 6000
-    print(f"closed FLL, unit model at G = {nco.NcoControls().fll_gain}, +1.5% offset, last two thirds of "
+    print(f"closed FLL at G = {FLL_GAIN}, +1.5% offset, last two thirds of "
           f"{loop_symbols} symbols")
     print(f"  {'pair':<13} {'mean %Rs':>9} {'rms %Rs':>8}")
     loop_rms = []

@@ -837,6 +837,12 @@ def search_length(best, dwell=8):
     return 4 * (sync.SRCH_GUARD + dwell) + 3 + (best + 1) % 4 + 1
 
 
+def fine_length(dwell=16):
+    # The bank of the tick that enters FINE comes in the clock of the fine
+    # start and is not used, so at 20 clocks per symbol FINE holds one tick more.
+    return sync.SRCH_GUARD + dwell + 1
+
+
 def expected_loads(regs, coarse=TRUE_COARSE, fine=TRUE_FINE):
     word = sync.coarse_word(coarse, regs.coarse_step)
     return [sync.signed32(word), sync.signed32(sync.fine_word(word, fine, regs.fine_step))]
@@ -848,7 +854,7 @@ def sync_walk_to_track():
     for target, best_hyp in ((0, 0), (2, 1), (3, 1)):
         trace = sync_walk(target, best_hyp, 400, regs=regs)
         search = search_length(target)
-        fine = search + sync.SRCH_GUARD + 16
+        fine = search + fine_length()
         expected = [(0, "SEARCH"), (search, "FINE"), (fine, "PLL"), (fine + 20, "VERIFY"), (fine + 84, "TRACK")]
         check(state_changes(trace) == expected, f"walk {target} {best_hyp}: {state_changes(trace)}")
         check(sum(t["slip"] for t in trace) == 3 + (target + 1) % 4, "slips")
@@ -889,8 +895,8 @@ def sync_hypothesis_switch():
 
     regs = sync.SyncRegs(pll_dwell=100, verify_win=128)
     search = search_length(3)
-    fine = search + sync.SRCH_GUARD + 16
-    long_fine = search + sync.SRCH_GUARD + 64
+    fine = search + fine_length()
+    long_fine = search + fine_length(64)
     trace = sync_walk(3, 0, 800, regs=regs, report=strong_at(search), dwells=(8, 64))
     changes = state_changes(trace)
     check(changes[:3] == [(0, "SEARCH"), (search, "FINE"), (long_fine, "PLL")],

@@ -165,7 +165,7 @@ module tb_x_ssp;
   // Output checks
   // ==========================================================================
   localparam int SRCH_LATENCY = 6;
-  localparam int ROT_LATENCY = 9;
+  localparam int ROT_LATENCY = 8;
 
   int bm_seen = 0;
   int tick_seen = 0;

@@ -15,7 +15,7 @@ RESOLVER_DELAY = 4         # resolver report to sync_trellis_lock
 TICK_DELAY = 1             # ssp_srch_valid to its decision
 SLIP_DELAY = 4             # srch_done of dwells 0 to 2 to sync_slip and the next start
 RETURN_SLIP_DELAY = 2      # tick to each final slip
-FINE_DELAY = 3             # fine srch_done to the first clock of PLL
+FINE_DELAY = 4             # fine srch_done to the first clock of PLL
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
 MODE_OFF, MODE_COARSE, MODE_FINE = 0, 1, 2
 MASK32 = (1 << 32) - 1
@@ -401,7 +401,7 @@ class Sync:
 # ----------------------------------------------------------------------------
 # Search unit stand-in
 # ----------------------------------------------------------------------------
-ROT_DELAY = 3              # ssp_srch_valid to ssp_rot_valid of the same symbol
+ROT_DELAY = 2              # ssp_srch_valid to ssp_rot_valid of the same symbol
 DONE_DELAY = 13            # last slot to srch_done
 SLOTS = {MODE_COARSE: 16, MODE_FINE: 15}
 
