@@ -437,8 +437,8 @@ PLL and loads W_c + (j − 7)·S_f·2^14, j being the fine ``srch_index`` and S_
 ``reg_fine_step``. FINE thus lasts 8 + N ticks, N being the fine dwell, or
 8 + N + 1 when symbols are less than about 35 clocks apart, because the bank
 of the tick that enters FINE then arrives with the fine start and is not
-used. Both
-words are taken modulo 2^32. The frequency is then left to the PLL.
+used. Both words are taken modulo 2^32. The frequency is then left to the
+PLL.
 
 A report is firm when the selected hypothesis leads by at least
 ``reg_res_switch`` (−L ≥ ``reg_res_switch`` with the winner equal to
