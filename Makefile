@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model analysis regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model analysis acq-trials regs synth clean
 
 all: ci
 
@@ -58,6 +58,11 @@ analysis:
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
+
+# Seeded cold starts of the top level: 40 per index pair at 2% offset with a
+# Doppler ramp, at least 38 framed within 6,000 symbols
+acq-trials:
+	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

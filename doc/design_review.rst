@@ -136,9 +136,10 @@ Its findings are listed below.
        for the coarse and fine search. Its verify statistics are not used
        yet.
      - ``analysis_fll.py`` and ``analysis_acq.py`` in the model,
-       ``unit_srch``
-     - confirmed, 1.0 to 2.2% rms (``make analysis``); search in the
-       chain, its verify statistics not used yet
+       ``unit_srch``, ``make acq-trials``
+     - confirmed, 1.0 to 2.2% rms (``make analysis``); with the search,
+       120 of 120 cold starts at 30 dB (``make acq-trials``); verify
+       statistics not used yet
    * - R2-2
      - At 7.9 samples per symbol the Farrow decimates by almost 2 with no
        anti-alias filter and folds noise onto the signal.
@@ -171,8 +172,8 @@ Its findings are listed below.
        trellis growth under a frequency grid.
      - ``analysis_search.py`` and ``analysis_acq.py`` in the model,
        ``unit_srch``
-     - confirmed, phase chosen at chance (``make analysis``); search in
-       the chain
+     - confirmed, phase chosen at chance (``make analysis``); with the
+       search, 120 of 120 cold starts at 30 dB (``make acq-trials``)
    * - R2-6
      - A commit never completes if the host stops the sample source first.
      - serious
@@ -185,6 +186,5 @@ Its findings are listed below.
 =========
 
 The status column gives the result of ``make test`` on the current design.
-A known issue is a test listed in ``dv/known_issues.txt``. The cold-start
-tests each run one seed, so the acquisition statistics of the requirements
-are not yet measured.
+A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
+statistics are measured by ``make acq-trials`` at 30 dB Eb/N0 only.

@@ -185,9 +185,10 @@ Not run yet
 
 The following checks of the requirements are not run by any target yet:
 line and branch coverage and the cover points, formal proofs, the BER of
-the hardware chain against the float model (implementation loss), the
-acquisition statistics over 40 seeded trials, the Eb/N0 estimate, place and
-route, and gate-level simulation of the netlist.
+the hardware chain against the float model (implementation loss),
+acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
+per index pair at 30 dB), the Eb/N0 estimate, place and route, and
+gate-level simulation of the netlist.
 
 Known issues
 ============

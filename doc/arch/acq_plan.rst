@@ -451,6 +451,8 @@ is not yet built, and the differences are listed below.
    * - ACQ_DWELL1
      - Reset value 0x0100_0180 as planned, with ``[31:16]`` the fine dwell
 
-The acquisition statistics of the requirements (38 of 40 seeded trials
-within 6,000 symbols) are not yet measured by a make target on the design.
-The cold-start tests of ``make test`` each run one seed.
+``make acq-trials`` runs 40 seeded cold starts of the top level per index
+pair at an offset of 2% of the symbol rate with a Doppler ramp of 1e-7
+cycle per symbol per symbol, 100 ppm and 30 dB Eb/N0. Every one of the 120
+framed within 6,000 symbols, against the target of 38 of 40 per pair.
+Acquisition at lower Eb/N0 is not measured yet.

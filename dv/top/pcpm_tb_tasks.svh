@@ -107,6 +107,8 @@ task automatic setup_link(pcpm_link_t link);
   channel.noise_on         = 1;
   channel.ebn0_db          = link.ebn0_db;
   channel.freq_offset      = link.freq_offset;
+  // +RAMP: Doppler ramp in cycles per symbol, per symbol
+  void'($value$plusargs("RAMP=%f", channel.freq_ramp));
   frames.frame_len         = link.frame_len;
   sink.frame_bytes         = link.frame_len / 8;
   source.clocks_per_sample = link.clocks_per_symbol / link.samples_per_symbol;

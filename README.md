@@ -81,13 +81,14 @@ Python and Debian packages the checks use before running `make ci`.
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
+| `make acq-trials` | 40 seeded cold starts per index pair at the top level |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
 ## Measured results
 
 Each figure below names the make target that measured it. The requirements'
-targets for implementation loss with all loops closed, acquisition success
-over 40 seeded trials, relock after a dropout and the Eb/N0 estimate are not
+targets for implementation loss with all loops closed, acquisition at low
+Eb/N0, relock statistics after a dropout and the Eb/N0 estimate are not
 measured by any target yet.
 
 | Result | Value | Target |
@@ -98,6 +99,7 @@ measured by any target yet.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
+| Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
 | Timing at 1739 ps, ideal clock before any buffering | worst slack -272 ps | `make synth` |
@@ -109,6 +111,5 @@ whole top has been run.
 
 - Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
   but its verify statistics and their registers are not built yet, and
-  the acquisition statistics over 40 seeded trials are not measured on
-  the design.
+  acquisition has been measured over seeded trials at 30 dB Eb/N0 only.
 - The quality monitor and the capture memory are not built.
