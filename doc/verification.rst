@@ -135,6 +135,47 @@ chain to acquire and hold lock.
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
 
+Cover points
+============
+
+The cover points below are what the tests must reach. They are planned and
+not yet collected, because coverage joins the checks once every unit runs
+at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Cover point
+   * - ``pcpm_in``
+     - pacing with a held ``tvalid``, a blanking run ending at its maximum,
+       detection lockout, AGC gain at both limits, DC freeze
+   * - ``pcpm_rsmp``
+     - CIC factors 1, 2, 37 and 64, each half-band mode, two outputs for one
+       input, a slip, a flush by commit
+   * - ``pcpm_nco``
+     - a frequency load with and without hold, integrator at both limits,
+       each index pair's ramp
+   * - ``pcpm_mf``
+     - a 15-clock symbol, two samples 2 clocks apart, the elastic buffer at
+       its bound, a decision at D = 1 and D = 4 latency
+   * - ``pcpm_ssp``, ``pcpm_vit``
+     - metric wrap, each traceback depth class, a depth commit, a
+       hypothesis switch, a restart while output is suppressed
+   * - ``pcpm_srch``
+     - each grid mode, a dwell restarted in mid-dwell, a tie
+   * - ``pcpm_sync``
+     - every state transition of the acquisition controller, a hypothesis
+       switch in FINE, PLL and VERIFY, each lock flag rising and falling
+   * - ``pcpm_fs``
+     - every frame state transition, overflow at frame start, mid-frame and
+       last byte, each kind of cut, both bit alignments
+   * - ``pcpm_reg``
+     - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
+       write racing an event, a counter at saturation, a snapshot racing an
+       increment
+
 Mutation testing
 ================
 
