@@ -175,11 +175,13 @@ module pcpm_sync (
       .lock_flag (sync_trl_flag)
   );
 
+  // The resolver gate adds a flop behind the detector. The clear also drops
+  // this flop to keep the output in step with the carrier and timing flags.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_trellis_lock <= 1'b0;
     end else begin
-      sync_trellis_lock <= sync_trl_flag & ctrl_res_ok;
+      sync_trellis_lock <= sync_trl_flag & ctrl_res_ok & ~ctrl_det_clear;
     end
   end
 

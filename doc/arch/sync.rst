@@ -250,7 +250,7 @@ thresholds. The carrier and trellis flags are set when M ≥ on and cleared
 when M < off. The timing flag is set when M ≤ on and cleared when M > off.
 A flag otherwise keeps its value. Counted from the strobe of the closing
 value, ``sync_carrier_lock`` changes 5 clocks later, ``sync_timing_lock`` 6
-and ``sync_trellis_lock`` 5.
+and ``sync_trellis_lock`` 5. A clear acts sooner (section 5.3).
 
 4.3 Resolver gate
 -----------------
@@ -263,6 +263,7 @@ clock r. The report is against the selection when ``vit_res_winner`` ≠
 report clears the resolver flag if it is strong and sets it otherwise. The
 controller sees the report in clock r + 2, and ``sync_trellis_lock`` follows
 in clock r + 4. A clear and a hypothesis switch also set the resolver flag.
+The gate adds no delay to a clear.
 
 4.4 Defaults and scale
 ----------------------
@@ -400,9 +401,11 @@ goes to SEARCH in the first clock of ``reg_enable``.
 ``sync_loop_clear`` is a one-clock strobe in the first clock of IDLE after
 another state and in the first clock of each entry to SEARCH. The timing
 loop and the lock detectors are cleared in those clocks and in every clock
-of IDLE. A clear discards every value presented in its clock or before, and
-resets the flags to 0 and the resolver flag to 1. Reset leaves the
-controller in IDLE without a strobe.
+of IDLE. A clear discards every value presented in its clock or before,
+resets the detector flags and sets the resolver flag to 1. For a clear in
+clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
+``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
+in IDLE without a strobe.
 
 5.4 Coarse search
 -----------------

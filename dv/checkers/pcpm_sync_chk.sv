@@ -12,6 +12,7 @@ module pcpm_sync_chk (
     input logic        sync_freq_load,
     input logic        sync_pll_en,
     input logic        sync_slip,
+    input logic        sync_loop_clear,
     input logic        sync_ev_lock,
     input logic        sync_ev_lost,
     input logic        sync_carrier_lock,
@@ -76,13 +77,12 @@ module pcpm_sync_chk (
   ) != LOST))
   else $error("lost event without entry to LOST");
 
-  a_idle_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_state == IDLE && $past(
-      sync_state
-  ) == IDLE && $past(
-      sync_state, 2
-  ) == IDLE |-> !sync_carrier_lock && !sync_timing_lock && !sync_trellis_lock)
-  else $error("lock flag set in IDLE");
+  // Detectors are cleared on the strobe and in every clock of IDLE
+  a_clear_unlocked :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) sync_loop_clear || sync_state == IDLE
+      |=> !sync_carrier_lock && !sync_timing_lock && !sync_trellis_lock)
+  else $error("lock flag set in the clock after a clear");
 
   // Timing integrator range
   a_int_range :
