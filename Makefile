@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
 
 all: ci
 
@@ -44,6 +44,7 @@ lint:
 # ----------------------------------------------------------------------------
 test: regs model
 	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
+	$(MAKE) --no-print-directory ber-hw acq-trials
 
 regs:
 	$(PYTHON) scripts/check_regs_header.py
@@ -63,6 +64,11 @@ analysis:
 # Doppler ramp, at least 38 framed within 6,000 symbols
 acq-trials:
 	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS)
+
+# Top-level BER at the float model's 1e-3 point and 0.4 dB above, 200,000
+# bits per point
+ber-hw:
+	$(PYTHON) scripts/ber_hw.py --build $(BUILD)/ber --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

@@ -238,6 +238,10 @@ Failing tests and unmet checks are listed in ``dv/known_issues.txt`` with a
 reason each. They are reported by ``make test`` and ``make mutants`` but do
 not fail them. Further weaknesses found by reasoning are listed below.
 
+* ``make ber-hw`` runs one seed. On seed 2, frames 6 to 10 after frame
+  lock carry 8 to 13 wrong bytes each and pair {4/16,5/16} reads 1.49e-3
+  at its float point + 0.4 dB, so the link is not settled when frame lock
+  is declared. Counting from 3,000 symbols after lock passes on that seed.
 * The matched filter always sends hypothesis A's beats first, so when B is
   selected its tentative decision comes 4 clocks later than the trellis
   chapter's "selected hypothesis first" rule intends. The two chapters

@@ -101,6 +101,10 @@ endclass
 // matched one. Frames skipped between two received frames are counted, and
 // a frame that ends early with tlast counts as truncated when every byte it
 // carries is correct.
+//
+// With tally_bits set, every frame closed is also compared bit by bit after
+// the sync pattern. Bits of skipped frames and bits missing from a short
+// frame are tallied as errors, because the link never delivered them.
 
 class pcpm_frame_scoreboard;
 
@@ -117,6 +121,12 @@ class pcpm_frame_scoreboard;
   int unsigned     byte_errors;
   int unsigned     framing_errors;
   int              last_match = -1;
+
+  bit              tally_bits;
+  longint unsigned payload_bits;
+  longint unsigned bit_errors;
+  longint unsigned bits_missing;
+  int unsigned     tally_frames;
 
   protected byte unsigned current[$];
   protected bit           in_frame;
@@ -172,6 +182,30 @@ class pcpm_frame_scoreboard;
     return matched;
   endfunction
 
+  protected function void tally_frame(int index);
+    int unsigned length = source.frames[index].size();
+    for (int b = 0; b < length; b++) begin
+      for (int i = 0; i < 8; i++) begin
+        if (8 * b + i < source.sync_len) continue;
+        payload_bits++;
+        if (b >= current.size()) begin
+          bit_errors++;
+          bits_missing++;
+        end else if (current[b][7-i] != source.frames[index][b][7-i]) begin
+          bit_errors++;
+        end
+      end
+    end
+    tally_frames++;
+  endfunction
+
+  protected function void tally_skipped(int count);
+    longint unsigned bits = longint'(count) * (source.frame_len - source.sync_len);
+    payload_bits += bits;
+    bit_errors   += bits;
+    bits_missing += bits;
+  endfunction
+
   protected function void check_frame();
     int first;
     int last;
@@ -211,7 +245,11 @@ class pcpm_frame_scoreboard;
                        best, errors, current.size(), length));
     end
 
-    if (last_match >= 0 && best > last_match + 1) frames_skipped += best - last_match - 1;
+    if (last_match >= 0 && best > last_match + 1) begin
+      frames_skipped += best - last_match - 1;
+      if (tally_bits) tally_skipped(best - last_match - 1);
+    end
+    if (tally_bits) tally_frame(best);
     last_match = best;
   endfunction
 

@@ -79,6 +79,7 @@ module pcpm_tb;
   `include "pcpm_test_commit.svh"
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
+  `include "pcpm_test_ber.svh"
 
   // ==========================================================================
   // Test selection
@@ -119,6 +120,7 @@ module pcpm_tb;
       "e2e_trellis":  test_e2e_trellis();
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
+      "ber":          test_ber();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

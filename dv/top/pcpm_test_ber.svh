@@ -1,0 +1,87 @@
+// ============================================================================
+// pcpm_test_ber.svh : payload bit error rate of a locked link
+// ============================================================================
+
+// Cold start at the top rate with all loops closed, then the payload bits of
+// the locked frames are compared with the transmitted ones until +BITS
+// (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
+// holds the count off for that many symbols after frame LOCK (0 by default).
+// The rate is judged by the BER script.
+task automatic test_ber();
+  pcpm_link_t      link   = default_link();
+  int unsigned     pair   = 0;
+  longint unsigned wanted = 200_000;
+  longint unsigned settle = 0;
+  longint unsigned acquire_budget;
+  longint unsigned count_budget;
+  longint unsigned start;
+  bit [31:0]       status;
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  bit [31:0]       losses;
+  bit              locked = 0;
+
+  link.clocks_per_symbol  = 20.0;
+  link.samples_per_symbol = 5.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("BITS=%d", wanted));
+  void'($value$plusargs("SETTLE=%d", settle));
+  link.index_pair         = 2'(pair);
+  link = link_overrides(link);
+
+  // Budgets
+  // Half the frames may be lost to relocks before the count gives up.
+  acquire_budget  = longint'(20_000 * link.clocks_per_symbol);
+  count_budget    = longint'((wanted / (link.frame_len - frames.sync_len) + 4) * 2 *
+                             (link.frame_len / 2.0) * link.clocks_per_symbol);
+  watchdog_cycles = cycle + acquire_budget + count_budget + longint'(settle * link.clocks_per_symbol) + 100_000;
+  note($sformatf("link: pair %0d, %.2f clocks and %.3f samples per symbol, Eb/N0 %.2f dB",
+                 link.index_pair, link.clocks_per_symbol, link.samples_per_symbol, link.ebn0_db));
+  note($sformatf("link: offset %.3f of symbol rate, %.0f ppm, %0d bits wanted, %0d symbols settling",
+                 link.freq_offset, link.clock_ppm, wanted, settle));
+
+  // Cold start
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+
+  // Frame lock
+  start = cycle;
+  while (!locked && cycle - start < acquire_budget) begin
+    repeat (2000) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    locked = (status[7:6] == PCPM_FRM_LOCK);
+  end
+  note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
+  check(locked, $sformatf("frame LOCK within %0d symbols", tx.symbol_count));
+
+  // Bit count
+  if (locked) begin
+    start = tx.symbol_count;
+    while (tx.symbol_count < start + settle) @(posedge clk);
+    host.write(PCPM_A_CNT_CTRL, 32'h3);
+    scoreboard.tally_bits = 1;
+    start = cycle;
+    while (scoreboard.payload_bits < wanted && cycle - start < count_budget) begin
+      repeat (2000) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
+        note($sformatf("symbol %0d: %s, %0d bits counted", tx.symbol_count, status_text(status),
+                       scoreboard.payload_bits));
+      last_status = status;
+    end
+    scoreboard.tally_bits = 0;
+    host.write(PCPM_A_CNT_CTRL, 32'h1);
+    host.read(PCPM_A_CNT_LOSS, losses);
+    check(scoreboard.payload_bits >= wanted,
+          $sformatf("%0d of %0d bits counted in %0d clocks", scoreboard.payload_bits, wanted, cycle - start));
+  end
+
+  // Result
+  note(scoreboard.summary());
+  $display("ber: pair %0d ebn0 %.2f bits %0d errors %0d missing %0d frames %0d losses %0d locked %0d",
+           link.index_pair, link.ebn0_db, scoreboard.payload_bits, scoreboard.bit_errors,
+           scoreboard.bits_missing, scoreboard.tally_frames, losses, locked);
+endtask

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# ============================================================================
+# ber_hw.py : top-level BER against the float model
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import math
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
+BER_LINE = re.compile(r"^ber: pair (\d+) ebn0 (\S+) bits (\d+) errors (\d+) missing (\d+) "
+                      r"frames (\d+) losses (\d+) locked (\d)\s*$", re.M)
+FLOAT_LINE = re.compile(r"^(\d+) (\S+) (\d+) (\d+) (\S+)\s*$", re.M)
+
+# Eb/N0 in dB at BER 1e-3 of the float 16-state model, 200,000 bits per point
+FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
+TARGET = 1e-3
+
+
+def run_hardware(template, pair, ebn0, bits, seed, settle, build):
+    args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle}"
+    command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
+    log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}.log")
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(shlex.split(command), stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=3600)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = -1
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    results = RESULT_LINE.findall(text)
+    counts = BER_LINE.findall(text)
+    result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path}
+    if counts:
+        _, _, bits_counted, errors, missing, frames, losses, locked = counts[-1]
+        result.update(bits=int(bits_counted), errors=int(errors), missing=int(missing),
+                      frames=int(frames), losses=int(losses), locked=locked == "1")
+    return pair, ebn0, result
+
+
+def run_float(pair, ebn0, bits, seed):
+    command = [sys.executable, "dv/model/ber_curves.py", "--point", f"{ebn0:.2f}",
+               "--pairs", str(pair), "--bits", str(bits), "--seed", str(seed)]
+    output = subprocess.run(command, capture_output=True, text=True, check=True).stdout
+    _, _, errors, counted, _ = FLOAT_LINE.findall(output)[-1]
+    return pair, ebn0, int(errors) / int(counted)
+
+
+def ber_of(result):
+    if not result.get("bits"):
+        return None
+    return result["errors"] / result["bits"]
+
+
+def text_of(ber):
+    return "-" if ber is None else f"{ber:.3e}"
+
+
+# Eb/N0 where the log BER line through two points crosses the target
+def crossing(points):
+    usable = [(e, b) for e, b in points if b]
+    if len(usable) < 2 or usable[1][1] >= usable[0][1]:
+        return None
+    (e0, b0), (e1, b1) = usable[:2]
+    slope = (math.log10(b1) - math.log10(b0)) / (e1 - e0)
+    return e0 + (math.log10(TARGET) - math.log10(b0)) / slope
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
+    parser.add_argument("--bits", type=int, default=200000)
+    parser.add_argument("--loss", type=float, default=0.4, help="allowed implementation loss, dB")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--settle", type=int, default=0, help="symbols skipped after frame lock")
+    parser.add_argument("--build", default="build/ber")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    template = os.environ.get("SIM_TEMPLATE")
+    if not template:
+        sys.exit("SIM_TEMPLATE is not set; run through make")
+    os.makedirs(args.build, exist_ok=True)
+
+    # Both points of every pair
+    points = [(p, FLOAT_POINTS[p] + shift) for p in args.pairs for shift in (0.0, args.loss)]
+    hardware = {}
+    model = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        sims = [pool.submit(run_hardware, template, p, e, args.bits, args.seed, args.settle, args.build)
+                for p, e in points]
+        floats = [pool.submit(run_float, p, e, args.bits, args.seed) for p, e in points]
+        for future in concurrent.futures.as_completed(sims):
+            pair, ebn0, result = future.result()
+            hardware[(pair, ebn0)] = result
+        for future in floats:
+            pair, ebn0, ber = future.result()
+            model[(pair, ebn0)] = ber
+
+    # Table
+    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'float BER':>10} {'top BER':>10} {'errors':>7} {'bits':>7} "
+          f"{'missing':>8} {'losses':>7}  result")
+    failed = 0
+    for pair in args.pairs:
+        for ebn0 in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss):
+            result = hardware[(pair, ebn0)]
+            ber = ber_of(result)
+            judged = ebn0 > FLOAT_POINTS[pair]
+            if not result.get("locked"):
+                verdict = "no frame lock"
+            elif not result["ok"]:
+                verdict = "count incomplete"
+            elif judged:
+                verdict = "pass" if ber <= TARGET else "fail"
+            else:
+                verdict = "reference"
+            if judged and verdict != "pass":
+                failed += 1
+            print(f"{pair:>4} {ebn0:9.2f} {text_of(model[(pair, ebn0)]):>10} {text_of(ber):>10} "
+                  f"{result.get('errors', 0):>7} {result.get('bits', 0):>7} {result.get('missing', 0):>8} "
+                  f"{result.get('losses', 0):>7}  {verdict}")
+        top_crossing = crossing([(e, ber_of(hardware[(pair, e)]))
+                                 for e in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss)])
+        if top_crossing is not None:
+            print(f"     pair {pair}: BER 1e-3 near {top_crossing:.2f} dB, float {FLOAT_POINTS[pair]:.2f} dB, "
+                  f"loss about {top_crossing - FLOAT_POINTS[pair]:.2f} dB")
+
+    print(f"implementation loss: {len(args.pairs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -75,21 +75,21 @@ Python and Debian packages the checks use before running `make ci`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
-| `make test` | register header check, model self-test, every simulation in `dv/tests.list` |
+| `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
+| `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair |
 | `make acq-trials` | 40 seeded cold starts per index pair at the top level |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
 ## Measured results
 
 Each figure below names the make target that measured it. The requirements'
-targets for implementation loss with all loops closed, acquisition at low
-Eb/N0, relock statistics after a dropout and the Eb/N0 estimate are not
-measured by any target yet.
+targets for acquisition at low Eb/N0, relock statistics after a dropout and
+the Eb/N0 estimate are not measured by any target yet.
 
 | Result | Value | Target |
 |---|---|---|
@@ -99,6 +99,7 @@ measured by any target yet.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
+| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.24, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 7.5e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
@@ -112,4 +113,6 @@ whole top has been run.
 - Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
   but its verify statistics and their registers are not built yet, and
   acquisition has been measured over seeded trials at 30 dB Eb/N0 only.
+- The BER margin is thin: on a second seed, frames right after frame lock
+  carry errors and pair {4/16,5/16} misses the 0.4 dB figure.
 - The quality monitor and the capture memory are not built.
