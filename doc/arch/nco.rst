@@ -328,8 +328,8 @@ after reset, whatever the index pair. The table needs no reset.
 8. Verification
 ===============
 
-The unit testbench is run from the repository root with
-``poppy sim -f dv/unit/nco/files.f --top tb_nco --seed 1``. Its reference
+The unit testbench is the ``unit_nco`` row of ``dv/tests.list``, run by
+``make test``. Its reference
 model follows this document. The cases are listed below.
 
 .. list-table::

@@ -488,8 +488,8 @@ are low, the detectors are held clear and the timing outputs are zero.
 7. Verification
 ===============
 
-The unit testbench is run from the repository root with
-``poppy sim -f dv/unit/sync/files.f --top tb_sync --seed 1``. It drives
+The unit testbench is the ``unit_sync`` row of ``dv/tests.list``, run by
+``make test``. It drives
 synthetic symbol streams, answers each search dwell from a stub of
 ``pcpm_srch``, and models the lock detectors and the timing loop from this
 document, comparing them with the outputs on every symbol. The
