@@ -295,12 +295,12 @@ The control and status registers are listed below.
      - IRQ_STATUS
      - W1C
      - 0x0000_0000
-     - ``[7:0]`` sticky interrupt events (section 8)
+     - ``[11:0]`` sticky interrupt events (section 8)
    * - 0x018
      - IRQ_ENABLE
      - RW
      - 0x0000_0000
-     - ``[7:0]`` enable of the IRQ_STATUS bit of the same position
+     - ``[11:0]`` enable of the IRQ_STATUS bit of the same position
    * - 0x01C
      - COMMIT_TIMEOUT
      - RW
@@ -351,6 +351,15 @@ The fields of STATUS are listed below. They are read live.
    * - ``[12]``
      - BLANKING
      - The impulse blanker is blanking
+   * - ``[13]``
+     - PN_SYNC
+     - The PN tester is in sync (section 9)
+   * - ``[15:14]``
+     - CAP_STATE
+     - Capture state: 0 IDLE, 1 ARMED, 2 TRIGGERED, 3 DONE (section 10)
+   * - ``[16]``
+     - EBN0_VALID
+     - QM_EBN0 holds a valid estimate (section 9)
 
 4.3 Shadowed configuration
 --------------------------
@@ -458,8 +467,9 @@ given number of bits.
      - ``[15:0]`` detection lockout after a level step (samples)
    * - 0x090
      - NCO_FLL
-     - 0x0000_000C
-     - ``[4:0]`` stored only, with no effect in this design
+     - 0x0000_010C
+     - ``[4:0]`` FLL gain, as a right shift of the discriminator into the
+       NCO frequency integrator, ``[8]`` FLL enable
    * - 0x094
      - PLL_ACQ
      - 0x0000_0902
@@ -517,7 +527,30 @@ given number of bits.
    * - 0x0C4
      - FLL_SETTLE
      - 0x0000_0020
-     - ``[15:0]`` stored only, with no effect in this design
+     - ``[15:0]`` FLL settle time after the fine search, symbols
+   * - 0x0C8
+     - ACQ_GRID
+     - 0x0042_0189
+     - ``[15:0]`` coarse search step, ``[31:16]`` fine search step, 2^-16
+       cycle per symbol
+   * - 0x0CC
+     - ACQ_SIDE
+     - 0x0000_0106
+     - ``[15:0]`` offset of the verify side trellises, 2^-16 cycle per
+       symbol
+   * - 0x0D0
+     - ACQ_VERIFY0
+     - 0x0140_0140
+     - ``[15:0]`` verify peak threshold, ``[31:16]`` verify resolver
+       threshold, branch-metric LSBs, used while index pair 0 is active
+   * - 0x0D4
+     - ACQ_VERIFY1
+     - 0x0180_0200
+     - As ACQ_VERIFY0, index pair 1
+   * - 0x0D8
+     - ACQ_VERIFY2
+     - 0x0300_0300
+     - As ACQ_VERIFY0, index pair 2
 
 4.5 Measurements
 ----------------
@@ -604,15 +637,144 @@ other counter register is read only.
      - Sync patterns found with at least one bit error in CHECK, LOCK or
        FLYWHEEL
 
-4.7 Unmapped addresses
+
+4.7 Quality monitor
+-------------------
+
+The quality monitor registers are listed below. Their behaviour is
+specified in section 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 14 8 12 57
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - QM_CFG
+     - RW
+     - 0x0000_000C
+     - ``[4:0]`` Eb/N0 window K, as log2 of symbols, 8 to 16 (below 8
+       acts as 8, above 16 as 16)
+   * - 0x204
+     - QM_EBN0
+     - RO
+     - 0x0000_0000
+     - ``[15:0]`` Eb/N0 estimate in dB, signed Q8.8, ``[31]`` VALID
+   * - 0x210
+     - PN_CFG
+     - RW
+     - 0x0020_000F
+     - ``[4:0]`` LFSR length 2 to 31 (below 2 acts as 2), ``[8]`` invert
+       the expected bits, ``[9]`` PN tester enable, ``[23:16]`` consecutive
+       matching bits needed for sync (0 acts as 1)
+   * - 0x214
+     - PN_TAPS
+     - RW
+     - 0x0000_6000
+     - ``[30:0]`` feedback taps, bit i set for stage i+1 (the reset value
+       is x^15 + x^14 + 1)
+   * - 0x218
+     - PN_LOSS
+     - RW
+     - 0x0040_0400
+     - ``[15:0]`` loss window in bits, ``[31:16]`` errors in one window
+       above which sync is lost
+   * - 0x21C
+     - PN_CTRL
+     - WO
+     - 0x0000_0000
+     - ``[0]`` CLEAR the bit, error and sync-loss counters, ``[1]``
+       RESYNC
+   * - 0x220
+     - PN_STATUS
+     - RO
+     - 0x0000_0000
+     - ``[0]`` SYNC
+   * - 0x224
+     - PN_BITS_LO
+     - RO
+     - 0x0000_0000
+     - ``[31:0]`` bits compared, low word. A read also takes the PN
+       snapshot (section 9)
+   * - 0x228
+     - PN_BITS_HI
+     - RO
+     - 0x0000_0000
+     - ``[15:0]`` bits compared, high bits of the snapshot
+   * - 0x22C
+     - PN_ERRS_LO
+     - RO
+     - 0x0000_0000
+     - ``[31:0]`` bit errors, low word of the snapshot
+   * - 0x230
+     - PN_ERRS_HI
+     - RO
+     - 0x0000_0000
+     - ``[15:0]`` bit errors, high bits of the snapshot
+   * - 0x234
+     - PN_SYNC_LOSS
+     - RO
+     - 0x0000_0000
+     - ``[31:0]`` losses of PN sync, from the snapshot
+
+4.8 Capture memory
+------------------
+
+The capture registers are listed below. Their behaviour is specified in
+section 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 14 8 12 57
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x240
+     - CAP_CFG
+     - RW
+     - 0x0800_0000
+     - ``[3:0]`` tap, ``[10:8]`` trigger, ``[28:16]`` post-trigger words
+       0 to 4,096 (above 4,096 acts as 4,096)
+   * - 0x244
+     - CAP_CTRL
+     - WO
+     - 0x0000_0000
+     - ``[0]`` ARM, ``[1]`` TRIGGER (software trigger), ``[2]`` STOP
+   * - 0x248
+     - CAP_STATUS
+     - RO
+     - 0x0000_0000
+     - ``[1:0]`` state, ``[4]`` WRAPPED, ``[27:16]`` address of the oldest
+       word
+   * - 0x24C
+     - CAP_TRIG_ADDR
+     - RO
+     - 0x0000_0000
+     - ``[11:0]`` address of the word written at the trigger
+   * - 0x250
+     - CAP_ADDR
+     - RW
+     - 0x0000_0000
+     - ``[11:0]`` read address, incremented modulo 4,096 by each CAP_DATA
+       read that completes without error
+   * - 0x254
+     - CAP_DATA
+     - RO
+     - 0x0000_0000
+     - ``[31:0]`` the word at CAP_ADDR, read with wait states (section 10)
+
+4.9 Unmapped addresses
 ----------------------
 
 Every address not listed in section 4 is unmapped. An access to it returns
-``pslverr`` and, for a read, zero. The addresses 0x200 to 0xFFF are
-reserved for the capture and quality units, which are not yet built, and
-are unmapped. A later capture unit will answer a read of its data register
-with ``pslverr``, with no wait state, while the soft reset is active or the
-capture is not stopped.
+``pslverr`` and, for a read, zero.
 
 5. Shadow registers and commit
 ==============================
@@ -772,3 +934,205 @@ registered once, and is a level. The sources are listed below.
    * - 7
      - COMMIT_DONE
      - A commit takes effect (cycle L+1)
+   * - 8
+     - PN_SYNC
+     - The PN tester enters sync
+   * - 9
+     - PN_LOSS
+     - The PN tester loses sync
+   * - 10
+     - CAP_DONE
+     - The capture enters DONE
+   * - 11
+     - EBN0
+     - QM_EBN0 is updated with a valid estimate
+
+9. Quality monitor
+==================
+
+The quality monitor is part of the datapath. The soft reset clears its
+state, its estimate and its PN counters and snapshots. Its configuration
+registers are in the register block and persist.
+
+9.1 Eb/N0 estimate
+------------------
+
+The estimator uses Y_on of every decided symbol while the acquisition
+controller is in TRACK. A window of 2^K symbols, K from QM_CFG, starts with
+the first decided symbol in TRACK and restarts at the end of each window.
+At the end of a window QM_EBN0 is loaded with the estimate, VALID is set
+and IRQ_STATUS.EBN0 is set. A window that is cut by a change of state, a
+commit or a write to QM_CFG is discarded. VALID and STATUS.EBN0_VALID are
+cleared in the cycle after the controller leaves TRACK and by the soft
+reset, and the value field then reads the last estimate. The estimate does
+not depend on the input level or the AGC gain. It is within 1 dB of the
+channel's Eb/N0 wherever the bit error rate of the floating-point detector
+lies between 1e-2 and 1e-6. Its statistics and the correction for the
+decision-directed bias are given in the quality monitor chapter of the
+microarchitecture.
+
+9.2 PN tester
+-------------
+
+The PN tester compares the decided bits, after the dibit map and in their
+order on the output stream, with a pseudo-random sequence g(n) that obeys
+
+    g(n) = XOR over every tap bit i set in PN_TAPS, with i < length, of
+    g(n - i - 1)
+
+and the received bit r(n) is expected to be g(n) XOR PN_CFG.INVERT. The
+tester works on every decided bit while PN_CFG.ENABLE is set, whatever the
+acquisition and frame states, and clearing ENABLE returns it to search
+with its counters held.
+
+In search the expected bit is formed from the received bits, so the tester
+synchronizes by itself. A bit that matches increments a run count and a
+bit that does not clears it. When the run count reaches the PN_CFG sync
+count the tester enters sync, PN_STATUS.SYNC and STATUS.PN_SYNC are set
+and IRQ_STATUS.PN_SYNC is set. In sync the generator runs free from its own
+state, so every channel bit error is counted exactly once. Each bit in sync
+increments the bit counter, and each mismatch the error counter. Bits
+during search are not counted.
+
+In sync, the bits are grouped in windows of PN_LOSS window bits, starting
+at the entry into sync. When the errors in one window exceed the PN_LOSS
+threshold, the tester returns to search at the end of that window, the
+sync-loss counter increments and IRQ_STATUS.PN_LOSS is set. Writing 1 to
+PN_CTRL.RESYNC returns the tester to search at once without counting a
+loss.
+
+The bit and error counters are 48 bits wide and the sync-loss counter 32
+bits, all unsigned and saturating. A read of PN_BITS_LO returns the low
+word of the live bit counter as it stands in the setup cycle and copies
+all three live counters, at the same instant, into the snapshot that
+PN_BITS_HI, PN_ERRS_LO, PN_ERRS_HI and PN_SYNC_LOSS return. A bit counted
+in the cycle of that copy counts after it. PN_CTRL acts through one-clock pulses in
+cycle A+1. Writing 1 to PN_CTRL.CLEAR zeroes the live counters at the end
+of cycle A+1, and a bit of cycle A+1 is counted after the clear. The
+snapshot is not cleared. A write to QM_CFG, PN_CFG, PN_TAPS or PN_LOSS
+takes effect from cycle A+1, and one to PN_CFG, PN_TAPS or PN_LOSS also
+returns the tester to search without counting a loss.
+
+10. Capture memory
+==================
+
+The capture memory holds 4,096 words of 32 bits. It is part of the
+datapath, so the soft reset returns it to IDLE, while CAP_CFG and CAP_ADDR
+are in the register block and persist. The memory contents are not
+cleared by either reset.
+
+10.1 Taps
+---------
+
+CAP_CFG.TAP selects the word written on each strobe of the tap. The taps
+are listed below. Taps 7 to 15 have no strobe, so nothing is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 40 38
+
+   * - Tap
+     - Name
+     - Word
+     - Strobe
+   * - 0
+     - INPUT
+     - ``[15:0]`` I, ``[31:16]`` Q after DC removal, AGC and blanking
+     - each conditioned input sample
+   * - 1
+     - RSMP
+     - ``[15:0]`` I, ``[31:16]`` Q of the resampler output
+     - each resampler output sample
+   * - 2
+     - DEROT
+     - ``[15:0]`` I, ``[31:16]`` Q of the derotated sample
+     - each derotated sample
+   * - 3
+     - YON
+     - ``[15:0]`` Re Y_on, ``[31:16]`` Im Y_on, each the 16 upper bits of
+       the 18-bit value
+     - each decided symbol
+   * - 4
+     - LOOP_ERR
+     - ``[15:0]`` carrier phase error, bits ``[17:2]`` of Im Y_on,
+       ``[31:16]`` timing error, bits ``[18:3]`` of the 19-bit difference
+       Re Y_l - Re Y_e
+     - each decided symbol
+   * - 5
+     - NCO_FREQ
+     - ``[31:0]`` NCO frequency word, as NCO_FREQ
+     - each decided symbol
+   * - 6
+     - SYMBOLS
+     - ``[1:0]`` decoded symbol index, ``[4:2]`` acquisition state,
+       ``[5]`` selected hypothesis, ``[7:6]`` frame state, ``[31:8]``
+       count of decoded symbols since the datapath left reset, modulo 2^24
+     - each decoded symbol
+
+10.2 States and trigger
+-----------------------
+
+The capture states are IDLE, ARMED, TRIGGERED and DONE. CAP_CTRL acts
+through one-clock pulses in cycle A+1, so each of its actions takes effect
+at the end of cycle A+1. Writing 1 to
+CAP_CTRL.ARM in IDLE or DONE clears WRAPPED, sets the write address to 0
+and enters ARMED. In ARMED and TRIGGERED each strobe of the tap writes one
+word at the write address, which then increments modulo 4,096, and
+WRAPPED is set when it wraps.
+
+CAP_CFG.TRIG selects the hardware trigger: 0 software only, 1 entry into
+TRACK, 2 entry into LOST, 3 frame lock, 4 an impulse run detected, 5 to 7
+software only. Writing 1 to CAP_CTRL.TRIGGER triggers whatever the
+selection. A trigger in ARMED latches the post-trigger count from CAP_CFG,
+records the write address in CAP_TRIG_ADDR and enters TRIGGERED. The word
+written at that address, by the first strobe at or after the trigger, is
+the first of the post-trigger words. After exactly that many post-trigger
+words the capture enters DONE and IRQ_STATUS.CAP_DONE is set. With a count
+of 0 it enters DONE in the cycle after the trigger, and no word is written
+at CAP_TRIG_ADDR. Writing 1 to CAP_CTRL.STOP in ARMED or TRIGGERED enters
+DONE at once.
+
+CAP_STATUS reports the state, WRAPPED and the address of the oldest word
+held, which is the write address when WRAPPED is set and 0 otherwise.
+
+10.3 Read port
+--------------
+
+The memory is read through CAP_ADDR and CAP_DATA while the capture is in
+IDLE or DONE and the datapath is out of reset. Such a read of CAP_DATA
+returns the word at CAP_ADDR with exactly two wait states (``pready`` is
+high in the third cycle of the access phase) and increments CAP_ADDR
+modulo 4,096 at the end of that cycle. A read of CAP_DATA in ARMED or
+TRIGGERED, or while the soft reset is active, completes with zero wait
+states and ``pslverr``, returns zero and leaves CAP_ADDR unchanged.
+
+10.4 Collisions
+---------------
+
+The outcome of every case where two requests meet in the capture is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Software and hardware trigger in one cycle
+     - One trigger.
+   * - TRIGGER and ARM in one write, in IDLE or DONE
+     - ARM takes effect and the trigger is ignored.
+   * - A trigger in IDLE, DONE or TRIGGERED
+     - Ignored.
+   * - ARM in ARMED or TRIGGERED
+     - Ignored. The running capture goes on.
+   * - STOP and a trigger in one cycle, in ARMED
+     - STOP wins, the capture enters DONE and CAP_TRIG_ADDR is unchanged.
+   * - Tap strobe in the cycle of the trigger
+     - The word is written at CAP_TRIG_ADDR and is the first post-trigger
+       word.
+   * - Write to CAP_CFG in ARMED or TRIGGERED
+     - The tap and the trigger selection change at once. The post-trigger
+       count of a capture already triggered does not change.
+   * - Write to CAP_ADDR in the cycle a CAP_DATA read completes
+     - Not possible, because the read holds the bus until it completes.

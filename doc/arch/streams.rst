@@ -186,3 +186,49 @@ comes with every commit. ``reg_commit_acq`` comes with it when the rate or
 index pair changed, ``reg_commit_frame`` when the bit map, sync pattern,
 sync settings or frame length changed, and ``reg_commit_trellis`` when the
 traceback or tentative depth changed.
+
+The quality monitor and the capture memory take their inputs from the
+streams above and from the acquisition and frame state. Their own signals
+are listed below. Register fields reach them as ``reg_`` wires named after
+the field, and the one-clock pulses ``reg_qm_cfg_wr``, ``reg_pn_cfg_wr``,
+``reg_pn_clear``, ``reg_pn_resync``, ``reg_cap_arm``, ``reg_cap_trigger``
+and ``reg_cap_stop`` come in cycle A+1 of the write that causes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``qm_ebn0``, ``qm_ebn0_valid``, ``qm_ev_ebn0``
+     - 16, 1, 1
+     - Eb/N0 estimate in signed Q8.8 dB, its valid flag and the update
+       strobe.
+   * - ``qm_pn_sync``, ``qm_ev_pn_sync``, ``qm_ev_pn_loss``
+     - 1, 1, 1
+     - PN tester in sync, and the strobes of entering and losing sync.
+   * - ``reg_pn_snapshot``
+     - 1
+     - From ``pcpm_reg``: the setup cycle of a PN_BITS_LO read.
+       ``pcpm_qm`` copies its live counters into the snapshot at the end
+       of that cycle.
+   * - ``qm_pn_bits_live``
+     - 32
+     - Low word of the live bit counter, read by PN_BITS_LO.
+   * - ``qm_pn_bits_snap``, ``qm_pn_errs_snap``, ``qm_pn_loss_snap``
+     - 48, 48, 32
+     - The PN snapshot.
+   * - ``reg_cap_rd_req``, ``reg_cap_rd_addr``
+     - 1, 12
+     - From ``pcpm_reg``: read of the capture memory, one pulse in the
+       first cycle of the access phase of an accepted CAP_DATA read.
+   * - ``cap_rd_valid``, ``cap_rd_data``
+     - 1, 32
+     - The word read, exactly one cycle after ``reg_cap_rd_req``.
+   * - ``cap_state``, ``cap_wrapped``, ``cap_oldest``, ``cap_trig_addr``
+     - 2, 1, 12, 12
+     - Capture state and the fields of CAP_STATUS and CAP_TRIG_ADDR.
+   * - ``cap_ev_done``
+     - 1
+     - Strobe on entering DONE.

@@ -50,6 +50,11 @@ localparam [11:0] PCPM_A_LOCK_TIM        = 12'h0B8;
 localparam [11:0] PCPM_A_LOCK_TRL        = 12'h0BC;
 localparam [11:0] PCPM_A_RESOLVER        = 12'h0C0;
 localparam [11:0] PCPM_A_FLL_SETTLE      = 12'h0C4;
+localparam [11:0] PCPM_A_ACQ_GRID        = 12'h0C8;
+localparam [11:0] PCPM_A_ACQ_SIDE        = 12'h0CC;
+localparam [11:0] PCPM_A_ACQ_VERIFY0     = 12'h0D0;  // pair {4/16, 5/16}
+localparam [11:0] PCPM_A_ACQ_VERIFY1     = 12'h0D4;  // pair {5/16, 6/16}
+localparam [11:0] PCPM_A_ACQ_VERIFY2     = 12'h0D8;  // pair {9/16, 10/16}
 
 // ----------------------------------------------------------------------------
 // Measurements, read only
@@ -75,6 +80,32 @@ localparam [11:0] PCPM_A_CNT_SYNC_ERR    = 12'h160;
 localparam integer PCPM_NUM_COUNTERS     = 8;
 
 // ----------------------------------------------------------------------------
+// Quality monitor
+// ----------------------------------------------------------------------------
+localparam [11:0] PCPM_A_QM_CFG          = 12'h200;  // RW
+localparam [11:0] PCPM_A_QM_EBN0         = 12'h204;  // RO
+localparam [11:0] PCPM_A_PN_CFG          = 12'h210;  // RW
+localparam [11:0] PCPM_A_PN_TAPS         = 12'h214;  // RW
+localparam [11:0] PCPM_A_PN_LOSS         = 12'h218;  // RW
+localparam [11:0] PCPM_A_PN_CTRL         = 12'h21C;  // WO
+localparam [11:0] PCPM_A_PN_STATUS       = 12'h220;  // RO
+localparam [11:0] PCPM_A_PN_BITS_LO      = 12'h224;  // RO, read takes snapshot
+localparam [11:0] PCPM_A_PN_BITS_HI      = 12'h228;  // RO, snapshot
+localparam [11:0] PCPM_A_PN_ERRS_LO      = 12'h22C;  // RO, snapshot
+localparam [11:0] PCPM_A_PN_ERRS_HI      = 12'h230;  // RO, snapshot
+localparam [11:0] PCPM_A_PN_SYNC_LOSS    = 12'h234;  // RO, snapshot
+
+// ----------------------------------------------------------------------------
+// Capture memory
+// ----------------------------------------------------------------------------
+localparam [11:0] PCPM_A_CAP_CFG         = 12'h240;  // RW
+localparam [11:0] PCPM_A_CAP_CTRL        = 12'h244;  // WO
+localparam [11:0] PCPM_A_CAP_STATUS      = 12'h248;  // RO
+localparam [11:0] PCPM_A_CAP_TRIG_ADDR   = 12'h24C;  // RO
+localparam [11:0] PCPM_A_CAP_ADDR        = 12'h250;  // RW
+localparam [11:0] PCPM_A_CAP_DATA        = 12'h254;  // RO, wait states
+
+// ----------------------------------------------------------------------------
 // Fields
 // ----------------------------------------------------------------------------
 // CTRL
@@ -93,6 +124,9 @@ localparam integer PCPM_ST_COMMIT_PEND   = 9;
 localparam integer PCPM_ST_SOFT_RST      = 10;
 localparam integer PCPM_ST_OVERFLOW      = 11;
 localparam integer PCPM_ST_BLANKING      = 12;
+localparam integer PCPM_ST_PN_SYNC       = 13;
+localparam integer PCPM_ST_CAP_LSB       = 14;  // [15:14]
+localparam integer PCPM_ST_EBN0_VALID    = 16;
 
 // IRQ_STATUS and IRQ_ENABLE
 localparam integer PCPM_IRQ_LOCK         = 0;
@@ -103,11 +137,61 @@ localparam integer PCPM_IRQ_OVERFLOW     = 4;
 localparam integer PCPM_IRQ_IMPULSE      = 5;
 localparam integer PCPM_IRQ_MF_OVERRUN   = 6;
 localparam integer PCPM_IRQ_COMMIT_DONE  = 7;
-localparam integer PCPM_NUM_IRQ          = 8;
+localparam integer PCPM_IRQ_PN_SYNC      = 8;
+localparam integer PCPM_IRQ_PN_LOSS      = 9;
+localparam integer PCPM_IRQ_CAP_DONE     = 10;
+localparam integer PCPM_IRQ_EBN0         = 11;
+localparam integer PCPM_NUM_IRQ          = 12;
 
 // CNT_CTRL
 localparam integer PCPM_CNT_SNAPSHOT     = 0;
 localparam integer PCPM_CNT_CLEAR        = 1;
+
+// NCO_FLL
+localparam integer PCPM_FLL_SHIFT_LSB    = 0;  // [4:0]
+localparam integer PCPM_FLL_ENABLE       = 8;
+
+// PN_CFG
+localparam integer PCPM_PN_LEN_LSB       = 0;  // [4:0] LFSR length 2..31
+localparam integer PCPM_PN_INVERT        = 8;
+localparam integer PCPM_PN_ENABLE        = 9;
+localparam integer PCPM_PN_ACQ_LSB       = 16; // [23:16] matching bits to sync
+
+// PN_CTRL
+localparam integer PCPM_PN_CLEAR         = 0;
+localparam integer PCPM_PN_RESYNC        = 1;
+
+// CAP_CFG
+localparam integer PCPM_CAP_TAP_LSB      = 0;  // [3:0]
+localparam integer PCPM_CAP_TRIG_LSB     = 8;  // [10:8]
+localparam integer PCPM_CAP_POST_LSB     = 16; // [28:16] 0..4096
+
+// CAP_CTRL
+localparam integer PCPM_CAP_ARM          = 0;
+localparam integer PCPM_CAP_TRIGGER      = 1;
+localparam integer PCPM_CAP_STOP         = 2;
+
+// Capture taps
+localparam [3:0] PCPM_TAP_INPUT          = 4'd0;
+localparam [3:0] PCPM_TAP_RSMP           = 4'd1;
+localparam [3:0] PCPM_TAP_DEROT          = 4'd2;
+localparam [3:0] PCPM_TAP_YON            = 4'd3;
+localparam [3:0] PCPM_TAP_LOOP_ERR       = 4'd4;
+localparam [3:0] PCPM_TAP_NCO_FREQ       = 4'd5;
+localparam [3:0] PCPM_TAP_SYMBOLS        = 4'd6;
+
+// Capture triggers
+localparam [2:0] PCPM_TRIG_SOFTWARE      = 3'd0;
+localparam [2:0] PCPM_TRIG_LOCK          = 3'd1;
+localparam [2:0] PCPM_TRIG_LOSS          = 3'd2;
+localparam [2:0] PCPM_TRIG_FRAME_LOCK    = 3'd3;
+localparam [2:0] PCPM_TRIG_IMPULSE       = 3'd4;
+
+// Capture states
+localparam [1:0] PCPM_CAP_IDLE           = 2'd0;
+localparam [1:0] PCPM_CAP_ARMED          = 2'd1;
+localparam [1:0] PCPM_CAP_TRIGGERED      = 2'd2;
+localparam [1:0] PCPM_CAP_DONE           = 2'd3;
 
 // ----------------------------------------------------------------------------
 // Reset values
@@ -145,8 +229,8 @@ localparam [31:0] PCPM_R_IN_AGC          = 32'h0184_2000;
 localparam [31:0] PCPM_R_IN_IMP          = 32'h0140_0430;
 // IN_LOCKOUT: [15:0] detection lockout after a level step, samples
 localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
-// NCO_FLL: [4:0] stored only, no effect
-localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
+// NCO_FLL: [4:0] FLL gain shift, [8] FLL enable
+localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_010C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
 localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0902;
@@ -167,5 +251,23 @@ localparam [31:0] PCPM_R_LOCK_TIM        = 32'h4000_3000;
 localparam [31:0] PCPM_R_LOCK_TRL        = 32'h1000_2000;
 // RESOLVER: [15:0] window (symbols), [31:16] switch margin
 localparam [31:0] PCPM_R_RESOLVER        = 32'h4000_0040;
-// FLL_SETTLE: [15:0] stored only, no effect
+// FLL_SETTLE: [15:0] FLL settle time, symbols
 localparam [31:0] PCPM_R_FLL_SETTLE      = 32'h0000_0020;
+// ACQ_GRID: [15:0] coarse step, [31:16] fine step, 2^-16 cycle per symbol
+localparam [31:0] PCPM_R_ACQ_GRID        = 32'h0042_0189;
+// ACQ_SIDE: [15:0] verify side offset, 2^-16 cycle per symbol
+localparam [31:0] PCPM_R_ACQ_SIDE        = 32'h0000_0106;
+// ACQ_VERIFYn: [15:0] peak threshold, [31:16] resolver threshold, per pair
+localparam [31:0] PCPM_R_ACQ_VERIFY0     = 32'h0140_0140;
+localparam [31:0] PCPM_R_ACQ_VERIFY1     = 32'h0180_0200;
+localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
+// QM_CFG: [4:0] Eb/N0 window, log2 symbols 8..16
+localparam [31:0] PCPM_R_QM_CFG          = 32'h0000_000C;
+// PN_CFG: [4:0] length, [8] invert, [9] enable, [23:16] bits to sync
+localparam [31:0] PCPM_R_PN_CFG          = 32'h0020_000F;
+// PN_TAPS: [30:0] feedback taps, bit i for stage i+1 (PN15: x^15 + x^14 + 1)
+localparam [31:0] PCPM_R_PN_TAPS         = 32'h0000_6000;
+// PN_LOSS: [15:0] window bits, [31:16] error threshold
+localparam [31:0] PCPM_R_PN_LOSS         = 32'h0040_0400;
+// CAP_CFG: [3:0] tap, [10:8] trigger, [28:16] post-trigger words
+localparam [31:0] PCPM_R_CAP_CFG         = 32'h0800_0000;
