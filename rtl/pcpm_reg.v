@@ -112,11 +112,55 @@ module pcpm_reg (
     input wire [31:0] nco_freq,
     input wire        vit_res_winner,
     input wire [23:0] vit_res_margin,
-    input wire        mf_ev_overrun
+    input wire        mf_ev_overrun,
+
+    // Quality monitor
+    output wire [ 4:0] reg_qm_window,
+    output wire        reg_qm_cfg_wr,
+    output wire [ 4:0] reg_pn_len,
+    output wire        reg_pn_invert,
+    output wire        reg_pn_enable,
+    output wire [ 7:0] reg_pn_acq_count,
+    output wire [30:0] reg_pn_taps,
+    output wire [15:0] reg_pn_window,
+    output wire [15:0] reg_pn_threshold,
+    output wire        reg_pn_cfg_wr,
+    output wire        reg_pn_clear,
+    output wire        reg_pn_resync,
+    output wire        reg_pn_snapshot,
+    input  wire [15:0] qm_ebn0,
+    input  wire        qm_ebn0_valid,
+    input  wire        qm_ev_ebn0,
+    input  wire        qm_pn_sync,
+    input  wire        qm_ev_pn_sync,
+    input  wire        qm_ev_pn_loss,
+    input  wire [31:0] qm_pn_bits_live,
+    input  wire [47:0] qm_pn_bits_snap,
+    input  wire [47:0] qm_pn_errs_snap,
+    input  wire [31:0] qm_pn_loss_snap,
+
+    // Capture
+    output wire [ 3:0] reg_cap_tap,
+    output wire [ 2:0] reg_cap_trig,
+    output wire [12:0] reg_cap_post,
+    output wire        reg_cap_arm,
+    output wire        reg_cap_trigger,
+    output wire        reg_cap_stop,
+    output reg         reg_cap_rd_req,
+    output wire [11:0] reg_cap_rd_addr,
+    input  wire        cap_rd_valid,
+    input  wire [31:0] cap_rd_data,
+    input  wire [ 1:0] cap_state,
+    input  wire        cap_wrapped,
+    input  wire [11:0] cap_oldest,
+    input  wire [11:0] cap_trig_addr,
+    input  wire        cap_ev_done
 );
 
   `include "pcpm_defs.vh"
   `include "pcpm_regs.vh"
+
+  localparam integer CAP_STATE_W = 2;
 
   // ==========================================================================
   // APB4 phases
@@ -124,7 +168,11 @@ module pcpm_reg (
   // The response flops load in the setup phase, so an access phase normally
   // finds pready already high. An access phase that finds it low (setup
   // during reset) loads it too and gets one wait state instead of hanging.
-  wire reg_load_s0 = psel && !(penable && pready);
+  // A capture memory read holds its own two wait states and loads nothing.
+  reg reg_cap_rd_wait;
+  reg reg_cap_rd_last;
+  wire reg_cap_busy = reg_cap_rd_req || reg_cap_rd_wait;
+  wire reg_load_s0 = psel && !(penable && pready) && !reg_cap_busy;
   wire reg_done_s0 = psel && penable && pready;
   wire reg_wr_s0 = reg_done_s0 && pwrite;
   wire [9:0] reg_word_s0 = paddr[11:2];
@@ -238,6 +286,10 @@ module pcpm_reg (
   assign reg_irq_event[PCPM_IRQ_IMPULSE]     = in_ev_impulse;
   assign reg_irq_event[PCPM_IRQ_MF_OVERRUN]  = mf_ev_overrun;
   assign reg_irq_event[PCPM_IRQ_COMMIT_DONE] = reg_commit_load;
+  assign reg_irq_event[PCPM_IRQ_PN_SYNC]     = qm_ev_pn_sync;
+  assign reg_irq_event[PCPM_IRQ_PN_LOSS]     = qm_ev_pn_loss;
+  assign reg_irq_event[PCPM_IRQ_CAP_DONE]    = cap_ev_done;
+  assign reg_irq_event[PCPM_IRQ_EBN0]        = qm_ev_ebn0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -362,6 +414,79 @@ module pcpm_reg (
   );
 
   // ==========================================================================
+  // Quality monitor and capture
+  // ==========================================================================
+  wire        reg_mon_rd_hit;
+  wire        reg_mon_rd_only;
+  wire        reg_mon_rd_refused;
+  wire [31:0] reg_mon_rd_data;
+  wire        reg_cap_start_s0;
+
+  pcpm_reg_mon u_mon (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dp_rst_n          (dp_rst_n),
+      .reg_soft_rst      (reg_soft_rst),
+      .reg_wr_en         (reg_wr_s0),
+      .reg_wr_word       (reg_word_s0),
+      .reg_wr_data       (pwdata),
+      .reg_wr_mask       (reg_mask_s0),
+      .reg_rd_en         (reg_load_s0 && !pwrite),
+      .reg_rd_word       (reg_word_s0),
+      .reg_mon_rd_hit    (reg_mon_rd_hit),
+      .reg_mon_rd_only   (reg_mon_rd_only),
+      .reg_mon_rd_refused(reg_mon_rd_refused),
+      .reg_mon_rd_data   (reg_mon_rd_data),
+      .reg_mon_cap_start (reg_cap_start_s0),
+      .reg_cap_advance   (reg_cap_rd_last && reg_done_s0),
+      .reg_qm_window     (reg_qm_window),
+      .reg_qm_cfg_wr     (reg_qm_cfg_wr),
+      .reg_pn_len        (reg_pn_len),
+      .reg_pn_invert     (reg_pn_invert),
+      .reg_pn_enable     (reg_pn_enable),
+      .reg_pn_acq_count  (reg_pn_acq_count),
+      .reg_pn_taps       (reg_pn_taps),
+      .reg_pn_window     (reg_pn_window),
+      .reg_pn_threshold  (reg_pn_threshold),
+      .reg_pn_cfg_wr     (reg_pn_cfg_wr),
+      .reg_pn_clear      (reg_pn_clear),
+      .reg_pn_resync     (reg_pn_resync),
+      .reg_pn_snapshot   (reg_pn_snapshot),
+      .qm_ebn0           (qm_ebn0),
+      .qm_ebn0_valid     (qm_ebn0_valid),
+      .qm_pn_sync        (qm_pn_sync),
+      .qm_pn_bits_live   (qm_pn_bits_live),
+      .qm_pn_bits_snap   (qm_pn_bits_snap),
+      .qm_pn_errs_snap   (qm_pn_errs_snap),
+      .qm_pn_loss_snap   (qm_pn_loss_snap),
+      .reg_cap_tap       (reg_cap_tap),
+      .reg_cap_trig      (reg_cap_trig),
+      .reg_cap_post      (reg_cap_post),
+      .reg_cap_arm       (reg_cap_arm),
+      .reg_cap_trigger   (reg_cap_trigger),
+      .reg_cap_stop      (reg_cap_stop),
+      .reg_cap_rd_addr   (reg_cap_rd_addr),
+      .cap_state         (cap_state),
+      .cap_wrapped       (cap_wrapped),
+      .cap_oldest        (cap_oldest),
+      .cap_trig_addr     (cap_trig_addr)
+  );
+
+  // Capture read steps: request in the first access cycle, data in the
+  // second, completion in the third
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_cap_rd_req  <= 1'b0;
+      reg_cap_rd_wait <= 1'b0;
+      reg_cap_rd_last <= 1'b0;
+    end else begin
+      reg_cap_rd_req  <= reg_cap_start_s0;
+      reg_cap_rd_wait <= reg_cap_rd_req;
+      reg_cap_rd_last <= reg_cap_rd_wait;
+    end
+  end
+
+  // ==========================================================================
   // Read decode
   // ==========================================================================
   reg  [31:0] reg_rd_data_s0;
@@ -369,17 +494,20 @@ module pcpm_reg (
   reg         reg_read_only_s0;
   wire [31:0] reg_status_s0;
 
-  assign reg_status_s0[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W] = sync_state;
-  assign reg_status_s0[PCPM_ST_CAR_LOCK]            = sync_carrier_lock;
-  assign reg_status_s0[PCPM_ST_TIM_LOCK]            = sync_timing_lock;
-  assign reg_status_s0[PCPM_ST_TRL_LOCK]            = sync_trellis_lock;
-  assign reg_status_s0[PCPM_ST_FRM_LSB+:PCPM_FRM_W] = fs_state;
-  assign reg_status_s0[PCPM_ST_HYP_SEL]             = sync_hyp_sel;
-  assign reg_status_s0[PCPM_ST_COMMIT_PEND]         = reg_commit_pend;
-  assign reg_status_s0[PCPM_ST_SOFT_RST]            = !dp_rst_n;
-  assign reg_status_s0[PCPM_ST_OVERFLOW]            = fs_overflow;
-  assign reg_status_s0[PCPM_ST_BLANKING]            = in_blanking;
-  assign reg_status_s0[31:PCPM_ST_BLANKING+1]       = {(31 - PCPM_ST_BLANKING) {1'b0}};
+  assign reg_status_s0[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W]  = sync_state;
+  assign reg_status_s0[PCPM_ST_CAR_LOCK]             = sync_carrier_lock;
+  assign reg_status_s0[PCPM_ST_TIM_LOCK]             = sync_timing_lock;
+  assign reg_status_s0[PCPM_ST_TRL_LOCK]             = sync_trellis_lock;
+  assign reg_status_s0[PCPM_ST_FRM_LSB+:PCPM_FRM_W]  = fs_state;
+  assign reg_status_s0[PCPM_ST_HYP_SEL]              = sync_hyp_sel;
+  assign reg_status_s0[PCPM_ST_COMMIT_PEND]          = reg_commit_pend;
+  assign reg_status_s0[PCPM_ST_SOFT_RST]             = !dp_rst_n;
+  assign reg_status_s0[PCPM_ST_OVERFLOW]             = fs_overflow;
+  assign reg_status_s0[PCPM_ST_BLANKING]             = in_blanking;
+  assign reg_status_s0[PCPM_ST_PN_SYNC]              = qm_pn_sync;
+  assign reg_status_s0[PCPM_ST_CAP_LSB+:CAP_STATE_W] = cap_state;
+  assign reg_status_s0[PCPM_ST_EBN0_VALID]           = qm_ebn0_valid;
+  assign reg_status_s0[31:PCPM_ST_EBN0_VALID+1]      = {(31 - PCPM_ST_EBN0_VALID) {1'b0}};
 
   always @(*) begin
     reg_rd_hit_s0    = 1'b1;
@@ -439,9 +567,9 @@ module pcpm_reg (
         reg_rd_data_s0 = 32'd0;
       end
       default: begin
-        reg_rd_hit_s0    = reg_cfg_rd_hit || reg_cnt_rd_hit;
-        reg_read_only_s0 = reg_cnt_rd_hit;
-        reg_rd_data_s0   = reg_cfg_rd_data | reg_cnt_rd_data;
+        reg_rd_hit_s0    = reg_cfg_rd_hit || reg_cnt_rd_hit || reg_mon_rd_hit;
+        reg_read_only_s0 = reg_cnt_rd_hit || reg_mon_rd_only;
+        reg_rd_data_s0   = reg_cfg_rd_data | reg_cnt_rd_data | reg_mon_rd_data;
       end
     endcase
   end
@@ -449,7 +577,8 @@ module pcpm_reg (
   // ==========================================================================
   // APB4 response
   // ==========================================================================
-  wire reg_error_s0 = !reg_rd_hit_s0 || (pwrite && reg_read_only_s0);
+  wire reg_error_s0 = !reg_rd_hit_s0 || (pwrite && reg_read_only_s0)
+      || (!pwrite && reg_mon_rd_refused);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,9 +586,13 @@ module pcpm_reg (
       pslverr <= 1'b0;
       prdata  <= 32'd0;
     end else if (reg_load_s0) begin
-      pready  <= 1'b1;
+      pready  <= !reg_cap_start_s0;
       pslverr <= reg_error_s0;
       prdata  <= (pwrite || reg_error_s0) ? 32'd0 : reg_rd_data_s0;
+    end else if (reg_cap_rd_wait) begin
+      pready  <= 1'b1;
+      pslverr <= 1'b0;
+      prdata  <= cap_rd_valid ? cap_rd_data : 32'd0;
     end else begin
       pready  <= 1'b0;
       pslverr <= 1'b0;

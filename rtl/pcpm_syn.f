@@ -15,6 +15,7 @@ rtl/pcpm_nco_sincos.v
 rtl/pcpm_reg.v
 rtl/pcpm_reg_cfg.v
 rtl/pcpm_reg_cnt.v
+rtl/pcpm_reg_mon.v
 rtl/pcpm_rsmp.v
 rtl/pcpm_rsmp_cic.v
 rtl/pcpm_rsmp_farrow.v
