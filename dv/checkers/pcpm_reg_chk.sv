@@ -21,8 +21,25 @@ module pcpm_reg_chk (
     input logic        reg_commit_frame,
     input logic        reg_commit_trellis,
     input logic        reg_acq_restart,
-    input logic        reg_commit_pend
+    input logic        reg_commit_pend,
+    input logic        reg_qm_cfg_wr,
+    input logic        reg_pn_cfg_wr,
+    input logic        reg_pn_clear,
+    input logic        reg_pn_resync,
+    input logic        reg_pn_snapshot,
+    input logic        reg_cap_arm,
+    input logic        reg_cap_trigger,
+    input logic        reg_cap_stop,
+    input logic        reg_cap_rd_req,
+    input logic        reg_cap_rd_wait,
+    input logic        cap_rd_valid
 );
+
+  `include "pcpm_regs.vh"
+
+  wire cap_data_read = psel && !pwrite && paddr[11:2] == PCPM_A_CAP_DATA[11:2];
+  wire mon_pulse = reg_qm_cfg_wr || reg_pn_cfg_wr || reg_pn_clear || reg_pn_resync || reg_cap_arm
+      || reg_cap_trigger || reg_cap_stop;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -68,8 +85,31 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: pready outside an access phase");
 
   a_wait_only_at_release :
-  assert property ((psel && penable && !pready) |-> !$past(rst_n))
-  else $error("pcpm_reg_chk: wait state outside the first clock after reset");
+  assert property ((psel && penable && !pready) |-> (!$past(
+      rst_n
+  ) || reg_cap_rd_req || reg_cap_rd_wait))
+  else $error("pcpm_reg_chk: wait state outside the first clock after reset or a CAP_DATA read");
+
+  // A served CAP_DATA read has exactly two wait states, a refused one none
+  a_cap_read_on_cap_data :
+  assert property (reg_cap_rd_req |-> (cap_data_read && penable && !pready))
+  else $error("pcpm_reg_chk: capture read request outside a CAP_DATA access phase");
+
+  a_cap_read_two_waits :
+  assert property (reg_cap_rd_req |=> (!pready ##1 (pready && !pslverr)))
+  else $error("pcpm_reg_chk: CAP_DATA read not answered in its third access cycle");
+
+  a_cap_read_refused_at_once :
+  assert property ((cap_data_read && !penable) |=> (reg_cap_rd_req || (pready && pslverr)))
+  else $error("pcpm_reg_chk: CAP_DATA read neither served nor refused at once");
+
+  a_cap_data_valid :
+  assert property (reg_cap_rd_req |=> cap_rd_valid)
+  else $error("pcpm_reg_chk: capture memory data not one cycle after the request");
+
+  a_cap_data_requested :
+  assert property (cap_rd_valid |-> $past(reg_cap_rd_req))
+  else $error("pcpm_reg_chk: capture memory data without a request");
 
   a_error_on_completion :
   assert property (pslverr |-> (psel && penable && pready))
@@ -98,6 +138,14 @@ module pcpm_reg_chk (
   assert property (reg_acq_restart |=> !reg_acq_restart)
   else $error("pcpm_reg_chk: restart pulse longer than one clock");
 
+  a_snapshot_on_read :
+  assert property (reg_pn_snapshot |-> (psel && !pwrite && !(penable && pready)))
+  else $error("pcpm_reg_chk: PN snapshot outside the setup of a read");
+
+  a_pulses_single :
+  assert property (mon_pulse |=> !mon_pulse)
+  else $error("pcpm_reg_chk: quality monitor or capture pulse longer than one clock");
+
   a_commit_in_reset :
   assert property ((reg_commit_pend && !dp_rst_n) |=> !reg_commit_pend)
   else $error("pcpm_reg_chk: commit held pending in datapath reset");
@@ -123,5 +171,16 @@ bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (
     .reg_commit_frame  (reg_commit_frame),
     .reg_commit_trellis(reg_commit_trellis),
     .reg_acq_restart   (reg_acq_restart),
-    .reg_commit_pend   (reg_commit_pend)
+    .reg_commit_pend   (reg_commit_pend),
+    .reg_qm_cfg_wr     (reg_qm_cfg_wr),
+    .reg_pn_cfg_wr     (reg_pn_cfg_wr),
+    .reg_pn_clear      (reg_pn_clear),
+    .reg_pn_resync     (reg_pn_resync),
+    .reg_pn_snapshot   (reg_pn_snapshot),
+    .reg_cap_arm       (reg_cap_arm),
+    .reg_cap_trigger   (reg_cap_trigger),
+    .reg_cap_stop      (reg_cap_stop),
+    .reg_cap_rd_req    (reg_cap_rd_req),
+    .reg_cap_rd_wait   (reg_cap_rd_wait),
+    .cap_rd_valid      (cap_rd_valid)
 );

@@ -33,12 +33,63 @@ module tb_reg;
   localparam logic [11:0] A_DC_EST = 12'h110;
   localparam logic [11:0] A_CNT_CTRL = 12'h140;
   localparam logic [11:0] A_CNT_FIRST = 12'h144;
+  localparam logic [11:0] A_QM_CFG = 12'h200;
+  localparam logic [11:0] A_QM_EBN0 = 12'h204;
+  localparam logic [11:0] A_PN_CFG = 12'h210;
+  localparam logic [11:0] A_PN_TAPS = 12'h214;
+  localparam logic [11:0] A_PN_LOSS = 12'h218;
+  localparam logic [11:0] A_PN_CTRL = 12'h21C;
+  localparam logic [11:0] A_PN_STATUS = 12'h220;
+  localparam logic [11:0] A_PN_BITS_LO = 12'h224;
+  localparam logic [11:0] A_PN_BITS_HI = 12'h228;
+  localparam logic [11:0] A_PN_ERRS_LO = 12'h22C;
+  localparam logic [11:0] A_PN_ERRS_HI = 12'h230;
+  localparam logic [11:0] A_PN_SYNC_LOSS = 12'h234;
+  localparam logic [11:0] A_CAP_CFG = 12'h240;
+  localparam logic [11:0] A_CAP_CTRL = 12'h244;
+  localparam logic [11:0] A_CAP_STATUS = 12'h248;
+  localparam logic [11:0] A_CAP_TRIG_ADDR = 12'h24C;
+  localparam logic [11:0] A_CAP_ADDR = 12'h250;
+  localparam logic [11:0] A_CAP_DATA = 12'h254;
 
   localparam int NUM_CFG = 27;
   localparam int NUM_SHADOW = 9;
   localparam int NUM_CNT = 8;
-  localparam int NUM_IRQ = 8;
+  localparam int NUM_IRQ = 12;
   localparam int IRQ_COMMIT_DONE = 7;
+
+  // Quality monitor and capture registers that hold written bits
+  localparam int NUM_MON = 6;
+  localparam logic [11:0] MON_ADDR[NUM_MON] = '{
+      12'h200,
+      12'h210,
+      12'h214,
+      12'h218,
+      12'h240,
+      12'h250
+  };
+  localparam logic [31:0] MON_MASK[NUM_MON] = '{
+      32'h0000_001F,
+      32'h00FF_031F,
+      32'h7FFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h1FFF_070F,
+      32'h0000_0FFF
+  };
+  localparam logic [31:0] MON_RESET[NUM_MON] = '{
+      32'h0000_000C,
+      32'h0020_000F,
+      32'h0000_6000,
+      32'h0040_0400,
+      32'h0800_0000,
+      32'h0000_0000
+  };
+
+  // Capture states
+  localparam logic [1:0] CAP_IDLE = 2'd0;
+  localparam logic [1:0] CAP_ARMED = 2'd1;
+  localparam logic [1:0] CAP_TRIGGERED = 2'd2;
+  localparam logic [1:0] CAP_DONE = 2'd3;
 
   // Configuration registers: address, implemented bits, reset value
   localparam logic [11:0] CFG_ADDR[NUM_CFG] = '{
@@ -113,7 +164,7 @@ module tb_reg;
       32'h0184_2000,
       32'h0140_0430,
       32'h0000_0400,
-      32'h0000_000C,
+      32'h0000_010C,
       32'h0000_0902,
       32'h0000_1006,
       32'h0000_0B03,
@@ -178,6 +229,23 @@ module tb_reg;
   logic        vit_res_winner;
   logic [23:0] vit_res_margin;
   logic        mf_ev_overrun;
+  logic [15:0] qm_ebn0;
+  logic        qm_ebn0_valid;
+  logic        qm_ev_ebn0;
+  logic        qm_pn_sync;
+  logic        qm_ev_pn_sync;
+  logic        qm_ev_pn_loss;
+  logic [31:0] qm_pn_bits_live;
+  logic [47:0] qm_pn_bits_snap;
+  logic [47:0] qm_pn_errs_snap;
+  logic [31:0] qm_pn_loss_snap;
+  logic        cap_rd_valid;
+  logic [31:0] cap_rd_data;
+  logic [ 1:0] cap_state;
+  logic        cap_wrapped;
+  logic [11:0] cap_oldest;
+  logic [11:0] cap_trig_addr;
+  logic        cap_ev_done;
 
   wire         reg_soft_rst;
   wire         reg_enable;
@@ -235,6 +303,27 @@ module tb_reg;
   wire  [15:0] reg_trl_off;
   wire  [15:0] reg_res_window;
   wire  [15:0] reg_res_switch;
+  wire  [ 4:0] reg_qm_window;
+  wire         reg_qm_cfg_wr;
+  wire  [ 4:0] reg_pn_len;
+  wire         reg_pn_invert;
+  wire         reg_pn_enable;
+  wire  [ 7:0] reg_pn_acq_count;
+  wire  [30:0] reg_pn_taps;
+  wire  [15:0] reg_pn_window;
+  wire  [15:0] reg_pn_threshold;
+  wire         reg_pn_cfg_wr;
+  wire         reg_pn_clear;
+  wire         reg_pn_resync;
+  wire         reg_pn_snapshot;
+  wire  [ 3:0] reg_cap_tap;
+  wire  [ 2:0] reg_cap_trig;
+  wire  [12:0] reg_cap_post;
+  wire         reg_cap_arm;
+  wire         reg_cap_trigger;
+  wire         reg_cap_stop;
+  wire         reg_cap_rd_req;
+  wire  [11:0] reg_cap_rd_addr;
 
   // Datapath reset as the top builds it: two flops, cleared by SOFT_RST
   always @(posedge clk or negedge rst_n) begin
@@ -306,7 +395,7 @@ module tb_reg;
       .reg_tim_kp_trk    (reg_tim_kp_trk),
       .reg_tim_ki_trk    (reg_tim_ki_trk),
       .reg_search_dwell  (reg_search_dwell),
-      .reg_fine_dwell     (reg_fine_dwell),
+      .reg_fine_dwell    (reg_fine_dwell),
       .reg_pll_dwell     (reg_pll_dwell),
       .reg_verify_win    (reg_verify_win),
       .reg_lost_timeout  (reg_lost_timeout),
@@ -349,8 +438,65 @@ module tb_reg;
       .nco_freq          (nco_freq),
       .vit_res_winner    (vit_res_winner),
       .vit_res_margin    (vit_res_margin),
-      .mf_ev_overrun     (mf_ev_overrun)
+      .mf_ev_overrun     (mf_ev_overrun),
+      .reg_qm_window     (reg_qm_window),
+      .reg_qm_cfg_wr     (reg_qm_cfg_wr),
+      .reg_pn_len        (reg_pn_len),
+      .reg_pn_invert     (reg_pn_invert),
+      .reg_pn_enable     (reg_pn_enable),
+      .reg_pn_acq_count  (reg_pn_acq_count),
+      .reg_pn_taps       (reg_pn_taps),
+      .reg_pn_window     (reg_pn_window),
+      .reg_pn_threshold  (reg_pn_threshold),
+      .reg_pn_cfg_wr     (reg_pn_cfg_wr),
+      .reg_pn_clear      (reg_pn_clear),
+      .reg_pn_resync     (reg_pn_resync),
+      .reg_pn_snapshot   (reg_pn_snapshot),
+      .qm_ebn0           (qm_ebn0),
+      .qm_ebn0_valid     (qm_ebn0_valid),
+      .qm_ev_ebn0        (qm_ev_ebn0),
+      .qm_pn_sync        (qm_pn_sync),
+      .qm_ev_pn_sync     (qm_ev_pn_sync),
+      .qm_ev_pn_loss     (qm_ev_pn_loss),
+      .qm_pn_bits_live   (qm_pn_bits_live),
+      .qm_pn_bits_snap   (qm_pn_bits_snap),
+      .qm_pn_errs_snap   (qm_pn_errs_snap),
+      .qm_pn_loss_snap   (qm_pn_loss_snap),
+      .reg_cap_tap       (reg_cap_tap),
+      .reg_cap_trig      (reg_cap_trig),
+      .reg_cap_post      (reg_cap_post),
+      .reg_cap_arm       (reg_cap_arm),
+      .reg_cap_trigger   (reg_cap_trigger),
+      .reg_cap_stop      (reg_cap_stop),
+      .reg_cap_rd_req    (reg_cap_rd_req),
+      .reg_cap_rd_addr   (reg_cap_rd_addr),
+      .cap_rd_valid      (cap_rd_valid),
+      .cap_rd_data       (cap_rd_data),
+      .cap_state         (cap_state),
+      .cap_wrapped       (cap_wrapped),
+      .cap_oldest        (cap_oldest),
+      .cap_trig_addr     (cap_trig_addr),
+      .cap_ev_done       (cap_ev_done)
   );
+
+  // ==========================================================================
+  // Capture memory read port
+  // ==========================================================================
+  // The word of an address is a fixed scramble of it. Between reads the
+  // data lines carry noise that the unit must not take.
+  function automatic logic [31:0] cap_word(input logic [11:0] address);
+    return {address, 8'hA5, ~address} ^ {address[3:0], 28'h0};
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_rd_valid <= 1'b0;
+      cap_rd_data  <= '0;
+    end else begin
+      cap_rd_valid <= reg_cap_rd_req;
+      cap_rd_data  <= reg_cap_rd_req ? cap_word(reg_cap_rd_addr) : $urandom;
+    end
+  end
 
   // ==========================================================================
   // Cycle model
@@ -375,6 +521,18 @@ module tb_reg;
   logic m_commit_frame;
   logic m_commit_trellis;
   logic m_ready;
+
+  // Quality monitor and capture registers
+  logic [31:0] m_mon[NUM_MON];
+  logic m_qm_cfg_wr;
+  logic m_pn_cfg_wr;
+  logic m_pn_clear;
+  logic m_pn_resync;
+  logic m_cap_arm;
+  logic m_cap_trigger;
+  logic m_cap_stop;
+  logic m_rd_req;
+  int m_cap_step;
 
   // Active copies
   logic [6:0] m_cic;
@@ -406,7 +564,8 @@ module tb_reg;
     in_ev_blanked,
     in_ev_impulse
   };
-  wire [NUM_IRQ-2:0] irq_events = {
+  wire [3:0] mon_events = {qm_ev_ebn0, cap_ev_done, qm_ev_pn_loss, qm_ev_pn_sync};
+  wire [6:0] irq_events = {
     mf_ev_overrun,
     in_ev_impulse,
     fs_ev_overflow,
@@ -421,6 +580,37 @@ module tb_reg;
       if (CFG_ADDR[i] == {address[11:2], 2'b00}) return i;
     end
     return -1;
+  endfunction
+
+  function automatic int mon_index(input logic [11:0] address);
+    for (int i = 0; i < NUM_MON; i++) begin
+      if (MON_ADDR[i] == {address[11:2], 2'b00}) return i;
+    end
+    return -1;
+  endfunction
+
+  // Values in use by the quality monitor and capture
+  function automatic logic [4:0] eff_window();
+    logic [4:0] value = m_mon[0][4:0];
+    if (value < 5'd8) return 5'd8;
+    if (value > 5'd16) return 5'd16;
+    return value;
+  endfunction
+  function automatic logic [4:0] eff_pn_len();
+    return (m_mon[1][4:0] < 5'd2) ? 5'd2 : m_mon[1][4:0];
+  endfunction
+  function automatic logic [7:0] eff_pn_acq();
+    return (m_mon[1][23:16] == 8'd0) ? 8'd1 : m_mon[1][23:16];
+  endfunction
+  function automatic logic [12:0] eff_post();
+    return (m_mon[4][28:16] > 13'd4096) ? 13'd4096 : m_mon[4][28:16];
+  endfunction
+
+  // A capture read is served in IDLE or DONE, out of reset, and not in the
+  // cycle of an ARM pulse
+  function automatic logic cap_readable();
+    return (cap_state == CAP_IDLE || cap_state == CAP_DONE) && dp_rst_n && !m_soft_rst &&
+        !m_cap_arm;
   endfunction
 
   function automatic logic [6:0] clamp7(input logic [6:0] value, input logic [6:0] low,
@@ -458,15 +648,18 @@ module tb_reg;
   function automatic logic [31:0] status_word();
     logic [31:0] value = '0;
     value[2:0] = sync_state;
-    value[3]   = sync_carrier_lock;
-    value[4]   = sync_timing_lock;
-    value[5]   = sync_trellis_lock;
+    value[3] = sync_carrier_lock;
+    value[4] = sync_timing_lock;
+    value[5] = sync_trellis_lock;
     value[7:6] = fs_state;
-    value[8]   = sync_hyp_sel;
-    value[9]   = m_pend;
-    value[10]  = !dp_rst_n;
-    value[11]  = fs_overflow;
-    value[12]  = in_blanking;
+    value[8] = sync_hyp_sel;
+    value[9] = m_pend;
+    value[10] = !dp_rst_n;
+    value[11] = fs_overflow;
+    value[12] = in_blanking;
+    value[13] = qm_pn_sync;
+    value[15:14] = cap_state;
+    value[16] = qm_ebn0_valid;
     return value;
   endfunction
 
@@ -475,11 +668,15 @@ module tb_reg;
                                      output logic [31:0] data, output logic err);
     logic [11:0] word = {address[11:2], 2'b00};
     int index = cfg_index(address);
+    int mon = mon_index(address);
     logic read_only = 1'b0;
     logic mapped = 1'b1;
+    logic refused = 1'b0;
     data = '0;
     if (index >= 0) begin
       data = m_cfg[index];
+    end else if (mon >= 0) begin
+      data = m_mon[mon];
     end else if (word >= A_CNT_FIRST && word < A_CNT_FIRST + 4 * NUM_CNT) begin
       data = m_snap[(word-A_CNT_FIRST)>>2];
       read_only = 1'b1;
@@ -523,10 +720,52 @@ module tb_reg;
           read_only = 1'b1;
         end
         A_CNT_CTRL: data = '0;
+        A_QM_EBN0: begin
+          data = {qm_ebn0_valid, 15'd0, qm_ebn0};
+          read_only = 1'b1;
+        end
+        A_PN_CTRL: data = '0;
+        A_PN_STATUS: begin
+          data = {31'd0, qm_pn_sync};
+          read_only = 1'b1;
+        end
+        A_PN_BITS_LO: begin
+          data = qm_pn_bits_live;
+          read_only = 1'b1;
+        end
+        A_PN_BITS_HI: begin
+          data = {16'd0, qm_pn_bits_snap[47:32]};
+          read_only = 1'b1;
+        end
+        A_PN_ERRS_LO: begin
+          data = qm_pn_errs_snap[31:0];
+          read_only = 1'b1;
+        end
+        A_PN_ERRS_HI: begin
+          data = {16'd0, qm_pn_errs_snap[47:32]};
+          read_only = 1'b1;
+        end
+        A_PN_SYNC_LOSS: begin
+          data = qm_pn_loss_snap;
+          read_only = 1'b1;
+        end
+        A_CAP_CTRL: data = '0;
+        A_CAP_STATUS: begin
+          data = {4'd0, cap_oldest, 11'd0, cap_wrapped, 2'd0, cap_state};
+          read_only = 1'b1;
+        end
+        A_CAP_TRIG_ADDR: begin
+          data = {20'd0, cap_trig_addr};
+          read_only = 1'b1;
+        end
+        A_CAP_DATA: begin
+          read_only = 1'b1;
+          refused   = !cap_readable();
+        end
         default: mapped = 1'b0;
       endcase
     end
-    err = !mapped || (write && read_only);
+    err = !mapped || (write && read_only) || (!write && refused);
     if (err || write) data = '0;
   endfunction
 
@@ -542,6 +781,16 @@ module tb_reg;
     m_irq_enable = '0;
     m_irq = 1'b0;
     for (int i = 0; i < NUM_CFG; i++) m_cfg[i] = CFG_RESET[i];
+    for (int i = 0; i < NUM_MON; i++) m_mon[i] = MON_RESET[i];
+    m_qm_cfg_wr = 1'b0;
+    m_pn_cfg_wr = 1'b0;
+    m_pn_clear = 1'b0;
+    m_pn_resync = 1'b0;
+    m_cap_arm = 1'b0;
+    m_cap_trigger = 1'b0;
+    m_cap_stop = 1'b0;
+    m_rd_req = 1'b0;
+    m_cap_step = 0;
     for (int i = 0; i < NUM_CNT; i++) begin
       m_live[i] = '0;
       m_snap[i] = '0;
@@ -573,10 +822,14 @@ module tb_reg;
     logic [       31:0] mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
     logic [       31:0] bits = pwdata & mask;
     logic               done = psel && penable && m_ready;
-    logic               setup = psel && !(penable && m_ready);
+    logic               busy = m_cap_step == 1 || m_cap_step == 2;
+    logic               setup = psel && !(penable && m_ready) && !busy;
     logic               wr = done && pwrite && !exp_err;
     logic [       11:0] word = {paddr[11:2], 2'b00};
     int                 index = cfg_index(paddr);
+    int                 mon = mon_index(paddr);
+    logic               accept = setup && !pwrite && word == A_CAP_DATA && cap_readable();
+    logic               advance = done && m_cap_step == 3;
     logic               load;
     logic               acq_changed;
     logic               frame_changed;
@@ -607,6 +860,14 @@ module tb_reg;
     m_commit_frame = load && frame_changed;
     m_commit_trellis = load && trellis_changed;
     m_restart = wr && word == A_CTRL && bits[2];
+    m_qm_cfg_wr = wr && word == A_QM_CFG && pstrb != 4'h0;
+    m_pn_cfg_wr = wr && (word == A_PN_CFG || word == A_PN_TAPS || word == A_PN_LOSS) &&
+        pstrb != 4'h0;
+    m_pn_clear = wr && word == A_PN_CTRL && bits[0];
+    m_pn_resync = wr && word == A_PN_CTRL && bits[1];
+    m_cap_arm = wr && word == A_CAP_CTRL && bits[0];
+    m_cap_trigger = wr && word == A_CAP_CTRL && bits[1];
+    m_cap_stop = wr && word == A_CAP_CTRL && bits[2];
 
     if (load) begin
       m_cic = eff_cic();
@@ -631,6 +892,9 @@ module tb_reg;
     if (wr) begin
       if (index >= 0) begin
         m_cfg[index] = ((m_cfg[index] & ~mask) | bits) & CFG_MASK[index];
+      end
+      if (mon >= 0) begin
+        m_mon[mon] = ((m_mon[mon] & ~mask) | bits) & MON_MASK[mon];
       end
       case (word)
         A_CTRL: begin
@@ -657,7 +921,10 @@ module tb_reg;
       endcase
     end
 
-    m_irq_status = (m_irq_status & ~clear) | {load, irq_events};
+    m_irq_status = (m_irq_status & ~clear) | {mon_events, load, irq_events};
+
+    // Capture read steps, the address moving on at completion
+    if (advance) m_mon[5] = (m_mon[5] + 1) & 32'h0000_0FFF;
 
     for (int i = 0; i < NUM_CNT; i++) begin
       if (snapshot) m_snap[i] = m_live[i];
@@ -665,11 +932,21 @@ module tb_reg;
       else if (cnt_events[i] && m_live[i] != 32'hFFFF_FFFF) m_live[i]++;
     end
 
+    m_rd_req = accept;
     if (setup) begin
       exp_rdata = rdata;
-      exp_err   = err;
+      exp_err = err;
+      m_ready = !accept;
+      m_cap_step = accept ? 1 : 0;
+    end else if (m_cap_step == 2) begin
+      exp_rdata = cap_word(m_mon[5][11:0]);
+      exp_err = 1'b0;
+      m_ready = 1'b1;
+      m_cap_step = 3;
+    end else begin
+      m_ready = 1'b0;
+      m_cap_step = (m_cap_step == 1) ? 2 : 0;
     end
-    m_ready = setup;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -757,6 +1034,45 @@ module tb_reg;
     end
     if ({reg_res_window, reg_res_switch} !== {d[25][15:0], d[25][31:16]}) begin
       mismatch("resolver outputs", 64'(d[25]), 64'(d[26]));
+    end
+    if ({reg_qm_window, reg_pn_len, reg_pn_invert, reg_pn_enable, reg_pn_acq_count} !==
+        {eff_window(), eff_pn_len(), m_mon[1][8], m_mon[1][9], eff_pn_acq()}) begin
+      mismatch("QM_CFG or PN_CFG outputs", 64'(m_mon[0]), 64'(m_mon[1]));
+    end
+    if ({reg_pn_taps, reg_pn_window, reg_pn_threshold} !==
+        {m_mon[2][30:0], m_mon[3][15:0], m_mon[3][31:16]}) begin
+      mismatch("PN_TAPS or PN_LOSS outputs", 64'(m_mon[2]), 64'(m_mon[3]));
+    end
+    if ({reg_cap_tap, reg_cap_trig, reg_cap_post, reg_cap_rd_addr} !==
+        {m_mon[4][3:0], m_mon[4][10:8], eff_post(), m_mon[5][11:0]}) begin
+      mismatch("CAP_CFG or CAP_ADDR outputs", 64'(m_mon[4]), 64'(m_mon[5]));
+    end
+    if ({reg_qm_cfg_wr, reg_pn_cfg_wr, reg_pn_clear, reg_pn_resync, reg_cap_arm, reg_cap_trigger,
+         reg_cap_stop, reg_cap_rd_req} !== {m_qm_cfg_wr, m_pn_cfg_wr, m_pn_clear, m_pn_resync,
+                                            m_cap_arm, m_cap_trigger, m_cap_stop, m_rd_req}) begin
+      mismatch("pulses", 64'({
+               reg_qm_cfg_wr,
+               reg_pn_cfg_wr,
+               reg_pn_clear,
+               reg_pn_resync,
+               reg_cap_arm,
+               reg_cap_trigger,
+               reg_cap_stop,
+               reg_cap_rd_req
+               }), 64'({
+               m_qm_cfg_wr,
+               m_pn_cfg_wr,
+               m_pn_clear,
+               m_pn_resync,
+               m_cap_arm,
+               m_cap_trigger,
+               m_cap_stop,
+               m_rd_req
+               }));
+    end
+    if (reg_pn_snapshot !== (psel && !pwrite && !(penable && m_ready) && m_cap_step != 1 &&
+                             m_cap_step != 2 && {paddr[11:2], 2'b00} == A_PN_BITS_LO)) begin
+      mismatch("reg_pn_snapshot", 64'(reg_pn_snapshot), 64'(!reg_pn_snapshot));
     end
     if (psel && penable && m_ready) begin
       if (pready !== 1'b1) mismatch("pready", 64'(pready), 64'd1);
@@ -896,6 +1212,26 @@ module tb_reg;
     vit_res_winner = 1'b0;
     vit_res_margin = '0;
     mf_ev_overrun = 1'b0;
+    qm_ebn0 = '0;
+    qm_ebn0_valid = 1'b0;
+    qm_ev_ebn0 = 1'b0;
+    qm_pn_sync = 1'b0;
+    qm_ev_pn_sync = 1'b0;
+    qm_ev_pn_loss = 1'b0;
+    qm_pn_bits_live = '0;
+    qm_pn_bits_snap = '0;
+    qm_pn_errs_snap = '0;
+    qm_pn_loss_snap = '0;
+    cap_state = CAP_IDLE;
+    cap_wrapped = 1'b0;
+    cap_oldest = '0;
+    cap_trig_addr = '0;
+    cap_ev_done = 1'b0;
+  endtask
+
+  // Quality monitor and capture events in IRQ bit order
+  task automatic drive_mon_events(input logic [3:0] events);
+    {qm_ev_ebn0, cap_ev_done, qm_ev_pn_loss, qm_ev_pn_sync} = events;
   endtask
 
   // Event sources, the IRQ sources in IRQ bit order first
@@ -978,7 +1314,7 @@ module tb_reg;
     end
     write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
     read(A_IRQ_ENABLE, value);
-    check(value == 32'h0000_00FF, "IRQ_ENABLE bits");
+    check(value == 32'h0000_0FFF, "IRQ_ENABLE bits");
     write(A_IRQ_ENABLE, 32'd0);
     write(A_COMMIT_TIMEOUT, 32'hDEAD_BEEF);
     read(A_COMMIT_TIMEOUT, value);
@@ -1032,7 +1368,16 @@ module tb_reg;
         A_RES_MARGIN,
         A_DC_EST,
         12'h144,
-        12'h160
+        12'h160,
+        A_QM_EBN0,
+        A_PN_STATUS,
+        A_PN_BITS_LO,
+        A_PN_BITS_HI,
+        A_PN_ERRS_LO,
+        A_PN_ERRS_HI,
+        A_PN_SYNC_LOSS,
+        A_CAP_STATUS,
+        A_CAP_TRIG_ADDR
     };
     logic [11:0] unmapped[] = '{
         12'h020,
@@ -1044,7 +1389,12 @@ module tb_reg;
         12'h114,
         12'h13C,
         12'h164,
-        12'h200,
+        12'h1FC,
+        12'h208,
+        12'h20C,
+        12'h238,
+        12'h23C,
+        12'h258,
         12'h800,
         12'hFFC
     };
@@ -1592,6 +1942,346 @@ module tb_reg;
     end_case();
   endtask
 
+  // ==========================================================================
+  // Quality monitor and capture registers
+  // ==========================================================================
+  task automatic case_mon_access();
+    logic [31:0] value;
+    logic err;
+    int waits;
+    logic [11:0] write_only[] = '{A_PN_CTRL, A_CAP_CTRL};
+    begin_case("quality monitor and capture access");
+    for (int i = 0; i < NUM_MON; i++) begin
+      read(MON_ADDR[i], value);
+      check(value == MON_RESET[i], $sformatf("reset value of 0x%03h", MON_ADDR[i]));
+      write(MON_ADDR[i], 32'hFFFF_FFFF);
+      read(MON_ADDR[i], value);
+      check(value == MON_MASK[i], $sformatf("ones read back at 0x%03h", MON_ADDR[i]));
+      write(MON_ADDR[i], 32'h0000_0000);
+      read(MON_ADDR[i], value);
+      check(value == 32'd0, $sformatf("zeros read back at 0x%03h", MON_ADDR[i]));
+      write(MON_ADDR[i], 32'hA5C3_5A3C, 4'b0101);
+      read(MON_ADDR[i], value);
+      check(value == (32'h00C3_003C & MON_MASK[i]), $sformatf("pstrb 0101 at 0x%03h", MON_ADDR[i]));
+      write(MON_ADDR[i], MON_RESET[i]);
+    end
+    check(
+        reg_qm_window == 5'd12 && reg_pn_len == 5'd15 && reg_pn_acq_count == 8'd32 &&
+          !reg_pn_enable && !reg_pn_invert && reg_pn_taps == 31'h6000,
+        "quality monitor outputs at their reset values");
+    check(
+        reg_pn_window == 16'h0400 && reg_pn_threshold == 16'h0040 && reg_cap_post == 13'd2048
+            && reg_cap_tap == 4'd0 && reg_cap_trig == 3'd0 && reg_cap_rd_addr == 12'd0,
+        "PN_LOSS, CAP_CFG and CAP_ADDR outputs at their reset values");
+    foreach (write_only[i]) begin
+      apb(1'b0, write_only[i], 32'd0, 4'h0, value, err, waits);
+      check(value == 32'd0 && !err && waits == 0, $sformatf(
+            "WO 0x%03h reads zero without error", write_only[i]));
+    end
+    apb(1'b1, A_CAP_DATA, 32'hFFFF_FFFF, 4'hF, value, err, waits);
+    check(err && waits == 0, "write to CAP_DATA errors at once");
+    read(A_CAP_ADDR, value);
+    check(value == 32'd0, "write to CAP_DATA leaves CAP_ADDR");
+    end_case();
+  endtask
+
+  task automatic case_mon_clamps();
+    logic [ 4:0] windows[] = '{5'd0, 5'd7, 5'd8, 5'd12, 5'd16, 5'd17, 5'd31};
+    logic [ 4:0] lengths[] = '{5'd0, 5'd1, 5'd2, 5'd23, 5'd31};
+    logic [ 7:0] counts [] = '{8'd0, 8'd1, 8'd2, 8'd255};
+    logic [12:0] posts  [] = '{13'd0, 13'd1, 13'd4095, 13'd4096, 13'd4097, 13'd8191};
+    logic [31:0] value;
+    begin_case("quality monitor and capture clamps");
+    foreach (windows[i]) begin
+      write(A_QM_CFG, {27'd0, windows[i]});
+      @(negedge clk);
+      check(reg_qm_window == ((windows[i] < 8) ? 5'd8 : (windows[i] > 16) ? 5'd16 : windows[i]),
+            $sformatf("QM_CFG %0d", windows[i]));
+      read(A_QM_CFG, value);
+      check(value == {27'd0, windows[i]}, "QM_CFG reads as written");
+    end
+    foreach (lengths[i]) begin
+      write(A_PN_CFG, {8'd0, counts[i%4], 6'd0, 2'b11, 3'd0, lengths[i]});
+      @(negedge clk);
+      check(reg_pn_len == ((lengths[i] < 2) ? 5'd2 : lengths[i]), $sformatf(
+            "PN length %0d", lengths[i]));
+      check(reg_pn_acq_count == ((counts[i%4] == 0) ? 8'd1 : counts[i%4]), $sformatf(
+            "PN sync count %0d", counts[i%4]));
+      check(reg_pn_invert && reg_pn_enable, "PN invert and enable");
+    end
+    foreach (posts[i]) begin
+      write(A_CAP_CFG, {3'd0, posts[i], 5'd0, 3'd5, 4'd0, 4'd9});
+      @(negedge clk);
+      check(reg_cap_post == ((posts[i] > 4096) ? 13'd4096 : posts[i]), $sformatf(
+            "post-trigger count %0d", posts[i]));
+      check(reg_cap_trig == 3'd5 && reg_cap_tap == 4'd9, "capture tap and trigger");
+      read(A_CAP_CFG, value);
+      check(value[28:16] == posts[i], "CAP_CFG reads as written");
+    end
+    for (int i = 0; i < NUM_MON; i++) write(MON_ADDR[i], MON_RESET[i]);
+    end_case();
+  endtask
+
+  // Each pulse lasts exactly cycle A+1, with the new value in place
+  task automatic case_mon_pulses();
+    logic [11:0] addresses[] = '{A_QM_CFG, A_PN_CFG, A_PN_TAPS, A_PN_LOSS};
+    int unsigned t0;
+    begin_case("quality monitor and capture pulses");
+    foreach (addresses[i]) begin
+      write(addresses[i], (i == 0) ? 32'h0000_0009 : 32'h0000_0101, 4'h3);
+      t0 = last_access;
+      @(negedge clk);
+      check(cyc == t0 + 1 && (reg_qm_cfg_wr == (i == 0)) && (reg_pn_cfg_wr == (i != 0)), $sformatf(
+            "write pulse of 0x%03h in cycle A+1", addresses[i]));
+      if (i == 0) check(reg_qm_window == 5'd9, "QM window with its pulse");
+      if (i == 1) check(reg_pn_len == 5'd2 && reg_pn_invert, "PN_CFG with its pulse");
+      if (i == 2) check(reg_pn_taps == 31'h101, "PN_TAPS with its pulse");
+      if (i == 3) check(reg_pn_window == 16'h0101, "PN_LOSS with its pulse");
+      @(negedge clk);
+      check(!reg_qm_cfg_wr && !reg_pn_cfg_wr, "write pulse lasts one clock");
+      write(addresses[i], 32'hFFFF_FFFF, 4'h0);
+      @(negedge clk);
+      check(!reg_qm_cfg_wr && !reg_pn_cfg_wr, "no pulse with every strobe low");
+    end
+
+    write(A_PN_CTRL, 32'h3);
+    @(negedge clk);
+    check(reg_pn_clear && reg_pn_resync, "CLEAR and RESYNC together in cycle A+1");
+    @(negedge clk);
+    check(!reg_pn_clear && !reg_pn_resync, "PN_CTRL pulses last one clock");
+    write(A_PN_CTRL, 32'h2);
+    @(negedge clk);
+    check(!reg_pn_clear && reg_pn_resync, "RESYNC alone");
+    write(A_PN_CTRL, 32'h3, 4'hE);
+    @(negedge clk);
+    check(!reg_pn_clear && !reg_pn_resync, "PN_CTRL lane 0 not strobed");
+
+    for (int b = 0; b < 8; b++) begin
+      write(A_CAP_CTRL, 32'(b));
+      @(negedge clk);
+      check({reg_cap_stop, reg_cap_trigger, reg_cap_arm} == 3'(b), $sformatf(
+            "CAP_CTRL %0d pulses", b));
+      @(negedge clk);
+      check({reg_cap_stop, reg_cap_trigger, reg_cap_arm} == 3'd0, "CAP_CTRL pulses last one clock");
+    end
+    write(A_CAP_CTRL, 32'h7, 4'hE);
+    @(negedge clk);
+    check({reg_cap_stop, reg_cap_trigger, reg_cap_arm} == 3'd0, "CAP_CTRL lane 0 not strobed");
+    for (int i = 0; i < NUM_MON; i++) write(MON_ADDR[i], MON_RESET[i]);
+    end_case();
+  endtask
+
+  // PN_BITS_LO returns the live word of its setup cycle and takes the
+  // snapshot there, the other counter words read the snapshot inputs
+  task automatic case_pn_counters();
+    logic [31:0] value;
+    int unsigned setup_cycle;
+    int unsigned pulse_cycle;
+    int pulses;
+    begin_case("PN counters and snapshot");
+    qm_pn_bits_snap = 48'h1234_5678_9ABC;
+    qm_pn_errs_snap = 48'hFEDC_BA98_7654;
+    qm_pn_loss_snap = 32'h0BAD_F00D;
+    pulses = 0;
+    fork
+      read(A_PN_BITS_LO, value);
+      begin
+        // Live count moves every clock, the snapshot strobe is watched
+        for (int n = 0; n < 4; n++) begin
+          qm_pn_bits_live = 32'h1000_0000 + cyc;
+          @(negedge clk);
+          if (reg_pn_snapshot) begin
+            pulses++;
+            pulse_cycle = cyc;
+            setup_cycle = qm_pn_bits_live;
+          end
+          @(posedge clk);
+          #1;
+        end
+      end
+    join
+    check(pulses == 1, "one snapshot strobe per PN_BITS_LO read");
+    check(value == setup_cycle, "PN_BITS_LO returns the live word of its setup cycle");
+    check(pulse_cycle + 1 == last_access, "snapshot strobe in the setup cycle");
+    read(A_PN_BITS_HI, value);
+    check(value == 32'h0000_1234, "PN_BITS_HI from the snapshot");
+    read(A_PN_ERRS_LO, value);
+    check(value == 32'hBA98_7654, "PN_ERRS_LO from the snapshot");
+    read(A_PN_ERRS_HI, value);
+    check(value == 32'h0000_FEDC, "PN_ERRS_HI from the snapshot");
+    read(A_PN_SYNC_LOSS, value);
+    check(value == 32'h0BAD_F00D, "PN_SYNC_LOSS from the snapshot");
+
+    // A write to PN_BITS_LO is refused and takes no snapshot
+    write(A_PN_BITS_LO, 32'h0);
+    check(!reg_pn_snapshot, "no snapshot on a refused write");
+
+    // Read in cycle A+1 of CLEAR sees the counts from before it
+    qm_pn_bits_live = 32'h0000_0077;
+    write(A_PN_CTRL, 32'h1);
+    setup_cycle = last_access;
+    read(A_PN_BITS_LO, value);
+    check(value == 32'h0000_0077 && last_access == setup_cycle + 2, "setup in the CLEAR cycle");
+    clear_inputs();
+    end_case();
+  endtask
+
+  task automatic case_mon_status();
+    logic [31:0] value;
+    begin_case("quality monitor and capture status");
+    qm_ebn0 = 16'hF380;
+    qm_ebn0_valid = 1'b1;
+    qm_pn_sync = 1'b1;
+    cap_state = CAP_TRIGGERED;
+    cap_wrapped = 1'b1;
+    cap_oldest = 12'hABC;
+    cap_trig_addr = 12'h123;
+    read(A_QM_EBN0, value);
+    check(value == 32'h8000_F380, "QM_EBN0 value and VALID");
+    read(A_PN_STATUS, value);
+    check(value == 32'h1, "PN_STATUS.SYNC");
+    read(A_CAP_STATUS, value);
+    check(value == 32'h0ABC_0012, "CAP_STATUS fields");
+    read(A_CAP_TRIG_ADDR, value);
+    check(value == 32'h0000_0123, "CAP_TRIG_ADDR");
+    read(A_STATUS, value);
+    check(value[16:13] == 4'b1101, "STATUS.PN_SYNC, CAP_STATE and EBN0_VALID");
+    cap_state = CAP_DONE;
+    qm_pn_sync = 1'b0;
+    qm_ebn0_valid = 1'b0;
+    read(A_STATUS, value);
+    check(value[16:13] == 4'b0110, "STATUS follows its inputs");
+    clear_inputs();
+    sync_state = 3'd5;
+    end_case();
+  endtask
+
+  task automatic case_mon_irq();
+    logic [31:0] value;
+    int unsigned t0;
+    begin_case("quality monitor and capture interrupts");
+    write(A_IRQ_STATUS, 32'hFFF);
+    for (int b = 0; b < 4; b++) begin
+      drive_mon_events(4'(1 << b));
+      tick();
+      drive_mon_events(4'h0);
+      read(A_IRQ_STATUS, value);
+      check(value == (32'h100 << b), $sformatf("event sets IRQ_STATUS bit %0d", 8 + b));
+      write(A_IRQ_ENABLE, 32'h100 << b);
+      t0 = last_access;
+      @(negedge clk);
+      check(!irq, "irq low in cycle A+1 of the enable");
+      @(negedge clk);
+      check(irq, $sformatf("irq from bit %0d in cycle A+2", 8 + b));
+      write(A_IRQ_STATUS, 32'h100 << b);
+      idle(1);
+      check(!irq, "irq falls after the W1C");
+      write(A_IRQ_ENABLE, 32'h0);
+    end
+
+    // Event in the cycle of its clear
+    drive_mon_events(4'hF);
+    tick();
+    drive_mon_events(4'h0);
+    fork
+      write(A_IRQ_STATUS, 32'hF00);
+      begin
+        tick();
+        cap_ev_done = 1'b1;
+        tick();
+        cap_ev_done = 1'b0;
+      end
+    join
+    read(A_IRQ_STATUS, value);
+    check(value == 32'h400, "CAP_DONE event wins over its W1C clear");
+    write(A_IRQ_STATUS, 32'hFFF);
+    end_case();
+  endtask
+
+  // CAP_DATA: two wait states in IDLE or DONE, refused otherwise
+  task automatic case_cap_read();
+    logic [31:0] value;
+    logic err;
+    int waits;
+    int unsigned t0;
+    logic [1:0] refusing[] = '{CAP_ARMED, CAP_TRIGGERED};
+    begin_case("capture memory reads");
+    cap_state = CAP_IDLE;
+    write(A_CAP_ADDR, 32'h0000_0FFE);
+    for (int n = 0; n < 3; n++) begin
+      logic [11:0] address = 12'(12'hFFE + n);
+      fork
+        apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+        begin
+          // First access cycle: request with the address
+          tick();
+          @(negedge clk);
+          check(reg_cap_rd_req && reg_cap_rd_addr == address && !pready,
+                "request in the first access cycle");
+          @(negedge clk);
+          check(!reg_cap_rd_req && !pready, "second access cycle waits");
+        end
+      join
+      check(!err && waits == 2 && value == cap_word(address), $sformatf(
+            "word 0x%03h with two wait states", address));
+      cap_state = CAP_DONE;
+    end
+    read(A_CAP_ADDR, value);
+    check(value == 32'h0000_0001, "CAP_ADDR moves on modulo 4,096");
+
+    // Read right after a CAP_ADDR write uses the new address
+    write(A_CAP_ADDR, 32'h0000_0ABC, 4'h1);
+    read(A_CAP_ADDR, value);
+    check(value == 32'h0000_00BC, "CAP_ADDR lane 0 only");
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(value == cap_word(12'h0BC), "read follows the CAP_ADDR write");
+
+    // ARMED and TRIGGERED refuse at once
+    foreach (refusing[i]) begin
+      cap_state = refusing[i];
+      apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+      check(err && waits == 0 && value == 32'd0, $sformatf("refused in state %0d", refusing[i]));
+      read(A_CAP_ADDR, value);
+      check(value == 32'h0000_00BD, "refused read leaves CAP_ADDR");
+    end
+
+    // Setup phase in the cycle of an ARM pulse
+    cap_state = CAP_DONE;
+    write(A_CAP_CTRL, 32'h1);
+    t0 = last_access;
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(err && waits == 0 && last_access == t0 + 2, "read in the ARM cycle is refused");
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(!err && waits == 2, "the next read is served while the state reads DONE");
+
+    // Soft reset: refused from the cycle after SOFT_RST is written until
+    // the datapath is out of reset
+    write(A_CTRL, 32'h2);
+    t0 = last_access;
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(err && waits == 0 && last_access == t0 + 2, "refused once SOFT_RST is set");
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(err && waits == 0, "refused in soft reset");
+    write(A_CTRL, 32'h0);
+    t0 = last_access;
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(err && last_access == t0 + 2, "refused while the datapath leaves reset");
+    idle(2);
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(!err && waits == 2, "served out of reset");
+    read(A_CAP_ADDR, value);
+    check(value == 32'h0000_00BF, "only served reads move CAP_ADDR");
+
+    // Back to back reads
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(value == cap_word(12'h0C0), "back to back reads");
+    write(A_CAP_ADDR, 32'h0);
+    clear_inputs();
+    sync_state = 3'd5;
+    end_case();
+  endtask
+
   // Random traffic against the model
   task automatic case_random(input int transfers);
     logic [31:0] value;
@@ -1625,7 +2315,25 @@ module tb_reg;
         12'h160,
         12'h020,
         12'h3F0,
-        A_ID
+        A_ID,
+        A_QM_CFG,
+        A_QM_EBN0,
+        A_PN_CFG,
+        A_PN_TAPS,
+        A_PN_LOSS,
+        A_PN_CTRL,
+        A_PN_STATUS,
+        A_PN_BITS_LO,
+        A_PN_BITS_HI,
+        A_PN_SYNC_LOSS,
+        A_CAP_CFG,
+        A_CAP_CTRL,
+        A_CAP_STATUS,
+        A_CAP_TRIG_ADDR,
+        A_CAP_ADDR,
+        A_CAP_DATA,
+        A_CAP_DATA,
+        12'h208
     };
     begin_case("random traffic");
     fork
@@ -1641,17 +2349,46 @@ module tb_reg;
       end
       begin
         for (int n = 0; n < 60 * transfers; n++) begin
+          // Capture state as the capture unit moves it, from the pulses of
+          // the cycle that ends at this edge
+          logic arm = reg_cap_arm;
+          logic stop = reg_cap_stop;
           tick();
           if (!dp_rst_n) begin
             drive_events(12'h000);
+            drive_mon_events(4'h0);
             rsmp_sym_start = 1'b0;
             sync_state = 3'd0;
+            cap_state = CAP_IDLE;
+            qm_pn_sync = 1'b0;
+            qm_ebn0_valid = 1'b0;
+            qm_pn_bits_live = '0;
           end else begin
             drive_events(12'($urandom) & 12'($urandom) & 12'($urandom));
+            drive_mon_events(4'($urandom) & 4'($urandom) & 4'($urandom));
             rsmp_sym_start = $urandom_range(15) == 0;
             if ($urandom_range(31) == 0) sync_state = 3'($urandom_range(6));
             nco_freq = $urandom;
             fs_state = 2'($urandom);
+            qm_ebn0 = 16'($urandom);
+            qm_ebn0_valid = $urandom_range(1);
+            qm_pn_sync = $urandom_range(1);
+            qm_pn_bits_live = $urandom;
+            qm_pn_bits_snap = {16'($urandom), 32'($urandom)};
+            qm_pn_errs_snap = {16'($urandom), 32'($urandom)};
+            qm_pn_loss_snap = $urandom;
+            cap_wrapped = $urandom_range(1);
+            cap_oldest = 12'($urandom);
+            cap_trig_addr = 12'($urandom);
+            if (arm && (cap_state == CAP_IDLE || cap_state == CAP_DONE)) begin
+              cap_state = CAP_ARMED;
+            end else if (stop && (cap_state == CAP_ARMED || cap_state == CAP_TRIGGERED)) begin
+              cap_state = CAP_DONE;
+            end else if (cap_state == CAP_ARMED && $urandom_range(63) == 0) begin
+              cap_state = CAP_TRIGGERED;
+            end else if (cap_state == CAP_TRIGGERED && $urandom_range(63) == 0) begin
+              cap_state = CAP_DONE;
+            end
           end
         end
       end
@@ -1691,6 +2428,13 @@ module tb_reg;
     case_commit_collisions();
     case_counters();
     case_measurements();
+    case_mon_access();
+    case_mon_clamps();
+    case_mon_pulses();
+    case_pn_counters();
+    case_mon_status();
+    case_mon_irq();
+    case_cap_read();
     case_resets();
     case_random(transfers);
 
