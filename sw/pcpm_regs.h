@@ -57,6 +57,11 @@
 #define PCPM_A_LOCK_TRL           0x0BCu
 #define PCPM_A_RESOLVER           0x0C0u
 #define PCPM_A_FLL_SETTLE         0x0C4u
+#define PCPM_A_ACQ_GRID           0x0C8u
+#define PCPM_A_ACQ_SIDE           0x0CCu
+#define PCPM_A_ACQ_VERIFY0        0x0D0u  /* pair {4/16, 5/16} */
+#define PCPM_A_ACQ_VERIFY1        0x0D4u  /* pair {5/16, 6/16} */
+#define PCPM_A_ACQ_VERIFY2        0x0D8u  /* pair {9/16, 10/16} */
 
 /* ----------------------------------------------------------------------------
  * Measurements, read only
@@ -84,6 +89,34 @@
 #define PCPM_NUM_COUNTERS         8
 
 /* ----------------------------------------------------------------------------
+ * Quality monitor
+ * ----------------------------------------------------------------------------
+ */
+#define PCPM_A_QM_CFG             0x200u
+#define PCPM_A_QM_EBN0            0x204u
+#define PCPM_A_PN_CFG             0x210u
+#define PCPM_A_PN_TAPS            0x214u
+#define PCPM_A_PN_LOSS            0x218u
+#define PCPM_A_PN_CTRL            0x21Cu  /* write only */
+#define PCPM_A_PN_STATUS          0x220u
+#define PCPM_A_PN_BITS_LO         0x224u  /* a read takes the PN snapshot */
+#define PCPM_A_PN_BITS_HI         0x228u
+#define PCPM_A_PN_ERRS_LO         0x22Cu
+#define PCPM_A_PN_ERRS_HI         0x230u
+#define PCPM_A_PN_SYNC_LOSS       0x234u
+
+/* ----------------------------------------------------------------------------
+ * Capture memory
+ * ----------------------------------------------------------------------------
+ */
+#define PCPM_A_CAP_CFG            0x240u
+#define PCPM_A_CAP_CTRL           0x244u  /* write only */
+#define PCPM_A_CAP_STATUS         0x248u
+#define PCPM_A_CAP_TRIG_ADDR      0x24Cu
+#define PCPM_A_CAP_ADDR           0x250u
+#define PCPM_A_CAP_DATA           0x254u  /* two wait states */
+
+/* ----------------------------------------------------------------------------
  * Single-bit fields, as bit positions
  * ----------------------------------------------------------------------------
  */
@@ -103,6 +136,9 @@
 #define PCPM_ST_SOFT_RST          10
 #define PCPM_ST_OVERFLOW          11
 #define PCPM_ST_BLANKING          12
+#define PCPM_ST_PN_SYNC           13
+#define PCPM_ST_CAP_LSB           14
+#define PCPM_ST_EBN0_VALID        16
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define PCPM_IRQ_LOCK             0
@@ -113,11 +149,61 @@
 #define PCPM_IRQ_IMPULSE          5
 #define PCPM_IRQ_MF_OVERRUN       6
 #define PCPM_IRQ_COMMIT_DONE      7
-#define PCPM_NUM_IRQ              8
+#define PCPM_IRQ_PN_SYNC          8
+#define PCPM_IRQ_PN_LOSS          9
+#define PCPM_IRQ_CAP_DONE         10
+#define PCPM_IRQ_EBN0             11
+#define PCPM_NUM_IRQ              12
 
 /* CNT_CTRL */
 #define PCPM_CNT_SNAPSHOT         0
 #define PCPM_CNT_CLEAR            1
+
+/* NCO_FLL */
+#define PCPM_FLL_SHIFT_LSB        0
+#define PCPM_FLL_ENABLE           8
+
+/* PN_CFG */
+#define PCPM_PN_LEN_LSB           0
+#define PCPM_PN_INVERT            8
+#define PCPM_PN_ENABLE            9
+#define PCPM_PN_ACQ_LSB           16
+
+/* PN_CTRL */
+#define PCPM_PN_CLEAR             0
+#define PCPM_PN_RESYNC            1
+
+/* CAP_CFG */
+#define PCPM_CAP_TAP_LSB          0
+#define PCPM_CAP_TRIG_LSB         8
+#define PCPM_CAP_POST_LSB         16
+
+/* CAP_CTRL */
+#define PCPM_CAP_ARM              0
+#define PCPM_CAP_TRIGGER          1
+#define PCPM_CAP_STOP             2
+
+/* Capture taps, CAP_CFG.TAP */
+#define PCPM_TAP_INPUT            0
+#define PCPM_TAP_RSMP             1
+#define PCPM_TAP_DEROT            2
+#define PCPM_TAP_YON              3
+#define PCPM_TAP_LOOP_ERR         4
+#define PCPM_TAP_NCO_FREQ         5
+#define PCPM_TAP_SYMBOLS          6
+
+/* Capture triggers, CAP_CFG.TRIG */
+#define PCPM_TRIG_SOFTWARE        0
+#define PCPM_TRIG_LOCK            1
+#define PCPM_TRIG_LOSS            2
+#define PCPM_TRIG_FRAME_LOCK      3
+#define PCPM_TRIG_IMPULSE         4
+
+/* Capture states, CAP_STATUS and STATUS.CAP_STATE */
+#define PCPM_CAP_IDLE             0
+#define PCPM_CAP_ARMED            1
+#define PCPM_CAP_TRIGGERED        2
+#define PCPM_CAP_DONE             3
 
 /* ----------------------------------------------------------------------------
  * Multi-bit fields, as shift and width
@@ -132,6 +218,8 @@
 #define PCPM_ST_ACQ_WIDTH         3
 #define PCPM_ST_FRM_SHIFT         6
 #define PCPM_ST_FRM_WIDTH         2
+#define PCPM_ST_CAP_SHIFT         14
+#define PCPM_ST_CAP_WIDTH         2
 
 #define PCPM_RATE_CIC_SHIFT       0
 #define PCPM_RATE_CIC_WIDTH       7
@@ -192,6 +280,42 @@
 #define PCPM_RES_MARGIN_WIDTH     24
 #define PCPM_RES_WINNER_SHIFT     31
 #define PCPM_RES_WINNER_WIDTH     1
+#define PCPM_FLL_SHIFT_SHIFT      0
+#define PCPM_FLL_SHIFT_WIDTH      5
+
+#define PCPM_QM_WINDOW_SHIFT      0
+#define PCPM_QM_WINDOW_WIDTH      5
+#define PCPM_QM_EBN0_SHIFT        0
+#define PCPM_QM_EBN0_WIDTH        16
+#define PCPM_QM_EBN0_VALID_SHIFT  31
+#define PCPM_QM_EBN0_VALID_WIDTH  1
+#define PCPM_PN_LEN_SHIFT         0
+#define PCPM_PN_LEN_WIDTH         5
+#define PCPM_PN_ACQ_SHIFT         16
+#define PCPM_PN_ACQ_WIDTH         8
+#define PCPM_PN_TAPS_SHIFT        0
+#define PCPM_PN_TAPS_WIDTH        31
+#define PCPM_PN_WINDOW_SHIFT      0
+#define PCPM_PN_WINDOW_WIDTH      16
+#define PCPM_PN_THRESHOLD_SHIFT   16
+#define PCPM_PN_THRESHOLD_WIDTH   16
+#define PCPM_PN_HIGH_SHIFT        0
+#define PCPM_PN_HIGH_WIDTH        16
+
+#define PCPM_CAP_TAP_SHIFT        0
+#define PCPM_CAP_TAP_WIDTH        4
+#define PCPM_CAP_TRIG_SHIFT       8
+#define PCPM_CAP_TRIG_WIDTH       3
+#define PCPM_CAP_POST_SHIFT       16
+#define PCPM_CAP_POST_WIDTH       13
+#define PCPM_CAP_STATE_SHIFT      0
+#define PCPM_CAP_STATE_WIDTH      2
+#define PCPM_CAP_WRAPPED_SHIFT    4
+#define PCPM_CAP_WRAPPED_WIDTH    1
+#define PCPM_CAP_OLDEST_SHIFT     16
+#define PCPM_CAP_OLDEST_WIDTH     12
+#define PCPM_CAP_ADDR_SHIFT       0
+#define PCPM_CAP_ADDR_WIDTH       12
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -215,7 +339,7 @@
 #define PCPM_R_IN_AGC             0x01842000u
 #define PCPM_R_IN_IMP             0x01400430u
 #define PCPM_R_IN_LOCKOUT         0x00000400u
-#define PCPM_R_NCO_FLL            0x0000000Cu
+#define PCPM_R_NCO_FLL            0x0000010Cu
 #define PCPM_R_PLL_ACQ            0x00000902u
 #define PCPM_R_PLL_TRK            0x00001006u
 #define PCPM_R_TIM_ACQ            0x00000B03u
@@ -229,5 +353,15 @@
 #define PCPM_R_LOCK_TRL           0x10002000u
 #define PCPM_R_RESOLVER           0x40000040u
 #define PCPM_R_FLL_SETTLE         0x00000020u
+#define PCPM_R_ACQ_GRID           0x00420189u
+#define PCPM_R_ACQ_SIDE           0x00000106u
+#define PCPM_R_ACQ_VERIFY0        0x01400140u
+#define PCPM_R_ACQ_VERIFY1        0x01800200u
+#define PCPM_R_ACQ_VERIFY2        0x03000300u
+#define PCPM_R_QM_CFG             0x0000000Cu
+#define PCPM_R_PN_CFG             0x0020000Fu
+#define PCPM_R_PN_TAPS            0x00006000u
+#define PCPM_R_PN_LOSS            0x00400400u
+#define PCPM_R_CAP_CFG            0x08000000u
 
 #endif /* PCPM_REGS_H */
