@@ -179,12 +179,24 @@ module pcpm_reg (
   wire [31:0] reg_mask_s0 = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   wire [31:0] reg_bits_s0 = pwdata & reg_mask_s0;
 
-  wire reg_wr_ctrl_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_CTRL[11:2];
-  wire reg_wr_commit_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_COMMIT[11:2];
-  wire reg_wr_irq_status_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_IRQ_STATUS[11:2];
-  wire reg_wr_irq_enable_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_IRQ_ENABLE[11:2];
-  wire reg_wr_timeout_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_COMMIT_TIMEOUT[11:2];
-  wire reg_wr_cnt_ctrl_s0 = reg_wr_s0 && reg_word_s0 == PCPM_A_CNT_CTRL[11:2];
+  // The address is held from the setup phase, so writes decode the copy
+  // taken in the loading cycle and keep paddr off the register enables.
+  reg [9:0] reg_word_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_word_s1 <= 10'd0;
+    end else if (reg_load_s0) begin
+      reg_word_s1 <= reg_word_s0;
+    end
+  end
+
+  wire reg_wr_ctrl_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_CTRL[11:2];
+  wire reg_wr_commit_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_COMMIT[11:2];
+  wire reg_wr_irq_status_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_IRQ_STATUS[11:2];
+  wire reg_wr_irq_enable_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_IRQ_ENABLE[11:2];
+  wire reg_wr_timeout_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_COMMIT_TIMEOUT[11:2];
+  wire reg_wr_cnt_ctrl_s0 = reg_wr_s0 && reg_word_s1 == PCPM_A_CNT_CTRL[11:2];
 
   // ==========================================================================
   // Control
@@ -329,7 +341,7 @@ module pcpm_reg (
       .clk                (clk),
       .rst_n              (rst_n),
       .reg_wr_en          (reg_wr_s0),
-      .reg_wr_word        (reg_word_s0),
+      .reg_wr_word        (reg_word_s1),
       .reg_wr_data        (pwdata),
       .reg_wr_mask        (reg_mask_s0),
       .reg_rd_word        (reg_word_s0),
@@ -428,7 +440,7 @@ module pcpm_reg (
       .dp_rst_n          (dp_rst_n),
       .reg_soft_rst      (reg_soft_rst),
       .reg_wr_en         (reg_wr_s0),
-      .reg_wr_word       (reg_word_s0),
+      .reg_wr_word       (reg_word_s1),
       .reg_wr_data       (pwdata),
       .reg_wr_mask       (reg_mask_s0),
       .reg_rd_en         (reg_load_s0 && !pwrite),
@@ -577,6 +589,8 @@ module pcpm_reg (
   // ==========================================================================
   // APB4 response
   // ==========================================================================
+  // Every read that errors already decodes to zero data, so the error flag
+  // stays off the prdata path
   wire reg_error_s0 = !reg_rd_hit_s0 || (pwrite && reg_read_only_s0)
       || (!pwrite && reg_mon_rd_refused);
 
@@ -588,7 +602,7 @@ module pcpm_reg (
     end else if (reg_load_s0) begin
       pready  <= !reg_cap_start_s0;
       pslverr <= reg_error_s0;
-      prdata  <= (pwrite || reg_error_s0) ? 32'd0 : reg_rd_data_s0;
+      prdata  <= pwrite ? 32'd0 : reg_rd_data_s0;
     end else if (reg_cap_rd_wait) begin
       pready  <= 1'b1;
       pslverr <= 1'b0;
