@@ -150,10 +150,13 @@ The APB4 port follows the AMBA APB protocol specification (issue C). The
 address is a 12-bit byte address of a 32-bit word. ``paddr[1:0]`` are
 ignored, so an access acts on the word that contains its address. Every
 transfer completes with zero wait states: ``pready`` is high in the first
-cycle of the access phase. The only exception is the first transfer after
-the chip reset (section 3). ``pready``, ``pslverr`` and ``prdata`` are
-driven from flops loaded at the end of the setup phase, and they are low
-(``prdata`` zero) outside the access phase of a transfer.
+cycle of the access phase. There are two exceptions, the first transfer
+after the chip reset (section 3) and a CAP_DATA read that the capture
+memory serves, which has exactly two wait states (section 10.3).
+``pready``, ``pslverr`` and ``prdata`` are driven from flops loaded at the
+end of the setup phase, or for a served CAP_DATA read at the end of the
+second cycle of the access phase. They are low (``prdata`` zero) outside
+the access phase of a transfer and in its wait states.
 
 A read returns the value the register holds in the setup phase, that is,
 before any event of the setup cycle takes effect. A write takes effect at
@@ -166,6 +169,7 @@ erroneous read returns zero. ``pprot`` is ignored. ``pstrb`` is honoured
 on every writable register, including the W1C, W1S and write-only ones. A
 byte lane whose strobe is low is left unchanged, and a write to a writable
 register with all strobes low changes nothing and completes without error.
+Such a write also sends none of the pulses of sections 9 and 10.
 
 2.5 Interrupt
 -------------
@@ -721,6 +725,9 @@ specified in section 9.
      - 0x0000_0000
      - ``[31:0]`` losses of PN sync, from the snapshot
 
+QM_CFG and PN_CFG read back as written. The clamps of the table apply to
+the values that the quality monitor uses, from cycle A+1 of the write.
+
 4.8 Capture memory
 ------------------
 
@@ -879,6 +886,24 @@ resource is listed below. Cycle L is the commit cycle of section 5.
      - Snapshot first, then clear. No event is lost or counted twice.
    * - Read of a register in the cycle an event changes it
      - The read returns the value of the setup cycle, before the event.
+   * - PN bit counted in the setup cycle of a PN_BITS_LO read
+     - It counts after the snapshot. The read returns the low word from
+       before it.
+   * - PN_BITS_LO read whose setup phase is cycle A+1 of a PN_CTRL.CLEAR
+       write
+     - The snapshot and the read take the counts from before the clear.
+   * - CLEAR and RESYNC in one PN_CTRL write
+     - Both act in cycle A+1. No sync loss is counted.
+   * - Write to QM_CFG, PN_CFG, PN_TAPS or PN_LOSS with every strobe low
+     - Nothing changes, no Eb/N0 window is cut and the PN tester stays in
+       its state.
+   * - Quality monitor or capture event and W1C clear of its IRQ_STATUS bit
+       in one cycle
+     - The event wins and the bit stays set, as for every other source.
+   * - CAP_DATA read while CTRL.SOFT_RST is set, or in the cycles before
+       the datapath has left reset
+     - Refused with ``pslverr`` and no wait state, CAP_ADDR unchanged
+       (section 10.3).
 
 7. Counters
 ===========
@@ -1105,6 +1130,19 @@ high in the third cycle of the access phase) and increments CAP_ADDR
 modulo 4,096 at the end of that cycle. A read of CAP_DATA in ARMED or
 TRIGGERED, or while the soft reset is active, completes with zero wait
 states and ``pslverr``, returns zero and leaves CAP_ADDR unchanged.
+CAP_CFG and CAP_ADDR read back as written, and the post-trigger count
+that the capture uses is clamped to 4,096.
+
+The choice is made in the setup phase, from the capture state and the
+datapath reset of that cycle. The soft reset counts as active from the
+cycle after CTRL.SOFT_RST is written with 1 until the datapath has left
+reset (STATUS.SOFT_RST reads 0). A read whose setup phase holds an ARM
+pulse (cycle A+1 of a CAP_CTRL write with ARM set) is refused, because
+the capture is ARMED from the end of that cycle. In IDLE and DONE only
+ARM and the soft reset change the state, and neither can happen while a
+read holds the bus, so a served read always finds the memory idle. Its
+word is read in the first cycle of the access phase and returned in the
+third.
 
 10.4 Collisions
 ---------------
@@ -1136,3 +1174,8 @@ below.
        count of a capture already triggered does not change.
    * - Write to CAP_ADDR in the cycle a CAP_DATA read completes
      - Not possible, because the read holds the bus until it completes.
+   * - ARM and STOP in one write
+     - In IDLE or DONE, ARM takes effect and STOP is ignored. In ARMED or
+       TRIGGERED, STOP takes effect and ARM is ignored.
+   * - CAP_DATA read whose setup phase is cycle A+1 of an ARM write
+     - Refused with ``pslverr`` and no wait state, CAP_ADDR unchanged.

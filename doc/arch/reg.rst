@@ -11,7 +11,7 @@ on the chip reset alone, so nothing in it is cleared by the soft reset. The
 behaviour seen at the APB4 port and the register map are specified in the
 block interface document. This note describes how the unit is built.
 
-The unit has three modules, listed below.
+The unit has four modules, listed below.
 
 .. list-table::
    :header-rows: 1
@@ -28,9 +28,14 @@ The unit has three modules, listed below.
        and change detection, and the active copies
    * - ``pcpm_reg_cnt``
      - Eight live counters and their snapshots
+   * - ``pcpm_reg_mon``
+     - Quality monitor and capture registers, their clamps and pulses,
+       CAP_ADDR and the read decode of both groups
 
-Every output of the unit is a flop, except the direct configuration fields,
-which are wires from the flops of their registers.
+Every output of the unit is a flop, except the direct configuration fields
+and the fields of PN_TAPS, PN_LOSS and CAP_CFG that are not clamped, which
+are wires from the flops of their registers, and ``reg_pn_snapshot``, which
+is decoded from the APB4 inputs in the setup cycle of a PN_BITS_LO read.
 
 2. APB4 timing
 ==============
@@ -44,10 +49,24 @@ completes one clock later. ``pready`` is low in every other cycle, so it is
 never high outside an access phase.
 
 The read multiplexer and the error decode work on ``paddr[11:2]`` in the
-loading cycle. A write is applied at the end of the completing cycle, to
-the register that ``paddr[11:2]`` selects, with the byte mask formed from
-``pstrb``. Writes to read-only and unmapped addresses select no register,
-so they have no effect beyond ``pslverr``.
+loading cycle, which also stores the word address. A write is applied at
+the end of the completing cycle, to the register that the stored address
+selects, with the byte mask formed from ``pstrb``. The stored copy keeps
+the address decode off the input-to-register paths of the write enables.
+Writes to read-only and unmapped addresses select no register, so they
+have no effect beyond ``pslverr``. Every erroneous read decodes to zero
+data, so the error flag only drives ``pslverr``.
+
+A CAP_DATA read that the capture can serve loads ``pready`` low in its
+setup cycle and starts three step flops. The first is
+``reg_cap_rd_req``, high in the first access cycle with CAP_ADDR on
+``reg_cap_rd_addr``. In the second the response flops load ``cap_rd_data``
+if ``cap_rd_valid`` is high (zero otherwise) and ``pready`` high, and the
+loading of the normal path is held off in both cycles. The third is the
+completing cycle, at whose end CAP_ADDR increments. A read that cannot be
+served errors in its setup cycle like any other. The capture state,
+``dp_rst_n``, CTRL.SOFT_RST and the ARM pulse of the setup cycle decide
+which case applies.
 
 3. Commit controller
 ====================
@@ -91,6 +110,25 @@ write whose clamped value equals the active one sends no group strobe.
    * - Tentative depth
      - 0 gives 1, 5 to 7 give 4
 
+The quality monitor and capture fields below are clamped on the way from
+the write into a flop of their own, next to the flop of the written value
+that a read returns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Value in use
+   * - Eb/N0 window K
+     - Below 8 gives 8, above 16 gives 16
+   * - PN length
+     - 0 and 1 give 2
+   * - PN sync count
+     - 0 gives 1
+   * - Post-trigger count
+     - Above 4,096 gives 4,096
+
 4. Counters and interrupts
 ==========================
 
@@ -103,7 +141,12 @@ matched-filter overruns, sync errors).
 
 IRQ_STATUS is updated as (status AND NOT clear) OR events, so an event
 wins over a W1C clear of its bit in the same cycle. COMMIT_DONE takes the
-load signal as its event. ``irq`` is registered from IRQ_STATUS AND
+load signal as its event. Bits 8 to 11 take ``qm_ev_pn_sync``,
+``qm_ev_pn_loss``, ``cap_ev_done`` and ``qm_ev_ebn0``.
+
+The PN counters live in ``pcpm_qm``. PN_BITS_LO returns
+``qm_pn_bits_live`` and the other counter registers the ``qm_*_snap``
+inputs, so the unit holds no PN count of its own. ``irq`` is registered from IRQ_STATUS AND
 IRQ_ENABLE, one clock after the status bit.
 
 5. Latencies
@@ -122,6 +165,14 @@ of the event, are listed below.
      - A+1
    * - ``reg_acq_restart`` pulse
      - A+1
+   * - Quality monitor and capture pulses and fields
+     - A+1
+   * - ``reg_pn_snapshot`` on a PN_BITS_LO read
+     - Setup cycle
+   * - ``reg_cap_rd_req`` on a served CAP_DATA read
+     - First access cycle
+   * - ``pready`` of a served CAP_DATA read
+     - Third access cycle
    * - Datapath reset after SOFT_RST set (top synchronizer)
      - A+2
    * - Datapath reset released after SOFT_RST cleared
@@ -144,5 +195,9 @@ The unit test ``dv/unit/reg`` runs the unit against a cycle model written
 from the interface document. Every output is compared with the model in
 every clock, and directed cases cover each collision of the interface
 document, the byte strobes, the error responses, the clamps, the commit
-timeout, saturation and both resets. ``pcpm_reg_chk`` checks the APB4
-rules on both sides of the port and the commit strobes.
+timeout, saturation and both resets. The testbench drives the quality
+monitor and capture inputs itself and answers ``reg_cap_rd_req`` with
+``cap_rd_valid`` one cycle later, as the capture does. ``pcpm_reg_chk``
+checks the APB4 rules on both sides of the port, the wait states of
+CAP_DATA, the one-cycle read of the capture, the commit strobes and the
+length of every pulse.
