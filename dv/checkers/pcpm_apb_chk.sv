@@ -5,9 +5,14 @@
 `timescale 1ns / 1ps
 
 module pcpm_apb_chk #(
-    parameter int ADDR_W     = 12,
-    parameter int MAX_WAIT   = 64,
-    parameter bit QUIET_IDLE = 1'b0   // response low outside access phases
+    parameter int              ADDR_W      = 12,
+    parameter int              MAX_WAIT    = 64,
+    parameter bit              QUIET_IDLE  = 1'b0,  // response low outside access phases
+    parameter bit              ZERO_WAIT   = 1'b0,  // wait states only where listed below
+    parameter int              RESET_WAITS = 0,     // setups this many clocks after reset may wait
+    parameter bit              WAIT_READ   = 1'b0,  // one read address has its own wait states
+    parameter bit [ADDR_W-1:0] WAIT_ADDR   = '0,
+    parameter int              WAIT_STATES = 0      // served reads there, refused ones none
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -25,6 +30,8 @@ module pcpm_apb_chk #(
 
   int unsigned error_count;
   int unsigned wait_count;
+  int unsigned since_reset;
+  bit          setup_early;
   longint unsigned reads;
   longint unsigned writes;
   longint unsigned errors_answered;
@@ -134,6 +141,31 @@ module pcpm_apb_chk #(
       end
     end else begin
       wait_count <= 0;
+    end
+  end
+
+  // Exact wait states: zero, but for a setup phase close to reset and for
+  // the listed read address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+      setup_early <= 1'b0;
+    end else begin
+      if (since_reset < RESET_WAITS) since_reset <= since_reset + 1;
+      if (setup) setup_early <= since_reset < RESET_WAITS;
+      if (ZERO_WAIT && complete) begin
+        if (WAIT_READ && !pwrite && paddr[ADDR_W-1:2] == WAIT_ADDR[ADDR_W-1:2]
+            && !(setup_early && pslverr === 1'b1)) begin
+          if (pslverr === 1'b1 ? wait_count != 0 : wait_count != WAIT_STATES) begin
+            error_count++;
+            $error("apb: read of 0x%0h answered after %0d wait states, pslverr %b", paddr,
+                   wait_count, pslverr);
+          end
+        end else if (wait_count != 0 && !(setup_early && wait_count <= RESET_WAITS)) begin
+          error_count++;
+          $error("apb: %0d wait states at 0x%0h", wait_count, paddr);
+        end
+      end
     end
   end
 
