@@ -20,6 +20,7 @@ class pcpm_reg;
   bit [31:0]    pulse_mask;     // written ones act once and read zero
   bit           shadowed;
   bit           live;           // set by hardware, read value not predicted
+  bit           read_acts;      // a read has an effect of its own
   bit [31:0]    value;          // written value, the shadow copy if shadowed
   bit [31:0]    active;         // value in use after a commit
 
@@ -69,9 +70,9 @@ class pcpm_reg_model;
     add("VERSION",        PCPM_A_VERSION,        PCPM_RO,  PCPM_VERSION_VALUE,    32'hFFFF_FFFF);
     add("CTRL",           PCPM_A_CTRL,           PCPM_RW,  32'h0,                 32'h0000_0007, 0, 0, 32'h4);
     add("COMMIT",         PCPM_A_COMMIT,         PCPM_W1S, 32'h0,                 32'h0000_0001, 0, 1);
-    add("STATUS",         PCPM_A_STATUS,         PCPM_RO,  32'h0,                 32'h0000_1FFF, 0, 1);
-    add("IRQ_STATUS",     PCPM_A_IRQ_STATUS,     PCPM_W1C, 32'h0,                 32'h0000_00FF, 0, 1);
-    add("IRQ_ENABLE",     PCPM_A_IRQ_ENABLE,     PCPM_RW,  32'h0,                 32'h0000_00FF);
+    add("STATUS",         PCPM_A_STATUS,         PCPM_RO,  32'h0,                 32'h0001_FFFF, 0, 1);
+    add("IRQ_STATUS",     PCPM_A_IRQ_STATUS,     PCPM_W1C, 32'h0,                 32'h0000_0FFF, 0, 1);
+    add("IRQ_ENABLE",     PCPM_A_IRQ_ENABLE,     PCPM_RW,  32'h0,                 32'h0000_0FFF);
     add("COMMIT_TIMEOUT", PCPM_A_COMMIT_TIMEOUT, PCPM_RW,  PCPM_R_COMMIT_TIMEOUT, 32'hFFFF_FFFF);
 
     // Shadowed configuration
@@ -122,6 +123,29 @@ class pcpm_reg_model;
     add("CNT_LOSS",       PCPM_A_CNT_LOSS,       PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
     add("CNT_MF_OVERRUN", PCPM_A_CNT_MF_OVERRUN, PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
     add("CNT_SYNC_ERR",   PCPM_A_CNT_SYNC_ERR,   PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
+
+    // Quality monitor, idle without PN data and out of TRACK
+    add("QM_CFG",         PCPM_A_QM_CFG,         PCPM_RW,  PCPM_R_QM_CFG,         32'h0000_001F);
+    add("QM_EBN0",        PCPM_A_QM_EBN0,        PCPM_RO,  32'h0,                 32'h8000_FFFF);
+    add("PN_CFG",         PCPM_A_PN_CFG,         PCPM_RW,  PCPM_R_PN_CFG,         32'h00FF_031F);
+    add("PN_TAPS",        PCPM_A_PN_TAPS,        PCPM_RW,  PCPM_R_PN_TAPS,        32'h7FFF_FFFF);
+    add("PN_LOSS",        PCPM_A_PN_LOSS,        PCPM_RW,  PCPM_R_PN_LOSS,        32'hFFFF_FFFF);
+    add("PN_CTRL",        PCPM_A_PN_CTRL,        PCPM_WO,  32'h0,                 32'h0000_0003, 0, 0, 32'h3);
+    add("PN_STATUS",      PCPM_A_PN_STATUS,      PCPM_RO,  32'h0,                 32'h0000_0001);
+    add("PN_BITS_LO",     PCPM_A_PN_BITS_LO,     PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
+    add("PN_BITS_HI",     PCPM_A_PN_BITS_HI,     PCPM_RO,  32'h0,                 32'h0000_FFFF);
+    add("PN_ERRS_LO",     PCPM_A_PN_ERRS_LO,     PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
+    add("PN_ERRS_HI",     PCPM_A_PN_ERRS_HI,     PCPM_RO,  32'h0,                 32'h0000_FFFF);
+    add("PN_SYNC_LOSS",   PCPM_A_PN_SYNC_LOSS,   PCPM_RO,  32'h0,                 32'hFFFF_FFFF);
+
+    // Capture memory, IDLE until armed
+    add("CAP_CFG",        PCPM_A_CAP_CFG,        PCPM_RW,  PCPM_R_CAP_CFG,        32'h1FFF_070F);
+    add("CAP_CTRL",       PCPM_A_CAP_CTRL,       PCPM_WO,  32'h0,                 32'h0000_0007, 0, 0, 32'h7);
+    add("CAP_STATUS",     PCPM_A_CAP_STATUS,     PCPM_RO,  32'h0,                 32'h0FFF_0013);
+    add("CAP_TRIG_ADDR",  PCPM_A_CAP_TRIG_ADDR,  PCPM_RO,  32'h0,                 32'h0000_0FFF);
+    add("CAP_ADDR",       PCPM_A_CAP_ADDR,       PCPM_RW,  32'h0,                 32'h0000_0FFF);
+    add("CAP_DATA",       PCPM_A_CAP_DATA,       PCPM_RO,  32'h0,                 32'hFFFF_FFFF, 0, 1);
+    by_addr[PCPM_A_CAP_DATA].read_acts = 1;
   endfunction
 
   // ==========================================================================
@@ -139,6 +163,13 @@ class pcpm_reg_model;
 
   function bit is_mapped(bit [11:0] addr);
     return get(addr) != null;
+  endfunction
+
+  // Reads that the generic map tests leave out: a CAP_DATA read moves
+  // CAP_ADDR on
+  function bit read_acts(bit [11:0] addr);
+    pcpm_reg entry = get(addr);
+    return entry != null && entry.read_acts;
   endfunction
 
   function bit writable(bit [11:0] addr);

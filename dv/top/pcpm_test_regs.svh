@@ -33,11 +33,13 @@ endtask
 task automatic regs_map();
   pcpm_reg   entry;
   bit [31:0] value;
-  bit [11:0] unmapped[] = '{12'h020, 12'h03C, 12'h064, 12'h07C, 12'h0C8, 12'h0FC, 12'h114,
-                            12'h13C, 12'h164, 12'h1FC, 12'h200, 12'h7FC, 12'hFFC};
+  bit [11:0] unmapped[] = '{12'h020, 12'h03C, 12'h064, 12'h07C, 12'h0DC, 12'h0FC, 12'h114,
+                            12'h13C, 12'h164, 12'h1FC, 12'h208, 12'h23C, 12'h258, 12'h7FC,
+                            12'hFFC};
 
   // Reset values
-  foreach (model.regs[r]) host.read_model(model.regs[r].addr, "reset value");
+  foreach (model.regs[r])
+    if (!model.regs[r].read_acts) host.read_model(model.regs[r].addr, "reset value");
   host.read_check(PCPM_A_STATUS, 32'h0, 32'hFFFF_FFFF, "STATUS after reset");
   host.read_check(PCPM_A_COMMIT, 32'h0, 32'hFFFF_FFFF, "COMMIT after reset");
   host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after reset");
@@ -60,7 +62,7 @@ task automatic regs_map();
     entry = model.regs[r];
     if (entry.access != PCPM_RO) continue;
     host.expect_error(1, entry.addr, ~entry.reset_value, entry.name);
-    host.read_model(entry.addr, "after a refused write");
+    if (!entry.read_acts) host.read_model(entry.addr, "after a refused write");
   end
 
   // Byte strobes
@@ -83,13 +85,18 @@ task automatic regs_map();
     host.expect_error(0, unmapped[a], 32'h0, "unmapped");
     host.expect_error(1, unmapped[a], 32'hFFFF_FFFF, "unmapped");
   end
-  foreach (model.regs[r]) host.read_model(model.regs[r].addr, "after unmapped writes");
+  foreach (model.regs[r])
+    if (!model.regs[r].read_acts) host.read_model(model.regs[r].addr, "after unmapped writes");
 
   // Pulse and write-only bits
   host.write(PCPM_A_CTRL, 32'h0000_0004);
   host.read_check(PCPM_A_CTRL, 32'h0, 32'hFFFF_FFFF, "ACQ_RESTART reads zero");
   host.write(PCPM_A_CNT_CTRL, 32'h0000_0003);
   host.read_check(PCPM_A_CNT_CTRL, 32'h0, 32'hFFFF_FFFF, "CNT_CTRL reads zero");
+  host.write(PCPM_A_PN_CTRL, 32'h0000_0003);
+  host.read_check(PCPM_A_PN_CTRL, 32'h0, 32'hFFFF_FFFF, "PN_CTRL reads zero");
+  host.write(PCPM_A_CAP_CTRL, 32'h0000_0004);
+  host.read_check(PCPM_A_CAP_CTRL, 32'h0, 32'hFFFF_FFFF, "CAP_CTRL reads zero");
   for (bit [11:0] addr = PCPM_A_CNT_IMPULSE; addr <= PCPM_A_CNT_SYNC_ERR; addr += 4)
     host.read_check(addr, 32'h0, 32'hFFFF_FFFF, {model.name_of(addr), " with no events"});
 endtask
@@ -359,6 +366,99 @@ task automatic regs_counters();
   repeat (50) @(posedge clk);
 endtask
 
+// ============================================================================
+// Capture memory and quality monitor
+// ============================================================================
+// The capture runs on input samples with a software trigger. Sample values
+// are not predicted, so the words read back are checked for their count,
+// their wait states and the read address, and PN data is not sent, so the
+// PN tester must stay in search without counting.
+task automatic regs_monitor();
+  localparam int POST = 16;
+  bit [31:0] data;
+  bit [31:0] status;
+  bit [31:0] trigger;
+  bit        error;
+  bit        nonzero;
+  int        polls;
+
+  // CAP_DATA in IDLE: two wait states, CAP_ADDR wraps at 4,096
+  host.write(PCPM_A_CAP_ADDR, 32'h0000_0FFF);
+  host.read(PCPM_A_CAP_DATA, data);
+  check(host.last_waits == 2, $sformatf("CAP_DATA in IDLE after %0d wait states", host.last_waits));
+  host.read_check(PCPM_A_CAP_ADDR, 32'h0, 32'hFFFF_FFFF, "CAP_ADDR wraps after a CAP_DATA read");
+  host.write(PCPM_A_CAP_ADDR, 32'h0);
+
+  // Arm, fill some pre-trigger words, trigger by software
+  setup_link(default_link());
+  source.enabled = 1;
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_CAP_CFG, (32'(POST) << PCPM_CAP_POST_LSB) |
+             (32'(PCPM_TRIG_SOFTWARE) << PCPM_CAP_TRIG_LSB) |
+             (32'(PCPM_TAP_INPUT) << PCPM_CAP_TAP_LSB));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  repeat (2) @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, PCPM_CAP_ARMED, 32'h3, "ARM enters ARMED");
+  host.expect_error(0, PCPM_A_CAP_DATA, 32'h0, "CAP_DATA in ARMED");
+  check(host.last_waits == 0, "refused CAP_DATA read without wait states");
+  host.read_check(PCPM_A_CAP_ADDR, 32'h0, 32'hFFFF_FFFF, "refused read leaves CAP_ADDR");
+  repeat (400) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  polls = 0;
+  do begin
+    host.read(PCPM_A_CAP_STATUS, status);
+    polls++;
+  end while (status[1:0] != PCPM_CAP_DONE && polls < 500);
+  check(status[1:0] == PCPM_CAP_DONE, $sformatf("capture DONE after %0d polls", polls));
+  check(status[4] == 1'b0 && status[27:16] == 12'h0, "not wrapped, oldest word at 0");
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE, 32'h1 << PCPM_IRQ_CAP_DONE,
+                  "CAP_DONE interrupt");
+  host.read_check(PCPM_A_STATUS, 32'(PCPM_CAP_DONE) << PCPM_ST_CAP_LSB, 32'h3 << PCPM_ST_CAP_LSB,
+                  "STATUS.CAP_STATE");
+  host.read(PCPM_A_CAP_TRIG_ADDR, trigger);
+  check(trigger > 0 && trigger < 4096 - POST, $sformatf("trigger at word %0d", trigger));
+
+  // The post-trigger words, each with two wait states
+  host.write(PCPM_A_CAP_ADDR, trigger);
+  nonzero = 0;
+  for (int n = 0; n < POST; n++) begin
+    host.read(PCPM_A_CAP_DATA, data);
+    check(host.last_waits == 2, $sformatf("CAP_DATA word %0d after %0d wait states", n,
+                                          host.last_waits));
+    if (data != 0) nonzero = 1;
+  end
+  check(nonzero, "post-trigger input words are not all zero");
+  host.read_check(PCPM_A_CAP_ADDR, trigger + POST, 32'hFFFF_FFFF, "CAP_ADDR after the words");
+
+  // Soft reset: capture back to IDLE, its registers persist
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_SOFT_RST);
+  host.expect_error(0, PCPM_A_CAP_DATA, 32'h0, "CAP_DATA once SOFT_RST is set");
+  repeat (4) @(posedge clk);
+  host.expect_error(0, PCPM_A_CAP_DATA, 32'h0, "CAP_DATA in soft reset");
+  host.read_check(PCPM_A_CAP_STATUS, PCPM_CAP_IDLE, 32'h3, "soft reset returns the capture to IDLE");
+  host.read_model(PCPM_A_CAP_CFG, "CAP_CFG through the soft reset");
+  host.read_check(PCPM_A_CAP_ADDR, trigger + POST, 32'hFFFF_FFFF, "CAP_ADDR through the soft reset");
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (4) @(posedge clk);
+
+  // PN tester on data that is not PN: no sync, nothing counted
+  host.write(PCPM_A_PN_CFG, PCPM_R_PN_CFG | (32'h1 << PCPM_PN_ENABLE));
+  source.enabled = 1;
+  repeat (40_000) @(posedge clk);
+  host.read_check(PCPM_A_PN_STATUS, 32'h0, 32'hFFFF_FFFF, "PN tester stays in search");
+  host.read_check(PCPM_A_PN_BITS_LO, 32'h0, 32'hFFFF_FFFF, "no bits counted in search");
+  host.read_check(PCPM_A_PN_ERRS_LO, 32'h0, 32'hFFFF_FFFF, "no errors counted in search");
+  host.read_check(PCPM_A_PN_SYNC_LOSS, 32'h0, 32'hFFFF_FFFF, "no sync losses");
+  host.read_check(PCPM_A_QM_EBN0, 32'h0, 32'h8000_0000, "no Eb/N0 estimate out of TRACK");
+
+  source.enabled = 0;
+  host.write(PCPM_A_PN_CFG, PCPM_R_PN_CFG);
+  host.write(PCPM_A_CAP_CFG, PCPM_R_CAP_CFG);
+  host.write(PCPM_A_CAP_ADDR, 32'h0);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  repeat (50) @(posedge clk);
+endtask
+
 task automatic test_regs();
   apply_reset();
   @(posedge clk);
@@ -367,5 +467,6 @@ task automatic test_regs();
   regs_ctrl();
   regs_event_clear();
   regs_counters();
+  regs_monitor();
   regs_commit();
 endtask
