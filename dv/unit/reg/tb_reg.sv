@@ -959,6 +959,18 @@ module tb_reg;
 
   always @(posedge clk) cyc <= cyc + 1;
 
+  // Capture reads and snapshots seen, to show that random traffic met them
+  int unsigned seen_served = 0;
+  int unsigned seen_refused = 0;
+  int unsigned seen_snapshots = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && reg_cap_rd_req) seen_served++;
+    if (rst_n && reg_pn_snapshot) seen_snapshots++;
+    if (rst_n && psel && penable && pready && pslverr && !pwrite && paddr[11:2] == A_CAP_DATA[11:2])
+      seen_refused++;
+  end
+
   // ==========================================================================
   // Comparison
   // ==========================================================================
@@ -2336,6 +2348,9 @@ module tb_reg;
         12'h208
     };
     begin_case("random traffic");
+    seen_served = 0;
+    seen_refused = 0;
+    seen_snapshots = 0;
     fork
       begin
         for (int n = 0; n < transfers; n++) begin
@@ -2397,6 +2412,16 @@ module tb_reg;
     clear_inputs();
     write(A_CTRL, 32'h0);
     idle(4);
+    check(seen_served > 0 && seen_refused > 0 && seen_snapshots > 0, $sformatf(
+          "random traffic met %0d served and %0d refused CAP_DATA reads, %0d snapshots",
+          seen_served,
+          seen_refused,
+          seen_snapshots
+          ));
+    if ($test$plusargs("verbose")) begin
+      $display("CAP_DATA served %0d refused %0d, snapshots %0d", seen_served, seen_refused,
+               seen_snapshots);
+    end
     end_case();
   endtask
 
