@@ -1942,6 +1942,14 @@ module tb_reg;
     penable = 1'b0;
     check(waits == 1 && value == 32'h5043_4D31, "setup during reset, one wait state");
 
+    // CAP_DATA first after the chip reset finds the datapath still in reset
+    rst_n = 1'b0;
+    idle(2);
+    tick();
+    #2 rst_n = 1'b1;
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(err && waits == 0 && value == 32'd0, "CAP_DATA refused in the first cycle after reset");
+
     // Access right after the soft reset ends
     sync_state = 3'd5;
     write(A_CTRL, 32'h2);
@@ -2278,9 +2286,8 @@ module tb_reg;
     t0 = last_access;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
     check(err && last_access == t0 + 2, "refused while the datapath leaves reset");
-    idle(2);
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(!err && waits == 2, "served out of reset");
+    check(!err && waits == 2 && last_access == t0 + 6, "served from the first cycle out of reset");
     read(A_CAP_ADDR, value);
     check(value == 32'h0000_00BF, "only served reads move CAP_ADDR");
 
