@@ -1066,7 +1066,8 @@ are listed below. Taps 7 to 15 have no strobe, so nothing is written.
      - SYMBOLS
      - ``[1:0]`` decoded symbol index, ``[4:2]`` acquisition state,
        ``[5]`` selected hypothesis, ``[7:6]`` frame state, ``[31:8]``
-       count of decoded symbols since the datapath left reset, modulo 2^24
+       count of symbols decoded before this one since the datapath left
+       reset, modulo 2^24
      - each decoded symbol
 
 10.2 States and trigger
@@ -1131,6 +1132,11 @@ below.
    * - Tap strobe in the cycle of the trigger
      - The word is written at CAP_TRIG_ADDR and is the first post-trigger
        word.
+   * - Tap strobe in the cycle of STOP, in ARMED or TRIGGERED
+     - The word is written, then the capture enters DONE.
+   * - ARM and STOP in one write
+     - Each acts on the state of cycle A+1. From IDLE or DONE the capture
+       is armed, from ARMED or TRIGGERED it enters DONE.
    * - Write to CAP_CFG in ARMED or TRIGGERED
      - The tap and the trigger selection change at once. The post-trigger
        count of a capture already triggered does not change.

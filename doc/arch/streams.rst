@@ -222,10 +222,13 @@ and ``reg_cap_stop`` come in cycle A+1 of the write that causes them.
    * - ``reg_cap_rd_req``, ``reg_cap_rd_addr``
      - 1, 12
      - From ``pcpm_reg``: read of the capture memory, one pulse in the
-       first cycle of the access phase of an accepted CAP_DATA read.
+       first cycle of the access phase of an accepted CAP_DATA read. It is
+       accepted only while ``cap_state`` shows IDLE or DONE in that cycle.
    * - ``cap_rd_valid``, ``cap_rd_data``
      - 1, 32
      - The word read, exactly one cycle after ``reg_cap_rd_req``.
+       ``cap_rd_data`` comes from the memory macro through a multiplexer,
+       not from a flop, and is zero while ``cap_rd_valid`` is low.
    * - ``cap_state``, ``cap_wrapped``, ``cap_oldest``, ``cap_trig_addr``
      - 2, 1, 12, 12
      - Capture state and the fields of CAP_STATUS and CAP_TRIG_ADDR.
