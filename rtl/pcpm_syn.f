@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pcpm_rst_sync.v
 rtl/pcpm_ram_sp.v
+rtl/pcpm_cap.v
 rtl/pcpm_fs.v
 rtl/pcpm_fs_fifo.v
 rtl/pcpm_fs_out.v
