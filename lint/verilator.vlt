@@ -15,11 +15,10 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pcpm_rst_sync.v"
  * part of this build */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pcpm_top.v" -match "*'in_blank'"
 
-/* The capture words keep the 16 upper bits of the correlations and of the
- * early-late difference, as the tap formats specify */
+/* The capture words keep the 16 upper bits of Y_on, as the tap formats
+ * specify */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pcpm_cap.v" -match "*'ssp_yon_re'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pcpm_cap.v" -match "*'ssp_yon_im'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pcpm_cap.v" -match "*'cap_loop_diff'*"
 
 /* The capture macros are 39 bits wide and the spare 7 bits are written as
  * zero and never read */
