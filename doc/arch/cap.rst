@@ -116,8 +116,9 @@ document, and the register fields are those of CAP_CFG.
      - High in the first cycle of DONE
 
 ``cap_rd_data`` comes from the macro's read register through a bank
-multiplexer and a gate that holds it at zero outside ``cap_rd_valid``. All
-other outputs are flops.
+multiplexer and a gate that holds it at zero outside ``cap_rd_valid``.
+``cap_wrapped`` and ``cap_oldest`` are formed from flops through an
+incrementer and a few gates (section 4.3). All other outputs are flops.
 
 3. Taps
 =======
@@ -261,8 +262,18 @@ DONE, whichever row entered it.
 ---------------
 
 ``cap_oldest`` is the write address while WRAPPED is set and 0 otherwise.
-It is held in a register of its own, loaded with the same next values as
-the write address and WRAPPED.
+
+4.3 Counters
+------------
+
+The write address, the post-trigger count R and the symbol number n are
+each kept as a register and a step flop. A written strobe, a post-trigger
+word or a symbol sets the step flop, and the register adds the step in the
+next cycle. The value of the current cycle is the register plus its step,
+formed from flops alone, so no carry chain follows the inputs, which arrive
+late in the cycle. WRAPPED is formed in the same way and is set when the
+step carries the address from 4,095 to 0. A trigger loads R with P, and
+a strobe in the trigger cycle sets the step.
 
 5. Memory port
 ==============
@@ -277,10 +288,17 @@ The macros have one port and a read latency of one cycle.
 5.2 Writes
 ----------
 
-A strobe written in cycle 0 loads the word and its address into the write
-register at the end of cycle 0, and the macro is written in cycle 1. A
-write waits one cycle more, to cycle 2, when a read request takes the port
-in cycle 1. Without a read the register is free again at the end of
+The write register loads the selected word and the write address at the
+end of every cycle in which it is free, and a strobe written in cycle 0
+marks it for writing. The macro is written in cycle 1. A write waits one
+cycle more, to cycle 2, when a read request takes the port in cycle 1, and
+the register holds its word until then.
+
+For LOOP_ERR the register holds bits ``[17:3]`` of Re Y_l and Re Y_e and
+the borrow of their bits ``[2:0]`` (set when those of Re Y_l are the
+smaller), and d[18:3] is formed after the register as the difference of
+the upper bits less the borrow. This is exact and keeps the subtraction off
+the input paths. Without a read the register is free again at the end of
 cycle 1, so strobes in adjacent cycles are both written.
 
 A write can therefore fall in the first cycle of DONE. A datapath reset
@@ -294,7 +312,8 @@ reset is not written.
 its macro in cycle 0, and ``cap_rd_valid`` and ``cap_rd_data`` show it in
 cycle 1. A read always takes the port in its own cycle. When the read
 address equals that of a word still waiting in the write register, the
-waiting word is returned, because the macro does not hold it yet.
+waiting word is returned from a copy taken in the read cycle, because the
+macro does not hold it yet.
 
 The register block must raise ``reg_cap_rd_req`` only while ``cap_state``
 shows IDLE or DONE in the same cycle, and never in two adjacent cycles. A
@@ -323,12 +342,32 @@ The latencies from cycle 0 are listed below.
    * - ``cap_rd_valid`` and ``cap_rd_data`` after ``reg_cap_rd_req``
      - 1
 
-The inputs reach only flops and the macro pins, with the tap and trigger
-multiplexers and the 19-bit difference in front of the write register. The
-read address and the write register meet at a two-way multiplexer in front
-of the macro address pins.
+The inputs reach only flops and the macro pins. The longest input paths
+are the tap and trigger multiplexers in front of the state and step flops,
+and the read request, which selects the macro address and enables the write
+register.
 
-7. Reset
+7. Synthesis
+============
+
+The unit was synthesized alone at the ASAP7 slow corner with the unit
+constraints (``make synth UNIT=cap``), the two macros kept as instances.
+The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Value
+   * - Cells, of which registers
+     - 792, 180
+   * - Area, of which the two macros
+     - 6,839 um2, 6,708 um2
+   * - Slack at 1,739 ps, the synthesis tool's layout estimate
+     - 266 ps
+
+8. Reset
 ========
 
 ``rst_n`` returns the state to IDLE, clears WRAPPED, the write address, the
@@ -336,7 +375,7 @@ trigger address, the symbol number, the write register and ``cap_rd_valid``.
 The macro contents are kept. A read request in the first cycle after the
 reset is served.
 
-8. Verification
+9. Verification
 ===============
 
 The testbench ``tb_cap`` (rows ``unit_cap`` and ``unit_cap_rand``) compares

@@ -232,6 +232,8 @@ and ``reg_cap_stop`` come in cycle A+1 of the write that causes them.
    * - ``cap_state``, ``cap_wrapped``, ``cap_oldest``, ``cap_trig_addr``
      - 2, 1, 12, 12
      - Capture state and the fields of CAP_STATUS and CAP_TRIG_ADDR.
+       ``cap_wrapped`` and ``cap_oldest`` are formed from flops through an
+       incrementer, not driven by flops.
    * - ``cap_ev_done``
      - 1
      - Strobe on entering DONE.
