@@ -108,8 +108,9 @@ The findings of the first review are listed below.
      - The APB window cannot hold the capture memory.
      - minor
      - Indirect read port for the capture memory.
-     - not built yet
-     - open
+     - ``unit_cap`` (readback of all 4,096 words after a wrapped capture);
+       register block and top not run yet
+     - unit passes
 
 1.2 Second review
 -----------------

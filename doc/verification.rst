@@ -81,6 +81,12 @@ The unit tests are listed below.
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
        metric wrap, dwell restart, reset in mid-dwell
+   * - ``unit_cap``
+     - capture memory against a cycle model: every tap and trigger,
+       post-trigger counts 0, 1, 4,095, 4,096 and above, wrap, readback of
+       all 4,096 words, STOP, every collision of the interface
+       specification, strobes 2 clocks apart, reads in the first cycle of
+       DONE, reset in mid-capture with a read in the first cycle after it
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
@@ -206,9 +212,12 @@ unit is fixed below.
    * - pcpm_vit
      - 4
      - yes
-   * - pcpm_qm, pcpm_cap
-     - 1 each
+   * - pcpm_qm
+     - 1
      - not built
+   * - pcpm_cap
+     - 1
+     - yes
 
 Twenty-eight faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
