@@ -157,9 +157,9 @@ module pcpm_cap (
   // ==========================================================================
   // Write address and post-trigger count
   // ==========================================================================
-  // Each register takes a word one cycle late, from a step flop, so that no
-  // carry chain follows the strobe and trigger inputs. The values of the
-  // current cycle are formed from the register and its step.
+  // Each counter adds its step flop one cycle late, so that no carry chain
+  // follows the strobe and trigger inputs. The value of the current cycle is
+  // the register plus its step.
   reg  [ADDR_W-1:0] cap_addr_base;
   reg               cap_addr_step;
   reg               cap_wrapped_base;
