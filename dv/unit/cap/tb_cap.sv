@@ -985,6 +985,32 @@ module tb_cap;
     finish_case("strobes 2 clocks apart");
   endtask
 
+  // Every tap with its strobes 2 clocks apart
+  task automatic case_dense_taps();
+    int saved[STREAMS] = gap;
+    for (int tap = 0; tap < 7; tap++) begin
+      start_case();
+      gap          = '{2, 2, 2, 2, 2};
+      reg_cap_tap  = tap[3:0];
+      reg_cap_trig = 3'd0;
+      reg_cap_post = 13'd100;
+      streams_on   = 1'b1;
+      dense        = 1'b1;
+      arm();
+      wait_words(200);
+      soft_trigger();
+      wait_state(DONE, 400);
+      streams_on = 1'b0;
+      dense      = 1'b0;
+      gap        = saved;
+      idle(2);
+      check(m_stream.size() >= 300, $sformatf(
+            "tap %0d: %0d words 2 clocks apart", tap, m_stream.size()));
+      read_known($sformatf("tap %0d, strobes 2 clocks apart", tap), 0, m_stream.size());
+      finish_case($sformatf("tap %0d, strobes 2 clocks apart", tap));
+    end
+  endtask
+
   // Chip reset in mid-capture, then a read in the first cycle after it
   task automatic case_reset(logic [1:0] state);
     logic [31:0] data;
@@ -1091,6 +1117,7 @@ module tb_cap;
     case_post(6000, 20);
     case_collisions();
     case_dense();
+    case_dense_taps();
     case_reset(ARMED);
     case_reset(TRIGGERED);
     case_random(200000);
