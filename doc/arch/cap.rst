@@ -290,20 +290,21 @@ The macros have one port and a read latency of one cycle.
 
 The write register loads the selected word and the write address at the
 end of every cycle in which it is free, and a strobe written in cycle 0
-marks it for writing. The macro is written in cycle 1. A write waits one
-cycle more, to cycle 2, when a read request takes the port in cycle 1, and
-the register holds its word until then.
+marks it for writing. The macro is written in cycle 1. Without a read the
+register is free again at the end of cycle 1, so strobes in adjacent
+cycles are both written. A write waits one cycle more, to cycle 2, when a
+read request takes the port in cycle 1, and the register holds its word
+until then.
+
+A write can therefore fall in the first cycle of DONE. A datapath reset
+clears the write register, so a word taken in the last cycle before the
+reset is not written.
 
 For LOOP_ERR the register holds bits ``[17:3]`` of Re Y_l and Re Y_e and
 the borrow of their bits ``[2:0]`` (set when those of Re Y_l are the
 smaller), and d[18:3] is formed after the register as the difference of
 the upper bits less the borrow. This is exact and keeps the subtraction off
-the input paths. Without a read the register is free again at the end of
-cycle 1, so strobes in adjacent cycles are both written.
-
-A write can therefore fall in the first cycle of DONE. A datapath reset
-clears the write register, so a word taken in the last cycle before the
-reset is not written.
+the input paths.
 
 5.3 Reads
 ---------
@@ -407,9 +408,11 @@ cases are listed below.
    * - STOP
      - in ARMED and TRIGGERED, with a strobe in the same cycle
    * - Collisions
-     - every row of the collision table of the interface document
+     - every row of the collision table of the interface document but the
+       CAP_ADDR write, which only the register block sees
    * - Strobe spacing
-     - strobes 2 clocks apart, and adjacent strobes across a tap change
+     - every tap with strobes 2 clocks apart, adjacent strobes across a tap
+       change, also at the end of the post-trigger count
    * - Read in the first cycle of DONE
      - the waiting word returned, its write delayed by one cycle
    * - Reset
