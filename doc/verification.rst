@@ -219,10 +219,10 @@ unit is fixed below.
      - 1
      - yes
 
-Twenty-eight faults are in the table. Rows M04 to M06 and M22 left it
+Twenty-nine faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
-noncoherent search metric, and M29 to M32 were drawn to make up the shares
-of ``pcpm_nco`` and ``pcpm_ssp``. M02 and M07 are waived and M13 is listed
+noncoherent search metric, M29 to M32 were drawn to make up the shares
+of ``pcpm_nco`` and ``pcpm_ssp``, and M33 is the share of ``pcpm_cap``. M02 and M07 are waived and M13 is listed
 as a known issue. All three change a reset value with no effect at the
 unit's ports, but neither a kill nor a completed proof was found for them.
 The equivalence proof of the runner is Yosys's equivalence cells with
