@@ -11,7 +11,7 @@ JOBS        ?= $(shell nproc)
 SAMPLE_WS   ?= 16 12
 RTL_LIST     = rtl/pcpm.f
 # Units built but not yet instantiated in the top
-LINT_UNIT_TOPS = pcpm_cap
+LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
 .PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean

@@ -257,6 +257,50 @@ module pcpm_top #(
   wire                       fs_ev_frame_done;
   wire                       fs_ev_sync_err;
 
+  // pcpm_reg, quality monitor and capture fields
+  wire [4:0]                 reg_qm_window;
+  wire                       reg_qm_cfg_wr;
+  wire [4:0]                 reg_pn_len;
+  wire                       reg_pn_invert;
+  wire                       reg_pn_enable;
+  wire [7:0]                 reg_pn_acq_count;
+  wire [30:0]                reg_pn_taps;
+  wire [15:0]                reg_pn_window;
+  wire [15:0]                reg_pn_threshold;
+  wire                       reg_pn_cfg_wr;
+  wire                       reg_pn_clear;
+  wire                       reg_pn_resync;
+  wire                       reg_pn_snapshot;
+  wire [3:0]                 reg_cap_tap;
+  wire [2:0]                 reg_cap_trig;
+  wire [12:0]                reg_cap_post;
+  wire                       reg_cap_arm;
+  wire                       reg_cap_trigger;
+  wire                       reg_cap_stop;
+  wire                       reg_cap_rd_req;
+  wire [11:0]                reg_cap_rd_addr;
+
+  // pcpm_qm
+  wire [15:0]                qm_ebn0;
+  wire                       qm_ebn0_valid;
+  wire                       qm_ev_ebn0;
+  wire                       qm_pn_sync;
+  wire                       qm_ev_pn_sync;
+  wire                       qm_ev_pn_loss;
+  wire [31:0]                qm_pn_bits_live;
+  wire [47:0]                qm_pn_bits_snap;
+  wire [47:0]                qm_pn_errs_snap;
+  wire [31:0]                qm_pn_loss_snap;
+
+  // pcpm_cap
+  wire                       cap_rd_valid;
+  wire [31:0]                cap_rd_data;
+  wire [1:0]                 cap_state;
+  wire                       cap_wrapped;
+  wire [11:0]                cap_oldest;
+  wire [11:0]                cap_trig_addr;
+  wire                       cap_ev_done;
+
   // ==========================================================================
   // Input conditioning
   // ==========================================================================
@@ -705,8 +749,105 @@ module pcpm_top #(
       .nco_freq           (nco_freq),
       .vit_res_winner     (vit_res_winner),
       .vit_res_margin     (vit_res_margin),
-      .mf_ev_overrun      (mf_ev_overrun)
+      .mf_ev_overrun      (mf_ev_overrun),
+      .reg_qm_window      (reg_qm_window),
+      .reg_qm_cfg_wr      (reg_qm_cfg_wr),
+      .reg_pn_len         (reg_pn_len),
+      .reg_pn_invert      (reg_pn_invert),
+      .reg_pn_enable      (reg_pn_enable),
+      .reg_pn_acq_count   (reg_pn_acq_count),
+      .reg_pn_taps        (reg_pn_taps),
+      .reg_pn_window      (reg_pn_window),
+      .reg_pn_threshold   (reg_pn_threshold),
+      .reg_pn_cfg_wr      (reg_pn_cfg_wr),
+      .reg_pn_clear       (reg_pn_clear),
+      .reg_pn_resync      (reg_pn_resync),
+      .reg_pn_snapshot    (reg_pn_snapshot),
+      .reg_cap_tap        (reg_cap_tap),
+      .reg_cap_trig       (reg_cap_trig),
+      .reg_cap_post       (reg_cap_post),
+      .reg_cap_arm        (reg_cap_arm),
+      .reg_cap_trigger    (reg_cap_trigger),
+      .reg_cap_stop       (reg_cap_stop),
+      .reg_cap_rd_req     (reg_cap_rd_req),
+      .reg_cap_rd_addr    (reg_cap_rd_addr),
+      .qm_ebn0            (qm_ebn0),
+      .qm_ebn0_valid      (qm_ebn0_valid),
+      .qm_ev_ebn0         (qm_ev_ebn0),
+      .qm_pn_sync         (qm_pn_sync),
+      .qm_ev_pn_sync      (qm_ev_pn_sync),
+      .qm_ev_pn_loss      (qm_ev_pn_loss),
+      .qm_pn_bits_live    (qm_pn_bits_live),
+      .qm_pn_bits_snap    (qm_pn_bits_snap),
+      .qm_pn_errs_snap    (qm_pn_errs_snap),
+      .qm_pn_loss_snap    (qm_pn_loss_snap),
+      .cap_rd_valid       (cap_rd_valid),
+      .cap_rd_data        (cap_rd_data),
+      .cap_state          (cap_state),
+      .cap_wrapped        (cap_wrapped),
+      .cap_oldest         (cap_oldest),
+      .cap_trig_addr      (cap_trig_addr),
+      .cap_ev_done        (cap_ev_done)
   );
+
+  // ==========================================================================
+  // Capture memory
+  // ==========================================================================
+  pcpm_cap u_cap (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .in_valid         (in_valid),
+      .in_i             (in_i),
+      .in_q             (in_q),
+      .rsmp_valid       (rsmp_valid),
+      .rsmp_i           (rsmp_i),
+      .rsmp_q           (rsmp_q),
+      .nco_valid        (nco_valid),
+      .nco_i            (nco_i),
+      .nco_q            (nco_q),
+      .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_yon_re       (ssp_yon_re),
+      .ssp_yon_im       (ssp_yon_im),
+      .ssp_ye_re        (ssp_ye_re),
+      .ssp_yl_re        (ssp_yl_re),
+      .nco_freq         (nco_freq),
+      .vit_sym_valid    (vit_sym_valid),
+      .vit_sym          (vit_sym),
+      .sync_state       (sync_state),
+      .sync_hyp_sel     (sync_hyp_sel),
+      .fs_state         (fs_state),
+      .sync_ev_lock     (sync_ev_lock),
+      .sync_ev_lost     (sync_ev_lost),
+      .fs_ev_frame_lock (fs_ev_frame_lock),
+      .in_ev_impulse    (in_ev_impulse),
+      .reg_cap_tap      (reg_cap_tap),
+      .reg_cap_trig     (reg_cap_trig),
+      .reg_cap_post     (reg_cap_post),
+      .reg_cap_arm      (reg_cap_arm),
+      .reg_cap_trigger  (reg_cap_trigger),
+      .reg_cap_stop     (reg_cap_stop),
+      .reg_cap_rd_req   (reg_cap_rd_req),
+      .reg_cap_rd_addr  (reg_cap_rd_addr),
+      .cap_rd_valid     (cap_rd_valid),
+      .cap_rd_data      (cap_rd_data),
+      .cap_state        (cap_state),
+      .cap_wrapped      (cap_wrapped),
+      .cap_oldest       (cap_oldest),
+      .cap_trig_addr    (cap_trig_addr),
+      .cap_ev_done      (cap_ev_done)
+  );
+
+  // Quality monitor outputs until pcpm_qm is wired
+  assign qm_ebn0         = 16'd0;
+  assign qm_ebn0_valid   = 1'b0;
+  assign qm_ev_ebn0      = 1'b0;
+  assign qm_pn_sync      = 1'b0;
+  assign qm_ev_pn_sync   = 1'b0;
+  assign qm_ev_pn_loss   = 1'b0;
+  assign qm_pn_bits_live = 32'd0;
+  assign qm_pn_bits_snap = 48'd0;
+  assign qm_pn_errs_snap = 48'd0;
+  assign qm_pn_loss_snap = 32'd0;
 
 endmodule
 

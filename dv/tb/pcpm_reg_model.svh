@@ -91,7 +91,7 @@ class pcpm_reg_model;
     add("IN_AGC",         PCPM_A_IN_AGC,         PCPM_RW,  PCPM_R_IN_AGC,         32'h01FF_FFFF);
     add("IN_IMP",         PCPM_A_IN_IMP,         PCPM_RW,  PCPM_R_IN_IMP,         32'h01FF_FFFF);
     add("IN_LOCKOUT",     PCPM_A_IN_LOCKOUT,     PCPM_RW,  PCPM_R_IN_LOCKOUT,     32'h0000_FFFF);
-    add("NCO_FLL",        PCPM_A_NCO_FLL,        PCPM_RW,  PCPM_R_NCO_FLL,        32'h0000_001F);
+    add("NCO_FLL",        PCPM_A_NCO_FLL,        PCPM_RW,  PCPM_R_NCO_FLL,        32'h0000_011F);
     add("PLL_ACQ",        PCPM_A_PLL_ACQ,        PCPM_RW,  PCPM_R_PLL_ACQ,        32'h0000_1F1F);
     add("PLL_TRK",        PCPM_A_PLL_TRK,        PCPM_RW,  PCPM_R_PLL_TRK,        32'h0000_1F1F);
     add("TIM_ACQ",        PCPM_A_TIM_ACQ,        PCPM_RW,  PCPM_R_TIM_ACQ,        32'h0000_1F1F);

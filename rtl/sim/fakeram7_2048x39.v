@@ -15,6 +15,18 @@ module fakeram7_2048x39 (
 
   reg [38:0] mem[0:2047];
 
+  // Power-up contents are arbitrary in silicon, so the model starts from a
+  // fixed pseudo-random fill instead of unknown values
+  integer word;
+  integer fill;
+  initial begin
+    fill = 32'h1357_9BDF;
+    for (word = 0; word < 2048; word = word + 1) begin
+      fill      = fill * 1103515245 + 12345;
+      mem[word] = {fill[6:0], fill};
+    end
+  end
+
   // Read data is undefined after a write, as for the macro
   always @(posedge clk) begin
     if (ce_in) begin
