@@ -62,6 +62,7 @@ arch/sync.rst       ``pcpm_sync``
 arch/fs.rst         ``pcpm_fs``
 arch/reg.rst        ``pcpm_reg``
 arch/srch.rst       ``pcpm_srch``
+arch/qm.rst         ``pcpm_qm``
 arch/acq_plan.rst   the acquisition sequence that ``pcpm_srch`` is built for
 ==================  ==========================================================
 
