@@ -11,7 +11,7 @@ JOBS        ?= $(shell nproc)
 SAMPLE_WS   ?= 16 12
 RTL_LIST     = rtl/pcpm.f
 # Units built but not yet instantiated in the top
-LINT_UNIT_TOPS =
+LINT_UNIT_TOPS = pcpm_qm
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
 .PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
@@ -53,12 +53,13 @@ model:
 	$(PYTHON) dv/model/test_model.py
 
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
-# Farrow folding loss and the trellis-scored acquisition
+# Farrow folding loss, the trellis-scored acquisition and the Eb/N0 estimate
 analysis:
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
+	$(PYTHON) dv/model/analysis_qm.py
 
 # Seeded cold starts of the top level: 40 per index pair at 2% offset with a
 # Doppler ramp, at least 38 framed within 6,000 symbols

@@ -12,6 +12,9 @@ rtl/pcpm_mf_el.v
 rtl/pcpm_mf_rom.v
 rtl/pcpm_nco.v
 rtl/pcpm_nco_sincos.v
+rtl/pcpm_qm.v
+rtl/pcpm_qm_ebn0.v
+rtl/pcpm_qm_pn.v
 rtl/pcpm_reg.v
 rtl/pcpm_reg_cfg.v
 rtl/pcpm_reg_cnt.v
