@@ -336,7 +336,30 @@ decides it. ``qm_ev_pn_sync`` is high in cycle X+1 for an entry into SYNC
 in cycle X, and ``qm_ev_pn_loss`` in cycle X+1 for a loss in cycle X. A
 forced return to search raises no event.
 
-5. Verification
+5. Implementation
+=================
+
+The synthesis results of the unit at the slow corner (``make synth
+UNIT=qm``) are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Value
+   * - Cells
+     - 4,246
+   * - Registers
+     - 981
+   * - Timing at 1739 ps, layout estimate
+     - met
+
+The synthesis trades spare time for area, so the figure of time to spare
+at 1739 ps is not a margin. The paths that limit the unit are the 16 x 16
+square of stage 1 and the 48-bit counter increments.
+
+6. Verification
 ===============
 
 The unit testbench (test rows ``unit_qm`` and ``unit_qm_rand``) computes
