@@ -147,7 +147,6 @@ module tb_qm;
   logic   [15:0] ref_ebn0;
   logic          ref_ebn0_valid;
   logic          ref_ev_ebn0;
-  int            ref_windows;
 
   function automatic void build_log2_table();
     for (int m = 0; m < 64; m++) begin
@@ -242,7 +241,6 @@ module tb_qm;
       ref_ev_ebn0 <= publish;
       if (publish) begin
         ref_ebn0 <= value[15:0];
-        ref_windows++;
       end
       if (!track) ref_ebn0_valid <= 1'b0;
       else if (publish) ref_ebn0_valid <= 1'b1;
@@ -408,7 +406,10 @@ module tb_qm;
   int first_report;
   int loss_events;
 
+  int ebn0_events;
+
   always @(negedge clk) if (rst_n && qm_ev_pn_loss) loss_events++;
+  always @(negedge clk) if (rst_n && qm_ev_ebn0) ebn0_events++;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -680,6 +681,77 @@ module tb_qm;
     finish_case(name);
   endtask
 
+  // An error on the bit in the compare stage when a return to search is
+  // forced: the bit is dropped and its error is not counted.
+  task automatic case_pn_drop();
+    longint errs;
+    longint bits;
+    string  name = "bit dropped by a forced return to search";
+    start_case();
+    reg_bit_map = 8'hE4;
+    pn_configure(31'h6000, 15, 1'b0, 32, 1024, 64);
+    src_start(31'h6000, 15, 1'b0);
+    send_symbols(40);
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int position = 0; position < 2; position++) begin
+        logic [1:0] dibit;
+        check(qm_pn_sync, $sformatf("%s: in sync before case %0d.%0d", name, kind, position));
+        repeat (4) @(negedge clk);
+        errs = u_dut.u_pn.pn_errs;
+        bits = u_dut.u_pn.pn_bits;
+        src_error_at.push_back(src_bit_number + position);
+        dibit[1] = src_next_bit();
+        dibit[0] = src_next_bit();
+        vit_sym_valid = 1'b1;
+        vit_sym = symbol_of(dibit, reg_bit_map);
+        @(negedge clk);
+        vit_sym_valid = 1'b0;
+        if (position == 1) @(negedge clk);
+        case (kind)
+          0: reg_pn_resync = 1'b1;
+          1: reg_pn_cfg_wr = 1'b1;
+          default: reg_pn_enable = 1'b0;
+        endcase
+        @(negedge clk);
+        reg_pn_resync = 1'b0;
+        reg_pn_cfg_wr = 1'b0;
+        reg_pn_enable = 1'b1;
+        repeat (3) @(negedge clk);
+        check(u_dut.u_pn.pn_errs == errs && u_dut.u_pn.pn_bits == bits + position, $sformatf(
+              "%s: case %0d.%0d counts %0d bits and %0d errors",
+              name,
+              kind,
+              position,
+              u_dut.u_pn.pn_bits - bits,
+              u_dut.u_pn.pn_errs - errs
+              ));
+        send_symbols(40);
+      end
+    end
+    finish_case(name);
+  endtask
+
+  // Length below 2 acts as 2, and a window of 0 acts as 1
+  task automatic case_pn_short();
+    longint losses;
+    string  name = "length and window clamps";
+    start_case();
+    reg_bit_map = 8'hE4;
+    for (int len = 0; len < 2; len++) begin
+      pn_configure(31'h0000_0003, len, 1'b0, 16, 0, 0);
+      src_start(31'h0000_0003, 2, 1'b0);
+      send_symbols(20);
+      check(qm_pn_sync, $sformatf("%s: length %0d acts as 2", name, len));
+      repeat (4) @(negedge clk);
+      losses = u_dut.u_pn.pn_losses;
+      for (int e = 0; e < 3; e++) src_error_at.push_back(src_bit_number + 5 + 40 * e);
+      send_symbols(70);
+      check(qm_pn_sync && u_dut.u_pn.pn_losses == losses + 3, $sformatf(
+            "%s: window 0 loses sync on each error (%0d)", name, u_dut.u_pn.pn_losses - losses));
+    end
+    finish_case(name);
+  endtask
+
   task automatic case_pn_fast();
     string name = "symbols every second clock";
     start_case();
@@ -779,13 +851,13 @@ module tb_qm;
     yon_level = level;
     yon_sigma = level / $pow(10.0, ratio_db / 20.0);
     sync_state = ACQ_TRACK;
-    updates = ref_windows;
+    updates = ebn0_events;
     yon_gap_max = 3;
     send_yon(2 * (1 << clamp_k(k)) + 3);
     yon_gap_max = 20;
     repeat (20) @(negedge clk);
-    check(ref_windows - updates == 2, $sformatf(
-          "%s: two windows published (%0d)", name, ref_windows - updates));
+    check(ebn0_events - updates == 2, $sformatf(
+          "%s: two windows published (%0d)", name, ebn0_events - updates));
     check(qm_ebn0_valid, $sformatf("%s: valid in TRACK", name));
     expect_db = ratio_db + correction(pair) / 256.0;
     got_db = $signed(qm_ebn0) / 256.0;
@@ -833,26 +905,49 @@ module tb_qm;
 
     // symbols outside TRACK are not used
     sync_state = ACQ_SEARCH;
-    updates = ref_windows;
+    updates = ebn0_events;
     send_yon(300);
-    check(ref_windows == updates && !qm_ebn0_valid, "rules: nothing outside TRACK");
+    check(ebn0_events == updates && !qm_ebn0_valid, "rules: nothing outside TRACK");
 
     // TRACK entry starts a window; its end is published
     sync_state = ACQ_TRACK;
     send_yon(256);
     repeat (14) @(negedge clk);
-    check(ref_windows == updates + 1 && qm_ebn0_valid, "rules: first window in TRACK");
+    check(ebn0_events == updates + 1 && qm_ebn0_valid, "rules: first window in TRACK");
 
     // a commit in the middle drops the window
     send_yon(100);
     pulse(reg_commit);
     send_yon(200);
     repeat (14) @(negedge clk);
-    check(ref_windows == updates + 1 && qm_ebn0_valid,
+    check(ebn0_events == updates + 1 && qm_ebn0_valid,
           "rules: commit drops the window, VALID kept");
     send_yon(56);
     repeat (14) @(negedge clk);
-    check(ref_windows == updates + 2, "rules: window restarted after the commit");
+    check(ebn0_events == updates + 2, "rules: window restarted after the commit");
+
+    // a cut in the cycle of a symbol drops that symbol too
+    for (int kind = 0; kind < 3; kind++) begin
+      send_yon(200);
+      ssp_dec_valid = 1'b1;
+      case (kind)
+        0: reg_commit = 1'b1;
+        1: reg_qm_cfg_wr = 1'b1;
+        default: sync_state = ACQ_LOST;
+      endcase
+      @(negedge clk);
+      ssp_dec_valid = 1'b0;
+      reg_commit = 1'b0;
+      reg_qm_cfg_wr = 1'b0;
+      sync_state = ACQ_TRACK;
+      updates = ebn0_events;
+      send_yon(255);
+      repeat (14) @(negedge clk);
+      check(ebn0_events == updates, $sformatf("rules: symbol in the cut cycle %0d not used", kind));
+      send_yon(1);
+      repeat (14) @(negedge clk);
+      check(ebn0_events == updates + 1, $sformatf("rules: window after cut %0d", kind));
+    end
 
     // a QM_CFG write in the last clocks of the computation drops it
     for (int delay = 0; delay < 14; delay++) begin
@@ -1008,7 +1103,7 @@ module tb_qm;
     rst_n = 1'b0;
     passed = 0;
     failed = 0;
-    ref_windows = 0;
+    ebn0_events = 0;
     pr_dropped = 0;
     build_log2_table();
     for (int m = 0; m < 64; m++) begin
@@ -1027,6 +1122,8 @@ module tb_qm;
     case_pn_errors();
     case_pn_loss();
     case_pn_controls();
+    case_pn_drop();
+    case_pn_short();
     case_pn_fast();
     case_pn_saturation();
     case_ebn0_ratio(8, 0, 12.0, 25000.0, "ratio 12 dB, K = 8, pair 0");
