@@ -81,6 +81,11 @@ The unit tests are listed below.
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
        metric wrap, dwell restart, reset in mid-dwell
+   * - ``unit_qm``
+     - PN9, PN15, PN23 and PN31, inverted data and every bit map, planted
+       errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
+       writes in every cycle of a symbol, forced counter saturation, Eb/N0
+       window rules and arithmetic on synthetic Y_on, reset in traffic
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
@@ -206,14 +211,17 @@ unit is fixed below.
    * - pcpm_vit
      - 4
      - yes
-   * - pcpm_qm, pcpm_cap
-     - 1 each
+   * - pcpm_qm
+     - 1
+     - yes
+   * - pcpm_cap
+     - 1
      - not built
 
-Twenty-eight faults are in the table. Rows M04 to M06 and M22 left it
+Twenty-nine faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
 noncoherent search metric, and M29 to M32 were drawn to make up the shares
-of ``pcpm_nco`` and ``pcpm_ssp``. M02 and M07 are waived and M13 is listed
+of ``pcpm_nco`` and ``pcpm_ssp``. M33 is the share of ``pcpm_qm``. M02 and M07 are waived and M13 is listed
 as a known issue. All three change a reset value with no effect at the
 unit's ports, but neither a kill nor a completed proof was found for them.
 The equivalence proof of the runner is Yosys's equivalence cells with
@@ -228,7 +236,8 @@ The following checks of the requirements are not run by any target yet:
 line and branch coverage and the cover points, formal proofs, the BER of
 the hardware chain against the float model (implementation loss),
 acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate, place and route, and
+per index pair at 30 dB), the Eb/N0 estimate of the hardware chain (the
+model's estimate is checked by ``make analysis``), place and route, and
 gate-level simulation of the netlist.
 
 Known issues

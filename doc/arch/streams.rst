@@ -193,6 +193,7 @@ are listed below. Register fields reach them as ``reg_`` wires named after
 the field, and the one-clock pulses ``reg_qm_cfg_wr``, ``reg_pn_cfg_wr``,
 ``reg_pn_clear``, ``reg_pn_resync``, ``reg_cap_arm``, ``reg_cap_trigger``
 and ``reg_cap_stop`` come in cycle A+1 of the write that causes them.
+``reg_pn_cfg_wr`` comes with a write to PN_CFG, PN_TAPS or PN_LOSS.
 
 .. list-table::
    :header-rows: 1
