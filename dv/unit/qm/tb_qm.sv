@@ -866,6 +866,33 @@ module tb_qm;
     finish_case(name);
   endtask
 
+  // Two fixed windows whose estimates were computed by the reference
+  // model's pcpm_model.qm.estimate with the committed corrections
+  task automatic case_ebn0_model();
+    string name = "fixed windows against the reference model";
+    start_case();
+    qm_write(8);
+    sync_state = ACQ_TRACK;
+    for (int pair = 0; pair < 3; pair += 2) begin
+      reg_index_pair = pair[1:0];
+      pulse(reg_commit);
+      for (int n = 0; n < 256; n++) begin
+        int re;
+        re = 20000 + ((n * 7919) % 4001) - 2000;
+        ssp_dec_valid = 1'b1;
+        ssp_yon_re = sat18((pair == 2) ? -re : re);
+        ssp_yon_im = sat18(((n * 104729) % 6001) - 3000);
+        @(negedge clk);
+        ssp_dec_valid = 1'b0;
+        repeat (rng_range(0, 3)) @(negedge clk);
+      end
+      repeat (14) @(negedge clk);
+      check(qm_ebn0 == ((pair == 2) ? 16'h0F8F : 16'h0F40), $sformatf(
+            "%s: pair %0d reads %h", name, pair, qm_ebn0));
+    end
+    finish_case(name);
+  endtask
+
   task automatic case_ebn0_level();
     int first;
     int second;
@@ -1130,6 +1157,7 @@ module tb_qm;
     case_ebn0_ratio(12, 1, 18.0, 12000.0, "ratio 18 dB, K = 12, pair 1");
     case_ebn0_ratio(10, 2, 9.0, 30000.0, "ratio 9 dB, K = 10, pair 2");
     case_ebn0_ratio(31, 3, 15.0, 25000.0, "ratio 15 dB, K = 31 acts as 16, pair 3");
+    case_ebn0_model();
     case_ebn0_level();
     case_ebn0_rules();
     case_ebn0_extremes();
