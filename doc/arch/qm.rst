@@ -204,7 +204,7 @@ in Q8.8 dB. C is the correction table of section 3.4. Both are constant
 tables in ``pcpm_qm_tables.vh``, written by ``analysis_qm.py --write``.
 
 The largest sums are \|S1\| <= 2^31 and Q <= 2^46 at K = 16, so neither
-sum can wrap. R lies between -16127 and 16382.
+sum can wrap. R lies between -16121 and 13827.
 
 3.4 Correction table and accuracy
 ---------------------------------
@@ -212,10 +212,8 @@ sum can wrap. R lies between -16127 and 16382.
 The correction of each index pair centres the raw error of the mean
 estimate over the Eb/N0 grid that the script runs. The grid runs in 0.5 dB
 steps from 2.5 dB below to 5 dB above the float model's BER 1e-3 point of
-each pair (9.13, 8.00 and 5.78 dB), which covers the BER range 1e-2 to
-1e-6 of the specification. The 1e-6 end itself is not measured by the
-script. The table values and the results of ``make analysis`` at K = 12,
-four windows per point, are listed below.
+each pair (9.13, 8.00 and 5.78 dB). The table values and the results of
+``make analysis`` at K = 12, four windows per point, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -243,7 +241,9 @@ four windows per point, are listed below.
      - 0.78 dB
 
 The lowest grid point of each pair has a BER above 1e-2 in the same run,
-and the highest has no bit error in the run. The mean estimate is within
+and the highest has no bit error in the run. The BER 1e-6 point itself is
+not measured, so the upper end of the specification's range is taken to
+lie below the top of the grid. The mean estimate is within
 the specification's 1 dB at every point. A single window is noisier, and
 at K = 8 its rms error reaches 0.78 dB for {9/16, 10/16}. The window
 error falls with the square root of the window length, so K of 10 or more
