@@ -240,8 +240,9 @@ each pair (9.13, 8.00 and 5.78 dB). The table values and the results of
      - 0.44 dB
      - 0.78 dB
 
-The lowest grid point of each pair has a BER above 1e-2 in the same run,
-and the highest has no bit error in the run. The BER 1e-6 point itself is
+At the lowest grid point of each pair the float model's BER is 2.7e-2 to
+2.9e-2 (100,000 bits, printed by the script), and at the highest the
+chain's tentative decisions show no bit error. The BER 1e-6 point itself is
 not measured, so the upper end of the specification's range is taken to
 lie below the top of the grid. The mean estimate is within
 the specification's 1 dB at every point. A single window is noisier, and

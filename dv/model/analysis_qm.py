@@ -20,6 +20,7 @@ BER_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}   # float 16-state BER 1e-3 points
 BELOW = 2.5                # grid start below the 1e-3 point, dB
 ABOVE = 5.0                # grid end above the 1e-3 point, dB
 STEP = 0.5
+FLOAT_BITS = 100000
 LIMIT_DB = 1.0             # estimate against channel Eb/N0, specification
 TABLE_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl",
                           "include", "pcpm_qm_tables.vh")
@@ -156,11 +157,21 @@ def main():
             print(f"  {ebn0:9.2f} {ber:11.2e} {np.mean(est):9.3f} {error:+7.3f} {worst:+11.3f} "
                   f"{rms8:8.3f}{flag}")
 
+    # the grid must reach down to the float model's BER 1e-2
+    print(f"float 16-state BER at the lowest grid point, {FLOAT_BITS} bits")
+    for pair, point in BER_POINTS.items():
+        low = round(point - BELOW, 2)
+        ber = detect.float_ber(pair, low, FLOAT_BITS, seed=args.seed)
+        above = ber > 1e-2
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} {low:6.2f} dB {ber:10.3e} above 1e-2: {above}")
+        if not above:
+            status = 1
+
     text = table_text(corrections)
     if args.write:
         with open(TABLE_PATH, "w") as handle:
             handle.write(text)
-        print(f"table written to rtl/include/pcpm_qm_tables.vh")
+        print("table written to rtl/include/pcpm_qm_tables.vh")
     elif not args.smoke:
         try:
             with open(TABLE_PATH) as handle:
@@ -170,7 +181,10 @@ def main():
         print(f"committed table matches the generated one: {same}")
         if not same:
             status = 1
-    print(f"verdict: mean estimate within {LIMIT_DB:.1f} dB at every point: {status == 0}")
+    else:
+        print("committed table not checked: the smoke run has other windows")
+    print(f"verdict: mean estimate within {LIMIT_DB:.1f} dB at every point and grid from a BER "
+          f"above 1e-2: {status == 0}")
     return status
 
 
