@@ -558,6 +558,19 @@ def mf_framing_and_commit():
 
 
 @test
+def mf_selected_first():
+    model = mf.MatchedFilter(1)
+    for n in range(8):
+        if n == 4:
+            model.hyp_sel = 1
+        model.sample(300 * n, -200 * n, n % 4, 0)
+    orders = [[(hyp, prev) for hyp, prev, _ in s.sent()] for s in model.symbols]
+    check(orders[0] == [(h, p) for h in (0, 1) for p in range(4)], "hypothesis A first when A is selected")
+    check(orders[1] == [(h, p) for h in (1, 0) for p in range(4)], "hypothesis B first when B is selected")
+    check(model.symbols[1].sent()[0][2] == model.symbols[1].beats[4][2], "beats keep their values")
+
+
+@test
 def mf_decided_pair():
     data, (i, q), model = mf_run(2, 0, 60, 60, ebn0=10.0)
     rng = np.random.default_rng(61)
@@ -576,7 +589,7 @@ def mf_decided_pair():
         for got, shift in ((early, -1), (late, 1), (on, 0)):
             exact = np.sum(x[4 * n + shift:4 * n + shift + 4] * c)
             check(got == (mf.round_saturate(exact.real), mf.round_saturate(exact.imag)), f"shift {shift}")
-        check(on == probe.symbols[n].beats[4 * hyp + (pair >> 2)][2][pair & 3], "on-time from history")
+        check(on == probe.symbols[n].beats[4 * hyp + (pair >> 2)][2][pair & 3], "on-time equals the sent beat")
     probe = mf.MatchedFilter(2)
     for j in range(4 * 40):
         probe.sample(i[j], q[j], j % 4, (j // 4) % 2)

@@ -12,7 +12,7 @@ ROM_AMPLITUDE = 2047
 ROUND_BIAS = 1024
 ROUND_SHIFT = 11
 SAT_LIMIT = 131071
-CORR_HISTORY = 16
+SYMBOL_TABLE = 16
 SAMPLE_HISTORY = 64
 
 
@@ -85,7 +85,12 @@ class Symbol:
     number: int
     base: int
     parity: int
-    beats: list                 # 8 beats of (hyp, prev, [(re, im)] * 4)
+    beats: list                 # 8 beats of (hyp, prev, [(re, im)] * 4), hypothesis A first
+    first: int = 0              # hypothesis sent first
+
+    def sent(self):
+        """The beats in sending order, those of hypothesis `first` ahead."""
+        return self.beats[4 * self.first:4 * self.first + 4] + self.beats[4 - 4 * self.first:8 - 4 * self.first]
 
 
 @dataclass
@@ -93,17 +98,19 @@ class MatchedFilter:
     """Transaction model of pcpm_mf without input-buffer overrun.
 
     Feed samples with sample() and decisions with request(); commit() is a
-    commit strobe in a clock with no sample. Symbols and results are
-    appended to self.symbols and self.results in output order.
+    commit strobe in a clock with no sample, and hyp_sel is sync_hyp_sel
+    when a symbol completes. Symbols and results are appended to
+    self.symbols and self.results in output order.
     """
     index_set: int = 0
+    hyp_sel: int = 0
     samples: dict = field(default_factory=dict)
     index: int = 0
     run: list = field(default_factory=list)
     number: int = 0
     next_tag: int = 0
     symbols: list = field(default_factory=list)
-    history: list = field(default_factory=list)
+    table: list = field(default_factory=list)
     results: list = field(default_factory=list)
     dropped: list = field(default_factory=list)
 
@@ -116,7 +123,7 @@ class MatchedFilter:
         self.run = []
         self.number = 0
         self.next_tag = 0
-        self.history = []
+        self.table = []
 
     def sample(self, i, q, phase, parity):
         n = self.index
@@ -146,11 +153,11 @@ class MatchedFilter:
                 beats.append((hyp, prev, values))
         tag = self.next_tag + ((self.next_tag ^ parity) & 1)
         self.next_tag = tag + 1
-        symbol = Symbol(tag % 256, self.number, base, parity, beats)
+        symbol = Symbol(tag % 256, self.number, base, parity, beats, self.hyp_sel)
         self.number += 1
         self.symbols.append(symbol)
-        self.history.append(symbol)
-        del self.history[:-CORR_HISTORY]
+        self.table.append(symbol)
+        del self.table[:-SYMBOL_TABLE]
 
     def x(self, n):
         if n >= self.index or (n >= 0 and n < self.index - SAMPLE_HISTORY):
@@ -158,20 +165,19 @@ class MatchedFilter:
         return self.samples.get(n, (0, 0))
 
     def request(self, sym_id, pair, phase, hyp):
-        match = [s for s in self.history if s.sym_id == sym_id]
+        match = [s for s in self.table if s.sym_id == sym_id]
         if not match:
             self.dropped.append((sym_id, pair, phase, hyp))
             return None
         symbol = match[-1]
         bank = symbol.parity ^ hyp
         up, u = (pair >> 2) & 3, pair & 3
-        on = symbol.beats[4 * hyp + up][2][u]
         c_re, c_im = self.rom[0][bank, up, u], self.rom[1][bank, up, u]
         taps = {}
-        for name, shift in (("early", -1), ("late", 1)):
+        for name, shift in (("early", -1), ("on", 0), ("late", 1)):
             points = [self.x(symbol.base + k + shift) for k in range(4)]
             taps[name] = correlate([p[0] for p in points], [p[1] for p in points], c_re, c_im)
-        result = (sym_id, phase, on, taps["early"], taps["late"])
+        result = (sym_id, phase, taps["on"], taps["early"], taps["late"])
         self.results.append(result)
         return result
 
