@@ -11,6 +11,8 @@ module pcpm_mf (
     input wire [1:0] reg_index_pair,
     input wire       reg_commit_acq,
 
+    input wire sync_hyp_sel,
+
     input wire        nco_valid,
     input wire [15:0] nco_i,
     input wire [15:0] nco_q,
@@ -51,8 +53,7 @@ module pcpm_mf (
   // ==========================================================================
   localparam integer NUM_LANES = 8;
   localparam integer COEF_W = 12;
-  localparam integer PROD_W = PCPM_SMP_W + COEF_W;
-  localparam integer CPROD_W = PROD_W + 1;
+  localparam integer CPROD_W = PCPM_SMP_W + COEF_W + 1;
   localparam integer ACC_W = CPROD_W + 2;
   localparam integer ROUND_SHIFT = 11;
   localparam integer SHIFT_W = ACC_W - ROUND_SHIFT;
@@ -63,12 +64,13 @@ module pcpm_mf (
   localparam integer SLOT_AW = 4;
   localparam integer NUM_SLOTS = 1 << SLOT_AW;
   localparam integer GROUP_W = 4 * PCPM_CORR_W;
-  localparam integer HIST_WORDS = NUM_SLOTS * 8;
-  localparam integer CTX_W = PCPM_SYMID_W + PCPM_PHASE_W + 2 * PCPM_CORR_W;
+  localparam integer LANES_W = NUM_LANES * PCPM_CORR_W;
+  localparam integer CTX_W = PCPM_SYMID_W + PCPM_PHASE_W;
 
   localparam [1:0] LAST_PHASE = 2'd3;
   localparam [1:0] LAST_CLOCK = 2'd3;
   localparam [2:0] LAST_BEAT = 3'd7;
+  localparam signed [ACC_W-1:0] ROUND_BIAS = 1 <<< (ROUND_SHIFT - 1);
   localparam signed [SHIFT_W-1:0] SAT_POS = (1 <<< (PCPM_CORR_W - 1)) - 1;
   localparam signed [SHIFT_W-1:0] SAT_NEG = -((1 <<< (PCPM_CORR_W - 1)) - 1);
 
@@ -287,10 +289,10 @@ module pcpm_mf (
   // ==========================================================================
   // Lane j at issue clock c serves correlator {bank, prev, cur} = {c, j}, so
   // one issue clock finishes two whole (bank, prev) groups.
-  reg  [           PCPM_SMP_W-1:0] mf_i_s1;
-  reg  [           PCPM_SMP_W-1:0] mf_q_s1;
-  wire [NUM_LANES*PCPM_CORR_W-1:0] mf_sat_re_s5;
-  wire [NUM_LANES*PCPM_CORR_W-1:0] mf_sat_im_s5;
+  reg  [PCPM_SMP_W-1:0] mf_i_s1;
+  reg  [PCPM_SMP_W-1:0] mf_q_s1;
+  wire [   LANES_W-1:0] mf_sat_re_s5;
+  wire [   LANES_W-1:0] mf_sat_im_s5;
 
   always @(posedge clk) begin
     mf_i_s1 <= mf_i_s0;
@@ -302,26 +304,21 @@ module pcpm_mf (
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
       localparam [2:0] LANE_ID = lane;
 
+      reg                       first_s4;
       wire        [ COEF_W-1:0] rom_re;
       wire        [ COEF_W-1:0] rom_im;
-      reg signed  [ COEF_W-1:0] coef_re_s1;
-      reg signed  [ COEF_W-1:0] coef_im_s1;
-      reg signed  [ PROD_W-1:0] prod_rr_s2;
-      reg signed  [ PROD_W-1:0] prod_qi_s2;
-      reg signed  [ PROD_W-1:0] prod_ri_s2;
-      reg signed  [ PROD_W-1:0] prod_qr_s2;
-      reg signed  [CPROD_W-1:0] prod_re_s3;
-      reg signed  [CPROD_W-1:0] prod_im_s3;
+      reg         [ COEF_W-1:0] coef_re_s1;
+      reg         [ COEF_W-1:0] coef_im_s1;
+      wire signed [CPROD_W-1:0] prod_re_s4;
+      wire signed [CPROD_W-1:0] prod_im_s4;
       reg signed  [  ACC_W-1:0] acc_re      [0:3];
       reg signed  [  ACC_W-1:0] acc_im      [0:3];
-      wire signed [  ACC_W-1:0] base_re_s3;
-      wire signed [  ACC_W-1:0] base_im_s3;
-      wire signed [  ACC_W-1:0] sum_re_s3;
-      wire signed [  ACC_W-1:0] sum_im_s3;
-      reg signed  [  SHIFT_W:0] sum_re_s4;
-      reg signed  [  SHIFT_W:0] sum_im_s4;
-      reg signed  [SHIFT_W-1:0] shift_re_s5;
-      reg signed  [SHIFT_W-1:0] shift_im_s5;
+      wire signed [  ACC_W-1:0] base_re_s4;
+      wire signed [  ACC_W-1:0] base_im_s4;
+      wire signed [  ACC_W-1:0] sum_re_s4;
+      wire signed [  ACC_W-1:0] sum_im_s4;
+      reg signed  [SHIFT_W-1:0] round_re_s5;
+      reg signed  [SHIFT_W-1:0] round_im_s5;
 
       // Reference lookup
       pcpm_mf_rom u_rom (
@@ -338,71 +335,85 @@ module pcpm_mf (
         coef_im_s1 <= rom_im;
       end
 
-      // Real products
-      always @(posedge clk) begin
-        prod_rr_s2 <= $signed(mf_i_s1) * coef_re_s1;
-        prod_qi_s2 <= $signed(mf_q_s1) * coef_im_s1;
-        prod_ri_s2 <= $signed(mf_i_s1) * coef_im_s1;
-        prod_qr_s2 <= $signed(mf_q_s1) * coef_re_s1;
-      end
+      // Products
+      pcpm_mf_cmul u_cmul (
+          .clk            (clk),
+          .cmul_i_s1      (mf_i_s1),
+          .cmul_q_s1      (mf_q_s1),
+          .cmul_coef_re_s1(coef_re_s1),
+          .cmul_coef_im_s1(coef_im_s1),
+          .cmul_re_s4     (prod_re_s4),
+          .cmul_im_s4     (prod_im_s4)
+      );
 
-      // Complex sum
-      always @(posedge clk) begin
-        prod_re_s3 <= {prod_rr_s2[PROD_W-1], prod_rr_s2} - {prod_qi_s2[PROD_W-1], prod_qi_s2};
-        prod_im_s3 <= {prod_ri_s2[PROD_W-1], prod_ri_s2} + {prod_qr_s2[PROD_W-1], prod_qr_s2};
-      end
-
-      // Integrate and dump
-      assign base_re_s3 = mf_first_s3 ? {ACC_W{1'b0}} : acc_re[mf_clock_s3];
-      assign base_im_s3 = mf_first_s3 ? {ACC_W{1'b0}} : acc_im[mf_clock_s3];
-      assign sum_re_s3  = base_re_s3 + {{(ACC_W - CPROD_W) {prod_re_s3[CPROD_W-1]}}, prod_re_s3};
-      assign sum_im_s3  = base_im_s3 + {{(ACC_W - CPROD_W) {prod_im_s3[CPROD_W-1]}}, prod_im_s3};
-
-      always @(posedge clk) begin
-        if (mf_valid_s3) begin
-          acc_re[mf_clock_s3] <= sum_re_s3;
-          acc_im[mf_clock_s3] <= sum_im_s3;
+      // Integrate and dump. Every sample takes four issue clocks in order,
+      // so the line of four holds issue clock c of the last sample at its
+      // end when clock c of the next sample arrives. The rounding bias is
+      // the starting value, so the rounded sum is a bit field.
+      // Each lane keeps its own copy of the first flag, which selects the 62
+      // base bits of that lane
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          first_s4 <= 1'b0;
+        end else begin
+          first_s4 <= mf_first_s3;
         end
-        sum_re_s4 <= sum_re_s3[ACC_W-1:ROUND_SHIFT-1];
-        sum_im_s4 <= sum_im_s3[ACC_W-1:ROUND_SHIFT-1];
       end
 
-      // Round half up and saturate
+      assign base_re_s4 = first_s4 ? ROUND_BIAS : acc_re[3];
+      assign base_im_s4 = first_s4 ? ROUND_BIAS : acc_im[3];
+      assign sum_re_s4  = base_re_s4 + {{(ACC_W - CPROD_W) {prod_re_s4[CPROD_W-1]}}, prod_re_s4};
+      assign sum_im_s4  = base_im_s4 + {{(ACC_W - CPROD_W) {prod_im_s4[CPROD_W-1]}}, prod_im_s4};
+
       always @(posedge clk) begin
-        shift_re_s5 <= sum_re_s4[SHIFT_W:1] + {{(SHIFT_W - 1) {1'b0}}, sum_re_s4[0]};
-        shift_im_s5 <= sum_im_s4[SHIFT_W:1] + {{(SHIFT_W - 1) {1'b0}}, sum_im_s4[0]};
+        if (mf_valid_s4) begin
+          acc_re[0] <= sum_re_s4;
+          acc_re[1] <= acc_re[0];
+          acc_re[2] <= acc_re[1];
+          acc_re[3] <= acc_re[2];
+          acc_im[0] <= sum_im_s4;
+          acc_im[1] <= acc_im[0];
+          acc_im[2] <= acc_im[1];
+          acc_im[3] <= acc_im[2];
+        end
+        round_re_s5 <= sum_re_s4[ACC_W-1:ROUND_SHIFT];
+        round_im_s5 <= sum_im_s4[ACC_W-1:ROUND_SHIFT];
       end
 
+      // Saturate
       assign mf_sat_re_s5[lane*PCPM_CORR_W+:PCPM_CORR_W] =
-          (shift_re_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
-          (shift_re_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : shift_re_s5[PCPM_CORR_W-1:0];
+          (round_re_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
+          (round_re_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : round_re_s5[PCPM_CORR_W-1:0];
       assign mf_sat_im_s5[lane*PCPM_CORR_W+:PCPM_CORR_W] =
-          (shift_im_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
-          (shift_im_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : shift_im_s5[PCPM_CORR_W-1:0];
+          (round_im_s5 > SAT_POS) ? SAT_POS[PCPM_CORR_W-1:0] :
+          (round_im_s5 < SAT_NEG) ? SAT_NEG[PCPM_CORR_W-1:0] : round_im_s5[PCPM_CORR_W-1:0];
     end
   endgenerate
 
   // ==========================================================================
-  // Correlation history
+  // Output buffer and symbol table
   // ==========================================================================
-  // Word {slot, bank, prev} holds the four correlations of U(n) = 0..3. The
-  // history is a flat register because synthesis refuses arrays of this size.
-  reg  [HIST_WORDS*GROUP_W-1:0] mf_hist_re;
-  reg  [HIST_WORDS*GROUP_W-1:0] mf_hist_im;
-  reg  [         NUM_SLOTS-1:0] mf_slot_valid;
-  reg  [      PCPM_SYMID_W-1:0] mf_slot_id     [0:NUM_SLOTS-1];
-  reg  [         NUM_SLOTS-1:0] mf_slot_parity;
-  reg  [            SIDX_W-1:0] mf_slot_base   [0:NUM_SLOTS-1];
-  wire [           SLOT_AW-1:0] mf_fin_slot;
-  wire                          mf_sym_done;
+  // Entry c of the buffer holds the two (bank, prev) groups of issue clock c
+  // of the last symbol. The next symbol writes it 5 clocks or more after
+  // the last beat has read it.
+  reg  [     LANES_W-1:0] mf_buf_re      [          0:3];
+  reg  [     LANES_W-1:0] mf_buf_im      [          0:3];
+  reg  [   NUM_SLOTS-1:0] mf_slot_valid;
+  reg  [PCPM_SYMID_W-1:0] mf_slot_id     [0:NUM_SLOTS-1];
+  reg  [   NUM_SLOTS-1:0] mf_slot_parity;
+  reg  [      SIDX_W-1:0] mf_slot_base   [0:NUM_SLOTS-1];
+  wire [     SLOT_AW-1:0] mf_fin_slot;
+  wire                    mf_buf_write;
+  wire                    mf_sym_done;
 
-  assign mf_fin_slot = mf_fin_id[SLOT_AW-1:0];
-  assign mf_sym_done = mf_valid_s5 && mf_final_s5 && (mf_clock_s5 == LAST_CLOCK);
+  assign mf_fin_slot  = mf_fin_id[SLOT_AW-1:0];
+  assign mf_buf_write = mf_valid_s5 && mf_final_s5;
+  assign mf_sym_done  = mf_buf_write && (mf_clock_s5 == LAST_CLOCK);
 
   always @(posedge clk) begin
-    if (mf_valid_s5 && mf_final_s5) begin
-      mf_hist_re[{mf_fin_slot, mf_clock_s5}*(2*GROUP_W)+:2*GROUP_W] <= mf_sat_re_s5;
-      mf_hist_im[{mf_fin_slot, mf_clock_s5}*(2*GROUP_W)+:2*GROUP_W] <= mf_sat_im_s5;
+    if (mf_buf_write) begin
+      mf_buf_re[mf_clock_s5] <= mf_sat_re_s5;
+      mf_buf_im[mf_clock_s5] <= mf_sat_im_s5;
     end
     if (mf_sym_done) begin
       mf_slot_id[mf_fin_slot]   <= mf_fin_id;
@@ -427,12 +438,18 @@ module pcpm_mf (
   // ==========================================================================
   reg                     mf_out_busy;
   reg  [             2:0] mf_out_beat;
-  reg  [     SLOT_AW-1:0] mf_out_slot;
+  reg                     mf_out_first;
   reg                     mf_out_parity;
   reg  [PCPM_SYMID_W-1:0] mf_out_id;
-  wire [     SLOT_AW+2:0] mf_out_word;
+  wire                    mf_out_hyp;
+  wire [             1:0] mf_out_entry;
+  wire [     LANES_W-1:0] mf_out_re;
+  wire [     LANES_W-1:0] mf_out_im;
 
-  assign mf_out_word = {mf_out_slot, mf_out_parity ^ mf_out_beat[2], mf_out_beat[1:0]};
+  assign mf_out_hyp   = mf_out_first ^ mf_out_beat[2];
+  assign mf_out_entry = {mf_out_parity ^ mf_out_hyp, mf_out_beat[1]};
+  assign mf_out_re    = mf_buf_re[mf_out_entry];
+  assign mf_out_im    = mf_buf_im[mf_out_entry];
 
   // A symbol already handed to the output is sent whole even across a
   // commit, because the branch-metric unit frames its input on mf_last.
@@ -440,13 +457,13 @@ module pcpm_mf (
     if (!rst_n) begin
       mf_out_busy   <= 1'b0;
       mf_out_beat   <= 3'd0;
-      mf_out_slot   <= {SLOT_AW{1'b0}};
+      mf_out_first  <= 1'b0;
       mf_out_parity <= 1'b0;
       mf_out_id     <= {PCPM_SYMID_W{1'b0}};
     end else if (mf_sym_done && !reg_commit_acq) begin
       mf_out_busy   <= 1'b1;
       mf_out_beat   <= 3'd0;
-      mf_out_slot   <= mf_fin_slot;
+      mf_out_first  <= sync_hyp_sel;
       mf_out_parity <= mf_fin_parity;
       mf_out_id     <= mf_fin_id;
     end else if (mf_out_busy) begin
@@ -468,11 +485,11 @@ module pcpm_mf (
       mf_valid <= mf_out_busy;
       mf_last  <= mf_out_busy && (mf_out_beat == LAST_BEAT);
       if (mf_out_busy) begin
-        mf_hyp      <= mf_out_beat[2];
+        mf_hyp      <= mf_out_hyp;
         mf_prev_sym <= mf_out_beat[1:0];
         mf_sym_id   <= mf_out_id;
-        mf_corr_re  <= mf_hist_re[mf_out_word*GROUP_W+:GROUP_W];
-        mf_corr_im  <= mf_hist_im[mf_out_word*GROUP_W+:GROUP_W];
+        mf_corr_re  <= mf_out_beat[0] ? mf_out_re[GROUP_W+:GROUP_W] : mf_out_re[0+:GROUP_W];
+        mf_corr_im  <= mf_out_beat[0] ? mf_out_im[GROUP_W+:GROUP_W] : mf_out_im[0+:GROUP_W];
       end
     end
   end
@@ -480,79 +497,68 @@ module pcpm_mf (
   // ==========================================================================
   // Tentative decision requests
   // ==========================================================================
-  reg                     mf_req_valid;
-  reg  [PCPM_SYMID_W-1:0] mf_req_id;
-  reg  [             3:0] mf_req_pair;
-  reg  [PCPM_PHASE_W-1:0] mf_req_phase;
-  reg                     mf_req_hyp;
-  wire                    mf_req_take;
-  wire                    mf_req_drop;
-  wire [     SLOT_AW-1:0] mf_req_slot;
-  wire                    mf_req_hit;
-  wire                    mf_req_bank;
-  wire [     SLOT_AW+2:0] mf_req_word;
-  wire [ PCPM_CORR_W-1:0] mf_req_on_re;
-  wire [ PCPM_CORR_W-1:0] mf_req_on_im;
+  // A request is looked up in the clock it arrives. It starts the
+  // early-late path at once when that is idle and nothing waits, and waits
+  // otherwise. A request whose symbol has left the table (or was flushed)
+  // is dropped here, and the checker flags the overwritten case.
+  wire [SLOT_AW-1:0] mf_tent_slot;
+  wire               mf_tent_hit;
+  wire [  CTX_W-1:0] mf_tent_ctx;
+  wire               mf_tent_take;
+  wire               mf_req_drop;
 
-  reg                     mf_lk_valid;
-  reg  [      SIDX_W-1:0] mf_lk_base;
-  reg                     mf_lk_bank;
-  reg  [             3:0] mf_lk_pair;
-  reg  [       CTX_W-1:0] mf_lk_ctx;
-  wire                    mf_el_busy;
+  reg                mf_wait_valid;
+  reg  [ SIDX_W-1:0] mf_wait_base;
+  reg                mf_wait_bank;
+  reg  [        3:0] mf_wait_pair;
+  reg  [  CTX_W-1:0] mf_wait_ctx;
+  wire               mf_wait_start;
 
-  assign mf_req_take  = mf_req_valid && !mf_el_busy && !mf_lk_valid;
-  assign mf_req_drop  = vit_tent_valid && mf_req_valid && !mf_req_take;
-  assign mf_req_slot  = mf_req_id[SLOT_AW-1:0];
-  assign mf_req_hit   = mf_slot_valid[mf_req_slot] && (mf_slot_id[mf_req_slot] == mf_req_id);
-  assign mf_req_bank  = mf_slot_parity[mf_req_slot] ^ mf_req_hyp;
-  assign mf_req_word  = {mf_req_slot, mf_req_bank, mf_req_pair[3:2]};
-  assign mf_req_on_re = mf_hist_re[{mf_req_word, mf_req_pair[1:0]}*PCPM_CORR_W+:PCPM_CORR_W];
-  assign mf_req_on_im = mf_hist_im[{mf_req_word, mf_req_pair[1:0]}*PCPM_CORR_W+:PCPM_CORR_W];
+  wire               mf_el_busy;
+  wire               mf_el_start;
+  wire [ SIDX_W-1:0] mf_el_base;
+  wire               mf_el_bank;
+  wire [        3:0] mf_el_pair;
+  wire [  CTX_W-1:0] mf_el_ctx;
+
+  assign mf_tent_slot = vit_tent_sym_id[SLOT_AW-1:0];
+  assign mf_tent_hit = mf_slot_valid[mf_tent_slot] && (mf_slot_id[mf_tent_slot] == vit_tent_sym_id);
+  assign mf_tent_ctx = {vit_tent_sym_id, vit_tent_phase};
+  assign mf_tent_take = vit_tent_valid && mf_tent_hit && !reg_commit_acq;
+  assign mf_wait_start = mf_wait_valid && !mf_el_busy;
+  assign mf_req_drop = mf_tent_take && mf_wait_valid && !mf_wait_start;
+
+  assign mf_el_start = mf_wait_start || (mf_tent_take && !mf_wait_valid && !mf_el_busy);
+  assign mf_el_base = mf_wait_valid ? mf_wait_base : mf_slot_base[mf_tent_slot];
+  assign mf_el_bank = mf_wait_valid ? mf_wait_bank : mf_slot_parity[mf_tent_slot] ^ vit_tent_hyp;
+  assign mf_el_pair = mf_wait_valid ? mf_wait_pair : vit_tent_pair;
+  assign mf_el_ctx = mf_wait_valid ? mf_wait_ctx : mf_tent_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_req_valid <= 1'b0;
-      mf_req_id    <= {PCPM_SYMID_W{1'b0}};
-      mf_req_pair  <= 4'd0;
-      mf_req_phase <= {PCPM_PHASE_W{1'b0}};
-      mf_req_hyp   <= 1'b0;
+      mf_wait_valid <= 1'b0;
     end else if (reg_commit_acq) begin
-      mf_req_valid <= 1'b0;
-    end else if (vit_tent_valid && (!mf_req_valid || mf_req_take)) begin
-      mf_req_valid <= 1'b1;
-      mf_req_id    <= vit_tent_sym_id;
-      mf_req_pair  <= vit_tent_pair;
-      mf_req_phase <= vit_tent_phase;
-      mf_req_hyp   <= vit_tent_hyp;
-    end else if (mf_req_take) begin
-      mf_req_valid <= 1'b0;
-    end
-  end
-
-  // A request whose symbol has left the history (or was flushed) is dropped
-  // here. The checker flags the overwritten case.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mf_lk_valid <= 1'b0;
-    end else begin
-      mf_lk_valid <= mf_req_take && mf_req_hit && !reg_commit_acq;
+      mf_wait_valid <= 1'b0;
+    end else if (mf_tent_take && (mf_el_busy || mf_wait_valid) && (!mf_wait_valid || mf_wait_start)) begin
+      mf_wait_valid <= 1'b1;
+    end else if (mf_wait_start) begin
+      mf_wait_valid <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (mf_req_take) begin
-      mf_lk_base <= mf_slot_base[mf_req_slot];
-      mf_lk_bank <= mf_req_bank;
-      mf_lk_pair <= mf_req_pair;
-      mf_lk_ctx  <= {mf_req_id, mf_req_phase, mf_req_on_re, mf_req_on_im};
+    if (mf_tent_take && (!mf_wait_valid || mf_wait_start)) begin
+      mf_wait_base <= mf_slot_base[mf_tent_slot];
+      mf_wait_bank <= mf_slot_parity[mf_tent_slot] ^ vit_tent_hyp;
+      mf_wait_pair <= vit_tent_pair;
+      mf_wait_ctx  <= mf_tent_ctx;
     end
   end
 
   // ==========================================================================
-  // Early and late correlator
+  // Ninth multiplier
   // ==========================================================================
-  wire [CTX_W-1:0] mf_el_ctx;
+  wire [CTX_W-1:0] mf_el_ctx_out;
 
   pcpm_mf_el #(
       .CTX_W(CTX_W)
@@ -565,21 +571,23 @@ module pcpm_mf (
       .el_smp_index(mf_sidx_in),
       .el_smp_i    (nco_i),
       .el_smp_q    (nco_q),
-      .el_start    (mf_lk_valid),
-      .el_base     (mf_lk_base),
-      .el_bank     (mf_lk_bank),
-      .el_pair     (mf_lk_pair),
-      .el_ctx      (mf_lk_ctx),
+      .el_start    (mf_el_start),
+      .el_base     (mf_el_base),
+      .el_bank     (mf_el_bank),
+      .el_pair     (mf_el_pair),
+      .el_ctx      (mf_el_ctx),
       .el_busy     (mf_el_busy),
       .el_valid    (mf_dec_valid),
-      .el_ctx_out  (mf_el_ctx),
+      .el_ctx_out  (mf_el_ctx_out),
+      .el_on_re    (mf_dec_on_re),
+      .el_on_im    (mf_dec_on_im),
       .el_early_re (mf_dec_early_re),
       .el_early_im (mf_dec_early_im),
       .el_late_re  (mf_dec_late_re),
       .el_late_im  (mf_dec_late_im)
   );
 
-  assign {mf_dec_sym_id, mf_dec_phase, mf_dec_on_re, mf_dec_on_im} = mf_el_ctx;
+  assign {mf_dec_sym_id, mf_dec_phase} = mf_el_ctx_out;
 
   // ==========================================================================
   // Overrun event

@@ -357,6 +357,7 @@ module pcpm_top #(
       .rst_n            (dp_rst_n),
       .reg_index_pair   (reg_index_pair),
       .reg_commit_acq   (reg_commit_acq),
+      .sync_hyp_sel     (sync_hyp_sel),
       .nco_valid        (nco_valid),
       .nco_i            (nco_i),
       .nco_q            (nco_q),

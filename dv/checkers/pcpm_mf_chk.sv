@@ -20,11 +20,14 @@ module pcpm_mf_chk #(
     input logic [          1:0] mf_prev_sym,
     input logic                 mf_hyp,
     input logic [          7:0] mf_sym_id,
-    input logic                 mf_req_take,
+    input logic                 sync_hyp_sel,
+    input logic                 mf_buf_write,
+    input logic                 mf_out_busy,
+    input logic                 vit_tent_valid,
+    input logic [          7:0] vit_tent_sym_id,
     input logic [NUM_SLOTS-1:0] mf_slot_valid,
-    input logic [          7:0] mf_req_slot_id,
-    input logic [          7:0] mf_req_id,
-    input logic [          3:0] mf_req_slot
+    input logic [          7:0] mf_tent_slot_id,
+    input logic [          3:0] mf_tent_slot
 );
 
   // --------------------------------------------------------------------------
@@ -48,21 +51,39 @@ module pcpm_mf_chk #(
   // --------------------------------------------------------------------------
   logic [2:0] beat;
   logic [7:0] burst_id;
+  logic       burst_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat     <= 3'd0;
-      burst_id <= 8'd0;
+      beat        <= 3'd0;
+      burst_id    <= 8'd0;
+      burst_first <= 1'b0;
     end else if (mf_valid) begin
       beat <= beat + 3'd1;
-      if (beat == 3'd0) burst_id <= mf_sym_id;
+      if (beat == 3'd0) begin
+        burst_id    <= mf_sym_id;
+        burst_first <= mf_hyp;
+      end
     end
   end
 
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mf_valid |-> (mf_hyp == beat[2]) && (mf_prev_sym == beat[1:0]) && (mf_last == (beat == 3'd7)))
+      (mf_valid && beat != 3'd0) |->
+      (mf_hyp == (burst_first ^ beat[2])) && (mf_prev_sym == beat[1:0]) && (mf_last == (beat == 3'd7)))
   else $error("pcpm_mf: beat %0d out of order", beat);
+
+  a_beat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mf_valid && beat == 3'd0) |-> (mf_prev_sym == 2'd0) && !mf_last)
+  else $error("pcpm_mf: first beat out of order");
+
+  a_selected_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mf_valid && beat == 3'd0) |-> (mf_hyp == $past(
+      sync_hyp_sel, 2
+  )))
+  else $error("pcpm_mf: hypothesis %0d sent first against the selection", mf_hyp);
 
   a_burst_whole :
   assert property (@(posedge clk) disable iff (!rst_n) (mf_valid && !mf_last) |=> mf_valid)
@@ -73,15 +94,22 @@ module pcpm_mf_chk #(
       (mf_valid && beat != 3'd0) |-> (mf_sym_id == burst_id))
   else $error("pcpm_mf: symbol tag changed inside a burst");
 
+  a_buffer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_buf_write |-> !mf_out_busy)
+  else $error("pcpm_mf: output buffer written while a symbol is sent");
+
   // --------------------------------------------------------------------------
-  // Correlation history
+  // Symbol table
   // --------------------------------------------------------------------------
   a_slot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mf_req_take && mf_slot_valid[mf_req_slot]) |-> (mf_req_slot_id == mf_req_id))
+      (vit_tent_valid && !reg_commit_acq && mf_slot_valid[mf_tent_slot])
+      |-> (mf_tent_slot_id == vit_tent_sym_id))
   else
     $error(
-        "pcpm_mf: decision for symbol %0d found slot overwritten by %0d", mf_req_id, mf_req_slot_id
+        "pcpm_mf: decision for symbol %0d found slot overwritten by %0d",
+        vit_tent_sym_id,
+        mf_tent_slot_id
     );
 
 endmodule
@@ -120,25 +148,28 @@ module pcpm_mf_el_chk #(
 endmodule
 
 bind pcpm_mf pcpm_mf_chk u_mf_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .reg_commit_acq(reg_commit_acq),
-    .nco_valid     (nco_valid),
-    .mf_fifo_count (mf_fifo_count),
-    .mf_fifo_full  (mf_fifo_full),
-    .mf_fifo_pop   (mf_fifo_pop),
-    .mf_fifo_empty (mf_fifo_empty),
-    .mf_ev_overrun (mf_ev_overrun),
-    .mf_valid      (mf_valid),
-    .mf_last       (mf_last),
-    .mf_prev_sym   (mf_prev_sym),
-    .mf_hyp        (mf_hyp),
-    .mf_sym_id     (mf_sym_id),
-    .mf_req_take   (mf_req_take),
-    .mf_slot_valid (mf_slot_valid),
-    .mf_req_slot_id(mf_slot_id[mf_req_slot]),
-    .mf_req_id     (mf_req_id),
-    .mf_req_slot   (mf_req_slot)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .reg_commit_acq (reg_commit_acq),
+    .nco_valid      (nco_valid),
+    .mf_fifo_count  (mf_fifo_count),
+    .mf_fifo_full   (mf_fifo_full),
+    .mf_fifo_pop    (mf_fifo_pop),
+    .mf_fifo_empty  (mf_fifo_empty),
+    .mf_ev_overrun  (mf_ev_overrun),
+    .mf_valid       (mf_valid),
+    .mf_last        (mf_last),
+    .mf_prev_sym    (mf_prev_sym),
+    .mf_hyp         (mf_hyp),
+    .mf_sym_id      (mf_sym_id),
+    .sync_hyp_sel   (sync_hyp_sel),
+    .mf_buf_write   (mf_buf_write),
+    .mf_out_busy    (mf_out_busy),
+    .vit_tent_valid (vit_tent_valid),
+    .vit_tent_sym_id(vit_tent_sym_id),
+    .mf_slot_valid  (mf_slot_valid),
+    .mf_tent_slot_id(mf_slot_id[mf_tent_slot]),
+    .mf_tent_slot   (mf_tent_slot)
 );
 
 bind pcpm_mf_el pcpm_mf_el_chk u_el_chk (

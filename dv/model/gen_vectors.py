@@ -238,26 +238,36 @@ def nco_replay(path, out):
 # ----------------------------------------------------------------------------
 @generator("mf")
 def mf_generate(out, seed, length):
-    """Noisy derotated samples, a broken run, commits and decision requests.
+    """Noisy derotated samples, a broken run, commits, decision requests and
+    a change of the selected hypothesis.
 
     A request for symbol n follows the first sample of symbol n + 3, and the
     commits follow a gap after the last complete symbol, so the stream has
     one outcome whatever the sample spacing of the testbench (at least 4
-    clocks, commit at least 32 clocks after the previous sample).
+    clocks, commit at least 32 clocks after the previous sample). A change
+    of the selected hypothesis comes just before the first sample of a
+    symbol, and the testbench applies it after the previous symbol's beats
+    have started.
     """
     rng = np.random.default_rng(seed)
     rows = []
+    hyp_sel = 0
     for index_set in range(3):
         symbols = max(64, length // 12)
+        switches = {int(0.4 * symbols): 1 - hyp_sel, int(0.7 * symbols): hyp_sel}
         data = cpm.random_symbols(symbols, rng)
         i, q, phase, parity = stimulus.derotated_samples(data, index_set, index_set % 2, 8192, 8.0, rng,
                                                          phase=2 * np.pi * rng.random())
         phase = phase.copy()
         phase[4 * (symbols // 3) + 2] = 3
-        model = mf.MatchedFilter(index_set)
+        model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
         rows.append(("P", index_set))
         requested = set()
         for j in range(len(i)):
+            if j % 4 == 0 and j // 4 in switches:
+                hyp_sel = switches[j // 4]
+                model.hyp_sel = hyp_sel
+                rows.append(("H", hyp_sel))
             rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j])))
             model.sample(i[j], q[j], phase[j], parity[j])
             if phase[j] == 0 and len(model.symbols) >= 3 and model.symbols[-3].number not in requested:
@@ -266,8 +276,11 @@ def mf_generate(out, seed, length):
                 n = target.base // 4
                 pair = 4 * int(data[max(n - 1, 0)]) + int(data[n])
                 rows.append(("R", target.sym_id, pair, int(rng.integers(0, 16)), int(rng.integers(0, 2))))
+        hyp_sel = 1 - hyp_sel
+        model.hyp_sel = hyp_sel
+        rows.append(("H", hyp_sel))
     path = os.path.join(out, "mf_in.txt")
-    write_lines(path, "P set (index pair, with a commit) | C commit | S i q phase parity | "
+    write_lines(path, "P set (index pair, with a commit) | C commit | H sync_hyp_sel | S i q phase parity | "
                       "R sym_id pair phase hyp", rows)
     return [path]
 
@@ -277,12 +290,13 @@ def mf_replay(path, out):
     beats, results = [], []
     model = None
     index_set = 0
+    hyp_sel = 0
 
     def flush():
         if model is None:
             return
         for s in model.symbols:
-            for hyp, prev, values in s.beats:
+            for hyp, prev, values in s.sent():
                 beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair))
         for sym_id, tag, on, early, late in model.results:
             results.append((index_set, sym_id, tag) + on + early + late)
@@ -291,16 +305,20 @@ def mf_replay(path, out):
         if row[0] == "P":
             flush()
             index_set = int(row[1])
-            model = mf.MatchedFilter(index_set)
+            model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
         elif row[0] == "C":
             flush()
-            model = mf.MatchedFilter(index_set)
+            model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
+        elif row[0] == "H":
+            hyp_sel = int(row[1])
+            model.hyp_sel = hyp_sel
         elif row[0] == "S":
             model.sample(*(int(v) for v in row[1:]))
         else:
             model.request(*(int(v) for v in row[1:]))
     flush()
-    write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3", beats)
+    write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3 "
+                                                   "(in sending order)", beats)
     write_lines(os.path.join(out, "mf_dec.txt"),
                 "set sym_id phase on_re on_im early_re early_im late_re late_im", results)
     write_lines(os.path.join(out, "mf_rom.txt"), "address re im",

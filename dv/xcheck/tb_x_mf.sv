@@ -16,6 +16,7 @@ module tb_x_mf;
   logic        rst_n;
   logic [ 1:0] reg_index_pair = '0;
   logic        reg_commit_acq = 1'b0;
+  logic        sync_hyp_sel = 1'b0;
   logic        nco_valid = 1'b0;
   logic [15:0] nco_i = '0;
   logic [15:0] nco_q = '0;
@@ -123,7 +124,8 @@ module tb_x_mf;
       end else begin
         automatic bit ok = 1'b1;
         automatic int e[12] = beat_row[beat_seen];
-        if (mf_hyp !== e[2][0] || mf_prev_sym !== e[3][1:0] || mf_last !== (e[2] == 1 && e[3] == 3)) ok = 1'b0;
+        // eight rows per symbol, in sending order
+        if (mf_hyp !== e[2][0] || mf_prev_sym !== e[3][1:0] || mf_last !== (beat_seen % 8 == 7)) ok = 1'b0;
         if (check_tags && mf_sym_id !== beat_tag[beat_seen][7:0]) ok = 1'b0;
         sent_tag[e[0]][e[1]] = mf_sym_id;
         for (int u = 0; u < 4; u++)
@@ -197,6 +199,11 @@ module tb_x_mf;
           @(posedge clk);
           reg_commit_acq <= 1'b0;
           idle(4);
+        end
+        // after the beats of the symbol before have started
+        "H": begin
+          idle(24);
+          sync_hyp_sel <= a[0];
         end
         "S": begin
           nco_valid <= 1'b1;

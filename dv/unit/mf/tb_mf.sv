@@ -22,6 +22,7 @@ module tb_mf;
   logic        rst_n = 1'b0;
   logic [ 1:0] reg_index_pair = 2'd0;
   logic        reg_commit_acq = 1'b0;
+  logic        sync_hyp_sel = 1'b0;
   logic        nco_valid = 1'b0;
   logic [15:0] nco_i = '0;
   logic [15:0] nco_q = '0;
@@ -58,6 +59,7 @@ module tb_mf;
       .rst_n          (rst_n),
       .reg_index_pair (reg_index_pair),
       .reg_commit_acq (reg_commit_acq),
+      .sync_hyp_sel   (sync_hyp_sel),
       .nco_valid      (nco_valid),
       .nco_i          (nco_i),
       .nco_q          (nco_q),
@@ -182,6 +184,8 @@ module tb_mf;
   sym_t  m_expect[$];
   sym_t  m_done[int];
   dec_t  m_dec_expect[$];
+  longint dec_sent_cycle[$];
+  int    dec_latency_bad = 0;
   int    m_beat;
   longint m_ignore_until = 0;
   bit    m_head_optional = 0;
@@ -225,6 +229,7 @@ module tb_mf;
     m_count = 0;
     m_done.delete();
     m_dec_expect.delete();
+    dec_sent_cycle.delete();
   endfunction
 
   function automatic void model_reset();
@@ -269,8 +274,7 @@ module tb_mf;
     int   bank = s.parity ^ hyp;
     d.id = id;
     d.phase = phase;
-    d.on_re = s.re[bank][pair];
-    d.on_im = s.im[bank][pair];
+    correlate(m_set, bank, pair, s.base, d.on_re, d.on_im);
     correlate(m_set, bank, pair, s.base - 1, d.early_re, d.early_im);
     correlate(m_set, bank, pair, s.base + 1, d.late_re, d.late_im);
     return d;
@@ -287,6 +291,18 @@ module tb_mf;
   int symbols_seen = 0;
   int overruns = 0;
   int decisions_seen = 0;
+  int beats_b_first = 0;
+  bit check_dec_latency = 0;
+
+  // The hypothesis sent first is sync_hyp_sel two clocks before the burst
+  bit sel_d1 = 0;
+  bit sel_d2 = 0;
+  bit m_first = 0;
+
+  always @(posedge clk) begin
+    sel_d1 <= sync_hyp_sel;
+    sel_d2 <= sel_d1;
+  end
 
   function automatic int part(logic [71:0] v, int u);
     return int'($signed(v[18*u+:18]));
@@ -305,8 +321,12 @@ module tb_mf;
       return;
     end
     s = m_expect[0];
+    if (m_beat == 0) begin
+      m_first = sel_d2;
+      if (m_first) beats_b_first++;
+    end
     bank = s.parity ^ mf_hyp;
-    ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == m_beat[2]) && (mf_prev_sym == m_beat[1:0]);
+    ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == (m_first ^ m_beat[2])) && (mf_prev_sym == m_beat[1:0]);
     ok &= (mf_last == (m_beat == 7));
     for (int u = 0; u < 4; u++) begin
       beat_re[mf_hyp][mf_prev_sym*4+u] = part(mf_corr_re, u);
@@ -349,6 +369,10 @@ module tb_mf;
       return;
     end
     d = m_dec_expect.pop_front();
+    if (dec_sent_cycle.size() > 0) begin
+      automatic longint latency = cycle - dec_sent_cycle.pop_front();
+      if (check_dec_latency && latency != 18) dec_latency_bad++;
+    end
     got = '{
         $signed(mf_dec_on_re),
         $signed(mf_dec_on_im),
@@ -406,18 +430,20 @@ module tb_mf;
   sched_t dec_sched     [$];
   int     dec_depth = 0;
   int     dec_extra = 0;
+  int     dec_hyp = -1;
 
   longint done_cycle    [int];
 
   // Symbol j has just been delivered; the decision for j-D is then due at
-  // the latest latency the history is sized for, less a little jitter.
+  // the latest latency of the trellis that the history is sized for
+  // (38 + D clocks after the last sample of j), less a little jitter.
   function automatic void schedule_decision(int count);
     sched_t e;
     int id = (count - 1) % 256;
     done_cycle[id] = cycle;
     if (dec_depth == 0 || count - 1 < dec_depth) return;
     e.id  = (count - 1 - dec_depth) % 256;
-    e.due = done_cycle[e.id] + 4 * (4 * dec_depth + 18) + dec_extra - $urandom_range(0, 3);
+    e.due = cycle + 38 + dec_depth + dec_extra - $urandom_range(0, 3);
     dec_sched.push_back(e);
   endfunction
 
@@ -429,8 +455,9 @@ module tb_mf;
       automatic sched_t e = dec_sched.pop_front();
       automatic int pair = $urandom_range(0, 15);
       automatic int phase = $urandom_range(0, 15);
-      automatic bit hyp = $urandom_range(0, 1);
+      automatic bit hyp = (dec_hyp < 0) ? $urandom_range(0, 1) : dec_hyp[0];
       if (m_done.exists(e.id)) begin
+        dec_sent_cycle.push_back(cycle);
         vit_tent_valid  <= 1'b1;
         vit_tent_sym_id <= e.id[7:0];
         vit_tent_pair   <= pair[3:0];
@@ -597,6 +624,60 @@ module tb_mf;
     check(m_dec_expect.size() == 0, $sformatf("DR-05 D=%0d: decisions missing", depth));
   endtask
 
+  // B selected at the top rate with D = 4: beats of B first, and each result
+  // 18 clocks after its request
+  task automatic test_selected_b();
+    int decisions_before;
+    int b_before;
+    reg_index_pair = 2'd1;
+    m_set = 1;
+    do_reset();
+    sync_hyp_sel = 1'b1;
+    dec_depth = 4;
+    dec_hyp = 1;
+    check_dec_latency = 1;
+    dec_latency_bad = 0;
+    decisions_before = decisions_seen;
+    b_before = beats_b_first;
+    random_symbols(300, 2, 0);
+    drain(200);
+    check(beats_b_first - b_before == 300, $sformatf(
+          "B selected: %0d of 300 symbols sent B first", beats_b_first - b_before));
+    check(decisions_seen - decisions_before >= 295, $sformatf(
+          "B selected D=4: %0d decisions out", decisions_seen - decisions_before));
+    check(dec_latency_bad == 0, $sformatf(
+          "B selected D=4: %0d results not 18 clocks after the request", dec_latency_bad));
+    check(m_dec_expect.size() == 0, "B selected D=4: decisions missing");
+    dec_depth = 0;
+    dec_hyp = -1;
+    check_dec_latency = 0;
+    sync_hyp_sel = 1'b0;
+  endtask
+
+  // The selection changes at random clocks, also inside bursts
+  task automatic test_selection_changes();
+    int b_before;
+    reg_index_pair = 2'd2;
+    m_set = 2;
+    do_reset();
+    b_before  = beats_b_first;
+    dec_depth = 2;
+    fork
+      random_symbols(200, 1, 1);
+      repeat (150) begin
+        drain($urandom_range(1, 30));
+        sync_hyp_sel <= ~sync_hyp_sel;
+      end
+    join
+    drain(200);
+    dec_depth = 0;
+    sync_hyp_sel = 1'b0;
+    check(m_expect.size() == 0, "selection changes: symbols missing");
+    check(m_dec_expect.size() == 0, "selection changes: decisions missing");
+    check(beats_b_first - b_before > 20 && beats_b_first - b_before < 180, $sformatf(
+          "selection changes: %0d of 200 symbols sent B first", beats_b_first - b_before));
+  endtask
+
   task automatic test_reset_mid_traffic();
     reg_index_pair = 2'd1;
     m_set = 1;
@@ -741,6 +822,10 @@ module tb_mf;
     if (only == "all" || only == "decisions") begin
       test_decisions(1);
       test_decisions(4);
+    end
+    if (only == "all" || only == "selected") begin
+      test_selected_b();
+      test_selection_changes();
     end
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "commit") test_commit();
