@@ -24,6 +24,7 @@ endtask
 task automatic run_link(pcpm_link_t link, bit overflow_allowed = 0, bit errors_allowed = 0);
   bit [31:0]       status;
   longint unsigned budget;
+  int              want_hyp;
 
   link   = link_overrides(link);
   budget = link_budget(link);
@@ -53,6 +54,10 @@ task automatic run_link(pcpm_link_t link, bit overflow_allowed = 0, bit errors_a
         $sformatf("frame LOCK at symbol %0d of a cold start, 6,000 allowed", frame_lock_symbol));
   check(status[7:6] == PCPM_FRM_LOCK, $sformatf("frame state %0d at the end", status[7:6]));
   check(status[2:0] == PCPM_ACQ_TRACK, $sformatf("acquisition state %0d at the end", status[2:0]));
+  // +HYP: the hypothesis that must be selected at the end (0 for A, 1 for B)
+  if ($value$plusargs("HYP=%d", want_hyp))
+    check(status[PCPM_ST_HYP_SEL] == want_hyp[0],
+          $sformatf("hypothesis %0d selected at the end, %0d wanted", status[PCPM_ST_HYP_SEL], want_hyp));
   host.read_check(PCPM_A_IRQ_STATUS, 32'h5, 32'h5, "LOCK and FRAME_LOCK interrupts");
   check(irq === 1'b1, "irq high with enabled events pending");
   if (!errors_allowed)

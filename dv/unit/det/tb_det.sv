@@ -1210,6 +1210,26 @@ module tb_det;
     end_case(name, errors_start);
   endtask
 
+  // The matched filter sends the selected hypothesis first, also when it is B
+  task automatic case_spacing_b();
+    int errors_start;
+    string name;
+    name         = "DR-05 B selected first, D 4, 16 and 15 clock symbols";
+    errors_start = errors;
+    noise_sigma  = 2000.0;
+    carrier_deg  = 0.0;
+    reset_all(1, 64, 4, 100, 1, 1);
+    drive_order = 2;
+    send_run(1000, 2, 1);
+    drive_order = 0;
+    check_segments(name, 96);
+    checks++;
+    if (got_seg.size() != 1 || got_seg[0].size() < 1000 - 64 - 32 - 32) begin
+      fail($sformatf("%s: %0d symbols decoded", name, got_seg.size() ? got_seg[0].size() : 0));
+    end
+    end_case(name, errors_start);
+  endtask
+
   task automatic case_tb_commit();
     int errors_start;
     int start1;
@@ -1515,6 +1535,7 @@ module tb_det;
     for (int pair = 0; pair < 3; pair++) case_wrong_phase(pair);
     case_resolver_saturation();
     case_spacing();
+    case_spacing_b();
     case_tb_commit();
     case_acq_commit();
     case_reset_mid_traffic();
