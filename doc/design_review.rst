@@ -67,11 +67,10 @@ The findings of the first review are listed below.
        latency at the top rate.
      - serious
      - A 64-sample history, sized for D = 4, with every read asserted inside
-       it.
-     - ``unit_mf`` (decisions at D = 1 and 4), ``top_e2e_d1``,
-       ``top_e2e_d4``
-     - unit and ``top_e2e_d4`` pass, ``top_e2e_d1`` known issue (late
-       lock)
+       it, and the selected hypothesis sent first by the matched filter.
+     - ``unit_mf`` (decisions at D = 1 and 4, hypothesis B selected at
+       D = 4), ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
+     - all pass
    * - DR-06
      - A single retry in LOST could push relock past 3,000 symbols.
      - serious

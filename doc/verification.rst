@@ -60,7 +60,9 @@ The unit tests are listed below.
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
-       D = 1 and 4 at the top rate, reset and commit in traffic
+       D = 1 and 4 at the top rate, hypothesis B selected at D = 4 with
+       the result latency, selection changes in traffic, reset and commit
+       in traffic
    * - ``unit_det``
      - partition unit and trellis: all index pairs, traceback depth 32, 64
        and 96, tentative depth 1 to 4, constant, alternating and random
@@ -121,6 +123,9 @@ chain to acquire and hold lock.
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
+   * - ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
+     - the top rate at tentative depths 1 and 4, and at depth 4 with
+       hypothesis B selected at the end (``+HYP=1``)
    * - ``top_e2e_gaps``, ``top_e2e_hold``
      - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
        at 4.0 samples per symbol and +-100 ppm
@@ -242,16 +247,10 @@ not fail them. Further weaknesses found by reasoning are listed below.
   lock carry 8 to 13 wrong bytes each and pair {4/16,5/16} reads 1.49e-3
   at its float point + 0.4 dB, so the link is not settled when frame lock
   is declared. Counting from 3,000 symbols after lock passes on that seed.
-* The matched filter always sends hypothesis A's beats first, so when B is
-  selected its tentative decision comes 4 clocks later than the trellis
-  chapter's "selected hypothesis first" rule intends. The two chapters
-  disagree on this point.
 * A cut of an open frame acts at once while the byte packer runs 64 bits
   behind, so up to 8 bytes of a frame that has fully arrived are lost to a
   cut.
 * The AGC needs over 4,000 symbols to settle from a -20 dB step at the
   default decay shift.
-* The matched filter keeps the on-time correlations of 16 symbols (18.4
-  kbit of flops) to avoid recomputing the decided one.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.

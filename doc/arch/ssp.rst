@@ -312,11 +312,12 @@ strobe is high to the clock in which the output strobe is high.
    * - ``mf_dec_valid`` to ``ssp_dec_valid``
      - 10
 
-With the eight beats of a symbol on consecutive clocks from clock t,
-hypothesis A is issued at t + 12 and B at t + 16, so both ACS passes of a
-symbol finish by t + 20. The unit sustains one symbol every 15 clocks and
-every 16 clocks for any length of time. A decided pair can be taken in every
-clock.
+With the eight beats of a symbol on consecutive clocks from clock t, the
+hypothesis sent first (the selected one) is issued at t + 12 and the other
+at t + 16, so both ACS passes of a symbol finish by t + 20. Either order of
+the two hypotheses is accepted. The unit sustains one symbol every 15 clocks
+and every 16 clocks for any length of time. A decided pair can be taken in
+every clock.
 
 The pipeline stages of the label rotator are listed below.
 

@@ -59,8 +59,8 @@ The stream signals are listed in the table below.
      - One beat carries the four correlations Z(U(n-1) = ``mf_prev_sym``,
        U(n) = 0..3) of hypothesis ``mf_hyp``, element U(n) in bits
        ``[18*U(n) +: 18]``. A symbol produces eight beats, the four of
-       hypothesis A in ``mf_prev_sym`` order and then those of hypothesis B.
-       ``mf_last`` marks the eighth beat.
+       the selected hypothesis (``sync_hyp_sel``) in ``mf_prev_sym`` order
+       and then those of the other. ``mf_last`` marks the eighth beat.
    * - ``mf_sym_id``
      - 8
      - Symbol tag, counting matched-filter symbols modulo 256. Bit 0
