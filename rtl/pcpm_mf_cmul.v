@@ -30,9 +30,9 @@ module pcpm_mf_cmul (
   // ==========================================================================
   // Partial products
   // ==========================================================================
-  // A full 16 x 12 product misses the clock at the slow corner, so the
-  // signed high byte and the unsigned low byte of the sample are multiplied
-  // in one stage and added in the next.
+  // A full 16 x 12 product leaves no time for wires in one clock at the
+  // slow corner, so the signed high byte and the unsigned low byte of the
+  // sample are multiplied in one stage and added in the next.
   wire signed [HALF_W-1:0] cmul_i_hi = cmul_i_s1[PCPM_SMP_W-1:HALF_W];
   wire signed [  HALF_W:0] cmul_i_lo = {1'b0, cmul_i_s1[HALF_W-1:0]};
   wire signed [HALF_W-1:0] cmul_q_hi = cmul_q_s1[PCPM_SMP_W-1:HALF_W];
