@@ -185,6 +185,7 @@ module tb_mf;
   sym_t  m_done[int];
   dec_t  m_dec_expect[$];
   longint dec_sent_cycle[$];
+  int    sent_ids[$];
   int    dec_latency_bad = 0;
   int    m_beat;
   longint m_ignore_until = 0;
@@ -230,6 +231,7 @@ module tb_mf;
     m_done.delete();
     m_dec_expect.delete();
     dec_sent_cycle.delete();
+    sent_ids.delete();
   endfunction
 
   function automatic void model_reset();
@@ -324,6 +326,7 @@ module tb_mf;
     if (m_beat == 0) begin
       m_first = sel_d2;
       if (m_first) beats_b_first++;
+      schedule_decision(s.id);
     end
     bank = s.parity ^ mf_hyp;
     ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == (m_first ^ m_beat[2])) && (mf_prev_sym == m_beat[1:0]);
@@ -432,18 +435,15 @@ module tb_mf;
   int     dec_extra = 0;
   int     dec_hyp = -1;
 
-  longint done_cycle    [int];
-
-  // Symbol j has just been delivered; the decision for j-D is then due at
-  // the latest latency of the trellis that the history is sized for
-  // (38 + D clocks after the last sample of j), less a little jitter.
-  function automatic void schedule_decision(int count);
+  // The first beat of symbol j has just come; as in the trellis, the
+  // decision for j-D follows the last beat of the first hypothesis by
+  // 9 + 11 + D clocks, less a little jitter.
+  function automatic void schedule_decision(int id);
     sched_t e;
-    int id = (count - 1) % 256;
-    done_cycle[id] = cycle;
-    if (dec_depth == 0 || count - 1 < dec_depth) return;
-    e.id  = (count - 1 - dec_depth) % 256;
-    e.due = cycle + 38 + dec_depth + dec_extra - $urandom_range(0, 3);
+    sent_ids.push_back(id);
+    if (dec_depth == 0 || sent_ids.size() <= dec_depth) return;
+    e.id  = sent_ids[sent_ids.size()-1-dec_depth];
+    e.due = cycle + 23 + dec_depth + dec_extra - $urandom_range(0, 3);
     dec_sched.push_back(e);
   endfunction
 
@@ -499,7 +499,6 @@ module tb_mf;
   // Random samples in whole symbols, with a gap pattern per sample.
   task automatic random_symbols(int count, int gap_mode, int first_parity);
     for (int n = 0; n < count; n++) begin
-      int count_before = m_count;
       for (int k = 0; k < 4; k++) begin
         int gap;
         case (gap_mode)
@@ -515,7 +514,6 @@ module tb_mf;
         endcase
         send_at(gap, $urandom_range(0, 65535) - 32768, $urandom_range(0, 65535) - 32768, k,
                 (n + first_parity) % 2);
-        if (k == 3 && m_count != count_before) schedule_decision(m_count);
       end
     end
   endtask
@@ -678,6 +676,48 @@ module tb_mf;
           "selection changes: %0d of 200 symbols sent B first", beats_b_first - b_before));
   endtask
 
+  // Age of the oldest sample read for each request, against the bound of
+  // the matched-filter chapter for D = 4 with every sample in a symbol
+  int max_first_age = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_el.el_busy && dut.u_el.el_step_s0 == 4'd0) begin
+      automatic int age = 8'(dut.mf_sidx_in - dut.u_el.el_rd_index_s0);
+      if (age > max_first_age) max_first_age = age;
+    end
+  end
+
+  // Bursts 2 clocks apart fill the input buffer to 14 samples, so the
+  // symbols and their decisions wait in it, at D = 4
+  task automatic test_backlog();
+    int decisions_before;
+    int before_ovr;
+    reg_index_pair = 2'd0;
+    m_set = 0;
+    do_reset();
+    dec_depth = 4;
+    max_first_age = 0;
+    decisions_before = decisions_seen;
+    before_ovr = overruns;
+    for (int n = 0; n < 240; n++) begin
+      for (int k = 0; k < 4; k++) begin
+        automatic int i = $urandom_range(0, 65535) - 32768;
+        automatic int q = $urandom_range(0, 65535) - 32768;
+        send_at((n % 14 < 7) ? 2 : 6, i, q, k, n % 2);
+      end
+    end
+    drain(200);
+    dec_depth = 0;
+    check(overruns == before_ovr, "backlog: overrun below the buffer bound");
+    check(decisions_seen - decisions_before >= 230, $sformatf(
+          "backlog: %0d decisions out", decisions_seen - decisions_before));
+    check(m_dec_expect.size() == 0, "backlog: decisions missing");
+    check(m_expect.size() == 0, "backlog: symbols missing");
+    $display("backlog: oldest first read at age %0d of 64", max_first_age);
+    check(max_first_age > 40 && max_first_age <= 48, $sformatf(
+          "backlog: oldest first read at age %0d, bound 48", max_first_age));
+  endtask
+
   task automatic test_reset_mid_traffic();
     reg_index_pair = 2'd1;
     m_set = 1;
@@ -823,6 +863,7 @@ module tb_mf;
       test_decisions(1);
       test_decisions(4);
     end
+    if (only == "all" || only == "backlog") test_backlog();
     if (only == "all" || only == "selected") begin
       test_selected_b();
       test_selection_changes();
