@@ -62,7 +62,8 @@ The unit tests are listed below.
        16-clock symbols with 15-clock intervals, overload, decisions at
        D = 1 and 4 at the top rate and with 14 samples queued in the
        input buffer, hypothesis B selected at D = 4 with the result
-       latency, selection changes in traffic, reset and commit in traffic
+       latency, a waiting and a dropped request, selection changes in
+       traffic, reset and commit in traffic
    * - ``unit_det``
      - partition unit and trellis: all index pairs, traceback depth 32, 64
        and 96, tentative depth 1 to 4, constant, alternating and random

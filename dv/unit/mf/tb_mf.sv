@@ -362,11 +362,14 @@ module tb_mf;
           "symbol %0d: pair %0d wins, true pair %0d", id, best_pair, true_pair[id]));
   endfunction
 
+  longint dec_out_cycles[$];
+
   function automatic void check_decision();
     dec_t d;
     int   got [6];
     int   want[6];
     decisions_seen++;
+    dec_out_cycles.push_back(cycle);
     if (m_dec_expect.size() == 0) begin
       check(0, "unexpected decision output");
       return;
@@ -718,6 +721,40 @@ module tb_mf;
           "backlog: oldest first read at age %0d, bound 48", max_first_age));
   endtask
 
+  // Three requests on consecutive clocks: one runs, one waits and the third
+  // is dropped with an overrun event
+  task automatic test_request_queue();
+    int ids[3] = '{3, 5, 7};
+    int before_dec;
+    int before_ovr;
+    reg_index_pair = 2'd1;
+    m_set = 1;
+    do_reset();
+    random_symbols(10, 0, 0);
+    drain(60);
+    before_dec = decisions_seen;
+    before_ovr = overruns;
+    dec_out_cycles.delete();
+    foreach (ids[r]) begin
+      #0.1;
+      vit_tent_valid  = 1'b1;
+      vit_tent_sym_id = ids[r][7:0];
+      vit_tent_pair   = 4'(4 * r + 1);
+      vit_tent_phase  = 4'(r);
+      vit_tent_hyp    = r[0];
+      if (r < 2) m_dec_expect.push_back(model_decision(ids[r], 4 * r + 1, r, r[0]));
+      @(negedge clk);
+    end
+    drain(60);
+    check(decisions_seen - before_dec == 2, $sformatf(
+          "queue: %0d results for two accepted requests", decisions_seen - before_dec));
+    check(overruns - before_ovr == 1, $sformatf(
+          "queue: %0d overrun events for one dropped request", overruns - before_ovr));
+    check(dec_out_cycles.size() == 2 && dec_out_cycles[1] - dec_out_cycles[0] == 13,
+          "queue: waiting request not served 13 clocks after the first");
+    check(m_dec_expect.size() == 0, "queue: results missing");
+  endtask
+
   task automatic test_reset_mid_traffic();
     reg_index_pair = 2'd1;
     m_set = 1;
@@ -864,6 +901,7 @@ module tb_mf;
       test_decisions(4);
     end
     if (only == "all" || only == "backlog") test_backlog();
+    if (only == "all" || only == "queue") test_request_queue();
     if (only == "all" || only == "selected") begin
       test_selected_b();
       test_selection_changes();
