@@ -513,6 +513,7 @@ module pcpm_mf (
   reg  [        3:0] mf_wait_pair;
   reg  [  CTX_W-1:0] mf_wait_ctx;
   wire               mf_wait_start;
+  wire               mf_wait_load;
 
   wire               mf_el_busy;
   wire               mf_el_start;
@@ -528,6 +529,10 @@ module pcpm_mf (
   assign mf_wait_start = mf_wait_valid && !mf_el_busy;
   assign mf_req_drop = mf_tent_take && mf_wait_valid && !mf_wait_start;
 
+  // A request waits while the path is busy, or takes the place of a waiting
+  // one that starts in the same clock
+  assign mf_wait_load = mf_tent_take && (mf_wait_valid ? mf_wait_start : mf_el_busy);
+
   assign mf_el_start = mf_wait_start || (mf_tent_take && !mf_wait_valid && !mf_el_busy);
   assign mf_el_base = mf_wait_valid ? mf_wait_base : mf_slot_base[mf_tent_slot];
   assign mf_el_bank = mf_wait_valid ? mf_wait_bank : mf_slot_parity[mf_tent_slot] ^ vit_tent_hyp;
@@ -539,7 +544,7 @@ module pcpm_mf (
       mf_wait_valid <= 1'b0;
     end else if (reg_commit_acq) begin
       mf_wait_valid <= 1'b0;
-    end else if (mf_tent_take && (mf_el_busy || mf_wait_valid) && (!mf_wait_valid || mf_wait_start)) begin
+    end else if (mf_wait_load) begin
       mf_wait_valid <= 1'b1;
     end else if (mf_wait_start) begin
       mf_wait_valid <= 1'b0;
@@ -547,7 +552,7 @@ module pcpm_mf (
   end
 
   always @(posedge clk) begin
-    if (mf_tent_take && (!mf_wait_valid || mf_wait_start)) begin
+    if (mf_wait_load) begin
       mf_wait_base <= mf_slot_base[mf_tent_slot];
       mf_wait_bank <= mf_slot_parity[mf_tent_slot] ^ vit_tent_hyp;
       mf_wait_pair <= vit_tent_pair;
