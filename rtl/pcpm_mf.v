@@ -304,7 +304,6 @@ module pcpm_mf (
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
       localparam [2:0] LANE_ID = lane;
 
-      reg                       first_s4;
       wire        [ COEF_W-1:0] rom_re;
       wire        [ COEF_W-1:0] rom_im;
       reg         [ COEF_W-1:0] coef_re_s1;
@@ -313,8 +312,8 @@ module pcpm_mf (
       wire signed [CPROD_W-1:0] prod_im_s4;
       reg signed  [  ACC_W-1:0] acc_re      [0:3];
       reg signed  [  ACC_W-1:0] acc_im      [0:3];
-      wire signed [  ACC_W-1:0] base_re_s4;
-      wire signed [  ACC_W-1:0] base_im_s4;
+      reg signed  [  ACC_W-1:0] base_re_s4;
+      reg signed  [  ACC_W-1:0] base_im_s4;
       wire signed [  ACC_W-1:0] sum_re_s4;
       wire signed [  ACC_W-1:0] sum_im_s4;
       reg signed  [SHIFT_W-1:0] round_re_s5;
@@ -349,23 +348,15 @@ module pcpm_mf (
       // Integrate and dump. Every sample takes four issue clocks in order,
       // so the line of four holds issue clock c of the last sample at its
       // end when clock c of the next sample arrives. The rounding bias is
-      // the starting value, so the rounded sum is a bit field.
-      // Each lane keeps its own copy of the first flag, which selects the 62
-      // base bits of that lane
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          first_s4 <= 1'b0;
-        end else begin
-          first_s4 <= mf_first_s3;
-        end
-      end
-
-      assign base_re_s4 = first_s4 ? ROUND_BIAS : acc_re[3];
-      assign base_im_s4 = first_s4 ? ROUND_BIAS : acc_im[3];
-      assign sum_re_s4  = base_re_s4 + {{(ACC_W - CPROD_W) {prod_re_s4[CPROD_W-1]}}, prod_re_s4};
-      assign sum_im_s4  = base_im_s4 + {{(ACC_W - CPROD_W) {prod_im_s4[CPROD_W-1]}}, prod_im_s4};
+      // the starting value, so the rounded sum is a bit field. The base is
+      // picked one clock ahead, from the line as it will be, so that the
+      // add stage holds no multiplexer.
+      assign sum_re_s4 = base_re_s4 + {{(ACC_W - CPROD_W) {prod_re_s4[CPROD_W-1]}}, prod_re_s4};
+      assign sum_im_s4 = base_im_s4 + {{(ACC_W - CPROD_W) {prod_im_s4[CPROD_W-1]}}, prod_im_s4};
 
       always @(posedge clk) begin
+        base_re_s4 <= mf_first_s3 ? ROUND_BIAS : (mf_valid_s4 ? acc_re[2] : acc_re[3]);
+        base_im_s4 <= mf_first_s3 ? ROUND_BIAS : (mf_valid_s4 ? acc_im[2] : acc_im[3]);
         if (mf_valid_s4) begin
           acc_re[0] <= sum_re_s4;
           acc_re[1] <= acc_re[0];
