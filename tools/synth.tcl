@@ -78,6 +78,13 @@ read_rtl -top $top {*}$includes {*}$sources
 set_design_rules -same_polarity -no_loops
 read_sdc $sdc_file
 
+# Margin build: the same constraints with the clock tightened, because at the
+# real period synthesis trades any spare time for area
+if {[info exists env(SYNTH_PERIOD)] && $env(SYNTH_PERIOD) ne ""} {
+  create_clock -name clk -period $env(SYNTH_PERIOD) [get_ports clk]
+  set_clock_uncertainty 50 [get_clocks clk]
+}
+
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
