@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth synth-margin clean
 
 all: ci
 
@@ -100,6 +100,11 @@ SYNTH_TOP    = $(if $(UNIT),pcpm_$(UNIT),pcpm_top)
 
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth/$(SYNTH_TOP)
+
+# The same build with the period cut by the 10% that placement and wires
+# need (1739 - 174 ps); its slack is the margin at the real clock
+synth-margin:
+	SYNTH_PERIOD=1565 $(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth-margin/$(SYNTH_TOP)
 
 clean:
 	rm -rf $(BUILD) obj_dir
