@@ -496,7 +496,6 @@ module pcpm_mf (
   wire               mf_tent_hit;
   wire [  CTX_W-1:0] mf_tent_ctx;
   wire               mf_tent_take;
-  wire               mf_req_drop;
 
   reg                mf_wait_valid;
   reg  [ SIDX_W-1:0] mf_wait_base;
@@ -518,7 +517,6 @@ module pcpm_mf (
   assign mf_tent_ctx = {vit_tent_sym_id, vit_tent_phase};
   assign mf_tent_take = vit_tent_valid && mf_tent_hit && !reg_commit_acq;
   assign mf_wait_start = mf_wait_valid && !mf_el_busy;
-  assign mf_req_drop = mf_tent_take && mf_wait_valid && !mf_wait_start;
 
   // A request waits while the path is busy, or takes the place of a waiting
   // one that starts in the same clock
@@ -592,7 +590,7 @@ module pcpm_mf (
     if (!rst_n) begin
       mf_ev_overrun <= 1'b0;
     end else begin
-      mf_ev_overrun <= (nco_valid && mf_fifo_full && !reg_commit_acq) || mf_req_drop;
+      mf_ev_overrun <= nco_valid && mf_fifo_full && !reg_commit_acq;
     end
   end
 

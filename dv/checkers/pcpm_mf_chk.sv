@@ -15,6 +15,9 @@ module pcpm_mf_chk #(
     input logic                 mf_fifo_pop,
     input logic                 mf_fifo_empty,
     input logic                 mf_ev_overrun,
+    input logic                 mf_tent_take,
+    input logic                 mf_wait_valid,
+    input logic                 mf_wait_start,
     input logic                 mf_valid,
     input logic                 mf_last,
     input logic [          1:0] mf_prev_sym,
@@ -45,6 +48,12 @@ module pcpm_mf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (nco_valid && mf_fifo_full && !reg_commit_acq) |=> mf_ev_overrun)
   else $error("pcpm_mf: sample lost without an overrun event");
+
+  a_overrun_only_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) mf_ev_overrun |-> $past(
+      nco_valid && mf_fifo_full && !reg_commit_acq
+  ))
+  else $error("pcpm_mf: overrun event without a sample lost at the input buffer");
 
   // --------------------------------------------------------------------------
   // Output framing
@@ -112,6 +121,12 @@ module pcpm_mf_chk #(
         mf_tent_slot_id
     );
 
+  // --------------------------------------------------------------------------
+  // Decision requests
+  // --------------------------------------------------------------------------
+  c_request_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) mf_tent_take && mf_wait_valid && !mf_wait_start);
+
 endmodule
 
 module pcpm_mf_el_chk #(
@@ -157,6 +172,9 @@ bind pcpm_mf pcpm_mf_chk u_mf_chk (
     .mf_fifo_pop    (mf_fifo_pop),
     .mf_fifo_empty  (mf_fifo_empty),
     .mf_ev_overrun  (mf_ev_overrun),
+    .mf_tent_take   (mf_tent_take),
+    .mf_wait_valid  (mf_wait_valid),
+    .mf_wait_start  (mf_wait_start),
     .mf_valid       (mf_valid),
     .mf_last        (mf_last),
     .mf_prev_sym    (mf_prev_sym),

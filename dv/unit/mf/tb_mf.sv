@@ -722,7 +722,7 @@ module tb_mf;
   endtask
 
   // Three requests on consecutive clocks: one runs, one waits and the third
-  // is dropped with an overrun event
+  // is dropped without an overrun event, which belongs to the input buffer
   task automatic test_request_queue();
     int ids[3] = '{3, 5, 7};
     int before_dec;
@@ -748,8 +748,8 @@ module tb_mf;
     drain(60);
     check(decisions_seen - before_dec == 2, $sformatf(
           "queue: %0d results for two accepted requests", decisions_seen - before_dec));
-    check(overruns - before_ovr == 1, $sformatf(
-          "queue: %0d overrun events for one dropped request", overruns - before_ovr));
+    check(overruns == before_ovr, $sformatf(
+          "queue: %0d overrun events for a dropped request", overruns - before_ovr));
     check(dec_out_cycles.size() == 2 && dec_out_cycles[1] - dec_out_cycles[0] == 13,
           "queue: waiting request not served 13 clocks after the first");
     check(m_dec_expect.size() == 0, "queue: results missing");
