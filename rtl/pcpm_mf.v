@@ -154,6 +154,7 @@ module pcpm_mf (
   reg  [PCPM_SYMID_W-1:0] mf_fin_id;
   reg                     mf_fin_parity;
   reg  [      SIDX_W-1:0] mf_fin_base;
+  reg  [PCPM_SYMID_W-1:0] mf_out_id;
 
   assign {mf_head_sidx, mf_head_parity, mf_head_phase, mf_head_i, mf_head_q} = mf_fifo_head;
 
@@ -188,7 +189,7 @@ module pcpm_mf (
       mf_first_s0  <= 1'b0;
       mf_final_s0  <= 1'b0;
       mf_sym_ok    <= 1'b0;
-      mf_sym_count <= {PCPM_SYMID_W{1'b0}};
+      mf_sym_count <= mf_out_id + 1'b1;
     end else if (mf_fifo_pop) begin
       mf_busy_s0  <= 1'b1;
       mf_clock_s0 <= 2'd0;
@@ -427,15 +428,14 @@ module pcpm_mf (
   // ==========================================================================
   // Symbol output
   // ==========================================================================
-  reg                     mf_out_busy;
-  reg  [             2:0] mf_out_beat;
-  reg                     mf_out_first;
-  reg                     mf_out_parity;
-  reg  [PCPM_SYMID_W-1:0] mf_out_id;
-  wire                    mf_out_hyp;
-  wire [             1:0] mf_out_entry;
-  wire [     LANES_W-1:0] mf_out_re;
-  wire [     LANES_W-1:0] mf_out_im;
+  reg                mf_out_busy;
+  reg  [        2:0] mf_out_beat;
+  reg                mf_out_first;
+  reg                mf_out_parity;
+  wire               mf_out_hyp;
+  wire [        1:0] mf_out_entry;
+  wire [LANES_W-1:0] mf_out_re;
+  wire [LANES_W-1:0] mf_out_im;
 
   assign mf_out_hyp   = mf_out_first ^ mf_out_beat[2];
   assign mf_out_entry = {mf_out_parity ^ mf_out_hyp, mf_out_beat[1]};
@@ -444,13 +444,15 @@ module pcpm_mf (
 
   // A symbol already handed to the output is sent whole even across a
   // commit, because the branch-metric unit frames its input on mf_last.
+  // Numbering goes on after its tag so that no later symbol repeats it,
+  // and mf_out_id starts at all ones so that the first symbol is 0.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_out_busy   <= 1'b0;
       mf_out_beat   <= 3'd0;
       mf_out_first  <= 1'b0;
       mf_out_parity <= 1'b0;
-      mf_out_id     <= {PCPM_SYMID_W{1'b0}};
+      mf_out_id     <= {PCPM_SYMID_W{1'b1}};
     end else if (mf_sym_done && !reg_commit_acq) begin
       mf_out_busy   <= 1'b1;
       mf_out_beat   <= 3'd0;

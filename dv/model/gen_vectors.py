@@ -252,6 +252,7 @@ def mf_generate(out, seed, length):
     rng = np.random.default_rng(seed)
     rows = []
     hyp_sel = 0
+    model = mf.MatchedFilter(0, hyp_sel=hyp_sel)
     for index_set in range(3):
         symbols = max(64, length // 12)
         switches = {int(0.4 * symbols): 1 - hyp_sel, int(0.7 * symbols): hyp_sel}
@@ -260,9 +261,11 @@ def mf_generate(out, seed, length):
                                                          phase=2 * np.pi * rng.random())
         phase = phase.copy()
         phase[4 * (symbols // 3) + 2] = 3
-        model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
+        model.commit(index_set)
+        model.hyp_sel = hyp_sel
         rows.append(("P", index_set))
         requested = set()
+        start = len(model.symbols)
         for j in range(len(i)):
             if j % 4 == 0 and j // 4 in switches:
                 hyp_sel = switches[j // 4]
@@ -270,7 +273,7 @@ def mf_generate(out, seed, length):
                 rows.append(("H", hyp_sel))
             rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j])))
             model.sample(i[j], q[j], phase[j], parity[j])
-            if phase[j] == 0 and len(model.symbols) >= 3 and model.symbols[-3].number not in requested:
+            if phase[j] == 0 and len(model.symbols) - start >= 3 and model.symbols[-3].number not in requested:
                 target = model.symbols[-3]
                 requested.add(target.number)
                 n = target.base // 4
@@ -288,30 +291,28 @@ def mf_generate(out, seed, length):
 @replayer("mf")
 def mf_replay(path, out):
     beats, results = [], []
-    model = None
+    model = mf.MatchedFilter(0)
     index_set = 0
-    hyp_sel = 0
+    written = [0, 0]
 
     def flush():
-        if model is None:
-            return
-        for s in model.symbols:
+        for s in model.symbols[written[0]:]:
             for hyp, prev, values in s.sent():
                 beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair))
-        for sym_id, tag, on, early, late in model.results:
+        for sym_id, tag, on, early, late in model.results[written[1]:]:
             results.append((index_set, sym_id, tag) + on + early + late)
+        written[:] = [len(model.symbols), len(model.results)]
 
     for row in read_lines(path):
         if row[0] == "P":
             flush()
             index_set = int(row[1])
-            model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
+            model.commit(index_set)
         elif row[0] == "C":
             flush()
-            model = mf.MatchedFilter(index_set, hyp_sel=hyp_sel)
+            model.commit()
         elif row[0] == "H":
-            hyp_sel = int(row[1])
-            model.hyp_sel = hyp_sel
+            model.hyp_sel = int(row[1])
         elif row[0] == "S":
             model.sample(*(int(v) for v in row[1:]))
         else:

@@ -547,7 +547,7 @@ def mf_framing_and_commit():
     for n in range(8):
         model.sample(n, n, n % 4, 1)
     check([s.base for s in model.symbols[3:]] == [0, 4], "index restarts after commit")
-    check([s.sym_id for s in model.symbols[3:]] == [1, 3], "first tag after a commit by its parity")
+    check([s.sym_id for s in model.symbols[3:]] == [5, 7], "tags go on after a commit, by parity")
 
     model = mf.MatchedFilter(0)
     parities = [0, 1, 0, 1, 0, 0]

@@ -47,18 +47,19 @@ def rsmp_generate(out, seed, symbols):
 def parity_tags(path):
     """The tag of every emitted symbol, one row per symbol, for tb_x_mf."""
     rows = []
-    model, index_set = None, 0
+    model, index_set = mf.MatchedFilter(0), 0
+    written = [0]
 
     def flush():
-        if model is not None:
-            rows.extend((index_set, s.sym_id, s.parity, s.sym_id) for s in model.symbols)
+        rows.extend((index_set, s.sym_id, s.parity, s.sym_id) for s in model.symbols[written[0]:])
+        written[0] = len(model.symbols)
 
     for row in gen_vectors.read_lines(path):
         if row[0] in ("P", "C"):
             flush()
             if row[0] == "P":
                 index_set = int(row[1])
-            model = mf.MatchedFilter(index_set)
+            model.commit(index_set)
         elif row[0] == "S":
             model.sample(*(int(v) for v in row[1:]))
     flush()

@@ -98,9 +98,10 @@ class MatchedFilter:
     """Transaction model of pcpm_mf without input-buffer overrun.
 
     Feed samples with sample() and decisions with request(); commit() is a
-    commit strobe in a clock with no sample, and hyp_sel is sync_hyp_sel
-    when a symbol completes. Symbols and results are appended to
-    self.symbols and self.results in output order.
+    commit strobe in a clock with no sample, optionally with a new index
+    set, and hyp_sel is sync_hyp_sel when a symbol completes. Symbols and
+    results are appended to self.symbols and self.results in output order.
+    Tags go on across a commit from the last symbol sent since reset.
     """
     index_set: int = 0
     hyp_sel: int = 0
@@ -117,12 +118,14 @@ class MatchedFilter:
     def __post_init__(self):
         self.rom = rom_table(self.index_set)
 
-    def commit(self):
+    def commit(self, index_set=None):
+        if index_set is not None:
+            self.index_set = index_set
+            self.rom = rom_table(index_set)
         self.samples = {}
         self.index = 0
         self.run = []
-        self.number = 0
-        self.next_tag = 0
+        self.next_tag = self.symbols[-1].sym_id + 1 if self.symbols else 0
         self.table = []
 
     def sample(self, i, q, phase, parity):

@@ -180,6 +180,8 @@ module tb_mf;
   int    m_base;
   bit    m_parity;
   int    m_count;
+  bit    m_count_after_commit;
+  int    last_sent_tag;
   int    m_set;
   sym_t  m_expect[$];
   sym_t  m_done[int];
@@ -227,7 +229,7 @@ module tb_mf;
     m_smp_i.delete();
     m_smp_q.delete();
     m_ok = 0;
-    m_count = 0;
+    m_count_after_commit = 1;
     m_done.delete();
     m_dec_expect.delete();
     dec_sent_cycle.delete();
@@ -238,6 +240,9 @@ module tb_mf;
     model_flush();
     m_expect.delete();
     m_beat = 0;
+    m_count = 0;
+    m_count_after_commit = 0;
+    last_sent_tag = -1;
   endfunction
 
   function automatic void model_sample(int i, int q, int phase, bit parity);
@@ -254,6 +259,10 @@ module tb_mf;
     m_next = (phase + 1) % 4;
     if (m_ok && phase == 3) begin
       sym_t s;
+      // numbering goes on after the last tag sent, the head included once
+      // its optional window has closed
+      if (m_count_after_commit) m_count = last_sent_tag + 1;
+      m_count_after_commit = 0;
       if (m_count % 2 != m_parity) m_count++;
       s.id = m_count % 256;
       s.parity = m_parity;
@@ -324,6 +333,7 @@ module tb_mf;
     end
     s = m_expect[0];
     if (m_beat == 0) begin
+      last_sent_tag = s.id;
       m_first = sel_d2;
       if (m_first) beats_b_first++;
       schedule_decision(s.id);
@@ -808,6 +818,49 @@ module tb_mf;
     check(m_dec_expect.size() == 0, "commit under traffic: decisions missing");
   endtask
 
+  // Commits while a burst is being sent, at the top rate with D = 2. The
+  // burst keeps its tag and the tags sent afterwards continue from it.
+  int burst_tags[$];
+  int tag_beat = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_beat <= 0;
+    end else if (mf_valid) begin
+      if (tag_beat == 0) burst_tags.push_back(mf_sym_id);
+      tag_beat <= (tag_beat + 1) % 8;
+    end
+  end
+
+  task automatic test_commit_tags();
+    int prev;
+    reg_index_pair = 2'd0;
+    m_set = 0;
+    do_reset();
+    dec_depth = 2;
+    burst_tags.delete();
+    fork
+      random_symbols(400, 2, 0);
+      for (int c = 0; c < 6; c++) begin
+        drain(600 + $urandom_range(0, 200));
+        prev = $urandom_range(0, 3);
+        while (!(mf_valid && mf_prev_sym == prev[1:0])) @(negedge clk);
+        reg_commit_acq <= 1'b1;
+        @(negedge clk);
+        reg_commit_acq <= 1'b0;
+      end
+    join
+    drain(200);
+    dec_depth = 0;
+    check(m_expect.size() == 0, "commit tags: symbols missing");
+    check(m_dec_expect.size() == 0, "commit tags: decisions missing");
+    for (int n = 1; n < burst_tags.size(); n++) begin
+      automatic int step = 8'(burst_tags[n] - burst_tags[n-1]);
+      check(step >= 1 && step <= 2, $sformatf(
+            "commit tags: tag %0d follows tag %0d", burst_tags[n], burst_tags[n-1]));
+    end
+  endtask
+
   // Reset quiet, then one symbol from the first clock after release
   longint phase3_cycle = -1;
   longint first_beat_cycle = -1;
@@ -908,6 +961,7 @@ module tb_mf;
     end
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "commit") test_commit();
+    if (only == "all" || only == "commit_tags") test_commit_tags();
     if (only == "all" || only == "reset_quiet") test_reset_quiet();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mf: %0d checks failed", failed);
