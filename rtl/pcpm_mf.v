@@ -493,7 +493,9 @@ module pcpm_mf (
   // A request is looked up in the clock it arrives. It starts the
   // early-late path at once when that is idle and nothing waits, and waits
   // otherwise. A request whose symbol has left the table (or was flushed)
-  // is dropped here, and the checker flags the overwritten case.
+  // is dropped here, and the checker flags the overwritten case. A request
+  // in a commit clock is dropped too, because its lookup still sees the
+  // table and the history that the commit clears at the end of the clock.
   wire [SLOT_AW-1:0] mf_tent_slot;
   wire               mf_tent_hit;
   wire [  CTX_W-1:0] mf_tent_ctx;

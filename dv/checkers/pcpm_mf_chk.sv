@@ -15,6 +15,7 @@ module pcpm_mf_chk #(
     input logic                 mf_fifo_pop,
     input logic                 mf_fifo_empty,
     input logic                 mf_ev_overrun,
+    input logic                 mf_dec_valid,
     input logic                 mf_tent_take,
     input logic                 mf_wait_valid,
     input logic                 mf_wait_start,
@@ -124,6 +125,12 @@ module pcpm_mf_chk #(
   // --------------------------------------------------------------------------
   // Decision requests
   // --------------------------------------------------------------------------
+  // No request taken in or before a commit clock may give a result after
+  // it, and one taken later needs a symbol, which takes longer than this.
+  a_commit_drops_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_commit_acq |=> !mf_dec_valid [* 18])
+  else $error("pcpm_mf: decided-pair result within 18 clocks after a commit");
+
   c_request_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) mf_tent_take && mf_wait_valid && !mf_wait_start);
 
@@ -172,6 +179,7 @@ bind pcpm_mf pcpm_mf_chk u_mf_chk (
     .mf_fifo_pop    (mf_fifo_pop),
     .mf_fifo_empty  (mf_fifo_empty),
     .mf_ev_overrun  (mf_ev_overrun),
+    .mf_dec_valid   (mf_dec_valid),
     .mf_tent_take   (mf_tent_take),
     .mf_wait_valid  (mf_wait_valid),
     .mf_wait_start  (mf_wait_start),

@@ -818,6 +818,68 @@ module tb_mf;
     check(m_dec_expect.size() == 0, "commit under traffic: decisions missing");
   endtask
 
+  // A request in clock T + offset with the commit in clock T. A result
+  // leaves 18 clocks after its request and a waiting one 13 clocks after
+  // that, and only a result out by the commit clock is kept. Then a new
+  // symbol is served and the old tag finds nothing.
+  task automatic commit_request_case(int offset, bit two);
+    int target = 9;
+    int before_dec;
+    int fresh;
+    reg_index_pair = 2'd1;
+    m_set = 1;
+    do_reset();
+    random_symbols(12, 0, 0);
+    drain(60);
+    before_dec = decisions_seen;
+    for (int c = -20; c <= 3; c++) begin
+      #0.1;
+      if (c == offset || (two && c == offset + 1)) begin
+        automatic int r = c - offset;
+        vit_tent_valid  = 1'b1;
+        vit_tent_sym_id = 8'(target - 2 * r);
+        vit_tent_pair   = 4'(6 + r);
+        vit_tent_phase  = 4'(offset + 4);
+        vit_tent_hyp    = r[0];
+        if (offset + 18 + 13 * r <= 0)
+          m_dec_expect.push_back(model_decision(target - 2 * r, 6 + r, offset + 4, r[0]));
+      end
+      reg_commit_acq = (c == 0);
+      @(negedge clk);
+      reg_commit_acq = 1'b0;
+    end
+    drain(60);
+    check(m_dec_expect.size() == 0, $sformatf("commit request %0d: result missing", offset));
+    check(decisions_seen - before_dec == ((offset <= -18) ? 1 : 0), $sformatf(
+          "commit request %0d: %0d results", offset, decisions_seen - before_dec));
+
+    random_symbols(8, 0, 1);
+    drain(60);
+    before_dec = decisions_seen;
+    fresh = sent_ids[sent_ids.size()-2];
+    foreach (sent_ids[n]) check(sent_ids[n] != target, "commit request: old tag sent again");
+    #0.1;
+    vit_tent_valid  = 1'b1;
+    vit_tent_sym_id = 8'(fresh);
+    vit_tent_pair   = 4'd11;
+    vit_tent_phase  = 4'd2;
+    vit_tent_hyp    = 1'b1;
+    m_dec_expect.push_back(model_decision(fresh, 11, 2, 1'b1));
+    @(negedge clk);
+    #0.1;
+    vit_tent_valid  = 1'b1;
+    vit_tent_sym_id = 8'(target);
+    @(negedge clk);
+    drain(60);
+    check(decisions_seen - before_dec == 1 && m_dec_expect.size() == 0, $sformatf(
+          "commit request %0d: new symbol not served alone", offset));
+  endtask
+
+  task automatic test_commit_requests();
+    for (int offset = -20; offset <= 3; offset++) commit_request_case(offset, 1'b0);
+    for (int offset = -20; offset <= 0; offset++) commit_request_case(offset, 1'b1);
+  endtask
+
   // Commits while a burst is being sent, at the top rate with D = 2. The
   // burst keeps its tag and the tags sent afterwards continue from it.
   int burst_tags[$];
@@ -961,6 +1023,7 @@ module tb_mf;
     end
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "commit") test_commit();
+    if (only == "all" || only == "commit_requests") test_commit_requests();
     if (only == "all" || only == "commit_tags") test_commit_tags();
     if (only == "all" || only == "reset_quiet") test_reset_quiet();
     $display("%0d passed, %0d failed", passed, failed);
