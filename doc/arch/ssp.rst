@@ -202,9 +202,12 @@ next clock.
 
 A beat must not reach a bank that is complete and not yet issued. With the
 beats of one hypothesis arriving within 4 clocks and symbols at least 15
-clocks apart, the bank is issued 11 clocks before the next symbol's
-first beat of the same hypothesis is written. The unit is fully pipelined on
-the beat stream and needs no other input register.
+clocks apart, the bank is issued at least 7 clocks before the next symbol's
+first beat of the same hypothesis is written. The margin is smallest when
+the selection changes between two symbols. The hypothesis sent second in
+one symbol is then issued at t + 16 (section 7) and sent first in the next,
+whose first beat is written at t + 23. The unit is fully pipelined on the
+beat stream and needs no other input register.
 
 5. Search bank port
 ===================
@@ -313,11 +316,12 @@ strobe is high to the clock in which the output strobe is high.
      - 10
 
 With the eight beats of a symbol on consecutive clocks from clock t, the
-hypothesis sent first (the selected one) is issued at t + 12 and the other
-at t + 16, so both ACS passes of a symbol finish by t + 20. Either order of
-the two hypotheses is accepted. The unit sustains one symbol every 15 clocks
-and every 16 clocks for any length of time. A decided pair can be taken in
-every clock.
+hypothesis sent first is issued at t + 12 and the other at t + 16, so both
+ACS passes of a symbol finish by t + 20. The matched filter sends first the
+hypothesis that ``sync_hyp_sel`` selected two clocks before beat 0. Either
+order of the two hypotheses is accepted. The unit sustains one symbol every
+15 clocks and every 16 clocks for any length of time. A decided pair can be
+taken in every clock.
 
 The pipeline stages of the label rotator are listed below.
 

@@ -59,15 +59,17 @@ The stream signals are listed in the table below.
      - One beat carries the four correlations Z(U(n-1) = ``mf_prev_sym``,
        U(n) = 0..3) of hypothesis ``mf_hyp``, element U(n) in bits
        ``[18*U(n) +: 18]``. A symbol produces eight beats, the four of
-       the selected hypothesis (``sync_hyp_sel``) in ``mf_prev_sym`` order
-       and then those of the other. ``mf_last`` marks the eighth beat.
+       the selected hypothesis in ``mf_prev_sym`` order and then those of
+       the other. The selection is ``sync_hyp_sel`` as it is two clocks
+       before the first beat. ``mf_last`` marks the eighth beat.
    * - ``mf_sym_id``
      - 8
      - Symbol tag, counting matched-filter symbols modulo 256. Bit 0
        always equals the symbol's parity, so a number is skipped when a
        dropped symbol has put the count out of step. It goes with the symbol
        through ``pcpm_ssp`` and ``pcpm_vit``, which take the parity from it,
-       and comes back with the tentative decision.
+       and comes back with the tentative decision. A commit does not
+       restart the count.
    * - ``vit_tent_valid``, ``vit_tent_sym_id``, ``vit_tent_pair``,
        ``vit_tent_phase``, ``vit_tent_hyp``
      - 1, 8, 4, 4, 1
