@@ -182,6 +182,67 @@ Its findings are listed below.
      - ``unit_reg`` (commit timeout case), ``top_commit``
      - passes
 
+1.3 Matched filter review
+-------------------------
+
+A later review took the matched-filter chapter alone. Its findings are
+listed below, with the result of checking each against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - MF-1
+     - A decision request in the commit clock is looked up in the old table
+       and then runs on the cleared history.
+     - moderate
+     - Did not hold. The request is not taken in a commit clock, and the
+       flush also clears the waiting slot and the early-late path. The
+       chapter now states the rule.
+     - ``unit_mf`` (requests 20 clocks before to 3 after a commit, alone
+       and with one waiting)
+     - passes
+   * - MF-2
+     - The early-late path would use the lanes' line of four accumulators,
+       mixing the early, on-time and late sums.
+     - moderate
+     - Did not hold. The ninth multiplier has one accumulator, restarted
+       for each of the three sums, which the chapter now describes.
+     - ``xcheck_mf`` (all three results against the model)
+     - passes
+   * - MF-3
+     - The stream and partition documents did not give the selected-first
+       order and its timing, and gave the partition unit's bank margin as
+       11 clocks.
+     - moderate
+     - Held in part. The margin is 7 clocks when the selection changes
+       between symbols. Both documents were corrected.
+     - ``unit_det``, ``xcheck_ssp``
+     - passes
+   * - MF-4
+     - A symbol sent whole across a commit keeps its old tag while new
+       symbols restart at 0, so the tag sequence breaks its parity and a
+       stale tag can meet a new symbol.
+     - moderate
+     - Held. Numbering goes on after the last tag sent, so no new symbol
+       repeats it and its request is dropped.
+     - ``unit_mf`` (commits inside bursts), ``xcheck_mf_tags``
+     - passes
+   * - MF-5
+     - ``mf_ev_overrun`` also fired for a dropped decision request, which
+       the interface specification counts as an input-buffer overrun.
+     - minor
+     - Held. The event now covers the input buffer only, and a dropped
+       request is a cover point of the checker.
+     - ``unit_mf`` (request queue case)
+     - passes
+
 2. Status
 =========
 
