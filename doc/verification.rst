@@ -63,7 +63,8 @@ The unit tests are listed below.
        D = 1 and 4 at the top rate and with 14 samples queued in the
        input buffer, hypothesis B selected at D = 4 with the result
        latency, a waiting and a dropped request, selection changes in
-       traffic, reset and commit in traffic
+       traffic, reset and commit in traffic, requests in and around the
+       commit clock, commits inside bursts with the tags that follow
    * - ``unit_det``
      - partition unit and trellis: all index pairs, traceback depth 32, 64
        and 96, tentative depth 1 to 4, constant, alternating and random
