@@ -444,8 +444,8 @@ module pcpm_mf (
 
   // A symbol already handed to the output is sent whole even across a
   // commit, because the branch-metric unit frames its input on mf_last.
-  // Numbering goes on after its tag so that no later symbol repeats it,
-  // and mf_out_id starts at all ones so that the first symbol is 0.
+  // Numbering goes on after its tag so that no later symbol repeats it.
+  // mf_out_id resets to all ones, so a commit before any symbol gives 0.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_out_busy   <= 1'b0;
