@@ -84,7 +84,7 @@ class pcpm_frame_gen;
     bit_index = 0;
   endfunction
 
-  function bit next_bit();
+  virtual function bit next_bit();
     bit value;
     if (bit_index < 0 || bit_index >= frame_len) build_frame();
     value = frame_bits[bit_index];

@@ -34,6 +34,7 @@ package pcpm_tb_pkg;
 
   `include "pcpm_rng.svh"
   `include "pcpm_frames.svh"
+  `include "pcpm_pn_source.svh"
   `include "pcpm_cpm_tx.svh"
   `include "pcpm_channel.svh"
   `include "pcpm_reg_model.svh"
