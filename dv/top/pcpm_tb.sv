@@ -80,6 +80,8 @@ module pcpm_tb;
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
   `include "pcpm_test_ber.svh"
+  `include "pcpm_test_qm.svh"
+  `include "pcpm_test_cap.svh"
 
   // ==========================================================================
   // Test selection
@@ -121,6 +123,14 @@ module pcpm_tb;
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
       "ber":          test_ber();
+      "qm_pn":        test_qm_pn();
+      "qm_pn_ber":    test_qm_pn_ber();
+      "qm_pn_loss":   test_qm_pn_loss();
+      "qm_pn_invert": test_qm_pn_invert();
+      "qm_ebn0":      test_qm_ebn0();
+      "cap_post":     test_cap_post();
+      "cap_trigger":  test_cap_trigger();
+      "cap_reads":    test_cap_reads();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
