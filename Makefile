@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials ebn0 ebn0-range regs synth clean
 
 all: ci
 
@@ -44,7 +44,7 @@ lint:
 # ----------------------------------------------------------------------------
 test: regs model
 	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
-	$(MAKE) --no-print-directory ber-hw acq-trials
+	$(MAKE) --no-print-directory ber-hw acq-trials ebn0
 
 regs:
 	$(PYTHON) scripts/check_regs_header.py
@@ -69,6 +69,15 @@ acq-trials:
 # bits per point
 ber-hw:
 	$(PYTHON) scripts/ber_hw.py --build $(BUILD)/ber --jobs $(JOBS)
+
+# Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
+# to 1e-6 span of each index pair, within 1 dB of the channel
+ebn0:
+	$(PYTHON) scripts/ebn0_sweep.py --build $(BUILD)/ebn0 --jobs $(JOBS)
+
+# The span table read by ebn0, written by the reference model
+ebn0-range:
+	cd dv/model && $(PYTHON) ebn0_range.py > ebn0_range.txt
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:
