@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pcpm_rst_sync.v
 rtl/pcpm_ram_sp.v
+rtl/pcpm_cap.v
 rtl/pcpm_fs.v
 rtl/pcpm_fs_fifo.v
 rtl/pcpm_fs_out.v
@@ -15,6 +16,7 @@ rtl/pcpm_nco_sincos.v
 rtl/pcpm_reg.v
 rtl/pcpm_reg_cfg.v
 rtl/pcpm_reg_cnt.v
+rtl/pcpm_reg_mon.v
 rtl/pcpm_rsmp.v
 rtl/pcpm_rsmp_cic.v
 rtl/pcpm_rsmp_farrow.v
