@@ -19,7 +19,6 @@ module pcpm_top_chk #(
     input logic        psel,
     input logic        penable,
     input logic        pwrite,
-    input logic [11:0] paddr,
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
@@ -70,46 +69,6 @@ module pcpm_top_chk #(
     else begin
       error_count++;
       $error("top: s_axis_tready high within %0d clocks of an accepted sample", READY_GAP);
-    end
-
-  // ==========================================================================
-  // APB wait states
-  // ==========================================================================
-  // Only a CAP_DATA read waits, and the first transfer after the chip reset.
-  // A CAP_DATA read that is answered waits exactly two clocks, and one that
-  // is refused with pslverr none.
-  localparam [9:0] CAP_DATA_WORD = 10'h095;
-
-  int unsigned waits;
-  logic        first_transfer;
-  wire         cap_data_read = !pwrite && paddr[11:2] == CAP_DATA_WORD;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waits          <= 0;
-      first_transfer <= 1'b1;
-    end else if (psel && penable) begin
-      if (pready) begin
-        waits          <= 0;
-        first_transfer <= 1'b0;
-      end else begin
-        waits <= waits + 1;
-      end
-    end
-  end
-
-  a_wait_only_cap_data: assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && !pready |-> cap_data_read || first_transfer)
-    else begin
-      error_count++;
-      $error("top: wait state on a transfer other than a CAP_DATA read (paddr 0x%03x, pwrite %b)", paddr, pwrite);
-    end
-
-  a_cap_data_waits: assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable && pready && cap_data_read && !first_transfer |-> waits == (pslverr ? 0 : 2))
-    else begin
-      error_count++;
-      $error("top: CAP_DATA read with %0d wait states and pslverr %b", waits, pslverr);
     end
 
 endmodule

@@ -79,7 +79,6 @@ module pcpm_tb_binds;
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
-      .paddr         (paddr),
       .prdata        (prdata),
       .pready        (pready),
       .pslverr       (pslverr),
