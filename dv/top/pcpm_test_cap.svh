@@ -133,6 +133,8 @@ function automatic void check_symbol_words(pcpm_words_t words, int unsigned firs
     if (index >= tx.symbol_log.size() || tx.symbol_log[index] != word[1:0]) wrong++;
     if (in_track && (word[4:2] != PCPM_ACQ_TRACK || word[7:6] != PCPM_FRM_LOCK)) states++;
   end
+  note($sformatf("%s: %0d symbol words from count %0d, sent symbol offset %0d", what, count,
+                 symbol_count_of(words[first % CAP_WORDS]), offset));
   check(wrong == 0, $sformatf("%s: %0d of %0d decoded symbols differ from the sent ones", what, wrong, count));
   check(states == 0, $sformatf("%s: %0d of %0d words not in TRACK and frame LOCK", what, states, count));
 endfunction
@@ -481,6 +483,8 @@ task automatic test_cap_trigger();
     cap_read_block(oldest, CAP_WORDS, words);
     valid = wrapped ? CAP_WORDS : (trigger_address + post) % CAP_WORDS;
     first = (trigger_address + CAP_WORDS - oldest) % CAP_WORDS;   // trigger word in read order
+    note($sformatf("%s: trigger address 0x%03x, wrapped %b, oldest 0x%03x, event at clock %0d, trigger word 0x%08x",
+                   what, trigger_address, wrapped, oldest, event_cycle, words[first]));
 
     // Tap contents: SYMBOLS and the loop taps from a locked link only,
     // around the event where the link is lost or restarts
@@ -526,6 +530,7 @@ task automatic test_cap_trigger();
                                                trigger == PCPM_TRIG_IMPULSE, blanked);
       if (start >= 0 && start + first < sent_cycles.size()) begin
         longint unsigned taken = sent_cycles[start + first];
+        note($sformatf("%s: trigger word is sample %0d, taken at clock %0d", what, start + first, taken));
         check(taken + 64 >= event_cycle && taken <= event_cycle + 16,
               $sformatf("%s: trigger sample taken at clock %0d, event on irq at %0d", what, taken, event_cycle));
         if (trigger == PCPM_TRIG_IMPULSE) begin
