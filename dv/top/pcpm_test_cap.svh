@@ -608,6 +608,52 @@ task automatic test_cap_reads();
   cap_read_block(0, 256, words);
   check_symbol_words(words, 0, 200, "words before STOP");
 
+  // Collisions of section 10.4, each state read two cycles after the write
+  host.write(PCPM_A_CAP_CTRL, (32'h1 << PCPM_CAP_ARM) | (32'h1 << PCPM_CAP_TRIGGER));
+  @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h1, 32'h3, "TRIGGER and ARM in one write from DONE: armed");
+  wait_symbols(50);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h1, 32'h3, "TRIGGER and ARM in one write: the trigger ignored");
+  host.read(PCPM_A_CAP_TRIG_ADDR, data);
+  host.write(PCPM_A_CAP_CTRL, (32'h1 << PCPM_CAP_STOP) | (32'h1 << PCPM_CAP_TRIGGER));
+  @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h3, 32'h3, "STOP and TRIGGER in ARMED: DONE");
+  host.read_check(PCPM_A_CAP_TRIG_ADDR, data, 32'hFFF, "STOP and TRIGGER in ARMED: CAP_TRIG_ADDR unchanged");
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h3, 32'h3, "TRIGGER in DONE ignored");
+
+  // ARM write, then a CAP_DATA read set up in A+1
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  host.transfer(0, PCPM_A_CAP_DATA, 32'h0, 4'h0, data, error);
+  check(error === 1'b1 && data == 0 && host.last_waits == 0,
+        $sformatf("CAP_DATA read set up in A+1 of an ARM write: pslverr %b, data 0x%08x, %0d wait states",
+                  error, data, host.last_waits));
+  host.write(PCPM_A_CAP_CTRL, (32'h1 << PCPM_CAP_ARM) | (32'h1 << PCPM_CAP_STOP));
+  @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h3, 32'h3, "ARM and STOP in ARMED: DONE");
+
+  // Post-trigger count latched at the trigger, ARM ignored in TRIGGERED
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_SYMBOLS, PCPM_TRIG_SOFTWARE, 100));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  wait_symbols(50);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_SYMBOLS, PCPM_TRIG_SOFTWARE, 4000));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h2, 32'h3, "ARM in TRIGGERED ignored");
+  host.read(PCPM_A_CAP_TRIG_ADDR, data);
+  wait_symbols(150);
+  host.read_check(PCPM_A_CAP_STATUS, 32'h3, 32'h3, "DONE after the 100 words latched at the trigger");
+  begin
+    bit [11:0] trigger_address = data[11:0];
+    cap_read_block(0, 512, words);
+    check_symbol_words(words, 0, trigger_address + 100, "capture with the count latched");
+    check(symbol_count_of(words[trigger_address + 100]) !=
+          ((symbol_count_of(words[trigger_address + 99]) + 1) & 24'hFF_FFFF),
+          "no word past the 100 post-trigger words");
+  end
+
   // Soft reset in mid-capture
   host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_SYMBOLS, PCPM_TRIG_SOFTWARE, 100));
   host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
