@@ -140,6 +140,87 @@ chain to acquire and hold lock.
      - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
+   * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
+     - unframed PN stream of each length at 30 dB: PN sync and its
+       interrupt, bits counted against the symbols sent, no error and no
+       loss
+   * - ``top_qm_pn_invert``
+     - inverted PN15 with and without PN_CFG invert, a PN_CFG write and
+       RESYNC returning to search without a loss, no count in search,
+       ENABLE cleared
+   * - ``top_qm_pn_loss``
+     - a one-bit slip and a 500-symbol dropout: sync-loss count, PN_LOSS,
+       resync and an error-free count after it
+   * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+     - at the float model's BER 1e-3 point of each index pair, the tester's
+       error count equals the testbench's own count on the same bits
+       (section 2.4)
+   * - ``top_qm_ebn0``, ``top_qm_ebn0_level``
+     - one Eb/N0 point each, the second at a quarter of the input level,
+       and in the first the VALID rules of a restart and a soft reset
+   * - ``top_cap_post``
+     - SYMBOLS tap with post-trigger counts 4,096, 0, 1 and 4,095, wrap,
+       CAP_STATUS oldest address, the 4,096 words read back in order from
+       the oldest
+   * - ``top_cap_trig_soft``, ``top_cap_trig_lock``,
+       ``top_cap_trig_loss``, ``top_cap_trig_frame``,
+       ``top_cap_trig_impulse``
+     - every tap (0 to 6) with one trigger, 2,048 post-trigger words
+   * - ``top_cap_reads``
+     - CAP_DATA refused in ARMED, TRIGGERED, the soft reset and cycle A+1
+       of an ARM write, two wait states when stopped, the ARM, TRIGGER and
+       STOP collisions, chip and soft reset in mid-capture with an access
+       in the first cycle after each
+
+Quality monitor and capture at the top level
+--------------------------------------------
+
+For the PN tests the testbench's PN source replaces the frame generator,
+so the transmitter sends the PN sequence alone, mapped by its own dibit map.
+The source uses the tester's recurrence, so one length and tap word
+program both.
+
+The error count at BER 1e-3 cannot be read from the tester's bits
+directly, because the output stream carries only framed bytes. The test
+therefore sends PN9 with a frame length of 4,088 bits, eight periods, and
+gives the frame synchronizer the first 32 bits of the sequence as its
+pattern. Every frame then carries the same known bits, and the whole
+decided stream reaches the output once the frame synchronizer is locked.
+The testbench marks each output bit that differs from the frame content.
+Every 1,500 clocks it reads PN_BITS_LO, which takes the snapshot, together
+with the number of output bits received before that setup cycle. The
+tester's bit of a snapshot lies within the packer and FIFO delay of that
+output position, so the test keeps the first and the last snapshot whose
+output bits from 64 before to 320 after hold no error. Between those two
+snapshots the tester's error count must equal the testbench's count
+exactly. The test also requires no frame loss, loss of lock, PN loss or
+truncated frame, and that the tester's bit count and the output bit count
+drift apart by no more than 64 bits over the run.
+
+The Eb/N0 test acquires at 15 dB with a carrier offset of 1% of the symbol
+rate and a 100 ppm clock error, then steps the channel to the point. The
+window running across the step is discarded, and the following estimates
+are compared with the channel's own Eb/N0. ``make ebn0`` runs this test
+once per point, from the float model's BER 1e-2 edge to its 1e-6 edge in
+0.5 dB steps, with two estimates of the reset window (2^12 symbols) per
+point. The edges are read from ``dv/model/ebn0_range.txt``, which
+``make ebn0-range`` writes. The 1e-2 edge is interpolated between measured
+points and the 1e-6 edge is extrapolated from a fit to points down to
+about 1e-5, because a direct count at 1e-6 is out of reach.
+
+The capture tests turn AGC and DC removal off, so the INPUT tap must carry
+the sent samples unchanged. Its words are compared exactly with the
+samples taken at the input port, and blanked words must read zero. SYMBOLS
+words must carry consecutive counts, and their symbol indices must equal
+the sent symbols at one offset. Their state fields must change at the
+trigger word for the lock, loss and frame-lock triggers. The trigger word
+of the INPUT tap must be a sample taken within 64 clocks before the event
+seen on ``irq``, and for the impulse trigger a blanked sample inside the
+burst. The other taps are checked for plausibility only. RSMP and DEROT
+words must keep a steady magnitude and phase steps below the largest CPM
+step of a quarter symbol, Y_on must lie near the positive real axis,
+the loop errors must scatter around zero, and NCO_FREQ words must be
+within 5% of the channel's carrier offset.
 
 Cover points
 ============
@@ -181,6 +262,14 @@ at the top level.
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an
        increment
+   * - ``pcpm_qm``
+     - each PN length from 2 to 31, invert, a sync loss at the window
+       threshold, RESYNC, an Eb/N0 window cut by a commit, a state change
+       and a QM_CFG write, K at 8 and 16
+   * - ``pcpm_cap``
+     - every tap with every trigger, post-trigger counts 0, 1, 4,095 and
+       4,096, a wrap before and after the trigger, a strobe in the cycle of
+       the trigger and of STOP, each CAP_DATA refusal
 
 Mutation testing
 ================
