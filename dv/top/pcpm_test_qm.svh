@@ -140,16 +140,23 @@ task automatic test_qm_pn();
   watchdog_cycles = longint'((10_000 + 2 * symbols) * link.clocks_per_symbol);
   start_pn_link(link, length, 0);
 
-  // Sync
+  // Sync on a cold start, then again from RESYNC once the link has settled,
+  // because a sync taken during acquisition may be lost there
   wait_pn_sync(8000, synced);
   check(synced, "PN tester in sync within 8,000 symbols of a cold start");
+  wait_symbols(500);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_RESYNC);
+  @(posedge clk);
+  check(irq === 1'b0, "irq low after the W1C clear");
+  wait_pn_sync(2000, synced);
+  check(synced, "PN tester in sync after RESYNC");
   host.read_check(PCPM_A_PN_STATUS, 32'h1, 32'hFFFF_FFFF, "PN_STATUS");
   host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_PN_SYNC, 32'h3 << PCPM_IRQ_PN_SYNC, "PN_SYNC without PN_LOSS");
   @(posedge clk);
   check(irq === 1'b1, "irq high with PN_SYNC enabled");
 
   // Error-free count
-  wait_symbols(500);
   count_pn(symbols, bits, errors, losses);
   check(bits > 0 && errors == 0 && losses == 0,
         $sformatf("PN%0d at %.1f dB: %0d bits, %0d errors, %0d losses", length, link.ebn0_db, bits, errors, losses));
