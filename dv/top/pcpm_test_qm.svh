@@ -230,6 +230,23 @@ task automatic test_qm_pn_invert();
   host.read(PCPM_A_STATUS, data);
   check(!data[PCPM_ST_PN_SYNC] && bits == held_bits,
         $sformatf("ENABLE clear: sync %b, bits %0d then %0d", data[PCPM_ST_PN_SYNC], held_bits, bits));
+
+  // Soft reset clears the counters and snapshots, the configuration stays
+  host.write(PCPM_A_PN_CFG, pn_cfg_word(15, 1));
+  wait_pn_sync(2000, synced);
+  wait_symbols(200);
+  host.write(PCPM_A_CTRL, 32'h0000_0003);
+  repeat (2) @(posedge clk);
+  host.read_check(PCPM_A_PN_ERRS_LO, 32'h0, 32'hFFFF_FFFF, "PN error snapshot cleared by the soft reset");
+  host.read_check(PCPM_A_PN_STATUS, 32'h0, 32'hFFFF_FFFF, "PN_STATUS in the soft reset");
+  read_pn(bits, errors, losses);
+  check(bits == 0 && errors == 0 && losses == 0,
+        $sformatf("PN counters in the soft reset: %0d bits, %0d errors, %0d losses", bits, errors, losses));
+  host.read_check(PCPM_A_PN_CFG, pn_cfg_word(15, 1), 32'hFFFF_FFFF, "PN_CFG kept through the soft reset");
+  host.read_check(PCPM_A_PN_TAPS, 32'h6000, 32'hFFFF_FFFF, "PN_TAPS kept through the soft reset");
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  wait_pn_sync(8000, synced);
+  check(synced, "in sync again after the soft reset");
 endtask
 
 // ============================================================================
