@@ -837,17 +837,45 @@ module pcpm_top #(
       .cap_ev_done      (cap_ev_done)
   );
 
-  // Quality monitor outputs until pcpm_qm is wired
-  assign qm_ebn0         = 16'd0;
-  assign qm_ebn0_valid   = 1'b0;
-  assign qm_ev_ebn0      = 1'b0;
-  assign qm_pn_sync      = 1'b0;
-  assign qm_ev_pn_sync   = 1'b0;
-  assign qm_ev_pn_loss   = 1'b0;
-  assign qm_pn_bits_live = 32'd0;
-  assign qm_pn_bits_snap = 48'd0;
-  assign qm_pn_errs_snap = 48'd0;
-  assign qm_pn_loss_snap = 32'd0;
+  // ==========================================================================
+  // Quality monitor
+  // ==========================================================================
+  pcpm_qm u_qm (
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_yon_re       (ssp_yon_re),
+      .ssp_yon_im       (ssp_yon_im),
+      .sync_state       (sync_state),
+      .reg_commit       (reg_commit),
+      .reg_index_pair   (reg_index_pair),
+      .reg_qm_window    (reg_qm_window),
+      .reg_qm_cfg_wr    (reg_qm_cfg_wr),
+      .vit_sym_valid    (vit_sym_valid),
+      .vit_sym          (vit_sym),
+      .reg_bit_map      (reg_bit_map),
+      .reg_pn_len       (reg_pn_len),
+      .reg_pn_invert    (reg_pn_invert),
+      .reg_pn_enable    (reg_pn_enable),
+      .reg_pn_acq       (reg_pn_acq_count),
+      .reg_pn_taps      (reg_pn_taps),
+      .reg_pn_window    (reg_pn_window),
+      .reg_pn_threshold (reg_pn_threshold),
+      .reg_pn_cfg_wr    (reg_pn_cfg_wr),
+      .reg_pn_clear     (reg_pn_clear),
+      .reg_pn_resync    (reg_pn_resync),
+      .reg_pn_snapshot  (reg_pn_snapshot),
+      .qm_ebn0          (qm_ebn0),
+      .qm_ebn0_valid    (qm_ebn0_valid),
+      .qm_ev_ebn0       (qm_ev_ebn0),
+      .qm_pn_sync       (qm_pn_sync),
+      .qm_ev_pn_sync    (qm_ev_pn_sync),
+      .qm_ev_pn_loss    (qm_ev_pn_loss),
+      .qm_pn_bits_live  (qm_pn_bits_live),
+      .qm_pn_bits_snap  (qm_pn_bits_snap),
+      .qm_pn_errs_snap  (qm_pn_errs_snap),
+      .qm_pn_loss_snap  (qm_pn_loss_snap)
+  );
 
 endmodule
 

@@ -17,5 +17,8 @@ dv/checkers/pcpm_vit_chk.sv
 dv/checkers/pcpm_sync_chk.sv
 dv/checkers/pcpm_fs_chk.sv
 dv/checkers/pcpm_reg_chk.sv
+dv/checkers/pcpm_srch_chk.sv
+dv/checkers/pcpm_qm_chk.sv
+dv/checkers/pcpm_cap_chk.sv
 dv/top/pcpm_tb_binds.sv
 dv/top/pcpm_tb.sv
