@@ -194,6 +194,7 @@ task automatic test_qm_pn_invert();
   // inverted stream, so nothing more is counted
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
   host.write(PCPM_A_PN_CFG, pn_cfg_word(15, 0));
+  repeat (2) @(posedge clk);
   host.read(PCPM_A_STATUS, data);
   check(!data[PCPM_ST_PN_SYNC], "PN_CFG write returns the tester to search");
   read_pn(held_bits, held_errors, losses);
@@ -214,7 +215,9 @@ task automatic test_qm_pn_invert();
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
   host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_RESYNC);
   host.read(PCPM_A_PN_STATUS, data);
-  check(data[0] == 1'b0, "RESYNC returns the tester to search at once");
+  check(data[0] == 1'b1, "PN_STATUS in cycle A+1 of RESYNC, before its pulse acts");
+  host.read(PCPM_A_PN_STATUS, data);
+  check(data[0] == 1'b0, "RESYNC returns the tester to search at the end of cycle A+1");
   wait_pn_sync(2000, synced);
   check(synced, "in sync after RESYNC");
   host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_PN_SYNC, 32'h3 << PCPM_IRQ_PN_SYNC,
@@ -260,6 +263,7 @@ endtask
 task automatic test_qm_pn_loss();
   pcpm_link_t      link = qm_link();
   pcpm_fade_t      fade;
+  longint unsigned start;
   longint unsigned bits;
   longint unsigned errors;
   bit [31:0]       losses;
@@ -290,19 +294,29 @@ task automatic test_qm_pn_loss();
   check(errors == 0 && losses == 0, $sformatf("after the resync: %0d errors, %0d losses", errors, losses));
 
   // Dropout
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_CLEAR);
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
   fade.start   = channel.sample_count + 100;
   fade.length  = longint'(500 * link.samples_per_symbol);
   fade.gain_db = -300.0;
   channel.fades.push_back(fade);
   while (channel.sample_count < fade.start + fade.length) @(posedge clk);
+
+  // The window that holds most of the dropout may end after it, so the
+  // loss and the resync are awaited together
+  synced = 0;
+  start = tx.symbol_count;
+  while (!synced && tx.symbol_count < start + 6000) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_IRQ_STATUS, data);
+    synced = data[PCPM_IRQ_PN_LOSS] && data[PCPM_IRQ_PN_SYNC];
+  end
+  host.read(PCPM_A_STATUS, data);
+  check(synced && data[PCPM_ST_PN_SYNC], $sformatf("PN_LOSS, then PN_SYNC again, within 6,000 symbols of the dropout's end: %s",
+                                                   status_text(data)));
   read_pn(bits, errors, losses);
-  check(losses >= 1, $sformatf("%0d sync losses in a 500-symbol dropout", losses));
-  host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_PN_LOSS, 32'h1 << PCPM_IRQ_PN_LOSS, "PN_LOSS in the dropout");
-  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
-  wait_pn_sync(6000, synced);
-  check(synced, "PN tester in sync again after the dropout");
-  host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_PN_SYNC, 32'h1 << PCPM_IRQ_PN_SYNC, "PN_SYNC after the dropout");
+  note($sformatf("from the dropout: %0d bits, %0d errors, %0d losses, %s", bits, errors, losses, status_text(data)));
+  check(losses >= 1, $sformatf("%0d sync losses after a 500-symbol dropout", losses));
   wait_symbols(500);
   count_pn(2000, bits, errors, losses);
   check(errors == 0 && losses == 0, $sformatf("after the dropout: %0d errors, %0d losses", errors, losses));
