@@ -213,6 +213,35 @@ point. The edges are read from ``dv/model/ebn0_range.txt``, which
 points and the 1e-6 edge is extrapolated from a fit to points down to
 about 1e-5, because a direct count at 1e-6 is out of reach.
 
+The results of ``make ebn0`` on seed 1 are listed below. Every point of
+every index pair is within 1 dB of the channel, and the worst error of a
+pair is the largest of its two estimates at any point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 14 38
+
+   * - Index pair
+     - Span swept (dB)
+     - Points
+     - Worst error (dB)
+   * - {4/16, 5/16}
+     - 7.43 to 12.15
+     - 11
+     - -0.56 at 11.93
+   * - {5/16, 6/16}
+     - 6.31 to 10.81
+     - 10
+     - -0.33 at 10.31
+   * - {9/16, 10/16}
+     - 4.15 to 9.33
+     - 12
+     - -0.56 at 4.15
+
+At the BER 1e-3 points of ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+the tester and the testbench counted 111, 179 and 109 errors on about
+100,000 bits on seed 1, equal in each case.
+
 The capture tests turn AGC and DC removal off, so the INPUT tap must carry
 the sent samples unchanged. Its words are compared exactly with the
 samples taken at the input port, and blanked words must read zero. SYMBOLS
@@ -331,9 +360,9 @@ The following checks of the requirements are not run by any target yet:
 line and branch coverage and the cover points, formal proofs, the BER of
 the hardware chain against the float model (implementation loss),
 acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate of the hardware chain (the
-model's estimate is checked by ``make analysis``), place and route, and
-gate-level simulation of the netlist.
+per index pair at 30 dB), place and route, and gate-level simulation of
+the netlist. The Eb/N0 estimate of the hardware chain is run by
+``make ebn0`` on one seed only.
 
 Known issues
 ============
@@ -357,5 +386,13 @@ not fail them. Further weaknesses found by reasoning are listed below.
   default decay shift.
 * The matched filter keeps the on-time correlations of 16 symbols (18.4
   kbit of flops) to avoid recomputing the decided one.
+* The Eb/N0 estimate of pair {4/16, 5/16} falls further below the channel
+  as Eb/N0 rises, from -0.1 dB at 7.43 dB to -0.56 dB at 11.93 dB, so the
+  1 dB margin is thinnest at the top of the span.
+* Consecutive Eb/N0 estimates often agree to the last Q8.8 step, and
+  ``top_qm_ebn0_level`` gave the same three estimates on two seeds. The
+  estimate may be coarser than its register format.
+* The RSMP, DEROT, YON, LOOP_ERR and NCO_FREQ taps are checked for
+  plausibility only, not word by word against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
