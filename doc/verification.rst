@@ -160,9 +160,13 @@ chain to acquire and hold lock.
      - at the float model's BER 1e-3 point of each index pair, the tester's
        error count equals the testbench's own count on the same bits
        (section 2.4)
-   * - ``top_qm_ebn0``, ``top_qm_ebn0_level``
-     - one Eb/N0 point each, the second at a quarter of the input level,
-       and in the first the VALID rules of a restart and a soft reset
+   * - ``top_qm_ebn0``, ``top_qm_ebn0_level``, ``top_qm_ebn0_k8``,
+       ``top_qm_ebn0_k16``
+     - one Eb/N0 point each, at the reset window, at a quarter of the
+       input level, and with windows of 2^8 and 2^16 symbols. The first
+       also checks that a QM_CFG write and a commit cut the running
+       window and that a write with no strobe does not, and the VALID
+       rules of a restart and a soft reset
    * - ``top_cap_post``
      - SYMBOLS tap with post-trigger counts 4,096, 0, 1 and 4,095, wrap,
        CAP_STATUS oldest address, the 4,096 words read back in order from
@@ -247,8 +251,9 @@ the sent samples unchanged. Its words are compared exactly with the
 samples taken at the input port, and blanked words must read zero. SYMBOLS
 words must carry consecutive counts, and their symbol indices must equal
 the sent symbols at one offset. Their state fields must change at the
-trigger word for the lock, loss and frame-lock triggers. The trigger word
-of the INPUT tap must be a sample taken within 64 clocks before the event
+trigger word for the lock, loss and frame-lock triggers, and the symbol of
+that word must have been sent at most 200 symbols before the event seen on
+``irq``. The trigger word of the INPUT tap must be a sample taken within 64 clocks before the event
 seen on ``irq``, and for the impulse trigger a blanked sample inside the
 burst. The other taps are checked for plausibility only. RSMP and DEROT
 words must keep a steady magnitude and phase steps below the largest CPM

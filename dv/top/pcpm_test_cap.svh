@@ -23,12 +23,16 @@ endtask
 
 // Clock of the latest rise of irq, with one interrupt enabled at a time
 longint unsigned irq_rise_cycle;
+longint unsigned irq_rise_symbol;
 
 task automatic irq_watcher();
   bit last = 0;
   forever begin
     @(posedge clk);
-    if (irq === 1'b1 && !last) irq_rise_cycle = cycle;
+    if (irq === 1'b1 && !last) begin
+      irq_rise_cycle  = cycle;
+      irq_rise_symbol = tx.symbol_count;
+    end
     last = irq === 1'b1;
   end
 endtask
@@ -104,6 +108,8 @@ function automatic int unsigned symbol_count_of(bit [31:0] word);
   return word[31:8];
 endfunction
 
+int symbol_offset;   // sent symbol index minus count, from the last check
+
 function automatic void check_symbol_words(pcpm_words_t words, int unsigned first, int unsigned count,
                                            string what, bit in_track = 1);
   int          offset = -1;
@@ -126,6 +132,7 @@ function automatic void check_symbol_words(pcpm_words_t words, int unsigned firs
     if (good) offset = d;
   end
   check(offset >= 0, $sformatf("%s: decoded symbols found in the sent ones", what));
+  symbol_offset = offset;
   if (offset < 0) return;
   for (int n = 0; n < count; n++) begin
     bit [31:0] word  = words[(first + n) % CAP_WORDS];
@@ -465,6 +472,7 @@ task automatic test_cap_trigger();
     if (state != PCPM_CAP_ARMED) return;
 
     irq_rise_cycle = 0;
+    symbol_offset  = -1;
     impulse_sample = channel.sample_count + 20;
     cause_trigger(trigger, tap);
     cap_wait_state(PCPM_CAP_DONE, 8000 * 20, reached);
@@ -509,6 +517,14 @@ task automatic test_cap_trigger();
         PCPM_TRIG_FRAME_LOCK: check_symbol_words(words, 0, valid, what, 0);
         default:              check_symbol_words(words, 0, valid, what);
       endcase
+
+      // The trigger word is the symbol being decided at the event, one
+      // decision delay behind the transmitter
+      if (trigger != PCPM_TRIG_SOFTWARE && symbol_offset >= 0) begin
+        longint signed delay = longint'(irq_rise_symbol) - (longint'(symbol_count_of(words[first])) + symbol_offset);
+        note($sformatf("%s: trigger word sent %0d symbols before the event", what, delay));
+        check(delay >= 0 && delay <= 200, $sformatf("%s: trigger word sent %0d symbols before the event", what, delay));
+      end
       case (trigger)
         PCPM_TRIG_LOCK:
           check(at[4:2] == PCPM_ACQ_TRACK && pre[4:2] != PCPM_ACQ_TRACK,

@@ -494,6 +494,24 @@ function automatic real ebn0_value(bit [31:0] word);
   return real'($signed(word[15:0])) / 256.0;
 endfunction
 
+// Symbols from the call to the next EBN0 event, which must be valid
+task automatic wait_ebn0_event(int unsigned low, int unsigned high, string after);
+  bit [31:0]       data;
+  longint unsigned start = tx.symbol_count;
+  bit              seen = 0;
+  host.write(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_EBN0);
+  while (!seen && tx.symbol_count < start + 2 * high) begin
+    repeat (100) @(posedge clk);
+    host.read(PCPM_A_IRQ_STATUS, data);
+    seen = data[PCPM_IRQ_EBN0];
+  end
+  note($sformatf("EBN0 event %0d symbols after %s", tx.symbol_count - start, after));
+  check(seen && tx.symbol_count >= start + low && tx.symbol_count <= start + high,
+        $sformatf("next estimate %0d symbols after %s, %0d to %0d expected", tx.symbol_count - start, after, low, high));
+  host.read(PCPM_A_QM_EBN0, data);
+  check(data[31], $sformatf("estimate after %s valid: 0x%08x", after, data));
+endtask
+
 task automatic test_qm_ebn0();
   pcpm_link_t      link = qm_link();
   real             acquire_db = 15.0;
@@ -583,14 +601,26 @@ task automatic test_qm_ebn0();
            link.index_pair, target_db, read_count, read_count > 0 ? total / read_count : 0.0, worst, locked);
 
   if (rules && read_count > 0) begin
+    // A QM_CFG write and a commit each cut the running window, so the next
+    // estimate comes a whole window of 2^8 symbols after them
+    host.write(PCPM_A_QM_CFG, 32'd8);
+    wait_ebn0_event(248, 320, "a QM_CFG write");
+    wait_symbols(100);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    wait_ebn0_event(248, 320, "a commit");
+    wait_symbols(100);
+    host.write(PCPM_A_QM_CFG, 32'd8, 4'h0);
+    wait_ebn0_event(100, 200, "a QM_CFG write with no strobe");
+
     // Leaving TRACK clears VALID and keeps the value
+    host.read(PCPM_A_QM_EBN0, last_word);
     host.write(PCPM_A_CTRL, 32'h0000_0005);
     repeat (4) @(posedge clk);
     host.read(PCPM_A_QM_EBN0, data);
     host.read(PCPM_A_STATUS, status);
     check(!data[31] && !status[PCPM_ST_EBN0_VALID],
           $sformatf("VALID clear after leaving TRACK: QM_EBN0 0x%08x, %s", data, status_text(status)));
-    check(data[15:0] == last_word[15:0] || events > read_count + 1,
+    check(data[15:0] == last_word[15:0],
           $sformatf("value after leaving TRACK 0x%04x, last estimate 0x%04x", data[15:0], last_word[15:0]));
 
     // Soft reset
