@@ -156,6 +156,10 @@ chain to acquire and hold lock.
    * - ``top_qm_pn_loss``
      - a one-bit slip and a 500-symbol dropout: sync-loss count, PN_LOSS,
        resync and an error-free count after it
+   * - ``top_qm_pn_threshold``
+     - bits sent inverted on an error-free link: a window with exactly the
+       PN_LOSS threshold of errors keeps sync, one with one more loses it,
+       and every inverted bit is counted once
    * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
      - at the float model's BER 1e-3 point of each index pair, the tester's
        error count equals the testbench's own count on the same bits

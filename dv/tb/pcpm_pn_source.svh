@@ -10,6 +10,7 @@ class pcpm_pn_source extends pcpm_frame_gen;
   bit [30:0]       taps   = 31'h6000;
   bit              invert;
   int unsigned     skip;            // bits dropped from the stream, once
+  bit              flips[longint unsigned];   // bits sent inverted, by index
   bit [30:0]       history;         // bit i is g(n-1-i)
   longint unsigned bits_sent;
 
@@ -46,12 +47,14 @@ class pcpm_pn_source extends pcpm_frame_gen;
   endfunction
 
   virtual function bit next_bit();
+    bit flip;
     while (skip > 0) begin
       void'(step());
       skip--;
     end
+    flip = flips.exists(bits_sent);
     bits_sent++;
-    return step() ^ invert;
+    return step() ^ invert ^ flip;
   endfunction
 
 endclass

@@ -640,3 +640,92 @@ task automatic test_qm_ebn0();
     host.write(PCPM_A_CTRL, 32'h0000_0001);
   end
 endtask
+
+// ============================================================================
+// Loss threshold
+// ============================================================================
+// Errors are made by sending chosen bits inverted on an error-free link.
+// CLEAR and RESYNC together start the bit count at the entry into sync, so
+// windows begin at multiples of the window length in that count. The offset
+// from sent bits to counted bits is read from the live count. A window with
+// exactly the threshold of errors keeps sync, and one more loses it.
+task automatic inject_pn_errors(longint signed lag, longint unsigned window_start, int unsigned count);
+  for (int unsigned i = 0; i < count; i++)
+    pn.flips[longint'(window_start) + 200 + 4 * i + lag] = 1'b1;
+endtask
+
+task automatic test_qm_pn_threshold();
+  pcpm_link_t      link = qm_link();
+  int unsigned     window = 1024;
+  int unsigned     threshold = 10;
+  longint unsigned bits;
+  longint unsigned errors;
+  longint unsigned first_window;
+  longint signed   lag[2];
+  bit [31:0]       losses;
+  bit [31:0]       live;
+  bit [31:0]       data;
+  bit              synced;
+
+  watchdog_cycles = longint'(30_000 * link.clocks_per_symbol);
+  start_pn_link(link, 15, 0);
+  wait_pn_sync(8000, synced);
+  check(synced, "PN15 in sync");
+  data = 0;
+  while (data[2:0] != PCPM_ACQ_TRACK && tx.symbol_count < 8000) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_STATUS, data);
+  end
+  check(data[2:0] == PCPM_ACQ_TRACK, "TRACK before the errors are sent");
+  wait_symbols(500);
+
+  host.write(PCPM_A_PN_LOSS, (32'(threshold) << 16) | 32'(window));
+  host.write(PCPM_A_PN_CTRL, (32'h1 << PCPM_PN_CLEAR) | (32'h1 << PCPM_PN_RESYNC));
+  wait_pn_sync(2000, synced);
+  check(synced, "in sync after CLEAR and RESYNC");
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+
+  // Offset from sent to counted bits, twice
+  foreach (lag[k]) begin
+    longint unsigned sent = pn.bits_sent;
+    host.read(PCPM_A_PN_BITS_LO, live);
+    lag[k] = longint'(sent) - longint'(live);
+    wait_symbols(50);
+  end
+  note($sformatf("sent minus counted bits: %0d, %0d", lag[0], lag[1]));
+  check(lag[1] - lag[0] <= 4 && lag[0] - lag[1] <= 4, "steady offset from sent to counted bits");
+
+  // Threshold errors in one window, then one more in a later window
+  first_window = (longint'(live) / window + 3) * window;
+  inject_pn_errors(lag[1], first_window, threshold);
+  inject_pn_errors(lag[1], first_window + 3 * window, threshold + 1);
+
+  while (1) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_PN_BITS_LO, live);
+    if (live > first_window + window + 100) break;
+  end
+  read_pn(bits, errors, losses);
+  note($sformatf("after %0d errors: %0d bits, %0d errors, %0d losses", threshold, bits, errors, losses));
+  check(errors == threshold && losses == 0,
+        $sformatf("%0d errors in one window of %0d bits with a threshold of %0d: %0d counted, %0d losses",
+                  threshold, window, threshold, errors, losses));
+  host.read(PCPM_A_STATUS, data);
+  check(data[PCPM_ST_PN_SYNC], "sync kept at the threshold");
+
+  while (1) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_PN_BITS_LO, live);
+    host.read(PCPM_A_IRQ_STATUS, data);
+    if (live > first_window + 4 * window + 100 || data[PCPM_IRQ_PN_LOSS]) break;
+  end
+  repeat (1000) @(posedge clk);
+  read_pn(bits, errors, losses);
+  note($sformatf("after %0d more errors: %0d bits, %0d errors, %0d losses", threshold + 1, bits, errors, losses));
+  check(errors == 2 * threshold + 1 && losses == 1,
+        $sformatf("%0d errors in one window: %0d counted in all, %0d losses", threshold + 1, errors, losses));
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_PN_LOSS, 32'h1 << PCPM_IRQ_PN_LOSS,
+                  "PN_LOSS above the threshold");
+  wait_pn_sync(2000, synced);
+  check(synced, "in sync again after the loss");
+endtask
