@@ -246,6 +246,10 @@ pair is the largest of its two estimates at any point.
      - 12
      - -0.56 at 4.15
 
+A second run with ``--seed 2`` of ``scripts/ebn0_sweep.py`` also kept
+every point within 1 dB, with a worst error of -0.73 dB for
+{4/16, 5/16} at 7.43 dB.
+
 At the BER 1e-3 points of ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
 the tester and the testbench counted 111, 179 and 109 errors on about
 100,000 bits on seed 1, equal in each case.
@@ -401,6 +405,10 @@ not fail them. Further weaknesses found by reasoning are listed below.
 * Consecutive Eb/N0 estimates often agree to the last Q8.8 step, and
   ``top_qm_ebn0_level`` gave the same three estimates on two seeds. The
   estimate may be coarser than its register format.
+* With the shortest window (2^8 symbols) single estimates scatter beyond
+  1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
+  1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
+  specification gives the 1 dB bound without naming a window length.
 * The RSMP, DEROT, YON, LOOP_ERR and NCO_FREQ taps are checked for
   plausibility only, not word by word against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
