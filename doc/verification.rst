@@ -179,6 +179,9 @@ chain to acquire and hold lock.
        ``top_cap_trig_loss``, ``top_cap_trig_frame``,
        ``top_cap_trig_impulse``
      - every tap (0 to 6) with one trigger, 2,048 post-trigger words
+   * - ``top_cap_rsmp``
+     - RSMP tap with acquisition off, 4,096 words against the resampler
+       chapter's Farrow control and kernel applied to the sent samples
    * - ``top_cap_reads``
      - CAP_DATA refused in ARMED, TRIGGERED, the soft reset and cycle A+1
        of an ARM write, two wait states when stopped, the ARM, TRIGGER and
@@ -263,8 +266,11 @@ trigger word for the lock, loss and frame-lock triggers, and the symbol of
 that word must have been sent at most 200 symbols before the event seen on
 ``irq``. The trigger word of the INPUT tap must be a sample taken within 64 clocks before the event
 seen on ``irq``, and for the impulse trigger a blanked sample inside the
-burst. The other taps are checked for plausibility only. RSMP and DEROT
-words must keep a steady magnitude and phase steps below the largest CPM
+burst. With acquisition off the timing loop is cleared, so the Farrow step
+is FARROW_STEP alone, and ``top_cap_rsmp`` compares RSMP words exactly with
+the Farrow control and Catmull-Rom kernel of the resampler chapter, written
+out in the testbench and applied to the sent samples. Beyond that the taps
+are checked for plausibility only. RSMP and DEROT words must keep a steady magnitude and phase steps below the largest CPM
 step of a quarter symbol, Y_on must lie near the positive real axis,
 the loop errors must scatter around zero, and NCO_FREQ words must be
 within 5% of the channel's carrier offset.
@@ -409,7 +415,8 @@ not fail them. Further weaknesses found by reasoning are listed below.
   1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
   1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
   specification gives the 1 dB bound without naming a window length.
-* The RSMP, DEROT, YON, LOOP_ERR and NCO_FREQ taps are checked for
-  plausibility only, not word by word against a model.
+* The DEROT, YON, LOOP_ERR and NCO_FREQ taps, and the RSMP tap of a
+  running loop, are checked for plausibility only, not word by word
+  against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.

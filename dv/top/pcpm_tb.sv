@@ -132,6 +132,7 @@ module pcpm_tb;
       "cap_post":     test_cap_post();
       "cap_trigger":  test_cap_trigger();
       "cap_reads":    test_cap_reads();
+      "cap_rsmp":     test_cap_rsmp();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

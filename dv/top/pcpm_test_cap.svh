@@ -732,3 +732,104 @@ task automatic test_cap_reads();
   cap_read_data(data, "first access after the chip reset");
   check(data == words[0], $sformatf("word 0 after a second chip reset 0x%08x, before 0x%08x", data, words[0]));
 endtask
+
+// ============================================================================
+// RSMP words against an independent resampler
+// ============================================================================
+// With acquisition off the timing loop is cleared in every clock, so the
+// Farrow step is FARROW_STEP alone. With the CIC at 1, the half-band in
+// bypass and AGC and DC removal off, the resampler output follows from the
+// sent samples through the Farrow control and Catmull-Rom kernel of the
+// resampler chapter, which are written out here.
+function automatic int sat16(longint signed value);
+  if (value > 32767) return 32767;
+  if (value < -32768) return -32768;
+  return int'(value);
+endfunction
+
+function automatic void farrow_outputs(bit [31:0] step, ref bit [31:0] outputs[$]);
+  int              window[2][4];   // rail, tap: p0 the newest
+  longint signed   position = longint'(3) << 30;
+  longint signed   one = longint'(1) << 30;
+  outputs.delete();
+  foreach (window[r, t]) window[r][t] = 0;
+  foreach (sent_words[n]) begin
+    for (int r = 0; r < 2; r++) begin
+      for (int t = 3; t > 0; t--) window[r][t] = window[r][t-1];
+      window[r][0] = $signed(sent_words[n][16*r +: 16]);
+    end
+    position -= one;
+    repeat (2) begin
+      if (position < one) begin
+        longint signed u  = position >>> 14;
+        longint signed u2 = (u * u) >>> 16;
+        longint signed u3 = (u2 * u) >>> 16;
+        longint signed weight[4];
+        bit [31:0]     word;
+        weight[0] = (u3 - u2 + 4) >>> 3;
+        weight[1] = (4 * u2 - 3 * u3 + u + 4) >>> 3;
+        weight[2] = (3 * u3 - 5 * u2 + 131072 + 4) >>> 3;
+        weight[3] = (2 * u2 - u3 - u + 4) >>> 3;
+        for (int r = 0; r < 2; r++) begin
+          longint signed sum = 0;
+          for (int t = 0; t < 4; t++) sum += weight[t] * window[r][t];
+          word[16*r +: 16] = 16'(sat16((sum + 8192) >>> 14));
+        end
+        outputs.push_back(word);
+        position += longint'(step);
+      end
+    end
+  end
+endfunction
+
+task automatic test_cap_rsmp();
+  pcpm_link_t  link = default_link();
+  pcpm_words_t words;
+  bit [31:0]   expected[$];
+  bit [1:0]    state;
+  bit          wrapped;
+  bit [11:0]   oldest;
+  bit          reached;
+  int          start = -1;
+  int unsigned wrong = 0;
+
+  watchdog_cycles = 1_000_000;
+  link.clocks_per_symbol = 20.0;
+  link = link_overrides(link);
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_IN_AGC, PCPM_R_IN_AGC & ~(32'h1 << 24));
+  host.write(PCPM_A_IN_DC,  PCPM_R_IN_DC & ~(32'h1 << 8));
+  record_input = 1;
+  fork
+    input_recorder();
+  join_none
+  source.enabled = 1;
+
+  wait_symbols(500);
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_RSMP, PCPM_TRIG_SOFTWARE, 2048));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  wait_symbols(1500);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  cap_wait_state(PCPM_CAP_DONE, 200_000, reached);
+  check(reached, "RSMP capture DONE");
+  cap_status(state, wrapped, oldest);
+  check(wrapped, "RSMP capture wrapped");
+  cap_read_block(oldest, CAP_WORDS, words);
+
+  farrow_outputs(farrow_step(link), expected);
+  note($sformatf("%0d samples sent, %0d resampler outputs expected", sent_words.size(), expected.size()));
+  for (int j = expected.size() - CAP_WORDS; j >= 0 && start < 0; j--) begin
+    bit good = 1;
+    for (int n = 0; n < 16 && good; n++) good = expected[j + n] == words[n];
+    if (good) start = j;
+  end
+  check(start >= 0, "captured RSMP words found in the expected resampler output");
+  if (start >= 0) begin
+    for (int n = 0; n < CAP_WORDS; n++) if (words[n] != expected[start + n]) wrong++;
+    note($sformatf("RSMP words from output %0d, %0d of %0d differ", start, wrong, CAP_WORDS));
+    check(wrong == 0, $sformatf("%0d of %0d RSMP words differ from the resampler chapter", wrong, CAP_WORDS));
+  end
+endtask
