@@ -179,9 +179,11 @@ chain to acquire and hold lock.
        ``top_cap_trig_loss``, ``top_cap_trig_frame``,
        ``top_cap_trig_impulse``
      - every tap (0 to 6) with one trigger, 2,048 post-trigger words
-   * - ``top_cap_rsmp``
-     - RSMP tap with acquisition off, 4,096 words against the resampler
-       chapter's Farrow control and kernel applied to the sent samples
+   * - ``top_cap_rsmp``, ``top_cap_rsmp_idx2``
+     - RSMP and DEROT taps with acquisition off, 4,096 words each against
+       the resampler chapter's Farrow and the NCO chapter's tilt rotation
+       applied to the sent samples, at 5 samples per symbol for
+       {4/16, 5/16} and 6.5 for {9/16, 10/16}
    * - ``top_cap_reads``
      - CAP_DATA refused in ARMED, TRIGGERED, the soft reset and cycle A+1
        of an ARM write, two wait states when stopped, the ARM, TRIGGER and
@@ -267,10 +269,13 @@ that word must have been sent at most 200 symbols before the event seen on
 ``irq``. The trigger word of the INPUT tap must be a sample taken within 64 clocks before the event
 seen on ``irq``, and for the impulse trigger a blanked sample inside the
 burst. With acquisition off the timing loop is cleared, so the Farrow step
-is FARROW_STEP alone, and ``top_cap_rsmp`` compares RSMP words exactly with
-the Farrow control and Catmull-Rom kernel of the resampler chapter, written
-out in the testbench and applied to the sent samples. Beyond that the taps
-are checked for plausibility only. RSMP and DEROT words must keep a steady magnitude and phase steps below the largest CPM
+is FARROW_STEP alone, and the NCO turns each sample by the tilt ramp of
+the index pair alone. ``top_cap_rsmp`` therefore compares RSMP words
+exactly with the Farrow control and Catmull-Rom kernel of the resampler
+chapter, and DEROT words with the phase accumulator, quarter-wave table
+and rotation of the NCO chapter, both written out in the testbench and
+applied to the sent samples. On a running link the taps are checked for
+plausibility only. RSMP and DEROT words must keep a steady magnitude and phase steps below the largest CPM
 step of a quarter symbol, Y_on must lie near the positive real axis,
 the loop errors must scatter around zero, and NCO_FREQ words must be
 within 5% of the channel's carrier offset.
@@ -415,8 +420,8 @@ not fail them. Further weaknesses found by reasoning are listed below.
   1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
   1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
   specification gives the 1 dB bound without naming a window length.
-* The DEROT, YON, LOOP_ERR and NCO_FREQ taps, and the RSMP tap of a
-  running loop, are checked for plausibility only, not word by word
+* The YON, LOOP_ERR and NCO_FREQ taps, and the RSMP and DEROT taps with
+  the loops running, are checked for plausibility only, not word by word
   against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.

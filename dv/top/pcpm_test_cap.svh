@@ -782,6 +782,48 @@ function automatic void farrow_outputs(bit [31:0] step, ref bit [31:0] outputs[$
   end
 endfunction
 
+// Derotation of resampler output n by the tilt ramp alone, as the NCO
+// chapter gives it for a frequency word and PLL phase of zero
+function automatic bit [31:0] derotate(bit [31:0] sample, longint unsigned n, int ramp);
+  bit [7:0]      angle = 8'((longint'(n) * ramp) % 256);
+  int            table_value[2];   // cos, sin
+  int            k = angle[5:0];
+  longint signed i_value = $signed(sample[15:0]);
+  longint signed q_value = $signed(sample[31:16]);
+  bit [31:0]     word;
+  case (angle[7:6])
+    2'd0: begin table_value[0] =  sine_entry(63 - k); table_value[1] =  sine_entry(k);      end
+    2'd1: begin table_value[0] = -sine_entry(k);      table_value[1] =  sine_entry(63 - k); end
+    2'd2: begin table_value[0] = -sine_entry(63 - k); table_value[1] = -sine_entry(k);      end
+    default: begin table_value[0] = sine_entry(k);    table_value[1] = -sine_entry(63 - k); end
+  endcase
+  word[15:0]  = 16'(sat16((i_value * table_value[0] + q_value * table_value[1] + 16384) >>> 15));
+  word[31:16] = 16'(sat16((q_value * table_value[0] - i_value * table_value[1] + 16384) >>> 15));
+  return word;
+endfunction
+
+function automatic int sine_entry(int k);
+  return int'($floor(32767.0 * $sin((k + 0.5) * 2.0 * pcpm_pi / 256.0) + 0.5));
+endfunction
+
+function automatic int tilt_ramp(bit [1:0] pair);
+  case (pair)
+    2'd1:    return PCPM_RAMP_5_6;
+    2'd2:    return PCPM_RAMP_9_10;
+    default: return PCPM_RAMP_4_5;
+  endcase
+endfunction
+
+// First index at which words appear in expected, or -1
+function automatic int find_run(pcpm_words_t words, ref bit [31:0] expected[$]);
+  for (int j = expected.size() - CAP_WORDS; j >= 0; j--) begin
+    bit good = 1;
+    for (int n = 0; n < 16 && good; n++) good = expected[j + n] == words[n];
+    if (good) return j;
+  end
+  return -1;
+endfunction
+
 task automatic test_cap_rsmp();
   pcpm_link_t  link = default_link();
   pcpm_words_t words;
@@ -792,10 +834,16 @@ task automatic test_cap_rsmp();
   bit          reached;
   int          start = -1;
   int unsigned wrong = 0;
+  int unsigned pair = 0;
 
   watchdog_cycles = 1_000_000;
-  link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("SPS=%f", link.samples_per_symbol));
+  link.index_pair        = 2'(pair);
+  link.clocks_per_symbol = (link.samples_per_symbol * 4.0 > 20.0) ? link.samples_per_symbol * 4.0 : 20.0;
   link = link_overrides(link);
+  note($sformatf("pair %0d, %.3f samples per symbol, step 0x%08x", link.index_pair, link.samples_per_symbol,
+                 farrow_step(link)));
   setup_link(link);
   apply_reset();
   @(posedge clk);
@@ -813,7 +861,7 @@ task automatic test_cap_rsmp();
   host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
   wait_symbols(1500);
   host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
-  cap_wait_state(PCPM_CAP_DONE, 200_000, reached);
+  cap_wait_state(PCPM_CAP_DONE, 400_000, reached);
   check(reached, "RSMP capture DONE");
   cap_status(state, wrapped, oldest);
   check(wrapped, "RSMP capture wrapped");
@@ -821,15 +869,31 @@ task automatic test_cap_rsmp();
 
   farrow_outputs(farrow_step(link), expected);
   note($sformatf("%0d samples sent, %0d resampler outputs expected", sent_words.size(), expected.size()));
-  for (int j = expected.size() - CAP_WORDS; j >= 0 && start < 0; j--) begin
-    bit good = 1;
-    for (int n = 0; n < 16 && good; n++) good = expected[j + n] == words[n];
-    if (good) start = j;
-  end
+  start = find_run(words, expected);
   check(start >= 0, "captured RSMP words found in the expected resampler output");
   if (start >= 0) begin
     for (int n = 0; n < CAP_WORDS; n++) if (words[n] != expected[start + n]) wrong++;
     note($sformatf("RSMP words from output %0d, %0d of %0d differ", start, wrong, CAP_WORDS));
     check(wrong == 0, $sformatf("%0d of %0d RSMP words differ from the resampler chapter", wrong, CAP_WORDS));
+  end
+
+  // DEROT: the same outputs turned by the tilt ramp of the index pair
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_DEROT, PCPM_TRIG_SOFTWARE, 2048));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  wait_symbols(1500);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  cap_wait_state(PCPM_CAP_DONE, 400_000, reached);
+  check(reached, "DEROT capture DONE");
+  cap_status(state, wrapped, oldest);
+  cap_read_block(oldest, CAP_WORDS, words);
+  farrow_outputs(farrow_step(link), expected);
+  foreach (expected[n]) expected[n] = derotate(expected[n], n, tilt_ramp(link.index_pair));
+  start = find_run(words, expected);
+  check(start >= 0, "captured DEROT words found in the expected derotated output");
+  if (start >= 0) begin
+    wrong = 0;
+    for (int n = 0; n < CAP_WORDS; n++) if (words[n] != expected[start + n]) wrong++;
+    note($sformatf("DEROT words from output %0d, %0d of %0d differ", start, wrong, CAP_WORDS));
+    check(wrong == 0, $sformatf("%0d of %0d DEROT words differ from the NCO chapter", wrong, CAP_WORDS));
   end
 endtask
