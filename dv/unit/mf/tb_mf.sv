@@ -22,6 +22,7 @@ module tb_mf;
   logic        rst_n = 1'b0;
   logic [ 1:0] reg_index_pair = 2'd0;
   logic        reg_commit_acq = 1'b0;
+  logic        sync_hyp_sel = 1'b0;
   logic        nco_valid = 1'b0;
   logic [15:0] nco_i = '0;
   logic [15:0] nco_q = '0;
@@ -58,6 +59,7 @@ module tb_mf;
       .rst_n          (rst_n),
       .reg_index_pair (reg_index_pair),
       .reg_commit_acq (reg_commit_acq),
+      .sync_hyp_sel   (sync_hyp_sel),
       .nco_valid      (nco_valid),
       .nco_i          (nco_i),
       .nco_q          (nco_q),
@@ -182,6 +184,9 @@ module tb_mf;
   sym_t  m_expect[$];
   sym_t  m_done[int];
   dec_t  m_dec_expect[$];
+  longint dec_sent_cycle[$];
+  int    sent_ids[$];
+  int    dec_latency_bad = 0;
   int    m_beat;
   longint m_ignore_until = 0;
   bit    m_head_optional = 0;
@@ -225,6 +230,8 @@ module tb_mf;
     m_count = 0;
     m_done.delete();
     m_dec_expect.delete();
+    dec_sent_cycle.delete();
+    sent_ids.delete();
   endfunction
 
   function automatic void model_reset();
@@ -269,8 +276,7 @@ module tb_mf;
     int   bank = s.parity ^ hyp;
     d.id = id;
     d.phase = phase;
-    d.on_re = s.re[bank][pair];
-    d.on_im = s.im[bank][pair];
+    correlate(m_set, bank, pair, s.base, d.on_re, d.on_im);
     correlate(m_set, bank, pair, s.base - 1, d.early_re, d.early_im);
     correlate(m_set, bank, pair, s.base + 1, d.late_re, d.late_im);
     return d;
@@ -287,6 +293,18 @@ module tb_mf;
   int symbols_seen = 0;
   int overruns = 0;
   int decisions_seen = 0;
+  int beats_b_first = 0;
+  bit check_dec_latency = 0;
+
+  // The hypothesis sent first is sync_hyp_sel two clocks before the burst
+  bit sel_d1 = 0;
+  bit sel_d2 = 0;
+  bit m_first = 0;
+
+  always @(posedge clk) begin
+    sel_d1 <= sync_hyp_sel;
+    sel_d2 <= sel_d1;
+  end
 
   function automatic int part(logic [71:0] v, int u);
     return int'($signed(v[18*u+:18]));
@@ -305,8 +323,13 @@ module tb_mf;
       return;
     end
     s = m_expect[0];
+    if (m_beat == 0) begin
+      m_first = sel_d2;
+      if (m_first) beats_b_first++;
+      schedule_decision(s.id);
+    end
     bank = s.parity ^ mf_hyp;
-    ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == m_beat[2]) && (mf_prev_sym == m_beat[1:0]);
+    ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == (m_first ^ m_beat[2])) && (mf_prev_sym == m_beat[1:0]);
     ok &= (mf_last == (m_beat == 7));
     for (int u = 0; u < 4; u++) begin
       beat_re[mf_hyp][mf_prev_sym*4+u] = part(mf_corr_re, u);
@@ -339,16 +362,23 @@ module tb_mf;
           "symbol %0d: pair %0d wins, true pair %0d", id, best_pair, true_pair[id]));
   endfunction
 
+  longint dec_out_cycles[$];
+
   function automatic void check_decision();
     dec_t d;
     int   got [6];
     int   want[6];
     decisions_seen++;
+    dec_out_cycles.push_back(cycle);
     if (m_dec_expect.size() == 0) begin
       check(0, "unexpected decision output");
       return;
     end
     d = m_dec_expect.pop_front();
+    if (dec_sent_cycle.size() > 0) begin
+      automatic longint latency = cycle - dec_sent_cycle.pop_front();
+      if (check_dec_latency && latency != 18) dec_latency_bad++;
+    end
     got = '{
         $signed(mf_dec_on_re),
         $signed(mf_dec_on_im),
@@ -406,18 +436,17 @@ module tb_mf;
   sched_t dec_sched     [$];
   int     dec_depth = 0;
   int     dec_extra = 0;
+  int     dec_hyp = -1;
 
-  longint done_cycle    [int];
-
-  // Symbol j has just been delivered; the decision for j-D is then due at
-  // the latest latency the history is sized for, less a little jitter.
-  function automatic void schedule_decision(int count);
+  // The first beat of symbol j has just come; as in the trellis, the
+  // decision for j-D follows the last beat of the first hypothesis by
+  // 9 + 11 + D clocks, less a little jitter.
+  function automatic void schedule_decision(int id);
     sched_t e;
-    int id = (count - 1) % 256;
-    done_cycle[id] = cycle;
-    if (dec_depth == 0 || count - 1 < dec_depth) return;
-    e.id  = (count - 1 - dec_depth) % 256;
-    e.due = done_cycle[e.id] + 4 * (4 * dec_depth + 18) + dec_extra - $urandom_range(0, 3);
+    sent_ids.push_back(id);
+    if (dec_depth == 0 || sent_ids.size() <= dec_depth) return;
+    e.id  = sent_ids[sent_ids.size()-1-dec_depth];
+    e.due = cycle + 23 + dec_depth + dec_extra - $urandom_range(0, 3);
     dec_sched.push_back(e);
   endfunction
 
@@ -429,8 +458,9 @@ module tb_mf;
       automatic sched_t e = dec_sched.pop_front();
       automatic int pair = $urandom_range(0, 15);
       automatic int phase = $urandom_range(0, 15);
-      automatic bit hyp = $urandom_range(0, 1);
+      automatic bit hyp = (dec_hyp < 0) ? $urandom_range(0, 1) : dec_hyp[0];
       if (m_done.exists(e.id)) begin
+        dec_sent_cycle.push_back(cycle);
         vit_tent_valid  <= 1'b1;
         vit_tent_sym_id <= e.id[7:0];
         vit_tent_pair   <= pair[3:0];
@@ -472,7 +502,6 @@ module tb_mf;
   // Random samples in whole symbols, with a gap pattern per sample.
   task automatic random_symbols(int count, int gap_mode, int first_parity);
     for (int n = 0; n < count; n++) begin
-      int count_before = m_count;
       for (int k = 0; k < 4; k++) begin
         int gap;
         case (gap_mode)
@@ -488,7 +517,6 @@ module tb_mf;
         endcase
         send_at(gap, $urandom_range(0, 65535) - 32768, $urandom_range(0, 65535) - 32768, k,
                 (n + first_parity) % 2);
-        if (k == 3 && m_count != count_before) schedule_decision(m_count);
       end
     end
   endtask
@@ -595,6 +623,136 @@ module tb_mf;
     check(decisions_seen - decisions_before >= 295, $sformatf(
           "DR-05 D=%0d: %0d decisions out", depth, decisions_seen - decisions_before));
     check(m_dec_expect.size() == 0, $sformatf("DR-05 D=%0d: decisions missing", depth));
+  endtask
+
+  // B selected at the top rate with D = 4: beats of B first, and each result
+  // 18 clocks after its request
+  task automatic test_selected_b();
+    int decisions_before;
+    int b_before;
+    reg_index_pair = 2'd1;
+    m_set = 1;
+    do_reset();
+    sync_hyp_sel = 1'b1;
+    dec_depth = 4;
+    dec_hyp = 1;
+    check_dec_latency = 1;
+    dec_latency_bad = 0;
+    decisions_before = decisions_seen;
+    b_before = beats_b_first;
+    random_symbols(300, 2, 0);
+    drain(200);
+    check(beats_b_first - b_before == 300, $sformatf(
+          "B selected: %0d of 300 symbols sent B first", beats_b_first - b_before));
+    check(decisions_seen - decisions_before >= 295, $sformatf(
+          "B selected D=4: %0d decisions out", decisions_seen - decisions_before));
+    check(dec_latency_bad == 0, $sformatf(
+          "B selected D=4: %0d results not 18 clocks after the request", dec_latency_bad));
+    check(m_dec_expect.size() == 0, "B selected D=4: decisions missing");
+    dec_depth = 0;
+    dec_hyp = -1;
+    check_dec_latency = 0;
+    sync_hyp_sel = 1'b0;
+  endtask
+
+  // The selection changes at random clocks, also inside bursts
+  task automatic test_selection_changes();
+    int b_before;
+    reg_index_pair = 2'd2;
+    m_set = 2;
+    do_reset();
+    b_before  = beats_b_first;
+    dec_depth = 2;
+    fork
+      random_symbols(200, 1, 1);
+      repeat (150) begin
+        drain($urandom_range(1, 30));
+        sync_hyp_sel <= ~sync_hyp_sel;
+      end
+    join
+    drain(200);
+    dec_depth = 0;
+    sync_hyp_sel = 1'b0;
+    check(m_expect.size() == 0, "selection changes: symbols missing");
+    check(m_dec_expect.size() == 0, "selection changes: decisions missing");
+    check(beats_b_first - b_before > 20 && beats_b_first - b_before < 180, $sformatf(
+          "selection changes: %0d of 200 symbols sent B first", beats_b_first - b_before));
+  endtask
+
+  // Age of the oldest sample read for each request, against the bound of
+  // the matched-filter chapter for D = 4 with every sample in a symbol
+  int max_first_age = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_el.el_busy && dut.u_el.el_step_s0 == 4'd0) begin
+      automatic int age = 8'(dut.mf_sidx_in - dut.u_el.el_rd_index_s0);
+      if (age > max_first_age) max_first_age = age;
+    end
+  end
+
+  // Bursts 2 clocks apart fill the input buffer to 14 samples, so the
+  // symbols and their decisions wait in it, at D = 4
+  task automatic test_backlog();
+    int decisions_before;
+    int before_ovr;
+    reg_index_pair = 2'd0;
+    m_set = 0;
+    do_reset();
+    dec_depth = 4;
+    max_first_age = 0;
+    decisions_before = decisions_seen;
+    before_ovr = overruns;
+    for (int n = 0; n < 240; n++) begin
+      for (int k = 0; k < 4; k++) begin
+        automatic int i = $urandom_range(0, 65535) - 32768;
+        automatic int q = $urandom_range(0, 65535) - 32768;
+        send_at((n % 14 < 7) ? 2 : 6, i, q, k, n % 2);
+      end
+    end
+    drain(200);
+    dec_depth = 0;
+    check(overruns == before_ovr, "backlog: overrun below the buffer bound");
+    check(decisions_seen - decisions_before >= 230, $sformatf(
+          "backlog: %0d decisions out", decisions_seen - decisions_before));
+    check(m_dec_expect.size() == 0, "backlog: decisions missing");
+    check(m_expect.size() == 0, "backlog: symbols missing");
+    $display("backlog: oldest first read at age %0d of 64", max_first_age);
+    check(max_first_age > 40 && max_first_age <= 48, $sformatf(
+          "backlog: oldest first read at age %0d, bound 48", max_first_age));
+  endtask
+
+  // Three requests on consecutive clocks: one runs, one waits and the third
+  // is dropped with an overrun event
+  task automatic test_request_queue();
+    int ids[3] = '{3, 5, 7};
+    int before_dec;
+    int before_ovr;
+    reg_index_pair = 2'd1;
+    m_set = 1;
+    do_reset();
+    random_symbols(10, 0, 0);
+    drain(60);
+    before_dec = decisions_seen;
+    before_ovr = overruns;
+    dec_out_cycles.delete();
+    foreach (ids[r]) begin
+      #0.1;
+      vit_tent_valid  = 1'b1;
+      vit_tent_sym_id = ids[r][7:0];
+      vit_tent_pair   = 4'(4 * r + 1);
+      vit_tent_phase  = 4'(r);
+      vit_tent_hyp    = r[0];
+      if (r < 2) m_dec_expect.push_back(model_decision(ids[r], 4 * r + 1, r, r[0]));
+      @(negedge clk);
+    end
+    drain(60);
+    check(decisions_seen - before_dec == 2, $sformatf(
+          "queue: %0d results for two accepted requests", decisions_seen - before_dec));
+    check(overruns - before_ovr == 1, $sformatf(
+          "queue: %0d overrun events for one dropped request", overruns - before_ovr));
+    check(dec_out_cycles.size() == 2 && dec_out_cycles[1] - dec_out_cycles[0] == 13,
+          "queue: waiting request not served 13 clocks after the first");
+    check(m_dec_expect.size() == 0, "queue: results missing");
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -741,6 +899,12 @@ module tb_mf;
     if (only == "all" || only == "decisions") begin
       test_decisions(1);
       test_decisions(4);
+    end
+    if (only == "all" || only == "backlog") test_backlog();
+    if (only == "all" || only == "queue") test_request_queue();
+    if (only == "all" || only == "selected") begin
+      test_selected_b();
+      test_selection_changes();
     end
     if (only == "all" || only == "reset") test_reset_mid_traffic();
     if (only == "all" || only == "commit") test_commit();
