@@ -262,7 +262,7 @@ every point within 1 dB, with a worst error of -0.73 dB for
 {4/16, 5/16} at 7.43 dB.
 
 At the BER 1e-3 points of ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
-the tester and the testbench counted 111, 179 and 109 errors on about
+the tester and the testbench counted 106, 179 and 109 errors on about
 100,000 bits on seed 1, equal in each case.
 
 The capture tests turn AGC and DC removal off, so the INPUT tap must carry
