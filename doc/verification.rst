@@ -152,6 +152,140 @@ chain to acquire and hold lock.
      - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
+   * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
+     - unframed PN stream of each length at 30 dB: PN sync and its
+       interrupt, bits counted against the symbols sent, no error and no
+       loss
+   * - ``top_qm_pn_invert``
+     - inverted PN15 with and without PN_CFG invert, a PN_CFG write and
+       RESYNC returning to search without a loss, no count in search,
+       ENABLE cleared
+   * - ``top_qm_pn_loss``
+     - a one-bit slip and a 500-symbol dropout: sync-loss count, PN_LOSS,
+       resync and an error-free count after it
+   * - ``top_qm_pn_threshold``
+     - bits sent inverted on an error-free link: a window with exactly the
+       PN_LOSS threshold of errors keeps sync, one with one more loses it,
+       and every inverted bit is counted once
+   * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+     - at the float model's BER 1e-3 point of each index pair, the tester's
+       error count equals the testbench's own count on the same bits
+       (section 2.4)
+   * - ``top_qm_ebn0``, ``top_qm_ebn0_level``, ``top_qm_ebn0_k8``,
+       ``top_qm_ebn0_k16``
+     - one Eb/N0 point each, at the reset window, at a quarter of the
+       input level, and with windows of 2^8 and 2^16 symbols. The first
+       also checks that a QM_CFG write and a commit cut the running
+       window and that a write with no strobe does not, and the VALID
+       rules of a restart and a soft reset
+   * - ``top_cap_post``
+     - SYMBOLS tap with post-trigger counts 4,096, 0, 1 and 4,095, wrap,
+       CAP_STATUS oldest address, the 4,096 words read back in order from
+       the oldest
+   * - ``top_cap_trig_soft``, ``top_cap_trig_lock``,
+       ``top_cap_trig_loss``, ``top_cap_trig_frame``,
+       ``top_cap_trig_impulse``
+     - every tap (0 to 6) with one trigger, 2,048 post-trigger words
+   * - ``top_cap_rsmp``, ``top_cap_rsmp_idx2``
+     - RSMP and DEROT taps with acquisition off, 4,096 words each against
+       the resampler chapter's Farrow and the NCO chapter's tilt rotation
+       applied to the sent samples, at 5 samples per symbol for
+       {4/16, 5/16} and 6.5 for {9/16, 10/16}
+   * - ``top_cap_reads``
+     - CAP_DATA refused in ARMED, TRIGGERED, the soft reset and cycle A+1
+       of an ARM write, two wait states when stopped, the ARM, TRIGGER and
+       STOP collisions, chip and soft reset in mid-capture with an access
+       in the first cycle after each
+
+Quality monitor and capture at the top level
+--------------------------------------------
+
+For the PN tests the testbench's PN source replaces the frame generator,
+so the transmitter sends the PN sequence alone, mapped by its own dibit map.
+The source uses the tester's recurrence, so one length and tap word
+program both.
+
+The error count at BER 1e-3 cannot be read from the tester's bits
+directly, because the output stream carries only framed bytes. The test
+therefore sends PN9 with a frame length of 4,088 bits, eight periods, and
+gives the frame synchronizer the first 32 bits of the sequence as its
+pattern. Every frame then carries the same known bits, and the whole
+decided stream reaches the output once the frame synchronizer is locked.
+The testbench marks each output bit that differs from the frame content.
+Every 1,500 clocks it reads PN_BITS_LO, which takes the snapshot, together
+with the number of output bits received before that setup cycle. The
+tester's bit of a snapshot lies within the packer and FIFO delay of that
+output position, so the test keeps the first and the last snapshot whose
+output bits from 64 before to 320 after hold no error. Between those two
+snapshots the tester's error count must equal the testbench's count
+exactly. The test also requires no frame loss, loss of lock, PN loss or
+truncated frame, and that the tester's bit count and the output bit count
+drift apart by no more than 64 bits over the run.
+
+The Eb/N0 test acquires at 15 dB with a carrier offset of 1% of the symbol
+rate and a 100 ppm clock error, then steps the channel to the point. The
+window running across the step is discarded, and the following estimates
+are compared with the channel's own Eb/N0. ``make ebn0`` runs this test
+once per point, from the float model's BER 1e-2 edge to its 1e-6 edge in
+0.5 dB steps, with two estimates of the reset window (2^12 symbols) per
+point. The edges are read from ``dv/model/ebn0_range.txt``, which
+``make ebn0-range`` writes. The 1e-2 edge is interpolated between measured
+points and the 1e-6 edge is extrapolated from a fit to points down to
+about 1e-5, because a direct count at 1e-6 is out of reach.
+
+The results of ``make ebn0`` on seed 1 are listed below. Every point of
+every index pair is within 1 dB of the channel, and the worst error of a
+pair is the largest of its two estimates at any point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 14 38
+
+   * - Index pair
+     - Span swept (dB)
+     - Points
+     - Worst error (dB)
+   * - {4/16, 5/16}
+     - 7.43 to 12.15
+     - 11
+     - -0.56 at 11.93
+   * - {5/16, 6/16}
+     - 6.31 to 10.81
+     - 10
+     - -0.33 at 10.31
+   * - {9/16, 10/16}
+     - 4.15 to 9.33
+     - 12
+     - -0.56 at 4.15
+
+A second run with ``--seed 2`` of ``scripts/ebn0_sweep.py`` also kept
+every point within 1 dB, with a worst error of -0.73 dB for
+{4/16, 5/16} at 7.43 dB.
+
+At the BER 1e-3 points of ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+the tester and the testbench counted 106, 179 and 109 errors on about
+100,000 bits on seed 1, equal in each case.
+
+The capture tests turn AGC and DC removal off, so the INPUT tap must carry
+the sent samples unchanged. Its words are compared exactly with the
+samples taken at the input port, and blanked words must read zero. SYMBOLS
+words must carry consecutive counts, and their symbol indices must equal
+the sent symbols at one offset. Their state fields must change at the
+trigger word for the lock, loss and frame-lock triggers, and the symbol of
+that word must have been sent at most 200 symbols before the event seen on
+``irq``. The trigger word of the INPUT tap must be a sample taken within 64 clocks before the event
+seen on ``irq``, and for the impulse trigger a blanked sample inside the
+burst. With acquisition off the timing loop is cleared, so the Farrow step
+is FARROW_STEP alone, and the NCO turns each sample by the tilt ramp of
+the index pair alone. ``top_cap_rsmp`` therefore compares RSMP words
+exactly with the Farrow control and Catmull-Rom kernel of the resampler
+chapter, and DEROT words with the phase accumulator, quarter-wave table
+and rotation of the NCO chapter, both written out in the testbench and
+applied to the sent samples. On a running link the taps are checked for
+plausibility only. RSMP and DEROT words must keep a steady magnitude and phase steps below the largest CPM
+step of a quarter symbol, Y_on must lie near the positive real axis,
+the loop errors must scatter around zero, and NCO_FREQ words must be
+within 5% of the channel's carrier offset.
 
 Cover points
 ============
@@ -193,6 +327,14 @@ at the top level.
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an
        increment
+   * - ``pcpm_qm``
+     - each PN length from 2 to 31, invert, a sync loss at the window
+       threshold, RESYNC, an Eb/N0 window cut by a commit, a state change
+       and a QM_CFG write, K at 8 and 16
+   * - ``pcpm_cap``
+     - every tap with every trigger, post-trigger counts 0, 1, 4,095 and
+       4,096, a wrap before and after the trigger, a strobe in the cycle of
+       the trigger and of STOP, each CAP_DATA refusal
 
 Mutation testing
 ================
@@ -249,9 +391,9 @@ The following checks of the requirements are not run by any target yet:
 line and branch coverage and the cover points, formal proofs, the BER of
 the hardware chain against the float model (implementation loss),
 acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate of the hardware chain (the
-model's estimate is checked by ``make analysis``), place and route, and
-gate-level simulation of the netlist.
+per index pair at 30 dB), place and route, and gate-level simulation of
+the netlist. The Eb/N0 estimate of the hardware chain is run by
+``make ebn0`` on one seed only.
 
 Known issues
 ============
@@ -269,5 +411,18 @@ not fail them. Further weaknesses found by reasoning are listed below.
   cut.
 * The AGC needs over 4,000 symbols to settle from a -20 dB step at the
   default decay shift.
+* The Eb/N0 estimate of pair {4/16, 5/16} falls further below the channel
+  as Eb/N0 rises, from -0.1 dB at 7.43 dB to -0.56 dB at 11.93 dB, so the
+  1 dB margin is thinnest at the top of the span.
+* Consecutive Eb/N0 estimates often agree to the last Q8.8 step, and
+  ``top_qm_ebn0_level`` gave the same three estimates on two seeds. The
+  estimate may be coarser than its register format.
+* With the shortest window (2^8 symbols) single estimates scatter beyond
+  1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
+  1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
+  specification gives the 1 dB bound without naming a window length.
+* The YON, LOOP_ERR and NCO_FREQ taps, and the RSMP and DEROT taps with
+  the loops running, are checked for plausibility only, not word by word
+  against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
