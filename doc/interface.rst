@@ -988,11 +988,12 @@ the first decided symbol in TRACK and restarts at the end of each window.
 At the end of a window QM_EBN0 is loaded with the estimate, VALID is set
 and IRQ_STATUS.EBN0 is set. A window that is cut by a change of state, a
 commit or a write to QM_CFG is discarded. VALID and STATUS.EBN0_VALID are
-cleared in the cycle after the controller leaves TRACK and by the soft
-reset, and the value field then reads the last estimate. The estimate does
-not depend on the input level or the AGC gain. It is within 1 dB of the
-channel's Eb/N0 wherever the bit error rate of the floating-point detector
-lies between 1e-2 and 1e-6. Its statistics and the correction for the
+cleared in the cycle after the controller leaves TRACK, and the value field
+then keeps the last estimate. The soft reset clears both to zero. The
+estimate does not depend on the input level or the AGC gain. With a window
+of 2^10 symbols or more it is within 1 dB of the channel's Eb/N0 wherever
+the bit error rate of the floating-point detector lies between 1e-2 and
+1e-6. Shorter windows give a faster but noisier estimate. Its statistics and the correction for the
 decision-directed bias are given in the quality monitor chapter of the
 microarchitecture.
 
