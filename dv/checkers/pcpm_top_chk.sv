@@ -45,6 +45,18 @@ module pcpm_top_chk #(
       $error("top: byte output unknown while m_axis_tvalid is high");
     end
 
+  // Every output port is known in every clock out of reset, whatever the
+  // handshake, so no unknown value can leave the block unseen.
+  a_every_output_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_axis_tready, m_axis_tvalid, m_axis_tdata, m_axis_tuser, m_axis_tlast,
+                   prdata, pready, pslverr, irq}))
+    else begin
+      error_count++;
+      $error("top: output unknown (tready %b tvalid %b tdata %h tuser %b tlast %b prdata %h pready %b pslverr %b irq %b)",
+             s_axis_tready, m_axis_tvalid, m_axis_tdata, m_axis_tuser, m_axis_tlast,
+             prdata, pready, pslverr, irq);
+    end
+
   a_read_known: assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && pready && !pwrite |-> !$isunknown({prdata, pslverr}))
     else begin
