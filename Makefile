@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials regs synth clean
 
 all: ci
 
@@ -44,7 +44,7 @@ lint:
 # ----------------------------------------------------------------------------
 test: regs model
 	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
-	$(MAKE) --no-print-directory ber-hw acq-trials
+	$(MAKE) --no-print-directory ber-hw ber-impair acq-trials
 
 regs:
 	$(PYTHON) scripts/check_regs_header.py
@@ -66,9 +66,14 @@ acq-trials:
 	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS)
 
 # Top-level BER at the float model's 1e-3 point and 0.4 dB above, 200,000
-# bits per point
+# bits per point, on three seeds
 ber-hw:
 	$(PYTHON) scripts/ber_hw.py --build $(BUILD)/ber --jobs $(JOBS)
+
+# Top-level BER at the float model's 1e-3 point with clipping, DC offset and
+# impulse bursts, against the same seed and bits clean
+ber-impair:
+	$(PYTHON) scripts/ber_impair.py --build $(BUILD)/impair --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

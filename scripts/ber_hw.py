@@ -16,6 +16,8 @@ RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 BER_LINE = re.compile(r"^ber: pair (\d+) ebn0 (\S+) bits (\d+) errors (\d+) missing (\d+) "
                       r"frames (\d+) losses (\d+) locked (\d)\s*$", re.M)
 FLOAT_LINE = re.compile(r"^(\d+) (\S+) (\d+) (\d+) (\S+)\s*$", re.M)
+FRAME_LINE = re.compile(r"^frame errors: frame (\d+) bits (\d+) age (\d+) symbols\s*$", re.M)
+EARLY = 3000               # symbols after frame LOCK counted as early
 
 # Eb/N0 in dB at BER 1e-3 of the float 16-state model, 200,000 bits per point
 FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
@@ -25,7 +27,7 @@ TARGET = 1e-3
 def run_hardware(template, pair, ebn0, bits, seed, settle, build):
     args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle}"
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
-    log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}.log")
+    log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}.log")
     try:
         with open(log_path, "w") as log:
             proc = subprocess.run(shlex.split(command), stdout=log,
@@ -37,12 +39,13 @@ def run_hardware(template, pair, ebn0, bits, seed, settle, build):
         text = log.read()
     results = RESULT_LINE.findall(text)
     counts = BER_LINE.findall(text)
-    result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path}
+    result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path,
+              "frames": [(int(f), int(b), int(a)) for f, b, a in FRAME_LINE.findall(text)]}
     if counts:
         _, _, bits_counted, errors, missing, frames, losses, locked = counts[-1]
         result.update(bits=int(bits_counted), errors=int(errors), missing=int(missing),
-                      frames=int(frames), losses=int(losses), locked=locked == "1")
-    return pair, ebn0, result
+                      tallied=int(frames), losses=int(losses), locked=locked == "1")
+    return pair, ebn0, seed, result
 
 
 def run_float(pair, ebn0, bits, seed):
@@ -50,7 +53,19 @@ def run_float(pair, ebn0, bits, seed):
                "--pairs", str(pair), "--bits", str(bits), "--seed", str(seed)]
     output = subprocess.run(command, capture_output=True, text=True, check=True).stdout
     _, _, errors, counted, _ = FLOAT_LINE.findall(output)[-1]
-    return pair, ebn0, int(errors) / int(counted)
+    return pair, ebn0, seed, int(errors) / int(counted)
+
+
+# Eb/N0 at BER 1e-3 of the 256-state MLSD, from points below the float point
+def run_mlsd(pair, bits, seed):
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "dv", "model"))
+    from pcpm_model import detect
+    grid = [FLOAT_POINTS[pair] - 3.0 + 0.5 * k for k in range(7)]
+    bers = []
+    for ebn0 in grid:
+        errors, counted = detect.simulate(pair, ebn0, bits, "full", seed)
+        bers.append(errors / counted)
+    return pair, detect.ebn0_at_ber(grid, bers, TARGET)
 
 
 def ber_of(result):
@@ -78,7 +93,7 @@ def main():
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--bits", type=int, default=200000)
     parser.add_argument("--loss", type=float, default=0.4, help="allowed implementation loss, dB")
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--settle", type=int, default=0, help="symbols skipped after frame lock")
     parser.add_argument("--build", default="build/ber")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -89,50 +104,70 @@ def main():
         sys.exit("SIM_TEMPLATE is not set; run through make")
     os.makedirs(args.build, exist_ok=True)
 
-    # Both points of every pair
-    points = [(p, FLOAT_POINTS[p] + shift) for p in args.pairs for shift in (0.0, args.loss)]
+    # Both points of every pair and seed
+    points = [(p, FLOAT_POINTS[p] + shift, seed) for p in args.pairs for seed in args.seeds
+              for shift in (0.0, args.loss)]
     hardware = {}
     model = {}
+    mlsd = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        sims = [pool.submit(run_hardware, template, p, e, args.bits, args.seed, args.settle, args.build)
-                for p, e in points]
-        floats = [pool.submit(run_float, p, e, args.bits, args.seed) for p, e in points]
+        sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build)
+                for p, e, seed in points]
+        floats = [pool.submit(run_float, p, e, args.bits, seed) for p, e, seed in points]
+        gaps = [pool.submit(run_mlsd, p, args.bits, args.seeds[0]) for p in args.pairs]
         for future in concurrent.futures.as_completed(sims):
-            pair, ebn0, result = future.result()
-            hardware[(pair, ebn0)] = result
+            pair, ebn0, seed, result = future.result()
+            hardware[(pair, ebn0, seed)] = result
         for future in floats:
-            pair, ebn0, ber = future.result()
-            model[(pair, ebn0)] = ber
+            pair, ebn0, seed, ber = future.result()
+            model[(pair, ebn0, seed)] = ber
+        for future in gaps:
+            pair, at = future.result()
+            mlsd[pair] = at
 
     # Table
-    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'float BER':>10} {'top BER':>10} {'errors':>7} {'bits':>7} "
-          f"{'missing':>8} {'losses':>7}  result")
+    print(f"{'pair':>4} {'seed':>4} {'Eb/N0 dB':>9} {'float BER':>10} {'top BER':>10} {'errors':>7} "
+          f"{'bits':>7} {'missing':>8} {'losses':>7} {'early':>6}  result")
     failed = 0
     for pair in args.pairs:
-        for ebn0 in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss):
-            result = hardware[(pair, ebn0)]
-            ber = ber_of(result)
-            judged = ebn0 > FLOAT_POINTS[pair]
-            if not result.get("locked"):
-                verdict = "no frame lock"
-            elif not result["ok"]:
-                verdict = "count incomplete"
-            elif judged:
-                verdict = "pass" if ber <= TARGET else "fail"
+        for seed in args.seeds:
+            for ebn0 in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss):
+                result = hardware[(pair, ebn0, seed)]
+                ber = ber_of(result)
+                judged = ebn0 > FLOAT_POINTS[pair]
+                early = sum(b for _, b, age in result["frames"] if age < EARLY)
+                if not result.get("locked"):
+                    verdict = "no frame lock"
+                elif not result["ok"]:
+                    verdict = "count incomplete"
+                elif judged:
+                    verdict = "pass" if ber <= TARGET else "fail"
+                else:
+                    verdict = "reference"
+                if judged and verdict != "pass":
+                    failed += 1
+                print(f"{pair:>4} {seed:>4} {ebn0:9.2f} {text_of(model[(pair, ebn0, seed)]):>10} "
+                      f"{text_of(ber):>10} {result.get('errors', 0):>7} {result.get('bits', 0):>7} "
+                      f"{result.get('missing', 0):>8} {result.get('losses', 0):>7} {early:>6}  {verdict}")
+                worst = max(result["frames"], key=lambda f: f[1], default=None)
+                if worst and worst[1] >= 32:
+                    print(f"{'':>20} worst frame {worst[0]}: {worst[1]} bit errors, "
+                          f"{worst[2]} symbols after frame LOCK")
+            top_crossing = crossing([(e, ber_of(hardware[(pair, e, seed)]))
+                                     for e in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss)])
+            if top_crossing is not None:
+                print(f"     pair {pair} seed {seed}: BER 1e-3 near {top_crossing:.2f} dB, float "
+                      f"{FLOAT_POINTS[pair]:.2f} dB, loss about {top_crossing - FLOAT_POINTS[pair]:.2f} dB")
             else:
-                verdict = "reference"
-            if judged and verdict != "pass":
-                failed += 1
-            print(f"{pair:>4} {ebn0:9.2f} {text_of(model[(pair, ebn0)]):>10} {text_of(ber):>10} "
-                  f"{result.get('errors', 0):>7} {result.get('bits', 0):>7} {result.get('missing', 0):>8} "
-                  f"{result.get('losses', 0):>7}  {verdict}")
-        top_crossing = crossing([(e, ber_of(hardware[(pair, e)]))
-                                 for e in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss)])
-        if top_crossing is not None:
-            print(f"     pair {pair}: BER 1e-3 near {top_crossing:.2f} dB, float {FLOAT_POINTS[pair]:.2f} dB, "
-                  f"loss about {top_crossing - FLOAT_POINTS[pair]:.2f} dB")
+                print(f"     pair {pair} seed {seed}: loss not found from the two points")
+        if mlsd.get(pair) is not None and not math.isnan(mlsd[pair]):
+            print(f"     pair {pair}: 256-state MLSD at BER 1e-3 near {mlsd[pair]:.2f} dB, gap of the "
+                  f"16-state detector {FLOAT_POINTS[pair] - mlsd[pair]:.2f} dB (printed, not enforced)")
+        else:
+            print(f"     pair {pair}: 256-state MLSD crossing not found in its grid")
 
-    print(f"implementation loss: {len(args.pairs) - failed} passed, {failed} failed")
+    runs = len(args.pairs) * len(args.seeds)
+    print(f"implementation loss: {runs - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -10,9 +10,12 @@ typedef byte unsigned pcpm_bytes_t[];
 // Frames are built one at a time as the transmitter pulls bits. Every frame
 // starts with the sync pattern, first bit most significant, and the payload
 // continues one PN23 sequence (x^23 + x^18 + 1) across frames. FILL repeats
-// the byte 0xB4, which under the default bit map is the symbol sequence
-// (+1, +3, -1, -3). SYNC is PN with a copy of the sync pattern in the middle
-// of every frame.
+// fill_byte, by default 0xB4, which under the default bit map is the symbol
+// sequence (+1, +3, -1, -3). Note that ALT alternates bits, which under the
+// default bit map is a constant symbol, and 0x99 as fill_byte gives
+// alternating symbols (+1, -1). SYNC is PN with a copy of the sync pattern in the middle
+// of every frame. SYNC_RANDOM is PN with a copy at a random payload position
+// in a share of the frames, never in two frames in a row.
 
 typedef enum {
   PCPM_DATA_PN,
@@ -20,7 +23,8 @@ typedef enum {
   PCPM_DATA_ONE,
   PCPM_DATA_ALT,
   PCPM_DATA_FILL,
-  PCPM_DATA_SYNC
+  PCPM_DATA_SYNC,
+  PCPM_DATA_SYNC_RANDOM
 } pcpm_data_e;
 
 class pcpm_frame_gen;
@@ -30,6 +34,11 @@ class pcpm_frame_gen;
   int unsigned     sync_len     = 32;
   pcpm_data_e      data_mode    = PCPM_DATA_PN;
   bit [22:0]       pn_state     = 23'h7F_FFFF;
+  bit [7:0]        fill_byte      = 8'hB4;
+  pcpm_rng         rng;
+  real             emulate_chance = 0.5;
+  int              emulate_at     = -1;
+  int              emulated[$];
 
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
@@ -49,12 +58,16 @@ class pcpm_frame_gen;
   endfunction
 
   function bit payload_bit(int position);
-    bit [7:0] fill = 8'hB4;
     case (data_mode)
-      PCPM_DATA_FILL: return fill[7 - position % 8];
+      PCPM_DATA_FILL: return fill_byte[7 - position % 8];
       PCPM_DATA_SYNC: begin
         int offset = position - frame_len / 2;
         if (offset >= 0 && offset < sync_len) return sync_pattern[sync_len-1-offset];
+        return pn_bit();
+      end
+      PCPM_DATA_SYNC_RANDOM: begin
+        int offset = position - emulate_at;
+        if (emulate_at >= 0 && offset >= 0 && offset < sync_len) return sync_pattern[sync_len-1-offset];
         return pn_bit();
       end
       PCPM_DATA_ZERO: return 1'b0;
@@ -69,6 +82,15 @@ class pcpm_frame_gen;
 
   function void build_frame();
     pcpm_bytes_t packed_bytes;
+
+    // Emulated sync position
+    if (data_mode == PCPM_DATA_SYNC_RANDOM && emulate_at < 0 && rng != null &&
+        rng.chance(emulate_chance))
+      emulate_at = sync_len + int'(rng.next32() % (frame_len - 2 * sync_len + 1));
+    else
+      emulate_at = -1;
+    emulated.push_back(emulate_at);
+
     frame_bits = new[frame_len];
     for (int i = 0; i < frame_len; i++) begin
       if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i];

@@ -80,6 +80,7 @@ module pcpm_tb;
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
   `include "pcpm_test_ber.svh"
+  `include "pcpm_test_accept.svh"
 
   // ==========================================================================
   // Test selection
@@ -121,6 +122,10 @@ module pcpm_tb;
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
       "ber":          test_ber();
+      "accept_commit":    test_accept_commit();
+      "accept_patterns":  test_accept_patterns();
+      "accept_emulate":   test_accept_emulate_periodic();
+      "accept_emulate_random": test_accept_emulate_random();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

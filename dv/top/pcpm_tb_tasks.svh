@@ -78,8 +78,8 @@ function automatic bit [31:0] farrow_step(pcpm_link_t link);
 endfunction
 
 // Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
-// symbol rate), +PPM and +DATA (pn, zero, one, alt, fill or sync), and the
-// detector depths: +TB_DEPTH and +TENT_DEPTH
+// symbol rate), +PPM and +DATA (pn, zero, one, alt, alt_symbols, fill or
+// sync), and the detector depths: +TB_DEPTH and +TENT_DEPTH
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   string data = "pn";
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
@@ -93,6 +93,10 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
     "one":   frames.data_mode = PCPM_DATA_ONE;
     "alt":   frames.data_mode = PCPM_DATA_ALT;
     "fill":  frames.data_mode = PCPM_DATA_FILL;
+    "alt_symbols": begin
+      frames.data_mode = PCPM_DATA_FILL;
+      frames.fill_byte = 8'h99;
+    end
     "sync":  frames.data_mode = PCPM_DATA_SYNC;
     default: frames.data_mode = PCPM_DATA_PN;
   endcase

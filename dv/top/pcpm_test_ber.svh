@@ -6,6 +6,8 @@
 // the locked frames are compared with the transmitted ones until +BITS
 // (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
 // holds the count off for that many symbols after frame LOCK (0 by default).
+// +TRACE logs the loop registers at every status poll, and +IMPAIR adds the
+// bad-input channel of the acceptance runs.
 // The rate is judged by the BER script.
 task automatic test_ber();
   pcpm_link_t      link   = default_link();
@@ -27,6 +29,8 @@ task automatic test_ber();
   void'($value$plusargs("SETTLE=%d", settle));
   link.index_pair         = 2'(pair);
   link = link_overrides(link);
+  trace_loops = $test$plusargs("TRACE");
+  apply_impairments();
 
   // Budgets
   // Half the frames may be lost to relocks before the count gives up.
@@ -54,6 +58,7 @@ task automatic test_ber();
     host.read(PCPM_A_STATUS, status);
     locked = (status[7:6] == PCPM_FRM_LOCK);
   end
+  frame_lock_symbol = tx.symbol_count;
   note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
   check(locked, $sformatf("frame LOCK within %0d symbols", tx.symbol_count));
 
@@ -63,11 +68,16 @@ task automatic test_ber();
     while (tx.symbol_count < start + settle) @(posedge clk);
     host.write(PCPM_A_CNT_CTRL, 32'h3);
     scoreboard.tally_bits = 1;
+    fork
+      trace_frame_errors(frame_lock_symbol);
+    join_none
     start = cycle;
     while (scoreboard.payload_bits < wanted && cycle - start < count_budget) begin
       repeat (2000) @(posedge clk);
       host.read(PCPM_A_STATUS, status);
-      if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
+      if (trace_loops) trace_loop_state(status);
+      if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0] ||
+          status[PCPM_ST_HYP_SEL] != last_status[PCPM_ST_HYP_SEL])
         note($sformatf("symbol %0d: %s, %0d bits counted", tx.symbol_count, status_text(status),
                        scoreboard.payload_bits));
       last_status = status;

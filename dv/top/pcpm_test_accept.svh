@@ -1,0 +1,400 @@
+// ============================================================================
+// pcpm_test_accept.svh : acceptance runs of bad input, commits and patterns
+// ============================================================================
+
+// ============================================================================
+// BER run helpers
+// ============================================================================
+bit trace_loops;
+
+// Bad-input channel: 10% clipping, DC offset, 20 dB 50-sample impulse bursts
+// every 5,000 symbols
+function automatic void apply_impairments();
+  if (!$test$plusargs("IMPAIR")) return;
+  channel.clip_fraction  = 0.10;
+  channel.dc_i           = 0.02;
+  channel.dc_q           = -0.015;
+  channel.impulse_period = longint'(5000 * tx.sps);
+  channel.impulse_start  = longint'(3000 * tx.sps);
+  channel.impulse_length = 50;
+  channel.impulse_db     = 20.0;
+  note("channel: 10% clipped, DC offset, 20 dB 50-sample bursts every 5,000 symbols");
+endfunction
+
+task automatic trace_loop_state(bit [31:0] status);
+  bit [31:0] timing;
+  bit [31:0] frequency;
+  bit [31:0] margin;
+  host.read(PCPM_A_TIMING_INT, timing);
+  host.read(PCPM_A_NCO_FREQ, frequency);
+  host.read(PCPM_A_RES_MARGIN, margin);
+  $display("loops: symbol %0d acq %0d frame %0d hyp %0d timing %0d freq %0d margin %0d",
+           tx.symbol_count, status[2:0], status[7:6], status[PCPM_ST_HYP_SEL],
+           $signed(timing), $signed(frequency), $signed(margin[23:0]));
+endtask
+
+// One line per counted frame that carries errors, with its age from frame
+// LOCK, so bursts can be placed against the loops and the frame state
+task automatic trace_frame_errors(longint unsigned lock_symbol);
+  int unsigned     frames_seen = scoreboard.tally_frames;
+  longint unsigned errors_seen = scoreboard.bit_errors;
+  forever begin
+    @(posedge clk);
+    if (scoreboard.tally_frames != frames_seen) begin
+      if (scoreboard.bit_errors != errors_seen)
+        $display("frame errors: frame %0d bits %0d age %0d symbols",
+                 scoreboard.last_match, scoreboard.bit_errors - errors_seen,
+                 tx.symbol_count - lock_symbol);
+      frames_seen = scoreboard.tally_frames;
+      errors_seen = scoreboard.bit_errors;
+    end
+  end
+endtask
+
+// ============================================================================
+// Frame state polling
+// ============================================================================
+// Poll STATUS every 40 clocks until frame LOCK or the budget. The symbol of
+// the last entry into CHECK (or straight into LOCK) is kept, with the count
+// of CHECK failures on the way. A return to SEARCH together with a change of
+// acquisition state or hypothesis is taken as a restart of the decoded
+// stream, which starts the count again, because a restart empties the frame
+// search whatever the data.
+longint unsigned check_entry_symbol;
+longint unsigned first_check_symbol;
+int unsigned     check_failures;
+
+task automatic wait_frame_lock(longint unsigned budget_symbols, output bit locked);
+  bit [31:0]       status;
+  bit [1:0]        state      = PCPM_FRM_SEARCH;
+  bit [31:0]       at_entry   = 0;
+  longint unsigned start      = tx.symbol_count;
+  check_entry_symbol = 0;
+  first_check_symbol = 0;
+  check_failures     = 0;
+  locked             = 0;
+  while (!locked && tx.symbol_count < start + budget_symbols) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (state == PCPM_FRM_SEARCH && status[7:6] != PCPM_FRM_SEARCH) begin
+      check_entry_symbol = tx.symbol_count;
+      at_entry           = status;
+      if (first_check_symbol == 0) first_check_symbol = tx.symbol_count;
+    end
+    if (state == PCPM_FRM_CHECK && status[7:6] == PCPM_FRM_SEARCH) begin
+      if (status[2:0] != at_entry[2:0] || status[PCPM_ST_HYP_SEL] != at_entry[PCPM_ST_HYP_SEL]) begin
+        first_check_symbol = 0;
+        check_failures     = 0;
+      end else begin
+        check_failures++;
+      end
+    end
+    if (status[7:6] != state) note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
+    state  = status[7:6];
+    locked = (state == PCPM_FRM_LOCK);
+  end
+  frame_lock_symbol = tx.symbol_count;
+endtask
+
+// Cold start of a link without waiting for frames, on the given payload
+task automatic start_link(pcpm_link_t link, pcpm_data_e data_mode);
+  link = link_overrides(link);
+  frames.data_mode = data_mode;
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+endtask
+
+// Good frames counted on a board, with every bad frame among those sent
+// from index `first` on reported as a failure
+task automatic wait_good_frames(pcpm_frame_scoreboard board, int unsigned wanted, int first,
+                                longint unsigned budget_symbols, string what);
+  longint unsigned start = tx.symbol_count;
+  int unsigned     good  = 0;
+  int unsigned     ok    = board.frames_ok;
+  int unsigned     bad   = board.frames_bad;
+  while (good < wanted && tx.symbol_count < start + budget_symbols) begin
+    @(posedge clk);
+    if (board.frames_ok != ok) begin
+      if (board.last_match >= first) good++;
+      ok = board.frames_ok;
+    end
+    if (board.frames_bad != bad) begin
+      check(board.last_match < first, $sformatf("%s: frame %0d sent after the change arrived bad",
+                                                what, board.last_match));
+      bad = board.frames_bad;
+    end
+  end
+  check(good >= wanted, $sformatf("%s: %0d good frames sent after the change, %0d wanted", what, good, wanted));
+endtask
+
+// ============================================================================
+// Use case 4: commits in TRACK
+// ============================================================================
+typedef struct {
+  string       name;
+  real         samples_per_symbol;
+  int unsigned cic_factor;
+  bit [1:0]    hb_mode;
+} pcpm_rate_t;
+
+// One change committed in TRACK, timed from the COMMIT write to frame LOCK
+// and to the first good frame sent after the change
+task automatic commit_and_time(string what, int first_frame);
+  bit              locked;
+  bit [31:0]       status;
+  longint unsigned start = tx.symbol_count;
+  host.write(PCPM_A_COMMIT, 32'h1);
+  do begin
+    host.read(PCPM_A_STATUS, status);
+  end while (status[PCPM_ST_COMMIT_PEND]);
+
+  // The frame state leaves LOCK within a few symbols of the commit
+  repeat (200) @(posedge clk);
+  wait_frame_lock(8000, locked);
+  note($sformatf("%s: frame LOCK %0d symbols after the commit", what, frame_lock_symbol - start));
+  check(locked && frame_lock_symbol - start <= 6000,
+        $sformatf("%s: frame LOCK %0d symbols after the commit, 6,000 allowed", what,
+                  frame_lock_symbol - start));
+  wait_good_frames(scoreboard, 2, first_frame, 4000, what);
+  host.read(PCPM_A_STATUS, status);
+  check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
+        $sformatf("%s: %s after the change", what, status_text(status)));
+endtask
+
+// +COMMIT picks the change: rate (CIC factor, half-band mode, Farrow step,
+// and a rate change in mid-frame), index, bit_map or sync
+task automatic test_accept_commit();
+  pcpm_link_t link = default_link();
+  string      kind = "rate";
+  int unsigned framing;
+  pcpm_rate_t rates[] = '{
+      '{"CIC factor 3", 12.0, 3, PCPM_HB_BYPASS},
+      '{"half-band by 2", 16.0, 2, PCPM_HB_DECIM},
+      '{"Farrow step 1.5", 6.0, 1, PCPM_HB_BYPASS},
+      '{"rate in mid-frame", 5.0, 1, PCPM_HB_BYPASS}};
+
+  void'($value$plusargs("COMMIT=%s", kind));
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = 40_000_000;
+  run_link(link);
+  framing = scoreboard.framing_errors;
+
+  case (kind)
+    "rate": begin
+      foreach (rates[r]) begin
+        pcpm_link_t next = link;
+        next.samples_per_symbol = rates[r].samples_per_symbol;
+        next.cic_factor         = rates[r].cic_factor;
+        next.hb_mode            = rates[r].hb_mode;
+        if (r == rates.size() - 1) wait_mid_frame();
+        host.write(PCPM_A_RATE, {22'h0, next.hb_mode, 8'(next.cic_factor)});
+        host.write(PCPM_A_FARROW_STEP, farrow_step(next));
+        note($sformatf("%s: %.1f samples per symbol, CIC %0d, half-band %0d, step 0x%08x",
+                       rates[r].name, next.samples_per_symbol, next.cic_factor, next.hb_mode,
+                       farrow_step(next)));
+        tx.sps = next.samples_per_symbol;
+        commit_and_time(rates[r].name, frames.frame_count);
+      end
+    end
+    "index": begin
+      bit [1:0] pairs[] = '{PCPM_IDX_9_10, PCPM_IDX_5_6};
+      foreach (pairs[p]) begin
+        host.write(PCPM_A_INDEX, {30'h0, pairs[p]});
+        tx.set_index_pair(pairs[p]);
+        commit_and_time($sformatf("index pair %0d", pairs[p]), frames.frame_count);
+      end
+    end
+    "bit_map": begin
+      bit [7:0] maps[] = '{8'h1B, 8'h4E};
+      foreach (maps[m]) begin
+        host.write(PCPM_A_BIT_MAP, {24'h0, maps[m]});
+        tx.bit_map = maps[m];
+        commit_and_time($sformatf("bit map 0x%02x", maps[m]), frames.frame_count);
+      end
+    end
+    "sync": begin
+      // The 24-bit pattern of IRIG 106 and then a 48-bit one
+      bit [63:0]   patterns[] = '{64'hFA_F320, 64'hFE6B_2840_3C5A};
+      int unsigned lengths[]  = '{24, 48};
+      foreach (patterns[k]) begin
+        host.write(PCPM_A_SYNC_PAT_LO, patterns[k][31:0]);
+        host.write(PCPM_A_SYNC_PAT_HI, patterns[k][63:32]);
+        host.write(PCPM_A_SYNC_CFG, 32'h0302_0200 | lengths[k]);
+        frames.sync_pattern = patterns[k];
+        frames.sync_len     = lengths[k];
+        commit_and_time($sformatf("%0d-bit sync pattern", lengths[k]), frames.frame_count);
+      end
+    end
+    default: check(0, $sformatf("unknown commit kind %s", kind));
+  endcase
+
+  check(scoreboard.framing_errors == framing,
+        $sformatf("%0d framing errors after the commits", scoreboard.framing_errors - framing));
+endtask
+
+// ============================================================================
+// Data patterns held in lock
+// ============================================================================
+// Lock on PN, then 20,000 symbols each of constant, alternating bit,
+// alternating symbol and fill payload. A pattern starts with the next frame
+// built.
+task automatic test_accept_patterns();
+  pcpm_link_t      link = default_link();
+  pcpm_data_e      modes[] = '{PCPM_DATA_ZERO, PCPM_DATA_ALT, PCPM_DATA_FILL, PCPM_DATA_FILL};
+  bit [7:0]        fills[] = '{8'h00, 8'h00, 8'h99, 8'hB4};
+  string           names[] = '{"constant", "alternating bit", "alternating symbol", "fill"};
+  bit [31:0]       status;
+  bit [31:0]       losses;
+  longint unsigned start;
+  int unsigned     good;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  run_link(link);
+  watchdog_cycles = cycle + 4 * 21_000 * 20 + 200_000;
+  host.write(PCPM_A_CNT_CTRL, 32'h3);
+
+  foreach (modes[m]) begin
+    frames.data_mode = modes[m];
+    frames.fill_byte = fills[m];
+    start = tx.symbol_count;
+    good  = scoreboard.frames_ok;
+    while (tx.symbol_count < start + 20_000) begin
+      repeat (2000) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
+            $sformatf("%s payload, symbol %0d: %s", names[m], tx.symbol_count - start, status_text(status)));
+      if (status[7:6] != PCPM_FRM_LOCK) break;
+    end
+    note($sformatf("%s payload: %0d good frames in 20,000 symbols, %s", names[m],
+                   scoreboard.frames_ok - good, scoreboard.summary()));
+    check(scoreboard.frames_ok >= good + 38,
+          $sformatf("%s payload: %0d good frames in 20,000 symbols", names[m], scoreboard.frames_ok - good));
+  end
+
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, losses);
+  check(losses == 0, $sformatf("%0d losses of lock on the patterns", losses));
+  check(scoreboard.frames_bad == 0 && scoreboard.frames_skipped == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad and %0d skipped frames, %0d byte errors", scoreboard.frames_bad,
+                  scoreboard.frames_skipped, scoreboard.byte_errors));
+endtask
+
+// ============================================================================
+// Sync emulation
+// ============================================================================
+// Frames realigned by half a frame: the second half of frame k and the first
+// half of frame k+1, kept up to date as frames are built
+pcpm_frame_gen shifted_frames;
+
+task automatic follow_shifted_frames();
+  int unsigned half = frames.frame_len / 16;
+  forever begin
+    @(posedge clk);
+    while (frames.frames.size() >= shifted_frames.frames.size() + 2) begin
+      int          k = shifted_frames.frames.size();
+      pcpm_bytes_t shifted = new[2 * half];
+      for (int b = 0; b < half; b++) begin
+        shifted[b]        = frames.frames[k][half + b];
+        shifted[half + b] = frames.frames[k + 1][b];
+      end
+      shifted_frames.frames.push_back(shifted);
+    end
+  end
+endtask
+
+// Periodic emulation: every frame carries the pattern at its midpoint, so
+// both positions pass CHECK. The rule is that the synchronizer takes the
+// first candidate found in SEARCH that passes CHECK. Candidates end on
+// stream bits 31 + 512 m, even m true and odd m emulated, and bit b is sent
+// in symbol b / 2. A candidate reaches the frame synchronizer between TB and
+// TB + 255 symbols after it is sent (the traceback blocks add at most 63),
+// so the candidate taken is the last one sent at least TB symbols before
+// the CHECK entry seen by the poll.
+task automatic test_accept_emulate_periodic();
+  pcpm_link_t           link = default_link();
+  pcpm_frame_scoreboard shifted_board;
+  pcpm_frame_scoreboard board;
+  bit                   locked;
+  longint unsigned      candidate = 0;
+  longint unsigned      end_symbol;
+  bit                   emulated;
+
+  link.clocks_per_symbol = 20.0;
+  link.index_pair        = 1;
+  watchdog_cycles        = 60_000 * 20;
+  shifted_frames         = new();
+  shifted_frames.frame_len = frames.frame_len;
+  shifted_board          = new(shifted_frames);
+  shifted_board.name     = "shifted frames";
+  fork
+    follow_shifted_frames();
+  join_none
+
+  start_link(link, PCPM_DATA_SYNC);
+  wait_frame_lock(20_000, locked);
+  check(locked, $sformatf("frame LOCK by symbol %0d", tx.symbol_count));
+  check(check_failures == 0, $sformatf("%0d CHECK failures with periodic candidates", check_failures));
+
+  // Candidate taken
+  for (longint unsigned m = 0; (31 + 512 * m) / 2 + link.tb_depth <= check_entry_symbol; m++) candidate = m;
+  end_symbol = (31 + 512 * candidate) / 2;
+  emulated   = candidate % 2;
+  note($sformatf("CHECK entered by symbol %0d, candidate %0d sent at symbol %0d (%s position)",
+                 check_entry_symbol, candidate, end_symbol, emulated ? "emulated" : "true"));
+  board = emulated ? shifted_board : scoreboard;
+  sink.scoreboard = board;
+
+  wait_good_frames(board, 6, 0, 6 * 600, emulated ? "emulated position" : "true position");
+  check(board.frames_bad == 0 && board.framing_errors == 0,
+        $sformatf("%0d bad frames and %0d framing errors at the %s position", board.frames_bad,
+                  board.framing_errors, emulated ? "emulated" : "true"));
+endtask
+
+// Emulations at random positions in single frames: lock takes at most one
+// failed candidate, and a locked synchronizer is never moved
+task automatic test_accept_emulate_random();
+  pcpm_link_t      link = default_link();
+  bit              locked;
+  bit [31:0]       value;
+  longint unsigned limit;
+  int              emulations = 0;
+
+  link.clocks_per_symbol = 20.0;
+  link.index_pair        = 1;
+  frames.rng             = new(seed + 11);
+  watchdog_cycles        = 60_000 * 20;
+
+  start_link(link, PCPM_DATA_SYNC_RANDOM);
+  wait_frame_lock(20_000, locked);
+  check(locked, $sformatf("frame LOCK by symbol %0d", tx.symbol_count));
+
+  // Two checks after the true candidate, one failed candidate before it,
+  // and the frame in which the search resumes
+  limit = (2 + 2) * link.frame_len / 2 + 20;
+  note($sformatf("first CHECK at symbol %0d, LOCK by symbol %0d, %0d CHECK failures",
+                 first_check_symbol, frame_lock_symbol, check_failures));
+  check(check_failures <= 1, $sformatf("%0d CHECK failures before LOCK, 1 allowed", check_failures));
+  check(frame_lock_symbol - first_check_symbol <= limit,
+        $sformatf("LOCK %0d symbols after the first CHECK, %0d allowed",
+                  frame_lock_symbol - first_check_symbol, limit));
+
+  // Held through 30 frames
+  host.write(PCPM_A_CNT_CTRL, 32'h3);
+  wait_good_frames(scoreboard, 30, 0, 30 * 600, "random emulation");
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, value);
+  check(value == 0, $sformatf("%0d losses of lock", value));
+  foreach (frames.emulated[k]) emulations += frames.emulated[k] >= 0;
+  note($sformatf("%0d of %0d frames carried an emulation, %s", emulations, frames.emulated.size(),
+                 scoreboard.summary()));
+  check(emulations >= 5, $sformatf("%0d frames with an emulation", emulations));
+  check(scoreboard.frames_bad == 0 && scoreboard.frames_skipped == 0 && scoreboard.framing_errors == 0,
+        $sformatf("%0d bad and %0d skipped frames, %0d framing errors", scoreboard.frames_bad,
+                  scoreboard.frames_skipped, scoreboard.framing_errors));
+endtask
