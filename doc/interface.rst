@@ -1136,3 +1136,65 @@ below.
        count of a capture already triggered does not change.
    * - Write to CAP_ADDR in the cycle a CAP_DATA read completes
      - Not possible, because the read holds the bus until it completes.
+
+11. Frame synchronization
+=========================
+
+11.1 Candidates
+---------------
+
+The frame synchronizer tests every bit of the decided stream against the
+sync pattern, within the tolerance of SYNC_CFG. In SEARCH the first
+position that matches becomes the candidate, and the state moves to CHECK
+(or to LOCK when SYNC_CFG sets no checks). In CHECK only that candidate is
+tested, once per FRAME_LEN bits, and no other position is searched. A miss
+in CHECK returns the state to SEARCH, which resumes with the bits after the
+missed check. In LOCK and FLYWHEEL only the expected position is tested.
+
+The frame alignment taken is therefore the first candidate found in SEARCH
+that passes CHECK. This is the rule for sync pattern emulation in the
+payload, as follows.
+
+* A copy of the pattern that repeats at the frame period at another
+  position passes CHECK as well as the true pattern. Both alignments are
+  valid, and the one that reaches the synchronizer first after SEARCH
+  starts is taken.
+* A copy of the pattern in a single frame, taken in SEARCH, fails its
+  first check and costs one frame period. Lock then comes at most one frame
+  later than without the copy.
+* A copy of the pattern never moves a synchronizer in LOCK or FLYWHEEL.
+
+SEARCH starts after a chip or soft reset, a restart of the decoded stream
+by the acquisition controller, a frame or trellis commit, and a loss of
+frame lock.
+
+11.2 Data patterns
+------------------
+
+Acquisition within the bound of the requirements (6,000 symbols) is
+specified for random payload. A periodic payload also holds lock once it is
+acquired, every byte right. One periodic payload leaves the carrier offset
+open, as follows.
+
+A payload of alternating symbols (+1, -1, the byte 0x99 under the default
+bit map) with one index phase and carrier offset f is the same signal,
+sample for sample, as that payload with the other index phase and offset
+f - Rs/32 (or f + Rs/32 for the opposite alignment). This holds for every
+index pair, because the two indices of each pair differ by 1/16. Where both
+offsets lie within the acquisition range of 2% of the symbol rate (an
+offset of magnitude 1.125% to 2%), no receiver can tell the two apart from
+the payload, and only the sync patterns settle them. Acquisition within
+the bound is therefore not specified for such a payload at those offsets.
+
+For every payload, and in this case also, the block must never deliver a
+frame that is wrongly framed, nor one with a wrong byte at 30 dB Eb/N0,
+where a locked link makes no bit errors. It may instead deliver no frame
+until the sync patterns have settled the offset and index phase.
+
+The model analysis of periodic payloads (``make analysis``) compares each
+testbench payload with every payload of period up to 4 symbols, under
+either index phase, symbol timing in steps of 1/8 symbol and offsets up to
+4% of the symbol rate apart. It finds the equivalence above as the only
+rival that cannot be told apart over 6,000 symbols at 30 dB Eb/N0.
+Constant payloads and the fill sequence (+1, +3, -1, -3) have no such
+rival, so acquisition on them is specified.

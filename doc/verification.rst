@@ -134,6 +134,75 @@ chain to acquire and hold lock.
      - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
+   * - ``top_e2e_fill``, ``top_e2e_alt``, ``top_e2e_zero``,
+       ``top_e2e_alt_symbols``
+     - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
+       and alternating symbols (+1, -1) at an offset of Rs/64, and constant
+       data. No frame may be delivered wrongly framed or with a wrong byte.
+   * - ``top_e2e_emulate``
+     - every frame carries a copy of the sync pattern at its midpoint
+   * - ``accept_commit_rate``
+     - commits in TRACK of the CIC factor (1 to 3), the half-band mode
+       (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
+       rate change in mid-frame, each with the transmitter's own change.
+       Each is timed from the COMMIT write to frame LOCK (6,000 symbols
+       allowed), and every frame sent after the change must arrive right.
+   * - ``accept_commit_index``, ``accept_commit_bit_map``,
+       ``accept_commit_sync``
+     - the same for index pair commits (0 to 2 to 1), bit map commits
+       (0x1B, 0x4E) and sync pattern commits (24 and 48 bits)
+   * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
+     - lock on PN data, then 20,000 symbols each of constant, alternating
+       bit, alternating symbol and fill payload at offsets of 1%, zero and
+       Rs/64. No loss of lock and every byte right.
+   * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
+       ``accept_cold_alt_symbols``
+     - 20,000 symbols from a cold start on the payloads of the
+       ``top_e2e`` rows above, lock not required. No frame may arrive
+       wrongly framed or with a wrong byte (interface specification,
+       section Data patterns).
+   * - ``accept_emulate``
+     - the periodic emulation of ``top_e2e_emulate``, checked against the
+       rule of the interface specification (section Frame synchronization):
+       the alignment taken is the first candidate found in SEARCH that
+       passes CHECK, worked out from the poll of STATUS at the CHECK entry.
+       Frames are then compared at that alignment.
+   * - ``accept_emulate_random``, ``accept_emulate_random2``
+     - copies of the sync pattern at random payload positions in single
+       frames (never two frames in a row). At most one failed CHECK before
+       LOCK, LOCK within four frame periods of the first CHECK, and 30 good
+       frames with no loss of lock after it.
+
+Every top-level test runs the top checker, which asserts that every output
+port is known in every clock out of reset.
+
+The measurement targets below run with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Scope
+   * - ``make ber-hw``
+     - cold start at the top rate with all loops closed, 1% offset and
+       100 ppm, 200,000 bits per point at the float model's 1e-3 point and
+       0.4 dB above, three seeds per index pair. Each seed passes when its
+       BER at the upper point is at most 1e-3. The loss per seed, the bit
+       errors in frames within 3,000 symbols of frame LOCK and the worst
+       frame are printed, with the 256-state MLSD gap.
+   * - ``make ber-impair``
+     - the same link at the float model's 1e-3 point per index pair, clean
+       and with 10% of samples clipped, a DC offset and 20 dB 50-sample
+       impulse bursts every 5,000 symbols, on the same seed and bits. It
+       passes with no loss of lock and at most twice the clean BER.
+   * - ``make acq-trials``
+     - 40 seeded cold starts per index pair at 2% offset with a Doppler
+       ramp
+
+The model analysis of periodic payloads (``make analysis``, not part of
+``make test``) gives the rule for cold starts on them. It is described in
+the interface specification, section Data patterns.
 
 Cover points
 ============
@@ -225,11 +294,11 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, the BER of
-the hardware chain against the float model (implementation loss),
-acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate, place and route, and
-gate-level simulation of the netlist.
+line and branch coverage and the cover points, formal proofs, acquisition
+at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
+at 30 dB), the Eb/N0 estimate, place and route, and gate-level simulation
+of the netlist. Commits in TRACK are timed at 30 dB Eb/N0 on one seed
+each.
 
 Known issues
 ============
@@ -238,10 +307,11 @@ Failing tests and unmet checks are listed in ``dv/known_issues.txt`` with a
 reason each. They are reported by ``make test`` and ``make mutants`` but do
 not fail them. Further weaknesses found by reasoning are listed below.
 
-* ``make ber-hw`` runs one seed. On seed 2, frames 6 to 10 after frame
-  lock carry 8 to 13 wrong bytes each and pair {4/16,5/16} reads 1.49e-3
-  at its float point + 0.4 dB, so the link is not settled when frame lock
-  is declared. Counting from 3,000 symbols after lock passes on that seed.
+* On seed 2 of ``make ber-hw``, frames 6 to 10 after frame lock carry
+  24 to 40 bit errors each and pair {4/16,5/16} reads 1.49e-3 at its float
+  point + 0.4 dB. NCO_FREQ read during the count is 5.5e-4 cycles per
+  symbol off the channel's offset at frame LOCK and takes about 3,000
+  symbols to settle, and these frames carry half of the run's errors.
 * The matched filter always sends hypothesis A's beats first, so when B is
   selected its tentative decision comes 4 clocks later than the trellis
   chapter's "selected hypothesis first" rule intends. The two chapters

@@ -275,6 +275,12 @@ Every check in LOCK or FLYWHEEL with D(n) not zero, a miss included, gives
 one ``fs_ev_sync_err`` strobe. The misses count is cleared when LOCK is
 entered.
 
+The frame alignment taken is the first candidate found in SEARCH that
+passes CHECK, which is the interface specification's rule for sync pattern
+emulation (section Frame synchronization). CHECK tests only the position
+set by its candidate, so a second position that also carries the pattern
+is not seen until the state returns to SEARCH.
+
 A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
 bits in flight and the bit count, so the search needs L new bits. A symbol
 in the same clock as the restart is the first symbol after it.

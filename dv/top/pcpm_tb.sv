@@ -79,8 +79,8 @@ module pcpm_tb;
   `include "pcpm_test_commit.svh"
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
-  `include "pcpm_test_ber.svh"
   `include "pcpm_test_accept.svh"
+  `include "pcpm_test_ber.svh"
 
   // ==========================================================================
   // Test selection
@@ -126,6 +126,7 @@ module pcpm_tb;
       "accept_patterns":  test_accept_patterns();
       "accept_emulate":   test_accept_emulate_periodic();
       "accept_emulate_random": test_accept_emulate_random();
+      "accept_cold":      test_accept_cold();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -398,3 +398,36 @@ task automatic test_accept_emulate_random();
         $sformatf("%0d bad and %0d skipped frames, %0d framing errors", scoreboard.frames_bad,
                   scoreboard.frames_skipped, scoreboard.framing_errors));
 endtask
+
+// ============================================================================
+// Cold start on a periodic payload
+// ============================================================================
+// Where the payload leaves the offset or the index phase open, only the sync
+// patterns can settle it, and acquisition within 6,000 symbols is not
+// specified. The block must still never deliver a wrongly framed frame or a
+// wrong byte. The run lasts 20,000 symbols and the payload comes from +DATA.
+task automatic test_accept_cold();
+  pcpm_link_t      link = default_link();
+  bit [31:0]       status;
+  longint unsigned start;
+
+  link.clocks_per_symbol = 20.0;
+  watchdog_cycles        = 21_000 * 20 + 200_000;
+  link = link_overrides(link);
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+
+  start = tx.symbol_count;
+  while (tx.symbol_count < start + 20_000) begin
+    repeat (2000) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+  end
+  note($sformatf("after 20,000 symbols: %s, %s", status_text(status), scoreboard.summary()));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0 && scoreboard.framing_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors, %0d framing errors", scoreboard.frames_bad,
+                  scoreboard.byte_errors, scoreboard.framing_errors));
+endtask
