@@ -53,14 +53,15 @@ model:
 	$(PYTHON) dv/model/test_model.py
 
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
-# Farrow folding loss, the trellis-scored acquisition and the offset and
-# data ambiguity of periodic payloads
+# Farrow folding loss, the trellis-scored acquisition, the offset and data
+# ambiguity of periodic payloads and the cost of blanked impulse bursts
 analysis:
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
 	$(PYTHON) dv/model/analysis_patterns.py
+	$(PYTHON) dv/model/analysis_bursts.py
 
 # Seeded cold starts of the top level: 40 per index pair at 2% offset with a
 # Doppler ramp, at least 38 framed within 6,000 symbols

@@ -8,29 +8,42 @@
 bit trace_loops;
 
 // Bad-input channel: 10% clipping, DC offset, 20 dB 50-sample impulse bursts
-// every 5,000 symbols
+// every 5,000 symbols. +IMPAIR alone sets all three, and +IMPAIR=clip, dc or
+// bursts sets one of them.
 function automatic void apply_impairments();
+  string which = "all";
   if (!$test$plusargs("IMPAIR")) return;
-  channel.clip_fraction  = 0.10;
-  channel.dc_i           = 0.02;
-  channel.dc_q           = -0.015;
-  channel.impulse_period = longint'(5000 * tx.sps);
-  channel.impulse_start  = longint'(3000 * tx.sps);
-  channel.impulse_length = 50;
-  channel.impulse_db     = 20.0;
-  note("channel: 10% clipped, DC offset, 20 dB 50-sample bursts every 5,000 symbols");
+  void'($value$plusargs("IMPAIR=%s", which));
+  if (which == "all" || which == "clip") channel.clip_fraction = 0.10;
+  if (which == "all" || which == "dc") begin
+    channel.dc_i = 0.02;
+    channel.dc_q = -0.015;
+  end
+  if (which == "all" || which == "bursts") begin
+    channel.impulse_period = longint'(5000 * tx.sps);
+    channel.impulse_start  = longint'(3000 * tx.sps);
+    channel.impulse_length = 50;
+    channel.impulse_db     = 20.0;
+  end
+  note($sformatf("channel impairments: %s (clip %.2f, DC %.3f %.3f, burst period %0d samples)", which,
+                 channel.clip_fraction, channel.dc_i, channel.dc_q, channel.impulse_period));
 endfunction
 
 task automatic trace_loop_state(bit [31:0] status);
   bit [31:0] timing;
   bit [31:0] frequency;
   bit [31:0] margin;
+  bit [31:0] dc;
+  bit [31:0] gain;
   host.read(PCPM_A_TIMING_INT, timing);
   host.read(PCPM_A_NCO_FREQ, frequency);
   host.read(PCPM_A_RES_MARGIN, margin);
-  $display("loops: symbol %0d acq %0d frame %0d hyp %0d timing %0d freq %0d margin %0d",
+  host.read(PCPM_A_DC_EST, dc);
+  host.read(PCPM_A_AGC_GAIN, gain);
+  $display("loops: symbol %0d acq %0d frame %0d hyp %0d timing %0d freq %0d margin %0d dc %0d %0d gain %0d",
            tx.symbol_count, status[2:0], status[7:6], status[PCPM_ST_HYP_SEL],
-           $signed(timing), $signed(frequency), $signed(margin[23:0]));
+           $signed(timing), $signed(frequency), $signed(margin[23:0]),
+           $signed(dc[15:0]), $signed(dc[31:16]), gain[15:0]);
 endtask
 
 // One line per counted frame that carries errors, with its age from frame

@@ -75,13 +75,14 @@ Python and Debian packages the checks use before running `make ci`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
-| `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw` and `acq-trials` |
+| `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
-| `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
-| `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads and blanked bursts |
+| `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
+| `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
 | `make acq-trials` | 40 seeded cold starts per index pair at the top level |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
@@ -99,7 +100,13 @@ the Eb/N0 estimate are not measured by any target yet.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.24, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 7.5e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
+| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2 and 3 (target under 0.4 dB, BER at most 1e-3 at the float point + 0.4 dB) | pair {4/16,5/16}: 0.24 dB, fail (1.49e-3), 0.15 dB; pair {5/16,6/16}: -0.04, 0.16, 0.03 dB; pair {9/16,10/16}: 0.39, 0.18, 0.03 dB. 8 of 9 seeds pass | `make ber-hw` |
+| Gap of the float 16-state detector to 256-state MLSD at BER 1e-3, seed 1 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
+| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits at the float 1e-3 point (target at most twice, no loss of lock) | 1.89, 3.25 and 1.76 times, no loss of lock. Pair {5/16,6/16} misses | `make ber-impair` |
+| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, 1,000,000 bits | 2.28, 2.54 and 2.70 times | `make analysis` |
+| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 2,978, half-band 3,055, Farrow step 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529 symbols, every frame sent after each change right. The tests fail on unknown APB read data (known issues) | `make test` (`accept_commit_*`) |
+| Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right. The tests fail on unknown APB read data (known issues) | `make test` (`accept_patterns*`) |
+| Sync pattern emulation, periodic and in random single frames | the first candidate found in SEARCH that passes CHECK is taken; no CHECK failure before LOCK and no locked frame moved | `make test` (`accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
@@ -113,6 +120,16 @@ whole top has been run.
 - Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
   but its verify statistics and their registers are not built yet, and
   acquisition has been measured over seeded trials at 30 dB Eb/N0 only.
-- The BER margin is thin: on a second seed, frames right after frame lock
-  carry errors and pair {4/16,5/16} misses the 0.4 dB figure.
+- The BER margin is thin: on seed 2 the carrier frequency is still
+  settling when frame lock is declared, the frames of the next 3,000
+  symbols carry half the errors, and pair {4/16,5/16} misses the 0.4 dB
+  figure.
+- The bad-input BER target (twice the clean BER at the 1e-3 point) is
+  missed by pair {5/16,6/16}. The float detector with ideal
+  synchronization and ideal blanking already reads 2.3 to 2.7 times its
+  clean BER there, because the blanked bursts alone add about 1.3e-3.
+- Acquisition on a payload of alternating symbols is not specified at
+  offsets where the other index phase, Rs/32 away, is also in range
+  (`doc/interface.rst`, section Data patterns). On it the block delivers
+  frames with wrong bytes, which the specification forbids.
 - The quality monitor and the capture memory are not built.
