@@ -139,8 +139,6 @@ chain to acquire and hold lock.
      - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
        and alternating symbols (+1, -1) at an offset of Rs/64, and constant
        data. No frame may be delivered wrongly framed or with a wrong byte.
-   * - ``top_e2e_emulate``
-     - every frame carries a copy of the sync pattern at its midpoint
    * - ``accept_commit_rate``
      - commits in TRACK of the CIC factor (1 to 3), the half-band mode
        (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
@@ -161,12 +159,13 @@ chain to acquire and hold lock.
        ``top_e2e`` rows above, lock not required. No frame may arrive
        wrongly framed or with a wrong byte (interface specification,
        section Data patterns).
-   * - ``accept_emulate``
-     - the periodic emulation of ``top_e2e_emulate``, checked against the
-       rule of the interface specification (section Frame synchronization):
-       the alignment taken is the first candidate found in SEARCH that
-       passes CHECK, worked out from the poll of STATUS at the CHECK entry.
-       Frames are then compared at that alignment.
+   * - ``top_e2e_emulate``, ``accept_emulate``
+     - every frame carries a copy of the sync pattern at its midpoint, at 25
+       and 20 clocks per symbol, checked against the rule of the interface
+       specification (section Frame synchronization). The alignment taken
+       must be the first candidate found in SEARCH that passes CHECK, worked
+       out from the poll of STATUS at the CHECK entry, and frames are then
+       compared at that alignment.
    * - ``accept_emulate_random``, ``accept_emulate_random2``
      - copies of the sync pattern at random payload positions in single
        frames (never two frames in a row). At most one failed CHECK before
@@ -202,7 +201,10 @@ The measurement targets below run with ``make test``.
 
 The model analysis of periodic payloads (``make analysis``, not part of
 ``make test``) gives the rule for cold starts on them. It is described in
-the interface specification, section Data patterns.
+the interface specification, section Data patterns. The same target runs
+the float detector with ideal synchronization and 10 blanked symbols per
+5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
+that no receiver of this kind avoids.
 
 Cover points
 ============

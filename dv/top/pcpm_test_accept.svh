@@ -328,7 +328,7 @@ endtask
 // in symbol b / 2. A candidate reaches the frame synchronizer between TB and
 // TB + 255 symbols after it is sent (the traceback blocks add at most 63),
 // so the candidate taken is the last one sent at least TB symbols before
-// the CHECK entry seen by the poll.
+// the CHECK entry seen by the poll. +CLOCKS_PER_SYMBOL sets the rate.
 task automatic test_accept_emulate_periodic();
   pcpm_link_t           link = default_link();
   pcpm_frame_scoreboard shifted_board;
@@ -340,7 +340,8 @@ task automatic test_accept_emulate_periodic();
 
   link.clocks_per_symbol = 20.0;
   link.index_pair        = 1;
-  watchdog_cycles        = 60_000 * 20;
+  void'($value$plusargs("CLOCKS_PER_SYMBOL=%f", link.clocks_per_symbol));
+  watchdog_cycles        = longint'(60_000 * link.clocks_per_symbol);
   shifted_frames         = new();
   shifted_frames.frame_len = frames.frame_len;
   shifted_board          = new(shifted_frames);
@@ -364,6 +365,7 @@ task automatic test_accept_emulate_periodic();
   sink.scoreboard = board;
 
   wait_good_frames(board, 6, 0, 6 * 600, emulated ? "emulated position" : "true position");
+  note($sformatf("%s: %s", board.name, board.summary()));
   check(board.frames_bad == 0 && board.framing_errors == 0,
         $sformatf("%0d bad frames and %0d framing errors at the %s position", board.frames_bad,
                   board.framing_errors, emulated ? "emulated" : "true"));
