@@ -167,10 +167,11 @@ chain to acquire and hold lock.
        out from the poll of STATUS at the CHECK entry, and frames are then
        compared at that alignment.
    * - ``accept_emulate_random``, ``accept_emulate_random2``
-     - copies of the sync pattern at random payload positions in single
-       frames (never two frames in a row). At most one failed CHECK before
-       LOCK, LOCK within four frame periods of the first CHECK, and 30 good
-       frames with no loss of lock after it.
+     - copies of the sync pattern at random payload positions in every
+       other frame, from frame 1 on seed 1 (a copy is taken in SEARCH and
+       fails CHECK) and from frame 0 on seed 2. At most one failed CHECK
+       before LOCK, LOCK within four frame periods of the first CHECK, and
+       30 good frames with no loss of lock after it.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.

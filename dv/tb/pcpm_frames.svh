@@ -15,7 +15,7 @@ typedef byte unsigned pcpm_bytes_t[];
 // default bit map is a constant symbol, and 0x99 as fill_byte gives
 // alternating symbols (+1, -1). SYNC is PN with a copy of the sync pattern in the middle
 // of every frame. SYNC_RANDOM is PN with a copy at a random payload position
-// in a share of the frames, never in two frames in a row.
+// in a share of the frames (emulate_chance), never in two frames in a row.
 
 typedef enum {
   PCPM_DATA_PN,

@@ -69,10 +69,10 @@ endtask
 // ============================================================================
 // Poll STATUS every 40 clocks until frame LOCK or the budget. The symbol of
 // the last entry into CHECK (or straight into LOCK) is kept, with the count
-// of CHECK failures on the way. A return to SEARCH together with a change of
-// acquisition state or hypothesis is taken as a restart of the decoded
-// stream, which starts the count again, because a restart empties the frame
-// search whatever the data.
+// of CHECK failures on the way. A missed check returns to SEARCH a whole
+// number of frames after the CHECK entry. A return at any other time is a
+// restart of the decoded stream, which empties the frame search whatever the
+// data, so it starts the count again.
 longint unsigned check_entry_symbol;
 longint unsigned first_check_symbol;
 int unsigned     check_failures;
@@ -80,8 +80,9 @@ int unsigned     check_failures;
 task automatic wait_frame_lock(longint unsigned budget_symbols, output bit locked);
   bit [31:0]       status;
   bit [1:0]        state      = PCPM_FRM_SEARCH;
-  bit [31:0]       at_entry   = 0;
+  longint unsigned frame     = frames.frame_len / 2;
   longint unsigned start      = tx.symbol_count;
+  longint unsigned since;
   check_entry_symbol = 0;
   first_check_symbol = 0;
   check_failures     = 0;
@@ -91,15 +92,15 @@ task automatic wait_frame_lock(longint unsigned budget_symbols, output bit locke
     host.read(PCPM_A_STATUS, status);
     if (state == PCPM_FRM_SEARCH && status[7:6] != PCPM_FRM_SEARCH) begin
       check_entry_symbol = tx.symbol_count;
-      at_entry           = status;
       if (first_check_symbol == 0) first_check_symbol = tx.symbol_count;
     end
     if (state == PCPM_FRM_CHECK && status[7:6] == PCPM_FRM_SEARCH) begin
-      if (status[2:0] != at_entry[2:0] || status[PCPM_ST_HYP_SEL] != at_entry[PCPM_ST_HYP_SEL]) begin
+      since = (tx.symbol_count - check_entry_symbol + 8) % frame;
+      if (since <= 16) begin
+        check_failures++;
+      end else begin
         first_check_symbol = 0;
         check_failures     = 0;
-      end else begin
-        check_failures++;
       end
     end
     if (status[7:6] != state) note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
@@ -371,8 +372,9 @@ task automatic test_accept_emulate_periodic();
                   board.framing_errors, emulated ? "emulated" : "true"));
 endtask
 
-// Emulations at random positions in single frames: lock takes at most one
-// failed candidate, and a locked synchronizer is never moved
+// Emulations at random positions in single frames, never two frames in a
+// row: lock takes at most one failed candidate, and a locked synchronizer is
+// never moved
 task automatic test_accept_emulate_random();
   pcpm_link_t      link = default_link();
   bit              locked;
@@ -383,6 +385,11 @@ task automatic test_accept_emulate_random();
   link.clocks_per_symbol = 20.0;
   link.index_pair        = 1;
   frames.rng             = new(seed + 11);
+  frames.emulate_chance  = 1.0;
+
+  // Every other frame carries a copy, from frame 1 on odd seeds and from
+  // frame 0 on even ones
+  if (seed % 2) frames.emulate_at = 0;
   watchdog_cycles        = 60_000 * 20;
 
   start_link(link, PCPM_DATA_SYNC_RANDOM);
@@ -406,6 +413,7 @@ task automatic test_accept_emulate_random();
   host.read(PCPM_A_CNT_LOSS, value);
   check(value == 0, $sformatf("%0d losses of lock", value));
   foreach (frames.emulated[k]) emulations += frames.emulated[k] >= 0;
+  note($sformatf("emulation positions by frame: %p", frames.emulated));
   note($sformatf("%0d of %0d frames carried an emulation, %s", emulations, frames.emulated.size(),
                  scoreboard.summary()));
   check(emulations >= 5, $sformatf("%0d frames with an emulation", emulations));
