@@ -17,7 +17,12 @@ BER_LINE = re.compile(r"^ber: pair (\d+) ebn0 (\S+) bits (\d+) errors (\d+) miss
                       r"frames (\d+) losses (\d+) locked (\d)\s*$", re.M)
 FLOAT_LINE = re.compile(r"^(\d+) (\S+) (\d+) (\d+) (\S+)\s*$", re.M)
 FRAME_LINE = re.compile(r"^frame errors: frame (\d+) bits (\d+) age (\d+) symbols\s*$", re.M)
+LOOPS_LINE = re.compile(r"^loops: symbol (\d+) acq \d+ frame \d+ hyp \d+ timing \S+ freq (\S+)", re.M)
 EARLY = 3000               # symbols after frame LOCK counted as early
+
+# NCO_FREQ of the testbench's 1% offset: cycles per resampler sample (4 per
+# symbol) times 2^32
+NCO_TRUTH = 0.01 / 4 * 2 ** 32
 
 # Eb/N0 in dB at BER 1e-3 of the float 16-state model, 200,000 bits per point
 FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
@@ -25,7 +30,7 @@ TARGET = 1e-3
 
 
 def run_hardware(template, pair, ebn0, bits, seed, settle, build):
-    args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle}"
+    args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle} +TRACE"
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
     log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}.log")
     try:
@@ -41,6 +46,10 @@ def run_hardware(template, pair, ebn0, bits, seed, settle, build):
     counts = BER_LINE.findall(text)
     result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path,
               "frames": [(int(f), int(b), int(a)) for f, b, a in FRAME_LINE.findall(text)]}
+    loops = LOOPS_LINE.findall(text)
+    if loops:
+        # Carrier frequency error at the first poll of the count, cycles per symbol
+        result["freq_error"] = (int(loops[0][1]) - NCO_TRUTH) * 4 / 2 ** 32
     if counts:
         _, _, bits_counted, errors, missing, frames, losses, locked = counts[-1]
         result.update(bits=int(bits_counted), errors=int(errors), missing=int(missing),
@@ -54,6 +63,14 @@ def run_float(pair, ebn0, bits, seed):
     output = subprocess.run(command, capture_output=True, text=True, check=True).stdout
     _, _, errors, counted, _ = FLOAT_LINE.findall(output)[-1]
     return pair, ebn0, seed, int(errors) / int(counted)
+
+
+# Fixed-point MF, SSP and trellis models with ideal synchronization
+def run_fixed(pair, ebn0, bits, seed):
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "dv", "model"))
+    from pcpm_model import chain
+    errors, counted = chain.run(pair, ebn0, bits, seed)
+    return pair, ebn0, seed, errors / counted
 
 
 # Eb/N0 at BER 1e-3 of the 256-state MLSD, from points below the float point
@@ -110,24 +127,34 @@ def main():
     hardware = {}
     model = {}
     mlsd = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    # Simulations and the float model from threads, the Python models in processes
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+         concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as workers:
         sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build)
                 for p, e, seed in points]
         floats = [pool.submit(run_float, p, e, args.bits, seed) for p, e, seed in points]
-        gaps = [pool.submit(run_mlsd, p, args.bits, args.seeds[0]) for p in args.pairs]
+        fixed_runs = [workers.submit(run_fixed, p, e, args.bits, seed) for p, e, seed in points]
+        gaps = [workers.submit(run_mlsd, p, args.bits, args.seeds[0]) for p in args.pairs]
         for future in concurrent.futures.as_completed(sims):
             pair, ebn0, seed, result = future.result()
             hardware[(pair, ebn0, seed)] = result
         for future in floats:
             pair, ebn0, seed, ber = future.result()
             model[(pair, ebn0, seed)] = ber
+        fixed = {}
+        for future in fixed_runs:
+            pair, ebn0, seed, ber = future.result()
+            fixed[(pair, ebn0, seed)] = ber
         for future in gaps:
             pair, at = future.result()
             mlsd[pair] = at
 
     # Table
-    print(f"{'pair':>4} {'seed':>4} {'Eb/N0 dB':>9} {'float BER':>10} {'top BER':>10} {'errors':>7} "
-          f"{'bits':>7} {'missing':>8} {'losses':>7} {'early':>6}  result")
+    print("fixed: fixed-point MF, SSP and trellis models with ideal synchronization; early: bit errors")
+    print("in frames within 3,000 symbols of frame LOCK; freq: NCO frequency error at the first poll")
+    print("after frame LOCK, cycles per symbol")
+    print(f"{'pair':>4} {'seed':>4} {'Eb/N0 dB':>9} {'float BER':>10} {'fixed BER':>10} {'top BER':>10} "
+          f"{'errors':>7} {'bits':>7} {'missing':>8} {'losses':>7} {'early':>6} {'freq':>9}  result")
     failed = 0
     for pair in args.pairs:
         for seed in args.seeds:
@@ -146,9 +173,12 @@ def main():
                     verdict = "reference"
                 if judged and verdict != "pass":
                     failed += 1
+                freq = result.get("freq_error")
+                freq_text = "-" if freq is None else f"{freq:+.1e}"
                 print(f"{pair:>4} {seed:>4} {ebn0:9.2f} {text_of(model[(pair, ebn0, seed)]):>10} "
-                      f"{text_of(ber):>10} {result.get('errors', 0):>7} {result.get('bits', 0):>7} "
-                      f"{result.get('missing', 0):>8} {result.get('losses', 0):>7} {early:>6}  {verdict}")
+                      f"{text_of(fixed[(pair, ebn0, seed)]):>10} {text_of(ber):>10} "
+                      f"{result.get('errors', 0):>7} {result.get('bits', 0):>7} {result.get('missing', 0):>8} "
+                      f"{result.get('losses', 0):>7} {early:>6} {freq_text:>9}  {verdict}")
                 worst = max(result["frames"], key=lambda f: f[1], default=None)
                 if worst and worst[1] >= 32:
                     print(f"{'':>20} worst frame {worst[0]}: {worst[1]} bit errors, "

@@ -106,7 +106,7 @@ the Eb/N0 estimate are not measured by any target yet.
 | Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, 1,000,000 bits | 2.28, 2.54 and 2.70 times | `make analysis` |
 | Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 2,978, half-band 3,055, Farrow step 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529 symbols, every frame sent after each change right. The tests fail on unknown APB read data (known issues) | `make test` (`accept_commit_*`) |
 | Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right. The tests fail on unknown APB read data (known issues) | `make test` (`accept_patterns*`) |
-| Sync pattern emulation, periodic and in random single frames | the first candidate found in SEARCH that passes CHECK is taken; no CHECK failure before LOCK and no locked frame moved | `make test` (`accept_emulate*`) |
+| Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
