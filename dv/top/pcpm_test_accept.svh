@@ -80,7 +80,7 @@ int unsigned     check_failures;
 task automatic wait_frame_lock(longint unsigned budget_symbols, output bit locked);
   bit [31:0]       status;
   bit [1:0]        state      = PCPM_FRM_SEARCH;
-  longint unsigned frame     = frames.frame_len / 2;
+  longint unsigned frame      = frames.frame_len / 2;
   longint unsigned start      = tx.symbol_count;
   longint unsigned since;
   check_entry_symbol = 0;
@@ -182,10 +182,10 @@ endtask
 // +COMMIT picks the change: rate (CIC factor, half-band mode, Farrow step,
 // and a rate change in mid-frame), index, bit_map or sync
 task automatic test_accept_commit();
-  pcpm_link_t link = default_link();
-  string      kind = "rate";
+  pcpm_link_t  link = default_link();
+  string       kind = "rate";
   int unsigned framing;
-  pcpm_rate_t rates[] = '{
+  pcpm_rate_t  rates[] = '{
       '{"CIC factor 3", 12.0, 3, PCPM_HB_BYPASS},
       '{"half-band by 2", 16.0, 2, PCPM_HB_DECIM},
       '{"Farrow step 1.5", 6.0, 1, PCPM_HB_BYPASS},
@@ -372,9 +372,8 @@ task automatic test_accept_emulate_periodic();
                   board.framing_errors, emulated ? "emulated" : "true"));
 endtask
 
-// Emulations at random positions in single frames, never two frames in a
-// row: lock takes at most one failed candidate, and a locked synchronizer is
-// never moved
+// Emulations at random positions in every other frame: lock takes at most
+// one failed candidate, and a locked synchronizer is never moved
 task automatic test_accept_emulate_random();
   pcpm_link_t      link = default_link();
   bit              locked;
@@ -386,11 +385,11 @@ task automatic test_accept_emulate_random();
   link.index_pair        = 1;
   frames.rng             = new(seed + 11);
   frames.emulate_chance  = 1.0;
+  watchdog_cycles        = 60_000 * 20;
 
   // Every other frame carries a copy, from frame 1 on odd seeds and from
   // frame 0 on even ones
   if (seed % 2) frames.emulate_at = 0;
-  watchdog_cycles        = 60_000 * 20;
 
   start_link(link, PCPM_DATA_SYNC_RANDOM);
   wait_frame_lock(20_000, locked);
