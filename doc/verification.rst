@@ -314,7 +314,24 @@ not fail them. Further weaknesses found by reasoning are listed below.
   24 to 40 bit errors each and pair {4/16,5/16} reads 1.49e-3 at its float
   point + 0.4 dB. NCO_FREQ read during the count is 5.5e-4 cycles per
   symbol off the channel's offset at frame LOCK and takes about 3,000
-  symbols to settle, and these frames carry half of the run's errors.
+  symbols to settle, and these frames carry half of the run's errors. The
+  residual is above the pull-in range of the tracking PLL gains (about
+  K_p/32, 3e-4 cycles per symbol). Counted from 3,000 symbols after lock,
+  the same run reads 7.5e-4.
+* Later in the BER runs single frames carry 36 to 54 bit errors, where the
+  float detector's worst frame in 400 frames at the same points carries 15
+  to 29. The fixed-point chain with ideal synchronization shows one such
+  event (50 errors within 140 bits, pair {5/16,6/16}, seed 1), so part of
+  it is the fixed-point detector's own. With one error event worth up to
+  2.5e-4 of BER, 200,000 bits per point give a wide spread between seeds.
+* The emulation tests learn the frame state by polling STATUS every 2
+  symbols. A return from CHECK to SEARCH a whole frame after the CHECK
+  entry is taken as a missed check, and any other return as a restart of
+  the decoded stream, which the ports do not show.
+* The bad-input target compares with the clean BER at the float model's
+  1e-3 point, where the blanked bursts alone add about 1.3e-3
+  (``analysis_bursts.py``), so no receiver of this kind stays within twice
+  the clean BER there.
 * The matched filter always sends hypothesis A's beats first, so when B is
   selected its tentative decision comes 4 clocks later than the trellis
   chapter's "selected hypothesis first" rule intends. The two chapters
