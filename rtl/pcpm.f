@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pcpm_rst_sync.v
 rtl/pcpm_ram_sp.v
+rtl/pcpm_cap.v
 rtl/pcpm_fs.v
 rtl/pcpm_fs_fifo.v
 rtl/pcpm_fs_out.v
@@ -12,9 +13,13 @@ rtl/pcpm_mf_el.v
 rtl/pcpm_mf_rom.v
 rtl/pcpm_nco.v
 rtl/pcpm_nco_sincos.v
+rtl/pcpm_qm.v
+rtl/pcpm_qm_ebn0.v
+rtl/pcpm_qm_pn.v
 rtl/pcpm_reg.v
 rtl/pcpm_reg_cfg.v
 rtl/pcpm_reg_cnt.v
+rtl/pcpm_reg_mon.v
 rtl/pcpm_rsmp.v
 rtl/pcpm_rsmp_cic.v
 rtl/pcpm_rsmp_farrow.v
