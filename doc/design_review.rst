@@ -104,7 +104,7 @@ The findings of the first review are listed below.
      - The DC estimate freezes from the PLL state onward.
      - ``unit_in`` (freeze case), ``accept_patterns_dc``,
        ``accept_patterns_line``, ``top_e2e_fill``, ``top_e2e_alt_symbols``
-     - unit passes, lock held on both patterns (tests fail on unknown IRQ_STATUS bits), cold starts known issues
+     - unit passes, lock held on both patterns, cold starts known issues
    * - DR-10
      - The APB window cannot hold the capture memory.
      - minor
