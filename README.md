@@ -104,8 +104,8 @@ the Eb/N0 estimate are not measured by any target yet.
 | Gap of the float 16-state detector to 256-state MLSD at BER 1e-3, seed 1 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits at the float 1e-3 point (target at most twice, no loss of lock) | 1.89, 3.25 and 1.76 times, no loss of lock. Pair {5/16,6/16} misses | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, 1,000,000 bits | 2.28, 2.54 and 2.70 times | `make analysis` |
-| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 1 to 3 in 2,978 symbols, half-band bypass to decimate by 2 in 3,055, Farrow step 1.25 to 1.5 in 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529, every frame sent after each change right. | `make test` (`accept_commit_*`) |
-| Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right. | `make test` (`accept_patterns*`) |
+| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 1 to 3 in 2,978 symbols, half-band bypass to decimate by 2 in 3,055, Farrow step 1.25 to 1.5 in 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529, every frame sent after each change right | `make test` (`accept_commit_*`) |
+| Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
 | Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
@@ -129,7 +129,7 @@ whole top has been run.
   synchronization and ideal blanking already reads 2.3 to 2.7 times its
   clean BER there, because the blanked bursts alone add about 1.3e-3.
 - Acquisition on a payload of alternating symbols is not specified at
-  offsets where the other index phase, Rs/32 away, is also in range
-  (`doc/interface.rst`, section Data patterns). On it the block delivers
-  frames with wrong bytes, which the specification forbids.
+  offsets where the other index phase, Rs/32 away, is also in range (the
+  interface specification, section Data patterns). On it the block
+  delivers frames with wrong bytes, which the specification forbids.
 - The quality monitor and the capture memory are not built.
