@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import math
+import multiprocessing
 import os
 import re
 import shlex
@@ -127,9 +128,12 @@ def main():
     hardware = {}
     model = {}
     mlsd = {}
-    # Simulations and the float model from threads, the Python models in processes
+    # Simulations and the float model from threads, the Python models in
+    # processes. The processes are spawned, not forked, because a fork taken
+    # while the simulation threads run can copy a held lock and hang.
+    spawn = multiprocessing.get_context("spawn")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
-         concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as workers:
+         concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs, mp_context=spawn) as workers:
         sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build)
                 for p, e, seed in points]
         floats = [pool.submit(run_float, p, e, args.bits, seed) for p, e, seed in points]
