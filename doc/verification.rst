@@ -286,6 +286,78 @@ plausibility only. RSMP and DEROT words must keep a steady magnitude and phase s
 step of a quarter symbol, Y_on must lie near the positive real axis,
 the loop errors must scatter around zero, and NCO_FREQ words must be
 within 5% of the channel's carrier offset.
+   * - ``top_e2e_fill``, ``top_e2e_alt``, ``top_e2e_zero``,
+       ``top_e2e_alt_symbols``
+     - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
+       and alternating symbols (+1, -1) at an offset of Rs/64, and constant
+       data. No frame may be delivered wrongly framed or with a wrong byte.
+   * - ``accept_commit_rate``
+     - commits in TRACK of the CIC factor (1 to 3), the half-band mode
+       (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
+       rate change in mid-frame, each with the transmitter's own change.
+       Each is timed from the COMMIT write to frame LOCK (6,000 symbols
+       allowed), and every frame sent after the change must arrive right.
+   * - ``accept_commit_index``, ``accept_commit_bit_map``,
+       ``accept_commit_sync``
+     - the same for index pair commits (0 to 2 to 1), bit map commits
+       (0x1B, 0x4E) and sync pattern commits (24 and 48 bits)
+   * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
+     - lock on PN data, then 20,000 symbols each of constant, alternating
+       bit, alternating symbol and fill payload at offsets of 1%, zero and
+       Rs/64. No loss of lock and every byte right.
+   * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
+       ``accept_cold_alt_symbols``
+     - 20,000 symbols from a cold start on the payloads of the
+       ``top_e2e`` rows above, lock not required. No frame may arrive
+       wrongly framed or with a wrong byte (interface specification,
+       section Data patterns).
+   * - ``top_e2e_emulate``, ``accept_emulate``
+     - every frame carries a copy of the sync pattern at its midpoint, at 25
+       and 20 clocks per symbol, checked against the rule of the interface
+       specification (section Frame synchronization). The alignment taken
+       must be the first candidate found in SEARCH that passes CHECK, worked
+       out from the poll of STATUS at the CHECK entry, and frames are then
+       compared at that alignment.
+   * - ``accept_emulate_random``, ``accept_emulate_random2``
+     - copies of the sync pattern at random payload positions in every
+       other frame, from frame 1 on seed 1 (a copy is taken in SEARCH and
+       fails CHECK) and from frame 0 on seed 2. At most one failed CHECK
+       before LOCK, LOCK within four frame periods of the first CHECK, and
+       30 good frames with no loss of lock after it.
+
+Every top-level test runs the top checker, which asserts that every output
+port is known in every clock out of reset.
+
+The measurement targets below run with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Scope
+   * - ``make ber-hw``
+     - cold start at the top rate with all loops closed, 1% offset and
+       100 ppm, 200,000 bits per point at the float model's 1e-3 point and
+       0.4 dB above, three seeds per index pair. Each seed passes when its
+       BER at the upper point is at most 1e-3. The loss per seed, the bit
+       errors in frames within 3,000 symbols of frame LOCK and the worst
+       frame are printed, with the 256-state MLSD gap.
+   * - ``make ber-impair``
+     - the same link at the float model's 1e-3 point per index pair, clean
+       and with 10% of samples clipped, a DC offset and 20 dB 50-sample
+       impulse bursts every 5,000 symbols, on the same seed and bits. It
+       passes with no loss of lock and at most twice the clean BER.
+   * - ``make acq-trials``
+     - 40 seeded cold starts per index pair at 2% offset with a Doppler
+       ramp
+
+The model analysis of periodic payloads (``make analysis``, not part of
+``make test``) gives the rule for cold starts on them. It is described in
+the interface specification, section Data patterns. The same target runs
+the float detector with ideal synchronization and 10 blanked symbols per
+5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
+that no receiver of this kind avoids.
 
 Cover points
 ============
@@ -388,12 +460,11 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, the BER of
-the hardware chain against the float model (implementation loss),
-acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), place and route, and gate-level simulation of
-the netlist. The Eb/N0 estimate of the hardware chain is run by
-``make ebn0`` on one seed only.
+line and branch coverage and the cover points, formal proofs, acquisition
+at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
+at 30 dB), place and route, and gate-level simulation of the netlist. The
+Eb/N0 estimate of the hardware chain is run by ``make ebn0`` on one seed
+only, and commits in TRACK are timed at 30 dB Eb/N0 on one seed each.
 
 Known issues
 ============
@@ -402,10 +473,28 @@ Failing tests and unmet checks are listed in ``dv/known_issues.txt`` with a
 reason each. They are reported by ``make test`` and ``make mutants`` but do
 not fail them. Further weaknesses found by reasoning are listed below.
 
-* ``make ber-hw`` runs one seed. On seed 2, frames 6 to 10 after frame
-  lock carry 8 to 13 wrong bytes each and pair {4/16,5/16} reads 1.49e-3
-  at its float point + 0.4 dB, so the link is not settled when frame lock
-  is declared. Counting from 3,000 symbols after lock passes on that seed.
+* On seed 2 of ``make ber-hw``, frames 6 to 10 after frame lock carry
+  24 to 40 bit errors each and pair {4/16,5/16} reads 1.49e-3 at its float
+  point + 0.4 dB. NCO_FREQ read during the count is 5.5e-4 cycles per
+  symbol off the channel's offset at frame LOCK and takes about 3,000
+  symbols to settle, and these frames carry half of the run's errors. The
+  residual is above the pull-in range of the tracking PLL gains (about
+  K_p/32, 3e-4 cycles per symbol). Counted from 3,000 symbols after lock,
+  the same run reads 7.5e-4.
+* Later in the BER runs single frames carry 36 to 54 bit errors, where the
+  float detector's worst frame in 400 frames at the same points carries 15
+  to 29. The fixed-point chain with ideal synchronization shows one such
+  event (50 errors within 140 bits, pair {5/16,6/16}, seed 1), so part of
+  it is the fixed-point detector's own. With one error event worth up to
+  2.5e-4 of BER, 200,000 bits per point give a wide spread between seeds.
+* The emulation tests learn the frame state by polling STATUS every 2
+  symbols. A return from CHECK to SEARCH a whole frame after the CHECK
+  entry is taken as a missed check, and any other return as a restart of
+  the decoded stream, which the ports do not show.
+* The bad-input target compares with the clean BER at the float model's
+  1e-3 point, where the blanked bursts alone add about 1.3e-3
+  (``analysis_bursts.py``), so no receiver of this kind stays within twice
+  the clean BER there.
 * A cut of an open frame acts at once while the byte packer runs 64 bits
   behind, so up to 8 bytes of a frame that has fully arrived are lost to a
   cut.

@@ -79,6 +79,7 @@ module pcpm_tb;
   `include "pcpm_test_commit.svh"
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
+  `include "pcpm_test_accept.svh"
   `include "pcpm_test_ber.svh"
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
@@ -133,6 +134,11 @@ module pcpm_tb;
       "cap_trigger":  test_cap_trigger();
       "cap_reads":    test_cap_reads();
       "cap_rsmp":     test_cap_rsmp();
+      "accept_commit":    test_accept_commit();
+      "accept_patterns":  test_accept_patterns();
+      "accept_emulate":   test_accept_emulate_periodic();
+      "accept_emulate_random": test_accept_emulate_random();
+      "accept_cold":      test_accept_cold();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
