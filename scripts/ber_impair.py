@@ -8,7 +8,7 @@ import concurrent.futures
 import os
 import sys
 
-from ber_hw import FLOAT_POINTS, ber_of, run_hardware, text_of
+from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 
 ALLOWED_RATIO = 2.0
 
@@ -44,7 +44,9 @@ def main():
 
     print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} "
           f"{'losses':>7}  result")
+    known = known_issues()
     failed = 0
+    listed = 0
     for pair in args.pairs:
         clean = runs[(pair, False)]
         impaired = runs[(pair, True)]
@@ -63,12 +65,18 @@ def main():
             verdict = "no clean errors to compare"
         else:
             verdict = "pass" if ratio <= ALLOWED_RATIO else "fail"
-        failed += verdict != "pass"
+        if verdict != "pass" and f"ber-impair:pair{pair}" in known:
+            verdict += " (known issue)"
+            listed += 1
+        elif verdict != "pass":
+            failed += 1
         ratio_text = "-" if ratio is None else f"{ratio:.2f}"
         print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {text_of(clean_ber):>10} {text_of(impaired_ber):>14} "
               f"{ratio_text:>6} {impaired.get('losses', 0):>7}  {verdict}")
 
-    print(f"bad input: {len(args.pairs) - failed} passed, {failed} failed")
+    if listed:
+        print(f"known issues, not counted: {listed}")
+    print(f"bad input: {len(args.pairs) - failed - listed} passed, {failed} failed")
     return 1 if failed else 0
 
 
