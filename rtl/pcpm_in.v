@@ -47,6 +47,8 @@ module pcpm_in #(
   localparam integer AGC_W = 20;
   localparam integer AGC_EXTRA_W = AGC_W - PCPM_GAIN_W;
   localparam integer PROD_W = 33;
+  localparam integer GAIN_HALF_W = PCPM_GAIN_W / 2;
+  localparam integer PART_W = SW + GAIN_HALF_W + 1;
   localparam integer GAIN_FRAC_W = 12;
   localparam integer ERR_W = 18;
   localparam integer THR_W = 24;
@@ -179,29 +181,40 @@ module pcpm_in #(
   end
 
   // ==========================================================================
-  // Stage 2: gain multiply and DC step
+  // Stage 2: gain partial products and DC step
   // ==========================================================================
+  // The gain is multiplied in two byte halves here and summed with the
+  // rounding in stage 3, so the loop from the gain update back to the
+  // multiply still closes in the 4 clocks between samples.
   reg        [      AGC_W-1:0] in_agc_acc;
   wire       [PCPM_GAIN_W-1:0] in_gain = in_agc_acc[AGC_W-1:AGC_EXTRA_W];
+  wire       [  GAIN_HALF_W:0] in_gain_high = {1'b0, in_gain[PCPM_GAIN_W-1:GAIN_HALF_W]};
+  wire       [  GAIN_HALF_W:0] in_gain_low = {1'b0, in_gain[GAIN_HALF_W-1:0]};
 
   reg                          in_v_s2;
-  reg signed [     PROD_W-1:0] in_prod_i_s2;
-  reg signed [     PROD_W-1:0] in_prod_q_s2;
+  reg signed [     PART_W-1:0] in_part_hi_i_s2;
+  reg signed [     PART_W-1:0] in_part_lo_i_s2;
+  reg signed [     PART_W-1:0] in_part_hi_q_s2;
+  reg signed [     PART_W-1:0] in_part_lo_q_s2;
   reg signed [         DC_W:0] in_dc_step_i_s2;
   reg signed [         DC_W:0] in_dc_step_q_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_v_s2         <= 1'b0;
-      in_prod_i_s2    <= {PROD_W{1'b0}};
-      in_prod_q_s2    <= {PROD_W{1'b0}};
+      in_part_hi_i_s2 <= {PART_W{1'b0}};
+      in_part_lo_i_s2 <= {PART_W{1'b0}};
+      in_part_hi_q_s2 <= {PART_W{1'b0}};
+      in_part_lo_q_s2 <= {PART_W{1'b0}};
       in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
       in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
     end else begin
       in_v_s2 <= in_v_s1;
       if (in_v_s1) begin
-        in_prod_i_s2    <= in_y_i_s1 * $signed({1'b0, in_gain});
-        in_prod_q_s2    <= in_y_q_s1 * $signed({1'b0, in_gain});
+        in_part_hi_i_s2 <= in_y_i_s1 * $signed(in_gain_high);
+        in_part_lo_i_s2 <= in_y_i_s1 * $signed(in_gain_low);
+        in_part_hi_q_s2 <= in_y_q_s1 * $signed(in_gain_high);
+        in_part_lo_q_s2 <= in_y_q_s1 * $signed(in_gain_low);
         in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
         in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
       end
@@ -215,8 +228,12 @@ module pcpm_in #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [DC_W:0] in_dc_next_i = in_dc_est_i + in_dc_step_i_s2;
   wire signed [DC_W:0] in_dc_next_q = in_dc_est_q + in_dc_step_q_s2;
-  wire signed [PROD_W-1:0] in_round_i = in_prod_i_s2 + GAIN_HALF;
-  wire signed [PROD_W-1:0] in_round_q = in_prod_q_s2 + GAIN_HALF;
+  wire signed [PROD_W-1:0] in_round_i = ($signed(
+      {{(PROD_W - PART_W - GAIN_HALF_W) {in_part_hi_i_s2[PART_W-1]}}, in_part_hi_i_s2, {GAIN_HALF_W{1'b0}}}
+  ) + {{(PROD_W - PART_W) {in_part_lo_i_s2[PART_W-1]}}, in_part_lo_i_s2}) + GAIN_HALF;
+  wire signed [PROD_W-1:0] in_round_q = ($signed(
+      {{(PROD_W - PART_W - GAIN_HALF_W) {in_part_hi_q_s2[PART_W-1]}}, in_part_hi_q_s2, {GAIN_HALF_W{1'b0}}}
+  ) + {{(PROD_W - PART_W) {in_part_lo_q_s2[PART_W-1]}}, in_part_lo_q_s2}) + GAIN_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The estimate moves toward the sample by a fraction of the error, so it
@@ -282,7 +299,7 @@ module pcpm_in #(
   end
 
   // ==========================================================================
-  // Stage 4: level error and impulse threshold
+  // Stage 4: level error, gain step and impulse threshold
   // ==========================================================================
   // |I| + |Q| is formed as the ones' complement magnitudes plus the two sign
   // bits, so the level, the error and the comparison share one adder each.
@@ -297,27 +314,28 @@ module pcpm_in #(
       {1'b0, in_level}
   );
   wire in_over = {3'b000, in_level, 4'b0000} > in_imp_thr_s3;
+  wire [3:0] in_agc_shift = in_level_err[ERR_W-1] ? in_agc_attack_s3 : in_agc_decay_s3;
 
   reg in_v_s4;
   reg signed [SW-1:0] in_g_i_s4;
   reg signed [SW-1:0] in_g_q_s4;
-  reg signed [ERR_W-1:0] in_level_err_s4;
+  reg signed [ERR_W-1:0] in_agc_step_s4;
   reg in_over_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_v_s4         <= 1'b0;
-      in_g_i_s4       <= {SW{1'b0}};
-      in_g_q_s4       <= {SW{1'b0}};
-      in_level_err_s4 <= {ERR_W{1'b0}};
-      in_over_s4      <= 1'b0;
+      in_v_s4        <= 1'b0;
+      in_g_i_s4      <= {SW{1'b0}};
+      in_g_q_s4      <= {SW{1'b0}};
+      in_agc_step_s4 <= {ERR_W{1'b0}};
+      in_over_s4     <= 1'b0;
     end else begin
       in_v_s4 <= in_v_s3;
       if (in_v_s3) begin
-        in_g_i_s4       <= in_g_i_s3;
-        in_g_q_s4       <= in_g_q_s3;
-        in_level_err_s4 <= in_level_err;
-        in_over_s4      <= in_over;
+        in_g_i_s4      <= in_g_i_s3;
+        in_g_q_s4      <= in_g_q_s3;
+        in_agc_step_s4 <= in_level_err >>> in_agc_shift;
+        in_over_s4     <= in_over;
       end
     end
   end
@@ -363,11 +381,9 @@ module pcpm_in #(
   // ==========================================================================
   // Stage 5: gain integrator
   // ==========================================================================
-  wire [3:0] in_agc_shift = in_level_err_s4[ERR_W-1] ? in_agc_attack_s3 : in_agc_decay_s3;
-  wire signed [ERR_W-1:0] in_agc_step = in_level_err_s4 >>> in_agc_shift;
   wire signed [AGC_W+1:0] in_agc_sum = $signed(
       {2'b00, in_agc_acc}
-  ) + {{4{in_agc_step[ERR_W-1]}}, in_agc_step};
+  ) + {{4{in_agc_step_s4[ERR_W-1]}}, in_agc_step_s4};
   wire in_agc_low = in_agc_sum[AGC_W+1];
   wire in_agc_high = ~in_agc_sum[AGC_W+1] & in_agc_sum[AGC_W];
   wire in_agc_update = in_v_s4 & in_agc_enable_s3 & ~in_blank_now;

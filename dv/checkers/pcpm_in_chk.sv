@@ -13,7 +13,7 @@ module pcpm_in_chk (
     input logic               in_agc_low,
     input logic               in_agc_high,
     input logic        [19:0] in_agc_acc,
-    input logic signed [17:0] in_level_err_s4,
+    input logic signed [17:0] in_agc_step_s4,
     input logic        [ 7:0] in_run_cnt,
     input logic        [ 7:0] in_imp_max_run_s3,
     input logic               in_v_s4,
@@ -58,7 +58,7 @@ module pcpm_in_chk (
   a_agc_fall :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_agc_update && in_level_err_s4 < 0 |=> in_agc_acc <= $past(
+      in_agc_update && in_agc_step_s4 < 0 |=> in_agc_acc <= $past(
       in_agc_acc
   ))
   else $error("gain rose on a level above the reference");
@@ -66,7 +66,7 @@ module pcpm_in_chk (
   a_agc_rise :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_agc_update && in_level_err_s4 >= 0 |=> in_agc_acc >= $past(
+      in_agc_update && in_agc_step_s4 >= 0 |=> in_agc_acc >= $past(
       in_agc_acc
   ))
   else $error("gain fell on a level below the reference");
