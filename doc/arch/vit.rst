@@ -163,13 +163,17 @@ Section 5 shows that every comparison is correct.
 4.2 Schedule
 ------------
 
-A set of branch metrics enters at clock t and is registered at t + 1. The
-candidates are registered at t + 2, the first compare at t + 3, and the new
-metrics, decisions and survivor phases appear at t + 4 together with
-``vit_acs_done`` and ``vit_acs_hyp``. The two hypotheses of a symbol pass
-through the same array one clock or more apart, the selected one first. A
-hypothesis must not enter again before its ``vit_acs_done``, which
-``pcpm_ssp`` ensures.
+A set of branch metrics enters at clock t and is registered at t + 1,
+together with the path metrics and survivor phases of its hypothesis and
+the numerator k of the previous symbol. The candidates are formed in
+destination order and registered at t + 2, the first compare at t + 3, and
+the new metrics, decisions and survivor phases appear at t + 4 together
+with ``vit_acs_done`` and ``vit_acs_hyp``. The two hypotheses of a symbol
+pass through the same array one clock or more apart, the selected one
+first. A hypothesis must not enter again before its ``vit_acs_done``, which
+``pcpm_ssp`` ensures. Because the path metrics are picked at t + 1, a
+hypothesis that enters in the clock of its ``vit_acs_done`` picks the
+updated metrics, so the recursion closes in 4 clocks as before.
 
 5. Metric width
 ===============
