@@ -28,6 +28,8 @@ module pcpm_rsmp_cic (
   localparam integer ACC_W = 2 * HALF_W;
   localparam integer PROD_W = 33;
   localparam integer MANT_FRAC_W = 15;
+  localparam integer MANT_HALF_W = 8;
+  localparam integer PART_W = SW + MANT_HALF_W + 1;
   localparam integer PIPE_LEN = 2 * ORDER + 3;
 
   localparam [PROD_W-1:0] MANT_HALF = 33'd1 << (MANT_FRAC_W - 1);
@@ -182,25 +184,32 @@ module pcpm_rsmp_cic (
   wire [ACC_W-1:0] cic_shifted = cic_comb_out >> cic_norm_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The mantissa multiply is split into byte halves, summed with the
+  // rounding in the output stage.
   reg signed [SW-1:0] cic_norm_s0;
-  reg signed [PROD_W-1:0] cic_prod_s1;
+  reg signed [PART_W-1:0] cic_part_hi_s1;
+  reg signed [PART_W-1:0] cic_part_lo_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cic_norm_s0 <= {SW{1'b0}};
-      cic_prod_s1 <= {PROD_W{1'b0}};
+      cic_norm_s0    <= {SW{1'b0}};
+      cic_part_hi_s1 <= {PART_W{1'b0}};
+      cic_part_lo_s1 <= {PART_W{1'b0}};
     end else begin
       if (cic_dump[NORM_STAGE]) begin
         cic_norm_s0 <= cic_shifted[SW-1:0];
       end
       if (cic_dump[NORM_STAGE+1]) begin
-        cic_prod_s1 <= cic_norm_s0 * $signed({1'b0, cic_norm_mant});
+        cic_part_hi_s1 <= cic_norm_s0 * $signed({1'b0, cic_norm_mant[15:MANT_HALF_W]});
+        cic_part_lo_s1 <= cic_norm_s0 * $signed({1'b0, cic_norm_mant[MANT_HALF_W-1:0]});
       end
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] cic_round = cic_prod_s1 + MANT_HALF;
+  wire signed [PROD_W-1:0] cic_round = $signed(
+      {{(PROD_W - PART_W - MANT_HALF_W) {cic_part_hi_s1[PART_W-1]}}, cic_part_hi_s1, {MANT_HALF_W{1'b0}}}
+  ) + {{(PROD_W - PART_W) {cic_part_lo_s1[PART_W-1]}}, cic_part_lo_s1} + MANT_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [PROD_W-MANT_FRAC_W-1:0] cic_scaled = cic_round[PROD_W-1:MANT_FRAC_W];
 

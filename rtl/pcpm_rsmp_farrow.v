@@ -34,7 +34,8 @@ module pcpm_rsmp_farrow (
   localparam integer MU_W = 16;
   localparam integer E_W = 20;
   localparam integer W_W = 16;
-  localparam integer PROD_W = 32;
+  localparam integer W_HALF_W = W_W / 2;
+  localparam integer PART_W = SW + W_HALF_W + 1;
   localparam integer SUM_W = 34;
   localparam integer OUT_FRAC_W = 14;
 
@@ -260,32 +261,48 @@ module pcpm_rsmp_farrow (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Stage 5: tap products
+  // Stage 5: tap partial products
   // ==========================================================================
+  // Each weight is split into a signed upper and an unsigned lower byte,
+  // and stage 6 sums the partial products of two taps.
   reg                   far_v_s5;
-  reg [TAPS*PROD_W-1:0] far_prod_i_s5;
-  reg [TAPS*PROD_W-1:0] far_prod_q_s5;
+  reg [TAPS*PART_W-1:0] far_part_hi_i_s5;
+  reg [TAPS*PART_W-1:0] far_part_lo_i_s5;
+  reg [TAPS*PART_W-1:0] far_part_hi_q_s5;
+  reg [TAPS*PART_W-1:0] far_part_lo_q_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_v_s5      <= 1'b0;
-      far_prod_i_s5 <= {(TAPS * PROD_W) {1'b0}};
-      far_prod_q_s5 <= {(TAPS * PROD_W) {1'b0}};
+      far_v_s5         <= 1'b0;
+      far_part_hi_i_s5 <= {(TAPS * PART_W) {1'b0}};
+      far_part_lo_i_s5 <= {(TAPS * PART_W) {1'b0}};
+      far_part_hi_q_s5 <= {(TAPS * PART_W) {1'b0}};
+      far_part_lo_q_s5 <= {(TAPS * PART_W) {1'b0}};
     end else if (far_flush) begin
       far_v_s5 <= 1'b0;
     end else begin
       far_v_s5 <= far_v_s4;
       if (far_v_s4) begin
         for (t = 0; t < TAPS; t = t + 1) begin
-          far_prod_i_s5[t*PROD_W+:PROD_W] <= $signed(
+          far_part_hi_i_s5[t*PART_W+:PART_W] <= $signed(
               far_tap_i_s4[t*SW+:SW]
           ) * $signed(
-              far_w_s4[t*W_W+:W_W]
+              far_w_s4[t*W_W+W_HALF_W+:W_HALF_W]
           );
-          far_prod_q_s5[t*PROD_W+:PROD_W] <= $signed(
+          far_part_lo_i_s5[t*PART_W+:PART_W] <= $signed(
+              far_tap_i_s4[t*SW+:SW]
+          ) * $signed(
+              {1'b0, far_w_s4[t*W_W+:W_HALF_W]}
+          );
+          far_part_hi_q_s5[t*PART_W+:PART_W] <= $signed(
               far_tap_q_s4[t*SW+:SW]
           ) * $signed(
-              far_w_s4[t*W_W+:W_W]
+              far_w_s4[t*W_W+W_HALF_W+:W_HALF_W]
+          );
+          far_part_lo_q_s5[t*PART_W+:PART_W] <= $signed(
+              far_tap_q_s4[t*SW+:SW]
+          ) * $signed(
+              {1'b0, far_w_s4[t*W_W+:W_HALF_W]}
           );
         end
       end
@@ -295,30 +312,39 @@ module pcpm_rsmp_farrow (
   // ==========================================================================
   // Stages 6 and 7: adder tree
   // ==========================================================================
-  wire signed [SUM_W-1:0] far_p0_i = {
-    {2{far_prod_i_s5[0*PROD_W+PROD_W-1]}}, far_prod_i_s5[0*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p1_i = {
-    {2{far_prod_i_s5[1*PROD_W+PROD_W-1]}}, far_prod_i_s5[1*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p2_i = {
-    {2{far_prod_i_s5[2*PROD_W+PROD_W-1]}}, far_prod_i_s5[2*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p3_i = {
-    {2{far_prod_i_s5[3*PROD_W+PROD_W-1]}}, far_prod_i_s5[3*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p0_q = {
-    {2{far_prod_q_s5[0*PROD_W+PROD_W-1]}}, far_prod_q_s5[0*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p1_q = {
-    {2{far_prod_q_s5[1*PROD_W+PROD_W-1]}}, far_prod_q_s5[1*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p2_q = {
-    {2{far_prod_q_s5[2*PROD_W+PROD_W-1]}}, far_prod_q_s5[2*PROD_W+:PROD_W]
-  };
-  wire signed [SUM_W-1:0] far_p3_q = {
-    {2{far_prod_q_s5[3*PROD_W+PROD_W-1]}}, far_prod_q_s5[3*PROD_W+:PROD_W]
-  };
+  function signed [SUM_W-1:0] tap_product;
+    input [PART_W-1:0] high;
+    input [PART_W-1:0] low;
+    begin
+      tap_product = $signed({{(SUM_W - PART_W - W_HALF_W) {high[PART_W-1]}}, high, {W_HALF_W{1'b0}}}
+          ) + $signed({{(SUM_W - PART_W) {low[PART_W-1]}}, low});
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] far_p0_i = tap_product(
+      far_part_hi_i_s5[0*PART_W+:PART_W], far_part_lo_i_s5[0*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p1_i = tap_product(
+      far_part_hi_i_s5[1*PART_W+:PART_W], far_part_lo_i_s5[1*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p2_i = tap_product(
+      far_part_hi_i_s5[2*PART_W+:PART_W], far_part_lo_i_s5[2*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p3_i = tap_product(
+      far_part_hi_i_s5[3*PART_W+:PART_W], far_part_lo_i_s5[3*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p0_q = tap_product(
+      far_part_hi_q_s5[0*PART_W+:PART_W], far_part_lo_q_s5[0*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p1_q = tap_product(
+      far_part_hi_q_s5[1*PART_W+:PART_W], far_part_lo_q_s5[1*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p2_q = tap_product(
+      far_part_hi_q_s5[2*PART_W+:PART_W], far_part_lo_q_s5[2*PART_W+:PART_W]
+  );
+  wire signed [SUM_W-1:0] far_p3_q = tap_product(
+      far_part_hi_q_s5[3*PART_W+:PART_W], far_part_lo_q_s5[3*PART_W+:PART_W]
+  );
 
   reg far_v_s6;
   reg signed [SUM_W-1:0] far_sa_i_s6;

@@ -28,7 +28,8 @@ module pcpm_rsmp_hb (
   localparam integer PAIRS = 4;
   localparam integer COEF_W = 16;
   localparam integer PRE_W = SW + 1;
-  localparam integer PROD_W = PRE_W + COEF_W;
+  localparam integer COEF_HALF_W = COEF_W / 2;
+  localparam integer PART_W = PRE_W + COEF_HALF_W + 1;
   localparam integer ACC_W = 34;
   localparam integer FRAC_W = 16;
   localparam integer RES_W = ACC_W - FRAC_W;
@@ -180,6 +181,8 @@ module pcpm_rsmp_hb (
   // ==========================================================================
   // Multiply
   // ==========================================================================
+  // The coefficient is split into a signed upper and an unsigned lower
+  // byte, and the two partial products are summed in the accumulator.
   reg signed [COEF_W-1:0] hb_coef;
 
   always @(*) begin
@@ -191,31 +194,47 @@ module pcpm_rsmp_hb (
     endcase
   end
 
-  reg                     hb_v_s2;
-  reg                     hb_first_s2;
-  reg                     hb_last_s2;
-  reg signed [PROD_W-1:0] hb_prod_i_s2;
-  reg signed [PROD_W-1:0] hb_prod_q_s2;
+  wire signed [COEF_HALF_W-1:0] hb_coef_hi = hb_coef[COEF_W-1:COEF_HALF_W];
+  wire        [COEF_HALF_W-1:0] hb_coef_lo = hb_coef[COEF_HALF_W-1:0];
+
+  reg                           hb_v_s2;
+  reg                           hb_first_s2;
+  reg                           hb_last_s2;
+  reg signed  [     PART_W-1:0] hb_part_hi_i_s2;
+  reg signed  [     PART_W-1:0] hb_part_lo_i_s2;
+  reg signed  [     PART_W-1:0] hb_part_hi_q_s2;
+  reg signed  [     PART_W-1:0] hb_part_lo_q_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_v_s2      <= 1'b0;
-      hb_first_s2  <= 1'b0;
-      hb_last_s2   <= 1'b0;
-      hb_prod_i_s2 <= {PROD_W{1'b0}};
-      hb_prod_q_s2 <= {PROD_W{1'b0}};
+      hb_v_s2         <= 1'b0;
+      hb_first_s2     <= 1'b0;
+      hb_last_s2      <= 1'b0;
+      hb_part_hi_i_s2 <= {PART_W{1'b0}};
+      hb_part_lo_i_s2 <= {PART_W{1'b0}};
+      hb_part_hi_q_s2 <= {PART_W{1'b0}};
+      hb_part_lo_q_s2 <= {PART_W{1'b0}};
     end else if (hb_flush) begin
       hb_v_s2 <= 1'b0;
     end else begin
       hb_v_s2 <= hb_v_s1;
       if (hb_v_s1) begin
-        hb_first_s2  <= hb_first_s1;
-        hb_last_s2   <= hb_last_s1;
-        hb_prod_i_s2 <= hb_pre_i_s1 * hb_coef;
-        hb_prod_q_s2 <= hb_pre_q_s1 * hb_coef;
+        hb_first_s2     <= hb_first_s1;
+        hb_last_s2      <= hb_last_s1;
+        hb_part_hi_i_s2 <= hb_pre_i_s1 * hb_coef_hi;
+        hb_part_lo_i_s2 <= hb_pre_i_s1 * $signed({1'b0, hb_coef_lo});
+        hb_part_hi_q_s2 <= hb_pre_q_s1 * hb_coef_hi;
+        hb_part_lo_q_s2 <= hb_pre_q_s1 * $signed({1'b0, hb_coef_lo});
       end
     end
   end
+
+  wire signed [ACC_W-1:0] hb_prod_i = $signed(
+      {{(ACC_W - PART_W - COEF_HALF_W) {hb_part_hi_i_s2[PART_W-1]}}, hb_part_hi_i_s2, {COEF_HALF_W{1'b0}}}
+  ) + {{(ACC_W - PART_W) {hb_part_lo_i_s2[PART_W-1]}}, hb_part_lo_i_s2};
+  wire signed [ACC_W-1:0] hb_prod_q = $signed(
+      {{(ACC_W - PART_W - COEF_HALF_W) {hb_part_hi_q_s2[PART_W-1]}}, hb_part_hi_q_s2, {COEF_HALF_W{1'b0}}}
+  ) + {{(ACC_W - PART_W) {hb_part_lo_q_s2[PART_W-1]}}, hb_part_lo_q_s2};
 
   // ==========================================================================
   // Accumulate
@@ -242,8 +261,8 @@ module pcpm_rsmp_hb (
     end else begin
       hb_done <= hb_v_s2 & hb_last_s2;
       if (hb_v_s2) begin
-        hb_acc_i <= (hb_first_s2 ? hb_center_term_i : hb_acc_i) + hb_prod_i_s2;
-        hb_acc_q <= (hb_first_s2 ? hb_center_term_q : hb_acc_q) + hb_prod_q_s2;
+        hb_acc_i <= (hb_first_s2 ? hb_center_term_i : hb_acc_i) + hb_prod_i;
+        hb_acc_q <= (hb_first_s2 ? hb_center_term_q : hb_acc_q) + hb_prod_q;
       end
     end
   end

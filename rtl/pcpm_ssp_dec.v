@@ -33,6 +33,8 @@ module pcpm_ssp_dec (
   localparam integer DATA_W = PCPM_Y_W;
   localparam integer COEF_W = 16;
   localparam integer PROD_W = DATA_W + COEF_W;
+  localparam integer COEF_HALF_W = COEF_W / 2;
+  localparam integer PART_W = DATA_W + COEF_HALF_W + 1;
   localparam integer SUM_W = PROD_W + 1;
   localparam integer FRAC_W = 15;
   localparam integer OUT_W = SUM_W - FRAC_W;
@@ -203,17 +205,32 @@ module pcpm_ssp_dec (
   end
 
   // ==========================================================================
-  // Stage B: tilt step products
+  // Stage B: tilt step partial products
   // ==========================================================================
+  // Each coefficient is split into a signed upper and an unsigned lower
+  // byte, and stage C sums the four partial products of each output.
+  wire signed [COEF_HALF_W-1:0] dec_cos_hi = dec_cos[COEF_W-1:COEF_HALF_W];
+  wire signed [COEF_HALF_W:0] dec_cos_lo = {1'b0, dec_cos[COEF_HALF_W-1:0]};
+  wire signed [COEF_HALF_W-1:0] dec_sin_hi = dec_sin[COEF_W-1:COEF_HALF_W];
+  wire signed [COEF_HALF_W:0] dec_sin_lo = {1'b0, dec_sin[COEF_HALF_W-1:0]};
+
   reg dec_valid_sb;
-  reg signed [PROD_W-1:0] dec_early_rc_sb;
-  reg signed [PROD_W-1:0] dec_early_rs_sb;
-  reg signed [PROD_W-1:0] dec_early_ic_sb;
-  reg signed [PROD_W-1:0] dec_early_is_sb;
-  reg signed [PROD_W-1:0] dec_late_rc_sb;
-  reg signed [PROD_W-1:0] dec_late_rs_sb;
-  reg signed [PROD_W-1:0] dec_late_ic_sb;
-  reg signed [PROD_W-1:0] dec_late_is_sb;
+  reg signed [PART_W-1:0] dec_early_rc_hi_sb;
+  reg signed [PART_W-1:0] dec_early_rc_lo_sb;
+  reg signed [PART_W-1:0] dec_early_rs_hi_sb;
+  reg signed [PART_W-1:0] dec_early_rs_lo_sb;
+  reg signed [PART_W-1:0] dec_early_ic_hi_sb;
+  reg signed [PART_W-1:0] dec_early_ic_lo_sb;
+  reg signed [PART_W-1:0] dec_early_is_hi_sb;
+  reg signed [PART_W-1:0] dec_early_is_lo_sb;
+  reg signed [PART_W-1:0] dec_late_rc_hi_sb;
+  reg signed [PART_W-1:0] dec_late_rc_lo_sb;
+  reg signed [PART_W-1:0] dec_late_rs_hi_sb;
+  reg signed [PART_W-1:0] dec_late_rs_lo_sb;
+  reg signed [PART_W-1:0] dec_late_ic_hi_sb;
+  reg signed [PART_W-1:0] dec_late_ic_lo_sb;
+  reg signed [PART_W-1:0] dec_late_is_hi_sb;
+  reg signed [PART_W-1:0] dec_late_is_lo_sb;
   reg [DATA_W-1:0] dec_on_re_sb;
   reg [DATA_W-1:0] dec_on_im_sb;
 
@@ -226,22 +243,39 @@ module pcpm_ssp_dec (
   end
 
   always @(posedge clk) begin
-    dec_early_rc_sb <= $signed(dec_early_re_sa) * dec_cos;
-    dec_early_rs_sb <= $signed(dec_early_re_sa) * dec_sin;
-    dec_early_ic_sb <= $signed(dec_early_im_sa) * dec_cos;
-    dec_early_is_sb <= $signed(dec_early_im_sa) * dec_sin;
-    dec_late_rc_sb  <= $signed(dec_late_re_sa) * dec_cos;
-    dec_late_rs_sb  <= $signed(dec_late_re_sa) * dec_sin;
-    dec_late_ic_sb  <= $signed(dec_late_im_sa) * dec_cos;
-    dec_late_is_sb  <= $signed(dec_late_im_sa) * dec_sin;
-    dec_on_re_sb    <= dec_on_re_sa;
-    dec_on_im_sb    <= dec_on_im_sa;
+    dec_early_rc_hi_sb <= $signed(dec_early_re_sa) * dec_cos_hi;
+    dec_early_rc_lo_sb <= $signed(dec_early_re_sa) * dec_cos_lo;
+    dec_early_rs_hi_sb <= $signed(dec_early_re_sa) * dec_sin_hi;
+    dec_early_rs_lo_sb <= $signed(dec_early_re_sa) * dec_sin_lo;
+    dec_early_ic_hi_sb <= $signed(dec_early_im_sa) * dec_cos_hi;
+    dec_early_ic_lo_sb <= $signed(dec_early_im_sa) * dec_cos_lo;
+    dec_early_is_hi_sb <= $signed(dec_early_im_sa) * dec_sin_hi;
+    dec_early_is_lo_sb <= $signed(dec_early_im_sa) * dec_sin_lo;
+    dec_late_rc_hi_sb  <= $signed(dec_late_re_sa) * dec_cos_hi;
+    dec_late_rc_lo_sb  <= $signed(dec_late_re_sa) * dec_cos_lo;
+    dec_late_rs_hi_sb  <= $signed(dec_late_re_sa) * dec_sin_hi;
+    dec_late_rs_lo_sb  <= $signed(dec_late_re_sa) * dec_sin_lo;
+    dec_late_ic_hi_sb  <= $signed(dec_late_im_sa) * dec_cos_hi;
+    dec_late_ic_lo_sb  <= $signed(dec_late_im_sa) * dec_cos_lo;
+    dec_late_is_hi_sb  <= $signed(dec_late_im_sa) * dec_sin_hi;
+    dec_late_is_lo_sb  <= $signed(dec_late_im_sa) * dec_sin_lo;
+    dec_on_re_sb       <= dec_on_re_sa;
+    dec_on_im_sb       <= dec_on_im_sa;
   end
 
   // ==========================================================================
   // Stage C: complex sums
   // ==========================================================================
   // early times (cos + j sin), late times (cos - j sin)
+  function signed [SUM_W-1:0] product;
+    input [PART_W-1:0] high;
+    input [PART_W-1:0] low;
+    begin
+      product = $signed({{(SUM_W - PART_W - COEF_HALF_W) {high[PART_W-1]}}, high,
+                         {COEF_HALF_W{1'b0}}}) + $signed({{(SUM_W - PART_W) {low[PART_W-1]}}, low});
+    end
+  endfunction
+
   reg dec_valid_sc;
   reg signed [SUM_W-1:0] dec_early_re_sc;
   reg signed [SUM_W-1:0] dec_early_im_sc;
@@ -259,10 +293,26 @@ module pcpm_ssp_dec (
   end
 
   always @(posedge clk) begin
-    dec_early_re_sc <= {dec_early_rc_sb[PROD_W-1], dec_early_rc_sb} - {dec_early_is_sb[PROD_W-1], dec_early_is_sb};
-    dec_early_im_sc <= {dec_early_rs_sb[PROD_W-1], dec_early_rs_sb} + {dec_early_ic_sb[PROD_W-1], dec_early_ic_sb};
-    dec_late_re_sc  <= {dec_late_rc_sb[PROD_W-1], dec_late_rc_sb} + {dec_late_is_sb[PROD_W-1], dec_late_is_sb};
-    dec_late_im_sc  <= {dec_late_ic_sb[PROD_W-1], dec_late_ic_sb} - {dec_late_rs_sb[PROD_W-1], dec_late_rs_sb};
+    dec_early_re_sc <= product(
+        dec_early_rc_hi_sb, dec_early_rc_lo_sb
+    ) - product(
+        dec_early_is_hi_sb, dec_early_is_lo_sb
+    );
+    dec_early_im_sc <= product(
+        dec_early_rs_hi_sb, dec_early_rs_lo_sb
+    ) + product(
+        dec_early_ic_hi_sb, dec_early_ic_lo_sb
+    );
+    dec_late_re_sc <= product(
+        dec_late_rc_hi_sb, dec_late_rc_lo_sb
+    ) + product(
+        dec_late_is_hi_sb, dec_late_is_lo_sb
+    );
+    dec_late_im_sc <= product(
+        dec_late_ic_hi_sb, dec_late_ic_lo_sb
+    ) - product(
+        dec_late_rs_hi_sb, dec_late_rs_lo_sb
+    );
     dec_on_re_sc <= dec_on_re_sb;
     dec_on_im_sc <= dec_on_im_sb;
   end
