@@ -8,7 +8,7 @@ PYTHON      ?= python3
 BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
-SAMPLE_WS   ?= 16 12
+SAMPLE_WS   ?= 16 14 12
 RTL_LIST     = rtl/pcpm.f
 # Units built but not yet instantiated in the top
 LINT_UNIT_TOPS =
@@ -53,8 +53,9 @@ model:
 	$(PYTHON) dv/model/test_model.py
 
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
-# Farrow folding loss and the trellis-scored acquisition
+# Farrow folding loss, the trellis-scored acquisition and AGC settling
 analysis:
+	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py

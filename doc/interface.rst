@@ -451,7 +451,7 @@ given number of bits.
      - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable
    * - 0x084
      - IN_AGC
-     - 0x0184_2000
+     - 0x0166_2000
      - ``[15:0]`` AGC reference level, ``[19:16]`` attack shift,
        ``[23:20]`` decay shift, ``[24]`` AGC enable
    * - 0x088

@@ -212,7 +212,7 @@
 #define PCPM_R_FRAME_LEN          0x00000400u
 #define PCPM_R_TRELLIS            0x00000240u
 #define PCPM_R_IN_DC              0x0000010Cu
-#define PCPM_R_IN_AGC             0x01842000u
+#define PCPM_R_IN_AGC             0x01662000u
 #define PCPM_R_IN_IMP             0x01400430u
 #define PCPM_R_IN_LOCKOUT         0x00000400u
 #define PCPM_R_NCO_FLL            0x0000000Cu

@@ -196,8 +196,61 @@ moves L by at most one, so the loop gain per sample is at most 2^−S and any
 shift from 1 up gives a smooth approach. With a gain of 0 the level is 0 and the gain can
 only rise, provided ⌊REF / 2^S\ :sub:`d`\ ⌋ is not 0. When attack and decay
 differ, the loop settles where the two kinds of step balance, which for a
-signal whose \|I\|+\|Q\| ripples is a little below REF (about 10% with the
-reset shifts of 4 and 8).
+signal whose \|I\|+\|Q\| ripples is below REF (about 9% at 30 dB Eb/N0 and
+28% at 9 dB with shifts of 4 and 8). The reset shifts are therefore equal,
+6 and 6, and the mean level settles on REF.
+
+The loop is linear in the gain, so its time constant is 2^(S+16)/m
+samples, where m is the mean \|y\ :sub:`I`\ \|+\|y\ :sub:`Q`\ \| of the
+input, and it slows as the input weakens. The reference model gives the
+figures below for pair 0 at 4 samples per symbol, a CPM input whose I and
+Q amplitude is 0.25 of full scale, and a −20 dB step (``make analysis``).
+Settling is counted until the gain stays within 1 dB of its final value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 17 17 18
+
+   * - Shifts (attack, decay)
+     - Eb/N0
+     - Level bias
+     - Gain noise, rms
+     - Settling, symbols
+     - Note
+   * - 6, 6
+     - 9 dB
+     - −0.4%
+     - 1.3%
+     - 2,004
+     - reset value
+   * - 6, 6
+     - 30 dB
+     - −0.4%
+     - 0.5%
+     - 2,131
+     - reset value
+   * - 4, 8
+     - 9 dB
+     - −27.7%
+     - 1.2%
+     - 3,878
+     -
+   * - 4, 8
+     - 30 dB
+     - −8.9%
+     - 0.3%
+     - 6,508
+     -
+   * - 5, 5
+     - 9 dB
+     - −0.2%
+     - 1.9%
+     - 1,059
+     -
+
+At an amplitude of 0.08 of full scale the reset shifts settle in about
+2,550 symbols. Faster settling needs smaller shifts and costs gain noise,
+which the shifts of 5 show.
 
 4.5 Output
 ----------
@@ -230,11 +283,12 @@ takes the transfer.
      - at least 4 clocks apart
 
 The pipeline stages are: capture (0), DC correction and estimator error
-(1), gain multiply and estimator shift (2), rounding, saturation and
-estimate update (3), level error and threshold comparison (4), blanker,
-gain update and output (5). At the highest input rate the gain of one
-sample is written at the edge just before the multiply of the next, and
-the estimate one clock before the next correction, so neither needs a
+(1), gain partial products by the upper and lower byte of G and estimator
+shift (2), sum of the partial products, rounding, saturation and estimate
+update (3), level error, gain step shift and threshold comparison (4),
+blanker, gain update and output (5). At the highest input rate the gain of
+one sample is written at the edge just before the multiply of the next,
+and the estimate one clock before the next correction, so neither needs a
 bypass.
 
 6. Reset
@@ -249,7 +303,8 @@ the reset and high in the first cycle after it.
 
 The unit testbench compares every output sample, tag, event, gain and
 estimate with a reference model of sections 3 and 4, and checks the
-latency of section 5. It runs at ``SAMPLE_W`` 16 and 12. The bound checker
+latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
+the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
 of every gain update, and the blanking run bound. The cases are listed
 below.
@@ -283,3 +338,6 @@ below.
      - +20 and +30 dB after noise alone and after zero input, and −20 dB,
        each with and without 20 dB bursts: no run past RMAX, level within
        25% of REF and gain steady at the end
+   * - Settling with the reset shifts
+     - level within 10% of REF 12,000 samples (3,000 symbols at 4 samples
+       per symbol) after a −20 dB step

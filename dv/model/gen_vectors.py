@@ -66,7 +66,7 @@ def in_generate(out, seed, length):
     changes = {int(0.3 * count): ("dc_freeze", 1), int(0.4 * count): ("dc_freeze", 0),
                int(0.8 * count): ("imp_enable", 0), int(0.9 * count): ("dc_enable", 0)}
     paths = []
-    for width in (16, 12):
+    for width in (16, 14, 12):
         i, q = channel.quantize(x, width, 1.0)
         words = channel.pack_tdata(i, q)
         state = {"dc_freeze": 0, "dc_enable": 1, "imp_enable": 1, "agc_enable": 1}

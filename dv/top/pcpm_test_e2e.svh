@@ -417,6 +417,26 @@ task automatic test_e2e_level();
     end
     check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a %s step",
                                                       tx.symbol_count - start, names[step]));
+
+    // AGC settling with its reset settings after the -20 dB step. The gain
+    // that brings the mean |I|+|Q| of the constant-envelope input, 4/pi
+    // times its amplitude, to the reference must be reached within 10%.
+    if (step == 1) begin
+      real         amplitude = tx.amplitude * $pow(10.0, fade.gain_db / 20.0) * 32768.0;
+      real         expected  = real'(PCPM_R_IN_AGC[15:0]) / (4.0 / pcpm_pi * amplitude) * 4096.0;
+      bit   [31:0] gain;
+      int          settled   = -1;
+      while (settled < 0 && tx.symbol_count < start + 3000) begin
+        repeat (1000) @(posedge clk);
+        host.read(PCPM_A_AGC_GAIN, gain);
+        if (real'(gain[15:0]) > 0.9 * expected && real'(gain[15:0]) < 1.1 * expected)
+          settled = int'(tx.symbol_count - start);
+      end
+      check(settled >= 0, $sformatf("AGC gain %0d, expected %0.0f within 10%%, 3,000 symbols after the %s step",
+                                    gain[15:0], expected, names[step]));
+      if (settled >= 0) note($sformatf("AGC gain within 10%% of %0.0f %0d symbols after the %s step",
+                                       expected, settled, names[step]));
+    end
   end
 
   note(scoreboard.summary());

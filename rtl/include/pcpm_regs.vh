@@ -223,7 +223,7 @@ localparam [31:0] PCPM_R_TRELLIS         = 32'h0000_0240;
 localparam [31:0] PCPM_R_IN_DC           = 32'h0000_010C;
 // IN_AGC: [15:0] reference, [19:16] attack shift, [23:20] decay shift,
 // [24] enable
-localparam [31:0] PCPM_R_IN_AGC          = 32'h0184_2000;
+localparam [31:0] PCPM_R_IN_AGC          = 32'h0166_2000;
 // IN_IMP: [7:0] threshold multiple Q4.4, [15:8] hold, [23:16] maximum run,
 // [24] enable
 localparam [31:0] PCPM_R_IN_IMP          = 32'h0140_0430;

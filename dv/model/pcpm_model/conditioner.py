@@ -17,8 +17,8 @@ class InputSettings:
     dc_shift: int = 12
     dc_enable: bool = True
     agc_ref: int = 0x2000
-    agc_attack: int = 4
-    agc_decay: int = 8
+    agc_attack: int = 6
+    agc_decay: int = 6
     agc_enable: bool = True
     imp_mult: int = 0x30
     imp_hold: int = 4
@@ -28,7 +28,7 @@ class InputSettings:
     dc_freeze: bool = False
 
 
-def settings_from_registers(in_dc=0x10C, in_agc=0x01842000, in_imp=0x01400430, in_lockout=0x400,
+def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, in_lockout=0x400,
                             sample_w=16, dc_freeze=False):
     return InputSettings(
         sample_w=sample_w,

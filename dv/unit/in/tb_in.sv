@@ -10,9 +10,17 @@
 
 module tb_in;
 
+  `include "pcpm_regs.vh"
+
   localparam int SAMPLE_W = `SAMPLE_W;
   localparam int LATENCY = 6;
   localparam real PI = 3.14159265358979;
+
+  // AGC settings at their reset values
+  localparam logic [15:0] AGC_REF = PCPM_R_IN_AGC[15:0];
+  localparam logic [3:0] AGC_ATTACK = PCPM_R_IN_AGC[19:16];
+  localparam logic [3:0] AGC_DECAY = PCPM_R_IN_AGC[23:20];
+  localparam int RELOCK_SAMPLES = 3000 * 4;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -24,9 +32,9 @@ module tb_in;
   logic [31:0] s_axis_tdata = '0;
   logic [ 3:0] reg_dc_shift = 4'd6;
   logic        reg_dc_enable = 1'b1;
-  logic [15:0] reg_agc_ref = 16'h2000;
-  logic [ 3:0] reg_agc_attack = 4'd4;
-  logic [ 3:0] reg_agc_decay = 4'd8;
+  logic [15:0] reg_agc_ref = AGC_REF;
+  logic [ 3:0] reg_agc_attack = AGC_ATTACK;
+  logic [ 3:0] reg_agc_decay = AGC_DECAY;
   logic        reg_agc_enable = 1'b1;
   logic [ 7:0] reg_imp_mult = 8'h30;
   logic [ 7:0] reg_imp_hold = 8'd4;
@@ -441,8 +449,6 @@ module tb_in;
     drain();
     level = mean_level();
     check(run_longest <= reg_imp_max_run, $sformatf("%s: blanking run %0d", name, run_longest));
-    // Attack is faster than decay, so the loop settles a little below the
-    // reference when |I|+|Q| ripples, most of all for a clipped tone.
     check(level > 0.75 * reg_agc_ref && level < 1.15 * reg_agc_ref, $sformatf(
           "%s: settled level %0.1f", name, level));
     check(in_agc_gain > 0.97 * gain_mark && in_agc_gain < 1.03 * gain_mark, $sformatf(
@@ -594,9 +600,9 @@ module tb_in;
     for (int n = 0; n < 400; n++) send(pack(-32768.0, -32768.0), 0.0);
     drain();
     check(gain_low == 0 && in_agc_gain == 0, $sformatf("gain floor, lowest gain %0d", gain_low));
-    reg_agc_ref = 16'h2000;
-    reg_agc_attack = 4'd4;
-    reg_agc_decay = 4'd8;
+    reg_agc_ref = AGC_REF;
+    reg_agc_attack = AGC_ATTACK;
+    reg_agc_decay = AGC_DECAY;
     reg_imp_enable = 1'b1;
 
     // ------------------------------------------------------------------------
@@ -631,6 +637,21 @@ module tb_in;
     step_case("+20 dB after zero, bursts", 0.0, 0.0, 20000.0, 1);
     step_case("+30 dB after zero, bursts", 0.0, 0.0, 63000.0, 1);
     step_case("-20 dB, bursts", 20000.0, 300.0, 2000.0, 1);
+
+    // ------------------------------------------------------------------------
+    // Settling after a -20 dB step with the reset AGC settings: the level is
+    // within 10% of the reference by 3,000 symbols at 4 samples per symbol
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    for (int n = 0; n < 8000; n++) send(tone(20000.0, 300.0), 0.0);
+    for (int n = 0; n < RELOCK_SAMPLES; n++) begin
+      if (n == RELOCK_SAMPLES - 1000) level_reset();
+      send(tone(2000.0, 30.0), 0.0);
+    end
+    drain();
+    level = mean_level();
+    check(level > 0.9 * AGC_REF && level < 1.1 * AGC_REF, $sformatf(
+          "level %0.1f %0d samples after a -20 dB step", level, RELOCK_SAMPLES));
 
     // ------------------------------------------------------------------------
     // Done

@@ -110,7 +110,7 @@ module tb_reg;
       32'h0000_0400,
       32'h0000_0240,
       32'h0000_010C,
-      32'h0184_2000,
+      32'h0166_2000,
       32'h0140_0430,
       32'h0000_0400,
       32'h0000_000C,
@@ -1556,7 +1556,7 @@ module tb_reg;
     tick();
     #2 rst_n = 1'b1;
     apb(1'b0, A_IN_AGC, 32'd0, 4'h0, value, err, waits);
-    check(value == 32'h0184_2000 && waits == 0 && !err, "first access after reset, no wait");
+    check(value == 32'h0166_2000 && waits == 0 && !err, "first access after reset, no wait");
 
     // Setup phase in the last reset cycle gets one wait state
     rst_n = 1'b0;

@@ -74,13 +74,13 @@ Python and Debian packages the checks use before running `make ci`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
+| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16, 14 and 12 |
 | `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
-| `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition and AGC settling |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair |
 | `make acq-trials` | 40 seeded cold starts per index pair at the top level |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
@@ -95,7 +95,7 @@ the Eb/N0 estimate are not measured by any target yet.
 |---|---|---|
 | Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
 | Mutants drawn so far (28 of 30) | killed or proved equal but for two waived and one listed as a known issue | `make mutants` |
-| Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
+| Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
