@@ -4,11 +4,15 @@
 
 `timescale 1ns / 1ps
 
+`ifndef SAMPLE_W
+`define SAMPLE_W 16
+`endif
+
 module pcpm_tb;
 
   import pcpm_tb_pkg::*;
 
-  parameter int SAMPLE_W = 16;
+  parameter int SAMPLE_W = `SAMPLE_W;
 
   // ==========================================================================
   // Clock, reset and interfaces

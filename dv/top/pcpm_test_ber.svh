@@ -6,12 +6,13 @@
 // the locked frames are compared with the transmitted ones until +BITS
 // (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
 // holds the count off for that many symbols after frame LOCK (0 by default).
-// The rate is judged by the BER script.
+// The rate is judged by the BER script, or here against +MAX_BER when given.
 task automatic test_ber();
   pcpm_link_t      link   = default_link();
   int unsigned     pair   = 0;
   longint unsigned wanted = 200_000;
   longint unsigned settle = 0;
+  real             max_ber = -1.0;
   longint unsigned acquire_budget;
   longint unsigned count_budget;
   longint unsigned start;
@@ -25,6 +26,7 @@ task automatic test_ber();
   void'($value$plusargs("PAIR=%d", pair));
   void'($value$plusargs("BITS=%d", wanted));
   void'($value$plusargs("SETTLE=%d", settle));
+  void'($value$plusargs("MAX_BER=%f", max_ber));
   link.index_pair         = 2'(pair);
   link = link_overrides(link);
 
@@ -84,4 +86,8 @@ task automatic test_ber();
   $display("ber: pair %0d ebn0 %.2f bits %0d errors %0d missing %0d frames %0d losses %0d locked %0d",
            link.index_pair, link.ebn0_db, scoreboard.payload_bits, scoreboard.bit_errors,
            scoreboard.bits_missing, scoreboard.tally_frames, losses, locked);
+  if (max_ber >= 0.0)
+    check(real'(scoreboard.bit_errors) <= max_ber * real'(scoreboard.payload_bits),
+          $sformatf("BER %0d errors in %0d bits, at most %g wanted", scoreboard.bit_errors,
+                    scoreboard.payload_bits, max_ber));
 endtask
