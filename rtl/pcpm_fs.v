@@ -44,14 +44,16 @@ module pcpm_fs (
   // Restart and cut
   // ==========================================================================
   // The output side takes the datapath reset as a cut, so a soft reset
-  // closes the open frame instead of clearing it.
+  // closes the open frame instead of clearing it. A frame whose last bit
+  // has reached the packer is not cut.
   wire fs_restart;
   wire fs_cut;
   wire fs_chip_cut;
+  wire pack_whole_s8;
 
   assign fs_restart  = vit_sym_restart || reg_commit_frame;
   assign fs_cut      = fs_restart || reg_commit || !sync_out_en || sync_lost;
-  assign fs_chip_cut = fs_cut || !rst_n;
+  assign fs_chip_cut = (fs_cut && !pack_whole_s8) || !rst_n;
 
   // ==========================================================================
   // Datapath reset domain
@@ -59,7 +61,7 @@ module pcpm_fs (
   wire        frame_start_s7;
   wire        frame_bit_valid_s7;
   wire        frame_bit_s7;
-  wire [ 5:0] frame_lead;
+  wire [ 6:0] frame_len;
   wire [15:0] frame_last_bit;
   wire        pack_valid_s8;
   wire [ 7:0] pack_data_s8;
@@ -88,7 +90,7 @@ module pcpm_fs (
       .frame_start_s7    (frame_start_s7),
       .frame_bit_valid_s7(frame_bit_valid_s7),
       .frame_bit_s7      (frame_bit_s7),
-      .frame_lead        (frame_lead),
+      .frame_len         (frame_len),
       .frame_last_bit    (frame_last_bit)
   );
 
@@ -99,22 +101,30 @@ module pcpm_fs (
       .frame_start_s7    (frame_start_s7),
       .frame_bit_valid_s7(frame_bit_valid_s7),
       .frame_bit_s7      (frame_bit_s7),
-      .frame_lead        (frame_lead),
+      .frame_len         (frame_len),
       .frame_last_bit    (frame_last_bit),
       .pack_valid_s8     (pack_valid_s8),
       .pack_data_s8      (pack_data_s8),
       .pack_first_s8     (pack_first_s8),
       .pack_last_s8      (pack_last_s8),
-      .pack_busy_s8      (pack_busy_s8)
+      .pack_busy_s8      (pack_busy_s8),
+      .pack_whole_s8     (pack_whole_s8)
   );
 
   // ==========================================================================
   // Chip reset domain
   // ==========================================================================
+  // In LOCK and FLYWHEEL the next frame start is due, so the overflow flag
+  // is held between frames as well as inside them.
+  wire       fs_frames_due;
+  wire       fs_pack_busy;
   wire       fifo_ready;
   wire [9:0] fifo_head;
   wire       out_pop;
   wire       out_transfer;
+
+  assign fs_frames_due = (fs_state == PCPM_FRM_LOCK) || (fs_state == PCPM_FRM_FLYWHEEL);
+  assign fs_pack_busy  = pack_busy_s8 || fs_frames_due;
 
   pcpm_fs_fifo u_fifo (
       .clk                (clk),
@@ -124,7 +134,7 @@ module pcpm_fs (
       .pack_data_s8       (pack_data_s8),
       .pack_first_s8      (pack_first_s8),
       .pack_last_s8       (pack_last_s8),
-      .pack_busy_s8       (pack_busy_s8),
+      .pack_busy_s8       (fs_pack_busy),
       .out_pop            (out_pop),
       .out_transfer       (out_transfer),
       .fifo_ready         (fifo_ready),

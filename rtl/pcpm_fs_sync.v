@@ -25,7 +25,7 @@ module pcpm_fs_sync (
     output reg         frame_start_s7,
     output reg         frame_bit_valid_s7,
     output reg         frame_bit_s7,
-    output reg  [ 5:0] frame_lead,
+    output reg  [ 6:0] frame_len,
     output reg  [15:0] frame_last_bit
 );
 
@@ -35,7 +35,6 @@ module pcpm_fs_sync (
   // Constants
   // ==========================================================================
   localparam integer WINDOW_W = 64;
-  localparam integer DELAY = 64;
   localparam integer NIBBLES = WINDOW_W / 4;
   localparam integer QUARTERS = NIBBLES / 4;
   localparam [6:0] LEN_MIN = 7'd16;
@@ -55,12 +54,9 @@ module pcpm_fs_sync (
   wire    [         6:0] len_clamped;
   wire    [        15:0] frame_rounded;
   wire    [        15:0] frame_clamped;
-  wire    [         5:0] lead_value;
 
   assign len_clamped = (reg_sync_len < LEN_MIN) ? LEN_MIN :
                        (reg_sync_len > LEN_MAX) ? LEN_MAX : reg_sync_len;
-  // DELAY + 1 - length, taken modulo 64 (1 to 49 over the length range)
-  assign lead_value = 6'd1 - len_clamped[5:0];
   assign frame_rounded = reg_frame_len & ~16'd7;
   assign frame_clamped = (frame_rounded < FRAME_MIN) ? FRAME_MIN : frame_rounded;
 
@@ -70,7 +66,7 @@ module pcpm_fs_sync (
       cfg_len_minus2 <= LEN_MAX - 7'd2;
       cfg_mask       <= {WINDOW_W{1'b0}};
       cfg_pattern    <= {WINDOW_W{1'b0}};
-      frame_lead     <= 6'd1;
+      frame_len      <= LEN_MAX;
       frame_last_bit <= FRAME_MIN - 16'd1;
     end else begin
       cfg_len    <= len_clamped;
@@ -79,7 +75,7 @@ module pcpm_fs_sync (
         cfg_mask[k]    <= (k < len_clamped);
         cfg_pattern[k] <= (k < len_clamped) & reg_sync_pattern[k];
       end
-      frame_lead     <= lead_value;
+      frame_len      <= len_clamped;
       frame_last_bit <= frame_clamped - 16'd1;
     end
   end
@@ -122,15 +118,14 @@ module pcpm_fs_sync (
   // ==========================================================================
   // Bit history
   // ==========================================================================
-  // Bit 0 is the newest. Bit DELAY leaves for the packer, exactly DELAY
-  // bits behind the newest bit.
-  reg [DELAY:0] frame_history_s2;
-  reg [    6:0] frame_fill_s2;
-  reg           frame_valid_s2;
+  // Bit 0 is the newest, and it also goes on to the packer.
+  reg [WINDOW_W-1:0] frame_history_s2;
+  reg [         6:0] frame_fill_s2;
+  reg                frame_valid_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_history_s2 <= {(DELAY + 1) {1'b0}};
+      frame_history_s2 <= {WINDOW_W{1'b0}};
       frame_fill_s2 <= 7'd0;
       frame_valid_s2 <= 1'b0;
     end else if (restart) begin
@@ -139,7 +134,7 @@ module pcpm_fs_sync (
     end else begin
       frame_valid_s2 <= frame_valid_s1;
       if (frame_valid_s1) begin
-        frame_history_s2 <= {frame_history_s2[DELAY-1:0], frame_bit_s1};
+        frame_history_s2 <= {frame_history_s2[WINDOW_W-2:0], frame_bit_s1};
         if (frame_fill_s2 != LEN_MAX) begin
           frame_fill_s2 <= frame_fill_s2 + 7'd1;
         end
@@ -201,7 +196,7 @@ module pcpm_fs_sync (
       frame_diff_s3  <= (frame_history_s2[WINDOW_W-1:0] ^ cfg_pattern) & cfg_mask;
       frame_full_s3  <= (frame_fill_s2 >= cfg_len);
       frame_valid_s3 <= frame_valid_s2 & ~restart;
-      frame_bit_s3   <= frame_history_s2[DELAY];
+      frame_bit_s3   <= frame_history_s2[0];
     end
   end
 

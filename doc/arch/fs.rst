@@ -12,8 +12,8 @@ one module each:
 
 * ``pcpm_fs_sync`` holds the symbol-to-dibit map, the 65-bit bit history,
   the Hamming distance pipeline and the frame state machine.
-* ``pcpm_fs_pack`` packs frame bits into bytes, 64 bits behind the state
-  machine.
+* ``pcpm_fs_pack`` packs the bits of accepted frames into bytes as the
+  state machine takes them.
 * ``pcpm_fs_fifo`` contains the held-byte register, the admission and
   overflow control, and the FIFO storage (a 256 x 10 flop array).
 * ``pcpm_fs_out`` is the AXI4-Stream output register.
@@ -294,14 +294,18 @@ to the clock in which its last bit is packed. A cut ends the frame.
 6.2 Packing
 -----------
 
-The packer takes bit n-64 of the bit history one clock after the state
-machine takes bit n, together with any frame start decided on bit n. The
-frame decision is therefore known 65-L bits before frame bit 0 reaches the
-packer, and at most one frame start is pending at a time. Frame bits j = 8m
-to 8m+7 form byte m, bit j = 8m in bit 7 of the byte. Byte 0 carries
-``tuser`` and byte F/8-1 carries ``tlast``. A byte leaves the packer in
-cycle 8 when its last bit is an upper bit, and the write decision for it
-is made in the same clock.
+The packer takes every bit in the clock after the state machine takes it,
+and keeps the last 64 bits. A frame is accepted on its bit L-1, so at the
+acceptance the packer loads frame bits 0 to L-1 from those 64 bits, and
+then appends every later bit of the frame up to bit F-1. A byte leaves the
+packer in every clock in which eight bits of the frame are pending, so the
+L/8 whole bytes of the first L bits leave in the L/8 clocks after the
+acceptance, and every later byte leaves in the clock after its last bit is
+appended. Frame bits j = 8m to 8m+7 form byte m, bit j = 8m in bit 7 of
+the byte. Byte 0 carries ``tuser`` and byte F/8-1 carries ``tlast``. The
+write decision for a byte is made in the clock in which it leaves the
+packer. A frame start is only accepted while the packer holds no frame,
+which the frame spacing ensures.
 
 6.3 Held byte
 -------------
@@ -340,7 +344,8 @@ Each dropped byte gives one ``fs_ev_drop_byte`` strobe, and each frame
 written with ``tlast`` before byte F/8-1 gives one ``fs_ev_trunc_frame``
 strobe, whatever the cause. ``fs_overflow`` rises with the first dropped
 byte (``fs_ev_overflow`` strobes once) and falls when a frame is admitted,
-at a cut, or when the packer holds no frame and no frame start is pending.
+at a cut, or when the packer holds no frame and the frame state is SEARCH
+or CHECK.
 A frame refused while ``fs_overflow`` is high does not strobe
 ``fs_ev_overflow`` again.
 
@@ -353,16 +358,23 @@ A cut closes the open frame. The cut conditions are:
 * ``reg_commit`` or a restart
 * the datapath reset (``rst_n`` low) while ``chip_rst_n`` is high
 
-In the clock of a cut, the packer forgets its frame and any pending frame
-start, and a byte leaving the packer in that clock is discarded without a
-strobe. A held byte is written with ``tlast``. It counts as truncated
-unless it was already the last byte of its frame.
+A frame whose last bit the packer has taken before the clock of a cut, other
+than the datapath reset, is not cut. Its remaining bytes leave the packer and the FIFO takes them as
+usual, so it is output whole unless the FIFO refuses it for lack of room.
+Otherwise, in the clock of a cut, the packer forgets its frame and ignores a
+frame start, and a byte leaving the packer in that clock is discarded
+without a strobe. A held byte is written with ``tlast``. It counts as
+truncated unless it was already the last byte of its frame. The bits of the
+last symbol reach the packer 7 and 8 clocks after ``vit_sym_valid``, so a
+cut in those clocks still shortens the frame, and a restart in them also
+drops those bits (section 5.2).
 
 The datapath reset returns the state machine to SEARCH with an empty bit
 history and no ``fs_ev_frame_loss`` strobe. The held byte, the admission
 and overflow control, the FIFO and the output register are reset only by
 ``chip_rst_n``. They take ``rst_n`` low as a cut, so the soft reset closes
-an open frame and the FIFO keeps draining.
+an open frame and the FIFO keeps draining. The packer is cleared, so a
+frame whose first bytes are still leaving it is closed too.
 ``m_axis_tvalid`` never falls without a transfer outside the chip reset.
 During the chip reset ``m_axis_tvalid`` is low.
 

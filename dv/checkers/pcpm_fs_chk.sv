@@ -20,7 +20,7 @@ module pcpm_fs_chk (
     input logic       fifo_write,
     input logic       pack_valid_s8,
     input logic       frame_start_s7,
-    input logic [5:0] pack_lead,
+    input logic       pack_open,
     input logic       fs_ev_frame_done,
     input logic       fs_ev_trunc_frame
 );
@@ -141,11 +141,11 @@ module pcpm_fs_chk (
     $error("pcpm_fs_chk: symbols on adjacent clocks");
   end
 
-  a_one_start_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_start_s7 |-> pack_lead == 6'd0)
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start_s7 |-> !pack_open)
   else begin
     error_count++;
-    $error("pcpm_fs_chk: frame start announced while another is pending");
+    $error("pcpm_fs_chk: frame start while the packer holds a frame");
   end
 
 endmodule
@@ -166,7 +166,7 @@ bind pcpm_fs pcpm_fs_chk u_fs_chk (
     .fifo_write       (u_fifo.fifo_write),
     .pack_valid_s8    (pack_valid_s8),
     .frame_start_s7   (frame_start_s7),
-    .pack_lead        (u_pack.pack_lead),
+    .pack_open        (u_pack.pack_open),
     .fs_ev_frame_done (fs_ev_frame_done),
     .fs_ev_trunc_frame(fs_ev_trunc_frame)
 );

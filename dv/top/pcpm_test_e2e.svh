@@ -143,6 +143,35 @@ task automatic test_e2e_stall();
   if (dropped > 0)
     host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_OVERFLOW, 32'h1 << PCPM_IRQ_OVERFLOW,
                     "OVERFLOW interrupt after the stalls");
+  cut_after_last_bit();
+endtask
+
+// A commit right after the frame synchronizer has taken the last bit of a
+// locked frame cuts the stream, and that frame must still come out whole.
+// The frame end is read from the synchronizer's position inside the design.
+task automatic cut_after_last_bit();
+  int unsigned ok;
+  int unsigned truncated;
+  int unsigned clocks = 0;
+  sink.mode = PCPM_STALL_NONE;
+  while (scoreboard.open_frame() || m_axis.tvalid === 1'b1) @(posedge clk);
+  while (!scoreboard.open_frame() && clocks < 200_000) begin
+    @(posedge clk);
+    clocks++;
+  end
+  while (!(u_dut.u_fs.u_sync.frame_bit_valid_s7 && u_dut.u_fs.fs_state == PCPM_FRM_LOCK &&
+           u_dut.u_fs.u_sync.frame_position_s7 == u_dut.u_fs.u_sync.frame_last_bit) && clocks < 200_000) begin
+    @(posedge clk);
+    clocks++;
+  end
+  check(clocks < 200_000, "a locked frame's last bit reached the frame synchronizer");
+  ok        = scoreboard.frames_ok;
+  truncated = scoreboard.frames_truncated;
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (2000) @(posedge clk);
+  check(scoreboard.frames_ok == ok + 1 && scoreboard.frames_truncated == truncated,
+        $sformatf("commit after a frame's last bit: %0d whole and %0d truncated frames out",
+                  scoreboard.frames_ok - ok, scoreboard.frames_truncated - truncated));
 endtask
 
 // Wait for the sink to be in the middle of a frame

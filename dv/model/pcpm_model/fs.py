@@ -6,7 +6,6 @@ from dataclasses import dataclass, field
 
 SEARCH, CHECK, LOCK, FLYWHEEL = 0, 1, 2, 3
 STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
-PACK_DELAY = 64            # packer lags the state machine by 64 bits
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
 
@@ -78,11 +77,11 @@ class FrameSync:
     position: int = 0
     confirmed: int = 0
     misses: int = 0
-    pending: list = field(default_factory=list)
-    frame_start: int = -1          # bit index of the frame in the packer
+    frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
     held: tuple = None
+    accepted: int = -1
     fifo_count: int = 0
     overflow: bool = False
     bits: list = field(default_factory=list)
@@ -108,7 +107,6 @@ class FrameSync:
             if not is_last:
                 self.counters.trunc_frame += 1
             self.held = None
-        self.pending = []
         self.frame_start = -1
         self.dropping = False
         self.overflow = False
@@ -142,19 +140,8 @@ class FrameSync:
         if last:
             self.frame_start = -1
             self.dropping = False
-            if not self.pending:
-                self.overflow = False
 
     def pack(self, index):
-        if index < 0:
-            return
-        if self.frame_start < 0 and self.pending and self.pending[0] == index:
-            self.frame_start = self.pending.pop(0)
-            self.frame_bytes = []
-        if self.frame_start < 0:
-            if not self.pending:
-                self.overflow = False
-            return
         offset = index - self.frame_start
         self.frame_bytes.append(self.bits[index])
         if offset % 8 == 7:
@@ -165,14 +152,14 @@ class FrameSync:
 
     # state machine
     def accept(self, bit_index):
-        self.pending.append(bit_index - self.cfg.length + 1)
+        self.accepted = bit_index
 
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
             self.counters.frame_loss += 1
         self.state = SEARCH
 
-    def sync_bit(self, bit, lost):
+    def sync_bit(self, bit, lost, gate):
         cfg = self.cfg
         length = cfg.length
         n = len(self.bits)
@@ -224,7 +211,18 @@ class FrameSync:
                 else:
                     self.enter_search()
         self.trace.append((n, self.state, self.position, distance if valid else -1))
-        self.pack(n - PACK_DELAY)
+
+        # An accepted frame takes its first L bits at once, so its bytes
+        # are out by the time its last bit is in.
+        if gate and self.accepted == n:
+            self.frame_start = n - length + 1
+            self.frame_bytes = []
+            for index in range(self.frame_start, n):
+                self.pack(index)
+        if gate and self.frame_start >= 0:
+            self.pack(n)
+        if self.frame_start < 0 and self.state not in (LOCK, FLYWHEEL):
+            self.overflow = False
 
     def restart(self, loss_event=True):
         if loss_event:
@@ -233,6 +231,7 @@ class FrameSync:
         self.history = 0
         self.count = 0
         self.bits = []
+        self.accepted = -1
         self.position = 0
         self.confirmed = 0
         self.misses = 0
@@ -245,13 +244,12 @@ class FrameSync:
             self.restart(loss_event=False)
         elif restart or commit_frame:
             self.restart()
-        if soft_reset or restart or commit_frame or commit or lost or not out_en:
+        gate = out_en and not lost
+        if soft_reset or restart or commit_frame or commit or not gate:
             self.cut()
         dibit = (self.cfg.bit_map >> (2 * symbol)) & 3
-        self.sync_bit(dibit >> 1, lost)
-        self.sync_bit(dibit & 1, lost)
-        if lost or not out_en:
-            self.cut()
+        self.sync_bit(dibit >> 1, lost, gate)
+        self.sync_bit(dibit & 1, lost, gate)
 
 
 def frames_from_output(output):

@@ -400,7 +400,7 @@ module tb_fs;
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
     end
     pending_reset_mark = 0;
-    pending_cut_mark = 0;
+    pending_cut_mark   = 0;
 
     @(negedge clk);
     vit_sym_valid = 1'b0;
@@ -435,14 +435,12 @@ module tb_fs;
   localparam int M_CHECK = 1;
   localparam int M_LOCK = 2;
   localparam int M_FLYWHEEL = 3;
-  localparam int LAG = 64;
 
   bit [7:0] exp_data[$];
   int exp_len[$];
   bit exp_complete[$];
   int exp_lock, exp_loss, exp_err, exp_state;
 
-  int pk_pending;
   int pk_open;
   int pk_pos;
   int pk_count;
@@ -454,7 +452,20 @@ module tb_fs;
       exp_complete.push_back(1'b0);
     end
     pk_open = 0;
-    pk_pending = -1;
+  endfunction
+
+  function automatic void model_pack(bit value, int frame);
+    pk_byte = {pk_byte[6:0], value};
+    pk_pos++;
+    if (pk_pos % 8 == 0) begin
+      exp_data.push_back(pk_byte);
+      pk_count++;
+    end
+    if (pk_pos == frame) begin
+      exp_len.push_back(pk_count);
+      exp_complete.push_back(1'b1);
+      pk_open = 0;
+    end
   endfunction
 
   function automatic void run_model();
@@ -466,16 +477,14 @@ module tb_fs;
     int fill = 0;
     int distance;
     bit match, exact, check, accept;
-    int k;
 
     exp_data.delete();
     exp_len.delete();
     exp_complete.delete();
     exp_lock = 0;
     exp_loss = 0;
-    exp_err = 0;
-    pk_pending = -1;
-    pk_open = 0;
+    exp_err  = 0;
+    pk_open  = 0;
 
     for (int m = 0; m < log_value.size(); m++) begin
       // cuts and restarts ahead of this bit
@@ -549,30 +558,15 @@ module tb_fs;
         end
       endcase
 
-      // packer, LAG bits behind
-      k = m - LAG;
-      if (log_gate[m] && k >= 0) begin
-        if (pk_pending >= 0 && k == pk_pending) begin
-          pk_open    = 1;
-          pk_pos     = 0;
-          pk_count   = 0;
-          pk_pending = -1;
-        end
-        if (pk_open) begin
-          pk_byte = {pk_byte[6:0], log_value[k]};
-          pk_pos++;
-          if (pk_pos % 8 == 0) begin
-            exp_data.push_back(pk_byte);
-            pk_count++;
-          end
-          if (pk_pos == frame) begin
-            exp_len.push_back(pk_count);
-            exp_complete.push_back(1'b1);
-            pk_open = 0;
-          end
-        end
+      // packer: an accepted frame takes its first L bits at once, and a
+      // frame whose last bit is in is never cut
+      if (accept && log_gate[m]) begin
+        pk_open  = 1;
+        pk_pos   = 0;
+        pk_count = 0;
+        for (int j = m - length + 1; j < m; j++) model_pack(log_value[j], frame);
       end
-      if (accept && log_gate[m]) pk_pending = m - length + 1;
+      if (pk_open && log_gate[m]) model_pack(log_value[m], frame);
     end
     model_cut();
     exp_state = state;
@@ -776,6 +770,47 @@ module tb_fs;
     reg_flywheel = 4'd3;
   endtask
 
+  localparam int CUT_SOFT_RESET = 0;
+  localparam int CUT_COMMIT = 1;
+  localparam int CUT_OUTPUT_OFF = 2;
+  localparam int CUT_RESTART = 3;
+  localparam int CUT_LOST = 4;
+
+  // A cut in the symbol slot after a frame's last symbol, at the 64-bit
+  // pattern length, must leave that frame whole
+  task automatic case_cut_after_last(int kind, string name);
+    int errors [$] = '{0, 0, 0, 0};
+    int cut_at;
+    reg_sync_len = 7'd64;
+    reg_sync_pattern = 64'hA5C3_1E0F_96D2_4B78;
+    reg_check_count = 4'd0;
+    start_case();
+    add_random(6);
+    add_frames(errors.size(), DATA_RANDOM, errors);
+    add_random(70);
+    cut_at = frame_symbol(6, 2);
+    case (kind)
+      CUT_COMMIT:  ctl_commit[cut_at] = 1;
+      CUT_RESTART: ctl_restart[cut_at] = 1;
+      CUT_LOST: begin
+        ctl_lost[cut_at]   = 1;
+        ctl_lost[cut_at+4] = 0;
+      end
+      default: begin
+        ctl_oen[cut_at]   = 0;
+        ctl_oen[cut_at+4] = 1;
+      end
+    endcase
+    play();
+    finish_case(name, 1'b1);
+    check(
+        exp_len.size() > 1 && exp_complete[1] && match_len.size() > 1 && match_len[1] == cfg_frame() / 8,
+        $sformatf("%s: the frame before the cut is whole", name));
+    reg_sync_len = 7'd32;
+    reg_sync_pattern = 64'hFE6B_2840;
+    reg_check_count = 4'd2;
+  endtask
+
   task automatic case_fast();
     int errors[$];
     start_case();
@@ -928,12 +963,10 @@ module tb_fs;
   endtask
 
   // Overflow ended by a cut, then a quiet output until frames return
-  localparam int CUT_SOFT_RESET = 0;
-  localparam int CUT_COMMIT = 1;
-  localparam int CUT_OUTPUT_OFF = 2;
 
   task automatic case_cut_idle(int kind, string name);
     int errors[$];
+    int last_whole[$];
     int strobes;
     int tail_valid;
     logic [1:0] state_before;
@@ -950,13 +983,13 @@ module tb_fs;
       strobes += fs_ev_frame_lock + fs_ev_frame_loss + fs_ev_overflow + fs_overflow +
           fs_ev_drop_byte + fs_ev_trunc_frame + fs_ev_frame_done + fs_ev_sync_err + m_axis_tvalid;
     end
-    check(strobes == 0 && fs_state == M_SEARCH, $sformatf(
-          "%s: activity after the chip reset", name));
+    check(strobes == 0 && fs_state == M_SEARCH, $sformatf("%s: activity after the chip reset", name
+          ));
 
     add_random(3);
     add_frames(7, DATA_RANDOM, errors);
     ctl_consumer[0] = CONS_BUDGET;
-    ctl_budget[0] = 0;
+    ctl_budget[0]   = 0;
     play();
     // Wait until the last byte has left the packer, because the model does
     // not see a byte that the cut discards.
@@ -999,9 +1032,17 @@ module tb_fs;
     add_random(70);
     play();
     finish_case(name, 1'b0);
-    check(match_len.size() >= 3 && match_len[match_len.size()-3] == 128 &&
-          match_len[match_len.size()-2] == 128 && match_len[match_len.size()-1] == 128,
-          $sformatf("%s: frames after the cut come out whole", name));
+    // The flywheel frame after the last one is cut by the finish, so the
+    // last three complete frames of the model are looked up.
+    last_whole.delete();
+    for (int e = exp_len.size() - 1; e >= 0 && last_whole.size() < 3; e--) begin
+      if (exp_complete[e]) last_whole.push_back(e);
+    end
+    check(
+        last_whole.size() == 3 && last_whole[0] < match_len.size() &&
+          match_len[last_whole[0]] == 128 && match_len[last_whole[1]] == 128 &&
+          match_len[last_whole[2]] == 128,
+        $sformatf("%s: frames after the cut come out whole", name));
   endtask
 
   // ==========================================================================
@@ -1040,6 +1081,10 @@ module tb_fs;
     case_random_stalls();
     case_lengths();
     case_bit_maps();
+    case_cut_after_last(CUT_COMMIT, "commit after a frame's last bit");
+    case_cut_after_last(CUT_RESTART, "restart after a frame's last bit");
+    case_cut_after_last(CUT_LOST, "loss of lock after a frame's last bit");
+    case_cut_after_last(CUT_OUTPUT_OFF, "output disable after a frame's last bit");
     case_cut_idle(CUT_SOFT_RESET, "overflow ended by the soft reset");
     case_cut_idle(CUT_COMMIT, "overflow ended by a commit");
     case_cut_idle(CUT_OUTPUT_OFF, "overflow ended by output disable");
