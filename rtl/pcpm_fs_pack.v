@@ -78,6 +78,7 @@ module pcpm_fs_pack (
   reg                pack_receiving_next;
   reg                pack_first_base;
   reg                pack_emits;
+  reg  [        5:0] pack_byte_low;
   reg  [        7:0] pack_byte;
   reg  [COUNT_W-1:0] pack_count_next;
   reg                pack_open_next;
@@ -107,7 +108,8 @@ module pcpm_fs_pack (
 
     // oldest byte
     pack_emits = pack_count_base >= BYTE_BITS;
-    pack_byte = pack_pend_base[pack_count_base-1-:8];
+    pack_byte_low = pack_emits ? pack_count_base[5:0] - 6'd8 : 6'd0;
+    pack_byte = pack_pend_base[{1'b0, pack_byte_low}+:8];
     pack_count_next = pack_emits ? pack_count_base - BYTE_BITS : pack_count_base;
     pack_open_next  = pack_starts || (pack_open && (pack_receiving_next || (pack_count_next != 7'd0)));
   end

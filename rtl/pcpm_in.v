@@ -314,7 +314,10 @@ module pcpm_in #(
       {1'b0, in_level}
   );
   wire in_over = {3'b000, in_level, 4'b0000} > in_imp_thr_s3;
-  wire [3:0] in_agc_shift = in_level_err[ERR_W-1] ? in_agc_attack_s3 : in_agc_decay_s3;
+  // Both shifts are formed and the sign of the error picks one, so the
+  // sign does not wait in front of the shifter.
+  wire signed [ERR_W-1:0] in_step_attack = in_level_err >>> in_agc_attack_s3;
+  wire signed [ERR_W-1:0] in_step_decay = in_level_err >>> in_agc_decay_s3;
 
   reg in_v_s4;
   reg signed [SW-1:0] in_g_i_s4;
@@ -334,7 +337,7 @@ module pcpm_in #(
       if (in_v_s3) begin
         in_g_i_s4      <= in_g_i_s3;
         in_g_q_s4      <= in_g_q_s3;
-        in_agc_step_s4 <= in_level_err >>> in_agc_shift;
+        in_agc_step_s4 <= in_level_err[ERR_W-1] ? in_step_attack : in_step_decay;
         in_over_s4     <= in_over;
       end
     end

@@ -141,21 +141,31 @@ module pcpm_rsmp_hb (
     endcase
   end
 
-  reg                    hb_v_s1;
-  reg                    hb_first_s1;
-  reg                    hb_last_s1;
-  reg        [      1:0] hb_pair_s1;
-  reg signed [PRE_W-1:0] hb_pre_i_s1;
-  reg signed [PRE_W-1:0] hb_pre_q_s1;
-  reg signed [   SW-1:0] hb_center_i_s1;
-  reg signed [   SW-1:0] hb_center_q_s1;
+  reg                     hb_v_s1;
+  reg                     hb_first_s1;
+  reg                     hb_last_s1;
+  reg signed [ PRE_W-1:0] hb_pre_i_s1;
+  reg signed [ PRE_W-1:0] hb_pre_q_s1;
+  reg signed [    SW-1:0] hb_center_i_s1;
+  reg signed [    SW-1:0] hb_center_q_s1;
+  reg signed [COEF_W-1:0] hb_coef_s1;
+  reg signed [COEF_W-1:0] hb_coef;
+
+  always @(*) begin
+    case (hb_pair)
+      2'd0:    hb_coef = HB_H1;
+      2'd1:    hb_coef = HB_H3;
+      2'd2:    hb_coef = HB_H5;
+      default: hb_coef = HB_H7;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hb_v_s1        <= 1'b0;
       hb_first_s1    <= 1'b0;
       hb_last_s1     <= 1'b0;
-      hb_pair_s1     <= 2'd0;
+      hb_coef_s1     <= {COEF_W{1'b0}};
       hb_pre_i_s1    <= {PRE_W{1'b0}};
       hb_pre_q_s1    <= {PRE_W{1'b0}};
       hb_center_i_s1 <= {SW{1'b0}};
@@ -167,7 +177,7 @@ module pcpm_rsmp_hb (
       if (hb_pair_valid) begin
         hb_first_s1 <= (hb_pair == 2'd0);
         hb_last_s1  <= (hb_pair == 2'd3);
-        hb_pair_s1  <= hb_pair;
+        hb_coef_s1  <= hb_coef;
         hb_pre_i_s1 <= hb_near_i + hb_far_i;
         hb_pre_q_s1 <= hb_near_q + hb_far_q;
       end
@@ -183,19 +193,8 @@ module pcpm_rsmp_hb (
   // ==========================================================================
   // The coefficient is split into a signed upper and an unsigned lower
   // byte, and the two partial products are summed in the accumulator.
-  reg signed [COEF_W-1:0] hb_coef;
-
-  always @(*) begin
-    case (hb_pair_s1)
-      2'd0:    hb_coef = HB_H1;
-      2'd1:    hb_coef = HB_H3;
-      2'd2:    hb_coef = HB_H5;
-      default: hb_coef = HB_H7;
-    endcase
-  end
-
-  wire signed [COEF_HALF_W-1:0] hb_coef_hi = hb_coef[COEF_W-1:COEF_HALF_W];
-  wire        [COEF_HALF_W-1:0] hb_coef_lo = hb_coef[COEF_HALF_W-1:0];
+  wire signed [COEF_HALF_W-1:0] hb_coef_hi = hb_coef_s1[COEF_W-1:COEF_HALF_W];
+  wire        [COEF_HALF_W-1:0] hb_coef_lo = hb_coef_s1[COEF_HALF_W-1:0];
 
   reg                           hb_v_s2;
   reg                           hb_first_s2;

@@ -104,35 +104,19 @@ module pcpm_vit_acs (
   end
 
   // ==========================================================================
-  // Stage 1: route and add
+  // Stage 1: add
   // ==========================================================================
-  // Candidates are stored in destination order, candidate a of
-  // destination r at 4r + a.
   reg                 acs_valid_s1;
   reg                 acs_live_s1;
   reg                 acs_hyp_s1;
   reg     [      7:0] acs_sym_s1;
   reg     [      1:0] acs_kmod_s1;
   reg     [64*PW-1:0] acs_cand_s1;
-  reg     [    255:0] acs_cand_phase_s1;
+  reg     [     63:0] acs_phase_next_s1;
   reg     [     63:0] acs_phase_old_s1;
 
-  reg     [64*PW-1:0] acs_cand_next;
-  reg     [    255:0] acs_cand_phase_next;
-  reg     [      3:0] acs_pred;
-  integer             r;
-  integer             a;
-
-  always @(*) begin
-    for (r = 0; r < 16; r = r + 1) begin
-      for (a = 0; a < 4; a = a + 1) begin
-        acs_pred = pred_state(r[3:2], acs_k_s0[1:0], a[1:0]);
-        acs_cand_next[PW*(4*r+a)+:PW] = acs_pm_s0[PW*acs_pred+:PW]
-            + {{(PW - BW) {acs_bm_s0[BW*{acs_pred, r[1:0]}+BW-1]}}, acs_bm_s0[BW*{acs_pred, r[1:0]}+:BW]};
-        acs_cand_phase_next[4*(4*r+a)+:4] = acs_phase_s0[4*acs_pred+:4] + acs_k_s0 * a[1:0];
-      end
-    end
-  end
+  integer             s;
+  integer             u;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,16 +129,21 @@ module pcpm_vit_acs (
   end
 
   always @(posedge clk) begin
-    acs_hyp_s1        <= acs_hyp_s0;
-    acs_sym_s1        <= acs_sym_s0;
-    acs_kmod_s1       <= acs_k_s0[1:0];
-    acs_phase_old_s1  <= acs_phase_s0;
-    acs_cand_s1       <= acs_cand_next;
-    acs_cand_phase_s1 <= acs_cand_phase_next;
+    acs_hyp_s1       <= acs_hyp_s0;
+    acs_sym_s1       <= acs_sym_s0;
+    acs_kmod_s1      <= acs_k_s0[1:0];
+    acs_phase_old_s1 <= acs_phase_s0;
+    for (s = 0; s < 16; s = s + 1) begin
+      acs_phase_next_s1[4*s+:4] <= acs_phase_s0[4*s+:4] + acs_k_s0 * s[1:0];
+      for (u = 0; u < 4; u = u + 1) begin
+        acs_cand_s1[PW*(4*s+u)+:PW] <= acs_pm_s0[PW*s+:PW]
+            + {{(PW - BW) {acs_bm_s0[BW*(4*s+u)+BW-1]}}, acs_bm_s0[BW*(4*s+u)+:BW]};
+      end
+    end
   end
 
   // ==========================================================================
-  // Stage 2: first compare
+  // Stage 2: route and first compare
   // ==========================================================================
   reg                 acs_valid_s2;
   reg                 acs_live_s2;
@@ -175,20 +164,36 @@ module pcpm_vit_acs (
   reg     [     15:0] acs_high_dec_next;
   reg     [     63:0] acs_low_phase_next;
   reg     [     63:0] acs_high_phase_next;
+  reg     [      3:0] acs_pred0;
+  reg     [      3:0] acs_pred1;
+  reg     [      3:0] acs_pred2;
+  reg     [      3:0] acs_pred3;
+  reg     [   PW-1:0] acs_cand0;
+  reg     [   PW-1:0] acs_cand1;
+  reg     [   PW-1:0] acs_cand2;
+  reg     [   PW-1:0] acs_cand3;
   reg                 acs_take1;
   reg                 acs_take3;
-  integer             d;
+  integer             r;
 
   always @(*) begin
-    for (d = 0; d < 16; d = d + 1) begin
-      acs_take1 = ahead(acs_cand_s1[PW*(4*d+1)+:PW], acs_cand_s1[PW*(4*d)+:PW]);
-      acs_take3 = ahead(acs_cand_s1[PW*(4*d+3)+:PW], acs_cand_s1[PW*(4*d+2)+:PW]);
-      acs_low_next[PW*d+:PW] = acs_take1 ? acs_cand_s1[PW*(4*d+1)+:PW] : acs_cand_s1[PW*(4*d)+:PW];
-      acs_high_next[PW*d+:PW] = acs_take3 ? acs_cand_s1[PW*(4*d+3)+:PW] : acs_cand_s1[PW*(4*d+2)+:PW];
-      acs_low_dec_next[d] = acs_take1;
-      acs_high_dec_next[d] = acs_take3;
-      acs_low_phase_next[4*d+:4] = acs_take1 ? acs_cand_phase_s1[4*(4*d+1)+:4] : acs_cand_phase_s1[4*(4*d)+:4];
-      acs_high_phase_next[4*d+:4] = acs_take3 ? acs_cand_phase_s1[4*(4*d+3)+:4] : acs_cand_phase_s1[4*(4*d+2)+:4];
+    for (r = 0; r < 16; r = r + 1) begin
+      acs_pred0 = pred_state(r[3:2], acs_kmod_s1, 2'd0);
+      acs_pred1 = pred_state(r[3:2], acs_kmod_s1, 2'd1);
+      acs_pred2 = pred_state(r[3:2], acs_kmod_s1, 2'd2);
+      acs_pred3 = pred_state(r[3:2], acs_kmod_s1, 2'd3);
+      acs_cand0 = acs_cand_s1[PW*{acs_pred0, r[1:0]}+:PW];
+      acs_cand1 = acs_cand_s1[PW*{acs_pred1, r[1:0]}+:PW];
+      acs_cand2 = acs_cand_s1[PW*{acs_pred2, r[1:0]}+:PW];
+      acs_cand3 = acs_cand_s1[PW*{acs_pred3, r[1:0]}+:PW];
+      acs_take1 = ahead(acs_cand1, acs_cand0);
+      acs_take3 = ahead(acs_cand3, acs_cand2);
+      acs_low_next[PW*r+:PW] = acs_take1 ? acs_cand1 : acs_cand0;
+      acs_high_next[PW*r+:PW] = acs_take3 ? acs_cand3 : acs_cand2;
+      acs_low_dec_next[r] = acs_take1;
+      acs_high_dec_next[r] = acs_take3;
+      acs_low_phase_next[4*r+:4] = acs_take1 ? acs_phase_next_s1[4*acs_pred1+:4] : acs_phase_next_s1[4*acs_pred0+:4];
+      acs_high_phase_next[4*r+:4] = acs_take3 ? acs_phase_next_s1[4*acs_pred3+:4] : acs_phase_next_s1[4*acs_pred2+:4];
     end
   end
 
