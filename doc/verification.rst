@@ -213,9 +213,11 @@ unit is fixed below.
 Twenty-eight faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
 noncoherent search metric, and M29 to M32 were drawn to make up the shares
-of ``pcpm_nco`` and ``pcpm_ssp``. M02 and M07 are waived and M13 is listed
-as a known issue. All three change a reset value with no effect at the
-unit's ports, but neither a kill nor a completed proof was found for them.
+of ``pcpm_nco`` and ``pcpm_ssp``. M13 left it when the frame packer was
+rewritten to follow the state machine, and M33 was drawn to make up the
+share of ``pcpm_fs``. M02 and M07 are waived. Both change a reset value with
+no effect at the unit's ports, but neither a kill nor a completed proof was
+found for them.
 The equivalence proof of the runner is Yosys's equivalence cells with
 simple and inductive steps, which is sound but does not close when the
 mutated state differs from the original for a while. ``pcpm_srch`` has no
