@@ -44,7 +44,7 @@ The findings of the first review are listed below.
        per input. Downstream units absorb the short symbol.
      - ``unit_rsmp`` (4.0 samples per symbol at +-100 ppm),
        ``top_e2e_hold``
-     - unit passes, top known issue
+     - passes
    * - DR-03
      - An impulse blanker tied to a frozen AGC can blank every sample for
        good after a level step.
@@ -53,7 +53,7 @@ The findings of the first review are listed below.
        programmed maximum ends blanking and locks detection out while the
        AGC follows.
      - ``unit_in`` (level-step cases), ``top_e2e_level``
-     - unit passes, top known issue
+     - passes
    * - DR-04
      - Legal input bursts after a gap in ``s_axis_tvalid`` deliver symbols
        every 16 clocks, which a 17-clock matched filter cannot follow.
@@ -61,7 +61,7 @@ The findings of the first review are listed below.
      - 128 on-time products on 8 multipliers in 16 clocks, early and late
        on a ninth, an elastic buffer with an asserted bound.
      - ``unit_mf``, ``unit_det`` (16-clock symbols), ``top_e2e_gaps``
-     - units pass, top known issue
+     - passes
    * - DR-05
      - The early and late sample history was too short for the decision
        latency at the top rate.
@@ -70,15 +70,14 @@ The findings of the first review are listed below.
        it.
      - ``unit_mf`` (decisions at D = 1 and 4), ``top_e2e_d1``,
        ``top_e2e_d4``
-     - unit and ``top_e2e_d4`` pass, ``top_e2e_d1`` known issue (late
-       lock)
+     - passes
    * - DR-06
      - A single retry in LOST could push relock past 3,000 symbols.
      - serious
      - LOST holds the NCO frequency and Farrow step and repeats short PLL and
        verify windows until a timeout.
      - ``unit_sync`` (LOST cases), ``top_e2e_dropout``
-     - unit passes, top known issue
+     - passes
    * - DR-07
      - Frames cut by overflow, loss of lock, a commit or the soft reset
        lacked ``tlast``, and the soft reset withdrew ``tvalid``.
@@ -88,7 +87,7 @@ The findings of the first review are listed below.
        reset.
      - ``unit_fs`` (overflow and cut cases), ``top_e2e_stall``,
        ``top_e2e_resets``
-     - unit passes, top known issues
+     - passes
    * - DR-08
      - A committed change of traceback depth dropped or repeated up to 64
        symbols.
@@ -97,7 +96,7 @@ The findings of the first review are listed below.
        search and suppresses output until TB+32 columns are written.
      - ``unit_det`` (depth commits), ``unit_fs`` (restart case),
        ``top_e2e_trellis``
-     - units pass, top known issue
+     - passes
    * - DR-09
      - DC removal converged on the carrier line of fill data.
      - serious
