@@ -46,10 +46,11 @@ The unit tests are listed below.
 
    * - Test
      - Scope
-   * - ``unit_in``, ``unit_in_w12``
+   * - ``unit_in``, ``unit_in_w14``, ``unit_in_w12``
      - input pacing, DC removal and freeze, AGC, blanking, level steps after
-       noise and after zero input, with and without bursts, at sample widths
-       16 and 12
+       noise and after zero input, with and without bursts, AGC settling
+       after a -20 dB step with the reset settings, at sample widths 16, 14
+       and 12
    * - ``unit_rsmp``
      - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps
        at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
@@ -73,7 +74,8 @@ The unit tests are listed below.
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
-       cuts by loss of lock, commit and soft reset, restart
+       cuts by loss of lock, commit and soft reset, restart, each cut right
+       after a frame's last bit at a 64-bit pattern
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
@@ -118,6 +120,11 @@ chain to acquire and hold lock.
    * - ``top_e2e_idx0`` to ``top_e2e_idx2``
      - cold start per index pair at 30 dB Eb/N0, 1% carrier offset, 100 ppm,
        every byte checked
+   * - ``top_e2e_idx0_w14``, ``top_e2e_idx0_w12``
+     - the cold start of ``top_e2e_idx0`` at sample widths 14 and 12
+   * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
+     - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
+       most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
@@ -131,9 +138,11 @@ chain to acquire and hold lock.
      - no lock and no byte in 200,000 symbols of noise alone
    * - ``top_e2e_stall``, ``top_e2e_resets``, ``top_e2e_dropout``,
        ``top_e2e_reconfig``, ``top_e2e_trellis``, ``top_e2e_level``
-     - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
-       and sync pattern commits, traceback depth commits, input level
-       steps, each after lock
+     - consumer stalls and a commit right after a frame's last bit, soft
+       reset mid-frame, 500-symbol dropout, index pair and sync pattern
+       commits, traceback depth commits, input level steps with the AGC
+       gain within 10% of its settled value 3,000 symbols after the -20 dB
+       step, each after lock
 
 Cover points
 ============
