@@ -325,9 +325,13 @@ the four clocks after a sample, and the Farrow control checks for its two
 outputs in the first and third clocks after its input. Both rely on input
 samples being at least 4 clocks apart.
 
-Every stage holds at most one multiply of 17 by 16 bits, one add of up to
-34 bits with a small multiplexer, or the 40-bit to 16-bit normalization
-shifter. The 40-bit CIC adds are split into two 20-bit halves. The CIC integrators and combs carry
+Every stage holds at most one multiply of 17 by 8 bits, or of 16 by 16
+bits for the powers of mu in the Farrow, one add of up to 34 bits of up to
+four operands with a small multiplexer, or the 40-bit to 16-bit
+normalization shifter. The half-band, Farrow tap and CIC gain multiplies
+are split into two partial products by the upper and lower byte of the
+coefficient, which the following add sums, and the half-band coefficient
+is registered with its tap pair. The 40-bit CIC adds are split into two 20-bit halves. The CIC integrators and combs carry
 between their halves in the next clock, which the 4-clock input spacing
 allows.
 
