@@ -104,8 +104,11 @@ module pcpm_vit_acs (
   end
 
   // ==========================================================================
-  // Stage 1: add
+  // Stage 1: add and route
   // ==========================================================================
+  // Candidates are added in branch order and routed to destination order
+  // after the adders, candidate a of destination r at 4r + a, so the
+  // select of the route is not in series with the add.
   reg                 acs_valid_s1;
   reg                 acs_live_s1;
   reg                 acs_hyp_s1;
@@ -115,8 +118,28 @@ module pcpm_vit_acs (
   reg     [     63:0] acs_phase_next_s1;
   reg     [     63:0] acs_phase_old_s1;
 
+  reg     [64*PW-1:0] acs_sum;
+  reg     [64*PW-1:0] acs_route;
+  reg     [      3:0] acs_pred;
   integer             s;
   integer             u;
+  integer             d;
+  integer             a;
+
+  always @(*) begin
+    for (s = 0; s < 16; s = s + 1) begin
+      for (u = 0; u < 4; u = u + 1) begin
+        acs_sum[PW*(4*s+u)+:PW] = acs_pm_s0[PW*s+:PW]
+            + {{(PW - BW) {acs_bm_s0[BW*(4*s+u)+BW-1]}}, acs_bm_s0[BW*(4*s+u)+:BW]};
+      end
+    end
+    for (d = 0; d < 16; d = d + 1) begin
+      for (a = 0; a < 4; a = a + 1) begin
+        acs_pred = pred_state(d[3:2], acs_k_s0[1:0], a[1:0]);
+        acs_route[PW*(4*d+a)+:PW] = acs_sum[PW*{acs_pred, d[1:0]}+:PW];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,17 +156,14 @@ module pcpm_vit_acs (
     acs_sym_s1       <= acs_sym_s0;
     acs_kmod_s1      <= acs_k_s0[1:0];
     acs_phase_old_s1 <= acs_phase_s0;
+    acs_cand_s1      <= acs_route;
     for (s = 0; s < 16; s = s + 1) begin
       acs_phase_next_s1[4*s+:4] <= acs_phase_s0[4*s+:4] + acs_k_s0 * s[1:0];
-      for (u = 0; u < 4; u = u + 1) begin
-        acs_cand_s1[PW*(4*s+u)+:PW] <= acs_pm_s0[PW*s+:PW]
-            + {{(PW - BW) {acs_bm_s0[BW*(4*s+u)+BW-1]}}, acs_bm_s0[BW*(4*s+u)+:BW]};
-      end
     end
   end
 
   // ==========================================================================
-  // Stage 2: route and first compare
+  // Stage 2: first compare
   // ==========================================================================
   reg                 acs_valid_s2;
   reg                 acs_live_s2;
@@ -182,10 +202,10 @@ module pcpm_vit_acs (
       acs_pred1 = pred_state(r[3:2], acs_kmod_s1, 2'd1);
       acs_pred2 = pred_state(r[3:2], acs_kmod_s1, 2'd2);
       acs_pred3 = pred_state(r[3:2], acs_kmod_s1, 2'd3);
-      acs_cand0 = acs_cand_s1[PW*{acs_pred0, r[1:0]}+:PW];
-      acs_cand1 = acs_cand_s1[PW*{acs_pred1, r[1:0]}+:PW];
-      acs_cand2 = acs_cand_s1[PW*{acs_pred2, r[1:0]}+:PW];
-      acs_cand3 = acs_cand_s1[PW*{acs_pred3, r[1:0]}+:PW];
+      acs_cand0 = acs_cand_s1[PW*(4*r)+:PW];
+      acs_cand1 = acs_cand_s1[PW*(4*r+1)+:PW];
+      acs_cand2 = acs_cand_s1[PW*(4*r+2)+:PW];
+      acs_cand3 = acs_cand_s1[PW*(4*r+3)+:PW];
       acs_take1 = ahead(acs_cand1, acs_cand0);
       acs_take3 = ahead(acs_cand3, acs_cand2);
       acs_low_next[PW*r+:PW] = acs_take1 ? acs_cand1 : acs_cand0;

@@ -165,8 +165,9 @@ Section 5 shows that every comparison is correct.
 
 A set of branch metrics enters at clock t and is registered at t + 1,
 together with the path metrics and survivor phases of its hypothesis and
-the numerator k of the previous symbol. The candidates are registered at
-t + 2, the first compare at t + 3, and the new metrics, decisions and survivor phases appear at t + 4 together
+the numerator k of the previous symbol. The candidates are added in branch
+order, routed to their destinations and registered at t + 2, the first
+compare at t + 3, and the new metrics, decisions and survivor phases appear at t + 4 together
 with ``vit_acs_done`` and ``vit_acs_hyp``. The two hypotheses of a symbol
 pass through the same array one clock or more apart, the selected one
 first. A hypothesis must not enter again before its ``vit_acs_done``, which
