@@ -101,9 +101,9 @@ the Eb/N0 estimate are not measured by any target yet.
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
 | Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.21, -0.07 and 0.42 dB; BER at the float point + 0.4 dB is 7.2e-4, 6.3e-4 and 1.02e-3, so pair {9/16,10/16} misses on this seed | `make ber-hw` |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Synthesis of the top at the ASAP7 slow corner | 309,218 cells, 76,045 registers, 47,692 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate | met with 6 ps to spare | `make synth` |
-| Timing at 1739 ps, ideal clock before any buffering | worst slack -232 ps, total -34.1 ns | `make synth` |
+| Synthesis of the top at the ASAP7 slow corner | 308,414 cells, 76,045 registers, 47,546 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
+| Timing at 1739 ps, ideal clock before any buffering | worst slack -192 ps, total -41.7 ns | `make synth` |
 
 The design has not been placed or routed, and no equivalence check of the
 whole top has been run.
