@@ -74,13 +74,13 @@ Python and Debian packages the checks use before running `make ci`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
+| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16, 14 and 12 |
 | `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
-| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads and blanked bursts |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads, blanked bursts and AGC settling |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
 | `make acq-trials` | 40 seeded cold starts per index pair at the top level |
@@ -95,8 +95,8 @@ the Eb/N0 estimate are not measured by any target yet.
 | Result | Value | Target |
 |---|---|---|
 | Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
-| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived and one listed as a known issue | `make mutants` |
-| Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
+| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived | `make mutants` |
+| Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
@@ -108,9 +108,9 @@ the Eb/N0 estimate are not measured by any target yet.
 | Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
 | Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
+| Synthesis of the top at the ASAP7 slow corner | 308,414 cells, 76,045 registers, 47,546 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
-| Timing at 1739 ps, ideal clock before any buffering | worst slack -272 ps | `make synth` |
+| Timing at 1739 ps, ideal clock before any buffering | worst slack -192 ps, total -41.7 ns | `make synth` |
 
 The design has not been placed or routed, and no equivalence check of the
 whole top has been run.
