@@ -19,12 +19,15 @@ much cleaner than those of dwells taken one after another.
 The sequence is a coarse search over the four symbol phases, a fine search
 at the chosen phase, the decision-directed PLL and timing loop, and a verify
 window. A failed verify starts a new search, and the budget holds one retry.
-The lag-product FLL and the noncoherent search metric are removed.
+The lag-product FLL and the noncoherent search metric are removed. The
+carrier frequency after the fine search is then steered by the PLL and by a
+frequency-locked loop whose discriminator is the growth difference of the
+two side trellises of the verify grid (section 5).
 
 Note that the trellis follows any carrier phase in steps of 2π/16, because
 every path exists in four label copies. A decision-directed frequency
 detector built on Y_on therefore sees no mean error at any offset (section
-7), and the carrier lock value stays high on a wrong lock. Verify uses the
+8), and the carrier lock value stays high on a wrong lock. Verify uses the
 growth of side trellises instead.
 
 2. Sequence
@@ -51,18 +54,36 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - NCO loaded with the offset, phase slipped back, to FINE
    * - FINE
      - Guard of 8 and dwell of 256 at the chosen phase. 15 trellises on
-       the chosen hypothesis, offsets −0.7% to +0.7% of Rs in 0.1% steps
+       the chosen hypothesis, offsets −0.7% to +0.7% of Rs in 0.1% steps.
+       The timing loop runs at acquisition gains
      - 264
      - best offset added to the NCO, to PLL
    * - PLL
      - Main trellis restarted, PLL and timing loop at acquisition gains.
-       ``pcpm_srch`` runs the verify trellises
+       ``pcpm_srch`` runs the verify grid, and the FLL follows it after
+       its settle time
      - 256
      - to VERIFY
    * - VERIFY
-     - Window means of the peak and resolver increments (section 4)
+     - Window sums of the peak and resolver increments less their
+       thresholds (section 4)
      - 256
-     - both above threshold to TRACK, else to SEARCH
+     - both sums and the three lock flags good to TRACK, else to SEARCH
+
+A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
+grid on the new hypothesis. In VERIFY it also restarts the window, so the
+statistics of a window always come from trellises of one hypothesis.
+
+A retry keeps the timing integrator, which by then holds the clock error of
+the link. Only IDLE, a restart and a commit clear it.
+
+TRACK copies the timing integrator and the NCO frequency every 64 symbols
+into a three-deep history. Loss is flagged at most two lock windows (128
+symbols) after the signal goes, so on entry to LOST the oldest copy, taken
+128 to 192 symbols earlier, predates the loss and is loaded back. Without
+it the loops walk on noise until the flag, the timing integrator by about
+2.4 times the whole 100 ppm value, and a held instant can be more than 0.75
+sample off when the signal returns.
 
 3. Search trellis
 =================
@@ -109,24 +130,29 @@ right by 4. Ties keep the earlier phase or the lower index.
 4. Verify
 =========
 
-Every symbol of PLL, VERIFY and TRACK, with g the growth of the verify
-trellises, ``pcpm_srch`` reports two increments:
+Every symbol of the verify grid, with g the growth of the verify trellises,
+``pcpm_srch`` reports three increments:
 
 * peak = 2·g(0) − g(−0.4%) − g(+0.4%) on the selected hypothesis;
-* resolver = g(0) on the selected hypothesis − g(0) on the other.
+* resolver = g(0) on the selected hypothesis − g(0) on the other;
+* frequency = g(+0.4%) − g(−0.4%) on the selected hypothesis.
 
-A verify window passes when the mean of each over the window exceeds its
-threshold. The thresholds in LSB of the branch metric, with \|Y_on\| =
-25,600 at the AGC reference, are listed below. Software writes the value of
-the committed index pair, and the reset value is that of pair 0.
+The grid starts on entry to PLL and on every hypothesis switch, and runs on
+through VERIFY, TRACK and LOST. A verify window sums peak − P and resolver
+− Q over its increments, P and Q being the thresholds of the active index
+pair. It passes when both sums are zero or more at its last tick and all
+three lock flags are high, so each mean is compared with its threshold
+without a divide. The thresholds in LSB of the branch metric, with \|Y_on\|
+= 25,600 at the AGC reference, are listed below. Each pair has its own
+register, and the one of the committed pair is used.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 25 25 25
 
    * - Pair
-     - Peak
-     - Resolver
+     - Peak P
+     - Resolver Q
      - Fraction of \|Y_on\|
    * - {4/16,5/16}
      - 320
@@ -141,10 +167,32 @@ the committed index pair, and the reset value is that of pair 0.
      - 768
      - 0.03, 0.03
 
-5. Budget
+The verify windows of LOST follow the same rule on their own increments.
+
+5. Frequency-locked loop
+========================
+
+The frequency increment g(+S) − g(−S) of the verify grid is the FLL
+discriminator. A trellis offset toward the true carrier needs fewer error
+events and grows faster, so the difference has the sign of the residual
+frequency error, while data and noise reach both side trellises alike.
+The lag product of successive samples is not used because its data noise
+swamps the discriminator at the threshold Eb/N0.
+
+While enabled by NCO_FLL, ``pcpm_nco`` adds ⌊e·2^14/2^s⌋ to its frequency
+integrator with saturation for each increment e, s being the gain shift of
+NCO_FLL. ``pcpm_sync`` enables the loop from FLL_SETTLE ticks after the
+start of PLL through VERIFY, and in the PLL and verify windows of LOST. The
+settle time lets the verify trellises leave their start-up transient. The
+loop is off in TRACK, where the PLL alone follows the carrier, and in the
+search states, whose trellises run on other grids.
+
+6. Budget
 =========
 
-The acquisition budget in symbols is as follows.
+The acquisition budget in symbols is as follows. Frame search runs on the
+decoded bits from the start of PLL, so the first sync and its checks
+overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
 
 .. list-table::
    :header-rows: 1
@@ -152,29 +200,33 @@ The acquisition budget in symbols is as follows.
 
    * - Step
      - Symbols
-   * - SEARCH, 4 phases of 8 + 384
-     - 1,568
+   * - SEARCH, 4 phases of 8 + 384, and the return slips
+     - 1,572
    * - FINE, 8 + 256
      - 264
-   * - PLL
-     - 256
-   * - VERIFY
-     - 256
+   * - Start of PLL, first round
+     - 1,836
+   * - PLL and VERIFY
+     - 512
    * - Lock, one round
-     - 2,344
+     - 2,348
    * - Traceback latency, TB = 64 plus two blocks
      - 128
-   * - Frame sync, first sync plus one check at a 1,024-bit frame
-     - up to 1,024
+   * - Frame sync, first sync plus two checks at a 1,024-bit frame, from
+       the start of PLL
+     - up to 1,536
    * - Frame-synced data after one round
-     - 3,496
-   * - Frame-synced data after one retry
-     - 5,840, against 6,000
+     - 3,500
+   * - Frame-synced data after one retry, 2,348 + 1,836 + 128 + 1,536
+     - 5,848, against 6,000
 
-6. Changes
+The PLL dwell must therefore stay at 256 symbols. At the 500 symbols once
+used, a retry ends at 6,092.
+
+7. Changes
 ==========
 
-6.1 Units
+7.1 Units
 ---------
 
 The units change as follows.
@@ -195,14 +247,14 @@ The units change as follows.
        the symbol tick
    * - ``pcpm_nco``
      - Lag-product FLL and its multiplier removed. The frequency integrator
-       can be loaded by ``pcpm_sync``
+       can be loaded by ``pcpm_sync`` and is steered by the growth FLL
    * - ``pcpm_sync``
      - FLL state replaced by FINE. SEARCH and FINE read the dwell result of
        ``pcpm_srch``. VERIFY uses the peak and resolver means
    * - ``pcpm_reg``
-     - Registers of section 6.3
+     - Registers of section 7.3
 
-6.2 Ports
+7.2 Ports
 ---------
 
 The new and removed ports are listed below.
@@ -231,20 +283,31 @@ The new and removed ports are listed below.
      - ``pcpm_srch`` to ``pcpm_sync``
      - 1, 20, 20
      - Verify increments, one per symbol
+   * - ``srch_fll_inc``
+     - ``pcpm_srch`` to ``pcpm_nco``
+     - 20
+     - Frequency increment, with ``srch_inc_valid``
+   * - ``sync_fll_en``
+     - ``pcpm_sync`` to ``pcpm_nco``
+     - 1
+     - FLL enable
+   * - ``nco_freq``
+     - ``pcpm_nco`` to ``pcpm_sync``
+     - 32
+     - Frequency integrator, copied for LOST
    * - ``sync_freq_load``, ``sync_freq_word``
      - ``pcpm_sync`` to ``pcpm_nco``
      - 1, 32
      - Loads or adds to the frequency integrator
-   * - ``ssp_srch_a``, ``ssp_srch_b``, ``nco_fll_err``, ``sync_fll_en``
+   * - ``ssp_srch_a``, ``ssp_srch_b``, ``nco_fll_err``
      - removed
      -
      -
 
-6.3 Registers
+7.3 Registers
 -------------
 
-The register changes are listed below. Addresses 0x0C8 to 0x0D0 are free in
-the direct block today.
+The register changes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +317,10 @@ the direct block today.
      - Name
      - Reset
      - Fields
+   * - 0x090
+     - NCO_FLL
+     - 0x0000_010C
+     - ``[4:0]`` FLL gain shift, ``[8]`` FLL enable
    * - 0x0A4
      - ACQ_DWELL1
      - 0x0100_0180
@@ -262,6 +329,10 @@ the direct block today.
      - ACQ_DWELL2
      - 0x0100_0100
      - ``[15:0]`` PLL dwell, ``[31:16]`` verify window
+   * - 0x0C4
+     - FLL_SETTLE
+     - 0x0000_0020
+     - ``[15:0]`` ticks from the start of PLL before the FLL runs
    * - 0x0C8
      - ACQ_GRID
      - 0x0042_0189
@@ -270,20 +341,17 @@ the direct block today.
      - ACQ_SIDE
      - 0x0000_0106
      - ``[15:0]`` verify side offset, 2^−16 cycle per symbol
-   * - 0x0D0
-     - ACQ_VERIFY
-     - 0x0140_0140
-     - ``[15:0]`` peak threshold, ``[31:16]`` resolver threshold
-   * - 0x090, 0x0C4
-     - NCO_FLL, FLL_SETTLE
-     -
-     - Retired
+   * - 0x0D0 to 0x0D8
+     - ACQ_VERIFY0 to 2
+     - section 4
+     - ``[15:0]`` peak threshold, ``[31:16]`` resolver threshold, one
+       register per index pair
    * - STATUS
      - state code 2
      -
      - FINE instead of FLL
 
-6.4 Cost
+7.4 Cost
 --------
 
 The hardware added and removed is as follows.
@@ -314,7 +382,7 @@ The hardware added and removed is as follows.
    * - Removed
      - The 32 \|Re\| + \|Im\| terms and maximum trees of the search metric
 
-7. Results
+8. Results
 ==========
 
 ``dv/model/analysis_acq.py`` runs the scheme on a floating-point model of
@@ -404,55 +472,25 @@ known. Their results are listed below.
      - 40, 39 and 40 of 40 trials, no gain over PLL alone
      - Not adopted
 
-8. Open items
+9. Open items
 =============
 
 The following are not yet settled:
 
-* Loss-of-lock flagging and relock after a 500-symbol dropout were not
-  simulated. LOST windows of 64 symbols double the noise of the verify
-  statistics, so windows of 128 symbols may be needed.
-* The carrier lock value does not reveal a wrong lock. TRACK should judge
-  trellis lock by the peak statistic, with thresholds still to be measured.
-* The early-late loop restores timing only within about ±0.75 sample. A
-  loop that drifts beyond that holds a wrong instant and must be caught by
-  the lock detectors.
+* The early-late loop restores timing only within about ±0.75 sample. In
+  the first round the symbol phase is picked during SEARCH and drifts with
+  the clock error until FINE, where the timing loop starts. At 100 ppm the
+  drift from dwell 0 to FINE is about 0.55 sample.
+* At tentative depth 4 the loop delay is 8 symbols, and the acquisition
+  PLL has under 10 degrees of phase margin. The acquisition gains are not
+  tied to the depth.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
-* The 100 ppm clock error, phase noise and the Doppler ramp of the
-  acceptance test were not applied. The requirement gives no ramp value.
-* Implementation loss with all loops closed is not measured here.
+* The FLL gain and settle time are not yet fixed by the model.
 
-9. Integration status
-=====================
+10. Integration status
+======================
 
-SEARCH and FINE run on ``pcpm_srch`` in the chain, and the lag-product FLL
-and the noncoherent search metric are removed from it. The rest of the plan
-is not yet built, and the differences are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - State
-   * - Verify
-     - Still judged by the three lock flags and the resolver reports. The
-       verify increments of ``pcpm_srch`` are wired to the top but unused,
-       and ``sync_srch_mode`` never selects the verify grid
-   * - ACQ_GRID, ACQ_SIDE, ACQ_VERIFY
-     - Not mapped. The grid steps are the constants ``PCPM_COARSE_STEP``,
-       ``PCPM_FINE_STEP`` and ``PCPM_SIDE_STEP`` of ``pcpm_defs.vh``, at the
-       reset values of section 6.3. The register test of the top-level
-       testbench still expects 0x0C8 to be unmapped
-   * - NCO_FLL, FLL_SETTLE
-     - Still mapped and stored, with no effect, because the register model
-       of the top-level testbench still holds them
-   * - ACQ_DWELL1
-     - Reset value 0x0100_0180 as planned, with ``[31:16]`` the fine dwell
-
-``make acq-trials`` runs 40 seeded cold starts of the top level per index
-pair at an offset of 2% of the symbol rate with a Doppler ramp of 1e-7
-cycle per symbol per symbol, 100 ppm and 30 dB Eb/N0. Every one of the 120
-framed within 6,000 symbols, against the target of 38 of 40 per pair.
-Acquisition at lower Eb/N0 is not measured yet.
+The acquisition of this chapter runs in the chain. The measured figures
+are in the README, each with the make target that measured it, and the
+cases that miss a target are in the known-issues list.

@@ -12,11 +12,13 @@ integrator and the tilt ramp of the committed index pair. Each sample is
 rotated by exp(−jθ), where θ is the accumulator plus a phase offset that
 collects the proportional kicks of the PLL. The frequency integrator is
 shared. ``pcpm_sync`` loads it with the result of the frequency search
-during acquisition, and the integral path of the PLL drives it from the PLL
-state onward. It has two parts:
+during acquisition and with a saved value on entry to LOST. The integral
+path of the PLL drives it from the PLL state onward, and the FLL adds the
+frequency increments of the verify grid of ``pcpm_srch`` while
+``pcpm_sync`` enables it. It has two parts:
 
 * ``pcpm_nco``: frequency word, phase accumulator, derotator, PLL phase
-  detector and loop filter, frequency integrator.
+  detector and loop filter, FLL gain, frequency integrator.
 * ``pcpm_nco_sincos``: quarter-wave sine table and quadrant fold.
 
 Phases are in units of 2^−32 cycle and frequencies in 2^−32 cycle per
@@ -77,6 +79,18 @@ document.
      - in
      - 1, 32
      - Loads the frequency integrator (section 4)
+   * - ``reg_fll_shift``, ``reg_fll_enable``
+     - in
+     - 5, 1
+     - FLL gain shift and enable (NCO_FLL)
+   * - ``sync_fll_en``
+     - in
+     - 1
+     - FLL window of the acquisition controller
+   * - ``srch_inc_valid``, ``srch_fll_inc``
+     - in
+     - 1, 20
+     - FLL discriminator g(+S) − g(−S) of the verify grid
    * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``, ``rsmp_sym_phase``,
        ``rsmp_parity``
      - in
@@ -236,11 +250,17 @@ changes in clock d + 3 and is used by a sample presented in that clock.
 5.3 Frequency integrator
 ------------------------
 
-The PLL increment is added to F with saturation:
+The PLL increment and the FLL increment are added to F with saturation:
 
 .. math::
 
-   F \leftarrow \min\left(\max\left(F + \Delta_P,\ -2^{31}\right),\ 2^{31} - 1\right).
+   F \leftarrow \min\left(\max\left(F + \Delta_P + \Delta_F,\ -2^{31}\right),\ 2^{31} - 1\right).
+
+Δ_F = ⌊e_f·2^14 / 2^s⌋ for a ``srch_inc_valid`` with e_f = ``srch_fll_inc``
+while ``reg_fll_enable`` and ``sync_fll_en`` are both high, s being
+``reg_fll_shift``, and zero otherwise. An FLL increment is not held by
+``sync_freq_hold``, so the FLL follows the carrier in the PLL windows of
+LOST.
 
 F never wraps, which the bound checker asserts. The update is skipped while
 ``sync_freq_hold`` is high in the update clock. ``nco_freq`` shows F. The
@@ -259,8 +279,13 @@ timing of an update is listed below, counted from the clock of
      - d + 3
      - d + 4
      - d + 5
+   * - FLL (``srch_inc_valid`` in v)
+     - v + 2
+     - v + 3
+     - v + 4
 
-``sync_freq_hold`` is sampled in the update clock.
+``sync_freq_hold`` and ``sync_fll_en`` are sampled in the update clock. A
+PLL and an FLL increment in the same update clock are both added.
 
 5.4 Clear
 ---------
@@ -317,6 +342,11 @@ than 10° at D = 4, so the acquisition shifts should not be lowered
 further. A closed-loop test with 6
 symbols of delay and ideal decisions pulls in a frequency step of 1% of the
 symbol rate within its 600 symbols.
+
+The mean FLL increment for a residual frequency error is the slope of
+g(+S) − g(−S), which grows with the index pair and the Eb/N0. With gain
+shift s a mean increment m moves the frequency by m·2^(16−s−32) of the
+symbol rate per symbol, at 4 samples per symbol.
 
 7. Reset
 ========

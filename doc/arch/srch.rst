@@ -76,10 +76,11 @@ The ports are listed below. Every output is driven from a flop.
      - out
      - 1, 4, 1, 36
      - Dwell result
-   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
+   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``,
+       ``srch_fll_inc``
      - out
-     - 1, 20, 20
-     - Verify increments, signed
+     - 1, 20, 20, 20
+     - Verify and frequency increments, signed
 
 3. Grids
 ========
@@ -273,7 +274,7 @@ there and only the index is meant to be used.
 
 With g_0 to g_3 the growths of the four verify trellises of one symbol,
 ``srch_inc_valid`` is raised once per accepted symbol with the values below,
-both exact in 20 bits.
+each exact in 20 bits.
 
 .. list-table::
    :header-rows: 1
@@ -285,6 +286,8 @@ both exact in 20 bits.
      - 2g_1 − g_0 − g_2
    * - ``srch_res_inc``
      - g_1 − g_3
+   * - ``srch_fll_inc``
+     - g_2 − g_0, the FLL discriminator of ``pcpm_nco``
 
 8. Start and reset
 ==================

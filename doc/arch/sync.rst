@@ -53,10 +53,14 @@ interfaces document.
      - 16, 16
      - Grid steps of ``pcpm_srch`` in 2^−16 cycle per symbol
    * - ``reg_pll_dwell``, ``reg_verify_win``, ``reg_lost_timeout``,
-       ``reg_lost_win``
+       ``reg_lost_win``, ``reg_fll_settle``
      - in
      - 16 each
-     - Dwell lengths in symbols
+     - Dwell lengths and the FLL settle time in symbols
+   * - ``reg_verify_peak``, ``reg_verify_res``
+     - in
+     - 16, 16
+     - Verify thresholds of the committed index pair, unsigned
    * - ``reg_car_win``, ``reg_tim_win``, ``reg_trl_win``
      - in
      - 4 each
@@ -82,6 +86,14 @@ interfaces document.
      - in
      - 1, 4, 1, 36
      - Dwell result of ``pcpm_srch``
+   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
+     - in
+     - 1, 20, 20
+     - Verify increments of ``pcpm_srch``, signed
+   * - ``nco_freq``
+     - in
+     - 32
+     - NCO frequency integrator, copied in TRACK
    * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
      - in
      - 1, 1, 24
@@ -110,11 +122,17 @@ interfaces document.
    * - ``sync_srch_mode``, ``sync_srch_start``
      - out
      - 2, 1
-     - Grid of the next search dwell (0 off, 1 coarse, 2 fine) and its start
+     - Grid of the next search dwell (0 off, 1 coarse, 2 fine, 3 verify)
+       and its start
+   * - ``sync_fll_en``
+     - out
+     - 1
+     - Lets the FLL of ``pcpm_nco`` steer the frequency
    * - ``sync_freq_load``, ``sync_freq_word``
      - out
      - 1, 32
-     - Loads the NCO frequency integrator
+     - Loads the NCO frequency integrator, after a search or on entry to
+       LOST
    * - ``sync_timing_corr``, ``sync_timing_int``
      - out
      - 26, 32
@@ -145,7 +163,7 @@ therefore has the sign of d.
 3.2 Loop filter
 ---------------
 
-The loop runs while the state is PLL, VERIFY or TRACK. For a strobe in clock
+The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe in clock
 c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
 high. With w = e·2^14,
 
@@ -160,10 +178,12 @@ kept until the next strobe, because the correction is a rate. I and p change
 in clock c + 5, ``sync_timing_int`` (I sign-extended) with them, and
 ``sync_timing_corr`` in clock c + 6.
 
-In any other state the loop is stopped: p is zero from the clock after the
-state leaves PLL, VERIFY and TRACK, and I is held. In LOST the Farrow step
-therefore carries I alone. A clear (section 5.3) sets I and p to zero, and
-a strobe in a clear clock is dropped.
+In any other state the loop is stopped. p is zero from the clock after the
+state leaves FINE, PLL, VERIFY and TRACK, and I is held. In SEARCH and LOST
+the Farrow step therefore carries I alone. A timing clear (section 5.3) sets
+I and p to zero, and a strobe in a clear clock is dropped. A load on entry
+to LOST (section 5.7) sets I to the copy and p to zero in the clock after
+the entry, and a strobe in flight is dropped.
 
 3.3 Gains
 ---------
@@ -259,11 +279,12 @@ and ``sync_trellis_lock`` 5. A clear acts sooner (section 5.3).
 in clock r, the lead of the other hypothesis is L = ``vit_res_margin`` when
 ``sync_hyp_sel`` is 0 and −``vit_res_margin`` when it is 1, both taken in
 clock r. The report is against the selection when ``vit_res_winner`` ≠
-``sync_hyp_sel``, and strong when it is also L ≥ ``reg_res_switch``. Each
-report clears the resolver flag if it is strong and sets it otherwise. The
-controller sees the report in clock r + 2, and ``sync_trellis_lock`` follows
-in clock r + 4. A clear and a hypothesis switch also set the resolver flag.
-The gate adds no delay to a clear.
+``sync_hyp_sel``, and strong when it is also L ≥ ``reg_res_switch``. A
+strong report clears the resolver flag unless it switches the hypothesis
+(in PLL and VERIFY, section 5.5), and then it sets the flag. Any other
+report sets the flag. The controller sees the report in clock r + 2, and
+``sync_trellis_lock`` follows in clock r + 4. A clear also sets the
+resolver flag. The gate adds no delay to a clear.
 
 4.4 Defaults and scale
 ----------------------
@@ -352,10 +373,10 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - 0
      - 0
-     - stopped
+     - runs
      - 5.5
    * - PLL
-     - off
+     - verify
      - 1
      - 0
      - 0
@@ -363,7 +384,7 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.5
    * - VERIFY
-     - off
+     - verify
      - 1
      - 0
      - 0
@@ -371,7 +392,7 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.6
    * - TRACK
-     - off
+     - verify
      - 1
      - 1
      - 0
@@ -379,13 +400,17 @@ one clock after the decision. The outputs of each state are listed below.
      - runs
      - 5.7
    * - LOST
-     - off
+     - verify
      - 1
      - 0
      - 1
      - 0
      - stopped
      - 5.7
+
+``sync_fll_en`` is high in PLL from tick max(``reg_fll_settle``, 1) of the
+dwell, in VERIFY and in LOST, and low elsewhere. It changes one clock after
+the decision like the other outputs.
 
 5.2 Enable and restart
 ----------------------
@@ -399,9 +424,11 @@ goes to SEARCH in the first clock of ``reg_enable``.
 ---------
 
 ``sync_loop_clear`` is a one-clock strobe in the first clock of IDLE after
-another state and in the first clock of each entry to SEARCH. The timing
-loop and the lock detectors are cleared in those clocks and in every clock
-of IDLE. A clear discards every value presented in its clock or before,
+another state and in the first clock of each entry to SEARCH. The lock
+detectors are cleared in those clocks and in every clock of IDLE. The
+timing loop is cleared in every clock of IDLE and on an entry to SEARCH
+caused by a restart or a commit, but not on a retry after a failed verify
+or a LOST timeout, so a retry starts with the clock error already in I. A clear discards every value presented in its clock or before,
 resets the detector flags and sets the resolver flag to 1. For a clear in
 clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
 ``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
@@ -443,30 +470,31 @@ of the tick that enters FINE then arrives with the fine start and is not
 used. Both words are taken modulo 2^32. The frequency is then left to the
 PLL.
 
-A report is firm when the selected hypothesis leads by at least
-``reg_res_switch`` (−L ≥ ``reg_res_switch`` with the winner equal to
-``sync_hyp_sel``), and strong as defined in section 4.3. A strong report in
-FINE only clears the resolver flag, because the fine dwell runs on one
-hypothesis. PLL ends on ``reg_pll_dwell``. A strong report in PLL switches
-``sync_hyp_sel`` and sets the resolver flag, and the dwell goes on. Every
-change to a state other than SEARCH and FINE raises ``sync_srch_start``
-with ``sync_srch_mode`` = 0, which stops the search unit.
+A strong report (section 4.3) in FINE only clears the resolver flag,
+because the fine dwell runs on one hypothesis. On entry to PLL the
+controller raises ``sync_srch_start`` with ``sync_srch_mode`` = 3, which
+starts the verify grid on ``sync_hyp_sel``. PLL ends on ``reg_pll_dwell``.
+A strong report in PLL switches ``sync_hyp_sel``, sets the resolver flag
+and starts the verify grid again on the new hypothesis, and the dwell goes
+on. Entry to IDLE raises ``sync_srch_start`` with ``sync_srch_mode`` = 0,
+which stops the search unit.
 
 5.6 Verify
 ----------
 
-A verify window opens with a verify flag set. The flag is cleared in any
-clock in which one of the three lock outputs falls or a resolver report
-that is not firm is seen. A false lock on a wrong frequency or timing
-phase still gives reports of either sign, well below those of a true lock,
-so a report that is not firm fails the window. The window passes on its last tick if the
-flag still holds, with nothing clearing it in that clock, and all three lock
-outputs are high.
+A verify window keeps two 36-bit sums, cleared at its start. Each
+``srch_inc_valid`` adds ``srch_peak_inc`` − ``reg_verify_peak`` to the peak
+sum and ``srch_res_inc`` − ``reg_verify_res`` to the resolver sum, which
+equals comparing the window means with the thresholds. An increment reaches
+the sums two clocks after its ``srch_inc_valid``. The window passes on its
+last tick when both sums, with every increment seen up to that clock, are
+zero or more and all three lock outputs are high.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
-``sync_hyp_sel``, sets the resolver flag, and goes back to PLL for a full
-PLL dwell, and this takes priority over the end of the window.
+``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
+hypothesis and starts the window again from tick 0, and this takes priority
+over the end of the window.
 
 5.7 Track and lost
 ------------------
@@ -474,7 +502,14 @@ PLL dwell, and this takes priority over the end of the window.
 TRACK goes to LOST in the clock after any lock output is low. LOST repeats
 pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
 window under the rules of section 5.6 without switching. A pass goes to
-TRACK. The LOST timeout counts ticks from entry and goes to SEARCH on tick
+TRACK.
+
+While in TRACK the controller copies I and ``nco_freq`` into a three-deep
+history on every 64th tick, and fills all three entries on entry to TRACK.
+In the first clock of LOST it loads I from the oldest entry and raises
+``sync_freq_load`` with the oldest frequency. That entry was taken 128 to
+192 ticks earlier, before the signal that the lock detectors flagged went
+away. The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. ``sync_ev_lock``
 and ``sync_ev_lost`` pulse in the first clock of each entry to TRACK and to
 LOST.
@@ -509,7 +544,13 @@ cases are listed below.
        ``hypothesis_switch_verify``
      - Search picks the wrong hypothesis. A strong report in FINE leaves it,
        and the first strong report switches it in PLL (keeping the dwell) or
-       in VERIFY (back to PLL)
+       in VERIFY (window restarted), each with a verify grid start
+   * - ``verify_statistics``
+     - A window fails on a peak or a resolver mean one LSB below its
+       threshold and passes at the threshold
+   * - ``retry_keeps_timing``, ``lost_restores_loops``
+     - A failed verify keeps I. Entry to LOST loads I and the NCO frequency
+       from the copy of 128 to 192 ticks before
    * - ``track_lost_track``
      - Signal loss, LOST controls, relock at the end of a verify window
    * - ``lost_timeout_search``, ``verify_timeout_search``
