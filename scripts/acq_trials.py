@@ -1,27 +1,44 @@
 #!/usr/bin/env python3
 # ============================================================================
-# acq_trials.py : seeded cold-start trials of the top level
+# acq_trials.py : seeded acquisition, relock and noise trials
 # ============================================================================
 
 import argparse
 import concurrent.futures
 import os
+import random
 import re
 import shlex
 import subprocess
 import sys
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
+ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame (\d+) "
+                      r"frames_good (\d+) frames_wrong (\d+) result (\w+)", re.M)
+RELOCK_LINE = re.compile(r"^relock: pair (\d+) flagged (\d+) relocked (\d+)", re.M)
+NOISE_LINE = re.compile(r"^noise: pair (\d+) track (\d+) frame_lock (\d+) bytes (\d+)", re.M)
+
+# Eb/N0 of the float model's BER 1e-3, per index pair (make ber-model)
+THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}
+PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
+MAX_OFFSET = 0.02
+RAMP = 1e-7
+PPM = 100.0
 
 
-def run_trial(template, pair, seed, offset, ramp, build):
-    # Offsets alternate in sign from one seed to the next
-    sign = 1.0 if seed % 2 else -1.0
-    args = (f"+TEST=e2e_idx{pair} +SEED={seed} +OFFSET={sign * offset:.6f} "
-            f"+RAMP={sign * ramp:.3e}")
-    command = template.format(filelist="dv/top/files.f", top="pcpm_tb",
-                              seed=seed, args=args)
-    log_path = os.path.join(build, f"pair{pair}_seed{seed}.log")
+def trial_channel(name, pair, seed):
+    """Offset uniform within +-2% of the symbol rate, ramp and clock error of random sign."""
+    draw = random.Random(f"{name}-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ramp = draw.choice((-RAMP, RAMP))
+    ppm = PPM if seed % 2 else -PPM
+    return f"+OFFSET={offset:.6f} +RAMP={ramp:.3e} +PPM={ppm:.0f}"
+
+
+def run_sim(template, build, name, seed, args):
+    command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed,
+                              args=f"+SEED={seed} {args}")
+    log_path = os.path.join(build, f"{name}_seed{seed}.log")
     try:
         with open(log_path, "w") as log:
             proc = subprocess.run(shlex.split(command), stdout=log,
@@ -30,18 +47,68 @@ def run_trial(template, pair, seed, offset, ramp, build):
     except subprocess.TimeoutExpired:
         code = -1
     with open(log_path, errors="replace") as log:
-        results = RESULT_LINE.findall(log.read())
+        text = log.read()
+    results = RESULT_LINE.findall(text)
     ok = code == 0 and bool(results) and results[-1][1] == "0"
-    return pair, seed, ok
+    return ok, text
+
+
+# ----------------------------------------------------------------------------
+# Trial sets
+# ----------------------------------------------------------------------------
+def cold_30db(pair, seed):
+    # Offsets of 2% alternate in sign from one seed to the next
+    sign = 1.0 if seed % 2 else -1.0
+    return f"+TEST=e2e_idx{pair} +OFFSET={sign * MAX_OFFSET:.6f} +RAMP={sign * RAMP:.3e}"
+
+
+def threshold(pair, seed, extra=""):
+    return (f"+TEST=acq +PAIR={pair} +EBN0={THRESHOLD_EBN0[pair]} "
+            f"{trial_channel('acq', pair, seed)} {extra}")
+
+
+SETS = {
+    # name: (trials per pair, arguments, what it measures)
+    "cold30": (40, cold_30db, "cold starts at 30 dB Eb/N0, 2% offset"),
+    "threshold": (40, threshold, "cold starts at threshold Eb/N0"),
+    "relock": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
+                                 f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
+    "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
+              "200,000 symbols of noise alone"),
+    "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),
+    "fail_first": (4, lambda p, s: threshold(p, s, "+FADE_FIRST=2400"),
+                   "cold starts with the first round on noise alone"),
+    "wrong_hyp": (2, lambda p, s: threshold(p, s, "+WRONG_HYP"),
+                  "cold starts on the wrong hypothesis"),
+    "edge": (2, lambda p, s: (f"+TEST=acq +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
+                              f"+OFFSET={0.025 if s % 2 else -0.025} +RAMP=0 +EDGE"),
+             "offset of 2.5%: found, or no wrong data"),
+    "depth1": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=1"), "cold starts at tentative depth 1"),
+    "depth4": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=4"), "cold starts at tentative depth 4"),
+}
+
+
+def judge(name, pair, seed, ok, text):
+    """Returns (passed, value) of one trial; value is the figure to print."""
+    if name in ("threshold", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4", "edge"):
+        found = ACQ_LINE.findall(text)
+        if not found:
+            return False, None
+        frame_lock = int(found[-1][2])
+        return ok, frame_lock
+    if name == "relock":
+        found = RELOCK_LINE.findall(text)
+        if not found:
+            return False, None
+        return ok, (int(found[-1][1]), int(found[-1][2]))
+    return ok, None
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--sets", nargs="+", default=list(SETS))
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
-    parser.add_argument("--trials", type=int, default=40)
-    parser.add_argument("--needed", type=int, default=38)
-    parser.add_argument("--offset", type=float, default=0.02)
-    parser.add_argument("--ramp", type=float, default=1e-7)
+    parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
@@ -51,25 +118,50 @@ def main():
         sys.exit("SIM_TEMPLATE is not set; run through make")
     os.makedirs(args.build, exist_ok=True)
 
-    jobs = [(p, s) for p in args.pairs for s in range(1, args.trials + 1)]
-    passes = {p: 0 for p in args.pairs}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_trial, template, p, s, args.offset, args.ramp, args.build)
-                   for p, s in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            pair, seed, ok = future.result()
-            passes[pair] += ok
-            if not ok:
-                print(f"FAIL pair {pair} seed {seed}", flush=True)
+    jobs = []
+    for name in args.sets:
+        count, make_args, _ = SETS[name]
+        count = args.trials or count
+        for pair in args.pairs:
+            for seed in range(1, count + 1):
+                jobs.append((name, pair, seed, make_args(pair, seed)))
 
-    short = 0
-    for pair in args.pairs:
-        verdict = "met" if passes[pair] >= args.needed else "missed"
-        short += passes[pair] < args.needed
-        print(f"pair {pair}: {passes[pair]} of {args.trials} cold starts framed within "
-              f"6,000 symbols at {args.offset:.1%} offset, target {args.needed}: {verdict}")
-    print(f"acquisition: {len(args.pairs) - short} passed, {short} failed")
-    return 1 if short else 0
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s)
+                   for n, p, s, a in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            name, pair, seed = futures[future]
+            ok, text = future.result()
+            passed, value = judge(name, pair, seed, ok, text)
+            results.setdefault((name, pair), []).append((seed, passed, value))
+            if not passed:
+                print(f"FAIL {name} pair {pair} seed {seed}", flush=True)
+
+    # Targets: 38 of 40 for cold starts, every trial for relock and noise
+    failed_sets = 0
+    for name in args.sets:
+        for pair in args.pairs:
+            rows = sorted(results.get((name, pair), []))
+            passes = sum(r[1] for r in rows)
+            needed = (38 * len(rows) + 39) // 40 if name in ("cold30", "threshold") else len(rows)
+            met = passes >= needed and rows
+            failed_sets += not met
+            line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
+            if name in ("threshold", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4"):
+                times = sorted(r[2] for r in rows if r[1] and r[2])
+                if times:
+                    line += f", frame lock median {times[len(times) // 2]} worst {times[-1]} symbols"
+            if name == "relock":
+                flags = [r[2][0] for r in rows if r[2]]
+                relocks = [r[2][1] for r in rows if r[2] and r[2][1] > 0]
+                if flags:
+                    line += f", loss flagged worst {max(flags)} symbols"
+                if relocks:
+                    line += f", frame-synced data worst {max(relocks)} symbols after return"
+            print(line + (": met" if met else ": missed"))
+    print(f"acquisition: {len(args.sets) * len(args.pairs) - failed_sets} passed, {failed_sets} failed")
+    return 1 if failed_sets else 0
 
 
 if __name__ == "__main__":

@@ -127,6 +127,8 @@ class pcpm_frame_scoreboard;
   longint unsigned bit_errors;
   longint unsigned bits_missing;
   int unsigned     tally_frames;
+  int unsigned     frame_bits;
+  int unsigned     frame_errors;
 
   protected byte unsigned current[$];
   protected bit           in_frame;
@@ -184,6 +186,8 @@ class pcpm_frame_scoreboard;
 
   protected function void tally_frame(int index);
     int unsigned length = source.frames[index].size();
+    longint unsigned bits_before   = payload_bits;
+    longint unsigned errors_before = bit_errors;
     for (int b = 0; b < length; b++) begin
       for (int i = 0; i < 8; i++) begin
         if (8 * b + i < source.sync_len) continue;
@@ -197,6 +201,8 @@ class pcpm_frame_scoreboard;
       end
     end
     tally_frames++;
+    frame_bits   = payload_bits - bits_before;
+    frame_errors = bit_errors - errors_before;
   endfunction
 
   protected function void tally_skipped(int count);

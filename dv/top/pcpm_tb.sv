@@ -80,6 +80,7 @@ module pcpm_tb;
   `include "pcpm_test_resets.svh"
   `include "pcpm_test_e2e.svh"
   `include "pcpm_test_ber.svh"
+  `include "pcpm_test_acq.svh"
 
   // ==========================================================================
   // Test selection
@@ -121,6 +122,9 @@ module pcpm_tb;
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
       "ber":          test_ber();
+      "acq":          test_acq();
+      "relock":       test_relock();
+      "acq_noise":    test_acq_noise();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1,0 +1,221 @@
+// ============================================================================
+// pcpm_test_acq.svh : acquisition, relock and noise trials
+// ============================================================================
+
+// A frame is frame-synced data when it matches a transmitted frame with a
+// payload bit error rate under 1e-2, ten times the rate at the threshold
+// Eb/N0 of the trials.
+localparam real ACQ_GOOD_BER = 1.0e-2;
+
+// Frame watch
+int unsigned     acq_frames_seen;
+int unsigned     acq_frames_good;
+int unsigned     acq_frames_wrong;
+int              acq_good_after = -1;
+longint unsigned acq_first_good;
+bit [2:0]        acq_state;
+bit [1:0]        acq_frame_state;
+longint unsigned acq_first_track;
+longint unsigned acq_first_frame_lock;
+longint unsigned acq_symbol_base;
+
+function automatic longint unsigned acq_symbol();
+  return tx.symbol_count - acq_symbol_base;
+endfunction
+
+// Trial link: +PAIR and +RATE=low, then the usual channel plusargs. The
+// low rate is 0.5 Msym/s, 40 samples per symbol through CIC 5 and the
+// half-band.
+function automatic pcpm_link_t acq_link();
+  pcpm_link_t  link = default_link();
+  int unsigned pair = 0;
+  string       rate = "default";
+  void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("RATE=%s", rate));
+  link.index_pair  = 2'(pair);
+  link.freq_offset = 0.02;
+  if (rate == "low") begin
+    link.clocks_per_symbol  = 1150.0;
+    link.samples_per_symbol = 40.0;
+    link.cic_factor         = 5;
+    link.hb_mode            = PCPM_HB_DECIM;
+  end
+  return link_overrides(link);
+endfunction
+
+// Judge each completed frame and follow STATUS
+task automatic acq_watch();
+  bit [31:0] status;
+  fork
+    forever begin
+      @(posedge clk);
+      if (scoreboard.tally_frames != acq_frames_seen) begin
+        acq_frames_seen = scoreboard.tally_frames;
+        if (scoreboard.frame_bits > 0 &&
+            real'(scoreboard.frame_errors) < ACQ_GOOD_BER * real'(scoreboard.frame_bits)) begin
+          acq_frames_good++;
+          if (acq_first_good == 0 && scoreboard.last_match > acq_good_after)
+            acq_first_good = acq_symbol();
+        end else begin
+          acq_frames_wrong++;
+        end
+      end
+    end
+    forever begin
+      repeat (200) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      acq_state       = status[2:0];
+      acq_frame_state = status[7:6];
+      if (acq_state == PCPM_ACQ_TRACK && acq_first_track == 0) acq_first_track = acq_symbol();
+      if (acq_frame_state == PCPM_FRM_LOCK && acq_state == PCPM_ACQ_TRACK && acq_first_frame_lock == 0)
+        acq_first_frame_lock = acq_symbol();
+    end
+  join_none
+endtask
+
+// Cold start with a random symbol timing and carrier phase
+task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
+  setup_link(link);
+  tx.position           = rng.uniform() - 1.0e-9;
+  channel.carrier_phase = pcpm_pi * (2.0 * rng.uniform() - 1.0);
+  if (fade_symbols > 0)
+    channel.fades.push_back('{0, longint'(fade_symbols * link.samples_per_symbol), -300.0});
+  note($sformatf("acq link: pair %0d, %.0f clocks and %.0f samples per symbol, CIC %0d, half-band %0d",
+                 link.index_pair, link.clocks_per_symbol, link.samples_per_symbol, link.cic_factor,
+                 link.hb_mode));
+  note($sformatf("acq link: Eb/N0 %.2f dB, offset %+.5f and ramp %+.2e of symbol rate, %+.0f ppm, timing %.3f, phase %.3f",
+                 link.ebn0_db, link.freq_offset, channel.freq_ramp, link.clock_ppm, tx.position,
+                 channel.carrier_phase));
+  note($sformatf("acq link: tentative depth %0d, signal off for the first %0d symbols", link.tent_depth,
+                 fade_symbols));
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  scoreboard.tally_bits = 1;
+  acq_symbol_base       = tx.symbol_count;
+  source.enabled        = 1;
+  acq_watch();
+endtask
+
+// Make the coarse search pick the wrong hypothesis: the hypothesis of every
+// dwell result of the first SEARCH is inverted on its way to the controller
+task automatic acq_force_wrong_hypothesis();
+  fork
+    begin
+      wait (u_dut.sync_state == PCPM_ACQ_SEARCH);
+      force u_dut.u_sync.srch_hyp = ~u_dut.srch_hyp;
+      wait (u_dut.sync_state == PCPM_ACQ_FINE);
+      release u_dut.u_sync.srch_hyp;
+      note($sformatf("symbol %0d: FINE entered on hypothesis %0d", acq_symbol(), u_dut.sync_hyp_sel));
+    end
+  join_none
+endtask
+
+// Cold start. +FADE_FIRST keeps the signal off for that many symbols, so
+// the first round runs on noise alone and fails. +WRONG_HYP starts on the
+// wrong hypothesis. +EDGE passes when no wrong data comes out, found or not.
+task automatic test_acq();
+  pcpm_link_t      link  = acq_link();
+  longint unsigned fade  = 0;
+  longint unsigned limit = 6000;
+  bit              at_edge = $test$plusargs("EDGE");
+  bit              found;
+
+  void'($value$plusargs("FADE_FIRST=%d", fade));
+  watchdog_cycles = cycle + longint'((limit + 1600) * link.clocks_per_symbol) + 200_000;
+  if ($test$plusargs("WRONG_HYP")) acq_force_wrong_hypothesis();
+  acq_start(link, fade);
+
+  while (acq_symbol() < limit + 1200 && acq_first_good == 0 && !(acq_first_frame_lock == 0 && acq_symbol() > limit))
+    @(posedge clk);
+  found = acq_first_frame_lock > 0 && acq_first_frame_lock <= limit && acq_first_good > 0;
+  $display("acq: pair %0d track %0d frame_lock %0d good_frame %0d frames_good %0d frames_wrong %0d result %s",
+           link.index_pair, acq_first_track, acq_first_frame_lock, acq_first_good, acq_frames_good,
+           acq_frames_wrong, found ? "framed" : "missed");
+  if (at_edge) begin
+    check(acq_frames_wrong == 0 || acq_frames_good > 0,
+          $sformatf("wrong lock at the edge of pull-in: %0d wrong frames, %0d good", acq_frames_wrong,
+                    acq_frames_good));
+  end else begin
+    check(found, $sformatf("frame-synced data within %0d symbols: TRACK at %0d, frame LOCK at %0d, good frame at %0d",
+                           limit, acq_first_track, acq_first_frame_lock, acq_first_good));
+  end
+endtask
+
+// A 500-symbol dropout once frame-synced data flows. Loss must be flagged
+// within 256 symbols of the dropout and frame-synced data must return
+// within 3,000 symbols of the signal.
+task automatic test_relock();
+  pcpm_link_t      link = acq_link();
+  pcpm_fade_t      fade;
+  longint unsigned fade_start;
+  longint unsigned returned;
+  longint unsigned flagged = 0;
+  longint unsigned relocked;
+  longint unsigned wait_symbols;
+
+  watchdog_cycles = cycle + longint'(24_000 * link.clocks_per_symbol) + 200_000;
+  acq_start(link, 0);
+
+  while (acq_symbol() < 16_000 && acq_first_good == 0) @(posedge clk);
+  if (acq_first_good == 0) begin
+    $display("relock: pair %0d no lock before the dropout", link.index_pair);
+    check(0, "frame-synced data within 16,000 symbols before the dropout");
+    return;
+  end
+
+  // Dropout at a random point of the frame
+  wait_symbols = 64 + rng.next32() % 512;
+  while (acq_symbol() < acq_first_good + wait_symbols) @(posedge clk);
+  fade.start   = channel.sample_count + 1;
+  fade.length  = longint'(500 * link.samples_per_symbol);
+  fade.gain_db = -300.0;
+  channel.fades.push_back(fade);
+  while (channel.sample_count <= fade.start) @(posedge clk);
+  fade_start     = acq_symbol();
+  acq_good_after = frames.frame_count - 1;
+  acq_first_good = 0;
+
+  while (channel.sample_count < fade.start + fade.length) begin
+    @(posedge clk);
+    if (flagged == 0 && acq_state != PCPM_ACQ_TRACK) flagged = acq_symbol() - fade_start;
+  end
+  returned = acq_symbol();
+  while (acq_first_good == 0 && acq_symbol() < returned + 3200) begin
+    @(posedge clk);
+    if (flagged == 0 && acq_state != PCPM_ACQ_TRACK) flagged = acq_symbol() - fade_start;
+  end
+  relocked = (acq_first_good == 0) ? 0 : acq_first_good - returned;
+  $display("relock: pair %0d flagged %0d relocked %0d", link.index_pair, flagged, relocked);
+  check(flagged > 0 && flagged <= 256, $sformatf("loss of lock flagged %0d symbols into the dropout", flagged));
+  check(acq_first_good > 0 && relocked <= 3000,
+        $sformatf("frame-synced data %0d symbols after the signal returned", relocked));
+endtask
+
+// Noise alone for 200,000 symbols, AGC running: no TRACK, no frame lock,
+// no byte out
+task automatic test_acq_noise();
+  pcpm_link_t link = acq_link();
+  bit [31:0]  irq_status;
+  bit         tracked = 0;
+  bit         framed  = 0;
+
+  link.clocks_per_symbol = 20.0;
+  watchdog_cycles        = cycle + 200_000 * 20 + 200_000;
+  channel.fades.push_back('{0, 64'hFFFF_FFFF_FFFF, -300.0});
+  acq_start(link, 0);
+  while (acq_symbol() < 200_000) begin
+    @(posedge clk);
+    tracked |= acq_state == PCPM_ACQ_TRACK;
+    framed  |= acq_frame_state == PCPM_FRM_LOCK;
+  end
+  host.read(PCPM_A_IRQ_STATUS, irq_status);
+  $display("noise: pair %0d track %0d frame_lock %0d bytes %0d", link.index_pair,
+           tracked | irq_status[PCPM_IRQ_LOCK], framed | irq_status[PCPM_IRQ_FRAME_LOCK],
+           scoreboard.bytes_received);
+  check(!tracked && !irq_status[PCPM_IRQ_LOCK], "no TRACK on noise");
+  check(!framed && !irq_status[PCPM_IRQ_FRAME_LOCK], "no frame LOCK on noise");
+  check(scoreboard.bytes_received == 0, $sformatf("%0d bytes out on noise", scoreboard.bytes_received));
+endtask
