@@ -74,8 +74,10 @@ A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
 grid on the new hypothesis. In VERIFY it also restarts the window, so the
 statistics of a window always come from trellises of one hypothesis.
 
-A retry keeps the timing integrator, which by then holds the clock error of
-the link. Only IDLE, a restart and a commit clear it.
+A search after the LOST timeout keeps the timing integrator, which was
+loaded from TRACK on entry to LOST and holds the clock error of the link. A
+retry after a failed verify clears it, because a wrong lock can walk it far
+past the clock error.
 
 TRACK copies the timing integrator and the NCO frequency every 64 symbols
 into a three-deep history. Loss is flagged at most two lock windows (128

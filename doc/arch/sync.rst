@@ -426,9 +426,11 @@ goes to SEARCH in the first clock of ``reg_enable``.
 ``sync_loop_clear`` is a one-clock strobe in the first clock of IDLE after
 another state and in the first clock of each entry to SEARCH. The lock
 detectors are cleared in those clocks and in every clock of IDLE. The
-timing loop is cleared in every clock of IDLE and on an entry to SEARCH
-caused by a restart or a commit, but not on a retry after a failed verify
-or a LOST timeout, so a retry starts with the clock error already in I. A clear discards every value presented in its clock or before,
+timing loop is cleared in every clock of IDLE and on every entry to SEARCH
+except one caused by the LOST timeout. A failed verify may leave I walked
+by a wrong lock, while I in LOST was loaded from TRACK (section 5.7) and
+holds the clock error, so the search that follows a LOST timeout starts
+with it. A clear discards every value presented in its clock or before,
 resets the detector flags and sets the resolver flag to 1. For a clear in
 clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
 ``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
