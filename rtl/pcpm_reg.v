@@ -84,6 +84,16 @@ module pcpm_reg (
     output wire [15:0] reg_res_window,
     output wire [15:0] reg_res_switch,
 
+    // Acquisition
+    output wire [ 4:0] reg_fll_shift,
+    output wire        reg_fll_enable,
+    output wire [15:0] reg_fll_settle,
+    output wire [15:0] reg_coarse_step,
+    output wire [15:0] reg_fine_step,
+    output wire [15:0] reg_side_step,
+    output wire [15:0] reg_verify_peak,
+    output wire [15:0] reg_verify_res,
+
     // Status and events
     input wire        rsmp_sym_start,
     input wire [ 2:0] sync_state,
@@ -335,7 +345,17 @@ module pcpm_reg (
       .reg_trl_on         (reg_trl_on),
       .reg_trl_off        (reg_trl_off),
       .reg_res_window     (reg_res_window),
-      .reg_res_switch     (reg_res_switch)
+      .reg_res_switch     (reg_res_switch),
+
+      // Acquisition
+      .reg_fll_shift  (reg_fll_shift),
+      .reg_fll_enable (reg_fll_enable),
+      .reg_fll_settle (reg_fll_settle),
+      .reg_coarse_step(reg_coarse_step),
+      .reg_fine_step  (reg_fine_step),
+      .reg_side_step  (reg_side_step),
+      .reg_verify_peak(reg_verify_peak),
+      .reg_verify_res (reg_verify_res)
   );
 
   // Counter order follows the register addresses

@@ -74,7 +74,17 @@ module pcpm_reg_cfg (
     output wire [15:0] reg_trl_on,
     output wire [15:0] reg_trl_off,
     output wire [15:0] reg_res_window,
-    output wire [15:0] reg_res_switch
+    output wire [15:0] reg_res_switch,
+
+    // Acquisition
+    output wire [ 4:0] reg_fll_shift,
+    output wire        reg_fll_enable,
+    output wire [15:0] reg_fll_settle,
+    output wire [15:0] reg_coarse_step,
+    output wire [15:0] reg_fine_step,
+    output wire [15:0] reg_side_step,
+    output reg  [15:0] reg_verify_peak,
+    output reg  [15:0] reg_verify_res
 );
 
   `include "pcpm_defs.vh"
@@ -110,7 +120,12 @@ module pcpm_reg_cfg (
   localparam integer IDX_LOCK_TRL = 24;
   localparam integer IDX_RESOLVER = 25;
   localparam integer IDX_FLL_SETTLE = 26;
-  localparam integer CFG_NUM = 27;
+  localparam integer IDX_ACQ_GRID = 27;
+  localparam integer IDX_ACQ_SIDE = 28;
+  localparam integer IDX_ACQ_VERIFY0 = 29;
+  localparam integer IDX_ACQ_VERIFY1 = 30;
+  localparam integer IDX_ACQ_VERIFY2 = 31;
+  localparam integer CFG_NUM = 32;
 
   // Implemented bits of each register
   localparam [31:0] MASK_RATE = 32'h0000_037F;
@@ -122,7 +137,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_IN_DC = 32'h0000_010F;
   localparam [31:0] MASK_IN_AGC = 32'h01FF_FFFF;
   localparam [31:0] MASK_IN_IMP = 32'h01FF_FFFF;
-  localparam [31:0] MASK_SHIFT = 32'h0000_001F;
+  localparam [31:0] MASK_NCO_FLL = 32'h0000_011F;
   localparam [31:0] MASK_SHIFT_PAIR = 32'h0000_1F1F;
   localparam [31:0] MASK_LOCK_WIN = 32'h0000_0FFF;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
@@ -147,7 +162,7 @@ module pcpm_reg_cfg (
         IDX_IN_AGC:      cfg_entry = {PCPM_A_IN_AGC[11:2], MASK_IN_AGC, PCPM_R_IN_AGC};
         IDX_IN_IMP:      cfg_entry = {PCPM_A_IN_IMP[11:2], MASK_IN_IMP, PCPM_R_IN_IMP};
         IDX_IN_LOCKOUT:  cfg_entry = {PCPM_A_IN_LOCKOUT[11:2], MASK_HALF, PCPM_R_IN_LOCKOUT};
-        IDX_NCO_FLL:     cfg_entry = {PCPM_A_NCO_FLL[11:2], MASK_SHIFT, PCPM_R_NCO_FLL};
+        IDX_NCO_FLL:     cfg_entry = {PCPM_A_NCO_FLL[11:2], MASK_NCO_FLL, PCPM_R_NCO_FLL};
         IDX_PLL_ACQ:     cfg_entry = {PCPM_A_PLL_ACQ[11:2], MASK_SHIFT_PAIR, PCPM_R_PLL_ACQ};
         IDX_PLL_TRK:     cfg_entry = {PCPM_A_PLL_TRK[11:2], MASK_SHIFT_PAIR, PCPM_R_PLL_TRK};
         IDX_TIM_ACQ:     cfg_entry = {PCPM_A_TIM_ACQ[11:2], MASK_SHIFT_PAIR, PCPM_R_TIM_ACQ};
@@ -160,7 +175,12 @@ module pcpm_reg_cfg (
         IDX_LOCK_TIM:    cfg_entry = {PCPM_A_LOCK_TIM[11:2], MASK_WORD, PCPM_R_LOCK_TIM};
         IDX_LOCK_TRL:    cfg_entry = {PCPM_A_LOCK_TRL[11:2], MASK_WORD, PCPM_R_LOCK_TRL};
         IDX_RESOLVER:    cfg_entry = {PCPM_A_RESOLVER[11:2], MASK_WORD, PCPM_R_RESOLVER};
-        default:         cfg_entry = {PCPM_A_FLL_SETTLE[11:2], MASK_HALF, PCPM_R_FLL_SETTLE};
+        IDX_FLL_SETTLE:  cfg_entry = {PCPM_A_FLL_SETTLE[11:2], MASK_HALF, PCPM_R_FLL_SETTLE};
+        IDX_ACQ_GRID:    cfg_entry = {PCPM_A_ACQ_GRID[11:2], MASK_WORD, PCPM_R_ACQ_GRID};
+        IDX_ACQ_SIDE:    cfg_entry = {PCPM_A_ACQ_SIDE[11:2], MASK_HALF, PCPM_R_ACQ_SIDE};
+        IDX_ACQ_VERIFY0: cfg_entry = {PCPM_A_ACQ_VERIFY0[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY0};
+        IDX_ACQ_VERIFY1: cfg_entry = {PCPM_A_ACQ_VERIFY1[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY1};
+        default:         cfg_entry = {PCPM_A_ACQ_VERIFY2[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY2};
       endcase
     end
   endfunction
@@ -371,6 +391,11 @@ module pcpm_reg_cfg (
   wire [31:0] direct_lock_trl = reg_cfg_flat[32*IDX_LOCK_TRL+:32];
   wire [31:0] direct_resolver = reg_cfg_flat[32*IDX_RESOLVER+:32];
   wire [31:0] direct_fll_settle = reg_cfg_flat[32*IDX_FLL_SETTLE+:32];
+  wire [31:0] direct_acq_grid = reg_cfg_flat[32*IDX_ACQ_GRID+:32];
+  wire [31:0] direct_acq_side = reg_cfg_flat[32*IDX_ACQ_SIDE+:32];
+  wire [31:0] direct_acq_verify0 = reg_cfg_flat[32*IDX_ACQ_VERIFY0+:32];
+  wire [31:0] direct_acq_verify1 = reg_cfg_flat[32*IDX_ACQ_VERIFY1+:32];
+  wire [31:0] direct_acq_verify2 = reg_cfg_flat[32*IDX_ACQ_VERIFY2+:32];
 
   assign reg_dc_shift     = direct_in_dc[3:0];
   assign reg_dc_enable    = direct_in_dc[8];
@@ -409,18 +434,44 @@ module pcpm_reg_cfg (
   assign reg_res_window   = direct_resolver[15:0];
   assign reg_res_switch   = direct_resolver[31:16];
 
-  // Bits outside the fields are constant zero. NCO_FLL and FLL_SETTLE are
-  // stored for software and drive nothing.
+  // Acquisition fields
+  assign reg_fll_shift    = direct_nco_fll[4:0];
+  assign reg_fll_enable   = direct_nco_fll[8];
+  assign reg_fll_settle   = direct_fll_settle[15:0];
+  assign reg_coarse_step  = direct_acq_grid[15:0];
+  assign reg_fine_step    = direct_acq_grid[31:16];
+  assign reg_side_step    = direct_acq_side[15:0];
+
+  // Verify thresholds of the active index pair
+  always @(*) begin
+    case (reg_index_pair)
+      PCPM_IDX_5_6: begin
+        reg_verify_peak = direct_acq_verify1[15:0];
+        reg_verify_res  = direct_acq_verify1[31:16];
+      end
+      PCPM_IDX_9_10: begin
+        reg_verify_peak = direct_acq_verify2[15:0];
+        reg_verify_res  = direct_acq_verify2[31:16];
+      end
+      default: begin
+        reg_verify_peak = direct_acq_verify0[15:0];
+        reg_verify_res  = direct_acq_verify0[31:16];
+      end
+    endcase
+  end
+
+  // Bits outside the fields are constant zero
   wire reg_cfg_unused = &{1'b0, shadow_rate[31:10], shadow_rate[7], shadow_index[31:2],
                           shadow_bit_map[31:8], shadow_sync_cfg[31:28], shadow_sync_cfg[23:20],
                           shadow_sync_cfg[15:14], shadow_sync_cfg[7], shadow_frame_len[31:16],
                           shadow_frame_len[2:0], shadow_trellis[31:11], shadow_trellis[7],
                           direct_in_dc[31:9], direct_in_dc[7:4], direct_in_agc[31:25],
-                          direct_in_imp[31:25], direct_in_lockout[31:16], direct_nco_fll,
+                          direct_in_imp[31:25], direct_in_lockout[31:16], direct_nco_fll[31:9],
+                          direct_nco_fll[7:5],
                           direct_pll_acq[31:13], direct_pll_acq[7:5], direct_pll_trk[31:13],
                           direct_pll_trk[7:5], direct_tim_acq[31:13], direct_tim_acq[7:5],
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
-                          direct_fll_settle};
+                          direct_fll_settle[31:16], direct_acq_side[31:16]};
 
 endmodule
 

@@ -57,6 +57,11 @@
 #define PCPM_A_LOCK_TRL           0x0BCu
 #define PCPM_A_RESOLVER           0x0C0u
 #define PCPM_A_FLL_SETTLE         0x0C4u
+#define PCPM_A_ACQ_GRID           0x0C8u
+#define PCPM_A_ACQ_SIDE           0x0CCu
+#define PCPM_A_ACQ_VERIFY0        0x0D0u
+#define PCPM_A_ACQ_VERIFY1        0x0D4u
+#define PCPM_A_ACQ_VERIFY2        0x0D8u
 
 /* ----------------------------------------------------------------------------
  * Measurements, read only
@@ -118,6 +123,10 @@
 /* CNT_CTRL */
 #define PCPM_CNT_SNAPSHOT         0
 #define PCPM_CNT_CLEAR            1
+
+/* NCO_FLL */
+#define PCPM_FLL_SHIFT_LSB        0
+#define PCPM_FLL_ENABLE           8
 
 /* ----------------------------------------------------------------------------
  * Multi-bit fields, as shift and width
@@ -215,13 +224,13 @@
 #define PCPM_R_IN_AGC             0x01842000u
 #define PCPM_R_IN_IMP             0x01400430u
 #define PCPM_R_IN_LOCKOUT         0x00000400u
-#define PCPM_R_NCO_FLL            0x0000000Cu
+#define PCPM_R_NCO_FLL            0x0000010Cu
 #define PCPM_R_PLL_ACQ            0x00000902u
 #define PCPM_R_PLL_TRK            0x00001006u
 #define PCPM_R_TIM_ACQ            0x00000B03u
 #define PCPM_R_TIM_TRK            0x00000D05u
 #define PCPM_R_ACQ_DWELL1         0x01000180u
-#define PCPM_R_ACQ_DWELL2         0x010001F4u
+#define PCPM_R_ACQ_DWELL2         0x01000100u
 #define PCPM_R_ACQ_LOST           0x004005DCu
 #define PCPM_R_LOCK_WIN           0x00000666u
 #define PCPM_R_LOCK_CAR           0x10002000u
@@ -229,5 +238,10 @@
 #define PCPM_R_LOCK_TRL           0x10002000u
 #define PCPM_R_RESOLVER           0x40000040u
 #define PCPM_R_FLL_SETTLE         0x00000020u
+#define PCPM_R_ACQ_GRID           0x00420189u
+#define PCPM_R_ACQ_SIDE           0x00000106u
+#define PCPM_R_ACQ_VERIFY0        0x01400140u
+#define PCPM_R_ACQ_VERIFY1        0x01800200u
+#define PCPM_R_ACQ_VERIFY2        0x03000300u
 
 #endif /* PCPM_REGS_H */

@@ -90,7 +90,7 @@ class pcpm_reg_model;
     add("IN_AGC",         PCPM_A_IN_AGC,         PCPM_RW,  PCPM_R_IN_AGC,         32'h01FF_FFFF);
     add("IN_IMP",         PCPM_A_IN_IMP,         PCPM_RW,  PCPM_R_IN_IMP,         32'h01FF_FFFF);
     add("IN_LOCKOUT",     PCPM_A_IN_LOCKOUT,     PCPM_RW,  PCPM_R_IN_LOCKOUT,     32'h0000_FFFF);
-    add("NCO_FLL",        PCPM_A_NCO_FLL,        PCPM_RW,  PCPM_R_NCO_FLL,        32'h0000_001F);
+    add("NCO_FLL",        PCPM_A_NCO_FLL,        PCPM_RW,  PCPM_R_NCO_FLL,        32'h0000_011F);
     add("PLL_ACQ",        PCPM_A_PLL_ACQ,        PCPM_RW,  PCPM_R_PLL_ACQ,        32'h0000_1F1F);
     add("PLL_TRK",        PCPM_A_PLL_TRK,        PCPM_RW,  PCPM_R_PLL_TRK,        32'h0000_1F1F);
     add("TIM_ACQ",        PCPM_A_TIM_ACQ,        PCPM_RW,  PCPM_R_TIM_ACQ,        32'h0000_1F1F);
@@ -104,6 +104,13 @@ class pcpm_reg_model;
     add("LOCK_TRL",       PCPM_A_LOCK_TRL,       PCPM_RW,  PCPM_R_LOCK_TRL,       32'hFFFF_FFFF);
     add("RESOLVER",       PCPM_A_RESOLVER,       PCPM_RW,  PCPM_R_RESOLVER,       32'hFFFF_FFFF);
     add("FLL_SETTLE",     PCPM_A_FLL_SETTLE,     PCPM_RW,  PCPM_R_FLL_SETTLE,     32'h0000_FFFF);
+
+    // Acquisition settings
+    add("ACQ_GRID",       PCPM_A_ACQ_GRID,       PCPM_RW,  PCPM_R_ACQ_GRID,       32'hFFFF_FFFF);
+    add("ACQ_SIDE",       PCPM_A_ACQ_SIDE,       PCPM_RW,  PCPM_R_ACQ_SIDE,       32'h0000_FFFF);
+    add("ACQ_VERIFY0",    PCPM_A_ACQ_VERIFY0,    PCPM_RW,  PCPM_R_ACQ_VERIFY0,    32'hFFFF_FFFF);
+    add("ACQ_VERIFY1",    PCPM_A_ACQ_VERIFY1,    PCPM_RW,  PCPM_R_ACQ_VERIFY1,    32'hFFFF_FFFF);
+    add("ACQ_VERIFY2",    PCPM_A_ACQ_VERIFY2,    PCPM_RW,  PCPM_R_ACQ_VERIFY2,    32'hFFFF_FFFF);
 
     // Measurements
     add("NCO_FREQ",       PCPM_A_NCO_FREQ,       PCPM_RO,  32'h0,                 32'hFFFF_FFFF, 0, 1);

@@ -240,7 +240,7 @@ localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
 // ACQ_DWELL1: [15:0] coarse dwell per phase, [31:16] fine dwell (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0100_0180;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)
-localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_01F4;
+localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_0100;
 // ACQ_LOST: [15:0] lost timeout, [31:16] lost retry window (symbols)
 localparam [31:0] PCPM_R_ACQ_LOST        = 32'h0040_05DC;
 // LOCK_WIN: [3:0] carrier, [7:4] timing, [11:8] trellis window, log2 symbols

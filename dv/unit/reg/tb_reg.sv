@@ -34,7 +34,7 @@ module tb_reg;
   localparam logic [11:0] A_CNT_CTRL = 12'h140;
   localparam logic [11:0] A_CNT_FIRST = 12'h144;
 
-  localparam int NUM_CFG = 27;
+  localparam int NUM_CFG = 32;
   localparam int NUM_SHADOW = 9;
   localparam int NUM_CNT = 8;
   localparam int NUM_IRQ = 8;
@@ -68,7 +68,12 @@ module tb_reg;
       12'h0B8,
       12'h0BC,
       12'h0C0,
-      12'h0C4
+      12'h0C4,
+      12'h0C8,
+      12'h0CC,
+      12'h0D0,
+      12'h0D4,
+      12'h0D8
   };
   localparam logic [31:0] CFG_MASK[NUM_CFG] = '{
       32'h0000_037F,
@@ -84,7 +89,7 @@ module tb_reg;
       32'h01FF_FFFF,
       32'h01FF_FFFF,
       32'h0000_FFFF,
-      32'h0000_001F,
+      32'h0000_011F,
       32'h0000_1F1F,
       32'h0000_1F1F,
       32'h0000_1F1F,
@@ -97,7 +102,12 @@ module tb_reg;
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
   };
   localparam logic [31:0] CFG_RESET[NUM_CFG] = '{
       32'h0000_0001,
@@ -113,20 +123,25 @@ module tb_reg;
       32'h0184_2000,
       32'h0140_0430,
       32'h0000_0400,
-      32'h0000_000C,
+      32'h0000_010C,
       32'h0000_0902,
       32'h0000_1006,
       32'h0000_0B03,
       32'h0000_0D05,
       32'h0100_0180,
-      32'h0100_01F4,
+      32'h0100_0100,
       32'h0040_05DC,
       32'h0000_0666,
       32'h1000_2000,
       32'h4000_3000,
       32'h1000_2000,
       32'h4000_0040,
-      32'h0000_0020
+      32'h0000_0020,
+      32'h0042_0189,
+      32'h0000_0106,
+      32'h0140_0140,
+      32'h0180_0200,
+      32'h0300_0300
   };
 
   // ==========================================================================
@@ -1039,7 +1054,7 @@ module tb_reg;
         12'h03C,
         12'h064,
         12'h07C,
-        12'h0C8,
+        12'h0DC,
         12'h0FC,
         12'h114,
         12'h13C,
