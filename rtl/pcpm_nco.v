@@ -19,6 +19,11 @@ module pcpm_nco (
     input  wire        sync_loop_clear,
     input  wire        sync_freq_load,
     input  wire [31:0] sync_freq_word,
+    input  wire [ 4:0] reg_fll_shift,
+    input  wire        reg_fll_enable,
+    input  wire        sync_fll_en,
+    input  wire        srch_inc_valid,
+    input  wire [19:0] srch_fll_inc,
     input  wire        rsmp_valid,
     input  wire [15:0] rsmp_i,
     input  wire [15:0] rsmp_q,
@@ -48,8 +53,8 @@ module pcpm_nco (
   localparam integer LOOP_SHIFT = 14;
   localparam signed [15:0] ERR_MAX = 16'sd32767;
   localparam signed [15:0] ERR_MIN = -16'sd32767;
-  localparam signed [33:0] FREQ_MAX = 34'sh0_7FFF_FFFF;
-  localparam signed [33:0] FREQ_MIN = -34'sh0_8000_0000;
+  localparam signed [34:0] FREQ_MAX = 35'sh0_7FFF_FFFF;
+  localparam signed [34:0] FREQ_MIN = -35'sh0_8000_0000;
 
   wire              nco_clear = sync_loop_clear | reg_commit_acq;
 
@@ -330,14 +335,49 @@ module pcpm_nco (
   end
 
   // ==========================================================================
+  // FLL gain
+  // ==========================================================================
+  reg                nco_fll_valid_s0;
+  reg signed  [19:0] nco_fll_err_s0;
+  reg                nco_fll_valid_s1;
+  reg signed  [33:0] nco_fll_inc_s1;
+
+  wire signed [33:0] nco_fll_wide_s0 = {{14{nco_fll_err_s0[19]}}, nco_fll_err_s0} <<< LOOP_SHIFT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_fll_valid_s0 <= 1'b0;
+      nco_fll_err_s0   <= 20'sd0;
+      nco_fll_valid_s1 <= 1'b0;
+      nco_fll_inc_s1   <= 34'sd0;
+    end else if (nco_clear) begin
+      nco_fll_valid_s0 <= 1'b0;
+      nco_fll_err_s0   <= 20'sd0;
+      nco_fll_valid_s1 <= 1'b0;
+      nco_fll_inc_s1   <= 34'sd0;
+    end else begin
+      nco_fll_valid_s0 <= srch_inc_valid;
+      if (srch_inc_valid) nco_fll_err_s0 <= srch_fll_inc;
+      nco_fll_valid_s1 <= nco_fll_valid_s0;
+      nco_fll_inc_s1   <= nco_fll_wide_s0 >>> reg_fll_shift;
+    end
+  end
+
+  // ==========================================================================
   // Frequency integrator
   // ==========================================================================
-  // A load from the search replaces the word and drops a PLL increment of
-  // the same clock.
+  // A load from the controller replaces the word and drops the increments
+  // of the same clock. The FLL is not held by sync_freq_hold, so it follows
+  // the carrier in the windows of LOST.
   reg nco_inc_valid_s2;
   reg signed [32:0] nco_inc_s2;
-  wire signed [33:0] nco_freq_sum_s2 = {nco_freq_int[31], nco_freq_int[31], nco_freq_int}
-                                     + {nco_inc_s2[32], nco_inc_s2};
+
+  wire nco_pll_add = nco_inc_valid_s2 & ~sync_freq_hold;
+  wire nco_fll_add = nco_fll_valid_s1 & sync_fll_en & reg_fll_enable;
+  wire signed [34:0] nco_pll_term = nco_pll_add ? {{2{nco_inc_s2[32]}}, nco_inc_s2} : 35'sd0;
+  wire signed [34:0] nco_fll_term = nco_fll_add ? {nco_fll_inc_s1[33], nco_fll_inc_s1} : 35'sd0;
+  wire signed [34:0] nco_freq_sum_s2 = {{3{nco_freq_int[31]}}, nco_freq_int} + nco_pll_term
+                                     + nco_fll_term;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,7 +393,7 @@ module pcpm_nco (
       nco_inc_s2       <= {nco_pll_inc_s1[31], nco_pll_inc_s1};
       if (sync_freq_load) begin
         nco_freq_int <= sync_freq_word;
-      end else if (nco_inc_valid_s2 && !sync_freq_hold) begin
+      end else if (nco_pll_add || nco_fll_add) begin
         if (nco_freq_sum_s2 > FREQ_MAX) nco_freq_int <= 32'h7FFF_FFFF;
         else if (nco_freq_sum_s2 < FREQ_MIN) nco_freq_int <= 32'h8000_0000;
         else nco_freq_int <= nco_freq_sum_s2[31:0];

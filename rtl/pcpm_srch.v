@@ -27,7 +27,8 @@ module pcpm_srch (
     output reg  [  35:0] srch_contrast,
     output reg           srch_inc_valid,
     output reg  [  19:0] srch_peak_inc,
-    output reg  [  19:0] srch_res_inc
+    output reg  [  19:0] srch_res_inc,
+    output reg  [  19:0] srch_fll_inc
 );
 
   `include "pcpm_defs.vh"
@@ -466,6 +467,7 @@ module pcpm_srch (
   reg [GW-1:0] srch_g_low_r;
   reg [GW-1:0] srch_g_mid_r;
   reg [GW-1:0] srch_part_r;
+  reg [GW-1:0] srch_side_r;
 
   always @(posedge clk) begin
     if (grow_valid) begin
@@ -475,7 +477,10 @@ module pcpm_srch (
           srch_g_mid_r <= grow;
           srch_part_r  <= {grow[GW-2:0], 1'b0} - srch_g_low_r;
         end
-        2'd2: srch_part_r <= srch_part_r - grow;
+        2'd2: begin
+          srch_part_r <= srch_part_r - grow;
+          srch_side_r <= grow - srch_g_low_r;
+        end
         default: ;
       endcase
     end
@@ -486,11 +491,13 @@ module pcpm_srch (
       srch_inc_valid <= 1'b0;
       srch_peak_inc  <= {GW{1'b0}};
       srch_res_inc   <= {GW{1'b0}};
+      srch_fll_inc   <= {GW{1'b0}};
     end else begin
       srch_inc_valid <= grow_valid & verify & (grow_trellis == 4'd3) & ~sync_srch_start;
       if (grow_valid && verify && grow_trellis == 4'd3) begin
         srch_peak_inc <= srch_part_r;
         srch_res_inc  <= srch_g_mid_r - grow;
+        srch_fll_inc  <= srch_side_r;
       end
     end
   end

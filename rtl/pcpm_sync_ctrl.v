@@ -17,11 +17,19 @@ module pcpm_sync_ctrl (
     input  wire [15:0] reg_lost_timeout,
     input  wire [15:0] reg_lost_win,
     input  wire [15:0] reg_res_switch,
+    input  wire [15:0] reg_verify_peak,
+    input  wire [15:0] reg_verify_res,
+    input  wire [15:0] reg_fll_settle,
     input  wire        ssp_srch_valid,
     input  wire        srch_done,
     input  wire [ 3:0] srch_index,
     input  wire        srch_hyp,
     input  wire [35:0] srch_contrast,
+    input  wire        srch_inc_valid,
+    input  wire [19:0] srch_peak_inc,
+    input  wire [19:0] srch_res_inc,
+    input  wire [31:0] nco_freq,
+    input  wire [25:0] ctrl_tim_int,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
     input  wire [23:0] vit_res_margin,
@@ -38,6 +46,7 @@ module pcpm_sync_ctrl (
     output reg         sync_srch_start,
     output reg         sync_freq_load,
     output reg  [31:0] sync_freq_word,
+    output reg         sync_fll_en,
     output reg         sync_slip,
     output reg         sync_hyp_sel,
     output reg         sync_out_en,
@@ -46,6 +55,9 @@ module pcpm_sync_ctrl (
     output reg         sync_ev_lost,
     output reg         ctrl_res_ok,
     output reg         ctrl_det_clear,
+    output reg         ctrl_tim_clear,
+    output reg         ctrl_tim_load,
+    output reg  [25:0] ctrl_tim_load_value,
     output reg         ctrl_tim_run
 );
 
@@ -61,9 +73,12 @@ module pcpm_sync_ctrl (
   localparam [1:0] GRID_OFF = 2'd0;
   localparam [1:0] GRID_COARSE = 2'd1;
   localparam [1:0] GRID_FINE = 2'd2;
+  localparam [1:0] GRID_VERIFY = 2'd3;
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
+  localparam integer SUM_W = 36;
+  localparam integer HISTORY_W = 6;
 
   // ==========================================================================
   // Resolver report
@@ -71,10 +86,8 @@ module pcpm_sync_ctrl (
   reg                ctrl_res_valid_s0;
   reg                ctrl_res_against_s0;
   reg signed  [24:0] ctrl_res_lead_s0;
-  reg signed  [24:0] ctrl_res_ahead_s0;
   reg                ctrl_res_valid_s1;
   reg                ctrl_res_strong_s1;
-  reg                ctrl_res_firm_s1;
 
   wire signed [24:0] ctrl_margin_ext = {vit_res_margin[23], vit_res_margin};
   wire signed [24:0] ctrl_switch_ext = {9'd0, reg_res_switch};
@@ -84,22 +97,17 @@ module pcpm_sync_ctrl (
       ctrl_res_valid_s0   <= 1'b0;
       ctrl_res_against_s0 <= 1'b0;
       ctrl_res_lead_s0    <= 25'sd0;
-      ctrl_res_ahead_s0   <= 25'sd0;
       ctrl_res_valid_s1   <= 1'b0;
       ctrl_res_strong_s1  <= 1'b0;
-      ctrl_res_firm_s1    <= 1'b0;
     end else begin
       ctrl_res_valid_s0   <= vit_res_valid;
       ctrl_res_against_s0 <= vit_res_winner != sync_hyp_sel;
       ctrl_res_lead_s0    <= sync_hyp_sel ? 25'sd0 - ctrl_margin_ext : ctrl_margin_ext;
-      ctrl_res_ahead_s0   <= sync_hyp_sel ? ctrl_margin_ext : 25'sd0 - ctrl_margin_ext;
       ctrl_res_valid_s1   <= ctrl_res_valid_s0;
       ctrl_res_strong_s1  <= ctrl_res_against_s0 & (ctrl_res_lead_s0 >= ctrl_switch_ext);
-      ctrl_res_firm_s1    <= ~ctrl_res_against_s0 & (ctrl_res_ahead_s0 >= ctrl_switch_ext);
     end
   end
 
-  wire                     ctrl_res_bad = ctrl_res_valid_s1 & ~ctrl_res_firm_s1;
   wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1;
 
   // ==========================================================================
@@ -132,10 +140,7 @@ module pcpm_sync_ctrl (
   // ==========================================================================
   // Lock flags
   // ==========================================================================
-  wire       [        2:0] ctrl_flags = {ctrl_trl_lock, ctrl_tim_lock, ctrl_car_lock};
-  reg        [        2:0] ctrl_flags_prev;
-  wire                     ctrl_flags_all = &ctrl_flags;
-  wire                     ctrl_flags_fall = |(ctrl_flags_prev & ~ctrl_flags);
+  wire                     ctrl_flags_all = ctrl_trl_lock & ctrl_tim_lock & ctrl_car_lock;
 
   // ==========================================================================
   // Registers
@@ -145,7 +150,7 @@ module pcpm_sync_ctrl (
   reg        [       15:0] ctrl_count;
   reg        [       15:0] ctrl_lost_count;
   reg                      ctrl_lost_verify;
-  reg                      ctrl_verify_ok;
+  reg                      ctrl_fll_on;
   reg        [        1:0] ctrl_srch_mode;
   reg        [        1:0] ctrl_srch_index;
   reg                      ctrl_pick_step;
@@ -176,9 +181,10 @@ module pcpm_sync_ctrl (
   wire ctrl_dwell_end = ctrl_tick & (ctrl_count_inc >= ctrl_dwell);
   wire ctrl_lost_end = ctrl_tick & (ctrl_lost_inc >= reg_lost_timeout);
 
-  // Verify outcome
-  wire ctrl_verify_keep = ctrl_verify_ok & ~ctrl_flags_fall & ~ctrl_res_bad;
-  wire ctrl_verify_pass = ctrl_verify_keep & ctrl_flags_all;
+  // Verify outcome, from the window sums below
+  reg signed [SUM_W-1:0] ctrl_peak_sum;
+  reg signed [SUM_W-1:0] ctrl_res_sum;
+  wire ctrl_verify_pass = ~ctrl_peak_sum[SUM_W-1] & ~ctrl_res_sum[SUM_W-1] & ctrl_flags_all;
 
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
@@ -209,7 +215,7 @@ module pcpm_sync_ctrl (
           if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_VERIFY;
         end
         PCPM_ACQ_VERIFY: begin
-          if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_PLL;
+          if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
           else if (ctrl_dwell_end && ctrl_verify_pass) ctrl_state_next = PCPM_ACQ_TRACK;
           else if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_SEARCH;
         end
@@ -233,6 +239,12 @@ module pcpm_sync_ctrl (
   wire ctrl_enter_idle = (ctrl_state_next == PCPM_ACQ_IDLE) & (ctrl_state != PCPM_ACQ_IDLE);
   wire ctrl_change = (ctrl_state_next != ctrl_state) | ctrl_enter_search;
 
+  // A switch in PLL or VERIFY restarts the verify grid, and in VERIFY also
+  // the window
+  wire ctrl_hyp_switch = ctrl_res_switch & ~ctrl_change
+                       & ((ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY));
+  wire ctrl_window_restart = ctrl_hyp_switch & (ctrl_state == PCPM_ACQ_VERIFY);
+
   // ==========================================================================
   // Sequencing
   // ==========================================================================
@@ -242,6 +254,7 @@ module pcpm_sync_ctrl (
       ctrl_count       <= 16'd0;
       ctrl_lost_count  <= 16'd0;
       ctrl_lost_verify <= 1'b0;
+      ctrl_fll_on      <= 1'b0;
       ctrl_srch_mode   <= SRCH_DWELL;
       ctrl_srch_index  <= 2'd0;
       ctrl_pick_step   <= 1'b0;
@@ -250,12 +263,15 @@ module pcpm_sync_ctrl (
     end else begin
       ctrl_state <= ctrl_state_next;
       if (ctrl_change) begin
+        ctrl_fll_on      <= 1'b0;
         ctrl_count       <= 16'd0;
         ctrl_lost_count  <= 16'd0;
         ctrl_lost_verify <= 1'b0;
         ctrl_srch_mode   <= SRCH_DWELL;
         ctrl_srch_index  <= 2'd0;
         ctrl_pick_step   <= 1'b0;
+      end else if (ctrl_window_restart) begin
+        ctrl_count <= 16'd0;
       end else begin
         case (ctrl_state)
 
@@ -310,6 +326,14 @@ module pcpm_sync_ctrl (
             end
           end
 
+          // FLL settle time
+          PCPM_ACQ_PLL: begin
+            if (ctrl_tick) begin
+              ctrl_count <= ctrl_count_inc;
+              if (ctrl_count_inc >= reg_fll_settle) ctrl_fll_on <= 1'b1;
+            end
+          end
+
           default: begin
             if (ctrl_tick) ctrl_count <= ctrl_count_inc;
           end
@@ -352,27 +376,57 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
-  // Verify bookkeeping
+  // Verify window sums
   // ==========================================================================
+  // Each increment less its threshold is summed, so a sum of zero or more is
+  // a window mean at or above the threshold
   wire ctrl_verify_start = (ctrl_change & (ctrl_state_next == PCPM_ACQ_VERIFY))
+                         | ctrl_window_restart
                          | (~ctrl_change & (ctrl_state == PCPM_ACQ_LOST)
                             & ctrl_dwell_end & ~ctrl_lost_verify);
 
-  wire ctrl_hyp_switch = (ctrl_state == PCPM_ACQ_VERIFY && ctrl_state_next == PCPM_ACQ_PLL)
-                       | (ctrl_state == PCPM_ACQ_PLL && ctrl_state_next == PCPM_ACQ_PLL
-                          && ctrl_res_switch && !ctrl_restart);
+  reg ctrl_inc_valid_s0;
+  reg signed [20:0] ctrl_peak_inc_s0;
+  reg signed [20:0] ctrl_res_inc_s0;
+
+  wire signed [20:0] ctrl_peak_ext = {srch_peak_inc[19], srch_peak_inc};
+  wire signed [20:0] ctrl_res_ext = {srch_res_inc[19], srch_res_inc};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_verify_ok  <= 1'b0;
-      ctrl_flags_prev <= 3'd0;
-      ctrl_res_ok     <= 1'b1;
-      sync_hyp_sel    <= 1'b0;
+      ctrl_inc_valid_s0 <= 1'b0;
+      ctrl_peak_inc_s0  <= 21'sd0;
+      ctrl_res_inc_s0   <= 21'sd0;
     end else begin
-      ctrl_flags_prev <= ctrl_flags;
-      if (ctrl_verify_start) ctrl_verify_ok <= 1'b1;
-      else ctrl_verify_ok <= ctrl_verify_keep;
+      ctrl_inc_valid_s0 <= srch_inc_valid;
+      if (srch_inc_valid) begin
+        ctrl_peak_inc_s0 <= ctrl_peak_ext - $signed({5'd0, reg_verify_peak});
+        ctrl_res_inc_s0  <= ctrl_res_ext - $signed({5'd0, reg_verify_res});
+      end
+    end
+  end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_peak_sum <= {SUM_W{1'b0}};
+      ctrl_res_sum  <= {SUM_W{1'b0}};
+    end else if (ctrl_verify_start) begin
+      ctrl_peak_sum <= {SUM_W{1'b0}};
+      ctrl_res_sum  <= {SUM_W{1'b0}};
+    end else if (ctrl_inc_valid_s0) begin
+      ctrl_peak_sum <= ctrl_peak_sum + {{(SUM_W - 21) {ctrl_peak_inc_s0[20]}}, ctrl_peak_inc_s0};
+      ctrl_res_sum  <= ctrl_res_sum + {{(SUM_W - 21) {ctrl_res_inc_s0[20]}}, ctrl_res_inc_s0};
+    end
+  end
+
+  // ==========================================================================
+  // Hypothesis and resolver flag
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_res_ok  <= 1'b1;
+      sync_hyp_sel <= 1'b0;
+    end else begin
       // A dwell other than the last is followed by four more slips, one whole
       // symbol, which swaps the parity of every later symbol. The hypothesis
       // found in it is therefore inverted.
@@ -393,17 +447,68 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
+  // Loop history for LOST
+  // ==========================================================================
+  // Three copies 64 ticks apart, so the oldest predates a loss that the lock
+  // detectors flag within two windows
+  reg [HISTORY_W-1:0] ctrl_hist_count;
+  reg [25:0] ctrl_tim_hist0;
+  reg [25:0] ctrl_tim_hist1;
+  reg [25:0] ctrl_tim_hist2;
+  reg [31:0] ctrl_freq_hist0;
+  reg [31:0] ctrl_freq_hist1;
+  reg [31:0] ctrl_freq_hist2;
+
+  wire ctrl_enter_track = ctrl_change & (ctrl_state_next == PCPM_ACQ_TRACK);
+  wire ctrl_hist_shift = ~ctrl_change & (ctrl_state == PCPM_ACQ_TRACK) & ctrl_tick
+                       & (&ctrl_hist_count);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_hist_count <= {HISTORY_W{1'b0}};
+      ctrl_tim_hist0  <= 26'd0;
+      ctrl_tim_hist1  <= 26'd0;
+      ctrl_tim_hist2  <= 26'd0;
+      ctrl_freq_hist0 <= 32'd0;
+      ctrl_freq_hist1 <= 32'd0;
+      ctrl_freq_hist2 <= 32'd0;
+    end else if (ctrl_enter_track) begin
+      ctrl_hist_count <= {HISTORY_W{1'b0}};
+      ctrl_tim_hist0  <= ctrl_tim_int;
+      ctrl_tim_hist1  <= ctrl_tim_int;
+      ctrl_tim_hist2  <= ctrl_tim_int;
+      ctrl_freq_hist0 <= nco_freq;
+      ctrl_freq_hist1 <= nco_freq;
+      ctrl_freq_hist2 <= nco_freq;
+    end else if (ctrl_state == PCPM_ACQ_TRACK && ctrl_tick) begin
+      ctrl_hist_count <= ctrl_hist_count + 1'b1;
+      if (ctrl_hist_shift) begin
+        ctrl_tim_hist0  <= ctrl_tim_int;
+        ctrl_tim_hist1  <= ctrl_tim_hist0;
+        ctrl_tim_hist2  <= ctrl_tim_hist1;
+        ctrl_freq_hist0 <= nco_freq;
+        ctrl_freq_hist1 <= ctrl_freq_hist0;
+        ctrl_freq_hist2 <= ctrl_freq_hist1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   wire ctrl_next_idle = ctrl_state_next == PCPM_ACQ_IDLE;
-  wire ctrl_next_search = ctrl_state_next == PCPM_ACQ_SEARCH;
   wire ctrl_enter_fine = (ctrl_state_next == PCPM_ACQ_FINE) & (ctrl_state != PCPM_ACQ_FINE);
   wire ctrl_leave_fine = (ctrl_state == PCPM_ACQ_FINE) & (ctrl_state_next == PCPM_ACQ_PLL);
   wire ctrl_next_dwell = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
                        & (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step
                        & (ctrl_srch_index != LAST_DWELL);
-  wire ctrl_search_stop = ctrl_change & ~ctrl_next_search & (ctrl_state_next != PCPM_ACQ_FINE);
+  wire ctrl_search_stop = ctrl_enter_idle;
+  wire ctrl_enter_lost = ctrl_change & (ctrl_state_next == PCPM_ACQ_LOST)
+                       & (ctrl_state == PCPM_ACQ_TRACK);
   wire ctrl_next_pll = ctrl_state_next == PCPM_ACQ_PLL;
+  wire ctrl_next_pll_keep = ctrl_next_pll & (ctrl_state == PCPM_ACQ_PLL) & ~ctrl_change;
+  wire ctrl_next_fine = ctrl_state_next == PCPM_ACQ_FINE;
+  wire ctrl_fll_pll = ctrl_next_pll_keep & (ctrl_fll_on | (ctrl_tick & (ctrl_count_inc >= reg_fll_settle)));
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
@@ -418,44 +523,59 @@ module pcpm_sync_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_state      <= PCPM_ACQ_IDLE;
-      sync_dc_freeze  <= 1'b0;
-      sync_pll_en     <= 1'b0;
-      sync_gear       <= 1'b0;
-      sync_freq_hold  <= 1'b0;
-      sync_loop_clear <= 1'b0;
-      sync_srch_mode  <= GRID_OFF;
-      sync_srch_start <= 1'b0;
-      sync_freq_load  <= 1'b0;
-      sync_freq_word  <= 32'd0;
-      sync_slip       <= 1'b0;
-      sync_out_en     <= 1'b0;
-      sync_lost       <= 1'b0;
-      sync_ev_lock    <= 1'b0;
-      sync_ev_lost    <= 1'b0;
-      ctrl_det_clear  <= 1'b1;
-      ctrl_tim_run    <= 1'b0;
+      sync_state          <= PCPM_ACQ_IDLE;
+      sync_dc_freeze      <= 1'b0;
+      sync_pll_en         <= 1'b0;
+      sync_gear           <= 1'b0;
+      sync_freq_hold      <= 1'b0;
+      sync_loop_clear     <= 1'b0;
+      sync_srch_mode      <= GRID_OFF;
+      sync_srch_start     <= 1'b0;
+      sync_freq_load      <= 1'b0;
+      sync_freq_word      <= 32'd0;
+      sync_fll_en         <= 1'b0;
+      sync_slip           <= 1'b0;
+      sync_out_en         <= 1'b0;
+      sync_lost           <= 1'b0;
+      sync_ev_lock        <= 1'b0;
+      sync_ev_lost        <= 1'b0;
+      ctrl_det_clear      <= 1'b1;
+      ctrl_tim_clear      <= 1'b1;
+      ctrl_tim_load       <= 1'b0;
+      ctrl_tim_load_value <= 26'd0;
+      ctrl_tim_run        <= 1'b0;
     end else begin
-      sync_state      <= ctrl_state_next;
-      sync_dc_freeze  <= ctrl_next_loops;
-      sync_pll_en     <= ctrl_next_loops;
-      sync_gear       <= ctrl_next_track;
-      sync_freq_hold  <= ctrl_next_lost;
+      sync_state <= ctrl_state_next;
+      sync_dc_freeze <= ctrl_next_loops;
+      sync_pll_en <= ctrl_next_loops;
+      sync_gear <= ctrl_next_track;
+      sync_freq_hold <= ctrl_next_lost;
       sync_loop_clear <= ctrl_enter_idle | ctrl_enter_search;
-      sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop;
+      sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop
+                       | ctrl_leave_fine | ctrl_hyp_switch;
       if (ctrl_enter_search || ctrl_next_dwell) sync_srch_mode <= GRID_COARSE;
       else if (ctrl_enter_fine) sync_srch_mode <= GRID_FINE;
       else if (ctrl_search_stop) sync_srch_mode <= GRID_OFF;
-      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine;
+      else if (ctrl_leave_fine || ctrl_hyp_switch) sync_srch_mode <= GRID_VERIFY;
+      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_lost;
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
-      sync_slip      <= ctrl_slip_gap | ctrl_slip_align;
-      sync_out_en    <= ctrl_next_track;
-      sync_lost      <= ctrl_next_lost;
-      sync_ev_lock   <= ctrl_next_track & (ctrl_state != PCPM_ACQ_TRACK);
-      sync_ev_lost   <= ctrl_next_lost & (ctrl_state != PCPM_ACQ_LOST);
+      else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist2;
+      sync_fll_en <= ctrl_fll_pll | ctrl_next_verify | ctrl_next_lost;
+      sync_slip <= ctrl_slip_gap | ctrl_slip_align;
+      sync_out_en <= ctrl_next_track;
+      sync_lost <= ctrl_next_lost;
+      sync_ev_lock <= ctrl_next_track & (ctrl_state != PCPM_ACQ_TRACK);
+      sync_ev_lost <= ctrl_next_lost & (ctrl_state != PCPM_ACQ_LOST);
       ctrl_det_clear <= ctrl_next_idle | ctrl_enter_search;
-      ctrl_tim_run   <= ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
+      // A failed verify may leave the timing integrator walked by a wrong
+      // lock, so only a LOST timeout, whose integrator came from TRACK,
+      // keeps it for the next search
+      ctrl_tim_clear <= ctrl_next_idle
+                      | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
+      ctrl_tim_load <= ctrl_enter_lost;
+      if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist2;
+      ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
     end
   end
 

@@ -8,6 +8,9 @@ module pcpm_sync_tloop (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        tloop_clear,
+    input  wire        tloop_meas_clear,
+    input  wire        tloop_load,
+    input  wire [25:0] tloop_load_value,
     input  wire        tloop_run,
     input  wire        sync_gear,
     input  wire [ 4:0] reg_tim_kp_acq,
@@ -31,7 +34,7 @@ module pcpm_sync_tloop (
   localparam signed [32:0] SUM_MAX = 33'sd33554431;
   localparam signed [32:0] SUM_MIN = -33'sd33554432;
 
-  wire               tloop_keep = tloop_run & ~tloop_clear;
+  wire               tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
 
   // ==========================================================================
   // Early-late difference
@@ -54,7 +57,7 @@ module pcpm_sync_tloop (
       tloop_ki_s0    <= 5'd0;
     end else begin
       tloop_valid_s0 <= ssp_dec_valid & tloop_keep;
-      tloop_meas_s0  <= ssp_dec_valid & ~tloop_clear;
+      tloop_meas_s0  <= ssp_dec_valid & ~tloop_meas_clear;
       if (ssp_dec_valid) begin
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
         tloop_kp_s0   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
@@ -81,7 +84,7 @@ module pcpm_sync_tloop (
       tloop_err_abs   <= 20'd0;
     end else begin
       tloop_valid_s1  <= tloop_valid_s0 & tloop_keep;
-      tloop_err_valid <= tloop_meas_s0 & ~tloop_clear;
+      tloop_err_valid <= tloop_meas_s0 & ~tloop_meas_clear;
       tloop_kp_s1     <= tloop_kp_s0;
       tloop_ki_s1     <= tloop_ki_s0;
       if (tloop_diff_s0 > ERR_MAX) tloop_err_s1 <= ERR_MAX[15:0];
@@ -146,6 +149,9 @@ module pcpm_sync_tloop (
       tloop_prop <= 32'sd0;
     end else if (tloop_clear) begin
       tloop_int  <= 26'sd0;
+      tloop_prop <= 32'sd0;
+    end else if (tloop_load) begin
+      tloop_int  <= tloop_load_value;
       tloop_prop <= 32'sd0;
     end else if (!tloop_run) begin
       tloop_prop <= 32'sd0;

@@ -123,6 +123,16 @@ module pcpm_top #(
   wire [15:0]                reg_res_window;
   wire [15:0]                reg_res_switch;
 
+  // Acquisition registers
+  wire [4:0]                 reg_fll_shift;
+  wire                       reg_fll_enable;
+  wire [15:0]                reg_fll_settle;
+  wire [15:0]                reg_coarse_step;
+  wire [15:0]                reg_fine_step;
+  wire [15:0]                reg_side_step;
+  wire [15:0]                reg_verify_peak;
+  wire [15:0]                reg_verify_res;
+
   // ==========================================================================
   // Unit outputs
   // ==========================================================================
@@ -197,12 +207,10 @@ module pcpm_top #(
   wire [3:0]                 srch_index;
   wire                       srch_hyp;
   wire [PCPM_SCORE_W-1:0]    srch_contrast;
-  // Verify increments are not used by the controller yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                       srch_inc_valid;
   wire [PCPM_METRIC_W-1:0]   srch_peak_inc;
   wire [PCPM_METRIC_W-1:0]   srch_res_inc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PCPM_METRIC_W-1:0]   srch_fll_inc;
 
   // pcpm_vit
   wire [PCPM_NUM_STATES*PCPM_PHASE_W-1:0] vit_surv_phase_a;
@@ -234,6 +242,7 @@ module pcpm_top #(
   wire                       sync_srch_start;
   wire                       sync_freq_load;
   wire [PCPM_NCO_W-1:0]      sync_freq_word;
+  wire                       sync_fll_en;
   wire [PCPM_TCORR_W-1:0]    sync_timing_corr;
   wire [31:0]                sync_timing_int;
   wire                       sync_slip;
@@ -333,6 +342,11 @@ module pcpm_top #(
       .sync_loop_clear (sync_loop_clear),
       .sync_freq_load  (sync_freq_load),
       .sync_freq_word  (sync_freq_word),
+      .reg_fll_shift   (reg_fll_shift),
+      .reg_fll_enable  (reg_fll_enable),
+      .sync_fll_en     (sync_fll_en),
+      .srch_inc_valid  (srch_inc_valid),
+      .srch_fll_inc    (srch_fll_inc),
       .rsmp_valid      (rsmp_valid),
       .rsmp_i          (rsmp_i),
       .rsmp_q          (rsmp_q),
@@ -442,9 +456,9 @@ module pcpm_top #(
       .reg_index_pair   (reg_index_pair),
       .reg_search_dwell (reg_search_dwell),
       .reg_fine_dwell   (reg_fine_dwell),
-      .reg_coarse_step  (PCPM_COARSE_STEP),
-      .reg_fine_step    (PCPM_FINE_STEP),
-      .reg_side_step    (PCPM_SIDE_STEP),
+      .reg_coarse_step  (reg_coarse_step),
+      .reg_fine_step    (reg_fine_step),
+      .reg_side_step    (reg_side_step),
       .sync_srch_mode   (sync_srch_mode),
       .sync_srch_start  (sync_srch_start),
       .sync_hyp_sel     (sync_hyp_sel),
@@ -459,7 +473,8 @@ module pcpm_top #(
       .srch_contrast    (srch_contrast),
       .srch_inc_valid   (srch_inc_valid),
       .srch_peak_inc    (srch_peak_inc),
-      .srch_res_inc     (srch_res_inc)
+      .srch_res_inc     (srch_res_inc),
+      .srch_fll_inc     (srch_fll_inc)
   );
 
   // ==========================================================================
@@ -511,8 +526,8 @@ module pcpm_top #(
       .reg_tim_ki_acq    (reg_tim_ki_acq),
       .reg_tim_kp_trk    (reg_tim_kp_trk),
       .reg_tim_ki_trk    (reg_tim_ki_trk),
-      .reg_coarse_step   (PCPM_COARSE_STEP),
-      .reg_fine_step     (PCPM_FINE_STEP),
+      .reg_coarse_step   (reg_coarse_step),
+      .reg_fine_step     (reg_fine_step),
       .reg_pll_dwell     (reg_pll_dwell),
       .reg_verify_win    (reg_verify_win),
       .reg_lost_timeout  (reg_lost_timeout),
@@ -527,6 +542,9 @@ module pcpm_top #(
       .reg_trl_on        (reg_trl_on),
       .reg_trl_off       (reg_trl_off),
       .reg_res_switch    (reg_res_switch),
+      .reg_verify_peak   (reg_verify_peak),
+      .reg_verify_res    (reg_verify_res),
+      .reg_fll_settle    (reg_fll_settle),
       .ssp_dec_valid     (ssp_dec_valid),
       .ssp_yon_re        (ssp_yon_re),
       .ssp_yon_im        (ssp_yon_im),
@@ -539,6 +557,10 @@ module pcpm_top #(
       .srch_index        (srch_index),
       .srch_hyp          (srch_hyp),
       .srch_contrast     (srch_contrast),
+      .srch_inc_valid    (srch_inc_valid),
+      .srch_peak_inc     (srch_peak_inc),
+      .srch_res_inc      (srch_res_inc),
+      .nco_freq          (nco_freq),
       .vit_res_valid     (vit_res_valid),
       .vit_res_winner    (vit_res_winner),
       .vit_res_margin    (vit_res_margin),
@@ -554,6 +576,7 @@ module pcpm_top #(
       .sync_srch_start   (sync_srch_start),
       .sync_freq_load    (sync_freq_load),
       .sync_freq_word    (sync_freq_word),
+      .sync_fll_en       (sync_fll_en),
       .sync_timing_corr  (sync_timing_corr),
       .sync_timing_int   (sync_timing_int),
       .sync_slip         (sync_slip),
@@ -678,6 +701,17 @@ module pcpm_top #(
       .reg_trl_off        (reg_trl_off),
       .reg_res_window     (reg_res_window),
       .reg_res_switch     (reg_res_switch),
+
+      // Acquisition
+      .reg_fll_shift      (reg_fll_shift),
+      .reg_fll_enable     (reg_fll_enable),
+      .reg_fll_settle     (reg_fll_settle),
+      .reg_coarse_step    (reg_coarse_step),
+      .reg_fine_step      (reg_fine_step),
+      .reg_side_step      (reg_side_step),
+      .reg_verify_peak    (reg_verify_peak),
+      .reg_verify_res     (reg_verify_res),
+
       .rsmp_sym_start     (rsmp_sym_start),
       .sync_state         (sync_state),
       .sync_carrier_lock  (sync_carrier_lock),

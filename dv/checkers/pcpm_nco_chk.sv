@@ -10,8 +10,10 @@ module pcpm_nco_chk (
     input logic               sync_freq_load,
     input logic               rsmp_valid,
     input logic               nco_valid,
-    input logic               nco_inc_valid_s2,
-    input logic signed [32:0] nco_inc_s2,
+    input logic               nco_pll_add,
+    input logic               nco_fll_add,
+    input logic signed [34:0] nco_pll_term,
+    input logic signed [34:0] nco_fll_term,
     input logic signed [31:0] nco_freq_int,
     input logic        [31:0] nco_phase_acc,
     input logic        [31:0] nco_phase_ofs
@@ -20,9 +22,12 @@ module pcpm_nco_chk (
   localparam int LATENCY = 6;
 
   // Frequency integrator saturates
+  wire signed [35:0] chk_step = nco_pll_term + nco_fll_term;
+  wire               chk_add = nco_pll_add || nco_fll_add;
+
   property p_freq_up;
     @(posedge clk) disable iff (!rst_n)
-      nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear && nco_inc_s2 >= 0
+      chk_add && !sync_freq_load && !nco_clear && chk_step >= 0
       |=> nco_freq_int >= $past(
         nco_freq_int
     );
@@ -33,7 +38,7 @@ module pcpm_nco_chk (
 
   property p_freq_down;
     @(posedge clk) disable iff (!rst_n)
-      nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear && nco_inc_s2 < 0
+      chk_add && !sync_freq_load && !nco_clear && chk_step < 0
       |=> nco_freq_int <= $past(
         nco_freq_int
     );
@@ -42,11 +47,11 @@ module pcpm_nco_chk (
   assert property (p_freq_down)
   else $error("frequency integrator wrapped downward");
 
-  // Hold and clear
+  // Hold and clear. The FLL is not held.
   a_freq_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_freq_hold && !nco_clear && !sync_freq_load |=> nco_freq_int == $past(
+      sync_freq_hold && !nco_fll_add && !nco_clear && !sync_freq_load |=> nco_freq_int == $past(
       nco_freq_int
   ))
   else $error("frequency integrator moved while held");

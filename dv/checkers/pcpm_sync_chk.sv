@@ -51,8 +51,9 @@ module pcpm_sync_chk (
 
   a_freq_load :
   assert property (
-    @(posedge clk) disable iff (!rst_n) sync_freq_load |-> sync_state == FINE || sync_state == PLL)
-  else $error("frequency load outside the search");
+    @(posedge clk) disable iff (!rst_n)
+      sync_freq_load |-> sync_state == FINE || sync_state == PLL || sync_ev_lost)
+  else $error("frequency load outside the search and the entry to LOST");
 
   a_slip_in_search :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slip |-> sync_state == SEARCH)
@@ -99,6 +100,7 @@ module pcpm_sync_tloop_chk (
     input logic               clk,
     input logic               rst_n,
     input logic               tloop_clear,
+    input logic               tloop_load,
     input logic               tloop_run,
     input logic               tloop_valid_s3,
     input logic signed [32:0] tloop_sum_s3,
@@ -115,7 +117,7 @@ module pcpm_sync_tloop_chk (
   a_int_sat :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      tloop_valid_s3 && tloop_run && !tloop_clear |=> tloop_int == clamp26(
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load |=> tloop_int == clamp26(
       $past(tloop_sum_s3)
   ))
   else $error("timing integrator not saturated");
@@ -123,7 +125,7 @@ module pcpm_sync_tloop_chk (
   a_int_up :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      tloop_valid_s3 && tloop_run && !tloop_clear && tloop_sum_s3 >= tloop_int
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && tloop_sum_s3 >= tloop_int
       |=> tloop_int >= $past(
       tloop_int
   ))
@@ -132,7 +134,7 @@ module pcpm_sync_tloop_chk (
   a_int_down :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      tloop_valid_s3 && tloop_run && !tloop_clear && tloop_sum_s3 < tloop_int
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && tloop_sum_s3 < tloop_int
       |=> tloop_int <= $past(
       tloop_int
   ))
@@ -141,7 +143,7 @@ module pcpm_sync_tloop_chk (
   a_int_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      !tloop_run && !tloop_clear |=> tloop_int == $past(
+      !tloop_run && !tloop_clear && !tloop_load |=> tloop_int == $past(
       tloop_int
   ))
   else $error("timing integrator moved while stopped");

@@ -432,7 +432,7 @@ def vit_replay(path, out):
 # ----------------------------------------------------------------------------
 SYNC_OUTPUTS = ("state", "srch_mode", "srch_start", "freq_load", "freq_word", "pll_en", "dc_freeze", "gear",
                 "freq_hold", "lost", "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int",
-                "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost")
+                "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost", "fll_en")
 SYNC_REGS = tuple(vars(sync.SyncRegs()))
 
 
@@ -453,6 +453,10 @@ def sync_inputs(row):
         inputs.restart = True
     elif row[1] == "K":
         inputs.commit = True
+    elif row[1] == "I":
+        inputs.inc = tuple(values)
+    elif row[1] == "F":
+        inputs.freq = values[0]
     return inputs
 
 
@@ -466,7 +470,7 @@ def sync_generate(out, seed, length):
     Restarts wait until no slip or dwell start is due.
     """
     rng = np.random.default_rng(seed)
-    regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=400, lost_win=32)
+    regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
     symbols = max(3000, length // 4)
     periods = [int(rng.choice([15, 16, 20, 23])) for _ in range(symbols)]
     starts = np.concatenate(([0], np.cumsum(periods)[:-1]))
@@ -486,6 +490,7 @@ def sync_generate(out, seed, length):
     switched = set()
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
+    grid = {"mode": sync.MODE_OFF, "hyp": 0}
     for n in range(symbols):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
@@ -501,6 +506,16 @@ def sync_generate(out, seed, length):
                     inputs.dec = tuple(int(v) for v in rng.normal(0, 8000, size=2)) + (9000, 9000 + 5 * error)
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
+            if k == 3:
+                inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
+            # Verify increments pass on the hypothesis the stream settles on
+            # and fail on the other, with one window in eight near the line
+            if k == 10 and grid["mode"] == sync.MODE_VERIFY:
+                if good and grid["hyp"] == model.hyp and (n // 128) % 8:
+                    inputs.inc = (int(rng.normal(regs.verify_peak + 300, 400)),
+                                  int(rng.normal(regs.verify_res + 300, 400)))
+                else:
+                    inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
             if k == 8 and n % 32 == 31:
                 strong = model.state in (sync.FINE, sync.PLL, sync.VERIFY) and model.state not in switched
                 lead = int(rng.integers(0x4000, 40000)) if strong or good else int(rng.integers(0, 0x4000))
@@ -531,7 +546,13 @@ def sync_generate(out, seed, length):
                 rows.append((clock, "X"))
             if inputs.commit:
                 rows.append((clock, "K"))
+            if inputs.inc is not None:
+                rows.append((clock, "I") + inputs.inc)
+            if inputs.freq is not None:
+                rows.append((clock, "F", inputs.freq))
             result = model.clock(inputs, regs)
+            if result["srch_start"]:
+                grid = {"mode": result["srch_mode"], "hyp": result["hyp_sel"]}
             stub.observe(clock, inputs.tick, result)
             search["slips"] += result["slip"]
             if result["loop_clear"] and result["state"] == sync.SEARCH:
@@ -542,7 +563,8 @@ def sync_generate(out, seed, length):
     path = os.path.join(out, "sync_in.txt")
     write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S (tick) | clock N index hyp contrast (srch_done)"
                       " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric"
-                      " | clock X restart | clock K commit | clock E (end)", rows)
+                      " | clock X restart | clock K commit | clock I peak resolver (srch_inc_valid)"
+                      " | clock F nco_freq | clock E (end)", rows)
     return [path]
 
 
@@ -563,7 +585,7 @@ def sync_replay(path, out):
                 regs = sync.SyncRegs(**{name: int(v) for name, v in zip(SYNC_REGS, row[2:])})
                 continue
             parsed = sync_inputs(row)
-            for name in ("done", "dec", "res", "metric"):
+            for name in ("done", "dec", "res", "metric", "inc", "freq"):
                 if getattr(parsed, name) is not None:
                     setattr(inputs, name, getattr(parsed, name))
             inputs.tick |= parsed.tick

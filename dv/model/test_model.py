@@ -786,7 +786,7 @@ def firm_report(model, good=True):
 
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
-              dwells=(8, 16)):
+              dwells=(8, 16), wrong_hyp=0):
     """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
@@ -806,6 +806,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
 
     stub = sync.SearchStub(dwells[0], dwells[1], answer)
     trace = []
+    out_mode = [sync.MODE_OFF, 0]
     for c in range(20 * symbols):
         inputs = sync.SyncInputs()
         symbol = c // 20
@@ -819,8 +820,13 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
             inputs.metric = 20000 if good else -500
         if c % 20 == 13 and symbol % 64 == 63:
             inputs.res = report(symbol, model, good)
+        if c % 20 == 15 and out_mode[0] == sync.MODE_VERIFY:
+            right = good and out_mode[1] == best_hyp ^ int(target < 3) ^ wrong_hyp
+            inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
+        if out["srch_start"]:
+            out_mode = [out["srch_mode"], out["hyp_sel"]]
         slips += out["slip"]
         trace.append(out)
     return trace
@@ -863,8 +869,7 @@ def sync_walk_to_track():
         check(sum(t["ev_lock"] for t in trace) == 1 and sum(t["loop_clear"] for t in trace) == 1, "events")
         check([t["freq_word"] for t in trace if t["freq_load"]] == expected_loads(regs), "frequency loads")
         starts = [(t["state"], t["srch_mode"]) for t in trace if t["srch_start"]]
-        check(starts == [(sync.SEARCH, 1)] * 4 + [(sync.FINE, 2), (sync.PLL, 0), (sync.VERIFY, 0), (sync.TRACK, 0)],
-              f"search starts {starts}")
+        check(starts == [(sync.SEARCH, 1)] * 4 + [(sync.FINE, 2), (sync.PLL, 3)], f"search starts {starts}")
         check(all(t["srch_mode"] == sync.DECODE[t["state"]][0] for t in trace), "grid decoded from the state")
         load = [c for c, t in enumerate(trace) if t["freq_load"]]
         check(trace[load[0]]["state"] == sync.FINE and trace[load[0] - 1]["state"] == sync.SEARCH, "coarse load")
@@ -897,7 +902,7 @@ def sync_hypothesis_switch():
     search = search_length(3)
     fine = search + fine_length()
     long_fine = search + fine_length(64)
-    trace = sync_walk(3, 0, 800, regs=regs, report=strong_at(search), dwells=(8, 64))
+    trace = sync_walk(3, 0, 800, regs=regs, report=strong_at(search), dwells=(8, 64), wrong_hyp=1)
     changes = state_changes(trace)
     check(changes[:3] == [(0, "SEARCH"), (search, "FINE"), (long_fine, "PLL")],
           f"strong report in FINE: {changes[:3]}")
@@ -908,16 +913,16 @@ def sync_hypothesis_switch():
           "resolver flag cleared in FINE")
     check(trace[-1]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in PLL afterwards")
 
-    trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(127))
+    trace = sync_walk(3, 0, 700, regs=regs, report=strong_at(127), wrong_hyp=1)
     changes = state_changes(trace)
     check(changes[2:4] == [(fine, "PLL"), (fine + 100, "VERIFY")], f"switch in PLL keeps the dwell: {changes[2:4]}")
     check(trace[20 * 128]["hyp_sel"] == 1 and trace[-1]["hyp_sel"] == 1, "switched in PLL")
 
-    trace = sync_walk(3, 0, 900, regs=regs, report=strong_at(fine + 100))
+    trace = sync_walk(3, 0, 900, regs=regs, report=strong_at(fine + 100), wrong_hyp=1)
     changes = state_changes(trace)
     switch = [s for s in range(fine + 100, 900) if s % 64 == 63][0]
-    check(changes[3:6] == [(fine + 100, "VERIFY"), (switch, "PLL"), (switch + 100, "VERIFY")],
-          f"switch in VERIFY: {changes[3:6]}")
+    check(changes[3:5] == [(fine + 100, "VERIFY"), (switch + 128, "TRACK")],
+          f"switch in VERIFY restarts the window: {changes[3:5]}")
     check(trace[20 * (switch + 1)]["hyp_sel"] == 1 and trace[-1]["state"] == sync.TRACK, "switched in VERIFY")
 
 
@@ -938,7 +943,7 @@ def sync_timing_loop_exact():
     trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40)
     integ = 0
     for c in range(len(trace) - 6):
-        if c % 20 == 9 and trace[c]["state"] in sync.RUNNING:
+        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
             e = 37 * ((c // 20) % 5) - 40
             if trace[c]["gear"]:
                 kp, ki = regs.tim_kp_trk, regs.tim_ki_trk

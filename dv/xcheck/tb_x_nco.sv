@@ -26,6 +26,12 @@ module tb_x_nco;
   logic        sync_loop_clear = 1'b0;
   logic        sync_freq_load = 1'b0;
   logic [31:0] sync_freq_word = '0;
+  // The model streams carry no FLL increments, whose path unit_nco checks
+  logic [ 4:0] reg_fll_shift = 5'd12;
+  logic        reg_fll_enable = 1'b0;
+  logic        sync_fll_en = 1'b0;
+  logic        srch_inc_valid = 1'b0;
+  logic [19:0] srch_fll_inc = '0;
   logic        rsmp_valid = 1'b0;
   logic [15:0] rsmp_i = '0;
   logic [15:0] rsmp_q = '0;

@@ -8,8 +8,8 @@ module tb_x_sync;
 
   localparam int MAX_CLOCKS = 65536;
   localparam int MAX_CHANGES = 8192;
-  localparam int OUTPUTS = 21;
-  localparam int REGS = 21;
+  localparam int OUTPUTS = 22;
+  localparam int REGS = 24;
   localparam int FREQ_WORD = 4;
   localparam int MAX_PRINTS = 20;
 
@@ -41,6 +41,9 @@ module tb_x_sync;
   logic [15:0] reg_trl_on = '0;
   logic [15:0] reg_trl_off = '0;
   logic [15:0] reg_res_switch = '0;
+  logic [15:0] reg_verify_peak = '0;
+  logic [15:0] reg_verify_res = '0;
+  logic [15:0] reg_fll_settle = '0;
   logic        ssp_dec_valid = 1'b0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
@@ -53,6 +56,10 @@ module tb_x_sync;
   logic [ 3:0] srch_index = '0;
   logic        srch_hyp = 1'b0;
   logic [35:0] srch_contrast = '0;
+  logic        srch_inc_valid = 1'b0;
+  logic [19:0] srch_peak_inc = '0;
+  logic [19:0] srch_res_inc = '0;
+  logic [31:0] nco_freq = '0;
   logic        vit_res_valid = 1'b0;
   logic        vit_res_winner = 1'b0;
   logic [23:0] vit_res_margin = '0;
@@ -65,6 +72,7 @@ module tb_x_sync;
   logic        sync_srch_start;
   logic        sync_freq_load;
   logic [31:0] sync_freq_word;
+  logic        sync_fll_en;
   logic        sync_pll_en;
   logic        sync_gear;
   logic        sync_freq_hold;
@@ -92,7 +100,7 @@ module tb_x_sync;
   localparam string OUTPUT_NAME [OUTPUTS] = '{
       "state", "srch_mode", "srch_start", "freq_load", "freq_word", "pll_en", "dc_freeze", "gear", "freq_hold", "lost",
       "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int", "car_lock", "tim_lock", "trl_lock",
-      "ev_lock", "ev_lost"};
+      "ev_lock", "ev_lost", "fll_en"};
 
   typedef struct {
     int clock;
@@ -136,11 +144,12 @@ module tb_x_sync;
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
       item.value = '{default: 0};
-      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", item.clock,
-                    item.code, item.value[0], item.value[1], item.value[2], item.value[3], item.value[4],
-                    item.value[5], item.value[6], item.value[7], item.value[8], item.value[9], item.value[10],
-                    item.value[11], item.value[12], item.value[13], item.value[14], item.value[15], item.value[16],
-                    item.value[17], item.value[18], item.value[19], item.value[20]));
+      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+                    item.clock, item.code, item.value[0], item.value[1], item.value[2], item.value[3],
+                    item.value[4], item.value[5], item.value[6], item.value[7], item.value[8], item.value[9],
+                    item.value[10], item.value[11], item.value[12], item.value[13], item.value[14],
+                    item.value[15], item.value[16], item.value[17], item.value[18], item.value[19],
+                    item.value[20], item.value[21], item.value[22], item.value[23]));
       if (item.code == "E") end_clock = item.clock;
       else events.push_back(item);
     end
@@ -174,6 +183,7 @@ module tb_x_sync;
     ssp_dec_valid <= 1'b0;
     ssp_srch_valid <= 1'b0;
     srch_done <= 1'b0;
+    srch_inc_valid <= 1'b0;
     vit_res_valid <= 1'b0;
     vit_metric_valid <= 1'b0;
     reg_acq_restart <= 1'b0;
@@ -203,6 +213,9 @@ module tb_x_sync;
           reg_trl_on <= e.value[18][15:0];
           reg_trl_off <= e.value[19][15:0];
           reg_res_switch <= e.value[20][15:0];
+          reg_verify_peak <= e.value[21][15:0];
+          reg_verify_res <= e.value[22][15:0];
+          reg_fll_settle <= e.value[23][15:0];
         end
         "S": ssp_srch_valid <= 1'b1;
         "N": begin
@@ -227,6 +240,12 @@ module tb_x_sync;
           vit_metric_valid <= 1'b1;
           vit_metric_inc <= e.value[0][19:0];
         end
+        "I": begin
+          srch_inc_valid <= 1'b1;
+          srch_peak_inc <= e.value[0][19:0];
+          srch_res_inc <= e.value[1][19:0];
+        end
+        "F": nco_freq <= e.value[0];
         "X": reg_acq_restart <= 1'b1;
         "K": reg_commit_acq <= 1'b1;
         default: $fatal(1, "unknown input code %s", e.code);
@@ -240,7 +259,7 @@ module tb_x_sync;
     seen = '{sync_state, sync_srch_mode, sync_srch_start, sync_freq_load, $signed(sync_freq_word), sync_pll_en,
              sync_dc_freeze, sync_gear, sync_freq_hold, sync_lost, sync_out_en, sync_loop_clear, sync_slip, sync_hyp_sel,
              $signed(sync_timing_corr), $signed(sync_timing_int), sync_carrier_lock, sync_timing_lock,
-             sync_trellis_lock, sync_ev_lock, sync_ev_lost};
+             sync_trellis_lock, sync_ev_lock, sync_ev_lost, sync_fll_en};
     while (next_change < change_count && change_clock[next_change] == c) begin
       expected[change_output[next_change]] = change_value[next_change];
       next_change++;

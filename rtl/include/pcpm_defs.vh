@@ -58,13 +58,6 @@ localparam integer PCPM_RAMP_5_6    = -33;
 localparam integer PCPM_RAMP_9_10   = -57;
 
 // ----------------------------------------------------------------------------
-// Frequency search grid steps, 2^-16 cycle per symbol
-// ----------------------------------------------------------------------------
-localparam [15:0] PCPM_COARSE_STEP  = 16'd393;  // 0.5997% of Rs
-localparam [15:0] PCPM_FINE_STEP    = 16'd66;   // 0.1007% of Rs
-localparam [15:0] PCPM_SIDE_STEP    = 16'd262;  // 0.3998% of Rs
-
-// ----------------------------------------------------------------------------
 // Acquisition controller states
 // ----------------------------------------------------------------------------
 localparam integer PCPM_ACQ_W       = 3;

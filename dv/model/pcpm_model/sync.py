@@ -8,6 +8,7 @@ from dataclasses import dataclass
 IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST = range(7)
 STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST")
 RUNNING = (PLL, VERIFY, TRACK)
+TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
 LOOP_DELAY = 5             # strobe to I and p, corr one clock later
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
@@ -17,7 +18,9 @@ SLIP_DELAY = 4             # srch_done of dwells 0 to 2 to sync_slip and the nex
 RETURN_SLIP_DELAY = 2      # tick to each final slip
 FINE_DELAY = 4             # fine srch_done to the first clock of PLL
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
-MODE_OFF, MODE_COARSE, MODE_FINE = 0, 1, 2
+INC_DELAY = 1              # srch_inc_valid to its add into the verify sums
+HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
+MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
 # decoded outputs per state: search grid, pll_en, gear, freq_hold, out_en
@@ -25,11 +28,13 @@ DECODE = {
     IDLE: (MODE_OFF, 0, 0, 0, 0),
     SEARCH: (MODE_COARSE, 0, 0, 0, 0),
     FINE: (MODE_FINE, 0, 0, 0, 0),
-    PLL: (MODE_OFF, 1, 0, 0, 0),
-    VERIFY: (MODE_OFF, 1, 0, 0, 0),
-    TRACK: (MODE_OFF, 1, 1, 0, 1),
-    LOST: (MODE_OFF, 1, 0, 1, 0),
+    PLL: (MODE_VERIFY, 1, 0, 0, 0),
+    VERIFY: (MODE_VERIFY, 1, 0, 0, 0),
+    TRACK: (MODE_VERIFY, 1, 1, 0, 1),
+    LOST: (MODE_VERIFY, 1, 0, 1, 0),
 }
+# states whose entry starts a dwell of pcpm_srch
+STARTS = (IDLE, SEARCH, FINE, PLL)
 
 
 def sat(value, bits):
@@ -46,7 +51,7 @@ class SyncRegs:
     tim_ki_trk: int = 13
     coarse_step: int = 393
     fine_step: int = 66
-    pll_dwell: int = 500
+    pll_dwell: int = 256
     verify_win: int = 256
     lost_timeout: int = 1500
     lost_win: int = 64
@@ -60,6 +65,9 @@ class SyncRegs:
     trl_on: int = 0x2000
     trl_off: int = 0x1000
     res_switch: int = 0x4000
+    verify_peak: int = 320
+    verify_res: int = 320
+    fll_settle: int = 32
 
 
 @dataclass
@@ -71,6 +79,8 @@ class SyncInputs:
     metric: int = None
     restart: bool = False
     commit: bool = False
+    inc: tuple = None          # (peak, resolver) of srch_inc_valid
+    freq: int = None           # new level of nco_freq
 
 
 class Window:
@@ -142,12 +152,19 @@ class Sync:
         self.load = False
         self.load_next = None
         self.coarse = 0
+        self.sums = [0, 0]
+        self.nco_freq = 0
+        self.fll_en = 0
+        self.fll_on = False
+        self.tim_clear_on_search = True
+        self.history = [(0, 0)] * 3
+        self.history_ticks = 0
         self.start_state(IDLE)
 
     # controller bookkeeping
     def start_state(self, state):
         self.ticks = 0
-        self.verify_ok = True
+        self.fll_on = False
         self.search = {"d": 0, "phase": "dwell", "best": None, "slips": 0}
         self.lost_ticks = 0
         self.lost_part = "pll"
@@ -159,14 +176,16 @@ class Sync:
     def schedule(self, when, kind, value=None):
         self.events[when].append((kind, value))
 
-    def clear_all(self, c):
+    def clear_all(self, c, timing):
         for name in self.detectors:
             self.detectors[name].clear()
         self.resolver = 1
-        self.integ = 0
-        self.prop = 0
+        keep = ("tick", "fine_end", "inc", "load_timing") + (() if timing else ("loop",))
+        if timing:
+            self.integ = 0
+            self.prop = 0
         for when in list(self.events):
-            self.events[when] = [e for e in self.events[when] if e[0] in ("tick", "fine_end")]
+            self.events[when] = [e for e in self.events[when] if e[0] in keep]
 
     def clock(self, inputs, regs):
         c = self.cycle
@@ -174,7 +193,7 @@ class Sync:
         pending = self.events.pop(c, [])
         locks = self.locks()
         mode, pll_en, gear, freq_hold, out_en = DECODE[state]
-        start = self.entered or c in self.start_at
+        start = (self.entered and state in STARTS) or c in self.start_at
         outputs = {
             "state": state, "srch_mode": mode, "srch_start": int(start),
             "freq_load": int(self.load), "freq_word": signed32(self.word),
@@ -185,15 +204,20 @@ class Sync:
             "timing_corr": self.corr, "timing_int": self.integ,
             "car_lock": locks[0], "tim_lock": locks[1], "trl_lock": locks[2],
             "ev_lock": int(self.entered and state == TRACK), "ev_lost": int(self.entered and state == LOST),
+            "fll_en": self.fll_en,
         }
         self.slip_at.discard(c)
         self.start_at.discard(c)
         clear = outputs["loop_clear"] or state == IDLE
+        tim_clear = state == IDLE or (outputs["loop_clear"] and self.tim_clear_on_search)
+        if inputs.freq is not None:
+            self.nco_freq = inputs.freq
 
         # scheduled register writes of this clock
         report_seen = None
         tick = False
         fine_end = None
+        inc_add = None
         integ_next, prop_next = self.integ, self.prop
         flag_writes = {}
         resolver_next = self.resolver
@@ -210,12 +234,16 @@ class Sync:
                 resolver_next = value
             elif kind == "fine_end":
                 fine_end = value
+            elif kind == "inc":
+                inc_add = value
+            elif kind == "load_timing":
+                integ_next, prop_next = value, 0
 
         # timing detector and loop filter
         if inputs.dec is not None and not clear:
             yon_re, yon_im, ye_re, yl_re = inputs.dec
             d = yl_re - ye_re
-            if state in RUNNING:
+            if state in TIMING_RUNS:
                 e = max(-32767, min(32767, d))
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
@@ -234,20 +262,31 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
+        if inputs.inc is not None:
+            self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res))
 
         # controller
+        self.window_start = False
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
+        if self.window_start:
+            self.sums = [0, 0]
+        elif inc_add is not None:
+            self.sums = [self.sums[0] + inc_add[0], self.sums[1] + inc_add[1]]
+        nxt = self.next_state_value
+        pll_kept = nxt == PLL and state == PLL and not self.next_state_entered
+        self.fll_en_next = int((pll_kept and self.fll_on) or nxt in (VERIFY, LOST))
 
         # end of clock
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
         self.resolver = resolver_next
-        if state not in RUNNING:
+        if state not in TIMING_RUNS:
             prop_next = 0
         self.corr = sat(self.integ + self.prop, 26)
         self.integ, self.prop = integ_next, prop_next
         if clear:
-            self.clear_all(c)
+            self.clear_all(c, tim_clear)
+        self.fll_en = self.fll_en_next
         self.lock_prev = locks
         self.entered = self.next_state_entered
         if self.entered:
@@ -282,7 +321,7 @@ class Sync:
     def decide(self, c, tick, done, fine_end, inputs, regs, state, locks, report_seen):
         self.next_state_value = state
         self.next_state_entered = False
-        fell = any(p == 1 and n == 0 for p, n in zip(self.lock_prev, locks))
+        passing = self.sums[0] >= 0 and self.sums[1] >= 0 and all(locks)
 
         if not regs.enable:
             if state != IDLE:
@@ -290,9 +329,11 @@ class Sync:
             return
         if inputs.restart or inputs.commit:
             self.go(SEARCH)
+            self.tim_clear_on_search = True
             return
         if state == IDLE:
             self.go(SEARCH)
+            self.tim_clear_on_search = True
             return
         if state == SEARCH:
             if tick:
@@ -300,7 +341,6 @@ class Sync:
             if done is not None:
                 self.search_done(c, done)
             return
-        firm = report_seen is not None and report_seen[0]
         strong = report_seen is not None and report_seen[1]
         if state == FINE:
             # a strong report only clears the resolver flag here
@@ -315,33 +355,43 @@ class Sync:
                 self.switch(c)
             if tick:
                 self.ticks += 1
+                if self.ticks >= regs.fll_settle:
+                    self.fll_on = True
                 if self.ticks >= max(regs.pll_dwell, 1):
                     self.go(VERIFY)
+                    self.window_start = True
             return
         if state == VERIFY:
             if strong:
+                # the window starts again on the new hypothesis
                 self.switch(c)
-                self.go(PLL)
+                self.ticks = 0
+                self.window_start = True
                 return
-            cleared = fell or (report_seen is not None and not firm)
-            if cleared:
-                self.verify_ok = False
             if tick:
                 self.ticks += 1
                 if self.ticks >= max(regs.verify_win, 1):
-                    if self.verify_ok and not cleared and all(locks):
+                    if passing:
                         self.go(TRACK)
+                        self.history = [(self.integ, self.nco_freq)] * 3
+                        self.history_ticks = 0
                     else:
                         self.go(SEARCH)
+                        self.tim_clear_on_search = True
             return
         if state == TRACK:
+            if tick:
+                self.history_ticks += 1
             if not all(locks):
                 self.go(LOST)
+                # the oldest copy predates the loss
+                self.load_next = self.history[2][1] & MASK32
+                self.schedule(c + 1, "load_timing", self.history[2][0])
+                return
+            if tick and self.history_ticks % HISTORY_TICKS == 0:
+                self.history = [(self.integ, self.nco_freq)] + self.history[:2]
             return
         if state == LOST:
-            cleared = fell or (report_seen is not None and not firm)
-            if cleared:
-                self.verify_ok = False
             if tick:
                 self.lost_ticks += 1
                 self.ticks += 1
@@ -349,20 +399,25 @@ class Sync:
                 if self.ticks >= max(regs.lost_win, 1):
                     if self.lost_part == "pll":
                         self.lost_part = "verify"
-                        self.verify_ok = True
+                        self.window_start = True
                     else:
-                        passed = self.verify_ok and not cleared and all(locks)
+                        passed = passing
                         self.lost_part = "pll"
                     self.ticks = 0
                 if passed:
                     self.go(TRACK)
+                    self.history = [(self.integ, self.nco_freq)] * 3
+                    self.history_ticks = 0
                 elif self.lost_ticks >= max(regs.lost_timeout, 1):
                     self.go(SEARCH)
+                    self.tim_clear_on_search = False
 
     def switch(self, c):
         # The switching report sets the resolver flag in place of its own
         # clear, so sync_trellis_lock still follows the report by 4 clocks.
+        # The verify grid starts again on the new hypothesis.
         self.hyp ^= 1
+        self.start_at.add(c + 1)
         when = c + RESOLVER_DELAY - 1 - REPORT_DELAY
         self.events[when] = [("resolver", 1) if kind == "resolver" else (kind, value)
                              for kind, value in self.events[when]]

@@ -34,6 +34,11 @@ module tb_nco;
   logic        sync_loop_clear = 1'b0;
   logic        sync_freq_load = 1'b0;
   logic [31:0] sync_freq_word = '0;
+  logic [ 4:0] reg_fll_shift = 5'd8;
+  logic        reg_fll_enable = 1'b1;
+  logic        sync_fll_en = 1'b0;
+  logic        srch_inc_valid = 1'b0;
+  logic [19:0] srch_fll_inc = '0;
   logic        rsmp_valid = 1'b0;
   logic [15:0] rsmp_i = '0;
   logic [15:0] rsmp_q = '0;
@@ -71,6 +76,11 @@ module tb_nco;
       .sync_loop_clear(sync_loop_clear),
       .sync_freq_load (sync_freq_load),
       .sync_freq_word (sync_freq_word),
+      .reg_fll_shift  (reg_fll_shift),
+      .reg_fll_enable (reg_fll_enable),
+      .sync_fll_en    (sync_fll_en),
+      .srch_inc_valid (srch_inc_valid),
+      .srch_fll_inc   (srch_fll_inc),
       .rsmp_valid     (rsmp_valid),
       .rsmp_i         (rsmp_i),
       .rsmp_q         (rsmp_q),
@@ -510,6 +520,69 @@ module tb_nco;
     finish_case("pll_filter_exact");
   endtask
 
+  // FLL increments land two clocks after srch_inc_valid, scaled by the gain
+  // shift, only with both enables high, add to a PLL increment of the same
+  // clock and pass sync_freq_hold
+  task automatic send_fll(int value);
+    srch_fll_inc   = 20'(value);
+    srch_inc_valid = 1'b1;
+    @(negedge clk);
+    srch_inc_valid = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic case_fll_filter();
+    longint f_model = 0;
+    int values[6] = '{1000, -2500, 131071, -131072, -3, 77};
+    int shifts[3] = '{0, 8, 14};
+    clear_loops();
+    foreach (shifts[k]) begin
+      reg_fll_shift = 5'(shifts[k]);
+      foreach (values[n]) begin
+        sync_fll_en = n[0];
+        sync_freq_hold = (n == 3);
+        send_fll(values[n]);
+        if (sync_fll_en) begin
+          f_model += (longint'(values[n]) <<< 14) >>> shifts[k];
+          if (f_model > 64'sh7FFF_FFFF) f_model = 64'sh7FFF_FFFF;
+          if (f_model < -64'sh8000_0000) f_model = -64'sh8000_0000;
+        end
+        if ($signed(nco_freq) != f_model) begin
+          note_error($sformatf("shift %0d value %0d: freq %0d expected %0d", shifts[k], values[n],
+                               $signed(nco_freq), f_model));
+        end
+      end
+    end
+    sync_fll_en    = 1'b1;
+    sync_freq_hold = 1'b0;
+    reg_fll_enable = 1'b0;
+    send_fll(5000);
+    if ($signed(nco_freq) != f_model) note_error("FLL moved with NCO_FLL disabled");
+    reg_fll_enable = 1'b1;
+
+    // Both loops in one update clock
+    sync_pll_en = 1'b1;
+    @(negedge clk);
+    dec_re         = 18'(20000);
+    dec_im         = 18'(4000);
+    dec_valid      = 1'b1;
+    srch_fll_inc   = 20'(3000);
+    @(negedge clk);
+    dec_valid      = 1'b0;
+    srch_inc_valid = 1'b1;
+    @(negedge clk);
+    srch_inc_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    f_model += ((longint'(4000) <<< 14) >>> reg_pll_ki_acq) + ((longint'(3000) <<< 14) >>> reg_fll_shift);
+    if ($signed(nco_freq) != f_model) note_error($sformatf("PLL and FLL together: freq %0d expected %0d",
+                                                           $signed(nco_freq), f_model));
+    sync_pll_en   = 1'b0;
+    sync_fll_en   = 1'b0;
+    reg_fll_shift = 5'd8;
+    drain();
+    finish_case("fll_filter_exact");
+  endtask
+
   task automatic case_pll_step(string name, real f, real phase0);
     real got_f;
     clear_loops();
@@ -678,6 +751,7 @@ module tb_nco;
     case_freq_load("freq_load_minus_2pct", -0.005);
     case_load_over_pll();
     case_pll_filter();
+    case_fll_filter();
     case_pll_step("pll_phase_step", 0.0, 0.11);
     case_pll_step("pll_phase_and_frequency_step", 0.0002, -0.2);
     case_pll_step("pll_pull_in_1pct", 0.0025, 0.1);

@@ -51,6 +51,7 @@ module tb_srch;
   logic          srch_inc_valid;
   logic [  19:0] srch_peak_inc;
   logic [  19:0] srch_res_inc;
+  logic [  19:0] srch_fll_inc;
 
   always #0.8695 clk = ~clk;
 
@@ -77,7 +78,8 @@ module tb_srch;
       .srch_contrast   (srch_contrast),
       .srch_inc_valid  (srch_inc_valid),
       .srch_peak_inc   (srch_peak_inc),
-      .srch_res_inc    (srch_res_inc)
+      .srch_res_inc    (srch_res_inc),
+      .srch_fll_inc    (srch_fll_inc)
   );
 
   // ==========================================================================
@@ -267,6 +269,7 @@ module tb_srch;
   result_t exp_done[$];
   int      exp_peak[$];
   int      exp_res [$];
+  int      exp_fll [$];
 
   function automatic bit ahead(input bit [20:0] first, input bit [20:0] second);
     bit [20:0] diff;
@@ -320,6 +323,7 @@ module tb_srch;
     end
     exp_peak.delete();
     exp_res.delete();
+    exp_fll.delete();
   endtask
 
   // one symbol of every trellis, then scores and results
@@ -394,6 +398,7 @@ module tb_srch;
     if (ref_mode == MODE_VERIFY) begin
       exp_peak.push_back(2 * ref_g[1] - ref_g[0] - ref_g[2]);
       exp_res.push_back(ref_g[1] - ref_g[3]);
+      exp_fll.push_back(ref_g[2] - ref_g[0]);
     end
     if (last) begin
       result_t r;
@@ -448,6 +453,7 @@ module tb_srch;
         int r;
         p = exp_peak.pop_front();
         r = exp_res.pop_front();
+        if (int'($signed(srch_fll_inc)) != exp_fll.pop_front()) note_error("frequency increment");
         if (int'($signed(srch_peak_inc)) != p || int'($signed(srch_res_inc)) != r)
           note_error($sformatf(
               "verify increments %0d %0d, expected %0d %0d",

@@ -12,6 +12,8 @@ module tb_sync;
   localparam int METRIC_OFFSET = 9;
   localparam int RES_OFFSET = 11;
   localparam int RES_PERIOD = 64;
+  localparam int INC_OFFSET = 16;
+  localparam int HISTORY_TICKS = 64;
   localparam int GUARD_TICKS = 8;
   localparam int TRUE_COARSE = 5;
   localparam int TRUE_FINE = 9;
@@ -59,6 +61,9 @@ module tb_sync;
   logic [15:0] reg_trl_on = 16'h2000;
   logic [15:0] reg_trl_off = 16'h1000;
   logic [15:0] reg_res_switch = 16'h4000;
+  logic [15:0] reg_verify_peak = 16'd320;
+  logic [15:0] reg_verify_res = 16'd384;
+  logic [15:0] reg_fll_settle = 16'd8;
 
   // ==========================================================================
   // DUT
@@ -75,6 +80,10 @@ module tb_sync;
   logic [ 3:0] srch_index = '0;
   logic        srch_hyp = 1'b0;
   logic [35:0] srch_contrast = '0;
+  logic        srch_inc_valid = 1'b0;
+  logic [19:0] srch_peak_inc = '0;
+  logic [19:0] srch_res_inc = '0;
+  logic [31:0] nco_freq = '0;
   logic        vit_res_valid = 1'b0;
   logic        vit_res_winner = 1'b0;
   logic [23:0] vit_res_margin = '0;
@@ -91,6 +100,7 @@ module tb_sync;
   wire         sync_srch_start;
   wire         sync_freq_load;
   wire  [31:0] sync_freq_word;
+  wire         sync_fll_en;
   wire  [25:0] sync_timing_corr;
   wire  [31:0] sync_timing_int;
   wire         sync_slip;
@@ -129,6 +139,9 @@ module tb_sync;
       .reg_trl_on       (reg_trl_on),
       .reg_trl_off      (reg_trl_off),
       .reg_res_switch   (reg_res_switch),
+      .reg_verify_peak  (reg_verify_peak),
+      .reg_verify_res   (reg_verify_res),
+      .reg_fll_settle   (reg_fll_settle),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_yon_re       (ssp_yon_re),
       .ssp_yon_im       (ssp_yon_im),
@@ -141,6 +154,10 @@ module tb_sync;
       .srch_index       (srch_index),
       .srch_hyp         (srch_hyp),
       .srch_contrast    (srch_contrast),
+      .srch_inc_valid   (srch_inc_valid),
+      .srch_peak_inc    (srch_peak_inc),
+      .srch_res_inc     (srch_res_inc),
+      .nco_freq         (nco_freq),
       .vit_res_valid    (vit_res_valid),
       .vit_res_winner   (vit_res_winner),
       .vit_res_margin   (vit_res_margin),
@@ -156,6 +173,7 @@ module tb_sync;
       .sync_srch_start  (sync_srch_start),
       .sync_freq_load   (sync_freq_load),
       .sync_freq_word   (sync_freq_word),
+      .sync_fll_en      (sync_fll_en),
       .sync_timing_corr (sync_timing_corr),
       .sync_timing_int  (sync_timing_int),
       .sync_slip        (sync_slip),
@@ -238,7 +256,16 @@ module tb_sync;
     if (rst_n && sync_slip) slips <= slips + 1;
   end
 
+  logic [1:0] stub_mode = 2'd0;
+  bit         stub_hyp_sel = 1'b0;
+
+  // Verify increments: the margins over the thresholds on a good lock of the
+  // latched hypothesis, a poor statistic otherwise
+  int peak_margin = 200;
+  int res_margin = 200;
+
   always @(negedge clk) begin
+    srch_inc_valid   = 1'b0;
     ssp_srch_valid   = 1'b0;
     ssp_dec_valid    = 1'b0;
     vit_metric_valid = 1'b0;
@@ -271,6 +298,16 @@ module tb_sync;
       ssp_ye_im = 18'(rnd(3000));
       ssp_yl_im = 18'(rnd(3000));
     end
+    if (symbol_clock == INC_OFFSET && stub_mode == 2'd3) begin
+      srch_inc_valid = 1'b1;
+      if (phase_ok() && stub_hyp_sel == want_hyp()) begin
+        srch_peak_inc = 20'(int'(reg_verify_peak) + peak_margin);
+        srch_res_inc  = 20'(int'(reg_verify_res) + res_margin);
+      end else begin
+        srch_peak_inc = 20'(rnd(300));
+        srch_res_inc  = 20'(-2000 + rnd(300));
+      end
+    end
     if (symbol_clock == METRIC_OFFSET) begin
       vit_metric_valid = 1'b1;
       vit_metric_inc = (phase_ok() && sync_hyp_sel == want_hyp()) ? 20'(20000 + rnd(500)) :
@@ -296,15 +333,19 @@ module tb_sync;
     if (ssp_srch_valid) tick_count <= tick_count + 1;
   end
 
+  // The NCO frequency moves on every symbol, so each copy is distinct
+  always @(posedge clk) begin
+    if (ssp_srch_valid) nco_freq <= 32'(tick_count * 1031);
+  end
+
   // ==========================================================================
   // Search stub
   // ==========================================================================
   // A dwell lasts the guard and the dwell register in symbol ticks, and ends
   // with a result one clock after its last tick.
-  logic [1:0] stub_mode = 2'd0;
-  bit         stub_hyp_sel = 1'b0;
   int         stub_left = 0;
   logic [31:0] load_log[$];
+  int          verify_starts = 0;
 
   always @(posedge clk) begin
     srch_done <= 1'b0;
@@ -318,6 +359,7 @@ module tb_sync;
         2'd2: stub_left <= GUARD_TICKS + reg_fine_dwell;
         default: stub_left <= 0;
       endcase
+      if (sync_srch_mode == 2'd3) verify_starts++;
     end else if (ssp_srch_valid && stub_left > 0) begin
       stub_left <= stub_left - 1;
       if (stub_left == 1) begin
@@ -346,8 +388,8 @@ module tb_sync;
   task automatic expect_loads();
     longint coarse = longint'(2 * TRUE_COARSE - 7) * reg_coarse_step * 8192;
     longint fine = coarse + longint'(TRUE_FINE - 7) * reg_fine_step * 16384;
-    if (load_log.size() < 2) begin
-      note_error($sformatf("%0d frequency loads", load_log.size()));
+    if (load_log.size() < 2 || verify_starts < 1) begin
+      note_error($sformatf("%0d frequency loads, %0d verify starts", load_log.size(), verify_starts));
     end else begin
       if ($signed(load_log[0]) != coarse) begin
         note_error($sformatf("coarse load %0d, expected %0d", $signed(load_log[0]), coarse));
@@ -404,20 +446,57 @@ module tb_sync;
   endfunction
 
   function automatic bit loop_runs(logic [2:0] s);
-    return s == PLL || s == VERIFY || s == TRACK;
+    return s == FINE || s == PLL || s == VERIFY || s == TRACK;
   endfunction
 
   logic [2:0] model_last_state = IDLE;
 
+  // IDLE, a restart, a commit and a failed verify clear the timing loop,
+  // and a LOST timeout keeps it. TRACK keeps
+  // three copies of it and of the NCO frequency, 64 ticks apart, and entry
+  // to LOST loads the oldest.
+  bit     restart_pending = 1'b0;
+  longint tim_history     [3];
+  longint freq_history    [3];
+  int     history_ticks = 0;
+  longint lost_freq_model = 0;
+
   always @(posedge clk) begin
     model_last_state <= sync_state;
+    if (reg_acq_restart || reg_commit_acq) restart_pending = 1'b1;
+    if (!rst_n || sync_state == IDLE
+        || (sync_loop_clear && (restart_pending || model_last_state != LOST))) begin
+      tim_int_model   = 0;
+      tim_prop_model  = 0;
+      restart_pending = 1'b0;
+    end
+    if (sync_ev_lock) begin
+      history_ticks = 0;
+      foreach (tim_history[k]) begin
+        tim_history[k]  = tim_int_model;
+        freq_history[k] = $signed(nco_freq);
+      end
+    end else if (sync_state == TRACK && ssp_srch_valid) begin
+      history_ticks++;
+      if (history_ticks % HISTORY_TICKS == 0) begin
+        tim_history[2]  = tim_history[1];
+        tim_history[1]  = tim_history[0];
+        tim_history[0]  = tim_int_model;
+        freq_history[2] = freq_history[1];
+        freq_history[1] = freq_history[0];
+        freq_history[0] = $signed(nco_freq);
+      end
+    end
+    if (sync_ev_lost) begin
+      tim_int_model   = tim_history[2];
+      tim_prop_model  = 0;
+      lost_freq_model = freq_history[2];
+    end
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
       detector_clear(tim_model);
       detector_clear(trl_model);
       res_ok_model   = 1'b1;
-      tim_int_model  = 0;
-      tim_prop_model = 0;
     end else begin
       if (!loop_runs(sync_state)) tim_prop_model = 0;
       if (ssp_dec_valid) begin
@@ -503,7 +582,17 @@ module tb_sync;
       if (sync_ev_lost) ev_lost_count++;
       if (sync_loop_clear) clear_count++;
       // Controls decoded from the state
-      if (sync_freq_load && sync_state != FINE && sync_state != PLL) note_error("freq_load");
+      if (sync_freq_load && sync_state != FINE && sync_state != PLL && sync_state != LOST) begin
+        note_error("freq_load");
+      end
+      if (sync_freq_load && sync_state == LOST && $signed(sync_freq_word) != lost_freq_model) begin
+        note_error($sformatf("LOST frequency load %0d, model %0d", $signed(sync_freq_word),
+                             lost_freq_model));
+      end
+      if (sync_fll_en && !(sync_state >= PLL && sync_state <= LOST && sync_state != TRACK)) begin
+        note_error("fll_en outside PLL, VERIFY and LOST");
+      end
+      if (!sync_fll_en && (sync_state == VERIFY || sync_state == LOST)) note_error("fll_en low");
       if (sync_pll_en != (sync_state >= PLL && sync_state <= LOST)) note_error("pll_en");
       if (sync_dc_freeze != (sync_state >= PLL && sync_state <= LOST)) note_error("dc_freeze");
       if (sync_gear != (sync_state == TRACK)) note_error("gear");
@@ -516,6 +605,7 @@ module tb_sync;
     ev_lock_count = 0;
     ev_lost_count = 0;
     clear_count   = 0;
+    verify_starts = 0;
     load_log.delete();
   endtask
 
@@ -639,10 +729,10 @@ module tb_sync;
     if (sync_hyp_sel != 1'b1) note_error("search did not pick hypothesis B");
     wait_state(TRACK, 4000);
     wait_symbols(2);
-    expect_walk('{SEARCH, FINE, PLL, VERIFY, PLL, VERIFY, TRACK},
-                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, reg_pll_dwell,
-                  reg_verify_win, -1});
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, -1});
     expect_loads();
+    if (verify_starts != 2) note_error($sformatf("%0d verify grid starts", verify_starts));
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
     finish_case("hypothesis_switch_fine");
@@ -655,6 +745,7 @@ module tb_sync;
     search_hyp = 1'b0;
     slips      = 0;
     res_quiet  = 1'b1;
+    reg_pll_dwell = 16'(RES_PERIOD + 16);
     clear_log();
     start(1'b0);
     wait_state(PLL, 2000);
@@ -665,12 +756,14 @@ module tb_sync;
     wait_symbols(2);
     expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
                 '{search_symbols(0), fine_symbols(), reg_pll_dwell, reg_verify_win, -1});
+    if (verify_starts != 2) note_error($sformatf("%0d verify grid starts", verify_starts));
+    reg_pll_dwell = 16'd40;
     stop();
     finish_case("hypothesis_switch_pll");
   endtask
 
-  // As above, with weak reports until VERIFY, where the switch goes back to
-  // PLL for a full dwell
+  // As above, with weak reports until VERIFY, where the switch restarts the
+  // verify grid and the window
   task automatic case_hyp_switch_verify();
     true_phase = 0;
     true_hyp   = 1'b1;
@@ -683,9 +776,10 @@ module tb_sync;
     res_quiet = 1'b0;
     wait_state(TRACK, 4000);
     wait_symbols(2);
-    expect_walk(
-        '{SEARCH, FINE, PLL, VERIFY, PLL, VERIFY, TRACK},
-        '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, reg_pll_dwell, reg_verify_win, -1});
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, -1});
+    if (tick_log[4] - tick_log[3] <= reg_verify_win) note_error("verify window not restarted");
+    if (verify_starts != 2) note_error($sformatf("%0d verify grid starts", verify_starts));
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
     finish_case("hypothesis_switch_verify");
@@ -707,6 +801,7 @@ module tb_sync;
     wait_state(LOST, 100);
     if (ev_lost_count != 1) note_error("lost event count");
     if (!sync_freq_hold || !sync_lost || sync_out_en) note_error("LOST controls");
+    if (load_log.size() != 1) note_error($sformatf("%0d frequency loads on entry to LOST", load_log.size()));
     wait_symbols(20);
     signal_on = 1'b1;
     wait_state(TRACK, 200);
@@ -718,6 +813,32 @@ module tb_sync;
     if (ev_lock_count != 1) note_error("lock event on return");
     stop();
     finish_case("track_lost_track");
+  endtask
+
+  // Window means exactly at the thresholds pass, one LSB below fails
+  task automatic case_verify_statistics();
+    int margins[3][2] = '{'{0, 0}, '{-1, 0}, '{0, -1}};
+    true_phase = 1;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    signal_on  = 1'b1;
+    foreach (margins[m]) begin
+      peak_margin = margins[m][0];
+      res_margin  = margins[m][1];
+      slips = 0;
+      clear_log();
+      start(1'b0);
+      wait_state(VERIFY, 2000);
+      while (sync_state == VERIFY) @(negedge clk);
+      if ((sync_state == TRACK) != (m == 0)) begin
+        note_error($sformatf("peak margin %0d, resolver margin %0d: %s after VERIFY", peak_margin,
+                             res_margin, state_name(sync_state)));
+      end
+      stop();
+    end
+    peak_margin = 200;
+    res_margin  = 200;
+    finish_case("verify_statistics");
   endtask
 
   task automatic case_lost_timeout();
@@ -989,6 +1110,7 @@ module tb_sync;
     case_hyp_switch_pll();
     case_hyp_switch_verify();
     case_lost_and_back();
+    case_verify_statistics();
     case_lost_timeout();
     case_verify_timeout();
     case_restart(1'b0);
