@@ -83,6 +83,11 @@ SETS = {
     "edge": (2, lambda p, s: (f"+TEST=acq +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
                               f"+OFFSET={0.025 if s % 2 else -0.025} +RAMP=0 +EDGE"),
              "offset of 2.5%: found, or no wrong data"),
+    "threshold_fll_off": (40, lambda p, s: threshold(p, s, "+NCO_FLL=0"),
+                          "cold starts at threshold Eb/N0, FLL off"),
+    "relock_fll_off": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
+                                         f"{trial_channel('relock', p, s)} +NCO_FLL=0"),
+                       "500-symbol dropouts in TRACK, FLL off"),
     "depth1": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=1"), "cold starts at tentative depth 1"),
     "depth4": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=4"), "cold starts at tentative depth 4"),
 }
@@ -90,13 +95,14 @@ SETS = {
 
 def judge(name, pair, seed, ok, text):
     """Returns (passed, value) of one trial; value is the figure to print."""
-    if name in ("threshold", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4", "edge"):
+    if name in ("threshold", "threshold_fll_off", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4",
+                "edge"):
         found = ACQ_LINE.findall(text)
         if not found:
             return False, None
         frame_lock = int(found[-1][2])
         return ok, frame_lock
-    if name == "relock":
+    if name.startswith("relock"):
         found = RELOCK_LINE.findall(text)
         if not found:
             return False, None
@@ -111,6 +117,7 @@ def main():
     parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--extra", default="", help="plusargs added to every trial")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -124,7 +131,7 @@ def main():
         count = args.trials or count
         for pair in args.pairs:
             for seed in range(1, count + 1):
-                jobs.append((name, pair, seed, make_args(pair, seed)))
+                jobs.append((name, pair, seed, f"{make_args(pair, seed)} {args.extra}"))
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -144,15 +151,17 @@ def main():
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
             passes = sum(r[1] for r in rows)
-            needed = (38 * len(rows) + 39) // 40 if name in ("cold30", "threshold") else len(rows)
+            needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_off")
+                      else len(rows))
             met = passes >= needed and rows
             failed_sets += not met
             line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
-            if name in ("threshold", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4"):
+            if name in ("threshold", "threshold_fll_off", "low_rate", "fail_first", "wrong_hyp", "depth1",
+                        "depth4"):
                 times = sorted(r[2] for r in rows if r[1] and r[2])
                 if times:
                     line += f", frame lock median {times[len(times) // 2]} worst {times[-1]} symbols"
-            if name == "relock":
+            if name.startswith("relock"):
                 flags = [r[2][0] for r in rows if r[2]]
                 relocks = [r[2][1] for r in rows if r[2] and r[2][1] > 0]
                 if flags:

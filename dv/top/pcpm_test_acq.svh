@@ -18,6 +18,8 @@ bit [1:0]        acq_frame_state;
 longint unsigned acq_first_track;
 longint unsigned acq_first_frame_lock;
 longint unsigned acq_symbol_base;
+longint          acq_fll_sum;
+int unsigned     acq_fll_count;
 
 function automatic longint unsigned acq_symbol();
   return tx.symbol_count - acq_symbol_base;
@@ -46,6 +48,7 @@ endfunction
 // Judge each completed frame and follow STATUS
 task automatic acq_watch();
   bit [31:0] status;
+  bit [31:0] last_status = 32'hFFFF_FFFF;
   fork
     forever begin
       @(posedge clk);
@@ -62,8 +65,31 @@ task automatic acq_watch();
       end
     end
     forever begin
+      @(posedge clk);
+      if (u_dut.srch_inc_valid && u_dut.sync_state >= PCPM_ACQ_PLL) begin
+        acq_fll_sum += $signed(u_dut.srch_fll_inc);
+        acq_fll_count++;
+        if (acq_fll_count == 256) begin
+          note($sformatf("symbol %0d: mean frequency increment %0.1f over 256 symbols, state %0d", acq_symbol(),
+                         real'(acq_fll_sum) / 256.0, u_dut.sync_state));
+          acq_fll_sum   = 0;
+          acq_fll_count = 0;
+        end
+      end
+      if (u_dut.u_sync.u_ctrl.ctrl_state == PCPM_ACQ_VERIFY
+          && u_dut.u_sync.u_ctrl.ctrl_state_next != PCPM_ACQ_VERIFY)
+        note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b",
+                       acq_symbol(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                       u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
+    end
+    forever begin
       repeat (200) @(posedge clk);
       host.read(PCPM_A_STATUS, status);
+      if (status[8:0] != last_status[8:0])
+        note($sformatf("symbol %0d: %s, NCO %0.5f of Rs, timing integrator %0d", acq_symbol(),
+                       status_text(status), real'($signed(u_dut.nco_freq)) * 4.0 / 4294967296.0,
+                       $signed(u_dut.sync_timing_int)));
+      last_status = status;
       acq_state       = status[2:0];
       acq_frame_state = status[7:6];
       if (acq_state == PCPM_ACQ_TRACK && acq_first_track == 0) acq_first_track = acq_symbol();
@@ -74,7 +100,9 @@ task automatic acq_watch();
 endtask
 
 // Cold start with a random symbol timing and carrier phase
+// +NCO_FLL overrides the FLL register (0 turns the FLL off)
 task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
+  bit [31:0] fll;
   setup_link(link);
   tx.position           = rng.uniform() - 1.0e-9;
   channel.carrier_phase = pcpm_pi * (2.0 * rng.uniform() - 1.0);
@@ -91,6 +119,7 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   apply_reset();
   @(posedge clk);
   program_link(link);
+  if ($value$plusargs("NCO_FLL=%h", fll)) host.write(PCPM_A_NCO_FLL, fll);
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   scoreboard.tally_bits = 1;
