@@ -79,6 +79,14 @@ loaded from TRACK on entry to LOST and holds the clock error of the link. A
 retry after a failed verify clears it, because a wrong lock can walk it far
 past the clock error.
 
+The acquisition PLL leaves its frequency integrator jittering around the
+carrier, and at the threshold Eb/N0 the value held at the switch to the
+tracking gains was seen up to 0.06% of Rs off while the mean over the
+verify window was within 0.01%. The tracking integrator removes such an
+error only over thousands of symbols, and until then the trellis slips a
+survivor-phase step every hundred symbols or so. Entry to TRACK therefore
+loads an average of the frequency over about the last 64 symbols.
+
 TRACK copies the timing integrator and the NCO frequency every 64 symbols
 into a three-deep history. Loss is flagged at most two lock windows (128
 symbols) after the signal goes, so on entry to LOST the oldest copy, taken

@@ -131,8 +131,8 @@ interfaces document.
    * - ``sync_freq_load``, ``sync_freq_word``
      - out
      - 1, 32
-     - Loads the NCO frequency integrator, after a search or on entry to
-       LOST
+     - Loads the NCO frequency integrator after a search and on entry to
+       TRACK and LOST
    * - ``sync_timing_corr``, ``sync_timing_int``
      - out
      - 26, 32
@@ -506,8 +506,18 @@ pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
 window under the rules of section 5.6 without switching. A pass goes to
 TRACK.
 
-While in TRACK the controller copies I and ``nco_freq`` into a three-deep
-history on every 64th tick, and fills all three entries on entry to TRACK.
+The acquisition PLL leaves the frequency integrator jittering by several
+hundredths of a percent of the symbol rate at the threshold Eb/N0, and the
+tracking gains take thousands of symbols to remove an error of that size.
+The controller therefore keeps an average A of ``nco_freq`` with 6
+fraction bits. A is set to the fine word on entry to PLL, and each tick in
+PLL, VERIFY and LOST adds ⌊(2^6·``nco_freq`` − A)/2^6⌋ to it, a time
+constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
+⌊A/2^6⌋.
+
+While in TRACK the controller copies I and the frequency into a three-deep
+history on every 64th tick, and fills all three entries on entry to TRACK
+with I and ⌊A/2^6⌋.
 In the first clock of LOST it loads I from the oldest entry and raises
 ``sync_freq_load`` with the oldest frequency. That entry was taken 128 to
 192 ticks earlier, before the signal that the lock detectors flagged went
