@@ -79,6 +79,8 @@ module pcpm_sync_ctrl (
   localparam integer SCORE_W = 36;
   localparam integer SUM_W = 36;
   localparam integer HISTORY_W = 6;
+  localparam integer AVG_SHIFT = 6;
+  localparam integer AVG_W = 32 + AVG_SHIFT;
 
   // ==========================================================================
   // Resolver report
@@ -447,6 +449,30 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
+  // Frequency average for TRACK
+  // ==========================================================================
+  reg signed [AVG_W-1:0] ctrl_freq_avg;
+  wire signed [AVG_W-1:0] ctrl_freq_scaled = {nco_freq, {AVG_SHIFT{1'b0}}};
+  wire signed [  AVG_W:0] ctrl_freq_diff = {ctrl_freq_scaled[AVG_W-1], ctrl_freq_scaled}
+                                          - {ctrl_freq_avg[AVG_W-1], ctrl_freq_avg};
+  wire signed [AVG_W-1:0] ctrl_freq_step = {
+    {(AVG_SHIFT - 1) {ctrl_freq_diff[AVG_W]}}, ctrl_freq_diff[AVG_W:AVG_SHIFT]
+  };
+  wire [31:0] ctrl_freq_mean = ctrl_freq_avg[AVG_W-1:AVG_SHIFT];
+  wire ctrl_avg_state = (ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY)
+                      | (ctrl_state == PCPM_ACQ_LOST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_freq_avg <= {AVG_W{1'b0}};
+    end else if ((ctrl_state == PCPM_ACQ_FINE) && (ctrl_state_next == PCPM_ACQ_PLL)) begin
+      ctrl_freq_avg <= {ctrl_fine_word, {AVG_SHIFT{1'b0}}};
+    end else if (ctrl_avg_state && ctrl_tick) begin
+      ctrl_freq_avg <= ctrl_freq_avg + ctrl_freq_step;
+    end
+  end
+
+  // ==========================================================================
   // Loop history for LOST
   // ==========================================================================
   // Three copies 64 ticks apart, so the oldest predates a loss that the lock
@@ -477,9 +503,9 @@ module pcpm_sync_ctrl (
       ctrl_tim_hist0  <= ctrl_tim_int;
       ctrl_tim_hist1  <= ctrl_tim_int;
       ctrl_tim_hist2  <= ctrl_tim_int;
-      ctrl_freq_hist0 <= nco_freq;
-      ctrl_freq_hist1 <= nco_freq;
-      ctrl_freq_hist2 <= nco_freq;
+      ctrl_freq_hist0 <= ctrl_freq_mean;
+      ctrl_freq_hist1 <= ctrl_freq_mean;
+      ctrl_freq_hist2 <= ctrl_freq_mean;
     end else if (ctrl_state == PCPM_ACQ_TRACK && ctrl_tick) begin
       ctrl_hist_count <= ctrl_hist_count + 1'b1;
       if (ctrl_hist_shift) begin
@@ -557,9 +583,10 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_fine) sync_srch_mode <= GRID_FINE;
       else if (ctrl_search_stop) sync_srch_mode <= GRID_OFF;
       else if (ctrl_leave_fine || ctrl_hyp_switch) sync_srch_mode <= GRID_VERIFY;
-      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_lost;
+      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_track | ctrl_enter_lost;
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
+      else if (ctrl_enter_track) sync_freq_word <= ctrl_freq_mean;
       else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist2;
       sync_fll_en <= ctrl_fll_pll | ctrl_next_verify | ctrl_next_lost;
       sync_slip <= ctrl_slip_gap | ctrl_slip_align;

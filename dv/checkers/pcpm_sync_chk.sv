@@ -52,8 +52,8 @@ module pcpm_sync_chk (
   a_freq_load :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_freq_load |-> sync_state == FINE || sync_state == PLL || sync_ev_lost)
-  else $error("frequency load outside the search and the entry to LOST");
+      sync_freq_load |-> sync_state == FINE || sync_state == PLL || sync_ev_lock || sync_ev_lost)
+  else $error("frequency load outside the search and the entries to TRACK and LOST");
 
   a_slip_in_search :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slip |-> sync_state == SEARCH)

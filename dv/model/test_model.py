@@ -807,6 +807,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
     stub = sync.SearchStub(dwells[0], dwells[1], answer)
     trace = []
     out_mode = [sync.MODE_OFF, 0]
+    nco_level = [0]
     for c in range(20 * symbols):
         inputs = sync.SyncInputs()
         symbol = c // 20
@@ -823,8 +824,12 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         if c % 20 == 15 and out_mode[0] == sync.MODE_VERIFY:
             right = good and out_mode[1] == best_hyp ^ int(target < 3) ^ wrong_hyp
             inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+        inputs.freq = nco_level[0]
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
+        # the NCO follows each load and nothing else
+        if out["freq_load"]:
+            nco_level[0] = out["freq_word"]
         if out["srch_start"]:
             out_mode = [out["srch_mode"], out["hyp_sel"]]
         slips += out["slip"]
@@ -867,7 +872,8 @@ def sync_walk_to_track():
         hyp = best_hyp ^ int(target < 3)
         check(trace[-1]["hyp_sel"] == hyp and trace[-1]["out_en"] == 1, "hypothesis and output")
         check(sum(t["ev_lock"] for t in trace) == 1 and sum(t["loop_clear"] for t in trace) == 1, "events")
-        check([t["freq_word"] for t in trace if t["freq_load"]] == expected_loads(regs), "frequency loads")
+        loads = expected_loads(regs)
+        check([t["freq_word"] for t in trace if t["freq_load"]] == loads + loads[1:], "frequency loads")
         starts = [(t["state"], t["srch_mode"]) for t in trace if t["srch_start"]]
         check(starts == [(sync.SEARCH, 1)] * 4 + [(sync.FINE, 2), (sync.PLL, 3)], f"search starts {starts}")
         check(all(t["srch_mode"] == sync.DECODE[t["state"]][0] for t in trace), "grid decoded from the state")

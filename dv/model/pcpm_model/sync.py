@@ -20,6 +20,7 @@ FINE_DELAY = 4             # fine srch_done to the first clock of PLL
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
 INC_DELAY = 1              # srch_inc_valid to its add into the verify sums
 HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
+AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -158,6 +159,7 @@ class Sync:
         self.fll_on = False
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * 3
+        self.freq_avg = 0
         self.history_ticks = 0
         self.start_state(IDLE)
 
@@ -268,6 +270,8 @@ class Sync:
         # controller
         self.window_start = False
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
+        if tick and state in (PLL, VERIFY, LOST):
+            self.freq_avg += ((self.nco_freq << AVG_SHIFT) - self.freq_avg) >> AVG_SHIFT
         if self.window_start:
             self.sums = [0, 0]
         elif inc_add is not None:
@@ -349,6 +353,7 @@ class Sync:
             if fine_end is not None and fine_end[0] == self.entry:
                 self.go(PLL)
                 self.load_next = fine_word(self.coarse, fine_end[1], regs.fine_step)
+                self.freq_avg = signed32(self.load_next) << AVG_SHIFT
             return
         if state == PLL:
             if strong:
@@ -372,9 +377,7 @@ class Sync:
                 self.ticks += 1
                 if self.ticks >= max(regs.verify_win, 1):
                     if passing:
-                        self.go(TRACK)
-                        self.history = [(self.integ, self.nco_freq)] * 3
-                        self.history_ticks = 0
+                        self.enter_track()
                     else:
                         self.go(SEARCH)
                         self.tim_clear_on_search = True
@@ -405,12 +408,18 @@ class Sync:
                         self.lost_part = "pll"
                     self.ticks = 0
                 if passed:
-                    self.go(TRACK)
-                    self.history = [(self.integ, self.nco_freq)] * 3
-                    self.history_ticks = 0
+                    self.enter_track()
                 elif self.lost_ticks >= max(regs.lost_timeout, 1):
                     self.go(SEARCH)
                     self.tim_clear_on_search = False
+
+    def enter_track(self):
+        # the averaged acquisition frequency replaces the last one
+        mean = self.freq_avg >> AVG_SHIFT
+        self.go(TRACK)
+        self.load_next = mean & MASK32
+        self.history = [(self.integ, mean)] * 3
+        self.history_ticks = 0
 
     def switch(self, c):
         # The switching report sets the resolver flag in place of its own

@@ -460,6 +460,26 @@ module tb_sync;
   longint freq_history    [3];
   int     history_ticks = 0;
   longint lost_freq_model = 0;
+  longint freq_avg_model = 0;
+  longint freq_avg_before = 0;
+  bit     tick_seen = 1'b0;
+  bit     fine_seen = 1'b0;
+  longint fine_word_seen = 0;
+
+  // Frequency average of PLL, VERIFY and LOST, updated one clock after each
+  // tick like the controller's decisions. Entry to TRACK is decided on a
+  // tick and loads the average from before that tick's update.
+  always @(posedge clk) begin
+    tick_seen <= ssp_srch_valid;
+    if (tick_seen && (sync_state == PLL || sync_state == VERIFY || sync_state == LOST)) begin
+      freq_avg_before = freq_avg_model;
+      freq_avg_model = freq_avg_model + ((($signed(nco_freq) <<< 6) - freq_avg_model) >>> 6);
+    end
+  end
+
+  function automatic longint freq_mean();
+    return freq_avg_before >>> 6;
+  endfunction
 
   always @(posedge clk) begin
     model_last_state <= sync_state;
@@ -470,11 +490,17 @@ module tb_sync;
       tim_prop_model  = 0;
       restart_pending = 1'b0;
     end
+    if (sync_freq_load && sync_state == PLL) begin
+      freq_avg_model = longint'($signed(sync_freq_word)) <<< 6;
+    end
     if (sync_ev_lock) begin
       history_ticks = 0;
+      if ($signed(sync_freq_word) != freq_mean() || !sync_freq_load) begin
+        note_error($sformatf("TRACK frequency load %0d, model %0d", $signed(sync_freq_word), freq_mean()));
+      end
       foreach (tim_history[k]) begin
         tim_history[k]  = tim_int_model;
-        freq_history[k] = $signed(nco_freq);
+        freq_history[k] = freq_mean();
       end
     end else if (sync_state == TRACK && ssp_srch_valid) begin
       history_ticks++;
@@ -582,7 +608,8 @@ module tb_sync;
       if (sync_ev_lost) ev_lost_count++;
       if (sync_loop_clear) clear_count++;
       // Controls decoded from the state
-      if (sync_freq_load && sync_state != FINE && sync_state != PLL && sync_state != LOST) begin
+      if (sync_freq_load && sync_state != FINE && sync_state != PLL && sync_state != LOST
+          && sync_state != TRACK) begin
         note_error("freq_load");
       end
       if (sync_freq_load && sync_state == LOST && $signed(sync_freq_word) != lost_freq_model) begin
