@@ -60,10 +60,11 @@ analysis:
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
 
-# Seeded cold starts of the top level: 40 per index pair at 2% offset with a
-# Doppler ramp, at least 38 framed within 6,000 symbols
+# Seeded acquisition trials of the top level: cold starts at 30 dB and at the
+# threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks
+# other sets, such as threshold_fll_on and relock_fll_on.
 acq-trials:
-	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS)
+	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS) $(if $(ACQ_SETS),--sets $(ACQ_SETS))
 
 # Top-level BER at the float model's 1e-3 point and 0.4 dB above, 200,000
 # bits per point

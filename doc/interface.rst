@@ -467,7 +467,7 @@ given number of bits.
      - ``[15:0]`` detection lockout after a level step (samples)
    * - 0x090
      - NCO_FLL
-     - 0x0000_010C
+     - 0x0000_000C
      - ``[4:0]`` FLL gain, as a right shift of the discriminator into the
        NCO frequency integrator, ``[8]`` FLL enable
    * - 0x094
@@ -495,7 +495,7 @@ given number of bits.
        search dwell (symbols). Each dwell follows a guard of 8 symbols.
    * - 0x0A8
      - ACQ_DWELL2
-     - 0x0100_01F4
+     - 0x0100_0100
      - ``[15:0]`` PLL dwell, ``[31:16]`` verify window (symbols)
    * - 0x0AC
      - ACQ_LOST

@@ -83,11 +83,11 @@ SETS = {
     "edge": (2, lambda p, s: (f"+TEST=acq +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
                               f"+OFFSET={0.025 if s % 2 else -0.025} +RAMP=0 +EDGE"),
              "offset of 2.5%: found, or no wrong data"),
-    "threshold_fll_off": (40, lambda p, s: threshold(p, s, "+NCO_FLL=0"),
-                          "cold starts at threshold Eb/N0, FLL off"),
-    "relock_fll_off": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
-                                         f"{trial_channel('relock', p, s)} +NCO_FLL=0"),
-                       "500-symbol dropouts in TRACK, FLL off"),
+    "threshold_fll_on": (40, lambda p, s: threshold(p, s, "+NCO_FLL=10C"),
+                         "cold starts at threshold Eb/N0, FLL on at gain shift 12"),
+    "relock_fll_on": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
+                                        f"{trial_channel('relock', p, s)} +NCO_FLL=10C"),
+                      "500-symbol dropouts in TRACK, FLL on at gain shift 12"),
     "depth1": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=1"), "cold starts at tentative depth 1"),
     "depth4": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=4"), "cold starts at tentative depth 4"),
 }
@@ -95,7 +95,7 @@ SETS = {
 
 def judge(name, pair, seed, ok, text):
     """Returns (passed, value) of one trial; value is the figure to print."""
-    if name in ("threshold", "threshold_fll_off", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4",
+    if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4",
                 "edge"):
         found = ACQ_LINE.findall(text)
         if not found:
@@ -112,7 +112,7 @@ def judge(name, pair, seed, ok, text):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sets", nargs="+", default=list(SETS))
+    parser.add_argument("--sets", nargs="+", default=[name for name in SETS if not name.endswith("fll_on")])
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
@@ -151,12 +151,12 @@ def main():
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
             passes = sum(r[1] for r in rows)
-            needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_off")
+            needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on")
                       else len(rows))
             met = passes >= needed and rows
             failed_sets += not met
             line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
-            if name in ("threshold", "threshold_fll_off", "low_rate", "fail_first", "wrong_hyp", "depth1",
+            if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1",
                         "depth4"):
                 times = sorted(r[2] for r in rows if r[1] and r[2])
                 if times:

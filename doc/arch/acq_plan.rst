@@ -197,6 +197,13 @@ settle time lets the verify trellises leave their start-up transient. The
 loop is off in TRACK, where the PLL alone follows the carrier, and in the
 search states, whose trellises run on other grids.
 
+At the threshold Eb/N0 the discriminator is weak against its noise. Over
+256 symbols at a residual of about 0.06% of Rs its mean was −30 to −70 LSB
+per symbol with a spread of about ±40 LSB between windows. In the threshold
+cold starts of ``make acq-trials`` the FLL at gain shift 12 framed 37, 40
+and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
+{4/16,5/16} framed 34 of 40. NCO_FLL therefore resets with the FLL off.
+
 6. Budget
 =========
 
@@ -329,7 +336,7 @@ The register changes are listed below.
      - Fields
    * - 0x090
      - NCO_FLL
-     - 0x0000_010C
+     - 0x0000_000C
      - ``[4:0]`` FLL gain shift, ``[8]`` FLL enable
    * - 0x0A4
      - ACQ_DWELL1

@@ -230,7 +230,7 @@ localparam [31:0] PCPM_R_IN_IMP          = 32'h0140_0430;
 // IN_LOCKOUT: [15:0] detection lockout after a level step, samples
 localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
 // NCO_FLL: [4:0] FLL gain shift, [8] FLL enable
-localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_010C;
+localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
 localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0902;
