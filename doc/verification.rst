@@ -56,7 +56,9 @@ The unit tests are listed below.
        symbols, slip, flush, reset in traffic
    * - ``unit_nco``
      - derotation, tilt ramp per index pair, frequency loads, PLL step
-       response, hold and clear, outputs quiet after reset
+       response, FLL increments exact at three gain shifts with both
+       enables and with a PLL increment in the same clock, hold and clear,
+       outputs quiet after reset
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
@@ -68,8 +70,12 @@ The unit tests are listed below.
        pair, traceback depth commits, reset in traffic
    * - ``unit_sync``
      - acquisition state walk, phase and hypothesis choice, hypothesis
-       switch, LOST retries and timeout, timing loop sign and saturation,
-       lock hysteresis, first window after reset
+       switch with a verify grid start (and a window restart in VERIFY),
+       verify window means at and one LSB below each threshold, LOST
+       retries and timeout, timing integrator kept or cleared on a retry,
+       loops and frequency loaded on entry to LOST and TRACK, FLL enable,
+       timing loop sign and saturation, lock hysteresis, first window
+       after reset
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
@@ -80,7 +86,8 @@ The unit tests are listed below.
        interface specification, counters and snapshots, interrupt
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
-       metric wrap, dwell restart, reset in mid-dwell
+       the verify and FLL increments, metric wrap, dwell restart, reset in
+       mid-dwell
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
@@ -134,6 +141,67 @@ chain to acquire and hold lock.
      - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
+
+Acquisition trials
+------------------
+
+``make acq-trials`` runs the seeded trial sets below through the top-level
+testbench (``+TEST=acq``, ``relock`` and ``acq_noise``) and judges each
+against the use case 2 targets. Threshold sets run at 9.13, 8.00 and 5.78
+dB Eb/N0 for the three pairs, the float model's BER 1e-3 points, with an
+offset drawn uniformly within ±2% of the symbol rate, a Doppler ramp of
+±1e-7 of the symbol rate per symbol, ±100 ppm on odd and even seeds, and a
+random symbol timing and carrier phase. A frame counts as frame-synced data
+when it matches a transmitted frame with a payload bit error rate under
+1e-2. A trial stops as soon as it is decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Set
+     - Trials per pair
+     - Pass
+   * - ``cold30``
+     - 40
+     - 2% offset at 30 dB Eb/N0, good frames within 6,000 symbols, at
+       least 38 of 40
+   * - ``threshold``
+     - 40
+     - frame lock in TRACK within 6,000 symbols and a frame-synced frame
+       after it, at least 38 of 40
+   * - ``relock``
+     - 40
+     - a 500-symbol dropout in TRACK at a random point of the frame: loss
+       flagged within 256 symbols and a frame-synced frame, sent after the
+       dropout began, within 3,000 symbols of the signal's return, in every
+       trial
+   * - ``noise``
+     - 3
+     - 200,000 symbols of noise alone with the AGC running: no TRACK, no
+       frame lock, no byte
+   * - ``fail_first``
+     - 4
+     - the signal off for the first 2,400 symbols, so the first round runs
+       on noise, and still framed within 6,000 symbols of the start
+   * - ``wrong_hyp``
+     - 2
+     - the hypothesis of every coarse result inverted on its way to the
+       controller, so FINE starts on the wrong one, and still framed
+   * - ``edge``
+     - 2
+     - a 2.5% offset, past the coarse grid: no wrong frame, found or not
+   * - ``depth1``, ``depth4``
+     - 4
+     - threshold cold starts at tentative depth 1 and 4
+   * - ``low_rate``
+     - 1
+     - a threshold cold start at 0.5 Msym/s, 40 samples per symbol through
+       CIC 5 and the half-band
+   * - ``threshold_fll_on``, ``relock_fll_on``
+     - 40
+     - the threshold and relock sets with the FLL on at gain shift 12, run
+       by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
 
 Cover points
 ============
@@ -225,11 +293,11 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, the BER of
-the hardware chain against the float model (implementation loss),
-acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate, place and route, and
-gate-level simulation of the netlist.
+line and branch coverage and the cover points, formal proofs, the Eb/N0
+estimate, place and route, and gate-level simulation of the netlist. The
+floating-point acquisition analysis of the model (``make analysis``) has no
+clock error and no averaged frequency at TRACK, so it no longer describes
+the design. The NCO cross-check streams carry no FLL increments.
 
 Known issues
 ============

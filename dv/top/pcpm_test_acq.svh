@@ -129,14 +129,23 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
 endtask
 
 // Make the coarse search pick the wrong hypothesis: the hypothesis of every
-// dwell result of the first SEARCH is inverted on its way to the controller
+// dwell result of the first SEARCH is inverted in the controller's copy of
+// the result, which the pick reads a few clocks later
 task automatic acq_force_wrong_hypothesis();
   fork
     begin
+      bit inverted;
       wait (u_dut.sync_state == PCPM_ACQ_SEARCH);
-      force u_dut.u_sync.srch_hyp = ~u_dut.srch_hyp;
-      wait (u_dut.sync_state == PCPM_ACQ_FINE);
-      release u_dut.u_sync.srch_hyp;
+      while (u_dut.sync_state != PCPM_ACQ_FINE) begin
+        @(posedge clk);
+        if (u_dut.srch_done) begin
+          inverted = ~u_dut.srch_hyp;
+          @(negedge clk);
+          force u_dut.u_sync.u_ctrl.ctrl_done_hyp = inverted;
+          repeat (8) @(posedge clk);
+          release u_dut.u_sync.u_ctrl.ctrl_done_hyp;
+        end
+      end
       note($sformatf("symbol %0d: FINE entered on hypothesis %0d", acq_symbol(), u_dut.sync_hyp_sel));
     end
   join_none
