@@ -133,13 +133,13 @@ Its findings are listed below.
        decision-directed PLL may slip.
      - serious
      - A trellis-scored frequency search, ``pcpm_srch``, replaces the FLL
-       for the coarse and fine search. Its verify statistics are not used
-       yet.
+       for the coarse and fine search, and its verify statistics judge
+       the lock (section 1.3).
      - ``analysis_fll.py`` and ``analysis_acq.py`` in the model,
        ``unit_srch``, ``make acq-trials``
      - confirmed, 1.0 to 2.2% rms (``make analysis``); with the search,
-       120 of 120 cold starts at 30 dB (``make acq-trials``); verify
-       statistics not used yet
+       cold starts at 30 dB and at the threshold Eb/N0 in section 1.3
+       (``make acq-trials``)
    * - R2-2
      - At 7.9 samples per symbol the Farrow decimates by almost 2 with no
        anti-alias filter and folds noise onto the signal.
@@ -182,9 +182,97 @@ Its findings are listed below.
      - ``unit_reg`` (commit timeout case), ``top_commit``
      - passes
 
+1.3 Review of the acquisition redesign
+--------------------------------------
+
+The acquisition chapter, the search-unit chapter and the loops chapter were
+reviewed again after the trellis-scored search replaced the FLL. The
+reviewer worked cases through them with the documents' numbers and ran
+nothing. The findings and what the runs named with them showed are listed
+below. The threshold runs are at the Eb/N0 of the float model's BER 1e-3
+with offsets within ±2% of the symbol rate, a Doppler ramp and ±100 ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AR-1
+     - The timing loop is stopped through SEARCH and FINE, and at 100 ppm
+       the sampling instant drifts past the 0.75-sample pull-in before the
+       PLL starts. The retry clears the timing integrator again.
+     - major
+     - The timing loop runs in FINE. A search after the LOST timeout keeps
+       the integrator, which was loaded from TRACK. A retry after a failed
+       verify clears it, because a wrong lock was seen to walk it to ten
+       times the 100 ppm value. The phase is not searched again after
+       FINE.
+     - threshold cold starts at +100 and −100 ppm (odd and even seeds) of
+       ``make acq-trials``
+     - 38, 39 and 39 of 40 framed (``make acq-trials``, set ``threshold``).
+       Two misses reached the right coarse cell in both rounds and failed
+       verify, whether by timing drift was not established. The model was
+       not run with clock error
+   * - AR-2
+     - Two frame checks of a 1,024-bit frame take up to 1,536 symbols, so a
+       round and a retry total 6,352 symbols unless frame search overlaps
+       PLL and VERIFY. The PLL dwell reset value was 500.
+     - major
+     - Frame search runs from the start of PLL, which the budget now counts
+       (5,848 symbols after a retry). ACQ_DWELL2 resets to a 256-symbol PLL
+       dwell. The coarse dwell was not shortened.
+     - ``make acq-trials`` set ``fail_first``, the first round on noise
+       alone
+     - 4 of 4 per pair framed within 6,000 symbols, the latest frame lock
+       at symbol 5,755 (``make acq-trials``)
+   * - AR-3
+     - A 500-symbol dropout walks the timing integrator on noise until loss
+       is flagged, LOST holds the walked value and about one dropout in five
+       returns past the pull-in.
+     - major
+     - TRACK keeps three copies of the timing integrator and the NCO
+       frequency, 64 symbols apart, and entry to LOST loads the oldest,
+       taken 128 to 192 symbols before.
+     - ``make acq-trials`` set ``relock``, 40 dropouts per pair;
+       ``unit_sync`` ``lost_restores_loops`` checks
+     - 40 of 40 per pair, loss flagged within 132 symbols and
+       frame-synced data within 1,753 symbols of the return at worst
+       (``make acq-trials``)
+   * - AR-4
+     - After a hypothesis switch in PLL or VERIFY the verify trellises stay
+       on the old hypothesis, so a good lock fails verify.
+     - moderate
+     - Every switch starts the verify grid again on the new hypothesis, and
+       a switch in VERIFY also starts the window again.
+     - ``unit_sync`` ``hypothesis_switch_*``, ``xcheck_sync``, ``make
+       acq-trials`` set ``wrong_hyp``
+     - unit and cross-check pass; 2 of 2 per pair framed, three of the six
+       only in the second round (``make acq-trials``)
+   * - AR-5
+     - At tentative depth 4 the loop delay of 8 symbols leaves the
+       acquisition PLL under 10 degrees of phase margin.
+     - moderate
+     - None yet. The acquisition gains are not tied to the depth, and
+       holding depth 2 through PLL and VERIFY needs a change to
+       ``pcpm_vit``.
+     - ``make acq-trials`` sets ``depth1`` and ``depth4``
+     - open: 3, 3 and 4 of 4 framed at depth 1 and 3, 4 and 4 of 4 at
+       depth 4 (``make acq-trials``), each miss listed as a known issue
+
+The chapter on ``pcpm_sync`` disagreed with itself on whether a strong
+resolver report that switches the hypothesis sets or clears the resolver
+flag. The design, the model and the unit test set it, and section 4.3 of
+the chapter now says so.
+
 2. Status
 =========
 
 The status column gives the result of ``make test`` on the current design.
 A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
-statistics are measured by ``make acq-trials`` at 30 dB Eb/N0 only.
+statistics are measured by ``make acq-trials`` at 30 dB and at the
+threshold Eb/N0.

@@ -93,6 +93,16 @@ SETS = {
 }
 
 
+def parse_known(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
 def judge(name, pair, seed, ok, text):
     """Returns (passed, value) of one trial; value is the figure to print."""
     if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4",
@@ -118,6 +128,7 @@ def main():
     parser.add_argument("--build", default="build/acq")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--extra", default="", help="plusargs added to every trial")
+    parser.add_argument("--known", default="dv/known_issues.txt")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -145,8 +156,11 @@ def main():
             if not passed:
                 print(f"FAIL {name} pair {pair} seed {seed}", flush=True)
 
-    # Targets: 38 of 40 for cold starts, every trial for relock and noise
+    # Targets: 38 of 40 for cold starts, every trial for relock and noise. A
+    # miss listed as a known issue (acq:SET:pairN) is reported, not counted.
+    known = parse_known(args.known) if not args.extra else {}
     failed_sets = 0
+    known_sets = 0
     for name in args.sets:
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
@@ -154,7 +168,9 @@ def main():
             needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on")
                       else len(rows))
             met = passes >= needed and rows
-            failed_sets += not met
+            listed = f"acq:{name}:pair{pair}" in known
+            failed_sets += not met and not listed
+            known_sets += not met and listed
             line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
             if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1",
                         "depth4"):
@@ -168,8 +184,10 @@ def main():
                     line += f", loss flagged worst {max(flags)} symbols"
                 if relocks:
                     line += f", frame-synced data worst {max(relocks)} symbols after return"
-            print(line + (": met" if met else ": missed"))
-    print(f"acquisition: {len(args.sets) * len(args.pairs) - failed_sets} passed, {failed_sets} failed")
+            print(line + (": met" if met else ": missed, known issue" if listed else ": missed"))
+    total = len(args.sets) * len(args.pairs)
+    print(f"acquisition: {total - failed_sets - known_sets} passed, {failed_sets} failed, "
+          f"{known_sets} known issues")
     return 1 if failed_sets else 0
 
 

@@ -508,6 +508,43 @@ The following are not yet settled:
 10. Integration status
 ======================
 
-The acquisition of this chapter runs in the chain. The measured figures
-are in the README, each with the make target that measured it, and the
-cases that miss a target are in the known-issues list.
+The acquisition of this chapter runs in the chain, with the FLL reset
+disabled. ``make acq-trials`` measured the use case 2 figures at the
+threshold Eb/N0, which are listed below, and the README lists the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Cold starts framed within 6,000 symbols, of 40
+     - 38
+     - 39
+     - 39
+   * - The same with the FLL on at gain shift 12, of 40
+     - 37
+     - 40
+     - 40
+   * - Dropouts relocked, of 40
+     - 40
+     - 40
+     - 40
+   * - Worst loss flag after the dropout began, symbols
+     - 132
+     - 127
+     - 127
+   * - Worst frame-synced data after the return, symbols
+     - 1,753
+     - 1,534
+     - 1,247
+
+The floating-point analysis of section 8 predates the clock error, the
+averaged frequency at TRACK and the verify use of this chapter, and was
+not run again. At 0.5 Msym/s the verify statistics fall below their
+thresholds at the threshold Eb/N0, because the AGC levels the wideband
+input and noise fills most of that level at 40 samples per symbol. The
+thresholds would have to follow the level at the matched filter, for
+example as a share of the carrier lock value.

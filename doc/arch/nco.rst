@@ -360,7 +360,8 @@ after reset, whatever the index pair. The table needs no reset.
 
 The unit testbench is the ``unit_nco`` row of ``dv/tests.list``, run by
 ``make test``. Its reference
-model follows this document. The cases are listed below.
+model follows this document. The cross-check streams of ``xcheck_nco``
+carry no FLL increments. The cases are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +386,10 @@ model follows this document. The cases are listed below.
        ``pll_pull_in_1pct``
      - Closed loop with 6 symbols of delay and ideal decisions: a 40° step, a
        −72° step with a 0.08% frequency step, and a 1% frequency step
+   * - ``fll_filter_exact``
+     - F after each FLL increment at gain shifts 0, 8 and 14, with either
+       enable low, with ``sync_freq_hold`` high, at both limits, and with a
+       PLL increment in the same update clock
    * - ``freq_hold``, ``clear_by_*``
      - Hold, and clear by either strobe
    * - ``freq_saturation``
