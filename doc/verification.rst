@@ -323,3 +323,21 @@ not fail them. Further weaknesses found by reasoning are listed below.
   kbit of flops) to avoid recomputing the decided one.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
+* The acquisition PLL can settle a few hundredths of a percent of the
+  symbol rate off the carrier at the threshold Eb/N0, where the trellis
+  absorbs the slips in survivor-phase steps and the phase detector sees no
+  mean error. The averaged frequency loaded at TRACK removes most of these,
+  but some threshold starts still lock with frames above a 1e-2 bit error
+  rate for the first thousand symbols or more.
+* At the threshold Eb/N0 the coarse search of pair {4/16,5/16} can pick a
+  wrong cell at offsets above 1.5% of the symbol rate, so such starts lean
+  on the retry.
+* The timing loop runs in FINE on the hypothesis of the coarse search. On
+  the wrong hypothesis it walks its integrator by over ten times the 100
+  ppm value until the resolver switches, and PLL must pull it back.
+* The symbol phase is not searched again after FINE, which the review of
+  the acquisition redesign proposed for the drift at 100 ppm.
+* The verify thresholds are fixed numbers of branch-metric LSBs. The AGC
+  levels the wideband input, so at high sample ratios the statistics shrink
+  with the share of noise in that level and verify fails at the threshold
+  Eb/N0 (the 0.5 Msym/s trial).

@@ -560,11 +560,15 @@ cases are listed below.
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold
-   * - ``retry_keeps_timing``, ``lost_restores_loops``
-     - A failed verify keeps I. Entry to LOST loads I and the NCO frequency
-       from the copy of 128 to 192 ticks before
+   * - ``track_lost_track``, ``lost_timeout_search``,
+       ``verify_timeout_search``
+     - Entry to LOST loads I and the NCO frequency from the copy of 128 to
+       192 ticks before, entry to TRACK loads the averaged frequency, a
+       LOST timeout keeps I and a failed verify clears it. The timing model
+       checks I and the correction on every symbol of every case
    * - ``track_lost_track``
-     - Signal loss, LOST controls, relock at the end of a verify window
+     - Signal loss, LOST controls, one frequency load on entry to LOST,
+       relock at the end of a verify window
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
    * - ``restart_by_register``, ``restart_by_commit``
