@@ -77,7 +77,7 @@ module pcpm_sync_ctrl (
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
-  localparam integer SUM_W = 36;
+  localparam integer SUM_W = 38;
   localparam integer HISTORY_W = 6;
   localparam integer AVG_SHIFT = 6;
   localparam integer AVG_W = 32 + AVG_SHIFT;

@@ -484,7 +484,8 @@ which stops the search unit.
 5.6 Verify
 ----------
 
-A verify window keeps two 36-bit sums, cleared at its start. Each
+A verify window keeps two 38-bit sums, cleared at its start, which hold
+any window of up to 65,535 increments without wrapping. Each
 ``srch_inc_valid`` adds ``srch_peak_inc`` − ``reg_verify_peak`` to the peak
 sum and ``srch_res_inc`` − ``reg_verify_res`` to the resolver sum, which
 equals comparing the window means with the thresholds. An increment reaches
