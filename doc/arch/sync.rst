@@ -317,8 +317,7 @@ same order. They are listed below.
    * - ``RESOLVER`` margin
      - 0x4000
      -
-     - Lead that switches the hypothesis, and that every report in a verify
-       window must reach. A true lock leads by about 60,000
+     - Lead that switches the hypothesis. A true lock leads by about 60,000
        over 64 symbols at 30 dB and 40,000 at 10 dB Eb/N0, and a false lock
        rarely passes 25,000.
 

@@ -82,14 +82,13 @@ Python and Debian packages the checks use before running `make ci`.
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding and the trellis-scored acquisition |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair |
-| `make acq-trials` | 40 seeded cold starts per index pair at the top level |
+| `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
 ## Measured results
 
 Each figure below names the make target that measured it. The requirements'
-targets for acquisition at low Eb/N0, relock statistics after a dropout and
-the Eb/N0 estimate are not measured by any target yet.
+target for the Eb/N0 estimate is not measured by any target yet.
 
 | Result | Value | Target |
 |---|---|---|
@@ -101,6 +100,15 @@ the Eb/N0 estimate are not measured by any target yet.
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
 | Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.24, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 7.5e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
+| The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 | `make acq-trials ACQ_SETS=threshold_fll_on` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 40 and 40 of 40; loss flagged at worst after 132, 127 and 127 symbols; data back at worst after 1,753, 1,534 and 1,247 symbols | `make acq-trials` |
+| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
+| First round on noise alone (signal off for 2,400 symbols), 4 per pair | 12 of 12 framed within 6,000 symbols, latest frame lock at symbol 5,755 | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, 3 of them in the second round | `make acq-trials` |
+| Offset of 2.5%, past the coarse grid, 2 per pair (target found or no wrong data) | 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 3, 3, 4 and 3, 4, 4 of 4 (known issues) | `make acq-trials` |
+| Threshold cold start at 0.5 Msym/s through CIC 5 and the half-band, 1 per pair | 0 of 3, verify below its thresholds (known issue) | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
 | Timing at 1739 ps, ideal clock before any buffering | worst slack -272 ps | `make synth` |
@@ -110,9 +118,11 @@ whole top has been run.
 
 ## Known limits
 
-- Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
-  but its verify statistics and their registers are not built yet, and
-  acquisition has been measured over seeded trials at 30 dB Eb/N0 only.
+- At the threshold Eb/N0 acquisition meets its targets only narrowly, and
+  it misses at 0.5 Msym/s, where the AGC levels the wideband input and the
+  verify statistics fall below their fixed thresholds.
+- The growth FLL is built and resets disabled, because the threshold
+  trials showed no gain from it.
 - The BER margin is thin: on a second seed, frames right after frame lock
   carry errors and pair {4/16,5/16} misses the 0.4 dB figure.
 - The quality monitor and the capture memory are not built.
