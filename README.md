@@ -98,7 +98,7 @@ target for the Eb/N0 estimate is not measured by any target yet.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.24, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 7.5e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
+| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.19, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 6.9e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
 | The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 | `make acq-trials ACQ_SETS=threshold_fll_on` |
