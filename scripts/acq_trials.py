@@ -179,7 +179,7 @@ def main():
                     line += f", frame lock median {times[len(times) // 2]} worst {times[-1]} symbols"
             if name.startswith("relock"):
                 flags = [r[2][0] for r in rows if r[2]]
-                relocks = [r[2][1] for r in rows if r[2] and r[2][1] > 0]
+                relocks = [r[2][1] for r in rows if r[2]]
                 if flags:
                     line += f", loss flagged worst {max(flags)} symbols"
                 if relocks:

@@ -540,6 +540,10 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
      - 1,753
      - 1,534
      - 1,247
+   * - Dropouts relocked with the FLL on at gain shift 12, of 40
+     - 39
+     - 40
+     - 40
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK and the verify use of this chapter, and was

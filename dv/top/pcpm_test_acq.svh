@@ -225,11 +225,12 @@ task automatic test_relock();
     @(posedge clk);
     if (flagged == 0 && acq_state != PCPM_ACQ_TRACK) flagged = acq_symbol() - fade_start;
   end
-  relocked = (acq_first_good == 0) ? 0 : acq_first_good - returned;
+  relocked = (acq_first_good == 0) ? acq_symbol() - returned : acq_first_good - returned;
   $display("relock: pair %0d flagged %0d relocked %0d", link.index_pair, flagged, relocked);
   check(flagged > 0 && flagged <= 256, $sformatf("loss of lock flagged %0d symbols into the dropout", flagged));
   check(acq_first_good > 0 && relocked <= 3000,
-        $sformatf("frame-synced data %0d symbols after the signal returned", relocked));
+        $sformatf("frame-synced data %s%0d symbols after the signal returned",
+                  (acq_first_good == 0) ? "none in " : "", relocked));
 endtask
 
 // Noise alone for 200,000 symbols, AGC running: no TRACK, no frame lock,

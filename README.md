@@ -103,6 +103,7 @@ target for the Eb/N0 estimate is not measured by any target yet.
 | Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
 | The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 | `make acq-trials ACQ_SETS=threshold_fll_on` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 40 and 40 of 40; loss flagged at worst after 132, 127 and 127 symbols; data back at worst after 1,753, 1,534 and 1,247 symbols | `make acq-trials` |
+| The same dropouts with the FLL on at gain shift 12 | 39, 40 and 40 of 40 (known issue); loss flagged at worst after 127 symbols; data back at worst after 2,319, 1,534 and 1,247 symbols | `make acq-trials ACQ_SETS=relock_fll_on` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round on noise alone (signal off for 2,400 symbols), 4 per pair | 12 of 12 framed within 6,000 symbols, latest frame lock at symbol 5,755 | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, 3 of them in the second round | `make acq-trials` |
