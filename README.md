@@ -101,7 +101,7 @@ target for the Eb/N0 estimate is not measured by any target yet.
 | Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, one seed (target under 0.4 dB) | about 0.19, -0.04 and 0.39 dB; BER at the float point + 0.4 dB is 6.9e-4, 8.0e-4 and 9.9e-4 | `make ber-hw` |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
-| The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 | `make acq-trials ACQ_SETS=threshold_fll_on` |
+| The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 (known issue) | `make acq-trials ACQ_SETS=threshold_fll_on` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 40 and 40 of 40; loss flagged at worst after 132, 127 and 127 symbols; data back at worst after 1,753, 1,534 and 1,247 symbols | `make acq-trials` |
 | The same dropouts with the FLL on at gain shift 12 | 39, 40 and 40 of 40 (known issue); loss flagged at worst after 127 symbols; data back at worst after 2,319, 1,534 and 1,247 symbols | `make acq-trials ACQ_SETS=relock_fll_on` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
