@@ -57,7 +57,9 @@ The unit tests are listed below.
        symbols, slip, flush, reset in traffic
    * - ``unit_nco``
      - derotation, tilt ramp per index pair, frequency loads, PLL step
-       response, hold and clear, outputs quiet after reset
+       response, FLL increments exact at three gain shifts with both
+       enables and with a PLL increment in the same clock, hold and clear,
+       outputs quiet after reset
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
@@ -73,8 +75,12 @@ The unit tests are listed below.
        pair, traceback depth commits, reset in traffic
    * - ``unit_sync``
      - acquisition state walk, phase and hypothesis choice, hypothesis
-       switch, LOST retries and timeout, timing loop sign and saturation,
-       lock hysteresis, first window after reset
+       switch with a verify grid start (and a window restart in VERIFY),
+       verify window means at and one LSB below each threshold, LOST
+       retries and timeout, timing integrator kept or cleared on a retry,
+       loops and frequency loaded on entry to LOST and TRACK, FLL enable,
+       timing loop sign and saturation, lock hysteresis, first window
+       after reset
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
@@ -86,7 +92,8 @@ The unit tests are listed below.
        interface specification, counters and snapshots, interrupt
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
-       metric wrap, dwell restart, reset in mid-dwell
+       the verify and FLL increments, metric wrap, dwell restart, reset in
+       mid-dwell
    * - ``unit_cap``
      - capture memory against a cycle model: every tap and trigger,
        post-trigger counts 0, 1, 4,095, 4,096 and above, wrap, readback of
@@ -368,6 +375,67 @@ the float detector with ideal synchronization and 10 blanked symbols per
 5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
 that no receiver of this kind avoids.
 
+Acquisition trials
+------------------
+
+``make acq-trials`` runs the seeded trial sets below through the top-level
+testbench (``+TEST=acq``, ``relock`` and ``acq_noise``) and judges each
+against the use case 2 targets. Threshold sets run at 9.13, 8.00 and 5.78
+dB Eb/N0 for the three pairs, the float model's BER 1e-3 points, with an
+offset drawn uniformly within ±2% of the symbol rate, a Doppler ramp of
+±1e-7 of the symbol rate per symbol, ±100 ppm on odd and even seeds, and a
+random symbol timing and carrier phase. A frame counts as frame-synced data
+when it matches a transmitted frame with a payload bit error rate under
+1e-2. A trial stops as soon as it is decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Set
+     - Trials per pair
+     - Pass
+   * - ``cold30``
+     - 40
+     - 2% offset at 30 dB Eb/N0, good frames within 6,000 symbols, at
+       least 38 of 40
+   * - ``threshold``
+     - 40
+     - frame lock in TRACK within 6,000 symbols and a frame-synced frame
+       after it, at least 38 of 40
+   * - ``relock``
+     - 40
+     - a 500-symbol dropout in TRACK at a random point of the frame: loss
+       flagged within 256 symbols and a frame-synced frame, sent after the
+       dropout began, within 3,000 symbols of the signal's return, in every
+       trial
+   * - ``noise``
+     - 3
+     - 200,000 symbols of noise alone with the AGC running: no TRACK, no
+       frame lock, no byte
+   * - ``fail_first``
+     - 4
+     - the signal off for the first 2,400 symbols, so the first round runs
+       on noise, and still framed within 6,000 symbols of the start
+   * - ``wrong_hyp``
+     - 2
+     - the hypothesis of every coarse result inverted on its way to the
+       controller, so FINE starts on the wrong one, and still framed
+   * - ``edge``
+     - 2
+     - a 2.5% offset, past the coarse grid: no wrong frame, found or not
+   * - ``depth1``, ``depth4``
+     - 4
+     - threshold cold starts at tentative depth 1 and 4
+   * - ``low_rate``
+     - 1
+     - a threshold cold start at 0.5 Msym/s, 40 samples per symbol through
+       CIC 5 and the half-band
+   * - ``threshold_fll_on``, ``relock_fll_on``
+     - 40
+     - the threshold and relock sets with the FLL on at gain shift 12, run
+       by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
+
 Cover points
 ============
 
@@ -473,11 +541,13 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, acquisition
-at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
-at 30 dB), place and route, and gate-level simulation of the netlist. The
-Eb/N0 estimate of the hardware chain is run by ``make ebn0`` on one seed
-only, and commits in TRACK are timed at 30 dB Eb/N0 on one seed each.
+line and branch coverage and the cover points, formal proofs, place and
+route, and gate-level simulation of the netlist. The Eb/N0 estimate of
+the hardware chain is run by ``make ebn0`` on one seed only, and commits
+in TRACK are timed at 30 dB Eb/N0 on one seed each. The floating-point
+acquisition analysis of the model (``make analysis``) has no clock error
+and no averaged frequency at TRACK, so it no longer describes the
+design. The NCO cross-check streams carry no FLL increments.
 
 Known issues
 ============
@@ -528,3 +598,21 @@ not fail them. Further weaknesses found by reasoning are listed below.
   against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
+* The acquisition PLL can settle a few hundredths of a percent of the
+  symbol rate off the carrier at the threshold Eb/N0, where the trellis
+  absorbs the slips in survivor-phase steps and the phase detector sees no
+  mean error. The averaged frequency loaded at TRACK removes most of these,
+  but some threshold starts still lock with frames above a 1e-2 bit error
+  rate for the first thousand symbols or more.
+* At the threshold Eb/N0 the coarse search of pair {4/16,5/16} can pick a
+  wrong cell at offsets above 1.5% of the symbol rate, so such starts lean
+  on the retry.
+* The timing loop runs in FINE on the hypothesis of the coarse search. On
+  the wrong hypothesis it walks its integrator by over ten times the 100
+  ppm value until the resolver switches, and PLL must pull it back.
+* The symbol phase is not searched again after FINE, which the review of
+  the acquisition redesign proposed for the drift at 100 ppm.
+* The verify thresholds are fixed numbers of branch-metric LSBs. The AGC
+  levels the wideband input, so at high sample ratios the statistics shrink
+  with the share of noise in that level and verify fails at the threshold
+  Eb/N0 (the 0.5 Msym/s trial).

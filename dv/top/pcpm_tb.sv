@@ -87,6 +87,7 @@ module pcpm_tb;
   `include "pcpm_test_ber.svh"
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
+  `include "pcpm_test_acq.svh"
 
   // ==========================================================================
   // Test selection
@@ -143,6 +144,9 @@ module pcpm_tb;
       "accept_emulate":   test_accept_emulate_periodic();
       "accept_emulate_random": test_accept_emulate_random();
       "accept_cold":      test_accept_cold();
+      "acq":          test_acq();
+      "relock":       test_relock();
+      "acq_noise":    test_acq_noise();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -230,7 +230,7 @@ localparam [31:0] PCPM_R_IN_IMP          = 32'h0140_0430;
 // IN_LOCKOUT: [15:0] detection lockout after a level step, samples
 localparam [31:0] PCPM_R_IN_LOCKOUT      = 32'h0000_0400;
 // NCO_FLL: [4:0] FLL gain shift, [8] FLL enable
-localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_010C;
+localparam [31:0] PCPM_R_NCO_FLL         = 32'h0000_000C;
 // PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK: [4:0] proportional shift,
 // [12:8] integral shift
 localparam [31:0] PCPM_R_PLL_ACQ         = 32'h0000_0902;
@@ -240,7 +240,7 @@ localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
 // ACQ_DWELL1: [15:0] coarse dwell per phase, [31:16] fine dwell (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0100_0180;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)
-localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_01F4;
+localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_0100;
 // ACQ_LOST: [15:0] lost timeout, [31:16] lost retry window (symbols)
 localparam [31:0] PCPM_R_ACQ_LOST        = 32'h0040_05DC;
 // LOCK_WIN: [3:0] carrier, [7:4] timing, [11:8] trellis window, log2 symbols
