@@ -339,7 +339,7 @@
 #define PCPM_R_IN_AGC             0x01662000u
 #define PCPM_R_IN_IMP             0x01400430u
 #define PCPM_R_IN_LOCKOUT         0x00000400u
-#define PCPM_R_NCO_FLL            0x0000010Cu
+#define PCPM_R_NCO_FLL            0x0000000Cu
 #define PCPM_R_PLL_ACQ            0x00000902u
 #define PCPM_R_PLL_TRK            0x00001006u
 #define PCPM_R_TIM_ACQ            0x00000B03u
