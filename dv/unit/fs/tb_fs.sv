@@ -118,6 +118,7 @@ module tb_fs;
   localparam int DATA_ONE = 2;
   localparam int DATA_ALT = 3;
   localparam int DATA_EMULATE = 4;
+  localparam int DATA_MIDPOINT = 5;
 
   bit stim_bits[$];
 
@@ -194,6 +195,12 @@ module tb_fs;
     if (mode == DATA_EMULATE && count > length + 101) begin
       for (int i = 0; i < length; i++) stim_bits[start+101+i] = reg_sync_pattern[length-1-i];
     end
+    // a copy at the frame midpoint, so both alignments pass every check
+    if (mode == DATA_MIDPOINT) begin
+      for (int i = 0; i < length; i++) begin
+        stim_bits[start+cfg_frame()/2-length+i] = reg_sync_pattern[length-1-i];
+      end
+    end
   endfunction
 
   // frames[f] gets errors[f] sync bit errors (-1 leaves the pattern out)
@@ -239,6 +246,8 @@ module tb_fs;
   int rx_len[$];
   int rx_open;
   int rx_count;
+  int rx_stray;
+  int rx_restarted;
   int cnt_lock, cnt_loss, cnt_err, cnt_ovf, cnt_drop, cnt_trunc, cnt_done;
 
   always @(posedge clk) begin
@@ -247,6 +256,8 @@ module tb_fs;
     end else begin
       if (m_axis_tvalid && m_axis_tready) begin
         if (cons_mode == CONS_BUDGET && cons_budget > 0) cons_budget--;
+        if (!m_axis_tuser && !rx_open) rx_stray++;
+        if (m_axis_tuser && rx_open) rx_restarted++;
         if (m_axis_tuser) rx_count = 0;
         rx_data.push_back(m_axis_tdata);
         rx_count++;
@@ -288,16 +299,18 @@ module tb_fs;
   function automatic void rx_clear();
     rx_data.delete();
     rx_len.delete();
-    rx_count  = 0;
-    bubbles   = 0;
-    ovf_seen  = 1'b0;
-    cnt_lock  = 0;
-    cnt_loss  = 0;
-    cnt_err   = 0;
-    cnt_ovf   = 0;
-    cnt_drop  = 0;
-    cnt_trunc = 0;
-    cnt_done  = 0;
+    rx_count     = 0;
+    rx_stray     = 0;
+    rx_restarted = 0;
+    bubbles      = 0;
+    ovf_seen     = 1'b0;
+    cnt_lock     = 0;
+    cnt_loss     = 0;
+    cnt_err      = 0;
+    cnt_ovf      = 0;
+    cnt_drop     = 0;
+    cnt_trunc    = 0;
+    cnt_done     = 0;
   endfunction
 
   // ==========================================================================
@@ -644,6 +657,8 @@ module tb_fs;
           "%s: state %0d, expected %0d", name, fs_state, exp_state));
     check(!fs_overflow, $sformatf("%s: overflow flag clear after release", name));
     check(!rx_open, $sformatf("%s: no packet left open", name));
+    check(rx_stray == 0, $sformatf("%s: %0d bytes outside a frame", name, rx_stray));
+    check(rx_restarted == 0, $sformatf("%s: %0d tuser bytes inside a frame", name, rx_restarted));
     check(bubbles == 0, $sformatf("%s: %0d gaps in the output stream", name, bubbles));
     check(ovf_seen == (drops > 0), $sformatf("%s: overflow flag seen %0b", name, ovf_seen));
     $display("  %s: %0d packets (%0d complete), %0d expected, %0d dropped", name, rx_len.size(),
@@ -1046,6 +1061,101 @@ module tb_fs;
   endtask
 
   // ==========================================================================
+  // Emulated candidates
+  // ==========================================================================
+  // byte m of the frame that starts at stream bit first, first bit in bit 7
+  function automatic bit [7:0] stim_byte(int first, int m);
+    bit [7:0] value;
+    for (int i = 0; i < 8; i++) value = {value[6:0], stim_bits[first+8*m+i]};
+    return value;
+  endfunction
+
+  // Received packet k must be the whole frame that starts at stream bit first
+  function automatic void check_packet(int k, int first, string name);
+    int frame_bytes = cfg_frame() / 8;
+    int base = 0;
+    int wrong = 0;
+    for (int j = 0; j < k && j < rx_len.size(); j++) base += rx_len[j];
+    check(rx_len.size() > k && rx_len[k] == frame_bytes, $sformatf(
+          "%s: packet %0d holds %0d bytes, expected %0d",
+          name,
+          k,
+          (rx_len.size() > k) ? rx_len[k] : -1,
+          frame_bytes
+          ));
+    if (rx_len.size() <= k) return;
+    for (int m = 0; m < rx_len[k] && m < frame_bytes; m++) begin
+      if (rx_data[base+m] != stim_byte(first, m)) wrong++;
+    end
+    check(wrong == 0, $sformatf(
+          "%s: packet %0d has %0d bytes unlike stream bits %0d on", name, k, wrong, first));
+  endfunction
+
+  // clocks from each lock strobe to the next tuser transfer
+  int lock_clock;
+  int first_byte_delay[$];
+  int clock_count;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (fs_ev_frame_lock) lock_clock = clock_count;
+    if (m_axis_tvalid && m_axis_tready && m_axis_tuser && lock_clock > 0) begin
+      first_byte_delay.push_back(clock_count - lock_clock);
+      lock_clock = 0;
+    end
+  end
+
+  // The stream opens with the midpoint copy of a frame, and every frame
+  // carries one, so the first candidate is the emulated alignment and it
+  // passes CHECK. Frames must start at that copy. With two checks the first
+  // accepted frame is the third frame from the candidate.
+  task automatic case_midpoint_lock();
+    int errors[$];
+    int pad = 7;
+    int frame = cfg_frame();
+    int half = frame / 2;
+    start_case();
+    cons_mode = CONS_READY;
+    first_byte_delay.delete();
+    lock_clock = 0;
+    add_random(pad);
+    add_pattern(0);
+    add_payload(half - cfg_len(), DATA_RANDOM);
+    add_frames(6, DATA_MIDPOINT, errors);
+    add_random(70);
+    play();
+    finish_case("lock on a midpoint copy", 1'b1);
+    check(cnt_lock == 1, $sformatf("lock on a midpoint copy: %0d locks", cnt_lock));
+    for (int k = 0; k < 4; k++) check_packet(k, pad + (k + 2) * frame, "lock on a midpoint copy");
+    // byte 0 is held in cycle 8, written with byte 1 in cycle 9 and shown in
+    // cycle 12, five clocks after the lock strobe of cycle 7
+    check(first_byte_delay.size() == 1 && first_byte_delay[0] == 5, $sformatf(
+          "lock on a midpoint copy: first byte %p clocks after the lock", first_byte_delay));
+  endtask
+
+  // A single copy ahead of the true sync fails its first check. The search
+  // then finds the true sync, which is checked twice before its frames are
+  // sent.
+  task automatic case_failed_candidate();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    int half = frame / 2;
+    start_case();
+    add_random(pad);
+    add_pattern(0);
+    add_payload(half - cfg_len(), DATA_RANDOM);
+    add_frames(7, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("failed candidate ahead of the sync", 1'b1);
+    check(cnt_lock == 1, $sformatf("failed candidate ahead of the sync: %0d locks", cnt_lock));
+    for (int k = 0; k < 3; k++) begin
+      check_packet(k, pad + half + (k + 3) * frame, "failed candidate ahead of the sync");
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // the resets fall after time zero, so that a random start state is
@@ -1066,6 +1176,8 @@ module tb_fs;
     case_basic(5, DATA_ZERO, "constant zero data");
     case_basic(2, DATA_ONE, "constant one data");
     case_basic(3, DATA_ALT, "alternating data");
+    case_midpoint_lock();
+    case_failed_candidate();
     case_errors();
     case_direct_lock();
     case_fast();
