@@ -313,6 +313,15 @@ write decision for a byte is made in the clock in which it leaves the
 packer. A frame start is only accepted while the packer holds no frame,
 which the frame spacing ensures.
 
+The first bytes of a frame are not delayed behind the frame state. When the
+frame accepted on the entry to LOCK ends its pattern on an upper bit,
+``fs_ev_frame_lock`` and the new ``fs_state`` appear in cycle 7, byte 0 is
+held in cycle 8 and written with byte 1 in cycle 9, and it is shown on
+``m_axis_tvalid`` in cycle 12, five clocks after the lock strobe (section
+8). A host that polls the frame state can therefore receive the start of
+that frame before it reads LOCK, so the first frame must be recognized by
+its ``tuser`` byte and not by the time of the poll.
+
 6.3 Held byte
 -------------
 
