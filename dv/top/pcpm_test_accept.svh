@@ -338,6 +338,7 @@ task automatic test_accept_emulate_periodic();
   longint unsigned      candidate = 0;
   longint unsigned      end_symbol;
   bit                   emulated;
+  bit                   choosing;
 
   link.clocks_per_symbol = 20.0;
   link.index_pair        = 1;
@@ -352,18 +353,36 @@ task automatic test_accept_emulate_periodic();
   join_none
 
   start_link(link, PCPM_DATA_SYNC);
+
+  // The first byte of the frame accepted at LOCK can reach the port before
+  // a poll of STATUS shows LOCK, so the scoreboard is chosen at CHECK entry
+  choosing = 1;
+  fork
+    begin
+      longint unsigned seen = 0;
+      while (choosing) begin
+        @(posedge clk);
+        if (check_entry_symbol != 0 && check_entry_symbol != seen) begin
+          seen = check_entry_symbol;
+          for (longint unsigned m = 0; (31 + 512 * m) / 2 + link.tb_depth <= seen; m++) candidate = m;
+          emulated        = candidate % 2;
+          sink.scoreboard = emulated ? shifted_board : scoreboard;
+        end
+      end
+    end
+  join_none
+
   wait_frame_lock(20_000, locked);
+  choosing = 0;
   check(locked, $sformatf("frame LOCK by symbol %0d", tx.symbol_count));
   check(check_failures == 0, $sformatf("%0d CHECK failures with periodic candidates", check_failures));
 
   // Candidate taken
-  for (longint unsigned m = 0; (31 + 512 * m) / 2 + link.tb_depth <= check_entry_symbol; m++) candidate = m;
   end_symbol = (31 + 512 * candidate) / 2;
-  emulated   = candidate % 2;
   note($sformatf("CHECK entered by symbol %0d, candidate %0d sent at symbol %0d (%s position)",
                  check_entry_symbol, candidate, end_symbol, emulated ? "emulated" : "true"));
   board = emulated ? shifted_board : scoreboard;
-  sink.scoreboard = board;
+  check(sink.scoreboard == board, "scoreboard chosen at CHECK entry matches the candidate taken");
 
   wait_good_frames(board, 6, 0, 6 * 600, emulated ? "emulated position" : "true position");
   note($sformatf("%s: %s", board.name, board.summary()));
