@@ -25,8 +25,9 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
              +-----------+                                       |
                                                                  v
  m_axis <------------------ pcpm_fs (dibit map, frame sync, FIFO)
- (bytes)
- APB4 <---> pcpm_reg (registers, commit, interrupt, counters)
+ (bytes)                    pcpm_qm (Eb/N0 estimate, PN tester) <-- Y_on, symbols
+                            pcpm_cap (4,096-word capture at a selected tap)
+ APB4 <---> pcpm_reg (registers, commit, interrupt, counters, capture port)
 ```
 
 ## Features
@@ -51,9 +52,12 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   `tlast`.
 - Shadow registers committed at a symbol boundary, W1C interrupts, event
   counters with snapshots.
-
-The quality monitor (Eb/N0 estimate, PN tester) and the capture memory are
-not built yet.
+- Eb/N0 estimate from the moments of Y_on over 2^8 to 2^16 symbols, with
+  a per-pair bias table and no divider, and a self-synchronizing PN tester
+  with a programmable LFSR of up to 31 bits and 48-bit counters.
+- 4,096 x 32 capture memory in two macros at one of seven taps, with
+  software, lock, loss, frame-lock and impulse triggers, a post-trigger
+  count and an indirect read port.
 
 ## Documents
 
@@ -75,7 +79,7 @@ Python and Debian packages the checks use before running `make ci`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top at sample widths 16, 14 and 12 |
-| `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair` and `acq-trials` |
+| `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair`, `acq-trials` and `ebn0` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
@@ -84,12 +88,13 @@ Python and Debian packages the checks use before running `make ci`.
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
 | `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
+| `make ebn0` | top-level Eb/N0 estimate in 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
+| `make synth-margin` | the same with the clock period cut by 10% (1565 ps), to show the margin kept for placement and wires |
 
 ## Measured results
 
-Each figure below names the make target that measured it. The requirements'
-target for the Eb/N0 estimate is not measured by any target yet.
+Each figure below names the make target that measured it.
 
 | Result | Value | Target |
 |---|---|---|
@@ -143,4 +148,3 @@ whole top has been run.
   offsets where the other index phase, Rs/32 away, is also in range (the
   interface specification, section Data patterns). On it the block
   delivers frames with wrong bytes, which the specification forbids.
-- The quality monitor and the capture memory are not built.
