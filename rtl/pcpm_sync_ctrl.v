@@ -424,6 +424,26 @@ module pcpm_sync_ctrl (
   // ==========================================================================
   // Hypothesis and resolver flag
   // ==========================================================================
+  // Firm report before, in TRACK only. A good lock at the threshold Eb/N0 can
+  // lose one window to noise, so a strong report right after a firm one is
+  // not taken as a loss.
+  reg                ctrl_res_firm_s1;
+  reg                ctrl_res_firm_last;
+
+  wire signed [24:0] ctrl_switch_neg = 25'sd0 - ctrl_switch_ext;
+  wire               ctrl_res_excused = (ctrl_state == PCPM_ACQ_TRACK) & ctrl_res_firm_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_res_firm_s1   <= 1'b0;
+      ctrl_res_firm_last <= 1'b0;
+    end else begin
+      ctrl_res_firm_s1 <= ~ctrl_res_against_s0 & (ctrl_res_lead_s0 <= ctrl_switch_neg);
+      if (ctrl_state != PCPM_ACQ_TRACK) ctrl_res_firm_last <= 1'b0;
+      else if (ctrl_res_valid_s1) ctrl_res_firm_last <= ctrl_res_firm_s1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_res_ok  <= 1'b1;
@@ -443,7 +463,7 @@ module pcpm_sync_ctrl (
       end else if (ctrl_hyp_switch) begin
         ctrl_res_ok <= 1'b1;
       end else if (ctrl_res_valid_s1) begin
-        ctrl_res_ok <= ~ctrl_res_switch;
+        ctrl_res_ok <= ~ctrl_res_switch | ctrl_res_excused;
       end
     end
   end
