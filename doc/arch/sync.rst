@@ -569,6 +569,12 @@ cases are listed below.
      - Search picks the wrong hypothesis. A strong report in FINE leaves it,
        and the first strong report switches it in PLL (keeping the dwell) or
        in VERIFY (window restarted), each with a verify grid start
+   * - ``track_resolver_firm``
+     - In TRACK a strong report after a firm one keeps the lock, also with
+       the firm lead exactly at the switch margin. After a report one LSB
+       short of firm, or after another strong report, it drops
+       ``sync_trellis_lock`` and TRACK goes to LOST within two report
+       periods
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold

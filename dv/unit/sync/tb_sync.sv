@@ -252,6 +252,9 @@ module tb_sync;
   // Weak reports from the resolver only, whatever the signal
   bit res_quiet = 1'b0;
 
+  // Scripted reports, each the lead L of the other hypothesis
+  int res_script[$];
+
   always @(posedge clk) begin
     if (rst_n && sync_slip) slips <= slips + 1;
   end
@@ -318,7 +321,11 @@ module tb_sync;
       res_count++;
       if (res_count % RES_PERIOD == 0) begin
         vit_res_valid = 1'b1;
-        if (phase_ok() && !res_quiet) begin
+        if (res_script.size() > 0) begin
+          automatic int lead = res_script.pop_front();
+          vit_res_winner = (lead > 0) ? ~sync_hyp_sel : sync_hyp_sel;
+          vit_res_margin = sync_hyp_sel ? 24'(-lead) : 24'(lead);
+        end else if (phase_ok() && !res_quiet) begin
           vit_res_winner = want_hyp();
           vit_res_margin = want_hyp() ? 24'(40000) : 24'(-40000);
         end else begin
@@ -414,6 +421,7 @@ module tb_sync;
   detector_t tim_model;
   detector_t trl_model;
   bit        res_ok_model = 1'b1;
+  bit        res_firm_model = 1'b0;
   longint    tim_int_model = 0;
   longint    tim_prop_model = 0;
 
@@ -453,8 +461,9 @@ module tb_sync;
 
   // IDLE, a restart, a commit and a failed verify clear the timing loop,
   // and a LOST timeout keeps it. TRACK keeps
-  // three copies of it and of the NCO frequency, 64 ticks apart, and entry
-  // to LOST loads the oldest.
+  // three copies of it and of the NCO frequency, 64 ticks apart and taken
+  // one clock after the tick like the controller's decisions, and entry to
+  // LOST loads the oldest.
   bit     restart_pending = 1'b0;
   longint tim_history     [3];
   longint freq_history    [3];
@@ -502,7 +511,7 @@ module tb_sync;
         tim_history[k]  = tim_int_model;
         freq_history[k] = freq_mean();
       end
-    end else if (sync_state == TRACK && ssp_srch_valid) begin
+    end else if (sync_state == TRACK && tick_seen) begin
       history_ticks++;
       if (history_ticks % HISTORY_TICKS == 0) begin
         tim_history[2]  = tim_history[1];
@@ -523,6 +532,7 @@ module tb_sync;
       detector_clear(tim_model);
       detector_clear(trl_model);
       res_ok_model   = 1'b1;
+      res_firm_model = 1'b0;
     end else begin
       if (!loop_runs(sync_state)) tim_prop_model = 0;
       if (ssp_dec_valid) begin
@@ -545,11 +555,19 @@ module tb_sync;
                       1'b1);
       end
       // A strong report against the selection clears the resolver flag,
-      // unless it switches the hypothesis (PLL, VERIFY), which sets it
+      // unless it switches the hypothesis (PLL, VERIFY), which sets it. In
+      // TRACK it keeps the flag when the report before it in TRACK was firm.
+      if (sync_state != TRACK) res_firm_model = 1'b0;
       if (vit_res_valid) begin
         automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
         automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= reg_res_switch;
-        res_ok_model = !against_strong || sync_state == PLL || sync_state == VERIFY;
+        automatic bit firm = vit_res_winner == sync_hyp_sel && -lead >= reg_res_switch;
+        if (sync_state == TRACK) begin
+          res_ok_model   = !against_strong || res_firm_model;
+          res_firm_model = firm;
+        end else begin
+          res_ok_model = !against_strong || sync_state == PLL || sync_state == VERIFY;
+        end
       end
     end
   end
@@ -840,6 +858,54 @@ module tb_sync;
     if (ev_lock_count != 1) note_error("lock event on return");
     stop();
     finish_case("track_lost_track");
+  endtask
+
+  // In TRACK a strong report after a firm one keeps the lock, also at the
+  // firm limit. After a report one LSB short of firm, or after another
+  // strong report, it drops the trellis lock.
+  task automatic case_track_resolver_firm();
+    int switch_lead;
+    int first_tick;
+    true_phase  = 1;
+    true_hyp    = 1'b1;
+    search_hyp  = 1'b1;
+    slips       = 0;
+    signal_on   = 1'b1;
+    switch_lead = int'(reg_res_switch);
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(2 * RES_PERIOD);
+    clear_log();
+
+    res_script = '{switch_lead};
+    wait_symbols(3 * RES_PERIOD);
+    res_script = '{-switch_lead, switch_lead};
+    wait_symbols(4 * RES_PERIOD);
+    if (sync_state != TRACK || ev_lost_count != 0 || !sync_trellis_lock) begin
+      note_error("strong report after a firm one left TRACK");
+    end
+
+    first_tick = tick_count;
+    res_script = '{-(switch_lead - 1), switch_lead};
+    wait_state(LOST, 3 * RES_PERIOD);
+    if (ev_lost_count != 1) note_error("strong report after a weak one kept TRACK");
+    if (tick_count - first_tick > 2 * RES_PERIOD + 2) begin
+      note_error($sformatf("LOST %0d symbols after the reports began", tick_count - first_tick));
+    end
+    wait_state(TRACK, 1000);
+    wait_symbols(2 * RES_PERIOD);
+
+    first_tick = tick_count;
+    res_script = '{switch_lead, switch_lead};
+    wait_state(LOST, 3 * RES_PERIOD);
+    if (ev_lost_count != 2) note_error("two strong reports in a row kept TRACK");
+    if (tick_count - first_tick > 2 * RES_PERIOD + 2) begin
+      note_error($sformatf("LOST %0d symbols after the reports began", tick_count - first_tick));
+    end
+    wait_state(TRACK, 1000);
+    stop();
+    finish_case("track_resolver_firm");
   endtask
 
   // Window means exactly at the thresholds pass, one LSB below fails
@@ -1137,6 +1203,7 @@ module tb_sync;
     case_hyp_switch_pll();
     case_hyp_switch_verify();
     case_lost_and_back();
+    case_track_resolver_firm();
     case_verify_statistics();
     case_lost_timeout();
     case_verify_timeout();
