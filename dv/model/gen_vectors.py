@@ -484,8 +484,9 @@ def sync_generate(out, seed, length):
     """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
 
     Inputs follow the model's own state (the first report seen in each of
-    FINE, PLL and VERIFY is strong, and a search stand-in answers each
-    dwell), so the file replays exactly on a design that matches the model.
+    FINE, PLL and VERIFY is strong, about one report in three in TRACK is
+    strong, and a search stand-in answers each dwell), so the file replays
+    exactly on a design that matches the model.
     Restarts wait until no slip or dwell start is due.
     """
     rng = np.random.default_rng(seed)
@@ -537,9 +538,13 @@ def sync_generate(out, seed, length):
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
             if k == 8 and n % 32 == 31:
                 strong = model.state in (sync.FINE, sync.PLL, sync.VERIFY) and model.state not in switched
-                lead = int(rng.integers(0x4000, 40000)) if strong or good else int(rng.integers(0, 0x4000))
+                # Strong reports in TRACK, some right after a firm one
+                against = model.state == sync.TRACK and rng.random() < 0.3
+                lead = int(rng.integers(0x4000, 40000)) if strong or good or against else int(rng.integers(0, 0x4000))
                 if strong:
                     switched.add(model.state)
+                    winner = 1 - model.hyp
+                elif against:
                     winner = 1 - model.hyp
                 else:
                     winner = model.hyp if good or rng.integers(0, 2) else 1 - model.hyp

@@ -145,6 +145,7 @@ class Sync:
         self.corr = 0
         self.detectors = {name: Window(name != "tim") for name in ("car", "tim", "trl")}
         self.resolver = 1
+        self.firm_last = False
         self.events = defaultdict(list)
         self.lock_prev = (0, 0, 0)
         self.slip_at = set()
@@ -240,6 +241,17 @@ class Sync:
                 inc_add = value
             elif kind == "load_timing":
                 integ_next, prop_next = value, 0
+
+        # In TRACK a strong report right after a firm one keeps the flag
+        if state != TRACK:
+            self.firm_last = False
+        elif report_seen is not None:
+            firm, strong = report_seen
+            if strong and self.firm_last:
+                when = c + RESOLVER_DELAY - 1 - REPORT_DELAY
+                self.events[when] = [("resolver", 1) if kind == "resolver" else (kind, value)
+                                     for kind, value in self.events[when]]
+            self.firm_last = firm
 
         # timing detector and loop filter
         if inputs.dec is not None and not clear:
