@@ -291,12 +291,12 @@ firm. A report is firm when ``vit_res_winner`` = ``sync_hyp_sel`` and
 −L ≥ ``reg_res_switch``. Only reports seen in TRACK count as the report
 before, so the first report after entry to TRACK, or a strong report that
 follows a weak one or another strong one, clears the flag as in the other
-states. A good lock at the threshold Eb/N0 gives firm reports in nearly every
-window but can still lose one window to noise by more than the switch
-margin. With the plain rule that cost the pair {5/16,6/16} at 8 dB one to two
-false losses in 100,000 symbols. On noise alone the reports are seldom
-firm, so a dropout is still flagged by its first strong report in nearly
-every case.
+states. A good lock at the threshold Eb/N0 gives firm reports in nearly
+every window, but noise can still turn one window against it by more than
+the switch margin. Without this rule the pair {5/16,6/16} at 8 dB lost a
+good lock one to two times in 100,000 symbols. On noise alone the reports
+are seldom firm, so a dropout is still flagged by its first strong report
+in nearly every case.
 
 4.4 Defaults and scale
 ----------------------
