@@ -286,6 +286,18 @@ report sets the flag. The controller sees the report in clock r + 2, and
 ``sync_trellis_lock`` follows in clock r + 4. A clear also sets the
 resolver flag. The gate adds no delay to a clear.
 
+In TRACK a strong report leaves the flag set when the report before it was
+firm. A report is firm when ``vit_res_winner`` = ``sync_hyp_sel`` and
+−L ≥ ``reg_res_switch``. Only reports seen in TRACK count as the report
+before, so the first report after entry to TRACK, or a strong report that
+follows a weak one or another strong one, clears the flag as in the other
+states. A good lock at the threshold Eb/N0 gives firm reports in nearly
+every window, but noise can still turn one window against it by more than
+the switch margin. Without this rule the pair {5/16,6/16} at 8 dB lost a
+good lock one to two times in 100,000 symbols. On noise alone the reports
+are seldom firm, so a dropout is still flagged by its first strong report
+in nearly every case.
+
 4.4 Defaults and scale
 ----------------------
 
@@ -557,6 +569,12 @@ cases are listed below.
      - Search picks the wrong hypothesis. A strong report in FINE leaves it,
        and the first strong report switches it in PLL (keeping the dwell) or
        in VERIFY (window restarted), each with a verify grid start
+   * - ``track_resolver_firm``
+     - In TRACK a strong report after a firm one keeps the lock, also with
+       the firm lead exactly at the switch margin. After a report one LSB
+       short of firm, or after another strong report, it drops
+       ``sync_trellis_lock`` and TRACK goes to LOST within two report
+       periods
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold
