@@ -72,7 +72,11 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
 
 A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
 grid on the new hypothesis. In VERIFY it also restarts the window, so the
-statistics of a window always come from trellises of one hypothesis.
+statistics of a window always come from trellises of one hypothesis. VERIFY
+restarts its window once at most in a round. A second strong report against
+the selection in VERIFY fails the round to SEARCH, because reports that keep
+alternating would otherwise hold VERIFY for good. The budget therefore
+counts VERIFY as two windows at worst.
 
 A search after the LOST timeout keeps the timing integrator, which was
 loaded from TRACK on entry to LOST and holds the clock error of the link. A

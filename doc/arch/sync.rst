@@ -496,7 +496,9 @@ VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
 ``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
 hypothesis and starts the window again from tick 0, and this takes priority
-over the end of the window.
+over the end of the window. Only one such switch is allowed in a round. A
+strong report seen in VERIFY after it fails the round to SEARCH at once, so
+VERIFY never lasts more than two windows.
 
 5.7 Track and lost
 ------------------
@@ -557,6 +559,10 @@ cases are listed below.
      - Search picks the wrong hypothesis. A strong report in FINE leaves it,
        and the first strong report switches it in PLL (keeping the dwell) or
        in VERIFY (window restarted), each with a verify grid start
+   * - ``hypothesis_alternating``
+     - Every report from VERIFY on is strong against the selection. The
+       first switches it and restarts the window, the second fails the
+       round to SEARCH within two windows, and the next round locks
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold
