@@ -152,6 +152,7 @@ module pcpm_sync_ctrl (
   reg        [       15:0] ctrl_count;
   reg        [       15:0] ctrl_lost_count;
   reg                      ctrl_lost_verify;
+  reg                      ctrl_verify_switched;
   reg                      ctrl_fll_on;
   reg        [        1:0] ctrl_srch_mode;
   reg        [        1:0] ctrl_srch_index;
@@ -217,7 +218,8 @@ module pcpm_sync_ctrl (
           if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_VERIFY;
         end
         PCPM_ACQ_VERIFY: begin
-          if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
+          if (ctrl_res_switch && ctrl_verify_switched) ctrl_state_next = PCPM_ACQ_SEARCH;
+          else if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
           else if (ctrl_dwell_end && ctrl_verify_pass) ctrl_state_next = PCPM_ACQ_TRACK;
           else if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_SEARCH;
         end
@@ -252,28 +254,31 @@ module pcpm_sync_ctrl (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_state       <= PCPM_ACQ_IDLE;
-      ctrl_count       <= 16'd0;
-      ctrl_lost_count  <= 16'd0;
-      ctrl_lost_verify <= 1'b0;
-      ctrl_fll_on      <= 1'b0;
-      ctrl_srch_mode   <= SRCH_DWELL;
-      ctrl_srch_index  <= 2'd0;
-      ctrl_pick_step   <= 1'b0;
-      ctrl_best_phase  <= 2'd0;
-      ctrl_align_left  <= 2'd0;
+      ctrl_state           <= PCPM_ACQ_IDLE;
+      ctrl_count           <= 16'd0;
+      ctrl_lost_count      <= 16'd0;
+      ctrl_lost_verify     <= 1'b0;
+      ctrl_verify_switched <= 1'b0;
+      ctrl_fll_on          <= 1'b0;
+      ctrl_srch_mode       <= SRCH_DWELL;
+      ctrl_srch_index      <= 2'd0;
+      ctrl_pick_step       <= 1'b0;
+      ctrl_best_phase      <= 2'd0;
+      ctrl_align_left      <= 2'd0;
     end else begin
       ctrl_state <= ctrl_state_next;
       if (ctrl_change) begin
-        ctrl_fll_on      <= 1'b0;
-        ctrl_count       <= 16'd0;
-        ctrl_lost_count  <= 16'd0;
-        ctrl_lost_verify <= 1'b0;
-        ctrl_srch_mode   <= SRCH_DWELL;
-        ctrl_srch_index  <= 2'd0;
-        ctrl_pick_step   <= 1'b0;
+        ctrl_fll_on          <= 1'b0;
+        ctrl_count           <= 16'd0;
+        ctrl_lost_count      <= 16'd0;
+        ctrl_lost_verify     <= 1'b0;
+        ctrl_verify_switched <= 1'b0;
+        ctrl_srch_mode       <= SRCH_DWELL;
+        ctrl_srch_index      <= 2'd0;
+        ctrl_pick_step       <= 1'b0;
       end else if (ctrl_window_restart) begin
         ctrl_count <= 16'd0;
+        ctrl_verify_switched <= 1'b1;
       end else begin
         case (ctrl_state)
 
