@@ -12,6 +12,7 @@ module pcpm_sync_chk (
     input logic        sync_freq_load,
     input logic        sync_pll_en,
     input logic        sync_slip,
+    input logic        sync_srch_start,
     input logic        sync_loop_clear,
     input logic        sync_ev_lock,
     input logic        sync_ev_lost,
@@ -26,6 +27,7 @@ module pcpm_sync_chk (
   localparam logic [2:0] SEARCH = 3'd1;
   localparam logic [2:0] FINE = 3'd2;
   localparam logic [2:0] PLL = 3'd3;
+  localparam logic [2:0] VERIFY = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
   localparam logic [2:0] LOST = 3'd6;
 
@@ -84,6 +86,20 @@ module pcpm_sync_chk (
     @(posedge clk) disable iff (!rst_n) sync_loop_clear || sync_state == IDLE
       |=> !sync_carrier_lock && !sync_timing_lock && !sync_trellis_lock)
   else $error("lock flag set in the clock after a clear");
+
+  // One hypothesis switch per VERIFY, each seen as a verify grid start
+  logic chk_verify_switched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_verify_switched <= 1'b0;
+    else if (sync_state != VERIFY) chk_verify_switched <= 1'b0;
+    else if (sync_srch_start) chk_verify_switched <= 1'b1;
+  end
+
+  a_one_switch_in_verify :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) sync_state == VERIFY && sync_srch_start |-> !chk_verify_switched)
+  else $error("second hypothesis switch in one VERIFY");
 
   // Timing integrator range
   a_int_range :

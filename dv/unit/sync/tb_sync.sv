@@ -252,6 +252,9 @@ module tb_sync;
   // Weak reports from the resolver only, whatever the signal
   bit res_quiet = 1'b0;
 
+  // Strong reports against the current selection, whatever the signal
+  bit res_alternate = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n && sync_slip) slips <= slips + 1;
   end
@@ -318,7 +321,10 @@ module tb_sync;
       res_count++;
       if (res_count % RES_PERIOD == 0) begin
         vit_res_valid = 1'b1;
-        if (phase_ok() && !res_quiet) begin
+        if (res_alternate) begin
+          vit_res_winner = !sync_hyp_sel;
+          vit_res_margin = sync_hyp_sel ? 24'(-40000) : 24'(40000);
+        end else if (phase_ok() && !res_quiet) begin
           vit_res_winner = want_hyp();
           vit_res_margin = want_hyp() ? 24'(40000) : 24'(-40000);
         end else begin
@@ -548,7 +554,7 @@ module tb_sync;
       // unless it switches the hypothesis (PLL, VERIFY), which sets it
       if (vit_res_valid) begin
         automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
-        automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= reg_res_switch;
+        automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= longint'(reg_res_switch);
         res_ok_model = !against_strong || sync_state == PLL || sync_state == VERIFY;
       end
     end
@@ -810,6 +816,41 @@ module tb_sync;
     if (sync_hyp_sel != 1'b0) note_error("hypothesis not switched");
     stop();
     finish_case("hypothesis_switch_verify");
+  endtask
+
+  // Every report from VERIFY on is strong against the selection. The first
+  // switches and restarts the window, the second fails the round, and the
+  // next round locks on the search's hypothesis.
+  task automatic case_hyp_alternating();
+    int verify_ticks;
+    true_phase     = 0;
+    true_hyp       = 1'b1;
+    search_hyp     = 1'b1;
+    slips          = 0;
+    res_quiet      = 1'b1;
+    reg_verify_win = 16'(2 * RES_PERIOD + 32);
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    res_quiet     = 1'b0;
+    res_alternate = 1'b1;
+    wait_state(SEARCH, 2 * reg_verify_win + 8);
+    res_alternate = 1'b0;
+    if (verify_starts != 2) note_error($sformatf("%0d verify grid starts", verify_starts));
+    wait_state(TRACK, 4000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, -1, fine_symbols(),
+                  reg_pll_dwell, reg_verify_win, -1});
+    if (state_log.size() >= 5) begin
+      verify_ticks = tick_log[4] - tick_log[3];
+      if (verify_ticks > 2 * reg_verify_win) note_error($sformatf("VERIFY lasted %0d", verify_ticks));
+    end
+    if (sync_hyp_sel != want_hyp()) note_error("hypothesis of the second round");
+    if (ev_lock_count != 1) note_error("lock event count");
+    reg_verify_win = 16'd64;
+    stop();
+    finish_case("hypothesis_alternating");
   endtask
 
   task automatic case_lost_and_back();
@@ -1136,6 +1177,7 @@ module tb_sync;
     case_hyp_switch_fine();
     case_hyp_switch_pll();
     case_hyp_switch_verify();
+    case_hyp_alternating();
     case_lost_and_back();
     case_verify_statistics();
     case_lost_timeout();
