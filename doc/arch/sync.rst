@@ -450,7 +450,9 @@ After dwells 0, 1 and 2 the controller slips the symbol phase once and
 starts the next dwell in the same clock, 4 clocks after ``srch_done``. After
 dwell 3 it issues (b + 1) mod 4 further slips, one on each tick, 2 clocks
 after its ``ssp_srch_valid``, where b is the best dwell, which brings the
-phase back to that of dwell b. On the next tick it goes to FINE and
+phase back to that of dwell b. The pick takes until the fourth clock after
+the ``srch_done`` of dwell 3, and a tick decided earlier is not counted. On
+the next tick it goes to FINE and
 ``sync_hyp_sel`` takes the best hypothesis, inverted when b < 3. For b < 3
 the phase is reached four slips (one whole symbol) after dwell b, which
 swaps the parity of every later symbol and so the bank each hypothesis uses.
