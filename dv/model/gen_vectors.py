@@ -484,8 +484,9 @@ def sync_generate(out, seed, length):
     """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
 
     Inputs follow the model's own state (the first report seen in each of
-    FINE, PLL and VERIFY is strong, and a search stand-in answers each
-    dwell), so the file replays exactly on a design that matches the model.
+    FINE and PLL is strong, the first two in VERIFY are, so the second fails
+    the round, and a search stand-in answers each dwell), so the file
+    replays exactly on a design that matches the model.
     Restarts wait until no slip or dwell start is due.
     """
     rng = np.random.default_rng(seed)
@@ -506,7 +507,7 @@ def sync_generate(out, seed, length):
     stub = sync.SearchStub(16, 24, answer, avoid=[int(v) + 1 for v in starts])
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
-    switched = set()
+    strong_left = {sync.FINE: 1, sync.PLL: 1, sync.VERIFY: 2}
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
@@ -536,10 +537,10 @@ def sync_generate(out, seed, length):
                 else:
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
             if k == 8 and n % 32 == 31:
-                strong = model.state in (sync.FINE, sync.PLL, sync.VERIFY) and model.state not in switched
+                strong = strong_left.get(model.state, 0) > 0
                 lead = int(rng.integers(0x4000, 40000)) if strong or good else int(rng.integers(0, 0x4000))
                 if strong:
-                    switched.add(model.state)
+                    strong_left[model.state] -= 1
                     winner = 1 - model.hyp
                 else:
                     winner = model.hyp if good or rng.integers(0, 2) else 1 - model.hyp

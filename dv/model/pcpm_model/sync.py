@@ -17,6 +17,7 @@ TICK_DELAY = 1             # ssp_srch_valid to its decision
 SLIP_DELAY = 4             # srch_done of dwells 0 to 2 to sync_slip and the next start
 RETURN_SLIP_DELAY = 2      # tick to each final slip
 FINE_DELAY = 4             # fine srch_done to the first clock of PLL
+PICK_DELAY = 4             # srch_done of dwell 3 to the first tick decision that counts
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
 INC_DELAY = 1              # srch_inc_valid to its add into the verify sums
 HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
@@ -166,6 +167,7 @@ class Sync:
     # controller bookkeeping
     def start_state(self, state):
         self.ticks = 0
+        self.verify_switched = False
         self.fll_on = False
         self.search = {"d": 0, "phase": "dwell", "best": None, "slips": 0}
         self.lost_ticks = 0
@@ -219,6 +221,7 @@ class Sync:
         report_seen = None
         tick = False
         fine_end = None
+        search_final = None
         inc_add = None
         integ_next, prop_next = self.integ, self.prop
         flag_writes = {}
@@ -236,6 +239,8 @@ class Sync:
                 resolver_next = value
             elif kind == "fine_end":
                 fine_end = value
+            elif kind == "search_final":
+                search_final = value
             elif kind == "inc":
                 inc_add = value
             elif kind == "load_timing":
@@ -269,6 +274,8 @@ class Sync:
 
         # controller
         self.window_start = False
+        if search_final is not None and search_final == self.entry and state == SEARCH:
+            self.search["phase"] = "final"
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
         if tick and state in (PLL, VERIFY, LOST):
             self.freq_avg += ((self.nco_freq << AVG_SHIFT) - self.freq_avg) >> AVG_SHIFT
@@ -367,8 +374,14 @@ class Sync:
                     self.window_start = True
             return
         if state == VERIFY:
+            if strong and self.verify_switched:
+                # one switch per round
+                self.go(SEARCH)
+                self.tim_clear_on_search = True
+                return
             if strong:
                 # the window starts again on the new hypothesis
+                self.verify_switched = True
                 self.switch(c)
                 self.ticks = 0
                 self.window_start = True
@@ -443,8 +456,11 @@ class Sync:
             self.start_at.add(c + SLIP_DELAY)
             s["d"] += 1
         else:
-            s["phase"] = "final"
+            # the pick takes until the fourth clock, and a tick decided before
+            # then is not counted
+            s["phase"] = "pick"
             s["slips"] = (s["b"] + 1) % 4
+            self.schedule(c + PICK_DELAY, "search_final", self.entry)
 
     def search_tick(self, c, regs):
         s = self.search
