@@ -478,7 +478,8 @@ given number of bits.
      - PLL_ACQ
      - 0x0000_0902
      - ``[4:0]`` PLL proportional shift, ``[12:8]`` PLL integral shift, at
-       acquisition
+       acquisition. At a tentative depth of 3 or 4 (TRELLIS) the shifts
+       are applied one and two larger, each held at 31
    * - 0x098
      - PLL_TRK
      - 0x0000_1006

@@ -59,7 +59,8 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - 264
      - best offset added to the NCO, to PLL
    * - PLL
-     - Main trellis restarted, PLL and timing loop at acquisition gains.
+     - Main trellis restarted, PLL and timing loop at acquisition gains,
+       the PLL gains lowered at tentative depth 3 and 4.
        ``pcpm_srch`` runs the verify grid, and the FLL follows it after
        its settle time
      - 256
@@ -502,9 +503,6 @@ The following are not yet settled:
   the first round the symbol phase is picked during SEARCH and drifts with
   the clock error until FINE, where the timing loop starts. At 100 ppm the
   drift from dwell 0 to FINE is about 0.55 sample.
-* At tentative depth 4 the loop delay is 8 symbols, and the acquisition
-  PLL has under 10 degrees of phase margin. The acquisition gains are not
-  tied to the depth.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.

@@ -55,6 +55,11 @@ document.
      - in
      - 5, 5
      - PLL shifts with ``sync_gear`` high
+   * - ``reg_tent_depth``
+     - in
+     - 3
+     - Tentative depth, 1 to 4, which lowers the acquisition gains at 3
+       and 4
    * - ``reg_commit_acq``
      - in
      - 1
@@ -232,7 +237,10 @@ so the error is pinned to full scale instead.
      - Im(Y_on)
 
 The shifts kp and ki are taken in the same clock, the tracking pair when
-``sync_gear`` is high and the acquisition pair otherwise.
+``sync_gear`` is high and the acquisition pair otherwise. At a tentative
+depth ``reg_tent_depth`` of 3 or 4 the acquisition pair is applied as kp + 1
+and ki + 2, each held at 31 (section 6). The tracking pair is applied as
+set.
 
 5.2 PLL filter
 --------------
@@ -330,16 +338,51 @@ The defaults are listed below, for \|Y_on\| = 25,600.
      - 3.7e−5
      - 0.78
 
+The delay from a sample to its correction is up to D + 4 symbols at the
+top rate, D being the tentative depth. The acquisition pair is set as wide
+as that delay allows at D = 1 and 2. At D = 3 and 4 it is applied one
+proportional and two integral shifts lower, which halves K_p and quarters
+K_i and keeps the damping. The phase margins of the two cases, for the
+default shifts at \|Y_on\| = 25,600, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - D
+     - Loop delay (symbols)
+     - Shifts applied
+     - Crossover (rad/symbol)
+     - Phase margin
+   * - 1
+     - 5
+     - 2, 9
+     - 0.156
+     - 38°
+   * - 2
+     - 6
+     - 2, 9
+     - 0.156
+     - 30°
+   * - 3
+     - 7
+     - 3, 11
+     - 0.077
+     - 50°
+   * - 4
+     - 8
+     - 3, 11
+     - 0.077
+     - 45°
+
+With the register shifts unchanged, D = 3 and 4 would leave 21° and 12°.
+
 The phase detector repeats every 2π/16, because the trellis absorbs a
 phase error of one survivor-phase step as a change of path. The PLL
 therefore pulls in an offset directly only while it stays below about
-K_p/32 cycles per symbol, 0.5% of the symbol rate at the acquisition gains,
-so the fine search must leave less than that. The acquisition
-pair is set as wide as the loop delay allows. The delay from a sample to
-its correction is up to D + 4 symbols at the top rate, and the crossover
-near 0.15 rad per symbol leaves about 25° of phase margin at D = 2 and less
-than 10° at D = 4, so the acquisition shifts should not be lowered
-further. A closed-loop test with 6
+K_p/32 cycles per symbol. This is 0.5% of the symbol rate at D = 1 and 2
+and 0.25% at D = 3 and 4. The fine search leaves half its 0.1% step plus its
+estimation error, so both limits hold with margin. A closed-loop test with 6
 symbols of delay and ideal decisions pulls in a frequency step of 1% of the
 symbol rate within its 600 symbols.
 
