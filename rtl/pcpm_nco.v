@@ -12,6 +12,7 @@ module pcpm_nco (
     input  wire [ 4:0] reg_pll_ki_acq,
     input  wire [ 4:0] reg_pll_kp_trk,
     input  wire [ 4:0] reg_pll_ki_trk,
+    input  wire [ 2:0] reg_tent_depth,
     input  wire        reg_commit_acq,
     input  wire        sync_pll_en,
     input  wire        sync_gear,
@@ -55,6 +56,8 @@ module pcpm_nco (
   localparam signed [15:0] ERR_MIN = -16'sd32767;
   localparam signed [34:0] FREQ_MAX = 35'sh0_7FFF_FFFF;
   localparam signed [34:0] FREQ_MIN = -35'sh0_8000_0000;
+  localparam [2:0] DEEP_TENT = 3'd3;
+  localparam [4:0] SHIFT_MAX = 5'd31;
 
   wire              nco_clear = sync_loop_clear | reg_commit_acq;
 
@@ -272,10 +275,27 @@ module pcpm_nco (
   wire signed [17:0] nco_yon_re = ssp_yon_re;
   wire signed [17:0] nco_yon_im = ssp_yon_im;
 
-  reg                nco_pll_valid_s0;
-  reg signed  [15:0] nco_pll_err_s0;
-  reg         [ 4:0] nco_pll_kp_s0;
-  reg         [ 4:0] nco_pll_ki_s0;
+  // A deep tentative decision adds loop delay, so the acquisition shifts are
+  // raised there to keep the phase margin
+  wire               nco_deep = reg_tent_depth >= DEEP_TENT;
+  wire        [ 5:0] nco_kp_deep = {1'b0, reg_pll_kp_acq} + 6'd1;
+  wire        [ 5:0] nco_ki_deep = {1'b0, reg_pll_ki_acq} + 6'd2;
+  reg         [ 4:0] nco_kp_acq;
+  reg         [ 4:0] nco_ki_acq;
+
+  always @* begin
+    nco_kp_acq = reg_pll_kp_acq;
+    nco_ki_acq = reg_pll_ki_acq;
+    if (nco_deep) begin
+      nco_kp_acq = nco_kp_deep[5] ? SHIFT_MAX : nco_kp_deep[4:0];
+      nco_ki_acq = nco_ki_deep[5] ? SHIFT_MAX : nco_ki_deep[4:0];
+    end
+  end
+
+  reg               nco_pll_valid_s0;
+  reg signed [15:0] nco_pll_err_s0;
+  reg        [ 4:0] nco_pll_kp_s0;
+  reg        [ 4:0] nco_pll_ki_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,8 +310,8 @@ module pcpm_nco (
       nco_pll_ki_s0    <= 5'd0;
     end else begin
       nco_pll_valid_s0 <= ssp_dec_valid & sync_pll_en;
-      nco_pll_kp_s0    <= sync_gear ? reg_pll_kp_trk : reg_pll_kp_acq;
-      nco_pll_ki_s0    <= sync_gear ? reg_pll_ki_trk : reg_pll_ki_acq;
+      nco_pll_kp_s0    <= sync_gear ? reg_pll_kp_trk : nco_kp_acq;
+      nco_pll_ki_s0    <= sync_gear ? reg_pll_ki_trk : nco_ki_acq;
       if (nco_yon_re < 18'sd0) begin
         nco_pll_err_s0 <= nco_yon_im[17] ? ERR_MIN : ERR_MAX;
       end else if (nco_yon_im > 18'sd32767) begin

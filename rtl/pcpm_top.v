@@ -379,6 +379,7 @@ module pcpm_top #(
       .reg_pll_ki_acq  (reg_pll_ki_acq),
       .reg_pll_kp_trk  (reg_pll_kp_trk),
       .reg_pll_ki_trk  (reg_pll_ki_trk),
+      .reg_tent_depth  (reg_tent_depth),
       .reg_commit_acq  (reg_commit_acq),
       .sync_pll_en     (sync_pll_en),
       .sync_gear       (sync_gear),
