@@ -19,6 +19,7 @@ module tb_x_nco;
   logic [ 4:0] reg_pll_ki_acq = 5'd12;
   logic [ 4:0] reg_pll_kp_trk = 5'd6;
   logic [ 4:0] reg_pll_ki_trk = 5'd16;
+  logic [ 2:0] reg_tent_depth = 3'd2;
   logic        reg_commit_acq = 1'b0;
   logic        sync_pll_en = 1'b0;
   logic        sync_gear = 1'b0;

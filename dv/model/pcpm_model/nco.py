@@ -61,6 +61,13 @@ def pll_error(yon_re, yon_im):
     return max(-32767, min(32767, yon_im))
 
 
+def acquisition_shifts(ctl):
+    """PLL shifts at acquisition, one and two larger at tentative depth 3 and 4."""
+    if ctl.tent_depth >= 3:
+        return min(ctl.pll_kp_acq + 1, 31), min(ctl.pll_ki_acq + 2, 31)
+    return ctl.pll_kp_acq, ctl.pll_ki_acq
+
+
 # ----------------------------------------------------------------------------
 # Clocked model
 # ----------------------------------------------------------------------------
@@ -71,6 +78,7 @@ class NcoControls:
     pll_ki_acq: int = 9
     pll_kp_trk: int = 6
     pll_ki_trk: int = 16
+    tent_depth: int = 2
     pll_en: bool = False
     gear: bool = False
     freq_hold: bool = False
@@ -125,7 +133,7 @@ class Nco:
         # PLL phase error and filter
         if yon is not None and ctl.pll_en:
             e = pll_error(int(yon[0]), int(yon[1]))
-            kp, ki = (ctl.pll_kp_trk, ctl.pll_ki_trk) if ctl.gear else (ctl.pll_kp_acq, ctl.pll_ki_acq)
+            kp, ki = (ctl.pll_kp_trk, ctl.pll_ki_trk) if ctl.gear else acquisition_shifts(ctl)
             w = e << 14
             self.schedule(c + P_VISIBLE - 1, "P", w >> kp)
             self.schedule(c + PLL_UPDATE, "F", w >> ki)

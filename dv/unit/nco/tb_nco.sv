@@ -27,6 +27,7 @@ module tb_nco;
   logic [ 4:0] reg_pll_ki_acq = 5'd12;
   logic [ 4:0] reg_pll_kp_trk = 5'd6;
   logic [ 4:0] reg_pll_ki_trk = 5'd16;
+  logic [ 2:0] reg_tent_depth = 3'd2;
   logic        reg_commit_acq = 1'b0;
   logic        sync_pll_en = 1'b0;
   logic        sync_gear = 1'b0;
@@ -69,6 +70,7 @@ module tb_nco;
       .reg_pll_ki_acq (reg_pll_ki_acq),
       .reg_pll_kp_trk (reg_pll_kp_trk),
       .reg_pll_ki_trk (reg_pll_ki_trk),
+      .reg_tent_depth (reg_tent_depth),
       .reg_commit_acq (reg_commit_acq),
       .sync_pll_en    (sync_pll_en),
       .sync_gear      (sync_gear),
@@ -520,6 +522,52 @@ module tb_nco;
     finish_case("pll_filter_exact");
   endtask
 
+  // At tentative depth 3 and 4 the acquisition shifts are applied one and two
+  // larger, held at 31. The tracking shifts never change.
+  task automatic case_pll_depth();
+    int acq_shifts[3][2] = '{'{2, 9}, '{30, 30}, '{31, 29}};
+    longint f_model;
+    logic [31:0] ofs_model;
+    for (int set = 0; set < 3; set++) begin
+      reg_pll_kp_acq = 5'(acq_shifts[set][0]);
+      reg_pll_ki_acq = 5'(acq_shifts[set][1]);
+      for (int depth = 1; depth <= 4; depth++) begin
+        reg_tent_depth = 3'(depth);
+        clear_loops();
+        f_model   = 0;
+        ofs_model = '0;
+        sync_pll_en = 1'b1;
+        for (int g = 0; g < 2; g++) begin
+          int kp = g ? reg_pll_kp_trk : reg_pll_kp_acq;
+          int ki = g ? reg_pll_ki_trk : reg_pll_ki_acq;
+          if (!g && depth >= 3) begin
+            kp = (kp + 1 > 31) ? 31 : kp + 1;
+            ki = (ki + 2 > 31) ? 31 : ki + 2;
+          end
+          sync_gear = g[0];
+          for (int n = 0; n < 3; n++) begin
+            int im = (n == 1) ? -30000 : 30000;
+            longint wide = longint'(pll_error(20000, im)) <<< 14;
+            send_dec(20000, im);
+            f_model += wide >>> ki;
+            ofs_model = ofs_model + 32'(wide >>> kp);
+            if ($signed(nco_freq) != f_model || dut.nco_phase_ofs != ofs_model) begin
+              note_error($sformatf("shifts %0d/%0d depth %0d gear %0d: freq %0d expected %0d",
+                                   acq_shifts[set][0], acq_shifts[set][1], depth, g,
+                                   $signed(nco_freq), f_model));
+            end
+          end
+        end
+        sync_pll_en = 1'b0;
+        sync_gear   = 1'b0;
+      end
+    end
+    reg_pll_kp_acq = 5'd4;
+    reg_pll_ki_acq = 5'd12;
+    reg_tent_depth = 3'd2;
+    finish_case("pll_shifts_by_depth");
+  endtask
+
   // FLL increments land two clocks after srch_inc_valid, scaled by the gain
   // shift, only with both enables high, add to a PLL increment of the same
   // clock and pass sync_freq_hold
@@ -751,6 +799,7 @@ module tb_nco;
     case_freq_load("freq_load_minus_2pct", -0.005);
     case_load_over_pll();
     case_pll_filter();
+    case_pll_depth();
     case_fll_filter();
     case_pll_step("pll_phase_step", 0.0, 0.11);
     case_pll_step("pll_phase_and_frequency_step", 0.0002, -0.2);
