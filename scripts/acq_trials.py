@@ -78,6 +78,8 @@ SETS = {
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),
     "fail_first": (4, lambda p, s: threshold(p, s, "+FADE_FIRST=2400"),
                    "cold starts with the first round on noise alone"),
+    "fail_first_long": (4, lambda p, s: threshold(p, s, "+FADE_FIRST=2400 +TB_DEPTH=96 +SYNC_BITS=64"),
+                        "as fail_first at traceback depth 96 with a 64-bit sync pattern"),
     "wrong_hyp": (2, lambda p, s: threshold(p, s, "+WRONG_HYP"),
                   "cold starts on the wrong hypothesis"),
     "edge": (2, lambda p, s: (f"+TEST=acq +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
@@ -105,8 +107,8 @@ def parse_known(path):
 
 def judge(name, pair, seed, ok, text):
     """Returns (passed, value) of one trial; value is the figure to print."""
-    if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1", "depth4",
-                "edge"):
+    if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "fail_first_long", "wrong_hyp",
+                "depth1", "depth4", "edge"):
         found = ACQ_LINE.findall(text)
         if not found:
             return False, None
@@ -172,8 +174,8 @@ def main():
             failed_sets += not met and not listed
             known_sets += not met and listed
             line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
-            if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "wrong_hyp", "depth1",
-                        "depth4"):
+            if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "fail_first_long", "wrong_hyp",
+                        "depth1", "depth4"):
                 times = sorted(r[2] for r in rows if r[1] and r[2])
                 if times:
                     line += f", frame lock median {times[len(times) // 2]} worst {times[-1]} symbols"

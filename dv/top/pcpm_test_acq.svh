@@ -25,15 +25,24 @@ function automatic longint unsigned acq_symbol();
   return tx.symbol_count - acq_symbol_base;
 endfunction
 
-// Trial link: +PAIR and +RATE=low, then the usual channel plusargs. The
-// low rate is 0.5 Msym/s, 40 samples per symbol through CIC 5 and the
-// half-band.
+// Trial link: +PAIR, +RATE=low, +FRAME_LEN (bits) and +SYNC_BITS=64, then
+// the usual channel plusargs. The low rate is 0.5 Msym/s, 40 samples per
+// symbol through CIC 5 and the half-band.
+localparam bit [63:0] ACQ_SYNC_64 = 64'h95D4_83A6_086D_1EC5;
+
 function automatic pcpm_link_t acq_link();
   pcpm_link_t  link = default_link();
   int unsigned pair = 0;
+  int unsigned sync_bits = 32;
   string       rate = "default";
   void'($value$plusargs("PAIR=%d", pair));
   void'($value$plusargs("RATE=%s", rate));
+  void'($value$plusargs("FRAME_LEN=%d", link.frame_len));
+  void'($value$plusargs("SYNC_BITS=%d", sync_bits));
+  if (sync_bits == 64) begin
+    frames.sync_pattern = ACQ_SYNC_64;
+    frames.sync_len     = 64;
+  end
   link.index_pair  = 2'(pair);
   link.freq_offset = 0.02;
   if (rate == "low") begin
@@ -100,9 +109,11 @@ task automatic acq_watch();
 endtask
 
 // Cold start with a random symbol timing and carrier phase
-// +NCO_FLL overrides the FLL register (0 turns the FLL off)
+// +NCO_FLL overrides the FLL register (0 turns the FLL off), +DWELL1 the
+// search dwells
 task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   bit [31:0] fll;
+  bit [31:0] dwell;
   setup_link(link);
   tx.position           = rng.uniform() - 1.0e-9;
   channel.carrier_phase = pcpm_pi * (2.0 * rng.uniform() - 1.0);
@@ -114,12 +125,19 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   note($sformatf("acq link: Eb/N0 %.2f dB, offset %+.5f and ramp %+.2e of symbol rate, %+.0f ppm, timing %.3f, phase %.3f",
                  link.ebn0_db, link.freq_offset, channel.freq_ramp, link.clock_ppm, tx.position,
                  channel.carrier_phase));
-  note($sformatf("acq link: tentative depth %0d, signal off for the first %0d symbols", link.tent_depth,
-                 fade_symbols));
+  note($sformatf("acq link: tentative depth %0d, traceback %0d, frame %0d bits, sync %0d bits",
+                 link.tent_depth, link.tb_depth, link.frame_len, frames.sync_len));
+  note($sformatf("acq link: signal off for the first %0d symbols", fade_symbols));
   apply_reset();
   @(posedge clk);
   program_link(link);
+  if (frames.sync_len != 32) begin
+    host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:7], 7'(frames.sync_len)});
+    host.write(PCPM_A_COMMIT, 32'h1);
+    model.commit();
+  end
   if ($value$plusargs("NCO_FLL=%h", fll)) host.write(PCPM_A_NCO_FLL, fll);
+  if ($value$plusargs("DWELL1=%h", dwell)) host.write(PCPM_A_ACQ_DWELL1, dwell);
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   scoreboard.tally_bits = 1;
