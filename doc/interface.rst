@@ -1223,7 +1223,12 @@ frame lock.
 ------------------
 
 Acquisition within the bound of the requirements (6,000 symbols) is
-specified for random payload. A periodic payload also holds lock once it is
+specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
+at every traceback depth and sync length, and for frames of up to 1,112
+bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
+bound allows one retry of the acquisition and no hypothesis switch in
+VERIFY, which can add up to one verify window. A periodic payload also
+holds lock once it is
 acquired, every byte right. One periodic payload leaves the carrier offset
 open, as follows.
 

@@ -212,7 +212,8 @@ and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
 6. Budget
 =========
 
-The acquisition budget in symbols is as follows. Frame search runs on the
+The acquisition budget in symbols is as follows, for a traceback depth T, a
+frame of F bits and a sync pattern of S bits. Frame search runs on the
 decoded bits from the start of PLL, so the first sync and its checks
 overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
 
@@ -232,18 +233,49 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
      - 512
    * - Lock, one round
      - 2,348
-   * - Traceback latency, TB = 64 plus two blocks
-     - 128
-   * - Frame sync, first sync plus two checks at a 1,024-bit frame, from
-       the start of PLL
-     - up to 1,536
-   * - Frame-synced data after one round
-     - 3,500
-   * - Frame-synced data after one retry, 2,348 + 1,836 + 128 + 1,536
-     - 5,848, against 6,000
+   * - Dwell ends and state changes at the top rate, two rounds
+     - 10
+   * - Traceback latency, T plus two blocks of T/2
+     - 2T
+   * - Frame sync, first sync plus two checks, from the start of PLL
+     - 3F/2 + (S − 32)
+   * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
+       3F/2 + (S − 32)
+     - 4,194 + 2T + 3F/2 + (S − 32)
 
-The PLL dwell must therefore stay at 256 symbols. At the 500 symbols once
-used, a retry ends at 6,092.
+The sync term allows one symbol for each pattern bit above 32, which is
+more than the pattern itself occupies. The cases of the bound are listed
+below against the 6,000 symbols of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - T
+     - S
+     - After one retry at F = 1,024
+     - Largest F within 6,000 (bits)
+   * - 64
+     - 32
+     - 5,858
+     - 1,112
+   * - 96
+     - 32
+     - 5,922
+     - 1,072
+   * - 96
+     - 64
+     - 5,954
+     - 1,048
+
+The bound therefore holds for one retry up to a 1,048-bit frame at every
+traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
+at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
+(256 symbols) to its round, so a retry after such a switch can pass 6,000
+symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
+symbols would save 256 symbols per round, but in the threshold cold starts
+of ``make acq-trials`` with ACQ_DWELL1 = 0x0100_0140 pair {4/16,5/16}
+framed only 36 of 40 against the 38 required, so the dwell stays at 384.
 
 7. Changes
 ==========
