@@ -417,6 +417,9 @@ when it matches a transmitted frame with a payload bit error rate under
      - 4
      - the signal off for the first 2,400 symbols, so the first round runs
        on noise, and still framed within 6,000 symbols of the start
+   * - ``fail_first_long``
+     - 4
+     - as ``fail_first`` at traceback depth 96 with a 64-bit sync pattern
    * - ``wrong_hyp``
      - 2
      - the hypothesis of every coarse result inverted on its way to the
