@@ -274,8 +274,9 @@ at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
 (256 symbols) to its round, so a retry after such a switch can pass 6,000
 symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
 symbols would save 256 symbols per round, but in the threshold cold starts
-of ``make acq-trials`` with ACQ_DWELL1 = 0x0100_0140 pair {4/16,5/16}
-framed only 36 of 40 against the 38 required, so the dwell stays at 384.
+of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
+``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
+required, so the dwell stays at 384.
 
 7. Changes
 ==========
@@ -555,25 +556,25 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
      - {5/16,6/16}
      - {9/16,10/16}
    * - Cold starts framed within 6,000 symbols, of 40
-     - 38
-     - 39
-     - 39
+     - 37
+     - 40
+     - 40
    * - The same with the FLL on at gain shift 12, of 40
      - 37
      - 40
      - 40
    * - Dropouts relocked, of 40
      - 40
-     - 40
-     - 40
+     - 32
+     - 8
    * - Worst loss flag after the dropout began, symbols
-     - 132
-     - 127
-     - 127
+     - 136
+     - 560
+     - 1,702
    * - Worst frame-synced data after the return, symbols
-     - 1,753
-     - 1,534
-     - 1,247
+     - 1,897
+     - over 3,000
+     - over 3,000
    * - Dropouts relocked with the FLL on at gain shift 12, of 40
      - 39
      - 40
@@ -581,8 +582,11 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK and the verify use of this chapter, and was
-not run again. At 0.5 Msym/s the verify statistics fall below their
-thresholds at the threshold Eb/N0, because the AGC levels the wideband
-input and noise fills most of that level at 40 samples per symbol. The
-thresholds would have to follow the level at the matched filter, for
-example as a share of the carrier lock value.
+not run again. The three missed cold starts of pair {4/16,5/16}, and the
+dropouts of pair {9/16,10/16} on seeds 1 to 3, miss in the same way
+without the one-switch rule of VERIFY and the depth-tied PLL gains, and
+the cause of these misses and of those of pair {5/16,6/16} is open. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
+per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
+filter is lower there and the margin over the thresholds smaller. They do
+not follow the measured level.
