@@ -319,12 +319,16 @@ with offsets within ±2% of the symbol rate, a Doppler ramp and ±100 ppm.
      - At tentative depth 4 the loop delay of 8 symbols leaves the
        acquisition PLL under 10 degrees of phase margin.
      - moderate
-     - None yet. The acquisition gains are not tied to the depth, and
-       holding depth 2 through PLL and VERIFY needs a change to
-       ``pcpm_vit``.
-     - ``make acq-trials`` sets ``depth1`` and ``depth4``
-     - open: 3, 3 and 4 of 4 framed at depth 1 and 3, 4 and 4 of 4 at
-       depth 4 (``make acq-trials``), each miss listed as a known issue
+     - At tentative depth 3 and 4 the acquisition PLL shifts are applied
+       one (proportional) and two (integral) larger, which gives 50° and
+       45° of phase margin and halves the pull-in to 0.25% of Rs, five
+       times the fine-search residual. Depth 1 is unchanged.
+     - ``unit_nco`` ``pll_shifts_by_depth``, ``make acq-trials`` sets
+       ``depth1`` and ``depth4`` at 40 per pair
+     - fixed at depth 4: 38, 40 and 40 of 40 framed against 34, 38 and 40
+       before. Depth 1 open: 35, 36 and 40 of 40 against 35, 37 and 40
+       before, listed as known issues (``make acq-trials`` script with
+       ``--trials 40``)
 
 The chapter on ``pcpm_sync`` disagreed with itself on whether a strong
 resolver report that switches the hypothesis sets or clears the resolver
@@ -376,21 +380,30 @@ findings are listed below.
      - A hypothesis switch restarts VERIFY with no limit, so alternating
        strong reports can hold VERIFY for good and the budget is lost.
      - major
-     - None yet. A switch in VERIFY restarts the window with no limit on
-       the number of restarts.
-     - ``make acq-trials`` set ``wrong_hyp``, ``unit_sync``
-     - open: 6 of 6 wrong-hypothesis starts framed, no run forces
-       repeated switches
+     - One switch per round in VERIFY. A strong report against the
+       selection after the restart fails the round to SEARCH, so VERIFY
+       lasts two windows at most. The bound checker asserts it.
+     - ``unit_sync`` ``hypothesis_alternating``, ``xcheck_sync`` (a second
+       strong report in VERIFY), ``make acq-trials`` set ``wrong_hyp``
+     - fixed: unit and cross-check pass (both fail on the old
+       controller); 6 of 6 wrong-hypothesis starts framed, latest at
+       symbol 5,754 (``make acq-trials``)
    * - AC-4
      - The budget omits the dwell transitions at the top rate (10 symbols),
        traceback depth 96 (64) and a 64-bit sync word (32), which leaves 46
        symbols of slack for a retry, and a 2,048-bit frame needs 7,384.
      - major
-     - None yet. The budget counts traceback depth 64, a 32-bit sync
-       word and no dwell transitions.
-     - ``make acq-trials`` set ``fail_first`` at the reset settings
-     - open: 4 of 4 per pair within 6,000 at the reset settings, latest
-       at 5,755; depth 96, a 64-bit pattern and longer frames not run
+     - The budget counts the dwell transitions, 2T of traceback latency
+       and S − 32 symbols for the sync pattern. The specification states
+       the bound for frames up to 1,048 bits at every depth and pattern
+       (1,112 bits at T = 64 and S = 32). A 320-symbol coarse dwell was
+       tried and not adopted (36 of 40 threshold starts of pair
+       {4/16,5/16}).
+     - ``make acq-trials`` sets ``fail_first`` and ``fail_first_long``
+       (T = 96, S = 64)
+     - limit stated; ``fail_first_long`` 2, 3 and 4 of 4 framed and
+       ``fail_first`` 3 of 4 per pair, as on the design before, the
+       misses listed as known issues (``make acq-trials``)
    * - AC-5
      - At tentative depth 4 the acquisition PLL has 11.7 degrees of phase
        margin and about 13.6 dB of peaking, so its jitter at threshold
@@ -398,7 +411,7 @@ findings are listed below.
      - moderate
      - As AR-5.
      - ``make acq-trials`` sets ``depth1`` and ``depth4``
-     - open, as AR-5
+     - fixed at depth 4, depth 1 open, as AR-5
    * - AC-6
      - LOST restores the timing integrator but not the timing phase, and
        the timing loop is stopped in LOST, so about 1 to 3% of dropouts

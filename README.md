@@ -107,16 +107,17 @@ target for the Eb/N0 estimate is not measured by any target yet.
 | Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
 | Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 37 (known issue), 40 and 40 of 40; frame lock at symbol 3,193 median, 5,755 worst | `make acq-trials` |
 | The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 (known issue) | `make acq-trials ACQ_SETS=threshold_fll_on` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 40 and 40 of 40; loss flagged at worst after 132, 127 and 127 symbols; data back at worst after 1,753, 1,534 and 1,247 symbols | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 32 and 8 of 40 (known issues); loss flagged at worst after 136, 560 and 1,702 symbols; data back at worst after 1,897 symbols for pair {4/16,5/16} | `make acq-trials` |
 | The same dropouts with the FLL on at gain shift 12 | 39, 40 and 40 of 40 (known issue); loss flagged at worst after 127 symbols; data back at worst after 2,319, 1,534 and 1,247 symbols | `make acq-trials ACQ_SETS=relock_fll_on` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round on noise alone (signal off for 2,400 symbols), 4 per pair | 12 of 12 framed within 6,000 symbols, latest frame lock at symbol 5,755 | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, 3 of them in the second round | `make acq-trials` |
+| First round on noise alone (signal off for 2,400 symbols), 4 per pair | 9 of 12 framed within 6,000 symbols (known issues), latest frame lock at symbol 5,755 | `make acq-trials` |
+| The same at traceback depth 96 with a 64-bit sync pattern, 4 per pair | 9 of 12 framed (known issues), latest frame lock at symbol 5,803 | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, latest frame lock at symbol 5,754 | `make acq-trials` |
 | Offset of 2.5%, past the coarse grid, 2 per pair (target found or no wrong data) | 6 of 6 found | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 3, 3, 4 and 3, 4, 4 of 4 (known issues) | `make acq-trials` |
-| Threshold cold start at 0.5 Msym/s through CIC 5 and the half-band, 1 per pair | 0 of 3, verify below its thresholds (known issue) | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 40 per pair | 35, 36, 40 of 40 at depth 1 (known issues), 38, 40, 40 of 40 at depth 4 | `make acq-trials` script with `--trials 40` |
+| Threshold cold start at 0.5 Msym/s through CIC 5 and the half-band, 1 per pair | 3 of 3 framed, latest frame lock at symbol 5,747 | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
 | Timing at 1739 ps, ideal clock before any buffering | worst slack -192 ps, total -41.7 ns | `make synth` |
