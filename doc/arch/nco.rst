@@ -425,6 +425,9 @@ carry no FLL increments. The cases are listed below.
      - A load wins over a PLL increment
    * - ``pll_filter_exact``
      - F and P after each update, both gears, the fold and the clamp
+   * - ``pll_shifts_by_depth``
+     - F and P at tentative depths 1 to 4 in both gears, for three
+       acquisition pairs including the hold at 31
    * - ``pll_phase_step``, ``pll_phase_and_frequency_step``,
        ``pll_pull_in_1pct``
      - Closed loop with 6 symbols of delay and ideal decisions: a 40° step, a
