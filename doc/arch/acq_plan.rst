@@ -582,10 +582,10 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK and the verify use of this chapter, and was
-not run again. The three missed cold starts of pair {4/16,5/16}, and the
-dropouts of pair {9/16,10/16} on seeds 1 to 3, miss in the same way
-without the one-switch rule of VERIFY and the depth-tied PLL gains, and
-the cause of these misses and of those of pair {5/16,6/16} is open. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+not run again. The three missed cold starts of pair {4/16,5/16}, the
+dropouts of pair {5/16,6/16} on seeds 11 and 12 and those of pair
+{9/16,10/16} on seeds 1 to 3 miss in the same way without the one-switch
+rule of VERIFY and the depth-tied PLL gains. Their cause is open. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
 filter is lower there and the margin over the thresholds smaller. They do
