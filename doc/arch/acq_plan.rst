@@ -59,7 +59,8 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - 264
      - best offset added to the NCO, to PLL
    * - PLL
-     - Main trellis restarted, PLL and timing loop at acquisition gains.
+     - Main trellis restarted, PLL and timing loop at acquisition gains,
+       the PLL gains lowered at tentative depth 3 and 4.
        ``pcpm_srch`` runs the verify grid, and the FLL follows it after
        its settle time
      - 256
@@ -72,7 +73,11 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
 
 A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
 grid on the new hypothesis. In VERIFY it also restarts the window, so the
-statistics of a window always come from trellises of one hypothesis.
+statistics of a window always come from trellises of one hypothesis. VERIFY
+restarts its window once at most in a round. A second strong report against
+the selection in VERIFY fails the round to SEARCH, because reports that keep
+alternating would otherwise hold VERIFY for good. The budget therefore
+counts VERIFY as two windows at worst.
 
 A search after the LOST timeout keeps the timing integrator, which was
 loaded from TRACK on entry to LOST and holds the clock error of the link. A
@@ -207,7 +212,8 @@ and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
 6. Budget
 =========
 
-The acquisition budget in symbols is as follows. Frame search runs on the
+The acquisition budget in symbols is as follows, for a traceback depth T, a
+frame of F bits and a sync pattern of S bits. Frame search runs on the
 decoded bits from the start of PLL, so the first sync and its checks
 overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
 
@@ -227,18 +233,50 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
      - 512
    * - Lock, one round
      - 2,348
-   * - Traceback latency, TB = 64 plus two blocks
-     - 128
-   * - Frame sync, first sync plus two checks at a 1,024-bit frame, from
-       the start of PLL
-     - up to 1,536
-   * - Frame-synced data after one round
-     - 3,500
-   * - Frame-synced data after one retry, 2,348 + 1,836 + 128 + 1,536
-     - 5,848, against 6,000
+   * - Dwell ends and state changes at the top rate, two rounds
+     - 10
+   * - Traceback latency, T plus two blocks of T/2
+     - 2T
+   * - Frame sync, first sync plus two checks, from the start of PLL
+     - 3F/2 + (S − 32)
+   * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
+       3F/2 + (S − 32)
+     - 4,194 + 2T + 3F/2 + (S − 32)
 
-The PLL dwell must therefore stay at 256 symbols. At the 500 symbols once
-used, a retry ends at 6,092.
+The sync term allows one symbol for each pattern bit above 32, which is
+more than the pattern itself occupies. The cases of the bound are listed
+below against the 6,000 symbols of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - T
+     - S
+     - After one retry at F = 1,024
+     - Largest F within 6,000 (bits)
+   * - 64
+     - 32
+     - 5,858
+     - 1,112
+   * - 96
+     - 32
+     - 5,922
+     - 1,072
+   * - 96
+     - 64
+     - 5,954
+     - 1,048
+
+The bound therefore holds for one retry up to a 1,048-bit frame at every
+traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
+at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
+(256 symbols) to its round, so a retry after such a switch can pass 6,000
+symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
+symbols would save 256 symbols per round, but in the threshold cold starts
+of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
+``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
+required, so the dwell stays at 384.
 
 7. Changes
 ==========
@@ -498,9 +536,6 @@ The following are not yet settled:
   the first round the symbol phase is picked during SEARCH and drifts with
   the clock error until FINE, where the timing loop starts. At 100 ppm the
   drift from dwell 0 to FINE is about 0.55 sample.
-* At tentative depth 4 the loop delay is 8 symbols, and the acquisition
-  PLL has under 10 degrees of phase margin. The acquisition gains are not
-  tied to the depth.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.
@@ -521,25 +556,25 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
      - {5/16,6/16}
      - {9/16,10/16}
    * - Cold starts framed within 6,000 symbols, of 40
-     - 38
-     - 39
-     - 39
+     - 37
+     - 40
+     - 40
    * - The same with the FLL on at gain shift 12, of 40
      - 37
      - 40
      - 40
    * - Dropouts relocked, of 40
      - 40
-     - 40
-     - 40
+     - 32
+     - 8
    * - Worst loss flag after the dropout began, symbols
-     - 132
-     - 127
-     - 127
+     - 136
+     - 560
+     - 1,702
    * - Worst frame-synced data after the return, symbols
-     - 1,753
-     - 1,534
-     - 1,247
+     - 1,897
+     - over 3,000
+     - over 3,000
    * - Dropouts relocked with the FLL on at gain shift 12, of 40
      - 39
      - 40
@@ -547,8 +582,11 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK and the verify use of this chapter, and was
-not run again. At 0.5 Msym/s the verify statistics fall below their
-thresholds at the threshold Eb/N0, because the AGC levels the wideband
-input and noise fills most of that level at 40 samples per symbol. The
-thresholds would have to follow the level at the matched filter, for
-example as a share of the carrier lock value.
+not run again. The three missed cold starts of pair {4/16,5/16}, the
+dropouts of pair {5/16,6/16} on seeds 11 and 12 and those of pair
+{9/16,10/16} on seeds 1 to 3 miss in the same way without the one-switch
+rule of VERIFY and the depth-tied PLL gains. Their cause is open. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
+per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
+filter is lower there and the margin over the thresholds smaller. They do
+not follow the measured level.

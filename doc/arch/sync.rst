@@ -462,7 +462,9 @@ After dwells 0, 1 and 2 the controller slips the symbol phase once and
 starts the next dwell in the same clock, 4 clocks after ``srch_done``. After
 dwell 3 it issues (b + 1) mod 4 further slips, one on each tick, 2 clocks
 after its ``ssp_srch_valid``, where b is the best dwell, which brings the
-phase back to that of dwell b. On the next tick it goes to FINE and
+phase back to that of dwell b. The pick takes until the fourth clock after
+the ``srch_done`` of dwell 3, and a tick decided earlier is not counted. On
+the next tick it goes to FINE and
 ``sync_hyp_sel`` takes the best hypothesis, inverted when b < 3. For b < 3
 the phase is reached four slips (one whole symbol) after dwell b, which
 swaps the parity of every later symbol and so the bank each hypothesis uses.
@@ -508,7 +510,9 @@ VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
 ``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
 hypothesis and starts the window again from tick 0, and this takes priority
-over the end of the window.
+over the end of the window. Only one such switch is allowed in a round. A
+strong report seen in VERIFY after it fails the round to SEARCH at once, so
+VERIFY never lasts more than two windows.
 
 5.7 Track and lost
 ------------------
@@ -575,6 +579,10 @@ cases are listed below.
        short of firm, or after another strong report, it drops
        ``sync_trellis_lock`` and TRACK goes to LOST within two report
        periods
+   * - ``hypothesis_alternating``
+     - Every report from VERIFY on is strong against the selection. The
+       first switches it and restarts the window, the second fails the
+       round to SEARCH within two windows, and the next round locks
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold

@@ -484,9 +484,10 @@ def sync_generate(out, seed, length):
     """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
 
     Inputs follow the model's own state (the first report seen in each of
-    FINE, PLL and VERIFY is strong, about one report in three in TRACK is
-    strong, and a search stand-in answers each dwell), so the file replays
-    exactly on a design that matches the model.
+    FINE and PLL is strong, the first two in VERIFY are, so the second fails
+    the round, about one report in three in TRACK is strong, and a search
+    stand-in answers each dwell), so the file replays exactly on a design
+    that matches the model.
     Restarts wait until no slip or dwell start is due.
     """
     rng = np.random.default_rng(seed)
@@ -507,7 +508,7 @@ def sync_generate(out, seed, length):
     stub = sync.SearchStub(16, 24, answer, avoid=[int(v) + 1 for v in starts])
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
-    switched = set()
+    strong_left = {sync.FINE: 1, sync.PLL: 1, sync.VERIFY: 2}
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
@@ -537,12 +538,12 @@ def sync_generate(out, seed, length):
                 else:
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
             if k == 8 and n % 32 == 31:
-                strong = model.state in (sync.FINE, sync.PLL, sync.VERIFY) and model.state not in switched
+                strong = strong_left.get(model.state, 0) > 0
                 # Strong reports in TRACK, some right after a firm one
                 against = model.state == sync.TRACK and rng.random() < 0.3
                 lead = int(rng.integers(0x4000, 40000)) if strong or good or against else int(rng.integers(0, 0x4000))
                 if strong:
-                    switched.add(model.state)
+                    strong_left[model.state] -= 1
                     winner = 1 - model.hyp
                 elif against:
                     winner = 1 - model.hyp
