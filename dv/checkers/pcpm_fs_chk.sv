@@ -170,3 +170,145 @@ bind pcpm_fs pcpm_fs_chk u_fs_chk (
     .fs_ev_frame_done (fs_ev_frame_done),
     .fs_ev_trunc_frame(fs_ev_trunc_frame)
 );
+
+// ============================================================================
+// Cover points
+// ============================================================================
+module pcpm_fs_cov (
+    input logic clk,
+    input logic chip_rst_n,
+    input logic rst_n,
+    input logic fifo_open,
+    input logic fs_restart,
+    input logic reg_commit,
+    input logic sync_out_en,
+    input logic sync_lost
+);
+
+  // Cuts of an open frame, by cause
+  c_fs_cut_restart :
+  cover property (@(posedge clk) disable iff (!chip_rst_n) fifo_open && rst_n && fs_restart);
+
+  c_fs_cut_commit :
+  cover property (@(posedge clk) disable iff (!chip_rst_n) fifo_open && rst_n && reg_commit);
+
+  c_fs_cut_unlock :
+  cover property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_open && rst_n && !sync_out_en && !sync_lost);
+
+  c_fs_cut_lost :
+  cover property (@(posedge clk) disable iff (!chip_rst_n) fifo_open && rst_n && sync_lost);
+
+  c_fs_cut_reset :
+  cover property (@(posedge clk) disable iff (!chip_rst_n) fifo_open && !rst_n);
+
+endmodule
+
+module pcpm_fs_sync_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       restart,
+    input logic [1:0] frame_state_s7,
+    input logic       frame_bit_valid_s7,
+    input logic       frame_start_s7
+);
+
+  localparam logic [1:0] SEARCH = 2'd0;
+  localparam logic [1:0] CHECK = 2'd1;
+  localparam logic [1:0] LOCK = 2'd2;
+  localparam logic [1:0] FLYWHEEL = 2'd3;
+
+  // Bit position inside the dibit, counted from the restart
+  logic second_bit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) second_bit <= 1'b0;
+    else if (restart) second_bit <= 1'b0;
+    else if (frame_bit_valid_s7) second_bit <= !second_bit;
+  end
+
+  // Frame state transitions
+  c_fs_search_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == SEARCH && frame_state_s7 == CHECK);
+
+  c_fs_search_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == SEARCH && frame_state_s7 == LOCK);
+
+  c_fs_check_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == CHECK && frame_state_s7 == SEARCH);
+
+  c_fs_check_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == CHECK && frame_state_s7 == LOCK);
+
+  c_fs_lock_flywheel :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == LOCK && frame_state_s7 == FLYWHEEL);
+
+  c_fs_flywheel_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == FLYWHEEL && frame_state_s7 == LOCK);
+
+  c_fs_flywheel_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == FLYWHEEL && frame_state_s7 == SEARCH);
+
+  c_fs_lock_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == LOCK && frame_state_s7 == SEARCH);
+
+  // Frame start on the first and on the second bit of a dibit
+  c_fs_align_first :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_start_s7 && !second_bit);
+
+  c_fs_align_second :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_start_s7 && second_bit);
+
+endmodule
+
+module pcpm_fs_fifo_cov (
+    input logic clk,
+    input logic chip_rst_n,
+    input logic cut,
+    input logic fifo_open,
+    input logic fifo_hold_last,
+    input logic fifo_room,
+    input logic pack_valid_s8,
+    input logic pack_first_s8,
+    input logic pack_last_s8
+);
+
+  logic offered;
+
+  assign offered = !cut && !(fifo_open && fifo_hold_last) && pack_valid_s8 && !fifo_room;
+
+  // Overflow at frame start, in mid-frame and on the last byte
+  c_fs_overflow_start :
+  cover property (@(posedge clk) disable iff (!chip_rst_n) offered && pack_first_s8);
+
+  c_fs_overflow_mid :
+  cover property (@(posedge clk) disable iff (!chip_rst_n)
+      offered && !pack_first_s8 && fifo_open && !pack_last_s8);
+
+  c_fs_overflow_last :
+  cover property (@(posedge clk) disable iff (!chip_rst_n)
+      offered && !pack_first_s8 && fifo_open && pack_last_s8);
+
+endmodule
+
+bind pcpm_fs pcpm_fs_cov u_fs_cov (
+    .clk        (clk),
+    .chip_rst_n (chip_rst_n),
+    .rst_n      (rst_n),
+    .fifo_open  (u_fifo.fifo_open),
+    .fs_restart (fs_restart),
+    .reg_commit (reg_commit),
+    .sync_out_en(sync_out_en),
+    .sync_lost  (sync_lost)
+);
+
+bind pcpm_fs_sync pcpm_fs_sync_cov u_sync_cov (.*);
+bind pcpm_fs_fifo pcpm_fs_fifo_cov u_fifo_cov (.*);

@@ -92,4 +92,48 @@ module pcpm_in_chk (
 
 endmodule
 
+module pcpm_in_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+    input logic        in_v_s0,
+    input logic        in_v_s4,
+    input logic        in_dc_enable_s0,
+    input logic        in_dc_freeze_s0,
+    input logic        in_imp_enable_s3,
+    input logic        in_over_s4,
+    input logic        in_locked,
+    input logic        in_level_step,
+    input logic        in_agc_update,
+    input logic        in_agc_high,
+    input logic [19:0] in_agc_acc
+);
+
+  // Test plan cover points
+  c_in_pace_held :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
+  c_in_run_max :
+  cover property (@(posedge clk) disable iff (!rst_n) in_v_s4 && in_level_step);
+
+  c_in_lockout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_imp_enable_s3 && in_over_s4 && in_locked);
+
+  // The floor is reached exactly, since the step never passes it
+  c_in_agc_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_agc_update && in_agc_acc != 20'd0 ##1 in_agc_acc == 20'd0);
+
+  c_in_agc_ceiling :
+  cover property (@(posedge clk) disable iff (!rst_n) in_agc_update && in_agc_high);
+
+  c_in_dc_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_v_s0 && in_dc_enable_s0 && in_dc_freeze_s0);
+
+endmodule
+
 bind pcpm_in pcpm_in_chk u_in_chk (.*);
+bind pcpm_in pcpm_in_cov u_in_cov (.*);

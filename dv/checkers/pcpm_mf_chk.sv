@@ -119,6 +119,46 @@ module pcpm_mf_el_chk #(
 
 endmodule
 
+module pcpm_mf_cov #(
+    parameter int FIFO_DEPTH = 16
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       nco_valid,
+    input logic [1:0] nco_sym_phase,
+    input logic [4:0] mf_fifo_count
+);
+
+  logic [7:0] symbol_clocks;
+  logic       symbol_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_clocks <= 8'd0;
+      symbol_seen   <= 1'b0;
+    end else if (nco_valid && nco_sym_phase == 2'd0) begin
+      symbol_clocks <= 8'd1;
+      symbol_seen   <= 1'b1;
+    end else if (symbol_clocks != 8'hFF) begin
+      symbol_clocks <= symbol_clocks + 8'd1;
+    end
+  end
+
+  // Test plan cover points
+  c_mf_symbol_15 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      nco_valid && nco_sym_phase == 2'd0 && symbol_seen && symbol_clocks == 8'd15);
+
+  c_mf_samples_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) nco_valid ##1 !nco_valid ##1 nco_valid);
+
+  c_mf_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) mf_fifo_count == 5'(FIFO_DEPTH));
+
+endmodule
+
+bind pcpm_mf pcpm_mf_cov u_mf_cov (.*);
+
 bind pcpm_mf pcpm_mf_chk u_mf_chk (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -68,4 +68,49 @@ module pcpm_nco_chk (
 
 endmodule
 
+module pcpm_nco_cov (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               nco_clear,
+    input logic               sync_freq_hold,
+    input logic               sync_freq_load,
+    input logic               nco_inc_valid_s2,
+    input logic signed [33:0] nco_freq_sum_s2,
+    input logic               rsmp_valid,
+    input logic        [ 1:0] reg_index_pair
+);
+
+  localparam logic signed [33:0] FREQ_MAX = 34'sh0_7FFF_FFFF;
+  localparam logic signed [33:0] FREQ_MIN = -34'sh0_8000_0000;
+
+  logic integrate;
+
+  assign integrate = nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear;
+
+  // Test plan cover points
+  c_nco_load :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_freq_load && !sync_freq_hold);
+
+  c_nco_load_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_freq_load && sync_freq_hold);
+
+  c_nco_int_max :
+  cover property (@(posedge clk) disable iff (!rst_n) integrate && nco_freq_sum_s2 > FREQ_MAX);
+
+  c_nco_int_min :
+  cover property (@(posedge clk) disable iff (!rst_n) integrate && nco_freq_sum_s2 < FREQ_MIN);
+
+  // Index pairs {4/16,5/16}, {5/16,6/16} and {9/16,10/16}
+  c_nco_ramp_4_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && reg_index_pair == 2'd0);
+
+  c_nco_ramp_5_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && reg_index_pair == 2'd1);
+
+  c_nco_ramp_9_10 :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && reg_index_pair == 2'd2);
+
+endmodule
+
 bind pcpm_nco pcpm_nco_chk u_nco_chk (.*);
+bind pcpm_nco pcpm_nco_cov u_nco_cov (.*);

@@ -184,3 +184,77 @@ bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (
     .reg_cap_rd_wait   (reg_cap_rd_wait),
     .cap_rd_valid      (cap_rd_valid)
 );
+
+// ============================================================================
+// Cover points
+// ============================================================================
+module pcpm_reg_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        dp_rst_n,
+    input logic        reg_commit_pend,
+    input logic        rsmp_sym_start,
+    input logic        reg_acq_idle,
+    input logic        reg_timer_expired,
+    input logic [11:0] reg_irq_clear,
+    input logic [11:0] reg_irq_event
+);
+
+  // Commit causes, each alone
+  c_reg_commit_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_commit_pend && rsmp_sym_start && dp_rst_n && !reg_acq_idle && !reg_timer_expired);
+
+  c_reg_commit_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_commit_pend && reg_acq_idle && dp_rst_n && !rsmp_sym_start && !reg_timer_expired);
+
+  c_reg_commit_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_commit_pend && !dp_rst_n);
+
+  c_reg_commit_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_commit_pend && reg_timer_expired && dp_rst_n && !reg_acq_idle && !rsmp_sym_start);
+
+  c_reg_w1c_race :
+  cover property (@(posedge clk) disable iff (!rst_n) |(reg_irq_clear & reg_irq_event));
+
+endmodule
+
+module pcpm_reg_cnt_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] reg_cnt_event,
+    input logic       reg_cnt_snapshot,
+    input logic       reg_cnt_clear,
+    input logic [7:0] live_full
+);
+
+  c_reg_cnt_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(reg_cnt_event & live_full) && !reg_cnt_clear);
+
+  c_reg_snapshot_race :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_cnt_snapshot && |reg_cnt_event);
+
+endmodule
+
+bind pcpm_reg pcpm_reg_cov u_pcpm_reg_cov (.*);
+
+bind pcpm_reg_cnt pcpm_reg_cnt_cov u_cnt_cov (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_cnt_event   (reg_cnt_event),
+    .reg_cnt_snapshot(reg_cnt_snapshot),
+    .reg_cnt_clear   (reg_cnt_clear),
+    .live_full       ({
+      g_cnt[7].live_full,
+      g_cnt[6].live_full,
+      g_cnt[5].live_full,
+      g_cnt[4].live_full,
+      g_cnt[3].live_full,
+      g_cnt[2].live_full,
+      g_cnt[1].live_full,
+      g_cnt[0].live_full
+    })
+);

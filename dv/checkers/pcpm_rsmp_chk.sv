@@ -89,7 +89,62 @@ module pcpm_rsmp_farrow_chk (
   assert property (@(posedge clk) disable iff (!rst_n) far_out_valid |=> !far_out_valid)
   else $error("Farrow outputs without an idle clock");
 
+  c_rsmp_two_out :
+  cover property (@(posedge clk) disable iff (!rst_n || far_flush)
+      far_emit && !far_in_valid && emits_since_input == 1);
+
+endmodule
+
+module pcpm_rsmp_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_valid,
+    input logic [6:0] rsmp_ratio,
+    input logic [1:0] rsmp_hb_mode,
+    input logic       sync_slip,
+    input logic       reg_commit_acq,
+    input logic       rsmp_valid
+);
+
+  logic seen_output;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_output <= 1'b0;
+    else if (reg_commit_acq) seen_output <= 1'b0;
+    else if (rsmp_valid) seen_output <= 1'b1;
+  end
+
+  // Test plan cover points
+  c_rsmp_cic_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && rsmp_ratio == 7'd1);
+
+  c_rsmp_cic_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && rsmp_ratio == 7'd2);
+
+  c_rsmp_cic_37 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && rsmp_ratio == 7'd37);
+
+  c_rsmp_cic_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) in_valid && rsmp_ratio == 7'd64);
+
+  // Half-band modes: bypass, decimate by 2, filter at the input rate
+  c_rsmp_hb_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && rsmp_hb_mode == 2'd0);
+
+  c_rsmp_hb_decim :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && rsmp_hb_mode == 2'd1);
+
+  c_rsmp_hb_filter :
+  cover property (@(posedge clk) disable iff (!rst_n) rsmp_valid && rsmp_hb_mode == 2'd2);
+
+  c_rsmp_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_slip);
+
+  c_rsmp_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_commit_acq && seen_output);
+
 endmodule
 
 bind pcpm_rsmp pcpm_rsmp_chk u_rsmp_chk (.*);
+bind pcpm_rsmp pcpm_rsmp_cov u_rsmp_cov (.*);
 bind pcpm_rsmp_farrow pcpm_rsmp_farrow_chk u_farrow_chk (.*);

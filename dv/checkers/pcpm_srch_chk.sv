@@ -159,6 +159,44 @@ module pcpm_srch_ctl_chk (
 
 endmodule
 
+// ============================================================================
+// Cover points
+// ============================================================================
+module pcpm_srch_cov (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sync_srch_start,
+    input logic [ 1:0] sync_srch_mode,
+    input logic        running,
+    input logic [ 3:0] srch_guard_r,
+    input logic        srch_final_valid_r,
+    input logic        first_final,
+    input logic [35:0] srch_final_score_r,
+    input logic [35:0] srch_max_r
+);
+
+  // Grid modes: coarse, fine, verify
+  c_srch_coarse :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_srch_start && sync_srch_mode == 2'd1);
+
+  c_srch_fine :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_srch_start && sync_srch_mode == 2'd2);
+
+  c_srch_verify :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_srch_start && sync_srch_mode == 2'd3);
+
+  c_srch_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sync_srch_start && running && srch_guard_r != 4'd0);
+
+  c_srch_tie :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      srch_final_valid_r && !first_final && srch_final_score_r == srch_max_r);
+
+endmodule
+
+bind pcpm_srch pcpm_srch_cov u_srch_cov (.*);
+
 bind pcpm_srch_acs pcpm_srch_acs_chk u_acs_chk (
     .clk        (clk),
     .rst_n      (rst_n),

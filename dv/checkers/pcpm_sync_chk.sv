@@ -148,5 +148,145 @@ module pcpm_sync_tloop_chk (
 
 endmodule
 
+module pcpm_sync_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] sync_state,
+    input logic       sync_hyp_sel,
+    input logic       sync_carrier_lock,
+    input logic       sync_timing_lock,
+    input logic       sync_trellis_lock
+);
+
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] SEARCH = 3'd1;
+  localparam logic [2:0] FINE = 3'd2;
+  localparam logic [2:0] PLL = 3'd3;
+  localparam logic [2:0] VERIFY = 3'd4;
+  localparam logic [2:0] TRACK = 3'd5;
+  localparam logic [2:0] LOST = 3'd6;
+
+  // Acquisition state transitions
+  c_sync_idle_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == IDLE && sync_state == SEARCH);
+
+  c_sync_search_fine :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == SEARCH && sync_state == FINE);
+
+  c_sync_fine_pll :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == FINE && sync_state == PLL);
+
+  c_sync_pll_verify :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == PLL && sync_state == VERIFY);
+
+  c_sync_verify_pll :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == VERIFY && sync_state == PLL);
+
+  c_sync_verify_track :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == VERIFY && sync_state == TRACK);
+
+  c_sync_verify_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == VERIFY && sync_state == SEARCH);
+
+  c_sync_track_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == TRACK && sync_state == LOST);
+
+  c_sync_lost_track :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == LOST && sync_state == TRACK);
+
+  c_sync_lost_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == LOST && sync_state == SEARCH);
+
+  c_sync_fine_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == FINE && sync_state == SEARCH);
+
+  c_sync_pll_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == PLL && sync_state == SEARCH);
+
+  c_sync_track_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == TRACK && sync_state == SEARCH);
+
+  c_sync_search_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == SEARCH && sync_state == IDLE);
+
+  c_sync_fine_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == FINE && sync_state == IDLE);
+
+  c_sync_pll_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == PLL && sync_state == IDLE);
+
+  c_sync_verify_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == VERIFY && sync_state == IDLE);
+
+  c_sync_track_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == TRACK && sync_state == IDLE);
+
+  c_sync_lost_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == LOST && sync_state == IDLE);
+
+  // Hypothesis switches
+  c_sync_hyp_pll :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == PLL && $changed(sync_hyp_sel));
+
+  c_sync_hyp_verify :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == VERIFY && $changed(sync_hyp_sel));
+
+  // Lock flags
+  c_sync_car_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(sync_carrier_lock));
+
+  c_sync_car_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(sync_carrier_lock));
+
+  c_sync_tim_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(sync_timing_lock));
+
+  c_sync_tim_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(sync_timing_lock));
+
+  c_sync_trl_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(sync_trellis_lock));
+
+  c_sync_trl_fall :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(sync_trellis_lock));
+
+endmodule
+
+module pcpm_sync_ctrl_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] ctrl_state,
+    input logic       ctrl_res_switch
+);
+
+  // A strong report in FINE keeps the hypothesis
+  c_sync_hyp_fine :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_state == 3'd2 && ctrl_res_switch);
+
+endmodule
+
 bind pcpm_sync pcpm_sync_chk u_sync_chk (.*);
+bind pcpm_sync_ctrl pcpm_sync_ctrl_cov u_ctrl_cov (.*);
+bind pcpm_sync pcpm_sync_cov u_sync_cov (.*);
 bind pcpm_sync_tloop pcpm_sync_tloop_chk u_tloop_chk (.*);

@@ -146,6 +146,12 @@ module pcpm_vit_acs_chk #(
     $error("vit: branch metrics of hypothesis %0d before its previous ACS ended", bm_hyp);
   end
 
+  // The metric of state 0 crosses the modulo boundary
+  c_vit_metric_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (pm_a[PM_W-1-:2] == 2'b00 && $past(pm_a[PM_W-1-:2]) == 2'b11) ||
+      (pm_a[PM_W-1-:2] == 2'b11 && $past(pm_a[PM_W-1-:2]) == 2'b00));
+
 endmodule
 
 // ============================================================================
@@ -221,6 +227,85 @@ module pcpm_vit_tent_chk (
   end
 
 endmodule
+
+// ============================================================================
+// Cover points
+// ============================================================================
+module pcpm_vit_cov (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_commit_trellis,
+    input logic vit_hyp_change
+);
+
+  c_vit_depth_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_commit_trellis);
+
+  c_vit_hyp_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_hyp_change);
+
+endmodule
+
+module pcpm_vit_tb_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       tb_restart,
+    input logic [6:0] tb_depth_in,
+    input logic       tb_col_take,
+    input logic       vit_sym_valid
+);
+
+  logic taken;
+  logic emitted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken   <= 1'b0;
+      emitted <= 1'b0;
+    end else if (tb_restart) begin
+      taken   <= 1'b0;
+      emitted <= 1'b0;
+    end else begin
+      if (tb_col_take) taken <= 1'b1;
+      if (vit_sym_valid) emitted <= 1'b1;
+    end
+  end
+
+  // Depth classes: the minimum, inside the range, the maximum
+  c_vit_depth_min :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_restart && tb_depth_in == 7'd32);
+
+  c_vit_depth_mid :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tb_restart && tb_depth_in > 7'd32 && tb_depth_in < 7'd96);
+
+  c_vit_depth_max :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_restart && tb_depth_in == 7'd96);
+
+  // A restart after columns were taken and before any symbol came out
+  c_vit_restart_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) tb_restart && taken && !emitted);
+
+endmodule
+
+module pcpm_vit_tent_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       vit_tent_valid,
+    input logic [2:0] reg_tent_depth
+);
+
+  c_vit_tent_d1 :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_tent_valid && reg_tent_depth == 3'd1);
+
+  c_vit_tent_d4 :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_tent_valid && reg_tent_depth == 3'd4);
+
+endmodule
+
+bind pcpm_vit pcpm_vit_cov u_vit_cov (.*);
+bind pcpm_vit_tb pcpm_vit_tb_cov u_tb_cov (.*);
+bind pcpm_vit_tent pcpm_vit_tent_cov u_tent_cov (.*);
 
 bind pcpm_vit_acs pcpm_vit_acs_chk u_acs_chk (
     .clk         (clk),
