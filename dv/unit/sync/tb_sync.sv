@@ -783,6 +783,35 @@ module tb_sync;
     finish_case(by_commit ? "restart_by_commit" : "restart_by_register");
   endtask
 
+  // Disable in each state: the next state is IDLE from any state
+  task automatic case_disable_each_state();
+    logic [2:0] targets[6] = '{SEARCH, FINE, PLL, VERIFY, TRACK, LOST};
+    foreach (targets[i]) begin
+      true_phase = 1;
+      true_hyp   = 1'b0;
+      search_hyp = 1'b0;
+      slips      = 0;
+      signal_on  = 1'b1;
+      start(1'b0);
+      if (targets[i] == LOST) begin
+        wait_state(TRACK, 2000);
+        signal_on = 1'b0;
+      end
+      wait_state(targets[i], 2000);
+      while (symbol_clock != 15) @(negedge clk);
+      if (sync_state != targets[i]) note_error($sformatf("left %s before the disable",
+                                                         state_name(targets[i])));
+      reg_enable = 1'b0;
+      repeat (2) @(negedge clk);
+      if (sync_state != IDLE) note_error($sformatf("%s not left for IDLE on disable",
+                                                   state_name(targets[i])));
+      if (sync_out_en || sync_lost || sync_pll_en) note_error("IDLE controls after disable");
+      repeat (2) @(negedge clk);
+      signal_on = 1'b1;
+    end
+    finish_case("disable_each_state");
+  endtask
+
   task automatic case_timing_loop();
     true_phase     = 2;
     true_hyp       = 1'b1;
@@ -993,6 +1022,7 @@ module tb_sync;
     case_verify_timeout();
     case_restart(1'b0);
     case_restart(1'b1);
+    case_disable_each_state();
     case_timing_loop();
     case_hysteresis();
     case_reset_mid();
