@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
 
 all: ci
 
@@ -73,6 +73,12 @@ ber-hw:
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:
 	$(PYTHON) dv/model/ber_curves.py --bits 200000
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover-point coverage in Verilator
+# ----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
