@@ -684,6 +684,17 @@ module tb_srch;
     src_zero = 0;
     finish_case("ties keep the lower index");
 
+    // a dwell of zero acts as one
+    reg_index_pair   = 2'd1;
+    reg_search_dwell = 16'd0;
+    source_init(1, 0, real'(3 * COARSE_STEP) / 131072.0, 0.0);
+    start(MODE_COARSE, 0);
+    send_many(GUARD + 1, -1);
+    drain();
+    check_done("zero dwell", -1, 0);
+    reg_search_dwell = 16'd64;
+    finish_case("zero dwell acts as one");
+
     // no result after the dwell and none in the off mode
     start(MODE_OFF, 0);
     send_many(20, -1);
