@@ -14,7 +14,9 @@ module pcpm_tb;
   // Clock, reset and interfaces
   // ==========================================================================
   logic clk = 1'b0;
-  logic rst_n;
+  // Starts high so that the assertion at time zero is a falling edge in
+  // every simulator, also when the model starts from a random state
+  logic rst_n = 1'b1;
   longint unsigned cycle;
 
   always #(pcpm_clock_period / 2.0) clk = ~clk;
