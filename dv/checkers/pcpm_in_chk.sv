@@ -107,7 +107,7 @@ module pcpm_in_cov (
     input logic        in_level_step,
     input logic        in_agc_update,
     input logic        in_agc_high,
-    input logic [19:0] in_agc_acc
+    input logic [15:0] in_agc_gain
 );
 
   // Test plan cover points
@@ -121,10 +121,10 @@ module pcpm_in_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       in_v_s4 && in_imp_enable_s3 && in_over_s4 && in_locked);
 
-  // The floor is reached exactly, since the step never passes it
+  // The step never passes the floor, so the gain reaches zero without the clamp
   c_in_agc_floor :
   cover property (@(posedge clk) disable iff (!rst_n)
-      in_agc_update && in_agc_acc != 20'd0 ##1 in_agc_acc == 20'd0);
+      in_agc_update && in_agc_gain != 16'd0 ##1 in_agc_gain == 16'd0);
 
   c_in_agc_ceiling :
   cover property (@(posedge clk) disable iff (!rst_n) in_agc_update && in_agc_high);
