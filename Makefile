@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw analysis acq-trials regs synth clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
 
 all: ci
 
@@ -44,7 +44,7 @@ lint:
 # ----------------------------------------------------------------------------
 test: regs model
 	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
-	$(MAKE) --no-print-directory ber-hw acq-trials
+	$(MAKE) --no-print-directory ber-hw ber-impair acq-trials ebn0
 
 regs:
 	$(PYTHON) scripts/check_regs_header.py
@@ -53,12 +53,17 @@ model:
 	$(PYTHON) dv/model/test_model.py
 
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
-# Farrow folding loss and the trellis-scored acquisition
+# Farrow folding loss, the trellis-scored acquisition, the Eb/N0 estimate,
+# the offset and data ambiguity of periodic payloads and the cost of
+# blanked impulse bursts
 analysis:
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
+	$(PYTHON) dv/model/analysis_qm.py
+	$(PYTHON) dv/model/analysis_patterns.py
+	$(PYTHON) dv/model/analysis_bursts.py
 
 # Seeded cold starts of the top level: 40 per index pair at 2% offset with a
 # Doppler ramp, at least 38 framed within 6,000 symbols
@@ -66,9 +71,23 @@ acq-trials:
 	$(PYTHON) scripts/acq_trials.py --build $(BUILD)/acq --jobs $(JOBS)
 
 # Top-level BER at the float model's 1e-3 point and 0.4 dB above, 200,000
-# bits per point
+# bits per point, on three seeds
 ber-hw:
 	$(PYTHON) scripts/ber_hw.py --build $(BUILD)/ber --jobs $(JOBS)
+
+# Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
+# to 1e-6 span of each index pair, within 1 dB of the channel
+ebn0:
+	$(PYTHON) scripts/ebn0_sweep.py --build $(BUILD)/ebn0 --jobs $(JOBS)
+
+# The span table read by ebn0, written by the reference model
+ebn0-range:
+	cd dv/model && $(PYTHON) ebn0_range.py > ebn0_range.txt
+
+# Top-level BER at the float model's 1e-3 point with clipping, DC offset and
+# impulse bursts, against the same seed and bits clean
+ber-impair:
+	$(PYTHON) scripts/ber_impair.py --build $(BUILD)/impair --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:
@@ -105,6 +124,11 @@ SYNTH_TOP    = $(if $(UNIT),pcpm_$(UNIT),pcpm_top)
 
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth/$(SYNTH_TOP)
+
+# The same build with the period cut by the 10% that placement and wires
+# need (1739 - 174 ps); its slack is the margin at the real clock
+synth-margin:
+	SYNTH_PERIOD=1565 $(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth-margin/$(SYNTH_TOP)
 
 clean:
 	rm -rf $(BUILD) obj_dir

@@ -67,11 +67,10 @@ The findings of the first review are listed below.
        latency at the top rate.
      - serious
      - A 64-sample history, sized for D = 4, with every read asserted inside
-       it.
-     - ``unit_mf`` (decisions at D = 1 and 4), ``top_e2e_d1``,
-       ``top_e2e_d4``
-     - unit and ``top_e2e_d4`` pass, ``top_e2e_d1`` known issue (late
-       lock)
+       it, and the selected hypothesis sent first by the matched filter.
+     - ``unit_mf`` (decisions at D = 1 and 4, hypothesis B selected at
+       D = 4), ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
+     - all pass
    * - DR-06
      - A single retry in LOST could push relock past 3,000 symbols.
      - serious
@@ -102,8 +101,9 @@ The findings of the first review are listed below.
      - DC removal converged on the carrier line of fill data.
      - serious
      - The DC estimate freezes from the PLL state onward.
-     - ``unit_in`` (freeze case), ``top_e2e_fill``, ``top_e2e_alt``
-     - unit passes, top known issues (no acquisition on these patterns)
+     - ``unit_in`` (freeze case), ``accept_patterns_dc``,
+       ``accept_patterns_line``, ``top_e2e_fill``, ``top_e2e_alt_symbols``
+     - unit passes, lock held on both patterns, cold starts known issues
    * - DR-10
      - The APB window cannot hold the capture memory.
      - minor
@@ -181,6 +181,67 @@ Its findings are listed below.
      - An armed commit also takes effect after COMMIT_TIMEOUT clocks
        without a symbol boundary.
      - ``unit_reg`` (commit timeout case), ``top_commit``
+     - passes
+
+1.3 Matched filter review
+-------------------------
+
+A later review took the matched-filter chapter alone. Its findings are
+listed below, with the result of checking each against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - MF-1
+     - A decision request in the commit clock is looked up in the old table
+       and then runs on the cleared history.
+     - moderate
+     - Did not hold. The request is not taken in a commit clock, and the
+       flush also clears the waiting slot and the early-late path. The
+       chapter now states the rule.
+     - ``unit_mf`` (requests 20 clocks before to 3 after a commit, alone
+       and with one waiting)
+     - passes
+   * - MF-2
+     - The early-late path would use the lanes' line of four accumulators,
+       mixing the early, on-time and late sums.
+     - moderate
+     - Did not hold. The ninth multiplier has one accumulator, restarted
+       for each of the three sums, which the chapter now describes.
+     - ``xcheck_mf`` (all three results against the model)
+     - passes
+   * - MF-3
+     - The stream and partition documents did not give the selected-first
+       order and its timing, and gave the partition unit's bank margin as
+       11 clocks.
+     - moderate
+     - Held in part. The margin is 7 clocks when the selection changes
+       between symbols. Both documents were corrected.
+     - ``unit_det``, ``xcheck_ssp``
+     - passes
+   * - MF-4
+     - A symbol sent whole across a commit keeps its old tag while new
+       symbols restart at 0, so the tag sequence breaks its parity and a
+       stale tag can meet a new symbol.
+     - moderate
+     - Held. Numbering goes on after the last tag sent, so no new symbol
+       repeats it and its request is dropped.
+     - ``unit_mf`` (commits inside bursts), ``xcheck_mf_tags``
+     - passes
+   * - MF-5
+     - ``mf_ev_overrun`` also fired for a dropped decision request, which
+       the interface specification counts as an input-buffer overrun.
+     - minor
+     - Held. The event now covers the input buffer only, and a dropped
+       request is a cover point of the checker.
+     - ``unit_mf`` (request queue case)
      - passes
 
 2. Status

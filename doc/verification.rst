@@ -60,7 +60,11 @@ The unit tests are listed below.
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
-       D = 1 and 4 at the top rate, reset and commit in traffic
+       D = 1 and 4 at the top rate and with 14 samples queued in the
+       input buffer, hypothesis B selected at D = 4 with the result
+       latency, a waiting and a dropped request, selection changes in
+       traffic, reset and commit in traffic, requests in and around the
+       commit clock, commits inside bursts with the tags that follow
    * - ``unit_det``
      - partition unit and trellis: all index pairs, traceback depth 32, 64
        and 96, tentative depth 1 to 4, constant, alternating and random
@@ -87,6 +91,11 @@ The unit tests are listed below.
        all 4,096 words, STOP, every collision of the interface
        specification, strobes 2 clocks apart, reads in the first cycle of
        DONE, reset in mid-capture with a read in the first cycle after it
+   * - ``unit_qm``
+     - PN9, PN15, PN23 and PN31, inverted data and every bit map, planted
+       errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
+       writes in every cycle of a symbol, forced counter saturation, Eb/N0
+       window rules and arithmetic on synthetic Y_on, reset in traffic
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
@@ -127,6 +136,9 @@ chain to acquire and hold lock.
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
+   * - ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
+     - the top rate at tentative depths 1 and 4, and at depth 4 with
+       hypothesis B selected at the end (``+HYP=1``)
    * - ``top_e2e_gaps``, ``top_e2e_hold``
      - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
        at 4.0 samples per symbol and +-100 ppm
@@ -140,6 +152,212 @@ chain to acquire and hold lock.
      - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
        and sync pattern commits, traceback depth commits, input level
        steps, each after lock
+   * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
+     - unframed PN stream of each length at 30 dB: PN sync and its
+       interrupt, bits counted against the symbols sent, no error and no
+       loss
+   * - ``top_qm_pn_invert``
+     - inverted PN15 with and without PN_CFG invert, a PN_CFG write and
+       RESYNC returning to search without a loss, no count in search,
+       ENABLE cleared
+   * - ``top_qm_pn_loss``
+     - a one-bit slip and a 500-symbol dropout: sync-loss count, PN_LOSS,
+       resync and an error-free count after it
+   * - ``top_qm_pn_threshold``
+     - bits sent inverted on an error-free link: a window with exactly the
+       PN_LOSS threshold of errors keeps sync, one with one more loses it,
+       and every inverted bit is counted once
+   * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+     - at the float model's BER 1e-3 point of each index pair, the tester's
+       error count equals the testbench's own count on the same bits
+       (section 2.4)
+   * - ``top_qm_ebn0``, ``top_qm_ebn0_level``, ``top_qm_ebn0_k8``,
+       ``top_qm_ebn0_k16``
+     - one Eb/N0 point each, at the reset window, at a quarter of the
+       input level, and with windows of 2^8 and 2^16 symbols. The first
+       also checks that a QM_CFG write and a commit cut the running
+       window and that a write with no strobe does not, and the VALID
+       rules of a restart and a soft reset
+   * - ``top_cap_post``
+     - SYMBOLS tap with post-trigger counts 4,096, 0, 1 and 4,095, wrap,
+       CAP_STATUS oldest address, the 4,096 words read back in order from
+       the oldest
+   * - ``top_cap_trig_soft``, ``top_cap_trig_lock``,
+       ``top_cap_trig_loss``, ``top_cap_trig_frame``,
+       ``top_cap_trig_impulse``
+     - every tap (0 to 6) with one trigger, 2,048 post-trigger words
+   * - ``top_cap_rsmp``, ``top_cap_rsmp_idx2``
+     - RSMP and DEROT taps with acquisition off, 4,096 words each against
+       the resampler chapter's Farrow and the NCO chapter's tilt rotation
+       applied to the sent samples, at 5 samples per symbol for
+       {4/16, 5/16} and 6.5 for {9/16, 10/16}
+   * - ``top_cap_reads``
+     - CAP_DATA refused in ARMED, TRIGGERED, the soft reset and cycle A+1
+       of an ARM write, two wait states when stopped, the ARM, TRIGGER and
+       STOP collisions, chip and soft reset in mid-capture with an access
+       in the first cycle after each
+
+Quality monitor and capture at the top level
+--------------------------------------------
+
+For the PN tests the testbench's PN source replaces the frame generator,
+so the transmitter sends the PN sequence alone, mapped by its own dibit map.
+The source uses the tester's recurrence, so one length and tap word
+program both.
+
+The error count at BER 1e-3 cannot be read from the tester's bits
+directly, because the output stream carries only framed bytes. The test
+therefore sends PN9 with a frame length of 4,088 bits, eight periods, and
+gives the frame synchronizer the first 32 bits of the sequence as its
+pattern. Every frame then carries the same known bits, and the whole
+decided stream reaches the output once the frame synchronizer is locked.
+The testbench marks each output bit that differs from the frame content.
+Every 1,500 clocks it reads PN_BITS_LO, which takes the snapshot, together
+with the number of output bits received before that setup cycle. The
+tester's bit of a snapshot lies within the packer and FIFO delay of that
+output position, so the test keeps the first and the last snapshot whose
+output bits from 64 before to 320 after hold no error. Between those two
+snapshots the tester's error count must equal the testbench's count
+exactly. The test also requires no frame loss, loss of lock, PN loss or
+truncated frame, and that the tester's bit count and the output bit count
+drift apart by no more than 64 bits over the run.
+
+The Eb/N0 test acquires at 15 dB with a carrier offset of 1% of the symbol
+rate and a 100 ppm clock error, then steps the channel to the point. The
+window running across the step is discarded, and the following estimates
+are compared with the channel's own Eb/N0. ``make ebn0`` runs this test
+once per point, from the float model's BER 1e-2 edge to its 1e-6 edge in
+0.5 dB steps, with two estimates of the reset window (2^12 symbols) per
+point. The edges are read from ``dv/model/ebn0_range.txt``, which
+``make ebn0-range`` writes. The 1e-2 edge is interpolated between measured
+points and the 1e-6 edge is extrapolated from a fit to points down to
+about 1e-5, because a direct count at 1e-6 is out of reach.
+
+The results of ``make ebn0`` on seed 1 are listed below. Every point of
+every index pair is within 1 dB of the channel, and the worst error of a
+pair is the largest of its two estimates at any point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 14 38
+
+   * - Index pair
+     - Span swept (dB)
+     - Points
+     - Worst error (dB)
+   * - {4/16, 5/16}
+     - 7.43 to 12.15
+     - 11
+     - -0.56 at 11.93
+   * - {5/16, 6/16}
+     - 6.31 to 10.81
+     - 10
+     - -0.33 at 10.31
+   * - {9/16, 10/16}
+     - 4.15 to 9.33
+     - 12
+     - -0.56 at 4.15
+
+A second run with ``--seed 2`` of ``scripts/ebn0_sweep.py`` also kept
+every point within 1 dB, with a worst error of -0.73 dB for
+{4/16, 5/16} at 7.43 dB.
+
+At the BER 1e-3 points of ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
+the tester and the testbench counted 106, 179 and 109 errors on about
+100,000 bits on seed 1, equal in each case.
+
+The capture tests turn AGC and DC removal off, so the INPUT tap must carry
+the sent samples unchanged. Its words are compared exactly with the
+samples taken at the input port, and blanked words must read zero. SYMBOLS
+words must carry consecutive counts, and their symbol indices must equal
+the sent symbols at one offset. Their state fields must change at the
+trigger word for the lock, loss and frame-lock triggers, and the symbol of
+that word must have been sent at most 200 symbols before the event seen on
+``irq``. The trigger word of the INPUT tap must be a sample taken within 64 clocks before the event
+seen on ``irq``, and for the impulse trigger a blanked sample inside the
+burst. With acquisition off the timing loop is cleared, so the Farrow step
+is FARROW_STEP alone, and the NCO turns each sample by the tilt ramp of
+the index pair alone. ``top_cap_rsmp`` therefore compares RSMP words
+exactly with the Farrow control and Catmull-Rom kernel of the resampler
+chapter, and DEROT words with the phase accumulator, quarter-wave table
+and rotation of the NCO chapter, both written out in the testbench and
+applied to the sent samples. On a running link the taps are checked for
+plausibility only. RSMP and DEROT words must keep a steady magnitude and phase steps below the largest CPM
+step of a quarter symbol, Y_on must lie near the positive real axis,
+the loop errors must scatter around zero, and NCO_FREQ words must be
+within 5% of the channel's carrier offset.
+   * - ``top_e2e_fill``, ``top_e2e_alt``, ``top_e2e_zero``,
+       ``top_e2e_alt_symbols``
+     - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
+       and alternating symbols (+1, -1) at an offset of Rs/64, and constant
+       data. No frame may be delivered wrongly framed or with a wrong byte.
+   * - ``accept_commit_rate``
+     - commits in TRACK of the CIC factor (1 to 3), the half-band mode
+       (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
+       rate change in mid-frame, each with the transmitter's own change.
+       Each is timed from the COMMIT write to frame LOCK (6,000 symbols
+       allowed), and every frame sent after the change must arrive right.
+   * - ``accept_commit_index``, ``accept_commit_bit_map``,
+       ``accept_commit_sync``
+     - the same for index pair commits (0 to 2 to 1), bit map commits
+       (0x1B, 0x4E) and sync pattern commits (24 and 48 bits)
+   * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
+     - lock on PN data, then 20,000 symbols each of constant, alternating
+       bit, alternating symbol and fill payload at offsets of 1%, zero and
+       Rs/64. No loss of lock and every byte right.
+   * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
+       ``accept_cold_alt_symbols``
+     - 20,000 symbols from a cold start on the payloads of the
+       ``top_e2e`` rows above, lock not required. No frame may arrive
+       wrongly framed or with a wrong byte (interface specification,
+       section Data patterns).
+   * - ``top_e2e_emulate``, ``accept_emulate``
+     - every frame carries a copy of the sync pattern at its midpoint, at 25
+       and 20 clocks per symbol, checked against the rule of the interface
+       specification (section Frame synchronization). The alignment taken
+       must be the first candidate found in SEARCH that passes CHECK, worked
+       out from the poll of STATUS at the CHECK entry, and frames are then
+       compared at that alignment.
+   * - ``accept_emulate_random``, ``accept_emulate_random2``
+     - copies of the sync pattern at random payload positions in every
+       other frame, from frame 1 on seed 1 (a copy is taken in SEARCH and
+       fails CHECK) and from frame 0 on seed 2. At most one failed CHECK
+       before LOCK, LOCK within four frame periods of the first CHECK, and
+       30 good frames with no loss of lock after it.
+
+Every top-level test runs the top checker, which asserts that every output
+port is known in every clock out of reset.
+
+The measurement targets below run with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Scope
+   * - ``make ber-hw``
+     - cold start at the top rate with all loops closed, 1% offset and
+       100 ppm, 200,000 bits per point at the float model's 1e-3 point and
+       0.4 dB above, three seeds per index pair. Each seed passes when its
+       BER at the upper point is at most 1e-3. The loss per seed, the bit
+       errors in frames within 3,000 symbols of frame LOCK and the worst
+       frame are printed, with the 256-state MLSD gap.
+   * - ``make ber-impair``
+     - the same link at the float model's 1e-3 point per index pair, clean
+       and with 10% of samples clipped, a DC offset and 20 dB 50-sample
+       impulse bursts every 5,000 symbols, on the same seed and bits. It
+       passes with no loss of lock and at most twice the clean BER.
+   * - ``make acq-trials``
+     - 40 seeded cold starts per index pair at 2% offset with a Doppler
+       ramp
+
+The model analysis of periodic payloads (``make analysis``, not part of
+``make test``) gives the rule for cold starts on them. It is described in
+the interface specification, section Data patterns. The same target runs
+the float detector with ideal synchronization and 10 blanked symbols per
+5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
+that no receiver of this kind avoids.
 
 Cover points
 ============
@@ -181,6 +399,14 @@ at the top level.
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an
        increment
+   * - ``pcpm_qm``
+     - each PN length from 2 to 31, invert, a sync loss at the window
+       threshold, RESYNC, an Eb/N0 window cut by a commit, a state change
+       and a QM_CFG write, K at 8 and 16
+   * - ``pcpm_cap``
+     - every tap with every trigger, post-trigger counts 0, 1, 4,095 and
+       4,096, a wrap before and after the trigger, a strobe in the cycle of
+       the trigger and of STOP, each CAP_DATA refusal
 
 Mutation testing
 ================
@@ -214,7 +440,7 @@ unit is fixed below.
      - yes
    * - pcpm_qm
      - 1
-     - not built
+     - yes
    * - pcpm_cap
      - 1
      - yes
@@ -222,7 +448,7 @@ unit is fixed below.
 Twenty-nine faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
 noncoherent search metric, M29 to M32 were drawn to make up the shares
-of ``pcpm_nco`` and ``pcpm_ssp``, and M33 is the share of ``pcpm_cap``. M02 and M07 are waived and M13 is listed
+of ``pcpm_nco`` and ``pcpm_ssp``, M33 is the share of ``pcpm_cap`` and M34 that of ``pcpm_qm``. M02 and M07 are waived and M13 is listed
 as a known issue. All three change a reset value with no effect at the
 unit's ports, but neither a kill nor a completed proof was found for them.
 The equivalence proof of the runner is Yosys's equivalence cells with
@@ -234,11 +460,11 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, the BER of
-the hardware chain against the float model (implementation loss),
-acquisition at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts
-per index pair at 30 dB), the Eb/N0 estimate, place and route, and
-gate-level simulation of the netlist.
+line and branch coverage and the cover points, formal proofs, acquisition
+at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
+at 30 dB), place and route, and gate-level simulation of the netlist. The
+Eb/N0 estimate of the hardware chain is run by ``make ebn0`` on one seed
+only, and commits in TRACK are timed at 30 dB Eb/N0 on one seed each.
 
 Known issues
 ============
@@ -247,20 +473,45 @@ Failing tests and unmet checks are listed in ``dv/known_issues.txt`` with a
 reason each. They are reported by ``make test`` and ``make mutants`` but do
 not fail them. Further weaknesses found by reasoning are listed below.
 
-* ``make ber-hw`` runs one seed. On seed 2, frames 6 to 10 after frame
-  lock carry 8 to 13 wrong bytes each and pair {4/16,5/16} reads 1.49e-3
-  at its float point + 0.4 dB, so the link is not settled when frame lock
-  is declared. Counting from 3,000 symbols after lock passes on that seed.
-* The matched filter always sends hypothesis A's beats first, so when B is
-  selected its tentative decision comes 4 clocks later than the trellis
-  chapter's "selected hypothesis first" rule intends. The two chapters
-  disagree on this point.
+* On seed 2 of ``make ber-hw``, frames 6 to 10 after frame lock carry
+  24 to 40 bit errors each and pair {4/16,5/16} reads 1.49e-3 at its float
+  point + 0.4 dB. NCO_FREQ read during the count is 5.5e-4 cycles per
+  symbol off the channel's offset at frame LOCK and takes about 3,000
+  symbols to settle, and these frames carry half of the run's errors. The
+  residual is above the pull-in range of the tracking PLL gains (about
+  K_p/32, 3e-4 cycles per symbol). Counted from 3,000 symbols after lock,
+  the same run reads 7.5e-4.
+* Later in the BER runs single frames carry 36 to 54 bit errors, where the
+  float detector's worst frame in 400 frames at the same points carries 15
+  to 29. The fixed-point chain with ideal synchronization shows one such
+  event (50 errors within 140 bits, pair {5/16,6/16}, seed 1), so part of
+  it is the fixed-point detector's own. With one error event worth up to
+  2.5e-4 of BER, 200,000 bits per point give a wide spread between seeds.
+* The emulation tests learn the frame state by polling STATUS every 2
+  symbols. A return from CHECK to SEARCH a whole frame after the CHECK
+  entry is taken as a missed check, and any other return as a restart of
+  the decoded stream, which the ports do not show.
+* The bad-input target compares with the clean BER at the float model's
+  1e-3 point, where the blanked bursts alone add about 1.3e-3
+  (``analysis_bursts.py``), so no receiver of this kind stays within twice
+  the clean BER there.
 * A cut of an open frame acts at once while the byte packer runs 64 bits
   behind, so up to 8 bytes of a frame that has fully arrived are lost to a
   cut.
 * The AGC needs over 4,000 symbols to settle from a -20 dB step at the
   default decay shift.
-* The matched filter keeps the on-time correlations of 16 symbols (18.4
-  kbit of flops) to avoid recomputing the decided one.
+* The Eb/N0 estimate of pair {4/16, 5/16} falls further below the channel
+  as Eb/N0 rises, from -0.1 dB at 7.43 dB to -0.56 dB at 11.93 dB, so the
+  1 dB margin is thinnest at the top of the span.
+* Consecutive Eb/N0 estimates often agree to the last Q8.8 step, and
+  ``top_qm_ebn0_level`` gave the same three estimates on two seeds. The
+  estimate may be coarser than its register format.
+* With the shortest window (2^8 symbols) single estimates scatter beyond
+  1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
+  1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
+  specification gives the 1 dB bound without naming a window length.
+* The YON, LOOP_ERR and NCO_FREQ taps, and the RSMP and DEROT taps with
+  the loops running, are checked for plausibility only, not word by word
+  against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
