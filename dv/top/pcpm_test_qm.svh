@@ -531,6 +531,7 @@ task automatic test_qm_ebn0();
   bit [31:0]       last_word;
   longint unsigned start;
   longint unsigned budget;
+  real             budget_clocks;
   real             target_db;
 
   void'($value$plusargs("ACQ_EBN0=%f", acquire_db));
@@ -540,7 +541,8 @@ task automatic test_qm_ebn0();
   rules = $test$plusargs("RULES");
   target_db = link.ebn0_db;
   if (acquire_db < target_db) acquire_db = target_db;
-  budget = longint'((8000 + (windows + 2) * (longint'(1) << window_log2)) * link.clocks_per_symbol);
+  budget_clocks = real'(8000 + (windows + 2) * (longint'(1) << window_log2)) * link.clocks_per_symbol;
+  budget = longint'(budget_clocks);
   watchdog_cycles = budget + 200_000;
 
   // Cold start at the acquisition level
@@ -588,7 +590,7 @@ task automatic test_qm_ebn0();
     total   += error;
     if ((error < 0 ? -error : error) > (worst < 0 ? -worst : worst)) worst = error;
     read_count++;
-    $display("ebn0: pair %0d truth %.2f estimate %.3f error %+.3f window %0d", link.index_pair, target_db,
+    $display("ebn0: pair %0d truth %.2f estimate %.3f error %.3f window %0d", link.index_pair, target_db,
              estimate, error, read_count);
     check(error <= 1.0 && error >= -1.0,
           $sformatf("Eb/N0 estimate %.3f dB against %.2f dB, 1 dB allowed", estimate, target_db));
@@ -597,7 +599,7 @@ task automatic test_qm_ebn0();
   check(read_count == windows, $sformatf("%0d of %0d estimates read", read_count, windows));
   @(posedge clk);
   check(irq === 1'b0, "irq low once EBN0 is cleared");
-  $display("ebn0 point: pair %0d truth %.2f estimates %0d mean_error %+.3f worst_error %+.3f locked %0d",
+  $display("ebn0 point: pair %0d truth %.2f estimates %0d mean_error %.3f worst_error %.3f locked %0d",
            link.index_pair, target_db, read_count, read_count > 0 ? total / read_count : 0.0, worst, locked);
 
   if (rules && read_count > 0) begin
