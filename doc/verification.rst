@@ -362,9 +362,12 @@ that no receiver of this kind avoids.
 Cover points
 ============
 
-The cover points below are what the tests must reach. They are planned and
-not yet collected, because coverage joins the checks once every unit runs
-at the top level.
+The cover points below are what the tests must reach. Each one is written
+as one or more cover properties in the unit's bound checker, and
+``dv/coverage/cover_points.txt`` maps each point of this table to its
+property labels. ``make coverage`` counts them with Verilator's
+``--coverage-user`` and reports each point as hit or missed. A point is hit
+when every one of its properties matched at least once in some test.
 
 .. list-table::
    :header-rows: 1
@@ -407,6 +410,172 @@ at the top level.
      - every tap with every trigger, post-trigger counts 0, 1, 4,095 and
        4,096, a wrap before and after the trigger, a strobe in the cycle of
        the trigger and of STOP, each CAP_DATA refusal
+
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of the RTL in
+Verilator, because the simulator counts neither. Each testbench of
+``dv/tests.list`` is built once with ``--coverage-line`` and
+``--coverage-user``: the top-level testbench once for all its rows, and
+each unit and cross-check testbench once per set of ``+define+`` arguments.
+Every row then runs with its plusargs on the seed ``SEED``. A row with
+``random-init:MODULE`` runs with ``+verilator+rand+reset+2``, which
+randomizes the initial state of the whole model rather than of one module.
+The runs write one data file each, ``verilator_coverage`` merges them, and
+``scripts/coverage.py`` sums the merged points per unit and in total. The
+builds and logs are in ``build/coverage``, with the merged data, an lcov
+file of the lines and sources annotated with their counts.
+
+The unit and cross-check testbenches are compiled without C++ optimization,
+because their compile takes far longer than their runs, and the top-level
+testbench keeps Verilator's default optimization, because its rows run for
+minutes. The top-level testbench is built first, with every job, and its
+rows start before the unit builds. A row that fails here counts as a
+failure of the target unless ``dv/known_issues.txt`` lists it under its own
+name or as ``coverage:NAME`` (a row that fails under Verilator alone). The
+data of a failed row is merged when the run wrote it.
+
+The measures are defined below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Measure
+     - Definition
+   * - Line
+     - Source lines of the statement blocks that ``--coverage-line``
+       marks, as ``verilator_coverage --filter-type line --write-info``
+       maps them. A line is covered when a block that contains it ran.
+   * - Branch
+     - Every arm of a decision: the ``if``, ``else if`` and ``else`` arms
+       and the case items that ``--coverage-line`` marks, and both arms of
+       each ``?:`` operator (Verilator's branch points). An ``if`` without
+       ``else`` has no point for its fall-through, and a ``case`` without
+       ``default`` none for values that no item names.
+   * - Cover point
+     - A cover property of a bound checker, counted by ``--coverage-user``
+
+Expression and toggle coverage (``--coverage-expr``,
+``--coverage-toggle``) are not counted. Only ``rtl/`` is measured, without
+the macro models in ``rtl/sim``. The target is 90% of the lines and 90% of
+the branches over the whole RTL, with every cover point above hit.
+The target fails on a lower figure, a missed cover point, a build or run
+that fails (other than a known issue), a missing data file, or an exclusion
+that no longer matches its line.
+
+Two cover points are measured in a form that differs from their wording
+in the table above. The AGC floor is the gain reaching zero, because the
+gain step can never pass the floor (see the exclusions), and the FINE
+point is a strong resolver report seen in FINE, which by the
+synchronization chapter (section Fine search and PLL) only clears the
+resolver flag and keeps the hypothesis.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` lists each excluded line as its file and
+line number, the text on that line and the reason. An excluded line takes
+every point on it and the lines of its block out of both measures. The
+check fails when the text is no longer on that line, so a moved line must
+be listed again. Only code that no input can reach is excluded: a defensive
+``default`` of a case whose items already name every reachable value, and a
+clamp that the arithmetic cannot trigger, with the bound in the reason. No
+whole file is excluded, and the RTL carries no ``coverage_off`` pragma.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` on seed 1, with the
+four exclusions of ``dv/coverage/exclusions.txt``. The whole target took
+19 minutes on 3 jobs of a shared 8-core machine, with most unit builds
+reused from an earlier run, and a run from clean took 21 minutes under a
+heavier load. The slowest row under Verilator is ``top_e2e_noise``, at 4
+to 6 minutes, then ``top_e2e_low_rate`` at about 1.5 to 3 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``pcpm_in``
+     - 41 of 41 (100%)
+     - 62 of 62 (100%)
+   * - ``pcpm_rsmp``
+     - 393 of 395 (99.5%)
+     - 201 of 202 (99.5%)
+   * - ``pcpm_nco``
+     - 154 of 154 (100%)
+     - 122 of 122 (100%)
+   * - ``pcpm_mf``
+     - 513 of 513 (100%)
+     - 508 of 508 (100%)
+   * - ``pcpm_ssp``
+     - 189 of 189 (100%)
+     - 75 of 75 (100%)
+   * - ``pcpm_vit``
+     - 166 of 166 (100%)
+     - 149 of 149 (100%)
+   * - ``pcpm_srch``
+     - 203 of 203 (100%)
+     - 130 of 130 (100%)
+   * - ``pcpm_sync``
+     - 120 of 120 (100%)
+     - 157 of 157 (100%)
+   * - ``pcpm_fs``
+     - 180 of 180 (100%)
+     - 101 of 101 (100%)
+   * - ``pcpm_qm``
+     - 148 of 148 (100%)
+     - 105 of 105 (100%)
+   * - ``pcpm_cap``
+     - 62 of 62 (100%)
+     - 61 of 61 (100%)
+   * - ``pcpm_reg``
+     - 248 of 248 (100%)
+     - 136 of 137 (99.3%)
+   * - ``pcpm_rst_sync``
+     - 7 of 7 (100%)
+     - 3 of 3 (100%)
+   * - Total
+     - 2,424 of 2,426 (99.9%)
+     - 1,810 of 1,812 (99.9%)
+
+``pcpm_top`` and ``pcpm_ram_sp`` hold only instances and continuous
+assignments, which carry no line or branch points. Every cover point of
+the units up to ``pcpm_reg`` was hit (56 of 56). The cover properties of
+``pcpm_qm`` and ``pcpm_cap`` are not written yet, so their 11 points are
+reported as absent and the target fails. It also fails on
+``top_qm_ebn0_k8``, which fails under Verilator alone and is listed in
+``dv/known_issues.txt`` from the next run on.
+
+Remaining gaps
+--------------
+
+The points below were not reached and are not excluded, because no
+bound was shown that makes them unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line
+     - Reason
+   * - ``rtl/pcpm_rsmp_cic.v:216``
+     - Positive clamp of the CIC output. The negative clamp is reached,
+       but no test drives the scaled CIC output above full scale.
+   * - ``rtl/pcpm_reg.v:609``
+     - The ``else`` arm of the CAP_DATA wait state, taken only when the
+       capture memory gives no word in the wait state, which would need
+       its reset to come in the clock after the request. No test does
+       that.
+
+Three cross-checks (``xcheck_in``, ``xcheck_in_w12`` and ``xcheck_ssp``)
+fail under Verilator alone and are listed in ``dv/known_issues.txt``, so
+their units are measured by the other rows only.
 
 Mutation testing
 ================
@@ -460,7 +629,7 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-line and branch coverage and the cover points, formal proofs, acquisition
+formal proofs, acquisition
 at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
 at 30 dB), place and route, and gate-level simulation of the netlist. The
 Eb/N0 estimate of the hardware chain is run by ``make ebn0`` on one seed

@@ -77,6 +77,7 @@ Python and Debian packages the checks use before running `make ci`.
 | `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
 | `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
+| `make coverage` | every simulation of `dv/tests.list` in Verilator: line and branch coverage of `rtl/` against 90%, and the test plan's cover points |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
@@ -95,6 +96,7 @@ the Eb/N0 estimate are not measured by any target yet.
 | Result | Value | Target |
 |---|---|---|
 | Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/` in Verilator (target 90% each), and the test plan's cover points | 99.9% of lines and 99.9% of branches; 56 of 67 cover points hit, the 11 of the quality monitor and capture memory not written yet, so the target fails | `make coverage` |
 | Mutants drawn so far (28 of 30) | killed or proved equal but for two waived and one listed as a known issue | `make mutants` |
 | Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
