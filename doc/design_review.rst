@@ -44,7 +44,7 @@ The findings of the first review are listed below.
        per input. Downstream units absorb the short symbol.
      - ``unit_rsmp`` (4.0 samples per symbol at +-100 ppm),
        ``top_e2e_hold``
-     - unit passes, top known issue
+     - passes
    * - DR-03
      - An impulse blanker tied to a frozen AGC can blank every sample for
        good after a level step.
@@ -53,7 +53,7 @@ The findings of the first review are listed below.
        programmed maximum ends blanking and locks detection out while the
        AGC follows.
      - ``unit_in`` (level-step cases), ``top_e2e_level``
-     - unit passes, top known issue
+     - passes
    * - DR-04
      - Legal input bursts after a gap in ``s_axis_tvalid`` deliver symbols
        every 16 clocks, which a 17-clock matched filter cannot follow.
@@ -61,7 +61,7 @@ The findings of the first review are listed below.
      - 128 on-time products on 8 multipliers in 16 clocks, early and late
        on a ninth, an elastic buffer with an asserted bound.
      - ``unit_mf``, ``unit_det`` (16-clock symbols), ``top_e2e_gaps``
-     - units pass, top known issue
+     - passes
    * - DR-05
      - The early and late sample history was too short for the decision
        latency at the top rate.
@@ -77,7 +77,7 @@ The findings of the first review are listed below.
      - LOST holds the NCO frequency and Farrow step and repeats short PLL and
        verify windows until a timeout.
      - ``unit_sync`` (LOST cases), ``top_e2e_dropout``
-     - unit passes, top known issue
+     - passes
    * - DR-07
      - Frames cut by overflow, loss of lock, a commit or the soft reset
        lacked ``tlast``, and the soft reset withdrew ``tvalid``.
@@ -87,7 +87,7 @@ The findings of the first review are listed below.
        reset.
      - ``unit_fs`` (overflow and cut cases), ``top_e2e_stall``,
        ``top_e2e_resets``
-     - unit passes, top known issues
+     - passes
    * - DR-08
      - A committed change of traceback depth dropped or repeated up to 64
        symbols.
@@ -96,7 +96,7 @@ The findings of the first review are listed below.
        search and suppresses output until TB+32 columns are written.
      - ``unit_det`` (depth commits), ``unit_fs`` (restart case),
        ``top_e2e_trellis``
-     - units pass, top known issue
+     - passes
    * - DR-09
      - DC removal converged on the carrier line of fill data.
      - serious
@@ -134,13 +134,13 @@ Its findings are listed below.
        decision-directed PLL may slip.
      - serious
      - A trellis-scored frequency search, ``pcpm_srch``, replaces the FLL
-       for the coarse and fine search. Its verify statistics are not used
-       yet.
+       for the coarse and fine search, and its verify statistics judge
+       the lock (section 1.4).
      - ``analysis_fll.py`` and ``analysis_acq.py`` in the model,
        ``unit_srch``, ``make acq-trials``
      - confirmed, 1.0 to 2.2% rms (``make analysis``); with the search,
-       120 of 120 cold starts at 30 dB (``make acq-trials``); verify
-       statistics not used yet
+       cold starts at 30 dB and at the threshold Eb/N0 in section 1.4
+       (``make acq-trials``)
    * - R2-2
      - At 7.9 samples per symbol the Farrow decimates by almost 2 with no
        anti-alias filter and folds noise onto the signal.
@@ -244,9 +244,189 @@ listed below, with the result of checking each against the RTL.
      - ``unit_mf`` (request queue case)
      - passes
 
+1.4 Review of the acquisition redesign
+--------------------------------------
+
+The acquisition chapter, the search-unit chapter and the loops chapter were
+reviewed again after the trellis-scored search replaced the FLL. The
+reviewer worked cases through them with the documents' numbers and ran
+nothing. The findings and what the runs named with them showed are listed
+below. The threshold runs are at the Eb/N0 of the float model's BER 1e-3
+with offsets within ±2% of the symbol rate, a Doppler ramp and ±100 ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AR-1
+     - The timing loop is stopped through SEARCH and FINE, and at 100 ppm
+       the sampling instant drifts past the 0.75-sample pull-in before the
+       PLL starts. The retry clears the timing integrator again.
+     - major
+     - The timing loop runs in FINE. A search after the LOST timeout keeps
+       the integrator, which was loaded from TRACK. A retry after a failed
+       verify clears it, because a wrong lock was seen to walk it to ten
+       times the 100 ppm value. The phase is not searched again after
+       FINE.
+     - threshold cold starts at +100 and −100 ppm (odd and even seeds) of
+       ``make acq-trials``
+     - 38, 39 and 39 of 40 framed (``make acq-trials``, set ``threshold``).
+       Two misses reached the right coarse cell in both rounds and failed
+       verify, whether by timing drift was not established. The model was
+       not run with clock error
+   * - AR-2
+     - Two frame checks of a 1,024-bit frame take up to 1,536 symbols, so a
+       round and a retry total 6,352 symbols unless frame search overlaps
+       PLL and VERIFY. The PLL dwell reset value was 500.
+     - major
+     - Frame search runs from the start of PLL, which the budget now counts
+       (5,848 symbols after a retry). ACQ_DWELL2 resets to a 256-symbol PLL
+       dwell. The coarse dwell was not shortened.
+     - ``make acq-trials`` set ``fail_first``, the first round on noise
+       alone
+     - 4 of 4 per pair framed within 6,000 symbols, the latest frame lock
+       at symbol 5,755 (``make acq-trials``)
+   * - AR-3
+     - A 500-symbol dropout walks the timing integrator on noise until loss
+       is flagged, LOST holds the walked value and about one dropout in five
+       returns past the pull-in.
+     - major
+     - TRACK keeps three copies of the timing integrator and the NCO
+       frequency, 64 symbols apart, and entry to LOST loads the oldest,
+       taken 128 to 192 symbols before.
+     - ``make acq-trials`` set ``relock``, 40 dropouts per pair;
+       ``unit_sync`` ``lost_restores_loops`` checks
+     - 40 of 40 per pair, loss flagged within 132 symbols and
+       frame-synced data within 1,753 symbols of the return at worst
+       (``make acq-trials``)
+   * - AR-4
+     - After a hypothesis switch in PLL or VERIFY the verify trellises stay
+       on the old hypothesis, so a good lock fails verify.
+     - moderate
+     - Every switch starts the verify grid again on the new hypothesis, and
+       a switch in VERIFY also starts the window again.
+     - ``unit_sync`` ``hypothesis_switch_*``, ``xcheck_sync``, ``make
+       acq-trials`` set ``wrong_hyp``
+     - unit and cross-check pass; 2 of 2 per pair framed, three of the six
+       only in the second round (``make acq-trials``)
+   * - AR-5
+     - At tentative depth 4 the loop delay of 8 symbols leaves the
+       acquisition PLL under 10 degrees of phase margin.
+     - moderate
+     - None yet. The acquisition gains are not tied to the depth, and
+       holding depth 2 through PLL and VERIFY needs a change to
+       ``pcpm_vit``.
+     - ``make acq-trials`` sets ``depth1`` and ``depth4``
+     - open: 3, 3 and 4 of 4 framed at depth 1 and 3, 4 and 4 of 4 at
+       depth 4 (``make acq-trials``), each miss listed as a known issue
+
+The chapter on ``pcpm_sync`` disagreed with itself on whether a strong
+resolver report that switches the hypothesis sets or clears the resolver
+flag. The design, the model and the unit test set it, and section 4.3 of
+the chapter now says so.
+
+1.5 Review of the verify, FLL and loop-restore chapters
+-------------------------------------------------------
+
+The acquisition chapters were reviewed again after the verify statistics,
+the growth FLL, the timing kept across a retry and the loop restore on loss
+were written into them. The reviewer had only the requirements and those
+chapters and worked the cases with a floating-point model of their own. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AC-1
+     - After a dropout the carrier and trellis lock values stay above their
+       unlock thresholds on noise, because the decided Y_on of the best path
+       is biased positive, and the timing flag never clears. Only the
+       resolver report can flag the loss, so about 40% of 500-symbol
+       dropouts are flagged later than 256 symbols.
+     - serious
+     - None. LOST is entered when a lock detector fails, as before.
+     - ``make acq-trials`` set ``relock``, 40 dropouts per pair
+     - did not hold in the runs: loss flagged within 132 symbols in 120
+       of 120 dropouts (``make acq-trials``)
+   * - AC-2
+     - With 100 ppm the symbol instant drifts past the 0.75-sample pull-in
+       between the phase pick and FINE in about 9% of first rounds, and the
+       timing integrator kept for a retry carries 110 to 262 ppm of noise.
+     - serious
+     - The timing loop runs in FINE, and a retry after a failed verify
+       clears the integrator instead of keeping it. The drift through
+       SEARCH remains.
+     - threshold cold starts at +100 and −100 ppm of ``make acq-trials``
+     - target met narrowly, 38, 39 and 39 of 40 framed; the model was
+       not run with clock error, so the drift is not measured apart
+   * - AC-3
+     - A hypothesis switch restarts VERIFY with no limit, so alternating
+       strong reports can hold VERIFY for good and the budget is lost.
+     - major
+     - None yet. A switch in VERIFY restarts the window with no limit on
+       the number of restarts.
+     - ``make acq-trials`` set ``wrong_hyp``, ``unit_sync``
+     - open: 6 of 6 wrong-hypothesis starts framed, no run forces
+       repeated switches
+   * - AC-4
+     - The budget omits the dwell transitions at the top rate (10 symbols),
+       traceback depth 96 (64) and a 64-bit sync word (32), which leaves 46
+       symbols of slack for a retry, and a 2,048-bit frame needs 7,384.
+     - major
+     - None yet. The budget counts traceback depth 64, a 32-bit sync
+       word and no dwell transitions.
+     - ``make acq-trials`` set ``fail_first`` at the reset settings
+     - open: 4 of 4 per pair within 6,000 at the reset settings, latest
+       at 5,755; depth 96, a 64-bit pattern and longer frames not run
+   * - AC-5
+     - At tentative depth 4 the acquisition PLL has 11.7 degrees of phase
+       margin and about 13.6 dB of peaking, so its jitter at threshold
+       reaches the pi/16 cell.
+     - moderate
+     - As AR-5.
+     - ``make acq-trials`` sets ``depth1`` and ``depth4``
+     - open, as AR-5
+   * - AC-6
+     - LOST restores the timing integrator but not the timing phase, and
+       the timing loop is stopped in LOST, so about 1 to 3% of dropouts
+       return beyond the pull-in.
+     - moderate
+     - LOST loads the timing integrator and NCO frequency kept from 128
+       to 192 symbols before (AR-3). The timing phase is not restored
+       and the timing loop stays stopped in LOST.
+     - ``make acq-trials`` set ``relock``
+     - not seen: 120 of 120 dropouts relocked, worst 1,753 symbols after
+       the return (``make acq-trials``)
+   * - AC-7
+     - At the default FLL shift the loop moves the carrier by only about
+       0.04% of the symbol rate over PLL and VERIFY for the two lower
+       pairs, and its settle time counts from the start of PLL, not from
+       each grid start.
+     - minor
+     - The FLL resets disabled. Runs with it on at shift 12 gave no
+       gain.
+     - ``make acq-trials`` sets ``threshold_fll_on`` and
+       ``relock_fll_on``
+     - held: 37, 40 and 40 of 40 with the FLL on against 38, 39 and 39
+       off; relock 39, 40 and 40 of 40 on
+
 2. Status
 =========
 
 The status column gives the result of ``make test`` on the current design.
 A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
-statistics are measured by ``make acq-trials`` at 30 dB Eb/N0 only.
+statistics are measured by ``make acq-trials`` at 30 dB and at the
+threshold Eb/N0.

@@ -46,17 +46,20 @@ The unit tests are listed below.
 
    * - Test
      - Scope
-   * - ``unit_in``, ``unit_in_w12``
+   * - ``unit_in``, ``unit_in_w14``, ``unit_in_w12``
      - input pacing, DC removal and freeze, AGC, blanking, level steps after
-       noise and after zero input, with and without bursts, at sample widths
-       16 and 12
+       noise and after zero input, with and without bursts, AGC settling
+       after a -20 dB step with the reset settings, at sample widths 16, 14
+       and 12
    * - ``unit_rsmp``
      - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps
        at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
        symbols, slip, flush, reset in traffic
    * - ``unit_nco``
      - derotation, tilt ramp per index pair, frequency loads, PLL step
-       response, hold and clear, outputs quiet after reset
+       response, FLL increments exact at three gain shifts with both
+       enables and with a PLL increment in the same clock, hold and clear,
+       outputs quiet after reset
    * - ``unit_mf``
      - noise-free CPM for each index pair, random samples bit-exact,
        16-clock symbols with 15-clock intervals, overload, decisions at
@@ -72,19 +75,25 @@ The unit tests are listed below.
        pair, traceback depth commits, reset in traffic
    * - ``unit_sync``
      - acquisition state walk, phase and hypothesis choice, hypothesis
-       switch, LOST retries and timeout, timing loop sign and saturation,
-       lock hysteresis, first window after reset
+       switch with a verify grid start (and a window restart in VERIFY),
+       verify window means at and one LSB below each threshold, LOST
+       retries and timeout, timing integrator kept or cleared on a retry,
+       loops and frequency loaded on entry to LOST and TRACK, FLL enable,
+       timing loop sign and saturation, lock hysteresis, first window
+       after reset
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
-       cuts by loss of lock, commit and soft reset, restart
+       cuts by loss of lock, commit and soft reset, restart, each cut right
+       after a frame's last bit at a 64-bit pattern
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
        interface specification, counters and snapshots, interrupt
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
-       metric wrap, dwell restart, reset in mid-dwell
+       the verify and FLL increments, metric wrap, dwell restart, reset in
+       mid-dwell
    * - ``unit_cap``
      - capture memory against a cycle model: every tap and trigger,
        post-trigger counts 0, 1, 4,095, 4,096 and above, wrap, readback of
@@ -133,6 +142,11 @@ chain to acquire and hold lock.
    * - ``top_e2e_idx0`` to ``top_e2e_idx2``
      - cold start per index pair at 30 dB Eb/N0, 1% carrier offset, 100 ppm,
        every byte checked
+   * - ``top_e2e_idx0_w14``, ``top_e2e_idx0_w12``
+     - the cold start of ``top_e2e_idx0`` at sample widths 14 and 12
+   * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
+     - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
+       most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
@@ -149,9 +163,11 @@ chain to acquire and hold lock.
      - no lock and no byte in 200,000 symbols of noise alone
    * - ``top_e2e_stall``, ``top_e2e_resets``, ``top_e2e_dropout``,
        ``top_e2e_reconfig``, ``top_e2e_trellis``, ``top_e2e_level``
-     - consumer stalls, soft reset mid-frame, 500-symbol dropout, index pair
-       and sync pattern commits, traceback depth commits, input level
-       steps, each after lock
+     - consumer stalls and a commit right after a frame's last bit, soft
+       reset mid-frame, 500-symbol dropout, index pair and sync pattern
+       commits, traceback depth commits, input level steps with the AGC
+       gain within 10% of its settled value 3,000 symbols after the -20 dB
+       step, each after lock
    * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
      - unframed PN stream of each length at 30 dB: PN sync and its
        interrupt, bits counted against the symbols sent, no error and no
@@ -358,6 +374,67 @@ the interface specification, section Data patterns. The same target runs
 the float detector with ideal synchronization and 10 blanked symbols per
 5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
 that no receiver of this kind avoids.
+
+Acquisition trials
+------------------
+
+``make acq-trials`` runs the seeded trial sets below through the top-level
+testbench (``+TEST=acq``, ``relock`` and ``acq_noise``) and judges each
+against the use case 2 targets. Threshold sets run at 9.13, 8.00 and 5.78
+dB Eb/N0 for the three pairs, the float model's BER 1e-3 points, with an
+offset drawn uniformly within ±2% of the symbol rate, a Doppler ramp of
+±1e-7 of the symbol rate per symbol, ±100 ppm on odd and even seeds, and a
+random symbol timing and carrier phase. A frame counts as frame-synced data
+when it matches a transmitted frame with a payload bit error rate under
+1e-2. A trial stops as soon as it is decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Set
+     - Trials per pair
+     - Pass
+   * - ``cold30``
+     - 40
+     - 2% offset at 30 dB Eb/N0, good frames within 6,000 symbols, at
+       least 38 of 40
+   * - ``threshold``
+     - 40
+     - frame lock in TRACK within 6,000 symbols and a frame-synced frame
+       after it, at least 38 of 40
+   * - ``relock``
+     - 40
+     - a 500-symbol dropout in TRACK at a random point of the frame: loss
+       flagged within 256 symbols and a frame-synced frame, sent after the
+       dropout began, within 3,000 symbols of the signal's return, in every
+       trial
+   * - ``noise``
+     - 3
+     - 200,000 symbols of noise alone with the AGC running: no TRACK, no
+       frame lock, no byte
+   * - ``fail_first``
+     - 4
+     - the signal off for the first 2,400 symbols, so the first round runs
+       on noise, and still framed within 6,000 symbols of the start
+   * - ``wrong_hyp``
+     - 2
+     - the hypothesis of every coarse result inverted on its way to the
+       controller, so FINE starts on the wrong one, and still framed
+   * - ``edge``
+     - 2
+     - a 2.5% offset, past the coarse grid: no wrong frame, found or not
+   * - ``depth1``, ``depth4``
+     - 4
+     - threshold cold starts at tentative depth 1 and 4
+   * - ``low_rate``
+     - 1
+     - a threshold cold start at 0.5 Msym/s, 40 samples per symbol through
+       CIC 5 and the half-band
+   * - ``threshold_fll_on``, ``relock_fll_on``
+     - 40
+     - the threshold and relock sets with the FLL on at gain shift 12, run
+       by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
 
 Cover points
 ============
@@ -617,9 +694,13 @@ unit is fixed below.
 Twenty-nine faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
 noncoherent search metric, M29 to M32 were drawn to make up the shares
-of ``pcpm_nco`` and ``pcpm_ssp``, M33 is the share of ``pcpm_cap`` and M34 that of ``pcpm_qm``. M02 and M07 are waived and M13 is listed
-as a known issue. All three change a reset value with no effect at the
-unit's ports, but neither a kill nor a completed proof was found for them.
+of ``pcpm_nco`` and ``pcpm_ssp``, M33 is the share of ``pcpm_cap`` and M34
+that of ``pcpm_qm``. M13 left it when the frame packer was rewritten to
+follow the state machine, and M35 was drawn to make up the share of
+``pcpm_fs``. M12 left it when the STATUS fill line changed for the new
+bits. M02 and M07 are waived. Both change a reset value with no effect at
+the unit's ports, but neither a kill nor a completed proof was found for
+them.
 The equivalence proof of the runner is Yosys's equivalence cells with
 simple and inductive steps, which is sound but does not close when the
 mutated state differs from the original for a while. ``pcpm_srch`` has no
@@ -629,11 +710,13 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-formal proofs, acquisition
-at low Eb/N0 (``make acq-trials`` runs 40 seeded cold starts per index pair
-at 30 dB), place and route, and gate-level simulation of the netlist. The
-Eb/N0 estimate of the hardware chain is run by ``make ebn0`` on one seed
-only, and commits in TRACK are timed at 30 dB Eb/N0 on one seed each.
+formal proofs, place and route, and gate-level simulation of the
+netlist. The Eb/N0 estimate of
+the hardware chain is run by ``make ebn0`` on one seed only, and commits
+in TRACK are timed at 30 dB Eb/N0 on one seed each. The floating-point
+acquisition analysis of the model (``make analysis``) has no clock error
+and no averaged frequency at TRACK, so it no longer describes the
+design. The NCO cross-check streams carry no FLL increments.
 
 Known issues
 ============
@@ -684,3 +767,21 @@ not fail them. Further weaknesses found by reasoning are listed below.
   against a model.
 * The testbench's own stand-in checks (a behavioral top and transmitter
   self-checks) are kept out of the tree.
+* The acquisition PLL can settle a few hundredths of a percent of the
+  symbol rate off the carrier at the threshold Eb/N0, where the trellis
+  absorbs the slips in survivor-phase steps and the phase detector sees no
+  mean error. The averaged frequency loaded at TRACK removes most of these,
+  but some threshold starts still lock with frames above a 1e-2 bit error
+  rate for the first thousand symbols or more.
+* At the threshold Eb/N0 the coarse search of pair {4/16,5/16} can pick a
+  wrong cell at offsets above 1.5% of the symbol rate, so such starts lean
+  on the retry.
+* The timing loop runs in FINE on the hypothesis of the coarse search. On
+  the wrong hypothesis it walks its integrator by over ten times the 100
+  ppm value until the resolver switches, and PLL must pull it back.
+* The symbol phase is not searched again after FINE, which the review of
+  the acquisition redesign proposed for the drift at 100 ppm.
+* The verify thresholds are fixed numbers of branch-metric LSBs. The AGC
+  levels the wideband input, so at high sample ratios the statistics shrink
+  with the share of noise in that level and verify fails at the threshold
+  Eb/N0 (the 0.5 Msym/s trial).

@@ -106,6 +106,13 @@ class pcpm_reg_model;
     add("RESOLVER",       PCPM_A_RESOLVER,       PCPM_RW,  PCPM_R_RESOLVER,       32'hFFFF_FFFF);
     add("FLL_SETTLE",     PCPM_A_FLL_SETTLE,     PCPM_RW,  PCPM_R_FLL_SETTLE,     32'h0000_FFFF);
 
+    // Acquisition settings
+    add("ACQ_GRID",       PCPM_A_ACQ_GRID,       PCPM_RW,  PCPM_R_ACQ_GRID,       32'hFFFF_FFFF);
+    add("ACQ_SIDE",       PCPM_A_ACQ_SIDE,       PCPM_RW,  PCPM_R_ACQ_SIDE,       32'h0000_FFFF);
+    add("ACQ_VERIFY0",    PCPM_A_ACQ_VERIFY0,    PCPM_RW,  PCPM_R_ACQ_VERIFY0,    32'hFFFF_FFFF);
+    add("ACQ_VERIFY1",    PCPM_A_ACQ_VERIFY1,    PCPM_RW,  PCPM_R_ACQ_VERIFY1,    32'hFFFF_FFFF);
+    add("ACQ_VERIFY2",    PCPM_A_ACQ_VERIFY2,    PCPM_RW,  PCPM_R_ACQ_VERIFY2,    32'hFFFF_FFFF);
+
     // Measurements
     add("NCO_FREQ",       PCPM_A_NCO_FREQ,       PCPM_RO,  32'h0,                 32'hFFFF_FFFF, 0, 1);
     add("AGC_GAIN",       PCPM_A_AGC_GAIN,       PCPM_RO,  32'h0000_1000,         32'h0000_FFFF, 0, 1);

@@ -4,11 +4,15 @@
 
 `timescale 1ns / 1ps
 
+`ifndef SAMPLE_W
+`define SAMPLE_W 16
+`endif
+
 module pcpm_tb;
 
   import pcpm_tb_pkg::*;
 
-  parameter int SAMPLE_W = 16;
+  parameter int SAMPLE_W = `SAMPLE_W;
 
   // ==========================================================================
   // Clock, reset and interfaces
@@ -85,6 +89,7 @@ module pcpm_tb;
   `include "pcpm_test_ber.svh"
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
+  `include "pcpm_test_acq.svh"
 
   // ==========================================================================
   // Test selection
@@ -141,6 +146,9 @@ module pcpm_tb;
       "accept_emulate":   test_accept_emulate_periodic();
       "accept_emulate_random": test_accept_emulate_random();
       "accept_cold":      test_accept_cold();
+      "acq":          test_acq();
+      "relock":       test_relock();
+      "acq_noise":    test_acq_noise();
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

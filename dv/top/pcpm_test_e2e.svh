@@ -148,6 +148,35 @@ task automatic test_e2e_stall();
   if (dropped > 0)
     host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_OVERFLOW, 32'h1 << PCPM_IRQ_OVERFLOW,
                     "OVERFLOW interrupt after the stalls");
+  cut_after_last_bit();
+endtask
+
+// A commit right after the frame synchronizer has taken the last bit of a
+// locked frame cuts the stream, and that frame must still come out whole.
+// The frame end is read from the synchronizer's position inside the design.
+task automatic cut_after_last_bit();
+  int unsigned ok;
+  int unsigned truncated;
+  int unsigned clocks = 0;
+  sink.mode = PCPM_STALL_NONE;
+  while (scoreboard.open_frame() || m_axis.tvalid === 1'b1) @(posedge clk);
+  while (!scoreboard.open_frame() && clocks < 200_000) begin
+    @(posedge clk);
+    clocks++;
+  end
+  while (!(u_dut.u_fs.u_sync.frame_bit_valid_s7 && u_dut.u_fs.fs_state == PCPM_FRM_LOCK &&
+           u_dut.u_fs.u_sync.frame_position_s7 == u_dut.u_fs.u_sync.frame_last_bit) && clocks < 200_000) begin
+    @(posedge clk);
+    clocks++;
+  end
+  check(clocks < 200_000, "a locked frame's last bit reached the frame synchronizer");
+  ok        = scoreboard.frames_ok;
+  truncated = scoreboard.frames_truncated;
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (2000) @(posedge clk);
+  check(scoreboard.frames_ok == ok + 1 && scoreboard.frames_truncated == truncated,
+        $sformatf("commit after a frame's last bit: %0d whole and %0d truncated frames out",
+                  scoreboard.frames_ok - ok, scoreboard.frames_truncated - truncated));
 endtask
 
 // Wait for the sink to be in the middle of a frame
@@ -422,6 +451,26 @@ task automatic test_e2e_level();
     end
     check(scoreboard.frames_ok >= good + 2, $sformatf("two good frames within %0d symbols of a %s step",
                                                       tx.symbol_count - start, names[step]));
+
+    // AGC settling with its reset settings after the -20 dB step. The gain
+    // that brings the mean |I|+|Q| of the constant-envelope input, 4/pi
+    // times its amplitude, to the reference must be reached within 10%.
+    if (step == 1) begin
+      real         amplitude = tx.amplitude * $pow(10.0, fade.gain_db / 20.0) * 32768.0;
+      real         expected  = real'(PCPM_R_IN_AGC[15:0]) / (4.0 / pcpm_pi * amplitude) * 4096.0;
+      bit   [31:0] gain;
+      int          settled   = -1;
+      while (settled < 0 && tx.symbol_count < start + 3000) begin
+        repeat (1000) @(posedge clk);
+        host.read(PCPM_A_AGC_GAIN, gain);
+        if (real'(gain[15:0]) > 0.9 * expected && real'(gain[15:0]) < 1.1 * expected)
+          settled = int'(tx.symbol_count - start);
+      end
+      check(settled >= 0, $sformatf("AGC gain %0d, expected %0.0f within 10%%, 3,000 symbols after the %s step",
+                                    gain[15:0], expected, names[step]));
+      if (settled >= 0) note($sformatf("AGC gain within 10%% of %0.0f %0d symbols after the %s step",
+                                       expected, settled, names[step]));
+    end
   end
 
   note(scoreboard.summary());

@@ -118,6 +118,7 @@ module tb_fs;
   localparam int DATA_ONE = 2;
   localparam int DATA_ALT = 3;
   localparam int DATA_EMULATE = 4;
+  localparam int DATA_MIDPOINT = 5;
 
   bit stim_bits[$];
 
@@ -194,6 +195,12 @@ module tb_fs;
     if (mode == DATA_EMULATE && count > length + 101) begin
       for (int i = 0; i < length; i++) stim_bits[start+101+i] = reg_sync_pattern[length-1-i];
     end
+    // a copy at the frame midpoint, so both alignments pass every check
+    if (mode == DATA_MIDPOINT) begin
+      for (int i = 0; i < length; i++) begin
+        stim_bits[start+cfg_frame()/2-length+i] = reg_sync_pattern[length-1-i];
+      end
+    end
   endfunction
 
   // frames[f] gets errors[f] sync bit errors (-1 leaves the pattern out)
@@ -239,6 +246,8 @@ module tb_fs;
   int rx_len[$];
   int rx_open;
   int rx_count;
+  int rx_stray;
+  int rx_restarted;
   int cnt_lock, cnt_loss, cnt_err, cnt_ovf, cnt_drop, cnt_trunc, cnt_done;
 
   always @(posedge clk) begin
@@ -247,6 +256,8 @@ module tb_fs;
     end else begin
       if (m_axis_tvalid && m_axis_tready) begin
         if (cons_mode == CONS_BUDGET && cons_budget > 0) cons_budget--;
+        if (!m_axis_tuser && !rx_open) rx_stray++;
+        if (m_axis_tuser && rx_open) rx_restarted++;
         if (m_axis_tuser) rx_count = 0;
         rx_data.push_back(m_axis_tdata);
         rx_count++;
@@ -288,16 +299,18 @@ module tb_fs;
   function automatic void rx_clear();
     rx_data.delete();
     rx_len.delete();
-    rx_count  = 0;
-    bubbles   = 0;
-    ovf_seen  = 1'b0;
-    cnt_lock  = 0;
-    cnt_loss  = 0;
-    cnt_err   = 0;
-    cnt_ovf   = 0;
-    cnt_drop  = 0;
-    cnt_trunc = 0;
-    cnt_done  = 0;
+    rx_count     = 0;
+    rx_stray     = 0;
+    rx_restarted = 0;
+    bubbles      = 0;
+    ovf_seen     = 1'b0;
+    cnt_lock     = 0;
+    cnt_loss     = 0;
+    cnt_err      = 0;
+    cnt_ovf      = 0;
+    cnt_drop     = 0;
+    cnt_trunc    = 0;
+    cnt_done     = 0;
   endfunction
 
   // ==========================================================================
@@ -400,7 +413,7 @@ module tb_fs;
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
     end
     pending_reset_mark = 0;
-    pending_cut_mark = 0;
+    pending_cut_mark   = 0;
 
     @(negedge clk);
     vit_sym_valid = 1'b0;
@@ -435,14 +448,12 @@ module tb_fs;
   localparam int M_CHECK = 1;
   localparam int M_LOCK = 2;
   localparam int M_FLYWHEEL = 3;
-  localparam int LAG = 64;
 
   bit [7:0] exp_data[$];
   int exp_len[$];
   bit exp_complete[$];
   int exp_lock, exp_loss, exp_err, exp_state;
 
-  int pk_pending;
   int pk_open;
   int pk_pos;
   int pk_count;
@@ -454,7 +465,20 @@ module tb_fs;
       exp_complete.push_back(1'b0);
     end
     pk_open = 0;
-    pk_pending = -1;
+  endfunction
+
+  function automatic void model_pack(bit value, int frame);
+    pk_byte = {pk_byte[6:0], value};
+    pk_pos++;
+    if (pk_pos % 8 == 0) begin
+      exp_data.push_back(pk_byte);
+      pk_count++;
+    end
+    if (pk_pos == frame) begin
+      exp_len.push_back(pk_count);
+      exp_complete.push_back(1'b1);
+      pk_open = 0;
+    end
   endfunction
 
   function automatic void run_model();
@@ -466,16 +490,14 @@ module tb_fs;
     int fill = 0;
     int distance;
     bit match, exact, check, accept;
-    int k;
 
     exp_data.delete();
     exp_len.delete();
     exp_complete.delete();
     exp_lock = 0;
     exp_loss = 0;
-    exp_err = 0;
-    pk_pending = -1;
-    pk_open = 0;
+    exp_err  = 0;
+    pk_open  = 0;
 
     for (int m = 0; m < log_value.size(); m++) begin
       // cuts and restarts ahead of this bit
@@ -549,30 +571,15 @@ module tb_fs;
         end
       endcase
 
-      // packer, LAG bits behind
-      k = m - LAG;
-      if (log_gate[m] && k >= 0) begin
-        if (pk_pending >= 0 && k == pk_pending) begin
-          pk_open    = 1;
-          pk_pos     = 0;
-          pk_count   = 0;
-          pk_pending = -1;
-        end
-        if (pk_open) begin
-          pk_byte = {pk_byte[6:0], log_value[k]};
-          pk_pos++;
-          if (pk_pos % 8 == 0) begin
-            exp_data.push_back(pk_byte);
-            pk_count++;
-          end
-          if (pk_pos == frame) begin
-            exp_len.push_back(pk_count);
-            exp_complete.push_back(1'b1);
-            pk_open = 0;
-          end
-        end
+      // packer: an accepted frame takes its first L bits at once, and a
+      // frame whose last bit is in is never cut
+      if (accept && log_gate[m]) begin
+        pk_open  = 1;
+        pk_pos   = 0;
+        pk_count = 0;
+        for (int j = m - length + 1; j < m; j++) model_pack(log_value[j], frame);
       end
-      if (accept && log_gate[m]) pk_pending = m - length + 1;
+      if (pk_open && log_gate[m]) model_pack(log_value[m], frame);
     end
     model_cut();
     exp_state = state;
@@ -650,6 +657,8 @@ module tb_fs;
           "%s: state %0d, expected %0d", name, fs_state, exp_state));
     check(!fs_overflow, $sformatf("%s: overflow flag clear after release", name));
     check(!rx_open, $sformatf("%s: no packet left open", name));
+    check(rx_stray == 0, $sformatf("%s: %0d bytes outside a frame", name, rx_stray));
+    check(rx_restarted == 0, $sformatf("%s: %0d tuser bytes inside a frame", name, rx_restarted));
     check(bubbles == 0, $sformatf("%s: %0d gaps in the output stream", name, bubbles));
     check(ovf_seen == (drops > 0), $sformatf("%s: overflow flag seen %0b", name, ovf_seen));
     $display("  %s: %0d packets (%0d complete), %0d expected, %0d dropped", name, rx_len.size(),
@@ -774,6 +783,47 @@ module tb_fs;
     finish_case("no checks, no flywheel", 1'b1);
     reg_check_count = 4'd2;
     reg_flywheel = 4'd3;
+  endtask
+
+  localparam int CUT_SOFT_RESET = 0;
+  localparam int CUT_COMMIT = 1;
+  localparam int CUT_OUTPUT_OFF = 2;
+  localparam int CUT_RESTART = 3;
+  localparam int CUT_LOST = 4;
+
+  // A cut in the symbol slot after a frame's last symbol, at the 64-bit
+  // pattern length, must leave that frame whole
+  task automatic case_cut_after_last(int kind, string name);
+    int errors [$] = '{0, 0, 0, 0};
+    int cut_at;
+    reg_sync_len = 7'd64;
+    reg_sync_pattern = 64'hA5C3_1E0F_96D2_4B78;
+    reg_check_count = 4'd0;
+    start_case();
+    add_random(6);
+    add_frames(errors.size(), DATA_RANDOM, errors);
+    add_random(70);
+    cut_at = frame_symbol(6, 2);
+    case (kind)
+      CUT_COMMIT:  ctl_commit[cut_at] = 1;
+      CUT_RESTART: ctl_restart[cut_at] = 1;
+      CUT_LOST: begin
+        ctl_lost[cut_at]   = 1;
+        ctl_lost[cut_at+4] = 0;
+      end
+      default: begin
+        ctl_oen[cut_at]   = 0;
+        ctl_oen[cut_at+4] = 1;
+      end
+    endcase
+    play();
+    finish_case(name, 1'b1);
+    check(
+        exp_len.size() > 1 && exp_complete[1] && match_len.size() > 1 && match_len[1] == cfg_frame() / 8,
+        $sformatf("%s: the frame before the cut is whole", name));
+    reg_sync_len = 7'd32;
+    reg_sync_pattern = 64'hFE6B_2840;
+    reg_check_count = 4'd2;
   endtask
 
   task automatic case_fast();
@@ -928,12 +978,10 @@ module tb_fs;
   endtask
 
   // Overflow ended by a cut, then a quiet output until frames return
-  localparam int CUT_SOFT_RESET = 0;
-  localparam int CUT_COMMIT = 1;
-  localparam int CUT_OUTPUT_OFF = 2;
 
   task automatic case_cut_idle(int kind, string name);
     int errors[$];
+    int last_whole[$];
     int strobes;
     int tail_valid;
     logic [1:0] state_before;
@@ -950,13 +998,13 @@ module tb_fs;
       strobes += fs_ev_frame_lock + fs_ev_frame_loss + fs_ev_overflow + fs_overflow +
           fs_ev_drop_byte + fs_ev_trunc_frame + fs_ev_frame_done + fs_ev_sync_err + m_axis_tvalid;
     end
-    check(strobes == 0 && fs_state == M_SEARCH, $sformatf(
-          "%s: activity after the chip reset", name));
+    check(strobes == 0 && fs_state == M_SEARCH, $sformatf("%s: activity after the chip reset", name
+          ));
 
     add_random(3);
     add_frames(7, DATA_RANDOM, errors);
     ctl_consumer[0] = CONS_BUDGET;
-    ctl_budget[0] = 0;
+    ctl_budget[0]   = 0;
     play();
     // Wait until the last byte has left the packer, because the model does
     // not see a byte that the cut discards.
@@ -999,9 +1047,112 @@ module tb_fs;
     add_random(70);
     play();
     finish_case(name, 1'b0);
-    check(match_len.size() >= 3 && match_len[match_len.size()-3] == 128 &&
-          match_len[match_len.size()-2] == 128 && match_len[match_len.size()-1] == 128,
-          $sformatf("%s: frames after the cut come out whole", name));
+    // The flywheel frame after the last one is cut by the finish, so the
+    // last three complete frames of the model are looked up.
+    last_whole.delete();
+    for (int e = exp_len.size() - 1; e >= 0 && last_whole.size() < 3; e--) begin
+      if (exp_complete[e]) last_whole.push_back(e);
+    end
+    check(
+        last_whole.size() == 3 && last_whole[0] < match_len.size() &&
+          match_len[last_whole[0]] == 128 && match_len[last_whole[1]] == 128 &&
+          match_len[last_whole[2]] == 128,
+        $sformatf("%s: frames after the cut come out whole", name));
+  endtask
+
+  // ==========================================================================
+  // Emulated candidates
+  // ==========================================================================
+  // byte m of the frame that starts at stream bit first, first bit in bit 7
+  function automatic bit [7:0] stim_byte(int first, int m);
+    bit [7:0] value;
+    for (int i = 0; i < 8; i++) value = {value[6:0], stim_bits[first+8*m+i]};
+    return value;
+  endfunction
+
+  // Received packet k must be the whole frame that starts at stream bit first
+  function automatic void check_packet(int k, int first, string name);
+    int frame_bytes = cfg_frame() / 8;
+    int base = 0;
+    int wrong = 0;
+    for (int j = 0; j < k && j < rx_len.size(); j++) base += rx_len[j];
+    check(rx_len.size() > k && rx_len[k] == frame_bytes, $sformatf(
+          "%s: packet %0d holds %0d bytes, expected %0d",
+          name,
+          k,
+          (rx_len.size() > k) ? rx_len[k] : -1,
+          frame_bytes
+          ));
+    if (rx_len.size() <= k) return;
+    for (int m = 0; m < rx_len[k] && m < frame_bytes; m++) begin
+      if (rx_data[base+m] != stim_byte(first, m)) wrong++;
+    end
+    check(wrong == 0, $sformatf(
+          "%s: packet %0d has %0d bytes unlike stream bits %0d on", name, k, wrong, first));
+  endfunction
+
+  // clocks from each lock strobe to the next tuser transfer
+  int lock_clock;
+  int first_byte_delay[$];
+  int clock_count;
+
+  always @(posedge clk) begin
+    clock_count++;
+    if (fs_ev_frame_lock) lock_clock = clock_count;
+    if (m_axis_tvalid && m_axis_tready && m_axis_tuser && lock_clock > 0) begin
+      first_byte_delay.push_back(clock_count - lock_clock);
+      lock_clock = 0;
+    end
+  end
+
+  // The stream opens with the midpoint copy of a frame, and every frame
+  // carries one, so the first candidate is the emulated alignment and it
+  // passes CHECK. Frames must start at that copy. With two checks the first
+  // accepted frame is the third frame from the candidate.
+  task automatic case_midpoint_lock();
+    int errors[$];
+    int pad = 7;
+    int frame = cfg_frame();
+    int half = frame / 2;
+    start_case();
+    cons_mode = CONS_READY;
+    first_byte_delay.delete();
+    lock_clock = 0;
+    add_random(pad);
+    add_pattern(0);
+    add_payload(half - cfg_len(), DATA_RANDOM);
+    add_frames(6, DATA_MIDPOINT, errors);
+    add_random(70);
+    play();
+    finish_case("lock on a midpoint copy", 1'b1);
+    check(cnt_lock == 1, $sformatf("lock on a midpoint copy: %0d locks", cnt_lock));
+    for (int k = 0; k < 4; k++) check_packet(k, pad + (k + 2) * frame, "lock on a midpoint copy");
+    // byte 0 is held in cycle 8, written with byte 1 in cycle 9 and shown in
+    // cycle 12, five clocks after the lock strobe of cycle 7
+    check(first_byte_delay.size() == 1 && first_byte_delay[0] == 5, $sformatf(
+          "lock on a midpoint copy: first byte %p clocks after the lock", first_byte_delay));
+  endtask
+
+  // A single copy ahead of the true sync fails its first check. The search
+  // then finds the true sync, which is checked twice before its frames are
+  // sent.
+  task automatic case_failed_candidate();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    int half = frame / 2;
+    start_case();
+    add_random(pad);
+    add_pattern(0);
+    add_payload(half - cfg_len(), DATA_RANDOM);
+    add_frames(7, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("failed candidate ahead of the sync", 1'b1);
+    check(cnt_lock == 1, $sformatf("failed candidate ahead of the sync: %0d locks", cnt_lock));
+    for (int k = 0; k < 3; k++) begin
+      check_packet(k, pad + half + (k + 3) * frame, "failed candidate ahead of the sync");
+    end
   endtask
 
   // ==========================================================================
@@ -1025,6 +1176,8 @@ module tb_fs;
     case_basic(5, DATA_ZERO, "constant zero data");
     case_basic(2, DATA_ONE, "constant one data");
     case_basic(3, DATA_ALT, "alternating data");
+    case_midpoint_lock();
+    case_failed_candidate();
     case_errors();
     case_direct_lock();
     case_fast();
@@ -1040,6 +1193,10 @@ module tb_fs;
     case_random_stalls();
     case_lengths();
     case_bit_maps();
+    case_cut_after_last(CUT_COMMIT, "commit after a frame's last bit");
+    case_cut_after_last(CUT_RESTART, "restart after a frame's last bit");
+    case_cut_after_last(CUT_LOST, "loss of lock after a frame's last bit");
+    case_cut_after_last(CUT_OUTPUT_OFF, "output disable after a frame's last bit");
     case_cut_idle(CUT_SOFT_RESET, "overflow ended by the soft reset");
     case_cut_idle(CUT_COMMIT, "overflow ended by a commit");
     case_cut_idle(CUT_OUTPUT_OFF, "overflow ended by output disable");

@@ -74,31 +74,30 @@ Python and Debian packages the checks use before running `make ci`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16 and 12 |
+| `make lint` | Verilator `-Wall` and slang on the top at sample widths 16, 14 and 12 |
 | `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair` and `acq-trials` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make coverage` | every simulation of `dv/tests.list` in Verilator: line and branch coverage of `rtl/` against 90%, and the test plan's cover points |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
-| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads and blanked bursts |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads, blanked bursts and AGC settling |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
-| `make acq-trials` | 40 seeded cold starts per index pair at the top level |
+| `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 
 ## Measured results
 
 Each figure below names the make target that measured it. The requirements'
-targets for acquisition at low Eb/N0, relock statistics after a dropout and
-the Eb/N0 estimate are not measured by any target yet.
+target for the Eb/N0 estimate is not measured by any target yet.
 
 | Result | Value | Target |
 |---|---|---|
 | Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
 | Line and branch coverage of `rtl/` in Verilator (target 90% each), and the test plan's cover points | 99.9% of lines and 99.9% of branches; 56 of 67 cover points hit, the 11 of the quality monitor and capture memory not written yet, so the target fails | `make coverage` |
-| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived and one listed as a known issue | `make mutants` |
-| Lint at sample widths 16 and 12, elaboration | clean | `make lint`, `make elab` |
+| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived | `make mutants` |
+| Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
@@ -110,18 +109,30 @@ the Eb/N0 estimate are not measured by any target yet.
 | Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
 | Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 38, 39 and 39 of 40; frame lock at symbol 3,193 to 3,200 median, 5,755 worst | `make acq-trials` |
+| The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 (known issue) | `make acq-trials ACQ_SETS=threshold_fll_on` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 40 and 40 of 40; loss flagged at worst after 132, 127 and 127 symbols; data back at worst after 1,753, 1,534 and 1,247 symbols | `make acq-trials` |
+| The same dropouts with the FLL on at gain shift 12 | 39, 40 and 40 of 40 (known issue); loss flagged at worst after 127 symbols; data back at worst after 2,319, 1,534 and 1,247 symbols | `make acq-trials ACQ_SETS=relock_fll_on` |
+| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
+| First round on noise alone (signal off for 2,400 symbols), 4 per pair | 12 of 12 framed within 6,000 symbols, latest frame lock at symbol 5,755 | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, 3 of them in the second round | `make acq-trials` |
+| Offset of 2.5%, past the coarse grid, 2 per pair (target found or no wrong data) | 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 3, 3, 4 and 3, 4, 4 of 4 (known issues) | `make acq-trials` |
+| Threshold cold start at 0.5 Msym/s through CIC 5 and the half-band, 1 per pair | 0 of 3, verify below its thresholds (known issue) | `make acq-trials` |
 | Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
-| Timing at 1739 ps, ideal clock before any buffering | worst slack -272 ps | `make synth` |
+| Timing at 1739 ps, ideal clock before any buffering | worst slack -192 ps, total -41.7 ns | `make synth` |
 
 The design has not been placed or routed, and no equivalence check of the
 whole top has been run.
 
 ## Known limits
 
-- Acquisition runs the coarse and fine frequency search of `pcpm_srch`,
-  but its verify statistics and their registers are not built yet, and
-  acquisition has been measured over seeded trials at 30 dB Eb/N0 only.
+- At the threshold Eb/N0 acquisition meets its targets only narrowly, and
+  it misses at 0.5 Msym/s, where the AGC levels the wideband input and the
+  verify statistics fall below their fixed thresholds.
+- The growth FLL is built and resets disabled, because the threshold
+  trials showed no gain from it.
 - The BER margin is thin: on seed 2 the carrier frequency is still
   settling when frame lock is declared, the frames of the next 3,000
   symbols carry half the errors, and pair {4/16,5/16} misses the 0.4 dB
