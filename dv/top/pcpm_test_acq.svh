@@ -111,7 +111,7 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   note($sformatf("acq link: pair %0d, %.0f clocks and %.0f samples per symbol, CIC %0d, half-band %0d",
                  link.index_pair, link.clocks_per_symbol, link.samples_per_symbol, link.cic_factor,
                  link.hb_mode));
-  note($sformatf("acq link: Eb/N0 %.2f dB, offset %+.5f and ramp %+.2e of symbol rate, %+.0f ppm, timing %.3f, phase %.3f",
+  note($sformatf("acq link: Eb/N0 %.2f dB, offset %.5f and ramp %.2e of symbol rate, %.0f ppm, timing %.3f, phase %.3f",
                  link.ebn0_db, link.freq_offset, channel.freq_ramp, link.clock_ppm, tx.position,
                  channel.carrier_phase));
   note($sformatf("acq link: tentative depth %0d, signal off for the first %0d symbols", link.tent_depth,
