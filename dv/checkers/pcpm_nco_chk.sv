@@ -79,18 +79,19 @@ module pcpm_nco_cov (
     input logic               nco_clear,
     input logic               sync_freq_hold,
     input logic               sync_freq_load,
-    input logic               nco_inc_valid_s2,
-    input logic signed [33:0] nco_freq_sum_s2,
+    input logic               nco_pll_add,
+    input logic               nco_fll_add,
+    input logic signed [34:0] nco_freq_sum_s2,
     input logic               rsmp_valid,
     input logic        [ 1:0] reg_index_pair
 );
 
-  localparam logic signed [33:0] FREQ_MAX = 34'sh0_7FFF_FFFF;
-  localparam logic signed [33:0] FREQ_MIN = -34'sh0_8000_0000;
+  localparam logic signed [34:0] FREQ_MAX = 35'sh0_7FFF_FFFF;
+  localparam logic signed [34:0] FREQ_MIN = -35'sh0_8000_0000;
 
   logic integrate;
 
-  assign integrate = nco_inc_valid_s2 && !sync_freq_hold && !sync_freq_load && !nco_clear;
+  assign integrate = (nco_pll_add || nco_fll_add) && !sync_freq_load && !nco_clear;
 
   // Test plan cover points
   c_nco_load :
