@@ -565,7 +565,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` on seed 1, with the
-four exclusions of ``dv/coverage/exclusions.txt``. The whole target took
+four exclusions of ``dv/coverage/exclusions.txt``, on the design before
+the split gain multiply of ``pcpm_in``, the FLL term of ``pcpm_nco`` and
+the acquisition changes of ``pcpm_sync``. They have not been measured
+again since. The whole target took
 19 minutes on 3 jobs of a shared 8-core machine, with most unit builds
 reused from an earlier run, and a run from clean took 21 minutes under a
 heavier load. The slowest row under Verilator is ``top_e2e_noise``, at 4
