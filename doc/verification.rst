@@ -628,9 +628,10 @@ to 6 minutes, then ``top_e2e_low_rate`` at about 1.5 to 3 minutes.
 assignments, which carry no line or branch points. Every cover point of
 the units up to ``pcpm_reg`` was hit (56 of 56). The cover properties of
 ``pcpm_qm`` and ``pcpm_cap`` are not written yet, so their 11 points are
-reported as absent and the target fails. It also fails on
-``top_qm_ebn0_k8``, which fails under Verilator alone and is listed in
-``dv/known_issues.txt`` from the next run on.
+reported as absent and the target fails. On that design
+``top_qm_ebn0_k8`` also failed under Verilator alone, whose random stream
+differs from the simulator's (the first window at K = 8 read 5.07 dB
+against 7.00 dB), and on the current design it passes.
 
 Remaining gaps
 --------------
