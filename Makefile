@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
 
 all: ci
 
@@ -94,6 +94,12 @@ ber-impair:
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:
 	$(PYTHON) dv/model/ber_curves.py --bits 200000
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover-point coverage in Verilator
+# ----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
