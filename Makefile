@@ -18,7 +18,7 @@ export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 # ----------------------------------------------------------------------------
 # Lint, each shipped build

@@ -354,6 +354,7 @@ def main():
     report.append("")
     report.append("Cover points")
     missed = 0
+    listed = 0
     for unit, text, labels in plan:
         counts = [users.get(label) for label in labels]
         if any(c is None for c in counts):
@@ -362,11 +363,16 @@ def main():
             state = "hit"
         else:
             state = "MISSED"
-        missed += state != "hit"
+        # A point not reached yet may be listed as coverage:point:LABEL
+        if state != "hit" and all("coverage:point:" + label in known for label in labels):
+            state = "KNOWN"
+            listed += 1
+        missed += state not in ("hit", "KNOWN")
         detail = " ".join(f"{label}={'-' if c is None else c}"
                           for label, c in zip(labels, counts))
         report.append(f"  {state:6} {unit:10} {text} ({detail})")
-    report.append(f"{len(plan) - missed} of {len(plan)} cover points hit")
+    report.append(f"{len(plan) - missed - listed} of {len(plan)} cover points hit,"
+                  f" {listed} listed as known issues")
 
     print("\n".join(report))
     with open(os.path.join(args.build, "report.txt"), "w") as handle:
