@@ -361,10 +361,15 @@ findings are listed below.
        resolver report can flag the loss, so about 40% of 500-symbol
        dropouts are flagged later than 256 symbols.
      - serious
-     - None. LOST is entered when a lock detector fails, as before.
+     - None yet. LOST is entered when a lock detector fails, as before. A
+       loss test on the verify increments, which do not follow the AGC
+       level, is the fix planned.
      - ``make acq-trials`` set ``relock``, 40 dropouts per pair
-     - did not hold in the runs: loss flagged within 132 symbols in 120
-       of 120 dropouts (``make acq-trials``)
+     - open: with the earlier AGC reset shifts (4 and 8) the AGC had not
+       levelled the noise within 256 symbols and 120 of 120 dropouts were
+       flagged within 132 symbols. With the equal shifts of 6, which
+       remove the level bias, it does, and 40, 32 and 8 of 40 relock
+       (``make acq-trials``), listed as known issues
    * - AC-2
      - With 100 ppm the symbol instant drifts past the 0.75-sample pull-in
        between the phase pick and FINE in about 9% of first rounds, and the
@@ -435,6 +440,14 @@ findings are listed below.
        ``relock_fll_on``
      - held: 37, 40 and 40 of 40 with the FLL on against 38, 39 and 39
        off; relock 39, 40 and 40 of 40 on
+
+A further fault was found by the top-level BER runs. In TRACK one
+64-symbol resolver report past the switch margin by noise cleared the
+trellis lock flag and dropped a good lock (pair {5/16,6/16} at 8.00 dB: one
+loss in ``make ber-hw`` on seed 3, two in ``make ber-impair``). A strong
+report that follows a firm one for the selection now keeps the flag in
+TRACK (loops chapter, section 4.3). ``unit_sync`` case
+``track_resolver_firm`` covers it, and both runs then showed no loss.
 
 2. Status
 =========
