@@ -720,7 +720,7 @@ The following checks of the requirements are not run by any target yet:
 formal proofs, place and route, equivalence of the whole top, and
 gate-level simulation of the netlist. The Eb/N0 estimate of the hardware
 chain is run by ``make ebn0`` on one seed only, and commits in TRACK are
-timed at 30 dB Eb/N0 on one seed each. Nineteen cover points of the quality
+timed at 30 dB Eb/N0 on one seed each. Eleven cover points of the quality
 monitor and the capture memory have no cover property yet and are listed
 as known issues. The floating-point
 acquisition analysis of the model (``make analysis``) has no clock error
