@@ -95,59 +95,62 @@ Python and Debian packages the checks use before running `make ci`.
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. Every figure was
+taken on the design as it stands, at seed 1 unless the row says otherwise.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | every test passes except the listed known issues (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/` in Verilator (target 90% each), and the test plan's cover points | 99.9% of lines and 99.9% of branches; 56 of 67 cover points hit, the 11 of the quality monitor and capture memory not written yet, so the target fails | `make coverage` |
-| Mutants drawn so far (28 of 30) | killed or proved equal but for two waived | `make mutants` |
+| Simulations, unit, model cross-check and top level | 99 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
+| Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each) | COVERAGE_FIGURES | `make coverage` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
-| Gap of that detector to 256-state MLSD (printed, not enforced) | 0.58, 1.28, 2.01 dB | `make ber-model` |
+| Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3 with all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2 and 3 (target under 0.4 dB, BER at most 1e-3 at the float point + 0.4 dB) | pair {4/16,5/16}: 0.24 dB, fail (1.49e-3), 0.15 dB; pair {5/16,6/16}: -0.04, 0.16, 0.03 dB; pair {9/16,10/16}: 0.39, 0.18, 0.03 dB. 8 of 9 seeds pass | `make ber-hw` |
-| Gap of the float 16-state detector to 256-state MLSD at BER 1e-3, seed 1 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
-| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits at the float 1e-3 point (target at most twice, no loss of lock) | 1.89, 3.25 and 1.76 times, no loss of lock. Pair {5/16,6/16} misses | `make ber-impair` |
-| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, 1,000,000 bits | 2.28, 2.54 and 2.70 times | `make analysis` |
-| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 1 to 3 in 2,978 symbols, half-band bypass to decimate by 2 in 3,055, Farrow step 1.25 to 1.5 in 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529, every frame sent after each change right | `make test` (`accept_commit_*`) |
-| Constant, alternating bit, alternating symbol and fill payload held for 20,000 symbols each, at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
-| Sync pattern emulation, periodic and at random positions in every other frame | the alignment taken is the first candidate found in SEARCH that passes CHECK, at 20 and 25 clocks per symbol. A copy taken in SEARCH cost one failed CHECK, with LOCK 1,734 symbols after the first CHECK (2,068 allowed), and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
-| Cold starts framed within 6,000 symbols, 40 seeds per index pair, 2% offset with a Doppler ramp, 100 ppm, 30 dB Eb/N0 (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float model's BER 1e-3 Eb/N0 (9.13, 8.00, 5.78 dB), 40 seeds per pair, offset within 2% with a Doppler ramp, +-100 ppm, random timing and phase (target 38 of 40) | 37 (known issue), 40 and 40 of 40; frame lock at symbol 3,193 median, 5,755 worst | `make acq-trials` |
-| The same with the FLL on at gain shift 12 | 37, 40 and 40 of 40 (known issue) | `make acq-trials ACQ_SETS=threshold_fll_on` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair: loss flagged within 256 symbols and frame-synced data within 3,000 symbols of the return (target every trial) | 40, 32 and 8 of 40 (known issues); loss flagged at worst after 136, 560 and 1,702 symbols; data back at worst after 1,897 symbols for pair {4/16,5/16} | `make acq-trials` |
-| The same dropouts with the FLL on at gain shift 12 | 39, 40 and 40 of 40 (known issue); loss flagged at worst after 127 symbols; data back at worst after 2,319, 1,534 and 1,247 symbols | `make acq-trials ACQ_SETS=relock_fll_on` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | {4/16,5/16}: 0.19, 0.25, 0.15 dB; {5/16,6/16}: -0.07, 0.02, 0.21 dB; {9/16,10/16}: 0.41 (known issue), 0.16, -0.08 dB | `make ber-hw` |
+| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits, at the float 1e-3 point (target at most twice, no loss of lock) | 2.17, 3.38 and 1.96 times, no loss of lock; the first two are known issues | `make ber-impair` |
+| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point | 2.28, 2.54 and 2.70 times | `make analysis` |
+| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing and phase (target 38 of 40) | 37 (known issue), 40 and 40 of 40; frame lock median 3,193 symbols | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 32 and 8 of 40 (the last two known issues); loss flagged at worst after 136, 590 and 1,702 symbols | `make acq-trials` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round on noise alone (signal off for 2,400 symbols), 4 per pair | 9 of 12 framed within 6,000 symbols (known issues), latest frame lock at symbol 5,755 | `make acq-trials` |
-| The same at traceback depth 96 with a 64-bit sync pattern, 4 per pair | 9 of 12 framed (known issues), latest frame lock at symbol 5,803 | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair | 6 of 6 framed, latest frame lock at symbol 5,754 | `make acq-trials` |
-| Offset of 2.5%, past the coarse grid, 2 per pair (target found or no wrong data) | 6 of 6 found | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 40 per pair | 35, 36, 40 of 40 at depth 1 (known issues), 38, 40, 40 of 40 at depth 4 | `make acq-trials` script with `--trials 40` |
-| Threshold cold start at 0.5 Msym/s through CIC 5 and the half-band, 1 per pair | 3 of 3 framed, latest frame lock at symbol 5,747 | `make acq-trials` |
-| Synthesis of the top at the ASAP7 slow corner | 307,068 cells, 75,180 registers, 47,202 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate | met with 7 ps to spare | `make synth` |
-| Timing at 1739 ps, ideal clock before any buffering | worst slack -192 ps, total -41.7 ns | `make synth` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern | 3, 3, 3 of 4 and 2, 3, 4 of 4 (known issues) | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 3, 3, 4 of 4 (known issues) and 4, 4, 4 of 4 | `make acq-trials` |
+| Threshold cold start at 0.5 Msym/s through the CIC and half-band, 1 per pair | 3 of 3 | `make acq-trials` |
+| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 2,978, half-band mode 3,055, Farrow step 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529 symbols; every frame after each change right | `make test` (`accept_commit_*`) |
+| Constant, alternating bit, alternating symbol and fill payload held 20,000 symbols each at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
+| Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
+| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.33 and -0.48 dB | `make ebn0` |
+| PN tester against the testbench's own error count at the BER 1e-3 points | equal: 106, 179 and 109 errors | `make test` (`top_qm_pn_ber_*`) |
+| Synthesis of the top at the ASAP7 slow corner | 246,478 cells, 62,326 registers, 45,543 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 17 ps to spare; worst -198 ps, total -20.4 ns | `make synth` |
+| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate | MARGIN_FIGURE | `make synth-margin` |
 
+The synthesis tool spends any spare time on area, so the slack at the real
+period stays near zero and the margin is read from `make synth-margin`.
 The design has not been placed or routed, and no equivalence check of the
 whole top has been run.
 
 ## Known limits
 
-- At the threshold Eb/N0 acquisition meets its targets only narrowly, and
-  it misses at 0.5 Msym/s, where the AGC levels the wideband input and the
-  verify statistics fall below their fixed thresholds.
+- Loss of lock after a dropout is missed for pairs {5/16,6/16} and
+  {9/16,10/16}. The AGC, whose equal reset shifts remove its level bias and
+  settle a -20 dB step within the relock bound, levels the noise inside the
+  dropout, and the carrier, timing and trellis detectors stay set on it.
+- At the threshold Eb/N0 cold starts of pair {4/16,5/16} frame 37 of 40,
+  one short of the target, and a retry after a failed first round does not
+  always fit in 6,000 symbols.
 - The growth FLL is built and resets disabled, because the threshold
   trials showed no gain from it.
-- The BER margin is thin: on seed 2 the carrier frequency is still
-  settling when frame lock is declared, the frames of the next 3,000
-  symbols carry half the errors, and pair {4/16,5/16} misses the 0.4 dB
-  figure.
+- The implementation loss of pair {9/16,10/16} reads 0.41 dB on one of
+  three seeds. At about 200 errors per point one seed cannot separate it
+  from 0.4 dB.
 - The bad-input BER target (twice the clean BER at the 1e-3 point) is
-  missed by pair {5/16,6/16}. The float detector with ideal
-  synchronization and ideal blanking already reads 2.3 to 2.7 times its
-  clean BER there, because the blanked bursts alone add about 1.3e-3.
-- Acquisition on a payload of alternating symbols is not specified at
-  offsets where the other index phase, Rs/32 away, is also in range (the
-  interface specification, section Data patterns). On it the block
-  delivers frames with wrong bytes, which the specification forbids.
+  missed by pairs {4/16,5/16} and {5/16,6/16}. The float detector with
+  ideal synchronization and ideal blanking already reads 2.3 to 2.7 times
+  its clean BER there, because the blanked bursts alone add about 1.3e-3.
+- Cold starts on fill, constant and alternating-bit payloads do not
+  acquire, and on a payload of alternating symbols near Rs/64 the block
+  takes the other index phase and delivers frames with wrong bytes, which
+  the interface specification (section Data patterns) forbids.
