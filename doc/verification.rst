@@ -698,14 +698,16 @@ unit is fixed below.
      - 1
      - yes
 
-Twenty-nine faults are in the table. Rows M04 to M06 and M22 left it
+Thirty faults are in the table. Rows M04 to M06 and M22 left it
 because the lines they were drawn on were removed with the FLL and the
 noncoherent search metric, M29 to M32 were drawn to make up the shares
 of ``pcpm_nco`` and ``pcpm_ssp``, M33 is the share of ``pcpm_cap`` and M34
 that of ``pcpm_qm``. M13 left it when the frame packer was rewritten to
 follow the state machine, and M35 was drawn to make up the share of
 ``pcpm_fs``. M12 left it when the STATUS fill line changed for the new
-bits. M02 and M07 are waived. Both change a reset value with no effect at
+bits, and M36 was drawn to make up the share of ``pcpm_reg``. M02 and M07
+are waived. An unbounded proof of M07 from reset was tried and did not
+close. Both change a reset value with no effect at
 the unit's ports, but neither a kill nor a completed proof was found for
 them.
 The equivalence proof of the runner is Yosys's equivalence cells with
