@@ -364,7 +364,8 @@ def main():
         else:
             state = "MISSED"
         # A point not reached yet may be listed as coverage:point:LABEL
-        if state != "hit" and all("coverage:point:" + label in known for label in labels):
+        short = [label for label, c in zip(labels, counts) if not c]
+        if state != "hit" and all("coverage:point:" + label in known for label in short):
             state = "KNOWN"
             listed += 1
         missed += state not in ("hit", "KNOWN")
