@@ -567,15 +567,9 @@ whole file is excluded, and the RTL carries no ``coverage_off`` pragma.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on seed 1, with the
-four exclusions of ``dv/coverage/exclusions.txt``, on the design before
-the split gain multiply of ``pcpm_in``, the FLL term of ``pcpm_nco`` and
-the acquisition changes of ``pcpm_sync``. They have not been measured
-again since. The whole target took
-19 minutes on 3 jobs of a shared 8-core machine, with most unit builds
-reused from an earlier run, and a run from clean took 21 minutes under a
-heavier load. The slowest row under Verilator is ``top_e2e_noise``, at 4
-to 6 minutes, then ``top_e2e_low_rate`` at about 1.5 to 3 minutes.
+The figures below were measured by ``make coverage`` on seed 1 with the
+four exclusions of ``dv/coverage/exclusions.txt``, on the design as it
+stands. The builds and runs took 18 minutes on 8 jobs.
 
 .. list-table::
    :header-rows: 1
@@ -588,53 +582,53 @@ to 6 minutes, then ``top_e2e_low_rate`` at about 1.5 to 3 minutes.
      - 41 of 41 (100%)
      - 62 of 62 (100%)
    * - ``pcpm_rsmp``
-     - 393 of 395 (99.5%)
+     - 409 of 411 (99.5%)
      - 201 of 202 (99.5%)
    * - ``pcpm_nco``
-     - 154 of 154 (100%)
-     - 122 of 122 (100%)
+     - 172 of 172 (100%)
+     - 137 of 137 (100%)
    * - ``pcpm_mf``
      - 513 of 513 (100%)
      - 508 of 508 (100%)
    * - ``pcpm_ssp``
-     - 189 of 189 (100%)
+     - 213 of 213 (100%)
      - 75 of 75 (100%)
    * - ``pcpm_vit``
-     - 166 of 166 (100%)
+     - 176 of 176 (100%)
      - 149 of 149 (100%)
    * - ``pcpm_srch``
-     - 203 of 203 (100%)
+     - 205 of 205 (100%)
      - 130 of 130 (100%)
    * - ``pcpm_sync``
-     - 120 of 120 (100%)
-     - 157 of 157 (100%)
+     - 174 of 174 (100%)
+     - 189 of 189 (100%)
    * - ``pcpm_fs``
-     - 180 of 180 (100%)
-     - 101 of 101 (100%)
+     - 209 of 209 (100%)
+     - 104 of 104 (100%)
+   * - ``pcpm_reg``
+     - 259 of 259 (100%)
+     - 139 of 140 (99.3%)
    * - ``pcpm_qm``
      - 148 of 148 (100%)
      - 105 of 105 (100%)
    * - ``pcpm_cap``
      - 62 of 62 (100%)
      - 61 of 61 (100%)
-   * - ``pcpm_reg``
-     - 248 of 248 (100%)
-     - 136 of 137 (99.3%)
    * - ``pcpm_rst_sync``
      - 7 of 7 (100%)
      - 3 of 3 (100%)
    * - Total
-     - 2,424 of 2,426 (99.9%)
-     - 1,810 of 1,812 (99.9%)
+     - 2,588 of 2,590 (99.9%)
+     - 1,863 of 1,865 (99.9%)
 
 ``pcpm_top`` and ``pcpm_ram_sp`` hold only instances and continuous
-assignments, which carry no line or branch points. Every cover point of
-the units up to ``pcpm_reg`` was hit (56 of 56). The cover properties of
-``pcpm_qm`` and ``pcpm_cap`` are not written yet, so their 11 points are
-reported as absent and the target fails. On that design
-``top_qm_ebn0_k8`` also failed under Verilator alone, whose random stream
-differs from the simulator's (the first window at K = 8 read 5.07 dB
-against 7.00 dB), and on the current design it passes.
+assignments, which carry no line or branch points. Of the 67 cover points,
+54 were hit. The 11 points of ``pcpm_qm`` and ``pcpm_cap`` have no cover
+property yet, the point of a transition from VERIFY to PLL cannot be
+reached since a switch in VERIFY restarts the window in VERIFY, and no test
+restarts acquisition in PLL. These 13 are listed in ``dv/known_issues.txt``.
+The input cross-checks at all three sample widths and ``xcheck_ssp`` fail
+under Verilator alone and are listed as well.
 
 Remaining gaps
 --------------
@@ -657,9 +651,10 @@ bound was shown that makes them unreachable.
        its reset to come in the clock after the request. No test does
        that.
 
-Three cross-checks (``xcheck_in``, ``xcheck_in_w12`` and ``xcheck_ssp``)
-fail under Verilator alone and are listed in ``dv/known_issues.txt``, so
-their units are measured by the other rows only.
+Four cross-checks (``xcheck_in``, ``xcheck_in_w12``, ``xcheck_in_w14``
+and ``xcheck_ssp``) fail under Verilator alone and are listed in
+``dv/known_issues.txt``, so their units are measured by the other rows
+only. Their cause is not traced.
 
 Mutation testing
 ================
