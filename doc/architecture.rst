@@ -36,15 +36,17 @@ pcpm_vit       two 16-state ACS hypotheses, resolver, tentative decision,      s
 pcpm_srch      16 small trellises under a grid of frequency offsets            symbol
 pcpm_sync      timing loop, lock detectors, acquisition controller             symbol
 pcpm_fs        dibit map, frame synchronizer, output FIFO, AXI4-Stream         bits, bytes
-pcpm_reg       APB4 registers, shadow commit, interrupts, counters             APB
+pcpm_qm        Eb/N0 estimate from Y_on, PN bit-error tester                   symbol, bits
+pcpm_cap       4,096-word capture memory at a selected tap, trigger            tap rate
+pcpm_reg       APB4 registers, shadow commit, interrupts, counters,            APB
+               capture read port
 =============  ==============================================================  ======================
 
-The quality monitor (Eb/N0 estimate and PN tester) and the capture memory
-are not part of this build. The trellis-scored frequency search
-``pcpm_srch`` runs the coarse and fine frequency search of acquisition in
-place of the lag-product FLL and the noncoherent symbol-phase search of the
-original plan, which the reference model showed cannot meet the acquisition
-figures. Its verify statistics are not used yet.
+The trellis-scored frequency search ``pcpm_srch`` runs the coarse and fine
+frequency search of acquisition in place of the lag-product FLL and the
+noncoherent symbol-phase search of the original plan, which the reference
+model showed cannot meet the acquisition figures. Its verify trellises
+judge the lock and give the FLL its discriminator.
 
 Each unit has a chapter of its own, listed below, with every width, rounding
 rule, saturation rule and latency that a bit-accurate model needs.
