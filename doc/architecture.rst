@@ -110,4 +110,5 @@ takes 1.1 ns and a 16 x 16 multiply 1.5 ns. A pipeline stage therefore holds
 at most one multiply with no logic after it, or one add of up to about 32
 bits with a small multiplexer. Arrays over 4,096 bits are reached through
 ``pcpm_ram_sp``, which maps them to the one-port fakeram macros and keeps
-smaller ones in flops. Only the traceback memory (256 x 32) is a macro.
+smaller ones in flops. The traceback memory (256 x 32) and the capture
+memory (two 2048 x 39) are macros.
