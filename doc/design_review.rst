@@ -163,8 +163,9 @@ Its findings are listed below.
      - serious
      - The capture data register answers with ``pslverr`` at once while the
        soft reset is active or the capture is not stopped.
-     - not built yet (rule in the interface specification)
-     - open
+     - ``unit_reg`` (refused CAP_DATA reads), ``top_cap_reads`` (reads in
+       ARMED, TRIGGERED and the soft reset)
+     - passes
    * - R2-5
      - The noncoherent metric separates right and wrong symbol phases too
        little to choose the phase in SEARCH.
