@@ -54,6 +54,67 @@ function automatic pcpm_link_t acq_link();
   return link_overrides(link);
 endfunction
 
+// +TRACE_ACQ logs every search dwell result, every controller state change
+// and, each 64 symbols from FINE on, the loops beside the true carrier
+// offset. The sampling phase is the transmitter's symbol position at the
+// instant of each symbol strobe, in symbols. It carries the latency of the
+// chain, so a good lock settles on a fixed value for a given rate (about
+// 0.82 at the default rate of the trials), and the timing error is the
+// distance from that value.
+real acq_sample_phase;
+real acq_sample_phase_base;
+real acq_input_ratio = 1.0;
+
+function automatic string acq_trace_loops();
+  return $sformatf("NCO %0.5f true %0.5f average %0.5f of Rs, timing integrator %0d, sampling phase %0.3f",
+                   real'($signed(u_dut.nco_freq)) * 4.0 / 4294967296.0, channel.freq_offset,
+                   real'($signed(u_dut.u_sync.u_ctrl.ctrl_freq_mean)) * 4.0 / 4294967296.0,
+                   $signed(u_dut.sync_timing_int), acq_sample_phase);
+endfunction
+
+task automatic acq_trace();
+  real             instants[$];
+  real             instant;
+  longint unsigned inputs = 0;
+  bit [2:0]        state = PCPM_ACQ_IDLE;
+  int unsigned     ticks = 0;
+  string           scores;
+  forever begin
+    @(posedge clk);
+
+    // Sampling phase
+    if (u_dut.u_rsmp.u_farrow.far_in_valid) inputs++;
+    if (u_dut.u_rsmp.u_farrow.far_emit)
+      instants.push_back(real'(inputs) - 2.0 + real'(u_dut.u_rsmp.u_farrow.far_pos[29:0]) / 1073741824.0);
+    if (u_dut.u_rsmp.u_farrow.far_v_s7 && instants.size() > 0) begin
+      instant = instants.pop_front() * acq_input_ratio * (1.0 + tx.clock_ppm * 1.0e-6) / tx.sps
+              + acq_sample_phase_base;
+      if (u_dut.u_rsmp.u_farrow.far_next_phase == 2'd0) acq_sample_phase = instant - $floor(instant);
+    end
+
+    // Dwell results
+    if (u_dut.srch_done) begin
+      scores = "";
+      for (int t = 0; t < 16; t++) scores = {scores, $sformatf(" %0d", $signed(u_dut.u_srch.srch_score_r[t]))};
+      note($sformatf("symbol %0d: dwell of grid %0d, trellis %0d, contrast %0d, %s, scores%s", acq_symbol(),
+                     u_dut.u_srch.srch_mode_r, u_dut.u_srch.srch_best_r, $signed(u_dut.srch_contrast),
+                     acq_trace_loops(), scores));
+    end
+
+    // State changes and loops
+    if (u_dut.u_sync.u_ctrl.ctrl_state != state) begin
+      state = u_dut.u_sync.u_ctrl.ctrl_state;
+      note($sformatf("symbol %0d: state %0d, hypothesis %0d, %s", acq_symbol(), state, u_dut.sync_hyp_sel,
+                     acq_trace_loops()));
+    end
+    if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE) ticks++;
+    if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE && ticks % 64 == 0)
+      note($sformatf("symbol %0d: state %0d, %s, verify sums %0d %0d, flags %b%b%b", acq_symbol(), state,
+                     acq_trace_loops(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                     u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
+  end
+endtask
+
 // Judge each completed frame and follow STATUS
 task automatic acq_watch();
   bit [31:0] status;
@@ -105,6 +166,7 @@ task automatic acq_watch();
       if (acq_frame_state == PCPM_FRM_LOCK && acq_state == PCPM_ACQ_TRACK && acq_first_frame_lock == 0)
         acq_first_frame_lock = acq_symbol();
     end
+    if ($test$plusargs("TRACE_ACQ")) acq_trace();
   join_none
 endtask
 
@@ -114,9 +176,20 @@ endtask
 task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   bit [31:0] fll;
   bit [31:0] dwell;
+  pcpm_rng   pn_rng;
   setup_link(link);
   tx.position           = rng.uniform() - 1.0e-9;
+  acq_sample_phase_base = tx.position;
+  acq_input_ratio       = real'(link.cic_factor) * ((link.hb_mode == PCPM_HB_DECIM) ? 2.0 : 1.0);
   channel.carrier_phase = pcpm_pi * (2.0 * rng.uniform() - 1.0);
+
+  // +PN_RANDOM starts the payload at a seeded point of the PN23 sequence.
+  // From the all-ones reset state its first few hundred bits hold long runs
+  // of equal bits, which the first search dwell of every trial would see.
+  if ($test$plusargs("PN_RANDOM")) begin
+    pn_rng          = new(seed + 13);
+    frames.pn_state = 23'(pn_rng.next32() % 32'h7F_FFFF) + 23'd1;
+  end
   if (fade_symbols > 0)
     channel.fades.push_back('{0, longint'(fade_symbols * link.samples_per_symbol), -300.0});
   note($sformatf("acq link: pair %0d, %.0f clocks and %.0f samples per symbol, CIC %0d, half-band %0d",
