@@ -539,6 +539,9 @@ The following are not yet settled:
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.
+* At the threshold Eb/N0 of pair {4/16,5/16} the acquisition PLL
+  frequency wanders by 0.1 to 0.2% of Rs within a verify window, which
+  verify cannot see (section 10.1).
 
 10. Integration status
 ======================
@@ -585,8 +588,109 @@ averaged frequency at TRACK and the verify use of this chapter, and was
 not run again. The three missed cold starts of pair {4/16,5/16}, the
 dropouts of pair {5/16,6/16} on seeds 11 and 12 and those of pair
 {9/16,10/16} on seeds 1 to 3 miss in the same way without the one-switch
-rule of VERIFY and the depth-tied PLL gains. Their cause is open. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+rule of VERIFY and the depth-tied PLL gains. The cause of the dropouts is
+open, and that of the cold starts is given in section 10.1. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
 filter is lower there and the margin over the thresholds smaller. They do
 not follow the measured level.
+
+10.1 Missed threshold cold starts
+---------------------------------
+
+The three missed cold starts of pair {4/16,5/16} (seeds 6, 12 and 30, all
+at −100 ppm) were traced with the ``+TRACE_ACQ`` option of the acquisition
+test, which logs the true carrier offset and the sampling phase beside the
+controller state. The timing error below is in samples at 4 samples per
+symbol, measured from the sampling phase on which the good locks of the
+set settle (0.82 symbol at this rate).
+The three first rounds fail alike. Coarse dwell 0 wins although its symbol
+phase is 0.9 to 1.5 samples off and another dwell lay within 0.32 samples.
+The drift through SEARCH then leaves FINE to start 0.7 to 1.4 samples off,
+near or past the pull-in of the timing loop, and the fine pick lands 0.44
+to 0.92% of Rs from the carrier. The rounds are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Seed
+     - First round
+     - What follows
+   * - 6
+     - Dwell 0 at +1.44 samples (contrast 144,000) beats dwell 3 at −0.04
+       (119,800). FINE from +0.96 samples, fine pick +0.68% off. Verify
+       fails at symbol 2,356.
+     - The retry picks well and passes verify at symbol 4,937, 0.003% of
+       Rs off, after a hypothesis switch in VERIFY at 4,682. Frame sync
+       finds its first sync at 5,240, and the two checks that follow end
+       past 6,000.
+   * - 12
+     - Dwell 0 at +1.16 samples (120,900, wrong cell) beats dwell 3 at
+       −0.32 (106,500). FINE from +0.68 samples, fine pick −0.92% off. The
+       timing slips one symbol and the hypothesis switches in PLL and in
+       VERIFY.
+     - Verify passes at symbol 2,503 with both sums barely positive and the
+       averaged frequency 0.17% of Rs off. TRACK does not remove it, LOST
+       follows at 3,271 on a resolver report, and the LOST timeout returns
+       to SEARCH at 4,769.
+   * - 30
+     - Dwell 0 at −0.91 samples (141,500) beats dwell 1 at −0.07
+       (138,500). FINE from −1.39 samples, fine pick −0.44% off. A
+       hypothesis switch in VERIFY delays the failure to symbol 2,502.
+     - The retry picks well (fine pick 0.06% off), but the PLL wanders in
+       VERIFY and TRACK is entered at 4,861 with the average 0.125% of Rs
+       off. The second frame check fails at symbol 5,240.
+
+Dwell 0 won 30 of the 40 first rounds, but it had the nearest phase in
+only 11 of them, and the nearest phase was picked in 21. Its contrast is
+therefore raised against the other dwells. Two causes were found, and each
+was removed in turn over the same 40 seeds by a probe module run beside the
+testbench, which is not kept in the project.
+
+* The payload PN23 of the testbench starts from the all-ones state, and its
+  first few hundred bits hold long runs of equal bits. Dwell 0 of every
+  trial sees that stretch, whose near-constant symbols score the frequency
+  grid well at any symbol phase. With the payload started at a later point
+  of the sequence dwell 0 won 10 of 40 and the nearest phase was picked in
+  37 of 40.
+* The AGC settles from its reset gain during dwell 0. At the threshold
+  Eb/N0 its gain fell from 1.32 to 1.0 of its final value over the dwell,
+  and the mean score of dwell 0 was 4% above the other dwells. With the
+  gain held at its final value dwell 0 won 24 of 40 and the nearest phase
+  was picked in 27.
+
+Removing the first cause did not lift the count, because the same share of
+trials then failed in other ways. 37 of 40 framed again, and the three
+misses entered TRACK with the averaged frequency 0.07, 0.12 and 0.16% of
+Rs off and delivered wrong frames. The threshold set of ``make
+acq-trials`` was also run with the plusarg ``+PN_RANDOM``, which starts
+the payload at a seeded point of the sequence. It framed 34, 39 and 40 of 40
+for the three pairs, against 37, 40 and 40 with the payload from the
+all-ones state. Four of the six misses of pair {4/16,5/16} entered TRACK
+0.05 to 0.18% of Rs off, and two failed verify in both rounds. In seeds 19
+and 30 the average was within 0.025% of the carrier at the end of PLL, and
+the NCO then wandered by 0.1 to 0.2% of Rs in the second half of VERIFY.
+
+The verify side trellises sit at ±0.4% of Rs, so verify cannot reject such
+an error, while the trellis slips a survivor-phase step every 35 to 90
+symbols at that offset and the tracking loop needs thousands of symbols to
+remove it. A longer average does not cure the wander. The averages were
+recomputed from the NCO traced every 16 symbols at the 143 entries to
+TRACK of the probe runs. Entries more than 0.05% of Rs off numbered 16 with
+the present 64-symbol time constant, 14 with 128 symbols and 27 with 256,
+and 15 with the plain mean over the last verify window. The longer
+averages shrink the error of most misses but enlarge it where the PLL
+still pulls in, up to 0.43% of Rs.
+
+The misses of pair {4/16,5/16} therefore have three causes of similar
+weight, none of which a change of the coarse pick alone removes:
+
+* a first-round phase pick off by about a sample, made likelier by the two
+  causes above;
+* a TRACK entry whose frequency is 0.05 to 0.18% of Rs off, which verify
+  passes;
+* a retry whose own round, or the failed round before it, contains a
+  hypothesis switch in VERIFY, which the budget of section 6 does not
+  cover.
+
