@@ -642,6 +642,14 @@ to 0.92% of Rs from the carrier. The rounds are listed below.
        VERIFY and TRACK is entered at 4,861 with the average 0.125% of Rs
        off. The second frame check fails at symbol 5,240.
 
+The timing loop in FINE pulls in reliably only from about half a sample.
+In the 165 fine searches of the probe runs described below, the timing error at the
+start of PLL was within 0.75 samples in 113 of the 117 that started within
+0.5 samples, in 3 of the 9 that started 0.5 to 0.75 samples off and in 10
+of the 39 that started further off. The quarter-symbol grid of SEARCH
+leaves up to half a sample, and the drift through SEARCH at 100 ppm adds
+about 0.55 samples for dwell 0 and 0.1 for dwell 3.
+
 Dwell 0 won 30 of the 40 first rounds, but it had the nearest phase in
 only 11 of them, and the nearest phase was picked in 21. Its contrast is
 therefore raised against the other dwells. Two causes were found, and each
