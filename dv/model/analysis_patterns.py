@@ -9,7 +9,7 @@ import sys
 
 import numpy as np
 
-from pcpm_model import cpm
+from pcpm_model import cpm, detect
 
 SPS = 4
 SYMBOLS = 256
@@ -20,6 +20,20 @@ TIMING_STEPS = 8
 ESN0_DB = 33.0                     # Es/N0 of the cold-start tests (Eb/N0 30 dB)
 WINDOW = 6000                      # acquisition bound, symbols
 SEPARABLE = 20.0                   # pairwise error probability below 1e-3
+
+# Frames of the interface defaults: 32-bit sync pattern, 1,024-bit frames
+SYNC_PATTERN = 0xFE6B2840
+SYNC_BITS = 32
+FRAME_BITS = 1024
+FRAME_SYMBOLS = FRAME_BITS // 2
+SYNC_SYMBOLS = SYNC_BITS // 2
+FRAMES = 4
+NEAR = 16                          # bits each side of a sync pattern counted as near it
+SETTLE = 16                        # symbols each side of a sync pattern left out of metrics
+DWELL = 384                        # coarse search dwell, symbols
+SYNC_TOLERANCE = 2                 # bit errors accepted in a sync pattern
+SEARCH_RANGE = 0.02                # acquisition range, fraction of the symbol rate
+DETECTOR_STEP = 1 / 16             # timing error of the detector slope, symbols
 
 # Payloads of the testbench, as symbol indices under the default bit map
 PATTERNS = {
@@ -87,10 +101,194 @@ def separation(corr):
     return 2.0 * (1.0 - corr) * WINDOW * 10 ** (ESN0_DB / 10)
 
 
+# ----------------------------------------------------------------------------
+# Framed payloads under the receiver's hypotheses
+# ----------------------------------------------------------------------------
+# Cold-start cases of the testbench: payload, index pair, carrier offset
+COLD_STARTS = (
+    ("fill (0xB4)", (2, 3, 1, 0), 0, 0.0),
+    ("constant (alternating bits)", (2,), 0, 1 / 64),
+    ("alternating symbols (0x99)", (2, 1), 0, 1 / 64),
+    ("constant (zero bits)", (0,), 1, 0.01),
+    ("alternating symbols (0x99)", (2, 1), 1, -1 / 64),
+    ("alternating symbols (0x99)", (2, 1), 2, 1 / 64),
+)
+
+
+# Payload symbols of the second frame, clear of both sync patterns
+PAYLOAD = slice(FRAME_SYMBOLS + SYNC_SYMBOLS + SETTLE, 2 * FRAME_SYMBOLS - SETTLE)
+
+
+def frame_symbols(period):
+    sync = [(SYNC_PATTERN >> (SYNC_BITS - 1 - i)) & 1 for i in range(SYNC_BITS)]
+    frame = np.concatenate((cpm.bits_to_symbols(np.array(sync)),
+                            np.resize(np.asarray(period, dtype=np.int64), (FRAME_BITS - SYNC_BITS) // 2)))
+    return np.tile(frame, FRAMES)
+
+
+def trellis(z, k_prev):
+    """16-state survivor-phase trellis from every state at once, as a blind
+    receiver starts. Returns the decoded symbols and the best-metric growth
+    of every symbol."""
+    count = z.shape[0]
+    metric = np.zeros(16)
+    phase = np.arange(16) // 4
+    choice = np.zeros((count, 16), dtype=np.int64)
+    growth = np.zeros(count)
+    preds = [detect.reduced_predecessors(k) for k in range(16)]
+    for n in range(count):
+        pred = preds[int(k_prev[n])]
+        bm = (z[n][np.arange(16) % 4, :] * np.exp(-2j * np.pi * phase / 16.0)[:, None]).real
+        cand = metric[pred][:, :, None] + bm[pred, :]
+        best = np.argmax(cand, axis=1)
+        value = np.take_along_axis(cand, best[:, None, :], axis=1)[:, 0, :].reshape(16)
+        source = pred[np.arange(4)[:, None], best].reshape(16)
+        phase = (phase[source] + int(k_prev[n]) * best.reshape(16)) % 16
+        top = value.max()
+        growth[n] = top - metric.max() if n else top
+        metric = value
+        choice[n] = best.reshape(16)
+    decoded = np.zeros(count, dtype=np.int64)
+    state = int(np.argmax(metric))
+    for n in range(count - 1, -1, -1):
+        decoded[n] = state % 4
+        state = int(preds[int(k_prev[n])][state // 4, choice[n][state]])
+    return decoded, growth
+
+
+def decode_frames(symbols, pair, offset, start, timing, rival_offset):
+    """Decoded bits and growth of the frames sent at `offset`, read by a
+    receiver whose NCO sits at `rival_offset`, with index phase `start` and
+    its symbol clock `timing` symbols late. The carrier phase is set from the
+    payload of a first pass, as the PLL would set it, because the trellis
+    phases lie on a grid of 1/16 cycle and a rival can sit half a step off
+    it."""
+    count = len(symbols)
+    t0 = detect.first_sample()
+    x = cpm.modulate(symbols, pair, SPS, 0, t0 + timing, num_samples=SPS * count)
+    x = x * np.exp(2j * np.pi * (offset - rival_offset) * (t0 + timing + np.arange(SPS * count) / SPS))
+    k = cpm.index_sequence(pair, count + 1, start)
+    payload = slice(SPS * PAYLOAD.start, SPS * PAYLOAD.stop)
+    for _ in range(2):
+        z = detect.reduced_correlations(x[None], pair, start)[0]
+        decoded, growth = trellis(z[1:], k[:count - 1])
+        decoded = np.concatenate((symbols[:1], decoded))
+        replica = cpm.modulate(decoded, pair, SPS, start, t0, num_samples=SPS * count)
+        x = x * np.exp(-1j * np.angle(np.sum(x[payload] * np.conj(replica[payload]))))
+    return cpm.symbols_to_bits(decoded), growth
+
+
+def frame_errors(bits, sent):
+    """Bit errors per frame position, at the symbol shift of the decoded
+    stream that best matches the sent one away from the ends."""
+    best = None
+    for shift in range(-2, 3):
+        got = np.roll(bits, -2 * shift)[FRAME_BITS:-FRAME_BITS]
+        want = sent[FRAME_BITS:-FRAME_BITS]
+        wrong = got != want
+        if best is None or wrong.sum() < best[0].sum():
+            best = (wrong, shift)
+    wrong, shift = best
+    per_position = wrong.reshape(-1, FRAME_BITS).sum(axis=0)
+    return per_position, shift
+
+
+def frame_case(name, period, pair, offset):
+    symbols = frame_symbols(period)
+    sent = cpm.symbols_to_bits(symbols)
+    frames = FRAMES - 2
+    rows = []
+    for rival_offset in sorted({offset, offset - 1 / 32, offset + 1 / 32}):
+        if abs(rival_offset) > SEARCH_RANGE:
+            continue
+        for start in (0, 1):
+            for step in range(TIMING_STEPS):
+                timing = step / TIMING_STEPS
+                bits, growth = decode_frames(symbols, pair, offset, start, timing, rival_offset)
+                errors, shift = frame_errors(bits, sent)
+                payload = errors[SYNC_BITS + NEAR:FRAME_BITS - NEAR].sum() / frames
+                sync = errors[:SYNC_BITS].sum() / frames
+                near = (errors[:SYNC_BITS + NEAR].sum() + errors[FRAME_BITS - NEAR:].sum()) / frames
+                rows.append((rival_offset, start, timing, shift, payload, sync, near, growth[PAYLOAD].mean()))
+
+    # Separation from the best hypothesis, over one dwell without a sync pattern
+    reference = max(row[7] for row in rows)
+    print(f"  {name}, index pair {cpm.PAIR_NAMES[pair]}, offset {offset:+.5f}")
+    rivals = 0
+    for rival_offset, start, timing, shift, payload, sync, near, mean in rows:
+        dwell = 2.0 * (1.0 - mean / reference) * DWELL * 10 ** (ESN0_DB / 10)
+        if payload > 0 or dwell >= 10 * SEPARABLE:
+            continue
+        search = "best" if mean == reference else "ambiguous" if dwell < SEPARABLE else "weak"
+        if sync == 0 and near == 0:
+            frame = "right frames"
+        elif sync > SYNC_TOLERANCE:
+            frame = "frame sync rejects"
+        else:
+            frame = "wrong bytes accepted"
+        rivals += frame != "right frames"
+        print(f"    nco {rival_offset:+.5f} start {start} timing {timing:5.3f} shift {shift:+d}  "
+              f"dwell {dwell:6.1f} {search:9}  bound {dwell * WINDOW / DWELL:7.1f}  "
+              f"sync errors {sync:4.1f} near sync {near:4.1f}  {frame}")
+    return rivals
+
+
+# ----------------------------------------------------------------------------
+# Timing detector
+# ----------------------------------------------------------------------------
+def detector_slope(symbols, pair, region):
+    """Mean Re(Y_l) - Re(Y_e) of the sent path at a symbol clock
+    DETECTOR_STEP early, early and late correlations one sample either side,
+    with the carrier phase of the on-time correlations removed."""
+    count = len(symbols)
+    k = cpm.index_sequence(pair, count, 0)
+    phase = np.concatenate(([0, 0], np.cumsum(k * symbols)[:-2])) % 16
+    previous = np.concatenate(([0], symbols[:-1]))
+    parts = []
+    for shift in (0.0, -1.0 / SPS, 1.0 / SPS):
+        x = cpm.modulate(symbols, pair, SPS, 0, detect.first_sample() - DETECTOR_STEP + shift,
+                         num_samples=SPS * count)
+        z = detect.reduced_correlations(x[None], pair, 0)[0]
+        parts.append((z[np.arange(count), previous, symbols] * np.exp(-2j * np.pi * phase / 16))[region])
+    on, early, late = parts
+    turn = np.exp(-1j * np.angle(np.sum(on)))
+    return np.mean((late * turn).real - (early * turn).real)
+
+
+def detector_slopes(pair):
+    rng = np.random.default_rng(1)
+    reference = detector_slope(cpm.random_symbols(4 * FRAME_SYMBOLS, rng), pair, slice(64, -64))
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: random data {reference:+.4f}")
+    for name, period in PATTERNS.items():
+        symbols = frame_symbols(period)
+        payload = detector_slope(symbols, pair, PAYLOAD)
+        frame = detector_slope(symbols, pair, slice(FRAME_SYMBOLS, 2 * FRAME_SYMBOLS))
+        print(f"    {name:30} payload {payload:+.4f} ({payload / reference:6.1%})  "
+              f"whole frame {frame:+.4f} ({frame / reference:6.1%})")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
+    parser.add_argument("--frames-only", action="store_true")
     args = parser.parse_args()
+
+    print(f"Framed cold-start payloads ({SYNC_BITS}-bit sync, {FRAME_BITS}-bit frames), read by a 16-state "
+          f"trellis at every index phase and 1/{TIMING_STEPS}-symbol timing, NCO at the offset or Rs/32 "
+          f"from it within +-{SEARCH_RANGE:.2f}")
+    print(f"listed: hypotheses that decode the payload without error, with the trellis separation from "
+          f"the best over a {DWELL}-symbol dwell and over the {WINDOW}-symbol bound in N0 at Es/N0 "
+          f"{ESN0_DB:.0f} dB (ambiguous below {SEPARABLE:.0f}, weak below "
+          f"{10 * SEPARABLE:.0f}), and the sync bit errors per frame against the tolerance of {SYNC_TOLERANCE}")
+    rivals = sum(frame_case(*case) for case in COLD_STARTS)
+    print(f"frames: {rivals} rival hypotheses that decode the payload right and the frames wrong")
+
+    print(f"Timing detector Re(Y_l) - Re(Y_e) at a symbol clock {DETECTOR_STEP} symbol early, per symbol of a "
+          f"unit signal, on the payload and on whole frames, against random data")
+    for pair in args.pairs:
+        detector_slopes(pair)
+    if args.frames_only:
+        return 0
 
     print(f"Periodic payloads against every payload of period up to 4, offsets within "
           f"+-{OFFSET_SPAN:.2f} cycles per symbol of each other, timing in 1/{TIMING_STEPS} symbol steps")
