@@ -1235,22 +1235,73 @@ open, as follows.
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,
 sample for sample, as that payload with the other index phase and offset
-f - Rs/32 (or f + Rs/32 for the opposite alignment). This holds for every
-index pair, because the two indices of each pair differ by 1/16. Where both
-offsets lie within the acquisition range of 2% of the symbol rate (an
-offset of magnitude 1.125% to 2%), no receiver can tell the two apart from
-the payload, and only the sync patterns settle them. Acquisition within
-the bound is therefore not specified for such a payload at those offsets.
+f - Rs/32 (or f + Rs/32 for the opposite alignment of the payload to the
+index phase). This holds for every index pair, because the two indices of
+each pair differ by 1/16. Where both offsets lie within the acquisition
+range of 2% of the symbol rate (an offset of magnitude 1.125% to 2%), no
+receiver can tell the two apart from the payload, and only the sync
+patterns settle them. Acquisition within the bound is therefore not
+specified for such a payload at those offsets.
 
-For every payload, and in this case also, the block must never deliver a
-frame that is wrongly framed, nor one with a wrong byte at 30 dB Eb/N0,
-where a locked link makes no bit errors. It may instead deliver no frame
-until the sync patterns have settled the offset and index phase.
+A blind search, which does not know the sync pattern, scores both
+hypotheses alike over the payload. With the default frame (a 32-bit
+pattern in 1,024 bits) its decision then rests on the 16 symbols of a sync
+pattern, which a coarse dwell of 384 symbols holds at most once and in
+about a fifth of the dwells not at all. A trellis that reads the frames
+under the other hypothesis decodes every payload bit right and 4 bits of
+each sync pattern wrong (index pair {4/16,5/16}), which exceeds the 2
+errors that SYNC_CFG tolerates by default, so frame sync rejects them.
+
+Constant payloads and the fill sequence (+1, +3, -1, -3) have no rival of
+this kind, so acquisition on them is specified. On a constant payload the
+symbol timing and the index phase are only weakly fixed by the payload. For
+alternating bits (a constant symbol under the default bit map) a symbol
+clock 1/8 symbol late is separated from the right one by 6 N0 over one
+coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
+decision with an error rate of 1e-3 needs, and by 98 N0 over the 6,000
+symbols of the bound. A receiver can therefore settle them within the
+bound, from the payload over several dwells or from the sync patterns. Read
+a quarter symbol late, that payload decodes without error while each sync
+pattern carries 2 bit errors, which frame sync accepts. The fill sequence
+fixes the symbol timing and the index phase within one dwell.
+
+The cases are summarized below for the default frame at 30 dB Eb/N0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Payload
+     - Carrier offset
+     - Acquisition within the bound
+   * - Random
+     - Within 2%
+     - Specified
+   * - Constant, fill (+1, +3, -1, -3)
+     - Within 2%
+     - Specified
+   * - Alternating symbols (+1, -1)
+     - Below 1.125%
+     - Specified
+   * - Alternating symbols (+1, -1)
+     - 1.125% to 2%
+     - Not specified, frames may never be delivered
+
+For every payload and offset the block must never deliver a frame that is
+wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
+link makes no bit errors. A frame is correctly framed when ``m_axis_tuser``
+marks its first byte and ``m_axis_tlast`` its last, it holds FRAME_LEN / 8
+bytes unless cut short for one of the causes of section 2.3, and its first
+byte starts with the first bit of a sync pattern. A wrong byte inside a
+correctly framed frame also breaks the rule. The block may instead deliver
+no frame until the sync patterns have settled the offset, the index phase
+and the symbol timing.
 
 The model analysis of periodic payloads (``make analysis``) compares each
-testbench payload with every payload of period up to 4 symbols, under
-either index phase, symbol timing in steps of 1/8 symbol and offsets up to
-4% of the symbol rate apart. It finds the equivalence above as the only
-rival that cannot be told apart over 6,000 symbols at 30 dB Eb/N0.
-Constant payloads and the fill sequence (+1, +3, -1, -3) have no such
-rival, so acquisition on them is specified.
+testbench payload with every payload of period up to 4, under either index
+phase, symbol timing in steps of 1/8 symbol and offsets up to 4% of the
+symbol rate apart. It finds the equivalence above as the only rival that
+cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
+framed payloads of the cold-start tests with a 16-state trellis under each
+index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
+f ± Rs/32, and gives the figures of this section.
