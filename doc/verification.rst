@@ -322,11 +322,17 @@ within 5% of the channel's carrier offset.
        bit, alternating symbol and fill payload at offsets of 1%, zero and
        Rs/64. No loss of lock and every byte right.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
-       ``accept_cold_alt_symbols``
+       ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
+       ``accept_cold_alt_symbols_idx2``
      - 20,000 symbols from a cold start on the payloads of the
-       ``top_e2e`` rows above, lock not required. No frame may arrive
-       wrongly framed or with a wrong byte (interface specification,
-       section Data patterns).
+       ``top_e2e`` rows above, and on alternating symbols with pairs
+       {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
+       Each delivered frame is checked on its own: tuser on its first byte,
+       tlast on its last, the full length unless a poll saw a loss or an
+       overflow, its bits aligned with a frame start of the sent stream and
+       every byte right (interface specification, section Data patterns).
+       No frame at all also passes. STATUS, NCO_FREQ, RES_MARGIN,
+       TIMING_INT and CNT_SYNC_ERR are logged at each frame LOCK.
    * - ``top_e2e_emulate``, ``accept_emulate``
      - every frame carries a copy of the sync pattern at its midpoint, at 25
        and 20 clocks per symbol, checked against the rule of the interface

@@ -446,13 +446,157 @@ endtask
 // Where the payload leaves the offset or the index phase open, only the sync
 // patterns can settle it, and acquisition within 6,000 symbols is not
 // specified. The block must still never deliver a wrongly framed frame or a
-// wrong byte. The run lasts 20,000 symbols and the payload comes from +DATA.
+// wrong byte. Every delivered frame is checked on its own: tuser on the first
+// byte, tlast on the last, the full length unless a loss or overflow cut it,
+// its bits best aligned with a frame start of the sent stream, and every
+// byte right. The run lasts 20,000 symbols, the payload comes from +DATA and
+// the index pair from +PAIR.
+int unsigned cold_frames;
+int unsigned cold_misframed;
+int unsigned cold_wrong;
+int unsigned cold_short;
+int unsigned cold_cuts;
+
+// Best bit alignment of a received frame against the periodic sent stream,
+// in bits after a frame start, and the bit errors there
+function automatic void align_frame(byte unsigned got[$], pcpm_bytes_t sent, output int shift,
+                                    output int errors);
+  int length = sent.size() * 8;
+  errors = 8 * got.size() + 1;
+  shift  = 0;
+  for (int s = 0; s < length; s++) begin
+    int count = 0;
+    for (int i = 0; i < 8 * got.size() && count < errors; i++) begin
+      int j = (s + i) % length;
+      count += got[i / 8][7 - i % 8] != sent[j / 8][7 - j % 8];
+    end
+    if (count < errors) begin
+      errors = count;
+      shift  = s;
+    end
+  end
+endfunction
+
+// Sent frame with the most bytes in common with a received one
+function automatic pcpm_bytes_t closest_frame(byte unsigned got[$]);
+  int best  = -1;
+  int first = frames.frames.size() > 64 ? frames.frames.size() - 64 : 0;
+  pcpm_bytes_t closest;
+  for (int k = first; k < frames.frames.size(); k++) begin
+    int count = 0;
+    for (int b = 0; b < got.size() && b < frames.frames[k].size(); b++)
+      count += got[b] == frames.frames[k][b];
+    if (count > best) begin
+      best    = count;
+      closest = frames.frames[k];
+    end
+  end
+  return closest;
+endfunction
+
+task automatic judge_cold_frame(byte unsigned got[$], bit started);
+  pcpm_bytes_t sent   = closest_frame(got);
+  int          length = frames.frame_len / 8;
+  int          shift;
+  int          errors;
+  string       wrong = "";
+  int          count = 0;
+
+  cold_frames++;
+  align_frame(got, sent, shift, errors);
+  if (!started || shift != 0 || got.size() > length) begin
+    cold_misframed++;
+    note($sformatf("cold frame %0d at symbol %0d: %0d bytes, tuser %b, best alignment %0d bits after a frame start with %0d bit errors",
+                   cold_frames, tx.symbol_count, got.size(), started, shift, errors));
+  end
+  if (got.size() < length) cold_short++;
+
+  foreach (got[b]) begin
+    if (b < sent.size() && got[b] != sent[b]) begin
+      count++;
+      wrong = {wrong, $sformatf(" %0d (0x%02x for 0x%02x, bits %0d to %0d)", b, got[b], sent[b],
+                                8 * b - int'(frames.sync_len), 8 * b + 7 - int'(frames.sync_len))};
+    end
+  end
+  if (count > 0) begin
+    cold_wrong++;
+    note($sformatf("cold frame %0d at symbol %0d: %0d wrong bytes, at byte (payload bits):%s",
+                   cold_frames, tx.symbol_count, count, wrong));
+  end
+endtask
+
+task automatic watch_cold_frames();
+  byte unsigned got[$];
+  bit           open    = 0;
+  bit           started = 0;
+  forever begin
+    @(posedge clk);
+    if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1) begin
+      if (m_axis.tuser) begin
+        if (open) judge_cold_frame(got, started);
+        got.delete();
+        open    = 1;
+        started = 1;
+      end else if (!open) begin
+        open    = 1;
+        started = 0;
+      end
+      got.push_back(m_axis.tdata);
+      if (m_axis.tlast) begin
+        judge_cold_frame(got, started);
+        got.delete();
+        open = 0;
+      end
+    end
+  end
+endtask
+
+// Loop state as seen through the registers, carrier offset as a fraction of
+// the symbol rate (four resampler samples per symbol)
+task automatic note_cold_state(string when);
+  bit [31:0] status;
+  bit [31:0] frequency;
+  bit [31:0] margin;
+  bit [31:0] timing;
+  bit [31:0] sync_errors;
+  host.read(PCPM_A_STATUS, status);
+  host.read(PCPM_A_NCO_FREQ, frequency);
+  host.read(PCPM_A_RES_MARGIN, margin);
+  host.read(PCPM_A_TIMING_INT, timing);
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_SYNC_ERR, sync_errors);
+  note($sformatf("%s, symbol %0d: %s, NCO_FREQ %0d (%+.5f Rs, channel %+.5f), margin %0d winner %0d, TIMING_INT %0d, sync errors %0d",
+                 when, tx.symbol_count, status_text(status), $signed(frequency),
+                 4.0 * $itor($signed(frequency)) / 4294967296.0, channel.freq_offset,
+                 $signed(margin[23:0]), margin[31], $signed(timing), sync_errors));
+endtask
+
 task automatic test_accept_cold();
   pcpm_link_t      link = default_link();
   bit [31:0]       status;
+  bit [31:0]       events;
+  bit [31:0]       cuts = (32'h1 << PCPM_IRQ_LOST) | (32'h1 << PCPM_IRQ_FRAME_LOSS) |
+                          (32'h1 << PCPM_IRQ_OVERFLOW);
+  bit [1:0]        state = PCPM_FRM_SEARCH;
+  int              pair  = 0;
   longint unsigned start;
 
+  // The alignment check must place a frame that starts one byte late
+  begin
+    pcpm_bytes_t  sent = new[128];
+    byte unsigned late[$];
+    int           shift;
+    int           errors;
+    foreach (sent[b]) sent[b] = 8'(37 * b + 11);
+    foreach (sent[b]) late.push_back(sent[(b + 1) % 128]);
+    align_frame(late, sent, shift, errors);
+    check(shift == 8 && errors == 0, $sformatf("alignment check: shift %0d with %0d errors, 8 and 0 expected",
+                                               shift, errors));
+  end
+
   link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  link.index_pair        = pair;
   watchdog_cycles        = 21_000 * 20 + 200_000;
   link = link_overrides(link);
   setup_link(link);
@@ -461,13 +605,31 @@ task automatic test_accept_cold();
   program_link(link);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
+  fork
+    watch_cold_frames();
+  join_none
 
   start = tx.symbol_count;
   while (tx.symbol_count < start + 20_000) begin
     repeat (2000) @(posedge clk);
     host.read(PCPM_A_STATUS, status);
+    host.read(PCPM_A_IRQ_STATUS, events);
+    host.write(PCPM_A_IRQ_STATUS, events);
+    if (events & cuts) cold_cuts++;
+    if (status[7:6] != state) begin
+      if (status[7:6] == PCPM_FRM_LOCK) note_cold_state("frame LOCK");
+      else note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
+      state = status[7:6];
+    end
   end
-  note($sformatf("after 20,000 symbols: %s, %s", status_text(status), scoreboard.summary()));
+  note_cold_state("end of run");
+  note($sformatf("after 20,000 symbols: %0d frames delivered, %0d misframed, %0d with wrong bytes, %0d short, %s",
+                 cold_frames, cold_misframed, cold_wrong, cold_short, scoreboard.summary()));
+
+  check(cold_misframed == 0, $sformatf("%0d of %0d frames wrongly framed", cold_misframed, cold_frames));
+  check(cold_short <= cold_cuts,
+        $sformatf("%0d short frames against %0d polls that saw a loss or an overflow", cold_short, cold_cuts));
+  check(cold_wrong == 0, $sformatf("%0d of %0d frames with wrong bytes", cold_wrong, cold_frames));
   check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0 && scoreboard.framing_errors == 0,
         $sformatf("%0d bad frames, %0d byte errors, %0d framing errors", scoreboard.frames_bad,
                   scoreboard.byte_errors, scoreboard.framing_errors));

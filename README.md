@@ -154,6 +154,7 @@ whole top has been run.
 - At 1565 ps the matched filter's lane adds miss by 4 ps by the layout
   estimate, so the 10% margin at 575 MHz is not yet held everywhere.
 - Cold starts on fill, constant and alternating-bit payloads do not
-  acquire, and on a payload of alternating symbols near Rs/64 the block
-  takes the other index phase and delivers frames with wrong bytes, which
-  the interface specification (section Data patterns) forbids.
+  acquire, and on a payload of alternating symbols at Rs/64 (pair
+  {4/16,5/16}) the block locks at the sent offset and delivers frames with
+  wrong bytes around the sync pattern, which the interface specification
+  (section Data patterns) forbids.
