@@ -565,7 +565,7 @@ task automatic note_cold_state(string when);
   host.read(PCPM_A_TIMING_INT, timing);
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read(PCPM_A_CNT_SYNC_ERR, sync_errors);
-  note($sformatf("%s, symbol %0d: %s, NCO_FREQ %0d (%+.5f Rs, channel %+.5f), margin %0d winner %0d, TIMING_INT %0d, sync errors %0d",
+  note($sformatf("%s, symbol %0d: %s, NCO_FREQ %0d (%.5f Rs, channel %.5f), margin %0d winner %0d, TIMING_INT %0d, sync errors %0d",
                  when, tx.symbol_count, status_text(status), $signed(frequency),
                  4.0 * $itor($signed(frequency)) / 4294967296.0, channel.freq_offset,
                  $signed(margin[23:0]), margin[31], $signed(timing), sync_errors));
