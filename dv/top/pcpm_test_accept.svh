@@ -559,16 +559,18 @@ task automatic note_cold_state(string when);
   bit [31:0] margin;
   bit [31:0] timing;
   bit [31:0] sync_errors;
+  int        lead;
   host.read(PCPM_A_STATUS, status);
   host.read(PCPM_A_NCO_FREQ, frequency);
   host.read(PCPM_A_RES_MARGIN, margin);
   host.read(PCPM_A_TIMING_INT, timing);
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read(PCPM_A_CNT_SYNC_ERR, sync_errors);
+  lead = {{8{margin[23]}}, margin[23:0]};
   note($sformatf("%s, symbol %0d: %s, NCO_FREQ %0d (%.5f Rs, channel %.5f), margin %0d winner %0d, TIMING_INT %0d, sync errors %0d",
                  when, tx.symbol_count, status_text(status), $signed(frequency),
                  4.0 * $itor($signed(frequency)) / 4294967296.0, channel.freq_offset,
-                 $signed(margin[23:0]), margin[31], $signed(timing), sync_errors));
+                 lead, margin[31], $signed(timing), sync_errors));
 endtask
 
 task automatic test_accept_cold();
