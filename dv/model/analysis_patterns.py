@@ -217,9 +217,11 @@ def frame_case(name, period, pair, offset):
     rivals = 0
     for rival_offset, start, timing, shift, payload, sync, near, mean in rows:
         dwell = 2.0 * (1.0 - mean / reference) * DWELL * 10 ** (ESN0_DB / 10)
-        if payload > 0 or dwell >= 10 * SEPARABLE:
+        rival = rival_offset != offset and timing == 0
+        if payload > 0 or (dwell >= 10 * SEPARABLE and not rival):
             continue
-        search = "best" if mean == reference else "ambiguous" if dwell < SEPARABLE else "weak"
+        search = ("best" if mean == reference else "ambiguous" if dwell < SEPARABLE
+                  else "weak" if dwell < 10 * SEPARABLE else "separable")
         if sync == 0 and near == 0:
             frame = "right frames"
         elif sync > SYNC_TOLERANCE:
@@ -228,7 +230,7 @@ def frame_case(name, period, pair, offset):
             frame = "wrong bytes accepted"
         rivals += frame != "right frames"
         print(f"    nco {rival_offset:+.5f} start {start} timing {timing:5.3f} shift {shift:+d}  "
-              f"dwell {dwell:6.1f} {search:9}  bound {dwell * WINDOW / DWELL:7.1f}  "
+              f"dwell {dwell:8.1f} {search:9}  bound {dwell * WINDOW / DWELL:9.1f}  "
               f"sync errors {sync:4.1f} near sync {near:4.1f}  {frame}")
     return rivals
 
@@ -279,7 +281,8 @@ def main():
     print(f"listed: hypotheses that decode the payload without error, with the trellis separation from "
           f"the best over a {DWELL}-symbol dwell and over the {WINDOW}-symbol bound in N0 at Es/N0 "
           f"{ESN0_DB:.0f} dB (ambiguous below {SEPARABLE:.0f}, weak below "
-          f"{10 * SEPARABLE:.0f}), and the sync bit errors per frame against the tolerance of {SYNC_TOLERANCE}")
+          f"{10 * SEPARABLE:.0f}, the Rs/32 rivals at any separation), and the sync bit errors per frame "
+          f"against the tolerance of {SYNC_TOLERANCE}")
     rivals = sum(frame_case(*case) for case in COLD_STARTS)
     print(f"frames: {rivals} rival hypotheses that decode the payload right and the frames wrong")
 
