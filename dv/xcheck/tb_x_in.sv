@@ -132,6 +132,11 @@ module tb_x_in;
   // ==========================================================================
   // The source idles at random, so transfers come from every spacing the
   // port allows, the tightest included.
+  //
+  // tvalid is written at most once per time step. Verilator 5.052 commits
+  // two nonblocking writes of one variable from one process in the order of
+  // their text, not of their execution, so a drop at the end of the loop
+  // body followed by a raise at its top leaves tvalid low.
   initial begin
     rst_n = 1'b0;
     void'($value$plusargs("cases=%s", cases));
@@ -140,15 +145,18 @@ module tb_x_in;
     rst_n <= 1'b1;
 
     for (int n = 0; n < input_count; n++) begin
-      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
+      if ($urandom_range(0, 3) == 0) begin
+        s_axis_tvalid <= 1'b0;
+        repeat ($urandom_range(1, 6)) @(posedge clk);
+      end
       s_axis_tvalid <= 1'b1;
       s_axis_tdata <= word[n];
       {sync_dc_freeze, reg_dc_enable, reg_imp_enable, reg_agc_enable} <= flags[n];
       @(negedge clk);
       while (!s_axis_tready) @(negedge clk);
       @(posedge clk);
-      s_axis_tvalid <= 1'b0;
     end
+    s_axis_tvalid <= 1'b0;
     repeat (20) @(posedge clk);
 
     if (seen < output_count) begin

@@ -270,6 +270,10 @@ module tb_x_ssp;
     repeat (clocks) @(posedge clk);
   endtask
 
+  // Each strobe is written at most once per time step, because Verilator
+  // 5.052 commits two nonblocking writes of one variable from one process
+  // in the order of their text. A drop at the end of a loop body followed
+  // by a raise at its top then leaves the strobe low.
   task automatic drive_beats();
     int beat = 0;
     foreach (inputs[r]) begin
@@ -287,11 +291,15 @@ module tb_x_ssp;
         mf_corr_im[18*u+:18] <= v[5+2*u][17:0];
       end
       @(posedge clk);
-      mf_valid <= 1'b0;
-      mf_last <= 1'b0;
       beat = (beat + 1) % 8;
-      if (beat == 0) idle(SYMBOL_CLOCKS - 8);
+      if (beat == 0) begin
+        mf_valid <= 1'b0;
+        mf_last <= 1'b0;
+        idle(SYMBOL_CLOCKS - 8);
+      end
     end
+    mf_valid <= 1'b0;
+    mf_last <= 1'b0;
   endtask
 
   // The tilt constants follow reg_index_pair, so it changes only while the
@@ -302,6 +310,7 @@ module tb_x_ssp;
       automatic values_t v = inputs[r].values;
       if (inputs[r].code != "D") continue;
       if (v[0] != current_set) begin
+        mf_dec_valid <= 1'b0;
         idle(16);
         reg_index_pair <= v[0][1:0];
         idle(4);
@@ -316,8 +325,8 @@ module tb_x_ssp;
       mf_dec_late_re <= v[6][17:0];
       mf_dec_late_im <= v[7][17:0];
       @(posedge clk);
-      mf_dec_valid <= 1'b0;
     end
+    mf_dec_valid <= 1'b0;
   endtask
 
   initial begin
