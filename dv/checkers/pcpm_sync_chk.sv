@@ -46,6 +46,10 @@ module pcpm_sync_chk (
       sync_lost == (sync_state == LOST) && sync_freq_hold == (sync_state == LOST))
   else $error("loss flag or frequency hold outside LOST");
 
+  a_verify_not_pll :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_state == VERIFY |=> sync_state != PLL)
+  else $error("VERIFY left for PLL");
+
   a_pll_after_search :
   assert property (
     @(posedge clk) disable iff (!rst_n) sync_pll_en |-> sync_state != SEARCH && sync_state != FINE)
@@ -201,9 +205,10 @@ module pcpm_sync_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       $past(sync_state) == PLL && sync_state == VERIFY);
 
-  c_sync_verify_pll :
+  // A switch in VERIFY starts the window again in VERIFY
+  c_sync_verify_restart :
   cover property (@(posedge clk) disable iff (!rst_n)
-      $past(sync_state) == VERIFY && sync_state == PLL);
+      $past(sync_state) == VERIFY && sync_state == VERIFY && $changed(sync_hyp_sel));
 
   c_sync_verify_track :
   cover property (@(posedge clk) disable iff (!rst_n)

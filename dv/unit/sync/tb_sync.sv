@@ -1037,6 +1037,39 @@ module tb_sync;
     finish_case(by_commit ? "restart_by_commit" : "restart_by_register");
   endtask
 
+  // Restart in PLL
+  task automatic case_restart_pll(bit by_commit);
+    true_phase = 2;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    start(1'b0);
+    wait_state(PLL, 2000);
+    clear_log();
+    while (symbol_clock != 15) @(negedge clk);
+    if (sync_state != PLL) note_error("PLL left before the restart");
+    if (by_commit) reg_commit_acq = 1'b1;
+    else reg_acq_restart = 1'b1;
+    @(negedge clk);
+    reg_commit_acq  = 1'b0;
+    reg_acq_restart = 1'b0;
+    repeat (3) @(negedge clk);
+    if (sync_state != SEARCH || clear_count != 1) note_error("no restart at SEARCH");
+    if (sync_timing_int != 0) note_error("timing integrator kept");
+    slips = 0;
+    load_log.delete();
+    verify_starts = 0;
+    wait_state(TRACK, 2000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{-1, fine_symbols(), reg_pll_dwell, reg_verify_win, -1});
+    expect_loads();
+    if (slips != 3 + (true_phase + 1) % 4) note_error($sformatf("%0d slips after restart", slips));
+    stop();
+    finish_case(by_commit ? "restart_in_pll_by_commit" : "restart_in_pll_by_register");
+  endtask
+
   // Disable in each state: the next state is IDLE from any state
   task automatic case_disable_each_state();
     logic [2:0] targets[6] = '{SEARCH, FINE, PLL, VERIFY, TRACK, LOST};
@@ -1279,6 +1312,8 @@ module tb_sync;
     case_verify_timeout();
     case_restart(1'b0);
     case_restart(1'b1);
+    case_restart_pll(1'b0);
+    case_restart_pll(1'b1);
     case_disable_each_state();
     case_timing_loop();
     case_hysteresis();
