@@ -24,8 +24,21 @@ module pcpm_qm_chk (
     input logic [31:0] qm_pn_bits_live,
     input logic [47:0] qm_pn_bits_snap,
     input logic [47:0] qm_pn_errs_snap,
-    input logic [31:0] qm_pn_loss_snap
+    input logic [31:0] qm_pn_loss_snap,
+    input logic [ 2:0] sync_state,
+    input logic        reg_commit,
+    input logic        reg_qm_cfg_wr,
+    input logic [ 4:0] reg_pn_len,
+    input logic        reg_pn_invert,
+    input logic        reg_pn_enable,
+    input logic        reg_pn_resync,
+    input logic        pn_step,
+    input logic        pn_lose,
+    input logic [15:0] pn_win_errs_next,
+    input logic [15:0] pn_threshold
 );
+
+  localparam logic [2:0] TRACK = 3'd5;
 
   int unsigned error_count;
 
@@ -191,6 +204,52 @@ module pcpm_qm_chk (
     $error("pcpm_qm_chk: decoded symbols on adjacent clocks");
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Lengths that reached sync, kept through resets for the whole run
+  logic [31:0] lengths_synced = '0;
+  logic [ 4:0] length_used;
+
+  assign length_used = (reg_pn_len < 5'd2) ? 5'd2 : reg_pn_len;
+
+  always @(posedge clk) begin
+    if (rst_n && qm_ev_pn_sync) lengths_synced[length_used] <= 1'b1;
+  end
+
+  c_qm_pn_lengths :
+  cover property (@(posedge clk) disable iff (!rst_n) &lengths_synced[31:2]);
+
+  c_qm_pn_invert :
+  cover property (@(posedge clk) disable iff (!rst_n) qm_ev_pn_sync && reg_pn_invert);
+
+  c_qm_pn_loss_threshold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pn_step && qm_pn_sync && pn_lose && {1'b0, pn_win_errs_next} == {1'b0, pn_threshold} + 17'd1);
+
+  c_qm_pn_resync :
+  cover property (@(posedge clk) disable iff (!rst_n) reg_pn_resync && reg_pn_enable && qm_pn_sync);
+
+  // Eb/N0 window cut with part of it counted
+  c_qm_cut_commit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_commit && sync_state == TRACK && ebn0_count != 16'd0);
+
+  c_qm_cut_state :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !reg_commit && !reg_qm_cfg_wr && sync_state != TRACK && ebn0_count != 16'd0);
+
+  c_qm_cut_cfg :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_qm_cfg_wr && !reg_commit && sync_state == TRACK && ebn0_count != 16'd0);
+
+  // Estimates published at the window limits
+  c_qm_k8 :
+  cover property (@(posedge clk) disable iff (!rst_n) qm_ev_ebn0 && ebn0_last_count == 16'd255);
+
+  c_qm_k16 :
+  cover property (@(posedge clk) disable iff (!rst_n) qm_ev_ebn0 && ebn0_last_count == 16'hFFFF);
+
 endmodule
 
 bind pcpm_qm pcpm_qm_chk u_qm_chk (
@@ -213,5 +272,16 @@ bind pcpm_qm pcpm_qm_chk u_qm_chk (
     .qm_pn_bits_live(qm_pn_bits_live),
     .qm_pn_bits_snap(qm_pn_bits_snap),
     .qm_pn_errs_snap(qm_pn_errs_snap),
-    .qm_pn_loss_snap(qm_pn_loss_snap)
+    .qm_pn_loss_snap(qm_pn_loss_snap),
+    .sync_state     (sync_state),
+    .reg_commit     (reg_commit),
+    .reg_qm_cfg_wr  (reg_qm_cfg_wr),
+    .reg_pn_len     (reg_pn_len),
+    .reg_pn_invert  (reg_pn_invert),
+    .reg_pn_enable  (reg_pn_enable),
+    .reg_pn_resync  (reg_pn_resync),
+    .pn_step        (u_pn.pn_step),
+    .pn_lose        (u_pn.pn_lose),
+    .pn_win_errs_next(u_pn.pn_win_errs_next),
+    .pn_threshold   (u_pn.pn_threshold)
 );

@@ -731,6 +731,41 @@ module tb_qm;
     finish_case(name);
   endtask
 
+  // Every length from 2 to 31 on a maximal-length tap set, in sync and
+  // counting without error
+  localparam logic [30:0] LENGTH_TAPS[2:31] = '{
+      31'h0000_0003, 31'h0000_0006, 31'h0000_000C, 31'h0000_0014, 31'h0000_0030,
+      31'h0000_0060, 31'h0000_00B8, 31'h0000_0110, 31'h0000_0240, 31'h0000_0500,
+      31'h0000_0829, 31'h0000_100D, 31'h0000_2015, 31'h0000_6000, 31'h0000_D008,
+      31'h0001_2000, 31'h0002_0400, 31'h0004_0023, 31'h0009_0000, 31'h0014_0000,
+      31'h0030_0000, 31'h0042_0000, 31'h00E1_0000, 31'h0120_0000, 31'h0200_0023,
+      31'h0400_0013, 31'h0900_0000, 31'h1400_0000, 31'h2000_0029, 31'h4800_0000
+  };
+
+  task automatic case_pn_lengths();
+    longint bits_before;
+    longint errs_before;
+    string  name = "every length from 2 to 31";
+    start_case();
+    reg_bit_map = 8'hE4;
+    for (int len = 2; len <= 31; len++) begin
+      pn_configure(LENGTH_TAPS[len], len, 1'b0, 32, 1024, 64);
+      src_start(LENGTH_TAPS[len], len, 1'b0);
+      send_symbols(40);
+      check(qm_pn_sync, $sformatf("%s: length %0d in sync after 80 bits", name, len));
+      repeat (4) @(negedge clk);
+      snapshot();
+      bits_before = qm_pn_bits_snap;
+      errs_before = qm_pn_errs_snap;
+      send_symbols(100);
+      repeat (4) @(negedge clk);
+      snapshot();
+      check(qm_pn_bits_snap - bits_before == 200 && qm_pn_errs_snap == errs_before, $sformatf(
+            "%s: length %0d counts 200 bits and no error", name, len));
+    end
+    finish_case(name);
+  endtask
+
   // Length below 2 acts as 2, and a window of 0 acts as 1
   task automatic case_pn_short();
     longint losses;
@@ -1150,6 +1185,7 @@ module tb_qm;
     case_pn_loss();
     case_pn_controls();
     case_pn_drop();
+    case_pn_lengths();
     case_pn_short();
     case_pn_fast();
     case_pn_saturation();
