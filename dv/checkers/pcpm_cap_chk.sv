@@ -7,6 +7,7 @@
 module pcpm_cap_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic [ 3:0] reg_cap_tap,
     input logic [ 2:0] reg_cap_trig,
     input logic [12:0] reg_cap_post,
     input logic        reg_cap_trigger,
@@ -245,11 +246,102 @@ module pcpm_cap_chk (
     $error("pcpm_cap_chk: unknown read data from written word %0d", chk_rd_addr);
   end
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  // Tap and trigger source of every trigger, kept through resets for the
+  // whole run. Source 0 is the software trigger and 1 to 4 the events.
+  logic [4:0] triggers_seen[7] = '{default: '0};
+  logic [2:0] trigger_source;
+  logic       all_tap_triggers;
+
+  always_comb begin
+    trigger_source = reg_cap_trigger ? 3'd0 : reg_cap_trig;
+    all_tap_triggers = 1'b1;
+    for (int tap = 0; tap < 7; tap++) all_tap_triggers &= &triggers_seen[tap];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && chk_trigger && reg_cap_tap < 4'd7) triggers_seen[reg_cap_tap][trigger_source] <= 1'b1;
+  end
+
+  c_cap_tap_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) all_tap_triggers);
+
+  // A capture ended by its count, not by STOP
+  c_cap_post_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_ev_done && !$past(reg_cap_stop) && chk_target == 13'd0);
+
+  c_cap_post_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_ev_done && !$past(reg_cap_stop) && chk_target == 13'd1);
+
+  c_cap_post_4095 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_ev_done && !$past(reg_cap_stop) && chk_target == 13'd4095);
+
+  c_cap_post_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_ev_done && !$past(reg_cap_stop) && chk_target == 13'd4096);
+
+  // Last address written
+  c_cap_wrap_before :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_take && cap_wr_addr == 12'hFFF && cap_state == ARMED && !chk_trigger);
+
+  c_cap_wrap_after :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cap_take && cap_wr_addr == 12'hFFF && cap_state == TRIGGERED);
+
+  c_cap_strobe_trigger :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_trigger && cap_take);
+
+  c_cap_strobe_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      reg_cap_stop && cap_take && cap_state inside {ARMED, TRIGGERED});
+
+endmodule
+
+// CAP_DATA reads refused by the register block, bound at the top level
+module pcpm_cap_read_cov (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dp_rst_n,
+    input logic       reg_soft_rst,
+    input logic       reg_rd_en,
+    input logic       reg_mon_rd_refused,
+    input logic       reg_cap_arm,
+    input logic [1:0] cap_state
+);
+
+  localparam logic [1:0] ARMED = 2'd1;
+  localparam logic [1:0] TRIGGERED = 2'd2;
+
+  // Kinds seen: ARMED, TRIGGERED, soft reset, ARM pulse in the setup cycle
+  logic [3:0] refusals_seen = '0;
+  logic       in_reset;
+
+  assign in_reset = !dp_rst_n || reg_soft_rst;
+
+  always @(posedge clk) begin
+    if (rst_n && reg_rd_en && reg_mon_rd_refused) begin
+      if (in_reset) refusals_seen[2] <= 1'b1;
+      else if (cap_state == ARMED) refusals_seen[0] <= 1'b1;
+      else if (cap_state == TRIGGERED) refusals_seen[1] <= 1'b1;
+      else if (reg_cap_arm) refusals_seen[3] <= 1'b1;
+    end
+  end
+
+  c_cap_refusals :
+  cover property (@(posedge clk) disable iff (!rst_n) &refusals_seen);
+
 endmodule
 
 bind pcpm_cap pcpm_cap_chk u_cap_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .reg_cap_tap     (reg_cap_tap),
     .reg_cap_trig    (reg_cap_trig),
     .reg_cap_post    (reg_cap_post),
     .reg_cap_trigger (reg_cap_trigger),

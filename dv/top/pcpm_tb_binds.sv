@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_tb_binds.sv : checker binds on the top-level ports
+// pcpm_tb_binds.sv : checker binds of the top-level testbench
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -83,6 +83,17 @@ module pcpm_tb_binds;
       .pready        (pready),
       .pslverr       (pslverr),
       .irq           (irq)
+  );
+
+  bind pcpm_reg_mon pcpm_cap_read_cov u_cap_read_cov (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dp_rst_n          (dp_rst_n),
+      .reg_soft_rst      (reg_soft_rst),
+      .reg_rd_en         (reg_rd_en),
+      .reg_mon_rd_refused(reg_mon_rd_refused),
+      .reg_cap_arm       (reg_cap_arm),
+      .cap_state         (cap_state)
   );
 
 endmodule

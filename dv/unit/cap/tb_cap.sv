@@ -674,6 +674,31 @@ module tb_cap;
     end
   endtask
 
+  // Every tap with every trigger source: software, then the four events
+  task automatic case_tap_triggers();
+    int triggers;
+    for (int tap = 0; tap < 7; tap++) begin
+      for (int source = 0; source < 5; source++) begin
+        start_case();
+        reg_cap_tap  = tap[3:0];
+        reg_cap_trig = source[2:0];
+        reg_cap_post = 13'd8;
+        streams_on   = 1'b1;
+        arm();
+        wait_words(4);
+        triggers = m_triggers;
+        if (source == 0) soft_trigger();
+        else pulse_event(source - 1);
+        idle(1);
+        check(m_triggers == triggers + 1, $sformatf("tap %0d, trigger %0d: one trigger", tap, source));
+        wait_state(DONE, 2000);
+        streams_on = 1'b0;
+        idle(2);
+        finish_case($sformatf("tap %0d with trigger %0d", tap, source));
+      end
+    end
+  endtask
+
   // Post-trigger counts, each with a full readback in stream order
   task automatic case_post(int post, int pre);
     logic [31:0] data;
@@ -1110,6 +1135,7 @@ module tb_cap;
     case_reset_values();
     case_taps();
     case_triggers();
+    case_tap_triggers();
     case_post(0, 10);
     case_post(1, 10);
     case_post(4095, 300);
