@@ -78,6 +78,7 @@ The unit tests are listed below.
        switch with a verify grid start (and a window restart in VERIFY),
        verify window means at and one LSB below each threshold, LOST
        retries and timeout, timing integrator kept or cleared on a retry,
+       restart by ACQ_RESTART and by commit in PLL and in TRACK,
        loops and frequency loaded on entry to LOST and TRACK, FLL enable,
        timing loop sign and saturation, lock hysteresis, first window
        after reset
@@ -95,13 +96,14 @@ The unit tests are listed below.
        the verify and FLL increments, metric wrap, dwell restart, reset in
        mid-dwell
    * - ``unit_cap``
-     - capture memory against a cycle model: every tap and trigger,
+     - capture memory against a cycle model: every tap with every trigger,
        post-trigger counts 0, 1, 4,095, 4,096 and above, wrap, readback of
        all 4,096 words, STOP, every collision of the interface
        specification, strobes 2 clocks apart, reads in the first cycle of
        DONE, reset in mid-capture with a read in the first cycle after it
    * - ``unit_qm``
-     - PN9, PN15, PN23 and PN31, inverted data and every bit map, planted
+     - every PN length from 2 to 31 on a maximal-length tap set, PN9,
+       PN15, PN23 and PN31, inverted data and every bit map, planted
        errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
        writes in every cycle of a symbol, forced counter saturation, Eb/N0
        window rules and arithmetic on synthetic Y_on, reset in traffic
@@ -473,8 +475,9 @@ when every one of its properties matched at least once in some test.
    * - ``pcpm_srch``
      - each grid mode, a dwell restarted in mid-dwell, a tie
    * - ``pcpm_sync``
-     - every state transition of the acquisition controller, a hypothesis
-       switch in FINE, PLL and VERIFY, each lock flag rising and falling
+     - every state transition of the acquisition controller, a restart from
+       FINE, PLL and TRACK, a hypothesis switch in FINE, PLL and VERIFY,
+       each lock flag rising and falling
    * - ``pcpm_fs``
      - every frame state transition, overflow at frame start, mid-frame and
        last byte, each kind of cut, both bit alignments
@@ -552,6 +555,23 @@ point is a strong resolver report seen in FINE, which by the
 synchronization chapter (section Fine search and PLL) only clears the
 resolver flag and keeps the hypothesis.
 
+The acquisition controller has no transition from VERIFY to PLL. A strong
+resolver report in VERIFY switches the hypothesis and starts the verify
+window again in VERIFY (synchronization chapter, section Verify), so the
+transition counted out of VERIFY besides TRACK and SEARCH is VERIFY to
+VERIFY by a switch. The sync checker asserts that VERIFY is never left for
+PLL.
+
+Three cover points count a set within one run, because a cover property
+has a single count: every PN length from 2 to 31 reaching PN sync, every
+tap with every trigger source, and the four kinds of CAP_DATA refusal
+(ARMED, TRIGGERED, soft reset and cycle A+1 of an ARM write). The first
+two are reached by ``unit_qm`` and ``unit_cap``. The refusals are seen in
+the register block, so their cover property is bound there by the
+top-level testbench and is reached by ``top_cap_reads``. A post-trigger
+count point is the entry to DONE by that count, not by STOP, and a window
+cut point needs part of the window counted.
+
 Exclusions
 ----------
 
@@ -569,7 +589,7 @@ Results
 
 The figures below were measured by ``make coverage`` on seed 1 with the
 four exclusions of ``dv/coverage/exclusions.txt``, on the design as it
-stands. The builds and runs took 18 minutes on 8 jobs.
+stands. The builds and runs took 45 minutes on 3 jobs.
 
 .. list-table::
    :header-rows: 1
@@ -622,13 +642,12 @@ stands. The builds and runs took 18 minutes on 8 jobs.
      - 1,863 of 1,865 (99.9%)
 
 ``pcpm_top`` and ``pcpm_ram_sp`` hold only instances and continuous
-assignments, which carry no line or branch points. Of the 67 cover points,
-54 were hit. The 11 points of ``pcpm_qm`` and ``pcpm_cap`` have no cover
-property yet, the point of a transition from VERIFY to PLL cannot be
-reached since a switch in VERIFY restarts the window in VERIFY, and no test
-restarts acquisition in PLL. These 13 are listed in ``dv/known_issues.txt``.
-The input cross-checks at all three sample widths and ``xcheck_ssp`` fail
-under Verilator alone and are listed as well.
+assignments, which carry no line or branch points. All 67 cover points
+were hit. Four rows failed: ``top_e2e_fill``, ``top_e2e_alt``,
+``top_e2e_zero`` and ``top_e2e_alt_symbols``, the cold starts on periodic
+payloads listed in ``dv/known_issues.txt`` under their own names. They
+wrote no coverage data, so the figures come from the other rows. No row is
+listed as failing under Verilator alone.
 
 Remaining gaps
 --------------
@@ -651,10 +670,13 @@ bound was shown that makes them unreachable.
        its reset to come in the clock after the request. No test does
        that.
 
-Four cross-checks (``xcheck_in``, ``xcheck_in_w12``, ``xcheck_in_w14``
-and ``xcheck_ssp``) fail under Verilator alone and are listed in
-``dv/known_issues.txt``, so their units are measured by the other rows
-only. Their cause is not traced.
+The cross-check stimulus writes each strobe at most once per time step.
+Verilator 5.052 commits two nonblocking writes of one variable from one
+process in the order of their text, not of their execution. A strobe
+dropped at the end of a loop body and raised again at the top of the next
+pass therefore stays low, and the words it carries are lost. This made
+``xcheck_in`` at all three sample widths and ``xcheck_ssp`` fail under
+Verilator alone. The RTL plays no part in it.
 
 Mutation testing
 ================
@@ -717,9 +739,7 @@ The following checks of the requirements are not run by any target yet:
 formal proofs, place and route, equivalence of the whole top, and
 gate-level simulation of the netlist. The Eb/N0 estimate of the hardware
 chain is run by ``make ebn0`` on one seed only, and commits in TRACK are
-timed at 30 dB Eb/N0 on one seed each. Eleven cover points of the quality
-monitor and the capture memory have no cover property yet and are listed
-as known issues. The floating-point
+timed at 30 dB Eb/N0 on one seed each. The floating-point
 acquisition analysis of the model (``make analysis``) has no clock error
 and no averaged frequency at TRACK, so it no longer describes the
 design. The NCO cross-check streams carry no FLL increments.
@@ -791,3 +811,7 @@ not fail them. Further weaknesses found by reasoning are listed below.
   levels the wideband input, so at high sample ratios the statistics shrink
   with the share of noise in that level and verify fails at the threshold
   Eb/N0 (the 0.5 Msym/s trial).
+* ``tb_x_mf`` drops ``vit_tent_valid`` at the end of a request row with no
+  idle clock after it. Two adjacent request rows would lose the second
+  request under Verilator (section Remaining gaps). The present streams
+  hold no adjacent request rows.

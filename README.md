@@ -104,7 +104,7 @@ taken on the design as it stands, at seed 1 unless the row says otherwise.
 | Simulations, unit, model cross-check and top level | 99 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 54 of 67 cover points hit, 13 listed as known issues | `make coverage` |
+| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 67 of 67 cover points hit | `make coverage` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
