@@ -556,6 +556,13 @@ given number of bits.
      - ACQ_VERIFY2
      - 0x0300_0300
      - As ACQ_VERIFY0, index pair 2
+   * - 0x0DC
+     - ACQ_HOLD
+     - 0x0000_0107
+     - ``[3:0]`` hold level, in sixteenths of the sum of the active pair's
+       verify thresholds, ``[8]`` hold test enable. In TRACK a 192-symbol
+       mean of the verify peak and resolver increments below the level is
+       a loss of lock
 
 4.5 Measurements
 ----------------

@@ -74,6 +74,10 @@ interfaces document.
      - in
      - 16
      - Resolver margin that switches the hypothesis
+   * - ``reg_hold_enable``, ``reg_hold_level``
+     - in
+     - 1, 4
+     - Hold test enable and level in sixteenths (section 4.5)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -334,7 +338,99 @@ same order. They are listed below.
        rarely passes 25,000.
 
 The windows keep their default of 2^6 symbols, so a dropout is flagged within
-two windows (128 symbols).
+two windows (128 symbols) when the values fall. The AGC brings noise alone
+up to its reference level, and on that noise the carrier and trellis values
+stay above their unlock thresholds and the timing value below its own, so
+the hold test of section 4.5 flags a dropout instead.
+
+4.5 Hold test
+-------------
+
+In TRACK the controller also judges the lock from the verify increments of
+``pcpm_srch``, which measure how far the centre trellis outgrows its
+neighbours and the other hypothesis and so do not follow the AGC level.
+With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
+``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. Each
+``srch_inc_valid`` seen in TRACK adds ``srch_peak_inc`` + ``srch_res_inc``
+− T to a part sum, two clocks after its strobe. The ticks of TRACK are
+counted from its entry, and every 32nd tick ends a part. The part sum, with
+every increment seen up to the clock of that tick decision, is kept, and
+the next part starts from zero with any increment that reaches the sum in
+that clock. The span sum H is the sum of the last six parts (192 ticks).
+A part sum holds 1,024 increments without wrapping.
+
+H is complete in the second clock after the decision on the tick that
+ends a part. A negative H means that the mean of ``srch_peak_inc`` +
+``srch_res_inc`` over the span is below T. When six parts have ended since
+the entry to TRACK, ``reg_hold_enable`` is high and H is negative, the hold
+test fails and TRACK goes to LOST (section 5.7). The parts, H and the tick
+count are cleared in every clock outside TRACK, so each entry to TRACK
+starts them afresh.
+
+The defaults come from the statistic r = mean(``srch_peak_inc`` +
+``srch_res_inc``)/(P + Q) over a span, which the test compares with k/16.
+Its values at the threshold Eb/N0 of each pair are listed below. The
+signal columns are spans in TRACK of three 100,000-symbol BER runs per
+pair, the noise columns are spans that lie wholly inside the 500-symbol
+dropouts of the 40 relock trials per pair, and the last column is the
+latest point at which the rule would have flagged a dropout, counted from
+its start, taking the lock detectors into account. All were measured on
+the verify increments of the top-level runs before the hold test was
+added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Pair
+     - Signal mean
+     - Signal std
+     - Signal min
+     - Noise mean
+     - Noise max
+     - Latest flag
+   * - {4/16,5/16}
+     - 2.57
+     - 0.28
+     - 1.41
+     - (1)
+     - (1)
+     - 136
+   * - {5/16,6/16}
+     - 2.95
+     - 0.32
+     - 0.61
+     - 0.03
+     - 0.48
+     - 198
+   * - {9/16,10/16}
+     - 3.49
+     - 0.32
+     - 1.49
+     - −0.03
+     - 0.59
+     - 207
+
+(1) The lock detectors of pair {4/16,5/16} flag every dropout within 136
+symbols, before a span lies wholly in the noise.
+
+The noise spans have a spread of 0.22 around zero, so a level well above
+zero is needed to flag within 256 symbols, and the lowest signal span of
+pair {5/16,6/16} (0.61) comes from a phase slip that a BER run rides
+through. k = 7 (0.44) lies between them. In those runs it would have
+flagged no BER span, and five of the 120 relock trials would have gone to
+LOST before the dropout, three on locks that the lock detectors dropped
+later and two within 400 ticks of the entry to TRACK. A span shorter than 192 ticks
+flagged spans of the BER runs of pair {5/16,6/16}, and spans ending less
+often than every 32 ticks flagged later than 256 symbols.
+
+The hold analysis of the reference model (``analysis_hold.py``, 32 trials
+of 4,096 symbols per pair, an ideal AGC) finds the same signal means (2.56,
+2.89 and 3.58) with no signal span below 0.93, but noise spans about twice
+as wide (spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of
+its dropouts later than 256 symbols. The cause of the difference has not
+been found, so the default rests on the top-level figures, and the relock
+trials of ``make acq-trials`` are the check.
 
 5. Acquisition controller
 =========================
@@ -517,7 +613,8 @@ VERIFY never lasts more than two windows.
 5.7 Track and lost
 ------------------
 
-TRACK goes to LOST in the clock after any lock output is low. LOST repeats
+TRACK goes to LOST in the clock after any lock output is low, and in the
+clock in which the hold test fails (section 4.5). LOST repeats
 pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
 window under the rules of section 5.6 without switching. A pass goes to
 TRACK.
@@ -537,9 +634,12 @@ with I and ⌊A/2^6⌋.
 In the first clock of LOST it loads I from the oldest entry and raises
 ``sync_freq_load`` with the oldest frequency. That entry was taken 128 to
 192 ticks earlier, before the signal that the lock detectors flagged went
-away. The LOST timeout counts ticks from entry and goes to SEARCH on tick
-max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. ``sync_ev_lock``
-and ``sync_ev_lost`` pulse in the first clock of each entry to TRACK and to
+away. A loss flagged by the hold test can come up to about 230 ticks into
+a dropout, so that entry can be up to about 100 ticks into the noise, and
+the tracking loops will have run on noise for that long. The LOST timeout
+counts ticks from entry and goes to SEARCH on tick
+max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
+``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each entry to TRACK and to
 LOST.
 
 6. Reset
@@ -597,6 +697,11 @@ cases are listed below.
        relock at the end of a verify window
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
+   * - ``track_hold_loss``
+     - With the lock flags high, a span whose mean is one LSB below the
+       hold level goes to LOST at the end of its sixth part, and a span at
+       the level stays in TRACK. Nothing is flagged before six parts or
+       with the test disabled
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
