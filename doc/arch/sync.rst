@@ -429,8 +429,9 @@ of 4,096 symbols per pair, an ideal AGC) finds the same signal means (2.56,
 2.89 and 3.58) with no signal span below 0.93, but noise spans about twice
 as wide (spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of
 its dropouts later than 256 symbols. The cause of the difference has not
-been found, so the default rests on the top-level figures, and the relock
-trials of ``make acq-trials`` are the check.
+been found, so the default rests on the top-level figures. With the hold
+test at k = 7 the relock trials of ``make acq-trials`` flagged every
+dropout within 136, 200 and 217 symbols and relocked 40 of 40 per pair.
 
 5. Acquisition controller
 =========================
@@ -628,19 +629,22 @@ PLL, VERIFY and LOST adds ⌊(2^6·``nco_freq`` − A)/2^6⌋ to it, a time
 constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 ⌊A/2^6⌋.
 
-While in TRACK the controller copies I and the frequency into a three-deep
-history on every 64th tick, and fills all three entries on entry to TRACK
-with I and ⌊A/2^6⌋.
-In the first clock of LOST it loads I from the oldest entry and raises
-``sync_freq_load`` with the oldest frequency. That entry was taken 128 to
-192 ticks earlier, before the signal that the lock detectors flagged went
-away. A loss flagged by the hold test can come up to about 230 ticks into
-a dropout, so that entry can be up to about 100 ticks into the noise, and
-the tracking loops will have run on noise for that long. The LOST timeout
-counts ticks from entry and goes to SEARCH on tick
+While in TRACK the controller copies I and the frequency into a five-deep
+history on every 64th tick, and fills all five entries on entry to TRACK
+with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
+entry and raises ``sync_freq_load`` with the oldest frequency. That entry
+was taken 256 to 320 ticks earlier, before a dropout that the hold test
+flags within 256 symbols. The tracking timing loop keeps integrating on
+noise, so an entry taken inside the dropout can hold a walked I, and the
+symbol timing then drifts through LOST, where the loop is stopped. With a
+three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
+{9/16,10/16} were flagged in time but not relocked within 3,000 symbols,
+and with five entries all 40 relocked.
+
+The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
-``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each entry to TRACK and to
-LOST.
+``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
+entry to TRACK and to LOST.
 
 6. Reset
 ========
@@ -688,8 +692,8 @@ cases are listed below.
        threshold and passes at the threshold
    * - ``track_lost_track``, ``lost_timeout_search``,
        ``verify_timeout_search``
-     - Entry to LOST loads I and the NCO frequency from the copy of 128 to
-       192 ticks before, entry to TRACK loads the averaged frequency, a
+     - Entry to LOST loads I and the NCO frequency from the copy of 256 to
+       320 ticks before, entry to TRACK loads the averaged frequency, a
        LOST timeout keeps I and a failed verify clears it. The timing model
        checks I and the correction on every symbol of every case
    * - ``track_lost_track``
