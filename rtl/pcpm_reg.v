@@ -93,6 +93,8 @@ module pcpm_reg (
     output wire [15:0] reg_side_step,
     output wire [15:0] reg_verify_peak,
     output wire [15:0] reg_verify_res,
+    output wire        reg_hold_enable,
+    output wire [ 3:0] reg_hold_level,
 
     // Status and events
     input wire        rsmp_sym_start,
@@ -419,7 +421,9 @@ module pcpm_reg (
       .reg_fine_step  (reg_fine_step),
       .reg_side_step  (reg_side_step),
       .reg_verify_peak(reg_verify_peak),
-      .reg_verify_res (reg_verify_res)
+      .reg_verify_res (reg_verify_res),
+      .reg_hold_enable(reg_hold_enable),
+      .reg_hold_level (reg_hold_level)
   );
 
   // Counter order follows the register addresses

@@ -84,7 +84,9 @@ module pcpm_reg_cfg (
     output wire [15:0] reg_fine_step,
     output wire [15:0] reg_side_step,
     output reg  [15:0] reg_verify_peak,
-    output reg  [15:0] reg_verify_res
+    output reg  [15:0] reg_verify_res,
+    output wire        reg_hold_enable,
+    output wire [ 3:0] reg_hold_level
 );
 
   `include "pcpm_defs.vh"
@@ -125,7 +127,8 @@ module pcpm_reg_cfg (
   localparam integer IDX_ACQ_VERIFY0 = 29;
   localparam integer IDX_ACQ_VERIFY1 = 30;
   localparam integer IDX_ACQ_VERIFY2 = 31;
-  localparam integer CFG_NUM = 32;
+  localparam integer IDX_ACQ_HOLD = 32;
+  localparam integer CFG_NUM = 33;
 
   // Implemented bits of each register
   localparam [31:0] MASK_RATE = 32'h0000_037F;
@@ -140,6 +143,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_NCO_FLL = 32'h0000_011F;
   localparam [31:0] MASK_SHIFT_PAIR = 32'h0000_1F1F;
   localparam [31:0] MASK_LOCK_WIN = 32'h0000_0FFF;
+  localparam [31:0] MASK_ACQ_HOLD = 32'h0000_010F;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
 
   // {word address, implemented bits, reset value}. Only evaluated at
@@ -180,7 +184,8 @@ module pcpm_reg_cfg (
         IDX_ACQ_SIDE:    cfg_entry = {PCPM_A_ACQ_SIDE[11:2], MASK_HALF, PCPM_R_ACQ_SIDE};
         IDX_ACQ_VERIFY0: cfg_entry = {PCPM_A_ACQ_VERIFY0[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY0};
         IDX_ACQ_VERIFY1: cfg_entry = {PCPM_A_ACQ_VERIFY1[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY1};
-        default:         cfg_entry = {PCPM_A_ACQ_VERIFY2[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY2};
+        IDX_ACQ_VERIFY2: cfg_entry = {PCPM_A_ACQ_VERIFY2[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY2};
+        default:         cfg_entry = {PCPM_A_ACQ_HOLD[11:2], MASK_ACQ_HOLD, PCPM_R_ACQ_HOLD};
       endcase
     end
   endfunction
@@ -396,6 +401,7 @@ module pcpm_reg_cfg (
   wire [31:0] direct_acq_verify0 = reg_cfg_flat[32*IDX_ACQ_VERIFY0+:32];
   wire [31:0] direct_acq_verify1 = reg_cfg_flat[32*IDX_ACQ_VERIFY1+:32];
   wire [31:0] direct_acq_verify2 = reg_cfg_flat[32*IDX_ACQ_VERIFY2+:32];
+  wire [31:0] direct_acq_hold = reg_cfg_flat[32*IDX_ACQ_HOLD+:32];
 
   assign reg_dc_shift     = direct_in_dc[3:0];
   assign reg_dc_enable    = direct_in_dc[8];
@@ -441,6 +447,8 @@ module pcpm_reg_cfg (
   assign reg_coarse_step  = direct_acq_grid[15:0];
   assign reg_fine_step    = direct_acq_grid[31:16];
   assign reg_side_step    = direct_acq_side[15:0];
+  assign reg_hold_level   = direct_acq_hold[3:0];
+  assign reg_hold_enable  = direct_acq_hold[8];
 
   // Verify thresholds of the active index pair
   always @(*) begin
@@ -471,7 +479,8 @@ module pcpm_reg_cfg (
                           direct_pll_acq[31:13], direct_pll_acq[7:5], direct_pll_trk[31:13],
                           direct_pll_trk[7:5], direct_tim_acq[31:13], direct_tim_acq[7:5],
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
-                          direct_fll_settle[31:16], direct_acq_side[31:16]};
+                          direct_fll_settle[31:16], direct_acq_side[31:16],
+                          direct_acq_hold[31:9], direct_acq_hold[7:4]};
 
 endmodule
 

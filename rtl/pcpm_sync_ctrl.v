@@ -20,6 +20,8 @@ module pcpm_sync_ctrl (
     input  wire [15:0] reg_verify_peak,
     input  wire [15:0] reg_verify_res,
     input  wire [15:0] reg_fll_settle,
+    input  wire        reg_hold_enable,
+    input  wire [ 3:0] reg_hold_level,
     input  wire        ssp_srch_valid,
     input  wire        srch_done,
     input  wire [ 3:0] srch_index,
@@ -81,6 +83,11 @@ module pcpm_sync_ctrl (
   localparam integer HISTORY_W = 6;
   localparam integer AVG_SHIFT = 6;
   localparam integer AVG_W = 32 + AVG_SHIFT;
+  localparam integer HOLD_INC_W = 22;
+  localparam integer PART_W = 32;
+  localparam integer SPAN_W = 35;
+  localparam [4:0] PART_LAST_TICK = 5'd31;
+  localparam [2:0] SPAN_PARTS = 3'd6;
 
   // ==========================================================================
   // Resolver report
@@ -189,6 +196,11 @@ module pcpm_sync_ctrl (
   reg signed [SUM_W-1:0] ctrl_res_sum;
   wire ctrl_verify_pass = ~ctrl_peak_sum[SUM_W-1] & ~ctrl_res_sum[SUM_W-1] & ctrl_flags_all;
 
+  // Hold test outcome, from the span below
+  reg signed [SPAN_W-1:0] ctrl_hold_span;
+  reg [2:0] ctrl_hold_parts;
+  wire ctrl_hold_fail = reg_hold_enable & (ctrl_hold_parts == SPAN_PARTS) & ctrl_hold_span[SPAN_W-1];
+
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
   wire ctrl_fine_end = (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step;
@@ -224,7 +236,7 @@ module pcpm_sync_ctrl (
           else if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_SEARCH;
         end
         PCPM_ACQ_TRACK: begin
-          if (!ctrl_flags_all) ctrl_state_next = PCPM_ACQ_LOST;
+          if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
         end
         PCPM_ACQ_LOST: begin
           if (ctrl_dwell_end && ctrl_lost_verify && ctrl_verify_pass) begin
@@ -427,6 +439,102 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
+  // Hold test in TRACK
+  // ==========================================================================
+  reg [16:0] ctrl_hold_both;
+  reg [16:0] ctrl_hold_level;
+  reg signed [HOLD_INC_W-1:0] ctrl_hold_inc_s0;
+  reg [4:0] ctrl_hold_ticks;
+  reg signed [PART_W-1:0] ctrl_hold_part;
+  reg signed [PART_W-1:0] ctrl_hold_part0;
+  reg signed [PART_W-1:0] ctrl_hold_part1;
+  reg signed [PART_W-1:0] ctrl_hold_part2;
+  reg signed [PART_W-1:0] ctrl_hold_part3;
+  reg signed [PART_W-1:0] ctrl_hold_part4;
+  reg signed [PART_W-1:0] ctrl_hold_part5;
+  reg signed [PART_W:0] ctrl_hold_delta;
+  reg ctrl_hold_step;
+
+  // The four fraction bits of the level are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [20:0] ctrl_hold_scaled = {4'd0, ctrl_hold_both} * {17'd0, reg_hold_level};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ctrl_hold_run = ctrl_state == PCPM_ACQ_TRACK;
+  wire ctrl_hold_part_end = ctrl_hold_run & ctrl_tick & (ctrl_hold_ticks == PART_LAST_TICK);
+  wire signed [HOLD_INC_W-1:0] ctrl_hold_first = ctrl_inc_valid_s0 ? ctrl_hold_inc_s0 : {HOLD_INC_W{1'b0}};
+
+  // Level from the active pair's thresholds, two register stages
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_hold_both   <= 17'd0;
+      ctrl_hold_level  <= 17'd0;
+      ctrl_hold_inc_s0 <= {HOLD_INC_W{1'b0}};
+    end else begin
+      ctrl_hold_both  <= {1'b0, reg_verify_peak} + {1'b0, reg_verify_res};
+      ctrl_hold_level <= ctrl_hold_scaled[20:4];
+      if (srch_inc_valid) begin
+        ctrl_hold_inc_s0 <= {ctrl_peak_ext[20], ctrl_peak_ext} + {ctrl_res_ext[20], ctrl_res_ext}
+                          - $signed({5'd0, ctrl_hold_level});
+      end
+    end
+  end
+
+  // Parts of 32 ticks, then the span of the last six two clocks later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_hold_ticks <= 5'd0;
+      ctrl_hold_part  <= {PART_W{1'b0}};
+      ctrl_hold_part0 <= {PART_W{1'b0}};
+      ctrl_hold_part1 <= {PART_W{1'b0}};
+      ctrl_hold_part2 <= {PART_W{1'b0}};
+      ctrl_hold_part3 <= {PART_W{1'b0}};
+      ctrl_hold_part4 <= {PART_W{1'b0}};
+      ctrl_hold_part5 <= {PART_W{1'b0}};
+      ctrl_hold_delta <= {(PART_W + 1) {1'b0}};
+      ctrl_hold_step  <= 1'b0;
+      ctrl_hold_span  <= {SPAN_W{1'b0}};
+      ctrl_hold_parts <= 3'd0;
+    end else if (!ctrl_hold_run) begin
+      ctrl_hold_ticks <= 5'd0;
+      ctrl_hold_part  <= {PART_W{1'b0}};
+      ctrl_hold_part0 <= {PART_W{1'b0}};
+      ctrl_hold_part1 <= {PART_W{1'b0}};
+      ctrl_hold_part2 <= {PART_W{1'b0}};
+      ctrl_hold_part3 <= {PART_W{1'b0}};
+      ctrl_hold_part4 <= {PART_W{1'b0}};
+      ctrl_hold_part5 <= {PART_W{1'b0}};
+      ctrl_hold_delta <= {(PART_W + 1) {1'b0}};
+      ctrl_hold_step  <= 1'b0;
+      ctrl_hold_span  <= {SPAN_W{1'b0}};
+      ctrl_hold_parts <= 3'd0;
+    end else begin
+      if (ctrl_tick) ctrl_hold_ticks <= ctrl_hold_ticks + 1'b1;
+
+      if (ctrl_hold_part_end) begin
+        ctrl_hold_part  <= {{(PART_W - HOLD_INC_W) {ctrl_hold_first[HOLD_INC_W-1]}}, ctrl_hold_first};
+        ctrl_hold_part0 <= ctrl_hold_part;
+        ctrl_hold_part1 <= ctrl_hold_part0;
+        ctrl_hold_part2 <= ctrl_hold_part1;
+        ctrl_hold_part3 <= ctrl_hold_part2;
+        ctrl_hold_part4 <= ctrl_hold_part3;
+        ctrl_hold_part5 <= ctrl_hold_part4;
+        ctrl_hold_delta <= {ctrl_hold_part[PART_W-1], ctrl_hold_part}
+                         - {ctrl_hold_part5[PART_W-1], ctrl_hold_part5};
+      end else if (ctrl_inc_valid_s0) begin
+        ctrl_hold_part <= ctrl_hold_part
+                        + {{(PART_W - HOLD_INC_W) {ctrl_hold_inc_s0[HOLD_INC_W-1]}}, ctrl_hold_inc_s0};
+      end
+      ctrl_hold_step <= ctrl_hold_part_end;
+
+      if (ctrl_hold_step) begin
+        ctrl_hold_span <= ctrl_hold_span
+                        + {{(SPAN_W - PART_W - 1) {ctrl_hold_delta[PART_W]}}, ctrl_hold_delta};
+        if (ctrl_hold_parts != SPAN_PARTS) ctrl_hold_parts <= ctrl_hold_parts + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Hypothesis and resolver flag
   // ==========================================================================
   // Firm report before, in TRACK only. A good lock at the threshold Eb/N0 can
@@ -500,15 +608,20 @@ module pcpm_sync_ctrl (
   // ==========================================================================
   // Loop history for LOST
   // ==========================================================================
-  // Three copies 64 ticks apart, so the oldest predates a loss that the lock
-  // detectors flag within two windows
+  // Five copies 64 ticks apart, so the oldest predates a loss that the hold
+  // test flags up to 256 symbols into a dropout. A copy taken in the dropout
+  // would carry a timing integrator walked on noise.
   reg [HISTORY_W-1:0] ctrl_hist_count;
   reg [25:0] ctrl_tim_hist0;
   reg [25:0] ctrl_tim_hist1;
   reg [25:0] ctrl_tim_hist2;
+  reg [25:0] ctrl_tim_hist3;
+  reg [25:0] ctrl_tim_hist4;
   reg [31:0] ctrl_freq_hist0;
   reg [31:0] ctrl_freq_hist1;
   reg [31:0] ctrl_freq_hist2;
+  reg [31:0] ctrl_freq_hist3;
+  reg [31:0] ctrl_freq_hist4;
 
   wire ctrl_enter_track = ctrl_change & (ctrl_state_next == PCPM_ACQ_TRACK);
   wire ctrl_hist_shift = ~ctrl_change & (ctrl_state == PCPM_ACQ_TRACK) & ctrl_tick
@@ -520,26 +633,38 @@ module pcpm_sync_ctrl (
       ctrl_tim_hist0  <= 26'd0;
       ctrl_tim_hist1  <= 26'd0;
       ctrl_tim_hist2  <= 26'd0;
+      ctrl_tim_hist3  <= 26'd0;
+      ctrl_tim_hist4  <= 26'd0;
       ctrl_freq_hist0 <= 32'd0;
       ctrl_freq_hist1 <= 32'd0;
       ctrl_freq_hist2 <= 32'd0;
+      ctrl_freq_hist3 <= 32'd0;
+      ctrl_freq_hist4 <= 32'd0;
     end else if (ctrl_enter_track) begin
       ctrl_hist_count <= {HISTORY_W{1'b0}};
       ctrl_tim_hist0  <= ctrl_tim_int;
       ctrl_tim_hist1  <= ctrl_tim_int;
       ctrl_tim_hist2  <= ctrl_tim_int;
+      ctrl_tim_hist3  <= ctrl_tim_int;
+      ctrl_tim_hist4  <= ctrl_tim_int;
       ctrl_freq_hist0 <= ctrl_freq_mean;
       ctrl_freq_hist1 <= ctrl_freq_mean;
       ctrl_freq_hist2 <= ctrl_freq_mean;
+      ctrl_freq_hist3 <= ctrl_freq_mean;
+      ctrl_freq_hist4 <= ctrl_freq_mean;
     end else if (ctrl_state == PCPM_ACQ_TRACK && ctrl_tick) begin
       ctrl_hist_count <= ctrl_hist_count + 1'b1;
       if (ctrl_hist_shift) begin
         ctrl_tim_hist0  <= ctrl_tim_int;
         ctrl_tim_hist1  <= ctrl_tim_hist0;
         ctrl_tim_hist2  <= ctrl_tim_hist1;
+        ctrl_tim_hist3  <= ctrl_tim_hist2;
+        ctrl_tim_hist4  <= ctrl_tim_hist3;
         ctrl_freq_hist0 <= nco_freq;
         ctrl_freq_hist1 <= ctrl_freq_hist0;
         ctrl_freq_hist2 <= ctrl_freq_hist1;
+        ctrl_freq_hist3 <= ctrl_freq_hist2;
+        ctrl_freq_hist4 <= ctrl_freq_hist3;
       end
     end
   end
@@ -612,7 +737,7 @@ module pcpm_sync_ctrl (
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
       else if (ctrl_enter_track) sync_freq_word <= ctrl_freq_mean;
-      else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist2;
+      else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist4;
       sync_fll_en <= ctrl_fll_pll | ctrl_next_verify | ctrl_next_lost;
       sync_slip <= ctrl_slip_gap | ctrl_slip_align;
       sync_out_en <= ctrl_next_track;
@@ -626,7 +751,7 @@ module pcpm_sync_ctrl (
       ctrl_tim_clear <= ctrl_next_idle
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
       ctrl_tim_load <= ctrl_enter_lost;
-      if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist2;
+      if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist4;
       ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
     end
   end

@@ -132,6 +132,8 @@ module pcpm_top #(
   wire [15:0]                reg_side_step;
   wire [15:0]                reg_verify_peak;
   wire [15:0]                reg_verify_res;
+  wire                       reg_hold_enable;
+  wire [3:0]                 reg_hold_level;
 
   // ==========================================================================
   // Unit outputs
@@ -591,6 +593,8 @@ module pcpm_top #(
       .reg_verify_peak   (reg_verify_peak),
       .reg_verify_res    (reg_verify_res),
       .reg_fll_settle    (reg_fll_settle),
+      .reg_hold_enable   (reg_hold_enable),
+      .reg_hold_level    (reg_hold_level),
       .ssp_dec_valid     (ssp_dec_valid),
       .ssp_yon_re        (ssp_yon_re),
       .ssp_yon_im        (ssp_yon_im),
@@ -757,6 +761,8 @@ module pcpm_top #(
       .reg_side_step      (reg_side_step),
       .reg_verify_peak    (reg_verify_peak),
       .reg_verify_res     (reg_verify_res),
+      .reg_hold_enable    (reg_hold_enable),
+      .reg_hold_level     (reg_hold_level),
 
       .rsmp_sym_start     (rsmp_sym_start),
       .sync_state         (sync_state),

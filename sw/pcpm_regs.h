@@ -62,6 +62,7 @@
 #define PCPM_A_ACQ_VERIFY0        0x0D0u  /* pair {4/16, 5/16} */
 #define PCPM_A_ACQ_VERIFY1        0x0D4u  /* pair {5/16, 6/16} */
 #define PCPM_A_ACQ_VERIFY2        0x0D8u  /* pair {9/16, 10/16} */
+#define PCPM_A_ACQ_HOLD           0x0DCu
 
 /* ----------------------------------------------------------------------------
  * Measurements, read only
@@ -358,6 +359,7 @@
 #define PCPM_R_ACQ_VERIFY0        0x01400140u
 #define PCPM_R_ACQ_VERIFY1        0x01800200u
 #define PCPM_R_ACQ_VERIFY2        0x03000300u
+#define PCPM_R_ACQ_HOLD           0x00000107u
 #define PCPM_R_QM_CFG             0x0000000Cu
 #define PCPM_R_PN_CFG             0x0020000Fu
 #define PCPM_R_PN_TAPS            0x00006000u

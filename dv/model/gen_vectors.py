@@ -481,14 +481,16 @@ def sync_inputs(row):
 
 @generator("sync")
 def sync_generate(out, seed, length):
-    """Acquisition with hypothesis switches, dropouts, a timeout and restarts.
+    """Acquisition with hypothesis switches, dropouts, hold losses, a timeout and restarts.
 
     Inputs follow the model's own state (the first report seen in each of
     FINE and PLL is strong, the first two in VERIFY are, so the second fails
     the round, about one report in three in TRACK is strong, and a search
     stand-in answers each dwell), so the file replays exactly on a design
     that matches the model.
-    Restarts wait until no slip or dwell start is due.
+    Restarts wait until no slip or dwell start is due. In one stretch the
+    verify increments in TRACK sum to about the hold level, so the hold
+    test fails some spans and passes others.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -515,6 +517,7 @@ def sync_generate(out, seed, length):
     for n in range(symbols):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
+        hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
@@ -531,12 +534,18 @@ def sync_generate(out, seed, length):
                 inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
             # Verify increments pass on the hypothesis the stream settles on
             # and fail on the other, with one window in eight near the line
-            if k == 10 and grid["mode"] == sync.MODE_VERIFY:
+            # One increment in three comes with its tick, so it lands on the
+            # end of a window or a hold part
+            if k == (1 if n % 3 == 0 else 10) and grid["mode"] == sync.MODE_VERIFY:
                 if good and grid["hyp"] == model.hyp and (n // 128) % 8:
                     inputs.inc = (int(rng.normal(regs.verify_peak + 300, 400)),
                                   int(rng.normal(regs.verify_res + 300, 400)))
                 else:
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
+                if hold_stretch and model.state == sync.TRACK:
+                    level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
+                    peak = int(rng.normal(regs.verify_peak + 300, 400))
+                    inputs.inc = (peak, level - peak + int(rng.normal(-1, 40)))
             if k == 8 and n % 32 == 31:
                 strong = strong_left.get(model.state, 0) > 0
                 # Strong reports in TRACK, some right after a firm one

@@ -9,7 +9,7 @@ module tb_x_sync;
   localparam int MAX_CLOCKS = 65536;
   localparam int MAX_CHANGES = 8192;
   localparam int OUTPUTS = 22;
-  localparam int REGS = 24;
+  localparam int REGS = 26;
   localparam int FREQ_WORD = 4;
   localparam int MAX_PRINTS = 20;
 
@@ -44,6 +44,8 @@ module tb_x_sync;
   logic [15:0] reg_verify_peak = '0;
   logic [15:0] reg_verify_res = '0;
   logic [15:0] reg_fll_settle = '0;
+  logic        reg_hold_enable = 1'b0;
+  logic [ 3:0] reg_hold_level = '0;
   logic        ssp_dec_valid = 1'b0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
@@ -144,12 +146,13 @@ module tb_x_sync;
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
       item.value = '{default: 0};
-      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                     item.clock, item.code, item.value[0], item.value[1], item.value[2], item.value[3],
                     item.value[4], item.value[5], item.value[6], item.value[7], item.value[8], item.value[9],
                     item.value[10], item.value[11], item.value[12], item.value[13], item.value[14],
                     item.value[15], item.value[16], item.value[17], item.value[18], item.value[19],
-                    item.value[20], item.value[21], item.value[22], item.value[23]));
+                    item.value[20], item.value[21], item.value[22], item.value[23], item.value[24],
+                    item.value[25]));
       if (item.code == "E") end_clock = item.clock;
       else events.push_back(item);
     end
@@ -216,6 +219,8 @@ module tb_x_sync;
           reg_verify_peak <= e.value[21][15:0];
           reg_verify_res <= e.value[22][15:0];
           reg_fll_settle <= e.value[23][15:0];
+          reg_hold_enable <= e.value[24][0];
+          reg_hold_level <= e.value[25][3:0];
         end
         "S": ssp_srch_valid <= 1'b1;
         "N": begin

@@ -21,7 +21,10 @@ PICK_DELAY = 4             # srch_done of dwell 3 to the first tick decision tha
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
 INC_DELAY = 1              # srch_inc_valid to its add into the verify sums
 HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
+HISTORY_DEPTH = 5          # copies kept, LOST loads the oldest
 AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
+HOLD_PART = 32             # ticks per part of the hold span
+HOLD_PARTS = 6             # parts in the hold span
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -70,6 +73,8 @@ class SyncRegs:
     verify_peak: int = 320
     verify_res: int = 320
     fll_settle: int = 32
+    hold_enable: int = 1
+    hold_level: int = 7
 
 
 @dataclass
@@ -160,10 +165,36 @@ class Sync:
         self.fll_en = 0
         self.fll_on = False
         self.tim_clear_on_search = True
-        self.history = [(0, 0)] * 3
+        self.history = [(0, 0)] * HISTORY_DEPTH
         self.freq_avg = 0
         self.history_ticks = 0
+        self.hold_clear()
         self.start_state(IDLE)
+
+    def hold_clear(self):
+        self.hold_ticks = 0
+        self.hold_part = 0
+        self.hold_parts = [0] * HOLD_PARTS
+        self.hold_delta = 0
+        self.hold_step = False
+        self.hold_span = 0
+        self.hold_count = 0
+
+    def hold_update(self, tick, inc):
+        """Parts of the hold span at the end of a TRACK clock. The span follows one clock later."""
+        part_end = tick and self.hold_ticks == HOLD_PART - 1
+        if tick:
+            self.hold_ticks = (self.hold_ticks + 1) % HOLD_PART
+        if self.hold_step:
+            self.hold_span += self.hold_delta
+            self.hold_count = min(self.hold_count + 1, HOLD_PARTS)
+        if part_end:
+            self.hold_delta = self.hold_part - self.hold_parts[-1]
+            self.hold_parts = [self.hold_part] + self.hold_parts[:-1]
+            self.hold_part = inc if inc is not None else 0
+        elif inc is not None:
+            self.hold_part += inc
+        self.hold_step = part_end
 
     # controller bookkeeping
     def start_state(self, state):
@@ -245,7 +276,10 @@ class Sync:
             elif kind == "inc":
                 inc_add = value
             elif kind == "load_timing":
+                # the load drops every strobe still in the loop pipeline
                 integ_next, prop_next = value, 0
+                for when in [w for w in self.events if w > c]:
+                    self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
 
         # In TRACK a strong report right after a firm one keeps the flag
         if state != TRACK:
@@ -282,7 +316,9 @@ class Sync:
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
         if inputs.inc is not None:
-            self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res))
+            level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
+            self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res,
+                                                 inputs.inc[0] + inputs.inc[1] - level))
 
         # controller
         self.window_start = False
@@ -295,6 +331,10 @@ class Sync:
             self.sums = [0, 0]
         elif inc_add is not None:
             self.sums = [self.sums[0] + inc_add[0], self.sums[1] + inc_add[1]]
+        if state == TRACK:
+            self.hold_update(tick, None if inc_add is None else inc_add[2])
+        else:
+            self.hold_clear()
         nxt = self.next_state_value
         pll_kept = nxt == PLL and state == PLL and not self.next_state_entered
         self.fll_en_next = int((pll_kept and self.fll_on) or nxt in (VERIFY, LOST))
@@ -410,14 +450,15 @@ class Sync:
         if state == TRACK:
             if tick:
                 self.history_ticks += 1
-            if not all(locks):
+            hold_fail = regs.hold_enable and self.hold_count == HOLD_PARTS and self.hold_span < 0
+            if not all(locks) or hold_fail:
                 self.go(LOST)
                 # the oldest copy predates the loss
-                self.load_next = self.history[2][1] & MASK32
-                self.schedule(c + 1, "load_timing", self.history[2][0])
+                self.load_next = self.history[-1][1] & MASK32
+                self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
             if tick and self.history_ticks % HISTORY_TICKS == 0:
-                self.history = [(self.integ, self.nco_freq)] + self.history[:2]
+                self.history = [(self.integ, self.nco_freq)] + self.history[:-1]
             return
         if state == LOST:
             if tick:
@@ -443,7 +484,7 @@ class Sync:
         mean = self.freq_avg >> AVG_SHIFT
         self.go(TRACK)
         self.load_next = mean & MASK32
-        self.history = [(self.integ, mean)] * 3
+        self.history = [(self.integ, mean)] * HISTORY_DEPTH
         self.history_ticks = 0
 
     def switch(self, c):

@@ -52,7 +52,7 @@ module tb_reg;
   localparam logic [11:0] A_CAP_ADDR = 12'h250;
   localparam logic [11:0] A_CAP_DATA = 12'h254;
 
-  localparam int NUM_CFG = 32;
+  localparam int NUM_CFG = 33;
   localparam int NUM_SHADOW = 9;
   localparam int NUM_CNT = 8;
   localparam int NUM_IRQ = 12;
@@ -124,7 +124,8 @@ module tb_reg;
       12'h0CC,
       12'h0D0,
       12'h0D4,
-      12'h0D8
+      12'h0D8,
+      12'h0DC
   };
   localparam logic [31:0] CFG_MASK[NUM_CFG] = '{
       32'h0000_037F,
@@ -158,7 +159,8 @@ module tb_reg;
       32'h0000_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      32'h0000_010F
   };
   localparam logic [31:0] CFG_RESET[NUM_CFG] = '{
       32'h0000_0001,
@@ -192,7 +194,8 @@ module tb_reg;
       32'h0000_0106,
       32'h0140_0140,
       32'h0180_0200,
-      32'h0300_0300
+      32'h0300_0300,
+      32'h0000_0107
   };
 
   // ==========================================================================
@@ -1411,7 +1414,7 @@ module tb_reg;
         12'h03C,
         12'h064,
         12'h07C,
-        12'h0DC,
+        12'h0E0,
         12'h0FC,
         12'h114,
         12'h13C,

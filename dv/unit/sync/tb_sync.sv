@@ -63,6 +63,8 @@ module tb_sync;
   logic [15:0] reg_res_switch = 16'h4000;
   logic [15:0] reg_verify_peak = 16'd320;
   logic [15:0] reg_verify_res = 16'd384;
+  logic        reg_hold_enable = 1'b1;
+  logic [ 3:0] reg_hold_level = 4'd7;
   logic [15:0] reg_fll_settle = 16'd8;
 
   // ==========================================================================
@@ -141,6 +143,8 @@ module tb_sync;
       .reg_res_switch   (reg_res_switch),
       .reg_verify_peak  (reg_verify_peak),
       .reg_verify_res   (reg_verify_res),
+      .reg_hold_enable  (reg_hold_enable),
+      .reg_hold_level   (reg_hold_level),
       .reg_fll_settle   (reg_fll_settle),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_yon_re       (ssp_yon_re),
@@ -269,6 +273,10 @@ module tb_sync;
   int peak_margin = 200;
   int res_margin = 200;
 
+  // Increments of a set sum in TRACK, for the hold test
+  bit hold_values_on = 1'b0;
+  int hold_sum = 0;
+
   always @(negedge clk) begin
     srch_inc_valid   = 1'b0;
     ssp_srch_valid   = 1'b0;
@@ -311,6 +319,10 @@ module tb_sync;
       end else begin
         srch_peak_inc = 20'(rnd(300));
         srch_res_inc  = 20'(-2000 + rnd(300));
+      end
+      if (hold_values_on && sync_state == TRACK) begin
+        srch_peak_inc = 20'(int'(reg_verify_peak) + 200);
+        srch_res_inc  = 20'(hold_sum - int'(reg_verify_peak) - 200);
       end
     end
     if (symbol_clock == METRIC_OFFSET) begin
@@ -466,12 +478,12 @@ module tb_sync;
 
   // IDLE, a restart, a commit and a failed verify clear the timing loop,
   // and a LOST timeout keeps it. TRACK keeps
-  // three copies of it and of the NCO frequency, 64 ticks apart and taken
+  // five copies of it and of the NCO frequency, 64 ticks apart and taken
   // one clock after the tick like the controller's decisions, and entry to
   // LOST loads the oldest.
   bit     restart_pending = 1'b0;
-  longint tim_history     [3];
-  longint freq_history    [3];
+  longint tim_history     [5];
+  longint freq_history    [5];
   int     history_ticks = 0;
   longint lost_freq_model = 0;
   longint freq_avg_model = 0;
@@ -519,18 +531,18 @@ module tb_sync;
     end else if (sync_state == TRACK && tick_seen) begin
       history_ticks++;
       if (history_ticks % HISTORY_TICKS == 0) begin
-        tim_history[2]  = tim_history[1];
-        tim_history[1]  = tim_history[0];
+        for (int k = 4; k > 0; k--) begin
+          tim_history[k]  = tim_history[k-1];
+          freq_history[k] = freq_history[k-1];
+        end
         tim_history[0]  = tim_int_model;
-        freq_history[2] = freq_history[1];
-        freq_history[1] = freq_history[0];
         freq_history[0] = $signed(nco_freq);
       end
     end
     if (sync_ev_lost) begin
-      tim_int_model   = tim_history[2];
+      tim_int_model   = tim_history[4];
       tim_prop_model  = 0;
-      lost_freq_model = freq_history[2];
+      lost_freq_model = freq_history[4];
     end
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
@@ -948,6 +960,65 @@ module tb_sync;
     finish_case("track_resolver_firm");
   endtask
 
+  // Hold test. A span at the hold level stays in TRACK. One LSB below, from
+  // the middle of a part, goes to LOST at the end of that part, and from
+  // the entry to TRACK at the end of the sixth part. Disabled, it holds.
+  function automatic int hold_level();
+    return ((int'(reg_verify_peak) + int'(reg_verify_res)) * int'(reg_hold_level)) >>> 4;
+  endfunction
+
+  task automatic case_track_hold();
+    int entry;
+    int switch_tick;
+    int expected;
+    true_phase = 2;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    hold_sum   = hold_level();
+    hold_values_on = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    entry = tick_log[tick_log.size() - 1];
+    wait_symbols(400);
+    if (sync_state != TRACK || ev_lost_count != 0) note_error("span at the hold level left TRACK");
+
+    // One LSB below from the middle of a part
+    while (symbol_clock != 15 || (tick_count - entry) % 32 == 0) @(negedge clk);
+    switch_tick = tick_count;
+    hold_sum = hold_level() - 1;
+    clear_log();
+    wait_state(LOST, 40);
+    expected = entry + 32 * ((switch_tick - entry) / 32 + 1);
+    if (ev_lost_count != 1 || tick_log.size() < 1 || tick_log[0] != expected) begin
+      note_error($sformatf("LOST at tick %0d, expected %0d", tick_log.size() ? tick_log[0] : -1,
+                           expected));
+    end
+
+    // From the entry to TRACK, six parts first
+    clear_log();
+    wait_state(TRACK, 400);
+    wait_state(LOST, 300);
+    expect_walk('{TRACK, LOST}, '{192, -1});
+
+    // Disabled, then enabled on a full span below the level
+    reg_hold_enable = 1'b0;
+    clear_log();
+    wait_state(TRACK, 400);
+    wait_symbols(400);
+    if (sync_state != TRACK || ev_lost_count != 0) note_error("disabled hold test left TRACK");
+    while (symbol_clock != 15) @(negedge clk);
+    reg_hold_enable = 1'b1;
+    repeat (3) @(negedge clk);
+    if (sync_state != LOST || ev_lost_count != 1) note_error("enable on a failing span kept TRACK");
+
+    hold_values_on = 1'b0;
+    stop();
+    finish_case("track_hold_loss");
+  endtask
+
   // Window means exactly at the thresholds pass, one LSB below fails
   task automatic case_verify_statistics();
     int margins[3][2] = '{'{0, 0}, '{-1, 0}, '{0, -1}};
@@ -1275,6 +1346,7 @@ module tb_sync;
     case_lost_and_back();
     case_track_resolver_firm();
     case_verify_statistics();
+    case_track_hold();
     case_lost_timeout();
     case_verify_timeout();
     case_restart(1'b0);
