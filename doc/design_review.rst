@@ -362,15 +362,21 @@ findings are listed below.
        resolver report can flag the loss, so about 40% of 500-symbol
        dropouts are flagged later than 256 symbols.
      - serious
-     - None yet. LOST is entered when a lock detector fails, as before. A
-       loss test on the verify increments, which do not follow the AGC
-       level, is the fix planned.
-     - ``make acq-trials`` set ``relock``, 40 dropouts per pair
-     - open: with the earlier AGC reset shifts (4 and 8) the AGC had not
-       levelled the noise within 256 symbols and 120 of 120 dropouts were
-       flagged within 132 symbols. With the equal shifts of 6, which
-       remove the level bias, it does, and 40, 32 and 8 of 40 relock
-       (``make acq-trials``), listed as known issues
+     - TRACK also goes to LOST on a hold test of the verify increments,
+       which do not follow the AGC level. The mean of the peak and
+       resolver increments over the last 192 ticks, taken every 32 ticks,
+       must stay at or above 7/16 of the sum of the active pair's verify
+       thresholds (ACQ_HOLD, loops chapter, section 4.5). The loop history
+       of AR-3 is five deep, so LOST loads a copy taken 256 to 320 symbols
+       before, ahead of a dropout that the hold test flags up to 256
+       symbols in.
+     - ``make acq-trials`` set ``relock``, 40 dropouts per pair,
+       ``unit_sync`` ``track_hold_loss``, ``xcheck_sync``, ``make ber-hw``
+       seed 1 for false losses
+     - fixed: 40 of 40 per pair, loss flagged within 136, 200 and 217
+       symbols and frame-synced data within 1,897, 1,440 and 1,384 symbols
+       of the return (``make acq-trials``). The seed-1 BER runs held TRACK
+       with no loss at both points of every pair (``make ber-hw``)
    * - AC-2
      - With 100 ppm the symbol instant drifts past the 0.75-sample pull-in
        between the phase pick and FINE in about 9% of first rounds, and the
