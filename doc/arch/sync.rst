@@ -416,13 +416,15 @@ symbols, before a span lies wholly in the noise.
 
 The noise spans have a spread of 0.22 around zero, so a level well above
 zero is needed to flag within 256 symbols, and the lowest signal span of
-pair {5/16,6/16} (0.61) comes from a phase slip that a BER run rides
-through. k = 7 (0.44) lies between them. In those runs it would have
-flagged no BER span, and five of the 120 relock trials would have gone to
-LOST before the dropout, three on locks that the lock detectors dropped
-later and two within 400 ticks of the entry to TRACK. A span shorter than 192 ticks
-flagged spans of the BER runs of pair {5/16,6/16}, and spans ending less
-often than every 32 ticks flagged later than 256 symbols.
+pair {5/16,6/16} (0.61) comes from a dip of both increments, about 128
+symbols long, that the BER run rides through without a loss. k = 7 (0.44)
+lies between them. In those runs it would have flagged no BER span, and
+five of the 120 relock trials would have gone to LOST before the dropout,
+three on locks that the lock detectors dropped later and two within 400
+ticks of the entry to TRACK. At the same level, spans of 160 and 128 ticks
+would have flagged BER spans of pair {5/16,6/16} (lowest 0.27 and −0.18),
+and 192-tick spans ending every 64 ticks would have flagged dropouts as
+late as 241 symbols.
 
 The hold analysis of the reference model (``analysis_hold.py``, 32 trials
 of 4,096 symbols per pair, an ideal AGC) finds the same signal means (2.56,
