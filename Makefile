@@ -55,7 +55,7 @@ model:
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
 # Farrow folding loss, the trellis-scored acquisition, the Eb/N0 estimate,
 # the offset and data ambiguity of periodic payloads, the cost of blanked
-# impulse bursts and AGC settling
+# impulse bursts, the blanker on clipped bursts and AGC settling
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
