@@ -183,6 +183,53 @@ and detection is locked out for the next LOCK samples while the AGC follows
 the new level. With RMAX = 0 every detection is a level step. With
 ``reg_imp_enable`` = 0 no sample is blanked, and the hold count is dropped.
 
+The threshold acts on the level after any clipping ahead of the input
+port. A burst that is clipped at the same rail as the signal rises no
+higher than the signal's own peaks, and a level threshold cannot tell the
+two apart. The reference model gives the figures below for the bad-input
+channel of the top-level runs: 10% of samples clipped, a DC offset and
+20 dB bursts of 50 samples, at 5 samples per symbol, the float model's
+1e-3 point of each index pair and the reset settings (``make analysis``).
+Levels are in units of REF, and the gain is given against its value
+before the burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 12 14 16 16
+
+   * - Index pair
+     - Signal peak
+     - Signal samples above 2
+     - Burst mean
+     - Burst samples above 2
+     - Gain at the burst end
+     - Gain 800 samples after it
+   * - {4/16,5/16}
+     - 2.17
+     - 0.18%
+     - 1.80
+     - 33%
+     - −10.7%
+     - −1.4%
+   * - {5/16,6/16}
+     - 2.26
+     - 0.39%
+     - 1.85
+     - 40%
+     - −11.7%
+     - −0.1%
+   * - {9/16,10/16}
+     - 2.39
+     - 1.1%
+     - 1.91
+     - 61%
+     - −13.3%
+     - −1.7%
+
+No burst sample reaches M·REF at the reset M of 3, so such bursts are
+passed and the AGC follows them. A threshold low enough to catch them would
+also blank 2 to 11 signal samples per thousand, so M is kept.
+
 4.4 Gain update
 ---------------
 
