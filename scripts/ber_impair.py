@@ -20,6 +20,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/impair")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--burst-seed", type=int,
+                        help="own generator for the bursts, so the noise is that of the clean run")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -34,7 +36,10 @@ def main():
             for impaired in (False, True):
                 build = os.path.join(args.build, "impaired" if impaired else "clean")
                 os.makedirs(build, exist_ok=True)
-                extra = template.replace("{args}", "{args} +IMPAIR") if impaired else template
+                impair = "+IMPAIR"
+                if args.burst_seed is not None:
+                    impair += f" +BURST_SEED={args.burst_seed}"
+                extra = template.replace("{args}", "{args} " + impair) if impaired else template
                 future = pool.submit(run_hardware, extra, pair, FLOAT_POINTS[pair], args.bits,
                                      args.seed, 0, build)
                 futures[future] = impaired

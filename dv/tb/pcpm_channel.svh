@@ -27,6 +27,7 @@ class pcpm_channel;
   real             clip_fraction  = 0.0;
   real             dc_i           = 0.0;
   real             dc_q           = 0.0;
+  pcpm_rng         impulse_rng;              // null: bursts share the noise generator
 
   // Quantization
   int unsigned     sample_w       = 16;
@@ -125,9 +126,10 @@ class pcpm_channel;
     // Impulse bursts
     if (impulse_period > 0 && sample_count >= impulse_start &&
         (sample_count - impulse_start) % impulse_period < impulse_length) begin
-      real level = tx.amplitude * $pow(10.0, impulse_db / 20.0) / $sqrt(2.0);
-      rot_i += level * rng.gauss();
-      rot_q += level * rng.gauss();
+      real     level  = tx.amplitude * $pow(10.0, impulse_db / 20.0) / $sqrt(2.0);
+      pcpm_rng source = (impulse_rng != null) ? impulse_rng : rng;
+      rot_i += level * source.gauss();
+      rot_q += level * source.gauss();
       impulse_count++;
     end
 

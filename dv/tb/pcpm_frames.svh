@@ -145,6 +145,7 @@ class pcpm_frame_scoreboard;
   int              last_match = -1;
 
   bit              tally_bits;
+  bit              trace_bits;
   longint unsigned payload_bits;
   longint unsigned bit_errors;
   longint unsigned bits_missing;
@@ -219,6 +220,7 @@ class pcpm_frame_scoreboard;
           bits_missing++;
         end else if (current[b][7-i] != source.frames[index][b][7-i]) begin
           bit_errors++;
+          if (trace_bits) $display("bit error: frame %0d bit %0d", index, 8 * b + i);
         end
       end
     end

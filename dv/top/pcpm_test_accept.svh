@@ -9,9 +9,11 @@ bit trace_loops;
 
 // Bad-input channel: 10% clipping, DC offset, 20 dB 50-sample impulse bursts
 // every 5,000 symbols. +IMPAIR alone sets all three, and +IMPAIR=clip, dc or
-// bursts sets one of them.
+// bursts sets one of them. +BURST_SEED gives the bursts a generator of their
+// own, so the channel noise stays that of the clean run on the same seed.
 function automatic void apply_impairments();
-  string which = "all";
+  string       which = "all";
+  int unsigned burst_seed;
   if (!$test$plusargs("IMPAIR")) return;
   void'($value$plusargs("IMPAIR=%s", which));
   if (which == "all" || which == "clip") channel.clip_fraction = 0.10;
@@ -24,6 +26,7 @@ function automatic void apply_impairments();
     channel.impulse_start  = longint'(3000 * tx.sps);
     channel.impulse_length = 50;
     channel.impulse_db     = 20.0;
+    if ($value$plusargs("BURST_SEED=%d", burst_seed)) channel.impulse_rng = new(burst_seed);
   end
   note($sformatf("channel impairments: %s (clip %.2f, DC %.3f %.3f, burst period %0d samples)", which,
                  channel.clip_fraction, channel.dc_i, channel.dc_q, channel.impulse_period));

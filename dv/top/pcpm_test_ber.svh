@@ -6,8 +6,9 @@
 // the locked frames are compared with the transmitted ones until +BITS
 // (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
 // holds the count off for that many symbols after frame LOCK (0 by default).
-// +TRACE logs the loop registers at every status poll, and +IMPAIR adds the
-// bad-input channel of the acceptance runs.
+// +TRACE logs the loop registers at every status poll, +TRACE_BITS logs every
+// payload bit error by frame and bit, and +IMPAIR adds the bad-input channel
+// of the acceptance runs.
 // The rate is judged by the BER script, or here against +MAX_BER when given.
 task automatic test_ber();
   pcpm_link_t      link   = default_link();
@@ -32,6 +33,7 @@ task automatic test_ber();
   link.index_pair         = 2'(pair);
   link = link_overrides(link);
   trace_loops = $test$plusargs("TRACE");
+  scoreboard.trace_bits = $test$plusargs("TRACE_BITS");
   apply_impairments();
 
   // Budgets
