@@ -146,11 +146,16 @@ whole top has been run.
   trials showed no gain from it.
 - The implementation loss of pair {9/16,10/16} reads 0.41 dB on one of
   three seeds. At about 200 errors per point one seed cannot separate it
-  from 0.4 dB.
+  from 0.4 dB. Half of its errors fall in clusters that coincide with
+  excursions of the carrier and timing loops.
 - The bad-input BER target (twice the clean BER at the 1e-3 point) is
   missed by pairs {4/16,5/16} and {5/16,6/16}. The float detector with
   ideal synchronization and ideal blanking already reads 2.3 to 2.7 times
   its clean BER there, because the blanked bursts alone add about 1.3e-3.
+- A burst clipped at the signal's own rail stays under the blanker
+  threshold and is passed, and the AGC gain falls 11 to 13% across it.
+  The BER is within 2% of that with the bursts blanked, but one such burst in
+  480 on pair {5/16,6/16} cleared the trellis lock.
 - At 1565 ps the matched filter's lane adds miss by 4 ps by the layout
   estimate, so the 10% margin at 575 MHz is not yet held everywhere.
 - Cold starts on fill, constant and alternating-bit payloads do not
