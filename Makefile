@@ -55,7 +55,8 @@ model:
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
 # Farrow folding loss, the trellis-scored acquisition, the Eb/N0 estimate,
 # the offset, timing and data ambiguity of periodic and framed payloads, the
-# cost of blanked impulse bursts and AGC settling
+# cost of blanked impulse bursts, the blanker on clipped bursts and AGC
+# settling
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
