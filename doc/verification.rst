@@ -372,9 +372,8 @@ The measurement targets below run with ``make test``.
        and with 10% of samples clipped, a DC offset and 20 dB 50-sample
        impulse bursts every 5,000 symbols, on the same seed and bits. It
        passes with no loss of lock and at most twice the clean BER. The
-       bursts draw on the channel noise generator, so the noise of the two
-       runs parts at the first burst. ``--burst-seed`` gives the bursts a
-       generator of their own and keeps the noise of the clean run.
+       bursts draw on a generator of their own (``--burst-seed``, default
+       1001), so both runs see the same channel noise.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp

@@ -20,8 +20,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", default="build/impair")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--burst-seed", type=int,
-                        help="own generator for the bursts, so the noise is that of the clean run")
+    parser.add_argument("--burst-seed", type=int, default=1001,
+                        help="seed of the bursts' own generator, which keeps the noise that of the clean run")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -36,9 +36,7 @@ def main():
             for impaired in (False, True):
                 build = os.path.join(args.build, "impaired" if impaired else "clean")
                 os.makedirs(build, exist_ok=True)
-                impair = "+IMPAIR"
-                if args.burst_seed is not None:
-                    impair += f" +BURST_SEED={args.burst_seed}"
+                impair = f"+IMPAIR +BURST_SEED={args.burst_seed}"
                 extra = template.replace("{args}", "{args} " + impair) if impaired else template
                 future = pool.submit(run_hardware, extra, pair, FLOAT_POINTS[pair], args.bits,
                                      args.seed, 0, build)
