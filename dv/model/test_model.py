@@ -142,6 +142,29 @@ def carrier_and_impairments():
 
 
 @test
+def sample_clock_error():
+    """Resampled CPM matches the transmitter's own clock error, both signs."""
+    rng = np.random.default_rng(9)
+    data = cpm.random_symbols(3000, rng)
+    offset = detect.first_sample()
+    wide = cpm.modulate(data, 1, 32, 0, offset, num_samples=32 * 2990)
+    check(np.array_equal(channel.sample_clock(wide, 0.0), wide), "identity at 0 ppm")
+    for ppm in (100.0, -100.0, 2500.0, -2500.0):
+        got = channel.sample_clock(wide, ppm, 8, count=4 * 2950)
+        want = cpm.modulate(data, 1, 4, 0, offset, ppm, num_samples=4 * 2950)
+        check(np.max(np.abs(got - want)) < 2e-5, f"{ppm:+.0f} ppm waveform")
+
+    # a fast transmitter puts its symbols early in the receiver's samples
+    late = channel.sample_clock(wide, 2500.0, 8, count=4 * 2950)
+    lag = [np.abs(np.vdot(late[-400:], np.roll(wide[::8][:4 * 2950], -s)[-400:])) for s in range(-40, 41)]
+    check(int(np.argmax(lag)) - 40 == 29, "+2500 ppm leads by 29 samples after 11,800")
+
+    # the composite channel takes its samples the same way
+    clean = channel.apply(wide, 4, rng, ppm=-100.0, oversample=8)
+    check(np.allclose(clean, channel.sample_clock(wide, -100.0, 8)), "apply")
+
+
+@test
 def adc_codes():
     x = np.array([0.5 + 0.25j, -1.2 - 0.0001j, 1.2 + 1j])
     for bits in (12, 14, 16):

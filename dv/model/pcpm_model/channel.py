@@ -49,6 +49,47 @@ def phase_noise(x, sps, rms_per_symbol, rng):
 
 
 # ----------------------------------------------------------------------------
+# Sample clock
+# ----------------------------------------------------------------------------
+def clock_positions(index, ppm, ratio=1.0, offset=0.0):
+    """Positions in input samples of receiver samples at a clock error.
+
+    Receiver sample m falls at offset + m ratio (1 + ppm 1e-6), the
+    convention of the top-level testbench, so a positive ppm is a fast
+    transmitter whose symbols come ever earlier in the receiver's samples.
+    """
+    return offset + np.asarray(index, dtype=float) * ratio * (1.0 + ppm * 1e-6)
+
+
+def interpolate(x, position):
+    """Cubic Lagrange interpolation of x at fractional sample positions.
+
+    Positions outside the signal read its first or last sample.
+    """
+    position = np.clip(np.asarray(position, dtype=float), 0.0, len(x) - 1.0)
+    base = np.clip(np.floor(position).astype(np.int64), 1, max(len(x) - 3, 1))
+    mu = position - base
+    pad = np.concatenate(([x[0]], x, [x[-1]] * 2))
+    p0, p1, p2, p3 = (pad[base + j] for j in range(4))      # samples base-1 .. base+2
+    return (p0 * (-mu * (mu - 1) * (mu - 2) / 6) + p1 * ((mu + 1) * (mu - 1) * (mu - 2) / 2)
+            + p2 * (-(mu + 1) * mu * (mu - 2) / 2) + p3 * ((mu + 1) * mu * (mu - 1) / 6))
+
+
+def sample_clock(x, ppm, ratio=1.0, offset=0.0, count=None):
+    """Resample x as taken by a receiver clock off by ppm.
+
+    ratio is the input samples per nominal receiver sample, so an input
+    oversampled by 8 gives 4 samples per symbol from 32 with ratio 8. The
+    input should be oversampled, because the cubic is exact only for slow
+    waveforms.
+    """
+    step = ratio * (1.0 + ppm * 1e-6)
+    if count is None:
+        count = int(np.floor((len(x) - 1 - offset) / step)) + 1
+    return interpolate(x, clock_positions(np.arange(count), ppm, ratio, offset))
+
+
+# ----------------------------------------------------------------------------
 # Level impairments
 # ----------------------------------------------------------------------------
 def fade(x, start, length, depth_db):
@@ -122,13 +163,16 @@ def unpack_tdata(words):
 # ----------------------------------------------------------------------------
 def apply(x, sps, rng, ebn0_db=None, freq=0.0, ramp=0.0, phase=0.0,
           phase_rms=0.0, fades=(), impulse=None, dc=0.0, clip_fraction=None,
-          adc_bits=None, full_scale=None):
+          adc_bits=None, full_scale=None, ppm=0.0, oversample=1):
     """Apply the impairments in the order of a real front end.
 
     impulse is (period, length, level_db) and each fade (start, length,
-    depth_db). Returns complex samples, or (i, q) int16 codes when adc_bits
-    is set.
+    depth_db). x is taken at oversample times sps, and the sample clock
+    with its error ppm brings it to sps. Returns complex samples, or (i, q)
+    int16 codes when adc_bits is set.
     """
+    if ppm or oversample != 1:
+        x = sample_clock(x, ppm, oversample)
     y = carrier(x, sps, freq, ramp, phase)
     if phase_rms:
         y = phase_noise(y, sps, phase_rms, rng)
