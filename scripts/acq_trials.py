@@ -17,6 +17,8 @@ ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame
                       r"frames_good (\d+) frames_wrong (\d+) result (\w+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair (\d+) flagged (\d+) relocked (\d+)", re.M)
 NOISE_LINE = re.compile(r"^noise: pair (\d+) track (\d+) frame_lock (\d+) bytes (\d+)", re.M)
+PPM_LOG = re.compile(r"[ ,]([-+]?\d+) ppm\b")
+PPM_ARG = re.compile(r"\+PPM=([-+]?[\d.]+)")
 
 # Eb/N0 of the float model's BER 1e-3, per index pair (make ber-model)
 THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}
@@ -122,6 +124,28 @@ def judge(name, pair, seed, ok, text):
     return ok, None
 
 
+def clock_error(text, args):
+    """Clock error of a trial in ppm, from its log or else its plusargs."""
+    found = PPM_LOG.search(text) or PPM_ARG.search(args)
+    return float(found.group(1)) if found else None
+
+
+def sign_split(rows):
+    """Passes per clock-error sign, with the seeds that missed."""
+    parts = []
+    for label, test in (("+", lambda v: v is not None and v > 0), ("-", lambda v: v is not None and v < 0),
+                        ("0", lambda v: v == 0), ("?", lambda v: v is None)):
+        group = [r for r in rows if test(r[3])]
+        if not group:
+            continue
+        missed = [str(r[0]) for r in group if not r[1]]
+        part = f"{label}ppm {sum(r[1] for r in group)} of {len(group)}"
+        if missed:
+            part += f" (missed seeds {' '.join(missed)})"
+        parts.append(part)
+    return ", ".join(parts)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sets", nargs="+", default=[name for name in SETS if not name.endswith("fll_on")])
@@ -148,13 +172,14 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s)
+        futures = {pool.submit(run_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s, a)
                    for n, p, s, a in jobs}
         for future in concurrent.futures.as_completed(futures):
-            name, pair, seed = futures[future]
+            name, pair, seed, trial_args = futures[future]
             ok, text = future.result()
             passed, value = judge(name, pair, seed, ok, text)
-            results.setdefault((name, pair), []).append((seed, passed, value))
+            ppm = clock_error(text, trial_args)
+            results.setdefault((name, pair), []).append((seed, passed, value, ppm))
             if not passed:
                 print(f"FAIL {name} pair {pair} seed {seed}", flush=True)
 
@@ -187,6 +212,8 @@ def main():
                 if relocks:
                     line += f", frame-synced data worst {max(relocks)} symbols after return"
             print(line + (": met" if met else ": missed, known issue" if listed else ": missed"))
+            if rows:
+                print(f"  {name} pair {pair} by clock error: {sign_split(rows)}")
     total = len(args.sets) * len(args.pairs)
     print(f"acquisition: {total - failed_sets - known_sets} passed, {failed_sets} failed, "
           f"{known_sets} known issues")
