@@ -53,15 +53,16 @@ model:
 	$(PYTHON) dv/model/test_model.py
 
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
-# Farrow folding loss, the trellis-scored acquisition, the Eb/N0 estimate,
-# the offset and data ambiguity of periodic payloads, the cost of blanked
-# impulse bursts and AGC settling
+# Farrow folding loss, the trellis-scored acquisition, the clock-error drift
+# through its search, the Eb/N0 estimate, the offset and data ambiguity of
+# periodic payloads, the cost of blanked impulse bursts and AGC settling
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py
 	$(PYTHON) dv/model/analysis_acq.py
+	$(PYTHON) dv/model/analysis_clock.py
 	$(PYTHON) dv/model/analysis_qm.py
 	$(PYTHON) dv/model/analysis_patterns.py
 	$(PYTHON) dv/model/analysis_bursts.py

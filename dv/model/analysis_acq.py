@@ -10,7 +10,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from pcpm_model import cpm, detect, waveforms
+from pcpm_model import channel, cpm, detect, waveforms
 
 # ----------------------------------------------------------------------------
 # Link and receiver constants
@@ -63,8 +63,9 @@ class Link:
     """Oversampled received signal of a batch of trials, read at any instant."""
 
     def __init__(self, pair, trials, symbols, rng, ebn0_db, freq=None, delay=None,
-                 phase=None, max_ramp=MAX_RAMP):
+                 phase=None, max_ramp=MAX_RAMP, ppm=0.0):
         self.pair = pair
+        self.ppm = ppm
         self.trials = trials
         self.rng = rng
         self.t0 = detect.first_sample() - 2.0
@@ -88,9 +89,14 @@ class Link:
     def offset_at(self, symbol):
         return self.freq + self.ramp * (symbol + 2.0)
 
+    def timing_error(self, position):
+        """Samples by which receiver position [trials] lies after the nearest symbol start."""
+        t = channel.clock_positions(position + self.delay, self.ppm)
+        return (t + SPS / 2) % SPS - SPS / 2
+
     def samples(self, position):
         """4-sps samples with noise at receiver positions [trials, m]."""
-        t = detect.first_sample() + (position + self.delay[:, None]) / SPS
+        t = detect.first_sample() + channel.clock_positions(position + self.delay[:, None], self.ppm) / SPS
         j = (t - self.t0) * OVERSAMPLE
         j0 = np.clip(np.floor(j).astype(np.int64), 0, self.x.shape[1] - 2)
         w = j - j0
