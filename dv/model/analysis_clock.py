@@ -24,6 +24,8 @@ Y_ON_LSB        = 25600.0        # |Y_on| at the AGC reference
 ERROR_LIMIT     = 32767.0        # detector clamp, LSB
 CHECK_SYMBOLS   = 1024
 SMEAR_ERRORS    = (0.0, 0.25, 0.5)
+CURVE_ERRORS    = (-1.5, -1.25, -1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75, 1.0, 1.25, 1.5)
+CURVE_SYMBOLS   = 600
 WRONG_SER       = 0.2
 WALK_PPM        = 300.0
 
@@ -184,12 +186,33 @@ def smear(pair, trials, seed, ppm, ebn0_db, error):
     return dict(contrast=score.max(axis=1) - score.mean(axis=1), right=right)
 
 
+# ----------------------------------------------------------------------------
+# Detector mean at a held timing error
+# ----------------------------------------------------------------------------
+def curve(pair, trials, seed, ebn0_db, error):
+    """Mean early-late error over |Y_on| with the carrier known and the timing held."""
+    rng = np.random.default_rng([seed, pair, trials, 9])
+    link = acq.Link(pair, trials, CURVE_SYMBOLS + 64, rng, ebn0_db, freq=0.0, delay=0.0,
+                    phase=np.zeros(trials), max_ramp=0.0)
+    rx = acq.Receiver(link)
+    rx.tau[:] = error
+    total = np.zeros(trials)
+    for j in range(CURVE_SYMBOLS):
+        rx.step()
+        y = rx.decided()[0]
+        if j >= 64:
+            total += (y[2].real - y[1].real) / acq.REF_LEVEL
+    return dict(mean=total / (CURVE_SYMBOLS - 64))
+
+
 def job(args):
     kind, pair, trials, seed, ppm, extra = args
     ebn0_db = THRESHOLD_EBN0[pair]
     if kind == "round":
         preload, fine_shifts = extra
         return args, first_round(pair, trials, seed, ppm, ebn0_db, preload, fine_shifts)
+    if kind == "curve":
+        return args, curve(pair, trials, seed, ebn0_db, extra)
     return args, smear(pair, trials, seed, ppm, ebn0_db, extra)
 
 
@@ -226,6 +249,9 @@ def main():
             if not changed:
                 for error in SMEAR_ERRORS:
                     jobs.append(("smear", pair, smear_trials, args.seed, ppm, error))
+        if not changed:
+            for error in CURVE_ERRORS:
+                jobs.append(("curve", pair, 8 if args.smoke else 32, args.seed, 0.0, error))
     results = {}
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for (kind, pair, _, _, ppm, extra), value in pool.map(job, jobs):
@@ -303,6 +329,12 @@ def main():
                 parts.append(f"{error:.2f}/{ppm:+.0f}: {np.mean(r['contrast']) / np.mean(still['contrast']):.3f} "
                              f"{100 * np.mean(r['right']):3.0f}%")
         print(f"  {cpm.PAIR_NAMES[pair]:<13} " + "  ".join(parts))
+
+    print("early-late detector mean over |Y_on| at a held timing error, carrier known, samples "
+          + " ".join(f"{e:+g}" for e in CURVE_ERRORS))
+    for pair in args.pairs:
+        means = [np.mean(merge(results[("curve", pair, 0.0, e)])["mean"]) for e in CURVE_ERRORS]
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} " + " ".join(f"{m:+7.3f}" for m in means))
     print_verdict(args.pairs, summary)
     return 0
 
