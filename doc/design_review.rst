@@ -379,9 +379,27 @@ findings are listed below.
      - The timing loop runs in FINE, and a retry after a failed verify
        clears the integrator instead of keeping it. The drift through
        SEARCH remains.
-     - threshold cold starts at +100 and −100 ppm of ``make acq-trials``
-     - target met narrowly, 38, 39 and 39 of 40 framed; the model was
-       not run with clock error, so the drift is not measured apart
+     - threshold cold starts at +100 and −100 ppm of ``make acq-trials``,
+       clock-error analysis of ``make analysis``
+     - open: in the model, 160 first rounds per pair at the threshold
+       Eb/N0, the instant lies beyond the pull-in at the start of FINE in
+       7.5 to 12.5% of rounds at +100 ppm and 8.8 to 14.4% at −100 ppm,
+       against 0 to 3.1% at 0 ppm. First-round locks of the three pairs are
+       392, 391 and 375 of 480 at +100, 0 and −100 ppm. The −100 ppm side
+       is worse for two reasons. Its drift of 0.16 sample per dwell runs
+       against the slips, which leaves a 1.47-sample gap between the
+       phases seen by the dwells (1.16 at +100 ppm). The early-late
+       detector also restores an early instant less than a late one, with
+       a mean of +0.015 against −0.045 of \|Y_on\| at ∓0.75 sample for
+       {4/16,5/16}, and its sign is wrong from 1 sample early. A 384-symbol
+       dwell loses no contrast to the drift. The larger loss is the timing
+       loop in FINE, whose integrator passes 300 ppm in 89 to 100% of
+       rounds at every clock error. With shifts of 5 and 13 in FINE the
+       locks rise to 427, 438 and 397. Pair {4/16,5/16} frames 20 of 20
+       cold starts at +100 ppm and 17 of 20 at −100 ppm (``make
+       acq-trials``). The three misses pass verify and never frame, which
+       the model does not show more often at −100 ppm. Listed as known
+       issues
    * - AC-3
      - A hypothesis switch restarts VERIFY with no limit, so alternating
        strong reports can hold VERIFY for good and the budget is lost.

@@ -535,7 +535,9 @@ The following are not yet settled:
 * The early-late loop restores timing only within about ±0.75 sample. In
   the first round the symbol phase is picked during SEARCH and drifts with
   the clock error until FINE, where the timing loop starts. At 100 ppm the
-  drift from dwell 0 to FINE is about 0.55 sample.
+  drift from dwell 0 to FINE is about 0.55 sample. The clock-error analysis
+  of ``make analysis`` measures its cost, which the design review lists
+  under finding AC-2.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.
