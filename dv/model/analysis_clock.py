@@ -4,7 +4,6 @@
 # ============================================================================
 
 import argparse
-import os
 import sys
 from concurrent.futures import ProcessPoolExecutor
 
