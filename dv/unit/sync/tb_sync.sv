@@ -273,9 +273,27 @@ module tb_sync;
   int peak_margin = 200;
   int res_margin = 200;
 
-  // Increments of a set sum in TRACK, for the hold test
+  function automatic int hold_level();
+    return ((int'(reg_verify_peak) + int'(reg_verify_res)) * int'(reg_hold_level)) >>> 4;
+  endfunction
+
+  // Increments of a set sum in TRACK, for the hold test. The pattern leads
+  // the level by hold_part_lead on TRACK ticks hold_lead_phase mod 32, by
+  // hold_first on the first tick and by -1 elsewhere.
   bit hold_values_on = 1'b0;
   int hold_sum = 0;
+  int hold_peak = 0;
+  bit hold_pattern_on = 1'b0;
+  int hold_first = 0;
+  int hold_part_lead = 31;
+  int hold_lead_phase = 0;
+  int hold_mark_tick = 192;
+  int hold_mark_clock = -1;
+  int track_ticks = 0;
+  int inc_offset = INC_OFFSET;
+  int clock_count = 0;
+
+  always @(posedge clk) clock_count <= clock_count + 1;
 
   always @(negedge clk) begin
     srch_inc_valid   = 1'b0;
@@ -286,6 +304,8 @@ module tb_sync;
     symbol_clock     = (symbol_clock + 1) % SYMBOL_CLOCKS;
     if (symbol_clock == 0) begin
       ssp_srch_valid = 1'b1;
+      track_ticks = (sync_state == TRACK) ? track_ticks + 1 : 0;
+      if (track_ticks == hold_mark_tick) hold_mark_clock = clock_count;
     end
     if (symbol_clock == DEC_OFFSET) begin
       ssp_dec_valid = 1'b1;
@@ -311,7 +331,7 @@ module tb_sync;
       ssp_ye_im = 18'(rnd(3000));
       ssp_yl_im = 18'(rnd(3000));
     end
-    if (symbol_clock == INC_OFFSET && stub_mode == 2'd3) begin
+    if (symbol_clock == inc_offset && stub_mode == 2'd3) begin
       srch_inc_valid = 1'b1;
       if (phase_ok() && stub_hyp_sel == want_hyp()) begin
         srch_peak_inc = 20'(int'(reg_verify_peak) + peak_margin);
@@ -321,8 +341,14 @@ module tb_sync;
         srch_res_inc  = 20'(-2000 + rnd(300));
       end
       if (hold_values_on && sync_state == TRACK) begin
-        srch_peak_inc = 20'(int'(reg_verify_peak) + 200);
-        srch_res_inc  = 20'(hold_sum - int'(reg_verify_peak) - 200);
+        srch_peak_inc = 20'(hold_peak);
+        srch_res_inc  = 20'(hold_sum - hold_peak);
+      end
+      if (hold_pattern_on && sync_state == TRACK) begin
+        automatic int lead = (track_ticks % 32 == hold_lead_phase) ? hold_part_lead :
+            ((track_ticks == 1) ? hold_first : -1);
+        srch_peak_inc = 20'(hold_peak);
+        srch_res_inc  = 20'(hold_level() + lead - hold_peak);
       end
     end
     if (symbol_clock == METRIC_OFFSET) begin
@@ -963,19 +989,30 @@ module tb_sync;
   // Hold test. A span at the hold level stays in TRACK. One LSB below, from
   // the middle of a part, goes to LOST at the end of that part, and from
   // the entry to TRACK at the end of the sixth part. Disabled, it holds.
-  function automatic int hold_level();
-    return ((int'(reg_verify_peak) + int'(reg_verify_res)) * int'(reg_hold_level)) >>> 4;
-  endfunction
+  task automatic wait_lost_after(int ticks, output int lost_tick);
+    lost_tick = -1;
+    for (int k = 0; k < ticks * SYMBOL_CLOCKS; k++) begin
+      @(negedge clk);
+      if (sync_state == LOST) begin
+        lost_tick = track_ticks;
+        return;
+      end
+    end
+  endtask
 
   task automatic case_track_hold();
     int entry;
     int switch_tick;
     int expected;
+    int part_clock;
+    int lost_tick;
+    int level7;
     true_phase = 2;
     true_hyp   = 1'b1;
     search_hyp = 1'b1;
     slips      = 0;
     signal_on  = 1'b1;
+    hold_peak  = int'(reg_verify_peak) + 200;
     hold_sum   = hold_level();
     hold_values_on = 1'b1;
     clear_log();
@@ -1003,7 +1040,8 @@ module tb_sync;
     wait_state(LOST, 300);
     expect_walk('{TRACK, LOST}, '{192, -1});
 
-    // Disabled, then enabled on a full span below the level
+    // Disabled, then enabled on a full span below the level, LOST in the
+    // next clock
     reg_hold_enable = 1'b0;
     clear_log();
     wait_state(TRACK, 400);
@@ -1011,10 +1049,102 @@ module tb_sync;
     if (sync_state != TRACK || ev_lost_count != 0) note_error("disabled hold test left TRACK");
     while (symbol_clock != 15) @(negedge clk);
     reg_hold_enable = 1'b1;
-    repeat (3) @(negedge clk);
-    if (sync_state != LOST || ev_lost_count != 1) note_error("enable on a failing span kept TRACK");
-
+    @(negedge clk);
+    if (sync_state != LOST || !sync_ev_lost || ev_lost_count != 0) begin
+      note_error("enable on a failing span did not reach LOST in the next clock");
+    end
     hold_values_on = 1'b0;
+
+    // Part boundary. Increments come in the clock of each tick, and the one
+    // of every 32nd TRACK tick leads the level by 31, so only the next part
+    // may count it. The first part then holds 31 increments.
+    inc_offset      = 0;
+    hold_pattern_on = 1'b1;
+    hold_first      = 0;
+    clear_log();
+    wait_state(TRACK, 400);
+    hold_mark_clock = -1;
+    for (int k = 0; k < 200 * SYMBOL_CLOCKS && sync_state != LOST; k++) @(negedge clk);
+    part_clock = hold_mark_clock;
+    if (sync_state != LOST || part_clock < 0) begin
+      note_error("span of -30 on the part boundary kept TRACK");
+    end else begin
+      if (!sync_ev_lost || clock_count - part_clock != 4) begin
+        note_error($sformatf("LOST %0d clocks after the part-ending tick, expected 4",
+                             clock_count - part_clock));
+      end
+      if (!sync_freq_load || $signed(sync_freq_word) != freq_history[4]) begin
+        note_error("hold loss did not load the oldest frequency copy");
+      end
+      @(negedge clk);
+      if ($signed(sync_timing_int) != tim_history[4]) begin
+        note_error("hold loss did not load the oldest timing copy");
+      end
+    end
+
+    // With the first part at the level every span is zero and holds
+    hold_first = 30;
+    clear_log();
+    wait_state(TRACK, 400);
+    wait_symbols(400);
+    if (sync_state != TRACK || ev_lost_count != 0) begin
+      note_error("zero span on the part boundary left TRACK");
+    end
+
+    // An increment one clock before the tick counts in the part it ends
+    stop();
+    inc_offset      = SYMBOL_CLOCKS - 1;
+    hold_pattern_on = 1'b0;
+    slips           = 0;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    hold_first      = -1;
+    hold_lead_phase = 31;
+    hold_pattern_on = 1'b1;
+    wait_symbols(400);
+    if (sync_state != TRACK || ev_lost_count != 0) begin
+      note_error("increment before the part-ending tick counted in the next part");
+    end
+    hold_pattern_on = 1'b0;
+    hold_lead_phase = 0;
+    inc_offset      = INC_OFFSET;
+    stop();
+
+    // A level raised in a part applies to the increments after the write,
+    // and those before keep the lower level
+    level7          = hold_level();
+    reg_hold_level  = 4'd8;
+    hold_sum        = level7 + 1;
+    hold_values_on  = 1'b1;
+    slips           = 0;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    entry = tick_log[tick_log.size() - 1];
+    while (symbol_clock != 5 || tick_count - entry < 10) @(negedge clk);
+    reg_hold_level = 4'd7;
+    wait_lost_after(300, lost_tick);
+    if (lost_tick != 192) begin
+      note_error($sformatf("ACQ_HOLD write in the first part: LOST at TRACK tick %0d, expected 192",
+                           lost_tick));
+    end
+
+    // A verify threshold raised in a part lifts the level from the write on
+    hold_sum = level7;
+    wait_state(TRACK, 400);
+    wait_symbols(260);
+    while (symbol_clock != 5 || track_ticks % 32 < 8 || track_ticks % 32 > 24) @(negedge clk);
+    expected = 32 * (track_ticks / 32 + 1);
+    reg_verify_res = reg_verify_res + 16'd16;
+    wait_lost_after(40, lost_tick);
+    if (lost_tick != expected) begin
+      note_error($sformatf("ACQ_VERIFY write in TRACK: LOST at TRACK tick %0d, expected %0d",
+                           lost_tick, expected));
+    end
+    reg_verify_res = reg_verify_res - 16'd16;
+    hold_values_on = 1'b0;
+
     stop();
     finish_case("track_hold_loss");
   endtask
