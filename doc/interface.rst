@@ -560,9 +560,8 @@ given number of bits.
      - ACQ_HOLD
      - 0x0000_0107
      - ``[3:0]`` hold level, in sixteenths of the sum of the active pair's
-       verify thresholds, ``[8]`` hold test enable. In TRACK a 192-symbol
-       mean of the verify peak and resolver increments below the level is
-       a loss of lock
+       verify thresholds, ``[8]`` hold test enable. The test is specified
+       in pcpm_sync timing loop, lock and acquisition, section 4.5
 
 4.5 Measurements
 ----------------

@@ -350,33 +350,48 @@ In TRACK the controller also judges the lock from the verify increments of
 ``pcpm_srch``, which measure how far the centre trellis outgrows its
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
-``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. Each
-``srch_inc_valid`` seen in TRACK adds ``srch_peak_inc`` + ``srch_res_inc``
-− T to a part sum, two clocks after its strobe. The ticks of TRACK are
-counted from its entry, and every 32nd tick ends a part. The part sum, with
-every increment seen up to the clock of that tick decision, is kept, and
-the next part starts from zero with any increment that reaches the sum in
-that clock. The span sum H is the sum of the last six parts (192 ticks).
-A part sum holds 1,024 increments without wrapping.
+``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. For an increment
+whose ``srch_inc_valid`` comes in clock c, T is formed from P and Q of
+clock c − 2 and k of clock c − 1, and the increment adds ``srch_peak_inc``
++ ``srch_res_inc`` − T to the open part sum. Every increment keeps the T it
+was taken with, so a write to ACQ_HOLD or to the active ACQ_VERIFYn
+register in TRACK changes only the increments that follow it.
 
-H is complete in the second clock after the decision on the tick that
-ends a part. A negative H means that the mean of ``srch_peak_inc`` +
-``srch_res_inc`` over the span is below T. When six parts have ended since
-the entry to TRACK, ``reg_hold_enable`` is high and H is negative, the hold
-test fails and TRACK goes to LOST (section 5.7). The parts, H and the tick
-count are cleared in every clock outside TRACK, so each entry to TRACK
-starts them afresh.
+The ticks of TRACK are counted from its entry, and every 32nd tick ends a
+part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
+so that it is decided in clock s + 1. An increment whose
+``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
+that ends, and one in clock s or later in the next part. The first part of
+TRACK counts the increments from the clock of the decision that enters
+TRACK. A part sum holds 1,024 increments without wrapping. The span sum H
+is the sum of the last six parts (192 ticks), so a negative H means that
+the mean of ``srch_peak_inc`` + ``srch_res_inc`` over the span is below T.
 
-The defaults come from the statistic r = mean(``srch_peak_inc`` +
+H includes the part ended in clock s + 1 from clock s + 3 on. The hold
+test fails in every clock of TRACK in which ``reg_hold_enable`` is high,
+six parts have ended since the entry to TRACK and H is negative, and TRACK
+goes to LOST in the next clock (section 5.7). A span found negative at the
+end of a part therefore enters LOST in clock s + 4. In that clock
+``sync_state`` reads LOST and ``sync_ev_lost`` and the frequency load of
+the loop restore pulse, and ``sync_timing_int`` reads the restored
+integrator from clock s + 5. Raising ``reg_hold_enable`` in TRACK while H
+is negative after six parts enters LOST one clock later. The parts run
+whatever the enable. They, H and the tick count are cleared in every clock
+outside TRACK, so each entry to TRACK starts them afresh and the test
+cannot fail in the first 192 ticks of TRACK.
+
+4.6 Hold level
+--------------
+
+The default level comes from the statistic r = mean(``srch_peak_inc`` +
 ``srch_res_inc``)/(P + Q) over a span, which the test compares with k/16.
 Its values at the threshold Eb/N0 of each pair are listed below. The
 signal columns are spans in TRACK of three 100,000-symbol BER runs per
 pair, the noise columns are spans that lie wholly inside the 500-symbol
 dropouts of the 40 relock trials per pair, and the last column is the
 latest point at which the rule would have flagged a dropout, counted from
-its start, taking the lock detectors into account. All were measured on
-the verify increments of the top-level runs before the hold test was
-added.
+its start, taking the lock detectors into account. All were taken from
+top-level runs in which only the lock detectors could leave TRACK.
 
 .. list-table::
    :header-rows: 1
@@ -414,26 +429,33 @@ added.
 (1) The lock detectors of pair {4/16,5/16} flag every dropout within 136
 symbols, before a span lies wholly in the noise.
 
-The noise spans have a spread of 0.22 around zero, so a level well above
-zero is needed to flag within 256 symbols, and the lowest signal span of
-pair {5/16,6/16} (0.61) comes from a dip of both increments, about 128
-symbols long, that the BER run rides through without a loss. k = 7 (0.44)
-lies between them. In those runs it would have flagged no BER span, and
-five of the 120 relock trials would have gone to LOST before the dropout,
-three on locks that the lock detectors dropped later and two within 400
-ticks of the entry to TRACK. At the same level, spans of 160 and 128 ticks
-would have flagged BER spans of pair {5/16,6/16} (lowest 0.27 and −0.18),
-and 192-tick spans ending every 64 ticks would have flagged dropouts as
-late as 241 symbols.
+The noise spans spread 0.22 around zero, so a level well above zero is
+needed to flag within 256 symbols. The lowest signal span of pair
+{5/16,6/16} (0.61) comes from a dip of both increments, about 128 symbols
+long, that the BER run rides through without a loss. The default k = 7
+(0.44) does not separate the two sets. It lies 0.17 below that signal
+span and below the highest noise spans (0.48 and 0.59), and a noise span
+above the level delays the flag by one part or more. In those runs it
+would have flagged no BER span, and five of the 120 relock trials would
+have gone to LOST before the dropout, three on locks that the lock
+detectors dropped later and two within 400 ticks of the entry to TRACK.
+At the same level, spans of 160 and 128 ticks would have flagged BER spans
+of pair {5/16,6/16} (lowest 0.27 and −0.18), and 192-tick spans ending
+every 64 ticks would have flagged dropouts as late as 241 symbols.
 
-The hold analysis of the reference model (``analysis_hold.py``, 32 trials
-of 4,096 symbols per pair, an ideal AGC) finds the same signal means (2.56,
-2.89 and 3.58) with no signal span below 0.93, but noise spans about twice
-as wide (spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of
-its dropouts later than 256 symbols. The cause of the difference has not
-been found, so the default rests on the top-level figures. With the hold
-test at k = 7 the relock trials of ``make acq-trials`` flagged every
-dropout within 136, 200 and 217 symbols and relocked 40 of 40 per pair.
+The hold analysis of the reference model, with 32 trials of 4,096 symbols
+per pair and an ideal AGC, finds the same signal means (2.56, 2.89 and
+3.58) with no signal span below 0.93, but noise spans about twice as wide
+(spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of its
+dropouts later than 256 symbols. The cause of the difference has not been
+found, so the default rests on the top-level figures. With the hold test
+at k = 7 the relock trials flagged every dropout within 136, 200 and 217
+symbols and relocked 40 of 40 per pair.
+
+A normal spread of 0.22 puts the chance of a flag later than 256 symbols
+at about 1.5% per dropout for pair {5/16,6/16} and 0.8% for pair
+{9/16,10/16}, so 40 of 40 relock trials pass with a chance of only 52 to
+74%, and with the spread of the model the late flags reach 8 to 10%.
 
 5. Acquisition controller
 =========================
@@ -616,9 +638,8 @@ VERIFY never lasts more than two windows.
 5.7 Track and lost
 ------------------
 
-TRACK goes to LOST in the clock after any lock output is low, and in the
-clock in which the hold test fails (section 4.5). LOST repeats
-pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
+TRACK goes to LOST in the clock after any lock output is low or the hold
+test fails (section 4.5). LOST repeats pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
 window under the rules of section 5.6 without switching. A pass goes to
 TRACK.
 
@@ -634,9 +655,11 @@ constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 While in TRACK the controller copies I and the frequency into a five-deep
 history on every 64th tick, and fills all five entries on entry to TRACK
 with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
-entry and raises ``sync_freq_load`` with the oldest frequency. That entry
-was taken 256 to 320 ticks earlier, before a dropout that the hold test
-flags within 256 symbols. The tracking timing loop keeps integrating on
+entry and raises ``sync_freq_load`` with the oldest frequency. After 256
+or more ticks of TRACK the oldest entry was taken 256 to 319 ticks before
+the last tick of TRACK, and so ahead of a dropout that the hold test
+flags within 256 symbols of its start. After a shorter TRACK it still
+holds the values of the entry. The tracking timing loop keeps integrating on
 noise, so an entry taken inside the dropout can hold a walked I, and the
 symbol timing then drifts through LOST, where the loop is stopped. With a
 three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
@@ -704,10 +727,15 @@ cases are listed below.
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
    * - ``track_hold_loss``
-     - With the lock flags high, a span whose mean is one LSB below the
-       hold level goes to LOST at the end of its sixth part, and a span at
-       the level stays in TRACK. Nothing is flagged before six parts or
-       with the test disabled
+     - With the lock flags high, a span at the hold level stays in TRACK,
+       one LSB below goes to LOST at the end of the part and never before
+       six parts, nothing is flagged with the test disabled, and enabling
+       it on a negative span enters LOST one clock later. Increments in
+       the clock of the part-ending tick and one clock before it, each
+       leading the level by 31, fix the part boundary, and the loss
+       enters LOST four clocks after the tick with both loop copies
+       restored. A level raised by ACQ_HOLD in the first part and a
+       verify threshold raised mid-span apply from the write on
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
