@@ -93,9 +93,10 @@ survivor-phase step every hundred symbols or so. Entry to TRACK therefore
 loads an average of the frequency over about the last 64 symbols.
 
 TRACK copies the timing integrator and the NCO frequency every 64 symbols
-into a three-deep history. Loss is flagged at most two lock windows (128
-symbols) after the signal goes, so on entry to LOST the oldest copy, taken
-128 to 192 symbols earlier, predates the loss and is loaded back. Without
+into a five-deep history. The hold test on the verify increments (pcpm_sync
+timing loop, lock and acquisition, section 4.5) flags a dropout within 256
+symbols, so on entry to LOST the oldest copy, taken 256 to 320 symbols
+earlier, predates the loss and is loaded back. Without
 it the loops walk on noise until the flag, the timing integrator by about
 2.4 times the whole 100 ppm value, and a held instant can be more than 0.75
 sample off when the signal returns.

@@ -24,7 +24,7 @@ The unit has four modules, listed below.
        COMMIT and COMMIT_TIMEOUT, the commit controller, IRQ_STATUS,
        IRQ_ENABLE and ``irq``
    * - ``pcpm_reg_cfg``
-     - Written values of the 9 shadowed and 18 direct registers, clamping
+     - Written values of the 9 shadowed and 24 direct registers, clamping
        and change detection, and the active copies
    * - ``pcpm_reg_cnt``
      - Eight live counters and their snapshots
