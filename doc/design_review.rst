@@ -298,14 +298,15 @@ with offsets within ±2% of the symbol rate, a Doppler ramp and ±100 ppm.
        is flagged, LOST holds the walked value and about one dropout in five
        returns past the pull-in.
      - major
-     - TRACK keeps three copies of the timing integrator and the NCO
+     - TRACK keeps five copies of the timing integrator and the NCO
        frequency, 64 symbols apart, and entry to LOST loads the oldest,
-       taken 128 to 192 symbols before.
+       taken 256 to 320 symbols before, ahead of a loss that the hold test
+       of AC-1 flags up to 256 symbols into a dropout.
      - ``make acq-trials`` set ``relock``, 40 dropouts per pair;
-       ``unit_sync`` ``lost_restores_loops`` checks
-     - 40 of 40 per pair, loss flagged within 132 symbols and
-       frame-synced data within 1,753 symbols of the return at worst
-       (``make acq-trials``)
+       ``unit_sync`` ``track_lost_track`` and ``track_hold_loss``
+     - fixed: 40 of 40 per pair, loss flagged within 136, 200 and 217
+       symbols and frame-synced data within 1,897, 1,440 and 1,384
+       symbols of the return (``make acq-trials``)
    * - AR-4
      - After a hypothesis switch in PLL or VERIFY the verify trellises stay
        on the old hypothesis, so a good lock fails verify.
@@ -429,11 +430,11 @@ findings are listed below.
        the timing loop is stopped in LOST, so about 1 to 3% of dropouts
        return beyond the pull-in.
      - moderate
-     - LOST loads the timing integrator and NCO frequency kept from 128
-       to 192 symbols before (AR-3). The timing phase is not restored
+     - LOST loads the timing integrator and NCO frequency kept from 256
+       to 320 symbols before (AR-3). The timing phase is not restored
        and the timing loop stays stopped in LOST.
      - ``make acq-trials`` set ``relock``
-     - not seen: 120 of 120 dropouts relocked, worst 1,753 symbols after
+     - not seen: 120 of 120 dropouts relocked, worst 1,897 symbols after
        the return (``make acq-trials``)
    * - AC-7
      - At the default FLL shift the loop moves the carrier by only about
@@ -455,6 +456,124 @@ loss in ``make ber-hw`` on seed 3, two in ``make ber-impair``). A strong
 report that follows a firm one for the selection now keeps the flag in
 TRACK (loops chapter, section 4.3). ``unit_sync`` case
 ``track_resolver_firm`` covers it, and both runs then showed no loss.
+
+1.6 Review of the hold test
+---------------------------
+
+The loops chapter was reviewed again after the hold test in TRACK was
+written into it and before the loop history was made five deep. The review
+worked from the chapter and its measured figures. The findings are listed
+below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - HT-1
+     - The flag within 256 symbols is not sure in every trial at k = 7.
+       The noise spans of the top-level runs spread 0.22 in r and those
+       of the model 0.41 to 0.45, for no known reason. With 0.22 about
+       1.5% (pair 1) and 0.8% (pair 2) of dropouts are flagged late, so 40
+       of 40 relocks pass with a chance of 52 to 74%, and with the
+       spread of the model 8 to 10% are late.
+     - serious
+     - None yet. The AGC ramp inside the top-level dropouts is a
+       candidate cause of the difference. A statistic free of the noise
+       level (the count of ticks with a positive increment), a decision
+       every 16 ticks and a level per pair were not tried.
+     - ``make acq-trials`` set ``relock``
+     - open: 40 of 40 per pair, loss flagged within 136, 200 and 217
+       symbols, which cannot show a rate near 1%. Listed as
+       ``sync:hold_late_flag``
+   * - HT-2
+     - LOST restored the loops from a history entry that could lie inside
+       the noise of the dropout.
+     - major
+     - Five copies 64 ticks apart. After 256 or more ticks of TRACK the
+       oldest was taken 256 to 319 ticks before its last tick (loops
+       chapter, section 5.7).
+     - ``unit_sync`` ``track_lost_track`` and ``track_hold_loss``,
+       ``make acq-trials`` set ``relock``
+     - fixed: unit cases pass, 40 of 40 per pair relocked, frame-synced
+       data within 1,897, 1,440 and 1,384 symbols of the return
+   * - HT-3
+     - Good locks can be lost. The lowest span of the BER runs (0.61, a
+       phase slip of pair 1) lies only 0.17 above the level, a normal fit
+       to the observed minima gives many false losses per hour at 28.75
+       Msym/s for pair 1, and 2 of 120 relock trials had a span below the
+       level within 400 ticks of the entry to TRACK.
+     - major
+     - None yet. A false-loss target, longer BER runs and a loss only on
+       two failing spans in a row (32 ticks later) were not tried.
+     - ``make ber-hw`` seed 1
+     - open: no loss in the seed-1 BER runs, 200,000 bits per point, far
+       too short for a rate per hour. Listed as ``sync:hold_false_loss``
+   * - HT-4
+     - The test is blind for 192 ticks after every entry to TRACK. A
+       verify window of 256 ticks still passes with up to 156, 169 and 182
+       trailing noise ticks per pair, and the LOST verify window with up
+       to 42, so a dropout starting there is flagged 348 to 374 symbols
+       late.
+     - major
+     - None yet. The verify pass of VERIFY and LOST could also require
+       the hold statistic over the last 64 ticks of the window, or the
+       parts could run through PLL, VERIFY and LOST.
+     - none
+     - open. Listed as ``sync:hold_blind_entry``
+   * - HT-5
+     - The LOST verify window can pass on noise, 0.9% of dropouts with the
+       top-level spread and 15 to 19% with that of the model, and the
+       history then refills with values walked on noise.
+     - moderate
+     - None yet.
+     - none
+     - open. Listed as ``sync:hold_lost_pass``
+   * - HT-6
+     - The chapter did not let a verifier predict the clock of a hold
+       loss. The part boundary read two ways, the clock in which T is read
+       and whether the test runs only when H completes were not given,
+       nor the LOST entry, ``sync_ev_lost`` and restore clocks relative to
+       the part-ending tick. The age of the restored copy was not derived.
+     - moderate
+     - Section 4.5 gives the boundary by the clock of ``srch_inc_valid``
+       against that of the part-ending tick (s), the clocks of P, Q and k
+       in T, a test in every clock of TRACK, LOST and ``sync_ev_lost`` in
+       clock s + 4 and the restored integrator from s + 5. Section 5.7
+       derives the 256 to 319 ticks of the oldest copy.
+     - ``unit_sync`` ``track_hold_loss``
+     - fixed: the case checks the boundary from both sides, LOST four
+       clocks after the tick and LOST one clock after an enable. The
+       clocks of P, Q and k in T are not tested, and the reference model
+       takes them from the clock of the strobe, which the cross-check
+       streams cannot tell apart because they write no register in TRACK
+   * - HT-7
+     - ``track_hold_loss`` lacked register writes in TRACK (ACQ_HOLD,
+       ACQ_VERIFYn), an enable in TRACK, a collision with the part
+       boundary and the restore after a hold loss.
+     - minor
+     - All five added to the case.
+     - ``unit_sync``, ``unit_sync_rand``
+     - fixed: both pass. A controller that drops the increment of the
+       part-ending clock, or counts it in the part that ends, fails the
+       case, so ``sync:hold_boundary`` left the known issues
+   * - HT-8
+     - "k = 7 lies between them" is false against noise maxima of 0.48
+       and 0.59, the ACQ_HOLD row restated the rule, the level section
+       named a script and a make target and read as history, one line
+       passed the wrap width, and no status bit tells software whether a
+       loss came from the hold test or a lock detector.
+     - minor
+     - Text corrected (loops chapter, sections 4.5 and 4.6), and the
+       register row points to the chapter. No status bit was added.
+     - none
+     - fixed for the text. The status bit is open and listed as
+       ``sync:hold_loss_source``
 
 2. Status
 =========
