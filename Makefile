@@ -55,7 +55,7 @@ model:
 # Analyses of the reference model: FLL self-noise, symbol-phase search,
 # Farrow folding loss, the trellis-scored acquisition, the Eb/N0 estimate,
 # the offset, timing and data ambiguity of periodic and framed payloads, the
-# cost of blanked impulse bursts and AGC settling
+# cost of blanked impulse bursts, AGC settling and the hold test in TRACK
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
@@ -65,6 +65,7 @@ analysis:
 	$(PYTHON) dv/model/analysis_qm.py
 	$(PYTHON) dv/model/analysis_patterns.py
 	$(PYTHON) dv/model/analysis_bursts.py
+	$(PYTHON) dv/model/analysis_hold.py
 
 # Seeded acquisition trials of the top level: cold starts at 30 dB and at the
 # threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks
