@@ -639,9 +639,9 @@ VERIFY never lasts more than two windows.
 ------------------
 
 TRACK goes to LOST in the clock after any lock output is low or the hold
-test fails (section 4.5). LOST repeats pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
-window under the rules of section 5.6 without switching. A pass goes to
-TRACK.
+test fails (section 4.5). LOST repeats pairs of windows of
+``reg_lost_win`` ticks, a PLL window and then a verify window under the
+rules of section 5.6 without switching. A pass goes to TRACK.
 
 The acquisition PLL leaves the frequency integrator jittering by several
 hundredths of a percent of the symbol rate at the threshold Eb/N0, and the
