@@ -378,7 +378,8 @@ integrator from clock s + 5. Raising ``reg_hold_enable`` in TRACK while H
 is negative after six parts enters LOST one clock later. The parts run
 whatever the enable. They, H and the tick count are cleared in every clock
 outside TRACK, so each entry to TRACK starts them afresh and the test
-cannot fail in the first 192 ticks of TRACK.
+cannot fail in the first 192 ticks of TRACK. The tail sum of the verify
+windows (section 5.6) covers the 64 ticks before the entry.
 
 4.6 Hold level
 --------------
@@ -626,6 +627,17 @@ equals comparing the window means with the thresholds. An increment reaches
 the sums two clocks after its ``srch_inc_valid``. The window passes on its
 last tick when both sums, with every increment seen up to that clock, are
 zero or more and all three lock outputs are high.
+
+With ``reg_hold_enable`` high a window also keeps a tail sum of
+``srch_peak_inc`` + ``srch_res_inc`` − T, T being the hold level of section
+4.5, and passes only if the tail sum is zero or more as well. The tail sum
+is cleared with the window sums. In a window of N > 64 ticks it restarts
+on tick N − 64 of the window the way a hold part restarts on its last
+tick, so it holds the increments of the last 64 ticks, counted from the
+clock of the ``ssp_srch_valid`` of tick N − 64. A dropout that covers
+the end of a window fails the tail, while the window sums, spread over all
+N ticks, can still pass, and the hold test would not see it before the
+first span of TRACK is complete.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
