@@ -637,7 +637,10 @@ tick, so it holds the increments of the last 64 ticks, counted from the
 clock of the ``ssp_srch_valid`` of tick N − 64. A dropout that covers
 the end of a window fails the tail, while the window sums, spread over all
 N ticks, can still pass, and the hold test would not see it before the
-first span of TRACK is complete.
+first span of TRACK is complete. In a window of 64 ticks or fewer the tail
+is the whole window, and because T is below P + Q it passes whenever both
+window sums do. The LOST verify window at its reset length of 64 ticks
+therefore gains nothing from it.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
@@ -727,6 +730,11 @@ cases are listed below.
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold
+   * - ``verify_hold_tail``
+     - A 128-tick window whose sums pass fails on a tail one LSB below
+       the hold level and passes at it, tick 63 lies outside the tail and
+       tick 64 inside, and the tail is ignored with the hold test
+       disabled
    * - ``track_lost_track``, ``lost_timeout_search``,
        ``verify_timeout_search``
      - Entry to LOST loads I and the NCO frequency from the copy of 256 to
