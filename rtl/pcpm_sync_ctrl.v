@@ -86,6 +86,7 @@ module pcpm_sync_ctrl (
   localparam integer HOLD_INC_W = 22;
   localparam integer PART_W = 32;
   localparam integer SPAN_W = 35;
+  localparam integer TAIL_W = 29;
   localparam [4:0] PART_LAST_TICK = 5'd31;
   localparam [2:0] SPAN_PARTS = 3'd6;
 
@@ -194,7 +195,10 @@ module pcpm_sync_ctrl (
   // Verify outcome, from the window sums below
   reg signed [SUM_W-1:0] ctrl_peak_sum;
   reg signed [SUM_W-1:0] ctrl_res_sum;
-  wire ctrl_verify_pass = ~ctrl_peak_sum[SUM_W-1] & ~ctrl_res_sum[SUM_W-1] & ctrl_flags_all;
+  reg signed [TAIL_W-1:0] ctrl_tail_sum;
+  wire ctrl_tail_ok = ~reg_hold_enable | ~ctrl_tail_sum[TAIL_W-1];
+  wire ctrl_verify_pass = ~ctrl_peak_sum[SUM_W-1] & ~ctrl_res_sum[SUM_W-1] & ctrl_tail_ok
+                        & ctrl_flags_all;
 
   // Hold test outcome, from the span below
   reg signed [SPAN_W-1:0] ctrl_hold_span;
@@ -475,6 +479,33 @@ module pcpm_sync_ctrl (
       if (srch_inc_valid) begin
         ctrl_hold_inc_s0 <= {ctrl_peak_ext[20], ctrl_peak_ext} + {ctrl_res_ext[20], ctrl_res_ext}
                           - $signed({5'd0, ctrl_hold_level});
+      end
+    end
+  end
+
+  // Hold statistic of the last 64 ticks of a verify window. The restart
+  // count and its match are registered, so both lag the tick count by up
+  // to two clocks. A stale match can only restart the tail early in a
+  // window, and the restart on tick N - 64 then overrides it.
+  reg [15:0] ctrl_tail_at;
+  reg ctrl_tail_due;
+  wire ctrl_tail_restart = ctrl_tick & ctrl_tail_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_tail_at  <= 16'hFFFF;
+      ctrl_tail_due <= 1'b0;
+      ctrl_tail_sum <= {TAIL_W{1'b0}};
+    end else begin
+      ctrl_tail_at  <= (ctrl_dwell > 16'd64) ? ctrl_dwell - 16'd65 : 16'hFFFF;
+      ctrl_tail_due <= ctrl_count == ctrl_tail_at;
+      if (ctrl_verify_start) begin
+        ctrl_tail_sum <= {TAIL_W{1'b0}};
+      end else if (ctrl_tail_restart) begin
+        ctrl_tail_sum <= {{(TAIL_W - HOLD_INC_W) {ctrl_hold_first[HOLD_INC_W-1]}}, ctrl_hold_first};
+      end else if (ctrl_inc_valid_s0) begin
+        ctrl_tail_sum <= ctrl_tail_sum
+                       + {{(TAIL_W - HOLD_INC_W) {ctrl_hold_inc_s0[HOLD_INC_W-1]}}, ctrl_hold_inc_s0};
       end
     end
   end
