@@ -25,6 +25,7 @@ HISTORY_DEPTH = 5          # copies kept, LOST loads the oldest
 AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
+TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -161,6 +162,8 @@ class Sync:
         self.load_next = None
         self.coarse = 0
         self.sums = [0, 0]
+        self.tail = 0
+        self.tail_restart = False
         self.nco_freq = 0
         self.fll_en = 0
         self.fll_on = False
@@ -322,6 +325,7 @@ class Sync:
 
         # controller
         self.window_start = False
+        self.tail_restart = False
         if search_final is not None and search_final == self.entry and state == SEARCH:
             self.search["phase"] = "final"
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
@@ -331,6 +335,12 @@ class Sync:
             self.sums = [0, 0]
         elif inc_add is not None:
             self.sums = [self.sums[0] + inc_add[0], self.sums[1] + inc_add[1]]
+        if self.window_start:
+            self.tail = 0
+        elif self.tail_restart:
+            self.tail = inc_add[2] if inc_add is not None else 0
+        elif inc_add is not None:
+            self.tail += inc_add[2]
         if state == TRACK:
             self.hold_update(tick, None if inc_add is None else inc_add[2])
         else:
@@ -384,7 +394,8 @@ class Sync:
     def decide(self, c, tick, done, fine_end, inputs, regs, state, locks, report_seen):
         self.next_state_value = state
         self.next_state_entered = False
-        passing = self.sums[0] >= 0 and self.sums[1] >= 0 and all(locks)
+        tail_ok = not regs.hold_enable or self.tail >= 0
+        passing = self.sums[0] >= 0 and self.sums[1] >= 0 and tail_ok and all(locks)
 
         if not regs.enable:
             if state != IDLE:
@@ -440,6 +451,7 @@ class Sync:
                 return
             if tick:
                 self.ticks += 1
+                self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
                     if passing:
                         self.enter_track()
@@ -464,6 +476,7 @@ class Sync:
             if tick:
                 self.lost_ticks += 1
                 self.ticks += 1
+                self.tail_restart = regs.lost_win > TAIL_TICKS and self.ticks == regs.lost_win - TAIL_TICKS
                 passed = False
                 if self.ticks >= max(regs.lost_win, 1):
                     if self.lost_part == "pll":
