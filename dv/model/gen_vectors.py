@@ -490,7 +490,9 @@ def sync_generate(out, seed, length):
     that matches the model.
     Restarts wait until no slip or dwell start is due. In one stretch the
     verify increments in TRACK sum to about the hold level, so the hold
-    test fails some spans and passes others.
+    test fails some spans and passes others. In another the last 64 ticks
+    of each verify window sit about the hold level after a strong start,
+    so the tail decides the window.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -518,6 +520,7 @@ def sync_generate(out, seed, length):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
+        tail_stretch = n < 0.2 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
@@ -542,10 +545,17 @@ def sync_generate(out, seed, length):
                                   int(rng.normal(regs.verify_res + 300, 400)))
                 else:
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
+                level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
                 if hold_stretch and model.state == sync.TRACK:
-                    level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
                     peak = int(rng.normal(regs.verify_peak + 300, 400))
                     inputs.inc = (peak, level - peak + int(rng.normal(-1, 40)))
+                if tail_stretch and model.state == sync.VERIFY:
+                    # the tick of this clock is counted in the next
+                    if model.ticks + (k == 1) < regs.verify_win - sync.TAIL_TICKS:
+                        inputs.inc = (regs.verify_peak + 1500, regs.verify_res + 1500)
+                    else:
+                        peak = int(rng.normal(regs.verify_peak + 300, 40))
+                        inputs.inc = (peak, level - peak + int(rng.normal(-1, 6)))
             if k == 8 and n % 32 == 31:
                 strong = strong_left.get(model.state, 0) > 0
                 # Strong reports in TRACK, some right after a firm one
