@@ -291,6 +291,14 @@ module tb_sync;
   int hold_mark_clock = -1;
   int track_ticks = 0;
   int inc_offset = INC_OFFSET;
+
+  // Verify tail. Increments well above the thresholds in the first 64
+  // ticks of a 128-tick window, then at the hold level, each leading it by
+  // tail_lead on VERIFY tick tail_lead_tick.
+  bit tail_pattern_on = 1'b0;
+  int verify_ticks = 0;
+  int tail_lead_tick = 64;
+  int tail_lead = 0;
   int clock_count = 0;
 
   always @(posedge clk) clock_count <= clock_count + 1;
@@ -305,6 +313,7 @@ module tb_sync;
     if (symbol_clock == 0) begin
       ssp_srch_valid = 1'b1;
       track_ticks = (sync_state == TRACK) ? track_ticks + 1 : 0;
+      verify_ticks = (sync_state == VERIFY) ? verify_ticks + 1 : 0;
       if (track_ticks == hold_mark_tick) hold_mark_clock = clock_count;
     end
     if (symbol_clock == DEC_OFFSET) begin
@@ -343,6 +352,16 @@ module tb_sync;
       if (hold_values_on && sync_state == TRACK) begin
         srch_peak_inc = 20'(hold_peak);
         srch_res_inc  = 20'(hold_sum - hold_peak);
+      end
+      if (tail_pattern_on && sync_state == VERIFY) begin
+        automatic int lead = (verify_ticks == tail_lead_tick) ? tail_lead : 0;
+        if (verify_ticks < 64 && verify_ticks != tail_lead_tick) begin
+          srch_peak_inc = 20'(int'(reg_verify_peak) + 2000);
+          srch_res_inc  = 20'(int'(reg_verify_res) + 2000);
+        end else begin
+          srch_peak_inc = 20'(int'(reg_verify_peak) + 200);
+          srch_res_inc  = 20'(hold_level() + lead - int'(reg_verify_peak) - 200);
+        end
       end
       if (hold_pattern_on && sync_state == TRACK) begin
         automatic int lead = (track_ticks % 32 == hold_lead_phase) ? hold_part_lead :
@@ -1149,6 +1168,39 @@ module tb_sync;
     finish_case("track_hold_loss");
   endtask
 
+  // A 128-tick window whose sums pass also needs the hold statistic of its
+  // last 64 ticks at the level. Tick 63 lies outside them and tick 64
+  // inside, and with the hold test disabled the tail is not needed.
+  task automatic verify_tail_round(int lead_tick, int lead, logic [2:0] next, string what);
+    stop();
+    tail_lead_tick  = lead_tick;
+    tail_lead       = lead;
+    tail_pattern_on = 1'b1;
+    slips           = 0;
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    for (int k = 0; k < 200 * SYMBOL_CLOCKS && sync_state == VERIFY; k++) @(negedge clk);
+    if (sync_state != next) note_error($sformatf("%s: %s after VERIFY", what, state_name(sync_state)));
+    tail_pattern_on = 1'b0;
+  endtask
+
+  task automatic case_verify_tail();
+    true_phase     = 1;
+    true_hyp       = 1'b0;
+    search_hyp     = 1'b0;
+    signal_on      = 1'b1;
+    reg_verify_win = 16'd128;
+    verify_tail_round(63, -1000, TRACK, "increment before the tail");
+    verify_tail_round(64, -1, SEARCH, "tail one LSB below the level");
+    verify_tail_round(64, 0, TRACK, "tail at the level");
+    reg_hold_enable = 1'b0;
+    verify_tail_round(64, -1, TRACK, "tail with the hold test disabled");
+    reg_hold_enable = 1'b1;
+    reg_verify_win  = 16'd64;
+    stop();
+    finish_case("verify_hold_tail");
+  endtask
+
   // Window means exactly at the thresholds pass, one LSB below fails
   task automatic case_verify_statistics();
     int margins[3][2] = '{'{0, 0}, '{-1, 0}, '{0, -1}};
@@ -1509,6 +1561,7 @@ module tb_sync;
     case_lost_and_back();
     case_track_resolver_firm();
     case_verify_statistics();
+    case_verify_tail();
     case_track_hold();
     case_lost_timeout();
     case_verify_timeout();
