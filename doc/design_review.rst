@@ -521,11 +521,20 @@ below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
        to 42, so a dropout starting there is flagged 348 to 374 symbols
        late.
      - major
-     - None yet. The verify pass of VERIFY and LOST could also require
-       the hold statistic over the last 64 ticks of the window, or the
-       parts could run through PLL, VERIFY and LOST.
-     - none
-     - open. Listed as ``sync:hold_blind_entry``
+     - With the hold test enabled a verify window also needs the sum of
+       the increments less T over its last 64 ticks to be zero or more
+       (loops chapter, section 5.6). The 64-tick LOST verify window is its
+       own tail, so the change does not reach it.
+     - ``unit_sync`` ``verify_hold_tail``, ``xcheck_sync``, ``make
+       acq-trials`` sets ``relock`` and ``threshold``
+     - partly fixed: the case and the cross-check pass and fail on the
+       controller without the tail; relock 40, 40 and 40 of 40 (loss
+       flagged within 136, 200 and 217 symbols) and threshold 37, 40 and
+       40 of 40, as before. At the mean signal levels a tail still passes
+       with about 53, 54 and 56 trailing noise ticks, so such a dropout
+       is flagged near 250 symbols after its start, later when a noise
+       span passes the level (estimate, not run). The LOST verify window
+       is unchanged. Listed as ``sync:hold_blind_entry``
    * - HT-5
      - The LOST verify window can pass on noise, 0.9% of dropouts with the
        top-level spread and 15 to 19% with that of the model, and the
