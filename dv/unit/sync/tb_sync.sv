@@ -1201,6 +1201,42 @@ module tb_sync;
     finish_case("verify_hold_tail");
   endtask
 
+  // Switch on the third report of a 192-tick window, which falls inside the
+  // tail of the wrong hypothesis. The restarted window must run its own 192
+  // ticks and pass.
+  task automatic case_verify_tail_switch();
+    int switch_tick;
+    bit entry_hyp;
+    true_phase     = 0;
+    true_hyp       = 1'b1;
+    search_hyp     = 1'b0;
+    slips          = 0;
+    res_quiet      = 1'b1;
+    reg_verify_win = 16'd192;
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    res_script = '{-40000, -40000, 40000};
+    entry_hyp  = sync_hyp_sel;
+    for (int k = 0; k < 200 * SYMBOL_CLOCKS && sync_hyp_sel == entry_hyp; k++) @(negedge clk);
+    switch_tick = verify_ticks;
+    if (sync_hyp_sel == entry_hyp) note_error("hypothesis not switched");
+    if (switch_tick <= 128) note_error($sformatf("switch at VERIFY tick %0d, not in the tail", switch_tick));
+    wait_state(TRACK, 1000);
+    wait_symbols(2);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK},
+                '{search_symbols(0), fine_symbols(), reg_pll_dwell, -1, -1});
+    if (state_log.size() >= 5 && tick_log[4] - tick_log[3] != switch_tick + 192) begin
+      note_error($sformatf("VERIFY lasted %0d symbols, switch at tick %0d",
+                           tick_log[4] - tick_log[3], switch_tick));
+    end
+    if (verify_starts != 2) note_error($sformatf("%0d verify grid starts", verify_starts));
+    res_script.delete();
+    reg_verify_win = 16'd64;
+    stop();
+    finish_case("verify_tail_switch");
+  endtask
+
   // Window means exactly at the thresholds pass, one LSB below fails
   task automatic case_verify_statistics();
     int margins[3][2] = '{'{0, 0}, '{-1, 0}, '{0, -1}};
@@ -1562,6 +1598,7 @@ module tb_sync;
     case_track_resolver_firm();
     case_verify_statistics();
     case_verify_tail();
+    case_verify_tail_switch();
     case_track_hold();
     case_lost_timeout();
     case_verify_timeout();
