@@ -367,19 +367,22 @@ TRACK. A part sum holds 1,024 increments without wrapping. The span sum H
 is the sum of the last six parts (192 ticks), so a negative H means that
 the mean of ``srch_peak_inc`` + ``srch_res_inc`` over the span is below T.
 
-H includes the part ended in clock s + 1 from clock s + 3 on. The hold
+H includes the part ended in clock s + 1 from clock s + 3 on. The count
+of ended parts rises in the same clock, so the sixth part is in H from
+the first clock in which the count reads six. The hold
 test fails in every clock of TRACK in which ``reg_hold_enable`` is high,
 six parts have ended since the entry to TRACK and H is negative, and TRACK
 goes to LOST in the next clock (section 5.7). A span found negative at the
 end of a part therefore enters LOST in clock s + 4. In that clock
-``sync_state`` reads LOST and ``sync_ev_lost`` and the frequency load of
-the loop restore pulse, and ``sync_timing_int`` reads the restored
+``sync_state`` reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load``
+pulses with the restored frequency. ``sync_timing_int`` reads the restored
 integrator from clock s + 5. Raising ``reg_hold_enable`` in TRACK while H
 is negative after six parts enters LOST one clock later. The parts run
 whatever the enable. They, H and the tick count are cleared in every clock
 outside TRACK, so each entry to TRACK starts them afresh and the test
-cannot fail in the first 192 ticks of TRACK. The tail sum of the verify
-windows (section 5.6) covers the 64 ticks before the entry.
+cannot fail in the first 192 ticks of TRACK. With the test enabled, a
+verify window of more than 64 ticks also checks the last 64 ticks before
+the entry (section 5.6).
 
 4.6 Hold level
 --------------
@@ -453,10 +456,14 @@ found, so the default rests on the top-level figures. With the hold test
 at k = 7 the relock trials flagged every dropout within 136, 200 and 217
 symbols and relocked 40 of 40 per pair.
 
-A normal spread of 0.22 puts the chance of a flag later than 256 symbols
-at about 1.5% per dropout for pair {5/16,6/16} and 0.8% for pair
-{9/16,10/16}, so 40 of 40 relock trials pass with a chance of only 52 to
-74%, and with the spread of the model the late flags reach 8 to 10%.
+A flag later than 256 symbols needs the first span that lies wholly in the
+noise and the span after it, which shares five of its six parts, both to
+stay above the level. With independent normal parts, the noise means of
+the table and a span spread of 0.22, this happens in about 1.6% of the
+dropouts of pair {5/16,6/16} and 0.8% of pair {9/16,10/16}, against 3.2%
+and 1.7% for the first span alone. 40 of 40 relock trials then pass with
+a chance of only 52% and 73%. With the spread of the model (0.41 for pair
+{5/16,6/16}) the same estimate gives 10%.
 
 5. Acquisition controller
 =========================
@@ -628,25 +635,49 @@ the sums two clocks after its ``srch_inc_valid``. The window passes on its
 last tick when both sums, with every increment seen up to that clock, are
 zero or more and all three lock outputs are high.
 
-With ``reg_hold_enable`` high a window also keeps a tail sum of
-``srch_peak_inc`` + ``srch_res_inc`` − T, T being the hold level of section
-4.5, and passes only if the tail sum is zero or more as well. The tail sum
-is cleared with the window sums. In a window of N > 64 ticks it restarts
-on tick N − 64 of the window the way a hold part restarts on its last
-tick, so it holds the increments of the last 64 ticks, counted from the
-clock of the ``ssp_srch_valid`` of tick N − 64. A dropout that covers
-the end of a window fails the tail, while the window sums, spread over all
-N ticks, can still pass, and the hold test would not see it before the
-first span of TRACK is complete. In a window of 64 ticks or fewer the tail
-is the whole window, and because T is below P + Q it passes whenever both
-window sums do. The LOST verify window at its reset length of 64 ticks
-therefore gains nothing from it.
+For an increment whose ``srch_inc_valid`` comes in clock c, the window
+sums subtract ``reg_verify_peak`` and ``reg_verify_res`` of clock c.
+
+A window also keeps a tail sum, which adds ``srch_peak_inc`` +
+``srch_res_inc`` − T for every increment, T being the hold level of
+section 4.5 with P, Q and k taken in the same clocks as there. With
+``reg_hold_enable`` high in the clock of the decision on the last tick,
+the window passes only if the tail sum is zero or more as well. The tail
+sum runs whatever the enable, so raising it during a window applies the
+tail to that window. The sum is 29 bits wide and holds 128 increments
+without wrapping. It is cleared with the window sums, and in a window of
+N > 64 ticks it restarts on tick N − 64 the way a hold part restarts on
+its last tick.
+
+Let tick x of the window have its ``ssp_srch_valid`` in clock s(x). The
+decision on the last tick, in clock s(N) + 1, sees every increment whose
+``srch_inc_valid`` comes in clock s(N) − 1 or earlier, and the tail holds
+those from clock s(N − 64) on. The first part of TRACK starts in clock
+s(N) + 1, so an increment in clock s(N) is counted by neither. The
+``srch_inc_valid`` of a symbol comes 16 clocks after its
+``ssp_srch_valid`` when no symbol waits (2 clocks to ``ssp_rot_valid`` and
+14 in the search unit). With ticks more than 16 clocks apart, such as the
+20 clocks at 28.75 Msym/s, the tail therefore holds the increments of
+ticks N − 64 to N − 1, the increment of tick N falls in the first part of
+TRACK, and no increment comes in clock s(N).
+
+A dropout that covers the end of a window pulls the tail below the level,
+while the window sums, spread over all N ticks, can still pass, and the
+hold test would not see it before the first span of TRACK is complete.
+The tail is a sum of 64 noise increments, though, and still passes a
+dropout that covers it in a fraction of cases (section 4.6). In a window
+of 64 ticks or fewer the tail is the whole window, and because T is below
+P + Q it passes whenever both window sums do. The LOST verify window at
+its reset length of 64 ticks therefore gains nothing from it.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
 ``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
 hypothesis and starts the window again from tick 0, and this takes priority
-over the end of the window. Only one such switch is allowed in a round. A
+over the end of the window. The window sums and the tail sum are cleared
+in the clock of the switch, a tick decided in that clock is not counted,
+and the next tick is tick 1 of the new window, whose tail restarts on its
+own tick N − 64. Only one such switch is allowed in a round. A
 strong report seen in VERIFY after it fails the round to SEARCH at once, so
 VERIFY never lasts more than two windows.
 
@@ -671,10 +702,12 @@ While in TRACK the controller copies I and the frequency into a five-deep
 history on every 64th tick, and fills all five entries on entry to TRACK
 with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
 entry and raises ``sync_freq_load`` with the oldest frequency. After 256
-or more ticks of TRACK the oldest entry was taken 256 to 319 ticks before
+or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
 the last tick of TRACK, and so ahead of a dropout that the hold test
-flags within 256 symbols of its start. After a shorter TRACK it still
-holds the values of the entry. The tracking timing loop keeps integrating on
+flags within 256 symbols of its start. The age is 320 ticks when TRACK is
+left in the clock of the decision on a 64th tick, because no copy is
+taken in that clock. After a shorter TRACK the oldest entry still holds
+the values of the entry. The tracking timing loop keeps integrating on
 noise, so an entry taken inside the dropout can hold a walked I, and the
 symbol timing then drifts through LOST, where the loop is stopped. With a
 three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
@@ -732,9 +765,16 @@ cases are listed below.
        threshold and passes at the threshold
    * - ``verify_hold_tail``
      - A 128-tick window whose sums pass fails on a tail one LSB below
-       the hold level and passes at it, tick 63 lies outside the tail and
-       tick 64 inside, and the tail is ignored with the hold test
-       disabled
+       the hold level and passes at it, and the tail is ignored with the
+       hold test disabled. With ticks 20 clocks apart, an increment 1,000
+       below the level whose ``srch_inc_valid`` comes 4 clocks before the
+       ``ssp_srch_valid`` of tick 64 leaves the window passing, and one
+       LSB below it 16 clocks after that clock fails the window
+   * - ``verify_tail_switch``
+     - In a 192-tick window on the wrong hypothesis, whose increments lie
+       well below the level, the switch comes after tick 128. The
+       restarted window lasts exactly 192 further ticks and passes to
+       TRACK
    * - ``track_lost_track``, ``lost_timeout_search``,
        ``verify_timeout_search``
      - Entry to LOST loads I and the NCO frequency from the copy of 256 to
