@@ -479,9 +479,9 @@ below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
      - The flag within 256 symbols is not sure in every trial at k = 7.
        The noise spans of the top-level runs spread 0.22 in r and those
        of the model 0.41 to 0.45, for no known reason. With 0.22 about
-       1.5% (pair 1) and 0.8% (pair 2) of dropouts are flagged late, so 40
-       of 40 relocks pass with a chance of 52 to 74%, and with the
-       spread of the model 8 to 10% are late.
+       1.6% (pair 1) and 0.8% (pair 2) of dropouts are flagged late, so 40
+       of 40 relocks pass with a chance of 52 and 73%, and with the
+       spread of the model about 10% are late.
      - serious
      - None yet. The AGC ramp inside the top-level dropouts is a
        candidate cause of the difference. A statistic free of the noise
@@ -496,7 +496,7 @@ below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
        the noise of the dropout.
      - major
      - Five copies 64 ticks apart. After 256 or more ticks of TRACK the
-       oldest was taken 256 to 319 ticks before its last tick (loops
+       oldest was taken 256 to 320 ticks before its last tick (loops
        chapter, section 5.7).
      - ``unit_sync`` ``track_lost_track`` and ``track_hold_loss``,
        ``make acq-trials`` set ``relock``
@@ -554,7 +554,7 @@ below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
        against that of the part-ending tick (s), the clocks of P, Q and k
        in T, a test in every clock of TRACK, LOST and ``sync_ev_lost`` in
        clock s + 4 and the restored integrator from s + 5. Section 5.7
-       derives the 256 to 319 ticks of the oldest copy.
+       derives the 256 to 320 ticks of the oldest copy.
      - ``unit_sync`` ``track_hold_loss``
      - fixed: the case checks the boundary from both sides, LOST four
        clocks after the tick and LOST one clock after an enable. The
@@ -583,6 +583,153 @@ below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
      - none
      - fixed for the text. The status bit is open and listed as
        ``sync:hold_loss_source``
+
+1.7 Review of the verify tail
+-----------------------------
+
+The loops chapter was reviewed again after the verify tail was added. The
+review worked from the chapter alone, and its figures are normal
+approximations, not runs. The findings are listed below. Pair 1 is
+{5/16,6/16} and pair 2 is {9/16,10/16}.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - VT-1
+     - A tail wholly in the noise still passes in about 12.5% of cases
+       with the top-level figures (a 64-tick noise spread of 0.38 in
+       units of P + Q) and 29% with those of the model. A dropout over the last 53 to 56 ticks of a window can therefore
+       still enter TRACK, and the hold test then needs 192 ticks, which
+       puts the first flag at 256 symbols or later. For a dropout that
+       starts anywhere in a 128-tick window, the late-flag rate falls
+       from 13 to 22% to 1.9 to 3.1% with the tail, and stays at 12 to
+       15% with the spread of the model and a 256-tick window. The
+       64-tick LOST window gains nothing.
+     - major
+     - None yet. Running the hold parts through the verify window and
+       carrying them into TRACK, or a tail level near 0.88 (k about 14)
+       checked against the signal dips, were proposed and not tried.
+     - none
+     - open: estimate, not run. Listed as ``sync:tail_noise_pass``
+   * - VT-2
+     - When TRACK is entered inside a dropout, all five history entries
+       are filled at the entry with I and A already walked in the
+       dropout, and a hold loss within 256 ticks restores exactly those.
+     - moderate
+     - None yet. A copy of I and A taken on tick N − 64 of the window and
+       used for the fill was proposed.
+     - none
+     - open. Listed as ``sync:tail_entry_fill``
+   * - VT-3
+     - The rate at which the tail rejects good locks rests on no
+       measurement in VERIFY or LOST windows, where the acquisition gear
+       and the FLL run. From the dips of the BER runs the review
+       estimates 5e-4 per window.
+     - moderate
+     - None yet. The 64-tick tail statistic is to be measured in the
+       VERIFY and LOST windows of the acquisition and BER runs and added
+       to the table of the hold level section.
+     - none
+     - open: estimate, not run. Listed as ``sync:tail_good_reject``
+   * - VT-4
+     - The clock from which six parts have ended was not given. A count
+       that rose in clock s + 1 with H updated only in s + 3 would
+       compare a five-part H in clocks s + 1 and s + 2.
+     - moderate
+     - The controller was read. The count of ended parts and H are
+       updated in the same clock from the registered part end, so both
+       change in clock s + 3 and no five-part H is compared. Section 4.5
+       states it. The RTL was not changed.
+     - ``unit_sync`` ``track_hold_loss``
+     - fixed in the text. The case checks LOST exactly four clocks after
+       the tick that ends the sixth part and passes
+   * - VT-5
+     - The clock in which ``reg_hold_enable`` is read for the tail, and
+       whether the tail runs with the enable low, were not given.
+     - minor
+     - Section 5.6: the enable is read in the clock of the decision on
+       the last tick, and the tail sum runs whatever the enable.
+     - ``unit_sync`` ``verify_hold_tail``
+     - fixed in the text. The case covers a window with the enable low
+       throughout. An enable raised during a window is not tested
+   * - VT-6
+     - One ``srch_inc_valid`` clock at the VERIFY to TRACK boundary is
+       claimed by neither the tail nor the first part, and the chapter
+       gave neither boundary in those clocks.
+     - minor
+     - Section 5.6 gives the tail as the ``srch_inc_valid`` clocks s(N −
+       64) to s(N) − 1 and the first part of TRACK from s(N) + 1, with
+       the latency of 16 clocks from ``ssp_srch_valid`` to
+       ``srch_inc_valid``. With ticks more than 16 clocks apart the tail
+       holds ticks N − 64 to N − 1 and clock s(N) carries no increment.
+     - ``unit_sync`` ``verify_hold_tail``
+     - fixed in the text. The gap at clock s(N) is left in the RTL and
+       is not tested. Listed as ``sync:tail_boundary_gap``
+   * - VT-7
+     - The clock of ``reg_verify_peak`` and ``reg_verify_res`` used by
+       the window sums was not given, while T uses clock c − 2.
+     - minor
+     - Section 5.6: the window sums subtract the thresholds of the clock
+       of ``srch_inc_valid``.
+     - none
+     - fixed in the text. No case writes a threshold during a window
+   * - VT-8
+     - Section 4.6 gave 52% for 0.985^40 = 0.546, and the 1.5% late flags
+       per dropout from a spread of 0.22 were not derived, although one
+       noise span alone passes 0.44 with 2.3%.
+     - minor
+     - Section 4.6 derives the figure. A late flag needs the first span
+       wholly in the noise and the next one, which shares five parts,
+       above the level. With independent normal parts and the noise
+       means of the table this gives 1.6% (pair 1) and 0.8% (pair 2),
+       against 3.2% and 1.7% for one span, so 40 of 40 relocks pass with
+       52% and 73%. The spread of the model (0.41, pair 1) gives 10%.
+       HT-1 and ``sync:hold_late_flag`` carry the new figures.
+     - normal draws, 400,000 per case, not a run of the design
+     - fixed
+   * - VT-9
+     - Section 5.7 gave a copy age of 256 to 319 ticks and the
+       ``track_lost_track`` row 256 to 320. Section 4.5 said the tail
+       covers the 64 ticks before the entry, which is untrue with the
+       hold test disabled or a window of 64 ticks or fewer.
+     - minor
+     - Section 5.7 gives 256 to 320 ticks, 320 when TRACK is left in the
+       clock of the decision on a 64th tick, in which no copy is taken.
+       HT-2 and HT-6 were corrected to match. Section 4.5 now limits the
+       tail to an enabled test and windows over 64 ticks. No other claim
+       that the LOST windows are covered at the reset length was found
+       in the chapter, this table or the known issues.
+     - ``unit_sync`` ``track_lost_track``
+     - fixed in the text
+   * - VT-10
+     - The tail sum had no stated width.
+     - minor
+     - Section 5.6: 29 bits, 128 increments without wrapping.
+     - none
+     - fixed in the text
+   * - VT-11
+     - The chapter did not say whether the first tick after a hypothesis
+       switch is tick 1, no case combined a switch with the tail, the
+       ``verify_hold_tail`` row named no ``srch_inc_valid`` clocks, and
+       the sentence on the clocks of the hold loss did not parse.
+     - minor
+     - Section 5.6: the sums are cleared in the clock of the switch, a
+       tick decided in it is not counted and the next tick is tick 1.
+       The case ``verify_tail_switch`` was added, the
+       ``verify_hold_tail`` row gives the clocks of its two boundary
+       increments, and the sentence in section 4.5 was rewritten.
+     - ``unit_sync``, ``unit_sync_rand``, ``xcheck_sync``
+     - fixed: all three pass. The case checks the pass and the length of
+       the restarted window only. A controller that kept the old tail
+       across the switch would still pass, because the restart on tick
+       N − 64 overwrites it
 
 2. Status
 =========
