@@ -76,7 +76,8 @@ The unit tests are listed below.
    * - ``unit_sync``
      - acquisition state walk, phase and hypothesis choice, hypothesis
        switch with a verify grid start (and a window restart in VERIFY),
-       verify window means at and one LSB below each threshold, LOST
+       verify window means at and one LSB below each threshold, the
+       verify tail at its boundary and across a window restart, LOST
        retries and timeout, timing integrator kept or cleared on a retry,
        restart by ACQ_RESTART and by commit in PLL and in TRACK,
        loops and frequency loaded on entry to LOST and TRACK, FLL enable,
