@@ -633,10 +633,9 @@ sum and ``srch_res_inc`` − ``reg_verify_res`` to the resolver sum, which
 equals comparing the window means with the thresholds. An increment reaches
 the sums two clocks after its ``srch_inc_valid``. The window passes on its
 last tick when both sums, with every increment seen up to that clock, are
-zero or more and all three lock outputs are high.
-
-For an increment whose ``srch_inc_valid`` comes in clock c, the window
-sums subtract ``reg_verify_peak`` and ``reg_verify_res`` of clock c.
+zero or more and all three lock outputs are high. For an increment whose
+``srch_inc_valid`` comes in clock c, the sums subtract ``reg_verify_peak``
+and ``reg_verify_res`` of clock c.
 
 A window also keeps a tail sum, which adds ``srch_peak_inc`` +
 ``srch_res_inc`` − T for every increment, T being the hold level of
@@ -659,16 +658,17 @@ s(N) + 1, so an increment in clock s(N) is counted by neither. The
 14 in the search unit). With ticks more than 16 clocks apart, such as the
 20 clocks at 28.75 Msym/s, the tail therefore holds the increments of
 ticks N − 64 to N − 1, the increment of tick N falls in the first part of
-TRACK, and no increment comes in clock s(N).
+TRACK after a pass, and no increment comes in clock s(N).
 
-A dropout that covers the end of a window pulls the tail below the level,
-while the window sums, spread over all N ticks, can still pass, and the
-hold test would not see it before the first span of TRACK is complete.
-The tail is a sum of 64 noise increments, though, and still passes a
-dropout that covers it in a fraction of cases (section 4.6). In a window
-of 64 ticks or fewer the tail is the whole window, and because T is below
-P + Q it passes whenever both window sums do. The LOST verify window at
-its reset length of 64 ticks therefore gains nothing from it.
+A dropout that covers the end of a window pulls the tail down, while the
+window sums, spread over all N ticks, can still pass, and the hold test
+would not see it before the first span of TRACK is complete. By a normal
+estimate that was not run, a tail wholly in the noise still passes in
+about 12.5% of cases with the top-level noise spread (Design review,
+section 1.7). In a window of 64 ticks or fewer the tail is the whole
+window, and because T is below P + Q it passes whenever both window sums
+do. The LOST verify window at its reset length of 64 ticks therefore gains
+nothing from it.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
@@ -768,8 +768,9 @@ cases are listed below.
        the hold level and passes at it, and the tail is ignored with the
        hold test disabled. With ticks 20 clocks apart, an increment 1,000
        below the level whose ``srch_inc_valid`` comes 4 clocks before the
-       ``ssp_srch_valid`` of tick 64 leaves the window passing, and one
-       LSB below it 16 clocks after that clock fails the window
+       ``ssp_srch_valid`` of tick 64 leaves the window passing, and an
+       increment one LSB below the level 16 clocks after that tick fails
+       the window
    * - ``verify_tail_switch``
      - In a 192-tick window on the wrong hypothesis, whose increments lie
        well below the level, the switch comes after tick 128. The
