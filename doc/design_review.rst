@@ -727,9 +727,10 @@ approximations, not runs. The findings are listed below. Pair 1 is
        increments, and the sentence in section 4.5 was rewritten.
      - ``unit_sync``, ``unit_sync_rand``, ``xcheck_sync``
      - fixed: all three pass. The case checks the pass and the length of
-       the restarted window only. A controller that kept the old tail
-       across the switch would still pass, because the restart on tick
-       N − 64 overwrites it
+       the restarted window only. A temporary probe, not kept, read the
+       tail sum at −73,625 in the clock before the switch. A controller
+       that kept the old tail across the switch would still pass, because
+       the restart on tick N − 64 overwrites it
 
 2. Status
 =========
