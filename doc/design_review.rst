@@ -728,9 +728,9 @@ approximations, not runs. The findings are listed below. Pair 1 is
      - ``unit_sync``, ``unit_sync_rand``, ``xcheck_sync``
      - fixed: all three pass. The case checks the pass and the length of
        the restarted window only. A temporary probe, not kept, read the
-       tail sum at −73,625 in the last symbol before the switch. A controller
-       that kept the old tail across the switch would still pass, because
-       the restart on tick N − 64 overwrites it
+       tail sum at −73,625 in the last symbol before the switch. A
+       controller that kept the old tail across the switch would still
+       pass, because the restart on tick N − 64 overwrites it
 
 2. Status
 =========
