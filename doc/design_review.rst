@@ -298,14 +298,15 @@ with offsets within ±2% of the symbol rate, a Doppler ramp and ±100 ppm.
        is flagged, LOST holds the walked value and about one dropout in five
        returns past the pull-in.
      - major
-     - TRACK keeps three copies of the timing integrator and the NCO
+     - TRACK keeps five copies of the timing integrator and the NCO
        frequency, 64 symbols apart, and entry to LOST loads the oldest,
-       taken 128 to 192 symbols before.
+       taken 256 to 320 symbols before, ahead of a loss that the hold test
+       of AC-1 flags up to 256 symbols into a dropout.
      - ``make acq-trials`` set ``relock``, 40 dropouts per pair;
-       ``unit_sync`` ``lost_restores_loops`` checks
-     - 40 of 40 per pair, loss flagged within 132 symbols and
-       frame-synced data within 1,753 symbols of the return at worst
-       (``make acq-trials``)
+       ``unit_sync`` ``track_lost_track`` and ``track_hold_loss``
+     - fixed: 40 of 40 per pair, loss flagged within 136, 200 and 217
+       symbols and frame-synced data within 1,897, 1,440 and 1,384
+       symbols of the return (``make acq-trials``)
    * - AR-4
      - After a hypothesis switch in PLL or VERIFY the verify trellises stay
        on the old hypothesis, so a good lock fails verify.
@@ -447,11 +448,11 @@ findings are listed below.
        the timing loop is stopped in LOST, so about 1 to 3% of dropouts
        return beyond the pull-in.
      - moderate
-     - LOST loads the timing integrator and NCO frequency kept from 128
-       to 192 symbols before (AR-3). The timing phase is not restored
+     - LOST loads the timing integrator and NCO frequency kept from 256
+       to 320 symbols before (AR-3). The timing phase is not restored
        and the timing loop stays stopped in LOST.
      - ``make acq-trials`` set ``relock``
-     - not seen: 120 of 120 dropouts relocked, worst 1,753 symbols after
+     - not seen: 120 of 120 dropouts relocked, worst 1,897 symbols after
        the return (``make acq-trials``)
    * - AC-7
      - At the default FLL shift the loop moves the carrier by only about
@@ -473,6 +474,281 @@ loss in ``make ber-hw`` on seed 3, two in ``make ber-impair``). A strong
 report that follows a firm one for the selection now keeps the flag in
 TRACK (loops chapter, section 4.3). ``unit_sync`` case
 ``track_resolver_firm`` covers it, and both runs then showed no loss.
+
+1.6 Review of the hold test
+---------------------------
+
+The loops chapter was reviewed again after the hold test in TRACK was
+written into it and before the loop history was made five deep. The review
+worked from the chapter and its measured figures. The findings are listed
+below. Pair 1 is {5/16,6/16} and pair 2 is {9/16,10/16}.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - HT-1
+     - The flag within 256 symbols is not sure in every trial at k = 7.
+       The noise spans of the top-level runs spread 0.22 in r and those
+       of the model 0.41 to 0.45, for no known reason. With 0.22 about
+       1.6% (pair 1) and 0.8% (pair 2) of dropouts are flagged late, so 40
+       of 40 relocks pass with a chance of 52 and 73%, and with the
+       spread of the model about 10% are late.
+     - serious
+     - None yet. The AGC ramp inside the top-level dropouts is a
+       candidate cause of the difference. A statistic free of the noise
+       level (the count of ticks with a positive increment), a decision
+       every 16 ticks and a level per pair were not tried.
+     - ``make acq-trials`` set ``relock``
+     - open: 40 of 40 per pair, loss flagged within 136, 200 and 217
+       symbols, which cannot show a rate near 1%. Listed as
+       ``sync:hold_late_flag``
+   * - HT-2
+     - LOST restored the loops from a history entry that could lie inside
+       the noise of the dropout.
+     - major
+     - Five copies 64 ticks apart. After 256 or more ticks of TRACK the
+       oldest was taken 256 to 320 ticks before its last tick (loops
+       chapter, section 5.7).
+     - ``unit_sync`` ``track_lost_track`` and ``track_hold_loss``,
+       ``make acq-trials`` set ``relock``
+     - fixed: unit cases pass, 40 of 40 per pair relocked, frame-synced
+       data within 1,897, 1,440 and 1,384 symbols of the return
+   * - HT-3
+     - Good locks can be lost. The lowest span of the BER runs (0.61, a
+       phase slip of pair 1) lies only 0.17 above the level, a normal fit
+       to the observed minima gives many false losses per hour at 28.75
+       Msym/s for pair 1, and 2 of 120 relock trials had a span below the
+       level within 400 ticks of the entry to TRACK.
+     - major
+     - None yet. A false-loss target, longer BER runs and a loss only on
+       two failing spans in a row (32 ticks later) were not tried.
+     - ``make ber-hw`` seed 1
+     - open: no loss in the seed-1 BER runs, 200,000 bits per point, far
+       too short for a rate per hour. Listed as ``sync:hold_false_loss``
+   * - HT-4
+     - The test is blind for 192 ticks after every entry to TRACK. A
+       verify window of 256 ticks still passes with up to 156, 169 and 182
+       trailing noise ticks per pair, and the LOST verify window with up
+       to 42, so a dropout starting there is flagged 348 to 374 symbols
+       late.
+     - major
+     - With the hold test enabled a verify window also needs the sum of
+       the increments less T over its last 64 ticks to be zero or more
+       (loops chapter, section 5.6). The 64-tick LOST verify window is its
+       own tail, so the change does not reach it.
+     - ``unit_sync`` ``verify_hold_tail``, ``xcheck_sync``, ``make
+       acq-trials`` sets ``relock`` and ``threshold``
+     - partly fixed: the case and the cross-check pass and fail on the
+       controller without the tail; relock 40, 40 and 40 of 40 (loss
+       flagged within 136, 200 and 217 symbols) and threshold 37, 40 and
+       40 of 40, as before. At the mean signal levels a tail still passes
+       with about 53, 54 and 56 trailing noise ticks, so such a dropout
+       is flagged near 250 symbols after its start, later when a noise
+       span passes the level (estimate, not run). The LOST verify window
+       is unchanged. Listed as ``sync:hold_blind_entry``
+   * - HT-5
+     - The LOST verify window can pass on noise, 0.9% of dropouts with the
+       top-level spread and 15 to 19% with that of the model, and the
+       history then refills with values walked on noise.
+     - moderate
+     - None yet.
+     - none
+     - open. Listed as ``sync:hold_lost_pass``
+   * - HT-6
+     - The chapter did not let a verifier predict the clock of a hold
+       loss. The part boundary read two ways, the clock in which T is read
+       and whether the test runs only when H completes were not given,
+       nor the LOST entry, ``sync_ev_lost`` and restore clocks relative to
+       the part-ending tick. The age of the restored copy was not derived.
+     - moderate
+     - Section 4.5 gives the boundary by the clock of ``srch_inc_valid``
+       against that of the part-ending tick (s), the clocks of P, Q and k
+       in T, a test in every clock of TRACK, LOST and ``sync_ev_lost`` in
+       clock s + 4 and the restored integrator from s + 5. Section 5.7
+       derives the 256 to 320 ticks of the oldest copy.
+     - ``unit_sync`` ``track_hold_loss``
+     - fixed: the case checks the boundary from both sides, LOST four
+       clocks after the tick and LOST one clock after an enable. The
+       clocks of P, Q and k in T are not tested, and the reference model
+       takes them from the clock of the strobe, which the cross-check
+       streams cannot tell apart because they write no register in TRACK
+   * - HT-7
+     - ``track_hold_loss`` lacked register writes in TRACK (ACQ_HOLD,
+       ACQ_VERIFYn), an enable in TRACK, a collision with the part
+       boundary and the restore after a hold loss.
+     - minor
+     - All five added to the case.
+     - ``unit_sync``, ``unit_sync_rand``
+     - fixed: both pass. A controller that drops the increment of the
+       part-ending clock, or counts it in the part that ends, fails the
+       case, so ``sync:hold_boundary`` left the known issues
+   * - HT-8
+     - "k = 7 lies between them" is false against noise maxima of 0.48
+       and 0.59, the ACQ_HOLD row restated the rule, the level section
+       named a script and a make target and read as history, one line
+       passed the wrap width, and no status bit tells software whether a
+       loss came from the hold test or a lock detector.
+     - minor
+     - Text corrected (loops chapter, sections 4.5 and 4.6), and the
+       register row points to the chapter. No status bit was added.
+     - none
+     - fixed for the text. The status bit is open and listed as
+       ``sync:hold_loss_source``
+
+1.7 Review of the verify tail
+-----------------------------
+
+The loops chapter was reviewed again after the verify tail was added. The
+review worked from the chapter alone, and its figures are normal
+approximations, not runs. The findings are listed below. Pair 1 is
+{5/16,6/16} and pair 2 is {9/16,10/16}.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - VT-1
+     - A tail wholly in the noise still passes in about 12.5% of cases
+       with the top-level figures (a 64-tick noise spread of 0.38 in
+       units of P + Q) and 29% with those of the model. A dropout over the last 53 to 56 ticks of a window can therefore
+       still enter TRACK, and the hold test then needs 192 ticks, which
+       puts the first flag at 256 symbols or later. For a dropout that
+       starts anywhere in a 128-tick window, the late-flag rate falls
+       from 13 to 22% to 1.9 to 3.1% with the tail, and stays at 12 to
+       15% with the spread of the model and a 256-tick window. The
+       64-tick LOST window gains nothing.
+     - major
+     - None yet. Running the hold parts through the verify window and
+       carrying them into TRACK, or a tail level near 0.88 (k about 14)
+       checked against the signal dips, were proposed and not tried.
+     - none
+     - open: estimate, not run. Listed as ``sync:tail_noise_pass``
+   * - VT-2
+     - When TRACK is entered inside a dropout, all five history entries
+       are filled at the entry with I and A already walked in the
+       dropout, and a hold loss within 256 ticks restores exactly those.
+     - moderate
+     - None yet. A copy of I and A taken on tick N − 64 of the window and
+       used for the fill was proposed.
+     - none
+     - open. Listed as ``sync:tail_entry_fill``
+   * - VT-3
+     - The rate at which the tail rejects good locks rests on no
+       measurement in VERIFY or LOST windows, where the acquisition gear
+       and the FLL run. From the dips of the BER runs the review
+       estimates 5e-4 per window.
+     - moderate
+     - None yet. The 64-tick tail statistic is to be measured in the
+       VERIFY and LOST windows of the acquisition and BER runs and added
+       to the table of the hold level section.
+     - none
+     - open: estimate, not run. Listed as ``sync:tail_good_reject``
+   * - VT-4
+     - The clock from which six parts have ended was not given. A count
+       that rose in clock s + 1 with H updated only in s + 3 would
+       compare a five-part H in clocks s + 1 and s + 2.
+     - moderate
+     - The controller was read. The count of ended parts and H are
+       updated in the same clock from the registered part end, so both
+       change in clock s + 3 and no five-part H is compared. Section 4.5
+       states it. The RTL was not changed.
+     - ``unit_sync`` ``track_hold_loss``
+     - fixed in the text. The case checks LOST exactly four clocks after
+       the tick that ends the sixth part and passes
+   * - VT-5
+     - The clock in which ``reg_hold_enable`` is read for the tail, and
+       whether the tail runs with the enable low, were not given.
+     - minor
+     - Section 5.6: the enable is read in the clock of the decision on
+       the last tick, and the tail sum runs whatever the enable.
+     - ``unit_sync`` ``verify_hold_tail``
+     - fixed in the text. The case covers a window with the enable low
+       throughout. An enable raised during a window is not tested
+   * - VT-6
+     - One ``srch_inc_valid`` clock at the VERIFY to TRACK boundary is
+       claimed by neither the tail nor the first part, and the chapter
+       gave neither boundary in those clocks.
+     - minor
+     - Section 5.6 gives the tail as the ``srch_inc_valid`` clocks s(N −
+       64) to s(N) − 1 and the first part of TRACK from s(N) + 1, with
+       the latency of 16 clocks from ``ssp_srch_valid`` to
+       ``srch_inc_valid``. With ticks more than 16 clocks apart the tail
+       holds ticks N − 64 to N − 1 and clock s(N) carries no increment.
+     - ``unit_sync`` ``verify_hold_tail``
+     - fixed in the text. The gap at clock s(N) is left in the RTL and
+       is not tested. Listed as ``sync:tail_boundary_gap``
+   * - VT-7
+     - The clock of ``reg_verify_peak`` and ``reg_verify_res`` used by
+       the window sums was not given, while T uses clock c − 2.
+     - minor
+     - Section 5.6: the window sums subtract the thresholds of the clock
+       of ``srch_inc_valid``.
+     - none
+     - fixed in the text. No case writes a threshold during a window
+   * - VT-8
+     - Section 4.6 gave 52% for 0.985^40 = 0.546, and the 1.5% late flags
+       per dropout from a spread of 0.22 were not derived, although one
+       noise span alone passes 0.44 with 2.3%.
+     - minor
+     - Section 4.6 derives the figure. A late flag needs the first span
+       wholly in the noise and the next one, which shares five parts,
+       above the level. With independent normal parts and the noise
+       means of the table this gives 1.6% (pair 1) and 0.8% (pair 2),
+       against 3.2% and 1.7% for one span, so 40 of 40 relocks pass with
+       52% and 73%. The spread of the model (0.41, pair 1) gives 10%.
+       HT-1 and ``sync:hold_late_flag`` carry the new figures.
+     - normal draws, 400,000 per case, not a run of the design
+     - fixed
+   * - VT-9
+     - Section 5.7 gave a copy age of 256 to 319 ticks and the
+       ``track_lost_track`` row 256 to 320. Section 4.5 said the tail
+       covers the 64 ticks before the entry, which is untrue with the
+       hold test disabled or a window of 64 ticks or fewer.
+     - minor
+     - Section 5.7 gives 256 to 320 ticks, 320 when TRACK is left in the
+       clock of the decision on a 64th tick, in which no copy is taken.
+       HT-2 and HT-6 were corrected to match. Section 4.5 now limits the
+       tail to an enabled test and windows over 64 ticks. No other claim
+       that the LOST windows are covered at the reset length was found
+       in the chapter, this table or the known issues.
+     - ``unit_sync`` ``track_lost_track``
+     - fixed in the text
+   * - VT-10
+     - The tail sum had no stated width.
+     - minor
+     - Section 5.6: 29 bits, 128 increments without wrapping.
+     - none
+     - fixed in the text
+   * - VT-11
+     - The chapter did not say whether the first tick after a hypothesis
+       switch is tick 1, no case combined a switch with the tail, the
+       ``verify_hold_tail`` row named no ``srch_inc_valid`` clocks, and
+       the sentence on the clocks of the hold loss did not parse.
+     - minor
+     - Section 5.6: the sums are cleared in the clock of the switch, a
+       tick decided in it is not counted and the next tick is tick 1.
+       The case ``verify_tail_switch`` was added, the
+       ``verify_hold_tail`` row gives the clocks of its two boundary
+       increments, and the sentence in section 4.5 was rewritten.
+     - ``unit_sync``, ``unit_sync_rand``, ``xcheck_sync``
+     - fixed: all three pass. The case checks the pass and the length of
+       the restarted window only. A temporary probe, not kept, read the
+       tail sum at −73,625 in the last symbol before the switch. A
+       controller that kept the old tail across the switch would still
+       pass, because the restart on tick N − 64 overwrites it
 
 2. Status
 =========

@@ -350,33 +350,52 @@ In TRACK the controller also judges the lock from the verify increments of
 ``pcpm_srch``, which measure how far the centre trellis outgrows its
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
-``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. Each
-``srch_inc_valid`` seen in TRACK adds ``srch_peak_inc`` + ``srch_res_inc``
-− T to a part sum, two clocks after its strobe. The ticks of TRACK are
-counted from its entry, and every 32nd tick ends a part. The part sum, with
-every increment seen up to the clock of that tick decision, is kept, and
-the next part starts from zero with any increment that reaches the sum in
-that clock. The span sum H is the sum of the last six parts (192 ticks).
-A part sum holds 1,024 increments without wrapping.
+``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. For an increment
+whose ``srch_inc_valid`` comes in clock c, T is formed from P and Q of
+clock c − 2 and k of clock c − 1, and the increment adds ``srch_peak_inc``
++ ``srch_res_inc`` − T to the open part sum. Every increment keeps the T it
+was taken with, so a write to ACQ_HOLD or to the active ACQ_VERIFYn
+register in TRACK changes only the increments that follow it.
 
-H is complete in the second clock after the decision on the tick that
-ends a part. A negative H means that the mean of ``srch_peak_inc`` +
-``srch_res_inc`` over the span is below T. When six parts have ended since
-the entry to TRACK, ``reg_hold_enable`` is high and H is negative, the hold
-test fails and TRACK goes to LOST (section 5.7). The parts, H and the tick
-count are cleared in every clock outside TRACK, so each entry to TRACK
-starts them afresh.
+The ticks of TRACK are counted from its entry, and every 32nd tick ends a
+part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
+so that it is decided in clock s + 1. An increment whose
+``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
+that ends, and one in clock s or later in the next part. The first part of
+TRACK counts the increments from the clock of the decision that enters
+TRACK. A part sum holds 1,024 increments without wrapping. The span sum H
+is the sum of the last six parts (192 ticks), so a negative H means that
+the mean of ``srch_peak_inc`` + ``srch_res_inc`` over the span is below T.
 
-The defaults come from the statistic r = mean(``srch_peak_inc`` +
+H includes the part ended in clock s + 1 from clock s + 3 on. The count
+of ended parts rises in the same clock, so the sixth part is in H from
+the first clock in which the count reads six. The hold
+test fails in every clock of TRACK in which ``reg_hold_enable`` is high,
+six parts have ended since the entry to TRACK and H is negative, and TRACK
+goes to LOST in the next clock (section 5.7). A span found negative at the
+end of a part therefore enters LOST in clock s + 4. In that clock
+``sync_state`` reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load``
+pulses with the restored frequency. ``sync_timing_int`` reads the restored
+integrator from clock s + 5. Raising ``reg_hold_enable`` in TRACK while H
+is negative after six parts enters LOST one clock later. The parts run
+whatever the enable. They, H and the tick count are cleared in every clock
+outside TRACK, so each entry to TRACK starts them afresh and the test
+cannot fail in the first 192 ticks of TRACK. With the test enabled, a
+verify window of more than 64 ticks also checks the last 64 ticks before
+the entry (section 5.6).
+
+4.6 Hold level
+--------------
+
+The default level comes from the statistic r = mean(``srch_peak_inc`` +
 ``srch_res_inc``)/(P + Q) over a span, which the test compares with k/16.
 Its values at the threshold Eb/N0 of each pair are listed below. The
 signal columns are spans in TRACK of three 100,000-symbol BER runs per
 pair, the noise columns are spans that lie wholly inside the 500-symbol
 dropouts of the 40 relock trials per pair, and the last column is the
 latest point at which the rule would have flagged a dropout, counted from
-its start, taking the lock detectors into account. All were measured on
-the verify increments of the top-level runs before the hold test was
-added.
+its start, taking the lock detectors into account. All were taken from
+top-level runs in which only the lock detectors could leave TRACK.
 
 .. list-table::
    :header-rows: 1
@@ -414,26 +433,37 @@ added.
 (1) The lock detectors of pair {4/16,5/16} flag every dropout within 136
 symbols, before a span lies wholly in the noise.
 
-The noise spans have a spread of 0.22 around zero, so a level well above
-zero is needed to flag within 256 symbols, and the lowest signal span of
-pair {5/16,6/16} (0.61) comes from a dip of both increments, about 128
-symbols long, that the BER run rides through without a loss. k = 7 (0.44)
-lies between them. In those runs it would have flagged no BER span, and
-five of the 120 relock trials would have gone to LOST before the dropout,
-three on locks that the lock detectors dropped later and two within 400
-ticks of the entry to TRACK. At the same level, spans of 160 and 128 ticks
-would have flagged BER spans of pair {5/16,6/16} (lowest 0.27 and −0.18),
-and 192-tick spans ending every 64 ticks would have flagged dropouts as
-late as 241 symbols.
+The noise spans spread 0.22 around zero, so a level well above zero is
+needed to flag within 256 symbols. The lowest signal span of pair
+{5/16,6/16} (0.61) comes from a dip of both increments, about 128 symbols
+long, that the BER run rides through without a loss. The default k = 7
+(0.44) does not separate the two sets. It lies 0.17 below that signal
+span and below the highest noise spans (0.48 and 0.59), and a noise span
+above the level delays the flag by one part or more. In those runs it
+would have flagged no BER span, and five of the 120 relock trials would
+have gone to LOST before the dropout, three on locks that the lock
+detectors dropped later and two within 400 ticks of the entry to TRACK.
+At the same level, spans of 160 and 128 ticks would have flagged BER spans
+of pair {5/16,6/16} (lowest 0.27 and −0.18), and 192-tick spans ending
+every 64 ticks would have flagged dropouts as late as 241 symbols.
 
-The hold analysis of the reference model (``analysis_hold.py``, 32 trials
-of 4,096 symbols per pair, an ideal AGC) finds the same signal means (2.56,
-2.89 and 3.58) with no signal span below 0.93, but noise spans about twice
-as wide (spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of
-its dropouts later than 256 symbols. The cause of the difference has not
-been found, so the default rests on the top-level figures. With the hold
-test at k = 7 the relock trials of ``make acq-trials`` flagged every
-dropout within 136, 200 and 217 symbols and relocked 40 of 40 per pair.
+The hold analysis of the reference model, with 32 trials of 4,096 symbols
+per pair and an ideal AGC, finds the same signal means (2.56, 2.89 and
+3.58) with no signal span below 0.93, but noise spans about twice as wide
+(spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of its
+dropouts later than 256 symbols. The cause of the difference has not been
+found, so the default rests on the top-level figures. With the hold test
+at k = 7 the relock trials flagged every dropout within 136, 200 and 217
+symbols and relocked 40 of 40 per pair.
+
+A flag later than 256 symbols needs the first span that lies wholly in the
+noise and the span after it, which shares five of its six parts, both to
+stay above the level. With independent normal parts, the noise means of
+the table and a span spread of 0.22, this happens in about 1.6% of the
+dropouts of pair {5/16,6/16} and 0.8% of pair {9/16,10/16}, against 3.2%
+and 1.7% for the first span alone. 40 of 40 relock trials then pass with
+a chance of only 52% and 73%. With the spread of the model (0.41 for pair
+{5/16,6/16}) the same estimate gives 10%.
 
 5. Acquisition controller
 =========================
@@ -603,24 +633,61 @@ sum and ``srch_res_inc`` − ``reg_verify_res`` to the resolver sum, which
 equals comparing the window means with the thresholds. An increment reaches
 the sums two clocks after its ``srch_inc_valid``. The window passes on its
 last tick when both sums, with every increment seen up to that clock, are
-zero or more and all three lock outputs are high.
+zero or more and all three lock outputs are high. For an increment whose
+``srch_inc_valid`` comes in clock c, the sums subtract ``reg_verify_peak``
+and ``reg_verify_res`` of clock c.
+
+A window also keeps a tail sum, which adds ``srch_peak_inc`` +
+``srch_res_inc`` − T for every increment, T being the hold level of
+section 4.5 with P, Q and k taken in the same clocks as there. With
+``reg_hold_enable`` high in the clock of the decision on the last tick,
+the window passes only if the tail sum is zero or more as well. The tail
+sum runs whatever the enable, so raising it during a window applies the
+tail to that window. The sum is 29 bits wide and holds 128 increments
+without wrapping. It is cleared with the window sums, and in a window of
+N > 64 ticks it restarts on tick N − 64 the way a hold part restarts on
+its last tick.
+
+Let tick x of the window have its ``ssp_srch_valid`` in clock s(x). The
+decision on the last tick, in clock s(N) + 1, sees every increment whose
+``srch_inc_valid`` comes in clock s(N) − 1 or earlier, and the tail holds
+those from clock s(N − 64) on. The first part of TRACK starts in clock
+s(N) + 1, so an increment in clock s(N) is counted by neither. The
+``srch_inc_valid`` of a symbol comes 16 clocks after its
+``ssp_srch_valid`` when no symbol waits (2 clocks to ``ssp_rot_valid`` and
+14 in the search unit). With ticks more than 16 clocks apart, such as the
+20 clocks at 28.75 Msym/s, the tail therefore holds the increments of
+ticks N − 64 to N − 1, the increment of tick N falls in the first part of
+TRACK after a pass, and no increment comes in clock s(N).
+
+A dropout that covers the end of a window pulls the tail down, while the
+window sums, spread over all N ticks, can still pass, and the hold test
+would not see it before the first span of TRACK is complete. By a normal
+estimate that was not run, a tail wholly in the noise still passes in
+about 12.5% of cases with the top-level noise spread (Design review,
+section 1.7). In a window of 64 ticks or fewer the tail is the whole
+window, and because T is below P + Q it passes whenever both window sums
+do. The LOST verify window at its reset length of 64 ticks therefore gains
+nothing from it.
 
 VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
 failure to SEARCH. A strong resolver report seen in VERIFY switches
 ``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
 hypothesis and starts the window again from tick 0, and this takes priority
-over the end of the window. Only one such switch is allowed in a round. A
+over the end of the window. The window sums and the tail sum are cleared
+in the clock of the switch, a tick decided in that clock is not counted,
+and the next tick is tick 1 of the new window, whose tail restarts on its
+own tick N − 64. Only one such switch is allowed in a round. A
 strong report seen in VERIFY after it fails the round to SEARCH at once, so
 VERIFY never lasts more than two windows.
 
 5.7 Track and lost
 ------------------
 
-TRACK goes to LOST in the clock after any lock output is low, and in the
-clock in which the hold test fails (section 4.5). LOST repeats
-pairs of windows of ``reg_lost_win`` ticks, a PLL window and then a verify
-window under the rules of section 5.6 without switching. A pass goes to
-TRACK.
+TRACK goes to LOST in the clock after any lock output is low or the hold
+test fails (section 4.5). LOST repeats pairs of windows of
+``reg_lost_win`` ticks, a PLL window and then a verify window under the
+rules of section 5.6 without switching. A pass goes to TRACK.
 
 The acquisition PLL leaves the frequency integrator jittering by several
 hundredths of a percent of the symbol rate at the threshold Eb/N0, and the
@@ -634,9 +701,13 @@ constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 While in TRACK the controller copies I and the frequency into a five-deep
 history on every 64th tick, and fills all five entries on entry to TRACK
 with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
-entry and raises ``sync_freq_load`` with the oldest frequency. That entry
-was taken 256 to 320 ticks earlier, before a dropout that the hold test
-flags within 256 symbols. The tracking timing loop keeps integrating on
+entry and raises ``sync_freq_load`` with the oldest frequency. After 256
+or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
+the last tick of TRACK, and so ahead of a dropout that the hold test
+flags within 256 symbols of its start. The age is 320 ticks when TRACK is
+left in the clock of the decision on a 64th tick, because no copy is
+taken in that clock. After a shorter TRACK the oldest entry still holds
+the values of the entry. The tracking timing loop keeps integrating on
 noise, so an entry taken inside the dropout can hold a walked I, and the
 symbol timing then drifts through LOST, where the loop is stopped. With a
 three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
@@ -692,6 +763,19 @@ cases are listed below.
    * - ``verify_statistics``
      - A window fails on a peak or a resolver mean one LSB below its
        threshold and passes at the threshold
+   * - ``verify_hold_tail``
+     - A 128-tick window whose sums pass fails on a tail one LSB below
+       the hold level and passes at it, and the tail is ignored with the
+       hold test disabled. With ticks 20 clocks apart, an increment 1,000
+       below the level whose ``srch_inc_valid`` comes 4 clocks before the
+       ``ssp_srch_valid`` of tick 64 leaves the window passing, and an
+       increment one LSB below the level 16 clocks after that tick fails
+       the window
+   * - ``verify_tail_switch``
+     - In a 192-tick window on the wrong hypothesis, whose increments lie
+       well below the level, the switch comes after tick 128. The
+       restarted window lasts exactly 192 further ticks and passes to
+       TRACK
    * - ``track_lost_track``, ``lost_timeout_search``,
        ``verify_timeout_search``
      - Entry to LOST loads I and the NCO frequency from the copy of 256 to
@@ -704,10 +788,15 @@ cases are listed below.
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
    * - ``track_hold_loss``
-     - With the lock flags high, a span whose mean is one LSB below the
-       hold level goes to LOST at the end of its sixth part, and a span at
-       the level stays in TRACK. Nothing is flagged before six parts or
-       with the test disabled
+     - With the lock flags high, a span at the hold level stays in TRACK,
+       one LSB below goes to LOST at the end of the part and never before
+       six parts, nothing is flagged with the test disabled, and enabling
+       it on a negative span enters LOST one clock later. Increments in
+       the clock of the part-ending tick and one clock before it, each
+       leading the level by 31, fix the part boundary, and the loss
+       enters LOST four clocks after the tick with both loop copies
+       restored. A level raised by ACQ_HOLD in the first part and a
+       verify threshold raised mid-span apply from the write on
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
