@@ -172,10 +172,11 @@ endtask
 
 // Cold start with a random symbol timing and carrier phase
 // +NCO_FLL overrides the FLL register (0 turns the FLL off), +DWELL1 the
-// search dwells
+// search dwells, +TIM_ACQ the timing loop shifts at acquisition
 task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   bit [31:0] fll;
   bit [31:0] dwell;
+  bit [31:0] timing;
   pcpm_rng   pn_rng;
   setup_link(link);
   tx.position           = rng.uniform() - 1.0e-9;
@@ -211,6 +212,7 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   end
   if ($value$plusargs("NCO_FLL=%h", fll)) host.write(PCPM_A_NCO_FLL, fll);
   if ($value$plusargs("DWELL1=%h", dwell)) host.write(PCPM_A_ACQ_DWELL1, dwell);
+  if ($value$plusargs("TIM_ACQ=%h", timing)) host.write(PCPM_A_TIM_ACQ, timing);
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   scoreboard.tally_bits = 1;
