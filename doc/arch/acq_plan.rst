@@ -702,3 +702,113 @@ weight, none of which a change of the coarse pick alone removes:
   hypothesis switch in VERIFY, which the budget of section 6 does not
   cover.
 
+10.2 Timing shifts in FINE and an AGC warm-up
+---------------------------------------------
+
+Two changes of the first round were tried against the misses above, each
+alone and together, beside two settings of ``TIM_ACQ`` that need no change
+of the design.
+
+* In change A the timing loop runs in FINE at the tracking shifts of
+  ``TIM_TRK`` (5 and 13) and returns to the acquisition shifts of
+  ``TIM_ACQ`` from PLL on, so the integrator walks less during FINE.
+* In change B a SEARCH entered from IDLE runs one coarse dwell (8 + N
+  symbols) before dwell 0 and discards its result, so that the AGC has
+  settled from its reset gain. A probe not kept in the project traced the
+  gain in seed 6 of pair {4/16,5/16}, where it came within 2% of its final
+  value about 350 symbols after enable. The extra dwell lasts 392 symbols
+  at the reset dwell length.
+* The register settings were written by the acquisition test through its
+  plusarg ``+TIM_ACQ`` before enable.
+
+The threshold set of ``make acq-trials`` gave the framed counts below, out
+of 40 per pair. The two figures in parentheses are the trials at +100 ppm
+and at −100 ppm, 20 each. The rows with ``+PN_RANDOM`` start the payload at
+a seeded point of the sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Design as it stands
+     - 37 (20, 17)
+     - 40 (20, 20)
+     - 40 (20, 20)
+   * - ``TIM_ACQ`` = 0x0C04
+     - 36 (19, 17)
+     - 40 (20, 20)
+     - 40 (20, 20)
+   * - ``TIM_ACQ`` = 0x0D05
+     - 34 (17, 17)
+     - 40 (20, 20)
+     - 40 (20, 20)
+   * - Change A
+     - 37 (19, 18)
+     - 38 (20, 18)
+     - 40 (20, 20)
+   * - Change B
+     - 36 (19, 17)
+     - 37 (18, 19)
+     - 39 (19, 20)
+   * - Changes A and B
+     - 36 (18, 18)
+     - 40 (20, 20)
+     - 39 (20, 19)
+   * - Design as it stands, ``+PN_RANDOM``
+     - 34 (18, 16)
+     - 39 (19, 20)
+     - 40 (20, 20)
+   * - Change A, ``+PN_RANDOM``
+     - 36 (18, 18)
+     - 39 (20, 19)
+     - 40 (20, 20)
+   * - Change B, ``+PN_RANDOM``
+     - 38 (19, 19)
+     - 40 (20, 20)
+     - 39 (20, 19)
+   * - Changes A and B, ``+PN_RANDOM``
+     - 38 (19, 19)
+     - 40 (20, 20)
+     - 40 (20, 20)
+
+No run reaches 38 of 40 on pair {4/16,5/16} with the payload of the
+threshold set, and changes A and B each lose trials of the other pairs
+there. The missed seeds differ from one run to the next, so a difference
+of one or two trials in a set of 40 lies within the spread of the set.
+With ``+PN_RANDOM`` change B, alone or with A, framed 38 of 40 on that
+pair against 34, so the warm-up helps where the payload does not favour
+dwell 0. Change B also costs the budget of section 6, because every retry
+ends 392 symbols later. The sets whose first round runs on noise alone
+framed fewer trials with it, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run, framed of 4
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - fail_first, design as it stands
+     - 3
+     - 3
+     - 3
+   * - fail_first, change B
+     - 2
+     - 1
+     - 4
+   * - fail_first_long, design as it stands
+     - 2
+     - 3
+     - 4
+   * - fail_first_long, change B
+     - 0
+     - 3
+     - 4
+
+Neither change was taken into the design, and the register defaults are
+kept.
