@@ -86,7 +86,7 @@ installs the Python and Debian packages the checks use before running
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
-| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition, periodic payloads, blanked bursts and AGC settling |
+| `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition and its clock-error drift, periodic and framed payloads, blanked and clipped bursts, AGC settling and the hold test |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
 | `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
@@ -101,7 +101,7 @@ taken on the design as it stands, at seed 1 unless the row says otherwise.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 99 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
+| Simulations, unit, model cross-check and top level | 101 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
 | Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 67 of 67 cover points hit | `make coverage` |
@@ -109,11 +109,11 @@ taken on the design as it stands, at seed 1 unless the row says otherwise.
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | {4/16,5/16}: 0.19, 0.25, 0.15 dB; {5/16,6/16}: -0.07, 0.02, 0.21 dB; {9/16,10/16}: 0.41 (known issue), 0.16, -0.08 dB | `make ber-hw` |
-| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits, at the float 1e-3 point (target at most twice, no loss of lock) | 2.17, 3.38 and 1.96 times, no loss of lock; the first two are known issues | `make ber-impair` |
+| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits, at the float 1e-3 point (target at most twice, no loss of lock) | 1.91, 3.07 and 2.003 times, no loss of lock, with the bursts drawn from their own generator so that both runs see the same noise; the last two are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point | 2.28, 2.54 and 2.70 times | `make analysis` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing and phase (target 38 of 40) | 37 (known issue), 40 and 40 of 40; frame lock median 3,193 symbols | `make acq-trials` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 32 and 8 of 40 (the last two known issues); loss flagged at worst after 136, 590 and 1,702 symbols | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 136, 200 and 217 symbols, frame-synced data at worst 1,897, 1,440 and 1,384 symbols after the return | `make acq-trials` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern | 3, 3, 3 of 4 and 2, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
@@ -135,10 +135,13 @@ whole top has been run.
 
 ## Known limits
 
-- Loss of lock after a dropout is missed for pairs {5/16,6/16} and
-  {9/16,10/16}. The AGC, whose equal reset shifts remove its level bias and
-  settle a -20 dB step within the relock bound, levels the noise inside the
-  dropout, and the carrier, timing and trellis detectors stay set on it.
+- Loss of lock in TRACK is also judged by a hold test on the search
+  unit's verify increments, because the AGC levels the noise inside a
+  dropout and the lock detectors stay set on it. Its level rests on
+  top-level statistics only. By a Gaussian estimate on those figures a
+  dropout is flagged later than 256 symbols in about 1.6% and 0.8% of
+  trials of pairs {5/16,6/16} and {9/16,10/16}, and a deep phase slip can
+  drop a good lock; the design review lists these as open findings.
 - At the threshold Eb/N0 cold starts of pair {4/16,5/16} frame 37 of 40,
   one short of the target, and a retry after a failed first round does not
   always fit in 6,000 symbols.
@@ -149,7 +152,7 @@ whole top has been run.
   from 0.4 dB. Half of its errors fall in clusters that coincide with
   excursions of the carrier and timing loops.
 - The bad-input BER target (twice the clean BER at the 1e-3 point) is
-  missed by pairs {4/16,5/16} and {5/16,6/16}. The float detector with
+  missed by pairs {5/16,6/16} and {9/16,10/16}. The float detector with
   ideal synchronization and ideal blanking already reads 2.3 to 2.7 times
   its clean BER there, because the blanked bursts alone add about 1.3e-3.
 - A burst clipped at the signal's own rail stays under the blanker
