@@ -124,9 +124,9 @@ taken on the design as it stands, at seed 1 unless the row says otherwise.
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.33 and -0.48 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points | equal: 106, 179 and 109 errors | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 246,478 cells, 62,326 registers, 45,543 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 17 ps to spare; worst -198 ps, total -20.4 ns | `make synth` |
-| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | missed by 4 ps: worst -4.2 ps, on the matched filter's partial-product and accumulate adds | `make synth-margin` |
+| Synthesis of the top at the ASAP7 slow corner | 248,406 cells, 62,848 registers, 45,917 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 2 ps to spare, latest path the matched filter's lane accumulate; ideal clock worst -163 ps, total -22.7 ns | `make synth` |
+| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 20 ps to spare, latest path the search unit's ACS compare; ideal clock worst -78 ps | `make synth-margin` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -159,8 +159,10 @@ whole top has been run.
   threshold and is passed, and the AGC gain falls 11 to 13% across it.
   The BER is within 2% of that with the bursts blanked, but one such burst in
   480 on pair {5/16,6/16} cleared the trellis lock.
-- At 1565 ps the matched filter's lane adds miss by 4 ps by the layout
-  estimate, so the 10% margin at 575 MHz is not yet held everywhere.
+- The margin at 1565 ps is thin and has come out on both sides of zero
+  between builds: -4.2 ps in the matched filter's lane adds before the
+  hold test was added, 20 ps now, with the synthesis tool choosing a
+  different build effort.
 - Cold starts on fill, constant and alternating-bit payloads do not
   acquire, and on a payload of alternating symbols at Rs/64 (pair
   {4/16,5/16}) the block locks at the sent offset and delivers frames with
