@@ -36,6 +36,16 @@ module tb_sync;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd4_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_sync: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   logic        reg_enable = 1'b0;
   logic        reg_acq_restart = 1'b0;
   logic        reg_commit_acq = 1'b0;
@@ -1612,6 +1622,7 @@ module tb_sync;
     case_reset_mid();
     case_reset_first_window();
 
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sync failed");
     $finish;
