@@ -165,6 +165,7 @@ whole top has been run.
   different build effort.
 - Cold starts on fill, constant and alternating-bit payloads do not
   acquire, and on a payload of alternating symbols at Rs/64 (pair
-  {4/16,5/16}) the block locks at the sent offset and delivers frames with
+  {4/16,5/16}, and pair {9/16,10/16} in the coverage run) the block locks
+  at the sent offset and delivers frames with
   wrong bytes around the sync pattern, which the interface specification
   (section Data patterns) forbids.
