@@ -32,6 +32,12 @@ seed. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
 module from a random register state.
 
+Every testbench, at unit and top level and in the model cross-checks, has a
+cycle watchdog of its own. It ends a stalled run as a failure at a clock
+count at least four times the test's normal length (the unit and
+cross-check logs print that length before their closing line), so a stall
+never runs into the wall-clock limit of its row.
+
 Tests
 =====
 

@@ -49,6 +49,16 @@ module tb_x_in;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_in: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_in #(.SAMPLE_W(SAMPLE_W)) dut (.*);
 
   // ==========================================================================
@@ -163,6 +173,7 @@ module tb_x_in;
       failed += output_count - seen;
       $display("MISMATCH %0d of %0d outputs never came", output_count - seen, output_count);
     end
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_in: %0d mismatches", failed);
     $finish;

@@ -48,6 +48,16 @@ module tb_x_mf;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_mf: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_mf dut (.*);
 
   // ==========================================================================
@@ -256,6 +266,7 @@ module tb_x_mf;
       failed += result_count - result_seen;
       $display("MISMATCH %0d of %0d results never came", result_count - result_seen, result_count);
     end
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_mf: %0d mismatches", failed);
     $finish;

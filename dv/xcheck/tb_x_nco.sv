@@ -51,6 +51,16 @@ module tb_x_nco;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_nco: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_nco dut (.*);
 
   // ==========================================================================
@@ -219,6 +229,7 @@ module tb_x_nco;
     if (prints > MAX_PRINTS) $display("(%0d more mismatches not shown)", prints - MAX_PRINTS);
     // Each value change that matched throughout counts once
     if (failed == 0) passed += freq_changes;
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_nco: %0d mismatches", failed);
     $finish;

@@ -57,6 +57,16 @@ module tb_x_ssp;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_ssp: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_ssp dut (.*);
 
   // ==========================================================================
@@ -349,6 +359,7 @@ module tb_x_ssp;
     if (2 * rot_seen != rot_rows.size())
       mismatch($sformatf("%0d rotation banks, %0d expected", 2 * rot_seen, rot_rows.size()));
     if (dec_seen != dec_rows.size()) mismatch($sformatf("%0d decided branches, %0d expected", dec_seen, dec_rows.size()));
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_ssp: %0d mismatches", failed);
     $finish;

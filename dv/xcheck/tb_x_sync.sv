@@ -93,6 +93,16 @@ module tb_x_sync;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_sync: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_sync dut (.*);
 
   // ==========================================================================
@@ -306,6 +316,7 @@ module tb_x_sync;
       if (wrong_clocks[k] == 0) passed += change_total[k];
       else $display("%s: %0d clocks differ", OUTPUT_NAME[k], wrong_clocks[k]);
     end
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_sync: %0d mismatches", failed);
     $finish;

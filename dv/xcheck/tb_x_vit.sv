@@ -48,6 +48,16 @@ module tb_x_vit;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of the longest vector set
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_x_vit: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_vit dut (.*);
 
   // ==========================================================================
@@ -318,6 +328,7 @@ module tb_x_vit;
     if (metric_seen != metric_rows.size()) mismatch($sformatf("%0d growths, %0d expected", metric_seen, metric_rows.size()));
     if (sym_seen != sym_rows.size()) mismatch($sformatf("%0d decoded symbols accounted, %0d expected", sym_seen, sym_rows.size()));
     $display("%0d decoded symbols dropped at restarts, as the unit document allows", dropped);
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_x_vit: %0d mismatches", failed);
     $finish;

@@ -23,6 +23,16 @@ module tb_det;
 
   always #1 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd2_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_det: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   logic [1:0] reg_index_pair = 2'd0;
   logic [6:0] reg_tb_depth = 7'd64;
   logic [2:0] reg_tent_depth = 3'd2;
@@ -1555,6 +1565,7 @@ module tb_det;
     $display("largest metric spread %0d of %0d", u_vit.u_acs.u_acs_chk.max_spread,
              u_vit.u_acs.u_acs_chk.SPREAD);
     $display("%0d checks, %0d errors", checks, errors);
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", case_pass, case_fail);
     if (case_fail != 0) $error("tb_det failed");
     $finish;

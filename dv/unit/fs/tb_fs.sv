@@ -43,6 +43,16 @@ module tb_fs;
 
   always #1 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd10_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_fs: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_fs u_dut (
       .clk              (clk),
       .chip_rst_n       (chip_rst_n),
@@ -1203,6 +1213,7 @@ module tb_fs;
 
     check(first_cycle_checks == 2, "first-clock check ran after the soft reset");
     check(u_dut.u_fs_chk.error_count == 0, "bound checker reported no error");
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fs: %0d checks failed", failed);
     $finish;

@@ -55,6 +55,16 @@ module tb_in;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd8_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_in: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_in #(
       .SAMPLE_W(SAMPLE_W)
   ) dut (
@@ -658,6 +668,7 @@ module tb_in;
     // ------------------------------------------------------------------------
     drain();
     check(expected.size() == 0, "samples left in the model queue");
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "pcpm_in unit test failed");
     $finish;

@@ -54,6 +54,16 @@ module tb_mf;
 
   always #0.87 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd1_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_mf: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_mf dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -1026,6 +1036,7 @@ module tb_mf;
     if (only == "all" || only == "commit_requests") test_commit_requests();
     if (only == "all" || only == "commit_tags") test_commit_tags();
     if (only == "all" || only == "reset_quiet") test_reset_quiet();
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_mf: %0d checks failed", failed);
     $finish;

@@ -22,6 +22,16 @@ module tb_nco;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd1_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_nco: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   logic [ 1:0] reg_index_pair = 2'd0;
   logic [ 4:0] reg_pll_kp_acq = 5'd4;
   logic [ 4:0] reg_pll_ki_acq = 5'd12;
@@ -811,6 +821,7 @@ module tb_nco;
     case_reset_mid();
     case_reset_quiet();
 
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_nco failed");
     $finish;

@@ -204,6 +204,16 @@ module tb_reg;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd200_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_reg: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   logic        rst_n;
   logic        dp_rst_n;
   logic [ 1:0] dp_sync;
@@ -2488,6 +2498,7 @@ module tb_reg;
     case_resets();
     case_random(transfers);
 
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_reg: %0d checks failed", failed);
     $finish;

@@ -33,6 +33,16 @@ module tb_rsmp;
 
   always #1 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd8_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_rsmp: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_rsmp dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -603,6 +613,7 @@ module tb_rsmp;
     // ------------------------------------------------------------------------
     // Done
     // ------------------------------------------------------------------------
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "pcpm_rsmp unit test failed");
     $finish;

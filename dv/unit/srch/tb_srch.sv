@@ -55,6 +55,16 @@ module tb_srch;
 
   always #0.8695 clk = ~clk;
 
+  // Cycle watchdog, well above the clocks of every case together
+  localparam longint WATCHDOG_CYCLES = 64'd1_000_000;
+  longint watchdog_cycles = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles >= WATCHDOG_CYCLES)
+      $fatal(1, "tb_srch: cycle watchdog at %0d cycles", watchdog_cycles);
+  end
+
   pcpm_srch dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -717,6 +727,7 @@ module tb_srch;
       $display("PASS bound checkers");
     end
 
+    $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_srch failed");
     $finish;
