@@ -103,6 +103,19 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   return link;
 endfunction
 
+// Payload start at a seeded point of the PN23 sequence, on a generator of its
+// own so that the channel draws of a seed stay the same. From the all-ones
+// state the first few hundred bits hold long runs of equal bits, which the
+// first search dwell of every trial would see. +PN_FIXED keeps that start.
+function automatic void seed_payload_start();
+  pcpm_rng pn_rng;
+  if (!$test$plusargs("PN_FIXED")) begin
+    pn_rng          = new(seed + 13);
+    frames.pn_state = 23'(pn_rng.next32() % 32'h7F_FFFF) + 23'd1;
+  end
+  note($sformatf("payload PN23 start 0x%06h", frames.pn_state));
+endfunction
+
 task automatic setup_link(pcpm_link_t link);
   tx.set_index_pair(link.index_pair);
   tx.sps                   = link.samples_per_symbol;

@@ -177,20 +177,13 @@ task automatic acq_start(pcpm_link_t link, longint unsigned fade_symbols);
   bit [31:0] fll;
   bit [31:0] dwell;
   bit [31:0] timing;
-  pcpm_rng   pn_rng;
   setup_link(link);
   tx.position           = rng.uniform() - 1.0e-9;
   acq_sample_phase_base = tx.position;
   acq_input_ratio       = real'(link.cic_factor) * ((link.hb_mode == PCPM_HB_DECIM) ? 2.0 : 1.0);
   channel.carrier_phase = pcpm_pi * (2.0 * rng.uniform() - 1.0);
 
-  // +PN_RANDOM starts the payload at a seeded point of the PN23 sequence.
-  // From the all-ones reset state its first few hundred bits hold long runs
-  // of equal bits, which the first search dwell of every trial would see.
-  if ($test$plusargs("PN_RANDOM")) begin
-    pn_rng          = new(seed + 13);
-    frames.pn_state = 23'(pn_rng.next32() % 32'h7F_FFFF) + 23'd1;
-  end
+  seed_payload_start();
   if (fade_symbols > 0)
     channel.fades.push_back('{0, longint'(fade_symbols * link.samples_per_symbol), -300.0});
   note($sformatf("acq link: pair %0d, %.0f clocks and %.0f samples per symbol, CIC %0d, half-band %0d",

@@ -48,6 +48,7 @@ task automatic test_ber();
                  link.freq_offset, link.clock_ppm, wanted, settle));
 
   // Cold start
+  seed_payload_start();
   setup_link(link);
   apply_reset();
   @(posedge clk);

@@ -76,6 +76,7 @@ endtask
 task automatic test_e2e_index(int unsigned pair);
   pcpm_link_t link = default_link();
   link.index_pair = 2'(pair);
+  seed_payload_start();
   run_link(link);
 endtask
 
