@@ -24,6 +24,7 @@ INPUT_PERIOD = 25000               # samples, 5,000 symbols
 INPUT_CLIP = 0.10
 INPUT_DC = 0.02 - 0.015j
 INPUT_SETTLE = 20000               # samples before the first burst counted
+CLIP_DETECTOR_OFF = 0x00A          # IN_CLIP with detection off, the level threshold alone
 
 
 def run(pair, ebn0_db, num_bits, seed, blanked):
@@ -64,7 +65,7 @@ def run(pair, ebn0_db, num_bits, seed, blanked):
     return errors / bits
 
 
-def clipped_input(pair, ebn0_db, num_samples, seed):
+def clipped_input(pair, ebn0_db, num_samples, seed, in_clip=CLIP_DETECTOR_OFF):
     """Conditioner run on the bad-input channel of the top level. The bursts
     are added ahead of the clip, so they clip at the signal's own rail.
     Returns the output level relative to REF, the blank and gain traces, the
@@ -81,7 +82,7 @@ def clipped_input(pair, ebn0_db, num_samples, seed):
     x = channel.clip(x, channel.clip_level_for_fraction(x, INPUT_CLIP))
     i, q = channel.quantize(channel.dc_offset(x, INPUT_DC), 16, 1.0)
 
-    settings = conditioner.settings_from_registers()
+    settings = conditioner.settings_from_registers(in_clip=in_clip)
     stage = conditioner.InputStage()
     level = np.zeros(num_samples)
     blank = np.zeros(num_samples, dtype=bool)
@@ -101,7 +102,8 @@ def clipped_table(pairs, num_samples, seed):
     threshold = settings.imp_mult / 16
     print()
     print(f"conditioner at the reset settings, {INPUT_CLIP:.0%} clipped, 20 dB {INPUT_BURST}-sample "
-          f"bursts, levels |I|+|Q| in units of REF, blanker threshold {threshold:.2f}")
+          f"bursts, levels |I|+|Q| in units of REF, blanker threshold {threshold:.2f}, "
+          f"clipped-run detector off")
     print(f"{'pair':>4} {'Eb/N0 dB':>9} {'signal peak':>12} {'signal >2':>10} {'burst mean':>11} "
           f"{'burst >2':>9} {'blanked':>8} {'gain dip':>9} {'after 800':>10}")
     for pair in pairs:

@@ -424,6 +424,94 @@ def in_impulse_bursts_and_steps():
     check(abs(level - 0x2000) < 0.25 * 0x2000, f"level after a +20 dB step {level:.0f}")
 
 
+def clip_words(width, runs, length, tone=0.05):
+    """A small tone with (start, count, i, q) runs of fixed raw values, None
+    keeping a rail's tone."""
+    mask = 0xFFFF & ~((1 << (16 - width)) - 1)
+    n = np.arange(length)
+    i = np.round(tone * 32767 * np.cos(2 * np.pi * 0.07 * n)).astype(int)
+    q = np.round(tone * 32767 * np.sin(2 * np.pi * 0.07 * n)).astype(int)
+    for start, count, value_i, value_q in runs:
+        if value_i is not None:
+            i[start:start + count] = value_i
+        if value_q is not None:
+            q[start:start + count] = value_q
+    return [((int(b) & mask) << 16) | (int(a) & mask) for a, b in zip(i, q)]
+
+
+def blank_runs(out):
+    """(first sample, length) of every blanking run."""
+    runs, start = [], None
+    for n, o in enumerate(out + [{"blank": 0}]):
+        if o["blank"] and start is None:
+            start = n
+        elif not o["blank"] and start is not None:
+            runs.append((start, n - start))
+            start = None
+    return runs
+
+
+@test
+def in_clipped_runs():
+    """Clipped-run detector of the input chapter, section 4.3, with the level
+    threshold out of reach (M = 255)."""
+    for width in (16, 14, 12):
+        rail = ((1 << (width - 1)) - 1) << (16 - width)
+        short = rail - (1 << (16 - width))
+        settings = conditioner.settings_from_registers(in_imp=0x014004FF, sample_w=width)
+        run_n, hold = settings.clip_run, settings.imp_hold
+        edges = ((rail, None), (None, rail), (rail, -rail), (-rail, None), (None, -32768), (-32768, -32768))
+
+        # N - 1 clipped samples pass, N start a run at the N-th
+        for value_i, value_q in edges:
+            words = clip_words(width, [(1000, run_n - 1, value_i, value_q), (2000, run_n, value_i, value_q),
+                                       (3000, 30, value_i, value_q)], 4000)
+            out = conditioner.run(words, settings)
+            expected = [(2000 + run_n - 1, 1 + hold), (3000 + run_n - 1, 30 - run_n + 1 + hold)]
+            check(blank_runs(out) == expected, f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
+            check(sum(o["impulse"] for o in out) == 2, f"W{width}: impulse events")
+
+            # DC estimate and gain held over the whole run
+            first, length = expected[1]
+            held = out[first - 1]
+            check(all((o["dc_i"], o["dc_q"], o["gain"]) == (held["dc_i"], held["dc_q"], held["gain"])
+                      for o in out[first:first + length]), f"W{width}: DC estimate or gain moved in a run")
+
+        # one code short of the rail, and detection off
+        out = conditioner.run(clip_words(width, [(1000, 40, short, -short)], 2000), settings)
+        check(not blank_runs(out), f"W{width}: a run one code short of the rail blanked")
+        off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x00A, sample_w=width)
+        out = conditioner.run(clip_words(width, [(1000, 40, rail, None)], 2000), off)
+        check(not blank_runs(out), f"W{width}: blanked with detection off")
+        check(out[1039]["dc_i"] != out[999]["dc_i"], f"W{width}: DC estimate follows the rail when not blanked")
+
+    # lengths N of 0, 1 and 255
+    for register, count, first in ((0x100, 5, 1000), (0x101, 5, 1000), (0x1FF, 254, None), (0x1FF, 255, 1254)):
+        settings = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=register)
+        out = conditioner.run(clip_words(16, [(1000, count, 32767, None)], 2000), settings)
+        runs = blank_runs(out)
+        check((runs[0][0] if runs else None) == first, f"N {register & 0xFF}, {count} clipped: runs {runs}")
+
+    # gaps in a burst: up to H samples off the rail keep one run
+    settings = conditioner.settings_from_registers(in_imp=0x014004FF)
+    hold = settings.imp_hold
+    for gap, events in ((2, 1), (hold, 1), (hold + 1, 2)):
+        words = clip_words(16, [(1000, 20, 32767, None), (1020 + gap, 20, 32767, None)], 2000)
+        out = conditioner.run(words, settings)
+        check(sum(o["impulse"] for o in out) == events, f"gap {gap}: runs {blank_runs(out)}")
+
+    # a held rail: RMAX blanked, a level step, LOCK passed, again
+    out = conditioner.run(clip_words(16, [(1000, 3000, 32767, None)], 4000), settings)
+    first = 1000 + settings.clip_run - 1
+    period = settings.imp_max_run + settings.imp_lockout + 1
+    expected = [(first, settings.imp_max_run), (first + period, settings.imp_max_run),
+                (first + 2 * period, settings.imp_max_run)]
+    check(blank_runs(out) == expected, f"held rail: runs {blank_runs(out)}")
+    step = first + settings.imp_max_run
+    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rail: DC estimate not updated by the level step")
+    check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rail: DC estimate held in the lockout")
+
+
 # ----------------------------------------------------------------------------
 # Resampler
 # ----------------------------------------------------------------------------

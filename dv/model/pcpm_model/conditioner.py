@@ -25,18 +25,21 @@ class InputSettings:
     imp_max_run: int = 64
     imp_enable: bool = True
     imp_lockout: int = 0x400
+    clip_run: int = 10
+    clip_enable: bool = True
     dc_freeze: bool = False
 
 
 def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, in_lockout=0x400,
-                            sample_w=16, dc_freeze=False):
+                            in_clip=0x10A, sample_w=16, dc_freeze=False):
     return InputSettings(
         sample_w=sample_w,
         dc_shift=in_dc & 0xF, dc_enable=bool((in_dc >> 8) & 1),
         agc_ref=in_agc & 0xFFFF, agc_attack=(in_agc >> 16) & 0xF, agc_decay=(in_agc >> 20) & 0xF,
         agc_enable=bool((in_agc >> 24) & 1),
         imp_mult=in_imp & 0xFF, imp_hold=(in_imp >> 8) & 0xFF, imp_max_run=(in_imp >> 16) & 0xFF,
-        imp_enable=bool((in_imp >> 24) & 1), imp_lockout=in_lockout & 0xFFFF, dc_freeze=dc_freeze)
+        imp_enable=bool((in_imp >> 24) & 1), imp_lockout=in_lockout & 0xFFFF,
+        clip_run=in_clip & 0xFF, clip_enable=bool((in_clip >> 8) & 1), dc_freeze=dc_freeze)
 
 
 @dataclass
@@ -48,6 +51,7 @@ class InputStage:
     run: int = 0
     lock: int = 0
     blanking: bool = False
+    clip_count: int = 0
 
     def sample(self, word, s):
         """One accepted tdata word under settings s. Returns the outputs."""
@@ -55,12 +59,22 @@ class InputStage:
         raw = [word & 0xFFFF, (word >> 16) & 0xFFFF]
         x = [((v ^ 0x8000) - 0x8000) & mask for v in raw]
 
+        # clipped run on the raw rails
+        full_scale = ((1 << (s.sample_w - 1)) - 1) << (16 - s.sample_w)
+        clipped = any(v >= full_scale or v <= -full_scale for v in x)
+        count = min(self.clip_count + 1, 255) if clipped else 0
+        clip = s.clip_enable and clipped and (count >= s.clip_run or self.blanking)
+        locked = self.lock != 0
+        sure = (s.imp_enable and self.run < s.imp_max_run
+                and ((clip and not locked) or (self.blanking and self.hold != 0)))
+        self.clip_count = count
+
         # DC removal
         y = []
         for rail in range(2):
             if s.dc_enable:
                 y.append(sat16(x[rail] - (self.est[rail] >> 16)))
-                if not s.dc_freeze:
+                if not s.dc_freeze and not sure:
                     self.est[rail] += ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
             else:
                 y.append(x[rail])
@@ -74,8 +88,7 @@ class InputStage:
 
         # impulse blanker
         over = 16 * level > s.imp_mult * s.agc_ref
-        locked = self.lock != 0
-        trigger = s.imp_enable and over and not locked
+        trigger = s.imp_enable and (over or clip) and not locked
         want = s.imp_enable and (trigger or (self.blanking and self.hold != 0))
         step = want and self.run >= s.imp_max_run
         blank = want and not step
