@@ -49,12 +49,14 @@ def clip16(value):
 # ----------------------------------------------------------------------------
 # pcpm_in
 # ----------------------------------------------------------------------------
-IN_FIELDS = ("dc_freeze", "dc_enable", "imp_enable", "agc_enable")
+IN_FIELDS = ("dc_freeze", "dc_enable", "imp_enable", "agc_enable", "clip_enable", "clip_run")
+IN_CLIP_RUN = 10
 
 
 @generator("in")
 def in_generate(out, seed, length):
-    """CPM with DC, impulse bursts, a level step, a freeze and disables."""
+    """CPM with DC, impulse bursts, a level step, a freeze and disables, and
+    20 dB bursts clipped at the rail of the strong half."""
     rng = np.random.default_rng(seed)
     count = max(20000, length)
     data = cpm.random_symbols(count // 5 + 2, rng)
@@ -63,21 +65,30 @@ def in_generate(out, seed, length):
     x[count // 2:] *= 8.0
     for start in range(count // 10, count, count // 5):
         x[start:start + 50] += 2.0 * channel.box_muller(50, rng)
+
+    # Clipped bursts: detector at its reset setting, N = 3, detection off,
+    # and impulse blanking off
+    for start, size in ((0.60, 50), (0.65, 30), (0.75, 50), (0.85, 50)):
+        start = int(start * count)
+        x[start:start + size] += 6.4 * channel.box_muller(size, rng)
     changes = {int(0.3 * count): ("dc_freeze", 1), int(0.4 * count): ("dc_freeze", 0),
+               int(0.64 * count): ("clip_run", 3), int(0.66 * count): ("clip_run", IN_CLIP_RUN),
+               int(0.74 * count): ("clip_enable", 0), int(0.76 * count): ("clip_enable", 1),
                int(0.8 * count): ("imp_enable", 0), int(0.9 * count): ("dc_enable", 0)}
     paths = []
     for width in (16, 14, 12):
         i, q = channel.quantize(x, width, 1.0)
         words = channel.pack_tdata(i, q)
-        state = {"dc_freeze": 0, "dc_enable": 1, "imp_enable": 1, "agc_enable": 1}
+        state = {"dc_freeze": 0, "dc_enable": 1, "imp_enable": 1, "agc_enable": 1,
+                 "clip_enable": 1, "clip_run": IN_CLIP_RUN}
         rows = [("W", width)]
         for n, word in enumerate(words):
             if n in changes:
                 state[changes[n][0]] = changes[n][1]
             rows.append((f"{int(word):08x}",) + tuple(state[k] for k in IN_FIELDS))
         path = os.path.join(out, f"in_w{width}_in.txt")
-        write_lines(path, "W sample_w | tdata dc_freeze dc_enable imp_enable agc_enable "
-                          "(other registers at their reset values)", rows)
+        write_lines(path, "W sample_w | tdata " + " ".join(IN_FIELDS) +
+                          " (other registers at their reset values)", rows)
         paths.append(path)
     return paths
 
@@ -90,8 +101,8 @@ def in_replay(path, out):
     stage = conditioner.InputStage()
     outputs = []
     for row in rows[1:]:
-        flags = dict(zip(IN_FIELDS, (bool(int(v)) for v in row[1:])))
-        o = stage.sample(int(row[0], 16), replace(settings, **flags))
+        flags = {k: bool(int(v)) for k, v in zip(IN_FIELDS[:5], row[1:6])}
+        o = stage.sample(int(row[0], 16), replace(settings, clip_run=int(row[6]), **flags))
         outputs.append(tuple(o[k] for k in ("i", "q", "blank", "impulse", "gain", "dc_i", "dc_q", "blanking")))
     name = os.path.basename(path).replace("_in.txt", "_out.txt")
     write_lines(os.path.join(out, name), "i q blank impulse gain dc_i dc_q blanking", outputs)

@@ -34,6 +34,8 @@ module tb_x_in;
   logic [ 7:0] reg_imp_max_run = PCPM_R_IN_IMP[23:16];
   logic        reg_imp_enable = PCPM_R_IN_IMP[24];
   logic [15:0] reg_imp_lockout = PCPM_R_IN_LOCKOUT[15:0];
+  logic [ 7:0] reg_clip_run = '0;
+  logic        reg_clip_enable = 1'b0;
   logic        sync_dc_freeze = 1'b0;
 
   logic        in_valid;
@@ -66,6 +68,8 @@ module tb_x_in;
   // ==========================================================================
   logic [31:0] word [MAX_SAMPLES];
   logic [ 3:0] flags [MAX_SAMPLES];
+  logic        clip_enable [MAX_SAMPLES];
+  logic [ 7:0] clip_run [MAX_SAMPLES];
   int          expected [MAX_SAMPLES][8];
   int          input_count = 0;
   int          output_count = 0;
@@ -83,7 +87,7 @@ module tb_x_in;
 
   task automatic load_case();
     string line, prefix;
-    int fd, width, v[8];
+    int fd, width, v[8], fields;
     logic [31:0] tdata;
     prefix = $sformatf("in_w%0d", SAMPLE_W);
 
@@ -95,9 +99,12 @@ module tb_x_in;
         if (width != SAMPLE_W) $fatal(1, "case is for width %0d, testbench built for %0d", width, SAMPLE_W);
         continue;
       end
-      void'($sscanf(line, "%h %d %d %d %d", tdata, v[0], v[1], v[2], v[3]));
+      fields = $sscanf(line, "%h %d %d %d %d %d %d", tdata, v[0], v[1], v[2], v[3], v[4], v[5]);
+      if (fields != 7) $fatal(1, "%s_in.txt: 7 fields expected: %s", prefix, line);
       word[input_count] = tdata;
       flags[input_count] = {v[0][0], v[1][0], v[2][0], v[3][0]};
+      clip_enable[input_count] = v[4][0];
+      clip_run[input_count] = v[5][7:0];
       input_count++;
     end
     $fclose(fd);
@@ -162,6 +169,8 @@ module tb_x_in;
       s_axis_tvalid <= 1'b1;
       s_axis_tdata <= word[n];
       {sync_dc_freeze, reg_dc_enable, reg_imp_enable, reg_agc_enable} <= flags[n];
+      reg_clip_enable <= clip_enable[n];
+      reg_clip_run <= clip_run[n];
       @(negedge clk);
       while (!s_axis_tready) @(negedge clk);
       @(posedge clk);
