@@ -401,7 +401,11 @@ against the use case 2 targets. Threshold sets run at 9.13, 8.00 and 5.78
 dB Eb/N0 for the three pairs, the float model's BER 1e-3 points, with an
 offset drawn uniformly within ±2% of the symbol rate, a Doppler ramp of
 ±1e-7 of the symbol rate per symbol, ±100 ppm on odd and even seeds, and a
-random symbol timing and carrier phase. A frame counts as frame-synced data
+random symbol timing and carrier phase. Each trial draws its channel, symbol
+timing, carrier phase and the start of the payload PN23 from its seed, and
+the seeded runs of ``make ber-hw`` and ``make ber-impair`` draw the payload
+start the same way. A directed test can keep the all-ones start with
+``+PN_FIXED``. A frame counts as frame-synced data
 when it matches a transmitted frame with a payload bit error rate under
 1e-2. A trial stops as soon as it is decided.
 
