@@ -480,7 +480,7 @@ def in_clipped_runs():
         # one code short of the rail, and detection off
         out = conditioner.run(clip_words(width, [(1000, 40, short, -short)], 2000), settings)
         check(not blank_runs(out), f"W{width}: a run one code short of the rail blanked")
-        off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x00A, sample_w=width)
+        off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x008, sample_w=width)
         out = conditioner.run(clip_words(width, [(1000, 40, rail, None)], 2000), off)
         check(not blank_runs(out), f"W{width}: blanked with detection off")
         check(out[1039]["dc_i"] != out[999]["dc_i"], f"W{width}: DC estimate follows the rail when not blanked")

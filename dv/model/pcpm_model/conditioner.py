@@ -25,13 +25,13 @@ class InputSettings:
     imp_max_run: int = 64
     imp_enable: bool = True
     imp_lockout: int = 0x400
-    clip_run: int = 10
+    clip_run: int = 8
     clip_enable: bool = True
     dc_freeze: bool = False
 
 
 def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, in_lockout=0x400,
-                            in_clip=0x10A, sample_w=16, dc_freeze=False):
+                            in_clip=0x108, sample_w=16, dc_freeze=False):
     return InputSettings(
         sample_w=sample_w,
         dc_shift=in_dc & 0xF, dc_enable=bool((in_dc >> 8) & 1),
