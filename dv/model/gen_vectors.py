@@ -50,7 +50,7 @@ def clip16(value):
 # pcpm_in
 # ----------------------------------------------------------------------------
 IN_FIELDS = ("dc_freeze", "dc_enable", "imp_enable", "agc_enable", "clip_enable", "clip_run")
-IN_CLIP_RUN = 10
+IN_CLIP_RUN = 8
 
 
 @generator("in")
