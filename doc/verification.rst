@@ -32,6 +32,12 @@ seed. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
 module from a random register state.
 
+Every testbench, at unit and top level and in the model cross-checks, has a
+cycle watchdog of its own. It ends a stalled run as a failure at a clock
+count at least four times the test's normal length (the unit and
+cross-check logs print that length before their closing line), so a stall
+never runs into the wall-clock limit of its row.
+
 Tests
 =====
 
@@ -395,7 +401,11 @@ against the use case 2 targets. Threshold sets run at 9.13, 8.00 and 5.78
 dB Eb/N0 for the three pairs, the float model's BER 1e-3 points, with an
 offset drawn uniformly within ±2% of the symbol rate, a Doppler ramp of
 ±1e-7 of the symbol rate per symbol, ±100 ppm on odd and even seeds, and a
-random symbol timing and carrier phase. A frame counts as frame-synced data
+random symbol timing and carrier phase. Each trial draws its channel, symbol
+timing, carrier phase and the start of the payload PN23 from its seed, and
+the seeded runs of ``make ber-hw`` and ``make ber-impair`` draw the payload
+start the same way. A directed test can keep the all-ones start with
+``+PN_FIXED``. A frame counts as frame-synced data
 when it matches a transmitted frame with a payload bit error rate under
 1e-2. A trial stops as soon as it is decided.
 
