@@ -1246,8 +1246,7 @@ index phase). This holds for every index pair, because the two indices of
 each pair differ by 1/16. Where both offsets lie within the acquisition
 range of 2% of the symbol rate (an offset of magnitude 1.125% to 2%), no
 receiver can tell the two apart from the payload, and only the sync
-patterns settle them. Acquisition within the bound is therefore not
-specified for such a payload at those offsets.
+patterns settle them.
 
 A blind search, which does not know the sync pattern, scores both
 hypotheses alike over the payload. With the default frame (a 32-bit
@@ -1259,17 +1258,35 @@ each sync pattern wrong (index pair {4/16,5/16}), which exceeds the 2
 errors that SYNC_CFG tolerates by default, so frame sync rejects them.
 
 Constant payloads and the fill sequence (+1, +3, -1, -3) have no rival of
-this kind, so acquisition on them is specified. On a constant payload the
-symbol timing and the index phase are only weakly fixed by the payload. For
+this kind. The fill sequence fixes the symbol timing and the index phase
+within one dwell. A constant payload does not fix the symbol timing at all,
+because a constant symbol sent a fraction of a symbol late is the same
+signal with another carrier phase. The early-late detector has no slope on
+it, and on every payload that repeats with a period of two symbols it has
+at most 22% of its slope on random data (2% for alternating symbols). For
 alternating bits (a constant symbol under the default bit map) a symbol
 clock 1/8 symbol late is separated from the right one by 6 N0 over one
 coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
-decision with an error rate of 1e-3 needs, and by 98 N0 over the 6,000
-symbols of the bound. A receiver can therefore settle them within the
-bound, from the payload over several dwells or from the sync patterns. Read
-a quarter symbol late, that payload decodes without error while each sync
-pattern carries 2 bit errors, which frame sync accepts. The fill sequence
-fixes the symbol timing and the index phase within one dwell.
+decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
+payload decodes without error while each sync pattern carries 2 bit
+errors, which frame sync accepts. On such payloads the symbol timing drifts
+under the sync patterns, the sync patterns and the bytes next to them are
+decoded wrong, and the frames can still pass the sync check.
+
+Frame sync therefore delivers frames only while the payload is seen to fix
+the timing. A decided bit varies when it differs from the bit four bits
+(two symbols) earlier, and only bits at least 32 bits away from either sync
+pattern of their frame are counted. Once a frame holds 16 varying bits, the
+frames of that alignment are delivered from the next sync check on, until
+frame sync returns to SEARCH, the stream restarts or lock is lost. A
+payload with a period of one or two symbols never varies, so no frame of
+it is delivered on a cold start. A payload that turns periodic after frames
+were delivered keeps its delivery, because the timing was fixed on the
+payload before it. The first frame after a lock without checks (SYNC_CFG
+checks of zero) is not delivered, and a frame shorter than L + 80 bits,
+for a pattern of L bits, can never be delivered. Payloads with a period of
+four symbols vary and are delivered, although 12 to 16 of them per index
+pair give the detector under 10% of its slope on random data (down to 5%).
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1283,15 +1300,13 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Random
      - Within 2%
      - Specified
-   * - Constant, fill (+1, +3, -1, -3)
+   * - Fill (+1, +3, -1, -3)
      - Within 2%
      - Specified
-   * - Alternating symbols (+1, -1)
-     - Below 1.125%
-     - Specified
-   * - Alternating symbols (+1, -1)
-     - 1.125% to 2%
-     - Not specified, frames may never be delivered
+   * - Constant, alternating symbols (+1, -1), any other period of two
+       symbols
+     - Within 2%
+     - Not specified, frames are not delivered on a cold start
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1300,8 +1315,8 @@ marks its first byte and ``m_axis_tlast`` its last, it holds FRAME_LEN / 8
 bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
-no frame until the sync patterns have settled the offset, the index phase
-and the symbol timing.
+no frame until the sync patterns have settled the offset and the index
+phase, and the payload the symbol timing.
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index

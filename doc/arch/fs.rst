@@ -285,6 +285,43 @@ A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
 bits in flight and the bit count, so the search needs L new bits. A symbol
 in the same clock as the restart is the first symbol after it.
 
+5.3 Payload timing
+------------------
+
+A frame is delivered only while the payload has been seen to fix the
+symbol timing, because on a payload that repeats every two symbols the
+timing loop drifts and the bytes around each sync pattern come out wrong
+while the sync check still passes (interface specification, section Data
+patterns). A flag T records that the payload of the current alignment has
+fixed the timing, and a count C of varying bits is kept per frame, as
+listed below. Bit n varies when it differs from bit n-4. Its position P is
+the one it takes by the increment of section 5.1, and the payload span is
+P = L+32 to F-33.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Bit taken
+     - Action
+   * - State SEARCH, or ``sync_lost`` high
+     - C = 0, T = 0
+   * - P = L-1
+     - C = 0
+   * - P in the payload span, bit varies, C < 16
+     - C + 1, and T = 1 when C reaches 16
+   * - Restart or datapath reset
+     - C = 0, T = 0
+
+The "frame accepted" rows of section 5.2 accept a frame only when T is
+set in the clock of the check, and a match in SEARCH never accepts one.
+The transitions, the events and the counts of section 5.2 do not depend on
+T, so LOCK can be shown while no frame is delivered. With random payload
+and one or more checks, T is set during the first frame after the SEARCH
+match, and the first frame of LOCK is delivered as before. A frame shorter
+than L + 80 bits holds fewer than 16 bits in its payload span and is never
+delivered.
+
 6. Frame output
 ===============
 
@@ -293,7 +330,7 @@ in the same clock as the restart is the first symbol after it.
 
 A frame starts at frame bit 0 and holds bits 0 to F-1. It is accepted
 when the sync checked at its bit L-1 leaves the state in LOCK or FLYWHEEL
-(the "frame accepted" rows of section 5.2). A frame is output when it was
+(the "frame accepted" rows of section 5.2) and T is set (section 5.3). A frame is output when it was
 accepted and no cut (section 7) occurs from the clock after that check
 to the clock in which its last bit is packed. A cut ends the frame.
 
