@@ -40,6 +40,9 @@ module pcpm_fs_sync (
   localparam [6:0] LEN_MIN = 7'd16;
   localparam [6:0] LEN_MAX = 7'd64;
   localparam [15:0] FRAME_MIN = 16'd64;
+  localparam integer VARY_LAG = 4;
+  localparam [15:0] SPAN_GUARD = 16'd32;
+  localparam [4:0] VARY_NEED = 5'd16;
 
   integer                k;
 
@@ -50,6 +53,9 @@ module pcpm_fs_sync (
   reg     [         6:0] cfg_len_minus2;
   reg     [WINDOW_W-1:0] cfg_mask;
   reg     [WINDOW_W-1:0] cfg_pattern;
+  // payload span, as the position of the bit before
+  reg     [        15:0] cfg_span_first;
+  reg     [        15:0] cfg_span_last;
 
   wire    [         6:0] len_clamped;
   wire    [        15:0] frame_rounded;
@@ -66,6 +72,8 @@ module pcpm_fs_sync (
       cfg_len_minus2 <= LEN_MAX - 7'd2;
       cfg_mask       <= {WINDOW_W{1'b0}};
       cfg_pattern    <= {WINDOW_W{1'b0}};
+      cfg_span_first <= {9'd0, LEN_MAX} + SPAN_GUARD - 16'd1;
+      cfg_span_last  <= FRAME_MIN - 16'd2 - SPAN_GUARD;
       frame_len      <= LEN_MAX;
       frame_last_bit <= FRAME_MIN - 16'd1;
     end else begin
@@ -75,6 +83,8 @@ module pcpm_fs_sync (
         cfg_mask[k]    <= (k < len_clamped);
         cfg_pattern[k] <= (k < len_clamped) & reg_sync_pattern[k];
       end
+      cfg_span_first <= {9'd0, len_clamped} + SPAN_GUARD - 16'd1;
+      cfg_span_last  <= frame_clamped - 16'd2 - SPAN_GUARD;
       frame_len      <= len_clamped;
       frame_last_bit <= frame_clamped - 16'd1;
     end
@@ -146,6 +156,10 @@ module pcpm_fs_sync (
   // Hamming distance
   // ==========================================================================
   reg [  WINDOW_W-1:0] frame_diff_s3;
+  reg                  frame_vary_s3;
+  reg                  frame_vary_s4;
+  reg                  frame_vary_s5;
+  reg                  frame_vary_s6;
   reg                  frame_full_s3;
   reg                  frame_valid_s3;
   reg                  frame_bit_s3;
@@ -189,11 +203,13 @@ module pcpm_fs_sync (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_diff_s3  <= {WINDOW_W{1'b0}};
+      frame_vary_s3  <= 1'b0;
       frame_full_s3  <= 1'b0;
       frame_valid_s3 <= 1'b0;
       frame_bit_s3   <= 1'b0;
     end else begin
       frame_diff_s3  <= (frame_history_s2[WINDOW_W-1:0] ^ cfg_pattern) & cfg_mask;
+      frame_vary_s3  <= frame_history_s2[0] ^ frame_history_s2[VARY_LAG];
       frame_full_s3  <= (frame_fill_s2 >= cfg_len);
       frame_valid_s3 <= frame_valid_s2 & ~restart;
       frame_bit_s3   <= frame_history_s2[0];
@@ -204,6 +220,7 @@ module pcpm_fs_sync (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_nibble_s4 <= {(3 * NIBBLES) {1'b0}};
+      frame_vary_s4 <= 1'b0;
       frame_full_s4 <= 1'b0;
       frame_valid_s4 <= 1'b0;
       frame_bit_s4 <= 1'b0;
@@ -211,6 +228,7 @@ module pcpm_fs_sync (
       for (k = 0; k < NIBBLES; k = k + 1) begin
         frame_nibble_s4[3*k+:3] <= count_ones(frame_diff_s3[4*k+:4]);
       end
+      frame_vary_s4  <= frame_vary_s3;
       frame_full_s4  <= frame_full_s3;
       frame_valid_s4 <= frame_valid_s3 & ~restart;
       frame_bit_s4   <= frame_bit_s3;
@@ -221,6 +239,7 @@ module pcpm_fs_sync (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_quarter_s5 <= {(5 * QUARTERS) {1'b0}};
+      frame_vary_s5 <= 1'b0;
       frame_full_s5 <= 1'b0;
       frame_valid_s5 <= 1'b0;
       frame_bit_s5 <= 1'b0;
@@ -228,6 +247,7 @@ module pcpm_fs_sync (
       for (k = 0; k < QUARTERS; k = k + 1) begin
         frame_quarter_s5[5*k+:5] <= sum_nibbles(frame_nibble_s4[12*k+:12]);
       end
+      frame_vary_s5  <= frame_vary_s4;
       frame_full_s5  <= frame_full_s4;
       frame_valid_s5 <= frame_valid_s4 & ~restart;
       frame_bit_s5   <= frame_bit_s4;
@@ -238,11 +258,13 @@ module pcpm_fs_sync (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_distance_s6 <= 7'd0;
+      frame_vary_s6 <= 1'b0;
       frame_full_s6 <= 1'b0;
       frame_valid_s6 <= 1'b0;
       frame_bit_s6 <= 1'b0;
     end else begin
       frame_distance_s6 <= sum_quarters(frame_quarter_s5);
+      frame_vary_s6 <= frame_vary_s5;
       frame_full_s6 <= frame_full_s5;
       frame_valid_s6 <= frame_valid_s5 & ~restart;
       frame_bit_s6 <= frame_bit_s5;
@@ -272,6 +294,14 @@ module pcpm_fs_sync (
   wire [           4:0] frame_count_inc;
   wire                  frame_tracking;
 
+  reg  [           4:0] frame_vary_count_s7;
+  reg                   frame_timed_s7;
+
+  wire                  frame_blind;
+  wire                  frame_at_sync_end;
+  wire                  frame_in_span;
+  wire                  frame_vary_hit;
+
   assign frame_match = frame_full_s6 && (frame_distance_s6 <= {1'b0, reg_sync_tol});
   assign frame_exact = frame_full_s6 && (frame_distance_s6 == 7'd0);
   assign frame_at_end = (frame_position_s7 == frame_last_bit);
@@ -280,6 +310,15 @@ module pcpm_fs_sync (
   assign frame_count_inc = {1'b0, frame_count_s7} + 5'd1;
   assign frame_tracking = (frame_state_s7 == PCPM_FRM_LOCK) ||
       (frame_state_s7 == PCPM_FRM_FLYWHEEL);
+
+  // Frames are held back until the payload has fixed the symbol timing. On a
+  // payload that repeats every two symbols the timing loop drifts, and the
+  // bytes around each sync come out wrong while the sync check still passes.
+  assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold;
+  assign frame_at_sync_end = (frame_position_s7 == {9'd0, cfg_len_minus2});
+  assign frame_in_span = (frame_position_s7 >= cfg_span_first) &&
+      (frame_position_s7 <= cfg_span_last);
+  assign frame_vary_hit = frame_vary_s6 && frame_in_span && (frame_vary_count_s7 != VARY_NEED);
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -298,7 +337,6 @@ module pcpm_fs_sync (
           if (reg_check_count == 4'd0) begin
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_lock  = 1'b1;
-            frame_next_start = 1'b1;
           end else begin
             frame_next_state = PCPM_FRM_CHECK;
           end
@@ -313,7 +351,7 @@ module pcpm_fs_sync (
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_count = 4'd0;
             frame_next_lock  = 1'b1;
-            frame_next_start = 1'b1;
+            frame_next_start = frame_timed_s7;
           end else begin
             frame_next_count = frame_count_inc[3:0];
           end
@@ -326,14 +364,14 @@ module pcpm_fs_sync (
           if (frame_match) begin
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_count = 4'd0;
-            frame_next_start = 1'b1;
+            frame_next_start = frame_timed_s7;
           end else if (frame_count_s7 >= reg_flywheel) begin
             frame_next_state = PCPM_FRM_SEARCH;
             frame_next_loss  = 1'b1;
           end else begin
             frame_next_state = PCPM_FRM_FLYWHEEL;
             frame_next_count = frame_count_inc[3:0];
-            frame_next_start = 1'b1;
+            frame_next_start = frame_timed_s7;
           end
         end
       end
@@ -375,6 +413,27 @@ module pcpm_fs_sync (
         frame_ev_loss_s7  <= frame_next_loss;
         frame_ev_err_s7   <= frame_next_err;
         frame_start_s7    <= frame_next_start;
+      end
+    end
+  end
+
+  // varying bits of the payload span, and the timing flag
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_vary_count_s7 <= 5'd0;
+      frame_timed_s7      <= 1'b0;
+    end else if (restart) begin
+      frame_vary_count_s7 <= 5'd0;
+      frame_timed_s7      <= 1'b0;
+    end else if (frame_valid_s6) begin
+      if (frame_blind) begin
+        frame_vary_count_s7 <= 5'd0;
+        frame_timed_s7      <= 1'b0;
+      end else if (frame_at_sync_end) begin
+        frame_vary_count_s7 <= 5'd0;
+      end else if (frame_vary_hit) begin
+        frame_vary_count_s7 <= frame_vary_count_s7 + 5'd1;
+        if (frame_vary_count_s7 == VARY_NEED - 5'd1) frame_timed_s7 <= 1'b1;
       end
     end
   end
