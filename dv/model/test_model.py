@@ -343,8 +343,9 @@ def fs_flywheel_and_loss():
     bits, payloads = stimulus.framed_bits(cfg, 8, rng, sync_errors=bad, lead=64)
     model = run_fs(cfg, stimulus.bits_to_symbols(bits, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check(frame_numbers(frames[:-1], payloads) == [0, 1, 2, 4, 5, 6, 7],
-          "frames 0, 1, flywheel 2, loss at 3, relock at 4")
+    # A lock without checks delivers from the frame after the lock
+    check(frame_numbers(frames[:-1], payloads) == [1, 2, 5, 6, 7],
+          "frame 1, flywheel 2, loss at 3, relock at 4, frames 5 to 7")
     check(model.counters.frame_loss == 1 and model.counters.frame_lock == 2, "lock and loss events")
     check(model.counters.sync_err == 4, f"sync errors {model.counters.sync_err}")
 
@@ -362,12 +363,36 @@ def fs_cut_and_overflow():
     check(not tail, "every frame closed with tlast")
     check(model.counters.trunc_frame == 2 and model.counters.overflow == 1, "overflow and end cut truncate")
     sizes = [len(f) for f in frames]
-    check(sizes[6] < 64 and all(s == 64 for s in sizes[:6] + sizes[7:-1]), "one frame cut by the full FIFO")
-    check(model.counters.drop_byte % 64 == 64 - sizes[6], "dropped bytes")
+    check(sizes[5] < 64 and all(s == 64 for s in sizes[:5] + sizes[6:-1]), "one frame cut by the full FIFO")
+    check(model.counters.drop_byte % 64 == 64 - sizes[5], "dropped bytes")
     lost = [400 <= i < 420 for i in range(count)]
     model = run_fs(cfg, symbols, lost=lost)
     frames, tail = fs.frames_from_output(model.output)
     check(not tail and model.counters.trunc_frame == 2, "loss of lock and end cut truncate")
+
+
+@test
+def fs_payload_timing():
+    rng = np.random.default_rng(33)
+    cfg = fs.config_from_registers()
+    bits, payloads = stimulus.framed_bits(cfg, 8, rng, lead=40)
+    sync = cfg.frame_bits - cfg.length
+    periodic = np.array(bits)
+    for f in range(8):
+        start = 40 + f * cfg.frame_bits + cfg.length
+        periodic[start:start + sync] = np.resize([1, 0, 0, 1], sync)
+    model = run_fs(cfg, stimulus.bits_to_symbols(periodic, cfg))
+    check(model.counters.frame_lock == 1 and not model.output, "lock on alternating symbols, no frame")
+    mixed = np.array(bits)
+    mixed[40 + 4 * cfg.frame_bits:] = periodic[40 + 4 * cfg.frame_bits:]
+    model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg))
+    frames, _ = fs.frames_from_output(model.output)
+    check([len(f) for f in frames[:6]] == [128] * 6 and frame_numbers(frames[:2], payloads) == [2, 3],
+          "random frames from the lock on, and the periodic frames after them")
+    lost = [n == 40 + 5 * cfg.frame_bits // 2 for n in range(len(mixed) // 2)]
+    model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg), lost=lost)
+    frames, _ = fs.frames_from_output(model.output)
+    check([len(f) for f in frames] == [128, 128, 128, 5], "a loss of lock ends delivery on the periodic payload")
 
 
 # ----------------------------------------------------------------------------

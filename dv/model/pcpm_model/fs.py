@@ -8,6 +8,9 @@ SEARCH, CHECK, LOCK, FLYWHEEL = 0, 1, 2, 3
 STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
+VARY_LAG = 4               # bits, two symbols
+SPAN_GUARD = 32            # bits left out of the payload span at each sync
+VARY_NEED = 16             # varying bits that show the payload fixes the timing
 
 
 # ----------------------------------------------------------------------------
@@ -77,6 +80,8 @@ class FrameSync:
     position: int = 0
     confirmed: int = 0
     misses: int = 0
+    varying: int = 0               # varying bits in the payload span of this frame
+    timed: bool = False            # the payload has fixed the symbol timing
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -171,6 +176,11 @@ class FrameSync:
         distance = bin((self.history ^ cfg.pattern) & mask).count("1")
         valid = self.count >= length
         match = valid and distance <= cfg.tolerance
+        blind = lost or self.state == SEARCH
+        at_sync_end = self.position == length - 1
+        in_span = length + SPAN_GUARD <= self.position <= cfg.frame_bits - 1 - SPAN_GUARD
+        varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
+        timed = self.timed
 
         if lost:
             pass
@@ -181,7 +191,6 @@ class FrameSync:
                     self.state = LOCK
                     self.misses = 0
                     self.counters.frame_lock += 1
-                    self.accept(n)
                 else:
                     self.state = CHECK
                     self.confirmed = 0
@@ -192,7 +201,8 @@ class FrameSync:
                         self.state = LOCK
                         self.misses = 0
                         self.counters.frame_lock += 1
-                        self.accept(n)
+                        if timed:
+                            self.accept(n)
                     else:
                         self.confirmed += 1
                 else:
@@ -203,13 +213,25 @@ class FrameSync:
                 if match:
                     self.state = LOCK
                     self.misses = 0
-                    self.accept(n)
+                    if timed:
+                        self.accept(n)
                 elif self.misses < cfg.flywheel:
                     self.state = FLYWHEEL
                     self.misses += 1
-                    self.accept(n)
+                    if timed:
+                        self.accept(n)
                 else:
                     self.enter_search()
+
+        # Frames are delivered only once the payload has fixed the timing
+        if blind:
+            self.varying = 0
+            self.timed = False
+        elif at_sync_end:
+            self.varying = 0
+        elif in_span and varies and self.varying < VARY_NEED:
+            self.varying += 1
+            self.timed = self.varying == VARY_NEED
         self.trace.append((n, self.state, self.position, distance if valid else -1))
 
         # An accepted frame takes its first L bits at once, so its bytes
@@ -235,6 +257,8 @@ class FrameSync:
         self.position = 0
         self.confirmed = 0
         self.misses = 0
+        self.varying = 0
+        self.timed = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
              commit_frame=False, restart=False, ready=True, soft_reset=False):

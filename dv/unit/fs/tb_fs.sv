@@ -489,6 +489,9 @@ module tb_fs;
     int count = 0;
     int fill = 0;
     int distance;
+    int vary = 0;
+    bit timed = 1'b0;
+    bit blind, in_span, varies;
     bit match, exact, check, accept;
 
     exp_data.delete();
@@ -507,6 +510,8 @@ module tb_fs;
         state = M_SEARCH;
         count = 0;
         fill  = 0;
+        vary  = 0;
+        timed = 1'b0;
       end else if (log_cut[m]) begin
         model_cut();
       end
@@ -524,6 +529,11 @@ module tb_fs;
       pos    = (pos == frame - 1) ? 0 : pos + 1;
       check  = (pos == length - 1) && !log_hold[m];
 
+      // payload timing, from the state before this bit
+      blind   = (state == M_SEARCH) || log_hold[m];
+      in_span = (pos >= length + 32) && (pos <= frame - 33);
+      varies  = (m >= 4) && (log_value[m] != log_value[m-4]);
+
       case (state)
         M_SEARCH: begin
           if (match && !log_hold[m]) begin
@@ -532,7 +542,6 @@ module tb_fs;
             if (reg_check_count == 0) begin
               state = M_LOCK;
               exp_lock++;
-              accept = 1'b1;
             end else begin
               state = M_CHECK;
             end
@@ -546,7 +555,7 @@ module tb_fs;
               state = M_LOCK;
               count = 0;
               exp_lock++;
-              accept = 1'b1;
+              accept = timed;
             end else begin
               count++;
             end
@@ -558,18 +567,28 @@ module tb_fs;
             if (match) begin
               state  = M_LOCK;
               count  = 0;
-              accept = 1'b1;
+              accept = timed;
             end else if (count >= reg_flywheel) begin
               state = M_SEARCH;
               exp_loss++;
             end else begin
               state = M_FLYWHEEL;
               count++;
-              accept = 1'b1;
+              accept = timed;
             end
           end
         end
       endcase
+
+      if (blind) begin
+        vary  = 0;
+        timed = 1'b0;
+      end else if (pos == length - 1) begin
+        vary = 0;
+      end else if (in_span && varies && vary < 16) begin
+        vary++;
+        if (vary == 16) timed = 1'b1;
+      end
 
       // packer: an accepted frame takes its first L bits at once, and a
       // frame whose last bit is in is never cut
