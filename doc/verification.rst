@@ -28,7 +28,10 @@ wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
 late history bound, input pacing and the resampler's output limit.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
-seed. A test passes when the simulator exits 0 and its log closes with
+seed. The runner passes that seed to the top-level testbench as ``+SEED``
+unless the row sets its own, and the testbench draws every random value
+from generators seeded by it, so the simulator and Verilator see the same
+stimulus. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
 module from a random register state.
 

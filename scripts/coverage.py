@@ -86,6 +86,8 @@ def run(test, job, seed, dat_dir):
     log_path = os.path.join(dat_dir, test["name"] + ".log")
     if os.path.exists(dat):
         os.remove(dat)
+    if not any(word.startswith("+SEED=") for word in plusargs):
+        plusargs.append(f"+SEED={seed}")
     command = [os.path.join(job["dir"], "V" + job["top"]),
                f"+verilator+seed+{seed}", "+verilator+coverage+file+" + dat] + plusargs
     if random_init:

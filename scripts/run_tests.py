@@ -62,6 +62,10 @@ def expand_args(text, seed):
                 seed=seed, module=word.split(":", 1)[1]))
         else:
             words.append(word)
+    # The testbench seed comes from the runner, so every simulator draws the
+    # same stimulus; a row may set its own
+    if not any(word.startswith("+SEED=") for word in words):
+        words.append(f"+SEED={seed}")
     return " ".join(words)
 
 

@@ -96,7 +96,9 @@ module pcpm_tb;
   // ==========================================================================
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 64'($urandom());
+    // The seed is never drawn from the simulator, whose generator differs
+    // from one simulator to the next
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     note($sformatf("test %s, seed %0d, SAMPLE_W %0d", test_name, seed, SAMPLE_W));
 
@@ -110,6 +112,11 @@ module pcpm_tb;
       sink.run();
       watchdog();
     join_none
+    if ($test$plusargs("TRACE_SYMBOLS")) begin
+      fork
+        trace_symbols();
+      join_none
+    end
 
     case (test_name)
       "regs":         test_regs();

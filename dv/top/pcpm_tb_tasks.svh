@@ -164,6 +164,20 @@ endtask
 // ============================================================================
 // End of test
 // ============================================================================
+// +TRACE_SYMBOLS: loop state at every decided symbol, for comparing runs
+task automatic trace_symbols();
+  longint unsigned count = 0;
+  forever begin
+    @(posedge clk);
+    if (u_dut.vit_sym_valid) begin
+      count++;
+      $display("sym %0d cycle %0d acq %0d hyp %0d freq %0d tint %0d u %0d frame %0d", count, cycle,
+               u_dut.sync_state, u_dut.sync_hyp_sel, $signed(u_dut.nco_freq), $signed(u_dut.sync_timing_int),
+               u_dut.vit_sym, u_dut.fs_state);
+    end
+  end
+endtask
+
 task automatic watchdog();
   while (cycle < watchdog_cycles) @(posedge clk);
   check(0, $sformatf("watchdog: test %s still running after %0d clocks", test_name, watchdog_cycles));
