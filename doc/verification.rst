@@ -90,7 +90,8 @@ The unit tests are listed below.
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
        cuts by loss of lock, commit and soft reset, restart, each cut right
-       after a frame's last bit at a 64-bit pattern
+       after a frame's last bit at a 64-bit pattern, frames held back on
+       constant and alternating payloads by the payload timing rule
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
@@ -329,10 +330,13 @@ within 5% of the channel's carrier offset.
        Rs/64. No loss of lock and every byte right.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
-       ``accept_cold_alt_symbols_idx2``
+       ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
+       ``accept_cold_fill40_idx2`` runs the same on the byte 0x40 (symbols
+       -1, -3, -3, -3), a period-four payload with the weakest timing
+       detector slope of pair {9/16,10/16} in the model.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and

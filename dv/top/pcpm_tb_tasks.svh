@@ -79,9 +79,11 @@ endfunction
 
 // Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
 // symbol rate), +PPM and +DATA (pn, zero, one, alt, alt_symbols, fill or
-// sync), and the detector depths: +TB_DEPTH and +TENT_DEPTH
+// sync, with +FILL_BYTE in hex for fill), and the detector depths:
+// +TB_DEPTH and +TENT_DEPTH
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
-  string data = "pn";
+  string    data = "pn";
+  bit [7:0] fill;
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
   void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
   void'($value$plusargs("EBN0=%f", link.ebn0_db));
@@ -92,7 +94,10 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
     "zero":  frames.data_mode = PCPM_DATA_ZERO;
     "one":   frames.data_mode = PCPM_DATA_ONE;
     "alt":   frames.data_mode = PCPM_DATA_ALT;
-    "fill":  frames.data_mode = PCPM_DATA_FILL;
+    "fill": begin
+      frames.data_mode = PCPM_DATA_FILL;
+      if ($value$plusargs("FILL_BYTE=%h", fill)) frames.fill_byte = fill;
+    end
     "alt_symbols": begin
       frames.data_mode = PCPM_DATA_FILL;
       frames.fill_byte = 8'h99;
