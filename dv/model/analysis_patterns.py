@@ -34,6 +34,7 @@ DWELL = 384                        # coarse search dwell, symbols
 SYNC_TOLERANCE = 2                 # bit errors accepted in a sync pattern
 SEARCH_RANGE = 0.02                # acquisition range, fraction of the symbol rate
 DETECTOR_STEP = 1 / 16             # timing error of the detector slope, symbols
+WEAK_SLOPE = 0.10                  # detector slope below which a payload barely fixes the timing
 
 # Payloads of the testbench, as symbol indices under the default bit map
 PATTERNS = {
@@ -269,6 +270,25 @@ def detector_slopes(pair):
               f"whole frame {frame:+.4f} ({frame / reference:6.1%})")
 
 
+def rule_slopes(pair):
+    """Detector slope of every payload of period 1, 2 and 4 symbols against
+    random data. Frame sync counts a bit as varying when it differs from the
+    bit two symbols earlier, so only the period-4 payloads can show timing."""
+    rng = np.random.default_rng(1)
+    reference = detector_slope(cpm.random_symbols(1024, rng), pair, slice(64, -64))
+    slopes = {1: [], 2: [], 4: []}
+    for length in (1, 2, 4):
+        for period in itertools.product(range(4), repeat=length):
+            if len(set(rotations(list(period)))) < length or (length == 4 and period[:2] == period[2:]):
+                continue
+            symbols = np.resize(np.asarray(period, dtype=np.int64), 1024)
+            slopes[length].append(abs(detector_slope(symbols, pair, slice(64, -64)) / reference))
+    weak = [v for v in slopes[4] if v < WEAK_SLOPE]
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: period 1 at most {max(slopes[1]):6.1%}, period 2 at most "
+          f"{max(slopes[2]):6.1%} (never varying), period 4 from {min(slopes[4]):6.1%} to {max(slopes[4]):6.1%} "
+          f"(varying), {len(weak)} of {len(slopes[4])} period-4 payloads under {WEAK_SLOPE:.0%}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
@@ -290,6 +310,10 @@ def main():
           f"unit signal, on the payload and on whole frames, against random data")
     for pair in args.pairs:
         detector_slopes(pair)
+    print("Timing detector slope of every payload of period 1, 2 and 4 symbols against random data, "
+          "and whether the payload timing rule of frame sync counts it as varying")
+    for pair in args.pairs:
+        rule_slopes(pair)
     if args.frames_only:
         return 0
 
