@@ -115,6 +115,16 @@ task automatic acq_trace();
   end
 endtask
 
+// +TRACE_ACQ in the end-to-end and cold-start tests, which set up their own
+// link
+task automatic start_acq_trace(pcpm_link_t link);
+  acq_sample_phase_base = tx.position;
+  acq_input_ratio       = real'(link.cic_factor) * ((link.hb_mode == PCPM_HB_DECIM) ? 2.0 : 1.0);
+  fork
+    acq_trace();
+  join_none
+endtask
+
 // Judge each completed frame and follow STATUS
 task automatic acq_watch();
   bit [31:0] status;

@@ -44,14 +44,7 @@ task automatic run_link(pcpm_link_t link, bit overflow_allowed = 0, bit errors_a
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 
-  // +TRACE_ACQ: dwell results, state changes and loops, as in the trials
-  if ($test$plusargs("TRACE_ACQ")) begin
-    acq_sample_phase_base = tx.position;
-    acq_input_ratio       = real'(link.cic_factor) * ((link.hb_mode == PCPM_HB_DECIM) ? 2.0 : 1.0);
-    fork
-      acq_trace();
-    join_none
-  end
+  if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
 
   wait_frames(link.frames_wanted, budget, status);
   report_counters();
