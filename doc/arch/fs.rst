@@ -304,7 +304,7 @@ P = L+32 to F-33.
 
    * - Bit taken
      - Action
-   * - State SEARCH, or ``sync_lost`` high
+   * - Taken in SEARCH, or with ``sync_lost`` high
      - C = 0, T = 0
    * - P = L-1
      - C = 0
@@ -318,7 +318,7 @@ set in the clock of the check, and a match in SEARCH never accepts one.
 The transitions, the events and the counts of section 5.2 do not depend on
 T, so LOCK can be shown while no frame is delivered. With random payload
 and one or more checks, T is set during the first frame after the SEARCH
-match, and the first frame of LOCK is delivered as before. A frame shorter
+match, so the frame accepted on the entry to LOCK is delivered. A frame shorter
 than L + 80 bits holds fewer than 16 bits in its payload span and is never
 delivered.
 
