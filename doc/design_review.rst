@@ -750,6 +750,72 @@ approximations, not runs. The findings are listed below. Pair 1 is
        controller that kept the old tail across the switch would still
        pass, because the restart on tick N − 64 overwrites it
 
+1.8 Review of the payload timing gate
+-------------------------------------
+
+The frame sync chapter was reviewed after frames were first held back until
+the payload had fixed the symbol timing. That gate set a flag once a frame
+held 16 varying bits in its payload span and kept it until SEARCH, a
+restart or a loss of lock. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - PT-1
+     - Sixteen varying bits do not show that the timing is fixed. A 0x99
+       payload with one 0x6969 word per frame has exactly 16 varying bits
+       and set the flag while 504 of 512 symbols alternate, so its frames
+       could be delivered with the timing a quarter symbol late.
+     - serious
+     - The payload passes when at least a quarter of at least 128
+       counted bits vary (frame sync chapter, section 5.3). One 16-bit
+       word makes at most 20 bits vary, which fails in every frame with
+       a span over 80 bits. A timing measure from the detector was not
+       tried.
+     - ``unit_fs`` ``vary_fraction``, ``accept_cold_fill_word``
+     - fixed
+   * - PT-2
+     - The flag was sticky. Bit errors at a BER of 1e-2 set it in 71% of
+       default frames of a 0x99 payload and it stayed set on a clean
+       link, and random data followed by a periodic payload kept delivery
+       while the timing loop had 2% of its slope.
+     - serious
+     - The payload is judged at the end of every frame (or group of
+       frames holding 128 counted bits), and a failed judgement clears
+       the flag, also in LOCK. A payload that turns periodic is held back
+       from its second frame on.
+     - ``unit_fs`` ``vary_turns_periodic``, ``accept_patterns*``
+     - fixed
+   * - PT-3
+     - Random payloads in short frames were not delivered within the
+       bound (a 64-bit pattern in 128-bit frames never, a 32-bit pattern
+       in 112-bit frames almost never), while STATUS showed frame LOCK.
+     - moderate
+     - The guard next to each sync pattern is 16 bits instead of 32, the
+       counts are summed over frames until 128 bits, and STATUS.FRM_HELD
+       shows LOCK or FLYWHEEL with frames held back. The smallest frame
+       that delivers within the bound is the first multiple of 8 from
+       L + 40 (interface specification, section Data patterns).
+     - ``unit_fs`` ``vary_short_frames``, ``frames_held_status``
+     - fixed
+   * - PT-4
+     - Payloads of period two symbols lose delivery after any commit or
+       dropout, against the relock of use case 4.
+     - moderate
+     - None. A data-aided timing update on the sync pattern was proposed
+       and not tried. Period-two payloads are never delivered after a
+       cold start or a relock, a limit of the specification (section Data
+       patterns).
+     - ``accept_cold_alt``, ``accept_cold_zero``, ``accept_patterns``
+     - open: a limit of the specification, listed as ``fs:period2_relock``
+
 2. Status
 =========
 

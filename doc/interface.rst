@@ -364,6 +364,10 @@ The fields of STATUS are listed below. They are read live.
    * - ``[16]``
      - EBN0_VALID
      - QM_EBN0 holds a valid estimate (section 9)
+   * - ``[19]``
+     - FRM_HELD
+     - Frame state LOCK or FLYWHEEL while frames are held back by the
+       payload timing rule (section 11.2)
 
 4.3 Shadowed configuration
 --------------------------
@@ -1234,9 +1238,8 @@ at every traceback depth and sync length, and for frames of up to 1,112
 bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
 bound allows one retry of the acquisition and no hypothesis switch in
 VERIFY, which can add up to one verify window. A periodic payload also
-holds lock once it is
-acquired, every byte right. One periodic payload leaves the carrier offset
-open, as follows.
+holds frame lock once it is acquired, and every frame it delivers is right.
+One periodic payload leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,
@@ -1275,18 +1278,34 @@ decoded wrong, and the frames can still pass the sync check.
 
 Frame sync therefore delivers frames only while the payload is seen to fix
 the timing. A decided bit varies when it differs from the bit four bits
-(two symbols) earlier, and only bits at least 32 bits away from either sync
-pattern of their frame are counted. Once a frame holds 16 varying bits, the
-frames of that alignment are delivered from the next sync check on, until
-frame sync returns to SEARCH, the stream restarts or lock is lost. A
-payload with a period of one or two symbols never varies, so no frame of
-it is delivered on a cold start. A payload that turns periodic after frames
-were delivered keeps its delivery, because the timing was fixed on the
-payload before it. The first frame after a lock without checks (SYNC_CFG
-checks of zero) is not delivered, and a frame shorter than L + 80 bits,
-for a pattern of L bits, can never be delivered. Payloads with a period of
-four symbols vary and are delivered, although 12 to 16 of them per index
-pair give the detector under 10% of its slope on random data (down to 5%).
+(two symbols) earlier, and only bits at least 16 bits away from either sync
+pattern of their frame are counted. The payload is judged at the end of
+each frame, over at least 128 counted bits (summed over consecutive frames
+when a frame holds fewer), and it passes when at least a quarter of them
+vary. Random data varies in half of them. Each frame is delivered only when
+the latest judgement before its sync check passed, so a frame follows the
+payload of the frame before it. While frame sync is in LOCK or FLYWHEEL
+and holds frames back, STATUS.FRM_HELD is set.
+
+A payload with a period of one or two symbols varies only where a bit
+error falls, so its frames are never delivered, neither on a cold start
+nor after a relock (a commit, a dropout or a loss of frame lock). A payload
+that turns periodic after frames were delivered is held back from the
+second frame of periodic payload on, with frame LOCK kept, and delivery
+resumes with the frame after the first one that varies again (for frames
+of 128 counted bits or more). A periodic
+payload with one varying word of 16 bits per frame is held back in every
+frame longer than L + 112 bits, for a pattern of L bits. Payloads with a
+period of four symbols vary and are delivered, although 12 to 16 of them
+per index pair give the detector under 10% of its slope on random data
+(down to 5%).
+
+The smallest frame that delivers random data within the bound is the first
+multiple of 8 bits from L + 40. Shorter frames are accepted by FRAME_LEN
+and framed, but a frame of L + 33 to L + 39 bits is delivered later than
+the bound and one of L + 32 bits or fewer is never delivered, with
+STATUS.FRM_HELD set in LOCK. The first frame after a lock without checks
+(SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1306,7 +1325,7 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
-     - Not specified, frames are not delivered on a cold start
+     - Not specified, frames are never delivered
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked

@@ -138,6 +138,10 @@ and control inputs are those of the unit interfaces document.
      - out
      - 1
      - Bytes are being dropped for lack of FIFO space
+   * - ``fs_frames_held``
+     - out
+     - 1
+     - LOCK or FLYWHEEL while the payload timing rule holds frames back
    * - ``fs_ev_drop_byte``
      - out
      - 1
@@ -292,11 +296,18 @@ A frame is delivered only while the payload has been seen to fix the
 symbol timing, because on a payload that repeats every two symbols the
 timing loop drifts and the bytes around each sync pattern come out wrong
 while the sync check still passes (interface specification, section Data
-patterns). A flag T records that the payload of the current alignment has
-fixed the timing, and a count C of varying bits is kept per frame, as
-listed below. Bit n varies when it differs from bit n-4. Its position P is
-the one it takes by the increment of section 5.1, and the payload span is
-P = L+32 to F-33.
+patterns). The payload is judged by the fraction of its bits that vary.
+Bit n varies when it differs from bit n-4 (two symbols earlier). A bit is
+counted when its position P, taken by the increment of section 5.1, lies in
+the payload span P = L+16 to F-17. Random data varies in half of the
+counted bits, and a payload of period two symbols only where a bit error
+falls. The 16 bits next to each sync pattern are left out, because a
+drifted timing decodes the bytes next to the pattern wrong and those
+errors would vary.
+
+Two counts are kept, N counted bits and V varying bits among them, and a
+flag T tells whether the last judged payload fixed the timing. They are
+updated for every bit taken, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -305,22 +316,62 @@ P = L+32 to F-33.
    * - Bit taken
      - Action
    * - Taken in SEARCH, or with ``sync_lost`` high
-     - C = 0, T = 0
-   * - P = L-1
-     - C = 0
-   * - P in the payload span, bit varies, C < 16
-     - C + 1, and T = 1 when C reaches 16
+     - N = 0, V = 0, T = 0
+   * - P in the payload span
+     - N + 1, and V + 1 when the bit varies
+   * - P = 0, N >= 128
+     - T = 1 when 4V >= N, else T = 0. Then N = 0, V = 0
+   * - P = 0, N < 128
+     - No change, the next frame adds to the counts
    * - Restart or datapath reset
-     - C = 0, T = 0
+     - N = 0, V = 0, T = 0
 
-The "frame accepted" rows of section 5.2 accept a frame only when T is
-set in the clock of the check, and a match in SEARCH never accepts one.
-The transitions, the events and the counts of section 5.2 do not depend on
-T, so LOCK can be shown while no frame is delivered. With random payload
-and one or more checks, T is set during the first frame after the SEARCH
-match, so the frame accepted on the entry to LOCK is delivered. A frame shorter
-than L + 80 bits holds fewer than 16 bits in its payload span and is never
-delivered.
+The payload is therefore judged at the end of every frame that brings the
+count to 128 or more. A frame whose span holds 128 bits or more (the
+default frame has 960) is judged alone, and shorter spans are summed over
+consecutive frames of the same alignment. The "frame accepted" rows of
+section 5.2 accept a frame only when T is set in the clock of the check,
+so the delivery of a frame follows the most recent judgement, which covers
+the frame before it. A match in SEARCH never accepts a frame, because T is
+clear there. The transitions, the events and the counts of section 5.2 do
+not depend on T. LOCK or FLYWHEEL with T clear is shown as frames held
+back (``fs_frames_held``, STATUS.FRM_HELD).
+
+T is cleared by every judgement that fails, also in LOCK after frames were
+delivered. A payload that turns periodic in TRACK is held back from the
+frame after the first judged frame of periodic payload, and delivery
+resumes with the frame after the first judged frame that varies again.
+This is stricter than keeping delivery once the timing was seen fixed,
+because the timing loop has 2 to 22% of its slope on such a payload and is
+free to drift under it, for example on a Doppler ramp, and because bit
+errors at low Eb/N0 must not license the frames that follow once the link
+is clean.
+
+The rule was sized with the binomial law, in which the varying bits of
+random data are independent with probability one half. Random data fails
+one judgement of 128 bits with probability 2e-9, and a judgement of 960
+bits practically never. Bit errors at a BER of 1e-2 make a bit vary with
+probability up to about 0.02 on a payload of period two symbols, and a
+judgement of 128 bits passes with probability below 1e-25. A burst of b
+errors makes up to 2b bits vary. With error events of 3 bits at a third of
+the bit error rate, 6 events in 128 bits are needed, with probability
+about 6e-6. Such a pass releases one frame, which carries bit errors at
+that BER anyway, and the next judgement on a clean link clears T. A short
+word of w bits inside such a payload makes at most w+4 bits vary, so one
+16-bit word per frame is held back in every frame whose span exceeds 80
+bits (F > L+112).
+
+With random payload and the default two checks, the counts reach 128
+within the first frame after the SEARCH match whenever the span holds 128
+bits, so the frame accepted on the entry to LOCK is delivered. A span of s
+bits needs ceil(128/s) frames before the first judgement. The shortest
+frame that delivers random data within the bound of the interface
+specification is the first multiple of 8 from L+40 (a span of at least 8
+bits, at most 16 frames to the first judgement, which adds at most 888
+symbols to the first delivery). A frame of L+33 to L+39 bits delivers
+later, and a frame of L+32 bits or fewer has no payload span and is never
+delivered, with FRM_HELD set throughout LOCK. The first frame after a lock
+without checks (SYNC_CFG checks of zero) is never delivered.
 
 6. Frame output
 ===============
@@ -330,9 +381,10 @@ delivered.
 
 A frame starts at frame bit 0 and holds bits 0 to F-1. It is accepted
 when the sync checked at its bit L-1 leaves the state in LOCK or FLYWHEEL
-(the "frame accepted" rows of section 5.2) and T is set (section 5.3). A frame is output when it was
-accepted and no cut (section 7) occurs from the clock after that check
-to the clock in which its last bit is packed. A cut ends the frame.
+(the "frame accepted" rows of section 5.2) and T is set (section 5.3). A
+frame is output when it was accepted and no cut (section 7) occurs from the
+clock after that check to the clock in which its last bit is packed. A cut
+ends the frame.
 
 6.2 Packing
 -----------
