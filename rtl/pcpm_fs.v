@@ -32,6 +32,7 @@ module pcpm_fs (
     output wire        fs_ev_frame_loss,
     output wire        fs_ev_overflow,
     output wire        fs_overflow,
+    output wire        fs_frames_held,
     output wire        fs_ev_drop_byte,
     output wire        fs_ev_trunc_frame,
     output wire        fs_ev_frame_done,
@@ -90,6 +91,7 @@ module pcpm_fs (
       .frame_start_s7    (frame_start_s7),
       .frame_bit_valid_s7(frame_bit_valid_s7),
       .frame_bit_s7      (frame_bit_s7),
+      .frame_held_s7     (fs_frames_held),
       .frame_len         (frame_len),
       .frame_last_bit    (frame_last_bit)
   );

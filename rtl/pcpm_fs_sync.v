@@ -25,6 +25,7 @@ module pcpm_fs_sync (
     output reg         frame_start_s7,
     output reg         frame_bit_valid_s7,
     output reg         frame_bit_s7,
+    output wire        frame_held_s7,
     output reg  [ 6:0] frame_len,
     output reg  [15:0] frame_last_bit
 );
@@ -41,8 +42,9 @@ module pcpm_fs_sync (
   localparam [6:0] LEN_MAX = 7'd64;
   localparam [15:0] FRAME_MIN = 16'd64;
   localparam integer VARY_LAG = 4;
-  localparam [15:0] SPAN_GUARD = 16'd32;
-  localparam [4:0] VARY_NEED = 5'd16;
+  localparam [15:0] SPAN_GUARD = 16'd16;
+  localparam integer SPAN_W = 17;
+  localparam integer JUDGE_MIN_LOG2 = 7;
 
   integer                k;
 
@@ -294,13 +296,14 @@ module pcpm_fs_sync (
   wire [           4:0] frame_count_inc;
   wire                  frame_tracking;
 
-  reg  [           4:0] frame_vary_count_s7;
+  reg  [    SPAN_W-1:0] frame_span_count_s7;
+  reg  [    SPAN_W-1:0] frame_vary_count_s7;
   reg                   frame_timed_s7;
 
   wire                  frame_blind;
-  wire                  frame_at_sync_end;
   wire                  frame_in_span;
-  wire                  frame_vary_hit;
+  wire                  frame_judge;
+  wire                  frame_varied;
 
   assign frame_match = frame_full_s6 && (frame_distance_s6 <= {1'b0, reg_sync_tol});
   assign frame_exact = frame_full_s6 && (frame_distance_s6 == 7'd0);
@@ -311,14 +314,16 @@ module pcpm_fs_sync (
   assign frame_tracking = (frame_state_s7 == PCPM_FRM_LOCK) ||
       (frame_state_s7 == PCPM_FRM_FLYWHEEL);
 
-  // Frames are held back until the payload has fixed the symbol timing. On a
-  // payload that repeats every two symbols the timing loop drifts, and the
+  // Frames are held back unless the payload has fixed the symbol timing. On
+  // a payload that repeats every two symbols the timing loop drifts, and the
   // bytes around each sync come out wrong while the sync check still passes.
   assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold;
-  assign frame_at_sync_end = (frame_position_s7 == {9'd0, cfg_len_minus2});
   assign frame_in_span = (frame_position_s7 >= cfg_span_first) &&
       (frame_position_s7 <= cfg_span_last);
-  assign frame_vary_hit = frame_vary_s6 && frame_in_span && (frame_vary_count_s7 != VARY_NEED);
+  assign frame_judge = frame_at_end &&
+      (frame_span_count_s7[SPAN_W-1:JUDGE_MIN_LOG2] != {(SPAN_W - JUDGE_MIN_LOG2) {1'b0}});
+  assign frame_varied = ({frame_vary_count_s7, 2'b00} >= {2'b00, frame_span_count_s7});
+  assign frame_held_s7 = frame_tracking && !frame_timed_s7;
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -417,23 +422,28 @@ module pcpm_fs_sync (
     end
   end
 
-  // varying bits of the payload span, and the timing flag
+  // payload span counts, judged at each frame end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_vary_count_s7 <= 5'd0;
+      frame_span_count_s7 <= {SPAN_W{1'b0}};
+      frame_vary_count_s7 <= {SPAN_W{1'b0}};
       frame_timed_s7      <= 1'b0;
     end else if (restart) begin
-      frame_vary_count_s7 <= 5'd0;
+      frame_span_count_s7 <= {SPAN_W{1'b0}};
+      frame_vary_count_s7 <= {SPAN_W{1'b0}};
       frame_timed_s7      <= 1'b0;
     end else if (frame_valid_s6) begin
       if (frame_blind) begin
-        frame_vary_count_s7 <= 5'd0;
+        frame_span_count_s7 <= {SPAN_W{1'b0}};
+        frame_vary_count_s7 <= {SPAN_W{1'b0}};
         frame_timed_s7      <= 1'b0;
-      end else if (frame_at_sync_end) begin
-        frame_vary_count_s7 <= 5'd0;
-      end else if (frame_vary_hit) begin
-        frame_vary_count_s7 <= frame_vary_count_s7 + 5'd1;
-        if (frame_vary_count_s7 == VARY_NEED - 5'd1) frame_timed_s7 <= 1'b1;
+      end else if (frame_judge) begin
+        frame_span_count_s7 <= {SPAN_W{1'b0}};
+        frame_vary_count_s7 <= {SPAN_W{1'b0}};
+        frame_timed_s7      <= frame_varied;
+      end else if (frame_in_span) begin
+        frame_span_count_s7 <= frame_span_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
+        frame_vary_count_s7 <= frame_vary_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_vary_s6};
       end
     end
   end

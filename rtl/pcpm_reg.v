@@ -111,6 +111,7 @@ module pcpm_reg (
     input wire        fs_ev_frame_loss,
     input wire        fs_ev_overflow,
     input wire        fs_overflow,
+    input wire        fs_frames_held,
     input wire        fs_ev_drop_byte,
     input wire        fs_ev_trunc_frame,
     input wire        fs_ev_frame_done,
@@ -530,20 +531,25 @@ module pcpm_reg (
   reg         reg_read_only_s0;
   wire [31:0] reg_status_s0;
 
-  assign reg_status_s0[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W]  = sync_state;
-  assign reg_status_s0[PCPM_ST_CAR_LOCK]             = sync_carrier_lock;
-  assign reg_status_s0[PCPM_ST_TIM_LOCK]             = sync_timing_lock;
-  assign reg_status_s0[PCPM_ST_TRL_LOCK]             = sync_trellis_lock;
-  assign reg_status_s0[PCPM_ST_FRM_LSB+:PCPM_FRM_W]  = fs_state;
-  assign reg_status_s0[PCPM_ST_HYP_SEL]              = sync_hyp_sel;
-  assign reg_status_s0[PCPM_ST_COMMIT_PEND]          = reg_commit_pend;
-  assign reg_status_s0[PCPM_ST_SOFT_RST]             = !dp_rst_n;
-  assign reg_status_s0[PCPM_ST_OVERFLOW]             = fs_overflow;
-  assign reg_status_s0[PCPM_ST_BLANKING]             = in_blanking;
-  assign reg_status_s0[PCPM_ST_PN_SYNC]              = qm_pn_sync;
+  assign reg_status_s0[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W] = sync_state;
+  assign reg_status_s0[PCPM_ST_CAR_LOCK] = sync_carrier_lock;
+  assign reg_status_s0[PCPM_ST_TIM_LOCK] = sync_timing_lock;
+  assign reg_status_s0[PCPM_ST_TRL_LOCK] = sync_trellis_lock;
+  assign reg_status_s0[PCPM_ST_FRM_LSB+:PCPM_FRM_W] = fs_state;
+  assign reg_status_s0[PCPM_ST_HYP_SEL] = sync_hyp_sel;
+  assign reg_status_s0[PCPM_ST_COMMIT_PEND] = reg_commit_pend;
+  assign reg_status_s0[PCPM_ST_SOFT_RST] = !dp_rst_n;
+  assign reg_status_s0[PCPM_ST_OVERFLOW] = fs_overflow;
+  assign reg_status_s0[PCPM_ST_BLANKING] = in_blanking;
+  assign reg_status_s0[PCPM_ST_PN_SYNC] = qm_pn_sync;
   assign reg_status_s0[PCPM_ST_CAP_LSB+:CAP_STATE_W] = cap_state;
-  assign reg_status_s0[PCPM_ST_EBN0_VALID]           = qm_ebn0_valid;
-  assign reg_status_s0[31:PCPM_ST_EBN0_VALID+1]      = {(31 - PCPM_ST_EBN0_VALID) {1'b0}};
+  assign reg_status_s0[PCPM_ST_EBN0_VALID] = qm_ebn0_valid;
+  assign reg_status_s0[PCPM_ST_FRM_HELD] = fs_frames_held;
+  assign reg_status_s0[31:PCPM_ST_FRM_HELD+1] = {(31 - PCPM_ST_FRM_HELD) {1'b0}};
+
+  // unused status bits
+  assign reg_status_s0[PCPM_ST_FRM_HELD-1:PCPM_ST_EBN0_VALID+1] =
+      {(PCPM_ST_FRM_HELD - PCPM_ST_EBN0_VALID - 1) {1'b0}};
 
   always @(*) begin
     reg_rd_hit_s0    = 1'b1;

@@ -263,6 +263,7 @@ module pcpm_top #(
   wire                       fs_ev_frame_loss;
   wire                       fs_ev_overflow;
   wire                       fs_overflow;
+  wire                       fs_frames_held;
   wire                       fs_ev_drop_byte;
   wire                       fs_ev_trunc_frame;
   wire                       fs_ev_frame_done;
@@ -671,6 +672,7 @@ module pcpm_top #(
       .fs_ev_frame_loss  (fs_ev_frame_loss),
       .fs_ev_overflow    (fs_ev_overflow),
       .fs_overflow       (fs_overflow),
+      .fs_frames_held    (fs_frames_held),
       .fs_ev_drop_byte   (fs_ev_drop_byte),
       .fs_ev_trunc_frame (fs_ev_trunc_frame),
       .fs_ev_frame_done  (fs_ev_frame_done),
@@ -778,6 +780,7 @@ module pcpm_top #(
       .fs_ev_frame_loss   (fs_ev_frame_loss),
       .fs_ev_overflow     (fs_ev_overflow),
       .fs_overflow        (fs_overflow),
+      .fs_frames_held     (fs_frames_held),
       .fs_ev_drop_byte    (fs_ev_drop_byte),
       .fs_ev_trunc_frame  (fs_ev_trunc_frame),
       .fs_ev_frame_done   (fs_ev_frame_done),

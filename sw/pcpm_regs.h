@@ -140,6 +140,7 @@
 #define PCPM_ST_PN_SYNC           13
 #define PCPM_ST_CAP_LSB           14
 #define PCPM_ST_EBN0_VALID        16
+#define PCPM_ST_FRM_HELD          19
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define PCPM_IRQ_LOCK             0
