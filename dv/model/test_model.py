@@ -3,6 +3,7 @@
 # test_model.py : self-checks of the reference model
 # ============================================================================
 
+import math
 import os
 import subprocess
 import sys
@@ -371,28 +372,125 @@ def fs_cut_and_overflow():
     check(not tail and model.counters.trunc_frame == 2, "loss of lock and end cut truncate")
 
 
+def periodic_payload(bits, cfg, lead, frames, first=0, word=None):
+    """Alternating symbols in the payload of the given frames, and a 16-bit word mid-frame."""
+    out = np.array(bits)
+    body = cfg.frame_bits - cfg.length
+    for f in range(first, frames):
+        start = lead + f * cfg.frame_bits + cfg.length
+        out[start:start + body] = np.resize([1, 0, 0, 1], body)
+        if word is not None:
+            middle = start + body // 2 - 8
+            out[middle:middle + 16] = [(word >> (15 - i)) & 1 for i in range(16)]
+    return out
+
+
 @test
 def fs_payload_timing():
     rng = np.random.default_rng(33)
     cfg = fs.config_from_registers()
     bits, payloads = stimulus.framed_bits(cfg, 8, rng, lead=40)
-    sync = cfg.frame_bits - cfg.length
-    periodic = np.array(bits)
-    for f in range(8):
-        start = 40 + f * cfg.frame_bits + cfg.length
-        periodic[start:start + sync] = np.resize([1, 0, 0, 1], sync)
+    periodic = periodic_payload(bits, cfg, 40, 8)
     model = run_fs(cfg, stimulus.bits_to_symbols(periodic, cfg))
-    check(model.counters.frame_lock == 1 and not model.output, "lock on alternating symbols, no frame")
-    mixed = np.array(bits)
-    mixed[40 + 4 * cfg.frame_bits:] = periodic[40 + 4 * cfg.frame_bits:]
+    check(model.counters.frame_lock == 1 and not model.output and model.frames_held,
+          "lock on alternating symbols, no frame, frames held")
+    mixed = periodic_payload(bits, cfg, 40, 8, first=4)
     model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check([len(f) for f in frames[:6]] == [128] * 6 and frame_numbers(frames[:2], payloads) == [2, 3],
-          "random frames from the lock on, and the periodic frames after them")
-    lost = [n == 40 + 5 * cfg.frame_bits // 2 for n in range(len(mixed) // 2)]
-    model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg), lost=lost)
+    check(frame_numbers(frames, payloads) == [2, 3, None] and all(len(f) == 128 for f in frames),
+          "random frames from the lock on, the first periodic frame, then none")
+    back = np.array(mixed)
+    back[40 + 6 * cfg.frame_bits:] = bits[40 + 6 * cfg.frame_bits:]
+    model = run_fs(cfg, stimulus.bits_to_symbols(back, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check([len(f) for f in frames] == [128, 128, 128, 5], "a loss of lock ends delivery on the periodic payload")
+    check(frame_numbers(frames[:-1], payloads) == [2, 3, None, 7] and not model.frames_held,
+          "delivery resumes after the first random frame")
+
+    # one 0x6969 word per frame of alternating symbols
+    worded = periodic_payload(bits, cfg, 40, 8, word=0x6969)
+    model = run_fs(cfg, stimulus.bits_to_symbols(worded, cfg))
+    check(model.counters.frame_lock == 1 and not model.output, "one varying word per frame, no frame")
+
+
+@test
+def fs_vary_fraction():
+    rng = np.random.default_rng(34)
+    cfg = fs.config_from_registers()
+    bits, _ = stimulus.framed_bits(cfg, 6, rng, lead=24)
+    base = periodic_payload(bits, cfg, 24, 6)
+    body = cfg.frame_bits - cfg.length
+    for less in (False, True):
+        flipped = np.array(base)
+        for f in range(6):
+            start = 24 + f * cfg.frame_bits + cfg.length
+            flips = list(range(16, body - 16 - 7, 8))
+            if less:
+                flips[-1] = body - 17
+            for i in flips:
+                flipped[start + i] ^= 1
+        model = run_fs(cfg, stimulus.bits_to_symbols(flipped, cfg))
+        frames, _ = fs.frames_from_output(model.output)
+        if less:
+            check(not frames and model.frames_held, "one varying bit under a quarter holds every frame")
+        else:
+            check(len(frames) == 5, f"a quarter varying delivers frames 2 to 5 and the cut one: {len(frames)}")
+
+
+def binomial_terms(n, p, values):
+    """Sum of P(X = i) over values for X ~ Binomial(n, p), from logarithms."""
+    return sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
+                        + i * math.log(p) + (n - i) * math.log(1 - p)) for i in values)
+
+
+@test
+def fs_vary_rule_binomial():
+    # Worst judgement over every pattern length and frame length of the
+    # registers: random data must pass, period-two payload at BER 1e-2 fail.
+    worst_miss = 0.0
+    worst_pass = 0.0
+    sizes = set()
+    for length in range(16, 65):
+        for frame in range(64, 65536, 8):
+            span = frame - length - 2 * fs.SPAN_GUARD
+            if span <= 0:
+                continue
+            size = span * -(-fs.JUDGE_MIN // span)
+            sizes.add(min(size, 4096))
+    for size in sorted(sizes):
+        need = -(-size // 4)
+        worst_miss = max(worst_miss, binomial_terms(size, 0.5, range(need)))
+        worst_pass = max(worst_pass, binomial_terms(size, 0.02, range(need, size + 1)))
+    check(worst_miss < 1e-8, f"random payload misses a judgement with probability {worst_miss:.2g}")
+    check(worst_pass < 1e-20, f"period-two payload at BER 1e-2 passes with probability {worst_pass:.2g}")
+
+
+@test
+def fs_vary_rule_errors():
+    rng = np.random.default_rng(35)
+    # random payload at BER 1e-3 in short and default frames
+    for length, frame in ((64, 104), (32, 112), (64, 128), (32, 1024)):
+        pattern = int(rng.integers(0, 1 << 62)) | (1 << 63)
+        cfg = fs.config_from_registers(pattern_lo=pattern & 0xFFFFFFFF, pattern_hi=pattern >> 32,
+                                       sync_cfg=0x03020200 | length, frame_len=frame)
+        count = max(40, 20000 // frame)
+        bits, _ = stimulus.framed_bits(cfg, count, rng, lead=30)
+        noisy = np.array(bits) ^ (rng.random(len(bits)) < 1e-3)
+        model = run_fs(cfg, stimulus.bits_to_symbols(noisy, cfg))
+        frames, _ = fs.frames_from_output(model.output)
+        span = frame - length - 2 * fs.SPAN_GUARD
+        expected = count - 1 - max(2, -(-fs.JUDGE_MIN // span))
+        check(len(frames) >= expected - 1,
+              f"random payload at BER 1e-3, L {length}, F {frame}: {len(frames)} frames, {expected} expected")
+    # alternating symbols at BER 1e-2, bit errors in bursts of up to 3
+    cfg = fs.config_from_registers()
+    bits, _ = stimulus.framed_bits(cfg, 60, rng, lead=30)
+    periodic = periodic_payload(bits, cfg, 30, 60)
+    starts = np.flatnonzero(rng.random(len(bits)) < 1e-2 / 2)
+    for start in starts:
+        periodic[start:start + int(rng.integers(1, 4))] ^= 1
+    model = run_fs(cfg, stimulus.bits_to_symbols(periodic, cfg))
+    check(model.counters.frame_lock >= 1 and not model.output,
+          f"alternating symbols at BER 1e-2: {len(model.output)} bytes delivered")
 
 
 # ----------------------------------------------------------------------------

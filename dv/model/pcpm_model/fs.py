@@ -9,8 +9,8 @@ STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
 VARY_LAG = 4               # bits, two symbols
-SPAN_GUARD = 32            # bits left out of the payload span at each sync
-VARY_NEED = 16             # varying bits that show the payload fixes the timing
+SPAN_GUARD = 16            # bits left out of the payload span at each sync
+JUDGE_MIN = 128            # counted bits of one payload judgement
 
 
 # ----------------------------------------------------------------------------
@@ -80,8 +80,9 @@ class FrameSync:
     position: int = 0
     confirmed: int = 0
     misses: int = 0
-    varying: int = 0               # varying bits in the payload span of this frame
-    timed: bool = False            # the payload has fixed the symbol timing
+    counted: int = 0               # payload span bits since the last judgement
+    varying: int = 0               # of which differ from the bit two symbols before
+    timed: bool = False            # the last judged payload fixed the symbol timing
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -159,6 +160,10 @@ class FrameSync:
     def accept(self, bit_index):
         self.accepted = bit_index
 
+    @property
+    def frames_held(self):
+        return self.state in (LOCK, FLYWHEEL) and not self.timed
+
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
             self.counters.frame_loss += 1
@@ -177,7 +182,7 @@ class FrameSync:
         valid = self.count >= length
         match = valid and distance <= cfg.tolerance
         blind = lost or self.state == SEARCH
-        at_sync_end = self.position == length - 1
+        judge = self.position == 0 and self.counted >= JUDGE_MIN
         in_span = length + SPAN_GUARD <= self.position <= cfg.frame_bits - 1 - SPAN_GUARD
         varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
         timed = self.timed
@@ -223,15 +228,18 @@ class FrameSync:
                 else:
                     self.enter_search()
 
-        # Frames are delivered only once the payload has fixed the timing
+        # Frames are delivered only while a quarter of the payload varies
         if blind:
+            self.counted = 0
             self.varying = 0
             self.timed = False
-        elif at_sync_end:
+        elif judge:
+            self.timed = 4 * self.varying >= self.counted
+            self.counted = 0
             self.varying = 0
-        elif in_span and varies and self.varying < VARY_NEED:
-            self.varying += 1
-            self.timed = self.varying == VARY_NEED
+        elif in_span:
+            self.counted += 1
+            self.varying += int(varies)
         self.trace.append((n, self.state, self.position, distance if valid else -1))
 
         # An accepted frame takes its first L bits at once, so its bytes
@@ -257,6 +265,7 @@ class FrameSync:
         self.position = 0
         self.confirmed = 0
         self.misses = 0
+        self.counted = 0
         self.varying = 0
         self.timed = False
 
