@@ -91,7 +91,10 @@ The unit tests are listed below.
        every bit map, overflow at frame start, mid-frame and last byte,
        cuts by loss of lock, commit and soft reset, restart, each cut right
        after a frame's last bit at a 64-bit pattern, frames held back on
-       constant and alternating payloads by the payload timing rule
+       constant and alternating payloads by the payload timing rule, a
+       payload a quarter varying and one bit less, a payload that turns
+       periodic after delivered frames and back, the shortest frame that
+       delivers and one with no payload span, and the frames-held flag
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
@@ -496,7 +499,8 @@ when every one of its properties matched at least once in some test.
        each lock flag rising and falling
    * - ``pcpm_fs``
      - every frame state transition, overflow at frame start, mid-frame and
-       last byte, each kind of cut, both bit alignments
+       last byte, each kind of cut, both bit alignments, frames held back on
+       the entry to LOCK, withdrawn in LOCK and released
    * - ``pcpm_reg``
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an

@@ -210,7 +210,8 @@ module pcpm_fs_sync_cov (
     input logic       restart,
     input logic [1:0] frame_state_s7,
     input logic       frame_bit_valid_s7,
-    input logic       frame_start_s7
+    input logic       frame_start_s7,
+    input logic       frame_held_s7
 );
 
   localparam logic [1:0] SEARCH = 2'd0;
@@ -259,6 +260,19 @@ module pcpm_fs_sync_cov (
   c_fs_lock_search :
   cover property (@(posedge clk) disable iff (!rst_n)
       $past(frame_state_s7) == LOCK && frame_state_s7 == SEARCH);
+
+  // Frames held back in LOCK, from entry and after delivery, and released
+  c_fs_held_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == CHECK && frame_state_s7 == LOCK && frame_held_s7);
+
+  c_fs_held_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == LOCK && !$past(frame_held_s7) && frame_held_s7);
+
+  c_fs_held_released :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_held_s7) && !frame_held_s7 && frame_state_s7 == LOCK);
 
   // Frame start on the first and on the second bit of a dibit
   c_fs_align_first :

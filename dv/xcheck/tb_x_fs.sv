@@ -44,6 +44,7 @@ module tb_x_fs;
   logic        fs_ev_frame_loss;
   logic        fs_ev_overflow;
   logic        fs_overflow;
+  logic        fs_frames_held;
   logic        fs_ev_drop_byte;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;

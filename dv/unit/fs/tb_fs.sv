@@ -36,6 +36,7 @@ module tb_fs;
   logic        fs_ev_frame_loss;
   logic        fs_ev_overflow;
   logic        fs_overflow;
+  logic        fs_frames_held;
   logic        fs_ev_drop_byte;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;
@@ -71,6 +72,7 @@ module tb_fs;
       .fs_ev_frame_loss (fs_ev_frame_loss),
       .fs_ev_overflow   (fs_ev_overflow),
       .fs_overflow      (fs_overflow),
+      .fs_frames_held   (fs_frames_held),
       .fs_ev_drop_byte  (fs_ev_drop_byte),
       .fs_ev_trunc_frame(fs_ev_trunc_frame),
       .fs_ev_frame_done (fs_ev_frame_done),
@@ -119,6 +121,9 @@ module tb_fs;
   localparam int DATA_ALT = 3;
   localparam int DATA_EMULATE = 4;
   localparam int DATA_MIDPOINT = 5;
+  localparam int DATA_ALT_SYMBOLS = 6;
+  localparam int DATA_QUARTER = 7;
+  localparam int DATA_QUARTER_LESS = 8;
 
   bit stim_bits[$];
 
@@ -188,8 +193,19 @@ module tb_fs;
         DATA_ZERO: stim_bits.push_back(1'b0);
         DATA_ONE:  stim_bits.push_back(1'b1);
         DATA_ALT:  stim_bits.push_back(i[0]);
+        DATA_ALT_SYMBOLS, DATA_QUARTER, DATA_QUARTER_LESS: stim_bits.push_back(i[1] ^ i[0]);
         default:   stim_bits.push_back(rng_next() >> 31);
       endcase
+    end
+    // Alternating symbols with a bit flipped every 8 bits of the payload
+    // span. Each flip makes two bits vary, so a quarter of the span varies.
+    // The last flip moves to the last span bit, whose partner falls outside.
+    if (mode == DATA_QUARTER || mode == DATA_QUARTER_LESS) begin
+      for (int i = 16; i + 8 <= count - 16; i += 8) stim_bits[start+i] = !stim_bits[start+i];
+      if (mode == DATA_QUARTER_LESS) begin
+        stim_bits[start+count-24] = !stim_bits[start+count-24];
+        stim_bits[start+count-17] = !stim_bits[start+count-17];
+      end
     end
     // a copy of the pattern inside the payload, at an odd offset
     if (mode == DATA_EMULATE && count > length + 101) begin
@@ -453,6 +469,7 @@ module tb_fs;
   int exp_len[$];
   bit exp_complete[$];
   int exp_lock, exp_loss, exp_err, exp_state;
+  bit exp_held;
 
   int pk_open;
   int pk_pos;
@@ -489,9 +506,10 @@ module tb_fs;
     int count = 0;
     int fill = 0;
     int distance;
+    int span = 0;
     int vary = 0;
     bit timed = 1'b0;
-    bit blind, in_span, varies;
+    bit blind, in_span, varies, judge;
     bit match, exact, check, accept;
 
     exp_data.delete();
@@ -510,6 +528,7 @@ module tb_fs;
         state = M_SEARCH;
         count = 0;
         fill  = 0;
+        span  = 0;
         vary  = 0;
         timed = 1'b0;
       end else if (log_cut[m]) begin
@@ -531,8 +550,9 @@ module tb_fs;
 
       // payload timing, from the state before this bit
       blind   = (state == M_SEARCH) || log_hold[m];
-      in_span = (pos >= length + 32) && (pos <= frame - 33);
+      in_span = (pos >= length + 16) && (pos <= frame - 17);
       varies  = (m >= 4) && (log_value[m] != log_value[m-4]);
+      judge   = (pos == 0) && (span >= 128);
 
       case (state)
         M_SEARCH: begin
@@ -581,13 +601,16 @@ module tb_fs;
       endcase
 
       if (blind) begin
+        span  = 0;
         vary  = 0;
         timed = 1'b0;
-      end else if (pos == length - 1) begin
-        vary = 0;
-      end else if (in_span && varies && vary < 16) begin
-        vary++;
-        if (vary == 16) timed = 1'b1;
+      end else if (judge) begin
+        timed = (4 * vary >= span);
+        span  = 0;
+        vary  = 0;
+      end else if (in_span) begin
+        span++;
+        vary += varies;
       end
 
       // packer: an accepted frame takes its first L bits at once, and a
@@ -602,6 +625,7 @@ module tb_fs;
     end
     model_cut();
     exp_state = state;
+    exp_held  = ((state == M_LOCK) || (state == M_FLYWHEEL)) && !timed;
   endfunction
 
   // ==========================================================================
@@ -674,6 +698,8 @@ module tb_fs;
           ));
     check(fs_state == exp_state[1:0], $sformatf(
           "%s: state %0d, expected %0d", name, fs_state, exp_state));
+    check(fs_frames_held == exp_held, $sformatf(
+          "%s: frames held %0b, expected %0b", name, fs_frames_held, exp_held));
     check(!fs_overflow, $sformatf("%s: overflow flag clear after release", name));
     check(!rx_open, $sformatf("%s: no packet left open", name));
     check(rx_stray == 0, $sformatf("%s: %0d bytes outside a frame", name, rx_stray));
@@ -1175,6 +1201,119 @@ module tb_fs;
   endtask
 
   // ==========================================================================
+  // Payload timing
+  // ==========================================================================
+  bit held_seen;
+  bit held_released;
+  bit held_last;
+
+  always @(posedge clk) begin
+    if (!chip_rst_n) begin
+      held_last = 1'b0;
+    end else begin
+      if (fs_frames_held) held_seen = 1'b1;
+      if (held_last && !fs_frames_held && fs_state == M_LOCK) held_released = 1'b1;
+      held_last = fs_frames_held;
+    end
+  end
+
+  task automatic start_timing_case();
+    start_case();
+    held_seen = 1'b0;
+    held_released = 1'b0;
+  endtask
+
+  // A payload with exactly a quarter of its span varying passes, and one
+  // varying bit less holds every frame back.
+  task automatic case_vary_fraction();
+    int errors[$];
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_QUARTER, errors);
+    add_random(70);
+    play();
+    finish_case("payload a quarter varying", 1'b1);
+    check(rx_len.size() == 6 && !held_seen, $sformatf(
+          "payload a quarter varying: %0d packets, 6 expected, held seen %0b", rx_len.size(), held_seen));
+
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_QUARTER_LESS, errors);
+    add_random(70);
+    play();
+    finish_case("payload one bit under a quarter varying", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "payload one bit under a quarter: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
+  endtask
+
+  // Random frames 0 to 3, alternating symbols in frames 4 to 6, random
+  // again from frame 7. Frame 4 follows frame 3 and goes out, frames 5 to 7
+  // are held back, and frames 8 to 11 go out again, the last one cut.
+  task automatic case_turns_periodic();
+    int errors[$];
+    int pad = 5;
+    int frame = cfg_frame();
+    start_timing_case();
+    add_random(pad);
+    add_frames(4, DATA_RANDOM, errors);
+    add_frames(3, DATA_ALT_SYMBOLS, errors);
+    add_frames(4, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("payload turning periodic and back", 1'b1);
+    check(rx_len.size() == 7, $sformatf("payload turning periodic: %0d packets, 7 expected", rx_len.size()));
+    check(held_seen && held_released, $sformatf(
+          "payload turning periodic: held %0b, released %0b", held_seen, held_released));
+    check_packet(2, pad + 4 * frame, "first frame of periodic payload");
+    check_packet(3, pad + 8 * frame, "frame after the payload varies again");
+  endtask
+
+  // At F = L + 40 the span holds 8 bits, so 16 frames make the first
+  // judgement. At F = L + 32 there is no span and nothing is delivered.
+  task automatic case_short_frames();
+    int errors[$];
+    int pad = 6;
+    reg_sync_len = 7'd64;
+    reg_sync_pattern = 64'hA5C3_1E0F_96D2_4B78;
+    reg_frame_len = 16'd104;
+    start_timing_case();
+    add_random(pad);
+    add_frames(20, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("shortest frame that delivers", 1'b1);
+    check(rx_len.size() == 5 && held_seen && held_released, $sformatf(
+          "shortest frame that delivers: %0d packets, 5 expected, held %0b, released %0b",
+          rx_len.size(), held_seen, held_released));
+    check_packet(0, pad + 16 * 104, "shortest frame that delivers");
+
+    reg_frame_len = 16'd96;
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("frame without a payload span", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "frame without a payload span: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
+
+    reg_sync_len = 7'd16;
+    reg_frame_len = 16'd64;
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    play();
+    finish_case("16-bit pattern in 64-bit frames", 1'b1);
+    check(rx_len.size() == 5, $sformatf("16-bit pattern in 64-bit frames: %0d packets, 5 expected",
+                                        rx_len.size()));
+
+    reg_sync_len = 7'd32;
+    reg_sync_pattern = 64'hFE6B_2840;
+    reg_frame_len = 16'd1024;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // the resets fall after time zero, so that a random start state is
@@ -1197,6 +1336,9 @@ module tb_fs;
     case_basic(3, DATA_ALT, "alternating data");
     case_midpoint_lock();
     case_failed_candidate();
+    case_vary_fraction();
+    case_turns_periodic();
+    case_short_frames();
     case_errors();
     case_direct_lock();
     case_fast();

@@ -233,6 +233,7 @@ module tb_reg;
   logic        fs_ev_frame_loss;
   logic        fs_ev_overflow;
   logic        fs_overflow;
+  logic        fs_frames_held;
   logic        fs_ev_drop_byte;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;
@@ -443,6 +444,7 @@ module tb_reg;
       .fs_ev_frame_loss  (fs_ev_frame_loss),
       .fs_ev_overflow    (fs_ev_overflow),
       .fs_overflow       (fs_overflow),
+      .fs_frames_held    (fs_frames_held),
       .fs_ev_drop_byte   (fs_ev_drop_byte),
       .fs_ev_trunc_frame (fs_ev_trunc_frame),
       .fs_ev_frame_done  (fs_ev_frame_done),
@@ -678,6 +680,7 @@ module tb_reg;
     value[13] = qm_pn_sync;
     value[15:14] = cap_state;
     value[16] = qm_ebn0_valid;
+    value[19] = fs_frames_held;
     return value;
   endfunction
 
@@ -1228,6 +1231,7 @@ module tb_reg;
     fs_ev_frame_loss = 1'b0;
     fs_ev_overflow = 1'b0;
     fs_overflow = 1'b0;
+    fs_frames_held = 1'b0;
     fs_ev_drop_byte = 1'b0;
     fs_ev_trunc_frame = 1'b0;
     fs_ev_frame_done = 1'b0;
@@ -2189,6 +2193,12 @@ module tb_reg;
     qm_ebn0_valid = 1'b0;
     read(A_STATUS, value);
     check(value[16:13] == 4'b0110, "STATUS follows its inputs");
+    fs_frames_held = 1'b1;
+    read(A_STATUS, value);
+    check(value[19] && value[18:17] == 2'b00 && value[31:20] == '0, "STATUS.FRM_HELD alone");
+    fs_frames_held = 1'b0;
+    read(A_STATUS, value);
+    check(!value[19], "STATUS.FRM_HELD follows its input");
     clear_inputs();
     sync_state = 3'd5;
     end_case();
