@@ -13,7 +13,8 @@ typedef byte unsigned pcpm_bytes_t[];
 // fill_byte, by default 0xB4, which under the default bit map is the symbol
 // sequence (+1, +3, -1, -3). Note that ALT alternates bits, which under the
 // default bit map is a constant symbol, and 0x99 as fill_byte gives
-// alternating symbols (+1, -1). SYNC is PN with a copy of the sync pattern in the middle
+// alternating symbols (+1, -1). With fill_word_on, FILL carries fill_word once
+// per frame, at the frame midpoint. SYNC is PN with a copy of the sync pattern in the middle
 // of every frame. SYNC_RANDOM is PN with a copy at a random payload position
 // in a share of the frames (emulate_chance), never in two frames in a row.
 
@@ -35,6 +36,8 @@ class pcpm_frame_gen;
   pcpm_data_e      data_mode    = PCPM_DATA_PN;
   bit [22:0]       pn_state     = 23'h7F_FFFF;
   bit [7:0]        fill_byte      = 8'hB4;
+  bit [15:0]       fill_word      = 16'h6969;
+  bit              fill_word_on   = 1'b0;
   pcpm_rng         rng;
   real             emulate_chance = 0.5;
   int              emulate_at     = -1;
@@ -59,7 +62,11 @@ class pcpm_frame_gen;
 
   function bit payload_bit(int position);
     case (data_mode)
-      PCPM_DATA_FILL: return fill_byte[7 - position % 8];
+      PCPM_DATA_FILL: begin
+        int offset = position - frame_len / 2;
+        if (fill_word_on && offset >= 0 && offset < 16) return fill_word[15-offset];
+        return fill_byte[7 - position % 8];
+      end
       PCPM_DATA_SYNC: begin
         int offset = position - frame_len / 2;
         if (offset >= 0 && offset < sync_len) return sync_pattern[sync_len-1-offset];

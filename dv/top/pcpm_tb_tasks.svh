@@ -84,6 +84,7 @@ endfunction
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   string    data = "pn";
   bit [7:0] fill;
+  bit [15:0] word;
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
   void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
   void'($value$plusargs("EBN0=%f", link.ebn0_db));
@@ -97,6 +98,10 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
     "fill": begin
       frames.data_mode = PCPM_DATA_FILL;
       if ($value$plusargs("FILL_BYTE=%h", fill)) frames.fill_byte = fill;
+      if ($value$plusargs("FILL_WORD=%h", word)) begin
+        frames.fill_word    = word;
+        frames.fill_word_on = 1'b1;
+      end
     end
     "alt_symbols": begin
       frames.data_mode = PCPM_DATA_FILL;

@@ -265,6 +265,8 @@ task automatic test_accept_patterns();
   pcpm_data_e      modes[] = '{PCPM_DATA_ZERO, PCPM_DATA_ALT, PCPM_DATA_FILL, PCPM_DATA_FILL};
   bit [7:0]        fills[] = '{8'h00, 8'h00, 8'h99, 8'hB4};
   string           names[] = '{"constant", "alternating bit", "alternating symbol", "fill"};
+  bit              held[] = '{1'b1, 1'b1, 1'b1, 1'b0};
+  int unsigned     frame_symbols;
   bit [31:0]       status;
   bit [31:0]       losses;
   longint unsigned start;
@@ -276,22 +278,39 @@ task automatic test_accept_patterns();
   watchdog_cycles = cycle + 4 * 21_000 * 20 + 200_000;
   host.write(PCPM_A_CNT_CTRL, 32'h3);
 
+  // Payloads of period two symbols are held back from their second judged
+  // frame on, with frame LOCK kept, and the fill brings delivery back.
+  frame_symbols = frames.frame_len / 2;
   foreach (modes[m]) begin
     frames.data_mode = modes[m];
     frames.fill_byte = fills[m];
     start = tx.symbol_count;
     good  = scoreboard.frames_ok;
+    // The held frames lie beyond the scoreboard's search window, so the
+    // next delivered frame is looked up among every frame sent.
+    if (m > 0 && held[m-1]) scoreboard.last_match = -1;
     while (tx.symbol_count < start + 20_000) begin
       repeat (2000) @(posedge clk);
       host.read(PCPM_A_STATUS, status);
       check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
             $sformatf("%s payload, symbol %0d: %s", names[m], tx.symbol_count - start, status_text(status)));
+      if (tx.symbol_count > start + 4 * frame_symbols) begin
+        check(status[PCPM_ST_FRM_HELD] == held[m], $sformatf("%s payload, symbol %0d: frames held %0b",
+                                                             names[m], tx.symbol_count - start,
+                                                             status[PCPM_ST_FRM_HELD]));
+      end
       if (status[7:6] != PCPM_FRM_LOCK) break;
     end
     note($sformatf("%s payload: %0d good frames in 20,000 symbols, %s", names[m],
                    scoreboard.frames_ok - good, scoreboard.summary()));
-    check(scoreboard.frames_ok >= good + 38,
-          $sformatf("%s payload: %0d good frames in 20,000 symbols", names[m], scoreboard.frames_ok - good));
+    if (held[m]) begin
+      check(scoreboard.frames_ok <= good + 3,
+            $sformatf("%s payload: %0d frames delivered in 20,000 symbols, at most 3 expected", names[m],
+                      scoreboard.frames_ok - good));
+    end else begin
+      check(scoreboard.frames_ok >= good + 38,
+            $sformatf("%s payload: %0d good frames in 20,000 symbols", names[m], scoreboard.frames_ok - good));
+    end
   end
 
   host.write(PCPM_A_CNT_CTRL, 32'h1);
