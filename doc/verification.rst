@@ -330,16 +330,23 @@ within 5% of the channel's carrier offset.
    * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
      - lock on PN data, then 20,000 symbols each of constant, alternating
        bit, alternating symbol and fill payload at offsets of 1%, zero and
-       Rs/64. No loss of lock and every byte right.
+       Rs/64. No loss of lock and every byte right. The three payloads of
+       period two symbols must show STATUS.FRM_HELD from their fifth frame
+       on and deliver at most 3 frames, and the fill must deliver 38 or
+       more frames with FRM_HELD clear.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
-       ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``
+       ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
+       ``accept_cold_fill_word``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
        ``accept_cold_fill40_idx2`` runs the same on the byte 0x40 (symbols
        -1, -3, -3, -3), a period-four payload with the weakest timing
        detector slope of pair {9/16,10/16} in the model.
+       ``accept_cold_fill_word`` runs alternating symbols (0x99) with one
+       0x6969 word at the midpoint of every frame at Rs/64, a payload of
+       16 varying bits per frame that the payload judgement must hold back.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and
