@@ -779,8 +779,14 @@ restart or a loss of lock. The findings are listed below.
        word makes at most 20 bits vary, which fails in every frame with
        a span over 80 bits. A timing measure from the detector was not
        tried.
-     - ``unit_fs`` ``vary_fraction``, ``accept_cold_fill_word``
-     - fixed
+     - ``unit_fs`` ``case_vary_fraction``, model ``fs_payload_timing``,
+       ``fs_vary_rule_binomial`` and ``fs_vary_rule_errors``,
+       ``accept_cold_fill_word``
+     - fixed: all pass. ``accept_cold_fill_word`` reaches no frame LOCK at
+       seed 1, so the top level does not reach the judgement on this
+       payload (``fs:fill_word_cold``). A period-four payload always has
+       a quarter or more of its bits varying and still passes, listed as
+       ``fs:period4_slope``
    * - PT-2
      - The flag was sticky. Bit errors at a BER of 1e-2 set it in 71% of
        default frames of a 0x99 payload and it stayed set on a clean
@@ -791,8 +797,10 @@ restart or a loss of lock. The findings are listed below.
        frames holding 128 counted bits), and a failed judgement clears
        the flag, also in LOCK. A payload that turns periodic is held back
        from its second frame on.
-     - ``unit_fs`` ``vary_turns_periodic``, ``accept_patterns*``
-     - fixed
+     - ``unit_fs`` ``case_turns_periodic``, ``accept_patterns``,
+       ``accept_patterns_dc``, ``accept_patterns_line``
+     - fixed. The pattern rows were changed to expect the period-two
+       payloads held back with STATUS.FRM_HELD set and LOCK kept
    * - PT-3
      - Random payloads in short frames were not delivered within the
        bound (a 64-bit pattern in 128-bit frames never, a 32-bit pattern
@@ -803,8 +811,10 @@ restart or a loss of lock. The findings are listed below.
        shows LOCK or FLYWHEEL with frames held back. The smallest frame
        that delivers within the bound is the first multiple of 8 from
        L + 40 (interface specification, section Data patterns).
-     - ``unit_fs`` ``vary_short_frames``, ``frames_held_status``
-     - fixed
+     - ``unit_fs`` ``case_short_frames``, ``unit_reg``, model
+       ``fs_vary_rule_errors``
+     - fixed: all pass. Frames of L + 33 to L + 39 bits still deliver
+       later than the bound (``fs:short_frames``)
    * - PT-4
      - Payloads of period two symbols lose delivery after any commit or
        dropout, against the relock of use case 4.

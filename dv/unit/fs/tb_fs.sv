@@ -124,6 +124,7 @@ module tb_fs;
   localparam int DATA_ALT_SYMBOLS = 6;
   localparam int DATA_QUARTER = 7;
   localparam int DATA_QUARTER_LESS = 8;
+  localparam int DATA_WORD = 9;
 
   bit stim_bits[$];
 
@@ -193,13 +194,17 @@ module tb_fs;
         DATA_ZERO: stim_bits.push_back(1'b0);
         DATA_ONE:  stim_bits.push_back(1'b1);
         DATA_ALT:  stim_bits.push_back(i[0]);
-        DATA_ALT_SYMBOLS, DATA_QUARTER, DATA_QUARTER_LESS: stim_bits.push_back(i[1] ^ i[0]);
+        DATA_ALT_SYMBOLS, DATA_QUARTER, DATA_QUARTER_LESS, DATA_WORD: stim_bits.push_back(i[1] ^ i[0]);
         default:   stim_bits.push_back(rng_next() >> 31);
       endcase
     end
     // Alternating symbols with a bit flipped every 8 bits of the payload
     // span. Each flip makes two bits vary, so a quarter of the span varies.
     // The last flip moves to the last span bit, whose partner falls outside.
+    // one 0x6969 word mid-payload
+    if (mode == DATA_WORD) begin
+      for (int i = 0; i < 16; i++) stim_bits[start+count/2-8+i] = 16'h6969 >> (15 - i);
+    end
     if (mode == DATA_QUARTER || mode == DATA_QUARTER_LESS) begin
       for (int i = 16; i + 8 <= count - 16; i += 8) stim_bits[start+i] = !stim_bits[start+i];
       if (mode == DATA_QUARTER_LESS) begin
@@ -1244,6 +1249,15 @@ module tb_fs;
     finish_case("payload one bit under a quarter varying", 1'b1);
     check(rx_len.size() == 0 && fs_frames_held, $sformatf(
           "payload one bit under a quarter: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
+
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_WORD, errors);
+    add_random(70);
+    play();
+    finish_case("alternating symbols with one varying word", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "one varying word per frame: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
   endtask
 
   // Random frames 0 to 3, alternating symbols in frames 4 to 6, random
