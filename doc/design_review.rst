@@ -799,8 +799,11 @@ restart or a loss of lock. The findings are listed below.
        from its second frame on.
      - ``unit_fs`` ``case_turns_periodic``, ``accept_patterns``,
        ``accept_patterns_dc``, ``accept_patterns_line``
-     - fixed. The pattern rows were changed to expect the period-two
-       payloads held back with STATUS.FRM_HELD set and LOCK kept
+     - fixed. ``unit_fs`` passes. The pattern rows were changed to expect
+       the period-two payloads held back with STATUS.FRM_HELD set and LOCK
+       kept, which they are, with every byte right. Each row then counts
+       37 right fill frames against the 38 it asks for, because the first
+       fill frame follows a periodic one, and is listed under its own name
    * - PT-3
      - Random payloads in short frames were not delivered within the
        bound (a 64-bit pattern in 128-bit frames never, a 32-bit pattern
