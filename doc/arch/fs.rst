@@ -359,7 +359,10 @@ about 6e-6. Such a pass releases one frame, which carries bit errors at
 that BER anyway, and the next judgement on a clean link clears T. A short
 word of w bits inside such a payload makes at most w+4 bits vary, so one
 16-bit word per frame is held back in every frame whose span exceeds 80
-bits (F > L+112).
+bits (F > L+112). The model self-test (``make model``) repeats the
+binomial bounds over every pattern length and frame length of the
+registers, and runs the model with random payload at a BER of 1e-3 and
+alternating symbols at 1e-2.
 
 With random payload and the default two checks, the counts reach 128
 within the first frame after the SEARCH match whenever the span holds 128
