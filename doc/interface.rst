@@ -364,6 +364,10 @@ The fields of STATUS are listed below. They are read live.
    * - ``[16]``
      - EBN0_VALID
      - QM_EBN0 holds a valid estimate (section 9)
+   * - ``[19]``
+     - FRM_HELD
+     - Frame state LOCK or FLYWHEEL while frames are held back by the
+       payload timing rule (section 11.2)
 
 4.3 Shadowed configuration
 --------------------------
@@ -1234,9 +1238,8 @@ at every traceback depth and sync length, and for frames of up to 1,112
 bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
 bound allows one retry of the acquisition and no hypothesis switch in
 VERIFY, which can add up to one verify window. A periodic payload also
-holds lock once it is
-acquired, every byte right. One periodic payload leaves the carrier offset
-open, as follows.
+holds frame lock once it is acquired, and every frame it delivers is right.
+One periodic payload leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,
@@ -1246,8 +1249,7 @@ index phase). This holds for every index pair, because the two indices of
 each pair differ by 1/16. Where both offsets lie within the acquisition
 range of 2% of the symbol rate (an offset of magnitude 1.125% to 2%), no
 receiver can tell the two apart from the payload, and only the sync
-patterns settle them. Acquisition within the bound is therefore not
-specified for such a payload at those offsets.
+patterns settle them.
 
 A blind search, which does not know the sync pattern, scores both
 hypotheses alike over the payload. With the default frame (a 32-bit
@@ -1259,17 +1261,51 @@ each sync pattern wrong (index pair {4/16,5/16}), which exceeds the 2
 errors that SYNC_CFG tolerates by default, so frame sync rejects them.
 
 Constant payloads and the fill sequence (+1, +3, -1, -3) have no rival of
-this kind, so acquisition on them is specified. On a constant payload the
-symbol timing and the index phase are only weakly fixed by the payload. For
+this kind. The fill sequence fixes the symbol timing and the index phase
+within one dwell. A constant payload does not fix the symbol timing at all,
+because a constant symbol sent a fraction of a symbol late is the same
+signal with another carrier phase. The early-late detector has no slope on
+it, and on every payload that repeats with a period of two symbols it has
+at most 22% of its slope on random data (2% for alternating symbols). For
 alternating bits (a constant symbol under the default bit map) a symbol
 clock 1/8 symbol late is separated from the right one by 6 N0 over one
 coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
-decision with an error rate of 1e-3 needs, and by 98 N0 over the 6,000
-symbols of the bound. A receiver can therefore settle them within the
-bound, from the payload over several dwells or from the sync patterns. Read
-a quarter symbol late, that payload decodes without error while each sync
-pattern carries 2 bit errors, which frame sync accepts. The fill sequence
-fixes the symbol timing and the index phase within one dwell.
+decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
+payload decodes without error while each sync pattern carries 2 bit
+errors, which frame sync accepts. On such payloads the symbol timing drifts
+under the sync patterns, the sync patterns and the bytes next to them are
+decoded wrong, and the frames can still pass the sync check.
+
+Frame sync therefore delivers frames only while the payload is seen to fix
+the timing. A decided bit varies when it differs from the bit four bits
+(two symbols) earlier, and only bits at least 16 bits away from either sync
+pattern of their frame are counted. The payload is judged at the end of
+each frame, over at least 128 counted bits (summed over consecutive frames
+when a frame holds fewer), and it passes when at least a quarter of them
+vary. Random data varies in half of them. Each frame is delivered only when
+the latest judgement before its sync check passed, so a frame follows the
+payload of the frame before it. While frame sync is in LOCK or FLYWHEEL
+and holds frames back, STATUS.FRM_HELD is set.
+
+A payload with a period of one or two symbols varies only where a bit
+error falls, so its frames are never delivered, neither on a cold start
+nor after a relock (a commit, a dropout or a loss of frame lock). A payload
+that turns periodic after frames were delivered is held back from the
+second frame of periodic payload on, with frame LOCK kept, and delivery
+resumes with the frame after the first one that varies again (for frames
+of 128 counted bits or more). A periodic
+payload with one varying word of 16 bits per frame is held back in every
+frame longer than L + 112 bits, for a pattern of L bits. Payloads with a
+period of four symbols vary and are delivered, although 12 to 16 of them
+per index pair give the detector under 10% of its slope on random data
+(down to 5%).
+
+The smallest frame that delivers random data within the bound is the first
+multiple of 8 bits from L + 40. Shorter frames are accepted by FRAME_LEN
+and framed, but a frame of L + 33 to L + 39 bits is delivered later than
+the bound and one of L + 32 bits or fewer is never delivered, with
+STATUS.FRM_HELD set in LOCK. The first frame after a lock without checks
+(SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1283,15 +1319,13 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Random
      - Within 2%
      - Specified
-   * - Constant, fill (+1, +3, -1, -3)
+   * - Fill (+1, +3, -1, -3)
      - Within 2%
      - Specified
-   * - Alternating symbols (+1, -1)
-     - Below 1.125%
-     - Specified
-   * - Alternating symbols (+1, -1)
-     - 1.125% to 2%
-     - Not specified, frames may never be delivered
+   * - Constant, alternating symbols (+1, -1), any other period of two
+       symbols
+     - Within 2%
+     - Not specified, frames are never delivered
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1300,8 +1334,8 @@ marks its first byte and ``m_axis_tlast`` its last, it holds FRAME_LEN / 8
 bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
-no frame until the sync patterns have settled the offset, the index phase
-and the symbol timing.
+no frame until the sync patterns have settled the offset and the index
+phase, and the payload the symbol timing.
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index

@@ -28,7 +28,10 @@ wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
 late history bound, input pacing and the resampler's output limit.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
-seed. A test passes when the simulator exits 0 and its log closes with
+seed. The runner passes that seed to the top-level testbench as ``+SEED``
+unless the row sets its own, and the testbench draws every random value
+from generators seeded by it, so the simulator and Verilator see the same
+stimulus. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
 module from a random register state.
 
@@ -93,7 +96,11 @@ The unit tests are listed below.
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
        cuts by loss of lock, commit and soft reset, restart, each cut right
-       after a frame's last bit at a 64-bit pattern
+       after a frame's last bit at a 64-bit pattern, frames held back on
+       constant and alternating payloads by the payload timing rule, a
+       payload a quarter varying and one bit less, a payload that turns
+       periodic after delivered frames and back, the shortest frame that
+       delivers and one with no payload span, and the frames-held flag
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
@@ -329,13 +336,23 @@ within 5% of the channel's carrier offset.
    * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
      - lock on PN data, then 20,000 symbols each of constant, alternating
        bit, alternating symbol and fill payload at offsets of 1%, zero and
-       Rs/64. No loss of lock and every byte right.
+       Rs/64. No loss of lock and every byte right. The three payloads of
+       period two symbols must show STATUS.FRM_HELD from their fifth frame
+       on and deliver at most 3 frames, and the fill must deliver 38 or
+       more frames with FRM_HELD clear.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
-       ``accept_cold_alt_symbols_idx2``
+       ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
+       ``accept_cold_fill_word``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
+       ``accept_cold_fill40_idx2`` runs the same on the byte 0x40 (symbols
+       -1, -3, -3, -3), a period-four payload with the weakest timing
+       detector slope of pair {9/16,10/16} in the model.
+       ``accept_cold_fill_word`` runs alternating symbols (0x99) with one
+       0x6969 word at the midpoint of every frame at Rs/64, a payload of
+       16 varying bits per frame that the payload judgement must hold back.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and
@@ -499,7 +516,8 @@ when every one of its properties matched at least once in some test.
        each lock flag rising and falling
    * - ``pcpm_fs``
      - every frame state transition, overflow at frame start, mid-frame and
-       last byte, each kind of cut, both bit alignments
+       last byte, each kind of cut, both bit alignments, frames held back on
+       the entry to LOCK, withdrawn in LOCK and released
    * - ``pcpm_reg``
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an

@@ -79,9 +79,12 @@ endfunction
 
 // Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
 // symbol rate), +PPM and +DATA (pn, zero, one, alt, alt_symbols, fill or
-// sync), and the detector depths: +TB_DEPTH and +TENT_DEPTH
+// sync, with +FILL_BYTE in hex for fill), and the detector depths:
+// +TB_DEPTH and +TENT_DEPTH
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
-  string data = "pn";
+  string    data = "pn";
+  bit [7:0] fill;
+  bit [15:0] word;
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
   void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
   void'($value$plusargs("EBN0=%f", link.ebn0_db));
@@ -92,7 +95,14 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
     "zero":  frames.data_mode = PCPM_DATA_ZERO;
     "one":   frames.data_mode = PCPM_DATA_ONE;
     "alt":   frames.data_mode = PCPM_DATA_ALT;
-    "fill":  frames.data_mode = PCPM_DATA_FILL;
+    "fill": begin
+      frames.data_mode = PCPM_DATA_FILL;
+      if ($value$plusargs("FILL_BYTE=%h", fill)) frames.fill_byte = fill;
+      if ($value$plusargs("FILL_WORD=%h", word)) begin
+        frames.fill_word    = word;
+        frames.fill_word_on = 1'b1;
+      end
+    end
     "alt_symbols": begin
       frames.data_mode = PCPM_DATA_FILL;
       frames.fill_byte = 8'h99;
@@ -177,6 +187,20 @@ endtask
 // ============================================================================
 // End of test
 // ============================================================================
+// +TRACE_SYMBOLS: loop state at every decided symbol, for comparing runs
+task automatic trace_symbols();
+  longint unsigned count = 0;
+  forever begin
+    @(posedge clk);
+    if (u_dut.vit_sym_valid) begin
+      count++;
+      $display("sym %0d cycle %0d acq %0d hyp %0d freq %0d tint %0d u %0d frame %0d", count, cycle,
+               u_dut.sync_state, u_dut.sync_hyp_sel, $signed(u_dut.nco_freq), $signed(u_dut.sync_timing_int),
+               u_dut.vit_sym, u_dut.fs_state);
+    end
+  end
+endtask
+
 task automatic watchdog();
   while (cycle < watchdog_cycles) @(posedge clk);
   check(0, $sformatf("watchdog: test %s still running after %0d clocks", test_name, watchdog_cycles));

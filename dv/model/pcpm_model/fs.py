@@ -8,6 +8,9 @@ SEARCH, CHECK, LOCK, FLYWHEEL = 0, 1, 2, 3
 STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
+VARY_LAG = 4               # bits, two symbols
+SPAN_GUARD = 16            # bits left out of the payload span at each sync
+JUDGE_MIN = 128            # counted bits of one payload judgement
 
 
 # ----------------------------------------------------------------------------
@@ -77,6 +80,9 @@ class FrameSync:
     position: int = 0
     confirmed: int = 0
     misses: int = 0
+    counted: int = 0               # payload span bits since the last judgement
+    varying: int = 0               # of which differ from the bit two symbols before
+    timed: bool = False            # the last judged payload fixed the symbol timing
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -154,6 +160,10 @@ class FrameSync:
     def accept(self, bit_index):
         self.accepted = bit_index
 
+    @property
+    def frames_held(self):
+        return self.state in (LOCK, FLYWHEEL) and not self.timed
+
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
             self.counters.frame_loss += 1
@@ -171,6 +181,11 @@ class FrameSync:
         distance = bin((self.history ^ cfg.pattern) & mask).count("1")
         valid = self.count >= length
         match = valid and distance <= cfg.tolerance
+        blind = lost or self.state == SEARCH
+        judge = self.position == 0 and self.counted >= JUDGE_MIN
+        in_span = length + SPAN_GUARD <= self.position <= cfg.frame_bits - 1 - SPAN_GUARD
+        varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
+        timed = self.timed
 
         if lost:
             pass
@@ -181,7 +196,6 @@ class FrameSync:
                     self.state = LOCK
                     self.misses = 0
                     self.counters.frame_lock += 1
-                    self.accept(n)
                 else:
                     self.state = CHECK
                     self.confirmed = 0
@@ -192,7 +206,8 @@ class FrameSync:
                         self.state = LOCK
                         self.misses = 0
                         self.counters.frame_lock += 1
-                        self.accept(n)
+                        if timed:
+                            self.accept(n)
                     else:
                         self.confirmed += 1
                 else:
@@ -203,13 +218,28 @@ class FrameSync:
                 if match:
                     self.state = LOCK
                     self.misses = 0
-                    self.accept(n)
+                    if timed:
+                        self.accept(n)
                 elif self.misses < cfg.flywheel:
                     self.state = FLYWHEEL
                     self.misses += 1
-                    self.accept(n)
+                    if timed:
+                        self.accept(n)
                 else:
                     self.enter_search()
+
+        # Frames are delivered only while a quarter of the payload varies
+        if blind:
+            self.counted = 0
+            self.varying = 0
+            self.timed = False
+        elif judge:
+            self.timed = 4 * self.varying >= self.counted
+            self.counted = 0
+            self.varying = 0
+        elif in_span:
+            self.counted += 1
+            self.varying += int(varies)
         self.trace.append((n, self.state, self.position, distance if valid else -1))
 
         # An accepted frame takes its first L bits at once, so its bytes
@@ -235,6 +265,9 @@ class FrameSync:
         self.position = 0
         self.confirmed = 0
         self.misses = 0
+        self.counted = 0
+        self.varying = 0
+        self.timed = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
              commit_frame=False, restart=False, ready=True, soft_reset=False):
