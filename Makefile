@@ -14,11 +14,11 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
-ci: lint test elab mutants coverage
+ci: lint test elab formal mutants coverage
 
 # ----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -111,6 +111,12 @@ coverage:
 elab:
 	$(ELAB_CMD)
 	@echo "elab: clean"
+
+# ----------------------------------------------------------------------------
+# Formal proofs at reduced sizes, one folder of dv/formal each
+# ----------------------------------------------------------------------------
+formal:
+	$(PYTHON) scripts/formal.py --jobs $(JOBS) --build $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Mutation testing
