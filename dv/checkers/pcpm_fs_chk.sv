@@ -22,7 +22,15 @@ module pcpm_fs_chk (
     input logic       frame_start_s7,
     input logic       pack_open,
     input logic       fs_ev_frame_done,
-    input logic       fs_ev_trunc_frame
+    input logic       fs_ev_trunc_frame,
+    input logic       fifo_cut,
+    input logic       fifo_take,
+    input logic       fifo_drop_byte,
+    input logic       fifo_write_last,
+    input logic       fifo_hold_first,
+    input logic [7:0] fifo_hold_data,
+    input logic       pack_first_s8,
+    input logic       pack_last_s8
 );
 
   localparam int DEPTH = 256;
@@ -132,6 +140,84 @@ module pcpm_fs_chk (
   end
 
   // ==========================================================================
+  // Word order and frames through the held byte and FIFO
+  // ==========================================================================
+  // Twins of the output FIFO proof. Every written word is queued here and
+  // must leave next, whole, and the count must match the queue.
+  logic [9:0] written_queue  [$];
+  logic [9:0] expected_word;
+  logic       expected_any;
+  int         expected_count;
+  logic       write_closed;
+  logic       packer_open;
+
+  always_comb begin
+    expected_any   = written_queue.size() > 0;
+    expected_word  = expected_any ? written_queue[0] : 10'd0;
+    expected_count = written_queue.size();
+  end
+
+  always_ff @(posedge clk or negedge chip_rst_n) begin
+    if (!chip_rst_n) begin
+      written_queue.delete();
+      write_closed <= 1'b1;
+      packer_open  <= 1'b0;
+    end else begin
+      if (xfer && expected_any) written_queue.pop_front();
+      if (fifo_write) begin
+        written_queue.push_back({fifo_hold_first, fifo_write_last, fifo_hold_data});
+        write_closed <= fifo_write_last;
+      end
+      if (fifo_cut) packer_open <= 1'b0;
+      else if (pack_valid_s8) packer_open <= !pack_last_s8;
+    end
+  end
+
+  a_word_order :
+  assert property (@(posedge clk) disable iff (!chip_rst_n) xfer |-> expected_any && payload == expected_word)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: word %03x sent where %03x was written next", payload, expected_word);
+  end
+
+  a_count_match :
+  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_count == expected_count)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: FIFO count %0d with %0d words in flight", fifo_count, expected_count);
+  end
+
+  a_byte_kept_or_counted :
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      pack_valid_s8 && !fifo_cut |-> fifo_take || fifo_drop_byte)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: a packer byte was neither held nor counted as dropped");
+  end
+
+  a_frame_opens_closed :
+  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_write |-> fifo_hold_first == write_closed)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: FIFO frame mark tuser %0b after tlast %0b", fifo_hold_first, write_closed);
+  end
+
+  a_cut_closes :
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_cut && fifo_open |-> fifo_write && fifo_write_last)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: a cut left the held frame without tlast");
+  end
+
+  a_close_pending :
+  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_open |-> packer_open || fifo_hold_last)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: a frame is held with no byte left to close it");
+  end
+
+  // ==========================================================================
   // Input rules and frame spacing
   // ==========================================================================
   a_symbol_spacing :
@@ -168,7 +254,15 @@ bind pcpm_fs pcpm_fs_chk u_fs_chk (
     .frame_start_s7   (frame_start_s7),
     .pack_open        (u_pack.pack_open),
     .fs_ev_frame_done (fs_ev_frame_done),
-    .fs_ev_trunc_frame(fs_ev_trunc_frame)
+    .fs_ev_trunc_frame(fs_ev_trunc_frame),
+    .fifo_cut         (fs_chip_cut),
+    .fifo_take        (u_fifo.fifo_take),
+    .fifo_drop_byte   (u_fifo.fifo_drop_byte),
+    .fifo_write_last  (u_fifo.fifo_write_last),
+    .fifo_hold_first  (u_fifo.fifo_hold_first),
+    .fifo_hold_data   (u_fifo.fifo_hold_data),
+    .pack_first_s8    (pack_first_s8),
+    .pack_last_s8     (pack_last_s8)
 );
 
 // ============================================================================
