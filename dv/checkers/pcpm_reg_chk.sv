@@ -32,7 +32,15 @@ module pcpm_reg_chk (
     input logic        reg_cap_stop,
     input logic        reg_cap_rd_req,
     input logic        reg_cap_rd_wait,
-    input logic        cap_rd_valid
+    input logic        cap_rd_valid,
+    input logic [11:0] reg_irq_status,
+    input logic [11:0] reg_irq_event,
+    input logic        reg_commit_load,
+    input logic [31:0] reg_commit_timeout,
+    input logic        rsmp_sym_start,
+    input logic [ 2:0] sync_state,
+    input logic [161:0] active_copies,
+    input logic [161:0] shadow_copies
 );
 
   `include "pcpm_regs.vh"
@@ -150,6 +158,84 @@ module pcpm_reg_chk (
   assert property ((reg_commit_pend && !dp_rst_n) |=> !reg_commit_pend)
   else $error("pcpm_reg_chk: commit held pending in datapath reset");
 
+  // ==========================================================================
+  // Response, W1C race and commit, twins of the register proofs
+  // ==========================================================================
+  wire        apb_done = psel && penable && pready;
+  wire [31:0] strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  wire [11:0] irq_clear = (apb_done && pwrite && paddr[11:2] == PCPM_A_IRQ_STATUS[11:2])
+      ? pwdata[11:0] & strobe_mask[11:0] : 12'd0;
+  wire        commit_arm = apb_done && pwrite && paddr[11:2] == PCPM_A_COMMIT[11:2]
+      && pstrb[0] && pwdata[0];
+
+  // Checked from the second clock of a reset, because a random start state
+  // with rst_n low from time zero sees no reset edge and the response flops
+  // take their reset value only at the first clock.
+  a_response_in_reset :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !pready && !pslverr && prdata == 32'd0)
+  else $error("pcpm_reg_chk: APB response during the chip reset");
+
+  a_response_low :
+  assert property (!pready |-> !pslverr && prdata == 32'd0)
+  else $error("pcpm_reg_chk: pslverr or prdata without pready");
+
+  a_wait_bound :
+  assert property (not ((psel && penable && !pready) [* 4]))
+  else $error("pcpm_reg_chk: more than three wait states");
+
+  a_irq_status_next :
+  assert property (1'b1 |=> reg_irq_status == (($past(reg_irq_status) & ~$past(irq_clear))
+      | $past(reg_irq_event)))
+  else $error("pcpm_reg_chk: IRQ_STATUS does not follow its events and W1C writes");
+
+  a_w1c_event_wins :
+  assert property ((irq_clear & reg_irq_event) != 12'd0 |=>
+      (reg_irq_status & $past(irq_clear & reg_irq_event)) == $past(irq_clear & reg_irq_event))
+  else $error("pcpm_reg_chk: a W1C write cleared a bit set by an event of the same cycle");
+
+  localparam logic [2:0] ACQ_IDLE = 3'd0;
+
+  // Commit model: armed in cycle A, the timeout N (0 acts as 1) expires in
+  // cycle A+N, age counted from A+1
+  logic        model_pend;
+  logic [31:0] model_limit;
+  logic [31:0] model_age;
+  wire         model_boundary = rsmp_sym_start || !dp_rst_n || sync_state == ACQ_IDLE
+      || model_age >= model_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_pend  <= 1'b0;
+      model_limit <= 32'd1;
+      model_age   <= 32'd0;
+    end else if (model_pend && model_boundary) begin
+      model_pend <= 1'b0;
+    end else if (model_pend) begin
+      model_age <= model_age + 32'd1;
+    end else if (commit_arm) begin
+      model_pend  <= 1'b1;
+      model_limit <= (reg_commit_timeout == 32'd0) ? 32'd1 : reg_commit_timeout;
+      model_age   <= 32'd1;
+    end
+  end
+
+  a_commit_at_boundary :
+  assert property (reg_commit_load == (model_pend && model_boundary))
+  else $error("pcpm_reg_chk: commit load %0b where the first boundary gives %0b", reg_commit_load,
+              model_pend && model_boundary);
+
+  a_commit_pending :
+  assert property (reg_commit_pend == model_pend)
+  else $error("pcpm_reg_chk: commit pending flag %0b, expected %0b", reg_commit_pend, model_pend);
+
+  a_active_held :
+  assert property (!reg_commit && $past(rst_n) |-> $stable(active_copies))
+  else $error("pcpm_reg_chk: an active copy changed without a commit");
+
+  a_active_loaded :
+  assert property (reg_commit && $past(rst_n) |-> active_copies == $past(shadow_copies))
+  else $error("pcpm_reg_chk: the commit did not load every active copy from its shadow");
+
 endmodule
 
 bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (
@@ -182,7 +268,44 @@ bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (
     .reg_cap_stop      (reg_cap_stop),
     .reg_cap_rd_req    (reg_cap_rd_req),
     .reg_cap_rd_wait   (reg_cap_rd_wait),
-    .cap_rd_valid      (cap_rd_valid)
+    .cap_rd_valid      (cap_rd_valid),
+    .reg_irq_status    (reg_irq_status),
+    .reg_irq_event     (reg_irq_event),
+    .reg_commit_load   (reg_commit_load),
+    .reg_commit_timeout(reg_commit_timeout),
+    .rsmp_sym_start    (rsmp_sym_start),
+    .sync_state        (sync_state),
+    .active_copies     ({
+      reg_cic_factor,
+      reg_hb_mode,
+      reg_farrow_step,
+      reg_index_pair,
+      reg_bit_map,
+      reg_sync_pattern,
+      reg_sync_len,
+      reg_sync_tol,
+      reg_check_count,
+      reg_flywheel,
+      reg_frame_len,
+      reg_tb_depth,
+      reg_tent_depth
+    }),
+    .shadow_copies     ({
+      u_cfg.eff_cic_factor,
+      u_cfg.eff_hb_mode,
+      u_cfg.shadow_step,
+      u_cfg.eff_index_pair,
+      u_cfg.shadow_bit_map[7:0],
+      u_cfg.shadow_pat_hi,
+      u_cfg.shadow_pat_lo,
+      u_cfg.eff_sync_len,
+      u_cfg.shadow_sync_cfg[13:8],
+      u_cfg.shadow_sync_cfg[19:16],
+      u_cfg.shadow_sync_cfg[27:24],
+      u_cfg.eff_frame_len,
+      u_cfg.eff_tb_depth,
+      u_cfg.eff_tent_depth
+    })
 );
 
 // ============================================================================
