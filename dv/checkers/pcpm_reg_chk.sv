@@ -180,7 +180,7 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: pslverr or prdata without pready");
 
   a_wait_bound :
-  assert property (not ((psel && penable && !pready) [* 4]))
+  assert property ((psel && penable && !pready) [* 3] |=> pready || !(psel && penable))
   else $error("pcpm_reg_chk: more than three wait states");
 
   a_irq_status_next :
