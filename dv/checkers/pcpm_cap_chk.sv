@@ -32,7 +32,8 @@ module pcpm_cap_chk (
     input logic [11:0] cap_wr_pend_addr,
     input logic        ram_ce_lo,
     input logic        ram_ce_hi,
-    input logic        ram_we
+    input logic        ram_we,
+    input logic [31:0] cap_wr_word
 );
 
   localparam logic [1:0] IDLE = 2'd0;
@@ -247,6 +248,48 @@ module pcpm_cap_chk (
   end
 
   // ==========================================================================
+  // Last word taken, twin of the capture port proof
+  // ==========================================================================
+  // Every word taken is recorded when it sits in the write register, and a
+  // read must return the last word taken for its address. A reset starts a
+  // new record, because a word still waiting at the reset is not written.
+  logic [31:0] taken_word   [4096];
+  int unsigned taken_epoch  [4096];
+  int unsigned epoch = 1;
+  logic        take_d;
+  logic        expect_check;
+  logic [31:0] expect_word;
+
+  always @(negedge rst_n) epoch <= epoch + 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_d       <= 1'b0;
+      expect_check <= 1'b0;
+    end else begin
+      take_d <= cap_take;
+      if (take_d) begin
+        taken_word[cap_wr_pend_addr]  <= cap_wr_word;
+        taken_epoch[cap_wr_pend_addr] <= epoch;
+      end
+      if (take_d && reg_cap_rd_addr == cap_wr_pend_addr) begin
+        expect_check <= reg_cap_rd_req;
+        expect_word  <= cap_wr_word;
+      end else begin
+        expect_check <= reg_cap_rd_req && taken_epoch[reg_cap_rd_addr] == epoch;
+        expect_word  <= taken_word[reg_cap_rd_addr];
+      end
+    end
+  end
+
+  a_read_last_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_check |-> cap_rd_data == expect_word)
+  else begin
+    error_count++;
+    $error("pcpm_cap_chk: read %08x where the last word taken was %08x", cap_rd_data, expect_word);
+  end
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   // Tap and trigger source of every trigger, kept through resets for the
@@ -366,5 +409,6 @@ bind pcpm_cap pcpm_cap_chk u_cap_chk (
     .cap_wr_pend_addr(cap_wr_pend_addr),
     .ram_ce_lo       (ram_ce_lo),
     .ram_ce_hi       (ram_ce_hi),
-    .ram_we          (ram_we)
+    .ram_we          (ram_we),
+    .cap_wr_word     (cap_wr_word)
 );
