@@ -210,6 +210,14 @@ module pcpm_fs_chk (
     $error("pcpm_fs_chk: a cut left the held frame without tlast");
   end
 
+  a_last_flushed :
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_open && fifo_hold_last |-> fifo_write && fifo_write_last)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: the held last byte of a frame was not written at once");
+  end
+
   a_close_pending :
   assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_open |-> packer_open || fifo_hold_last)
   else begin

@@ -230,6 +230,9 @@ module fs_fifo_formal (
       if (u_fifo.fifo_open) assert (f_pack_open || u_fifo.fifo_hold_last);
       if (f_pack_open) assert ((u_fifo.fifo_open && !u_fifo.fifo_hold_last) || u_fifo.fifo_drop);
       if (cut && u_fifo.fifo_open) assert (u_fifo.fifo_write && u_fifo.fifo_write_last);
+      if (u_fifo.fifo_open && u_fifo.fifo_hold_last) begin
+        assert (u_fifo.fifo_write && u_fifo.fifo_write_last);
+      end
       if (out_transfer && f_sent == f_target) assert (m_axis_tuser == f_out_closed);
     end
   end
