@@ -39,6 +39,19 @@ def describe(options):
     return mode, "depth " + options.get("depth", "20")
 
 
+def read_known(path):
+    # Proofs listed as formal:NAME fail without failing the target
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                name, _, reason = line.partition(" ")
+                if name.startswith("formal:"):
+                    known[name[len("formal:"):]] = reason.strip()
+    return known
+
+
 def run_one(sby_path, build_dir, limit):
     name = os.path.splitext(os.path.basename(sby_path))[0]
     work_dir = os.path.join(build_dir, name)
@@ -84,6 +97,7 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--limit", type=int, default=300,
                         help="wall-clock limit of one proof in seconds")
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.txt"))
     parser.add_argument("--only", default="",
                         help="comma-separated proof names")
     args = parser.parse_args()
@@ -101,20 +115,32 @@ def main():
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
 
-    passed = failed = 0
+    known = read_known(args.known)
+    passed = []
+    failed = []
+    known_failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, p, build_dir, args.limit) for p in proofs]
         for future in concurrent.futures.as_completed(futures):
             name, mode, bound, result, seconds = future.result()
-            print(f"{name:<28} {mode:<6} {bound:<10} {result:<8} {seconds:6.1f} s",
-                  flush=True)
+            state = ""
             if result == "PASS":
-                passed += 1
+                passed.append(name)
+            elif name in known:
+                known_failed.append(name)
+                state = "  known issue"
             else:
-                failed += 1
+                failed.append(name)
+            print(f"{name:<28} {mode:<6} {bound:<10} {result:<8} {seconds:6.1f} s{state}",
+                  flush=True)
 
-    print(f"formal: {passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    for name in passed:
+        if name in known:
+            print(f"note: {name} is listed as a known issue but passed")
+    for name in known_failed:
+        print(f"known issue, not counted: {name}: {known[name]}")
+    print(f"formal: {len(passed)} passed, {len(failed)} failed")
+    return 0 if not failed else 1
 
 
 if __name__ == "__main__":
