@@ -183,6 +183,22 @@ module pcpm_reg_chk (
   assert property ((psel && penable && !pready) [* 3] |=> pready || !(psel && penable))
   else $error("pcpm_reg_chk: more than three wait states");
 
+  // A transfer set up in the chip reset completes in the first clock after
+  // the release, and a CAP_DATA read among them is refused
+  logic set_up_in_reset;
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) set_up_in_reset <= !rst_n;
+  end
+
+  a_release_one_wait :
+  assert property (psel && penable && !pready && set_up_in_reset |=> pready || !(psel && penable))
+  else $error("pcpm_reg_chk: transfer set up in the chip reset waits more than one clock");
+
+  a_early_cap_read_refused :
+  assert property (psel && penable && pready && set_up_in_reset && cap_data_read |-> pslverr)
+  else $error("pcpm_reg_chk: CAP_DATA read set up in the chip reset was served");
+
   a_irq_status_next :
   assert property (1'b1 |=> reg_irq_status == (($past(reg_irq_status) & ~$past(irq_clear))
       | $past(reg_irq_event)))

@@ -1980,6 +1980,42 @@ module tb_reg;
     end_case();
   endtask
 
+  // CAP_DATA read whose setup phase is in the chip reset, with the datapath
+  // released at the same edge as the chip, as both synchronizers of the top
+  // do. The read must complete in the first clock after the release and,
+  // finding the datapath in reset in its setup phase, be refused.
+  task automatic case_cap_setup_in_reset();
+    int waits;
+    logic err;
+    logic [31:0] value;
+    begin_case("CAP_DATA set up in the chip reset");
+    cap_state = CAP_IDLE;
+    rst_n = 1'b0;
+    idle(2);
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = A_CAP_DATA;
+    penable = 1'b0;
+    tick();
+    #2 rst_n = 1'b1;
+    dp_sync = 2'b11;
+    penable = 1'b1;
+    waits = 0;
+    @(negedge clk);
+    while (!pready && waits < MAX_WAITS) begin
+      waits++;
+      @(negedge clk);
+    end
+    err = pslverr;
+    value = prdata;
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    check(waits == 1, $sformatf("%0d wait states out of reset, one expected", waits));
+    check(err && value == 32'd0, "refused, because the datapath was in reset in the setup phase");
+    end_case();
+  endtask
+
   // ==========================================================================
   // Quality monitor and capture registers
   // ==========================================================================
@@ -2462,6 +2498,13 @@ module tb_reg;
     rst_n = 1'b0;
     chip_reset();
     sync_state = 3'd5;
+
+    if ($test$plusargs("cap_setup_in_reset")) begin
+      case_cap_setup_in_reset();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "tb_reg: %0d checks failed", failed);
+      $finish;
+    end
 
     case_reset_values();
     case_field_access();
