@@ -5,31 +5,31 @@
 `default_nettype none
 
 module reg_apb_formal (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    dp_rst_n,
-    input wire                    psel,
-    input wire                    penable,
-    input wire                    pwrite,
-    input wire [            11:0] paddr,
-    input wire [            31:0] pwdata,
-    input wire [             3:0] pstrb,
-    input wire [            31:0] prdata,
-    input wire                    pready,
-    input wire                    pslverr,
-    input wire                    sync_ev_lock,
-    input wire                    sync_ev_lost,
-    input wire                    fs_ev_frame_lock,
-    input wire                    fs_ev_frame_loss,
-    input wire                    fs_ev_overflow,
-    input wire                    in_ev_impulse,
-    input wire                    mf_ev_overrun,
-    input wire                    qm_ev_pn_sync,
-    input wire                    qm_ev_pn_loss,
-    input wire                    cap_ev_done,
-    input wire                    qm_ev_ebn0,
-    input wire                    reg_commit_load,
-    input wire [            11:0] reg_irq_status
+    input wire        clk,
+    input wire        rst_n,
+    input wire        dp_rst_n,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire [11:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [ 3:0] pstrb,
+    input wire [31:0] prdata,
+    input wire        pready,
+    input wire        pslverr,
+    input wire        sync_ev_lock,
+    input wire        sync_ev_lost,
+    input wire        fs_ev_frame_lock,
+    input wire        fs_ev_frame_loss,
+    input wire        fs_ev_overflow,
+    input wire        in_ev_impulse,
+    input wire        mf_ev_overrun,
+    input wire        qm_ev_pn_sync,
+    input wire        qm_ev_pn_loss,
+    input wire        cap_ev_done,
+    input wire        qm_ev_ebn0,
+    input wire        reg_commit_load,
+    input wire [11:0] reg_irq_status
 );
 
   `include "pcpm_defs.vh"
@@ -99,7 +99,8 @@ module reg_apb_formal (
   // Response
   // ==========================================================================
   // A transfer whose setup phase and the cycles since were all out of
-  // reset has no wait state, but for a CAP_DATA read.
+  // reset has no wait state, but for a served CAP_DATA read, which has
+  // exactly two.
   reg       f_setup_run;
   reg [2:0] f_waits;
 
@@ -121,8 +122,11 @@ module reg_apb_formal (
     if (pslverr) assert (pready);
     if (!pready) assert (!pslverr && prdata == 32'd0);
     if (pready && pslverr && !pwrite) assert (prdata == 32'd0);
-    if (rst_n && f_access && !pready && f_setup_run && !f_cap_read) assert (0);
+    if (rst_n && f_setup_run && !f_cap_read) assert (!(f_access && !pready));
     if (rst_n && f_setup_run) assert (f_waits <= CAP_WAITS);
+    if (rst_n && f_setup_run && pready && f_cap_read) begin
+      assert (pslverr ? f_waits == 3'd0 : f_waits == CAP_WAITS);
+    end
     if (rst_n) assert (f_waits <= CAP_WAITS + RELEASE_WAITS);
   end
 
@@ -138,20 +142,20 @@ module reg_apb_formal (
   reg  [PCPM_NUM_IRQ-1:0] f_clear_d;
   reg  [PCPM_NUM_IRQ-1:0] f_status_d;
 
-  assign f_event[PCPM_IRQ_LOCK]        = sync_ev_lock;
-  assign f_event[PCPM_IRQ_LOST]        = sync_ev_lost;
-  assign f_event[PCPM_IRQ_FRAME_LOCK]  = fs_ev_frame_lock;
-  assign f_event[PCPM_IRQ_FRAME_LOSS]  = fs_ev_frame_loss;
-  assign f_event[PCPM_IRQ_OVERFLOW]    = fs_ev_overflow;
-  assign f_event[PCPM_IRQ_IMPULSE]     = in_ev_impulse;
-  assign f_event[PCPM_IRQ_MF_OVERRUN]  = mf_ev_overrun;
+  assign f_event[PCPM_IRQ_LOCK] = sync_ev_lock;
+  assign f_event[PCPM_IRQ_LOST] = sync_ev_lost;
+  assign f_event[PCPM_IRQ_FRAME_LOCK] = fs_ev_frame_lock;
+  assign f_event[PCPM_IRQ_FRAME_LOSS] = fs_ev_frame_loss;
+  assign f_event[PCPM_IRQ_OVERFLOW] = fs_ev_overflow;
+  assign f_event[PCPM_IRQ_IMPULSE] = in_ev_impulse;
+  assign f_event[PCPM_IRQ_MF_OVERRUN] = mf_ev_overrun;
   assign f_event[PCPM_IRQ_COMMIT_DONE] = reg_commit_load;
-  assign f_event[PCPM_IRQ_PN_SYNC]     = qm_ev_pn_sync;
-  assign f_event[PCPM_IRQ_PN_LOSS]     = qm_ev_pn_loss;
-  assign f_event[PCPM_IRQ_CAP_DONE]    = cap_ev_done;
-  assign f_event[PCPM_IRQ_EBN0]        = qm_ev_ebn0;
+  assign f_event[PCPM_IRQ_PN_SYNC] = qm_ev_pn_sync;
+  assign f_event[PCPM_IRQ_PN_LOSS] = qm_ev_pn_loss;
+  assign f_event[PCPM_IRQ_CAP_DONE] = cap_ev_done;
+  assign f_event[PCPM_IRQ_EBN0] = qm_ev_ebn0;
 
-  assign f_mask  = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign f_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   assign f_clear = (f_done && pwrite && paddr[11:2] == PCPM_A_IRQ_STATUS[11:2])
       ? pwdata[PCPM_NUM_IRQ-1:0] & f_mask[PCPM_NUM_IRQ-1:0] : {PCPM_NUM_IRQ{1'b0}};
 

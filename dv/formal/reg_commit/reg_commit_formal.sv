@@ -116,8 +116,10 @@ module reg_commit_formal (
       assert (reg_commit_load == (f_pend && f_boundary));
       assert (reg_commit_pend == f_pend);
       if (f_pend) assert (f_age >= 32'd1 && f_age <= f_limit);
-      if (f_pend) assert (reg_commit_timer == f_limit - f_age + 32'd1
-                          || (f_limit == 32'd1 && reg_commit_timer == 32'd0));
+      if (f_pend) begin
+        assert (reg_commit_timer == f_limit - f_age + 32'd1
+                || (f_limit == 32'd1 && reg_commit_timer == 32'd0));
+      end
     end
   end
 
