@@ -180,11 +180,13 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: pslverr or prdata without pready");
 
   a_wait_bound :
-  assert property ((psel && penable && !pready) [* 3] |=> pready || !(psel && penable))
+  assert property ((rst_n && psel && penable && !pready) [* 3] |=> pready || !(psel && penable))
   else $error("pcpm_reg_chk: more than three wait states");
 
   // A transfer set up in the chip reset completes in the first clock after
-  // the release, and a CAP_DATA read among them is refused
+  // the release, and a CAP_DATA read among them is refused. The sampled
+  // rst_n keeps the release clock itself, which still samples the reset,
+  // out of the count.
   logic set_up_in_reset;
 
   always_ff @(posedge clk) begin
@@ -192,15 +194,16 @@ module pcpm_reg_chk (
   end
 
   a_release_one_wait :
-  assert property (psel && penable && !pready && set_up_in_reset |=> pready || !(psel && penable))
+  assert property (rst_n && psel && penable && !pready && set_up_in_reset |=>
+      pready || !(psel && penable))
   else $error("pcpm_reg_chk: transfer set up in the chip reset waits more than one clock");
 
   a_early_cap_read_refused :
-  assert property (psel && penable && pready && set_up_in_reset && cap_data_read |-> pslverr)
+  assert property (rst_n && psel && penable && pready && set_up_in_reset && cap_data_read |-> pslverr)
   else $error("pcpm_reg_chk: CAP_DATA read set up in the chip reset was served");
 
   a_irq_status_next :
-  assert property (1'b1 |=> reg_irq_status == (($past(reg_irq_status) & ~$past(irq_clear))
+  assert property (rst_n |=> reg_irq_status == (($past(reg_irq_status) & ~$past(irq_clear))
       | $past(reg_irq_event)))
   else $error("pcpm_reg_chk: IRQ_STATUS does not follow its events and W1C writes");
 
