@@ -687,6 +687,185 @@ pass therefore stays low, and the words it carries are lost. This made
 ``xcheck_in`` at all three sample widths and ``xcheck_ssp`` fail under
 Verilator alone. The RTL plays no part in it.
 
+Formal proofs
+=============
+
+``make formal`` runs every proof in ``dv/formal``, one folder per proof
+with its ``.sby`` file and a formal wrapper, through ``scripts/formal.py``,
+with a wall-clock limit of 300 seconds per proof. The wrapper holds the
+auxiliary registers of the proof and its assumptions about the unit's
+neighbours, and is bound into the unit or instantiates it, so the RTL
+carries nothing for the proofs. A proof passes only when its own status
+reads PASS. A failed, unknown or timed-out proof, a missing status and an
+elaboration error each fail the target, unless ``dv/known_issues.txt``
+lists the proof as ``formal:NAME``, in which case it is printed with its
+reason and not counted, as a known test failure is. The script prints one
+line per proof with its mode, bound, result and run time, and closes with
+``formal: N passed, N failed``.
+
+Yosys accepts immediate assertions and single-expression clocked
+assertions only, so each property is written in that form for the proof,
+and again as a concurrent assertion in the unit's bound checker, which runs
+in every simulation of the unit and of the top. Where a property needs the
+history of a port, the wrapper keeps it in registers of its own.
+
+Interfaces and memories
+-----------------------
+
+The proofs of the interfaces and memories are listed below. Each reads
+the RTL with Yosys's SystemVerilog front end, models the asynchronous
+resets with ``async2sync`` and runs k-induction in SymbiYosys with the
+Yices solver. Every one is unbounded, and "induction, k = N" gives the
+depth of the inductive step. Each
+proves the unit at its full size. The FIFO and the capture memory follow
+one symbolic word number or address, which the solver picks freely, so the
+proof covers every word and every address at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 14 32 14
+
+   * - Property
+     - Unit
+     - Proof
+     - Concurrent twin in the bound checker
+     - Result
+
+   * - Every word written to the FIFO leaves it exactly once, whole and in
+       write order, under any ``m_axis_tready`` pattern, overflow, cut and
+       soft reset
+     - ``pcpm_fs``
+     - ``fs_fifo``, induction, k = 4
+     - ``pcpm_fs_chk``: ``a_word_order``
+     - proved
+   * - The FIFO count equals the words written less the words sent and
+       never exceeds 256, and no write meets a full store
+     - ``pcpm_fs``
+     - ``fs_fifo``
+     - ``pcpm_fs_chk``: ``a_count_match``, ``a_count_bound``,
+       ``a_write_has_room``
+     - proved
+   * - Every packer byte outside a cut is either held or counted by
+       ``fs_ev_drop_byte``
+     - ``pcpm_fs``
+     - ``fs_fifo``
+     - ``pcpm_fs_chk``: ``a_byte_kept_or_counted``
+     - proved
+   * - Every written frame opens with ``tuser`` right after a ``tlast``,
+       and so does every frame on ``m_axis``
+     - ``pcpm_fs``
+     - ``fs_fifo``
+     - ``pcpm_fs_chk``: ``a_frame_opens_closed``, ``a_user_opens``
+     - proved
+   * - A held frame always has its close pending. A cut writes the held
+       byte with ``tlast``, and a held last byte is written with ``tlast``
+       in the next clock
+     - ``pcpm_fs``
+     - ``fs_fifo``
+     - ``pcpm_fs_chk``: ``a_close_pending``, ``a_cut_closes``,
+       ``a_last_flushed``
+     - proved
+   * - ``m_axis_tvalid`` and the payload are held while stalled, and
+       ``m_axis_tvalid`` is low in the chip reset
+     - ``pcpm_fs``
+     - ``fs_fifo``
+     - ``pcpm_fs_chk``: ``a_valid_held``, ``a_payload_held``,
+       ``a_idle_in_reset``
+     - proved
+   * - ``s_axis_tready`` is low in reset, low for exactly 3 clocks after
+       each transfer and high otherwise, whatever ``s_axis_tvalid`` does
+     - ``pcpm_in``
+     - ``in_axis``, induction, k = 4
+     - ``pcpm_in_chk``: ``a_ready_in_reset``, ``a_pace_hold``,
+       ``a_ready_idle``
+     - proved
+   * - The APB response (``pready``, ``pslverr``, ``prdata``) is low in
+       the chip reset and outside a completing access phase, ``pslverr``
+       comes only with ``pready`` and an erroneous read returns zero
+     - ``pcpm_reg``
+     - ``reg_apb``, induction, k = 8
+     - ``pcpm_reg_chk``: ``a_response_in_reset``, ``a_response_low``,
+       ``a_ready_in_access``, ``a_error_on_completion``,
+       ``a_error_reads_zero``
+     - proved
+   * - A transfer set up out of reset has no wait state but for a CAP_DATA
+       read, which has at most two. No transfer has more than three
+     - ``pcpm_reg``
+     - ``reg_apb``
+     - ``pcpm_reg_chk``: ``a_wait_only_at_release``, ``a_wait_bound``
+     - proved
+   * - IRQ_STATUS takes every event and every W1C write of the cycle
+       before, and an event beats a W1C clear of the same bit
+     - ``pcpm_reg``
+     - ``reg_apb``
+     - ``pcpm_reg_chk``: ``a_irq_status_next``, ``a_w1c_event_wins``
+     - proved
+   * - An armed commit is loaded at the end of the first cycle from A+1 on
+       with a symbol boundary, the soft reset, IDLE or the expired timeout,
+       and at no other time. A second COMMIT write while one is pending is
+       absorbed
+     - ``pcpm_reg``
+     - ``reg_commit``, induction, k = 4
+     - ``pcpm_reg_chk``: ``a_commit_at_boundary``, ``a_commit_pending``
+     - proved
+   * - Every active copy changes only with the commit strobe, and all of
+       them then take the shadow values of the load cycle
+     - ``pcpm_reg``
+     - ``reg_commit``
+     - ``pcpm_reg_chk``: ``a_active_held``, ``a_active_loaded``
+     - proved
+   * - A CAP_DATA read returns the last word taken for its address, also
+       when that word still waits in the write register, and with a new
+       strobe in any cycle after the read
+     - ``pcpm_cap``
+     - ``cap_port``, induction, k = 6
+     - ``pcpm_cap_chk``: ``a_read_last_taken``
+     - proved
+   * - A word is never taken while the write register still waits, and a
+       write waits at most one cycle behind a read
+     - ``pcpm_cap``
+     - ``cap_port``
+     - ``pcpm_cap_chk``: ``a_no_overwrite``, ``a_take_reaches_ram``
+     - proved
+   * - A transfer set up in the chip reset completes in the first clock
+       after the release, and a CAP_DATA read among them is refused
+     - ``pcpm_reg``
+     - ``reg_apb_release``, induction, k = 8
+     - ``pcpm_reg_chk``: ``a_release_one_wait``,
+       ``a_early_cap_read_refused``
+     - fails, known issue ``unit_reg_cap_reset``
+
+Each proof assumes only what the neighbouring unit or the host guarantees.
+These assumptions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Proof
+     - Assumptions
+   * - ``fs_fifo``
+     - The packer sends a frame as a first byte, later bytes and a last
+       byte, holds ``pack_busy_s8`` high until its last byte, forgets its
+       frame at a cut, and sends no byte in the clock after a last byte
+       (frames are far longer than a clock apart). The chip reset is free
+       after the first clock.
+   * - ``in_axis``
+     - None but a reset in the first clock. ``s_axis_tvalid``, the data and
+       every setting are free.
+   * - ``reg_apb``, ``reg_commit``
+     - The host keeps the APB4 requester rules: an access phase follows
+       its setup phase and holds the request until ``pready``. The chip
+       reset holds the datapath in reset. Events, the symbol boundary and
+       the acquisition state are free.
+   * - ``reg_apb_release``
+     - As ``reg_apb``, and the datapath leaves reset at the same edge as
+       the chip, as the two reset synchronizers of the top do.
+   * - ``cap_port``
+     - The register block raises ``reg_cap_rd_req`` only in IDLE or DONE
+       and at least four cycles apart. The macros start with any contents,
+       and their read register takes any value in a write cycle.
+
 Mutation testing
 ================
 
@@ -745,7 +924,7 @@ Not run yet
 ===========
 
 The following checks of the requirements are not run by any target yet:
-formal proofs, place and route, equivalence of the whole top, and
+place and route, equivalence of the whole top, and
 gate-level simulation of the netlist. The Eb/N0 estimate of the hardware
 chain is run by ``make ebn0`` on one seed only, and commits in TRACK are
 timed at 30 dB Eb/N0 on one seed each. The floating-point
