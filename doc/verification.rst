@@ -848,8 +848,10 @@ These assumptions are listed below.
      - The packer sends a frame as a first byte, later bytes and a last
        byte, holds ``pack_busy_s8`` high until its last byte, forgets its
        frame at a cut, and sends no byte in the clock after a last byte
-       (frames are far longer than a clock apart). The chip reset is free
-       after the first clock.
+       (frames are far longer than a clock apart). The last rule rests on
+       the frame state machine and is checked in simulation by
+       ``a_flush_alone`` and ``a_start_when_idle`` of ``pcpm_fs_chk``. The
+       chip reset is free after the first clock.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.

@@ -107,7 +107,6 @@ module fs_fifo_formal (
   end
 
   always @(*) begin
-    assume (pack_valid_s8 || (!pack_first_s8 && !pack_last_s8));
     assume (!(pack_valid_s8 && pack_first_s8 && f_pack_open));
     assume (!(pack_valid_s8 && !pack_first_s8 && !f_pack_open));
     assume (!(pack_valid_s8 && f_pack_last_d));
