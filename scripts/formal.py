@@ -9,6 +9,7 @@ import configparser
 import glob
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -59,19 +60,25 @@ def run_one(sby_path, build_dir, limit):
     if os.path.isdir(work_dir):
         shutil.rmtree(work_dir)
 
+    # sby runs in a session of its own, so that a time-out also ends the
+    # solvers it started
     start = time.monotonic()
     try:
         with open(os.path.join(build_dir, name + ".log"), "w") as log:
-            subprocess.run(
+            proc = subprocess.Popen(
                 ["sby", "-f", "-d", work_dir, os.path.basename(sby_path)],
                 cwd=os.path.dirname(sby_path),
                 stdout=log,
                 stderr=subprocess.STDOUT,
-                timeout=limit,
+                start_new_session=True,
             )
-        result = read_status(work_dir)
-    except subprocess.TimeoutExpired:
-        result = "TIMEOUT"
+            try:
+                proc.wait(timeout=limit)
+                result = read_status(work_dir)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                result = "TIMEOUT"
     except OSError as error:
         result = "ERROR " + str(error)
     return name, mode, bound, result, time.monotonic() - start
