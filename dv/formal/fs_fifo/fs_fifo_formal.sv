@@ -16,8 +16,10 @@ module fs_fifo_formal (
     input wire       m_axis_tready
 );
 
-  localparam integer DEPTH = 256;
-  localparam integer COUNT_W = 9;
+  `include "pcpm_defs.vh"
+
+  localparam integer DEPTH = PCPM_FIFO_DEPTH;
+  localparam integer COUNT_W = PCPM_FIFO_AW + 1;
   localparam integer WORD_W = 10;
 
   // ==========================================================================
@@ -152,6 +154,10 @@ module fs_fifo_formal (
 
   always @(posedge clk) f_target <= f_target;
 
+  wire [COUNT_W-1:0] f_target_prev;
+
+  assign f_target_prev = f_target - 1'b1;
+
   wire [COUNT_W-1:0] f_fill;
   wire [COUNT_W-1:0] f_stored;
 
@@ -163,17 +169,20 @@ module fs_fifo_formal (
   wire [WORD_W-1:0] f_word_0;
   wire [WORD_W-1:0] f_word_1;
 
-  fs_fifo_track u_track_0 (
+  fs_fifo_track #(
+      .COUNT_W(COUNT_W),
+      .WORD_W (WORD_W)
+  ) u_track_0 (
       .clk         (clk),
       .chip_rst_n  (chip_rst_n),
-      .index       (f_target - 1'b1),
+      .index       (f_target_prev),
       .written     (f_written),
       .sent        (f_sent),
       .write       (u_fifo.fifo_write),
       .write_word  (f_write_word),
       .stage       (u_fifo.fifo_write_s9),
       .stage_word  (u_fifo.fifo_write_data_s9),
-      .stored_word (u_fifo.fifo_memory[f_target[7:0]-8'd1]),
+      .stored_word (u_fifo.fifo_memory[f_target_prev[PCPM_FIFO_AW-1:0]]),
       .out_valid   (m_axis_tvalid),
       .out_transfer(out_transfer),
       .out_word    (f_out_word),
@@ -181,7 +190,10 @@ module fs_fifo_formal (
       .word        (f_word_0)
   );
 
-  fs_fifo_track u_track_1 (
+  fs_fifo_track #(
+      .COUNT_W(COUNT_W),
+      .WORD_W (WORD_W)
+  ) u_track_1 (
       .clk         (clk),
       .chip_rst_n  (chip_rst_n),
       .index       (f_target),
@@ -191,7 +203,7 @@ module fs_fifo_formal (
       .write_word  (f_write_word),
       .stage       (u_fifo.fifo_write_s9),
       .stage_word  (u_fifo.fifo_write_data_s9),
-      .stored_word (u_fifo.fifo_memory[f_target[7:0]]),
+      .stored_word (u_fifo.fifo_memory[f_target[PCPM_FIFO_AW-1:0]]),
       .out_valid   (m_axis_tvalid),
       .out_transfer(out_transfer),
       .out_word    (f_out_word),
@@ -250,8 +262,8 @@ module fs_fifo_formal (
   // ==========================================================================
   // AXI4-Stream output
   // ==========================================================================
-  reg       f_stall;
-  reg [9:0] f_stall_word;
+  reg              f_stall;
+  reg [WORD_W-1:0] f_stall_word;
 
   always @(posedge clk) begin
     f_stall      <= m_axis_tvalid && !m_axis_tready;
@@ -271,40 +283,43 @@ endmodule
 // ============================================================================
 // One tracked word
 // ============================================================================
-module fs_fifo_track (
-    input  wire       clk,
-    input  wire       chip_rst_n,
-    input  wire [8:0] index,
-    input  wire [8:0] written,
-    input  wire [8:0] sent,
-    input  wire       write,
-    input  wire [9:0] write_word,
-    input  wire       stage,
-    input  wire [9:0] stage_word,
-    input  wire [9:0] stored_word,
-    input  wire       out_valid,
-    input  wire       out_transfer,
-    input  wire [9:0] out_word,
-    output reg        busy,
-    output reg  [9:0] word
+module fs_fifo_track #(
+    parameter integer COUNT_W = 9,
+    parameter integer WORD_W  = 10
+) (
+    input  wire               clk,
+    input  wire               chip_rst_n,
+    input  wire [COUNT_W-1:0] index,
+    input  wire [COUNT_W-1:0] written,
+    input  wire [COUNT_W-1:0] sent,
+    input  wire               write,
+    input  wire [ WORD_W-1:0] write_word,
+    input  wire               stage,
+    input  wire [ WORD_W-1:0] stage_word,
+    input  wire [ WORD_W-1:0] stored_word,
+    input  wire               out_valid,
+    input  wire               out_transfer,
+    input  wire [ WORD_W-1:0] out_word,
+    output reg                busy,
+    output reg  [ WORD_W-1:0] word
 );
 
-  wire [8:0] ahead;
-  wire [8:0] fill;
-  wire       in_flight;
-  wire       in_stage;
-  wire       in_output;
+  wire [COUNT_W-1:0] ahead;
+  wire [COUNT_W-1:0] fill;
+  wire               in_flight;
+  wire               in_stage;
+  wire               in_output;
 
   assign ahead     = index - sent;
   assign fill      = written - sent;
   assign in_flight = ahead < fill;
   assign in_stage  = stage && (index == written - 1'b1);
-  assign in_output = out_valid && (ahead == 9'd0);
+  assign in_output = out_valid && (ahead == {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge chip_rst_n) begin
     if (!chip_rst_n) begin
       busy <= 1'b0;
-      word <= 10'd0;
+      word <= {WORD_W{1'b0}};
     end else if (write && written == index) begin
       busy <= 1'b1;
       word <= write_word;
