@@ -765,6 +765,14 @@ proof covers every word and every address at once.
      - ``pcpm_fs_chk``: ``a_close_pending``, ``a_cut_closes``,
        ``a_last_flushed``
      - proved
+   * - The packer sends each frame as a first byte, later bytes and a last
+       byte, stays busy until its last byte, and a frame that no cut ends
+       holds exactly F/8 bytes
+     - ``pcpm_fs``
+     - ``fs_pack``, induction, k = 4
+     - ``pcpm_fs_chk``: ``a_pack_first_opens``, ``a_pack_busy``,
+       ``a_pack_frame_bytes``
+     - proved
    * - ``m_axis_tvalid`` and the payload are held while stalled, and
        ``m_axis_tvalid`` is low in the chip reset
      - ``pcpm_fs``
@@ -848,10 +856,16 @@ These assumptions are listed below.
      - The packer sends a frame as a first byte, later bytes and a last
        byte, holds ``pack_busy_s8`` high until its last byte, forgets its
        frame at a cut, and sends no byte in the clock after a last byte
-       (frames are far longer than a clock apart). The last rule rests on
-       the frame state machine and is checked in simulation by
-       ``a_flush_alone`` and ``a_start_when_idle`` of ``pcpm_fs_chk``. The
-       chip reset is free after the first clock.
+       (frames are far longer than a clock apart). ``fs_pack`` proves all
+       but the last rule, which rests on the frame state machine and is
+       checked in simulation by ``a_flush_alone`` and
+       ``a_start_when_idle`` of ``pcpm_fs_chk``. The chip reset is free
+       after the first clock.
+   * - ``fs_pack``
+     - The frame state machine starts a frame on a bit while the packer
+       holds no frame (``a_start_when_idle`` in simulation), keeps L
+       between 16 and 64 and F a multiple of 8 of at least 64, and changes
+       them only in the clock after a cut, since a commit is a cut.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.

@@ -5,32 +5,36 @@
 `timescale 1ns / 1ps
 
 module pcpm_fs_chk (
-    input logic       clk,
-    input logic       chip_rst_n,
-    input logic       rst_n,
-    input logic       vit_sym_valid,
-    input logic       m_axis_tvalid,
-    input logic       m_axis_tready,
-    input logic [7:0] m_axis_tdata,
-    input logic       m_axis_tuser,
-    input logic       m_axis_tlast,
-    input logic [8:0] fifo_count,
-    input logic       fifo_open,
-    input logic       fifo_hold_last,
-    input logic       fifo_write,
-    input logic       pack_valid_s8,
-    input logic       frame_start_s7,
-    input logic       pack_open,
-    input logic       fs_ev_frame_done,
-    input logic       fs_ev_trunc_frame,
-    input logic       fifo_cut,
-    input logic       fifo_take,
-    input logic       fifo_drop_byte,
-    input logic       fifo_write_last,
-    input logic       fifo_hold_first,
-    input logic [7:0] fifo_hold_data,
-    input logic       pack_first_s8,
-    input logic       pack_last_s8
+    input logic        clk,
+    input logic        chip_rst_n,
+    input logic        rst_n,
+    input logic        vit_sym_valid,
+    input logic        m_axis_tvalid,
+    input logic        m_axis_tready,
+    input logic [ 7:0] m_axis_tdata,
+    input logic        m_axis_tuser,
+    input logic        m_axis_tlast,
+    input logic [ 8:0] fifo_count,
+    input logic        fifo_open,
+    input logic        fifo_hold_last,
+    input logic        fifo_write,
+    input logic        pack_valid_s8,
+    input logic        frame_start_s7,
+    input logic        pack_open,
+    input logic        fs_ev_frame_done,
+    input logic        fs_ev_trunc_frame,
+    input logic        fifo_cut,
+    input logic        fifo_take,
+    input logic        fifo_drop_byte,
+    input logic        fifo_write_last,
+    input logic        fifo_hold_first,
+    input logic [ 7:0] fifo_hold_data,
+    input logic        pack_first_s8,
+    input logic        pack_last_s8,
+    input logic        pack_busy_s8,
+    input logic        frame_bit_valid_s7,
+    input logic [15:0] frame_last_bit,
+    input logic        fs_cut
 );
 
   localparam int DEPTH = 256;
@@ -173,8 +177,50 @@ module pcpm_fs_chk (
     end
   end
 
+  // Packer frame marks and frame length, twins of the packer proof
+  logic [12:0] frame_bytes;
+  logic [15:0] frame_last_kept;
+
+  always_ff @(posedge clk or negedge chip_rst_n) begin
+    if (!chip_rst_n) begin
+      frame_bytes     <= 13'd0;
+      frame_last_kept <= 16'd0;
+    end else begin
+      if (fifo_cut) frame_bytes <= 13'd0;
+      else if (pack_valid_s8) frame_bytes <= pack_last_s8 ? 13'd0 : frame_bytes + 13'd1;
+      if (frame_start_s7 && frame_bit_valid_s7 && !fs_cut) frame_last_kept <= frame_last_bit;
+    end
+  end
+
+  a_pack_first_opens :
+  assert property (@(posedge clk) disable iff (!chip_rst_n || !rst_n)
+      pack_valid_s8 |-> pack_first_s8 == !packer_open)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: packer byte with tuser %0b and a frame %s", pack_first_s8,
+           packer_open ? "open" : "closed");
+  end
+
+  a_pack_busy :
+  assert property (@(posedge clk) disable iff (!chip_rst_n || !rst_n)
+      (pack_valid_s8 ? !pack_last_s8 : packer_open) |-> pack_busy_s8)
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: packer idle before the last byte of its frame");
+  end
+
+  a_pack_frame_bytes :
+  assert property (@(posedge clk) disable iff (!chip_rst_n || !rst_n)
+      pack_valid_s8 && pack_last_s8 |-> frame_bytes == frame_last_kept[15:3])
+  else begin
+    error_count++;
+    $error("pcpm_fs_chk: frame closed after %0d bytes, %0d expected", frame_bytes + 1,
+           frame_last_kept[15:3] + 1);
+  end
+
   a_word_order :
-  assert property (@(posedge clk) disable iff (!chip_rst_n) xfer |-> expected_any && payload == expected_word)
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      xfer |-> expected_any && payload == expected_word)
   else begin
     error_count++;
     $error("pcpm_fs_chk: word %03x sent where %03x was written next", payload, expected_word);
@@ -196,7 +242,8 @@ module pcpm_fs_chk (
   end
 
   a_frame_opens_closed :
-  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_write |-> fifo_hold_first == write_closed)
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_write |-> fifo_hold_first == write_closed)
   else begin
     error_count++;
     $error("pcpm_fs_chk: FIFO frame mark tuser %0b after tlast %0b", fifo_hold_first, write_closed);
@@ -219,7 +266,8 @@ module pcpm_fs_chk (
   end
 
   a_close_pending :
-  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_open |-> packer_open || fifo_hold_last)
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_open |-> packer_open || fifo_hold_last)
   else begin
     error_count++;
     $error("pcpm_fs_chk: a frame is held with no byte left to close it");
@@ -245,32 +293,36 @@ module pcpm_fs_chk (
 endmodule
 
 bind pcpm_fs pcpm_fs_chk u_fs_chk (
-    .clk              (clk),
-    .chip_rst_n       (chip_rst_n),
-    .rst_n            (rst_n),
-    .vit_sym_valid    (vit_sym_valid),
-    .m_axis_tvalid    (m_axis_tvalid),
-    .m_axis_tready    (m_axis_tready),
-    .m_axis_tdata     (m_axis_tdata),
-    .m_axis_tuser     (m_axis_tuser),
-    .m_axis_tlast     (m_axis_tlast),
-    .fifo_count       (u_fifo.fifo_count),
-    .fifo_open        (u_fifo.fifo_open),
-    .fifo_hold_last   (u_fifo.fifo_hold_last),
-    .fifo_write       (u_fifo.fifo_write),
-    .pack_valid_s8    (pack_valid_s8),
-    .frame_start_s7   (frame_start_s7),
-    .pack_open        (u_pack.pack_open),
-    .fs_ev_frame_done (fs_ev_frame_done),
-    .fs_ev_trunc_frame(fs_ev_trunc_frame),
-    .fifo_cut         (fs_chip_cut),
-    .fifo_take        (u_fifo.fifo_take),
-    .fifo_drop_byte   (u_fifo.fifo_drop_byte),
-    .fifo_write_last  (u_fifo.fifo_write_last),
-    .fifo_hold_first  (u_fifo.fifo_hold_first),
-    .fifo_hold_data   (u_fifo.fifo_hold_data),
-    .pack_first_s8    (pack_first_s8),
-    .pack_last_s8     (pack_last_s8)
+    .clk               (clk),
+    .chip_rst_n        (chip_rst_n),
+    .rst_n             (rst_n),
+    .vit_sym_valid     (vit_sym_valid),
+    .m_axis_tvalid     (m_axis_tvalid),
+    .m_axis_tready     (m_axis_tready),
+    .m_axis_tdata      (m_axis_tdata),
+    .m_axis_tuser      (m_axis_tuser),
+    .m_axis_tlast      (m_axis_tlast),
+    .fifo_count        (u_fifo.fifo_count),
+    .fifo_open         (u_fifo.fifo_open),
+    .fifo_hold_last    (u_fifo.fifo_hold_last),
+    .fifo_write        (u_fifo.fifo_write),
+    .pack_valid_s8     (pack_valid_s8),
+    .frame_start_s7    (frame_start_s7),
+    .pack_open         (u_pack.pack_open),
+    .fs_ev_frame_done  (fs_ev_frame_done),
+    .fs_ev_trunc_frame (fs_ev_trunc_frame),
+    .fifo_cut          (fs_chip_cut),
+    .fifo_take         (u_fifo.fifo_take),
+    .fifo_drop_byte    (u_fifo.fifo_drop_byte),
+    .fifo_write_last   (u_fifo.fifo_write_last),
+    .fifo_hold_first   (u_fifo.fifo_hold_first),
+    .fifo_hold_data    (u_fifo.fifo_hold_data),
+    .pack_first_s8     (pack_first_s8),
+    .pack_last_s8      (pack_last_s8),
+    .pack_busy_s8      (pack_busy_s8),
+    .frame_bit_valid_s7(frame_bit_valid_s7),
+    .frame_last_bit    (frame_last_bit),
+    .fs_cut            (fs_cut)
 );
 
 // ============================================================================

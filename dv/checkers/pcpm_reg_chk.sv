@@ -199,7 +199,8 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: transfer set up in the chip reset waits more than one clock");
 
   a_early_cap_read_refused :
-  assert property (rst_n && psel && penable && pready && set_up_in_reset && cap_data_read |-> pslverr)
+  assert property (rst_n && psel && penable && pready && set_up_in_reset && cap_data_read
+      |-> pslverr)
   else $error("pcpm_reg_chk: CAP_DATA read set up in the chip reset was served");
 
   a_irq_status_next :
