@@ -866,6 +866,13 @@ These assumptions are listed below.
        holds no frame (``a_start_when_idle`` in simulation), keeps L
        between 16 and 64 and F a multiple of 8 of at least 64, and changes
        them only in the clock after a cut, since a commit is a cut.
+
+``make formal`` with ``JOBS=2`` ran the seven proofs above in 24 seconds
+on the design as it stands. Six were proved and ``reg_apb_release``
+failed, as listed in ``dv/known_issues.txt``. The twins ran in the unit,
+cross-check and top-level rows of ``dv/tests.list`` in the simulator and
+in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
+under Verilator, where only the rows of that known issue fail.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.
