@@ -791,7 +791,7 @@ proof covers every word and every address at once.
        the chip reset and outside a completing access phase, ``pslverr``
        comes only with ``pready`` and an erroneous read returns zero
      - ``pcpm_reg``
-     - ``reg_apb``, induction, k = 8
+     - ``reg_apb``, induction, k = 4
      - ``pcpm_reg_chk``: ``a_response_in_reset``, ``a_response_low``,
        ``a_ready_in_access``, ``a_error_on_completion``,
        ``a_error_reads_zero``
@@ -826,7 +826,7 @@ proof covers every word and every address at once.
        when that word still waits in the write register, and with a new
        strobe in any cycle after the read
      - ``pcpm_cap``
-     - ``cap_port``, induction, k = 6
+     - ``cap_port``, induction, k = 4
      - ``pcpm_cap_chk``: ``a_read_last_taken``
      - proved
    * - A word is never taken while the write register still waits, and a
@@ -838,7 +838,7 @@ proof covers every word and every address at once.
    * - A transfer set up in the chip reset completes in the first clock
        after the release, and a CAP_DATA read among them is refused
      - ``pcpm_reg``
-     - ``reg_apb_release``, induction, k = 8
+     - ``reg_apb_release``, induction, k = 4
      - ``pcpm_reg_chk``: ``a_release_one_wait``,
        ``a_early_cap_read_refused``
      - fails, known issue ``unit_reg_cap_reset``

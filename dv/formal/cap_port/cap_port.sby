@@ -1,6 +1,10 @@
+# ============================================================================
+# cap_port.sby : capture memory port collision proof
+# ============================================================================
+
 [options]
 mode prove
-depth 6
+depth 4
 
 [engines]
 smtbmc yices

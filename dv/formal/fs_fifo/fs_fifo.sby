@@ -1,3 +1,7 @@
+# ============================================================================
+# fs_fifo.sby : held byte, FIFO and output register proof
+# ============================================================================
+
 [options]
 mode prove
 depth 4

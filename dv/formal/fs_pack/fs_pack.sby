@@ -1,3 +1,7 @@
+# ============================================================================
+# fs_pack.sby : byte packer frame marks proof
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,3 +1,7 @@
+# ============================================================================
+# in_axis.sby : sample input handshake proof
+# ============================================================================
+
 [options]
 mode prove
 depth 4

@@ -1,6 +1,10 @@
+# ============================================================================
+# reg_apb.sby : APB4 response and W1C race proof
+# ============================================================================
+
 [options]
 mode prove
-depth 8
+depth 4
 
 [engines]
 smtbmc yices

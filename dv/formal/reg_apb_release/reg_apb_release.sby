@@ -1,6 +1,10 @@
+# ============================================================================
+# reg_apb_release.sby : APB4 transfer across the chip reset release
+# ============================================================================
+
 [options]
 mode prove
-depth 8
+depth 4
 
 [engines]
 smtbmc yices

@@ -1,3 +1,7 @@
+# ============================================================================
+# reg_commit.sby : shadow commit timing and atomic load proof
+# ============================================================================
+
 [options]
 mode prove
 depth 4
