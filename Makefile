@@ -113,7 +113,7 @@ elab:
 	@echo "elab: clean"
 
 # ----------------------------------------------------------------------------
-# Formal proofs at reduced sizes, one folder of dv/formal each
+# Formal proofs, one folder of dv/formal each
 # ----------------------------------------------------------------------------
 formal:
 	$(PYTHON) scripts/formal.py --jobs $(JOBS) --build $(BUILD)/formal
