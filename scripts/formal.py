@@ -5,7 +5,6 @@
 
 import argparse
 import concurrent.futures
-import configparser
 import glob
 import os
 import shutil
