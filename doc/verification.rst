@@ -867,7 +867,7 @@ These assumptions are listed below.
        between 16 and 64 and F a multiple of 8 of at least 64, and changes
        them only in the clock after a cut, since a commit is a cut.
 
-``make formal`` with ``JOBS=2`` ran the seven proofs above in 24 seconds
+``make formal`` with ``JOBS=2`` ran the seven proofs above in 18 seconds
 on the design as it stands. Six were proved and ``reg_apb_release``
 failed, as listed in ``dv/known_issues.txt``. The twins ran in the unit,
 cross-check and top-level rows of ``dv/tests.list`` in the simulator and
