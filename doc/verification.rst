@@ -869,7 +869,7 @@ proof covers every word and every address at once.
      - ``reg_apb_release``, induction, k = 4
      - ``pcpm_reg_chk``: ``a_release_one_wait``,
        ``a_early_cap_read_refused``
-     - fails, known issue ``unit_reg_cap_reset``
+     - proved
 
 Each proof assumes only what the neighbouring unit or the host guarantees.
 These assumptions are listed below.
@@ -895,12 +895,14 @@ These assumptions are listed below.
        between 16 and 64 and F a multiple of 8 of at least 64, and changes
        them only in the clock after a cut, since a commit is a cut.
 
-``make formal`` with ``JOBS=2`` ran the seven proofs above in 18 seconds
-on the design as it stands. Six were proved and ``reg_apb_release``
-failed, as listed in ``dv/known_issues.txt``. The twins ran in the unit,
+``make formal`` with ``JOBS=2`` proved the seven proofs above on the
+design as it stands. ``reg_apb_release`` first failed on a CAP_DATA read
+set up in the chip reset, which the register block served with three wait
+states. It is now refused in the first clock after the release, and the
+case stays in ``unit_reg_cap_reset``. The twins ran in the unit,
 cross-check and top-level rows of ``dv/tests.list`` in the simulator and
 in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
-under Verilator, where only the rows of that known issue fail.
+under Verilator.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.

@@ -469,6 +469,7 @@ module pcpm_reg (
       .reg_wr_data       (pwdata),
       .reg_wr_mask       (reg_mask_s0),
       .reg_rd_en         (reg_load_s0 && !pwrite),
+      .reg_rd_late       (penable),
       .reg_rd_word       (reg_word_s0),
       .reg_mon_rd_hit    (reg_mon_rd_hit),
       .reg_mon_rd_only   (reg_mon_rd_only),

@@ -16,6 +16,7 @@ module pcpm_reg_mon (
     input  wire [31:0] reg_wr_data,
     input  wire [31:0] reg_wr_mask,
     input  wire        reg_rd_en,
+    input  wire        reg_rd_late,
     input  wire [ 9:0] reg_rd_word,
     output reg         reg_mon_rd_hit,
     output reg         reg_mon_rd_only,
@@ -300,7 +301,10 @@ module pcpm_reg_mon (
   // a set SOFT_RST puts the datapath in reset one clock later, so either
   // refuses the read before the memory would see it.
   wire mon_cap_stopped = cap_state == PCPM_CAP_IDLE || cap_state == PCPM_CAP_DONE;
-  wire mon_cap_readable = mon_cap_stopped && dp_rst_n && !reg_soft_rst && !reg_cap_arm;
+  // A read loaded in its access phase was set up in the chip reset, when the
+  // datapath was in reset too, so it is refused like any read in reset.
+  wire mon_cap_readable = mon_cap_stopped && dp_rst_n && !reg_soft_rst && !reg_cap_arm
+                          && !reg_rd_late;
 
   assign reg_mon_cap_start = reg_rd_en && reg_rd_word == PCPM_A_CAP_DATA[11:2] && mon_cap_readable;
   assign reg_pn_snapshot   = reg_rd_en && reg_rd_word == PCPM_A_PN_BITS_LO[11:2];

@@ -637,10 +637,11 @@ module tb_reg;
   endfunction
 
   // A capture read is served in IDLE or DONE, out of reset, and not in the
-  // cycle of an ARM pulse
+  // cycle of an ARM pulse. A read still taken in its access phase was set up
+  // in the chip reset and is refused.
   function automatic logic cap_readable();
     return (cap_state == CAP_IDLE || cap_state == CAP_DONE) && dp_rst_n && !m_soft_rst &&
-        !m_cap_arm;
+        !m_cap_arm && !penable;
   endfunction
 
   function automatic logic [6:0] clamp7(input logic [6:0] value, input logic [6:0] low,
