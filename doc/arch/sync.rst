@@ -159,17 +159,32 @@ Every output is driven from a flop.
 ------------
 
 On each ``ssp_dec_valid`` the detector forms the 19-bit difference
-d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, 32767), −32767).
-A positive d means the late correlation is the larger one, so the samples
-are early, and the loop raises the step to sample later. The correction
-therefore has the sign of d.
+d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, E), −E). The limit
+E is 32767 with the acquisition pair and 8192 with the tracking pair, and it
+is chosen with the shifts (section 3.2). A positive d means the late
+correlation is the larger one, so the samples are early, and the loop
+raises the step to sample later. The correction therefore has the sign of d.
+
+The tracking limit bounds the push of a burst of wrong tentative decisions.
+The mean of d stays within ±4,500 at any timing error (section 3.3). At
+the float BER 1e-3 point of pair {5/16,6/16} the noise of d in TRACK has a
+standard deviation near 5,300, so the limit clips about one value in eight
+and lowers the slope seen by the loop by about 12%. A burst of wrong
+decisions drives d to ±20,000 to ±30,000 for about 20 symbols, and the
+carrier phase error it leaves turns a following run of equal symbols into
+the same push, because on a tone an early or late shift is a phase shift.
+Without the limit such a burst moved the sampling instant by 0.14 symbol in
+about 60 symbols and dropped the lock of pair {5/16,6/16} (``make ber-hw``,
+seed 1, at the float BER 1e-3 point). With it the same noise moved the
+instant by 0.06 symbol and the lock held. The acquisition pair keeps the
+full range, so the pull-in of section 3.3 is unchanged.
 
 3.2 Loop filter
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe in clock
-c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
-high. With w = e·2^14,
+c the shifts and the limit E are taken in clock c, the tracking pair when
+``sync_gear`` is high. With w = e·2^14,
 
 .. math::
 
