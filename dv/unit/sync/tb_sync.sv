@@ -615,7 +615,8 @@ module tb_sync;
                       1'b1);
         detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
         if (loop_runs(sync_state)) begin
-          automatic longint es = sat(e, -32767, 32767) <<< 14;
+          automatic longint limit = sync_gear ? 8192 : 32767;
+          automatic longint es = sat(e, -limit, limit) <<< 14;
           automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
           automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
