@@ -7,9 +7,53 @@
 // (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
 // holds the count off for that many symbols after frame LOCK (0 by default).
 // +TRACE logs the loop registers at every status poll, +TRACE_BITS logs every
-// payload bit error by frame and bit, and +IMPAIR adds the bad-input channel
-// of the acceptance runs.
+// payload bit error by frame and bit, +TRACE_FROM and +TRACE_TO log every
+// symbol strobe between those transmitter symbols, and +IMPAIR adds the
+// bad-input channel of the acceptance runs.
 // The rate is judged by the BER script, or here against +MAX_BER when given.
+// Per-symbol loop trace: sampling phase as in the acquisition trace, early
+// and late difference, timing integrator, PLL error and frequency, the
+// tentative pair and the resolver
+task automatic ber_symbol_trace();
+  longint unsigned from = 0;
+  longint unsigned upto = 0;
+  real             instants[$];
+  real             instant;
+  real             phase = 0.0;
+  longint unsigned inputs = 0;
+  longint unsigned sent = 0;
+  void'($value$plusargs("TRACE_FROM=%d", from));
+  void'($value$plusargs("TRACE_TO=%d", upto));
+  forever begin
+    @(posedge clk);
+    if (u_dut.u_rsmp.u_farrow.far_in_valid) inputs++;
+    if (u_dut.u_rsmp.u_farrow.far_emit)
+      instants.push_back(real'(inputs) - 2.0 + real'(u_dut.u_rsmp.u_farrow.far_pos[29:0]) / 1073741824.0);
+    if (u_dut.u_rsmp.u_farrow.far_v_s7 && instants.size() > 0) begin
+      instant = instants.pop_front() * (1.0 + tx.clock_ppm * 1.0e-6) / tx.sps;
+      if (u_dut.u_rsmp.u_farrow.far_next_phase == 2'd0) phase = instant - $floor(instant);
+    end
+    if (tx.symbol_count >= from && tx.symbol_count <= upto) begin
+      if (tx.symbol_count != sent)
+        $display("tx: %0d alpha %0d %0d %0d", tx.symbol_count, tx.alpha_history[0], tx.alpha_history[1],
+                 tx.alpha_history[2]);
+      if (u_dut.ssp_dec_valid)
+        $display("sym: %0d st %0d ph %0.4f on %0d %0d el %0d %0d int %0d freq %0d hyp %0d im %0d %0d",
+                 tx.symbol_count, u_dut.sync_state, phase, $signed(u_dut.ssp_yon_re),
+                 $signed(u_dut.ssp_yon_im), $signed(u_dut.ssp_ye_re), $signed(u_dut.ssp_yl_re),
+                 $signed(u_dut.sync_timing_int), $signed(u_dut.nco_freq), u_dut.sync_hyp_sel,
+                 $signed(u_dut.ssp_ye_im), $signed(u_dut.ssp_yl_im));
+      if (u_dut.vit_tent_valid)
+        $display("tent: %0d id %0d pair %0d phase %0d", tx.symbol_count, u_dut.vit_tent_sym_id,
+                 u_dut.vit_tent_pair, u_dut.vit_tent_phase);
+      if (u_dut.vit_res_valid)
+        $display("res: %0d winner %0d margin %0d", tx.symbol_count, u_dut.vit_res_winner,
+                 $signed(u_dut.vit_res_margin));
+    end
+    sent = tx.symbol_count;
+  end
+endtask
+
 task automatic test_ber();
   pcpm_link_t      link   = default_link();
   int unsigned     pair   = 0;
@@ -35,6 +79,11 @@ task automatic test_ber();
   trace_loops = $test$plusargs("TRACE");
   scoreboard.trace_bits = $test$plusargs("TRACE_BITS");
   apply_impairments();
+  if ($test$plusargs("TRACE_FROM")) begin
+    fork
+      ber_symbol_trace();
+    join_none
+  end
 
   // Budgets
   // Half the frames may be lost to relocks before the count gives up.
