@@ -750,6 +750,73 @@ approximations, not runs. The findings are listed below. Pair 1 is
        controller that kept the old tail across the switch would still
        pass, because the restart on tick N − 64 overwrites it
 
+
+1.9 Review of the timing error limit
+------------------------------------
+
+The loops chapter was reviewed after the tracking limit of the timing error
+was added. The review used its own model of the early and late correlators
+with ideal decisions, so its figures are estimates. Pair 1 is {5/16,6/16}
+and pair 2 is {9/16,10/16}. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - TL-1
+     - PLL and VERIFY run at the Eb/N0 of TRACK with the acquisition
+       pair and the full range. A 5-symbol burst at d = 25,000 in VERIFY
+       moves the instant 0.156 symbol, more than the 0.14 symbol that
+       dropped the lock in TRACK.
+     - moderate
+     - None. The acquisition pair keeps the full range and no gate, so
+       the pull-in and the acquisition trials stay those of the design
+       before the limit, which were not rerun with a limit.
+     - none
+     - open. Listed as ``sync:tloop_acq_burst``
+   * - TL-2
+     - The limit slows a wrong push but does not bound it. With d held
+       at 8,192 or more for 35 symbols in TRACK the instant moves 0.146
+       symbol.
+     - moderate
+     - A strobe whose carrier value Re(Y_on) − \|Im(Y_on)\| is below
+       8192 gives a zero error in TRACK (loops chapter, section 3.1).
+       Over the burst that dropped the lock of pair 1 it drops the
+       strobes that carried three quarters of the push.
+     - ``unit_sync`` (timing_error_limit_and_gate), ``xcheck_sync``,
+       ``make ber-hw``
+     - partly fixed. A push whose strobes keep the carrier value above
+       the gate is still not bounded, listed as
+       ``sync:ted_carrier_coupling``
+   * - TL-3
+     - The mean bound and the clip figures held for pair 1 only. Pair 2
+       has about 2.3 times the detector slope, so E = 8192 clips its
+       mean beyond 0.39 sample and lowers its slope by far more than 12%.
+     - minor
+     - The chapter gives the spread of d and the clipped and gated
+       shares per pair. One E is kept for all pairs, and the loop of
+       pair 2 runs about a third narrower than its slope alone gives.
+       A limit per index pair near 0.9 K_e was not built.
+     - symbol traces of the BER test, seed 1
+     - partly fixed
+   * - TL-4
+     - No test covered the limit. E held at 32767 in TRACK, or chosen
+       one clock late at a gear change, passed every case.
+     - minor
+     - A unit case drives d = ±32,767 and ±32,768 in VERIFY, ±8,192 and
+       ±8,193 and 25,000 in TRACK, and carrier values of 8191 and 8192.
+       On copies of the unit it fails with E held at 32767, with the
+       gate removed and with the tracking flag held low. A strobe in the
+       clock of each gear change is not yet driven.
+     - ``unit_sync``
+     - partly fixed. Listed as ``sync:tloop_gear_edge``
+
 2. Status
 =========
 
