@@ -83,34 +83,12 @@ module pcpm_sync (
     output wire        sync_ev_lost
 );
 
-  wire ctrl_res_ok;
-  wire ctrl_det_clear;
-  wire ctrl_tim_clear;
-  wire ctrl_tim_load;
+  wire        ctrl_res_ok;
+  wire        ctrl_det_clear;
+  wire        ctrl_tim_clear;
+  wire        ctrl_tim_load;
   wire [25:0] ctrl_tim_load_value;
-  wire ctrl_tim_run;
-
-  // ==========================================================================
-  // Carrier value
-  // ==========================================================================
-  wire signed [17:0] sync_yon_re = ssp_yon_re;
-  wire signed [17:0] sync_yon_im = ssp_yon_im;
-  wire signed [19:0] sync_yon_re_ext = {{2{sync_yon_re[17]}}, sync_yon_re};
-  wire signed [19:0] sync_yon_im_ext = {{2{sync_yon_im[17]}}, sync_yon_im};
-  wire signed [19:0] sync_yon_im_abs = sync_yon_im[17] ? 20'sd0 - sync_yon_im_ext : sync_yon_im_ext;
-
-  reg sync_car_valid_s0;
-  reg [19:0] sync_car_value_s0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sync_car_valid_s0 <= 1'b0;
-      sync_car_value_s0 <= 20'd0;
-    end else begin
-      sync_car_valid_s0 <= ssp_dec_valid & ~ctrl_det_clear;
-      if (ssp_dec_valid) sync_car_value_s0 <= sync_yon_re_ext - sync_yon_im_abs;
-    end
-  end
+  wire        ctrl_tim_run;
 
   // ==========================================================================
   // Timing loop
@@ -134,7 +112,6 @@ module pcpm_sync (
       .ssp_dec_valid   (ssp_dec_valid),
       .ssp_ye_re       (ssp_ye_re),
       .ssp_yl_re       (ssp_yl_re),
-      .tloop_car_value (sync_car_value_s0),
       .tloop_err_valid (tloop_err_valid),
       .tloop_err_abs   (tloop_err_abs),
       .sync_timing_corr(sync_timing_corr),
@@ -144,6 +121,25 @@ module pcpm_sync (
   // ==========================================================================
   // Carrier lock
   // ==========================================================================
+  wire signed [17:0] sync_yon_re = ssp_yon_re;
+  wire signed [17:0] sync_yon_im = ssp_yon_im;
+  wire signed [19:0] sync_yon_re_ext = {{2{sync_yon_re[17]}}, sync_yon_re};
+  wire signed [19:0] sync_yon_im_ext = {{2{sync_yon_im[17]}}, sync_yon_im};
+  wire signed [19:0] sync_yon_im_abs = sync_yon_im[17] ? 20'sd0 - sync_yon_im_ext : sync_yon_im_ext;
+
+  reg sync_car_valid_s0;
+  reg [19:0] sync_car_value_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_car_valid_s0 <= 1'b0;
+      sync_car_value_s0 <= 20'd0;
+    end else begin
+      sync_car_valid_s0 <= ssp_dec_valid & ~ctrl_det_clear;
+      if (ssp_dec_valid) sync_car_value_s0 <= sync_yon_re_ext - sync_yon_im_abs;
+    end
+  end
+
   pcpm_sync_lock #(
       .HIGH_GOOD(1)
   ) u_car_lock (

@@ -20,7 +20,6 @@ module pcpm_sync_tloop (
     input  wire        ssp_dec_valid,
     input  wire [17:0] ssp_ye_re,
     input  wire [17:0] ssp_yl_re,
-    input  wire [19:0] tloop_car_value,
     output reg         tloop_err_valid,
     output reg  [19:0] tloop_err_abs,
     output reg  [25:0] sync_timing_corr,
@@ -32,7 +31,6 @@ module pcpm_sync_tloop (
   localparam signed [18:0] ERR_MIN = -19'sd32767;
   localparam signed [18:0] ERR_TRK_MAX = 19'sd8192;
   localparam signed [18:0] ERR_TRK_MIN = -19'sd8192;
-  localparam signed [19:0] CAR_GATE = 20'sd8192;
   localparam signed [31:0] CORR_MAX = 32'sd33554431;
   localparam signed [31:0] CORR_MIN = -32'sd33554432;
   localparam signed [32:0] SUM_MAX = 33'sd33554431;
@@ -76,11 +74,8 @@ module pcpm_sync_tloop (
   // ==========================================================================
   // Error and magnitude
   // ==========================================================================
-  // In TRACK a strobe with a poor carrier value is dropped and the rest are
-  // limited, so a burst of wrong tentative decisions cannot walk the instant
-  // off by a good part of a symbol.
-  wire signed [19:0] tloop_car_s0 = tloop_car_value;
-  wire               tloop_gate_s0 = tloop_trk_s0 & (tloop_car_s0 < CAR_GATE);
+  // The tracking limit keeps a burst of wrong tentative decisions from
+  // walking the instant off by a good part of a symbol.
   wire signed [15:0] tloop_lim_max_s0 = tloop_trk_s0 ? ERR_TRK_MAX[15:0] : ERR_MAX[15:0];
   wire signed [15:0] tloop_lim_min_s0 = tloop_trk_s0 ? ERR_TRK_MIN[15:0] : ERR_MIN[15:0];
   wire signed [18:0] tloop_lim_max_wide_s0 = {{3{tloop_lim_max_s0[15]}}, tloop_lim_max_s0};
@@ -104,8 +99,7 @@ module pcpm_sync_tloop (
       tloop_err_valid <= tloop_meas_s0 & ~tloop_meas_clear;
       tloop_kp_s1     <= tloop_kp_s0;
       tloop_ki_s1     <= tloop_ki_s0;
-      if (tloop_gate_s0) tloop_err_s1 <= 16'sd0;
-      else if (tloop_diff_s0 > tloop_lim_max_wide_s0) tloop_err_s1 <= tloop_lim_max_s0;
+      if (tloop_diff_s0 > tloop_lim_max_wide_s0) tloop_err_s1 <= tloop_lim_max_s0;
       else if (tloop_diff_s0 < tloop_lim_min_wide_s0) tloop_err_s1 <= tloop_lim_min_s0;
       else tloop_err_s1 <= tloop_diff_s0[15:0];
       if (tloop_diff_s0[18]) tloop_err_abs <= 20'd0 - {tloop_diff_s0[18], tloop_diff_s0};

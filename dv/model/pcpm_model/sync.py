@@ -28,7 +28,6 @@ HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 ERR_LIMIT = 32767          # timing error limit, acquisition pair
 ERR_TRK_LIMIT = 8192       # timing error limit, tracking pair
-CAR_GATE = 8192            # carrier value below which TRACK drops a timing error
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -305,8 +304,6 @@ class Sync:
             if state in TIMING_RUNS:
                 limit = ERR_TRK_LIMIT if gear else ERR_LIMIT
                 e = max(-limit, min(limit, d))
-                if gear and yon_re - abs(yon_im) < CAR_GATE:
-                    e = 0
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
