@@ -159,72 +159,58 @@ Every output is driven from a flop.
 ------------
 
 On each ``ssp_dec_valid`` the detector forms the 19-bit difference
-d = Re(Y_l) − Re(Y_e) and the carrier value v = Re(Y_on) − \|Im(Y_on)\| of
-the carrier lock detector (section 4.1). The loop error is
+d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, E), −E). The limit
+E is 32767 with the acquisition pair and 8192 with the tracking pair, and it
+is chosen with the shifts (section 3.2). A positive d means the late
+correlation is the larger one, so the samples are early, and the loop
+raises the step to sample later. The correction therefore has the sign of
+d. The timing lock detector takes \|d\| before the limit.
 
-.. math::
-
-   e = \begin{cases}
-   0 & \text{tracking pair and } v < 8192 \\
-   \max(\min(d, E), -E) & \text{otherwise}
-   \end{cases}
-
-where the limit E is 32767 with the acquisition pair and 8192 with the
-tracking pair, both chosen with the shifts (section 3.2). A positive d means
-the late correlation is the larger one, so the samples are early, and the
-loop raises the step to sample later. The correction therefore has the sign
-of d. The timing lock detector takes \|d\| before the gate and the limit.
-
-The gate and the tracking limit keep a burst of wrong tentative decisions
-from walking the instant. The detector uses the real parts only, so a
-carrier phase error φ on the decided branch leaks the imaginary parts of
-Y_e and Y_l into d. On a run of equal symbols, where an early or late shift
-of the tone is a phase shift, d is then about −2\|Y_on\|·sin φ·sin θ for an
-early and late offset θ, whatever the timing. A burst of wrong decisions
-leaves such a phase error, and d reaches ±20,000 to ±30,000 for about 20
-symbols while the same strobes have v near or below zero. The gate drops
-those strobes, and the limit bounds the rest. Note that a strobe dropped by
-the gate also sets the proportional term to zero until the next strobe.
+The tracking limit bounds the push of a burst of wrong tentative decisions.
+The detector uses the real parts only, so a carrier phase error φ on the
+decided branch leaks the imaginary parts of Y_e and Y_l into d. On a run of
+equal symbols, where an early or late shift of the tone is a phase shift, d
+is then about −2\|Y_on\|·sin φ·sin θ for an early and late offset θ,
+whatever the timing. A burst of wrong decisions leaves such a phase error,
+and d reaches ±20,000 to ±30,000 for about 20 symbols. On pair
+{5/16,6/16}, seed 1, at its float BER 1e-3 point, the loop without the limit
+moved the instant by 0.14 symbol in about 60 symbols after a burst at
+symbol 16,084, and the lock dropped. With the limit the same noise moved
+the instant by 0.06 symbol and the lock held. The limit slows such a push
+but does not bound it.
 
 The values below were taken in TRACK at each pair's float BER 1e-3 point,
 on seed 1 of the top-level BER test with its symbol trace (the test of
 ``make ber-hw``, 10,000 symbols for pairs {4/16,5/16} and {9/16,10/16} and
-1,000 for {5/16,6/16}). The mean of v is 20,400, 19,400 and 16,900. The
-slope seen by the loop is the detector slope times the share of strobes
-neither clipped nor gated, about 91%, 86% and 65% of it, so the tracking
-loop of pair {9/16,10/16} runs about a third narrower than its detector
-slope alone gives.
+1,000 for {5/16,6/16}). The slope seen by the loop is the detector slope
+times the share of strobes not clipped, about 92%, 88% and 72% of it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 30 35 35
 
    * - Pair
      - Spread of d
      - Strobes clipped by E
-     - Strobes gated
    * - {4/16,5/16}
      - 4,700
      - 7.9%
-     - 0.8%
    * - {5/16,6/16}
      - 5,300
      - 12%
-     - 1.7%
    * - {9/16,10/16}
      - 7,900
      - 28%
-     - 9.8%
 
-On pair {5/16,6/16}, seed 1, at its float point the loop without gate or
-tracking limit moved the instant by 0.14 symbol in about 60 symbols after a
-burst at symbol 16,084, and the lock dropped. The limit alone held the lock
-with 0.06 symbol, and limit and gate together keep the burst's strobes
-with v < 8192 out of the loop. The acquisition pair keeps the full range
-and no gate, so the pull-in of section 3.3 and the acquisition trials are
-those of the design before the limit. The carrier is not yet locked in FINE
-and PLL, where the gate would drop good strobes. A burst in PLL or VERIFY is
-therefore not bounded.
+A gate that gave a zero error in TRACK for a strobe whose carrier value
+Re(Y_on) − \|Im(Y_on)\| was below 8192 was tried and is not built. It
+dropped 0.8%, 1.7% and 9.8% of the strobes of the three pairs, and with it
+``make ber-hw`` read a loss of 0.41 and 0.48 dB for pair {9/16,10/16} on
+seeds 2 and 3, against 0.39 and 0.27 dB with the limit alone.
+
+The acquisition pair keeps the full range, so the pull-in of section 3.3
+and the acquisition trials are those of the design before the limit. A
+burst in PLL or VERIFY is therefore not bounded.
 
 3.2 Loop filter
 ---------------
