@@ -785,35 +785,33 @@ and pair 2 is {9/16,10/16}. The findings are listed below.
        at 8,192 or more for 35 symbols in TRACK the instant moves 0.146
        symbol.
      - moderate
-     - A strobe whose carrier value Re(Y_on) − \|Im(Y_on)\| is below
-       8192 gives a zero error in TRACK (loops chapter, section 3.1).
-       Over the burst that dropped the lock of pair 1 it drops the
-       strobes that carried three quarters of the push.
-     - ``unit_sync`` (timing_error_limit_and_gate), ``xcheck_sync``,
-       ``make ber-hw``
-     - partly fixed. A push whose strobes keep the carrier value above
-       the gate is still not bounded, listed as
-       ``sync:ted_carrier_coupling``
+     - None built. A gate that gave a zero error in TRACK for a strobe
+       whose carrier value Re(Y_on) − \|Im(Y_on)\| was below 8192 was
+       tried. Over the burst that dropped the lock of pair 1 it dropped
+       the strobes that carried three quarters of the push, but it also
+       dropped 9.8% of the strobes of pair 2 in normal tracking, and the
+       loss of pair 2 rose to 0.41 and 0.48 dB on seeds 2 and 3.
+     - ``make ber-hw`` seeds 1 to 3 with the gate
+     - open. Listed as ``sync:ted_carrier_coupling``
    * - TL-3
      - The mean bound and the clip figures held for pair 1 only. Pair 2
        has about 2.3 times the detector slope, so E = 8192 clips its
        mean beyond 0.39 sample and lowers its slope by far more than 12%.
      - minor
-     - The chapter gives the spread of d and the clipped and gated
-       shares per pair. One E is kept for all pairs, and the loop of
-       pair 2 runs about a third narrower than its slope alone gives.
-       A limit per index pair near 0.9 K_e was not built.
+     - The chapter gives the spread of d and the clipped share per
+       pair. One E is kept for all pairs, and pair 2 keeps about 72% of
+       its detector slope. A limit per index pair near 0.9 K_e was not
+       built.
      - symbol traces of the BER test, seed 1
      - partly fixed
    * - TL-4
      - No test covered the limit. E held at 32767 in TRACK, or chosen
        one clock late at a gear change, passed every case.
      - minor
-     - A unit case drives d = ±32,767 and ±32,768 in VERIFY, ±8,192 and
-       ±8,193 and 25,000 in TRACK, and carrier values of 8191 and 8192.
-       On copies of the unit it fails with E held at 32767, with the
-       gate removed and with the tracking flag held low. A strobe in the
-       clock of each gear change is not yet driven.
+     - A unit case drives d = ±32,767 and ±32,768 in VERIFY and ±8,192,
+       ±8,193 and 25,000 in TRACK. On copies of the unit it fails with E
+       held at 32767 and with the tracking flag held low. A strobe in
+       the clock of each gear change is not yet driven.
      - ``unit_sync``
      - partly fixed. Listed as ``sync:tloop_gear_edge``
 
