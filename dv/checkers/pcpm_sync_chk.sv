@@ -170,6 +170,96 @@ module pcpm_sync_tloop_chk (
 
 endmodule
 
+// ============================================================================
+// Timing integrator from the ports, twin of the formal proof
+// ============================================================================
+module pcpm_sync_tloop_int_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tloop_clear,
+    input logic        tloop_load,
+    input logic [25:0] tloop_load_value,
+    input logic        tloop_run,
+    input logic        sync_gear,
+    input logic [ 4:0] reg_tim_ki_acq,
+    input logic [ 4:0] reg_tim_ki_trk,
+    input logic        ssp_dec_valid,
+    input logic [17:0] ssp_ye_re,
+    input logic [17:0] ssp_yl_re,
+    input logic [31:0] sync_timing_int
+);
+
+  localparam int GAP = 15;
+  localparam logic signed [32:0] INT_MAX = 33'sd33554431;
+  localparam logic signed [32:0] INT_MIN = -33'sd33554432;
+
+  function automatic logic signed [31:0] sat_int(logic signed [32:0] value);
+    if (value > INT_MAX) return 32'(INT_MAX);
+    if (value < INT_MIN) return 32'(INT_MIN);
+    return 32'(value);
+  endfunction
+
+  // increment of a strobe
+  logic signed [18:0] diff;
+  logic signed [15:0] err;
+  logic signed [31:0] inc;
+  logic signed [31:0] inc_last;
+  logic        [ 4:0] since_strobe;
+  wire                keep = tloop_run && !tloop_clear && !tloop_load;
+
+  always_comb begin
+    diff = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
+    if (diff > 19'sd32767) err = 16'sd32767;
+    else if (diff < -19'sd32767) err = -16'sd32767;
+    else err = diff[15:0];
+    inc = (32'(err) <<< 14) >>> (sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_last     <= 32'sd0;
+      since_strobe <= 5'd31;
+    end else if (ssp_dec_valid) begin
+      inc_last     <= inc;
+      since_strobe <= 5'd1;
+    end else if (since_strobe != 5'd31) begin
+      since_strobe <= since_strobe + 5'd1;
+    end
+  end
+
+  // Premise of the proof: strobes at least GAP clocks apart
+  m_strobe_gap :
+  assume property (@(posedge clk) disable iff (!rst_n) ssp_dec_valid |-> since_strobe >= GAP);
+
+  a_tint_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $signed(sync_timing_int) <= 32'(INT_MAX) && $signed(sync_timing_int) >= 32'(INT_MIN))
+  else $error("timing integrator outside its 26-bit range");
+
+  a_tint_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) tloop_clear |=> sync_timing_int == 0)
+  else $error("timing integrator not cleared");
+
+  a_tint_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tloop_clear && tloop_load |=> sync_timing_int == 32'($signed($past(tloop_load_value))))
+  else $error("timing integrator not loaded");
+
+  // every move is the saturated sum of the last increment
+  a_tint_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tloop_clear && !tloop_load ##1 sync_timing_int != $past(sync_timing_int)
+      |-> sync_timing_int == sat_int(33'($signed($past(sync_timing_int))) + 33'(inc_last)))
+  else $error("timing integrator moved other than by its saturated increment");
+
+  a_tint_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssp_dec_valid && keep ##1 keep [* 4]
+      |=> sync_timing_int == sat_int(33'($signed($past(sync_timing_int))) + 33'(inc_last)))
+  else $error("timing increment not applied five clocks after its strobe");
+
+endmodule
+
 module pcpm_sync_cov (
     input logic       clk,
     input logic       rst_n,
@@ -313,3 +403,4 @@ bind pcpm_sync pcpm_sync_chk u_sync_chk (.*);
 bind pcpm_sync_ctrl pcpm_sync_ctrl_cov u_ctrl_cov (.*);
 bind pcpm_sync pcpm_sync_cov u_sync_cov (.*);
 bind pcpm_sync_tloop pcpm_sync_tloop_chk u_tloop_chk (.*);
+bind pcpm_sync_tloop pcpm_sync_tloop_int_chk u_tloop_int_chk (.*);

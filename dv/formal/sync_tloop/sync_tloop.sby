@@ -1,0 +1,14 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang sync_tloop_formal.sv pcpm_sync_tloop.v
+prep -flatten -top sync_tloop_formal
+
+[files]
+dv/formal/sync_tloop/sync_tloop_formal.sv
+rtl/pcpm_sync_tloop.v
