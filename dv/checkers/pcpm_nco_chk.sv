@@ -73,6 +73,121 @@ module pcpm_nco_chk (
 
 endmodule
 
+// ============================================================================
+// Frequency integrator from the ports, twin of the formal proof
+// ============================================================================
+module pcpm_nco_freq_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 4:0] reg_pll_ki_acq,
+    input logic [ 4:0] reg_pll_ki_trk,
+    input logic [ 2:0] reg_tent_depth,
+    input logic        reg_commit_acq,
+    input logic        sync_pll_en,
+    input logic        sync_gear,
+    input logic        sync_freq_hold,
+    input logic        sync_loop_clear,
+    input logic        sync_freq_load,
+    input logic [31:0] sync_freq_word,
+    input logic [ 4:0] reg_fll_shift,
+    input logic        reg_fll_enable,
+    input logic        sync_fll_en,
+    input logic        srch_inc_valid,
+    input logic [19:0] srch_fll_inc,
+    input logic        ssp_dec_valid,
+    input logic [17:0] ssp_yon_re,
+    input logic [17:0] ssp_yon_im,
+    input logic [31:0] nco_freq
+);
+
+  localparam logic signed [34:0] FREQ_MAX = 35'sh0_7FFF_FFFF;
+  localparam logic signed [34:0] FREQ_MIN = -35'sh0_8000_0000;
+
+  // increments of a strobe
+  wire                clear = sync_loop_clear || reg_commit_acq;
+  logic signed [15:0] pll_err;
+  logic        [ 5:0] ki_deep;
+  logic        [ 4:0] ki;
+  logic signed [31:0] pll_inc;
+  logic signed [33:0] fll_inc;
+
+  always_comb begin
+    if ($signed(ssp_yon_re) < 0) pll_err = ssp_yon_im[17] ? -16'sd32767 : 16'sd32767;
+    else if ($signed(ssp_yon_im) > 18'sd32767) pll_err = 16'sd32767;
+    else if ($signed(ssp_yon_im) < -18'sd32767) pll_err = -16'sd32767;
+    else pll_err = ssp_yon_im[15:0];
+    ki_deep = 6'(reg_pll_ki_acq) + 6'd2;
+    if (sync_gear) ki = reg_pll_ki_trk;
+    else if (reg_tent_depth >= 3'd3) ki = ki_deep[5] ? 5'd31 : ki_deep[4:0];
+    else ki = reg_pll_ki_acq;
+    pll_inc = (32'(pll_err) <<< 14) >>> ki;
+    fll_inc = (34'($signed(srch_fll_inc)) <<< 14) >>> reg_fll_shift;
+  end
+
+  // PLL increments reach F three clocks after the strobe, FLL ones two
+  logic        [ 2:0] pll_due;
+  logic signed [31:0] pll_val [3];
+  logic        [ 1:0] fll_due;
+  logic signed [33:0] fll_val [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_due <= 3'd0;
+      fll_due <= 2'd0;
+    end else if (clear) begin
+      pll_due <= 3'd0;
+      fll_due <= 2'd0;
+    end else begin
+      pll_due <= {pll_due[1:0], ssp_dec_valid && sync_pll_en};
+      fll_due <= {fll_due[0], srch_inc_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pll_val[0] <= pll_inc;
+    pll_val[1] <= pll_val[0];
+    pll_val[2] <= pll_val[1];
+    fll_val[0] <= fll_inc;
+    fll_val[1] <= fll_val[0];
+  end
+
+  // next value of F
+  logic               pll_add;
+  logic               fll_add;
+  logic signed [34:0] sum;
+  logic signed [31:0] expect_next;
+
+  always_comb begin
+    pll_add = pll_due[2] && !sync_freq_hold;
+    fll_add = fll_due[1] && sync_fll_en && reg_fll_enable;
+    sum = 35'($signed(nco_freq)) + (pll_add ? 35'(pll_val[2]) : 35'sd0)
+        + (fll_add ? 35'(fll_val[1]) : 35'sd0);
+    if (clear) expect_next = 32'sd0;
+    else if (sync_freq_load) expect_next = sync_freq_word;
+    else if (!pll_add && !fll_add) expect_next = nco_freq;
+    else if (sum > FREQ_MAX) expect_next = 32'(FREQ_MAX);
+    else if (sum < FREQ_MIN) expect_next = 32'(FREQ_MIN);
+    else expect_next = 32'(sum);
+  end
+
+  // The chapter does not name the clock in which the FLL shift is taken,
+  // so an FLL update is not checked while the shift has just moved.
+  logic [4:0] shift_q1;
+  logic [4:0] shift_q2;
+  wire        shift_moved = (reg_fll_shift != shift_q1) || (shift_q1 != shift_q2);
+
+  always_ff @(posedge clk) begin
+    shift_q1 <= reg_fll_shift;
+    shift_q2 <= shift_q1;
+  end
+
+  a_freq_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fll_add && shift_moved) |=> nco_freq == $past(expect_next))
+  else $error("frequency integrator differs from its saturated sum of increments");
+
+endmodule
+
 module pcpm_nco_cov (
     input logic               clk,
     input logic               rst_n,
@@ -120,3 +235,4 @@ endmodule
 
 bind pcpm_nco pcpm_nco_chk u_nco_chk (.*);
 bind pcpm_nco pcpm_nco_cov u_nco_cov (.*);
+bind pcpm_nco pcpm_nco_freq_chk u_nco_freq_chk (.*);
