@@ -207,7 +207,90 @@ module pcpm_mf_cov #(
 
 endmodule
 
+// ============================================================================
+// Input buffer at the specified rates, twin of the formal proof
+// ============================================================================
+module pcpm_mf_buf_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       reg_commit_acq,
+    input logic       nco_valid,
+    input logic       mf_fifo_push,
+    input logic       mf_fifo_pop,
+    input logic       mf_fifo_full,
+    input logic [4:0] mf_fifo_count,
+    input logic [4:0] mf_fifo_wr,
+    input logic [4:0] mf_fifo_rd,
+    input logic       mf_ev_overrun
+);
+
+  localparam int REFILL = 5;
+  localparam int BURST = 4;
+  localparam int ISSUE_BOUND = 14;
+  localparam int FILL_BOUND = 4;
+
+  // Rate premise: a token every REFILL clocks, at most BURST banked, and an
+  // idle clock between samples. It is taken afresh at every reset and
+  // commit, and the checks below stop once the input has broken it.
+  logic        [ 2:0] tokens;
+  logic        [ 2:0] refill;
+  logic               valid_past;
+  logic               premise;
+  logic        [31:0] now;
+  logic        [31:0] stamp      [16];
+  wire                refill_now = (refill == 3'(REFILL - 1));
+  wire                in_rate = !nco_valid || (tokens != 3'd0 && !valid_past);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tokens     <= 3'(BURST);
+      refill     <= 3'd0;
+      valid_past <= 1'b0;
+      premise    <= 1'b1;
+      now        <= 32'd0;
+    end else begin
+      now        <= now + 32'd1;
+      valid_past <= nco_valid;
+      refill     <= refill_now ? 3'd0 : refill + 3'd1;
+      if (reg_commit_acq) begin
+        tokens  <= 3'(BURST);
+        premise <= 1'b1;
+      end else begin
+        if (refill_now && !nco_valid && tokens != 3'(BURST)) tokens <= tokens + 3'd1;
+        else if (!refill_now && nco_valid && tokens != 3'd0) tokens <= tokens - 3'd1;
+        if (!in_rate) premise <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mf_fifo_push) stamp[mf_fifo_wr[3:0]] <= now;
+  end
+
+  a_buf_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      premise && in_rate |-> !(nco_valid && mf_fifo_full))
+  else $error("pcpm_mf: input buffer full at the specified input rate");
+
+  a_buf_no_overrun_event :
+  assert property (@(posedge clk) disable iff (!rst_n) premise |-> !mf_ev_overrun)
+  else $error("pcpm_mf: overrun event at the specified input rate");
+
+  a_buf_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      premise |-> mf_fifo_count <= 5'(FILL_BOUND))
+  else $error("pcpm_mf: input buffer holds %0d samples at the specified rate", mf_fifo_count);
+
+  a_buf_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      premise && mf_fifo_pop |-> now - stamp[mf_fifo_rd[3:0]] <= 32'(ISSUE_BOUND))
+  else $error("pcpm_mf: sample issued %0d clocks after it was presented",
+              now - stamp[mf_fifo_rd[3:0]]);
+
+endmodule
+
 bind pcpm_mf pcpm_mf_cov u_mf_cov (.*);
+bind pcpm_mf pcpm_mf_buf_chk u_mf_buf_chk (.*);
 
 bind pcpm_mf pcpm_mf_chk u_mf_chk (
     .clk            (clk),
