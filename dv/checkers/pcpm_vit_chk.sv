@@ -207,6 +207,133 @@ module pcpm_vit_tb_chk (
 endmodule
 
 // ============================================================================
+// Survivor memory schedule, twin of the formal proof
+// ============================================================================
+module pcpm_vit_tb_sched_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tb_restart,
+    input logic        tb_hyp,
+    input logic [ 6:0] reg_tb_depth,
+    input logic        col_valid,
+    input logic        col_hyp,
+    input logic [31:0] col_dec,
+    input logic        best_valid,
+    input logic        best_hyp,
+    input logic        ram_we,
+    input logic        ram_rd,
+    input logic [ 7:0] ram_addr,
+    input logic [31:0] ram_wdata
+);
+
+  localparam int GAP = 15;
+  localparam int BEST_DELAY = 5;
+  localparam int TB_MIN = 32;
+  localparam int TB_MAX = 96;
+  localparam int BLOCK = 32;
+
+  // spec model: columns numbered modulo 512, blocks and reads
+  logic [6:0] tb_len;
+  logic       run_hyp;
+  logic [8:0] col_next;
+  logic [7:0] to_end;
+  logic       blk_open;
+  logic [8:0] blk_end;
+  logic [7:0] reads;
+  logic [8:0] wr_num;
+  logic [8:0] column_at [256];
+  logic [3:0] since_a;
+  logic [3:0] since_b;
+  logic       first;
+
+  wire  [6:0] depth_in = (reg_tb_depth < 7'(TB_MIN)) ? 7'(TB_MIN) :
+                         (reg_tb_depth > 7'(TB_MAX)) ? 7'(TB_MAX) : reg_tb_depth;
+  wire        take = col_valid && (col_hyp == run_hyp) && !tb_restart;
+  wire        read = ram_rd && !tb_restart;
+  wire        blk_due = take && (to_end == 8'd0);
+  wire  [7:0] tb_reads = 8'({1'b0, tb_len} + 8'd31);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_len   <= 7'd64;
+      run_hyp  <= 1'b0;
+      col_next <= 9'd0;
+      to_end   <= 8'd95;
+      blk_open <= 1'b0;
+      blk_end  <= 9'd0;
+      reads    <= 8'd0;
+      wr_num   <= 9'd0;
+      since_a  <= 4'd15;
+      since_b  <= 4'd15;
+      first    <= 1'b1;
+    end else begin
+      first <= 1'b0;
+      if (col_valid && !col_hyp) since_a <= 4'd1;
+      else if (since_a != 4'd15) since_a <= since_a + 4'd1;
+      if (col_valid && col_hyp) since_b <= 4'd1;
+      else if (since_b != 4'd15) since_b <= since_b + 4'd1;
+      if (ram_we) wr_num <= wr_num + 9'd1;
+      if (take) col_next <= col_next + 9'd1;
+      if (tb_restart) begin
+        tb_len   <= depth_in;
+        run_hyp  <= tb_hyp;
+        to_end   <= 8'({1'b0, depth_in} + 8'd31);
+        blk_open <= 1'b0;
+      end else begin
+        if (take) to_end <= (to_end == 8'd0) ? 8'(BLOCK - 1) : to_end - 8'd1;
+        if (blk_due) begin
+          blk_open <= 1'b1;
+          blk_end  <= col_next;
+          reads    <= 8'd0;
+        end else if (read) begin
+          reads <= reads + 8'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_we) column_at[ram_addr] <= wr_num;
+  end
+
+  // Premises of the proof, as pcpm_vit drives the traceback
+  m_restart_first :
+  assume property (@(posedge clk) disable iff (!rst_n) first |-> tb_restart);
+
+  m_column_gap :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      col_valid |-> (col_hyp ? since_b : since_a) >= 4'(GAP));
+
+  m_best_delay :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      ##BEST_DELAY (best_valid == $past(col_valid, BEST_DELAY) &&
+                    (!best_valid || best_hyp == $past(col_hyp, BEST_DELAY))));
+
+  a_tb_write_next :
+  assert property (@(posedge clk) disable iff (!rst_n) !first ##1 1'b1 |-> ram_we == $past(take))
+  else $error("vit: decision column not written in the clock after it was taken");
+
+  a_tb_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ram_wdata == $past(col_dec))
+  else $error("vit: survivor memory written with other data than its column");
+
+  a_tb_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> blk_open && reads < tb_reads)
+  else $error("vit: traceback read outside a block or beyond TB + 31 reads");
+
+  a_tb_read_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read |-> column_at[ram_addr] == blk_end - 9'(reads))
+  else $error("vit: traceback read of address %0d finds column %0d, not %0d", ram_addr,
+              column_at[ram_addr], blk_end - 9'(reads));
+
+  a_tb_block_done :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_due && blk_open |-> reads == tb_reads)
+  else $error("vit: traceback block unfinished when the next one was due");
+
+endmodule
+
+// ============================================================================
 // Tentative decision
 // ============================================================================
 module pcpm_vit_tent_chk (
@@ -340,6 +467,23 @@ bind pcpm_vit_tb pcpm_vit_tb_chk u_tb_chk (
     .fill_bank (tb_fill_bank),
     .bank_full (tb_bank_full),
     .wr_pend   (tb_wr_pend)
+);
+
+bind pcpm_vit_tb pcpm_vit_tb_sched_chk u_tb_sched_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tb_restart  (tb_restart),
+    .tb_hyp      (tb_hyp),
+    .reg_tb_depth(reg_tb_depth),
+    .col_valid   (col_valid),
+    .col_hyp     (col_hyp),
+    .col_dec     (col_dec),
+    .best_valid  (best_valid),
+    .best_hyp    (best_hyp),
+    .ram_we      (tb_ram_we),
+    .ram_rd      (tb_ram_rd),
+    .ram_addr    (tb_ram_we ? tb_wr_addr : tb_rd_addr),
+    .ram_wdata   (tb_wr_data)
 );
 
 bind pcpm_vit_tent pcpm_vit_tent_chk u_tent_chk (
