@@ -33,8 +33,8 @@ module pcpm_vit_acs (
   // ==========================================================================
   // Widths
   // ==========================================================================
-  localparam integer PW = PCPM_VIT_PM_W;
-  localparam integer BW = PCPM_BM_W;
+  parameter integer PW = PCPM_VIT_PM_W;
+  parameter integer BW = PCPM_BM_W;
   localparam [63:0] PHASE_INIT = 64'h3333_2222_1111_0000;
 
   // first strictly ahead of second, modulo 2^21
