@@ -38,7 +38,7 @@ module pcpm_vit_acs (
   localparam [63:0] PHASE_INIT = 64'h3333_2222_1111_0000;
 
   // first strictly ahead of second, modulo 2^21
-  function ahead;
+  function automatic ahead;
     input [PW-1:0] first;
     input [PW-1:0] second;
     reg [PW-1:0] diff;
@@ -49,7 +49,7 @@ module pcpm_vit_acs (
   endfunction
 
   // predecessor of destination {label, u} through previous symbol a
-  function [3:0] pred_state;
+  function automatic [3:0] pred_state;
     input [1:0] label;
     input [1:0] kmod;
     input [1:0] prev;
