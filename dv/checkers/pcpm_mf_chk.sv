@@ -232,14 +232,14 @@ module pcpm_mf_buf_chk (
   // Rate premise: a token every REFILL clocks, at most BURST banked, and an
   // idle clock between samples. It is taken afresh at every reset and
   // commit, and the checks below stop once the input has broken it.
-  logic        [ 2:0] tokens;
-  logic        [ 2:0] refill;
-  logic               valid_past;
-  logic               premise;
-  logic        [31:0] now;
-  logic        [31:0] stamp      [16];
-  wire                refill_now = (refill == 3'(REFILL - 1));
-  wire                in_rate = !nco_valid || (tokens != 3'd0 && !valid_past);
+  logic [ 2:0] tokens;
+  logic [ 2:0] refill;
+  logic        valid_past;
+  logic        premise;
+  logic [31:0] now;
+  logic [31:0] stamp                                                   [16];
+  wire         refill_now = (refill == 3'(REFILL - 1));
+  wire         in_rate = !nco_valid || (tokens != 3'd0 && !valid_past);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,15 +277,16 @@ module pcpm_mf_buf_chk (
   else $error("pcpm_mf: overrun event at the specified input rate");
 
   a_buf_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      premise |-> mf_fifo_count <= 5'(FILL_BOUND))
+  assert property (@(posedge clk) disable iff (!rst_n) premise |-> mf_fifo_count <= 5'(FILL_BOUND))
   else $error("pcpm_mf: input buffer holds %0d samples at the specified rate", mf_fifo_count);
 
   a_buf_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
       premise && mf_fifo_pop |-> now - stamp[mf_fifo_rd[3:0]] <= 32'(ISSUE_BOUND))
-  else $error("pcpm_mf: sample issued %0d clocks after it was presented",
-              now - stamp[mf_fifo_rd[3:0]]);
+  else
+    $error(
+        "pcpm_mf: sample issued %0d clocks after it was presented", now - stamp[mf_fifo_rd[3:0]]
+    );
 
 endmodule
 

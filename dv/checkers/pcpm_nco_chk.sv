@@ -160,8 +160,8 @@ module pcpm_nco_freq_chk (
   always_comb begin
     pll_add = pll_due[2] && !sync_freq_hold;
     fll_add = fll_due[1] && sync_fll_en && reg_fll_enable;
-    sum = 35'($signed(nco_freq)) + (pll_add ? 35'(pll_val[2]) : 35'sd0)
-        + (fll_add ? 35'(fll_val[1]) : 35'sd0);
+    sum = 35'($signed(nco_freq)) + (pll_add ? 35'(pll_val[2]) : 35'sd0) +
+        (fll_add ? 35'(fll_val[1]) : 35'sd0);
     if (clear) expect_next = 32'sd0;
     else if (sync_freq_load) expect_next = sync_freq_word;
     else if (!pll_add && !fll_add) expect_next = nco_freq;
@@ -183,7 +183,9 @@ module pcpm_nco_freq_chk (
 
   a_freq_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fll_add && shift_moved) |=> nco_freq == $past(expect_next))
+      !(fll_add && shift_moved) |=> nco_freq == $past(
+      expect_next
+  ))
   else $error("frequency integrator differs from its saturated sum of increments");
 
 endmodule

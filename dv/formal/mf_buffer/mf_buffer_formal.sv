@@ -141,7 +141,8 @@ module mf_buffer_formal (
       assert (!(nco_valid && dut.mf_fifo_full));
       assert (count <= 5'(FILL_BOUND));
       // issued no later than ISSUE_BOUND clocks after it was presented
-      if (watching) assert (waited < 5'(ISSUE_BOUND) || (pop && ahead == 5'd0 && waited == 5'(ISSUE_BOUND)));
+      if (watching)
+        assert (waited < 5'(ISSUE_BOUND) || (pop && ahead == 5'd0 && waited == 5'(ISSUE_BOUND)));
     end
   end
 

@@ -44,40 +44,40 @@ module nco_freq_formal (
   logic [31:0] nco_freq;
 
   pcpm_nco dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_index_pair(reg_index_pair),
-      .reg_pll_kp_acq(reg_pll_kp_acq),
-      .reg_pll_ki_acq(reg_pll_ki_acq),
-      .reg_pll_kp_trk(reg_pll_kp_trk),
-      .reg_pll_ki_trk(reg_pll_ki_trk),
-      .reg_tent_depth(reg_tent_depth),
-      .reg_commit_acq(reg_commit_acq),
-      .sync_pll_en   (sync_pll_en),
-      .sync_gear     (sync_gear),
-      .sync_freq_hold(sync_freq_hold),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_index_pair (reg_index_pair),
+      .reg_pll_kp_acq (reg_pll_kp_acq),
+      .reg_pll_ki_acq (reg_pll_ki_acq),
+      .reg_pll_kp_trk (reg_pll_kp_trk),
+      .reg_pll_ki_trk (reg_pll_ki_trk),
+      .reg_tent_depth (reg_tent_depth),
+      .reg_commit_acq (reg_commit_acq),
+      .sync_pll_en    (sync_pll_en),
+      .sync_gear      (sync_gear),
+      .sync_freq_hold (sync_freq_hold),
       .sync_loop_clear(sync_loop_clear),
-      .sync_freq_load(sync_freq_load),
-      .sync_freq_word(sync_freq_word),
-      .reg_fll_shift (reg_fll_shift),
-      .reg_fll_enable(reg_fll_enable),
-      .sync_fll_en   (sync_fll_en),
-      .srch_inc_valid(srch_inc_valid),
-      .srch_fll_inc  (srch_fll_inc),
-      .rsmp_valid    (rsmp_valid),
-      .rsmp_i        (rsmp_i),
-      .rsmp_q        (rsmp_q),
-      .rsmp_sym_phase(rsmp_sym_phase),
-      .rsmp_parity   (rsmp_parity),
-      .ssp_dec_valid (ssp_dec_valid),
-      .ssp_yon_re    (ssp_yon_re),
-      .ssp_yon_im    (ssp_yon_im),
-      .nco_valid     (nco_valid),
-      .nco_i         (nco_i),
-      .nco_q         (nco_q),
-      .nco_sym_phase (nco_sym_phase),
-      .nco_parity    (nco_parity),
-      .nco_freq      (nco_freq)
+      .sync_freq_load (sync_freq_load),
+      .sync_freq_word (sync_freq_word),
+      .reg_fll_shift  (reg_fll_shift),
+      .reg_fll_enable (reg_fll_enable),
+      .sync_fll_en    (sync_fll_en),
+      .srch_inc_valid (srch_inc_valid),
+      .srch_fll_inc   (srch_fll_inc),
+      .rsmp_valid     (rsmp_valid),
+      .rsmp_i         (rsmp_i),
+      .rsmp_q         (rsmp_q),
+      .rsmp_sym_phase (rsmp_sym_phase),
+      .rsmp_parity    (rsmp_parity),
+      .ssp_dec_valid  (ssp_dec_valid),
+      .ssp_yon_re     (ssp_yon_re),
+      .ssp_yon_im     (ssp_yon_im),
+      .nco_valid      (nco_valid),
+      .nco_i          (nco_i),
+      .nco_q          (nco_q),
+      .nco_sym_phase  (nco_sym_phase),
+      .nco_parity     (nco_parity),
+      .nco_freq       (nco_freq)
   );
 
   // ==========================================================================
@@ -114,9 +114,9 @@ module nco_freq_formal (
 
   // PLL increments reach F three clocks after the strobe, FLL ones two
   logic        [ 2:0] pll_due = 3'd0;
-  logic signed [31:0] pll_val     [3];
+  logic signed [31:0] pll_val        [3];
   logic        [ 1:0] fll_due = 2'd0;
-  logic signed [33:0] fll_val     [2];
+  logic signed [33:0] fll_val        [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -152,8 +152,8 @@ module nco_freq_formal (
   always_comb begin
     pll_add = pll_due[2] && !sync_freq_hold;
     fll_add = fll_due[1] && sync_fll_en && reg_fll_enable;
-    sum = 35'($signed(nco_freq)) + (pll_add ? 35'(pll_val[2]) : 35'sd0)
-        + (fll_add ? 35'(fll_val[1]) : 35'sd0);
+    sum = 35'($signed(nco_freq)) + (pll_add ? 35'(pll_val[2]) : 35'sd0) +
+        (fll_add ? 35'(fll_val[1]) : 35'sd0);
     if (clear) expect_next = 32'sd0;
     else if (sync_freq_load) expect_next = sync_freq_word;
     else if (!pll_add && !fll_add) expect_next = nco_freq;

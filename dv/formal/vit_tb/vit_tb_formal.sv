@@ -51,10 +51,10 @@ module vit_tb_formal (
   // ==========================================================================
   // Environment
   // ==========================================================================
-  logic       started = 1'b0;
-  logic       first = 1'b0;
-  logic [3:0] since_a = 4'd15;
-  logic [3:0] since_b = 4'd15;
+  logic                  started = 1'b0;
+  logic                  first = 1'b0;
+  logic [           3:0] since_a = 4'd15;
+  logic [           3:0] since_b = 4'd15;
   logic [BEST_DELAY-1:0] best_line = '0;
   logic [BEST_DELAY-1:0] best_hyp_line = '0;
 
@@ -85,12 +85,12 @@ module vit_tb_formal (
   // Columns are numbered modulo 512 across restarts. The memory of 256
   // columns thus never holds two columns of one number.
   logic [6:0] tb_len = 7'd64;
-  logic       run_hyp = 1'b0;
+  logic run_hyp = 1'b0;
   logic [8:0] col_next = 9'd0;
   logic [7:0] to_end = 8'd95;
-  logic       take_past = 1'b0;
+  logic take_past = 1'b0;
   logic [31:0] dec_past = 32'd0;
-  logic       blk_open = 1'b0;
+  logic blk_open = 1'b0;
   logic [8:0] blk_end = 9'd0;
   logic [7:0] reads = 8'd0;
   logic [8:0] wr_num = 9'd0;
@@ -100,13 +100,13 @@ module vit_tb_formal (
 
   wire  [6:0] depth_in = (reg_tb_depth < 7'(TB_MIN)) ? 7'(TB_MIN) :
                          (reg_tb_depth > 7'(TB_MAX)) ? 7'(TB_MAX) : reg_tb_depth;
-  wire        take = rst_n && col_valid && (col_hyp == run_hyp) && !tb_restart;
-  wire        ram_we = dut.tb_ram_we;
-  wire        ram_ce = dut.u_ram.ce;
-  wire  [7:0] ram_addr = dut.u_ram.addr;
+  wire take = rst_n && col_valid && (col_hyp == run_hyp) && !tb_restart;
+  wire ram_we = dut.tb_ram_we;
+  wire ram_ce = dut.u_ram.ce;
+  wire [7:0] ram_addr = dut.u_ram.addr;
   wire [31:0] ram_wdata = dut.u_ram.wdata;
-  wire        ram_rd = ram_ce && !ram_we && !tb_restart;
-  wire        blk_due = take && (to_end == 8'd0);
+  wire ram_rd = ram_ce && !ram_we && !tb_restart;
+  wire blk_due = take && (to_end == 8'd0);
 
   always_ff @(posedge clk) begin
     take_past <= take;
