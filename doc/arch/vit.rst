@@ -202,6 +202,12 @@ spread by at most the branch range. The bound is therefore
 
    Δ ≤ 3(2^18 − 1) = 786429 at all times.
 
+The argument needs the index steps of consecutive symbols of a hypothesis
+to alternate. A symbol dropped by the matched filter breaks this, because
+the next symbol keeps its parity and the trellis applies the same step
+twice. After an even step taken twice the spread can reach 4(2^18 − 1),
+which the known issues list.
+
 5.2 Width
 ---------
 
