@@ -450,6 +450,132 @@ when it matches a transmitted frame with a payload bit error rate under
      - the threshold and relock sets with the FLL on at gain shift 12, run
        by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
 
+Formal proofs of the detector and loops
+=======================================
+
+The properties below are those that simulation reaches least easily in the
+trellis, the matched filter and the two loops. Each is checked by
+SymbiYosys on one unit inside a formal wrapper, and each is written again
+as concurrent SVA in the unit's bound checker, which runs in every unit and
+top-level simulation that holds the unit. A proof folder
+``dv/formal/<name>`` holds ``<name>.sby`` and the wrapper
+``<name>_formal.sv``. Its file paths are relative to the repository root,
+where it runs as ``sby -f -d build/formal/<name> dv/formal/<name>/<name>.sby``.
+Only the proof's own PASS counts. The wrappers keep their model registers
+to themselves and read unit internals only where the ports cannot show
+the property.
+
+The proofs and their results are listed below. Induction is k-induction
+of the stated depth unless the row names PDR, which proves without a depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 16 24 18
+
+   * - Property
+     - Unit
+     - Proof
+     - SVA twin
+     - Result
+   * - Every decision column is written in the clock after it is taken,
+       with its data. Every traceback read finds the column it is for,
+       never a later or older one, and every block is read out before the
+       next is due, at any depth from 32 to 96
+     - ``pcpm_vit_tb``
+     - ``vit_tb``, induction, depth 3
+     - ``pcpm_vit_tb_sched_chk``
+     - proved
+   * - At the specified input rate the input buffer never overruns,
+       holds at most 4 samples and issues each sample within 14 clocks
+     - ``pcpm_mf``
+     - ``mf_buffer``, PDR
+     - ``pcpm_mf_buf_chk``
+     - proved
+   * - The spread of the modulo path metrics stays within 3R for any
+       branch metrics of range R, at reduced width
+     - ``pcpm_vit_acs``
+     - ``vit_acs``, bounded, depth 18
+     - ``pcpm_vit_acs_chk`` (``a_spread_a``, ``a_spread_b``)
+     - no failure to depth 18; the induction does not close (section
+       below)
+   * - The NCO frequency integrator is zero after a clear, the word after
+       a load, and otherwise its saturated sum with the PLL and FLL
+       increments of the loop chapter, so it never wraps
+     - ``pcpm_nco``
+     - ``nco_freq``, induction, depth 6
+     - ``pcpm_nco_freq_chk``
+     - proved
+   * - The timing integrator moves only by the saturated sum with the
+       increment of the last strobe, applies it five clocks after the
+       strobe, and never leaves its 26-bit range
+     - ``pcpm_sync_tloop``
+     - ``sync_tloop``, induction, depth 8
+     - ``pcpm_sync_tloop_int_chk``
+     - proved
+
+Traceback memory
+----------------
+
+The wrapper leaves ``reg_tb_depth`` free on every clock, so one proof
+covers every value, the clamped ones included, as latched at each restart.
+The columns of one hypothesis come at least 15 clocks apart, the best
+state of each column 5 clocks after it, and ``tb_restart`` is high in the
+first clock after reset, as ``pcpm_vit`` drives it. The wrapper numbers
+the columns modulo 512 from reset, keeps the number last written at one
+watched address (free, then held), and follows the blocks and reads of the
+trellis chapter's section 10.2. Lemmas tie this model to the unit's
+counters, so that the induction closes within 3 clocks although a block
+spans about 2,000 clocks.
+
+Matched-filter input buffer
+---------------------------
+
+The premise is the input rate of the matched-filter chapter's section
+6.1, with samples at least two clocks apart and one credit every 5 clocks,
+at most 4 of them banked. One watched sample (free) is followed from its push to its
+issue. Both bounds are exact, because the proof fails with a bound of 3
+samples or 13 clocks. The SVA twin checks every sample and applies while
+the input has kept to the rate since the last reset or commit.
+
+Path metrics
+------------
+
+The wrapper sets the metric width to 5 bits and the branch-metric width to
+2 (R = 3), in place of 21 and 18, through the unit's width parameters. The
+margin of the modulo compare is kept, because the candidate difference
+4R = 12 lies 4 below 2^4 as 4R lies 4 below 2^20 in the design. The bound
+checked is 3R = 9. Each hypothesis enters again in the clock of its
+``vit_acs_done``, which is the densest schedule allowed. Gaps between
+entries only hold the metrics and add no reachable value. The index pair
+is held, and the symbols of one hypothesis alternate in parity, as the
+3-step argument of the trellis chapter's section 5.1 needs.
+``acs_restart`` and the branch metrics are free. The spread is checked on
+every metric set written back, and a restart writes zeros.
+
+This proof is bounded, from reset to depth 18. That depth covers three
+updates of hypothesis A and four of B. Three are the least that reach the
+bound from reset, and the fourth catches a trellis whose label step never
+alternates (such a fault, planted on a copy of the unit, fails at step
+17). The bound is therefore not proved for unbounded
+time. An induction was tried with lemmas carried by the wrapper. Because
+the states of one label share their predecessors, every stored set is a
+base per label plus a branch metric, and the bases lie within R after an
+odd label step and within 2R after an even one. Further lemmas tied each
+pipeline stage to the stored set. The induction step did not finish within
+5 minutes at depths 1 to 3, so the lemmas are not part of the proof. Without the parity
+premise the wrapper fails within depth 18, which the known issues list
+(``vit:spread_after_drop``).
+
+Loop integrators
+----------------
+
+Both wrappers compute the increments from the ports as the loop chapters
+give them and compare the integrator with the saturated sum. The timing
+loop's strobes come at least 15 clocks apart. The NCO chapter does not
+name the clock in which the FLL shift is taken, so an FLL update is not
+checked while ``reg_fll_shift`` has moved in the two clocks before it. The
+frequency word W wraps modulo 2^32 by design and is not part of the proof.
+
 Cover points
 ============
 
