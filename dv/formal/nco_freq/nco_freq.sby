@@ -10,7 +10,7 @@ read_slang -I include nco_freq_formal.sv pcpm_nco.v pcpm_nco_sincos.v
 prep -flatten -top nco_freq_formal
 
 [files]
-dv/formal/nco_freq/nco_freq_formal.sv
-rtl/pcpm_nco.v
-rtl/pcpm_nco_sincos.v
-include/pcpm_defs.vh rtl/include/pcpm_defs.vh
+nco_freq_formal.sv
+../../../rtl/pcpm_nco.v
+../../../rtl/pcpm_nco_sincos.v
+include/pcpm_defs.vh ../../../rtl/include/pcpm_defs.vh

@@ -10,5 +10,5 @@ read_slang sync_tloop_formal.sv pcpm_sync_tloop.v
 prep -flatten -top sync_tloop_formal
 
 [files]
-dv/formal/sync_tloop/sync_tloop_formal.sv
-rtl/pcpm_sync_tloop.v
+sync_tloop_formal.sv
+../../../rtl/pcpm_sync_tloop.v

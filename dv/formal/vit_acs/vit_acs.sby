@@ -10,7 +10,7 @@ read_slang -I include vit_acs_formal.sv pcpm_vit_acs.v
 prep -flatten -top vit_acs_formal
 
 [files]
-dv/formal/vit_acs/vit_acs_formal.sv
-rtl/pcpm_vit_acs.v
-include/pcpm_defs.vh rtl/include/pcpm_defs.vh
-include/pcpm_vit_defs.vh rtl/include/pcpm_vit_defs.vh
+vit_acs_formal.sv
+../../../rtl/pcpm_vit_acs.v
+include/pcpm_defs.vh ../../../rtl/include/pcpm_defs.vh
+include/pcpm_vit_defs.vh ../../../rtl/include/pcpm_vit_defs.vh
