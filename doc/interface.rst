@@ -562,6 +562,15 @@ given number of bits.
      - ``[3:0]`` hold level, in sixteenths of the sum of the active pair's
        verify thresholds, ``[8]`` hold test enable. The test is specified
        in pcpm_sync timing loop, lock and acquisition, section 4.5
+   * - 0x0E0
+     - IN_CLIP
+     - 0x0000_010A
+     - ``[7:0]`` clipped-run length, the count of consecutive samples with
+       I or Q at full scale that starts a blanking run, ``[8]`` clipped-run
+       detection enable. Detection also needs IN_IMP ``[24]``, and clipped
+       runs share the hold, longest run and lockout of IN_IMP and
+       IN_LOCKOUT and count as impulse runs. The rules are in pcpm_in
+       sample input and conditioning, section 4.3
 
 4.5 Measurements
 ----------------
@@ -617,7 +626,7 @@ other counter register is read only.
    * - 0x144
      - CNT_IMPULSE
      - RO
-     - Impulse runs detected
+     - Impulse runs detected, by level or by a clipped run
    * - 0x148
      - CNT_BLANKED
      - RO

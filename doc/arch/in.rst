@@ -71,6 +71,10 @@ document.
      - in
      - 16
      - Detection lockout after a level step, samples (LOCK)
+   * - ``reg_clip_run``, ``reg_clip_enable``
+     - in
+     - 8, 1
+     - Clipped-run length N, clipped-run detection enable
    * - ``sync_dc_freeze``
      - in
      - 1
@@ -139,8 +143,9 @@ Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
 estimate left by the previous sample:
 
 * With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). If
-  ``sync_dc_freeze`` is 0, E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋,
-  otherwise E is kept.
+  ``sync_dc_freeze`` is 0 and the sample is not a sure blank (section
+  4.3), E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋, otherwise E is
+  kept.
 * With ``reg_dc_enable`` = 0, y = x and E becomes 0.
 
 The update keeps E between its old value and x·2^16, so it needs no
@@ -160,18 +165,42 @@ The level of the gained sample is L = \|g\ :sub:`I`\ \| + \|g\ :sub:`Q`\ \|
 4.3 Impulse blanker
 -------------------
 
-The blanker keeps a hold count h, a run count r, a lockout count k and a
-blanking flag b, all reset to 0. For each sample:
+The blanker has two triggers. The level threshold acts on the gained
+sample, and the clipped-run detector acts on the raw sample x, ahead of
+DC removal, where a clipped converter output still sits exactly on a code
+limit. After DC removal the rail moves with the estimate, so it would no
+longer be found at one value. The detector relies on the clip being that
+of the converter, at its full scale. A clip inside the code range, ahead
+of the input port, is not seen.
 
+A rail value of one half of x is at full scale when it is at or beyond the
+largest positive code of the sample width in use, in either direction. In
+the 16-bit internal scale that code is
+P = (2^(``SAMPLE_W``−1) − 1)·2^(16−``SAMPLE_W``), so P is 0x7FF0 at 12
+bits, 0x7FFC at 14 bits and 0x7FFF at 16 bits, and a half v is at full
+scale when v ≥ P or v ≤ −P. This includes the most negative code −32768,
+so converters that clip symmetrically and those that use the extra
+negative code are both covered.
+
+The blanker keeps a hold count h, a run count r, a lockout count k, a
+blanking flag b and a clipped-run count c (8 bits), all reset to 0. For
+each sample, with N the clipped-run length:
+
+* clipped = (x\ :sub:`I` at full scale) ∨ (x\ :sub:`Q` at full scale).
+* c\ :sub:`new` = min(c + 1, 255) if clipped, 0 otherwise.
+* clip = ``reg_clip_enable`` ∧ clipped ∧ (c\ :sub:`new` ≥ N ∨ b).
 * over = 16·L > M·REF, comparing the level with M/16 times REF exactly.
 * locked = (k ≠ 0).
-* trigger = ``reg_imp_enable`` ∧ over ∧ ¬locked.
+* trigger = ``reg_imp_enable`` ∧ (over ∨ clip) ∧ ¬locked.
 * want = ``reg_imp_enable`` ∧ (trigger ∨ (b ∧ h ≠ 0)).
 * step = want ∧ (r ≥ RMAX).
 * blank = want ∧ ¬step.
+* sure = ``reg_imp_enable`` ∧ (r < RMAX) ∧ ((clip ∧ ¬locked) ∨
+  (b ∧ h ≠ 0)).
 
 The counts then change as follows, all from their values before the sample:
 
+* c becomes c\ :sub:`new`, whatever the enables.
 * If blank, r becomes r + 1 and h becomes H if trigger, h − 1 otherwise.
   If not blank, r and h become 0.
 * If step, k becomes LOCK. Otherwise, if locked, k becomes k − 1.
@@ -179,19 +208,63 @@ The counts then change as follows, all from their values before the sample:
 
 A blanking run therefore holds at most RMAX samples. The sample that would
 extend it past RMAX is a level step: it is passed unblanked, the run ends,
-and detection is locked out for the next LOCK samples while the AGC follows
-the new level. With RMAX = 0 every detection is a level step. With
-``reg_imp_enable`` = 0 no sample is blanked, and the hold count is dropped.
+and detection by either trigger is locked out for the next LOCK samples
+while the AGC follows the new level. With RMAX = 0 every detection is a
+level step. With ``reg_imp_enable`` = 0 no sample is blanked, and the hold
+count is dropped. With ``reg_clip_enable`` = 0 only the level threshold
+triggers, as before the detector was added, and c still counts.
 
-The threshold acts on the level after any clipping ahead of the input
-port. A burst that is clipped at the same rail as the signal rises no
-higher than the signal's own peaks, and a level threshold cannot tell the
-two apart. The reference model gives the figures below for the bad-input
-channel of the top-level runs: 10% of samples clipped, a DC offset and
-20 dB bursts of 50 samples, at 5 samples per symbol, the float model's
-1e-3 point of each index pair and the reset settings (``make analysis``).
-Levels are in units of REF, and the gain is given against its value
-before the burst.
+A sure blank is a sample that is blanked whatever its level, which is
+known from x and the state before the sample alone. Every sure blank is
+also a blank. The DC estimate is held on sure blanks (section 4.1), and the
+gain is held on every blank (section 4.4). A run started by the clipped-run
+detector therefore leaves both the DC estimate and the gain untouched from
+its first blanked sample to its last. A run started by the level threshold
+still updates the DC estimate with its first sample, because the level is
+only known after the estimate update of that sample (section 5), and holds
+it for the rest of the run.
+
+The clipped-run detector starts a run at the N-th consecutive clipped
+sample, so the first N − 1 samples of a clipped burst are passed. Once a
+run is blanking, every clipped sample is a trigger and reloads the hold, so
+a burst that leaves the rail for a sample or two stays one run, provided
+the gap is shorter than H. Runs, impulse events and blanked samples of
+both triggers are the same, so a clipped burst counts in CNT_IMPULSE and
+CNT_BLANKED, raises IRQ_IMPULSE and shows in the BLANKING status bit. The
+following outcomes apply with the reset settings (N = 10, H = 4,
+RMAX = 64, LOCK = 1024):
+
+* A clipped 50-sample burst gives one impulse event and a run of about
+  41 + H samples. Clipped samples of the signal just after the burst,
+  inside the hold, extend the run.
+* An input that stays on the rail, for example after a level step that
+  overdrives the converter, is blanked for RMAX samples and then taken as a
+  level step. The gain cannot bring a clipped converter back into range,
+  so the pattern repeats every RMAX + LOCK + 1 samples, and about 6% of
+  such an input is blanked until the level falls.
+* Clipped samples of the signal or of noise alone start a run only when N
+  of them follow one another.
+
+With 10% of samples clipped, N = 10 keeps signal and noise alone almost
+always unblanked. Near the float model's 1e-3 points of the index pairs the
+noise dominates each sample at any input rate from 5 samples per symbol up,
+so clipped samples are close to independent and a run of 10 has a
+probability near 0.1^10 per sample. At high Eb/N0 the signal's own peaks
+set the runs, and a run of 10 needs the phase to stay within about 0.08 rad
+of a multiple of π/2 for 10 samples, which is rare at 5 samples per symbol
+and at the 40 samples per symbol of the CIC input. A 20 dB burst clipped at
+the rail keeps at least one half on the rail in about 99% of its samples,
+so N = 10 costs 9 passed samples at its start. A smaller N blanks the burst
+sooner, at the cost of more runs on signal peaks.
+
+The level threshold alone does not see a burst clipped at the signal's
+rail, because such a burst rises no higher than the signal's own peaks.
+The reference model gives the figures below, with the clipped-run detector
+off, for the bad-input channel of the top-level runs: 10% of samples
+clipped, a DC offset and 20 dB bursts of 50 samples, at 5 samples per
+symbol, the float model's 1e-3 point of each index pair and the other reset
+settings (``make analysis``). Levels are in units of REF, and the gain is
+given against its value before the burst.
 
 .. list-table::
    :header-rows: 1
@@ -226,9 +299,9 @@ before the burst.
      - −13.3%
      - −1.7%
 
-No burst sample reaches M·REF at the reset M of 3, so such bursts are
-passed and the AGC follows them. A threshold low enough to catch them would
-also blank 2 to 11 signal samples per thousand, so M is kept.
+No burst sample reaches M·REF at the reset M of 3. A threshold low enough
+to catch them would also blank 2 to 11 signal samples per thousand, so M is
+kept and such bursts are left to the clipped-run detector.
 
 4.4 Gain update
 ---------------
@@ -329,20 +402,23 @@ takes the transfer.
    * - Output strobes
      - at least 4 clocks apart
 
-The pipeline stages are: capture (0), DC correction and estimator error
-(1), gain partial products by the upper and lower byte of G and estimator
-shift (2), sum of the partial products, rounding, saturation and estimate
-update (3), level error, gain step shift and threshold comparison (4),
-blanker, gain update and output (5). At the highest input rate the gain of
-one sample is written at the edge just before the multiply of the next,
-and the estimate one clock before the next correction, so neither needs a
-bypass.
+The pipeline stages are: capture (0), DC correction, estimator error,
+full-scale comparison and clipped-run count (1), gain partial products by
+the upper and lower byte of G, estimator shift and clipped-run trigger
+(2), sum of the partial products, rounding, saturation, sure blank and
+estimate update (3), level error, gain step shift and threshold comparison
+(4), blanker, gain update and output (5). At the highest input rate the
+gain of one sample is written at the edge just before the multiply of the
+next, and the estimate one clock before the next correction, so neither
+needs a bypass. The blanker state of one sample is written at the edge
+after the next sample's capture, before that sample's stage 2 reads it for
+the clipped-run trigger and the sure blank.
 
 6. Reset
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, A to 2^16, and h, r, k and b to 0. ``s_axis_tready`` is low during
+E to 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -388,3 +464,10 @@ below.
    * - Settling with the reset shifts
      - level within 10% of REF 12,000 samples (3,000 symbols at 4 samples
        per symbol) after a −20 dB step
+   * - Clipped runs
+     - at each ``SAMPLE_W``, runs on I, on Q and on both at the positive
+       rail, the negative rail and −32768, runs of N − 1 and N, runs one
+       code short of the rail, N of 0, 1 and 255, detection disabled, a
+       burst with gaps shorter and longer than H, a run past RMAX and a
+       held rail with its lockout, DC estimate and gain held on every sure
+       blank
