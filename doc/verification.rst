@@ -468,7 +468,8 @@ when every one of its properties matched at least once in some test.
      - Cover point
    * - ``pcpm_in``
      - pacing with a held ``tvalid``, a blanking run ending at its maximum,
-       detection lockout, AGC gain at both limits, DC freeze
+       detection lockout, AGC gain at both limits, DC freeze, a run started
+       by a clipped run
    * - ``pcpm_rsmp``
      - CIC factors 1, 2, 37 and 64, each half-band mode, two outputs for one
        input, a slip, a flush by commit

@@ -23,6 +23,8 @@ module pcpm_in #(
     input  wire [ 7:0] reg_imp_max_run,
     input  wire        reg_imp_enable,
     input  wire [15:0] reg_imp_lockout,
+    input  wire [ 7:0] reg_clip_run,
+    input  wire        reg_clip_enable,
     input  wire        sync_dc_freeze,
     output reg         in_valid,
     output reg  [15:0] in_i,
@@ -61,6 +63,9 @@ module pcpm_in #(
   localparam [AGC_W-1:0] AGC_MAX = 20'hF_FFFF;
   localparam signed [SW-1:0] SMP_MAX = 16'sh7FFF;
   localparam signed [SW-1:0] SMP_MIN = -16'sh8000;
+  localparam signed [SW-1:0] RAIL_POS = $signed(IN_MASK & 16'h7FFF);
+  localparam signed [SW-1:0] RAIL_NEG = -RAIL_POS;
+  localparam [7:0] CLIP_CNT_MAX = 8'hFF;
 
   // ==========================================================================
   // Input port and pacing
@@ -102,6 +107,8 @@ module pcpm_in #(
   reg        [   7:0] in_imp_max_run_s0;
   reg                 in_imp_enable_s0;
   reg        [  15:0] in_imp_lockout_s0;
+  reg        [   7:0] in_clip_run_s0;
+  reg                 in_clip_enable_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +127,8 @@ module pcpm_in #(
       in_imp_max_run_s0 <= 8'd0;
       in_imp_enable_s0  <= 1'b0;
       in_imp_lockout_s0 <= 16'd0;
+      in_clip_run_s0    <= 8'd0;
+      in_clip_enable_s0 <= 1'b0;
     end else begin
       in_v_s0 <= in_accept;
       if (in_accept) begin
@@ -137,6 +146,8 @@ module pcpm_in #(
         in_imp_max_run_s0 <= reg_imp_max_run;
         in_imp_enable_s0  <= reg_imp_enable;
         in_imp_lockout_s0 <= reg_imp_lockout;
+        in_clip_run_s0    <= reg_clip_run;
+        in_clip_enable_s0 <= reg_clip_enable;
       end
     end
   end
@@ -181,6 +192,51 @@ module pcpm_in #(
   end
 
   // ==========================================================================
+  // Stage 1: clipped-run count
+  // ==========================================================================
+  // The raw sample is compared, before DC removal, because the converter's
+  // rail only sits on one code ahead of the correction.
+  wire in_rail_i = (in_x_i_s0 >= RAIL_POS) | (in_x_i_s0 <= RAIL_NEG);
+  wire in_rail_q = (in_x_q_s0 >= RAIL_POS) | (in_x_q_s0 <= RAIL_NEG);
+  wire in_clipped = in_rail_i | in_rail_q;
+
+  reg [7:0] in_clip_cnt;
+  reg in_clipped_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_clip_cnt   <= 8'd0;
+      in_clipped_s1 <= 1'b0;
+    end else if (in_v_s0) begin
+      in_clipped_s1 <= in_clipped;
+      if (!in_clipped) begin
+        in_clip_cnt <= 8'd0;
+      end else if (in_clip_cnt != CLIP_CNT_MAX) begin
+        in_clip_cnt <= in_clip_cnt + 8'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Blanker state ahead of the level
+  // ==========================================================================
+  // The previous sample's blanker state is written by the time this sample
+  // reaches stage 2, so the clipped-run trigger and the sure blank are formed
+  // there, ahead of the DC update.
+  reg  [ 7:0] in_hold_cnt;
+  reg  [ 7:0] in_run_cnt;
+  reg  [15:0] in_lockout_cnt;
+  wire        in_locked;
+  wire        in_held;
+  wire        in_clip;
+  wire        in_sure;
+
+  assign in_locked = in_lockout_cnt != 16'd0;
+  assign in_held = in_blanking & (in_hold_cnt != 8'd0);
+  assign in_clip   = in_clip_enable_s0 & in_clipped_s1 & ((in_clip_cnt >= in_clip_run_s0) | in_blanking);
+  assign in_sure   = in_imp_enable_s0 & (in_run_cnt < in_imp_max_run_s0) & ((in_clip & ~in_locked) | in_held);
+
+  // ==========================================================================
   // Stage 2: gain partial products and DC step
   // ==========================================================================
   // The gain is multiplied in two byte halves here and summed with the
@@ -199,6 +255,9 @@ module pcpm_in #(
   reg signed [         DC_W:0] in_dc_step_i_s2;
   reg signed [         DC_W:0] in_dc_step_q_s2;
 
+  reg                          in_clip_s2;
+  reg                          in_sure_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_v_s2         <= 1'b0;
@@ -208,9 +267,13 @@ module pcpm_in #(
       in_part_lo_q_s2 <= {PART_W{1'b0}};
       in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
       in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
+      in_clip_s2      <= 1'b0;
+      in_sure_s2      <= 1'b0;
     end else begin
       in_v_s2 <= in_v_s1;
       if (in_v_s1) begin
+        in_clip_s2      <= in_clip;
+        in_sure_s2      <= in_sure;
         in_part_hi_i_s2 <= in_y_i_s1 * $signed(in_gain_high);
         in_part_lo_i_s2 <= in_y_i_s1 * $signed(in_gain_low);
         in_part_hi_q_s2 <= in_y_q_s1 * $signed(in_gain_high);
@@ -246,7 +309,7 @@ module pcpm_in #(
       if (!in_dc_enable_s0) begin
         in_dc_est_i <= {DC_W{1'b0}};
         in_dc_est_q <= {DC_W{1'b0}};
-      end else if (!in_dc_freeze_s0) begin
+      end else if (!in_dc_freeze_s0 && !in_sure_s2) begin
         in_dc_est_i <= in_dc_next_i[DC_W-1:0];
         in_dc_est_q <= in_dc_next_q[DC_W-1:0];
       end
@@ -267,6 +330,7 @@ module pcpm_in #(
   reg        [      7:0] in_imp_max_run_s3;
   reg                    in_imp_enable_s3;
   reg        [     15:0] in_imp_lockout_s3;
+  reg                    in_clip_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,6 +345,7 @@ module pcpm_in #(
       in_imp_max_run_s3 <= 8'd0;
       in_imp_enable_s3  <= 1'b0;
       in_imp_lockout_s3 <= 16'd0;
+      in_clip_s3        <= 1'b0;
     end else begin
       in_v_s3 <= in_v_s2;
       if (in_v_s2) begin
@@ -294,6 +359,7 @@ module pcpm_in #(
         in_imp_max_run_s3 <= in_imp_max_run_s0;
         in_imp_enable_s3  <= in_imp_enable_s0;
         in_imp_lockout_s3 <= in_imp_lockout_s0;
+        in_clip_s3        <= in_clip_s2;
       end
     end
   end
@@ -324,6 +390,7 @@ module pcpm_in #(
   reg signed [SW-1:0] in_g_q_s4;
   reg signed [ERR_W-1:0] in_agc_step_s4;
   reg in_over_s4;
+  reg in_clip_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +399,7 @@ module pcpm_in #(
       in_g_q_s4      <= {SW{1'b0}};
       in_agc_step_s4 <= {ERR_W{1'b0}};
       in_over_s4     <= 1'b0;
+      in_clip_s4     <= 1'b0;
     end else begin
       in_v_s4 <= in_v_s3;
       if (in_v_s3) begin
@@ -339,6 +407,7 @@ module pcpm_in #(
         in_g_q_s4      <= in_g_q_s3;
         in_agc_step_s4 <= in_level_err[ERR_W-1] ? in_step_attack : in_step_decay;
         in_over_s4     <= in_over;
+        in_clip_s4     <= in_clip_s3;
       end
     end
   end
@@ -346,13 +415,8 @@ module pcpm_in #(
   // ==========================================================================
   // Stage 5: blanker decision
   // ==========================================================================
-  reg [7:0] in_hold_cnt;
-  reg [7:0] in_run_cnt;
-  reg [15:0] in_lockout_cnt;
-
-  wire in_locked = (in_lockout_cnt != 16'd0);
-  wire in_trigger = in_imp_enable_s3 & in_over_s4 & ~in_locked;
-  wire in_want = in_imp_enable_s3 & (in_trigger | (in_blanking & (in_hold_cnt != 8'd0)));
+  wire in_trigger = in_imp_enable_s3 & (in_over_s4 | in_clip_s4) & ~in_locked;
+  wire in_want = in_imp_enable_s3 & (in_trigger | in_held);
   wire in_level_step = in_want & (in_run_cnt >= in_imp_max_run_s3);
   wire in_blank_now = in_want & ~in_level_step;
 

@@ -50,6 +50,8 @@ module pcpm_reg_cfg (
     output wire [ 7:0] reg_imp_max_run,
     output wire        reg_imp_enable,
     output wire [15:0] reg_imp_lockout,
+    output wire [ 7:0] reg_clip_run,
+    output wire        reg_clip_enable,
     output wire [ 4:0] reg_pll_kp_acq,
     output wire [ 4:0] reg_pll_ki_acq,
     output wire [ 4:0] reg_pll_kp_trk,
@@ -128,7 +130,8 @@ module pcpm_reg_cfg (
   localparam integer IDX_ACQ_VERIFY1 = 30;
   localparam integer IDX_ACQ_VERIFY2 = 31;
   localparam integer IDX_ACQ_HOLD = 32;
-  localparam integer CFG_NUM = 33;
+  localparam integer IDX_IN_CLIP = 33;
+  localparam integer CFG_NUM = 34;
 
   // Implemented bits of each register
   localparam [31:0] MASK_RATE = 32'h0000_037F;
@@ -144,6 +147,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_SHIFT_PAIR = 32'h0000_1F1F;
   localparam [31:0] MASK_LOCK_WIN = 32'h0000_0FFF;
   localparam [31:0] MASK_ACQ_HOLD = 32'h0000_010F;
+  localparam [31:0] MASK_IN_CLIP = 32'h0000_01FF;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
 
   // {word address, implemented bits, reset value}. Only evaluated at
@@ -185,6 +189,7 @@ module pcpm_reg_cfg (
         IDX_ACQ_VERIFY0: cfg_entry = {PCPM_A_ACQ_VERIFY0[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY0};
         IDX_ACQ_VERIFY1: cfg_entry = {PCPM_A_ACQ_VERIFY1[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY1};
         IDX_ACQ_VERIFY2: cfg_entry = {PCPM_A_ACQ_VERIFY2[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY2};
+        IDX_IN_CLIP:     cfg_entry = {PCPM_A_IN_CLIP[11:2], MASK_IN_CLIP, PCPM_R_IN_CLIP};
         default:         cfg_entry = {PCPM_A_ACQ_HOLD[11:2], MASK_ACQ_HOLD, PCPM_R_ACQ_HOLD};
       endcase
     end
@@ -382,6 +387,7 @@ module pcpm_reg_cfg (
   wire [31:0] direct_in_agc = reg_cfg_flat[32*IDX_IN_AGC+:32];
   wire [31:0] direct_in_imp = reg_cfg_flat[32*IDX_IN_IMP+:32];
   wire [31:0] direct_in_lockout = reg_cfg_flat[32*IDX_IN_LOCKOUT+:32];
+  wire [31:0] direct_in_clip = reg_cfg_flat[32*IDX_IN_CLIP+:32];
   wire [31:0] direct_nco_fll = reg_cfg_flat[32*IDX_NCO_FLL+:32];
   wire [31:0] direct_pll_acq = reg_cfg_flat[32*IDX_PLL_ACQ+:32];
   wire [31:0] direct_pll_trk = reg_cfg_flat[32*IDX_PLL_TRK+:32];
@@ -414,6 +420,8 @@ module pcpm_reg_cfg (
   assign reg_imp_max_run  = direct_in_imp[23:16];
   assign reg_imp_enable   = direct_in_imp[24];
   assign reg_imp_lockout  = direct_in_lockout[15:0];
+  assign reg_clip_run     = direct_in_clip[7:0];
+  assign reg_clip_enable  = direct_in_clip[8];
   assign reg_pll_kp_acq   = direct_pll_acq[4:0];
   assign reg_pll_ki_acq   = direct_pll_acq[12:8];
   assign reg_pll_kp_trk   = direct_pll_trk[4:0];
@@ -480,7 +488,7 @@ module pcpm_reg_cfg (
                           direct_pll_trk[7:5], direct_tim_acq[31:13], direct_tim_acq[7:5],
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
                           direct_fll_settle[31:16], direct_acq_side[31:16],
-                          direct_acq_hold[31:9], direct_acq_hold[7:4]};
+                          direct_acq_hold[31:9], direct_acq_hold[7:4], direct_in_clip[31:9]};
 
 endmodule
 

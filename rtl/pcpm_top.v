@@ -97,6 +97,8 @@ module pcpm_top #(
   wire [7:0]                 reg_imp_max_run;
   wire                       reg_imp_enable;
   wire [15:0]                reg_imp_lockout;
+  wire [7:0]                 reg_clip_run;
+  wire                       reg_clip_enable;
   wire [4:0]                 reg_pll_kp_acq;
   wire [4:0]                 reg_pll_ki_acq;
   wire [4:0]                 reg_pll_kp_trk;
@@ -334,6 +336,8 @@ module pcpm_top #(
       .reg_imp_max_run (reg_imp_max_run),
       .reg_imp_enable  (reg_imp_enable),
       .reg_imp_lockout (reg_imp_lockout),
+      .reg_clip_run    (reg_clip_run),
+      .reg_clip_enable (reg_clip_enable),
       .sync_dc_freeze  (sync_dc_freeze),
       .in_valid        (in_valid),
       .in_i            (in_i),
@@ -726,6 +730,8 @@ module pcpm_top #(
       .reg_imp_max_run    (reg_imp_max_run),
       .reg_imp_enable     (reg_imp_enable),
       .reg_imp_lockout    (reg_imp_lockout),
+      .reg_clip_run       (reg_clip_run),
+      .reg_clip_enable    (reg_clip_enable),
       .reg_pll_kp_acq     (reg_pll_kp_acq),
       .reg_pll_ki_acq     (reg_pll_ki_acq),
       .reg_pll_kp_trk     (reg_pll_kp_trk),

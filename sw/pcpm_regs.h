@@ -63,6 +63,7 @@
 #define PCPM_A_ACQ_VERIFY1        0x0D4u  /* pair {5/16, 6/16} */
 #define PCPM_A_ACQ_VERIFY2        0x0D8u  /* pair {9/16, 10/16} */
 #define PCPM_A_ACQ_HOLD           0x0DCu
+#define PCPM_A_IN_CLIP            0x0E0u
 
 /* ----------------------------------------------------------------------------
  * Measurements, read only
@@ -263,6 +264,10 @@
 #define PCPM_IN_IMP_RUN_WIDTH     8
 #define PCPM_IN_IMP_EN_SHIFT      24
 #define PCPM_IN_IMP_EN_WIDTH      1
+#define PCPM_IN_CLIP_RUN_SHIFT    0
+#define PCPM_IN_CLIP_RUN_WIDTH    8
+#define PCPM_IN_CLIP_EN_SHIFT     8
+#define PCPM_IN_CLIP_EN_WIDTH     1
 #define PCPM_LOOP_KP_SHIFT        0
 #define PCPM_LOOP_KP_WIDTH        5
 #define PCPM_LOOP_KI_SHIFT        8
@@ -360,6 +365,7 @@
 #define PCPM_R_ACQ_VERIFY1        0x01800200u
 #define PCPM_R_ACQ_VERIFY2        0x03000300u
 #define PCPM_R_ACQ_HOLD           0x00000107u
+#define PCPM_R_IN_CLIP            0x0000010Au
 #define PCPM_R_QM_CFG             0x0000000Cu
 #define PCPM_R_PN_CFG             0x0020000Fu
 #define PCPM_R_PN_TAPS            0x00006000u

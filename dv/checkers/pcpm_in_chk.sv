@@ -17,7 +17,14 @@ module pcpm_in_chk (
     input logic        [ 7:0] in_run_cnt,
     input logic        [ 7:0] in_imp_max_run_s3,
     input logic               in_v_s4,
-    input logic               in_blank_now
+    input logic               in_blank_now,
+    input logic               in_v_s2,
+    input logic               in_sure_s2,
+    input logic        [31:0] in_dc_est_i,
+    input logic        [31:0] in_dc_est_q,
+    input logic               in_clip_s4,
+    input logic               in_imp_enable_s3,
+    input logic               in_locked
 );
 
   localparam logic [19:0] AGC_MAX = 20'hF_FFFF;
@@ -86,6 +93,24 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
+  // Sure blanks hold the DC estimate and are blanked
+  a_sure_dc_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s2 && in_sure_s2 |=> in_dc_est_i == $past(
+      in_dc_est_i
+  ) && in_dc_est_q == $past(
+      in_dc_est_q
+  ))
+  else $error("DC estimate moved on a sure blank");
+
+  a_clip_blank :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_clip_s4 && in_imp_enable_s3 && !in_locked && in_run_cnt < in_imp_max_run_s3
+      |-> in_blank_now)
+  else $error("clipped-run trigger not blanked");
+
   // Blanked samples are zero
   c_blanked :
   cover property (@(posedge clk) in_valid && in_blank);
@@ -105,6 +130,9 @@ module pcpm_in_cov (
     input logic        in_over_s4,
     input logic        in_locked,
     input logic        in_level_step,
+    input logic        in_clip_s4,
+    input logic        in_blank_now,
+    input logic        in_blanking,
     input logic        in_agc_update,
     input logic        in_agc_high,
     input logic [15:0] in_agc_gain
@@ -120,6 +148,10 @@ module pcpm_in_cov (
   c_in_lockout :
   cover property (@(posedge clk) disable iff (!rst_n)
       in_v_s4 && in_imp_enable_s3 && in_over_s4 && in_locked);
+
+  c_in_clip_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_clip_s4 && !in_over_s4 && in_blank_now && !in_blanking);
 
   // The step never passes the floor, so the gain reaches zero without the clamp
   c_in_agc_floor :

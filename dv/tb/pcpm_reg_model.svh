@@ -113,6 +113,7 @@ class pcpm_reg_model;
     add("ACQ_VERIFY1",    PCPM_A_ACQ_VERIFY1,    PCPM_RW,  PCPM_R_ACQ_VERIFY1,    32'hFFFF_FFFF);
     add("ACQ_VERIFY2",    PCPM_A_ACQ_VERIFY2,    PCPM_RW,  PCPM_R_ACQ_VERIFY2,    32'hFFFF_FFFF);
     add("ACQ_HOLD",       PCPM_A_ACQ_HOLD,       PCPM_RW,  PCPM_R_ACQ_HOLD,       32'h0000_010F);
+    add("IN_CLIP",        PCPM_A_IN_CLIP,        PCPM_RW,  PCPM_R_IN_CLIP,        32'h0000_01FF);
 
     // Measurements
     add("NCO_FREQ",       PCPM_A_NCO_FREQ,       PCPM_RO,  32'h0,                 32'hFFFF_FFFF, 0, 1);
