@@ -20,8 +20,8 @@ module pcpm_in_chk (
     input logic               in_blank_now,
     input logic               in_v_s2,
     input logic               in_sure_s2,
-    input logic        [31:0] in_dc_est_i,
-    input logic        [31:0] in_dc_est_q,
+    input logic signed [31:0] in_dc_est_i,
+    input logic signed [31:0] in_dc_est_q,
     input logic               in_clip_s4,
     input logic               in_imp_enable_s3,
     input logic               in_locked

@@ -34,6 +34,8 @@ module tb_x_in;
   logic [ 7:0] reg_imp_max_run = PCPM_R_IN_IMP[23:16];
   logic        reg_imp_enable = PCPM_R_IN_IMP[24];
   logic [15:0] reg_imp_lockout = PCPM_R_IN_LOCKOUT[15:0];
+  logic [ 7:0] reg_clip_run = PCPM_R_IN_CLIP[7:0];
+  logic        reg_clip_enable = PCPM_R_IN_CLIP[8];
   logic        sync_dc_freeze = 1'b0;
 
   logic        in_valid;

@@ -41,6 +41,8 @@ module tb_in;
   logic [ 7:0] reg_imp_max_run = 8'd64;
   logic        reg_imp_enable = 1'b1;
   logic [15:0] reg_imp_lockout = 16'd1024;
+  logic [ 7:0] reg_clip_run = PCPM_R_IN_CLIP[7:0];
+  logic        reg_clip_enable = PCPM_R_IN_CLIP[8];
   logic        sync_dc_freeze = 1'b0;
   logic        in_valid;
   logic [15:0] in_i;
@@ -74,6 +76,8 @@ module tb_in;
       .reg_imp_max_run(reg_imp_max_run),
       .reg_imp_enable (reg_imp_enable),
       .reg_imp_lockout(reg_imp_lockout),
+      .reg_clip_run   (reg_clip_run),
+      .reg_clip_enable(reg_clip_enable),
       .sync_dc_freeze (sync_dc_freeze),
       .in_valid       (in_valid),
       .in_i           (in_i),
@@ -146,6 +150,11 @@ module tb_in;
   int      m_run;
   int      m_lockout;
   bit      m_blanking;
+  int      m_clip_run;
+
+  // Top code of the sample width in the 16-bit scale
+  localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
+  localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
 
   function automatic void model_reset();
     m_dc_i = 0;
@@ -155,6 +164,7 @@ module tb_in;
     m_run = 0;
     m_lockout = 0;
     m_blanking = 0;
+    m_clip_run = 0;
     expected.delete();
   endfunction
 
@@ -181,15 +191,24 @@ module tb_in;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
     longint p_i, p_q, sum;
     bit over, locked, trigger, want, level_step, blank;
+    bit clipped, clip, sure;
 
     x_i = field16(data[15:0]);
     x_q = field16(data[31:16]);
+
+    // Clipped run and sure blank, from the state before this sample
+    clipped = x_i >= RAIL || x_i <= -RAIL || x_q >= RAIL || x_q <= -RAIL;
+    m_clip_run = clipped ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
+    clip = reg_clip_enable && clipped && (m_clip_run >= reg_clip_run || m_blanking);
+    locked = (m_lockout != 0);
+    sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
+        ((clip && !locked) || (m_blanking && m_hold != 0));
 
     // DC removal with the estimate before this sample
     if (reg_dc_enable) begin
       y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
       y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
-      if (!sync_dc_freeze) begin
+      if (!sync_dc_freeze && !sure) begin
         m_dc_i = m_dc_i + (((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift);
         m_dc_q = m_dc_q + (((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift);
       end
@@ -211,8 +230,7 @@ module tb_in;
     over = (longint'(level) * 16) > (longint'(reg_imp_mult) * reg_agc_ref);
 
     // Blanker
-    locked = (m_lockout != 0);
-    trigger = reg_imp_enable && over && !locked;
+    trigger = reg_imp_enable && (over || clip) && !locked;
     want = reg_imp_enable && (trigger || (m_blanking && m_hold != 0));
     level_step = want && (m_run >= reg_imp_max_run);
     blank = want && !level_step;
@@ -255,6 +273,7 @@ module tb_in;
   int     run_now = 0;
   int     run_longest = 0;
   int     n_impulse = 0;
+  int     n_blanked = 0;
   longint last_accept = -100;
   longint last_valid = -100;
   longint level_sum = 0;
@@ -324,6 +343,7 @@ module tb_in;
         run_now = in_blank ? run_now + 1 : 0;
         if (run_now > run_longest) run_longest = run_now;
         if (in_ev_impulse) n_impulse++;
+        if (in_blank) n_blanked++;
         if (in_agc_gain < gain_low) gain_low = in_agc_gain;
         if (!in_blank) begin
           level_sum += iabs($signed(in_i)) + iabs($signed(in_q));
@@ -417,6 +437,38 @@ module tb_in;
     angle = 2.0 * PI * uniform();
     return pack(amplitude * $cos(angle), amplitude * $sin(angle));
   endfunction
+
+  // A sample with I, Q or both on a rail: +1 top code, -1 its negative,
+  // 2 the most negative code, 0 the tone. 'backed' backs off one code.
+  function automatic logic [31:0] rail_word(int rail_i, int rail_q, bit backed = 0);
+    logic [31:0] base;
+    int          value_i;
+    int          value_q;
+    base = tone(12000.0, 200.0);
+    value_i = int'($signed(base[15:0]));
+    value_q = int'($signed(base[31:16]));
+    if (rail_i != 0) value_i = rail_value(rail_i, backed);
+    if (rail_q != 0) value_q = rail_value(rail_q, backed);
+    return {value_q[15:0], value_i[15:0]};
+  endfunction
+
+  function automatic int rail_value(int which, bit backed);
+    int value;
+    value = (which == 2) ? -32768 : which * RAIL;
+    if (backed) value -= (which > 0) ? CODE_STEP : -CODE_STEP;
+    return value;
+  endfunction
+
+  // Sends a clipped run and returns the impulse events it raised
+  task automatic clip_run(int length, int rail_i, int rail_q, int tail, output int events,
+                          input bit backed = 0);
+    int events_start;
+    events_start = n_impulse;
+    for (int n = 0; n < length; n++) send(rail_word(rail_i, rail_q, backed));
+    for (int n = 0; n < tail; n++) send(tone(12000.0, 200.0), 0.0);
+    drain();
+    events = n_impulse - events_start;
+  endtask
 
   function automatic real mean_level();
     return (level_count == 0) ? 0.0 : real'(level_sum) / level_count;
@@ -652,6 +704,113 @@ module tb_in;
     level = mean_level();
     check(level > 0.9 * AGC_REF && level < 1.1 * AGC_REF, $sformatf(
           "level %0.1f %0d samples after a -20 dB step", level, RELOCK_SAMPLES));
+
+    // ------------------------------------------------------------------------
+    // Clipped runs at the rail of the sample width. The level threshold is
+    // set out of reach, so only the clipped-run detector blanks.
+    // ------------------------------------------------------------------------
+    begin
+      int events;
+      int blanked_before;
+      int dc_before_i;
+      int dc_before_q;
+      int gain_before;
+
+      do_reset(2);
+      reg_dc_shift = 4'd6;
+      reg_imp_mult = 8'hFF;
+      reg_clip_run = 8'd6;
+      for (int n = 0; n < 6000; n++) send(tone(12000.0, 200.0), 0.1);
+      drain();
+
+      // Run length N - 1 and N on I, Q and both, at each rail
+      clip_run(5, 1, 0, 40, events);
+      check(events == 0, $sformatf("clipped run of N - 1 on I: %0d events", events));
+      clip_run(6, 1, 0, 40, events);
+      check(events == 1, $sformatf("clipped run of N on I, top code: %0d events", events));
+      clip_run(6, 0, -1, 40, events);
+      check(events == 1, $sformatf("clipped run of N on Q, negative top code: %0d events", events));
+      clip_run(6, 2, 0, 40, events);
+      check(events == 1, $sformatf("run of N on I, most negative code: %0d events", events));
+      clip_run(6, 1, 2, 40, events);
+      check(events == 1, $sformatf("clipped run of N on both: %0d events", events));
+      clip_run(5, 0, 2, 40, events);
+      check(events == 0, $sformatf("clipped run of N - 1 on Q: %0d events", events));
+
+      // One code short of the rail is not clipped
+      clip_run(40, 1, -1, 40, events, 1);
+      check(events == 0, $sformatf("run one code short of the rail: %0d events", events));
+
+      // Run of N blanks from its N-th sample for the run and the hold
+      blanked_before = n_blanked;
+      clip_run(20, -1, 0, 40, events);
+      check(events == 1 && n_blanked - blanked_before == 20 - 5 + reg_imp_hold, $sformatf(
+            "run of 20: %0d events, %0d blanked", events, n_blanked - blanked_before));
+
+      // DC estimate and gain held across the blanked part of a run
+      for (int n = 0; n < 5; n++) send(rail_word(1, 1));
+      drain();
+      dc_before_i = $signed(in_dc_i);
+      dc_before_q = $signed(in_dc_q);
+      gain_before = in_agc_gain;
+      for (int n = 0; n < 30; n++) send(rail_word(1, 1));
+      drain();
+      check($signed(in_dc_i) == dc_before_i && $signed(in_dc_q
+            ) == dc_before_q && in_agc_gain == gain_before,
+            "DC estimate or gain moved inside a clipped run");
+      for (int n = 0; n < 40; n++) send(tone(12000.0, 200.0), 0.0);
+      drain();
+
+      // Gaps inside a burst: shorter than the hold keeps one run, longer
+      // starts a second one after N more clipped samples
+      clip_run(20, 1, 0, 0, events);
+      for (int n = 0; n < 2; n++) send(tone(12000.0, 200.0), 0.0);
+      clip_run(20, 1, 0, 40, events);
+      check(events == 0, $sformatf("gap of 2 inside a clipped burst: %0d new events", events));
+      clip_run(20, 1, 0, 0, events);
+      for (int n = 0; n < 8; n++) send(tone(12000.0, 200.0), 0.0);
+      clip_run(20, 1, 0, 40, events);
+      check(events == 1, $sformatf("gap of 8 inside a clipped burst: %0d new events", events));
+
+      // N of 0 and 1 blank every clipped sample, N of 255 needs 255
+      reg_clip_run = 8'd0;
+      clip_run(1, 1, 0, 40, events);
+      check(events == 1, $sformatf("N of 0, single clipped sample: %0d events", events));
+      reg_clip_run = 8'd1;
+      clip_run(1, 0, 1, 40, events);
+      check(events == 1, $sformatf("N of 1, single clipped sample: %0d events", events));
+      reg_clip_run = 8'd255;
+      clip_run(254, 1, 0, 40, events);
+      check(events == 0, $sformatf("N of 255, run of 254: %0d events", events));
+      clip_run(255, 1, 0, 40, events);
+      check(events == 1, $sformatf("N of 255, run of 255: %0d events", events));
+
+      // Detection disabled, by its own enable and by the blanker's
+      reg_clip_run = 8'd6;
+      reg_clip_enable = 1'b0;
+      clip_run(40, 1, 0, 40, events);
+      check(events == 0, $sformatf("clipped-run detection disabled: %0d events", events));
+      reg_clip_enable = 1'b1;
+      reg_imp_enable  = 1'b0;
+      clip_run(40, 1, 0, 40, events);
+      check(events == 0, $sformatf("blanking disabled: %0d events", events));
+      reg_imp_enable = 1'b1;
+
+      // A held rail: RMAX blanked, a level step, the lockout, and again
+      run_longest = 0;
+      blanked_before = n_blanked;
+      clip_run(2 * (64 + 1024 + 1), -1, 0, 40, events);
+      check(run_longest == 64 && events == 2 && n_blanked - blanked_before == 2 * 64, $sformatf(
+            "held rail: %0d events, longest run %0d, %0d blanked",
+            events,
+            run_longest,
+            n_blanked - blanked_before
+            ));
+
+      reg_imp_mult = 8'h30;
+      reg_clip_run = PCPM_R_IN_CLIP[7:0];
+      reg_dc_shift = 4'd12;
+    end
 
     // ------------------------------------------------------------------------
     // Done
