@@ -6,76 +6,132 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import sys
 
 from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 
 ALLOWED_RATIO = 2.0
+BURST_LINE = re.compile(r"^impair: bursts (\d+) clipped (\d+) samples (\d+)\s*$", re.M)
+LONG_SEEDS = list(range(1, 25))
+RATES = {"top": "", "mid": "+RATE=mid", "low": "+RATE=low"}
+
+
+def bursts_of(result):
+    with open(result["log"], errors="replace") as log:
+        found = BURST_LINE.findall(log.read())
+    if not found:
+        return None
+    return int(found[-1][0])
+
+
+def verdict_of(clean_runs, impaired_runs, ratio, losses):
+    if not all(r.get("locked") for r in clean_runs + impaired_runs):
+        return "no frame lock"
+    if not all(r["ok"] for r in clean_runs + impaired_runs):
+        return "count incomplete"
+    if losses != 0:
+        return "lock lost"
+    if ratio is None:
+        return "no clean errors to compare"
+    return "pass" if ratio <= ALLOWED_RATIO else "fail"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--bits", type=int, default=200000)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rate", choices=sorted(RATES), default="top")
+    parser.add_argument("--long", action="store_true",
+                        help="bad-input runs alone on seeds 1 to 24, counting losses of lock over the bursts")
     parser.add_argument("--build", default="build/impair")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--burst-seed", type=int, default=1001,
-                        help="seed of the bursts' own generator, which keeps the noise that of the clean run")
+    parser.add_argument("--burst-offset", type=int, default=1000,
+                        help="the bursts' own generator is seeded with the seed plus this, which keeps "
+                             "the noise that of the clean run")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
         sys.exit("SIM_TEMPLATE is not set; run through make")
+    seeds = LONG_SEEDS if args.long else args.seeds
+    modes = (True,) if args.long else (False, True)
+    rate_args = RATES[args.rate]
+    key = "ber-impair" + ("" if args.rate == "top" else f":{args.rate}")
 
     # Same seed and bits, clean and with the bad-input channel
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for pair in args.pairs:
-            for impaired in (False, True):
-                build = os.path.join(args.build, "impaired" if impaired else "clean")
-                os.makedirs(build, exist_ok=True)
-                impair = f"+IMPAIR +BURST_SEED={args.burst_seed}"
-                extra = template.replace("{args}", "{args} " + impair) if impaired else template
-                future = pool.submit(run_hardware, extra, pair, FLOAT_POINTS[pair], args.bits,
-                                     args.seed, 0, build)
-                futures[future] = impaired
+            for seed in seeds:
+                for impaired in modes:
+                    build = os.path.join(args.build, args.rate, "impaired" if impaired else "clean")
+                    os.makedirs(build, exist_ok=True)
+                    extra = rate_args
+                    if impaired:
+                        extra += f" +IMPAIR +BURST_SEED={seed + args.burst_offset}"
+                    command = template.replace("{args}", "{args} " + extra) if extra else template
+                    future = pool.submit(run_hardware, command, pair, FLOAT_POINTS[pair], args.bits,
+                                         seed, 0, build)
+                    futures[future] = impaired
         for future in concurrent.futures.as_completed(futures):
-            pair, _, _, result = future.result()
-            runs[(pair, futures[future])] = result
+            pair, _, seed, result = future.result()
+            runs[(pair, seed, futures[future])] = result
 
-    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} "
-          f"{'losses':>7}  result")
     known = known_issues()
     failed = 0
     listed = 0
+    print(f"rate {args.rate}, seeds {seeds[0]} to {seeds[-1]}" if args.long else
+          f"rate {args.rate}, seeds {' '.join(str(s) for s in seeds)}")
+    print(f"{'pair':>4} {'seed':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} "
+          f"{'bursts':>7} {'losses':>7}  result")
     for pair in args.pairs:
-        clean = runs[(pair, False)]
-        impaired = runs[(pair, True)]
-        clean_ber = ber_of(clean)
-        impaired_ber = ber_of(impaired)
+        clean_errors = clean_bits = bad_errors = bad_bits = 0
+        bursts = losses = 0
+        counted = True
+        for seed in seeds:
+            impaired = runs[(pair, seed, True)]
+            clean = runs.get((pair, seed, False), {})
+            burst_count = bursts_of(impaired)
+            if burst_count is None:
+                counted = False
+            bursts += burst_count or 0
+            losses += impaired.get("losses", 0)
+            bad_errors += impaired.get("errors", 0)
+            bad_bits += impaired.get("bits", 0)
+            clean_errors += clean.get("errors", 0)
+            clean_bits += clean.get("bits", 0)
+            ratio = None
+            if ber_of(clean) and ber_of(impaired) is not None:
+                ratio = ber_of(impaired) / ber_of(clean)
+            ratio_text = "-" if ratio is None else f"{ratio:.2f}"
+            print(f"{pair:>4} {seed:>4} {FLOAT_POINTS[pair]:9.2f} {text_of(ber_of(clean)):>10} "
+                  f"{text_of(ber_of(impaired)):>14} {ratio_text:>6} "
+                  f"{'-' if burst_count is None else burst_count:>7} {impaired.get('losses', 0):>7}")
+
+        # Pair verdict on the pooled counts
+        impaired_runs = [runs[(pair, s, True)] for s in seeds]
+        clean_runs = [runs[(pair, s, False)] for s in seeds if (pair, s, False) in runs]
         ratio = None
-        if clean_ber and impaired_ber is not None:
-            ratio = impaired_ber / clean_ber
-        if not clean.get("locked") or not impaired.get("locked"):
-            verdict = "no frame lock"
-        elif not clean["ok"] or not impaired["ok"]:
-            verdict = "count incomplete"
-        elif impaired.get("losses", 0) != 0:
-            verdict = "lock lost"
-        elif ratio is None:
-            verdict = "no clean errors to compare"
+        if not args.long and clean_errors and bad_bits and clean_bits:
+            ratio = (bad_errors / bad_bits) / (clean_errors / clean_bits)
+        if not counted:
+            verdict = "burst count missing"
+        elif args.long:
+            verdict = verdict_of([], impaired_runs, 0.0, losses)
         else:
-            verdict = "pass" if ratio <= ALLOWED_RATIO else "fail"
-        if verdict != "pass" and f"ber-impair:pair{pair}" in known:
+            verdict = verdict_of(clean_runs, impaired_runs, ratio, losses)
+        name = f"{key}:pair{pair}"
+        if verdict != "pass" and name in known:
             verdict += " (known issue)"
             listed += 1
         elif verdict != "pass":
             failed += 1
         ratio_text = "-" if ratio is None else f"{ratio:.2f}"
-        print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {text_of(clean_ber):>10} {text_of(impaired_ber):>14} "
-              f"{ratio_text:>6} {impaired.get('losses', 0):>7}  {verdict}")
+        print(f"{pair:>4} {'all':>4} {FLOAT_POINTS[pair]:9.2f} {'':>10} {'':>14} {ratio_text:>6} "
+              f"{bursts:>7} {losses:>7}  {verdict}")
 
     if listed:
         print(f"known issues, not counted: {listed}")

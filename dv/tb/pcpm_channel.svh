@@ -133,18 +133,28 @@ class pcpm_channel;
       impulse_count++;
     end
 
-    // Clipping and DC
-    level = clip_level();
-    clipped = rot_i > level || rot_i < -level || rot_q > level || rot_q < -level;
-    if (clipped) clipped_count++;
-    if (clip_fraction > 0.0) track_clip(clipped);
-    if (rot_i > level)  rot_i = level;
-    if (rot_i < -level) rot_i = -level;
-    if (rot_q > level)  rot_q = level;
-    if (rot_q < -level) rot_q = -level;
-
-    i_value = rot_i + dc_i;
-    q_value = rot_q + dc_q;
+    // DC and clipping
+    // With clipping on, the DC offset is added ahead of the clip and the
+    // clip level is scaled onto the converter's top code, as a converter
+    // clips. Without it, the DC offset is added to the quantizer input.
+    if (clip_fraction > 0.0) begin
+      real rail = 1.0 - $pow(2.0, 1 - int'(sample_w));
+      rot_i += dc_i;
+      rot_q += dc_q;
+      level = clip_level();
+      clipped = rot_i > level || rot_i < -level || rot_q > level || rot_q < -level;
+      if (clipped) clipped_count++;
+      track_clip(clipped);
+      if (rot_i > level)  rot_i = level;
+      if (rot_i < -level) rot_i = -level;
+      if (rot_q > level)  rot_q = level;
+      if (rot_q < -level) rot_q = -level;
+      i_value = rot_i * rail / level;
+      q_value = rot_q * rail / level;
+    end else begin
+      i_value = rot_i + dc_i;
+      q_value = rot_q + dc_q;
+    end
     sample_count++;
   endfunction
 

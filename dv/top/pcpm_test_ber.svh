@@ -8,7 +8,10 @@
 // holds the count off for that many symbols after frame LOCK (0 by default).
 // +TRACE logs the loop registers at every status poll, +TRACE_BITS logs every
 // payload bit error by frame and bit, and +IMPAIR adds the bad-input channel
-// of the acceptance runs.
+// of the acceptance runs. +RATE=low runs the link of the low-rate trials, 40
+// samples per symbol through CIC 5 and the half-band at 0.5 Msym/s, and
+// +RATE=mid 16 samples per symbol through CIC 2 and the half-band at 64
+// clocks per symbol, where a 50-sample burst spans about 3 symbols.
 // The rate is judged by the BER script, or here against +MAX_BER when given.
 task automatic test_ber();
   pcpm_link_t      link   = default_link();
@@ -22,7 +25,9 @@ task automatic test_ber();
   bit [31:0]       status;
   bit [31:0]       last_status = 32'hFFFF_FFFF;
   bit [31:0]       losses;
+  longint unsigned burst_samples = 0;
   bit              locked = 0;
+  string           rate = "default";
 
   link.clocks_per_symbol  = 20.0;
   link.samples_per_symbol = 5.0;
@@ -30,11 +35,22 @@ task automatic test_ber();
   void'($value$plusargs("BITS=%d", wanted));
   void'($value$plusargs("SETTLE=%d", settle));
   void'($value$plusargs("MAX_BER=%f", max_ber));
+  void'($value$plusargs("RATE=%s", rate));
+  if (rate == "low") begin
+    link.clocks_per_symbol  = 1150.0;
+    link.samples_per_symbol = 40.0;
+    link.cic_factor         = 5;
+    link.hb_mode            = PCPM_HB_DECIM;
+  end else if (rate == "mid") begin
+    link.clocks_per_symbol  = 64.0;
+    link.samples_per_symbol = 16.0;
+    link.cic_factor         = 2;
+    link.hb_mode            = PCPM_HB_DECIM;
+  end
   link.index_pair         = 2'(pair);
   link = link_overrides(link);
   trace_loops = $test$plusargs("TRACE");
   scoreboard.trace_bits = $test$plusargs("TRACE_BITS");
-  apply_impairments();
 
   // Budgets
   // Half the frames may be lost to relocks before the count gives up.
@@ -49,6 +65,7 @@ task automatic test_ber();
 
   // Cold start
   setup_link(link);
+  apply_impairments();
   apply_reset();
   @(posedge clk);
   program_link(link);
@@ -71,6 +88,7 @@ task automatic test_ber();
     start = tx.symbol_count;
     while (tx.symbol_count < start + settle) @(posedge clk);
     host.write(PCPM_A_CNT_CTRL, 32'h3);
+    burst_samples = channel.impulse_count;
     scoreboard.tally_bits = 1;
     fork
       trace_frame_errors(frame_lock_symbol);
@@ -87,6 +105,7 @@ task automatic test_ber();
       last_status = status;
     end
     scoreboard.tally_bits = 0;
+    burst_samples = channel.impulse_count - burst_samples;
     host.write(PCPM_A_CNT_CTRL, 32'h1);
     host.read(PCPM_A_CNT_LOSS, losses);
     check(scoreboard.payload_bits >= wanted,
@@ -98,6 +117,9 @@ task automatic test_ber();
   $display("ber: pair %0d ebn0 %.2f bits %0d errors %0d missing %0d frames %0d losses %0d locked %0d",
            link.index_pair, link.ebn0_db, scoreboard.payload_bits, scoreboard.bit_errors,
            scoreboard.bits_missing, scoreboard.tally_frames, losses, locked);
+  if ($test$plusargs("IMPAIR"))
+    $display("impair: bursts %0d clipped %0d samples %0d", burst_samples / channel.impulse_length,
+             channel.clipped_count, channel.sample_count);
   if (max_ber >= 0.0)
     check(real'(scoreboard.bit_errors) <= max_ber * real'(scoreboard.payload_bits),
           $sformatf("BER %0d errors in %0d bits, at most %g wanted", scoreboard.bit_errors,
