@@ -14,7 +14,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-impair ber-impair-mid ber-impair-long analysis acq-trials ebn0 ebn0-range regs synth synth-margin clean
 
 all: ci
 
@@ -94,6 +94,14 @@ ebn0-range:
 # impulse bursts, against the same seed and bits clean
 ber-impair:
 	$(PYTHON) scripts/ber_impair.py --build $(BUILD)/impair --jobs $(JOBS)
+
+# The same at 16 samples per symbol through the CIC, and the long run of 480
+# bursts per pair that counts losses of lock; neither runs in make test
+ber-impair-mid:
+	$(PYTHON) scripts/ber_impair.py --rate mid --build $(BUILD)/impair --jobs $(JOBS)
+
+ber-impair-long:
+	$(PYTHON) scripts/ber_impair.py --long --build $(BUILD)/impair-long --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

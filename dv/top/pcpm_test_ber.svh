@@ -6,7 +6,8 @@
 // the locked frames are compared with the transmitted ones until +BITS
 // (200,000 by default) are counted. +PAIR picks the index pair, and +SETTLE
 // holds the count off for that many symbols after frame LOCK (0 by default).
-// +TRACE logs the loop registers at every status poll, +TRACE_BITS logs every
+// +IN_CLIP writes that register before the start. +TRACE logs the loop
+// registers at every status poll, +TRACE_BITS logs every
 // payload bit error by frame and bit, and +IMPAIR adds the bad-input channel
 // of the acceptance runs. +RATE=low runs the link of the low-rate trials, 40
 // samples per symbol through CIC 5 and the half-band at 0.5 Msym/s, and
@@ -28,6 +29,7 @@ task automatic test_ber();
   longint unsigned burst_samples = 0;
   bit              locked = 0;
   string           rate = "default";
+  bit [31:0]       in_clip;
 
   link.clocks_per_symbol  = 20.0;
   link.samples_per_symbol = 5.0;
@@ -69,6 +71,7 @@ task automatic test_ber();
   apply_reset();
   @(posedge clk);
   program_link(link);
+  if ($value$plusargs("IN_CLIP=%h", in_clip)) host.write(PCPM_A_IN_CLIP, in_clip);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 
