@@ -231,11 +231,11 @@ a burst that leaves the rail for a sample or two stays one run, provided
 the gap is shorter than H. Runs, impulse events and blanked samples of
 both triggers are the same, so a clipped burst counts in CNT_IMPULSE and
 CNT_BLANKED, raises IRQ_IMPULSE and shows in the BLANKING status bit. The
-following outcomes apply with the reset settings (N = 10, H = 4,
+following outcomes apply with the reset settings (N = 8, H = 4,
 RMAX = 64, LOCK = 1024):
 
 * A clipped 50-sample burst gives one impulse event and a run of about
-  41 + H samples. Clipped samples of the signal just after the burst,
+  43 + H samples. Clipped samples of the signal just after the burst,
   inside the hold, extend the run.
 * An input that stays on the rail, for example after a level step that
   overdrives the converter, is blanked for RMAX samples and then taken as a
@@ -245,17 +245,18 @@ RMAX = 64, LOCK = 1024):
 * Clipped samples of the signal or of noise alone start a run only when N
   of them follow one another.
 
-With 10% of samples clipped, N = 10 keeps signal and noise alone almost
+With 10% of samples clipped, N = 8 keeps signal and noise alone almost
 always unblanked. Near the float model's 1e-3 points of the index pairs the
 noise dominates each sample at any input rate from 5 samples per symbol up,
-so clipped samples are close to independent and a run of 10 has a
-probability near 0.1^10 per sample. At high Eb/N0 the signal's own peaks
-set the runs, and a run of 10 needs the phase to stay within about 0.08 rad
-of a multiple of π/2 for 10 samples, which is rare at 5 samples per symbol
-and at the 40 samples per symbol of the CIC input. A 20 dB burst clipped at
-the rail keeps at least one half on the rail in about 99% of its samples,
-so N = 10 costs 9 passed samples at its start. A smaller N blanks the burst
-sooner, at the cost of more runs on signal peaks.
+so clipped samples are close to independent and a run of 8 has a
+probability near 0.1^8 per sample. At high Eb/N0 the signal's own peaks
+set the runs, and a run of 8 needs the phase to stay within about 0.08 rad
+of a multiple of π/2 for 8 samples, which only a small share of the peaks
+does. A 20 dB burst clipped at the rail keeps at least one half on the
+rail in about 99% of its samples, so N = 8 lets 7 samples of the burst
+through at its start, which move the gain by about 2%. A smaller N blanks
+the burst sooner at the cost of more runs on signal peaks, and a larger
+one lets more of the burst into the loops.
 
 The level threshold alone does not see a burst clipped at the signal's
 rail, because such a burst rises no higher than the signal's own peaks.
@@ -404,8 +405,8 @@ takes the transfer.
 
 The pipeline stages are: capture (0), DC correction, estimator error,
 full-scale comparison and clipped-run count (1), gain partial products by
-the upper and lower byte of G, estimator shift and clipped-run trigger
-(2), sum of the partial products, rounding, saturation, sure blank and
+the upper and lower byte of G, estimator shift, clipped-run trigger and
+sure blank (2), sum of the partial products, rounding, saturation and
 estimate update (3), level error, gain step shift and threshold comparison
 (4), blanker, gain update and output (5). At the highest input rate the
 gain of one sample is written at the edge just before the multiply of the
