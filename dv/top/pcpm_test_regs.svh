@@ -33,7 +33,7 @@ endtask
 task automatic regs_map();
   pcpm_reg   entry;
   bit [31:0] value;
-  bit [11:0] unmapped[] = '{12'h020, 12'h03C, 12'h064, 12'h07C, 12'h0E0, 12'h0FC, 12'h114,
+  bit [11:0] unmapped[] = '{12'h020, 12'h03C, 12'h064, 12'h07C, 12'h0E4, 12'h0FC, 12'h114,
                             12'h13C, 12'h164, 12'h1FC, 12'h208, 12'h23C, 12'h258, 12'h7FC,
                             12'hFFC};
 

@@ -52,7 +52,7 @@ module tb_reg;
   localparam logic [11:0] A_CAP_ADDR = 12'h250;
   localparam logic [11:0] A_CAP_DATA = 12'h254;
 
-  localparam int NUM_CFG = 33;
+  localparam int NUM_CFG = 34;
   localparam int NUM_SHADOW = 9;
   localparam int NUM_CNT = 8;
   localparam int NUM_IRQ = 12;
@@ -125,7 +125,8 @@ module tb_reg;
       12'h0D0,
       12'h0D4,
       12'h0D8,
-      12'h0DC
+      12'h0DC,
+      12'h0E0
   };
   localparam logic [31:0] CFG_MASK[NUM_CFG] = '{
       32'h0000_037F,
@@ -160,7 +161,8 @@ module tb_reg;
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_010F
+      32'h0000_010F,
+      32'h0000_01FF
   };
   localparam logic [31:0] CFG_RESET[NUM_CFG] = '{
       32'h0000_0001,
@@ -195,7 +197,8 @@ module tb_reg;
       32'h0140_0140,
       32'h0180_0200,
       32'h0300_0300,
-      32'h0000_0107
+      32'h0000_0107,
+      32'h0000_0108
   };
 
   // ==========================================================================
@@ -296,6 +299,8 @@ module tb_reg;
   wire  [ 7:0] reg_imp_max_run;
   wire         reg_imp_enable;
   wire  [15:0] reg_imp_lockout;
+  wire  [ 7:0] reg_clip_run;
+  wire         reg_clip_enable;
   wire  [ 4:0] reg_pll_kp_acq;
   wire  [ 4:0] reg_pll_ki_acq;
   wire  [ 4:0] reg_pll_kp_trk;
@@ -404,6 +409,8 @@ module tb_reg;
       .reg_imp_max_run   (reg_imp_max_run),
       .reg_imp_enable    (reg_imp_enable),
       .reg_imp_lockout   (reg_imp_lockout),
+      .reg_clip_run      (reg_clip_run),
+      .reg_clip_enable   (reg_clip_enable),
       .reg_pll_kp_acq    (reg_pll_kp_acq),
       .reg_pll_ki_acq    (reg_pll_ki_acq),
       .reg_pll_kp_trk    (reg_pll_kp_trk),
@@ -1046,6 +1053,9 @@ module tb_reg;
         {d[11][7:0], d[11][15:8], d[11][23:16], d[11][24], d[12][15:0]}) begin
       mismatch("IN_IMP or IN_LOCKOUT outputs", 64'(d[11]), 64'(d[12]));
     end
+    if ({reg_clip_run, reg_clip_enable} !== {d[33][7:0], d[33][8]}) begin
+      mismatch("IN_CLIP outputs", 64'(d[33]), 64'(0));
+    end
     if ({reg_pll_kp_acq, reg_pll_ki_acq, reg_pll_kp_trk, reg_pll_ki_trk,
          reg_tim_kp_acq, reg_tim_ki_acq, reg_tim_kp_trk, reg_tim_ki_trk} !==
         {d[14][4:0], d[14][12:8], d[15][4:0], d[15][12:8], d[16][4:0],
@@ -1414,7 +1424,7 @@ module tb_reg;
         12'h03C,
         12'h064,
         12'h07C,
-        12'h0E0,
+        12'h0E4,
         12'h0FC,
         12'h114,
         12'h13C,
