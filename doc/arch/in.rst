@@ -173,8 +173,8 @@ longer be found at one value. The detector relies on the clip being that
 of the converter, at its full scale. A clip inside the code range, ahead
 of the input port, is not seen.
 
-A rail value of one half of x is at full scale when it is at or beyond the
-largest positive code of the sample width in use, in either direction. In
+One half of x (x\ :sub:`I` or x\ :sub:`Q`) is at full scale when its
+magnitude reaches the largest positive code of the sample width in use. In
 the 16-bit internal scale that code is
 P = (2^(``SAMPLE_W``−1) − 1)·2^(16−``SAMPLE_W``), so P is 0x7FF0 at 12
 bits, 0x7FFC at 14 bits and 0x7FFF at 16 bits, and a half v is at full
