@@ -49,8 +49,13 @@ The unit tests are listed below.
    * - ``unit_in``, ``unit_in_w14``, ``unit_in_w12``
      - input pacing, DC removal and freeze, AGC, blanking, level steps after
        noise and after zero input, with and without bursts, AGC settling
-       after a -20 dB step with the reset settings, at sample widths 16, 14
-       and 12
+       after a -20 dB step with the reset settings, and clipped runs at the
+       rail of the sample width (run lengths N − 1 and N on I, Q and both,
+       each rail code, one code short of the rail, gaps shorter and longer
+       than the hold, N of 0, 1 and 255, both enables, a held rail with its
+       level steps and lockouts, DC estimate and gain held), at sample
+       widths 16, 14 and 12. The testbench's reference is written from the
+       input chapter
    * - ``unit_rsmp``
      - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps
        at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
@@ -160,8 +165,8 @@ chain to acquire and hold lock.
      - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
        at 4.0 samples per symbol and +-100 ppm
    * - ``top_e2e_impair``
-     - 10% clipping, DC offset, 20 dB 50-sample impulse bursts every 5,000
-       symbols
+     - 10% clipping at the converter's top code, DC offset ahead of the
+       clip, 20 dB 50-sample impulse bursts every 5,000 symbols
    * - ``top_e2e_noise``
      - no lock and no byte in 200,000 symbols of noise alone
    * - ``top_e2e_stall``, ``top_e2e_resets``, ``top_e2e_dropout``,
@@ -371,10 +376,18 @@ The measurement targets below run with ``make test``.
    * - ``make ber-impair``
      - the same link at the float model's 1e-3 point per index pair, clean
        and with 10% of samples clipped, a DC offset and 20 dB 50-sample
-       impulse bursts every 5,000 symbols, on the same seed and bits. It
-       passes with no loss of lock and at most twice the clean BER. The
-       bursts draw on a generator of their own (``--burst-seed``, default
-       1001), so both runs see the same channel noise.
+       impulse bursts every 5,000 symbols, on the same seed and bits, on
+       seeds 1, 2 and 3. The clip sits on the converter's top code and the
+       DC offset is added ahead of it, as in a converter. A pair passes
+       with no loss of lock over its bursts and at most twice the clean BER
+       over the three seeds together. The per-seed ratios, burst counts and
+       losses are printed. The bursts draw on a generator of their own,
+       seeded with the seed plus 1,000, so both runs see the same channel
+       noise. ``--rate mid`` runs the link at 16 samples per symbol through
+       CIC 2 and the half-band (64 clocks per symbol), where a burst spans
+       about 3 symbols. ``--long`` runs the bad-input link alone on seeds 1
+       to 24, 480 bursts per pair, and counts losses of lock. Neither of
+       these two is part of ``make test``.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
