@@ -383,11 +383,15 @@ The measurement targets below run with ``make test``.
        over the three seeds together. The per-seed ratios, burst counts and
        losses are printed. The bursts draw on a generator of their own,
        seeded with the seed plus 1,000, so both runs see the same channel
-       noise. ``--rate mid`` runs the link at 16 samples per symbol through
-       CIC 2 and the half-band (64 clocks per symbol), where a burst spans
-       about 3 symbols. ``--long`` runs the bad-input link alone on seeds 1
-       to 24, 480 bursts per pair, and counts losses of lock. Neither of
-       these two is part of ``make test``.
+       noise.
+   * - ``make ber-impair-mid``
+     - the same at 16 samples per symbol through CIC 2 and the half-band
+       (64 clocks per symbol), where a burst spans about 3 symbols. Not
+       part of ``make test``.
+   * - ``make ber-impair-long``
+     - the bad-input link alone at the top rate on seeds 1 to 24, 480
+       bursts per pair, counting losses of lock. Not part of
+       ``make test``.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
