@@ -384,17 +384,16 @@ The measurement targets below run with ``make test``.
        losses are printed. The bursts draw on a generator of their own,
        seeded with the seed plus 1,000, so both runs see the same channel
        noise.
-   * - ``make ber-impair-mid``
-     - the same at 16 samples per symbol through CIC 2 and the half-band
-       (64 clocks per symbol), where a burst spans about 3 symbols. Not
-       part of ``make test``.
-   * - ``make ber-impair-long``
-     - the bad-input link alone at the top rate on seeds 1 to 24, 480
-       bursts per pair, counting losses of lock. Not part of
-       ``make test``.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
+
+Two bad-input targets stay out of ``make test`` for their run time.
+``make ber-impair-mid`` runs the same comparison at 16 samples per symbol
+through CIC 2 and the half-band (64 clocks per symbol), where a burst spans
+about 3 symbols. ``make ber-impair-long`` runs the bad-input link alone at
+the top rate on seeds 1 to 24, 480 bursts per pair, and counts losses of
+lock.
 
 The model analysis of periodic payloads (``make analysis``, not part of
 ``make test``) gives the rule for cold starts on them. It is described in
