@@ -58,7 +58,7 @@ def main():
     seeds = LONG_SEEDS if args.long else args.seeds
     modes = (True,) if args.long else (False, True)
     rate_args = RATES[args.rate]
-    key = "ber-impair" + ("" if args.rate == "top" else f":{args.rate}")
+    key = "ber-impair" + ("" if args.rate == "top" else f":{args.rate}") + (":long" if args.long else "")
 
     # Same seed and bits, clean and with the bad-input channel
     runs = {}
