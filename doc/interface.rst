@@ -564,7 +564,7 @@ given number of bits.
        in pcpm_sync timing loop, lock and acquisition, section 4.5
    * - 0x0E0
      - IN_CLIP
-     - 0x0000_0106
+     - 0x0000_0108
      - ``[7:0]`` clipped-run length, the count of consecutive samples with
        I or Q at full scale that starts a blanking run, ``[8]`` clipped-run
        detection enable. Detection also needs IN_IMP ``[24]``, and clipped

@@ -231,11 +231,11 @@ a burst that leaves the rail for a sample or two stays one run, provided
 the gap is shorter than H. Runs, impulse events and blanked samples of
 both triggers are the same, so a clipped burst counts in CNT_IMPULSE and
 CNT_BLANKED, raises IRQ_IMPULSE and shows in the BLANKING status bit. The
-following outcomes apply with the reset settings (N = 6, H = 4,
+following outcomes apply with the reset settings (N = 8, H = 4,
 RMAX = 64, LOCK = 1024):
 
 * A clipped 50-sample burst gives one impulse event and a run of about
-  45 + H samples. Clipped samples of the signal just after the burst,
+  43 + H samples. Clipped samples of the signal just after the burst,
   inside the hold, extend the run.
 * An input that stays on the rail, for example after a level step that
   overdrives the converter, is blanked for RMAX samples and then taken as a
@@ -245,18 +245,18 @@ RMAX = 64, LOCK = 1024):
 * Clipped samples of the signal or of noise alone start a run only when N
   of them follow one another.
 
-With 10% of samples clipped, N = 6 keeps signal and noise alone almost
-always unblanked. Near the float model's 1e-3 points of the index pairs the
-noise dominates each sample at any input rate from 5 samples per symbol up,
-so clipped samples are close to independent and a run of 6 has a
-probability near 0.1^6 per sample. At high Eb/N0 the signal's own peaks
-set the runs, and a run of 6 needs the phase to stay within about 0.08 rad
-of a multiple of π/2 for 6 samples. Some peaks do, so a few short runs are
-blanked on a strong clipped signal, where the error rate is far below the
-1e-3 point. A 20 dB burst clipped at the rail keeps at least one half on
-the rail in about 99% of its samples, so N = 6 lets 5 samples of the burst
+With 10% of samples clipped, N = 8 keeps signal and noise alone almost
+always unblanked near the float model's 1e-3 points of the index pairs.
+There the noise dominates each sample at any input rate from 5 samples per
+symbol up, so clipped samples are close to independent and a run of 8 has
+a probability near 0.1^8 per sample. At high Eb/N0 the signal's own peaks
+set the runs, and a run of 8 needs the phase to stay within about 0.08 rad
+of a multiple of π/2 for 8 samples. Some peaks do, so a strong clipped
+signal still has a few short runs blanked, and a shorter N blanks many
+more of them. A 20 dB burst clipped at the rail keeps at least one half on
+the rail in about 99% of its samples, so N = 8 lets 7 samples of the burst
 through at its start. Those samples are at full scale and reach the timing
-loop, so N is kept short. A smaller N blanks more runs on signal peaks.
+loop, so a longer N is not taken either.
 
 The level threshold alone does not see a burst clipped at the signal's
 rail, because such a burst rises no higher than the signal's own peaks.
