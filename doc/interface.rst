@@ -564,11 +564,11 @@ given number of bits.
        in pcpm_sync timing loop, lock and acquisition, section 4.5
    * - 0x0E0
      - IN_CLIP
-     - 0x0000_0108
+     - 0x0000_0103
      - ``[7:0]`` clipped-run length, the count of consecutive samples with
-       I or Q at full scale that starts a blanking run, ``[8]`` clipped-run
-       detection enable. Detection also needs IN_IMP ``[24]``, and clipped
-       runs share the hold, longest run and lockout of IN_IMP and
+       both I and Q at full scale that starts a blanking run (0 starts
+       none), ``[8]`` clipped-run detection enable. Detection also needs
+       IN_IMP ``[24]``, and clipped runs share the hold, longest run and lockout of IN_IMP and
        IN_LOCKOUT and count as impulse runs. The rules are in pcpm_in
        sample input and conditioning, section 4.3
 

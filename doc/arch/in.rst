@@ -173,22 +173,23 @@ longer be found at one value. The detector relies on the clip being that
 of the converter, at its full scale. A clip inside the code range, ahead
 of the input port, is not seen.
 
-One half of x (x\ :sub:`I` or x\ :sub:`Q`) is at full scale when its
-magnitude reaches the largest positive code of the sample width in use. In
-the 16-bit internal scale that code is
-P = (2^(``SAMPLE_W``−1) − 1)·2^(16−``SAMPLE_W``), so P is 0x7FF0 at 12
-bits, 0x7FFC at 14 bits and 0x7FFF at 16 bits, and a half v is at full
-scale when v ≥ P or v ≤ −P. This includes the most negative code −32768,
-so converters that clip symmetrically and those that use the extra
-negative code are both covered.
+One half v of x (x\ :sub:`I` or x\ :sub:`Q`) is at full scale when
+v ≥ 0x7FF0 or v ≤ −0x7FF0 in the 16-bit internal scale, at every sample
+width. The threshold is the largest positive code of a 12-bit converter,
+so the rail of any converter from 12 to 16 bits is seen in every build,
+including a narrower converter left-justified into a wider port (a 14-bit
+part tops out at 0x7FFC). Both the symmetric negative rail and the extra
+negative code −32768 are included.
 
 The blanker keeps a hold count h, a run count r, a lockout count k, a
 blanking flag b and a clipped-run count c (8 bits), all reset to 0. For
 each sample, with N the clipped-run length:
 
-* clipped = (x\ :sub:`I` at full scale) ∨ (x\ :sub:`Q` at full scale).
-* c\ :sub:`new` = min(c + 1, 255) if clipped, 0 otherwise.
-* clip = ``reg_clip_enable`` ∧ clipped ∧ (c\ :sub:`new` ≥ N ∨ b).
+* both = (x\ :sub:`I` at full scale) ∧ (x\ :sub:`Q` at full scale).
+* either = (x\ :sub:`I` at full scale) ∨ (x\ :sub:`Q` at full scale).
+* c\ :sub:`new` = min(c + 1, 255) if both, 0 otherwise.
+* start = both ∧ (c + 1 = N), with c + 1 formed without saturation.
+* clip = ``reg_clip_enable`` ∧ (start ∨ (b ∧ either)).
 * over = 16·L > M·REF, comparing the level with M/16 times REF exactly.
 * locked = (k ≠ 0).
 * trigger = ``reg_imp_enable`` ∧ (over ∨ clip) ∧ ¬locked.
@@ -224,39 +225,43 @@ still updates the DC estimate with its first sample, because the level is
 only known after the estimate update of that sample (section 5), and holds
 it for the rest of the run.
 
-The clipped-run detector starts a run at the N-th consecutive clipped
-sample, so the first N − 1 samples of a clipped burst are passed. Once a
-run is blanking, every clipped sample is a trigger and reloads the hold, so
-a burst that leaves the rail for a sample or two stays one run, provided
-the gap is shorter than H. Runs, impulse events and blanked samples of
-both triggers are the same, so a clipped burst counts in CNT_IMPULSE and
-CNT_BLANKED, raises IRQ_IMPULSE and shows in the BLANKING status bit. The
-following outcomes apply with the reset settings (N = 8, H = 4,
-RMAX = 64, LOCK = 1024):
+A run is started only by samples with both halves at full scale, and only
+in the sample where c\ :sub:`new` first reaches N, so the first N − 1
+samples of a clipped burst are passed. With N = 0 the detector starts no
+run. Once a run is blanking, a sample with either half at full scale is a
+trigger and reloads the hold, so a burst that leaves the rail for a few
+samples stays one run provided the gap is at most H samples. After a gap
+of exactly H samples the hold has reached 0 but b is still set, so the
+next clipped sample continues the run. Runs, impulse events and blanked
+samples of both triggers are the same, so a clipped burst counts in
+CNT_IMPULSE and CNT_BLANKED, raises IRQ_IMPULSE and shows in the BLANKING
+status bit. The following outcomes apply with the reset settings (N = 3,
+H = 4, RMAX = 64, LOCK = 1024):
 
-* A clipped 50-sample burst gives one impulse event and a run of about
-  43 + H samples. Clipped samples of the signal just after the burst,
-  inside the hold, extend the run.
-* An input that stays on the rail, for example after a level step that
-  overdrives the converter, is blanked for RMAX samples and then taken as a
-  level step. The gain cannot bring a clipped converter back into range,
-  so the pattern repeats every RMAX + LOCK + 1 samples, and about 6% of
-  such an input is blanked until the level falls.
-* Clipped samples of the signal or of noise alone start a run only when N
-  of them follow one another.
+* A clipped 20 dB burst has both halves on the rail in about 79% of its
+  samples, so it starts a run at its fifth sample on average and a
+  50-sample burst is missed with a probability well below 10^−4. The run
+  lasts to the burst end plus H samples. Clipped samples of the signal
+  just after the burst, inside the hold, extend the run.
+* An input that stays on both rails, for example a held converter or a
+  strong level step, is blanked for RMAX samples and then taken as a level
+  step. c stays at or above N, so no run starts again until both halves
+  leave full scale, and from the level step on the AGC follows the input.
+* An input with one half held at full scale starts no run while the other
+  half stays below full scale.
 
-With 10% of samples clipped, N = 8 keeps signal and noise alone almost
-always unblanked near the float model's 1e-3 points of the index pairs.
-There the noise dominates each sample at any input rate from 5 samples per
-symbol up, so clipped samples are close to independent and a run of 8 has
-a probability near 0.1^8 per sample. At high Eb/N0 the signal's own peaks
-set the runs, and a run of 8 needs the phase to stay within about 0.08 rad
-of a multiple of π/2 for 8 samples. Some peaks do, so a strong clipped
-signal still has a few short runs blanked, and a shorter N blanks many
-more of them. A 20 dB burst clipped at the rail keeps at least one half on
-the rail in about 99% of its samples, so N = 8 lets 7 samples of the burst
-through at its start. Those samples are at full scale and reach the timing
-loop, so a longer N is not taken either.
+A constant-envelope signal can put both halves at full scale only when it
+is overdriven by more than 3 dB, because its I and Q magnitudes cannot both
+exceed 1/√2 of its amplitude. Clipped signal, with or without band-limited
+noise, therefore starts a run only through the rare samples in which the
+noise lifts both halves at once, and the correlation of band-limited noise
+at high input rates does not add runs as it does for a single half. N = 3
+is chosen because the start needs three such samples in a row. N = 2 lets
+runs start on pairs of noise peaks, and N = 4 lets 6 to 7 burst samples
+through at full scale to the timing loop on average, against about 4 at
+N = 3, and misses more short bursts. A signal overdriven by well over 3 dB
+has both halves on the rail near every odd multiple of π/4 of its phase,
+and such an input is blanked in short runs.
 
 The level threshold alone does not see a burst clipped at the signal's
 rail, because such a burst rises no higher than the signal's own peaks.
