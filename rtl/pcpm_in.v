@@ -63,8 +63,8 @@ module pcpm_in #(
   localparam [AGC_W-1:0] AGC_MAX = 20'hF_FFFF;
   localparam signed [SW-1:0] SMP_MAX = 16'sh7FFF;
   localparam signed [SW-1:0] SMP_MIN = -16'sh8000;
-  localparam signed [SW-1:0] RAIL_POS = $signed(IN_MASK & 16'h7FFF);
-  localparam signed [SW-1:0] RAIL_NEG = -RAIL_POS;
+  localparam signed [SW-1:0] RAIL_POS = 16'sh7FF0;
+  localparam signed [SW-1:0] RAIL_NEG = -16'sh7FF0;
   localparam [7:0] CLIP_CNT_MAX = 8'hFF;
 
   // ==========================================================================
@@ -195,21 +195,31 @@ module pcpm_in #(
   // Stage 1: clipped-run count
   // ==========================================================================
   // The raw sample is compared, before DC removal, because the converter's
-  // rail only sits on one code ahead of the correction.
+  // rail only sits on one code ahead of the correction. The threshold is the
+  // 12-bit top code at every width, so a narrower converter's rail is seen.
   wire in_rail_i = (in_x_i_s0 >= RAIL_POS) | (in_x_i_s0 <= RAIL_NEG);
   wire in_rail_q = (in_x_q_s0 >= RAIL_POS) | (in_x_q_s0 <= RAIL_NEG);
-  wire in_clipped = in_rail_i | in_rail_q;
+  wire in_clip_both = in_rail_i & in_rail_q;
+  wire in_clip_either = in_rail_i | in_rail_q;
 
+  // A run starts only where the count first reaches N, so a saturated count
+  // on a held rail cannot start another after the lockout.
   reg [7:0] in_clip_cnt;
-  reg in_clipped_s1;
+  reg in_clip_either_s1;
+  reg in_clip_start_s1;
+
+  wire [8:0] in_clip_cnt_next = {1'b0, in_clip_cnt} + 9'd1;
+  wire in_clip_first = in_clip_both & (in_clip_cnt_next == {1'b0, in_clip_run_s0});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_clip_cnt   <= 8'd0;
-      in_clipped_s1 <= 1'b0;
+      in_clip_cnt       <= 8'd0;
+      in_clip_either_s1 <= 1'b0;
+      in_clip_start_s1  <= 1'b0;
     end else if (in_v_s0) begin
-      in_clipped_s1 <= in_clipped;
-      if (!in_clipped) begin
+      in_clip_either_s1 <= in_clip_either;
+      in_clip_start_s1  <= in_clip_first;
+      if (!in_clip_both) begin
         in_clip_cnt <= 8'd0;
       end else if (in_clip_cnt != CLIP_CNT_MAX) begin
         in_clip_cnt <= in_clip_cnt + 8'd1;
@@ -233,7 +243,7 @@ module pcpm_in #(
 
   assign in_locked = in_lockout_cnt != 16'd0;
   assign in_held = in_blanking & (in_hold_cnt != 8'd0);
-  assign in_clip   = in_clip_enable_s0 & in_clipped_s1 & ((in_clip_cnt >= in_clip_run_s0) | in_blanking);
+  assign in_clip   = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
   assign in_sure   = in_imp_enable_s0 & (in_run_cnt < in_imp_max_run_s0) & ((in_clip & ~in_locked) | in_held);
 
   // ==========================================================================

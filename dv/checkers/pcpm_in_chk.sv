@@ -24,8 +24,16 @@ module pcpm_in_chk (
     input logic signed [31:0] in_dc_est_q,
     input logic               in_clip_s4,
     input logic               in_imp_enable_s3,
-    input logic               in_locked
+    input logic               in_locked,
+    input logic               in_v_s0,
+    input logic signed [15:0] in_x_i_s0,
+    input logic signed [15:0] in_x_q_s0,
+    input logic        [ 7:0] in_clip_run_s0,
+    input logic        [ 7:0] in_clip_cnt,
+    input logic               in_clip_first
 );
+
+  localparam logic signed [15:0] FULL_SCALE = 16'sh7FF0;
 
   localparam logic [19:0] AGC_MAX = 20'hF_FFFF;
 
@@ -110,6 +118,23 @@ module pcpm_in_chk (
       in_v_s4 && in_clip_s4 && in_imp_enable_s3 && !in_locked && in_run_cnt < in_imp_max_run_s3
       |-> in_blank_now)
   else $error("clipped-run trigger not blanked");
+
+  // Clipped-run start
+  a_clip_start_both :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s0 && in_clip_first |->
+      (in_x_i_s0 >= FULL_SCALE || in_x_i_s0 <= -FULL_SCALE) &&
+      (in_x_q_s0 >= FULL_SCALE || in_x_q_s0 <= -FULL_SCALE))
+  else $error("clipped run started without both rails at full scale");
+
+  a_clip_start_first :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s0 && in_clip_first |-> in_clip_cnt != in_clip_run_s0 ##1 in_clip_cnt == $past(
+      in_clip_run_s0
+  ))
+  else $error("clipped run started other than where the count first reaches N");
 
   // Blanked samples are zero
   c_blanked :

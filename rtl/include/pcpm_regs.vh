@@ -265,8 +265,8 @@ localparam [31:0] PCPM_R_ACQ_VERIFY1     = 32'h0180_0200;
 localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
 // ACQ_HOLD: [3:0] hold level, sixteenths of the verify thresholds, [8] enable
 localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_0107;
-// IN_CLIP: [7:0] clipped-run length, samples, [8] enable
-localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0108;
+// IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
+localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
 // QM_CFG: [4:0] Eb/N0 window, log2 symbols 8..16
 localparam [31:0] PCPM_R_QM_CFG          = 32'h0000_000C;
 // PN_CFG: [4:0] length, [8] invert, [9] enable, [23:16] bits to sync

@@ -152,8 +152,9 @@ module tb_in;
   bit      m_blanking;
   int      m_clip_run;
 
-  // Top code of the sample width in the 16-bit scale
+  // Top code of the sample width in the 16-bit scale, and full scale
   localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
+  localparam int FULL_SCALE = 16'h7FF0;
   localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
 
   function automatic void model_reset();
@@ -191,15 +192,17 @@ module tb_in;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
     longint p_i, p_q, sum;
     bit over, locked, trigger, want, level_step, blank;
-    bit clipped, clip, sure;
+    bit rail_i, rail_q, start, clip, sure;
 
     x_i = field16(data[15:0]);
     x_q = field16(data[31:16]);
 
     // Clipped run and sure blank, from the state before this sample
-    clipped = x_i >= RAIL || x_i <= -RAIL || x_q >= RAIL || x_q <= -RAIL;
-    m_clip_run = clipped ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
-    clip = reg_clip_enable && clipped && (m_clip_run >= reg_clip_run || m_blanking);
+    rail_i = x_i >= FULL_SCALE || x_i <= -FULL_SCALE;
+    rail_q = x_q >= FULL_SCALE || x_q <= -FULL_SCALE;
+    start = rail_i && rail_q && (m_clip_run + 1 == int'(reg_clip_run));
+    m_clip_run = (rail_i && rail_q) ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
+    clip = reg_clip_enable && (start || (m_blanking && (rail_i || rail_q)));
     locked = (m_lockout != 0);
     sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
         ((clip && !locked) || (m_blanking && m_hold != 0));
@@ -439,7 +442,8 @@ module tb_in;
   endfunction
 
   // A sample with I, Q or both on a rail: +1 top code, -1 its negative,
-  // 2 the most negative code, 0 the tone. 'backed' backs off one code.
+  // 2 the most negative code, 3 full scale, -3 its negative, 4 the top code
+  // of a 14-bit converter, 0 the tone. 'backed' backs off one code.
   function automatic logic [31:0] rail_word(int rail_i, int rail_q, bit backed = 0);
     logic [31:0] base;
     int          value_i;
@@ -454,7 +458,12 @@ module tb_in;
 
   function automatic int rail_value(int which, bit backed);
     int value;
-    value = (which == 2) ? -32768 : which * RAIL;
+    case (which)
+      2:       value = -32768;
+      3, -3:   value = (which / 3) * FULL_SCALE;
+      4:       value = 16'h7FFC;
+      default: value = which * RAIL;
+    endcase
     if (backed) value -= (which > 0) ? CODE_STEP : -CODE_STEP;
     return value;
   endfunction
@@ -711,6 +720,7 @@ module tb_in;
     // ------------------------------------------------------------------------
     begin
       int events;
+      int events_before;
       int blanked_before;
       int dc_before_i;
       int dc_before_q;
@@ -723,32 +733,49 @@ module tb_in;
       for (int n = 0; n < 6000; n++) send(tone(12000.0, 200.0), 0.1);
       drain();
 
-      // Run length N - 1 and N on I, Q and both, at each rail
-      clip_run(5, 1, 0, 40, events);
-      check(events == 0, $sformatf("clipped run of N - 1 on I: %0d events", events));
-      clip_run(6, 1, 0, 40, events);
-      check(events == 1, $sformatf("clipped run of N on I, top code: %0d events", events));
-      clip_run(6, 0, -1, 40, events);
-      check(events == 1, $sformatf("clipped run of N on Q, negative top code: %0d events", events));
-      clip_run(6, 2, 0, 40, events);
-      check(events == 1, $sformatf("run of N on I, most negative code: %0d events", events));
-      clip_run(6, 1, 2, 40, events);
-      check(events == 1, $sformatf("clipped run of N on both: %0d events", events));
-      clip_run(5, 0, 2, 40, events);
-      check(events == 0, $sformatf("clipped run of N - 1 on Q: %0d events", events));
+      // Run length N - 1 and N with both rails, at each rail code
+      clip_run(5, 1, 1, 40, events);
+      check(events == 0, $sformatf("both rails for N - 1: %0d events", events));
+      clip_run(6, 1, 1, 40, events);
+      check(events == 1, $sformatf("both rails for N, top code: %0d events", events));
+      clip_run(6, -1, 2, 40, events);
+      check(events == 1, $sformatf("both rails for N, negative codes: %0d events", events));
+      clip_run(6, 3, -3, 40, events);
+      check(events == 1, $sformatf("both rails for N at full scale: %0d events", events));
+      if (SAMPLE_W >= 14) begin
+        clip_run(6, 4, -3, 40, events);
+        check(events == 1, $sformatf("both rails for N, 14-bit top code: %0d events", events));
+      end
 
-      // One code short of the rail is not clipped
-      clip_run(40, 1, -1, 40, events, 1);
-      check(events == 0, $sformatf("run one code short of the rail: %0d events", events));
+      // One rail alone never starts a run
+      clip_run(40, 1, 0, 40, events);
+      check(events == 0, $sformatf("I alone on the rail: %0d events", events));
+      clip_run(40, 0, -1, 40, events);
+      check(events == 0, $sformatf("Q alone on the rail: %0d events", events));
+      clip_run(40, 2, 0, 40, events);
+      check(events == 0, $sformatf("I alone at the most negative code: %0d events", events));
+
+      // One code short of full scale is not clipped
+      clip_run(40, 3, -3, 40, events, 1);
+      check(events == 0, $sformatf("both rails one code short of full scale: %0d events", events));
 
       // Run of N blanks from its N-th sample for the run and the hold
       blanked_before = n_blanked;
-      clip_run(20, -1, 0, 40, events);
+      clip_run(20, -1, -1, 40, events);
       check(events == 1 && n_blanked - blanked_before == 20 - 5 + reg_imp_hold, $sformatf(
             "run of 20: %0d events, %0d blanked", events, n_blanked - blanked_before));
 
+      // Either rail continues a run that is blanking
+      events_before  = n_impulse;
+      blanked_before = n_blanked;
+      for (int n = 0; n < 6; n++) send(rail_word(1, 1));
+      clip_run(20, 0, 1, 40, events);
+      check(n_impulse - events_before == 1 && n_blanked - blanked_before == 1 + 20 + reg_imp_hold,
+            $sformatf("one rail after a start: %0d events, %0d blanked",
+                      n_impulse - events_before, n_blanked - blanked_before));
+
       // DC estimate and gain held across the blanked part of a run
-      for (int n = 0; n < 5; n++) send(rail_word(1, 1));
+      for (int n = 0; n < 6; n++) send(rail_word(1, 1));
       drain();
       dc_before_i = $signed(in_dc_i);
       dc_before_q = $signed(in_dc_q);
@@ -761,54 +788,76 @@ module tb_in;
       for (int n = 0; n < 40; n++) send(tone(12000.0, 200.0), 0.0);
       drain();
 
-      // Gaps inside a burst: shorter than the hold keeps one run, longer
-      // starts a second one after N more clipped samples
-      clip_run(20, 1, 0, 0, events);
-      for (int n = 0; n < 2; n++) send(tone(12000.0, 200.0), 0.0);
+      // Gaps inside a burst: up to the hold keeps one run, longer needs a
+      // new start on both rails
+      blanked_before = n_blanked;
+      clip_run(20, 1, 1, 0, events);
+      for (int n = 0; n < reg_imp_hold; n++) send(tone(12000.0, 200.0), 0.0);
       clip_run(20, 1, 0, 40, events);
-      check(events == 0, $sformatf("gap of 2 inside a clipped burst: %0d new events", events));
-      clip_run(20, 1, 0, 0, events);
-      for (int n = 0; n < 8; n++) send(tone(12000.0, 200.0), 0.0);
+      check(events == 0 && n_blanked - blanked_before == 20 - 5 + 2 * reg_imp_hold + 20,
+            $sformatf("gap of H inside a clipped burst: %0d new events, %0d blanked",
+                      events, n_blanked - blanked_before));
+      clip_run(20, 1, 1, 0, events);
+      for (int n = 0; n < reg_imp_hold + 1; n++) send(tone(12000.0, 200.0), 0.0);
       clip_run(20, 1, 0, 40, events);
-      check(events == 1, $sformatf("gap of 8 inside a clipped burst: %0d new events", events));
+      check(events == 0, $sformatf("gap of H + 1, then one rail: %0d new events", events));
+      clip_run(20, 1, 1, 0, events);
+      for (int n = 0; n < reg_imp_hold + 1; n++) send(tone(12000.0, 200.0), 0.0);
+      clip_run(20, 1, 1, 40, events);
+      check(events == 1, $sformatf("gap of H + 1, then both rails: %0d new events", events));
 
-      // N of 0 and 1 blank every clipped sample, N of 255 needs 255
+      // N of 0 starts nothing, N of 1 starts on one sample, N of 255 needs 255
       reg_clip_run = 8'd0;
-      clip_run(1, 1, 0, 40, events);
-      check(events == 1, $sformatf("N of 0, single clipped sample: %0d events", events));
+      clip_run(300, 1, 1, 40, events);
+      check(events == 0, $sformatf("N of 0, both rails held: %0d events", events));
       reg_clip_run = 8'd1;
-      clip_run(1, 0, 1, 40, events);
-      check(events == 1, $sformatf("N of 1, single clipped sample: %0d events", events));
+      clip_run(1, 1, -1, 40, events);
+      check(events == 1, $sformatf("N of 1, single sample on both rails: %0d events", events));
       reg_clip_run = 8'd255;
-      clip_run(254, 1, 0, 40, events);
+      clip_run(254, 1, 1, 40, events);
       check(events == 0, $sformatf("N of 255, run of 254: %0d events", events));
-      clip_run(255, 1, 0, 40, events);
+      clip_run(255, 1, 1, 40, events);
       check(events == 1, $sformatf("N of 255, run of 255: %0d events", events));
 
       // Detection disabled, by its own enable and by the blanker's
       reg_clip_run = 8'd6;
       reg_clip_enable = 1'b0;
-      clip_run(40, 1, 0, 40, events);
+      clip_run(40, 1, 1, 40, events);
       check(events == 0, $sformatf("clipped-run detection disabled: %0d events", events));
       reg_clip_enable = 1'b1;
       reg_imp_enable  = 1'b0;
-      clip_run(40, 1, 0, 40, events);
+      clip_run(40, 1, 1, 40, events);
       check(events == 0, $sformatf("blanking disabled: %0d events", events));
       reg_imp_enable = 1'b1;
 
-      // A held rail: RMAX blanked, a level step, the lockout, and again
-      run_longest = 0;
+      // A held rail at the reset N: one run of RMAX, a level step, and no
+      // new run after the lockout while both rails stay at full scale
+      reg_clip_run   = PCPM_R_IN_CLIP[7:0];
+      run_longest    = 0;
       blanked_before = n_blanked;
-      clip_run(2 * (64 + 1024 + 1), -1, 0, 40, events);
-      check(run_longest == 64 && events == 2 && n_blanked - blanked_before == 2 * 64, $sformatf(
-            "held rail: %0d events, longest run %0d, %0d blanked",
+      clip_run(3 * (64 + 1024 + 1), -1, 2, 40, events);
+      check(run_longest == 64 && events == 1 && n_blanked - blanked_before == 64, $sformatf(
+            "both rails held: %0d events, longest run %0d, %0d blanked",
             events,
             run_longest,
             n_blanked - blanked_before
             ));
 
+      // One rail held after a start: the run continues to RMAX, then none
+      run_longest    = 0;
+      events_before  = n_impulse;
+      blanked_before = n_blanked;
+      for (int n = 0; n < 3; n++) send(rail_word(1, 1));
+      clip_run(3 * (64 + 1024 + 1), 1, 0, 40, events);
+      check(run_longest == 64 && n_impulse - events_before == 1 &&
+            n_blanked - blanked_before == 64, $sformatf(
+            "one rail held after a start: %0d events, longest run %0d, %0d blanked",
+            n_impulse - events_before,
+            run_longest,
+            n_blanked - blanked_before
+            ));
+
       reg_imp_mult = 8'h30;
-      reg_clip_run = PCPM_R_IN_CLIP[7:0];
       reg_dc_shift = 4'd12;
     end
 
