@@ -243,7 +243,7 @@ module pcpm_in #(
 
   assign in_locked = in_lockout_cnt != 16'd0;
   assign in_held = in_blanking & (in_hold_cnt != 8'd0);
-  assign in_clip   = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
+  assign in_clip = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
   assign in_sure   = in_imp_enable_s0 & (in_run_cnt < in_imp_max_run_s0) & ((in_clip & ~in_locked) | in_held);
 
   // ==========================================================================

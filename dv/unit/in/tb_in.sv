@@ -771,8 +771,11 @@ module tb_in;
       for (int n = 0; n < 6; n++) send(rail_word(1, 1));
       clip_run(20, 0, 1, 40, events);
       check(n_impulse - events_before == 1 && n_blanked - blanked_before == 1 + 20 + reg_imp_hold,
-            $sformatf("one rail after a start: %0d events, %0d blanked",
-                      n_impulse - events_before, n_blanked - blanked_before));
+            $sformatf(
+            "one rail after a start: %0d events, %0d blanked",
+            n_impulse - events_before,
+            n_blanked - blanked_before
+            ));
 
       // DC estimate and gain held across the blanked part of a run
       for (int n = 0; n < 6; n++) send(rail_word(1, 1));
@@ -794,9 +797,11 @@ module tb_in;
       clip_run(20, 1, 1, 0, events);
       for (int n = 0; n < reg_imp_hold; n++) send(tone(12000.0, 200.0), 0.0);
       clip_run(20, 1, 0, 40, events);
-      check(events == 0 && n_blanked - blanked_before == 20 - 5 + 2 * reg_imp_hold + 20,
-            $sformatf("gap of H inside a clipped burst: %0d new events, %0d blanked",
-                      events, n_blanked - blanked_before));
+      check(events == 0 && n_blanked - blanked_before == 20 - 5 + 2 * reg_imp_hold + 20, $sformatf(
+            "gap of H inside a clipped burst: %0d new events, %0d blanked",
+            events,
+            n_blanked - blanked_before
+            ));
       clip_run(20, 1, 1, 0, events);
       for (int n = 0; n < reg_imp_hold + 1; n++) send(tone(12000.0, 200.0), 0.0);
       clip_run(20, 1, 0, 40, events);
@@ -849,8 +854,8 @@ module tb_in;
       blanked_before = n_blanked;
       for (int n = 0; n < 3; n++) send(rail_word(1, 1));
       clip_run(3 * (64 + 1024 + 1), 1, 0, 40, events);
-      check(run_longest == 64 && n_impulse - events_before == 1 &&
-            n_blanked - blanked_before == 64, $sformatf(
+      check(run_longest == 64 && n_impulse - events_before == 1 && n_blanked - blanked_before == 64,
+            $sformatf(
             "one rail held after a start: %0d events, longest run %0d, %0d blanked",
             n_impulse - events_before,
             run_longest,
