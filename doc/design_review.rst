@@ -750,6 +750,78 @@ approximations, not runs. The findings are listed below. Pair 1 is
        controller that kept the old tail across the switch would still
        pass, because the restart on tick N − 64 overwrites it
 
+1.10 Review of the clipped-run detector
+---------------------------------------
+
+The input chapter was reviewed after the clipped-run detector was added.
+The review worked from section 4.3 of the chapter alone, and its figures
+come from its own model of the rules, not from runs of the design. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - CR-1
+     - A run was started by I or Q at full scale. Band-limited clipped
+       signal at high input rates keeps one rail at full scale for many
+       samples, so 6.1% of samples were blanked at 40 samples per symbol
+       and 12 dB (pair {4/16,5/16}, 10% clipped), with impulse events
+       several times per frame. At 30 dB and 5 samples per symbol the
+       signal's own peaks started 16 runs besides the burst's in
+       ``top_e2e_impair`` at a length of 6 and 4 at 8.
+     - serious
+     - A run is started only by samples with both I and Q at full scale,
+       and either rail continues a run that is blanking. A
+       constant-envelope signal reaches both rails only when overdriven
+       by more than 3 dB. IN_CLIP resets to a length of 3, so a 20 dB
+       burst (both rails in about 79% of its samples) is blanked from
+       about its fifth sample (section 4.3 gives the reasons).
+     - ``unit_in``, ``unit_in_w12``, ``unit_in_w14``,
+       ``top_e2e_impair``, ``make ber-impair``
+     - fixed. The unit cases pass. ``top_e2e_impair`` passes with
+       CNT_IMPULSE at 2, the burst's run and one more. ``make ber-impair``
+       reads 1.95, 2.22 and 2.19 times the clean BER with no loss of
+       lock. Band-limited noise at 20 and 40 samples per symbol is not in
+       the tests
+   * - CR-2
+     - From 3 dB over full scale the count stayed at 255 and every
+       lockout end restarted a run, so 64 of every 1,089 samples were
+       blanked and the BER was near 3%.
+     - serious
+     - A run starts only in the sample where the count first reaches N,
+       so an input held on both rails gives one run and one level step.
+     - ``unit_in`` held-rail cases, checker ``a_clip_start_first``
+     - fixed. Both rails held for 3,267 samples give one event and 64
+       blanked samples at every width. A signal overdriven by well over
+       3 dB still gives short runs near odd multiples of π/4 of its phase
+       (``in:probe:overdrive_runs``)
+   * - CR-3
+     - The default 16-bit build compared with 0x7FFF, so the rail of a
+       left-justified 14-bit converter (0x7FFC) or 12-bit converter
+       (0x7FF0) was never seen.
+     - moderate
+     - A half is at full scale when v ≥ 0x7FF0 or v ≤ −0x7FF0 at every
+       sample width.
+     - ``unit_in`` full-scale and 14-bit top code cases
+     - fixed. The cases pass at 16 and 14 bits, and one code short of
+       0x7FF0 starts no run at every width
+   * - CR-4
+     - A gap of exactly H samples kept the run, while the chapter said
+       shorter than H.
+     - minor
+     - The chapter now says a gap of at most H keeps the run. The RTL was
+       not changed.
+     - ``unit_in`` gap cases
+     - fixed in the text. Gaps of H and H + 1 are checked, the second
+       with one rail and with both rails after it
+
 2. Status
 =========
 

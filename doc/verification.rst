@@ -49,12 +49,13 @@ The unit tests are listed below.
    * - ``unit_in``, ``unit_in_w14``, ``unit_in_w12``
      - input pacing, DC removal and freeze, AGC, blanking, level steps after
        noise and after zero input, with and without bursts, AGC settling
-       after a -20 dB step with the reset settings, and clipped runs at the
-       rail of the sample width (run lengths N − 1 and N on I, Q and both,
-       each rail code, one code short of the rail, gaps shorter and longer
-       than the hold, N of 0, 1 and 255, both enables, a held rail with its
-       level steps and lockouts, DC estimate and gain held), at sample
-       widths 16, 14 and 12. The testbench's reference is written from the
+       after a -20 dB step with the reset settings, and clipped runs
+       (run lengths N − 1 and N on both rails at each rail code, 0x7FF0
+       and the 14-bit top code, I or Q alone starting no run, one code
+       short of full scale, either rail continuing a run, gaps of H and
+       H + 1, N of 0, 1 and 255, both enables, both rails and one rail
+       held with no run after the lockout, DC estimate and gain held), at
+       sample widths 16, 14 and 12. The testbench's reference is written from the
        input chapter
    * - ``unit_rsmp``
      - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps

@@ -471,9 +471,10 @@ below.
      - level within 10% of REF 12,000 samples (3,000 symbols at 4 samples
        per symbol) after a −20 dB step
    * - Clipped runs
-     - at each ``SAMPLE_W``, runs on I, on Q and on both at the positive
-       rail, the negative rail and −32768, runs of N − 1 and N, runs one
-       code short of the rail, N of 0, 1 and 255, detection disabled, a
-       burst with gaps shorter and longer than H, a run past RMAX and a
-       held rail with its lockout, DC estimate and gain held on every sure
-       blank
+     - at each ``SAMPLE_W``, runs of N − 1 and N on both rails at the
+       positive rail, the negative rail, −32768 and ±0x7FF0, the 14-bit
+       top code at 14 and 16 bits, I or Q alone on the rail starting no
+       run, both rails one code short of full scale, one rail continuing a
+       run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
+       both rails and one rail held past RMAX with no new run after the
+       lockout, DC estimate and gain held on every sure blank
