@@ -409,16 +409,16 @@ takes the transfer.
      - at least 4 clocks apart
 
 The pipeline stages are: capture (0), DC correction, estimator error,
-full-scale comparison and clipped-run count (1), gain partial products by
-the upper and lower byte of G, estimator shift, clipped-run trigger and
-sure blank (2), sum of the partial products, rounding, saturation and
-estimate update (3), level error, gain step shift and threshold comparison
-(4), blanker, gain update and output (5). At the highest input rate the
-gain of one sample is written at the edge just before the multiply of the
-next, and the estimate one clock before the next correction, so neither
-needs a bypass. The blanker state of one sample is written at the edge
-after the next sample's capture, before that sample's stage 2 reads it for
-the clipped-run trigger and the sure blank.
+full-scale comparison, clipped-run count and start (1), gain partial
+products by the upper and lower byte of G, estimator shift, clipped-run
+trigger and sure blank (2), sum of the partial products, rounding,
+saturation and estimate update (3), level error, gain step shift and
+threshold comparison (4), blanker, gain update and output (5). At the
+highest input rate the gain of one sample is written at the edge just
+before the multiply of the next, and the estimate one clock before the
+next correction, so neither needs a bypass. The blanker state of one
+sample is written at the edge after the next sample's capture, before that
+sample's stage 2 reads it for the clipped-run trigger and the sure blank.
 
 6. Reset
 ========
