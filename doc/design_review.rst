@@ -788,8 +788,10 @@ findings are listed below.
      - fixed. The unit cases pass. ``top_e2e_impair`` passes with
        CNT_IMPULSE at 2, the burst's run and one more. ``make ber-impair``
        reads 1.95, 2.22 and 2.19 times the clean BER with no loss of
-       lock. Band-limited noise at 20 and 40 samples per symbol is not in
-       the tests
+       lock. ``make ber-impair-mid`` reads 1.37, 3.24 and 1.27 times, with
+       one loss of lock on pair {5/16,6/16} (``ber-impair:mid:pair1``).
+       ``make ber-impair-long`` was not run again. Band-limited noise at
+       20 and 40 samples per symbol is not in the tests
    * - CR-2
      - From 3 dB over full scale the count stayed at 255 and every
        lockout end restarted a run, so 64 of every 1,089 samples were
