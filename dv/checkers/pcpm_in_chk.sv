@@ -17,8 +17,23 @@ module pcpm_in_chk (
     input logic        [ 7:0] in_run_cnt,
     input logic        [ 7:0] in_imp_max_run_s3,
     input logic               in_v_s4,
-    input logic               in_blank_now
+    input logic               in_blank_now,
+    input logic               in_v_s2,
+    input logic               in_sure_s2,
+    input logic signed [31:0] in_dc_est_i,
+    input logic signed [31:0] in_dc_est_q,
+    input logic               in_clip_s4,
+    input logic               in_imp_enable_s3,
+    input logic               in_locked,
+    input logic               in_v_s0,
+    input logic signed [15:0] in_x_i_s0,
+    input logic signed [15:0] in_x_q_s0,
+    input logic        [ 7:0] in_clip_run_s0,
+    input logic        [ 7:0] in_clip_cnt,
+    input logic               in_clip_first
 );
+
+  localparam logic signed [15:0] FULL_SCALE = 16'sh7FF0;
 
   localparam logic [19:0] AGC_MAX = 20'hF_FFFF;
 
@@ -86,6 +101,41 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
+  // Sure blanks hold the DC estimate and are blanked
+  a_sure_dc_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s2 && in_sure_s2 |=> in_dc_est_i == $past(
+      in_dc_est_i
+  ) && in_dc_est_q == $past(
+      in_dc_est_q
+  ))
+  else $error("DC estimate moved on a sure blank");
+
+  a_clip_blank :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_clip_s4 && in_imp_enable_s3 && !in_locked && in_run_cnt < in_imp_max_run_s3
+      |-> in_blank_now)
+  else $error("clipped-run trigger not blanked");
+
+  // Clipped-run start
+  a_clip_start_both :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s0 && in_clip_first |->
+      (in_x_i_s0 >= FULL_SCALE || in_x_i_s0 <= -FULL_SCALE) &&
+      (in_x_q_s0 >= FULL_SCALE || in_x_q_s0 <= -FULL_SCALE))
+  else $error("clipped run started without both rails at full scale");
+
+  a_clip_start_first :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s0 && in_clip_first |-> in_clip_cnt != in_clip_run_s0 ##1 in_clip_cnt == $past(
+      in_clip_run_s0
+  ))
+  else $error("clipped run started other than where the count first reaches N");
+
   // Blanked samples are zero
   c_blanked :
   cover property (@(posedge clk) in_valid && in_blank);
@@ -105,6 +155,9 @@ module pcpm_in_cov (
     input logic        in_over_s4,
     input logic        in_locked,
     input logic        in_level_step,
+    input logic        in_clip_s4,
+    input logic        in_blank_now,
+    input logic        in_blanking,
     input logic        in_agc_update,
     input logic        in_agc_high,
     input logic [15:0] in_agc_gain
@@ -120,6 +173,10 @@ module pcpm_in_cov (
   c_in_lockout :
   cover property (@(posedge clk) disable iff (!rst_n)
       in_v_s4 && in_imp_enable_s3 && in_over_s4 && in_locked);
+
+  c_in_clip_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_v_s4 && in_clip_s4 && !in_over_s4 && in_blank_now && !in_blanking);
 
   // The step never passes the floor, so the gain reaches zero without the clamp
   c_in_agc_floor :
