@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : layout settings of the top on ASAP7
+# ============================================================================
+# PNR_NETLIST is the synthesis netlist and PNR_DIR this folder, both set by
+# the Makefile; TOP may name a unit for a layout of that unit alone.
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(if $(TOP),$(TOP),pcpm_top)
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)/pcpm_top.sdc
+
+# ----------------------------------------------------------------------------
+# RAM macros
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x32.lib \
+                         $(LIB_DIR)/fakeram7_2048x39.lib
+
+# The macros have no layout of their own in the kit
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION = 40
+export CORE_MARGIN      = 2
+export PLACE_DENSITY    = 0.55
+
+# ----------------------------------------------------------------------------
+# Reset timing
+# ----------------------------------------------------------------------------
+# The stages up to clock tree synthesis reload the floorplan's constraints,
+# so each of them takes the reset exception off again
+export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
+export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
+export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff_report.tcl
