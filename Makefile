@@ -3,6 +3,7 @@
 # ============================================================================
 
 include tools/tools.mk
+include tools/pnr.mk
 
 PYTHON      ?= python3
 BUILD       ?= build
@@ -135,6 +136,59 @@ synth:
 # need (1739 - 174 ps); its slack is the margin at the real clock
 synth-margin:
 	SYNTH_PERIOD=1565 $(SYNTH_CMD) $(SYNTH_TOP) $(BUILD)/synth-margin/$(SYNTH_TOP)
+
+# ----------------------------------------------------------------------------
+# Sign-off: layout, equivalence and netlist simulation, outside CI
+# ----------------------------------------------------------------------------
+PNR_BUILD     = $(abspath $(BUILD))/pnr
+PNR_SYNTH     = $(PNR_BUILD)/synth
+PNR_NETLIST   = $(PNR_SYNTH)/out/pcpm_top.v
+PNR_WORK      = $(PNR_BUILD)/flow
+PNR_RESULTS   = $(PNR_WORK)/results/asap7/pcpm_top/base
+PNR_REPORTS   = $(PNR_WORK)/reports/asap7/pcpm_top/base
+PNR_THREADS  ?= 4
+PNR_ARGS      = DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_DIR=$(abspath syn/pnr) \
+                PNR_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS)
+
+.PHONY: pnr pnr-synth pnr-layout pnr-report equiv gate-sim
+
+# Synthesis with a stages folder, the stock flow to a routed layout, and the
+# reports judged
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-synth:
+	$(PNR_SYNTH_CMD) pcpm_top $(PNR_SYNTH)/out - - $(PNR_SYNTH)/out/stages
+
+pnr-layout:
+	mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && $(PNR_FLOW) $(PNR_ARGS)
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS)
+
+# Routed netlist against the RTL, macros compared at their pins
+equiv:
+	cp $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/out/routed.v
+	$(EQUIV_CMD) pcpm_top $(PNR_SYNTH) routed.v $(PNR_THREADS)
+
+# One top-level test on the synthesized netlist from X, with the kit's cell
+# models; GATE_NETLIST picks another netlist, such as the routed one
+GATE_TEST    ?= e2e_idx0
+GATE_NETLIST ?= $(PNR_NETLIST)
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-sim:
+	test -f $(GATE_NETLIST)
+	mkdir -p $(PNR_BUILD)
+	$(GATE_SIM_CMD) --timescale 1ns/1ps -f dv/gate/files.f $(GATE_CELLS) $(GATE_NETLIST) \
+	  --top pcpm_tb --seed $(SEED) +SEED=$(SEED) +TEST=$(GATE_TEST) $(GATE_ARGS) \
+	  > $(PNR_BUILD)/gate_sim.log 2>&1; status=$$?; tail -n 20 $(PNR_BUILD)/gate_sim.log; \
+	  test $$status -eq 0 && grep -q "^gate: reset release" $(PNR_BUILD)/gate_sim.log && \
+	  grep -Eq "^[1-9][0-9]* passed, 0 failed" $(PNR_BUILD)/gate_sim.log
 
 clean:
 	rm -rf $(BUILD) obj_dir
