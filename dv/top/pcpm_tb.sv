@@ -34,9 +34,14 @@ module pcpm_tb;
   // ==========================================================================
   // Design under test
   // ==========================================================================
+`ifdef PCPM_GATE
+  // The netlist is built at the default sample width and has no parameters
+  pcpm_top u_dut (
+`else
   pcpm_top #(
       .SAMPLE_W (SAMPLE_W)
   ) u_dut (
+`endif
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axis_tvalid (s_axis.tvalid),
@@ -89,7 +94,9 @@ module pcpm_tb;
   `include "pcpm_test_ber.svh"
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
+`ifndef PCPM_GATE
   `include "pcpm_test_acq.svh"
+`endif
 
   // ==========================================================================
   // Test selection
@@ -146,9 +153,11 @@ module pcpm_tb;
       "accept_emulate":   test_accept_emulate_periodic();
       "accept_emulate_random": test_accept_emulate_random();
       "accept_cold":      test_accept_cold();
+`ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();
       "acq_noise":    test_acq_noise();
+`endif
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

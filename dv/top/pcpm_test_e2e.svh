@@ -164,11 +164,15 @@ task automatic cut_after_last_bit();
     @(posedge clk);
     clocks++;
   end
+`ifdef PCPM_GATE
+  check(0, "the frame synchronizer's position is not visible in the netlist");
+`else
   while (!(u_dut.u_fs.u_sync.frame_bit_valid_s7 && u_dut.u_fs.fs_state == PCPM_FRM_LOCK &&
            u_dut.u_fs.u_sync.frame_position_s7 == u_dut.u_fs.u_sync.frame_last_bit) && clocks < 200_000) begin
     @(posedge clk);
     clocks++;
   end
+`endif
   check(clocks < 200_000, "a locked frame's last bit reached the frame synchronizer");
   ok        = scoreboard.frames_ok;
   truncated = scoreboard.frames_truncated;
