@@ -26,7 +26,9 @@ for file in out/reference.v out/reference.v.boxes "out/$netlist" out/stages; do
 done
 
 cat > "$job_dir/job.yaml" <<JOB
-input_paths: [['out/reference.v', 'out/reference.v.boxes'], ['out/$netlist', 'out/reference.v.boxes']]
+input_paths:
+  - ['out/reference.v', 'out/reference.v.boxes']
+  - ['out/$netlist', 'out/reference.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: ['$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz', '$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz', '$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz', '$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz', '$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib', '$lib_dir/fakeram7_256x32.lib', '$lib_dir/fakeram7_2048x39.lib']
