@@ -169,10 +169,17 @@ pnr-layout:
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS)
 
-# Routed netlist against the RTL, macros compared at their pins
+# Routed netlist against the RTL, macros compared at their pins, in a folder
+# of its own with the reference and stages of the synthesis run
+PNR_EQUIV     = $(PNR_BUILD)/equiv
+
 equiv:
-	cp $(PNR_RESULTS)/6_final.v $(PNR_SYNTH)/out/routed.v
-	$(EQUIV_CMD) pcpm_top $(PNR_SYNTH) routed.v $(PNR_THREADS)
+	rm -rf $(PNR_EQUIV)
+	mkdir -p $(PNR_EQUIV)/out
+	cp -r $(PNR_SYNTH)/out/reference.v $(PNR_SYNTH)/out/reference.v.boxes \
+	  $(PNR_SYNTH)/out/stages $(PNR_EQUIV)/out/
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/out/routed.v
+	$(EQUIV_CMD) pcpm_top $(PNR_EQUIV) routed.v $(PNR_THREADS)
 
 # One top-level test on the synthesized netlist from X, with the kit's cell
 # models; GATE_NETLIST picks another netlist, such as the routed one
