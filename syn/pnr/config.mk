@@ -43,10 +43,10 @@ export PLACE_DENSITY    = 0.55
 # Timing repair
 # ----------------------------------------------------------------------------
 # The repairs before detailed routing see estimated wires, and the extracted
-# slack came out up to 35 ps worse for setup and 4 ps worse for hold, so the
+# slack came out up to 35 ps worse for setup and 8 ps worse for hold, so the
 # repairs aim at these margins above zero
 export SETUP_SLACK_MARGIN = 40
-export HOLD_SLACK_MARGIN  = 5
+export HOLD_SLACK_MARGIN  = 15
 
 # ----------------------------------------------------------------------------
 # Reset timing
