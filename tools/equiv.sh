@@ -2,7 +2,7 @@
 # ============================================================================
 # equiv.sh : equivalence check of one netlist against its reference
 # ============================================================================
-# sh tools/equiv.sh TOP JOB_DIR NETLIST [THREADS]
+# sh tools/equiv.sh TOP JOB_DIR NETLIST [THREADS [BUDGET_S]]
 # JOB_DIR/out holds the synthesis run with a stages folder: reference.v,
 # reference.v.boxes, stages/ and the netlist, given by its name in out/.
 # The checker refuses inputs in its working folder and paths through a
@@ -14,6 +14,7 @@ top=$1
 job_dir=$2
 netlist=$3
 threads=${4:-4}
+budget=${5:-3600}
 
 lib_dir="$FLOW_HOME/platforms/asap7/lib/NLDM"
 job_dir=$(cd "$job_dir" && pwd -P)
@@ -36,9 +37,11 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 3
 hints: ['out/stages']
 threads: $threads
-budget_wall_s: 3600
+budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
