@@ -131,47 +131,47 @@ after detailed routing on the flow's extracted parasitics
    * - Standard cells, macros
      - 325,440, 3
      - 331,890, 3
-     - RESULT3_CELLS
+     - 347,610, 3
    * - Hold buffers among them (about)
      - 59,500
      - 66,300
-     - RESULT3_HOLD_BUFFERS
+     - 81,800
    * - Standard cell area, macro area (um2)
      - 45,091, 7,125
      - 45,682, 7,125
-     - RESULT3_AREA
+     - 47,423, 7,125
    * - Utilization of the core (343.1 x 343.1 um die)
      - 45.5%
      - 46.0%
-     - RESULT3_UTIL
+     - 47.5%
    * - Setup at ``WC``, worst and total negative slack (ps)
      - -13.4, -25.8
      - +13.9, 0
-     - RESULT3_SETUP_WC
+     - -5.1, -8.1
    * - Setup at ``BC``, worst slack (ps)
      - +544.7
      - +555.7
-     - RESULT3_SETUP_BC
+     - +551.8
    * - Hold at ``BC``, worst and total negative slack (ps)
      - -1.7, -1.7
      - -2.4, -7.4
-     - RESULT3_HOLD_BC
+     - +3.0, 0
    * - Hold at ``WC``, worst slack (ps)
      - +44.3
      - +40.8
-     - RESULT3_HOLD_WC
+     - +54.8
    * - Detailed router violations
      - 0
      - 0
-     - RESULT3_DRC
-   * - Unrouted nets (of 342,488, 348,929, RESULT3_NETS routed)
+     - 0
+   * - Unrouted nets (of 342,488, 348,929, 364,649 routed)
      - 0
      - 0
-     - RESULT3_UNROUTED
+     - 0
    * - Worst static IR drop on ``VDD``
      - 2.3 mV
      - 2.8 mV
-     - RESULT3_IR
+     - 3.1 mV
 
 The five endpoints that missed setup at ``WC`` in the first run were
 ``u_reg.prdata[0]`` and ``u_reg.prdata[2]`` (-13.4 and -10.0 ps, from
@@ -188,7 +188,13 @@ the search unit) come from the gap between the estimated and the extracted
 wires. The repair margins of the second run met setup, and its remaining
 hold misses at ``BC`` are register-to-register paths with one hold buffer
 (worst ``u_ssp.u_dec.dec_on_im_sb[4]`` to ``dec_on_im_sc[4]``, -2.4 ps),
-again from that gap, which reached 8 ps.
+again from that gap, which reached 8 ps. The third run, with the committed
+margins, met hold at both corners, but its added hold buffers put the read
+decode back over the limit: the worst path runs from ``paddr[4]`` to
+``u_reg.prdata[0]`` with -5.1 ps at ``WC``. No run therefore passes
+``make pnr``. The closure stopped after these two attempts, and the issue
+is listed in ``dv/known_issues.txt`` (``pnr:input_hold``,
+``pnr:timing``).
 
 Netlist checks
 ==============
