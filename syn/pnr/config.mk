@@ -2,10 +2,10 @@
 # config.mk : layout settings of the top on ASAP7
 # ============================================================================
 # PNR_NETLIST is the synthesis netlist and PNR_DIR this folder, both set by
-# the Makefile; TOP may name a unit for a layout of that unit alone.
+# the Makefile.
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = $(if $(TOP),$(TOP),pcpm_top)
+export DESIGN_NAME      = pcpm_top
 export DESIGN_NICKNAME  = $(DESIGN_NAME)
 
 export VERILOG_FILES       = $(PNR_NETLIST)
