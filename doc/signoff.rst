@@ -220,10 +220,11 @@ listed below.
      - no answer (exit 2), no relation between the registers found
    * - The same netlist, ``rst_n`` low for three clocks
      - 1800 s
-     - RESULT_EQUIV2
+     - no answer (exit 2), wall budget spent
 
-No unit was checked on its own, because the flat routed netlist has no
-unit boundaries. The netlists of ``pcpm_in``, ``pcpm_reg`` and ``pcpm_cap``
+No answer is no pass, so the equivalence of the routed netlist is open. No
+unit was checked on its own, because the flat routed netlist has no unit
+boundaries, and the netlists of the later layout runs were not checked. The netlists of ``pcpm_in``, ``pcpm_reg`` and ``pcpm_cap``
 had earlier been proved equal to their RTL after synthesis alone
 (``tools/README.rst``, section 4).
 
