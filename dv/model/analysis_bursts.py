@@ -24,7 +24,7 @@ INPUT_PERIOD = 25000               # samples, 5,000 symbols
 INPUT_CLIP = 0.10
 INPUT_DC = 0.02 - 0.015j
 INPUT_SETTLE = 20000               # samples before the first burst counted
-CLIP_DETECTOR_OFF = 0x008          # IN_CLIP with detection off, the level threshold alone
+CLIP_DETECTOR_OFF = 0x003          # IN_CLIP with detection off, the level threshold alone
 
 
 def run(pair, ebn0_db, num_bits, seed, blanked):

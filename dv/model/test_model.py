@@ -577,16 +577,23 @@ def blank_runs(out):
 @test
 def in_clipped_runs():
     """Clipped-run detector of the input chapter, section 4.3, with the level
-    threshold out of reach (M = 255)."""
+    threshold out of reach (M = 255), N = 3 and H = 4."""
+    check(conditioner.InputSettings() == conditioner.settings_from_registers(), "model defaults are the reset values")
+    reset = conditioner.settings_from_registers()
+    check((reset.clip_run, reset.clip_enable) == (3, True), "IN_CLIP reset 0x103")
+
+    # full scale at 0x7FF0 at every width
     for width in (16, 14, 12):
         rail = ((1 << (width - 1)) - 1) << (16 - width)
-        short = rail - (1 << (16 - width))
+        below = 0x7FEF & ~((1 << (16 - width)) - 1)
         settings = conditioner.settings_from_registers(in_imp=0x014004FF, sample_w=width)
         run_n, hold = settings.clip_run, settings.imp_hold
-        edges = ((rail, None), (None, rail), (rail, -rail), (-rail, None), (None, -32768), (-32768, -32768))
+        starting = ((0x7FF0, 0x7FF0), (rail, -rail), (-0x7FF0, 0x7FF0), (-32768, -32768), (0x7FFF, -0x7FF0))
+        passing = ((below, below), (-below, -below), (0x7FF0, below), (-below, -0x7FF0), (rail, None),
+                   (None, -32768), (-32768, None), (None, 0x7FF0))
 
-        # N - 1 clipped samples pass, N start a run at the N-th
-        for value_i, value_q in edges:
+        # N - 1 samples pass, N start a run at the N-th
+        for value_i, value_q in starting:
             words = clip_words(width, [(1000, run_n - 1, value_i, value_q), (2000, run_n, value_i, value_q),
                                        (3000, 30, value_i, value_q)], 4000)
             out = conditioner.run(words, settings)
@@ -594,45 +601,79 @@ def in_clipped_runs():
             check(blank_runs(out) == expected, f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
             check(sum(o["impulse"] for o in out) == 2, f"W{width}: impulse events")
 
-            # DC estimate and gain held over the whole run
+            # DC estimate and gain held from the first blanked sample
             first, length = expected[1]
             held = out[first - 1]
             check(all((o["dc_i"], o["dc_q"], o["gain"]) == (held["dc_i"], held["dc_q"], held["gain"])
                       for o in out[first:first + length]), f"W{width}: DC estimate or gain moved in a run")
 
-        # one code short of the rail, and detection off
-        out = conditioner.run(clip_words(width, [(1000, 40, short, -short)], 2000), settings)
-        check(not blank_runs(out), f"W{width}: a run one code short of the rail blanked")
-        off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x008, sample_w=width)
-        out = conditioner.run(clip_words(width, [(1000, 40, rail, None)], 2000), off)
+        # one half at full scale, or both just below it
+        for value_i, value_q in passing:
+            out = conditioner.run(clip_words(width, [(1000, 40, value_i, value_q)], 2000), settings)
+            check(not blank_runs(out), f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
+
+        # detection off
+        off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x003, sample_w=width)
+        out = conditioner.run(clip_words(width, [(1000, 40, rail, rail)], 2000), off)
         check(not blank_runs(out), f"W{width}: blanked with detection off")
         check(out[1039]["dc_i"] != out[999]["dc_i"], f"W{width}: DC estimate follows the rail when not blanked")
 
-    # lengths N of 0, 1 and 255
-    for register, count, first in ((0x100, 5, 1000), (0x101, 5, 1000), (0x1FF, 254, None), (0x1FF, 255, 1254)):
-        settings = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=register)
-        out = conditioner.run(clip_words(16, [(1000, count, 32767, None)], 2000), settings)
-        runs = blank_runs(out)
-        check((runs[0][0] if runs else None) == first, f"N {register & 0xFF}, {count} clipped: runs {runs}")
-
-    # gaps in a burst: up to H samples off the rail keep one run
     settings = conditioner.settings_from_registers(in_imp=0x014004FF)
     hold = settings.imp_hold
-    for gap, events in ((2, 1), (hold, 1), (hold + 1, 2)):
-        words = clip_words(16, [(1000, 20, 32767, None), (1020 + gap, 20, 32767, None)], 2000)
-        out = conditioner.run(words, settings)
-        check(sum(o["impulse"] for o in out) == events, f"gap {gap}: runs {blank_runs(out)}")
 
-    # a held rail: RMAX blanked, a level step, LOCK passed, again
-    out = conditioner.run(clip_words(16, [(1000, 3000, 32767, None)], 4000), settings)
-    first = 1000 + settings.clip_run - 1
-    period = settings.imp_max_run + settings.imp_lockout + 1
-    expected = [(first, settings.imp_max_run), (first + period, settings.imp_max_run),
-                (first + 2 * period, settings.imp_max_run)]
-    check(blank_runs(out) == expected, f"held rail: runs {blank_runs(out)}")
-    step = first + settings.imp_max_run
-    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rail: DC estimate not updated by the level step")
-    check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rail: DC estimate held in the lockout")
+    # lengths N of 0, 1 and 255
+    for register, count, expected in ((0x100, 40, []), (0x101, 40, [(1000, 40 + hold)]), (0x1FF, 254, []),
+                                      (0x1FF, 255, [(1254, 1 + hold)])):
+        n_settings = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=register)
+        out = conditioner.run(clip_words(16, [(1000, count, 32767, 32767)], 2000), n_settings)
+        check(blank_runs(out) == expected, f"N {register & 0xFF}, {count} clipped: runs {blank_runs(out)}")
+
+    # N - 1 samples on both halves and the N-th on one
+    for value_i, value_q in ((32767, None), (None, -32768)):
+        words = clip_words(16, [(1000, 2, 32767, -32768), (1002, 20, value_i, value_q)], 2000)
+        out = conditioner.run(words, settings)
+        check(not blank_runs(out), f"N-th on one half {value_i} {value_q}: runs {blank_runs(out)}")
+
+    # continuation on one half after a start on both
+    for value_i, value_q in ((32767, None), (None, -32768)):
+        words = clip_words(16, [(1000, 3, 32767, -32768), (1003, 20, value_i, value_q)], 2000)
+        out = conditioner.run(words, settings)
+        check(blank_runs(out) == [(1002, 1 + 20 + hold)], f"continuation {value_i} {value_q}: {blank_runs(out)}")
+
+    # gaps of up to H samples keep one run, on either half
+    for gap, resume, expected in ((2, (32767, None), [(1002, 8 + 2 + 10 + hold)]),
+                                  (hold, (32767, None), [(1002, 8 + hold + 10 + hold)]),
+                                  (hold, (None, -32768), [(1002, 8 + hold + 10 + hold)]),
+                                  (hold + 1, (32767, None), [(1002, 8 + hold)]),
+                                  (hold + 1, (32767, 32767), [(1002, 8 + hold), (1010 + hold + 1 + 2, 8 + hold)])):
+        words = clip_words(16, [(1000, 10, 32767, 32767), (1010 + gap, 10) + resume], 2000)
+        out = conditioner.run(words, settings)
+        check(blank_runs(out) == expected, f"gap {gap}, resume {resume}: runs {blank_runs(out)}")
+
+    # enables at the N-th sample decide the start, c counts regardless
+    for changes, expected in (({1000: {"clip_enable": False}, 1002: {"clip_enable": True}}, [(1002, 8 + hold)]),
+                              ({1002: {"clip_enable": False}, 1003: {"clip_enable": True}}, []),
+                              ({1002: {"imp_enable": False}, 1003: {"imp_enable": True}}, [])):
+        out = conditioner.run(clip_words(16, [(1000, 10, 32767, 32767)], 2000), settings, changes)
+        check(blank_runs(out) == expected, f"enables {changes}: runs {blank_runs(out)}")
+
+    # both halves held: one run of RMAX, a level step, no start after the lockout
+    rmax = settings.imp_max_run
+    out = conditioner.run(clip_words(16, [(1000, 3000, 32767, -32768), (4500, 10, 32767, 32767)], 5000), settings)
+    check(blank_runs(out) == [(1002, rmax), (4502, 8 + hold)], f"held rails: runs {blank_runs(out)}")
+    step = 1002 + rmax
+    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rails: DC estimate not updated by the level step")
+    check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rails: DC estimate held in the lockout")
+    no_lockout = conditioner.settings_from_registers(in_imp=0x014004FF, in_lockout=0)
+    out = conditioner.run(clip_words(16, [(1000, 3000, 32767, 32767)], 5000), no_lockout)
+    check(blank_runs(out) == [(1002, rmax)], f"held rails without lockout: runs {blank_runs(out)}")
+    long_n = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x1FF)
+    out = conditioner.run(clip_words(16, [(1000, 3000, 32767, 32767)], 5000), long_n)
+    check(blank_runs(out) == [(1254, rmax)], f"held rails at N 255: runs {blank_runs(out)}")
+
+    # one half held: nothing blanked
+    out = conditioner.run(clip_words(16, [(1000, 3000, -32768, None)], 5000), settings)
+    check(not blank_runs(out), f"one rail held: runs {blank_runs(out)}")
 
 
 # ----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 from dataclasses import dataclass, field, replace
 
 A_MAX = (1 << 20) - 1
+FULL_SCALE = 0x7FF0
 
 
 def sat16(value):
@@ -25,13 +26,13 @@ class InputSettings:
     imp_max_run: int = 64
     imp_enable: bool = True
     imp_lockout: int = 0x400
-    clip_run: int = 8
+    clip_run: int = 3
     clip_enable: bool = True
     dc_freeze: bool = False
 
 
 def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, in_lockout=0x400,
-                            in_clip=0x108, sample_w=16, dc_freeze=False):
+                            in_clip=0x103, sample_w=16, dc_freeze=False):
     return InputSettings(
         sample_w=sample_w,
         dc_shift=in_dc & 0xF, dc_enable=bool((in_dc >> 8) & 1),
@@ -60,14 +61,15 @@ class InputStage:
         x = [((v ^ 0x8000) - 0x8000) & mask for v in raw]
 
         # clipped run on the raw rails
-        full_scale = ((1 << (s.sample_w - 1)) - 1) << (16 - s.sample_w)
-        clipped = any(v >= full_scale or v <= -full_scale for v in x)
-        count = min(self.clip_count + 1, 255) if clipped else 0
-        clip = s.clip_enable and clipped and (count >= s.clip_run or self.blanking)
+        rails = [v >= FULL_SCALE or v <= -FULL_SCALE for v in x]
+        both = all(rails)
+        either = any(rails)
+        start = both and self.clip_count + 1 == s.clip_run
+        clip = s.clip_enable and (start or (self.blanking and either))
         locked = self.lock != 0
         sure = (s.imp_enable and self.run < s.imp_max_run
                 and ((clip and not locked) or (self.blanking and self.hold != 0)))
-        self.clip_count = count
+        self.clip_count = min(self.clip_count + 1, 255) if both else 0
 
         # DC removal
         y = []
