@@ -50,13 +50,16 @@ def clip16(value):
 # pcpm_in
 # ----------------------------------------------------------------------------
 IN_FIELDS = ("dc_freeze", "dc_enable", "imp_enable", "agc_enable", "clip_enable", "clip_run")
-IN_CLIP_RUN = 8
+IN_CLIP_RUN = 3
+IN_ONE_RAIL = ((0.56, 0, 40, 1), (0.71, 0, 40, 0), (0.73, IN_CLIP_RUN - 1, 30, 0))
+IN_AT_THRESHOLD = ((0.57, 20, 0x7FF0), (0.58, 20, 0x7FEF))
 
 
 @generator("in")
 def in_generate(out, seed, length):
-    """CPM with DC, impulse bursts, a level step, a freeze and disables, and
-    20 dB bursts clipped at the rail of the strong half."""
+    """CPM with DC, impulse bursts, a level step, a freeze and disables,
+    20 dB bursts clipped at the rail of the strong half, stretches with one
+    half held at full scale, and both halves at and just below full scale."""
     rng = np.random.default_rng(seed)
     count = max(20000, length)
     data = cpm.random_symbols(count // 5 + 2, rng)
@@ -66,18 +69,32 @@ def in_generate(out, seed, length):
     for start in range(count // 10, count, count // 5):
         x[start:start + 50] += 2.0 * channel.box_muller(50, rng)
 
-    # Clipped bursts: detector at its reset setting, N = 3, detection off,
+    # Clipped bursts: detector at its reset setting, N = 1, detection off,
     # and impulse blanking off
     for start, size in ((0.60, 50), (0.65, 30), (0.75, 50), (0.85, 50)):
         start = int(start * count)
         x[start:start + size] += 6.4 * channel.box_muller(size, rng)
     changes = {int(0.3 * count): ("dc_freeze", 1), int(0.4 * count): ("dc_freeze", 0),
-               int(0.64 * count): ("clip_run", 3), int(0.66 * count): ("clip_run", IN_CLIP_RUN),
+               int(0.64 * count): ("clip_run", 1), int(0.66 * count): ("clip_run", IN_CLIP_RUN),
                int(0.74 * count): ("clip_enable", 0), int(0.76 * count): ("clip_enable", 1),
                int(0.8 * count): ("imp_enable", 0), int(0.9 * count): ("dc_enable", 0)}
     paths = []
     for width in (16, 14, 12):
         i, q = channel.quantize(x, width, 1.0)
+
+        # one half held at a rail, after N - 1 samples on both in the last
+        top = ((1 << (width - 1)) - 1) << (16 - width)
+        for where, lead, size, half in IN_ONE_RAIL:
+            start = int(where * count)
+            i[start:start + lead + size * (1 - half)] = top
+            q[start:start + lead + size * half] = -32768
+
+        # both halves at 0x7FF0, then one code below it
+        for where, size, value in IN_AT_THRESHOLD:
+            start = int(where * count)
+            value &= ~((1 << (16 - width)) - 1)
+            i[start:start + size] = value
+            q[start:start + size] = -value
         words = channel.pack_tdata(i, q)
         state = {"dc_freeze": 0, "dc_enable": 1, "imp_enable": 1, "agc_enable": 1,
                  "clip_enable": 1, "clip_run": IN_CLIP_RUN}

@@ -1290,6 +1290,31 @@ def vectors_replay():
                     check(a.read() == b.read(), f"{unit} {name}")
 
 
+
+@test
+def vectors_in_clipped():
+    """The input streams blank a clipped burst on both halves and pass every
+    stretch held on one half, at each width."""
+    import gen_vectors
+    count = 20000
+    reset = conditioner.settings_from_registers()
+    with tempfile.TemporaryDirectory() as folder:
+        for path in gen_vectors.GENERATORS["in"](folder, 1, count):
+            gen_vectors.REPLAYS["in"](path, folder)
+            blank = [int(row[2]) for row in gen_vectors.read_lines(path.replace("_in.txt", "_out.txt"))]
+            name = os.path.basename(path)
+            check(len(blank) == count, f"{name}: {len(blank)} samples")
+            burst = int(0.60 * count)
+            check(sum(blank[burst:burst + 50]) >= 40, f"{name}: clipped burst at {burst} not blanked")
+            for where, lead, size, _ in gen_vectors.IN_ONE_RAIL:
+                start = int(where * count)
+                check(not any(blank[start - 8:start + lead + size + 8]), f"{name}: one-half stretch at {start} blanked")
+            for where, size, value in gen_vectors.IN_AT_THRESHOLD:
+                start = int(where * count)
+                expected = size - reset.clip_run + 1 + reset.imp_hold if value == 0x7FF0 else 0
+                check(sum(blank[start:start + size + 8]) == expected, f"{name}: stretch at {value:#x}")
+
+
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
