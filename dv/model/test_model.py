@@ -576,8 +576,8 @@ def blank_runs(out):
 
 @test
 def in_clipped_runs():
-    """Clipped-run detector of the input chapter, section 4.3, with the level
-    threshold out of reach (M = 255), N = 3 and H = 4."""
+    """Clipped-run detector of pcpm_in sample input and conditioning, section
+    4.3, with the level threshold out of reach (M = 255), N = 3 and H = 4."""
     check(conditioner.InputSettings() == conditioner.settings_from_registers(), "model defaults are the reset values")
     reset = conditioner.settings_from_registers()
     check((reset.clip_run, reset.clip_enable) == (3, True), "IN_CLIP reset 0x103")
