@@ -612,6 +612,11 @@ def in_clipped_runs():
             out = conditioner.run(clip_words(width, [(1000, 40, value_i, value_q)], 2000), settings)
             check(not blank_runs(out), f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
 
+        # low bits dropped before the compare
+        low = -0x7FF0 + (1 << (16 - width)) - 1
+        out = conditioner.run(clip_words(16, [(1000, 30, low, low)], 2000), settings)
+        check(blank_runs(out) == [(1000 + run_n - 1, 30 - run_n + 1 + hold)], f"W{width} {low}: {blank_runs(out)}")
+
         # detection off
         off = conditioner.settings_from_registers(in_imp=0x014004FF, in_clip=0x003, sample_w=width)
         out = conditioner.run(clip_words(width, [(1000, 40, rail, rail)], 2000), off)
