@@ -213,7 +213,7 @@ and detection by either trigger is locked out for the next LOCK samples
 while the AGC follows the new level. With RMAX = 0 every detection is a
 level step. With ``reg_imp_enable`` = 0 no sample is blanked, and the hold
 count is dropped. With ``reg_clip_enable`` = 0 only the level threshold
-triggers, as before the detector was added, and c still counts.
+triggers, and c still counts.
 
 A sure blank is a sample that is blanked whatever its level, which is
 known from x and the state before the sample alone. Every sure blank is
@@ -245,8 +245,8 @@ H = 4, RMAX = 64, LOCK = 1024):
   just after the burst, inside the hold, extend the run.
 * An input that stays on both rails, for example a held converter or a
   strong level step, is blanked for RMAX samples and then taken as a level
-  step. c stays at or above N, so no run starts again until both halves
-  leave full scale, and from the level step on the AGC follows the input.
+  step. c stays at or above N, so no run starts again until either half
+  leaves full scale, and from the level step on the AGC follows the input.
 * An input with one half held at full scale starts no run while the other
   half stays below full scale.
 
@@ -474,7 +474,7 @@ below.
      - at each ``SAMPLE_W``, runs of N − 1 and N on both rails at the
        positive rail, the negative rail, −32768 and ±0x7FF0, the 14-bit
        top code at 14 and 16 bits, I or Q alone on the rail starting no
-       run, both rails one code short of full scale, one rail continuing a
+       run, both rails at 0x7FEF, one rail continuing a
        run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
        both rails and one rail held past RMAX with no new run after the
        lockout, DC estimate and gain held on every sure blank

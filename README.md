@@ -38,18 +38,24 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   metrics, two index-phase hypotheses resolved by metric.
 - Block traceback of depth 32 to 96 in a one-port 256 x 32 RAM, with a
   tentative decision at depth 1 to 4 for the loops.
-- DC removal, digital AGC and impulse blanking with level-step detection;
-  input pacing to one sample per 4 clocks.
+- DC removal, digital AGC and impulse blanking with level-step detection
+  and a clipped-run detector on the converter's rail (a run of samples with
+  I and Q both at full scale starts a blanking run, the DC estimate and gain
+  held across it); input pacing to one sample per 4 clocks.
 - CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
   filter at the input rate) and a cubic Farrow interpolator that can emit two
   outputs for one input.
-- Carrier NCO with a decision-directed PLL, early-late timing loop,
+- Carrier NCO with a decision-directed PLL, early-late timing loop with an
+  error limit in tracking against bursts of wrong tentative decisions,
   carrier, timing and trellis lock detectors, and an acquisition controller
   whose coarse and fine frequency search runs 16 small trellises under a
   grid of frequency offsets (`pcpm_srch`).
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
-  `tlast`.
+  `tlast`. Frames are delivered only while the payload is seen to fix the
+  symbol timing (a quarter of its bits differ from those two symbols
+  earlier), so a periodic payload is held back instead of being delivered
+  with wrong bytes, and a status bit shows frames held back.
 - Shadow registers committed at a symbol boundary, W1C interrupts, event
   counters with snapshots.
 - Eb/N0 estimate from the moments of Y_on over 2^8 to 2^16 symbols, with
@@ -66,14 +72,15 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
 | `doc/interface.rst` | ports, resets, registers, collision rules |
 | `doc/architecture.rst` | microarchitecture, unit interfaces, per-unit chapters in `doc/arch/` |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
-| `doc/verification.rst` | test plan, cover points, mutation table, known issues |
+| `doc/verification.rst` | test plan, formal proofs, cover points, mutation table, known issues |
+| `doc/signoff.rst` | layout, equivalence and netlist test flow and results |
 | `sw/pcpm_regs.h` | register header for software |
 | `tools/README.rst` | the simulator and synthesis tools, versions and steps |
 
 ## Build and test
 
 The test command is `make ci`, which runs `lint`, `test`, `elab`,
-`mutants` and `coverage`. The tool commands are in `tools/`, and `.ci/run`
+`formal`, `mutants` and `coverage`. The tool commands are in `tools/`, and `.ci/run`
 installs the Python and Debian packages the checks use before running
 `make ci`.
 
@@ -82,17 +89,22 @@ installs the Python and Debian packages the checks use before running
 | `make lint` | Verilator `-Wall` and slang on the top at sample widths 16, 14 and 12 |
 | `make test` | register header check, model self-test, every simulation in `dv/tests.list`, then `ber-hw`, `ber-impair`, `acq-trials` and `ebn0` |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
+| `make formal` | every SymbiYosys proof in `dv/formal/`, one folder each, by k-induction, PDR or a stated bounded depth |
 | `make coverage` | every simulation of `dv/tests.list` in Verilator: line and branch coverage of `rtl/` against 90%, and the test plan's cover points |
 | `make mutants` | one-line RTL faults of `dv/mutants/mutants.tsv` on copies of the tree |
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition and its clock-error drift, periodic and framed payloads, blanked and clipped bursts, AGC settling and the hold test |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
-| `make ber-impair` | top-level BER at the float model's 1e-3 point, clean and with clipping, DC offset and impulse bursts |
+| `make ber-impair` | top-level BER at the float model's 1e-3 point on seeds 1 to 3, clean and with clipping at the converter's rail, DC offset and impulse bursts, with the losses of lock over all bursts |
+| `make ber-impair-mid`, `make ber-impair-long` | the same at 16 samples per symbol, and over seeds 1 to 24 (at least 480 bursts per pair); outside CI |
 | `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
 | `make ebn0` | top-level Eb/N0 estimate in 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 | `make synth-margin` | the same with the clock period cut by 10% (1565 ps), to show the margin kept for placement and wires |
+| `make pnr` | synthesis, then place and route of the whole top under the stock OpenROAD flow on ASAP7 at both corners, and the report check; outside CI |
+| `make equiv` | equivalence of the routed netlist with the RTL; outside CI |
+| `make gate-sim` | one top-level end-to-end test on the synthesized netlist with the kit's cell models, started from X; outside CI |
 
 ## Measured results
 
@@ -104,7 +116,8 @@ taken on the design as it stands, at seed 1 unless the row says otherwise.
 | Simulations, unit, model cross-check and top level | 101 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 67 of 67 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 67 of 67 cover points hit | `make formal` | every SymbiYosys proof in `dv/formal/`, one folder each, by k-induction, PDR or a stated bounded depth |
+| `make coverage` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
