@@ -837,6 +837,13 @@ was added. The review used its own model of the early and late correlators
 with ideal decisions, so its figures are estimates. Pair 1 is {5/16,6/16}
 and pair 2 is {9/16,10/16}. The findings are listed below.
 
+The limit was later withdrawn. With it, two of the 40 dropout trials of
+pair {5/16,6/16} in ``make acq-trials`` failed (seed 11 flagged the loss
+509 symbols into the dropout and did not relock within 3,000 symbols),
+against 40 of 40 without it, so the fixes
+and statuses in the table describe the withdrawn design. The traced
+cause stays listed as a known issue (``sync:ted_carrier_coupling``).
+
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 18 8

@@ -29,8 +29,6 @@ module pcpm_sync_tloop (
   localparam integer LOOP_SHIFT = 14;
   localparam signed [18:0] ERR_MAX = 19'sd32767;
   localparam signed [18:0] ERR_MIN = -19'sd32767;
-  localparam signed [18:0] ERR_TRK_MAX = 19'sd8192;
-  localparam signed [18:0] ERR_TRK_MIN = -19'sd8192;
   localparam signed [31:0] CORR_MAX = 32'sd33554431;
   localparam signed [31:0] CORR_MIN = -32'sd33554432;
   localparam signed [32:0] SUM_MAX = 33'sd33554431;
@@ -49,7 +47,6 @@ module pcpm_sync_tloop (
   reg signed  [18:0] tloop_diff_s0;
   reg         [ 4:0] tloop_kp_s0;
   reg         [ 4:0] tloop_ki_s0;
-  reg                tloop_trk_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,7 +55,6 @@ module pcpm_sync_tloop (
       tloop_diff_s0  <= 19'sd0;
       tloop_kp_s0    <= 5'd0;
       tloop_ki_s0    <= 5'd0;
-      tloop_trk_s0   <= 1'b0;
     end else begin
       tloop_valid_s0 <= ssp_dec_valid & tloop_keep;
       tloop_meas_s0  <= ssp_dec_valid & ~tloop_meas_clear;
@@ -66,7 +62,6 @@ module pcpm_sync_tloop (
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
         tloop_kp_s0   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
         tloop_ki_s0   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
-        tloop_trk_s0  <= sync_gear;
       end
     end
   end
@@ -74,17 +69,10 @@ module pcpm_sync_tloop (
   // ==========================================================================
   // Error and magnitude
   // ==========================================================================
-  // The tracking limit keeps a burst of wrong tentative decisions from
-  // walking the instant off by a good part of a symbol.
-  wire signed [15:0] tloop_lim_max_s0 = tloop_trk_s0 ? ERR_TRK_MAX[15:0] : ERR_MAX[15:0];
-  wire signed [15:0] tloop_lim_min_s0 = tloop_trk_s0 ? ERR_TRK_MIN[15:0] : ERR_MIN[15:0];
-  wire signed [18:0] tloop_lim_max_wide_s0 = {{3{tloop_lim_max_s0[15]}}, tloop_lim_max_s0};
-  wire signed [18:0] tloop_lim_min_wide_s0 = {{3{tloop_lim_min_s0[15]}}, tloop_lim_min_s0};
-
-  reg                tloop_valid_s1;
-  reg signed  [15:0] tloop_err_s1;
-  reg         [ 4:0] tloop_kp_s1;
-  reg         [ 4:0] tloop_ki_s1;
+  reg               tloop_valid_s1;
+  reg signed [15:0] tloop_err_s1;
+  reg        [ 4:0] tloop_kp_s1;
+  reg        [ 4:0] tloop_ki_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,8 +87,8 @@ module pcpm_sync_tloop (
       tloop_err_valid <= tloop_meas_s0 & ~tloop_meas_clear;
       tloop_kp_s1     <= tloop_kp_s0;
       tloop_ki_s1     <= tloop_ki_s0;
-      if (tloop_diff_s0 > tloop_lim_max_wide_s0) tloop_err_s1 <= tloop_lim_max_s0;
-      else if (tloop_diff_s0 < tloop_lim_min_wide_s0) tloop_err_s1 <= tloop_lim_min_s0;
+      if (tloop_diff_s0 > ERR_MAX) tloop_err_s1 <= ERR_MAX[15:0];
+      else if (tloop_diff_s0 < ERR_MIN) tloop_err_s1 <= ERR_MIN[15:0];
       else tloop_err_s1 <= tloop_diff_s0[15:0];
       if (tloop_diff_s0[18]) tloop_err_abs <= 20'd0 - {tloop_diff_s0[18], tloop_diff_s0};
       else tloop_err_abs <= {1'b0, tloop_diff_s0};

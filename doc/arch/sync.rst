@@ -159,65 +159,17 @@ Every output is driven from a flop.
 ------------
 
 On each ``ssp_dec_valid`` the detector forms the 19-bit difference
-d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, E), −E). The limit
-E is 32767 with the acquisition pair and 8192 with the tracking pair, and it
-is chosen with the shifts (section 3.2). A positive d means the late
-correlation is the larger one, so the samples are early, and the loop
-raises the step to sample later. The correction therefore has the sign of
-d. The timing lock detector takes \|d\| before the limit.
-
-The tracking limit bounds the push of a burst of wrong tentative decisions.
-The detector uses the real parts only, so a carrier phase error φ on the
-decided branch leaks the imaginary parts of Y_e and Y_l into d. On a run of
-equal symbols, where an early or late shift of the tone is a phase shift, d
-is then about −2\|Y_on\|·sin φ·sin θ for an early and late offset θ,
-whatever the timing. A burst of wrong decisions leaves such a phase error,
-and d reaches ±20,000 to ±30,000 for about 20 symbols. On pair
-{5/16,6/16}, seed 1, at its float BER 1e-3 point, the loop without the limit
-moved the instant by 0.14 symbol in about 60 symbols after a burst at
-symbol 16,084, and the lock dropped. With the limit the same noise moved
-the instant by 0.06 symbol and the lock held. The limit slows such a push
-but does not bound it.
-
-The values below were taken in TRACK at each pair's float BER 1e-3 point,
-on seed 1 of the top-level BER test with its symbol trace (the test of
-``make ber-hw``, 10,000 symbols for pairs {4/16,5/16} and {9/16,10/16} and
-1,000 for {5/16,6/16}). The slope seen by the loop is the detector slope
-times the share of strobes not clipped, about 92%, 88% and 72% of it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Pair
-     - Spread of d
-     - Strobes clipped by E
-   * - {4/16,5/16}
-     - 4,700
-     - 7.9%
-   * - {5/16,6/16}
-     - 5,300
-     - 12%
-   * - {9/16,10/16}
-     - 7,900
-     - 28%
-
-A gate that gave a zero error in TRACK for a strobe whose carrier value
-Re(Y_on) − \|Im(Y_on)\| was below 8192 was tried and is not built. It
-dropped 0.8%, 1.7% and 9.8% of the strobes of the three pairs, and with it
-``make ber-hw`` read a loss of 0.41 and 0.48 dB for pair {9/16,10/16} on
-seeds 2 and 3, against 0.39 and 0.27 dB with the limit alone.
-
-The acquisition pair keeps the full range, so the pull-in of section 3.3
-and the acquisition trials are those of the design before the limit. A
-burst in PLL or VERIFY is therefore not bounded.
+d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, 32767), −32767).
+A positive d means the late correlation is the larger one, so the samples
+are early, and the loop raises the step to sample later. The correction
+therefore has the sign of d.
 
 3.2 Loop filter
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe in clock
-c the shifts and the limit E are taken in clock c, the tracking pair when
-``sync_gear`` is high. With w = e·2^14,
+c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
+high. With w = e·2^14,
 
 .. math::
 

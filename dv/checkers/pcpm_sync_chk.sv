@@ -209,10 +209,7 @@ module pcpm_sync_tloop_int_chk (
 
   always_comb begin
     diff = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
-    // error limit of the gear in use, 8192 with the tracking pair
-    if (sync_gear && diff > 19'sd8192) err = 16'sd8192;
-    else if (sync_gear && diff < -19'sd8192) err = -16'sd8192;
-    else if (diff > 19'sd32767) err = 16'sd32767;
+    if (diff > 19'sd32767) err = 16'sd32767;
     else if (diff < -19'sd32767) err = -16'sd32767;
     else err = diff[15:0];
     inc = (32'(err) <<< 14) >>> (sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq);

@@ -1253,29 +1253,6 @@ def sync_timing_loop_exact():
             check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
 
 
-@test
-def sync_timing_loop_limit():
-    """The timing error is limited to 32767 with the acquisition pair and 8192 in TRACK."""
-    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
-    errors = (0, 100, 0, -100, 0, 0, 40000, 0, -9000, 8192)
-    trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + errors[n % len(errors)])
-    integ = 0
-    seen = set()
-    for c in range(len(trace) - 6):
-        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
-            d = errors[(c // 20) % len(errors)]
-            if trace[c]["gear"]:
-                kp, ki, limit = regs.tim_kp_trk, regs.tim_ki_trk, 8192
-            else:
-                kp, ki, limit = regs.tim_kp_acq, regs.tim_ki_acq, 32767
-            e = max(-limit, min(limit, d))
-            seen.add((trace[c]["gear"], e != d))
-            integ = sync.sat(integ + ((e << 14) >> ki), 26)
-            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
-            check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
-    check(seen == {(0, False), (0, True), (1, False), (1, True)}, f"limit cases {sorted(seen)}")
-
-
 # ----------------------------------------------------------------------------
 # Vector files
 # ----------------------------------------------------------------------------

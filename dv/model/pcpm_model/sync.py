@@ -26,8 +26,6 @@ AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
-ERR_LIMIT = 32767          # timing error limit, acquisition pair
-ERR_TRK_LIMIT = 8192       # timing error limit, tracking pair
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -302,8 +300,7 @@ class Sync:
             yon_re, yon_im, ye_re, yl_re = inputs.dec
             d = yl_re - ye_re
             if state in TIMING_RUNS:
-                limit = ERR_TRK_LIMIT if gear else ERR_LIMIT
-                e = max(-limit, min(limit, d))
+                e = max(-32767, min(32767, d))
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)

@@ -615,8 +615,7 @@ module tb_sync;
                       1'b1);
         detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
         if (loop_runs(sync_state)) begin
-          automatic longint limit = sync_gear ? 8192 : 32767;
-          automatic longint es = sat(e, -limit, limit) <<< 14;
+          automatic longint es = sat(e, -32767, 32767) <<< 14;
           automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
           automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
@@ -1427,42 +1426,6 @@ module tb_sync;
     finish_case("timing_loop_sign_and_limits");
   endtask
 
-  task automatic case_timing_error_limit();
-    int verify_values[4] = '{32767, 32768, -32767, -32768};
-    int track_values[5] = '{8192, 8193, -8192, -8193, 25000};
-    true_phase     = 1;
-    true_hyp       = 1'b0;
-    search_hyp     = 1'b0;
-    slips          = 0;
-    reg_verify_win = 16'd2000;
-    reg_tim_ki_acq = 5'd14;
-    start(1'b0);
-    wait_state(VERIFY, 2000);
-
-    // Full range with the acquisition pair
-    timing_bias_on = 1'b1;
-    foreach (verify_values[n]) begin
-      timing_bias = verify_values[n];
-      wait_symbols(1);
-    end
-    timing_bias_on = 1'b0;
-    reg_verify_win = 16'd64;
-    reg_tim_ki_acq = 5'd12;
-    wait_state(TRACK, 2000);
-    wait_symbols(4);
-
-    // Tracking limit
-    timing_bias_on = 1'b1;
-    foreach (track_values[n]) begin
-      timing_bias = track_values[n];
-      wait_symbols(1);
-    end
-    timing_bias_on = 1'b0;
-    if (sync_state != TRACK) note_error($sformatf("left TRACK for %s", state_name(sync_state)));
-    stop();
-    finish_case("timing_error_limit");
-  endtask
-
   task automatic case_hysteresis();
     // Stay in SEARCH, where the detectors run uncleared, and hold each
     // carrier metric level for three windows
@@ -1655,7 +1618,6 @@ module tb_sync;
     case_restart_pll(1'b1);
     case_disable_each_state();
     case_timing_loop();
-    case_timing_error_limit();
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();
