@@ -45,8 +45,7 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
 - CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
   filter at the input rate) and a cubic Farrow interpolator that can emit two
   outputs for one input.
-- Carrier NCO with a decision-directed PLL, early-late timing loop with an
-  error limit in tracking against bursts of wrong tentative decisions,
+- Carrier NCO with a decision-directed PLL, early-late timing loop,
   carrier, timing and trellis lock detectors, and an acquisition controller
   whose coarse and fine frequency search runs 16 small trellises under a
   grid of frequency offsets (`pcpm_srch`).
@@ -108,43 +107,43 @@ installs the Python and Debian packages the checks use before running
 
 ## Measured results
 
-Each figure below names the make target that measured it. Every figure was
-taken on the design as it stands, at seed 1 unless the row says otherwise.
+Each figure below names the make target that measured it. The figures of
+`make ci` were taken by one run of `.ci/run` on the design as it stands, in
+a fresh clone with an empty HOME, at seed 1 unless the row says otherwise.
+Rows that name another run say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 101 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
-| Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
+| Simulations, unit, model cross-check and top level | @TESTS@ rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
+| Formal proofs, each with its SVA twin in a bound checker | 11 unbounded (k-induction or PDR): output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators; the path-metric spread bounded to depth 18 only | `make formal` |
+| Mutants, 30 drawn across the units | @MUTANTS@ | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines, 99.9% of branches; 67 of 67 cover points hit | `make formal` | every SymbiYosys proof in `dv/formal/`, one folder each, by k-induction, PDR or a stated bounded depth |
-| `make coverage` |
+| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | @COVERAGE@ | `make coverage` |
+| `.ci/run` wall time | @CITIME@ on 8 cores; 78.7 minutes on 2 cores (`taskset -c 0,1`, other work on the machine) for the tree before the formal step, the three-seed bad-input runs and the clipped-run detector were added | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | {4/16,5/16}: 0.19, 0.25, 0.15 dB; {5/16,6/16}: -0.07, 0.02, 0.21 dB; {9/16,10/16}: 0.41 (known issue), 0.16, -0.08 dB | `make ber-hw` |
-| BER with 10% clipping, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed and bits, at the float 1e-3 point (target at most twice, no loss of lock) | 1.91, 3.07 and 2.003 times, no loss of lock, with the bursts drawn from their own generator so that both runs see the same noise; the last two are known issues | `make ber-impair` |
-| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point | 2.28, 2.54 and 2.70 times | `make analysis` |
-| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing and phase (target 38 of 40) | 37 (known issue), 40 and 40 of 40; frame lock median 3,193 symbols | `make acq-trials` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 136, 200 and 217 symbols, frame-synced data at worst 1,897, 1,440 and 1,384 symbols after the return | `make acq-trials` |
-| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern | 3, 3, 3 of 4 and 2, 3, 4 of 4 (known issues) | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 3, 3, 4 of 4 (known issues) and 4, 4, 4 of 4 | `make acq-trials` |
-| Threshold cold start at 0.5 Msym/s through the CIC and half-band, 1 per pair | 3 of 3 | `make acq-trials` |
-| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 2,978, half-band mode 3,055, Farrow step 3,060, rate in mid-frame 2,799, index pair 2,985 and 3,055, bit map 1,450 and 1,520, sync pattern 1,444 and 1,529 symbols; every frame after each change right | `make test` (`accept_commit_*`) |
-| Constant, alternating bit, alternating symbol and fill payload held 20,000 symbols each at offsets of 1%, zero and Rs/64 | no loss of lock, every byte right | `make test` (`accept_patterns*`) |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | @BERHW@ | `make ber-hw` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | @IMPAIR@ | `make ber-impair` |
+| The same at 16 samples per symbol, and over seeds 1 to 24 | 1.37, 3.24 and 1.27 times, one loss of lock on pair {5/16,6/16}, measured with the final detector on its own branch; over 484, 480 and 481 bursts 0, 0 and 1 losses, measured with an earlier rule of the detector (either rail, run of 8) and not rerun | `make ber-impair-mid`, `make ber-impair-long` |
+| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, on the earlier bad-input channel | 2.28, 2.54 and 2.70 times | `make analysis` |
+@ACQ@
+| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 3,080, half-band mode 3,088, Farrow step 3,093, rate in mid-frame 2,831, index pair 3,596 and 3,088, bit map 1,549 and 1,553, sync pattern 1,543 and 1,560 symbols; every frame after each change right | `make test` (`accept_commit_*`) |
+| Periodic payloads (constant, alternating bit, alternating symbol) after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, then fill | no loss of lock, every delivered byte right; the periodic payloads are held back from their second frame, and 37 fill frames arrive where the rows ask 38 (known issue) | `make test` (`accept_patterns*`) |
+| Cold starts on periodic payloads, every pair | no frame delivered, so no wrong byte | `make test` (`accept_cold_*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
-| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.33 and -0.48 dB | `make ebn0` |
-| PN tester against the testbench's own error count at the BER 1e-3 points | equal: 106, 179 and 109 errors | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 248,406 cells, 62,848 registers, 45,917 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 2 ps to spare, latest path the matched filter's lane accumulate; ideal clock worst -163 ps, total -22.7 ns | `make synth` |
-| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 20 ps to spare, latest path the search unit's ACS compare; ideal clock worst -78 ps | `make synth-margin` |
+| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | @EBN0@ | `make ebn0` |
+| PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal: 87, 158 and 98 errors | `make test` (`top_qm_pn_ber_*`) |
+| Synthesis of the top at the ASAP7 slow corner | 248,946 cells, 62,939 registers, 45,952 um2 | `make synth` |
+| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 5 ps to spare, latest path in the Farrow interpolator; ideal clock worst -268 ps, total -34.9 ns | `make synth` |
+| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 1 ps to spare, latest path the matched filter's lane multiply; ideal clock worst -189 ps | `make synth-margin` |
+| Layout of the whole top, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, on the netlist of the design before the clipped-run detector and the payload timing rule were added | every net routed and no router DRC violation in each of three runs, 343 x 343 um die, 3 macros, 46 to 48% utilization, 325,000 to 348,000 cells with 60,000 to 82,000 hold buffers; setup and hold never both met: WC setup +13.9 ps with BC hold -2.4 ps, or WC setup -5.1 ps (paddr to prdata) with BC hold +3.0 ps (target: no negative slack) | `make pnr` |
+| Equivalence of the routed netlist with the RTL | no answer within budgets of 3,600 and 1,800 s | `make equiv` |
+| Synthesized and routed netlists in the simulator from X, `e2e_idx0` | pass: every control output known at the reset release, no X at an output afterward, 4 good frames and every byte right in 132,191 clocks (on the same earlier design as the layout) | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
-The design has not been placed or routed, and no equivalence check of the
-whole top has been run.
+The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 ## Known limits
 
@@ -154,31 +153,41 @@ whole top has been run.
   top-level statistics only. By a Gaussian estimate on those figures a
   dropout is flagged later than 256 symbols in about 1.6% and 0.8% of
   trials of pairs {5/16,6/16} and {9/16,10/16}, and a deep phase slip can
-  drop a good lock; the design review lists these as open findings.
-- At the threshold Eb/N0 cold starts of pair {4/16,5/16} frame 37 of 40,
-  one short of the target, and a retry after a failed first round does not
-  always fit in 6,000 symbols.
+  drop a good lock; the design review lists these as open findings. A
+  count of positive increments with binomial rates was built and measured
+  but not adopted, because loop excursions took its count below the limit
+  and dropped good locks at the threshold Eb/N0.
+- At the threshold Eb/N0, with the payload start drawn from each trial's
+  seed, cold starts of pair {4/16,5/16} frame fewer than the 38 of 40 of
+  the target, and a retry after a failed first round does not always fit
+  in 6,000 symbols.
 - The growth FLL is built and resets disabled, because the threshold
   trials showed no gain from it.
-- The implementation loss of pair {9/16,10/16} reads 0.41 dB on one of
-  three seeds. At about 200 errors per point one seed cannot separate it
-  from 0.4 dB. Half of its errors fall in clusters that coincide with
-  excursions of the carrier and timing loops.
+- The early-late detector reads a carrier phase error of the decided
+  branch as timing error, so a burst of wrong tentative decisions followed
+  by a run of equal symbols can push the sampling instant by a good part
+  of a symbol. At the float 1e-3 point of pair {5/16,6/16} this dropped the
+  lock once in `make ber-hw` (seed 1, the reference row) and in the
+  bad-input run of the same seed. A tracking limit of the error removed it
+  but made dropouts relock late, and was withdrawn.
 - The bad-input BER target (twice the clean BER at the 1e-3 point) is
-  missed by pairs {5/16,6/16} and {9/16,10/16}. The float detector with
-  ideal synchronization and ideal blanking already reads 2.3 to 2.7 times
-  its clean BER there, because the blanked bursts alone add about 1.3e-3.
-- A burst clipped at the signal's own rail stays under the blanker
-  threshold and is passed, and the AGC gain falls 11 to 13% across it.
-  The BER is within 2% of that with the bursts blanked, but one such burst in
-  480 on pair {5/16,6/16} cleared the trellis lock.
-- The margin at 1565 ps is thin and has come out on both sides of zero
-  between builds: -4.2 ps in the matched filter's lane adds before the
-  hold test was added, 20 ps now, with the synthesis tool choosing a
-  different build effort.
-- Cold starts on fill, constant and alternating-bit payloads do not
-  acquire, and on a payload of alternating symbols at Rs/64 (pair
-  {4/16,5/16}, and pair {9/16,10/16} in the coverage run) the block locks
-  at the sent offset and delivers frames with
-  wrong bytes around the sync pattern, which the interface specification
-  (section Data patterns) forbids.
+  missed by some pairs. The float detector with ideal synchronization and
+  ideal blanking already reads 2.3 to 2.7 times its clean BER there,
+  because the blanked bursts alone add about 1.3e-3. At 16 samples per
+  symbol pair {5/16,6/16} lost lock once in 62 bursts.
+- The clipped-run detector sees only a clip at the converter's own rail
+  (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
+  code range ahead of the input port is passed. An input with one half
+  held at full scale turns a run on the other half into a level step.
+- Payloads with a period of one or two symbols (constant, alternating)
+  carry almost no timing information, so frames of them are held back:
+  never delivered on a cold start or a relock, and withdrawn from their
+  second frame in TRACK. Cold starts on the fill sequence do not acquire,
+  because the search settles on a timing point about 0.6 symbol off.
+- Layout timing is not closed: the hold buffers that the flow puts behind
+  the APB inputs lengthen the read path from `paddr` to `prdata`. The
+  routed netlist has not been proved equal to the RTL, and the layout and
+  the netlist test were run on the design before its last two features.
+- The path-metric spread bound is proved only to depth 18, and it breaks
+  after a dropped symbol, which the matched-filter buffer proof excludes at
+  the specified input rates.
