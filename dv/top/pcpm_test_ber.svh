@@ -26,6 +26,7 @@ task automatic ber_symbol_trace();
   real             phase = 0.0;
   longint unsigned inputs = 0;
   longint unsigned sent = 0;
+`ifndef PCPM_GATE
   void'($value$plusargs("TRACE_FROM=%d", from));
   void'($value$plusargs("TRACE_TO=%d", upto));
   forever begin
@@ -56,6 +57,7 @@ task automatic ber_symbol_trace();
     end
     sent = tx.symbol_count;
   end
+`endif
 endtask
 
 task automatic test_ber();
