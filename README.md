@@ -114,7 +114,7 @@ Rows that name another run say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | @TESTS@ rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
+| Simulations, unit, model cross-check and top level | 102 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 11 unbounded (k-induction or PDR): output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators; the path-metric spread bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | @MUTANTS@ | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -123,17 +123,24 @@ Rows that name another run say so.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | @BERHW@ | `make ber-hw` |
-| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | @IMPAIR@ | `make ber-impair` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | {4/16,5/16}: 0.18, 0.10, 0.20 dB; {5/16,6/16}: 0.20, -0.05, 0.14 dB; {9/16,10/16}: 0.32, 0.39, 0.26 dB; the reference row of {5/16,6/16} seed 1 at the float point loses lock once (known issue) | `make ber-hw` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.05, 1.94 and 1.88 times; no loss of lock over 181 bursts, but the {5/16,6/16} seed 1 run loses lock once away from any burst, as its clean run does; the first two pairs are known issues | `make ber-impair` |
 | The same at 16 samples per symbol, and over seeds 1 to 24 | 1.37, 3.24 and 1.27 times, one loss of lock on pair {5/16,6/16}, measured with the final detector on its own branch; over 484, 480 and 481 bursts 0, 0 and 1 losses, measured with an earlier rule of the detector (either rail, run of 8) and not rerun | `make ber-impair-mid`, `make ber-impair-long` |
 | Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, on the earlier bad-input channel | 2.28, 2.54 and 2.70 times | `make analysis` |
-@ACQ@
+| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 34 (known issue), 39 and 39 of 40; frame lock median 3,193 symbols | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 39 of 40 (known issue); loss flagged at worst after 206, 218 and 216 symbols, frame-synced data at worst 2,223 and 1,705 symbols after the return for the first two pairs | `make acq-trials` |
+| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern | 2, 4, 4 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 4, 4, 4 of 4 and 3, 4, 4 of 4 (known issue) | `make acq-trials` |
+| Threshold cold start at 0.5 Msym/s through the CIC and half-band, 1 per pair | 3 of 3 | `make acq-trials` |
 | Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 3,080, half-band mode 3,088, Farrow step 3,093, rate in mid-frame 2,831, index pair 3,596 and 3,088, bit map 1,549 and 1,553, sync pattern 1,543 and 1,560 symbols; every frame after each change right | `make test` (`accept_commit_*`) |
 | Periodic payloads (constant, alternating bit, alternating symbol) after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, then fill | no loss of lock, every delivered byte right; the periodic payloads are held back from their second frame, and 37 fill frames arrive where the rows ask 38 (known issue) | `make test` (`accept_patterns*`) |
 | Cold starts on periodic payloads, every pair | no frame delivered, so no wrong byte | `make test` (`accept_cold_*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | @EBN0@ | `make ebn0` |
-| PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal: 87, 158 and 98 errors | `make test` (`top_qm_pn_ber_*`) |
+| PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal: 95, 158 and 89 errors | `make test` (`top_qm_pn_ber_*`) |
 | Synthesis of the top at the ASAP7 slow corner | 248,946 cells, 62,939 registers, 45,952 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 5 ps to spare, latest path in the Farrow interpolator; ideal clock worst -268 ps, total -34.9 ns | `make synth` |
 | Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 1 ps to spare, latest path the matched filter's lane multiply; ideal clock worst -189 ps | `make synth-margin` |
@@ -158,9 +165,11 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
   but not adopted, because loop excursions took its count below the limit
   and dropped good locks at the threshold Eb/N0.
 - At the threshold Eb/N0, with the payload start drawn from each trial's
-  seed, cold starts of pair {4/16,5/16} frame fewer than the 38 of 40 of
+  seed, cold starts of pair {4/16,5/16} frame 34 of 40 against the 38 of
   the target, and a retry after a failed first round does not always fit
-  in 6,000 symbols.
+  in 6,000 symbols. One of the 40 dropouts of pair {9/16,10/16} does not
+  relock within 3,000 symbols, because none of its LOST verify windows
+  passes and SEARCH starts only when the LOST timeout ends.
 - The growth FLL is built and resets disabled, because the threshold
   trials showed no gain from it.
 - The early-late detector reads a carrier phase error of the decided
