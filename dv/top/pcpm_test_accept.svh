@@ -629,7 +629,9 @@ task automatic test_accept_cold();
   program_link(link);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
+`ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
   fork
     watch_cold_frames();
   join_none

@@ -44,7 +44,9 @@ task automatic run_link(pcpm_link_t link, bit overflow_allowed = 0, bit errors_a
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 
+`ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
 
   wait_frames(link.frames_wanted, budget, status);
   report_counters();
