@@ -190,6 +190,7 @@ endtask
 // +TRACE_SYMBOLS: loop state at every decided symbol, for comparing runs
 task automatic trace_symbols();
   longint unsigned count = 0;
+`ifndef PCPM_GATE
   forever begin
     @(posedge clk);
     if (u_dut.vit_sym_valid) begin
@@ -199,6 +200,7 @@ task automatic trace_symbols();
                u_dut.vit_sym, u_dut.fs_state);
     end
   end
+`endif
 endtask
 
 task automatic watchdog();
