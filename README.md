@@ -116,10 +116,10 @@ Rows that name another run say so.
 |---|---|---|
 | Simulations, unit, model cross-check and top level | 102 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 11 unbounded (k-induction or PDR): output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators; the path-metric spread bounded to depth 18 only | `make formal` |
-| Mutants, 30 drawn across the units | @MUTANTS@ | `make mutants` |
+| Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | @COVERAGE@ | `make coverage` |
-| `.ci/run` wall time | @CITIME@ on 8 cores; 78.7 minutes on 2 cores (`taskset -c 0,1`, other work on the machine) for the tree before the formal step, the three-seed bad-input runs and the clipped-run detector were added | `.ci/run` |
+| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines (2,665 of 2,667), 99.9% of branches (1,903 of 1,905); 69 of 69 cover points hit | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, under 100 minutes on 2) | 38.5 minutes on 8 cores with 209 CPU-minutes, so at least 105 minutes on 2 cores (both missed); an earlier tree, before the formal step, the three-seed bad-input runs and the clipped-run detector, took 78.7 minutes on 2 cores (`taskset -c 0,1`, other work on the machine) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
@@ -139,14 +139,14 @@ Rows that name another run say so.
 | Periodic payloads (constant, alternating bit, alternating symbol) after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, then fill | no loss of lock, every delivered byte right; the periodic payloads are held back from their second frame, and 37 fill frames arrive where the rows ask 38 (known issue) | `make test` (`accept_patterns*`) |
 | Cold starts on periodic payloads, every pair | no frame delivered, so no wrong byte | `make test` (`accept_cold_*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
-| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | @EBN0@ | `make ebn0` |
+| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.33 and -0.48 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal: 95, 158 and 89 errors | `make test` (`top_qm_pn_ber_*`) |
 | Synthesis of the top at the ASAP7 slow corner | 248,946 cells, 62,939 registers, 45,952 um2 | `make synth` |
 | Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 5 ps to spare, latest path in the Farrow interpolator; ideal clock worst -268 ps, total -34.9 ns | `make synth` |
 | Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 1 ps to spare, latest path the matched filter's lane multiply; ideal clock worst -189 ps | `make synth-margin` |
 | Layout of the whole top, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, on the netlist of the design before the clipped-run detector and the payload timing rule were added | every net routed and no router DRC violation in each of three runs, 343 x 343 um die, 3 macros, 46 to 48% utilization, 325,000 to 348,000 cells with 60,000 to 82,000 hold buffers; setup and hold never both met: WC setup +13.9 ps with BC hold -2.4 ps, or WC setup -5.1 ps (paddr to prdata) with BC hold +3.0 ps (target: no negative slack) | `make pnr` |
 | Equivalence of the routed netlist with the RTL | no answer within budgets of 3,600 and 1,800 s | `make equiv` |
-| Synthesized and routed netlists in the simulator from X, `e2e_idx0` | pass: every control output known at the reset release, no X at an output afterward, 4 good frames and every byte right in 132,191 clocks (on the same earlier design as the layout) | `make gate-sim` |
+| Netlists in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the synthesized netlist of the design as it stands: every control output known at the reset release, no X at an output afterward, 4 good frames and every byte right in 132,191 clocks; the routed netlist of the earlier design of the layout row passes the same test | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -195,8 +195,11 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
   because the search settles on a timing point about 0.6 symbol off.
 - Layout timing is not closed: the hold buffers that the flow puts behind
   the APB inputs lengthen the read path from `paddr` to `prdata`. The
-  routed netlist has not been proved equal to the RTL, and the layout and
-  the netlist test were run on the design before its last two features.
+  routed netlist has not been proved equal to the RTL, and the layout was
+  run on the design before its last two features.
+- `.ci/run` takes 38.5 minutes on 8 cores and needs 209 CPU-minutes, more
+  than the half hour on 8 cores and the 100 minutes on 2 cores that it aims
+  at.
 - The path-metric spread bound is proved only to depth 18, and it breaks
   after a dropped symbol, which the matched-filter buffer proof excludes at
   the specified input rates.
