@@ -366,8 +366,8 @@ The fields of STATUS are listed below. They are read live.
      - QM_EBN0 holds a valid estimate (section 9)
    * - ``[19]``
      - FRM_HELD
-     - Frame state LOCK or FLYWHEEL while frames are held back by the
-       payload timing rule (section 11.2)
+     - Frame state LOCK or FLYWHEEL before the lock is released for
+       delivery (section 11.2)
 
 4.3 Shadowed configuration
 --------------------------
@@ -420,12 +420,16 @@ out-of-range value, while a read still returns the value as written.
      - 0x0302_0220
      - ``[6:0]`` sync length 16 to 64 bits (below 16 acts as 16, above 64
        as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
-       before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL.
+       before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL. A
+       write whose sync length exceeds the FRAME_LEN shadow minus 40 is
+       refused.
    * - 0x05C
      - FRAME_LEN
      - 0x0000_0400
      - ``[15:0]`` bits from one sync start to the next. Bits ``[2:0]`` act
-       as 0, and a value below 64 acts as 64.
+       as 0, and a value below 64 acts as 64. A write that sets fewer
+       than the sync length of the SYNC_CFG shadow plus 40 bits is
+       refused.
    * - 0x060
      - TRELLIS
      - 0x0000_0240
@@ -437,6 +441,43 @@ The sync pattern occupies the low SYNC_LEN bits of {SYNC_PAT_HI,
 SYNC_PAT_LO}, and its first bit in time is the most significant of them.
 The default is the 32-bit pattern 0xFE6B2840 with 2 tolerated errors, 2
 checks and 3 flywheel misses.
+
+The frame must be at least 40 bits longer than its sync pattern. With F
+the frame length and L the sync length as they take effect (F with bits
+``[2:0]`` cleared and at least 64, L within 16 to 64), the shadow copies
+always hold F >= L + 40. A write to FRAME_LEN or SYNC_CFG that would break
+this, judged on the value the write leaves in the shadow after its byte
+strobes, returns ``pslverr`` and leaves the whole register unchanged,
+other fields included. Since a commit loads both shadows together, the
+datapath never sees a shorter frame. The reset values (F = 1,024, L = 32)
+meet the rule. Every frame of 104 bits or more is accepted with every sync
+length, and with a sync length of 24 bits or less every frame length is
+accepted.
+
+When both registers change, the order of the writes decides whether one
+is refused, as listed below for a change from (L1, F1) to (L2, F2), where
+both pairs meet the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Change
+     - SYNC_CFG written first
+     - FRAME_LEN written first
+   * - L2 <= L1
+     - Both writes are accepted
+     - Accepted when F2 >= L1 + 40, else the FRAME_LEN write is refused
+       and the SYNC_CFG write is accepted
+   * - L2 > L1
+     - Accepted when F1 >= L2 + 40, else the SYNC_CFG write is refused
+       and the FRAME_LEN write is accepted
+     - Both writes are accepted
+
+A host that writes SYNC_CFG first when the pattern gets shorter or stays
+the same, and FRAME_LEN first when it gets longer, is therefore never
+refused. A refused write leaves the shadow as it was, so writing the
+refused register again after the other one succeeds.
 
 4.4 Direct configuration
 ------------------------
@@ -1246,9 +1287,10 @@ specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
 at every traceback depth and sync length, and for frames of up to 1,112
 bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
 bound allows one retry of the acquisition and no hypothesis switch in
-VERIFY, which can add up to one verify window. A periodic payload also
-holds frame lock once it is acquired, and every frame it delivers is right.
-One periodic payload leaves the carrier offset open, as follows.
+VERIFY, which can add up to one verify window. The shortest frames that
+FRAME_LEN accepts (section 4.3) are within the bound as well. A periodic
+payload that follows a lock released for delivery holds frame lock, and
+every frame of it is delivered and right. One periodic payload leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,
@@ -1285,36 +1327,44 @@ errors, which frame sync accepts. On such payloads the symbol timing drifts
 under the sync patterns, the sync patterns and the bytes next to them are
 decoded wrong, and the frames can still pass the sync check.
 
-Frame sync therefore delivers frames only while the payload is seen to fix
-the timing. A decided bit varies when it differs from the bit four bits
-(two symbols) earlier, and only bits at least 16 bits away from either sync
-pattern of their frame are counted. The payload is judged at the end of
-each frame, over at least 128 counted bits (summed over consecutive frames
-when a frame holds fewer), and it passes when at least a quarter of them
-vary. Random data varies in half of them. Each frame is delivered only when
-the latest judgement before its sync check passed, so a frame follows the
-payload of the frame before it. While frame sync is in LOCK or FLYWHEEL
-and holds frames back, STATUS.FRM_HELD is set.
+Frame sync therefore releases each lock for delivery only once the
+payload has been seen to fix the timing, and from then on it delivers
+every frame in LOCK and FLYWHEEL whatever its payload. A lock starts at
+the first sync found in SEARCH, which follows a cold start, a restart of
+the decoded stream, a frame or trellis commit and a loss of frame lock. A
+dropout (acquisition state LOST) also needs a new release, because the
+timing can move while it lasts, although frame LOCK is kept through it.
+
+A decided bit varies when it differs from the bit four bits (two symbols)
+earlier, and only bits at least 16 bits away from either sync pattern of
+their frame are counted. The payload is judged at the end of each frame,
+over at least 128 counted bits (summed over consecutive frames when a
+frame holds fewer), and it passes when at least a quarter of them vary.
+Random data varies in half of them. The first judgement that passes
+releases the lock, and the first frame delivered is the first one whose
+sync check follows it. A failed judgement does not withdraw a release.
+While frame sync is in LOCK or FLYWHEEL before the release, STATUS.FRM_HELD
+is set.
 
 A payload with a period of one or two symbols varies only where a bit
-error falls, so its frames are never delivered, neither on a cold start
-nor after a relock (a commit, a dropout or a loss of frame lock). A payload
-that turns periodic after frames were delivered is held back from the
-second frame of periodic payload on, with frame LOCK kept, and delivery
-resumes with the frame after the first one that varies again (for frames
-of 128 counted bits or more). A periodic
-payload with one varying word of 16 bits per frame is held back in every
+error falls. On a cold start or after a relock on such a payload no frame
+is delivered until the payload varies, while the frame state can already
+read LOCK. Once released, a link delivers such payloads as they come, for
+example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A periodic payload
+with one varying word of 16 bits per frame holds the release back in every
 frame longer than L + 112 bits, for a pattern of L bits. Payloads with a
-period of four symbols vary and are delivered, although 12 to 16 of them
-per index pair give the detector under 10% of its slope on random data
-(down to 5%).
+period of four symbols vary and release the lock, although 12 to 16 of
+them per index pair give the detector under 10% of its slope on random
+data (down to 5%).
 
-The smallest frame that delivers random data within the bound is the first
-multiple of 8 bits from L + 40. Shorter frames are accepted by FRAME_LEN
-and framed, but a frame of L + 33 to L + 39 bits is delivered later than
-the bound and one of L + 32 bits or fewer is never delivered, with
-STATUS.FRM_HELD set in LOCK. The first frame after a lock without checks
-(SYNC_CFG checks of zero) is not delivered.
+With random payload in a frame of F bits and a pattern of L bits the
+payload span holds F - L - 32 bits, at least 8 bits by the rule of
+section 4.3, so the first judgement comes within 16 frames. A frame of
+104 bits with a 64-bit pattern waits longest, and its first frame is
+delivered at most 1,768 bits (884 symbols) after frame sync starts to
+search, within the bound. With the default frame the frame accepted on
+the entry to LOCK is delivered. The first frame after a lock without
+checks (SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1334,7 +1384,7 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
-     - Not specified, frames are never delivered
+     - Not specified, no frame is delivered until the payload varies
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked

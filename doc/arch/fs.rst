@@ -141,7 +141,7 @@ and control inputs are those of the unit interfaces document.
    * - ``fs_frames_held``
      - out
      - 1
-     - LOCK or FLYWHEEL while the payload timing rule holds frames back
+     - LOCK or FLYWHEEL before the delivery release (section 5.3)
    * - ``fs_ev_drop_byte``
      - out
      - 1
@@ -178,7 +178,8 @@ values are registered, so a change takes effect one clock later.
        values above 64 give 64.
    * - Frame length F
      - ``reg_frame_len`` with bits ``[2:0]`` cleared. A result below 64
-       gives 64. The frame holds F/8 bytes.
+       gives 64. The frame holds F/8 bytes. The register block keeps F at
+       L+40 or more (section 5.3).
    * - Tolerance
      - ``reg_sync_tol`` as is (0 to 63). A distance equal to it matches.
    * - Checks
@@ -289,25 +290,31 @@ A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
 bits in flight and the bit count, so the search needs L new bits. A symbol
 in the same clock as the restart is the first symbol after it.
 
-5.3 Payload timing
-------------------
+5.3 Delivery release
+--------------------
 
-A frame is delivered only while the payload has been seen to fix the
-symbol timing, because on a payload that repeats every two symbols the
-timing loop drifts and the bytes around each sync pattern come out wrong
+Frames are delivered from the release of each lock on. After a cold start
+or a relock the symbol timing is only known to be right once the payload
+has fixed it, because on a payload that repeats every one or two symbols
+the timing detector has no slope, the timing can sit a fraction of a
+symbol late, and the bytes next to each sync pattern then come out wrong
 while the sync check still passes (interface specification, section Data
-patterns). The payload is judged by the fraction of its bits that vary.
-Bit n varies when it differs from bit n-4 (two symbols earlier). A bit is
-counted when its position P, taken by the increment of section 5.1, lies in
-the payload span P = L+16 to F-17. Random data varies in half of the
-counted bits, and a payload of period two symbols only where a bit error
-falls. The 16 bits next to each sync pattern are left out, because a
-drifted timing decodes the bytes next to the pattern wrong and those
-errors would vary.
+patterns). Once a lock is released, every frame accepted in LOCK and
+FLYWHEEL is delivered whatever its payload. The timing loop coasts on its
+integrator through a periodic stretch, so idle and fill payloads (0x00,
+0xFF, 0x55, 0x33) in the middle of a link are delivered like any other.
 
-Two counts are kept, N counted bits and V varying bits among them, and a
-flag T tells whether the last judged payload fixed the timing. They are
-updated for every bit taken, as listed below.
+The release is a flag T, set by the first judgement of the payload that
+passes. A decided bit varies when it differs from bit n-4 (two symbols
+earlier). A bit is counted when its position P, taken by the increment of
+section 5.1, lies in the payload span P = L+16 to F-17. The span holds
+s = F-L-32 bits. Random data varies in half of the counted bits and a
+payload of period one or two symbols only where a bit error falls. The 16
+bits next to each sync pattern are left out, because a drifted timing
+decodes the bytes next to the pattern wrong and those errors would vary.
+
+Two counts are kept, N counted bits and V varying bits among them. They
+and T are updated for every bit taken, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -320,61 +327,51 @@ updated for every bit taken, as listed below.
    * - P in the payload span
      - N + 1, and V + 1 when the bit varies
    * - P = 0, N >= 128
-     - T = 1 when 4V >= N, else T = 0. Then N = 0, V = 0
+     - T = 1 when 4V >= N, a failed judgement leaves T as it is. Then
+       N = 0, V = 0
    * - P = 0, N < 128
      - No change, the next frame adds to the counts
    * - Restart or datapath reset
      - N = 0, V = 0, T = 0
 
-The payload is therefore judged at the end of every frame that brings the
-count to 128 or more. A frame whose span holds 128 bits or more (the
-default frame has 960) is judged alone, and shorter spans are summed over
-consecutive frames of the same alignment. The "frame accepted" rows of
-section 5.2 accept a frame only when T is set in the clock of the check,
-so the delivery of a frame follows the most recent judgement, which covers
-the frame before it. A match in SEARCH never accepts a frame, because T is
-clear there. The transitions, the events and the counts of section 5.2 do
-not depend on T. LOCK or FLYWHEEL with T clear is shown as frames held
-back (``fs_frames_held``, STATUS.FRM_HELD).
+The payload is judged at the end of every frame that brings N to 128 or
+more. A span of 128 bits or more (the default frame has 960) is judged
+alone, and shorter spans are summed over consecutive frames of the same
+alignment. The "frame accepted" rows of section 5.2 accept a frame only
+when T is set in the clock of its check. T is cleared in SEARCH, so every
+lock starts unreleased, and the counts start at the SEARCH match. A lock on
+a payload that fixes no timing holds its frames back until the payload
+varies. A dropout (``sync_lost``) clears T while the frame state
+holds, because the timing can move during the dropout, so the frames after
+it wait for a new release. The transitions, the events and the counts of
+section 5.2 do not depend on T. LOCK or FLYWHEEL with T clear is shown as
+frames held back (``fs_frames_held``, STATUS.FRM_HELD).
 
-T is cleared by every judgement that fails, also in LOCK after frames were
-delivered. A payload that turns periodic in TRACK is held back from the
-frame after the first judged frame of periodic payload, and delivery
-resumes with the frame after the first judged frame that varies again.
-This is stricter than keeping delivery once the timing was seen fixed,
-because the timing loop has 2 to 22% of its slope on such a payload and is
-free to drift under it, for example on a Doppler ramp, and because bit
-errors at low Eb/N0 must not license the frames that follow once the link
-is clean.
+The threshold was sized with the binomial law, in which the varying bits
+of random data are independent with probability one half. Random data
+fails one judgement of 128 bits with probability 2e-9. Bit errors at a BER
+of 1e-2 make a bit vary with probability up to about 0.02 on a payload of
+period two symbols, and a judgement of 128 bits passes with probability
+below 1e-25. With error events of 3 bits at a third of the bit error rate,
+6 events in 128 bits are needed, with probability about 6e-6. A short word
+of w bits in such a payload makes at most w+4 bits vary, so one 16-bit
+word per frame fails every judgement of a frame whose span exceeds 80
+bits. The model self-test (``make model``) repeats these bounds over every
+pattern length and frame length of the registers.
 
-The rule was sized with the binomial law, in which the varying bits of
-random data are independent with probability one half. Random data fails
-one judgement of 128 bits with probability 2e-9, and a judgement of 960
-bits practically never. Bit errors at a BER of 1e-2 make a bit vary with
-probability up to about 0.02 on a payload of period two symbols, and a
-judgement of 128 bits passes with probability below 1e-25. A burst of b
-errors makes up to 2b bits vary. With error events of 3 bits at a third of
-the bit error rate, 6 events in 128 bits are needed, with probability
-about 6e-6. Such a pass releases one frame, which carries bit errors at
-that BER anyway, and the next judgement on a clean link clears T. A short
-word of w bits inside such a payload makes at most w+4 bits vary, so one
-16-bit word per frame is held back in every frame whose span exceeds 80
-bits (F > L+112). The model self-test (``make model``) repeats the
-binomial bounds over every pattern length and frame length of the
-registers, and runs the model with random payload at a BER of 1e-3 and
-alternating symbols at 1e-2.
-
-With random payload and the default two checks, the counts reach 128
-within the first frame after the SEARCH match whenever the span holds 128
+With random payload and the default two checks the first judgement falls
+at the end of the frame of the SEARCH match whenever the span holds 128
 bits, so the frame accepted on the entry to LOCK is delivered. A span of s
-bits needs ceil(128/s) frames before the first judgement. The shortest
-frame that delivers random data within the bound of the interface
-specification is the first multiple of 8 from L+40 (a span of at least 8
-bits, at most 16 frames to the first judgement, which adds at most 888
-symbols to the first delivery). A frame of L+33 to L+39 bits delivers
-later, and a frame of L+32 bits or fewer has no payload span and is never
-delivered, with FRM_HELD set throughout LOCK. The first frame after a lock
-without checks (SYNC_CFG checks of zero) is never delivered.
+bits needs k = ceil(128/s) frames to the first judgement, and the first
+frame delivered is frame k after the match or the frame of the entry to
+LOCK, whichever is later. The register block refuses a frame length below
+L+40 (interface specification, section Shadowed configuration), so s is at
+least 8 and k at most 16. The longest wait is at L = 64 and F = 104, where
+the first search and 16 frames take 1,768 bits (884 symbols) against 312
+bits with the judgement at once. The unit itself takes any F, and with
+F <= L+32 it has no span and holds every frame back. The first frame after
+a lock without checks (SYNC_CFG checks of zero) is never delivered,
+because T is clear at its SEARCH match.
 
 6. Frame output
 ===============
@@ -403,7 +400,9 @@ appended. Frame bits j = 8m to 8m+7 form byte m, bit j = 8m in bit 7 of
 the byte. Byte 0 carries ``tuser`` and byte F/8-1 carries ``tlast``. The
 write decision for a byte is made in the clock in which it leaves the
 packer. A frame start is only accepted while the packer holds no frame,
-which the frame spacing ensures.
+which the frame spacing ensures. The first byte of a frame can leave the
+packer in the clock after the last byte of the frame before, and the FIFO
+takes it there (section 6.3).
 
 The first bytes of a frame are not delayed behind the frame state. When the
 frame accepted on the entry to LOCK ends its pattern on an upper bit,
@@ -437,11 +436,18 @@ including the entry in the output register and any write in progress.
    * - Later byte, count > 254
      - The held byte is written with ``tlast``, the frame is truncated,
        and the new byte and the rest of the frame are dropped.
-   * - Held last byte
+   * - Held last byte, no byte arrives
      - Written with ``tlast`` in the next clock, ``fs_ev_frame_done``.
+   * - Held last byte, first byte arrives, count <= 253
+     - The held byte is written with ``tlast`` (``fs_ev_frame_done``), and
+       the next frame is admitted with its first byte held.
+   * - Held last byte, first byte arrives, count > 253
+     - The held byte is written with ``tlast`` (``fs_ev_frame_done``), and
+       the next frame is refused.
 
-A frame is therefore admitted only with two entries free, and the entry
-for the held byte is always free while a byte is held. Output resumes at
+A frame is therefore admitted only with two entries free, counting the
+entry of a last byte written in the same clock, and the entry for the held
+byte is always free while a byte is held. Output resumes at
 the first frame whose first byte finds two entries free.
 
 6.4 Overflow
