@@ -103,10 +103,12 @@ The unit tests are listed below.
        every bit map, overflow at frame start, mid-frame and last byte,
        cuts by loss of lock, commit and soft reset, restart, each cut right
        after a frame's last bit at a 64-bit pattern, frames held back on
-       constant and alternating payloads by the payload timing rule, a
+       constant and alternating payloads until the delivery release, a
        payload a quarter varying and one bit less, a payload that turns
-       periodic after delivered frames and back, the shortest frame that
-       delivers and one with no payload span, and the frames-held flag
+       periodic after the release and is delivered, a cold start on a
+       periodic payload released when it varies, a dropout that withdraws
+       the release, the shortest frame that the registers accept and one
+       with no payload span, and the frames-held flag
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        W1C, shadow and commit, commit timeout, every collision of the
@@ -661,7 +663,7 @@ when every one of its properties matched at least once in some test.
    * - ``pcpm_fs``
      - every frame state transition, overflow at frame start, mid-frame and
        last byte, each kind of cut, both bit alignments, frames held back on
-       the entry to LOCK, withdrawn in LOCK and released
+       the entry to LOCK, withdrawn by a dropout in LOCK and released
    * - ``pcpm_reg``
      - commit at a boundary, in IDLE, in soft reset and by timeout, a W1C
        write racing an event, a counter at saturation, a snapshot racing an
@@ -1026,13 +1028,12 @@ These assumptions are listed below.
      - Assumptions
    * - ``fs_fifo``
      - The packer sends a frame as a first byte, later bytes and a last
-       byte, holds ``pack_busy_s8`` high until its last byte, forgets its
-       frame at a cut, and sends no byte in the clock after a last byte
-       (frames are far longer than a clock apart). ``fs_pack`` proves all
-       but the last rule, which rests on the frame state machine and is
-       checked in simulation by ``a_flush_alone`` and
-       ``a_start_when_idle`` of ``pcpm_fs_chk``. The chip reset is free
-       after the first clock.
+       byte, holds ``pack_busy_s8`` high until its last byte and forgets
+       its frame at a cut. The next frame may start in the clock after a
+       last byte, where the FIFO flushes the held last byte and takes the
+       first byte of the next frame (``a_flush_takes_next`` of
+       ``pcpm_fs_chk`` in simulation). ``fs_pack`` proves these rules. The
+       chip reset is free after the first clock.
    * - ``fs_pack``
      - The frame state machine starts a frame on a bit while the packer
        holds no frame (``a_start_when_idle`` in simulation), keeps L

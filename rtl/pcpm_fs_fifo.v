@@ -32,6 +32,7 @@ module pcpm_fs_fifo (
   localparam integer FIFO_W = 10;
   localparam integer DATA_W = 8;
   localparam [PCPM_FIFO_AW:0] ROOM_LIMIT = PCPM_FIFO_DEPTH[PCPM_FIFO_AW:0] - 9'd2;
+  localparam [PCPM_FIFO_AW:0] FLUSH_ROOM_LIMIT = PCPM_FIFO_DEPTH[PCPM_FIFO_AW:0] - 9'd3;
 
   reg  [PCPM_FIFO_AW:0] fifo_count;
 
@@ -55,8 +56,10 @@ module pcpm_fs_fifo (
   reg                   fifo_done;
 
   wire                  fifo_room;
+  wire                  fifo_flush_room;
 
   assign fifo_room = (fifo_count <= ROOM_LIMIT);
+  assign fifo_flush_room = (fifo_count <= FLUSH_ROOM_LIMIT);
 
   always @(*) begin
     fifo_write         = 1'b0;
@@ -78,11 +81,24 @@ module pcpm_fs_fifo (
       fifo_next_drop     = 1'b0;
       fifo_next_overflow = 1'b0;
     end else if (fifo_open && fifo_hold_last) begin
-      // last byte of a frame, flushed in the clock after it was held
+      // Last byte of a frame, flushed in the clock after it was held. A
+      // first byte in this clock needs room for the flushed byte as well.
       fifo_write      = 1'b1;
       fifo_write_last = 1'b1;
       fifo_done       = 1'b1;
       fifo_next_open  = 1'b0;
+      if (pack_valid_s8) begin
+        if (fifo_flush_room) begin
+          fifo_take          = 1'b1;
+          fifo_next_open     = 1'b1;
+          fifo_next_drop     = 1'b0;
+          fifo_next_overflow = 1'b0;
+        end else begin
+          fifo_drop_byte     = 1'b1;
+          fifo_next_drop     = !pack_last_s8;
+          fifo_next_overflow = 1'b1;
+        end
+      end
     end else if (pack_valid_s8 && pack_first_s8) begin
       if (fifo_room) begin
         fifo_take          = 1'b1;

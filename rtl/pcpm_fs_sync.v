@@ -314,9 +314,10 @@ module pcpm_fs_sync (
   assign frame_tracking = (frame_state_s7 == PCPM_FRM_LOCK) ||
       (frame_state_s7 == PCPM_FRM_FLYWHEEL);
 
-  // Frames are held back unless the payload has fixed the symbol timing. On
-  // a payload that repeats every two symbols the timing loop drifts, and the
-  // bytes around each sync come out wrong while the sync check still passes.
+  // A lock delivers frames once the payload has fixed the symbol timing. On
+  // a payload that repeats every two symbols the timing of a fresh lock can
+  // sit off, and the bytes around each sync come out wrong while the sync
+  // check still passes. The release then holds until SEARCH or a dropout.
   assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold;
   assign frame_in_span = (frame_position_s7 >= cfg_span_first) &&
       (frame_position_s7 <= cfg_span_last);
@@ -422,7 +423,7 @@ module pcpm_fs_sync (
     end
   end
 
-  // payload span counts, judged at each frame end
+  // payload span counts and the release
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_span_count_s7 <= {SPAN_W{1'b0}};
@@ -440,7 +441,7 @@ module pcpm_fs_sync (
       end else if (frame_judge) begin
         frame_span_count_s7 <= {SPAN_W{1'b0}};
         frame_vary_count_s7 <= {SPAN_W{1'b0}};
-        frame_timed_s7      <= frame_varied;
+        frame_timed_s7      <= frame_timed_s7 | frame_varied;
       end else if (frame_in_span) begin
         frame_span_count_s7 <= frame_span_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
         frame_vary_count_s7 <= frame_vary_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_vary_s6};

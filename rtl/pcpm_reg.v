@@ -347,6 +347,7 @@ module pcpm_reg (
   // Configuration and counters
   // ==========================================================================
   wire        reg_cfg_rd_hit;
+  wire        reg_cfg_wr_refused;
   wire [31:0] reg_cfg_rd_data;
   wire        reg_cnt_rd_hit;
   wire [31:0] reg_cnt_rd_data;
@@ -360,6 +361,7 @@ module pcpm_reg (
       .reg_wr_data        (pwdata),
       .reg_wr_mask        (reg_mask_s0),
       .reg_rd_word        (reg_word_s0),
+      .reg_cfg_wr_refused (reg_cfg_wr_refused),
       .reg_cfg_rd_hit     (reg_cfg_rd_hit),
       .reg_cfg_rd_data    (reg_cfg_rd_data),
       .reg_commit_load    (reg_commit_load),
@@ -627,7 +629,7 @@ module pcpm_reg (
   // Every read that errors already decodes to zero data, so the error flag
   // stays off the prdata path
   wire reg_error_s0 = !reg_rd_hit_s0 || (pwrite && reg_read_only_s0)
-      || (!pwrite && reg_mon_rd_refused);
+      || (pwrite && reg_cfg_wr_refused) || (!pwrite && reg_mon_rd_refused);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -14,6 +14,7 @@ module pcpm_reg_cfg (
     input  wire [31:0] reg_wr_data,
     input  wire [31:0] reg_wr_mask,
     input  wire [ 9:0] reg_rd_word,
+    output wire        reg_cfg_wr_refused,
     output reg         reg_cfg_rd_hit,
     output reg  [31:0] reg_cfg_rd_data,
 
@@ -202,6 +203,7 @@ module pcpm_reg_cfg (
   localparam [6:0] SYNC_LEN_MIN = 7'd16;
   localparam [6:0] SYNC_LEN_MAX = 7'd64;
   localparam [15:0] FRAME_LEN_MIN = 16'd64;
+  localparam [15:0] FRAME_MARGIN = PCPM_FRAME_MARGIN[15:0];
   localparam [6:0] TB_MIN = PCPM_TB_MIN[6:0];
   localparam [6:0] TB_MAX = PCPM_TB_MAX[6:0];
   localparam [2:0] TENT_MIN = PCPM_TENT_MIN[2:0];
@@ -212,6 +214,7 @@ module pcpm_reg_cfg (
   // ==========================================================================
   wire [32*CFG_NUM-1:0] reg_cfg_flat;
   wire [CFG_NUM-1:0]    reg_cfg_hit;
+  wire                  reg_wr_blocked;
 
   genvar gi;
   generate
@@ -226,7 +229,7 @@ module pcpm_reg_cfg (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= RESET;
-        end else if (reg_wr_en && reg_wr_word == WORD) begin
+        end else if (reg_wr_en && reg_wr_word == WORD && !reg_wr_blocked) begin
           value_q <= ((value_q & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask)) & MASK;
         end
       end
@@ -326,6 +329,50 @@ module pcpm_reg_cfg (
       eff_tent_depth = shadow_tent_raw;
     end
   end
+
+  // ==========================================================================
+  // Frame length rule
+  // ==========================================================================
+  // The shadows always hold a frame of at least L + 40 bits, so a write to
+  // SYNC_CFG or FRAME_LEN that would break that is refused. The setup cycle
+  // decides pslverr on the address of the transfer, and the completing
+  // cycle decides again on the stored address to hold the write off. pwdata
+  // and pstrb are stable over both cycles.
+  function [6:0] sync_len_of;
+    input [6:0] value;
+    begin
+      if (value < SYNC_LEN_MIN) begin
+        sync_len_of = SYNC_LEN_MIN;
+      end else if (value > SYNC_LEN_MAX) begin
+        sync_len_of = SYNC_LEN_MAX;
+      end else begin
+        sync_len_of = value;
+      end
+    end
+  endfunction
+
+  function [15:0] frame_len_of;
+    input [15:0] value;
+    begin
+      if ({value[15:3], 3'b000} < FRAME_LEN_MIN) begin
+        frame_len_of = FRAME_LEN_MIN;
+      end else begin
+        frame_len_of = {value[15:3], 3'b000};
+      end
+    end
+  endfunction
+
+  wire [31:0] merged_sync_cfg = (shadow_sync_cfg & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask);
+  wire [31:0] merged_frame_len = (shadow_frame_len & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask);
+  wire [15:0] shadow_sync_floor = {9'd0, eff_sync_len} + FRAME_MARGIN;
+  wire [15:0] merged_sync_floor = {9'd0, sync_len_of(merged_sync_cfg[6:0])} + FRAME_MARGIN;
+  wire        sync_cfg_short = eff_frame_len < merged_sync_floor;
+  wire        frame_len_short = frame_len_of(merged_frame_len[15:0]) < shadow_sync_floor;
+
+  assign reg_cfg_wr_refused = (reg_rd_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
+      || (reg_rd_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
+  assign reg_wr_blocked = (reg_wr_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
+      || (reg_wr_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
 
   // ==========================================================================
   // Change detection

@@ -240,6 +240,7 @@
 #define PCPM_SYNC_FLYWHEEL_WIDTH  4
 #define PCPM_FRAME_LEN_SHIFT      0
 #define PCPM_FRAME_LEN_WIDTH      16
+#define PCPM_FRAME_MARGIN         40u  /* FRAME_LEN >= sync length + 40 */
 #define PCPM_TRELLIS_TB_SHIFT     0
 #define PCPM_TRELLIS_TB_WIDTH     7
 #define PCPM_TRELLIS_TENT_SHIFT   8

@@ -129,11 +129,14 @@ module pcpm_fs_chk (
     $error("pcpm_fs_chk: write to a full FIFO");
   end
 
-  a_flush_alone :
-  assert property (@(posedge clk) disable iff (!chip_rst_n) fifo_open && fifo_hold_last |-> !pack_valid_s8)
+  // Twin of the output FIFO proof for a frame that starts in the flush clock
+  a_flush_takes_next :
+  assert property (@(posedge clk) disable iff (!chip_rst_n)
+      fifo_open && fifo_hold_last && pack_valid_s8 && !fifo_cut |->
+      fifo_write && fifo_write_last && (fifo_take || fifo_drop_byte))
   else begin
     error_count++;
-    $error("pcpm_fs_chk: a byte arrived while the last byte was flushed");
+    $error("pcpm_fs_chk: a byte in the flush clock was neither held nor counted");
   end
 
   a_one_outcome :
@@ -365,7 +368,8 @@ module pcpm_fs_sync_cov (
     input logic [1:0] frame_state_s7,
     input logic       frame_bit_valid_s7,
     input logic       frame_start_s7,
-    input logic       frame_held_s7
+    input logic       frame_held_s7,
+    input logic       hold
 );
 
   localparam logic [1:0] SEARCH = 2'd0;
@@ -420,9 +424,9 @@ module pcpm_fs_sync_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       $past(frame_state_s7) == CHECK && frame_state_s7 == LOCK && frame_held_s7);
 
-  c_fs_held_withdrawn :
+  c_fs_held_dropout :
   cover property (@(posedge clk) disable iff (!rst_n)
-      $past(frame_state_s7) == LOCK && !$past(frame_held_s7) && frame_held_s7);
+      $past(frame_state_s7) == LOCK && !$past(frame_held_s7) && frame_held_s7 && hold);
 
   c_fs_held_released :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -434,6 +438,33 @@ module pcpm_fs_sync_cov (
 
   c_fs_align_second :
   cover property (@(posedge clk) disable iff (!rst_n) frame_start_s7 && second_bit);
+
+endmodule
+
+// ============================================================================
+// Delivery release
+// ============================================================================
+module pcpm_fs_sync_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       restart,
+    input logic       hold,
+    input logic [1:0] frame_state_s7,
+    input logic       frame_timed_s7
+);
+
+  localparam logic [1:0] SEARCH = 2'd0;
+
+  int unsigned error_count;
+
+  // Only SEARCH, a dropout or a restart withdraws the release
+  a_release_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_timed_s7 && !restart && !hold && frame_state_s7 != SEARCH |=> frame_timed_s7)
+  else begin
+    error_count++;
+    $error("pcpm_fs_sync_chk: the delivery release fell in frame lock");
+  end
 
 endmodule
 
@@ -479,4 +510,5 @@ bind pcpm_fs pcpm_fs_cov u_fs_cov (
 );
 
 bind pcpm_fs_sync pcpm_fs_sync_cov u_sync_cov (.*);
+bind pcpm_fs_sync pcpm_fs_sync_chk u_sync_chk (.*);
 bind pcpm_fs_fifo pcpm_fs_fifo_cov u_fifo_cov (.*);

@@ -256,6 +256,26 @@ module pcpm_reg_chk (
   assert property (reg_commit && $past(rst_n) |-> active_copies == $past(shadow_copies))
   else $error("pcpm_reg_chk: the commit did not load every active copy from its shadow");
 
+  // ==========================================================================
+  // Frame length rule
+  // ==========================================================================
+  // Offsets of the frame and sync lengths in the packed copies
+  localparam int FRAME_LSB = 10;
+  localparam int SYNC_LSB = 40;
+
+  wire [15:0] shadow_frame = shadow_copies[FRAME_LSB+:16];
+  wire [15:0] shadow_floor = 16'(shadow_copies[SYNC_LSB+:7]) + 16'(PCPM_FRAME_MARGIN);
+  wire [15:0] active_frame = active_copies[FRAME_LSB+:16];
+  wire [15:0] active_floor = 16'(active_copies[SYNC_LSB+:7]) + 16'(PCPM_FRAME_MARGIN);
+
+  a_frame_rule_shadow :
+  assert property (shadow_frame >= shadow_floor)
+  else $error("pcpm_reg_chk: shadow frame of %0d bits under %0d", shadow_frame, shadow_floor);
+
+  a_frame_rule_active :
+  assert property (active_frame >= active_floor)
+  else $error("pcpm_reg_chk: active frame of %0d bits under %0d", active_frame, active_floor);
+
 endmodule
 
 bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (

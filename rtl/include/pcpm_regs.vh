@@ -220,6 +220,8 @@ localparam [31:0] PCPM_R_SYNC_PAT_HI     = 32'h0000_0000;
 localparam [31:0] PCPM_R_SYNC_CFG        = 32'h0302_0220;
 // FRAME_LEN: [15:0] bits from one sync start to the next, multiple of 8
 localparam [31:0] PCPM_R_FRAME_LEN       = 32'h0000_0400;
+// Shortest frame: the sync length plus this many bits
+localparam integer PCPM_FRAME_MARGIN     = 40;
 // TRELLIS: [6:0] traceback depth 32..96, [10:8] tentative depth 1..4
 localparam [31:0] PCPM_R_TRELLIS         = 32'h0000_0240;
 // IN_DC: [3:0] shift, [8] enable

@@ -92,17 +92,14 @@ module fs_fifo_formal (
   // Packer behavior
   // ==========================================================================
   // The packer sends a frame as a first byte, later bytes and a last byte,
-  // stays busy until the last byte, forgets its frame at a cut, and spaces
-  // frames by far more than a clock.
+  // stays busy until the last byte and forgets its frame at a cut. The next
+  // frame may start in any clock after the last byte, the next one included.
   reg f_pack_open;
-  reg f_pack_last_d;
 
   always @(posedge clk or negedge chip_rst_n) begin
     if (!chip_rst_n) begin
-      f_pack_open   <= 1'b0;
-      f_pack_last_d <= 1'b0;
+      f_pack_open <= 1'b0;
     end else begin
-      f_pack_last_d <= pack_valid_s8 && pack_last_s8 && !cut;
       if (cut) f_pack_open <= 1'b0;
       else if (pack_valid_s8) f_pack_open <= !pack_last_s8;
     end
@@ -111,7 +108,6 @@ module fs_fifo_formal (
   always @(*) begin
     assume (!(pack_valid_s8 && pack_first_s8 && f_pack_open));
     assume (!(pack_valid_s8 && !pack_first_s8 && !f_pack_open));
-    assume (!(pack_valid_s8 && f_pack_last_d));
     if (pack_valid_s8 ? !pack_last_s8 : f_pack_open) assume (pack_busy_s8);
   end
 

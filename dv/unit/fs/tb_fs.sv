@@ -620,7 +620,7 @@ module tb_fs;
         vary  = 0;
         timed = 1'b0;
       end else if (judge) begin
-        timed = (4 * vary >= span);
+        timed = timed || (4 * vary >= span);
         span  = 0;
         vary  = 0;
       end else if (in_span) begin
@@ -1271,8 +1271,8 @@ module tb_fs;
   endtask
 
   // Random frames 0 to 3, alternating symbols in frames 4 to 6, random
-  // again from frame 7. Frame 4 follows frame 3 and goes out, frames 5 to 7
-  // are held back, and frames 8 to 11 go out again, the last one cut.
+  // again from frame 7. The lock is released before frame 2, so frames 2 to
+  // 10 all go out, the periodic ones included, and frame 11 is cut.
   task automatic case_turns_periodic();
     int errors[$];
     int pad = 5;
@@ -1284,16 +1284,67 @@ module tb_fs;
     add_frames(4, DATA_RANDOM, errors);
     add_random(70);
     play();
-    finish_case("payload turning periodic and back", 1'b1);
-    check(rx_len.size() == 7, $sformatf("payload turning periodic: %0d packets, 7 expected", rx_len.size()));
-    check(held_seen && held_released, $sformatf(
-          "payload turning periodic: held %0b, released %0b", held_seen, held_released));
-    check_packet(2, pad + 4 * frame, "first frame of periodic payload");
-    check_packet(3, pad + 8 * frame, "frame after the payload varies again");
+    finish_case("payload turning periodic in LOCK", 1'b1);
+    check(rx_len.size() == 10 && !held_seen, $sformatf(
+          "payload turning periodic in LOCK: %0d packets, 10 expected, held seen %0b", rx_len.size(),
+          held_seen));
+    for (int k = 2; k < 6; k++) begin
+      check_packet(k, pad + (k + 2) * frame, "periodic payload in LOCK");
+    end
   endtask
 
-  // At F = L + 40 the span holds 8 bits, so 16 frames make the first
-  // judgement. At F = L + 32 there is no span and nothing is delivered.
+  // Alternating symbols in frames 0 to 4 hold the lock back. Frame 5 varies
+  // and its judgement releases frame 6, and frames 7 to 11 go out although
+  // they are periodic again. Frame 12 is cut.
+  task automatic case_cold_periodic();
+    int errors[$];
+    int pad = 3;
+    int frame = cfg_frame();
+    start_timing_case();
+    add_random(pad);
+    add_frames(5, DATA_ALT_SYMBOLS, errors);
+    add_frames(1, DATA_RANDOM, errors);
+    add_frames(6, DATA_ALT_SYMBOLS, errors);
+    add_random(70);
+    play();
+    finish_case("cold start on a periodic payload", 1'b1);
+    check(rx_len.size() == 7 && held_seen && held_released, $sformatf(
+          "cold start on a periodic payload: %0d packets, 7 expected, held %0b, released %0b",
+          rx_len.size(), held_seen, held_released));
+    check_packet(0, pad + 6 * frame, "first frame after the release");
+    check_packet(1, pad + 7 * frame, "periodic frame after the release");
+  endtask
+
+  // A dropout in LOCK withdraws the release while the frame state holds.
+  // Frame 4 is cut by it, frames 5 to 8 are held back, and the judgement
+  // of frame 8 releases frames 9 and 10. Frame 11 is cut.
+  task automatic case_dropout_release();
+    int errors[$];
+    int pad = 2;
+    int frame = cfg_frame();
+    start_timing_case();
+    add_random(pad);
+    add_frames(4, DATA_RANDOM, errors);
+    add_frames(4, DATA_ALT_SYMBOLS, errors);
+    add_frames(1, DATA_RANDOM, errors);
+    add_frames(2, DATA_ALT_SYMBOLS, errors);
+    add_random(70);
+    ctl_lost[frame_symbol(pad, 4)+100] = 1;
+    ctl_lost[frame_symbol(pad, 4)+130] = 0;
+    play();
+    finish_case("dropout withdraws the release", 1'b1);
+    check(held_seen && held_released && cnt_loss == 0, $sformatf(
+          "dropout withdraws the release: held %0b, released %0b, %0d losses of frame lock",
+          held_seen, held_released, cnt_loss));
+    check(rx_len.size() == 6, $sformatf("dropout withdraws the release: %0d packets, 6 expected",
+                                        rx_len.size()));
+    check_packet(3, pad + 9 * frame, "first frame after the new release");
+    check_packet(4, pad + 10 * frame, "periodic frame after the new release");
+  endtask
+
+  // At F = L + 40, the shortest frame the registers accept, the span holds
+  // 8 bits and 16 frames make the first judgement. The unit itself takes
+  // F = L + 32, which has no span and delivers nothing.
   task automatic case_short_frames();
     int errors[$];
     int pad = 6;
@@ -1362,6 +1413,8 @@ module tb_fs;
     case_failed_candidate();
     case_vary_fraction();
     case_turns_periodic();
+    case_cold_periodic();
+    case_dropout_release();
     case_short_frames();
     case_errors();
     case_direct_lock();
@@ -1388,6 +1441,7 @@ module tb_fs;
 
     check(first_cycle_checks == 2, "first-clock check ran after the soft reset");
     check(u_dut.u_fs_chk.error_count == 0, "bound checker reported no error");
+    check(u_dut.u_sync.u_sync_chk.error_count == 0, "release checker reported no error");
     $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fs: %0d checks failed", failed);

@@ -683,6 +683,24 @@ module tb_reg;
     return value[2:0];
   endfunction
 
+  // A write that would leave the shadow frame under L + 40 bits is refused
+  function automatic logic frame_rule_refused(input logic [11:0] word, input logic [31:0] data,
+                                              input logic [31:0] mask);
+    logic [31:0] merged;
+    logic [15:0] frame;
+    if (word == A_SYNC_CFG) begin
+      merged = (m_cfg[6] & ~mask) | (data & mask);
+      return eff_frame_len() < 16'(clamp7(merged[6:0], 7'd16, 7'd64)) + 16'd40;
+    end
+    if (word == A_FRAME_LEN) begin
+      merged = (m_cfg[7] & ~mask) | (data & mask);
+      frame  = {merged[15:3], 3'b000};
+      if (frame < 16'd64) frame = 16'd64;
+      return frame < 16'(eff_sync_len()) + 16'd40;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic logic [31:0] status_word();
     logic [31:0] value = '0;
     value[2:0] = sync_state;
@@ -892,6 +910,7 @@ module tb_reg;
 
     // Response for the access phase
     model_read(paddr, pwrite, rdata, err);
+    if (pwrite && frame_rule_refused(word, pwdata, mask)) err = 1'b1;
 
     m_irq = |(m_irq_status & m_irq_enable);
     m_commit = load;
@@ -1359,6 +1378,8 @@ module tb_reg;
     logic [31:0] value;
     begin_case("field access");
     for (int i = 0; i < NUM_CFG; i++) begin
+      // a zero frame length (acting as 64) needs a pattern of 24 bits or less
+      if (CFG_ADDR[i] == A_FRAME_LEN) write(A_SYNC_CFG, 32'h0000_0010);
       write(CFG_ADDR[i], 32'hFFFF_FFFF);
       read(CFG_ADDR[i], value);
       check(value == CFG_MASK[i], $sformatf("ones read back at 0x%03h", CFG_ADDR[i]));
@@ -1366,6 +1387,7 @@ module tb_reg;
       read(CFG_ADDR[i], value);
       check(value == 32'd0, $sformatf("zeros read back at 0x%03h", CFG_ADDR[i]));
       write(CFG_ADDR[i], CFG_RESET[i]);
+      if (CFG_ADDR[i] == A_FRAME_LEN) write(A_SYNC_CFG, CFG_RESET[cfg_index(A_SYNC_CFG)]);
     end
     write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
     read(A_IRQ_ENABLE, value);
@@ -1659,8 +1681,8 @@ module tb_reg;
     check(reg_sync_len == 7'd16 && reg_frame_len == 16'd64, "sync and frame length minimums");
     check(reg_tb_depth == 7'd32 && reg_tent_depth == 3'd4, "trellis clamps");
     write(A_RATE, 32'h0000_007F);
-    write(A_SYNC_CFG, 32'h0000_007F);
     write(A_FRAME_LEN, 32'h0000_FFFF);
+    write(A_SYNC_CFG, 32'h0000_007F);
     write(A_TRELLIS, 32'h0000_007F);
     write(A_COMMIT, 32'h1);
     idle(2);
@@ -1679,6 +1701,81 @@ module tb_reg;
     for (int i = 0; i < NUM_SHADOW; i++) write(CFG_ADDR[i], CFG_RESET[i]);
     write(A_COMMIT, 32'h1);
     idle(3);
+    end_case();
+  endtask
+
+  // Frames of at least L + 40 bits, in every order of writes
+  task automatic case_frame_rule();
+    logic [31:0] value;
+    logic err;
+    int waits;
+    begin_case("frame length rule");
+    sync_state = 3'd0;
+
+    // L = 32 by default, so 71 (acting as 64) is refused and 72 is taken
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0047, 4'hF, value, err, waits);
+    check(err && waits == 0, "FRAME_LEN under L + 40 refused");
+    read(A_FRAME_LEN, value);
+    check(value == 32'h0000_0400, "refused FRAME_LEN write leaves the shadow");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0048, 4'hF, value, err, waits);
+    check(!err, "FRAME_LEN of L + 40 taken");
+
+    // A longer pattern is refused whole, other fields included
+    apb(1'b1, A_SYNC_CFG, 32'h0105_0321, 4'hF, value, err, waits);
+    check(err, "SYNC_CFG over FRAME_LEN - 40 refused");
+    read(A_SYNC_CFG, value);
+    check(value == 32'h0302_0220, "refused SYNC_CFG write leaves every field");
+    apb(1'b1, A_SYNC_CFG, 32'h0000_0300, 4'b0010, value, err, waits);
+    check(!err, "tolerance written alone is taken");
+    read(A_SYNC_CFG, value);
+    check(value == 32'h0302_0320, "tolerance written alone");
+
+    // Byte strobes: the merged value is judged
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0000, 4'b0001, value, err, waits);
+    check(err, "low byte cleared under L + 40 refused");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0500, 4'b0010, value, err, waits);
+    check(!err, "high byte written, low byte kept, taken");
+    read(A_FRAME_LEN, value);
+    check(value == 32'h0000_0548, "merged FRAME_LEN");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0048, 4'hF, value, err, waits);
+    check(!err, "back to 72 bits");
+
+    // Shorter frame: pattern first is taken, frame first is refused
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0040, 4'hF, value, err, waits);
+    check(err, "64-bit frame ahead of a 16-bit pattern refused");
+    apb(1'b1, A_SYNC_CFG, 32'h0302_0010, 4'hF, value, err, waits);
+    check(!err, "16-bit pattern taken");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0000, 4'hF, value, err, waits);
+    check(!err, "zero, acting as 64, taken with a 16-bit pattern");
+    apb(1'b1, A_SYNC_CFG, 32'h0302_0005, 4'hF, value, err, waits);
+    check(!err, "length under 16 acts as 16 and is taken");
+    apb(1'b1, A_SYNC_CFG, 32'h0302_0019, 4'hF, value, err, waits);
+    check(err, "25-bit pattern in a 64-bit frame refused");
+    apb(1'b1, A_SYNC_CFG, 32'h0302_0018, 4'hF, value, err, waits);
+    check(!err, "24-bit pattern in a 64-bit frame taken");
+
+    // Longer pattern: frame first is taken, pattern first is refused
+    apb(1'b1, A_SYNC_CFG, 32'h0302_0040, 4'hF, value, err, waits);
+    check(err, "64-bit pattern ahead of a 104-bit frame refused");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0068, 4'hF, value, err, waits);
+    check(!err, "104-bit frame taken");
+    apb(1'b1, A_SYNC_CFG, 32'h0302_007F, 4'hF, value, err, waits);
+    check(!err, "length above 64 acts as 64 and is taken");
+    apb(1'b1, A_FRAME_LEN, 32'h0000_0067, 4'hF, value, err, waits);
+    check(err, "103 acting as 96 refused with a 64-bit pattern");
+
+    // The commit loads the pair
+    write(A_COMMIT, 32'h1);
+    idle(3);
+    check(reg_sync_len == 7'd64 && reg_frame_len == 16'd104, "commit loads 64 and 104");
+
+    // Back to the defaults, frame first
+    write(A_FRAME_LEN, 32'h0000_0400);
+    write(A_SYNC_CFG, 32'h0302_0220);
+    write(A_COMMIT, 32'h1);
+    idle(3);
+    check(reg_sync_len == 7'd32 && reg_frame_len == 16'd1024, "defaults restored");
+    sync_state = 3'd5;
     end_case();
   endtask
 
@@ -2547,6 +2644,7 @@ module tb_reg;
     case_soft_reset();
     case_commit_boundary();
     case_commit_clamp();
+    case_frame_rule();
     case_commit_immediate();
     case_commit_timeout();
     case_commit_collisions();
