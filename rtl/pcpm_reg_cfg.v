@@ -213,7 +213,7 @@ module pcpm_reg_cfg (
   // Written values
   // ==========================================================================
   wire [32*CFG_NUM-1:0] reg_cfg_flat;
-  wire [CFG_NUM-1:0]    reg_cfg_hit;
+  wire [   CFG_NUM-1:0] reg_cfg_hit;
   wire                  reg_wr_blocked;
 
   genvar gi;
@@ -352,22 +352,24 @@ module pcpm_reg_cfg (
   endfunction
 
   function [15:0] frame_len_of;
-    input [15:0] value;
+    input [15:3] value;
     begin
-      if ({value[15:3], 3'b000} < FRAME_LEN_MIN) begin
+      if ({value, 3'b000} < FRAME_LEN_MIN) begin
         frame_len_of = FRAME_LEN_MIN;
       end else begin
-        frame_len_of = {value[15:3], 3'b000};
+        frame_len_of = {value, 3'b000};
       end
     end
   endfunction
 
-  wire [31:0] merged_sync_cfg = (shadow_sync_cfg & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask);
-  wire [31:0] merged_frame_len = (shadow_frame_len & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask);
+  wire [ 6:0] merged_sync_len = (shadow_sync_cfg[6:0] & ~reg_wr_mask[6:0])
+      | (reg_wr_data[6:0] & reg_wr_mask[6:0]);
+  wire [15:3] merged_frame_len = (shadow_frame_len[15:3] & ~reg_wr_mask[15:3])
+      | (reg_wr_data[15:3] & reg_wr_mask[15:3]);
   wire [15:0] shadow_sync_floor = {9'd0, eff_sync_len} + FRAME_MARGIN;
-  wire [15:0] merged_sync_floor = {9'd0, sync_len_of(merged_sync_cfg[6:0])} + FRAME_MARGIN;
-  wire        sync_cfg_short = eff_frame_len < merged_sync_floor;
-  wire        frame_len_short = frame_len_of(merged_frame_len[15:0]) < shadow_sync_floor;
+  wire [15:0] merged_sync_floor = {9'd0, sync_len_of(merged_sync_len)} + FRAME_MARGIN;
+  wire sync_cfg_short = eff_frame_len < merged_sync_floor;
+  wire frame_len_short = frame_len_of(merged_frame_len) < shadow_sync_floor;
 
   assign reg_cfg_wr_refused = (reg_rd_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
       || (reg_rd_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
