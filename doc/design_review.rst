@@ -974,6 +974,90 @@ findings are listed below.
      - fixed in the text. Gaps of H and H + 1 are checked, the second
        with one rail and with both rails after it
 
+1.11 Review of the delivery rule
+--------------------------------
+
+The frame sync chapter was reviewed after frames were delivered for every
+payload once a lock is released, FRAME_LEN and SYNC_CFG writes were
+refused under the frame length rule, and the FIFO was made to take a byte
+in the clock of a flushed last byte. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FD-1
+     - A released lock at 30 dB Eb/N0 followed by a long constant or
+       alternating stretch delivers every frame, although the same
+       section said that the timing drifts under such payloads, and a
+       quarter symbol of drift leaves each sync pattern with 2 bit errors
+       that pass the check while the bytes next to it are wrong. No bound
+       on the drift over a stretch was given, and the two chapters gave
+       different statements of the detector slope.
+     - major
+     - Delivery in a released lock is kept, because a demodulator in lock
+       must deliver idle and fill payloads. The interface specification
+       now says that a cold start can settle with the timing off and that
+       a released link relies on the timing loop coasting on its
+       integrator (timing loop chapter). The slope is stated in one place
+       (section Data patterns) and the frame sync chapter refers to it. A
+       bound on the drift under a Doppler ramp over a long stretch was not
+       derived, and no test runs a ramp through a periodic stretch.
+     - ``accept_patterns``, ``accept_patterns_dc``,
+       ``accept_patterns_line``, ``unit_fs``
+     - open in part. At seed 1 each periodic payload delivers 39 right
+       frames in 20,000 symbols at offsets of 1%, zero and Rs/64 with 100
+       ppm and no byte error. The ramp case is listed as
+       ``fs:periodic_drift``
+   * - FD-2
+     - The longest wait to the first delivered frame (L = 64, F = 104)
+       was given as 17F bits (884 symbols), which assumes that the search
+       starts on a pattern start. One bit later the first delivered frame
+       is accepted at bit 1,830 and ends at bit 1,870. "Waits longest"
+       held only for the wait added by the release.
+     - moderate
+     - Both chapters give 17F + L − 1 = 1,831 bits to the acceptance and
+       18F − 1 = 1,871 bits (936 symbols) to the end of the first
+       delivered frame for any start phase, and say that F = 104, L = 64
+       is where the release adds most (14 frames with the default
+       checks).
+     - ``unit_fs`` ``case_short_frames``
+     - fixed in the text. The unit case starts the search 6 bits ahead
+       of a pattern and checks that the first packet is frame 16
+   * - FD-3
+     - The new rows of the held-byte table and the sentence of the packing
+       section describe a first byte in the clock after a last byte, which
+       the frame state machine never produces, because a frame starts at
+       least L bits after the last bit of the frame before.
+     - minor
+     - The packing section now says that the case does not arise from
+       frame sync and that the FIFO handles it so that its proof does not
+       rest on the frame spacing. The rows stay, because they define the
+       FIFO's behaviour that the output FIFO proof covers. No cover point
+       was added.
+     - formal ``fs_fifo``, checker ``a_flush_takes_next``
+     - fixed. ``fs_fifo`` proves by induction without the spacing
+       premise. The same proof on a copy with the previous FIFO fails in
+       its base case at step 2 (a byte neither held nor counted)
+   * - FD-4
+     - The register table cells judged the written sync length and frame
+       length, while the text below judged the clamped values, so a
+       SYNC_CFG length of 127 with a 104-bit frame, or a 100-bit frame
+       with a 60-bit pattern, got different answers.
+     - minor
+     - The cells refer to the frame length rule, stated once on the values
+       as they take effect, and the register chapter says the same.
+     - ``unit_reg`` ``case_frame_rule``
+     - fixed. The case covers a length above 64 acting as 64 with a
+       104-bit frame (taken) and 103 acting as 96 with a 64-bit pattern
+       (refused)
+
 2. Status
 =========
 

@@ -421,15 +421,13 @@ out-of-range value, while a read still returns the value as written.
      - ``[6:0]`` sync length 16 to 64 bits (below 16 acts as 16, above 64
        as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
        before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL. A
-       write whose sync length exceeds the FRAME_LEN shadow minus 40 is
-       refused.
+       write can be refused by the frame length rule below.
    * - 0x05C
      - FRAME_LEN
      - 0x0000_0400
      - ``[15:0]`` bits from one sync start to the next. Bits ``[2:0]`` act
-       as 0, and a value below 64 acts as 64. A write that sets fewer
-       than the sync length of the SYNC_CFG shadow plus 40 bits is
-       refused.
+       as 0, and a value below 64 acts as 64. A write can be refused by
+       the frame length rule below.
    * - 0x060
      - TRELLIS
      - 0x0000_0240
@@ -442,10 +440,10 @@ SYNC_PAT_LO}, and its first bit in time is the most significant of them.
 The default is the 32-bit pattern 0xFE6B2840 with 2 tolerated errors, 2
 checks and 3 flywheel misses.
 
-The frame must be at least 40 bits longer than its sync pattern. With F
-the frame length and L the sync length as they take effect (F with bits
-``[2:0]`` cleared and at least 64, L within 16 to 64), the shadow copies
-always hold F >= L + 40. A write to FRAME_LEN or SYNC_CFG that would break
+The frame length rule requires a frame at least 40 bits longer than its
+sync pattern. With F the frame length and L the sync length as they take
+effect (F with bits ``[2:0]`` cleared and at least 64, L within 16 to 64),
+the shadow copies always hold F >= L + 40. A write to FRAME_LEN or SYNC_CFG that would break
 this, judged on the value the write leaves in the shadow after its byte
 strobes, returns ``pslverr`` and leaves the whole register unchanged,
 other fields included. Since a commit loads both shadows together, the
@@ -1323,13 +1321,20 @@ clock 1/8 symbol late is separated from the right one by 6 N0 over one
 coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
 decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
 payload decodes without error while each sync pattern carries 2 bit
-errors, which frame sync accepts. On such payloads the symbol timing drifts
-under the sync patterns, the sync patterns and the bytes next to them are
-decoded wrong, and the frames can still pass the sync check.
+errors, which frame sync accepts. A cold start on such a payload can
+therefore settle with the symbol timing off, so that the sync patterns and
+the bytes next to them are decoded wrong while the frames still pass the
+sync check.
+
+Once the timing has been fixed by a payload that varies, the timing loop
+coasts on its integrator through a periodic stretch, which keeps the
+timing where the varying payload left it (timing loop chapter). A
+periodic stretch in the middle of a link is therefore decoded right.
 
 Frame sync therefore releases each lock for delivery only once the
 payload has been seen to fix the timing, and from then on it delivers
-every frame in LOCK and FLYWHEEL whatever its payload. A lock starts at
+every frame in LOCK and FLYWHEEL whatever its payload, because the timing
+loop then coasts through a periodic stretch. A lock starts at
 the first sync found in SEARCH, which follows a cold start, a restart of
 the decoded stream, a frame or trellis commit and a loss of frame lock. A
 dropout (acquisition state LOST) also needs a new release, because the
@@ -1359,11 +1364,12 @@ data (down to 5%).
 
 With random payload in a frame of F bits and a pattern of L bits the
 payload span holds F - L - 32 bits, at least 8 bits by the rule of
-section 4.3, so the first judgement comes within 16 frames. A frame of
-104 bits with a 64-bit pattern waits longest, and its first frame is
-delivered at most 1,768 bits (884 symbols) after frame sync starts to
-search, within the bound. With the default frame the frame accepted on
-the entry to LOCK is delivered. The first frame after a lock without
+section 4.3, so the first judgement comes within 16 frames. The release
+adds most to the wait at F = 104 and L = 64, where the first delivered
+frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
+starts to search, for any start phase, within the bound. With the default
+frame the frame accepted on the entry to LOCK is delivered, and the
+release adds no wait. The first frame after a lock without
 checks (SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.

@@ -295,14 +295,15 @@ in the same clock as the restart is the first symbol after it.
 
 Frames are delivered from the release of each lock on. After a cold start
 or a relock the symbol timing is only known to be right once the payload
-has fixed it, because on a payload that repeats every one or two symbols
-the timing detector has no slope, the timing can sit a fraction of a
-symbol late, and the bytes next to each sync pattern then come out wrong
-while the sync check still passes (interface specification, section Data
-patterns). Once a lock is released, every frame accepted in LOCK and
-FLYWHEEL is delivered whatever its payload. The timing loop coasts on its
-integrator through a periodic stretch, so idle and fill payloads (0x00,
-0xFF, 0x55, 0x33) in the middle of a link are delivered like any other.
+has fixed it, because a payload that repeats every one or two symbols
+gives the timing detector little or no slope (interface specification,
+section Data patterns). The timing can then sit a fraction of a symbol
+late, and the bytes next to each sync pattern come out wrong while the
+sync check still passes. Once a lock is released, every frame accepted in
+LOCK and FLYWHEEL is delivered whatever its payload. The timing loop
+coasts on its integrator through a periodic stretch (timing loop chapter),
+so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
+are delivered like any other.
 
 The release is a flag T, set by the first judgement of the payload that
 passes. A decided bit varies when it differs from bit n-4 (two symbols
@@ -366,12 +367,14 @@ bits needs k = ceil(128/s) frames to the first judgement, and the first
 frame delivered is frame k after the match or the frame of the entry to
 LOCK, whichever is later. The register block refuses a frame length below
 L+40 (interface specification, section Shadowed configuration), so s is at
-least 8 and k at most 16. The longest wait is at L = 64 and F = 104, where
-the first search and 16 frames take 1,768 bits (884 symbols) against 312
-bits with the judgement at once. The unit itself takes any F, and with
-F <= L+32 it has no span and holds every frame back. The first frame after
-a lock without checks (SYNC_CFG checks of zero) is never delivered,
-because T is clear at its SEARCH match.
+least 8 and k at most 16. The release adds most to the wait at L = 64 and
+F = 104, 14 frames (1,456 bits) with the default checks. For any start
+phase of the search the first delivered frame is then accepted at most
+17F+L-1 = 1,831 bits and ends at most 18F-1 = 1,871 bits (936 symbols)
+after the search starts. The unit itself takes any F, and with F <= L+32
+it has no span and holds every frame back. The first frame after a lock
+without checks (SYNC_CFG checks of zero) is never delivered, because T is
+clear at its SEARCH match.
 
 6. Frame output
 ===============
@@ -400,9 +403,11 @@ appended. Frame bits j = 8m to 8m+7 form byte m, bit j = 8m in bit 7 of
 the byte. Byte 0 carries ``tuser`` and byte F/8-1 carries ``tlast``. The
 write decision for a byte is made in the clock in which it leaves the
 packer. A frame start is only accepted while the packer holds no frame,
-which the frame spacing ensures. The first byte of a frame can leave the
-packer in the clock after the last byte of the frame before, and the FIFO
-takes it there (section 6.3).
+which the frame spacing ensures. The frame state machine starts a frame at
+least L bits after the last bit of the frame before, so the first byte of
+a frame never leaves the packer in the clock after the last byte of the
+frame before. The FIFO still takes a byte in that clock (section 6.3), so
+its correctness does not rest on the frame spacing.
 
 The first bytes of a frame are not delayed behind the frame state. When the
 frame accepted on the entry to LOCK ends its pattern on an upper bit,

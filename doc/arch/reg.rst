@@ -55,8 +55,8 @@ selects, with the byte mask formed from ``pstrb``. The stored copy keeps
 the address decode off the input-to-register paths of the write enables.
 Writes to read-only and unmapped addresses select no register, so they
 have no effect beyond ``pslverr``. A FRAME_LEN or SYNC_CFG write that would
-leave the shadow frame shorter than the shadow sync length plus 40 bits is
-refused in the same way. ``pcpm_reg_cfg`` decides it in the loading cycle
+leave the shadow frame shorter than the shadow sync length plus 40 bits,
+both as they take effect after clamping, is refused in the same way. ``pcpm_reg_cfg`` decides it in the loading cycle
 from ``pwdata``, ``pstrb`` and both shadows for ``pslverr``, and repeats
 the decision on the stored address in the completing cycle to hold the
 write off. Every erroneous read decodes to zero
