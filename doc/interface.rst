@@ -1327,18 +1327,18 @@ the bytes next to them are decoded wrong while the frames still pass the
 sync check.
 
 Once the timing has been fixed by a payload that varies, the timing loop
-coasts on its integrator through a periodic stretch, which keeps the
-timing where the varying payload left it (timing loop chapter). A
-periodic stretch in the middle of a link is therefore decoded right.
+coasts on its integrator through a periodic stretch, which keeps the timing
+where the varying payload left it (timing loop, lock and acquisition
+chapter, section Timing loop). A periodic stretch in the middle of a link
+is therefore decoded right.
 
-Frame sync therefore releases each lock for delivery only once the
-payload has been seen to fix the timing, and from then on it delivers
-every frame in LOCK and FLYWHEEL whatever its payload, because the timing
-loop then coasts through a periodic stretch. A lock starts at
-the first sync found in SEARCH, which follows a cold start, a restart of
-the decoded stream, a frame or trellis commit and a loss of frame lock. A
-dropout (acquisition state LOST) also needs a new release, because the
-timing can move while it lasts, although frame LOCK is kept through it.
+Frame sync therefore releases each lock for delivery only once the payload
+has been seen to fix the timing, and from then on it delivers every frame
+in LOCK and FLYWHEEL whatever its payload. A lock starts at the first sync
+found in SEARCH, which follows a cold start, a restart of the decoded
+stream, a frame or trellis commit and a loss of frame lock. A dropout
+(acquisition state LOST) also needs a new release, because the timing can
+move while it lasts, although frame LOCK is kept through it.
 
 A decided bit varies when it differs from the bit four bits (two symbols)
 earlier, and only bits at least 16 bits away from either sync pattern of

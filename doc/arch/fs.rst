@@ -295,15 +295,15 @@ in the same clock as the restart is the first symbol after it.
 
 Frames are delivered from the release of each lock on. After a cold start
 or a relock the symbol timing is only known to be right once the payload
-has fixed it, because a payload that repeats every one or two symbols
-gives the timing detector little or no slope (interface specification,
-section Data patterns). The timing can then sit a fraction of a symbol
-late, and the bytes next to each sync pattern come out wrong while the
-sync check still passes. Once a lock is released, every frame accepted in
-LOCK and FLYWHEEL is delivered whatever its payload. The timing loop
-coasts on its integrator through a periodic stretch (timing loop chapter),
-so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
-are delivered like any other.
+has fixed it, because a payload that repeats every one or two symbols gives
+the timing detector little or no slope (interface specification, section
+Data patterns). The timing can then sit a fraction of a symbol late, and
+the bytes next to each sync pattern come out wrong while the sync check
+still passes. Once a lock is released, every frame accepted in LOCK and
+FLYWHEEL is delivered whatever its payload. The timing loop coasts on its
+integrator through a periodic stretch (timing loop, lock and acquisition
+chapter, section Timing loop), so idle and fill payloads (0x00, 0xFF, 0x55,
+0x33) in the middle of a link are delivered like any other.
 
 The release is a flag T, set by the first judgement of the payload that
 passes. A decided bit varies when it differs from bit n-4 (two symbols
@@ -311,7 +311,7 @@ earlier). A bit is counted when its position P, taken by the increment of
 section 5.1, lies in the payload span P = L+16 to F-17. The span holds
 s = F-L-32 bits. Random data varies in half of the counted bits and a
 payload of period one or two symbols only where a bit error falls. The 16
-bits next to each sync pattern are left out, because a drifted timing
+bits next to each sync pattern are left out, because a late timing
 decodes the bytes next to the pattern wrong and those errors would vary.
 
 Two counts are kept, N counted bits and V varying bits among them. They
