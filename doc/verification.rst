@@ -111,8 +111,9 @@ The unit tests are listed below.
        with no payload span, and the frames-held flag
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
-       W1C, shadow and commit, commit timeout, every collision of the
-       interface specification, counters and snapshots, interrupt
+       the frame length rule in both orders of writes and with byte
+       strobes, W1C, shadow and commit, commit timeout, every collision of
+       the interface specification, counters and snapshots, interrupt
    * - ``unit_srch``
      - frequency search: coarse, fine and verify grids for each index pair,
        the verify and FLL increments, metric wrap, dwell restart, reset in
