@@ -1010,11 +1010,15 @@ in the clock of a flushed last byte. The findings are listed below.
        bound on the drift under a Doppler ramp over a long stretch was not
        derived, and no test runs a ramp through a periodic stretch.
      - ``accept_patterns``, ``accept_patterns_dc``,
-       ``accept_patterns_line``, ``unit_fs``
-     - open in part. At seed 1 each periodic payload delivers 39 right
-       frames in 20,000 symbols at offsets of 1%, zero and Rs/64 with 100
-       ppm and no byte error. The ramp case is listed as
-       ``fs:periodic_drift``
+       ``accept_patterns_line``, ``accept_patterns_ramp``,
+       ``accept_patterns_ramp_down``, ``unit_fs``
+     - open. At seed 1 each periodic payload delivers 39 right frames in
+       20,000 symbols at offsets of 1%, zero and Rs/64 with 100 ppm and no
+       byte error. The new rows ``accept_patterns_ramp`` and
+       ``accept_patterns_ramp_down`` add a ramp of ±1e-7 Rs per symbol
+       per symbol and fail: frame lock is lost 1,602 symbols into the
+       constant payload, after 3 wrong frames were delivered. They are
+       listed as known issues with ``fs:periodic_drift``
    * - FD-2
      - The longest wait to the first delivered frame (L = 64, F = 104)
        was given as 17F bits (884 symbols), which assumes that the search

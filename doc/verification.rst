@@ -349,6 +349,9 @@ within 5% of the channel's carrier offset.
        period two symbols must show STATUS.FRM_HELD from their fifth frame
        on and deliver at most 3 frames, and the fill must deliver 38 or
        more frames with FRM_HELD clear.
+   * - ``accept_patterns_ramp``, ``accept_patterns_ramp_down``
+     - as ``accept_patterns`` at an offset of Rs/64 with a Doppler ramp of
+       +1e-7 and -1e-7 Rs per symbol per symbol
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
        ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
