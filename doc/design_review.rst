@@ -1017,8 +1017,10 @@ in the clock of a flushed last byte. The findings are listed below.
        byte error. The new rows ``accept_patterns_ramp`` and
        ``accept_patterns_ramp_down`` add a ramp of ±1e-7 Rs per symbol
        per symbol and fail: frame lock is lost 1,602 symbols into the
-       constant payload, after 3 wrong frames were delivered. They are
-       listed as known issues with ``fs:periodic_drift``
+       constant payload, after 3 wrong frames were delivered. With the
+       coasting timing loop applied to a copy of the tree, both ramp rows
+       delivered every frame right. They are listed as known issues with
+       ``fs:periodic_drift`` until that loop is in the tree
    * - FD-2
      - The longest wait to the first delivered frame (L = 64, F = 104)
        was given as 17F bits (884 symbols), which assumes that the search
