@@ -361,6 +361,7 @@ module pcpm_reg (
       .reg_wr_data        (pwdata),
       .reg_wr_mask        (reg_mask_s0),
       .reg_rd_word        (reg_word_s0),
+      .reg_load           (reg_load_s0),
       .reg_cfg_wr_refused (reg_cfg_wr_refused),
       .reg_cfg_rd_hit     (reg_cfg_rd_hit),
       .reg_cfg_rd_data    (reg_cfg_rd_data),

@@ -14,6 +14,7 @@ module pcpm_reg_cfg (
     input  wire [31:0] reg_wr_data,
     input  wire [31:0] reg_wr_mask,
     input  wire [ 9:0] reg_rd_word,
+    input  wire        reg_load,
     output wire        reg_cfg_wr_refused,
     output reg         reg_cfg_rd_hit,
     output reg  [31:0] reg_cfg_rd_data,
@@ -214,7 +215,7 @@ module pcpm_reg_cfg (
   // ==========================================================================
   wire [32*CFG_NUM-1:0] reg_cfg_flat;
   wire [   CFG_NUM-1:0] reg_cfg_hit;
-  wire                  reg_wr_blocked;
+  reg                   reg_wr_refused_s1;
 
   genvar gi;
   generate
@@ -223,13 +224,14 @@ module pcpm_reg_cfg (
       localparam [9:0] WORD = ENTRY[73:64];
       localparam [31:0] MASK = ENTRY[63:32];
       localparam [31:0] RESET = ENTRY[31:0];
+      localparam RULED = (gi == IDX_SYNC_CFG) || (gi == IDX_FRAME_LEN);
 
       reg [31:0] value_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= RESET;
-        end else if (reg_wr_en && reg_wr_word == WORD && !reg_wr_blocked) begin
+        end else if (reg_wr_en && reg_wr_word == WORD && !(RULED && reg_wr_refused_s1)) begin
           value_q <= ((value_q & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask)) & MASK;
         end
       end
@@ -334,10 +336,9 @@ module pcpm_reg_cfg (
   // Frame length rule
   // ==========================================================================
   // The shadows always hold a frame of at least L + 40 bits, so a write to
-  // SYNC_CFG or FRAME_LEN that would break that is refused. The setup cycle
-  // decides pslverr on the address of the transfer, and the completing
-  // cycle decides again on the stored address to hold the write off. pwdata
-  // and pstrb are stable over both cycles.
+  // SYNC_CFG or FRAME_LEN that would break that is refused. The decision is
+  // made in the loading cycle for pslverr and stored with the word address,
+  // which keeps pwdata off the write enables.
   function [6:0] sync_len_of;
     input [6:0] value;
     begin
@@ -373,8 +374,14 @@ module pcpm_reg_cfg (
 
   assign reg_cfg_wr_refused = (reg_rd_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
       || (reg_rd_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
-  assign reg_wr_blocked = (reg_wr_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
-      || (reg_wr_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_wr_refused_s1 <= 1'b0;
+    end else if (reg_load) begin
+      reg_wr_refused_s1 <= reg_cfg_wr_refused;
+    end
+  end
 
   // ==========================================================================
   // Change detection
