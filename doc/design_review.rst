@@ -1050,7 +1050,9 @@ in the clock of a flushed last byte. The findings are listed below.
      - formal ``fs_fifo``, checker ``a_flush_takes_next``
      - fixed. ``fs_fifo`` proves by induction without the spacing
        premise. The same proof on a copy with the previous FIFO fails in
-       its base case at step 2 (a byte neither held nor counted)
+       its base case at step 2 (a byte neither held nor counted). The
+       three arms of the flush clock are never reached in simulation, so
+       ``make coverage`` counts them as missed branches of ``pcpm_fs``
    * - FD-4
      - The register table cells judged the written sync length and frame
        length, while the text below judged the clamped values, so a
