@@ -14,6 +14,8 @@ module pcpm_reg_cfg (
     input  wire [31:0] reg_wr_data,
     input  wire [31:0] reg_wr_mask,
     input  wire [ 9:0] reg_rd_word,
+    input  wire        reg_load,
+    output wire        reg_cfg_wr_refused,
     output reg         reg_cfg_rd_hit,
     output reg  [31:0] reg_cfg_rd_data,
 
@@ -202,6 +204,7 @@ module pcpm_reg_cfg (
   localparam [6:0] SYNC_LEN_MIN = 7'd16;
   localparam [6:0] SYNC_LEN_MAX = 7'd64;
   localparam [15:0] FRAME_LEN_MIN = 16'd64;
+  localparam [15:0] FRAME_MARGIN = PCPM_FRAME_MARGIN[15:0];
   localparam [6:0] TB_MIN = PCPM_TB_MIN[6:0];
   localparam [6:0] TB_MAX = PCPM_TB_MAX[6:0];
   localparam [2:0] TENT_MIN = PCPM_TENT_MIN[2:0];
@@ -211,7 +214,8 @@ module pcpm_reg_cfg (
   // Written values
   // ==========================================================================
   wire [32*CFG_NUM-1:0] reg_cfg_flat;
-  wire [CFG_NUM-1:0]    reg_cfg_hit;
+  wire [   CFG_NUM-1:0] reg_cfg_hit;
+  reg                   reg_wr_refused_s1;
 
   genvar gi;
   generate
@@ -220,13 +224,14 @@ module pcpm_reg_cfg (
       localparam [9:0] WORD = ENTRY[73:64];
       localparam [31:0] MASK = ENTRY[63:32];
       localparam [31:0] RESET = ENTRY[31:0];
+      localparam RULED = (gi == IDX_SYNC_CFG) || (gi == IDX_FRAME_LEN);
 
       reg [31:0] value_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           value_q <= RESET;
-        end else if (reg_wr_en && reg_wr_word == WORD) begin
+        end else if (reg_wr_en && reg_wr_word == WORD && !(RULED && reg_wr_refused_s1)) begin
           value_q <= ((value_q & ~reg_wr_mask) | (reg_wr_data & reg_wr_mask)) & MASK;
         end
       end
@@ -324,6 +329,57 @@ module pcpm_reg_cfg (
       eff_tent_depth = TENT_MAX;
     end else begin
       eff_tent_depth = shadow_tent_raw;
+    end
+  end
+
+  // ==========================================================================
+  // Frame length rule
+  // ==========================================================================
+  // The shadows always hold a frame of at least L + 40 bits, so a write to
+  // SYNC_CFG or FRAME_LEN that would break that is refused. The decision is
+  // made in the loading cycle for pslverr and stored with the word address,
+  // which keeps pwdata off the write enables.
+  function [6:0] sync_len_of;
+    input [6:0] value;
+    begin
+      if (value < SYNC_LEN_MIN) begin
+        sync_len_of = SYNC_LEN_MIN;
+      end else if (value > SYNC_LEN_MAX) begin
+        sync_len_of = SYNC_LEN_MAX;
+      end else begin
+        sync_len_of = value;
+      end
+    end
+  endfunction
+
+  function [15:0] frame_len_of;
+    input [15:3] value;
+    begin
+      if ({value, 3'b000} < FRAME_LEN_MIN) begin
+        frame_len_of = FRAME_LEN_MIN;
+      end else begin
+        frame_len_of = {value, 3'b000};
+      end
+    end
+  endfunction
+
+  wire [ 6:0] merged_sync_len = (shadow_sync_cfg[6:0] & ~reg_wr_mask[6:0])
+      | (reg_wr_data[6:0] & reg_wr_mask[6:0]);
+  wire [15:3] merged_frame_len = (shadow_frame_len[15:3] & ~reg_wr_mask[15:3])
+      | (reg_wr_data[15:3] & reg_wr_mask[15:3]);
+  wire [15:0] shadow_sync_floor = {9'd0, eff_sync_len} + FRAME_MARGIN;
+  wire [15:0] merged_sync_floor = {9'd0, sync_len_of(merged_sync_len)} + FRAME_MARGIN;
+  wire sync_cfg_short = eff_frame_len < merged_sync_floor;
+  wire frame_len_short = frame_len_of(merged_frame_len) < shadow_sync_floor;
+
+  assign reg_cfg_wr_refused = (reg_rd_word == PCPM_A_SYNC_CFG[11:2] && sync_cfg_short)
+      || (reg_rd_word == PCPM_A_FRAME_LEN[11:2] && frame_len_short);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_wr_refused_s1 <= 1'b0;
+    end else if (reg_load) begin
+      reg_wr_refused_s1 <= reg_cfg_wr_refused;
     end
   end
 
