@@ -70,6 +70,7 @@ analysis:
 	$(PYTHON) dv/model/analysis_patterns.py
 	$(PYTHON) dv/model/analysis_bursts.py
 	$(PYTHON) dv/model/analysis_hold.py
+	$(PYTHON) dv/model/analysis_ted.py
 
 # Seeded acquisition trials of the top level: cold starts at 30 dB and at the
 # threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks

@@ -575,6 +575,16 @@ given number of bits.
        IN_IMP ``[24]``, and clipped runs share the hold, longest run and lockout of IN_IMP and
        IN_LOCKOUT and count as impulse runs. The rules are in pcpm_in
        sample input and conditioning, section 4.3
+   * - 0x0F0
+     - TIM_INFO
+     - 0x0000_0321
+     - ``[0]`` information gate enable, ``[6:4]`` run setting, ``[10:8]``
+       reference shift k of the timing detector. The timing error of a
+       strobe is dropped while the decided symbols have repeated with a
+       period of one or two for that many strobes, and the detector's
+       phase reference averages the on-time correlations over about 2^k
+       symbols. The rules are in pcpm_sync timing loop, lock and
+       acquisition, sections 3.1 and 3.2
 
 4.5 Measurements
 ----------------

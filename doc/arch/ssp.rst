@@ -60,10 +60,11 @@ document.
      - in
      - 72, 72
      - Z(``mf_prev_sym``, U) in bits ``[18U +: 18]``
-   * - ``mf_dec_valid``, ``mf_dec_sym_id``, ``mf_dec_phase``
+   * - ``mf_dec_valid``, ``mf_dec_sym_id``, ``mf_dec_phase``,
+       ``mf_dec_pair``
      - in
-     - 1, 8, 4
-     - Decided pair, its tag (unused) and survivor phase
+     - 1, 8, 4, 4
+     - Decided pair, its tag (unused), survivor phase and symbols {U', U}
    * - ``mf_dec_on_*``, ``mf_dec_early_*``, ``mf_dec_late_*``
      - in
      - 18 each
@@ -92,6 +93,10 @@ document.
      - out
      - 1, 18 each
      - Rotated decided correlations Y_on, Y_e and Y_l
+   * - ``ssp_dec_pair``
+     - out
+     - 4
+     - ``mf_dec_pair`` of the same decision, valid with ``ssp_dec_valid``
    * - ``ssp_srch_valid``
      - out
      - 1

@@ -48,6 +48,11 @@ interfaces document.
      - in
      - 5 each
      - Timing loop shifts
+   * - ``reg_tim_info_en``, ``reg_tim_info_run``
+     - in
+     - 1, 3
+     - Information gate enable and run setting, TIM_INFO ``[0]`` and
+       ``[6:4]`` (section 3.2)
    * - ``reg_coarse_step``, ``reg_fine_step``
      - in
      - 16, 16
@@ -81,7 +86,11 @@ interfaces document.
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
-     - Decided correlations. The imaginary parts of Y_e and Y_l are unused.
+     - Decided correlations
+   * - ``ssp_dec_pair``
+     - in
+     - 4
+     - Decided pair {U(n−1), U(n)} of the strobe, U(n) in bits [1:0]
    * - ``ssp_srch_valid``
      - in
      - 1
@@ -158,18 +167,215 @@ Every output is driven from a flop.
 3.1 Detector
 ------------
 
-On each ``ssp_dec_valid`` the detector forms the 19-bit difference
-d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, 32767), −32767).
-A positive d means the late correlation is the larger one, so the samples
-are early, and the loop raises the step to sample later. The correction
-therefore has the sign of d.
+The detector takes the early and late correlations of the decided branch
+against a reference phase R, a running mean of the on-time correlations of
+the earlier strobes. For a strobe ``ssp_dec_valid`` in clock c with Y_on,
+Y_e and Y_l, and R = (R_re, R_im) as it stands before the strobe,
 
-3.2 Loop filter
+.. math::
+
+   D = Y_l - Y_e, \qquad
+   P = \mathrm{Re}(D)\,R_{re} + \mathrm{Im}(D)\,R_{im}, \qquad
+   e_r = \max(\min(\lfloor P / 2^{15} \rfloor, 32767), -32767).
+
+The parts of D are 19 bits wide, R has 18-bit parts and P is exact. The
+loop takes e = e_r, or e = 0 when the information gate of section 3.2
+closes for the strobe. After the product the reference moves towards the
+strobe's own on-time correlation, each part by itself,
+
+.. math::
+
+   R \leftarrow R + \lfloor (Y_{on} - R) / 2^{k} \rfloor,
+
+k being TIM_INFO ``[10:8]``, so R stays within the range of Y_on. R is
+updated on every ``ssp_dec_valid`` in every state, is not touched by a
+timing clear or load, and is set to zero by reset. A positive P means the
+late correlation is the larger one along R, so the samples are early, and
+the loop raises the step to sample later. The correction therefore has the
+sign of P.
+
+A timing offset turns the decided correlation of each symbol by an angle
+that follows the mean instantaneous frequency of its decided symbols, and
+most of the detector slope comes from that turn. Against the carrier
+reference of the PLL alone, that is with the error Re(Y_l) − Re(Y_e), a
+carrier phase error ψ adds −Im(D)·sin ψ, which is a bias
+wherever the decided symbols stop varying or a burst of wrong decisions
+turns the decided branch faster than the PLL follows. Against the phase of
+the strobe's own Y_on the turn cancels together with ψ and only the change
+of magnitude is left. R follows the carrier phase with a time constant of
+2^k symbols, several times faster than the PLL, and keeps most of the turn
+of the strobe itself. The candidates at the threshold Eb/N0 of each pair,
+with decisions from the float trellis and the PLL locked, are listed below
+(``make analysis``, timing detector part, 32 trials of 300 symbols). The
+slope is in units of Re(Y_l − Y_e) per sample at 4 samples per symbol, the
+referenced forms are scaled by 1/\|Y_on\| of a noise-free signal, and
+std/slope is the spread of one strobe in samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 32 14 14 14
+
+   * - Pair
+     - Eb/N0
+     - Detector
+     - Slope
+     - Std
+     - Std/slope
+   * - {4/16,5/16}
+     - 9.13
+     - Re(Y_l − Y_e)
+     - 0.807
+     - 0.779
+     - 0.97
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.076
+     - 0.728
+     - 9.6
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.070
+     - 0.719
+     - 10.3
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 0.738
+     - 0.791
+     - 1.07
+   * - {5/16,6/16}
+     - 8.00
+     - Re(Y_l − Y_e)
+     - 1.282
+     - 0.920
+     - 0.72
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.161
+     - 0.840
+     - 5.2
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.160
+     - 0.821
+     - 5.1
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 1.184
+     - 0.938
+     - 0.79
+   * - {9/16,10/16}
+     - 5.78
+     - Re(Y_l − Y_e)
+     - 3.443
+     - 1.412
+     - 0.41
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.390
+     - 1.137
+     - 2.9
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.419
+     - 1.064
+     - 2.5
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 3.171
+     - 1.434
+     - 0.45
+
+The two forms that reference the strobe's own phase would raise the timing
+jitter by a factor of 6 to 10 at the same loop bandwidth, so neither is
+built. The running reference with k = 3 keeps 91 to 93% of the slope of
+the PLL-referenced error and raises std/slope by 10 to 11%. With k = 4 the
+rise is 5%, and with k = 2 it is 21 to 24%. A static carrier phase error has no effect, because R turns with it.
+Over random data at 30 dB the S-curve of Re(Y_l − Y_e) scales with the
+cosine of the phase error (for pair {4/16,5/16} its peak of 0.46 at half
+a sample falls to 0.36 at 45 degrees), while that of the chosen detector
+is the same at every phase error from −45 to +45 degrees. Over a burst of
+wrong decisions that turns the decided branch by ψ for five symbols, the
+decay of R leaves 78% of the coupling of the PLL-referenced error at
+k = 3 and 61% at k = 2 (estimate, not run).
+
+3.2 Information gate
+--------------------
+
+Over a payload that repeats every one or two symbols a timing offset turns
+every decided correlation alike, the PLL follows it, and the error carries
+noise and carrier coupling but no timing. The gate therefore drops the
+error of a strobe that lies inside a stretch of period one or two, and the
+loop coasts on its integrator until the data varies again.
+
+Each strobe carries the decided pair ``ssp_dec_pair`` = {U(n−1), U(n)},
+U(n) in bits [1:0]. The detector keeps the earlier symbol of the pair of
+the previous strobe, which is U(n−2), and a run count R of 3 bits. On every
+``ssp_dec_valid``, in every state and whatever the clears,
+
+* the strobe repeats when U(n) of this strobe equals the kept U(n−2),
+* R becomes min(R + 1, 7) when the strobe repeats and 0 otherwise,
+* the kept symbol becomes U(n−1) of this strobe.
+
+The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new R is
+TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for every
+strobe. Reset sets R and the kept symbol to 0. The symbol of the previous
+strobe is used even where a dropped decision request or a commit left a
+gap between the two symbols. The gate acts on the loop error only. The
+timing lock value of section 4.1 is taken from every strobe.
+
+The outcomes at the reset run setting of 2 are listed below for the
+payloads of the acceptance tests, counted once a stretch has begun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Decided symbols
+     - Period
+     - Gate
+   * - Constant (0x00, 0xFF, 0x55 under the default map)
+     - 1
+     - Closed from the fourth symbol of the stretch
+   * - Alternating symbols (0x33, 0x99)
+     - 2
+     - Closed from the fourth symbol of the stretch
+   * - Fill (a, b, −a, −b)
+     - 4
+     - Open
+   * - Random data
+     - none
+     - Closed for 1/16 of the strobes, where U(n) = U(n−2) and
+       U(n−1) = U(n−3)
+   * - Sync pattern 0xFE6B2840
+     - none
+     - Open from its fourth symbol. The first three can close after a
+       periodic payload
+
+With varying data the gate closes for 1/16 of the strobes. Per strobe, the
+model gives the slope over random data between 0.03 and 3.2 times the mean
+according to the decided symbols U(n−2), U(n−1) and U(n), largest for two
+equal outer symbols, and 0.63 to 0.68 times the mean where U(n) = U(n−2)
+(``make analysis``, timing detector part). The gate therefore lowers the
+mean slope by about 4%. A weight taken from that table would favour
+exactly the symbols whose turn the PLL absorbs in a long run, so the gate
+is a yes or no on the run and no weights are applied.
+
+3.3 Loop filter
 ---------------
 
-The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe in clock
-c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
-high. With w = e·2^14,
+The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
+in clock c the shifts are taken in clock c, the tracking pair when
+``sync_gear`` is high, and the gate of section 3.2 is decided from the pair
+and TIM_INFO of clock c. With w = e·2^14,
 
 .. math::
 
@@ -177,27 +383,78 @@ high. With w = e·2^14,
    I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
    \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
 
-I never wraps, which the bound checker asserts. The proportional term p is
-kept until the next strobe, because the correction is a rate. I and p change
-in clock c + 5, ``sync_timing_int`` (I sign-extended) with them, and
-``sync_timing_corr`` in clock c + 6.
+A strobe with the gate closed enters the filter as e = 0, so p becomes 0
+and I keeps its value. I never wraps, which the bound checker asserts. The
+proportional term p is kept until the next strobe, because the correction
+is a rate.
 
-In any other state the loop is stopped. p is zero from the clock after the
-state leaves FINE, PLL, VERIFY and TRACK, and I is held. In SEARCH and LOST
-the Farrow step therefore carries I alone. A timing clear (section 5.3) sets
-I and p to zero, and a strobe in a clear clock is dropped. A load on entry
-to LOST (section 5.7) sets I to the copy and p to zero in the clock after
-the entry, and a strobe in flight is dropped.
+One multiplier of 19 by 18 bits, pipelined in two stages, forms both
+products of P on consecutive clocks. The pipeline is listed below. I and p
+change in clock c + 9, ``sync_timing_int`` (I sign-extended) with them, and
+``sync_timing_corr`` in clock c + 10. Strobes come at least 15 clocks apart,
+so the multiplier and the integrator are free when the next strobe
+arrives.
 
-3.3 Gains
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Clock
+     - Work
+   * - c
+     - Strobe. D, R, the gate, the shifts and Re(D) for the lock value
+       into flops, R and the run count updated
+   * - c + 1
+     - Re(D)·R_re into the multiplier. \|Re(D)\| for the lock detector
+   * - c + 2
+     - Im(D)·R_im into the multiplier
+   * - c + 3
+     - First product held
+   * - c + 4
+     - Sum of the two products into P
+   * - c + 5
+     - ⌊P/2^15⌋ saturated and gated into e
+   * - c + 6
+     - Gain shifts of w
+   * - c + 7
+     - I + ⌊w/2^ki⌋ into a 33-bit flop
+   * - c + 8
+     - Saturation into I, p taken
+   * - c + 9
+     - I and p valid, sum I + p
+   * - c + 10
+     - ``sync_timing_corr``
+
+The added clocks stay within one symbol at every rate, so the loop delay
+counted in symbols is unchanged. In any other state the loop is stopped.
+p is zero from the clock after the state leaves FINE, PLL, VERIFY and
+TRACK, and I is held. In SEARCH and LOST the Farrow step therefore carries
+I alone. A timing clear (section 5.3) sets I and p to zero, and a strobe
+in the clear clock or in flight is dropped. A load on entry to LOST
+(section 5.7) sets I to the copy and p to zero in the clock after the
+entry, and a strobe in flight is dropped. A strobe is in flight from its
+clock c to clock c + 8.
+
+3.4 Gains
 ---------
 
-A correction held for one symbol moves the sampling instant by 4·corr·2^−30
-samples. With a detector slope of K_e LSB per sample of timing error, the
-loop gains per symbol are K_p = K_e·2^(−14−kp) and K_i = K_e·2^(−14−ki).
-Near lock K_e is about 9,000 (0.39 \|Y_on\| at the AGC level), and beyond
-half a sample the detector flattens near ±3,500. The defaults are listed
-below for K_e = 9,000.
+A correction held for one symbol moves the sampling instant by
+4·corr·2^−30 samples. With a detector slope of K_e LSB per sample of
+timing error, the loop gains per symbol are K_p = K_e·2^(−14−kp) and
+K_i = K_e·2^(−14−ki). \|R\| follows \|Y_on\|, which is 25,600·g at the AGC
+reference, g being the signal share of the AGC level (0.78 to 0.85 at the
+threshold Eb/N0 of the three pairs and near 1 above 15 dB). Near lock K_e
+is therefore about 7,100·g^2 on random data, 5,100 at g = 0.85, against
+about 10,000·g for the earlier PLL-referenced error. Beyond half a sample
+the detector flattens. The gate lowers the mean slope by a further 4%,
+which the figures below leave out.
+
+The reset shifts are kept, so the gains near the threshold are a little
+over half those of the earlier error. Halving every shift would bring them
+back near the threshold but raise them by 40% at high Eb/N0, where the
+acquisition pair would keep only about 37 degrees of phase margin at
+tentative depth 4 (loop delay D + 4 = 8 symbols). The defaults are listed below for
+K_e = 5,100.
 
 .. list-table::
    :header-rows: 1
@@ -212,23 +469,38 @@ below for K_e = 9,000.
    * - ``TIM_ACQ``
      - 3
      - 11
-     - 0.069
-     - 2.7e−4
-     - 2.1
+     - 0.039
+     - 1.5e−4
+     - 1.6
    * - ``TIM_TRK``
      - 5
      - 13
-     - 0.017
-     - 6.7e−5
-     - 1.05
+     - 0.0097
+     - 3.8e−5
+     - 0.79
 
-The acquisition pair is overdamped on purpose. Its wide proportional path
-pulls in a symbol phase up to half a symbol off within the PLL dwell,
-because the coarse search resolves the phase only to a quarter of a symbol and can leave
-one. The tracking pair must hold the integrator left by acquisition, which
-can be several times its final value, without the error leaving the
-linear part of the detector. A 100 ppm clock error at 5 samples
-per symbol needs I near 1.3e5, well inside the range of ±2^25.
+The damping is K_p/(2·√K_i). The acquisition pair is overdamped on
+purpose. Its wide proportional path pulls in a symbol phase up to half a
+symbol off within the PLL dwell, because the coarse search resolves the
+phase only to a quarter of a symbol and can leave one. The tracking pair
+must hold the integrator left by acquisition, which can be several times
+its final value, without the error leaving the linear part of the
+detector. A 100 ppm clock error at 5 samples per symbol needs I near
+1.3e5, well inside the range of ±2^25.
+
+With the loop delay of D + 4 symbols and the acquisition pair at g = 1
+(K_p = 0.054) the phase margin is about 60 degrees at depth 4, against
+about 50 degrees with the earlier error. The gate
+adds no delay, because it uses only the decided symbols of the strobe and
+its predecessor. In FINE the PLL is off and the carrier turns by up to
+0.3% of a cycle per symbol. R follows that turn, so the detector keeps its
+slope through the fine dwell, where the PLL-referenced error was scaled by
+the cosine of an unlocked phase.
+
+Through a gated stretch the correction is I alone, so the instant drifts
+by the part of the clock error that I does not hold. With I settled on a
+clock error the residual is the integrator's own noise (estimate, not
+run).
 
 4. Lock detectors
 =================
@@ -801,6 +1073,13 @@ cases are listed below.
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
      - Correction sign, and both integrator limits without wrap
+   * - ``timing_info_gate``
+     - Decided pairs of constant, alternating and random stretches with
+       the early-late difference held: I stays flat and p reads zero from
+       the fourth symbol of each periodic stretch and moves again on the
+       first varying symbol. Run settings of 0, 1 and 7 and the gate
+       disabled, with the model checking I and the correction on every
+       symbol
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
