@@ -550,11 +550,15 @@ of the stated depth unless the row names PDR, which proves without a depth.
      - ``pcpm_nco_freq_chk``
      - proved
    * - The timing integrator moves only by the saturated sum with the
-       increment of the last strobe, applies it five clocks after the
-       strobe, and never leaves its 26-bit range
+       increment of the last error handed on by the detector, applies it
+       three clocks after that error and nine after the strobe, and never
+       leaves its 26-bit range. The detector's reference and gate state
+       follow the ports, an error comes only six clocks after a strobe, and
+       a closed gate hands on zero. The products themselves are checked by
+       the unit testbench and the bound checker, not by the proof
      - ``pcpm_sync_tloop``
-     - ``sync_tloop``, induction, depth 8
-     - ``pcpm_sync_tloop_int_chk``
+     - ``sync_tloop``, induction, depth 24
+     - ``pcpm_sync_tloop_int_chk`` (from the ports, products included)
      - proved
 
 Traceback memory

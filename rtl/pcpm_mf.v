@@ -36,6 +36,7 @@ module pcpm_mf (
     output wire        mf_dec_valid,
     output wire [ 7:0] mf_dec_sym_id,
     output wire [ 3:0] mf_dec_phase,
+    output wire [ 3:0] mf_dec_pair,
     output wire [17:0] mf_dec_on_re,
     output wire [17:0] mf_dec_on_im,
     output wire [17:0] mf_dec_early_re,
@@ -65,7 +66,7 @@ module pcpm_mf (
   localparam integer NUM_SLOTS = 1 << SLOT_AW;
   localparam integer GROUP_W = 4 * PCPM_CORR_W;
   localparam integer LANES_W = NUM_LANES * PCPM_CORR_W;
-  localparam integer CTX_W = PCPM_SYMID_W + PCPM_PHASE_W;
+  localparam integer CTX_W = PCPM_SYMID_W + PCPM_PHASE_W + 2 * PCPM_SYM_W;
 
   localparam [1:0] LAST_PHASE = 2'd3;
   localparam [1:0] LAST_CLOCK = 2'd3;
@@ -518,7 +519,7 @@ module pcpm_mf (
 
   assign mf_tent_slot = vit_tent_sym_id[SLOT_AW-1:0];
   assign mf_tent_hit = mf_slot_valid[mf_tent_slot] && (mf_slot_id[mf_tent_slot] == vit_tent_sym_id);
-  assign mf_tent_ctx = {vit_tent_sym_id, vit_tent_phase};
+  assign mf_tent_ctx = {vit_tent_sym_id, vit_tent_phase, vit_tent_pair};
   assign mf_tent_take = vit_tent_valid && mf_tent_hit && !reg_commit_acq;
   assign mf_wait_start = mf_wait_valid && !mf_el_busy;
 
@@ -585,7 +586,7 @@ module pcpm_mf (
       .el_late_im  (mf_dec_late_im)
   );
 
-  assign {mf_dec_sym_id, mf_dec_phase} = mf_el_ctx_out;
+  assign {mf_dec_sym_id, mf_dec_phase, mf_dec_pair} = mf_el_ctx_out;
 
   // ==========================================================================
   // Overrun event

@@ -60,6 +60,9 @@ module pcpm_reg_cfg (
     output wire [ 4:0] reg_tim_ki_acq,
     output wire [ 4:0] reg_tim_kp_trk,
     output wire [ 4:0] reg_tim_ki_trk,
+    output wire        reg_tim_info_en,
+    output wire [ 2:0] reg_tim_info_run,
+    output wire [ 2:0] reg_tim_info_shift,
     output wire [15:0] reg_search_dwell,
     output wire [15:0] reg_fine_dwell,
     output wire [15:0] reg_pll_dwell,
@@ -131,7 +134,8 @@ module pcpm_reg_cfg (
   localparam integer IDX_ACQ_VERIFY2 = 31;
   localparam integer IDX_ACQ_HOLD = 32;
   localparam integer IDX_IN_CLIP = 33;
-  localparam integer CFG_NUM = 34;
+  localparam integer IDX_TIM_INFO = 34;
+  localparam integer CFG_NUM = 35;
 
   // Implemented bits of each register
   localparam [31:0] MASK_RATE = 32'h0000_037F;
@@ -148,6 +152,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_LOCK_WIN = 32'h0000_0FFF;
   localparam [31:0] MASK_ACQ_HOLD = 32'h0000_010F;
   localparam [31:0] MASK_IN_CLIP = 32'h0000_01FF;
+  localparam [31:0] MASK_TIM_INFO = 32'h0000_0771;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
 
   // {word address, implemented bits, reset value}. Only evaluated at
@@ -190,6 +195,7 @@ module pcpm_reg_cfg (
         IDX_ACQ_VERIFY1: cfg_entry = {PCPM_A_ACQ_VERIFY1[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY1};
         IDX_ACQ_VERIFY2: cfg_entry = {PCPM_A_ACQ_VERIFY2[11:2], MASK_WORD, PCPM_R_ACQ_VERIFY2};
         IDX_IN_CLIP:     cfg_entry = {PCPM_A_IN_CLIP[11:2], MASK_IN_CLIP, PCPM_R_IN_CLIP};
+        IDX_TIM_INFO:    cfg_entry = {PCPM_A_TIM_INFO[11:2], MASK_TIM_INFO, PCPM_R_TIM_INFO};
         default:         cfg_entry = {PCPM_A_ACQ_HOLD[11:2], MASK_ACQ_HOLD, PCPM_R_ACQ_HOLD};
       endcase
     end
@@ -408,6 +414,7 @@ module pcpm_reg_cfg (
   wire [31:0] direct_acq_verify1 = reg_cfg_flat[32*IDX_ACQ_VERIFY1+:32];
   wire [31:0] direct_acq_verify2 = reg_cfg_flat[32*IDX_ACQ_VERIFY2+:32];
   wire [31:0] direct_acq_hold = reg_cfg_flat[32*IDX_ACQ_HOLD+:32];
+  wire [31:0] direct_tim_info = reg_cfg_flat[32*IDX_TIM_INFO+:32];
 
   assign reg_dc_shift     = direct_in_dc[3:0];
   assign reg_dc_enable    = direct_in_dc[8];
@@ -430,6 +437,9 @@ module pcpm_reg_cfg (
   assign reg_tim_ki_acq   = direct_tim_acq[12:8];
   assign reg_tim_kp_trk   = direct_tim_trk[4:0];
   assign reg_tim_ki_trk   = direct_tim_trk[12:8];
+  assign reg_tim_info_en  = direct_tim_info[0];
+  assign reg_tim_info_run = direct_tim_info[6:4];
+  assign reg_tim_info_shift = direct_tim_info[10:8];
   assign reg_search_dwell = direct_acq_dwell1[15:0];
   assign reg_fine_dwell   = direct_acq_dwell1[31:16];
   assign reg_pll_dwell    = direct_acq_dwell2[15:0];
@@ -488,7 +498,8 @@ module pcpm_reg_cfg (
                           direct_pll_trk[7:5], direct_tim_acq[31:13], direct_tim_acq[7:5],
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
                           direct_fll_settle[31:16], direct_acq_side[31:16],
-                          direct_acq_hold[31:9], direct_acq_hold[7:4], direct_in_clip[31:9]};
+                          direct_acq_hold[31:9], direct_acq_hold[7:4], direct_in_clip[31:9],
+                          direct_tim_info[31:11], direct_tim_info[7], direct_tim_info[3:1]};
 
 endmodule
 

@@ -10,6 +10,7 @@ module pcpm_ssp_dec (
     input  wire [ 1:0] reg_index_pair,
     input  wire        dec_in_valid,
     input  wire [ 3:0] dec_in_phase,
+    input  wire [ 3:0] dec_in_pair,
     input  wire [17:0] dec_in_on_re,
     input  wire [17:0] dec_in_on_im,
     input  wire [17:0] dec_in_early_re,
@@ -17,6 +18,7 @@ module pcpm_ssp_dec (
     input  wire [17:0] dec_in_late_re,
     input  wire [17:0] dec_in_late_im,
     output reg         dec_out_valid,
+    output reg  [ 3:0] dec_out_pair,
     output reg  [17:0] dec_out_on_re,
     output reg  [17:0] dec_out_on_im,
     output reg  [17:0] dec_out_early_re,
@@ -164,6 +166,13 @@ module pcpm_ssp_dec (
   end
 
   wire [       3:0] dec_rot_phase = dec_phase_pipe[4*ROT_LAT-1-:4];
+
+  // pair delay to stage D
+  reg  [4*ROT_LAT+11:0] dec_pair_pipe;
+
+  always @(posedge clk) begin
+    dec_pair_pipe <= {dec_pair_pipe[4*ROT_LAT+7:0], dec_in_pair};
+  end
   wire [       1:0] dec_rot_label = dec_rot_phase[1:0];
   wire [       1:0] dec_rot_quarter = dec_rot_phase[3:2];
 
@@ -329,6 +338,7 @@ module pcpm_ssp_dec (
   end
 
   always @(posedge clk) begin
+    dec_out_pair     <= dec_pair_pipe[4*ROT_LAT+11-:4];
     dec_out_on_re    <= dec_on_re_sc;
     dec_out_on_im    <= dec_on_im_sc;
     dec_out_early_re <= round_sat(dec_early_re_sc);

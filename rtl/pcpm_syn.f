@@ -33,6 +33,7 @@ rtl/pcpm_ssp_rot.v
 rtl/pcpm_sync.v
 rtl/pcpm_sync_ctrl.v
 rtl/pcpm_sync_lock.v
+rtl/pcpm_sync_ted.v
 rtl/pcpm_sync_tloop.v
 rtl/pcpm_vit.v
 rtl/pcpm_vit_acs.v

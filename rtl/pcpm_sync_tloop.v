@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_sync_tloop.v : early-late timing detector and loop filter
+// pcpm_sync_tloop.v : timing error and loop filter
 // ============================================================================
 
 `default_nettype none
@@ -17,9 +17,17 @@ module pcpm_sync_tloop (
     input  wire [ 4:0] reg_tim_ki_acq,
     input  wire [ 4:0] reg_tim_kp_trk,
     input  wire [ 4:0] reg_tim_ki_trk,
+    input  wire        reg_tim_info_en,
+    input  wire [ 2:0] reg_tim_info_run,
+    input  wire [ 2:0] reg_tim_info_shift,
     input  wire        ssp_dec_valid,
+    input  wire [ 3:0] ssp_dec_pair,
+    input  wire [17:0] ssp_yon_re,
+    input  wire [17:0] ssp_yon_im,
     input  wire [17:0] ssp_ye_re,
+    input  wire [17:0] ssp_ye_im,
     input  wire [17:0] ssp_yl_re,
+    input  wire [17:0] ssp_yl_im,
     output reg         tloop_err_valid,
     output reg  [19:0] tloop_err_abs,
     output reg  [25:0] sync_timing_corr,
@@ -27,69 +35,73 @@ module pcpm_sync_tloop (
 );
 
   localparam integer LOOP_SHIFT = 14;
-  localparam signed [18:0] ERR_MAX = 19'sd32767;
-  localparam signed [18:0] ERR_MIN = -19'sd32767;
   localparam signed [31:0] CORR_MAX = 32'sd33554431;
   localparam signed [31:0] CORR_MIN = -32'sd33554432;
   localparam signed [32:0] SUM_MAX = 33'sd33554431;
   localparam signed [32:0] SUM_MIN = -33'sd33554432;
 
-  wire               tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
+  wire        tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
 
   // ==========================================================================
-  // Early-late difference
+  // Detector
+  // ==========================================================================
+  wire        ted_valid;
+  wire [15:0] ted_err;
+
+  pcpm_sync_ted u_ted (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ted_keep          (tloop_keep),
+      .reg_tim_info_en   (reg_tim_info_en),
+      .reg_tim_info_run  (reg_tim_info_run),
+      .reg_tim_info_shift(reg_tim_info_shift),
+      .ssp_dec_valid     (ssp_dec_valid),
+      .ssp_dec_pair      (ssp_dec_pair),
+      .ssp_yon_re        (ssp_yon_re),
+      .ssp_yon_im        (ssp_yon_im),
+      .ssp_ye_re         (ssp_ye_re),
+      .ssp_ye_im         (ssp_ye_im),
+      .ssp_yl_re         (ssp_yl_re),
+      .ssp_yl_im         (ssp_yl_im),
+      .ted_valid         (ted_valid),
+      .ted_err           (ted_err)
+  );
+
+  // ==========================================================================
+  // Lock value and shifts
   // ==========================================================================
   wire signed [17:0] tloop_ye = ssp_ye_re;
   wire signed [17:0] tloop_yl = ssp_yl_re;
 
-  reg                tloop_valid_s0;
   reg                tloop_meas_s0;
   reg signed  [18:0] tloop_diff_s0;
-  reg         [ 4:0] tloop_kp_s0;
-  reg         [ 4:0] tloop_ki_s0;
+  reg         [ 4:0] tloop_kp_s1;
+  reg         [ 4:0] tloop_ki_s1;
 
+  // The shifts are held from the strobe to its gain stage, which comes
+  // before the next strobe.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tloop_valid_s0 <= 1'b0;
-      tloop_meas_s0  <= 1'b0;
-      tloop_diff_s0  <= 19'sd0;
-      tloop_kp_s0    <= 5'd0;
-      tloop_ki_s0    <= 5'd0;
+      tloop_meas_s0 <= 1'b0;
+      tloop_diff_s0 <= 19'sd0;
+      tloop_kp_s1   <= 5'd0;
+      tloop_ki_s1   <= 5'd0;
     end else begin
-      tloop_valid_s0 <= ssp_dec_valid & tloop_keep;
-      tloop_meas_s0  <= ssp_dec_valid & ~tloop_meas_clear;
+      tloop_meas_s0 <= ssp_dec_valid & ~tloop_meas_clear;
       if (ssp_dec_valid) begin
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
-        tloop_kp_s0   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
-        tloop_ki_s0   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+        tloop_kp_s1   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
+        tloop_ki_s1   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
       end
     end
   end
 
-  // ==========================================================================
-  // Error and magnitude
-  // ==========================================================================
-  reg               tloop_valid_s1;
-  reg signed [15:0] tloop_err_s1;
-  reg        [ 4:0] tloop_kp_s1;
-  reg        [ 4:0] tloop_ki_s1;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tloop_valid_s1  <= 1'b0;
-      tloop_err_s1    <= 16'sd0;
-      tloop_kp_s1     <= 5'd0;
-      tloop_ki_s1     <= 5'd0;
       tloop_err_valid <= 1'b0;
       tloop_err_abs   <= 20'd0;
     end else begin
-      tloop_valid_s1  <= tloop_valid_s0 & tloop_keep;
       tloop_err_valid <= tloop_meas_s0 & ~tloop_meas_clear;
-      tloop_kp_s1     <= tloop_kp_s0;
-      tloop_ki_s1     <= tloop_ki_s0;
-      if (tloop_diff_s0 > ERR_MAX) tloop_err_s1 <= ERR_MAX[15:0];
-      else if (tloop_diff_s0 < ERR_MIN) tloop_err_s1 <= ERR_MIN[15:0];
-      else tloop_err_s1 <= tloop_diff_s0[15:0];
       if (tloop_diff_s0[18]) tloop_err_abs <= 20'd0 - {tloop_diff_s0[18], tloop_diff_s0};
       else tloop_err_abs <= {1'b0, tloop_diff_s0};
     end
@@ -98,7 +110,8 @@ module pcpm_sync_tloop (
   // ==========================================================================
   // Gain shifts
   // ==========================================================================
-  wire signed [31:0] tloop_wide_s1 = {{16{tloop_err_s1[15]}}, tloop_err_s1} <<< LOOP_SHIFT;
+  wire signed [15:0] tloop_err = ted_err;
+  wire signed [31:0] tloop_wide_s1 = {{16{tloop_err[15]}}, tloop_err} <<< LOOP_SHIFT;
 
   reg                tloop_valid_s2;
   reg signed  [31:0] tloop_prop_s2;
@@ -110,7 +123,7 @@ module pcpm_sync_tloop (
       tloop_prop_s2  <= 32'sd0;
       tloop_inc_s2   <= 32'sd0;
     end else begin
-      tloop_valid_s2 <= tloop_valid_s1 & tloop_keep;
+      tloop_valid_s2 <= ted_valid & tloop_keep;
       tloop_prop_s2  <= tloop_wide_s1 >>> tloop_kp_s1;
       tloop_inc_s2   <= tloop_wide_s1 >>> tloop_ki_s1;
     end

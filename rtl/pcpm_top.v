@@ -107,6 +107,9 @@ module pcpm_top #(
   wire [4:0]                 reg_tim_ki_acq;
   wire [4:0]                 reg_tim_kp_trk;
   wire [4:0]                 reg_tim_ki_trk;
+  wire                       reg_tim_info_en;
+  wire [2:0]                 reg_tim_info_run;
+  wire [2:0]                 reg_tim_info_shift;
   wire [15:0]                reg_search_dwell;
   wire [15:0]                reg_fine_dwell;
   wire [15:0]                reg_pll_dwell;
@@ -179,6 +182,7 @@ module pcpm_top #(
   wire                       mf_dec_valid;
   wire [PCPM_SYMID_W-1:0]    mf_dec_sym_id;
   wire [PCPM_PHASE_W-1:0]    mf_dec_phase;
+  wire [3:0]                 mf_dec_pair;
   wire [PCPM_CORR_W-1:0]     mf_dec_on_re;
   wire [PCPM_CORR_W-1:0]     mf_dec_on_im;
   wire [PCPM_CORR_W-1:0]     mf_dec_early_re;
@@ -193,6 +197,7 @@ module pcpm_top #(
   wire [PCPM_SYMID_W-1:0]    ssp_bm_sym_id;
   wire [PCPM_NUM_BRANCH*PCPM_BM_W-1:0] ssp_bm;
   wire                       ssp_dec_valid;
+  wire [3:0]                 ssp_dec_pair;
   wire [PCPM_Y_W-1:0]        ssp_yon_re;
   wire [PCPM_Y_W-1:0]        ssp_yon_im;
   wire [PCPM_Y_W-1:0]        ssp_ye_re;
@@ -444,6 +449,7 @@ module pcpm_top #(
       .mf_dec_valid     (mf_dec_valid),
       .mf_dec_sym_id    (mf_dec_sym_id),
       .mf_dec_phase     (mf_dec_phase),
+      .mf_dec_pair      (mf_dec_pair),
       .mf_dec_on_re     (mf_dec_on_re),
       .mf_dec_on_im     (mf_dec_on_im),
       .mf_dec_early_re  (mf_dec_early_re),
@@ -470,6 +476,7 @@ module pcpm_top #(
       .mf_dec_valid     (mf_dec_valid),
       .mf_dec_sym_id    (mf_dec_sym_id),
       .mf_dec_phase     (mf_dec_phase),
+      .mf_dec_pair      (mf_dec_pair),
       .mf_dec_on_re     (mf_dec_on_re),
       .mf_dec_on_im     (mf_dec_on_im),
       .mf_dec_early_re  (mf_dec_early_re),
@@ -487,6 +494,7 @@ module pcpm_top #(
       .ssp_bm_sym_id    (ssp_bm_sym_id),
       .ssp_bm           (ssp_bm),
       .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_dec_pair     (ssp_dec_pair),
       .ssp_yon_re       (ssp_yon_re),
       .ssp_yon_im       (ssp_yon_im),
       .ssp_ye_re        (ssp_ye_re),
@@ -579,6 +587,9 @@ module pcpm_top #(
       .reg_tim_ki_acq    (reg_tim_ki_acq),
       .reg_tim_kp_trk    (reg_tim_kp_trk),
       .reg_tim_ki_trk    (reg_tim_ki_trk),
+      .reg_tim_info_en   (reg_tim_info_en),
+      .reg_tim_info_run  (reg_tim_info_run),
+      .reg_tim_info_shift(reg_tim_info_shift),
       .reg_coarse_step   (reg_coarse_step),
       .reg_fine_step     (reg_fine_step),
       .reg_pll_dwell     (reg_pll_dwell),
@@ -601,6 +612,7 @@ module pcpm_top #(
       .reg_hold_enable   (reg_hold_enable),
       .reg_hold_level    (reg_hold_level),
       .ssp_dec_valid     (ssp_dec_valid),
+      .ssp_dec_pair      (ssp_dec_pair),
       .ssp_yon_re        (ssp_yon_re),
       .ssp_yon_im        (ssp_yon_im),
       .ssp_ye_re         (ssp_ye_re),
@@ -742,6 +754,9 @@ module pcpm_top #(
       .reg_tim_ki_acq     (reg_tim_ki_acq),
       .reg_tim_kp_trk     (reg_tim_kp_trk),
       .reg_tim_ki_trk     (reg_tim_ki_trk),
+      .reg_tim_info_en    (reg_tim_info_en),
+      .reg_tim_info_run   (reg_tim_info_run),
+      .reg_tim_info_shift (reg_tim_info_shift),
       .reg_search_dwell   (reg_search_dwell),
       .reg_fine_dwell     (reg_fine_dwell),
       .reg_pll_dwell      (reg_pll_dwell),

@@ -183,13 +183,22 @@ module pcpm_sync_tloop_int_chk (
     input logic        sync_gear,
     input logic [ 4:0] reg_tim_ki_acq,
     input logic [ 4:0] reg_tim_ki_trk,
+    input logic        reg_tim_info_en,
+    input logic [ 2:0] reg_tim_info_run,
+    input logic [ 2:0] reg_tim_info_shift,
     input logic        ssp_dec_valid,
+    input logic [ 3:0] ssp_dec_pair,
+    input logic [17:0] ssp_yon_re,
+    input logic [17:0] ssp_yon_im,
     input logic [17:0] ssp_ye_re,
+    input logic [17:0] ssp_ye_im,
     input logic [17:0] ssp_yl_re,
+    input logic [17:0] ssp_yl_im,
     input logic [31:0] sync_timing_int
 );
 
   localparam int GAP = 15;
+  localparam int LATENCY = 9;
   localparam logic signed [32:0] INT_MAX = 33'sd33554431;
   localparam logic signed [32:0] INT_MIN = -33'sd33554432;
 
@@ -199,20 +208,50 @@ module pcpm_sync_tloop_int_chk (
     return 32'(value);
   endfunction
 
+  // reference and gate state, as the detector keeps them
+  logic signed [17:0] ref_re;
+  logic signed [17:0] ref_im;
+  logic        [ 1:0] kept;
+  logic        [ 2:0] run;
+
   // increment of a strobe
-  logic signed [18:0] diff;
+  logic signed [18:0] diff_re;
+  logic signed [18:0] diff_im;
+  logic signed [37:0] prod;
+  logic signed [22:0] scaled;
   logic signed [15:0] err;
+  logic        [ 2:0] run_next;
   logic signed [31:0] inc;
   logic signed [31:0] inc_last;
   logic        [ 4:0] since_strobe;
   wire                keep = tloop_run && !tloop_clear && !tloop_load;
 
   always_comb begin
-    diff = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
-    if (diff > 19'sd32767) err = 16'sd32767;
-    else if (diff < -19'sd32767) err = -16'sd32767;
-    else err = diff[15:0];
+    diff_re = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
+    diff_im = $signed({ssp_yl_im[17], ssp_yl_im}) - $signed({ssp_ye_im[17], ssp_ye_im});
+    prod = 38'(diff_re) * 38'(ref_re) + 38'(diff_im) * 38'(ref_im);
+    scaled = prod[37:15];
+    if (ssp_dec_pair[1:0] != kept) run_next = 3'd0;
+    else run_next = (run == 3'd7) ? 3'd7 : run + 3'd1;
+    if (reg_tim_info_en && run_next >= reg_tim_info_run) err = 16'sd0;
+    else if (scaled > 23'sd32767) err = 16'sd32767;
+    else if (scaled < -23'sd32767) err = -16'sd32767;
+    else err = scaled[15:0];
     inc = (32'(err) <<< 14) >>> (sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_re <= 18'sd0;
+      ref_im <= 18'sd0;
+      kept   <= 2'd0;
+      run    <= 3'd0;
+    end else if (ssp_dec_valid) begin
+      ref_re <= 18'(19'(ref_re) + ((19'($signed(ssp_yon_re)) - 19'(ref_re)) >>> reg_tim_info_shift));
+      ref_im <= 18'(19'(ref_im) + ((19'($signed(ssp_yon_im)) - 19'(ref_im)) >>> reg_tim_info_shift));
+      kept   <= ssp_dec_pair[3:2];
+      run    <= run_next;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,9 +293,9 @@ module pcpm_sync_tloop_int_chk (
 
   a_tint_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ssp_dec_valid && keep ##1 keep [* 4]
+      ssp_dec_valid && keep ##1 keep [* LATENCY - 1]
       |=> sync_timing_int == sat_int(33'($signed($past(sync_timing_int))) + 33'(inc_last)))
-  else $error("timing increment not applied five clocks after its strobe");
+  else $error("timing increment not applied nine clocks after its strobe");
 
 endmodule
 

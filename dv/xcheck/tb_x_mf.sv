@@ -38,6 +38,7 @@ module tb_x_mf;
   logic        mf_dec_valid;
   logic [ 7:0] mf_dec_sym_id;
   logic [ 3:0] mf_dec_phase;
+  logic [ 3:0] mf_dec_pair;
   logic [17:0] mf_dec_on_re;
   logic [17:0] mf_dec_on_im;
   logic [17:0] mf_dec_early_re;

@@ -9,7 +9,7 @@ module tb_x_sync;
   localparam int MAX_CLOCKS = 65536;
   localparam int MAX_CHANGES = 8192;
   localparam int OUTPUTS = 22;
-  localparam int REGS = 26;
+  localparam int REGS = 29;
   localparam int FREQ_WORD = 4;
   localparam int MAX_PRINTS = 20;
 
@@ -25,6 +25,9 @@ module tb_x_sync;
   logic [ 4:0] reg_tim_ki_acq = '0;
   logic [ 4:0] reg_tim_kp_trk = '0;
   logic [ 4:0] reg_tim_ki_trk = '0;
+  logic        reg_tim_info_en = 1'b1;
+  logic [ 2:0] reg_tim_info_run = 3'd2;
+  logic [ 2:0] reg_tim_info_shift = 3'd3;
   logic [15:0] reg_coarse_step = '0;
   logic [15:0] reg_fine_step = '0;
   logic [15:0] reg_pll_dwell = '0;
@@ -47,6 +50,7 @@ module tb_x_sync;
   logic        reg_hold_enable = 1'b0;
   logic [ 3:0] reg_hold_level = '0;
   logic        ssp_dec_valid = 1'b0;
+  logic [ 3:0] ssp_dec_pair = '0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
   logic [17:0] ssp_ye_re = '0;
@@ -118,6 +122,7 @@ module tb_x_sync;
     int clock;
     string code;
     int value [REGS];
+    int fields;
   } event_t;
 
   event_t events [$];
@@ -156,13 +161,13 @@ module tb_x_sync;
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
       item.value = '{default: 0};
-      void'($sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+      item.fields = $sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                     item.clock, item.code, item.value[0], item.value[1], item.value[2], item.value[3],
                     item.value[4], item.value[5], item.value[6], item.value[7], item.value[8], item.value[9],
                     item.value[10], item.value[11], item.value[12], item.value[13], item.value[14],
                     item.value[15], item.value[16], item.value[17], item.value[18], item.value[19],
                     item.value[20], item.value[21], item.value[22], item.value[23], item.value[24],
-                    item.value[25]));
+                    item.value[25], item.value[26], item.value[27], item.value[28]);
       if (item.code == "E") end_clock = item.clock;
       else events.push_back(item);
     end
@@ -231,6 +236,12 @@ module tb_x_sync;
           reg_fll_settle <= e.value[23][15:0];
           reg_hold_enable <= e.value[24][0];
           reg_hold_level <= e.value[25][3:0];
+          // streams without the information fields keep the reset values
+          if (e.fields >= 31) begin
+            reg_tim_info_en <= e.value[26][0];
+            reg_tim_info_run <= e.value[27][2:0];
+            reg_tim_info_shift <= e.value[28][2:0];
+          end
         end
         "S": ssp_srch_valid <= 1'b1;
         "N": begin
@@ -245,6 +256,9 @@ module tb_x_sync;
           ssp_yon_im <= e.value[1][17:0];
           ssp_ye_re <= e.value[2][17:0];
           ssp_yl_re <= e.value[3][17:0];
+          ssp_ye_im <= e.value[4][17:0];
+          ssp_yl_im <= e.value[5][17:0];
+          ssp_dec_pair <= e.value[6][3:0];
         end
         "V": begin
           vit_res_valid <= 1'b1;

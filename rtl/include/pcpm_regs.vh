@@ -57,6 +57,7 @@ localparam [11:0] PCPM_A_ACQ_VERIFY1     = 12'h0D4;  // pair {5/16, 6/16}
 localparam [11:0] PCPM_A_ACQ_VERIFY2     = 12'h0D8;  // pair {9/16, 10/16}
 localparam [11:0] PCPM_A_ACQ_HOLD        = 12'h0DC;
 localparam [11:0] PCPM_A_IN_CLIP         = 12'h0E0;
+localparam [11:0] PCPM_A_TIM_INFO        = 12'h0F0;
 
 // ----------------------------------------------------------------------------
 // Measurements, read only
@@ -268,6 +269,8 @@ localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
 localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_0107;
 // IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
 localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
+// TIM_INFO: [0] information gate enable, [6:4] run setting, [10:8] reference shift
+localparam [31:0] PCPM_R_TIM_INFO        = 32'h0000_0321;
 // QM_CFG: [4:0] Eb/N0 window, log2 symbols 8..16
 localparam [31:0] PCPM_R_QM_CFG          = 32'h0000_000C;
 // PN_CFG: [4:0] length, [8] invert, [9] enable, [23:16] bits to sync

@@ -15,13 +15,22 @@ module sync_tloop_formal (
     input logic [ 4:0] reg_tim_ki_acq,
     input logic [ 4:0] reg_tim_kp_trk,
     input logic [ 4:0] reg_tim_ki_trk,
+    input logic        reg_tim_info_en,
+    input logic [ 2:0] reg_tim_info_run,
+    input logic [ 2:0] reg_tim_info_shift,
     input logic        ssp_dec_valid,
+    input logic [ 3:0] ssp_dec_pair,
+    input logic [17:0] ssp_yon_re,
+    input logic [17:0] ssp_yon_im,
     input logic [17:0] ssp_ye_re,
-    input logic [17:0] ssp_yl_re
+    input logic [17:0] ssp_ye_im,
+    input logic [17:0] ssp_yl_re,
+    input logic [17:0] ssp_yl_im
 );
 
   localparam int GAP = 15;
-  localparam int LATENCY = 5;
+  localparam int TED_LATENCY = 6;
+  localparam int LATENCY = 3;
   localparam logic signed [32:0] INT_MAX = 33'sd33554431;
   localparam logic signed [32:0] INT_MIN = -33'sd33554432;
 
@@ -43,9 +52,17 @@ module sync_tloop_formal (
       .reg_tim_ki_acq  (reg_tim_ki_acq),
       .reg_tim_kp_trk  (reg_tim_kp_trk),
       .reg_tim_ki_trk  (reg_tim_ki_trk),
+      .reg_tim_info_en (reg_tim_info_en),
+      .reg_tim_info_run(reg_tim_info_run),
+      .reg_tim_info_shift(reg_tim_info_shift),
       .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_dec_pair    (ssp_dec_pair),
+      .ssp_yon_re      (ssp_yon_re),
+      .ssp_yon_im      (ssp_yon_im),
       .ssp_ye_re       (ssp_ye_re),
+      .ssp_ye_im       (ssp_ye_im),
       .ssp_yl_re       (ssp_yl_re),
+      .ssp_yl_im       (ssp_yl_im),
       .tloop_err_valid (tloop_err_valid),
       .tloop_err_abs   (tloop_err_abs),
       .sync_timing_corr(sync_timing_corr),
@@ -70,33 +87,70 @@ module sync_tloop_formal (
   end
 
   // ==========================================================================
-  // Increment of the last strobe, from the ports
+  // Gate and reference from the ports
   // ==========================================================================
-  logic signed [18:0] diff;
+  // The products of the detector are left to simulation. The proof ties the
+  // gate and the reference to the ports, and the integrator to the error
+  // that the detector hands on.
+  logic signed [17:0] ref_re = 18'sd0;
+  logic signed [17:0] ref_im = 18'sd0;
+  logic        [ 1:0] kept = 2'd0;
+  logic        [ 2:0] run = 3'd0;
+  logic        [ 2:0] run_next;
+  logic               gate;
+  logic               gate_last = 1'b0;
+
+  always_comb begin
+    if (ssp_dec_pair[1:0] != kept) run_next = 3'd0;
+    else run_next = (run == 3'd7) ? 3'd7 : run + 3'd1;
+    gate = reg_tim_info_en && run_next >= reg_tim_info_run;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_re <= 18'sd0;
+      ref_im <= 18'sd0;
+      kept   <= 2'd0;
+      run    <= 3'd0;
+    end else if (ssp_dec_valid) begin
+      ref_re <= 18'(19'(ref_re) + ((19'($signed(ssp_yon_re)) - 19'(ref_re)) >>> reg_tim_info_shift));
+      ref_im <= 18'(19'(ref_im) + ((19'($signed(ssp_yon_im)) - 19'(ref_im)) >>> reg_tim_info_shift));
+      kept   <= ssp_dec_pair[3:2];
+      run    <= run_next;
+    end
+    if (ssp_dec_valid) gate_last <= gate;
+  end
+
+  // ==========================================================================
+  // Increment of the last error handed on
+  // ==========================================================================
   logic signed [15:0] err;
   logic signed [31:0] wide;
   logic        [ 4:0] ki;
+  logic        [ 4:0] ki_last = 5'd0;
   logic signed [31:0] inc;
   logic signed [31:0] inc_last = 32'sd0;
   logic               live = 1'b0;
+  logic        [ 4:0] since_err = 5'd31;
 
   always_comb begin
-    diff = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
-    if (diff > 19'sd32767) err = 16'sd32767;
-    else if (diff < -19'sd32767) err = -16'sd32767;
-    else err = diff[15:0];
+    err  = dut.ted_err;
     wide = 32'(err) <<< 14;
+    inc  = wide >>> ki_last;
     ki   = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
-    inc  = wide >>> ki;
   end
 
-  // live: the strobe is still in flight, with the loop running throughout
+  // live: the error is still in flight, with the loop running throughout
   always_ff @(posedge clk) begin
-    if (ssp_dec_valid) begin
-      inc_last <= inc;
-      live     <= rst_n && tloop_run && !tloop_clear && !tloop_load;
-    end else if (!tloop_run || tloop_clear || tloop_load) begin
-      live <= 1'b0;
+    if (!rst_n) ki_last <= 5'd0;
+    else if (ssp_dec_valid) ki_last <= ki;
+    if (dut.ted_valid) begin
+      inc_last  <= inc;
+      since_err <= 5'd1;
+      live      <= rst_n && tloop_run && !tloop_clear && !tloop_load;
+    end else begin
+      if (since_err != 5'd31) since_err <= since_err + 5'd1;
+      if (!tloop_run || tloop_clear || tloop_load) live <= 1'b0;
     end
   end
 
@@ -144,8 +198,18 @@ module sync_tloop_formal (
       // every other move is the saturated sum of the last increment
       if (!clear_past && !load_past && int_now != int_past) assert (int_now == sat_past);
       // the move is not skipped
-      if (live && since_strobe == 5'(LATENCY) && !clear_past && !load_past)
+      if (live && since_err == 5'(LATENCY) && !clear_past && !load_past)
         assert (int_now == sat_past);
+    end
+    if (started) begin
+      // reference and gate state as the ports give them
+      assert (dut.u_ted.ted_ref_re == ref_re && dut.u_ted.ted_ref_im == ref_im);
+      assert (dut.u_ted.ted_kept_sym == kept && dut.u_ted.ted_run == run);
+      assert (dut.tloop_ki_s1 == ki_last);
+      // a closed gate hands on a zero error
+      if (dut.ted_valid && since_strobe == 5'(TED_LATENCY) && gate_last) assert (err == 16'sd0);
+      // an error is handed on only for a strobe of the running loop
+      if (dut.ted_valid) assert (since_strobe == 5'(TED_LATENCY));
     end
   end
 

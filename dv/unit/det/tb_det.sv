@@ -51,6 +51,7 @@ module tb_det;
   logic mf_dec_valid = 1'b0;
   logic [7:0] mf_dec_sym_id = 8'd0;
   logic [3:0] mf_dec_phase = 4'd0;
+  logic [3:0] mf_dec_pair = 4'd0;
   logic [17:0] mf_dec_on_re = '0;
   logic [17:0] mf_dec_on_im = '0;
   logic [17:0] mf_dec_early_re = '0;
@@ -63,6 +64,7 @@ module tb_det;
   wire [7:0] ssp_bm_sym_id;
   wire [1151:0] ssp_bm;
   wire ssp_dec_valid;
+  wire [3:0] ssp_dec_pair;
   wire [17:0] ssp_yon_re;
   wire [17:0] ssp_yon_im;
   wire [17:0] ssp_ye_re;
@@ -109,6 +111,7 @@ module tb_det;
       .mf_dec_valid    (mf_dec_valid),
       .mf_dec_sym_id   (mf_dec_sym_id),
       .mf_dec_phase    (mf_dec_phase),
+      .mf_dec_pair     (mf_dec_pair),
       .mf_dec_on_re    (mf_dec_on_re),
       .mf_dec_on_im    (mf_dec_on_im),
       .mf_dec_early_re (mf_dec_early_re),
@@ -126,6 +129,7 @@ module tb_det;
       .ssp_bm_sym_id   (ssp_bm_sym_id),
       .ssp_bm          (ssp_bm),
       .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_dec_pair    (ssp_dec_pair),
       .ssp_yon_re      (ssp_yon_re),
       .ssp_yon_im      (ssp_yon_im),
       .ssp_ye_re       (ssp_ye_re),
@@ -341,6 +345,7 @@ module tb_det;
   res_item_t exp_res[$];
   tent_item_t exp_tent[$];
   longint exp_y[$];
+  int     exp_pair[$];
 
   // decoded stream per segment
   int exp_seg[$][$];
@@ -844,6 +849,9 @@ module tb_det;
           longint g[6];
           bit same;
           for (int i = 0; i < 6; i++) e[i] = exp_y.pop_front();
+          if (exp_pair.size() == 0 || int'(ssp_dec_pair) != exp_pair.pop_front()) begin
+            fail("decided pair not carried with its correlations");
+          end
           g[0] = sext18(ssp_yon_re);
           g[1] = sext18(ssp_yon_im);
           g[2] = sext18(ssp_ye_re);
@@ -949,6 +957,7 @@ module tb_det;
     exp_res.delete();
     exp_tent.delete();
     exp_y.delete();
+    exp_pair.delete();
     exp_seg.delete();
     got_seg.delete();
     seg_index = -1;
@@ -1374,9 +1383,11 @@ module tb_det;
     exp_y.push_back(on_re);
     exp_y.push_back(on_im);
     repeat (4) exp_y.push_back(0);
+    exp_pair.push_back(int'(on_re[3:0]));
     mf_dec_valid    <= 1'b1;
     mf_dec_sym_id   <= 8'd0;
     mf_dec_phase    <= 4'd0;
+    mf_dec_pair     <= on_re[3:0];
     mf_dec_on_re    <= on_re[17:0];
     mf_dec_on_im    <= on_im[17:0];
     mf_dec_early_re <= '0;
@@ -1489,9 +1500,11 @@ module tb_det;
           fail($sformatf("%s: timing response %0d at phase %0d", name, y[4] - y[2], phase));
         end
       end
+      exp_pair.push_back(int'(n[3:0] ^ phase[3:0]));
       mf_dec_valid    <= 1'b1;
       mf_dec_phase    <= phase[3:0];
       mf_dec_sym_id   <= n[7:0];
+      mf_dec_pair     <= n[3:0] ^ phase[3:0];
       mf_dec_on_re    <= in_v[0][17:0];
       mf_dec_on_im    <= in_v[1][17:0];
       mf_dec_early_re <= in_v[2][17:0];

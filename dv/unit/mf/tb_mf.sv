@@ -44,6 +44,7 @@ module tb_mf;
   logic        mf_dec_valid;
   logic [ 7:0] mf_dec_sym_id;
   logic [ 3:0] mf_dec_phase;
+  logic [ 3:0] mf_dec_pair;
   logic [17:0] mf_dec_on_re;
   logic [17:0] mf_dec_on_im;
   logic [17:0] mf_dec_early_re;
@@ -90,6 +91,7 @@ module tb_mf;
       .mf_dec_valid   (mf_dec_valid),
       .mf_dec_sym_id  (mf_dec_sym_id),
       .mf_dec_phase   (mf_dec_phase),
+      .mf_dec_pair    (mf_dec_pair),
       .mf_dec_on_re   (mf_dec_on_re),
       .mf_dec_on_im   (mf_dec_on_im),
       .mf_dec_early_re(mf_dec_early_re),
@@ -180,6 +182,7 @@ module tb_mf;
   typedef struct {
     int id;
     int phase;
+    int pair;
     int on_re, on_im, early_re, early_im, late_re, late_im;
   } dec_t;
 
@@ -295,6 +298,7 @@ module tb_mf;
     int   bank = s.parity ^ hyp;
     d.id = id;
     d.phase = phase;
+    d.pair = pair;
     correlate(m_set, bank, pair, s.base, d.on_re, d.on_im);
     correlate(m_set, bank, pair, s.base - 1, d.early_re, d.early_im);
     correlate(m_set, bank, pair, s.base + 1, d.late_re, d.late_im);
@@ -408,7 +412,8 @@ module tb_mf;
         $signed(mf_dec_late_im)
     };
     want = '{d.on_re, d.on_im, d.early_re, d.early_im, d.late_re, d.late_im};
-    check(mf_dec_sym_id == d.id[7:0] && mf_dec_phase == d.phase[3:0] && got == want, $sformatf(
+    check(mf_dec_sym_id == d.id[7:0] && mf_dec_phase == d.phase[3:0] && mf_dec_pair == d.pair[3:0]
+          && got == want, $sformatf(
           "decision for symbol %0d: %p, model %p", d.id, got, want));
   endfunction
 

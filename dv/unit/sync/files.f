@@ -1,6 +1,7 @@
 --timescale 1ns/1ps
 +incdir+rtl/include
 rtl/pcpm_sync_lock.v
+rtl/pcpm_sync_ted.v
 rtl/pcpm_sync_tloop.v
 rtl/pcpm_sync_ctrl.v
 rtl/pcpm_sync.v

@@ -53,6 +53,9 @@ module tb_sync;
   logic [ 4:0] reg_tim_ki_acq = 5'd12;
   logic [ 4:0] reg_tim_kp_trk = 5'd7;
   logic [ 4:0] reg_tim_ki_trk = 5'd16;
+  logic        reg_tim_info_en = 1'b1;
+  logic [ 2:0] reg_tim_info_run = 3'd2;
+  logic [ 2:0] reg_tim_info_shift = 3'd3;
   logic [15:0] reg_search_dwell = 16'd16;
   logic [15:0] reg_fine_dwell = 16'd40;
   logic [15:0] reg_coarse_step = 16'd393;
@@ -81,6 +84,7 @@ module tb_sync;
   // DUT
   // ==========================================================================
   logic        ssp_dec_valid = 1'b0;
+  logic [ 3:0] ssp_dec_pair = '0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
   logic [17:0] ssp_ye_re = '0;
@@ -156,7 +160,11 @@ module tb_sync;
       .reg_hold_enable  (reg_hold_enable),
       .reg_hold_level   (reg_hold_level),
       .reg_fll_settle   (reg_fll_settle),
+      .reg_tim_info_en  (reg_tim_info_en),
+      .reg_tim_info_run (reg_tim_info_run),
+      .reg_tim_info_shift(reg_tim_info_shift),
       .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_dec_pair     (ssp_dec_pair),
       .ssp_yon_re       (ssp_yon_re),
       .ssp_yon_im       (ssp_yon_im),
       .ssp_ye_re        (ssp_ye_re),
@@ -252,6 +260,11 @@ module tb_sync;
   bit carrier_level_on = 1'b0;
   int metric_level = 0;
   bit metric_level_on = 1'b0;
+
+  // Decided symbols: 0 random, 1 constant, 2 alternating
+  int pair_mode = 0;
+  logic [1:0] pair_last = 2'd0;
+  logic [1:0] pair_first = 2'd0;
 
   function automatic bit phase_ok();
     return signal_on && ((slips % 4) == true_phase);
@@ -349,6 +362,16 @@ module tb_sync;
       end
       ssp_ye_im = 18'(rnd(3000));
       ssp_yl_im = 18'(rnd(3000));
+      begin
+        logic [1:0] next;
+        case (pair_mode)
+          1: next = pair_first;
+          2: next = (pair_last == pair_first) ? ~pair_first : pair_first;
+          default: next = 2'(rnd(2) + 2);
+        endcase
+        ssp_dec_pair = {pair_last, next};
+        pair_last = next;
+      end
     end
     if (symbol_clock == inc_offset && stub_mode == 2'd3) begin
       srch_inc_valid = 1'b1;
@@ -496,6 +519,28 @@ module tb_sync;
   bit        res_firm_model = 1'b0;
   longint    tim_int_model = 0;
   longint    tim_prop_model = 0;
+  longint    ted_ref_re = 0;
+  longint    ted_ref_im = 0;
+  int        ted_kept = 0;
+  int        ted_run = 0;
+  longint    ted_err_model = 0;
+  int        ted_gated = 0;
+
+  // Referenced error and information gate of one strobe, then the
+  // reference and gate state move on
+  function automatic void ted_step();
+    longint d_re = longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
+    longint d_im = longint'($signed(ssp_yl_im)) - $signed(ssp_ye_im);
+    longint p = d_re * ted_ref_re + d_im * ted_ref_im;
+    bit gate;
+    ted_run  = (int'(ssp_dec_pair[1:0]) == ted_kept) ? ((ted_run == 7) ? 7 : ted_run + 1) : 0;
+    ted_kept = int'(ssp_dec_pair[3:2]);
+    gate = reg_tim_info_en && ted_run >= int'(reg_tim_info_run);
+    ted_err_model = gate ? 0 : sat(p >>> 15, -32767, 32767);
+    if (gate) ted_gated++;
+    ted_ref_re = ted_ref_re + ((longint'($signed(ssp_yon_re)) - ted_ref_re) >>> reg_tim_info_shift);
+    ted_ref_im = ted_ref_im + ((longint'($signed(ssp_yon_im)) - ted_ref_im) >>> reg_tim_info_shift);
+  endfunction
 
   function automatic void detector_step(ref detector_t d, input longint value, input int win,
                                         input int on, input int off, input bit high_good);
@@ -564,6 +609,14 @@ module tb_sync;
 
   always @(posedge clk) begin
     model_last_state <= sync_state;
+    if (!rst_n) begin
+      ted_ref_re = 0;
+      ted_ref_im = 0;
+      ted_kept   = 0;
+      ted_run    = 0;
+    end else if (ssp_dec_valid) begin
+      ted_step();
+    end
     if (reg_acq_restart || reg_commit_acq) restart_pending = 1'b1;
     if (!rst_n || sync_state == IDLE
         || (sync_loop_clear && (restart_pending || model_last_state != LOST))) begin
@@ -615,7 +668,7 @@ module tb_sync;
                       1'b1);
         detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
         if (loop_runs(sync_state)) begin
-          automatic longint es = sat(e, -32767, 32767) <<< 14;
+          automatic longint es = ted_err_model <<< 14;
           automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
           automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
@@ -1426,6 +1479,68 @@ module tb_sync;
     finish_case("timing_loop_sign_and_limits");
   endtask
 
+  // Constant D with Y_on fixed, so every open strobe moves I by the same
+  // step. Returns whether I stayed put over the symbols.
+  task automatic hold_check(int symbols, output bit flat, output bit zero_prop);
+    longint held;
+    flat = 1'b1;
+    zero_prop = 1'b1;
+    held = $signed(sync_timing_int);
+    for (int k = 0; k < symbols; k++) begin
+      wait_symbols(1);
+      if ($signed(sync_timing_int) != held) flat = 1'b0;
+      if (sync_timing_corr != sync_timing_int[25:0]) zero_prop = 1'b0;
+    end
+  endtask
+
+  task automatic case_info_gate();
+    bit flat;
+    bit zero_prop;
+    true_phase     = 2;
+    true_hyp       = 1'b1;
+    search_hyp     = 1'b1;
+    slips          = 0;
+    reg_verify_win = 16'd4000;
+    start(1'b0);
+    wait_state(PLL, 2000);
+    timing_bias_on = 1'b1;
+    timing_bias    = 6000;
+    // a periodic stretch closes the gate from its fourth symbol on
+    for (int period = 1; period <= 2; period++) begin
+      pair_first = 2'(period + 1);
+      pair_mode  = period;
+      wait_symbols(4);
+      hold_check(12, flat, zero_prop);
+      if (!flat || !zero_prop) note_error($sformatf("period %0d stretch moved the loop", period));
+      pair_mode = 0;
+      hold_check(8, flat, zero_prop);
+      if (flat) note_error($sformatf("random data after period %0d left the loop still", period));
+    end
+    // run setting 0 closes every strobe, 7 lets a short stretch through
+    reg_tim_info_run = 3'd0;
+    hold_check(8, flat, zero_prop);
+    if (!flat || !zero_prop) note_error("run setting 0 left a strobe open");
+    reg_tim_info_run = 3'd7;
+    pair_mode = 1;
+    hold_check(6, flat, zero_prop);
+    if (flat) note_error("run setting 7 closed a short stretch");
+    reg_tim_info_run = 3'd1;
+    wait_symbols(4);
+    hold_check(8, flat, zero_prop);
+    if (!flat) note_error("run setting 1 left a constant stretch open");
+    // disabled, the constant stretch moves the loop again
+    reg_tim_info_en = 1'b0;
+    hold_check(6, flat, zero_prop);
+    if (flat) note_error("disabled gate closed a strobe");
+    reg_tim_info_en  = 1'b1;
+    reg_tim_info_run = 3'd2;
+    pair_mode        = 0;
+    timing_bias_on   = 1'b0;
+    reg_verify_win   = 16'd64;
+    stop();
+    finish_case("timing_info_gate");
+  endtask
+
   task automatic case_hysteresis();
     // Stay in SEARCH, where the detectors run uncleared, and hold each
     // carrier metric level for three windows
@@ -1618,6 +1733,7 @@ module tb_sync;
     case_restart_pll(1'b1);
     case_disable_each_state();
     case_timing_loop();
+    case_info_gate();
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();

@@ -1,0 +1,228 @@
+// ============================================================================
+// pcpm_sync_ted.v : referenced early-late timing detector
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_sync_ted (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        ted_keep,
+    input  wire        reg_tim_info_en,
+    input  wire [ 2:0] reg_tim_info_run,
+    input  wire [ 2:0] reg_tim_info_shift,
+    input  wire        ssp_dec_valid,
+    input  wire [ 3:0] ssp_dec_pair,
+    input  wire [17:0] ssp_yon_re,
+    input  wire [17:0] ssp_yon_im,
+    input  wire [17:0] ssp_ye_re,
+    input  wire [17:0] ssp_ye_im,
+    input  wire [17:0] ssp_yl_re,
+    input  wire [17:0] ssp_yl_im,
+    output reg         ted_valid,
+    output reg  [15:0] ted_err
+);
+
+  localparam integer Y_W = 18;
+  localparam integer D_W = Y_W + 1;
+  localparam integer PROD_W = D_W + Y_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer SPLIT = 9;
+  localparam integer ERR_SHIFT = 15;
+  localparam [2:0] RUN_MAX = 3'd7;
+  localparam signed [SUM_W-ERR_SHIFT-1:0] ERR_MAX = 32767;
+  localparam signed [SUM_W-ERR_SHIFT-1:0] ERR_MIN = -32767;
+
+  // ==========================================================================
+  // Reference
+  // ==========================================================================
+  // The reference moves after the strobe has taken its value, so a strobe
+  // is measured against the earlier on-time correlations only.
+  reg signed [Y_W-1:0] ted_ref_re;
+  reg signed [Y_W-1:0] ted_ref_im;
+
+  wire signed [Y_W:0] ted_ref_step_re = ($signed(
+      {ssp_yon_re[Y_W-1], ssp_yon_re}
+  ) - $signed(
+      {ted_ref_re[Y_W-1], ted_ref_re}
+  )) >>> reg_tim_info_shift;
+  wire signed [Y_W:0] ted_ref_step_im = ($signed(
+      {ssp_yon_im[Y_W-1], ssp_yon_im}
+  ) - $signed(
+      {ted_ref_im[Y_W-1], ted_ref_im}
+  )) >>> reg_tim_info_shift;
+  wire signed [Y_W:0] ted_ref_next_re = $signed({ted_ref_re[Y_W-1], ted_ref_re}) + ted_ref_step_re;
+  wire signed [Y_W:0] ted_ref_next_im = $signed({ted_ref_im[Y_W-1], ted_ref_im}) + ted_ref_step_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_ref_re <= {Y_W{1'b0}};
+      ted_ref_im <= {Y_W{1'b0}};
+    end else if (ssp_dec_valid) begin
+      ted_ref_re <= ted_ref_next_re[Y_W-1:0];
+      ted_ref_im <= ted_ref_next_im[Y_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Information gate
+  // ==========================================================================
+  reg  [1:0] ted_kept_sym;
+  reg  [2:0] ted_run;
+
+  wire       ted_repeat = ssp_dec_pair[1:0] == ted_kept_sym;
+  wire [2:0] ted_run_next = !ted_repeat ? 3'd0 : (ted_run == RUN_MAX) ? RUN_MAX : ted_run + 3'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_kept_sym <= 2'd0;
+      ted_run      <= 3'd0;
+    end else if (ssp_dec_valid) begin
+      ted_kept_sym <= ssp_dec_pair[3:2];
+      ted_run      <= ted_run_next;
+    end
+  end
+
+  // ==========================================================================
+  // Early-late difference
+  // ==========================================================================
+  wire signed [Y_W-1:0] ted_ye_re = ssp_ye_re;
+  wire signed [Y_W-1:0] ted_ye_im = ssp_ye_im;
+  wire signed [Y_W-1:0] ted_yl_re = ssp_yl_re;
+  wire signed [Y_W-1:0] ted_yl_im = ssp_yl_im;
+
+  reg                   ted_valid_s0;
+  reg                   ted_first_s0;
+  reg                   ted_gate_s0;
+  reg signed  [D_W-1:0] ted_diff_re_s0;
+  reg signed  [D_W-1:0] ted_diff_im_s0;
+  reg signed  [Y_W-1:0] ted_ref_re_s0;
+  reg signed  [Y_W-1:0] ted_ref_im_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_s0   <= 1'b0;
+      ted_first_s0   <= 1'b0;
+      ted_gate_s0    <= 1'b0;
+      ted_diff_re_s0 <= {D_W{1'b0}};
+      ted_diff_im_s0 <= {D_W{1'b0}};
+      ted_ref_re_s0  <= {Y_W{1'b0}};
+      ted_ref_im_s0  <= {Y_W{1'b0}};
+    end else begin
+      ted_valid_s0 <= ssp_dec_valid & ted_keep;
+      ted_first_s0 <= ssp_dec_valid;
+      if (ssp_dec_valid) begin
+        ted_gate_s0    <= reg_tim_info_en & (ted_run_next >= reg_tim_info_run);
+        ted_diff_re_s0 <= {ted_yl_re[Y_W-1], ted_yl_re} - {ted_ye_re[Y_W-1], ted_ye_re};
+        ted_diff_im_s0 <= {ted_yl_im[Y_W-1], ted_yl_im} - {ted_ye_im[Y_W-1], ted_ye_im};
+        ted_ref_re_s0  <= ted_ref_re;
+        ted_ref_im_s0  <= ted_ref_im;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Multiplier, real products first
+  // ==========================================================================
+  // Both products go through one multiplier on consecutive clocks. The
+  // reference is split so that each stage holds one partial product.
+  wire signed [      D_W-1:0] ted_mul_a = ted_first_s0 ? ted_diff_re_s0 : ted_diff_im_s0;
+  wire signed [      Y_W-1:0] ted_mul_b = ted_first_s0 ? ted_ref_re_s0 : ted_ref_im_s0;
+  wire signed [      SPLIT:0] ted_mul_b_lo = {1'b0, ted_mul_b[SPLIT-1:0]};
+  wire signed [Y_W-SPLIT-1:0] ted_mul_b_hi = ted_mul_b[Y_W-1:SPLIT];
+
+  reg                         ted_valid_s1;
+  reg                         ted_gate_s1;
+  reg signed  [   PROD_W-1:0] ted_part_lo_s1;
+  reg signed  [   PROD_W-1:0] ted_part_hi_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_s1   <= 1'b0;
+      ted_gate_s1    <= 1'b0;
+      ted_part_lo_s1 <= {PROD_W{1'b0}};
+      ted_part_hi_s1 <= {PROD_W{1'b0}};
+    end else begin
+      ted_valid_s1   <= ted_valid_s0 & ted_keep;
+      ted_gate_s1    <= ted_gate_s0;
+      ted_part_lo_s1 <= ted_mul_a * ted_mul_b_lo;
+      ted_part_hi_s1 <= ted_mul_a * ted_mul_b_hi;
+    end
+  end
+
+  reg                     ted_valid_s2;
+  reg                     ted_gate_s2;
+  reg signed [PROD_W-1:0] ted_prod_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_s2 <= 1'b0;
+      ted_gate_s2  <= 1'b0;
+      ted_prod_s2  <= {PROD_W{1'b0}};
+    end else begin
+      ted_valid_s2 <= ted_valid_s1 & ted_keep;
+      ted_gate_s2  <= ted_gate_s1;
+      ted_prod_s2  <= (ted_part_hi_s1 <<< SPLIT) + ted_part_lo_s1;
+    end
+  end
+
+  // ==========================================================================
+  // Sum of the products
+  // ==========================================================================
+  reg                     ted_valid_s3;
+  reg                     ted_gate_s3;
+  reg signed [PROD_W-1:0] ted_prod_re_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_s3   <= 1'b0;
+      ted_gate_s3    <= 1'b0;
+      ted_prod_re_s3 <= {PROD_W{1'b0}};
+    end else begin
+      ted_valid_s3   <= ted_valid_s2 & ted_keep;
+      ted_gate_s3    <= ted_gate_s2;
+      ted_prod_re_s3 <= ted_prod_s2;
+    end
+  end
+
+  reg                    ted_valid_s4;
+  reg                    ted_gate_s4;
+  reg signed [SUM_W-1:0] ted_sum_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid_s4 <= 1'b0;
+      ted_gate_s4  <= 1'b0;
+      ted_sum_s4   <= {SUM_W{1'b0}};
+    end else begin
+      ted_valid_s4 <= ted_valid_s3 & ted_keep;
+      ted_gate_s4 <= ted_gate_s3;
+      ted_sum_s4   <= {ted_prod_re_s3[PROD_W-1], ted_prod_re_s3} + {ted_prod_s2[PROD_W-1], ted_prod_s2};
+    end
+  end
+
+  // ==========================================================================
+  // Scale, saturation and gate
+  // ==========================================================================
+  wire signed [SUM_W-ERR_SHIFT-1:0] ted_scaled = ted_sum_s4[SUM_W-1:ERR_SHIFT];
+
+  // The floor of the scale and the top bits of the reference update, which
+  // stay within the range of Y_on, are dropped
+  wire ted_unused = &{1'b0, ted_sum_s4[ERR_SHIFT-1:0], ted_ref_next_re[Y_W], ted_ref_next_im[Y_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_valid <= 1'b0;
+      ted_err   <= 16'd0;
+    end else begin
+      ted_valid <= ted_valid_s4 & ted_keep;
+      if (ted_gate_s4) ted_err <= 16'd0;
+      else if (ted_scaled > ERR_MAX) ted_err <= ERR_MAX[15:0];
+      else if (ted_scaled < ERR_MIN) ted_err <= ERR_MIN[15:0];
+      else ted_err <= ted_scaled[15:0];
+    end
+  end
+
+endmodule
+
+`default_nettype wire
