@@ -64,6 +64,7 @@
 #define PCPM_A_ACQ_VERIFY2        0x0D8u  /* pair {9/16, 10/16} */
 #define PCPM_A_ACQ_HOLD           0x0DCu
 #define PCPM_A_IN_CLIP            0x0E0u
+#define PCPM_A_TIM_INFO           0x0F0u
 
 /* ----------------------------------------------------------------------------
  * Measurements, read only
@@ -269,6 +270,12 @@
 #define PCPM_IN_CLIP_RUN_WIDTH    8
 #define PCPM_IN_CLIP_EN_SHIFT     8
 #define PCPM_IN_CLIP_EN_WIDTH     1
+#define PCPM_TIM_INFO_EN_SHIFT    0
+#define PCPM_TIM_INFO_EN_WIDTH    1
+#define PCPM_TIM_INFO_RUN_SHIFT   4
+#define PCPM_TIM_INFO_RUN_WIDTH   3
+#define PCPM_TIM_INFO_REF_SHIFT   8
+#define PCPM_TIM_INFO_REF_WIDTH   3
 #define PCPM_LOOP_KP_SHIFT        0
 #define PCPM_LOOP_KP_WIDTH        5
 #define PCPM_LOOP_KI_SHIFT        8
@@ -367,6 +374,7 @@
 #define PCPM_R_ACQ_VERIFY2        0x03000300u
 #define PCPM_R_ACQ_HOLD           0x00000107u
 #define PCPM_R_IN_CLIP            0x00000103u
+#define PCPM_R_TIM_INFO           0x00000321u
 #define PCPM_R_QM_CFG             0x0000000Cu
 #define PCPM_R_PN_CFG             0x0020000Fu
 #define PCPM_R_PN_TAPS            0x00006000u
