@@ -974,6 +974,60 @@ findings are listed below.
      - fixed in the text. Gaps of H and H + 1 are checked, the second
        with one rail and with both rails after it
 
+1.11 Review of the referenced timing error
+------------------------------------------
+
+The loops chapter was reviewed after the timing error was referenced to a
+running mean of the on-time correlations and gated by the information of
+the decided symbols. The review worked from the chapter and its own loop
+model, not from runs of the design. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - TR-1
+     - The chapter gave one detector slope and one set of gains and
+       margins, while the slope of the detector grows about 4.3 times from
+       pair {4/16,5/16} to pair {9/16,10/16}. At one error scale the
+       acquisition shifts would leave pair {9/16,10/16} with little or no
+       phase margin at depth 4.
+     - major
+     - The error scale is 2^−14, 2^−15 and 2^−16 for the three pairs,
+       selected by the committed index pair, so K_e lies between 4,240
+       and 8,410 for every pair at its threshold and at 30 dB. The chapter
+       lists K_e, the gains and the phase margins per pair (55 to 69
+       degrees at depth 4), from a loop model in ``make analysis``.
+     - ``unit_sync`` (``timing_info_gate`` at pair {9/16,10/16},
+       ``timing_loop_sign_and_limits`` at {5/16,6/16}), ``sync_tloop``
+       proof, ``make analysis``
+     - fixed
+   * - TR-2
+     - The drift through a gated stretch was given without a figure. A
+       PI loop model gives a rate jitter of I of 3.1e−4 samples per symbol
+       for pair {4/16,5/16} at its threshold, so a periodic payload with
+       the default frame spreads the instant to 0.30 samples rms against
+       0.09 on random data.
+     - moderate
+     - The chapter gives the rate jitter, the rms and largest instant
+       error per pair on random data and on a constant payload (section
+       3.5). No top-level run at the threshold Eb/N0 with a long periodic
+       payload was made.
+     - ``make analysis`` (linear loop model only)
+     - open. Listed as ``sync:coast_threshold``
+   * - TR-3
+     - R named both the complex reference and the run count of the gate.
+     - minor
+     - The run count is N_run in the chapter.
+     - none
+     - fixed
+
 2. Status
 =========
 

@@ -8,6 +8,7 @@ module pcpm_sync_ted (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        ted_keep,
+    input  wire [ 1:0] reg_index_pair,
     input  wire        reg_tim_info_en,
     input  wire [ 2:0] reg_tim_info_run,
     input  wire [ 2:0] reg_tim_info_shift,
@@ -23,15 +24,18 @@ module pcpm_sync_ted (
     output reg  [15:0] ted_err
 );
 
+  `include "pcpm_defs.vh"
+
   localparam integer Y_W = 18;
   localparam integer D_W = Y_W + 1;
   localparam integer PROD_W = D_W + Y_W;
   localparam integer SUM_W = PROD_W + 1;
   localparam integer SPLIT = 9;
-  localparam integer ERR_SHIFT = 15;
+  localparam integer ERR_SHIFT = 14;
   localparam [2:0] RUN_MAX = 3'd7;
-  localparam signed [SUM_W-ERR_SHIFT-1:0] ERR_MAX = 32767;
-  localparam signed [SUM_W-ERR_SHIFT-1:0] ERR_MIN = -32767;
+  localparam integer SCALED_W = SUM_W - ERR_SHIFT;
+  localparam signed [SCALED_W-1:0] ERR_MAX = 32767;
+  localparam signed [SCALED_W-1:0] ERR_MIN = -32767;
 
   // ==========================================================================
   // Reference
@@ -94,6 +98,7 @@ module pcpm_sync_ted (
   reg                   ted_valid_s0;
   reg                   ted_first_s0;
   reg                   ted_gate_s0;
+  reg         [    1:0] ted_pair_s0;
   reg signed  [D_W-1:0] ted_diff_re_s0;
   reg signed  [D_W-1:0] ted_diff_im_s0;
   reg signed  [Y_W-1:0] ted_ref_re_s0;
@@ -104,6 +109,7 @@ module pcpm_sync_ted (
       ted_valid_s0   <= 1'b0;
       ted_first_s0   <= 1'b0;
       ted_gate_s0    <= 1'b0;
+      ted_pair_s0    <= 2'd0;
       ted_diff_re_s0 <= {D_W{1'b0}};
       ted_diff_im_s0 <= {D_W{1'b0}};
       ted_ref_re_s0  <= {Y_W{1'b0}};
@@ -113,6 +119,7 @@ module pcpm_sync_ted (
       ted_first_s0 <= ssp_dec_valid;
       if (ssp_dec_valid) begin
         ted_gate_s0    <= reg_tim_info_en & (ted_run_next >= reg_tim_info_run);
+        ted_pair_s0    <= reg_index_pair;
         ted_diff_re_s0 <= {ted_yl_re[Y_W-1], ted_yl_re} - {ted_ye_re[Y_W-1], ted_ye_re};
         ted_diff_im_s0 <= {ted_yl_im[Y_W-1], ted_yl_im} - {ted_ye_im[Y_W-1], ted_ye_im};
         ted_ref_re_s0  <= ted_ref_re;
@@ -204,7 +211,17 @@ module pcpm_sync_ted (
   // ==========================================================================
   // Scale, saturation and gate
   // ==========================================================================
-  wire signed [SUM_W-ERR_SHIFT-1:0] ted_scaled = ted_sum_s4[SUM_W-1:ERR_SHIFT];
+  // The scale halves from pair to pair, against the detector slope that
+  // grows with the modulation index
+  reg signed [SCALED_W-1:0] ted_scaled;
+
+  always @(*) begin
+    case (ted_pair_s0)
+      PCPM_IDX_5_6:  ted_scaled = {ted_sum_s4[SUM_W-1], ted_sum_s4[SUM_W-1:ERR_SHIFT+1]};
+      PCPM_IDX_9_10: ted_scaled = {{2{ted_sum_s4[SUM_W-1]}}, ted_sum_s4[SUM_W-1:ERR_SHIFT+2]};
+      default:       ted_scaled = ted_sum_s4[SUM_W-1:ERR_SHIFT];
+    endcase
+  end
 
   // The floor of the scale and the top bits of the reference update, which
   // stay within the range of Y_on, are dropped

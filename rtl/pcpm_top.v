@@ -583,6 +583,7 @@ module pcpm_top #(
       .reg_enable        (reg_enable),
       .reg_acq_restart   (reg_acq_restart),
       .reg_commit_acq    (reg_commit_acq),
+      .reg_index_pair    (reg_index_pair),
       .reg_tim_kp_acq    (reg_tim_kp_acq),
       .reg_tim_ki_acq    (reg_tim_ki_acq),
       .reg_tim_kp_trk    (reg_tim_kp_trk),

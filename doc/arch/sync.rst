@@ -48,11 +48,16 @@ interfaces document.
      - in
      - 5 each
      - Timing loop shifts
-   * - ``reg_tim_info_en``, ``reg_tim_info_run``
+   * - ``reg_tim_info_en``, ``reg_tim_info_run``,
+       ``reg_tim_info_shift``
      - in
-     - 1, 3
-     - Information gate enable and run setting, TIM_INFO ``[0]`` and
-       ``[6:4]`` (section 3.2)
+     - 1, 3, 3
+     - Information gate enable and run setting, and the reference shift k,
+       TIM_INFO ``[0]``, ``[6:4]`` and ``[10:8]`` (sections 3.1 and 3.2)
+   * - ``reg_index_pair``
+     - in
+     - 2
+     - Committed index pair, selects the error scale (section 3.1)
    * - ``reg_coarse_step``, ``reg_fine_step``
      - in
      - 16, 16
@@ -176,9 +181,13 @@ Y_e and Y_l, and R = (R_re, R_im) as it stands before the strobe,
 
    D = Y_l - Y_e, \qquad
    P = \mathrm{Re}(D)\,R_{re} + \mathrm{Im}(D)\,R_{im}, \qquad
-   e_r = \max(\min(\lfloor P / 2^{15} \rfloor, 32767), -32767).
+   e_r = \max(\min(\lfloor P / 2^{s} \rfloor, 32767), -32767).
 
 The parts of D are 19 bits wide, R has 18-bit parts and P is exact. The
+scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
+15 for {5/16,6/16} and 16 for {9/16,10/16}, taken from ``reg_index_pair``
+with the strobe, because the detector slope grows with the modulation
+index (section 3.4). The
 loop takes e = e_r, or e = 0 when the information gate of section 3.2
 closes for the strobe. After the product the reference moves towards the
 strobe's own on-time correlation, each part by itself,
@@ -298,7 +307,8 @@ The two forms that reference the strobe's own phase would raise the timing
 jitter by a factor of 6 to 10 at the same loop bandwidth, so neither is
 built. The running reference with k = 3 keeps 91 to 93% of the slope of
 the PLL-referenced error and raises std/slope by 10 to 11%. With k = 4 the
-rise is 5%, and with k = 2 it is 21 to 24%. A static carrier phase error has no effect, because R turns with it.
+rise is 5 to 6%, and with k = 2 it is 21 to 23%. A static carrier phase
+error has no effect, because R turns with it.
 Over random data at 30 dB the S-curve of Re(Y_l − Y_e) scales with the
 cosine of the phase error (for pair {4/16,5/16} its peak of 0.46 at half
 a sample falls to 0.36 at 45 degrees), while that of the chosen detector
@@ -318,17 +328,17 @@ loop coasts on its integrator until the data varies again.
 
 Each strobe carries the decided pair ``ssp_dec_pair`` = {U(n−1), U(n)},
 U(n) in bits [1:0]. The detector keeps the earlier symbol of the pair of
-the previous strobe, which is U(n−2), and a run count R of 3 bits. On every
-``ssp_dec_valid``, in every state and whatever the clears,
+the previous strobe, which is U(n−2), and a run count N_run of 3 bits.
+On every ``ssp_dec_valid``, in every state and whatever the clears,
 
 * the strobe repeats when U(n) of this strobe equals the kept U(n−2),
-* R becomes min(R + 1, 7) when the strobe repeats and 0 otherwise,
+* N_run becomes min(N_run + 1, 7) when the strobe repeats and 0 otherwise,
 * the kept symbol becomes U(n−1) of this strobe.
 
-The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new R is
-TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for every
-strobe. Reset sets R and the kept symbol to 0. The symbol of the previous
-strobe is used even where a dropped decision request or a commit left a
+The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new
+N_run is TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for
+every strobe. Reset sets N_run and the kept symbol to 0. The symbol of the
+previous strobe is used even where a dropped decision request or a commit left a
 gap between the two symbols. The gate acts on the loop error only. The
 timing lock value of section 4.1 is taken from every strobe.
 
@@ -402,8 +412,8 @@ arrives.
    * - Clock
      - Work
    * - c
-     - Strobe. D, R, the gate, the shifts and Re(D) for the lock value
-       into flops, R and the run count updated
+     - Strobe. D, R, the gate, the index pair, the shifts and Re(D) for
+       the lock value into flops, R and N_run updated
    * - c + 1
      - Re(D)·R_re into the multiplier. \|Re(D)\| for the lock detector
    * - c + 2
@@ -413,7 +423,7 @@ arrives.
    * - c + 4
      - Sum of the two products into P
    * - c + 5
-     - ⌊P/2^15⌋ saturated and gated into e
+     - ⌊P/2^s⌋ saturated and gated into e
    * - c + 6
      - Gain shifts of w
    * - c + 7
@@ -442,65 +452,157 @@ A correction held for one symbol moves the sampling instant by
 4·corr·2^−30 samples. With a detector slope of K_e LSB per sample of
 timing error, the loop gains per symbol are K_p = K_e·2^(−14−kp) and
 K_i = K_e·2^(−14−ki). \|R\| follows \|Y_on\|, which is 25,600·g at the AGC
-reference, g being the signal share of the AGC level (0.78 to 0.85 at the
-threshold Eb/N0 of the three pairs and near 1 above 15 dB). Near lock K_e
-is therefore about 7,100·g^2 on random data, 5,100 at g = 0.85, against
-about 10,000·g for the earlier PLL-referenced error. Beyond half a sample
-the detector flattens. The gate lowers the mean slope by a further 4%,
-which the figures below leave out.
-
-The reset shifts are kept, so the gains near the threshold are a little
-over half those of the earlier error. Halving every shift would bring them
-back near the threshold but raise them by 40% at high Eb/N0, where the
-acquisition pair would keep only about 37 degrees of phase margin at
-tentative depth 4 (loop delay D + 4 = 8 symbols). The defaults are listed below for
-K_e = 5,100.
+reference, g being the signal share of the AGC level at 5 input samples
+per symbol. K_e therefore grows with g^2 and with the modulation index,
+and the error scale of section 3.1 halves it from pair to pair. The
+reset shifts are kept (``TIM_ACQ`` kp = 3, ki = 11 and ``TIM_TRK`` kp = 5,
+ki = 13). K_e, the gains and the phase margins at tentative depth 4 are
+listed below for each pair at its threshold Eb/N0 and at 30 dB
+(``make analysis``, timing detector part). The margins are those of a
+discrete loop with D + 5 symbols from an instant to the step that corrects
+it, the instant integrating the step. At depth 1 and 2 they are 3 to 11
+degrees higher. The gate lowers K_e by a further 4% on random data, which
+the figures leave out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 10 10 20 20 15
+   :widths: 14 8 7 9 9 10 9 9 10 9
 
-   * - Register
-     - kp
-     - ki
-     - K_p
-     - K_i
-     - Damping
-   * - ``TIM_ACQ``
-     - 3
-     - 11
-     - 0.039
-     - 1.5e−4
-     - 1.6
-   * - ``TIM_TRK``
-     - 5
-     - 13
-     - 0.0097
-     - 3.8e−5
-     - 0.79
+   * - Pair
+     - Eb/N0
+     - g
+     - K_e
+     - ACQ K_p
+     - ACQ K_i
+     - ACQ margin
+     - TRK K_p
+     - TRK K_i
+     - TRK margin
+   * - {4/16,5/16}
+     - 9.13
+     - 0.875
+     - 5,650
+     - 0.043
+     - 1.7e−4
+     - 63.7
+     - 0.011
+     - 4.2e−5
+     - 65.6
+   * -
+     - 30
+     - 1.0
+     - 8,410
+     - 0.064
+     - 2.5e−4
+     - 55.2
+     - 0.016
+     - 6.3e−5
+     - 68.7
+   * - {5/16,6/16}
+     - 8.00
+     - 0.846
+     - 4,240
+     - 0.032
+     - 1.3e−4
+     - 67.3
+     - 0.0081
+     - 3.2e−5
+     - 61.9
+   * -
+     - 30
+     - 1.0
+     - 6,180
+     - 0.047
+     - 1.8e−4
+     - 62.2
+     - 0.012
+     - 4.6e−5
+     - 66.5
+   * - {9/16,10/16}
+     - 5.78
+     - 0.776
+     - 4,770
+     - 0.036
+     - 1.4e−4
+     - 66.1
+     - 0.0091
+     - 3.6e−5
+     - 63.6
+   * -
+     - 30
+     - 1.0
+     - 7,980
+     - 0.061
+     - 2.4e−4
+     - 56.6
+     - 0.015
+     - 5.9e−5
+     - 68.4
 
-The damping is K_p/(2·√K_i). The acquisition pair is overdamped on
-purpose. Its wide proportional path pulls in a symbol phase up to half a
-symbol off within the PLL dwell, because the coarse search resolves the
-phase only to a quarter of a symbol and can leave one. The tracking pair
-must hold the integrator left by acquisition, which can be several times
-its final value, without the error leaving the linear part of the
-detector. A 100 ppm clock error at 5 samples per symbol needs I near
-1.3e5, well inside the range of ±2^25.
+With the error of the earlier design, Re(Y_l) − Re(Y_e) at one scale for
+every pair, K_e at 30 dB ran from about 5,800 to 22,300, and pair
+{9/16,10/16} kept only about 6 degrees of phase margin at depth 4 (35 at
+depth 1) with the acquisition shifts, by the same loop model. Beyond half
+a sample the detector flattens.
 
-With the loop delay of D + 4 symbols and the acquisition pair at g = 1
-(K_p = 0.054) the phase margin is about 60 degrees at depth 4, against
-about 50 degrees with the earlier error. The gate
-adds no delay, because it uses only the decided symbols of the strobe and
-its predecessor. In FINE the PLL is off and the carrier turns by up to
-0.3% of a cycle per symbol. R follows that turn, so the detector keeps its
-slope through the fine dwell, where the PLL-referenced error was scaled by
-the cosine of an unlocked phase.
+The acquisition pair is overdamped on purpose. Its wide proportional path
+pulls in a symbol phase up to half a symbol off within the PLL dwell,
+because the coarse search resolves the phase only to a quarter of a symbol
+and can leave one. The tracking pair must hold the integrator left by
+acquisition, which can be several times its final value, without the error
+leaving the linear part of the detector. A 100 ppm clock error at 5
+samples per symbol needs I near 1.3e5, well inside the range of ±2^25.
+
+The gate adds no delay, because it uses only the decided symbols of the
+strobe and its predecessor. In FINE the PLL is off and the carrier turns
+by up to 0.3% of a cycle per symbol. R follows that turn, so the detector
+keeps its slope through the fine dwell, where the PLL-referenced error was
+scaled by the cosine of an unlocked phase.
+
+3.5 Coasting
+------------
 
 Through a gated stretch the correction is I alone, so the instant drifts
-by the part of the clock error that I does not hold. With I settled on a
-clock error the residual is the integrator's own noise (estimate, not
-run).
+by the error of I. With the tracking shifts at the threshold Eb/N0 and
+tentative depth 2, a linear model of the loop driven by the spread per
+strobe of section 3.1 and a 100 ppm clock error gives the figures below
+over 360,000 symbols (``make analysis``, timing detector part). The
+constant payload keeps 13 open strobes in each default frame of 512
+symbols, those of the sync pattern. The instant is in samples at 4 per
+symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Pair
+     - Rate jitter of I, samples per symbol
+     - Instant rms, random data
+     - Instant rms, constant payload
+     - Largest, constant payload
+   * - {4/16,5/16}
+     - 3.2e−4
+     - 0.095
+     - 0.32
+     - 1.01
+   * - {5/16,6/16}
+     - 2.1e−4
+     - 0.063
+     - 0.25
+     - 0.81
+   * - {9/16,10/16}
+     - 1.2e−4
+     - 0.037
+     - 0.12
+     - 0.38
+
+A stretch of L gated symbols without a sync pattern drifts by about
+L times the rate jitter at one sigma, so one sample takes about 3,000
+symbols for pair {4/16,5/16} at its threshold. On a periodic payload at
+the threshold Eb/N0 the instant therefore wanders three times as far as on
+random data. The figures come from the linear model alone. No top-level run
+at the threshold Eb/N0 with a periodic payload has been made
+(Known issues, ``sync:coast_threshold``).
 
 4. Lock detectors
 =================

@@ -181,6 +181,7 @@ module pcpm_sync_tloop_int_chk (
     input logic [25:0] tloop_load_value,
     input logic        tloop_run,
     input logic        sync_gear,
+    input logic [ 1:0] reg_index_pair,
     input logic [ 4:0] reg_tim_ki_acq,
     input logic [ 4:0] reg_tim_ki_trk,
     input logic        reg_tim_info_en,
@@ -218,7 +219,7 @@ module pcpm_sync_tloop_int_chk (
   logic signed [18:0] diff_re;
   logic signed [18:0] diff_im;
   logic signed [37:0] prod;
-  logic signed [22:0] scaled;
+  logic signed [23:0] scaled;
   logic signed [15:0] err;
   logic        [ 2:0] run_next;
   logic signed [31:0] inc;
@@ -230,12 +231,16 @@ module pcpm_sync_tloop_int_chk (
     diff_re = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
     diff_im = $signed({ssp_yl_im[17], ssp_yl_im}) - $signed({ssp_ye_im[17], ssp_ye_im});
     prod = 38'(diff_re) * 38'(ref_re) + 38'(diff_im) * 38'(ref_im);
-    scaled = prod[37:15];
+    case (reg_index_pair)
+      2'd1: scaled = 24'(prod >>> 15);
+      2'd2: scaled = 24'(prod >>> 16);
+      default: scaled = 24'(prod >>> 14);
+    endcase
     if (ssp_dec_pair[1:0] != kept) run_next = 3'd0;
     else run_next = (run == 3'd7) ? 3'd7 : run + 3'd1;
     if (reg_tim_info_en && run_next >= reg_tim_info_run) err = 16'sd0;
-    else if (scaled > 23'sd32767) err = 16'sd32767;
-    else if (scaled < -23'sd32767) err = -16'sd32767;
+    else if (scaled > 24'sd32767) err = 16'sd32767;
+    else if (scaled < -24'sd32767) err = -16'sd32767;
     else err = scaled[15:0];
     inc = (32'(err) <<< 14) >>> (sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq);
   end

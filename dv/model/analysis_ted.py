@@ -9,6 +9,7 @@ import sys
 import numpy as np
 
 import analysis_acq as acq
+import analysis_clock as clock
 
 THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}     # float BER 1e-3 points
 CLEAN_EBN0     = 30.0
@@ -18,6 +19,14 @@ SLOPE_OFFSET   = 0.25                            # samples at 4 per symbol
 WARM           = 64                              # symbols before collection
 TRIALS         = 32
 REF_SHIFT      = 3                               # reference average, 1/8 per symbol
+RTL_UNIT       = 6400.0                          # |Y_on| of 25,600 at the AGC reference over REF_LEVEL
+ERR_SHIFT      = {0: 14, 1: 15, 2: 16}           # scale of P per index pair
+SHIFTS         = {"TIM_ACQ": (3, 11), "TIM_TRK": (5, 13)}
+DEPTHS         = (1, 2, 4)
+FRAME_SYMBOLS  = 512                             # default frame, 1,024 bits
+OPEN_IN_SYNC   = 13                              # strobes of the sync pattern the gate keeps open
+COAST_SYMBOLS  = 400000
+CLOCK_PPM      = 100.0
 
 
 # ----------------------------------------------------------------------------
@@ -130,13 +139,93 @@ def patterns(pair, detector, symbols, seed):
             print(f"    {label:24s} {ratio:7.3f}  ({len(plus) + len(minus)})")
 
 
+# ----------------------------------------------------------------------------
+# Loop gains, phase margins and coasting
+# ----------------------------------------------------------------------------
+def slopes(pair, symbols, seed):
+    """Slope of the chosen detector per sample at the threshold and at 30 dB, and std/slope."""
+    out = {}
+    for ebn0 in (THRESHOLD_EBN0[pair], CLEAN_EBN0):
+        yp, _ = collect(pair, ebn0, SLOPE_OFFSET, symbols, seed)
+        ym, _ = collect(pair, ebn0, -SLOPE_OFFSET, symbols, seed)
+        y0, _ = collect(pair, ebn0, 0.0, symbols, seed)
+        slope = abs(detectors(yp, 0.0)[3].mean() - detectors(ym, 0.0)[3].mean()) / (2 * SLOPE_OFFSET)
+        out[ebn0] = (slope, detectors(y0, 0.0)[3].std() / slope)
+    return out
+
+
+def rtl_slope(pair, slope, ebn0):
+    """K_e in LSB of e per sample, with the AGC signal share g at the input rate."""
+    g = clock.agc_level(ebn0)
+    return RTL_UNIT ** 2 * g * g * acq.REF_LEVEL * slope / 2 ** ERR_SHIFT[pair], g
+
+
+def phase_margin(kp, ki, delay):
+    """Discrete PI loop, delay symbols from an instant to the step that it
+    corrects, the instant integrating the step. Degrees."""
+    w = np.linspace(1e-5, np.pi, 200000)
+    z = np.exp(1j * w)
+    loop = (kp + ki / (1 - 1 / z)) * z ** (-delay) / (1 - 1 / z)
+    cross = np.nonzero(np.abs(loop) < 1.0)[0]
+    if len(cross) == 0:
+        return float("nan")
+    return float(np.degrees(np.angle(loop[cross[0]])) + 180.0) % 360.0
+
+
+def coast(kp, ki, sigma, delay, payload, rng):
+    """Linear tracking loop on noise of sigma samples per strobe. Returns the
+    rms rate jitter of I, and the rms and largest instant error, in samples."""
+    drift = CLOCK_PPM * 1e-6 * acq.SPS
+    tau, integ = 0.0, drift
+    history = [0.0] * delay
+    noise = rng.standard_normal(COAST_SYMBOLS) * sigma
+    taus = np.zeros(COAST_SYMBOLS)
+    rates = np.zeros(COAST_SYMBOLS)
+    for n in range(COAST_SYMBOLS):
+        open_strobe = payload == "random" or n % FRAME_SYMBOLS < OPEN_IN_SYNC
+        e = history[n % delay] + noise[n] if open_strobe else 0.0
+        integ += ki * e
+        history[n % delay] = tau
+        tau += drift - (kp * e + integ)
+        taus[n] = tau
+        rates[n] = integ
+    keep = slice(COAST_SYMBOLS // 10, None)
+    return (float(np.std(rates[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
+            float(np.max(np.abs(taus[keep]))))
+
+
+def margins(pair, symbols, seed):
+    table = slopes(pair, symbols, seed)
+    print(f"Gains, pair {pair}, error scale 2^-{ERR_SHIFT[pair]}")
+    print("  Eb/N0    g     K_e    register  K_p      K_i       margin at depth " +
+          " ".join(str(d) for d in DEPTHS))
+    for ebn0, (slope, _) in table.items():
+        k_e, g = rtl_slope(pair, slope, ebn0)
+        for name, (kp, ki) in SHIFTS.items():
+            gain_p, gain_i = k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki)
+            pm = [phase_margin(gain_p, gain_i, d + 5) for d in DEPTHS]
+            print(f"  {ebn0:5.2f}  {g:5.3f}  {k_e:6.0f}  {name}   {gain_p:7.4f}  {gain_i:8.2e}  " +
+                  "  ".join(f"{m:5.1f}" for m in pm))
+    slope, sigma = table[THRESHOLD_EBN0[pair]]
+    k_e, _ = rtl_slope(pair, slope, THRESHOLD_EBN0[pair])
+    kp, ki = SHIFTS["TIM_TRK"]
+    rng = np.random.default_rng([seed, pair, 11])
+    print(f"Coasting, pair {pair}, tracking pair at {THRESHOLD_EBN0[pair]} dB, depth 2, "
+          f"{sigma:.3f} samples per strobe")
+    for payload in ("random", "constant"):
+        rate, rms, peak = coast(k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki), sigma, 6, payload, rng)
+        print(f"  {payload:9s} I jitter {rate:.2e} samples/symbol, instant rms {rms:.3f}, "
+              f"largest {peak:.3f} samples")
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--symbols", type=int, default=400)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
-    parser.add_argument("--part", choices=("curves", "noise", "patterns", "all"), default="all")
+    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "all"),
+                        default="all")
     args = parser.parse_args(argv)
     for pair in args.pairs:
         if args.part in ("curves", "all"):
@@ -145,6 +234,8 @@ def main(argv):
             noise(pair, args.symbols, args.seed)
         if args.part in ("patterns", "all"):
             patterns(pair, args.detector, args.symbols, args.seed)
+        if args.part in ("margins", "all"):
+            margins(pair, args.symbols, args.seed)
     return 0
 
 

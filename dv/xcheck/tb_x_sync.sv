@@ -9,7 +9,7 @@ module tb_x_sync;
   localparam int MAX_CLOCKS = 65536;
   localparam int MAX_CHANGES = 8192;
   localparam int OUTPUTS = 22;
-  localparam int REGS = 29;
+  localparam int REGS = 30;
   localparam int FREQ_WORD = 4;
   localparam int MAX_PRINTS = 20;
 
@@ -26,6 +26,7 @@ module tb_x_sync;
   logic [ 4:0] reg_tim_kp_trk = '0;
   logic [ 4:0] reg_tim_ki_trk = '0;
   logic        reg_tim_info_en = 1'b1;
+  logic [ 1:0] reg_index_pair = 2'd0;
   logic [ 2:0] reg_tim_info_run = 3'd2;
   logic [ 2:0] reg_tim_info_shift = 3'd3;
   logic [15:0] reg_coarse_step = '0;
@@ -161,13 +162,14 @@ module tb_x_sync;
     while ($fgets(line, fd)) begin
       if (line.len() < 2 || line[0] == "#") continue;
       item.value = '{default: 0};
-      item.fields = $sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+      item.fields = $sscanf(line, "%d %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
                     item.clock, item.code, item.value[0], item.value[1], item.value[2], item.value[3],
                     item.value[4], item.value[5], item.value[6], item.value[7], item.value[8], item.value[9],
                     item.value[10], item.value[11], item.value[12], item.value[13], item.value[14],
                     item.value[15], item.value[16], item.value[17], item.value[18], item.value[19],
                     item.value[20], item.value[21], item.value[22], item.value[23], item.value[24],
-                    item.value[25], item.value[26], item.value[27], item.value[28]);
+                    item.value[25], item.value[26], item.value[27], item.value[28],
+                    item.value[29]);
       if (item.code == "E") end_clock = item.clock;
       else events.push_back(item);
     end
@@ -242,6 +244,7 @@ module tb_x_sync;
             reg_tim_info_run <= e.value[27][2:0];
             reg_tim_info_shift <= e.value[28][2:0];
           end
+          if (e.fields >= 32) reg_index_pair <= e.value[29][1:0];
         end
         "S": ssp_srch_valid <= 1'b1;
         "N": begin

@@ -49,6 +49,7 @@ module tb_sync;
   logic        reg_enable = 1'b0;
   logic        reg_acq_restart = 1'b0;
   logic        reg_commit_acq = 1'b0;
+  logic [ 1:0] reg_index_pair = 2'd0;
   logic [ 4:0] reg_tim_kp_acq = 5'd5;
   logic [ 4:0] reg_tim_ki_acq = 5'd12;
   logic [ 4:0] reg_tim_kp_trk = 5'd7;
@@ -135,6 +136,7 @@ module tb_sync;
       .reg_enable       (reg_enable),
       .reg_acq_restart  (reg_acq_restart),
       .reg_commit_acq   (reg_commit_acq),
+      .reg_index_pair   (reg_index_pair),
       .reg_tim_kp_acq   (reg_tim_kp_acq),
       .reg_tim_ki_acq   (reg_tim_ki_acq),
       .reg_tim_kp_trk   (reg_tim_kp_trk),
@@ -536,7 +538,8 @@ module tb_sync;
     ted_run  = (int'(ssp_dec_pair[1:0]) == ted_kept) ? ((ted_run == 7) ? 7 : ted_run + 1) : 0;
     ted_kept = int'(ssp_dec_pair[3:2]);
     gate = reg_tim_info_en && ted_run >= int'(reg_tim_info_run);
-    ted_err_model = gate ? 0 : sat(p >>> 15, -32767, 32767);
+    ted_err_model = gate ? 0 : sat(p >>> ((reg_index_pair == 2'd3) ? 14 : 14 + reg_index_pair),
+                                   -32767, 32767);
     if (gate) ted_gated++;
     ted_ref_re = ted_ref_re + ((longint'($signed(ssp_yon_re)) - ted_ref_re) >>> reg_tim_info_shift);
     ted_ref_im = ted_ref_im + ((longint'($signed(ssp_yon_im)) - ted_ref_im) >>> reg_tim_info_shift);
@@ -1460,6 +1463,7 @@ module tb_sync;
     start(1'b0);
     wait_state(PLL, 2000);
     // Early samples give a positive error and a larger step
+    reg_index_pair = 2'd1;
     timing_bias_on = 1'b1;
     timing_bias = 8000;
     wait_symbols(20);
@@ -1475,6 +1479,7 @@ module tb_sync;
     timing_bias_on = 1'b0;
     reg_tim_ki_acq = 5'd12;
     reg_verify_win = 16'd64;
+    reg_index_pair = 2'd0;
     stop();
     finish_case("timing_loop_sign_and_limits");
   endtask
@@ -1505,6 +1510,7 @@ module tb_sync;
     wait_state(PLL, 2000);
     timing_bias_on = 1'b1;
     timing_bias    = 6000;
+    reg_index_pair = 2'd2;
     // a periodic stretch closes the gate from its fourth symbol on
     for (int period = 1; period <= 2; period++) begin
       pair_first = 2'(period + 1);
@@ -1534,6 +1540,7 @@ module tb_sync;
     if (flat) note_error("disabled gate closed a strobe");
     reg_tim_info_en  = 1'b1;
     reg_tim_info_run = 3'd2;
+    reg_index_pair   = 2'd0;
     pair_mode        = 0;
     timing_bias_on   = 1'b0;
     reg_verify_win   = 16'd64;
