@@ -187,9 +187,8 @@ The parts of D are 19 bits wide, R has 18-bit parts and P is exact. The
 scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
 15 for {5/16,6/16} and 16 for {9/16,10/16}, taken from ``reg_index_pair``
 with the strobe, because the detector slope grows with the modulation
-index (section 3.4). The
-loop takes e = e_r, or e = 0 when the information gate of section 3.2
-closes for the strobe. After the product the reference moves towards the
+index (section 3.4). The loop takes e = e_r, or e = 0 when the information
+gate of section 3.2 closes for the strobe. After the product the reference moves towards the
 strobe's own on-time correlation, each part by itself,
 
 .. math::
@@ -207,8 +206,8 @@ A timing offset turns the decided correlation of each symbol by an angle
 that follows the mean instantaneous frequency of its decided symbols, and
 most of the detector slope comes from that turn. Against the carrier
 reference of the PLL alone, that is with the error Re(Y_l) − Re(Y_e), a
-carrier phase error ψ adds −Im(D)·sin ψ, which is a bias
-wherever the decided symbols stop varying or a burst of wrong decisions
+carrier phase error ψ adds −Im(D)·sin ψ, which is a bias wherever the
+decided symbols stop varying or a burst of wrong decisions
 turns the decided branch faster than the PLL follows. Against the phase of
 the strobe's own Y_on the turn cancels together with ψ and only the change
 of magnitude is left. R follows the carrier phase with a time constant of
@@ -308,8 +307,7 @@ jitter by a factor of 6 to 10 at the same loop bandwidth, so neither is
 built. The running reference with k = 3 keeps 91 to 93% of the slope of
 the PLL-referenced error and raises std/slope by 10 to 11%. With k = 4 the
 rise is 5 to 6%, and with k = 2 it is 21 to 23%. A static carrier phase
-error has no effect, because R turns with it.
-Over random data at 30 dB the S-curve of Re(Y_l − Y_e) scales with the
+error has no effect, because R turns with it. Over random data at 30 dB the S-curve of Re(Y_l − Y_e) scales with the
 cosine of the phase error (for pair {4/16,5/16} its peak of 0.46 at half
 a sample falls to 0.36 at 45 degrees), while that of the chosen detector
 is the same at every phase error from −45 to +45 degrees. Over a burst of
