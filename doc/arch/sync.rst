@@ -48,6 +48,16 @@ interfaces document.
      - in
      - 5 each
      - Timing loop shifts
+   * - ``reg_tim_info_en``, ``reg_tim_info_run``,
+       ``reg_tim_info_shift``
+     - in
+     - 1, 3, 3
+     - Information gate enable and run setting, and the reference shift k,
+       TIM_INFO ``[0]``, ``[6:4]`` and ``[10:8]`` (sections 3.1 and 3.2)
+   * - ``reg_index_pair``
+     - in
+     - 2
+     - Committed index pair, selects the error scale (section 3.1)
    * - ``reg_coarse_step``, ``reg_fine_step``
      - in
      - 16, 16
@@ -81,7 +91,11 @@ interfaces document.
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
-     - Decided correlations. The imaginary parts of Y_e and Y_l are unused.
+     - Decided correlations
+   * - ``ssp_dec_pair``
+     - in
+     - 4
+     - Decided pair {U(n−1), U(n)} of the strobe, U(n) in bits [1:0]
    * - ``ssp_srch_valid``
      - in
      - 1
@@ -158,18 +172,218 @@ Every output is driven from a flop.
 3.1 Detector
 ------------
 
-On each ``ssp_dec_valid`` the detector forms the 19-bit difference
-d = Re(Y_l) − Re(Y_e) and the loop error e = max(min(d, 32767), −32767).
-A positive d means the late correlation is the larger one, so the samples
-are early, and the loop raises the step to sample later. The correction
-therefore has the sign of d.
+The detector takes the early and late correlations of the decided branch
+against a reference phase R, a running mean of the on-time correlations of
+the earlier strobes. For a strobe ``ssp_dec_valid`` in clock c with Y_on,
+Y_e and Y_l, and R = (R_re, R_im) as it stands before the strobe,
 
-3.2 Loop filter
+.. math::
+
+   D = Y_l - Y_e, \qquad
+   P = \mathrm{Re}(D)\,R_{re} + \mathrm{Im}(D)\,R_{im}, \qquad
+   e_r = \max(\min(\lfloor P / 2^{s} \rfloor, 32767), -32767).
+
+The parts of D are 19 bits wide, R has 18-bit parts and P is exact. The
+scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
+15 for {5/16,6/16} and 16 for {9/16,10/16}, taken from ``reg_index_pair``
+with the strobe, because the detector slope grows with the modulation
+index (section 3.4). The loop takes e = e_r, or e = 0 when the information
+gate of section 3.2 closes for the strobe. After the product the reference moves towards the
+strobe's own on-time correlation, each part by itself,
+
+.. math::
+
+   R \leftarrow R + \lfloor (Y_{on} - R) / 2^{k} \rfloor,
+
+k being TIM_INFO ``[10:8]``, so R stays within the range of Y_on. R is
+updated on every ``ssp_dec_valid`` in every state, is not touched by a
+timing clear or load, and is set to zero by reset. A positive P means the
+late correlation is the larger one along R, so the samples are early, and
+the loop raises the step to sample later. The correction therefore has the
+sign of P.
+
+A timing offset turns the decided correlation of each symbol by an angle
+that follows the mean instantaneous frequency of its decided symbols, and
+most of the detector slope comes from that turn. Against the carrier
+reference of the PLL alone, that is with the error Re(Y_l) − Re(Y_e), a
+carrier phase error ψ adds −Im(D)·sin ψ, which is a bias wherever the
+decided symbols stop varying or a burst of wrong decisions
+turns the decided branch faster than the PLL follows. Against the phase of
+the strobe's own Y_on the turn cancels together with ψ and only the change
+of magnitude is left. R follows the carrier phase with a time constant of
+2^k symbols, several times faster than the PLL, and keeps most of the turn
+of the strobe itself. The candidates at the threshold Eb/N0 of each pair,
+with decisions from the float trellis and the PLL locked, are listed below
+(``make analysis``, timing detector part, 32 trials of 300 symbols). The
+slope is in units of Re(Y_l − Y_e) per sample at 4 samples per symbol, the
+referenced forms are scaled by 1/\|Y_on\| of a noise-free signal, and
+std/slope is the spread of one strobe in samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 32 14 14 14
+
+   * - Pair
+     - Eb/N0
+     - Detector
+     - Slope
+     - Std
+     - Std/slope
+   * - {4/16,5/16}
+     - 9.13
+     - Re(Y_l − Y_e)
+     - 0.807
+     - 0.779
+     - 0.97
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.076
+     - 0.728
+     - 9.6
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.070
+     - 0.719
+     - 10.3
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 0.738
+     - 0.791
+     - 1.07
+   * - {5/16,6/16}
+     - 8.00
+     - Re(Y_l − Y_e)
+     - 1.282
+     - 0.920
+     - 0.72
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.161
+     - 0.840
+     - 5.2
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.160
+     - 0.821
+     - 5.1
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 1.184
+     - 0.938
+     - 0.79
+   * - {9/16,10/16}
+     - 5.78
+     - Re(Y_l − Y_e)
+     - 3.443
+     - 1.412
+     - 0.41
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(Y_on)}
+     - 0.390
+     - 1.137
+     - 2.9
+   * -
+     -
+     - \|Y_l\|^2 − \|Y_e\|^2
+     - 0.419
+     - 1.064
+     - 2.5
+   * -
+     -
+     - Re{(Y_l − Y_e)·conj(R)}, k = 3
+     - 3.171
+     - 1.434
+     - 0.45
+
+The two forms that reference the strobe's own phase would raise the timing
+jitter by a factor of 6 to 10 at the same loop bandwidth, so neither is
+built. The running reference with k = 3 keeps 91 to 93% of the slope of
+the PLL-referenced error and raises std/slope by 10 to 11%. With k = 4 the
+rise is 5 to 6%, and with k = 2 it is 21 to 23%. A static carrier phase
+error has no effect, because R turns with it. Over random data at 30 dB the S-curve of Re(Y_l − Y_e) scales with the
+cosine of the phase error (for pair {4/16,5/16} its peak of 0.46 at half
+a sample falls to 0.36 at 45 degrees), while that of the chosen detector
+is the same at every phase error from −45 to +45 degrees. Over a burst of
+wrong decisions that turns the decided branch by ψ for five symbols, the
+decay of R leaves 78% of the coupling of the PLL-referenced error at
+k = 3 and 61% at k = 2 (estimate, not run).
+
+3.2 Information gate
+--------------------
+
+Over a payload that repeats every one or two symbols a timing offset turns
+every decided correlation alike, the PLL follows it, and the error carries
+noise and carrier coupling but no timing. The gate therefore drops the
+error of a strobe that lies inside a stretch of period one or two, and the
+loop coasts on its integrator until the data varies again.
+
+Each strobe carries the decided pair ``ssp_dec_pair`` = {U(n−1), U(n)},
+U(n) in bits [1:0]. The detector keeps the earlier symbol of the pair of
+the previous strobe, which is U(n−2), and a run count N_run of 3 bits.
+On every ``ssp_dec_valid``, in every state and whatever the clears,
+
+* the strobe repeats when U(n) of this strobe equals the kept U(n−2),
+* N_run becomes min(N_run + 1, 7) when the strobe repeats and 0 otherwise,
+* the kept symbol becomes U(n−1) of this strobe.
+
+The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new
+N_run is TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for
+every strobe. Reset sets N_run and the kept symbol to 0. The symbol of the
+previous strobe is used even where a dropped decision request or a commit left a
+gap between the two symbols. The gate acts on the loop error only. The
+timing lock value of section 4.1 is taken from every strobe.
+
+The outcomes at the reset run setting of 2 are listed below for the
+payloads of the acceptance tests, counted once a stretch has begun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Decided symbols
+     - Period
+     - Gate
+   * - Constant (0x00, 0xFF, 0x55 under the default map)
+     - 1
+     - Closed from the fourth symbol of the stretch
+   * - Alternating symbols (0x33, 0x99)
+     - 2
+     - Closed from the fourth symbol of the stretch
+   * - Fill (a, b, −a, −b)
+     - 4
+     - Open
+   * - Random data
+     - none
+     - Closed for 1/16 of the strobes, where U(n) = U(n−2) and
+       U(n−1) = U(n−3)
+   * - Sync pattern 0xFE6B2840
+     - none
+     - Open from its fourth symbol. The first three can close after a
+       periodic payload
+
+With varying data the gate closes for 1/16 of the strobes. Per strobe, the
+model gives the slope over random data between 0.03 and 3.2 times the mean
+according to the decided symbols U(n−2), U(n−1) and U(n), largest for two
+equal outer symbols, and 0.63 to 0.68 times the mean where U(n) = U(n−2)
+(``make analysis``, timing detector part). The gate therefore lowers the
+mean slope by about 4%. A weight taken from that table would favour
+exactly the symbols whose turn the PLL absorbs in a long run, so the gate
+is a yes or no on the run and no weights are applied.
+
+3.3 Loop filter
 ---------------
 
-The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe in clock
-c the shifts are taken in clock c, the tracking pair when ``sync_gear`` is
-high. With w = e·2^14,
+The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
+in clock c the shifts are taken in clock c, the tracking pair when
+``sync_gear`` is high, and the gate of section 3.2 is decided from the pair
+and TIM_INFO of clock c. With w = e·2^14,
 
 .. math::
 
@@ -177,58 +391,216 @@ high. With w = e·2^14,
    I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
    \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
 
-I never wraps, which the bound checker asserts. The proportional term p is
-kept until the next strobe, because the correction is a rate. I and p change
-in clock c + 5, ``sync_timing_int`` (I sign-extended) with them, and
-``sync_timing_corr`` in clock c + 6.
+A strobe with the gate closed enters the filter as e = 0, so p becomes 0
+and I keeps its value. I never wraps, which the bound checker asserts. The
+proportional term p is kept until the next strobe, because the correction
+is a rate.
 
-In any other state the loop is stopped. p is zero from the clock after the
-state leaves FINE, PLL, VERIFY and TRACK, and I is held. In SEARCH and LOST
-the Farrow step therefore carries I alone. A timing clear (section 5.3) sets
-I and p to zero, and a strobe in a clear clock is dropped. A load on entry
-to LOST (section 5.7) sets I to the copy and p to zero in the clock after
-the entry, and a strobe in flight is dropped.
-
-3.3 Gains
----------
-
-A correction held for one symbol moves the sampling instant by 4·corr·2^−30
-samples. With a detector slope of K_e LSB per sample of timing error, the
-loop gains per symbol are K_p = K_e·2^(−14−kp) and K_i = K_e·2^(−14−ki).
-Near lock K_e is about 9,000 (0.39 \|Y_on\| at the AGC level), and beyond
-half a sample the detector flattens near ±3,500. The defaults are listed
-below for K_e = 9,000.
+One multiplier of 19 by 18 bits, pipelined in two stages, forms both
+products of P on consecutive clocks. The pipeline is listed below. I and p
+change in clock c + 9, ``sync_timing_int`` (I sign-extended) with them, and
+``sync_timing_corr`` in clock c + 10. Strobes come at least 15 clocks apart,
+so the multiplier and the integrator are free when the next strobe
+arrives.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 10 10 20 20 15
+   :widths: 14 86
 
-   * - Register
-     - kp
-     - ki
-     - K_p
-     - K_i
-     - Damping
-   * - ``TIM_ACQ``
-     - 3
-     - 11
-     - 0.069
-     - 2.7e−4
-     - 2.1
-   * - ``TIM_TRK``
-     - 5
-     - 13
-     - 0.017
-     - 6.7e−5
-     - 1.05
+   * - Clock
+     - Work
+   * - c
+     - Strobe. D, R, the gate, the index pair, the shifts and Re(D) for
+       the lock value into flops, R and N_run updated
+   * - c + 1
+     - Re(D)·R_re into the multiplier. \|Re(D)\| for the lock detector
+   * - c + 2
+     - Im(D)·R_im into the multiplier
+   * - c + 3
+     - First product held
+   * - c + 4
+     - Sum of the two products into P
+   * - c + 5
+     - ⌊P/2^s⌋ saturated and gated into e
+   * - c + 6
+     - Gain shifts of w
+   * - c + 7
+     - I + ⌊w/2^ki⌋ into a 33-bit flop
+   * - c + 8
+     - Saturation into I, p taken
+   * - c + 9
+     - I and p valid, sum I + p
+   * - c + 10
+     - ``sync_timing_corr``
+
+The added clocks stay within one symbol at every rate, so the loop delay
+counted in symbols is unchanged. In any other state the loop is stopped.
+p is zero from the clock after the state leaves FINE, PLL, VERIFY and
+TRACK, and I is held. In SEARCH and LOST the Farrow step therefore carries
+I alone. A timing clear (section 5.3) sets I and p to zero, and a strobe
+in the clear clock or in flight is dropped. A load on entry to LOST
+(section 5.7) sets I to the copy and p to zero in the clock after the
+entry, and a strobe in flight is dropped. A strobe is in flight from its
+clock c to clock c + 8.
+
+3.4 Gains
+---------
+
+A correction held for one symbol moves the sampling instant by
+4·corr·2^−30 samples. With a detector slope of K_e LSB per sample of
+timing error, the loop gains per symbol are K_p = K_e·2^(−14−kp) and
+K_i = K_e·2^(−14−ki). \|R\| follows \|Y_on\|, which is 25,600·g at the AGC
+reference, g being the signal share of the AGC level at 5 input samples
+per symbol. K_e therefore grows with g^2 and with the modulation index,
+and the error scale of section 3.1 halves it from pair to pair. The
+reset shifts are kept (``TIM_ACQ`` kp = 3, ki = 11 and ``TIM_TRK`` kp = 5,
+ki = 13). K_e, the gains and the phase margins at tentative depth 4 are
+listed below for each pair at its threshold Eb/N0 and at 30 dB
+(``make analysis``, timing detector part). The margins are those of a
+discrete loop with D + 5 symbols from an instant to the step that corrects
+it, the instant integrating the step. At depth 1 and 2 they are 3 to 11
+degrees higher. The gate lowers K_e by a further 4% on random data, which
+the figures leave out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 7 9 9 10 9 9 10 9
+
+   * - Pair
+     - Eb/N0
+     - g
+     - K_e
+     - ACQ K_p
+     - ACQ K_i
+     - ACQ margin
+     - TRK K_p
+     - TRK K_i
+     - TRK margin
+   * - {4/16,5/16}
+     - 9.13
+     - 0.875
+     - 5,650
+     - 0.043
+     - 1.7e−4
+     - 63.7
+     - 0.011
+     - 4.2e−5
+     - 65.6
+   * -
+     - 30
+     - 1.0
+     - 8,410
+     - 0.064
+     - 2.5e−4
+     - 55.2
+     - 0.016
+     - 6.3e−5
+     - 68.7
+   * - {5/16,6/16}
+     - 8.00
+     - 0.846
+     - 4,240
+     - 0.032
+     - 1.3e−4
+     - 67.3
+     - 0.0081
+     - 3.2e−5
+     - 61.9
+   * -
+     - 30
+     - 1.0
+     - 6,180
+     - 0.047
+     - 1.8e−4
+     - 62.2
+     - 0.012
+     - 4.6e−5
+     - 66.5
+   * - {9/16,10/16}
+     - 5.78
+     - 0.776
+     - 4,770
+     - 0.036
+     - 1.4e−4
+     - 66.1
+     - 0.0091
+     - 3.6e−5
+     - 63.6
+   * -
+     - 30
+     - 1.0
+     - 7,980
+     - 0.061
+     - 2.4e−4
+     - 56.6
+     - 0.015
+     - 5.9e−5
+     - 68.4
+
+With the error of the earlier design, Re(Y_l) − Re(Y_e) at one scale for
+every pair, K_e at 30 dB ran from about 5,800 to 22,300, and pair
+{9/16,10/16} kept only about 6 degrees of phase margin at depth 4 (35 at
+depth 1) with the acquisition shifts, by the same loop model. Beyond half
+a sample the detector flattens.
 
 The acquisition pair is overdamped on purpose. Its wide proportional path
 pulls in a symbol phase up to half a symbol off within the PLL dwell,
-because the coarse search resolves the phase only to a quarter of a symbol and can leave
-one. The tracking pair must hold the integrator left by acquisition, which
-can be several times its final value, without the error leaving the
-linear part of the detector. A 100 ppm clock error at 5 samples
-per symbol needs I near 1.3e5, well inside the range of ±2^25.
+because the coarse search resolves the phase only to a quarter of a symbol
+and can leave one. The tracking pair must hold the integrator left by
+acquisition, which can be several times its final value, without the error
+leaving the linear part of the detector. A 100 ppm clock error at 5
+samples per symbol needs I near 1.3e5, well inside the range of ±2^25.
+
+The gate adds no delay, because it uses only the decided symbols of the
+strobe and its predecessor. In FINE the PLL is off and the carrier turns
+by up to 0.3% of a cycle per symbol. R follows that turn, so the detector
+keeps its slope through the fine dwell, where the PLL-referenced error was
+scaled by the cosine of an unlocked phase.
+
+3.5 Coasting
+------------
+
+Through a gated stretch the correction is I alone, so the instant drifts
+by the error of I. With the tracking shifts at the threshold Eb/N0 and
+tentative depth 2, a linear model of the loop driven by the spread per
+strobe of section 3.1 and a 100 ppm clock error gives the figures below
+over 360,000 symbols (``make analysis``, timing detector part). The
+constant payload keeps 13 open strobes in each default frame of 512
+symbols, those of the sync pattern. The instant is in samples at 4 per
+symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Pair
+     - Rate jitter of I, samples per symbol
+     - Instant rms, random data
+     - Instant rms, constant payload
+     - Largest, constant payload
+   * - {4/16,5/16}
+     - 3.2e−4
+     - 0.095
+     - 0.32
+     - 1.01
+   * - {5/16,6/16}
+     - 2.1e−4
+     - 0.063
+     - 0.25
+     - 0.81
+   * - {9/16,10/16}
+     - 1.2e−4
+     - 0.037
+     - 0.12
+     - 0.38
+
+A stretch of L gated symbols without a sync pattern drifts by about
+L times the rate jitter at one sigma, so one sample takes about 3,000
+symbols for pair {4/16,5/16} at its threshold. On a periodic payload at
+the threshold Eb/N0 the instant therefore wanders three times as far as on
+random data. The figures come from the linear model alone. No top-level run
+at the threshold Eb/N0 with a periodic payload has been made
+(Known issues, ``sync:coast_threshold``).
 
 4. Lock detectors
 =================
@@ -801,6 +1173,13 @@ cases are listed below.
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
      - Correction sign, and both integrator limits without wrap
+   * - ``timing_info_gate``
+     - Decided pairs of constant, alternating and random stretches with
+       the early-late difference held: I stays flat and p reads zero from
+       the fourth symbol of each periodic stretch and moves again on the
+       first varying symbol. Run settings of 0, 1 and 7 and the gate
+       disabled, with the model checking I and the correction on every
+       symbol
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
