@@ -387,6 +387,11 @@ otherwise, with ``in_blank`` = blank. ``in_ev_blanked`` = blank and
 ``in_valid``. ``in_blanking`` is b after the sample and holds until the
 next output.
 
+``in_blank`` starts the blank flag that the resampler and the matched
+filter carry to the symbol marks of the loops (resampler chapter, section
+8.2). It is high with ``in_valid`` exactly for the samples set to (0, 0)
+here, and is low during and after reset until the first blanked sample.
+
 5. Timing
 =========
 

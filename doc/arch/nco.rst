@@ -97,19 +97,20 @@ document.
      - 1, 20
      - FLL discriminator g(+S) − g(−S) of the verify grid
    * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``, ``rsmp_sym_phase``,
-       ``rsmp_parity``
+       ``rsmp_parity``, ``rsmp_blank``
      - in
-     - 1, 16, 16, 2, 1
-     - Resampled samples and their tags
+     - 1, 16, 16, 2, 1, 1
+     - Resampled samples, their tags and blank flag
    * - ``ssp_dec_valid``, ``ssp_yon_re``, ``ssp_yon_im``
      - in
      - 1, 18, 18
      - Decided on-time correlation Y_on
    * - ``nco_valid``, ``nco_i``, ``nco_q``, ``nco_sym_phase``,
-       ``nco_parity``
+       ``nco_parity``, ``nco_blank``
      - out
-     - 1, 16, 16, 2, 1
-     - Derotated samples, tags unchanged, 6 clocks after the input
+     - 1, 16, 16, 2, 1, 1
+     - Derotated samples, tags and blank flag unchanged, 6 clocks after
+       the input
    * - ``nco_freq``
      - out
      - 32
@@ -186,8 +187,9 @@ With x = I + jQ the input sample and (c, s) the table pair of θ,
    y_Q = \mathrm{sat}\left(\left\lfloor\frac{Qc - Is + 2^{14}}{2^{15}}\right\rfloor\right),
 
 with sat() limiting to −32768..32767. Only inputs near the corners of the
-I/Q square can saturate. The tags travel with the sample, and ``nco_valid``
-follows ``rsmp_valid`` by exactly 6 clocks.
+I/Q square can saturate. The tags and the blank flag travel with the
+sample, and ``nco_valid`` follows ``rsmp_valid`` by exactly 6 clocks.
+``nco_blank`` is low whenever ``nco_valid`` is low.
 
 3.4 Accuracy
 ------------

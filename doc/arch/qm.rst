@@ -143,8 +143,11 @@ reports.
 ----------
 
 K is QM_CFG ``[4:0]`` clamped to 8 to 16. A symbol is taken when
-``ssp_dec_valid`` is high, ``sync_state`` is TRACK, and there is no cut in
-that cycle. A cut is any cycle in which ``sync_state`` is not TRACK,
+``ssp_dec_valid`` is high, ``ssp_dec_blank`` is low, ``sync_state`` is
+TRACK, and there is no cut in that cycle. A marked symbol is therefore
+left out of both moments and of the symbol count, so a window holds N
+unmarked symbols and lasts longer in time when bursts are blanked. A
+marked symbol is no cut. A cut is any cycle in which ``sync_state`` is not TRACK,
 ``reg_commit`` is high or ``reg_qm_cfg_wr`` is high. A cut discards every
 symbol taken up to and including its cycle that has not been published, so
 the window that it interrupts is dropped and the next symbol taken starts a

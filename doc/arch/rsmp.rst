@@ -67,10 +67,10 @@ document.
      - in
      - 1
      - Strobe that slips the symbol phase by one sample
-   * - ``in_valid``, ``in_i``, ``in_q``
+   * - ``in_valid``, ``in_i``, ``in_q``, ``in_blank``
      - in
-     - 1, 16, 16
-     - Input samples, at least 4 clocks apart
+     - 1, 16, 16, 1
+     - Input samples, at least 4 clocks apart, and the blanker's flag
    * - ``rsmp_valid``, ``rsmp_i``, ``rsmp_q``
      - out
      - 1, 16, 16
@@ -79,6 +79,10 @@ document.
      - out
      - 2, 1, 1
      - Symbol tags of the output sample
+   * - ``rsmp_blank``
+     - out
+     - 1
+     - Blank flag of the output sample (section 8.2)
 
 3. Rate plan
 ============
@@ -277,8 +281,11 @@ the top, 0 to 65535):
   16 signed bits.
 * Each rail: y = sat16(⌊(Σ W\ :sub:`t`\ ·p\ :sub:`t` + 2^13) / 2^14⌋).
 
-8. Symbol tags
-==============
+8. Symbol tags and blank flag
+=============================
+
+8.1 Symbol tags
+---------------
 
 Each output takes a phase and a parity. After a reset or flush the last
 tag is taken as phase 3, parity 1, so the first output has phase 0 and
@@ -292,6 +299,46 @@ the output before it. Counting then continues from the repeated tag, so
 that output and every later symbol boundary are one sample late. Further
 strobes before that output have no added effect. A flush drops a pending
 slip.
+
+8.2 Blank flag
+--------------
+
+Every stage passes a blank flag beside each of its output samples, in the
+clock of that sample's valid strobe. A flag is raised when a blanked input
+sample lies in the span that the output is computed from. The flag of the
+unit's input is ``in_blank`` and that of its output is ``rsmp_blank``, which
+is never high without ``rsmp_valid``. The rules per stage are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - The output is flagged when
+   * - CIC
+     - c ≤ 4R − 4 after the dumped sample, where c counts the input
+       samples since the last flagged one (0 for a flagged sample, held at
+       255 once reached). This is a flagged sample among the last 4R − 3
+       inputs, the length of the filter of section 5. With R = 1 the flag
+       of the sample itself is passed.
+   * - Half-band, bypass
+     - the CIC output it passes is flagged
+   * - Half-band, decimate or filter
+     - any of the 15 samples in the delay line at its sum is flagged,
+       including those of the zero taps
+   * - Farrow
+     - any of the window samples p\ :sub:`0`..p\ :sub:`3` at its position is
+       flagged, whatever the value of μ
+
+R is the effective factor of section 4. A reset or flush clears every
+flag in flight and in the half-band line and Farrow window, and sets c to
+255, so no span reaches back past it.
+
+The flag is checked against the data. An output whose whole span is
+flagged is exactly zero at every stage, because blanked samples are zero
+and each stage rounds a zero sum to zero, and the checker asserts this
+together with a flag on every output whose span it finds flagged.
 
 9. Timing
 =========
@@ -314,6 +361,8 @@ which the Farrow input strobe is high.
      - ``rsmp_valid`` in clock f + 10
    * - Second output of a Farrow input
      - ``rsmp_valid`` in clock f + 12
+   * - Blank flag of a stage output
+     - in the clock of its valid strobe
    * - Output strobes
      - at least one idle clock between them
    * - Outputs per input sample
@@ -382,3 +431,7 @@ phase and the flush. The cases are listed below.
        commit clock
    * - Reset
      - reset in mid-traffic and an input in the first clock after it
+   * - Blank flag
+     - single flagged samples and runs of 1 to 64 at every R of the first
+       row and each half-band mode: every ``rsmp_blank`` against the rules
+       of section 8.2

@@ -60,10 +60,10 @@ The ports are listed below. Every output is driven from a flop.
      - in
      - 1
      - Selected hypothesis for the fine and verify grids
-   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
      - in
-     - 1, 8
-     - Both rotation banks of one symbol are ready, and its tag
+     - 1, 8, 1
+     - Both rotation banks of one symbol are ready, its tag and blank mark
    * - ``ssp_rot_re``, ``ssp_rot_im``
      - in
      - 1152, 1152
@@ -81,6 +81,10 @@ The ports are listed below. Every output is driven from a flop.
      - out
      - 1, 20, 20, 20
      - Verify and frequency increments, signed
+   * - ``srch_inc_blank``
+     - out
+     - 1
+     - Blank mark of the symbol of the increments
 
 3. Grids
 ========
@@ -288,6 +292,13 @@ each exact in 20 bits.
      - g_1 − g_3
    * - ``srch_fll_inc``
      - g_2 − g_0, the FLL discriminator of ``pcpm_nco``
+
+``srch_inc_blank`` is high with ``srch_inc_valid`` when the symbol whose
+growths form the increments came with ``ssp_rot_blank`` high. The mark is
+taken at acceptance and travels with the symbol through the pending
+register, the slots and the trellis pipeline as a bit of the slot tag, so
+it is never high without ``srch_inc_valid``. The growths themselves are
+computed from every symbol.
 
 8. Start and reset
 ==================

@@ -56,6 +56,10 @@ document.
      - in
      - 1, 1, 2, 1, 8
      - Correlation beat and its tags
+   * - ``mf_sym_blank``
+     - in
+     - 1
+     - Blank mark of the beat's symbol
    * - ``mf_corr_re``, ``mf_corr_im``
      - in
      - 72, 72
@@ -68,6 +72,10 @@ document.
      - in
      - 18 each
      - On-time, early and late correlations of the decided pair
+   * - ``mf_dec_blank``
+     - in
+     - 1
+     - Blank mark of the decided-pair result
    * - ``vit_surv_phase_a``, ``vit_surv_phase_b``
      - in
      - 64, 64
@@ -92,14 +100,18 @@ document.
      - out
      - 1, 18 each
      - Rotated decided correlations Y_on, Y_e and Y_l
+   * - ``ssp_dec_blank``
+     - out
+     - 1
+     - Blank mark of the decided correlations (section 6.3)
    * - ``ssp_srch_valid``
      - out
      - 1
      - Symbol tick, once per symbol
-   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
      - out
-     - 1, 8
-     - Both banks of one symbol are complete, and its tag
+     - 1, 8, 1
+     - Both banks of one symbol are complete, its tag and blank mark
    * - ``ssp_rot_re``, ``ssp_rot_im``
      - out
      - 1152, 1152
@@ -222,6 +234,10 @@ other one in the next. The next symbol's first beat is written at least 8
 clocks after ``ssp_rot_valid``, so both banks are unchanged in those two
 clocks.
 
+``ssp_rot_blank`` is held with ``ssp_rot_sym_id`` and is the
+``mf_sym_blank`` of the beats of that symbol. It is read only in the clock
+of ``ssp_rot_valid``.
+
 ``ssp_srch_valid`` is a one-clock tick per symbol at the latency listed in
 section 7.
 
@@ -292,6 +308,14 @@ and the same symmetric saturation as section 3.2. For a symmetric pair of
 early and late inputs the timing detector Re(Y_l) − Re(Y_e) is then zero up
 to rounding, whatever the carrier phase.
 
+6.3 Blank mark
+--------------
+
+``ssp_dec_blank`` is the ``mf_dec_blank`` of the result that forms the
+output, delayed with it through the rotators and the tilt stages, so it is
+high only with ``ssp_dec_valid``. The branch metrics carry no mark and are
+formed from every symbol in the same way, marked or not.
+
 7. Timing
 =========
 
@@ -312,7 +336,8 @@ strobe is high to the clock in which the output strobe is high.
      - 6
    * - Beat with ``mf_last`` to ``ssp_rot_valid``
      - 8
-   * - ``mf_dec_valid`` to ``ssp_dec_valid``
+   * - ``mf_dec_valid`` to ``ssp_dec_valid``, ``mf_dec_blank`` to
+       ``ssp_dec_blank``
      - 10
 
 With the eight beats of a symbol on consecutive clocks from clock t, the

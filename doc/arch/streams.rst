@@ -49,10 +49,17 @@ The stream signals are listed in the table below.
      - 1
      - ``rsmp_valid`` with phase 0. It marks the symbol boundary used by
        the commit.
+   * - ``rsmp_blank``
+     - 1
+     - A blanked input sample lies in the span of this output (resampler
+       chapter, section 8.2). Low without ``rsmp_valid``.
    * - ``nco_valid``, ``nco_i``, ``nco_q``, ``nco_sym_phase``, ``nco_parity``
      - 1, 16, 16, 2, 1
      - Derotated sample with the tags of the resampler output, after a fixed
        latency.
+   * - ``nco_blank``
+     - 1
+     - ``rsmp_blank`` of the sample, with the same latency as its tags.
    * - ``mf_valid``, ``mf_hyp``, ``mf_prev_sym``, ``mf_corr_re``,
        ``mf_corr_im``
      - 1, 1, 2, 4x18, 4x18
@@ -70,6 +77,10 @@ The stream signals are listed in the table below.
        through ``pcpm_ssp`` and ``pcpm_vit``, which take the parity from it,
        and comes back with the tentative decision. A commit does not
        restart the count.
+   * - ``mf_sym_blank``
+     - 1
+     - The symbol has a flagged sample among its four (matched filter
+       chapter, section 4.4). Held on all eight beats.
    * - ``vit_tent_valid``, ``vit_tent_sym_id``, ``vit_tent_pair``,
        ``vit_tent_phase``, ``vit_tent_hyp``
      - 1, 8, 4, 4, 1
@@ -82,6 +93,10 @@ The stream signals are listed in the table below.
        decision's tag and phase passed through. Early pairs each reference
        sample with the received sample one step before, late with one
        step after.
+   * - ``mf_dec_blank``
+     - 1
+     - With ``mf_dec_valid``: a sample from base − 1 to base + 4 of the
+       decided symbol is flagged.
    * - ``ssp_bm_valid``, ``ssp_bm_hyp``, ``ssp_bm_sym_id``, ``ssp_bm``
      - 1, 1, 8, 64x18
      - All 64 branch metrics of one hypothesis for one symbol, branch b in
@@ -99,6 +114,11 @@ The stream signals are listed in the table below.
      - Y_on, Y_e and Y_l: the decided correlations rotated by
        exp(-j 2 pi phase / 16), with Y_e also rotated by exp(-j dR) and Y_l
        by exp(+j dR), where dR is the tilt ramp step of one sample.
+   * - ``ssp_dec_blank``
+     - 1
+     - ``mf_dec_blank`` of the result, with ``ssp_dec_valid``. The loops and
+       the Eb/N0 moments skip a symbol with this mark (loops chapter,
+       section 4.7).
    * - ``ssp_srch_valid``
      - 1
      - Symbol tick, once per symbol.
@@ -108,6 +128,9 @@ The stream signals are listed in the table below.
      - Both rotation banks of one symbol are complete. The re and im buses
        show bank ``srch_rot_bank``, entry 16l + 4a + U in bits
        ``[18*e +: 18]``, straight from the bank registers.
+   * - ``ssp_rot_blank``
+     - 1
+     - ``mf_sym_blank`` of the symbol on ``ssp_rot_sym_id``.
    * - ``srch_rot_bank``
      - 1
      - Bank that ``pcpm_srch`` reads, 0 for hypothesis A.
@@ -117,8 +140,12 @@ The stream signals are listed in the table below.
        score less the mean of the scores.
    * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
      - 1, 20, 20
-     - Verify increments of the search unit, once per symbol, signed. Not
-       used by ``pcpm_sync`` yet.
+     - Verify increments of the search unit, once per symbol, signed, used
+       by the controller's verify and hold statistics.
+   * - ``srch_inc_blank``
+     - 1
+     - With ``srch_inc_valid``: the symbol of the increments came with
+       ``ssp_rot_blank``.
    * - ``vit_res_valid``, ``vit_res_winner``, ``vit_res_margin``
      - 1, 1, 24
      - At the end of each resolver window, the winning hypothesis and the
@@ -127,6 +154,9 @@ The stream signals are listed in the table below.
    * - ``vit_metric_valid``, ``vit_metric_inc``
      - 1, 20
      - Once per symbol, the growth of the selected hypothesis's best metric.
+   * - ``vit_metric_sym_id``
+     - 8
+     - With ``vit_metric_valid``: the tag of the symbol whose growth it is.
    * - ``vit_sym_valid``, ``vit_sym``
      - 1, 2
      - Decoded symbol index, in time order.

@@ -82,6 +82,14 @@ interfaces document.
      - in
      - 1, 18 per part
      - Decided correlations. The imaginary parts of Y_e and Y_l are unused.
+   * - ``ssp_dec_blank``
+     - in
+     - 1
+     - Blank mark of the decided correlations (section 4.7)
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
+     - in
+     - 1, 8, 1
+     - Tag and blank mark of each symbol of the branch metrics
    * - ``ssp_srch_valid``
      - in
      - 1
@@ -90,10 +98,11 @@ interfaces document.
      - in
      - 1, 4, 1, 36
      - Dwell result of ``pcpm_srch``
-   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
+   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``,
+       ``srch_inc_blank``
      - in
-     - 1, 20, 20
-     - Verify increments of ``pcpm_srch``, signed
+     - 1, 20, 20, 1
+     - Verify increments of ``pcpm_srch``, signed, and their blank mark
    * - ``nco_freq``
      - in
      - 32
@@ -102,10 +111,10 @@ interfaces document.
      - in
      - 1, 1, 24
      - Resolver report
-   * - ``vit_metric_valid``, ``vit_metric_inc``
+   * - ``vit_metric_valid``, ``vit_metric_inc``, ``vit_metric_sym_id``
      - in
-     - 1, 20
-     - Best-metric growth, signed
+     - 1, 20, 8
+     - Best-metric growth, signed, and its symbol tag
    * - ``sync_state``
      - out
      - 3
@@ -464,6 +473,68 @@ dropouts of pair {5/16,6/16} and 0.8% of pair {9/16,10/16}, against 3.2%
 and 1.7% for the first span alone. 40 of 40 relock trials then pass with
 a chance of only 52% and 73%. With the spread of the model (0.41 for pair
 {5/16,6/16}) the same estimate gives 10%.
+
+4.7 Marked symbols
+------------------
+
+A symbol whose matched-filter span holds a blanked sample reaches the loops
+with a blank mark (matched filter chapter, section 4.4). Such a symbol
+gives no update to any loop or statistic listed below. The masking is done
+on the strobes, so each loop holds its state over the symbol and takes the
+next unmarked symbol as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Consumer
+     - Strobe it receives
+   * - Timing loop and timing lock detector
+     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``, so the loop filter takes no
+       error and the detector no value
+   * - Carrier lock detector
+     - the same strobe
+   * - Carrier PLL of ``pcpm_nco``
+     - the same strobe, formed in ``pcpm_top`` on the NCO's
+       ``ssp_dec_valid`` port, so the phase offset and the frequency
+       integrator take no increment
+   * - FLL of ``pcpm_nco``
+     - ``srch_inc_valid`` ∧ ¬``srch_inc_blank``, formed in ``pcpm_top``
+   * - Verify window sums, verify tail and hold test parts of the
+       controller
+     - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
+       increment port
+   * - Trellis lock detector
+     - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
+       ``vit_metric_sym_id``
+   * - Eb/N0 moments of ``pcpm_qm``
+     - ``ssp_dec_blank`` low is one condition of a taken symbol (quality
+       monitor chapter, section 3.2)
+
+The mark m of the trellis detector is read from a table of 16 bits in
+``pcpm_sync``. Entry ``ssp_rot_sym_id[3:0]`` is written with
+``ssp_rot_blank`` in the clock of ``ssp_rot_valid``, and entry
+``vit_metric_sym_id[3:0]`` is read in the clock of ``vit_metric_valid``.
+The growth of a symbol leaves the trellis within two symbols of its
+banks, long before its entry is written again 16 symbols later, and the
+checker asserts that the entry read was last written by the same tag.
+Reset clears the table. A commit does not, because the symbol tags go on
+across it.
+
+A skipped increment adds nothing to a verify sum, tail or hold part, while
+the ticks that set the length of a window or part still count every
+symbol. A sum against zero then judges the mean of the unmarked symbols
+alone. A window or part whose symbols are all marked sums to zero and
+passes. With the reset values of RMAX and LOCK the blanker ends a run at
+64 input samples and then locks detection out for 1,024 (input
+conditioner chapter, section 4.3). At 4 samples per symbol such a run
+flags 67 resampler outputs and marks at most 18 symbols, fewer than the
+64 ticks of the shortest span judged (a verify tail or the LOST window).
+
+Branch metrics, the trellis, the tentative decisions, the search dwells of
+SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
+symbol, marked or not. The lock detectors' windows count values, not
+ticks, so a window takes 2^W unmarked values.
 
 5. Acquisition controller
 =========================

@@ -80,10 +80,10 @@ document.
      - out
      - 1, 1, 24
      - Resolver result per window
-   * - ``vit_metric_valid``, ``vit_metric_inc``
+   * - ``vit_metric_valid``, ``vit_metric_inc``, ``vit_metric_sym_id``
      - out
-     - 1, 20
-     - Best-metric growth of the selected hypothesis
+     - 1, 20, 8
+     - Best-metric growth of the selected hypothesis and its symbol tag
    * - ``vit_sym_valid``, ``vit_sym``, ``vit_sym_restart``
      - out
      - 1, 2, 1
@@ -224,7 +224,8 @@ ties to the lower state, giving the best state and its metric M*. The growth
 G = (M* − M*_prev) mod 2^21, read as a signed number, is kept for each
 hypothesis, with M*_prev zero after reset and after ``reg_commit_acq``. The
 growth of the selected hypothesis leaves on ``vit_metric_inc`` (20 bits,
-signed) with ``vit_metric_valid``, once per symbol.
+signed) with ``vit_metric_valid``, once per symbol, and the tag of that
+symbol on ``vit_metric_sym_id``.
 
 7. Resolver
 ===========
