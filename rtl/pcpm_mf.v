@@ -18,6 +18,7 @@ module pcpm_mf (
     input wire [15:0] nco_q,
     input wire [ 1:0] nco_sym_phase,
     input wire        nco_parity,
+    input wire        nco_blank,
 
     input wire       vit_tent_valid,
     input wire [7:0] vit_tent_sym_id,
@@ -32,6 +33,7 @@ module pcpm_mf (
     output reg [ 7:0] mf_sym_id,
     output reg [71:0] mf_corr_re,
     output reg [71:0] mf_corr_im,
+    output reg        mf_sym_blank,
 
     output wire        mf_dec_valid,
     output wire [ 7:0] mf_dec_sym_id,
@@ -42,6 +44,7 @@ module pcpm_mf (
     output wire [17:0] mf_dec_early_im,
     output wire [17:0] mf_dec_late_re,
     output wire [17:0] mf_dec_late_im,
+    output wire        mf_dec_blank,
 
     output reg mf_ev_overrun
 );
@@ -60,7 +63,7 @@ module pcpm_mf (
   localparam integer SIDX_W = 8;
   localparam integer FIFO_AW = 4;
   localparam integer FIFO_DEPTH = 1 << FIFO_AW;
-  localparam integer FIFO_W = SIDX_W + 3 + 2 * PCPM_SMP_W;
+  localparam integer FIFO_W = SIDX_W + 4 + 2 * PCPM_SMP_W;
   localparam integer SLOT_AW = 4;
   localparam integer NUM_SLOTS = 1 << SLOT_AW;
   localparam integer GROUP_W = 4 * PCPM_CORR_W;
@@ -110,7 +113,9 @@ module pcpm_mf (
 
   always @(posedge clk) begin
     if (mf_fifo_push) begin
-      mf_fifo_mem[mf_fifo_wr[FIFO_AW-1:0]] <= {mf_sidx_in, nco_parity, nco_sym_phase, nco_i, nco_q};
+      mf_fifo_mem[mf_fifo_wr[FIFO_AW-1:0]] <= {
+        mf_sidx_in, nco_blank, nco_parity, nco_sym_phase, nco_i, nco_q
+      };
     end
   end
 
@@ -131,6 +136,7 @@ module pcpm_mf (
   // Sample issue and symbol framing
   // ==========================================================================
   wire [      SIDX_W-1:0] mf_head_sidx;
+  wire                    mf_head_blank;
   wire                    mf_head_parity;
   wire [             1:0] mf_head_phase;
   wire [  PCPM_SMP_W-1:0] mf_head_i;
@@ -155,8 +161,12 @@ module pcpm_mf (
   reg                     mf_fin_parity;
   reg  [      SIDX_W-1:0] mf_fin_base;
   reg  [PCPM_SYMID_W-1:0] mf_out_id;
+  reg                     mf_sym_mark;
+  reg                     mf_fin_blank;
+  reg                     mf_out_blank;
 
-  assign {mf_head_sidx, mf_head_parity, mf_head_phase, mf_head_i, mf_head_q} = mf_fifo_head;
+  assign {mf_head_sidx, mf_head_blank, mf_head_parity, mf_head_phase, mf_head_i, mf_head_q} =
+      mf_fifo_head;
 
   assign mf_fifo_pop      = !mf_fifo_empty && (!mf_busy_s0 || (mf_clock_s0 == LAST_CLOCK))
                             && !reg_commit_acq;
@@ -183,6 +193,8 @@ module pcpm_mf (
       mf_fin_id     <= {PCPM_SYMID_W{1'b0}};
       mf_fin_parity <= 1'b0;
       mf_fin_base   <= {SIDX_W{1'b0}};
+      mf_sym_mark   <= 1'b0;
+      mf_fin_blank  <= 1'b0;
     end else if (reg_commit_acq) begin
       mf_busy_s0   <= 1'b0;
       mf_clock_s0  <= 2'd0;
@@ -197,6 +209,7 @@ module pcpm_mf (
       mf_final_s0 <= mf_head_complete;
       mf_sym_ok   <= mf_head_in_seq;
       mf_sym_next <= mf_head_phase + 1'b1;
+      mf_sym_mark <= ((mf_head_phase == 2'd0) ? 1'b0 : mf_sym_mark) | mf_head_blank;
       if (mf_head_phase == 2'd0) begin
         mf_sym_parity <= mf_head_parity;
         mf_sym_base   <= mf_head_sidx;
@@ -206,6 +219,7 @@ module pcpm_mf (
         mf_fin_id     <= mf_id_aligned;
         mf_fin_parity <= mf_sym_parity;
         mf_fin_base   <= mf_sym_base;
+        mf_fin_blank  <= mf_sym_mark | mf_head_blank;
       end
     end else if (mf_busy_s0) begin
       mf_busy_s0  <= (mf_clock_s0 != LAST_CLOCK);
@@ -453,12 +467,14 @@ module pcpm_mf (
       mf_out_first  <= 1'b0;
       mf_out_parity <= 1'b0;
       mf_out_id     <= {PCPM_SYMID_W{1'b1}};
+      mf_out_blank  <= 1'b0;
     end else if (mf_sym_done && !reg_commit_acq) begin
       mf_out_busy   <= 1'b1;
       mf_out_beat   <= 3'd0;
       mf_out_first  <= sync_hyp_sel;
       mf_out_parity <= mf_fin_parity;
       mf_out_id     <= mf_fin_id;
+      mf_out_blank  <= mf_fin_blank;
     end else if (mf_out_busy) begin
       mf_out_busy <= (mf_out_beat != LAST_BEAT);
       mf_out_beat <= mf_out_beat + 1'b1;
@@ -467,16 +483,18 @@ module pcpm_mf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_valid    <= 1'b0;
-      mf_hyp      <= 1'b0;
-      mf_prev_sym <= 2'd0;
-      mf_last     <= 1'b0;
-      mf_sym_id   <= {PCPM_SYMID_W{1'b0}};
-      mf_corr_re  <= {GROUP_W{1'b0}};
-      mf_corr_im  <= {GROUP_W{1'b0}};
+      mf_valid     <= 1'b0;
+      mf_hyp       <= 1'b0;
+      mf_prev_sym  <= 2'd0;
+      mf_last      <= 1'b0;
+      mf_sym_id    <= {PCPM_SYMID_W{1'b0}};
+      mf_corr_re   <= {GROUP_W{1'b0}};
+      mf_corr_im   <= {GROUP_W{1'b0}};
+      mf_sym_blank <= 1'b0;
     end else begin
       mf_valid <= mf_out_busy;
-      mf_last  <= mf_out_busy && (mf_out_beat == LAST_BEAT);
+      mf_sym_blank <= mf_out_busy && mf_out_blank;
+      mf_last <= mf_out_busy && (mf_out_beat == LAST_BEAT);
       if (mf_out_busy) begin
         mf_hyp      <= mf_out_hyp;
         mf_prev_sym <= mf_out_beat[1:0];
@@ -569,6 +587,7 @@ module pcpm_mf (
       .el_smp_index(mf_sidx_in),
       .el_smp_i    (nco_i),
       .el_smp_q    (nco_q),
+      .el_smp_blank(nco_blank),
       .el_start    (mf_el_start),
       .el_base     (mf_el_base),
       .el_bank     (mf_el_bank),
@@ -582,7 +601,8 @@ module pcpm_mf (
       .el_early_re (mf_dec_early_re),
       .el_early_im (mf_dec_early_im),
       .el_late_re  (mf_dec_late_re),
-      .el_late_im  (mf_dec_late_im)
+      .el_late_im  (mf_dec_late_im),
+      .el_blank    (mf_dec_blank)
   );
 
   assign {mf_dec_sym_id, mf_dec_phase} = mf_el_ctx_out;

@@ -20,6 +20,7 @@ module pcpm_mf_el #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [15:0] el_smp_i,
     input wire [15:0] el_smp_q,
+    input wire        el_smp_blank,
 
     input  wire             el_start,
     input  wire [      7:0] el_base,
@@ -35,7 +36,8 @@ module pcpm_mf_el #(
     output reg [     17:0] el_early_re,
     output reg [     17:0] el_early_im,
     output reg [     17:0] el_late_re,
-    output reg [     17:0] el_late_im
+    output reg [     17:0] el_late_im,
+    output reg             el_blank
 );
 
   `include "pcpm_defs.vh"
@@ -65,9 +67,10 @@ module pcpm_mf_el #(
   // ==========================================================================
   // Sample history
   // ==========================================================================
-  reg [PCPM_SMP_W-1:0] el_hist_i  [0:HIST_DEPTH-1];
-  reg [PCPM_SMP_W-1:0] el_hist_q  [0:HIST_DEPTH-1];
+  reg [PCPM_SMP_W-1:0] el_hist_i[0:HIST_DEPTH-1];
+  reg [PCPM_SMP_W-1:0] el_hist_q[0:HIST_DEPTH-1];
   reg [HIST_DEPTH-1:0] el_hist_ok;
+  reg [HIST_DEPTH-1:0] el_hist_blank;
 
   always @(posedge clk) begin
     if (el_smp_valid && !el_flush) begin
@@ -78,11 +81,14 @@ module pcpm_mf_el #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      el_hist_ok <= {HIST_DEPTH{1'b0}};
+      el_hist_ok    <= {HIST_DEPTH{1'b0}};
+      el_hist_blank <= {HIST_DEPTH{1'b0}};
     end else if (el_flush) begin
-      el_hist_ok <= {HIST_DEPTH{1'b0}};
+      el_hist_ok    <= {HIST_DEPTH{1'b0}};
+      el_hist_blank <= {HIST_DEPTH{1'b0}};
     end else if (el_smp_valid) begin
-      el_hist_ok[el_smp_index[HIST_AW-1:0]] <= 1'b1;
+      el_hist_ok[el_smp_index[HIST_AW-1:0]]    <= 1'b1;
+      el_hist_blank[el_smp_index[HIST_AW-1:0]] <= el_smp_blank;
     end
   end
 
@@ -247,6 +253,34 @@ module pcpm_mf_el #(
                           el_round_im_s5[PCPM_CORR_W-1:0];
 
   // ==========================================================================
+  // Blank mark
+  // ==========================================================================
+  // OR of the flags of the twelve reads, samples base - 1 to base + 4. A
+  // request lasts 12 clocks, so the tail register is not overwritten
+  // before its result leaves four clocks later.
+  reg  el_mark_s1;
+  reg  el_mark_acc;
+  reg  el_mark_tail;
+
+  wire el_mark_next = ((el_step_s1 == {STEP_W{1'b0}}) ? 1'b0 : el_mark_acc) | el_mark_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      el_mark_s1   <= 1'b0;
+      el_mark_acc  <= 1'b0;
+      el_mark_tail <= 1'b0;
+    end else begin
+      el_mark_s1 <= el_busy & el_hist_ok[el_rd_addr_s0] & el_hist_blank[el_rd_addr_s0];
+      if (el_valid_s1) begin
+        el_mark_acc <= el_mark_next;
+      end
+      if (el_valid_s1 && (el_step_s1 == LAST_STEP)) begin
+        el_mark_tail <= el_mark_next;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Results
   // ==========================================================================
   wire el_tap_done_s5 = el_valid_s5 && (el_step_s5[1:0] == LAST_TAP);
@@ -261,8 +295,10 @@ module pcpm_mf_el #(
       el_early_im <= {PCPM_CORR_W{1'b0}};
       el_late_re  <= {PCPM_CORR_W{1'b0}};
       el_late_im  <= {PCPM_CORR_W{1'b0}};
+      el_blank    <= 1'b0;
     end else begin
       el_valid <= el_valid_s5 && (el_step_s5 == LAST_STEP) && !el_flush;
+      el_blank <= el_valid_s5 && (el_step_s5 == LAST_STEP) && !el_flush && el_mark_tail;
       if (el_tap_done_s5 && (el_step_s5[3:2] == GROUP_EARLY)) begin
         el_early_re <= el_sat_re_s5;
         el_early_im <= el_sat_im_s5;

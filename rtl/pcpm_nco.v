@@ -30,6 +30,7 @@ module pcpm_nco (
     input  wire [15:0] rsmp_q,
     input  wire [ 1:0] rsmp_sym_phase,
     input  wire        rsmp_parity,
+    input  wire        rsmp_blank,
     input  wire        ssp_dec_valid,
     input  wire [17:0] ssp_yon_re,
     input  wire [17:0] ssp_yon_im,
@@ -38,6 +39,7 @@ module pcpm_nco (
     output reg  [15:0] nco_q,
     output reg  [ 1:0] nco_sym_phase,
     output reg         nco_parity,
+    output reg         nco_blank,
     output wire [31:0] nco_freq
 );
 
@@ -234,6 +236,24 @@ module pcpm_nco (
       nco_tag_parity_s4 <= nco_tag_parity_s3;
       nco_re_s4         <= {nco_ic_s3[31], nco_ic_s3} + {nco_qs_s3[31], nco_qs_s3};
       nco_im_s4         <= {nco_qc_s3[31], nco_qc_s3} - {nco_is_s3[31], nco_is_s3};
+    end
+  end
+
+  // ==========================================================================
+  // Blank flag
+  // ==========================================================================
+  // Same depth as the tag registers s0 to s4 and the output register
+  localparam integer BLANK_LAT = 5;
+
+  reg [BLANK_LAT-1:0] nco_tag_blank_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_tag_blank_pipe <= {BLANK_LAT{1'b0}};
+      nco_blank          <= 1'b0;
+    end else begin
+      nco_tag_blank_pipe <= {nco_tag_blank_pipe[BLANK_LAT-2:0], rsmp_valid & rsmp_blank};
+      nco_blank          <= nco_tag_blank_pipe[BLANK_LAT-1];
     end
   end
 

@@ -8,6 +8,7 @@ module pcpm_qm_ebn0 (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        ssp_dec_valid,
+    input  wire        ssp_dec_blank,
     input  wire [17:0] ssp_yon_re,
     input  wire [17:0] ssp_yon_im,
     input  wire [ 2:0] sync_state,
@@ -87,7 +88,7 @@ module pcpm_qm_ebn0 (
       ebn0_re_s1   <= {PW{1'b0}};
       ebn0_sq_s1   <= {SQW{1'b0}};
     end else begin
-      ebn0_take_s0 <= ssp_dec_valid && !ebn0_cut;
+      ebn0_take_s0 <= ssp_dec_valid && !ssp_dec_blank && !ebn0_cut;
       ebn0_take_s1 <= ebn0_take_s0 && !ebn0_cut;
       if (ssp_dec_valid) begin
         ebn0_re_s0 <= ssp_yon_re[17:2];

@@ -16,12 +16,14 @@ module pcpm_rsmp (
     input  wire        in_valid,
     input  wire [15:0] in_i,
     input  wire [15:0] in_q,
+    input  wire        in_blank,
     output wire        rsmp_valid,
     output wire [15:0] rsmp_i,
     output wire [15:0] rsmp_q,
     output wire [ 1:0] rsmp_sym_phase,
     output wire        rsmp_parity,
-    output wire        rsmp_sym_start
+    output wire        rsmp_sym_start,
+    output wire        rsmp_blank
 );
 
   `include "pcpm_defs.vh"
@@ -35,6 +37,9 @@ module pcpm_rsmp (
   localparam [6:0] RATIO_MAX = 7'd64;
   localparam [PCPM_STEP_W-1:0] STEP_MIN = 32'h2000_0000;
   localparam [PCPM_STEP_W-1:0] STEP_MAX = 32'hFFFF_FFFF;
+  localparam integer GAP_W = PCPM_BLANK_GAP_W;
+  localparam [GAP_W-1:0] GAP_MAX = {GAP_W{1'b1}};
+  localparam integer CIC_LAT = 12;
 
   wire rsmp_flush = reg_commit_acq;
 
@@ -155,6 +160,46 @@ module pcpm_rsmp (
   end
 
   // ==========================================================================
+  // CIC blank span
+  // ==========================================================================
+  // A CIC output reads the last 4R - 3 inputs, so it is flagged while the
+  // count of inputs since the last flagged one is at most 4R - 4
+  reg  [GAP_W-1:0] rsmp_blank_gap;
+  wire [  GAP_W:0] rsmp_span_last = {rsmp_ratio, 2'b00} - 9'd4;
+  wire             rsmp_span_blank = in_blank | ({1'b0, rsmp_blank_gap} < rsmp_span_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsmp_blank_gap <= GAP_MAX;
+    end else if (rsmp_flush) begin
+      rsmp_blank_gap <= GAP_MAX;
+    end else if (in_valid) begin
+      if (in_blank) begin
+        rsmp_blank_gap <= {GAP_W{1'b0}};
+      end else if (rsmp_blank_gap != GAP_MAX) begin
+        rsmp_blank_gap <= rsmp_blank_gap + 1'b1;
+      end
+    end
+  end
+
+  // Flag pipe beside the CIC dump pipe, bit k in step with its stage k
+  reg [CIC_LAT:0] rsmp_cic_blank_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsmp_cic_blank_pipe <= {(CIC_LAT + 1) {1'b0}};
+    end else if (rsmp_flush) begin
+      rsmp_cic_blank_pipe <= {(CIC_LAT + 1) {1'b0}};
+    end else begin
+      rsmp_cic_blank_pipe <= {
+        rsmp_cic_blank_pipe[CIC_LAT-1:0], in_valid & rsmp_dump & rsmp_span_blank
+      };
+    end
+  end
+
+  wire cic_blank = rsmp_cic_blank_pipe[CIC_LAT];
+
+  // ==========================================================================
   // CIC decimator
   // ==========================================================================
   wire cic_in_valid = in_valid & ~rsmp_flush;
@@ -196,6 +241,7 @@ module pcpm_rsmp (
   wire          hb_valid;
   wire [SW-1:0] hb_i;
   wire [SW-1:0] hb_q;
+  wire          hb_blank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,9 +259,11 @@ module pcpm_rsmp (
       .hb_in_valid (cic_valid_i & cic_valid_q),
       .hb_in_i     (cic_i),
       .hb_in_q     (cic_q),
+      .hb_in_blank (cic_blank),
       .hb_out_valid(hb_valid),
       .hb_out_i    (hb_i),
-      .hb_out_q    (hb_q)
+      .hb_out_q    (hb_q),
+      .hb_out_blank(hb_blank)
   );
 
   // ==========================================================================
@@ -266,12 +314,14 @@ module pcpm_rsmp (
       .far_in_valid  (hb_valid),
       .far_in_i      (hb_i),
       .far_in_q      (hb_q),
+      .far_in_blank  (hb_blank),
       .far_out_valid (rsmp_valid),
       .far_out_i     (rsmp_i),
       .far_out_q     (rsmp_q),
       .far_out_phase (rsmp_sym_phase),
       .far_out_parity(rsmp_parity),
-      .far_out_start (rsmp_sym_start)
+      .far_out_start (rsmp_sym_start),
+      .far_out_blank (rsmp_blank)
   );
 
 endmodule

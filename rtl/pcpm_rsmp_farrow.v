@@ -13,12 +13,14 @@ module pcpm_rsmp_farrow (
     input  wire        far_in_valid,
     input  wire [15:0] far_in_i,
     input  wire [15:0] far_in_q,
+    input  wire        far_in_blank,
     output reg         far_out_valid,
     output reg  [15:0] far_out_i,
     output reg  [15:0] far_out_q,
     output reg  [ 1:0] far_out_phase,
     output reg         far_out_parity,
-    output reg         far_out_start
+    output reg         far_out_start,
+    output reg         far_out_blank
 );
 
   `include "pcpm_defs.vh"
@@ -59,6 +61,7 @@ module pcpm_rsmp_farrow (
   // and 1, so the position counts from slot 2 in input samples.
   reg  [WIN_W-1:0] far_win_i;
   reg  [WIN_W-1:0] far_win_q;
+  reg  [ TAPS-1:0] far_win_blank;
   reg  [POS_W-1:0] far_pos;
   reg  [     31:0] far_step_lat;
   reg  [      1:0] far_ctl;
@@ -69,23 +72,26 @@ module pcpm_rsmp_farrow (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_win_i    <= {WIN_W{1'b0}};
-      far_win_q    <= {WIN_W{1'b0}};
-      far_pos      <= POS_START;
-      far_step_lat <= 32'd0;
-      far_ctl      <= CTL_IDLE;
+      far_win_i     <= {WIN_W{1'b0}};
+      far_win_q     <= {WIN_W{1'b0}};
+      far_win_blank <= {TAPS{1'b0}};
+      far_pos       <= POS_START;
+      far_step_lat  <= 32'd0;
+      far_ctl       <= CTL_IDLE;
     end else if (far_flush) begin
-      far_win_i    <= {WIN_W{1'b0}};
-      far_win_q    <= {WIN_W{1'b0}};
-      far_pos      <= POS_START;
-      far_step_lat <= 32'd0;
-      far_ctl      <= CTL_IDLE;
+      far_win_i     <= {WIN_W{1'b0}};
+      far_win_q     <= {WIN_W{1'b0}};
+      far_win_blank <= {TAPS{1'b0}};
+      far_pos       <= POS_START;
+      far_step_lat  <= 32'd0;
+      far_ctl       <= CTL_IDLE;
     end else if (far_in_valid) begin
-      far_win_i    <= {far_win_i[WIN_W-SW-1:0], far_in_i};
-      far_win_q    <= {far_win_q[WIN_W-SW-1:0], far_in_q};
-      far_pos      <= far_pos - POS_ONE;
-      far_step_lat <= far_step;
-      far_ctl      <= CTL_FIRST;
+      far_win_i     <= {far_win_i[WIN_W-SW-1:0], far_in_i};
+      far_win_q     <= {far_win_q[WIN_W-SW-1:0], far_in_q};
+      far_win_blank <= {far_win_blank[TAPS-2:0], far_in_blank};
+      far_pos       <= far_pos - POS_ONE;
+      far_step_lat  <= far_step;
+      far_ctl       <= CTL_FIRST;
     end else begin
       case (far_ctl)
         CTL_FIRST: far_ctl <= CTL_GAP;
@@ -95,6 +101,25 @@ module pcpm_rsmp_farrow (
       if (far_emit) begin
         far_pos <= far_pos + {1'b0, far_step_lat};
       end
+    end
+  end
+
+  // ==========================================================================
+  // Blank flag pipe
+  // ==========================================================================
+  // Bit k is in step with far_v_sk. Any flagged window sample flags the
+  // output, whatever mu weights it with.
+  localparam integer FAR_LAT = 8;
+
+  reg [FAR_LAT-1:0] far_blank_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_blank_pipe <= {FAR_LAT{1'b0}};
+    end else if (far_flush) begin
+      far_blank_pipe <= {FAR_LAT{1'b0}};
+    end else begin
+      far_blank_pipe <= {far_blank_pipe[FAR_LAT-2:0], far_emit & (|far_win_blank)};
     end
   end
 
@@ -415,15 +440,18 @@ module pcpm_rsmp_farrow (
       far_out_phase  <= 2'd3;
       far_out_parity <= 1'b1;
       far_out_start  <= 1'b0;
+      far_out_blank  <= 1'b0;
       far_slip_pend  <= 1'b0;
     end else if (far_flush) begin
       far_out_valid  <= 1'b0;
+      far_out_blank  <= 1'b0;
       far_out_phase  <= 2'd3;
       far_out_parity <= 1'b1;
       far_out_start  <= 1'b0;
       far_slip_pend  <= 1'b0;
     end else begin
       far_out_valid <= far_v_s7;
+      far_out_blank <= far_v_s7 & far_blank_pipe[FAR_LAT-1];
       far_out_start <= far_v_s7 & (far_next_phase == 2'd0);
       if (far_v_s7) begin
         far_out_i      <= sat_sample(far_round_i[SUM_W-1:OUT_FRAC_W]);

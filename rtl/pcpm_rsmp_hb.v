@@ -12,9 +12,11 @@ module pcpm_rsmp_hb (
     input  wire        hb_in_valid,
     input  wire [15:0] hb_in_i,
     input  wire [15:0] hb_in_q,
+    input  wire        hb_in_blank,
     output reg         hb_out_valid,
     output reg  [15:0] hb_out_i,
-    output reg  [15:0] hb_out_q
+    output reg  [15:0] hb_out_q,
+    output reg         hb_out_blank
 );
 
   `include "pcpm_defs.vh"
@@ -56,6 +58,7 @@ module pcpm_rsmp_hb (
 
   reg  [TAPS*SW-1:0] hb_line_i;
   reg  [TAPS*SW-1:0] hb_line_q;
+  reg  [   TAPS-1:0] hb_line_blank;
   reg                hb_phase;
   reg  [  PAIRS-1:0] hb_seq;
 
@@ -66,18 +69,21 @@ module pcpm_rsmp_hb (
     if (!rst_n) begin
       hb_line_i <= {(TAPS * SW) {1'b0}};
       hb_line_q <= {(TAPS * SW) {1'b0}};
+      hb_line_blank <= {TAPS{1'b0}};
       hb_phase  <= 1'b0;
       hb_seq    <= {PAIRS{1'b0}};
     end else if (hb_flush) begin
       hb_line_i <= {(TAPS * SW) {1'b0}};
       hb_line_q <= {(TAPS * SW) {1'b0}};
+      hb_line_blank <= {TAPS{1'b0}};
       hb_phase  <= 1'b0;
       hb_seq    <= {PAIRS{1'b0}};
     end else begin
       if (hb_in_valid) begin
         hb_line_i <= {hb_line_i[(TAPS-1)*SW-1:0], hb_in_i};
         hb_line_q <= {hb_line_q[(TAPS-1)*SW-1:0], hb_in_q};
-        hb_phase  <= ~hb_phase;
+        hb_line_blank <= {hb_line_blank[TAPS-2:0], hb_in_blank};
+        hb_phase <= ~hb_phase;
       end
       hb_seq <= {hb_seq[PAIRS-2:0], hb_start};
     end
@@ -144,6 +150,7 @@ module pcpm_rsmp_hb (
   reg                     hb_v_s1;
   reg                     hb_first_s1;
   reg                     hb_last_s1;
+  reg                     hb_blank_s1;
   reg signed [ PRE_W-1:0] hb_pre_i_s1;
   reg signed [ PRE_W-1:0] hb_pre_q_s1;
   reg signed [    SW-1:0] hb_center_i_s1;
@@ -165,6 +172,7 @@ module pcpm_rsmp_hb (
       hb_v_s1        <= 1'b0;
       hb_first_s1    <= 1'b0;
       hb_last_s1     <= 1'b0;
+      hb_blank_s1    <= 1'b0;
       hb_coef_s1     <= {COEF_W{1'b0}};
       hb_pre_i_s1    <= {PRE_W{1'b0}};
       hb_pre_q_s1    <= {PRE_W{1'b0}};
@@ -177,6 +185,7 @@ module pcpm_rsmp_hb (
       if (hb_pair_valid) begin
         hb_first_s1 <= (hb_pair == 2'd0);
         hb_last_s1  <= (hb_pair == 2'd3);
+        hb_blank_s1 <= |hb_line_blank;
         hb_coef_s1  <= hb_coef;
         hb_pre_i_s1 <= hb_near_i + hb_far_i;
         hb_pre_q_s1 <= hb_near_q + hb_far_q;
@@ -199,6 +208,7 @@ module pcpm_rsmp_hb (
   reg                           hb_v_s2;
   reg                           hb_first_s2;
   reg                           hb_last_s2;
+  reg                           hb_blank_s2;
   reg signed  [     PART_W-1:0] hb_part_hi_i_s2;
   reg signed  [     PART_W-1:0] hb_part_lo_i_s2;
   reg signed  [     PART_W-1:0] hb_part_hi_q_s2;
@@ -209,6 +219,7 @@ module pcpm_rsmp_hb (
       hb_v_s2         <= 1'b0;
       hb_first_s2     <= 1'b0;
       hb_last_s2      <= 1'b0;
+      hb_blank_s2     <= 1'b0;
       hb_part_hi_i_s2 <= {PART_W{1'b0}};
       hb_part_lo_i_s2 <= {PART_W{1'b0}};
       hb_part_hi_q_s2 <= {PART_W{1'b0}};
@@ -220,6 +231,7 @@ module pcpm_rsmp_hb (
       if (hb_v_s1) begin
         hb_first_s2     <= hb_first_s1;
         hb_last_s2      <= hb_last_s1;
+        hb_blank_s2     <= hb_blank_s1;
         hb_part_hi_i_s2 <= hb_pre_i_s1 * hb_coef_hi;
         hb_part_lo_i_s2 <= hb_pre_i_s1 * $signed({1'b0, hb_coef_lo});
         hb_part_hi_q_s2 <= hb_pre_q_s1 * hb_coef_hi;
@@ -249,16 +261,20 @@ module pcpm_rsmp_hb (
   reg signed [ACC_W-1:0] hb_acc_i;
   reg signed [ACC_W-1:0] hb_acc_q;
   reg hb_done;
+  reg hb_done_blank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_acc_i <= {ACC_W{1'b0}};
-      hb_acc_q <= {ACC_W{1'b0}};
-      hb_done  <= 1'b0;
+      hb_acc_i      <= {ACC_W{1'b0}};
+      hb_acc_q      <= {ACC_W{1'b0}};
+      hb_done       <= 1'b0;
+      hb_done_blank <= 1'b0;
     end else if (hb_flush) begin
-      hb_done <= 1'b0;
+      hb_done       <= 1'b0;
+      hb_done_blank <= 1'b0;
     end else begin
-      hb_done <= hb_v_s2 & hb_last_s2;
+      hb_done       <= hb_v_s2 & hb_last_s2;
+      hb_done_blank <= hb_v_s2 & hb_last_s2 & hb_blank_s2;
       if (hb_v_s2) begin
         hb_acc_i <= (hb_first_s2 ? hb_center_term_i : hb_acc_i) + hb_prod_i;
         hb_acc_q <= (hb_first_s2 ? hb_center_term_q : hb_acc_q) + hb_prod_q;
@@ -279,16 +295,20 @@ module pcpm_rsmp_hb (
       hb_out_valid <= 1'b0;
       hb_out_i     <= {SW{1'b0}};
       hb_out_q     <= {SW{1'b0}};
+      hb_out_blank <= 1'b0;
     end else if (hb_flush) begin
       hb_out_valid <= 1'b0;
+      hb_out_blank <= 1'b0;
     end else if (hb_bypass) begin
       hb_out_valid <= hb_in_valid;
+      hb_out_blank <= hb_in_valid & hb_in_blank;
       if (hb_in_valid) begin
         hb_out_i <= hb_in_i;
         hb_out_q <= hb_in_q;
       end
     end else begin
       hb_out_valid <= hb_done;
+      hb_out_blank <= hb_done_blank;
       if (hb_done) begin
         hb_out_i <= sat_sample(hb_round_i[ACC_W-1:FRAC_W]);
         hb_out_q <= sat_sample(hb_round_q[ACC_W-1:FRAC_W]);

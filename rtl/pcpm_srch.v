@@ -18,6 +18,7 @@ module pcpm_srch (
     input  wire          sync_hyp_sel,
     input  wire          ssp_rot_valid,
     input  wire [   7:0] ssp_rot_sym_id,
+    input  wire          ssp_rot_blank,
     input  wire [1151:0] ssp_rot_re,
     input  wire [1151:0] ssp_rot_im,
     output reg           srch_rot_bank,
@@ -28,7 +29,8 @@ module pcpm_srch (
     output reg           srch_inc_valid,
     output reg  [  19:0] srch_peak_inc,
     output reg  [  19:0] srch_res_inc,
-    output reg  [  19:0] srch_fll_inc
+    output reg  [  19:0] srch_fll_inc,
+    output reg           srch_inc_blank
 );
 
   `include "pcpm_defs.vh"
@@ -239,11 +241,11 @@ module pcpm_srch (
   // waits one symbol in the pending register.
   reg srch_pend_r;
   reg [7:0] srch_pend_sym_r;
-  reg [1:0] srch_pend_meta_r;
+  reg [2:0] srch_pend_meta_r;
   reg srch_slot_valid_r;
   reg [3:0] srch_slot_r;
   reg [7:0] srch_slot_sym_r;
-  reg [1:0] srch_slot_meta_r;
+  reg [2:0] srch_slot_meta_r;
 
   wire [3:0] last_slot = final_slot(srch_mode_r);
   wire slot_last = srch_slot_valid_r & (srch_slot_r == last_slot);
@@ -254,18 +256,19 @@ module pcpm_srch (
   wire next_valid = issue | (srch_slot_valid_r & ~slot_last & ~sync_srch_start);
   wire [3:0] next_slot = issue ? 4'd0 : srch_slot_r + 4'd1;
   wire [7:0] next_sym = take_pend ? srch_pend_sym_r : issue ? ssp_rot_sym_id : srch_slot_sym_r;
-  wire [1:0] new_meta = {take_count, take_last};
-  wire [1:0] next_meta = take_pend ? srch_pend_meta_r : issue ? new_meta : srch_slot_meta_r;
+  // {blank mark, counted, last of the dwell}
+  wire [2:0] new_meta = {ssp_rot_blank, take_count, take_last};
+  wire [2:0] next_meta = take_pend ? srch_pend_meta_r : issue ? new_meta : srch_slot_meta_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srch_pend_r       <= 1'b0;
       srch_pend_sym_r   <= 8'd0;
-      srch_pend_meta_r  <= 2'd0;
+      srch_pend_meta_r  <= 3'd0;
       srch_slot_valid_r <= 1'b0;
       srch_slot_r       <= 4'd0;
       srch_slot_sym_r   <= 8'd0;
-      srch_slot_meta_r  <= 2'd0;
+      srch_slot_meta_r  <= 3'd0;
     end else begin
       if (sync_srch_start) begin
         srch_pend_r <= 1'b0;
@@ -307,11 +310,11 @@ module pcpm_srch (
   wire [   3:0] grow_ahead;
   wire          grow_valid;
   wire [   3:0] grow_trellis;
-  wire [   1:0] grow_meta;
+  wire [   2:0] grow_meta;
   wire [GW-1:0] grow;
 
   pcpm_srch_acs #(
-      .META_W(2)
+      .META_W(3)
   ) u_acs (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -492,8 +495,11 @@ module pcpm_srch (
       srch_peak_inc  <= {GW{1'b0}};
       srch_res_inc   <= {GW{1'b0}};
       srch_fll_inc   <= {GW{1'b0}};
+      srch_inc_blank <= 1'b0;
     end else begin
       srch_inc_valid <= grow_valid & verify & (grow_trellis == 4'd3) & ~sync_srch_start;
+      srch_inc_blank <= grow_valid & verify & (grow_trellis == 4'd3) & ~sync_srch_start
+                      & grow_meta[2];
       if (grow_valid && verify && grow_trellis == 4'd3) begin
         srch_peak_inc <= srch_part_r;
         srch_res_inc  <= srch_g_mid_r - grow;

@@ -15,6 +15,7 @@ module pcpm_ssp (
     input  wire [   7:0] mf_sym_id,
     input  wire [  71:0] mf_corr_re,
     input  wire [  71:0] mf_corr_im,
+    input  wire          mf_sym_blank,
     input  wire          mf_dec_valid,
     // verilator lint_off UNUSEDSIGNAL
     input  wire [   7:0] mf_dec_sym_id,
@@ -26,6 +27,7 @@ module pcpm_ssp (
     input  wire [  17:0] mf_dec_early_im,
     input  wire [  17:0] mf_dec_late_re,
     input  wire [  17:0] mf_dec_late_im,
+    input  wire          mf_dec_blank,
     input  wire [  63:0] vit_surv_phase_a,
     input  wire [  63:0] vit_surv_phase_b,
     input  wire          vit_acs_done,
@@ -43,9 +45,11 @@ module pcpm_ssp (
     output wire [  17:0] ssp_ye_im,
     output wire [  17:0] ssp_yl_re,
     output wire [  17:0] ssp_yl_im,
+    output wire          ssp_dec_blank,
     output reg           ssp_srch_valid,
     output reg           ssp_rot_valid,
     output reg  [   7:0] ssp_rot_sym_id,
+    output reg           ssp_rot_blank,
     output wire [1151:0] ssp_rot_re,
     output wire [1151:0] ssp_rot_im
 );
@@ -58,6 +62,7 @@ module pcpm_ssp (
   localparam integer CW = PCPM_CORR_W;
   localparam integer BW = PCPM_BM_W;
   localparam integer ROT_LAT = 6;
+  localparam integer DEC_LAT = 10;
   localparam integer BANK_W = 64 * CW;  // {a, u, label} per hypothesis
 
   // ==========================================================================
@@ -68,6 +73,7 @@ module pcpm_ssp (
   reg [     1:0] ssp_beat_prev_s0;
   reg            ssp_beat_last_s0;
   reg [     7:0] ssp_beat_sym_s0;
+  reg            ssp_beat_blank_s0;
   reg [4*CW-1:0] ssp_beat_re_s0;
   reg [4*CW-1:0] ssp_beat_im_s0;
 
@@ -80,12 +86,13 @@ module pcpm_ssp (
   end
 
   always @(posedge clk) begin
-    ssp_beat_hyp_s0  <= mf_hyp;
+    ssp_beat_hyp_s0 <= mf_hyp;
     ssp_beat_prev_s0 <= mf_prev_sym;
     ssp_beat_last_s0 <= mf_last;
-    ssp_beat_sym_s0  <= mf_sym_id;
-    ssp_beat_re_s0   <= mf_corr_re;
-    ssp_beat_im_s0   <= mf_corr_im;
+    ssp_beat_sym_s0 <= mf_sym_id;
+    ssp_beat_blank_s0 <= mf_sym_blank;
+    ssp_beat_re_s0 <= mf_corr_re;
+    ssp_beat_im_s0 <= mf_corr_im;
   end
 
   // ==========================================================================
@@ -112,7 +119,7 @@ module pcpm_ssp (
   endgenerate
 
   // tags beside the rotators
-  localparam integer TAG_W = 12;
+  localparam integer TAG_W = 13;
 
   reg [TAG_W*ROT_LAT-1:0] ssp_beat_tag_pipe;
 
@@ -122,7 +129,8 @@ module pcpm_ssp (
       ssp_beat_last_s0,
       ssp_beat_hyp_s0,
       ssp_beat_prev_s0,
-      ssp_beat_sym_s0
+      ssp_beat_sym_s0,
+      ssp_beat_blank_s0
     };
   end
 
@@ -130,6 +138,7 @@ module pcpm_ssp (
   wire                 ssp_rot_hyp = ssp_beat_tag_pipe[TAG_W*ROT_LAT-2];
   wire    [       1:0] ssp_rot_prev = ssp_beat_tag_pipe[TAG_W*ROT_LAT-3-:2];
   wire    [       7:0] ssp_rot_sym = ssp_beat_tag_pipe[TAG_W*ROT_LAT-5-:8];
+  wire                 ssp_rot_mark = ssp_beat_tag_pipe[TAG_W*ROT_LAT-13];
   wire                 ssp_rot_write = &ssp_lane_valid;
 
   // ==========================================================================
@@ -272,6 +281,7 @@ module pcpm_ssp (
   always @(posedge clk) begin
     if (ssp_rot_write && ssp_rot_last) begin
       ssp_rot_sym_id <= ssp_rot_sym;
+      ssp_rot_blank  <= ssp_rot_mark;
     end
   end
 
@@ -313,6 +323,19 @@ module pcpm_ssp (
   // ==========================================================================
   // Decided branch
   // ==========================================================================
+  // The blank mark follows the fixed latency of the decided-branch path
+  reg [DEC_LAT-1:0] ssp_dec_blank_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ssp_dec_blank_pipe <= {DEC_LAT{1'b0}};
+    end else begin
+      ssp_dec_blank_pipe <= {ssp_dec_blank_pipe[DEC_LAT-2:0], mf_dec_valid & mf_dec_blank};
+    end
+  end
+
+  assign ssp_dec_blank = ssp_dec_blank_pipe[DEC_LAT-1];
+
   pcpm_ssp_dec u_dec (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -45,7 +45,14 @@ module pcpm_sync (
     input  wire [17:0] ssp_yl_re,
     input  wire [17:0] ssp_yl_im,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        ssp_dec_blank,
     input  wire        ssp_srch_valid,
+    input  wire        ssp_rot_valid,
+    // The upper tag bits are read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 7:0] ssp_rot_sym_id,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        ssp_rot_blank,
     input  wire        srch_done,
     input  wire [ 3:0] srch_index,
     input  wire        srch_hyp,
@@ -53,12 +60,16 @@ module pcpm_sync (
     input  wire        srch_inc_valid,
     input  wire [19:0] srch_peak_inc,
     input  wire [19:0] srch_res_inc,
+    input  wire        srch_inc_blank,
     input  wire [31:0] nco_freq,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
     input  wire [23:0] vit_res_margin,
     input  wire        vit_metric_valid,
     input  wire [19:0] vit_metric_inc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 7:0] vit_metric_sym_id,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ 2:0] sync_state,
     output wire        sync_dc_freeze,
     output wire        sync_pll_en,
@@ -90,6 +101,31 @@ module pcpm_sync (
   wire [25:0] ctrl_tim_load_value;
   wire        ctrl_tim_run;
 
+  `include "pcpm_defs.vh"
+
+  // ==========================================================================
+  // Blank marks
+  // ==========================================================================
+  // A symbol with a blank mark updates no loop, lock detector or verify and
+  // hold statistic
+  wire sync_dec_kept = ssp_dec_valid & ~ssp_dec_blank;
+  wire sync_inc_kept = srch_inc_valid & ~srch_inc_blank;
+
+  // Marks of the last 16 symbols for the trellis lock, by tag
+  localparam integer MARKS = 1 << PCPM_MARK_AW;
+
+  reg [MARKS-1:0] sync_mark;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_mark <= {MARKS{1'b0}};
+    end else if (ssp_rot_valid) begin
+      sync_mark[ssp_rot_sym_id[PCPM_MARK_AW-1:0]] <= ssp_rot_blank;
+    end
+  end
+
+  wire        sync_metric_kept = vit_metric_valid & ~sync_mark[vit_metric_sym_id[PCPM_MARK_AW-1:0]];
+
   // ==========================================================================
   // Timing loop
   // ==========================================================================
@@ -109,7 +145,7 @@ module pcpm_sync (
       .reg_tim_ki_acq  (reg_tim_ki_acq),
       .reg_tim_kp_trk  (reg_tim_kp_trk),
       .reg_tim_ki_trk  (reg_tim_ki_trk),
-      .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_dec_valid   (sync_dec_kept),
       .ssp_ye_re       (ssp_ye_re),
       .ssp_yl_re       (ssp_yl_re),
       .tloop_err_valid (tloop_err_valid),
@@ -135,7 +171,7 @@ module pcpm_sync (
       sync_car_valid_s0 <= 1'b0;
       sync_car_value_s0 <= 20'd0;
     end else begin
-      sync_car_valid_s0 <= ssp_dec_valid & ~ctrl_det_clear;
+      sync_car_valid_s0 <= sync_dec_kept & ~ctrl_det_clear;
       if (ssp_dec_valid) sync_car_value_s0 <= sync_yon_re_ext - sync_yon_im_abs;
     end
   end
@@ -183,7 +219,7 @@ module pcpm_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .lock_clear(ctrl_det_clear),
-      .lock_valid(vit_metric_valid),
+      .lock_valid(sync_metric_kept),
       .lock_value(vit_metric_inc),
       .lock_win  (reg_trl_win),
       .lock_on   (reg_trl_on),
@@ -227,7 +263,7 @@ module pcpm_sync (
       .srch_index         (srch_index),
       .srch_hyp           (srch_hyp),
       .srch_contrast      (srch_contrast),
-      .srch_inc_valid     (srch_inc_valid),
+      .srch_inc_valid     (sync_inc_kept),
       .srch_peak_inc      (srch_peak_inc),
       .srch_res_inc       (srch_res_inc),
       .nco_freq           (nco_freq),

@@ -159,6 +159,7 @@ module pcpm_top #(
   wire [1:0]                 rsmp_sym_phase;
   wire                       rsmp_parity;
   wire                       rsmp_sym_start;
+  wire                       rsmp_blank;
 
   // pcpm_nco
   wire                       nco_valid;
@@ -166,6 +167,7 @@ module pcpm_top #(
   wire [PCPM_SMP_W-1:0]      nco_q;
   wire [1:0]                 nco_sym_phase;
   wire                       nco_parity;
+  wire                       nco_blank;
   wire [PCPM_NCO_W-1:0]      nco_freq;
 
   // pcpm_mf
@@ -176,6 +178,7 @@ module pcpm_top #(
   wire [PCPM_SYMID_W-1:0]    mf_sym_id;
   wire [4*PCPM_CORR_W-1:0]   mf_corr_re;
   wire [4*PCPM_CORR_W-1:0]   mf_corr_im;
+  wire                       mf_sym_blank;
   wire                       mf_dec_valid;
   wire [PCPM_SYMID_W-1:0]    mf_dec_sym_id;
   wire [PCPM_PHASE_W-1:0]    mf_dec_phase;
@@ -185,6 +188,7 @@ module pcpm_top #(
   wire [PCPM_CORR_W-1:0]     mf_dec_early_im;
   wire [PCPM_CORR_W-1:0]     mf_dec_late_re;
   wire [PCPM_CORR_W-1:0]     mf_dec_late_im;
+  wire                       mf_dec_blank;
   wire                       mf_ev_overrun;
 
   // pcpm_ssp
@@ -199,9 +203,11 @@ module pcpm_top #(
   wire [PCPM_Y_W-1:0]        ssp_ye_im;
   wire [PCPM_Y_W-1:0]        ssp_yl_re;
   wire [PCPM_Y_W-1:0]        ssp_yl_im;
+  wire                       ssp_dec_blank;
   wire                       ssp_srch_valid;
   wire                       ssp_rot_valid;
   wire [PCPM_SYMID_W-1:0]    ssp_rot_sym_id;
+  wire                       ssp_rot_blank;
   wire [PCPM_ROT_W-1:0]      ssp_rot_re;
   wire [PCPM_ROT_W-1:0]      ssp_rot_im;
 
@@ -215,6 +221,7 @@ module pcpm_top #(
   wire [PCPM_METRIC_W-1:0]   srch_peak_inc;
   wire [PCPM_METRIC_W-1:0]   srch_res_inc;
   wire [PCPM_METRIC_W-1:0]   srch_fll_inc;
+  wire                       srch_inc_blank;
 
   // pcpm_vit
   wire [PCPM_NUM_STATES*PCPM_PHASE_W-1:0] vit_surv_phase_a;
@@ -231,6 +238,7 @@ module pcpm_top #(
   wire [PCPM_MARGIN_W-1:0]   vit_res_margin;
   wire                       vit_metric_valid;
   wire [PCPM_METRIC_W-1:0]   vit_metric_inc;
+  wire [PCPM_SYMID_W-1:0]    vit_metric_sym_id;
   wire                       vit_sym_valid;
   wire [PCPM_SYM_W-1:0]      vit_sym;
   wire                       vit_sym_restart;
@@ -367,17 +375,23 @@ module pcpm_top #(
       .in_valid         (in_valid),
       .in_i             (in_i),
       .in_q             (in_q),
+      .in_blank         (in_blank),
       .rsmp_valid       (rsmp_valid),
       .rsmp_i           (rsmp_i),
       .rsmp_q           (rsmp_q),
       .rsmp_sym_phase   (rsmp_sym_phase),
       .rsmp_parity      (rsmp_parity),
-      .rsmp_sym_start   (rsmp_sym_start)
+      .rsmp_sym_start   (rsmp_sym_start),
+      .rsmp_blank       (rsmp_blank)
   );
 
   // ==========================================================================
   // Carrier NCO and derotator
   // ==========================================================================
+  // The carrier loops take no update from a symbol with a blank mark
+  wire ssp_dec_kept = ssp_dec_valid & ~ssp_dec_blank;
+  wire srch_inc_kept = srch_inc_valid & ~srch_inc_blank;
+
   pcpm_nco u_nco (
       .clk             (clk),
       .rst_n           (dp_rst_n),
@@ -397,14 +411,15 @@ module pcpm_top #(
       .reg_fll_shift   (reg_fll_shift),
       .reg_fll_enable  (reg_fll_enable),
       .sync_fll_en     (sync_fll_en),
-      .srch_inc_valid  (srch_inc_valid),
+      .srch_inc_valid  (srch_inc_kept),
       .srch_fll_inc    (srch_fll_inc),
       .rsmp_valid      (rsmp_valid),
       .rsmp_i          (rsmp_i),
       .rsmp_q          (rsmp_q),
       .rsmp_sym_phase  (rsmp_sym_phase),
       .rsmp_parity     (rsmp_parity),
-      .ssp_dec_valid   (ssp_dec_valid),
+      .rsmp_blank      (rsmp_blank),
+      .ssp_dec_valid   (ssp_dec_kept),
       .ssp_yon_re      (ssp_yon_re),
       .ssp_yon_im      (ssp_yon_im),
       .nco_valid       (nco_valid),
@@ -412,6 +427,7 @@ module pcpm_top #(
       .nco_q           (nco_q),
       .nco_sym_phase   (nco_sym_phase),
       .nco_parity      (nco_parity),
+      .nco_blank       (nco_blank),
       .nco_freq        (nco_freq)
   );
 
@@ -429,6 +445,7 @@ module pcpm_top #(
       .nco_q            (nco_q),
       .nco_sym_phase    (nco_sym_phase),
       .nco_parity       (nco_parity),
+      .nco_blank        (nco_blank),
       .vit_tent_valid   (vit_tent_valid),
       .vit_tent_sym_id  (vit_tent_sym_id),
       .vit_tent_pair    (vit_tent_pair),
@@ -441,6 +458,7 @@ module pcpm_top #(
       .mf_sym_id        (mf_sym_id),
       .mf_corr_re       (mf_corr_re),
       .mf_corr_im       (mf_corr_im),
+      .mf_sym_blank     (mf_sym_blank),
       .mf_dec_valid     (mf_dec_valid),
       .mf_dec_sym_id    (mf_dec_sym_id),
       .mf_dec_phase     (mf_dec_phase),
@@ -450,6 +468,7 @@ module pcpm_top #(
       .mf_dec_early_im  (mf_dec_early_im),
       .mf_dec_late_re   (mf_dec_late_re),
       .mf_dec_late_im   (mf_dec_late_im),
+      .mf_dec_blank     (mf_dec_blank),
       .mf_ev_overrun    (mf_ev_overrun)
   );
 
@@ -467,6 +486,7 @@ module pcpm_top #(
       .mf_sym_id        (mf_sym_id),
       .mf_corr_re       (mf_corr_re),
       .mf_corr_im       (mf_corr_im),
+      .mf_sym_blank     (mf_sym_blank),
       .mf_dec_valid     (mf_dec_valid),
       .mf_dec_sym_id    (mf_dec_sym_id),
       .mf_dec_phase     (mf_dec_phase),
@@ -476,6 +496,7 @@ module pcpm_top #(
       .mf_dec_early_im  (mf_dec_early_im),
       .mf_dec_late_re   (mf_dec_late_re),
       .mf_dec_late_im   (mf_dec_late_im),
+      .mf_dec_blank     (mf_dec_blank),
       .vit_surv_phase_a (vit_surv_phase_a),
       .vit_surv_phase_b (vit_surv_phase_b),
       .vit_acs_done     (vit_acs_done),
@@ -493,9 +514,11 @@ module pcpm_top #(
       .ssp_ye_im        (ssp_ye_im),
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
+      .ssp_dec_blank    (ssp_dec_blank),
       .ssp_srch_valid   (ssp_srch_valid),
       .ssp_rot_valid    (ssp_rot_valid),
       .ssp_rot_sym_id   (ssp_rot_sym_id),
+      .ssp_rot_blank    (ssp_rot_blank),
       .ssp_rot_re       (ssp_rot_re),
       .ssp_rot_im       (ssp_rot_im)
   );
@@ -517,6 +540,7 @@ module pcpm_top #(
       .sync_hyp_sel     (sync_hyp_sel),
       .ssp_rot_valid    (ssp_rot_valid),
       .ssp_rot_sym_id   (ssp_rot_sym_id),
+      .ssp_rot_blank    (ssp_rot_blank),
       .ssp_rot_re       (ssp_rot_re),
       .ssp_rot_im       (ssp_rot_im),
       .srch_rot_bank    (srch_rot_bank),
@@ -527,7 +551,8 @@ module pcpm_top #(
       .srch_inc_valid   (srch_inc_valid),
       .srch_peak_inc    (srch_peak_inc),
       .srch_res_inc     (srch_res_inc),
-      .srch_fll_inc     (srch_fll_inc)
+      .srch_fll_inc     (srch_fll_inc),
+      .srch_inc_blank   (srch_inc_blank)
   );
 
   // ==========================================================================
@@ -561,6 +586,7 @@ module pcpm_top #(
       .vit_res_margin     (vit_res_margin),
       .vit_metric_valid   (vit_metric_valid),
       .vit_metric_inc     (vit_metric_inc),
+      .vit_metric_sym_id  (vit_metric_sym_id),
       .vit_sym_valid      (vit_sym_valid),
       .vit_sym            (vit_sym),
       .vit_sym_restart    (vit_sym_restart)
@@ -607,7 +633,11 @@ module pcpm_top #(
       .ssp_ye_im         (ssp_ye_im),
       .ssp_yl_re         (ssp_yl_re),
       .ssp_yl_im         (ssp_yl_im),
+      .ssp_dec_blank     (ssp_dec_blank),
       .ssp_srch_valid    (ssp_srch_valid),
+      .ssp_rot_valid     (ssp_rot_valid),
+      .ssp_rot_sym_id    (ssp_rot_sym_id),
+      .ssp_rot_blank     (ssp_rot_blank),
       .srch_done         (srch_done),
       .srch_index        (srch_index),
       .srch_hyp          (srch_hyp),
@@ -615,12 +645,14 @@ module pcpm_top #(
       .srch_inc_valid    (srch_inc_valid),
       .srch_peak_inc     (srch_peak_inc),
       .srch_res_inc      (srch_res_inc),
+      .srch_inc_blank    (srch_inc_blank),
       .nco_freq          (nco_freq),
       .vit_res_valid     (vit_res_valid),
       .vit_res_winner    (vit_res_winner),
       .vit_res_margin    (vit_res_margin),
       .vit_metric_valid  (vit_metric_valid),
       .vit_metric_inc    (vit_metric_inc),
+      .vit_metric_sym_id (vit_metric_sym_id),
       .sync_state        (sync_state),
       .sync_dc_freeze    (sync_dc_freeze),
       .sync_pll_en       (sync_pll_en),
@@ -895,6 +927,7 @@ module pcpm_top #(
       .clk              (clk),
       .rst_n            (dp_rst_n),
       .ssp_dec_valid    (ssp_dec_valid),
+      .ssp_dec_blank    (ssp_dec_blank),
       .ssp_yon_re       (ssp_yon_re),
       .ssp_yon_im       (ssp_yon_im),
       .sync_state       (sync_state),

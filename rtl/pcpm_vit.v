@@ -32,6 +32,7 @@ module pcpm_vit (
     output wire [  23:0] vit_res_margin,
     output wire          vit_metric_valid,
     output wire [  19:0] vit_metric_inc,
+    output wire [   7:0] vit_metric_sym_id,
     output wire          vit_sym_valid,
     output wire [   1:0] vit_sym,
     output wire          vit_sym_restart
@@ -129,24 +130,25 @@ module pcpm_vit (
   wire [3:0] vit_best_state;
 
   pcpm_vit_res u_res (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .res_restart     (reg_commit_acq),
-      .reg_res_window  (reg_res_window),
-      .reg_index_pair  (reg_index_pair),
-      .sync_hyp_sel    (sync_hyp_sel),
-      .col_valid       (vit_col_valid),
-      .col_hyp         (vit_col_hyp),
-      .col_sym_id      (vit_col_sym_id),
-      .col_metric      (vit_col_metric),
-      .best_valid      (vit_best_valid),
-      .best_hyp        (vit_best_hyp),
-      .best_state      (vit_best_state),
-      .vit_metric_valid(vit_metric_valid),
-      .vit_metric_inc  (vit_metric_inc),
-      .vit_res_valid   (vit_res_valid),
-      .vit_res_winner  (vit_res_winner),
-      .vit_res_margin  (vit_res_margin)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .res_restart      (reg_commit_acq),
+      .reg_res_window   (reg_res_window),
+      .reg_index_pair   (reg_index_pair),
+      .sync_hyp_sel     (sync_hyp_sel),
+      .col_valid        (vit_col_valid),
+      .col_hyp          (vit_col_hyp),
+      .col_sym_id       (vit_col_sym_id),
+      .col_metric       (vit_col_metric),
+      .best_valid       (vit_best_valid),
+      .best_hyp         (vit_best_hyp),
+      .best_state       (vit_best_state),
+      .vit_metric_valid (vit_metric_valid),
+      .vit_metric_inc   (vit_metric_inc),
+      .vit_metric_sym_id(vit_metric_sym_id),
+      .vit_res_valid    (vit_res_valid),
+      .vit_res_winner   (vit_res_winner),
+      .vit_res_margin   (vit_res_margin)
   );
 
   // ==========================================================================

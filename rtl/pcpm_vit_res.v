@@ -20,6 +20,7 @@ module pcpm_vit_res (
     output reg  [  3:0] best_state,
     output reg          vit_metric_valid,
     output reg  [ 19:0] vit_metric_inc,
+    output wire [  7:0] vit_metric_sym_id,
     output reg          vit_res_valid,
     output reg          vit_res_winner,
     output reg  [ 23:0] vit_res_margin
@@ -128,11 +129,13 @@ module pcpm_vit_res (
   // ==========================================================================
   // Metric growth
   // ==========================================================================
-  reg  [PW-1:0] res_last_best_a;
-  reg  [PW-1:0] res_last_best_b;
-  reg           res_inc_valid;
-  reg           res_inc_hyp;
-  reg  [   7:0] res_inc_sym;
+  reg [PW-1:0] res_last_best_a;
+  reg [PW-1:0] res_last_best_b;
+  reg          res_inc_valid;
+  reg          res_inc_hyp;
+  reg [   7:0] res_inc_sym;
+
+  assign vit_metric_sym_id = res_inc_sym;
   reg  [IW-1:0] res_inc_value;
 
   // the growth stays within +-2^17, so its top bit only repeats the sign

@@ -58,6 +58,11 @@ module tb_x_mf;
       $fatal(1, "tb_x_mf: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic        nco_blank = 1'b0;
+  logic        mf_sym_blank;
+  logic        mf_dec_blank;
+
   pcpm_mf dut (.*);
 
   // ==========================================================================

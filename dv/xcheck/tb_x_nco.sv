@@ -61,6 +61,10 @@ module tb_x_nco;
       $fatal(1, "tb_x_nco: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic        rsmp_blank = 1'b0;
+  logic        nco_blank;
+
   pcpm_nco dut (.*);
 
   // ==========================================================================

@@ -43,6 +43,10 @@ module tb_x_rsmp;
       $fatal(1, "tb_x_rsmp: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic        in_blank = 1'b0;
+  logic        rsmp_blank;
+
   pcpm_rsmp dut (.*);
 
   // ==========================================================================

@@ -67,6 +67,12 @@ module tb_x_ssp;
       $fatal(1, "tb_x_ssp: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic        mf_sym_blank = 1'b0;
+  logic        mf_dec_blank = 1'b0;
+  logic        ssp_dec_blank;
+  logic        ssp_rot_blank;
+
   pcpm_ssp dut (.*);
 
   // ==========================================================================

@@ -103,6 +103,14 @@ module tb_x_sync;
       $fatal(1, "tb_x_sync: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic        ssp_dec_blank = 1'b0;
+  logic        ssp_rot_valid = 1'b0;
+  logic [ 7:0] ssp_rot_sym_id = '0;
+  logic        ssp_rot_blank = 1'b0;
+  logic        srch_inc_blank = 1'b0;
+  logic [ 7:0] vit_metric_sym_id = '0;
+
   pcpm_sync dut (.*);
 
   // ==========================================================================

@@ -58,6 +58,9 @@ module tb_x_vit;
       $fatal(1, "tb_x_vit: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
+  // blank marks, not part of the model streams
+  logic [ 7:0] vit_metric_sym_id;
+
   pcpm_vit dut (.*);
 
   // ==========================================================================

@@ -20,6 +20,8 @@ localparam integer PCPM_TCORR_W     = 26;  // timing correction, signed, step LS
 localparam integer PCPM_GAIN_W      = 16;  // AGC gain, unsigned Q4.12
 localparam integer PCPM_ROT_W       = 1152;  // rotation bank, 64 entries
 localparam integer PCPM_SCORE_W     = 36;  // search score and contrast
+localparam integer PCPM_BLANK_GAP_W = 8;   // inputs since the last blanked one
+localparam integer PCPM_MARK_AW     = 4;   // symbol mark table of the trellis lock
 
 // ----------------------------------------------------------------------------
 // Trellis

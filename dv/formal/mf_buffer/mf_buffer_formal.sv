@@ -57,6 +57,7 @@ module mf_buffer_formal (
       .nco_q          (nco_q),
       .nco_sym_phase  (nco_sym_phase),
       .nco_parity     (nco_parity),
+      .nco_blank      (1'b0),
       .vit_tent_valid (vit_tent_valid),
       .vit_tent_sym_id(vit_tent_sym_id),
       .vit_tent_pair  (vit_tent_pair),
@@ -69,6 +70,7 @@ module mf_buffer_formal (
       .mf_sym_id      (mf_sym_id),
       .mf_corr_re     (mf_corr_re),
       .mf_corr_im     (mf_corr_im),
+      .mf_sym_blank   (),
       .mf_dec_valid   (mf_dec_valid),
       .mf_dec_sym_id  (mf_dec_sym_id),
       .mf_dec_phase   (mf_dec_phase),
@@ -78,6 +80,7 @@ module mf_buffer_formal (
       .mf_dec_early_im(mf_dec_early_im),
       .mf_dec_late_re (mf_dec_late_re),
       .mf_dec_late_im (mf_dec_late_im),
+      .mf_dec_blank   (),
       .mf_ev_overrun  (mf_ev_overrun)
   );
 

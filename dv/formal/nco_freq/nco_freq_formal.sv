@@ -69,6 +69,7 @@ module nco_freq_formal (
       .rsmp_q         (rsmp_q),
       .rsmp_sym_phase (rsmp_sym_phase),
       .rsmp_parity    (rsmp_parity),
+      .rsmp_blank     (1'b0),
       .ssp_dec_valid  (ssp_dec_valid),
       .ssp_yon_re     (ssp_yon_re),
       .ssp_yon_im     (ssp_yon_im),
@@ -77,6 +78,7 @@ module nco_freq_formal (
       .nco_q          (nco_q),
       .nco_sym_phase  (nco_sym_phase),
       .nco_parity     (nco_parity),
+      .nco_blank      (),
       .nco_freq       (nco_freq)
   );
 

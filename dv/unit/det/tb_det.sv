@@ -106,6 +106,7 @@ module tb_det;
       .mf_sym_id       (mf_sym_id),
       .mf_corr_re      (mf_corr_re),
       .mf_corr_im      (mf_corr_im),
+      .mf_sym_blank    (1'b0),
       .mf_dec_valid    (mf_dec_valid),
       .mf_dec_sym_id   (mf_dec_sym_id),
       .mf_dec_phase    (mf_dec_phase),
@@ -115,6 +116,7 @@ module tb_det;
       .mf_dec_early_im (mf_dec_early_im),
       .mf_dec_late_re  (mf_dec_late_re),
       .mf_dec_late_im  (mf_dec_late_im),
+      .mf_dec_blank    (1'b0),
       .vit_surv_phase_a(vit_surv_phase_a),
       .vit_surv_phase_b(vit_surv_phase_b),
       .vit_acs_done    (vit_acs_done),
@@ -132,9 +134,11 @@ module tb_det;
       .ssp_ye_im       (ssp_ye_im),
       .ssp_yl_re       (ssp_yl_re),
       .ssp_yl_im       (ssp_yl_im),
+      .ssp_dec_blank   (),
       .ssp_srch_valid  (ssp_srch_valid),
       .ssp_rot_valid   (ssp_rot_valid),
       .ssp_rot_sym_id  (ssp_rot_sym_id),
+      .ssp_rot_blank   (),
       .ssp_rot_re      (ssp_rot_re),
       .ssp_rot_im      (ssp_rot_im)
   );
@@ -167,6 +171,7 @@ module tb_det;
       .vit_res_margin    (vit_res_margin),
       .vit_metric_valid  (vit_metric_valid),
       .vit_metric_inc    (vit_metric_inc),
+      .vit_metric_sym_id (),
       .vit_sym_valid     (vit_sym_valid),
       .vit_sym           (vit_sym),
       .vit_sym_restart   (vit_sym_restart)

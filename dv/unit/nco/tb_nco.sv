@@ -98,6 +98,7 @@ module tb_nco;
       .rsmp_q         (rsmp_q),
       .rsmp_sym_phase (rsmp_sym_phase),
       .rsmp_parity    (rsmp_parity),
+      .rsmp_blank     (1'b0),
       .ssp_dec_valid  (ssp_dec_valid),
       .ssp_yon_re     (ssp_yon_re),
       .ssp_yon_im     (ssp_yon_im),
@@ -106,6 +107,7 @@ module tb_nco;
       .nco_q          (nco_q),
       .nco_sym_phase  (nco_sym_phase),
       .nco_parity     (nco_parity),
+      .nco_blank      (),
       .nco_freq       (nco_freq)
   );
 

@@ -20,6 +20,7 @@ module tb_qm;
   logic        clk = 1'b0;
   logic        rst_n;
   logic        ssp_dec_valid = 1'b0;
+  logic        ssp_dec_blank = 1'b0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
   logic [ 2:0] sync_state = ACQ_SEARCH;
@@ -58,6 +59,7 @@ module tb_qm;
       .clk             (clk),
       .rst_n           (rst_n),
       .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_dec_blank   (ssp_dec_blank),
       .ssp_yon_re      (ssp_yon_re),
       .ssp_yon_im      (ssp_yon_im),
       .sync_state      (sync_state),
@@ -214,7 +216,7 @@ module tb_qm;
         ref_due.delete();
         ref_value.delete();
       end else begin
-        if (ssp_dec_valid) begin
+        if (ssp_dec_valid && !ssp_dec_blank) begin
           longint a;
           longint b;
           a = longint'($signed(ssp_yon_re)) >>> 2;
@@ -850,6 +852,7 @@ module tb_qm;
   int  yon_gap_max = 20;
   real yon_level;
   real yon_sigma;
+  real yon_blank_rate = 0.0;
 
   function automatic logic [17:0] sat18(int value);
     if (value > 131071) return 18'h1FFFF;
@@ -857,8 +860,20 @@ module tb_qm;
     return value[17:0];
   endfunction
 
+  // A marked symbol carries a value far off the statistic and does not
+  // count toward the symbols sent
   task automatic send_yon(int count);
     for (int s = 0; s < count; s++) begin
+      while (yon_blank_rate > 0.0 && rng_range(0, 999) < int'(1000.0 * yon_blank_rate)) begin
+        ssp_dec_valid = 1'b1;
+        ssp_dec_blank = 1'b1;
+        ssp_yon_re = sat18(gauss(3.0 * yon_level));
+        ssp_yon_im = sat18(gauss(3.0 * yon_level));
+        @(negedge clk);
+        ssp_dec_valid = 1'b0;
+        ssp_dec_blank = 1'b0;
+        repeat (rng_range(yon_gap_min, yon_gap_max) - 1) @(negedge clk);
+      end
       ssp_dec_valid = 1'b1;
       ssp_yon_re = sat18(int'(yon_level) + gauss(yon_sigma));
       ssp_yon_im = sat18(gauss(yon_sigma));
@@ -1194,6 +1209,10 @@ module tb_qm;
     case_ebn0_ratio(10, 2, 9.0, 30000.0, "ratio 9 dB, K = 10, pair 2");
     case_ebn0_ratio(31, 3, 15.0, 25000.0, "ratio 15 dB, K = 31 acts as 16, pair 3");
     case_ebn0_model();
+    yon_blank_rate = 0.2;
+    case_ebn0_ratio(8, 0, 12.0, 25000.0, "ratio 12 dB, K = 8, pair 0, marked symbols among them");
+    case_ebn0_ratio(10, 2, 9.0, 30000.0, "ratio 9 dB, K = 10, pair 2, marked symbols among them");
+    yon_blank_rate = 0.0;
     case_ebn0_level();
     case_ebn0_rules();
     case_ebn0_extremes();

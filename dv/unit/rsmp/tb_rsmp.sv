@@ -24,12 +24,14 @@ module tb_rsmp;
   logic        in_valid = 1'b0;
   logic [15:0] in_i = '0;
   logic [15:0] in_q = '0;
+  logic        in_blank = 1'b0;
   logic        rsmp_valid;
   logic [15:0] rsmp_i;
   logic [15:0] rsmp_q;
   logic [ 1:0] rsmp_sym_phase;
   logic        rsmp_parity;
   logic        rsmp_sym_start;
+  logic        rsmp_blank;
 
   always #1 clk = ~clk;
 
@@ -55,12 +57,14 @@ module tb_rsmp;
       .in_valid        (in_valid),
       .in_i            (in_i),
       .in_q            (in_q),
+      .in_blank        (in_blank),
       .rsmp_valid      (rsmp_valid),
       .rsmp_i          (rsmp_i),
       .rsmp_q          (rsmp_q),
       .rsmp_sym_phase  (rsmp_sym_phase),
       .rsmp_parity     (rsmp_parity),
-      .rsmp_sym_start  (rsmp_sym_start)
+      .rsmp_sym_start  (rsmp_sym_start),
+      .rsmp_blank      (rsmp_blank)
   );
 
   // ==========================================================================
@@ -123,15 +127,18 @@ module tb_rsmp;
   longint m_int      [2][ 4];
   longint m_dly      [2][ 4];
   int     m_count;
+  int     m_gap;
 
   // Half-band
   int     m_line     [2][15];
+  bit     m_line_blank[15];
   bit     m_hb_phase;
   localparam int HB_COEF[4] = '{20373, -5006, 1164, -147};
 
   // Farrow
   longint m_pos;
   int     m_win    [2][4];
+  bit     m_win_blank[4];
   int     m_phase;
   bit     m_parity;
   bit     m_slip;
@@ -139,6 +146,7 @@ module tb_rsmp;
   typedef struct {
     int i;
     int q;
+    bit blank;
   } point_t;
 
   point_t expected      [$];
@@ -187,6 +195,9 @@ module tb_rsmp;
       end
       for (int s = 0; s < 15; s++) m_line[c][s] = 0;
     end
+    for (int s = 0; s < 4; s++) m_win_blank[s] = 0;
+    for (int s = 0; s < 15; s++) m_line_blank[s] = 0;
+    m_gap = 255;
     m_count = 0;
     m_hb_phase = 0;
     m_pos = 3 * ONE;
@@ -217,18 +228,21 @@ module tb_rsmp;
       if (c == 0) p.i = sat16((sum + 8192) >>> 14);
       else p.q = sat16((sum + 8192) >>> 14);
     end
+    p.blank = m_win_blank[0] | m_win_blank[1] | m_win_blank[2] | m_win_blank[3];
     expected.push_back(p);
     n_far_out++;
   endfunction
 
-  function automatic void farrow_input(int x_i, int x_q, longint step);
+  function automatic void farrow_input(int x_i, int x_q, bit blank, longint step);
     int emitted;
     for (int t = 3; t > 0; t--) begin
       m_win[0][t] = m_win[0][t-1];
       m_win[1][t] = m_win[1][t-1];
+      m_win_blank[t] = m_win_blank[t-1];
     end
     m_win[0][0] = x_i;
     m_win[1][0] = x_q;
+    m_win_blank[0] = blank;
     n_far_in++;
     m_pos -= ONE;
     emitted = 0;
@@ -242,15 +256,20 @@ module tb_rsmp;
     if (emitted > max_per_input) max_per_input = emitted;
   endfunction
 
-  function automatic void hb_input(int x_i, int x_q, longint step);
+  function automatic void hb_input(int x_i, int x_q, bit blank, longint step);
     longint acc;
     int y[2];
+    bit any;
     for (int s = 14; s > 0; s--) begin
       m_line[0][s] = m_line[0][s-1];
       m_line[1][s] = m_line[1][s-1];
+      m_line_blank[s] = m_line_blank[s-1];
     end
     m_line[0][0] = x_i;
     m_line[1][0] = x_q;
+    m_line_blank[0] = blank;
+    any = 0;
+    for (int s = 0; s < 15; s++) any |= m_line_blank[s];
     m_hb_phase   = !m_hb_phase;
     if (m_hb_mode == 1 || m_hb_mode == 2) begin
       if (m_hb_mode == 2 || !m_hb_phase) begin
@@ -261,14 +280,14 @@ module tb_rsmp;
           end
           y[c] = sat16((acc + 32768) >>> 16);
         end
-        farrow_input(y[0], y[1], step);
+        farrow_input(y[0], y[1], any, step);
       end
     end else begin
-      farrow_input(x_i, x_q, step);
+      farrow_input(x_i, x_q, blank, step);
     end
   endfunction
 
-  function automatic void model_input(int x_i, int x_q, longint step);
+  function automatic void model_input(int x_i, int x_q, bit blank, longint step);
     longint comb;
     longint v;
     int y[2];
@@ -276,6 +295,8 @@ module tb_rsmp;
     int x[2];
     x[0] = x_i;
     x[1] = x_q;
+    // blank span of the CIC: 4R - 3 inputs
+    m_gap = blank ? 0 : ((m_gap < 255) ? m_gap + 1 : 255);
     dump = (m_count == m_ratio - 1);
     m_count = dump ? 0 : m_count + 1;
     for (int c = 0; c < 2; c++) begin
@@ -292,7 +313,7 @@ module tb_rsmp;
         y[c] = sat16((v * m_mant + 16384) >>> 15);
       end
     end
-    if (dump) hb_input(y[0], y[1], step);
+    if (dump) hb_input(y[0], y[1], m_gap <= 4 * m_ratio - 4, step);
   endfunction
 
   // Tag of the next output
@@ -324,6 +345,7 @@ module tb_rsmp;
     if (!rst_n) begin
       if (rsmp_valid) check(0, "rsmp_valid in reset");
     end else begin
+      if (rsmp_blank && !rsmp_valid) check(0, "rsmp_blank without rsmp_valid");
       if (rsmp_valid) begin
         point_t p;
         int phase;
@@ -348,6 +370,8 @@ module tb_rsmp;
                 p.i,
                 p.q
                 ));
+          check(rsmp_blank == p.blank, $sformatf(
+                "output %0d: blank flag %0b want %0b", n_out, rsmp_blank, p.blank));
           check(rsmp_sym_phase == phase && rsmp_parity == parity && rsmp_sym_start == (phase == 0),
                 $sformatf(
                 "output %0d: tag %0d/%0b want %0d/%0b",
@@ -367,7 +391,7 @@ module tb_rsmp;
         check(cycle - last_in >= 4, "input samples closer than 4 clocks");
         last_in = cycle;
         n_in++;
-        model_input($signed(in_i), $signed(in_q), step_now());
+        model_input($signed(in_i), $signed(in_q), in_blank, step_now());
       end
       if (reg_commit_acq) model_flush();
     end
@@ -379,12 +403,14 @@ module tb_rsmp;
   real tone_phase = 0.0;
   real tone_freq = 0.011;
 
-  task automatic send(int x_i, int x_q, int gap);
+  task automatic send(int x_i, int x_q, int gap, bit blank = 0);
     in_valid = 1'b1;
-    in_i = x_i[15:0];
-    in_q = x_q[15:0];
+    in_i = blank ? 16'd0 : x_i[15:0];
+    in_q = blank ? 16'd0 : x_q[15:0];
+    in_blank = blank;
     @(negedge clk);
     in_valid = 1'b0;
+    in_blank = 1'b0;
     repeat (3 + gap) @(negedge clk);
   endtask
 
@@ -401,6 +427,24 @@ module tb_rsmp;
         b = sat16(longint'($rtoi(amplitude * $sin(tone_phase) + 200.0 * gauss())));
       end
       send(a, b, gaps ? ((uniform() < 0.3) ? int'(rnd32() % 9) : 0) : 0);
+    end
+  endtask
+
+  // Tone with blanked runs of 1 to 64 samples, single blanks among them
+  task automatic blank_traffic(int count, bit gaps);
+    int left;
+    int run;
+    left = 0;
+    for (int n = 0; n < count; n++) begin
+      tone_phase += 2.0 * PI * tone_freq;
+      if (left == 0 && uniform() < 0.01) begin
+        run  = (uniform() < 0.3) ? 1 : 1 + int'(rnd32() % 64);
+        left = run;
+      end
+      send(sat16(longint'($rtoi(9000.0 * $cos(tone_phase) + 200.0 * gauss()))),
+           sat16(longint'($rtoi(9000.0 * $sin(tone_phase) + 200.0 * gauss()))),
+           gaps ? ((uniform() < 0.3) ? int'(rnd32() % 9) : 0) : 0, left > 0);
+      if (left > 0) left--;
     end
   endtask
 
@@ -474,6 +518,11 @@ module tb_rsmp;
     $display("%s: %0d inputs, %0d outputs (%0.1f expected), %0.3f per symbol", name, 4 * symbols,
              outs, expect_outs, real'(outs) / symbols);
   endtask
+
+  int blank_ratios[6] = '{1, 2, 3, 5, 37, 64};
+  int n_flagged = 0;
+
+  always @(posedge clk) if (rst_n && rsmp_valid && rsmp_blank) n_flagged++;
 
   initial begin
     int out_start;
@@ -609,6 +658,23 @@ module tb_rsmp;
     traffic(400, 9000.0, 1);
     drain();
     check(expected.size() == 0 && n_out > out_start, "reset: output stream");
+
+    // ------------------------------------------------------------------------
+    // Blank flag at every stage
+    // ------------------------------------------------------------------------
+    foreach (blank_ratios[r]) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        commit(blank_ratios[r], mode, (mode == 1) ? ONE * 5 / 4 : ONE * 11 / 10);
+        out_start = n_out;
+        blank_traffic(3000 * blank_ratios[r] / ((blank_ratios[r] > 8) ? 8 : 1), r % 2);
+        drain();
+        check(expected.size() == 0 && n_out > out_start, $sformatf(
+              "blank flag R=%0d mode %0d: output stream", blank_ratios[r], mode));
+        $display("blank flag R=%0d mode %0d: %0d outputs, %0d flagged", blank_ratios[r], mode,
+                 n_out - out_start, n_flagged);
+        n_flagged = 0;
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Done

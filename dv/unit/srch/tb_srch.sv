@@ -79,6 +79,7 @@ module tb_srch;
       .sync_hyp_sel    (sync_hyp_sel),
       .ssp_rot_valid   (ssp_rot_valid),
       .ssp_rot_sym_id  (ssp_rot_sym_id),
+      .ssp_rot_blank   (1'b0),
       .ssp_rot_re      (ssp_rot_re),
       .ssp_rot_im      (ssp_rot_im),
       .srch_rot_bank   (srch_rot_bank),
@@ -89,7 +90,8 @@ module tb_srch;
       .srch_inc_valid  (srch_inc_valid),
       .srch_peak_inc   (srch_peak_inc),
       .srch_res_inc    (srch_res_inc),
-      .srch_fll_inc    (srch_fll_inc)
+      .srch_fll_inc    (srch_fll_inc),
+      .srch_inc_blank  ()
   );
 
   // ==========================================================================

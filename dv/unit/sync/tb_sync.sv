@@ -101,6 +101,12 @@ module tb_sync;
   logic [23:0] vit_res_margin = '0;
   logic        vit_metric_valid = 1'b0;
   logic [19:0] vit_metric_inc = '0;
+  logic        ssp_dec_blank = 1'b0;
+  logic        ssp_rot_valid = 1'b0;
+  logic [ 7:0] ssp_rot_sym_id = '0;
+  logic        ssp_rot_blank = 1'b0;
+  logic        srch_inc_blank = 1'b0;
+  logic [ 7:0] vit_metric_sym_id = '0;
 
   wire  [ 2:0] sync_state;
   wire         sync_dc_freeze;
@@ -163,7 +169,11 @@ module tb_sync;
       .ssp_ye_im        (ssp_ye_im),
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
+      .ssp_dec_blank    (ssp_dec_blank),
       .ssp_srch_valid   (ssp_srch_valid),
+      .ssp_rot_valid    (ssp_rot_valid),
+      .ssp_rot_sym_id   (ssp_rot_sym_id),
+      .ssp_rot_blank    (ssp_rot_blank),
       .srch_done        (srch_done),
       .srch_index       (srch_index),
       .srch_hyp         (srch_hyp),
@@ -171,12 +181,14 @@ module tb_sync;
       .srch_inc_valid   (srch_inc_valid),
       .srch_peak_inc    (srch_peak_inc),
       .srch_res_inc     (srch_res_inc),
+      .srch_inc_blank   (srch_inc_blank),
       .nco_freq         (nco_freq),
       .vit_res_valid    (vit_res_valid),
       .vit_res_winner   (vit_res_winner),
       .vit_res_margin   (vit_res_margin),
       .vit_metric_valid (vit_metric_valid),
       .vit_metric_inc   (vit_metric_inc),
+      .vit_metric_sym_id(vit_metric_sym_id),
       .sync_state       (sync_state),
       .sync_dc_freeze   (sync_dc_freeze),
       .sync_pll_en      (sync_pll_en),
@@ -313,14 +325,25 @@ module tb_sync;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // Blank marks on every symbol while mark_all is set
+  bit mark_all = 1'b0;
+  logic [7:0] mark_tag = '0;
+
   always @(negedge clk) begin
     srch_inc_valid   = 1'b0;
     ssp_srch_valid   = 1'b0;
     ssp_dec_valid    = 1'b0;
     vit_metric_valid = 1'b0;
     vit_res_valid    = 1'b0;
+    ssp_rot_valid    = 1'b0;
+    ssp_dec_blank    = 1'b0;
+    srch_inc_blank   = 1'b0;
     symbol_clock     = (symbol_clock + 1) % SYMBOL_CLOCKS;
     if (symbol_clock == 0) begin
+      mark_tag       = mark_tag + 8'd1;
+      ssp_rot_valid  = 1'b1;
+      ssp_rot_sym_id = mark_tag;
+      ssp_rot_blank  = mark_all;
       ssp_srch_valid = 1'b1;
       track_ticks = (sync_state == TRACK) ? track_ticks + 1 : 0;
       verify_ticks = (sync_state == VERIFY) ? verify_ticks + 1 : 0;
@@ -328,6 +351,7 @@ module tb_sync;
     end
     if (symbol_clock == DEC_OFFSET) begin
       ssp_dec_valid = 1'b1;
+      ssp_dec_blank = mark_all;
       if (phase_ok()) begin
         ssp_yon_re = 18'(20000 + rnd(500));
         ssp_yon_im = 18'(rnd(1000));
@@ -352,6 +376,7 @@ module tb_sync;
     end
     if (symbol_clock == inc_offset && stub_mode == 2'd3) begin
       srch_inc_valid = 1'b1;
+      srch_inc_blank = mark_all;
       if (phase_ok() && stub_hyp_sel == want_hyp()) begin
         srch_peak_inc = 20'(int'(reg_verify_peak) + peak_margin);
         srch_res_inc  = 20'(int'(reg_verify_res) + res_margin);
@@ -382,6 +407,7 @@ module tb_sync;
     end
     if (symbol_clock == METRIC_OFFSET) begin
       vit_metric_valid = 1'b1;
+      vit_metric_sym_id = mark_tag;
       vit_metric_inc = (phase_ok() && sync_hyp_sel == want_hyp()) ? 20'(20000 + rnd(500)) :
           20'(2000 + rnd(500));
       if (metric_level_on) vit_metric_inc = 20'(metric_level + rnd(500));
@@ -562,6 +588,13 @@ module tb_sync;
     return freq_avg_before >>> 6;
   endfunction
 
+  // Marks by symbol tag, as the loops chapter gives them
+  bit model_marks[256];
+
+  always @(posedge clk) begin
+    if (ssp_rot_valid) model_marks[ssp_rot_sym_id] = ssp_rot_blank;
+  end
+
   always @(posedge clk) begin
     model_last_state <= sync_state;
     if (reg_acq_restart || reg_commit_acq) restart_pending = 1'b1;
@@ -607,7 +640,7 @@ module tb_sync;
       res_firm_model = 1'b0;
     end else begin
       if (!loop_runs(sync_state)) tim_prop_model = 0;
-      if (ssp_dec_valid) begin
+      if (ssp_dec_valid && !ssp_dec_blank) begin
         automatic longint re = $signed(ssp_yon_re);
         automatic longint im = $signed(ssp_yon_im);
         automatic longint e = longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
@@ -622,7 +655,7 @@ module tb_sync;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
         end
       end
-      if (vit_metric_valid) begin
+      if (vit_metric_valid && !model_marks[vit_metric_sym_id]) begin
         detector_step(trl_model, $signed(vit_metric_inc), reg_trl_win, reg_trl_on, reg_trl_off,
                       1'b1);
       end
@@ -965,6 +998,45 @@ module tb_sync;
     if (ev_lock_count != 1) note_error("lock event on return");
     stop();
     finish_case("track_lost_track");
+  endtask
+
+  // A dropout whose every symbol carries a blank mark moves no loop and
+  // loses no lock, and an unmarked one after it is still flagged
+  task automatic case_blank_hold();
+    logic [31:0] timing_before;
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(50);
+    if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock)
+      note_error("blank hold: lock flags before the marks");
+    clear_log();
+    mark_all = 1'b1;
+    wait_symbols(2);
+    signal_on = 1'b0;
+    timing_before = sync_timing_int;
+    wait_symbols(300);
+    if (sync_state != TRACK) note_error("blank hold: TRACK left on marked symbols");
+    if (sync_timing_int != timing_before) note_error("blank hold: timing integrator moved");
+    if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock)
+      note_error("blank hold: a lock flag fell on marked symbols");
+    if (ev_lost_count != 0) note_error("blank hold: lost event");
+    signal_on = 1'b1;
+    wait_symbols(2);
+    mark_all = 1'b0;
+    wait_symbols(100);
+    if (sync_state != TRACK) note_error("blank hold: TRACK left after the marks");
+    signal_on = 1'b0;
+    wait_state(LOST, 400);
+    if (ev_lost_count != 1) note_error("blank hold: unmarked dropout not flagged");
+    signal_on = 1'b1;
+    stop();
+    finish_case("blank_hold");
   endtask
 
   // In TRACK a strong report after a firm one keeps the lock, also at the
@@ -1605,6 +1677,7 @@ module tb_sync;
     case_hyp_switch_verify();
     case_hyp_alternating();
     case_lost_and_back();
+    case_blank_hold();
     case_track_resolver_firm();
     case_verify_statistics();
     case_verify_tail();
