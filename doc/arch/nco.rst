@@ -445,3 +445,8 @@ carry no FLL increments. The cases are listed below.
        also asserted by the checker
    * - ``reset_mid_run``
      - Reset after a load, with a tone running
+
+The unit testbench drives ``rsmp_blank`` low. The bound checker
+``pcpm_nco_blank_chk`` asserts in every simulation that binds it that
+``nco_blank`` repeats the ``rsmp_blank`` of the same sample, in order,
+and is high only with ``nco_valid``.

@@ -372,6 +372,8 @@ specification and of this chapter. It runs PN9, PN15, PN23 and PN31 with
 and without inversion, planted errors, loss and resync, the collisions of
 CLEAR, RESYNC, snapshot and configuration writes, counter saturation from
 a forced value near the top, and the Eb/N0 window rules and arithmetic on
-synthetic Y_on streams. The bound checker ``pcpm_qm_chk`` asserts that the
+synthetic Y_on streams, twice with a fifth of the results marked by
+``ssp_dec_blank`` and carrying values far off the statistic, which must
+not enter the window. The bound checker ``pcpm_qm_chk`` asserts that the
 counters never wrap or fall, that a snapshot equals the live counters of
 its cycle, and that no output is unknown out of reset.

@@ -351,3 +351,6 @@ The bound checkers in ``pcpm_srch_chk`` assert the following:
 * The second bank is copied in the clock after each accepted symbol.
 * ``srch_done`` only in the coarse and fine grids and ``srch_inc_valid``
   only in the verify grid.
+* ``srch_inc_blank`` equals the ``ssp_rot_blank`` of the symbol accepted
+  in the verify grid that the increments belong to, taken in order, and
+  is high only with ``srch_inc_valid``.

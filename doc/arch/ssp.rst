@@ -379,3 +379,9 @@ The bound checker ``pcpm_ssp_chk`` asserts the following:
 * Never both hypotheses issued in one clock, and the selected one first
   when both are ready.
 * ``vit_acs_done`` only for a hypothesis with an outstanding update.
+
+The checker ``pcpm_ssp_blank_chk`` asserts that ``ssp_dec_blank`` is the
+``mf_dec_blank`` of the same result, taken in order, and is high only
+with ``ssp_dec_valid``, that ``ssp_rot_blank`` equals the mark of the
+beats of ``ssp_rot_sym_id``, and that the mark does not change within
+the beats of one symbol.

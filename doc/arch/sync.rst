@@ -856,6 +856,13 @@ cases are listed below.
    * - ``track_lost_track``
      - Signal loss, LOST controls, one frequency load on entry to LOST,
        relock at the end of a verify window
+   * - ``blank_hold``
+     - In TRACK, 300 symbols of dropout in which every decided result,
+       increment and branch-metric symbol carries a blank mark: TRACK is
+       kept, the timing integrator does not move and no lock flag falls.
+       The same dropout without marks is flagged and goes to LOST. The
+       models of the lock detectors and the timing loop skip marked
+       values as section 4.7 gives
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
    * - ``track_hold_loss``

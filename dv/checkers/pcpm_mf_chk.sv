@@ -290,7 +290,109 @@ module pcpm_mf_buf_chk (
 
 endmodule
 
+module pcpm_mf_blank_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       reg_commit_acq,
+    input logic       nco_valid,
+    input logic       nco_blank,
+    input logic [7:0] mf_sidx_in,
+    input logic       mf_valid,
+    input logic [7:0] mf_sym_id,
+    input logic       mf_sym_blank,
+    input logic       mf_el_start,
+    input logic [7:0] mf_el_base,
+    input logic       mf_dec_valid,
+    input logic       mf_dec_blank,
+    input logic       mf_sym_done,
+    input logic [7:0] mf_fin_id,
+    input logic [7:0] mf_fin_base
+);
+
+  // Flags by sample index since the last reset or commit
+  logic       seen   [256];
+  logic       flag   [256];
+  logic [7:0] base_of[256];
+  logic       base_ok[256];
+  logic [7:0] due    [$];
+
+  function automatic logic flagged(logic [7:0] index);
+    return seen[index] && flag[index];
+  endfunction
+
+  function automatic logic span(logic [7:0] base, int first, int last);
+    logic any = 1'b0;
+    for (int k = first; k <= last; k++) any |= flagged(8'(base + k));
+    return any;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [7:0] base;
+    if (!rst_n) begin
+      foreach (seen[k]) begin
+        seen[k] = 1'b0;
+        base_ok[k] = 1'b0;
+      end
+      due.delete();
+    end else begin
+      if (mf_dec_valid) begin
+        if (due.size() == 0) begin
+          a_dec_blank_order : assert (0) else $error("pcpm_mf: result with no request recorded");
+        end else begin
+          base = due.pop_front();
+          a_dec_blank_mark :
+          assert (mf_dec_blank == span(base, -1, 4))
+          else $error("pcpm_mf: decided-pair mark %0b, samples %0d-1..+4 give %0b", mf_dec_blank,
+                      base, span(base, -1, 4));
+        end
+      end
+      if (reg_commit_acq) begin
+        foreach (seen[k]) begin
+          seen[k] = 1'b0;
+          base_ok[k] = 1'b0;
+        end
+        due.delete();
+      end else begin
+        if (mf_sym_done) begin
+          base_of[mf_fin_id] = mf_fin_base;
+          base_ok[mf_fin_id] = 1'b1;
+        end
+        if (nco_valid) begin
+          seen[mf_sidx_in] = 1'b1;
+          flag[mf_sidx_in] = nco_blank;
+        end
+        if (mf_el_start) due.push_back(mf_el_base);
+      end
+    end
+  end
+
+  // The sample flags of a symbol are read when its first beat leaves, from
+  // the base the symbol table holds for its tag
+  a_sym_blank_mark :
+  assert property (@(posedge clk) disable iff (!rst_n || reg_commit_acq)
+      mf_valid && mf_sym_base_ok |-> mf_sym_blank == span(mf_sym_base, 0, 3))
+  else $error("pcpm_mf: symbol %0d mark %0b, its samples give %0b", mf_sym_id, mf_sym_blank,
+              span(mf_sym_base, 0, 3));
+
+  a_blank_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mf_sym_blank |-> mf_valid) and (mf_dec_blank |-> mf_dec_valid))
+  else $error("pcpm_mf: blank mark outside its valid strobe");
+
+  c_mf_dec_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) mf_dec_valid && mf_dec_blank);
+
+  // base of the beats' symbol, from a checker copy of the symbol table
+  logic [7:0] mf_sym_base;
+  logic       mf_sym_base_ok;
+
+  assign mf_sym_base    = base_of[mf_sym_id];
+  assign mf_sym_base_ok = base_ok[mf_sym_id];
+
+endmodule
+
 bind pcpm_mf pcpm_mf_cov u_mf_cov (.*);
+bind pcpm_mf pcpm_mf_blank_chk u_mf_blank_chk (.*);
 bind pcpm_mf pcpm_mf_buf_chk u_mf_buf_chk (.*);
 
 bind pcpm_mf pcpm_mf_chk u_mf_chk (

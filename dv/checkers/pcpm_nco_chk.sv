@@ -238,3 +238,44 @@ endmodule
 bind pcpm_nco pcpm_nco_chk u_nco_chk (.*);
 bind pcpm_nco pcpm_nco_cov u_nco_cov (.*);
 bind pcpm_nco pcpm_nco_freq_chk u_nco_freq_chk (.*);
+
+// ============================================================================
+// Blank flag beside the tags
+// ============================================================================
+module pcpm_nco_blank_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rsmp_valid,
+    input logic rsmp_blank,
+    input logic nco_valid,
+    input logic nco_blank
+);
+
+  logic due[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic want;
+    if (!rst_n) begin
+      due.delete();
+    end else begin
+      if (nco_valid) begin
+        if (due.size() == 0) begin
+          a_nco_blank_order : assert (0) else $error("pcpm_nco: output with no input recorded");
+        end else begin
+          want = due.pop_front();
+          a_nco_blank_align :
+          assert (nco_blank == want)
+          else $error("pcpm_nco: blank flag %0b, its input had %0b", nco_blank, want);
+        end
+      end
+      if (rsmp_valid) due.push_back(rsmp_blank);
+    end
+  end
+
+  a_nco_blank_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_blank |-> nco_valid)
+  else $error("pcpm_nco: blank flag without nco_valid");
+
+endmodule
+
+bind pcpm_nco pcpm_nco_blank_chk u_nco_blank_chk (.*);

@@ -225,3 +225,47 @@ bind pcpm_srch pcpm_srch_ctl_chk u_ctl_chk (
     .srch_done      (srch_done),
     .srch_inc_valid (srch_inc_valid)
 );
+
+// ============================================================================
+// Blank mark of the verify increments
+// ============================================================================
+module pcpm_srch_blank_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic sync_srch_start,
+    input logic accept,
+    input logic verify,
+    input logic ssp_rot_blank,
+    input logic srch_inc_valid,
+    input logic srch_inc_blank
+);
+
+  logic due[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic want;
+    if (!rst_n) begin
+      due.delete();
+    end else begin
+      if (srch_inc_valid) begin
+        if (due.size() == 0) begin
+          a_srch_blank_order : assert (0) else $error("pcpm_srch: increment with no symbol taken");
+        end else begin
+          want = due.pop_front();
+          a_srch_blank_align :
+          assert (srch_inc_blank == want)
+          else $error("pcpm_srch: increment mark %0b, its symbol had %0b", srch_inc_blank, want);
+        end
+      end
+      if (sync_srch_start) due.delete();
+      else if (accept && verify) due.push_back(ssp_rot_blank);
+    end
+  end
+
+  a_srch_blank_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_inc_blank |-> srch_inc_valid)
+  else $error("pcpm_srch: increment mark without srch_inc_valid");
+
+endmodule
+
+bind pcpm_srch pcpm_srch_blank_chk u_srch_blank_chk (.*);

@@ -91,3 +91,63 @@ bind pcpm_ssp pcpm_ssp_chk u_ssp_chk (
     .vit_acs_done(vit_acs_done),
     .vit_acs_hyp (vit_acs_hyp)
 );
+
+// ============================================================================
+// Blank marks of the decided branch and the search bank port
+// ============================================================================
+module pcpm_ssp_blank_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       mf_valid,
+    input logic       mf_last,
+    input logic [7:0] mf_sym_id,
+    input logic       mf_sym_blank,
+    input logic       mf_dec_valid,
+    input logic       mf_dec_blank,
+    input logic       ssp_dec_valid,
+    input logic       ssp_dec_blank,
+    input logic       ssp_rot_valid,
+    input logic [7:0] ssp_rot_sym_id,
+    input logic       ssp_rot_blank
+);
+
+  logic due[$];
+  logic sym_mark[256];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic want;
+    if (!rst_n) begin
+      due.delete();
+    end else begin
+      if (ssp_dec_valid) begin
+        if (due.size() == 0) begin
+          a_ssp_dec_blank_order : assert (0) else $error("pcpm_ssp: decided output with no input");
+        end else begin
+          want = due.pop_front();
+          a_ssp_dec_blank_align :
+          assert (ssp_dec_blank == want)
+          else $error("pcpm_ssp: decided mark %0b, its input had %0b", ssp_dec_blank, want);
+        end
+      end
+      if (mf_dec_valid) due.push_back(mf_dec_blank);
+      if (mf_valid && mf_last) sym_mark[mf_sym_id] = mf_sym_blank;
+    end
+  end
+
+  a_ssp_rot_blank_align :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssp_rot_valid |-> ssp_rot_blank == sym_mark[ssp_rot_sym_id])
+  else $error("pcpm_ssp: search port mark %0b for symbol %0d", ssp_rot_blank, ssp_rot_sym_id);
+
+  a_ssp_dec_blank_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ssp_dec_blank |-> ssp_dec_valid)
+  else $error("pcpm_ssp: decided mark without ssp_dec_valid");
+
+  a_ssp_beat_mark_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid && !mf_last |=> mf_valid && mf_sym_blank == $past(mf_sym_blank))
+  else $error("pcpm_ssp: blank mark changes within the beats of a symbol");
+
+endmodule
+
+bind pcpm_ssp pcpm_ssp_blank_chk u_ssp_blank_chk (.*);

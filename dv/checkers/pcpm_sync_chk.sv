@@ -404,3 +404,38 @@ bind pcpm_sync_ctrl pcpm_sync_ctrl_cov u_ctrl_cov (.*);
 bind pcpm_sync pcpm_sync_cov u_sync_cov (.*);
 bind pcpm_sync_tloop pcpm_sync_tloop_chk u_tloop_chk (.*);
 bind pcpm_sync_tloop pcpm_sync_tloop_int_chk u_tloop_int_chk (.*);
+
+// ============================================================================
+// Symbol mark table of the trellis lock
+// ============================================================================
+module pcpm_sync_mark_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ssp_rot_valid,
+    input logic [7:0] ssp_rot_sym_id,
+    input logic       vit_metric_valid,
+    input logic [7:0] vit_metric_sym_id
+);
+
+  logic [7:0] tag    [16];
+  logic       written[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (written[k]) written[k] <= 1'b0;
+    end else if (ssp_rot_valid) begin
+      tag[ssp_rot_sym_id[3:0]]     <= ssp_rot_sym_id;
+      written[ssp_rot_sym_id[3:0]] <= 1'b1;
+    end
+  end
+
+  a_sync_mark_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vit_metric_valid && written[vit_metric_sym_id[3:0]]
+      |-> tag[vit_metric_sym_id[3:0]] == vit_metric_sym_id)
+  else $error("pcpm_sync: mark entry of symbol %0d last written by another tag",
+              vit_metric_sym_id);
+
+endmodule
+
+bind pcpm_sync pcpm_sync_mark_chk u_sync_mark_chk (.*);

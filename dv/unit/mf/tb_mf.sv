@@ -28,6 +28,7 @@ module tb_mf;
   logic [15:0] nco_q = '0;
   logic [ 1:0] nco_sym_phase = '0;
   logic        nco_parity = 1'b0;
+  logic        nco_blank = 1'b0;
   logic        vit_tent_valid = 1'b0;
   logic [ 7:0] vit_tent_sym_id = '0;
   logic [ 3:0] vit_tent_pair = '0;
@@ -41,6 +42,7 @@ module tb_mf;
   logic [ 7:0] mf_sym_id;
   logic [71:0] mf_corr_re;
   logic [71:0] mf_corr_im;
+  logic        mf_sym_blank;
   logic        mf_dec_valid;
   logic [ 7:0] mf_dec_sym_id;
   logic [ 3:0] mf_dec_phase;
@@ -50,6 +52,7 @@ module tb_mf;
   logic [17:0] mf_dec_early_im;
   logic [17:0] mf_dec_late_re;
   logic [17:0] mf_dec_late_im;
+  logic        mf_dec_blank;
   logic        mf_ev_overrun;
 
   always #0.87 clk = ~clk;
@@ -75,6 +78,7 @@ module tb_mf;
       .nco_q          (nco_q),
       .nco_sym_phase  (nco_sym_phase),
       .nco_parity     (nco_parity),
+      .nco_blank      (nco_blank),
       .vit_tent_valid (vit_tent_valid),
       .vit_tent_sym_id(vit_tent_sym_id),
       .vit_tent_pair  (vit_tent_pair),
@@ -87,6 +91,7 @@ module tb_mf;
       .mf_sym_id      (mf_sym_id),
       .mf_corr_re     (mf_corr_re),
       .mf_corr_im     (mf_corr_im),
+      .mf_sym_blank   (mf_sym_blank),
       .mf_dec_valid   (mf_dec_valid),
       .mf_dec_sym_id  (mf_dec_sym_id),
       .mf_dec_phase   (mf_dec_phase),
@@ -96,6 +101,7 @@ module tb_mf;
       .mf_dec_early_im(mf_dec_early_im),
       .mf_dec_late_re (mf_dec_late_re),
       .mf_dec_late_im (mf_dec_late_im),
+      .mf_dec_blank   (mf_dec_blank),
       .mf_ev_overrun  (mf_ev_overrun)
   );
 
@@ -175,15 +181,18 @@ module tb_mf;
     int base;
     int re[2][16];
     int im[2][16];
+    bit blank;
   } sym_t;
 
   typedef struct {
     int id;
     int phase;
     int on_re, on_im, early_re, early_im, late_re, late_im;
+    bit blank;
   } dec_t;
 
   int    m_smp_i[$];
+  bit    m_smp_blank[$];
   int    m_smp_q[$];
   bit    m_ok;
   int    m_next;
@@ -216,6 +225,11 @@ module tb_mf;
     return m_smp_i[idx];
   endfunction
 
+  function automatic bit smp_blank(int idx);
+    if (idx < 0 || idx >= m_smp_blank.size()) return 0;
+    return m_smp_blank[idx];
+  endfunction
+
   function automatic longint smp_q(int idx);
     if (idx < 0 || idx >= m_smp_q.size()) return 0;
     return m_smp_q[idx];
@@ -238,6 +252,7 @@ module tb_mf;
   function automatic void model_flush();
     m_smp_i.delete();
     m_smp_q.delete();
+    m_smp_blank.delete();
     m_ok = 0;
     m_count_after_commit = 1;
     m_done.delete();
@@ -255,10 +270,11 @@ module tb_mf;
     last_sent_tag = -1;
   endfunction
 
-  function automatic void model_sample(int i, int q, int phase, bit parity);
+  function automatic void model_sample(int i, int q, int phase, bit parity, bit blank);
     int idx = m_smp_i.size();
     m_smp_i.push_back(i);
     m_smp_q.push_back(q);
+    m_smp_blank.push_back(blank);
     if (phase == 0) begin
       m_ok = 1;
       m_base = idx;
@@ -277,6 +293,8 @@ module tb_mf;
       s.id = m_count % 256;
       s.parity = m_parity;
       s.base = m_base;
+      s.blank = 0;
+      for (int k = 0; k < 4; k++) s.blank |= smp_blank(m_base + k);
       for (int b = 0; b < 2; b++) begin
         for (int p = 0; p < 16; p++) begin
           correlate(m_set, b, p, m_base, s.re[b][p], s.im[b][p]);
@@ -298,6 +316,8 @@ module tb_mf;
     correlate(m_set, bank, pair, s.base, d.on_re, d.on_im);
     correlate(m_set, bank, pair, s.base - 1, d.early_re, d.early_im);
     correlate(m_set, bank, pair, s.base + 1, d.late_re, d.late_im);
+    d.blank = 0;
+    for (int k = -1; k < 5; k++) d.blank |= smp_blank(s.base + k);
     return d;
   endfunction
 
@@ -351,6 +371,7 @@ module tb_mf;
     bank = s.parity ^ mf_hyp;
     ok = (mf_sym_id == s.id[7:0]) && (mf_hyp == (m_first ^ m_beat[2])) && (mf_prev_sym == m_beat[1:0]);
     ok &= (mf_last == (m_beat == 7));
+    ok &= (mf_sym_blank == s.blank);
     for (int u = 0; u < 4; u++) begin
       beat_re[mf_hyp][mf_prev_sym*4+u] = part(mf_corr_re, u);
       beat_im[mf_hyp][mf_prev_sym*4+u] = part(mf_corr_im, u);
@@ -410,6 +431,9 @@ module tb_mf;
     want = '{d.on_re, d.on_im, d.early_re, d.early_im, d.late_re, d.late_im};
     check(mf_dec_sym_id == d.id[7:0] && mf_dec_phase == d.phase[3:0] && got == want, $sformatf(
           "decision for symbol %0d: %p, model %p", d.id, got, want));
+    check(mf_dec_blank == d.blank, $sformatf(
+          "decision for symbol %0d: blank mark %0b, model %0b", d.id, mf_dec_blank, d.blank));
+    if (d.blank) dec_marked++;
   endfunction
 
   // A burst already started at a commit is sent whole; every other symbol
@@ -441,7 +465,7 @@ module tb_mf;
       commit_expectations();
       model_flush();
     end else if (nco_valid) begin
-      model_sample($signed(nco_i), $signed(nco_q), nco_sym_phase, nco_parity);
+      model_sample($signed(nco_i), $signed(nco_q), nco_sym_phase, nco_parity, nco_blank);
     end
   end
 
@@ -495,8 +519,17 @@ module tb_mf;
   // Sample drivers
   // ==========================================================================
   // gap counts clocks from the previous strobe to this one (at least 2)
+  // Blanked runs of 1 to 12 samples start with blank_permille per sample
+  int blank_permille = 0;
+  int blank_left = 0;
+  int dec_marked = 0;
+
   task automatic send_at(int gap, int i, int q, int phase, bit parity);
     if (gap > 2) repeat (gap - 2) @(negedge clk);
+    if (blank_left == 0 && blank_permille > 0 && $urandom_range(0, 999) < blank_permille)
+      blank_left = $urandom_range(1, 12);
+    nco_blank     <= (blank_left > 0);
+    if (blank_left > 0) blank_left--;
     nco_valid     <= 1'b1;
     nco_i         <= i[15:0];
     nco_q         <= q[15:0];
@@ -504,6 +537,7 @@ module tb_mf;
     nco_parity    <= parity;
     @(negedge clk);
     nco_valid <= 1'b0;
+    nco_blank <= 1'b0;
     @(negedge clk);
   endtask
 
@@ -1024,6 +1058,14 @@ module tb_mf;
     if (only == "all" || only == "decisions") begin
       test_decisions(1);
       test_decisions(4);
+    end
+    if (only == "all" || only == "blank") begin
+      blank_permille = 20;
+      test_decisions(2);
+      test_random();
+      test_overload();
+      blank_permille = 0;
+      check(dec_marked > 20, $sformatf("blank marks: only %0d marked decisions", dec_marked));
     end
     if (only == "all" || only == "backlog") test_backlog();
     if (only == "all" || only == "queue") test_request_queue();
