@@ -111,6 +111,27 @@ module pcpm_sync (
   wire sync_dec_kept = ssp_dec_valid & ~ssp_dec_blank;
   wire sync_inc_kept = srch_inc_valid & ~srch_inc_blank;
 
+  // The timing loop still takes the strobe of a marked symbol, with a zero
+  // error, so that its proportional term, which it holds between strobes
+  // as a rate, is cleared instead of being repeated over the marked run.
+  wire signed [17:0] sync_ye_re = ssp_dec_blank ? 18'sd0 : ssp_ye_re;
+  wire signed [17:0] sync_yl_re = ssp_dec_blank ? 18'sd0 : ssp_yl_re;
+
+  // Mark of the timing lock value, in step with the two clocks from
+  // ssp_dec_valid to tloop_err_valid
+  reg sync_tim_mark_s0;
+  reg sync_tim_mark_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_tim_mark_s0 <= 1'b0;
+      sync_tim_mark_s1 <= 1'b0;
+    end else begin
+      sync_tim_mark_s0 <= ssp_dec_valid & ssp_dec_blank & ~ctrl_det_clear;
+      sync_tim_mark_s1 <= sync_tim_mark_s0 & ~ctrl_det_clear;
+    end
+  end
+
   // Marks of the last 16 symbols for the trellis lock, by tag
   localparam integer MARKS = 1 << PCPM_MARK_AW;
 
@@ -145,9 +166,9 @@ module pcpm_sync (
       .reg_tim_ki_acq  (reg_tim_ki_acq),
       .reg_tim_kp_trk  (reg_tim_kp_trk),
       .reg_tim_ki_trk  (reg_tim_ki_trk),
-      .ssp_dec_valid   (sync_dec_kept),
-      .ssp_ye_re       (ssp_ye_re),
-      .ssp_yl_re       (ssp_yl_re),
+      .ssp_dec_valid   (ssp_dec_valid),
+      .ssp_ye_re       (sync_ye_re),
+      .ssp_yl_re       (sync_yl_re),
       .tloop_err_valid (tloop_err_valid),
       .tloop_err_abs   (tloop_err_abs),
       .sync_timing_corr(sync_timing_corr),
@@ -200,7 +221,7 @@ module pcpm_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .lock_clear(ctrl_det_clear),
-      .lock_valid(tloop_err_valid),
+      .lock_valid(tloop_err_valid & ~sync_tim_mark_s1),
       .lock_value(tloop_err_abs),
       .lock_win  (reg_tim_win),
       .lock_on   (reg_tim_on),

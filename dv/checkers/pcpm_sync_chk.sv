@@ -414,7 +414,9 @@ module pcpm_sync_mark_chk (
     input logic       ssp_rot_valid,
     input logic [7:0] ssp_rot_sym_id,
     input logic       vit_metric_valid,
-    input logic [7:0] vit_metric_sym_id
+    input logic [7:0] vit_metric_sym_id,
+    input logic       sync_tim_mark_s1,
+    input logic       tloop_err_valid
 );
 
   logic [7:0] tag    [16];
@@ -435,6 +437,12 @@ module pcpm_sync_mark_chk (
       |-> tag[vit_metric_sym_id[3:0]] == vit_metric_sym_id)
   else $error("pcpm_sync: mark entry of symbol %0d last written by another tag",
               vit_metric_sym_id);
+
+  // The mark pipe of the timing lock value follows the timing loop's own
+  // latency from the decided strobe to its error value
+  a_sync_tim_mark_step :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_tim_mark_s1 |-> tloop_err_valid)
+  else $error("pcpm_sync: timing lock mark out of step with the timing error");
 
 endmodule
 

@@ -640,13 +640,16 @@ module tb_sync;
       res_firm_model = 1'b0;
     end else begin
       if (!loop_runs(sync_state)) tim_prop_model = 0;
-      if (ssp_dec_valid && !ssp_dec_blank) begin
+      // A marked symbol reaches the timing loop with a zero error
+      if (ssp_dec_valid) begin
         automatic longint re = $signed(ssp_yon_re);
         automatic longint im = $signed(ssp_yon_im);
-        automatic longint e = longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
-        detector_step(car_model, re - ((im < 0) ? -im : im), reg_car_win, reg_car_on, reg_car_off,
-                      1'b1);
-        detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
+        automatic longint e = ssp_dec_blank ? 0 : longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
+        if (!ssp_dec_blank) begin
+          detector_step(car_model, re - ((im < 0) ? -im : im), reg_car_win, reg_car_on,
+                        reg_car_off, 1'b1);
+          detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
+        end
         if (loop_runs(sync_state)) begin
           automatic longint es = sat(e, -32767, 32767) <<< 14;
           automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
@@ -1023,6 +1026,8 @@ module tb_sync;
     wait_symbols(300);
     if (sync_state != TRACK) note_error("blank hold: TRACK left on marked symbols");
     if (sync_timing_int != timing_before) note_error("blank hold: timing integrator moved");
+    if ($signed(sync_timing_corr) != $signed(sync_timing_int))
+      note_error("blank hold: proportional term kept over the marked symbols");
     if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock)
       note_error("blank hold: a lock flag fell on marked symbols");
     if (ev_lost_count != 0) note_error("blank hold: lost event");
