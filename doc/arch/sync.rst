@@ -479,9 +479,13 @@ a chance of only 52% and 73%. With the spread of the model (0.41 for pair
 
 A symbol whose matched-filter span holds a blanked sample reaches the loops
 with a blank mark (matched filter chapter, section 4.4). Such a symbol
-gives no update to any loop or statistic listed below. The masking is done
-on the strobes, so each loop holds its state over the symbol and takes the
-next unmarked symbol as usual.
+gives no update to any loop or statistic listed below, so each loop holds
+its state over the symbol and takes the next unmarked symbol as usual. The
+masking is done on the strobes, except for the timing loop. Its
+proportional term p is held between strobes as a step rate, so a dropped
+strobe would repeat the p of the last unmarked symbol on every sample of a
+marked run and move the sampling instant. The timing loop therefore takes
+a zero error from a marked symbol, which clears p and leaves I as it is.
 
 .. list-table::
    :header-rows: 1
@@ -489,13 +493,20 @@ next unmarked symbol as usual.
 
    * - Consumer
      - Strobe it receives
-   * - Timing loop and timing lock detector
-     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``, so the loop filter takes no
-       error and the detector no value
+   * - Timing loop
+     - ``ssp_dec_valid`` unchanged, with Re(Y_e) and Re(Y_l) forced to zero
+       while ``ssp_dec_blank`` is high, so the error e is zero. I takes no
+       increment and p becomes zero in the clock in which it would have
+       taken the symbol's value (section 3.2)
+   * - Timing lock detector
+     - ``tloop_err_valid`` ∧ ¬m\ :sub:`t`, where m\ :sub:`t` is
+       ``ssp_dec_valid`` ∧ ``ssp_dec_blank`` delayed by the two clocks from
+       ``ssp_dec_valid`` to ``tloop_err_valid`` and dropped by a detector
+       clear like the strobe itself
    * - Carrier lock detector
-     - the same strobe
+     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``
    * - Carrier PLL of ``pcpm_nco``
-     - the same strobe, formed in ``pcpm_top`` on the NCO's
+     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``, formed in ``pcpm_top`` on the NCO's
        ``ssp_dec_valid`` port, so the phase offset and the frequency
        integrator take no increment
    * - FLL of ``pcpm_nco``
@@ -525,11 +536,15 @@ A skipped increment adds nothing to a verify sum, tail or hold part, while
 the ticks that set the length of a window or part still count every
 symbol. A sum against zero then judges the mean of the unmarked symbols
 alone. A window or part whose symbols are all marked sums to zero and
-passes. With the reset values of RMAX and LOCK the blanker ends a run at
-64 input samples and then locks detection out for 1,024 (input
-conditioner chapter, section 4.3). At 4 samples per symbol such a run
-flags 67 resampler outputs and marks at most 18 symbols, fewer than the
-64 ticks of the shortest span judged (a verify tail or the LOST window).
+passes. With the reset value of RMAX the blanker ends a run at 64 input
+samples. At 4 samples per symbol such a run flags 67 resampler outputs
+with the half-band in bypass and 81 in filter mode, and marks at most 18
+and 22 decided results, fewer than the 64 ticks of the shortest span
+judged (a verify tail or the LOST window). Only a run that reaches RMAX is
+followed by the lockout of LOCK samples. A run ended by the hold can be
+followed at once by another, so the marks within one span are not bounded
+by one run, and a stretch of repeated bursts can pass a span on marked
+symbols alone.
 
 Branch metrics, the trellis, the tentative decisions, the search dwells of
 SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
@@ -859,7 +874,9 @@ cases are listed below.
    * - ``blank_hold``
      - In TRACK, 300 symbols of dropout in which every decided result,
        increment and branch-metric symbol carries a blank mark: TRACK is
-       kept, the timing integrator does not move and no lock flag falls.
+       kept, the timing integrator does not move, the correction equals
+       the integrator (p cleared by the first marked symbol) and no lock
+       flag falls.
        The same dropout without marks is flagged and goes to LOST. The
        models of the lock detectors and the timing loop skip marked
        values as section 4.7 gives
