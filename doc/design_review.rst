@@ -974,6 +974,60 @@ findings are listed below.
      - fixed in the text. Gaps of H and H + 1 are checked, the second
        with one rail and with both rails after it
 
+1.11 Review of the blank flag
+-----------------------------
+
+The chapters of the blank flag were reviewed before its RTL landed: the
+input conditioner's output, the resampler's flag rules, the NCO latency,
+the matched filter marks, the branch-metric and search marks, the mark
+table of the trellis lock and the skip rules of the loops and the quality
+monitor. The review worked from the chapters alone. The findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - BF-1
+     - The timing loop keeps its proportional term p between strobes as a
+       step rate. With the strobe of a marked symbol dropped, a marked run
+       repeated the p of the last unmarked symbol on every sample, which
+       could move the sampling instant by 0.4 sample in TRACK and several
+       samples in VERIFY after one large error ahead of a burst.
+     - major
+     - A marked symbol reaches the timing loop with its strobe and with
+       Re(Y_e) and Re(Y_l) forced to zero, so e = 0 clears p and leaves I.
+       The timing lock detector skips the value through a two-clock mark
+       pipe in ``pcpm_sync`` (loops chapter, section 4.7). The marks were
+       not extended over the unblanked head of a clipped burst, because
+       after the fix that head reaches the loops through one or two
+       symbols only.
+     - ``unit_sync`` case ``blank_hold``, checker
+       ``a_sync_tim_mark_step``, ``make ber-impair``
+     - fixed. Before the fix ``make ber-impair`` lost lock on pair
+       {5/16,6/16} seed 2 (timing integrator stepped by about 450,000 at a
+       burst). After it that run holds lock, and the pairs read 2.05, 1.93
+       and 1.89 times the clean BER, with the one loss of pair
+       {5/16,6/16} seed 1 that its clean run shows too
+   * - BF-2
+     - The chapter bounded the marks of one blanking run for the
+       half-band in bypass only (67 outputs, 18 symbols). Filter mode at
+       4 samples per symbol flags 81 outputs and up to 22 decided results.
+       Only a run that reaches RMAX is followed by the lockout, so runs
+       ended by the hold can follow each other and mark a whole span.
+     - minor
+     - The chapter gives both modes and says that a span can pass on
+       marked symbols alone when bursts repeat.
+     - none, by reasoning
+     - fixed in the text. The weakness stays listed
+       (``blank:repeated_runs``)
+
 2. Status
 =========
 
