@@ -143,8 +143,11 @@ reports.
 ----------
 
 K is QM_CFG ``[4:0]`` clamped to 8 to 16. A symbol is taken when
-``ssp_dec_valid`` is high, ``sync_state`` is TRACK, and there is no cut in
-that cycle. A cut is any cycle in which ``sync_state`` is not TRACK,
+``ssp_dec_valid`` is high, ``ssp_dec_blank`` is low, ``sync_state`` is
+TRACK, and there is no cut in that cycle. A marked symbol is therefore
+left out of both moments and of the symbol count, so a window holds N
+unmarked symbols and lasts longer in time when bursts are blanked. A
+marked symbol is no cut. A cut is any cycle in which ``sync_state`` is not TRACK,
 ``reg_commit`` is high or ``reg_qm_cfg_wr`` is high. A cut discards every
 symbol taken up to and including its cycle that has not been published, so
 the window that it interrupts is dropped and the next symbol taken starts a
@@ -369,6 +372,8 @@ specification and of this chapter. It runs PN9, PN15, PN23 and PN31 with
 and without inversion, planted errors, loss and resync, the collisions of
 CLEAR, RESYNC, snapshot and configuration writes, counter saturation from
 a forced value near the top, and the Eb/N0 window rules and arithmetic on
-synthetic Y_on streams. The bound checker ``pcpm_qm_chk`` asserts that the
+synthetic Y_on streams, twice with a fifth of the results marked by
+``ssp_dec_blank`` and carrying values far off the statistic, which must
+not enter the window. The bound checker ``pcpm_qm_chk`` asserts that the
 counters never wrap or fall, that a snapshot equals the live counters of
 its cycle, and that no output is unknown out of reset.

@@ -60,10 +60,10 @@ The ports are listed below. Every output is driven from a flop.
      - in
      - 1
      - Selected hypothesis for the fine and verify grids
-   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
      - in
-     - 1, 8
-     - Both rotation banks of one symbol are ready, and its tag
+     - 1, 8, 1
+     - Both rotation banks of one symbol are ready, its tag and blank mark
    * - ``ssp_rot_re``, ``ssp_rot_im``
      - in
      - 1152, 1152
@@ -81,6 +81,10 @@ The ports are listed below. Every output is driven from a flop.
      - out
      - 1, 20, 20, 20
      - Verify and frequency increments, signed
+   * - ``srch_inc_blank``
+     - out
+     - 1
+     - Blank mark of the symbol of the increments
 
 3. Grids
 ========
@@ -289,6 +293,13 @@ each exact in 20 bits.
    * - ``srch_fll_inc``
      - g_2 − g_0, the FLL discriminator of ``pcpm_nco``
 
+``srch_inc_blank`` is high with ``srch_inc_valid`` when the symbol whose
+growths form the increments came with ``ssp_rot_blank`` high. The mark is
+taken at acceptance and travels with the symbol through the pending
+register, the slots and the trellis pipeline as a bit of the slot tag, so
+it is never high without ``srch_inc_valid``. The growths themselves are
+computed from every symbol.
+
 8. Start and reset
 ==================
 
@@ -340,3 +351,6 @@ The bound checkers in ``pcpm_srch_chk`` assert the following:
 * The second bank is copied in the clock after each accepted symbol.
 * ``srch_done`` only in the coarse and fine grids and ``srch_inc_valid``
   only in the verify grid.
+* ``srch_inc_blank`` equals the ``ssp_rot_blank`` of the symbol accepted
+  in the verify grid that the increments belong to, taken in order, and
+  is high only with ``srch_inc_valid``.

@@ -96,6 +96,14 @@ interfaces document.
      - in
      - 4
      - Decided pair {U(n−1), U(n)} of the strobe, U(n) in bits [1:0]
+   * - ``ssp_dec_blank``
+     - in
+     - 1
+     - Blank mark of the decided correlations (section 4.7)
+   * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
+     - in
+     - 1, 8, 1
+     - Tag and blank mark of each symbol of the branch metrics
    * - ``ssp_srch_valid``
      - in
      - 1
@@ -104,10 +112,11 @@ interfaces document.
      - in
      - 1, 4, 1, 36
      - Dwell result of ``pcpm_srch``
-   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``
+   * - ``srch_inc_valid``, ``srch_peak_inc``, ``srch_res_inc``,
+       ``srch_inc_blank``
      - in
-     - 1, 20, 20
-     - Verify increments of ``pcpm_srch``, signed
+     - 1, 20, 20, 1
+     - Verify increments of ``pcpm_srch``, signed, and their blank mark
    * - ``nco_freq``
      - in
      - 32
@@ -116,10 +125,10 @@ interfaces document.
      - in
      - 1, 1, 24
      - Resolver report
-   * - ``vit_metric_valid``, ``vit_metric_inc``
+   * - ``vit_metric_valid``, ``vit_metric_inc``, ``vit_metric_sym_id``
      - in
-     - 1, 20
-     - Best-metric growth, signed
+     - 1, 20, 8
+     - Best-metric growth, signed, and its symbol tag
    * - ``sync_state``
      - out
      - 3
@@ -837,6 +846,83 @@ and 1.7% for the first span alone. 40 of 40 relock trials then pass with
 a chance of only 52% and 73%. With the spread of the model (0.41 for pair
 {5/16,6/16}) the same estimate gives 10%.
 
+4.7 Marked symbols
+------------------
+
+A symbol whose matched-filter span holds a blanked sample reaches the loops
+with a blank mark (matched filter chapter, section 4.4). Such a symbol
+gives no update to any loop or statistic listed below, so each loop holds
+its state over the symbol and takes the next unmarked symbol as usual. The
+masking is done on the strobes, except for the timing loop. Its
+proportional term p is held between strobes as a step rate, so a dropped
+strobe would repeat the p of the last unmarked symbol on every sample of a
+marked run and move the sampling instant. The timing loop therefore takes
+a zero error from a marked symbol, which clears p and leaves I as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Consumer
+     - Strobe it receives
+   * - Timing loop
+     - ``ssp_dec_valid`` unchanged, with Re(Y_e) and Re(Y_l) forced to zero
+       while ``ssp_dec_blank`` is high, so the error e is zero. I takes no
+       increment and p becomes zero in the clock in which it would have
+       taken the symbol's value (section 3.2)
+   * - Timing lock detector
+     - ``tloop_err_valid`` ∧ ¬m\ :sub:`t`, where m\ :sub:`t` is
+       ``ssp_dec_valid`` ∧ ``ssp_dec_blank`` delayed by the two clocks from
+       ``ssp_dec_valid`` to ``tloop_err_valid`` and dropped by a detector
+       clear like the strobe itself
+   * - Carrier lock detector
+     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``
+   * - Carrier PLL of ``pcpm_nco``
+     - ``ssp_dec_valid`` ∧ ¬``ssp_dec_blank``, formed in ``pcpm_top`` on the NCO's
+       ``ssp_dec_valid`` port, so the phase offset and the frequency
+       integrator take no increment
+   * - FLL of ``pcpm_nco``
+     - ``srch_inc_valid`` ∧ ¬``srch_inc_blank``, formed in ``pcpm_top``
+   * - Verify window sums, verify tail and hold test parts of the
+       controller
+     - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
+       increment port
+   * - Trellis lock detector
+     - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
+       ``vit_metric_sym_id``
+   * - Eb/N0 moments of ``pcpm_qm``
+     - ``ssp_dec_blank`` low is one condition of a taken symbol (quality
+       monitor chapter, section 3.2)
+
+The mark m of the trellis detector is read from a table of 16 bits in
+``pcpm_sync``. Entry ``ssp_rot_sym_id[3:0]`` is written with
+``ssp_rot_blank`` in the clock of ``ssp_rot_valid``, and entry
+``vit_metric_sym_id[3:0]`` is read in the clock of ``vit_metric_valid``.
+The growth of a symbol leaves the trellis within two symbols of its
+banks, long before its entry is written again 16 symbols later, and the
+checker asserts that the entry read was last written by the same tag.
+Reset clears the table. A commit does not, because the symbol tags go on
+across it.
+
+A skipped increment adds nothing to a verify sum, tail or hold part, while
+the ticks that set the length of a window or part still count every
+symbol. A sum against zero then judges the mean of the unmarked symbols
+alone. A window or part whose symbols are all marked sums to zero and
+passes. With the reset value of RMAX the blanker ends a run at 64 input
+samples. At 4 samples per symbol such a run flags 67 resampler outputs
+with the half-band in bypass and 81 in filter mode, and marks at most 18
+and 22 decided results, fewer than the 64 ticks of the shortest span
+judged (a verify tail or the LOST window). Only a run that reaches RMAX is
+followed by the lockout of LOCK samples. A run ended by the hold can be
+followed at once by another, so the marks within one span are not bounded
+by one run, and a stretch of repeated bursts can pass a span on marked
+symbols alone.
+
+Branch metrics, the trellis, the tentative decisions, the search dwells of
+SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
+symbol, marked or not. The lock detectors' windows count values, not
+ticks, so a window takes 2^W unmarked values.
+
 5. Acquisition controller
 =========================
 
@@ -1157,6 +1243,15 @@ cases are listed below.
    * - ``track_lost_track``
      - Signal loss, LOST controls, one frequency load on entry to LOST,
        relock at the end of a verify window
+   * - ``blank_hold``
+     - In TRACK, 300 symbols of dropout in which every decided result,
+       increment and branch-metric symbol carries a blank mark: TRACK is
+       kept, the timing integrator does not move, the correction equals
+       the integrator (p cleared by the first marked symbol) and no lock
+       flag falls.
+       The same dropout without marks is flagged and goes to LOST. The
+       models of the lock detectors and the timing loop skip marked
+       values as section 4.7 gives
    * - ``lost_timeout_search``, ``verify_timeout_search``
      - LOST timeout and a failed verify return to SEARCH
    * - ``track_hold_loss``
