@@ -113,12 +113,6 @@ module pcpm_sync (
   wire sync_dec_kept = ssp_dec_valid & ~ssp_dec_blank;
   wire sync_inc_kept = srch_inc_valid & ~srch_inc_blank;
 
-  // The timing loop still takes the strobe of a marked symbol, with a zero
-  // error, so that its proportional term, which it holds between strobes
-  // as a rate, is cleared instead of being repeated over the marked run.
-  wire signed [17:0] sync_ye_re = ssp_dec_blank ? 18'sd0 : ssp_ye_re;
-  wire signed [17:0] sync_yl_re = ssp_dec_blank ? 18'sd0 : ssp_yl_re;
-
   // Mark of the timing lock value, in step with the two clocks from
   // ssp_dec_valid to tloop_err_valid
   reg sync_tim_mark_s0;
@@ -173,12 +167,13 @@ module pcpm_sync (
       .reg_tim_info_run  (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
       .ssp_dec_valid     (ssp_dec_valid),
+      .ssp_dec_blank     (ssp_dec_blank),
       .ssp_dec_pair      (ssp_dec_pair),
       .ssp_yon_re        (ssp_yon_re),
       .ssp_yon_im        (ssp_yon_im),
-      .ssp_ye_re         (sync_ye_re),
+      .ssp_ye_re         (ssp_ye_re),
       .ssp_ye_im         (ssp_ye_im),
-      .ssp_yl_re         (sync_yl_re),
+      .ssp_yl_re         (ssp_yl_re),
       .ssp_yl_im         (ssp_yl_im),
       .tloop_err_valid   (tloop_err_valid),
       .tloop_err_abs     (tloop_err_abs),

@@ -13,6 +13,7 @@ module pcpm_sync_ted (
     input  wire [ 2:0] reg_tim_info_run,
     input  wire [ 2:0] reg_tim_info_shift,
     input  wire        ssp_dec_valid,
+    input  wire        ssp_dec_blank,
     input  wire [ 3:0] ssp_dec_pair,
     input  wire [17:0] ssp_yon_re,
     input  wire [17:0] ssp_yon_im,
@@ -90,6 +91,8 @@ module pcpm_sync_ted (
   // ==========================================================================
   // Early-late difference
   // ==========================================================================
+  // A marked strobe closes the gate like a periodic run, so it gives a zero
+  // error but still moves the reference and the run count.
   wire signed [Y_W-1:0] ted_ye_re = ssp_ye_re;
   wire signed [Y_W-1:0] ted_ye_im = ssp_ye_im;
   wire signed [Y_W-1:0] ted_yl_re = ssp_yl_re;
@@ -118,7 +121,7 @@ module pcpm_sync_ted (
       ted_valid_s0 <= ssp_dec_valid & ted_keep;
       ted_first_s0 <= ssp_dec_valid;
       if (ssp_dec_valid) begin
-        ted_gate_s0    <= reg_tim_info_en & (ted_run_next >= reg_tim_info_run);
+        ted_gate_s0    <= ssp_dec_blank | (reg_tim_info_en & (ted_run_next >= reg_tim_info_run));
         ted_pair_s0    <= reg_index_pair;
         ted_diff_re_s0 <= {ted_yl_re[Y_W-1], ted_yl_re} - {ted_ye_re[Y_W-1], ted_ye_re};
         ted_diff_im_s0 <= {ted_yl_im[Y_W-1], ted_yl_im} - {ted_ye_im[Y_W-1], ted_ye_im};

@@ -197,8 +197,12 @@ scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
 15 for {5/16,6/16} and 16 for {9/16,10/16}, taken from ``reg_index_pair``
 with the strobe, because the detector slope grows with the modulation
 index (section 3.4). The loop takes e = e_r, or e = 0 when the information
-gate of section 3.2 closes for the strobe. After the product the reference moves towards the
-strobe's own on-time correlation, each part by itself,
+gate of section 3.2 closes for the strobe or the strobe carries a blank
+mark (``ssp_dec_blank``, section 4.7). A marked strobe is otherwise taken
+like any other: it moves R and the run count of the gate, and it reaches
+the loop filter, so p is cleared and I takes no increment. After the
+product the reference moves towards the strobe's own on-time correlation,
+each part by itself,
 
 .. math::
 
@@ -856,8 +860,8 @@ its state over the symbol and takes the next unmarked symbol as usual. The
 masking is done on the strobes, except for the timing loop. Its
 proportional term p is held between strobes as a step rate, so a dropped
 strobe would repeat the p of the last unmarked symbol on every sample of a
-marked run and move the sampling instant. The timing loop therefore takes
-a zero error from a marked symbol, which clears p and leaves I as it is.
+marked run and move the sampling instant. The timing loop therefore keeps
+the strobe of a marked symbol and takes the zero error of section 3.1.
 
 .. list-table::
    :header-rows: 1
@@ -866,10 +870,8 @@ a zero error from a marked symbol, which clears p and leaves I as it is.
    * - Consumer
      - Strobe it receives
    * - Timing loop
-     - ``ssp_dec_valid`` unchanged, with Re(Y_e) and Re(Y_l) forced to zero
-       while ``ssp_dec_blank`` is high, so the error e is zero. I takes no
-       increment and p becomes zero in the clock in which it would have
-       taken the symbol's value (section 3.2)
+     - ``ssp_dec_valid`` unchanged, with ``ssp_dec_blank`` carried to the
+       detector (section 3.1)
    * - Timing lock detector
      - ``tloop_err_valid`` ∧ ¬m\ :sub:`t`, where m\ :sub:`t` is
        ``ssp_dec_valid`` ∧ ``ssp_dec_blank`` delayed by the two clocks from

@@ -188,6 +188,7 @@ module pcpm_sync_tloop_int_chk (
     input logic [ 2:0] reg_tim_info_run,
     input logic [ 2:0] reg_tim_info_shift,
     input logic        ssp_dec_valid,
+    input logic        ssp_dec_blank,
     input logic [ 3:0] ssp_dec_pair,
     input logic [17:0] ssp_yon_re,
     input logic [17:0] ssp_yon_im,
@@ -238,7 +239,7 @@ module pcpm_sync_tloop_int_chk (
     endcase
     if (ssp_dec_pair[1:0] != kept) run_next = 3'd0;
     else run_next = (run == 3'd7) ? 3'd7 : run + 3'd1;
-    if (reg_tim_info_en && run_next >= reg_tim_info_run) err = 16'sd0;
+    if (ssp_dec_blank || (reg_tim_info_en && run_next >= reg_tim_info_run)) err = 16'sd0;
     else if (scaled > 24'sd32767) err = 16'sd32767;
     else if (scaled < -24'sd32767) err = -16'sd32767;
     else err = scaled[15:0];

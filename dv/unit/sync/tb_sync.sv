@@ -564,7 +564,7 @@ module tb_sync;
     ted_run  = (int'(ssp_dec_pair[1:0]) == ted_kept) ? ((ted_run == 7) ? 7 : ted_run + 1) : 0;
     ted_kept = int'(ssp_dec_pair[3:2]);
     gate = reg_tim_info_en && ted_run >= int'(reg_tim_info_run);
-    ted_err_model = gate ? 0 : sat(p >>> ((reg_index_pair == 2'd3) ? 14 : 14 + reg_index_pair),
+    ted_err_model = (gate || ssp_dec_blank) ? 0 : sat(p >>> ((reg_index_pair == 2'd3) ? 14 : 14 + reg_index_pair),
                                    -32767, 32767);
     if (gate) ted_gated++;
     ted_ref_re = ted_ref_re + ((longint'($signed(ssp_yon_re)) - ted_ref_re) >>> reg_tim_info_shift);
