@@ -257,16 +257,47 @@ endtask
 // ============================================================================
 // Data patterns held in lock
 // ============================================================================
+// Frames sent and not yet seen at the port. A delivered frame's last byte
+// leaves the port well inside the next frame, so sampled at each new frame
+// built the count is the same for every frame while no frame is lost, and a
+// frame held back or dropped raises it for good.
+int unsigned pattern_outstanding;
+int unsigned pattern_outstanding_first;
+int unsigned pattern_outstanding_worst;
+bit          pattern_outstanding_seen;
+longint      pattern_outstanding_symbol;
+
+task automatic watch_outstanding();
+  int unsigned built = frames.frame_count;
+  forever begin
+    @(posedge clk);
+    if (frames.frame_count != built) begin
+      built               = frames.frame_count;
+      pattern_outstanding = built - scoreboard.frames_ok - scoreboard.frames_bad - scoreboard.frames_truncated;
+      if (!pattern_outstanding_seen) begin
+        pattern_outstanding_seen  = 1;
+        pattern_outstanding_first = pattern_outstanding;
+        pattern_outstanding_worst = pattern_outstanding;
+      end else if (pattern_outstanding > pattern_outstanding_worst) begin
+        if (pattern_outstanding_worst == pattern_outstanding_first) pattern_outstanding_symbol = tx.symbol_count;
+        pattern_outstanding_worst = pattern_outstanding;
+      end
+    end
+  end
+endtask
+
 // Lock on PN, then 20,000 symbols each of constant, alternating bit,
 // alternating symbol and fill payload. A pattern starts with the next frame
-// built.
+// built. In frame LOCK every frame is delivered whatever its payload, so
+// each window of 39 frame periods must deliver at least 38 right frames and
+// no frame may go missing on the way.
 task automatic test_accept_patterns();
   pcpm_link_t      link = default_link();
   pcpm_data_e      modes[] = '{PCPM_DATA_ZERO, PCPM_DATA_ALT, PCPM_DATA_FILL, PCPM_DATA_FILL};
   bit [7:0]        fills[] = '{8'h00, 8'h00, 8'h99, 8'hB4};
   string           names[] = '{"constant", "alternating bit", "alternating symbol", "fill"};
-  bit              held[] = '{1'b1, 1'b1, 1'b1, 1'b0};
-  int unsigned     frame_symbols;
+  int unsigned     delivered[4];
+  int unsigned     sent;
   bit [31:0]       status;
   bit [31:0]       losses;
   longint unsigned start;
@@ -277,42 +308,38 @@ task automatic test_accept_patterns();
   run_link(link);
   watchdog_cycles = cycle + 4 * 21_000 * 20 + 200_000;
   host.write(PCPM_A_CNT_CTRL, 32'h3);
+  fork
+    watch_outstanding();
+  join_none
 
-  // Payloads of period two symbols are held back from their second judged
-  // frame on, with frame LOCK kept, and the fill brings delivery back.
-  frame_symbols = frames.frame_len / 2;
   foreach (modes[m]) begin
     frames.data_mode = modes[m];
     frames.fill_byte = fills[m];
     start = tx.symbol_count;
     good  = scoreboard.frames_ok;
-    // The held frames lie beyond the scoreboard's search window, so the
-    // next delivered frame is looked up among every frame sent.
-    if (m > 0 && held[m-1]) scoreboard.last_match = -1;
+    sent  = frames.frame_count;
+    // A frame held back by the design leaves the scoreboard's window behind,
+    // so after a stage with frames missing the next delivered frame is looked
+    // up among every frame sent.
+    if (m > 0 && delivered[m-1] < 38) scoreboard.last_match = -1;
     while (tx.symbol_count < start + 20_000) begin
       repeat (2000) @(posedge clk);
       host.read(PCPM_A_STATUS, status);
       check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
             $sformatf("%s payload, symbol %0d: %s", names[m], tx.symbol_count - start, status_text(status)));
-      if (tx.symbol_count > start + 4 * frame_symbols) begin
-        check(status[PCPM_ST_FRM_HELD] == held[m], $sformatf("%s payload, symbol %0d: frames held %0b",
-                                                             names[m], tx.symbol_count - start,
-                                                             status[PCPM_ST_FRM_HELD]));
-      end
       if (status[7:6] != PCPM_FRM_LOCK) break;
     end
-    note($sformatf("%s payload: %0d good frames in 20,000 symbols, %s", names[m],
-                   scoreboard.frames_ok - good, scoreboard.summary()));
-    if (held[m]) begin
-      check(scoreboard.frames_ok <= good + 3,
-            $sformatf("%s payload: %0d frames delivered in 20,000 symbols, at most 3 expected", names[m],
-                      scoreboard.frames_ok - good));
-    end else begin
-      check(scoreboard.frames_ok >= good + 38,
-            $sformatf("%s payload: %0d good frames in 20,000 symbols", names[m], scoreboard.frames_ok - good));
-    end
+    delivered[m] = scoreboard.frames_ok - good;
+    note($sformatf("%s payload: %0d right frames of %0d built in 20,000 symbols, %0d outstanding (%0d at the start), %s",
+                   names[m], delivered[m], frames.frame_count - sent, pattern_outstanding,
+                   pattern_outstanding_first, scoreboard.summary()));
+    check(delivered[m] >= 38, $sformatf("%s payload: %0d right frames in 20,000 symbols, 38 wanted", names[m],
+                                        delivered[m]));
   end
 
+  check(pattern_outstanding_worst == pattern_outstanding_first,
+        $sformatf("frames missing: %0d outstanding from symbol %0d, %0d at the first pattern frame",
+                  pattern_outstanding_worst, pattern_outstanding_symbol, pattern_outstanding_first));
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read(PCPM_A_CNT_LOSS, losses);
   check(losses == 0, $sformatf("%0d losses of lock on the patterns", losses));
