@@ -108,7 +108,8 @@ def crossing(points):
 
 def known_issues(path="dv/known_issues.txt"):
     # Rows such as "ber-hw:pair0:seed2 reason" name a measured miss that is
-    # listed and reported but does not fail the target
+    # listed and reported but does not fail the target; a reference row at
+    # the float point is named with ":reference" after the seed
     names = set()
     if os.path.exists(path):
         with open(path) as handle:
@@ -175,6 +176,7 @@ def main():
     known = known_issues()
     failed = 0
     listed = 0
+    rows = 0
     for pair in args.pairs:
         for seed in args.seeds:
             for ebn0 in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss):
@@ -182,20 +184,28 @@ def main():
                 ber = ber_of(result)
                 judged = ebn0 > FLOAT_POINTS[pair]
                 early = sum(b for _, b, age in result["frames"] if age < EARLY)
+
+                # Every row must hold lock; the BER is judged at float + loss
                 if not result.get("locked"):
                     verdict = "no frame lock"
                 elif not result["ok"]:
                     verdict = "count incomplete"
+                elif result.get("losses", 0):
+                    verdict = "lock lost"
                 elif judged:
                     verdict = "pass" if ber <= TARGET else "fail"
                 else:
-                    verdict = "reference"
-                if judged and verdict != "pass":
-                    if f"ber-hw:pair{pair}:seed{seed}" in known:
+                    verdict = "pass"
+                rows += 1
+                name = f"ber-hw:pair{pair}:seed{seed}" + ("" if judged else ":reference")
+                if verdict != "pass":
+                    if name in known:
                         verdict += " (known issue)"
                         listed += 1
                     else:
                         failed += 1
+                if not judged:
+                    verdict = "reference, " + verdict
                 freq = result.get("freq_error")
                 freq_text = "-" if freq is None else f"{freq:+.1e}"
                 print(f"{pair:>4} {seed:>4} {ebn0:9.2f} {text_of(model[(pair, ebn0, seed)]):>10} "
@@ -219,10 +229,9 @@ def main():
         else:
             print(f"     pair {pair}: 256-state MLSD crossing not found in its grid")
 
-    runs = len(args.pairs) * len(args.seeds)
     if listed:
         print(f"known issues, not counted: {listed}")
-    print(f"implementation loss: {runs - failed - listed} passed, {failed} failed")
+    print(f"implementation loss and lock, every row: {rows - failed - listed} passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -12,6 +12,8 @@ import sys
 from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 
 ALLOWED_RATIO = 2.0
+LONG_BURSTS = 480          # bursts per pair that the long run must pass
+BOUND_FILE = os.path.join(os.path.dirname(__file__), "..", "dv", "model", "bursts_bound.txt")
 BURST_LINE = re.compile(r"^impair: bursts (\d+) clipped (\d+) samples (\d+)\s*$", re.M)
 LONG_SEEDS = list(range(1, 25))
 RATES = {"top": "", "mid": "+RATE=mid", "low": "+RATE=low"}
@@ -25,13 +27,28 @@ def bursts_of(result):
     return int(found[-1][0])
 
 
-def verdict_of(clean_runs, impaired_runs, ratio, losses):
+# Float erasure bound of each pair, written by make analysis on the channel
+# of these runs
+def erasure_bounds(path=BOUND_FILE):
+    bounds = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    bounds[int(fields[0])] = float(fields[1])
+    return bounds
+
+
+def verdict_of(clean_runs, impaired_runs, ratio, losses, clean_losses=0):
     if not all(r.get("locked") for r in clean_runs + impaired_runs):
         return "no frame lock"
     if not all(r["ok"] for r in clean_runs + impaired_runs):
         return "count incomplete"
     if losses != 0:
         return "lock lost"
+    if clean_losses != 0:
+        return "clean lock lost"
     if ratio is None:
         return "no clean errors to compare"
     return "pass" if ratio <= ALLOWED_RATIO else "fail"
@@ -81,15 +98,18 @@ def main():
             runs[(pair, seed, futures[future])] = result
 
     known = known_issues()
+    bounds = erasure_bounds()
     failed = 0
     listed = 0
     print(f"rate {args.rate}, seeds {seeds[0]} to {seeds[-1]}" if args.long else
           f"rate {args.rate}, seeds {' '.join(str(s) for s in seeds)}")
+    print(f"ratio: bad-input BER over clean BER, target at most {ALLOWED_RATIO:.2f}; losses: bad-input run, "
+          f"then clean run")
     print(f"{'pair':>4} {'seed':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} "
           f"{'bursts':>7} {'losses':>7}  result")
     for pair in args.pairs:
         clean_errors = clean_bits = bad_errors = bad_bits = 0
-        bursts = losses = 0
+        bursts = losses = clean_losses = 0
         counted = True
         for seed in seeds:
             impaired = runs[(pair, seed, True)]
@@ -99,6 +119,7 @@ def main():
                 counted = False
             bursts += burst_count or 0
             losses += impaired.get("losses", 0)
+            clean_losses += clean.get("losses", 0)
             bad_errors += impaired.get("errors", 0)
             bad_bits += impaired.get("bits", 0)
             clean_errors += clean.get("errors", 0)
@@ -109,7 +130,8 @@ def main():
             ratio_text = "-" if ratio is None else f"{ratio:.2f}"
             print(f"{pair:>4} {seed:>4} {FLOAT_POINTS[pair]:9.2f} {text_of(ber_of(clean)):>10} "
                   f"{text_of(ber_of(impaired)):>14} {ratio_text:>6} "
-                  f"{'-' if burst_count is None else burst_count:>7} {impaired.get('losses', 0):>7}")
+                  f"{'-' if burst_count is None else burst_count:>7} "
+                  f"{str(impaired.get('losses', 0)) + '/' + str(clean.get('losses', '-')):>7}")
 
         # Pair verdict on the pooled counts
         impaired_runs = [runs[(pair, s, True)] for s in seeds]
@@ -119,10 +141,12 @@ def main():
             ratio = (bad_errors / bad_bits) / (clean_errors / clean_bits)
         if not counted:
             verdict = "burst count missing"
+        elif args.long and bursts < LONG_BURSTS:
+            verdict = f"{bursts} bursts, {LONG_BURSTS} wanted"
         elif args.long:
             verdict = verdict_of([], impaired_runs, 0.0, losses)
         else:
-            verdict = verdict_of(clean_runs, impaired_runs, ratio, losses)
+            verdict = verdict_of(clean_runs, impaired_runs, ratio, losses, clean_losses)
         name = f"{key}:pair{pair}"
         if verdict != "pass" and name in known:
             verdict += " (known issue)"
@@ -131,7 +155,13 @@ def main():
             failed += 1
         ratio_text = "-" if ratio is None else f"{ratio:.2f}"
         print(f"{pair:>4} {'all':>4} {FLOAT_POINTS[pair]:9.2f} {'':>10} {'':>14} {ratio_text:>6} "
-              f"{bursts:>7} {losses:>7}  {verdict}")
+              f"{bursts:>7} {str(losses) + '/' + (str(clean_losses) if not args.long else '-'):>7}  {verdict}")
+        if args.rate == "top" and ratio is not None and ratio > ALLOWED_RATIO:
+            if pair in bounds:
+                print(f"{'':>10} float 16-state detector, ideal synchronization and ideal blanking of the same "
+                      f"bursts: {bounds[pair]:.2f} times clean")
+            else:
+                print(f"{'':>10} float erasure bound of pair {pair} not found, run make analysis")
 
     if listed:
         print(f"known issues, not counted: {listed}")
