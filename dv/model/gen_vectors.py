@@ -680,7 +680,9 @@ FS_FLAGS = ("out_en", "lost", "commit", "commit_frame", "restart", "ready", "sof
 
 @generator("fs")
 def fs_generate(out, seed, length):
-    """Frames with sync errors, a stall, a loss of lock, a restart and a soft reset."""
+    """Frames with sync errors, a stall, a loss of lock, a restart and a soft reset.
+    Alternating symbols fill frames 5 and 6 of the released lock, frames 10
+    to 12 around the relock, and the frame of the dropout and the two after it."""
     rng = np.random.default_rng(seed)
     registers = (0xB4, 0xFE6B2840, 0, 0x01020220, 0x200)
     cfg = fs.config_from_registers(*registers)
@@ -692,6 +694,16 @@ def fs_generate(out, seed, length):
     marks = rng.choice(np.arange(count // 4, count), size=5, replace=False)
     stall = range(marks[0], marks[0] + 2200)
     lost = range(marks[1], marks[1] + 150)
+
+    # Periodic payloads, drawn after every random value so the rest stays put
+    dropout_frame = (2 * marks[1] - 77) // cfg.frame_bits
+    body = cfg.frame_bits - cfg.length
+    for f in {5, 6, 10, 11, 12, dropout_frame, dropout_frame + 1, dropout_frame + 2}:
+        if 0 <= f < frames:
+            start = 77 + f * cfg.frame_bits + cfg.length
+            bits[start:start + body] = np.resize([1, 0, 0, 1], body)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+
     rows = [("R",) + tuple(f"{v:08x}" for v in registers)]
     for n, u in enumerate(symbols):
         flags = (1, int(n in lost), int(n == marks[2]), 0, int(n == marks[3]), int(n not in stall),

@@ -385,26 +385,61 @@ def periodic_payload(bits, cfg, lead, frames, first=0, word=None):
     return out
 
 
+def frame_payloads(bits, cfg, lead, count):
+    """Bytes of every sent frame, sync pattern first."""
+    out = []
+    for f in range(count):
+        start = lead + f * cfg.frame_bits
+        frame = [int(b) for b in bits[start:start + cfg.frame_bits]]
+        out.append(bytes(int("".join(map(str, frame[i:i + 8])), 2) for i in range(0, cfg.frame_bits, 8)))
+    return out
+
+
 @test
 def fs_payload_timing():
     rng = np.random.default_rng(33)
     cfg = fs.config_from_registers()
     bits, payloads = stimulus.framed_bits(cfg, 8, rng, lead=40)
+
+    # A lock on alternating symbols is never released
     periodic = periodic_payload(bits, cfg, 40, 8)
     model = run_fs(cfg, stimulus.bits_to_symbols(periodic, cfg))
     check(model.counters.frame_lock == 1 and not model.output and model.frames_held,
           "lock on alternating symbols, no frame, frames held")
+
+    # Once released, periodic frames are delivered like any other
     mixed = periodic_payload(bits, cfg, 40, 8, first=4)
+    sent = frame_payloads(mixed, cfg, 40, 8)
     model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check(frame_numbers(frames, payloads) == [2, 3, None] and all(len(f) == 128 for f in frames),
-          "random frames from the lock on, the first periodic frame, then none")
-    back = np.array(mixed)
-    back[40 + 6 * cfg.frame_bits:] = bits[40 + 6 * cfg.frame_bits:]
-    model = run_fs(cfg, stimulus.bits_to_symbols(back, cfg))
+    # frames 4 to 7 are alike, so each periodic frame matches frame 4
+    check(frame_numbers(frames[:-1], sent) == [2, 3, 4, 4, 4, 4] and all(len(f) == 128 for f in frames[:-1])
+          and not model.frames_held, "random frames from the lock on, then every periodic frame")
+
+    # Released late: the first frame whose check follows the passing judgement
+    late = periodic_payload(bits, cfg, 40, 4)
+    sent = frame_payloads(late, cfg, 40, 8)
+    model = run_fs(cfg, stimulus.bits_to_symbols(late, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check(frame_numbers(frames[:-1], payloads) == [2, 3, None, 7] and not model.frames_held,
-          "delivery resumes after the first random frame")
+    check(frame_numbers(frames[:-1], sent) == [5, 6, 7], "frame 4 judged random releases frames 5 on")
+
+    # A dropout clears the release while the frame state holds
+    long_bits, _ = stimulus.framed_bits(cfg, 12, rng, lead=40)
+    dropped = periodic_payload(long_bits, cfg, 40, 12, first=4)
+    sent = frame_payloads(dropped, cfg, 40, 12)
+    symbols = stimulus.bits_to_symbols(dropped, cfg)
+    lost_at = (40 + 5 * cfg.frame_bits + 600) // 2
+    lost = [lost_at <= i < lost_at + 20 for i in range(len(symbols))]
+    model = run_fs(cfg, symbols, lost=lost)
+    frames, _ = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[:3], sent) == [2, 3, 4] and len(frames) == 4 and len(frames[3]) < 128
+          and model.frames_held and model.state in (fs.LOCK, fs.FLYWHEEL),
+          "frame 5 cut by the dropout, periodic frames held after it, frame LOCK kept")
+    dropped[40 + 9 * cfg.frame_bits:] = long_bits[40 + 9 * cfg.frame_bits:]
+    model = run_fs(cfg, stimulus.bits_to_symbols(dropped, cfg), lost=lost)
+    frames, _ = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[4:-1], frame_payloads(dropped, cfg, 40, 12)) == [10, 11] and not model.frames_held,
+          "a random frame after the dropout releases the next frames")
 
     # one 0x6969 word per frame of alternating symbols
     worded = periodic_payload(bits, cfg, 40, 8, word=0x6969)
@@ -451,9 +486,9 @@ def fs_vary_rule_binomial():
     sizes = set()
     for length in range(16, 65):
         for frame in range(64, 65536, 8):
-            span = frame - length - 2 * fs.SPAN_GUARD
-            if span <= 0:
+            if frame < length + 40:
                 continue
+            span = frame - length - 2 * fs.SPAN_GUARD
             size = span * -(-fs.JUDGE_MIN // span)
             sizes.add(min(size, 4096))
     for size in sorted(sizes):

@@ -82,7 +82,7 @@ class FrameSync:
     misses: int = 0
     counted: int = 0               # payload span bits since the last judgement
     varying: int = 0               # of which differ from the bit two symbols before
-    timed: bool = False            # the last judged payload fixed the symbol timing
+    timed: bool = False            # lock released for delivery by a passing judgement
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -228,13 +228,14 @@ class FrameSync:
                 else:
                     self.enter_search()
 
-        # Frames are delivered only while a quarter of the payload varies
+        # The first judgement with a quarter of the payload varying releases
+        # the lock; a failed one leaves the release as it is
         if blind:
             self.counted = 0
             self.varying = 0
             self.timed = False
         elif judge:
-            self.timed = 4 * self.varying >= self.counted
+            self.timed = self.timed or 4 * self.varying >= self.counted
             self.counted = 0
             self.varying = 0
         elif in_span:
