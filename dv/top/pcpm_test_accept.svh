@@ -288,9 +288,10 @@ endtask
 
 // Lock on PN, then 20,000 symbols each of constant, alternating bit,
 // alternating symbol and fill payload. A pattern starts with the next frame
-// built. In frame LOCK every frame is delivered whatever its payload, so
-// each window of 39 frame periods must deliver at least 38 right frames and
-// no frame may go missing on the way.
+// built. The lock is released on PN, and from then on every frame in LOCK
+// is delivered whatever its payload, so each window of 39 frame periods must
+// deliver at least 38 right frames, no frame may go missing on the way and
+// STATUS.FRM_HELD stays clear.
 task automatic test_accept_patterns();
   pcpm_link_t      link = default_link();
   pcpm_data_e      modes[] = '{PCPM_DATA_ZERO, PCPM_DATA_ALT, PCPM_DATA_FILL, PCPM_DATA_FILL};
@@ -327,6 +328,8 @@ task automatic test_accept_patterns();
       host.read(PCPM_A_STATUS, status);
       check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
             $sformatf("%s payload, symbol %0d: %s", names[m], tx.symbol_count - start, status_text(status)));
+      check(!status[PCPM_ST_FRM_HELD], $sformatf("%s payload, symbol %0d: frames held in a released lock",
+                                                 names[m], tx.symbol_count - start));
       if (status[7:6] != PCPM_FRM_LOCK) break;
     end
     delivered[m] = scoreboard.frames_ok - good;
