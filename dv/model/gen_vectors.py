@@ -129,15 +129,22 @@ def in_replay(path, out):
 # ----------------------------------------------------------------------------
 # pcpm_rsmp
 # ----------------------------------------------------------------------------
-@generator("rsmp")
-def rsmp_generate(out, seed, length):
-    """Segments of each rate plan, each after a commit, with slips."""
-    rng = np.random.default_rng(seed)
-    segments = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
-                (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
-                (4.0, 1, 3, -100.0)]
+BLANK_RUNS = (1, 1, 3, 17, 64)
+
+
+def blank_marks(count, rng):
+    """Blanked samples of one segment: two single samples and runs of 3, 17
+    and 64, apart from each other, zeroed and flagged as the blanker does."""
+    marks = set()
+    slot = count // (len(BLANK_RUNS) + 1)
+    for place, run in enumerate(rng.permutation(BLANK_RUNS)):
+        start = (place + 1) * slot - int(rng.integers(0, max(1, slot // 2)))
+        marks.update(range(start, min(start + int(run), count)))
+    return marks
+
+
+def rsmp_rows(rng, segments, symbols):
     rows = []
-    symbols = max(400, length // 40)
     for rate, factor, mode, ppm in segments:
         count = int(symbols * rate)
         data = cpm.random_symbols(symbols + 4, rng)
@@ -146,12 +153,31 @@ def rsmp_generate(out, seed, length):
         farrow_rate = rate / factor / (2 if mode == rsmp.HB_DECIM else 1)
         rows.append(("C", factor, mode, int(round(rsmp.ONE * farrow_rate / 4))))
         slips = set(int(v) for v in rng.integers(count // 4, count, size=2))
+        blanked = blank_marks(count, rng)
         for n, v in enumerate(x):
             if n in slips:
                 rows.append(("L",))
-            rows.append(("S", clip16(v.real), clip16(v.imag)))
+            if n in blanked:
+                rows.append(("S", 0, 0, 1))
+            else:
+                rows.append(("S", clip16(v.real), clip16(v.imag), 0))
+    return rows
+
+
+RSMP_HEADER = "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | S i q blank"
+
+
+@generator("rsmp")
+def rsmp_generate(out, seed, length):
+    """Segments of each rate plan, each after a commit, with slips."""
+    rng = np.random.default_rng(seed)
+    segments = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
+                (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
+                (4.0, 1, 3, -100.0)]
+    symbols = max(400, length // 40)
+    rows = rsmp_rows(rng, segments, symbols)
     path = os.path.join(out, "rsmp_in.txt")
-    write_lines(path, "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | S i q", rows)
+    write_lines(path, RSMP_HEADER, rows)
     return [path]
 
 
@@ -167,10 +193,11 @@ def rsmp_replay(path, out):
         elif row[0] == "L":
             model.slip()
         else:
-            for o in model.push(int(row[1]), int(row[2]), step):
+            blank = len(row) > 3 and row[3] == "1"
+            for o in model.push(int(row[1]), int(row[2]), step, blank):
                 outputs.append((line,) + tuple(int(v) for v in o))
     write_lines(os.path.join(out, "rsmp_out.txt"),
-                "input line (from 0, comments skipped) i q phase parity sym_start", outputs)
+                "input line (from 0, comments skipped) i q phase parity sym_start blank", outputs)
     return f"rsmp_out.txt: {len(outputs)} outputs"
 
 

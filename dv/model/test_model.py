@@ -782,6 +782,63 @@ def rsmp_interpolation_accuracy():
     check(np.sqrt(np.mean(np.abs(error) ** 2)) < 20, "Catmull-Rom error on a slow tone")
 
 
+@test
+def rsmp_blank_flag():
+    rng = np.random.default_rng(41)
+    for factor in (1, 2, 3, 5, 8):
+        for mode in (rsmp.HB_BYPASS, rsmp.HB_DECIM, rsmp.HB_FILTER):
+            for run in (1, 7, 64):
+                count = factor * 400
+                start = int(rng.integers(factor * 100, factor * 200))
+                flagged = np.zeros(count, dtype=bool)
+                flagged[start:start + run] = True
+                x = rng.integers(-8000, 8000, size=count)
+                step = int(rsmp.ONE * 1.23 / factor / (2 if mode == rsmp.HB_DECIM else 1))
+                step = max(rsmp.STEP_MIN, step)
+                outputs = []
+                for burst in (0, 30000):
+                    model = rsmp.Resampler(factor, mode)
+                    out = []
+                    for n in range(count):
+                        value = burst if flagged[n] else int(x[n])
+                        out.extend(model.push(value, -value, step, bool(flagged[n])))
+                    outputs.append(out)
+                zero, loud = outputs
+                case = f"R {factor} mode {mode} run {run}"
+                check(len(zero) == len(loud) and all(a[5] == b[5] for a, b in zip(zero, loud)), case)
+                # every output that the flagged samples reach is flagged
+                reached = [a[0] != b[0] or a[1] != b[1] for a, b in zip(zero, loud)]
+                check(all(a[5] for a, hit in zip(zero, reached) if hit), f"{case}: an output reached unflagged")
+                # the zero taps of the half-band add at most 14 of its outputs
+                marks = [a[5] for a in zero]
+                first = marks.index(1)
+                check(sum(marks) == len(marks) - first - marks[::-1].index(1), f"{case}: flags not one run")
+                check(sum(marks) <= sum(reached) + 16 * rsmp.ONE / step + 4,
+                      f"{case}: {sum(marks)} flagged against {sum(reached)} reached")
+    # R = 1, bypass, step 1: one flagged sample flags the four outputs whose window holds it
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    flags = []
+    for n in range(40):
+        flags.extend(o[5] for o in model.push(0, 0, rsmp.ONE, n == 20))
+    check(sum(flags) == 4 and flags.index(1) == 18, f"single flag at R 1: {flags}")
+    # a long flagged run of zeros gives exact zeros, and a flush clears the flags in flight
+    model = rsmp.Resampler(3, rsmp.HB_FILTER)
+    out = []
+    for n in range(3000):
+        blank = 600 <= n < 1200
+        out.extend(model.push(0 if blank else 9000, 0 if blank else -4000, rsmp.ONE // 2, blank))
+    middle = [o for o in out if o[5]][60:-60]
+    check(middle and all(o[0] == 0 and o[1] == 0 for o in middle), "whole span flagged gives zero")
+    model = rsmp.Resampler(2, rsmp.HB_DECIM)
+    for n in range(50):
+        model.push(0, 0, rsmp.ONE, True)
+    model.flush()
+    out = []
+    for n in range(200):
+        out.extend(model.push(100, 100, rsmp.ONE))
+    check(not any(o[5] for o in out), "flush clears every flag")
+
+
 # ----------------------------------------------------------------------------
 # Matched filter
 # ----------------------------------------------------------------------------

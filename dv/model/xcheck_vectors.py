@@ -25,22 +25,9 @@ def rsmp_generate(out, seed, symbols):
     444 samples per symbol is several megabytes of input.
     """
     rng = np.random.default_rng(seed)
-    rows = []
-    for rate, factor, mode, ppm in RSMP_SEGMENTS:
-        count = int(symbols * rate)
-        data = cpm.random_symbols(symbols + 4, rng)
-        x = 8000 * cpm.modulate(data, 1, rate, 0, 0.0, ppm, num_samples=count)
-        x = channel.awgn(x, 15.0, rate, rng, amplitude=8000)
-        farrow_rate = rate / factor / (2 if mode == rsmp.HB_DECIM else 1)
-        rows.append(("C", factor, mode, int(round(rsmp.ONE * farrow_rate / 4))))
-        slips = set(int(v) for v in rng.integers(count // 4, count, size=2))
-        for n, v in enumerate(x):
-            if n in slips:
-                rows.append(("L",))
-            rows.append(("S", gen_vectors.clip16(v.real), gen_vectors.clip16(v.imag)))
+    rows = gen_vectors.rsmp_rows(rng, RSMP_SEGMENTS, symbols)
     path = os.path.join(out, "rsmp_in.txt")
-    gen_vectors.write_lines(path, "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | "
-                                  "S i q", rows)
+    gen_vectors.write_lines(path, gen_vectors.RSMP_HEADER, rows)
     return [path]
 
 

@@ -11,6 +11,7 @@ HB_BYPASS, HB_DECIM, HB_FILTER = 0, 1, 2
 ONE = 1 << 30
 STEP_MIN = 1 << 29
 STEP_MAX = (1 << 32) - 1
+FLAG_COUNT_MAX = 255
 
 
 def sat16(value):
@@ -73,15 +74,21 @@ class HalfBand:
     def __init__(self, mode):
         self.mode = hb_mode(mode)
         self.line = [0] * 15
+        self.flags = [False] * 15
         self.count = 0
+        self.blank = False
 
-    def push(self, x):
+    def push(self, x, blank=False):
+        """The flag of the output made is left in self.blank."""
         self.line = [x] + self.line[:-1]
+        self.flags = [bool(blank)] + self.flags[:-1]
         if self.mode == HB_BYPASS:
+            self.blank = bool(blank)
             return x
         self.count += 1
         if self.mode == HB_DECIM and self.count % 2:
             return None
+        self.blank = any(self.flags)
         x = self.line
         total = (1 << 15) * x[7] + sum(h * (x[7 - j] + x[7 + j]) for j, h in HB_TAPS.items())
         return sat16((total + (1 << 15)) >> 16)
@@ -99,15 +106,18 @@ def farrow_weights(mu):
 @dataclass
 class Farrow:
     window: list = field(default_factory=lambda: [(0, 0)] * 4)
+    flags: list = field(default_factory=lambda: [False] * 4)
     position: int = 3 * ONE
     phase: int = 3
     parity: int = 1
     slip: bool = False
 
-    def push(self, sample, step):
-        """One Farrow input with its step T. Returns the outputs made."""
+    def push(self, sample, step, blank=False):
+        """One Farrow input with its step T. Returns the outputs made, each
+        flagged when any window sample is, whatever mu."""
         step = min(max(step, STEP_MIN), STEP_MAX)
         self.window = [sample] + self.window[:-1]
+        self.flags = [bool(blank)] + self.flags[:-1]
         self.position -= ONE
         outputs = []
         for _ in range(2):
@@ -116,7 +126,7 @@ class Farrow:
             weights = farrow_weights(self.position)
             rails = [sat16((sum(w * p[r] for w, p in zip(weights, self.window)) + (1 << 13)) >> 14)
                      for r in range(2)]
-            outputs.append(self.tag(rails))
+            outputs.append(self.tag(rails) + (int(any(self.flags)),))
             self.position += step
         return outputs
 
@@ -137,8 +147,9 @@ class Resampler:
     """Transaction model of pcpm_rsmp.
 
     push() takes one conditioned sample with the Farrow step in effect and
-    returns the output samples (i, q, phase, parity, sym_start) it causes.
-    slip() marks a pending slip for the next output; flush() is a commit.
+    its blank flag, and returns the output samples (i, q, phase, parity,
+    sym_start, blank) it causes. slip() marks a pending slip for the next
+    output; flush() is a commit.
     """
 
     def __init__(self, cic_factor=1, mode=HB_BYPASS):
@@ -150,6 +161,7 @@ class Resampler:
         self.cic = [Cic(factor), Cic(factor)]
         self.hb = [HalfBand(mode), HalfBand(mode)]
         self.farrow = Farrow()
+        self.since_flag = FLAG_COUNT_MAX
 
     def configure(self, cic_factor, mode):
         self.settings = (cic_factor, mode)
@@ -158,11 +170,14 @@ class Resampler:
     def slip(self):
         self.farrow.slip = True
 
-    def push(self, i, q, step):
+    def push(self, i, q, step, blank=False):
+        # CIC flag: a flagged input among the last 4R - 3
+        self.since_flag = 0 if blank else min(self.since_flag + 1, FLAG_COUNT_MAX)
         c = [self.cic[0].push(int(i)), self.cic[1].push(int(q))]
         if c[0] is None:
             return []
-        h = [self.hb[0].push(c[0]), self.hb[1].push(c[1])]
+        cic_blank = self.since_flag <= 4 * self.cic[0].factor - 4
+        h = [self.hb[0].push(c[0], cic_blank), self.hb[1].push(c[1], cic_blank)]
         if h[0] is None:
             return []
-        return self.farrow.push((h[0], h[1]), int(step))
+        return self.farrow.push((h[0], h[1]), int(step), self.hb[0].blank)
