@@ -316,6 +316,10 @@ def mf_generate(out, seed, length):
                                                          phase=2 * np.pi * rng.random())
         phase = phase.copy()
         phase[4 * (symbols // 3) + 2] = 3
+        blanked = blank_marks(len(i), rng)
+        i, q = i.copy(), q.copy()
+        for j in blanked:
+            i[j], q[j] = 0, 0
         model.commit(index_set)
         model.hyp_sel = hyp_sel
         rows.append(("P", index_set))
@@ -326,8 +330,8 @@ def mf_generate(out, seed, length):
                 hyp_sel = switches[j // 4]
                 model.hyp_sel = hyp_sel
                 rows.append(("H", hyp_sel))
-            rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j])))
-            model.sample(i[j], q[j], phase[j], parity[j])
+            rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j]), int(j in blanked)))
+            model.sample(i[j], q[j], phase[j], parity[j], int(j in blanked))
             if phase[j] == 0 and len(model.symbols) - start >= 3 and model.symbols[-3].number not in requested:
                 target = model.symbols[-3]
                 requested.add(target.number)
@@ -338,7 +342,7 @@ def mf_generate(out, seed, length):
         model.hyp_sel = hyp_sel
         rows.append(("H", hyp_sel))
     path = os.path.join(out, "mf_in.txt")
-    write_lines(path, "P set (index pair, with a commit) | C commit | H sync_hyp_sel | S i q phase parity | "
+    write_lines(path, "P set (index pair, with a commit) | C commit | H sync_hyp_sel | S i q phase parity blank | "
                       "R sym_id pair phase hyp", rows)
     return [path]
 
@@ -353,9 +357,10 @@ def mf_replay(path, out):
     def flush():
         for s in model.symbols[written[0]:]:
             for hyp, prev, values in s.sent():
-                beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair))
-        for sym_id, tag, on, early, late in model.results[written[1]:]:
-            results.append((index_set, sym_id, tag) + on + early + late)
+                beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair)
+                             + (s.blank,))
+        for (sym_id, tag, on, early, late), mark in zip(model.results[written[1]:], model.dec_marks[written[1]:]):
+            results.append((index_set, sym_id, tag) + on + early + late + (mark,))
         written[:] = [len(model.symbols), len(model.results)]
 
     for row in read_lines(path):
@@ -374,9 +379,9 @@ def mf_replay(path, out):
             model.request(*(int(v) for v in row[1:]))
     flush()
     write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3 "
-                                                   "(in sending order)", beats)
+                                                   "sym_blank (in sending order)", beats)
     write_lines(os.path.join(out, "mf_dec.txt"),
-                "set sym_id phase on_re on_im early_re early_im late_re late_im", results)
+                "set sym_id phase on_re on_im early_re early_im late_re late_im dec_blank", results)
     write_lines(os.path.join(out, "mf_rom.txt"), "address re im",
                 [(a, re, im) for a, (re, im) in enumerate(mf.rom_words())])
     return f"mf_beats.txt: {len(beats) // 8} symbols, {len(results)} decided-pair results"

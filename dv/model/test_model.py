@@ -968,6 +968,38 @@ def mf_decided_pair():
     check(probe.request(20, 0, 0, 0) is None and len(probe.dropped) == 1, "overwritten symbol dropped")
 
 
+@test
+def mf_blank_marks():
+    # one flagged sample at each place of symbol 5: its own symbol is marked,
+    # and the results of symbol 4 (late sum) or 6 (early sum) at the edges
+    for place in range(4):
+        flagged = 20 + place
+        model = mf.MatchedFilter(0)
+        for n in range(48):
+            model.sample(n, -n, n % 4, (n // 4) % 2, n == flagged)
+        marks = [s.blank for s in model.symbols]
+        check(marks == [int(k == 5) for k in range(12)], f"symbol marks, sample {flagged}: {marks}")
+        for n in range(2, 9):
+            model.request(model.symbols[n].sym_id, 0, 0, 0)
+        reads = [int(4 * n - 1 <= flagged <= 4 * n + 4) for n in range(2, 9)]
+        check(model.dec_marks == reads, f"decided marks, sample {flagged}: {model.dec_marks} against {reads}")
+
+    # a commit clears the flags of the history, and the values stay as they are
+    model = mf.MatchedFilter(0)
+    for n in range(8):
+        model.sample(n, n, n % 4, (n // 4) % 2, n == 7)
+    model.commit()
+    for n in range(12):
+        model.sample(n, n, n % 4, (n // 4) % 2)
+    model.request(model.symbols[2].sym_id, 0, 0, 0)
+    check([s.blank for s in model.symbols] == [0, 1, 0, 0, 0] and model.dec_marks == [0],
+          "no mark reaches across a commit")
+    plain = mf.MatchedFilter(0)
+    for n in range(12):
+        plain.sample(n, n, n % 4, (n // 4) % 2)
+    check(plain.symbols[0].beats == model.symbols[2].beats, "marks leave the correlations alone")
+
+
 # ----------------------------------------------------------------------------
 # Carrier NCO
 # ----------------------------------------------------------------------------

@@ -87,6 +87,7 @@ class Symbol:
     parity: int
     beats: list                 # 8 beats of (hyp, prev, [(re, im)] * 4), hypothesis A first
     first: int = 0              # hypothesis sent first
+    blank: int = 0              # mf_sym_blank: a flagged sample among its four
 
     def sent(self):
         """The beats in sending order, those of hypothesis `first` ahead."""
@@ -102,6 +103,8 @@ class MatchedFilter:
     set, and hyp_sel is sync_hyp_sel when a symbol completes. Symbols and
     results are appended to self.symbols and self.results in output order.
     Tags go on across a commit from the last symbol sent since reset.
+    A sample's blank flag marks its symbol (Symbol.blank) and every
+    decided-pair result whose sums read it (dec_marks, beside results).
     """
     index_set: int = 0
     hyp_sel: int = 0
@@ -114,6 +117,8 @@ class MatchedFilter:
     table: list = field(default_factory=list)
     results: list = field(default_factory=list)
     dropped: list = field(default_factory=list)
+    flags: dict = field(default_factory=dict)
+    dec_marks: list = field(default_factory=list)
 
     def __post_init__(self):
         self.rom = rom_table(self.index_set)
@@ -123,16 +128,19 @@ class MatchedFilter:
             self.index_set = index_set
             self.rom = rom_table(index_set)
         self.samples = {}
+        self.flags = {}
         self.index = 0
         self.run = []
         self.next_tag = self.symbols[-1].sym_id + 1 if self.symbols else 0
         self.table = []
 
-    def sample(self, i, q, phase, parity):
+    def sample(self, i, q, phase, parity, blank=0):
         n = self.index
         self.index += 1
         self.samples[n] = (int(i), int(q))
         self.samples.pop(n - SAMPLE_HISTORY, None)
+        self.flags[n] = int(bool(blank))
+        self.flags.pop(n - SAMPLE_HISTORY, None)
         expected = len(self.run)
         if phase != expected:
             self.run = []
@@ -156,7 +164,8 @@ class MatchedFilter:
                 beats.append((hyp, prev, values))
         tag = self.next_tag + ((self.next_tag ^ parity) & 1)
         self.next_tag = tag + 1
-        symbol = Symbol(tag % 256, self.number, base, parity, beats, self.hyp_sel)
+        marked = int(any(self.flags.get(base + k, 0) for k in range(4)))
+        symbol = Symbol(tag % 256, self.number, base, parity, beats, self.hyp_sel, marked)
         self.number += 1
         self.symbols.append(symbol)
         self.table.append(symbol)
@@ -182,6 +191,7 @@ class MatchedFilter:
             taps[name] = correlate([p[0] for p in points], [p[1] for p in points], c_re, c_im)
         result = (sym_id, phase, taps["on"], taps["early"], taps["late"])
         self.results.append(result)
+        self.dec_marks.append(int(any(self.flags.get(symbol.base + k, 0) for k in range(-1, 5))))
         return result
 
 
