@@ -238,8 +238,12 @@ def nco_generate(out, seed, length):
     events = {}
     for c, k in controls.items():
         events.setdefault(c, []).append(("K",) + tuple(int(getattr(k, f)) for f in NCO_FIELDS))
+    blanked = blank_marks(count, rng)
     for j, (c, v) in enumerate(zip(clocks, x)):
-        events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2))
+        if j in blanked:
+            events.setdefault(int(c), []).append(("S", 0, 0, j % 4, (j // 4) % 2, 1))
+        else:
+            events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2, 0))
     decided = [int(c) + 30 for c in phase3[symbols // 3:]]
     for c in decided:
         angle, magnitude = rng.normal(0.0, 0.6), rng.normal(25600, 3000)
@@ -257,7 +261,7 @@ def nco_generate(out, seed, length):
         events.setdefault(c, []).append(("C",))
     rows = [(c,) + e for c in sorted(events) for e in events[c]]
     path = os.path.join(out, "nco_in.txt")
-    write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity"
+    write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity blank"
                       " | clock Y yon_re yon_im | clock L word (frequency load) | clock C (loop clear)", rows)
     return [path]
 
@@ -281,7 +285,7 @@ def nco_replay(path, out):
             clears.append(c)
     total = max(list(samples) + list(yon) + clears + list(controls) + list(loads)) + 40
     outputs, freq = nco.run(samples, total, yon, clears, controls, loads)
-    write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity", outputs)
+    write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity blank", outputs)
     changes = [0] + [c for c in range(1, total) if freq[c] != freq[c - 1]]
     write_lines(os.path.join(out, "nco_freq.txt"), "clock value (from this clock on)",
                 [(c, int(freq[c])) for c in changes])

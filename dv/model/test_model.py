@@ -1004,6 +1004,14 @@ def mf_blank_marks():
 # Carrier NCO
 # ----------------------------------------------------------------------------
 @test
+def nco_blank_pass():
+    samples = {10 + 5 * j: (1000, -1000, j % 4, (j // 4) % 2, int(j in (3, 4, 9))) for j in range(16)}
+    outputs, _ = nco.run(samples, 120)
+    check([o[0] for o in outputs] == [10 + 5 * j + nco.OUTPUT_DELAY for j in range(16)], "fixed latency")
+    check([o[5] for o in outputs] == [int(j in (3, 4, 9)) for j in range(16)], "flag travels with its sample")
+
+
+@test
 def nco_tables():
     check(nco.SINE[:3] == [402, 1206, 2009] and nco.SINE[62:] == [32745, 32765], "sine table")
     for pair, value in {0: -27, 1: -33, 2: -57, 3: -27}.items():

@@ -114,9 +114,9 @@ class Nco:
         # derotation of this clock's sample
         acc_next = self.acc
         if sample is not None:
-            i, q, sym_phase, parity = sample
+            i, q, sym_phase, parity = sample[:4]
             y = rotate(int(i), int(q), (self.acc + self.phase) & MASK32)
-            self.schedule(c + OUTPUT_DELAY, "out", (y[0], y[1], sym_phase, parity))
+            self.schedule(c + OUTPUT_DELAY, "out", (y[0], y[1], sym_phase, parity) + tuple(sample[4:5]))
             acc_next = (self.acc + self.word) & MASK32
 
         # scheduled output and loop terms
@@ -163,7 +163,8 @@ class Nco:
 def run(samples, clocks, yon=None, clears=(), controls=None, loads=None):
     """Run the model over a whole stream.
 
-    samples maps a clock to (i, q, sym_phase, parity), yon maps a clock to
+    samples maps a clock to (i, q, sym_phase, parity[, blank]), the blank
+    flag passed with the sample, yon maps a clock to
     (re, im), loads maps a clock to a frequency word, and controls maps a
     clock to NcoControls (the last one given holds). Returns outputs
     [(clock, i, q, phase, parity)] and nco_freq per clock.
