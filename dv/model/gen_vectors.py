@@ -532,6 +532,14 @@ def sync_inputs(row):
         inputs.res = tuple(values)
     elif row[1] == "M":
         inputs.metric = values[0]
+        if len(values) > 1:
+            inputs.metric_id = values[1]
+    elif row[1] == "B":
+        inputs.dec_blank = True
+    elif row[1] == "J":
+        inputs.inc_blank = True
+    elif row[1] == "G":
+        inputs.rot = tuple(values)
     elif row[1] == "X":
         inputs.restart = True
     elif row[1] == "K":
@@ -556,7 +564,8 @@ def sync_generate(out, seed, length):
     verify increments in TRACK sum to about the hold level, so the hold
     test fails some spans and passes others. In another the last 64 ticks
     of each verify window sit about the hold level after a strong start,
-    so the tail decides the window.
+    so the tail decides the window. Runs of 1 to 18 marked symbols take
+    their decided correlations, increments and metric growth off the loops.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -580,6 +589,9 @@ def sync_generate(out, seed, length):
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
+    marked = set()
+    for first in range(200, symbols, 173):
+        marked.update(range(first, first + int(rng.integers(1, 19))))
     for n in range(symbols):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
@@ -589,6 +601,8 @@ def sync_generate(out, seed, length):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
             inputs.done = stub.done(clock)
+            if k == 0:
+                inputs.rot = (n % 256, int(n in marked))
             if k == 4:
                 error = int(rng.normal(0, 2000))
                 if good:
@@ -597,6 +611,8 @@ def sync_generate(out, seed, length):
                     inputs.dec = tuple(int(v) for v in rng.normal(0, 8000, size=2)) + (9000, 9000 + 5 * error)
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
+                inputs.metric_id = (n - 2) % 256
+            inputs.dec_blank = inputs.dec is not None and n in marked
             if k == 3:
                 inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
             # Verify increments pass on the hypothesis the stream settles on
@@ -620,6 +636,7 @@ def sync_generate(out, seed, length):
                     else:
                         peak = int(rng.normal(regs.verify_peak + 300, 40))
                         inputs.inc = (peak, level - peak + int(rng.normal(-1, 6)))
+            inputs.inc_blank = inputs.inc is not None and n in marked
             if k == 8 and n % 32 == 31:
                 strong = strong_left.get(model.state, 0) > 0
                 # Strong reports in TRACK, some right after a firm one
@@ -649,7 +666,13 @@ def sync_generate(out, seed, length):
                 if value is not None:
                     rows.append((clock, code) + tuple(int(v) for v in value))
             if inputs.metric is not None:
-                rows.append((clock, "M", inputs.metric))
+                rows.append((clock, "M", inputs.metric, inputs.metric_id))
+            if inputs.rot is not None:
+                rows.append((clock, "G") + inputs.rot)
+            if inputs.dec_blank:
+                rows.append((clock, "B"))
+            if inputs.inc_blank:
+                rows.append((clock, "J"))
             if inputs.restart:
                 rows.append((clock, "X"))
             if inputs.commit:
@@ -670,9 +693,10 @@ def sync_generate(out, seed, length):
     rows.append((clock, "E"))
     path = os.path.join(out, "sync_in.txt")
     write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S (tick) | clock N index hyp contrast (srch_done)"
-                      " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric"
+                      " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric sym_id"
                       " | clock X restart | clock K commit | clock I peak resolver (srch_inc_valid)"
-                      " | clock F nco_freq | clock E (end)", rows)
+                      " | clock F nco_freq | clock G sym_id blank (ssp_rot_valid) | clock B (ssp_dec_blank)"
+                      " | clock J (srch_inc_blank) | clock E (end)", rows)
     return [path]
 
 
@@ -693,9 +717,11 @@ def sync_replay(path, out):
                 regs = sync.SyncRegs(**{name: int(v) for name, v in zip(SYNC_REGS, row[2:])})
                 continue
             parsed = sync_inputs(row)
-            for name in ("done", "dec", "res", "metric", "inc", "freq"):
+            for name in ("done", "dec", "res", "metric", "metric_id", "inc", "freq", "rot"):
                 if getattr(parsed, name) is not None:
                     setattr(inputs, name, getattr(parsed, name))
+            inputs.dec_blank |= parsed.dec_blank
+            inputs.inc_blank |= parsed.inc_blank
             inputs.tick |= parsed.tick
             inputs.restart |= parsed.restart
             inputs.commit |= parsed.commit

@@ -12,7 +12,7 @@ import traceback
 
 import numpy as np
 
-from pcpm_model import (chain, channel, conditioner, cpm, detect, fs, mf, nco, rsmp, ssp, stimulus, sync, vit,
+from pcpm_model import (chain, channel, conditioner, cpm, detect, fs, mf, nco, qm, rsmp, ssp, stimulus, sync, vit,
                          waveforms)
 
 TESTS = []
@@ -1211,8 +1211,9 @@ def firm_report(model, good=True):
 
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
-              dwells=(8, 16), wrong_hyp=0):
-    """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase."""
+              dwells=(8, 16), wrong_hyp=0, marked=None):
+    """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
+    marked(symbol) gives the blank mark of a symbol."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
@@ -1239,16 +1240,22 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         good = not (drop and drop[0] <= symbol < drop[1])
         inputs.tick = c % 20 == 5
         inputs.done = stub.done(c)
+        mark = bool(marked and marked(symbol))
+        if c % 20 == 3:
+            inputs.rot = (symbol % 256, int(mark))
         if c % 20 == 9:
             late = timing(symbol) if timing else 3000
             inputs.dec = (25600, 100, 3000, late) if good else (-2000, 5000, 3000, 9000)
+            inputs.dec_blank = mark
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
+            inputs.metric_id = symbol % 256
         if c % 20 == 13 and symbol % 64 == 63:
             inputs.res = report(symbol, model, good)
         if c % 20 == 15 and out_mode[0] == sync.MODE_VERIFY:
             right = good and out_mode[1] == best_hyp ^ int(target < 3) ^ wrong_hyp
             inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+            inputs.inc_blank = mark
         inputs.freq = nco_level[0]
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
@@ -1383,6 +1390,49 @@ def sync_timing_loop_exact():
             integ = sync.sat(integ + ((e << 14) >> ki), 26)
             check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
             check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
+
+
+@test
+def sync_marked_symbols():
+    # a marked symbol gives the timing loop no error
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    marked = lambda n: n % 7 == 3 or 150 <= n < 168
+    trace = sync_walk(0, 0, 240, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40, marked=marked)
+    integ = 0
+    taken = 0
+    for c in range(len(trace) - 6):
+        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
+            if not marked(c // 20):
+                e = 37 * ((c // 20) % 5) - 40
+                ki = regs.tim_ki_trk if trace[c]["gear"] else regs.tim_ki_acq
+                integ = sync.sat(integ + ((e << 14) >> ki), 26)
+                taken += 1
+            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
+    check(taken > 100, f"{taken} symbols taken")
+
+    # a dropout whose symbols are all marked leaves the locks, the verify
+    # window and TRACK as they were
+    plain = state_changes(sync_walk(1, 0, 1200))
+    masked = sync_walk(1, 0, 1200, drop=(300, 1100), marked=lambda n: 300 <= n < 1100)
+    check(state_changes(masked) == plain, f"marked dropout: {state_changes(masked)} against {plain}")
+    check(all(t["car_lock"] and t["tim_lock"] and t["trl_lock"] for t in masked[20 * 600:]), "locks held")
+    unmarked = state_changes(sync_walk(1, 0, 1200, drop=(300, 1100)))
+    check(unmarked != plain, "the same dropout unmarked changes the states")
+
+
+@test
+def qm_marked_symbols():
+    rng = np.random.default_rng(71)
+    y_re = rng.integers(20000, 30000, size=400)
+    y_im = rng.integers(-3000, 3000, size=400)
+    marks = np.zeros(400, dtype=bool)
+    marks[[3, 4, 5, 100, 255, 256]] = True
+    loud_re, loud_im = y_re.copy(), y_im.copy()
+    loud_re[marks], loud_im[marks] = -131072, 131071
+    sums, end = qm.marked_window(loud_re, loud_im, marks, 8)
+    check(end == 256 + 5, f"a window of 2^8 unmarked symbols ends at {end}")
+    check(sums == qm.window_sums(y_re[~marks][:256], y_im[~marks][:256]), "marked symbols left out of both moments")
+    check(qm.marked_window(y_re, y_im, np.ones(400, dtype=bool), 8) is None, "no window without unmarked symbols")
 
 
 # ----------------------------------------------------------------------------

@@ -33,11 +33,26 @@ def log2_fixed(x):
     return (exponent << LOG_FRAC) + int(LOG2_TABLE[mantissa])
 
 
-def window_sums(y_re, y_im):
-    """Sum of Re/4 and sum of (Im/4)^2 over one window, as the accumulators hold them."""
+def window_sums(y_re, y_im, marks=None):
+    """Sum of Re/4 and sum of (Im/4)^2 over one window, as the accumulators
+    hold them. Symbols with a blank mark are left out."""
     a = np.asarray(y_re, dtype=np.int64) >> 2
     b = np.asarray(y_im, dtype=np.int64) >> 2
+    if marks is not None:
+        taken = ~np.asarray(marks, dtype=bool)
+        a, b = a[taken], b[taken]
     return int(np.sum(a)), int(np.sum(b * b))
+
+
+def marked_window(y_re, y_im, marks, k, start=0):
+    """Sums of the window of 2^k unmarked symbols from start, and the index
+    after its last symbol, or None when the stream ends first."""
+    taken = np.flatnonzero(~np.asarray(marks[start:], dtype=bool))
+    if len(taken) < (1 << k):
+        return None
+    end = start + int(taken[(1 << k) - 1]) + 1
+    sums = window_sums(y_re[start:end], y_im[start:end], marks[start:end])
+    return sums, end
 
 
 def raw_log(sum_re, sum_sq, k):

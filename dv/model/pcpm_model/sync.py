@@ -26,6 +26,7 @@ AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
+MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -89,6 +90,10 @@ class SyncInputs:
     commit: bool = False
     inc: tuple = None          # (peak, resolver) of srch_inc_valid
     freq: int = None           # new level of nco_freq
+    dec_blank: bool = False    # ssp_dec_blank with dec
+    inc_blank: bool = False    # srch_inc_blank with inc
+    rot: tuple = None          # (sym_id, blank) of ssp_rot_valid
+    metric_id: int = None      # vit_metric_sym_id with metric
 
 
 class Window:
@@ -169,6 +174,7 @@ class Sync:
         self.fll_on = False
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * HISTORY_DEPTH
+        self.marks = [0] * MARK_ENTRIES
         self.freq_avg = 0
         self.history_ticks = 0
         self.hold_clear()
@@ -295,9 +301,19 @@ class Sync:
                                      for kind, value in self.events[when]]
             self.firm_last = firm
 
+        # Marked symbols reach no loop or statistic: the strobes are masked.
+        # The mark table is read before this clock's write.
+        dec = None if inputs.dec_blank else inputs.dec
+        metric = inputs.metric
+        if metric is not None and inputs.metric_id is not None and self.marks[inputs.metric_id % MARK_ENTRIES]:
+            metric = None
+        inc = None if inputs.inc_blank else inputs.inc
+        if inputs.rot is not None:
+            self.marks[inputs.rot[0] % MARK_ENTRIES] = int(bool(inputs.rot[1]))
+
         # timing detector and loop filter
-        if inputs.dec is not None and not clear:
-            yon_re, yon_im, ye_re, yl_re = inputs.dec
+        if dec is not None and not clear:
+            yon_re, yon_im, ye_re, yl_re = dec
             d = yl_re - ye_re
             if state in TIMING_RUNS:
                 e = max(-32767, min(32767, d))
@@ -307,8 +323,8 @@ class Sync:
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
             self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
             self.detect("tim", abs(d), regs.tim_win, regs.tim_on, regs.tim_off, c)
-        if inputs.metric is not None and not clear:
-            self.detect("trl", inputs.metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
+        if metric is not None and not clear:
+            self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
         if inputs.res is not None and not clear:
             winner, margin = inputs.res
             lead = margin if self.hyp == 0 else -margin
@@ -318,10 +334,10 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
-        if inputs.inc is not None:
+        if inc is not None:
             level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
-            self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res,
-                                                 inputs.inc[0] + inputs.inc[1] - level))
+            self.schedule(c + INC_DELAY, "inc", (inc[0] - regs.verify_peak, inc[1] - regs.verify_res,
+                                                 inc[0] + inc[1] - level))
 
         # controller
         self.window_start = False
