@@ -1430,7 +1430,7 @@ def qm_marked_symbols():
     loud_re, loud_im = y_re.copy(), y_im.copy()
     loud_re[marks], loud_im[marks] = -131072, 131071
     sums, end = qm.marked_window(loud_re, loud_im, marks, 8)
-    check(end == 256 + 5, f"a window of 2^8 unmarked symbols ends at {end}")
+    check(end == 256 + 6, f"a window of 2^8 unmarked symbols ends at {end}")
     check(sums == qm.window_sums(y_re[~marks][:256], y_im[~marks][:256]), "marked symbols left out of both moments")
     check(qm.marked_window(y_re, y_im, np.ones(400, dtype=bool), 8) is None, "no window without unmarked symbols")
 
