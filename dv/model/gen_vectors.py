@@ -566,6 +566,8 @@ def sync_generate(out, seed, length):
     of each verify window sit about the hold level after a strong start,
     so the tail decides the window. Runs of 1 to 18 marked symbols take
     their decided correlations, increments and metric growth off the loops.
+    The decided symbols hold constant and alternating stretches for the
+    information gate, whose run setting and reference shift change once.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -592,6 +594,13 @@ def sync_generate(out, seed, length):
     marked = set()
     for first in range(200, symbols, 173):
         marked.update(range(first, first + int(rng.integers(1, 19))))
+    decided = rng.integers(0, 4, size=symbols + 1)
+    for first in range(150, symbols - 60, 397):
+        length = int(rng.integers(3, 60))
+        if rng.random() < 0.5:
+            decided[first:first + length] = decided[first]
+        else:
+            decided[first:first + length] = np.resize(decided[first:first + 2], length)
     for n in range(symbols):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
@@ -605,10 +614,15 @@ def sync_generate(out, seed, length):
                 inputs.rot = (n % 256, int(n in marked))
             if k == 4:
                 error = int(rng.normal(0, 2000))
+                pair = 4 * int(decided[n]) + int(decided[n + 1])
+                early_im = int(rng.normal(0, 3000))
+                late_im = early_im + int(rng.normal(0, 2000))
                 if good:
-                    inputs.dec = (int(rng.normal(25600, 2000)), int(rng.normal(0, 2000)), 9000, 9000 + error)
+                    inputs.dec = (int(rng.normal(25600, 2000)), int(rng.normal(0, 2000)), 9000, 9000 + error,
+                                  early_im, late_im, pair)
                 else:
-                    inputs.dec = tuple(int(v) for v in rng.normal(0, 8000, size=2)) + (9000, 9000 + 5 * error)
+                    inputs.dec = (tuple(int(v) for v in rng.normal(0, 8000, size=2))
+                                  + (9000, 9000 + 5 * error, early_im, late_im, pair))
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
                 inputs.metric_id = (n - 2) % 256
@@ -657,6 +671,10 @@ def sync_generate(out, seed, length):
                         setattr(inputs, "restart" if code == "X" else "commit", True)
                         due[code] = None
                         break
+            if n == int(0.6 * symbols) and k == 0:
+                regs.tim_info_run = 1
+                regs.tim_info_shift = 4
+                rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
             if n == symbols - 40 and k == 0:
                 regs.enable = False
                 rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
@@ -693,7 +711,8 @@ def sync_generate(out, seed, length):
     rows.append((clock, "E"))
     path = os.path.join(out, "sync_in.txt")
     write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S (tick) | clock N index hyp contrast (srch_done)"
-                      " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric sym_id"
+                      " | clock D yon_re yon_im ye_re yl_re ye_im yl_im pair | clock V winner margin"
+                      " | clock M metric sym_id"
                       " | clock X restart | clock K commit | clock I peak resolver (srch_inc_valid)"
                       " | clock F nco_freq | clock G sym_id blank (ssp_rot_valid) | clock B (ssp_dec_blank)"
                       " | clock J (srch_inc_blank) | clock E (end)", rows)

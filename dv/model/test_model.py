@@ -1233,6 +1233,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
     stub = sync.SearchStub(dwells[0], dwells[1], answer)
     trace = []
     out_mode = [sync.MODE_OFF, 0]
+    decided = walk_symbols(symbols)
     nco_level = [0]
     for c in range(20 * symbols):
         inputs = sync.SyncInputs()
@@ -1245,7 +1246,8 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
             inputs.rot = (symbol % 256, int(mark))
         if c % 20 == 9:
             late = timing(symbol) if timing else 3000
-            inputs.dec = (25600, 100, 3000, late) if good else (-2000, 5000, 3000, 9000)
+            pair = 4 * int(decided[symbol]) + int(decided[symbol + 1])
+            inputs.dec = (25600, 100, 3000, late, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 700, -300, pair)
             inputs.dec_blank = mark
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
@@ -1267,6 +1269,38 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         slips += out["slip"]
         trace.append(out)
     return trace
+
+
+def walk_symbols(symbols, seed=77):
+    """Decided symbols of the walk, U(n-1) at index n."""
+    return np.random.default_rng(seed).integers(0, 4, size=symbols + 1)
+
+
+def expected_timing(trace, regs, timing, marked=lambda n: False):
+    """I after every strobe of sync_walk, from the loops chapter: error
+    against the running mean R of Y_on, gate on runs of repeated U(n-2)."""
+    decided = walk_symbols(len(trace) // 20)
+    ref = [0, 0]
+    run, kept = 0, 0
+    integ = 0
+    expected = {}
+    for c in range(9, len(trace) - 10, 20):
+        n = c // 20
+        if marked(n):
+            continue
+        d_re = timing(n) - 3000
+        e = max(-32767, min(32767, (d_re * ref[0]) >> 15))
+        run = min(run + 1, 7) if decided[n + 1] == kept else 0
+        kept = int(decided[n])
+        if regs.tim_info_en and run >= regs.tim_info_run:
+            e = 0
+        k = regs.tim_info_shift
+        ref = [ref[0] + ((25600 - ref[0]) >> k), ref[1] + ((100 - ref[1]) >> k)]
+        if trace[c]["state"] in sync.TIMING_RUNS:
+            ki, kp = (regs.tim_ki_trk, regs.tim_kp_trk) if trace[c]["gear"] else (regs.tim_ki_acq, regs.tim_kp_acq)
+            integ = sync.sat(integ + ((e << 14) >> ki), 26)
+            expected[c] = (integ, sync.sat(integ + ((e << 14) >> kp), 26), e)
+    return expected
 
 
 def state_changes(trace):
@@ -1378,37 +1412,99 @@ def sync_loss_and_relock():
 @test
 def sync_timing_loop_exact():
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
-    trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40)
-    integ = 0
-    for c in range(len(trace) - 6):
-        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
-            e = 37 * ((c // 20) % 5) - 40
-            if trace[c]["gear"]:
-                kp, ki = regs.tim_kp_trk, regs.tim_ki_trk
-            else:
-                kp, ki = regs.tim_kp_acq, regs.tim_ki_acq
-            integ = sync.sat(integ + ((e << 14) >> ki), 26)
-            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
-            check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
+    timing = lambda n: 3000 + 37 * (n % 5) - 40
+    trace = sync_walk(0, 0, 200, regs=regs, timing=timing)
+    expected = expected_timing(trace, regs, timing)
+    for c, (integ, corr, _) in expected.items():
+        check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
+        check(trace[c + sync.LOOP_DELAY - 1]["timing_int"] != integ or trace[c - 11]["timing_int"] == integ,
+              f"I early at {c + sync.LOOP_DELAY - 1}")
+        check(trace[c + sync.LOOP_DELAY + 1]["timing_corr"] == corr, f"corr at {c + sync.LOOP_DELAY + 1}")
+    check(sum(1 for _, _, e in expected.values() if e == 0) < len(expected) // 4, "gate mostly open")
+
+
+@test
+def sync_timing_reference():
+    regs = sync.SyncRegs()
+    # R starts at zero and moves by floor((Y_on - R) / 2^k)
+    ref = [0, 0]
+    detector = sync.TimingDetector()
+    rng = np.random.default_rng(81)
+    for n in range(200):
+        yon = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        early = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        late = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        e = detector.strobe((yon[0], yon[1], early[0], late[0], early[1], late[1], 6), regs)
+        product = (late[0] - early[0]) * ref[0] + (late[1] - early[1]) * ref[1]
+        want = 0 if detector.gated else max(-32767, min(32767, product // 2 ** 15))
+        check(e == want, f"strobe {n}: {e} against {want}")
+        ref = [ref[0] + (yon[0] - ref[0]) // 8, ref[1] + (yon[1] - ref[1]) // 8]
+        check(list(detector.reference) == ref, f"reference after strobe {n}")
+        check(max(abs(v) for v in ref) <= 30000, "R within the range of Y_on")
+    # a static carrier phase turns R with Y_on, so the error does not change
+    for angle in (0.0, 0.4, -0.7):
+        detector = sync.TimingDetector()
+        turn = np.exp(1j * angle)
+        yon, early, late = 25600 * turn, (20000 + 1000j) * turn, (21500 + 1000j) * turn
+        for _ in range(60):
+            e = detector.strobe((round(yon.real), round(yon.imag), round(early.real), round(late.real),
+                                 round(early.imag), round(late.imag), 6), regs)
+        check(abs(e - 1500 * 25600 / 32768) < 3, f"phase {angle}: error {e}")
+
+
+@test
+def sync_information_gate():
+    regs = sync.SyncRegs()
+
+    def gates(symbols, run=2, enable=1, prefix=(0, 3, 1, 0, 3)):
+        regs = sync.SyncRegs(tim_info_run=run, tim_info_en=enable)
+        detector = sync.TimingDetector()
+        sequence = list(prefix) + list(symbols)
+        closed = []
+        for n in range(1, len(sequence)):
+            detector.strobe((25600, 0, 0, 0, 0, 0, 4 * sequence[n - 1] + sequence[n]), regs)
+            closed.append(detector.gated)
+        return closed[len(prefix) - 1:]
+
+    # constant and alternating stretches close from their fourth symbol,
+    # the fill (a, b, -a, -b) never
+    for name, stretch in (("constant", [2] * 40), ("alternating", [1, 2] * 20), ("fill", [2, 3, 1, 0] * 10)):
+        closed = gates(stretch)
+        if name == "fill":
+            check(not any(closed), "fill keeps the gate open")
+        else:
+            check(closed == [False] * 3 + [True] * 37, f"{name}: {closed[:6]}")
+    # the first varying symbol opens the gate again
+    closed = gates([2] * 10 + [0, 3, 1])
+    check(closed[10:] == [False] * 3, f"varying symbols after a constant stretch: {closed[9:]}")
+    # run settings 0, 1 and 7, and the gate disabled
+    check(all(gates([2, 3, 1, 0] * 5, run=0)), "run setting 0 closes every strobe")
+    check(gates([2] * 12, run=1) == [False] * 2 + [True] * 10, "run setting 1")
+    check(gates([2] * 12, run=7) == [False] * 8 + [True] * 4, "run setting 7")
+    check(not any(gates([2] * 12, enable=0)), "gate disabled")
+    # random data closes 1/16 of the strobes
+    rng = np.random.default_rng(82)
+    closed = gates(list(rng.integers(0, 4, size=16000)))
+    check(abs(np.mean(closed) - 1 / 16) < 0.01, f"random data: {np.mean(closed):.4f} closed")
+    # the sync pattern opens from its fourth symbol, after a periodic payload too
+    cfg = fs.config_from_registers()
+    pattern = [int(u) for u in stimulus.bits_to_symbols(np.array(stimulus.pattern_bits(cfg)), cfg)]
+    for payload in ([2] * 20, [1, 2] * 10, list(rng.integers(0, 4, size=20))):
+        closed = gates(payload + pattern)
+        check(not any(closed[len(payload) + 3:]), f"pattern after {payload[:4]}: {closed[len(payload):]}")
 
 
 @test
 def sync_marked_symbols():
-    # a marked symbol gives the timing loop no error
+    # a marked symbol reaches neither the timing loop nor its reference
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     marked = lambda n: n % 7 == 3 or 150 <= n < 168
-    trace = sync_walk(0, 0, 240, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40, marked=marked)
-    integ = 0
-    taken = 0
-    for c in range(len(trace) - 6):
-        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
-            if not marked(c // 20):
-                e = 37 * ((c // 20) % 5) - 40
-                ki = regs.tim_ki_trk if trace[c]["gear"] else regs.tim_ki_acq
-                integ = sync.sat(integ + ((e << 14) >> ki), 26)
-                taken += 1
-            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
-    check(taken > 100, f"{taken} symbols taken")
+    timing = lambda n: 3000 + 37 * (n % 5) - 40
+    trace = sync_walk(0, 0, 240, regs=regs, timing=timing, marked=marked)
+    expected = expected_timing(trace, regs, timing, marked)
+    for c, (integ, _, _) in expected.items():
+        check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
+    check(len(expected) > 100, f"{len(expected)} symbols taken")
 
     # a dropout whose symbols are all marked leaves the locks, the verify
     # window and TRACK as they were

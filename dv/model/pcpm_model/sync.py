@@ -9,7 +9,8 @@ IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST = range(7)
 STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST")
 RUNNING = (PLL, VERIFY, TRACK)
 TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
-LOOP_DELAY = 5             # strobe to I and p, corr one clock later
+LOOP_DELAY = 9             # strobe to I and p, corr one clock later
+RUN_MAX = 7                # top of the information gate's run count
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
 RESOLVER_DELAY = 4         # resolver report to sync_trellis_lock
@@ -77,11 +78,14 @@ class SyncRegs:
     fll_settle: int = 32
     hold_enable: int = 1
     hold_level: int = 7
+    tim_info_en: int = 1
+    tim_info_run: int = 2
+    tim_info_shift: int = 3
 
 
 @dataclass
 class SyncInputs:
-    dec: tuple = None          # (yon_re, yon_im, ye_re, yl_re)
+    dec: tuple = None          # (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair])
     tick: bool = False
     done: tuple = None         # (index, hyp, contrast)
     res: tuple = None          # (winner, margin)
@@ -130,6 +134,35 @@ class Window:
         return self.flag
 
 
+class TimingDetector:
+    """Early-late error against the running mean R of the on-time
+    correlations, and the information gate on the decided pairs."""
+
+    def __init__(self):
+        self.reference = (0, 0)
+        self.run = 0
+        self.kept = 0
+        self.gated = False
+
+    def strobe(self, dec, regs):
+        """dec is (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair]).
+        Returns the loop error e of the strobe."""
+        yon_re, yon_im, ye_re, yl_re = dec[:4]
+        ye_im, yl_im, pair = dec[4:7] if len(dec) >= 7 else (0, 0, 0)
+        d_re, d_im = yl_re - ye_re, yl_im - ye_im
+        ref_re, ref_im = self.reference
+        e_ref = max(-32767, min(32767, (d_re * ref_re + d_im * ref_im) >> 15))
+
+        # run of strobes whose U(n) repeats U(n-2)
+        self.run = min(self.run + 1, RUN_MAX) if (pair & 3) == self.kept else 0
+        self.kept = (pair >> 2) & 3
+        self.gated = bool(regs.tim_info_en) and self.run >= regs.tim_info_run
+
+        k = regs.tim_info_shift
+        self.reference = (ref_re + ((yon_re - ref_re) >> k), ref_im + ((yon_im - ref_im) >> k))
+        return 0 if self.gated else e_ref
+
+
 def coarse_word(index, step):
     return ((2 * index - 7) * step * (1 << 13)) & MASK32
 
@@ -175,6 +208,7 @@ class Sync:
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * HISTORY_DEPTH
         self.marks = [0] * MARK_ENTRIES
+        self.detector = TimingDetector()
         self.freq_avg = 0
         self.history_ticks = 0
         self.hold_clear()
@@ -311,18 +345,22 @@ class Sync:
         if inputs.rot is not None:
             self.marks[inputs.rot[0] % MARK_ENTRIES] = int(bool(inputs.rot[1]))
 
-        # timing detector and loop filter
+        # Timing detector and information gate take every strobe, whatever
+        # the state and the clears
+        if dec is not None:
+            self.last_error = self.detector.strobe(dec, regs)
+
+        # loop filter
         if dec is not None and not clear:
-            yon_re, yon_im, ye_re, yl_re = dec
-            d = yl_re - ye_re
+            yon_re, yon_im = dec[:2]
             if state in TIMING_RUNS:
-                e = max(-32767, min(32767, d))
+                e = self.last_error
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
             self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
-            self.detect("tim", abs(d), regs.tim_win, regs.tim_on, regs.tim_off, c)
+            self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
         if metric is not None and not clear:
             self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
         if inputs.res is not None and not clear:
