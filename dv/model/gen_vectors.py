@@ -363,8 +363,9 @@ def mf_replay(path, out):
             for hyp, prev, values in s.sent():
                 beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair)
                              + (s.blank,))
-        for (sym_id, tag, on, early, late), mark in zip(model.results[written[1]:], model.dec_marks[written[1]:]):
-            results.append((index_set, sym_id, tag) + on + early + late + (mark,))
+        for (sym_id, tag, on, early, late), mark, pair in zip(model.results[written[1]:], model.dec_marks[written[1]:],
+                                                               model.dec_pairs[written[1]:]):
+            results.append((index_set, sym_id, tag) + on + early + late + (mark, pair))
         written[:] = [len(model.symbols), len(model.results)]
 
     for row in read_lines(path):
@@ -385,7 +386,7 @@ def mf_replay(path, out):
     write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3 "
                                                    "sym_blank (in sending order)", beats)
     write_lines(os.path.join(out, "mf_dec.txt"),
-                "set sym_id phase on_re on_im early_re early_im late_re late_im dec_blank", results)
+                "set sym_id phase on_re on_im early_re early_im late_re late_im dec_blank pair", results)
     write_lines(os.path.join(out, "mf_rom.txt"), "address re im",
                 [(a, re, im) for a, (re, im) in enumerate(mf.rom_words())])
     return f"mf_beats.txt: {len(beats) // 8} symbols, {len(results)} decided-pair results"
@@ -427,18 +428,23 @@ def ssp_generate(out, seed, length):
     """Beats with the survivor phases in effect at each issue, and decided pairs."""
     rng = np.random.default_rng(seed + 1)
     rows = []
-    for index_set, sym_id, hyp, _, z_re, z_im, phases, _ in detector_stream(seed, length):
+    stream = list(detector_stream(seed, length))
+    symbols = sorted({(entry[0], entry[1]) for entry in stream})
+    marked = {key for key, draw in zip(symbols, rng.random(len(symbols))) if draw < 0.05}
+    for index_set, sym_id, hyp, _, z_re, z_im, phases, _ in stream:
+        mark = (index_set, sym_id) in marked
         for a in range(4):
             rows.append(("B", index_set, sym_id, hyp, a) + tuple(int(v) for u in range(4)
-                                                                  for v in (z_re[a, u], z_im[a, u])))
+                                                                  for v in (z_re[a, u], z_im[a, u])) + (int(mark),))
         rows.append(("I", index_set, sym_id, hyp) + tuple(int(p) for p in phases))
     for _ in range(2000):
         values = tuple(int(v) for v in rng.integers(-131072, 131072, size=6))
-        rows.append(("D", int(rng.integers(0, 3)), int(rng.integers(0, 16))) + values)
+        rows.append(("D", int(rng.integers(0, 3)), int(rng.integers(0, 16))) + values
+                    + (int(rng.integers(0, 16)), int(rng.random() < 0.1)))
     path = os.path.join(out, "ssp_in.txt")
-    write_lines(path, "B set sym_id hyp prev_sym re0 im0 .. re3 im3 (beat) | I set sym_id hyp phase[0..15] "
-                      "(issue with these survivor phases) | D set phase on_re on_im early_re early_im late_re late_im",
-                rows)
+    write_lines(path, "B set sym_id hyp prev_sym re0 im0 .. re3 im3 sym_blank (beat) | I set sym_id hyp "
+                      "phase[0..15] (issue with these survivor phases) | D set phase on_re on_im early_re early_im "
+                      "late_re late_im pair dec_blank", rows)
     return [path]
 
 
@@ -450,22 +456,23 @@ def ssp_replay(path, out):
         values = [int(v) for v in row[1:]]
         if row[0] == "B":
             index_set, sym_id, hyp, a = values[:4]
-            bank[(hyp, a)] = values[4:]
+            bank[(hyp, a)] = values[4:12]
+            blank = values[12] if len(values) > 12 else 0
         elif row[0] == "I":
             index_set, sym_id, hyp = values[:3]
             z = np.array([bank[(hyp, a)] for a in range(4)]).reshape(4, 4, 2)
             bm = ssp.branch_metrics(z[..., 0], z[..., 1], np.array(values[3:]))
             metrics.append((index_set, sym_id, hyp) + tuple(int(v) for v in bm))
             re, im = ssp.rotation_bank(z[..., 0], z[..., 1])
-            banks.append((index_set, sym_id, hyp) + tuple(int(v) for v in re) + tuple(int(v) for v in im))
+            banks.append((index_set, sym_id, hyp) + tuple(int(v) for v in re) + tuple(int(v) for v in im) + (blank,))
         else:
             index_set, phase = values[:2]
             v = values[2:]
             y_on, y_e, y_l = ssp.decided((v[0], v[1]), (v[2], v[3]), (v[4], v[5]), phase, index_set)
-            decided.append(y_on + y_e + y_l)
+            decided.append(y_on + y_e + y_l + tuple(v[6:8]))
     write_lines(os.path.join(out, "ssp_bm.txt"), "set sym_id hyp bm[0..63] (branch 4s+U)", metrics)
-    write_lines(os.path.join(out, "ssp_rot.txt"), "set sym_id hyp re[0..63] im[0..63] (entry 16l+4a+U)", banks)
-    write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im", decided)
+    write_lines(os.path.join(out, "ssp_rot.txt"), "set sym_id hyp re[0..63] im[0..63] (entry 16l+4a+U) blank", banks)
+    write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im pair blank", decided)
     return f"ssp_bm.txt: {len(metrics)} metric sets, {len(decided)} decided branches"
 
 
@@ -500,12 +507,12 @@ def vit_replay(path, out):
         phases.append((index_set, sym_id, hyp) + tuple(int(p) for p in model.trellis[hyp].phase[0]))
         tent.extend((index_set,) + t for t in model.tentative[marks[0]:])
         reports.extend((index_set,) + r for r in model.reports[marks[1]:])
-        growth.extend((index_set, g) for g in model.growth[marks[2]:])
+        growth.extend((index_set, g, t) for g, t in zip(model.growth[marks[2]:], model.growth_tags[marks[2]:]))
         decoded.extend((index_set, u) for u in model.decoded[marks[3]:])
     write_lines(os.path.join(out, "vit_phase.txt"), "set sym_id hyp phase[0..15] after the ACS", phases)
     write_lines(os.path.join(out, "vit_tent.txt"), "set sym_id pair phase hyp (D = 2)", tent)
     write_lines(os.path.join(out, "vit_res.txt"), "set winner margin (window 32)", reports)
-    write_lines(os.path.join(out, "vit_metric.txt"), "set metric_inc of the selected hypothesis", growth)
+    write_lines(os.path.join(out, "vit_metric.txt"), "set metric_inc sym_id of the selected hypothesis", growth)
     write_lines(os.path.join(out, "vit_sym.txt"), "set decoded symbol (TB 64), restarted at the switch", decoded)
     return f"vit: {len(phases)} metric sets, {len(decoded)} decoded symbols, {len(reports)} reports"
 

@@ -119,6 +119,7 @@ class MatchedFilter:
     dropped: list = field(default_factory=list)
     flags: dict = field(default_factory=dict)
     dec_marks: list = field(default_factory=list)
+    dec_pairs: list = field(default_factory=list)
 
     def __post_init__(self):
         self.rom = rom_table(self.index_set)
@@ -192,6 +193,7 @@ class MatchedFilter:
         result = (sym_id, phase, taps["on"], taps["early"], taps["late"])
         self.results.append(result)
         self.dec_marks.append(int(any(self.flags.get(symbol.base + k, 0) for k in range(-1, 5))))
+        self.dec_pairs.append(int(pair))
         return result
 
 

@@ -157,6 +157,7 @@ class Viterbi:
     tentative: list = field(default_factory=list)
     reports: list = field(default_factory=list)
     growth: list = field(default_factory=list)
+    growth_tags: list = field(default_factory=list)      # vit_metric_sym_id of each growth
     decoded: list = field(default_factory=list)
     held: tuple = None
     res_sum: int = 0
@@ -192,6 +193,7 @@ class Viterbi:
         if hyp != self.hyp_sel:
             return column
         self.growth.append(int(column.growth[0]))
+        self.growth_tags.append(sym_id)
         self.columns.append(column)
         self.tent()
         self.traceback()
