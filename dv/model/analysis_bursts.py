@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -11,76 +12,113 @@ import numpy as np
 from pcpm_model import channel, conditioner, cpm, detect
 
 BLOCK = 1024
-BURST_SYMBOLS = 10                 # 50 samples at 5 samples per symbol
-BURST_PERIOD = 5000                # symbols
 FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
 ALLOWED_RATIO = 2.0
+BOUND_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "bursts_bound.txt")
 
-# Input of the top-level bad-input runs
+# Bad-input channel of the top-level runs at the top rate: the transmitter
+# amplitude, DC offset, clip fraction and bursts of the testbench
 INPUT_SPS = 5
 INPUT_AMPLITUDE = 0.25
 INPUT_BURST = 50                   # samples
 INPUT_PERIOD = 25000               # samples, 5,000 symbols
+INPUT_FIRST = 15000                # samples, the first burst at symbol 3,000
 INPUT_CLIP = 0.10
 INPUT_DC = 0.02 - 0.015j
 INPUT_SETTLE = 20000               # samples before the first burst counted
+CLIP_STEP = 1e-3                   # clip level step of the testbench, of the amplitude
 CLIP_DETECTOR_OFF = 0x003          # IN_CLIP with detection off, the level threshold alone
 
 
-def run(pair, ebn0_db, num_bits, seed, blanked):
-    """Float 16-state BER with ideal synchronization. With blanked set, one
-    run of BURST_SYMBOLS zero samples falls per BURST_PERIOD symbols, as an
-    ideal blanker leaves a burst far above the signal."""
+def tracked_clip(x, fraction, amplitude):
+    """Clip I and Q at a level that tracks the (1 - fraction) quantile of
+    max(|I|, |Q|), as the testbench's channel does: it starts at
+    A cos(pi f / 4) and steps by 1e-3 A after every sample. Returns the
+    clipped samples, the clipped mask and the level of every sample."""
+    level = amplitude * np.cos(np.pi * fraction / 4)
+    step = CLIP_STEP * amplitude
+    peaks = np.maximum(np.abs(x.real), np.abs(x.imag))
+    levels = np.empty(len(x))
+    for n, peak in enumerate(peaks):
+        levels[n] = level
+        level += step * (1.0 - fraction) if peak > level else -step * fraction
+    return np.clip(x.real, -levels, levels) + 1j * np.clip(x.imag, -levels, levels), peaks > levels, levels
+
+
+def run(pair, ebn0_db, num_bits, seed):
+    """Float 16-state BER with ideal synchronization, clean and on the
+    bad-input channel of the top level with ideal DC removal and ideal
+    blanking: samples at 5 per symbol with the DC offset added, 20 dB
+    bursts of 50 samples every 5,000 symbols and 10% of the samples clipped
+    at a tracked level, the DC taken off, the burst samples set to zero, and
+    the cubic interpolation to 4 samples per symbol. Clean and bad input
+    share the data and the noise. Returns both BERs and the clipped share."""
     rng = np.random.default_rng(seed)
-    place = np.random.default_rng(seed + 1)
+    bursts = np.random.default_rng(seed + 1000)
     counted = BLOCK - detect.START_SYMBOL - detect.TAIL_SYMBOLS
     num_blocks = -(-num_bits // (cpm.BITS_PER_SYMBOL * counted))
     head = np.array([0, 3])
-    errors = 0
+    first = detect.first_sample("reduced")
+    start = first - 2.0 / INPUT_SPS
+    length = INPUT_SPS * BLOCK + 8
+    positions = 2.0 + np.arange(4 * BLOCK) * INPUT_SPS / 4.0
+    errors = [0, 0]
     bits = 0
+    clipped = 0
+    samples = 0
     done = 0
     while done < num_blocks:
         size = min(64, num_blocks - done)
         data = cpm.random_symbols(size * BLOCK, rng).reshape(size, BLOCK)
         data[:, :2] = head
-        first = detect.first_sample("reduced")
-        x = np.stack([cpm.modulate(d, pair, 4, 0, first, num_samples=4 * BLOCK) for d in data])
-        x = x + np.sqrt(channel.noise_variance(ebn0_db, 4)) * channel.box_muller(x.size, rng).reshape(x.shape)
+        x = np.stack([cpm.modulate(d, pair, INPUT_SPS, 0, start, num_samples=length) for d in data])
+        noisy = x + np.sqrt(channel.noise_variance(ebn0_db, INPUT_SPS)) * channel.box_muller(x.size, rng).reshape(x.shape)
 
-        # Blanked runs
-        draws = place.random(size)
-        starts = place.integers(0, counted - BURST_SYMBOLS, size)
-        if blanked:
-            for b in range(size):
-                if draws[b] < counted / BURST_PERIOD:
-                    at = detect.START_SYMBOL + int(starts[b])
-                    x[b, 4 * at:4 * (at + BURST_SYMBOLS)] = 0.0
+        # Bursts at their places in a stream of the counted symbols
+        burst = np.zeros(x.shape, dtype=bool)
+        for b in range(size):
+            low = (done + b) * counted * INPUT_SPS
+            for at in range(INPUT_FIRST + max(0, -(-(low - INPUT_FIRST) // INPUT_PERIOD)) * INPUT_PERIOD,
+                            low + counted * INPUT_SPS, INPUT_PERIOD):
+                place = min(at - low, (counted - 4) * INPUT_SPS - INPUT_BURST)
+                place += INPUT_SPS * detect.START_SYMBOL + 2
+                burst[b, place:place + INPUT_BURST] = True
+        loud = noisy + INPUT_DC / INPUT_AMPLITUDE
+        loud[burst] += 10.0 * channel.box_muller(int(burst.sum()), bursts)
+        flat, hit, _ = tracked_clip(loud.reshape(-1), INPUT_CLIP, 1.0)
+        flat = flat.reshape(x.shape)
+        clipped += int(hit.sum())
+        samples += hit.size
+        flat = flat - np.mean(flat[~burst])
+        flat[burst] = 0.0
 
-        decoded = detect.detect(x, pair, head, 0, "reduced")
         sent = data[:, detect.START_SYMBOL:][:, :counted]
-        got = decoded[:, :counted]
-        errors += int(np.sum(cpm.symbols_to_bits(sent.reshape(-1)) != cpm.symbols_to_bits(got.reshape(-1))))
+        for k, y in enumerate((noisy, flat)):
+            z = np.stack([channel.interpolate(row, positions) for row in y])
+            got = detect.detect(z, pair, head, 0, "reduced")[:, :counted]
+            errors[k] += int(np.sum(cpm.symbols_to_bits(sent.reshape(-1)) != cpm.symbols_to_bits(got.reshape(-1))))
         bits += sent.size * cpm.BITS_PER_SYMBOL
         done += size
-    return errors / bits
+    return errors[0] / bits, errors[1] / bits, clipped / samples
 
 
 def clipped_input(pair, ebn0_db, num_samples, seed, in_clip=CLIP_DETECTOR_OFF):
     """Conditioner run on the bad-input channel of the top level. The bursts
-    are added ahead of the clip, so they clip at the signal's own rail.
+    are added ahead of the clip, so they clip at the converter's rail.
     Returns the output level relative to REF, the blank and gain traces, the
     burst mask and the burst starts."""
     rng = np.random.default_rng(seed)
     data = cpm.random_symbols(num_samples // INPUT_SPS + 8, rng)
     x = INPUT_AMPLITUDE * cpm.modulate(data, pair, INPUT_SPS, num_samples=num_samples)
     x = channel.awgn(x, ebn0_db, INPUT_SPS, rng, amplitude=INPUT_AMPLITUDE)
-    x, starts = channel.impulses(x, INPUT_PERIOD, INPUT_BURST, 20.0, rng, first=INPUT_SETTLE,
+    x, starts = channel.impulses(x, INPUT_PERIOD, INPUT_BURST, 20.0, rng, first=INPUT_FIRST,
                                  rms=INPUT_AMPLITUDE)
     burst = np.zeros(num_samples, dtype=bool)
     for s in starts:
         burst[s:s + INPUT_BURST] = True
-    x = channel.clip(x, channel.clip_level_for_fraction(x, INPUT_CLIP))
-    i, q = channel.quantize(channel.dc_offset(x, INPUT_DC), 16, 1.0)
+    # the clip level sits on the converter's top code, as in the testbench
+    x, _, levels = tracked_clip(channel.dc_offset(x, INPUT_DC), INPUT_CLIP, INPUT_AMPLITUDE)
+    i, q = channel.quantize(x * (1.0 - 2.0 ** -15) / levels, 16, 1.0)
 
     settings = conditioner.settings_from_registers(in_clip=in_clip)
     stage = conditioner.InputStage()
@@ -131,16 +169,27 @@ def main():
     parser.add_argument("--bits", type=int, default=1000000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--input-samples", type=int, default=200000)
+    parser.add_argument("--no-write", action="store_true", help="leave the bound file as it is")
     args = parser.parse_args()
 
-    print(f"float 16-state detector, ideal synchronization, {args.bits} bits, "
-          f"{BURST_SYMBOLS} blanked symbols per {BURST_PERIOD}")
-    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'blanked BER':>12} {'ratio':>6}")
+    print(f"float 16-state detector, ideal synchronization, {args.bits} bits, the top-level bad-input channel "
+          f"({INPUT_CLIP:.0%} clipped at a tracked level, DC {INPUT_DC.real / INPUT_AMPLITUDE:.2f}"
+          f"{INPUT_DC.imag / INPUT_AMPLITUDE:+.2f}j of the amplitude, 20 dB bursts of {INPUT_BURST} samples every "
+          f"{INPUT_PERIOD // INPUT_SPS} symbols at {INPUT_SPS} samples per symbol), DC removed and bursts set to zero")
+    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} {'clipped':>8}")
+    ratios = {}
     for pair in args.pairs:
-        clean = run(pair, FLOAT_POINTS[pair], args.bits, args.seed, False)
-        blanked = run(pair, FLOAT_POINTS[pair], args.bits, args.seed, True)
-        print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {clean:10.3e} {blanked:12.3e} {blanked / clean:6.2f}")
-    print(f"a ratio above {ALLOWED_RATIO:.0f} is the cost of the bursts alone, before any loss of the chain")
+        clean, bad, share = run(pair, FLOAT_POINTS[pair], args.bits, args.seed)
+        ratios[pair] = bad / clean if clean else float("nan")
+        print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {clean:10.3e} {bad:14.3e} {ratios[pair]:6.2f} {share:8.3f}")
+    print(f"a ratio above {ALLOWED_RATIO:.0f} is the cost of the channel alone, before any loss of the chain")
+    if not args.no_write:
+        with open(BOUND_FILE, "w") as handle:
+            handle.write("# bursts_bound.txt : float erasure bound of the bad-input runs, written by analysis_bursts.py\n")
+            handle.write(f"# pair, bad-input BER over clean BER; {args.bits} bits per pair, seed {args.seed}\n")
+            for pair, ratio in ratios.items():
+                handle.write(f"{pair} {ratio:.3f}\n")
+        print(f"bound written to {os.path.relpath(BOUND_FILE)}")
     clipped_table(args.pairs, args.input_samples, args.seed)
     return 0
 
