@@ -574,7 +574,8 @@ def sync_generate(out, seed, length):
     so the tail decides the window. Runs of 1 to 18 marked symbols take
     their decided correlations, increments and metric growth off the loops.
     The decided symbols hold constant and alternating stretches for the
-    information gate, whose run setting and reference shift change once.
+    information gate, whose run setting and reference shift change once,
+    together with the index pair that sets the error scale.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -681,6 +682,7 @@ def sync_generate(out, seed, length):
             if n == int(0.6 * symbols) and k == 0:
                 regs.tim_info_run = 1
                 regs.tim_info_shift = 4
+                regs.index_pair = 2
                 rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
             if n == symbols - 40 and k == 0:
                 regs.enable = False

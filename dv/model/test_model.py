@@ -1277,22 +1277,23 @@ def walk_symbols(symbols, seed=77):
 
 
 def expected_timing(trace, regs, timing, marked=lambda n: False):
-    """I after every strobe of sync_walk, from the loops chapter: error
-    against the running mean R of Y_on, gate on runs of repeated U(n-2)."""
+    """I and the correction after every strobe of sync_walk, from the loops
+    chapter: error against the running mean R of Y_on at the pair's scale,
+    zero where the gate on runs of repeated U(n-2) closes or the symbol is
+    marked."""
     decided = walk_symbols(len(trace) // 20)
+    scale = {0: 14, 1: 15, 2: 16, 3: 14}[regs.index_pair]
     ref = [0, 0]
     run, kept = 0, 0
     integ = 0
     expected = {}
     for c in range(9, len(trace) - 10, 20):
         n = c // 20
-        if marked(n):
-            continue
         d_re = timing(n) - 3000
-        e = max(-32767, min(32767, (d_re * ref[0]) >> 15))
+        e = max(-32767, min(32767, (d_re * ref[0]) >> scale))
         run = min(run + 1, 7) if decided[n + 1] == kept else 0
         kept = int(decided[n])
-        if regs.tim_info_en and run >= regs.tim_info_run:
+        if (regs.tim_info_en and run >= regs.tim_info_run) or marked(n):
             e = 0
         k = regs.tim_info_shift
         ref = [ref[0] + ((25600 - ref[0]) >> k), ref[1] + ((100 - ref[1]) >> k)]
@@ -1436,7 +1437,7 @@ def sync_timing_reference():
         late = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
         e = detector.strobe((yon[0], yon[1], early[0], late[0], early[1], late[1], 6), regs)
         product = (late[0] - early[0]) * ref[0] + (late[1] - early[1]) * ref[1]
-        want = 0 if detector.gated else max(-32767, min(32767, product // 2 ** 15))
+        want = 0 if detector.gated else max(-32767, min(32767, product // 2 ** 14))
         check(e == want, f"strobe {n}: {e} against {want}")
         ref = [ref[0] + (yon[0] - ref[0]) // 8, ref[1] + (yon[1] - ref[1]) // 8]
         check(list(detector.reference) == ref, f"reference after strobe {n}")
@@ -1449,7 +1450,18 @@ def sync_timing_reference():
         for _ in range(60):
             e = detector.strobe((round(yon.real), round(yon.imag), round(early.real), round(late.real),
                                  round(early.imag), round(late.imag), 6), regs)
-        check(abs(e - 1500 * 25600 / 32768) < 3, f"phase {angle}: error {e}")
+        check(abs(e - 1500 * 25600 / 16384) < 3, f"phase {angle}: error {e}")
+    # the error scale halves from pair to pair, 2^-14, 2^-15 and 2^-16
+    for pair, scale in ((0, 14), (1, 15), (2, 16), (3, 14)):
+        detector = sync.TimingDetector()
+        detector.reference = (20000, -10000)
+        e = detector.strobe((0, 0, 1000, 5000, 300, -700, 6), sync.SyncRegs(index_pair=pair))
+        check(e == (4000 * 20000 + (-1000) * (-10000)) >> scale, f"pair {pair}: error {e}")
+    # a marked strobe gives zero and still moves R and the run count
+    detector = sync.TimingDetector()
+    detector.reference = (20000, 0)
+    check(detector.strobe((8000, 0, 1000, 5000, 0, 0, 6), regs, marked=True) == 0
+          and detector.reference == (20000 + (8000 - 20000) // 8, 0), "marked strobe")
 
 
 @test
@@ -1496,14 +1508,18 @@ def sync_information_gate():
 
 @test
 def sync_marked_symbols():
-    # a marked symbol reaches neither the timing loop nor its reference
+    # a marked symbol gives the timing loop a zero error: I holds and the
+    # correction falls back to I
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     marked = lambda n: n % 7 == 3 or 150 <= n < 168
     timing = lambda n: 3000 + 37 * (n % 5) - 40
     trace = sync_walk(0, 0, 240, regs=regs, timing=timing, marked=marked)
     expected = expected_timing(trace, regs, timing, marked)
-    for c, (integ, _, _) in expected.items():
+    for c, (integ, corr, _) in expected.items():
         check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
+        check(trace[c + sync.LOOP_DELAY + 1]["timing_corr"] == corr, f"corr at {c + sync.LOOP_DELAY + 1}")
+        if marked(c // 20):
+            check(corr == integ, f"p cleared by the marked symbol at {c}")
     check(len(expected) > 100, f"{len(expected)} symbols taken")
 
     # a dropout whose symbols are all marked leaves the locks, the verify

@@ -11,6 +11,7 @@ RUNNING = (PLL, VERIFY, TRACK)
 TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
 LOOP_DELAY = 9             # strobe to I and p, corr one clock later
 RUN_MAX = 7                # top of the information gate's run count
+ERROR_SCALE = {0: 14, 1: 15, 2: 16, 3: 14}     # s of the timing error per committed index pair
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
 RESOLVER_DELAY = 4         # resolver report to sync_trellis_lock
@@ -81,6 +82,7 @@ class SyncRegs:
     tim_info_en: int = 1
     tim_info_run: int = 2
     tim_info_shift: int = 3
+    index_pair: int = 0
 
 
 @dataclass
@@ -144,14 +146,16 @@ class TimingDetector:
         self.kept = 0
         self.gated = False
 
-    def strobe(self, dec, regs):
+    def strobe(self, dec, regs, marked=False):
         """dec is (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair]).
-        Returns the loop error e of the strobe."""
+        Returns the loop error e of the strobe, zero for a marked one, which
+        still moves R and the run count."""
         yon_re, yon_im, ye_re, yl_re = dec[:4]
         ye_im, yl_im, pair = dec[4:7] if len(dec) >= 7 else (0, 0, 0)
         d_re, d_im = yl_re - ye_re, yl_im - ye_im
         ref_re, ref_im = self.reference
-        e_ref = max(-32767, min(32767, (d_re * ref_re + d_im * ref_im) >> 15))
+        scale = ERROR_SCALE[regs.index_pair & 3]
+        e_ref = max(-32767, min(32767, (d_re * ref_re + d_im * ref_im) >> scale))
 
         # run of strobes whose U(n) repeats U(n-2)
         self.run = min(self.run + 1, RUN_MAX) if (pair & 3) == self.kept else 0
@@ -160,7 +164,7 @@ class TimingDetector:
 
         k = regs.tim_info_shift
         self.reference = (ref_re + ((yon_re - ref_re) >> k), ref_im + ((yon_im - ref_im) >> k))
-        return 0 if self.gated else e_ref
+        return 0 if self.gated or marked else e_ref
 
 
 def coarse_word(index, step):
@@ -335,9 +339,11 @@ class Sync:
                                      for kind, value in self.events[when]]
             self.firm_last = firm
 
-        # Marked symbols reach no loop or statistic: the strobes are masked.
-        # The mark table is read before this clock's write.
-        dec = None if inputs.dec_blank else inputs.dec
+        # Marked symbols reach no loop or statistic. The timing loop still
+        # takes the strobe with a zero error, which clears p; the other
+        # strobes are masked. The mark table is read before this clock's write.
+        dec = inputs.dec
+        marked = dec is not None and inputs.dec_blank
         metric = inputs.metric
         if metric is not None and inputs.metric_id is not None and self.marks[inputs.metric_id % MARK_ENTRIES]:
             metric = None
@@ -348,7 +354,7 @@ class Sync:
         # Timing detector and information gate take every strobe, whatever
         # the state and the clears
         if dec is not None:
-            self.last_error = self.detector.strobe(dec, regs)
+            self.last_error = self.detector.strobe(dec, regs, marked)
 
         # loop filter
         if dec is not None and not clear:
@@ -359,8 +365,9 @@ class Sync:
                 w = e << 14
                 base = self.pending_integ(c)
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
-            self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
-            self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
+            if not marked:
+                self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
+                self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
         if metric is not None and not clear:
             self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
         if inputs.res is not None and not clear:
