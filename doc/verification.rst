@@ -339,13 +339,16 @@ within 5% of the channel's carrier offset.
        ``accept_commit_sync``
      - the same for index pair commits (0 to 2 to 1), bit map commits
        (0x1B, 0x4E) and sync pattern commits (24 and 48 bits)
-   * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``
+   * - ``accept_patterns``, ``accept_patterns_dc``, ``accept_patterns_line``,
+       ``accept_patterns_slow``
      - lock on PN data, then 20,000 symbols each of constant, alternating
        bit, alternating symbol and fill payload at offsets of 1%, zero and
-       Rs/64. No loss of lock and every byte right. The three payloads of
-       period two symbols must show STATUS.FRM_HELD from their fifth frame
-       on and deliver at most 3 frames, and the fill must deliver 38 or
-       more frames with FRM_HELD clear.
+       Rs/64 with the clock error at 100 ppm, and at 1% with -100 ppm. No
+       loss of lock, every byte right and STATUS.FRM_HELD clear at every
+       poll. Each payload must deliver 38 or more right frames of the 39
+       frame periods, and no frame may go missing: the count of frames
+       built and not yet delivered, sampled as each frame is built, must
+       keep the value it had at the first pattern frame.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
        ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
@@ -394,37 +397,48 @@ The measurement targets below run with ``make test``.
      - cold start at the top rate with all loops closed, 1% offset and
        100 ppm, 200,000 bits per point at the float model's 1e-3 point and
        0.4 dB above, three seeds per index pair. Each seed passes when its
-       BER at the upper point is at most 1e-3. The loss per seed, the bit
-       errors in frames within 3,000 symbols of frame LOCK and the worst
-       frame are printed, with the 256-state MLSD gap.
+       BER at the upper point is at most 1e-3, and every row, the reference
+       row at the float point included, must reach frame lock and lose no
+       lock. The loss per seed, the bit errors in frames within 3,000
+       symbols of frame LOCK and the worst frame are printed, with the
+       256-state MLSD gap.
    * - ``make ber-impair``
      - the same link at the float model's 1e-3 point per index pair, clean
        and with 10% of samples clipped, a DC offset and 20 dB 50-sample
        impulse bursts every 5,000 symbols, on the same seed and bits, on
        seeds 1, 2 and 3. The clip sits on the converter's top code and the
        DC offset is added ahead of it, as in a converter. A pair passes
-       with no loss of lock over its bursts and at most twice the clean BER
-       over the three seeds together. The per-seed ratios, burst counts and
-       losses are printed. The bursts draw on a generator of their own,
-       seeded with the seed plus 1,000, so both runs see the same channel
-       noise.
+       with no loss of lock in the bad-input runs or in the clean runs and
+       at most twice the clean BER over the three seeds together. The
+       per-seed ratios, burst counts and losses of both runs are printed.
+       A ratio above twice is printed with the float erasure bound of the
+       pair, read from the file that ``make analysis`` writes. The bursts
+       draw on a generator of their own, seeded with the seed plus 1,000,
+       so both runs see the same channel noise.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
 
-Two bad-input targets stay out of ``make test`` for their run time.
-``make ber-impair-mid`` runs the same comparison at 16 samples per symbol
-through CIC 2 and the half-band (64 clocks per symbol), where a burst spans
-about 3 symbols. ``make ber-impair-long`` runs the bad-input link alone at
-the top rate on seeds 1 to 24, 480 bursts per pair, and counts losses of
-lock.
+Three targets stay out of ``make test`` for their run time.
+``make ber-hw-long`` runs ``make ber-hw`` on seeds 4, 5 and 6 against the
+same target and the same loss-of-lock rule. ``make ber-impair-mid`` runs
+the bad-input comparison at 16 samples per symbol through CIC 2 and the
+half-band (64 clocks per symbol), where a burst spans about 3 symbols, on
+seeds 1 to 3 with the same rules. ``make ber-impair-long`` runs the
+bad-input link alone at the top rate on seeds 1 to 24 and passes a pair
+with no loss of lock over at least 480 bursts. Fewer bursts counted fail
+the pair.
 
 The model analysis of periodic payloads (``make analysis``, not part of
 ``make test``) gives the rule for cold starts on them. It is described in
 the interface specification, section Data patterns. The same target runs
-the float detector with ideal synchronization and 10 blanked symbols per
-5,000 (``analysis_bursts.py``), which gives the part of the bad-input BER
-that no receiver of this kind avoids.
+the float detector with ideal synchronization on the bad-input channel of
+the top-level runs (``analysis_bursts.py``): 5 samples per symbol, the
+same DC offset, bursts and tracked clip level as the testbench, with ideal
+DC removal and the burst samples set to zero. The ratio of its BER to the
+clean BER on the same noise is the part of the bad-input BER that no
+receiver of this kind avoids, and it is written to
+``dv/model/bursts_bound.txt`` for ``make ber-impair``.
 
 Acquisition trials
 ------------------
