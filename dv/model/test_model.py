@@ -471,6 +471,31 @@ def fs_vary_fraction():
             check(len(frames) == 5, f"a quarter varying delivers frames 2 to 5 and the cut one: {len(frames)}")
 
 
+@test
+def fs_release_wait():
+    # L = 64, F = 104: for any start phase of the search the first delivered
+    # frame is accepted within 17F + L - 1 bits and ends within 18F - 1
+    rng = np.random.default_rng(36)
+    pattern = int(rng.integers(0, 1 << 62)) | (1 << 63)
+    cfg = fs.config_from_registers(pattern_lo=pattern & 0xFFFFFFFF, pattern_hi=pattern >> 32,
+                                   sync_cfg=0x03020240, frame_len=104)
+    worst = 0
+    for lead in range(0, cfg.frame_bits):
+        bits, _ = stimulus.framed_bits(cfg, 22, rng, lead=lead)
+        model = fs.FrameSync(cfg)
+        end = None
+        # bit by bit, as step() takes the two bits of a symbol
+        for n, bit in enumerate(bits):
+            model.fifo_count = 0
+            model.sync_bit(int(bit), False, True)
+            if model.output and model.output[-1][2]:
+                end = n
+                break
+        check(end is not None, f"lead {lead}: no frame delivered")
+        worst = max(worst, end + 1)
+    check(worst == 18 * cfg.frame_bits - 1, f"first frame ends at worst {worst} bits after the search starts")
+
+
 def binomial_terms(n, p, values):
     """Sum of P(X = i) over values for X ~ Binomial(n, p), from logarithms."""
     return sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
@@ -837,6 +862,32 @@ def rsmp_blank_flag():
     for n in range(200):
         out.extend(model.push(100, 100, rsmp.ONE))
     check(not any(o[5] for o in out), "flush clears every flag")
+
+
+@test
+def rsmp_blank_run_marks():
+    # a 64-sample blanked run at 4 samples per symbol: 67 flagged outputs in
+    # bypass and 81 in filter mode, at most 18 and 22 marked decided results
+    for mode, outputs_flagged, marks_most in ((rsmp.HB_BYPASS, 67, 18), (rsmp.HB_FILTER, 81, 22)):
+        for step in (rsmp.ONE, int(rsmp.ONE * 0.999)):
+            worst = 0
+            for start in range(400, 408):
+                model = rsmp.Resampler(1, mode)
+                out = []
+                for n in range(1200):
+                    blank = start <= n < start + 64
+                    out.extend(model.push(0 if blank else 3000, 0 if blank else -2000, step, blank))
+                flagged = sum(o[5] for o in out)
+                check(flagged <= outputs_flagged and (step != rsmp.ONE or flagged == outputs_flagged),
+                      f"mode {mode} step {step}: {flagged} flagged outputs")
+                matched = mf.MatchedFilter(0)
+                for o in out:
+                    count = len(matched.symbols)
+                    matched.sample(o[0], o[1], o[2], o[3], o[5])
+                    if len(matched.symbols) > count and count >= 3:
+                        matched.request(matched.symbols[-3].sym_id, 0, 0, 0)
+                worst = max(worst, sum(matched.dec_marks))
+            check(worst <= marks_most, f"mode {mode} step {step}: {worst} marked decided results")
 
 
 # ----------------------------------------------------------------------------
