@@ -1136,18 +1136,48 @@ def nco_pll_filter_exact():
     for c in range(220):
         ctl = gears.get(c, ctl)
         _, f = model.clock(samples.get(c), yon.get(c), False, ctl)
+        # the first 64 updates after the rise of sync_gear keep the acquisition pair
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
-            ki = tracking.pll_ki_trk if d >= 120 else acquisition.pll_ki_acq
-            expected_freq += (e << 14) >> ki
+            expected_freq += (e << 14) >> acquisition.pll_ki_acq
         check(f == expected_freq, f"F at clock {c}")
         if c - 2 in yon:
             d = c - 2
-            kp = tracking.pll_kp_trk if d >= 120 else acquisition.pll_kp_acq
-            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
+            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> acquisition.pll_kp_acq)) & nco.MASK32
         check(model.phase == expected_phase, f"P at clock {c}")
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
+
+
+@test
+def nco_pll_gear_steps():
+    # with sync_gear high, kp and ki step one toward the tracking pair every
+    # 64 updates: kp 2 to 6 after 256 updates, ki 9 to 16 after 448
+    updates = 520
+    yon = {40 + 20 * u: (20000, 1000 + (u % 7)) for u in range(updates)}
+    fall = 40 + 20 * 500 - 5
+    controls = {0: nco.NcoControls(pll_en=True), 30: nco.NcoControls(pll_en=True, gear=True),
+                fall: nco.NcoControls(pll_en=True)}
+    _, f = nco.run({}, 40 + 20 * updates + 10, yon=yon, controls=controls)
+    expected = 0
+    for u in range(updates):
+        c = 40 + 20 * u
+        if c < fall:
+            kp, ki = min(2 + u // 64, 6), min(9 + u // 64, 16)
+        else:
+            kp, ki = 2, 9
+        expected += (nco.pll_error(*yon[c]) << 14) >> ki
+        check(f[c + 4] == expected, f"F after update {u} (ki {ki})")
+    model = nco.Nco()
+    ctl = nco.NcoControls(pll_en=True, gear=True)
+    for c in range(64 * 20 * 5):
+        model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
+    check(model.gear_pair == (6, 14), f"gear pair after 320 updates {model.gear_pair}")
+    # depth 3 or 4: the rise starts from the applied acquisition pair
+    model = nco.Nco()
+    deep = nco.NcoControls(pll_en=True, tent_depth=4)
+    model.clock(None, None, False, deep)
+    check(model.gear_pair == (3, 11), "gear pair follows the applied acquisition pair")
 
 
 @test
@@ -1262,9 +1292,11 @@ def firm_report(model, good=True):
 
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
-              dwells=(8, 16), wrong_hyp=0, marked=None):
+              dwells=(8, 16), wrong_hyp=0, marked=None, increments=None, drift=0):
     """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
-    marked(symbol) gives the blank mark of a symbol."""
+    marked(symbol) gives the blank mark of a symbol, increments(symbol, model)
+    the verify increments in TRACK, and drift moves the NCO frequency by that
+    much per symbol in VERIFY."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
@@ -1308,7 +1340,11 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         if c % 20 == 15 and out_mode[0] == sync.MODE_VERIFY:
             right = good and out_mode[1] == best_hyp ^ int(target < 3) ^ wrong_hyp
             inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+            if increments and model.state == sync.TRACK:
+                inputs.inc = increments(symbol, model)
             inputs.inc_blank = mark
+        if c % 20 == 0 and model.state == sync.VERIFY:
+            nco_level[0] += drift
         inputs.freq = nco_level[0]
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
@@ -1459,6 +1495,40 @@ def sync_loss_and_relock():
     check(lost_at - 1500 <= 128 + 2 and relock_at - 2000 <= 3 * 64 + 2, f"lost {lost_at}, relock {relock_at}")
     lost = [t for t in trace[20 * lost_at + 40:20 * relock_at] if t["state"] == sync.LOST]
     check(all(t["freq_hold"] and t["lost"] and t["pll_en"] and not t["out_en"] for t in lost), "LOST controls")
+
+
+@test
+def sync_verify_drift():
+    # a frequency moving by 20,000 LSB per tick restarts the window once and
+    # fails the round after two windows; at 4,000 the first window passes
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
+    fine = search_length(1) + fine_length()
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=20000))
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 256, "SEARCH")], f"drifting: {changes[3:5]}")
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=4000))
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 128, "TRACK")], f"slow drift: {changes[3:5]}")
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs))
+    check(changes[4] == (fine + 20 + 128, "TRACK"), f"no drift: {changes[4]}")
+
+
+@test
+def sync_track_loss_clip():
+    # one increment per part far above the clip holds a span up only
+    # without the clip; one far below it does not pull a good span down
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    total = regs.verify_peak + regs.verify_res
+    level = total * regs.hold_level >> 4
+    high = lambda n, model: ((4 * total + 5000, 0) if n % 32 == 0 else (level - 100, 0))
+    low = lambda n, model: ((-4 * total - 5000, 0) if n % 32 == 0 else (level + 110, 0))
+    plain = state_changes(sync_walk(1, 0, 900))
+    track = plain[4][0]
+    changes = state_changes(sync_walk(1, 0, 900, increments=high))
+    check(changes[4] == plain[4] and changes[5][1] == "LOST" and track + 192 <= changes[5][0] <= track + 200,
+          f"clipped high increments: {changes[4:6]}")
+    changes = state_changes(sync_walk(1, 0, track + 420, increments=low))
+    check(changes[-1] == plain[4], f"clipped low increments: {changes[4:]}")
+    # without the clip the first would hold: 6 parts of 31 (level - 100) and one of 4(P + Q) + 5,000
+    check(31 * -100 + 4 * total + 5000 - level > 0, "the case needs the clip")
 
 
 @test

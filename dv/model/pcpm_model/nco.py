@@ -13,6 +13,7 @@ MASK32 = (1 << 32) - 1
 OUTPUT_DELAY = 6
 PLL_UPDATE = 3             # ssp_dec_valid to the update clock
 P_VISIBLE = 3              # ssp_dec_valid to the clock that uses the new P
+GEAR_UPDATES = 64          # PLL updates per gear step in TRACK
 
 
 # ----------------------------------------------------------------------------
@@ -100,6 +101,8 @@ class Nco:
         self.ramp = ramp_step(0)
         self.word = (self.ramp << 24) & MASK32
         self.events = defaultdict(list)
+        self.gear_pair = acquisition_shifts(NcoControls())
+        self.gear_count = 0
 
     def schedule(self, when, kind, value):
         self.events[when].append((kind, value))
@@ -130,13 +133,22 @@ class Nco:
             elif kind == "P":
                 phase_add += value
 
-        # PLL phase error and filter
+        # PLL phase error and filter. With sync_gear high the shifts step
+        # from the acquisition pair toward the tracking pair every 64 updates.
+        gear_next, count_next = acquisition_shifts(ctl), 0
+        if ctl.gear:
+            gear_next, count_next = self.gear_pair, self.gear_count
         if yon is not None and ctl.pll_en:
             e = pll_error(int(yon[0]), int(yon[1]))
-            kp, ki = (ctl.pll_kp_trk, ctl.pll_ki_trk) if ctl.gear else acquisition_shifts(ctl)
+            kp, ki = self.gear_pair if ctl.gear else acquisition_shifts(ctl)
             w = e << 14
             self.schedule(c + P_VISIBLE - 1, "P", w >> kp)
             self.schedule(c + PLL_UPDATE, "F", w >> ki)
+            if ctl.gear:
+                if self.gear_count == GEAR_UPDATES - 1:
+                    gear_next = tuple(v + (t > v) - (t < v) for v, t in zip(self.gear_pair,
+                                                                            (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+                count_next = (self.gear_count + 1) % GEAR_UPDATES
 
         # register updates at the end of the clock
         freq_next = self.freq
@@ -155,6 +167,7 @@ class Nco:
                 self.events[when] = [e for e in self.events[when] if e[0] == "out"]
 
         self.freq, self.acc, self.phase, self.word = freq_next, acc_next, phase_next, word_next
+        self.gear_pair, self.gear_count = gear_next, count_next
         self.ramp = ramp
         self.cycle += 1
         return out, freq_seen

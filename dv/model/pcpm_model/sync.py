@@ -29,6 +29,8 @@ HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
+LOSS_CLIP = 4              # loss increments clipped to this many times P + Q
+FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -78,7 +80,7 @@ class SyncRegs:
     verify_res: int = 320
     fll_settle: int = 32
     hold_enable: int = 1
-    hold_level: int = 7
+    hold_level: int = 11
     tim_info_en: int = 1
     tim_info_run: int = 2
     tim_info_shift: int = 3
@@ -214,6 +216,10 @@ class Sync:
         self.marks = [0] * MARK_ENTRIES
         self.detector = TimingDetector()
         self.freq_avg = 0
+        self.mark = 0
+        self.freq_ok_pipe = [True] * 3
+        defaults = SyncRegs()
+        self.reg_pipe = [(defaults.verify_peak, defaults.verify_res, defaults.hold_level)] * 3
         self.history_ticks = 0
         self.hold_clear()
         self.start_state(IDLE)
@@ -379,10 +385,19 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
+        # Loss increment: the sum clipped to +-4(P + Q), less the level, both
+        # from P, Q and k of two clocks before the increment
+        self.reg_pipe = [(regs.verify_peak, regs.verify_res, regs.hold_level)] + self.reg_pipe[:2]
         if inc is not None:
-            level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
-            self.schedule(c + INC_DELAY, "inc", (inc[0] - regs.verify_peak, inc[1] - regs.verify_res,
-                                                 inc[0] + inc[1] - level))
+            peak, res, k = self.reg_pipe[2]
+            limit = LOSS_CLIP * (peak + res)
+            level = (peak + res) * k >> 4
+            loss = max(-limit, min(limit, inc[0] + inc[1])) - level
+            self.schedule(c + INC_DELAY, "inc", (inc[0] - regs.verify_peak, inc[1] - regs.verify_res, loss))
+
+        # Frequency check: a decision in clock c sees A and M of clock c - 2
+        average = self.freq_avg >> AVG_SHIFT
+        self.freq_ok_pipe = [abs(average - self.mark) <= FREQ_LIMIT] + self.freq_ok_pipe[:2]
 
         # controller
         self.window_start = False
@@ -392,6 +407,8 @@ class Sync:
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
         if tick and state in (PLL, VERIFY, LOST):
             self.freq_avg += ((self.nco_freq << AVG_SHIFT) - self.freq_avg) >> AVG_SHIFT
+        if self.window_start:
+            self.mark = average
         if self.window_start:
             self.sums = [0, 0]
         elif inc_add is not None:
@@ -499,7 +516,7 @@ class Sync:
             return
         if state == VERIFY:
             if strong and self.verify_switched:
-                # one switch per round
+                # one restart per round, for a switch or the frequency check
                 self.go(SEARCH)
                 self.tim_clear_on_search = True
                 return
@@ -514,8 +531,14 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing:
+                    if passing and self.freq_ok_pipe[2]:
                         self.enter_track()
+                    elif passing and not self.verify_switched:
+                        # a drifting frequency runs the window once more, on
+                        # the same grid and hypothesis
+                        self.verify_switched = True
+                        self.ticks = 0
+                        self.window_start = True
                     else:
                         self.go(SEARCH)
                         self.tim_clear_on_search = True
