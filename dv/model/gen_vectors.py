@@ -575,7 +575,9 @@ def sync_generate(out, seed, length):
     their decided correlations, increments and metric growth off the loops.
     The decided symbols hold constant and alternating stretches for the
     information gate, whose run setting and reference shift change once,
-    together with the index pair that sets the error scale.
+    together with the index pair that sets the error scale. The NCO
+    frequency follows each load with jitter and drifts through VERIFY in
+    one stretch, which the frequency check answers with a restart.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -602,6 +604,7 @@ def sync_generate(out, seed, length):
     marked = set()
     for first in range(200, symbols, 173):
         marked.update(range(first, first + int(rng.integers(1, 19))))
+    nco = {"level": 0}
     decided = rng.integers(0, 4, size=symbols + 1)
     for first in range(150, symbols - 60, 397):
         length = int(rng.integers(3, 60))
@@ -614,6 +617,7 @@ def sync_generate(out, seed, length):
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
         tail_stretch = n < 0.2 * symbols
+        drift_stretch = 0.25 * symbols <= n < 0.4 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
@@ -635,8 +639,13 @@ def sync_generate(out, seed, length):
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
                 inputs.metric_id = (n - 2) % 256
             inputs.dec_blank = inputs.dec is not None and n in marked
+            # The NCO follows each load with some jitter, and in one stretch
+            # it drifts through VERIFY so that the frequency check restarts
+            # the window
             if k == 3:
-                inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
+                if drift_stretch and model.state == sync.VERIFY:
+                    nco["level"] += 40000
+                inputs.freq = sync.signed32(nco["level"] + int(rng.normal(0, 3000)))
             # Verify increments pass on the hypothesis the stream settles on
             # and fail on the other, with one window in eight near the line
             # One increment in three comes with its tick, so it lands on the
@@ -709,6 +718,8 @@ def sync_generate(out, seed, length):
             if inputs.freq is not None:
                 rows.append((clock, "F", inputs.freq))
             result = model.clock(inputs, regs)
+            if result["freq_load"]:
+                nco["level"] = result["freq_word"]
             if result["srch_start"]:
                 grid = {"mode": result["srch_mode"], "hyp": result["hyp_sel"]}
             stub.observe(clock, inputs.tick, result)
