@@ -214,7 +214,8 @@ def freq_word(cycles_per_sample):
 
 @generator("nco")
 def nco_generate(out, seed, length):
-    """CPM at a 1.5% offset: loads, PLL at both gears, hold and clears.
+    """CPM at a 1.5% offset: loads, PLL at both gears with the gear steps,
+    hold and clears.
 
     Loads also fall on a PLL update clock, in a hold and in a clear clock.
     """
@@ -226,7 +227,8 @@ def nco_generate(out, seed, length):
     x = channel.awgn(6400 * channel.carrier(x, 4, 0.015, 0.0, 1.0), 12.0, 4, rng, amplitude=6400)
     clocks = np.cumsum(rng.choice([4, 5, 5, 6], size=count)) + 10
     phase3 = clocks[3::4]
-    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.55, 0.7, 0.8, 0.9)]
+    # the gear stretch holds over 128 PLL updates, so the shifts take two steps
+    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.4, 0.75, 0.82, 0.9)]
     controls = {
         0: nco.NcoControls(),
         marks[0]: nco.NcoControls(pll_en=True),
