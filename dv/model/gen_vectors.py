@@ -129,15 +129,22 @@ def in_replay(path, out):
 # ----------------------------------------------------------------------------
 # pcpm_rsmp
 # ----------------------------------------------------------------------------
-@generator("rsmp")
-def rsmp_generate(out, seed, length):
-    """Segments of each rate plan, each after a commit, with slips."""
-    rng = np.random.default_rng(seed)
-    segments = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
-                (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
-                (4.0, 1, 3, -100.0)]
+BLANK_RUNS = (1, 1, 3, 17, 64)
+
+
+def blank_marks(count, rng):
+    """Blanked samples of one segment: two single samples and runs of 3, 17
+    and 64, apart from each other, zeroed and flagged as the blanker does."""
+    marks = set()
+    slot = count // (len(BLANK_RUNS) + 1)
+    for place, run in enumerate(rng.permutation(BLANK_RUNS)):
+        start = (place + 1) * slot - int(rng.integers(0, max(1, slot // 2)))
+        marks.update(range(start, min(start + int(run), count)))
+    return marks
+
+
+def rsmp_rows(rng, segments, symbols):
     rows = []
-    symbols = max(400, length // 40)
     for rate, factor, mode, ppm in segments:
         count = int(symbols * rate)
         data = cpm.random_symbols(symbols + 4, rng)
@@ -146,12 +153,31 @@ def rsmp_generate(out, seed, length):
         farrow_rate = rate / factor / (2 if mode == rsmp.HB_DECIM else 1)
         rows.append(("C", factor, mode, int(round(rsmp.ONE * farrow_rate / 4))))
         slips = set(int(v) for v in rng.integers(count // 4, count, size=2))
+        blanked = blank_marks(count, rng)
         for n, v in enumerate(x):
             if n in slips:
                 rows.append(("L",))
-            rows.append(("S", clip16(v.real), clip16(v.imag)))
+            if n in blanked:
+                rows.append(("S", 0, 0, 1))
+            else:
+                rows.append(("S", clip16(v.real), clip16(v.imag), 0))
+    return rows
+
+
+RSMP_HEADER = "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | S i q blank"
+
+
+@generator("rsmp")
+def rsmp_generate(out, seed, length):
+    """Segments of each rate plan, each after a commit, with slips."""
+    rng = np.random.default_rng(seed)
+    segments = [(5.0, 1, rsmp.HB_BYPASS, 0.0), (7.9, 1, rsmp.HB_FILTER, 0.0), (11.0, 1, rsmp.HB_DECIM, 0.0),
+                (15.8, 2, rsmp.HB_FILTER, 0.0), (444.0, 37, rsmp.HB_DECIM, 0.0), (4.0, 1, rsmp.HB_BYPASS, 100.0),
+                (4.0, 1, 3, -100.0)]
+    symbols = max(400, length // 40)
+    rows = rsmp_rows(rng, segments, symbols)
     path = os.path.join(out, "rsmp_in.txt")
-    write_lines(path, "C cic_factor hb_mode farrow_step (commit with new settings) | L (sync_slip) | S i q", rows)
+    write_lines(path, RSMP_HEADER, rows)
     return [path]
 
 
@@ -167,10 +193,11 @@ def rsmp_replay(path, out):
         elif row[0] == "L":
             model.slip()
         else:
-            for o in model.push(int(row[1]), int(row[2]), step):
+            blank = len(row) > 3 and row[3] == "1"
+            for o in model.push(int(row[1]), int(row[2]), step, blank):
                 outputs.append((line,) + tuple(int(v) for v in o))
     write_lines(os.path.join(out, "rsmp_out.txt"),
-                "input line (from 0, comments skipped) i q phase parity sym_start", outputs)
+                "input line (from 0, comments skipped) i q phase parity sym_start blank", outputs)
     return f"rsmp_out.txt: {len(outputs)} outputs"
 
 
@@ -187,7 +214,8 @@ def freq_word(cycles_per_sample):
 
 @generator("nco")
 def nco_generate(out, seed, length):
-    """CPM at a 1.5% offset: loads, PLL at both gears, hold and clears.
+    """CPM at a 1.5% offset: loads, PLL at both gears with the gear steps,
+    hold and clears.
 
     Loads also fall on a PLL update clock, in a hold and in a clear clock.
     """
@@ -199,7 +227,8 @@ def nco_generate(out, seed, length):
     x = channel.awgn(6400 * channel.carrier(x, 4, 0.015, 0.0, 1.0), 12.0, 4, rng, amplitude=6400)
     clocks = np.cumsum(rng.choice([4, 5, 5, 6], size=count)) + 10
     phase3 = clocks[3::4]
-    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.55, 0.7, 0.8, 0.9)]
+    # the gear stretch holds over 128 PLL updates, so the shifts take two steps
+    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.4, 0.75, 0.82, 0.9)]
     controls = {
         0: nco.NcoControls(),
         marks[0]: nco.NcoControls(pll_en=True),
@@ -211,8 +240,12 @@ def nco_generate(out, seed, length):
     events = {}
     for c, k in controls.items():
         events.setdefault(c, []).append(("K",) + tuple(int(getattr(k, f)) for f in NCO_FIELDS))
+    blanked = blank_marks(count, rng)
     for j, (c, v) in enumerate(zip(clocks, x)):
-        events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2))
+        if j in blanked:
+            events.setdefault(int(c), []).append(("S", 0, 0, j % 4, (j // 4) % 2, 1))
+        else:
+            events.setdefault(int(c), []).append(("S", clip16(v.real), clip16(v.imag), j % 4, (j // 4) % 2, 0))
     decided = [int(c) + 30 for c in phase3[symbols // 3:]]
     for c in decided:
         angle, magnitude = rng.normal(0.0, 0.6), rng.normal(25600, 3000)
@@ -230,7 +263,7 @@ def nco_generate(out, seed, length):
         events.setdefault(c, []).append(("C",))
     rows = [(c,) + e for c in sorted(events) for e in events[c]]
     path = os.path.join(out, "nco_in.txt")
-    write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity"
+    write_lines(path, "clock K " + " ".join(NCO_FIELDS) + " (held from this clock) | clock S i q phase parity blank"
                       " | clock Y yon_re yon_im | clock L word (frequency load) | clock C (loop clear)", rows)
     return [path]
 
@@ -254,7 +287,7 @@ def nco_replay(path, out):
             clears.append(c)
     total = max(list(samples) + list(yon) + clears + list(controls) + list(loads)) + 40
     outputs, freq = nco.run(samples, total, yon, clears, controls, loads)
-    write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity", outputs)
+    write_lines(os.path.join(out, "nco_out.txt"), "clock i q phase parity blank", outputs)
     changes = [0] + [c for c in range(1, total) if freq[c] != freq[c - 1]]
     write_lines(os.path.join(out, "nco_freq.txt"), "clock value (from this clock on)",
                 [(c, int(freq[c])) for c in changes])
@@ -289,6 +322,10 @@ def mf_generate(out, seed, length):
                                                          phase=2 * np.pi * rng.random())
         phase = phase.copy()
         phase[4 * (symbols // 3) + 2] = 3
+        blanked = blank_marks(len(i), rng)
+        i, q = i.copy(), q.copy()
+        for j in blanked:
+            i[j], q[j] = 0, 0
         model.commit(index_set)
         model.hyp_sel = hyp_sel
         rows.append(("P", index_set))
@@ -299,8 +336,8 @@ def mf_generate(out, seed, length):
                 hyp_sel = switches[j // 4]
                 model.hyp_sel = hyp_sel
                 rows.append(("H", hyp_sel))
-            rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j])))
-            model.sample(i[j], q[j], phase[j], parity[j])
+            rows.append(("S", int(i[j]), int(q[j]), int(phase[j]), int(parity[j]), int(j in blanked)))
+            model.sample(i[j], q[j], phase[j], parity[j], int(j in blanked))
             if phase[j] == 0 and len(model.symbols) - start >= 3 and model.symbols[-3].number not in requested:
                 target = model.symbols[-3]
                 requested.add(target.number)
@@ -311,7 +348,7 @@ def mf_generate(out, seed, length):
         model.hyp_sel = hyp_sel
         rows.append(("H", hyp_sel))
     path = os.path.join(out, "mf_in.txt")
-    write_lines(path, "P set (index pair, with a commit) | C commit | H sync_hyp_sel | S i q phase parity | "
+    write_lines(path, "P set (index pair, with a commit) | C commit | H sync_hyp_sel | S i q phase parity blank | "
                       "R sym_id pair phase hyp", rows)
     return [path]
 
@@ -326,9 +363,11 @@ def mf_replay(path, out):
     def flush():
         for s in model.symbols[written[0]:]:
             for hyp, prev, values in s.sent():
-                beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair))
-        for sym_id, tag, on, early, late in model.results[written[1]:]:
-            results.append((index_set, sym_id, tag) + on + early + late)
+                beats.append((index_set, s.sym_id, hyp, prev) + tuple(v for pair in values for v in pair)
+                             + (s.blank,))
+        for (sym_id, tag, on, early, late), mark, pair in zip(model.results[written[1]:], model.dec_marks[written[1]:],
+                                                               model.dec_pairs[written[1]:]):
+            results.append((index_set, sym_id, tag) + on + early + late + (mark, pair))
         written[:] = [len(model.symbols), len(model.results)]
 
     for row in read_lines(path):
@@ -347,9 +386,9 @@ def mf_replay(path, out):
             model.request(*(int(v) for v in row[1:]))
     flush()
     write_lines(os.path.join(out, "mf_beats.txt"), "set sym_id hyp prev_sym re0 im0 re1 im1 re2 im2 re3 im3 "
-                                                   "(in sending order)", beats)
+                                                   "sym_blank (in sending order)", beats)
     write_lines(os.path.join(out, "mf_dec.txt"),
-                "set sym_id phase on_re on_im early_re early_im late_re late_im", results)
+                "set sym_id phase on_re on_im early_re early_im late_re late_im dec_blank pair", results)
     write_lines(os.path.join(out, "mf_rom.txt"), "address re im",
                 [(a, re, im) for a, (re, im) in enumerate(mf.rom_words())])
     return f"mf_beats.txt: {len(beats) // 8} symbols, {len(results)} decided-pair results"
@@ -391,18 +430,23 @@ def ssp_generate(out, seed, length):
     """Beats with the survivor phases in effect at each issue, and decided pairs."""
     rng = np.random.default_rng(seed + 1)
     rows = []
-    for index_set, sym_id, hyp, _, z_re, z_im, phases, _ in detector_stream(seed, length):
+    stream = list(detector_stream(seed, length))
+    symbols = sorted({(entry[0], entry[1]) for entry in stream})
+    marked = {key for key, draw in zip(symbols, rng.random(len(symbols))) if draw < 0.05}
+    for index_set, sym_id, hyp, _, z_re, z_im, phases, _ in stream:
+        mark = (index_set, sym_id) in marked
         for a in range(4):
             rows.append(("B", index_set, sym_id, hyp, a) + tuple(int(v) for u in range(4)
-                                                                  for v in (z_re[a, u], z_im[a, u])))
+                                                                  for v in (z_re[a, u], z_im[a, u])) + (int(mark),))
         rows.append(("I", index_set, sym_id, hyp) + tuple(int(p) for p in phases))
     for _ in range(2000):
         values = tuple(int(v) for v in rng.integers(-131072, 131072, size=6))
-        rows.append(("D", int(rng.integers(0, 3)), int(rng.integers(0, 16))) + values)
+        rows.append(("D", int(rng.integers(0, 3)), int(rng.integers(0, 16))) + values
+                    + (int(rng.integers(0, 16)), int(rng.random() < 0.1)))
     path = os.path.join(out, "ssp_in.txt")
-    write_lines(path, "B set sym_id hyp prev_sym re0 im0 .. re3 im3 (beat) | I set sym_id hyp phase[0..15] "
-                      "(issue with these survivor phases) | D set phase on_re on_im early_re early_im late_re late_im",
-                rows)
+    write_lines(path, "B set sym_id hyp prev_sym re0 im0 .. re3 im3 sym_blank (beat) | I set sym_id hyp "
+                      "phase[0..15] (issue with these survivor phases) | D set phase on_re on_im early_re early_im "
+                      "late_re late_im pair dec_blank", rows)
     return [path]
 
 
@@ -414,22 +458,23 @@ def ssp_replay(path, out):
         values = [int(v) for v in row[1:]]
         if row[0] == "B":
             index_set, sym_id, hyp, a = values[:4]
-            bank[(hyp, a)] = values[4:]
+            bank[(hyp, a)] = values[4:12]
+            blank = values[12] if len(values) > 12 else 0
         elif row[0] == "I":
             index_set, sym_id, hyp = values[:3]
             z = np.array([bank[(hyp, a)] for a in range(4)]).reshape(4, 4, 2)
             bm = ssp.branch_metrics(z[..., 0], z[..., 1], np.array(values[3:]))
             metrics.append((index_set, sym_id, hyp) + tuple(int(v) for v in bm))
             re, im = ssp.rotation_bank(z[..., 0], z[..., 1])
-            banks.append((index_set, sym_id, hyp) + tuple(int(v) for v in re) + tuple(int(v) for v in im))
+            banks.append((index_set, sym_id, hyp) + tuple(int(v) for v in re) + tuple(int(v) for v in im) + (blank,))
         else:
             index_set, phase = values[:2]
             v = values[2:]
             y_on, y_e, y_l = ssp.decided((v[0], v[1]), (v[2], v[3]), (v[4], v[5]), phase, index_set)
-            decided.append(y_on + y_e + y_l)
+            decided.append(y_on + y_e + y_l + tuple(v[6:8]))
     write_lines(os.path.join(out, "ssp_bm.txt"), "set sym_id hyp bm[0..63] (branch 4s+U)", metrics)
-    write_lines(os.path.join(out, "ssp_rot.txt"), "set sym_id hyp re[0..63] im[0..63] (entry 16l+4a+U)", banks)
-    write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im", decided)
+    write_lines(os.path.join(out, "ssp_rot.txt"), "set sym_id hyp re[0..63] im[0..63] (entry 16l+4a+U) blank", banks)
+    write_lines(os.path.join(out, "ssp_dec.txt"), "yon_re yon_im ye_re ye_im yl_re yl_im pair blank", decided)
     return f"ssp_bm.txt: {len(metrics)} metric sets, {len(decided)} decided branches"
 
 
@@ -464,12 +509,12 @@ def vit_replay(path, out):
         phases.append((index_set, sym_id, hyp) + tuple(int(p) for p in model.trellis[hyp].phase[0]))
         tent.extend((index_set,) + t for t in model.tentative[marks[0]:])
         reports.extend((index_set,) + r for r in model.reports[marks[1]:])
-        growth.extend((index_set, g) for g in model.growth[marks[2]:])
+        growth.extend((index_set, g, t) for g, t in zip(model.growth[marks[2]:], model.growth_tags[marks[2]:]))
         decoded.extend((index_set, u) for u in model.decoded[marks[3]:])
     write_lines(os.path.join(out, "vit_phase.txt"), "set sym_id hyp phase[0..15] after the ACS", phases)
     write_lines(os.path.join(out, "vit_tent.txt"), "set sym_id pair phase hyp (D = 2)", tent)
     write_lines(os.path.join(out, "vit_res.txt"), "set winner margin (window 32)", reports)
-    write_lines(os.path.join(out, "vit_metric.txt"), "set metric_inc of the selected hypothesis", growth)
+    write_lines(os.path.join(out, "vit_metric.txt"), "set metric_inc sym_id of the selected hypothesis", growth)
     write_lines(os.path.join(out, "vit_sym.txt"), "set decoded symbol (TB 64), restarted at the switch", decoded)
     return f"vit: {len(phases)} metric sets, {len(decoded)} decoded symbols, {len(reports)} reports"
 
@@ -496,6 +541,14 @@ def sync_inputs(row):
         inputs.res = tuple(values)
     elif row[1] == "M":
         inputs.metric = values[0]
+        if len(values) > 1:
+            inputs.metric_id = values[1]
+    elif row[1] == "B":
+        inputs.dec_blank = True
+    elif row[1] == "J":
+        inputs.inc_blank = True
+    elif row[1] == "G":
+        inputs.rot = tuple(values)
     elif row[1] == "X":
         inputs.restart = True
     elif row[1] == "K":
@@ -520,7 +573,13 @@ def sync_generate(out, seed, length):
     verify increments in TRACK sum to about the hold level, so the hold
     test fails some spans and passes others. In another the last 64 ticks
     of each verify window sit about the hold level after a strong start,
-    so the tail decides the window.
+    so the tail decides the window. Runs of 1 to 18 marked symbols take
+    their decided correlations, increments and metric growth off the loops.
+    The decided symbols hold constant and alternating stretches for the
+    information gate, whose run setting and reference shift change once,
+    together with the index pair that sets the error scale. The NCO
+    frequency follows each load with jitter and drifts through VERIFY in
+    one stretch, which the frequency check answers with a restart.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -544,25 +603,51 @@ def sync_generate(out, seed, length):
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
+    marked = set()
+    for first in range(200, symbols, 173):
+        marked.update(range(first, first + int(rng.integers(1, 19))))
+    nco = {"level": 0}
+    decided = rng.integers(0, 4, size=symbols + 1)
+    for first in range(150, symbols - 60, 397):
+        length = int(rng.integers(3, 60))
+        if rng.random() < 0.5:
+            decided[first:first + length] = decided[first]
+        else:
+            decided[first:first + length] = np.resize(decided[first:first + 2], length)
     for n in range(symbols):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
         tail_stretch = n < 0.2 * symbols
+        drift_stretch = 0.25 * symbols <= n < 0.4 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
             inputs.done = stub.done(clock)
+            if k == 0:
+                inputs.rot = (n % 256, int(n in marked))
             if k == 4:
                 error = int(rng.normal(0, 2000))
+                pair = 4 * int(decided[n]) + int(decided[n + 1])
+                early_im = int(rng.normal(0, 3000))
+                late_im = early_im + int(rng.normal(0, 2000))
                 if good:
-                    inputs.dec = (int(rng.normal(25600, 2000)), int(rng.normal(0, 2000)), 9000, 9000 + error)
+                    inputs.dec = (int(rng.normal(25600, 2000)), int(rng.normal(0, 2000)), 9000, 9000 + error,
+                                  early_im, late_im, pair)
                 else:
-                    inputs.dec = tuple(int(v) for v in rng.normal(0, 8000, size=2)) + (9000, 9000 + 5 * error)
+                    inputs.dec = (tuple(int(v) for v in rng.normal(0, 8000, size=2))
+                                  + (9000, 9000 + 5 * error, early_im, late_im, pair))
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
+                inputs.metric_id = (n - 2) % 256
+            inputs.dec_blank = inputs.dec is not None and n in marked
+            # The NCO follows each load with some jitter, and in one stretch
+            # it drifts through VERIFY so that the frequency check restarts
+            # the window
             if k == 3:
-                inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
+                if drift_stretch and model.state == sync.VERIFY:
+                    nco["level"] += 40000
+                inputs.freq = sync.signed32(nco["level"] + int(rng.normal(0, 3000)))
             # Verify increments pass on the hypothesis the stream settles on
             # and fail on the other, with one window in eight near the line
             # One increment in three comes with its tick, so it lands on the
@@ -584,6 +669,7 @@ def sync_generate(out, seed, length):
                     else:
                         peak = int(rng.normal(regs.verify_peak + 300, 40))
                         inputs.inc = (peak, level - peak + int(rng.normal(-1, 6)))
+            inputs.inc_blank = inputs.inc is not None and n in marked
             if k == 8 and n % 32 == 31:
                 strong = strong_left.get(model.state, 0) > 0
                 # Strong reports in TRACK, some right after a firm one
@@ -604,6 +690,11 @@ def sync_generate(out, seed, length):
                         setattr(inputs, "restart" if code == "X" else "commit", True)
                         due[code] = None
                         break
+            if n == int(0.6 * symbols) and k == 0:
+                regs.tim_info_run = 1
+                regs.tim_info_shift = 4
+                regs.index_pair = 2
+                rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
             if n == symbols - 40 and k == 0:
                 regs.enable = False
                 rows.append((clock, "R") + tuple(int(v) for v in vars(regs).values()))
@@ -613,7 +704,13 @@ def sync_generate(out, seed, length):
                 if value is not None:
                     rows.append((clock, code) + tuple(int(v) for v in value))
             if inputs.metric is not None:
-                rows.append((clock, "M", inputs.metric))
+                rows.append((clock, "M", inputs.metric, inputs.metric_id))
+            if inputs.rot is not None:
+                rows.append((clock, "G") + inputs.rot)
+            if inputs.dec_blank:
+                rows.append((clock, "B"))
+            if inputs.inc_blank:
+                rows.append((clock, "J"))
             if inputs.restart:
                 rows.append((clock, "X"))
             if inputs.commit:
@@ -623,6 +720,8 @@ def sync_generate(out, seed, length):
             if inputs.freq is not None:
                 rows.append((clock, "F", inputs.freq))
             result = model.clock(inputs, regs)
+            if result["freq_load"]:
+                nco["level"] = result["freq_word"]
             if result["srch_start"]:
                 grid = {"mode": result["srch_mode"], "hyp": result["hyp_sel"]}
             stub.observe(clock, inputs.tick, result)
@@ -634,9 +733,11 @@ def sync_generate(out, seed, length):
     rows.append((clock, "E"))
     path = os.path.join(out, "sync_in.txt")
     write_lines(path, "clock R " + " ".join(SYNC_REGS) + " | clock S (tick) | clock N index hyp contrast (srch_done)"
-                      " | clock D yon_re yon_im ye_re yl_re | clock V winner margin | clock M metric"
+                      " | clock D yon_re yon_im ye_re yl_re ye_im yl_im pair | clock V winner margin"
+                      " | clock M metric sym_id"
                       " | clock X restart | clock K commit | clock I peak resolver (srch_inc_valid)"
-                      " | clock F nco_freq | clock E (end)", rows)
+                      " | clock F nco_freq | clock G sym_id blank (ssp_rot_valid) | clock B (ssp_dec_blank)"
+                      " | clock J (srch_inc_blank) | clock E (end)", rows)
     return [path]
 
 
@@ -657,9 +758,11 @@ def sync_replay(path, out):
                 regs = sync.SyncRegs(**{name: int(v) for name, v in zip(SYNC_REGS, row[2:])})
                 continue
             parsed = sync_inputs(row)
-            for name in ("done", "dec", "res", "metric", "inc", "freq"):
+            for name in ("done", "dec", "res", "metric", "metric_id", "inc", "freq", "rot"):
                 if getattr(parsed, name) is not None:
                     setattr(inputs, name, getattr(parsed, name))
+            inputs.dec_blank |= parsed.dec_blank
+            inputs.inc_blank |= parsed.inc_blank
             inputs.tick |= parsed.tick
             inputs.restart |= parsed.restart
             inputs.commit |= parsed.commit
@@ -680,7 +783,9 @@ FS_FLAGS = ("out_en", "lost", "commit", "commit_frame", "restart", "ready", "sof
 
 @generator("fs")
 def fs_generate(out, seed, length):
-    """Frames with sync errors, a stall, a loss of lock, a restart and a soft reset."""
+    """Frames with sync errors, a stall, a loss of lock, a restart and a soft reset.
+    Alternating symbols fill frames 5 and 6 of the released lock, frames 10
+    to 12 around the relock, and the frame of the dropout and the two after it."""
     rng = np.random.default_rng(seed)
     registers = (0xB4, 0xFE6B2840, 0, 0x01020220, 0x200)
     cfg = fs.config_from_registers(*registers)
@@ -692,6 +797,16 @@ def fs_generate(out, seed, length):
     marks = rng.choice(np.arange(count // 4, count), size=5, replace=False)
     stall = range(marks[0], marks[0] + 2200)
     lost = range(marks[1], marks[1] + 150)
+
+    # Periodic payloads, drawn after every random value so the rest stays put
+    dropout_frame = (2 * marks[1] - 77) // cfg.frame_bits
+    body = cfg.frame_bits - cfg.length
+    for f in {5, 6, 10, 11, 12, dropout_frame, dropout_frame + 1, dropout_frame + 2}:
+        if 0 <= f < frames:
+            start = 77 + f * cfg.frame_bits + cfg.length
+            bits[start:start + body] = np.resize([1, 0, 0, 1], body)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+
     rows = [("R",) + tuple(f"{v:08x}" for v in registers)]
     for n, u in enumerate(symbols):
         flags = (1, int(n in lost), int(n == marks[2]), 0, int(n == marks[3]), int(n not in stall),

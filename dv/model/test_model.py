@@ -12,7 +12,7 @@ import traceback
 
 import numpy as np
 
-from pcpm_model import (chain, channel, conditioner, cpm, detect, fs, mf, nco, rsmp, ssp, stimulus, sync, vit,
+from pcpm_model import (chain, channel, conditioner, cpm, detect, fs, mf, nco, qm, rsmp, ssp, stimulus, sync, vit,
                          waveforms)
 
 TESTS = []
@@ -385,26 +385,61 @@ def periodic_payload(bits, cfg, lead, frames, first=0, word=None):
     return out
 
 
+def frame_payloads(bits, cfg, lead, count):
+    """Bytes of every sent frame, sync pattern first."""
+    out = []
+    for f in range(count):
+        start = lead + f * cfg.frame_bits
+        frame = [int(b) for b in bits[start:start + cfg.frame_bits]]
+        out.append(bytes(int("".join(map(str, frame[i:i + 8])), 2) for i in range(0, cfg.frame_bits, 8)))
+    return out
+
+
 @test
 def fs_payload_timing():
     rng = np.random.default_rng(33)
     cfg = fs.config_from_registers()
     bits, payloads = stimulus.framed_bits(cfg, 8, rng, lead=40)
+
+    # A lock on alternating symbols is never released
     periodic = periodic_payload(bits, cfg, 40, 8)
     model = run_fs(cfg, stimulus.bits_to_symbols(periodic, cfg))
     check(model.counters.frame_lock == 1 and not model.output and model.frames_held,
           "lock on alternating symbols, no frame, frames held")
+
+    # Once released, periodic frames are delivered like any other
     mixed = periodic_payload(bits, cfg, 40, 8, first=4)
+    sent = frame_payloads(mixed, cfg, 40, 8)
     model = run_fs(cfg, stimulus.bits_to_symbols(mixed, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check(frame_numbers(frames, payloads) == [2, 3, None] and all(len(f) == 128 for f in frames),
-          "random frames from the lock on, the first periodic frame, then none")
-    back = np.array(mixed)
-    back[40 + 6 * cfg.frame_bits:] = bits[40 + 6 * cfg.frame_bits:]
-    model = run_fs(cfg, stimulus.bits_to_symbols(back, cfg))
+    # frames 4 to 7 are alike, so each periodic frame matches frame 4
+    check(frame_numbers(frames[:-1], sent) == [2, 3, 4, 4, 4, 4] and all(len(f) == 128 for f in frames[:-1])
+          and not model.frames_held, "random frames from the lock on, then every periodic frame")
+
+    # Released late: the first frame whose check follows the passing judgement
+    late = periodic_payload(bits, cfg, 40, 4)
+    sent = frame_payloads(late, cfg, 40, 8)
+    model = run_fs(cfg, stimulus.bits_to_symbols(late, cfg))
     frames, _ = fs.frames_from_output(model.output)
-    check(frame_numbers(frames[:-1], payloads) == [2, 3, None, 7] and not model.frames_held,
-          "delivery resumes after the first random frame")
+    check(frame_numbers(frames[:-1], sent) == [5, 6, 7], "frame 4 judged random releases frames 5 on")
+
+    # A dropout clears the release while the frame state holds
+    long_bits, _ = stimulus.framed_bits(cfg, 12, rng, lead=40)
+    dropped = periodic_payload(long_bits, cfg, 40, 12, first=4)
+    sent = frame_payloads(dropped, cfg, 40, 12)
+    symbols = stimulus.bits_to_symbols(dropped, cfg)
+    lost_at = (40 + 5 * cfg.frame_bits + 600) // 2
+    lost = [lost_at <= i < lost_at + 20 for i in range(len(symbols))]
+    model = run_fs(cfg, symbols, lost=lost)
+    frames, _ = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[:3], sent) == [2, 3, 4] and len(frames) == 4 and len(frames[3]) < 128
+          and model.frames_held and model.state in (fs.LOCK, fs.FLYWHEEL),
+          "frame 5 cut by the dropout, periodic frames held after it, frame LOCK kept")
+    dropped[40 + 9 * cfg.frame_bits:] = long_bits[40 + 9 * cfg.frame_bits:]
+    model = run_fs(cfg, stimulus.bits_to_symbols(dropped, cfg), lost=lost)
+    frames, _ = fs.frames_from_output(model.output)
+    check(frame_numbers(frames[4:-1], frame_payloads(dropped, cfg, 40, 12)) == [10, 11] and not model.frames_held,
+          "a random frame after the dropout releases the next frames")
 
     # one 0x6969 word per frame of alternating symbols
     worded = periodic_payload(bits, cfg, 40, 8, word=0x6969)
@@ -436,6 +471,31 @@ def fs_vary_fraction():
             check(len(frames) == 5, f"a quarter varying delivers frames 2 to 5 and the cut one: {len(frames)}")
 
 
+@test
+def fs_release_wait():
+    # L = 64, F = 104: for any start phase of the search the first delivered
+    # frame is accepted within 17F + L - 1 bits and ends within 18F - 1
+    rng = np.random.default_rng(36)
+    pattern = int(rng.integers(0, 1 << 62)) | (1 << 63)
+    cfg = fs.config_from_registers(pattern_lo=pattern & 0xFFFFFFFF, pattern_hi=pattern >> 32,
+                                   sync_cfg=0x03020240, frame_len=104)
+    worst = 0
+    for lead in range(0, cfg.frame_bits):
+        bits, _ = stimulus.framed_bits(cfg, 22, rng, lead=lead)
+        model = fs.FrameSync(cfg)
+        end = None
+        # bit by bit, as step() takes the two bits of a symbol
+        for n, bit in enumerate(bits):
+            model.fifo_count = 0
+            model.sync_bit(int(bit), False, True)
+            if model.output and model.output[-1][2]:
+                end = n
+                break
+        check(end is not None, f"lead {lead}: no frame delivered")
+        worst = max(worst, end + 1)
+    check(worst == 18 * cfg.frame_bits - 1, f"first frame ends at worst {worst} bits after the search starts")
+
+
 def binomial_terms(n, p, values):
     """Sum of P(X = i) over values for X ~ Binomial(n, p), from logarithms."""
     return sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
@@ -451,9 +511,9 @@ def fs_vary_rule_binomial():
     sizes = set()
     for length in range(16, 65):
         for frame in range(64, 65536, 8):
-            span = frame - length - 2 * fs.SPAN_GUARD
-            if span <= 0:
+            if frame < length + 40:
                 continue
+            span = frame - length - 2 * fs.SPAN_GUARD
             size = span * -(-fs.JUDGE_MIN // span)
             sizes.add(min(size, 4096))
     for size in sorted(sizes):
@@ -747,6 +807,89 @@ def rsmp_interpolation_accuracy():
     check(np.sqrt(np.mean(np.abs(error) ** 2)) < 20, "Catmull-Rom error on a slow tone")
 
 
+@test
+def rsmp_blank_flag():
+    rng = np.random.default_rng(41)
+    for factor in (1, 2, 3, 5, 8):
+        for mode in (rsmp.HB_BYPASS, rsmp.HB_DECIM, rsmp.HB_FILTER):
+            for run in (1, 7, 64):
+                count = factor * 400
+                start = int(rng.integers(factor * 100, factor * 200))
+                flagged = np.zeros(count, dtype=bool)
+                flagged[start:start + run] = True
+                x = rng.integers(-8000, 8000, size=count)
+                step = int(rsmp.ONE * 1.23 / factor / (2 if mode == rsmp.HB_DECIM else 1))
+                step = max(rsmp.STEP_MIN, step)
+                outputs = []
+                for burst in (0, 30000):
+                    model = rsmp.Resampler(factor, mode)
+                    out = []
+                    for n in range(count):
+                        value = burst if flagged[n] else int(x[n])
+                        out.extend(model.push(value, -value, step, bool(flagged[n])))
+                    outputs.append(out)
+                zero, loud = outputs
+                case = f"R {factor} mode {mode} run {run}"
+                check(len(zero) == len(loud) and all(a[5] == b[5] for a, b in zip(zero, loud)), case)
+                # every output that the flagged samples reach is flagged
+                reached = [a[0] != b[0] or a[1] != b[1] for a, b in zip(zero, loud)]
+                check(all(a[5] for a, hit in zip(zero, reached) if hit), f"{case}: an output reached unflagged")
+                # the zero taps of the half-band add at most 14 of its outputs
+                marks = [a[5] for a in zero]
+                first = marks.index(1)
+                check(sum(marks) == len(marks) - first - marks[::-1].index(1), f"{case}: flags not one run")
+                check(sum(marks) <= sum(reached) + 16 * rsmp.ONE / step + 4,
+                      f"{case}: {sum(marks)} flagged against {sum(reached)} reached")
+    # R = 1, bypass, step 1: one flagged sample flags the four outputs whose window holds it
+    model = rsmp.Resampler(1, rsmp.HB_BYPASS)
+    flags = []
+    for n in range(40):
+        flags.extend(o[5] for o in model.push(0, 0, rsmp.ONE, n == 20))
+    check(sum(flags) == 4 and flags.index(1) == 18, f"single flag at R 1: {flags}")
+    # a long flagged run of zeros gives exact zeros, and a flush clears the flags in flight
+    model = rsmp.Resampler(3, rsmp.HB_FILTER)
+    out = []
+    for n in range(3000):
+        blank = 600 <= n < 1200
+        out.extend(model.push(0 if blank else 9000, 0 if blank else -4000, rsmp.ONE // 2, blank))
+    middle = [o for o in out if o[5]][60:-60]
+    check(middle and all(o[0] == 0 and o[1] == 0 for o in middle), "whole span flagged gives zero")
+    model = rsmp.Resampler(2, rsmp.HB_DECIM)
+    for n in range(50):
+        model.push(0, 0, rsmp.ONE, True)
+    model.flush()
+    out = []
+    for n in range(200):
+        out.extend(model.push(100, 100, rsmp.ONE))
+    check(not any(o[5] for o in out), "flush clears every flag")
+
+
+@test
+def rsmp_blank_run_marks():
+    # a 64-sample blanked run at 4 samples per symbol: 67 flagged outputs in
+    # bypass and 81 in filter mode, at most 18 and 22 marked decided results
+    for mode, outputs_flagged, marks_most in ((rsmp.HB_BYPASS, 67, 18), (rsmp.HB_FILTER, 81, 22)):
+        for step in (rsmp.ONE, int(rsmp.ONE * 0.999)):
+            worst = 0
+            for start in range(400, 408):
+                model = rsmp.Resampler(1, mode)
+                out = []
+                for n in range(1200):
+                    blank = start <= n < start + 64
+                    out.extend(model.push(0 if blank else 3000, 0 if blank else -2000, step, blank))
+                flagged = sum(o[5] for o in out)
+                check(flagged <= outputs_flagged and (step != rsmp.ONE or flagged == outputs_flagged),
+                      f"mode {mode} step {step}: {flagged} flagged outputs")
+                matched = mf.MatchedFilter(0)
+                for o in out:
+                    count = len(matched.symbols)
+                    matched.sample(o[0], o[1], o[2], o[3], o[5])
+                    if len(matched.symbols) > count and count >= 3:
+                        matched.request(matched.symbols[-3].sym_id, 0, 0, 0)
+                worst = max(worst, sum(matched.dec_marks))
+            check(worst <= marks_most, f"mode {mode} step {step}: {worst} marked decided results")
+
+
 # ----------------------------------------------------------------------------
 # Matched filter
 # ----------------------------------------------------------------------------
@@ -876,9 +1019,49 @@ def mf_decided_pair():
     check(probe.request(20, 0, 0, 0) is None and len(probe.dropped) == 1, "overwritten symbol dropped")
 
 
+@test
+def mf_blank_marks():
+    # one flagged sample at each place of symbol 5: its own symbol is marked,
+    # and the results of symbol 4 (late sum) or 6 (early sum) at the edges
+    for place in range(4):
+        flagged = 20 + place
+        model = mf.MatchedFilter(0)
+        for n in range(48):
+            model.sample(n, -n, n % 4, (n // 4) % 2, n == flagged)
+        marks = [s.blank for s in model.symbols]
+        check(marks == [int(k == 5) for k in range(12)], f"symbol marks, sample {flagged}: {marks}")
+        for n in range(2, 9):
+            model.request(model.symbols[n].sym_id, 0, 0, 0)
+        reads = [int(4 * n - 1 <= flagged <= 4 * n + 4) for n in range(2, 9)]
+        check(model.dec_marks == reads, f"decided marks, sample {flagged}: {model.dec_marks} against {reads}")
+
+    # a commit clears the flags of the history, and the values stay as they are
+    model = mf.MatchedFilter(0)
+    for n in range(8):
+        model.sample(n, n, n % 4, (n // 4) % 2, n == 7)
+    model.commit()
+    for n in range(12):
+        model.sample(n, n, n % 4, (n // 4) % 2)
+    model.request(model.symbols[2].sym_id, 0, 0, 0)
+    check([s.blank for s in model.symbols] == [0, 1, 0, 0, 0] and model.dec_marks == [0],
+          "no mark reaches across a commit")
+    plain = mf.MatchedFilter(0)
+    for n in range(12):
+        plain.sample(n, n, n % 4, (n // 4) % 2)
+    check(plain.symbols[0].beats == model.symbols[2].beats, "marks leave the correlations alone")
+
+
 # ----------------------------------------------------------------------------
 # Carrier NCO
 # ----------------------------------------------------------------------------
+@test
+def nco_blank_pass():
+    samples = {10 + 5 * j: (1000, -1000, j % 4, (j // 4) % 2, int(j in (3, 4, 9))) for j in range(16)}
+    outputs, _ = nco.run(samples, 120)
+    check([o[0] for o in outputs] == [10 + 5 * j + nco.OUTPUT_DELAY for j in range(16)], "fixed latency")
+    check([o[5] for o in outputs] == [int(j in (3, 4, 9)) for j in range(16)], "flag travels with its sample")
+
+
 @test
 def nco_tables():
     check(nco.SINE[:3] == [402, 1206, 2009] and nco.SINE[62:] == [32745, 32765], "sine table")
@@ -953,18 +1136,48 @@ def nco_pll_filter_exact():
     for c in range(220):
         ctl = gears.get(c, ctl)
         _, f = model.clock(samples.get(c), yon.get(c), False, ctl)
+        # the first 64 updates after the rise of sync_gear keep the acquisition pair
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
-            ki = tracking.pll_ki_trk if d >= 120 else acquisition.pll_ki_acq
-            expected_freq += (e << 14) >> ki
+            expected_freq += (e << 14) >> acquisition.pll_ki_acq
         check(f == expected_freq, f"F at clock {c}")
         if c - 2 in yon:
             d = c - 2
-            kp = tracking.pll_kp_trk if d >= 120 else acquisition.pll_kp_acq
-            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
+            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> acquisition.pll_kp_acq)) & nco.MASK32
         check(model.phase == expected_phase, f"P at clock {c}")
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
+
+
+@test
+def nco_pll_gear_steps():
+    # with sync_gear high, kp and ki step one toward the tracking pair every
+    # 64 updates: kp 2 to 6 after 256 updates, ki 9 to 16 after 448
+    updates = 520
+    yon = {40 + 20 * u: (20000, 1000 + (u % 7)) for u in range(updates)}
+    fall = 40 + 20 * 500 - 5
+    controls = {0: nco.NcoControls(pll_en=True), 30: nco.NcoControls(pll_en=True, gear=True),
+                fall: nco.NcoControls(pll_en=True)}
+    _, f = nco.run({}, 40 + 20 * updates + 10, yon=yon, controls=controls)
+    expected = 0
+    for u in range(updates):
+        c = 40 + 20 * u
+        if c < fall:
+            kp, ki = min(2 + u // 64, 6), min(9 + u // 64, 16)
+        else:
+            kp, ki = 2, 9
+        expected += (nco.pll_error(*yon[c]) << 14) >> ki
+        check(f[c + 4] == expected, f"F after update {u} (ki {ki})")
+    model = nco.Nco()
+    ctl = nco.NcoControls(pll_en=True, gear=True)
+    for c in range(64 * 20 * 5):
+        model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
+    check(model.gear_pair == (6, 14), f"gear pair after 320 updates {model.gear_pair}")
+    # depth 3 or 4: the rise starts from the applied acquisition pair
+    model = nco.Nco()
+    deep = nco.NcoControls(pll_en=True, tent_depth=4)
+    model.clock(None, None, False, deep)
+    check(model.gear_pair == (3, 11), "gear pair follows the applied acquisition pair")
 
 
 @test
@@ -1079,8 +1292,11 @@ def firm_report(model, good=True):
 
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
-              dwells=(8, 16), wrong_hyp=0):
-    """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase."""
+              dwells=(8, 16), wrong_hyp=0, marked=None, increments=None, drift=0):
+    """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
+    marked(symbol) gives the blank mark of a symbol, increments(symbol, model)
+    the verify increments in TRACK, and drift moves the NCO frequency by that
+    much per symbol in VERIFY."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
@@ -1100,6 +1316,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
     stub = sync.SearchStub(dwells[0], dwells[1], answer)
     trace = []
     out_mode = [sync.MODE_OFF, 0]
+    decided = walk_symbols(symbols)
     nco_level = [0]
     for c in range(20 * symbols):
         inputs = sync.SyncInputs()
@@ -1107,16 +1324,27 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         good = not (drop and drop[0] <= symbol < drop[1])
         inputs.tick = c % 20 == 5
         inputs.done = stub.done(c)
+        mark = bool(marked and marked(symbol))
+        if c % 20 == 3:
+            inputs.rot = (symbol % 256, int(mark))
         if c % 20 == 9:
             late = timing(symbol) if timing else 3000
-            inputs.dec = (25600, 100, 3000, late) if good else (-2000, 5000, 3000, 9000)
+            pair = 4 * int(decided[symbol]) + int(decided[symbol + 1])
+            inputs.dec = (25600, 100, 3000, late, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 700, -300, pair)
+            inputs.dec_blank = mark
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
+            inputs.metric_id = symbol % 256
         if c % 20 == 13 and symbol % 64 == 63:
             inputs.res = report(symbol, model, good)
         if c % 20 == 15 and out_mode[0] == sync.MODE_VERIFY:
             right = good and out_mode[1] == best_hyp ^ int(target < 3) ^ wrong_hyp
             inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+            if increments and model.state == sync.TRACK:
+                inputs.inc = increments(symbol, model)
+            inputs.inc_blank = mark
+        if c % 20 == 0 and model.state == sync.VERIFY:
+            nco_level[0] += drift
         inputs.freq = nco_level[0]
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
@@ -1128,6 +1356,39 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         slips += out["slip"]
         trace.append(out)
     return trace
+
+
+def walk_symbols(symbols, seed=77):
+    """Decided symbols of the walk, U(n-1) at index n."""
+    return np.random.default_rng(seed).integers(0, 4, size=symbols + 1)
+
+
+def expected_timing(trace, regs, timing, marked=lambda n: False):
+    """I and the correction after every strobe of sync_walk, from the loops
+    chapter: error against the running mean R of Y_on at the pair's scale,
+    zero where the gate on runs of repeated U(n-2) closes or the symbol is
+    marked."""
+    decided = walk_symbols(len(trace) // 20)
+    scale = {0: 14, 1: 15, 2: 16, 3: 14}[regs.index_pair]
+    ref = [0, 0]
+    run, kept = 0, 0
+    integ = 0
+    expected = {}
+    for c in range(9, len(trace) - 10, 20):
+        n = c // 20
+        d_re = timing(n) - 3000
+        e = max(-32767, min(32767, (d_re * ref[0]) >> scale))
+        run = min(run + 1, 7) if decided[n + 1] == kept else 0
+        kept = int(decided[n])
+        if (regs.tim_info_en and run >= regs.tim_info_run) or marked(n):
+            e = 0
+        k = regs.tim_info_shift
+        ref = [ref[0] + ((25600 - ref[0]) >> k), ref[1] + ((100 - ref[1]) >> k)]
+        if trace[c]["state"] in sync.TIMING_RUNS:
+            ki, kp = (regs.tim_ki_trk, regs.tim_kp_trk) if trace[c]["gear"] else (regs.tim_ki_acq, regs.tim_kp_acq)
+            integ = sync.sat(integ + ((e << 14) >> ki), 26)
+            expected[c] = (integ, sync.sat(integ + ((e << 14) >> kp), 26), e)
+    return expected
 
 
 def state_changes(trace):
@@ -1237,20 +1498,174 @@ def sync_loss_and_relock():
 
 
 @test
+def sync_verify_drift():
+    # a frequency moving by 20,000 LSB per tick restarts the window once and
+    # fails the round after two windows; at 4,000 the first window passes
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
+    fine = search_length(1) + fine_length()
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=20000))
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 256, "SEARCH")], f"drifting: {changes[3:5]}")
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=4000))
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 128, "TRACK")], f"slow drift: {changes[3:5]}")
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs))
+    check(changes[4] == (fine + 20 + 128, "TRACK"), f"no drift: {changes[4]}")
+
+
+@test
+def sync_track_loss_clip():
+    # one increment per part far above the clip holds a span up only
+    # without the clip; one far below it does not pull a good span down
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    total = regs.verify_peak + regs.verify_res
+    level = total * regs.hold_level >> 4
+    high = lambda n, model: ((4 * total + 5000, 0) if n % 32 == 0 else (level - 100, 0))
+    low = lambda n, model: ((-4 * total - 5000, 0) if n % 32 == 0 else (level + 110, 0))
+    plain = state_changes(sync_walk(1, 0, 900))
+    track = plain[4][0]
+    changes = state_changes(sync_walk(1, 0, 900, increments=high))
+    check(changes[4] == plain[4] and changes[5][1] == "LOST" and track + 192 <= changes[5][0] <= track + 200,
+          f"clipped high increments: {changes[4:6]}")
+    changes = state_changes(sync_walk(1, 0, track + 420, increments=low))
+    check(changes[-1] == plain[4], f"clipped low increments: {changes[4:]}")
+    # without the clip the first would hold: 6 parts of 31 (level - 100) and one of 4(P + Q) + 5,000
+    check(31 * -100 + 4 * total + 5000 - level > 0, "the case needs the clip")
+
+
+@test
 def sync_timing_loop_exact():
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
-    trace = sync_walk(0, 0, 200, regs=regs, timing=lambda n: 3000 + 37 * (n % 5) - 40)
-    integ = 0
-    for c in range(len(trace) - 6):
-        if c % 20 == 9 and trace[c]["state"] in sync.TIMING_RUNS:
-            e = 37 * ((c // 20) % 5) - 40
-            if trace[c]["gear"]:
-                kp, ki = regs.tim_kp_trk, regs.tim_ki_trk
-            else:
-                kp, ki = regs.tim_kp_acq, regs.tim_ki_acq
-            integ = sync.sat(integ + ((e << 14) >> ki), 26)
-            check(trace[c + 5]["timing_int"] == integ, f"I at {c + 5}")
-            check(trace[c + 6]["timing_corr"] == sync.sat(integ + ((e << 14) >> kp), 26), f"corr at {c + 6}")
+    timing = lambda n: 3000 + 37 * (n % 5) - 40
+    trace = sync_walk(0, 0, 200, regs=regs, timing=timing)
+    expected = expected_timing(trace, regs, timing)
+    for c, (integ, corr, _) in expected.items():
+        check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
+        check(trace[c + sync.LOOP_DELAY - 1]["timing_int"] != integ or trace[c - 11]["timing_int"] == integ,
+              f"I early at {c + sync.LOOP_DELAY - 1}")
+        check(trace[c + sync.LOOP_DELAY + 1]["timing_corr"] == corr, f"corr at {c + sync.LOOP_DELAY + 1}")
+    check(sum(1 for _, _, e in expected.values() if e == 0) < len(expected) // 4, "gate mostly open")
+
+
+@test
+def sync_timing_reference():
+    regs = sync.SyncRegs()
+    # R starts at zero and moves by floor((Y_on - R) / 2^k)
+    ref = [0, 0]
+    detector = sync.TimingDetector()
+    rng = np.random.default_rng(81)
+    for n in range(200):
+        yon = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        early = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        late = (int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+        e = detector.strobe((yon[0], yon[1], early[0], late[0], early[1], late[1], 6), regs)
+        product = (late[0] - early[0]) * ref[0] + (late[1] - early[1]) * ref[1]
+        want = 0 if detector.gated else max(-32767, min(32767, product // 2 ** 14))
+        check(e == want, f"strobe {n}: {e} against {want}")
+        ref = [ref[0] + (yon[0] - ref[0]) // 8, ref[1] + (yon[1] - ref[1]) // 8]
+        check(list(detector.reference) == ref, f"reference after strobe {n}")
+        check(max(abs(v) for v in ref) <= 30000, "R within the range of Y_on")
+    # a static carrier phase turns R with Y_on, so the error does not change
+    for angle in (0.0, 0.4, -0.7):
+        detector = sync.TimingDetector()
+        turn = np.exp(1j * angle)
+        yon, early, late = 25600 * turn, (20000 + 1000j) * turn, (21500 + 1000j) * turn
+        for _ in range(60):
+            e = detector.strobe((round(yon.real), round(yon.imag), round(early.real), round(late.real),
+                                 round(early.imag), round(late.imag), 6), regs)
+        check(abs(e - 1500 * 25600 / 16384) < 3, f"phase {angle}: error {e}")
+    # the error scale halves from pair to pair, 2^-14, 2^-15 and 2^-16
+    for pair, scale in ((0, 14), (1, 15), (2, 16), (3, 14)):
+        detector = sync.TimingDetector()
+        detector.reference = (20000, -10000)
+        e = detector.strobe((0, 0, 1000, 5000, 300, -700, 6), sync.SyncRegs(index_pair=pair))
+        check(e == (4000 * 20000 + (-1000) * (-10000)) >> scale, f"pair {pair}: error {e}")
+    # a marked strobe gives zero and still moves R and the run count
+    detector = sync.TimingDetector()
+    detector.reference = (20000, 0)
+    check(detector.strobe((8000, 0, 1000, 5000, 0, 0, 6), regs, marked=True) == 0
+          and detector.reference == (20000 + (8000 - 20000) // 8, 0), "marked strobe")
+
+
+@test
+def sync_information_gate():
+    regs = sync.SyncRegs()
+
+    def gates(symbols, run=2, enable=1, prefix=(0, 3, 1, 0, 3)):
+        regs = sync.SyncRegs(tim_info_run=run, tim_info_en=enable)
+        detector = sync.TimingDetector()
+        sequence = list(prefix) + list(symbols)
+        closed = []
+        for n in range(1, len(sequence)):
+            detector.strobe((25600, 0, 0, 0, 0, 0, 4 * sequence[n - 1] + sequence[n]), regs)
+            closed.append(detector.gated)
+        return closed[len(prefix) - 1:]
+
+    # constant and alternating stretches close from their fourth symbol,
+    # the fill (a, b, -a, -b) never
+    for name, stretch in (("constant", [2] * 40), ("alternating", [1, 2] * 20), ("fill", [2, 3, 1, 0] * 10)):
+        closed = gates(stretch)
+        if name == "fill":
+            check(not any(closed), "fill keeps the gate open")
+        else:
+            check(closed == [False] * 3 + [True] * 37, f"{name}: {closed[:6]}")
+    # the first varying symbol opens the gate again
+    closed = gates([2] * 10 + [0, 3, 1])
+    check(closed[10:] == [False] * 3, f"varying symbols after a constant stretch: {closed[9:]}")
+    # run settings 0, 1 and 7, and the gate disabled
+    check(all(gates([2, 3, 1, 0] * 5, run=0)), "run setting 0 closes every strobe")
+    check(gates([2] * 12, run=1) == [False] * 2 + [True] * 10, "run setting 1")
+    check(gates([2] * 12, run=7) == [False] * 8 + [True] * 4, "run setting 7")
+    check(not any(gates([2] * 12, enable=0)), "gate disabled")
+    # random data closes 1/16 of the strobes
+    rng = np.random.default_rng(82)
+    closed = gates(list(rng.integers(0, 4, size=16000)))
+    check(abs(np.mean(closed) - 1 / 16) < 0.01, f"random data: {np.mean(closed):.4f} closed")
+    # the sync pattern opens from its fourth symbol, after a periodic payload too
+    cfg = fs.config_from_registers()
+    pattern = [int(u) for u in stimulus.bits_to_symbols(np.array(stimulus.pattern_bits(cfg)), cfg)]
+    for payload in ([2] * 20, [1, 2] * 10, list(rng.integers(0, 4, size=20))):
+        closed = gates(payload + pattern)
+        check(not any(closed[len(payload) + 3:]), f"pattern after {payload[:4]}: {closed[len(payload):]}")
+
+
+@test
+def sync_marked_symbols():
+    # a marked symbol gives the timing loop a zero error: I holds and the
+    # correction falls back to I
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    marked = lambda n: n % 7 == 3 or 150 <= n < 168
+    timing = lambda n: 3000 + 37 * (n % 5) - 40
+    trace = sync_walk(0, 0, 240, regs=regs, timing=timing, marked=marked)
+    expected = expected_timing(trace, regs, timing, marked)
+    for c, (integ, corr, _) in expected.items():
+        check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
+        check(trace[c + sync.LOOP_DELAY + 1]["timing_corr"] == corr, f"corr at {c + sync.LOOP_DELAY + 1}")
+        if marked(c // 20):
+            check(corr == integ, f"p cleared by the marked symbol at {c}")
+    check(len(expected) > 100, f"{len(expected)} symbols taken")
+
+    # a dropout whose symbols are all marked leaves the locks, the verify
+    # window and TRACK as they were
+    plain = state_changes(sync_walk(1, 0, 1200))
+    masked = sync_walk(1, 0, 1200, drop=(300, 1100), marked=lambda n: 300 <= n < 1100)
+    check(state_changes(masked) == plain, f"marked dropout: {state_changes(masked)} against {plain}")
+    check(all(t["car_lock"] and t["tim_lock"] and t["trl_lock"] for t in masked[20 * 600:]), "locks held")
+    unmarked = state_changes(sync_walk(1, 0, 1200, drop=(300, 1100)))
+    check(unmarked != plain, "the same dropout unmarked changes the states")
+
+
+@test
+def qm_marked_symbols():
+    rng = np.random.default_rng(71)
+    y_re = rng.integers(20000, 30000, size=400)
+    y_im = rng.integers(-3000, 3000, size=400)
+    marks = np.zeros(400, dtype=bool)
+    marks[[3, 4, 5, 100, 255, 256]] = True
+    loud_re, loud_im = y_re.copy(), y_im.copy()
+    loud_re[marks], loud_im[marks] = -131072, 131071
+    sums, end = qm.marked_window(loud_re, loud_im, marks, 8)
+    check(end == 256 + 6, f"a window of 2^8 unmarked symbols ends at {end}")
+    check(sums == qm.window_sums(y_re[~marks][:256], y_im[~marks][:256]), "marked symbols left out of both moments")
+    check(qm.marked_window(y_re, y_im, np.ones(400, dtype=bool), 8) is None, "no window without unmarked symbols")
 
 
 # ----------------------------------------------------------------------------

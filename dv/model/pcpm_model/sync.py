@@ -9,7 +9,9 @@ IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST = range(7)
 STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST")
 RUNNING = (PLL, VERIFY, TRACK)
 TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
-LOOP_DELAY = 5             # strobe to I and p, corr one clock later
+LOOP_DELAY = 9             # strobe to I and p, corr one clock later
+RUN_MAX = 7                # top of the information gate's run count
+ERROR_SCALE = {0: 14, 1: 15, 2: 16, 3: 14}     # s of the timing error per committed index pair
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
 RESOLVER_DELAY = 4         # resolver report to sync_trellis_lock
@@ -26,6 +28,9 @@ AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
+MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
+LOSS_CLIP = 4              # loss increments clipped to this many times P + Q
+FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -75,12 +80,16 @@ class SyncRegs:
     verify_res: int = 320
     fll_settle: int = 32
     hold_enable: int = 1
-    hold_level: int = 7
+    hold_level: int = 11
+    tim_info_en: int = 1
+    tim_info_run: int = 2
+    tim_info_shift: int = 3
+    index_pair: int = 0
 
 
 @dataclass
 class SyncInputs:
-    dec: tuple = None          # (yon_re, yon_im, ye_re, yl_re)
+    dec: tuple = None          # (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair])
     tick: bool = False
     done: tuple = None         # (index, hyp, contrast)
     res: tuple = None          # (winner, margin)
@@ -89,6 +98,10 @@ class SyncInputs:
     commit: bool = False
     inc: tuple = None          # (peak, resolver) of srch_inc_valid
     freq: int = None           # new level of nco_freq
+    dec_blank: bool = False    # ssp_dec_blank with dec
+    inc_blank: bool = False    # srch_inc_blank with inc
+    rot: tuple = None          # (sym_id, blank) of ssp_rot_valid
+    metric_id: int = None      # vit_metric_sym_id with metric
 
 
 class Window:
@@ -123,6 +136,37 @@ class Window:
             if mean > off:
                 return 0
         return self.flag
+
+
+class TimingDetector:
+    """Early-late error against the running mean R of the on-time
+    correlations, and the information gate on the decided pairs."""
+
+    def __init__(self):
+        self.reference = (0, 0)
+        self.run = 0
+        self.kept = 0
+        self.gated = False
+
+    def strobe(self, dec, regs, marked=False):
+        """dec is (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair]).
+        Returns the loop error e of the strobe, zero for a marked one, which
+        still moves R and the run count."""
+        yon_re, yon_im, ye_re, yl_re = dec[:4]
+        ye_im, yl_im, pair = dec[4:7] if len(dec) >= 7 else (0, 0, 0)
+        d_re, d_im = yl_re - ye_re, yl_im - ye_im
+        ref_re, ref_im = self.reference
+        scale = ERROR_SCALE[regs.index_pair & 3]
+        e_ref = max(-32767, min(32767, (d_re * ref_re + d_im * ref_im) >> scale))
+
+        # run of strobes whose U(n) repeats U(n-2)
+        self.run = min(self.run + 1, RUN_MAX) if (pair & 3) == self.kept else 0
+        self.kept = (pair >> 2) & 3
+        self.gated = bool(regs.tim_info_en) and self.run >= regs.tim_info_run
+
+        k = regs.tim_info_shift
+        self.reference = (ref_re + ((yon_re - ref_re) >> k), ref_im + ((yon_im - ref_im) >> k))
+        return 0 if self.gated or marked else e_ref
 
 
 def coarse_word(index, step):
@@ -169,7 +213,13 @@ class Sync:
         self.fll_on = False
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * HISTORY_DEPTH
+        self.marks = [0] * MARK_ENTRIES
+        self.detector = TimingDetector()
         self.freq_avg = 0
+        self.mark = 0
+        self.freq_ok_pipe = [True] * 3
+        defaults = SyncRegs()
+        self.reg_pipe = [(defaults.verify_peak, defaults.verify_res, defaults.hold_level)] * 3
         self.history_ticks = 0
         self.hold_clear()
         self.start_state(IDLE)
@@ -295,20 +345,37 @@ class Sync:
                                      for kind, value in self.events[when]]
             self.firm_last = firm
 
-        # timing detector and loop filter
-        if inputs.dec is not None and not clear:
-            yon_re, yon_im, ye_re, yl_re = inputs.dec
-            d = yl_re - ye_re
+        # Marked symbols reach no loop or statistic. The timing loop still
+        # takes the strobe with a zero error, which clears p; the other
+        # strobes are masked. The mark table is read before this clock's write.
+        dec = inputs.dec
+        marked = dec is not None and inputs.dec_blank
+        metric = inputs.metric
+        if metric is not None and inputs.metric_id is not None and self.marks[inputs.metric_id % MARK_ENTRIES]:
+            metric = None
+        inc = None if inputs.inc_blank else inputs.inc
+        if inputs.rot is not None:
+            self.marks[inputs.rot[0] % MARK_ENTRIES] = int(bool(inputs.rot[1]))
+
+        # Timing detector and information gate take every strobe, whatever
+        # the state and the clears
+        if dec is not None:
+            self.last_error = self.detector.strobe(dec, regs, marked)
+
+        # loop filter
+        if dec is not None and not clear:
+            yon_re, yon_im = dec[:2]
             if state in TIMING_RUNS:
-                e = max(-32767, min(32767, d))
+                e = self.last_error
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
-            self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
-            self.detect("tim", abs(d), regs.tim_win, regs.tim_on, regs.tim_off, c)
-        if inputs.metric is not None and not clear:
-            self.detect("trl", inputs.metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
+            if not marked:
+                self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
+                self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
+        if metric is not None and not clear:
+            self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
         if inputs.res is not None and not clear:
             winner, margin = inputs.res
             lead = margin if self.hyp == 0 else -margin
@@ -318,10 +385,19 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
-        if inputs.inc is not None:
-            level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
-            self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res,
-                                                 inputs.inc[0] + inputs.inc[1] - level))
+        # Loss increment: the sum clipped to +-4(P + Q), less the level, both
+        # from P, Q and k of two clocks before the increment
+        self.reg_pipe = [(regs.verify_peak, regs.verify_res, regs.hold_level)] + self.reg_pipe[:2]
+        if inc is not None:
+            peak, res, k = self.reg_pipe[2]
+            limit = LOSS_CLIP * (peak + res)
+            level = (peak + res) * k >> 4
+            loss = max(-limit, min(limit, inc[0] + inc[1])) - level
+            self.schedule(c + INC_DELAY, "inc", (inc[0] - regs.verify_peak, inc[1] - regs.verify_res, loss))
+
+        # Frequency check: a decision in clock c sees A and M of clock c - 2
+        average = self.freq_avg >> AVG_SHIFT
+        self.freq_ok_pipe = [abs(average - self.mark) <= FREQ_LIMIT] + self.freq_ok_pipe[:2]
 
         # controller
         self.window_start = False
@@ -331,6 +407,8 @@ class Sync:
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
         if tick and state in (PLL, VERIFY, LOST):
             self.freq_avg += ((self.nco_freq << AVG_SHIFT) - self.freq_avg) >> AVG_SHIFT
+        if self.window_start:
+            self.mark = average
         if self.window_start:
             self.sums = [0, 0]
         elif inc_add is not None:
@@ -438,7 +516,7 @@ class Sync:
             return
         if state == VERIFY:
             if strong and self.verify_switched:
-                # one switch per round
+                # one restart per round, for a switch or the frequency check
                 self.go(SEARCH)
                 self.tim_clear_on_search = True
                 return
@@ -453,8 +531,14 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing:
+                    if passing and self.freq_ok_pipe[2]:
                         self.enter_track()
+                    elif passing and not self.verify_switched:
+                        # a drifting frequency runs the window once more, on
+                        # the same grid and hypothesis
+                        self.verify_switched = True
+                        self.ticks = 0
+                        self.window_start = True
                     else:
                         self.go(SEARCH)
                         self.tim_clear_on_search = True
