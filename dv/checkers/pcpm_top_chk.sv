@@ -84,3 +84,88 @@ module pcpm_top_chk #(
     end
 
 endmodule
+
+// ============================================================================
+// Symbols into the trellis
+// ============================================================================
+// The path-metric bound of the trellis holds only while its symbols alternate
+// in parity, so every symbol that the resampler frames must reach it. The
+// matched filter numbers its symbols in order and skips a number only after
+// a lost symbol. A commit of the acquisition settings restarts the trellis
+// and the numbering may skip there. The slips of the acquisition controller
+// break one symbol each on purpose, so a skip is let through in the two
+// symbols after a slip and counted apart.
+module pcpm_top_symbol_chk #(
+    parameter int SYMID_W = 8
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               mf_valid,
+    input logic               mf_last,
+    input logic [SYMID_W-1:0] mf_sym_id,
+    input logic               mf_ev_overrun,
+    input logic               reg_commit_acq,
+    input logic               sync_slip
+);
+
+  int unsigned        error_count;
+  int unsigned        slip_skips;
+  logic               seen;
+  logic [SYMID_W-1:0] last_id;
+  logic [        1:0] since_slip;
+
+  wire                symbol_end = mf_valid && mf_last;
+  wire  [SYMID_W-1:0] next_id = last_id + SYMID_W'(1);
+  wire                skipped = seen && mf_sym_id != next_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen       <= 1'b0;
+      last_id    <= '0;
+      since_slip <= 2'd3;
+      slip_skips <= 0;
+    end else begin
+      if (reg_commit_acq) begin
+        seen <= 1'b0;
+      end else if (symbol_end) begin
+        seen    <= 1'b1;
+        last_id <= mf_sym_id;
+      end
+      if (sync_slip) since_slip <= 2'd0;
+      else if (symbol_end && since_slip != 2'd3) since_slip <= since_slip + 2'd1;
+      if (symbol_end && skipped && since_slip < 2'd2) slip_skips <= slip_skips + 1;
+    end
+  end
+
+  a_no_symbol_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      symbol_end && !reg_commit_acq && since_slip >= 2'd2 |-> !skipped)
+  else begin
+    error_count++;
+    $error("top: symbol dropped before the trellis, number %0d after %0d", mf_sym_id, last_id);
+  end
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !mf_ev_overrun)
+  else begin
+    error_count++;
+    $error("top: matched-filter input buffer overrun, a symbol is lost");
+  end
+
+  c_slip_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) symbol_end && skipped && since_slip < 2'd2);
+
+endmodule
+
+`ifndef PCPM_GATE
+bind pcpm_top pcpm_top_symbol_chk u_symbol_chk (
+    .clk           (clk),
+    .rst_n         (dp_rst_n),
+    .mf_valid      (mf_valid),
+    .mf_last       (mf_last),
+    .mf_sym_id     (mf_sym_id),
+    .mf_ev_overrun (mf_ev_overrun),
+    .reg_commit_acq(reg_commit_acq),
+    .sync_slip     (sync_slip)
+);
+`endif

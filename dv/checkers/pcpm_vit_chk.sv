@@ -226,7 +226,7 @@ module pcpm_vit_tb_sched_chk (
     input logic [31:0] ram_wdata
 );
 
-  localparam int GAP = 15;
+  localparam int GAP = 12;
   localparam int BEST_DELAY = 5;
   localparam int TB_MIN = 32;
   localparam int TB_MAX = 96;
@@ -245,6 +245,9 @@ module pcpm_vit_tb_sched_chk (
   logic [3:0] since_a;
   logic [3:0] since_b;
   logic       first;
+  logic [BEST_DELAY-1:0] col_line;
+  logic [BEST_DELAY-1:0] hyp_line;
+  logic [BEST_DELAY-1:0] restart_line;
 
   wire  [6:0] depth_in = (reg_tb_depth < 7'(TB_MIN)) ? 7'(TB_MIN) :
                          (reg_tb_depth > 7'(TB_MAX)) ? 7'(TB_MAX) : reg_tb_depth;
@@ -266,8 +269,14 @@ module pcpm_vit_tb_sched_chk (
       since_a  <= 4'd15;
       since_b  <= 4'd15;
       first    <= 1'b1;
+      col_line <= '0;
+      hyp_line <= '0;
+      restart_line <= '0;
     end else begin
       first <= 1'b0;
+      col_line <= {col_line[BEST_DELAY-2:0], col_valid};
+      hyp_line <= {hyp_line[BEST_DELAY-2:0], col_hyp};
+      restart_line <= {restart_line[BEST_DELAY-2:0], tb_restart};
       if (col_valid && !col_hyp) since_a <= 4'd1;
       else if (since_a != 4'd15) since_a <= since_a + 4'd1;
       if (col_valid && col_hyp) since_b <= 4'd1;
@@ -296,20 +305,27 @@ module pcpm_vit_tb_sched_chk (
     if (ram_we) column_at[ram_addr] <= wr_num;
   end
 
-  // Premises of the proof, as pcpm_vit drives the traceback. At the top
-  // level they break in rare events that the proof does not cover, so the
-  // simulation counts each break as a cover hit instead of failing the run.
-  c_premise_restart_first :
-  cover property (@(posedge clk) disable iff (!rst_n) first && !tb_restart);
+  // Premises of the proof, as pcpm_vit drives the traceback
+  a_premise_restart_first :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> tb_restart)
+  else $error("vit: no traceback restart in the first clock after reset");
 
-  c_premise_column_gap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      col_valid && (col_hyp ? since_b : since_a) < 4'(GAP));
+  a_premise_column_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_valid |-> (col_hyp ? since_b : since_a) >= 4'(GAP))
+  else $error("vit: column of hypothesis %0d under %0d clocks after the previous one", col_hyp, GAP);
 
-  c_premise_best_delay :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ##BEST_DELAY !(best_valid == $past(col_valid, BEST_DELAY) &&
-                     (!best_valid || best_hyp == $past(col_hyp, BEST_DELAY))));
+  // a restart may cancel the best state of a column in its five clocks
+  a_premise_best_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_valid |-> col_line[BEST_DELAY-1] && best_hyp == hyp_line[BEST_DELAY-1])
+  else $error("vit: best state of hypothesis %0d without its column five clocks before", best_hyp);
+
+  a_premise_best_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_line[BEST_DELAY-1] && restart_line == '0 |-> best_valid)
+  else $error("vit: no best state five clocks after a column of hypothesis %0d",
+              hyp_line[BEST_DELAY-1]);
 
   a_tb_write_next :
   assert property (@(posedge clk) disable iff (!rst_n) !first ##1 1'b1 |-> ram_we == $past(take))

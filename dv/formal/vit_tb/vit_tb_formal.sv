@@ -13,12 +13,14 @@ module vit_tb_formal (
     input logic [ 1:0] col_kmod,
     input logic [31:0] col_dec,
     input logic [ 3:0] best_state,
+    input logic        best_keep,
     input logic [ 7:0] watch_addr
 );
 
-  // Columns of one hypothesis come at least GAP clocks apart, and each
-  // column's best state BEST_DELAY clocks after it (sections 4.2 and 11)
-  localparam int GAP = 15;
+  // Columns of one hypothesis come at least GAP clocks apart. Each column's
+  // best state follows it by BEST_DELAY clocks, unless a restart in those
+  // clocks cancels it (trellis chapter, sections 4.2, 8 and 11).
+  localparam int GAP = 12;
   localparam int BEST_DELAY = 5;
   localparam int TB_MIN = 32;
   localparam int TB_MAX = 96;
@@ -57,8 +59,9 @@ module vit_tb_formal (
   logic [           3:0] since_b = 4'd15;
   logic [BEST_DELAY-1:0] best_line = '0;
   logic [BEST_DELAY-1:0] best_hyp_line = '0;
+  logic [BEST_DELAY-1:0] restart_line = '0;
 
-  assign best_valid = best_line[BEST_DELAY-1];
+  assign best_valid = best_line[BEST_DELAY-1] && (best_keep || restart_line == '0);
   assign best_hyp   = best_hyp_line[BEST_DELAY-1];
 
   always_ff @(posedge clk) begin
@@ -66,6 +69,7 @@ module vit_tb_formal (
     first         <= !started;
     best_line     <= {best_line[BEST_DELAY-2:0], col_valid && rst_n};
     best_hyp_line <= {best_hyp_line[BEST_DELAY-2:0], col_hyp};
+    restart_line  <= {restart_line[BEST_DELAY-2:0], tb_restart};
     if (col_valid && !col_hyp) since_a <= 4'd1;
     else if (since_a != 4'd15) since_a <= since_a + 4'd1;
     if (col_valid && col_hyp) since_b <= 4'd1;
@@ -208,6 +212,7 @@ module vit_tb_formal (
         assert (blk_open && reads == 8'd0 && !dut.tb_eng_busy && age <= 9'd4);
         assert (dut.tb_trig_addr == 8'(blk_end + 9'd1));
         assert (best_line[age] && best_hyp_line[age] == run_hyp);
+        assert ((restart_line & ((BEST_DELAY'(2) << age) - BEST_DELAY'(1))) == '0);
       end
       if (dut.tb_eng_busy) begin
         assert (dut.tb_rd_left == tb_reads - reads);
