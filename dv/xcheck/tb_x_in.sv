@@ -10,6 +10,35 @@
 
 module tb_x_in;
 
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'h510E_527F);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
 `include "pcpm_regs.vh"
 
   localparam int SAMPLE_W = `SAMPLE_W;
@@ -162,9 +191,9 @@ module tb_x_in;
     rst_n <= 1'b1;
 
     for (int n = 0; n < input_count; n++) begin
-      if ($urandom_range(0, 3) == 0) begin
+      if (rng_range(0, 3) == 0) begin
         s_axis_tvalid <= 1'b0;
-        repeat ($urandom_range(1, 6)) @(posedge clk);
+        repeat (rng_range(1, 6)) @(posedge clk);
       end
       s_axis_tvalid <= 1'b1;
       s_axis_tdata <= word[n];

@@ -6,6 +6,35 @@
 
 module tb_x_mf;
 
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'h9B05_688C);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
   localparam int MAX_BEATS = 8192;
   localparam int MAX_RESULTS = 2048;
 
@@ -223,7 +252,7 @@ module tb_x_mf;
           nco_parity <= d[0];
           @(posedge clk);
           nco_valid <= 1'b0;
-          idle(3 + $urandom_range(0, 2));
+          idle(3 + rng_range(0, 2));
         end
         "R": begin
           if (sent_tag[current_set][a] < 0) begin

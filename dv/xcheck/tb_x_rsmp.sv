@@ -6,6 +6,35 @@
 
 module tb_x_rsmp;
 
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'h1F83_D9AB);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
   localparam int MAX_OUTPUTS = 8192;
   localparam int DRAIN_CLOCKS = 64;
 
@@ -137,7 +166,7 @@ module tb_x_rsmp;
           in_q <= b[15:0];
           @(posedge clk);
           in_valid <= 1'b0;
-          idle(3 + $urandom_range(0, 2));
+          idle(3 + rng_range(0, 2));
         end
         default: $fatal(1, "unknown input line %s", line);
       endcase

@@ -1514,7 +1514,7 @@ module tb_det;
   // ==========================================================================
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rng_seed(longint'(seed));
     drive_order = 0;
 

@@ -109,7 +109,16 @@ module tb_fs;
   // ==========================================================================
   // xorshift32 with its own seed, so the stimulus is the same in every
   // simulator
-  int unsigned rng_state = 32'h1234_5678;
+  int unsigned rng_state = seeded_state(32'h1234_5678);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
 
   function automatic int unsigned rng_next();
     rng_state ^= rng_state << 13;
@@ -264,7 +273,7 @@ module tb_fs;
 
   always @(negedge clk) begin
     case (cons_mode)
-      CONS_RANDOM: m_axis_tready <= ($urandom_range(999) < cons_permille);
+      CONS_RANDOM: m_axis_tready <= (rng_range(1000) < cons_permille);
       CONS_BUDGET: m_axis_tready <= (cons_budget > 0);
       default:     m_axis_tready <= 1'b1;
     endcase

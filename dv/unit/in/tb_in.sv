@@ -119,7 +119,16 @@ module tb_in;
   // ==========================================================================
   // Random source
   // ==========================================================================
-  longint unsigned rng_state = 64'h0123_4567_89AB_CDEF;
+  longint unsigned rng_state = seeded_state(64'h0123_4567_89AB_CDEF);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic longint unsigned seeded_state(longint unsigned base);
+    longint unsigned seed = 1;
+    longint unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 64'h9E37_79B9_7F4A_7C15);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
 
   function automatic int unsigned rnd32();
     rng_state ^= rng_state >> 12;

@@ -7,6 +7,35 @@
 module tb_mf;
 
   // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'h3C6E_F372);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
+  // ==========================================================================
   // Model constants
   // ==========================================================================
   localparam real PI = 3.14159265358979323846;
@@ -466,7 +495,7 @@ module tb_mf;
     sent_ids.push_back(id);
     if (dec_depth == 0 || sent_ids.size() <= dec_depth) return;
     e.id  = sent_ids[sent_ids.size()-1-dec_depth];
-    e.due = cycle + 23 + dec_depth + dec_extra - $urandom_range(0, 3);
+    e.due = cycle + 23 + dec_depth + dec_extra - rng_range(0, 3);
     dec_sched.push_back(e);
   endfunction
 
@@ -476,9 +505,9 @@ module tb_mf;
       dec_sched.delete();
     end else if (dec_sched.size() > 0 && dec_sched[0].due <= cycle) begin
       automatic sched_t e = dec_sched.pop_front();
-      automatic int pair = $urandom_range(0, 15);
-      automatic int phase = $urandom_range(0, 15);
-      automatic bit hyp = (dec_hyp < 0) ? $urandom_range(0, 1) : dec_hyp[0];
+      automatic int pair = rng_range(0, 15);
+      automatic int phase = rng_range(0, 15);
+      automatic bit hyp = (dec_hyp < 0) ? rng_range(0, 1) : dec_hyp[0];
       if (m_done.exists(e.id)) begin
         dec_sent_cycle.push_back(cycle);
         vit_tent_valid  <= 1'b1;
@@ -526,7 +555,7 @@ module tb_mf;
         int gap;
         case (gap_mode)
           0: gap = 5;
-          1: gap = $urandom_range(2, 8);
+          1: gap = rng_range(2, 8);
           default: begin
             // top rate: 4 clocks, a 3-clock step every 50th symbol and a
             // pair 2 clocks apart every 125th
@@ -535,7 +564,7 @@ module tb_mf;
             if (k == 1 && n % 125 == 60) gap = 2;
           end
         endcase
-        send_at(gap, $urandom_range(0, 65535) - 32768, $urandom_range(0, 65535) - 32768, k,
+        send_at(gap, rng_range(0, 65535) - 32768, rng_range(0, 65535) - 32768, k,
                 (n + first_parity) % 2);
       end
     end
@@ -550,7 +579,7 @@ module tb_mf;
     h[0] = index_k[set][0] / 16.0;
     h[1] = index_k[set][1] / 16.0;
     ramp = -1.5 * PI * (h[0] + h[1]);
-    for (int n = 0; n < count; n++) u[n] = $urandom_range(0, 3);
+    for (int n = 0; n < count; n++) u[n] = rng_range(0, 3);
     for (int n = 0; n < count; n++) begin
       real theta = 0.0;
       for (int i = 0; i <= n - 2; i++) theta += 2.0 * PI * h[i%2] * u[i];
@@ -686,7 +715,7 @@ module tb_mf;
     fork
       random_symbols(200, 1, 1);
       repeat (150) begin
-        drain($urandom_range(1, 30));
+        drain(rng_range(1, 30));
         sync_hyp_sel <= ~sync_hyp_sel;
       end
     join
@@ -724,8 +753,8 @@ module tb_mf;
     before_ovr = overruns;
     for (int n = 0; n < 240; n++) begin
       for (int k = 0; k < 4; k++) begin
-        automatic int i = $urandom_range(0, 65535) - 32768;
-        automatic int q = $urandom_range(0, 65535) - 32768;
+        automatic int i = rng_range(0, 65535) - 32768;
+        automatic int q = rng_range(0, 65535) - 32768;
         send_at((n % 14 < 7) ? 2 : 6, i, q, k, n % 2);
       end
     end
@@ -816,7 +845,7 @@ module tb_mf;
       random_symbols(200, 2, 0);
       // four commits at random points of the symbol and burst timing
       for (int c = 0; c < 4; c++) begin
-        drain(500 + $urandom_range(0, 31));
+        drain(500 + rng_range(0, 31));
         reg_commit_acq <= 1'b1;
         @(negedge clk);
         reg_commit_acq <= 1'b0;
@@ -914,8 +943,8 @@ module tb_mf;
     fork
       random_symbols(400, 2, 0);
       for (int c = 0; c < 6; c++) begin
-        drain(600 + $urandom_range(0, 200));
-        prev = $urandom_range(0, 3);
+        drain(600 + rng_range(0, 200));
+        prev = rng_range(0, 3);
         while (!(mf_valid && mf_prev_sym == prev[1:0])) @(negedge clk);
         reg_commit_acq <= 1'b1;
         @(negedge clk);

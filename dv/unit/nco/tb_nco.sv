@@ -139,7 +139,16 @@ module tb_nco;
   endfunction
 
   // Deterministic generator, same in every simulator
-  logic [31:0] rng_state = 32'h1234_5678;
+  logic [31:0] rng_state = seeded_state(32'h1234_5678);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
   function automatic logic [31:0] rng();
     rng_state = rng_state ^ (rng_state << 13);
     rng_state = rng_state ^ (rng_state >> 17);

@@ -111,7 +111,16 @@ module tb_qm;
   // ==========================================================================
   // xorshift32 with its own seed, so the stimulus is the same in every
   // simulator
-  int unsigned rng_state = 32'h2468_ACE1;
+  int unsigned rng_state = seeded_state(32'h2468_ACE1);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
 
   function automatic int unsigned rng_next();
     rng_state ^= rng_state << 13;

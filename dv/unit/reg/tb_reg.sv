@@ -5,6 +5,35 @@
 module tb_reg;
 
   // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'hA54F_F53A);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
+  // ==========================================================================
   // Register map as documented
   // ==========================================================================
   localparam logic [11:0] A_ID = 12'h000;
@@ -531,7 +560,7 @@ module tb_reg;
       cap_rd_data  <= '0;
     end else begin
       cap_rd_valid <= reg_cap_rd_req;
-      cap_rd_data  <= reg_cap_rd_req ? cap_word(reg_cap_rd_addr) : $urandom;
+      cap_rd_data  <= reg_cap_rd_req ? cap_word(reg_cap_rd_addr) : rng_next();
     end
   end
 
@@ -1189,7 +1218,7 @@ module tb_reg;
     paddr = address;
     pwdata = data;
     pstrb = write ? strobe : 4'h0;
-    pprot = 3'($urandom);
+    pprot = 3'(rng_next());
     tick();
     penable = 1'b1;
     waits   = 0;
@@ -1387,7 +1416,7 @@ module tb_reg;
     write(A_FARROW_STEP, 32'h1122_3344);
     for (int s = 0; s < 16; s++) begin
       logic [31:0] mask = {{8{s[3]}}, {8{s[2]}}, {8{s[1]}}, {8{s[0]}}};
-      logic [31:0] data = $urandom;
+      logic [31:0] data = rng_next();
       logic [31:0] previous;
       read(A_FARROW_STEP, previous);
       write(A_FARROW_STEP, data, 4'(s));
@@ -2446,12 +2475,12 @@ module tb_reg;
     fork
       begin
         for (int n = 0; n < transfers; n++) begin
-          logic [11:0] address = pool[$urandom_range(pool.size()-1)];
-          logic [31:0] data = $urandom;
-          if (address == A_CTRL) data = data & 32'h0000_0005 | (($urandom_range(3) == 0) ? 2 : 0);
-          if (address == A_COMMIT_TIMEOUT) data = $urandom_range(40);
-          apb($urandom_range(1), address, data, 4'($urandom), value, err, waits);
-          if ($urandom_range(3) == 0) idle($urandom_range(4));
+          logic [11:0] address = pool[rng_range(pool.size()-1)];
+          logic [31:0] data = rng_next();
+          if (address == A_CTRL) data = data & 32'h0000_0005 | ((rng_range(3) == 0) ? 2 : 0);
+          if (address == A_COMMIT_TIMEOUT) data = rng_range(40);
+          apb(rng_range(1), address, data, 4'(rng_next()), value, err, waits);
+          if (rng_range(3) == 0) idle(rng_range(4));
         end
       end
       begin
@@ -2471,29 +2500,29 @@ module tb_reg;
             qm_ebn0_valid = 1'b0;
             qm_pn_bits_live = '0;
           end else begin
-            drive_events(12'($urandom) & 12'($urandom) & 12'($urandom));
-            drive_mon_events(4'($urandom) & 4'($urandom) & 4'($urandom));
-            rsmp_sym_start = $urandom_range(15) == 0;
-            if ($urandom_range(31) == 0) sync_state = 3'($urandom_range(6));
-            nco_freq = $urandom;
-            fs_state = 2'($urandom);
-            qm_ebn0 = 16'($urandom);
-            qm_ebn0_valid = $urandom_range(1);
-            qm_pn_sync = $urandom_range(1);
-            qm_pn_bits_live = $urandom;
-            qm_pn_bits_snap = {16'($urandom), 32'($urandom)};
-            qm_pn_errs_snap = {16'($urandom), 32'($urandom)};
-            qm_pn_loss_snap = $urandom;
-            cap_wrapped = $urandom_range(1);
-            cap_oldest = 12'($urandom);
-            cap_trig_addr = 12'($urandom);
+            drive_events(12'(rng_next()) & 12'(rng_next()) & 12'(rng_next()));
+            drive_mon_events(4'(rng_next()) & 4'(rng_next()) & 4'(rng_next()));
+            rsmp_sym_start = rng_range(15) == 0;
+            if (rng_range(31) == 0) sync_state = 3'(rng_range(6));
+            nco_freq = rng_next();
+            fs_state = 2'(rng_next());
+            qm_ebn0 = 16'(rng_next());
+            qm_ebn0_valid = rng_range(1);
+            qm_pn_sync = rng_range(1);
+            qm_pn_bits_live = rng_next();
+            qm_pn_bits_snap = {16'(rng_next()), 32'(rng_next())};
+            qm_pn_errs_snap = {16'(rng_next()), 32'(rng_next())};
+            qm_pn_loss_snap = rng_next();
+            cap_wrapped = rng_range(1);
+            cap_oldest = 12'(rng_next());
+            cap_trig_addr = 12'(rng_next());
             if (arm && (cap_state == CAP_IDLE || cap_state == CAP_DONE)) begin
               cap_state = CAP_ARMED;
             end else if (stop && (cap_state == CAP_ARMED || cap_state == CAP_TRIGGERED)) begin
               cap_state = CAP_DONE;
-            end else if (cap_state == CAP_ARMED && $urandom_range(63) == 0) begin
+            end else if (cap_state == CAP_ARMED && rng_range(63) == 0) begin
               cap_state = CAP_TRIGGERED;
-            end else if (cap_state == CAP_TRIGGERED && $urandom_range(63) == 0) begin
+            end else if (cap_state == CAP_TRIGGERED && rng_range(63) == 0) begin
               cap_state = CAP_DONE;
             end
           end
@@ -2521,10 +2550,8 @@ module tb_reg;
   // Run
   // ==========================================================================
   initial begin
-    int seed;
     int transfers;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("transfers=%d", transfers)) transfers = 3000;
+        if (!$value$plusargs("transfers=%d", transfers)) transfers = 3000;
     cyc   = 0;
     rst_n = 1'b0;
     chip_reset();

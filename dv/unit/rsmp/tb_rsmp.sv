@@ -81,7 +81,16 @@ module tb_rsmp;
   // ==========================================================================
   // Random source
   // ==========================================================================
-  longint unsigned rng_state = 64'h0FED_CBA9_8765_4321;
+  longint unsigned rng_state = seeded_state(64'h0FED_CBA9_8765_4321);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic longint unsigned seeded_state(longint unsigned base);
+    longint unsigned seed = 1;
+    longint unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 64'h9E37_79B9_7F4A_7C15);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
 
   function automatic int unsigned rnd32();
     rng_state ^= rng_state >> 12;

@@ -118,7 +118,16 @@ module tb_srch;
   // ==========================================================================
   // Random numbers
   // ==========================================================================
-  int unsigned rng_state = 32'h1234_5678;
+  int unsigned rng_state = seeded_state(32'h1234_5678);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
 
   function automatic int unsigned rnd();
     rng_state = rng_state ^ (rng_state << 13);

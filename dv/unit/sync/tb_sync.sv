@@ -224,7 +224,16 @@ module tb_sync;
     case_errors = 0;
   endtask
 
-  logic [31:0] rng_state = 32'h0BAD_5EED;
+  logic [31:0] rng_state = seeded_state(32'h0BAD_5EED);
+  // Stimulus seed from +SEED, as the top-level testbench takes it
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
   function automatic int rnd(int span);
     rng_state = rng_state ^ (rng_state << 13);
     rng_state = rng_state ^ (rng_state >> 17);
