@@ -223,6 +223,9 @@ reset is released completes with zero wait states. A transfer whose setup
 phase falls before that edge waits in its access phase and completes in the
 first clock after that edge. Because the chip reset is released two clocks
 after ``rst_n`` rises, such a transfer sees one or two wait states.
+The datapath leaves the chip reset at the same edge as the registers, so a
+CAP_DATA read set up in the first cycle after that edge is served from the
+capture memory with two wait states, as in any later cycle of IDLE.
 
 4. Registers
 ============

@@ -388,17 +388,20 @@ module tb_reg;
   wire         reg_cap_rd_req;
   wire  [11:0] reg_cap_rd_addr;
 
-  // Datapath reset as the top builds it: two flops, cleared by SOFT_RST
+  // Datapath reset as the top builds it. The top synchronizes the pin reset
+  // twice, for the registers and for the datapath, so both leave the chip
+  // reset at the same edge. Here rst_n stands for the registers' reset, and
+  // the datapath flops are already set when it rises. SOFT_RST clears them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_sync <= 2'b00;
+      dp_sync <= 2'b11;
     end else if (reg_soft_rst) begin
       dp_sync <= 2'b00;
     end else begin
       dp_sync <= {dp_sync[0], 1'b1};
     end
   end
-  assign dp_rst_n = dp_sync[1];
+  assign dp_rst_n = rst_n && dp_sync[1];
 
   // ==========================================================================
   // Design under test
@@ -2014,13 +2017,13 @@ module tb_reg;
     penable = 1'b0;
     check(waits == 1 && value == 32'h5043_4D31, "setup during reset, one wait state");
 
-    // CAP_DATA first after the chip reset finds the datapath still in reset
+    // CAP_DATA first after the chip reset finds the datapath out of reset
     rst_n = 1'b0;
     idle(2);
     tick();
     #2 rst_n = 1'b1;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && waits == 0 && value == 32'd0, "CAP_DATA refused in the first cycle after reset");
+    check(!err && waits == 2 && value == cap_word(12'd0), "CAP_DATA served in the first cycle after reset");
 
     // Access right after the soft reset ends
     sync_state = 3'd5;
@@ -2052,7 +2055,6 @@ module tb_reg;
     penable = 1'b0;
     tick();
     #2 rst_n = 1'b1;
-    dp_sync = 2'b11;
     penable = 1'b1;
     waits = 0;
     @(negedge clk);
