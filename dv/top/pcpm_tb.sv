@@ -94,6 +94,7 @@ module pcpm_tb;
   `include "pcpm_test_ber.svh"
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
+  `include "pcpm_test_limits.svh"
 `ifndef PCPM_GATE
   `include "pcpm_test_acq.svh"
 `endif
@@ -135,6 +136,7 @@ module pcpm_tb;
       "e2e_top_rate": test_e2e_top_rate();
       "e2e_low_rate": test_e2e_low_rate();
       "e2e_gaps":     test_e2e_gaps();
+      "limits":       test_limits();
       "e2e_stall":    test_e2e_stall();
       "e2e_resets":   test_e2e_resets();
       "e2e_impair":   test_e2e_impair();
