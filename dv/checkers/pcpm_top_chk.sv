@@ -142,7 +142,8 @@ module pcpm_top_symbol_chk #(
       symbol_end && !reg_commit_acq && since_slip >= 2'd2 |-> !skipped)
   else begin
     error_count++;
-    $error("top: symbol dropped before the trellis, number %0d after %0d", mf_sym_id, last_id);
+    $error("top: symbol dropped before the trellis, number %0d after %0d", $sampled(mf_sym_id),
+           $sampled(last_id));
   end
 
   a_no_overrun :
