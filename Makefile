@@ -19,7 +19,17 @@ export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+# Each target of ci in turn, with one line of wall and CPU time each in
+# CI_TIMES, printed again at the end
+CI_TARGETS   = lint test elab formal mutants coverage
+CI_TIMES    ?= $(BUILD)/ci_times.txt
+
+ci:
+	@mkdir -p $(BUILD) && rm -f $(CI_TIMES)
+	@for target in $(CI_TARGETS); do \
+	  $(PYTHON) scripts/timed.py --name $$target --log $(CI_TIMES) -- \
+	    $(MAKE) --no-print-directory $$target || exit 1; \
+	done; cat $(CI_TIMES)
 
 # ----------------------------------------------------------------------------
 # Lint, each shipped build
@@ -43,9 +53,16 @@ lint:
 # ----------------------------------------------------------------------------
 # Self-checking simulations
 # ----------------------------------------------------------------------------
+# The parts of test log their times too, as test:NAME
+TEST_PARTS   = ber-hw ber-impair acq-trials ebn0
+
 test: regs model
-	$(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
-	$(MAKE) --no-print-directory ber-hw ber-impair acq-trials ebn0
+	$(PYTHON) scripts/timed.py --name test:simulations --log $(CI_TIMES) -- \
+	  $(PYTHON) scripts/run_tests.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/test
+	@for part in $(TEST_PARTS); do \
+	  $(PYTHON) scripts/timed.py --name test:$$part --log $(CI_TIMES) -- \
+	    $(MAKE) --no-print-directory $$part || exit 1; \
+	done
 
 regs:
 	$(PYTHON) scripts/check_regs_header.py
@@ -92,9 +109,11 @@ ebn0-range:
 	cd dv/model && $(PYTHON) ebn0_range.py > ebn0_range.txt
 
 # Top-level BER at the float model's 1e-3 point with clipping, DC offset and
-# impulse bursts, against the same seed and bits clean
+# impulse bursts, against the same seed and bits clean. The clean runs are
+# those of ber-hw at the float point, read from its folder when it has run
+# on the same sources.
 ber-impair:
-	$(PYTHON) scripts/ber_impair.py --build $(BUILD)/impair --jobs $(JOBS)
+	$(PYTHON) scripts/ber_impair.py --build $(BUILD)/impair --reuse $(BUILD)/ber --jobs $(JOBS)
 
 # The same at 16 samples per symbol through the CIC, and the long run of 480
 # bursts per pair that counts losses of lock; neither runs in make test

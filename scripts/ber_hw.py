@@ -5,6 +5,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import math
 import multiprocessing
 import os
@@ -30,17 +31,52 @@ FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
 TARGET = 1e-3
 
 
-def run_hardware(template, pair, ebn0, bits, seed, settle, build):
+# Sources of the top-level simulation, hashed into the key of each run
+SOURCE_DIRS = ("rtl", "dv/tb", "dv/top", "dv/checkers")
+
+
+def sources_digest():
+    digest = hashlib.sha256()
+    for folder in SOURCE_DIRS:
+        for root, dirs, files in os.walk(folder):
+            dirs.sort()
+            for name in sorted(files):
+                path = os.path.join(root, name)
+                digest.update(path.encode() + b"\0")
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
+# A run whose log, exit code and key (command and sources) are kept beside it
+# in another build folder is read from there instead of being run again, so
+# that targets sharing a simulation run it once.
+def run_hardware(template, pair, ebn0, bits, seed, settle, build, reuse=None):
     args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle} +TRACE"
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
-    log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}.log")
-    try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(shlex.split(command), stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=3600)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        code = -1
+    name = f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}.log"
+    log_path = os.path.join(build, name)
+    key = hashlib.sha256((command + "\n" + sources_digest()).encode()).hexdigest()
+    code = None
+    if reuse:
+        kept = os.path.join(reuse, name)
+        try:
+            with open(kept + ".key") as handle:
+                kept_key, kept_code = handle.read().split()
+            if kept_key == key:
+                log_path, code = kept, int(kept_code)
+        except (OSError, ValueError):
+            pass
+    if code is None:
+        try:
+            with open(log_path, "w") as log:
+                proc = subprocess.run(shlex.split(command), stdout=log,
+                                      stderr=subprocess.STDOUT, timeout=3600)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+        with open(log_path + ".key", "w") as handle:
+            handle.write(f"{key} {code}\n")
     with open(log_path, errors="replace") as log:
         text = log.read()
     results = RESULT_LINE.findall(text)

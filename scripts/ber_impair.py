@@ -46,6 +46,8 @@ def main():
     parser.add_argument("--long", action="store_true",
                         help="bad-input runs alone on seeds 1 to 24, counting losses of lock over the bursts")
     parser.add_argument("--build", default="build/impair")
+    parser.add_argument("--reuse", help="build folder of make ber-hw, whose runs at the float point "
+                        "are the clean runs here")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--burst-offset", type=int, default=1000,
                         help="the bursts' own generator is seeded with the seed plus this, which keeps "
@@ -73,8 +75,9 @@ def main():
                     if impaired:
                         extra += f" +IMPAIR +BURST_SEED={seed + args.burst_offset}"
                     command = template.replace("{args}", "{args} " + extra) if extra else template
+                    reuse = args.reuse if not extra else None
                     future = pool.submit(run_hardware, command, pair, FLOAT_POINTS[pair], args.bits,
-                                         seed, 0, build)
+                                         seed, 0, build, reuse)
                     futures[future] = impaired
         for future in concurrent.futures.as_completed(futures):
             pair, _, seed, result = future.result()
