@@ -148,12 +148,12 @@ the new label.
 4.1 Arithmetic
 --------------
 
-Path metrics are 21-bit unsigned numbers that wrap modulo 2^21, all zero
+Path metrics are 22-bit unsigned numbers that wrap modulo 2^22, all zero
 after reset and after ``reg_commit_acq``. The branch metric is sign-extended
-to 21 bits. For destination d = {l', u} the candidate through a is
-M(p_a) + B(4p_a + u) mod 2^21, with p_a = {(l' − k·a) mod 4, a}.
+to 22 bits. For destination d = {l', u} the candidate through a is
+M(p_a) + B(4p_a + u) mod 2^22, with p_a = {(l' − k·a) mod 4, a}.
 
-Value x is ahead of y when (x − y) mod 2^21 lies in 1 to 2^20 − 1. The
+Value x is ahead of y when (x − y) mod 2^22 lies in 1 to 2^21 − 1. The
 candidates are compared as a tree: a = 1 against a = 0 and a = 3 against
 a = 2, then the two winners, the higher pair winning only when it is ahead.
 The result is the candidate of the smallest a among the largest, the
@@ -181,47 +181,65 @@ updated metrics, so the recursion closes in 4 clocks as before.
 5.1 Bound
 ---------
 
-Let B_max − B_min = 2^18 − 1 be the range of an 18-bit branch metric and
-Δ_n the spread of the 16 true (unwrapped) path metrics after symbol n.
+Let R = B_max − B_min = 2^18 − 1 be the range of an 18-bit branch metric and
+Δ_n the spread of the 16 true (unwrapped) path metrics after symbol n. A
+label step k is odd for k = 5 and 9 and even for k = 4, 6 and 10. Let d_n
+be the number of even steps in a row that end with the step into symbol n
+(0 when that step is odd).
 
-First, every state is reached from every state in exactly 3 steps for all
-index pairs. From {l, a} three branches with free symbols u1, u2, u3 reach
-{l + k1·a + k2·u1 + k3·u2, u3} mod 4, where k1, k2, k3 alternate between the
-pair's two numerators, so k3 = k1. One of k2 and k3 is odd (5 or 9), and
-an odd k times u covers every residue mod 4, so every label and every u3
-is reached. Two steps are not enough, because k = 4 gives k·u mod 4 = 0 and
-k = 6 or 10 gives only 0 and 2.
+First, m steps with numerators k1 to km lead from {l, a} to
+{l + k1·a + k2·u1 + ... + km·u(m−1), um} mod 4 with free symbols u1 to um.
+An odd k times u covers every residue mod 4, so every state is reached
+from every state in m steps when one of k2 to km is odd. When all of them
+are even, only half of the labels or fewer are reached, because 4·u mod 4
+is 0 and 6·u or 10·u mod 4 is 0 or 2.
 
-Next, take any state s after symbol n + 3 and let q be the best state after
-symbol n. Some 3-step path leads from q to s, so
-M_{n+3}(s) ≥ M_n(q) + 3·B_min. No path gains more than B_max per step, so
-every metric after symbol n + 3 is at most M_n(q) + 3·B_max. Hence
-Δ_{n+3} ≤ 3(B_max − B_min). Before the third symbol after a restart, when
-all metrics start equal, Δ_n ≤ n(B_max − B_min) because one step widens the
-spread by at most the branch range. The bound is therefore
+Next, take any state s after symbol n and let q be the best state after
+symbol n − m, with m = d_n + 2. Steps n − m + 2 to n include the last odd
+step, so some path leads from q to s, and M_n(s) ≥ M_{n−m}(q) + m·B_min. No
+path gains more than B_max per step, so every metric after symbol n is at
+most M_{n−m}(q) + m·B_max. Hence
 
-   Δ ≤ 3(2^18 − 1) = 786429 at all times.
+   Δ_n ≤ (d_n + 2)·R.
 
-The argument needs the index steps of consecutive symbols of a hypothesis
-to alternate. A symbol dropped by the matched filter breaks this, because
-the next symbol keeps its parity and the trellis applies the same step
-twice. After an even step taken twice the spread can reach 4(2^18 − 1),
-which the known issues list.
+After a restart, when all metrics start equal, Δ_n ≤ n·R as well, because
+one step widens the spread by at most the branch range.
+
+While the indices of consecutive symbols of a hypothesis alternate, d_n is
+0 or 1 and Δ ≤ 3R = 786429 at all times. A symbol lost before the trellis
+breaks the alternation, because the next symbol keeps its own parity
+(section 3.2) and the trellis applies the index of the lost symbol's
+neighbours twice. The acquisition controller does this on purpose with
+each slip of the symbol phase in SEARCH, and an overrun of the matched
+filter's input buffer would do it by accident. One lost symbol after an
+even step makes d = 2 and Δ ≤ 4R. Each further symbol lost with one
+received symbol between adds one even step to the run.
 
 5.2 Width
 ---------
 
-Two candidates of one destination differ by at most Δ + (B_max − B_min) =
-4(2^18 − 1) = 1048572 < 2^20, and two path metrics by at most Δ. Modulo
-comparison with 21 bits is exact for differences below 2^20, so 21 bits
-suffice. The best-metric growth lies within −2^17 to 2^17 − 1.
+Two candidates of one destination differ by at most Δ + R ≤ (d + 3)·R, and
+two path metrics by at most Δ. Modulo comparison with 22 bits is exact for
+differences below 2^21 = 2097152, and 8R = 2097144 lies just below it. The
+compare is therefore exact while d ≤ 5, that is for a single lost symbol
+and for any run of up to four lost symbols with one received symbol
+between each. With 21 bits the limit was 4R, so one lost symbol after an
+even step could already make a compare keep the wrong survivor. The
+bound checker asserts d ≤ 5 and the spread bound of section 5.1 in every
+simulation, and the top-level checker asserts that no symbol is lost
+outside a slip.
+
+The best-metric growth lies within B_min to B_max whatever the spread,
+because the best state after symbol n − 1 has successors, so it fits in
+−2^17 to 2^17 − 1 as before. The srch trellises keep their own 21-bit
+metrics.
 
 6. Best state and metric growth
 ===============================
 
 Each updated metric set goes through a 4-level tree of the same comparison,
 ties to the lower state, giving the best state and its metric M*. The growth
-G = (M* − M*_prev) mod 2^21, read as a signed number, is kept for each
+G = (M* − M*_prev) mod 2^22, read as a signed number, is kept for each
 hypothesis, with M*_prev zero after reset and after ``reg_commit_acq``. The
 growth of the selected hypothesis leaves on ``vit_metric_inc`` (20 bits,
 signed) with ``vit_metric_valid``, once per symbol.
@@ -357,8 +375,9 @@ The latencies are listed below, counted from the clock in which
 
 The bound checkers in ``pcpm_vit_chk`` assert the following:
 
-* The spread of each hypothesis's path metrics, taken modulo 2^21 against
-  state 0, never exceeds 786429.
+* The spread of each hypothesis's path metrics, taken modulo 2^22 against
+  state 0, never exceeds (d + 2)·R with d the run of even label steps that
+  ends with its last column, and d never exceeds 5.
 * The two low bits of every survivor phase equal the label.
 * Every new survivor phase equals its chosen predecessor's plus k·a modulo
   16.
