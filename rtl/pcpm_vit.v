@@ -96,7 +96,7 @@ module pcpm_vit (
   wire [  1:0] vit_col_kmod;
   wire [ 31:0] vit_col_dec;
   wire [ 63:0] vit_col_phase;
-  wire [335:0] vit_col_metric;
+  wire [351:0] vit_col_metric;
 
   pcpm_vit_acs u_acs (
       .clk         (clk),

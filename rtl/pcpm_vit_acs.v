@@ -24,7 +24,7 @@ module pcpm_vit_acs (
     output reg  [   1:0] col_kmod,
     output reg  [  31:0] col_dec,
     output reg  [  63:0] col_phase,
-    output reg  [ 335:0] col_metric
+    output reg  [ 351:0] col_metric
 );
 
   `include "pcpm_defs.vh"
@@ -33,11 +33,11 @@ module pcpm_vit_acs (
   // ==========================================================================
   // Widths
   // ==========================================================================
-  parameter integer PW = PCPM_VIT_PM_W;
+  parameter integer PW = PCPM_VIT_MAIN_PM_W;
   parameter integer BW = PCPM_BM_W;
   localparam [63:0] PHASE_INIT = 64'h3333_2222_1111_0000;
 
-  // first strictly ahead of second, modulo 2^21
+  // first strictly ahead of second, modulo 2^PW
   function automatic ahead;
     input [PW-1:0] first;
     input [PW-1:0] second;

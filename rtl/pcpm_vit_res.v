@@ -14,7 +14,7 @@ module pcpm_vit_res (
     input  wire         col_valid,
     input  wire         col_hyp,
     input  wire [  7:0] col_sym_id,
-    input  wire [335:0] col_metric,
+    input  wire [351:0] col_metric,
     output reg          best_valid,
     output reg          best_hyp,
     output reg  [  3:0] best_state,
@@ -31,7 +31,7 @@ module pcpm_vit_res (
   // ==========================================================================
   // Widths
   // ==========================================================================
-  localparam integer PW = PCPM_VIT_PM_W;
+  localparam integer PW = PCPM_VIT_MAIN_PM_W;
   localparam integer IW = PCPM_METRIC_W;
   localparam integer MW = PCPM_MARGIN_W;
   localparam [MW:0] MARGIN_HI = 25'h07F_FFFF;

@@ -8,8 +8,10 @@
 // Path metrics and survivor phases
 // ============================================================================
 module pcpm_vit_acs_chk #(
-    parameter int PM_W   = 21,
-    parameter int SPREAD = 786429
+    parameter int PM_W     = 22,
+    parameter int RANGE    = 262143,
+    parameter int SPREAD   = 786429,
+    parameter int EVEN_MAX = 5
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -23,7 +25,9 @@ module pcpm_vit_acs_chk #(
     input logic               col_hyp,
     input logic [        7:0] col_sym_id,
     input logic [       31:0] col_dec,
+    input logic [        1:0] col_kmod,
     input logic [       63:0] col_phase,
+    input logic               acs_restart,
     input logic               bm_valid,
     input logic               bm_hyp,
     input logic               acs_done,
@@ -33,8 +37,10 @@ module pcpm_vit_acs_chk #(
   int unsigned       error_count;
   int                max_spread;
   logic        [1:0] in_flight;
+  int                even_a;
+  int                even_b;
 
-  // spread taken against state 0, valid while the true spread is below 2^20
+  // spread taken against state 0, valid while the true spread is below 2^(PM_W-1)
   function automatic int spread_of(input logic [16*PM_W-1:0] pm);
     int top;
     int bottom;
@@ -77,19 +83,46 @@ module pcpm_vit_acs_chk #(
 
   wire [3:0] col_k = (col_sym_id[0] ^ ~col_hyp) ? acs_k1 : acs_k0;
 
+  // Even label steps in a row up to the metrics on show, from the count
+  // before this clock's column and the column itself
+  wire       col_even = !col_kmod[0];
+  wire       col_a = col_valid && !col_hyp;
+  wire       col_b = col_valid && col_hyp;
+  int        run_a;
+  int        run_b;
+
+  always_comb begin
+    run_a = col_a ? (col_even ? even_a + 1 : 0) : even_a;
+    run_b = col_b ? (col_even ? even_b + 1 : 0) : even_b;
+  end
+
   a_spread_a :
-  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_a) <= SPREAD)
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_a) <= (run_a + 2) * RANGE)
   else begin
     error_count++;
-    $error("vit: metric spread %0d of hypothesis A above %0d", spread_of(pm_a), SPREAD);
+    $error("vit: metric spread %0d of hypothesis A above %0d after %0d even steps", spread_of(pm_a),
+           (run_a + 2) * RANGE, run_a);
   end
 
   a_spread_b :
-  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_b) <= SPREAD)
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_b) <= (run_b + 2) * RANGE)
   else begin
     error_count++;
-    $error("vit: metric spread %0d of hypothesis B above %0d", spread_of(pm_b), SPREAD);
+    $error("vit: metric spread %0d of hypothesis B above %0d after %0d even steps", spread_of(pm_b),
+           (run_b + 2) * RANGE, run_b);
   end
+
+  // The modulo compare is exact up to five even steps in a row
+  a_even_run :
+  assert property (@(posedge clk) disable iff (!rst_n) run_a <= EVEN_MAX && run_b <= EVEN_MAX)
+  else begin
+    error_count++;
+    $error("vit: %0d and %0d even label steps in a row, %0d allowed", run_a, run_b, EVEN_MAX);
+  end
+
+  // A lost symbol repeated an even step
+  c_vit_even_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n) run_a >= 2 || run_b >= 2);
 
   a_labels :
   assert property (@(posedge clk) disable iff (!rst_n) labels_ok(
@@ -126,7 +159,16 @@ module pcpm_vit_acs_chk #(
     if (!rst_n) begin
       in_flight  <= 2'b00;
       max_spread <= 0;
+      even_a     <= 0;
+      even_b     <= 0;
     end else begin
+      if (acs_restart) begin
+        even_a <= 0;
+        even_b <= 0;
+      end else begin
+        even_a <= run_a;
+        even_b <= run_b;
+      end
       for (int h = 0; h < 2; h++) begin
         if (bm_valid && bm_hyp == h) begin
           in_flight[h] <= 1'b1;
@@ -465,7 +507,9 @@ bind pcpm_vit_acs pcpm_vit_acs_chk u_acs_chk (
     .col_hyp     (col_hyp),
     .col_sym_id  (col_sym_id),
     .col_dec     (col_dec),
+    .col_kmod    (col_kmod),
     .col_phase   (col_phase),
+    .acs_restart (acs_restart),
     .bm_valid    (bm_valid),
     .bm_hyp      (bm_hyp),
     .acs_done    (acs_done),

@@ -5,8 +5,9 @@
 // ----------------------------------------------------------------------------
 // Path metrics
 // ----------------------------------------------------------------------------
-localparam integer PCPM_VIT_PM_W      = 21;      // modulo path metric
-localparam integer PCPM_VIT_SPREAD    = 786429;  // 3 * (2^18 - 1)
+localparam integer PCPM_VIT_PM_W      = 21;      // modulo path metric, search trellises
+localparam integer PCPM_VIT_MAIN_PM_W = 22;      // modulo path metric, main trellis
+localparam integer PCPM_VIT_SPREAD    = 786429;  // 3 * (2^18 - 1), alternating steps
 
 // ----------------------------------------------------------------------------
 // Survivor memory
