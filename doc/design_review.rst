@@ -974,6 +974,50 @@ findings are listed below.
      - fixed in the text. Gaps of H and H + 1 are checked, the second
        with one rail and with both rails after it
 
+1.11 Review of the trellis metric width
+---------------------------------------
+
+The trellis chapter was reviewed after the path metrics were widened to 22
+bits, so that the compare stays exact over symbols lost before the trellis,
+together with the interface sentence on a CAP_DATA read right after the
+chip reset. The review worked from the documents alone. Its findings are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - VP-1
+     - Section 5.1 said that the trellis applies the index of the lost
+       symbol's neighbours twice. The step into a symbol takes the index of
+       the symbol before it, so it is the lost symbol's index that repeats.
+       A checker written from that sentence would count even steps on the
+       wrong losses.
+     - minor
+     - The chapter now says that the step into the lost symbol's successor
+       takes the lost symbol's index, which the step into its predecessor
+       took already. The checker counts the runs from the label step of
+       each column, which the unit produces, so it was right before.
+     - every simulation holding ``pcpm_vit`` (``a_spread_a``,
+       ``a_spread_b``, ``a_even_run``)
+     - fixed in the text
+   * - VP-2
+     - The outcome of a CAP_DATA read whose setup phase falls in the chip
+       reset was not stated.
+     - minor
+     - The interface specification now states it: the read completes in
+       the first clock after the release edge with ``pslverr``, zero data
+       and CAP_ADDR unchanged. The register testbench checks CAP_ADDR after
+       that read as well.
+     - ``unit_reg_cap_reset``
+     - fixed. The case passes
+
 2. Status
 =========
 

@@ -225,7 +225,10 @@ first clock after that edge. Because the chip reset is released two clocks
 after ``rst_n`` rises, such a transfer sees one or two wait states.
 The datapath leaves the chip reset at the same edge as the registers, so a
 CAP_DATA read set up in the first cycle after that edge is served from the
-capture memory with two wait states, as in any later cycle of IDLE.
+capture memory with two wait states, as in any later cycle of IDLE. A
+CAP_DATA read whose setup phase falls in the chip reset finds the datapath
+in reset there. It completes in the first clock after the edge, with
+``pslverr``, zero data and CAP_ADDR unchanged.
 
 4. Registers
 ============

@@ -25,7 +25,11 @@ Bound SystemVerilog checkers run in every simulation. They hold the
 AXI4-Stream and APB4 rules at the ports, and the invariants of each unit:
 the path-metric spread bound, the survivor-phase rule, saturation without
 wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
-late history bound, input pacing and the resampler's output limit.
+late history bound, input pacing and the resampler's output limit. At the
+top level every symbol that the resampler frames must reach the trellis,
+except the symbols that a slip of the acquisition controller breaks on
+purpose, and the premises of the formal proofs that the top drives are
+asserted as well, so a run that breaks one fails.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
 seed. The runner passes that seed to the top-level testbench as ``+SEED``
@@ -178,6 +182,12 @@ chain to acquire and hold lock.
    * - ``top_e2e_gaps``, ``top_e2e_hold``
      - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
        at 4.0 samples per symbol and +-100 ppm
+   * - ``top_limits_plus``, ``top_limits_minus``, ``top_limits_idx2``
+     - the input at its limits: the top rate at exactly 4.0 samples per
+       symbol with valid gaps of 200 and 1,000 clocks from the first sample
+       on, at +100 ppm with a +2% offset, at -100 ppm with -2%, and pair
+       {9/16,10/16} at -100 ppm with +2%. Ten good frames, no matched-filter
+       overrun and no symbol lost before the trellis (``pcpm_top_symbol_chk``)
    * - ``top_e2e_impair``
      - 10% clipping at the converter's top code, DC offset ahead of the
        clip, 20 dB 50-sample impulse bursts every 5,000 symbols
@@ -562,9 +572,19 @@ Traceback memory
 
 The wrapper leaves ``reg_tb_depth`` free on every clock, so one proof
 covers every value, the clamped ones included, as latched at each restart.
-The columns of one hypothesis come at least 15 clocks apart, the best
-state of each column 5 clocks after it, and ``tb_restart`` is high in the
-first clock after reset, as ``pcpm_vit`` drives it. The wrapper numbers
+The columns of one hypothesis come at least 12 clocks apart, the best
+state of each column follows it by 5 clocks unless a restart in those 5
+clocks cancels it, and ``tb_restart`` is high in the first clock after
+reset, as ``pcpm_vit`` drives it. The matched filter gives symbols at
+least 16 clocks apart and the branch-metric unit issues the two hypotheses
+12 and 16 clocks after the first beat, so a change of the selected
+hypothesis brings one hypothesis's columns 12 clocks together. The same
+change restarts the traceback. A commit of the acquisition settings
+cancels the best state of every column in the 5 clocks before it, and
+restarts the traceback too. The twin asserts these premises in every
+simulation that holds the unit (``a_premise_column_gap``,
+``a_premise_best_source``, ``a_premise_best_delay``,
+``a_premise_restart_first``), so a top-level run that breaks one fails. The wrapper numbers
 the columns modulo 512 from reset, keeps the number last written at one
 watched address (free, then held), and follows the blocks and reads of the
 trellis chapter's section 10.2. Lemmas tie this model to the unit's

@@ -208,8 +208,10 @@ one step widens the spread by at most the branch range.
 While the indices of consecutive symbols of a hypothesis alternate, d_n is
 0 or 1 and Δ ≤ 3R = 786429 at all times. A symbol lost before the trellis
 breaks the alternation, because the next symbol keeps its own parity
-(section 3.2) and the trellis applies the index of the lost symbol's
-neighbours twice. The acquisition controller does this on purpose with
+(section 3.2). The step into a symbol takes the index of the symbol before
+it, so the step into the lost symbol's successor takes the lost symbol's
+index, which the step into its predecessor took already, and that index
+is applied twice. The acquisition controller does this on purpose with
 each slip of the symbol phase in SEARCH, and an overrun of the matched
 filter's input buffer would do it by accident. One lost symbol after an
 even step makes d = 2 and Δ ≤ 4R. Each further symbol lost with one

@@ -2069,6 +2069,8 @@ module tb_reg;
     penable = 1'b0;
     check(waits == 1, $sformatf("%0d wait states out of reset, one expected", waits));
     check(err && value == 32'd0, "refused, because the datapath was in reset in the setup phase");
+    read(A_CAP_ADDR, value);
+    check(value == 32'd0, $sformatf("CAP_ADDR 0x%08x after the refused read, 0 expected", value));
     end_case();
   endtask
 
