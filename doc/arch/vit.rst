@@ -389,3 +389,7 @@ The bound checkers in ``pcpm_vit_chk`` assert the following:
   before it has been emptied and no column arrives before the previous one
   is written.
 * No tentative trace is running when a new column arrives.
+* The premises of the traceback proof, as the unit drives its traceback:
+  a restart in the first clock after reset, the columns of one hypothesis
+  at least 12 clocks apart, and the best state of each column 5 clocks
+  after it, unless a restart in those 5 clocks cancels it.
