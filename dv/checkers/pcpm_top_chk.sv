@@ -88,13 +88,15 @@ endmodule
 // ============================================================================
 // Symbols into the trellis
 // ============================================================================
-// The path-metric bound of the trellis holds only while its symbols alternate
-// in parity, so every symbol that the resampler frames must reach it. The
-// matched filter numbers its symbols in order and skips a number only after
-// a lost symbol. A commit of the acquisition settings restarts the trellis
-// and the numbering may skip there. The slips of the acquisition controller
-// break one symbol each on purpose, so a skip is let through in the two
-// symbols after a slip and counted apart.
+// The path-metric bound of the trellis is tightest while its symbols
+// alternate in parity, so every symbol that the resampler frames must reach
+// it. The matched filter numbers its symbols in order and skips a number
+// only after a lost symbol. The slips of the acquisition controller break
+// one symbol each on purpose. A commit of the acquisition settings flushes
+// the resampler and restarts the trellis, and a symbol already on its way
+// out of the matched filter is still sent after it, so the numbering may
+// skip once there. A skip is therefore let through in the two symbols after
+// a slip or a commit and counted apart.
 module pcpm_top_symbol_chk #(
     parameter int SYMID_W = 8
 ) (
@@ -131,7 +133,7 @@ module pcpm_top_symbol_chk #(
         seen    <= 1'b1;
         last_id <= mf_sym_id;
       end
-      if (sync_slip) since_slip <= 2'd0;
+      if (sync_slip || reg_commit_acq) since_slip <= 2'd0;
       else if (symbol_end && since_slip != 2'd3) since_slip <= since_slip + 2'd1;
       if (symbol_end && skipped && since_slip < 2'd2) slip_skips <= slip_skips + 1;
     end
@@ -139,7 +141,7 @@ module pcpm_top_symbol_chk #(
 
   a_no_symbol_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      symbol_end && !reg_commit_acq && since_slip >= 2'd2 |-> !skipped)
+      symbol_end && since_slip >= 2'd2 |-> !skipped)
   else begin
     error_count++;
     $error("top: symbol dropped before the trellis, number %0d after %0d", $sampled(mf_sym_id),
