@@ -1019,9 +1019,13 @@ then keeps the last estimate. The soft reset clears both to zero. The
 estimate does not depend on the input level or the AGC gain. With a window
 of 2^10 symbols or more it is within 1 dB of the channel's Eb/N0 wherever
 the bit error rate of the floating-point detector lies between 1e-2 and
-1e-6. Shorter windows give a faster but noisier estimate. Its statistics and the correction for the
-decision-directed bias are given in the quality monitor chapter of the
-microarchitecture.
+1e-6. Shorter windows give a faster but noisier estimate. Over the same
+span the estimate of a single window of 2^8 or 2^9 symbols is within 2.5 dB
+of the channel's Eb/N0. This is the largest mean error plus three standard
+deviations of the error of one 2^8-symbol window in the reference model,
+2.47 dB for {9/16,10/16} at the low end of its span (``make analysis``).
+Its statistics and the correction for the decision-directed bias are given
+in the quality monitor chapter of the microarchitecture.
 
 9.2 PN tester
 -------------

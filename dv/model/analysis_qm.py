@@ -22,6 +22,7 @@ ABOVE = 5.0                # grid end above the 1e-3 point, dB
 STEP = 0.5
 FLOAT_BITS = 100000
 LIMIT_DB = 1.0             # estimate against channel Eb/N0, specification
+SINGLE_SIGMAS = 3.0        # spread of one window that the specification bounds
 TABLE_PATH = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl",
                           "include", "pcpm_qm_tables.vh")
 
@@ -136,13 +137,14 @@ def main():
         corrections[pair] = -int(round(256.0 * centre))
 
     status = 0
+    single = {}
     print(f"Eb/N0 estimate against the channel, {windows} windows of 2^{K_DEFAULT} symbols per point, "
           f"tentative depth {TENT_DEPTH}")
     for pair in BER_POINTS:
         print(f"index pair {cpm.PAIR_NAMES[pair]}, correction {corrections[pair] / 256.0:+.3f} dB "
               f"({corrections[pair]} in Q8.8)")
         print(f"  {'Eb/N0 dB':>9} {'chain BER':>11} {'mean est':>9} {'error':>7} "
-              f"{'worst K=12':>11} {'rms K=8':>8}")
+              f"{'worst K=12':>11} {'rms K=8':>8} {'mean K=8':>9} {'std K=8':>8}")
         for p, ebn0, ber, raw in results:
             if p != pair:
                 continue
@@ -151,11 +153,24 @@ def main():
             error = np.mean(est) - ebn0
             worst = est[np.argmax(np.abs(est - ebn0))] - ebn0
             rms8 = np.sqrt(np.mean((est8 - ebn0) ** 2))
+            mean8 = np.mean(est8) - ebn0
+            std8 = np.std(est8, ddof=1)
+            single[pair] = max(single.get(pair, (0.0, 0.0)), (abs(mean8) + SINGLE_SIGMAS * std8, ebn0))
             flag = "" if abs(error) <= LIMIT_DB else "  over the limit"
             if flag:
                 status = 1
             print(f"  {ebn0:9.2f} {ber:11.2e} {np.mean(est):9.3f} {error:+7.3f} {worst:+11.3f} "
-                  f"{rms8:8.3f}{flag}")
+                  f"{rms8:8.3f} {mean8:+9.3f} {std8:8.3f}{flag}")
+
+    # A single window of 2^8 symbols: mean error plus three standard
+    # deviations, largest over the grid, the figure that the interface
+    # specification states for it
+    print(f"single window of 2^{K_MIN} symbols, |mean error| + {SINGLE_SIGMAS:.0f} standard deviations, "
+          f"largest over the grid")
+    for pair in BER_POINTS:
+        value, at = single[pair]
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} {value:6.2f} dB at {at:.2f} dB")
+    print(f"  all pairs     {max(v for v, _ in single.values()):6.2f} dB")
 
     # the grid must reach down to the float model's BER 1e-2
     print(f"float 16-state BER at the lowest grid point, {FLOAT_BITS} bits")

@@ -512,6 +512,10 @@ task automatic wait_ebn0_event(int unsigned low, int unsigned high, string after
   check(data[31], $sformatf("estimate after %s valid: 0x%08x", after, data));
 endtask
 
+// One-window bounds, 2^10 symbols and more, and 2^8 or 2^9 symbols
+localparam real EBN0_LIMIT_DB = 1.0;
+localparam real EBN0_SHORT_LIMIT_DB = 2.5;
+
 task automatic test_qm_ebn0();
   pcpm_link_t      link = qm_link();
   real             acquire_db = 15.0;
@@ -533,12 +537,14 @@ task automatic test_qm_ebn0();
   longint unsigned budget;
   real             budget_clocks;
   real             target_db;
+  real             limit_db;
 
   void'($value$plusargs("ACQ_EBN0=%f", acquire_db));
   void'($value$plusargs("WINDOWS=%d", windows));
   void'($value$plusargs("QM_K=%d", window_log2));
   void'($value$plusargs("AMPLITUDE=%f", amplitude));
   rules = $test$plusargs("RULES");
+  limit_db = (window_log2 >= 10) ? EBN0_LIMIT_DB : EBN0_SHORT_LIMIT_DB;
   target_db = link.ebn0_db;
   if (acquire_db < target_db) acquire_db = target_db;
   budget_clocks = real'(8000 + (windows + 2) * (longint'(1) << window_log2)) * link.clocks_per_symbol;
@@ -592,8 +598,9 @@ task automatic test_qm_ebn0();
     read_count++;
     $display("ebn0: pair %0d truth %.2f estimate %.3f error %.3f window %0d", link.index_pair, target_db,
              estimate, error, read_count);
-    check(error <= 1.0 && error >= -1.0,
-          $sformatf("Eb/N0 estimate %.3f dB against %.2f dB, 1 dB allowed", estimate, target_db));
+    check(error <= limit_db && error >= -limit_db,
+          $sformatf("Eb/N0 estimate %.3f dB against %.2f dB, %.1f dB allowed", estimate, target_db,
+                    limit_db));
   end
   check(locked, $sformatf("TRACK held at %.2f dB", target_db));
   check(read_count == windows, $sformatf("%0d of %0d estimates read", read_count, windows));
