@@ -547,8 +547,9 @@ of the stated depth unless the row names PDR, which proves without a depth.
      - ``mf_buffer``, PDR
      - ``pcpm_mf_buf_chk``
      - proved
-   * - The spread of the modulo path metrics stays within 3R for any
-       branch metrics of range R, at reduced width
+   * - The spread of the modulo path metrics stays within (d + 2)R for
+       any branch metrics of range R, d the run of even label steps, with
+       one lost symbol per hypothesis, at reduced width
      - ``pcpm_vit_acs``
      - ``vit_acs``, bounded, depth 18
      - ``pcpm_vit_acs_chk`` (``a_spread_a``, ``a_spread_b``)
@@ -607,30 +608,34 @@ Path metrics
 ------------
 
 The wrapper sets the metric width to 5 bits and the branch-metric width to
-2 (R = 3), in place of 21 and 18, through the unit's width parameters. The
-margin of the modulo compare is kept, because the candidate difference
-4R = 12 lies 4 below 2^4 as 4R lies 4 below 2^20 in the design. The bound
-checked is 3R = 9. Each hypothesis enters again in the clock of its
-``vit_acs_done``, which is the densest schedule allowed. Gaps between
-entries only hold the metrics and add no reachable value. The index pair
-is held, and the symbols of one hypothesis alternate in parity, as the
-3-step argument of the trellis chapter's section 5.1 needs.
-``acs_restart`` and the branch metrics are free. The spread is checked on
-every metric set written back, and a restart writes zeros.
+2 (R = 3), in place of 22 and 18, through the unit's width parameters. Each
+hypothesis enters again in the clock of its ``vit_acs_done``, which is the
+densest schedule allowed. Gaps between entries only hold the metrics and
+add no reachable value. The index pair is held. The symbols of one
+hypothesis alternate in parity, except that one symbol per hypothesis may
+be lost anywhere in the run, after which one label step is taken twice.
+``acs_restart`` and the branch metrics are free. The spread of every
+metric set written back is checked against (d + 2)R, with d the run of
+even label steps that ends with it (trellis chapter, section 5.1), and a
+restart writes zeros. At these widths the candidate difference after one
+lost symbol, 5R = 15, lies 1 below half the metric range, so a compare one
+bit narrower would fail.
 
 This proof is bounded, from reset to depth 18. That depth covers three
 updates of hypothesis A and four of B. Three are the least that reach the
 bound from reset, and the fourth catches a trellis whose label step never
-alternates (such a fault, planted on a copy of the unit, fails at step
-17). The bound is therefore not proved for unbounded
-time. An induction was tried with lemmas carried by the wrapper. Because
-the states of one label share their predecessors, every stored set is a
-base per label plus a branch metric, and the bases lie within R after an
-odd label step and within 2R after an even one. Further lemmas tied each
-pipeline stage to the stored set. The induction step did not finish within
-5 minutes at depths 1 to 3, so the lemmas are not part of the proof. Without the parity
-premise the wrapper fails within depth 18, which the known issues list
-(``vit:spread_after_drop``).
+alternates (such a fault, planted on a copy of the unit, failed the
+earlier form of the wrapper at step 17). The bound is therefore not proved
+for unbounded time, and runs of several lost symbols, which need more
+updates than the depth holds, rest on the argument of the trellis chapter
+and on the simulation checker (``a_spread_a``, ``a_spread_b``,
+``a_even_run``). An induction was tried with lemmas carried by the
+wrapper. Because the states of one label share their predecessors, every
+stored set is a base per label plus a branch metric, and the bases lie
+within R after an odd label step and within 2R after an even one. Further
+lemmas tied each pipeline stage to the stored set. The induction step did
+not finish within 5 minutes at depths 1 to 3, so the lemmas are not part
+of the proof.
 
 Loop integrators
 ----------------
