@@ -678,7 +678,10 @@ when every one of its properties matched at least once in some test.
        its bound, a decision at D = 1 and D = 4 latency
    * - ``pcpm_ssp``, ``pcpm_vit``
      - metric wrap, each traceback depth class, a depth commit, a
-       hypothesis switch, a restart while output is suppressed
+       hypothesis switch, a restart while output is suppressed, an even
+       label step taken twice after a lost symbol
+   * - ``pcpm_top``
+     - a symbol lost in a slip of the acquisition controller or at a commit
    * - ``pcpm_srch``
      - each grid mode, a dwell restarted in mid-dwell, a tie
    * - ``pcpm_sync``
