@@ -213,9 +213,10 @@ it, so the step into the lost symbol's successor takes the lost symbol's
 index, which the step into its predecessor took already, and that index
 is applied twice. The acquisition controller does this on purpose with
 each slip of the symbol phase in SEARCH, and an overrun of the matched
-filter's input buffer would do it by accident. One lost symbol after an
-even step makes d = 2 and Δ ≤ 4R. Each further symbol lost with one
-received symbol between adds one even step to the run.
+filter's input buffer would do it by accident. When the lost symbol's
+index is even, d reaches 2 and Δ ≤ 4R. Each further symbol lost with one
+received symbol between has the same index and adds one even step to the
+run.
 
 5.2 Width
 ---------
@@ -229,7 +230,7 @@ between each. With 21 bits the limit was 4R, so one lost symbol after an
 even step could already make a compare keep the wrong survivor. The
 bound checker asserts d ≤ 5 and the spread bound of section 5.1 in every
 simulation, and the top-level checker asserts that no symbol is lost
-outside a slip.
+outside a slip or a commit.
 
 The best-metric growth lies within B_min to B_max whatever the spread,
 because the best state after symbol n − 1 has successors, so it fits in
