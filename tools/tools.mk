@@ -2,13 +2,8 @@
 # tools.mk : commands of the team's simulator and synthesis tools
 # ============================================================================
 
-# Simulator, one test: {filelist} {top} {seed} {args} are filled in by the runner.
-# The compiled image of each file list, top and define set is kept in
-# SIM_CACHE and reused by every later run whose sources are unchanged; a
-# changed source is compiled again. Runs in a copy of the tree keep their
-# own cache there.
-SIM_CACHE      ?= $(BUILD)/sim_cache
-SIM_TEMPLATE   ?= poppy sim --cache $(SIM_CACHE) -f {filelist} --top {top} --seed {seed} {args}
+# Simulator, one test: {filelist} {top} {seed} {args} are filled in by the runner
+SIM_TEMPLATE   ?= poppy sim -f {filelist} --top {top} --seed {seed} {args}
 SIM_BUILD_TEMPLATE ?= poppy sim --lint-only -f {filelist} --top {top} {args}
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
