@@ -28,8 +28,8 @@ wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
 late history bound, input pacing and the resampler's output limit. At the
 top level every symbol that the resampler frames must reach the trellis,
 except the symbols that a slip of the acquisition controller breaks on
-purpose, and the premises of the formal proofs that the top drives are
-asserted as well, so a run that breaks one fails.
+purpose, and the premises of the traceback memory proof are asserted as
+well, so a run that breaks one fails.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
 seed. The runner passes that seed to the top-level testbench as ``+SEED``
