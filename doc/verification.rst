@@ -27,9 +27,10 @@ the path-metric spread bound, the survivor-phase rule, saturation without
 wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
 late history bound, input pacing and the resampler's output limit. At the
 top level every symbol that the resampler frames must reach the trellis,
-except the symbols that a slip of the acquisition controller breaks on
-purpose, and the premises of the traceback memory proof are asserted as
-well, so a run that breaks one fails.
+except next to a slip of the acquisition controller, which breaks a symbol
+on purpose, and next to a commit, which flushes the resampler. The
+premises of the traceback memory proof are asserted as well, so a run that
+breaks one fails.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
 seed. The runner passes that seed to the top-level testbench as ``+SEED``
@@ -578,10 +579,11 @@ covers every value, the clamped ones included, as latched at each restart.
 The columns of one hypothesis come at least 12 clocks apart, the best
 state of each column follows it by 5 clocks unless a restart in those 5
 clocks cancels it, and ``tb_restart`` is high in the first clock after
-reset, as ``pcpm_vit`` drives it. The matched filter gives symbols at
-least 16 clocks apart and the branch-metric unit issues the two hypotheses
-12 and 16 clocks after the first beat, so a change of the selected
-hypothesis brings one hypothesis's columns 12 clocks together. The same
+reset, as ``pcpm_vit`` drives it. The matched filter takes one sample
+every 4 clocks, so its symbols come at least 16 clocks apart, and the
+branch-metric unit issues the two hypotheses of a symbol 12 and 16 clocks
+after its first beat, so a change of the selected hypothesis brings one
+hypothesis's columns 12 clocks together. The same
 change restarts the traceback. A commit of the acquisition settings
 cancels the best state of every column in the 5 clocks before it, and
 restarts the traceback too. The twin asserts these premises in every
