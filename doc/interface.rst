@@ -223,6 +223,12 @@ reset is released completes with zero wait states. A transfer whose setup
 phase falls before that edge waits in its access phase and completes in the
 first clock after that edge. Because the chip reset is released two clocks
 after ``rst_n`` rises, such a transfer sees one or two wait states.
+The datapath leaves the chip reset at the same edge as the registers, so a
+CAP_DATA read set up in the first cycle after that edge is served from the
+capture memory with two wait states, as in any later cycle of IDLE. A
+CAP_DATA read whose setup phase falls in the chip reset finds the datapath
+in reset there. It completes in the first clock after the edge, with
+``pslverr``, zero data and CAP_ADDR unchanged.
 
 4. Registers
 ============
@@ -1062,9 +1068,13 @@ then keeps the last estimate. The soft reset clears both to zero. The
 estimate does not depend on the input level or the AGC gain. With a window
 of 2^10 symbols or more it is within 1 dB of the channel's Eb/N0 wherever
 the bit error rate of the floating-point detector lies between 1e-2 and
-1e-6. Shorter windows give a faster but noisier estimate. Its statistics and the correction for the
-decision-directed bias are given in the quality monitor chapter of the
-microarchitecture.
+1e-6. Shorter windows give a faster but noisier estimate. Over the same
+span the estimate of a single window of 2^8 or 2^9 symbols is within 2.5 dB
+of the channel's Eb/N0. This is the largest mean error plus three standard
+deviations of the error of one 2^8-symbol window in the reference model,
+2.47 dB for {9/16,10/16} at the low end of its span (``make analysis``).
+Its statistics and the correction for the decision-directed bias are given
+in the quality monitor chapter of the microarchitecture.
 
 9.2 PN tester
 -------------

@@ -25,7 +25,12 @@ Bound SystemVerilog checkers run in every simulation. They hold the
 AXI4-Stream and APB4 rules at the ports, and the invariants of each unit:
 the path-metric spread bound, the survivor-phase rule, saturation without
 wrap of every loop integrator, FIFO and elastic-buffer bounds, the early and
-late history bound, input pacing and the resampler's output limit.
+late history bound, input pacing and the resampler's output limit. At the
+top level every symbol that the resampler frames must reach the trellis,
+except next to a slip of the acquisition controller, which breaks a symbol
+on purpose, and next to a commit, which flushes the resampler. The
+premises of the traceback memory proof are asserted as well, so a run that
+breaks one fails.
 
 Every test is a row of ``dv/tests.list``, run by ``make test`` on a fixed
 seed. The runner passes that seed to the top-level testbench as ``+SEED``
@@ -181,6 +186,12 @@ chain to acquire and hold lock.
    * - ``top_e2e_gaps``, ``top_e2e_hold``
      - valid gaps of 200 and 1,000 clocks with catch-up, and 20,000 symbols
        at 4.0 samples per symbol and +-100 ppm
+   * - ``top_limits_plus``, ``top_limits_minus``, ``top_limits_idx2``
+     - the input at its limits: the top rate at exactly 4.0 samples per
+       symbol with valid gaps of 200 and 1,000 clocks from the first sample
+       on, at +100 ppm with a +2% offset, at -100 ppm with -2%, and pair
+       {9/16,10/16} at -100 ppm with +2%. Ten good frames, no matched-filter
+       overrun and no symbol lost before the trellis (``pcpm_top_symbol_chk``)
    * - ``top_e2e_impair``
      - 10% clipping at the converter's top code, DC offset ahead of the
        clip, 20 dB 50-sample impulse bursts every 5,000 symbols
@@ -215,7 +226,9 @@ chain to acquire and hold lock.
    * - ``top_qm_ebn0``, ``top_qm_ebn0_level``, ``top_qm_ebn0_k8``,
        ``top_qm_ebn0_k16``
      - one Eb/N0 point each, at the reset window, at a quarter of the
-       input level, and with windows of 2^8 and 2^16 symbols. The first
+       input level, and with windows of 2^8 and 2^16 symbols, each window
+       within 1 dB, or 2.5 dB for the 2^8 window (interface specification,
+       section Eb/N0 estimate). The first
        also checks that a QM_CFG write and a commit cut the running
        window and that a write with no strobe does not, and the VALID
        rules of a restart and a soft reset
@@ -555,8 +568,9 @@ of the stated depth unless the row names PDR, which proves without a depth.
      - ``mf_buffer``, PDR
      - ``pcpm_mf_buf_chk``
      - proved
-   * - The spread of the modulo path metrics stays within 3R for any
-       branch metrics of range R, at reduced width
+   * - The spread of the modulo path metrics stays within (d + 2)R for
+       any branch metrics of range R, d the run of even label steps, with
+       one lost symbol per hypothesis, at reduced width
      - ``pcpm_vit_acs``
      - ``vit_acs``, bounded, depth 18
      - ``pcpm_vit_acs_chk`` (``a_spread_a``, ``a_spread_b``)
@@ -586,9 +600,20 @@ Traceback memory
 
 The wrapper leaves ``reg_tb_depth`` free on every clock, so one proof
 covers every value, the clamped ones included, as latched at each restart.
-The columns of one hypothesis come at least 15 clocks apart, the best
-state of each column 5 clocks after it, and ``tb_restart`` is high in the
-first clock after reset, as ``pcpm_vit`` drives it. The wrapper numbers
+The columns of one hypothesis come at least 12 clocks apart, the best
+state of each column follows it by 5 clocks unless a restart in those 5
+clocks cancels it, and ``tb_restart`` is high in the first clock after
+reset, as ``pcpm_vit`` drives it. The matched filter takes one sample
+every 4 clocks, so its symbols come at least 16 clocks apart, and the
+branch-metric unit issues the two hypotheses of a symbol 12 and 16 clocks
+after its first beat, so a change of the selected hypothesis brings one
+hypothesis's columns 12 clocks together. The same
+change restarts the traceback. A commit of the acquisition settings
+cancels the best state of every column in the 5 clocks before it, and
+restarts the traceback too. The twin asserts these premises in every
+simulation that holds the unit (``a_premise_column_gap``,
+``a_premise_best_source``, ``a_premise_best_delay``,
+``a_premise_restart_first``), so a top-level run that breaks one fails. The wrapper numbers
 the columns modulo 512 from reset, keeps the number last written at one
 watched address (free, then held), and follows the blocks and reads of the
 trellis chapter's section 10.2. Lemmas tie this model to the unit's
@@ -609,30 +634,34 @@ Path metrics
 ------------
 
 The wrapper sets the metric width to 5 bits and the branch-metric width to
-2 (R = 3), in place of 21 and 18, through the unit's width parameters. The
-margin of the modulo compare is kept, because the candidate difference
-4R = 12 lies 4 below 2^4 as 4R lies 4 below 2^20 in the design. The bound
-checked is 3R = 9. Each hypothesis enters again in the clock of its
-``vit_acs_done``, which is the densest schedule allowed. Gaps between
-entries only hold the metrics and add no reachable value. The index pair
-is held, and the symbols of one hypothesis alternate in parity, as the
-3-step argument of the trellis chapter's section 5.1 needs.
-``acs_restart`` and the branch metrics are free. The spread is checked on
-every metric set written back, and a restart writes zeros.
+2 (R = 3), in place of 22 and 18, through the unit's width parameters. Each
+hypothesis enters again in the clock of its ``vit_acs_done``, which is the
+densest schedule allowed. Gaps between entries only hold the metrics and
+add no reachable value. The index pair is held. The symbols of one
+hypothesis alternate in parity, except that one symbol per hypothesis may
+be lost anywhere in the run, after which one label step is taken twice.
+``acs_restart`` and the branch metrics are free. The spread of every
+metric set written back is checked against (d + 2)R, with d the run of
+even label steps that ends with it (trellis chapter, section 5.1), and a
+restart writes zeros. At these widths the candidate difference after one
+lost symbol, 5R = 15, lies 1 below half the metric range, so a compare one
+bit narrower would fail.
 
 This proof is bounded, from reset to depth 18. That depth covers three
 updates of hypothesis A and four of B. Three are the least that reach the
 bound from reset, and the fourth catches a trellis whose label step never
-alternates (such a fault, planted on a copy of the unit, fails at step
-17). The bound is therefore not proved for unbounded
-time. An induction was tried with lemmas carried by the wrapper. Because
-the states of one label share their predecessors, every stored set is a
-base per label plus a branch metric, and the bases lie within R after an
-odd label step and within 2R after an even one. Further lemmas tied each
-pipeline stage to the stored set. The induction step did not finish within
-5 minutes at depths 1 to 3, so the lemmas are not part of the proof. Without the parity
-premise the wrapper fails within depth 18, which the known issues list
-(``vit:spread_after_drop``).
+alternates (such a fault, planted on a copy of the unit, failed the
+earlier form of the wrapper at step 17). The bound is therefore not proved
+for unbounded time, and runs of several lost symbols, which need more
+updates than the depth holds, rest on the argument of the trellis chapter
+and on the simulation checker (``a_spread_a``, ``a_spread_b``,
+``a_even_run``). An induction was tried with lemmas carried by the
+wrapper. Because the states of one label share their predecessors, every
+stored set is a base per label plus a branch metric, and the bases lie
+within R after an odd label step and within 2R after an even one. Further
+lemmas tied each pipeline stage to the stored set. The induction step did
+not finish within 5 minutes at depths 1 to 3, so the lemmas are not part
+of the proof.
 
 Loop integrators
 ----------------
@@ -675,7 +704,10 @@ when every one of its properties matched at least once in some test.
        its bound, a decision at D = 1 and D = 4 latency
    * - ``pcpm_ssp``, ``pcpm_vit``
      - metric wrap, each traceback depth class, a depth commit, a
-       hypothesis switch, a restart while output is suppressed
+       hypothesis switch, a restart while output is suppressed, an even
+       label step taken twice after a lost symbol
+   * - ``pcpm_top``
+     - a symbol lost in a slip of the acquisition controller or at a commit
    * - ``pcpm_srch``
      - each grid mode, a dwell restarted in mid-dwell, a tie
    * - ``pcpm_sync``
@@ -1193,9 +1225,12 @@ not fail them. Further weaknesses found by reasoning are listed below.
   ``top_qm_ebn0_level`` gave the same three estimates on two seeds. The
   estimate may be coarser than its register format.
 * With the shortest window (2^8 symbols) single estimates scatter beyond
-  1 dB. ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) passes on seed
-  1 but read -1.19 dB and +1.24 dB errors on seeds 4 and 5. The interface
-  specification gives the 1 dB bound without naming a window length.
+  1 dB: ``top_qm_ebn0_k8`` (pair {9/16, 10/16} at 7.0 dB) read errors of
+  -1.19 dB and +1.24 dB on seeds 4 and 5. The interface specification
+  bounds a single window of 2^8 or 2^9 symbols to 2.5 dB, three standard
+  deviations of the model's window error, and the row judges each window
+  against that. One Eb/N0 point of one pair is a thin test of a bound
+  taken from the model over every pair and the whole span.
 * The YON, LOOP_ERR and NCO_FREQ taps, and the RSMP and DEROT taps with
   the loops running, are checked for plausibility only, not word by word
   against a model.

@@ -8,8 +8,10 @@
 // Path metrics and survivor phases
 // ============================================================================
 module pcpm_vit_acs_chk #(
-    parameter int PM_W   = 21,
-    parameter int SPREAD = 786429
+    parameter int PM_W     = 22,
+    parameter int RANGE    = 262143,
+    parameter int SPREAD   = 786429,
+    parameter int EVEN_MAX = 5
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -23,7 +25,9 @@ module pcpm_vit_acs_chk #(
     input logic               col_hyp,
     input logic [        7:0] col_sym_id,
     input logic [       31:0] col_dec,
+    input logic [        1:0] col_kmod,
     input logic [       63:0] col_phase,
+    input logic               acs_restart,
     input logic               bm_valid,
     input logic               bm_hyp,
     input logic               acs_done,
@@ -33,8 +37,10 @@ module pcpm_vit_acs_chk #(
   int unsigned       error_count;
   int                max_spread;
   logic        [1:0] in_flight;
+  int                even_a;
+  int                even_b;
 
-  // spread taken against state 0, valid while the true spread is below 2^20
+  // spread taken against state 0, valid while the true spread is below 2^(PM_W-1)
   function automatic int spread_of(input logic [16*PM_W-1:0] pm);
     int top;
     int bottom;
@@ -77,19 +83,46 @@ module pcpm_vit_acs_chk #(
 
   wire [3:0] col_k = (col_sym_id[0] ^ ~col_hyp) ? acs_k1 : acs_k0;
 
+  // Even label steps in a row up to the metrics on show, from the count
+  // before this clock's column and the column itself
+  wire       col_even = !col_kmod[0];
+  wire       col_a = col_valid && !col_hyp;
+  wire       col_b = col_valid && col_hyp;
+  int        run_a;
+  int        run_b;
+
+  always_comb begin
+    run_a = col_a ? (col_even ? even_a + 1 : 0) : even_a;
+    run_b = col_b ? (col_even ? even_b + 1 : 0) : even_b;
+  end
+
   a_spread_a :
-  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_a) <= SPREAD)
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_a) <= (run_a + 2) * RANGE)
   else begin
     error_count++;
-    $error("vit: metric spread %0d of hypothesis A above %0d", spread_of(pm_a), SPREAD);
+    $error("vit: metric spread %0d of hypothesis A above %0d after %0d even steps", spread_of(pm_a),
+           (run_a + 2) * RANGE, run_a);
   end
 
   a_spread_b :
-  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_b) <= SPREAD)
+  assert property (@(posedge clk) disable iff (!rst_n) spread_of(pm_b) <= (run_b + 2) * RANGE)
   else begin
     error_count++;
-    $error("vit: metric spread %0d of hypothesis B above %0d", spread_of(pm_b), SPREAD);
+    $error("vit: metric spread %0d of hypothesis B above %0d after %0d even steps", spread_of(pm_b),
+           (run_b + 2) * RANGE, run_b);
   end
+
+  // The modulo compare is exact up to five even steps in a row
+  a_even_run :
+  assert property (@(posedge clk) disable iff (!rst_n) run_a <= EVEN_MAX && run_b <= EVEN_MAX)
+  else begin
+    error_count++;
+    $error("vit: %0d and %0d even label steps in a row, %0d allowed", run_a, run_b, EVEN_MAX);
+  end
+
+  // A lost symbol repeated an even step
+  c_vit_even_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n) run_a >= 2 || run_b >= 2);
 
   a_labels :
   assert property (@(posedge clk) disable iff (!rst_n) labels_ok(
@@ -126,7 +159,16 @@ module pcpm_vit_acs_chk #(
     if (!rst_n) begin
       in_flight  <= 2'b00;
       max_spread <= 0;
+      even_a     <= 0;
+      even_b     <= 0;
     end else begin
+      if (acs_restart) begin
+        even_a <= 0;
+        even_b <= 0;
+      end else begin
+        even_a <= run_a;
+        even_b <= run_b;
+      end
       for (int h = 0; h < 2; h++) begin
         if (bm_valid && bm_hyp == h) begin
           in_flight[h] <= 1'b1;
@@ -226,7 +268,7 @@ module pcpm_vit_tb_sched_chk (
     input logic [31:0] ram_wdata
 );
 
-  localparam int GAP = 15;
+  localparam int GAP = 12;
   localparam int BEST_DELAY = 5;
   localparam int TB_MIN = 32;
   localparam int TB_MAX = 96;
@@ -245,6 +287,9 @@ module pcpm_vit_tb_sched_chk (
   logic [3:0] since_a;
   logic [3:0] since_b;
   logic       first;
+  logic [BEST_DELAY-1:0] col_line;
+  logic [BEST_DELAY-1:0] hyp_line;
+  logic [BEST_DELAY-1:0] restart_line;
 
   wire  [6:0] depth_in = (reg_tb_depth < 7'(TB_MIN)) ? 7'(TB_MIN) :
                          (reg_tb_depth > 7'(TB_MAX)) ? 7'(TB_MAX) : reg_tb_depth;
@@ -266,8 +311,14 @@ module pcpm_vit_tb_sched_chk (
       since_a  <= 4'd15;
       since_b  <= 4'd15;
       first    <= 1'b1;
+      col_line <= '0;
+      hyp_line <= '0;
+      restart_line <= '0;
     end else begin
       first <= 1'b0;
+      col_line <= {col_line[BEST_DELAY-2:0], col_valid};
+      hyp_line <= {hyp_line[BEST_DELAY-2:0], col_hyp};
+      restart_line <= {restart_line[BEST_DELAY-2:0], tb_restart};
       if (col_valid && !col_hyp) since_a <= 4'd1;
       else if (since_a != 4'd15) since_a <= since_a + 4'd1;
       if (col_valid && col_hyp) since_b <= 4'd1;
@@ -296,20 +347,27 @@ module pcpm_vit_tb_sched_chk (
     if (ram_we) column_at[ram_addr] <= wr_num;
   end
 
-  // Premises of the proof, as pcpm_vit drives the traceback. At the top
-  // level they break in rare events that the proof does not cover, so the
-  // simulation counts each break as a cover hit instead of failing the run.
-  c_premise_restart_first :
-  cover property (@(posedge clk) disable iff (!rst_n) first && !tb_restart);
+  // Premises of the proof, as pcpm_vit drives the traceback
+  a_premise_restart_first :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> tb_restart)
+  else $error("vit: no traceback restart in the first clock after reset");
 
-  c_premise_column_gap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      col_valid && (col_hyp ? since_b : since_a) < 4'(GAP));
+  a_premise_column_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_valid |-> (col_hyp ? since_b : since_a) >= 4'(GAP))
+  else $error("vit: column of hypothesis %0d under %0d clocks after the previous one", col_hyp, GAP);
 
-  c_premise_best_delay :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ##BEST_DELAY !(best_valid == $past(col_valid, BEST_DELAY) &&
-                     (!best_valid || best_hyp == $past(col_hyp, BEST_DELAY))));
+  // a restart may cancel the best state of a column in its five clocks
+  a_premise_best_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_valid |-> col_line[BEST_DELAY-1] && best_hyp == hyp_line[BEST_DELAY-1])
+  else $error("vit: best state of hypothesis %0d without its column five clocks before", best_hyp);
+
+  a_premise_best_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_line[BEST_DELAY-1] && restart_line == '0 |-> best_valid)
+  else $error("vit: no best state five clocks after a column of hypothesis %0d",
+              hyp_line[BEST_DELAY-1]);
 
   a_tb_write_next :
   assert property (@(posedge clk) disable iff (!rst_n) !first ##1 1'b1 |-> ram_we == $past(take))
@@ -449,7 +507,9 @@ bind pcpm_vit_acs pcpm_vit_acs_chk u_acs_chk (
     .col_hyp     (col_hyp),
     .col_sym_id  (col_sym_id),
     .col_dec     (col_dec),
+    .col_kmod    (col_kmod),
     .col_phase   (col_phase),
+    .acs_restart (acs_restart),
     .bm_valid    (bm_valid),
     .bm_hyp      (bm_hyp),
     .acs_done    (acs_done),

@@ -5,6 +5,35 @@
 module tb_reg;
 
   // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  // xorshift32 seeded from +SEED, as the top-level testbench takes it, so
+  // that every simulator draws the same stimulus
+  int unsigned rng_state = seeded_state(32'hA54F_F53A);
+
+  function automatic int unsigned seeded_state(int unsigned base);
+    int unsigned seed = 1;
+    int unsigned mixed;
+    void'($value$plusargs("SEED=%d", seed));
+    mixed = base ^ ((seed - 1) * 32'h9E37_79B9);
+    return (mixed == 0) ? base : mixed;
+  endfunction
+
+  function automatic int unsigned rng_next();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  // from low to high, either order, as $urandom_range
+  function automatic int unsigned rng_range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    return low + rng_next() % (high - low + 1);
+  endfunction
+
+  // ==========================================================================
   // Register map as documented
   // ==========================================================================
   localparam logic [11:0] A_ID = 12'h000;
@@ -359,17 +388,20 @@ module tb_reg;
   wire         reg_cap_rd_req;
   wire  [11:0] reg_cap_rd_addr;
 
-  // Datapath reset as the top builds it: two flops, cleared by SOFT_RST
+  // Datapath reset as the top builds it. The top synchronizes the pin reset
+  // twice, for the registers and for the datapath, so both leave the chip
+  // reset at the same edge. Here rst_n stands for the registers' reset, and
+  // the datapath flops are already set when it rises. SOFT_RST clears them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_sync <= 2'b00;
+      dp_sync <= 2'b11;
     end else if (reg_soft_rst) begin
       dp_sync <= 2'b00;
     end else begin
       dp_sync <= {dp_sync[0], 1'b1};
     end
   end
-  assign dp_rst_n = dp_sync[1];
+  assign dp_rst_n = rst_n && dp_sync[1];
 
   // ==========================================================================
   // Design under test
@@ -531,7 +563,7 @@ module tb_reg;
       cap_rd_data  <= '0;
     end else begin
       cap_rd_valid <= reg_cap_rd_req;
-      cap_rd_data  <= reg_cap_rd_req ? cap_word(reg_cap_rd_addr) : $urandom;
+      cap_rd_data  <= reg_cap_rd_req ? cap_word(reg_cap_rd_addr) : rng_next();
     end
   end
 
@@ -1208,7 +1240,7 @@ module tb_reg;
     paddr = address;
     pwdata = data;
     pstrb = write ? strobe : 4'h0;
-    pprot = 3'($urandom);
+    pprot = 3'(rng_next());
     tick();
     penable = 1'b1;
     waits   = 0;
@@ -1409,7 +1441,7 @@ module tb_reg;
     write(A_FARROW_STEP, 32'h1122_3344);
     for (int s = 0; s < 16; s++) begin
       logic [31:0] mask = {{8{s[3]}}, {8{s[2]}}, {8{s[1]}}, {8{s[0]}}};
-      logic [31:0] data = $urandom;
+      logic [31:0] data = rng_next();
       logic [31:0] previous;
       read(A_FARROW_STEP, previous);
       write(A_FARROW_STEP, data, 4'(s));
@@ -2082,13 +2114,13 @@ module tb_reg;
     penable = 1'b0;
     check(waits == 1 && value == 32'h5043_4D31, "setup during reset, one wait state");
 
-    // CAP_DATA first after the chip reset finds the datapath still in reset
+    // CAP_DATA first after the chip reset finds the datapath out of reset
     rst_n = 1'b0;
     idle(2);
     tick();
     #2 rst_n = 1'b1;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && waits == 0 && value == 32'd0, "CAP_DATA refused in the first cycle after reset");
+    check(!err && waits == 2 && value == cap_word(12'd0), "CAP_DATA served in the first cycle after reset");
 
     // Access right after the soft reset ends
     sync_state = 3'd5;
@@ -2120,7 +2152,6 @@ module tb_reg;
     penable = 1'b0;
     tick();
     #2 rst_n = 1'b1;
-    dp_sync = 2'b11;
     penable = 1'b1;
     waits = 0;
     @(negedge clk);
@@ -2135,6 +2166,8 @@ module tb_reg;
     penable = 1'b0;
     check(waits == 1, $sformatf("%0d wait states out of reset, one expected", waits));
     check(err && value == 32'd0, "refused, because the datapath was in reset in the setup phase");
+    read(A_CAP_ADDR, value);
+    check(value == 32'd0, $sformatf("CAP_ADDR 0x%08x after the refused read, 0 expected", value));
     end_case();
   endtask
 
@@ -2543,12 +2576,12 @@ module tb_reg;
     fork
       begin
         for (int n = 0; n < transfers; n++) begin
-          logic [11:0] address = pool[$urandom_range(pool.size()-1)];
-          logic [31:0] data = $urandom;
-          if (address == A_CTRL) data = data & 32'h0000_0005 | (($urandom_range(3) == 0) ? 2 : 0);
-          if (address == A_COMMIT_TIMEOUT) data = $urandom_range(40);
-          apb($urandom_range(1), address, data, 4'($urandom), value, err, waits);
-          if ($urandom_range(3) == 0) idle($urandom_range(4));
+          logic [11:0] address = pool[rng_range(pool.size()-1)];
+          logic [31:0] data = rng_next();
+          if (address == A_CTRL) data = data & 32'h0000_0005 | ((rng_range(3) == 0) ? 2 : 0);
+          if (address == A_COMMIT_TIMEOUT) data = rng_range(40);
+          apb(rng_range(1), address, data, 4'(rng_next()), value, err, waits);
+          if (rng_range(3) == 0) idle(rng_range(4));
         end
       end
       begin
@@ -2568,29 +2601,29 @@ module tb_reg;
             qm_ebn0_valid = 1'b0;
             qm_pn_bits_live = '0;
           end else begin
-            drive_events(12'($urandom) & 12'($urandom) & 12'($urandom));
-            drive_mon_events(4'($urandom) & 4'($urandom) & 4'($urandom));
-            rsmp_sym_start = $urandom_range(15) == 0;
-            if ($urandom_range(31) == 0) sync_state = 3'($urandom_range(6));
-            nco_freq = $urandom;
-            fs_state = 2'($urandom);
-            qm_ebn0 = 16'($urandom);
-            qm_ebn0_valid = $urandom_range(1);
-            qm_pn_sync = $urandom_range(1);
-            qm_pn_bits_live = $urandom;
-            qm_pn_bits_snap = {16'($urandom), 32'($urandom)};
-            qm_pn_errs_snap = {16'($urandom), 32'($urandom)};
-            qm_pn_loss_snap = $urandom;
-            cap_wrapped = $urandom_range(1);
-            cap_oldest = 12'($urandom);
-            cap_trig_addr = 12'($urandom);
+            drive_events(12'(rng_next()) & 12'(rng_next()) & 12'(rng_next()));
+            drive_mon_events(4'(rng_next()) & 4'(rng_next()) & 4'(rng_next()));
+            rsmp_sym_start = rng_range(15) == 0;
+            if (rng_range(31) == 0) sync_state = 3'(rng_range(6));
+            nco_freq = rng_next();
+            fs_state = 2'(rng_next());
+            qm_ebn0 = 16'(rng_next());
+            qm_ebn0_valid = rng_range(1);
+            qm_pn_sync = rng_range(1);
+            qm_pn_bits_live = rng_next();
+            qm_pn_bits_snap = {16'(rng_next()), 32'(rng_next())};
+            qm_pn_errs_snap = {16'(rng_next()), 32'(rng_next())};
+            qm_pn_loss_snap = rng_next();
+            cap_wrapped = rng_range(1);
+            cap_oldest = 12'(rng_next());
+            cap_trig_addr = 12'(rng_next());
             if (arm && (cap_state == CAP_IDLE || cap_state == CAP_DONE)) begin
               cap_state = CAP_ARMED;
             end else if (stop && (cap_state == CAP_ARMED || cap_state == CAP_TRIGGERED)) begin
               cap_state = CAP_DONE;
-            end else if (cap_state == CAP_ARMED && $urandom_range(63) == 0) begin
+            end else if (cap_state == CAP_ARMED && rng_range(63) == 0) begin
               cap_state = CAP_TRIGGERED;
-            end else if (cap_state == CAP_TRIGGERED && $urandom_range(63) == 0) begin
+            end else if (cap_state == CAP_TRIGGERED && rng_range(63) == 0) begin
               cap_state = CAP_DONE;
             end
           end
@@ -2618,10 +2651,8 @@ module tb_reg;
   // Run
   // ==========================================================================
   initial begin
-    int seed;
     int transfers;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if (!$value$plusargs("transfers=%d", transfers)) transfers = 3000;
+        if (!$value$plusargs("transfers=%d", transfers)) transfers = 3000;
     cyc   = 0;
     rst_n = 1'b0;
     chip_reset();
