@@ -13,12 +13,15 @@ FAST = "BC"
 
 PER_CORNER = ("setup_worst", "setup_total", "hold_worst", "hold_total")
 SINGLE = ("std_cells", "macros", "cell_area", "macro_area", "core_area",
-          "utilization", "routed_nets", "unrouted_nets")
+          "utilization", "hold_buffers", "hold_buffers_inputs",
+          "hold_buffers_outputs", "hold_buffers_registers", "routed_nets",
+          "unrouted_nets")
 
 NUMBER = r"(-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?)"
 CORNER_LINE = re.compile(rf"^({'|'.join(PER_CORNER)})\s+(\w+)\s+{NUMBER}$")
 SINGLE_LINE = re.compile(rf"^({'|'.join(SINGLE)})\s+{NUMBER}$")
 DIE_LINE = re.compile(rf"^die_size\s+{NUMBER}\s+{NUMBER}$")
+LATENCY_LINE = re.compile(rf"^clock_latency\s+(\w+)\s+{NUMBER}\s+{NUMBER}$")
 NET_LINE = re.compile(r"^unrouted_net\s+\S+$")
 
 # Detailed router's violation report: one entry per marker
@@ -35,6 +38,7 @@ def read_signoff(path):
     corners = {}
     single = {}
     die = None
+    latency = {}
     unrouted_names = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
@@ -52,6 +56,10 @@ def read_signoff(path):
         if match:
             die = (float(match.group(1)), float(match.group(2)))
             continue
+        match = LATENCY_LINE.match(text)
+        if match:
+            latency[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            continue
         if NET_LINE.match(text):
             unrouted_names.append(text.split()[1])
             continue
@@ -66,7 +74,10 @@ def read_signoff(path):
         raise ReportError(f"{path}: lacks {', '.join(missing)}")
     if die is None:
         raise ReportError(f"{path}: lacks die_size")
-    return corners, single, die, unrouted_names
+    missing = [corner for corner in (SLOW, FAST) if corner not in latency]
+    if missing:
+        raise ReportError(f"{path}: lacks clock_latency of {', '.join(missing)}")
+    return corners, single, die, latency, unrouted_names
 
 
 def count_drc(path):
@@ -82,7 +93,7 @@ def main():
     args = parser.parse_args()
 
     try:
-        corners, single, die, unrouted_names = read_signoff(args.reports / "6_signoff.rpt")
+        corners, single, die, latency, unrouted_names = read_signoff(args.reports / "6_signoff.rpt")
         drc = count_drc(args.reports / "5_route_drc.rpt")
     except ReportError as error:
         print(f"pnr: FAIL: {error}")
@@ -98,6 +109,12 @@ def main():
         values = corners[corner]
         print(f"pnr: {corner} setup worst, total {values['setup_worst']:8.1f} ps {values['setup_total']:10.1f} ps")
         print(f"pnr: {corner} hold worst, total  {values['hold_worst']:8.1f} ps {values['hold_total']:10.1f} ps")
+    for corner in (SLOW, FAST):
+        print(f"pnr: {corner} clock latency       {latency[corner][0]:8.1f} to {latency[corner][1]:.1f} ps")
+    print(f"pnr: hold buffers        {int(single['hold_buffers'])}")
+    print(f"pnr:   behind inputs     {int(single['hold_buffers_inputs'])}")
+    print(f"pnr:   before outputs    {int(single['hold_buffers_outputs'])}")
+    print(f"pnr:   between registers {int(single['hold_buffers_registers'])}")
     print(f"pnr: router DRC          {drc}")
     print(f"pnr: routed nets         {int(single['routed_nets'])}")
     print(f"pnr: unrouted nets       {int(single['unrouted_nets'])}")

@@ -12,6 +12,11 @@ export VERILOG_FILES       = $(PNR_NETLIST)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_DIR)/pcpm_top.sdc
 
+# The units stay modules of their own through synthesis and layout, so that
+# each routed unit can be proved equal to its RTL
+export SYNTH_HIERARCHICAL    = 1
+export OPENROAD_HIERARCHICAL = 1
+
 # ----------------------------------------------------------------------------
 # RAM macros
 # ----------------------------------------------------------------------------

@@ -56,6 +56,108 @@ puts $report [format "die_size %.2f %.2f" \
 puts $report [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 
 # ----------------------------------------------------------------------------
+# Clock tree latency per corner
+# ----------------------------------------------------------------------------
+# Earliest and latest arrival of the rising clock at a register clock pin,
+# read from the latency report, for the latency values of the constraints
+foreach corner $::env(CORNERS) {
+  set text [sta::with_output_to_variable latency_text {
+    report_clock_latency -corner $corner -digits 1
+  }]
+  set fall_at    [string first "fall -> fall" $latency_text]
+  set block_text [string range $latency_text 0 [expr {$fall_at < 0 ? "end" : $fall_at - 1}]]
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $block_text -> earliest latest]} {
+    error "signoff_report: no clock latency at $corner"
+  }
+  puts $report [format "clock_latency %s %.1f %.1f" $corner $earliest $latest]
+}
+
+# ----------------------------------------------------------------------------
+# Hold buffers
+# ----------------------------------------------------------------------------
+# The hold repair names its buffers hold<n>. A chain of them is counted as
+# behind an input port, before an output port, or between registers.
+proc hold_buffer {inst} {
+  regexp {(^|/)hold[0-9]+$} [$inst getName]
+}
+
+proc signal_terms {inst direction} {
+  set terms {}
+  foreach term [$inst getITerms] {
+    if {[$term getSigType] ne "SIGNAL"} {
+      continue
+    }
+    if {($direction eq "in" && [$term isInputSignal]) ||
+        ($direction eq "out" && [$term isOutputSignal])} {
+      lappend terms $term
+    }
+  }
+  return $terms
+}
+
+proc chain_starts_at_port {inst} {
+  for {set depth 0} {$depth < 1000} {incr depth} {
+    set net [[lindex [signal_terms $inst in] 0] getNet]
+    foreach bterm [$net getBTerms] {
+      if {[$bterm getIoType] eq "INPUT"} {
+        return 1
+      }
+    }
+    set driver ""
+    foreach term [$net getITerms] {
+      if {[$term isOutputSignal]} {
+        set driver [$term getInst]
+      }
+    }
+    if {$driver eq "" || ![hold_buffer $driver]} {
+      return 0
+    }
+    set inst $driver
+  }
+  return 0
+}
+
+proc chain_ends_at_port {inst} {
+  set pending [list $inst]
+  while {[llength $pending] > 0} {
+    set inst    [lindex $pending 0]
+    set pending [lrange $pending 1 end]
+    set net [[lindex [signal_terms $inst out] 0] getNet]
+    foreach bterm [$net getBTerms] {
+      if {[$bterm getIoType] eq "OUTPUT"} {
+        return 1
+      }
+    }
+    foreach term [$net getITerms] {
+      if {[$term isInputSignal] && [hold_buffer [$term getInst]]} {
+        lappend pending [$term getInst]
+      }
+    }
+  }
+  return 0
+}
+
+set hold_inputs  0
+set hold_outputs 0
+set hold_flops   0
+foreach inst [$block getInsts] {
+  if {![hold_buffer $inst]} {
+    continue
+  }
+  if {[chain_starts_at_port $inst]} {
+    incr hold_inputs
+  } elseif {[chain_ends_at_port $inst]} {
+    incr hold_outputs
+  } else {
+    incr hold_flops
+  }
+}
+puts $report "hold_buffers [expr {$hold_inputs + $hold_outputs + $hold_flops}]"
+puts $report "hold_buffers_inputs $hold_inputs"
+puts $report "hold_buffers_outputs $hold_outputs"
+puts $report "hold_buffers_registers $hold_flops"
+
+# ----------------------------------------------------------------------------
 # Unrouted nets
 # ----------------------------------------------------------------------------
 # A signal or clock net with two or more pins and no wire is unrouted
