@@ -73,6 +73,12 @@ if {$file_list eq ""} {
   }
 }
 
+# Units kept as modules, each built where it stands with the ports of the
+# text, for the layout and the equivalence check unit by unit
+if {[info exists env(SYNTH_KEEP_MODULES)] && $env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -in_place {*}$env(SYNTH_KEEP_MODULES)
+}
+
 # The RAM macros have Liberty models and stay instances
 read_rtl -top $top {*}$includes {*}$sources
 set_design_rules -same_polarity -no_loops
