@@ -185,22 +185,23 @@ pnr-layout:
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS)
 
-# Routed netlist against the RTL, macros compared at their pins, in a folder
-# of its own with the reference and stages of the synthesis run
+# Each unit of the routed netlist against its RTL, macros compared at their
+# pins, then the top with the units as boxes; EQUIV_NETLIST picks another
+# netlist, such as the synthesized one
 PNR_EQUIV     = $(PNR_BUILD)/equiv
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_THREADS ?= 1
+EQUIV_BUDGET  ?= 1800
 
 equiv:
 	rm -rf $(PNR_EQUIV)
-	mkdir -p $(PNR_EQUIV)/out
-	cp -r $(PNR_SYNTH)/out/reference.v $(PNR_SYNTH)/out/reference.v.boxes \
-	  $(PNR_SYNTH)/out/stages $(PNR_EQUIV)/out/
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/out/routed.v
-	$(EQUIV_CMD) pcpm_top $(PNR_EQUIV) routed.v $(PNR_THREADS)
+	$(EQUIV_UNITS_CMD) $(PNR_EQUIV) $(EQUIV_NETLIST) $(EQUIV_THREADS) $(EQUIV_BUDGET) \
+	  $(addprefix pcpm_,$(PNR_UNITS)) pcpm_top
 
-# One top-level test on the synthesized netlist from X, with the kit's cell
-# models; GATE_NETLIST picks another netlist, such as the routed one
+# One top-level test on the routed netlist from X, with the kit's cell
+# models; GATE_NETLIST picks another netlist, such as the synthesized one
 GATE_TEST    ?= e2e_idx0
-GATE_NETLIST ?= $(PNR_NETLIST)
+GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
