@@ -7,7 +7,8 @@
 # netlist and a job file, and eqcheck runs there with the unit as the top of
 # both designs. The RAM macros are boxes compared at their pins. A line per
 # unit goes to JOB_DIR/summary.txt, and the run fails unless every unit
-# ends with exit 0.
+# ends with exit 0. The top is checked with the other units named as boxes,
+# in the reference and in its copy of the netlist alike.
 
 set -u
 
@@ -31,6 +32,7 @@ if [ ! -f "$netlist" ]; then
   exit 5
 fi
 
+units="$*"
 repo=$(pwd -P)
 mkdir -p "$job_dir"
 job_dir=$(cd "$job_dir" && pwd -P)
@@ -42,13 +44,28 @@ for unit in "$@"; do
   unit_dir="$job_dir/$unit"
   rm -rf "$unit_dir"
   mkdir -p "$unit_dir/out"
-  cp "$netlist" "$unit_dir/out/netlist.v"
-
-  # Reference of the unit from the RTL
+  # Reference of the unit from the RTL, the units below the top as boxes
   lib_args=""
   for library in $libraries; do
     lib_args="$lib_args --lib $library"
   done
+  if [ "$unit" = pcpm_top ]; then
+    boxes=""
+    for other in $units; do
+      if [ "$other" != pcpm_top ]; then
+        lib_args="$lib_args --blackbox $other"
+        boxes="$boxes $other"
+      fi
+    done
+    awk -v boxes="$boxes" '
+      BEGIN { split(boxes, names, " "); for (i in names) boxed[names[i]] = 1 }
+      /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in boxed) }
+      !skip { print }
+      /^endmodule/ { skip = 0 }
+    ' "$netlist" > "$unit_dir/out/netlist.v"
+  else
+    cp "$netlist" "$unit_dir/out/netlist.v"
+  fi
   if ! gatesyn ref --top "$unit" $lib_args -o "$unit_dir/out/reference.v" \
        --findings "$unit_dir/out/reference.found" -f "$repo/rtl/pcpm_syn.f" \
        > "$unit_dir/reference.log" 2>&1; then

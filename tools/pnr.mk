@@ -21,6 +21,8 @@ PNR_SYNTH_CMD   = gatesyn tools/synth.tcl
 # ----------------------------------------------------------------------------
 # tools/equiv.sh TOP JOB_DIR NETLIST: the job file and the checker's run
 EQUIV_CMD       = sh tools/equiv.sh
+# tools/equiv_units.sh JOB_DIR NETLIST THREADS BUDGET_S UNIT..: one job a unit
+EQUIV_UNITS_CMD = sh tools/equiv_units.sh
 
 # ----------------------------------------------------------------------------
 # Netlist simulation
