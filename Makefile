@@ -166,7 +166,7 @@ PNR_UNITS     = in rsmp nco mf ssp srch vit sync fs reg cap qm
 PNR_ARGS      = DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_DIR=$(abspath syn/pnr) \
                 PNR_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS)
 
-.PHONY: pnr pnr-synth pnr-layout pnr-report equiv gate-sim
+.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-retime equiv gate-sim
 
 # Synthesis with a stages folder, the stock flow to a routed layout, and the
 # reports judged
@@ -184,6 +184,23 @@ pnr-layout:
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS)
+
+# The routed layout timed again under the current constraints, with reports
+# of its own beside the router's violation report
+PNR_RETIME    = $(PNR_BUILD)/retime
+
+pnr-retime:
+	rm -rf $(PNR_RETIME)
+	mkdir -p $(PNR_RETIME)
+	cd $(PNR_WORK) && $(PNR_FLOW) $(PNR_ARGS) print-WC_LIB_FILES print-BC_LIB_FILES > $(PNR_RETIME)/libraries.txt
+	CORNERS="WC BC" \
+	WC_LIB_FILES="$$(sed -n 's/^WC_LIB_FILES: //p' $(PNR_RETIME)/libraries.txt)" \
+	BC_LIB_FILES="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_RETIME)/libraries.txt)" \
+	ODB_FILE=$(PNR_RESULTS)/6_final.odb SPEF_FILE=$(PNR_RESULTS)/6_final.spef \
+	SDC_FILE=$(abspath syn/pnr/pcpm_top.sdc) PNR_DIR=$(abspath syn/pnr) REPORTS_DIR=$(PNR_RETIME) \
+	  $(PNR_TCL_CMD) syn/pnr/retime.tcl > $(PNR_RETIME)/retime.log 2>&1
+	cp $(PNR_REPORTS)/5_route_drc.rpt $(PNR_RETIME)/
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_RETIME)
 
 # Each unit of the routed netlist against its RTL, macros compared at their
 # pins, then the top with the units as boxes; EQUIV_NETLIST picks another

@@ -86,6 +86,40 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if DRC_ENTRY.match(line))
 
 
+def read_paths(path):
+    """Worst path of each corner and check: startpoint, endpoint, slack."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    worst = {}
+    section = None
+    start = end = None
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        header = re.match(r"^==== (\w+) (max|min)$", text)
+        if header:
+            section = (header.group(1), header.group(2))
+            start = end = None
+            continue
+        if section is None:
+            continue
+        match = re.match(r"^Startpoint: (\S+)", text)
+        if match:
+            start = match.group(1)
+            continue
+        match = re.match(r"^Endpoint: (\S+)", text)
+        if match:
+            end = match.group(1)
+            continue
+        match = re.match(rf"^{NUMBER}\s+slack\b", text)
+        if match and section not in worst:
+            worst[section] = (start, end, float(match.group(1)))
+    for corner in (SLOW, FAST):
+        for check in ("max", "min"):
+            if (corner, check) not in worst:
+                raise ReportError(f"{path}: no {check} path of {corner}")
+    return worst
+
+
 def main():
     parser = argparse.ArgumentParser(description="Read the layout reports and judge them")
     parser.add_argument("--reports", required=True, type=Path,
@@ -95,6 +129,7 @@ def main():
     try:
         corners, single, die, latency, unrouted_names = read_signoff(args.reports / "6_signoff.rpt")
         drc = count_drc(args.reports / "5_route_drc.rpt")
+        worst_paths = read_paths(args.reports / "6_signoff_paths.rpt")
     except ReportError as error:
         print(f"pnr: FAIL: {error}")
         return 1
@@ -115,6 +150,9 @@ def main():
     print(f"pnr:   behind inputs     {int(single['hold_buffers_inputs'])}")
     print(f"pnr:   before outputs    {int(single['hold_buffers_outputs'])}")
     print(f"pnr:   between registers {int(single['hold_buffers_registers'])}")
+    for (corner, check), (start, end, slack) in sorted(worst_paths.items()):
+        kind = "setup" if check == "max" else "hold"
+        print(f"pnr: {corner} worst {kind:5s} {slack:8.1f} ps  {start} -> {end}")
     print(f"pnr: router DRC          {drc}")
     print(f"pnr: routed nets         {int(single['routed_nets'])}")
     print(f"pnr: unrouted nets       {int(single['unrouted_nets'])}")

@@ -61,9 +61,9 @@ puts $report [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area
 # Earliest and latest arrival of the rising clock at a register clock pin,
 # read from the latency report, for the latency values of the constraints
 foreach corner $::env(CORNERS) {
-  set text [sta::with_output_to_variable latency_text {
+  sta::with_output_to_variable latency_text {
     report_clock_latency -corner $corner -digits 1
-  }]
+  }
   set fall_at    [string first "fall -> fall" $latency_text]
   set block_text [string range $latency_text 0 [expr {$fall_at < 0 ? "end" : $fall_at - 1}]]
   if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $block_text -> earliest latest]} {
@@ -184,3 +184,21 @@ puts $report "unrouted_nets $unrouted"
 
 close $report
 puts "signoff_report: $report_path"
+
+# ----------------------------------------------------------------------------
+# Worst paths
+# ----------------------------------------------------------------------------
+set paths_path $::env(REPORTS_DIR)/6_signoff_paths.rpt
+set paths      [open $paths_path w]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    puts $paths "==== $corner $check"
+    sta::with_output_to_variable path_text {
+      report_checks -corner $corner -path_delay $check -group_path_count 5 \
+        -fields {slew cap fanout} -format full_clock_expanded
+    }
+    puts $paths $path_text
+  }
+}
+close $paths
+puts "signoff_report: $paths_path"
