@@ -12,6 +12,9 @@ PNR_ROUTER     ?= $(shell command -v laypnr)
 PNR_FLOW        = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                   OPENROAD_EXE=$(PNR_ROUTER)
 
+# One Tcl script in the router, which then exits
+PNR_TCL_CMD     = $(PNR_ROUTER) -exit
+
 # Synthesis for the layout and the equivalence check, with a stages folder
 # that also writes the reference: TOP OUT_DIR - - STAGES_DIR
 PNR_SYNTH_CMD   = gatesyn tools/synth.tcl
