@@ -87,7 +87,7 @@ def count_drc(path):
 
 
 def read_paths(path):
-    """Worst path of each corner and check: startpoint, endpoint, slack."""
+    """Worst of the reported paths of each corner and check."""
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     worst = {}
@@ -111,8 +111,10 @@ def read_paths(path):
             end = match.group(1)
             continue
         match = re.match(rf"^{NUMBER}\s+slack\b", text)
-        if match and section not in worst:
-            worst[section] = (start, end, float(match.group(1)))
+        if match:
+            slack = float(match.group(1))
+            if section not in worst or slack < worst[section][2]:
+                worst[section] = (start, end, slack)
     for corner in (SLOW, FAST):
         for check in ("max", "min"):
             if (corner, check) not in worst:
