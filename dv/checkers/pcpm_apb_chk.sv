@@ -12,8 +12,7 @@ module pcpm_apb_chk #(
     parameter int              RESET_WAITS = 0,     // setups this many clocks after reset may wait
     parameter bit              WAIT_READ   = 1'b0,  // one read address has its own wait states
     parameter bit [ADDR_W-1:0] WAIT_ADDR   = '0,
-    parameter int              WAIT_STATES = 0,     // served reads there, refused ones READ_WAITS
-    parameter int              READ_WAITS  = 0      // every read, writes none
+    parameter int              WAIT_STATES = 0      // served reads there, refused ones none
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -145,8 +144,8 @@ module pcpm_apb_chk #(
     end
   end
 
-  // Exact wait states: none for a write and READ_WAITS for a read, but for a
-  // setup phase close to reset and for the listed read address
+  // Exact wait states: zero, but for a setup phase close to reset and for
+  // the listed read address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_reset <= 0;
@@ -157,13 +156,12 @@ module pcpm_apb_chk #(
       if (ZERO_WAIT && complete) begin
         if (WAIT_READ && !pwrite && paddr[ADDR_W-1:2] == WAIT_ADDR[ADDR_W-1:2]
             && !(setup_early && pslverr === 1'b1)) begin
-          if (pslverr === 1'b1 ? wait_count != READ_WAITS : wait_count != WAIT_STATES) begin
+          if (pslverr === 1'b1 ? wait_count != 0 : wait_count != WAIT_STATES) begin
             error_count++;
             $error("apb: read of 0x%0h answered after %0d wait states, pslverr %b", paddr,
                    wait_count, pslverr);
           end
-        end else if (wait_count != (pwrite ? 0 : READ_WAITS)
-                     && !(setup_early && wait_count <= RESET_WAITS + (pwrite ? 0 : READ_WAITS))) begin
+        end else if (wait_count != 0 && !(setup_early && wait_count <= RESET_WAITS)) begin
           error_count++;
           $error("apb: %0d wait states at 0x%0h", wait_count, paddr);
         end

@@ -32,8 +32,6 @@ module pcpm_reg_chk (
     input logic        reg_cap_stop,
     input logic        reg_cap_rd_req,
     input logic        reg_cap_rd_wait,
-    input logic        reg_rd_pend_s1,
-    input logic [ 9:0] reg_word_s1,
     input logic        cap_rd_valid,
     input logic [11:0] reg_irq_status,
     input logic [11:0] reg_irq_event,
@@ -97,25 +95,10 @@ module pcpm_reg_chk (
   a_wait_only_at_release :
   assert property ((psel && penable && !pready) |-> (!$past(
       rst_n
-  ) || reg_rd_pend_s1 || reg_cap_rd_req || reg_cap_rd_wait))
-  else $error("pcpm_reg_chk: wait state outside the first clock after reset, a read or a CAP_DATA read");
+  ) || reg_cap_rd_req || reg_cap_rd_wait))
+  else $error("pcpm_reg_chk: wait state outside the first clock after reset or a CAP_DATA read");
 
-  // Every read waits once while its held address is decoded
-  a_read_waits_once :
-  assert property ((psel && !penable && !pwrite) |=> (penable && !pready && reg_rd_pend_s1))
-  else $error("pcpm_reg_chk: read not decoded in its first access cycle");
-
-  a_read_pend_held :
-  assert property (reg_rd_pend_s1 |-> (psel && penable && !pwrite && paddr[11:2] == reg_word_s1
-      && !pready && !reg_cap_rd_req && !reg_cap_rd_wait))
-  else $error("pcpm_reg_chk: pending read without its access phase, or with a response");
-
-  a_write_no_wait :
-  assert property ((psel && !penable && pwrite && $past(rst_n)) |=> pready)
-  else $error("pcpm_reg_chk: write with a wait state");
-
-  // A served CAP_DATA read has exactly two wait states more than any read, a
-  // refused one none more
+  // A served CAP_DATA read has exactly two wait states, a refused one none
   a_cap_read_on_cap_data :
   assert property (reg_cap_rd_req |-> (cap_data_read && penable && !pready))
   else $error("pcpm_reg_chk: capture read request outside a CAP_DATA access phase");
@@ -125,7 +108,7 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: CAP_DATA read not answered in its third access cycle");
 
   a_cap_read_refused_at_once :
-  assert property ((cap_data_read && reg_rd_pend_s1) |=> (reg_cap_rd_req || (pready && pslverr)))
+  assert property ((cap_data_read && !penable) |=> (reg_cap_rd_req || (pready && pslverr)))
   else $error("pcpm_reg_chk: CAP_DATA read neither served nor refused at once");
 
   a_cap_data_valid :
@@ -164,8 +147,8 @@ module pcpm_reg_chk (
   else $error("pcpm_reg_chk: restart pulse longer than one clock");
 
   a_snapshot_on_read :
-  assert property (reg_pn_snapshot |-> (psel && !pwrite && reg_rd_pend_s1))
-  else $error("pcpm_reg_chk: PN snapshot outside the decode cycle of a read");
+  assert property (reg_pn_snapshot |-> (psel && !pwrite && !(penable && pready)))
+  else $error("pcpm_reg_chk: PN snapshot outside the setup of a read");
 
   a_pulses_single :
   assert property (mon_pulse |=> !mon_pulse)
@@ -200,9 +183,8 @@ module pcpm_reg_chk (
   assert property ((rst_n && psel && penable && !pready) [* 3] |=> pready || !(psel && penable))
   else $error("pcpm_reg_chk: more than three wait states");
 
-  // A write set up in the chip reset completes in the first clock after the
-  // release and a read in the second, and a CAP_DATA read among them is
-  // refused. The sampled
+  // A transfer set up in the chip reset completes in the first clock after
+  // the release, and a CAP_DATA read among them is refused. The sampled
   // rst_n keeps the release clock itself, which still samples the reset,
   // out of the count.
   logic set_up_in_reset;
@@ -211,10 +193,9 @@ module pcpm_reg_chk (
     if (psel && !penable) set_up_in_reset <= !rst_n;
   end
 
-  // A read waits once more, while its held address is decoded
   a_release_one_wait :
-  assert property (rst_n && psel && penable && !pready && set_up_in_reset && !reg_rd_pend_s1 |=>
-      pready || !(psel && penable) || (!pwrite && reg_rd_pend_s1))
+  assert property (rst_n && psel && penable && !pready && set_up_in_reset |=>
+      pready || !(psel && penable))
   else $error("pcpm_reg_chk: transfer set up in the chip reset waits more than one clock");
 
   a_early_cap_read_refused :
@@ -307,8 +288,6 @@ bind pcpm_reg pcpm_reg_chk u_pcpm_reg_chk (
     .reg_cap_stop      (reg_cap_stop),
     .reg_cap_rd_req    (reg_cap_rd_req),
     .reg_cap_rd_wait   (reg_cap_rd_wait),
-    .reg_rd_pend_s1    (reg_rd_pend_s1),
-    .reg_word_s1       (reg_word_s1),
     .cap_rd_valid      (cap_rd_valid),
     .reg_irq_status    (reg_irq_status),
     .reg_irq_event     (reg_irq_event),

@@ -38,19 +38,17 @@ module pcpm_tb_binds;
       .tlast  (m_axis_tlast)
   );
 
-  // Reads answer in the second access cycle and CAP_DATA (0x254) reads in
-  // the fourth, and a setup phase before the chip reset is released waits
-  // for it
+  // CAP_DATA (0x254) reads answer in the third access cycle, and a setup
+  // phase before the chip reset is released waits for it
   bind pcpm_top pcpm_apb_chk #(
       .ADDR_W      (12),
-      .MAX_WAIT    (4),
+      .MAX_WAIT    (2),
       .QUIET_IDLE  (1'b1),
       .ZERO_WAIT   (1'b1),
       .RESET_WAITS (2),
       .WAIT_READ   (1'b1),
       .WAIT_ADDR   (12'h254),
-      .WAIT_STATES (3),
-      .READ_WAITS  (1)
+      .WAIT_STATES (2)
   ) u_apb_chk (
       .clk     (clk),
       .rst_n   (rst_n),

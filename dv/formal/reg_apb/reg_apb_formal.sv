@@ -16,10 +16,6 @@ module reg_apb_formal (
     input wire [ 3:0] pstrb,
     input wire [31:0] prdata,
     input wire        pready,
-    input wire        reg_rd_pend_s1,
-    input wire        reg_cap_rd_req,
-    input wire        reg_cap_rd_wait,
-    input wire [ 9:0] reg_word_s1,
     input wire        pslverr,
     input wire        sync_ev_lock,
     input wire        sync_ev_lost,
@@ -39,8 +35,7 @@ module reg_apb_formal (
   `include "pcpm_defs.vh"
   `include "pcpm_regs.vh"
 
-  localparam integer READ_WAITS = 1;
-  localparam integer CAP_WAITS = READ_WAITS + 2;
+  localparam integer CAP_WAITS = 2;
   localparam integer RELEASE_WAITS = 1;
 
   // ==========================================================================
@@ -104,8 +99,8 @@ module reg_apb_formal (
   // Response
   // ==========================================================================
   // A transfer whose setup phase and the cycles since were all out of
-  // reset has no wait state if it is a write and exactly one if it is a
-  // read, but for a served CAP_DATA read, which has two more.
+  // reset has no wait state, but for a served CAP_DATA read, which has
+  // exactly two.
   reg       f_setup_run;
   reg [2:0] f_waits;
 
@@ -127,13 +122,10 @@ module reg_apb_formal (
     if (pslverr) assert (pready);
     if (!pready) assert (!pslverr && prdata == 32'd0);
     if (pready && pslverr && !pwrite) assert (prdata == 32'd0);
-    if (rst_n && f_setup_run && pwrite) assert (!(f_access && !pready));
-    if (rst_n && f_setup_run && f_access && !pwrite && !f_cap_read) begin
-      assert (pready == (f_waits == READ_WAITS));
-    end
+    if (rst_n && f_setup_run && !f_cap_read) assert (!(f_access && !pready));
     if (rst_n && f_setup_run) assert (f_waits <= CAP_WAITS);
     if (rst_n && f_setup_run && pready && f_cap_read) begin
-      assert (pslverr ? f_waits == READ_WAITS : f_waits == CAP_WAITS);
+      assert (pslverr ? f_waits == 3'd0 : f_waits == CAP_WAITS);
     end
     if (rst_n) assert (f_waits <= CAP_WAITS + RELEASE_WAITS);
   end
@@ -177,20 +169,6 @@ module reg_apb_formal (
     if (!f_first && f_run_d && rst_n) begin
       assert ((f_event_d & ~reg_irq_status) == {PCPM_NUM_IRQ{1'b0}});
       assert (reg_irq_status == ((f_status_d & ~f_clear_d) | f_event_d));
-    end
-  end
-
-  // ==========================================================================
-  // Held read address
-  // ==========================================================================
-  // A read decodes its held address in the access phase that follows the
-  // load, with nothing answered and no capture read under way. The proofs
-  // of writes and W1C need this to rule out a write that finds a read
-  // pending.
-  always @(*) begin
-    if (!f_first && rst_n && reg_rd_pend_s1) begin
-      assert (psel && penable && !pwrite && paddr[11:2] == reg_word_s1);
-      assert (!pready && !reg_cap_rd_req && !reg_cap_rd_wait);
     end
   end
 

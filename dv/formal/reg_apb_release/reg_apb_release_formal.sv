@@ -15,10 +15,6 @@ module reg_apb_release_formal (
     input wire [31:0] pwdata,
     input wire [ 3:0] pstrb,
     input wire        pready,
-    input wire        reg_rd_pend_s1,
-    input wire        reg_cap_rd_req,
-    input wire        reg_cap_rd_wait,
-    input wire [ 9:0] reg_word_s1,
     input wire        pslverr
 );
 
@@ -26,7 +22,6 @@ module reg_apb_release_formal (
   `include "pcpm_regs.vh"
 
   localparam integer RELEASE_WAITS = 1;
-  localparam integer READ_WAITS = 1;
 
   // ==========================================================================
   // Reset and first clock
@@ -81,8 +76,7 @@ module reg_apb_release_formal (
   // ==========================================================================
   // Transfer set up before the release
   // ==========================================================================
-  // Such a write completes in the first clock after the release and such a
-  // read in the second, because it takes its address in the first. A
+  // Such a transfer completes in the first clock after the release, and a
   // CAP_DATA read among them finds the datapath in reset in its setup phase
   // and is refused.
   reg       f_early;
@@ -101,22 +95,8 @@ module reg_apb_release_formal (
 
   always @(*) begin
     if (rst_n && psel && penable && f_early) begin
-      assert (f_waits <= RELEASE_WAITS + (pwrite ? 0 : READ_WAITS));
+      assert (f_waits <= RELEASE_WAITS);
       if (pready && f_cap_read) assert (pslverr);
-    end
-  end
-
-  // ==========================================================================
-  // Held read address
-  // ==========================================================================
-  // A read decodes its held address in the access phase that follows the
-  // load, with nothing answered and no capture read under way. The proofs
-  // of writes and W1C need this to rule out a write that finds a read
-  // pending.
-  always @(*) begin
-    if (!f_first && rst_n && reg_rd_pend_s1) begin
-      assert (psel && penable && !pwrite && paddr[11:2] == reg_word_s1);
-      assert (!pready && !reg_cap_rd_req && !reg_cap_rd_wait);
     end
   end
 

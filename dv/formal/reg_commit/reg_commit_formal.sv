@@ -15,10 +15,6 @@ module reg_commit_formal (
     input wire [ 31:0] pwdata,
     input wire [  3:0] pstrb,
     input wire         pready,
-    input wire         reg_rd_pend_s1,
-    input wire         reg_cap_rd_req,
-    input wire         reg_cap_rd_wait,
-    input wire [  9:0] reg_word_s1,
     input wire         rsmp_sym_start,
     input wire [  2:0] sync_state,
     input wire         reg_commit,
@@ -147,20 +143,6 @@ module reg_commit_formal (
     end
   end
 
-  // ==========================================================================
-  // Held read address
-  // ==========================================================================
-  // A read decodes its held address in the access phase that follows the
-  // load, with nothing answered and no capture read under way. The proofs
-  // of writes and W1C need this to rule out a write that finds a read
-  // pending.
-  always @(*) begin
-    if (!f_first && rst_n && reg_rd_pend_s1) begin
-      assert (psel && penable && !pwrite && paddr[11:2] == reg_word_s1);
-      assert (!pready && !reg_cap_rd_req && !reg_cap_rd_wait);
-    end
-  end
-
 endmodule
 
 bind pcpm_reg reg_commit_formal u_reg_commit_formal (
@@ -174,10 +156,6 @@ bind pcpm_reg reg_commit_formal u_reg_commit_formal (
     .pwdata            (pwdata),
     .pstrb             (pstrb),
     .pready            (pready),
-    .reg_rd_pend_s1    (reg_rd_pend_s1),
-    .reg_cap_rd_req    (reg_cap_rd_req),
-    .reg_cap_rd_wait   (reg_cap_rd_wait),
-    .reg_word_s1       (reg_word_s1),
     .rsmp_sym_start    (rsmp_sym_start),
     .sync_state        (sync_state),
     .reg_commit        (reg_commit),

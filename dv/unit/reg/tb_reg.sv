@@ -571,11 +571,6 @@ module tb_reg;
   logic m_rd_req;
   int m_cap_step;
 
-  // Read whose address was taken in the cycle before, and whether that
-  // cycle was an access phase
-  logic m_rd_pend;
-  logic m_rd_late;
-
   // Active copies
   logic [6:0] m_cic;
   logic [1:0] m_hb;
@@ -591,8 +586,7 @@ module tb_reg;
   logic [6:0] m_tb;
   logic [2:0] m_tent;
 
-  // Expected response, loaded in the setup phase of a write and in the
-  // first access cycle of a read
+  // Expected response, loaded in the setup phase
   logic [31:0] exp_rdata;
   logic exp_err;
 
@@ -654,7 +648,7 @@ module tb_reg;
   // in the chip reset and is refused.
   function automatic logic cap_readable();
     return (cap_state == CAP_IDLE || cap_state == CAP_DONE) && dp_rst_n && !m_soft_rst &&
-        !m_cap_arm && !m_rd_late;
+        !m_cap_arm && !penable;
   endfunction
 
   function automatic logic [6:0] clamp7(input logic [6:0] value, input logic [6:0] low,
@@ -836,8 +830,6 @@ module tb_reg;
     m_cap_stop = 1'b0;
     m_rd_req = 1'b0;
     m_cap_step = 0;
-    m_rd_pend = 1'b0;
-    m_rd_late = 1'b0;
     for (int i = 0; i < NUM_CNT; i++) begin
       m_live[i] = '0;
       m_snap[i] = '0;
@@ -870,13 +862,12 @@ module tb_reg;
     logic [       31:0] bits = pwdata & mask;
     logic               done = psel && penable && m_ready;
     logic               busy = m_cap_step == 1 || m_cap_step == 2;
-    logic               setup = psel && !(penable && m_ready) && !busy && !m_rd_pend;
-    logic               decode = m_rd_pend && psel;
+    logic               setup = psel && !(penable && m_ready) && !busy;
     logic               wr = done && pwrite && !exp_err;
     logic [       11:0] word = {paddr[11:2], 2'b00};
     int                 index = cfg_index(paddr);
     int                 mon = mon_index(paddr);
-    logic               accept = decode && word == A_CAP_DATA && cap_readable();
+    logic               accept = setup && !pwrite && word == A_CAP_DATA && cap_readable();
     logic               advance = done && m_cap_step == 3;
     logic               load;
     logic               acq_changed;
@@ -981,12 +972,7 @@ module tb_reg;
     end
 
     m_rd_req = accept;
-    if (setup && pwrite) begin
-      exp_rdata = rdata;
-      exp_err = err;
-      m_ready = 1'b1;
-      m_cap_step = 0;
-    end else if (decode) begin
+    if (setup) begin
       exp_rdata = rdata;
       exp_err = err;
       m_ready = !accept;
@@ -1000,8 +986,6 @@ module tb_reg;
       m_ready = 1'b0;
       m_cap_step = (m_cap_step == 1) ? 2 : 0;
     end
-    m_rd_late = setup && penable;
-    m_rd_pend = setup && !pwrite;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -1140,7 +1124,8 @@ module tb_reg;
                m_rd_req
                }));
     end
-    if (reg_pn_snapshot !== (m_rd_pend && psel && {paddr[11:2], 2'b00} == A_PN_BITS_LO)) begin
+    if (reg_pn_snapshot !== (psel && !pwrite && !(penable && m_ready) && m_cap_step != 1 &&
+                             m_cap_step != 2 && {paddr[11:2], 2'b00} == A_PN_BITS_LO)) begin
       mismatch("reg_pn_snapshot", 64'(reg_pn_snapshot), 64'(!reg_pn_snapshot));
     end
     if (psel && penable && m_ready) begin
@@ -1186,9 +1171,6 @@ module tb_reg;
   // APB requester
   // ==========================================================================
   localparam int MAX_WAITS = 16;
-
-  // Every read waits once while its held address is decoded
-  localparam int READ_WAITS = 1;
 
   int unsigned last_access;
 
@@ -1485,8 +1467,7 @@ module tb_reg;
     end
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], 32'd0, 4'h0, value, err, waits);
-      check(err && value == 32'd0 && waits == READ_WAITS, $sformatf("read of 0x%03h errors",
-                                                                     unmapped[i]));
+      check(err && value == 32'd0 && waits == 0, $sformatf("read of 0x%03h errors", unmapped[i]));
       apb(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hF, value, err, waits);
       check(err, $sformatf("write to 0x%03h errors", unmapped[i]));
     end
@@ -1980,8 +1961,7 @@ module tb_reg;
     tick();
     #2 rst_n = 1'b1;
     apb(1'b0, A_IN_AGC, 32'd0, 4'h0, value, err, waits);
-    check(value == 32'h0166_2000 && waits == READ_WAITS && !err,
-          "first access after reset, no wait beyond the read's own");
+    check(value == 32'h0166_2000 && waits == 0 && !err, "first access after reset, no wait");
 
     // Setup phase in the last reset cycle gets one wait state
     rst_n = 1'b0;
@@ -2003,8 +1983,7 @@ module tb_reg;
     tick();
     psel = 1'b0;
     penable = 1'b0;
-    check(waits == 1 + READ_WAITS && value == 32'h5043_4D31,
-          "setup during reset, one wait state beyond the read's own");
+    check(waits == 1 && value == 32'h5043_4D31, "setup during reset, one wait state");
 
     // CAP_DATA first after the chip reset finds the datapath still in reset
     rst_n = 1'b0;
@@ -2012,8 +1991,7 @@ module tb_reg;
     tick();
     #2 rst_n = 1'b1;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && waits == READ_WAITS && value == 32'd0,
-          "CAP_DATA refused in the first cycle after reset");
+    check(err && waits == 0 && value == 32'd0, "CAP_DATA refused in the first cycle after reset");
 
     // Access right after the soft reset ends
     sync_state = 3'd5;
@@ -2021,7 +1999,7 @@ module tb_reg;
     idle(3);
     write(A_CTRL, 32'h0);
     apb(1'b0, A_STATUS, 32'd0, 4'h0, value, err, waits);
-    check(value[10] == 1'b1 && waits == READ_WAITS, "datapath still in reset in cycle A+2");
+    check(value[10] == 1'b1 && waits == 0, "datapath still in reset in cycle A+2");
     apb(1'b0, A_STATUS, 32'd0, 4'h0, value, err, waits);
     check(value[10] == 1'b0, "setup in cycle A+3 sees it out of reset");
     end_case();
@@ -2058,8 +2036,7 @@ module tb_reg;
     tick();
     psel = 1'b0;
     penable = 1'b0;
-    check(waits == 1 + READ_WAITS, $sformatf("%0d wait states out of reset, %0d expected", waits,
-                                             1 + READ_WAITS));
+    check(waits == 1, $sformatf("%0d wait states out of reset, one expected", waits));
     check(err && value == 32'd0, "refused, because the datapath was in reset in the setup phase");
     end_case();
   endtask
@@ -2097,7 +2074,7 @@ module tb_reg;
         "PN_LOSS, CAP_CFG and CAP_ADDR outputs at their reset values");
     foreach (write_only[i]) begin
       apb(1'b0, write_only[i], 32'd0, 4'h0, value, err, waits);
-      check(value == 32'd0 && !err && waits == READ_WAITS, $sformatf(
+      check(value == 32'd0 && !err && waits == 0, $sformatf(
             "WO 0x%03h reads zero without error", write_only[i]));
     end
     apb(1'b1, A_CAP_DATA, 32'hFFFF_FFFF, 4'hF, value, err, waits);
@@ -2193,8 +2170,8 @@ module tb_reg;
     end_case();
   endtask
 
-  // PN_BITS_LO returns the live word of its first access cycle and takes
-  // the snapshot there, the other counter words read the snapshot inputs
+  // PN_BITS_LO returns the live word of its setup cycle and takes the
+  // snapshot there, the other counter words read the snapshot inputs
   task automatic case_pn_counters();
     logic [31:0] value;
     int unsigned setup_cycle;
@@ -2223,8 +2200,8 @@ module tb_reg;
       end
     join
     check(pulses == 1, "one snapshot strobe per PN_BITS_LO read");
-    check(value == setup_cycle, "PN_BITS_LO returns the live word of its first access cycle");
-    check(pulse_cycle + 1 == last_access, "snapshot strobe in the first access cycle");
+    check(value == setup_cycle, "PN_BITS_LO returns the live word of its setup cycle");
+    check(pulse_cycle + 1 == last_access, "snapshot strobe in the setup cycle");
     read(A_PN_BITS_HI, value);
     check(value == 32'h0000_1234, "PN_BITS_HI from the snapshot");
     read(A_PN_ERRS_LO, value);
@@ -2238,13 +2215,12 @@ module tb_reg;
     write(A_PN_BITS_LO, 32'h0);
     check(!reg_pn_snapshot, "no snapshot on a refused write");
 
-    // Read set up in cycle A+1 of CLEAR, decoded in A+2
+    // Read in cycle A+1 of CLEAR sees the counts from before it
     qm_pn_bits_live = 32'h0000_0077;
     write(A_PN_CTRL, 32'h1);
     setup_cycle = last_access;
     read(A_PN_BITS_LO, value);
-    check(value == 32'h0000_0077 && last_access == setup_cycle + 2 + READ_WAITS,
-          "setup in the CLEAR cycle");
+    check(value == 32'h0000_0077 && last_access == setup_cycle + 2, "setup in the CLEAR cycle");
     clear_inputs();
     end_case();
   endtask
@@ -2327,8 +2303,7 @@ module tb_reg;
     end_case();
   endtask
 
-  // CAP_DATA: two wait states more than any read in IDLE or DONE, refused
-  // otherwise
+  // CAP_DATA: two wait states in IDLE or DONE, refused otherwise
   task automatic case_cap_read();
     logic [31:0] value;
     logic err;
@@ -2343,19 +2318,17 @@ module tb_reg;
       fork
         apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
         begin
-          // Second access cycle: request with the address
+          // First access cycle: request with the address
           tick();
           @(negedge clk);
-          check(!reg_cap_rd_req && !pready, "first access cycle decodes");
-          @(negedge clk);
           check(reg_cap_rd_req && reg_cap_rd_addr == address && !pready,
-                "request in the second access cycle");
+                "request in the first access cycle");
           @(negedge clk);
-          check(!reg_cap_rd_req && !pready, "third access cycle waits");
+          check(!reg_cap_rd_req && !pready, "second access cycle waits");
         end
       join
-      check(!err && waits == READ_WAITS + 2 && value == cap_word(address), $sformatf(
-            "word 0x%03h with three wait states", address));
+      check(!err && waits == 2 && value == cap_word(address), $sformatf(
+            "word 0x%03h with two wait states", address));
       cap_state = CAP_DONE;
     end
     read(A_CAP_ADDR, value);
@@ -2372,46 +2345,34 @@ module tb_reg;
     foreach (refusing[i]) begin
       cap_state = refusing[i];
       apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-      check(err && waits == READ_WAITS && value == 32'd0, $sformatf("refused in state %0d",
-                                                                    refusing[i]));
+      check(err && waits == 0 && value == 32'd0, $sformatf("refused in state %0d", refusing[i]));
       read(A_CAP_ADDR, value);
       check(value == 32'h0000_00BD, "refused read leaves CAP_ADDR");
     end
 
-    // Setup phase in the cycle of an ARM pulse, decoded when the capture
-    // reads ARMED
+    // Setup phase in the cycle of an ARM pulse
     cap_state = CAP_DONE;
     write(A_CAP_CTRL, 32'h1);
     t0 = last_access;
-    fork
-      apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-      begin
-        tick();
-        cap_state = CAP_ARMED;
-      end
-    join
-    cap_state = CAP_DONE;
-    check(err && waits == READ_WAITS && last_access == t0 + 2 + READ_WAITS,
-          "read in the ARM cycle is refused");
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(!err && waits == READ_WAITS + 2, "the next read is served while the state reads DONE");
+    check(err && waits == 0 && last_access == t0 + 2, "read in the ARM cycle is refused");
+    apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
+    check(!err && waits == 2, "the next read is served while the state reads DONE");
 
     // Soft reset: refused from the cycle after SOFT_RST is written until
     // the datapath is out of reset
     write(A_CTRL, 32'h2);
     t0 = last_access;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && waits == READ_WAITS && last_access == t0 + 2 + READ_WAITS,
-          "refused once SOFT_RST is set");
+    check(err && waits == 0 && last_access == t0 + 2, "refused once SOFT_RST is set");
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && waits == READ_WAITS, "refused in soft reset");
+    check(err && waits == 0, "refused in soft reset");
     write(A_CTRL, 32'h0);
     t0 = last_access;
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(err && last_access == t0 + 2 + READ_WAITS, "refused while the datapath leaves reset");
+    check(err && last_access == t0 + 2, "refused while the datapath leaves reset");
     apb(1'b0, A_CAP_DATA, 32'd0, 4'h0, value, err, waits);
-    check(!err && waits == READ_WAITS + 2 && last_access == t0 + 6 + 2 * READ_WAITS,
-          "served once out of reset");
+    check(!err && waits == 2 && last_access == t0 + 6, "served from the first cycle out of reset");
     read(A_CAP_ADDR, value);
     check(value == 32'h0000_00BF, "only served reads move CAP_ADDR");
 
