@@ -180,28 +180,22 @@ module pcpm_reg (
   // ==========================================================================
   // APB4 phases
   // ==========================================================================
-  // A write loads its response in the setup phase, so its access phase finds
-  // pready already high. A read only takes its address in the setup phase
-  // and is decoded from the held copy in the next cycle, which is its one
-  // wait state. This keeps paddr off the read data path. An access phase
-  // that finds nothing loaded (setup during reset) loads then and waits as
-  // many cycles more. A capture memory read holds two further wait states.
+  // The response flops load in the setup phase, so an access phase normally
+  // finds pready already high. An access phase that finds it low (setup
+  // during reset) loads it too and gets one wait state instead of hanging.
+  // A capture memory read holds its own two wait states and loads nothing.
   reg reg_cap_rd_wait;
   reg reg_cap_rd_last;
-  reg reg_rd_pend_s1;
-  reg reg_rd_late_s1;
   wire reg_cap_busy = reg_cap_rd_req || reg_cap_rd_wait;
-  wire reg_load_s0 = psel && !(penable && pready) && !reg_cap_busy && !reg_rd_pend_s1;
-  wire reg_rd_s1 = reg_rd_pend_s1 && psel;
+  wire reg_load_s0 = psel && !(penable && pready) && !reg_cap_busy;
   wire reg_done_s0 = psel && penable && pready;
   wire reg_wr_s0 = reg_done_s0 && pwrite;
   wire [9:0] reg_word_s0 = paddr[11:2];
   wire [31:0] reg_mask_s0 = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
   wire [31:0] reg_bits_s0 = pwdata & reg_mask_s0;
 
-  // The address is held from the setup phase, so writes and reads decode
-  // the copy taken in the loading cycle and keep paddr off the register
-  // enables and the read data.
+  // The address is held from the setup phase, so writes decode the copy
+  // taken in the loading cycle and keep paddr off the register enables.
   reg [9:0] reg_word_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -209,17 +203,6 @@ module pcpm_reg (
       reg_word_s1 <= 10'd0;
     end else if (reg_load_s0) begin
       reg_word_s1 <= reg_word_s0;
-    end
-  end
-
-  // Read pending, and whether its address was taken in an access phase
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rd_pend_s1 <= 1'b0;
-      reg_rd_late_s1 <= 1'b0;
-    end else begin
-      reg_rd_pend_s1 <= reg_load_s0 && !pwrite;
-      reg_rd_late_s1 <= reg_load_s0 && penable;
     end
   end
 
@@ -364,10 +347,8 @@ module pcpm_reg (
   // Configuration and counters
   // ==========================================================================
   wire        reg_cfg_rd_hit;
-  wire        reg_cfg_chk_hit;
   wire [31:0] reg_cfg_rd_data;
   wire        reg_cnt_rd_hit;
-  wire        reg_cnt_chk_hit;
   wire [31:0] reg_cnt_rd_data;
   wire [ 7:0] reg_cnt_event;
 
@@ -378,10 +359,8 @@ module pcpm_reg (
       .reg_wr_word        (reg_word_s1),
       .reg_wr_data        (pwdata),
       .reg_wr_mask        (reg_mask_s0),
-      .reg_rd_word        (reg_word_s1),
+      .reg_rd_word        (reg_word_s0),
       .reg_cfg_rd_hit     (reg_cfg_rd_hit),
-      .reg_chk_word       (reg_word_s0),
-      .reg_cfg_chk_hit    (reg_cfg_chk_hit),
       .reg_cfg_rd_data    (reg_cfg_rd_data),
       .reg_commit_load    (reg_commit_load),
       .reg_acq_changed    (reg_acq_changed),
@@ -470,10 +449,8 @@ module pcpm_reg (
       .reg_cnt_event   (reg_cnt_event),
       .reg_cnt_snapshot(reg_wr_cnt_ctrl_s0 && reg_bits_s0[PCPM_CNT_SNAPSHOT]),
       .reg_cnt_clear   (reg_wr_cnt_ctrl_s0 && reg_bits_s0[PCPM_CNT_CLEAR]),
-      .reg_rd_word     (reg_word_s1),
+      .reg_rd_word     (reg_word_s0),
       .reg_cnt_rd_hit  (reg_cnt_rd_hit),
-      .reg_chk_word    (reg_word_s0),
-      .reg_cnt_chk_hit (reg_cnt_chk_hit),
       .reg_cnt_rd_data (reg_cnt_rd_data)
   );
 
@@ -481,11 +458,10 @@ module pcpm_reg (
   // Quality monitor and capture
   // ==========================================================================
   wire        reg_mon_rd_hit;
+  wire        reg_mon_rd_only;
   wire        reg_mon_rd_refused;
   wire [31:0] reg_mon_rd_data;
-  wire        reg_mon_chk_hit;
-  wire        reg_mon_chk_only;
-  wire        reg_cap_start_s1;
+  wire        reg_cap_start_s0;
 
   pcpm_reg_mon u_mon (
       .clk               (clk),
@@ -496,16 +472,14 @@ module pcpm_reg (
       .reg_wr_word       (reg_word_s1),
       .reg_wr_data       (pwdata),
       .reg_wr_mask       (reg_mask_s0),
-      .reg_rd_en         (reg_rd_s1),
-      .reg_rd_late       (reg_rd_late_s1),
-      .reg_rd_word       (reg_word_s1),
+      .reg_rd_en         (reg_load_s0 && !pwrite),
+      .reg_rd_late       (penable),
+      .reg_rd_word       (reg_word_s0),
       .reg_mon_rd_hit    (reg_mon_rd_hit),
+      .reg_mon_rd_only   (reg_mon_rd_only),
       .reg_mon_rd_refused(reg_mon_rd_refused),
       .reg_mon_rd_data   (reg_mon_rd_data),
-      .reg_chk_word      (reg_word_s0),
-      .reg_mon_chk_hit   (reg_mon_chk_hit),
-      .reg_mon_chk_only  (reg_mon_chk_only),
-      .reg_mon_cap_start (reg_cap_start_s1),
+      .reg_mon_cap_start (reg_cap_start_s0),
       .reg_cap_advance   (reg_cap_rd_last && reg_done_s0),
       .reg_qm_window     (reg_qm_window),
       .reg_qm_cfg_wr     (reg_qm_cfg_wr),
@@ -548,7 +522,7 @@ module pcpm_reg (
       reg_cap_rd_wait <= 1'b0;
       reg_cap_rd_last <= 1'b0;
     end else begin
-      reg_cap_rd_req  <= reg_cap_start_s1;
+      reg_cap_rd_req  <= reg_cap_start_s0;
       reg_cap_rd_wait <= reg_cap_rd_req;
       reg_cap_rd_last <= reg_cap_rd_wait;
     end
@@ -557,135 +531,113 @@ module pcpm_reg (
   // ==========================================================================
   // Read decode
   // ==========================================================================
-  wire [31:0] reg_status_s1;
+  reg  [31:0] reg_rd_data_s0;
+  reg         reg_rd_hit_s0;
+  reg         reg_read_only_s0;
+  wire [31:0] reg_status_s0;
 
-  assign reg_status_s1[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W] = sync_state;
-  assign reg_status_s1[PCPM_ST_CAR_LOCK] = sync_carrier_lock;
-  assign reg_status_s1[PCPM_ST_TIM_LOCK] = sync_timing_lock;
-  assign reg_status_s1[PCPM_ST_TRL_LOCK] = sync_trellis_lock;
-  assign reg_status_s1[PCPM_ST_FRM_LSB+:PCPM_FRM_W] = fs_state;
-  assign reg_status_s1[PCPM_ST_HYP_SEL] = sync_hyp_sel;
-  assign reg_status_s1[PCPM_ST_COMMIT_PEND] = reg_commit_pend;
-  assign reg_status_s1[PCPM_ST_SOFT_RST] = !dp_rst_n;
-  assign reg_status_s1[PCPM_ST_OVERFLOW] = fs_overflow;
-  assign reg_status_s1[PCPM_ST_BLANKING] = in_blanking;
-  assign reg_status_s1[PCPM_ST_PN_SYNC] = qm_pn_sync;
-  assign reg_status_s1[PCPM_ST_CAP_LSB+:CAP_STATE_W] = cap_state;
-  assign reg_status_s1[PCPM_ST_EBN0_VALID] = qm_ebn0_valid;
-  assign reg_status_s1[PCPM_ST_FRM_HELD] = fs_frames_held;
-  assign reg_status_s1[31:PCPM_ST_FRM_HELD+1] = {(31 - PCPM_ST_FRM_HELD) {1'b0}};
+  assign reg_status_s0[PCPM_ST_ACQ_LSB+:PCPM_ACQ_W] = sync_state;
+  assign reg_status_s0[PCPM_ST_CAR_LOCK] = sync_carrier_lock;
+  assign reg_status_s0[PCPM_ST_TIM_LOCK] = sync_timing_lock;
+  assign reg_status_s0[PCPM_ST_TRL_LOCK] = sync_trellis_lock;
+  assign reg_status_s0[PCPM_ST_FRM_LSB+:PCPM_FRM_W] = fs_state;
+  assign reg_status_s0[PCPM_ST_HYP_SEL] = sync_hyp_sel;
+  assign reg_status_s0[PCPM_ST_COMMIT_PEND] = reg_commit_pend;
+  assign reg_status_s0[PCPM_ST_SOFT_RST] = !dp_rst_n;
+  assign reg_status_s0[PCPM_ST_OVERFLOW] = fs_overflow;
+  assign reg_status_s0[PCPM_ST_BLANKING] = in_blanking;
+  assign reg_status_s0[PCPM_ST_PN_SYNC] = qm_pn_sync;
+  assign reg_status_s0[PCPM_ST_CAP_LSB+:CAP_STATE_W] = cap_state;
+  assign reg_status_s0[PCPM_ST_EBN0_VALID] = qm_ebn0_valid;
+  assign reg_status_s0[PCPM_ST_FRM_HELD] = fs_frames_held;
+  assign reg_status_s0[31:PCPM_ST_FRM_HELD+1] = {(31 - PCPM_ST_FRM_HELD) {1'b0}};
 
   // unused status bits
-  assign reg_status_s1[PCPM_ST_FRM_HELD-1:PCPM_ST_EBN0_VALID+1] =
+  assign reg_status_s0[PCPM_ST_FRM_HELD-1:PCPM_ST_EBN0_VALID+1] =
       {(PCPM_ST_FRM_HELD - PCPM_ST_EBN0_VALID - 1) {1'b0}};
 
-  // Registers of this block: {hit, read only}
-  function [1:0] reg_own_map;
-    input [9:0] word;
-    begin
-      case (word)
-        PCPM_A_ID[11:2]:             reg_own_map = 2'b11;
-        PCPM_A_VERSION[11:2]:        reg_own_map = 2'b11;
-        PCPM_A_CTRL[11:2]:           reg_own_map = 2'b10;
-        PCPM_A_COMMIT[11:2]:         reg_own_map = 2'b10;
-        PCPM_A_STATUS[11:2]:         reg_own_map = 2'b11;
-        PCPM_A_IRQ_STATUS[11:2]:     reg_own_map = 2'b10;
-        PCPM_A_IRQ_ENABLE[11:2]:     reg_own_map = 2'b10;
-        PCPM_A_COMMIT_TIMEOUT[11:2]: reg_own_map = 2'b10;
-        PCPM_A_NCO_FREQ[11:2]:       reg_own_map = 2'b11;
-        PCPM_A_AGC_GAIN[11:2]:       reg_own_map = 2'b11;
-        PCPM_A_TIMING_INT[11:2]:     reg_own_map = 2'b11;
-        PCPM_A_RES_MARGIN[11:2]:     reg_own_map = 2'b11;
-        PCPM_A_DC_EST[11:2]:         reg_own_map = 2'b11;
-        PCPM_A_CNT_CTRL[11:2]:       reg_own_map = 2'b10;
-        default:                     reg_own_map = 2'b00;
-      endcase
-    end
-  endfunction
-
-  // Read data from the held address
-  reg [31:0] reg_own_data_s1;
-
   always @(*) begin
-    reg_own_data_s1 = 32'd0;
-    case (reg_word_s1)
+    reg_rd_hit_s0    = 1'b1;
+    reg_read_only_s0 = 1'b0;
+    reg_rd_data_s0   = 32'd0;
+    case (reg_word_s0)
       PCPM_A_ID[11:2]: begin
-        reg_own_data_s1 = PCPM_ID_VALUE;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = PCPM_ID_VALUE;
       end
       PCPM_A_VERSION[11:2]: begin
-        reg_own_data_s1 = PCPM_VERSION_VALUE;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = PCPM_VERSION_VALUE;
       end
       PCPM_A_CTRL[11:2]: begin
-        reg_own_data_s1[PCPM_CTRL_ENABLE]   = reg_enable;
-        reg_own_data_s1[PCPM_CTRL_SOFT_RST] = reg_soft_rst;
+        reg_rd_data_s0[PCPM_CTRL_ENABLE]   = reg_enable;
+        reg_rd_data_s0[PCPM_CTRL_SOFT_RST] = reg_soft_rst;
       end
       PCPM_A_COMMIT[11:2]: begin
-        reg_own_data_s1[0] = reg_commit_pend;
+        reg_rd_data_s0[0] = reg_commit_pend;
       end
       PCPM_A_STATUS[11:2]: begin
-        reg_own_data_s1 = reg_status_s1;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = reg_status_s0;
       end
       PCPM_A_IRQ_STATUS[11:2]: begin
-        reg_own_data_s1[PCPM_NUM_IRQ-1:0] = reg_irq_status;
+        reg_rd_data_s0[PCPM_NUM_IRQ-1:0] = reg_irq_status;
       end
       PCPM_A_IRQ_ENABLE[11:2]: begin
-        reg_own_data_s1[PCPM_NUM_IRQ-1:0] = reg_irq_enable;
+        reg_rd_data_s0[PCPM_NUM_IRQ-1:0] = reg_irq_enable;
       end
       PCPM_A_COMMIT_TIMEOUT[11:2]: begin
-        reg_own_data_s1 = reg_commit_timeout;
+        reg_rd_data_s0 = reg_commit_timeout;
       end
       PCPM_A_NCO_FREQ[11:2]: begin
-        reg_own_data_s1 = nco_freq;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = nco_freq;
       end
       PCPM_A_AGC_GAIN[11:2]: begin
-        reg_own_data_s1[PCPM_GAIN_W-1:0] = in_agc_gain;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0[PCPM_GAIN_W-1:0] = in_agc_gain;
       end
       PCPM_A_TIMING_INT[11:2]: begin
-        reg_own_data_s1 = sync_timing_int;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = sync_timing_int;
       end
       PCPM_A_RES_MARGIN[11:2]: begin
-        reg_own_data_s1[PCPM_MARGIN_W-1:0] = vit_res_margin;
-        reg_own_data_s1[31] = vit_res_winner;
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0[PCPM_MARGIN_W-1:0] = vit_res_margin;
+        reg_rd_data_s0[31] = vit_res_winner;
       end
       PCPM_A_DC_EST[11:2]: begin
-        reg_own_data_s1 = {in_dc_q, in_dc_i};
+        reg_read_only_s0 = 1'b1;
+        reg_rd_data_s0   = {in_dc_q, in_dc_i};
+      end
+      PCPM_A_CNT_CTRL[11:2]: begin
+        reg_rd_data_s0 = 32'd0;
       end
       default: begin
-        reg_own_data_s1 = 32'd0;
+        reg_rd_hit_s0    = reg_cfg_rd_hit || reg_cnt_rd_hit || reg_mon_rd_hit;
+        reg_read_only_s0 = reg_cnt_rd_hit || reg_mon_rd_only;
+        reg_rd_data_s0   = reg_cfg_rd_data | reg_cnt_rd_data | reg_mon_rd_data;
       end
     endcase
   end
 
-  wire [ 1:0] reg_own_rd_s1 = reg_own_map(reg_word_s1);
-  wire [ 1:0] reg_own_chk_s0 = reg_own_map(reg_word_s0);
-  wire        reg_own_rd_unused = &{1'b0, reg_own_rd_s1[0]};
-  wire        reg_rd_hit_s1 = reg_own_rd_s1[1] || reg_cfg_rd_hit || reg_cnt_rd_hit || reg_mon_rd_hit;
-  wire [31:0] reg_rd_data_s1 = reg_own_data_s1 | reg_cfg_rd_data | reg_cnt_rd_data | reg_mon_rd_data;
-
   // ==========================================================================
   // APB4 response
   // ==========================================================================
-  // A write errors on an address that nothing decodes or that is read only,
-  // decided from paddr in the setup phase. Every read that errors already
-  // decodes to zero data, so the error flag stays off the prdata path.
-  wire reg_wr_hit_s0 = reg_own_chk_s0[1] || reg_cfg_chk_hit || reg_cnt_chk_hit || reg_mon_chk_hit;
-  wire reg_wr_only_s0 = reg_own_chk_s0[0] || reg_cnt_chk_hit || reg_mon_chk_only;
-  wire reg_wr_error_s0 = !reg_wr_hit_s0 || reg_wr_only_s0;
-  wire reg_rd_error_s1 = !reg_rd_hit_s1 || reg_mon_rd_refused;
+  // Every read that errors already decodes to zero data, so the error flag
+  // stays off the prdata path
+  wire reg_error_s0 = !reg_rd_hit_s0 || (pwrite && reg_read_only_s0)
+      || (!pwrite && reg_mon_rd_refused);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready  <= 1'b0;
       pslverr <= 1'b0;
       prdata  <= 32'd0;
-    end else if (reg_load_s0 && pwrite) begin
-      pready  <= 1'b1;
-      pslverr <= reg_wr_error_s0;
-      prdata  <= 32'd0;
-    end else if (reg_rd_s1) begin
-      pready  <= !reg_cap_start_s1;
-      pslverr <= reg_rd_error_s1;
-      prdata  <= reg_rd_data_s1;
+    end else if (reg_load_s0) begin
+      pready  <= !reg_cap_start_s0;
+      pslverr <= reg_error_s0;
+      prdata  <= pwrite ? 32'd0 : reg_rd_data_s0;
     end else if (reg_cap_rd_wait) begin
       pready  <= 1'b1;
       pslverr <= 1'b0;

@@ -15,8 +15,6 @@ module pcpm_reg_cfg (
     input  wire [31:0] reg_wr_mask,
     input  wire [ 9:0] reg_rd_word,
     output reg         reg_cfg_rd_hit,
-    input  wire [ 9:0] reg_chk_word,
-    output reg         reg_cfg_chk_hit,
     output reg  [31:0] reg_cfg_rd_data,
 
     // Commit
@@ -214,7 +212,6 @@ module pcpm_reg_cfg (
   // ==========================================================================
   wire [32*CFG_NUM-1:0] reg_cfg_flat;
   wire [CFG_NUM-1:0]    reg_cfg_hit;
-  wire [CFG_NUM-1:0]    reg_cfg_chk;
 
   genvar gi;
   generate
@@ -236,7 +233,6 @@ module pcpm_reg_cfg (
 
       assign reg_cfg_flat[32*gi+:32] = value_q;
       assign reg_cfg_hit[gi] = reg_rd_word == WORD;
-      assign reg_cfg_chk[gi] = reg_chk_word == WORD;
     end
   endgenerate
 
@@ -244,7 +240,6 @@ module pcpm_reg_cfg (
   integer i;
   always @(*) begin
     reg_cfg_rd_hit  = |reg_cfg_hit;
-    reg_cfg_chk_hit = |reg_cfg_chk;
     reg_cfg_rd_data = 32'd0;
     for (i = 0; i < CFG_NUM; i = i + 1) begin
       reg_cfg_rd_data = reg_cfg_rd_data | ({32{reg_cfg_hit[i]}} & reg_cfg_flat[32*i+:32]);

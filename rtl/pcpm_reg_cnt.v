@@ -12,8 +12,6 @@ module pcpm_reg_cnt (
     input  wire        reg_cnt_clear,
     input  wire [ 9:0] reg_rd_word,
     output reg         reg_cnt_rd_hit,
-    input  wire [ 9:0] reg_chk_word,
-    output reg         reg_cnt_chk_hit,
     output reg  [31:0] reg_cnt_rd_data
 );
 
@@ -25,7 +23,6 @@ module pcpm_reg_cnt (
 
   wire [PCPM_NUM_COUNTERS*CNT_W-1:0] reg_cnt_snap_flat;
   wire [      PCPM_NUM_COUNTERS-1:0] reg_cnt_hit;
-  wire [      PCPM_NUM_COUNTERS-1:0] reg_cnt_chk;
 
   genvar gi;
   generate
@@ -58,7 +55,6 @@ module pcpm_reg_cnt (
 
       assign reg_cnt_snap_flat[CNT_W*gi+:CNT_W] = snap_q;
       assign reg_cnt_hit[gi] = reg_rd_word == WORD;
-      assign reg_cnt_chk[gi] = reg_chk_word == WORD;
     end
   endgenerate
 
@@ -66,7 +62,6 @@ module pcpm_reg_cnt (
   integer i;
   always @(*) begin
     reg_cnt_rd_hit  = |reg_cnt_hit;
-    reg_cnt_chk_hit = |reg_cnt_chk;
     reg_cnt_rd_data = 32'd0;
     for (i = 0; i < PCPM_NUM_COUNTERS; i = i + 1) begin
       reg_cnt_rd_data = reg_cnt_rd_data | ({32{reg_cnt_hit[i]}} & reg_cnt_snap_flat[CNT_W*i+:CNT_W]);

@@ -18,12 +18,10 @@ module pcpm_reg_mon (
     input  wire        reg_rd_en,
     input  wire        reg_rd_late,
     input  wire [ 9:0] reg_rd_word,
-    output wire        reg_mon_rd_hit,
+    output reg         reg_mon_rd_hit,
+    output reg         reg_mon_rd_only,
     output reg         reg_mon_rd_refused,
     output reg  [31:0] reg_mon_rd_data,
-    input  wire [ 9:0] reg_chk_word,
-    output wire        reg_mon_chk_hit,
-    output wire        reg_mon_chk_only,
     output wire        reg_mon_cap_start,
     input  wire        reg_cap_advance,
 
@@ -314,44 +312,9 @@ module pcpm_reg_mon (
   // ==========================================================================
   // Read decode
   // ==========================================================================
-  // Registers of this block: {hit, read only}
-  function [1:0] mon_map;
-    input [9:0] word;
-    begin
-      case (word)
-        PCPM_A_QM_CFG[11:2]:        mon_map = 2'b10;
-        PCPM_A_QM_EBN0[11:2]:       mon_map = 2'b11;
-        PCPM_A_PN_CFG[11:2]:        mon_map = 2'b10;
-        PCPM_A_PN_TAPS[11:2]:       mon_map = 2'b10;
-        PCPM_A_PN_LOSS[11:2]:       mon_map = 2'b10;
-        PCPM_A_PN_CTRL[11:2]:       mon_map = 2'b10;
-        PCPM_A_PN_STATUS[11:2]:     mon_map = 2'b11;
-        PCPM_A_PN_BITS_LO[11:2]:    mon_map = 2'b11;
-        PCPM_A_PN_BITS_HI[11:2]:    mon_map = 2'b11;
-        PCPM_A_PN_ERRS_LO[11:2]:    mon_map = 2'b11;
-        PCPM_A_PN_ERRS_HI[11:2]:    mon_map = 2'b11;
-        PCPM_A_PN_SYNC_LOSS[11:2]:  mon_map = 2'b11;
-        PCPM_A_CAP_CFG[11:2]:       mon_map = 2'b10;
-        PCPM_A_CAP_CTRL[11:2]:      mon_map = 2'b10;
-        PCPM_A_CAP_STATUS[11:2]:    mon_map = 2'b11;
-        PCPM_A_CAP_TRIG_ADDR[11:2]: mon_map = 2'b11;
-        PCPM_A_CAP_ADDR[11:2]:      mon_map = 2'b10;
-        PCPM_A_CAP_DATA[11:2]:      mon_map = 2'b11;
-        default:                    mon_map = 2'b00;
-      endcase
-    end
-  endfunction
-
-  wire [1:0] mon_rd_map = mon_map(reg_rd_word);
-  wire [1:0] mon_chk_map = mon_map(reg_chk_word);
-
-  // Reads of read-only registers are fine
-  assign reg_mon_rd_hit   = mon_rd_map[1];
-  wire   mon_rd_unused    = &{1'b0, mon_rd_map[0]};
-  assign reg_mon_chk_hit  = mon_chk_map[1];
-  assign reg_mon_chk_only = mon_chk_map[0];
-
   always @(*) begin
+    reg_mon_rd_hit     = 1'b1;
+    reg_mon_rd_only    = 1'b0;
     reg_mon_rd_refused = 1'b0;
     reg_mon_rd_data    = 32'd0;
     case (reg_rd_word)
@@ -359,6 +322,7 @@ module pcpm_reg_mon (
         reg_mon_rd_data = mon_qm_cfg_word;
       end
       PCPM_A_QM_EBN0[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data[EBN0_W-1:0] = qm_ebn0;
         reg_mon_rd_data[EBN0_VALID] = qm_ebn0_valid;
       end
@@ -371,43 +335,58 @@ module pcpm_reg_mon (
       PCPM_A_PN_LOSS[11:2]: begin
         reg_mon_rd_data = mon_pn_loss;
       end
+      PCPM_A_PN_CTRL[11:2]: begin
+        reg_mon_rd_data = 32'd0;
+      end
       PCPM_A_PN_STATUS[11:2]: begin
+        reg_mon_rd_only    = 1'b1;
         reg_mon_rd_data[0] = qm_pn_sync;
       end
       PCPM_A_PN_BITS_LO[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data = qm_pn_bits_live;
       end
       PCPM_A_PN_BITS_HI[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data[PN_HIGH_W-1:0] = qm_pn_bits_snap[47:32];
       end
       PCPM_A_PN_ERRS_LO[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data = qm_pn_errs_snap[31:0];
       end
       PCPM_A_PN_ERRS_HI[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data[PN_HIGH_W-1:0] = qm_pn_errs_snap[47:32];
       end
       PCPM_A_PN_SYNC_LOSS[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data = qm_pn_loss_snap;
       end
       PCPM_A_CAP_CFG[11:2]: begin
         reg_mon_rd_data = mon_cap_cfg_word;
       end
+      PCPM_A_CAP_CTRL[11:2]: begin
+        reg_mon_rd_data = 32'd0;
+      end
       PCPM_A_CAP_STATUS[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data[CAP_STATE_W-1:0] = cap_state;
         reg_mon_rd_data[CAP_WRAPPED] = cap_wrapped;
         reg_mon_rd_data[CAP_OLDEST_LSB+:CAP_ADDR_W] = cap_oldest;
       end
       PCPM_A_CAP_TRIG_ADDR[11:2]: begin
+        reg_mon_rd_only = 1'b1;
         reg_mon_rd_data[CAP_ADDR_W-1:0] = cap_trig_addr;
       end
       PCPM_A_CAP_ADDR[11:2]: begin
         reg_mon_rd_data = mon_cap_addr_word;
       end
       PCPM_A_CAP_DATA[11:2]: begin
+        reg_mon_rd_only    = 1'b1;
         reg_mon_rd_refused = !mon_cap_readable;
       end
       default: begin
-        reg_mon_rd_data = 32'd0;
+        reg_mon_rd_hit = 1'b0;
       end
     endcase
   end
