@@ -54,14 +54,20 @@ export SETUP_SLACK_MARGIN = 40
 export HOLD_SLACK_MARGIN  = 15
 
 # ----------------------------------------------------------------------------
-# Reset timing
+# Module ports and reset timing
 # ----------------------------------------------------------------------------
-# The stages up to clock tree synthesis reload the floorplan's constraints,
-# so each of them takes the reset exception off again
+# Every stage that changes the netlist keeps the units' ports. The stages
+# from the resize step to clock tree synthesis reload the floorplan's
+# constraints, so each of them also takes the reset exception off again.
+export PRE_SYNTH_TCL                    = $(PNR_DIR)/module_ports.tcl
+export PRE_FLOORPLAN_TCL                = $(PNR_DIR)/module_ports.tcl
+export PRE_GLOBAL_PLACE_TCL             = $(PNR_DIR)/module_ports.tcl
 export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
 export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(PNR_DIR)/module_ports.tcl
+export PRE_DETAIL_ROUTE_TCL             = $(PNR_DIR)/module_ports.tcl
 
 # ----------------------------------------------------------------------------
 # Reports
