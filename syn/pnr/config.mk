@@ -1,7 +1,8 @@
 # ============================================================================
 # config.mk : layout settings of the top on ASAP7
 # ============================================================================
-# PNR_NETLIST is the synthesis netlist and PNR_DIR this folder, both set by
+# PNR_NETLIST is the synthesis netlist, PNR_DIR this folder and
+# PNR_PORTS_HOOK the router's hook that keeps the units' ports, all set by
 # the Makefile.
 
 export PLATFORM         = asap7
@@ -59,15 +60,16 @@ export HOLD_SLACK_MARGIN  = 15
 # Every stage that changes the netlist keeps the units' ports. The stages
 # from the resize step to clock tree synthesis reload the floorplan's
 # constraints, so each of them also takes the reset exception off again.
-export PRE_SYNTH_TCL                    = $(PNR_DIR)/module_ports.tcl
-export PRE_FLOORPLAN_TCL                = $(PNR_DIR)/module_ports.tcl
-export PRE_GLOBAL_PLACE_TCL             = $(PNR_DIR)/module_ports.tcl
+export PNR_PORTS_HOOK
+export PRE_SYNTH_TCL                    = $(PNR_PORTS_HOOK)
+export PRE_FLOORPLAN_TCL                = $(PNR_PORTS_HOOK)
+export PRE_GLOBAL_PLACE_TCL             = $(PNR_PORTS_HOOK)
 export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
 export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
-export PRE_GLOBAL_ROUTE_TCL             = $(PNR_DIR)/module_ports.tcl
-export PRE_DETAIL_ROUTE_TCL             = $(PNR_DIR)/module_ports.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
+export PRE_DETAIL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
 
 # ----------------------------------------------------------------------------
 # Reports
