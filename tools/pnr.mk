@@ -10,7 +10,7 @@
 # one.
 PNR_ROUTER     ?= $(shell command -v laypnr)
 PNR_FLOW        = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                  OPENROAD_EXE=$(PNR_ROUTER)
+                  OPENROAD_EXE=$(PNR_ROUTER) PNR_PORTS_HOOK=$(abspath tools/pnr_ports.tcl)
 
 # One Tcl script in the router, which then exits
 PNR_TCL_CMD     = $(PNR_ROUTER) -exit
