@@ -17,12 +17,12 @@ set_clock_uncertainty -hold  20 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Insertion delay from the clock port to the flops, as the routed tree shows
 # it at each corner: the middle of the earliest and latest arrival at a
-# register clock pin (WC 328 to 373 ps, BC 193 to 228 ps). The SoC drives the
+# register clock pin (WC 362 to 414 ps, BC 214 to 246 ps). The SoC drives the
 # APB and AXI4-Stream inputs from flops of the same tree and captures the
 # outputs in such flops. The clock to output is that of the smallest flop
 # at the fast corner.
-set tree_latency_wc 350
-set tree_latency_bc 210
+set tree_latency_wc 390
+set tree_latency_bc 230
 set clock_to_output_bc 34
 
 # Before the tree is built the clock is ideal. It carries the slow-corner
