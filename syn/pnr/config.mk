@@ -57,12 +57,14 @@ export HOLD_SLACK_MARGIN  = 15
 # ----------------------------------------------------------------------------
 # Module ports and reset timing
 # ----------------------------------------------------------------------------
-# Every stage that changes the netlist keeps the units' ports. The stages
-# from the resize step to clock tree synthesis reload the floorplan's
+# Every stage that changes the netlist keeps the units' ports. The floorplan
+# also keeps the logic behind unit outputs that the top leaves unread. The
+# stages from the resize step to clock tree synthesis reload the floorplan's
 # constraints, so each of them also takes the reset exception off again.
 export PNR_PORTS_HOOK
 export PRE_SYNTH_TCL                    = $(PNR_PORTS_HOOK)
-export PRE_FLOORPLAN_TCL                = $(PNR_PORTS_HOOK)
+export PRE_FLOORPLAN_TCL                = $(PNR_DIR)/unit_outputs.tcl
+export POST_FLOORPLAN_TCL               = $(PNR_DIR)/unit_outputs_free.tcl
 export PRE_GLOBAL_PLACE_TCL             = $(PNR_PORTS_HOOK)
 export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
