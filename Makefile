@@ -185,10 +185,12 @@ PNR_WORK      = $(PNR_BUILD)/flow
 PNR_RESULTS   = $(PNR_WORK)/results/asap7/pcpm_top/base
 PNR_REPORTS   = $(PNR_WORK)/reports/asap7/pcpm_top/base
 PNR_THREADS  ?= 4
+# Units kept as modules through synthesis and layout, and proved one by one
+PNR_UNITS     = in rsmp nco mf ssp srch vit sync fs reg cap qm
 PNR_ARGS      = DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_DIR=$(abspath syn/pnr) \
                 PNR_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS)
 
-.PHONY: pnr pnr-synth pnr-layout pnr-report equiv gate-sim
+.PHONY: pnr pnr-synth pnr-layout pnr-report pnr-retime equiv gate-sim
 
 # Synthesis with a stages folder, the stock flow to a routed layout, and the
 # reports judged
@@ -198,7 +200,7 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-synth:
-	$(PNR_SYNTH_CMD) pcpm_top $(PNR_SYNTH)/out - - $(PNR_SYNTH)/out/stages
+	SYNTH_KEEP_MODULES="$(addprefix pcpm_,$(PNR_UNITS))" $(PNR_SYNTH_CMD) pcpm_top $(PNR_SYNTH)/out - - $(PNR_SYNTH)/out/stages
 
 pnr-layout:
 	mkdir -p $(PNR_WORK)
@@ -207,22 +209,40 @@ pnr-layout:
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_REPORTS)
 
-# Routed netlist against the RTL, macros compared at their pins, in a folder
-# of its own with the reference and stages of the synthesis run
+# The routed layout timed again under the current constraints, with reports
+# of its own beside the router's violation report
+PNR_RETIME    = $(PNR_BUILD)/retime
+
+pnr-retime:
+	rm -rf $(PNR_RETIME)
+	mkdir -p $(PNR_RETIME)
+	cd $(PNR_WORK) && $(PNR_FLOW) $(PNR_ARGS) print-WC_LIB_FILES print-BC_LIB_FILES > $(PNR_RETIME)/libraries.txt
+	CORNERS="WC BC" \
+	WC_LIB_FILES="$$(sed -n 's/^WC_LIB_FILES: //p' $(PNR_RETIME)/libraries.txt)" \
+	BC_LIB_FILES="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_RETIME)/libraries.txt)" \
+	ODB_FILE=$(PNR_RESULTS)/6_final.odb SPEF_FILE=$(PNR_RESULTS)/6_final.spef \
+	SDC_FILE=$(abspath syn/pnr/pcpm_top.sdc) PNR_DIR=$(abspath syn/pnr) REPORTS_DIR=$(PNR_RETIME) \
+	  $(PNR_TCL_CMD) syn/pnr/retime.tcl > $(PNR_RETIME)/retime.log 2>&1
+	cp $(PNR_REPORTS)/5_route_drc.rpt $(PNR_RETIME)/
+	$(PYTHON) scripts/pnr_report.py --reports $(PNR_RETIME)
+
+# Each unit of the routed netlist against its RTL, macros compared at their
+# pins, then the top with the units as boxes; EQUIV_NETLIST picks another
+# netlist, such as the synthesized one
 PNR_EQUIV     = $(PNR_BUILD)/equiv
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_THREADS ?= 1
+EQUIV_BUDGET  ?= 1800
 
 equiv:
 	rm -rf $(PNR_EQUIV)
-	mkdir -p $(PNR_EQUIV)/out
-	cp -r $(PNR_SYNTH)/out/reference.v $(PNR_SYNTH)/out/reference.v.boxes \
-	  $(PNR_SYNTH)/out/stages $(PNR_EQUIV)/out/
-	cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/out/routed.v
-	$(EQUIV_CMD) pcpm_top $(PNR_EQUIV) routed.v $(PNR_THREADS)
+	$(EQUIV_UNITS_CMD) $(PNR_EQUIV) $(EQUIV_NETLIST) $(EQUIV_THREADS) $(EQUIV_BUDGET) \
+	  $(addprefix pcpm_,$(PNR_UNITS)) pcpm_top
 
-# One top-level test on the synthesized netlist from X, with the kit's cell
-# models; GATE_NETLIST picks another netlist, such as the routed one
+# One top-level test on the routed netlist from X, with the kit's cell
+# models; GATE_NETLIST picks another netlist, such as the synthesized one
 GATE_TEST    ?= e2e_idx0
-GATE_NETLIST ?= $(PNR_NETLIST)
+GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 

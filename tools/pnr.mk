@@ -10,7 +10,10 @@
 # one.
 PNR_ROUTER     ?= $(shell command -v laypnr)
 PNR_FLOW        = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                  OPENROAD_EXE=$(PNR_ROUTER)
+                  OPENROAD_EXE=$(PNR_ROUTER) PNR_PORTS_HOOK=$(abspath tools/pnr_ports.tcl)
+
+# One Tcl script in the router, which then exits
+PNR_TCL_CMD     = $(PNR_ROUTER) -exit
 
 # Synthesis for the layout and the equivalence check, with a stages folder
 # that also writes the reference: TOP OUT_DIR - - STAGES_DIR
@@ -21,6 +24,8 @@ PNR_SYNTH_CMD   = gatesyn tools/synth.tcl
 # ----------------------------------------------------------------------------
 # tools/equiv.sh TOP JOB_DIR NETLIST: the job file and the checker's run
 EQUIV_CMD       = sh tools/equiv.sh
+# tools/equiv_units.sh JOB_DIR NETLIST THREADS BUDGET_S UNIT..: one job a unit
+EQUIV_UNITS_CMD = sh tools/equiv_units.sh
 
 # ----------------------------------------------------------------------------
 # Netlist simulation

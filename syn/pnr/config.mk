@@ -1,7 +1,8 @@
 # ============================================================================
 # config.mk : layout settings of the top on ASAP7
 # ============================================================================
-# PNR_NETLIST is the synthesis netlist and PNR_DIR this folder, both set by
+# PNR_NETLIST is the synthesis netlist, PNR_DIR this folder and
+# PNR_PORTS_HOOK the router's hook that keeps the units' ports, all set by
 # the Makefile.
 
 export PLATFORM         = asap7
@@ -11,6 +12,11 @@ export DESIGN_NICKNAME  = $(DESIGN_NAME)
 export VERILOG_FILES       = $(PNR_NETLIST)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_DIR)/pcpm_top.sdc
+
+# The units stay modules of their own through synthesis and layout, so that
+# each routed unit can be proved equal to its RTL
+export SYNTH_HIERARCHICAL    = 1
+export OPENROAD_HIERARCHICAL = 1
 
 # ----------------------------------------------------------------------------
 # RAM macros
@@ -49,14 +55,23 @@ export SETUP_SLACK_MARGIN = 40
 export HOLD_SLACK_MARGIN  = 15
 
 # ----------------------------------------------------------------------------
-# Reset timing
+# Module ports and reset timing
 # ----------------------------------------------------------------------------
-# The stages up to clock tree synthesis reload the floorplan's constraints,
-# so each of them takes the reset exception off again
+# Every stage that changes the netlist keeps the units' ports. The floorplan
+# also keeps the logic behind unit outputs that the top leaves unread. The
+# stages from the resize step to clock tree synthesis reload the floorplan's
+# constraints, so each of them also takes the reset exception off again.
+export PNR_PORTS_HOOK
+export PRE_SYNTH_TCL                    = $(PNR_PORTS_HOOK)
+export PRE_FLOORPLAN_TCL                = $(PNR_DIR)/unit_outputs.tcl
+export POST_FLOORPLAN_TCL               = $(PNR_DIR)/unit_outputs_free.tcl
+export PRE_GLOBAL_PLACE_TCL             = $(PNR_PORTS_HOOK)
 export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
 export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
+export PRE_DETAIL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
 
 # ----------------------------------------------------------------------------
 # Reports
