@@ -69,7 +69,8 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - Window sums of the peak and resolver increments less their
        thresholds (section 4)
      - 256
-     - both sums and the three lock flags good to TRACK, else to SEARCH
+     - both sums, the three lock flags and the frequency check good to
+       TRACK, a drifting frequency restarts the window once, else to SEARCH
 
 A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
 grid on the new hypothesis. In VERIFY it also restarts the window, so the
@@ -92,11 +93,36 @@ error only over thousands of symbols, and until then the trellis slips a
 survivor-phase step every hundred symbols or so. Entry to TRACK therefore
 loads an average of the frequency over about the last 64 symbols.
 
+At the threshold Eb/N0 of pair {4/16,5/16} the integrator was also seen to
+wander by 0.1 to 0.2% of Rs within one verify window, which the side
+trellises at ±0.4% cannot see, and TRACK was then entered 0.05 to 0.18% of
+Rs off (section 10.1). Two measures act on it. VERIFY measures how far the
+averaged frequency moved over its window and, when it moved by more than
+0.049% of Rs, runs the window once more instead of entering TRACK, so the
+PLL gets 256 more symbols to settle. After a restart for any cause a
+second such window fails the round. In TRACK the PLL narrows in steps from
+the acquisition to the tracking shifts, one step every 64 symbols, with
+its integrator kept, so a residual left at the entry is pulled in by the
+wider loop instead of over thousands of symbols. The timing and the rules
+of both are in the loops chapter (pcpm_sync timing loop, lock and
+acquisition, sections 5.6 and 5.7) and the carrier NCO chapter (section
+5.1).
+
+Two other estimates of the residual were measured on the reference model
+and not taken. The FLL discriminator of the verify grid, summed over a
+256-symbol window after a full acquisition round, correlated with the
+true residual by only −0.25, −0.11 and −0.07 for the three pairs with
+the side trellises at ±0.4% (−0.34, −0.10 and −0.17 at ±0.2%), too
+weakly to correct the load. At the top level its 256-symbol mean had the
+same sign with the NCO 0.1% below and 0.1% above the carrier (seed 19 of
+the threshold set). Longer averages of the integrator were measured in
+section 10.1 and do not cure the wander either.
+
 TRACK copies the timing integrator and the NCO frequency every 64 symbols
-into a five-deep history. The hold test on the verify increments (pcpm_sync
-timing loop, lock and acquisition, section 4.5) flags a dropout within 256
-symbols, so on entry to LOST the oldest copy, taken 256 to 320 symbols
-earlier, predates the loss and is loaded back. Without
+into a five-deep history. The loss statistic on the verify increments
+(pcpm_sync timing loop, lock and acquisition, section 4.5) flags a dropout
+within 256 symbols, so on entry to LOST the oldest copy, taken 256 to 320
+symbols earlier, predates the loss and is loaded back. Without
 it the loops walk on noise until the flag, the timing integrator by about
 2.4 times the whole 100 ppm value, and a held instant can be more than 0.75
 sample off when the signal returns.
@@ -272,8 +298,9 @@ below against the 6,000 symbols of the specification.
 The bound therefore holds for one retry up to a 1,048-bit frame at every
 traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
 at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
-(256 symbols) to its round, so a retry after such a switch can pass 6,000
-symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
+(256 symbols) to its round, and so does the restart of the frequency
+check, of which a round holds at most one of either kind. A retry after
+such a restart can pass 6,000 symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
 symbols would save 256 symbols per round, but in the threshold cold starts
 of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
 ``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
@@ -543,8 +570,9 @@ The following are not yet settled:
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.
 * At the threshold Eb/N0 of pair {4/16,5/16} the acquisition PLL
-  frequency wanders by 0.1 to 0.2% of Rs within a verify window, which
-  verify cannot see (section 10.1).
+  frequency wanders by 0.1 to 0.2% of Rs within a verify window (section
+  10.1). The frequency check of VERIFY and the gear steps of TRACK act on
+  it, and their figures are in section 10.3.
 
 10. Integration status
 ======================
@@ -815,3 +843,35 @@ framed fewer trials with it, as listed below.
 
 Neither change was taken into the design, and the register defaults are
 kept.
+
+10.3 Loss statistic and TRACK entry
+-----------------------------------
+
+The design with the clipped loss statistic at its reset level and the gear
+steps of TRACK, but before the frequency check of VERIFY, framed the
+threshold cold starts of ``make acq-trials`` as listed below, out of 40
+per pair. The payload starts at a point drawn from each seed, and the two
+figures in parentheses are the trials at +100 ppm and at −100 ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Before this change (known-issue figures)
+     - 34 (18, 16)
+     - 39
+     - 39
+   * - Loss statistic and gear steps
+     - 36 (18, 18)
+     - 40 (20, 20)
+     - 39 (20, 19)
+
+The misses of pair {4/16,5/16} were seeds 1 and 3 at +100 ppm and 22 and
+30 at −100 ppm. Seed 3 entered TRACK at symbol 2,361 and frame-locked at
+3,193 with only wrong frames, seed 30 entered TRACK at 2,360 and never
+frame-locked, and seeds 1 and 22 did not reach TRACK in time. The runs
+with the frequency check are not yet in this section.

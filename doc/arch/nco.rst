@@ -236,11 +236,23 @@ so the error is pinned to full scale instead.
    * - otherwise
      - Im(Y_on)
 
-The shifts kp and ki are taken in the same clock, the tracking pair when
+The shifts kp and ki are taken in the same clock, the gear pair when
 ``sync_gear`` is high and the acquisition pair otherwise. At a tentative
 depth ``reg_tent_depth`` of 3 or 4 the acquisition pair is applied as kp + 1
 and ki + 2, each held at 31 (section 6). The tracking pair is applied as
 set.
+
+The gear pair and a 6-bit update count follow the acquisition pair and
+zero in every clock in which ``sync_gear`` is low. While it is high, each
+clock with ``ssp_dec_valid`` and ``sync_pll_en`` both high is an update
+and advances the count. An update that finds the count at 63 also moves
+each shift of the gear pair one toward its value in the tracking pair,
+unless it is there already, and the count wraps to zero. The shifts of an
+update are taken before its own step, so updates 0 to 63 after the rise of
+``sync_gear`` use the acquisition pair, update 64 the first step, and so
+on. At the reset shifts (2 and 9 to 6 and 16) kp reaches its tracking
+value after 256 updates and ki after 448. The steps never touch F or P,
+and a change of PLL_TRK in TRACK is followed from the next step on.
 
 5.2 PLL filter
 --------------
@@ -425,9 +437,15 @@ carry no FLL increments. The cases are listed below.
      - A load wins over a PLL increment
    * - ``pll_filter_exact``
      - F and P after each update, both gears, the fold and the clamp
+   * - ``pll_gear_steps``
+     - F and P over 384 updates with ``sync_gear`` high, kp stepping down
+       and ki stepping up every 64 updates to their tracking values and
+       then held, and the acquisition shift again after ``sync_gear``
+       falls
    * - ``pll_shifts_by_depth``
-     - F and P at tentative depths 1 to 4 in both gears, for three
-       acquisition pairs including the hold at 31
+     - F and P at tentative depths 1 to 4 before and just after the rise
+       of ``sync_gear``, for three acquisition pairs including the hold at
+       31
    * - ``pll_phase_step``, ``pll_phase_and_frequency_step``,
        ``pll_pull_in_1pct``
      - Closed loop with 6 symbols of delay and ideal decisions: a 40° step, a

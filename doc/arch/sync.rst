@@ -8,14 +8,17 @@ pcpm_sync timing loop, lock and acquisition
 ``pcpm_sync`` closes the symbol timing loop, judges carrier, timing and
 trellis lock, and runs the acquisition controller that steers the carrier
 loops, the symbol phase and the hypothesis. Everything in it runs on symbol
-strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has four parts:
+strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has five parts:
 
 * ``pcpm_sync``: carrier lock value, trellis lock gating and the wiring.
 * ``pcpm_sync_tloop``: early-late timing detector and proportional-integral
   loop filter.
 * ``pcpm_sync_lock``: windowed mean with hysteresis, used three times.
 * ``pcpm_sync_ctrl``: acquisition state machine, sequencing of the
-  frequency search, frequency loads and resolver handling.
+  frequency search, frequency loads, the frequency check and resolver
+  handling.
+* ``pcpm_sync_stat``: verify window sums and the loss statistic, placed
+  inside ``pcpm_sync_ctrl``.
 
 All values are two's complement. ⌊x⌋ is the floor, so an arithmetic right
 shift of a negative value rounds toward −∞. sat_n() limits to the range of
@@ -77,7 +80,7 @@ interfaces document.
    * - ``reg_hold_enable``, ``reg_hold_level``
      - in
      - 1, 4
-     - Hold test enable and level in sixteenths (section 4.5)
+     - Loss statistic enable and level in sixteenths (section 4.5)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -341,21 +344,24 @@ The windows keep their default of 2^6 symbols, so a dropout is flagged within
 two windows (128 symbols) when the values fall. The AGC brings noise alone
 up to its reference level, and on that noise the carrier and trellis values
 stay above their unlock thresholds and the timing value below its own, so
-the hold test of section 4.5 flags a dropout instead.
+the loss statistic of section 4.5 flags a dropout instead.
 
-4.5 Hold test
--------------
+4.5 Loss statistic
+------------------
 
 In TRACK the controller also judges the lock from the verify increments of
 ``pcpm_srch``, which measure how far the centre trellis outgrows its
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
-``reg_hold_level``, the hold level is T = ⌊k·(P + Q)/16⌋. For an increment
-whose ``srch_inc_valid`` comes in clock c, T is formed from P and Q of
-clock c − 2 and k of clock c − 1, and the increment adds ``srch_peak_inc``
-+ ``srch_res_inc`` − T to the open part sum. Every increment keeps the T it
-was taken with, so a write to ACQ_HOLD or to the active ACQ_VERIFYn
-register in TRACK changes only the increments that follow it.
+``reg_hold_level``, each increment x = ``srch_peak_inc`` + ``srch_res_inc``
+is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is taken
+off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
+at a limit gives the same increment clipped or not. For an increment whose
+``srch_inc_valid`` comes in clock c, L and T are formed from P, Q and k of
+clock c − 2. Every increment keeps the L and T it was taken with, so a
+write to ACQ_HOLD or to the active ACQ_VERIFYn register in TRACK changes
+only the increments whose ``srch_inc_valid`` comes two or more clocks
+after the register changes.
 
 The ticks of TRACK are counted from its entry, and every 32nd tick ends a
 part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
@@ -363,107 +369,254 @@ so that it is decided in clock s + 1. An increment whose
 ``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
 that ends, and one in clock s or later in the next part. The first part of
 TRACK counts the increments from the clock of the decision that enters
-TRACK. A part sum holds 1,024 increments without wrapping. The span sum H
-is the sum of the last six parts (192 ticks), so a negative H means that
-the mean of ``srch_peak_inc`` + ``srch_res_inc`` over the span is below T.
+TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
+negative H means that the clipped mean of x over the span is below T.
 
 H includes the part ended in clock s + 1 from clock s + 3 on. The count
 of ended parts rises in the same clock, so the sixth part is in H from
-the first clock in which the count reads six. The hold
-test fails in every clock of TRACK in which ``reg_hold_enable`` is high,
-six parts have ended since the entry to TRACK and H is negative, and TRACK
-goes to LOST in the next clock (section 5.7). A span found negative at the
-end of a part therefore enters LOST in clock s + 4. In that clock
-``sync_state`` reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load``
-pulses with the restored frequency. ``sync_timing_int`` reads the restored
-integrator from clock s + 5. Raising ``reg_hold_enable`` in TRACK while H
-is negative after six parts enters LOST one clock later. The parts run
-whatever the enable. They, H and the tick count are cleared in every clock
-outside TRACK, so each entry to TRACK starts them afresh and the test
-cannot fail in the first 192 ticks of TRACK. With the test enabled, a
-verify window of more than 64 ticks also checks the last 64 ticks before
-the entry (section 5.6).
+the first clock in which the count reads six. The statistic flags a loss
+in every clock of TRACK in which ``reg_hold_enable`` is high, six parts
+have ended since the entry to TRACK and H is negative, and TRACK goes to
+LOST in the next clock (section 5.7). A span found negative at the end of
+a part therefore enters LOST in clock s + 4. In that clock ``sync_state``
+reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load`` pulses with the
+restored frequency. ``sync_timing_int`` reads the restored integrator from
+clock s + 5. Raising ``reg_hold_enable`` in TRACK while H is negative
+after six parts enters LOST one clock later. The parts run whatever the
+enable. They, H and the tick count are cleared in every clock outside
+TRACK, so each entry to TRACK starts them afresh and no loss is flagged in
+the first 192 ticks of TRACK. With the statistic enabled, a verify window
+of more than 64 ticks also checks the last 64 ticks before the entry
+(section 5.6).
 
-4.6 Hold level
---------------
+The clip keeps a few large increments from holding a span up. On noise
+alone the increments spread about twice as wide as on a good lock (8.4
+against 4.0 times P + Q for pair {4/16,5/16}), while a good lock rarely
+passes the clip, so clipping narrows the noise spans much more than the
+signal spans. The plain mean, which the test used before, and the count of
+positive increments, which ignores the size, both separate the two sets
+less well (section 4.6).
 
-The default level comes from the statistic r = mean(``srch_peak_inc`` +
-``srch_res_inc``)/(P + Q) over a span, which the test compares with k/16.
-Its values at the threshold Eb/N0 of each pair are listed below. The
-signal columns are spans in TRACK of three 100,000-symbol BER runs per
-pair, the noise columns are spans that lie wholly inside the 500-symbol
-dropouts of the 40 relock trials per pair, and the last column is the
-latest point at which the rule would have flagged a dropout, counted from
-its start, taking the lock detectors into account. All were taken from
-top-level runs in which only the lock detectors could leave TRACK.
+4.6 Loss level and rates
+------------------------
+
+The statistic r is the clipped mean of x over a span in units of P + Q,
+which the test compares with k/16. The hold analysis of the reference
+model (``make analysis``) measured it on three seeds per pair, each with 48
+trials of 8,192 symbols of signal at the float model's 1e-3 Eb/N0 with the
+loops closed and 2,048 symbols of noise alone, levelled by an ideal AGC.
+Only spans that end on a part boundary are kept. A signal span is of a good
+lock when the symbol instant stayed within one sample and the NCO frequency
+within 0.05% of Rs through the span, and the others are listed as walked.
+The spans pooled over the three seeds are listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 14 14 14 14 14 14
 
    * - Pair
+     - Statistic
      - Signal mean
      - Signal std
-     - Signal min
      - Noise mean
-     - Noise max
-     - Latest flag
+     - Noise std
+     - Separation
    * - {4/16,5/16}
-     - 2.57
-     - 0.28
-     - 1.41
-     - (1)
-     - (1)
-     - 136
+     - Plain mean
+     - 2.571
+     - 0.299
+     - -0.026
+     - 0.461
+     - 3.42
+   * - {4/16,5/16}
+     - Positive count
+     - 0.775
+     - 0.031
+     - 0.516
+     - 0.030
+     - 4.22
+   * - {4/16,5/16}
+     - Clipped mean
+     - 1.675
+     - 0.166
+     - 0.090
+     - 0.175
+     - 4.65
    * - {5/16,6/16}
-     - 2.95
-     - 0.32
-     - 0.61
-     - 0.03
-     - 0.48
-     - 198
+     - Plain mean
+     - 2.917
+     - 0.320
+     - -0.014
+     - 0.367
+     - 4.27
+   * - {5/16,6/16}
+     - Positive count
+     - 0.799
+     - 0.030
+     - 0.515
+     - 0.030
+     - 4.73
+   * - {5/16,6/16}
+     - Clipped mean
+     - 1.879
+     - 0.168
+     - 0.076
+     - 0.167
+     - 5.39
    * - {9/16,10/16}
-     - 3.49
-     - 0.32
-     - 1.49
-     - −0.03
-     - 0.59
-     - 207
+     - Plain mean
+     - 3.606
+     - 0.311
+     - 0.006
+     - 0.259
+     - 6.31
+   * - {9/16,10/16}
+     - Positive count
+     - 0.850
+     - 0.027
+     - 0.517
+     - 0.029
+     - 5.99
+   * - {9/16,10/16}
+     - Clipped mean
+     - 2.284
+     - 0.157
+     - 0.073
+     - 0.151
+     - 7.19
 
-(1) The lock detectors of pair {4/16,5/16} flag every dropout within 136
-symbols, before a span lies wholly in the noise.
+The separation is the difference of the means over the sum of the two
+spreads. The clipped mean gains 0.4 to 1.2 over the count and 0.9 to 1.2
+over the plain mean. The reset level k = 11 (0.69) sits three or more
+noise spreads above the noise mean of every pair and five or more signal
+spreads below the signal mean.
 
-The noise spans spread 0.22 around zero, so a level well above zero is
-needed to flag within 256 symbols. The lowest signal span of pair
-{5/16,6/16} (0.61) comes from a dip of both increments, about 128 symbols
-long, that the BER run rides through without a loss. The default k = 7
-(0.44) does not separate the two sets. It lies 0.17 below that signal
-span and below the highest noise spans (0.48 and 0.59), and a noise span
-above the level delays the flag by one part or more. In those runs it
-would have flagged no BER span, and five of the 120 relock trials would
-have gone to LOST before the dropout, three on locks that the lock
-detectors dropped later and two within 400 ticks of the entry to TRACK.
-At the same level, spans of 160 and 128 ticks would have flagged BER spans
-of pair {5/16,6/16} (lowest 0.27 and −0.18), and 192-tick spans ending
-every 64 ticks would have flagged dropouts as late as 241 symbols.
+The rates at k = 11 are listed below for each seed. They come from the
+normal law with the mean and spread measured on that seed, because the
+tails of interest lie far beyond what the trials can count. A flag later
+than 256 symbols needs at least the last span wholly in the noise that
+ends within 256 symbols to stay above the level, so the late rate is at
+most the chance that one noise span lies above it. The false rate is the
+chance that a good-lock span lies below the level, times the 3.23e9 spans
+per hour at 28.75 Msym/s, and each span counts alone, which overstates
+the rate because neighbouring spans share five of their six parts. The
+measured columns give the late flags of dropouts started at all 32
+alignments of the parts in each trial, and the good-lock and walked spans
+found below the level.
 
-The hold analysis of the reference model, with 32 trials of 4,096 symbols
-per pair and an ideal AGC, finds the same signal means (2.56, 2.89 and
-3.58) with no signal span below 0.93, but noise spans about twice as wide
-(spread 0.45, 0.41 and 0.25). At k = 7 it flags 11%, 8% and 1% of its
-dropouts later than 256 symbols. The cause of the difference has not been
-found, so the default rests on the top-level figures. With the hold test
-at k = 7 the relock trials flagged every dropout within 136, 200 and 217
-symbols and relocked 40 of 40 per pair.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 12 12 10 14 14 9 9
 
-A flag later than 256 symbols needs the first span that lies wholly in the
-noise and the span after it, which shares five of its six parts, both to
-stay above the level. With independent normal parts, the noise means of
-the table and a span spread of 0.22, this happens in about 1.6% of the
-dropouts of pair {5/16,6/16} and 0.8% of pair {9/16,10/16}, against 3.2%
-and 1.7% for the first span alone. 40 of 40 relock trials then pass with
-a chance of only 52% and 73%. With the spread of the model (0.41 for pair
-{5/16,6/16}) the same estimate gives 10%.
+   * - Pair
+     - Seed
+     - Late (computed)
+     - Late (measured)
+     - Worst flag
+     - False per span
+     - False per hour
+     - Good below
+     - Walked below
+   * - {4/16,5/16}
+     - 1
+     - 4.1e-04
+     - 0 of 1,536
+     - 183
+     - 1.6e-09
+     - 5.2e+00
+     - 0 of 11,982
+     - 0 of 66
+   * - {4/16,5/16}
+     - 2
+     - 2.0e-04
+     - 0 of 1,536
+     - 192
+     - 1.8e-09
+     - 5.8e+00
+     - 0 of 11,989
+     - 2 of 59
+   * - {4/16,5/16}
+     - 3
+     - 3.9e-04
+     - 0 of 1,536
+     - 192
+     - 1.0e-09
+     - 3.3e+00
+     - 1 of 11,951
+     - 1 of 97
+   * - {5/16,6/16}
+     - 1
+     - 1.7e-04
+     - 0 of 1,536
+     - 189
+     - 9.3e-13
+     - 3.0e-03
+     - 0 of 11,917
+     - 0 of 131
+   * - {5/16,6/16}
+     - 2
+     - 1.3e-04
+     - 0 of 1,536
+     - 195
+     - 7.5e-13
+     - 2.4e-03
+     - 0 of 11,898
+     - 0 of 150
+   * - {5/16,6/16}
+     - 3
+     - 8.8e-05
+     - 0 of 1,536
+     - 198
+     - 3.9e-13
+     - 1.3e-03
+     - 0 of 11,905
+     - 0 of 143
+   * - {9/16,10/16}
+     - 1
+     - 1.7e-05
+     - 0 of 1,536
+     - 194
+     - 3.0e-24
+     - 9.7e-15
+     - 2 of 11,804
+     - 4 of 244
+   * - {9/16,10/16}
+     - 2
+     - 3.6e-05
+     - 0 of 1,536
+     - 197
+     - 8.6e-26
+     - 2.8e-16
+     - 0 of 11,749
+     - 0 of 299
+   * - {9/16,10/16}
+     - 3
+     - 2.0e-05
+     - 0 of 1,536
+     - 191
+     - 3.4e-24
+     - 1.1e-14
+     - 0 of 11,634
+     - 0 of 414
+
+The design target of a late flag below 0.1% is met on every seed by the
+computed bound (at most 4.1e-4), and no dropout of the model was flagged
+later than 198 symbols. The false rate from the normal law is 3 to 6 per
+hour for pair {4/16,5/16} at 28.75 Msym/s, about 0.003 per hour for pair
+{5/16,6/16} and negligible for pair {9/16,10/16}, and it falls in
+proportion at lower symbol rates. The measured counts do not follow the
+normal law in the far tail, though. One good-lock span of pair
+{4/16,5/16} and two of pair {9/16,10/16}, of about 36,000 each, fell below
+the level in short dips of the increments while the symbol instant and the
+frequency held, and the cause of those dips was not traced. Taken as a
+rate, one span in 36,000 would be about 9e4 per hour at 28.75 Msym/s, so
+the normal figures are a lower bound on the false rate and not a measured
+one. The model also runs its loops at the acquisition gains in TRACK,
+where the design narrows them in steps (section 5.7).
+
+The top-level figures of the statistic come from ``make acq-trials`` (the
+relock set, which prints the latest flag of each pair) and are given in
+the acquisition chapter, section 10.
 
 5. Acquisition controller
 =========================
@@ -637,16 +790,16 @@ zero or more and all three lock outputs are high. For an increment whose
 ``srch_inc_valid`` comes in clock c, the sums subtract ``reg_verify_peak``
 and ``reg_verify_res`` of clock c.
 
-A window also keeps a tail sum, which adds ``srch_peak_inc`` +
-``srch_res_inc`` − T for every increment, T being the hold level of
-section 4.5 with P, Q and k taken in the same clocks as there. With
+A window also keeps a tail sum, which adds the loss increment of section
+4.5 for every increment, with P, Q and k taken in the same clocks as
+there. With
 ``reg_hold_enable`` high in the clock of the decision on the last tick,
 the window passes only if the tail sum is zero or more as well. The tail
 sum runs whatever the enable, so raising it during a window applies the
 tail to that window. The sum is 29 bits wide and holds 128 increments
 without wrapping. It is cleared with the window sums, and in a window of
-N > 64 ticks it restarts on tick N − 64 the way a hold part restarts on
-its last tick.
+N > 64 ticks it restarts on tick N − 64 the way a part of the loss span
+restarts on its last tick.
 
 Let tick x of the window have its ``ssp_srch_valid`` in clock s(x). The
 decision on the last tick, in clock s(N) + 1, sees every increment whose
@@ -661,31 +814,47 @@ ticks N − 64 to N − 1, the increment of tick N falls in the first part of
 TRACK after a pass, and no increment comes in clock s(N).
 
 A dropout that covers the end of a window pulls the tail down, while the
-window sums, spread over all N ticks, can still pass, and the hold test
-would not see it before the first span of TRACK is complete. By a normal
-estimate that was not run, a tail wholly in the noise still passes in
-about 12.5% of cases with the top-level noise spread (Design review,
-section 1.7). In a window of 64 ticks or fewer the tail is the whole
-window, and because T is below P + Q it passes whenever both window sums
-do. The LOST verify window at its reset length of 64 ticks therefore gains
-nothing from it.
+window sums, spread over all N ticks, can still pass, and the loss
+statistic would not see it before the first span of TRACK is complete. By
+the normal law with the noise spread of section 4.6 scaled to 64 ticks, a
+tail wholly in the noise still passes in about 1 to 2.5% of cases. In a
+window of 64 ticks or fewer the tail is the whole window. Both window sums
+at zero or more put the mean of x at P + Q or above, so the tail can then
+fail only where the clip takes more than that margin from large
+increments, and the LOST verify window at its reset length of 64 ticks
+gains little from it.
 
-VERIFY is one window of ``reg_verify_win`` ticks. A pass goes to TRACK and a
-failure to SEARCH. A strong resolver report seen in VERIFY switches
-``sync_hyp_sel``, sets the resolver flag, starts the verify grid on the new
-hypothesis and starts the window again from tick 0, and this takes priority
-over the end of the window. The window sums and the tail sum are cleared
-in the clock of the switch, a tick decided in that clock is not counted,
-and the next tick is tick 1 of the new window, whose tail restarts on its
-own tick N − 64. Only one such switch is allowed in a round. A
-strong report seen in VERIFY after it fails the round to SEARCH at once, so
-VERIFY never lasts more than two windows.
+VERIFY is one window of ``reg_verify_win`` ticks. A pass that also meets
+the frequency check below goes to TRACK, and a failure goes to SEARCH. A
+strong resolver report seen in VERIFY switches ``sync_hyp_sel``, sets the
+resolver flag, starts the verify grid on the new hypothesis and starts the
+window again from tick 0, and this takes priority over the end of the
+window. The window sums and the tail sum are cleared in the clock of the
+switch, a tick decided in that clock is not counted, and the next tick is
+tick 1 of the new window, whose tail restarts on its own tick N − 64.
+
+The frequency check measures how far the averaged frequency A of section
+5.7 moved during the window. Every clock in which a verify window starts
+(the entry to VERIFY, a restart, or the start of a LOST verify window)
+copies ⌊A/2^6⌋ into a mark M. In each clock the controller registers D =
+⌊A/2^6⌋ − M as a 33-bit signed value, and in the next clock it registers
+whether −2^19 ≤ D ≤ 2^19, so a decision in clock d sees A and M of clock
+d − 2. The limit 2^19 is 0.049% of Rs at 4 samples per symbol. A VERIFY
+window whose sums and flags pass while the check fails starts again in the
+same way as after a switch, except that the verify grid is not restarted
+and ``sync_hyp_sel`` keeps its value. The PLL thereby gets one more window
+to settle before TRACK. The LOST verify windows do not use the check.
+
+Only one restart, for a switch or for the frequency check, is allowed in a
+round. A strong report seen in VERIFY after a restart fails the round to
+SEARCH at once, and so does a window that passes after a restart while the
+check fails, so VERIFY never lasts more than two windows.
 
 5.7 Track and lost
 ------------------
 
-TRACK goes to LOST in the clock after any lock output is low or the hold
-test fails (section 4.5). LOST repeats pairs of windows of
+TRACK goes to LOST in the clock after any lock output is low or the loss
+statistic flags a loss (section 4.5). LOST repeats pairs of windows of
 ``reg_lost_win`` ticks, a PLL window and then a verify window under the
 rules of section 5.6 without switching. A pass goes to TRACK.
 
@@ -698,12 +867,19 @@ PLL, VERIFY and LOST adds ⌊(2^6·``nco_freq`` − A)/2^6⌋ to it, a time
 constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 ⌊A/2^6⌋.
 
+``sync_gear`` rises with the entry to TRACK, and the carrier PLL then
+narrows in steps from its acquisition shifts to its tracking shifts, one
+step every 64 symbols, with its integrator kept (carrier NCO chapter,
+section 5.1). A residual left at the entry is thus still pulled by the
+wider loop, and the jitter of the integrator falls as the loop narrows.
+The timing loop changes its shifts at once.
+
 While in TRACK the controller copies I and the frequency into a five-deep
 history on every 64th tick, and fills all five entries on entry to TRACK
 with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
 entry and raises ``sync_freq_load`` with the oldest frequency. After 256
 or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
-the last tick of TRACK, and so ahead of a dropout that the hold test
+the last tick of TRACK, and so ahead of a dropout that the loss statistic
 flags within 256 symbols of its start. The age is 320 ticks when TRACK is
 left in the clock of the decision on a 64th tick, because no copy is
 taken in that clock. After a shorter TRACK the oldest entry still holds
@@ -771,6 +947,11 @@ cases are listed below.
        ``ssp_srch_valid`` of tick 64 leaves the window passing, and an
        increment one LSB below the level 16 clocks after that tick fails
        the window
+   * - ``verify_drift``
+     - An NCO frequency moving by 20,000 LSB per tick through VERIFY
+       restarts the window once and then fails the round, so VERIFY lasts
+       exactly two windows before SEARCH. At 4,000 LSB per tick the first
+       window passes to TRACK
    * - ``verify_tail_switch``
      - In a 192-tick window on the wrong hypothesis, whose increments lie
        well below the level, the switch comes after tick 128. The
@@ -797,6 +978,11 @@ cases are listed below.
        enters LOST four clocks after the tick with both loop copies
        restored. A level raised by ACQ_HOLD in the first part and a
        verify threshold raised mid-span apply from the write on
+   * - ``track_loss_clip``
+     - One increment per part at 4·(P + Q) + 5,000 with the others 100
+       below the level goes to LOST after six parts, which it would not
+       without the clip. One increment at −4·(P + Q) − 5,000 with the
+       others 110 above the level stays in TRACK for 400 ticks
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
