@@ -562,10 +562,10 @@ given number of bits.
      - As ACQ_VERIFY0, index pair 2
    * - 0x0DC
      - ACQ_HOLD
-     - 0x0000_0107
-     - ``[3:0]`` hold level, in sixteenths of the sum of the active pair's
-       verify thresholds, ``[8]`` hold test enable. The test is specified
-       in pcpm_sync timing loop, lock and acquisition, section 4.5
+     - 0x0000_010B
+     - ``[3:0]`` loss level, in sixteenths of the sum of the active pair's
+       verify thresholds, ``[8]`` loss statistic enable. The statistic is
+       specified in pcpm_sync timing loop, lock and acquisition, section 4.5
    * - 0x0E0
      - IN_CLIP
      - 0x0000_0103

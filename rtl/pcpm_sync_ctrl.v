@@ -79,16 +79,10 @@ module pcpm_sync_ctrl (
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
-  localparam integer SUM_W = 38;
   localparam integer HISTORY_W = 6;
   localparam integer AVG_SHIFT = 6;
   localparam integer AVG_W = 32 + AVG_SHIFT;
-  localparam integer HOLD_INC_W = 22;
-  localparam integer PART_W = 32;
-  localparam integer SPAN_W = 35;
-  localparam integer TAIL_W = 29;
-  localparam [4:0] PART_LAST_TICK = 5'd31;
-  localparam [2:0] SPAN_PARTS = 3'd6;
+  localparam signed [32:0] DRIFT_LIMIT = 33'sd524288;
 
   // ==========================================================================
   // Resolver report
@@ -192,18 +186,11 @@ module pcpm_sync_ctrl (
   wire ctrl_dwell_end = ctrl_tick & (ctrl_count_inc >= ctrl_dwell);
   wire ctrl_lost_end = ctrl_tick & (ctrl_lost_inc >= reg_lost_timeout);
 
-  // Verify outcome, from the window sums below
-  reg signed [SUM_W-1:0] ctrl_peak_sum;
-  reg signed [SUM_W-1:0] ctrl_res_sum;
-  reg signed [TAIL_W-1:0] ctrl_tail_sum;
-  wire ctrl_tail_ok = ~reg_hold_enable | ~ctrl_tail_sum[TAIL_W-1];
-  wire ctrl_verify_pass = ~ctrl_peak_sum[SUM_W-1] & ~ctrl_res_sum[SUM_W-1] & ctrl_tail_ok
-                        & ctrl_flags_all;
-
-  // Hold test outcome, from the span below
-  reg signed [SPAN_W-1:0] ctrl_hold_span;
-  reg [2:0] ctrl_hold_parts;
-  wire ctrl_hold_fail = reg_hold_enable & (ctrl_hold_parts == SPAN_PARTS) & ctrl_hold_span[SPAN_W-1];
+  // Verify and loss statistics
+  wire ctrl_window_ok;
+  wire ctrl_hold_fail;
+  wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
+  reg ctrl_drift_ok;
 
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
@@ -236,8 +223,11 @@ module pcpm_sync_ctrl (
         PCPM_ACQ_VERIFY: begin
           if (ctrl_res_switch && ctrl_verify_switched) ctrl_state_next = PCPM_ACQ_SEARCH;
           else if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
-          else if (ctrl_dwell_end && ctrl_verify_pass) ctrl_state_next = PCPM_ACQ_TRACK;
-          else if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_SEARCH;
+          else if (ctrl_dwell_end && ctrl_verify_pass && ctrl_drift_ok)
+            ctrl_state_next = PCPM_ACQ_TRACK;
+          else if (ctrl_dwell_end && ctrl_verify_pass && !ctrl_verify_switched) begin
+            ctrl_state_next = PCPM_ACQ_VERIFY;
+          end else if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_SEARCH;
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
@@ -263,7 +253,9 @@ module pcpm_sync_ctrl (
   // the window
   wire ctrl_hyp_switch = ctrl_res_switch & ~ctrl_change
                        & ((ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY));
-  wire ctrl_window_restart = ctrl_hyp_switch & (ctrl_state == PCPM_ACQ_VERIFY);
+  wire ctrl_drift_restart = ~ctrl_change & ~ctrl_res_switch & (ctrl_state == PCPM_ACQ_VERIFY)
+                          & ctrl_dwell_end & ctrl_verify_pass & ~ctrl_drift_ok;
+  wire ctrl_window_restart = (ctrl_hyp_switch & (ctrl_state == PCPM_ACQ_VERIFY)) | ctrl_drift_restart;
 
   // ==========================================================================
   // Sequencing
@@ -399,171 +391,31 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
-  // Verify window sums
+  // Verify window sums and loss statistic
   // ==========================================================================
-  // Each increment less its threshold is summed, so a sum of zero or more is
-  // a window mean at or above the threshold
   wire ctrl_verify_start = (ctrl_change & (ctrl_state_next == PCPM_ACQ_VERIFY))
                          | ctrl_window_restart
                          | (~ctrl_change & (ctrl_state == PCPM_ACQ_LOST)
                             & ctrl_dwell_end & ~ctrl_lost_verify);
 
-  reg ctrl_inc_valid_s0;
-  reg signed [20:0] ctrl_peak_inc_s0;
-  reg signed [20:0] ctrl_res_inc_s0;
-
-  wire signed [20:0] ctrl_peak_ext = {srch_peak_inc[19], srch_peak_inc};
-  wire signed [20:0] ctrl_res_ext = {srch_res_inc[19], srch_res_inc};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_inc_valid_s0 <= 1'b0;
-      ctrl_peak_inc_s0  <= 21'sd0;
-      ctrl_res_inc_s0   <= 21'sd0;
-    end else begin
-      ctrl_inc_valid_s0 <= srch_inc_valid;
-      if (srch_inc_valid) begin
-        ctrl_peak_inc_s0 <= ctrl_peak_ext - $signed({5'd0, reg_verify_peak});
-        ctrl_res_inc_s0  <= ctrl_res_ext - $signed({5'd0, reg_verify_res});
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_peak_sum <= {SUM_W{1'b0}};
-      ctrl_res_sum  <= {SUM_W{1'b0}};
-    end else if (ctrl_verify_start) begin
-      ctrl_peak_sum <= {SUM_W{1'b0}};
-      ctrl_res_sum  <= {SUM_W{1'b0}};
-    end else if (ctrl_inc_valid_s0) begin
-      ctrl_peak_sum <= ctrl_peak_sum + {{(SUM_W - 21) {ctrl_peak_inc_s0[20]}}, ctrl_peak_inc_s0};
-      ctrl_res_sum  <= ctrl_res_sum + {{(SUM_W - 21) {ctrl_res_inc_s0[20]}}, ctrl_res_inc_s0};
-    end
-  end
-
-  // ==========================================================================
-  // Hold test in TRACK
-  // ==========================================================================
-  reg [16:0] ctrl_hold_both;
-  reg [16:0] ctrl_hold_level;
-  reg signed [HOLD_INC_W-1:0] ctrl_hold_inc_s0;
-  reg [4:0] ctrl_hold_ticks;
-  reg signed [PART_W-1:0] ctrl_hold_part;
-  reg signed [PART_W-1:0] ctrl_hold_part0;
-  reg signed [PART_W-1:0] ctrl_hold_part1;
-  reg signed [PART_W-1:0] ctrl_hold_part2;
-  reg signed [PART_W-1:0] ctrl_hold_part3;
-  reg signed [PART_W-1:0] ctrl_hold_part4;
-  reg signed [PART_W-1:0] ctrl_hold_part5;
-  reg signed [PART_W:0] ctrl_hold_delta;
-  reg ctrl_hold_step;
-
-  // The four fraction bits of the level are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [20:0] ctrl_hold_scaled = {4'd0, ctrl_hold_both} * {17'd0, reg_hold_level};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire ctrl_hold_run = ctrl_state == PCPM_ACQ_TRACK;
-  wire ctrl_hold_part_end = ctrl_hold_run & ctrl_tick & (ctrl_hold_ticks == PART_LAST_TICK);
-  wire signed [HOLD_INC_W-1:0] ctrl_hold_first = ctrl_inc_valid_s0 ? ctrl_hold_inc_s0 : {HOLD_INC_W{1'b0}};
-
-  // Level from the active pair's thresholds, two register stages
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_hold_both   <= 17'd0;
-      ctrl_hold_level  <= 17'd0;
-      ctrl_hold_inc_s0 <= {HOLD_INC_W{1'b0}};
-    end else begin
-      ctrl_hold_both  <= {1'b0, reg_verify_peak} + {1'b0, reg_verify_res};
-      ctrl_hold_level <= ctrl_hold_scaled[20:4];
-      if (srch_inc_valid) begin
-        ctrl_hold_inc_s0 <= {ctrl_peak_ext[20], ctrl_peak_ext} + {ctrl_res_ext[20], ctrl_res_ext}
-                          - $signed({5'd0, ctrl_hold_level});
-      end
-    end
-  end
-
-  // Hold statistic of the last 64 ticks of a verify window. The restart
-  // count and its match are registered, so both lag the tick count by up
-  // to two clocks. A stale match can only restart the tail early in a
-  // window, and the restart on tick N - 64 then overrides it.
-  reg [15:0] ctrl_tail_at;
-  reg ctrl_tail_due;
-  wire ctrl_tail_restart = ctrl_tick & ctrl_tail_due;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_tail_at  <= 16'hFFFF;
-      ctrl_tail_due <= 1'b0;
-      ctrl_tail_sum <= {TAIL_W{1'b0}};
-    end else begin
-      ctrl_tail_at  <= (ctrl_dwell > 16'd64) ? ctrl_dwell - 16'd65 : 16'hFFFF;
-      ctrl_tail_due <= ctrl_count == ctrl_tail_at;
-      if (ctrl_verify_start) begin
-        ctrl_tail_sum <= {TAIL_W{1'b0}};
-      end else if (ctrl_tail_restart) begin
-        ctrl_tail_sum <= {{(TAIL_W - HOLD_INC_W) {ctrl_hold_first[HOLD_INC_W-1]}}, ctrl_hold_first};
-      end else if (ctrl_inc_valid_s0) begin
-        ctrl_tail_sum <= ctrl_tail_sum
-                       + {{(TAIL_W - HOLD_INC_W) {ctrl_hold_inc_s0[HOLD_INC_W-1]}}, ctrl_hold_inc_s0};
-      end
-    end
-  end
-
-  // Parts of 32 ticks, then the span of the last six two clocks later
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_hold_ticks <= 5'd0;
-      ctrl_hold_part  <= {PART_W{1'b0}};
-      ctrl_hold_part0 <= {PART_W{1'b0}};
-      ctrl_hold_part1 <= {PART_W{1'b0}};
-      ctrl_hold_part2 <= {PART_W{1'b0}};
-      ctrl_hold_part3 <= {PART_W{1'b0}};
-      ctrl_hold_part4 <= {PART_W{1'b0}};
-      ctrl_hold_part5 <= {PART_W{1'b0}};
-      ctrl_hold_delta <= {(PART_W + 1) {1'b0}};
-      ctrl_hold_step  <= 1'b0;
-      ctrl_hold_span  <= {SPAN_W{1'b0}};
-      ctrl_hold_parts <= 3'd0;
-    end else if (!ctrl_hold_run) begin
-      ctrl_hold_ticks <= 5'd0;
-      ctrl_hold_part  <= {PART_W{1'b0}};
-      ctrl_hold_part0 <= {PART_W{1'b0}};
-      ctrl_hold_part1 <= {PART_W{1'b0}};
-      ctrl_hold_part2 <= {PART_W{1'b0}};
-      ctrl_hold_part3 <= {PART_W{1'b0}};
-      ctrl_hold_part4 <= {PART_W{1'b0}};
-      ctrl_hold_part5 <= {PART_W{1'b0}};
-      ctrl_hold_delta <= {(PART_W + 1) {1'b0}};
-      ctrl_hold_step  <= 1'b0;
-      ctrl_hold_span  <= {SPAN_W{1'b0}};
-      ctrl_hold_parts <= 3'd0;
-    end else begin
-      if (ctrl_tick) ctrl_hold_ticks <= ctrl_hold_ticks + 1'b1;
-
-      if (ctrl_hold_part_end) begin
-        ctrl_hold_part  <= {{(PART_W - HOLD_INC_W) {ctrl_hold_first[HOLD_INC_W-1]}}, ctrl_hold_first};
-        ctrl_hold_part0 <= ctrl_hold_part;
-        ctrl_hold_part1 <= ctrl_hold_part0;
-        ctrl_hold_part2 <= ctrl_hold_part1;
-        ctrl_hold_part3 <= ctrl_hold_part2;
-        ctrl_hold_part4 <= ctrl_hold_part3;
-        ctrl_hold_part5 <= ctrl_hold_part4;
-        ctrl_hold_delta <= {ctrl_hold_part[PART_W-1], ctrl_hold_part}
-                         - {ctrl_hold_part5[PART_W-1], ctrl_hold_part5};
-      end else if (ctrl_inc_valid_s0) begin
-        ctrl_hold_part <= ctrl_hold_part
-                        + {{(PART_W - HOLD_INC_W) {ctrl_hold_inc_s0[HOLD_INC_W-1]}}, ctrl_hold_inc_s0};
-      end
-      ctrl_hold_step <= ctrl_hold_part_end;
-
-      if (ctrl_hold_step) begin
-        ctrl_hold_span <= ctrl_hold_span
-                        + {{(SPAN_W - PART_W - 1) {ctrl_hold_delta[PART_W]}}, ctrl_hold_delta};
-        if (ctrl_hold_parts != SPAN_PARTS) ctrl_hold_parts <= ctrl_hold_parts + 1'b1;
-      end
-    end
-  end
+  pcpm_sync_stat u_stat (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_verify_peak  (reg_verify_peak),
+      .reg_verify_res   (reg_verify_res),
+      .reg_hold_enable  (reg_hold_enable),
+      .reg_hold_level   (reg_hold_level),
+      .srch_inc_valid   (srch_inc_valid),
+      .srch_peak_inc    (srch_peak_inc),
+      .srch_res_inc     (srch_res_inc),
+      .ctrl_tick        (ctrl_tick),
+      .ctrl_track       (ctrl_state == PCPM_ACQ_TRACK),
+      .ctrl_verify_start(ctrl_verify_start),
+      .ctrl_dwell       (ctrl_dwell),
+      .ctrl_count       (ctrl_count),
+      .stat_window_ok   (ctrl_window_ok),
+      .stat_loss        (ctrl_hold_fail)
+  );
 
   // ==========================================================================
   // Hypothesis and resolver flag
@@ -633,6 +485,30 @@ module pcpm_sync_ctrl (
       ctrl_freq_avg <= {ctrl_fine_word, {AVG_SHIFT{1'b0}}};
     end else if (ctrl_avg_state && ctrl_tick) begin
       ctrl_freq_avg <= ctrl_freq_avg + ctrl_freq_step;
+    end
+  end
+
+  // Frequency drift over a verify window, from the average at its start.
+  // Both stages are registered, so the check sees the average two clocks
+  // before the decision, which is that of the tick before the last.
+  reg [31:0] ctrl_freq_mark;
+  reg signed [32:0] ctrl_drift;
+
+  wire signed [32:0] ctrl_drift_limit = DRIFT_LIMIT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_freq_mark <= 32'd0;
+      ctrl_drift     <= 33'sd0;
+      ctrl_drift_ok  <= 1'b1;
+    end else begin
+      if (ctrl_verify_start) ctrl_freq_mark <= ctrl_freq_mean;
+      ctrl_drift <= $signed(
+          {ctrl_freq_mean[31], ctrl_freq_mean}
+      ) - $signed(
+          {ctrl_freq_mark[31], ctrl_freq_mark}
+      );
+      ctrl_drift_ok <= (ctrl_drift <= ctrl_drift_limit) & (ctrl_drift >= -ctrl_drift_limit);
     end
   end
 

@@ -110,7 +110,7 @@ task automatic acq_trace();
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE) ticks++;
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE && ticks % 64 == 0)
       note($sformatf("symbol %0d: state %0d, %s, verify sums %0d %0d, flags %b%b%b", acq_symbol(), state,
-                     acq_trace_loops(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                     acq_trace_loops(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
                      u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
   end
 endtask
@@ -159,7 +159,7 @@ task automatic acq_watch();
       if (u_dut.u_sync.u_ctrl.ctrl_state == PCPM_ACQ_VERIFY
           && u_dut.u_sync.u_ctrl.ctrl_state_next != PCPM_ACQ_VERIFY)
         note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b",
-                       acq_symbol(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                       acq_symbol(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
                        u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
     end
     forever begin

@@ -264,8 +264,8 @@ localparam [31:0] PCPM_R_ACQ_SIDE        = 32'h0000_0106;
 localparam [31:0] PCPM_R_ACQ_VERIFY0     = 32'h0140_0140;
 localparam [31:0] PCPM_R_ACQ_VERIFY1     = 32'h0180_0200;
 localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
-// ACQ_HOLD: [3:0] hold level, sixteenths of the verify thresholds, [8] enable
-localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_0107;
+// ACQ_HOLD: [3:0] loss level, sixteenths of the verify thresholds, [8] enable
+localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010B;
 // IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
 localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
 // QM_CFG: [4:0] Eb/N0 window, log2 symbols 8..16

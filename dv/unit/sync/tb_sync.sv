@@ -302,6 +302,16 @@ module tb_sync;
   int track_ticks = 0;
   int inc_offset = INC_OFFSET;
 
+  // Clip of the loss increment. One increment per part is clip_big, and
+  // the others lead the level by clip_rest.
+  bit clip_pattern_on = 1'b0;
+  int clip_big = 0;
+  int clip_rest = 0;
+
+  function automatic int clip_limit();
+    return 4 * (int'(reg_verify_peak) + int'(reg_verify_res));
+  endfunction
+
   // Verify tail. Increments well above the thresholds in the first 64
   // ticks of a 128-tick window, then at the hold level, each leading it by
   // tail_lead on VERIFY tick tail_lead_tick.
@@ -373,6 +383,11 @@ module tb_sync;
           srch_res_inc  = 20'(hold_level() + lead - int'(reg_verify_peak) - 200);
         end
       end
+      if (clip_pattern_on && sync_state == TRACK) begin
+        automatic int x = (track_ticks % 32 == 5) ? clip_big : hold_level() + clip_rest;
+        srch_peak_inc = 20'(int'(reg_verify_peak) + 200);
+        srch_res_inc  = 20'(x - int'(reg_verify_peak) - 200);
+      end
       if (hold_pattern_on && sync_state == TRACK) begin
         automatic int lead = (track_ticks % 32 == hold_lead_phase) ? hold_part_lead :
             ((track_ticks == 1) ? hold_first : -1);
@@ -412,9 +427,13 @@ module tb_sync;
     if (ssp_srch_valid) tick_count <= tick_count + 1;
   end
 
-  // The NCO frequency moves on every symbol, so each copy is distinct
+  // The NCO frequency follows each load and moves on every symbol, so each
+  // copy is distinct
+  int freq_step = 1031;
+
   always @(posedge clk) begin
-    if (ssp_srch_valid) nco_freq <= 32'(tick_count * 1031);
+    if (sync_freq_load) nco_freq <= sync_freq_word;
+    else if (ssp_srch_valid) nco_freq <= nco_freq + 32'(freq_step);
   end
 
   // ==========================================================================
@@ -1273,6 +1292,75 @@ module tb_sync;
     finish_case("verify_statistics");
   endtask
 
+  // A frequency that keeps moving through VERIFY restarts the window once
+  // and then fails the round, while a slow one passes
+  // A part whose one large increment would lift it above the level without
+  // the clip leaves TRACK, and a part whose one large negative increment
+  // would sink it stays
+  task automatic case_track_loss_clip();
+    int entry;
+    true_phase = 2;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    hold_peak  = int'(reg_verify_peak) + 200;
+    hold_sum   = hold_level() + 200;
+    hold_values_on = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    entry = tick_count;
+    hold_values_on  = 1'b0;
+    clip_big        = clip_limit() + 5000;
+    clip_rest       = -100;
+    clip_pattern_on = 1'b1;
+    wait_symbols(192 + 40);
+    if (sync_state == TRACK || ev_lost_count != 1) begin
+      note_error($sformatf("clipped high increment: %s at tick %0d of TRACK, %0d losses",
+                           state_name(sync_state), tick_count - entry, ev_lost_count));
+    end
+
+    clip_pattern_on = 1'b0;
+    hold_values_on  = 1'b1;
+    wait_state(TRACK, 600);
+    hold_values_on  = 1'b0;
+    clip_big        = -clip_limit() - 5000;
+    clip_rest       = 110;
+    clip_pattern_on = 1'b1;
+    clear_log();
+    wait_symbols(400);
+    if (sync_state != TRACK || tick_log.size() != 0) note_error("clipped low increment left TRACK");
+    clip_pattern_on = 1'b0;
+    stop();
+    finish_case("track_loss_clip");
+  endtask
+
+  task automatic case_verify_drift();
+    true_phase = 1;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    freq_step  = 20000;
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    wait_state(SEARCH, 400);
+    wait_symbols(1);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, SEARCH}, '{-1, -1, -1, 2 * reg_verify_win, -1});
+    stop();
+    freq_step = 4000;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(1);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK}, '{-1, -1, -1, reg_verify_win, -1});
+    stop();
+    freq_step = 1031;
+    finish_case("verify_drift");
+  endtask
+
   task automatic case_lost_timeout();
     true_phase = 2;
     true_hyp   = 1'b1;
@@ -1610,6 +1698,8 @@ module tb_sync;
     case_verify_tail();
     case_verify_tail_switch();
     case_track_hold();
+    case_verify_drift();
+    case_track_loss_clip();
     case_lost_timeout();
     case_verify_timeout();
     case_restart(1'b0);

@@ -1,0 +1,253 @@
+// ============================================================================
+// pcpm_sync_stat.v : verify window sums and loss statistic
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_sync_stat (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [15:0] reg_verify_peak,
+    input  wire [15:0] reg_verify_res,
+    input  wire        reg_hold_enable,
+    input  wire [ 3:0] reg_hold_level,
+    input  wire        srch_inc_valid,
+    input  wire [19:0] srch_peak_inc,
+    input  wire [19:0] srch_res_inc,
+    input  wire        ctrl_tick,
+    input  wire        ctrl_track,
+    input  wire        ctrl_verify_start,
+    input  wire [15:0] ctrl_dwell,
+    input  wire [15:0] ctrl_count,
+    output wire        stat_window_ok,
+    output wire        stat_loss
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam integer SUM_W = 38;
+  localparam integer INC_W = 22;
+  localparam integer PART_W = 32;
+  localparam integer SPAN_W = 35;
+  localparam integer TAIL_W = 29;
+  localparam [4:0] PART_LAST_TICK = 5'd31;
+  localparam [2:0] SPAN_PARTS = 3'd6;
+
+  // ==========================================================================
+  // Window increments
+  // ==========================================================================
+  reg                     stat_inc_valid_s0;
+  reg signed  [     20:0] stat_peak_inc_s0;
+  reg signed  [     20:0] stat_res_inc_s0;
+  reg signed  [SUM_W-1:0] stat_peak_sum;
+  reg signed  [SUM_W-1:0] stat_res_sum;
+
+  wire signed [     20:0] stat_peak_ext = {srch_peak_inc[19], srch_peak_inc};
+  wire signed [     20:0] stat_res_ext = {srch_res_inc[19], srch_res_inc};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_inc_valid_s0 <= 1'b0;
+      stat_peak_inc_s0  <= 21'sd0;
+      stat_res_inc_s0   <= 21'sd0;
+    end else begin
+      stat_inc_valid_s0 <= srch_inc_valid;
+      if (srch_inc_valid) begin
+        stat_peak_inc_s0 <= stat_peak_ext - $signed({5'd0, reg_verify_peak});
+        stat_res_inc_s0  <= stat_res_ext - $signed({5'd0, reg_verify_res});
+      end
+    end
+  end
+
+  // Each increment less its threshold is summed, so a sum of zero or more is
+  // a window mean at or above the threshold
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_peak_sum <= {SUM_W{1'b0}};
+      stat_res_sum  <= {SUM_W{1'b0}};
+    end else if (ctrl_verify_start) begin
+      stat_peak_sum <= {SUM_W{1'b0}};
+      stat_res_sum  <= {SUM_W{1'b0}};
+    end else if (stat_inc_valid_s0) begin
+      stat_peak_sum <= stat_peak_sum + {{(SUM_W - 21) {stat_peak_inc_s0[20]}}, stat_peak_inc_s0};
+      stat_res_sum  <= stat_res_sum + {{(SUM_W - 21) {stat_res_inc_s0[20]}}, stat_res_inc_s0};
+    end
+  end
+
+  // ==========================================================================
+  // Level and clip
+  // ==========================================================================
+  // P, Q and k are all taken two clocks ahead of the increment
+  reg [16:0] stat_both;
+  reg [3:0] stat_level_k;
+  reg [16:0] stat_level;
+  reg [19:0] stat_clip;
+  reg signed [INC_W-1:0] stat_clip_high;
+  reg signed [INC_W-1:0] stat_clip_low;
+
+  // The four fraction bits of the level are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [20:0] stat_level_scaled = {4'd0, stat_both} * {17'd0, stat_level_k};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [INC_W-1:0] stat_level_ext = $signed({5'd0, stat_level});
+  wire signed [INC_W-1:0] stat_clip_ext = $signed({2'd0, stat_clip});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_both      <= 17'd0;
+      stat_level_k   <= 4'd0;
+      stat_level     <= 17'd0;
+      stat_clip      <= 20'd0;
+      stat_clip_high <= {INC_W{1'b0}};
+      stat_clip_low  <= {INC_W{1'b0}};
+    end else begin
+      stat_both      <= {1'b0, reg_verify_peak} + {1'b0, reg_verify_res};
+      stat_level_k   <= reg_hold_level;
+      stat_level     <= stat_level_scaled[20:4];
+      stat_clip      <= {1'b0, stat_both, 2'b00};
+      stat_clip_high <= stat_clip_ext - stat_level_ext;
+      stat_clip_low  <= {INC_W{1'b0}} - stat_clip_ext - stat_level_ext;
+    end
+  end
+
+  // ==========================================================================
+  // Loss increment
+  // ==========================================================================
+  // The sum of both increments is clipped to four times P + Q before the
+  // level is taken off. Both compares and the difference run side by side
+  // from the raw increments, and the choice is made with the sum it feeds.
+  reg signed [INC_W-1:0] stat_inc_s0;
+  reg stat_over_s0;
+  reg stat_under_s0;
+
+  wire signed [INC_W-1:0] stat_both_inc = {stat_peak_ext[20], stat_peak_ext}
+                                        + {stat_res_ext[20], stat_res_ext};
+  wire signed [INC_W-1:0] stat_above = stat_both_inc - stat_clip_ext;
+  wire signed [INC_W-1:0] stat_below = stat_both_inc + stat_clip_ext;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_inc_s0   <= {INC_W{1'b0}};
+      stat_over_s0  <= 1'b0;
+      stat_under_s0 <= 1'b0;
+    end else if (srch_inc_valid) begin
+      stat_inc_s0   <= stat_both_inc - stat_level_ext;
+      stat_over_s0  <= ~stat_above[INC_W-1];
+      stat_under_s0 <= stat_below[INC_W-1];
+    end
+  end
+
+  wire signed [INC_W-1:0] stat_inc = stat_over_s0 ? stat_clip_high
+                                   : stat_under_s0 ? stat_clip_low : stat_inc_s0;
+  wire signed [INC_W-1:0] stat_first = stat_inc_valid_s0 ? stat_inc : {INC_W{1'b0}};
+
+  // ==========================================================================
+  // Verify tail
+  // ==========================================================================
+  // The restart count and its match are registered, so both lag the tick
+  // count by up to two clocks. A stale match can only restart the tail early
+  // in a window, and the restart on tick N - 64 then overrides it.
+  reg signed [TAIL_W-1:0] stat_tail_sum;
+  reg [15:0] stat_tail_at;
+  reg stat_tail_due;
+
+  wire stat_tail_restart = ctrl_tick & stat_tail_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_tail_at  <= 16'hFFFF;
+      stat_tail_due <= 1'b0;
+      stat_tail_sum <= {TAIL_W{1'b0}};
+    end else begin
+      stat_tail_at  <= (ctrl_dwell > 16'd64) ? ctrl_dwell - 16'd65 : 16'hFFFF;
+      stat_tail_due <= ctrl_count == stat_tail_at;
+      if (ctrl_verify_start) begin
+        stat_tail_sum <= {TAIL_W{1'b0}};
+      end else if (stat_tail_restart) begin
+        stat_tail_sum <= {{(TAIL_W - INC_W) {stat_first[INC_W-1]}}, stat_first};
+      end else if (stat_inc_valid_s0) begin
+        stat_tail_sum <= stat_tail_sum + {{(TAIL_W - INC_W) {stat_inc[INC_W-1]}}, stat_inc};
+      end
+    end
+  end
+
+  wire stat_tail_ok = ~reg_hold_enable | ~stat_tail_sum[TAIL_W-1];
+
+  assign stat_window_ok = ~stat_peak_sum[SUM_W-1] & ~stat_res_sum[SUM_W-1] & stat_tail_ok;
+
+  // ==========================================================================
+  // Loss span in TRACK
+  // ==========================================================================
+  reg        [       4:0] stat_ticks;
+  reg signed [PART_W-1:0] stat_part;
+  reg signed [PART_W-1:0] stat_part0;
+  reg signed [PART_W-1:0] stat_part1;
+  reg signed [PART_W-1:0] stat_part2;
+  reg signed [PART_W-1:0] stat_part3;
+  reg signed [PART_W-1:0] stat_part4;
+  reg signed [PART_W-1:0] stat_part5;
+  reg signed [  PART_W:0] stat_delta;
+  reg                     stat_step;
+  reg signed [SPAN_W-1:0] stat_span;
+  reg        [       2:0] stat_parts;
+
+  wire                    stat_part_end = ctrl_track & ctrl_tick & (stat_ticks == PART_LAST_TICK);
+
+  // Parts of 32 ticks, then the span of the last six two clocks later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_ticks <= 5'd0;
+      stat_part  <= {PART_W{1'b0}};
+      stat_part0 <= {PART_W{1'b0}};
+      stat_part1 <= {PART_W{1'b0}};
+      stat_part2 <= {PART_W{1'b0}};
+      stat_part3 <= {PART_W{1'b0}};
+      stat_part4 <= {PART_W{1'b0}};
+      stat_part5 <= {PART_W{1'b0}};
+      stat_delta <= {(PART_W + 1) {1'b0}};
+      stat_step  <= 1'b0;
+      stat_span  <= {SPAN_W{1'b0}};
+      stat_parts <= 3'd0;
+    end else if (!ctrl_track) begin
+      stat_ticks <= 5'd0;
+      stat_part  <= {PART_W{1'b0}};
+      stat_part0 <= {PART_W{1'b0}};
+      stat_part1 <= {PART_W{1'b0}};
+      stat_part2 <= {PART_W{1'b0}};
+      stat_part3 <= {PART_W{1'b0}};
+      stat_part4 <= {PART_W{1'b0}};
+      stat_part5 <= {PART_W{1'b0}};
+      stat_delta <= {(PART_W + 1) {1'b0}};
+      stat_step  <= 1'b0;
+      stat_span  <= {SPAN_W{1'b0}};
+      stat_parts <= 3'd0;
+    end else begin
+      if (ctrl_tick) stat_ticks <= stat_ticks + 1'b1;
+
+      if (stat_part_end) begin
+        stat_part  <= {{(PART_W - INC_W) {stat_first[INC_W-1]}}, stat_first};
+        stat_part0 <= stat_part;
+        stat_part1 <= stat_part0;
+        stat_part2 <= stat_part1;
+        stat_part3 <= stat_part2;
+        stat_part4 <= stat_part3;
+        stat_part5 <= stat_part4;
+        stat_delta <= {stat_part[PART_W-1], stat_part} - {stat_part5[PART_W-1], stat_part5};
+      end else if (stat_inc_valid_s0) begin
+        stat_part <= stat_part + {{(PART_W - INC_W) {stat_inc[INC_W-1]}}, stat_inc};
+      end
+      stat_step <= stat_part_end;
+
+      if (stat_step) begin
+        stat_span <= stat_span + {{(SPAN_W - PART_W - 1) {stat_delta[PART_W]}}, stat_delta};
+        if (stat_parts != SPAN_PARTS) stat_parts <= stat_parts + 1'b1;
+      end
+    end
+  end
+
+  assign stat_loss = reg_hold_enable & (stat_parts == SPAN_PARTS) & stat_span[SPAN_W-1];
+
+endmodule
+
+`default_nettype wire
