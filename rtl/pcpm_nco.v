@@ -58,6 +58,7 @@ module pcpm_nco (
   localparam signed [34:0] FREQ_MIN = -35'sh0_8000_0000;
   localparam [2:0] DEEP_TENT = 3'd3;
   localparam [4:0] SHIFT_MAX = 5'd31;
+  localparam integer GEAR_STEP = 6;
 
   wire              nco_clear = sync_loop_clear | reg_commit_acq;
 
@@ -292,6 +293,38 @@ module pcpm_nco (
     end
   end
 
+  // ==========================================================================
+  // Gear steps in TRACK
+  // ==========================================================================
+  // The shifts walk one step toward their tracking values every 2^GEAR_STEP
+  // loop updates, and the integrator is left as it is, so the wide loop
+  // keeps pulling while the residual of the entry is still large.
+  reg  [GEAR_STEP-1:0] nco_gear_count;
+  reg  [          4:0] nco_gear_kp;
+  reg  [          4:0] nco_gear_ki;
+
+  wire                 nco_gear_step = (&nco_gear_count) & ssp_dec_valid & sync_pll_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_gear_count <= {GEAR_STEP{1'b0}};
+      nco_gear_kp    <= 5'd0;
+      nco_gear_ki    <= 5'd0;
+    end else if (!sync_gear) begin
+      nco_gear_count <= {GEAR_STEP{1'b0}};
+      nco_gear_kp    <= nco_kp_acq;
+      nco_gear_ki    <= nco_ki_acq;
+    end else begin
+      if (ssp_dec_valid && sync_pll_en) nco_gear_count <= nco_gear_count + 1'b1;
+      if (nco_gear_step) begin
+        if (nco_gear_kp < reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp + 1'b1;
+        else if (nco_gear_kp > reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp - 1'b1;
+        if (nco_gear_ki < reg_pll_ki_trk) nco_gear_ki <= nco_gear_ki + 1'b1;
+        else if (nco_gear_ki > reg_pll_ki_trk) nco_gear_ki <= nco_gear_ki - 1'b1;
+      end
+    end
+  end
+
   reg               nco_pll_valid_s0;
   reg signed [15:0] nco_pll_err_s0;
   reg        [ 4:0] nco_pll_kp_s0;
@@ -310,8 +343,8 @@ module pcpm_nco (
       nco_pll_ki_s0    <= 5'd0;
     end else begin
       nco_pll_valid_s0 <= ssp_dec_valid & sync_pll_en;
-      nco_pll_kp_s0    <= sync_gear ? reg_pll_kp_trk : nco_kp_acq;
-      nco_pll_ki_s0    <= sync_gear ? reg_pll_ki_trk : nco_ki_acq;
+      nco_pll_kp_s0    <= sync_gear ? nco_gear_kp : nco_kp_acq;
+      nco_pll_ki_s0    <= sync_gear ? nco_gear_ki : nco_ki_acq;
       if (nco_yon_re < 18'sd0) begin
         nco_pll_err_s0 <= nco_yon_im[17] ? ERR_MIN : ERR_MAX;
       end else if (nco_yon_im > 18'sd32767) begin

@@ -99,15 +99,37 @@ module nco_freq_formal (
   logic signed [31:0] pll_inc;
   logic signed [33:0] fll_inc;
 
+  // integral shift of the gear steps, one step every 64 updates in TRACK
+  logic [5:0] gear_count = 6'd0;
+  logic [4:0] gear_ki = 5'd0;
+  logic [4:0] ki_acq;
+
+  always_comb begin
+    ki_deep = 6'(reg_pll_ki_acq) + 6'd2;
+    if (reg_tent_depth >= 3'd3) ki_acq = ki_deep[5] ? 5'd31 : ki_deep[4:0];
+    else ki_acq = reg_pll_ki_acq;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gear_count <= 6'd0;
+      gear_ki    <= 5'd0;
+    end else if (!sync_gear) begin
+      gear_count <= 6'd0;
+      gear_ki    <= ki_acq;
+    end else if (ssp_dec_valid && sync_pll_en) begin
+      gear_count <= gear_count + 6'd1;
+      if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk) gear_ki <= gear_ki + 5'd1;
+      else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk) gear_ki <= gear_ki - 5'd1;
+    end
+  end
+
   always_comb begin
     if ($signed(ssp_yon_re) < 0) pll_err = ssp_yon_im[17] ? -16'sd32767 : 16'sd32767;
     else if ($signed(ssp_yon_im) > 18'sd32767) pll_err = 16'sd32767;
     else if ($signed(ssp_yon_im) < -18'sd32767) pll_err = -16'sd32767;
     else pll_err = ssp_yon_im[15:0];
-    ki_deep = 6'(reg_pll_ki_acq) + 6'd2;
-    if (sync_gear) ki = reg_pll_ki_trk;
-    else if (reg_tent_depth >= 3'd3) ki = ki_deep[5] ? 5'd31 : ki_deep[4:0];
-    else ki = reg_pll_ki_acq;
+    ki = sync_gear ? gear_ki : ki_acq;
     pll_inc = (32'(pll_err) <<< 14) >>> ki;
     fll_inc = (34'($signed(srch_fll_inc)) <<< 14) >>> reg_fll_shift;
   end
@@ -174,6 +196,11 @@ module nco_freq_formal (
   // ==========================================================================
   always_comb begin
     if (started && expect_ok) assert (nco_freq == expect_freq);
+  end
+
+  // The gear model agrees with the unit, which the induction needs
+  always_comb begin
+    if (started) assert (gear_ki == dut.nco_gear_ki && gear_count == dut.nco_gear_count);
   end
 
 endmodule

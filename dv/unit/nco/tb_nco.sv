@@ -394,6 +394,14 @@ module tb_nco;
     repeat (18) @(negedge clk);
   endtask
 
+  // Shift of update u in TRACK: one step toward the tracking value every
+  // 64 updates, the first step taken after update 63
+  function automatic int gear_shift(int acq, int trk, int u);
+    int steps = u / 64;
+    if (trk > acq) return (acq + steps > trk) ? trk : acq + steps;
+    return (acq - steps < trk) ? trk : acq - steps;
+  endfunction
+
   // Bit-accurate loop filter step
   function automatic int pll_error(int re, int im);
     if (re < 0) return (im < 0) ? -32767 : 32767;
@@ -515,8 +523,8 @@ module tb_nco;
       sync_gear = g[0];
       for (int n = 0; n < 8; n++) begin
         int e = pll_error(re_list[n], im_list[n]);
-        int kp = g ? reg_pll_kp_trk : reg_pll_kp_acq;
-        int ki = g ? reg_pll_ki_trk : reg_pll_ki_acq;
+        int kp = g ? gear_shift(reg_pll_kp_acq, reg_pll_kp_trk, n) : reg_pll_kp_acq;
+        int ki = g ? gear_shift(reg_pll_ki_acq, reg_pll_ki_trk, n) : reg_pll_ki_acq;
         longint wide = longint'(e) <<< 14;
         send_dec(re_list[n], im_list[n]);
         f_model += wide >>> ki;
@@ -530,6 +538,49 @@ module tb_nco;
     sync_pll_en = 1'b0;
     sync_gear   = 1'b0;
     finish_case("pll_filter_exact");
+  endtask
+
+  // In TRACK the shifts step from the acquisition values to the tracking
+  // values, one step every 64 updates, with the integrator kept. The
+  // proportional shift here steps down and the integral shift up.
+  task automatic case_pll_gear_steps();
+    longint f_model = 0;
+    logic [31:0] ofs_model = '0;
+    reg_pll_kp_acq = 5'd9;
+    reg_pll_ki_acq = 5'd12;
+    reg_pll_kp_trk = 5'd7;
+    reg_pll_ki_trk = 5'd16;
+    clear_loops();
+    sync_pll_en = 1'b1;
+    sync_gear   = 1'b1;
+    for (int n = 0; n < 64 * 6; n++) begin
+      int im = (n % 3 == 1) ? -7000 : 9000;
+      int kp = gear_shift(9, 7, n);
+      int ki = gear_shift(12, 16, n);
+      longint wide = longint'(pll_error(20000, im)) <<< 14;
+      send_dec(20000, im);
+      f_model += wide >>> ki;
+      ofs_model = ofs_model + 32'(wide >>> kp);
+      if ($signed(nco_freq) != f_model || dut.nco_phase_ofs != ofs_model) begin
+        note_error($sformatf("gear update %0d: freq %0d expected %0d", n, $signed(nco_freq), f_model));
+        break;
+      end
+    end
+
+    // Leaving TRACK returns to the acquisition shifts at once
+    sync_gear = 1'b0;
+    begin
+      longint wide = longint'(pll_error(20000, 9000)) <<< 14;
+      send_dec(20000, 9000);
+      f_model += wide >>> 12;
+      if ($signed(nco_freq) != f_model) note_error("acquisition shift not restored");
+    end
+    sync_pll_en    = 1'b0;
+    reg_pll_kp_acq = 5'd4;
+    reg_pll_ki_acq = 5'd12;
+    reg_pll_kp_trk = 5'd6;
+    reg_pll_ki_trk = 5'd16;
+    finish_case("pll_gear_steps");
   endtask
 
   // At tentative depth 3 and 4 the acquisition shifts are applied one and two
@@ -548,9 +599,9 @@ module tb_nco;
         ofs_model = '0;
         sync_pll_en = 1'b1;
         for (int g = 0; g < 2; g++) begin
-          int kp = g ? reg_pll_kp_trk : reg_pll_kp_acq;
-          int ki = g ? reg_pll_ki_trk : reg_pll_ki_acq;
-          if (!g && depth >= 3) begin
+          int kp = reg_pll_kp_acq;
+          int ki = reg_pll_ki_acq;
+          if (depth >= 3) begin
             kp = (kp + 1 > 31) ? 31 : kp + 1;
             ki = (ki + 2 > 31) ? 31 : ki + 2;
           end
@@ -810,6 +861,7 @@ module tb_nco;
     case_load_over_pll();
     case_pll_filter();
     case_pll_depth();
+    case_pll_gear_steps();
     case_fll_filter();
     case_pll_step("pll_phase_step", 0.0, 0.11);
     case_pll_step("pll_phase_and_frequency_step", 0.0002, -0.2);
