@@ -79,10 +79,6 @@ module pcpm_sync_ctrl (
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
-  localparam integer HISTORY_W = 6;
-  localparam integer AVG_SHIFT = 6;
-  localparam integer AVG_W = 32 + AVG_SHIFT;
-  localparam signed [32:0] DRIFT_LIMIT = 33'sd524288;
 
   // ==========================================================================
   // Resolver report
@@ -190,7 +186,7 @@ module pcpm_sync_ctrl (
   wire ctrl_window_ok;
   wire ctrl_hold_fail;
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
-  reg ctrl_drift_ok;
+  wire ctrl_drift_ok;
 
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
@@ -465,116 +461,32 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
-  // Frequency average for TRACK
+  // Frequency average, drift check and loop history
   // ==========================================================================
-  reg signed [AVG_W-1:0] ctrl_freq_avg;
-  wire signed [AVG_W-1:0] ctrl_freq_scaled = {nco_freq, {AVG_SHIFT{1'b0}}};
-  wire signed [  AVG_W:0] ctrl_freq_diff = {ctrl_freq_scaled[AVG_W-1], ctrl_freq_scaled}
-                                          - {ctrl_freq_avg[AVG_W-1], ctrl_freq_avg};
-  wire signed [AVG_W-1:0] ctrl_freq_step = {
-    {(AVG_SHIFT - 1) {ctrl_freq_diff[AVG_W]}}, ctrl_freq_diff[AVG_W:AVG_SHIFT]
-  };
-  wire [31:0] ctrl_freq_mean = ctrl_freq_avg[AVG_W-1:AVG_SHIFT];
-  wire ctrl_avg_state = (ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY)
-                      | (ctrl_state == PCPM_ACQ_LOST);
+  wire        ctrl_enter_track = ctrl_change & (ctrl_state_next == PCPM_ACQ_TRACK);
+  wire [31:0] ctrl_freq_mean;
+  wire [25:0] ctrl_tim_hist4;
+  wire [31:0] ctrl_freq_hist4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_freq_avg <= {AVG_W{1'b0}};
-    end else if ((ctrl_state == PCPM_ACQ_FINE) && (ctrl_state_next == PCPM_ACQ_PLL)) begin
-      ctrl_freq_avg <= {ctrl_fine_word, {AVG_SHIFT{1'b0}}};
-    end else if (ctrl_avg_state && ctrl_tick) begin
-      ctrl_freq_avg <= ctrl_freq_avg + ctrl_freq_step;
-    end
-  end
-
-  // Frequency drift over a verify window, from the average at its start.
-  // Both stages are registered, so the check sees the average two clocks
-  // before the decision, which is that of the tick before the last.
-  reg [31:0] ctrl_freq_mark;
-  reg signed [32:0] ctrl_drift;
-
-  wire signed [32:0] ctrl_drift_limit = DRIFT_LIMIT;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_freq_mark <= 32'd0;
-      ctrl_drift     <= 33'sd0;
-      ctrl_drift_ok  <= 1'b1;
-    end else begin
-      if (ctrl_verify_start) ctrl_freq_mark <= ctrl_freq_mean;
-      ctrl_drift <= $signed(
-          {ctrl_freq_mean[31], ctrl_freq_mean}
-      ) - $signed(
-          {ctrl_freq_mark[31], ctrl_freq_mark}
-      );
-      ctrl_drift_ok <= (ctrl_drift <= ctrl_drift_limit) & (ctrl_drift >= -ctrl_drift_limit);
-    end
-  end
-
-  // ==========================================================================
-  // Loop history for LOST
-  // ==========================================================================
-  // Five copies 64 ticks apart, so the oldest predates a loss that the hold
-  // test flags up to 256 symbols into a dropout. A copy taken in the dropout
-  // would carry a timing integrator walked on noise.
-  reg [HISTORY_W-1:0] ctrl_hist_count;
-  reg [25:0] ctrl_tim_hist0;
-  reg [25:0] ctrl_tim_hist1;
-  reg [25:0] ctrl_tim_hist2;
-  reg [25:0] ctrl_tim_hist3;
-  reg [25:0] ctrl_tim_hist4;
-  reg [31:0] ctrl_freq_hist0;
-  reg [31:0] ctrl_freq_hist1;
-  reg [31:0] ctrl_freq_hist2;
-  reg [31:0] ctrl_freq_hist3;
-  reg [31:0] ctrl_freq_hist4;
-
-  wire ctrl_enter_track = ctrl_change & (ctrl_state_next == PCPM_ACQ_TRACK);
-  wire ctrl_hist_shift = ~ctrl_change & (ctrl_state == PCPM_ACQ_TRACK) & ctrl_tick
-                       & (&ctrl_hist_count);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_hist_count <= {HISTORY_W{1'b0}};
-      ctrl_tim_hist0  <= 26'd0;
-      ctrl_tim_hist1  <= 26'd0;
-      ctrl_tim_hist2  <= 26'd0;
-      ctrl_tim_hist3  <= 26'd0;
-      ctrl_tim_hist4  <= 26'd0;
-      ctrl_freq_hist0 <= 32'd0;
-      ctrl_freq_hist1 <= 32'd0;
-      ctrl_freq_hist2 <= 32'd0;
-      ctrl_freq_hist3 <= 32'd0;
-      ctrl_freq_hist4 <= 32'd0;
-    end else if (ctrl_enter_track) begin
-      ctrl_hist_count <= {HISTORY_W{1'b0}};
-      ctrl_tim_hist0  <= ctrl_tim_int;
-      ctrl_tim_hist1  <= ctrl_tim_int;
-      ctrl_tim_hist2  <= ctrl_tim_int;
-      ctrl_tim_hist3  <= ctrl_tim_int;
-      ctrl_tim_hist4  <= ctrl_tim_int;
-      ctrl_freq_hist0 <= ctrl_freq_mean;
-      ctrl_freq_hist1 <= ctrl_freq_mean;
-      ctrl_freq_hist2 <= ctrl_freq_mean;
-      ctrl_freq_hist3 <= ctrl_freq_mean;
-      ctrl_freq_hist4 <= ctrl_freq_mean;
-    end else if (ctrl_state == PCPM_ACQ_TRACK && ctrl_tick) begin
-      ctrl_hist_count <= ctrl_hist_count + 1'b1;
-      if (ctrl_hist_shift) begin
-        ctrl_tim_hist0  <= ctrl_tim_int;
-        ctrl_tim_hist1  <= ctrl_tim_hist0;
-        ctrl_tim_hist2  <= ctrl_tim_hist1;
-        ctrl_tim_hist3  <= ctrl_tim_hist2;
-        ctrl_tim_hist4  <= ctrl_tim_hist3;
-        ctrl_freq_hist0 <= nco_freq;
-        ctrl_freq_hist1 <= ctrl_freq_hist0;
-        ctrl_freq_hist2 <= ctrl_freq_hist1;
-        ctrl_freq_hist3 <= ctrl_freq_hist2;
-        ctrl_freq_hist4 <= ctrl_freq_hist3;
-      end
-    end
-  end
+  pcpm_sync_freq u_freq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .nco_freq(nco_freq),
+      .ctrl_tim_int(ctrl_tim_int),
+      .ctrl_tick(ctrl_tick),
+      .ctrl_fine_load((ctrl_state == PCPM_ACQ_FINE) & (ctrl_state_next == PCPM_ACQ_PLL)),
+      .ctrl_fine_word(ctrl_fine_word),
+      .ctrl_avg_run     ((ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY)
+                         | (ctrl_state == PCPM_ACQ_LOST)),
+      .ctrl_verify_start(ctrl_verify_start),
+      .ctrl_enter_track(ctrl_enter_track),
+      .ctrl_track_tick((ctrl_state == PCPM_ACQ_TRACK) & ctrl_tick),
+      .ctrl_change(ctrl_change),
+      .freq_mean(ctrl_freq_mean),
+      .freq_drift_ok(ctrl_drift_ok),
+      .freq_tim_oldest(ctrl_tim_hist4),
+      .freq_word_oldest(ctrl_freq_hist4)
+  );
 
   // ==========================================================================
   // Outputs

@@ -8,17 +8,18 @@ pcpm_sync timing loop, lock and acquisition
 ``pcpm_sync`` closes the symbol timing loop, judges carrier, timing and
 trellis lock, and runs the acquisition controller that steers the carrier
 loops, the symbol phase and the hypothesis. Everything in it runs on symbol
-strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has five parts:
+strobes from ``pcpm_ssp`` and ``pcpm_vit``. It has six parts:
 
 * ``pcpm_sync``: carrier lock value, trellis lock gating and the wiring.
 * ``pcpm_sync_tloop``: early-late timing detector and proportional-integral
   loop filter.
 * ``pcpm_sync_lock``: windowed mean with hysteresis, used three times.
 * ``pcpm_sync_ctrl``: acquisition state machine, sequencing of the
-  frequency search, frequency loads, the frequency check and resolver
-  handling.
+  frequency search, frequency loads and resolver handling.
 * ``pcpm_sync_stat``: verify window sums and the loss statistic, placed
   inside ``pcpm_sync_ctrl``.
+* ``pcpm_sync_freq``: frequency average, frequency check and loop history,
+  placed inside ``pcpm_sync_ctrl``.
 
 All values are two's complement. ⌊x⌋ is the floor, so an arithmetic right
 shift of a negative value rounds toward −∞. sat_n() limits to the range of
@@ -942,7 +943,7 @@ cases are listed below.
    * - ``verify_hold_tail``
      - A 128-tick window whose sums pass fails on a tail one LSB below
        the hold level and passes at it, and the tail is ignored with the
-       hold test disabled. With ticks 20 clocks apart, an increment 1,000
+       loss statistic disabled. With ticks 20 clocks apart, an increment 1,000
        below the level whose ``srch_inc_valid`` comes 4 clocks before the
        ``ssp_srch_valid`` of tick 64 leaves the window passing, and an
        increment one LSB below the level 16 clocks after that tick fails

@@ -68,7 +68,7 @@ real acq_input_ratio = 1.0;
 function automatic string acq_trace_loops();
   return $sformatf("NCO %0.5f true %0.5f average %0.5f of Rs, timing integrator %0d, sampling phase %0.3f",
                    real'($signed(u_dut.nco_freq)) * 4.0 / 4294967296.0, channel.freq_offset,
-                   real'($signed(u_dut.u_sync.u_ctrl.ctrl_freq_mean)) * 4.0 / 4294967296.0,
+                   real'($signed(u_dut.u_sync.u_ctrl.u_freq.freq_mean)) * 4.0 / 4294967296.0,
                    $signed(u_dut.sync_timing_int), acq_sample_phase);
 endfunction
 

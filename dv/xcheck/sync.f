@@ -2,6 +2,7 @@
 +incdir+rtl/include
 rtl/pcpm_sync_tloop.v
 rtl/pcpm_sync_lock.v
+rtl/pcpm_sync_freq.v
 rtl/pcpm_sync_stat.v
 rtl/pcpm_sync_ctrl.v
 rtl/pcpm_sync.v
