@@ -219,7 +219,7 @@ module pcpm_sync_ctrl (
         PCPM_ACQ_VERIFY: begin
           if (ctrl_res_switch && ctrl_verify_switched) ctrl_state_next = PCPM_ACQ_SEARCH;
           else if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
-          else if (ctrl_dwell_end && ctrl_verify_pass && ctrl_drift_ok)
+          else if (ctrl_dwell_end && ctrl_verify_pass && (ctrl_drift_ok || ctrl_verify_switched))
             ctrl_state_next = PCPM_ACQ_TRACK;
           else if (ctrl_dwell_end && ctrl_verify_pass && !ctrl_verify_switched) begin
             ctrl_state_next = PCPM_ACQ_VERIFY;

@@ -161,6 +161,8 @@ task automatic acq_watch();
         note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b",
                        acq_symbol(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
                        u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
+      if (u_dut.u_sync.u_ctrl.ctrl_drift_restart)
+        note($sformatf("symbol %0d: verify window restarts on the frequency check", acq_symbol()));
     end
     forever begin
       repeat (200) @(posedge clk);

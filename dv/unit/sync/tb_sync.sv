@@ -1292,8 +1292,9 @@ module tb_sync;
     finish_case("verify_statistics");
   endtask
 
-  // A frequency that keeps moving through VERIFY restarts the window once
-  // and then fails the round, while a slow one passes
+  // A frequency that keeps moving through VERIFY restarts the 64-tick
+  // window once and enters TRACK after the second window, while a slow one
+  // passes the first window
   // A part whose one large increment would lift it above the level without
   // the clip leaves TRACK, and a part whose one large negative increment
   // would sink it stays
@@ -1345,10 +1346,9 @@ module tb_sync;
     freq_step  = 20000;
     clear_log();
     start(1'b0);
-    wait_state(VERIFY, 2000);
-    wait_state(SEARCH, 400);
+    wait_state(TRACK, 2000);
     wait_symbols(1);
-    expect_walk('{SEARCH, FINE, PLL, VERIFY, SEARCH}, '{-1, -1, -1, 2 * reg_verify_win, -1});
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK}, '{-1, -1, -1, 2 * reg_verify_win, -1});
     stop();
     freq_step = 4000;
     clear_log();
