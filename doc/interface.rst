@@ -1245,8 +1245,12 @@ Acquisition within the bound of the requirements (6,000 symbols) is
 specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
 at every traceback depth and sync length, and for frames of up to 1,112
 bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
-bound allows one retry of the acquisition and no hypothesis switch in
-VERIFY, which can add up to one verify window. A periodic payload also
+bound allows one retry of the acquisition and no restart of VERIFY, for a
+hypothesis switch or for its frequency check, each of which adds up to one
+verify window. With one such restart in the retry the bound holds for
+frames of up to 880 bits at every traceback depth and sync length, and of
+up to 944 bits at a traceback depth of 64 with a sync pattern of up to 32
+bits. A periodic payload also
 holds frame lock once it is acquired, and every frame it delivers is right.
 One periodic payload leaves the carrier offset open, as follows.
 

@@ -99,8 +99,8 @@ trellises at ±0.4% cannot see, and TRACK was then entered 0.05 to 0.18% of
 Rs off (section 10.1). Two measures act on it. VERIFY measures how far the
 averaged frequency moved over its window and, when it moved by more than
 0.049% of Rs, runs the window once more instead of entering TRACK, so the
-PLL gets 256 more symbols to settle. After a restart for any cause a
-second such window fails the round. In TRACK the PLL narrows in steps from
+PLL gets 256 more symbols to settle. After a restart for any cause the
+check is not applied again, so it never rejects a lock. In TRACK the PLL narrows in steps from
 the acquisition to the tracking shifts, one step every 64 symbols, with
 its integrator kept, so a residual left at the entry is pulled in by the
 wider loop instead of over thousands of symbols. The timing and the rules
@@ -269,6 +269,9 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
    * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
        3F/2 + (S − 32)
      - 4,194 + 2T + 3F/2 + (S − 32)
+   * - One restart of VERIFY in the retry, for a hypothesis switch or the
+       frequency check
+     - 256
 
 The sync term allows one symbol for each pattern bit above 32, which is
 more than the pattern itself occupies. The cases of the bound are listed
@@ -276,31 +279,38 @@ below against the 6,000 symbols of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 30 30
+   :widths: 12 12 26 25 25
 
    * - T
      - S
      - After one retry at F = 1,024
      - Largest F within 6,000 (bits)
+     - The same with one restart
    * - 64
      - 32
      - 5,858
      - 1,112
+     - 944
    * - 96
      - 32
      - 5,922
      - 1,072
+     - 904
    * - 96
      - 64
      - 5,954
      - 1,048
+     - 880
 
 The bound therefore holds for one retry up to a 1,048-bit frame at every
 traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
 at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
 (256 symbols) to its round, and so does the restart of the frequency
-check, of which a round holds at most one of either kind. A retry after
-such a restart can pass 6,000 symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
+check, of which a round holds at most one of either kind. With a restart
+in the retry the bound holds only up to an 880-bit frame at every depth
+and sync length, so a retry at the reset frame of 1,024 bits that also
+restarts VERIFY passes 6,000 symbols by up to 114 to 210 symbols. The
+frames are multiples of 8 bits. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
 symbols would save 256 symbols per round, but in the threshold cold starts
 of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
 ``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38

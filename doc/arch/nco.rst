@@ -242,8 +242,9 @@ depth ``reg_tent_depth`` of 3 or 4 the acquisition pair is applied as kp + 1
 and ki + 2, each held at 31 (section 6). The tracking pair is applied as
 set.
 
-The gear pair and a 6-bit update count follow the acquisition pair and
-zero in every clock in which ``sync_gear`` is low. While it is high, each
+The gear pair and a 6-bit update count follow the acquisition pair as
+applied, with the depth rule above, and zero in every clock in which
+``sync_gear`` is low. While it is high, each
 clock with ``ssp_dec_valid`` and ``sync_pll_en`` both high is an update
 and advances the count. An update that finds the count at 63 also moves
 each shift of the gear pair one toward its value in the tracking pair,

@@ -844,12 +844,16 @@ d − 2. The limit 2^19 is 0.049% of Rs at 4 samples per symbol. A VERIFY
 window whose sums and flags pass while the check fails starts again in the
 same way as after a switch, except that the verify grid is not restarted
 and ``sync_hyp_sel`` keeps its value. The PLL thereby gets one more window
-to settle before TRACK. The LOST verify windows do not use the check.
+to settle before TRACK, and A has followed it over that window. The LOST verify windows do not use the check.
 
 Only one restart, for a switch or for the frequency check, is allowed in a
 round. A strong report seen in VERIFY after a restart fails the round to
-SEARCH at once, and so does a window that passes after a restart while the
-check fails, so VERIFY never lasts more than two windows.
+SEARCH at once, and a window that passes after a restart goes to TRACK
+whatever the check, so VERIFY never lasts more than two windows. The check
+therefore never rejects a lock. It only delays the entry to TRACK by one
+window, because in the threshold cold starts a rule that failed the round
+instead lost good locks of pair {5/16,6/16} whose frequency moved in both
+windows.
 
 5.7 Track and lost
 ------------------
@@ -949,9 +953,9 @@ cases are listed below.
        increment one LSB below the level 16 clocks after that tick fails
        the window
    * - ``verify_drift``
-     - An NCO frequency moving by 20,000 LSB per tick through VERIFY
-       restarts the window once and then fails the round, so VERIFY lasts
-       exactly two windows before SEARCH. At 4,000 LSB per tick the first
+     - With the testbench verify window of 64 ticks, an NCO frequency
+       moving by 20,000 LSB per tick restarts the window once and enters
+       TRACK after exactly two windows. At 4,000 LSB per tick the first
        window passes to TRACK
    * - ``verify_tail_switch``
      - In a 192-tick window on the wrong hypothesis, whose increments lie
@@ -980,9 +984,10 @@ cases are listed below.
        restored. A level raised by ACQ_HOLD in the first part and a
        verify threshold raised mid-span apply from the write on
    * - ``track_loss_clip``
-     - One increment per part at 4·(P + Q) + 5,000 with the others 100
-       below the level goes to LOST after six parts, which it would not
-       without the clip. One increment at −4·(P + Q) − 5,000 with the
+     - With the testbench thresholds P = 320, Q = 384 and k = 7, one
+       increment per part at 4·(P + Q) + 5,000 with the others 100 below
+       the level goes to LOST after six parts, which it would not without
+       the clip. One increment per part at −4·(P + Q) − 5,000 with the
        others 110 above the level stays in TRACK for 400 ticks
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
