@@ -974,6 +974,95 @@ findings are listed below.
      - fixed in the text. Gaps of H and H + 1 are checked, the second
        with one rail and with both rails after it
 
+1.11 Review of the loss statistic and TRACK entry
+-------------------------------------------------
+
+The loops chapter (sections 4.5 to 5.7), the carrier NCO chapter (section
+5.1) and the acquisition chapter (sections 2, 6, 9 and 10.3) were reviewed
+after the hold test was replaced by the clipped loss statistic and the
+frequency check and the gear steps were added. The review recomputed the
+rates, widths and budgets from the chapters alone. The findings are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - LS-1
+     - The rates of the chapter rest on the reset level k = 11, while the
+       interface still reset ACQ_HOLD to k = 7, at which one noise span
+       lies above the level in 0.8 to 2.3% of dropouts.
+     - major
+     - ACQ_HOLD resets to 0x0000_010B in the register header, the
+       software header and the interface, whose row now names the loss
+       statistic.
+     - ``make regs``
+     - fixed
+   * - LS-2
+     - The restart of VERIFY for the frequency check adds a window that
+       the budget did not count. A retry with a restart reaches 6,114
+       symbols at T = 64, S = 32 and F = 1,024, and a second drifting
+       window also failed the round, adding retries.
+     - major
+     - The budget of the acquisition chapter and the interface count the
+       restart and give the largest frame with it (880 bits at every
+       depth and sync length, 944 at T = 64 and S = 32). A window that
+       passes after a restart now enters TRACK whatever the check, so the
+       check never fails a round.
+     - ``unit_sync`` case ``verify_drift``, threshold set of ``make
+       acq-trials``
+     - fixed in the text and the design. The reset frame of 1,024 bits
+       with a retry and a restart still passes 6,000 symbols by up to 210
+       symbols, and the share of rounds that restart is in the
+       acquisition chapter, section 10.3
+   * - LS-3
+     - The false rate of a good lock is 3 to 6 per hour for pair
+       {4/16,5/16} at 28.75 Msym/s by the normal law, and the model's
+       measured tail (1 good-lock span in 36,000) would give about 9e4
+       per hour, about one false LOST in a 100,000-symbol BER point.
+     - major
+     - None yet. Requiring two negative spans in a row was weighed, but
+       neighbouring spans share five of six parts, so the normal rate
+       falls by much less than its square, and the dips seen in the model
+       lasted up to nine part ends, so they would still flag. A top-level
+       measurement over 10^7 symbols of good lock per pair was not run.
+     - ``make analysis`` (hold analysis)
+     - open, listed as ``sync:hold_false_loss``
+   * - LS-4
+     - The gear pair was said to follow the acquisition pair without the
+       depth rule, and one step of each shift divides the damping by √2,
+       down to about 0.28 and 23 to 27 degrees of margin at (6, 13) from
+       the reset pair (2, 9), right at the entry to TRACK.
+     - moderate
+     - The NCO chapter states that the gear pair starts from the pair as
+       applied, with the depth rule, which the RTL already did. The step
+       pattern was not changed.
+     - ``unit_nco`` cases ``pll_shifts_by_depth`` and ``pll_gear_steps``
+     - fixed in the text. The damping and margin of each step are not
+       given, listed as ``nco:gear_damping``
+   * - LS-5
+     - Case ``verify_drift`` claimed a pass at 4,000 LSB per tick, which
+       fails the check in a 256-tick window.
+     - moderate
+     - The case runs with the testbench window of 64 ticks, which the
+       chapter now states.
+     - ``unit_sync`` case ``verify_drift``
+     - fixed in the text
+   * - LS-6
+     - Case ``track_loss_clip`` holds only for some thresholds and named
+       none.
+     - minor
+     - The chapter names the testbench thresholds (P = 320, Q = 384,
+       k = 7).
+     - ``unit_sync`` case ``track_loss_clip``
+     - fixed in the text
+
 2. Status
 =========
 

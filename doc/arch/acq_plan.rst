@@ -602,35 +602,31 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
    * - Cold starts framed within 6,000 symbols, of 40
      - 37
      - 40
-     - 40
-   * - The same with the FLL on at gain shift 12, of 40
-     - 37
-     - 40
-     - 40
+     - 39
    * - Dropouts relocked, of 40
      - 40
-     - 32
-     - 8
-   * - Worst loss flag after the dropout began, symbols
-     - 136
-     - 560
-     - 1,702
-   * - Worst frame-synced data after the return, symbols
-     - 1,897
-     - over 3,000
-     - over 3,000
-   * - Dropouts relocked with the FLL on at gain shift 12, of 40
+     - 40
      - 39
-     - 40
-     - 40
+   * - Worst loss flag after the dropout began, symbols
+     - 141
+     - 186
+     - 195
+   * - Worst frame-synced data after the return, symbols
+     - 2,223
+     - 1,705
+     - over 3,000
+
+The sets with the FLL on were not run again on this design. The missed
+dropout of pair {9/16,10/16} is seed 18, flagged 155 symbols into the
+dropout and not relocked within 3,200 symbols, as before the loss
+statistic.
 
 The floating-point analysis of section 8 predates the clock error, the
-averaged frequency at TRACK and the verify use of this chapter, and was
-not run again. The three missed cold starts of pair {4/16,5/16}, the
-dropouts of pair {5/16,6/16} on seeds 11 and 12 and those of pair
-{9/16,10/16} on seeds 1 to 3 miss in the same way without the one-switch
-rule of VERIFY and the depth-tied PLL gains. The cause of the dropouts is
-open, and that of the cold starts is given in section 10.1. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+averaged frequency at TRACK, the frequency check, the gear steps and the
+verify use of this chapter, and was not run again, so the model count of
+200 trials per pair that the acquisition target asks for is not
+available. The causes of the missed cold starts are given in sections
+10.1 and 10.3. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
 filter is lower there and the margin over the thresholds smaller. They do
@@ -857,11 +853,11 @@ kept.
 10.3 Loss statistic and TRACK entry
 -----------------------------------
 
-The design with the clipped loss statistic at its reset level and the gear
-steps of TRACK, but before the frequency check of VERIFY, framed the
-threshold cold starts of ``make acq-trials`` as listed below, out of 40
-per pair. The payload starts at a point drawn from each seed, and the two
-figures in parentheses are the trials at +100 ppm and at −100 ppm.
+The threshold cold starts of ``make acq-trials`` framed the counts below,
+out of 40 per pair, with the payload started at a point drawn from each
+seed. The two figures in parentheses are the trials at +100 ppm and at
+−100 ppm. The rows other than the first and the last were run on copies of
+the design that differ from it only in the change named.
 
 .. list-table::
    :header-rows: 1
@@ -871,17 +867,46 @@ figures in parentheses are the trials at +100 ppm and at −100 ppm.
      - {4/16,5/16}
      - {5/16,6/16}
      - {9/16,10/16}
-   * - Before this change (known-issue figures)
+   * - Before the loss statistic (known-issue figures)
      - 34 (18, 16)
      - 39
      - 39
-   * - Loss statistic and gear steps
+   * - Loss statistic and gear steps, no frequency check
      - 36 (18, 18)
      - 40 (20, 20)
      - 39 (20, 19)
+   * - Frequency check that fails the round after a restart, no gear
+       steps
+     - 37 (19, 18)
+     - 38 (20, 18)
+     - not run
+   * - Frequency check, no gear steps
+     - 37 (19, 18)
+     - 39 (19, 20)
+     - not run
+   * - Frequency check and gear steps every 16 updates
+     - 7 misses in the first 37 trials, stopped
+     - not run
+     - not run
+   * - Frequency check and gear steps every 64 updates (the design)
+     - 37 (18, 19)
+     - 40 (20, 20)
+     - 39 (20, 19)
 
-The misses of pair {4/16,5/16} were seeds 1 and 3 at +100 ppm and 22 and
-30 at −100 ppm. Seed 3 entered TRACK at symbol 2,361 and frame-locked at
-3,193 with only wrong frames, seed 30 entered TRACK at 2,360 and never
-frame-locked, and seeds 1 and 22 did not reach TRACK in time. The runs
-with the frequency check are not yet in this section.
+The frequency check restarted the first verify window, or a hypothesis
+switch did, in 5 of the 32 first rounds of pair {4/16,5/16} that entered
+TRACK and in 3 of 32 of pair {5/16,6/16}. A rule that failed the round
+after a restarted window that still drifted lost seeds 6 and 28 of pair
+{5/16,6/16}, whose verify sums passed in both rounds, so the design
+enters TRACK after the second window whatever the check.
+
+The gear steps cut both ways. In seed 3 of pair {4/16,5/16} the averaged
+frequency loaded at the entry to TRACK was 0.004% of Rs from the carrier,
+but the PLL at the acquisition shifts of the first steps wandered to 0.2%
+off within 120 symbols and settled 0.045% off as it narrowed, and every
+frame was wrong. Seeds 19 and 30, which entered TRACK 0.08 and 0.21% off
+before the change, framed with it. The misses of pair {4/16,5/16} in the
+design are seeds 1 and 22, which did not reach TRACK in time (the phase
+pick of section 10.1), and seed 3.
+
+The relock set of the design is given in section 10, and the other sets in the known issues of the acquisition trials.
