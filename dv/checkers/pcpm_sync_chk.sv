@@ -390,12 +390,17 @@ module pcpm_sync_ctrl_cov (
     input logic       clk,
     input logic       rst_n,
     input logic [2:0] ctrl_state,
-    input logic       ctrl_res_switch
+    input logic       ctrl_res_switch,
+    input logic       ctrl_drift_restart
 );
 
   // A strong report in FINE keeps the hypothesis
   c_sync_hyp_fine :
   cover property (@(posedge clk) disable iff (!rst_n) ctrl_state == 3'd2 && ctrl_res_switch);
+
+  // The frequency check restarts a verify window
+  c_sync_verify_drift :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_drift_restart);
 
 endmodule
 
