@@ -607,10 +607,10 @@ given number of bits.
      - As ACQ_VERIFY0, index pair 2
    * - 0x0DC
      - ACQ_HOLD
-     - 0x0000_0107
-     - ``[3:0]`` hold level, in sixteenths of the sum of the active pair's
-       verify thresholds, ``[8]`` hold test enable. The test is specified
-       in pcpm_sync timing loop, lock and acquisition, section 4.5
+     - 0x0000_010B
+     - ``[3:0]`` loss level, in sixteenths of the sum of the active pair's
+       verify thresholds, ``[8]`` loss statistic enable. The statistic is
+       specified in pcpm_sync timing loop, lock and acquisition, section 4.5
    * - 0x0E0
      - IN_CLIP
      - 0x0000_0103
@@ -1304,11 +1304,15 @@ Acquisition within the bound of the requirements (6,000 symbols) is
 specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
 at every traceback depth and sync length, and for frames of up to 1,112
 bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
-bound allows one retry of the acquisition and no hypothesis switch in
-VERIFY, which can add up to one verify window. The shortest frames that
-FRAME_LEN accepts (section 4.3) are within the bound as well. A periodic
-payload that follows a lock released for delivery holds frame lock, and
-every frame of it is delivered and right. One periodic payload leaves the carrier offset open, as follows.
+bound allows one retry of the acquisition and no restart of VERIFY, for a
+hypothesis switch or for its frequency check, each of which adds up to one
+verify window. With one such restart in the retry the bound holds for
+frames of up to 880 bits at every traceback depth and sync length, and of
+up to 944 bits at a traceback depth of 64 with a sync pattern of up to 32
+bits. The shortest frames that FRAME_LEN accepts (section 4.3) are within
+the bound as well. A periodic payload that follows a lock released for
+delivery holds frame lock, and every frame of it is delivered and right.
+One periodic payload leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,

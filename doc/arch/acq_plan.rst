@@ -69,7 +69,8 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - Window sums of the peak and resolver increments less their
        thresholds (section 4)
      - 256
-     - both sums and the three lock flags good to TRACK, else to SEARCH
+     - both sums, the three lock flags and the frequency check good to
+       TRACK, a drifting frequency restarts the window once, else to SEARCH
 
 A hypothesis switch by the resolver in PLL or VERIFY restarts the verify
 grid on the new hypothesis. In VERIFY it also restarts the window, so the
@@ -92,11 +93,36 @@ error only over thousands of symbols, and until then the trellis slips a
 survivor-phase step every hundred symbols or so. Entry to TRACK therefore
 loads an average of the frequency over about the last 64 symbols.
 
+At the threshold Eb/N0 of pair {4/16,5/16} the integrator was also seen to
+wander by 0.1 to 0.2% of Rs within one verify window, which the side
+trellises at ±0.4% cannot see, and TRACK was then entered 0.05 to 0.18% of
+Rs off (section 10.1). Two measures act on it. VERIFY measures how far the
+averaged frequency moved over its window and, when it moved by more than
+0.049% of Rs, runs the window once more instead of entering TRACK, so the
+PLL gets 256 more symbols to settle. After a restart for any cause the
+check is not applied again, so it never rejects a lock. In TRACK the PLL narrows in steps from
+the acquisition to the tracking shifts, one step every 64 symbols, with
+its integrator kept, so a residual left at the entry is pulled in by the
+wider loop instead of over thousands of symbols. The timing and the rules
+of both are in the loops chapter (pcpm_sync timing loop, lock and
+acquisition, sections 5.6 and 5.7) and the carrier NCO chapter (section
+5.1).
+
+Two other estimates of the residual were measured on the reference model
+and not taken. The FLL discriminator of the verify grid, summed over a
+256-symbol window after a full acquisition round, correlated with the
+true residual by only −0.25, −0.11 and −0.07 for the three pairs with
+the side trellises at ±0.4% (−0.34, −0.10 and −0.17 at ±0.2%), too
+weakly to correct the load. At the top level its 256-symbol mean had the
+same sign with the NCO 0.1% below and 0.1% above the carrier (seed 19 of
+the threshold set). Longer averages of the integrator were measured in
+section 10.1 and do not cure the wander either.
+
 TRACK copies the timing integrator and the NCO frequency every 64 symbols
-into a five-deep history. The hold test on the verify increments (pcpm_sync
-timing loop, lock and acquisition, section 4.5) flags a dropout within 256
-symbols, so on entry to LOST the oldest copy, taken 256 to 320 symbols
-earlier, predates the loss and is loaded back. Without
+into a five-deep history. The loss statistic on the verify increments
+(pcpm_sync timing loop, lock and acquisition, section 4.5) flags a dropout
+within 256 symbols, so on entry to LOST the oldest copy, taken 256 to 320
+symbols earlier, predates the loss and is loaded back. Without
 it the loops walk on noise until the flag, the timing integrator by about
 2.4 times the whole 100 ppm value, and a held instant can be more than 0.75
 sample off when the signal returns.
@@ -243,6 +269,9 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
    * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
        3F/2 + (S − 32)
      - 4,194 + 2T + 3F/2 + (S − 32)
+   * - One restart of VERIFY in the retry, for a hypothesis switch or the
+       frequency check
+     - 256
 
 The sync term allows one symbol for each pattern bit above 32, which is
 more than the pattern itself occupies. The cases of the bound are listed
@@ -250,30 +279,38 @@ below against the 6,000 symbols of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 30 30
+   :widths: 12 12 26 25 25
 
    * - T
      - S
      - After one retry at F = 1,024
      - Largest F within 6,000 (bits)
+     - The same with one restart
    * - 64
      - 32
      - 5,858
      - 1,112
+     - 944
    * - 96
      - 32
      - 5,922
      - 1,072
+     - 904
    * - 96
      - 64
      - 5,954
      - 1,048
+     - 880
 
 The bound therefore holds for one retry up to a 1,048-bit frame at every
 traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
 at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
-(256 symbols) to its round, so a retry after such a switch can pass 6,000
-symbols. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
+(256 symbols) to its round, and so does the restart of the frequency
+check, of which a round holds at most one of either kind. With a restart
+in the retry the bound holds only up to an 880-bit frame at every depth
+and sync length, so a retry at the reset frame of 1,024 bits that also
+restarts VERIFY passes 6,000 symbols by up to 114 to 210 symbols. The
+frames are multiples of 8 bits. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
 symbols would save 256 symbols per round, but in the threshold cold starts
 of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
 ``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
@@ -543,8 +580,9 @@ The following are not yet settled:
   and the branch-metric bits it needs are to be fixed against it.
 * The FLL gain and settle time are not yet fixed by the model.
 * At the threshold Eb/N0 of pair {4/16,5/16} the acquisition PLL
-  frequency wanders by 0.1 to 0.2% of Rs within a verify window, which
-  verify cannot see (section 10.1).
+  frequency wanders by 0.1 to 0.2% of Rs within a verify window (section
+  10.1). The frequency check of VERIFY and the gear steps of TRACK act on
+  it, and their figures are in section 10.3.
 
 10. Integration status
 ======================
@@ -564,35 +602,31 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
    * - Cold starts framed within 6,000 symbols, of 40
      - 37
      - 40
-     - 40
-   * - The same with the FLL on at gain shift 12, of 40
-     - 37
-     - 40
-     - 40
+     - 39
    * - Dropouts relocked, of 40
      - 40
-     - 32
-     - 8
-   * - Worst loss flag after the dropout began, symbols
-     - 136
-     - 560
-     - 1,702
-   * - Worst frame-synced data after the return, symbols
-     - 1,897
-     - over 3,000
-     - over 3,000
-   * - Dropouts relocked with the FLL on at gain shift 12, of 40
+     - 40
      - 39
-     - 40
-     - 40
+   * - Worst loss flag after the dropout began, symbols
+     - 141
+     - 186
+     - 195
+   * - Worst frame-synced data after the return, symbols
+     - 2,223
+     - 1,705
+     - over 3,000
+
+The sets with the FLL on were not run again on this design. The missed
+dropout of pair {9/16,10/16} is seed 18, flagged 155 symbols into the
+dropout and not relocked within 3,200 symbols, as before the loss
+statistic.
 
 The floating-point analysis of section 8 predates the clock error, the
-averaged frequency at TRACK and the verify use of this chapter, and was
-not run again. The three missed cold starts of pair {4/16,5/16}, the
-dropouts of pair {5/16,6/16} on seeds 11 and 12 and those of pair
-{9/16,10/16} on seeds 1 to 3 miss in the same way without the one-switch
-rule of VERIFY and the depth-tied PLL gains. The cause of the dropouts is
-open, and that of the cold starts is given in section 10.1. At 0.5 Msym/s one cold start per pair framed. The verify thresholds
+averaged frequency at TRACK, the frequency check, the gear steps and the
+verify use of this chapter, and was not run again, so the model count of
+200 trials per pair that the acquisition target asks for is not
+available. The causes of the missed cold starts are given in sections
+10.1 and 10.3. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
 filter is lower there and the margin over the thresholds smaller. They do
@@ -815,3 +849,64 @@ framed fewer trials with it, as listed below.
 
 Neither change was taken into the design, and the register defaults are
 kept.
+
+10.3 Loss statistic and TRACK entry
+-----------------------------------
+
+The threshold cold starts of ``make acq-trials`` framed the counts below,
+out of 40 per pair, with the payload started at a point drawn from each
+seed. The two figures in parentheses are the trials at +100 ppm and at
+−100 ppm. The rows other than the first and the last were run on copies of
+the design that differ from it only in the change named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Before the loss statistic (known-issue figures)
+     - 34 (18, 16)
+     - 39
+     - 39
+   * - Loss statistic and gear steps, no frequency check
+     - 36 (18, 18)
+     - 40 (20, 20)
+     - 39 (20, 19)
+   * - Frequency check that fails the round after a restart, no gear
+       steps
+     - 37 (19, 18)
+     - 38 (20, 18)
+     - not run
+   * - Frequency check, no gear steps
+     - 37 (19, 18)
+     - 39 (19, 20)
+     - not run
+   * - Frequency check and gear steps every 16 updates
+     - 7 misses in the first 37 trials, stopped
+     - not run
+     - not run
+   * - Frequency check and gear steps every 64 updates (the design)
+     - 37 (18, 19)
+     - 40 (20, 20)
+     - 39 (20, 19)
+
+The frequency check restarted the first verify window, or a hypothesis
+switch did, in 5 of the 32 first rounds of pair {4/16,5/16} that entered
+TRACK and in 3 of 32 of pair {5/16,6/16}. A rule that failed the round
+after a restarted window that still drifted lost seeds 6 and 28 of pair
+{5/16,6/16}, whose verify sums passed in both rounds, so the design
+enters TRACK after the second window whatever the check.
+
+The gear steps cut both ways. In seed 3 of pair {4/16,5/16} the averaged
+frequency loaded at the entry to TRACK was 0.004% of Rs from the carrier,
+but the PLL at the acquisition shifts of the first steps wandered to 0.2%
+off within 120 symbols and settled 0.045% off as it narrowed, and every
+frame was wrong. Seeds 19 and 30, which entered TRACK 0.08 and 0.21% off
+before the change, framed with it. The misses of pair {4/16,5/16} in the
+design are seeds 1 and 22, which did not reach TRACK in time (the phase
+pick of section 10.1), and seed 3.
+
+The relock set of the design is given in section 10, and the other sets in the known issues of the acquisition trials.

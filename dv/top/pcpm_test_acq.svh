@@ -68,7 +68,7 @@ real acq_input_ratio = 1.0;
 function automatic string acq_trace_loops();
   return $sformatf("NCO %0.5f true %0.5f average %0.5f of Rs, timing integrator %0d, sampling phase %0.3f",
                    real'($signed(u_dut.nco_freq)) * 4.0 / 4294967296.0, channel.freq_offset,
-                   real'($signed(u_dut.u_sync.u_ctrl.ctrl_freq_mean)) * 4.0 / 4294967296.0,
+                   real'($signed(u_dut.u_sync.u_ctrl.u_freq.freq_mean)) * 4.0 / 4294967296.0,
                    $signed(u_dut.sync_timing_int), acq_sample_phase);
 endfunction
 
@@ -110,7 +110,7 @@ task automatic acq_trace();
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE) ticks++;
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE && ticks % 64 == 0)
       note($sformatf("symbol %0d: state %0d, %s, verify sums %0d %0d, flags %b%b%b", acq_symbol(), state,
-                     acq_trace_loops(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                     acq_trace_loops(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
                      u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
   end
 endtask
@@ -159,8 +159,10 @@ task automatic acq_watch();
       if (u_dut.u_sync.u_ctrl.ctrl_state == PCPM_ACQ_VERIFY
           && u_dut.u_sync.u_ctrl.ctrl_state_next != PCPM_ACQ_VERIFY)
         note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b",
-                       acq_symbol(), u_dut.u_sync.u_ctrl.ctrl_peak_sum, u_dut.u_sync.u_ctrl.ctrl_res_sum,
+                       acq_symbol(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
                        u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
+      if (u_dut.u_sync.u_ctrl.ctrl_drift_restart)
+        note($sformatf("symbol %0d: verify window restarts on the frequency check", acq_symbol()));
     end
     forever begin
       repeat (200) @(posedge clk);
