@@ -953,18 +953,99 @@ def nco_pll_filter_exact():
     for c in range(220):
         ctl = gears.get(c, ctl)
         _, f = model.clock(samples.get(c), yon.get(c), False, ctl)
+        # the first 64 updates after the rise of sync_gear keep the acquisition pair
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
-            ki = tracking.pll_ki_trk if d >= 120 else acquisition.pll_ki_acq
-            expected_freq += (e << 14) >> ki
+            expected_freq += (e << 14) >> acquisition.pll_ki_acq
         check(f == expected_freq, f"F at clock {c}")
         if c - 2 in yon:
             d = c - 2
-            kp = tracking.pll_kp_trk if d >= 120 else acquisition.pll_kp_acq
-            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
+            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> acquisition.pll_kp_acq)) & nco.MASK32
         check(model.phase == expected_phase, f"P at clock {c}")
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
+
+
+def toward(start, target, steps):
+    return start + max(-steps, min(steps, target - start))
+
+
+def gear_run(controls, updates, spacing=10, first=20):
+    """F and P increments of each PLL update, e = 3000, under controls per clock."""
+    yon = {first + spacing * u: (20000, 3000) for u in range(updates)}
+    model = nco.Nco()
+    ctl = controls[0]
+    freq, phase = [], []
+    last_freq = last_phase = 0
+    for c in range(first + spacing * updates + 8):
+        ctl = controls.get(c, ctl)
+        _, f = model.clock(None, yon.get(c), False, ctl)
+        if c - 4 in yon:
+            freq.append(f - last_freq)
+            last_freq = f
+        if c - 2 in yon:
+            phase.append((model.phase - last_phase) & nco.MASK32)
+            last_phase = model.phase
+    return freq, phase
+
+
+@test
+def nco_pll_gear_steps():
+    """Shifts step every 64 updates from the acquisition pair to the tracking pair (carrier NCO, section 5.1)."""
+    w = 3000 << 14
+    spacing, first = 10, 20
+
+    # reset shifts: kp 2 to 6 after 256 updates, ki 9 to 16 after 448, then held
+    rise, updates = first + spacing * 3, 520
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True), rise: nco.NcoControls(pll_en=True, gear=True)},
+                           updates, spacing, first)
+    for u in range(updates):
+        n = max(0, u - 3) // 64 if u >= 3 else 0
+        kp, ki = (toward(2, 6, n), toward(9, 16, n)) if u >= 3 else (2, 9)
+        check(freq[u] == w >> ki and phase[u] == w >> kp, f"update {u}: shifts {kp} {ki}")
+    check(phase[3 + 255] == w >> 5 and phase[3 + 256] == w >> 6 and phase[3 + 519 - 3] == w >> 6,
+          "kp reaches 6 at update 256")
+    check(freq[3 + 447] == w >> 15 and freq[3 + 448] == w >> 16, "ki reaches 16 at update 448")
+
+    # sync_gear falls after 100 updates and rises again: the acquisition pair at once, the count from zero
+    fall, again = first + spacing * 100, first + spacing * 150
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True), fall: nco.NcoControls(pll_en=True),
+                            again: nco.NcoControls(pll_en=True, gear=True)}, 260, spacing, first)
+    check(freq[63] == w >> 9 and freq[64] == w >> 10 and freq[99] == w >> 10, "first step at update 64")
+    check(freq[100] == w >> 9 and phase[100] == w >> 2, "acquisition pair once sync_gear is low")
+    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 10, "count restarts at the rise")
+
+    # clocks without pll_en are not updates
+    pauses = {0: nco.NcoControls(pll_en=True, gear=True)}
+    for u in range(20, 40):
+        pauses[first + spacing * u - 1] = nco.NcoControls(pll_en=False, gear=True)
+        pauses[first + spacing * u + 1] = nco.NcoControls(pll_en=True, gear=True)
+    freq, _ = gear_run(pauses, 120, spacing, first)
+    check(freq[83] == w >> 9 and freq[84] == w >> 10, "updates counted with pll_en only")
+
+    # a change of PLL_TRK in TRACK is followed from the next step on
+    change = first + spacing * 200
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True),
+                            change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=10)},
+                           400, spacing, first)
+    check(phase[199] == w >> 5 and freq[199] == w >> 12, "three steps before the change")
+    check(phase[200] == w >> 5 and phase[256] == w >> 4 and phase[320] == w >> 3 and phase[399] == w >> 3,
+          "kp back down to 3")
+    check(freq[255] == w >> 12 and freq[256] == w >> 11 and freq[320] == w >> 10 and freq[399] == w >> 10,
+          "ki back down to 10")
+
+    # tentative depth 3: the gear pair starts from kp + 1 and ki + 2
+    deep = {0: nco.NcoControls(pll_en=True, tent_depth=3), rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=3)}
+    freq, phase = gear_run(deep, 400, spacing, first)
+    check(freq[0] == w >> 11 and phase[0] == w >> 3 and freq[3] == w >> 11 and phase[3] == w >> 3,
+          "depth 3 before and just after the rise")
+    check(phase[3 + 192] == w >> 6 and phase[3 + 191] == w >> 5 and freq[3 + 320] == w >> 16
+          and freq[3 + 319] == w >> 15, "depth 3 steps to the tracking pair")
+    held = {0: nco.NcoControls(pll_en=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30),
+            rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30)}
+    freq, phase = gear_run(held, 80, spacing, first)
+    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 30,
+          "held at 31 at depth 4, then stepping down")
 
 
 @test

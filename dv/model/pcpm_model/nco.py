@@ -13,6 +13,7 @@ MASK32 = (1 << 32) - 1
 OUTPUT_DELAY = 6
 PLL_UPDATE = 3             # ssp_dec_valid to the update clock
 P_VISIBLE = 3              # ssp_dec_valid to the clock that uses the new P
+GEAR_UPDATES = 64          # PLL updates per gear step in TRACK
 
 
 # ----------------------------------------------------------------------------
@@ -68,6 +69,11 @@ def acquisition_shifts(ctl):
     return ctl.pll_kp_acq, ctl.pll_ki_acq
 
 
+def gear_step(shifts, ctl):
+    """Each shift one toward its tracking value."""
+    return tuple(v + (t > v) - (t < v) for v, t in zip(shifts, (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+
+
 # ----------------------------------------------------------------------------
 # Clocked model
 # ----------------------------------------------------------------------------
@@ -100,6 +106,8 @@ class Nco:
         self.ramp = ramp_step(0)
         self.word = (self.ramp << 24) & MASK32
         self.events = defaultdict(list)
+        self.gear = acquisition_shifts(NcoControls())
+        self.gear_count = 0
 
     def schedule(self, when, kind, value):
         self.events[when].append((kind, value))
@@ -131,12 +139,20 @@ class Nco:
                 phase_add += value
 
         # PLL phase error and filter
+        gear_next, count_next = acquisition_shifts(ctl), 0
+        if ctl.gear:
+            gear_next, count_next = self.gear, self.gear_count
         if yon is not None and ctl.pll_en:
             e = pll_error(int(yon[0]), int(yon[1]))
-            kp, ki = (ctl.pll_kp_trk, ctl.pll_ki_trk) if ctl.gear else acquisition_shifts(ctl)
+            kp, ki = self.gear if ctl.gear else acquisition_shifts(ctl)
             w = e << 14
             self.schedule(c + P_VISIBLE - 1, "P", w >> kp)
             self.schedule(c + PLL_UPDATE, "F", w >> ki)
+            if ctl.gear:
+                # the update's own shifts were taken before the step
+                if self.gear_count == GEAR_UPDATES - 1:
+                    gear_next = gear_step(self.gear, ctl)
+                count_next = (self.gear_count + 1) % GEAR_UPDATES
 
         # register updates at the end of the clock
         freq_next = self.freq
@@ -155,6 +171,7 @@ class Nco:
                 self.events[when] = [e for e in self.events[when] if e[0] == "out"]
 
         self.freq, self.acc, self.phase, self.word = freq_next, acc_next, phase_next, word_next
+        self.gear, self.gear_count = gear_next, count_next
         self.ramp = ramp
         self.cycle += 1
         return out, freq_seen
