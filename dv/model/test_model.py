@@ -1379,6 +1379,267 @@ def vectors_in_clipped():
 
 
 # ----------------------------------------------------------------------------
+# Acquisition controller: loss statistic and frequency check
+# ----------------------------------------------------------------------------
+def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=None, settings=None, right_hyp=1):
+    """The walk of sync_walk (coarse peak at phase 1, hypothesis 0) with hooks.
+
+    increments(symbol, state, right) gives the verify increment or None for
+    the default, level(symbol, state, loaded) the NCO frequency, which
+    otherwise follows each load, and settings(clock) the registers of a
+    clock or None for regs.
+    """
+    regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
+    report = report or (lambda symbol, model, good: firm_report(model, good))
+    model = sync.Sync()
+    slips = 0
+
+    def answer(mode, hyp_sel):
+        if mode == sync.MODE_FINE:
+            return (TRUE_FINE, hyp_sel, 20000)
+        if slips % 4 == 1:
+            return (TRUE_COARSE, 0, 50000)
+        return (slips % 3 + 1, 1, 5000 - 100 * slips)
+
+    stub = sync.SearchStub(8, 16, answer)
+    trace = []
+    grid = [sync.MODE_OFF, 0]
+    loaded = 0
+    for c in range(20 * symbols):
+        symbol = c // 20
+        good = not (drop and drop[0] <= symbol < drop[1])
+        clock_regs = (settings(c) if settings else None) or regs
+        inputs = sync.SyncInputs()
+        inputs.tick = c % 20 == 5
+        inputs.done = stub.done(c)
+        if c % 20 == 9:
+            inputs.dec = (25600, 100, 3000, 3000) if good else (-2000, 5000, 3000, 9000)
+        if c % 20 == 11:
+            inputs.metric = 20000 if good else -500
+        if c % 20 == 13 and symbol % 64 == 63:
+            inputs.res = report(symbol, model, good)
+        if c % 20 == 15 and grid[0] == sync.MODE_VERIFY:
+            right = good and grid[1] == right_hyp
+            inputs.inc = increments(symbol, model.state, right) if increments else None
+            if inputs.inc is None:
+                inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+        inputs.freq = level(symbol, model.state, loaded) if level else loaded
+        out = model.clock(inputs, clock_regs)
+        out["nco"] = inputs.freq
+        stub.observe(c, inputs.tick, out)
+        if out["freq_load"]:
+            loaded = out["freq_word"]
+        if out["srch_start"]:
+            grid = [out["srch_mode"], out["hyp_sel"]]
+        slips += out["slip"]
+        trace.append(out)
+    return trace
+
+
+def entries(trace, state):
+    """Clocks of every entry to a state."""
+    return [c for c in range(1, len(trace)) if trace[c]["state"] == state and trace[c - 1]["state"] != state]
+
+
+def track_pattern(regs, others, single, every=32):
+    """In TRACK one increment of sum single per part, the others of sum others."""
+    def increments(symbol, state, right):
+        if state != sync.TRACK:
+            return None
+        total = single if symbol % every == 0 else others
+        return (regs.verify_peak, total - regs.verify_peak)
+    return increments
+
+
+@test
+def sync_loss_clip():
+    """Loss increments clipped to 4(P + Q) less T (loops chapter, section 4.5, track_loss_clip)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    check(regs.hold_level == 11, "loss level resets to 11")
+    total = regs.verify_peak + regs.verify_res
+    limit, level = 4 * total, total * 11 >> 4
+    check((limit, level) == (2560, 440), "L and T at the reset thresholds")
+    plain = entries(acq_walk(700, regs), sync.TRACK)
+    check(len(plain) == 1, "walk to TRACK")
+    track = plain[0]
+
+    # one clipped increment per part lifts no span that the others pull down
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    lost = entries(trace, sync.LOST)
+    tick_192 = 20 * ((track - 7) // 20 + 192) + 5
+    check(entries(trace, sync.TRACK) == [track] and lost and lost[0] == tick_192 + 4,
+          f"LOST four clocks after tick 192 of TRACK: {lost[:1]}, tick at {tick_192}")
+
+    # a negative one is held at -L, so the others carry the span
+    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    check(not entries(trace, sync.LOST) and trace[-1]["state"] == sync.TRACK, "stays in TRACK for 400 ticks")
+
+    # at the limits: 31 (T - 68) + L - T = +12 stays, 31 (T - 69) + L - T = -19 goes
+    for others, single, stays in ((level - 68, limit, True), (level - 68, limit + 5000, True),
+                                  (level - 69, limit, False), (level - 69, limit + 1, False),
+                                  (level + 97, -limit, True), (level + 97, -limit - 9000, True),
+                                  (level + 96, -limit - 1, False)):
+        trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, others, single))
+        check(bool(entries(trace, sync.LOST)) != stays, f"others {others}, one {single}: stays {stays}")
+
+    # x exactly at T keeps the span at zero; the statistic disabled flags nothing
+    trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, level, level))
+    check(not entries(trace, sync.LOST), "span of zero stays")
+    quiet = sync.SyncRegs(pll_dwell=20, verify_win=64, hold_enable=0)
+    trace = acq_walk(track // 20 + 260, quiet, increments=track_pattern(quiet, level - 100, level - 100))
+    check(not entries(trace, sync.LOST), "nothing flagged with the statistic disabled")
+
+
+@test
+def sync_loss_settings_clock():
+    """L and T come from P, Q and k two clocks before the increment (loops chapter, section 4.5)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
+    track = entries(acq_walk(700, regs), sync.TRACK)[0]
+    at_level = track_pattern(regs, level, level)
+    target = 20 * (track // 20 + 40) + 15
+
+    def pulse(when, **change):
+        other = sync.SyncRegs(pll_dwell=20, verify_win=64, **change)
+        return lambda c: other if c == when else None
+
+    for change, lost_expected in (({"hold_level": 12}, True), ({"verify_peak": 330}, True),
+                                  ({"verify_res": 322}, True), ({"hold_level": 10}, False)):
+        for back, used in ((1, False), (2, True), (3, False)):
+            trace = acq_walk(track // 20 + 260, regs, increments=at_level, settings=pulse(target - back, **change))
+            flagged = bool(entries(trace, sync.LOST))
+            check(flagged == (used and lost_expected), f"{change} {back} clocks before the increment: {flagged}")
+
+    # a clip limit from two clocks back: x = 2,564 and one loss of -2,122 in the same part
+    # give -2 with L = 2,560 and +2 with P + Q raised by one (L = 2,564, T unchanged)
+    raised = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=regs.verify_res + 1)
+    first = target // 20
+
+    def increments(symbol, state, right):
+        if state != sync.TRACK:
+            return None
+        x = {first: 4 * (regs.verify_peak + raised.verify_res), first + 1: level - 2122}.get(symbol, level)
+        return (regs.verify_peak, x - regs.verify_peak)
+
+    for back, stays in ((1, False), (2, True), (3, False)):
+        pattern = {target - back: raised}
+        trace = acq_walk(track // 20 + 260, regs, increments=increments, settings=pattern.get)
+        check(bool(entries(trace, sync.LOST)) != stays, f"limit from {back} clocks before")
+
+
+def drift_after_verify(delta, ticks, shift=sync.AVG_SHIFT):
+    """D seen by the decision on tick N when the NCO jumps by delta at the entry to VERIFY."""
+    a = 0
+    for _ in range(ticks - 1):
+        a += ((delta << shift) - a) >> shift
+    return a >> shift
+
+
+def step_at_verify(delta):
+    def level(symbol, state, loaded):
+        if state != sync.VERIFY:
+            return loaded
+        return loaded + delta
+    return level
+
+
+@test
+def sync_verify_frequency_check():
+    """A drifting average restarts the verify window once (loops chapter, section 5.6, verify_drift)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    plain = acq_walk(700, regs)
+    verify, track = entries(plain, sync.VERIFY)[0], entries(plain, sync.TRACK)[0]
+    check(track - verify == 20 * 64, "one window without drift")
+
+    # the limit is +-2^19 of floor(A / 64) - M, both two clocks before the decision
+    for sign in (1, -1):
+        low, high = 0, 1 << 22
+        while high - low > 1:
+            middle = (low + high) // 2
+            low, high = (middle, high) if drift_after_verify(sign * middle, 64) * sign <= sync.FREQ_LIMIT else (low, middle)
+        check(drift_after_verify(sign * low, 64) == sign * sync.FREQ_LIMIT, "boundary step found")
+        trace = acq_walk(verify // 20 + 200, regs, level=step_at_verify(sign * low))
+        check(entries(trace, sync.TRACK) == [track], f"D = {sign * sync.FREQ_LIMIT} passes")
+        trace = acq_walk(verify // 20 + 200, regs, level=step_at_verify(sign * high))
+        check(drift_after_verify(sign * high, 64) == sign * (sync.FREQ_LIMIT + 1), "one past the limit")
+        check(entries(trace, sync.TRACK) == [track + 20 * 64], f"D = {sign * (sync.FREQ_LIMIT + 1)} restarts once")
+        restart = track
+        check(not any(t["srch_start"] for t in trace[restart - 40:restart + 40]), "verify grid not restarted")
+        check(all(t["hyp_sel"] == trace[verify]["hyp_sel"] for t in trace[verify:restart + 20 * 64]), "hypothesis kept")
+
+    # a steady drift through VERIFY: 20,000 per tick fails after exactly two windows, 4,000 passes
+    long_regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
+    long_plain = acq_walk(900, long_regs)
+    long_verify = entries(long_plain, sync.VERIFY)[0]
+
+    def ramp(rate):
+        start = {}
+
+        def level(symbol, state, loaded):
+            if state == sync.VERIFY:
+                start.setdefault("symbol", symbol)
+                return loaded + rate * (symbol - start["symbol"])
+            return loaded
+        return level
+
+    trace = acq_walk(long_verify // 20 + 300, long_regs, level=ramp(20000))
+    search = [c for c in entries(trace, sync.SEARCH) if c > long_verify]
+    check(not entries(trace, sync.TRACK) and search and search[0] - long_verify == 2 * 20 * 128,
+          f"drift of 20,000: SEARCH after two windows {search[:1]}")
+    trace = acq_walk(long_verify // 20 + 300, long_regs, level=ramp(4000))
+    check(entries(trace, sync.TRACK) == [long_verify + 20 * 128], "drift of 4,000: TRACK after one window")
+
+    # a drift that stops in the first window passes in the second
+    def settle(symbol, state, loaded):
+        return loaded + 1000000 if state == sync.VERIFY else loaded
+    trace = acq_walk(verify // 20 + 300, regs, level=settle)
+    check(entries(trace, sync.TRACK) == [track + 20 * 64], "restart measures from its own mark")
+
+
+@test
+def sync_one_restart_per_round():
+    """A switch and the frequency check share one restart (loops chapter, section 5.6)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    plain = acq_walk(700, regs)
+    verify = entries(plain, sync.VERIFY)[0]
+    first_report = [s for s in range(verify // 20, 700) if s % 64 == 63][0]
+
+    def strong_at(symbols):
+        def report(symbol, model, good):
+            if symbol in symbols:
+                return (1 - model.hyp, 30000 if model.hyp == 0 else -30000)
+            return firm_report(model, good)
+        return report
+
+    def steady(symbol, state, loaded):
+        return loaded + 60000 * symbol if state == sync.VERIFY else loaded
+
+    # switch, then a window that passes with a drifting frequency: SEARCH
+    window_end = 20 * (first_report + 64) + 7
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), right_hyp=0)
+    check(entries(trace, sync.TRACK) == [window_end], "switch, then TRACK without drift")
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), level=steady, right_hyp=0)
+    search = [c for c in entries(trace, sync.SEARCH) if c > verify]
+    check(not entries(trace, sync.TRACK) and search and search[0] == window_end,
+          f"switch then drift: SEARCH at the end of the second window {search[:1]}")
+
+    # frequency restart, then a strong report in the second window: SEARCH at once
+    second = verify + 20 * 64
+    report_in_second = [s for s in range(second // 20, 700) if s % 64 == 63][0]
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({report_in_second}), level=steady)
+    search = [c for c in entries(trace, sync.SEARCH) if c > verify]
+    check(search and search[0] == 20 * report_in_second + 13 + sync.REPORT_DELAY + 1,
+          f"drift then strong report: SEARCH at once {search[:1]}")
+
+    # LOST verify windows ignore the check
+    def lost_drift(symbol, state, loaded):
+        return loaded + 80000 * symbol if state == sync.LOST else loaded
+    trace = acq_walk(2400, sync.SyncRegs(), level=lost_drift, drop=(1500, 2000))
+    names = [sync.STATE_NAMES[trace[c]["state"]] for c in range(1, len(trace)) if trace[c]["state"] != trace[c - 1]["state"]]
+    check(names[-2:] == ["LOST", "TRACK"], f"relock in LOST with a drifting frequency: {names}")
+
+
+# ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
 def main():

@@ -26,6 +26,9 @@ AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
+LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
+LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
+FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -75,7 +78,7 @@ class SyncRegs:
     verify_res: int = 320
     fll_settle: int = 32
     hold_enable: int = 1
-    hold_level: int = 7
+    hold_level: int = 11
 
 
 @dataclass
@@ -170,6 +173,10 @@ class Sync:
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * HISTORY_DEPTH
         self.freq_avg = 0
+        self.mark = 0
+        self.drift = 0
+        self.freq_ok = False
+        self.loss_regs = []
         self.history_ticks = 0
         self.hold_clear()
         self.start_state(IDLE)
@@ -202,7 +209,7 @@ class Sync:
     # controller bookkeeping
     def start_state(self, state):
         self.ticks = 0
-        self.verify_switched = False
+        self.restarted = False
         self.fll_on = False
         self.search = {"d": 0, "phase": "dwell", "best": None, "slips": 0}
         self.lost_ticks = 0
@@ -318,17 +325,27 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
+        settings = (regs.verify_peak, regs.verify_res, regs.hold_level)
+        if not self.loss_regs:
+            self.loss_regs = [settings] * LOSS_REG_DELAY
         if inputs.inc is not None:
-            level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
             self.schedule(c + INC_DELAY, "inc", (inputs.inc[0] - regs.verify_peak, inputs.inc[1] - regs.verify_res,
-                                                 inputs.inc[0] + inputs.inc[1] - level))
+                                                 self.loss_increment(inputs.inc, regs)))
+        self.loss_regs = [settings] + self.loss_regs[:LOSS_REG_DELAY - 1]
 
         # controller
+        average = self.freq_avg >> AVG_SHIFT
         self.window_start = False
         self.tail_restart = False
         if search_final is not None and search_final == self.entry and state == SEARCH:
             self.search["phase"] = "final"
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
+
+        # frequency check, two registers behind the average and the mark
+        self.freq_ok = -FREQ_LIMIT <= self.drift <= FREQ_LIMIT
+        self.drift = average - self.mark
+        if self.window_start:
+            self.mark = average
         if tick and state in (PLL, VERIFY, LOST):
             self.freq_avg += ((self.nco_freq << AVG_SHIFT) - self.freq_avg) >> AVG_SHIFT
         if self.window_start:
@@ -380,6 +397,12 @@ class Sync:
                 if kind == "loop":
                     value = item[0]
         return value
+
+    def loss_increment(self, inc, regs):
+        """Peak + resolver clipped to +-L less the level T, from P, Q and k two clocks back."""
+        peak, res, level_k = self.loss_regs[LOSS_REG_DELAY - 1]
+        limit = LOSS_CLIP * (peak + res)
+        return max(-limit, min(limit, inc[0] + inc[1])) - ((peak + res) * level_k >> 4)
 
     def detect(self, name, value, log2, on, off, c):
         flag = self.detectors[name].add(value, log2, on, off)
@@ -437,14 +460,14 @@ class Sync:
                     self.window_start = True
             return
         if state == VERIFY:
-            if strong and self.verify_switched:
-                # one switch per round
+            if strong and self.restarted:
+                # one restart per round
                 self.go(SEARCH)
                 self.tim_clear_on_search = True
                 return
             if strong:
                 # the window starts again on the new hypothesis
-                self.verify_switched = True
+                self.restarted = True
                 self.switch(c)
                 self.ticks = 0
                 self.window_start = True
@@ -453,8 +476,13 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing:
+                    if passing and self.freq_ok:
                         self.enter_track()
+                    elif passing and not self.restarted:
+                        # a drifting frequency gets one more window, same grid and hypothesis
+                        self.restarted = True
+                        self.ticks = 0
+                        self.window_start = True
                     else:
                         self.go(SEARCH)
                         self.tim_clear_on_search = True
