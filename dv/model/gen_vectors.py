@@ -190,6 +190,8 @@ def nco_generate(out, seed, length):
     """CPM at a 1.5% offset: loads, PLL at both gears, hold and clears.
 
     Loads also fall on a PLL update clock, in a hold and in a clear clock.
+    At a length of 3,120 sync_gear stays high for about 360 updates, so the
+    shifts step toward a changed PLL_TRK and on to the reset tracking pair.
     """
     rng = np.random.default_rng(seed)
     symbols = max(400, length // 4)
@@ -199,11 +201,13 @@ def nco_generate(out, seed, length):
     x = channel.awgn(6400 * channel.carrier(x, 4, 0.015, 0.0, 1.0), 12.0, 4, rng, amplitude=6400)
     clocks = np.cumsum(rng.choice([4, 5, 5, 6], size=count)) + 10
     phase3 = clocks[3::4]
-    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.55, 0.7, 0.8, 0.9)]
+    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.34, 0.76, 0.8, 0.9, 0.45, 0.62)]
     controls = {
         0: nco.NcoControls(),
         marks[0]: nco.NcoControls(pll_en=True),
         marks[1]: nco.NcoControls(pll_en=True, gear=True),
+        marks[5]: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=4, pll_ki_trk=18),
+        marks[6]: nco.NcoControls(pll_en=True, gear=True),
         marks[2]: nco.NcoControls(pll_en=True, gear=True, freq_hold=True),
         marks[3]: nco.NcoControls(index_pair=2),
         marks[4]: nco.NcoControls(index_pair=2, pll_en=True, pll_kp_acq=3, pll_ki_acq=9),
