@@ -485,6 +485,7 @@ SYNC_OUTPUTS = ("state", "srch_mode", "srch_start", "freq_load", "freq_word", "p
                 "freq_hold", "lost", "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int",
                 "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost", "fll_en")
 SYNC_REGS = tuple(vars(sync.SyncRegs()))
+VERIFY_FREQ = ("steady", "steady", "ramp", "steady", "step", "steady", "wide")
 
 
 def sync_inputs(row):
@@ -525,6 +526,11 @@ def sync_generate(out, seed, length):
     test fails some spans and passes others. In another the last 64 ticks
     of each verify window sit about the hold level after a strong start,
     so the tail decides the window.
+    The NCO frequency stays near its last load in the loop states. The
+    entries to VERIFY take in turn a steady frequency, a step or a ramp,
+    which restart the window once, or words over the whole range. In LOST the frequency ramps,
+    which its verify windows do not check. Some increments in TRACK lie
+    beyond the clip of the loss statistic.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -545,6 +551,21 @@ def sync_generate(out, seed, length):
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
     strong_left = {sync.FINE: 1, sync.PLL: 1, sync.VERIFY: 2}
+    nco = {"word": 0, "kind": "steady", "sign": 1, "entry": 0, "round": 0}
+
+    def nco_level(n):
+        verify = model.state == sync.VERIFY
+        if model.state in (sync.IDLE, sync.SEARCH) or (verify and nco["kind"] == "wide"):
+            return int(rng.integers(-2 ** 31, 2 ** 31))
+        level = nco["word"] + int(rng.normal(0, 3000))
+        if verify and nco["kind"] == "step":
+            level += nco["sign"] * 1200000
+        elif verify and nco["kind"] == "ramp":
+            level += nco["sign"] * 9000 * (n - nco["entry"])
+        elif model.state == sync.LOST:
+            level += nco["sign"] * 9000 * (n - nco["entry"])
+        return max(-2 ** 31, min(2 ** 31 - 1, level))
+
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
@@ -566,7 +587,7 @@ def sync_generate(out, seed, length):
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
             if k == 3:
-                inputs.freq = int(rng.integers(-2 ** 31, 2 ** 31))
+                inputs.freq = nco_level(n)
             # Verify increments pass on the hypothesis the stream settles on
             # and fail on the other, with one window in eight near the line
             # One increment in three comes with its tick, so it lands on the
@@ -579,8 +600,13 @@ def sync_generate(out, seed, length):
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
                 level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
                 if hold_stretch and model.state == sync.TRACK:
+                    # a clipped increment has a mean loss of about -T, which the others make up
                     peak = int(rng.normal(regs.verify_peak + 300, 400))
-                    inputs.inc = (peak, level - peak + int(rng.normal(-1, 40)))
+                    limit = sync.LOSS_CLIP * (regs.verify_peak + regs.verify_res)
+                    total = level + 28 + int(rng.normal(-1, 40))
+                    if rng.random() < 0.06:
+                        total = int(rng.choice([-1, 1])) * (limit + int(rng.integers(-300, 3000)))
+                    inputs.inc = (peak, total - peak)
                 if tail_stretch and model.state == sync.VERIFY:
                     # the tick of this clock is counted in the next
                     if model.ticks + (k == 1) < regs.verify_win - sync.TAIL_TICKS:
@@ -631,6 +657,13 @@ def sync_generate(out, seed, length):
                 grid = {"mode": result["srch_mode"], "hyp": result["hyp_sel"]}
             stub.observe(clock, inputs.tick, result)
             search["slips"] += result["slip"]
+            if result["freq_load"]:
+                nco["word"] = result["freq_word"]
+            if model.state == sync.LOST and result["state"] != sync.LOST:
+                nco.update(sign=int(rng.choice([-1, 1])), entry=n)
+            if model.state == sync.VERIFY and result["state"] != sync.VERIFY:
+                kind = VERIFY_FREQ[nco["round"] % len(VERIFY_FREQ)]
+                nco.update(kind=kind, sign=int(rng.choice([-1, 1])), entry=n, round=nco["round"] + 1)
             if result["loop_clear"] and result["state"] == sync.SEARCH:
                 search["slips"] = 0
                 search["target"] = int(rng.integers(0, 4))

@@ -1454,6 +1454,17 @@ def track_pattern(regs, others, single, every=32):
 @test
 def sync_loss_clip():
     """Loss increments clipped to 4(P + Q) less T (loops chapter, section 4.5, track_loss_clip)."""
+    # the unit case: P = 320, Q = 384, k = 7
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=384, hold_level=7)
+    limit, level = 4 * (320 + 384), (320 + 384) * 7 >> 4
+    track = entries(acq_walk(700, regs), sync.TRACK)[0]
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    check(entries(trace, sync.LOST), "one clipped increment per part, the others 100 below: LOST")
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit))
+    check(entries(trace, sync.LOST), "the same at the limit")
+    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    check(not entries(trace, sync.LOST), "one increment per part below -L, the others 110 above: TRACK")
+
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     check(regs.hold_level == 11, "loss level resets to 11")
     total = regs.verify_peak + regs.verify_res
@@ -1567,27 +1578,23 @@ def sync_verify_frequency_check():
         check(not any(t["srch_start"] for t in trace[restart - 40:restart + 40]), "verify grid not restarted")
         check(all(t["hyp_sel"] == trace[verify]["hyp_sel"] for t in trace[verify:restart + 20 * 64]), "hypothesis kept")
 
-    # a steady drift through VERIFY: 20,000 per tick fails after exactly two windows, 4,000 passes
-    long_regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
-    long_plain = acq_walk(900, long_regs)
-    long_verify = entries(long_plain, sync.VERIFY)[0]
-
+    # a drift of 20,000 per tick from the entry to PLL restarts the 64-tick window once and then
+    # enters TRACK whatever the check, 4,000 per tick passes the first window
     def ramp(rate):
         start = {}
 
         def level(symbol, state, loaded):
-            if state == sync.VERIFY:
+            if state in (sync.PLL, sync.VERIFY):
                 start.setdefault("symbol", symbol)
                 return loaded + rate * (symbol - start["symbol"])
             return loaded
         return level
 
-    trace = acq_walk(long_verify // 20 + 300, long_regs, level=ramp(20000))
-    search = [c for c in entries(trace, sync.SEARCH) if c > long_verify]
-    check(not entries(trace, sync.TRACK) and search and search[0] - long_verify == 2 * 20 * 128,
-          f"drift of 20,000: SEARCH after two windows {search[:1]}")
-    trace = acq_walk(long_verify // 20 + 300, long_regs, level=ramp(4000))
-    check(entries(trace, sync.TRACK) == [long_verify + 20 * 128], "drift of 4,000: TRACK after one window")
+    trace = acq_walk(verify // 20 + 300, regs, level=ramp(20000))
+    check(entries(trace, sync.TRACK) == [track + 20 * 64] and len(entries(trace, sync.SEARCH)) == 1,
+          "drift of 20,000: TRACK after exactly two windows")
+    trace = acq_walk(verify // 20 + 300, regs, level=ramp(4000))
+    check(entries(trace, sync.TRACK) == [track], "drift of 4,000: TRACK after one window")
 
     # a drift that stops in the first window passes in the second
     def settle(symbol, state, loaded):
@@ -1614,14 +1621,12 @@ def sync_one_restart_per_round():
     def steady(symbol, state, loaded):
         return loaded + 60000 * symbol if state == sync.VERIFY else loaded
 
-    # switch, then a window that passes with a drifting frequency: SEARCH
+    # switch, then a window that passes with a drifting frequency: TRACK, the check is not applied again
     window_end = 20 * (first_report + 64) + 7
     trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), right_hyp=0)
     check(entries(trace, sync.TRACK) == [window_end], "switch, then TRACK without drift")
     trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), level=steady, right_hyp=0)
-    search = [c for c in entries(trace, sync.SEARCH) if c > verify]
-    check(not entries(trace, sync.TRACK) and search and search[0] == window_end,
-          f"switch then drift: SEARCH at the end of the second window {search[:1]}")
+    check(entries(trace, sync.TRACK) == [window_end], "switch then drift: TRACK at the end of the second window")
 
     # frequency restart, then a strong report in the second window: SEARCH at once
     second = verify + 20 * 64

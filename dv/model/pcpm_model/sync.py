@@ -476,10 +476,11 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing and self.freq_ok:
+                    if passing and (self.freq_ok or self.restarted):
                         self.enter_track()
-                    elif passing and not self.restarted:
-                        # a drifting frequency gets one more window, same grid and hypothesis
+                    elif passing:
+                        # A drifting frequency gets one more window on the same grid and
+                        # hypothesis. After a restart the check is not applied again.
                         self.restarted = True
                         self.ticks = 0
                         self.window_start = True
