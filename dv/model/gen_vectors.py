@@ -218,6 +218,8 @@ def nco_generate(out, seed, length):
     hold and clears.
 
     Loads also fall on a PLL update clock, in a hold and in a clear clock.
+    At a length of 3,120 sync_gear stays high for about 360 updates, so the
+    shifts step toward a changed PLL_TRK and on to the reset tracking pair.
     """
     rng = np.random.default_rng(seed)
     symbols = max(400, length // 4)
@@ -227,12 +229,13 @@ def nco_generate(out, seed, length):
     x = channel.awgn(6400 * channel.carrier(x, 4, 0.015, 0.0, 1.0), 12.0, 4, rng, amplitude=6400)
     clocks = np.cumsum(rng.choice([4, 5, 5, 6], size=count)) + 10
     phase3 = clocks[3::4]
-    # the gear stretch holds over 128 PLL updates, so the shifts take two steps
-    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.4, 0.75, 0.82, 0.9)]
+    marks = [int(phase3[int(symbols * f)]) for f in (0.33, 0.34, 0.76, 0.8, 0.9, 0.45, 0.62)]
     controls = {
         0: nco.NcoControls(),
         marks[0]: nco.NcoControls(pll_en=True),
         marks[1]: nco.NcoControls(pll_en=True, gear=True),
+        marks[5]: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=4, pll_ki_trk=18),
+        marks[6]: nco.NcoControls(pll_en=True, gear=True),
         marks[2]: nco.NcoControls(pll_en=True, gear=True, freq_hold=True),
         marks[3]: nco.NcoControls(index_pair=2),
         marks[4]: nco.NcoControls(index_pair=2, pll_en=True, pll_kp_acq=3, pll_ki_acq=9),
@@ -526,6 +529,7 @@ SYNC_OUTPUTS = ("state", "srch_mode", "srch_start", "freq_load", "freq_word", "p
                 "freq_hold", "lost", "out_en", "loop_clear", "slip", "hyp_sel", "timing_corr", "timing_int",
                 "car_lock", "tim_lock", "trl_lock", "ev_lock", "ev_lost", "fll_en")
 SYNC_REGS = tuple(vars(sync.SyncRegs()))
+VERIFY_FREQ = ("steady", "steady", "ramp", "steady", "step", "steady", "wide")
 
 
 def sync_inputs(row):
@@ -577,9 +581,12 @@ def sync_generate(out, seed, length):
     their decided correlations, increments and metric growth off the loops.
     The decided symbols hold constant and alternating stretches for the
     information gate, whose run setting and reference shift change once,
-    together with the index pair that sets the error scale. The NCO
-    frequency follows each load with jitter and drifts through VERIFY in
-    one stretch, which the frequency check answers with a restart.
+    together with the index pair that sets the error scale.
+    The NCO frequency stays near its last load in the loop states. The
+    entries to VERIFY take in turn a steady frequency, a step or a ramp,
+    which restart the window once, or words over the whole range. In LOST the frequency ramps,
+    which its verify windows do not check. Some increments in TRACK lie
+    beyond the clip of the loss statistic.
     """
     rng = np.random.default_rng(seed)
     regs = sync.SyncRegs(pll_dwell=60, verify_win=128, lost_timeout=450, lost_win=32, fll_settle=12)
@@ -600,13 +607,27 @@ def sync_generate(out, seed, length):
     model = sync.Sync()
     rows = [(0, "R") + tuple(int(v) for v in vars(regs).values())]
     strong_left = {sync.FINE: 1, sync.PLL: 1, sync.VERIFY: 2}
+    nco = {"word": 0, "kind": "steady", "sign": 1, "entry": 0, "round": 0}
+
+    def nco_level(n):
+        verify = model.state == sync.VERIFY
+        if model.state in (sync.IDLE, sync.SEARCH) or (verify and nco["kind"] == "wide"):
+            return int(rng.integers(-2 ** 31, 2 ** 31))
+        level = nco["word"] + int(rng.normal(0, 3000))
+        if verify and nco["kind"] == "step":
+            level += nco["sign"] * 1200000
+        elif verify and nco["kind"] == "ramp":
+            level += nco["sign"] * 9000 * (n - nco["entry"])
+        elif model.state == sync.LOST:
+            level += nco["sign"] * 9000 * (n - nco["entry"])
+        return max(-2 ** 31, min(2 ** 31 - 1, level))
+
     clock = 0
     due = {"X": int(0.92 * symbols), "K": int(0.96 * symbols)}
     grid = {"mode": sync.MODE_OFF, "hyp": 0}
     marked = set()
     for first in range(200, symbols, 173):
         marked.update(range(first, first + int(rng.integers(1, 19))))
-    nco = {"level": 0}
     decided = rng.integers(0, 4, size=symbols + 1)
     for first in range(150, symbols - 60, 397):
         length = int(rng.integers(3, 60))
@@ -619,7 +640,6 @@ def sync_generate(out, seed, length):
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
         tail_stretch = n < 0.2 * symbols
-        drift_stretch = 0.25 * symbols <= n < 0.4 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
             inputs.tick = k == 1
@@ -641,13 +661,8 @@ def sync_generate(out, seed, length):
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
                 inputs.metric_id = (n - 2) % 256
             inputs.dec_blank = inputs.dec is not None and n in marked
-            # The NCO follows each load with some jitter, and in one stretch
-            # it drifts through VERIFY so that the frequency check restarts
-            # the window
             if k == 3:
-                if drift_stretch and model.state == sync.VERIFY:
-                    nco["level"] += 40000
-                inputs.freq = sync.signed32(nco["level"] + int(rng.normal(0, 3000)))
+                inputs.freq = nco_level(n)
             # Verify increments pass on the hypothesis the stream settles on
             # and fail on the other, with one window in eight near the line
             # One increment in three comes with its tick, so it lands on the
@@ -660,8 +675,13 @@ def sync_generate(out, seed, length):
                     inputs.inc = (int(rng.normal(regs.verify_peak, 400)), int(rng.normal(0, 400)))
                 level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
                 if hold_stretch and model.state == sync.TRACK:
+                    # a clipped increment has a mean loss of about -T, which the others make up
                     peak = int(rng.normal(regs.verify_peak + 300, 400))
-                    inputs.inc = (peak, level - peak + int(rng.normal(-1, 40)))
+                    limit = sync.LOSS_CLIP * (regs.verify_peak + regs.verify_res)
+                    total = level + 28 + int(rng.normal(-1, 40))
+                    if rng.random() < 0.06:
+                        total = int(rng.choice([-1, 1])) * (limit + int(rng.integers(-300, 3000)))
+                    inputs.inc = (peak, total - peak)
                 if tail_stretch and model.state == sync.VERIFY:
                     # the tick of this clock is counted in the next
                     if model.ticks + (k == 1) < regs.verify_win - sync.TAIL_TICKS:
@@ -720,12 +740,17 @@ def sync_generate(out, seed, length):
             if inputs.freq is not None:
                 rows.append((clock, "F", inputs.freq))
             result = model.clock(inputs, regs)
-            if result["freq_load"]:
-                nco["level"] = result["freq_word"]
             if result["srch_start"]:
                 grid = {"mode": result["srch_mode"], "hyp": result["hyp_sel"]}
             stub.observe(clock, inputs.tick, result)
             search["slips"] += result["slip"]
+            if result["freq_load"]:
+                nco["word"] = result["freq_word"]
+            if model.state == sync.LOST and result["state"] != sync.LOST:
+                nco.update(sign=int(rng.choice([-1, 1])), entry=n)
+            if model.state == sync.VERIFY and result["state"] != sync.VERIFY:
+                kind = VERIFY_FREQ[nco["round"] % len(VERIFY_FREQ)]
+                nco.update(kind=kind, sign=int(rng.choice([-1, 1])), entry=n, round=nco["round"] + 1)
             if result["loop_clear"] and result["state"] == sync.SEARCH:
                 search["slips"] = 0
                 search["target"] = int(rng.integers(0, 4))

@@ -1149,6 +1149,88 @@ def nco_pll_filter_exact():
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
 
 
+def toward(start, target, steps):
+    return start + max(-steps, min(steps, target - start))
+
+
+def gear_run(controls, updates, spacing=10, first=20):
+    """F and P increments of each PLL update, e = 3000, under controls per clock."""
+    yon = {first + spacing * u: (20000, 3000) for u in range(updates)}
+    model = nco.Nco()
+    ctl = controls[0]
+    freq, phase = [], []
+    last_freq = last_phase = 0
+    for c in range(first + spacing * updates + 8):
+        ctl = controls.get(c, ctl)
+        _, f = model.clock(None, yon.get(c), False, ctl)
+        if c - 4 in yon:
+            freq.append(f - last_freq)
+            last_freq = f
+        if c - 2 in yon:
+            phase.append((model.phase - last_phase) & nco.MASK32)
+            last_phase = model.phase
+    return freq, phase
+
+
+@test
+def nco_pll_gear_steps():
+    """Shifts step every 64 updates from the acquisition pair to the tracking pair (carrier NCO, section 5.1)."""
+    w = 3000 << 14
+    spacing, first = 10, 20
+
+    # reset shifts: kp 2 to 6 after 256 updates, ki 9 to 16 after 448, then held
+    rise, updates = first + spacing * 3, 520
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True), rise: nco.NcoControls(pll_en=True, gear=True)},
+                           updates, spacing, first)
+    for u in range(updates):
+        n = max(0, u - 3) // 64 if u >= 3 else 0
+        kp, ki = (toward(2, 6, n), toward(9, 16, n)) if u >= 3 else (2, 9)
+        check(freq[u] == w >> ki and phase[u] == w >> kp, f"update {u}: shifts {kp} {ki}")
+    check(phase[3 + 255] == w >> 5 and phase[3 + 256] == w >> 6 and phase[3 + 519 - 3] == w >> 6,
+          "kp reaches 6 at update 256")
+    check(freq[3 + 447] == w >> 15 and freq[3 + 448] == w >> 16, "ki reaches 16 at update 448")
+
+    # sync_gear falls after 100 updates and rises again: the acquisition pair at once, the count from zero
+    fall, again = first + spacing * 100, first + spacing * 150
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True), fall: nco.NcoControls(pll_en=True),
+                            again: nco.NcoControls(pll_en=True, gear=True)}, 260, spacing, first)
+    check(freq[63] == w >> 9 and freq[64] == w >> 10 and freq[99] == w >> 10, "first step at update 64")
+    check(freq[100] == w >> 9 and phase[100] == w >> 2, "acquisition pair once sync_gear is low")
+    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 10, "count restarts at the rise")
+
+    # clocks without pll_en are not updates
+    pauses = {0: nco.NcoControls(pll_en=True, gear=True)}
+    for u in range(20, 40):
+        pauses[first + spacing * u - 1] = nco.NcoControls(pll_en=False, gear=True)
+        pauses[first + spacing * u + 1] = nco.NcoControls(pll_en=True, gear=True)
+    freq, _ = gear_run(pauses, 120, spacing, first)
+    check(freq[83] == w >> 9 and freq[84] == w >> 10, "updates counted with pll_en only")
+
+    # a change of PLL_TRK in TRACK is followed from the next step on
+    change = first + spacing * 200
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True),
+                            change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=10)},
+                           400, spacing, first)
+    check(phase[199] == w >> 5 and freq[199] == w >> 12, "three steps before the change")
+    check(phase[200] == w >> 5 and phase[256] == w >> 4 and phase[320] == w >> 3 and phase[399] == w >> 3,
+          "kp back down to 3")
+    check(freq[255] == w >> 12 and freq[256] == w >> 11 and freq[320] == w >> 10 and freq[399] == w >> 10,
+          "ki back down to 10")
+
+    # tentative depth 3: the gear pair starts from kp + 1 and ki + 2
+    deep = {0: nco.NcoControls(pll_en=True, tent_depth=3), rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=3)}
+    freq, phase = gear_run(deep, 400, spacing, first)
+    check(freq[0] == w >> 11 and phase[0] == w >> 3 and freq[3] == w >> 11 and phase[3] == w >> 3,
+          "depth 3 before and just after the rise")
+    check(phase[3 + 192] == w >> 6 and phase[3 + 191] == w >> 5 and freq[3 + 320] == w >> 16
+          and freq[3 + 319] == w >> 15, "depth 3 steps to the tracking pair")
+    held = {0: nco.NcoControls(pll_en=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30),
+            rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30)}
+    freq, phase = gear_run(held, 80, spacing, first)
+    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 30,
+          "held at 31 at depth 4, then stepping down")
+
+
 @test
 def nco_pll_gear_steps():
     # with sync_gear high, kp and ki step one toward the tracking pair every
@@ -1172,12 +1254,12 @@ def nco_pll_gear_steps():
     ctl = nco.NcoControls(pll_en=True, gear=True)
     for c in range(64 * 20 * 5):
         model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
-    check(model.gear_pair == (6, 14), f"gear pair after 320 updates {model.gear_pair}")
+    check(model.gear == (6, 14), f"gear pair after 320 updates {model.gear}")
     # depth 3 or 4: the rise starts from the applied acquisition pair
     model = nco.Nco()
     deep = nco.NcoControls(pll_en=True, tent_depth=4)
     model.clock(None, None, False, deep)
-    check(model.gear_pair == (3, 11), "gear pair follows the applied acquisition pair")
+    check(model.gear == (3, 11), "gear pair follows the applied acquisition pair")
 
 
 @test
@@ -1499,12 +1581,13 @@ def sync_loss_and_relock():
 
 @test
 def sync_verify_drift():
-    # a frequency moving by 20,000 LSB per tick restarts the window once and
-    # fails the round after two windows; at 4,000 the first window passes
+    # a frequency moving by 20,000 LSB per tick restarts the window once,
+    # and the second window, which passes, enters TRACK whatever the check;
+    # at 4,000 the first window passes
     regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
     fine = search_length(1) + fine_length()
     changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=20000))
-    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 256, "SEARCH")], f"drifting: {changes[3:5]}")
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 256, "TRACK")], f"drifting: {changes[3:5]}")
     changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=4000))
     check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 128, "TRACK")], f"slow drift: {changes[3:5]}")
     changes = state_changes(sync_walk(1, 0, 900, regs=regs))
@@ -1710,6 +1793,272 @@ def vectors_in_clipped():
                 start = int(where * count)
                 expected = size - reset.clip_run + 1 + reset.imp_hold if value == 0x7FF0 else 0
                 check(sum(blank[start:start + size + 8]) == expected, f"{name}: stretch at {value:#x}")
+
+
+# ----------------------------------------------------------------------------
+# Acquisition controller: loss statistic and frequency check
+# ----------------------------------------------------------------------------
+def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=None, settings=None, right_hyp=1):
+    """The walk of sync_walk (coarse peak at phase 1, hypothesis 0) with hooks.
+
+    increments(symbol, state, right) gives the verify increment or None for
+    the default, level(symbol, state, loaded) the NCO frequency, which
+    otherwise follows each load, and settings(clock) the registers of a
+    clock or None for regs.
+    """
+    regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
+    report = report or (lambda symbol, model, good: firm_report(model, good))
+    model = sync.Sync()
+    slips = 0
+
+    def answer(mode, hyp_sel):
+        if mode == sync.MODE_FINE:
+            return (TRUE_FINE, hyp_sel, 20000)
+        if slips % 4 == 1:
+            return (TRUE_COARSE, 0, 50000)
+        return (slips % 3 + 1, 1, 5000 - 100 * slips)
+
+    stub = sync.SearchStub(8, 16, answer)
+    trace = []
+    grid = [sync.MODE_OFF, 0]
+    loaded = 0
+    for c in range(20 * symbols):
+        symbol = c // 20
+        good = not (drop and drop[0] <= symbol < drop[1])
+        clock_regs = (settings(c) if settings else None) or regs
+        inputs = sync.SyncInputs()
+        inputs.tick = c % 20 == 5
+        inputs.done = stub.done(c)
+        if c % 20 == 9:
+            inputs.dec = (25600, 100, 3000, 3000) if good else (-2000, 5000, 3000, 9000)
+        if c % 20 == 11:
+            inputs.metric = 20000 if good else -500
+        if c % 20 == 13 and symbol % 64 == 63:
+            inputs.res = report(symbol, model, good)
+        if c % 20 == 15 and grid[0] == sync.MODE_VERIFY:
+            right = good and grid[1] == right_hyp
+            inputs.inc = increments(symbol, model.state, right) if increments else None
+            if inputs.inc is None:
+                inputs.inc = (regs.verify_peak + 200, regs.verify_res + 200) if right else (0, -2000)
+        inputs.freq = level(symbol, model.state, loaded) if level else loaded
+        out = model.clock(inputs, clock_regs)
+        out["nco"] = inputs.freq
+        stub.observe(c, inputs.tick, out)
+        if out["freq_load"]:
+            loaded = out["freq_word"]
+        if out["srch_start"]:
+            grid = [out["srch_mode"], out["hyp_sel"]]
+        slips += out["slip"]
+        trace.append(out)
+    return trace
+
+
+def entries(trace, state):
+    """Clocks of every entry to a state."""
+    return [c for c in range(1, len(trace)) if trace[c]["state"] == state and trace[c - 1]["state"] != state]
+
+
+def track_pattern(regs, others, single, every=32):
+    """In TRACK one increment of sum single per part, the others of sum others."""
+    def increments(symbol, state, right):
+        if state != sync.TRACK:
+            return None
+        total = single if symbol % every == 0 else others
+        return (regs.verify_peak, total - regs.verify_peak)
+    return increments
+
+
+@test
+def sync_loss_clip():
+    """Loss increments clipped to 4(P + Q) less T (loops chapter, section 4.5, track_loss_clip)."""
+    # the unit case: P = 320, Q = 384, k = 7
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=384, hold_level=7)
+    limit, level = 4 * (320 + 384), (320 + 384) * 7 >> 4
+    track = entries(acq_walk(700, regs), sync.TRACK)[0]
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    check(entries(trace, sync.LOST), "one clipped increment per part, the others 100 below: LOST")
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit))
+    check(entries(trace, sync.LOST), "the same at the limit")
+    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    check(not entries(trace, sync.LOST), "one increment per part below -L, the others 110 above: TRACK")
+
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    check(regs.hold_level == 11, "loss level resets to 11")
+    total = regs.verify_peak + regs.verify_res
+    limit, level = 4 * total, total * 11 >> 4
+    check((limit, level) == (2560, 440), "L and T at the reset thresholds")
+    plain = entries(acq_walk(700, regs), sync.TRACK)
+    check(len(plain) == 1, "walk to TRACK")
+    track = plain[0]
+
+    # one clipped increment per part lifts no span that the others pull down
+    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    lost = entries(trace, sync.LOST)
+    tick_192 = 20 * ((track - 7) // 20 + 192) + 5
+    check(entries(trace, sync.TRACK) == [track] and lost and lost[0] == tick_192 + 4,
+          f"LOST four clocks after tick 192 of TRACK: {lost[:1]}, tick at {tick_192}")
+
+    # a negative one is held at -L, so the others carry the span
+    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    check(not entries(trace, sync.LOST) and trace[-1]["state"] == sync.TRACK, "stays in TRACK for 400 ticks")
+
+    # at the limits: 31 (T - 68) + L - T = +12 stays, 31 (T - 69) + L - T = -19 goes
+    for others, single, stays in ((level - 68, limit, True), (level - 68, limit + 5000, True),
+                                  (level - 69, limit, False), (level - 69, limit + 1, False),
+                                  (level + 97, -limit, True), (level + 97, -limit - 9000, True),
+                                  (level + 96, -limit - 1, False)):
+        trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, others, single))
+        check(bool(entries(trace, sync.LOST)) != stays, f"others {others}, one {single}: stays {stays}")
+
+    # x exactly at T keeps the span at zero; the statistic disabled flags nothing
+    trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, level, level))
+    check(not entries(trace, sync.LOST), "span of zero stays")
+    quiet = sync.SyncRegs(pll_dwell=20, verify_win=64, hold_enable=0)
+    trace = acq_walk(track // 20 + 260, quiet, increments=track_pattern(quiet, level - 100, level - 100))
+    check(not entries(trace, sync.LOST), "nothing flagged with the statistic disabled")
+
+
+@test
+def sync_loss_settings_clock():
+    """L and T come from P, Q and k two clocks before the increment (loops chapter, section 4.5)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
+    track = entries(acq_walk(700, regs), sync.TRACK)[0]
+    at_level = track_pattern(regs, level, level)
+    target = 20 * (track // 20 + 40) + 15
+
+    def pulse(when, **change):
+        other = sync.SyncRegs(pll_dwell=20, verify_win=64, **change)
+        return lambda c: other if c == when else None
+
+    for change, lost_expected in (({"hold_level": 12}, True), ({"verify_peak": 330}, True),
+                                  ({"verify_res": 322}, True), ({"hold_level": 10}, False)):
+        for back, used in ((1, False), (2, True), (3, False)):
+            trace = acq_walk(track // 20 + 260, regs, increments=at_level, settings=pulse(target - back, **change))
+            flagged = bool(entries(trace, sync.LOST))
+            check(flagged == (used and lost_expected), f"{change} {back} clocks before the increment: {flagged}")
+
+    # a clip limit from two clocks back: x = 2,564 and one loss of -2,122 in the same part
+    # give -2 with L = 2,560 and +2 with P + Q raised by one (L = 2,564, T unchanged)
+    raised = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=regs.verify_res + 1)
+    first = target // 20
+
+    def increments(symbol, state, right):
+        if state != sync.TRACK:
+            return None
+        x = {first: 4 * (regs.verify_peak + raised.verify_res), first + 1: level - 2122}.get(symbol, level)
+        return (regs.verify_peak, x - regs.verify_peak)
+
+    for back, stays in ((1, False), (2, True), (3, False)):
+        pattern = {target - back: raised}
+        trace = acq_walk(track // 20 + 260, regs, increments=increments, settings=pattern.get)
+        check(bool(entries(trace, sync.LOST)) != stays, f"limit from {back} clocks before")
+
+
+def drift_after_verify(delta, ticks, shift=sync.AVG_SHIFT):
+    """D seen by the decision on tick N when the NCO jumps by delta at the entry to VERIFY."""
+    a = 0
+    for _ in range(ticks - 1):
+        a += ((delta << shift) - a) >> shift
+    return a >> shift
+
+
+def step_at_verify(delta):
+    def level(symbol, state, loaded):
+        if state != sync.VERIFY:
+            return loaded
+        return loaded + delta
+    return level
+
+
+@test
+def sync_verify_frequency_check():
+    """A drifting average restarts the verify window once (loops chapter, section 5.6, verify_drift)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    plain = acq_walk(700, regs)
+    verify, track = entries(plain, sync.VERIFY)[0], entries(plain, sync.TRACK)[0]
+    check(track - verify == 20 * 64, "one window without drift")
+
+    # the limit is +-2^19 of floor(A / 64) - M, both two clocks before the decision
+    for sign in (1, -1):
+        low, high = 0, 1 << 22
+        while high - low > 1:
+            middle = (low + high) // 2
+            low, high = (middle, high) if drift_after_verify(sign * middle, 64) * sign <= sync.FREQ_LIMIT else (low, middle)
+        check(drift_after_verify(sign * low, 64) == sign * sync.FREQ_LIMIT, "boundary step found")
+        trace = acq_walk(verify // 20 + 200, regs, level=step_at_verify(sign * low))
+        check(entries(trace, sync.TRACK) == [track], f"D = {sign * sync.FREQ_LIMIT} passes")
+        trace = acq_walk(verify // 20 + 200, regs, level=step_at_verify(sign * high))
+        check(drift_after_verify(sign * high, 64) == sign * (sync.FREQ_LIMIT + 1), "one past the limit")
+        check(entries(trace, sync.TRACK) == [track + 20 * 64], f"D = {sign * (sync.FREQ_LIMIT + 1)} restarts once")
+        restart = track
+        check(not any(t["srch_start"] for t in trace[restart - 40:restart + 40]), "verify grid not restarted")
+        check(all(t["hyp_sel"] == trace[verify]["hyp_sel"] for t in trace[verify:restart + 20 * 64]), "hypothesis kept")
+
+    # a drift of 20,000 per tick from the entry to PLL restarts the 64-tick window once and then
+    # enters TRACK whatever the check, 4,000 per tick passes the first window
+    def ramp(rate):
+        start = {}
+
+        def level(symbol, state, loaded):
+            if state in (sync.PLL, sync.VERIFY):
+                start.setdefault("symbol", symbol)
+                return loaded + rate * (symbol - start["symbol"])
+            return loaded
+        return level
+
+    trace = acq_walk(verify // 20 + 300, regs, level=ramp(20000))
+    check(entries(trace, sync.TRACK) == [track + 20 * 64] and len(entries(trace, sync.SEARCH)) == 1,
+          "drift of 20,000: TRACK after exactly two windows")
+    trace = acq_walk(verify // 20 + 300, regs, level=ramp(4000))
+    check(entries(trace, sync.TRACK) == [track], "drift of 4,000: TRACK after one window")
+
+    # a drift that stops in the first window passes in the second
+    def settle(symbol, state, loaded):
+        return loaded + 1000000 if state == sync.VERIFY else loaded
+    trace = acq_walk(verify // 20 + 300, regs, level=settle)
+    check(entries(trace, sync.TRACK) == [track + 20 * 64], "restart measures from its own mark")
+
+
+@test
+def sync_one_restart_per_round():
+    """A switch and the frequency check share one restart (loops chapter, section 5.6)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    plain = acq_walk(700, regs)
+    verify = entries(plain, sync.VERIFY)[0]
+    first_report = [s for s in range(verify // 20, 700) if s % 64 == 63][0]
+
+    def strong_at(symbols):
+        def report(symbol, model, good):
+            if symbol in symbols:
+                return (1 - model.hyp, 30000 if model.hyp == 0 else -30000)
+            return firm_report(model, good)
+        return report
+
+    def steady(symbol, state, loaded):
+        return loaded + 60000 * symbol if state == sync.VERIFY else loaded
+
+    # switch, then a window that passes with a drifting frequency: TRACK, the check is not applied again
+    window_end = 20 * (first_report + 64) + 7
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), right_hyp=0)
+    check(entries(trace, sync.TRACK) == [window_end], "switch, then TRACK without drift")
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), level=steady, right_hyp=0)
+    check(entries(trace, sync.TRACK) == [window_end], "switch then drift: TRACK at the end of the second window")
+
+    # frequency restart, then a strong report in the second window: SEARCH at once
+    second = verify + 20 * 64
+    report_in_second = [s for s in range(second // 20, 700) if s % 64 == 63][0]
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({report_in_second}), level=steady)
+    search = [c for c in entries(trace, sync.SEARCH) if c > verify]
+    check(search and search[0] == 20 * report_in_second + 13 + sync.REPORT_DELAY + 1,
+          f"drift then strong report: SEARCH at once {search[:1]}")
+
+    # LOST verify windows ignore the check
+    def lost_drift(symbol, state, loaded):
+        return loaded + 80000 * symbol if state == sync.LOST else loaded
+    trace = acq_walk(2400, sync.SyncRegs(), level=lost_drift, drop=(1500, 2000))
+    names = [sync.STATE_NAMES[trace[c]["state"]] for c in range(1, len(trace)) if trace[c]["state"] != trace[c - 1]["state"]]
+    check(names[-2:] == ["LOST", "TRACK"], f"relock in LOST with a drifting frequency: {names}")
 
 
 # ----------------------------------------------------------------------------

@@ -69,6 +69,11 @@ def acquisition_shifts(ctl):
     return ctl.pll_kp_acq, ctl.pll_ki_acq
 
 
+def gear_step(shifts, ctl):
+    """Each shift one toward its tracking value."""
+    return tuple(v + (t > v) - (t < v) for v, t in zip(shifts, (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+
+
 # ----------------------------------------------------------------------------
 # Clocked model
 # ----------------------------------------------------------------------------
@@ -101,7 +106,7 @@ class Nco:
         self.ramp = ramp_step(0)
         self.word = (self.ramp << 24) & MASK32
         self.events = defaultdict(list)
-        self.gear_pair = acquisition_shifts(NcoControls())
+        self.gear = acquisition_shifts(NcoControls())
         self.gear_count = 0
 
     def schedule(self, when, kind, value):
@@ -133,21 +138,20 @@ class Nco:
             elif kind == "P":
                 phase_add += value
 
-        # PLL phase error and filter. With sync_gear high the shifts step
-        # from the acquisition pair toward the tracking pair every 64 updates.
+        # PLL phase error and filter
         gear_next, count_next = acquisition_shifts(ctl), 0
         if ctl.gear:
-            gear_next, count_next = self.gear_pair, self.gear_count
+            gear_next, count_next = self.gear, self.gear_count
         if yon is not None and ctl.pll_en:
             e = pll_error(int(yon[0]), int(yon[1]))
-            kp, ki = self.gear_pair if ctl.gear else acquisition_shifts(ctl)
+            kp, ki = self.gear if ctl.gear else acquisition_shifts(ctl)
             w = e << 14
             self.schedule(c + P_VISIBLE - 1, "P", w >> kp)
             self.schedule(c + PLL_UPDATE, "F", w >> ki)
             if ctl.gear:
+                # the update's own shifts were taken before the step
                 if self.gear_count == GEAR_UPDATES - 1:
-                    gear_next = tuple(v + (t > v) - (t < v) for v, t in zip(self.gear_pair,
-                                                                            (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+                    gear_next = gear_step(self.gear, ctl)
                 count_next = (self.gear_count + 1) % GEAR_UPDATES
 
         # register updates at the end of the clock
@@ -167,7 +171,7 @@ class Nco:
                 self.events[when] = [e for e in self.events[when] if e[0] == "out"]
 
         self.freq, self.acc, self.phase, self.word = freq_next, acc_next, phase_next, word_next
-        self.gear_pair, self.gear_count = gear_next, count_next
+        self.gear, self.gear_count = gear_next, count_next
         self.ramp = ramp
         self.cycle += 1
         return out, freq_seen
