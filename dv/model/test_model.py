@@ -1277,6 +1277,44 @@ def vit_unit_model():
     check(all(np.all(t.phase % 4 == np.arange(16) // 4) for t in model.trellis), "phase low bits equal label")
 
 
+@test
+def vit_compare_after_lost_symbols():
+    # runs of up to five even label steps, as lost symbols leave them, with
+    # branch metrics that favour the branches out of the best few states:
+    # the spread stays within (d + 2) R, d the run of even steps, and the
+    # 22-bit modulo compare keeps the survivors of an unwrapped trellis
+    span = (1 << 18) - 1
+    for pair, (odd, even) in ((0, (5, 4)), (1, (5, 6)), (2, (9, 10))):
+        steps = []
+        for run in (1, 2, 3, 4, 5):
+            steps += [odd] + [even] * run
+        for favoured in (1, 4, 8):
+            trellises = {bits: vit.Trellis(1) for bits in (vit.METRIC_BITS, 40)}
+            decisions = {bits: [] for bits in trellises}
+            worst = 0
+            run = 0
+            saved = vit.MOD, vit.HALF
+            try:
+                for k in steps:
+                    order = np.argsort(-trellises[40].metric[0], kind="stable")
+                    good = np.zeros(16, dtype=bool)
+                    good[order[:favoured]] = True
+                    bm = np.where(np.repeat(good, 4), (1 << 17) - 1, -(1 << 17))[None, :]
+                    for bits, trellis in trellises.items():
+                        vit.MOD, vit.HALF = 1 << bits, 1 << (bits - 1)
+                        decisions[bits].append(trellis.acs(bm, k).decision)
+                    vit.MOD, vit.HALF = 1 << 40, 1 << 39
+                    run = run + 1 if k == even else 0
+                    spread = int(trellises[40].spread()[0])
+                    worst = max(worst, spread)
+                    check(spread <= (run + 2) * span, f"pair {pair}: spread {spread} after {run} even steps")
+            finally:
+                vit.MOD, vit.HALF = saved
+            same = all(np.array_equal(x, y) for x, y in zip(decisions[vit.METRIC_BITS], decisions[40]))
+            check(same, f"pair {pair}, {favoured} favoured: a compare differs from the unwrapped trellis")
+    check(8 * span < 1 << (vit.METRIC_BITS - 1), "8R below half the modulus")
+
+
 # ----------------------------------------------------------------------------
 # Acquisition controller
 # ----------------------------------------------------------------------------

@@ -8,7 +8,7 @@ import numpy as np
 
 from . import cpm
 
-METRIC_BITS = 21
+METRIC_BITS = 22
 MOD = 1 << METRIC_BITS
 HALF = 1 << (METRIC_BITS - 1)
 SPREAD_BOUND = 3 * ((1 << 18) - 1)
