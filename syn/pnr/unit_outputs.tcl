@@ -37,7 +37,8 @@ proc unit_net_pins {net direction} {
   return $found
 }
 
-set unit_outputs_kept {}
+# The flow sources this file inside a procedure, so the list is global
+set ::unit_outputs_kept {}
 foreach unit [get_cells -quiet *] {
   if {![get_property $unit is_hierarchical]} {
     continue
@@ -57,8 +58,8 @@ foreach unit [get_cells -quiet *] {
     foreach driver [unit_net_pins $net output] {
       set cell [get_cells -of_objects $driver]
       set_dont_touch $cell
-      lappend unit_outputs_kept $cell
+      lappend ::unit_outputs_kept $cell
     }
   }
 }
-puts "unit_outputs: drivers of [llength $unit_outputs_kept] unit outputs that the top leaves unread kept"
+puts "unit_outputs: drivers of [llength $::unit_outputs_kept] unit outputs that the top leaves unread kept"
