@@ -108,7 +108,7 @@ module tb_x_sync;
       $fatal(1, "tb_x_sync: cycle watchdog at %0d cycles", watchdog_cycles);
   end
 
-  // blank marks, not part of the model streams
+  // blank marks
   logic        ssp_dec_blank = 1'b0;
   logic        ssp_rot_valid = 1'b0;
   logic [ 7:0] ssp_rot_sym_id = '0;
@@ -214,6 +214,9 @@ module tb_x_sync;
     srch_inc_valid <= 1'b0;
     vit_res_valid <= 1'b0;
     vit_metric_valid <= 1'b0;
+    ssp_rot_valid <= 1'b0;
+    ssp_dec_blank <= 1'b0;
+    srch_inc_blank <= 1'b0;
     reg_acq_restart <= 1'b0;
     reg_commit_acq <= 1'b0;
     while (next_event < events.size() && events[next_event].clock == c) begin
@@ -279,7 +282,15 @@ module tb_x_sync;
         "M": begin
           vit_metric_valid <= 1'b1;
           vit_metric_inc <= e.value[0][19:0];
+          if (e.fields >= 4) vit_metric_sym_id <= e.value[1][7:0];
         end
+        "G": begin
+          ssp_rot_valid <= 1'b1;
+          ssp_rot_sym_id <= e.value[0][7:0];
+          ssp_rot_blank <= e.value[1][0];
+        end
+        "B": ssp_dec_blank <= 1'b1;
+        "J": srch_inc_blank <= 1'b1;
         "I": begin
           srch_inc_valid <= 1'b1;
           srch_peak_inc <= e.value[0][19:0];
