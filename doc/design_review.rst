@@ -1019,8 +1019,10 @@ in the clock of a flushed last byte. The findings are listed below.
        per symbol and fail: frame lock is lost 1,602 symbols into the
        constant payload, after 3 wrong frames were delivered. With the
        coasting timing loop applied to a copy of the tree, both ramp rows
-       delivered every frame right. They are listed as known issues with
-       ``fs:periodic_drift`` until that loop is in the tree
+       delivered every frame right. With the referenced timing error and
+       its information gate merged, both ramp rows and the pattern rows at
+       +100 and -100 ppm pass at seed 1 (``make test``). The drift over a
+       long stretch is still not bounded (``fs:periodic_drift``)
    * - FD-2
      - The longest wait to the first delivered frame (L = 64, F = 104)
        was given as 17F bits (884 symbols), which assumes that the search
