@@ -1151,7 +1151,10 @@ listed below.
      - major
      - A marked symbol reaches the timing loop with its strobe and with
        Re(Y_e) and Re(Y_l) forced to zero, so e = 0 clears p and leaves I.
-       The timing lock detector skips the value through a two-clock mark
+       With the referenced timing error merged, whose product also takes
+       the imaginary parts, the mark itself is carried into the timing
+       detector instead and gives the strobe e = 0, as the reference model
+       does (loops chapter, section 3.1). The timing lock detector skips the value through a two-clock mark
        pipe in ``pcpm_sync`` (loops chapter, section 4.7). The marks were
        not extended over the unblanked head of a clipped burst, because
        after the fix that head reaches the loops through one or two
