@@ -41,28 +41,52 @@ module pcpm_sync_ted (
   // Reference
   // ==========================================================================
   // The reference moves after the strobe has taken its value, so a strobe
-  // is measured against the earlier on-time correlations only.
+  // is measured against the earlier on-time correlations only. The
+  // difference and the shifted add take one clock each, and the next strobe
+  // comes long after both.
   reg signed [Y_W-1:0] ted_ref_re;
   reg signed [Y_W-1:0] ted_ref_im;
+  reg ted_ref_move;
+  reg signed [Y_W:0] ted_ref_diff_re;
+  reg signed [Y_W:0] ted_ref_diff_im;
+  reg [2:0] ted_ref_shift;
 
-  wire signed [Y_W:0] ted_ref_step_re = ($signed(
-      {ssp_yon_re[Y_W-1], ssp_yon_re}
-  ) - $signed(
+  wire signed [Y_W:0] ted_ref_next_re = $signed(
       {ted_ref_re[Y_W-1], ted_ref_re}
-  )) >>> reg_tim_info_shift;
-  wire signed [Y_W:0] ted_ref_step_im = ($signed(
-      {ssp_yon_im[Y_W-1], ssp_yon_im}
-  ) - $signed(
+  ) + (ted_ref_diff_re >>> ted_ref_shift);
+  wire signed [Y_W:0] ted_ref_next_im = $signed(
       {ted_ref_im[Y_W-1], ted_ref_im}
-  )) >>> reg_tim_info_shift;
-  wire signed [Y_W:0] ted_ref_next_re = $signed({ted_ref_re[Y_W-1], ted_ref_re}) + ted_ref_step_re;
-  wire signed [Y_W:0] ted_ref_next_im = $signed({ted_ref_im[Y_W-1], ted_ref_im}) + ted_ref_step_im;
+  ) + (ted_ref_diff_im >>> ted_ref_shift);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_ref_move    <= 1'b0;
+      ted_ref_diff_re <= {(Y_W + 1) {1'b0}};
+      ted_ref_diff_im <= {(Y_W + 1) {1'b0}};
+      ted_ref_shift   <= 3'd0;
+    end else begin
+      ted_ref_move <= ssp_dec_valid;
+      if (ssp_dec_valid) begin
+        ted_ref_diff_re <= $signed(
+            {ssp_yon_re[Y_W-1], ssp_yon_re}
+        ) - $signed(
+            {ted_ref_re[Y_W-1], ted_ref_re}
+        );
+        ted_ref_diff_im <= $signed(
+            {ssp_yon_im[Y_W-1], ssp_yon_im}
+        ) - $signed(
+            {ted_ref_im[Y_W-1], ted_ref_im}
+        );
+        ted_ref_shift <= reg_tim_info_shift;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ted_ref_re <= {Y_W{1'b0}};
       ted_ref_im <= {Y_W{1'b0}};
-    end else if (ssp_dec_valid) begin
+    end else if (ted_ref_move) begin
       ted_ref_re <= ted_ref_next_re[Y_W-1:0];
       ted_ref_im <= ted_ref_next_im[Y_W-1:0];
     end

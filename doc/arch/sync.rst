@@ -410,10 +410,11 @@ arrives.
    * - Clock
      - Work
    * - c
-     - Strobe. D, R, the gate, the index pair, the shifts and Re(D) for
-       the lock value into flops, R and N_run updated
+     - Strobe. D, R, the gate, the index pair, the shifts, Re(D) for the
+       lock value and Y_on − R into flops, N_run updated
    * - c + 1
-     - Re(D)·R_re into the multiplier. \|Re(D)\| for the lock detector
+     - Re(D)·R_re into the multiplier. \|Re(D)\| for the lock detector.
+       R updated
    * - c + 2
      - Im(D)·R_im into the multiplier
    * - c + 3

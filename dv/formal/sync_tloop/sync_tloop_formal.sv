@@ -86,6 +86,7 @@ module sync_tloop_formal (
   always_comb begin
     assume (rst_n == started);
     if (ssp_dec_valid) assume (since_strobe >= GAP);
+    if (!rst_n) assume (!ssp_dec_valid);
   end
 
   // ==========================================================================
@@ -205,7 +206,9 @@ module sync_tloop_formal (
     end
     if (started) begin
       // reference and gate state as the ports give them
-      assert (dut.u_ted.ted_ref_re == ref_re && dut.u_ted.ted_ref_im == ref_im);
+      // the reference takes one clock more than the copy here
+      assert (dut.u_ted.ted_ref_move == (since_strobe == 5'd1));
+      if (since_strobe != 5'd1) assert (dut.u_ted.ted_ref_re == ref_re && dut.u_ted.ted_ref_im == ref_im);
       assert (dut.u_ted.ted_kept_sym == kept && dut.u_ted.ted_run == run);
       assert (dut.tloop_ki_s1 == ki_last);
       // a closed gate hands on a zero error
