@@ -195,7 +195,8 @@ strobe's own on-time correlation, each part by itself,
 
    R \leftarrow R + \lfloor (Y_{on} - R) / 2^{k} \rfloor,
 
-k being TIM_INFO ``[10:8]``, so R stays within the range of Y_on. R is
+k being TIM_INFO ``[10:8]`` of clock c, so R stays within the range of
+Y_on. R is
 updated on every ``ssp_dec_valid`` in every state, is not touched by a
 timing clear or load, and is set to zero by reset. A positive P means the
 late correlation is the larger one along R, so the samples are early, and
@@ -1173,14 +1174,15 @@ cases are listed below.
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
-     - Correction sign, and both integrator limits without wrap
+     - Correction sign, and both integrator limits without wrap, at the
+       error scale of pair {5/16,6/16}
    * - ``timing_info_gate``
      - Decided pairs of constant, alternating and random stretches with
        the early-late difference held: I stays flat and p reads zero from
        the fourth symbol of each periodic stretch and moves again on the
        first varying symbol. Run settings of 0, 1 and 7 and the gate
-       disabled, with the model checking I and the correction on every
-       symbol
+       disabled, at the error scale of pair {9/16,10/16}, with the model
+       checking I and the correction on every symbol
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
