@@ -551,6 +551,34 @@ SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
 symbol, marked or not. The lock detectors' windows count values, not
 ticks, so a window takes 2^W unmarked values.
 
+4.8 Timing integrator mean
+--------------------------
+
+The loop history of the controller (section 5.7) takes a mean M of the
+timing integrator instead of I itself, and the I that a load on entry to
+LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
+swings by about ±150,000 step LSBs around its mean, so a single copy of I
+could leave the sampling instant drifting through LOST, where the timing
+loop is stopped, until no LOST verify window passed after the signal's
+return. ``make acq-trials`` lost one dropout of 40 in this way on pairs
+{5/16,6/16} and {9/16,10/16}, and relocked all 120 with the mean.
+
+M is a signed value with 6 fraction bits over the 26 bits of I, formed in
+``pcpm_sync`` by the rules below.
+
+* Reset and every timing clear set M to 0. The load on entry to LOST sets
+  M to 2^6 times the loaded value.
+* A tick whose ``ssp_srch_valid`` comes in clock t forms d = 2^6·I − M
+  from the I and M of clock t, and M takes M + ⌊d/2^6⌋ at the end of
+  clock t + 1, a time constant of 64 ticks. A tick in a clock with a clear
+  or load is dropped, and so is its update when the clear or load comes
+  in clock t + 1.
+* The controller reads ⌊M/2^6⌋ as I. A copy, or the fill on entry to
+  TRACK, decided one clock after a tick therefore takes M before that
+  tick's update.
+
+``sync_timing_int`` and the correction are not affected.
+
 5. Acquisition controller
 =========================
 
