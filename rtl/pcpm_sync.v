@@ -176,6 +176,54 @@ module pcpm_sync (
   );
 
   // ==========================================================================
+  // Timing integrator mean
+  // ==========================================================================
+  // The controller's loop history takes this mean of I instead of I itself,
+  // because I wanders widely at the threshold Eb/N0 and a single copy loaded
+  // on entry to LOST can leave the sampling instant drifting through LOST.
+  // One update per symbol tick, in two clocks: the difference, then the sum.
+  localparam integer TIM_AVG_SHIFT = 6;
+  localparam integer TIM_AVG_W = PCPM_TCORR_W + TIM_AVG_SHIFT;
+
+  reg signed [TIM_AVG_W-1:0] sync_tim_avg;
+  reg signed [TIM_AVG_W:0] sync_tim_diff;
+  reg sync_tim_step;
+
+  wire signed [TIM_AVG_W:0] sync_tim_scaled = {
+    sync_timing_int[PCPM_TCORR_W-1], sync_timing_int[PCPM_TCORR_W-1:0], {TIM_AVG_SHIFT{1'b0}}
+  };
+  wire signed [TIM_AVG_W:0] sync_tim_avg_ext = {sync_tim_avg[TIM_AVG_W-1], sync_tim_avg};
+  // The mean stays within the range of I, so the top bit of the sum only
+  // repeats its sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [TIM_AVG_W:0] sync_tim_sum = sync_tim_avg_ext + (sync_tim_diff >>> TIM_AVG_SHIFT);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_tim_avg  <= {TIM_AVG_W{1'b0}};
+      sync_tim_diff <= {(TIM_AVG_W + 1) {1'b0}};
+      sync_tim_step <= 1'b0;
+    end else if (ctrl_tim_clear) begin
+      sync_tim_avg  <= {TIM_AVG_W{1'b0}};
+      sync_tim_step <= 1'b0;
+    end else if (ctrl_tim_load) begin
+      sync_tim_avg  <= {ctrl_tim_load_value, {TIM_AVG_SHIFT{1'b0}}};
+      sync_tim_step <= 1'b0;
+    end else begin
+      sync_tim_step <= ssp_srch_valid;
+      if (ssp_srch_valid) begin
+        sync_tim_diff <= sync_tim_scaled - sync_tim_avg_ext;
+      end
+      if (sync_tim_step) begin
+        sync_tim_avg <= sync_tim_sum[TIM_AVG_W-1:0];
+      end
+    end
+  end
+
+  wire [PCPM_TCORR_W-1:0] sync_tim_mean = sync_tim_avg[TIM_AVG_W-1:TIM_AVG_SHIFT];
+
+  // ==========================================================================
   // Carrier lock
   // ==========================================================================
   wire signed [17:0] sync_yon_re = ssp_yon_re;
@@ -288,7 +336,7 @@ module pcpm_sync (
       .srch_peak_inc      (srch_peak_inc),
       .srch_res_inc       (srch_res_inc),
       .nco_freq           (nco_freq),
-      .ctrl_tim_int       (sync_timing_int[25:0]),
+      .ctrl_tim_int       (sync_tim_mean),
       .vit_res_valid      (vit_res_valid),
       .vit_res_winner     (vit_res_winner),
       .vit_res_margin     (vit_res_margin),

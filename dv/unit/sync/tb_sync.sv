@@ -588,6 +588,25 @@ module tb_sync;
     return freq_avg_before >>> 6;
   endfunction
 
+  // Mean of I with a time constant of 64 ticks (loops chapter, section
+  // 4.8), the value the history copies take. A tick forms the difference
+  // and the next clock adds it, after that clock's copy.
+  longint tim_avg_model = 0;
+  longint tim_avg_before = 0;
+  longint tim_avg_diff = 0;
+  bit     tim_avg_due = 1'b0;
+
+  function automatic longint tim_mean();
+    return tim_avg_model >>> 6;
+  endfunction
+
+  // TRACK is entered on the decision one clock after a tick, which reads
+  // the mean before that tick's update, and sync_ev_lock follows a clock
+  // later
+  function automatic longint tim_mean_before();
+    return tim_avg_before >>> 6;
+  endfunction
+
   // Marks by symbol tag, as the loops chapter gives them
   bit model_marks[256];
 
@@ -603,6 +622,8 @@ module tb_sync;
       tim_int_model   = 0;
       tim_prop_model  = 0;
       restart_pending = 1'b0;
+      tim_avg_model   = 0;
+      tim_avg_due     = 1'b0;
     end
     if (sync_freq_load && sync_state == PLL) begin
       freq_avg_model = longint'($signed(sync_freq_word)) <<< 6;
@@ -613,7 +634,7 @@ module tb_sync;
         note_error($sformatf("TRACK frequency load %0d, model %0d", $signed(sync_freq_word), freq_mean()));
       end
       foreach (tim_history[k]) begin
-        tim_history[k]  = tim_int_model;
+        tim_history[k]  = tim_mean_before();
         freq_history[k] = freq_mean();
       end
     end else if (sync_state == TRACK && tick_seen) begin
@@ -623,14 +644,23 @@ module tb_sync;
           tim_history[k]  = tim_history[k-1];
           freq_history[k] = freq_history[k-1];
         end
-        tim_history[0]  = tim_int_model;
+        tim_history[0]  = tim_mean();
         freq_history[0] = $signed(nco_freq);
       end
+    end
+    tim_avg_before = tim_avg_model;
+    if (tim_avg_due) tim_avg_model = tim_avg_model + (tim_avg_diff >>> 6);
+    tim_avg_due = 1'b0;
+    if (ssp_srch_valid) begin
+      tim_avg_diff = ($signed(sync_timing_int) <<< 6) - tim_avg_model;
+      tim_avg_due  = 1'b1;
     end
     if (sync_ev_lost) begin
       tim_int_model   = tim_history[4];
       tim_prop_model  = 0;
       lost_freq_model = freq_history[4];
+      tim_avg_model   = tim_history[4] <<< 6;
+      tim_avg_due     = 1'b0;
     end
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
