@@ -1028,6 +1028,10 @@ listed below.
      - fixed in the text. The weakness stays listed
        (``blank:repeated_runs``)
 
+The loop history's mean of the timing integrator (loops chapter, section
+4.8), added later to restore the dropout relock of the acquisition trials,
+was not part of this review and has not been reviewed.
+
 2. Status
 =========
 

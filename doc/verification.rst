@@ -69,7 +69,9 @@ The unit tests are listed below.
    * - ``unit_rsmp``
      - CIC factors 1, 2, 37 and 64, the three half-band modes, Farrow steps
        at both ends, 4.0 samples per symbol at +100 and -100 ppm over 20,000
-       symbols, slip, flush, reset in traffic
+       symbols, slip, flush, reset in traffic, and the blank flag of every
+       output against the span rules for R of 1, 2, 3, 5, 37 and 64 in
+       each half-band mode with blanked runs of 1 to 64 samples
    * - ``unit_nco``
      - derotation, tilt ramp per index pair, frequency loads, PLL step
        response, FLL increments exact at three gain shifts with both
@@ -82,7 +84,9 @@ The unit tests are listed below.
        input buffer, hypothesis B selected at D = 4 with the result
        latency, a waiting and a dropped request, selection changes in
        traffic, reset and commit in traffic, requests in and around the
-       commit clock, commits inside bursts with the tags that follow
+       commit clock, commits inside bursts with the tags that follow, and
+       the symbol and decided-pair blank marks with blanked runs of 1 to 12
+       samples, also at overload
    * - ``unit_det``
      - partition unit and trellis: all index pairs, traceback depth 32, 64
        and 96, tentative depth 1 to 4, constant, alternating and random
@@ -97,7 +101,9 @@ The unit tests are listed below.
        restart by ACQ_RESTART and by commit in PLL and in TRACK,
        loops and frequency loaded on entry to LOST and TRACK, FLL enable,
        timing loop sign and saturation, lock hysteresis, first window
-       after reset
+       after reset, a dropout of marked symbols that moves no loop and
+       drops no lock, and the mean of the timing integrator in the loop
+       history
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
        every bit map, overflow at frame start, mid-frame and last byte,
