@@ -132,7 +132,8 @@ The unit tests are listed below.
        PN15, PN23 and PN31, inverted data and every bit map, planted
        errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
        writes in every cycle of a symbol, forced counter saturation, Eb/N0
-       window rules and arithmetic on synthetic Y_on, reset in traffic
+       window rules and arithmetic on synthetic Y_on, with and without
+       marked results that the window must skip, reset in traffic
    * - ``*_rand``
      - the same test from a random initial state of the unit
 
