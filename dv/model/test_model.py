@@ -1334,7 +1334,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
     """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
     marked(symbol) gives the blank mark of a symbol, increments(symbol, model)
     the verify increments in TRACK, and drift moves the NCO frequency by that
-    much per symbol in VERIFY."""
+    much per symbol in PLL and VERIFY."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
@@ -1381,7 +1381,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
             if increments and model.state == sync.TRACK:
                 inputs.inc = increments(symbol, model)
             inputs.inc_blank = mark
-        if c % 20 == 0 and model.state == sync.VERIFY:
+        if c % 20 == 0 and model.state in (sync.PLL, sync.VERIFY):
             nco_level[0] += drift
         inputs.freq = nco_level[0]
         out = model.clock(inputs, regs)
@@ -1537,16 +1537,22 @@ def sync_loss_and_relock():
 
 @test
 def sync_verify_drift():
-    # a frequency moving by 20,000 LSB per tick restarts the window once and
-    # fails the round after two windows; at 4,000 the first window passes
-    regs = sync.SyncRegs(pll_dwell=20, verify_win=128)
+    # verify window of 64 ticks: a frequency moving by 20,000 LSB per tick
+    # restarts the window once and enters TRACK after two windows; at 4,000
+    # the first window passes
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     fine = search_length(1) + fine_length()
     changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=20000))
-    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 256, "SEARCH")], f"drifting: {changes[3:5]}")
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 128, "TRACK")], f"drifting: {changes[3:5]}")
     changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=4000))
-    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 128, "TRACK")], f"slow drift: {changes[3:5]}")
-    changes = state_changes(sync_walk(1, 0, 900, regs=regs))
-    check(changes[4] == (fine + 20 + 128, "TRACK"), f"no drift: {changes[4]}")
+    check(changes[3:5] == [(fine + 20, "VERIFY"), (fine + 20 + 64, "TRACK")], f"slow drift: {changes[3:5]}")
+    # a strong report after the restart fails the round
+    def strong_late(symbol, model, good):
+        if model.state == sync.VERIFY and model.verify_switched:
+            return (1 - model.hyp, 30000 if model.hyp == 0 else -30000)
+        return firm_report(model)
+    changes = state_changes(sync_walk(1, 0, 900, regs=regs, drift=20000, report=strong_late))
+    check(changes[4][1] == "SEARCH" and changes[4][0] < fine + 20 + 128, f"strong report after the restart: {changes[3:5]}")
 
 
 @test

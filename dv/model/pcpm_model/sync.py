@@ -516,7 +516,8 @@ class Sync:
             return
         if state == VERIFY:
             if strong and self.verify_switched:
-                # one restart per round, for a switch or the frequency check
+                # one restart per round, for a switch or the frequency check;
+                # a strong report after it fails the round
                 self.go(SEARCH)
                 self.tim_clear_on_search = True
                 return
@@ -531,14 +532,15 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing and self.freq_ok_pipe[2]:
-                        self.enter_track()
-                    elif passing and not self.verify_switched:
+                    if passing and not self.freq_ok_pipe[2] and not self.verify_switched:
                         # a drifting frequency runs the window once more, on
                         # the same grid and hypothesis
                         self.verify_switched = True
                         self.ticks = 0
                         self.window_start = True
+                    elif passing:
+                        # after a restart the check no longer applies
+                        self.enter_track()
                     else:
                         self.go(SEARCH)
                         self.tim_clear_on_search = True
