@@ -548,14 +548,21 @@ of the stated depth unless the row names PDR, which proves without a depth.
      - ``mf_buffer``, PDR
      - ``pcpm_mf_buf_chk``
      - proved
-   * - The spread of the modulo path metrics stays within (d + 2)R for
-       any branch metrics of range R, d the run of even label steps, with
-       one lost symbol per hypothesis, at reduced width
+   * - The spread of the modulo path metrics stays within 3R for any
+       branch metrics of range R while the symbols of each hypothesis
+       alternate in parity, at reduced width
      - ``pcpm_vit_acs``
      - ``vit_acs``, bounded, depth 18
      - ``pcpm_vit_acs_chk`` (``a_spread_a``, ``a_spread_b``)
      - no failure to depth 18; the induction does not close (section
        below)
+   * - Over one lost symbol the spread stays within (d + 2)R, d the run of
+       even label steps, at reduced width
+     - ``pcpm_vit_acs``
+     - ``vit_acs_lost``, bounded, depth 18
+     - ``pcpm_vit_acs_chk`` (``a_spread_a``, ``a_spread_b``,
+       ``a_even_run``)
+     - no failure to depth 18
    * - The NCO frequency integrator is zero after a clear, the word after
        a load, and otherwise its saturated sum with the PLL and FLL
        increments of the loop chapter, so it never wraps
@@ -609,35 +616,43 @@ the input has kept to the rate since the last reset or commit.
 Path metrics
 ------------
 
-The wrapper sets the metric width to 5 bits and the branch-metric width to
-2 (R = 3), in place of 22 and 18, through the unit's width parameters. Each
-hypothesis enters again in the clock of its ``vit_acs_done``, which is the
-densest schedule allowed. Gaps between entries only hold the metrics and
-add no reachable value. The index pair is held. The symbols of one
-hypothesis alternate in parity, except that one symbol per hypothesis may
-be lost anywhere in the run, after which one label step is taken twice.
-``acs_restart`` and the branch metrics are free. The spread of every
-metric set written back is checked against (d + 2)R, with d the run of
-even label steps that ends with it (trellis chapter, section 5.1), and a
-restart writes zeros. At these widths the candidate difference after one
-lost symbol, 5R = 15, lies 1 below half the metric range, so a compare one
-bit narrower would fail.
+Both wrappers set the metric width to 5 bits and the branch-metric width to
+2 (R = 3), in place of 22 and 18, through the unit's width parameters. The
+index pair is held, ``acs_restart`` and the branch metrics are free, and a
+restart writes zeros. The spread of every metric set written back is
+checked.
 
-This proof is bounded, from reset to depth 18. That depth covers three
-updates of hypothesis A and four of B. Three are the least that reach the
-bound from reset, and the fourth catches a trellis whose label step never
-alternates (such a fault, planted on a copy of the unit, failed the
-earlier form of the wrapper at step 17). The bound is therefore not proved
-for unbounded time, and runs of several lost symbols, which need more
-updates than the depth holds, rest on the argument of the trellis chapter
-and on the simulation checker (``a_spread_a``, ``a_spread_b``,
-``a_even_run``). An induction was tried with lemmas carried by the
-wrapper. Because the states of one label share their predecessors, every
-stored set is a base per label plus a branch metric, and the bases lie
-within R after an odd label step and within 2R after an even one. Further
-lemmas tied each pipeline stage to the stored set. The induction step did
-not finish within 5 minutes at depths 1 to 3, so the lemmas are not part
-of the proof.
+In ``vit_acs`` each hypothesis enters again in the clock of its
+``vit_acs_done``, which is the densest schedule allowed. Gaps between
+entries only hold the metrics and add no reachable value. The symbols of
+one hypothesis alternate in parity, as the 3-step argument of the trellis
+chapter's section 5.1 needs, and the bound checked is 3R = 9. The
+candidate difference 4R = 12 lies 4 below half the metric range.
+
+In ``vit_acs_lost`` hypothesis B alone enters, on the same schedule, and
+one of its symbols may be lost anywhere in the run, after which one label
+step is taken twice. The bound checked is (d + 2)R, with d the run of even
+label steps that ends with the set (trellis chapter, section 5.1). The
+candidate difference after one lost symbol, 5R = 15, lies 1 below half the
+metric range.
+
+Both proofs are bounded, from reset to depth 18. That depth covers three
+updates of hypothesis A and four of B in ``vit_acs`` and four of B in
+``vit_acs_lost``. Three are the least that reach the alternating bound
+from reset, and the fourth catches a trellis whose label step never
+alternates (such a fault, planted on a copy of the unit, fails
+``vit_acs`` at step 17). The bounds are therefore not proved for
+unbounded time, and runs of several lost symbols, which need more updates
+than the depth holds, rest on the argument of the trellis chapter and on
+the simulation checker (``a_spread_a``, ``a_spread_b``, ``a_even_run``).
+An induction was tried with lemmas carried by the wrapper. Because the
+states of one label share their predecessors, every stored set is a base
+per label plus a branch metric, and the bases lie within R after an odd
+label step and within 2R after an even one. Further lemmas tied each
+pipeline stage to the stored set. The induction step did not finish within
+5 minutes at depths 1 to 3, so the lemmas are not part of the proof.
+Without the parity premise ``vit_acs`` fails within depth 18, which is why
+``vit_acs_lost`` bounds the lost symbols to one.
 
 Loop integrators
 ----------------
