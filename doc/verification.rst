@@ -40,6 +40,13 @@ stimulus. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
 module from a random register state.
 
+``make ci`` runs its targets in turn and writes one line per target, and
+one per part of ``make test``, with its wall time and the CPU time of all
+its processes to ``build/ci_times.txt`` (``scripts/timed.py``), which it
+prints at the end. ``make ber-impair`` takes its clean runs from the
+identical runs of ``make ber-hw`` at the float point when their command
+and sources match, and simulates them itself otherwise.
+
 Every testbench, at unit and top level and in the model cross-checks, has a
 cycle watchdog of its own. It ends a stalled run as a failure at a clock
 count at least four times the test's normal length (the unit and
