@@ -17,11 +17,11 @@ set_clock_uncertainty -hold  20 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Insertion delay from the clock port to the flops, as the routed tree shows
 # it at each corner: the middle of the earliest and latest arrival at a
-# register clock pin (WC 362 to 414 ps, BC 214 to 246 ps). The SoC drives the
+# register clock pin (WC 378 to 423 ps, BC 211 to 248 ps). The SoC drives the
 # APB and AXI4-Stream inputs from flops of the same tree and captures the
 # outputs in such flops. The clock to output is that of the smallest flop
 # at the fast corner.
-set tree_latency_wc 390
+set tree_latency_wc 400
 set tree_latency_bc 230
 set clock_to_output_bc 34
 
