@@ -75,10 +75,16 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 # Hold buffers
 # ----------------------------------------------------------------------------
-# The hold repair names its buffers hold<n>. A chain of them is counted as
-# behind an input port, before an output port, or between registers.
+# The hold repair names its buffers hold<n>, and the port buffers of the
+# flow are input<n> and output<n>. A chain of hold buffers is counted as
+# behind an input port, before an output port, or between registers, with
+# the port buffers taken as part of the port.
 proc hold_buffer {inst} {
   regexp {(^|/)hold[0-9]+$} [$inst getName]
+}
+
+proc port_buffer {inst kind} {
+  regexp "(^|/)${kind}\[0-9\]+\$" [$inst getName]
 }
 
 proc signal_terms {inst direction} {
@@ -109,7 +115,7 @@ proc chain_starts_at_port {inst} {
         set driver [$term getInst]
       }
     }
-    if {$driver eq "" || ![hold_buffer $driver]} {
+    if {$driver eq "" || !([hold_buffer $driver] || [port_buffer $driver input])} {
       return 0
     }
     set inst $driver
@@ -129,8 +135,9 @@ proc chain_ends_at_port {inst} {
       }
     }
     foreach term [$net getITerms] {
-      if {[$term isInputSignal] && [hold_buffer [$term getInst]]} {
-        lappend pending [$term getInst]
+      set load [$term getInst]
+      if {[$term isInputSignal] && ([hold_buffer $load] || [port_buffer $load output])} {
+        lappend pending $load
       }
     }
   }
