@@ -1032,8 +1032,9 @@ below.
        falls by much less than its square, and the dips seen in the model
        lasted up to nine part ends, so they would still flag. A top-level
        measurement over 10^7 symbols of good lock per pair was not run.
-     - ``make analysis`` (hold analysis)
-     - open, listed as ``sync:hold_false_loss``
+     - ``make analysis`` (hold analysis), ``make ber-hw``
+     - open, listed as ``sync:hold_false_loss``. The 18 BER runs
+       (about 600,000 symbols of TRACK per pair) lost lock in none
    * - LS-4
      - The gear pair was said to follow the acquisition pair without the
        depth rule, and one step of each shift divides the damping by √2,

@@ -909,4 +909,49 @@ before the change, framed with it. The misses of pair {4/16,5/16} in the
 design are seeds 1 and 22, which did not reach TRACK in time (the phase
 pick of section 10.1), and seed 3.
 
-The relock set of the design is given in section 10, and the other sets in the known issues of the acquisition trials.
+The relock set of the design is given in section 10. The other sets of
+``make acq-trials`` framed the counts below on the design, out of the
+trials of each set per pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Set
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - fail_first, of 4
+     - 2
+     - 4
+     - 4
+   * - fail_first_long, of 4
+     - 3
+     - 3
+     - 4
+   * - depth1, of 4
+     - 4
+     - 4
+     - 4
+   * - depth4, of 4
+     - 3
+     - 4
+     - 4
+   * - wrong_hyp, of 2
+     - 2
+     - 2
+     - 2
+   * - edge, of 2
+     - 2
+     - 2
+     - 2
+   * - low_rate, of 1
+     - 1
+     - 1
+     - 1
+
+The misses of fail_first and depth4 on pair {4/16,5/16} enter TRACK in
+the retry at symbols 4,720 to 4,978, too late for frame sync within 6,000
+symbols, and in the depth4 miss the frequency check restarted the verify
+window of the retry. The misses of fail_first_long fail verify in the
+retry. The retry path of section 6 was not shortened in this change.
