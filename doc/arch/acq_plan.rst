@@ -615,6 +615,10 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
      - 2,223
      - 1,705
      - over 3,000
+   * - Runs of 200,000 symbols of noise alone without a lock, of 3
+     - 3
+     - 3
+     - 3
 
 The sets with the FLL on were not run again on this design. The missed
 dropout of pair {9/16,10/16} is seed 18, flagged 155 symbols into the
