@@ -589,7 +589,8 @@ The following are not yet settled:
 
 The acquisition of this chapter runs in the chain, with the FLL reset
 disabled. ``make acq-trials`` measured the use case 2 figures at the
-threshold Eb/N0, which are listed below, and the README lists the rest.
+threshold Eb/N0 unless stated, which are listed below, and the README
+lists the rest.
 
 .. list-table::
    :header-rows: 1
@@ -599,6 +600,10 @@ threshold Eb/N0, which are listed below, and the README lists the rest.
      - {4/16,5/16}
      - {5/16,6/16}
      - {9/16,10/16}
+   * - Cold starts at 30 dB Eb/N0 framed within 6,000 symbols, of 40
+     - 40
+     - 40
+     - 40
    * - Cold starts framed within 6,000 symbols, of 40
      - 37
      - 40
