@@ -57,8 +57,8 @@ model:
 # Farrow folding loss, the trellis-scored acquisition, the clock-error drift
 # through its search, the Eb/N0 estimate, the offset, timing and data
 # ambiguity of periodic and framed payloads, the cost of blanked impulse
-# bursts, the blanker on clipped bursts, AGC settling and the hold test in
-# TRACK
+# bursts, the blanker on clipped bursts, AGC settling, the hold test in
+# TRACK and seeded threshold cold starts through the acquisition controller
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
 	$(PYTHON) dv/model/analysis_fll.py
@@ -70,6 +70,7 @@ analysis:
 	$(PYTHON) dv/model/analysis_patterns.py
 	$(PYTHON) dv/model/analysis_bursts.py
 	$(PYTHON) dv/model/analysis_hold.py
+	$(PYTHON) dv/model/analysis_threshold.py
 
 # Seeded acquisition trials of the top level: cold starts at 30 dB and at the
 # threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks
