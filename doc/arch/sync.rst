@@ -400,8 +400,8 @@ is a yes or no on the run and no weights are applied.
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
 in clock c the shifts are taken in clock c, the tracking pair when
-``sync_gear`` is high, and the gate of section 3.2 is decided from the pair
-and TIM_INFO of clock c. With w = e·2^14,
+``sync_gear`` is high, and the gate of section 3.2 is decided from the pair,
+the blank mark and TIM_INFO of clock c. With w = e·2^14,
 
 .. math::
 
@@ -409,8 +409,8 @@ and TIM_INFO of clock c. With w = e·2^14,
    I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
    \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
 
-A strobe with the gate closed enters the filter as e = 0, so p becomes 0
-and I keeps its value. I never wraps, which the bound checker asserts. The
+A strobe with the gate closed or with a blank mark enters the filter as
+e = 0, so p becomes 0 and I keeps its value. I never wraps, which the bound checker asserts. The
 proportional term p is kept until the next strobe, because the correction
 is a rate.
 
