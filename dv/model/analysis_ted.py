@@ -18,6 +18,7 @@ OFFSETS        = (-1.5, -1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75, 1.0, 1.5
 SLOPE_OFFSET   = 0.25                            # samples at 4 per symbol
 WARM           = 64                              # symbols before collection
 TRIALS         = 32
+PATTERN_SYMBOLS = 400                            # per trial, for the pattern table
 REF_SHIFT      = 3                               # reference average, 1/8 per symbol
 RTL_UNIT       = 6400.0                          # |Y_on| of 25,600 at the AGC reference over REF_LEVEL
 ERR_SHIFT      = {0: 14, 1: 15, 2: 16}           # scale of P per index pair
@@ -221,7 +222,7 @@ def margins(pair, symbols, seed):
 def main(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
-    parser.add_argument("--symbols", type=int, default=400)
+    parser.add_argument("--symbols", type=int, default=300)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
     parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "all"),
@@ -233,7 +234,7 @@ def main(argv):
         if args.part in ("noise", "all"):
             noise(pair, args.symbols, args.seed)
         if args.part in ("patterns", "all"):
-            patterns(pair, args.detector, args.symbols, args.seed)
+            patterns(pair, args.detector, PATTERN_SYMBOLS, args.seed)
         if args.part in ("margins", "all"):
             margins(pair, args.symbols, args.seed)
     return 0
