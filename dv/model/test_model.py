@@ -1151,8 +1151,8 @@ def nco_pll_filter_exact():
 
 @test
 def nco_pll_gear_steps():
-    # with sync_gear high, kp and ki step one toward the tracking pair every
-    # 64 updates: kp 2 to 6 after 256 updates, ki 9 to 16 after 448
+    # with sync_gear high, every 64 updates kp steps one and ki two toward
+    # the tracking pair: (2, 9), (3, 11), (4, 13), (5, 15), (6, 16)
     updates = 520
     yon = {40 + 20 * u: (20000, 1000 + (u % 7)) for u in range(updates)}
     fall = 40 + 20 * 500 - 5
@@ -1163,7 +1163,7 @@ def nco_pll_gear_steps():
     for u in range(updates):
         c = 40 + 20 * u
         if c < fall:
-            kp, ki = min(2 + u // 64, 6), min(9 + u // 64, 16)
+            kp, ki = min(2 + u // 64, 6), min(9 + 2 * (u // 64), 16)
         else:
             kp, ki = 2, 9
         expected += (nco.pll_error(*yon[c]) << 14) >> ki
@@ -1172,7 +1172,7 @@ def nco_pll_gear_steps():
     ctl = nco.NcoControls(pll_en=True, gear=True)
     for c in range(64 * 20 * 5):
         model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
-    check(model.gear_pair == (6, 14), f"gear pair after 320 updates {model.gear_pair}")
+    check(model.gear_pair == (6, 16), f"gear pair after 320 updates {model.gear_pair}")
     # depth 3 or 4: the rise starts from the applied acquisition pair
     model = nco.Nco()
     deep = nco.NcoControls(pll_en=True, tent_depth=4)

@@ -146,8 +146,11 @@ class Nco:
             self.schedule(c + PLL_UPDATE, "F", w >> ki)
             if ctl.gear:
                 if self.gear_count == GEAR_UPDATES - 1:
-                    gear_next = tuple(v + (t > v) - (t < v) for v, t in zip(self.gear_pair,
-                                                                            (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+                    # kp moves one and ki two, which keeps the damping
+                    kp_step, ki_step = self.gear_pair
+                    kp_step += (ctl.pll_kp_trk > kp_step) - (ctl.pll_kp_trk < kp_step)
+                    ki_step += max(-2, min(2, ctl.pll_ki_trk - ki_step))
+                    gear_next = (kp_step, ki_step)
                 count_next = (self.gear_count + 1) % GEAR_UPDATES
 
         # register updates at the end of the clock

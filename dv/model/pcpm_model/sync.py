@@ -29,6 +29,7 @@ HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
+MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick time constant
 LOSS_CLIP = 4              # loss increments clipped to this many times P + Q
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
@@ -215,6 +216,7 @@ class Sync:
         self.history = [(0, 0)] * HISTORY_DEPTH
         self.marks = [0] * MARK_ENTRIES
         self.detector = TimingDetector()
+        self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
         self.freq_avg = 0
         self.mark = 0
         self.freq_ok_pipe = [True] * 3
@@ -269,7 +271,7 @@ class Sync:
         for name in self.detectors:
             self.detectors[name].clear()
         self.resolver = 1
-        keep = ("tick", "fine_end", "inc", "load_timing") + (() if timing else ("loop",))
+        keep = ("tick", "fine_end", "inc", "load_timing") + (() if timing else ("loop", "mean"))
         if timing:
             self.integ = 0
             self.prop = 0
@@ -309,6 +311,8 @@ class Sync:
         search_final = None
         inc_add = None
         integ_next, prop_next = self.integ, self.prop
+        mean_step = None
+        timing_load = None
         flag_writes = {}
         resolver_next = self.resolver
         for kind, value in pending:
@@ -328,9 +332,12 @@ class Sync:
                 search_final = value
             elif kind == "inc":
                 inc_add = value
+            elif kind == "mean":
+                mean_step = value
             elif kind == "load_timing":
                 # the load drops every strobe still in the loop pipeline
                 integ_next, prop_next = value, 0
+                timing_load = value
                 for when in [w for w in self.events if w > c]:
                     self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
 
@@ -385,6 +392,10 @@ class Sync:
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
             self.schedule(c + TICK_DELAY, "tick")
+            # the mean takes this tick's I one clock later, unless a timing
+            # clear or load falls in this clock
+            if not (clear and tim_clear) and timing_load is None:
+                self.schedule(c + 1, "mean", ((self.integ << MEAN_SHIFT) - self.integ_mean) >> MEAN_SHIFT)
         # Loss increment: the sum clipped to +-4(P + Q), less the level, both
         # from P, Q and k of two clocks before the increment
         self.reg_pipe = [(regs.verify_peak, regs.verify_res, regs.hold_level)] + self.reg_pipe[:2]
@@ -435,6 +446,12 @@ class Sync:
             prop_next = 0
         self.corr = sat(self.integ + self.prop, 26)
         self.integ, self.prop = integ_next, prop_next
+        if timing_load is not None:
+            self.integ_mean = timing_load << MEAN_SHIFT
+        elif clear and tim_clear:
+            self.integ_mean = 0
+        elif mean_step is not None:
+            self.integ_mean += mean_step
         if clear:
             self.clear_all(c, tim_clear)
         self.fll_en = self.fll_en_next
@@ -556,7 +573,7 @@ class Sync:
                 self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
             if tick and self.history_ticks % HISTORY_TICKS == 0:
-                self.history = [(self.integ, self.nco_freq)] + self.history[:-1]
+                self.history = [(self.integ_mean >> MEAN_SHIFT, self.nco_freq)] + self.history[:-1]
             return
         if state == LOST:
             if tick:
@@ -583,7 +600,7 @@ class Sync:
         mean = self.freq_avg >> AVG_SHIFT
         self.go(TRACK)
         self.load_next = mean & MASK32
-        self.history = [(self.integ, mean)] * HISTORY_DEPTH
+        self.history = [(self.integ_mean >> MEAN_SHIFT, mean)] * HISTORY_DEPTH
         self.history_ticks = 0
 
     def switch(self, c):
