@@ -296,9 +296,10 @@ module pcpm_nco (
   // ==========================================================================
   // Gear steps in TRACK
   // ==========================================================================
-  // The shifts walk one step toward their tracking values every 2^GEAR_STEP
-  // loop updates, and the integrator is left as it is, so the wide loop
-  // keeps pulling while the residual of the entry is still large.
+  // Every 2^GEAR_STEP loop updates kp moves one and ki two toward their
+  // tracking values, which keeps the damping while the loop narrows. The
+  // integrator is left as it is, so the wide loop keeps pulling while the
+  // residual of the entry is still large.
   reg  [GEAR_STEP-1:0] nco_gear_count;
   reg  [          4:0] nco_gear_kp;
   reg  [          4:0] nco_gear_ki;
@@ -319,8 +320,11 @@ module pcpm_nco (
       if (nco_gear_step) begin
         if (nco_gear_kp < reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp + 1'b1;
         else if (nco_gear_kp > reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp - 1'b1;
-        if (nco_gear_ki < reg_pll_ki_trk) nco_gear_ki <= nco_gear_ki + 1'b1;
-        else if (nco_gear_ki > reg_pll_ki_trk) nco_gear_ki <= nco_gear_ki - 1'b1;
+        if ({1'b0, nco_gear_ki} + 6'd1 < {1'b0, reg_pll_ki_trk}) nco_gear_ki <= nco_gear_ki + 5'd2;
+        else if (nco_gear_ki < reg_pll_ki_trk) nco_gear_ki <= reg_pll_ki_trk;
+        else if ({1'b0, nco_gear_ki} > {1'b0, reg_pll_ki_trk} + 6'd1)
+          nco_gear_ki <= nco_gear_ki - 5'd2;
+        else if (nco_gear_ki > reg_pll_ki_trk) nco_gear_ki <= reg_pll_ki_trk;
       end
     end
   end

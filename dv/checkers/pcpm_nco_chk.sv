@@ -111,7 +111,7 @@ module pcpm_nco_freq_chk (
   logic signed [31:0] pll_inc;
   logic signed [33:0] fll_inc;
 
-  // integral shift of the gear steps, one step every 64 updates in TRACK
+  // integral shift of the gear steps, two steps every 64 updates in TRACK
   logic [5:0] gear_count;
   logic [4:0] gear_ki;
   logic [4:0] ki_acq;
@@ -131,8 +131,10 @@ module pcpm_nco_freq_chk (
       gear_ki    <= ki_acq;
     end else if (ssp_dec_valid && sync_pll_en) begin
       gear_count <= gear_count + 6'd1;
-      if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk) gear_ki <= gear_ki + 5'd1;
-      else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk) gear_ki <= gear_ki - 5'd1;
+      if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk)
+        gear_ki <= (6'(gear_ki) + 6'd2 > 6'(reg_pll_ki_trk)) ? reg_pll_ki_trk : gear_ki + 5'd2;
+      else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk)
+        gear_ki <= (6'(gear_ki) < 6'(reg_pll_ki_trk) + 6'd2) ? reg_pll_ki_trk : gear_ki - 5'd2;
     end
   end
 

@@ -119,8 +119,10 @@ module nco_freq_formal (
       gear_ki    <= ki_acq;
     end else if (ssp_dec_valid && sync_pll_en) begin
       gear_count <= gear_count + 6'd1;
-      if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk) gear_ki <= gear_ki + 5'd1;
-      else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk) gear_ki <= gear_ki - 5'd1;
+      if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk)
+        gear_ki <= (6'(gear_ki) + 6'd2 > 6'(reg_pll_ki_trk)) ? reg_pll_ki_trk : gear_ki + 5'd2;
+      else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk)
+        gear_ki <= (6'(gear_ki) < 6'(reg_pll_ki_trk) + 6'd2) ? reg_pll_ki_trk : gear_ki - 5'd2;
     end
   end
 

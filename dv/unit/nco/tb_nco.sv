@@ -394,10 +394,10 @@ module tb_nco;
     repeat (18) @(negedge clk);
   endtask
 
-  // Shift of update u in TRACK: one step toward the tracking value every
-  // 64 updates, the first step taken after update 63
-  function automatic int gear_shift(int acq, int trk, int u);
-    int steps = u / 64;
+  // Shift of update u in TRACK: size steps toward the tracking value every
+  // 64 updates (one for kp, two for ki), the first taken after update 63
+  function automatic int gear_shift(int acq, int trk, int u, int size);
+    int steps = size * (u / 64);
     if (trk > acq) return (acq + steps > trk) ? trk : acq + steps;
     return (acq - steps < trk) ? trk : acq - steps;
   endfunction
@@ -523,8 +523,8 @@ module tb_nco;
       sync_gear = g[0];
       for (int n = 0; n < 8; n++) begin
         int e = pll_error(re_list[n], im_list[n]);
-        int kp = g ? gear_shift(reg_pll_kp_acq, reg_pll_kp_trk, n) : reg_pll_kp_acq;
-        int ki = g ? gear_shift(reg_pll_ki_acq, reg_pll_ki_trk, n) : reg_pll_ki_acq;
+        int kp = g ? gear_shift(reg_pll_kp_acq, reg_pll_kp_trk, n, 1) : reg_pll_kp_acq;
+        int ki = g ? gear_shift(reg_pll_ki_acq, reg_pll_ki_trk, n, 2) : reg_pll_ki_acq;
         longint wide = longint'(e) <<< 14;
         send_dec(re_list[n], im_list[n]);
         f_model += wide >>> ki;
@@ -541,13 +541,14 @@ module tb_nco;
   endtask
 
   // In TRACK the shifts step from the acquisition values to the tracking
-  // values, one step every 64 updates, with the integrator kept. The
-  // proportional shift here steps down and the integral shift up.
+  // values every 64 updates, kp by one and ki by two, with the integrator
+  // kept. The proportional shift here steps down and the integral shift up
+  // by an odd distance, so its last step is one.
   task automatic case_pll_gear_steps();
     longint f_model = 0;
     logic [31:0] ofs_model = '0;
     reg_pll_kp_acq = 5'd9;
-    reg_pll_ki_acq = 5'd12;
+    reg_pll_ki_acq = 5'd11;
     reg_pll_kp_trk = 5'd7;
     reg_pll_ki_trk = 5'd16;
     clear_loops();
@@ -555,8 +556,8 @@ module tb_nco;
     sync_gear   = 1'b1;
     for (int n = 0; n < 64 * 6; n++) begin
       int im = (n % 3 == 1) ? -7000 : 9000;
-      int kp = gear_shift(9, 7, n);
-      int ki = gear_shift(12, 16, n);
+      int kp = gear_shift(9, 7, n, 1);
+      int ki = gear_shift(11, 16, n, 2);
       longint wide = longint'(pll_error(20000, im)) <<< 14;
       send_dec(20000, im);
       f_model += wide >>> ki;
@@ -572,7 +573,7 @@ module tb_nco;
     begin
       longint wide = longint'(pll_error(20000, 9000)) <<< 14;
       send_dec(20000, 9000);
-      f_model += wide >>> 12;
+      f_model += wide >>> 11;
       if ($signed(nco_freq) != f_model) note_error("acquisition shift not restored");
     end
     sync_pll_en    = 1'b0;
