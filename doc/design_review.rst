@@ -1042,11 +1042,14 @@ below.
        the reset pair (2, 9), right at the entry to TRACK.
      - moderate
      - The NCO chapter states that the gear pair starts from the pair as
-       applied, with the depth rule, which the RTL already did. The step
-       pattern was not changed.
-     - ``unit_nco`` cases ``pll_shifts_by_depth`` and ``pll_gear_steps``
-     - fixed in the text. The damping and margin of each step are not
-       given, listed as ``nco:gear_damping``
+       applied, with the depth rule, which the RTL already did. ki now
+       steps by two for each step of kp, which keeps the damping, and
+       both reach the tracking pair after 256 updates. The threshold set
+       framed the same counts with either step pattern.
+     - ``unit_nco`` cases ``pll_shifts_by_depth`` and ``pll_gear_steps``,
+       proof ``nco_freq``, threshold set of ``make acq-trials``
+     - fixed. The margin of each step is not given in the chapter, listed
+       as ``nco:gear_damping``
    * - LS-5
      - Case ``verify_drift`` claimed a pass at 4,000 LSB per tick, which
        fails the check in a 256-tick window.

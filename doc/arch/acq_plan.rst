@@ -897,7 +897,12 @@ the design that differ from it only in the change named.
      - 7 misses in the first 37 trials, stopped
      - not run
      - not run
-   * - Frequency check and gear steps every 64 updates (the design)
+   * - Frequency check and gear steps every 64 updates, ki by one
+     - 37 (18, 19)
+     - 40 (20, 20)
+     - 39 (20, 19)
+   * - Frequency check and gear steps every 64 updates, ki by two (the
+       design)
      - 37 (18, 19)
      - 40 (20, 20)
      - 39 (20, 19)

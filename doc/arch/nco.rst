@@ -247,12 +247,16 @@ applied, with the depth rule above, and zero in every clock in which
 ``sync_gear`` is low. While it is high, each
 clock with ``ssp_dec_valid`` and ``sync_pll_en`` both high is an update
 and advances the count. An update that finds the count at 63 also moves
-each shift of the gear pair one toward its value in the tracking pair,
-unless it is there already, and the count wraps to zero. The shifts of an
-update are taken before its own step, so updates 0 to 63 after the rise of
+kp of the gear pair one and ki two toward their values in the tracking
+pair, ki stopping at its value when it is one away, and the count wraps to
+zero. A shift already at its tracking value stays. The shifts of an update
+are taken before its own step, so updates 0 to 63 after the rise of
 ``sync_gear`` use the acquisition pair, update 64 the first step, and so
-on. At the reset shifts (2 and 9 to 6 and 16) kp reaches its tracking
-value after 256 updates and ki after 448. The steps never touch F or P,
+on. At the reset shifts (2 and 9 to 6 and 16) both reach their tracking
+values after 256 updates, through (3, 11), (4, 13) and (5, 15). A step of
+kp halves the proportional gain and a step of two in ki quarters the
+integral gain, which keeps the damping of the loop while it narrows, where
+a step of one in each would divide it by √2 at every step. The steps never touch F or P,
 and a change of PLL_TRK in TRACK is followed from the next step on.
 
 5.2 PLL filter
@@ -440,9 +444,9 @@ carry no FLL increments. The cases are listed below.
      - F and P after each update, both gears, the fold and the clamp
    * - ``pll_gear_steps``
      - F and P over 384 updates with ``sync_gear`` high, kp stepping down
-       and ki stepping up every 64 updates to their tracking values and
-       then held, and the acquisition shift again after ``sync_gear``
-       falls
+       by one from 9 to 7 and ki up by two from 11 to 16 (the last step
+       one) every 64 updates and then held, and the acquisition shift
+       again after ``sync_gear`` falls
    * - ``pll_shifts_by_depth``
      - F and P at tentative depths 1 to 4 before and just after the rise
        of ``sync_gear``, for three acquisition pairs including the hold at
