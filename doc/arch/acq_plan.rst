@@ -611,24 +611,26 @@ lists the rest.
    * - Dropouts relocked, of 40
      - 40
      - 40
-     - 39
+     - 40
    * - Worst loss flag after the dropout began, symbols
      - 141
      - 186
-     - 195
+     - 184
    * - Worst frame-synced data after the return, symbols
-     - 2,223
+     - 2,682
      - 1,705
-     - over 3,000
+     - 2,530
    * - Runs of 200,000 symbols of noise alone without a lock, of 3
      - 3
      - 3
      - 3
 
-The sets with the FLL on were not run again on this design. The missed
-dropout of pair {9/16,10/16} is seed 18, flagged 155 symbols into the
-dropout and not relocked within 3,200 symbols, as before the loss
-statistic.
+The cold starts at 30 dB and the noise runs were measured on the design
+with ki stepped by one in the gear steps, the others on the design as it
+stands. With ki stepped by one the dropouts relocked 40, 40 and 39 of 40,
+and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
+symbols into the dropout and not relocked within 3,200 symbols, as
+before the loss statistic. The sets with the FLL on were not run again.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK, the frequency check, the gear steps and the
