@@ -273,7 +273,8 @@ def run(pair, seeds, ppm, progress=False):
         kp = np.where(state == TRACK, gear[:, 0], PLL_ACQ[0])
         ki = np.where(state == TRACK, gear[:, 1], PLL_ACQ[1])
         step = (state == TRACK) & pll_on & (gear_count == GEAR_UPDATES - 1)
-        gear[step] += np.sign(np.array(PLL_TRK) - gear[step])
+        distance = np.array(PLL_TRK) - gear[step]
+        gear[step] += np.clip(distance, [-1, -2], [1, 2])
         gear_count = np.where((state == TRACK) & pll_on, (gear_count + 1) % GEAR_UPDATES, gear_count)
         dp = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -kp
         dw = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -ki

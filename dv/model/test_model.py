@@ -991,29 +991,37 @@ def gear_run(controls, updates, spacing=10, first=20):
 
 @test
 def nco_pll_gear_steps():
-    """Shifts step every 64 updates from the acquisition pair to the tracking pair (carrier NCO, section 5.1)."""
+    """kp one and ki two toward the tracking pair every 64 updates (carrier NCO, section 5.1)."""
     w = 3000 << 14
     spacing, first = 10, 20
 
-    # reset shifts: kp 2 to 6 after 256 updates, ki 9 to 16 after 448, then held
-    rise, updates = first + spacing * 3, 520
+    # reset shifts: both reach (6, 16) after 256 updates through (3, 11), (4, 13) and (5, 15)
+    rise, updates = first + spacing * 3, 400
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True), rise: nco.NcoControls(pll_en=True, gear=True)},
                            updates, spacing, first)
+    path = [(2, 9), (3, 11), (4, 13), (5, 15), (6, 16)]
     for u in range(updates):
-        n = max(0, u - 3) // 64 if u >= 3 else 0
-        kp, ki = (toward(2, 6, n), toward(9, 16, n)) if u >= 3 else (2, 9)
+        kp, ki = (2, 9) if u < 3 else path[min(4, (u - 3) // 64)]
         check(freq[u] == w >> ki and phase[u] == w >> kp, f"update {u}: shifts {kp} {ki}")
-    check(phase[3 + 255] == w >> 5 and phase[3 + 256] == w >> 6 and phase[3 + 519 - 3] == w >> 6,
-          "kp reaches 6 at update 256")
-    check(freq[3 + 447] == w >> 15 and freq[3 + 448] == w >> 16, "ki reaches 16 at update 448")
+    check(freq[3 + 255] == w >> 15 and freq[3 + 256] == w >> 16 and phase[3 + 256] == w >> 6,
+          "both at the tracking pair from update 256")
+
+    # the unit case: kp 9 to 7 by one, ki 11 to 16 by two with the last step one
+    case = dict(pll_kp_acq=9, pll_ki_acq=11, pll_kp_trk=7, pll_ki_trk=16)
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, **case),
+                            rise: nco.NcoControls(pll_en=True, gear=True, **case),
+                            rise + spacing * 384: nco.NcoControls(pll_en=True, **case)}, 392, spacing, first)
+    for u, (kp, ki) in ((3, (9, 11)), (66, (9, 11)), (67, (8, 13)), (131, (7, 15)), (195, (7, 16)),
+                        (386, (7, 16)), (387, (9, 11))):
+        check(freq[u] == w >> ki and phase[u] == w >> kp, f"unit case update {u}: shifts {kp} {ki}")
 
     # sync_gear falls after 100 updates and rises again: the acquisition pair at once, the count from zero
     fall, again = first + spacing * 100, first + spacing * 150
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True), fall: nco.NcoControls(pll_en=True),
                             again: nco.NcoControls(pll_en=True, gear=True)}, 260, spacing, first)
-    check(freq[63] == w >> 9 and freq[64] == w >> 10 and freq[99] == w >> 10, "first step at update 64")
+    check(freq[63] == w >> 9 and freq[64] == w >> 11 and freq[99] == w >> 11, "first step at update 64")
     check(freq[100] == w >> 9 and phase[100] == w >> 2, "acquisition pair once sync_gear is low")
-    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 10, "count restarts at the rise")
+    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 11, "count restarts at the rise")
 
     # clocks without pll_en are not updates
     pauses = {0: nco.NcoControls(pll_en=True, gear=True)}
@@ -1021,30 +1029,28 @@ def nco_pll_gear_steps():
         pauses[first + spacing * u - 1] = nco.NcoControls(pll_en=False, gear=True)
         pauses[first + spacing * u + 1] = nco.NcoControls(pll_en=True, gear=True)
     freq, _ = gear_run(pauses, 120, spacing, first)
-    check(freq[83] == w >> 9 and freq[84] == w >> 10, "updates counted with pll_en only")
+    check(freq[83] == w >> 9 and freq[84] == w >> 11, "updates counted with pll_en only")
 
     # a change of PLL_TRK in TRACK is followed from the next step on
     change = first + spacing * 200
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True),
-                            change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=10)},
+                            change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=12)},
                            400, spacing, first)
-    check(phase[199] == w >> 5 and freq[199] == w >> 12, "three steps before the change")
-    check(phase[200] == w >> 5 and phase[256] == w >> 4 and phase[320] == w >> 3 and phase[399] == w >> 3,
-          "kp back down to 3")
-    check(freq[255] == w >> 12 and freq[256] == w >> 11 and freq[320] == w >> 10 and freq[399] == w >> 10,
-          "ki back down to 10")
+    check(phase[199] == w >> 5 and freq[199] == w >> 15, "three steps before the change")
+    check(phase[256] == w >> 4 and phase[320] == w >> 3 and phase[399] == w >> 3, "kp back down to 3")
+    check(freq[256] == w >> 13 and freq[320] == w >> 12 and freq[399] == w >> 12, "ki back down to 12 by two, then one")
 
     # tentative depth 3: the gear pair starts from kp + 1 and ki + 2
     deep = {0: nco.NcoControls(pll_en=True, tent_depth=3), rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=3)}
     freq, phase = gear_run(deep, 400, spacing, first)
     check(freq[0] == w >> 11 and phase[0] == w >> 3 and freq[3] == w >> 11 and phase[3] == w >> 3,
           "depth 3 before and just after the rise")
-    check(phase[3 + 192] == w >> 6 and phase[3 + 191] == w >> 5 and freq[3 + 320] == w >> 16
-          and freq[3 + 319] == w >> 15, "depth 3 steps to the tracking pair")
+    check(phase[3 + 191] == w >> 5 and phase[3 + 192] == w >> 6 and freq[3 + 128] == w >> 15
+          and freq[3 + 191] == w >> 15 and freq[3 + 192] == w >> 16, "depth 3 steps to the tracking pair")
     held = {0: nco.NcoControls(pll_en=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30),
             rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30)}
     freq, phase = gear_run(held, 80, spacing, first)
-    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 30,
+    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 29,
           "held at 31 at depth 4, then stepping down")
 
 

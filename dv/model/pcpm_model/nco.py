@@ -69,9 +69,14 @@ def acquisition_shifts(ctl):
     return ctl.pll_kp_acq, ctl.pll_ki_acq
 
 
+def toward(value, target, step):
+    return value + max(-step, min(step, target - value))
+
+
 def gear_step(shifts, ctl):
-    """Each shift one toward its tracking value."""
-    return tuple(v + (t > v) - (t < v) for v, t in zip(shifts, (ctl.pll_kp_trk, ctl.pll_ki_trk)))
+    """kp one and ki two toward the tracking pair, ki stopping at it when one away."""
+    kp, ki = shifts
+    return toward(kp, ctl.pll_kp_trk, 1), toward(ki, ctl.pll_ki_trk, 2)
 
 
 # ----------------------------------------------------------------------------
