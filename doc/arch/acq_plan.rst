@@ -625,9 +625,8 @@ lists the rest.
      - 3
      - 3
 
-The cold starts at 30 dB and the noise runs were measured on the design
-with ki stepped by one in the gear steps, the others on the design as it
-stands. With ki stepped by one the dropouts relocked 40, 40 and 39 of 40,
+The cold starts at 30 dB were measured on the design with ki stepped by
+one in the gear steps, the others on the design as it stands. With ki stepped by one the dropouts relocked 40, 40 and 39 of 40,
 and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
 symbols into the dropout and not relocked within 3,200 symbols, as
 before the loss statistic. The sets with the FLL on were not run again.
@@ -927,7 +926,8 @@ pick of section 10.1), and seed 3.
 
 The relock set of the design is given in section 10. The other sets of
 ``make acq-trials`` framed the counts below on the design, out of the
-trials of each set per pair.
+trials of each set per pair. The design with ki stepped by one framed the
+same counts in every set.
 
 .. list-table::
    :header-rows: 1
