@@ -625,8 +625,8 @@ lists the rest.
      - 3
      - 3
 
-The cold starts at 30 dB were measured on the design with ki stepped by
-one in the gear steps, the others on the design as it stands. With ki stepped by one the dropouts relocked 40, 40 and 39 of 40,
+All rows were measured on the design as it stands. With ki stepped by
+one in the gear steps the dropouts relocked 40, 40 and 39 of 40,
 and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
 symbols into the dropout and not relocked within 3,200 symbols, as
 before the loss statistic. The sets with the FLL on were not run again.

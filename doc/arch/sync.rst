@@ -614,7 +614,7 @@ rate, one span in 36,000 would be about 9e4 per hour at 28.75 Msym/s, so
 the normal figures are a lower bound on the false rate and not a measured
 one. The model also runs its loops at the acquisition gains in TRACK,
 where the design narrows them in steps (section 5.7). At the top level
-the 18 runs of ``make ber-hw`` (three seeds per pair at the float model's
+the 18 runs of ``make ber-hw`` on the design (three seeds per pair at the float model's
 1e-3 point and 0.4 dB above it, about 600,000 symbols of TRACK per pair)
 lost lock in none, which neither confirms nor excludes one false loss in
 about 1.2 million symbols.
