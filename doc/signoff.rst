@@ -331,7 +331,10 @@ wall time of each check on 2 threads.
 
 No answer is no pass, so ``make equiv`` fails on the third run, and the
 equivalence of ``pcpm_ssp`` is open (known issue ``equiv:ssp``). The other
-eleven units and the top are proved.
+eleven units and the top are proved. Two reruns of ``pcpm_ssp`` alone with
+``rst_n`` held low for three clocks also ended without an answer, the
+budget of 1,800 s spent, one with the stages of a synthesis of
+``pcpm_ssp`` alone as hints and one without.
 
 In the first run the repairs had given every unit new ports and left
 outputs of its RTL undriven, so the checker refused each unit. In the
