@@ -1320,6 +1320,54 @@ below.
      - ``unit_sync`` case ``track_loss_clip``
      - fixed in the text
 
+1.16 Review of the timing integrator mean
+-----------------------------------------
+
+The section of the loops chapter that lets the loop history take a
+64-tick mean of the timing integrator (section 4.8) was reviewed after its
+RTL had been written on its own branch and before it was merged, from the
+requirements and the chapters alone. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - TM-1
+     - The width of d = 2^6·I − M was not given. With TIM_ACQ ki = 9, I at
+       −2^25 and e = +32,767 on every symbol, a 32-bit d wraps after 45
+       ticks and the mean reads the opposite limit for about 1,000 ticks.
+     - minor
+     - The design forms d in 33 bits, which cannot wrap, and the chapter
+       now states the width.
+     - ``unit_sync``; no case drives I from one limit to the other
+     - fixed in the text
+   * - TM-2
+     - The loops chapter (section 5.7) and the acquisition chapter
+       (section 2) still said that the history copies I itself, and the
+       relock counts of the five-deep history disagreed between sections.
+     - minor
+     - Both chapters now say that the history takes the mean, and section
+       5.7 gives both counts with the design they were measured on.
+     - relock set of ``make acq-trials``
+     - fixed in the text
+   * - TM-3
+     - No test covers a load or clear in the clock after a tick, whose
+       rule drops that tick's update. A design that lets the update win
+       keeps a walked mean, which a second loss within 256 ticks would
+       restore.
+     - minor
+     - None yet. A ``unit_sync`` case that raises the hold enable on a
+       tick clock and takes a second loss within 256 ticks is listed as
+       ``sync:mean_tick_load``.
+     - none
+     - open
+
 2. Status
 =========
 

@@ -118,8 +118,8 @@ same sign with the NCO 0.1% below and 0.1% above the carrier (seed 19 of
 the threshold set). Longer averages of the integrator were measured in
 section 10.1 and do not cure the wander either.
 
-TRACK copies the timing integrator and the NCO frequency every 64 symbols
-into a five-deep history. The loss statistic on the verify increments
+TRACK copies the 64-symbol mean of the timing integrator and the NCO
+frequency every 64 symbols into a five-deep history. The loss statistic on the verify increments
 (pcpm_sync timing loop, lock and acquisition, section 4.5) flags a dropout
 within 256 symbols, so on entry to LOST the oldest copy, taken 256 to 320
 symbols earlier, predates the loss and is loaded back. Without

@@ -1102,8 +1102,8 @@ M is a signed value with 6 fraction bits over the 26 bits of I, formed in
 
 * Reset and every timing clear set M to 0. The load on entry to LOST sets
   M to 2^6 times the loaded value.
-* A tick whose ``ssp_srch_valid`` comes in clock t forms d = 2^6·I − M
-  from the I and M of clock t, and M takes M + ⌊d/2^6⌋ at the end of
+* A tick whose ``ssp_srch_valid`` comes in clock t forms the 33-bit
+  difference d = 2^6·I − M from the I and M of clock t, which cannot wrap, and M takes M + ⌊d/2^6⌋ at the end of
   clock t + 1, a time constant of 64 ticks. A tick in a clock with a clear
   or load is dropped, and so is its update when the clear or load comes
   in clock t + 1.
@@ -1373,9 +1373,10 @@ section 5.1). A residual left at the entry is thus still pulled by the
 wider loop, and the jitter of the integrator falls as the loop narrows.
 The timing loop changes its shifts at once.
 
-While in TRACK the controller copies I and the frequency into a five-deep
-history on every 64th tick, and fills all five entries on entry to TRACK
-with I and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
+While in TRACK the controller copies the mean ⌊M/2^6⌋ of the timing
+integrator (section 4.8) and the frequency into a five-deep history on
+every 64th tick, and fills all five entries on entry to TRACK with
+⌊M/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
 entry and raises ``sync_freq_load`` with the oldest frequency. After 256
 or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
 the last tick of TRACK, and so ahead of a dropout that the loss statistic
@@ -1386,8 +1387,12 @@ the values of the entry. The tracking timing loop keeps integrating on
 noise, so an entry taken inside the dropout can hold a walked I, and the
 symbol timing then drifts through LOST, where the loop is stopped. With a
 three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
-{9/16,10/16} were flagged in time but not relocked within 3,000 symbols,
-and with five entries all 40 relocked.
+{9/16,10/16} were flagged in time but not relocked within 3,000 symbols.
+With five entries of I itself all 40 relocked on the design of that time,
+and one of 40 was lost on pairs {5/16,6/16} and {9/16,10/16} once the
+referenced timing error and the blank marks were added, which the mean of
+section 4.8 removed. A single set of 40 trials cannot separate one trial
+from the spread, so these counts show the direction only.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
