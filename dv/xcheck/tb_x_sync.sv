@@ -249,13 +249,12 @@ module tb_x_sync;
           reg_fll_settle <= e.value[23][15:0];
           reg_hold_enable <= e.value[24][0];
           reg_hold_level <= e.value[25][3:0];
-          // streams without the information fields keep the reset values
-          if (e.fields >= 31) begin
-            reg_tim_info_en <= e.value[26][0];
-            reg_tim_info_run <= e.value[27][2:0];
-            reg_tim_info_shift <= e.value[28][2:0];
-          end
-          if (e.fields >= 32) reg_index_pair <= e.value[29][1:0];
+          // Every field is taken whatever $sscanf counts, because one
+          // simulator returns a shorter count for these lines
+          reg_tim_info_en <= e.value[26][0];
+          reg_tim_info_run <= e.value[27][2:0];
+          reg_tim_info_shift <= e.value[28][2:0];
+          reg_index_pair <= e.value[29][1:0];
         end
         "S": ssp_srch_valid <= 1'b1;
         "N": begin
@@ -282,7 +281,7 @@ module tb_x_sync;
         "M": begin
           vit_metric_valid <= 1'b1;
           vit_metric_inc <= e.value[0][19:0];
-          if (e.fields >= 4) vit_metric_sym_id <= e.value[1][7:0];
+          vit_metric_sym_id <= e.value[1][7:0];
         end
         "G": begin
           ssp_rot_valid <= 1'b1;
