@@ -37,24 +37,39 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   time-shared complex multipliers, survivor phase fed back into the branch
   metrics, two index-phase hypotheses resolved by metric.
 - Block traceback of depth 32 to 96 in a one-port 256 x 32 RAM, with a
-  tentative decision at depth 1 to 4 for the loops.
+  tentative decision at depth 1 to 4 for the loops. Path metrics of 22
+  bits keep the modulo compare exact over the symbols that a timing slip
+  of the acquisition leaves out.
 - DC removal, digital AGC and impulse blanking with level-step detection
   and a clipped-run detector on the converter's rail (a run of samples with
   I and Q both at full scale starts a blanking run, the DC estimate and gain
-  held across it); input pacing to one sample per 4 clocks.
+  held across it); input pacing to one sample per 4 clocks. The blank flag
+  travels with each sample through the resampler, and a symbol whose
+  matched-filter span holds a blanked sample updates no loop, lock
+  detector, acquisition statistic or Eb/N0 moment.
 - CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
   filter at the input rate) and a cubic Farrow interpolator that can emit two
   outputs for one input.
-- Carrier NCO with a decision-directed PLL, early-late timing loop,
-  carrier, timing and trellis lock detectors, and an acquisition controller
-  whose coarse and fine frequency search runs 16 small trellises under a
-  grid of frequency offsets (`pcpm_srch`).
+- Carrier NCO with a decision-directed PLL whose shifts narrow in steps
+  in TRACK, and an early-late timing loop whose error is taken along a
+  running mean of the on-time correlations, so that a carrier phase error
+  does not read as timing error. An information gate on the decided
+  symbols lets the timing loop coast on its integrator through periodic
+  payloads.
+- Carrier, timing and trellis lock detectors, and an acquisition
+  controller whose coarse and fine frequency search runs 16 small trellises
+  under a grid of frequency offsets (`pcpm_srch`). Loss of lock in TRACK
+  is judged by a clipped mean of the search unit's verify increments, a
+  frequency check at the end of VERIFY restarts a drifting window once, and
+  a loss restores a 64-symbol mean of the timing integrator.
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
-  `tlast`. Frames are delivered only while the payload is seen to fix the
-  symbol timing (a quarter of its bits differ from those two symbols
-  earlier), so a periodic payload is held back instead of being delivered
-  with wrong bytes, and a status bit shows frames held back.
+  `tlast`. After a cold start or a relock the first frame is delivered once
+  the payload is seen to fix the symbol timing (a quarter of its bits
+  differ from those two symbols earlier); from then on every frame in LOCK
+  and FLYWHEEL is delivered, whatever its payload. Writes that would leave
+  a frame shorter than the sync pattern plus 40 bits are refused with
+  PSLVERR.
 - Shadow registers committed at a symbol boundary, W1C interrupts, event
   counters with snapshots.
 - Eb/N0 estimate from the moments of Y_on over 2^8 to 2^16 symbols, with
@@ -94,59 +109,61 @@ installs the Python and Debian packages the checks use before running
 | `make model` | self-test of the NumPy reference model |
 | `make ber-model` | float BER references of the model, 200,000 bits per point |
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition and its clock-error drift, periodic and framed payloads, blanked and clipped bursts, AGC settling and the hold test |
-| `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on three seeds |
+| `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on seeds 1 to 3, with the loss of lock of every row judged |
+| `make ber-hw-long` | the same on seeds 4 to 6; outside CI |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point on seeds 1 to 3, clean and with clipping at the converter's rail, DC offset and impulse bursts, with the losses of lock over all bursts |
 | `make ber-impair-mid`, `make ber-impair-long` | the same at 16 samples per symbol, and over seeds 1 to 24 (at least 480 bursts per pair); outside CI |
 | `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
 | `make ebn0` | top-level Eb/N0 estimate in 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
 | `make synth-margin` | the same with the clock period cut by 10% (1565 ps), to show the margin kept for placement and wires |
-| `make pnr` | synthesis, then place and route of the whole top under the stock OpenROAD flow on ASAP7 at both corners, and the report check; outside CI |
-| `make equiv` | equivalence of the routed netlist with the RTL; outside CI |
-| `make gate-sim` | one top-level end-to-end test on the synthesized netlist with the kit's cell models, started from X; outside CI |
+| `make pnr` | synthesis with the units kept as modules, then place and route of the whole top under the stock OpenROAD flow on ASAP7 at both corners, and the report check (cells, area, utilization, slack and total negative slack per corner, hold buffers, DRC, unrouted nets); outside CI |
+| `make equiv` | equivalence of each routed unit with its RTL, and of the top with its units as boxes; outside CI |
+| `make gate-sim` | one top-level end-to-end test on the routed netlist with the kit's cell models, started from X; outside CI |
 
 ## Measured results
 
 Each figure below names the make target that measured it. The figures of
 `make ci` were taken by one run of `.ci/run` on the design as it stands, in
-a fresh clone with an empty HOME, at seed 1 unless the row says otherwise.
-Rows that name another run say so.
+a fresh clone with an empty HOME on an otherwise idle 8-core machine, at
+seed 1 unless the row says otherwise. Rows that name another run or an
+earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 102 rows pass, the rest are listed known issues (`dv/known_issues.txt`) | `make test` |
-| Formal proofs, each with its SVA twin in a bound checker | 11 unbounded (k-induction or PDR): output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators; the path-metric spread bounded to depth 18 only | `make formal` |
+| Simulations, unit, model cross-check and top level | 110 rows pass; 5 listed known issues (`top_e2e_fill`, `top_e2e_alt`, `top_e2e_zero`, `top_e2e_alt_symbols`, `accept_cold_fill40_idx2`, `dv/known_issues.txt`) | `make test` |
+| Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, 4 reasoned exclusions (target 90% each, and every cover point) | 99.9% of lines (2,665 of 2,667), 99.9% of branches (1,903 of 1,905); 69 of 69 cover points hit | `make coverage` |
-| `.ci/run` time (targets: half an hour on 8 cores, under 100 minutes on 2) | 38.5 minutes on 8 cores with 209 CPU-minutes, so at least 105 minutes on 2 cores (both missed); an earlier tree, before the formal step, the three-seed bad-input runs and the clipped-run detector, took 78.7 minutes on 2 cores (`taskset -c 0,1`, other work on the machine) | `.ci/run` |
-| Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB | `make ber-model` |
+| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.9% of lines (2,791 of 2,795), 99.7% of branches (2,007 of 2,014), 4 reasoned exclusions; 72 of 72 cover points hit | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 28.1 minutes on 8 cores with 156 CPU-minutes (user and system), so the CPU target is missed; on 2 cores it would take at least 78 minutes (not measured). `make ci` logs the wall and CPU time of each target (test 88.4, coverage 61.3, formal 5.0 CPU-minutes) | `.ci/run` |
+| Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
-| Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB | `make ber-model` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB) | {4/16,5/16}: 0.18, 0.10, 0.20 dB; {5/16,6/16}: 0.20, -0.05, 0.14 dB; {9/16,10/16}: 0.32, 0.39, 0.26 dB; the reference row of {5/16,6/16} seed 1 at the float point loses lock once (known issue) | `make ber-hw` |
-| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.05, 1.94 and 1.88 times; no loss of lock over 181 bursts, but the {5/16,6/16} seed 1 run loses lock once away from any burst, as its clean run does; the first two pairs are known issues | `make ber-impair` |
-| The same at 16 samples per symbol, and over seeds 1 to 24 | 1.37, 3.24 and 1.27 times, one loss of lock on pair {5/16,6/16}, measured with the final detector on its own branch; over 484, 480 and 481 bursts 0, 0 and 1 losses, measured with an earlier rule of the detector (either rail, run of 8) and not rerun | `make ber-impair-mid`, `make ber-impair-long` |
-| Float 16-state detector with ideal synchronization and 10 blanked symbols per 5,000, BER against clean at the 1e-3 point, on the earlier bad-input channel | 2.28, 2.54 and 2.70 times | `make analysis` |
+| Fixed-point MF, SSP and trellis models against the float detector at BER 1e-3 | -0.10, 0.12, 0.19 dB (earlier run) | `make ber-model` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.19, 0.17, 0.28 dB; {5/16,6/16}: 0.09, 0.01, 0.34 dB; {9/16,10/16}: 0.26, 0.20, 0.32 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
+| The same on seeds 4 to 6 | not run on this design; on an intermediate merge with the new timing error and delivery rule, pair {4/16,5/16} seed 5 read 0.41 dB and pair {9/16,10/16} seed 6 0.59 dB (known issues) | `make ber-hw-long` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 3.25, 2.30 and 1.89 times; pair {4/16,5/16} seed 3 loses lock once (5.93 times on that seed), the other 180 bursts hold lock; the first two pairs are known issues | `make ber-impair` |
+| Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel | 2.10, 2.52 and 1.93 times clean | `make analysis` |
+| The same at 16 samples per symbol, and over seeds 1 to 24 | 1.19, 1.90 and 1.63 times with no loss of lock over 180 bursts, measured with the blank flag before the new timing error was merged; over seeds 1 to 24 not run on this design (an intermediate merge with the blank flag lost lock 1, 1 and 3 times over about 480 bursts per pair) | `make ber-impair-mid`, `make ber-impair-long` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 34 (known issue), 39 and 39 of 40; frame lock median 3,193 symbols | `make acq-trials` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 39 of 40 (known issue); loss flagged at worst after 206, 218 and 216 symbols, frame-synced data at worst 2,223 and 1,705 symbols after the return for the first two pairs | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 38, 39 and 40 of 40; frame lock median 3,193 symbols, worst 5,755, 5,753 and 4,219 | `make acq-trials` |
+| The reference model on the same channel, 200 seeds per pair (target 98%) | 174, 191 and 192 of 200 (known issue) | `make analysis` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 38 (known issue), 40 and 40 of 40; loss flagged at worst after 135, 186 and 192 symbols, frame-synced data at worst 1,705 and 1,933 symbols after the return for the last two pairs | `make acq-trials` |
+| Loss statistic in the reference model, 3 seeds of 48 trials per pair: late flag (over 256 symbols) and false loss of a good lock at the float 1e-3 Eb/N0 | late flag computed at most 4.1e-4, 1.7e-4 and 3.6e-5 per dropout, none seen in 4,608 model dropouts per pair; false loss 3.3 to 5.8 per hour at 28.75 Msym/s on pair {4/16,5/16} by the normal law, but the measured tail is heavier (1 of 35,922 good spans), so no bound is claimed | `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern | 2, 4, 4 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 2, 3, 4 of 4 and 0, 4, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair | 4, 4, 4 of 4 and 3, 4, 4 of 4 (known issue) | `make acq-trials` |
-| Threshold cold start at 0.5 Msym/s through the CIC and half-band, 1 per pair | 3 of 3 | `make acq-trials` |
-| Commits in TRACK, from the COMMIT write to frame LOCK (target 6,000 symbols) | CIC factor 3,080, half-band mode 3,088, Farrow step 3,093, rate in mid-frame 2,831, index pair 3,596 and 3,088, bit map 1,549 and 1,553, sync pattern 1,543 and 1,560 symbols; every frame after each change right | `make test` (`accept_commit_*`) |
-| Periodic payloads (constant, alternating bit, alternating symbol) after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, then fill | no loss of lock, every delivered byte right; the periodic payloads are held back from their second frame, and 37 fill frames arrive where the rows ask 38 (known issue) | `make test` (`accept_patterns*`) |
-| Cold starts on periodic payloads, every pair | no frame delivered, so no wrong byte | `make test` (`accept_cold_*`) |
-| Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken; a copy taken in SEARCH cost one failed CHECK and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
-| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.33 and -0.48 dB | `make ebn0` |
-| PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal: 95, 158 and 89 errors | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 248,946 cells, 62,939 registers, 45,952 um2 | `make synth` |
-| Timing at 1739 ps, the synthesis tool's layout estimate; ideal clock before buffering | met with 5 ps to spare, latest path in the Farrow interpolator; ideal clock worst -268 ps, total -34.9 ns | `make synth` |
-| Timing at 1565 ps (1739 ps less the 10% kept for placement and wires), layout estimate (target met) | met with 1 ps to spare, latest path the matched filter's lane multiply; ideal clock worst -189 ps | `make synth-margin` |
-| Layout of the whole top, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, on the netlist of the design before the clipped-run detector and the payload timing rule were added | every net routed and no router DRC violation in each of three runs, 343 x 343 um die, 3 macros, 46 to 48% utilization, 325,000 to 348,000 cells with 60,000 to 82,000 hold buffers; setup and hold never both met: WC setup +13.9 ps with BC hold -2.4 ps, or WC setup -5.1 ps (paddr to prdata) with BC hold +3.0 ps (target: no negative slack) | `make pnr` |
-| Equivalence of the routed netlist with the RTL | no answer within budgets of 3,600 and 1,800 s | `make equiv` |
-| Netlists in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the synthesized netlist of the design as it stands: every control output known at the reset release, no X at an output afterward, 4 good frames and every byte right in 132,191 clocks; the routed netlist of the earlier design of the layout row passes the same test | `make gate-sim` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | 3, 4, 4 and 3, 4, 4 of 4; 0, 1, 1 of 1 (known issues) | `make acq-trials` |
+| Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
+| Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
+| Cold starts on periodic payloads, every pair | no wrong byte, except a period-four fill (byte 0x40) on pair {9/16,10/16}, whose first delivered frame has one wrong sync byte (known issue) | `make test` (`accept_cold_*`) |
+| Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
+| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.59, -0.34 and -0.39 dB | `make ebn0` |
+| PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
+| Synthesis of the top at the ASAP7 slow corner | not rerun on this design; on the design before the new timing error, blank flag, loss statistic and 22-bit path metrics: 248,946 cells, 62,939 registers, 45,952 um2, layout estimate met at 1739 ps with 5 ps and at 1565 ps with 1 ps to spare | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, on the design before the new timing error, blank flag, loss statistic and 22-bit path metrics (target every net routed, no router DRC violation, no negative setup or hold slack) | met in each of three runs; final run 281,199 cells with 9,332 hold buffers (508 behind inputs, 8,824 between registers), 345.7 x 345.7 um die, 42.1% utilization, WC setup +26.9 ps, BC hold +10.4 ps, no negative slack at either corner, 0 router violations, 0 unrouted nets | `make pnr` |
+| Equivalence of that routed netlist with the RTL, unit by unit | 11 of 12 units proved and the top with its units as boxes; `pcpm_ssp` gave no answer within its budget (known issue) | `make equiv` |
+| The routed netlist of that layout in the simulator from X with the kit's cell models, `e2e_idx0` | pass: every control output known at the reset release, no X at an output afterward, 4 good frames and every byte right | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -154,52 +171,43 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 ## Known limits
 
-- Loss of lock in TRACK is also judged by a hold test on the search
-  unit's verify increments, because the AGC levels the noise inside a
-  dropout and the lock detectors stay set on it. Its level rests on
-  top-level statistics only. By a Gaussian estimate on those figures a
-  dropout is flagged later than 256 symbols in about 1.6% and 0.8% of
-  trials of pairs {5/16,6/16} and {9/16,10/16}, and a deep phase slip can
-  drop a good lock; the design review lists these as open findings. A
-  count of positive increments with binomial rates was built and measured
-  but not adopted, because loop excursions took its count below the limit
-  and dropped good locks at the threshold Eb/N0.
-- At the threshold Eb/N0, with the payload start drawn from each trial's
-  seed, cold starts of pair {4/16,5/16} frame 34 of 40 against the 38 of
-  the target, and a retry after a failed first round does not always fit
-  in 6,000 symbols. One of the 40 dropouts of pair {9/16,10/16} does not
-  relock within 3,000 symbols, because none of its LOST verify windows
-  passes and SEARCH starts only when the LOST timeout ends.
-- The growth FLL is built and resets disabled, because the threshold
-  trials showed no gain from it.
-- The early-late detector reads a carrier phase error of the decided
-  branch as timing error, so a burst of wrong tentative decisions followed
-  by a run of equal symbols can push the sampling instant by a good part
-  of a symbol. At the float 1e-3 point of pair {5/16,6/16} this dropped the
-  lock once in `make ber-hw` (seed 1, the reference row) and in the
-  bad-input run of the same seed. A tracking limit of the error removed it
-  but made dropouts relock late, and was withdrawn.
-- The bad-input BER target (twice the clean BER at the 1e-3 point) is
-  missed by some pairs. The float detector with ideal synchronization and
-  ideal blanking already reads 2.3 to 2.7 times its clean BER there,
-  because the blanked bursts alone add about 1.3e-3. At 16 samples per
-  symbol pair {5/16,6/16} lost lock once in 62 bursts.
+The lines of `dv/known_issues.txt` give each item below in full.
+
+- A cold start on a payload of period four symbols (fill byte 0x40, pair
+  {9/16,10/16}, Rs/64) delivers one wrong sync byte in its first frame,
+  because the timing is still settling on a payload that gives the
+  detector about 5% of its random-data slope. This is data corruption and
+  blocks a release.
+- Acquisition at the threshold Eb/N0 meets the cold-start target, but a
+  retry after a failed first round does not fit in 6,000 symbols on pair
+  {4/16,5/16} (2 of 4, and 0 of 4 at depth 96), and two sets that passed
+  before this design's timing error, blank flag and gear steps were merged
+  now miss once each on that pair (relock 38 of 40, 0.5 Msym/s 0 of 1).
+  The reference model frames 174 to 192 of 200 against the 98% target.
+  The frame-lock median stays at 3,193 symbols.
+- The false-loss rate of a good lock is not bounded by a measurement.
+- On the bad-input channel pair {4/16,5/16} lost lock once in 61 bursts
+  and pair {5/16,6/16} reads 2.30 times its clean BER. The float detector
+  with ideal synchronization and ideal blanking reads 2.10 and 2.52 times
+  there, so twice clean is below the ideal receiver on those pairs. The
+  few clipped samples that pass ahead of the blanking are not marked.
+- Payloads with a period of one or two symbols carry no timing
+  information, so after a cold start or a relock their first frame waits
+  for a payload that fixes the timing (a limit of the specification). Once
+  a lock is released, the timing loop coasts on its integrator through
+  them; how far it drifts over a long periodic stretch at the threshold
+  Eb/N0 has not been measured. Cold starts on the fill sequence do not
+  acquire, because the search settles on a timing point about 0.6 symbol
+  off.
 - The clipped-run detector sees only a clip at the converter's own rail
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- Payloads with a period of one or two symbols (constant, alternating)
-  carry almost no timing information, so frames of them are held back:
-  never delivered on a cold start or a relock, and withdrawn from their
-  second frame in TRACK. Cold starts on the fill sequence do not acquire,
-  because the search settles on a timing point about 0.6 symbol off.
-- Layout timing is not closed: the hold buffers that the flow puts behind
-  the APB inputs lengthen the read path from `paddr` to `prdata`. The
-  routed netlist has not been proved equal to the RTL, and the layout was
-  run on the design before its last two features.
-- `.ci/run` takes 38.5 minutes on 8 cores and needs 209 CPU-minutes, more
-  than the half hour on 8 cores and the 100 minutes on 2 cores that it aims
-  at.
-- The path-metric spread bound is proved only to depth 18, and it breaks
-  after a dropped symbol, which the matched-filter buffer proof excludes at
-  the specified input rates.
+- The layout, its equivalence and the synthesis figures are of the design
+  before this version's loop changes, and were not rerun. One constraint
+  file serves both corners, so the hold check behind the inputs at WC is
+  pessimistic by about 190 ps. `pcpm_ssp` has not been proved equal to its
+  routed netlist.
+- The path-metric spread is proved only to depth 18.
+- `.ci/run` needs 156 CPU-minutes against the 150 it aims at, because
+  coverage runs every simulation again in the line-coverage simulator.
