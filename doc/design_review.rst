@@ -1362,11 +1362,13 @@ requirements and the chapters alone. The findings are listed below.
        keeps a walked mean, which a second loss within 256 ticks would
        restore.
      - minor
-     - None yet. A ``unit_sync`` case that raises the hold enable on a
-       tick clock and takes a second loss within 256 ticks is listed as
-       ``sync:mean_tick_load``.
-     - none
-     - open
+     - A ``unit_sync`` case drives a restart and, later, the hold enable
+       on a failing span in the clock of a tick, so that the clear and the
+       load fall in the clock after it. M must read 0 and 2^6 times the
+       oldest copy. A copy of the design in which the update wins fails
+       both checks.
+     - ``unit_sync`` case ``mean_tick_clear_and_load``
+     - fixed
 
 2. Status
 =========

@@ -1513,3 +1513,10 @@ cases are listed below.
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
      - Reset in TRACK, then a full walk
+   * - ``mean_tick_clear_and_load``
+     - A restart written in the clock of a tick, so that the timing clear
+       comes in the clock after it, leaves M at 0 in that clock and
+       through SEARCH. Raising ``reg_hold_enable`` on a failing span in
+       the clock of a tick, so that the LOST load comes in the clock after
+       it, leaves M at exactly 2^6 times the oldest history copy. Each
+       tick would have moved M (section 4.8)

@@ -1915,6 +1915,68 @@ module tb_sync;
     finish_case("reset_first_window");
   endtask
 
+  // Strobe raised on the edge that brings a tick, with the update of M that
+  // the tick would make
+  task automatic tick_with(ref logic strobe, output longint update);
+    while (1) begin
+      @(posedge clk);
+      if (symbol_clock == SYMBOL_CLOCKS - 1) break;
+    end
+    @(negedge clk);
+    strobe = 1'b1;
+    update = ((longint'($signed(sync_timing_int)) <<< 6) - longint'(dut.sync_tim_avg)) >>> 6;
+    @(negedge clk);
+    strobe = 1'b0;
+  endtask
+
+  // A timing clear or a LOST load in the clock after a tick drops that
+  // tick's update of the integrator mean, so M holds exactly the cleared or
+  // loaded value
+  task automatic case_mean_tick_load();
+    longint update;
+    longint expected;
+    true_phase = 1;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+
+    // Clear
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(100);
+    tick_with(reg_acq_restart, update);
+    if (!dut.ctrl_tim_clear) note_error("clear not in the clock after the tick");
+    if (update == 0) note_error("tick with no update of the mean");
+    @(negedge clk);
+    if (dut.sync_tim_avg != 0) note_error($sformatf("mean %0d after a clear, expected 0", dut.sync_tim_avg));
+    wait_symbols(3);
+    if (dut.sync_tim_avg != 0) note_error($sformatf("mean %0d in SEARCH, expected 0", dut.sync_tim_avg));
+    stop();
+
+    // Load, by enabling the hold test on a failing span
+    slips           = 0;
+    hold_peak       = int'(reg_verify_peak) + 200;
+    hold_sum        = hold_level() - 1;
+    hold_values_on  = 1'b1;
+    reg_hold_enable = 1'b0;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(400);
+    tick_with(reg_hold_enable, update);
+    reg_hold_enable = 1'b1;
+    if (!dut.ctrl_tim_load) note_error("load not in the clock after the tick");
+    if (update == 0) note_error("tick with no update of the mean");
+    expected = tim_history[4] <<< 6;
+    @(negedge clk);
+    if (longint'(dut.sync_tim_avg) != expected) begin
+      note_error($sformatf("mean %0d after a LOST load, expected %0d", dut.sync_tim_avg, expected));
+    end
+    hold_values_on = 1'b0;
+    stop();
+    finish_case("mean_tick_clear_and_load");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1951,6 +2013,7 @@ module tb_sync;
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();
+    case_mean_tick_load();
 
     $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
