@@ -12,7 +12,7 @@ The sign-off flow takes the top from RTL to a routed layout on ASAP7 and
 checks the netlists that it produces. The units below the top stay modules
 of their own through synthesis and layout, so that each routed unit can be
 proved equal to its RTL. The flow runs outside the per-landing CI, because
-the layout of the whole top takes about 21 minutes on 3 threads. The tool
+the layout of the whole top takes about 20 minutes on 3 threads. The tool
 commands are in ``tools/`` and the layout settings in ``syn/pnr/``.
 
 The flow is run by the make targets below.
@@ -109,9 +109,9 @@ clock tree in the SoC. The port delays therefore carry the insertion
 latency of the tree, given once for each corner as the middle of the
 earliest and latest clock arrival at a register clock pin of the routed
 layout. The values are 400 ps at ``WC`` and 230 ps at ``BC``, taken from
-the third layout run. Before the tree is built the ideal clock carries
-the ``WC`` latency, so that the port delays are timed against the same edge
-as after it. The port delays are listed below.
+the last layout run of the design before its final loop changes. Before
+the tree is built the ideal clock carries the ``WC`` latency, so that the
+port delays are timed against the same edge as after it. The port delays are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -163,109 +163,130 @@ eased.
 Results
 =======
 
-Layout runs
------------
+Synthesis
+---------
 
-Three layout runs were made on the design as it stands, each on the same
-synthesized netlist of 253,966 cells, 63,293 registers and 46,628 um2
-(``make pnr``). The first kept the units as modules but let the repairs
-move logic over their ports, and was laid out with estimated latencies
-(400 ps at ``WC``, 205 ps at ``BC``). Its tree gave 350 ps and 210 ps. The
-second kept the units' ports and was laid out with these, and its tree
-gave 390 ps and 230 ps. The third also kept the logic behind unread unit
-outputs and is the layout of the committed settings. It was laid out with
-390 ps and 230 ps, and its tree gave the committed 400 ps and 230 ps. Every
-run was then timed again under the committed constraints (``make
-pnr-retime``), and the table gives these figures where not stated
-otherwise. Slack is read after detailed routing on the flow's extracted
-parasitics.
+The top is synthesized at the slow corner at the real period and with the
+period cut by 10% (1565 ps), which leaves the margin that placement and
+wires need. Synthesis spends spare time on area, so its slack at the real
+period stays near zero. The slack below is read twice: on ideal clocks with
+wires by fan-out before any repair, and on the tool's estimate of the
+layout. The results on the design as it stands are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Result
-     - Run 1
-     - Run 2
-     - Run 3
+     - ``make synth``
+     - ``make synth-margin``
+   * - Period
+     - 1739 ps
+     - 1565 ps
+   * - Cells, registers
+     - 254,573, 64,131
+     - 258,162, 64,131
+   * - Area
+     - 46,986 um2
+     - 47,338 um2
+   * - Worst slack, ideal clocks, before repair
+     - -317.7 ps
+     - -156.6 ps
+   * - Worst slack, layout estimate
+     - +1.7 ps
+     - +2.0 ps
+   * - Wall time on 2 threads
+     - 131 s
+     - 170 s
+
+At 1739 ps the worst ideal-clock endpoints lie in the decided-pair
+rotation of ``pcpm_ssp`` (``u_ssp.u_dec.dec_late_is_lo_sb[25]`` from
+``dec_sin[2]``, -317.7 ps), followed by the search offsets of
+``pcpm_srch`` and the Farrow products of ``pcpm_rsmp``. The worst endpoint
+of ``u_nco`` is ``nco_qc_s3[30]`` at -96.5 ps, and no endpoint of
+``u_vit`` is among the 200 worst. The worst estimated path runs from
+``u_in.in_agc_acc[13]`` to ``u_in.in_part_hi_i_s2[23]``. None of these
+paths is negative in the routed layout, so no register stage was added.
+
+``make synth UNIT=vit`` builds the trellis alone under the unit
+constraints, with 30% of the period taken at each port. It gives 27,166
+cells, 7,279 registers and 4,566 um2. Its worst ideal-clock endpoints are
+``u_tent.vit_tent_phase[0]`` and ``[1]`` at -36.3 ps, from the input
+``reg_commit_acq``, and the resolver's pair difference
+(``u_res.res_pair_diff[17]``) reads +30.4 ps. Its layout estimate meets
+with +6.4 ps.
+
+Layout
+------
+
+The layout of the design as it stands was made with the committed settings
+and constraints, on the netlist of the synthesis step of ``make pnr``
+(258,252 cells, 64,218 registers and 47,347 um2, with the units kept as
+modules). Its tree latencies are 376.5 to 428.2 ps at ``WC`` and 212.0 to
+254.7 ps at ``BC``, whose middles (402.4 ps and 233.4 ps) lie within 4 ps
+of the committed 400 ps and 230 ps, so the layout is timed under the same
+constraints as it was laid out with. Slack is read after detailed routing
+on the flow's extracted parasitics. The results are listed below beside
+those of the last layout run of the design before its final loop changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Result (``make pnr``)
+     - Design as it stands
+     - Earlier design
    * - Standard cells, macros
-     - 275,707, 3
-     - 278,803, 3
+     - 284,721, 3
      - 281,199, 3
    * - Hold buffers among them
-     - 7,369
-     - 9,405
+     - 8,634
      - 9,332
    * - Hold buffers behind inputs, between registers
-     - 440, 6,929
-     - 554, 8,851
+     - 322, 8,312
      - 508, 8,824
    * - Standard cell area, macro area (um2)
-     - 41,372, 7,125
-     - 41,659, 7,125
+     - 42,554, 7,125
      - 41,922, 7,125
    * - Die (um), utilization of the core
-     - 344.4 x 344.4, 41.9%
-     - 344.4 x 344.4, 42.1%
+     - 348.3 x 348.3, 42.0%
      - 345.7 x 345.7, 42.1%
    * - Clock latency at ``WC``, ``BC`` (ps)
-     - 328 to 373, 193 to 228
-     - 362 to 414, 214 to 246
+     - 376.5 to 428.2, 212.0 to 254.7
      - 378 to 423, 211 to 248
-   * - Setup at ``WC`` as laid out, worst (ps)
-     - +20.0
-     - +72.9
-     - +36.9
    * - Setup at ``WC``, worst and total negative slack (ps)
-     - +20.0, 0
-     - +22.9, 0
+     - +64.0, 0
      - +26.9, 0
    * - Setup at ``BC``, worst slack (ps)
-     - +358.6
-     - +359.0
+     - +372.7
      - +357.0
    * - Hold at ``BC``, worst and total negative slack (ps)
-     - +10.8, 0
-     - +11.6, 0
+     - +11.5, 0
      - +10.4, 0
    * - Hold at ``WC``, worst slack (ps)
-     - +46.3
-     - +43.8
+     - +38.8
      - +37.9
    * - Detailed router violations, unrouted nets
      - 0, 0
      - 0, 0
-     - 0, 0
    * - Worst static IR drop on ``VDD``
-     - 3.3 mV
-     - 2.8 mV
+     - 3.5 mV
      - 2.3 mV
    * - Layout time on 3 threads
-     - 21 min
-     - 22 min
+     - 19.7 min, synthesis included
      - 21 min
 
-Each run meets setup at ``WC`` and hold at ``BC`` in the same layout, at
-1739 ps. The hold buffers of the earlier design, 60,000 to 82,000 a run,
-came from the 87 ps minimum input delay against the clock insertion delay
-and from 50 ps of hold uncertainty. With the port delays on the tree
-latency and 20 ps for hold, about 500 buffers stay behind the inputs and
-the rest sit between registers. No hold buffer sits before an output. A
-chain of hold buffers counts as behind an input when it starts at an input
-port or at the flow's buffer of that port.
-
-The buffers behind the inputs answer the hold check at ``WC``, where the
-minimum input delay still carries the ``BC`` latency, and they lie on the
-paths that are the worst for setup. In the third run the worst setup path
-at ``WC`` runs from ``pstrb[1]`` to ``u_reg.u_cfg.g_cfg[29].value_q[15]``
-with +26.9 ps. Of its 947 ps from the input, 259 ps are nine hold buffers
-behind the port buffer and 305 ps are eleven hold buffers before the
-register. The read decode
-from ``paddr[8]`` to ``u_reg.prdata[30]`` follows with +28.7 ps, and it was
-the worst path of the first run (+20.0 ps from ``paddr[3]``). It meets
-setup without a wait state, so the register block is unchanged. The worst
-hold path at ``BC`` runs from ``u_sync.u_ctrl.ctrl_coarse_prod[12]`` to
-``ctrl_coarse_word[25]`` with +10.4 ps.
+The layout meets setup at ``WC`` and hold at ``BC`` at 1739 ps, with every
+net routed and no router violation, so ``make pnr`` passes. The worst setup
+path at ``WC`` runs from ``paddr[11]`` to ``u_reg/prdata[9]`` with
++64.0 ps. Of its 928 ps from the input, 276 ps are nine hold buffers before
+the register, placed there by the hold check at ``WC`` against the ``BC``
+input latency (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
+runs from ``u_vit/u_tent.tent_hist_phase[247]`` to
+``tent_hist_phase[311]`` with +11.5 ps, and the worst at ``WC`` from
+``u_ssp/ssp_bm[426]`` to ``u_vit/u_acs.acs_bm_s0[426]`` with +38.8 ps.
+Every endpoint of ``u_nco`` and ``u_vit`` therefore meets setup at ``WC``
+by at least 64.0 ps. No hold buffer sits before an output.
 
 Netlist checks
 ==============
@@ -277,8 +298,9 @@ Equivalence
 that the synthesis tool writes from that unit's RTL, with the macros as
 boxes compared at their pins and no reset named. The top is then checked
 with the twelve units as boxes, in the reference and in its copy of the
-routed netlist alike. The results of the third run are listed below, with the
-wall time of each check on 2 threads.
+routed netlist alike. The results on the routed netlist of the design as
+it stands are listed below, with the wall time of each check on one
+thread.
 
 .. list-table::
    :header-rows: 1
@@ -289,92 +311,150 @@ wall time of each check on 2 threads.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 4 s
+     - 9 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 21 s
+     - 32 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 5 s
+     - 6 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 60 s
+     - 101 s
    * - ``pcpm_ssp``
      - No answer (exit 2): no relation found between the registers,
        5,208 registers without a partner, with the advice to name the
        reset
-     - 1,137 s
+     - 1,181 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 77 s
+     - 98 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
      - 18 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 22 s
+     - 18 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 21 s
+     - 31 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 8 s
+     - 10 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 5 s
+     - 9 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 18 s
+     - 11 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
-     - 2 s
+     - 3 s
 
-No answer is no pass, so ``make equiv`` fails on the third run, and the
-equivalence of ``pcpm_ssp`` is open (known issue ``equiv:ssp``). The other
-eleven units and the top are proved. Two reruns of ``pcpm_ssp`` alone with
-``rst_n`` held low for three clocks also ended without an answer, the
-budget of 1,800 s spent, one with the stages of a synthesis of
-``pcpm_ssp`` alone as hints and one without.
+The ``pcpm_ssp`` job of that run was ended by hand after 151 s by
+mistake, so its row gives the same job run again alone on the same netlist
+with the same command. No answer is no pass, so ``make equiv`` fails, and
+the equivalence of the routed ``pcpm_ssp`` stays open (known issue
+``equiv:ssp``). The other eleven units and the top are proved.
 
-In the first run the repairs had given every unit new ports and left
-outputs of its RTL undriven, so the checker refused each unit. In the
-second run the ports were kept, and eight units were proved. The checker
-refused ``pcpm_mf``, ``pcpm_ssp``, ``pcpm_reg``, ``pcpm_qm`` and the top,
-because the floorplan step had removed the drivers of unit outputs that
-nothing reads (for example ``mf_dec_sym_id``, ``ssp_yl_im`` and the low
-word of ``qm_pn_bits_snap``). The third run keeps them, at the cost of the
-logic behind 151 output bits that no other unit reads.
+The checker pairs most registers of ``pcpm_ssp`` but finds 39 compared
+points that differ, the first at the sign bits of the late rotator in the
+decided-pair rotation (``u_dec.u_rot_late.rot_yc_s4[33]``), where synthesis
+merged equal register bits. It found no run from any start in which the
+two designs part, so no fault is shown. The reset sets 997 register bits
+of the reference and 73 of the netlist, because most of the datapath has no
+reset and synthesis merged the constant and equal bits of the rest. The
+further jobs run on the routed ``pcpm_ssp`` are listed below, each on one
+thread with the job of ``make equiv`` otherwise unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Job
+     - Answer
+   * - ``rst_n`` held low for 3 clocks, both designs compared after the
+       reset, registers that the reset leaves unset coupled between them
+     - No answer, budget spent after 1,637 s
+   * - ``rst_n`` held low for 3 clocks, registers that the reset leaves
+       unset powering up as chosen after it (a weaker claim)
+     - No answer, budget spent after 1,699 s
+   * - No reset, the first 4 clocks left unseen (a weaker claim)
+     - No answer, budget spent after 1,445 s
+   * - ``pcpm_ssp`` inside the top with the other units as boxes, the
+       stages of the synthesis step of ``make pnr`` as hints, ``rst_n``
+       held low
+     - The checker read none of the stages, because they hold the other
+       units' logic where the reference has boxes. Ended by hand after
+       3 minutes.
+
+The stages of a synthesis run guide the checker only for a design that
+holds the same modules, and the stages of ``make pnr`` cover the whole top,
+so no job on a single unit can use them. Splitting ``pcpm_ssp`` into its
+rotator and decided-pair modules as boxes needs both kept as modules
+through synthesis and layout, which changes the netlist and was not done.
+No quieter machine was available, and every job above ran beside other
+simulations at a load average of 20 to 28 on 8 cores.
 
 Netlist simulation
 ------------------
 
-``make gate-sim`` ran ``e2e_idx0`` on seed 1 on the routed netlist of each
-run, with its clock tree, hold buffers and resized cells. Each netlist
-starts in X. Every control output (``s_axis_tready``, ``m_axis_tvalid``,
-``m_axis_tuser``, ``m_axis_tlast``, ``pready``, ``pslverr``, ``irq``) was
-known when ``rst_n`` was released. The port checkers of the RTL testbench,
-which flag any unknown output value out of reset, reported nothing. The
-results of the runs are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Netlist
-     - Result
-   * - Run 1
-     - Frame lock at symbol 3,204, four good frames (526 bytes), no byte or
-       framing error, 98 checks passed in 132,191 clocks (3 min 43 s)
-   * - Run 2
-     - The same, in 3 min 28 s
-   * - Run 3
-     - The same, in 1 min 18 s
+``make gate-sim`` ran ``e2e_idx0`` on seed 1 on the routed netlist, with
+its clock tree, hold buffers and resized cells, starting in X. Every
+control output (``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tuser``,
+``m_axis_tlast``, ``pready``, ``pslverr``, ``irq``) was known when
+``rst_n`` was released, and the port checkers reported nothing. Frame lock
+came at symbol 3,204 and four good frames (526 bytes) were delivered with
+no byte or framing error, 98 checks passed in 132,191 clocks. The run took
+89 s, the same result as on the routed netlists of the earlier design.
 
 The netlist testbench is the top-level testbench built with ``PCPM_GATE``
 defined. It binds only the port checkers (``dv/gate/pcpm_gate_binds.sv``),
 adds the reset check of ``dv/gate/pcpm_gate_reset_chk.sv`` and leaves out
 the acquisition tests and the commit after a frame's last bit, which read
 signals inside the design.
+
+Rerun
+=====
+
+The steps below, run from the repository root on an otherwise unchanged
+tree, reproduce every figure of this chapter. The wall times were measured
+on this design with the machine shared by other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 36
+
+   * - Command
+     - Wall time
+     - Threads
+   * - ``make synth``
+     - 131 s
+     - 2
+   * - ``make synth-margin``
+     - 170 s
+     - 2
+   * - ``make synth UNIT=vit``
+     - 14 s
+     - 2
+   * - ``make pnr PNR_THREADS=3``
+     - 1,181 s
+     - 3
+   * - ``make gate-sim``
+     - 89 s
+     - 1
+   * - ``make equiv EQUIV_THREADS=1``
+     - 1,533 s
+     - 1
+
+The steps were run from an empty ``build/`` folder. Each step writes its reports under ``build/``. ``make gate-sim`` and
+``make equiv`` read the routed netlist of ``make pnr``, so they run after
+it. The time of ``make equiv`` is that of the measured run (503 s, with its
+``pcpm_ssp`` job ended at 151 s) with the 1,181 s of that job alone in its
+place. A ``pcpm_ssp`` job that spends its whole budget of 1,800 s brings it
+to about 2,150 s. ``make equiv`` fails as long as ``pcpm_ssp`` ends without
+an answer, so a script that runs the steps in turn must not stop at its
+exit code.
 
 Steps not run
 =============
@@ -390,9 +470,6 @@ The steps below were not run, or not run in full.
    * - Layout of single units
      - Not needed, because the whole top was placed and routed with its
        units as modules.
-   * - A layout run under the committed latency values
-     - The third run was laid out with 390 ps at ``WC`` and timed again
-       under the committed 400 ps that its own tree gave.
    * - DRC of the merged GDS in KLayout, LVS
      - Not run for time. The detailed router's own check is the pass
        criterion, and the RAM macros have abstract views only, so LVS
@@ -406,3 +483,6 @@ The steps below were not run, or not run in full.
    * - Equivalence of the flat top
      - Replaced by the check unit by unit. The flat routed top of the
        earlier design had no answer within 3600 s.
+   * - ``make pnr-retime``
+     - Not needed, because the layout was made under the committed
+       constraints.
