@@ -280,8 +280,7 @@ The layout meets setup at ``WC`` and hold at ``BC`` at 1739 ps, with every
 net routed and no router violation, so ``make pnr`` passes. The worst setup
 path at ``WC`` runs from ``paddr[11]`` to ``u_reg/prdata[9]`` with
 +64.0 ps. Of its 928 ps from the input, 276 ps are nine hold buffers before
-the register, placed there by the hold check at ``WC`` against the ``BC``
-input latency (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
+the register (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
 runs from ``u_vit/u_tent.tent_hist_phase[247]`` to
 ``tent_hist_phase[311]`` with +11.5 ps, and the worst at ``WC`` from
 ``u_ssp/ssp_bm[426]`` to ``u_vit/u_acs.acs_bm_s0[426]`` with +38.8 ps.
