@@ -1365,11 +1365,13 @@ stream, a frame or trellis commit and a loss of frame lock. A dropout
 move while it lasts, although frame LOCK is kept through it.
 
 A decided bit varies when it differs from the bit four bits (two symbols)
-earlier, and only bits at least 16 bits away from either sync pattern of
-their frame are counted. The payload is judged at the end of each frame,
-over at least 128 counted bits (summed over consecutive frames when a
-frame holds fewer), and it passes when at least a quarter of them vary.
-Random data varies in half of them. The first judgement that passes
+earlier. It steps when the index of its symbol (0 to 3) differs by 2 or
+more from the index of the symbol two earlier. Only bits at least 16 bits
+away from either sync pattern of their frame are counted. The payload is
+judged at the end of each frame, over at least 128 counted bits (summed
+over consecutive frames when a frame holds fewer), and it passes when at
+least a quarter of them vary and at least an eighth of them step. In
+random data half of them vary and 3/8 step. The first judgement that passes
 releases the lock, and the first frame delivered is the first one whose
 sync check follows it. A failed judgement does not withdraw a release.
 While frame sync is in LOCK or FLYWHEEL before the release, STATUS.FRM_HELD
@@ -1377,23 +1379,30 @@ is set.
 
 A payload with a period of one or two symbols varies only where a bit
 error falls. On a cold start or after a relock on such a payload no frame
-is delivered until the payload varies, while the frame state can already
-read LOCK. Once released, a link delivers such payloads as they come, for
+is delivered until the payload varies and steps, while the frame state can
+already read LOCK. Once released, a link delivers such payloads as they come, for
 example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A periodic payload
 with one varying word of 16 bits per frame holds the release back in every
-frame longer than L + 112 bits, for a pattern of L bits. Payloads with a
-period of four symbols vary and release the lock, although 12 to 16 of
-them per index pair give the detector under 10% of its slope on random
-data (down to 5%).
+frame longer than L + 112 bits, for a pattern of L bits. A payload of
+period four symbols is released when its symbols step, and every such
+payload gives the detector at least 27% of its slope on random data. One
+whose symbols only move between neighbouring indices (fill bytes 0x40,
+0x10, 0x15 or 0xBF, for example) is held back like a payload of period
+two, because 12 to 16 of these per index pair give the detector under 10%
+of its slope (down to 5%). The figures are those of the model analysis
+at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
 payload span holds F - L - 32 bits, at least 8 bits by the rule of
 section 4.3, so the first judgement comes within 16 frames. The release
 adds most to the wait at F = 104 and L = 64, where the first delivered
 frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
-starts to search, for any start phase, within the bound. With the default
-frame the frame accepted on the entry to LOCK is delivered, and the
-release adds no wait. The first frame after a lock without
+starts to search, for any start phase, within the bound. A random payload
+fails a judgement of 128 bits with probability below 1e-5, and then the
+next judgement, at most 16 frames (832 symbols at F = 104) later,
+releases the lock. With the default frame the frame accepted on the entry
+to LOCK is delivered, and the release adds no wait (a 960-bit span fails
+with probability 2e-31). The first frame after a lock without
 checks (SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
@@ -1414,7 +1423,12 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
-     - Not specified, no frame is delivered until the payload varies
+     - Not specified, no frame is delivered until the payload varies and
+       steps
+   * - Period of four symbols without a step (fill bytes 0x40, 0x10,
+       0x15, 0xBF, for example)
+     - Within 2%
+     - Not specified, no frame is delivered until the payload steps
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1433,4 +1447,8 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
-f ± Rs/32, and gives the figures of this section.
+f ± Rs/32, and gives the figures of this section. The slopes of the payloads
+of period four are those of every such payload under either alignment to
+the index phase, split by the payload judgement, and the analysis fails
+when a payload that the judgement releases gives the detector less than a
+quarter of its slope on random data.

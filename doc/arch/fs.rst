@@ -295,27 +295,44 @@ in the same clock as the restart is the first symbol after it.
 
 Frames are delivered from the release of each lock on. After a cold start
 or a relock the symbol timing is only known to be right once the payload
-has fixed it, because a payload that repeats every one or two symbols gives
-the timing detector little or no slope (interface specification, section
-Data patterns). The timing can then sit a fraction of a symbol late, and
-the bytes next to each sync pattern come out wrong while the sync check
-still passes. Once a lock is released, every frame accepted in LOCK and
-FLYWHEEL is delivered whatever its payload. The timing loop coasts on its
-integrator through a periodic stretch (timing loop, lock and acquisition
-chapter, section Timing loop), so idle and fill payloads (0x00, 0xFF, 0x55,
-0x33) in the middle of a link are delivered like any other.
+has fixed it. A payload that repeats every one or two symbols gives the
+timing detector little or no slope, and a payload of period four whose
+symbols move only between neighbouring indices gives it as little as 5%
+(interface specification, section Data patterns). The timing can then sit
+a fraction of a symbol off, and the bytes next to each sync pattern come
+out wrong while the sync check still passes. Once a lock is released,
+every frame accepted in LOCK and FLYWHEEL is delivered whatever its
+payload. The timing loop coasts on its integrator through a periodic
+stretch (timing loop, lock and acquisition chapter, section Timing loop),
+so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
+are delivered like any other.
 
 The release is a flag T, set by the first judgement of the payload that
-passes. A decided bit varies when it differs from bit n-4 (two symbols
-earlier). A bit is counted when its position P, taken by the increment of
-section 5.1, lies in the payload span P = L+16 to F-17. The span holds
-s = F-L-32 bits. Random data varies in half of the counted bits and a
-payload of period one or two symbols only where a bit error falls. The 16
-bits next to each sync pattern are left out, because a late timing
-decodes the bytes next to the pattern wrong and those errors would vary.
+passes. Each decided bit is classified twice:
 
-Two counts are kept, N counted bits and V varying bits among them. They
-and T are updated for every bit taken, as listed below.
+* it varies when it differs from bit n-4 (two symbols earlier),
+* it steps when the symbol index U that carries it differs by 2 or more
+  from the index of the symbol two earlier (\|U(m) - U(m-2)\| >= 2).
+
+A bit is counted when its position P, taken by the increment of section
+5.1, lies in the payload span P = L+16 to F-17. The span holds s = F-L-32
+bits. The 16 bits next to each sync pattern are left out, because a late
+timing decodes the bytes next to the pattern wrong and those errors would
+vary and step.
+
+The step test is the one that measures timing. The detector slope comes
+from the turn of the decided correlation with the frequency of the decided
+symbols, and a payload whose symbols never move by two indices turns it
+little. Over every payload of period one, two and four symbols, under
+either alignment to the index phase, the payloads with steps give the
+detector at least 27.8% of its slope on random data, and the payloads
+without steps that vary give 4.9% to 31.3% of it (``make analysis``,
+periodic payload part). The bit test is kept, because its bounds on
+payloads of period one and two and on a short varying word stay valid
+whatever the bit map.
+
+Three counts are kept, N counted bits, V varying bits and S stepping bits
+among them. They and T are updated for every bit taken, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -324,16 +341,16 @@ and T are updated for every bit taken, as listed below.
    * - Bit taken
      - Action
    * - Taken in SEARCH, or with ``sync_lost`` high
-     - N = 0, V = 0, T = 0
+     - N = 0, V = 0, S = 0, T = 0
    * - P in the payload span
-     - N + 1, and V + 1 when the bit varies
+     - N + 1, V + 1 when the bit varies, S + 1 when it steps
    * - P = 0, N >= 128
-     - T = 1 when 4V >= N, a failed judgement leaves T as it is. Then
-       N = 0, V = 0
+     - T = 1 when 4V >= N and 8S >= N, a failed judgement leaves T as it
+       is. Then N = 0, V = 0, S = 0
    * - P = 0, N < 128
      - No change, the next frame adds to the counts
    * - Restart or datapath reset
-     - N = 0, V = 0, T = 0
+     - N = 0, V = 0, S = 0, T = 0
 
 The payload is judged at the end of every frame that brings N to 128 or
 more. A span of 128 bits or more (the default frame has 960) is judged
@@ -342,20 +359,27 @@ alignment. The "frame accepted" rows of section 5.2 accept a frame only
 when T is set in the clock of its check. T is cleared in SEARCH, so every
 lock starts unreleased, and the counts start at the SEARCH match. A lock on
 a payload that fixes no timing holds its frames back until the payload
-varies. A dropout (``sync_lost``) clears T while the frame state
+varies and steps. A dropout (``sync_lost``) clears T while the frame state
 holds, because the timing can move during the dropout, so the frames after
 it wait for a new release. The transitions, the events and the counts of
 section 5.2 do not depend on T. LOCK or FLYWHEEL with T clear is shown as
 frames held back (``fs_frames_held``, STATUS.FRM_HELD).
 
-The threshold was sized with the binomial law, in which the varying bits
-of random data are independent with probability one half. Random data
-fails one judgement of 128 bits with probability 2e-9. Bit errors at a BER
-of 1e-2 make a bit vary with probability up to about 0.02 on a payload of
-period two symbols, and a judgement of 128 bits passes with probability
-below 1e-25. With error events of 3 bits at a third of the bit error rate,
-6 events in 128 bits are needed, with probability about 6e-6. A short word
-of w bits in such a payload makes at most w+4 bits vary, so one 16-bit
+The thresholds were sized as follows. In random data the varying bits are
+independent with probability one half, and the bits of 3/8 of the symbols
+step, the step tests of even and odd symbols forming two independent
+chains. Random data fails the bit test of one judgement of 128 bits with
+probability 2e-9 and the step test with probability 7e-6 (exact sum over
+the two chains), and a span of 960 bits fails the step test with
+probability 2e-31. Bit errors at a BER of 1e-2 make a bit vary with
+probability up to about 0.02 on a payload of period two symbols, and a
+judgement of 128 bits passes with probability below 1e-25. With error
+events of 3 bits at a third of the bit error rate, 6 events in 128 bits
+are needed, with probability about 6e-6. On a payload without steps a
+decision error makes at most two symbols step, so a judgement of 128 bits
+needs four error events, with probability about 1e-7 at a BER of 1e-3 and
+1e-3 at 1e-2, and a span of 960 bits needs 30 of them. A short word of w
+bits in a payload of period two makes at most w+4 bits vary, so one 16-bit
 word per frame fails every judgement of a frame whose span exceeds 80
 bits. The model self-test (``make model``) repeats these bounds over every
 pattern length and frame length of the registers.
@@ -371,10 +395,12 @@ least 8 and k at most 16. The release adds most to the wait at L = 64 and
 F = 104, 14 frames (1,456 bits) with the default checks. For any start
 phase of the search the first delivered frame is then accepted at most
 17F+L-1 = 1,831 bits and ends at most 18F-1 = 1,871 bits (936 symbols)
-after the search starts. The unit itself takes any F, and with F <= L+32
-it has no span and holds every frame back. The first frame after a lock
-without checks (SYNC_CFG checks of zero) is never delivered, because T is
-clear at its SEARCH match.
+after the search starts. Where the first judgement fails (with
+probability below 1e-5 on random data), the next one comes k frames later,
+which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
+any F, and with F <= L+32 it has no span and holds every frame back. The
+first frame after a lock without checks (SYNC_CFG checks of zero) is never
+delivered, because T is clear at its SEARCH match.
 
 6. Frame output
 ===============

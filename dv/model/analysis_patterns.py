@@ -35,6 +35,7 @@ SYNC_TOLERANCE = 2                 # bit errors accepted in a sync pattern
 SEARCH_RANGE = 0.02                # acquisition range, fraction of the symbol rate
 DETECTOR_STEP = 1 / 16             # timing error of the detector slope, symbols
 WEAK_SLOPE = 0.10                  # detector slope below which a payload barely fixes the timing
+RELEASE_SLOPE = 0.25               # least detector slope of a payload that releases a lock
 
 # Payloads of the testbench, as symbol indices under the default bit map
 PATTERNS = {
@@ -272,21 +273,41 @@ def detector_slopes(pair):
 
 def rule_slopes(pair):
     """Detector slope of every payload of period 1, 2 and 4 symbols against
-    random data. Frame sync counts a bit as varying when it differs from the
-    bit two symbols earlier, so only the period-4 payloads can show timing."""
+    random data, split by the payload judgement of frame sync. A payload
+    passes when a quarter of its bits differ from the bit two symbols
+    earlier and an eighth of its bits belong to symbols that step by two or
+    more from the symbol two earlier."""
     rng = np.random.default_rng(1)
     reference = detector_slope(cpm.random_symbols(1024, rng), pair, slice(64, -64))
-    slopes = {1: [], 2: [], 4: []}
+    released, held, held_varying = [], [], []
     for length in (1, 2, 4):
         for period in itertools.product(range(4), repeat=length):
             if len(set(rotations(list(period)))) < length or (length == 4 and period[:2] == period[2:]):
                 continue
             symbols = np.resize(np.asarray(period, dtype=np.int64), 1024)
-            slopes[length].append(abs(detector_slope(symbols, pair, slice(64, -64)) / reference))
-    weak = [v for v in slopes[4] if v < WEAK_SLOPE]
-    print(f"  index pair {cpm.PAIR_NAMES[pair]}: period 1 at most {max(slopes[1]):6.1%}, period 2 at most "
-          f"{max(slopes[2]):6.1%} (never varying), period 4 from {min(slopes[4]):6.1%} to {max(slopes[4]):6.1%} "
-          f"(varying), {len(weak)} of {len(slopes[4])} period-4 payloads under {WEAK_SLOPE:.0%}")
+            slope = abs(detector_slope(symbols, pair, slice(64, -64)) / reference)
+            varies, steps = payload_judgement(period)
+            if 4 * varies >= 1 and 8 * steps >= 1:
+                released.append((slope, period))
+            else:
+                held.append((slope, period))
+                if 4 * varies >= 1:
+                    held_varying.append((slope, period))
+    weakest = min(released)
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(released)} released, weakest {weakest[0]:6.1%} "
+          f"{weakest[1]}; {len(held)} held, strongest {max(held)[0]:6.1%}; {len(held_varying)} held that "
+          f"vary, from {min(held_varying)[0]:6.1%} to {max(held_varying)[0]:6.1%}, "
+          f"{sum(s < WEAK_SLOPE for s, _ in held_varying)} of them under {WEAK_SLOPE:.0%}")
+    return weakest[0]
+
+
+def payload_judgement(period):
+    """Fractions of the bits of a periodic payload that vary and that step,
+    under the default bit map (symbol index U gives the dibit U)."""
+    count = len(period)
+    varies = sum(bin(period[i] ^ period[(i - 2) % count]).count("1") for i in range(count))
+    steps = sum(2 * (abs(period[i] - period[(i - 2) % count]) >= 2) for i in range(count))
+    return varies / (2 * count), steps / (2 * count)
 
 
 def main():
@@ -311,9 +332,11 @@ def main():
     for pair in args.pairs:
         detector_slopes(pair)
     print("Timing detector slope of every payload of period 1, 2 and 4 symbols against random data, "
-          "and whether the payload timing rule of frame sync counts it as varying")
-    for pair in args.pairs:
-        rule_slopes(pair)
+          "split by the payload judgement of frame sync")
+    weakest = min(rule_slopes(pair) for pair in args.pairs)
+    if weakest < RELEASE_SLOPE:
+        print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
+        return 1
     if args.frames_only:
         return 0
 
