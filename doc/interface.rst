@@ -1398,7 +1398,7 @@ section 4.3, so the first judgement comes within 16 frames. The release
 adds most to the wait at F = 104 and L = 64, where the first delivered
 frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
 starts to search, for any start phase, within the bound. A random payload
-fails a judgement of 128 bits with probability below 1e-5, and then the
+fails a judgement of 128 bits with probability below 4e-5, and then the
 next judgement, at most 16 frames (832 symbols at F = 104) later,
 releases the lock. With the default frame the frame accepted on the entry
 to LOCK is delivered, and the release adds no wait (a 960-bit span fails

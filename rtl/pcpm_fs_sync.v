@@ -99,27 +99,55 @@ module pcpm_fs_sync (
   // the lower bit in the clock after that.
   reg        frame_valid_s1;
   reg        frame_bit_s1;
+  reg        frame_step_s1;
   reg        frame_low_pending;
   reg        frame_low_bit;
+  reg        frame_low_step;
+  reg  [1:0] frame_symbol_last;
+  reg  [1:0] frame_symbol_older;
 
   wire [1:0] frame_dibit;
+  wire [2:0] frame_symbol_diff;
+  wire       frame_symbol_step;
 
   assign frame_dibit = reg_bit_map[2*vit_sym+:2];
+
+  // Both bits of a symbol carry whether its index moved by two or more
+  // from the symbol two earlier. Only such steps give the timing detector
+  // a useful slope on a periodic payload.
+  assign frame_symbol_diff = {1'b0, vit_sym} - {1'b0, frame_symbol_older};
+  assign frame_symbol_step = (frame_symbol_diff != 3'd0) && (frame_symbol_diff != 3'd1) &&
+      (frame_symbol_diff != 3'd7);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_symbol_last  <= 2'd0;
+      frame_symbol_older <= 2'd0;
+    end else if (vit_sym_valid) begin
+      frame_symbol_last  <= vit_sym;
+      frame_symbol_older <= frame_symbol_last;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_valid_s1 <= 1'b0;
       frame_bit_s1 <= 1'b0;
+      frame_step_s1 <= 1'b0;
       frame_low_pending <= 1'b0;
       frame_low_bit <= 1'b0;
+      frame_low_step <= 1'b0;
     end else if (vit_sym_valid) begin
       frame_valid_s1 <= 1'b1;
       frame_bit_s1 <= frame_dibit[1];
+      frame_step_s1 <= frame_symbol_step;
       frame_low_pending <= 1'b1;
       frame_low_bit <= frame_dibit[0];
+      frame_low_step <= frame_symbol_step;
     end else if (frame_low_pending && !restart) begin
       frame_valid_s1 <= 1'b1;
       frame_bit_s1 <= frame_low_bit;
+      frame_step_s1 <= frame_low_step;
       frame_low_pending <= 1'b0;
     end else begin
       frame_valid_s1 <= 1'b0;
@@ -134,12 +162,14 @@ module pcpm_fs_sync (
   reg [WINDOW_W-1:0] frame_history_s2;
   reg [         6:0] frame_fill_s2;
   reg                frame_valid_s2;
+  reg                frame_step_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_history_s2 <= {WINDOW_W{1'b0}};
       frame_fill_s2 <= 7'd0;
       frame_valid_s2 <= 1'b0;
+      frame_step_s2 <= 1'b0;
     end else if (restart) begin
       frame_fill_s2  <= 7'd0;
       frame_valid_s2 <= 1'b0;
@@ -147,6 +177,7 @@ module pcpm_fs_sync (
       frame_valid_s2 <= frame_valid_s1;
       if (frame_valid_s1) begin
         frame_history_s2 <= {frame_history_s2[WINDOW_W-2:0], frame_bit_s1};
+        frame_step_s2 <= frame_step_s1;
         if (frame_fill_s2 != LEN_MAX) begin
           frame_fill_s2 <= frame_fill_s2 + 7'd1;
         end
@@ -162,6 +193,10 @@ module pcpm_fs_sync (
   reg                  frame_vary_s4;
   reg                  frame_vary_s5;
   reg                  frame_vary_s6;
+  reg                  frame_step_s3;
+  reg                  frame_step_s4;
+  reg                  frame_step_s5;
+  reg                  frame_step_s6;
   reg                  frame_full_s3;
   reg                  frame_valid_s3;
   reg                  frame_bit_s3;
@@ -206,12 +241,14 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_diff_s3  <= {WINDOW_W{1'b0}};
       frame_vary_s3  <= 1'b0;
+      frame_step_s3  <= 1'b0;
       frame_full_s3  <= 1'b0;
       frame_valid_s3 <= 1'b0;
       frame_bit_s3   <= 1'b0;
     end else begin
       frame_diff_s3  <= (frame_history_s2[WINDOW_W-1:0] ^ cfg_pattern) & cfg_mask;
       frame_vary_s3  <= frame_history_s2[0] ^ frame_history_s2[VARY_LAG];
+      frame_step_s3  <= frame_step_s2;
       frame_full_s3  <= (frame_fill_s2 >= cfg_len);
       frame_valid_s3 <= frame_valid_s2 & ~restart;
       frame_bit_s3   <= frame_history_s2[0];
@@ -223,6 +260,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_nibble_s4 <= {(3 * NIBBLES) {1'b0}};
       frame_vary_s4 <= 1'b0;
+      frame_step_s4 <= 1'b0;
       frame_full_s4 <= 1'b0;
       frame_valid_s4 <= 1'b0;
       frame_bit_s4 <= 1'b0;
@@ -231,6 +269,7 @@ module pcpm_fs_sync (
         frame_nibble_s4[3*k+:3] <= count_ones(frame_diff_s3[4*k+:4]);
       end
       frame_vary_s4  <= frame_vary_s3;
+      frame_step_s4  <= frame_step_s3;
       frame_full_s4  <= frame_full_s3;
       frame_valid_s4 <= frame_valid_s3 & ~restart;
       frame_bit_s4   <= frame_bit_s3;
@@ -242,6 +281,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_quarter_s5 <= {(5 * QUARTERS) {1'b0}};
       frame_vary_s5 <= 1'b0;
+      frame_step_s5 <= 1'b0;
       frame_full_s5 <= 1'b0;
       frame_valid_s5 <= 1'b0;
       frame_bit_s5 <= 1'b0;
@@ -250,6 +290,7 @@ module pcpm_fs_sync (
         frame_quarter_s5[5*k+:5] <= sum_nibbles(frame_nibble_s4[12*k+:12]);
       end
       frame_vary_s5  <= frame_vary_s4;
+      frame_step_s5  <= frame_step_s4;
       frame_full_s5  <= frame_full_s4;
       frame_valid_s5 <= frame_valid_s4 & ~restart;
       frame_bit_s5   <= frame_bit_s4;
@@ -261,12 +302,14 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_distance_s6 <= 7'd0;
       frame_vary_s6 <= 1'b0;
+      frame_step_s6 <= 1'b0;
       frame_full_s6 <= 1'b0;
       frame_valid_s6 <= 1'b0;
       frame_bit_s6 <= 1'b0;
     end else begin
       frame_distance_s6 <= sum_quarters(frame_quarter_s5);
       frame_vary_s6 <= frame_vary_s5;
+      frame_step_s6 <= frame_step_s5;
       frame_full_s6 <= frame_full_s5;
       frame_valid_s6 <= frame_valid_s5 & ~restart;
       frame_bit_s6 <= frame_bit_s5;
@@ -298,12 +341,14 @@ module pcpm_fs_sync (
 
   reg  [    SPAN_W-1:0] frame_span_count_s7;
   reg  [    SPAN_W-1:0] frame_vary_count_s7;
+  reg  [    SPAN_W-1:0] frame_step_count_s7;
   reg                   frame_timed_s7;
 
   wire                  frame_blind;
   wire                  frame_in_span;
   wire                  frame_judge;
   wire                  frame_varied;
+  wire                  frame_stepped;
 
   assign frame_match = frame_full_s6 && (frame_distance_s6 <= {1'b0, reg_sync_tol});
   assign frame_exact = frame_full_s6 && (frame_distance_s6 == 7'd0);
@@ -315,15 +360,17 @@ module pcpm_fs_sync (
       (frame_state_s7 == PCPM_FRM_FLYWHEEL);
 
   // A lock delivers frames once the payload has fixed the symbol timing. On
-  // a payload that repeats every two symbols the timing of a fresh lock can
-  // sit off, and the bytes around each sync come out wrong while the sync
-  // check still passes. The release then holds until SEARCH or a dropout.
+  // a payload of period two, or of period four without index steps, the
+  // timing of a fresh lock can sit off, and the bytes around each sync come
+  // out wrong while the sync check still passes. The release then holds
+  // until SEARCH or a dropout.
   assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold;
   assign frame_in_span = (frame_position_s7 >= cfg_span_first) &&
       (frame_position_s7 <= cfg_span_last);
   assign frame_judge = frame_at_end &&
       (frame_span_count_s7[SPAN_W-1:JUDGE_MIN_LOG2] != {(SPAN_W - JUDGE_MIN_LOG2) {1'b0}});
   assign frame_varied = ({frame_vary_count_s7, 2'b00} >= {2'b00, frame_span_count_s7});
+  assign frame_stepped = ({frame_step_count_s7, 3'b000} >= {3'b000, frame_span_count_s7});
   assign frame_held_s7 = frame_tracking && !frame_timed_s7;
 
   always @(*) begin
@@ -428,23 +475,28 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_span_count_s7 <= {SPAN_W{1'b0}};
       frame_vary_count_s7 <= {SPAN_W{1'b0}};
+      frame_step_count_s7 <= {SPAN_W{1'b0}};
       frame_timed_s7      <= 1'b0;
     end else if (restart) begin
       frame_span_count_s7 <= {SPAN_W{1'b0}};
       frame_vary_count_s7 <= {SPAN_W{1'b0}};
+      frame_step_count_s7 <= {SPAN_W{1'b0}};
       frame_timed_s7      <= 1'b0;
     end else if (frame_valid_s6) begin
       if (frame_blind) begin
         frame_span_count_s7 <= {SPAN_W{1'b0}};
         frame_vary_count_s7 <= {SPAN_W{1'b0}};
+        frame_step_count_s7 <= {SPAN_W{1'b0}};
         frame_timed_s7      <= 1'b0;
       end else if (frame_judge) begin
         frame_span_count_s7 <= {SPAN_W{1'b0}};
         frame_vary_count_s7 <= {SPAN_W{1'b0}};
-        frame_timed_s7      <= frame_timed_s7 | frame_varied;
+        frame_step_count_s7 <= {SPAN_W{1'b0}};
+        frame_timed_s7      <= frame_timed_s7 | (frame_varied & frame_stepped);
       end else if (frame_in_span) begin
         frame_span_count_s7 <= frame_span_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
         frame_vary_count_s7 <= frame_vary_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_vary_s6};
+        frame_step_count_s7 <= frame_step_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_step_s6};
       end
     end
   end

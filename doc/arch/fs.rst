@@ -369,16 +369,20 @@ The thresholds were sized as follows. In random data the varying bits are
 independent with probability one half, and the bits of 3/8 of the symbols
 step, the step tests of even and odd symbols forming two independent
 chains. Random data fails the bit test of one judgement of 128 bits with
-probability 2e-9 and the step test with probability 7e-6 (exact sum over
-the two chains), and a span of 960 bits fails the step test with
-probability 2e-31. Bit errors at a BER of 1e-2 make a bit vary with
+probability 2e-9. It fails the step test with probability 7e-6 when the
+128 bits hold 64 whole symbols, and at most 4e-5 over every judgement size
+of the registers, a symbol cut by the span edge taken as not stepping
+(exact sums over the two chains). A span of 960 bits fails the step test
+with probability 2e-31. Bit errors at a BER of 1e-2 make a bit vary with
 probability up to about 0.02 on a payload of period two symbols, and a
 judgement of 128 bits passes with probability below 1e-25. With error
 events of 3 bits at a third of the bit error rate, 6 events in 128 bits
-are needed, with probability about 6e-6. On a payload without steps a
-decision error makes at most two symbols step, so a judgement of 128 bits
-needs four error events, with probability about 1e-7 at a BER of 1e-3 and
-1e-3 at 1e-2, and a span of 960 bits needs 30 of them. A short word of w
+are needed, with probability about 6e-6. On a payload without steps an
+error event of up to two symbols makes at most four symbols step, so a
+judgement of 128 bits needs two events, with probability about 9e-4 at a
+BER of 1e-3 and 0.07 at 1e-2, and a span of 960 bits needs 15, with
+probability about 1.5e-6 at 1e-2. At 30 dB Eb/N0 no such event occurs. A
+short word of w
 bits in a payload of period two makes at most w+4 bits vary, so one 16-bit
 word per frame fails every judgement of a frame whose span exceeds 80
 bits. The model self-test (``make model``) repeats these bounds over every
@@ -396,7 +400,7 @@ F = 104, 14 frames (1,456 bits) with the default checks. For any start
 phase of the search the first delivered frame is then accepted at most
 17F+L-1 = 1,831 bits and ends at most 18F-1 = 1,871 bits (936 symbols)
 after the search starts. Where the first judgement fails (with
-probability below 1e-5 on random data), the next one comes k frames later,
+probability below 4e-5 on random data), the next one comes k frames later,
 which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
 any F, and with F <= L+32 it has no span and holds every frame back. The
 first frame after a lock without checks (SYNC_CFG checks of zero) is never

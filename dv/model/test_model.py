@@ -485,9 +485,12 @@ def fs_release_wait():
         model = fs.FrameSync(cfg)
         end = None
         # bit by bit, as step() takes the two bits of a symbol
+        symbols = stimulus.bits_to_symbols(bits, cfg)
         for n, bit in enumerate(bits):
+            m = n // 2
+            steps = m >= 2 and abs(int(symbols[m]) - int(symbols[m - 2])) >= fs.STEP_MIN
             model.fifo_count = 0
-            model.sync_bit(int(bit), False, True)
+            model.sync_bit(int(bit), False, True, steps)
             if model.output and model.output[-1][2]:
                 end = n
                 break
@@ -500,6 +503,75 @@ def binomial_terms(n, p, values):
     """Sum of P(X = i) over values for X ~ Binomial(n, p), from logarithms."""
     return sum(math.exp(math.lgamma(n + 1) - math.lgamma(i + 1) - math.lgamma(n - i + 1)
                         + i * math.log(p) + (n - i) * math.log(1 - p)) for i in values)
+
+
+def step_chain_counts(length):
+    """Distribution of the stepping symbols among the last `length` of
+    `length` + 1 random symbols two apart, for every length up to the one
+    given: row k holds the counts after k steps."""
+    rows = [np.array([1.0])]
+    state = np.full((4, 1), 0.25)
+    for _ in range(length):
+        grown = np.zeros((4, state.shape[1] + 1))
+        for a in range(4):
+            for b in range(4):
+                jump = int(abs(a - b) >= fs.STEP_MIN)
+                grown[b, jump:jump + state.shape[1]] += 0.25 * state[a]
+        state = grown
+        rows.append(state.sum(axis=0))
+    return rows
+
+
+@test
+def fs_step_rule_bounds():
+    # Random data must pass the step test of every judgement size of the
+    # registers. Even and odd symbols form two independent chains, and a
+    # symbol wholly in the span counts two bits.
+    sizes = set()
+    for length in range(16, 65):
+        for frame in range(64 if length + 40 <= 64 else length + 40, 65536, 8):
+            span = frame - length - 2 * fs.SPAN_GUARD
+            sizes.add(min(span * -(-fs.JUDGE_MIN // span), 4096))
+    chains = step_chain_counts(1024)
+    worst_miss = 0.0
+    for size in sorted(sizes):
+        # a judgement of `size` bits can hold one symbol less wholly
+        symbols = size // 2 - 1
+        counts = np.convolve(chains[symbols - symbols // 2], chains[symbols // 2])
+        need = -(-(-(-size // 8)) // 2)
+        worst_miss = max(worst_miss, counts[:need].sum())
+    default = np.convolve(chains[240], chains[240])[:60].sum()
+    check(worst_miss < 4e-5, f"random payload misses the step test with probability {worst_miss:.2g}")
+    check(default < 1e-25, f"random 960-bit span misses the step test with probability {default:.2g}")
+    # Payload without steps: an error event of up to two symbols makes at
+    # most four symbols step, eight bits; events at a third of the BER
+    short = binomial_terms(128, 1e-3 / 3, range(2, 129))
+    long = binomial_terms(960, 1e-2 / 3, range(15, 961))
+    check(short < 1e-3, f"128 bits without steps at BER 1e-3 pass with probability {short:.2g}")
+    check(long < 2e-6, f"960 bits without steps at BER 1e-2 pass with probability {long:.2g}")
+
+
+@test
+def fs_step_payloads():
+    # Fill bytes of period four without a step are held, those with one
+    # released, and a step-free payload at the quarter of varying bits too
+    rng = np.random.default_rng(37)
+    cfg = fs.config_from_registers()
+    bits, _ = stimulus.framed_bits(cfg, 8, rng, lead=40)
+    for fill, released in ((0x40, False), (0x10, False), (0xBF, False), (0x15, False), (0x1B, True),
+                           (0xE4, True), (0xB4, True), (0x7F, True)):
+        payload = np.array(bits)
+        for f in range(8):
+            start = 40 + f * cfg.frame_bits + cfg.length
+            body = cfg.frame_bits - cfg.length
+            payload[start:start + body] = np.resize([(fill >> (7 - i)) & 1 for i in range(8)], body)
+        model = run_fs(cfg, stimulus.bits_to_symbols(payload, cfg))
+        frames, _ = fs.frames_from_output(model.output)
+        if released:
+            check(len(frames) >= 5 and not model.frames_held, f"fill 0x{fill:02X}: {len(frames)} frames, released")
+        else:
+            check(not frames and model.frames_held and model.counters.frame_lock == 1,
+                  f"fill 0x{fill:02X}: {len(frames)} frames, held")
 
 
 @test

@@ -11,6 +11,7 @@ ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
 VARY_LAG = 4               # bits, two symbols
 SPAN_GUARD = 16            # bits left out of the payload span at each sync
 JUDGE_MIN = 128            # counted bits of one payload judgement
+STEP_MIN = 2               # index change against the symbol two before that counts as a step
 
 
 # ----------------------------------------------------------------------------
@@ -82,6 +83,8 @@ class FrameSync:
     misses: int = 0
     counted: int = 0               # payload span bits since the last judgement
     varying: int = 0               # of which differ from the bit two symbols before
+    stepping: int = 0              # of which belong to a symbol that steps
+    symbols: tuple = (0, 0)        # the last two decided symbols, older first
     timed: bool = False            # lock released for delivery by a passing judgement
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
@@ -169,7 +172,7 @@ class FrameSync:
             self.counters.frame_loss += 1
         self.state = SEARCH
 
-    def sync_bit(self, bit, lost, gate):
+    def sync_bit(self, bit, lost, gate, steps=False):
         cfg = self.cfg
         length = cfg.length
         n = len(self.bits)
@@ -228,19 +231,24 @@ class FrameSync:
                 else:
                     self.enter_search()
 
-        # The first judgement with a quarter of the payload varying releases
-        # the lock; a failed one leaves the release as it is
+        # The first judgement with a quarter of the payload varying and an
+        # eighth stepping releases the lock; a failed one leaves the release
+        # as it is
         if blind:
             self.counted = 0
             self.varying = 0
+            self.stepping = 0
             self.timed = False
         elif judge:
-            self.timed = self.timed or 4 * self.varying >= self.counted
+            self.timed = self.timed or (4 * self.varying >= self.counted
+                                        and 8 * self.stepping >= self.counted)
             self.counted = 0
             self.varying = 0
+            self.stepping = 0
         elif in_span:
             self.counted += 1
             self.varying += int(varies)
+            self.stepping += int(steps)
         self.trace.append((n, self.state, self.position, distance if valid else -1))
 
         # An accepted frame takes its first L bits at once, so its bytes
@@ -268,6 +276,7 @@ class FrameSync:
         self.misses = 0
         self.counted = 0
         self.varying = 0
+        self.stepping = 0
         self.timed = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
@@ -276,14 +285,17 @@ class FrameSync:
             self.fifo_count = 0
         if soft_reset:
             self.restart(loss_event=False)
+            self.symbols = (0, 0)
         elif restart or commit_frame:
             self.restart()
         gate = out_en and not lost
         if soft_reset or restart or commit_frame or commit or not gate:
             self.cut()
         dibit = (self.cfg.bit_map >> (2 * symbol)) & 3
-        self.sync_bit(dibit >> 1, lost, gate)
-        self.sync_bit(dibit & 1, lost, gate)
+        steps = abs(symbol - self.symbols[0]) >= STEP_MIN
+        self.symbols = (self.symbols[1], symbol)
+        self.sync_bit(dibit >> 1, lost, gate, steps)
+        self.sync_bit(dibit & 1, lost, gate, steps)
 
 
 def frames_from_output(output):

@@ -144,6 +144,8 @@ module tb_fs;
   localparam int DATA_QUARTER = 7;
   localparam int DATA_QUARTER_LESS = 8;
   localparam int DATA_WORD = 9;
+  localparam int DATA_FILL_FLAT = 10;
+  localparam int DATA_FILL_STEP = 11;
 
   bit stim_bits[$];
 
@@ -214,20 +216,26 @@ module tb_fs;
         DATA_ONE:  stim_bits.push_back(1'b1);
         DATA_ALT:  stim_bits.push_back(i[0]);
         DATA_ALT_SYMBOLS, DATA_QUARTER, DATA_QUARTER_LESS, DATA_WORD: stim_bits.push_back(i[1] ^ i[0]);
+        // fill bytes 0x40 and 0x1B, on the symbol grid of the stream
+        DATA_FILL_FLAT: stim_bits.push_back(8'h40 >> (7 - (start + i) % 8));
+        DATA_FILL_STEP: stim_bits.push_back(8'h1B >> (7 - (start + i) % 8));
         default:   stim_bits.push_back(rng_next() >> 31);
       endcase
     end
-    // Alternating symbols with a bit flipped every 8 bits of the payload
-    // span. Each flip makes two bits vary, so a quarter of the span varies.
-    // The last flip moves to the last span bit, whose partner falls outside.
     // one 0x6969 word mid-payload
     if (mode == DATA_WORD) begin
       for (int i = 0; i < 16; i++) stim_bits[start+count/2-8+i] = 16'h6969 >> (15 - i);
     end
+    // Alternating symbols with the upper bit of a symbol flipped every 8
+    // bits of the payload span. Each flip makes two bits vary and two
+    // symbols step, so a quarter of the span varies and half of it steps.
+    // The last flip moves to the last span bit, whose partner falls outside.
     if (mode == DATA_QUARTER || mode == DATA_QUARTER_LESS) begin
-      for (int i = 16; i + 8 <= count - 16; i += 8) stim_bits[start+i] = !stim_bits[start+i];
+      for (int i = 16 + start % 2; i + 8 <= count - 16 + start % 2; i += 8) begin
+        stim_bits[start+i] = !stim_bits[start+i];
+      end
       if (mode == DATA_QUARTER_LESS) begin
-        stim_bits[start+count-24] = !stim_bits[start+count-24];
+        stim_bits[start+count-24+start%2] = !stim_bits[start+count-24+start%2];
         stim_bits[start+count-17] = !stim_bits[start+count-17];
       end
     end
@@ -357,6 +365,7 @@ module tb_fs;
   // Bit log for the model
   // ==========================================================================
   bit log_value[$];
+  bit [1:0] log_symbol[$];
   bit log_hold[$];
   bit log_gate[$];
   bit log_cut[$];
@@ -365,6 +374,7 @@ module tb_fs;
 
   function automatic void log_clear();
     log_value.delete();
+    log_symbol.delete();
     log_hold.delete();
     log_gate.delete();
     log_cut.delete();
@@ -446,6 +456,7 @@ module tb_fs;
     vit_sym = u;
     for (int b = 0; b < 2; b++) begin
       log_value.push_back(upper_lower[1-b]);
+      log_symbol.push_back(u);
       log_hold.push_back(sync_lost);
       log_gate.push_back(sync_out_en && !sync_lost);
       log_cut.push_back(b == 0 && (cut_mark || pending_cut_mark != 0));
@@ -532,8 +543,9 @@ module tb_fs;
     int distance;
     int span = 0;
     int vary = 0;
+    int steps = 0;
     bit timed = 1'b0;
-    bit blind, in_span, varies, judge;
+    bit blind, in_span, varies, stepping, judge;
     bit match, exact, check, accept;
 
     exp_data.delete();
@@ -554,6 +566,7 @@ module tb_fs;
         fill  = 0;
         span  = 0;
         vary  = 0;
+        steps = 0;
         timed = 1'b0;
       end else if (log_cut[m]) begin
         model_cut();
@@ -576,6 +589,8 @@ module tb_fs;
       blind   = (state == M_SEARCH) || log_hold[m];
       in_span = (pos >= length + 16) && (pos <= frame - 17);
       varies  = (m >= 4) && (log_value[m] != log_value[m-4]);
+      stepping = (m >= 4) && ((log_symbol[m] > log_symbol[m-4]) ? (log_symbol[m] - log_symbol[m-4] >= 2) :
+                                                                 (log_symbol[m-4] - log_symbol[m] >= 2));
       judge   = (pos == 0) && (span >= 128);
 
       case (state)
@@ -627,14 +642,17 @@ module tb_fs;
       if (blind) begin
         span  = 0;
         vary  = 0;
+        steps = 0;
         timed = 1'b0;
       end else if (judge) begin
-        timed = timed || (4 * vary >= span);
+        timed = timed || (4 * vary >= span && 8 * steps >= span);
         span  = 0;
         vary  = 0;
+        steps = 0;
       end else if (in_span) begin
         span++;
-        vary += varies;
+        vary  += varies;
+        steps += stepping;
       end
 
       // packer: an accepted frame takes its first L bits at once, and a
@@ -1277,6 +1295,26 @@ module tb_fs;
     finish_case("alternating symbols with one varying word", 1'b1);
     check(rx_len.size() == 0 && fs_frames_held, $sformatf(
           "one varying word per frame: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
+
+    // Period four: 0x40 varies in a quarter of its bits but never steps by
+    // two indices, 0x1B steps in half of its symbols
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_FILL_FLAT, errors);
+    add_random(70);
+    play();
+    finish_case("fill 0x40 without steps", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "fill 0x40: %0d packets, frames held %0b", rx_len.size(), fs_frames_held));
+
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_FILL_STEP, errors);
+    add_random(70);
+    play();
+    finish_case("fill 0x1B with steps", 1'b1);
+    check(rx_len.size() == 6 && !held_seen, $sformatf(
+          "fill 0x1B: %0d packets, 6 expected, held seen %0b", rx_len.size(), held_seen));
   endtask
 
   // Random frames 0 to 3, alternating symbols in frames 4 to 6, random
