@@ -146,6 +146,8 @@ module tb_fs;
   localparam int DATA_WORD = 9;
   localparam int DATA_FILL_FLAT = 10;
   localparam int DATA_FILL_STEP = 11;
+  localparam int DATA_STEP_EIGHTH = 12;
+  localparam int DATA_STEP_LESS = 13;
 
   bit stim_bits[$];
 
@@ -217,7 +219,7 @@ module tb_fs;
         DATA_ALT:  stim_bits.push_back(i[0]);
         DATA_ALT_SYMBOLS, DATA_QUARTER, DATA_QUARTER_LESS, DATA_WORD: stim_bits.push_back(i[1] ^ i[0]);
         // fill bytes 0x40 and 0x1B, on the symbol grid of the stream
-        DATA_FILL_FLAT: stim_bits.push_back(8'h40 >> (7 - (start + i) % 8));
+        DATA_FILL_FLAT, DATA_STEP_EIGHTH, DATA_STEP_LESS: stim_bits.push_back(8'h40 >> (7 - (start + i) % 8));
         DATA_FILL_STEP: stim_bits.push_back(8'h1B >> (7 - (start + i) % 8));
         default:   stim_bits.push_back(rng_next() >> 31);
       endcase
@@ -237,6 +239,19 @@ module tb_fs;
       if (mode == DATA_QUARTER_LESS) begin
         stim_bits[start+count-24+start%2] = !stim_bits[start+count-24+start%2];
         stim_bits[start+count-17] = !stim_bits[start+count-17];
+      end
+    end
+    // Fill 0x40 with the last symbol of some bytes raised from index 0 to
+    // 2. Each raise makes that symbol and the one two later step, four bits
+    // inside the span, so ceil(s/32) raises make an eighth of the span s
+    // step and one raise fewer holds the payload back.
+    if (mode == DATA_STEP_EIGHTH || mode == DATA_STEP_LESS) begin
+      int raises = (count - 32 + 31) / 32 - (mode == DATA_STEP_LESS);
+      for (int i = 20; i + 20 <= count && raises > 0; i++) begin
+        if ((start + i) % 8 == 6) begin
+          stim_bits[start+i] = 1'b1;
+          raises--;
+        end
       end
     end
     // a copy of the pattern inside the payload, at an odd offset
@@ -1315,6 +1330,25 @@ module tb_fs;
     finish_case("fill 0x1B with steps", 1'b1);
     check(rx_len.size() == 6 && !held_seen, $sformatf(
           "fill 0x1B: %0d packets, 6 expected, held seen %0b", rx_len.size(), held_seen));
+
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_STEP_EIGHTH, errors);
+    add_random(70);
+    play();
+    finish_case("payload an eighth stepping", 1'b1);
+    check(rx_len.size() == 6 && !held_seen, $sformatf(
+          "payload an eighth stepping: %0d packets, 6 expected, held seen %0b", rx_len.size(), held_seen));
+
+    start_timing_case();
+    add_random(3);
+    add_frames(7, DATA_STEP_LESS, errors);
+    add_random(70);
+    play();
+    finish_case("payload four bits under an eighth stepping", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "payload four bits under an eighth stepping: %0d packets, frames held %0b", rx_len.size(),
+          fs_frames_held));
   endtask
 
   // Random frames 0 to 3, alternating symbols in frames 4 to 6, random
