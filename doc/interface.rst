@@ -1366,8 +1366,9 @@ move while it lasts, although frame LOCK is kept through it.
 
 A decided bit varies when it differs from the bit four bits (two symbols)
 earlier. It steps when the index of its symbol (0 to 3) differs by 2 or
-more from the index of the symbol two earlier. Only bits at least 16 bits
-away from either sync pattern of their frame are counted. The payload is
+more from the index of the symbol two earlier. Only bits from 20 bits after
+the sync pattern of their frame to 12 bits before the next one are counted.
+The payload is
 judged at the end of each frame, over at least 128 counted bits (summed
 over consecutive frames when a frame holds fewer), and it passes when at
 least a quarter of them vary and at least an eighth of them step. In
@@ -1386,11 +1387,15 @@ with one varying word of 16 bits per frame holds the release back in every
 frame longer than L + 112 bits, for a pattern of L bits. A payload of
 period four symbols is released when its symbols step, and every such
 payload gives the detector at least 27% of its slope on random data. One
-whose symbols only move between neighbouring indices (fill bytes 0x40,
-0x10, 0x15 or 0xBF, for example) is held back like a payload of period
-two, because 12 to 16 of these per index pair give the detector under 10%
-of its slope (down to 5%). The figures are those of the model analysis
-at the end of this section.
+whose symbols only move between neighbouring indices, such as (-1, -3,
+-3, -3), is held back like a payload of period two, because 12 to 16 of
+these per index pair give the detector under 10% of its slope (down to
+5%). Under the default bit map with each byte on four whole symbols, the
+fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame whose first
+bit falls on the lower bit of a symbol reads them as other symbols, which
+step and are released. Fill words of 16 bits or more can pass with an
+eighth of their bits stepping, and their acquisition is not specified.
+The figures are those of the model analysis at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
 payload span holds F - L - 32 bits, at least 8 bits by the rule of
@@ -1398,7 +1403,7 @@ section 4.3, so the first judgement comes within 16 frames. The release
 adds most to the wait at F = 104 and L = 64, where the first delivered
 frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
 starts to search, for any start phase, within the bound. A random payload
-fails a judgement of 128 bits with probability below 4e-5, and then the
+fails a judgement with probability below 2e-5, and then the
 next judgement, at most 16 frames (832 symbols at F = 104) later,
 releases the lock. With the default frame the frame accepted on the entry
 to LOCK is delivered, and the release adds no wait (a 960-bit span fails
@@ -1425,10 +1430,13 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
      - Within 2%
      - Not specified, no frame is delivered until the payload varies and
        steps
-   * - Period of four symbols without a step (fill bytes 0x40, 0x10,
-       0x15, 0xBF, for example)
+   * - Period of four symbols without a step, such as (-1, -3, -3, -3)
+       (0x40 with each byte on four whole symbols)
      - Within 2%
      - Not specified, no frame is delivered until the payload steps
+   * - Period of eight symbols or more
+     - Within 2%
+     - Not specified
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1451,4 +1459,5 @@ f ± Rs/32, and gives the figures of this section. The slopes of the payloads
 of period four are those of every such payload under either alignment to
 the index phase, split by the payload judgement, and the analysis fails
 when a payload that the judgement releases gives the detector less than a
-quarter of its slope on random data.
+quarter of its slope on random data. The 16-bit fill words are a seeded
+sample.

@@ -122,7 +122,9 @@ The unit tests are listed below.
        cuts by loss of lock, commit and soft reset, restart, each cut right
        after a frame's last bit at a 64-bit pattern, frames held back on
        constant and alternating payloads until the delivery release, a
-       payload a quarter varying and one bit less, a payload that turns
+       payload a quarter varying and one bit less, fill 0x40 (period four
+       without a step) held and fill 0x1B released, a payload an eighth
+       stepping and four bits less, a payload that turns
        periodic after the release and is delivered, a cold start on a
        periodic payload released when it varies, a dropout that withdraws
        the release, the shortest frame that the registers accept and one
@@ -390,8 +392,9 @@ within 5% of the channel's carrier offset.
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
        ``accept_cold_fill40_idx2`` runs the same on the byte 0x40 (symbols
-       -1, -3, -3, -3), a period-four payload with the weakest timing
-       detector slope of pair {9/16,10/16} in the model.
+       -1, -3, -3, -3), a period-four payload without a step and with one
+       of the weakest timing detector slopes of pair {9/16,10/16} in the
+       model, which the payload judgement must hold back.
        ``accept_cold_fill_word`` runs alternating symbols (0x99) with one
        0x6969 word at the midpoint of every frame at Rs/64, a payload of
        16 varying bits per frame that the payload judgement must hold back.

@@ -42,7 +42,10 @@ module pcpm_fs_sync (
   localparam [6:0] LEN_MAX = 7'd64;
   localparam [15:0] FRAME_MIN = 16'd64;
   localparam integer VARY_LAG = 4;
-  localparam [15:0] SPAN_GUARD = 16'd16;
+  // The span opens 20 bits after the pattern, so that the references of
+  // its first bits, two symbols back, stay clear of the 16 bits next to it.
+  localparam [15:0] SPAN_HEAD = 16'd20;
+  localparam [15:0] SPAN_TAIL = 16'd12;
   localparam integer SPAN_W = 17;
   localparam integer JUDGE_MIN_LOG2 = 7;
 
@@ -74,8 +77,8 @@ module pcpm_fs_sync (
       cfg_len_minus2 <= LEN_MAX - 7'd2;
       cfg_mask       <= {WINDOW_W{1'b0}};
       cfg_pattern    <= {WINDOW_W{1'b0}};
-      cfg_span_first <= {9'd0, LEN_MAX} + SPAN_GUARD - 16'd1;
-      cfg_span_last  <= FRAME_MIN - 16'd2 - SPAN_GUARD;
+      cfg_span_first <= {9'd0, LEN_MAX} + SPAN_HEAD - 16'd1;
+      cfg_span_last  <= FRAME_MIN - 16'd2 - SPAN_TAIL;
       frame_len      <= LEN_MAX;
       frame_last_bit <= FRAME_MIN - 16'd1;
     end else begin
@@ -85,8 +88,8 @@ module pcpm_fs_sync (
         cfg_mask[k]    <= (k < len_clamped);
         cfg_pattern[k] <= (k < len_clamped) & reg_sync_pattern[k];
       end
-      cfg_span_first <= {9'd0, len_clamped} + SPAN_GUARD - 16'd1;
-      cfg_span_last  <= frame_clamped - 16'd2 - SPAN_GUARD;
+      cfg_span_first <= {9'd0, len_clamped} + SPAN_HEAD - 16'd1;
+      cfg_span_last  <= frame_clamped - 16'd2 - SPAN_TAIL;
       frame_len      <= len_clamped;
       frame_last_bit <= frame_clamped - 16'd1;
     end

@@ -315,10 +315,17 @@ passes. Each decided bit is classified twice:
   from the index of the symbol two earlier (\|U(m) - U(m-2)\| >= 2).
 
 A bit is counted when its position P, taken by the increment of section
-5.1, lies in the payload span P = L+16 to F-17. The span holds s = F-L-32
-bits. The 16 bits next to each sync pattern are left out, because a late
+5.1, lies in the payload span P = L+20 to F-13. The span holds s = F-L-32
+bits. The bits next to each sync pattern are left out, because an off
 timing decodes the bytes next to the pattern wrong and those errors would
-vary and step.
+vary and step. The span opens 20 bits after the pattern, so that its first
+bits and the bits two symbols before them lie at least 16 bits away from
+it, and it closes 12 bits before the next pattern. For frames that pass
+the sync check with the symbol clock 1/8 to 7/8 symbol late, the model
+places every error within 6 bits after and 4 bits before a pattern, on
+constant payloads, alternating symbols and 0x40 at every rotation
+(``make analysis``, periodic payload part, which fails when an error
+reaches 16 bits after or 12 bits before a pattern).
 
 The step test is the one that measures timing. The detector slope comes
 from the turn of the decided correlation with the frequency of the decided
@@ -327,8 +334,13 @@ little. Over every payload of period one, two and four symbols, under
 either alignment to the index phase, the payloads with steps give the
 detector at least 27.8% of its slope on random data, and the payloads
 without steps that vary give 4.9% to 31.3% of it (``make analysis``,
-periodic payload part). The bit test is kept, because its bounds on
-payloads of period one and two and on a short varying word stay valid
+periodic payload part). These payloads step in none or in at least half of
+their symbols. Longer periods can pass with fewer steps: of the 16-bit
+fill words (period eight symbols), 22,384 pass with an eighth or a quarter
+of their bits stepping, and a seeded sample of 150 of them under both
+alignments gives at least 18.4% of the slope, none under 10%. Payloads of
+longer period were not analysed. The bit test is kept, because its bounds
+on payloads of period one and two and on a short varying word stay valid
 whatever the bit map.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
@@ -368,12 +380,13 @@ frames held back (``fs_frames_held``, STATUS.FRM_HELD).
 The thresholds were sized as follows. In random data the varying bits are
 independent with probability one half, and the bits of 3/8 of the symbols
 step, the step tests of even and odd symbols forming two independent
-chains. Random data fails the bit test of one judgement of 128 bits with
+chains. A bit cut from its symbol by the span edge counts when its symbol
+steps. Random data fails the bit test of one judgement of 128 bits with
 probability 2e-9. It fails the step test with probability 7e-6 when the
-128 bits hold 64 whole symbols, and at most 4e-5 over every judgement size
-of the registers, a symbol cut by the span edge taken as not stepping
-(exact sums over the two chains). A span of 960 bits fails the step test
-with probability 2e-31. Bit errors at a BER of 1e-2 make a bit vary with
+128 bits hold 64 whole symbols, and at most 2e-5 over every span of 8 to
+300 bits with the span starting on either bit of a symbol (exact sums over
+the chains, worst at s = 130). A span of 960 bits fails the step test with
+probability 2e-31. Bit errors at a BER of 1e-2 make a bit vary with
 probability up to about 0.02 on a payload of period two symbols, and a
 judgement of 128 bits passes with probability below 1e-25. With error
 events of 3 bits at a third of the bit error rate, 6 events in 128 bits
@@ -400,7 +413,7 @@ F = 104, 14 frames (1,456 bits) with the default checks. For any start
 phase of the search the first delivered frame is then accepted at most
 17F+L-1 = 1,831 bits and ends at most 18F-1 = 1,871 bits (936 symbols)
 after the search starts. Where the first judgement fails (with
-probability below 4e-5 on random data), the next one comes k frames later,
+probability below 2e-5 on random data), the next one comes k frames later,
 which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
 any F, and with F <= L+32 it has no span and holds every frame back. The
 first frame after a lock without checks (SYNC_CFG checks of zero) is never

@@ -310,6 +310,59 @@ def payload_judgement(period):
     return varies / (2 * count), steps / (2 * count)
 
 
+# ----------------------------------------------------------------------------
+# Reach of the errors of an off timing next to the sync patterns
+# ----------------------------------------------------------------------------
+GUARD_PAYLOADS = ((0,), (2,), (2, 1), (1, 0, 0, 0), (0, 1, 0, 0), (0, 0, 1, 0), (0, 0, 0, 1))
+SPAN_HEAD_CLEAR = 16               # bits after a pattern clear of every counted bit and reference
+SPAN_TAIL_CLEAR = 12               # bits before a pattern clear of every counted bit
+
+
+def guard_reach(pair):
+    """Largest distance from a sync pattern of a bit error, on the right
+    carrier and index phase with the symbol clock 1/8 to 7/8 symbol late,
+    over the hypotheses whose frames pass the sync check. Payloads that the
+    judgement holds back: constant, alternating symbols, 0x40 at every
+    rotation."""
+    head = tail = 0
+    for period in GUARD_PAYLOADS:
+        symbols = frame_symbols(period)
+        sent = cpm.symbols_to_bits(symbols)
+        for step in range(1, TIMING_STEPS):
+            bits, _ = decode_frames(symbols, pair, 0.0, 0, step / TIMING_STEPS, 0.0)
+            errors, _ = frame_errors(bits, sent)
+            if errors[:SYNC_BITS].sum() / (FRAMES - 2) > SYNC_TOLERANCE:
+                continue
+            wrong = np.flatnonzero(errors[SYNC_BITS:]) + SYNC_BITS
+            head = max([head] + [p - SYNC_BITS + 1 for p in wrong if p < FRAME_BITS // 2])
+            tail = max([tail] + [FRAME_BITS - p for p in wrong if p >= FRAME_BITS // 2])
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: errors reach {head} bits after and {tail} bits before "
+          f"a pattern (clear: {SPAN_HEAD_CLEAR} and {SPAN_TAIL_CLEAR})")
+    return head <= SPAN_HEAD_CLEAR and tail <= SPAN_TAIL_CLEAR
+
+
+def word_slopes(pair, count=150):
+    """Detector slope of a seeded sample of the 16-bit fill words (period
+    eight symbols) that the judgement releases with a step fraction of 1/8
+    or 1/4, under both alignments to the index phase."""
+    words = []
+    for word in range(1 << 16):
+        period = tuple((word >> (14 - 2 * i)) & 3 for i in range(8))
+        varies, steps = payload_judgement(period)
+        if 4 * varies >= 1 and 1 <= 8 * steps <= 2:
+            words.append(period)
+    rng = np.random.default_rng(8)
+    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
+    slopes = []
+    for index in rng.choice(len(words), count, replace=False):
+        period = words[index]
+        for rotation in (0, 1):
+            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 1024)
+            slopes.append(abs(detector_slope(symbols, pair, slice(64, -64)) / reference))
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(words)} such words, {2 * count} sampled, weakest "
+          f"{min(slopes):6.1%}, {sum(v < WEAK_SLOPE for v in slopes)} under {WEAK_SLOPE:.0%}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
@@ -336,6 +389,14 @@ def main():
     weakest = min(rule_slopes(pair) for pair in args.pairs)
     if weakest < RELEASE_SLOPE:
         print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
+        return 1
+    print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols, sampled")
+    for pair in args.pairs:
+        word_slopes(pair)
+    print(f"Bit errors next to the sync patterns of frames that pass the sync check, symbol clock 1/"
+          f"{TIMING_STEPS} to {TIMING_STEPS - 1}/{TIMING_STEPS} symbol late")
+    if not all([guard_reach(pair) for pair in args.pairs]):
+        print("errors of an off timing reach the payload span or its references")
         return 1
     if args.frames_only:
         return 0

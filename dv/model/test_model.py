@@ -458,9 +458,9 @@ def fs_vary_fraction():
         flipped = np.array(base)
         for f in range(6):
             start = 24 + f * cfg.frame_bits + cfg.length
-            flips = list(range(16, body - 16 - 7, 8))
+            flips = list(range(fs.SPAN_HEAD, body - fs.SPAN_TAIL - 7, 8))
             if less:
-                flips[-1] = body - 17
+                flips[-1] = body - fs.SPAN_TAIL - 1
             for i in flips:
                 flipped[start + i] ^= 1
         model = run_fs(cfg, stimulus.bits_to_symbols(flipped, cfg))
@@ -505,43 +505,53 @@ def binomial_terms(n, p, values):
                         + i * math.log(p) + (n - i) * math.log(1 - p)) for i in values)
 
 
-def step_chain_counts(length):
-    """Distribution of the stepping symbols among the last `length` of
-    `length` + 1 random symbols two apart, for every length up to the one
-    given: row k holds the counts after k steps."""
-    rows = [np.array([1.0])]
+def step_chain(weights):
+    """Distribution of the stepping bits along one chain of random symbols
+    two apart, a reference symbol ahead of the members, member j carrying
+    weights[j] counted bits."""
     state = np.full((4, 1), 0.25)
-    for _ in range(length):
-        grown = np.zeros((4, state.shape[1] + 1))
+    for weight in weights:
+        grown = np.zeros((4, state.shape[1] + weight))
         for a in range(4):
             for b in range(4):
-                jump = int(abs(a - b) >= fs.STEP_MIN)
+                jump = weight if abs(a - b) >= fs.STEP_MIN else 0
                 grown[b, jump:jump + state.shape[1]] += 0.25 * state[a]
         state = grown
-        rows.append(state.sum(axis=0))
-    return rows
+    return state.sum(axis=0)
+
+
+def step_span(span, lower):
+    """Stepping bits of one payload span of random symbols, which starts on
+    the lower bit of a symbol when `lower`. A bit cut by the span edge
+    counts when its symbol steps."""
+    weights = [1] if lower else []
+    rest = span - len(weights)
+    weights += [2] * (rest // 2) + [1] * (rest % 2)
+    return np.convolve(step_chain(weights[0::2]), step_chain(weights[1::2]))
 
 
 @test
 def fs_step_rule_bounds():
-    # Random data must pass the step test of every judgement size of the
-    # registers. Even and odd symbols form two independent chains, and a
-    # symbol wholly in the span counts two bits.
-    sizes = set()
-    for length in range(16, 65):
-        for frame in range(64 if length + 40 <= 64 else length + 40, 65536, 8):
-            span = frame - length - 2 * fs.SPAN_GUARD
-            sizes.add(min(span * -(-fs.JUDGE_MIN // span), 4096))
-    chains = step_chain_counts(1024)
-    worst_miss = 0.0
-    for size in sorted(sizes):
-        # a judgement of `size` bits can hold one symbol less wholly
-        symbols = size // 2 - 1
-        counts = np.convolve(chains[symbols - symbols // 2], chains[symbols // 2])
-        need = -(-(-(-size // 8)) // 2)
-        worst_miss = max(worst_miss, counts[:need].sum())
-    default = np.convolve(chains[240], chains[240])[:60].sum()
-    check(worst_miss < 4e-5, f"random payload misses the step test with probability {worst_miss:.2g}")
+    # Random data must pass the step test of every span of 8 to 300 bits at
+    # both alignments, a judgement summing whole frames. Even and odd
+    # symbols form two independent chains, and so do the spans of
+    # different frames.
+    worst_miss, worst_span = 0.0, None
+    for span in range(8, 301):
+        frames = -(-fs.JUDGE_MIN // span)
+        for lower in (False, True):
+            one = step_span(span, lower)
+            counts = one
+            for _ in range(frames - 1):
+                counts = np.convolve(counts, one)
+            miss = counts[:-(-frames * span // 8)].sum()
+            if miss > worst_miss:
+                worst_miss, worst_span = miss, (span, lower)
+    aligned = step_span(128, False)[:16].sum()
+    default = step_span(960, False)[:120].sum()
+    check(worst_miss < 2e-5, f"random payload misses the step test with probability {worst_miss:.2g} "
+          f"(span {worst_span})")
+    check(abs(aligned - 6.8e-6) < 1e-7, f"64 whole random symbols miss the step test with probability {aligned:.2g}")
     check(default < 1e-25, f"random 960-bit span misses the step test with probability {default:.2g}")
     # Payload without steps: an error event of up to two symbols makes at
     # most four symbols step, eight bits; events at a third of the BER
@@ -585,7 +595,7 @@ def fs_vary_rule_binomial():
         for frame in range(64, 65536, 8):
             if frame < length + 40:
                 continue
-            span = frame - length - 2 * fs.SPAN_GUARD
+            span = frame - length - fs.SPAN_HEAD - fs.SPAN_TAIL
             size = span * -(-fs.JUDGE_MIN // span)
             sizes.add(min(size, 4096))
     for size in sorted(sizes):
@@ -609,7 +619,7 @@ def fs_vary_rule_errors():
         noisy = np.array(bits) ^ (rng.random(len(bits)) < 1e-3)
         model = run_fs(cfg, stimulus.bits_to_symbols(noisy, cfg))
         frames, _ = fs.frames_from_output(model.output)
-        span = frame - length - 2 * fs.SPAN_GUARD
+        span = frame - length - fs.SPAN_HEAD - fs.SPAN_TAIL
         expected = count - 1 - max(2, -(-fs.JUDGE_MIN // span))
         check(len(frames) >= expected - 1,
               f"random payload at BER 1e-3, L {length}, F {frame}: {len(frames)} frames, {expected} expected")

@@ -9,7 +9,8 @@ STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
 VARY_LAG = 4               # bits, two symbols
-SPAN_GUARD = 16            # bits left out of the payload span at each sync
+SPAN_HEAD = 20             # bits after a sync pattern left out of the payload span
+SPAN_TAIL = 12             # bits before a sync pattern left out of the payload span
 JUDGE_MIN = 128            # counted bits of one payload judgement
 STEP_MIN = 2               # index change against the symbol two before that counts as a step
 
@@ -186,7 +187,7 @@ class FrameSync:
         match = valid and distance <= cfg.tolerance
         blind = lost or self.state == SEARCH
         judge = self.position == 0 and self.counted >= JUDGE_MIN
-        in_span = length + SPAN_GUARD <= self.position <= cfg.frame_bits - 1 - SPAN_GUARD
+        in_span = length + SPAN_HEAD <= self.position <= cfg.frame_bits - 1 - SPAN_TAIL
         varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
         timed = self.timed
 

@@ -233,12 +233,12 @@ module tb_fs;
     // symbols step, so a quarter of the span varies and half of it steps.
     // The last flip moves to the last span bit, whose partner falls outside.
     if (mode == DATA_QUARTER || mode == DATA_QUARTER_LESS) begin
-      for (int i = 16 + start % 2; i + 8 <= count - 16 + start % 2; i += 8) begin
+      for (int i = 20 + start % 2; i + 8 <= count - 12 + start % 2; i += 8) begin
         stim_bits[start+i] = !stim_bits[start+i];
       end
       if (mode == DATA_QUARTER_LESS) begin
-        stim_bits[start+count-24+start%2] = !stim_bits[start+count-24+start%2];
-        stim_bits[start+count-17] = !stim_bits[start+count-17];
+        stim_bits[start+count-20+start%2] = !stim_bits[start+count-20+start%2];
+        stim_bits[start+count-13] = !stim_bits[start+count-13];
       end
     end
     // Fill 0x40 with the last symbol of some bytes raised from index 0 to
@@ -602,7 +602,7 @@ module tb_fs;
 
       // payload timing, from the state before this bit
       blind   = (state == M_SEARCH) || log_hold[m];
-      in_span = (pos >= length + 16) && (pos <= frame - 17);
+      in_span = (pos >= length + 20) && (pos <= frame - 13);
       varies  = (m >= 4) && (log_value[m] != log_value[m-4]);
       stepping = (m >= 4) && ((log_symbol[m] > log_symbol[m-4]) ? (log_symbol[m] - log_symbol[m-4] >= 2) :
                                                                  (log_symbol[m-4] - log_symbol[m] >= 2));
