@@ -1368,6 +1368,75 @@ requirements and the chapters alone. The findings are listed below.
      - none
      - open
 
+1.17 Review of the payload step test
+------------------------------------
+
+The delivery release of the frame sync chapter (section 5.3) and the
+section Data patterns of the interface specification were reviewed after
+the payload judgement was given its step test, from the requirements and
+those chapters alone. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FL-1
+     - The first counted bits (P = L+16 to L+19) were compared with bits
+       inside the 16-bit guard. With F = 104 and L = 64, a constant
+       payload whose last guard symbol decodes as 3 at a late timing
+       passes both tests after 16 frames, and wrong guard bytes are then
+       delivered.
+     - medium
+     - The span now runs from P = L+20 to F-13, so every counted bit and
+       its reference lie 16 bits or more after a pattern and 12 bits or
+       more before the next. The span length and every wait stay as they
+       were. The model analysis places the errors of late timings that
+       pass the sync check within 6 bits after and 4 bits before a
+       pattern, and fails beyond 16 and 12.
+     - ``unit_fs``, model self-test, ``make analysis``
+     - fixed
+   * - FL-2
+     - Periodic payloads of period up to four step in none or half of
+       their symbols, so the slope analysis never saw a released payload
+       near the threshold of an eighth. 22,384 16-bit fill words pass
+       with an eighth or a quarter stepping, and their slope was not
+       known.
+     - medium
+     - The analysis now samples 150 of those words under both alignments
+       per pair: the weakest gives 18.4% of the random-data slope, none
+       under 10%. The interface specification names payloads of period
+       eight or more as not specified, and the chapter states that longer
+       periods were not analysed. The threshold is kept.
+     - ``make analysis``
+     - fixed in the text, listed as ``fs:step_long_period``
+   * - FL-3
+     - The random-data bound of 4e-5 assumed that a bit cut by the span
+       edge never steps, and with that assumption a span that starts on
+       the lower bit of a symbol fails up to 6.1e-4.
+     - low
+     - The design counts a cut bit when its symbol steps, as the chapter
+       now says. The model self-test sums the chains exactly over every
+       span of 8 to 300 bits and both alignments, worst 1.9e-5 at s =
+       130, and the chapter and interface give 2e-5.
+     - model self-test (``fs_step_rule_bounds``)
+     - fixed
+   * - FL-4
+     - The fill bytes 0x40, 0x10, 0x15 and 0xBF are free of steps only
+       when each byte lies on four whole symbols. With frame bit 0 on a
+       lower bit, 0x40 reads as (+1, -3, -3, -3), which steps and is
+       released.
+     - low
+     - The interface specification names the payloads by their symbols
+       and gives the byte with its alignment.
+     - none needed
+     - fixed in the text
+
 2. Status
 =========
 
