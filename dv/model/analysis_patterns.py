@@ -341,26 +341,29 @@ def guard_reach(pair):
     return head <= SPAN_HEAD_CLEAR and tail <= SPAN_TAIL_CLEAR
 
 
-def word_slopes(pair, count=150):
-    """Detector slope of a seeded sample of the 16-bit fill words (period
-    eight symbols) that the judgement releases with a step fraction of 1/8
-    or 1/4, under both alignments to the index phase."""
-    words = []
+def word_slopes(pair):
+    """Detector slope of every 16-bit fill word (period eight symbols) that
+    the judgement releases with a step fraction of 1/8 or 1/4, under both
+    alignments to the index phase. Returns the weakest."""
+    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
+    slopes = []
     for word in range(1 << 16):
         period = tuple((word >> (14 - 2 * i)) & 3 for i in range(8))
         varies, steps = payload_judgement(period)
-        if 4 * varies >= 1 and 1 <= 8 * steps <= 2:
-            words.append(period)
-    rng = np.random.default_rng(8)
-    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
-    slopes = []
-    for index in rng.choice(len(words), count, replace=False):
-        period = words[index]
+        if 4 * varies < 1 or not 1 <= 8 * steps <= 2:
+            continue
         for rotation in (0, 1):
-            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 1024)
-            slopes.append(abs(detector_slope(symbols, pair, slice(64, -64)) / reference))
-    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(words)} such words, {2 * count} sampled, weakest "
-          f"{min(slopes):6.1%}, {sum(v < WEAK_SLOPE for v in slopes)} under {WEAK_SLOPE:.0%}")
+            # 32 periods are enough for the mean of a periodic payload
+            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 256)
+            slope = abs(detector_slope(symbols, pair, slice(64, -64)) / reference)
+            slopes.append((slope, word, rotation))
+    slopes.sort()
+    weakest = slopes[0]
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(slopes) // 2} such words, weakest {weakest[0]:6.1%} "
+          f"(0x{weakest[1]:04X}, alignment {weakest[2]}), {sum(v < WEAK_SLOPE for v, _, _ in slopes)} under "
+          f"{WEAK_SLOPE:.0%}, {sum(v < RELEASE_SLOPE for v, _, _ in slopes)} under {RELEASE_SLOPE:.0%} "
+          f"of {len(slopes)}", flush=True)
+    return weakest[0]
 
 
 def main():
@@ -390,7 +393,7 @@ def main():
     if weakest < RELEASE_SLOPE:
         print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
         return 1
-    print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols, sampled")
+    print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols")
     for pair in args.pairs:
         word_slopes(pair)
     print(f"Bit errors next to the sync patterns of frames that pass the sync check, symbol clock 1/"
