@@ -1395,12 +1395,12 @@ those chapters alone. The findings are listed below.
        passes both tests after 16 frames, and wrong guard bytes are then
        delivered.
      - medium
-     - The span now runs from P = L+20 to F-13, so every counted bit and
-       its reference lie 16 bits or more after a pattern and 12 bits or
-       more before the next. The span length and every wait stay as they
-       were. The model analysis places the errors of late timings that
-       pass the sync check within 6 bits after and 4 bits before a
-       pattern, and fails beyond 16 and 12.
+     - The span now runs from P = L+20 to F-13, so no counted bit or its
+       reference lies in the first 15 bits after a pattern or the last 12
+       before the next. The span length and every wait stay as they were.
+       The model analysis places the errors of late timings that pass the
+       sync check within 6 bits after and 4 bits before a pattern, and
+       fails beyond 15 and 12.
      - ``unit_fs``, model self-test, ``make analysis``
      - fixed
    * - FL-2

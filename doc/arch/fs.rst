@@ -318,14 +318,14 @@ A bit is counted when its position P, taken by the increment of section
 5.1, lies in the payload span P = L+20 to F-13. The span holds s = F-L-32
 bits. The bits next to each sync pattern are left out, because an off
 timing decodes the bytes next to the pattern wrong and those errors would
-vary and step. The span opens 20 bits after the pattern, so that its first
-bits and the bits two symbols before them lie at least 16 bits away from
-it, and it closes 12 bits before the next pattern. For frames that pass
+vary and step. The span opens 20 bits after the pattern, so that neither
+its first bits nor the bits and symbols they are compared with lie in the
+first 15 bits after it, and it closes 12 bits before the next pattern. For frames that pass
 the sync check with the symbol clock 1/8 to 7/8 symbol late, the model
 places every error within 6 bits after and 4 bits before a pattern, on
 constant payloads, alternating symbols and 0x40 at every rotation
 (``make analysis``, periodic payload part, which fails when an error
-reaches 16 bits after or 12 bits before a pattern).
+lies beyond 15 bits after or 12 bits before a pattern).
 
 The step test is the one that measures timing. The detector slope comes
 from the turn of the decided correlation with the frequency of the decided

@@ -314,7 +314,7 @@ def payload_judgement(period):
 # Reach of the errors of an off timing next to the sync patterns
 # ----------------------------------------------------------------------------
 GUARD_PAYLOADS = ((0,), (2,), (2, 1), (1, 0, 0, 0), (0, 1, 0, 0), (0, 0, 1, 0), (0, 0, 0, 1))
-SPAN_HEAD_CLEAR = 16               # bits after a pattern clear of every counted bit and reference
+SPAN_HEAD_CLEAR = 15               # bits after a pattern clear of every counted bit and reference
 SPAN_TAIL_CLEAR = 12               # bits before a pattern clear of every counted bit
 
 

@@ -14,7 +14,8 @@ typedef byte unsigned pcpm_bytes_t[];
 // sequence (+1, +3, -1, -3). Note that ALT alternates bits, which under the
 // default bit map is a constant symbol, and 0x99 as fill_byte gives
 // alternating symbols (+1, -1). With fill_word_on, FILL carries fill_word once
-// per frame, at the frame midpoint. SYNC is PN with a copy of the sync pattern in the middle
+// per frame, at the frame midpoint, and with fill_word_repeat it repeats
+// fill_word instead of fill_byte. SYNC is PN with a copy of the sync pattern in the middle
 // of every frame. SYNC_RANDOM is PN with a copy at a random payload position
 // in a share of the frames (emulate_chance), never in two frames in a row.
 
@@ -38,6 +39,7 @@ class pcpm_frame_gen;
   bit [7:0]        fill_byte      = 8'hB4;
   bit [15:0]       fill_word      = 16'h6969;
   bit              fill_word_on   = 1'b0;
+  bit              fill_word_repeat = 1'b0;
   pcpm_rng         rng;
   real             emulate_chance = 0.5;
   int              emulate_at     = -1;
@@ -65,6 +67,7 @@ class pcpm_frame_gen;
       PCPM_DATA_FILL: begin
         int offset = position - frame_len / 2;
         if (fill_word_on && offset >= 0 && offset < 16) return fill_word[15-offset];
+        if (fill_word_repeat) return fill_word[15 - position % 16];
         return fill_byte[7 - position % 8];
       end
       PCPM_DATA_SYNC: begin

@@ -79,8 +79,8 @@ endfunction
 
 // Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
 // symbol rate), +PPM and +DATA (pn, zero, one, alt, alt_symbols, fill or
-// sync, with +FILL_BYTE in hex for fill), and the detector depths:
-// +TB_DEPTH and +TENT_DEPTH
+// sync, with +FILL_BYTE, or +FILL_REPEAT for a 16-bit word, in hex for fill),
+// and the detector depths: +TB_DEPTH and +TENT_DEPTH
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   string    data = "pn";
   bit [7:0] fill;
@@ -101,6 +101,10 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
       if ($value$plusargs("FILL_WORD=%h", word)) begin
         frames.fill_word    = word;
         frames.fill_word_on = 1'b1;
+      end
+      if ($value$plusargs("FILL_REPEAT=%h", word)) begin
+        frames.fill_word        = word;
+        frames.fill_word_repeat = 1'b1;
       end
     end
     "alt_symbols": begin
