@@ -1393,8 +1393,9 @@ these per index pair give the detector under 10% of its slope (down to
 5%). Under the default bit map with each byte on four whole symbols, the
 fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame whose first
 bit falls on the lower bit of a symbol reads them as other symbols, which
-step and are released. Fill words of 16 bits or more can pass with an
-eighth of their bits stepping, and their acquisition is not specified.
+step and are released. A 16-bit fill word (period eight symbols) can pass
+with an eighth of its bits stepping, and every such word gives the
+detector at least 13% of its slope.
 The figures are those of the model analysis at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
@@ -1459,5 +1460,4 @@ f ± Rs/32, and gives the figures of this section. The slopes of the payloads
 of period four are those of every such payload under either alignment to
 the index phase, split by the payload judgement, and the analysis fails
 when a payload that the judgement releases gives the detector less than a
-quarter of its slope on random data. The 16-bit fill words are a seeded
-sample.
+quarter of its slope on random data, or a 16-bit fill word less than 13%.

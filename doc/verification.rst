@@ -387,7 +387,8 @@ within 5% of the channel's carrier offset.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
        ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
-       ``accept_cold_fill_word``
+       ``accept_cold_fill_word``, ``accept_cold_word5108_idx2``,
+       ``accept_cold_word1442_idx2``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
@@ -398,6 +399,12 @@ within 5% of the channel's carrier offset.
        ``accept_cold_fill_word`` runs alternating symbols (0x99) with one
        0x6969 word at the midpoint of every frame at Rs/64, a payload of
        16 varying bits per frame that the payload judgement must hold back.
+       ``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``
+       repeat the 16-bit word 0x5108 (symbols -1, -1, -3, -1, -3, -3, +1,
+       -3) under both alignments to the index phase with pair {9/16,10/16}
+       at Rs/64. It is the released 16-bit fill word with the weakest timing
+       detector slope in the model (13.6% of random data), so the payload
+       judgement releases these cold starts.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and

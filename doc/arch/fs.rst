@@ -335,11 +335,18 @@ either alignment to the index phase, the payloads with steps give the
 detector at least 27.8% of its slope on random data, and the payloads
 without steps that vary give 4.9% to 31.3% of it (``make analysis``,
 periodic payload part). These payloads step in none or in at least half of
-their symbols. Longer periods can pass with fewer steps: of the 16-bit
+their symbols. Longer periods can pass with fewer steps. Of the 16-bit
 fill words (period eight symbols), 22,384 pass with an eighth or a quarter
-of their bits stepping, and a seeded sample of 150 of them under both
-alignments gives at least 18.4% of the slope, none under 10%. Payloads of
-longer period were not analysed. The bit test is kept, because its bounds
+of their bits stepping, and under both alignments every one of them gives
+the detector at least 13.6% of its slope ({9/16,10/16}, 14.6% and 14.7%
+for the other pairs), none under 10%. The weakest is the same payload for
+every pair, the symbols (-1, -1, -3, -1, -3, -3, +1, -3). The release
+therefore takes payloads down to about 13% of the slope, against the 5%
+on which a cold start was seen to deliver a wrong byte, and cold starts on
+that payload at 30 dB deliver no wrong byte under either alignment
+(``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``).
+Payloads of period three, six or more than eight symbols were not
+analysed. The bit test is kept, because its bounds
 on payloads of period one and two and on a short varying word stay valid
 whatever the bit map.
 

@@ -35,7 +35,8 @@ SYNC_TOLERANCE = 2                 # bit errors accepted in a sync pattern
 SEARCH_RANGE = 0.02                # acquisition range, fraction of the symbol rate
 DETECTOR_STEP = 1 / 16             # timing error of the detector slope, symbols
 WEAK_SLOPE = 0.10                  # detector slope below which a payload barely fixes the timing
-RELEASE_SLOPE = 0.25               # least detector slope of a payload that releases a lock
+RELEASE_SLOPE = 0.25               # least detector slope of a released payload of period up to 4
+WORD_RELEASE_SLOPE = 0.13          # the same for 16-bit fill words, the weakest run as a cold start
 
 # Payloads of the testbench, as symbol indices under the default bit map
 PATTERNS = {
@@ -394,8 +395,11 @@ def main():
         print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
         return 1
     print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols")
-    for pair in args.pairs:
-        word_slopes(pair)
+    weakest = min(word_slopes(pair) for pair in args.pairs)
+    if weakest < WORD_RELEASE_SLOPE:
+        print(f"a released 16-bit word gives {weakest:.1%} of the random-data slope, under "
+              f"{WORD_RELEASE_SLOPE:.0%}")
+        return 1
     print(f"Bit errors next to the sync patterns of frames that pass the sync check, symbol clock 1/"
           f"{TIMING_STEPS} to {TIMING_STEPS - 1}/{TIMING_STEPS} symbol late")
     if not all([guard_reach(pair) for pair in args.pairs]):
