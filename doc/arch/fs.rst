@@ -320,12 +320,12 @@ bits. The bits next to each sync pattern are left out, because an off
 timing decodes the bytes next to the pattern wrong and those errors would
 vary and step. The span opens 20 bits after the pattern, so that neither
 its first bits nor the bits and symbols they are compared with lie in the
-first 15 bits after it, and it closes 12 bits before the next pattern. For frames that pass
-the sync check with the symbol clock 1/8 to 7/8 symbol late, the model
-places every error within 6 bits after and 4 bits before a pattern, on
-constant payloads, alternating symbols and 0x40 at every rotation
-(``make analysis``, periodic payload part, which fails when an error
-lies beyond 15 bits after or 12 bits before a pattern).
+first 15 bits after it, and it closes 12 bits before the next pattern. For
+frames that pass the sync check with the symbol clock 1/8 to 7/8 symbol
+late, the model places every error within 6 bits after and 4 bits before a
+pattern, on constant payloads, alternating symbols and 0x40 at every
+rotation (``make analysis``, periodic payload part, which fails when an
+error lies beyond 15 bits after or 12 bits before a pattern).
 
 The step test is the one that measures timing. The detector slope comes
 from the turn of the decided correlation with the frequency of the decided
@@ -341,14 +341,13 @@ of their bits stepping, and under both alignments every one of them gives
 the detector at least 13.6% of its slope ({9/16,10/16}, 14.6% and 14.7%
 for the other pairs), none under 10%. The weakest is the same payload for
 every pair, the symbols (-1, -1, -3, -1, -3, -3, +1, -3). The release
-therefore takes payloads down to about 13% of the slope, against the 5%
-on which a cold start was seen to deliver a wrong byte, and cold starts on
+therefore takes payloads down to about 13% of the slope, against the 5% on
+which a cold start was seen to deliver a wrong byte, and cold starts on
 that payload at 30 dB deliver no wrong byte under either alignment
 (``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``).
 Payloads of period three, six or more than eight symbols were not
-analysed. The bit test is kept, because its bounds
-on payloads of period one and two and on a short varying word stay valid
-whatever the bit map.
+analysed. The bit test is kept, because its bounds on payloads of period
+one and two and on a short varying word stay valid whatever the bit map.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
 among them. They and T are updated for every bit taken, as listed below.
@@ -402,11 +401,10 @@ error event of up to two symbols makes at most four symbols step, so a
 judgement of 128 bits needs two events, with probability about 9e-4 at a
 BER of 1e-3 and 0.07 at 1e-2, and a span of 960 bits needs 15, with
 probability about 1.5e-6 at 1e-2. At 30 dB Eb/N0 no such event occurs. A
-short word of w
-bits in a payload of period two makes at most w+4 bits vary, so one 16-bit
-word per frame fails every judgement of a frame whose span exceeds 80
-bits. The model self-test (``make model``) repeats these bounds over every
-pattern length and frame length of the registers.
+short word of w bits in a payload of period two makes at most w+4 bits
+vary, so one 16-bit word per frame fails every judgement of a frame whose
+span exceeds 80 bits. The model self-test (``make model``) repeats these
+bounds over every pattern length and frame length of the registers.
 
 With random payload and the default two checks the first judgement falls
 at the end of the frame of the SEARCH match whenever the span holds 128
