@@ -1410,13 +1410,11 @@ those chapters alone. The findings are listed below.
        with an eighth or a quarter stepping, and their slope was not
        known.
      - medium
-     - The analysis now samples 150 of those words under both alignments
-       per pair: the weakest gives 18.4% of the random-data slope, none
-       under 10%. The interface specification names payloads of period
-       eight or more as not specified, and the chapter states that longer
-       periods were not analysed. The threshold is kept.
+     - First a sample of 150 words, then every word (FL-5). The interface
+       specification names payloads of period eight or more as not
+       specified for acquisition. The threshold is kept.
      - ``make analysis``
-     - fixed in the text, listed as ``fs:step_long_period``
+     - fixed (FL-5)
    * - FL-3
      - The random-data bound of 4e-5 assumed that a bit cut by the span
        edge never steps, and with that assumption a span that starts on
@@ -1438,6 +1436,22 @@ those chapters alone. The findings are listed below.
        and gives the byte with its alignment.
      - none needed
      - fixed in the text
+   * - FL-5
+     - The sample of 150 words did not bound the weakest released word,
+       and the 18.4% it found was under the quarter of the slope that the
+       analysis required of released payloads of period four. A word near
+       5% would have been released at a cold start.
+     - medium
+     - The analysis takes all 22,384 words under both alignments. The
+       weakest gives 13.6% of the slope (the same payload for every pair,
+       0x5108 under the default map), none under 10%, and the analysis
+       fails under 13%. Two cold-start rows run that word under both
+       alignments at 30 dB and deliver every frame right on seeds 1 to 5.
+       Payloads of period three and six were added to the analysis after
+       the review.
+     - ``accept_cold_word5108_idx2``, ``accept_cold_word1442_idx2``,
+       ``make analysis``
+     - fixed
 
 2. Status
 =========

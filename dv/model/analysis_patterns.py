@@ -342,6 +342,29 @@ def guard_reach(pair):
     return head <= SPAN_HEAD_CLEAR and tail <= SPAN_TAIL_CLEAR
 
 
+def period_six_slopes(pair):
+    """Detector slope of every payload of period three or six symbols that
+    the judgement releases, under both alignments to the index phase.
+    Returns the weakest."""
+    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
+    slopes = []
+    for period in itertools.product(range(4), repeat=6):
+        if min(rotations(list(period))) != period:
+            continue
+        varies, steps = payload_judgement(period)
+        if 4 * varies < 1 or 8 * steps < 1:
+            continue
+        for rotation in (0, 1):
+            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 256)
+            slopes.append((abs(detector_slope(symbols, pair, slice(64, -64)) / reference), period, rotation))
+    slopes.sort()
+    weakest = slopes[0]
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(slopes) // 2} released, weakest {weakest[0]:6.1%} "
+          f"{weakest[1]} alignment {weakest[2]}, {sum(v < WEAK_SLOPE for v, _, _ in slopes)} under "
+          f"{WEAK_SLOPE:.0%}", flush=True)
+    return weakest[0]
+
+
 def word_slopes(pair):
     """Detector slope of every 16-bit fill word (period eight symbols) that
     the judgement releases with a step fraction of 1/8 or 1/4, under both
@@ -393,6 +416,12 @@ def main():
     weakest = min(rule_slopes(pair) for pair in args.pairs)
     if weakest < RELEASE_SLOPE:
         print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
+        return 1
+    print("Released payloads of period three and six symbols")
+    weakest = min(period_six_slopes(pair) for pair in args.pairs)
+    if weakest < WORD_RELEASE_SLOPE:
+        print(f"a released payload of period six gives {weakest:.1%} of the random-data slope, under "
+              f"{WORD_RELEASE_SLOPE:.0%}")
         return 1
     print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols")
     weakest = min(word_slopes(pair) for pair in args.pairs)
