@@ -1446,7 +1446,7 @@ those chapters alone. The findings are listed below.
        weakest gives 13.6% of the slope (the same payload for every pair,
        0x5108 under the default map), none under 10%, and the analysis
        fails under 13%. Two cold-start rows run that word under both
-       alignments at 30 dB and deliver every frame right on seeds 1 to 5.
+       alignments at 30 dB and deliver no wrong byte on seeds 1 to 5.
        Payloads of period three and six were added to the analysis after
        the review.
      - ``accept_cold_word5108_idx2``, ``accept_cold_word1442_idx2``,
