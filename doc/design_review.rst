@@ -1447,8 +1447,8 @@ those chapters alone. The findings are listed below.
        0x5108 under the default map), none under 10%, and the analysis
        fails under 13%. Two cold-start rows run that word under both
        alignments at 30 dB and deliver no wrong byte on seeds 1 to 5.
-       Payloads of period three and six were added to the analysis after
-       the review.
+       Payloads of period three and six, added to the analysis after the
+       review, give at least 16.7%.
      - ``accept_cold_word5108_idx2``, ``accept_cold_word1442_idx2``,
        ``make analysis``
      - fixed

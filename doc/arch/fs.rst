@@ -344,9 +344,10 @@ every pair, the symbols (-1, -1, -3, -1, -3, -3, +1, -3). The release
 therefore takes payloads down to about 13% of the slope, against the 5% on
 which a cold start was seen to deliver a wrong byte, and cold starts on
 that payload at 30 dB deliver no wrong byte under either alignment
-(``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``).
-Payloads of period three, six or more than eight symbols were not
-analysed. The bit test is kept, because its bounds on payloads of period
+(``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``). The
+released payloads of period three and six symbols give at least 16.7% of
+the slope ({9/16,10/16}, 18.3% and 18.5% for the other pairs). Payloads of
+period five, seven or more than eight symbols were not analysed. The bit test is kept, because its bounds on payloads of period
 one and two and on a short varying word stay valid whatever the bit map.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
