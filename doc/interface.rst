@@ -1435,7 +1435,7 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
        (0x40 with each byte on four whole symbols)
      - Within 2%
      - Not specified, no frame is delivered until the payload steps
-   * - Period of eight symbols or more
+   * - Any other periodic payload, a 16-bit fill word for example
      - Within 2%
      - Not specified
 
