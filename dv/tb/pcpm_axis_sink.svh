@@ -10,7 +10,8 @@ typedef enum {
   PCPM_STALL_LONG,
   PCPM_STALL_FRAME_START,
   PCPM_STALL_MID_FRAME,
-  PCPM_STALL_LAST_BYTE
+  PCPM_STALL_LAST_BYTE,
+  PCPM_STALL_POSITION
 } pcpm_stall_e;
 
 class pcpm_axis_sink;
@@ -26,6 +27,7 @@ class pcpm_axis_sink;
   int unsigned     event_length  = 40_000;
   int unsigned     event_every   = 4;        // stall on one frame in N
   int unsigned     frame_bytes   = 128;
+  int unsigned     event_position;           // byte of PCPM_STALL_POSITION
 
   longint unsigned clock_count;
   longint unsigned accepted;
@@ -46,6 +48,7 @@ class pcpm_axis_sink;
       PCPM_STALL_FRAME_START: position = 0;
       PCPM_STALL_MID_FRAME:   position = frame_bytes / 2;
       PCPM_STALL_LAST_BYTE:   position = frame_bytes - 1;
+      PCPM_STALL_POSITION:    position = event_position;
       default:                return 0;
     endcase
     return byte_in_frame == position;

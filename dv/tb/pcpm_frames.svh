@@ -43,6 +43,11 @@ class pcpm_frame_gen;
   int              emulate_at     = -1;
   int              emulated[$];
 
+  // Payload plan: each frame built takes the next entry, -1 for PN data and
+  // a fill byte otherwise. frame_payload keeps the entry of every frame.
+  int              payload_plan[$];
+  int              frame_payload[$];
+
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
 
@@ -89,6 +94,18 @@ class pcpm_frame_gen;
 
   function void build_frame();
     pcpm_bytes_t packed_bytes;
+
+    // Planned payload
+    if (payload_plan.size() > 0) begin
+      int entry = payload_plan.pop_front();
+      if (entry < 0) begin
+        data_mode = PCPM_DATA_PN;
+      end else begin
+        data_mode = PCPM_DATA_FILL;
+        fill_byte = 8'(entry);
+      end
+    end
+    frame_payload.push_back((data_mode == PCPM_DATA_FILL) ? int'(fill_byte) : -1);
 
     // Emulated sync position
     if (data_mode == PCPM_DATA_SYNC_RANDOM && emulate_at < 0 && rng != null &&
