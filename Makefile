@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long ber-coast analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -129,6 +129,11 @@ ber-impair-mid:
 
 ber-impair-long:
 	$(PYTHON) scripts/ber_impair.py --long --build $(BUILD)/impair-long --jobs $(JOBS)
+
+# Top-level BER of idle and fill payloads between random frames at the float
+# model's 1e-3 point, three seeds per pair; outside make test
+ber-coast:
+	$(PYTHON) scripts/ber_coast.py --build $(BUILD)/coast --jobs $(JOBS)
 
 # Float BER references of the reference model, 200,000 bits per point
 ber-model:

@@ -95,6 +95,8 @@ module pcpm_tb;
   `include "pcpm_test_qm.svh"
   `include "pcpm_test_cap.svh"
   `include "pcpm_test_limits.svh"
+  `include "pcpm_test_coast.svh"
+  `include "pcpm_test_rules.svh"
 `ifndef PCPM_GATE
   `include "pcpm_test_acq.svh"
 `endif
@@ -162,6 +164,11 @@ module pcpm_tb;
       "accept_emulate":   test_accept_emulate_periodic();
       "accept_emulate_random": test_accept_emulate_random();
       "accept_cold":      test_accept_cold();
+      "coast":            test_coast();
+      "blank_dropout":    test_blank_dropout();
+      "state_actions":    test_state_actions();
+      "fifo_edges":       test_fifo_edges();
+      "frame_rule":       test_frame_rule();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

@@ -1,0 +1,495 @@
+// ============================================================================
+// pcpm_test_rules.svh : interface rules at state and frame edges
+// ============================================================================
+
+// ============================================================================
+// Commit and soft reset in each acquisition state
+// ============================================================================
+localparam bit [2:0] RULE_STATES[7] = '{PCPM_ACQ_IDLE, PCPM_ACQ_SEARCH, PCPM_ACQ_FINE, PCPM_ACQ_PLL,
+                                        PCPM_ACQ_VERIFY, PCPM_ACQ_TRACK, PCPM_ACQ_LOST};
+
+// Back-to-back STATUS reads, one every two clocks, until the state is seen.
+// LOST is reached through a dropout started once frame LOCK is held. The
+// frames that the dropout spoils before the loss cuts them are counted in
+// rule_dropout_bad and excused.
+int unsigned rule_dropout_bad;
+int unsigned rule_dropout_bytes;
+
+task automatic reach_acq_state(bit [2:0] target, longint unsigned budget_symbols, output bit reached,
+                               output bit [31:0] status);
+  longint unsigned start   = tx.symbol_count;
+  bit              dropped = 0;
+  pcpm_fade_t      fade;
+  int unsigned     bad_at_drop;
+  int unsigned     bytes_at_drop;
+  reached = 0;
+  while (!reached && tx.symbol_count < start + budget_symbols) begin
+    host.read(PCPM_A_STATUS, status);
+    reached = status[2:0] == target;
+    if (target == PCPM_ACQ_LOST && !dropped && status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK) begin
+      fade.start   = channel.sample_count + 1;
+      fade.length  = 1500 * 5;
+      fade.gain_db = -300.0;
+      channel.fades.push_back(fade);
+      dropped       = 1;
+      bad_at_drop   = scoreboard.frames_bad;
+      bytes_at_drop = scoreboard.byte_errors;
+    end
+  end
+
+  // The frame open at the loss is cut within a few clocks
+  if (reached && dropped) begin
+    repeat (500) @(posedge clk);
+    rule_dropout_bad   += scoreboard.frames_bad - bad_at_drop;
+    rule_dropout_bytes += scoreboard.byte_errors - bytes_at_drop;
+    host.read(PCPM_A_STATUS, status);
+    reached = status[2:0] == target;
+  end
+endtask
+
+task automatic expect_quiet_datapath(string what);
+  bit [31:0]   status;
+  int unsigned ready_high = 0;
+  host.read(PCPM_A_STATUS, status);
+  check(status[2:0] == PCPM_ACQ_IDLE && status[7:6] == PCPM_FRM_SEARCH,
+        $sformatf("%s: state in soft reset: %s", what, status_text(status)));
+  host.read_check(PCPM_A_NCO_FREQ, 32'h0, 32'hFFFF_FFFF, {what, ": NCO_FREQ in soft reset"});
+  host.read_check(PCPM_A_AGC_GAIN, 32'h0000_1000, 32'h0000_FFFF, {what, ": AGC_GAIN in soft reset"});
+  host.read_check(PCPM_A_TIMING_INT, 32'h0, 32'hFFFF_FFFF, {what, ": TIMING_INT in soft reset"});
+  host.read_check(PCPM_A_RES_MARGIN, 32'h0, 32'hFFFF_FFFF, {what, ": RES_MARGIN in soft reset"});
+  host.read_check(PCPM_A_DC_EST, 32'h0, 32'hFFFF_FFFF, {what, ": DC_EST in soft reset"});
+  host.read_check(PCPM_A_QM_EBN0, 32'h0, 32'hFFFF_FFFF, {what, ": QM_EBN0 in soft reset"});
+  repeat (200) begin
+    @(posedge clk);
+    if (s_axis.tready === 1'b1) ready_high++;
+  end
+  check(ready_high == 0, $sformatf("%s: s_axis_tready high in %0d clocks of the soft reset", what, ready_high));
+endtask
+
+// Good frames after an action, within the cold-start bound from the later
+// of the action and the end of the dropout
+task automatic expect_relock(string what, longint unsigned from_symbol);
+  int unsigned     good  = scoreboard.frames_ok;
+  longint unsigned start = from_symbol;
+  foreach (channel.fades[f])
+    if (channel.fades[f].start + channel.fades[f].length > channel.sample_count)
+      start = tx.symbol_count + (channel.fades[f].start + channel.fades[f].length - channel.sample_count) / 5;
+  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < start + 6000 + 1100) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2,
+        $sformatf("%s: %0d good frames within 6,000 symbols and the release after the action",
+                  what, scoreboard.frames_ok - good));
+  note($sformatf("%s: second good frame %0d symbols after symbol %0d", what, tx.symbol_count - start, start));
+endtask
+
+// +ACTION=commit: an acquisition and a frame commit (FARROW_STEP one LSB up,
+// SYNC_CFG tolerance 3) in each state. +ACTION=soft: the soft reset in each
+// state. +ACTION=commit_soft: a commit held pending by a stopped source,
+// then the soft reset, in each state after IDLE.
+task automatic test_state_actions();
+  pcpm_link_t      link   = default_link();
+  string           action = "commit";
+  bit              reached;
+  bit [31:0]       status;
+  bit [31:0]       value;
+  bit [31:0]       first_read;
+  bit [31:0]       frames_before;
+  bit [31:0]       frames_during;
+  longint unsigned acted_symbol;
+  string           what;
+
+  void'($value$plusargs("ACTION=%s", action));
+  link.clocks_per_symbol = 20.0;
+  link = link_overrides(link);
+  watchdog_cycles = cycle + longint'(7 * 24_000 * link.clocks_per_symbol) + 200_000;
+  setup_link(link);
+
+  foreach (RULE_STATES[s]) begin
+    bit [2:0] target = RULE_STATES[s];
+    if (action == "commit_soft" && target == PCPM_ACQ_IDLE) continue;
+    what = $sformatf("%s in state %0d", action, target);
+
+    // Cold start, the shadow change written ahead
+    channel.fades.delete();
+    source.enabled = 0;
+    apply_reset();
+    @(posedge clk);
+    program_link(link);
+    if (action != "soft") begin
+      host.write(PCPM_A_FARROW_STEP, farrow_step(link) + 32'd1);
+      host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:14], 6'd3, PCPM_R_SYNC_CFG[7:0]});
+    end
+    host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+    if (target != PCPM_ACQ_IDLE) host.write(PCPM_A_CTRL, 32'h0000_0001);
+    source.enabled = 1;
+    reach_acq_state(target, 16_000, reached, status);
+    check(reached, $sformatf("%s: state reached by symbol %0d, %s", what, tx.symbol_count, status_text(status)));
+    if (!reached) continue;
+    note($sformatf("symbol %0d: %s: %s", tx.symbol_count, what, status_text(status)));
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+
+    case (action)
+      "commit": begin
+        int unsigned reads = 1;
+        host.write(PCPM_A_COMMIT, 32'h1);
+        host.read(PCPM_A_COMMIT, first_read);
+        check(first_read[0], $sformatf("%s: COMMIT reads 1 in cycle A+1", what));
+        do begin
+          host.read(PCPM_A_COMMIT, value);
+          reads++;
+        end while (value[0] && reads < 100);
+        note($sformatf("%s: COMMIT reads 0 first at the read set up in cycle A+%0d", what, 2 * reads - 1));
+        if (target == PCPM_ACQ_IDLE)
+          check(reads == 2, $sformatf("%s: COMMIT reads 0 from cycle A+3 in IDLE, first at A+%0d", what,
+                                      2 * reads - 1));
+        else
+          check(2 * reads - 1 <= 3 * 20, $sformatf("%s: commit at a symbol boundary, first read 0 at A+%0d", what,
+                                                  2 * reads - 1));
+        host.read(PCPM_A_STATUS, status);
+        check(status[2:0] == ((target == PCPM_ACQ_IDLE) ? PCPM_ACQ_IDLE : PCPM_ACQ_SEARCH),
+              $sformatf("%s: acquisition restarts, %s", what, status_text(status)));
+        check(status[7:6] == PCPM_FRM_SEARCH, $sformatf("%s: frame search restarts, %s", what, status_text(status)));
+        host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_COMMIT_DONE, 32'h1 << PCPM_IRQ_COMMIT_DONE,
+                        {what, ": COMMIT_DONE"});
+        model.commit();
+        if (target == PCPM_ACQ_IDLE) host.write(PCPM_A_CTRL, 32'h0000_0001);
+      end
+
+      "soft": begin
+        host.write(PCPM_A_CNT_CTRL, 32'h1);
+        host.read(PCPM_A_CNT_FRAMES, frames_before);
+        host.write(PCPM_A_CTRL, 32'h0000_0003);
+        host.read(PCPM_A_STATUS, first_read);
+        host.read(PCPM_A_STATUS, status);
+        check(!first_read[PCPM_ST_SOFT_RST] && status[PCPM_ST_SOFT_RST],
+              $sformatf("%s: STATUS.SOFT_RST reads %b in cycle A+1 and %b in A+3, 0 and 1 wanted", what,
+                        first_read[PCPM_ST_SOFT_RST], status[PCPM_ST_SOFT_RST]));
+        expect_quiet_datapath(what);
+        host.write(PCPM_A_CNT_CTRL, 32'h1);
+        host.read(PCPM_A_CNT_FRAMES, frames_during);
+        check(frames_during >= frames_before,
+              $sformatf("%s: CNT_FRAMES %0d before and %0d in the soft reset", what, frames_before, frames_during));
+        host.read_check(PCPM_A_CTRL, 32'h3, 32'h7, {what, ": CTRL in soft reset"});
+        repeat (2000) @(posedge clk);
+        check(m_axis.tvalid === 1'b0 && !scoreboard.open_frame(),
+              $sformatf("%s: output drained and the open frame closed", what));
+        host.write(PCPM_A_CTRL, 32'h0000_0001);
+        host.read(PCPM_A_STATUS, first_read);
+        host.read(PCPM_A_STATUS, status);
+        check(first_read[PCPM_ST_SOFT_RST] && !status[PCPM_ST_SOFT_RST],
+              $sformatf("%s: STATUS.SOFT_RST reads %b in cycle A+1 and %b in A+3 of the release, 1 and 0 wanted",
+                        what, first_read[PCPM_ST_SOFT_RST], status[PCPM_ST_SOFT_RST]));
+      end
+
+      default: begin
+        source.enabled = 0;
+        repeat (400) @(posedge clk);
+        host.write(PCPM_A_COMMIT, 32'h1);
+        repeat (500) @(posedge clk);
+        host.read(PCPM_A_COMMIT, value);
+        check(value[0], $sformatf("%s: commit still pending with the source stopped", what));
+        host.write(PCPM_A_CTRL, 32'h0000_0003);
+        host.read(PCPM_A_COMMIT, first_read);
+        host.read(PCPM_A_COMMIT, value);
+        note($sformatf("%s: COMMIT reads %b in cycle A+1 and %b in A+3 of the soft reset", what, first_read[0],
+                       value[0]));
+        check(!value[0], $sformatf("%s: the pending commit taken by cycle A+3 of the soft reset", what));
+        host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_COMMIT_DONE, 32'h1 << PCPM_IRQ_COMMIT_DONE,
+                        {what, ": COMMIT_DONE"});
+        model.commit();
+        expect_quiet_datapath(what);
+        host.write(PCPM_A_CTRL, 32'h0000_0001);
+        source.enabled = 1;
+      end
+    endcase
+
+    acted_symbol = tx.symbol_count;
+    expect_relock(what, acted_symbol);
+  end
+  note($sformatf("%0d bad frames with %0d byte errors spoilt by the dropouts ahead of their loss flag",
+                 rule_dropout_bad, rule_dropout_bytes));
+  check(scoreboard.frames_bad == rule_dropout_bad && scoreboard.byte_errors == rule_dropout_bytes &&
+        scoreboard.framing_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors, %0d framing errors outside the dropouts",
+                  scoreboard.frames_bad - rule_dropout_bad, scoreboard.byte_errors - rule_dropout_bytes,
+                  scoreboard.framing_errors));
+endtask
+
+// ============================================================================
+// Output FIFO at frame boundaries
+// ============================================================================
+int unsigned fifo_single_byte_frames;
+
+task automatic watch_single_byte_frames();
+  forever begin
+    @(posedge clk);
+    if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1 && m_axis.tuser === 1'b1 && m_axis.tlast === 1'b1)
+      fifo_single_byte_frames++;
+  end
+endtask
+
+typedef struct {
+  bit [31:0]   dropped;
+  bit [31:0]   truncated;
+  int unsigned received;
+  int unsigned ok;
+  int unsigned cut;
+  int unsigned skipped;
+  int unsigned bad;
+  int unsigned framing;
+} fifo_count_t;
+
+// Counters and scoreboard at the end of a delivered frame, read within one
+// byte time so that no byte moves between them
+task automatic fifo_counts(output fifo_count_t counts);
+  while (!scoreboard.open_frame()) @(posedge clk);
+  while (scoreboard.open_frame()) @(posedge clk);
+  counts.received  = scoreboard.bytes_received;
+  counts.ok        = scoreboard.frames_ok;
+  counts.cut       = scoreboard.frames_truncated;
+  counts.skipped   = scoreboard.frames_skipped;
+  counts.bad       = scoreboard.frames_bad;
+  counts.framing   = scoreboard.framing_errors;
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_DROP_BYTES, counts.dropped);
+  host.read(PCPM_A_CNT_TRUNC, counts.truncated);
+endtask
+
+// Stalls of the byte sink that start as byte P of a frame waits, for P two
+// to three bytes either side of a frame start. Long stalls fill the FIFO so
+// that a later frame start finds it full or one to three entries short of
+// it, short ones hold a frame's last byte or first byte across the boundary.
+// Every byte of a locked frame that does not come out must be counted as
+// dropped, and every frame out must be framed and right.
+task automatic test_fifo_edges();
+  pcpm_link_t  link        = default_link();
+  int unsigned positions[] = '{125, 126, 127, 0, 1, 2, 3};
+  int unsigned frame_bytes;
+  int unsigned byte_clocks;
+  fifo_count_t opening;
+  fifo_count_t closing;
+  bit [31:0]   irq_status;
+  bit [31:0]   status;
+  int unsigned expected;
+  int unsigned events = 0;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  frame_bytes            = link.frame_len / 8;
+  byte_clocks            = int'(4 * link.clocks_per_symbol);
+  watchdog_cycles        = cycle + longint'(120_000 * link.clocks_per_symbol);
+  run_link(link);
+  fork
+    watch_single_byte_frames();
+  join_none
+
+  for (int round = 0; round < 2; round++) begin
+    foreach (positions[p]) begin
+      bit long_stall = (round == 0);
+      int unsigned length;
+      if (long_stall) length = 3 * frame_bytes * byte_clocks + rng.next32() % byte_clocks;
+      else            length = 1 + rng.next32() % (3 * byte_clocks);
+      host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+      fifo_counts(opening);
+
+      // One stall
+      sink.event_every    = 1;
+      sink.event_position = positions[p];
+      sink.event_length   = length;
+      sink.mode           = PCPM_STALL_POSITION;
+      while (sink.stall_left == 0) @(posedge clk);
+      sink.mode = PCPM_STALL_NONE;
+      while (sink.stall_left > 0) @(posedge clk);
+      while (scoreboard.frames_ok < opening.ok + 4) @(posedge clk);
+      fifo_counts(closing);
+      host.read(PCPM_A_IRQ_STATUS, irq_status);
+      host.read(PCPM_A_STATUS, status);
+      events++;
+
+      // Byte account
+      expected = frame_bytes * ((closing.ok - opening.ok) + (closing.cut - opening.cut) + (closing.skipped - opening.skipped) +
+                                (closing.bad - opening.bad)) - (closing.received - opening.received);
+      note($sformatf("stall at byte %0d for %0d clocks: %0d whole, %0d cut and %0d missing frames, %0d bytes short, CNT_DROP_BYTES +%0d, CNT_TRUNC +%0d, OVERFLOW irq %b status %b",
+                     positions[p], length, closing.ok - opening.ok, closing.cut - opening.cut,
+                     closing.skipped - opening.skipped, expected, closing.dropped - opening.dropped,
+                     closing.truncated - opening.truncated, irq_status[PCPM_IRQ_OVERFLOW], status[PCPM_ST_OVERFLOW]));
+      check(closing.bad == opening.bad && closing.framing == opening.framing,
+            $sformatf("stall at byte %0d: %0d bad frames, %0d framing errors", positions[p], closing.bad - opening.bad,
+                      closing.framing - opening.framing));
+      check(closing.dropped - opening.dropped == expected,
+            $sformatf("stall at byte %0d for %0d clocks: CNT_DROP_BYTES +%0d for %0d bytes not delivered",
+                      positions[p], length, closing.dropped - opening.dropped, expected));
+      check(closing.truncated - opening.truncated >= closing.cut - opening.cut &&
+            closing.truncated - opening.truncated <= (closing.cut - opening.cut) + (closing.skipped - opening.skipped),
+            $sformatf("stall at byte %0d: CNT_TRUNC +%0d for %0d cut and %0d missing frames", positions[p],
+                      closing.truncated - opening.truncated, closing.cut - opening.cut, closing.skipped - opening.skipped));
+      if (expected > 0)
+        check(irq_status[PCPM_IRQ_OVERFLOW], $sformatf("stall at byte %0d: OVERFLOW interrupt", positions[p]));
+      if (!long_stall)
+        check(expected == 0 && closing.cut == opening.cut,
+              $sformatf("short stall of %0d clocks at byte %0d lost %0d bytes", length, positions[p], expected));
+      else
+        check(expected > 0, $sformatf("stall of %0d clocks at byte %0d filled the FIFO", length, positions[p]));
+    end
+  end
+  check(fifo_single_byte_frames == 0,
+        $sformatf("%0d frames of one byte, with tuser and tlast together", fifo_single_byte_frames));
+  host.read(PCPM_A_STATUS, status);
+  check(status[2:0] == PCPM_ACQ_TRACK && status[7:6] == PCPM_FRM_LOCK,
+        $sformatf("lock held through the stalls: %s", status_text(status)));
+endtask
+
+// ============================================================================
+// Frame length rule at its boundary
+// ============================================================================
+function automatic bit frame_rule_met(bit [31:0] sync_cfg, bit [31:0] frame_len);
+  int unsigned sync_bits = sync_cfg[6:0];
+  int unsigned frame_bits = {frame_len[15:3], 3'b000};
+  if (sync_bits < 16) sync_bits = 16;
+  if (sync_bits > 64) sync_bits = 64;
+  if (frame_bits < 64) frame_bits = 64;
+  return frame_bits >= sync_bits + 40;
+endfunction
+
+function automatic bit [31:0] strobed(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] strb);
+  bit [31:0] mask = pcpm_reg_model::strobe_mask(strb);
+  return (old_value & ~mask) | (new_value & mask);
+endfunction
+
+// Seeded writes of SYNC_CFG and FRAME_LEN next to the rule's edge, with
+// random strobes, each judged against the rule on the shadow it would
+// leave, then a link on each of the two shortest frames
+localparam bit [31:0] SYNC_CFG_FIELDS  = 32'h0F0F_3F7F;
+localparam bit [31:0] FRAME_LEN_FIELDS = 32'h0000_FFFF;
+
+task automatic frame_rule_writes(int unsigned count);
+  bit [31:0]   sync_cfg  = PCPM_R_SYNC_CFG;
+  bit [31:0]   frame_len = PCPM_R_FRAME_LEN;
+  bit [31:0]   value;
+  bit [31:0]   candidate;
+  bit [31:0]   data;
+  bit [3:0]    strb;
+  bit          error;
+  bit          to_sync;
+  int unsigned lengths[] = '{0, 15, 16, 17, 23, 24, 25, 63, 64, 65, 127};
+  int unsigned refused = 0;
+  int unsigned sync_bits;
+
+  for (int n = 0; n < count; n++) begin
+    to_sync   = rng.next32() % 2;
+    strb      = (rng.next32() % 4 == 0) ? 4'(rng.next32()) : 4'hF;
+    sync_bits = sync_cfg[6:0] < 16 ? 16 : (sync_cfg[6:0] > 64 ? 64 : sync_cfg[6:0]);
+    if (to_sync) begin
+      int frame_bits = int'({frame_len[15:3], 3'b000});
+      value = rng.next32();
+      if (frame_bits < 64) frame_bits = 64;
+      if (rng.next32() % 2) value[6:0] = 7'(lengths[rng.next32() % lengths.size()]);
+      else                  value[6:0] = 7'(frame_bits - 40 + int'(rng.next32() % 3) - 1);
+    end else begin
+      int unsigned limit = sync_bits + 40;
+      case (rng.next32() % 6)
+        0: value = limit - 1 - rng.next32() % 8;
+        1: value = limit + rng.next32() % 8;
+        2: value = rng.next32() % 72;
+        3: value = 104 + rng.next32() % 8 - 4;
+        4: value = {16'(rng.next32()), 16'(limit + rng.next32() % 16)};
+        default: value = rng.next32();
+      endcase
+    end
+
+    // Expected outcome on the shadow left by the strobes
+    if (to_sync) candidate = strobed(sync_cfg, value, strb) & SYNC_CFG_FIELDS;
+    else         candidate = strobed(frame_len, value, strb) & FRAME_LEN_FIELDS;
+    host.transfer(1, to_sync ? PCPM_A_SYNC_CFG : PCPM_A_FRAME_LEN, value, strb, data, error);
+    if (to_sync ? frame_rule_met(candidate, frame_len) : frame_rule_met(sync_cfg, candidate)) begin
+      check(error === 1'b0, $sformatf("write %0d: 0x%08x strobes %b to %s refused with shadows 0x%08x 0x%08x",
+                                      n, value, strb, to_sync ? "SYNC_CFG" : "FRAME_LEN", sync_cfg, frame_len));
+      if (to_sync) sync_cfg = candidate;
+      else         frame_len = candidate;
+    end else begin
+      check(error === 1'b1, $sformatf("write %0d: 0x%08x strobes %b to %s accepted with shadows 0x%08x 0x%08x",
+                                      n, value, strb, to_sync ? "SYNC_CFG" : "FRAME_LEN", sync_cfg, frame_len));
+      refused++;
+    end
+    host.read_check(PCPM_A_SYNC_CFG, sync_cfg, 32'hFFFF_FFFF, $sformatf("write %0d: SYNC_CFG", n));
+    host.read_check(PCPM_A_FRAME_LEN, frame_len, 32'hFFFF_FFFF, $sformatf("write %0d: FRAME_LEN", n));
+  end
+  note($sformatf("%0d writes next to the frame length rule, %0d refused", count, refused));
+  check(refused > count / 8, $sformatf("only %0d of %0d writes refused", refused, count));
+
+  // Back to the reset pair, in the order that is never refused
+  host.write(PCPM_A_FRAME_LEN, PCPM_R_FRAME_LEN);
+  host.write(PCPM_A_SYNC_CFG, PCPM_R_SYNC_CFG);
+  host.read_check(PCPM_A_SYNC_CFG, PCPM_R_SYNC_CFG, 32'hFFFF_FFFF, "SYNC_CFG back at reset");
+  host.read_check(PCPM_A_FRAME_LEN, PCPM_R_FRAME_LEN, 32'hFFFF_FFFF, "FRAME_LEN back at reset");
+endtask
+
+// +SHORT=24: a 24-bit pattern in frames written as 0x41 (64 bits taken).
+// +SHORT=64: a 64-bit pattern in frames written as 0x6F (104 bits taken).
+task automatic test_frame_rule();
+  pcpm_link_t      link       = default_link();
+  int unsigned     short_sync = 24;
+  bit [31:0]       frame_word;
+  bit [31:0]       status;
+  bit              locked;
+  longint unsigned first_good = 0;
+  longint unsigned started;
+  int unsigned     wanted     = 40;
+
+  void'($value$plusargs("SHORT=%d", short_sync));
+  link.clocks_per_symbol = 20.0;
+  watchdog_cycles        = cycle + longint'(30_000 * link.clocks_per_symbol) + 400_000;
+  apply_reset();
+  repeat (4) @(posedge clk);
+  frame_rule_writes(300);
+
+  // Shortest frame at this pattern length
+  if (short_sync == 64) begin
+    frames.sync_pattern = 64'h95D4_83A6_086D_1EC5;
+    frames.sync_len     = 64;
+    link.frame_len      = 104;
+    frame_word          = 32'h0000_006F;
+  end else begin
+    frames.sync_pattern = 64'h00FE_6B28;
+    frames.sync_len     = 24;
+    link.frame_len      = 64;
+    frame_word          = 32'h0000_0041;
+  end
+  link = link_overrides(link);
+  seed_payload_start();
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  host.write(PCPM_A_RATE,        {22'h0, link.hb_mode, 8'(link.cic_factor)});
+  host.write(PCPM_A_FARROW_STEP, farrow_step(link));
+  host.write(PCPM_A_INDEX,       {30'h0, link.index_pair});
+  host.write(PCPM_A_SYNC_PAT_LO, frames.sync_pattern[31:0]);
+  host.write(PCPM_A_SYNC_PAT_HI, frames.sync_pattern[63:32]);
+  if (short_sync == 64) begin
+    host.write(PCPM_A_FRAME_LEN, frame_word);
+    host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:7], 7'd64});
+  end else begin
+    host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:7], 7'd24});
+    host.write(PCPM_A_FRAME_LEN, frame_word);
+  end
+  host.write(PCPM_A_COMMIT, 32'h1);
+  model.commit();
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  started        = tx.symbol_count;
+  source.enabled = 1;
+  note($sformatf("frame of %0d bits (written 0x%02x), %0d-bit pattern", link.frame_len, frame_word, frames.sync_len));
+
+  while (scoreboard.frames_ok < wanted && tx.symbol_count < started + 12_000) begin
+    repeat (200) @(posedge clk);
+    if (first_good == 0 && scoreboard.frames_ok > 0) first_good = tx.symbol_count - started;
+  end
+  host.read(PCPM_A_STATUS, status);
+  note($sformatf("symbol %0d: %s, %s", tx.symbol_count, status_text(status), scoreboard.summary()));
+  check(first_good > 0 && first_good <= 6000,
+        $sformatf("first good frame of %0d bits at symbol %0d of the cold start, 6,000 allowed", link.frame_len,
+                  first_good));
+  check(scoreboard.frames_ok >= wanted, $sformatf("%0d good frames of %0d bits", scoreboard.frames_ok, link.frame_len));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0 && scoreboard.framing_errors == 0 &&
+        scoreboard.frames_truncated == 0,
+        $sformatf("%0d bad and %0d cut frames, %0d byte errors, %0d framing errors", scoreboard.frames_bad,
+                  scoreboard.frames_truncated, scoreboard.byte_errors, scoreboard.framing_errors));
+endtask
