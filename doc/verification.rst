@@ -415,6 +415,51 @@ within 5% of the channel's carrier offset.
        before LOCK, LOCK within four frame periods of the first CHECK, and
        30 good frames with no loss of lock after it.
 
+   * - ``top_blank_dropout_p12``, ``top_blank_dropout_p24``,
+       ``top_blank_dropout_p48``
+     - pair {4/16,5/16} at its float 1e-3 Eb/N0 at the top rate, then a
+       500-symbol dropout in TRACK under 20 dB impulse bursts of 40 samples
+       every 12, 24 and 48 symbols, from 256 symbols ahead of the dropout
+       to its end. Each run ends by the hold below RMAX, so no lockout
+       follows it. Loss of lock must be flagged within 256 symbols of the
+       dropout start. The relock is printed, not judged.
+   * - ``top_state_commit``, ``top_state_soft``,
+       ``top_state_commit_soft``
+     - a cold start at 30 dB held in each acquisition state from IDLE to
+       LOST (LOST through a dropout after frame LOCK), where one action is
+       taken. The commit carries an acquisition and a frame change
+       (FARROW_STEP one LSB up, SYNC_CFG tolerance 3). COMMIT must read 1
+       in cycle A+1, and 0 from A+3 in IDLE or within three symbols
+       otherwise, and both searches must restart with COMMIT_DONE set.
+       The soft reset must show STATUS.SOFT_RST 0 and 1 at A+1 and A+3 of
+       the setting write and 1 and 0 at A+1 and A+3 of the clearing one,
+       with the states at IDLE and SEARCH, the measurements at their reset
+       values, ``s_axis_tready`` low, the output drained and the counters
+       and CTRL kept. The third row holds a commit pending by stopping the
+       source, then sets SOFT_RST, and the commit must be taken by A+3.
+       Two good frames must follow each action within 6,000 symbols plus
+       1,100 for the release.
+   * - ``top_fifo_edges``
+     - after lock, single stalls of the byte sink that start as byte 125,
+       126, 127, 0, 1, 2 or 3 of a frame waits. Stalls of three frame
+       times fill the FIFO, so that a later frame start finds it full or
+       one to three entries short of full, and stalls of 1 to 240 clocks
+       hold a frame's last or first byte across the boundary. Every byte of
+       a locked frame that does not come out must be counted in
+       CNT_DROP_BYTES, CNT_TRUNC must count at least the cut frames and at
+       most those and the frames lost whole, every frame out must be
+       framed and right and at least two bytes long, OVERFLOW must be set
+       when bytes were dropped, short stalls must lose nothing, and the
+       lock must hold.
+   * - ``top_frame_short24``, ``top_frame_short64``
+     - 300 writes of SYNC_CFG and FRAME_LEN drawn next to the frame length
+       rule, with random strobes, each judged on the shadow it would leave
+       and read back. Then a cold start at 30 dB on the shortest frames
+       accepted: a 24-bit pattern in frames written as 0x41 (64 bits), and
+       a 64-bit pattern in frames written as 0x6F (104 bits). The first
+       good frame must come within 6,000 symbols, followed by 40 good
+       frames and none wrong or cut.
+
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.
 
@@ -452,7 +497,7 @@ The measurement targets below run with ``make test``.
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
 
-Three targets stay out of ``make test`` for their run time.
+Four targets stay out of ``make test`` for their run time.
 ``make ber-hw-long`` runs ``make ber-hw`` on seeds 4, 5 and 6 against the
 same target and the same loss-of-lock rule. ``make ber-impair-mid`` runs
 the bad-input comparison at 16 samples per symbol through CIC 2 and the
@@ -461,6 +506,21 @@ seeds 1 to 3 with the same rules. ``make ber-impair-long`` runs the
 bad-input link alone at the top rate on seeds 1 to 24 and passes a pair
 with no loss of lock over at least 480 bursts. Fewer bursts counted fail
 the pair.
+
+``make ber-coast`` runs the link of ``make ber-hw`` at the float model's
+1e-3 point on seeds 1 to 3 per pair (``+TEST=coast``). It acquires on
+random data, and once frame LOCK is seen it sends four cycles of four
+random frames followed by eight frames (4,096 symbols) of each fill byte
+0x00, 0xFF, 0x55 and 0x33, in an order drawn from the seed per cycle. The
+fill bytes give payloads of period one or two symbols under the default
+bit map, so the timing loop coasts on its integrator through each
+stretch, with only the sync patterns open. The bit errors of every frame,
+and whole frames lost, are tallied by payload. The script runs the float
+16-state detector with ideal synchronization on each payload, random data
+included, at the same point and 0.4 dB lower, 200,000 bits each. A payload
+passes when its top-level BER is at most the float BER of the same payload
+0.4 dB lower, and a pair and seed pass when every payload passes with no
+loss of lock or frame lock.
 
 The model analysis of periodic payloads (``make analysis``, not part of
 ``make test``) gives the rule for cold starts on them. It is described in
@@ -472,6 +532,89 @@ DC removal and the burst samples set to zero. The ratio of its BER to the
 clean BER on the same noise is the part of the bad-input BER that no
 receiver of this kind avoids, and it is written to
 ``dv/model/bursts_bound.txt`` for ``make ber-impair``.
+
+Long runs and periodic payloads
+-------------------------------
+
+The long targets were run once on the design as it stands, at 2 jobs. The
+figures of ``make ber-hw-long`` (seeds 4 to 6) are listed below as the
+loss at BER 1e-3 read from the two points of each seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Index pair
+     - Loss, seeds 4, 5, 6 (dB)
+     - Lock and result
+   * - {4/16,5/16}
+     - 0.02, 0.27, 0.24
+     - every row holds lock, pass
+   * - {5/16,6/16}
+     - -0.17, 0.31, -0.09
+     - the reference row of seed 5 (8.00 dB) loses lock twice and reads
+       1.19e-2, so it fails
+   * - {9/16,10/16}
+     - 0.37, 0.05, 0.57
+     - seed 6 reads 1.25e-3 at 6.18 dB and fails, with no loss of lock
+
+``make ber-impair-long`` counted 486, 480 and 480 bursts for the three
+pairs and lost lock 1, 3 and 1 times (pair {4/16,5/16} seed 3, pair
+{5/16,6/16} seeds 8 and 17, pair {9/16,10/16} seed 14), so every pair
+misses the target of no loss. One loss comes within 160 symbols of a
+burst, and the others 1,656 to 3,818 symbols after the last one, with
+every lock flag high. The bad-input BER per seed lies between 2.08e-3 and
+3.86e-3 on the seeds that hold lock.
+
+``make ber-coast`` gave the results below, summed over seeds 1 to 3. Lost
+frames count as bit errors. Every run lost lock at least twice, so every
+pair and seed fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Index pair
+     - Losses of lock
+     - Random frames, BER
+     - Fill frames, BER
+     - Fill frames delivered, BER
+     - Float, random data
+   * - {4/16,5/16}
+     - 9, 4, 6
+     - 0.16 to 0.62
+     - 0.15 to 0.58
+     - 0 to 5.3e-3
+     - 1.06e-3
+   * - {5/16,6/16}
+     - 6, 4, 8
+     - 0.09 to 0.13
+     - 0.03 to 0.13
+     - 0 to 4.7e-3
+     - 1.00e-3
+   * - {9/16,10/16}
+     - 3, 2, 2
+     - 0.03 to 0.14
+     - 0.06 to 0.17
+     - 0 to 2.4e-3
+     - 0.98e-3
+
+The last but one column counts only the frames that came out. Those stay
+near the float detector on their own payload, which reads 0 to 5.8e-3 at
+the same points (0 for 0x00 and 0xFF on pair {5/16,6/16}). The losses,
+not the coasting of the timing loop, make the figures. The first loss of
+every run falls in a stretch of period one, and LOST withdraws the delivery release, which
+the periodic payload cannot give again, so the rest of the stretch is not
+delivered.
+
+The rows ``top_blank_dropout_p10`` to ``top_blank_dropout_p48`` on seed 1
+flag the loss at 194, 148 and 117 symbols for bursts every 12, 24 and 48
+symbols, and not at all for bursts every 10 symbols, where every symbol
+is marked and TRACK holds through the dropout. With bursts every 12
+symbols LOST passes a verify window 449 symbols into the dropout and
+enters TRACK with the signal off. The same rows on seeds 2 to 6 flag the
+loss at 189 to 271 symbols (every 12 symbols) and 128 to 179 symbols
+(every 24 symbols).
 
 Acquisition trials
 ------------------
@@ -1283,6 +1426,19 @@ not fail them. Further weaknesses found by reasoning are listed below.
   levels the wideband input, so at high sample ratios the statistics shrink
   with the share of noise in that level and verify fails at the threshold
   Eb/N0 (the 0.5 Msym/s trial).
+* The interface specification does not say whether a frame whose start
+  finds the output FIFO without two free entries, and which is therefore
+  dropped whole, counts as truncated. In ``top_fifo_edges`` such a frame
+  adds its 128 bytes to CNT_DROP_BYTES and sets IRQ_STATUS.OVERFLOW, but
+  CNT_TRUNC does not count it, while the interrupt table sets OVERFLOW
+  when a frame is truncated. The test accepts either count.
+* The specification does not say when STATUS.OVERFLOW is set or cleared.
+  It read 0 at every poll four frames after a stall that dropped bytes.
+* Outside IDLE and the soft reset the commit waits for a symbol boundary
+  of the resampler, for which the specification gives no bound short of
+  the timeout. At 20 clocks per symbol COMMIT first read 0 at cycles A+7
+  to A+33 (``top_state_commit``), so a commit can wait more than one
+  symbol period.
 * ``tb_x_mf`` drops ``vit_tent_valid`` at the end of a request row with no
   idle clock after it. Two adjacent request rows would lose the second
   request under Verilator (section Remaining gaps). The present streams
