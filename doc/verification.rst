@@ -354,6 +354,16 @@ plausibility only. RSMP and DEROT words must keep a steady magnitude and phase s
 step of a quarter symbol, Y_on must lie near the positive real axis,
 the loop errors must scatter around zero, and NCO_FREQ words must be
 within 5% of the channel's carrier offset.
+
+The top-level tests of periodic payloads, commits in traffic, pattern
+emulation and the interface rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scope
    * - ``top_e2e_fill``, ``top_e2e_alt``, ``top_e2e_zero``,
        ``top_e2e_alt_symbols``
      - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
