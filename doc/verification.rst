@@ -469,6 +469,13 @@ emulation and the interface rules are listed below.
        a 64-bit pattern in frames written as 0x6F (104 bits). The first
        good frame must come within 6,000 symbols, followed by 40 good
        frames and none wrong or cut.
+   * - ``top_commit_timeout``
+     - with the source stopped in SEARCH, so that no symbol boundary
+       comes, COMMIT must read 1 in cycle A+N and 0 in A+N+1 for timeouts
+       N of 0 (taken as 1), 1, 2, 3, 37 and 300. A second COMMIT written
+       before cycle L, or in cycle L itself, must leave the expiry at A+40
+       and arm no second load, and a COMMIT_TIMEOUT write while a commit is
+       pending must apply to the next commit only. The link must then lock.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.

@@ -169,6 +169,7 @@ module pcpm_tb;
       "state_actions":    test_state_actions();
       "fifo_edges":       test_fifo_edges();
       "frame_rule":       test_frame_rule();
+      "commit_timeout":   test_commit_timeout();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

@@ -493,3 +493,99 @@ task automatic test_frame_rule();
         $sformatf("%0d bad and %0d cut frames, %0d byte errors, %0d framing errors", scoreboard.frames_bad,
                   scoreboard.frames_truncated, scoreboard.byte_errors, scoreboard.framing_errors));
 endtask
+
+// ============================================================================
+// Commit timeout to the cycle
+// ============================================================================
+// Read COMMIT with its setup phase in cycle A + offset
+task automatic commit_read_at(int offset, bit expected, string what);
+  bit [31:0] value;
+  while (cycle_offset() < offset - 1) @(posedge clk);
+  host.read(PCPM_A_COMMIT, value);
+  check(setup_offset() == offset, $sformatf("%s: read set up in A+%0d, A+%0d wanted", what, setup_offset(), offset));
+  check(value[0] == expected, $sformatf("%s: COMMIT reads %b in A+%0d, %b wanted", what, value[0], offset, expected));
+endtask
+
+// Write COMMIT with its access phase in cycle A + offset
+task automatic commit_write_at(int offset, string what);
+  while (cycle_offset() < offset - 2) @(posedge clk);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  check(cycle_offset() == offset, $sformatf("%s: COMMIT written in A+%0d, A+%0d wanted", what, cycle_offset(),
+                                            offset));
+endtask
+
+task automatic commit_start(int unsigned timeout);
+  host.write(PCPM_A_COMMIT_TIMEOUT, timeout);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  mark_access();
+endtask
+
+// With the source stopped in SEARCH no symbol boundary comes, so a commit
+// is taken at the end of cycle A + N, N the timeout (0 acts as 1): COMMIT
+// reads 1 in A + N and 0 in A + N + 1. A second COMMIT up to cycle L is
+// absorbed without restarting the timeout, and a COMMIT_TIMEOUT write while
+// a commit is pending applies to the next one.
+task automatic test_commit_timeout();
+  pcpm_link_t  link       = default_link();
+  int unsigned timeouts[] = '{0, 1, 2, 3, 37, 300};
+  bit [31:0]   status;
+  int unsigned good;
+  int          late;
+
+  link.clocks_per_symbol = 20.0;
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CTRL, 32'h1);
+  source.enabled = 1;
+  repeat (300 * 20) @(posedge clk);
+  source.enabled = 0;
+  repeat (400) @(posedge clk);
+  host.read(PCPM_A_STATUS, status);
+  check(status[2:0] != PCPM_ACQ_IDLE && !status[PCPM_ST_SOFT_RST],
+        $sformatf("datapath running outside IDLE: %s", status_text(status)));
+
+  // Expiry cycle of each timeout
+  foreach (timeouts[t]) begin
+    int unsigned last = (timeouts[t] == 0) ? 1 : timeouts[t];
+    string       what = $sformatf("timeout %0d", timeouts[t]);
+    commit_start(timeouts[t]);
+    commit_read_at(last, 1'b1, what);
+    commit_start(timeouts[t]);
+    commit_read_at(last + 1, 1'b0, what);
+  end
+
+  // Second COMMIT before and in cycle L
+  late = 10 + int'(rng.next32() % 20);
+  commit_start(40);
+  commit_write_at(late, "second COMMIT");
+  commit_read_at(41, 1'b0, $sformatf("second COMMIT in A+%0d", late));
+  commit_start(40);
+  commit_write_at(40, "COMMIT in cycle L");
+  commit_read_at(41, 1'b0, "COMMIT in cycle L");
+  commit_read_at(43, 1'b0, "COMMIT in cycle L, no second load armed");
+  commit_read_at(200, 1'b0, "COMMIT in cycle L, no second load armed");
+
+  // COMMIT_TIMEOUT written while pending
+  commit_start(300);
+  host.write(PCPM_A_COMMIT_TIMEOUT, 20);
+  commit_read_at(30, 1'b1, "timeout written while pending");
+  commit_read_at(300, 1'b1, "timeout written while pending");
+  commit_start(300);
+  host.write(PCPM_A_COMMIT_TIMEOUT, 20);
+  commit_read_at(301, 1'b0, "timeout written while pending");
+  host.write(PCPM_A_COMMIT, 32'h1);
+  mark_access();
+  commit_read_at(20, 1'b1, "next commit with the new timeout");
+  host.write(PCPM_A_COMMIT, 32'h1);
+  mark_access();
+  commit_read_at(21, 1'b0, "next commit with the new timeout");
+
+  // The link still locks
+  host.write(PCPM_A_COMMIT_TIMEOUT, PCPM_R_COMMIT_TIMEOUT);
+  source.enabled = 1;
+  good = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 2 && tx.symbol_count < 12_000) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2, "good frames after the commits");
+endtask
