@@ -434,7 +434,7 @@ emulation and the interface rules are listed below.
        follows it. Loss of lock must be flagged within 256 symbols of the
        dropout start. The relock is printed, not judged.
    * - ``top_state_commit``, ``top_state_soft``,
-       ``top_state_commit_soft``
+       ``top_state_commit_soft``, ``top_state_restart``
      - a cold start at 30 dB held in each acquisition state from IDLE to
        LOST (LOST through a dropout after frame LOCK), where one action is
        taken. The commit carries an acquisition and a frame change
@@ -447,6 +447,10 @@ emulation and the interface rules are listed below.
        values, ``s_axis_tready`` low, the output drained and the counters
        and CTRL kept. The third row holds a commit pending by stopping the
        source, then sets SOFT_RST, and the commit must be taken by A+3.
+       The fourth writes CTRL.ACQ_RESTART (with ENABLE clear in IDLE), and
+       the state must read SEARCH (IDLE) at A+3 with the bit not stored. In
+       TRACK it waits for a valid Eb/N0 estimate first, and EBN0_VALID must
+       then be clear with the value field kept.
        Two good frames must follow each action within 6,000 symbols plus
        1,100 for the release.
    * - ``top_fifo_edges``

@@ -84,7 +84,8 @@ endtask
 // +ACTION=commit: an acquisition and a frame commit (FARROW_STEP one LSB up,
 // SYNC_CFG tolerance 3) in each state. +ACTION=soft: the soft reset in each
 // state. +ACTION=commit_soft: a commit held pending by a stopped source,
-// then the soft reset, in each state after IDLE.
+// then the soft reset, in each state after IDLE. +ACTION=restart:
+// CTRL.ACQ_RESTART in each state, in TRACK once an Eb/N0 estimate is valid.
 task automatic test_state_actions();
   pcpm_link_t      link   = default_link();
   string           action = "commit";
@@ -114,7 +115,7 @@ task automatic test_state_actions();
     apply_reset();
     @(posedge clk);
     program_link(link);
-    if (action != "soft") begin
+    if (action == "commit" || action == "commit_soft") begin
       host.write(PCPM_A_FARROW_STEP, farrow_step(link) + 32'd1);
       host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:14], 6'd3, PCPM_R_SYNC_CFG[7:0]});
     end
@@ -178,6 +179,34 @@ task automatic test_state_actions();
         check(first_read[PCPM_ST_SOFT_RST] && !status[PCPM_ST_SOFT_RST],
               $sformatf("%s: STATUS.SOFT_RST reads %b in cycle A+1 and %b in A+3 of the release, 1 and 0 wanted",
                         what, first_read[PCPM_ST_SOFT_RST], status[PCPM_ST_SOFT_RST]));
+      end
+
+      "restart": begin
+        bit [31:0] estimate = 0;
+        if (target == PCPM_ACQ_TRACK) begin
+          longint unsigned limit = tx.symbol_count + 8000;
+          do begin
+            repeat (500) @(posedge clk);
+            host.read(PCPM_A_STATUS, status);
+          end while (!status[PCPM_ST_EBN0_VALID] && status[2:0] == PCPM_ACQ_TRACK && tx.symbol_count < limit);
+          host.read(PCPM_A_QM_EBN0, estimate);
+          check(status[2:0] == PCPM_ACQ_TRACK && estimate[31],
+                $sformatf("%s: a valid Eb/N0 estimate in TRACK ahead of the restart, %s, QM_EBN0 0x%08x", what,
+                          status_text(status), estimate));
+        end
+        host.write(PCPM_A_CTRL, (target == PCPM_ACQ_IDLE) ? 32'h4 : 32'h5);
+        host.read(PCPM_A_STATUS, first_read);
+        host.read(PCPM_A_STATUS, status);
+        check(status[2:0] == ((target == PCPM_ACQ_IDLE) ? PCPM_ACQ_IDLE : PCPM_ACQ_SEARCH),
+              $sformatf("%s: state at A+3 of the restart, %s", what, status_text(status)));
+        host.read_check(PCPM_A_CTRL, (target == PCPM_ACQ_IDLE) ? 32'h0 : 32'h1, 32'h7, {what, ": ACQ_RESTART not stored"});
+        if (target == PCPM_ACQ_TRACK) begin
+          host.read(PCPM_A_QM_EBN0, value);
+          check(!status[PCPM_ST_EBN0_VALID] && !value[31] && value[15:0] == estimate[15:0],
+                $sformatf("%s: EBN0_VALID %b, QM_EBN0 0x%08x after leaving TRACK, value 0x%04x kept wanted", what,
+                          status[PCPM_ST_EBN0_VALID], value, estimate[15:0]));
+        end
+        if (target == PCPM_ACQ_IDLE) host.write(PCPM_A_CTRL, 32'h0000_0001);
       end
 
       default: begin
