@@ -480,6 +480,15 @@ emulation and the interface rules are listed below.
        before cycle L, or in cycle L itself, must leave the expiry at A+40
        and arm no second load, and a COMMIT_TIMEOUT write while a commit is
        pending must apply to the next commit only. The link must then lock.
+   * - ``top_soft_stall``
+     - after lock, the byte sink stalls as byte 0, 1, 64 or 127 of a frame
+       waits, and the soft reset is set 20, about 9,000 and about 26,000
+       clocks into the stall (before a frame has gathered, with about a
+       frame in the FIFO, and with it full), the stall running on for 3,000
+       clocks. The waiting byte must stay on the port unchanged (checker),
+       and once the stall ends the output must drain and fall with every
+       started frame closed by ``m_axis_tlast`` and no wrong byte. Two good
+       frames must follow each release of the soft reset.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.

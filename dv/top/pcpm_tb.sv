@@ -170,6 +170,7 @@ module pcpm_tb;
       "fifo_edges":       test_fifo_edges();
       "frame_rule":       test_frame_rule();
       "commit_timeout":   test_commit_timeout();
+      "soft_stall":       test_soft_stall();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

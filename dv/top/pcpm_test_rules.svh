@@ -618,3 +618,69 @@ task automatic test_commit_timeout();
   while (scoreboard.frames_ok < good + 2 && tx.symbol_count < 12_000) @(posedge clk);
   check(scoreboard.frames_ok >= good + 2, "good frames after the commits");
 endtask
+
+// ============================================================================
+// Soft reset behind a stalled sink
+// ============================================================================
+// The sink stalls as byte P of a frame waits, and the soft reset is set a
+// seeded number of clocks into the stall, before the FIFO holds a frame,
+// with about a frame in it, and with it full. The stall then runs on for
+// 3,000 clocks. The held byte must stay on the port, every frame must end
+// with tlast and carry right bytes, and the output must drain and fall.
+task automatic test_soft_stall();
+  pcpm_link_t  link        = default_link();
+  int unsigned positions[] = '{0, 1, 64, 127};
+  int unsigned delays[]    = '{20, 9_000, 26_000};
+  int unsigned framing;
+  int unsigned bad;
+  int unsigned cut;
+  int unsigned good;
+  bit [31:0]   status;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = cycle + longint'(200_000 * link.clocks_per_symbol);
+  run_link(link);
+
+  foreach (positions[p]) begin
+    foreach (delays[d]) begin
+      int unsigned delay = delays[d] + rng.next32() % 80;
+      string       what  = $sformatf("soft reset %0d clocks into a stall at byte %0d", delay, positions[p]);
+      while (!scoreboard.open_frame()) @(posedge clk);
+      while (scoreboard.open_frame()) @(posedge clk);
+      framing = scoreboard.framing_errors;
+      bad     = scoreboard.frames_bad;
+      cut     = scoreboard.frames_truncated;
+
+      // Stall, then the soft reset inside it
+      sink.event_every    = 1;
+      sink.event_position = positions[p];
+      sink.event_length   = delay + 3000;
+      sink.mode           = PCPM_STALL_POSITION;
+      while (sink.stall_left == 0) @(posedge clk);
+      sink.mode = PCPM_STALL_NONE;
+      repeat (delay) @(posedge clk);
+      host.write(PCPM_A_CTRL, 32'h0000_0003);
+      while (sink.stall_left > 0) @(posedge clk);
+      repeat (2000) @(posedge clk);
+
+      // Drained and closed
+      host.read(PCPM_A_STATUS, status);
+      check(status[PCPM_ST_SOFT_RST], $sformatf("%s: datapath in reset", what));
+      check(m_axis.tvalid === 1'b0 && !scoreboard.open_frame(),
+            $sformatf("%s: output drained (tvalid %b) and the open frame closed (%b)", what, m_axis.tvalid,
+                      scoreboard.open_frame()));
+      check(scoreboard.framing_errors == framing && scoreboard.frames_bad == bad,
+            $sformatf("%s: %0d framing errors, %0d bad frames", what, scoreboard.framing_errors - framing,
+                      scoreboard.frames_bad - bad));
+      note($sformatf("%s: %0d frames cut", what, scoreboard.frames_truncated - cut));
+
+      // Out of reset and locked again
+      host.write(PCPM_A_CTRL, 32'h0000_0001);
+      good = scoreboard.frames_ok;
+      while (scoreboard.frames_ok < good + 2 && cycle < watchdog_cycles - 50_000) @(posedge clk);
+      check(scoreboard.frames_ok >= good + 2, $sformatf("%s: good frames after the soft reset", what));
+    end
+  end
+  check(scoreboard.byte_errors == 0, $sformatf("%0d byte errors", scoreboard.byte_errors));
+endtask
