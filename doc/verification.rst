@@ -489,6 +489,15 @@ emulation and the interface rules are listed below.
        and once the stall ends the output must drain and fall with every
        started frame closed by ``m_axis_tlast`` and no wrong byte. Two good
        frames must follow each release of the soft reset.
+   * - ``top_sync_errors``
+     - after lock at 30 dB, 26 frames with 0 to 3 bit errors at seeded
+       positions of their sync pattern under the reset SYNC_CFG: syncs
+       with 1 or 2 errors found, single and triple misses carried by
+       FLYWHEEL, the fourth miss in a row ending in SEARCH with
+       FRAME_LOSS, and syncs with one error through SEARCH, CHECK and LOCK
+       again. CNT_SYNC_ERR must count the syncs found with errors in
+       CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
+       out right.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.

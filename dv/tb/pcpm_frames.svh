@@ -48,6 +48,10 @@ class pcpm_frame_gen;
   int              payload_plan[$];
   int              frame_payload[$];
 
+  // Sync errors: each frame built takes the next mask, whose set bits flip
+  // the matching bits of its sync pattern
+  bit [63:0]       sync_flip_plan[$];
+
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
 
@@ -94,6 +98,7 @@ class pcpm_frame_gen;
 
   function void build_frame();
     pcpm_bytes_t packed_bytes;
+    bit [63:0]   flip;
 
     // Planned payload
     if (payload_plan.size() > 0) begin
@@ -115,9 +120,10 @@ class pcpm_frame_gen;
       emulate_at = -1;
     emulated.push_back(emulate_at);
 
+    flip = (sync_flip_plan.size() > 0) ? sync_flip_plan.pop_front() : 64'h0;
     frame_bits = new[frame_len];
     for (int i = 0; i < frame_len; i++) begin
-      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i];
+      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i] ^ flip[sync_len-1-i];
       else              frame_bits[i] = payload_bit(i);
     end
 

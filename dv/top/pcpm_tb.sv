@@ -171,6 +171,7 @@ module pcpm_tb;
       "frame_rule":       test_frame_rule();
       "commit_timeout":   test_commit_timeout();
       "soft_stall":       test_soft_stall();
+      "sync_errors":      test_sync_errors();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

@@ -684,3 +684,108 @@ task automatic test_soft_stall();
   end
   check(scoreboard.byte_errors == 0, $sformatf("%0d byte errors", scoreboard.byte_errors));
 endtask
+
+// ============================================================================
+// Sync errors in LOCK and FLYWHEEL
+// ============================================================================
+// Sync patterns sent with K bit errors at seeded positions, at 30 dB where
+// the link itself makes none. With the reset SYNC_CFG (2 errors tolerated,
+// 2 checks, 3 misses in FLYWHEEL) a sync with 1 or 2 errors is found, one
+// with 3 is missed, three misses in a row are carried by FLYWHEEL and the
+// fourth returns to SEARCH with FRAME_LOSS. The syncs after the loss carry
+// one error each, through SEARCH, both checks of CHECK and LOCK. CNT_SYNC_ERR
+// must count the syncs found with errors in CHECK, LOCK and FLYWHEEL, and
+// every frame up to the loss must come out right.
+localparam int SYNC_ERROR_PLAN[] = '{0, 1, 0, 2, 0, 3, 0, 0, 3, 3, 3, 0, 0, 1, 2, 0, 3, 3, 3, 3, 1, 1, 1, 1, 0, 0};
+localparam int SYNC_LOSS_INDEX   = 19;
+
+function automatic bit [63:0] sync_flips(int unsigned count, int unsigned sync_bits);
+  bit [63:0] mask = 0;
+  while ($countones(mask) < count) mask[rng.next32() % sync_bits] = 1'b1;
+  return mask;
+endfunction
+
+task automatic test_sync_errors();
+  pcpm_link_t  link = default_link();
+  bit [31:0]   status;
+  bit [31:0]   last_status;
+  bit [31:0]   irq_status;
+  bit [31:0]   errors_before;
+  bit [31:0]   errors_after;
+  int          first_planned;
+  int          loss_frame;
+  int unsigned found_with_errors = 0;
+  int unsigned misses = 0;
+  int unsigned flywheel_entries = 0;
+  int unsigned lock_returns = 0;
+  int unsigned losses = 0;
+  int unsigned skipped;
+  int unsigned good;
+  string       states = "";
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = cycle + longint'(60_000 * link.clocks_per_symbol);
+  run_link(link);
+
+  // Plan from the next frame built
+  while (scoreboard.open_frame() || m_axis.tvalid === 1'b1) @(posedge clk);
+  first_planned = frames.frame_count;
+  foreach (SYNC_ERROR_PLAN[k]) begin
+    frames.sync_flip_plan.push_back(sync_flips(SYNC_ERROR_PLAN[k], frames.sync_len));
+    if (SYNC_ERROR_PLAN[k] > 2) misses++;
+    // The first sync after the loss is found in SEARCH, not counted
+    if (SYNC_ERROR_PLAN[k] > 0 && SYNC_ERROR_PLAN[k] <= 2 && k != SYNC_LOSS_INDEX + 1) found_with_errors++;
+  end
+  loss_frame = first_planned + SYNC_LOSS_INDEX;
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_SYNC_ERR, errors_before);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  skipped = scoreboard.frames_skipped;
+  note($sformatf("symbol %0d: sync errors planned for frames %0d to %0d", tx.symbol_count, first_planned, loss_frame));
+
+  // Frame states until the transmitter is past the plan
+  last_status = 32'h0000_0080;
+  while (frames.frame_count < first_planned + SYNC_ERROR_PLAN.size() + 1) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[7:6] != last_status[7:6]) begin
+      states = {states, $sformatf(" %0d", status[7:6])};
+      note($sformatf("symbol %0d: frame state %0d, last frame out %0d", tx.symbol_count, status[7:6],
+                     scoreboard.last_match));
+      if (status[7:6] == PCPM_FRM_FLYWHEEL) flywheel_entries++;
+      if (status[7:6] == PCPM_FRM_LOCK && last_status[7:6] == PCPM_FRM_FLYWHEEL) lock_returns++;
+      if (status[7:6] == PCPM_FRM_SEARCH) losses++;
+      if (status[7:6] == PCPM_FRM_SEARCH) begin
+        check(scoreboard.last_match >= loss_frame - 1,
+              $sformatf("frame SEARCH with frame %0d out, before the fourth miss in frame %0d",
+                        scoreboard.last_match, loss_frame));
+        check(scoreboard.frames_skipped == skipped,
+              $sformatf("%0d frames missing before the loss", scoreboard.frames_skipped - skipped));
+      end
+    end
+    last_status = status;
+  end
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_SYNC_ERR, errors_after);
+  host.read(PCPM_A_IRQ_STATUS, irq_status);
+  note($sformatf("frame states after the plan start:%s", states));
+  note($sformatf("CNT_SYNC_ERR +%0d for %0d syncs found with errors in CHECK, LOCK or FLYWHEEL and %0d missed",
+                 errors_after - errors_before, found_with_errors, misses));
+  check(flywheel_entries == 3 && lock_returns == 2 && losses == 1,
+        $sformatf("%0d FLYWHEEL entries, %0d returns to LOCK and %0d losses, 3, 2 and 1 wanted", flywheel_entries,
+                  lock_returns, losses));
+  check(last_status[7:6] == PCPM_FRM_LOCK, $sformatf("LOCK again through syncs with one error, state %0d",
+                                                     last_status[7:6]));
+  check(irq_status[PCPM_IRQ_FRAME_LOSS], "FRAME_LOSS after the fourth miss");
+  check(errors_after - errors_before == found_with_errors,
+        $sformatf("CNT_SYNC_ERR +%0d, %0d syncs found with bit errors", errors_after - errors_before,
+                  found_with_errors));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+
+  // Lock again
+  good = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 2 && cycle < watchdog_cycles - 50_000) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2, "good frames after the frame loss");
+endtask
