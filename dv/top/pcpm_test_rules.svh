@@ -696,7 +696,7 @@ endtask
 // one error each, through SEARCH, both checks of CHECK and LOCK. CNT_SYNC_ERR
 // must count the syncs found with errors in CHECK, LOCK and FLYWHEEL, and
 // every frame up to the loss must come out right.
-localparam int SYNC_ERROR_PLAN[] = '{0, 1, 0, 2, 0, 3, 0, 0, 3, 3, 3, 0, 0, 1, 2, 0, 3, 3, 3, 3, 1, 1, 1, 1, 0, 0};
+localparam int SYNC_ERROR_PLAN[26] = '{0, 1, 0, 2, 0, 3, 0, 0, 3, 3, 3, 0, 0, 1, 2, 0, 3, 3, 3, 3, 1, 1, 1, 1, 0, 0};
 localparam int SYNC_LOSS_INDEX   = 19;
 
 function automatic bit [63:0] sync_flips(int unsigned count, int unsigned sync_bits);
@@ -746,7 +746,7 @@ task automatic test_sync_errors();
 
   // Frame states until the transmitter is past the plan
   last_status = 32'h0000_0080;
-  while (frames.frame_count < first_planned + SYNC_ERROR_PLAN.size() + 1) begin
+  while (frames.frame_count < first_planned + $size(SYNC_ERROR_PLAN) + 1) begin
     repeat (500) @(posedge clk);
     host.read(PCPM_A_STATUS, status);
     if (status[7:6] != last_status[7:6]) begin
