@@ -425,14 +425,15 @@ emulation and the interface rules are listed below.
        before LOCK, LOCK within four frame periods of the first CHECK, and
        30 good frames with no loss of lock after it.
 
-   * - ``top_blank_dropout_p12``, ``top_blank_dropout_p24``,
-       ``top_blank_dropout_p48``
+   * - ``top_blank_dropout_p10``, ``top_blank_dropout_p12``,
+       ``top_blank_dropout_p24``, ``top_blank_dropout_p48``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 at the top rate, then a
        500-symbol dropout in TRACK under 20 dB impulse bursts of 40 samples
-       every 12, 24 and 48 symbols, from 256 symbols ahead of the dropout
-       to its end. Each run ends by the hold below RMAX, so no lockout
-       follows it. Loss of lock must be flagged within 256 symbols of the
-       dropout start. The relock is printed, not judged.
+       every 10, 12, 24 and 48 symbols, from the dropout start to its end.
+       Each run ends by the hold below RMAX, so no lockout follows it.
+       Loss of lock must be flagged within 256 symbols of the dropout
+       start, and TRACK must not return while the signal is off. The
+       relock is printed, not judged.
    * - ``top_state_commit``, ``top_state_soft``,
        ``top_state_commit_soft``, ``top_state_restart``
      - a cold start at 30 dB held in each acquisition state from IDLE to
