@@ -499,6 +499,13 @@ emulation and the interface rules are listed below.
        again. CNT_SYNC_ERR must count the syncs found with errors in
        CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
        out right.
+   * - ``top_cap_soft``
+     - capture on the INPUT tap next to the soft reset: an ARM followed at
+       once by SOFT_RST and an ARM written while the datapath is held in
+       reset must leave the capture IDLE after the release, and an ARM
+       written in the first write after SOFT_RST is cleared, whose pulse
+       falls in the first cycle out of reset, must arm it. A software
+       trigger must then end in DONE with CAP_DATA served.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.

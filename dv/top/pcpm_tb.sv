@@ -172,6 +172,7 @@ module pcpm_tb;
       "commit_timeout":   test_commit_timeout();
       "soft_stall":       test_soft_stall();
       "sync_errors":      test_sync_errors();
+      "cap_soft":         test_cap_soft();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

@@ -789,3 +789,64 @@ task automatic test_sync_errors();
   while (scoreboard.frames_ok < good + 2 && cycle < watchdog_cycles - 50_000) @(posedge clk);
   check(scoreboard.frames_ok >= good + 2, "good frames after the frame loss");
 endtask
+
+// ============================================================================
+// Capture ARM next to the soft reset
+// ============================================================================
+// INPUT tap, software trigger only. An ARM followed at once by SOFT_RST must
+// leave the capture IDLE, and so must an ARM written while the datapath is
+// held in reset, whose pulse meets a unit in reset. An ARM written in the
+// first write after SOFT_RST is cleared pulses in cycle A+3 of the clearing
+// write, the first cycle out of reset, and must arm the capture.
+task automatic cap_state_is(bit [1:0] wanted, string what);
+  bit [31:0] data;
+  host.read(PCPM_A_CAP_STATUS, data);
+  check(data[1:0] == wanted, $sformatf("%s: capture state %0d, %0d wanted", what, data[1:0], wanted));
+endtask
+
+task automatic test_cap_soft();
+  pcpm_link_t link = default_link();
+  bit [31:0]  data;
+  int         offset;
+
+  link.clocks_per_symbol = 20.0;
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CAP_CFG, 32'h0010_0000);
+  host.write(PCPM_A_CTRL, 32'h1);
+  source.enabled = 1;
+  repeat (2000 + rng.next32() % 200) @(posedge clk);
+
+  // ARM, then SOFT_RST in the next write
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  host.write(PCPM_A_CTRL, 32'h3);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM followed by SOFT_RST, in reset");
+  host.write(PCPM_A_CTRL, 32'h1);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM followed by SOFT_RST, after the release");
+
+  // ARM while held in reset
+  host.write(PCPM_A_CTRL, 32'h3);
+  repeat (20 + rng.next32() % 20) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM in soft reset, in reset");
+
+  // ARM in the first write after the release
+  host.write(PCPM_A_CTRL, 32'h1);
+  mark_access();
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  check(cycle_offset() == 2, $sformatf("ARM written in A+%0d of the release, A+2 wanted", cycle_offset()));
+  cap_state_is(2'd0, "ARM in soft reset, after the release");
+  cap_state_is(2'd1, "ARM pulsed in the first cycle out of reset");
+
+  // A capture still runs
+  host.write(PCPM_A_CAP_CTRL, 32'h2);
+  repeat (4000) @(posedge clk);
+  cap_state_is(2'd3, "software trigger after the release");
+  read_at(PCPM_A_CAP_DATA, data, offset);
+  check(host.last_waits == 2, $sformatf("CAP_DATA read in DONE with %0d wait states", host.last_waits));
+endtask
