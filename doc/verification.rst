@@ -462,7 +462,8 @@ emulation and the interface rules are listed below.
        hold a frame's last or first byte across the boundary. Every byte of
        a locked frame that does not come out must be counted in
        CNT_DROP_BYTES, CNT_TRUNC must count at least the cut frames and at
-       most those and the frames lost whole, every frame out must be
+       most those and the frames lost whole, CNT_FRAMES must count the
+       whole frames that came out, every frame out must be
        framed and right and at least two bytes long, OVERFLOW must be set
        when bytes were dropped, short stalls must lose nothing, and the
        lock must hold.

@@ -259,6 +259,7 @@ endtask
 typedef struct {
   bit [31:0]   dropped;
   bit [31:0]   truncated;
+  bit [31:0]   complete;
   int unsigned received;
   int unsigned ok;
   int unsigned cut;
@@ -281,6 +282,7 @@ task automatic fifo_counts(output fifo_count_t counts);
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read(PCPM_A_CNT_DROP_BYTES, counts.dropped);
   host.read(PCPM_A_CNT_TRUNC, counts.truncated);
+  host.read(PCPM_A_CNT_FRAMES, counts.complete);
 endtask
 
 // Stalls of the byte sink that start as byte P of a frame waits, for P two
@@ -351,6 +353,9 @@ task automatic test_fifo_edges();
             closing.truncated - opening.truncated <= (closing.cut - opening.cut) + (closing.skipped - opening.skipped),
             $sformatf("stall at byte %0d: CNT_TRUNC +%0d for %0d cut and %0d missing frames", positions[p],
                       closing.truncated - opening.truncated, closing.cut - opening.cut, closing.skipped - opening.skipped));
+      check(closing.complete - opening.complete == closing.ok - opening.ok,
+            $sformatf("stall at byte %0d: CNT_FRAMES +%0d for %0d whole frames out", positions[p],
+                      closing.complete - opening.complete, closing.ok - opening.ok));
       if (expected > 0)
         check(irq_status[PCPM_IRQ_OVERFLOW], $sformatf("stall at byte %0d: OVERFLOW interrupt", positions[p]));
       if (!long_stall)
