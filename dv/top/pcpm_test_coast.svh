@@ -16,12 +16,16 @@ function automatic pcpm_link_t threshold_link();
   return link_overrides(link);
 endfunction
 
+// +ACQ_HOLD overrides that register, to tell the loss statistic from the
+// lock detectors in a trace
 task automatic start_threshold_link(pcpm_link_t link);
+  bit [31:0] hold;
   seed_payload_start();
   setup_link(link);
   apply_reset();
   @(posedge clk);
   program_link(link);
+  if ($value$plusargs("ACQ_HOLD=%h", hold)) host.write(PCPM_A_ACQ_HOLD, hold);
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
