@@ -1313,15 +1313,6 @@ These assumptions are listed below.
        holds no frame (``a_start_when_idle`` in simulation), keeps L
        between 16 and 64 and F a multiple of 8 of at least 64, and changes
        them only in the clock after a cut, since a commit is a cut.
-
-``make formal`` with ``JOBS=2`` proved the seven proofs above on the
-design as it stands. ``reg_apb_release`` first failed on a CAP_DATA read
-set up in the chip reset, which the register block served with three wait
-states. It is now refused in the first clock after the release, and the
-case stays in ``unit_reg_cap_reset``. The twins ran in the unit,
-cross-check and top-level rows of ``dv/tests.list`` in the simulator and
-in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
-under Verilator.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.
@@ -1337,6 +1328,15 @@ under Verilator.
      - The register block raises ``reg_cap_rd_req`` only in IDLE or DONE
        and at least four cycles apart. The macros start with any contents,
        and their read register takes any value in a write cycle.
+
+``make formal`` with ``JOBS=2`` proved the seven proofs above on the
+design as it stands. ``reg_apb_release`` first failed on a CAP_DATA read
+set up in the chip reset, which the register block served with three wait
+states. It is now refused in the first clock after the release, and the
+case stays in ``unit_reg_cap_reset``. The twins ran in the unit,
+cross-check and top-level rows of ``dv/tests.list`` in the simulator and
+in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
+under Verilator.
 
 Mutation testing
 ================
