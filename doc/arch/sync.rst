@@ -399,9 +399,10 @@ is a yes or no on the run and no weights are applied.
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
-in clock c the shifts are taken in clock c, the tracking pair when
-``sync_gear`` is high, and the gate of section 3.2 is decided from the pair,
-the blank mark and TIM_INFO of clock c. With w = e·2^14,
+in clock c the shifts are taken in clock c, the tracking pair (``TIM_TRK``)
+when the state is FINE or ``sync_gear`` is high and the acquisition pair
+(``TIM_ACQ``) otherwise (section 3.4). The gate of section 3.2 is decided
+from the pair, the blank mark and TIM_INFO of clock c. With w = e·2^14,
 
 .. math::
 
@@ -575,6 +576,45 @@ strobe and its predecessor. In FINE the PLL is off and the carrier turns
 by up to 0.3% of a cycle per symbol. R follows that turn, so the detector
 keeps its slope through the fine dwell, where the PLL-referenced error was
 scaled by the cosine of an unlocked phase.
+
+The decisions of FINE are still poor, because the carrier is not steered,
+and at the acquisition pair the proportional path turns their errors into
+steps of up to an eighth of a sample per symbol. In FINE the loop
+therefore runs at the tracking pair, which still pulls the instant in over
+the 264 symbols of the dwell, and takes the acquisition pair from the
+first clock of PLL. The integrator is kept across the change. The
+clock-error analysis of the reference model (``make analysis``, first
+acquisition round at the threshold Eb/N0 with the referenced error and its
+gate) compared three settings of FINE, with the acquisition pair from PLL
+on in each. Its first-round locks, out of 80 rounds at each of +100, 0 and
+−100 ppm per pair, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Pair
+     - ``TIM_ACQ`` in FINE
+     - ``TIM_TRK`` in FINE (the design)
+     - Loop stopped in FINE
+   * - {4/16,5/16}
+     - 176 of 240
+     - 185 of 240
+     - 166 of 240
+   * - {5/16,6/16}
+     - 213 of 240
+     - 220 of 240
+     - 198 of 240
+   * - {9/16,10/16}
+     - 227 of 240
+     - 229 of 240
+     - 225 of 240
+
+Over the nine rows of pair and clock error the rms timing error at the
+start of PLL lies between 0.09 and 0.60 samples with the acquisition pair
+in FINE, between 0.04 and 0.49 with the tracking pair, and between 0.28
+and 0.59 with the loop stopped, which leaves the instant where the coarse
+pick and the drift put it.
 
 3.5 Coasting
 ------------
