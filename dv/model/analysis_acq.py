@@ -82,6 +82,7 @@ class Link:
             self.x[b] = cpm.modulate(self.data[b], pair, OVERSAMPLE, 0, self.t0, num_samples=count)
             self.x[b] *= np.exp(1j * carrier)
         self.sigma = np.sqrt(SPS / (2 * 10 ** (ebn0_db / 10.0)))
+        self.gain = None         # input gain at receiver positions, None for a settled AGC
 
     def signal_off(self):
         self.x[:] = 0.0
@@ -103,7 +104,8 @@ class Link:
         rows = np.arange(self.trials)[:, None]
         y = (1 - w) * self.x[rows, j0] + w * self.x[rows, j0 + 1]
         noise = self.rng.standard_normal(y.shape) + 1j * self.rng.standard_normal(y.shape)
-        return y + self.sigma / np.sqrt(2) * noise
+        y = y + self.sigma / np.sqrt(2) * noise
+        return y if self.gain is None else y * self.gain(position)
 
 
 # ----------------------------------------------------------------------------

@@ -27,6 +27,11 @@ CURVE_ERRORS    = (-1.5, -1.25, -1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75, 
 CURVE_SYMBOLS   = 600
 WRONG_SER       = 0.2
 WALK_PPM        = 300.0
+AGC_START       = 1.32           # AGC gain at enable over its settled value, threshold Eb/N0
+AGC_SETTLE      = 126.0          # symbols, within 2% of the settled gain after 350
+PICKS           = ("contrast", "ratio", "warmup")
+ERR_SHIFT       = {0: 14, 1: 15, 2: 16}  # scale of the referenced error per index pair
+RUN_NEVER       = 8              # gate setting that never closes
 
 
 def agc_level(ebn0_db):
@@ -38,13 +43,26 @@ def agc_level(ebn0_db):
 class TimingLoop:
     """Early-late loop of the design at its acquisition shifts, in 4-sps samples.
 
-    A correction of corr moves the instant by 4 corr 2^-30 Farrow input
-    samples per symbol, which are 4/INPUT_SPS of an output sample.
+    The error is taken along the running mean R of the on-time correlations
+    and gated inside runs of period one or two, as in the design (loops
+    chapter, sections 3.1 and 3.2). A correction of corr moves the instant
+    by 4 corr 2^-30 Farrow input samples per symbol, which are 4/INPUT_SPS
+    of an output sample. With detector False the loop takes the earlier
+    error Re(Y_l - Y_e) against the carrier alone.
     """
 
-    def __init__(self, rx, ebn0_db, shifts=None):
+    def __init__(self, rx, ebn0_db, shifts=None, detector=True):
+        regs = sync.SyncRegs()
         self.rx = rx
         self.level = Y_ON_LSB * agc_level(ebn0_db)
+        self.referenced = detector
+        self.ref_shift = regs.tim_info_shift
+        self.gate_run = regs.tim_info_run if regs.tim_info_en else RUN_NEVER
+        self.err_shift = ERR_SHIFT[rx.pair]
+        self.ref = np.full(rx.trials, acq.REF_LEVEL, dtype=complex)
+        self.kept = np.zeros(rx.trials, dtype=np.int64)
+        self.last = np.zeros(rx.trials, dtype=np.int64)
+        self.run = np.zeros(rx.trials, dtype=np.int64)
         self.integ = np.zeros(rx.trials)
         self.pending = []
         self.gains(shifts)
@@ -56,9 +74,22 @@ class TimingLoop:
         self.kp = scale * 2.0 ** -kp
         self.ki = scale * 2.0 ** -ki
 
-    def update(self, y, warm):
-        e = np.clip((y[2].real - y[1].real) / acq.REF_LEVEL * self.level, -ERROR_LIMIT, ERROR_LIMIT)
-        e = np.where(warm, e, 0.0)
+    def error(self, y, u):
+        lsb = self.level / acq.REF_LEVEL
+        if not self.referenced:
+            return np.clip((y[2].real - y[1].real) * lsb, -ERROR_LIMIT, ERROR_LIMIT)
+        product = ((y[2] - y[1]) * np.conj(self.ref)).real * lsb * lsb
+        e = np.clip(np.floor(product / 2.0 ** self.err_shift), -ERROR_LIMIT, ERROR_LIMIT)
+        self.ref = self.ref + (y[0] - self.ref) / 2.0 ** self.ref_shift
+        if u is not None:
+            self.run = np.where(u == self.kept, np.minimum(self.run + 1, 7), 0)
+            self.kept = self.last
+            self.last = u
+            e = np.where(self.run >= self.gate_run, 0.0, e)
+        return e
+
+    def update(self, y, warm, u=None, run=True):
+        e = np.where(warm & run, self.error(y, u), 0.0)
         self.integ += self.ki * e
         self.pending.append(self.kp * e + self.integ)
         if len(self.pending) > acq.LOOP_DELAY:
@@ -76,19 +107,31 @@ def error_now(rx, link):
     return link.timing_error(acq.SPS * rx.n + rx.shift + rx.tau)
 
 
-def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=None):
+def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=None, fine_hold=False, detector=True,
+                agc=False, pick="contrast"):
     """SEARCH, FINE with the timing loop, PLL and VERIFY from a cold start.
 
     Every clock error of a seed shares its data, offsets, timing and noise.
     With preload, FINE starts from the vertex of a parabola through the
     contrasts of the chosen phase and its two neighbours. fine_shifts sets
-    the loop shifts of FINE alone.
+    the loop shifts of FINE alone in place of the tracking pair, and
+    fine_hold stops the loop in FINE.
+    detector False takes the earlier error against the carrier alone.
+    With agc the input gain settles from AGC_START over the first symbols.
+    pick chooses the coarse pick rule: the largest contrast, the largest
+    contrast over the mean score of its dwell, or the largest contrast after
+    one coarse dwell whose result is discarded.
     """
     rng = np.random.default_rng([seed, pair, trials, 7])
-    link = acq.Link(pair, trials, acq.round_symbols() + CHECK_SYMBOLS + 64, rng, ebn0_db, ppm=ppm)
+    extra = acq.GUARD + acq.SEARCH_DWELL if pick == "warmup" else 0
+    link = acq.Link(pair, trials, acq.round_symbols() + CHECK_SYMBOLS + 64 + extra, rng, ebn0_db, ppm=ppm)
     rx = acq.Receiver(link)
     rows = np.arange(trials)
     base = rx.shift.copy()
+    if agc:
+        link.gain = lambda position: 1.0 + (AGC_START - 1.0) * np.exp(-position / (acq.SPS * AGC_SETTLE))
+    if pick == "warmup":
+        acq.search(rx, acq.COARSE_GRID, acq.SEARCH_DWELL)
 
     # coarse dwells, timing loop stopped with a cleared integrator
     centre = np.zeros((4, trials))
@@ -99,6 +142,8 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
         centre[d] = link.timing_error(acq.SPS * (rx.n + acq.GUARD + acq.SEARCH_DWELL // 2) + rx.shift)
         score = acq.search(rx, acq.COARSE_GRID, acq.SEARCH_DWELL).reshape(trials, -1)
         contrast[d] = score.max(axis=1) - score.mean(axis=1)
+        if pick == "ratio":
+            contrast[d] /= np.maximum(score.mean(axis=1), 1e-9)
         cell[d] = np.argmax(score, axis=1)
     best = np.argmax(contrast, axis=0)
     rx.shift = base + best
@@ -114,13 +159,15 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
     fine_start = error_now(rx, link)
 
     # fine dwell with the timing loop running on the main trellis
-    loop = TimingLoop(rx, ebn0_db, fine_shifts)
+    regs = sync.SyncRegs()
+    loop = TimingLoop(rx, ebn0_db, fine_shifts or (regs.tim_kp_trk, regs.tim_ki_trk), detector)
     fine = acq.SearchTrellis(pair, trials, acq.FINE_GRID, rx.n)
     walk = np.zeros(trials)
     for j in range(acq.GUARD + acq.FINE_DWELL):
         z = rx.step()
         fine.step(z, count=j >= acq.GUARD)
-        loop.update(rx.decided()[0], j >= acq.TENT_DEPTH + 2)
+        y, u = rx.decided()
+        loop.update(y, j >= acq.TENT_DEPTH + 2, u, run=not fine_hold)
         walk = np.maximum(walk, np.abs(loop.ppm()))
     loop.gains()
     rx.omega = rx.omega + 2 * np.pi * acq.FINE_GRID[np.argmax(fine.score[rows, :, rx.hyp], axis=1)] / acq.SPS
@@ -133,9 +180,9 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
     sums = np.zeros((2, trials))
     for j in range(acq.PLL_DWELL + acq.VERIFY_WIN):
         z = rx.step()
-        y, _ = rx.decided()
+        y, u = rx.decided()
         peak, resolver = loops.update(z, y, j >= acq.TENT_DEPTH + 2)
-        loop.update(y, j >= acq.TENT_DEPTH + 2)
+        loop.update(y, j >= acq.TENT_DEPTH + 2, u)
         if j >= acq.PLL_DWELL:
             sums += [peak, resolver]
     peak, resolver = sums / acq.VERIFY_WIN
@@ -150,7 +197,7 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
         z = rx.step()
         y, u = rx.decided()
         loops.update(z, y, True)
-        loop.update(y, True)
+        loop.update(y, True, u)
         got[:, j] = u
     ser = np.ones(trials)
     for b in range(trials):
@@ -208,8 +255,9 @@ def job(args):
     kind, pair, trials, seed, ppm, extra = args
     ebn0_db = THRESHOLD_EBN0[pair]
     if kind == "round":
-        preload, fine_shifts = extra
-        return args, first_round(pair, trials, seed, ppm, ebn0_db, preload, fine_shifts)
+        preload, fine_shifts, fine_hold, detector, agc, pick = extra
+        return args, first_round(pair, trials, seed, ppm, ebn0_db, preload, fine_shifts, fine_hold, detector,
+                                 agc, pick)
     if kind == "curve":
         return args, curve(pair, trials, seed, ebn0_db, extra)
     return args, smear(pair, trials, seed, ppm, ebn0_db, extra)
@@ -231,11 +279,18 @@ def main():
     parser.add_argument("--preload", action="store_true",
                         help="start FINE from the contrast vertex instead of the chosen phase")
     parser.add_argument("--fine-shifts", type=int, nargs=2, metavar=("KP", "KI"),
-                        help="timing loop shifts in FINE instead of the acquisition pair")
+                        help="timing loop shifts in FINE instead of the tracking pair")
+    parser.add_argument("--fine-hold", action="store_true", help="timing loop stopped in FINE")
+    parser.add_argument("--agc", action="store_true", help="input gain settling from its reset value")
+    parser.add_argument("--pick", choices=PICKS, default="contrast", help="coarse pick rule")
+    parser.add_argument("--old-detector", action="store_true",
+                        help="timing error Re(Y_l - Y_e) against the carrier alone")
     parser.add_argument("--smoke", action="store_true")
     args = parser.parse_args()
-    variant = (args.preload, tuple(args.fine_shifts) if args.fine_shifts else None)
-    changed = args.preload or args.fine_shifts
+    variant = (args.preload, tuple(args.fine_shifts) if args.fine_shifts else None, args.fine_hold,
+               not args.old_detector, args.agc, args.pick)
+    changed = (args.preload or args.fine_shifts or args.fine_hold or args.old_detector or args.agc
+               or args.pick != "contrast")
     trials = 16 if args.smoke else args.trials
     chunk = min(trials, 40)
     smear_trials = 16 if args.smoke else 80
@@ -263,9 +318,18 @@ def main():
         print("  variant: FINE starts from the contrast vertex of the chosen phase and its neighbours")
     if args.fine_shifts:
         print(f"  variant: timing loop shifts kp {args.fine_shifts[0]}, ki {args.fine_shifts[1]} in FINE")
-    print(f"  timing loop stopped in SEARCH with I cleared, running from FINE at shifts kp {regs.tim_kp_acq}, "
-          f"ki {regs.tim_ki_acq} ({INPUT_SPS:g} input samples per symbol); every clock error of a seed "
-          "shares its data, offsets, timing and noise")
+    if args.fine_hold:
+        print("  variant: timing loop stopped in FINE")
+    if args.agc:
+        print(f"  variant: input gain from {AGC_START:g} of its settled value, time constant {AGC_SETTLE:g} symbols")
+    if args.pick != "contrast":
+        print(f"  variant: coarse pick by {args.pick}")
+    if args.old_detector:
+        print("  variant: timing error Re(Y_l - Y_e) against the carrier alone, no information gate")
+    print(f"  timing loop stopped in SEARCH with I cleared, running in FINE at shifts kp {regs.tim_kp_trk}, "
+          f"ki {regs.tim_ki_trk} and from PLL at kp {regs.tim_kp_acq}, ki {regs.tim_ki_acq} "
+          f"({INPUT_SPS:g} input samples per symbol); every clock error of a seed shares its data, offsets, "
+          "timing and noise")
     print("  timing errors in 4-sps samples, positive late; pick: at the centre of the chosen dwell; "
           "FINE and PLL: at the first symbol")
     head = (f"  {'pair':<13} {'ppm':>5} {'pick rms':>8} {'FINE rms':>8} {'FINE mean':>9} {'>0.75':>6} "

@@ -10,6 +10,7 @@ import numpy as np
 
 import analysis_acq as acq
 import analysis_clock as clock
+from pcpm_model import cpm
 
 THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}     # float BER 1e-3 points
 CLEAN_EBN0     = 30.0
@@ -27,6 +28,8 @@ DEPTHS         = (1, 2, 4)
 FRAME_SYMBOLS  = 512                             # default frame, 1,024 bits
 OPEN_IN_SYNC   = 13                              # strobes of the sync pattern the gate keeps open
 COAST_SYMBOLS  = 400000
+FILL           = (2, 3, 1, 0)                    # fill byte 0xB4 under the default bit map
+FILL_OFFSETS   = tuple(np.arange(-2.0, 2.01, 0.25))
 CLOCK_PPM      = 100.0
 
 
@@ -57,11 +60,18 @@ def detectors(y, phase, shift=REF_SHIFT):
 NAMES = ("Re(Yl-Ye)", "Re((Yl-Ye)Yon*)", "|Yl|^2-|Ye|^2", "Re((Yl-Ye)R*)")
 
 
-def collect(pair, ebn0_db, offset, symbols, seed):
-    """Decided Y and U over symbols after the PLL settles, timing held at offset."""
+def collect(pair, ebn0_db, offset, symbols, seed, payload=None):
+    """Decided Y and U over symbols after the PLL settles, timing held at offset.
+    A payload repeats its symbols in place of random data."""
     rng = np.random.default_rng([seed, pair, int(1000 * offset) + 5000, int(10 * ebn0_db)])
     link = acq.Link(pair, TRIALS, symbols + WARM + 600, rng, ebn0_db, freq=0.0,
                     delay=offset, max_ramp=0.0)
+    if payload is not None:
+        count = link.x.shape[1]
+        for b in range(TRIALS):
+            link.data[b] = np.resize(np.asarray(payload), link.data.shape[1])
+            link.x[b] = cpm.modulate(link.data[b], pair, acq.OVERSAMPLE, 0, link.t0, num_samples=count)
+            link.x[b] *= np.exp(2j * np.pi * rng.random())
     rx = acq.Receiver(link)
     loops = acq.Loops(rx, fll=False, timing=False)
     ys, us = [], []
@@ -138,6 +148,23 @@ def patterns(pair, detector, symbols, seed):
             else:
                 label = " ".join(str(k >> (2 * i) & 3) for i in range(3))
             print(f"    {label:24s} {ratio:7.3f}  ({len(plus) + len(minus)})")
+
+
+def periodic(pair, symbols, seed):
+    """Mean referenced error on the fill at each held offset, and its stable points."""
+    means = []
+    for offset in FILL_OFFSETS:
+        y, _ = collect(pair, CLEAN_EBN0, offset, symbols, seed, FILL)
+        means.append(detectors(y, 0.0)[3].mean())
+    print(f"Fill (a, b, -a, -b), pair {pair}, {CLEAN_EBN0:.0f} dB, referenced error over |Y_on| "
+          "at offsets " + " ".join(f"{o:+g}" for o in FILL_OFFSETS))
+    print("  " + " ".join(f"{m:+6.3f}" for m in means))
+    stable = []
+    for k in range(len(means) - 1):
+        if means[k] > 0.0 >= means[k + 1]:
+            lo, hi = FILL_OFFSETS[k], FILL_OFFSETS[k + 1]
+            stable.append(lo + (hi - lo) * means[k] / (means[k] - means[k + 1]))
+    print("  stable points (samples): " + " ".join(f"{p:+.2f}" for p in stable))
 
 
 # ----------------------------------------------------------------------------
@@ -225,7 +252,7 @@ def main(argv):
     parser.add_argument("--symbols", type=int, default=300)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
-    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "all"),
+    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "all"),
                         default="all")
     args = parser.parse_args(argv)
     for pair in args.pairs:
@@ -237,6 +264,8 @@ def main(argv):
             patterns(pair, args.detector, PATTERN_SYMBOLS, args.seed)
         if args.part in ("margins", "all"):
             margins(pair, args.symbols, args.seed)
+        if args.part in ("periodic", "all"):
+            periodic(pair, args.symbols, args.seed)
     return 0
 
 
