@@ -149,10 +149,6 @@ module pcpm_sync (
   wire        tloop_err_valid;
   wire [19:0] tloop_err_abs;
 
-  // FINE takes the tracking shifts as well, because the carrier is not yet
-  // steered there and the wide pair walks the instant on poor decisions.
-  wire        sync_tim_tracking = sync_gear | (sync_state == PCPM_ACQ_FINE);
-
   pcpm_sync_tloop u_tloop (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -161,7 +157,7 @@ module pcpm_sync (
       .tloop_load        (ctrl_tim_load),
       .tloop_load_value  (ctrl_tim_load_value),
       .tloop_run         (ctrl_tim_run),
-      .tloop_tracking    (sync_tim_tracking),
+      .sync_gear         (sync_gear),
       .reg_index_pair    (reg_index_pair),
       .reg_tim_kp_acq    (reg_tim_kp_acq),
       .reg_tim_ki_acq    (reg_tim_ki_acq),

@@ -12,7 +12,7 @@ module pcpm_sync_tloop (
     input  wire        tloop_load,
     input  wire [25:0] tloop_load_value,
     input  wire        tloop_run,
-    input  wire        tloop_tracking,
+    input  wire        sync_gear,
     input  wire [ 1:0] reg_index_pair,
     input  wire [ 4:0] reg_tim_kp_acq,
     input  wire [ 4:0] reg_tim_ki_acq,
@@ -94,8 +94,8 @@ module pcpm_sync_tloop (
       tloop_meas_s0 <= ssp_dec_valid & ~tloop_meas_clear;
       if (ssp_dec_valid) begin
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
-        tloop_kp_s1   <= tloop_tracking ? reg_tim_kp_trk : reg_tim_kp_acq;
-        tloop_ki_s1   <= tloop_tracking ? reg_tim_ki_trk : reg_tim_ki_acq;
+        tloop_kp_s1   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
+        tloop_ki_s1   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
       end
     end
   end

@@ -10,7 +10,7 @@ module sync_tloop_formal (
     input logic        tloop_load,
     input logic [25:0] tloop_load_value,
     input logic        tloop_run,
-    input logic        tloop_tracking,
+    input logic        sync_gear,
     input logic [ 1:0] reg_index_pair,
     input logic [ 4:0] reg_tim_kp_acq,
     input logic [ 4:0] reg_tim_ki_acq,
@@ -49,7 +49,7 @@ module sync_tloop_formal (
       .tloop_load      (tloop_load),
       .tloop_load_value(tloop_load_value),
       .tloop_run       (tloop_run),
-      .tloop_tracking  (tloop_tracking),
+      .sync_gear       (sync_gear),
       .reg_index_pair  (reg_index_pair),
       .reg_tim_kp_acq  (reg_tim_kp_acq),
       .reg_tim_ki_acq  (reg_tim_ki_acq),
@@ -142,7 +142,7 @@ module sync_tloop_formal (
     err  = dut.ted_err;
     wide = 32'(err) <<< 14;
     inc  = wide >>> ki_last;
-    ki   = tloop_tracking ? reg_tim_ki_trk : reg_tim_ki_acq;
+    ki   = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
   end
 
   // live: the error is still in flight, with the loop running throughout

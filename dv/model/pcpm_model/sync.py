@@ -375,8 +375,7 @@ class Sync:
             yon_re, yon_im = dec[:2]
             if state in TIMING_RUNS:
                 e = self.last_error
-                tracking = gear or state == FINE
-                kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if tracking else (regs.tim_kp_acq, regs.tim_ki_acq)
+                kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))

@@ -766,9 +766,8 @@ module tb_sync;
         end
         if (loop_runs(sync_state)) begin
           automatic longint es = ted_err_model <<< 14;
-          automatic bit tracking = sync_gear || sync_state == FINE;
-          automatic int kp = tracking ? reg_tim_kp_trk : reg_tim_kp_acq;
-          automatic int ki = tracking ? reg_tim_ki_trk : reg_tim_ki_acq;
+          automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
+          automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
         end
