@@ -1370,6 +1370,52 @@ requirements and the chapters alone. The findings are listed below.
      - ``unit_sync`` case ``mean_tick_clear_and_load``
      - fixed
 
+1.17 Review of the timing shifts in FINE
+----------------------------------------
+
+The loops chapter (sections 3.3 and 3.4), the acquisition chapter (sections
+2 and 10.2) and the TIM_TRK row of the interface specification were
+reviewed with the timing loop taking the tracking shifts in FINE, from the
+requirements and the chapters alone, before its RTL was merged. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FC-1
+     - The change rested on first-round locks of the model, whose gains of
+       9, 7 and 2 rounds of 240 per pair lie within about one standard
+       deviation, and the top-level figures of the acquisition chapter
+       were of the acquisition shifts in FINE.
+     - medium
+     - The threshold set was run at the top level with the tracking shifts
+       in FINE and framed 36, 38 and 40 of 40, losing seeds 14 and 20 of
+       pair {4/16,5/16}. The RTL change was withdrawn, and the loops
+       chapter keeps the acquisition shifts in FINE and gives the model
+       and top-level figures of the comparison. The three model settings
+       ran on the same seeds, but the paired counts were not taken.
+     - ``make acq-trials`` (threshold, fail_first, depth1, depth4 and
+       edge sets) on the copy with the tracking shifts and on the design
+     - change withdrawn
+   * - FC-2
+     - With the tracking shifts in FINE the pull-in of FINE would depend on
+       TIM_TRK and on the fine dwell, which the text fixed at their reset
+       values.
+     - low
+     - No longer applies, because FINE keeps the acquisition shifts. The
+       step limit of an eighth of a sample per symbol, which the review
+       took for a quarter, comes from the 26-bit saturation of the
+       correction, and the chapter now says so.
+     - none
+     - closed by the withdrawal
+
 2. Status
 =========
 

@@ -541,7 +541,7 @@ given number of bits.
    * - 0x0A0
      - TIM_TRK
      - 0x0000_0D05
-     - As TIM_ACQ, in the fine search and in tracking
+     - As TIM_ACQ, in tracking
    * - 0x0A4
      - ACQ_DWELL1
      - 0x0100_0180

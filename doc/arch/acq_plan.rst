@@ -55,7 +55,7 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
    * - FINE
      - Guard of 8 and dwell of 256 at the chosen phase. 15 trellises on
        the chosen hypothesis, offsets −0.7% to +0.7% of Rs in 0.1% steps.
-       The timing loop runs at its tracking shifts
+       The timing loop runs at acquisition gains
      - 264
      - best offset added to the NCO, to PLL
    * - PLL
@@ -857,10 +857,10 @@ framed fewer trials with it, as listed below.
      - 3
      - 4
 
-Neither change was taken into the design at that point, and the register
-defaults are kept. Change A was taken later, with the timing error
-referenced to the running mean of the on-time correlations, on the
-evidence of the reference model (loops chapter, section 3.4).
+Neither change was taken into the design, and the register defaults are
+kept. Change A was measured again with the timing error referenced to the
+running mean of the on-time correlations, and was again not taken (loops
+chapter, section 3.4).
 
 10.3 Loss statistic and TRACK entry
 -----------------------------------

@@ -399,10 +399,9 @@ is a yes or no on the run and no weights are applied.
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
-in clock c the shifts are taken in clock c, the tracking pair (``TIM_TRK``)
-when the state is FINE or ``sync_gear`` is high and the acquisition pair
-(``TIM_ACQ``) otherwise (section 3.4). The gate of section 3.2 is decided
-from the pair, the blank mark and TIM_INFO of clock c. With w = e·2^14,
+in clock c the shifts are taken in clock c, the tracking pair when
+``sync_gear`` is high, and the gate of section 3.2 is decided from the pair,
+the blank mark and TIM_INFO of clock c. With w = e·2^14,
 
 .. math::
 
@@ -579,13 +578,13 @@ scaled by the cosine of an unlocked phase.
 
 The decisions of FINE are still poor, because the carrier is not steered,
 and at the acquisition pair the proportional path turns their errors into
-steps of up to an eighth of a sample per symbol. In FINE the loop
-therefore runs at the tracking pair, which still pulls the instant in over
-the 264 symbols of the dwell, and takes the acquisition pair from the
-first clock of PLL. The integrator is kept across the change. The
-clock-error analysis of the reference model (``make analysis``, first
-acquisition round at the threshold Eb/N0 with the referenced error and its
-gate) compared three settings of FINE, with the acquisition pair from PLL
+steps of up to an eighth of a sample per symbol, the limit of the
+correction. The tracking pair in FINE and a loop stopped in FINE were
+therefore compared with the design, which keeps the acquisition pair from
+FINE on. The clock-error analysis of the reference model (``make
+analysis`` with its options for the shifts of FINE, first acquisition
+round at the threshold Eb/N0 with the referenced error and its gate) ran
+the three settings on the same seeds, with the acquisition pair from PLL
 on in each. Its first-round locks, out of 80 rounds at each of +100, 0 and
 −100 ppm per pair, are listed below.
 
@@ -594,8 +593,8 @@ on in each. Its first-round locks, out of 80 rounds at each of +100, 0 and
    :widths: 16 28 28 28
 
    * - Pair
-     - ``TIM_ACQ`` in FINE
-     - ``TIM_TRK`` in FINE (the design)
+     - ``TIM_ACQ`` in FINE (the design)
+     - ``TIM_TRK`` in FINE
      - Loop stopped in FINE
    * - {4/16,5/16}
      - 176 of 240
@@ -614,7 +613,18 @@ Over the nine rows of pair and clock error the rms timing error at the
 start of PLL lies between 0.09 and 0.60 samples with the acquisition pair
 in FINE, between 0.04 and 0.49 with the tracking pair, and between 0.28
 and 0.59 with the loop stopped, which leaves the instant where the coarse
-pick and the drift put it.
+pick and the drift put it. The gain of the tracking pair is about one
+standard deviation of a count of 240. A copy of the design with the
+tracking pair in FINE framed 36, 38 and 40 of 40 threshold cold starts in
+``make acq-trials``, where the design frames 38, 39 and 40, and lost
+seeds 14 and 20 of pair {4/16,5/16}, which the design frames. In seed 14
+the instant left FINE closer than in the design, and then walked by 0.4
+symbol in PLL while the carrier was pulled in from 0.3% of Rs. Seed 20
+failed its first round in both, and with the tracking pair a verify
+restart delayed its retry, which then locked to a wrong frequency. The same
+copy framed one more trial in each of the fail_first sets of pairs
+{4/16,5/16} and {5/16,6/16} and the depth1 set of pair {4/16,5/16}. The
+acquisition pair therefore stays in FINE.
 
 3.5 Coasting
 ------------

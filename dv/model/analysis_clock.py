@@ -114,7 +114,7 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
     Every clock error of a seed shares its data, offsets, timing and noise.
     With preload, FINE starts from the vertex of a parabola through the
     contrasts of the chosen phase and its two neighbours. fine_shifts sets
-    the loop shifts of FINE alone in place of the tracking pair, and
+    the loop shifts of FINE alone in place of the acquisition pair, and
     fine_hold stops the loop in FINE.
     detector False takes the earlier error against the carrier alone.
     With agc the input gain settles from AGC_START over the first symbols.
@@ -160,7 +160,7 @@ def first_round(pair, trials, seed, ppm, ebn0_db, preload=False, fine_shifts=Non
 
     # fine dwell with the timing loop running on the main trellis
     regs = sync.SyncRegs()
-    loop = TimingLoop(rx, ebn0_db, fine_shifts or (regs.tim_kp_trk, regs.tim_ki_trk), detector)
+    loop = TimingLoop(rx, ebn0_db, fine_shifts or (regs.tim_kp_acq, regs.tim_ki_acq), detector)
     fine = acq.SearchTrellis(pair, trials, acq.FINE_GRID, rx.n)
     walk = np.zeros(trials)
     for j in range(acq.GUARD + acq.FINE_DWELL):
@@ -279,7 +279,7 @@ def main():
     parser.add_argument("--preload", action="store_true",
                         help="start FINE from the contrast vertex instead of the chosen phase")
     parser.add_argument("--fine-shifts", type=int, nargs=2, metavar=("KP", "KI"),
-                        help="timing loop shifts in FINE instead of the tracking pair")
+                        help="timing loop shifts in FINE instead of the acquisition pair")
     parser.add_argument("--fine-hold", action="store_true", help="timing loop stopped in FINE")
     parser.add_argument("--agc", action="store_true", help="input gain settling from its reset value")
     parser.add_argument("--pick", choices=PICKS, default="contrast", help="coarse pick rule")
@@ -326,10 +326,9 @@ def main():
         print(f"  variant: coarse pick by {args.pick}")
     if args.old_detector:
         print("  variant: timing error Re(Y_l - Y_e) against the carrier alone, no information gate")
-    print(f"  timing loop stopped in SEARCH with I cleared, running in FINE at shifts kp {regs.tim_kp_trk}, "
-          f"ki {regs.tim_ki_trk} and from PLL at kp {regs.tim_kp_acq}, ki {regs.tim_ki_acq} "
-          f"({INPUT_SPS:g} input samples per symbol); every clock error of a seed shares its data, offsets, "
-          "timing and noise")
+    print(f"  timing loop stopped in SEARCH with I cleared, running from FINE at shifts kp {regs.tim_kp_acq}, "
+          f"ki {regs.tim_ki_acq} ({INPUT_SPS:g} input samples per symbol); every clock error of a seed "
+          "shares its data, offsets, timing and noise")
     print("  timing errors in 4-sps samples, positive late; pick: at the centre of the chosen dwell; "
           "FINE and PLL: at the first symbol")
     head = (f"  {'pair':<13} {'ppm':>5} {'pick rms':>8} {'FINE rms':>8} {'FINE mean':>9} {'>0.75':>6} "
