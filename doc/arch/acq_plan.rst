@@ -858,7 +858,9 @@ framed fewer trials with it, as listed below.
      - 4
 
 Neither change was taken into the design, and the register defaults are
-kept.
+kept. Change A was measured again with the timing error referenced to the
+running mean of the on-time correlations, and was again not taken (loops
+chapter, section 3.4).
 
 10.3 Loss statistic and TRACK entry
 -----------------------------------
