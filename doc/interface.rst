@@ -1368,48 +1368,46 @@ A decided bit varies when it differs from the bit four bits (two symbols)
 earlier. It steps when the index of its symbol (0 to 3) differs by 2 or
 more from the index of the symbol two earlier. Only bits from 20 bits after
 the sync pattern of their frame to 12 bits before the next one are counted.
-The payload is
-judged at the end of each frame, over at least 128 counted bits (summed
-over consecutive frames when a frame holds fewer), and it passes when at
-least a quarter of them vary and at least an eighth of them step. In
-random data half of them vary and 3/8 step. The first judgement that passes
-releases the lock, and the first frame delivered is the first one whose
-sync check follows it. A failed judgement does not withdraw a release.
-While frame sync is in LOCK or FLYWHEEL before the release, STATUS.FRM_HELD
-is set.
+The payload is judged at the end of each frame, over at least 128 counted
+bits (summed over consecutive frames when a frame holds fewer), and it
+passes when at least a quarter of them vary and at least an eighth of them
+step. In random data half of them vary and 3/8 step. The first judgement
+that passes releases the lock, and the first frame delivered is the first
+one whose sync check follows it. A failed judgement does not withdraw a
+release. While frame sync is in LOCK or FLYWHEEL before the release,
+STATUS.FRM_HELD is set.
 
-A payload with a period of one or two symbols varies only where a bit
-error falls. On a cold start or after a relock on such a payload no frame
-is delivered until the payload varies and steps, while the frame state can
-already read LOCK. Once released, a link delivers such payloads as they come, for
-example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A periodic payload
-with one varying word of 16 bits per frame holds the release back in every
-frame longer than L + 112 bits, for a pattern of L bits. A payload of
-period four symbols is released when its symbols step, and every such
-payload gives the detector at least 27% of its slope on random data. One
-whose symbols only move between neighbouring indices, such as (-1, -3,
--3, -3), is held back like a payload of period two, because 12 to 16 of
-these per index pair give the detector under 10% of its slope (down to
-5%). Under the default bit map with each byte on four whole symbols, the
-fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame whose first
-bit falls on the lower bit of a symbol reads them as other symbols, which
-step and are released. A 16-bit fill word (period eight symbols) can pass
-with an eighth of its bits stepping, and every such word gives the
-detector at least 13% of its slope.
-The figures are those of the model analysis at the end of this section.
+A payload with a period of one or two symbols varies only where a bit error
+falls. On a cold start or after a relock on such a payload no frame is
+delivered until the payload varies and steps, while the frame state can
+already read LOCK. Once released, a link delivers such payloads as they
+come, for example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A
+periodic payload with one varying word of 16 bits per frame holds the
+release back in every frame longer than L + 112 bits, for a pattern of L
+bits. A payload of period four symbols is released when its symbols step,
+and every such payload gives the detector at least 27% of its slope on
+random data. One whose symbols only move between neighbouring indices, such
+as (-1, -3, -3, -3), is held back like a payload of period two, because 12
+to 16 of these per index pair give the detector under 10% of its slope
+(down to 5%). Under the default bit map with each byte on four whole
+symbols, the fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame
+whose first bit falls on the lower bit of a symbol reads them as other
+symbols, which step and are released. A 16-bit fill word (period eight
+symbols) can pass with an eighth of its bits stepping, and every such word
+gives the detector at least 13% of its slope. The figures are those of the
+model analysis at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
-payload span holds F - L - 32 bits, at least 8 bits by the rule of
-section 4.3, so the first judgement comes within 16 frames. The release
-adds most to the wait at F = 104 and L = 64, where the first delivered
-frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
-starts to search, for any start phase, within the bound. A random payload
-fails a judgement with probability below 2e-5, and then the
-next judgement, at most 16 frames (832 symbols at F = 104) later,
-releases the lock. With the default frame the frame accepted on the entry
-to LOCK is delivered, and the release adds no wait (a 960-bit span fails
-with probability 2e-31). The first frame after a lock without
-checks (SYNC_CFG checks of zero) is not delivered.
+payload span holds F - L - 32 bits, at least 8 bits by the rule of section
+4.3, so the first judgement comes within 16 frames. The release adds most
+to the wait at F = 104 and L = 64, where the first delivered frame ends at
+most 18F - 1 = 1,871 bits (936 symbols) after frame sync starts to search,
+for any start phase, within the bound. A random payload fails a judgement
+with probability below 2e-5, and then the next judgement, at most 16 frames
+(832 symbols at F = 104) later, releases the lock. With the default frame
+the frame accepted on the entry to LOCK is delivered, and the release adds
+no wait (a 960-bit span fails with probability 2e-31). The first frame
+after a lock without checks (SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
