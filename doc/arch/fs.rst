@@ -347,7 +347,18 @@ that payload at 30 dB deliver no wrong byte under either alignment
 (``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``). The
 released payloads of period three and six symbols give at least 16.7% of
 the slope ({9/16,10/16}, 18.3% and 18.5% for the other pairs). Payloads of
-period five, seven or more than eight symbols were not analysed. The bit test is kept, because its bounds on payloads of period
+period five, seven or more than eight symbols were not analysed.
+
+A release does not by itself keep the timing right on the payload that
+follows. A cold start on the fill 0x02 (-3, -3, -3, +1) with pair
+{4/16,5/16} at Rs/64 is released at frame LOCK, and at one seed of five
+the timing then runs through a cycle of four frames between 0.08 symbol
+early and late. Two frames accepted in FLYWHEEL at the late extreme are
+delivered with wrong sync bytes, which breaks the rule of the interface
+specification against wrong bytes at 30 dB (Known issues,
+``accept_cold_fill02_idx0_seed2``). The cause lies in the timing loop on
+this payload, and the release rule cannot hold back frames of a released
+lock. The bit test is kept, because its bounds on payloads of period
 one and two and on a short varying word stay valid whatever the bit map.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
