@@ -141,7 +141,17 @@ holds FRAME_LEN / 8 bytes, counted from the first bit of its sync pattern.
 The output FIFO holds 256 bytes. When it is full, the frame being written
 is closed with ``m_axis_tlast`` on the byte already held, the rest of that
 frame is dropped and counted (section 7), and output resumes at the next
-frame start that finds at least two free entries.
+frame start that finds at least two free entries. A frame whose first byte
+finds fewer than two free entries is dropped whole. Its bytes count in
+CNT_DROP_BYTES, and it does not count in CNT_TRUNC, because no byte of it
+was output.
+
+STATUS.OVERFLOW is set in the cycle after the first byte is dropped for
+lack of FIFO space, and IRQ_STATUS.OVERFLOW is set with it. It is cleared
+when a frame is admitted to the FIFO, when a frame is cut (a loss of lock,
+a commit, a restart or the soft reset), and when the packer holds no frame
+and no frame is open at the FIFO. A frame refused while it is set does not set the interrupt
+again.
 
 2.4 APB4
 --------
@@ -697,7 +707,9 @@ other counter register is read only.
    * - 0x150
      - CNT_TRUNC
      - RO
-     - Frames truncated at the full output FIFO
+     - Frames closed with ``m_axis_tlast`` before their last byte, at the
+       full output FIFO or by a cut (loss of lock, commit, restart, soft
+       reset)
    * - 0x154
      - CNT_FRAMES
      - RO
@@ -880,6 +892,11 @@ L+1 the datapath sees the new values together with the commit strobes, and
 IRQ_STATUS.COMMIT_DONE is set. A symbol boundary in cycle A itself does not
 count, so in soft reset or IDLE the commit takes effect in cycle A+2.
 
+The resampler marks one boundary per symbol of its output. While samples
+arrive without gaps the wait for a boundary is therefore about one symbol
+period. A slip of the symbol phase in SEARCH lengthens one symbol by a
+quarter symbol, and a gap in the input lengthens the wait by the gap.
+
 The commit timeout is loaded from COMMIT_TIMEOUT at the end of cycle A and
 counts the cycles from A+1 on. With COMMIT_TIMEOUT = N (0 acts as 1), it
 expires in cycle A+N, so the commit takes effect no later than cycle
@@ -1024,7 +1041,8 @@ registered once, and is a level. The sources are listed below.
      - The frame synchronizer leaves LOCK or FLYWHEEL for SEARCH
    * - 4
      - OVERFLOW
-     - The output FIFO overflows and a frame is truncated
+     - The output FIFO drops its first byte for lack of space (section
+       2.3)
    * - 5
      - IMPULSE
      - An impulse run is detected at the input

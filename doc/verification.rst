@@ -1474,19 +1474,6 @@ not fail them. Further weaknesses found by reasoning are listed below.
   levels the wideband input, so at high sample ratios the statistics shrink
   with the share of noise in that level and verify fails at the threshold
   Eb/N0 (the 0.5 Msym/s trial).
-* The interface specification does not say whether a frame whose start
-  finds the output FIFO without two free entries, and which is therefore
-  dropped whole, counts as truncated. In ``top_fifo_edges`` such a frame
-  adds its 128 bytes to CNT_DROP_BYTES and sets IRQ_STATUS.OVERFLOW, but
-  CNT_TRUNC does not count it, while the interrupt table sets OVERFLOW
-  when a frame is truncated. The test accepts either count.
-* The specification does not say when STATUS.OVERFLOW is set or cleared.
-  It read 0 at every poll four frames after a stall that dropped bytes.
-* Outside IDLE and the soft reset the commit waits for a symbol boundary
-  of the resampler, for which the specification gives no bound short of
-  the timeout. At 20 clocks per symbol COMMIT first read 0 at cycles A+7
-  to A+33 (``top_state_commit``), so a commit can wait more than one
-  symbol period.
 * ``tb_x_mf`` drops ``vit_tent_valid`` at the end of a request row with no
   idle clock after it. Two adjacent request rows would lose the second
   request under Verilator (section Remaining gaps). The present streams

@@ -349,8 +349,7 @@ task automatic test_fifo_edges();
       check(closing.dropped - opening.dropped == expected,
             $sformatf("stall at byte %0d for %0d clocks: CNT_DROP_BYTES +%0d for %0d bytes not delivered",
                       positions[p], length, closing.dropped - opening.dropped, expected));
-      check(closing.truncated - opening.truncated >= closing.cut - opening.cut &&
-            closing.truncated - opening.truncated <= (closing.cut - opening.cut) + (closing.skipped - opening.skipped),
+      check(closing.truncated - opening.truncated == closing.cut - opening.cut,
             $sformatf("stall at byte %0d: CNT_TRUNC +%0d for %0d cut and %0d missing frames", positions[p],
                       closing.truncated - opening.truncated, closing.cut - opening.cut, closing.skipped - opening.skipped));
       check(closing.complete - opening.complete == closing.ok - opening.ok,
