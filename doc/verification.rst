@@ -359,6 +359,10 @@ within 5% of the channel's carrier offset.
      - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
        and alternating symbols (+1, -1) at an offset of Rs/64, and constant
        data. No frame may be delivered wrongly framed or with a wrong byte.
+   * - ``top_e2e_low_rate_fill``, ``top_e2e_low_rate_fill_offset``
+     - cold start on fill (+1, +3, -1, -3) at 0.5 Msym/s, at zero offset
+       and at 0.4% of Rs, where the DC estimate has the fewest symbols to
+       learn the payload's carrier line. Every frame must arrive right.
    * - ``accept_commit_rate``
      - commits in TRACK of the CIC factor (1 to 3), the half-band mode
        (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
