@@ -1415,6 +1415,16 @@ findings are listed below.
        correction, and the chapter now says so.
      - none
      - closed by the withdrawal
+   * - FC-3
+     - The loops chapter gave 38, 39 and 40 of 40 threshold cold starts
+       for the design, and the table of the acquisition chapter 37, 40
+       and 39, both said to be of the design as it stands.
+     - low
+     - The table of the acquisition chapter now gives the threshold set
+       run again on the design (38, 39 and 40, with the missed seeds), and
+       the loops chapter points to it.
+     - threshold set of ``make acq-trials``
+     - fixed in the text
 
 2. Status
 =========

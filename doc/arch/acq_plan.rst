@@ -605,9 +605,9 @@ lists the rest.
      - 40
      - 40
    * - Cold starts framed within 6,000 symbols, of 40
-     - 37
-     - 40
+     - 38
      - 39
+     - 40
    * - Dropouts relocked, of 40
      - 40
      - 40
@@ -625,7 +625,10 @@ lists the rest.
      - 3
      - 3
 
-All rows were measured on the design as it stands. With ki stepped by
+All rows were measured on the design as it stands, the threshold cold
+starts again after the comparison of the timing shifts in FINE (loops
+chapter, section 3.4), with seeds 9 and 10 of pair {4/16,5/16} and seed 5
+of pair {5/16,6/16} missed. With ki stepped by
 one in the gear steps the dropouts relocked 40, 40 and 39 of 40,
 and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
 symbols into the dropout and not relocked within 3,200 symbols, as

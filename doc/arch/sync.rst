@@ -616,7 +616,8 @@ and 0.59 with the loop stopped, which leaves the instant where the coarse
 pick and the drift put it. The gain of the tracking pair is about one
 standard deviation of a count of 240. A copy of the design with the
 tracking pair in FINE framed 36, 38 and 40 of 40 threshold cold starts in
-``make acq-trials``, where the design frames 38, 39 and 40, and lost
+``make acq-trials``, where the design frames 38, 39 and 40 in the same
+set (acquisition chapter, section 10), and lost
 seeds 14 and 20 of pair {4/16,5/16}, which the design frames. In seed 14
 the instant left FINE closer than in the design, and then walked by 0.4
 symbol in PLL while the carrier was pulled in from 0.3% of Rs. Seed 20
