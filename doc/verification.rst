@@ -402,7 +402,7 @@ emulation and the interface rules are listed below.
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
        ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
        ``accept_cold_fill_word``, ``accept_cold_word5108_idx2``,
-       ``accept_cold_word1442_idx2``
+       ``accept_cold_word1442_idx2``, ``accept_cold_fill02_idx0_seed2``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
@@ -419,6 +419,10 @@ emulation and the interface rules are listed below.
        at Rs/64. It is the released 16-bit fill word with the weakest timing
        detector slope in the model (13.6% of random data), so the payload
        judgement releases these cold starts.
+       ``accept_cold_fill02_idx0_seed2`` runs the fill 0x02 (symbols -3,
+       -3, -3, +1), a released period-four payload, with pair
+       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycles
+       after the release (a listed known issue).
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and
