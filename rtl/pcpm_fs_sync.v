@@ -43,7 +43,7 @@ module pcpm_fs_sync (
   localparam [15:0] FRAME_MIN = 16'd64;
   localparam integer VARY_LAG = 4;
   // The span opens 20 bits after the pattern, so that the references of
-  // its first bits, two symbols back, stay clear of the 16 bits next to it.
+  // its first bits, two symbols back, stay clear of the first 15 after it.
   localparam [15:0] SPAN_HEAD = 16'd20;
   localparam [15:0] SPAN_TAIL = 16'd12;
   localparam integer SPAN_W = 17;
