@@ -1508,6 +1508,24 @@ those chapters alone. The findings are listed below.
      - ``accept_cold_word5108_idx2``, ``accept_cold_word1442_idx2``,
        ``make analysis``
      - fixed
+   * - FL-6
+     - A cold start on the fill 0x02 with pair {4/16,5/16} at Rs/64 is
+       released, the timing then cycles, and at one seed of five two
+       frames accepted in FLYWHEEL are delivered with wrong sync bytes,
+       against the rule of the interface specification on wrong bytes at
+       30 dB. The review proposed to clear the release on every missed
+       check in LOCK or FLYWHEEL.
+     - high
+     - None yet. Clearing the release on a miss would stop a released
+       lock from delivering the frames of FLYWHEEL and would judge the
+       payload again after the entry to LOCK, which the requirements on
+       the delivery release rule out, so it was not made. The cause lies
+       in the timing loop on this payload (a cycle of four frames between
+       0.08 symbol early and late, also on a passing seed), whose fix
+       needs a change of the loop with its own review. The interface rule
+       is kept and the case is listed as a known issue.
+     - ``accept_cold_fill02_idx0_seed2``
+     - open
 
 2. Status
 =========
