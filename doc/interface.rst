@@ -141,7 +141,17 @@ holds FRAME_LEN / 8 bytes, counted from the first bit of its sync pattern.
 The output FIFO holds 256 bytes. When it is full, the frame being written
 is closed with ``m_axis_tlast`` on the byte already held, the rest of that
 frame is dropped and counted (section 7), and output resumes at the next
-frame start that finds at least two free entries.
+frame start that finds at least two free entries. A frame whose first byte
+finds fewer than two free entries is dropped whole. Its bytes count in
+CNT_DROP_BYTES, and it does not count in CNT_TRUNC, because no byte of it
+was output.
+
+STATUS.OVERFLOW is set in the cycle after the first byte is dropped for
+lack of FIFO space, and IRQ_STATUS.OVERFLOW is set with it. It is cleared
+when a frame is admitted to the FIFO, when a frame is cut (a loss of lock,
+a commit, a restart or the soft reset), and when the packer holds no frame
+and no frame is open at the FIFO. A frame refused while it is set does not set the interrupt
+again.
 
 2.4 APB4
 --------
@@ -697,7 +707,9 @@ other counter register is read only.
    * - 0x150
      - CNT_TRUNC
      - RO
-     - Frames truncated at the full output FIFO
+     - Frames closed with ``m_axis_tlast`` before their last byte, at the
+       full output FIFO or by a cut (loss of lock, commit, restart, soft
+       reset)
    * - 0x154
      - CNT_FRAMES
      - RO
@@ -880,6 +892,11 @@ L+1 the datapath sees the new values together with the commit strobes, and
 IRQ_STATUS.COMMIT_DONE is set. A symbol boundary in cycle A itself does not
 count, so in soft reset or IDLE the commit takes effect in cycle A+2.
 
+The resampler marks one boundary per symbol of its output. While samples
+arrive without gaps the wait for a boundary is therefore about one symbol
+period. A slip of the symbol phase in SEARCH lengthens one symbol by a
+quarter symbol, and a gap in the input lengthens the wait by the gap.
+
 The commit timeout is loaded from COMMIT_TIMEOUT at the end of cycle A and
 counts the cycles from A+1 on. With COMMIT_TIMEOUT = N (0 acts as 1), it
 expires in cycle A+N, so the commit takes effect no later than cycle
@@ -1024,7 +1041,8 @@ registered once, and is a level. The sources are listed below.
      - The frame synchronizer leaves LOCK or FLYWHEEL for SEARCH
    * - 4
      - OVERFLOW
-     - The output FIFO overflows and a frame is truncated
+     - The output FIFO drops its first byte for lack of space (section
+       2.3)
    * - 5
      - IMPULSE
      - An impulse run is detected at the input
@@ -1365,36 +1383,49 @@ stream, a frame or trellis commit and a loss of frame lock. A dropout
 move while it lasts, although frame LOCK is kept through it.
 
 A decided bit varies when it differs from the bit four bits (two symbols)
-earlier, and only bits at least 16 bits away from either sync pattern of
-their frame are counted. The payload is judged at the end of each frame,
-over at least 128 counted bits (summed over consecutive frames when a
-frame holds fewer), and it passes when at least a quarter of them vary.
-Random data varies in half of them. The first judgement that passes
-releases the lock, and the first frame delivered is the first one whose
-sync check follows it. A failed judgement does not withdraw a release.
-While frame sync is in LOCK or FLYWHEEL before the release, STATUS.FRM_HELD
-is set.
+earlier. It steps when the index of its symbol (0 to 3) differs by 2 or
+more from the index of the symbol two earlier. Only bits from 20 bits after
+the sync pattern of their frame to 12 bits before the next one are counted.
+The payload is judged at the end of each frame, over at least 128 counted
+bits (summed over consecutive frames when a frame holds fewer), and it
+passes when at least a quarter of them vary and at least an eighth of them
+step. In random data half of them vary and 3/8 step. The first judgement
+that passes releases the lock, and the first frame delivered is the first
+one whose sync check follows it. A failed judgement does not withdraw a
+release. While frame sync is in LOCK or FLYWHEEL before the release,
+STATUS.FRM_HELD is set.
 
-A payload with a period of one or two symbols varies only where a bit
-error falls. On a cold start or after a relock on such a payload no frame
-is delivered until the payload varies, while the frame state can already
-read LOCK. Once released, a link delivers such payloads as they come, for
-example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A periodic payload
-with one varying word of 16 bits per frame holds the release back in every
-frame longer than L + 112 bits, for a pattern of L bits. Payloads with a
-period of four symbols vary and release the lock, although 12 to 16 of
-them per index pair give the detector under 10% of its slope on random
-data (down to 5%).
+A payload with a period of one or two symbols varies only where a bit error
+falls. On a cold start or after a relock on such a payload no frame is
+delivered until the payload varies and steps, while the frame state can
+already read LOCK. Once released, a link delivers such payloads as they
+come, for example idle or fill bytes of 0x00, 0xFF, 0x55 or 0x33. A
+periodic payload with one varying word of 16 bits per frame holds the
+release back in every frame longer than L + 112 bits, for a pattern of L
+bits. A payload of period four symbols is released when its symbols step,
+and every such payload gives the detector at least 27% of its slope on
+random data. One whose symbols only move between neighbouring indices, such
+as (-1, -3, -3, -3), is held back like a payload of period two, because 12
+to 16 of these per index pair give the detector under 10% of its slope
+(down to 5%). Under the default bit map with each byte on four whole
+symbols, the fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame
+whose first bit falls on the lower bit of a symbol reads them as other
+symbols, which step and are released. A 16-bit fill word (period eight
+symbols) can pass with an eighth of its bits stepping, and every such word
+gives the detector at least 13% of its slope. The figures are those of the
+model analysis at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
-payload span holds F - L - 32 bits, at least 8 bits by the rule of
-section 4.3, so the first judgement comes within 16 frames. The release
-adds most to the wait at F = 104 and L = 64, where the first delivered
-frame ends at most 18F - 1 = 1,871 bits (936 symbols) after frame sync
-starts to search, for any start phase, within the bound. With the default
-frame the frame accepted on the entry to LOCK is delivered, and the
-release adds no wait. The first frame after a lock without
-checks (SYNC_CFG checks of zero) is not delivered.
+payload span holds F - L - 32 bits, at least 8 bits by the rule of section
+4.3, so the first judgement comes within 16 frames. The release adds most
+to the wait at F = 104 and L = 64, where the first delivered frame ends at
+most 18F - 1 = 1,871 bits (936 symbols) after frame sync starts to search,
+for any start phase, within the bound. A random payload fails a judgement
+with probability below 2e-5, and then the next judgement, at most 16 frames
+(832 symbols at F = 104) later, releases the lock. With the default frame
+the frame accepted on the entry to LOCK is delivered, and the release adds
+no wait (a 960-bit span fails with probability 2e-31). The first frame
+after a lock without checks (SYNC_CFG checks of zero) is not delivered.
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1414,7 +1445,15 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
-     - Not specified, no frame is delivered until the payload varies
+     - Not specified, no frame is delivered until the payload varies and
+       steps
+   * - Period of four symbols without a step, such as (-1, -3, -3, -3)
+       (0x40 with each byte on four whole symbols)
+     - Within 2%
+     - Not specified, no frame is delivered until the payload steps
+   * - Any other periodic payload, a 16-bit fill word for example
+     - Within 2%
+     - Not specified
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1433,4 +1472,8 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
-f ± Rs/32, and gives the figures of this section.
+f ± Rs/32, and gives the figures of this section. The slopes of the payloads
+of period four are those of every such payload under either alignment to
+the index phase, split by the payload judgement, and the analysis fails
+when a payload that the judgement releases gives the detector less than a
+quarter of its slope on random data, or a 16-bit fill word less than 13%.
