@@ -163,6 +163,11 @@ eased.
 Results
 =======
 
+The figures of this chapter were taken on the design before the last change
+of the payload judgement in the frame sync unit (``pcpm_fs_sync``), which
+was merged after these runs. The layout of the design with that change is
+given at the end of the chapter.
+
 Synthesis
 ---------
 
@@ -171,7 +176,7 @@ period cut by 10% (1565 ps), which leaves the margin that placement and
 wires need. Synthesis spends spare time on area, so its slack at the real
 period stays near zero. The slack below is read twice: on ideal clocks with
 wires by fan-out before any repair, and on the tool's estimate of the
-layout. The results on the design as it stands are listed below.
+layout. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +224,7 @@ with +6.4 ps.
 Layout
 ------
 
-The layout of the design as it stands was made with the committed settings
+The layout was made with the committed settings
 and constraints, on the netlist of the synthesis step of ``make pnr``
 (258,252 cells, 64,218 registers and 47,347 um2, with the units kept as
 modules). Its tree latencies are 376.5 to 428.2 ps at ``WC`` and 212.0 to
@@ -234,7 +239,7 @@ those of the last layout run of the design before its final loop changes.
    :widths: 40 30 30
 
    * - Result (``make pnr``)
-     - Design as it stands
+     - This run
      - Earlier design
    * - Standard cells, macros
      - 284,721, 3
@@ -297,9 +302,8 @@ Equivalence
 that the synthesis tool writes from that unit's RTL, with the macros as
 boxes compared at their pins and no reset named. The top is then checked
 with the twelve units as boxes, in the reference and in its copy of the
-routed netlist alike. The results on the routed netlist of the design as
-it stands are listed below, with the wall time of each check on one
-thread.
+routed netlist alike. The results on the routed netlist are listed
+below, with the wall time of each check on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +397,10 @@ so no job on a single unit can use them. Splitting ``pcpm_ssp`` into its
 rotator and decided-pair modules as boxes needs both kept as modules
 through synthesis and layout, which changes the netlist and was not done.
 No quieter machine was available, and every job above ran beside other
-simulations at a load average of 20 to 28 on 8 cores.
+simulations at a load average of 20 to 28 on 8 cores. A longer run,
+``rst_n`` held low on 2 threads with a budget of 2,000 s, was stopped after
+9 minutes to free the threads for the layout of the merged design, so it
+gave no answer.
 
 Netlist simulation
 ------------------
