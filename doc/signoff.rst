@@ -166,7 +166,7 @@ Results
 The figures of this chapter were taken on the design before the last change
 of the payload judgement in the frame sync unit (``pcpm_fs_sync``), which
 was merged after these runs. The layout of the design with that change is
-given at the end of the chapter.
+given in its own section below.
 
 Synthesis
 ---------
@@ -419,6 +419,49 @@ defined. It binds only the port checkers (``dv/gate/pcpm_gate_binds.sv``),
 adds the reset check of ``dv/gate/pcpm_gate_reset_chk.sv`` and leaves out
 the acquisition tests and the commit after a frame's last bit, which read
 signals inside the design.
+
+Merged design
+=============
+
+``make pnr`` was run again with the same settings on the design with the
+frame sync change, and passes. Its synthesis step gave 258,296 cells, 64,246
+registers and 47,350 um2. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result (``make pnr``)
+     - Value
+   * - Standard cells, macros
+     - 285,063, 3
+   * - Hold buffers, behind inputs, between registers
+     - 9,094, 302, 8,792
+   * - Standard cell area (um2), utilization of the core
+     - 42,688, 42.1%
+   * - Clock latency at ``WC``, ``BC`` (ps)
+     - 329.5 to 395.7, 202.0 to 246.4
+   * - Setup at ``WC``, worst and total negative slack (ps)
+     - +81.1, 0
+   * - Hold at ``BC``, worst and total negative slack (ps)
+     - +11.9, 0
+   * - Setup at ``BC``, hold at ``WC``, worst slack (ps)
+     - +395.7, +42.4
+   * - Detailed router violations, unrouted nets
+     - 0, 0
+   * - Worst static IR drop on ``VDD``
+     - 5.1 mV
+   * - Wall time on 3 threads, synthesis included
+     - 834 s
+
+The worst setup path at ``WC`` runs from ``pwdata[9]`` to
+``u_reg/pslverr`` and the worst hold path at ``BC`` inside the decided-pair
+rotation of ``pcpm_ssp``. The middles of its tree latencies are 362.6 ps at
+``WC`` and 224.2 ps at ``BC``, 37.4 ps and 5.8 ps below the committed
+values (known issue ``pnr:latency_value``).
+
+The netlist simulation and the equivalence checks of this layout were
+started after it and had not ended when this chapter was written.
 
 Rerun
 =====
