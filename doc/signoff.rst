@@ -460,8 +460,13 @@ rotation of ``pcpm_ssp``. The middles of its tree latencies are 362.6 ps at
 ``WC`` and 224.2 ps at ``BC``, 37.4 ps and 5.8 ps below the committed
 values (known issue ``pnr:latency_value``).
 
-The netlist simulation and the equivalence checks of this layout were
-started after it and had not ended when this chapter was written.
+``make gate-sim`` on this layout gave the same result as above, frame
+lock at symbol 3,204 and four good frames with 98 checks passed, in 75 s.
+The equivalence jobs of ``make equiv`` were run on 2 threads with
+``pcpm_ssp`` last. The other eleven units and the top with the units as
+boxes are proved (exit 0), in 6 to 72 s each and 218 s in all. The job of
+``pcpm_ssp`` was stopped before the end of its budget for time, so it gave
+no answer.
 
 Rerun
 =====
