@@ -501,7 +501,9 @@ on this design with the machine shared by other jobs.
      - 1,533 s
      - 1
 
-The steps were run from an empty ``build/`` folder. Each step writes its reports under ``build/``. ``make gate-sim`` and
+The steps were run from an empty ``build/`` folder. On the merged design
+``make pnr`` took 834 s, ``make gate-sim`` 75 s and the equivalence jobs
+other than that of ``pcpm_ssp`` 218 s on 2 threads. Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
 it. The time of ``make equiv`` is that of the measured run (503 s, with its
 ``pcpm_ssp`` job ended at 151 s) with the 1,181 s of that job alone in its
