@@ -97,6 +97,7 @@ module pcpm_tb;
   `include "pcpm_test_limits.svh"
   `include "pcpm_test_coast.svh"
   `include "pcpm_test_rules.svh"
+  `include "pcpm_test_collide.svh"
 `ifndef PCPM_GATE
   `include "pcpm_test_acq.svh"
 `endif
@@ -173,6 +174,7 @@ module pcpm_tb;
       "soft_stall":       test_soft_stall();
       "sync_errors":      test_sync_errors();
       "cap_soft":         test_cap_soft();
+      "collide":          test_collide();
 `ifndef PCPM_GATE
       "acq":          test_acq();
       "relock":       test_relock();

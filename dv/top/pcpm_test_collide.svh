@@ -1,0 +1,516 @@
+// ============================================================================
+// pcpm_test_collide.svh : collisions, counters, interrupts and commit timing
+// ============================================================================
+
+// ============================================================================
+// Cycle placement
+// ============================================================================
+// Write with its access phase in cycle A + offset
+task automatic write_at(bit [11:0] addr, bit [31:0] data, int offset, string what);
+  while (cycle_offset() < offset - 2) @(posedge clk);
+  host.write(addr, data);
+  check(cycle_offset() == offset, $sformatf("%s: write placed in A+%0d, A+%0d wanted", what, cycle_offset(),
+                                            offset));
+endtask
+
+// Read with its setup phase in cycle A + offset
+task automatic read_setup_at(bit [11:0] addr, int offset, output bit [31:0] data, input string what);
+  while (cycle_offset() < offset - 1) @(posedge clk);
+  host.read(addr, data);
+  check(setup_offset() == offset, $sformatf("%s: read set up in A+%0d, A+%0d wanted", what, setup_offset(),
+                                            offset));
+endtask
+
+// First cycle, as an offset from A, in which irq is seen high
+int  irq_rise = -1;
+bit  irq_watch;
+
+task automatic irq_monitor();
+  forever begin
+    @(posedge clk);
+    if (irq_watch && irq_rise < 0 && irq === 1'b1) irq_rise = cycle_offset();
+  end
+endtask
+
+function automatic void irq_arm();
+  irq_rise  = -1;
+  irq_watch = 1;
+endfunction
+
+// ============================================================================
+// Shadow writes around cycle L
+// ============================================================================
+// The CIC factor that is active is measured on the RSMP tap: a capture of
+// POST words takes about 1.25 R POST input samples at the reset Farrow
+// step, so factors of 1 and 8 are told apart with a wide margin.
+localparam int COLLIDE_POST = 64;
+
+task automatic active_cic(output int unsigned factor, input string what);
+  longint unsigned start;
+  bit [31:0]       status;
+  int unsigned     polls = 0;
+  int unsigned     samples;
+
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_RSMP, PCPM_TRIG_SOFTWARE, COLLIDE_POST));
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  @(negedge clk);
+  source.enabled = 1;
+  repeat (200) @(posedge clk);
+  start = source.sent_count;
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  do begin
+    repeat (16) @(posedge clk);
+    host.read(PCPM_A_CAP_STATUS, status);
+    polls++;
+  end while (status[1:0] != PCPM_CAP_DONE && polls < 2000);
+  samples = int'(source.sent_count - start);
+  @(negedge clk);
+  source.enabled = 0;
+  repeat (300) @(posedge clk);
+  check(status[1:0] == PCPM_CAP_DONE, $sformatf("%s: RSMP capture not done after %0d samples", what, samples));
+  factor = (samples < 3 * COLLIDE_POST) ? 1 : (samples > 6 * COLLIDE_POST) ? 8 : 0;
+  note($sformatf("%s: %0d RSMP words after %0d input samples, CIC factor %0d", what, COLLIDE_POST, samples,
+                 factor));
+endtask
+
+task automatic collide_commit();
+  bit [31:0]   data;
+  int unsigned factor;
+  int          timeout;
+
+  setup_link(default_link());
+  source.fifo_mode = 1;
+  apply_reset();
+  @(posedge clk);
+  repeat (4) @(posedge clk);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  active_cic(factor, "reset RATE");
+  check(factor == 1, $sformatf("reset RATE: CIC factor %0d, 1 wanted", factor));
+
+  // Write completed in L-1: loaded by the commit
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+  repeat (50) @(posedge clk);
+  timeout = 12 + int'(rng.next32() % 30);
+  commit_start(timeout);
+  write_at(PCPM_A_RATE, 32'd8, timeout - 1, "RATE in L-1");
+  commit_read_at(timeout + 1, 1'b0, "RATE in L-1");
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (20) @(posedge clk);
+  active_cic(factor, "RATE written in L-1");
+  check(factor == 8, $sformatf("RATE written in A+%0d = L-1: CIC factor %0d, 8 wanted", timeout - 1, factor));
+
+  // Write in cycle L: the commit loads the shadow from before it
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+  repeat (50) @(posedge clk);
+  timeout = 12 + int'(rng.next32() % 30);
+  commit_start(timeout);
+  write_at(PCPM_A_RATE, 32'd1, timeout, "RATE in L");
+  commit_read_at(timeout + 1, 1'b0, "RATE in L");
+  host.read_check(PCPM_A_RATE, 32'd1, 32'hFFFF_FFFF, "RATE in L: shadow");
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (20) @(posedge clk);
+  active_cic(factor, "RATE written in L");
+  check(factor == 8, $sformatf("RATE written in A+%0d = L: CIC factor %0d, the old 8 wanted", timeout, factor));
+
+  // The next commit takes the value written in L
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (4) @(posedge clk);
+  active_cic(factor, "next commit");
+  check(factor == 1, $sformatf("next commit after a write in L: CIC factor %0d, 1 wanted", factor));
+
+  // COMMIT set up just after SOFT_RST: datapath in reset from A, done in A+2
+  for (int probe = 1; probe <= 2; probe++) begin
+    host.write(PCPM_A_COMMIT_TIMEOUT, 32'h00FF_FFFF);
+    host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+    repeat (20) @(posedge clk);
+    host.write(PCPM_A_CTRL, (32'h1 << PCPM_CTRL_ENABLE) | (32'h1 << PCPM_CTRL_SOFT_RST));
+    host.write(PCPM_A_COMMIT, 32'h1);
+    mark_access();
+    commit_read_at(probe, probe == 1, "COMMIT written two cycles after SOFT_RST");
+    host.write(PCPM_A_CTRL, 32'h0);
+    repeat (8) @(posedge clk);
+  end
+
+  // Pending commit, then SOFT_RST in A: reset from A+2, so L = A+2
+  for (int probe = 2; probe <= 3; probe++) begin
+    host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+    repeat (20) @(posedge clk);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    repeat (10) @(posedge clk);
+    host.write(PCPM_A_CTRL, (32'h1 << PCPM_CTRL_ENABLE) | (32'h1 << PCPM_CTRL_SOFT_RST));
+    mark_access();
+    commit_read_at(probe, probe == 2, "commit pending when SOFT_RST is set");
+    host.write(PCPM_A_CTRL, 32'h0);
+    repeat (8) @(posedge clk);
+  end
+  host.write(PCPM_A_COMMIT_TIMEOUT, PCPM_R_COMMIT_TIMEOUT);
+endtask
+
+// ============================================================================
+// Interrupt timing
+// ============================================================================
+task automatic cap_done_event();
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_STOP);
+  repeat (3) @(posedge clk);
+endtask
+
+// irq must be high at A+1 and low from A+2 after the write that clears
+// the last pair, and high throughout after one that leaves a pair
+task automatic irq_fall_at(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, bit falls, string what);
+  host.write(addr, data, strb);
+  mark_access();
+  @(posedge clk);
+  check(irq === 1'b1, $sformatf("%s: irq %b in A+1, 1 wanted", what, irq));
+  for (int k = 2; k <= 6; k++) begin
+    @(posedge clk);
+    check(irq === !falls, $sformatf("%s: irq %b in A+%0d, %b wanted", what, irq, k, !falls));
+  end
+endtask
+
+task automatic collide_irq();
+  bit [31:0] data;
+  int        seen_set;
+  int        rise_offset;
+
+  apply_reset();
+  @(posedge clk);
+  repeat (4) @(posedge clk);
+  fork
+    irq_monitor();
+  join_none
+
+  // COMMIT_DONE of an IDLE commit: irq rises one cycle after the bit reads 1
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_COMMIT_DONE);
+  seen_set = -1;
+  for (int probe = 1; probe <= 4 && seen_set < 0; probe++) begin
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    repeat (3) @(posedge clk);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    mark_access();
+    irq_arm();
+    read_setup_at(PCPM_A_IRQ_STATUS, probe, data, "COMMIT_DONE probe");
+    if (data[PCPM_IRQ_COMMIT_DONE]) seen_set = probe;
+    repeat (8) @(posedge clk);
+    rise_offset = irq_rise;
+  end
+  irq_watch = 0;
+  note($sformatf("IDLE commit in A: COMMIT_DONE first read set up in A+%0d, irq high from A+%0d", seen_set,
+                 rise_offset));
+  check(seen_set == 2 || seen_set == 3, $sformatf("IDLE commit: COMMIT_DONE first read in A+%0d", seen_set));
+  check(rise_offset == seen_set + 1,
+        $sformatf("IDLE commit: irq high from A+%0d, COMMIT_DONE read from A+%0d", rise_offset, seen_set));
+
+  // IRQ_ENABLE cleared: irq falls in A+2
+  irq_fall_at(PCPM_A_IRQ_ENABLE, 32'h0, 4'hF, 1'b1, "IRQ_ENABLE cleared");
+
+  // Two pairs: clearing one keeps irq, clearing the last drops it
+  host.write(PCPM_A_IRQ_ENABLE, (32'h1 << PCPM_IRQ_COMMIT_DONE) | (32'h1 << PCPM_IRQ_CAP_DONE));
+  cap_done_event();
+  host.read_check(PCPM_A_IRQ_STATUS, (32'h1 << PCPM_IRQ_COMMIT_DONE) | (32'h1 << PCPM_IRQ_CAP_DONE), 32'hFFF,
+                  "COMMIT_DONE and CAP_DONE set");
+  irq_fall_at(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_COMMIT_DONE, 4'hF, 1'b0, "W1C of one of two pairs");
+  irq_fall_at(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE, 4'hD, 1'b0, "W1C with its strobe low");
+  irq_fall_at(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_COMMIT_DONE, 4'hF, 1'b1, "enable of the last pair cleared");
+
+  // Status and irq persist through the soft reset
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_CAP_DONE);
+  repeat (3) @(posedge clk);
+  irq_fall_at(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_SOFT_RST, 4'hF, 1'b0, "soft reset set");
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE, 32'hFFF, "IRQ_STATUS in the soft reset");
+  irq_fall_at(PCPM_A_CTRL, 32'h0, 4'hF, 1'b0, "soft reset cleared");
+
+  // Enable after the status bit: irq from A+2
+  irq_fall_at(PCPM_A_IRQ_STATUS, 32'hFFF, 4'hF, 1'b1, "W1C of the last pair");
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_STOP);
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_CAP_DONE);
+  mark_access();
+  irq_arm();
+  repeat (6) @(posedge clk);
+  irq_watch = 0;
+  check(irq_rise == 2, $sformatf("enable after CAP_DONE: irq high from A+%0d, A+2 wanted", irq_rise));
+
+  // Chip reset holds irq low
+  #(pcpm_clock_period * 0.3);
+  rst_n = 1'b0;
+  model.reset();
+  repeat (3) @(posedge clk);
+  check(irq === 1'b0, "irq low in the chip reset");
+  rst_n <= 1'b1;
+  repeat (6) @(posedge clk);
+  check(irq === 1'b0, "irq low after the chip reset");
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'hFFF, "IRQ_STATUS after the chip reset");
+endtask
+
+// ============================================================================
+// Counter snapshot and clear
+// ============================================================================
+// The same seeded input is sent twice from the chip reset, once with
+// SNAPSHOT and CLEAR written together every few cycles through the impulse
+// bursts and once with no counter write until the input has stopped. The
+// snapshots of the first run must add up to the count of the second, so
+// that no event is lost or counted twice whatever cycle it meets.
+localparam int COLLIDE_BURSTS = 20;
+
+task automatic counter_run(bit busy, int unsigned burst_length, output longint unsigned impulses,
+                           output longint unsigned blanked, output int unsigned writes);
+  pcpm_link_t      link = default_link();
+  pcpm_rng         noise_rng;
+  longint unsigned first;
+  bit [31:0]       data;
+  int unsigned     gap;
+  pcpm_rng         gap_rng = new(seed + 41);
+
+  apply_reset();
+  @(posedge clk);
+  repeat (4) @(posedge clk);
+  frames                 = new();
+  tx                     = new(frames);
+  noise_rng              = new(seed + 31);
+  channel                = new(tx, noise_rng);
+  channel.sample_w       = SAMPLE_W;
+  channel.impulse_rng    = new(seed + 37);
+  source.channel         = channel;
+  setup_link(link);
+  channel.impulse_period = 800;
+  channel.impulse_start  = 400;
+  channel.impulse_length = burst_length;
+  channel.impulse_db     = 20.0;
+  source.fifo_mode       = 1;
+  impulses               = 0;
+  blanked                = 0;
+  writes                 = 0;
+
+  @(negedge clk);
+  source.enabled = 1;
+  first = source.sent_count;
+  while (source.sent_count - first < 800 * COLLIDE_BURSTS) begin
+    if (busy) begin
+      host.write(PCPM_A_CNT_CTRL, 32'h3);
+      host.read(PCPM_A_CNT_IMPULSE, data);
+      impulses += data;
+      host.read(PCPM_A_CNT_BLANKED, data);
+      blanked += data;
+      writes++;
+    end else begin
+      host.read(PCPM_A_CNT_BLANKED, data);
+      check(data == 0, $sformatf("CNT_BLANKED reads %0d with no snapshot taken", data));
+    end
+    gap = gap_rng.next32() % 6;
+    repeat (gap) @(posedge clk);
+  end
+  @(negedge clk);
+  source.enabled = 0;
+  repeat (2000) @(posedge clk);
+
+  host.write(PCPM_A_CNT_CTRL, busy ? 32'h3 : 32'h1);
+  host.read(PCPM_A_CNT_IMPULSE, data);
+  impulses += data;
+  host.read(PCPM_A_CNT_BLANKED, data);
+  blanked += data;
+endtask
+
+task automatic collide_counters();
+  longint unsigned impulses[2];
+  longint unsigned blanked[2];
+  int unsigned     writes[2];
+  int unsigned     burst_length = 30 + rng.next32() % 40;
+  bit [31:0]       data;
+
+  watchdog_cycles = 3_000_000;
+  counter_run(1'b1, burst_length, impulses[0], blanked[0], writes[0]);
+  counter_run(1'b0, burst_length, impulses[1], blanked[1], writes[1]);
+  note($sformatf("bursts of %0d samples: %0d SNAPSHOT and CLEAR writes sum to %0d impulse runs and %0d blanked samples, one final snapshot reads %0d and %0d",
+                 burst_length, writes[0], impulses[0], blanked[0], impulses[1], blanked[1]));
+  check(impulses[1] >= COLLIDE_BURSTS && blanked[1] >= COLLIDE_BURSTS * burst_length / 2,
+        $sformatf("%0d impulse runs and %0d blanked samples from %0d bursts", impulses[1], blanked[1],
+                  COLLIDE_BURSTS));
+  check(writes[0] > 1000, $sformatf("%0d SNAPSHOT and CLEAR writes", writes[0]));
+  check(impulses[0] == impulses[1], $sformatf("CNT_IMPULSE: %0d over the snapshots, %0d in one", impulses[0],
+                                              impulses[1]));
+  check(blanked[0] == blanked[1], $sformatf("CNT_BLANKED: %0d over the snapshots, %0d in one", blanked[0],
+                                            blanked[1]));
+
+  // CLEAR leaves the snapshots, the next SNAPSHOT reads the cleared counters
+  host.write(PCPM_A_CNT_CTRL, 32'h2);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'(blanked[1]), 32'hFFFF_FFFF, "snapshot after CLEAR alone");
+  host.read_check(PCPM_A_CNT_IMPULSE, 32'(impulses[1]), 32'hFFFF_FFFF, "snapshot after CLEAR alone");
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
+  host.read_check(PCPM_A_CNT_IMPULSE, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
+
+  // A read set up in A+1 of SNAPSHOT returns the new snapshot
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  mark_access();
+  read_setup_at(PCPM_A_CNT_BLANKED, 1, data, "snapshot read");
+  check(data == 0, $sformatf("CNT_BLANKED %0d in A+1 of SNAPSHOT", data));
+endtask
+
+// ============================================================================
+// Capture actions to the cycle
+// ============================================================================
+// Tap 7 has no strobe, so a capture stays where the actions put it. Each
+// action is written from a known state, and CAP_STATUS is read with its
+// setup in A+1, where the old state must show, and in A+2.
+localparam bit [3:0] COLLIDE_NO_TAP = 4'd7;
+
+task automatic cap_bring(bit [1:0] state);
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_SOFT_RST);
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (6) @(posedge clk);
+  if (state != PCPM_CAP_IDLE) host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_ARM);
+  if (state == PCPM_CAP_TRIGGERED) host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_TRIGGER);
+  if (state == PCPM_CAP_DONE) host.write(PCPM_A_CAP_CTRL, 32'h1 << PCPM_CAP_STOP);
+  repeat (3) @(posedge clk);
+  host.read_check(PCPM_A_CAP_STATUS, 32'(state), 32'h3, "capture state before the action");
+endtask
+
+function automatic string cap_action_name(bit [2:0] action);
+  string text = "";
+  if (action[PCPM_CAP_ARM]) text = {text, "ARM "};
+  if (action[PCPM_CAP_TRIGGER]) text = {text, "TRIGGER "};
+  if (action[PCPM_CAP_STOP]) text = {text, "STOP "};
+  return text;
+endfunction
+
+task automatic cap_action(bit [1:0] from, bit [2:0] action, bit [1:0] to);
+  bit [31:0] data;
+  string     what = $sformatf("%sin state %0d", cap_action_name(action), from);
+  for (int probe = 1; probe <= 2; probe++) begin
+    cap_bring(from);
+    host.write(PCPM_A_CAP_CTRL, 32'(action));
+    mark_access();
+    read_setup_at(PCPM_A_CAP_STATUS, probe, data, what);
+    check(data[1:0] == ((probe == 1) ? from : to),
+          $sformatf("%s: state %0d in A+%0d, %0d wanted", what, data[1:0], probe, (probe == 1) ? from : to));
+  end
+endtask
+
+task automatic collide_cap();
+  bit [2:0]    ARM     = 3'b001;
+  bit [2:0]    TRIGGER = 3'b010;
+  bit [2:0]    STOP    = 3'b100;
+  bit [31:0]   data;
+  bit [31:0]   trigger;
+  bit [1:0]    state;
+  bit          wrapped;
+  bit [11:0]   oldest;
+  bit [11:0]   held;
+
+  setup_link(default_link());
+  source.fifo_mode = 1;
+  apply_reset();
+  @(posedge clk);
+  repeat (4) @(posedge clk);
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(COLLIDE_NO_TAP, PCPM_TRIG_SOFTWARE, 4096));
+
+  // Actions of section 10.2 and the collisions of section 10.4
+  cap_action(PCPM_CAP_IDLE, ARM, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_DONE, ARM, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_ARMED, TRIGGER, PCPM_CAP_TRIGGERED);
+  cap_action(PCPM_CAP_ARMED, STOP, PCPM_CAP_DONE);
+  cap_action(PCPM_CAP_TRIGGERED, STOP, PCPM_CAP_DONE);
+  cap_action(PCPM_CAP_IDLE, TRIGGER, PCPM_CAP_IDLE);
+  cap_action(PCPM_CAP_DONE, TRIGGER, PCPM_CAP_DONE);
+  cap_action(PCPM_CAP_TRIGGERED, TRIGGER, PCPM_CAP_TRIGGERED);
+  cap_action(PCPM_CAP_IDLE, ARM | TRIGGER, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_DONE, ARM | TRIGGER, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_ARMED, ARM, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_TRIGGERED, ARM, PCPM_CAP_TRIGGERED);
+  cap_action(PCPM_CAP_ARMED, STOP | TRIGGER, PCPM_CAP_DONE);
+  cap_action(PCPM_CAP_IDLE, ARM | STOP, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_DONE, ARM | STOP, PCPM_CAP_ARMED);
+  cap_action(PCPM_CAP_ARMED, ARM | STOP, PCPM_CAP_DONE);
+  cap_action(PCPM_CAP_TRIGGERED, ARM | STOP, PCPM_CAP_DONE);
+
+  // STOP in IDLE and DONE is not specified: printed only
+  for (int s = 0; s < 2; s++) begin
+    bit [1:0] from = (s == 0) ? PCPM_CAP_IDLE : PCPM_CAP_DONE;
+    cap_bring(from);
+    host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+    repeat (3) @(posedge clk);
+    host.read(PCPM_A_CAP_STATUS, data);
+    note($sformatf("STOP in state %0d leaves state %0d", from, data[1:0]));
+  end
+
+  // Post-trigger count 0: DONE in the cycle after the trigger
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(COLLIDE_NO_TAP, PCPM_TRIG_SOFTWARE, 0));
+  for (int probe = 2; probe <= 3; probe++) begin
+    cap_bring(PCPM_CAP_ARMED);
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    host.write(PCPM_A_CAP_CTRL, 32'(TRIGGER));
+    mark_access();
+    read_setup_at(PCPM_A_CAP_STATUS, probe, data, "count 0");
+    note($sformatf("post-trigger count 0, TRIGGER in A: state %0d in A+%0d", data[1:0], probe));
+    if (probe == 3)
+      check(data[1:0] == PCPM_CAP_DONE, $sformatf("count 0: state %0d in A+3, DONE wanted", data[1:0]));
+    host.read_check(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE, 32'h1 << PCPM_IRQ_CAP_DONE,
+                    "count 0: CAP_DONE");
+  end
+
+  // STOP and TRIGGER together keep CAP_TRIG_ADDR
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_INPUT, PCPM_TRIG_SOFTWARE, 4096));
+  cap_bring(PCPM_CAP_ARMED);
+  @(negedge clk);
+  source.enabled = 1;
+  repeat (4 * 300) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'(TRIGGER));
+  repeat (4 * 100) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+  host.read(PCPM_A_CAP_TRIG_ADDR, trigger);
+  host.write(PCPM_A_CAP_CTRL, 32'(ARM));
+  repeat (4 * 100) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'(STOP | TRIGGER));
+  repeat (3) @(posedge clk);
+  host.read_check(PCPM_A_CAP_TRIG_ADDR, trigger, 32'hFFF, "STOP and TRIGGER in ARMED: CAP_TRIG_ADDR");
+  host.read_check(PCPM_A_CAP_STATUS, 32'(PCPM_CAP_DONE), 32'h3, "STOP and TRIGGER in ARMED: DONE");
+
+  // Wrapped capture: ARM in ARMED keeps WRAPPED, ARM in DONE clears it in A+2
+  host.write(PCPM_A_CAP_CTRL, 32'(ARM));
+  repeat (4 * 4400) @(posedge clk);
+  cap_status(state, wrapped, oldest);
+  check(state == PCPM_CAP_ARMED && wrapped, $sformatf("4,400 samples: state %0d, WRAPPED %b", state, wrapped));
+  host.write(PCPM_A_CAP_CTRL, 32'(ARM));
+  repeat (3) @(posedge clk);
+  cap_status(state, wrapped, oldest);
+  check(state == PCPM_CAP_ARMED && wrapped, $sformatf("ARM in ARMED: state %0d, WRAPPED %b", state, wrapped));
+
+  // Tap changed in ARMED: writes stop at once and resume
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(COLLIDE_NO_TAP, PCPM_TRIG_SOFTWARE, 4096));
+  repeat (3) @(posedge clk);
+  cap_status(state, wrapped, held);
+  repeat (4 * 200) @(posedge clk);
+  cap_status(state, wrapped, oldest);
+  check(oldest == held, $sformatf("tap 7 in ARMED: write address moved from %0d to %0d", held, oldest));
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_INPUT, PCPM_TRIG_SOFTWARE, 4096));
+  repeat (4 * 200) @(posedge clk);
+  cap_status(state, wrapped, oldest);
+  check(oldest != held, "INPUT tap again in ARMED: write address moves");
+
+  @(negedge clk);
+  source.enabled = 0;
+  repeat (50) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+  repeat (3) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'(ARM));
+  mark_access();
+  read_setup_at(PCPM_A_CAP_STATUS, 1, data, "ARM in DONE after a wrap");
+  check(data[1:0] == PCPM_CAP_DONE && data[4], $sformatf("ARM in DONE: CAP_STATUS 0x%08x in A+1", data));
+  cap_status(state, wrapped, oldest);
+  check(state == PCPM_CAP_ARMED && !wrapped && oldest == 0,
+        $sformatf("ARM in DONE: state %0d, WRAPPED %b, oldest %0d", state, wrapped, oldest));
+endtask
+
+task automatic test_collide();
+  string part = "commit";
+  void'($value$plusargs("PART=%s", part));
+  case (part)
+    "commit":   collide_commit();
+    "irq":      collide_irq();
+    "counters": collide_counters();
+    "cap":      collide_cap();
+    default:    check(0, $sformatf("unknown part %s", part));
+  endcase
+endtask
