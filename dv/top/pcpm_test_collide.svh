@@ -118,6 +118,40 @@ task automatic collide_commit();
   active_cic(factor, "next commit");
   check(factor == 1, $sformatf("next commit after a write in L: CIC factor %0d, 1 wanted", factor));
 
+  // IDLE and soft reset: COMMIT and STATUS.COMMIT_PEND read 1 in A+1, 0 in A+2
+  for (int in_reset = 0; in_reset < 2; in_reset++) begin
+    string what = in_reset ? "commit in soft reset" : "commit in IDLE";
+    for (int probe = 1; probe <= 2; probe++) begin
+      host.write(PCPM_A_CTRL, in_reset ? (32'h1 << PCPM_CTRL_SOFT_RST) : 32'h0);
+      repeat (6) @(posedge clk);
+      host.write(PCPM_A_COMMIT, 32'h1);
+      mark_access();
+      commit_read_at(probe, probe == 1, what);
+      repeat (4) @(posedge clk);
+      host.write(PCPM_A_COMMIT, 32'h1);
+      mark_access();
+      read_setup_at(PCPM_A_STATUS, probe, data, what);
+      check(data[PCPM_ST_COMMIT_PEND] == (probe == 1),
+            $sformatf("%s: STATUS.COMMIT_PEND %b in A+%0d", what, data[PCPM_ST_COMMIT_PEND], probe));
+    end
+  end
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (6) @(posedge clk);
+
+  // Timeout: STATUS.COMMIT_PEND 1 in A+N, 0 in A+N+1
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+  repeat (20) @(posedge clk);
+  timeout = 5 + int'(rng.next32() % 30);
+  for (int probe = timeout; probe <= timeout + 1; probe++) begin
+    commit_start(timeout);
+    read_setup_at(PCPM_A_STATUS, probe, data, "COMMIT_PEND by timeout");
+    check(data[PCPM_ST_COMMIT_PEND] == (probe == timeout),
+          $sformatf("timeout %0d: STATUS.COMMIT_PEND %b in A+%0d", timeout, data[PCPM_ST_COMMIT_PEND], probe));
+    repeat (timeout + 4) @(posedge clk);
+  end
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (6) @(posedge clk);
+
   // COMMIT set up just after SOFT_RST: datapath in reset from A, done in A+2
   for (int probe = 1; probe <= 2; probe++) begin
     host.write(PCPM_A_COMMIT_TIMEOUT, 32'h00FF_FFFF);
@@ -144,6 +178,30 @@ task automatic collide_commit();
     repeat (8) @(posedge clk);
   end
   host.write(PCPM_A_COMMIT_TIMEOUT, PCPM_R_COMMIT_TIMEOUT);
+  enable_probe();
+endtask
+
+// The cycle in which STATUS.ACQ_STATE follows CTRL.ENABLE is not specified,
+// so it is printed. The state must follow within 4 cycles.
+task automatic enable_probe();
+  bit [31:0] data;
+  int        seen;
+  for (int enable = 1; enable >= 0; enable--) begin
+    seen = -1;
+    for (int probe = 1; probe <= 4 && seen < 0; probe++) begin
+      host.write(PCPM_A_CTRL, enable ? 32'h0 : 32'h1);
+      repeat (20) @(posedge clk);
+      host.write(PCPM_A_CTRL, 32'(enable));
+      mark_access();
+      read_setup_at(PCPM_A_STATUS, probe, data, "ACQ_STATE after ENABLE");
+      if (data[2:0] == (enable ? PCPM_ACQ_SEARCH : PCPM_ACQ_IDLE)) seen = probe;
+    end
+    note($sformatf("CTRL.ENABLE written %0d in A: ACQ_STATE first read as %s in A+%0d", enable,
+                   enable ? "SEARCH" : "IDLE", seen));
+    check(seen > 0, $sformatf("ENABLE %0d: ACQ_STATE not changed by A+4", enable));
+  end
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (6) @(posedge clk);
 endtask
 
 // ============================================================================
@@ -341,6 +399,17 @@ task automatic collide_counters();
   host.read_check(PCPM_A_CNT_BLANKED, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
   host.read_check(PCPM_A_CNT_IMPULSE, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
 
+  // The chip reset clears the live counters and the snapshots
+  counter_run(1'b0, burst_length, impulses[1], blanked[1], writes[1]);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'(blanked[1]), 32'hFFFF_FFFF, "snapshot before the chip reset");
+  apply_reset();
+  @(posedge clk);
+  repeat (4) @(posedge clk);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'h0, 32'hFFFF_FFFF, "snapshot after the chip reset");
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'h0, 32'hFFFF_FFFF, "live CNT_BLANKED after the chip reset");
+  host.read_check(PCPM_A_CNT_IMPULSE, 32'h0, 32'hFFFF_FFFF, "live CNT_IMPULSE after the chip reset");
+
   // A read set up in A+1 of SNAPSHOT returns the new snapshot
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   mark_access();
@@ -503,6 +572,112 @@ task automatic collide_cap();
         $sformatf("ARM in DONE: state %0d, WRAPPED %b, oldest %0d", state, wrapped, oldest));
 endtask
 
+// ============================================================================
+// PN tester collisions
+// ============================================================================
+// PN_CTRL acts through pulses in cycle A+1, so a read set up in A+1 sees
+// the tester and its counters from before the action and one set up in
+// A+2 sees them after it.
+task automatic pn_losses(output bit [31:0] losses);
+  bit [31:0] data;
+  host.read(PCPM_A_PN_BITS_LO, data);
+  host.read(PCPM_A_PN_SYNC_LOSS, losses);
+endtask
+
+task automatic collide_pn();
+  pcpm_link_t  link = qm_link();
+  bit [31:0]   status;
+  bit [31:0]   bits;
+  bit [31:0]   previous;
+  bit [31:0]   later;
+  bit [31:0]   losses;
+  bit [31:0]   data;
+  bit          synced;
+  bit [11:0]   addresses[] = '{PCPM_A_QM_CFG, PCPM_A_PN_CFG, PCPM_A_PN_TAPS, PCPM_A_PN_LOSS};
+  int          seen;
+
+  watchdog_cycles = longint'(60_000 * link.clocks_per_symbol);
+  start_pn_link(link, 15, 0);
+  wait_pn_sync(8000, synced);
+  check(synced, "PN15 in sync");
+  wait_symbols(300);
+
+  // PN_BITS_LO set up in A+1 of CLEAR reads the count from before it
+  host.read(PCPM_A_PN_BITS_LO, previous);
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_CLEAR);
+  mark_access();
+  read_setup_at(PCPM_A_PN_BITS_LO, 1, bits, "PN_BITS_LO after CLEAR");
+  check(bits >= previous && previous > 200, $sformatf("PN_BITS_LO in A+1 of CLEAR: %0d, %0d before", bits, previous));
+  host.read(PCPM_A_PN_BITS_LO, later);
+  check(later <= 4, $sformatf("PN_BITS_LO in A+3 of CLEAR: %0d", later));
+  wait_symbols(200);
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_CLEAR);
+  mark_access();
+  repeat (1) @(posedge clk);
+  read_setup_at(PCPM_A_PN_BITS_LO, 2, bits, "PN_BITS_LO after CLEAR");
+  check(bits <= 2, $sformatf("PN_BITS_LO in A+2 of CLEAR: %0d", bits));
+
+  // CLEAR and RESYNC in one write: both in A+1, no loss, nothing counted in search
+  for (int probe = 1; probe <= 2; probe++) begin
+    wait_pn_sync(3000, synced);
+    wait_symbols(200);
+    host.write(PCPM_A_PN_CTRL, (32'h1 << PCPM_PN_CLEAR) | (32'h1 << PCPM_PN_RESYNC));
+    mark_access();
+    if (probe == 1) begin
+      read_setup_at(PCPM_A_PN_STATUS, 1, status, "CLEAR and RESYNC");
+      check(status[0] == 1'b1, "CLEAR and RESYNC: PN_STATUS.SYNC 1 in A+1");
+      read_setup_at(PCPM_A_PN_STATUS, 3, status, "CLEAR and RESYNC");
+      check(status[0] == 1'b0, "CLEAR and RESYNC: PN_STATUS.SYNC 0 in A+3");
+    end else begin
+      read_setup_at(PCPM_A_PN_BITS_LO, 1, bits, "CLEAR and RESYNC");
+      check(bits > 200, $sformatf("CLEAR and RESYNC: PN_BITS_LO %0d in A+1, the count before the clear", bits));
+      read_setup_at(PCPM_A_PN_BITS_LO, 3, bits, "CLEAR and RESYNC");
+      check(bits == 0, $sformatf("CLEAR and RESYNC: PN_BITS_LO %0d in A+3, 0 in search", bits));
+    end
+    pn_losses(losses);
+    check(losses == 0, $sformatf("CLEAR and RESYNC: %0d sync losses", losses));
+  end
+  wait_pn_sync(3000, synced);
+  check(synced, "PN15 in sync after RESYNC");
+  wait_symbols(200);
+
+  // Writes with every strobe low change nothing
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  foreach (addresses[a]) begin
+    host.read(addresses[a], previous);
+    host.write(addresses[a], ~previous, 4'h0);
+    host.read_check(addresses[a], previous, 32'hFFFF_FFFF, "write with no strobe");
+    for (int k = 0; k < 4; k++) begin
+      repeat (100) @(posedge clk);
+      host.read_check(PCPM_A_PN_STATUS, 32'h1, 32'hFFFF_FFFF, "PN sync after a write with no strobe");
+    end
+  end
+  pn_losses(losses);
+  check(losses == 0, $sformatf("%0d sync losses after writes with no strobe", losses));
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'h3 << PCPM_IRQ_PN_SYNC, "no PN interrupt for writes with no strobe");
+
+  // A write with strobes returns the tester to search, not counted as a loss
+  foreach (addresses[a]) begin
+    if (addresses[a] == PCPM_A_QM_CFG) continue;
+    seen = -1;
+    for (int probe = 1; probe <= 3 && seen < 0; probe++) begin
+      wait_pn_sync(3000, synced);
+      wait_symbols(100);
+      host.read(addresses[a], previous);
+      host.write(addresses[a], previous);
+      mark_access();
+      read_setup_at(PCPM_A_PN_STATUS, probe, status, "PN_STATUS after a configuration write");
+      if (status[0] == 1'b0) seen = probe;
+    end
+    note($sformatf("write to 0x%03x in A: PN_STATUS.SYNC first reads 0 in A+%0d", addresses[a], seen));
+    check(seen == 1 || seen == 2, $sformatf("write to 0x%03x: search from A+%0d", addresses[a], seen));
+    pn_losses(losses);
+    check(losses == 0, $sformatf("write to 0x%03x: %0d sync losses", addresses[a], losses));
+  end
+  wait_pn_sync(3000, synced);
+  check(synced, "PN15 in sync at the end");
+endtask
+
 task automatic test_collide();
   string part = "commit";
   void'($value$plusargs("PART=%s", part));
@@ -511,6 +686,7 @@ task automatic test_collide();
     "irq":      collide_irq();
     "counters": collide_counters();
     "cap":      collide_cap();
+    "pn":       collide_pn();
     default:    check(0, $sformatf("unknown part %s", part));
   endcase
 endtask
