@@ -585,6 +585,96 @@ clean BER on the same noise is the part of the bad-input BER that no
 receiver of this kind avoids, and it is written to
 ``dv/model/bursts_bound.txt`` for ``make ber-impair``.
 
+Collisions, counters and interrupts at the top level
+----------------------------------------------------
+
+The ``top_collide_*`` rows (``+TEST=collide``, one ``+PART`` each) check
+the rules of the interface specification's sections Shadow registers and
+commit, Collisions, Counters, Interrupts and the collisions of the capture
+memory through the ports, to the cycle where the ports allow it. Each
+access is placed at a stated offset from cycle A, the access phase of the
+write that starts the action, and the testbench checks that it landed
+there. A shadowed value that the datapath uses cannot be read back, so the
+CIC factor in force is measured instead: a capture of 64 words on the RSMP
+tap takes about 80 input samples at a factor of 1 and about 640 at a
+factor of 8. The counters are checked by sending the same seeded input
+twice from the chip reset, once with SNAPSHOT and CLEAR written together
+every 6 to 11 cycles through 20 impulse bursts and once with no counter
+write until the input has stopped. The snapshots of the first run must add
+up exactly to the single snapshot of the second, which holds whatever cycle
+an event meets a write. The rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scope
+   * - ``top_collide_commit``
+     - with ENABLE set and no samples, a RATE write in cycle L-1 of a
+       seeded timeout is loaded and one in cycle L is not, the shadow
+       keeping it for the next commit. COMMIT and STATUS.COMMIT_PEND read
+       1 in A+1 and 0 in A+2 in IDLE and in soft reset, and COMMIT_PEND 1
+       in A+N and 0 in A+N+1 by timeout. A COMMIT written two cycles after
+       SOFT_RST is done in A+2, a commit pending when SOFT_RST is written
+       is done in A+3, and a RATE committed in the soft reset is in force
+       after the release. A COMMIT with its byte strobe low arms nothing. The cycle in which ACQ_STATE follows CTRL.ENABLE is printed.
+   * - ``top_collide_irq``
+     - ``irq`` one cycle after COMMIT_DONE first reads 1, and COMMIT_DONE
+       first read at the same offset from L by a seeded timeout as in
+       IDLE. ``irq`` high in A+1 and
+       low from A+2 after the W1C or the IRQ_ENABLE write that clears the
+       last pair, high after one that leaves a pair or has its strobe low,
+       unchanged through the soft reset, low in the chip reset
+   * - ``top_collide_counters``
+     - the two runs above on CNT_IMPULSE and CNT_BLANKED (over 7,000
+       writes), snapshot reads constant while the counters run, CLEAR and
+       SNAPSHOT with their strobe low, CLEAR leaving the snapshots, the
+       chip reset clearing live counters and snapshots, and a read set up
+       in A+1 of SNAPSHOT returning the new snapshot
+   * - ``top_collide_cap``
+     - every CAP_CTRL action and pair of actions of sections States and
+       trigger and Collisions of the capture memory from each state where
+       the specification gives an outcome, with CAP_STATUS read in A+1
+       (old state) and A+2 (new state) on a tap with no strobe, and
+       IRQ_STATUS.CAP_DONE from the cycle DONE is read after STOP. Also
+       STOP with TRIGGER keeping CAP_TRIG_ADDR, post-trigger count 0, ARM
+       in ARMED keeping WRAPPED and ARM in DONE clearing it, and a tap
+       change in ARMED stopping and resuming the writes
+   * - ``top_collide_pn``
+     - PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
+       CLEAR returns the count from before it and in A+2 the cleared one,
+       CLEAR and RESYNC together act in A+1 with no loss and nothing
+       counted in search, writes with every strobe low to QM_CFG, PN_CFG,
+       PN_TAPS and PN_LOSS change nothing, and a write with its strobes to
+       the last three returns the tester to search without a loss
+
+The rules of these sections that no top-level row checks to the cycle,
+and the test that does check them, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Checked by
+   * - Commit at a symbol boundary, in the first cycle from A+1 on
+     - ``unit_reg`` and the ``reg_commit`` proof. The boundary is not
+       visible at the ports.
+   * - An event and a W1C of its IRQ_STATUS bit in one cycle, for the
+       quality monitor and capture sources
+     - ``unit_reg``, ``unit_qm``, ``unit_cap`` and the ``reg_apb`` proof.
+       Only COMMIT_DONE can be placed to the cycle at the ports
+       (``top_regs``).
+   * - A counter at saturation
+     - ``unit_reg``
+   * - Software and hardware trigger in one cycle, and a tap strobe in the
+       cycle of a trigger or of STOP
+     - ``unit_cap``. The strobe and trigger cycles are not visible at the
+       ports.
+   * - A PN bit counted in the setup cycle of a PN_BITS_LO read
+     - ``unit_qm``
+
 Long runs and periodic payloads
 -------------------------------
 

@@ -79,6 +79,7 @@ task automatic collide_commit();
   int          timeout;
 
   setup_link(default_link());
+  seed_payload_start();
   source.fifo_mode = 1;
   apply_reset();
   @(posedge clk);
@@ -117,6 +118,28 @@ task automatic collide_commit();
   repeat (4) @(posedge clk);
   active_cic(factor, "next commit");
   check(factor == 1, $sformatf("next commit after a write in L: CIC factor %0d, 1 wanted", factor));
+
+  // Committed in the soft reset: in force after the release
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_SOFT_RST);
+  repeat (6) @(posedge clk);
+  host.write(PCPM_A_RATE, 32'd8);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (4) @(posedge clk);
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (10) @(posedge clk);
+  active_cic(factor, "RATE committed in the soft reset");
+  check(factor == 8, $sformatf("RATE committed in the soft reset: CIC factor %0d, 8 wanted", factor));
+  host.write(PCPM_A_RATE, 32'd1);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (4) @(posedge clk);
+
+  // COMMIT with its byte strobe low arms nothing
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_COMMIT, 32'h1, 4'hE);
+  mark_access();
+  commit_read_at(1, 1'b0, "COMMIT with its strobe low");
+  repeat (4) @(posedge clk);
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'h1 << PCPM_IRQ_COMMIT_DONE, "COMMIT with its strobe low");
 
   // IDLE and soft reset: COMMIT and STATUS.COMMIT_PEND read 1 in A+1, 0 in A+2
   for (int in_reset = 0; in_reset < 2; in_reset++) begin
@@ -259,6 +282,24 @@ task automatic collide_irq();
   check(rise_offset == seen_set + 1,
         $sformatf("IDLE commit: irq high from A+%0d, COMMIT_DONE read from A+%0d", rise_offset, seen_set));
 
+  // By timeout the bit reads 1 from the same offset after L
+  host.write(PCPM_A_CTRL, 32'h1 << PCPM_CTRL_ENABLE);
+  repeat (20) @(posedge clk);
+  begin
+    int timeout = 4 + int'(rng.next32() % 40);
+    for (int probe = timeout + seen_set - 2; probe <= timeout + seen_set - 1; probe++) begin
+      host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+      commit_start(timeout);
+      read_setup_at(PCPM_A_IRQ_STATUS, probe, data, "COMMIT_DONE by timeout");
+      check(data[PCPM_IRQ_COMMIT_DONE] == (probe == timeout + seen_set - 1),
+            $sformatf("timeout %0d: COMMIT_DONE %b in A+%0d, first expected in A+%0d as in IDLE", timeout,
+                      data[PCPM_IRQ_COMMIT_DONE], probe, timeout + seen_set - 1));
+      repeat (timeout + 6) @(posedge clk);
+    end
+  end
+  host.write(PCPM_A_CTRL, 32'h0);
+  repeat (6) @(posedge clk);
+
   // IRQ_ENABLE cleared: irq falls in A+2
   irq_fall_at(PCPM_A_IRQ_ENABLE, 32'h0, 4'hF, 1'b1, "IRQ_ENABLE cleared");
 
@@ -332,6 +373,7 @@ task automatic counter_run(bit busy, int unsigned burst_length, output longint u
   channel.impulse_rng    = new(seed + 37);
   source.channel         = channel;
   setup_link(link);
+  seed_payload_start();
   channel.impulse_period = 800;
   channel.impulse_start  = 400;
   channel.impulse_length = burst_length;
@@ -391,10 +433,17 @@ task automatic collide_counters();
   check(blanked[0] == blanked[1], $sformatf("CNT_BLANKED: %0d over the snapshots, %0d in one", blanked[0],
                                             blanked[1]));
 
+  // CLEAR with its byte strobe low clears nothing
+  host.write(PCPM_A_CNT_CTRL, 32'h3, 4'hE);
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'(blanked[1]), 32'hFFFF_FFFF, "CLEAR with its strobe low");
+
   // CLEAR leaves the snapshots, the next SNAPSHOT reads the cleared counters
   host.write(PCPM_A_CNT_CTRL, 32'h2);
   host.read_check(PCPM_A_CNT_BLANKED, 32'(blanked[1]), 32'hFFFF_FFFF, "snapshot after CLEAR alone");
   host.read_check(PCPM_A_CNT_IMPULSE, 32'(impulses[1]), 32'hFFFF_FFFF, "snapshot after CLEAR alone");
+  host.write(PCPM_A_CNT_CTRL, 32'h1, 4'hE);
+  host.read_check(PCPM_A_CNT_BLANKED, 32'(blanked[1]), 32'hFFFF_FFFF, "SNAPSHOT with its strobe low");
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read_check(PCPM_A_CNT_BLANKED, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
   host.read_check(PCPM_A_CNT_IMPULSE, 32'h0, 32'hFFFF_FFFF, "SNAPSHOT after CLEAR");
@@ -469,6 +518,7 @@ task automatic collide_cap();
   bit [11:0]   held;
 
   setup_link(default_link());
+  seed_payload_start();
   source.fifo_mode = 1;
   apply_reset();
   @(posedge clk);
@@ -493,6 +543,17 @@ task automatic collide_cap();
   cap_action(PCPM_CAP_DONE, ARM | STOP, PCPM_CAP_ARMED);
   cap_action(PCPM_CAP_ARMED, ARM | STOP, PCPM_CAP_DONE);
   cap_action(PCPM_CAP_TRIGGERED, ARM | STOP, PCPM_CAP_DONE);
+
+  // CAP_DONE reads 1 from the cycle in which DONE does
+  for (int probe = 1; probe <= 3; probe++) begin
+    cap_bring(PCPM_CAP_ARMED);
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+    mark_access();
+    read_setup_at(PCPM_A_IRQ_STATUS, probe, data, "CAP_DONE by STOP");
+    check(data[PCPM_IRQ_CAP_DONE] == (probe >= 2),
+          $sformatf("STOP in ARMED: CAP_DONE %b in A+%0d, DONE read from A+2", data[PCPM_IRQ_CAP_DONE], probe));
+  end
 
   // STOP in IDLE and DONE is not specified: printed only
   for (int s = 0; s < 2; s++) begin
@@ -598,6 +659,14 @@ task automatic collide_pn();
 
   watchdog_cycles = longint'(60_000 * link.clocks_per_symbol);
   start_pn_link(link, 15, 0);
+
+  // Sequence start and carrier phase from the seed, before the first symbol
+  begin
+    pcpm_rng start_rng = new(seed + 43);
+    pn.history            = 31'(start_rng.next32() % 32'h7FFF) + 31'd1;
+    channel.carrier_phase = 2.0 * pcpm_pi * real'(start_rng.next32() % 1000) / 1000.0;
+    note($sformatf("PN15 start 0x%04h, carrier phase %.3f rad", pn.history[14:0], channel.carrier_phase));
+  end
   wait_pn_sync(8000, synced);
   check(synced, "PN15 in sync");
   wait_symbols(300);
