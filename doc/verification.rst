@@ -637,7 +637,9 @@ an event meets a write. The rows are listed below.
        trigger and Collisions of the capture memory from each state where
        the specification gives an outcome, with CAP_STATUS read in A+1
        (old state) and A+2 (new state) on a tap with no strobe, and
-       IRQ_STATUS.CAP_DONE from the cycle DONE is read after STOP. Also
+       IRQ_STATUS.CAP_DONE from the cycle DONE is read after STOP, a W1C
+       right after STOP clearing it, and ``irq`` against back-to-back
+       CAP_STATUS polls after 8 post-trigger words. Also
        STOP with TRIGGER keeping CAP_TRIG_ADDR, post-trigger count 0, ARM
        in ARMED keeping WRAPPED and ARM in DONE clearing it, and a tap
        change in ARMED stopping and resuming the writes
@@ -646,8 +648,10 @@ an event meets a write. The rows are listed below.
        CLEAR returns the count from before it and in A+2 the cleared one,
        CLEAR and RESYNC together act in A+1 with no loss and nothing
        counted in search, writes with every strobe low to QM_CFG, PN_CFG,
-       PN_TAPS and PN_LOSS change nothing, and a write with its strobes to
-       the last three returns the tester to search without a loss
+       PN_TAPS and PN_LOSS change nothing, a write with its strobes to
+       the last three returns the tester to search without a loss, and
+       ``irq`` (PN_SYNC) against back-to-back PN_STATUS polls after 12
+       RESYNC writes
 
 The rules of these sections that no top-level row checks to the cycle,
 and the test that does check them, are listed below.

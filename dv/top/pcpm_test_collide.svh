@@ -37,6 +37,29 @@ function automatic void irq_arm();
   irq_watch = 1;
 endfunction
 
+// Poll a status register back to back from A+3 until a field reads set,
+// then judge the rise of irq against the first poll that saw it. With the
+// IRQ_STATUS bit set in the cycle the field is, irq rises in the setup
+// cycle of that poll or the next one.
+task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what, output int late);
+  bit [31:0] data;
+  int        first = -1;
+  int        polls = 0;
+  late = 0;
+  while (cycle_offset() < 2) @(posedge clk);
+  do begin
+    host.read(addr, data);
+    polls++;
+    if ((data & mask) == mask) first = setup_offset();
+  end while (first < 0 && polls < 4000);
+  repeat (4) @(posedge clk);
+  irq_watch = 0;
+  check(first > 0, $sformatf("%s: field not set after %0d polls", what, polls));
+  if (first > 0 && irq_rise != first && irq_rise != first + 1) late = 1;
+  check(irq_rise == first || irq_rise == first + 1,
+        $sformatf("%s: field first read set up in A+%0d, irq high from A+%0d", what, first, irq_rise));
+endtask
+
 // ============================================================================
 // Shadow writes around cycle L
 // ============================================================================
@@ -555,6 +578,14 @@ task automatic collide_cap();
           $sformatf("STOP in ARMED: CAP_DONE %b in A+%0d, DONE read from A+2", data[PCPM_IRQ_CAP_DONE], probe));
   end
 
+  // The first W1C after STOP falls after the event and clears the bit
+  cap_bring(PCPM_CAP_ARMED);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+  host.write(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE);
+  repeat (3) @(posedge clk);
+  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'h1 << PCPM_IRQ_CAP_DONE, "W1C of CAP_DONE in A+2 of STOP");
+
   // STOP in IDLE and DONE is not specified: printed only
   for (int s = 0; s < 2; s++) begin
     bit [1:0] from = (s == 0) ? PCPM_CAP_IDLE : PCPM_CAP_DONE;
@@ -596,6 +627,26 @@ task automatic collide_cap();
   repeat (3) @(posedge clk);
   host.read_check(PCPM_A_CAP_TRIG_ADDR, trigger, 32'hFFF, "STOP and TRIGGER in ARMED: CAP_TRIG_ADDR");
   host.read_check(PCPM_A_CAP_STATUS, 32'(PCPM_CAP_DONE), 32'h3, "STOP and TRIGGER in ARMED: DONE");
+
+  // CAP_DONE after the post-trigger words, against CAP_STATUS
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_INPUT, PCPM_TRIG_SOFTWARE, 8));
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_CAP_DONE);
+  fork
+    irq_monitor();
+  join_none
+  for (int t = 0; t < 12; t++) begin
+    int late;
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    host.write(PCPM_A_CAP_CTRL, 32'(ARM));
+    repeat (40 + rng.next32() % 8) @(posedge clk);
+    host.write(PCPM_A_CAP_CTRL, 32'(TRIGGER));
+    mark_access();
+    irq_arm();
+    status_against_irq(PCPM_A_CAP_STATUS, 32'(PCPM_CAP_DONE), "CAP_DONE after 8 words", late);
+  end
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_CAP_CFG, cap_cfg_word(PCPM_TAP_INPUT, PCPM_TRIG_SOFTWARE, 4096));
 
   // Wrapped capture: ARM in ARMED keeps WRAPPED, ARM in DONE clears it in A+2
   host.write(PCPM_A_CAP_CTRL, 32'(ARM));
@@ -743,6 +794,23 @@ task automatic collide_pn();
     pn_losses(losses);
     check(losses == 0, $sformatf("write to 0x%03x: %0d sync losses", addresses[a], losses));
   end
+  // PN_SYNC after RESYNC, against PN_STATUS
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_PN_SYNC);
+  fork
+    irq_monitor();
+  join_none
+  for (int t = 0; t < 12; t++) begin
+    int late;
+    wait_pn_sync(3000, synced);
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    repeat (rng.next32() % 8) @(posedge clk);
+    host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_RESYNC);
+    mark_access();
+    irq_arm();
+    status_against_irq(PCPM_A_PN_STATUS, 32'h1, "PN_SYNC after RESYNC", late);
+  end
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0);
+
   wait_pn_sync(3000, synced);
   check(synced, "PN15 in sync at the end");
 endtask
