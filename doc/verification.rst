@@ -653,6 +653,14 @@ an event meets a write. The rows are listed below.
        ``irq`` (PN_SYNC) against back-to-back PN_STATUS polls after 12
        RESYNC writes
 
+The five rows were run on seeds 1, 2 and 3 with
+``scripts/run_tests.py --only '^top_collide_'``, each in under 16 s of wall
+time. ``top_collide_commit``, ``top_collide_irq`` and
+``top_collide_counters`` pass. ``top_collide_cap`` and ``top_collide_pn``
+fail on every seed because IRQ_STATUS.CAP_DONE and IRQ_STATUS.PN_SYNC are
+set one cycle after the state they report, and are listed in
+``dv/known_issues.txt``. Every other check of those two rows passes.
+
 The rules of these sections that no top-level row checks to the cycle,
 and the test that does check them, are listed below.
 
