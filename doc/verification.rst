@@ -658,7 +658,8 @@ an event meets a write. The rows are listed below.
        in ARMED keeping WRAPPED and ARM in DONE clearing it, and a tap
        change in ARMED stopping and resuming the writes
    * - ``top_collide_pn``
-     - PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
+     - ``irq`` (LOCK) against back-to-back STATUS polls through a cold
+       start, then PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
        CLEAR returns the count from before it and in A+2 the cleared one,
        CLEAR and RESYNC together act in A+1 with no loss and nothing
        counted in search, writes with every strobe low to QM_CFG, PN_CFG,
@@ -671,8 +672,8 @@ The five rows were run on seeds 1, 2 and 3 with
 ``scripts/run_tests.py --only '^top_collide_'``, each in under 16 s of wall
 time. ``top_collide_commit``, ``top_collide_irq`` and
 ``top_collide_counters`` pass. ``top_collide_cap`` and ``top_collide_pn``
-fail on every seed because IRQ_STATUS.CAP_DONE and IRQ_STATUS.PN_SYNC are
-set one cycle after the state they report, and are listed in
+fail on every seed because IRQ_STATUS.CAP_DONE, IRQ_STATUS.PN_SYNC and
+IRQ_STATUS.LOCK are set one cycle after the state they report, and are listed in
 ``dv/known_issues.txt``. Every other check of those two rows passes.
 
 The rules of these sections that no top-level row checks to the cycle,

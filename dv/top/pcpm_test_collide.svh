@@ -41,7 +41,8 @@ endfunction
 // then judge the rise of irq against the first poll that saw it. With the
 // IRQ_STATUS bit set in the cycle the field is, irq rises in the setup
 // cycle of that poll or the next one.
-task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what, output int late);
+task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what, output int late,
+                                  input int limit = 4000);
   bit [31:0] data;
   int        first = -1;
   int        polls = 0;
@@ -51,7 +52,7 @@ task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what,
     host.read(addr, data);
     polls++;
     if ((data & mask) == mask) first = setup_offset();
-  end while (first < 0 && polls < 4000);
+  end while (first < 0 && polls < limit);
   repeat (4) @(posedge clk);
   irq_watch = 0;
   check(first > 0, $sformatf("%s: field not set after %0d polls", what, polls));
@@ -718,6 +719,19 @@ task automatic collide_pn();
     channel.carrier_phase = 2.0 * pcpm_pi * real'(start_rng.next32() % 1000) / 1000.0;
     note($sformatf("PN15 start 0x%04h, carrier phase %.3f rad", pn.history[14:0], channel.carrier_phase));
   end
+
+  // LOCK against STATUS.ACQ_STATE through the cold start
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_LOCK);
+  fork
+    irq_monitor();
+  join_none
+  mark_access();
+  irq_arm();
+  begin
+    int late;
+    status_against_irq(PCPM_A_STATUS, 32'(PCPM_ACQ_TRACK), "LOCK at the entry into TRACK", late, 100_000);
+  end
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0);
   wait_pn_sync(8000, synced);
   check(synced, "PN15 in sync");
   wait_symbols(300);
@@ -796,9 +810,6 @@ task automatic collide_pn();
   end
   // PN_SYNC after RESYNC, against PN_STATUS
   host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_PN_SYNC);
-  fork
-    irq_monitor();
-  join_none
   for (int t = 0; t < 12; t++) begin
     int late;
     wait_pn_sync(3000, synced);
