@@ -667,14 +667,22 @@ an event meets a write. The rows are listed below.
        the last three returns the tester to search without a loss, and
        ``irq`` (PN_SYNC) against back-to-back PN_STATUS polls after 12
        RESYNC writes
+   * - ``top_collide_link``
+     - after lock at 30 dB, ``irq`` (FRAME_LOCK) against back-to-back
+       STATUS polls after a SYNC_CFG commit restarts frame search, and
+       ``irq`` (OVERFLOW) against STATUS.OVERFLOW with the byte sink
+       stopped until the output FIFO overflows
 
-The five rows were run on seeds 1, 2 and 3 with
+The six rows were run on seeds 1, 2 and 3 with
 ``scripts/run_tests.py --only '^top_collide_'``, each in under 16 s of wall
 time. ``top_collide_commit``, ``top_collide_irq`` and
-``top_collide_counters`` pass. ``top_collide_cap`` and ``top_collide_pn``
-fail on every seed because IRQ_STATUS.CAP_DONE, IRQ_STATUS.PN_SYNC and
-IRQ_STATUS.LOCK are set one cycle after the state they report, and are listed in
-``dv/known_issues.txt``. Every other check of those two rows passes.
+``top_collide_counters`` pass. ``top_collide_cap``, ``top_collide_pn`` and
+``top_collide_link`` fail on every seed because IRQ_STATUS.CAP_DONE,
+PN_SYNC, LOCK and FRAME_LOCK are set one cycle after the state they
+report, and are listed in ``dv/known_issues.txt``. Every other check of
+those rows passes, OVERFLOW included. At 30 dB the acquisition and frame
+search take the same number of cycles on every seed, so the seeds vary
+the payload, noise and gaps but not the cycles of these events.
 
 The rules of these sections that no top-level row checks to the cycle,
 and the test that does check them, are listed below.

@@ -826,6 +826,47 @@ task automatic collide_pn();
   check(synced, "PN15 in sync at the end");
 endtask
 
+// ============================================================================
+// Frame interrupts against STATUS
+// ============================================================================
+// After lock, a frame commit (SYNC_CFG tolerance 3) restarts frame search,
+// and FRAME_LOCK is judged against FRM_STATE. Then the byte sink stops
+// until the output FIFO overflows, and OVERFLOW is judged against
+// STATUS.OVERFLOW, which the specification sets with it.
+task automatic collide_link();
+  pcpm_link_t link = default_link();
+  int         late;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = cycle + longint'(60_000 * link.clocks_per_symbol);
+  seed_payload_start();
+  run_link(link);
+  fork
+    irq_monitor();
+  join_none
+
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_FRAME_LOCK);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_SYNC_CFG, PCPM_R_SYNC_CFG + 32'h0000_0100);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  repeat (200) @(posedge clk);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  mark_access();
+  irq_arm();
+  status_against_irq(PCPM_A_STATUS, 32'(PCPM_FRM_LOCK) << 6, "FRAME_LOCK after a frame commit", late, 100_000);
+
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_OVERFLOW);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  sink.stall_left = 1_000_000;
+  mark_access();
+  irq_arm();
+  status_against_irq(PCPM_A_STATUS, 32'h1 << PCPM_ST_OVERFLOW, "OVERFLOW at the full FIFO", late, 100_000);
+  sink.stall_left = 0;
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0);
+  repeat (20_000) @(posedge clk);
+endtask
+
 task automatic test_collide();
   string part = "commit";
   void'($value$plusargs("PART=%s", part));
@@ -835,6 +876,7 @@ task automatic test_collide();
     "counters": collide_counters();
     "cap":      collide_cap();
     "pn":       collide_pn();
+    "link":     collide_link();
     default:    check(0, $sformatf("unknown part %s", part));
   endcase
 endtask
