@@ -625,53 +625,51 @@ an event meets a write. The rows are listed below.
    * - Test
      - Scope
    * - ``top_collide_commit``
-     - with ENABLE set and no samples, a RATE write in cycle L-1 of a
-       seeded timeout is loaded and one in cycle L is not, the shadow
-       keeping it for the next commit. COMMIT and STATUS.COMMIT_PEND read
-       1 in A+1 and 0 in A+2 in IDLE and in soft reset, and COMMIT_PEND 1
-       in A+N and 0 in A+N+1 by timeout. A COMMIT written two cycles after
-       SOFT_RST is done in A+2, a commit pending when SOFT_RST is written
-       is done in A+3, and a RATE committed in the soft reset is in force
-       after the release. A COMMIT with its byte strobe low arms nothing. The cycle in which ACQ_STATE follows CTRL.ENABLE is printed.
+     - with ENABLE set and no samples, a RATE write in cycle L-1 of a seeded
+       timeout is loaded and one in cycle L is not, the shadow keeping it for
+       the next commit. COMMIT and STATUS.COMMIT_PEND read 1 in A+1 and 0 in
+       A+2 in IDLE and in soft reset, and COMMIT_PEND 1 in A+N and 0 in A+N+1
+       by timeout. A COMMIT written two cycles after SOFT_RST is done in A+2, a
+       commit pending when SOFT_RST is written is done in A+3, and a RATE
+       committed in the soft reset is in force after the release. A COMMIT with
+       its byte strobe low arms nothing. The cycle in which ACQ_STATE follows
+       CTRL.ENABLE is printed.
    * - ``top_collide_irq``
-     - ``irq`` one cycle after COMMIT_DONE first reads 1, and COMMIT_DONE
-       first read at the same offset from L by a seeded timeout as in
-       IDLE. ``irq`` high in A+1 and
-       low from A+2 after the W1C or the IRQ_ENABLE write that clears the
-       last pair, high after one that leaves a pair or has its strobe low,
-       unchanged through the soft reset, low in the chip reset
+     - ``irq`` one cycle after COMMIT_DONE first reads 1, and COMMIT_DONE first
+       read at the same offset from L by a seeded timeout as in IDLE. ``irq``
+       high in A+1 and low from A+2 after the W1C or the IRQ_ENABLE write that
+       clears the last pair, high after one that leaves a pair or has its
+       strobe low, unchanged through the soft reset, low in the chip reset
    * - ``top_collide_counters``
-     - the two runs above on CNT_IMPULSE and CNT_BLANKED (over 7,000
-       writes), snapshot reads constant while the counters run, CLEAR and
-       SNAPSHOT with their strobe low, CLEAR leaving the snapshots, the
-       chip reset clearing live counters and snapshots, and a read set up
-       in A+1 of SNAPSHOT returning the new snapshot
+     - the two runs above on CNT_IMPULSE and CNT_BLANKED (over 7,000 writes),
+       snapshot reads constant while the counters run, CLEAR and SNAPSHOT with
+       their strobe low, CLEAR leaving the snapshots, the chip reset clearing
+       live counters and snapshots, and a read set up in A+1 of SNAPSHOT
+       returning the new snapshot
    * - ``top_collide_cap``
-     - every CAP_CTRL action and pair of actions of sections States and
-       trigger and Collisions of the capture memory from each state where
-       the specification gives an outcome, with CAP_STATUS read in A+1
-       (old state) and A+2 (new state) on a tap with no strobe, and
-       IRQ_STATUS.CAP_DONE from the cycle DONE is read after STOP, a W1C
-       right after STOP clearing it, and ``irq`` against back-to-back
-       CAP_STATUS polls after 8 post-trigger words. Also
-       STOP with TRIGGER keeping CAP_TRIG_ADDR, post-trigger count 0, ARM
-       in ARMED keeping WRAPPED and ARM in DONE clearing it, and a tap
-       change in ARMED stopping and resuming the writes
+     - every CAP_CTRL action and pair of actions of sections States and trigger
+       and Collisions of the capture memory from each state where the
+       specification gives an outcome, with CAP_STATUS read in A+1 (old state)
+       and A+2 (new state) on a tap with no strobe, and IRQ_STATUS.CAP_DONE
+       from the cycle DONE is read after STOP, a W1C right after STOP clearing
+       it, and ``irq`` against back-to-back CAP_STATUS polls after 8
+       post-trigger words. Also STOP with TRIGGER keeping CAP_TRIG_ADDR,
+       post-trigger count 0, ARM in ARMED keeping WRAPPED and ARM in DONE clearing
+       it, and a tap change in ARMED stopping and resuming the writes
    * - ``top_collide_pn``
-     - ``irq`` (LOCK) against back-to-back STATUS polls through a cold
-       start, then PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
-       CLEAR returns the count from before it and in A+2 the cleared one,
-       CLEAR and RESYNC together act in A+1 with no loss and nothing
-       counted in search, writes with every strobe low to QM_CFG, PN_CFG,
-       PN_TAPS and PN_LOSS change nothing, a write with its strobes to
-       the last three returns the tester to search without a loss, and
-       ``irq`` (PN_SYNC) against back-to-back PN_STATUS polls after 12
-       RESYNC writes
+     - ``irq`` (LOCK) against back-to-back STATUS polls through a cold start,
+       then PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
+       CLEAR returns the count from before it and in A+2 the cleared one, CLEAR
+       and RESYNC together act in A+1 with no loss and nothing counted in
+       search, writes with every strobe low to QM_CFG, PN_CFG, PN_TAPS and
+       PN_LOSS change nothing, a write with its strobes to the last three
+       returns the tester to search without a loss, and ``irq`` (PN_SYNC)
+       against back-to-back PN_STATUS polls after 12 RESYNC writes
    * - ``top_collide_link``
-     - after lock at 30 dB, ``irq`` (FRAME_LOCK) against back-to-back
-       STATUS polls after a SYNC_CFG commit restarts frame search, and
-       ``irq`` (OVERFLOW) against STATUS.OVERFLOW with the byte sink
-       stopped until the output FIFO overflows
+     - after lock at 30 dB, ``irq`` (FRAME_LOCK) against back-to-back STATUS
+       polls after a SYNC_CFG commit restarts frame search, and ``irq``
+       (OVERFLOW) against STATUS.OVERFLOW with the byte sink stopped until the
+       output FIFO overflows
 
 The six rows were run on seeds 1, 2 and 3 with
 ``scripts/run_tests.py --only '^top_collide_'``, each in under 16 s of wall
