@@ -244,22 +244,23 @@ depth ``reg_tent_depth`` of 3 or 4 the acquisition pair is applied as kp + 1
 and ki + 2, each held at 31 (section 6). The tracking pair is applied as
 set.
 
-The gear pair and a 6-bit update count follow the acquisition pair as
-applied, with the depth rule above, and zero in every clock in which
-``sync_gear`` is low. While it is high, each
-clock with ``ssp_dec_valid`` and ``sync_pll_en`` both high is an update
-and advances the count. An update that finds the count at 63 also moves
-kp of the gear pair one and ki two toward their values in the tracking
-pair, ki stopping at its value when it is one away, and the count wraps to
-zero. A shift already at its tracking value stays. The shifts of an update
+The gear pair, a 6-bit update count and a 2-bit step count follow the
+acquisition pair as applied, with the depth rule above, and zero in every
+clock in which ``sync_gear`` is low. While it is high, each clock with
+``ssp_dec_valid`` and ``sync_pll_en`` both high is an update and advances
+the update count. An update that finds the count at 63 also takes a gear
+step, and the count wraps to zero. A step moves kp of the gear pair one
+toward its value in the tracking pair, and ki one on the first two steps
+and two on every later step. ki stops at its tracking value when it is
+closer than that, and a shift already at its tracking value stays. The
+step count advances on every step and holds at 2. The shifts of an update
 are taken before its own step, so updates 0 to 63 after the rise of
 ``sync_gear`` use the acquisition pair, update 64 the first step, and so
-on. At the reset shifts (2 and 9 to 6 and 16) both reach their tracking
-values after 256 updates, through (3, 11), (4, 13) and (5, 15). A step of
-kp halves the proportional gain and a step of two in ki quarters the
-integral gain, which keeps the damping of the loop while it narrows, where
-a step of one in each would divide it by √2 at every step. The steps never touch F or P,
-and a change of PLL_TRK in TRACK is followed from the next step on.
+on. At the reset shifts (2 and 9 to 6 and 16) the gear pair passes (3,
+10), (4, 11), (5, 13) and (6, 15), and both shifts reach their tracking
+values after 320 updates. The steps never touch F or P, and a change of
+PLL_TRK in TRACK is followed from the next step on. Section 6.1 gives the
+damping and phase margin of every step.
 
 5.2 PLL filter
 --------------
@@ -410,6 +411,136 @@ g(+S) − g(−S), which grows with the index pair and the Eb/N0. With gain
 shift s a mean increment m moves the frequency by m·2^(16−s−32) of the
 symbol rate per symbol, at 4 samples per symbol.
 
+6.1 Gear steps
+--------------
+
+The damping ζ = K_p/(2√K_i) and the phase margin of each gear step are
+listed below for the default shifts at \|Y_on\| = 25,600. The margin is
+that of the loop per symbol with d = D + 4 symbols of delay,
+
+.. math::
+
+   L(z) = z^{-d}\left(\frac{K_p}{1 - z^{-1}} + \frac{K_i\,z^{-1}}{(1 - z^{-1})^2}\right),
+
+which also gives the margins of the acquisition pair above. At D = 1 and 2
+the steps start from (2, 9), and at D = 3 and 4 from the applied pair (3,
+11), which reaches the tracking pair one step earlier. The pull-in limit
+of section 6 is given in percent of the symbol rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 7 9 9 10 7 9 9 10 10
+
+   * - Updates
+     - Shifts, D = 1, 2
+     - ζ
+     - Margin, D = 1
+     - Margin, D = 2
+     - Shifts, D = 3, 4
+     - ζ
+     - Margin, D = 3
+     - Margin, D = 4
+     - Pull-in, D = 1, 2
+     - Pull-in, D = 3, 4
+   * - 0 to 63
+     - 2, 9
+     - 1.11
+     - 39°
+     - 30°
+     - 3, 11
+     - 1.11
+     - 50°
+     - 45°
+     - 0.48%
+     - 0.24%
+   * - 64 to 127
+     - 3, 10
+     - 0.78
+     - 48°
+     - 43°
+     - 4, 12
+     - 0.78
+     - 54°
+     - 51°
+     - 0.24%
+     - 0.12%
+   * - 128 to 191
+     - 4, 11
+     - 0.55
+     - 44°
+     - 41°
+     - 5, 13
+     - 0.55
+     - 47°
+     - 46°
+     - 0.12%
+     - 0.060%
+   * - 192 to 255
+     - 5, 13
+     - 0.55
+     - 50°
+     - 48°
+     - 6, 15
+     - 0.55
+     - 52°
+     - 51°
+     - 0.060%
+     - 0.030%
+   * - 256 to 319
+     - 6, 15
+     - 0.55
+     - 53°
+     - 52°
+     - 6, 16
+     - 0.78
+     - 65°
+     - 65°
+     - 0.030%
+     - 0.030%
+   * - 320 on
+     - 6, 16
+     - 0.78
+     - 66°
+     - 66°
+     - 6, 16
+     - 0.78
+     - 65°
+     - 65°
+     - 0.030%
+     - 0.030%
+
+The step sizes were chosen by these margins and by the threshold trial of
+the reference model (``analysis_threshold.py``, run by ``make analysis``).
+Steps of one in kp and two in ki hold ζ at 1.11 down to (5, 15), a loop
+whose integral gain falls by four at every step. At the threshold Eb/N0
+of pair {4/16,5/16} the frequency integrator wanders by 0.1% of Rs and
+more over the first steps, and the narrowed loop then holds that error.
+It lies above the pull-in limit of the later steps, so the phase detector
+slips by survivor-phase steps instead of pulling it in. The frames then
+stay wrong for thousands of symbols, or the loss statistic drops the
+lock. Steps of one in both keep
+the integral gain up but take ζ to 0.28 and the margin to 26° and 25° at
+(6, 13) for D = 1 and 2. Steps of one in ki on the first two steps and two
+after keep ζ at 0.55 or more and the margin at 41° or more. The model trial
+over seeds 1 to 200 of pair {4/16,5/16} framed the counts below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - ki steps
+     - Framed, of 200
+     - TRACK entries dropped by the loss statistic
+   * - Two on every step
+     - 174
+     - 19
+   * - One on every step
+     - 185
+     - 10
+   * - One on the first two steps, two after (the design)
+     - 183
+     - 9
+
 7. Reset
 ========
 
@@ -446,9 +577,9 @@ carry no FLL increments. The cases are listed below.
      - F and P after each update, both gears, the fold and the clamp
    * - ``pll_gear_steps``
      - F and P over 384 updates with ``sync_gear`` high, kp stepping down
-       by one from 9 to 7 and ki up by two from 11 to 16 (the last step
-       one) every 64 updates and then held, and the acquisition shift
-       again after ``sync_gear`` falls
+       by one from 9 to 7 and ki up from 11 to 16 by one, one, two and one
+       every 64 updates and then held, and the acquisition shift again
+       after ``sync_gear`` falls
    * - ``pll_shifts_by_depth``
      - F and P at tentative depths 1 to 4 before and just after the rise
        of ``sync_gear``, for three acquisition pairs including the hold at

@@ -1368,8 +1368,9 @@ constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 
 ``sync_gear`` rises with the entry to TRACK, and the carrier PLL then
 narrows in steps from its acquisition shifts to its tracking shifts, one
-step every 64 symbols (kp by one and ki by two), with its integrator kept (carrier NCO chapter,
-section 5.1). A residual left at the entry is thus still pulled by the
+step every 64 symbols (kp by one, and ki by one on the first two steps and
+by two after), with its integrator kept (carrier NCO chapter, section
+5.1). A residual left at the entry is thus still pulled by the
 wider loop, and the jitter of the integrator falls as the loop narrows.
 The timing loop changes its shifts at once.
 
