@@ -61,6 +61,7 @@ module pcpm_nco (
   localparam [2:0] DEEP_TENT = 3'd3;
   localparam [4:0] SHIFT_MAX = 5'd31;
   localparam integer GEAR_STEP = 6;
+  localparam [1:0] GEAR_SLOW_STEPS = 2'd2;
 
   wire              nco_clear = sync_loop_clear | reg_commit_acq;
 
@@ -316,34 +317,43 @@ module pcpm_nco (
   // ==========================================================================
   // Gear steps in TRACK
   // ==========================================================================
-  // Every 2^GEAR_STEP loop updates kp moves one and ki two toward their
-  // tracking values, which keeps the damping while the loop narrows. The
-  // integrator is left as it is, so the wide loop keeps pulling while the
-  // residual of the entry is still large.
+  // Every 2^GEAR_STEP loop updates kp moves one toward its tracking value,
+  // and ki one on the first GEAR_SLOW_STEPS steps and two after. The slow
+  // first steps keep the integral gain up while the frequency left by the
+  // wide loop is pulled in, and the damping never falls below about 0.55.
   reg  [GEAR_STEP-1:0] nco_gear_count;
+  reg  [          1:0] nco_gear_index;
   reg  [          4:0] nco_gear_kp;
   reg  [          4:0] nco_gear_ki;
 
   wire                 nco_gear_step = (&nco_gear_count) & ssp_dec_valid & sync_pll_en;
+  wire [          5:0] nco_ki_stride = (nco_gear_index < GEAR_SLOW_STEPS) ? 6'd1 : 6'd2;
+  wire [          5:0] nco_ki_up = {1'b0, nco_gear_ki} + nco_ki_stride;
+  wire [          5:0] nco_ki_trk_up = {1'b0, reg_pll_ki_trk} + nco_ki_stride;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_gear_count <= {GEAR_STEP{1'b0}};
+      nco_gear_index <= 2'd0;
       nco_gear_kp    <= 5'd0;
       nco_gear_ki    <= 5'd0;
     end else if (!sync_gear) begin
       nco_gear_count <= {GEAR_STEP{1'b0}};
+      nco_gear_index <= 2'd0;
       nco_gear_kp    <= nco_kp_acq;
       nco_gear_ki    <= nco_ki_acq;
     end else begin
       if (ssp_dec_valid && sync_pll_en) nco_gear_count <= nco_gear_count + 1'b1;
       if (nco_gear_step) begin
+        if (nco_gear_index < GEAR_SLOW_STEPS) nco_gear_index <= nco_gear_index + 1'b1;
+
         if (nco_gear_kp < reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp + 1'b1;
         else if (nco_gear_kp > reg_pll_kp_trk) nco_gear_kp <= nco_gear_kp - 1'b1;
-        if ({1'b0, nco_gear_ki} + 6'd1 < {1'b0, reg_pll_ki_trk}) nco_gear_ki <= nco_gear_ki + 5'd2;
+
+        if (nco_ki_up <= {1'b0, reg_pll_ki_trk}) nco_gear_ki <= nco_ki_up[4:0];
         else if (nco_gear_ki < reg_pll_ki_trk) nco_gear_ki <= reg_pll_ki_trk;
-        else if ({1'b0, nco_gear_ki} > {1'b0, reg_pll_ki_trk} + 6'd1)
-          nco_gear_ki <= nco_gear_ki - 5'd2;
+        else if ({1'b0, nco_gear_ki} >= nco_ki_trk_up)
+          nco_gear_ki <= nco_gear_ki - nco_ki_stride[4:0];
         else if (nco_gear_ki > reg_pll_ki_trk) nco_gear_ki <= reg_pll_ki_trk;
       end
     end

@@ -101,30 +101,37 @@ module nco_freq_formal (
   logic signed [31:0] pll_inc;
   logic signed [33:0] fll_inc;
 
-  // integral shift of the gear steps, one step every 64 updates in TRACK
+  // integral shift of the gear steps, one step every 64 updates in TRACK:
+  // one on the first two steps, two after
   logic [5:0] gear_count = 6'd0;
+  logic [1:0] gear_taken = 2'd0;
   logic [4:0] gear_ki = 5'd0;
   logic [4:0] ki_acq;
+  logic [5:0] stride;
 
   always_comb begin
     ki_deep = 6'(reg_pll_ki_acq) + 6'd2;
     if (reg_tent_depth >= 3'd3) ki_acq = ki_deep[5] ? 5'd31 : ki_deep[4:0];
     else ki_acq = reg_pll_ki_acq;
+    stride = (gear_taken < 2'd2) ? 6'd1 : 6'd2;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gear_count <= 6'd0;
+      gear_taken <= 2'd0;
       gear_ki    <= 5'd0;
     end else if (!sync_gear) begin
       gear_count <= 6'd0;
+      gear_taken <= 2'd0;
       gear_ki    <= ki_acq;
     end else if (ssp_dec_valid && sync_pll_en) begin
       gear_count <= gear_count + 6'd1;
+      if (gear_count == 6'd63 && gear_taken != 2'd2) gear_taken <= gear_taken + 2'd1;
       if (gear_count == 6'd63 && gear_ki < reg_pll_ki_trk)
-        gear_ki <= (6'(gear_ki) + 6'd2 > 6'(reg_pll_ki_trk)) ? reg_pll_ki_trk : gear_ki + 5'd2;
+        gear_ki <= (6'(gear_ki) + stride > 6'(reg_pll_ki_trk)) ? reg_pll_ki_trk : 5'(6'(gear_ki) + stride);
       else if (gear_count == 6'd63 && gear_ki > reg_pll_ki_trk)
-        gear_ki <= (6'(gear_ki) < 6'(reg_pll_ki_trk) + 6'd2) ? reg_pll_ki_trk : gear_ki - 5'd2;
+        gear_ki <= (6'(gear_ki) < 6'(reg_pll_ki_trk) + stride) ? reg_pll_ki_trk : 5'(6'(gear_ki) - stride);
     end
   end
 
@@ -204,7 +211,10 @@ module nco_freq_formal (
 
   // The gear model agrees with the unit, which the induction needs
   always_comb begin
-    if (started) assert (gear_ki == dut.nco_gear_ki && gear_count == dut.nco_gear_count);
+    if (started) begin
+      assert (gear_ki == dut.nco_gear_ki && gear_count == dut.nco_gear_count);
+      assert (gear_taken == dut.nco_gear_index && gear_taken != 2'd3);
+    end
   end
 
 endmodule

@@ -405,12 +405,23 @@ module tb_nco;
     repeat (18) @(negedge clk);
   endtask
 
-  // Shift of update u in TRACK: size steps toward the tracking value every
-  // 64 updates (one for kp, two for ki), the first taken after update 63
-  function automatic int gear_shift(int acq, int trk, int u, int size);
-    int steps = size * (u / 64);
+  // Shifts of update u in TRACK, one step toward the tracking value every
+  // 64 updates, the first taken after update 63. kp moves by one, and ki by
+  // one on the first two steps and by two after.
+  function automatic int gear_kp(int acq, int trk, int u);
+    int steps = u / 64;
     if (trk > acq) return (acq + steps > trk) ? trk : acq + steps;
     return (acq - steps < trk) ? trk : acq - steps;
+  endfunction
+
+  function automatic int gear_ki(int acq, int trk, int u);
+    int ki = acq;
+    for (int n = 0; n < u / 64; n++) begin
+      int stride = (n < 2) ? 1 : 2;
+      if (ki < trk) ki = (ki + stride > trk) ? trk : ki + stride;
+      else if (ki > trk) ki = (ki - stride < trk) ? trk : ki - stride;
+    end
+    return ki;
   endfunction
 
   // Bit-accurate loop filter step
@@ -534,8 +545,8 @@ module tb_nco;
       sync_gear = g[0];
       for (int n = 0; n < 8; n++) begin
         int e = pll_error(re_list[n], im_list[n]);
-        int kp = g ? gear_shift(reg_pll_kp_acq, reg_pll_kp_trk, n, 1) : reg_pll_kp_acq;
-        int ki = g ? gear_shift(reg_pll_ki_acq, reg_pll_ki_trk, n, 2) : reg_pll_ki_acq;
+        int kp = g ? gear_kp(reg_pll_kp_acq, reg_pll_kp_trk, n) : reg_pll_kp_acq;
+        int ki = g ? gear_ki(reg_pll_ki_acq, reg_pll_ki_trk, n) : reg_pll_ki_acq;
         longint wide = longint'(e) <<< 14;
         send_dec(re_list[n], im_list[n]);
         f_model += wide >>> ki;
@@ -552,9 +563,9 @@ module tb_nco;
   endtask
 
   // In TRACK the shifts step from the acquisition values to the tracking
-  // values every 64 updates, kp by one and ki by two, with the integrator
-  // kept. The proportional shift here steps down and the integral shift up
-  // by an odd distance, so its last step is one.
+  // values every 64 updates, with the integrator kept. The proportional
+  // shift here steps down and the integral shift up by one, one, two and a
+  // last step of one.
   task automatic case_pll_gear_steps();
     longint f_model = 0;
     logic [31:0] ofs_model = '0;
@@ -567,8 +578,8 @@ module tb_nco;
     sync_gear   = 1'b1;
     for (int n = 0; n < 64 * 6; n++) begin
       int im = (n % 3 == 1) ? -7000 : 9000;
-      int kp = gear_shift(9, 7, n, 1);
-      int ki = gear_shift(11, 16, n, 2);
+      int kp = gear_kp(9, 7, n);
+      int ki = gear_ki(11, 16, n);
       longint wide = longint'(pll_error(20000, im)) <<< 14;
       send_dec(20000, im);
       f_model += wide >>> ki;
