@@ -39,6 +39,7 @@ LOSS_CLIP       = 4.0            # times P + Q
 FREQ_LIMIT      = 4.0 * 2 ** 19 / 2 ** 32     # frequency check, cycles per symbol
 AVG_TICKS       = 64
 GEAR_UPDATES    = 64
+GEAR_SLOW_STEPS = 2              # first gear steps that move ki by one
 PLL_ACQ         = (2, 9)
 PLL_TRK         = (6, 16)
 TIM_ACQ         = (3, 11)
@@ -207,6 +208,7 @@ def run(pair, seeds, ppm, progress=False):
     parts_done = np.zeros(b, dtype=np.int64)
     gear = np.zeros((b, 2), dtype=np.int64)
     gear_count = np.zeros(b, dtype=np.int64)
+    gear_taken = np.zeros(b, dtype=np.int64)
 
     # loops
     tim_integ = np.zeros(b)
@@ -274,7 +276,10 @@ def run(pair, seeds, ppm, progress=False):
         ki = np.where(state == TRACK, gear[:, 1], PLL_ACQ[1])
         step = (state == TRACK) & pll_on & (gear_count == GEAR_UPDATES - 1)
         distance = np.array(PLL_TRK) - gear[step]
-        gear[step] += np.clip(distance, [-1, -2], [1, 2])
+        stride = np.where(gear_taken[step] < GEAR_SLOW_STEPS, 1, 2)
+        gear[step, 0] += np.clip(distance[:, 0], -1, 1)
+        gear[step, 1] += np.clip(distance[:, 1], -stride, stride)
+        gear_taken[step] = np.minimum(gear_taken[step] + 1, GEAR_SLOW_STEPS)
         gear_count = np.where((state == TRACK) & pll_on, (gear_count + 1) % GEAR_UPDATES, gear_count)
         dp = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -kp
         dw = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -ki
@@ -406,6 +411,7 @@ def run(pair, seeds, ppm, progress=False):
                     tim_shift[r] = TIM_TRK
                     gear[r] = PLL_ACQ
                     gear_count[r] = 0
+                    gear_taken[r] = 0
                     parts[r] = 0.0
                     part_sum[r] = 0.0
                     parts_done[r] = 0

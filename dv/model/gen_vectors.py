@@ -219,8 +219,8 @@ def nco_generate(out, seed, length):
 
     Loads also fall on a PLL update clock, in a hold and in a clear clock.
     At a length of 3,120 sync_gear stays high for about 360 updates, so the
-    shifts step toward a changed PLL_TRK, ki by two and then one, and on to
-    the reset tracking pair.
+    shifts step toward a changed PLL_TRK, ki by one on the first two steps
+    and by two after, and on to the reset tracking pair.
     """
     rng = np.random.default_rng(seed)
     symbols = max(400, length // 4)

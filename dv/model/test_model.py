@@ -1174,37 +1174,40 @@ def gear_run(controls, updates, spacing=10, first=20):
 
 @test
 def nco_pll_gear_steps():
-    """kp one and ki two toward the tracking pair every 64 updates (carrier NCO, section 5.1)."""
+    """kp one toward the tracking pair every 64 updates, ki one on the first two steps and two after
+    (carrier NCO, section 5.1)."""
     w = 3000 << 14
     spacing, first = 10, 20
 
-    # reset shifts: both reach (6, 16) after 256 updates through (3, 11), (4, 13) and (5, 15)
+    # reset shifts: both reach (6, 16) after 320 updates through (3, 10), (4, 11), (5, 13) and (6, 15)
     rise, updates = first + spacing * 3, 400
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True), rise: nco.NcoControls(pll_en=True, gear=True)},
                            updates, spacing, first)
-    path = [(2, 9), (3, 11), (4, 13), (5, 15), (6, 16)]
+    path = [(2, 9), (3, 10), (4, 11), (5, 13), (6, 15), (6, 16)]
     for u in range(updates):
-        kp, ki = (2, 9) if u < 3 else path[min(4, (u - 3) // 64)]
+        kp, ki = (2, 9) if u < 3 else path[min(5, (u - 3) // 64)]
         check(freq[u] == w >> ki and phase[u] == w >> kp, f"update {u}: shifts {kp} {ki}")
-    check(freq[3 + 255] == w >> 15 and freq[3 + 256] == w >> 16 and phase[3 + 256] == w >> 6,
-          "both at the tracking pair from update 256")
+    check(freq[3 + 255] == w >> 13 and freq[3 + 256] == w >> 15 and phase[3 + 256] == w >> 6,
+          "kp at its tracking value from update 256")
+    check(freq[3 + 319] == w >> 15 and freq[3 + 320] == w >> 16, "ki at its tracking value from update 320")
 
-    # the unit case: kp 9 to 7 by one, ki 11 to 16 by two with the last step one
+    # the unit case: kp 9 to 7 by one, ki 11 to 16 by one, one, two and one
     case = dict(pll_kp_acq=9, pll_ki_acq=11, pll_kp_trk=7, pll_ki_trk=16)
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, **case),
                             rise: nco.NcoControls(pll_en=True, gear=True, **case),
                             rise + spacing * 384: nco.NcoControls(pll_en=True, **case)}, 392, spacing, first)
-    for u, (kp, ki) in ((3, (9, 11)), (66, (9, 11)), (67, (8, 13)), (131, (7, 15)), (195, (7, 16)),
-                        (386, (7, 16)), (387, (9, 11))):
+    for u, (kp, ki) in ((3, (9, 11)), (66, (9, 11)), (67, (8, 12)), (131, (7, 13)), (195, (7, 15)),
+                        (258, (7, 15)), (259, (7, 16)), (386, (7, 16)), (387, (9, 11))):
         check(freq[u] == w >> ki and phase[u] == w >> kp, f"unit case update {u}: shifts {kp} {ki}")
 
     # sync_gear falls after 100 updates and rises again: the acquisition pair at once, the count from zero
     fall, again = first + spacing * 100, first + spacing * 150
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True), fall: nco.NcoControls(pll_en=True),
-                            again: nco.NcoControls(pll_en=True, gear=True)}, 260, spacing, first)
-    check(freq[63] == w >> 9 and freq[64] == w >> 11 and freq[99] == w >> 11, "first step at update 64")
+                            again: nco.NcoControls(pll_en=True, gear=True)}, 300, spacing, first)
+    check(freq[63] == w >> 9 and freq[64] == w >> 10 and freq[99] == w >> 10, "first step at update 64")
     check(freq[100] == w >> 9 and phase[100] == w >> 2, "acquisition pair once sync_gear is low")
-    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 11, "count restarts at the rise")
+    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 10, "count restarts at the rise")
+    check(freq[278] == w >> 11, "second step of ki one again after the rise")
 
     # clocks without pll_en are not updates
     pauses = {0: nco.NcoControls(pll_en=True, gear=True)}
@@ -1212,35 +1215,38 @@ def nco_pll_gear_steps():
         pauses[first + spacing * u - 1] = nco.NcoControls(pll_en=False, gear=True)
         pauses[first + spacing * u + 1] = nco.NcoControls(pll_en=True, gear=True)
     freq, _ = gear_run(pauses, 120, spacing, first)
-    check(freq[83] == w >> 9 and freq[84] == w >> 11, "updates counted with pll_en only")
+    check(freq[83] == w >> 9 and freq[84] == w >> 10, "updates counted with pll_en only")
 
     # a change of PLL_TRK in TRACK is followed from the next step on
-    change = first + spacing * 200
+    change = first + spacing * 260
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True),
                             change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=12)},
-                           400, spacing, first)
-    check(phase[199] == w >> 5 and freq[199] == w >> 15, "three steps before the change")
-    check(phase[256] == w >> 4 and phase[320] == w >> 3 and phase[399] == w >> 3, "kp back down to 3")
-    check(freq[256] == w >> 13 and freq[320] == w >> 12 and freq[399] == w >> 12, "ki back down to 12 by two, then one")
+                           480, spacing, first)
+    check(phase[259] == w >> 6 and freq[259] == w >> 15, "four steps before the change")
+    check(phase[320] == w >> 5 and phase[384] == w >> 4 and phase[448] == w >> 3 and phase[479] == w >> 3,
+          "kp back down to 3")
+    check(freq[320] == w >> 13 and freq[384] == w >> 12 and freq[479] == w >> 12, "ki back down to 12 by two, then one")
 
     # tentative depth 3: the gear pair starts from kp + 1 and ki + 2
     deep = {0: nco.NcoControls(pll_en=True, tent_depth=3), rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=3)}
     freq, phase = gear_run(deep, 400, spacing, first)
     check(freq[0] == w >> 11 and phase[0] == w >> 3 and freq[3] == w >> 11 and phase[3] == w >> 3,
           "depth 3 before and just after the rise")
-    check(phase[3 + 191] == w >> 5 and phase[3 + 192] == w >> 6 and freq[3 + 128] == w >> 15
-          and freq[3 + 191] == w >> 15 and freq[3 + 192] == w >> 16, "depth 3 steps to the tracking pair")
+    check(phase[3 + 191] == w >> 5 and phase[3 + 192] == w >> 6 and freq[3 + 64] == w >> 12
+          and freq[3 + 128] == w >> 13 and freq[3 + 191] == w >> 13 and freq[3 + 192] == w >> 15
+          and freq[3 + 256] == w >> 16, "depth 3 steps to the tracking pair")
     held = {0: nco.NcoControls(pll_en=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30),
             rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30)}
     freq, phase = gear_run(held, 80, spacing, first)
-    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 29,
+    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 30,
           "held at 31 at depth 4, then stepping down")
 
 
 @test
 def nco_pll_gear_pair_walk():
-    # with sync_gear high, every 64 updates kp steps one and ki two toward
-    # the tracking pair: (2, 9), (3, 11), (4, 13), (5, 15), (6, 16)
+    # with sync_gear high, every 64 updates kp steps one toward the tracking
+    # pair and ki one, one, two, two and one: (2, 9), (3, 10), (4, 11),
+    # (5, 13), (6, 15), (6, 16)
     updates = 520
     yon = {40 + 20 * u: (20000, 1000 + (u % 7)) for u in range(updates)}
     fall = 40 + 20 * 500 - 5
@@ -1251,14 +1257,17 @@ def nco_pll_gear_pair_walk():
     for u in range(updates):
         c = 40 + 20 * u
         if c < fall:
-            kp, ki = min(2 + u // 64, 6), min(9 + 2 * (u // 64), 16)
+            kp, ki = min(2 + u // 64, 6), (9, 10, 11, 13, 15, 16)[min(u // 64, 5)]
         else:
             kp, ki = 2, 9
         expected += (nco.pll_error(*yon[c]) << 14) >> ki
         check(f[c + 4] == expected, f"F after update {u} (ki {ki})")
     model = nco.Nco()
     ctl = nco.NcoControls(pll_en=True, gear=True)
-    for c in range(64 * 20 * 5):
+    for c in range(64 * 20 * 4):
+        model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
+    check(model.gear == (6, 15), f"gear pair after 256 updates {model.gear}")
+    for c in range(64 * 20):
         model.clock(None, (20000, 100) if c % 20 == 0 else None, False, ctl)
     check(model.gear == (6, 16), f"gear pair after 320 updates {model.gear}")
     # depth 3 or 4: the rise starts from the applied acquisition pair

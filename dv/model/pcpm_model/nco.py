@@ -14,6 +14,7 @@ OUTPUT_DELAY = 6
 PLL_UPDATE = 3             # ssp_dec_valid to the update clock
 P_VISIBLE = 3              # ssp_dec_valid to the clock that uses the new P
 GEAR_UPDATES = 64          # PLL updates per gear step in TRACK
+GEAR_SLOW_STEPS = 2        # first gear steps that move ki by one
 
 
 # ----------------------------------------------------------------------------
@@ -73,10 +74,12 @@ def toward(value, target, step):
     return value + max(-step, min(step, target - value))
 
 
-def gear_step(shifts, ctl):
-    """kp one and ki two toward the tracking pair, ki stopping at it when one away."""
+def gear_step(shifts, ctl, taken):
+    """kp one toward the tracking pair, ki one on the first steps and two
+    after, stopping at it when one away."""
     kp, ki = shifts
-    return toward(kp, ctl.pll_kp_trk, 1), toward(ki, ctl.pll_ki_trk, 2)
+    stride = 1 if taken < GEAR_SLOW_STEPS else 2
+    return toward(kp, ctl.pll_kp_trk, 1), toward(ki, ctl.pll_ki_trk, stride)
 
 
 # ----------------------------------------------------------------------------
@@ -113,6 +116,7 @@ class Nco:
         self.events = defaultdict(list)
         self.gear = acquisition_shifts(NcoControls())
         self.gear_count = 0
+        self.gear_taken = 0
 
     def schedule(self, when, kind, value):
         self.events[when].append((kind, value))
@@ -144,9 +148,9 @@ class Nco:
                 phase_add += value
 
         # PLL phase error and filter
-        gear_next, count_next = acquisition_shifts(ctl), 0
+        gear_next, count_next, taken_next = acquisition_shifts(ctl), 0, 0
         if ctl.gear:
-            gear_next, count_next = self.gear, self.gear_count
+            gear_next, count_next, taken_next = self.gear, self.gear_count, self.gear_taken
         if yon is not None and ctl.pll_en:
             e = pll_error(int(yon[0]), int(yon[1]))
             kp, ki = self.gear if ctl.gear else acquisition_shifts(ctl)
@@ -156,7 +160,8 @@ class Nco:
             if ctl.gear:
                 # the update's own shifts were taken before the step
                 if self.gear_count == GEAR_UPDATES - 1:
-                    gear_next = gear_step(self.gear, ctl)
+                    gear_next = gear_step(self.gear, ctl, self.gear_taken)
+                    taken_next = min(self.gear_taken + 1, GEAR_SLOW_STEPS)
                 count_next = (self.gear_count + 1) % GEAR_UPDATES
 
         # register updates at the end of the clock
@@ -176,7 +181,7 @@ class Nco:
                 self.events[when] = [e for e in self.events[when] if e[0] == "out"]
 
         self.freq, self.acc, self.phase, self.word = freq_next, acc_next, phase_next, word_next
-        self.gear, self.gear_count = gear_next, count_next
+        self.gear, self.gear_count, self.gear_taken = gear_next, count_next, taken_next
         self.ramp = ramp
         self.cycle += 1
         return out, freq_seen
