@@ -244,23 +244,24 @@ depth ``reg_tent_depth`` of 3 or 4 the acquisition pair is applied as kp + 1
 and ki + 2, each held at 31 (section 6). The tracking pair is applied as
 set.
 
-The gear pair, a 6-bit update count and a 2-bit step count follow the
-acquisition pair as applied, with the depth rule above, and zero in every
-clock in which ``sync_gear`` is low. While it is high, each clock with
-``ssp_dec_valid`` and ``sync_pll_en`` both high is an update and advances
-the update count. An update that finds the count at 63 also takes a gear
-step, and the count wraps to zero. A step moves kp of the gear pair one
-toward its value in the tracking pair, and ki one on the first two steps
-and two on every later step. ki stops at its tracking value when it is
-closer than that, and a shift already at its tracking value stays. The
-step count advances on every step and holds at 2. The shifts of an update
-are taken before its own step, so updates 0 to 63 after the rise of
-``sync_gear`` use the acquisition pair, update 64 the first step, and so
-on. At the reset shifts (2 and 9 to 6 and 16) the gear pair passes (3,
-10), (4, 11), (5, 13) and (6, 15), and both shifts reach their tracking
-values after 320 updates. The steps never touch F or P, and a change of
-PLL_TRK in TRACK is followed from the next step on. Section 6.1 gives the
-damping and phase margin of every step.
+The gear pair and a 2-bit step count follow the acquisition pair as
+applied, with the depth rule above, and zero, and a 6-bit update count is
+held at 63, in every clock in which ``sync_gear`` is low. While it is
+high, each clock with ``ssp_dec_valid`` and ``sync_pll_en`` both high is
+an update and advances the update count. An update that finds the count at
+63 also takes a gear step, and the count wraps to zero. A step moves kp of
+the gear pair one toward its value in the tracking pair, and ki one on the
+first two steps and two on every later step. ki stops at its tracking
+value when it is closer than that, and a shift already at its tracking
+value stays. The step count advances on every step and holds at 2. The
+shifts of an update are taken before its own step, so update 0 after the
+rise of ``sync_gear`` uses the acquisition pair and takes the first step,
+updates 1 to 64 use the first step, and so on. At the reset shifts (2 and
+9 to 6 and 16) the gear pair passes (3, 10), (4, 11), (5, 13) and (6,
+15), and both shifts reach their tracking values from update 257. The
+steps never touch F or P, and a change of PLL_TRK in TRACK is followed
+from the next step on. Section 6.1 gives the damping and phase margin of
+every step.
 
 5.2 PLL filter
 --------------
@@ -442,7 +443,7 @@ of section 6 is given in percent of the symbol rate.
      - Margin, D = 4
      - Pull-in, D = 1, 2
      - Pull-in, D = 3, 4
-   * - 0 to 63
+   * - 0
      - 2, 9
      - 1.11
      - 39°
@@ -453,7 +454,7 @@ of section 6 is given in percent of the symbol rate.
      - 45°
      - 0.48%
      - 0.24%
-   * - 64 to 127
+   * - 1 to 64
      - 3, 10
      - 0.78
      - 48°
@@ -464,7 +465,7 @@ of section 6 is given in percent of the symbol rate.
      - 51°
      - 0.24%
      - 0.12%
-   * - 128 to 191
+   * - 65 to 128
      - 4, 11
      - 0.55
      - 44°
@@ -475,7 +476,7 @@ of section 6 is given in percent of the symbol rate.
      - 46°
      - 0.12%
      - 0.060%
-   * - 192 to 255
+   * - 129 to 192
      - 5, 13
      - 0.55
      - 50°
@@ -486,7 +487,7 @@ of section 6 is given in percent of the symbol rate.
      - 51°
      - 0.060%
      - 0.030%
-   * - 256 to 319
+   * - 193 to 256
      - 6, 15
      - 0.55
      - 53°
@@ -497,7 +498,7 @@ of section 6 is given in percent of the symbol rate.
      - 65°
      - 0.030%
      - 0.030%
-   * - 320 on
+   * - 257 on
      - 6, 16
      - 0.78
      - 66°
@@ -509,37 +510,98 @@ of section 6 is given in percent of the symbol rate.
      - 0.030%
      - 0.030%
 
-The step sizes were chosen by these margins and by the threshold trial of
-the reference model (``analysis_threshold.py``, run by ``make analysis``).
+The step sizes and the first step with the first update were chosen by
+these margins, by the threshold trial of the reference model
+(``analysis_threshold.py``, run by ``make analysis``) and by the
+threshold and relock sets of pair {4/16,5/16} in ``make acq-trials``.
 Steps of one in kp and two in ki hold ζ at 1.11 down to (5, 15), a loop
 whose integral gain falls by four at every step. At the threshold Eb/N0
 of pair {4/16,5/16} the frequency integrator wanders by 0.1% of Rs and
-more over the first steps, and the narrowed loop then holds that error.
-It lies above the pull-in limit of the later steps, so the phase detector
-slips by survivor-phase steps instead of pulling it in. The frames then
-stay wrong for thousands of symbols, or the loss statistic drops the
-lock. Steps of one in both keep
-the integral gain up but take ζ to 0.28 and the margin to 26° and 25° at
-(6, 13) for D = 1 and 2. Steps of one in ki on the first two steps and two
-after keep ζ at 0.55 or more and the margin at 41° or more. The model trial
-over seeds 1 to 200 of pair {4/16,5/16} framed the counts below.
+more within 64 updates at the acquisition shifts, also right after an
+averaged frequency within 0.01% of the carrier was loaded at the entry to
+TRACK, and the narrowed loop then holds that error. It lies above the
+pull-in limit of the later steps, so the phase detector slips by
+survivor-phase steps instead of pulling it in. The frames then stay wrong
+for thousands of symbols, or the loss statistic drops the lock. The
+design therefore leaves the acquisition shifts with the first update in
+TRACK and moves ki by one on the first two steps and by two after, which
+keeps ζ at 0.55 or more and the margin at 41° or more. Steps of one in
+both would keep the integral gain up as well, but take ζ to 0.28 and the
+margin to 26° and 25° at (6, 13) for D = 1 and 2.
+
+The model trial over seeds 1 to 200 of pair {4/16,5/16} framed the counts
+below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - ki steps
+     - First step
      - Framed, of 200
      - TRACK entries dropped by the loss statistic
    * - Two on every step
+     - update 63
      - 174
      - 19
+   * - Two on every step
+     - update 0
+     - 181
+     - 13
    * - One on every step
+     - update 63
      - 185
      - 10
-   * - One on the first two steps, two after (the design)
+   * - One on every step
+     - update 0
+     - 187
+     - 8
+   * - One on the first two steps, two after
+     - update 63
      - 183
      - 9
+   * - One on the first two steps, two after (the design)
+     - update 0
+     - 182
+     - 13
+
+The differences between the rows other than the first lie within the
+spread of the trial. Over the same seeds the design framed 10 trials that
+the first row missed and missed 2 that it framed, which a sign test puts
+at a two-sided chance of 4%. The sets of pair {4/16,5/16} in
+``make acq-trials`` decided between the first step at update 63 and at
+update 0, with the counts below (the design before is that of the first
+row above).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Set of pair {4/16,5/16}
+     - Design before
+     - First step at update 63
+     - The design
+     - Target
+   * - Threshold cold starts framed, of 40
+     - 38
+     - 37
+     - 38
+     - 38
+   * - 500-symbol dropouts relocked, of 40
+     - 38
+     - 38
+     - 40
+     - 40
+   * - Cold start at 0.5 Msym/s framed, of 1
+     - 0
+     - 1
+     - 0
+     - 1
+   * - Cold starts at tentative depth 1 framed, of 4
+     - 3
+     - 3
+     - 2
+     - 4
 
 7. Reset
 ========

@@ -1367,10 +1367,10 @@ constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 ⌊A/2^6⌋.
 
 ``sync_gear`` rises with the entry to TRACK, and the carrier PLL then
-narrows in steps from its acquisition shifts to its tracking shifts, one
-step every 64 symbols (kp by one, and ki by one on the first two steps and
-by two after), with its integrator kept (carrier NCO chapter, section
-5.1). A residual left at the entry is thus still pulled by the
+narrows in steps from its acquisition shifts to its tracking shifts, the
+first with the first symbol of TRACK and one every 64 symbols after (kp by
+one, and ki by one on the first two steps and by two after), with its
+integrator kept (carrier NCO chapter, section 5.1). A residual left at the entry is thus still pulled by the
 wider loop, and the jitter of the integrator falls as the loop narrows.
 The timing loop changes its shifts at once.
 
