@@ -321,6 +321,9 @@ module pcpm_nco (
   // and ki one on the first GEAR_SLOW_STEPS steps and two after. The slow
   // first steps keep the integral gain up while the frequency left by the
   // wide loop is pulled in, and the damping never falls below about 0.55.
+  // The update count waits at its last value outside TRACK, so the first
+  // update in TRACK takes the first step. The acquisition shifts would
+  // otherwise walk the averaged frequency loaded at the entry away again.
   reg  [GEAR_STEP-1:0] nco_gear_count;
   reg  [          1:0] nco_gear_index;
   reg  [          4:0] nco_gear_kp;
@@ -338,7 +341,7 @@ module pcpm_nco (
       nco_gear_kp    <= 5'd0;
       nco_gear_ki    <= 5'd0;
     end else if (!sync_gear) begin
-      nco_gear_count <= {GEAR_STEP{1'b0}};
+      nco_gear_count <= {GEAR_STEP{1'b1}};
       nco_gear_index <= 2'd0;
       nco_gear_kp    <= nco_kp_acq;
       nco_gear_ki    <= nco_ki_acq;

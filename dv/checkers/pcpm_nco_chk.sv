@@ -132,7 +132,7 @@ module pcpm_nco_freq_chk (
       gear_taken <= 2'd0;
       gear_ki    <= 5'd0;
     end else if (!sync_gear) begin
-      gear_count <= 6'd0;
+      gear_count <= 6'd63;
       gear_taken <= 2'd0;
       gear_ki    <= ki_acq;
     end else if (ssp_dec_valid && sync_pll_en) begin

@@ -406,17 +406,17 @@ module tb_nco;
   endtask
 
   // Shifts of update u in TRACK, one step toward the tracking value every
-  // 64 updates, the first taken after update 63. kp moves by one, and ki by
+  // 64 updates, the first taken with update 0. kp moves by one, and ki by
   // one on the first two steps and by two after.
   function automatic int gear_kp(int acq, int trk, int u);
-    int steps = u / 64;
+    int steps = (u + 63) / 64;
     if (trk > acq) return (acq + steps > trk) ? trk : acq + steps;
     return (acq - steps < trk) ? trk : acq - steps;
   endfunction
 
   function automatic int gear_ki(int acq, int trk, int u);
     int ki = acq;
-    for (int n = 0; n < u / 64; n++) begin
+    for (int n = 0; n < (u + 63) / 64; n++) begin
       int stride = (n < 2) ? 1 : 2;
       if (ki < trk) ki = (ki + stride > trk) ? trk : ki + stride;
       else if (ki > trk) ki = (ki - stride < trk) ? trk : ki - stride;
@@ -607,7 +607,8 @@ module tb_nco;
   endtask
 
   // At tentative depth 3 and 4 the acquisition shifts are applied one and two
-  // larger, held at 31. The tracking shifts never change.
+  // larger, held at 31, and the gear steps start from them with the first
+  // update in TRACK. The tracking shifts never change.
   task automatic case_pll_depth();
     int acq_shifts[3][2] = '{'{2, 9}, '{30, 30}, '{31, 29}};
     longint f_model;
@@ -632,9 +633,11 @@ module tb_nco;
           for (int n = 0; n < 3; n++) begin
             int im = (n == 1) ? -30000 : 30000;
             longint wide = longint'(pll_error(20000, im)) <<< 14;
+            int kp_used = g ? gear_kp(kp, reg_pll_kp_trk, n) : kp;
+            int ki_used = g ? gear_ki(ki, reg_pll_ki_trk, n) : ki;
             send_dec(20000, im);
-            f_model += wide >>> ki;
-            ofs_model = ofs_model + 32'(wide >>> kp);
+            f_model += wide >>> ki_used;
+            ofs_model = ofs_model + 32'(wide >>> kp_used);
             if ($signed(nco_freq) != f_model || dut.nco_phase_ofs != ofs_model) begin
               note_error($sformatf("shifts %0d/%0d depth %0d gear %0d: freq %0d expected %0d",
                                    acq_shifts[set][0], acq_shifts[set][1], depth, g,
