@@ -1136,15 +1136,17 @@ def nco_pll_filter_exact():
     for c in range(220):
         ctl = gears.get(c, ctl)
         _, f = model.clock(samples.get(c), yon.get(c), False, ctl)
-        # the first 64 updates after the rise of sync_gear keep the acquisition pair
+        # the first update after the rise of sync_gear keeps the acquisition
+        # pair and takes the first step, (3, 10)
         d = c - 4
         if d in yon:
             e = nco.pll_error(*yon[d])
-            expected_freq += (e << 14) >> acquisition.pll_ki_acq
+            expected_freq += (e << 14) >> (10 if d > 130 else acquisition.pll_ki_acq)
         check(f == expected_freq, f"F at clock {c}")
         if c - 2 in yon:
             d = c - 2
-            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> acquisition.pll_kp_acq)) & nco.MASK32
+            kp = 3 if d > 130 else acquisition.pll_kp_acq
+            expected_phase = (expected_phase + ((nco.pll_error(*yon[d]) << 14) >> kp)) & nco.MASK32
         check(model.phase == expected_phase, f"P at clock {c}")
     check(nco.pll_error(-5, -7) == -32767 and nco.pll_error(20000, 40000) == 32767, "fold and clamp")
 
@@ -1174,79 +1176,83 @@ def gear_run(controls, updates, spacing=10, first=20):
 
 @test
 def nco_pll_gear_steps():
-    """kp one toward the tracking pair every 64 updates, ki one on the first two steps and two after
-    (carrier NCO, section 5.1)."""
+    """kp one toward the tracking pair every 64 updates from the first update in TRACK, ki one on the
+    first two steps and two after (carrier NCO, section 5.1)."""
     w = 3000 << 14
     spacing, first = 10, 20
 
-    # reset shifts: both reach (6, 16) after 320 updates through (3, 10), (4, 11), (5, 13) and (6, 15)
+    # reset shifts: both reach (6, 16) after 257 updates through (3, 10), (4, 11), (5, 13) and (6, 15)
     rise, updates = first + spacing * 3, 400
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True), rise: nco.NcoControls(pll_en=True, gear=True)},
                            updates, spacing, first)
     path = [(2, 9), (3, 10), (4, 11), (5, 13), (6, 15), (6, 16)]
     for u in range(updates):
-        kp, ki = (2, 9) if u < 3 else path[min(5, (u - 3) // 64)]
+        kp, ki = (2, 9) if u < 4 else path[min(5, (u - 4) // 64 + 1)]
         check(freq[u] == w >> ki and phase[u] == w >> kp, f"update {u}: shifts {kp} {ki}")
-    check(freq[3 + 255] == w >> 13 and freq[3 + 256] == w >> 15 and phase[3 + 256] == w >> 6,
-          "kp at its tracking value from update 256")
-    check(freq[3 + 319] == w >> 15 and freq[3 + 320] == w >> 16, "ki at its tracking value from update 320")
+    check(freq[3] == w >> 9 and freq[4] == w >> 10 and phase[4] == w >> 3, "first step with the first update")
+    check(freq[3 + 192] == w >> 13 and freq[3 + 193] == w >> 15 and phase[3 + 193] == w >> 6,
+          "kp at its tracking value from update 193")
+    check(freq[3 + 256] == w >> 15 and freq[3 + 257] == w >> 16, "ki at its tracking value from update 257")
 
     # the unit case: kp 9 to 7 by one, ki 11 to 16 by one, one, two and one
     case = dict(pll_kp_acq=9, pll_ki_acq=11, pll_kp_trk=7, pll_ki_trk=16)
     freq, phase = gear_run({0: nco.NcoControls(pll_en=True, **case),
                             rise: nco.NcoControls(pll_en=True, gear=True, **case),
                             rise + spacing * 384: nco.NcoControls(pll_en=True, **case)}, 392, spacing, first)
-    for u, (kp, ki) in ((3, (9, 11)), (66, (9, 11)), (67, (8, 12)), (131, (7, 13)), (195, (7, 15)),
-                        (258, (7, 15)), (259, (7, 16)), (386, (7, 16)), (387, (9, 11))):
+    for u, (kp, ki) in ((3, (9, 11)), (4, (8, 12)), (67, (8, 12)), (68, (7, 13)), (131, (7, 13)), (132, (7, 15)),
+                        (195, (7, 15)), (196, (7, 16)), (386, (7, 16)), (387, (9, 11))):
         check(freq[u] == w >> ki and phase[u] == w >> kp, f"unit case update {u}: shifts {kp} {ki}")
 
     # sync_gear falls after 100 updates and rises again: the acquisition pair at once, the count from zero
     fall, again = first + spacing * 100, first + spacing * 150
-    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True), fall: nco.NcoControls(pll_en=True),
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True), 1: nco.NcoControls(pll_en=True, gear=True),
+                            fall: nco.NcoControls(pll_en=True),
                             again: nco.NcoControls(pll_en=True, gear=True)}, 300, spacing, first)
-    check(freq[63] == w >> 9 and freq[64] == w >> 10 and freq[99] == w >> 10, "first step at update 64")
+    check(freq[0] == w >> 9 and freq[1] == w >> 10 and freq[64] == w >> 10 and freq[65] == w >> 11
+          and freq[99] == w >> 11, "first step with update 0, second with update 64")
     check(freq[100] == w >> 9 and phase[100] == w >> 2, "acquisition pair once sync_gear is low")
-    check(all(freq[u] == w >> 9 for u in range(150, 214)) and freq[214] == w >> 10, "count restarts at the rise")
-    check(freq[278] == w >> 11, "second step of ki one again after the rise")
+    check(freq[150] == w >> 9 and all(freq[u] == w >> 10 for u in range(151, 215)) and freq[215] == w >> 11,
+          "count restarts at the rise")
 
     # clocks without pll_en are not updates
-    pauses = {0: nco.NcoControls(pll_en=True, gear=True)}
+    pauses = {0: nco.NcoControls(pll_en=True), 1: nco.NcoControls(pll_en=True, gear=True)}
     for u in range(20, 40):
         pauses[first + spacing * u - 1] = nco.NcoControls(pll_en=False, gear=True)
         pauses[first + spacing * u + 1] = nco.NcoControls(pll_en=True, gear=True)
     freq, _ = gear_run(pauses, 120, spacing, first)
-    check(freq[83] == w >> 9 and freq[84] == w >> 10, "updates counted with pll_en only")
+    check(freq[84] == w >> 10 and freq[85] == w >> 11, "updates counted with pll_en only")
 
     # a change of PLL_TRK in TRACK is followed from the next step on
     change = first + spacing * 260
-    freq, phase = gear_run({0: nco.NcoControls(pll_en=True, gear=True),
+    freq, phase = gear_run({0: nco.NcoControls(pll_en=True), 1: nco.NcoControls(pll_en=True, gear=True),
                             change: nco.NcoControls(pll_en=True, gear=True, pll_kp_trk=3, pll_ki_trk=12)},
                            480, spacing, first)
-    check(phase[259] == w >> 6 and freq[259] == w >> 15, "four steps before the change")
-    check(phase[320] == w >> 5 and phase[384] == w >> 4 and phase[448] == w >> 3 and phase[479] == w >> 3,
+    check(phase[259] == w >> 6 and freq[259] == w >> 16, "five steps before the change")
+    check(phase[321] == w >> 5 and phase[385] == w >> 4 and phase[449] == w >> 3 and phase[479] == w >> 3,
           "kp back down to 3")
-    check(freq[320] == w >> 13 and freq[384] == w >> 12 and freq[479] == w >> 12, "ki back down to 12 by two, then one")
+    check(freq[320] == w >> 16 and freq[321] == w >> 14 and freq[385] == w >> 12 and freq[479] == w >> 12,
+          "ki back down to 12 by two")
 
     # tentative depth 3: the gear pair starts from kp + 1 and ki + 2
     deep = {0: nco.NcoControls(pll_en=True, tent_depth=3), rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=3)}
     freq, phase = gear_run(deep, 400, spacing, first)
     check(freq[0] == w >> 11 and phase[0] == w >> 3 and freq[3] == w >> 11 and phase[3] == w >> 3,
           "depth 3 before and just after the rise")
-    check(phase[3 + 191] == w >> 5 and phase[3 + 192] == w >> 6 and freq[3 + 64] == w >> 12
-          and freq[3 + 128] == w >> 13 and freq[3 + 191] == w >> 13 and freq[3 + 192] == w >> 15
-          and freq[3 + 256] == w >> 16, "depth 3 steps to the tracking pair")
+    check(phase[131] == w >> 5 and phase[132] == w >> 6 and freq[4] == w >> 12
+          and freq[68] == w >> 13 and freq[131] == w >> 13 and freq[132] == w >> 15
+          and freq[196] == w >> 16, "depth 3 steps to the tracking pair")
     held = {0: nco.NcoControls(pll_en=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30),
             rise: nco.NcoControls(pll_en=True, gear=True, tent_depth=4, pll_kp_acq=31, pll_ki_acq=30)}
     freq, phase = gear_run(held, 80, spacing, first)
-    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[3 + 64] == w >> 30 and freq[3 + 64] == w >> 30,
+    check(phase[3] == w >> 31 and freq[3] == w >> 31 and phase[4] == w >> 30 and freq[4] == w >> 30,
           "held at 31 at depth 4, then stepping down")
 
 
 @test
 def nco_pll_gear_pair_walk():
-    # with sync_gear high, every 64 updates kp steps one toward the tracking
-    # pair and ki one, one, two, two and one: (2, 9), (3, 10), (4, 11),
-    # (5, 13), (6, 15), (6, 16)
+    # with sync_gear high, the first update and every 64th after it step kp
+    # one toward the tracking pair and ki one, one, two, two and one: (2, 9),
+    # (3, 10), (4, 11), (5, 13), (6, 15), (6, 16)
     updates = 520
     yon = {40 + 20 * u: (20000, 1000 + (u % 7)) for u in range(updates)}
     fall = 40 + 20 * 500 - 5
@@ -1257,7 +1263,8 @@ def nco_pll_gear_pair_walk():
     for u in range(updates):
         c = 40 + 20 * u
         if c < fall:
-            kp, ki = min(2 + u // 64, 6), (9, 10, 11, 13, 15, 16)[min(u // 64, 5)]
+            steps = (u + 63) // 64
+            kp, ki = min(2 + steps, 6), (9, 10, 11, 13, 15, 16)[min(steps, 5)]
         else:
             kp, ki = 2, 9
         expected += (nco.pll_error(*yon[c]) << 14) >> ki

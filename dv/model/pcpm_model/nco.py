@@ -148,7 +148,8 @@ class Nco:
                 phase_add += value
 
         # PLL phase error and filter
-        gear_next, count_next, taken_next = acquisition_shifts(ctl), 0, 0
+        # the count waits at its last value, so the first update in TRACK takes the first step
+        gear_next, count_next, taken_next = acquisition_shifts(ctl), GEAR_UPDATES - 1, 0
         if ctl.gear:
             gear_next, count_next, taken_next = self.gear, self.gear_count, self.gear_taken
         if yon is not None and ctl.pll_en:
