@@ -1370,6 +1370,42 @@ requirements and the chapters alone. The findings are listed below.
      - ``unit_sync`` case ``mean_tick_clear_and_load``
      - fixed
 
+1.17 Review of the carrier PLL gear steps
+-----------------------------------------
+
+The gear steps of the carrier NCO chapter (sections 5.1 and 6.1) and the
+sentence of the loops chapter (section 5.7) that follows them were
+reviewed twice from the requirements and the chapters alone, first with
+ki stepping by one on the first two steps and by two after, then with the
+first step moved to the first update in TRACK. The first round found no
+fault. It noted that the model trial was run at the reset dwells of the
+coarse and fine search only, which is listed in ``dv/known_issues.txt``
+under ``model:acq_threshold``. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - GR-1
+     - The first step at update 0 was chosen on differences of one or two
+       trials per set, inside the spread of a set of 40, while the model
+       trial of 200 seeds pointed the other way, and the design misses the
+       cold start at 0.5 Msym/s and one more cold start at depth 1.
+     - medium
+     - The chapter gives the paired count between update 0 and update 63
+       over the model seeds (5 against 6, no separation) and states that
+       the threshold and relock sets decided, whose targets pass at update
+       0 and were missed at update 63. The two shortfalls are listed with
+       their causes as ``acq:low_rate:pair0`` and ``acq:depth1:pair0``.
+     - model trial of ``make analysis``, ``make acq-trials``
+     - fixed in the text, shortfalls listed
+
 2. Status
 =========
 

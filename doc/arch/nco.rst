@@ -568,10 +568,15 @@ below.
 The differences between the rows other than the first lie within the
 spread of the trial. Over the same seeds the design framed 10 trials that
 the first row missed and missed 2 that it framed, which a sign test puts
-at a two-sided chance of 4%. The sets of pair {4/16,5/16} in
-``make acq-trials`` decided between the first step at update 63 and at
-update 0, with the counts below (the design before is that of the first
-row above).
+at a two-sided chance of 4%. Against the same pattern with the first step
+at update 63 the design framed 5 trials that it missed and missed 6 that
+it framed, so the model does not separate the two. The sets of pair
+{4/16,5/16} in ``make acq-trials`` decided between them, because the
+threshold and relock sets, whose targets the pattern at update 63
+missed, pass with the first step at update 0. The counts are listed below
+(the design before is that of the first row above). The two sets of one
+trial and of four that the design misses are known issues with their
+causes.
 
 .. list-table::
    :header-rows: 1
