@@ -1375,10 +1375,10 @@ requirements and the chapters alone. The findings are listed below.
 
 The gear steps of the carrier NCO chapter (sections 5.1 and 6.1) and the
 sentence of the loops chapter (section 5.7) that follows them were
-reviewed twice from the requirements and the chapters alone, first with
-ki stepping by one on the first two steps and by two after, then with the
-first step moved to the first update in TRACK. The first round found no
-fault. It noted that the model trial was run at the reset dwells of the
+reviewed in three rounds from the requirements and the chapters alone,
+first with ki stepping by one on the first two steps and by two after,
+then with the first step moved to the first update in TRACK, and last
+after the fix of GR-1. The first round found no fault. It noted that the model trial was run at the reset dwells of the
 coarse and fine search only, which is listed in ``dv/known_issues.txt``
 under ``model:acq_threshold``. The findings are listed below.
 
@@ -1404,7 +1404,9 @@ under ``model:acq_threshold``. The findings are listed below.
        0 and were missed at update 63. The two shortfalls are listed with
        their causes as ``acq:low_rate:pair0`` and ``acq:depth1:pair0``.
      - model trial of ``make analysis``, ``make acq-trials``
-     - fixed in the text, shortfalls listed
+     - fixed in the text, shortfalls listed. The third round closed it
+       and noted that the sets which decided use the fixed seeds of the
+       acceptance, listed under ``nco:gear_damping``
 
 2. Status
 =========
