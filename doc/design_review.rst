@@ -1370,7 +1370,164 @@ requirements and the chapters alone. The findings are listed below.
      - ``unit_sync`` case ``mean_tick_clear_and_load``
      - fixed
 
-1.17 Review of the carrier PLL gear steps
+1.17 Review of the timing shifts in FINE
+----------------------------------------
+
+The loops chapter (sections 3.3 and 3.4), the acquisition chapter (sections
+2 and 10.2) and the TIM_TRK row of the interface specification were
+reviewed with the timing loop taking the tracking shifts in FINE, from the
+requirements and the chapters alone, before its RTL was merged. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FC-1
+     - The change rested on first-round locks of the model, whose gains of
+       9, 7 and 2 rounds of 240 per pair lie within about one standard
+       deviation, and the top-level figures of the acquisition chapter
+       were of the acquisition shifts in FINE.
+     - medium
+     - The threshold set was run at the top level with the tracking shifts
+       in FINE and framed 36, 38 and 40 of 40, losing seeds 14 and 20 of
+       pair {4/16,5/16}. The RTL change was withdrawn, and the loops
+       chapter keeps the acquisition shifts in FINE and gives the model
+       and top-level figures of the comparison. The three model settings
+       ran on the same seeds, but the paired counts were not taken.
+     - ``make acq-trials`` (threshold, fail_first, depth1, depth4 and
+       edge sets) on the copy with the tracking shifts and on the design
+     - change withdrawn
+   * - FC-2
+     - With the tracking shifts in FINE the pull-in of FINE would depend on
+       TIM_TRK and on the fine dwell, which the text fixed at their reset
+       values.
+     - low
+     - No longer applies, because FINE keeps the acquisition shifts. The
+       step limit of an eighth of a sample per symbol, which the review
+       took for a quarter, comes from the 26-bit saturation of the
+       correction, and the chapter now says so.
+     - none
+     - closed by the withdrawal
+   * - FC-3
+     - The loops chapter gave 38, 39 and 40 of 40 threshold cold starts
+       for the design, and the table of the acquisition chapter 37, 40
+       and 39, both said to be of the design as it stands.
+     - low
+     - The table of the acquisition chapter now gives the threshold set
+       run again on the design (38, 39 and 40, with the missed seeds), and
+       the loops chapter points to it.
+     - threshold set of ``make acq-trials``
+     - fixed in the text
+
+1.18 Review of the payload step test
+------------------------------------
+
+The delivery release of the frame sync chapter (section 5.3) and the
+section Data patterns of the interface specification were reviewed after
+the payload judgement was given its step test, from the requirements and
+those chapters alone. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FL-1
+     - The first counted bits (P = L+16 to L+19) were compared with bits
+       inside the 16-bit guard. With F = 104 and L = 64, a constant
+       payload whose last guard symbol decodes as 3 at a late timing
+       passes both tests after 16 frames, and wrong guard bytes are then
+       delivered.
+     - medium
+     - The span now runs from P = L+20 to F-13, so no counted bit or its
+       reference lies in the first 15 bits after a pattern or the last 12
+       before the next. The span length and every wait stay as they were.
+       The model analysis places the errors of late timings that pass the
+       sync check within 6 bits after and 4 bits before a pattern, and
+       fails beyond 15 and 12.
+     - ``unit_fs``, model self-test, ``make analysis``
+     - fixed
+   * - FL-2
+     - Periodic payloads of period up to four step in none or half of
+       their symbols, so the slope analysis never saw a released payload
+       near the threshold of an eighth. 22,384 16-bit fill words pass
+       with an eighth or a quarter stepping, and their slope was not
+       known.
+     - medium
+     - First a sample of 150 words, then every word (FL-5). The interface
+       specification names payloads of period eight or more as not
+       specified for acquisition. The threshold is kept.
+     - ``make analysis``
+     - fixed (FL-5)
+   * - FL-3
+     - The random-data bound of 4e-5 assumed that a bit cut by the span
+       edge never steps, and with that assumption a span that starts on
+       the lower bit of a symbol fails up to 6.1e-4.
+     - low
+     - The design counts a cut bit when its symbol steps, as the chapter
+       now says. The model self-test sums the chains exactly over every
+       span of 8 to 300 bits and both alignments, worst 1.9e-5 at s =
+       130, and the chapter and interface give 2e-5.
+     - model self-test (``fs_step_rule_bounds``)
+     - fixed
+   * - FL-4
+     - The fill bytes 0x40, 0x10, 0x15 and 0xBF are free of steps only
+       when each byte lies on four whole symbols. With frame bit 0 on a
+       lower bit, 0x40 reads as (+1, -3, -3, -3), which steps and is
+       released.
+     - low
+     - The interface specification names the payloads by their symbols
+       and gives the byte with its alignment.
+     - none needed
+     - fixed in the text
+   * - FL-5
+     - The sample of 150 words did not bound the weakest released word,
+       and the 18.4% it found was under the quarter of the slope that the
+       analysis required of released payloads of period four. A word near
+       5% would have been released at a cold start.
+     - medium
+     - The analysis takes all 22,384 words under both alignments. The
+       weakest gives 13.6% of the slope (the same payload for every pair,
+       0x5108 under the default map), none under 10%, and the analysis
+       fails under 13%. Two cold-start rows run that word under both
+       alignments at 30 dB and deliver no wrong byte on seeds 1 to 5.
+       Payloads of period three and six, added to the analysis after the
+       review, give at least 16.7%.
+     - ``accept_cold_word5108_idx2``, ``accept_cold_word1442_idx2``,
+       ``make analysis``
+     - fixed
+   * - FL-6
+     - A cold start on the fill 0x02 with pair {4/16,5/16} at Rs/64 is
+       released, the timing then cycles, and at one seed of five two
+       frames accepted in FLYWHEEL are delivered with wrong sync bytes,
+       against the rule of the interface specification on wrong bytes at
+       30 dB. The review proposed to clear the release on every missed
+       check in LOCK or FLYWHEEL.
+     - high
+     - None yet. Clearing the release on a miss would stop a released
+       lock from delivering the frames of FLYWHEEL and would judge the
+       payload again after the entry to LOCK, which the requirements on
+       the delivery release rule out, so it was not made. The cause lies
+       in the timing loop on this payload (a cycle of four frames between
+       0.08 symbol early and late, also on a passing seed), whose fix
+       needs a change of the loop with its own review. The interface rule
+       is kept and the case is listed as a known issue.
+     - ``accept_cold_fill02_idx0_seed2``
+     - open
+
+1.19 Review of the carrier PLL gear steps
 -----------------------------------------
 
 The gear steps of the carrier NCO chapter (sections 5.1 and 6.1) and the

@@ -14,7 +14,8 @@ typedef byte unsigned pcpm_bytes_t[];
 // sequence (+1, +3, -1, -3). Note that ALT alternates bits, which under the
 // default bit map is a constant symbol, and 0x99 as fill_byte gives
 // alternating symbols (+1, -1). With fill_word_on, FILL carries fill_word once
-// per frame, at the frame midpoint. SYNC is PN with a copy of the sync pattern in the middle
+// per frame, at the frame midpoint, and with fill_word_repeat it repeats
+// fill_word instead of fill_byte. SYNC is PN with a copy of the sync pattern in the middle
 // of every frame. SYNC_RANDOM is PN with a copy at a random payload position
 // in a share of the frames (emulate_chance), never in two frames in a row.
 
@@ -38,6 +39,7 @@ class pcpm_frame_gen;
   bit [7:0]        fill_byte      = 8'hB4;
   bit [15:0]       fill_word      = 16'h6969;
   bit              fill_word_on   = 1'b0;
+  bit              fill_word_repeat = 1'b0;
   pcpm_rng         rng;
   real             emulate_chance = 0.5;
   int              emulate_at     = -1;
@@ -47,6 +49,10 @@ class pcpm_frame_gen;
   // a fill byte otherwise. frame_payload keeps the entry of every frame.
   int              payload_plan[$];
   int              frame_payload[$];
+
+  // Sync errors: each frame built takes the next mask, whose set bits flip
+  // the matching bits of its sync pattern
+  bit [63:0]       sync_flip_plan[$];
 
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
@@ -70,6 +76,7 @@ class pcpm_frame_gen;
       PCPM_DATA_FILL: begin
         int offset = position - frame_len / 2;
         if (fill_word_on && offset >= 0 && offset < 16) return fill_word[15-offset];
+        if (fill_word_repeat) return fill_word[15 - position % 16];
         return fill_byte[7 - position % 8];
       end
       PCPM_DATA_SYNC: begin
@@ -94,6 +101,7 @@ class pcpm_frame_gen;
 
   function void build_frame();
     pcpm_bytes_t packed_bytes;
+    bit [63:0]   flip;
 
     // Planned payload
     if (payload_plan.size() > 0) begin
@@ -115,9 +123,10 @@ class pcpm_frame_gen;
       emulate_at = -1;
     emulated.push_back(emulate_at);
 
+    flip = (sync_flip_plan.size() > 0) ? sync_flip_plan.pop_front() : 64'h0;
     frame_bits = new[frame_len];
     for (int i = 0; i < frame_len; i++) begin
-      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i];
+      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i] ^ flip[sync_len-1-i];
       else              frame_bits[i] = payload_bit(i);
     end
 
