@@ -649,8 +649,8 @@ carry no FLL increments. The cases are listed below.
        after ``sync_gear`` falls
    * - ``pll_shifts_by_depth``
      - F and P at tentative depths 1 to 4 before and just after the rise
-       of ``sync_gear``, for three acquisition pairs including the hold at
-       31
+       of ``sync_gear``, with the first step taken by the first update,
+       for three acquisition pairs including the hold at 31
    * - ``pll_phase_step``, ``pll_phase_and_frequency_step``,
        ``pll_pull_in_1pct``
      - Closed loop with 6 symbols of delay and ideal decisions: a 40° step, a
