@@ -164,9 +164,10 @@ Results
 =======
 
 The figures of this chapter were taken on the design before the last change
-of the payload judgement in the frame sync unit (``pcpm_fs_sync``), which
-was merged after these runs. The layout of the design with that change is
-given in its own section below.
+of the payload judgement in the frame sync unit (``pcpm_fs_sync``) and the
+last change of the PLL gear steps in the carrier NCO (``pcpm_nco``), which
+were merged after these runs. The layouts of the merged designs are given
+in their own section below.
 
 Synthesis
 ---------
@@ -420,8 +421,8 @@ adds the reset check of ``dv/gate/pcpm_gate_reset_chk.sv`` and leaves out
 the acquisition tests and the commit after a frame's last bit, which read
 signals inside the design.
 
-Merged design
-=============
+Merged designs
+==============
 
 ``make pnr`` was run again with the same settings on the design with the
 frame sync change, and passes. Its synthesis step gave 258,296 cells, 64,246
@@ -465,8 +466,8 @@ lock at symbol 3,204 and four good frames with 98 checks passed, in 75 s.
 The equivalence jobs of ``make equiv`` were run on 2 threads with
 ``pcpm_ssp`` last. The other eleven units and the top with the units as
 boxes are proved (exit 0), in 6 to 72 s each and 218 s in all. The job of
-``pcpm_ssp`` was stopped before the end of its budget for time, so it gave
-no answer.
+``pcpm_ssp`` was stopped after 46 s to free the threads for the next
+layout, so it gave no answer.
 
 Rerun
 =====
