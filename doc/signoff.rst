@@ -469,6 +469,16 @@ boxes are proved (exit 0), in 6 to 72 s each and 218 s in all. The job of
 ``pcpm_ssp`` was stopped after 46 s to free the threads for the next
 layout, so it gave no answer.
 
+``make pnr`` was then run on the design that also holds the gear step
+change of ``pcpm_nco`` and passes, in 795 s on 3 threads. It gave 284,721
+cells with 7,263 hold buffers (455 behind inputs), 42,614 um2 of cells,
++88.8 ps of setup at ``WC`` and +11.0 ps of hold at ``BC`` with no negative
+slack at either corner, no router violation and no unrouted net. Its tree
+latencies are 315.6 to 386.2 ps at ``WC`` and 189.0 to 230.3 ps at ``BC``,
+whose middles lie 49.1 ps and 20.3 ps below the committed values (known
+issue ``pnr:latency_value``). The netlist simulation and the equivalence
+checks of this layout were not run for time.
+
 Rerun
 =====
 
