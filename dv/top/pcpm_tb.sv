@@ -125,6 +125,11 @@ module pcpm_tb;
         trace_symbols();
       join_none
     end
+    if ($test$plusargs("TRACE_HOLD")) begin
+      fork
+        trace_hold();
+      join_none
+    end
 
     case (test_name)
       "regs":         test_regs();

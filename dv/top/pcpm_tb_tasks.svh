@@ -203,6 +203,32 @@ task automatic trace_symbols();
 `endif
 endtask
 
+// +TRACE_HOLD: every loss increment of the controller with the channel's
+// dropout state, and the span of the statistic after each part in TRACK
+task automatic trace_hold();
+  bit faded;
+  bit step_seen = 0;
+`ifndef PCPM_GATE
+  forever begin
+    @(posedge clk);
+    faded = 0;
+    foreach (channel.fades[f])
+      if (channel.sample_count >= channel.fades[f].start &&
+          channel.sample_count < channel.fades[f].start + channel.fades[f].length &&
+          channel.fades[f].gain_db <= -200.0)
+        faded = 1;
+    if (u_dut.u_sync.u_ctrl.u_stat.stat_inc_valid_s0)
+      $display("hold: sym %0d st %0d fade %0d inc %0d both %0d level %0d", tx.symbol_count, u_dut.sync_state,
+               faded, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_inc), u_dut.u_sync.u_ctrl.u_stat.stat_both,
+               u_dut.u_sync.u_ctrl.u_stat.stat_level);
+    if (step_seen)
+      $display("hold_span: sym %0d parts %0d span %0d", tx.symbol_count, u_dut.u_sync.u_ctrl.u_stat.stat_parts,
+               $signed(u_dut.u_sync.u_ctrl.u_stat.stat_span));
+    step_seen = u_dut.u_sync.u_ctrl.u_stat.stat_step;
+  end
+`endif
+endtask
+
 task automatic watchdog();
   while (cycle < watchdog_cycles) @(posedge clk);
   check(0, $sformatf("watchdog: test %s still running after %0d clocks", test_name, watchdog_cycles));
