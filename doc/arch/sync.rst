@@ -742,8 +742,8 @@ In TRACK the controller also judges the lock from the verify increments of
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
 ``reg_hold_level``, each increment x = ``srch_peak_inc`` + ``srch_res_inc``
-is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is taken
-off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
+is clipped to ±L, L = 4·(P + Q) + ⌊(P + Q)/2⌋, and the level
+T = ⌊k·(P + Q)/16⌋ is taken off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
 at a limit gives the same increment clipped or not. For an increment whose
 ``srch_inc_valid`` comes in clock c, L and T are formed from P, Q and k of
 clock c − 2. Every increment keeps the L and T it was taken with, so a
@@ -777,234 +777,232 @@ the first 192 ticks of TRACK. With the statistic enabled, a verify window
 of more than 64 ticks also checks the last 64 ticks before the entry
 (section 5.6).
 
-The clip keeps a few large increments from holding a span up. On noise
-alone the increments spread about twice as wide as on a good lock (8.4
-against 4.0 times P + Q for pair {4/16,5/16}), while a good lock rarely
-passes the clip, so clipping narrows the noise spans much more than the
-signal spans. The plain mean, which the test used before, and the count of
-positive increments, which ignores the size, both separate the two sets
-less well (section 4.6).
+The clip keeps single large increments from holding a span up. After the
+clip the noise increments still spread wider than those of a good lock
+(3.2 to 3.5 against 2.2 to 2.4 times P + Q), and about 44% of the noise
+increments and 27 to 36% of the good-lock increments reach it. The
+choice of L and k is set out in section 4.6.
 
 4.6 Loss level and rates
 ------------------------
 
-The statistic r is the clipped mean of x over a span in units of P + Q,
-which the test compares with k/16. The hold analysis of the reference
-model (``make analysis``) measured it on three seeds per pair, each with 48
-trials of 8,192 symbols of signal at the float model's 1e-3 Eb/N0 with the
-loops closed and 2,048 symbols of noise alone, levelled by an ideal AGC.
-Only spans that end on a part boundary are kept. A signal span is of a good
-lock when the symbol instant stayed within one sample and the NCO frequency
-within 0.05% of Rs through the span, and the others are listed as walked.
-The spans pooled over the three seeds are listed below.
+The level and the clip are set by two rates. A 500-symbol dropout must be
+flagged within 256 symbols, and the chance that it is flagged later is
+designed to stay below 0.1% per dropout. A good lock at the float model's
+1e-3 Eb/N0 must not be dropped more often than a few times per day at
+28.75 Msym/s, taken as at most 3 per day (0.125 per hour). The false rate
+per hour falls in proportion to the symbol rate. Both tails lie far
+beyond what a simulation can count (an hour is about 1e11 symbols), so
+they are computed from measured increment laws.
+
+The loss increments are measured on three seeds per pair in the reference
+model (``make analysis``, 48 trials per seed of 8,192 symbols of good lock
+in TRACK after the gear steps, then 2,048 symbols of AGC-levelled noise)
+and at the top level (``make hold-hw``, the TRACK increments of a
+200,000-bit BER run at the float 1e-3 point, the PLL and verify windows
+of 200,000 symbols of noise alone, and one relock trial). A model trial
+counts as a good lock when its symbol instant stayed within one sample
+and its frequency within 0.05% of Rs through all its signal. The 0 to 6
+trials per seed that never pulled in from the model's start are left out.
+The increments are compared in units of P + Q, clipped and less the
+level.
+
+The rates are computed as follows.
+
+* False loss. Neighbouring increments of a good lock are uncorrelated
+  (lag-one correlation within ±0.03) and whole parts spread 0.93 to 1.22
+  times as wide in variance as 32 independent draws. The chance that a
+  span ends below zero is computed for the sum of 192 independent draws
+  from the measured law, with the deviations from the mean widened by the
+  square root of that ratio where it exceeds one and every increment
+  rounded down to 1/256. The sum's law is computed exactly, by FFT after an
+  exponential tilt to the saddle point, which keeps the relative precision
+  of the far tail. The Chernoff bound of the same law is given beside it.
+  The rate per hour is that chance times the 3.23e9 part ends per hour,
+  which counts neighbouring spans as separate chances and so overstates
+  it.
+* Late flag. Noise increments are anti-correlated (lag one about −0.2),
+  while whole parts are not (within ±0.05), so noise spans are built from
+  independent parts drawn from the measured part law, each rounded up to
+  1/256. A dropout is flagged late only if every span wholly in the noise
+  that ends within 247 ticks of its start stays at or above zero. The 9
+  symbols that make up 256 are the top-level delay from the input to the
+  first noise increment (3 to 4 symbols) and the count of the relock
+  trial. For 24 of the 32 alignments of the parts two such spans exist,
+  which share five parts S, and both stay up with the chance
+  Σ P(S)·P(part ≥ −S)². For the other 8 only one span exists. The rate is
+  the mean over the alignments. The spans that still hold signal ticks
+  are left out, which only raises it.
+
+With the clip at 4·(P + Q), the increments and rates measured by the
+model are listed below for the reset level k = 11.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
-
-   * - Pair
-     - Statistic
-     - Signal mean
-     - Signal std
-     - Noise mean
-     - Noise std
-     - Separation
-   * - {4/16,5/16}
-     - Plain mean
-     - 2.571
-     - 0.299
-     - -0.026
-     - 0.461
-     - 3.42
-   * - {4/16,5/16}
-     - Positive count
-     - 0.775
-     - 0.031
-     - 0.516
-     - 0.030
-     - 4.22
-   * - {4/16,5/16}
-     - Clipped mean
-     - 1.675
-     - 0.166
-     - 0.090
-     - 0.175
-     - 4.65
-   * - {5/16,6/16}
-     - Plain mean
-     - 2.917
-     - 0.320
-     - -0.014
-     - 0.367
-     - 4.27
-   * - {5/16,6/16}
-     - Positive count
-     - 0.799
-     - 0.030
-     - 0.515
-     - 0.030
-     - 4.73
-   * - {5/16,6/16}
-     - Clipped mean
-     - 1.879
-     - 0.168
-     - 0.076
-     - 0.167
-     - 5.39
-   * - {9/16,10/16}
-     - Plain mean
-     - 3.606
-     - 0.311
-     - 0.006
-     - 0.259
-     - 6.31
-   * - {9/16,10/16}
-     - Positive count
-     - 0.850
-     - 0.027
-     - 0.517
-     - 0.029
-     - 5.99
-   * - {9/16,10/16}
-     - Clipped mean
-     - 2.284
-     - 0.157
-     - 0.073
-     - 0.151
-     - 7.19
-
-The separation is the difference of the means over the sum of the two
-spreads. The clipped mean gains 0.4 to 1.2 over the count and 0.9 to 1.2
-over the plain mean. The reset level k = 11 (0.69) sits three or more
-noise spreads above the noise mean of every pair and five or more signal
-spreads below the signal mean.
-
-The rates at k = 11 are listed below for each seed. They come from the
-normal law with the mean and spread measured on that seed, because the
-tails of interest lie far beyond what the trials can count. A flag later
-than 256 symbols needs at least the last span wholly in the noise that
-ends within 256 symbols to stay above the level, so the late rate is at
-most the chance that one noise span lies above it. The false rate is the
-chance that a good-lock span lies below the level, times the 3.23e9 spans
-per hour at 28.75 Msym/s, and each span counts alone, which overstates
-the rate because neighbouring spans share five of their six parts. The
-measured columns give the late flags of dropouts started at all 32
-alignments of the parts in each trial, and the good-lock and walked spans
-found below the level.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 6 12 12 10 14 14 9 9
+   :widths: 14 6 11 11 11 11 12 12 12
 
    * - Pair
      - Seed
-     - Late (computed)
-     - Late (measured)
-     - Worst flag
+     - Good mean
+     - Good std
+     - Noise mean
+     - Noise std
+     - Late per dropout
      - False per span
      - False per hour
-     - Good below
-     - Walked below
    * - {4/16,5/16}
      - 1
-     - 4.1e-04
-     - 0 of 1,536
-     - 183
-     - 1.6e-09
-     - 5.2e+00
-     - 0 of 11,982
-     - 0 of 66
-   * - {4/16,5/16}
-     - 2
-     - 2.0e-04
-     - 0 of 1,536
-     - 192
-     - 1.8e-09
-     - 5.8e+00
-     - 0 of 11,989
-     - 2 of 59
-   * - {4/16,5/16}
-     - 3
-     - 3.9e-04
-     - 0 of 1,536
-     - 192
-     - 1.0e-09
-     - 3.3e+00
-     - 1 of 11,951
-     - 1 of 97
-   * - {5/16,6/16}
-     - 1
+     - 1.029
+     - 2.185
+     - −0.596
+     - 3.162
      - 1.7e-04
-     - 0 of 1,536
-     - 189
-     - 9.3e-13
-     - 3.0e-03
-     - 0 of 11,917
-     - 0 of 131
+     - 2.3e-10
+     - 0.73
+   * - {4/16,5/16}
+     - 2
+     - 1.036
+     - 2.186
+     - −0.599
+     - 3.160
+     - 2.4e-04
+     - 1.8e-10
+     - 0.57
+   * - {4/16,5/16}
+     - 3
+     - 1.033
+     - 2.185
+     - −0.588
+     - 3.161
+     - 3.2e-04
+     - 2.0e-10
+     - 0.65
+   * - {5/16,6/16}
+     - 1
+     - 1.233
+     - 2.173
+     - −0.586
+     - 3.051
+     - 1.6e-04
+     - 7.8e-13
+     - 2.5e-03
    * - {5/16,6/16}
      - 2
-     - 1.3e-04
-     - 0 of 1,536
-     - 195
-     - 7.5e-13
-     - 2.4e-03
-     - 0 of 11,898
-     - 0 of 150
+     - 1.233
+     - 2.169
+     - −0.602
+     - 3.055
+     - 7.5e-05
+     - 2.9e-13
+     - 9.5e-04
    * - {5/16,6/16}
      - 3
-     - 8.8e-05
-     - 0 of 1,536
-     - 198
-     - 3.9e-13
-     - 1.3e-03
-     - 0 of 11,905
-     - 0 of 143
+     - 1.232
+     - 2.172
+     - −0.603
+     - 3.053
+     - 6.2e-05
+     - 5.3e-13
+     - 1.7e-03
    * - {9/16,10/16}
      - 1
-     - 1.7e-05
-     - 0 of 1,536
-     - 194
-     - 3.0e-24
-     - 9.7e-15
-     - 2 of 11,804
-     - 4 of 244
+     - 1.631
+     - 2.010
+     - −0.604
+     - 2.956
+     - 1.4e-05
+     - 1.1e-21
+     - 3.4e-12
    * - {9/16,10/16}
      - 2
-     - 3.6e-05
-     - 0 of 1,536
-     - 197
-     - 8.6e-26
-     - 2.8e-16
-     - 0 of 11,749
-     - 0 of 299
+     - 1.627
+     - 2.016
+     - −0.606
+     - 2.956
+     - 1.5e-05
+     - 4.3e-21
+     - 1.4e-11
    * - {9/16,10/16}
      - 3
-     - 2.0e-05
-     - 0 of 1,536
-     - 191
-     - 3.4e-24
-     - 1.1e-14
-     - 0 of 11,634
-     - 0 of 414
+     - 1.631
+     - 2.016
+     - −0.611
+     - 2.960
+     - 6.6e-06
+     - 2.9e-21
+     - 9.3e-12
 
-The design target of a late flag below 0.1% is met on every seed by the
-computed bound (at most 4.1e-4), and no dropout of the model was flagged
-later than 198 symbols. The false rate from the normal law is 3 to 6 per
-hour for pair {4/16,5/16} at 28.75 Msym/s, about 0.003 per hour for pair
-{5/16,6/16} and negligible for pair {9/16,10/16}, and it falls in
-proportion at lower symbol rates. The measured counts do not follow the
-normal law in the far tail, though. One good-lock span of pair
-{4/16,5/16} and two of pair {9/16,10/16}, of about 36,000 each, fell below
-the level in short dips of the increments while the symbol instant and the
-frequency held, and the cause of those dips was not traced. Taken as a
-rate, one span in 36,000 would be about 9e4 per hour at 28.75 Msym/s, so
-the normal figures are a lower bound on the false rate and not a measured
-one. The model also runs its loops at the acquisition gains in TRACK,
-where the design narrows them in steps (section 5.7). At the top level
-the 18 runs of ``make ber-hw`` on the design (three seeds per pair at the float model's
-1e-3 point and 0.4 dB above it, about 600,000 symbols of TRACK per pair)
-lost lock in none, which neither confirms nor excludes one false loss in
-about 1.2 million symbols.
+Pair {4/16,5/16} is dropped 0.57 to 0.73 times per hour, about 15 times
+per day, which misses the false-loss goal. A lower level trades false
+losses for late flags, and so does the clip. The trade for that pair is
+listed below as the range over its three model seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Clip (P + Q)
+     - Level k
+     - Late per dropout
+     - False per hour
+   * - 3.5
+     - 9
+     - 7.2e-04 to 1.2e-03
+     - 0.032 to 0.042
+   * - 3.5
+     - 10
+     - 1.7e-04 to 3.1e-04
+     - 0.45 to 0.57
+   * - 4
+     - 10
+     - 6.4e-04 to 1.0e-03
+     - 0.052 to 0.067
+   * - 4
+     - 11
+     - 1.7e-04 to 3.2e-04
+     - 0.57 to 0.73
+   * - 4.5
+     - 11
+     - 5.3e-04 to 8.6e-04
+     - 0.105 to 0.138
+   * - 4.5
+     - 12
+     - 1.6e-04 to 2.8e-04
+     - 0.97 to 1.25
+   * - 5
+     - 11
+     - 1.2e-03 to 1.8e-03
+     - 0.029 to 0.040
+   * - 5
+     - 12
+     - 4.3e-04 to 6.8e-04
+     - 0.25 to 0.34
+
+No setting keeps both rates within their goals on every seed with the
+192-tick span. The clip is therefore raised to L = 4·(P + Q) + ⌊(P + Q)/2⌋
+and the level kept at k = 11. This cuts the false losses of pair
+{4/16,5/16} about fivefold, to 2.5 to 3.3 per day, and keeps every late
+rate below 0.1% (at most 8.6e-4). Seed 1 of that pair stays 10% above the
+false-loss goal (Known issues, ``sync:hold_false_loss``). The level of
+pairs {5/16,6/16} and {9/16,10/16} has a wide margin to both goals, and
+software can raise it for them.
+
+The measured counts do not follow the law in one respect. In 6 of the 432
+model trials the centre trellis fell behind its neighbours for about 100
+symbols while the instant stayed within 0.25 sample and the frequency
+within 0.002% of Rs, and 1 to 4 spans of that trial fell below the level.
+All six came 700 to 2,050 symbols after the entry to TRACK, none in the
+6,000 symbols of each trial after that, and the decided symbol phases
+spread about twice as wide through each of them. They are early-TRACK
+events of the loops, and the law above covers a settled lock only (Known
+issues, ``model:loss_good_lock``). The model flagged every one of its
+1,536 dropouts per seed within 215 symbols.
+
+At the top level (``make hold-hw``) on the design with the clip at
+4·(P + Q), the good-lock increments matched the model within 0.06 of P + Q
+in mean and 0.02 in spread, and the noise increments within 0.04 in mean
+and 0.12 in spread (narrower). Pair {4/16,5/16} computed 0.48 to 1.19
+false losses per hour and late rates of 4.9e-5 to 2.0e-4.
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -1493,10 +1491,10 @@ cases are listed below.
        verify threshold raised mid-span apply from the write on
    * - ``track_loss_clip``
      - With the testbench thresholds P = 320, Q = 384 and k = 7, one
-       increment per part at 4·(P + Q) + 5,000 with the others 100 below
-       the level goes to LOST after six parts, which it would not without
-       the clip. One increment per part at −4·(P + Q) − 5,000 with the
-       others 110 above the level stays in TRACK for 400 ticks
+       increment per part at L + 5,000 with the others 100 below the level
+       goes to LOST after six parts, which it would not without the clip.
+       One increment per part at −L − 5,000 with the others 130 above the
+       level stays in TRACK for 400 ticks
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
