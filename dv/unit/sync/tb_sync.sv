@@ -345,7 +345,7 @@ module tb_sync;
   int clip_rest = 0;
 
   function automatic int clip_limit();
-    return 4 * (int'(reg_verify_peak) + int'(reg_verify_res));
+    return 4 * (int'(reg_verify_peak) + int'(reg_verify_res)) + (int'(reg_verify_peak) + int'(reg_verify_res)) / 2;
   endfunction
 
   // Verify tail. Increments well above the thresholds in the first 64
@@ -1499,7 +1499,7 @@ module tb_sync;
     wait_state(TRACK, 600);
     hold_values_on  = 1'b0;
     clip_big        = -clip_limit() - 5000;
-    clip_rest       = 110;
+    clip_rest       = 130;
     clip_pattern_on = 1'b1;
     clear_log();
     wait_symbols(400);
