@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long hold-hw ber-impair ber-impair-mid ber-impair-long analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -105,6 +105,12 @@ ber-hw:
 # The same on seeds 4 to 6, against the same target; outside make test
 ber-hw-long:
 	$(PYTHON) scripts/ber_hw.py --seeds 4 5 6 --build $(BUILD)/ber-long --jobs $(JOBS)
+
+# Loss increments of the top level on three seeds per pair (a BER run at the
+# float point, noise alone and a relock trial), against the model's table,
+# with the late and false-loss rates of the loss statistic; outside make test
+hold-hw:
+	$(PYTHON) scripts/hold_hw.py --build $(BUILD)/hold --jobs $(JOBS)
 
 # Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
 # to 1e-6 span of each index pair, within 1 dB of the channel

@@ -11,23 +11,32 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from analysis_acq import EBN0_1E3, PEAK_ON, RES_ON, TENT_DEPTH, Link, Loops, Receiver
+from analysis_acq import (EBN0_1E3, LOOP_DELAY, PEAK_ON, REF_LEVEL, RES_ON, SIDE_GRID, TENT_DEPTH, Link,
+                          Receiver, SearchTrellis)
+from analysis_clock import INPUT_SPS, Y_ON_LSB, agc_level
+from analysis_threshold import ERROR_LIMIT, GEAR_UPDATES, PLL_ACQ, PLL_TRK, TIM_ACQ, TIM_TRK
 from pcpm_model import cpm
 
-LSB_PER_UNIT    = 6400           # branch-metric LSB of a unit amplitude at the AGC reference
 PART            = 32             # ticks per part of the span
 PARTS           = 6              # parts in the span
 SPAN            = PART * PARTS
-SETTLE          = 768            # loops settle before the signal spans are kept
+ENTRY           = 256            # symbol of the entry to TRACK, acquisition gains before it
+SETTLE          = 768            # gear steps done, signal spans kept from here
 NOISE           = 2048           # noise alone after the signal, symbols
-CLIP            = 4.0            # clip of peak + resolver, in units of P + Q
+NOISE_SKIP      = 32             # increments after the dropout start not taken as noise
+CLIP            = 4.5            # clip of peak + resolver, in units of P + Q
 LEVEL_K         = 11             # level of the clipped mean, sixteenths of P + Q
 LIMIT           = 256            # loss flagged within, symbols
+DELAY           = 9              # top level: input to noise increments, and the relock count, symbols
 GOOD_TIMING     = 1.0            # a good lock keeps the symbol instant within this, samples
 GOOD_FREQ       = 0.0005         # and the NCO frequency within this, of the symbol rate
 RATE            = 28.75e6        # symbols per second
+GRID            = 256            # bins per unit of P + Q in the span law
+LATE_GOAL       = 1e-3           # late flags per dropout
+FALSE_GOAL      = 3.0 / 24.0     # false losses per hour
 SEEDS           = (1, 2, 3)
 NEVER           = 10 ** 6
+TABLE           = os.path.join(os.path.dirname(os.path.abspath(__file__)), "hold_increments.txt")
 
 
 def clean_level():
@@ -42,6 +51,71 @@ def agc_scale(link):
     return clean_level() / np.mean(np.abs(y.real) + np.abs(y.imag))
 
 
+# ----------------------------------------------------------------------------
+# Loops at the register shifts
+# ----------------------------------------------------------------------------
+class TrackLoops:
+    """Carrier PLL and timing loop at the register shifts of the top level.
+
+    Acquisition shifts up to enter(), then the timing loop takes its tracking
+    shifts at once and the PLL steps toward its own every 64 updates, kp by
+    one and ki by two, as the controller does in TRACK.
+    """
+
+    def __init__(self, rx, ebn0_db):
+        self.rx = rx
+        self.side = SearchTrellis(rx.pair, rx.trials, SIDE_GRID, rx.n)
+        self.level = Y_ON_LSB * agc_level(ebn0_db)
+        self.farrow = (4.0 / INPUT_SPS) * 4.0 * 2.0 ** (14 - 30)
+        self.gear = np.array(PLL_ACQ)
+        self.timing = np.array(TIM_ACQ)
+        self.tracking = False
+        self.updates = 0
+        self.integ = np.zeros(rx.trials)
+        self.pending = []
+
+    def enter(self):
+        self.tracking = True
+        self.timing = np.array(TIM_TRK)
+        self.updates = 0
+
+    def update(self, z, y, warm):
+        rx = self.rx
+        rows = np.arange(rx.trials)
+        self.side.step(z)
+        g = self.side.growth[rows, :, rx.hyp]
+        other = self.side.growth[rows, 2, 1 - rx.hyp]
+        peak = 2 * g[:, 2] - g[:, 0] - g[:, 4]
+        resolver = g[:, 2] - other
+
+        # errors in detector LSB, the PLL's pinned on the wrong half plane
+        e_t = np.clip((y[2].real - y[1].real) / REF_LEVEL * self.level, -ERROR_LIMIT, ERROR_LIMIT)
+        e_p = np.clip(y[0].imag / REF_LEVEL * self.level, -ERROR_LIMIT, ERROR_LIMIT)
+        e_p = np.where(y[0].real < 0, np.where(y[0].imag >= 0, ERROR_LIMIT, -ERROR_LIMIT), e_p)
+        if not warm:
+            e_t = np.zeros_like(e_t)
+            e_p = np.zeros_like(e_p)
+
+        # gear steps of TRACK
+        if self.tracking and warm:
+            if self.updates == GEAR_UPDATES - 1:
+                self.gear = self.gear + np.clip(np.array(PLL_TRK) - self.gear, [-1, -2], [1, 2])
+            self.updates = (self.updates + 1) % GEAR_UPDATES
+
+        kp, ki = self.gear
+        dp = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -kp
+        dw = 2 * np.pi * e_p * 2.0 ** (14 - 32) * 2.0 ** -ki
+        self.integ += self.farrow * e_t * 2.0 ** -self.timing[1]
+        dt = self.farrow * e_t * 2.0 ** -self.timing[0] + self.integ
+        self.pending.append((dp, dw, dt))
+        if len(self.pending) > LOOP_DELAY:
+            dp, dw, dt = self.pending.pop(0)
+            rx.theta += dp
+            rx.omega += dw
+            rx.tau += dt
+        return peak, resolver
+
+
 def run(pair, trials, seed, symbols):
     """Peak + resolver increments in units of P + Q, and whether the loops held, per symbol."""
     rng = np.random.default_rng([seed, pair, trials, 11])
@@ -49,11 +123,13 @@ def run(pair, trials, seed, symbols):
     link = Link(pair, trials, total + 64, rng, EBN0_1E3[pair], freq=0.0, delay=0.0, max_ramp=0.0)
     scale = agc_scale(link)
     rx = Receiver(link)
-    loops = Loops(rx, fll=False)
+    loops = TrackLoops(rx, EBN0_1E3[pair])
     both = np.zeros((trials, total))
     timing = np.zeros((trials, total))
     freq = np.zeros((trials, total))
     for j in range(total):
+        if j == ENTRY:
+            loops.enter()
         if j == SETTLE + symbols:
             # AGC-levelled noise: noise alone at the mean |I| + |Q| of a clean carrier
             link.signal_off()
@@ -69,6 +145,9 @@ def run(pair, trials, seed, symbols):
     return pair, seed, both / (PEAK_ON[pair] + RES_ON[pair]), held
 
 
+# ----------------------------------------------------------------------------
+# Span law
+# ----------------------------------------------------------------------------
 def span_means(values):
     """Span means ending on every symbol from the first full span, [trials, symbols - SPAN + 1]."""
     total = np.cumsum(values, axis=1)
@@ -77,24 +156,101 @@ def span_means(values):
     return out / SPAN
 
 
-def tail(z):
-    return 0.5 * math.erfc(z / math.sqrt(2.0))
+def span_tail(draws, count, below):
+    """Chance that the sum of count independent draws from the measured values is below zero (below) or at
+    or above it, and the Chernoff bound of the same law.
+
+    Each value is rounded to the grid toward the event, so both figures
+    bound those of the unrounded draws. The law is tilted to a mean of zero
+    before the FFT and the tilt is taken off afterwards, which keeps the
+    relative precision of a far tail.
+    """
+    q = np.floor(draws * GRID) if below else np.ceil(draws * GRID)
+    low = int(q.min())
+    p = np.bincount((q - low).astype(np.int64)).astype(float) / q.size
+    x = (low + np.arange(p.size)) / GRID
+
+    # saddle point, on the side of the event
+    lo, hi = (-40.0, 0.0) if below else (0.0, 40.0)
+    if (np.dot(p, x) <= 0.0) == below:
+        theta = 0.0
+    else:
+        for _ in range(100):
+            theta = 0.5 * (lo + hi)
+            slope = np.dot(p * x, np.exp(theta * x - np.max(theta * x)))
+            lo, hi = (theta, hi) if slope < 0.0 else (lo, theta)
+    scale = np.max(theta * x)
+    tilted = p * np.exp(theta * x - scale)
+    moment = tilted.sum()
+    tilted /= moment
+    log_bound = count * (math.log(moment) + scale)
+
+    size = 1 << int(math.ceil(math.log2(count * (p.size - 1) + 1)))
+    law = np.fft.irfft(np.fft.rfft(tilted, size) ** count, size)[:count * (p.size - 1) + 1]
+    law = np.maximum(law, 0.0)
+    sums = (low * count + np.arange(law.size)) / GRID
+    event = sums < 0.0 if below else sums >= 0.0
+    exact = np.sum(law[event] * np.exp(log_bound - theta * sums[event]))
+    return float(exact), float(math.exp(log_bound))
 
 
-def statistics(both, held, symbols, clip):
-    """Signal spans of good locks and noise spans, each ending on a part boundary."""
-    values = (both > 0).astype(float) if clip is None else np.clip(both, -clip, clip)
-    means = span_means(values)
-    ends = np.arange(SPAN - 1, both.shape[1])
-    drop = SETTLE + symbols
-    sig_at = (ends >= SETTLE + SPAN - 1) & (ends < drop) & ((ends - SETTLE) % PART == PART - 1)
-    noise_at = (ends >= drop + SPAN - 1) & ((ends - drop) % PART == PART - 1)
+def lag_one(values):
+    """Correlation of neighbouring increments along each row."""
+    centred = values - values.mean()
+    return float(np.mean(centred[:, 1:] * centred[:, :-1]) / values.var())
 
-    # a span is of a good lock when the instant and the frequency held through it
-    run_held = span_means(held.astype(float)) == 1.0
-    sig = means[:, sig_at]
-    good = run_held[:, sig_at]
-    return sig[good], sig[~good], means[:, noise_at].ravel(), values, drop
+
+def stretch(values, ratio):
+    """Deviations from the mean widened so that independent draws spread as the measured parts do."""
+    return values.mean() + (values - values.mean()) * math.sqrt(max(ratio, 1.0))
+
+
+def noise_spans():
+    """Spans wholly in the noise that end within the limit, for each alignment of the parts."""
+    counts = []
+    for a in range(PART):
+        ends = np.arange(PART - a, LIMIT + 1, PART)
+        counts.append(int(np.sum((ends >= SPAN) & (ends <= LIMIT - DELAY))))
+    return np.array(counts)
+
+
+def late_rate(noise_parts):
+    """Chance that no span wholly in the noise and ending within the limit falls below zero.
+
+    Parts are independent draws from the measured noise parts. Two such spans
+    share five parts S, so the chance that both stay at or above zero is the
+    sum over S of P(S) P(part >= -S)^2. Spans holding signal ticks are left
+    out, which only raises the figure.
+    """
+    q = np.ceil(noise_parts * GRID).astype(np.int64)
+    low = int(q.min())
+    p = np.bincount(q - low).astype(float) / q.size
+    size = 1 << int(math.ceil(math.log2(PARTS * (p.size - 1) + 1)))
+    spectrum = np.fft.rfft(p, size)
+    one = np.maximum(np.fft.irfft(spectrum ** PARTS, size)[:PARTS * (p.size - 1) + 1], 0.0)
+    one = float(one[low * PARTS + np.arange(one.size) >= 0].sum())
+    shared = np.maximum(np.fft.irfft(spectrum ** (PARTS - 1), size)[:(PARTS - 1) * (p.size - 1) + 1], 0.0)
+    survive = np.append(np.cumsum(p[::-1])[::-1], 0.0)
+    need = -(low * (PARTS - 1) + np.arange(shared.size)) - low
+    above = np.where(need <= 0, 1.0, survive[np.clip(need, 0, p.size)])
+    two = float(np.sum(shared * above ** 2))
+    counts = noise_spans()
+    if np.any(counts == 0):
+        return 1.0, one
+    return float(np.mean(np.where(counts == 1, one, two))), one
+
+
+def rates(good, good_ratio, noise_parts):
+    """False losses per part end with its Chernoff bound, and the late rate per dropout with the
+    chance for one noise span alone.
+
+    A good lock's increments are taken as independent draws, widened when
+    whole parts spread more. Noise increments are strongly anti-correlated,
+    so the noise spans are built from independent whole parts instead.
+    """
+    false_span, false_chernoff = span_tail(stretch(good, good_ratio), SPAN, below=True)
+    late, one_span = late_rate(noise_parts)
+    return false_span, false_chernoff, late, one_span
 
 
 def late_flags(values, drop, level):
@@ -110,52 +266,128 @@ def late_flags(values, drop, level):
     return np.concatenate(times)
 
 
+def figures(both, held, symbols, level_k=LEVEL_K, clip=CLIP):
+    """Increment moments, span laws and measured counts of one pair and seed."""
+    level = level_k / 16.0
+    clipped = np.clip(both, -clip, clip)
+    loss = clipped - level
+    drop = SETTLE + symbols
+    out = {}
+
+    # good lock: trials whose instant and frequency held through the whole signal
+    kept = held[:, SETTLE:drop].all(axis=1)
+    signal = loss[kept, SETTLE:SETTLE + symbols // PART * PART]
+    good = signal.ravel()
+    noise = loss[:, drop + NOISE_SKIP:]
+    out["good"] = good
+    out["noise"] = noise.ravel()
+    out["good_lag"] = lag_one(signal)
+    out["noise_lag"] = lag_one(noise)
+    out["good_clip"] = float(np.mean(np.abs(both[kept, SETTLE:drop]) >= clip))
+    out["noise_clip"] = float(np.mean(np.abs(both[:, drop + NOISE_SKIP:]) >= clip))
+
+    # spread of whole parts against independent draws
+    part_sums = signal.reshape(-1, PART).sum(axis=1)
+    out["good_ratio"] = float(part_sums.var() / (PART * good.var()))
+    noise_parts = noise[:, :noise.shape[1] // PART * PART].reshape(-1, PART).sum(axis=1)
+    out["noise_ratio"] = float(noise_parts.var() / (PART * noise.var()))
+
+    out["noise_part_lag"] = lag_one(noise_parts.reshape(noise.shape[0], -1))
+    out["false_span"], out["false_chernoff"], out["late_bound"], out["late_one"] = rates(
+        good, out["good_ratio"], noise_parts)
+
+    # measured: spans on part boundaries and dropouts at every alignment
+    means = span_means(clipped)
+    ends = np.arange(SPAN - 1, both.shape[1])
+    at = (ends >= SETTLE + SPAN - 1) & (ends < drop) & ((ends - SETTLE) % PART == PART - 1)
+    sig = means[kept][:, at]
+    out["good_below"] = int(np.sum(sig < level))
+    out["good_spans"] = int(sig.size)
+    out["left_out"] = int(np.sum(~kept))
+    times = late_flags(clipped, drop, level)
+    out["late_count"] = int(np.sum(times > LIMIT))
+    out["dropouts"] = int(times.size)
+    out["worst"] = int(times.max())
+    return out
+
+
+def write_table(rows, trials, symbols):
+    with open(TABLE, "w") as handle:
+        handle.write("# Loss increments of the reference model, written by analysis_hold.py\n")
+        handle.write(f"# clipped to {CLIP:g}(P + Q), less the level {LEVEL_K}/16, units of P + Q; {trials} trials of "
+                     f"{symbols} symbols per seed\n")
+        handle.write("# pair seed good_mean good_std noise_mean noise_std false_span late_bound\n")
+        for pair, seed, f in rows:
+            handle.write(f"{pair} {seed} {f['good'].mean():.4f} {f['good'].std():.4f} {f['noise'].mean():.4f} "
+                         f"{f['noise'].std():.4f} {f['false_span']:.3e} {f['late_bound']:.3e}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Loss statistic on the verify increments in TRACK")
     parser.add_argument("--trials", type=int, default=48, help="trials per seed and pair")
     parser.add_argument("--symbols", type=int, default=8192, help="signal symbols per trial")
-    parser.add_argument("--smoke", action="store_true")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--smoke", action="store_true", help="a short run that leaves the table alone")
+    parser.add_argument("--save", help="folder for the increments of every run")
+    parser.add_argument("--load", help="folder of kept increments, read instead of running the model")
+    parser.add_argument("--level", type=int, default=LEVEL_K, help="level k, sixteenths of P + Q")
+    parser.add_argument("--clip", type=float, default=CLIP, help="clip, times P + Q")
     args = parser.parse_args()
     trials = 4 if args.smoke else args.trials
     symbols = 1024 if args.smoke else args.symbols
-    pairs = list(cpm.INDEX_PAIRS)
-    level = LEVEL_K / 16.0
     per_hour = RATE * 3600.0 / PART
 
-    jobs = [(pair, trials, seed, symbols) for pair in pairs for seed in SEEDS]
-    with ProcessPoolExecutor(max_workers=min(3, os.cpu_count() or 1)) as pool:
-        runs = list(pool.map(run, *zip(*jobs)))
+    jobs = [(pair, trials, seed, symbols) for pair in cpm.INDEX_PAIRS for seed in SEEDS]
+    if args.load:
+        runs = []
+        for pair, _, seed, _ in jobs:
+            kept = np.load(os.path.join(args.load, f"hold_pair{pair}_seed{seed}.npz"))
+            runs.append((pair, seed, kept["both"], kept["held"]))
+            symbols = kept["both"].shape[1] - SETTLE - NOISE
+            trials = kept["both"].shape[0]
+    else:
+        with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            runs = list(pool.map(run, *zip(*jobs)))
+    if args.save:
+        for pair, seed, both, held in runs:
+            np.savez(os.path.join(args.save, f"hold_pair{pair}_seed{seed}.npz"), both=both, held=held)
+    level_k, clip = args.level, args.clip
+    rows = [(pair, seed, figures(both, held, symbols, level_k, clip)) for pair, seed, both, held in runs]
 
-    print(f"Span of {SPAN} symbols ending every {PART}, statistic in units of P + Q. Signal in TRACK at the "
-          f"1e-3 Eb/N0 (good lock: instant within {GOOD_TIMING} sample and frequency within {100 * GOOD_FREQ:.2f}% of Rs through the span; the others are walked), then noise "
-          f"levelled by the AGC. {trials} trials of {symbols} symbols per seed")
-    print(f"  {'pair':<13} {'seed':>4} {'statistic':<12} {'sig mean':>8} {'sig std':>7} {'sig min':>7} "
-          f"{'spans':>7} {'walked':>6} {'noi mean':>8} {'noi std':>7} {'noi max':>7}")
-    rates = []
-    for pair, seed, both, held in runs:
-        for name, clip in (("mean", np.inf), ("count", None), ("clipped", CLIP)):
-            sig, walked, noise, values, drop = statistics(both, held, symbols, clip)
-            print(f"  {cpm.PAIR_NAMES[pair]:<13} {seed:4d} {name:<12} {sig.mean():8.3f} {sig.std():7.3f} "
-                  f"{sig.min():7.3f} {sig.size:7d} {walked.size:6d} {noise.mean():8.3f} {noise.std():7.3f} "
-                  f"{noise.max():7.3f}")
-            if name == "clipped":
-                times = late_flags(values, drop, level)
-                z_sig = (sig.mean() - level) / sig.std()
-                z_noise = (level - noise.mean()) / noise.std()
-                rates.append((pair, seed, tail(z_noise), np.mean(times > LIMIT), np.median(times),
-                              times.max(), tail(z_sig), np.sum(sig < level), sig.size,
-                              np.sum(walked < level), walked.size))
+    print(f"Loss increments (peak + resolver clipped to {clip:g}(P + Q), less the level {level_k}/16), units of "
+          f"P + Q. Good lock at the float 1e-3 Eb/N0 in TRACK with the gear steps, trials whose instant stayed within "
+          f"{GOOD_TIMING} sample and frequency within {100 * GOOD_FREQ:.2f}% of Rs through the signal; noise levelled "
+          f"by the AGC. {trials} trials of {symbols} symbols per seed")
+    print(f"  {'pair':<13} {'seed':>4} {'good':>7} {'mean':>7} {'std':>6} {'lag1':>6} {'ratio':>5} {'clip':>6} "
+          f"{'noise':>7} {'mean':>7} {'std':>6} {'lag1':>6} {'ratio':>5} {'clip':>6} {'parts':>5}")
+    for pair, seed, f in rows:
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} {seed:4d} {f['good'].size:7d} {f['good'].mean():7.3f} "
+              f"{f['good'].std():6.3f} {f['good_lag']:6.3f} {f['good_ratio']:5.2f} {f['good_clip']:6.4f} "
+              f"{f['noise'].size:7d} {f['noise'].mean():7.3f} {f['noise'].std():6.3f} {f['noise_lag']:6.3f} "
+              f"{f['noise_ratio']:5.2f} {f['noise_clip']:6.4f} {f['noise_part_lag']:5.2f}")
 
-    print(f"Rates of the clipped mean at level {LEVEL_K}/16, from the normal law with the measured mean and "
-          f"spread. Late: a span wholly in the noise stays above the level, which every flag later than "
-          f"{LIMIT} symbols needs. False: a good-lock span below the level, {per_hour:.3e} spans per hour at "
-          f"{RATE / 1e6:.2f} Msym/s. Measured: dropouts at every alignment, and good-lock spans below the level")
-    print(f"  {'pair':<13} {'seed':>4} {'late':>9} {'late meas':>9} {'median':>6} {'worst':>6} "
-          f"{'false/span':>10} {'false/hour':>10} {'below':>11} {'walked below':>12}")
-    for pair, seed, late, late_meas, median, worst, false, below, count, wbelow, wcount in rates:
-        worst = "-" if worst == NEVER else f"{worst:.0f}"
-        print(f"  {cpm.PAIR_NAMES[pair]:<13} {seed:4d} {late:9.2e} {late_meas:9.4f} {median:6.0f} {worst:>6} "
-              f"{false:10.2e} {false * per_hour:10.2e} {below:5d}/{count:<5d} {wbelow:5d}/{wcount:<5d}")
+    print(f"Rates at level {level_k}/16. False: a good-lock span below zero at a part end, from the {SPAN}-fold "
+          f"law of the measured increments, {per_hour:.3e} part ends per hour at {RATE / 1e6:.2f} Msym/s. Late: "
+          f"every span wholly in the noise that ends within {LIMIT - DELAY} ticks stays at or above zero, from "
+          f"independent noise parts, mean over the {PART} alignments. Measured: dropouts at every alignment, "
+          f"and spans below the level")
+    print(f"  {'pair':<13} {'seed':>4} {'late':>9} {'one span':>9} {'late meas':>11} {'worst':>5} "
+          f"{'false/span':>10} {'false/hour':>10} {'Chernoff':>9} {'good below':>13} {'left out':>8}")
+    failed = 0
+    for pair, seed, f in rows:
+        hourly = f["false_span"] * per_hour
+        miss = f["late_bound"] >= LATE_GOAL or hourly > FALSE_GOAL
+        failed += miss
+        worst = "-" if f["worst"] == NEVER else f"{f['worst']}"
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} {seed:4d} {f['late_bound']:9.2e} {f['late_one']:9.2e} "
+              f"{f['late_count']:5d}/{f['dropouts']:<5d} {worst:>5} {f['false_span']:10.2e} {hourly:10.2e} "
+              f"{f['false_chernoff'] * per_hour:9.2e} "
+              f"{f['good_below']:5d}/{f['good_spans']:<7d} {f['left_out']:8d}"
+              f"{'  MISS' if miss else ''}")
+    print(f"Goals: late below {LATE_GOAL:.0e} per dropout, false at most {FALSE_GOAL:.3f} per hour; "
+          f"{len(rows) - failed} of {len(rows)} rows meet both")
+    if not args.smoke and (level_k, clip) == (LEVEL_K, CLIP):
+        write_table(rows, trials, symbols)
     return 0
 
 

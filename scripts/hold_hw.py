@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+# ============================================================================
+# hold_hw.py : loss increments of the top level against the model
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "model"))
+import analysis_hold as hold                                          # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from acq_trials import THRESHOLD_EBN0, trial_channel                  # noqa: E402
+
+RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
+HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (\d+) level (\d+)\s*$", re.M)
+LOSS_LINE = re.compile(r"^ber: pair \d+ ebn0 \S+ bits \d+ errors \d+ missing \d+ frames \d+ losses (\d+)", re.M)
+RELOCK_LINE = re.compile(r"^relock: pair \d+ flagged (\d+) relocked (\d+)", re.M)
+PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
+TRACK = 5
+TRACK_SKIP = 256           # increments after the entry to TRACK not taken, gear steps
+MEAN_TOLERANCE = 0.10      # of the model's mean and spread
+
+
+def run_sim(template, build, name, seed, args, keep=False):
+    command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed,
+                              args=f"+SEED={seed} {args} +TRACE_HOLD")
+    log_path = os.path.join(build, f"{name}.log")
+    if keep and os.path.exists(log_path):
+        with open(log_path, errors="replace") as log:
+            text = log.read()
+        results = RESULT_LINE.findall(text)
+        return bool(results) and results[-1][1] == "0", text
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT, timeout=3600)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = -1
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    results = RESULT_LINE.findall(text)
+    return code == 0 and bool(results) and results[-1][1] == "0", text
+
+
+def increments(text):
+    rows = np.array(HOLD_LINE.findall(text), dtype=np.int64).reshape(-1, 6)
+    return rows[:, 1], rows[:, 2], rows[:, 3] / rows[:, 4]
+
+
+def contiguous_parts(state, values, states):
+    """Sums of 32 increments within each run of increments in the given states."""
+    inside = np.isin(state, states)
+    parts = []
+    start = None
+    for i, flag in enumerate(np.append(inside, False)):
+        if flag and start is None:
+            start = i
+        elif not flag and start is not None:
+            run = values[start:i]
+            count = run.size // hold.PART
+            if count:
+                parts.append(run[:count * hold.PART].reshape(count, hold.PART).sum(axis=1))
+            start = None
+    return np.concatenate(parts) if parts else np.zeros(0)
+
+
+def read_model_table():
+    table = {}
+    with open(hold.TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            pair, seed, good_mean, good_std, noise_mean, noise_std, _, _ = line.split()
+            table.setdefault(int(pair), []).append(
+                (float(good_mean), float(good_std), float(noise_mean), float(noise_std)))
+    return {pair: np.mean(rows, axis=0) for pair, rows in table.items()}
+
+
+def trial(template, build, pair, seed, bits, keep):
+    ebn0 = THRESHOLD_EBN0[pair]
+    good_ok, good_text = run_sim(template, build, f"ber_pair{pair}_seed{seed}", seed,
+                                 f"+TEST=ber +PAIR={pair} +EBN0={ebn0:.2f} +BITS={bits}", keep)
+    noise_ok, noise_text = run_sim(template, build, f"noise_pair{pair}_seed{seed}", seed,
+                                   f"+TEST=acq_noise +PAIR={pair} +EBN0={ebn0:.2f}", keep)
+    drop_ok, drop_text = run_sim(template, build, f"relock_pair{pair}_seed{seed}", seed,
+                                 f"+TEST=relock +PAIR={pair} +EBN0={ebn0:.2f} {trial_channel('relock', pair, seed)}", keep)
+    out = {"ok": good_ok and noise_ok and drop_ok}
+
+    # good lock: TRACK of the BER run after the gear steps
+    state, _, values = increments(good_text)
+    track = values[state == TRACK][TRACK_SKIP:]
+    parts = track[:track.size // hold.PART * hold.PART].reshape(-1, hold.PART).sum(axis=1)
+    out["good"] = track
+    out["good_ratio"] = float(parts.var() / (hold.PART * track.var())) if track.size else 0.0
+    losses = LOSS_LINE.findall(good_text)
+    out["losses"] = int(losses[-1]) if losses else -1
+
+    # noise alone: whole parts inside the PLL and verify windows
+    state, _, values = increments(noise_text)
+    out["noise"] = values
+    out["noise_parts"] = contiguous_parts(state, values, (3, 4))
+
+    # dropout: increments inside the fade, and the flag
+    _, faded, values = increments(drop_text)
+    out["drop"] = values[faded == 1][hold.NOISE_SKIP:]
+    flags = RELOCK_LINE.findall(drop_text)
+    out["flagged"] = int(flags[-1][0]) if flags else -1
+    return pair, seed, out
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Loss increments of the top level against the model")
+    parser.add_argument("--build", default="build/hold")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
+    parser.add_argument("--bits", type=int, default=200000)
+    parser.add_argument("--keep", action="store_true", help="read the logs already in the build folder")
+    args = parser.parse_args()
+    template = os.environ.get("SIM_TEMPLATE")
+    if not template:
+        sys.exit("SIM_TEMPLATE is not set; run through make")
+    os.makedirs(args.build, exist_ok=True)
+    expected = read_model_table()
+    per_hour = hold.RATE * 3600.0 / hold.PART
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(trial, template, args.build, p, s, args.bits, args.keep) for p in args.pairs for s in args.seeds]
+        rows = sorted(f.result() for f in futures)
+
+    print("Loss increments of the top level in units of P + Q (clipped, less the level), the model's mean of "
+          "three seeds in brackets. Good lock: TRACK of a BER run at the float 1e-3 point. Noise: the PLL and "
+          "verify windows of 200,000 symbols of noise alone. Dropout: the fade of a relock trial")
+    print(f"  {'pair':<13} {'seed':>4} {'good':>7} {'mean':>15} {'std':>15} {'ratio':>5} {'noise':>6} "
+          f"{'mean':>16} {'std':>15} {'drop':>5} {'mean':>7} {'flag':>5}")
+    failed = 0
+    for pair, seed, f in rows:
+        model = expected[pair]
+        good, noise, drop = f["good"], f["noise"], f["drop"]
+        print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {good.size:7d} {good.mean():7.3f} ({model[0]:5.3f}) "
+              f"{good.std():6.3f} ({model[1]:5.3f}) {f['good_ratio']:5.2f} {noise.size:6d} {noise.mean():7.3f} "
+              f"({model[2]:6.3f}) {noise.std():6.3f} ({model[3]:5.3f}) {drop.size:5d} {drop.mean():7.3f} "
+              f"{f['flagged']:5d}")
+
+    print(f"Rates at level {hold.LEVEL_K}/16 from the measured increments of the top level, by the method of the "
+          f"model: false losses from the {hold.SPAN}-fold law of a good lock's increments, {per_hour:.3e} part ends "
+          f"per hour at {hold.RATE / 1e6:.2f} Msym/s; late flags from the laws of noise spans built of "
+          f"independent parts")
+    print(f"  {'pair':<13} {'seed':>4} {'false/span':>10} {'false/hour':>10} {'Chernoff':>9} {'losses':>6} "
+          f"{'parts':>5} {'late':>9} {'one span':>9}  result")
+    for pair, seed, f in rows:
+        model = expected[pair]
+        false_span, false_chernoff, late, one_span = hold.rates(f["good"], f["good_ratio"], f["noise_parts"])
+        hourly = false_span * per_hour
+        faults = []
+        if not f["ok"]:
+            faults.append("simulation failed")
+        if abs(f["good"].mean() - model[0]) > MEAN_TOLERANCE * model[0]:
+            faults.append("good mean off the model")
+        if abs(f["good"].std() - model[1]) > MEAN_TOLERANCE * model[1]:
+            faults.append("good spread off the model")
+        if abs(f["noise"].mean() - model[2]) > MEAN_TOLERANCE * model[3]:
+            faults.append("noise mean off the model")
+        if abs(f["noise"].std() - model[3]) > MEAN_TOLERANCE * model[3]:
+            faults.append("noise spread off the model")
+        if hourly > hold.FALSE_GOAL or f["losses"] != 0:
+            faults.append("false losses")
+        if late >= hold.LATE_GOAL or not 0 < f["flagged"] <= hold.LIMIT:
+            faults.append("late flags")
+        failed += bool(faults)
+        print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {false_span:10.2e} {hourly:10.2e} {false_chernoff * per_hour:9.2e} "
+              f"{f['losses']:6d} {f['noise_parts'].size:5d} {late:9.2e} {one_span:9.2e}  "
+              f"{'; '.join(faults) if faults else 'pass'}")
+    print(f"{len(rows) - failed} of {len(rows)} rows pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
