@@ -607,10 +607,11 @@ given number of bits.
      - As ACQ_VERIFY0, index pair 2
    * - 0x0DC
      - ACQ_HOLD
-     - 0x0000_010B
+     - 0x0000_010A
      - ``[3:0]`` loss level, in sixteenths of the sum of the active pair's
        verify thresholds, ``[8]`` loss statistic enable. The statistic is
-       specified in pcpm_sync timing loop, lock and acquisition, section 4.5
+       specified in pcpm_sync timing loop, lock and acquisition, section
+       4.5, and its rates are given in section 12
    * - 0x0E0
      - IN_CLIP
      - 0x0000_0103
@@ -1434,3 +1435,51 @@ cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
 f ± Rs/32, and gives the figures of this section.
+
+12. Loss of lock
+================
+
+In TRACK the acquisition controller declares a loss of lock when the
+carrier, timing or trellis lock flag falls, or when the loss statistic
+flags one (pcpm_sync timing loop, lock and acquisition, section 4.5). It
+then enters LOST, sets IRQ_STATUS.LOST and counts the loss. The
+statistic is the mean of the verify increments over the last 192
+symbols, each clipped to 4 times the sum P + Q of the active pair's
+verify thresholds, against the level ACQ_HOLD ``[3:0]`` in sixteenths of
+P + Q. It flags a dropout that the lock flags miss, because the AGC lifts
+noise alone to the level of a signal.
+
+A 500-symbol dropout must be flagged within 256 symbols. With the reset
+registers at the float model's 1e-3 Eb/N0 of each pair, the late-flag
+chance per dropout and the false-loss rate of a good lock are listed
+below. Each is the worst over three seeds of the reference model and
+three of the top level, computed from the measured increment laws
+(``make analysis`` and ``make hold-hw``). False losses scale with the
+symbol rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 30 34
+
+   * - Index pair
+     - Eb/N0 (dB)
+     - Late flag per dropout
+     - False losses per hour at 28.75 Msym/s
+   * - {4/16,5/16}
+     - 9.1
+     - 1.0e-3
+     - 0.11
+   * - {5/16,6/16}
+     - 8.0
+     - 5.9e-4
+     - 5.1e-4
+   * - {9/16,10/16}
+     - 5.8
+     - 8.4e-5
+     - below 1e-9
+
+These rates hold for a settled lock. In the first 2,100 symbols after an
+entry to TRACK the reference model also shows stretches of weak
+increments that can end the lock, in 6 of its 432 trials (pcpm_sync
+timing loop, lock and acquisition, section 4.6). A lower level flags
+later and drops a lock less often.

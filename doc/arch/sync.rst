@@ -742,8 +742,8 @@ In TRACK the controller also judges the lock from the verify increments of
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
 ``reg_hold_level``, each increment x = ``srch_peak_inc`` + ``srch_res_inc``
-is clipped to ±L, L = 4·(P + Q) + ⌊(P + Q)/2⌋, and the level
-T = ⌊k·(P + Q)/16⌋ is taken off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
+is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is
+taken off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
 at a limit gives the same increment clipped or not. For an increment whose
 ``srch_inc_valid`` comes in clock c, L and T are formed from P, Q and k of
 clock c − 2. Every increment keeps the L and T it was taken with, so a
@@ -758,7 +758,10 @@ so that it is decided in clock s + 1. An increment whose
 that ends, and one in clock s or later in the next part. The first part of
 TRACK counts the increments from the clock of the decision that enters
 TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
-negative H means that the clipped mean of x over the span is below T.
+negative H means that the clipped mean of x over the span is below T. A
+part is held in 32 bits and H in 35 bits. At the largest thresholds an
+increment reaches L + T = 647,158 in size and H 124,254,336, within 28
+bits.
 
 H includes the part ended in clock s + 1 from clock s + 3 on. The count
 of ended parts rises in the same clock, so the sixth part is in H from
@@ -779,8 +782,8 @@ of more than 64 ticks also checks the last 64 ticks before the entry
 
 The clip keeps single large increments from holding a span up. After the
 clip the noise increments still spread wider than those of a good lock
-(3.2 to 3.5 against 2.2 to 2.4 times P + Q), and about 44% of the noise
-increments and 27 to 36% of the good-lock increments reach it. The
+(3.0 to 3.2 against 2.0 to 2.2 times P + Q), and 38 to 48% of the noise
+increments and 32 to 41% of the good-lock increments reach it. The
 choice of L and k is set out in section 4.6.
 
 4.6 Loss level and rates
@@ -834,108 +837,12 @@ The rates are computed as follows.
   the mean over the alignments. The spans that still hold signal ticks
   are left out, which only raises it.
 
-With the clip at 4·(P + Q), the increments and rates measured by the
-model are listed below for the reset level k = 11.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 6 11 11 11 11 12 12 12
-
-   * - Pair
-     - Seed
-     - Good mean
-     - Good std
-     - Noise mean
-     - Noise std
-     - Late per dropout
-     - False per span
-     - False per hour
-   * - {4/16,5/16}
-     - 1
-     - 1.029
-     - 2.185
-     - −0.596
-     - 3.162
-     - 1.7e-04
-     - 2.3e-10
-     - 0.73
-   * - {4/16,5/16}
-     - 2
-     - 1.036
-     - 2.186
-     - −0.599
-     - 3.160
-     - 2.4e-04
-     - 1.8e-10
-     - 0.57
-   * - {4/16,5/16}
-     - 3
-     - 1.033
-     - 2.185
-     - −0.588
-     - 3.161
-     - 3.2e-04
-     - 2.0e-10
-     - 0.65
-   * - {5/16,6/16}
-     - 1
-     - 1.233
-     - 2.173
-     - −0.586
-     - 3.051
-     - 1.6e-04
-     - 7.8e-13
-     - 2.5e-03
-   * - {5/16,6/16}
-     - 2
-     - 1.233
-     - 2.169
-     - −0.602
-     - 3.055
-     - 7.5e-05
-     - 2.9e-13
-     - 9.5e-04
-   * - {5/16,6/16}
-     - 3
-     - 1.232
-     - 2.172
-     - −0.603
-     - 3.053
-     - 6.2e-05
-     - 5.3e-13
-     - 1.7e-03
-   * - {9/16,10/16}
-     - 1
-     - 1.631
-     - 2.010
-     - −0.604
-     - 2.956
-     - 1.4e-05
-     - 1.1e-21
-     - 3.4e-12
-   * - {9/16,10/16}
-     - 2
-     - 1.627
-     - 2.016
-     - −0.606
-     - 2.956
-     - 1.5e-05
-     - 4.3e-21
-     - 1.4e-11
-   * - {9/16,10/16}
-     - 3
-     - 1.631
-     - 2.016
-     - −0.611
-     - 2.960
-     - 6.6e-06
-     - 2.9e-21
-     - 9.3e-12
-
-Pair {4/16,5/16} is dropped 0.57 to 0.73 times per hour, about 15 times
-per day, which misses the false-loss goal. A lower level trades false
-losses for late flags, and so does the clip. The trade for that pair is
-listed below as the range over its three model seeds.
+At the earlier reset level k = 11, pair {4/16,5/16} was dropped 0.57 to
+0.73 times per hour in the model and 0.48 to 1.19 times at the top level,
+about 15 to 30 times per day, which misses the false-loss goal. A lower
+level trades false losses for late flags, and so does the clip. The
+trade for that pair is listed below as the range over its three model
+seeds.
 
 .. list-table::
    :header-rows: 1
@@ -978,14 +885,219 @@ listed below as the range over its three model seeds.
      - 4.3e-04 to 6.8e-04
      - 0.25 to 0.34
 
-No setting keeps both rates within their goals on every seed with the
-192-tick span. The clip is therefore raised to L = 4·(P + Q) + ⌊(P + Q)/2⌋
-and the level kept at k = 11. This cuts the false losses of pair
-{4/16,5/16} about fivefold, to 2.5 to 3.3 per day, and keeps every late
-rate below 0.1% (at most 8.6e-4). Seed 1 of that pair stays 10% above the
-false-loss goal (Known issues, ``sync:hold_false_loss``). The level of
-pairs {5/16,6/16} and {9/16,10/16} has a wide margin to both goals, and
-software can raise it for them.
+No setting keeps both rates of the model within their goals on every seed
+with the 192-tick span. The two nearest are a clip of 4 with k = 10 and a
+clip of 4.5 with k = 11. At the top level the clip of 4.5 with k = 11
+computed 0.086 to 0.223 false losses per hour for pair {4/16,5/16}, while
+the clip of 4 with k = 10 keeps both rates within their goals on every
+top-level seed. The clip therefore stays at 4·(P + Q) and the reset level
+is k = 10 (ACQ_HOLD reads 0x0000_010A).
+
+The increments and rates at the reset level measured by the model are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 11 11 11 11 12 12 12
+
+   * - Pair
+     - Seed
+     - Good mean
+     - Good std
+     - Noise mean
+     - Noise std
+     - Late per dropout
+     - False per span
+     - False per hour
+   * - {4/16,5/16}
+     - 1
+     - 1.092
+     - 2.185
+     - −0.534
+     - 3.162
+     - 6.4e-04
+     - 2.1e-11
+     - 0.067
+   * - {4/16,5/16}
+     - 2
+     - 1.099
+     - 2.186
+     - −0.536
+     - 3.159
+     - 8.2e-04
+     - 1.6e-11
+     - 0.052
+   * - {4/16,5/16}
+     - 3
+     - 1.095
+     - 2.185
+     - −0.525
+     - 3.161
+     - 1.0e-03
+     - 1.8e-11
+     - 0.059
+   * - {5/16,6/16}
+     - 1
+     - 1.295
+     - 2.173
+     - −0.524
+     - 3.051
+     - 5.9e-04
+     - 6.3e-14
+     - 2.1e-04
+   * - {5/16,6/16}
+     - 2
+     - 1.295
+     - 2.169
+     - −0.540
+     - 3.055
+     - 3.1e-04
+     - 2.2e-14
+     - 7.0e-05
+   * - {5/16,6/16}
+     - 3
+     - 1.295
+     - 2.171
+     - −0.541
+     - 3.053
+     - 2.8e-04
+     - 4.1e-14
+     - 1.3e-04
+   * - {9/16,10/16}
+     - 1
+     - 1.693
+     - 2.010
+     - −0.542
+     - 2.956
+     - 7.6e-05
+     - 4.0e-23
+     - 1.3e-13
+   * - {9/16,10/16}
+     - 2
+     - 1.689
+     - 2.016
+     - −0.543
+     - 2.956
+     - 8.4e-05
+     - 1.8e-22
+     - 5.7e-13
+   * - {9/16,10/16}
+     - 3
+     - 1.693
+     - 2.016
+     - −0.548
+     - 2.960
+     - 4.3e-05
+     - 1.2e-22
+     - 3.7e-13
+
+The same measured at the top level are listed below. The good-lock
+increments match the model within 0.03 of P + Q in mean and 0.02 in
+spread, and the noise increments within 0.04 in mean. The top-level noise
+spreads 0.10 to 0.12 narrower, and its late rates are lower.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 11 11 11 11 12 12 12
+
+   * - Pair
+     - Seed
+     - Good mean
+     - Good std
+     - Noise mean
+     - Noise std
+     - Late per dropout
+     - False per span
+     - False per hour
+   * - {4/16,5/16}
+     - 1
+     - 1.096
+     - 2.172
+     - −0.547
+     - 3.058
+     - 2.3e-04
+     - 1.3e-11
+     - 0.042
+   * - {4/16,5/16}
+     - 2
+     - 1.076
+     - 2.182
+     - −0.527
+     - 3.075
+     - 4.6e-04
+     - 3.4e-11
+     - 0.110
+   * - {4/16,5/16}
+     - 3
+     - 1.091
+     - 2.176
+     - −0.514
+     - 3.061
+     - 7.5e-04
+     - 1.7e-11
+     - 0.056
+   * - {5/16,6/16}
+     - 1
+     - 1.297
+     - 2.148
+     - −0.548
+     - 2.941
+     - 9.7e-05
+     - 9.3e-15
+     - 3.0e-05
+   * - {5/16,6/16}
+     - 2
+     - 1.295
+     - 2.153
+     - −0.553
+     - 2.953
+     - 1.4e-04
+     - 8.8e-15
+     - 2.8e-05
+   * - {5/16,6/16}
+     - 3
+     - 1.281
+     - 2.163
+     - −0.560
+     - 2.947
+     - 1.3e-04
+     - 1.6e-13
+     - 5.1e-04
+   * - {9/16,10/16}
+     - 1
+     - 1.635
+     - 2.022
+     - −0.559
+     - 2.839
+     - 1.1e-05
+     - 1.9e-20
+     - 6.1e-11
+   * - {9/16,10/16}
+     - 2
+     - 1.636
+     - 2.016
+     - −0.576
+     - 2.830
+     - 1.2e-05
+     - 2.3e-21
+     - 7.5e-12
+   * - {9/16,10/16}
+     - 3
+     - 1.651
+     - 2.008
+     - −0.563
+     - 2.843
+     - 2.9e-05
+     - 2.3e-22
+     - 7.6e-13
+
+Pair {4/16,5/16} is dropped at most 0.11 times per hour at the top level
+and 0.067 in the model, about 1 to 3 times per day. Its late rate reaches
+1.04e-3 on model seed 3, 4% above the goal, and at most 7.5e-4 at the top
+level (Known issues, ``sync:hold_late_flag``). Pairs {5/16,6/16} and
+{9/16,10/16} have a wide margin to both goals, and software can raise
+their level. The model flagged every one of its 1,536 dropouts per seed
+within 214 symbols.
 
 The measured counts do not follow the law in one respect. In 6 of the 432
 model trials the centre trellis fell behind its neighbours for about 100
@@ -995,14 +1107,7 @@ All six came 700 to 2,050 symbols after the entry to TRACK, none in the
 6,000 symbols of each trial after that, and the decided symbol phases
 spread about twice as wide through each of them. They are early-TRACK
 events of the loops, and the law above covers a settled lock only (Known
-issues, ``model:loss_good_lock``). The model flagged every one of its
-1,536 dropouts per seed within 215 symbols.
-
-At the top level (``make hold-hw``) on the design with the clip at
-4·(P + Q), the good-lock increments matched the model within 0.06 of P + Q
-in mean and 0.02 in spread, and the noise increments within 0.04 in mean
-and 0.12 in spread (narrower). Pair {4/16,5/16} computed 0.48 to 1.19
-false losses per hour and late rates of 4.9e-5 to 2.0e-4.
+issues, ``model:loss_good_lock``).
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -1308,9 +1413,11 @@ TRACK after a pass, and no increment comes in clock s(N).
 
 A dropout that covers the end of a window pulls the tail down, while the
 window sums, spread over all N ticks, can still pass, and the loss
-statistic would not see it before the first span of TRACK is complete. By
-the normal law with the noise spread of section 4.6 scaled to 64 ticks, a
-tail wholly in the noise still passes in about 1 to 2.5% of cases. In a
+statistic would not see it before the first span of TRACK is complete.
+By the law of two independent noise parts of section 4.6, which keeps the
+anti-correlation of the noise increments inside each part, a tail wholly
+in the noise still passes in 1.6 to 4.8% of cases at the reset level
+(model, three seeds per pair). In a
 window of 64 ticks or fewer the tail is the whole window. Both window sums
 at zero or more put the mean of x at P + Q or above, so the tail can then
 fail only where the clip takes more than that margin from large
@@ -1493,8 +1600,12 @@ cases are listed below.
      - With the testbench thresholds P = 320, Q = 384 and k = 7, one
        increment per part at L + 5,000 with the others 100 below the level
        goes to LOST after six parts, which it would not without the clip.
-       One increment per part at −L − 5,000 with the others 130 above the
-       level stays in TRACK for 400 ticks
+       One increment per part at −L − 5,000 with the others 110 above the
+       level stays in TRACK for 400 ticks. Two more pin L at 2,816: one
+       increment per part at 3,000 with the others 85 below the level goes
+       to LOST, which a clip of 4.5·(P + Q) would not, and one at 2,800
+       with the others 77 below stays in TRACK, which a clip of
+       3.5·(P + Q) would not
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``
