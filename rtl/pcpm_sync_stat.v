@@ -105,7 +105,7 @@ module pcpm_sync_stat (
       stat_both      <= {1'b0, reg_verify_peak} + {1'b0, reg_verify_res};
       stat_level_k   <= reg_hold_level;
       stat_level     <= stat_level_scaled[20:4];
-      stat_clip      <= {1'b0, stat_both, 2'b00} + {4'd0, stat_both[16:1]};
+      stat_clip      <= {1'b0, stat_both, 2'b00};
       stat_clip_high <= stat_clip_ext - stat_level_ext;
       stat_clip_low  <= {INC_W{1'b0}} - stat_clip_ext - stat_level_ext;
     end
@@ -114,7 +114,7 @@ module pcpm_sync_stat (
   // ==========================================================================
   // Loss increment
   // ==========================================================================
-  // The sum of both increments is clipped to 4.5 times P + Q before the
+  // The sum of both increments is clipped to four times P + Q before the
   // level is taken off. Both compares and the difference run side by side
   // from the raw increments, and the choice is made with the sum it feeds.
   reg signed [INC_W-1:0] stat_inc_s0;

@@ -373,7 +373,7 @@
 #define PCPM_R_ACQ_VERIFY0        0x01400140u
 #define PCPM_R_ACQ_VERIFY1        0x01800200u
 #define PCPM_R_ACQ_VERIFY2        0x03000300u
-#define PCPM_R_ACQ_HOLD           0x0000010Bu
+#define PCPM_R_ACQ_HOLD           0x0000010Au
 #define PCPM_R_IN_CLIP            0x00000103u
 #define PCPM_R_TIM_INFO           0x00000321u
 #define PCPM_R_QM_CFG             0x0000000Cu

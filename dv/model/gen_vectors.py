@@ -678,7 +678,7 @@ def sync_generate(out, seed, length):
                 if hold_stretch and model.state == sync.TRACK:
                     # a clipped increment has a mean loss of about -T, which the others make up
                     peak = int(rng.normal(regs.verify_peak + 300, 400))
-                    limit = sync.loss_limit(regs.verify_peak, regs.verify_res)
+                    limit = sync.LOSS_CLIP * (regs.verify_peak + regs.verify_res)
                     total = level + 28 + int(rng.normal(-1, 40))
                     if rng.random() < 0.06:
                         total = int(rng.choice([-1, 1])) * (limit + int(rng.integers(-300, 3000)))

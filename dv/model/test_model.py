@@ -1932,10 +1932,10 @@ def sync_loss_clip():
     check(not entries(trace, sync.LOST), "one increment per part below -L, the others 110 above: TRACK")
 
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
-    check(regs.hold_level == 11, "loss level resets to 11")
+    check(regs.hold_level == 10, "loss level resets to 10")
     total = regs.verify_peak + regs.verify_res
-    limit, level = 4 * total, total * 11 >> 4
-    check((limit, level) == (2560, 440), "L and T at the reset thresholds")
+    limit, level = 4 * total, total * 10 >> 4
+    check((limit, level) == (2560, 400), "L and T at the reset thresholds")
     plain = entries(acq_walk(700, regs), sync.TRACK)
     check(len(plain) == 1, "walk to TRACK")
     track = plain[0]
@@ -1951,11 +1951,11 @@ def sync_loss_clip():
     trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
     check(not entries(trace, sync.LOST) and trace[-1]["state"] == sync.TRACK, "stays in TRACK for 400 ticks")
 
-    # at the limits: 31 (T - 68) + L - T = +12 stays, 31 (T - 69) + L - T = -19 goes
-    for others, single, stays in ((level - 68, limit, True), (level - 68, limit + 5000, True),
-                                  (level - 69, limit, False), (level - 69, limit + 1, False),
-                                  (level + 97, -limit, True), (level + 97, -limit - 9000, True),
-                                  (level + 96, -limit - 1, False)):
+    # at the limits: 31 (T - 69) + L - T = +21 stays, 31 (T - 70) + L - T = -10 goes
+    for others, single, stays in ((level - 69, limit, True), (level - 69, limit + 5000, True),
+                                  (level - 70, limit, False), (level - 70, limit + 1, False),
+                                  (level + 96, -limit, True), (level + 96, -limit - 9000, True),
+                                  (level + 95, -limit - 1, False)):
         trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, others, single))
         check(bool(entries(trace, sync.LOST)) != stays, f"others {others}, one {single}: stays {stays}")
 
@@ -1981,13 +1981,13 @@ def sync_loss_settings_clock():
         return lambda c: other if c == when else None
 
     for change, lost_expected in (({"hold_level": 12}, True), ({"verify_peak": 330}, True),
-                                  ({"verify_res": 322}, True), ({"hold_level": 10}, False)):
+                                  ({"verify_res": 322}, True), ({"hold_level": 9}, False)):
         for back, used in ((1, False), (2, True), (3, False)):
             trace = acq_walk(track // 20 + 260, regs, increments=at_level, settings=pulse(target - back, **change))
             flagged = bool(entries(trace, sync.LOST))
             check(flagged == (used and lost_expected), f"{change} {back} clocks before the increment: {flagged}")
 
-    # a clip limit from two clocks back: x = 2,564 and one loss of -2,122 in the same part
+    # a clip limit from two clocks back: x = 2,564 and one loss of -2,162 in the same part
     # give -2 with L = 2,560 and +2 with P + Q raised by one (L = 2,564, T unchanged)
     raised = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=regs.verify_res + 1)
     first = target // 20
@@ -1995,7 +1995,7 @@ def sync_loss_settings_clock():
     def increments(symbol, state, right):
         if state != sync.TRACK:
             return None
-        x = {first: 4 * (regs.verify_peak + raised.verify_res), first + 1: level - 2122}.get(symbol, level)
+        x = {first: 4 * (regs.verify_peak + raised.verify_res), first + 1: level - 2162}.get(symbol, level)
         return (regs.verify_peak, x - regs.verify_peak)
 
     for back, stays in ((1, False), (2, True), (3, False)):

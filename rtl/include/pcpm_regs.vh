@@ -268,7 +268,7 @@ localparam [31:0] PCPM_R_ACQ_VERIFY0     = 32'h0140_0140;
 localparam [31:0] PCPM_R_ACQ_VERIFY1     = 32'h0180_0200;
 localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
 // ACQ_HOLD: [3:0] loss level, sixteenths of the verify thresholds, [8] enable
-localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010B;
+localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010A;
 // IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
 localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
 // TIM_INFO: [0] information gate enable, [6:4] run setting, [10:8] reference shift

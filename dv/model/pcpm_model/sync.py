@@ -30,6 +30,7 @@ HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
 MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick time constant
+LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
@@ -52,12 +53,6 @@ STARTS = (IDLE, SEARCH, FINE, PLL)
 def sat(value, bits):
     top = 1 << (bits - 1)
     return max(-top, min(top - 1, value))
-
-
-def loss_limit(peak, res):
-    """Clip of peak + resolver, 4.5 times P + Q rounded down."""
-    both = peak + res
-    return 4 * both + (both >> 1)
 
 
 @dataclass
@@ -87,7 +82,7 @@ class SyncRegs:
     verify_res: int = 320
     fll_settle: int = 32
     hold_enable: int = 1
-    hold_level: int = 11
+    hold_level: int = 10
     tim_info_en: int = 1
     tim_info_run: int = 2
     tim_info_shift: int = 3
@@ -484,7 +479,7 @@ class Sync:
     def loss_increment(self, inc, regs):
         """Peak + resolver clipped to +-L less the level T, from P, Q and k two clocks back."""
         peak, res, level_k = self.loss_regs[LOSS_REG_DELAY - 1]
-        limit = loss_limit(peak, res)
+        limit = LOSS_CLIP * (peak + res)
         return max(-limit, min(limit, inc[0] + inc[1])) - ((peak + res) * level_k >> 4)
 
     def detect(self, name, value, log2, on, off, c):

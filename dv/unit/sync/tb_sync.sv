@@ -345,7 +345,7 @@ module tb_sync;
   int clip_rest = 0;
 
   function automatic int clip_limit();
-    return 4 * (int'(reg_verify_peak) + int'(reg_verify_res)) + (int'(reg_verify_peak) + int'(reg_verify_res)) / 2;
+    return 4 * (int'(reg_verify_peak) + int'(reg_verify_res));
   endfunction
 
   // Verify tail. Increments well above the thresholds in the first 64
@@ -1499,11 +1499,38 @@ module tb_sync;
     wait_state(TRACK, 600);
     hold_values_on  = 1'b0;
     clip_big        = -clip_limit() - 5000;
-    clip_rest       = 130;
+    clip_rest       = 110;
     clip_pattern_on = 1'b1;
     clear_log();
     wait_symbols(400);
     if (sync_state != TRACK || tick_log.size() != 0) note_error("clipped low increment left TRACK");
+
+    // Clip value from above: a wider clip would keep this part up
+    clip_pattern_on = 1'b0;
+    hold_values_on  = 1'b1;
+    wait_symbols(64);
+    hold_values_on  = 1'b0;
+    clip_big        = clip_limit() + 184;
+    clip_rest       = -85;
+    clip_pattern_on = 1'b1;
+    entry           = tick_count;
+    wait_symbols(192 + 40);
+    if (sync_state == TRACK || ev_lost_count != 1) begin
+      note_error($sformatf("increment above the clip: %s at tick %0d, %0d losses", state_name(sync_state),
+                           tick_count - entry, ev_lost_count));
+    end
+
+    // Clip value from below: a narrower clip would sink this part
+    clip_pattern_on = 1'b0;
+    hold_values_on  = 1'b1;
+    wait_state(TRACK, 600);
+    hold_values_on  = 1'b0;
+    clip_big        = clip_limit() - 16;
+    clip_rest       = -77;
+    clip_pattern_on = 1'b1;
+    clear_log();
+    wait_symbols(400);
+    if (sync_state != TRACK || tick_log.size() != 0) note_error("increment below the clip left TRACK");
     clip_pattern_on = 1'b0;
     stop();
     finish_case("track_loss_clip");
