@@ -1370,6 +1370,84 @@ requirements and the chapters alone. The findings are listed below.
      - ``unit_sync`` case ``mean_tick_clear_and_load``
      - fixed
 
+1.17 Review of the loss level and rates
+---------------------------------------
+
+The sections of the loops chapter that set the clip and the level of the
+loss statistic from measured increment laws (sections 4.5 and 4.6) were
+reviewed from the requirements and the chapter alone, at the first choice
+of a clip of 4.5·(P + Q) with k = 11. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - LR-1
+     - The false-loss rate of the chosen clip rested on the model alone,
+       while at the clip of 4 the top level computed up to 1.6 times the
+       model's rate. Scaled the same way, the clip of 4.5 with k = 11
+       would give about 0.22 per hour at the top level, 75% above the goal.
+     - major
+     - The top level was measured at both settings (``make hold-hw``). The
+       clip of 4.5 with k = 11 gave 0.086 to 0.223 per hour for pair
+       {4/16,5/16}, and the clip of 4 with k = 10 gave 0.042 to 0.110 per
+       hour with late rates of at most 7.5e-4. The clip stays at 4 and the
+       reset level is 10. Its model late rate of 1.04e-3 on one seed is
+       listed as a known issue.
+     - ``make hold-hw``, ``make analysis``
+     - fixed
+   * - LR-2
+     - The ``track_loss_clip`` case passed with the old clip as well, so it
+       checked that a clip exists and not its value.
+     - minor
+     - Two stages pin L at 2,816 for the unit thresholds: an increment of
+       3,000 with the others 85 below the level must go to LOST, and one of
+       2,800 with the others 77 below must stay. Copies of the design with a
+       clip of 4.5 and 3.5 times P + Q each fail the case.
+     - ``unit_sync`` case ``track_loss_clip``
+     - fixed
+   * - LR-3
+     - The widths of a part and of H were not given, and a clip of 4.5
+       would need 29 bits for H at the largest thresholds.
+     - minor
+     - Section 4.5 gives 32 bits for a part and 35 for H. With the clip
+       of 4, H reaches 124,254,336 at the largest thresholds.
+     - reading of the design
+     - fixed in the text
+   * - LR-4
+     - The tail figure of section 5.6 was taken from the normal law of the
+       old noise spreads and no longer followed from section 4.6.
+     - minor
+     - Section 5.6 now gives 1.6 to 4.8% from the law of two independent
+       noise parts at the reset level, which keeps the anti-correlation of
+       the noise increments inside each part.
+     - ``make analysis`` (part law)
+     - fixed in the text
+   * - LR-5
+     - The reset value of ACQ_HOLD (0x0000_010A) changed only in the
+       documents. Headers holding 0x0000_010B would reset the block to
+       k = 11.
+     - major
+     - The register header, the software header, the register testbench
+       and the unit model reset the level to 10 in the same change as the
+       RTL.
+     - ``unit_reg``, ``make model``
+     - fixed
+   * - LR-6
+     - The interface rounded the late rate of pair {4/16,5/16} (1.04e-3 on
+       one model seed) onto its goal and did not state the goal.
+     - minor
+     - The interface gives 1.04e-3, states both goals and says that this
+       pair misses the late goal by 4% on one model seed.
+     - none
+     - fixed in the text
+
 2. Status
 =========
 

@@ -1449,10 +1449,12 @@ verify thresholds, against the level ACQ_HOLD ``[3:0]`` in sixteenths of
 P + Q. It flags a dropout that the lock flags miss, because the AGC lifts
 noise alone to the level of a signal.
 
-A 500-symbol dropout must be flagged within 256 symbols. With the reset
-registers at the float model's 1e-3 Eb/N0 of each pair, the late-flag
-chance per dropout and the false-loss rate of a good lock are listed
-below. Each is the worst over three seeds of the reference model and
+A 500-symbol dropout must be flagged within 256 symbols. The statistic
+is designed so that a dropout is flagged later in under 0.1% of cases and
+a good lock is dropped at most 3 times per day at 28.75 Msym/s. With the
+reset registers at the float model's 1e-3 Eb/N0 of each pair, the
+late-flag chance per dropout and the false-loss rate of a good lock are
+listed below. Each is the worst over three seeds of the reference model and
 three of the top level, computed from the measured increment laws
 (``make analysis`` and ``make hold-hw``). False losses scale with the
 symbol rate.
@@ -1467,7 +1469,7 @@ symbol rate.
      - False losses per hour at 28.75 Msym/s
    * - {4/16,5/16}
      - 9.1
-     - 1.0e-3
+     - 1.04e-3
      - 0.11
    * - {5/16,6/16}
      - 8.0
@@ -1478,6 +1480,8 @@ symbol rate.
      - 8.4e-5
      - below 1e-9
 
+The late rate of pair {4/16,5/16} misses its goal by 4% on one of the
+three model seeds and meets it on the other five seeds (at most 8.2e-4).
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync
