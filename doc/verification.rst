@@ -452,7 +452,7 @@ The measurement targets below run with ``make test``.
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
 
-Three targets stay out of ``make test`` for their run time.
+Four targets stay out of ``make test`` for their run time.
 ``make ber-hw-long`` runs ``make ber-hw`` on seeds 4, 5 and 6 against the
 same target and the same loss-of-lock rule. ``make ber-impair-mid`` runs
 the bad-input comparison at 16 samples per symbol through CIC 2 and the
@@ -460,7 +460,13 @@ half-band (64 clocks per symbol), where a burst spans about 3 symbols, on
 seeds 1 to 3 with the same rules. ``make ber-impair-long`` runs the
 bad-input link alone at the top rate on seeds 1 to 24 and passes a pair
 with no loss of lock over at least 480 bursts. Fewer bursts counted fail
-the pair.
+the pair. ``make hold-hw`` traces the loss increments of the top level
+(``+TRACE_HOLD``) in a BER run at the float 1e-3 point, 200,000 symbols of
+noise alone and a relock trial, on seeds 1 to 3 of every pair. A row
+passes when the good-lock and noise increments lie within 10% of the
+model's table (written by ``make analysis``), the run loses no lock, the
+relock trial flags within 256 symbols, and the rates computed from the
+row's own increments meet the goals of the loops chapter, section 4.6.
 
 The model analysis of periodic payloads (``make analysis``, not part of
 ``make test``) gives the rule for cold starts on them. It is described in
