@@ -43,6 +43,15 @@ class pcpm_frame_gen;
   int              emulate_at     = -1;
   int              emulated[$];
 
+  // Payload plan: each frame built takes the next entry, -1 for PN data and
+  // a fill byte otherwise. frame_payload keeps the entry of every frame.
+  int              payload_plan[$];
+  int              frame_payload[$];
+
+  // Sync errors: each frame built takes the next mask, whose set bits flip
+  // the matching bits of its sync pattern
+  bit [63:0]       sync_flip_plan[$];
+
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
 
@@ -89,6 +98,19 @@ class pcpm_frame_gen;
 
   function void build_frame();
     pcpm_bytes_t packed_bytes;
+    bit [63:0]   flip;
+
+    // Planned payload
+    if (payload_plan.size() > 0) begin
+      int entry = payload_plan.pop_front();
+      if (entry < 0) begin
+        data_mode = PCPM_DATA_PN;
+      end else begin
+        data_mode = PCPM_DATA_FILL;
+        fill_byte = 8'(entry);
+      end
+    end
+    frame_payload.push_back((data_mode == PCPM_DATA_FILL) ? int'(fill_byte) : -1);
 
     // Emulated sync position
     if (data_mode == PCPM_DATA_SYNC_RANDOM && emulate_at < 0 && rng != null &&
@@ -98,9 +120,10 @@ class pcpm_frame_gen;
       emulate_at = -1;
     emulated.push_back(emulate_at);
 
+    flip = (sync_flip_plan.size() > 0) ? sync_flip_plan.pop_front() : 64'h0;
     frame_bits = new[frame_len];
     for (int i = 0; i < frame_len; i++) begin
-      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i];
+      if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i] ^ flip[sync_len-1-i];
       else              frame_bits[i] = payload_bit(i);
     end
 
