@@ -1045,7 +1045,7 @@ listed below.
 The same measured at the top level are listed below. The good-lock
 increments match the model within 0.03 of P + Q in mean and 0.02 in
 spread, and the noise increments within 0.04 in mean. The top-level noise
-spreads 0.10 to 0.12 narrower, and its late rates are lower.
+spreads 0.10 to 0.13 narrower, and its late rates are lower.
 
 .. list-table::
    :header-rows: 1
