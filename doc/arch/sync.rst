@@ -355,8 +355,8 @@ The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new
 N_run is TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for
 every strobe. Reset sets N_run and the kept symbol to 0. The symbol of the
 previous strobe is used even where a dropped decision request or a commit left a
-gap between the two symbols. The gate acts on the loop error only. The
-timing lock value of section 4.1 is taken from every strobe.
+gap between the two symbols. The gate acts on the loop error, and the
+lock detectors and the resolver gate hold on it (sections 4.2 and 4.3).
 
 The outcomes at the reset run setting of 2 are listed below for the
 payloads of the acceptance tests, counted once a stretch has begun.
@@ -717,6 +717,37 @@ A flag otherwise keeps its value. Counted from the strobe of the closing
 value, ``sync_carrier_lock`` changes 5 clocks later, ``sync_timing_lock`` 6
 and ``sync_trellis_lock`` 5. A clear acts sooner (section 5.3).
 
+Over a payload of period one or two the detector values carry no lock
+information, so every detector holds while the information gate of
+section 3.2 is closed. The hold flag h of a strobe is the gate's decision
+for it, TIM_INFO ``[0]`` set and the new N_run at or above the run
+setting. A value is skipped as listed below, in addition to the marked
+symbols of section 4.7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Detector
+     - Value skipped
+   * - Carrier
+     - The value of a strobe with h set
+   * - Timing
+     - The value of a strobe with h set, two clocks later with its
+       ``tloop_err_valid``
+   * - Trellis
+     - Every ``vit_metric_valid`` while H is set. H is the h of the last
+       ``ssp_dec_valid``, taken two clocks after that strobe, and is set to
+       zero by reset only
+
+A skipped value neither adds to the sum nor counts toward the window, so
+a flag neither sets nor clears through a gated stretch and the window in
+progress resumes where it stopped. With varying data the gate closes for
+about 1/16 of the strobes, which lengthens a window by the same share.
+On noise alone the decided pairs are not periodic, so the windows keep
+running. A run setting of 0 closes the gate for every strobe and holds
+every detector at its cleared value, so the link cannot lock with it.
+
 4.3 Resolver gate
 -----------------
 
@@ -742,6 +773,32 @@ the switch margin. Without this rule the pair {5/16,6/16} at 8 dB lost a
 good lock one to two times in 100,000 symbols. On noise alone the reports
 are seldom firm, so a dropout is still flagged by its first strong report
 in nearly every case.
+
+On a payload of period one or two both index phases read the signal
+alike, and a report goes against the selection by chance. A count D of
+10 bits therefore tracks the share of gated strobes since the last
+report. One clock after each ``ssp_dec_valid`` D moves up by one when
+the strobe's h (section 4.2) is set and down by one otherwise, saturating
+at +511 and −511. A report in clock r is dropped when D ≥ 0 in clock r,
+that is when at least half the strobes since the report before were
+gated. A dropped report does not reach the controller. It neither sets
+nor clears the resolver flag, switches no hypothesis, starts no verify
+window and does not count as the report before in TRACK. Every report,
+kept or dropped, restarts D from zero together with the step of its own
+clock. Reset sets D to zero and the clears leave it alone.
+
+With the default frame a stretch of fill keeps at most 16 open strobes in
+every 512 symbols (section 3.2), so every report whose window lies in it
+is dropped, and a report that straddles the start or end of a stretch is
+judged by the majority of its strobes. With varying data or noise alone
+the gate closes for about 1/16 of the strobes and a report is dropped
+only when the decisions repeat for half its window. A dropout is
+therefore still flagged by its first strong report. In ``make ber-coast``
+before this rule, strong reports against the selection with leads of
+17,866 to 74,083 inside fill stretches cleared the resolver flag and took
+the link from TRACK to LOST while the trellis detector's own flag stayed
+set (pair {4/16,5/16} seed 1, and pair {9/16,10/16} seed 3 with the loss
+statistic off).
 
 4.4 Defaults and scale
 ----------------------
