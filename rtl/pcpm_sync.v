@@ -115,8 +115,8 @@ module pcpm_sync (
 
   // Mark of the timing lock value, in step with the two clocks from
   // ssp_dec_valid to tloop_err_valid
-  reg sync_tim_mark_s0;
-  reg sync_tim_mark_s1;
+  reg  sync_tim_mark_s0;
+  reg  sync_tim_mark_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +148,7 @@ module pcpm_sync (
   // ==========================================================================
   wire        tloop_err_valid;
   wire [19:0] tloop_err_abs;
+  wire        tloop_hold;
 
   pcpm_sync_tloop u_tloop (
       .clk               (clk),
@@ -178,8 +179,46 @@ module pcpm_sync (
       .tloop_err_valid   (tloop_err_valid),
       .tloop_err_abs     (tloop_err_abs),
       .sync_timing_corr  (sync_timing_corr),
-      .sync_timing_int   (sync_timing_int)
+      .sync_timing_int   (sync_timing_int),
+      .tloop_hold        (tloop_hold)
   );
+
+  // ==========================================================================
+  // Hold on gated stretches
+  // ==========================================================================
+  // tloop_hold follows each strobe by one clock. The delayed copy lines up
+  // with tloop_err_valid and stays with the last strobe for the trellis
+  // detector.
+  localparam integer RES_COUNT_W = 10;
+
+  reg sync_dec_valid_s0;
+  reg sync_hold_s1;
+  reg signed [RES_COUNT_W-1:0] sync_res_count;
+
+  wire signed [RES_COUNT_W:0] sync_res_base = vit_res_valid ? {(RES_COUNT_W + 1) {1'b0}} :
+      {sync_res_count[RES_COUNT_W-1], sync_res_count};
+  wire signed [RES_COUNT_W:0] sync_res_step = !sync_dec_valid_s0 ? {(RES_COUNT_W + 1) {1'b0}} :
+      tloop_hold ? {{RES_COUNT_W{1'b0}}, 1'b1} : {(RES_COUNT_W + 1) {1'b1}};
+  wire signed [RES_COUNT_W:0] sync_res_next = sync_res_base + sync_res_step;
+  wire signed [RES_COUNT_W:0] sync_res_top = (1 <<< (RES_COUNT_W - 1)) - 1;
+
+  // A report is passed on only when most strobes since the last one were
+  // open
+  wire sync_res_kept = vit_res_valid & sync_res_count[RES_COUNT_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_dec_valid_s0 <= 1'b0;
+      sync_hold_s1      <= 1'b0;
+      sync_res_count    <= {RES_COUNT_W{1'b0}};
+    end else begin
+      sync_dec_valid_s0 <= ssp_dec_valid;
+      sync_hold_s1      <= tloop_hold;
+      if (sync_res_next > sync_res_top) sync_res_count <= sync_res_top[RES_COUNT_W-1:0];
+      else if (sync_res_next < -sync_res_top) sync_res_count <= -sync_res_top[RES_COUNT_W-1:0];
+      else sync_res_count <= sync_res_next[RES_COUNT_W-1:0];
+    end
+  end
 
   // ==========================================================================
   // Timing integrator mean
@@ -257,7 +296,7 @@ module pcpm_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .lock_clear(ctrl_det_clear),
-      .lock_valid(sync_car_valid_s0),
+      .lock_valid(sync_car_valid_s0 & ~tloop_hold),
       .lock_value(sync_car_value_s0),
       .lock_win  (reg_car_win),
       .lock_on   (reg_car_on),
@@ -275,7 +314,7 @@ module pcpm_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .lock_clear(ctrl_det_clear),
-      .lock_valid(tloop_err_valid & ~sync_tim_mark_s1),
+      .lock_valid(tloop_err_valid & ~sync_tim_mark_s1 & ~sync_hold_s1),
       .lock_value(tloop_err_abs),
       .lock_win  (reg_tim_win),
       .lock_on   (reg_tim_on),
@@ -294,7 +333,7 @@ module pcpm_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .lock_clear(ctrl_det_clear),
-      .lock_valid(sync_metric_kept),
+      .lock_valid(sync_metric_kept & ~sync_hold_s1),
       .lock_value(vit_metric_inc),
       .lock_win  (reg_trl_win),
       .lock_on   (reg_trl_on),
@@ -343,7 +382,7 @@ module pcpm_sync (
       .srch_res_inc       (srch_res_inc),
       .nco_freq           (nco_freq),
       .ctrl_tim_int       (sync_tim_mean),
-      .vit_res_valid      (vit_res_valid),
+      .vit_res_valid      (sync_res_kept),
       .vit_res_winner     (vit_res_winner),
       .vit_res_margin     (vit_res_margin),
       .ctrl_car_lock      (sync_carrier_lock),

@@ -22,7 +22,8 @@ module pcpm_sync_ted (
     input  wire [17:0] ssp_yl_re,
     input  wire [17:0] ssp_yl_im,
     output reg         ted_valid,
-    output reg  [15:0] ted_err
+    output reg  [15:0] ted_err,
+    output reg         ted_hold
 );
 
   `include "pcpm_defs.vh"
@@ -101,14 +102,17 @@ module pcpm_sync_ted (
 
   wire       ted_repeat = ssp_dec_pair[1:0] == ted_kept_sym;
   wire [2:0] ted_run_next = !ted_repeat ? 3'd0 : (ted_run == RUN_MAX) ? RUN_MAX : ted_run + 3'd1;
+  wire       ted_hold_next = reg_tim_info_en & (ted_run_next >= reg_tim_info_run);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ted_kept_sym <= 2'd0;
       ted_run      <= 3'd0;
+      ted_hold     <= 1'b0;
     end else if (ssp_dec_valid) begin
       ted_kept_sym <= ssp_dec_pair[3:2];
       ted_run      <= ted_run_next;
+      ted_hold     <= ted_hold_next;
     end
   end
 
@@ -145,7 +149,7 @@ module pcpm_sync_ted (
       ted_valid_s0 <= ssp_dec_valid & ted_keep;
       ted_first_s0 <= ssp_dec_valid;
       if (ssp_dec_valid) begin
-        ted_gate_s0    <= ssp_dec_blank | (reg_tim_info_en & (ted_run_next >= reg_tim_info_run));
+        ted_gate_s0    <= ssp_dec_blank | ted_hold_next;
         ted_pair_s0    <= reg_index_pair;
         ted_diff_re_s0 <= {ted_yl_re[Y_W-1], ted_yl_re} - {ted_ye_re[Y_W-1], ted_ye_re};
         ted_diff_im_s0 <= {ted_yl_im[Y_W-1], ted_yl_im} - {ted_ye_im[Y_W-1], ted_ye_im};

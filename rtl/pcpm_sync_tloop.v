@@ -33,7 +33,8 @@ module pcpm_sync_tloop (
     output reg         tloop_err_valid,
     output reg  [19:0] tloop_err_abs,
     output reg  [25:0] sync_timing_corr,
-    output wire [31:0] sync_timing_int
+    output wire [31:0] sync_timing_int,
+    output wire        tloop_hold
 );
 
   localparam integer LOOP_SHIFT = 14;
@@ -68,7 +69,8 @@ module pcpm_sync_tloop (
       .ssp_yl_re         (ssp_yl_re),
       .ssp_yl_im         (ssp_yl_im),
       .ted_valid         (ted_valid),
-      .ted_err           (ted_err)
+      .ted_err           (ted_err),
+      .ted_hold          (tloop_hold)
   );
 
   // ==========================================================================

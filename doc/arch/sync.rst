@@ -776,10 +776,11 @@ in nearly every case.
 
 On a payload of period one or two both index phases read the signal
 alike, and a report goes against the selection by chance. A count D of
-10 bits therefore tracks the share of gated strobes since the last
+17 bits therefore tracks the share of gated strobes since the last
 report. One clock after each ``ssp_dec_valid`` D moves up by one when
 the strobe's h (section 4.2) is set and down by one otherwise, saturating
-at +511 and −511. A report in clock r is dropped when D ≥ 0 in clock r,
+at +65,535 and −65,535, so the rule holds for every window that the
+RESOLVER register allows. A report in clock r is dropped when D ≥ 0 in clock r,
 that is when at least half the strobes since the report before were
 gated. A dropped report does not reach the controller. It neither sets
 nor clears the resolver flag, switches no hypothesis, starts no verify

@@ -79,6 +79,9 @@ task automatic acq_trace();
   bit [2:0]        state = PCPM_ACQ_IDLE;
   int unsigned     ticks = 0;
   string           scores;
+  bit              trace_hold = $test$plusargs("TRACE_HOLD");
+  bit              trl_flag = 0;
+  bit              res_ok = 1;
   forever begin
     @(posedge clk);
 
@@ -107,6 +110,17 @@ task automatic acq_trace();
       note($sformatf("symbol %0d: state %0d, hypothesis %0d, %s", acq_symbol(), state, u_dut.sync_hyp_sel,
                      acq_trace_loops()));
     end
+    // Trellis flag, resolver flag and strong reports
+    if (trace_hold && state == PCPM_ACQ_TRACK) begin
+      if (u_dut.u_sync.sync_trl_flag != trl_flag || u_dut.u_sync.u_ctrl.ctrl_res_ok != res_ok)
+        note($sformatf("symbol %0d: trellis flag %b, resolver flag %b", acq_symbol(), u_dut.u_sync.sync_trl_flag,
+                       u_dut.u_sync.u_ctrl.ctrl_res_ok));
+      if (u_dut.u_sync.u_ctrl.ctrl_res_valid_s1 && u_dut.u_sync.u_ctrl.ctrl_res_strong_s1)
+        note($sformatf("symbol %0d: strong report against, lead %0d", acq_symbol(),
+                       $signed(u_dut.u_sync.u_ctrl.ctrl_res_lead_s0)));
+    end
+    trl_flag = u_dut.u_sync.sync_trl_flag;
+    res_ok   = u_dut.u_sync.u_ctrl.ctrl_res_ok;
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE) ticks++;
     if (u_dut.ssp_srch_valid && state >= PCPM_ACQ_FINE && ticks % 64 == 0)
       note($sformatf("symbol %0d: state %0d, %s, verify sums %0d %0d, flags %b%b%b", acq_symbol(), state,
