@@ -189,7 +189,7 @@ module pcpm_sync (
   // tloop_hold follows each strobe by one clock. The delayed copy lines up
   // with tloop_err_valid and stays with the last strobe for the trellis
   // detector.
-  localparam integer RES_COUNT_W = 10;
+  localparam integer RES_COUNT_W = 17;
 
   reg sync_dec_valid_s0;
   reg sync_hold_s1;

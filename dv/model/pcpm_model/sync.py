@@ -11,6 +11,7 @@ RUNNING = (PLL, VERIFY, TRACK)
 TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
 LOOP_DELAY = 9             # strobe to I and p, corr one clock later
 RUN_MAX = 7                # top of the information gate's run count
+RES_COUNT_MAX = 65535      # gated less open strobes since the last report
 ERROR_SCALE = {0: 14, 1: 15, 2: 16, 3: 14}     # s of the timing error per committed index pair
 FLAG_DELAY = {"car": 5, "tim": 6, "trl": 5}
 REPORT_DELAY = 2           # resolver report to the controller
@@ -217,6 +218,10 @@ class Sync:
         self.history = [(0, 0)] * HISTORY_DEPTH
         self.marks = [0] * MARK_ENTRIES
         self.detector = TimingDetector()
+        self.gate_s0 = False               # gate of the last strobe, one clock on
+        self.gate_s1 = False               # and two clocks on
+        self.dec_s0 = False
+        self.res_count = 0
         self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
         self.freq_avg = 0
         self.mark = 0
@@ -379,12 +384,14 @@ class Sync:
                 w = e << 14
                 base = self.pending_integ(c)
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
-            if not marked:
+            if not marked and not self.detector.gated:
                 self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
                 self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
-        if metric is not None and not clear:
+        if metric is not None and not clear and not self.gate_s1:
             self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
-        if inputs.res is not None and not clear:
+        # A report is dropped when at least half the strobes since the last
+        # one were gated
+        if inputs.res is not None and not clear and self.res_count < 0:
             winner, margin = inputs.res
             lead = margin if self.hyp == 0 else -margin
             firm = winner == self.hyp and -lead >= regs.res_switch
@@ -439,6 +446,13 @@ class Sync:
         self.fll_en_next = int((pll_kept and self.fll_on) or nxt in (VERIFY, LOST))
 
         # end of clock
+        step = (1 if self.gate_s0 else -1) if self.dec_s0 else 0
+        base = 0 if inputs.res is not None else self.res_count
+        self.res_count = max(-RES_COUNT_MAX, min(RES_COUNT_MAX, base + step))
+        self.gate_s1 = self.gate_s0
+        if dec is not None:
+            self.gate_s0 = self.detector.gated
+        self.dec_s0 = dec is not None
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
         self.resolver = resolver_next

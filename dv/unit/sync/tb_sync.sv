@@ -412,6 +412,7 @@ module tb_sync;
         case (pair_mode)
           1: next = pair_first;
           2: next = (pair_last == pair_first) ? ~pair_first : pair_first;
+          3: next = (pair_last == 2'd2) ? 2'd0 : pair_last + 2'd1;
           default: next = 2'(rnd(2) + 2);
         endcase
         ssp_dec_pair = {pair_last, next};
@@ -581,6 +582,8 @@ module tb_sync;
   int        ted_run = 0;
   longint    ted_err_model = 0;
   int        ted_gated = 0;
+  bit        ted_hold_model = 1'b0;
+  int        res_count_model = 0;
 
   // Referenced error and information gate of one strobe, then the
   // reference and gate state move on
@@ -595,6 +598,9 @@ module tb_sync;
     ted_err_model = (gate || ssp_dec_blank) ? 0 : sat(p >>> ((reg_index_pair == 2'd3) ? 14 : 14 + reg_index_pair),
                                    -32767, 32767);
     if (gate) ted_gated++;
+    ted_hold_model  = gate;
+    res_count_model = gate ? ((res_count_model < 65535) ? res_count_model + 1 : 65535) :
+        ((res_count_model > -65535) ? res_count_model - 1 : -65535);
     ted_ref_re = ted_ref_re + ((longint'($signed(ssp_yon_re)) - ted_ref_re) >>> reg_tim_info_shift);
     ted_ref_im = ted_ref_im + ((longint'($signed(ssp_yon_im)) - ted_ref_im) >>> reg_tim_info_shift);
   endfunction
@@ -697,6 +703,8 @@ module tb_sync;
       ted_ref_im = 0;
       ted_kept   = 0;
       ted_run    = 0;
+      ted_hold_model  = 1'b0;
+      res_count_model = 0;
     end else if (ssp_dec_valid) begin
       ted_step();
     end
@@ -759,7 +767,7 @@ module tb_sync;
         automatic longint re = $signed(ssp_yon_re);
         automatic longint im = $signed(ssp_yon_im);
         automatic longint e = ssp_dec_blank ? 0 : longint'($signed(ssp_yl_re)) - $signed(ssp_ye_re);
-        if (!ssp_dec_blank) begin
+        if (!ssp_dec_blank && !ted_hold_model) begin
           detector_step(car_model, re - ((im < 0) ? -im : im), reg_car_win, reg_car_on,
                         reg_car_off, 1'b1);
           detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
@@ -772,7 +780,7 @@ module tb_sync;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
         end
       end
-      if (vit_metric_valid && !model_marks[vit_metric_sym_id]) begin
+      if (vit_metric_valid && !model_marks[vit_metric_sym_id] && !ted_hold_model) begin
         detector_step(trl_model, $signed(vit_metric_inc), reg_trl_win, reg_trl_on, reg_trl_off,
                       1'b1);
       end
@@ -780,7 +788,8 @@ module tb_sync;
       // unless it switches the hypothesis (PLL, VERIFY), which sets it. In
       // TRACK it keeps the flag when the report before it in TRACK was firm.
       if (sync_state != TRACK) res_firm_model = 1'b0;
-      if (vit_res_valid) begin
+      // A report after mostly gated strobes is dropped
+      if (vit_res_valid && res_count_model < 0) begin
         automatic longint lead = sync_hyp_sel ? -$signed(vit_res_margin) : $signed(vit_res_margin);
         automatic bit against_strong = vit_res_winner != sync_hyp_sel && lead >= longint'(reg_res_switch);
         automatic bit firm = vit_res_winner == sync_hyp_sel && -lead >= longint'(reg_res_switch);
@@ -792,6 +801,7 @@ module tb_sync;
         end
       end
     end
+    if (rst_n && vit_res_valid) res_count_model = 0;
   end
 
   // Compare once per symbol, well after every update has landed
@@ -1860,6 +1870,9 @@ module tb_sync;
     timing_bias_on = 1'b1;
     metric_level = 12000;
     metric_level_on = 1'b1;
+    // Decided symbols of period three keep the information gate open, so
+    // every strobe counts toward the windows
+    pair_mode = 3;
     start(1'b0);
     wait_symbols(12);
     if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock) begin
@@ -1911,6 +1924,7 @@ module tb_sync;
     reg_tim_win = 4'd4;
     reg_trl_win = 4'd4;
     reg_search_dwell = 16'd16;
+    pair_mode = 0;
     stop();
     finish_case("reset_first_window");
   endtask
