@@ -1879,7 +1879,9 @@ def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=
         inputs.tick = c % 20 == 5
         inputs.done = stub.done(c)
         if c % 20 == 9:
-            inputs.dec = (25600, 100, 3000, 3000) if good else (-2000, 5000, 3000, 9000)
+            # decided symbols of period three, which keep the information gate open
+            pair = 4 * ((symbol + 2) % 3) + symbol % 3
+            inputs.dec = (25600, 100, 3000, 3000, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 0, 0, pair)
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
         if c % 20 == 13 and symbol % 64 == 63:
