@@ -1416,6 +1416,34 @@ findings are listed below.
      - none
      - closed by the withdrawal
 
+1.18 Review of the lock hold on gated stretches
+-----------------------------------------------
+
+The sync chapter (sections 3.2, 4.2 and 4.3) was reviewed with the lock
+detectors and the resolver reports held while the information gate is
+closed, from the requirements and the chapters alone, before its RTL was
+merged. The finding is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - LP-1
+     - The count D of gated less open strobes saturated at ±511, so with a
+       resolver window of more than 1,022 symbols the majority rule
+       followed only the last strobes of the window.
+     - low
+     - D is 17 bits wide and saturates at ±65,535, which holds the longest
+       window of the RESOLVER register.
+     - ``xcheck_sync``, ``unit_sync``
+     - fixed
+
 2. Status
 =========
 
