@@ -1441,8 +1441,9 @@ merged. The finding is listed below.
      - low
      - D is 17 bits wide and saturates at ±65,535, which holds the longest
        window of the RESOLVER register.
-     - ``xcheck_sync``, ``unit_sync``
-     - fixed
+     - none. ``xcheck_sync`` and ``unit_sync`` run windows of 64 symbols
+       only
+     - fixed, not run at a long window
 
 2. Status
 =========
