@@ -60,7 +60,9 @@ endfunction
 // instant of each symbol strobe, in symbols. It carries the latency of the
 // chain, so a good lock settles on a fixed value for a given rate (about
 // 0.82 at the default rate of the trials), and the timing error is the
-// distance from that value.
+// distance from that value. +TRACE_HOLD adds, in TRACK, every change of
+// the trellis detector's flag and the resolver flag and every strong report
+// against the selection.
 real acq_sample_phase;
 real acq_sample_phase_base;
 real acq_input_ratio = 1.0;
