@@ -21,14 +21,16 @@ MAX_OFFSET      = 0.02           # fraction of the symbol rate
 RAMP            = 1e-7           # fraction of the symbol rate per symbol
 PPM             = 100.0          # + for odd seeds, - for even ones
 BUDGET          = 6000           # symbols to frame lock
+FADE            = 0              # symbols of noise alone before the signal
+KEEP_TIMING     = False          # a retry keeps the timing integrator
 GOOD_WAIT       = 1200           # symbols after the budget for the first good frame
 SYMBOLS         = BUDGET + GOOD_WAIT + 64
 
 # ----------------------------------------------------------------------------
 # Controller and loops at the reset registers
 # ----------------------------------------------------------------------------
-SEARCH_DWELL    = 384
-FINE_DWELL      = 256
+SEARCH_DWELL    = 160
+FINE_DWELL      = 128
 PLL_DWELL       = 256
 VERIFY_WIN      = 256
 TAIL            = 64
@@ -101,6 +103,7 @@ class SeededLink(acq.Link):
         w = j - j0
         rows = np.arange(self.trials)[:, None]
         y = (1 - w) * self.x[rows, j0] + w * self.x[rows, j0 + 1]
+        y = np.where(t >= FADE, y, 0.0)
         noise = np.stack([g.standard_normal((2, position.shape[1])) for g in self.gens])
         return y + self.sigma / np.sqrt(2) * (noise[:, 0] + 1j * noise[:, 1])
 
@@ -168,8 +171,9 @@ class Grid:
 # ----------------------------------------------------------------------------
 # Trials
 # ----------------------------------------------------------------------------
-def run(pair, seeds, ppm, progress=False):
+def run(pair, seeds, ppm, progress=False, schedule=None):
     """Cold starts of one clock-error sign. Returns one record per seed."""
+    globals().update(schedule or {})
     ebn0 = THRESHOLD_EBN0[pair]
     b = len(seeds)
     rows_all = np.arange(b)
@@ -239,7 +243,8 @@ def run(pair, seeds, ppm, progress=False):
         base[rows] = rx.shift[rows]
         coarse.reset(rows)
         rx.omega[rows] = 0.0
-        tim_integ[rows] = 0.0
+        if not KEEP_TIMING:
+            tim_integ[rows] = 0.0
         pll_entry[rows] = SYMBOLS
         rounds[rows] += 1
 
@@ -525,8 +530,8 @@ def framed(record):
 # Report
 # ----------------------------------------------------------------------------
 def job(args):
-    pair, seeds, ppm, progress = args
-    return pair, seeds, run(pair, seeds, ppm, progress)
+    pair, seeds, ppm, progress, schedule = args
+    return pair, seeds, run(pair, seeds, ppm, progress, schedule)
 
 
 def main():
@@ -538,7 +543,16 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", help="run these seeds only")
     parser.add_argument("--progress", action="store_true", help="report every 1,000 symbols on stderr")
     parser.add_argument("--smoke", action="store_true")
+    parser.add_argument("--search-dwell", type=int, default=SEARCH_DWELL)
+    parser.add_argument("--fine-dwell", type=int, default=FINE_DWELL)
+    parser.add_argument("--pll-dwell", type=int, default=PLL_DWELL)
+    parser.add_argument("--verify-win", type=int, default=VERIFY_WIN)
+    parser.add_argument("--fade", type=int, default=FADE, help="symbols of noise alone at the start")
+    parser.add_argument("--keep-timing", action="store_true", help="a retry keeps the timing integrator")
     args = parser.parse_args()
+    schedule = dict(SEARCH_DWELL=args.search_dwell, FINE_DWELL=args.fine_dwell, PLL_DWELL=args.pll_dwell,
+                    VERIFY_WIN=args.verify_win, FADE=args.fade,
+                    KEEP_TIMING=args.keep_timing)
     trials = 8 if args.smoke else args.trials
 
     chosen = args.seeds or list(range(1, trials + 1))
@@ -547,7 +561,7 @@ def main():
         for sign, ppm in ((1, PPM), (0, -PPM)):
             seeds = [s for s in chosen if s % 2 == sign]
             for c in range(0, len(seeds), args.batch):
-                jobs.append((pair, seeds[c:c + args.batch], ppm, args.progress))
+                jobs.append((pair, seeds[c:c + args.batch], ppm, args.progress, schedule))
     results = {}
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for pair, seeds, records in pool.map(job, jobs):
