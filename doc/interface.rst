@@ -544,7 +544,7 @@ given number of bits.
      - As TIM_ACQ, in tracking
    * - 0x0A4
      - ACQ_DWELL1
-     - 0x0100_0180
+     - 0x0080_00A0
      - ``[15:0]`` coarse search dwell per symbol phase, ``[31:16]`` fine
        search dwell (symbols). Each dwell follows a guard of 8 symbols.
    * - 0x0A8
@@ -1301,16 +1301,16 @@ frame lock.
 ------------------
 
 Acquisition within the bound of the requirements (6,000 symbols) is
-specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
-at every traceback depth and sync length, and for frames of up to 1,112
-bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
-bound allows one retry of the acquisition and no restart of VERIFY, for a
-hypothesis switch or for its frequency check, each of which adds up to one
-verify window. With one such restart in the retry the bound holds for
-frames of up to 880 bits at every traceback depth and sync length, and of
-up to 944 bits at a traceback depth of 64 with a sync pattern of up to 32
-bits. The shortest frames that FRAME_LEN accepts (section 4.3) are within
-the bound as well. A periodic payload that follows a lock released for
+specified for random payload and allows one retry of the acquisition, with
+one restart of VERIFY (for a hypothesis switch or for its frequency check)
+in each round. At the reset dwells, with a traceback depth T, a sync
+pattern of L bits and a frame of F bits, frame-synced data then comes
+within 2,402 + max(768, 512 + 2T + 3F/2 + L − 32) symbols of the enable,
+for every FRAME_LEN that the register accepts. This is within 6,000
+symbols for frames of up to 1,904 bits at every traceback depth and sync
+length, and of up to 1,968 bits at a traceback depth of 64 with a sync
+pattern of up to 32 bits. The default frame needs at most 4,674 symbols.
+A periodic payload that follows a lock released for
 delivery holds frame lock, and every frame of it is delivered and right.
 One periodic payload leaves the carrier offset open, as follows.
 
@@ -1327,8 +1327,8 @@ patterns settle them.
 A blind search, which does not know the sync pattern, scores both
 hypotheses alike over the payload. With the default frame (a 32-bit
 pattern in 1,024 bits) its decision then rests on the 16 symbols of a sync
-pattern, which a coarse dwell of 384 symbols holds at most once and in
-about a fifth of the dwells not at all. A trellis that reads the frames
+pattern, which a coarse dwell of 160 symbols holds at most once and in
+about seven of ten dwells not at all. A trellis that reads the frames
 under the other hypothesis decodes every payload bit right and 4 bits of
 each sync pattern wrong (index pair {4/16,5/16}), which exceeds the 2
 errors that SYNC_CFG tolerates by default, so frame sync rejects them.
@@ -1341,8 +1341,8 @@ signal with another carrier phase. The early-late detector has no slope on
 it, and on every payload that repeats with a period of two symbols it has
 at most 22% of its slope on random data (2% for alternating symbols). For
 alternating bits (a constant symbol under the default bit map) a symbol
-clock 1/8 symbol late is separated from the right one by 6 N0 over one
-coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
+clock 1/8 symbol late is separated from the right one by 2.5 N0 over one
+coarse dwell of 160 symbols at 30 dB Eb/N0, below the 20 N0 that a
 decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
 payload decodes without error while each sync pattern carries 2 bit
 errors, which frame sync accepts. A cold start on such a payload can

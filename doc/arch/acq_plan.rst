@@ -45,18 +45,18 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - Symbols
      - Exit
    * - SEARCH
-     - For each symbol phase d = 0 to 3, a guard of 8 and a dwell of 384.
+     - For each symbol phase d = 0 to 3, a guard of 8 and a dwell of 160.
        16 trellises: 8 offsets (±0.3, ±0.9, ±1.5, ±2.1% of Rs) times both
        hypotheses. Contrast of d is the largest score less the mean of the
        16. The phase with the largest contrast wins, with its best offset
        and hypothesis
-     - 4 × 392
+     - 4 × 168
      - NCO loaded with the offset, phase slipped back, to FINE
    * - FINE
-     - Guard of 8 and dwell of 256 at the chosen phase. 15 trellises on
+     - Guard of 8 and dwell of 128 at the chosen phase. 15 trellises on
        the chosen hypothesis, offsets −0.7% to +0.7% of Rs in 0.1% steps.
        The timing loop runs at acquisition gains
-     - 264
+     - 136
      - best offset added to the NCO, to PLL
    * - PLL
      - Main trellis restarted, PLL and timing loop at acquisition gains,
@@ -242,7 +242,11 @@ and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
 The acquisition budget in symbols is as follows, for a traceback depth T, a
 frame of F bits and a sync pattern of S bits. Frame search runs on the
 decoded bits from the start of PLL, so the first sync and its checks
-overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
+overlap PLL and VERIFY. Every change of ``sync_hyp_sel`` restarts the
+decoded stream and with it the frame search (trellis chapter, section 8).
+The last switch of a round can come on the last tick of the first verify
+window, 512 symbols after the start of PLL, so the frame sync line counts
+from there.
 
 .. list-table::
    :header-rows: 1
@@ -250,71 +254,74 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
 
    * - Step
      - Symbols
-   * - SEARCH, 4 phases of 8 + 384, and the return slips
-     - 1,572
-   * - FINE, 8 + 256
-     - 264
-   * - Start of PLL, first round
-     - 1,836
-   * - PLL and VERIFY
-     - 512
-   * - Lock, one round
-     - 2,348
+   * - SEARCH, 4 phases of 8 + 160, and the return slips
+     - 676
+   * - FINE, 8 + 128
+     - 136
+   * - Start of PLL, P
+     - 812
+   * - Failed round, P + PLL + two verify windows
+     - 1,580
+   * - Start of PLL in the retry, 1,580 + 812
+     - 2,392
    * - Dwell ends and state changes at the top rate, two rounds
      - 10
+   * - Entry to TRACK after the start of PLL, with one restart
+     - 768
+   * - Last hypothesis switch after the start of PLL
+     - 512
    * - Traceback latency, T plus two blocks of T/2
      - 2T
-   * - Frame sync, first sync plus two checks, from the start of PLL
+   * - Frame sync, first sync plus two checks
      - 3F/2 + (S − 32)
-   * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
-       3F/2 + (S − 32)
-     - 4,194 + 2T + 3F/2 + (S − 32)
-   * - One restart of VERIFY in the retry, for a hypothesis switch or the
-       frequency check
-     - 256
+   * - Frame-synced data after one retry, 2,392 + 10 + max(768, 512 + 2T +
+       3F/2 + (S − 32))
+     - 2,402 + max(768, 512 + 2T + 3F/2 + (S − 32))
 
 The sync term allows one symbol for each pattern bit above 32, which is
-more than the pattern itself occupies. The cases of the bound are listed
-below against the 6,000 symbols of the specification.
+more than the pattern itself occupies. Each round of the bound holds one
+restart of VERIFY, for a hypothesis switch or for the frequency check,
+which is the most a round can hold (section 5.6 of the loops chapter). The
+bound covers every frame that FRAME_LEN accepts, and for the shortest
+frames at small traceback depths the entry to TRACK sets it. The cases of the bound are listed below
+against the 6,000 symbols of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 26 25 25
+   :widths: 16 16 34 34
 
    * - T
      - S
      - After one retry at F = 1,024
      - Largest F within 6,000 (bits)
-     - The same with one restart
    * - 64
      - 32
-     - 5,858
-     - 1,112
-     - 944
+     - 4,578
+     - 1,968
    * - 96
      - 32
-     - 5,922
-     - 1,072
-     - 904
+     - 4,642
+     - 1,928
    * - 96
      - 64
-     - 5,954
-     - 1,048
-     - 880
+     - 4,674
+     - 1,904
 
-The bound therefore holds for one retry up to a 1,048-bit frame at every
-traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
-at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
-(256 symbols) to its round, and so does the restart of the frequency
-check, of which a round holds at most one of either kind. With a restart
-in the retry the bound holds only up to an 880-bit frame at every depth
-and sync length, so a retry at the reset frame of 1,024 bits that also
-restarts VERIFY passes 6,000 symbols by up to 114 to 210 symbols. The
-frames are multiples of 8 bits. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
-symbols would save 256 symbols per round, but in the threshold cold starts
-of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
-``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
-required, so the dwell stays at 384.
+The bound therefore holds for one retry, with a restart of VERIFY in each
+round, up to a 1,904-bit frame at every traceback depth and sync length.
+A 2,048-bit frame needs 6,210 symbols at T = 96 and S = 64. The frames
+are multiples of 8 bits. A third round starts at most 3,160 symbols after
+enable, and at F = 1,024 it fits within 6,000 symbols only when neither
+failed round restarted VERIFY.
+
+The dwells were chosen on the reference model of the controller (section
+10.4). The coarse dwell of 384 symbols and the fine dwell of 256 symbols
+gave a first round of 2,348 symbols, so a retry at the reset frame with
+one restart passed 6,000 symbols by up to 210 symbols, and the median
+frame lock in the threshold cold starts of ``make acq-trials`` was 3,193
+symbols. The shorter dwells fail more first rounds, but two full rounds
+and most of a third fit in the budget. The PLL dwell and the verify window
+stay at 256 symbols.
 
 7. Changes
 ==========
@@ -416,7 +423,7 @@ The register changes are listed below.
      - ``[4:0]`` FLL gain shift, ``[8]`` FLL enable
    * - 0x0A4
      - ACQ_DWELL1
-     - 0x0100_0180
+     - 0x0080_00A0
      - ``[15:0]`` search dwell per symbol phase, ``[31:16]`` fine dwell
    * - 0x0A8
      - ACQ_DWELL2
@@ -971,3 +978,62 @@ the retry at symbols 4,720 to 4,978, too late for frame sync within 6,000
 symbols, and in the depth4 miss the frequency check restarted the verify
 window of the retry. The misses of fail_first_long fail verify in the
 retry. The retry path of section 6 was not shortened in this change.
+
+10.4 Dwells of SEARCH and FINE
+------------------------------
+
+The dwells of section 2 were chosen on the model of the controller
+(``dv/model/analysis_threshold.py``, run by ``make analysis``), whose
+scope is given in the known issues under ``model:acq_threshold_scope``.
+Each pair has 200 seeded threshold cold starts, and a trial is framed when
+frame lock in TRACK comes within 6,000 symbols and a good frame within
+7,200. The counts below are out of 200 per pair, with the median frame
+lock of the framed trials in parentheses. Every row other than the first
+was measured with the options ``--search-dwell`` and ``--fine-dwell`` of
+the model, and the row with the kept integrator with ``--keep-timing``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Coarse and fine dwell (symbols)
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - 384 and 256 (the design before)
+     - 174
+     - 191
+     - 192
+   * - 192 and 128
+     - 190 (2,505)
+     - 193 (2,409)
+     - 200 (2,320)
+   * - 192 and 128, a retry keeps the timing integrator
+     - 184 (2,492)
+     - not run
+     - not run
+   * - 160 and 128 (the design)
+     - 189 (2,388)
+     - 196 (2,275)
+     - 199 (2,233)
+
+The shorter dwells fail more first rounds. At 160 and 128 symbols the
+rounds of pair {4/16,5/16} ended 65 times on the verify sums and 17 times
+on the verify tail before framing, and 19 TRACK entries were dropped by
+the loss statistic. Because two full rounds and most of a third fit in the
+budget, more trials frame than before. The median frame lock falls below
+the 2,500 symbols aimed at only with the coarse dwell of 160 symbols on
+pair {4/16,5/16}. A retry that kept the timing integrator of the failed
+round framed 6 trials fewer than one that clears it, so the clear of
+section 5.3 of the loops chapter is kept.
+
+Pair {4/16,5/16} stays below the 196 trials that the 98% target needs.
+Its 11 misses are listed below.
+
+* In 5 trials (seeds 40, 70, 88, 105 and 117) the loss statistic dropped
+  a TRACK entry, 223 to 2,585 symbols after the first entry of the trial.
+* In 3 trials (seeds 146, 156 and 183) frame lock came in time but no good
+  frame followed.
+* In 3 trials (seeds 38, 42 and 171) three or four rounds failed verify and
+  TRACK came too late. The analysis of section 8 was run at the dwells of 384
+and 256 symbols and was not repeated.
