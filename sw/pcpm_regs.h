@@ -359,7 +359,7 @@
 #define PCPM_R_PLL_TRK            0x00001006u
 #define PCPM_R_TIM_ACQ            0x00000B03u
 #define PCPM_R_TIM_TRK            0x00000D05u
-#define PCPM_R_ACQ_DWELL1         0x01000180u
+#define PCPM_R_ACQ_DWELL1         0x008000A0u
 #define PCPM_R_ACQ_DWELL2         0x01000100u
 #define PCPM_R_ACQ_LOST           0x004005DCu
 #define PCPM_R_LOCK_WIN           0x00000666u

@@ -244,7 +244,7 @@ localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_1006;
 localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0B03;
 localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
 // ACQ_DWELL1: [15:0] coarse dwell per phase, [31:16] fine dwell (symbols)
-localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0100_0180;
+localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0080_00A0;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_0100;
 // ACQ_LOST: [15:0] lost timeout, [31:16] lost retry window (symbols)
