@@ -1304,15 +1304,25 @@ Acquisition within the bound of the requirements (6,000 symbols) is
 specified for random payload and allows one retry of the acquisition, with
 one restart of VERIFY (for a hypothesis switch or for its frequency check)
 in each round. At the reset dwells, with a traceback depth T, a sync
-pattern of L bits and a frame of F bits, frame-synced data then comes
-within 2,402 + max(768, 512 + 2T + 3F/2 + L − 32) symbols of the enable,
-for every FRAME_LEN that the register accepts. This is within 6,000
-symbols for frames of up to 1,904 bits at every traceback depth and sync
-length, and of up to 1,968 bits at a traceback depth of 64 with a sync
-pattern of up to 32 bits. The default frame needs at most 4,674 symbols.
-A periodic payload that follows a lock released for
-delivery holds frame lock, and every frame of it is delivered and right.
-One periodic payload leaves the carrier offset open, as follows.
+pattern of L bits and a frame of F bits, frame LOCK with the acquisition
+state in TRACK then comes within 2,402 + max(768, 512 + 2T + ⌈(3F + L −
+1)/2⌉) symbols of the enable, for every FRAME_LEN that the register
+accepts. This is within 6,000 symbols for frames of up to 1,904 bits at
+every traceback depth and sync length, and of up to 1,960 bits at a
+traceback depth of 64 with a sync pattern of up to 32 bits. The default
+frame needs at most 4,594 symbols.
+
+The first frame delivered can end later, because frames are delivered only
+in TRACK and, when the payload span F − L − 32 is under 128 bits, only
+after the release described below. With k = ⌈128/(F − L −
+32)⌉ it ends within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2) + 1)F
++ L − 1)/2⌉) symbols of the enable, which is within 6,000 symbols for the
+same frames. Frames whose payload span is under 128 bits come to at most
+4,022 symbols (F = 104, L = 64, T = 96).
+
+A periodic payload that follows a lock released for delivery holds frame
+lock, and every frame of it is delivered and right. One periodic payload
+leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,

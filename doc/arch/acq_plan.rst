@@ -272,14 +272,17 @@ from there.
      - 512
    * - Traceback latency, T plus two blocks of T/2
      - 2T
-   * - Frame sync, first sync plus two checks
-     - 3F/2 + (S − 32)
+   * - Frame sync, first sync plus two checks, 3F + S − 1 bits
+     - ⌈(3F + S − 1)/2⌉
    * - Frame-synced data after one retry, 2,392 + 10 + max(768, 512 + 2T +
-       3F/2 + (S − 32))
-     - 2,402 + max(768, 512 + 2T + 3F/2 + (S − 32))
+       ⌈(3F + S − 1)/2⌉)
+     - 2,402 + max(768, 512 + 2T + ⌈(3F + S − 1)/2⌉)
 
-The sync term allows one symbol for each pattern bit above 32, which is
-more than the pattern itself occupies. Each round of the bound holds one
+After a restart the frame search needs S new bits, so a restart one bit
+after the start of a pattern finds the next one F + S − 2 bits later, and
+the two checks add 2F bits (frame sync chapter, section 5.2). Frame-synced
+data is frame LOCK with the controller in TRACK, which is what the
+threshold cold starts measure. Each round of the bound holds one
 restart of VERIFY, for a hypothesis switch or for the frequency check,
 which is the most a round can hold (section 5.6 of the loops chapter). The
 bound covers every frame that FRAME_LEN accepts, and for the shortest
@@ -296,12 +299,12 @@ against the 6,000 symbols of the specification.
      - Largest F within 6,000 (bits)
    * - 64
      - 32
-     - 4,578
-     - 1,968
+     - 4,594
+     - 1,960
    * - 96
      - 32
-     - 4,642
-     - 1,928
+     - 4,658
+     - 1,912
    * - 96
      - 64
      - 4,674
@@ -309,6 +312,17 @@ against the 6,000 symbols of the specification.
 
 The bound therefore holds for one retry, with a restart of VERIFY in each
 round, up to a 1,904-bit frame at every traceback depth and sync length.
+
+The first frame is delivered later than frame-synced data in two cases.
+``sync_out_en`` is high only in TRACK, so a frame accepted before the entry
+to TRACK is not delivered, and the first frame out can end up to F/2
+symbols after the entry. With a payload span F − S − 32 under 128 bits the
+release of the frame sync chapter (section 5.3) accepts the first
+delivered frame up to (k + 1)F + S − 1 bits after the search starts, with k
+= ⌈128/(F − S − 32)⌉. After one retry the first delivered frame therefore
+comes within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2) + 1)F + S −
+1)/2⌉) symbols. This is 4,022 symbols at F = 104, S = 64 and T = 96, and
+it stays within 6,000 symbols for every frame up to 1,904 bits.
 A 2,048-bit frame needs 6,210 symbols at T = 96 and S = 64. The frames
 are multiples of 8 bits. A third round starts at most 3,160 symbols after
 enable, and at F = 1,024 it fits within 6,000 symbols only when neither
@@ -580,7 +594,9 @@ The following are not yet settled:
 * The early-late loop restores timing only within about ±0.75 sample. In
   the first round the symbol phase is picked during SEARCH and drifts with
   the clock error until FINE, where the timing loop starts. At 100 ppm the
-  drift from dwell 0 to FINE is about 0.55 sample. The clock-error analysis
+  drift from the middle of dwell 0 to FINE is about 0.24 sample (588
+  symbols) at the dwells of section 2, and it was 0.55 sample at the coarse
+  dwell of 384 symbols. The clock-error analysis
   of ``make analysis`` measures its cost, which the design review lists
   under finding AC-2.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
@@ -640,9 +656,9 @@ before the loss statistic. The sets with the FLL on were not run again.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK, the frequency check, the gear steps and the
-verify use of this chapter, and was not run again, so the model count of
-200 trials per pair that the acquisition target asks for is not
-available. The causes of the missed cold starts are given in sections
+verify use of this chapter, and was not run again. The model count of 200
+trials per pair that the acquisition target asks for is given in section
+10.4. The causes of the missed cold starts are given in sections
 10.1 and 10.3. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
