@@ -1051,5 +1051,18 @@ Its 11 misses are listed below.
 * In 3 trials (seeds 146, 156 and 183) frame lock came in time but no good
   frame followed.
 * In 3 trials (seeds 38, 42 and 171) three or four rounds failed verify and
-  TRACK came too late. The analysis of section 8 was run at the dwells of 384
-and 256 symbols and was not repeated.
+  TRACK came too late.
+
+The fail_first sets of ``make acq-trials`` keep the signal off for the
+first 2,400 symbols, which the first round of 2,348 symbols at the old
+dwells just filled. A round now lasts 1,324 symbols without a restart, so
+the second round runs its SEARCH and FINE on noise and fails as well, and
+the third round is the first on the signal. Its start of PLL comes at
+3,460 symbols, and a failed third round leaves too little of the budget
+for a fourth. With the signal off for the first 2,400 symbols (option
+``--fade``) the model framed 135 of 200 trials of pair {4/16,5/16}, with a
+median frame lock of 4,862 symbols. The other pairs and the old dwells
+were not run with the fade.
+
+The analysis of section 8 was run at the dwells of 384 and 256 symbols and
+was not repeated.
