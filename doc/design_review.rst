@@ -1370,6 +1370,67 @@ requirements and the chapters alone. The findings are listed below.
      - ``unit_sync`` case ``mean_tick_clear_and_load``
      - fixed
 
+1.17 Review of the acquisition dwells and budget
+------------------------------------------------
+
+The acquisition chapter (sections 2, 6, 9, 10 and 10.4) and the interface
+specification (section Data patterns) were reviewed after the coarse and
+fine dwells were cut to 160 and 128 symbols and the budget was restated
+with a restart of VERIFY in each round. The review recomputed the budget
+from the chapters and the frame sync rules. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AF-1
+     - The frame sync term 3F/2 + (S − 32) left out the pattern. A restart
+       one bit after the start of a pattern finds the next one F + S − 2
+       bits later, so LOCK comes up to 3F + S − 1 bits after the restart.
+       At T = 64, S = 32 and F = 1,968, stated to be within 6,000, one
+       retry reaches 6,009.5 symbols.
+     - moderate
+     - The budget and the interface use ⌈(3F + S − 1)/2⌉. The largest
+       frames become 1,960 bits at T = 64 with S up to 32 and 1,912 at T
+       = 96 with S = 32, and 1,904 bits at every depth and length is
+       unchanged.
+     - threshold, fail_first and fail_first_long sets of ``make
+       acq-trials``
+     - fixed in the text
+   * - AF-2
+     - The interface bound was said to hold for every FRAME_LEN, but it
+       left out the delivery release for payload spans under 128 bits and
+       the output enable, which is high only in TRACK. At F = 104, S = 64
+       and T = 32 the first delivered frame ends up to 3,894 symbols after
+       the enable against the 3,170 of the formula.
+     - moderate
+     - The bound is now stated for frame LOCK in TRACK, which is what the
+       cold starts measure, and the first delivered frame is bounded
+       apart with both rules, 4,022 symbols at worst for those frames and
+       within 6,000 symbols for every frame up to 1,904 bits.
+     - none at F = 104; the delivery rule has its own cases in ``unit_fs``
+     - fixed in the text
+   * - AF-3
+     - Sections 9 and 10 kept results of the dwells of 384 and 256
+       symbols as results of the design, above all the noise-alone runs,
+       which now hold 127 to 151 rounds in 200,000 symbols instead of 77
+       to 85. Section 10 also said that the 200-trial model count was not
+       available.
+     - moderate
+     - Section 9 gives the drift of the new dwells (0.24 sample from the
+       middle of dwell 0 to FINE at 100 ppm). Every set of ``make
+       acq-trials`` was run again at the new dwells, and section 10 gives
+       those figures and points to section 10.4 for the model count. The
+       noise runs entered VERIFY 147 to 150 times each and never locked.
+     - ``make acq-trials``, all sets
+     - fixed
+
 2. Status
 =========
 

@@ -612,8 +612,8 @@ The following are not yet settled:
 
 The acquisition of this chapter runs in the chain, with the FLL reset
 disabled. ``make acq-trials`` measured the use case 2 figures at the
-threshold Eb/N0 unless stated, which are listed below, and the README
-lists the rest.
+threshold Eb/N0 unless stated, at the dwells of 160 and 128 symbols, which
+are listed below, and the README lists the rest.
 
 .. list-table::
    :header-rows: 1
@@ -628,31 +628,50 @@ lists the rest.
      - 40
      - 40
    * - Cold starts framed within 6,000 symbols, of 40
-     - 37
+     - 38
      - 40
-     - 39
+     - 40
+   * - Median frame lock of the framed cold starts, symbols
+     - 2,175
+     - 2,175
+     - 2,175
+   * - Worst frame lock of the framed cold starts, symbols
+     - 4,220
+     - 4,220
+     - 2,684
    * - Dropouts relocked, of 40
-     - 40
+     - 39
      - 40
      - 40
    * - Worst loss flag after the dropout began, symbols
-     - 141
-     - 186
-     - 184
+     - 138
+     - 173
+     - 192
    * - Worst frame-synced data after the return, symbols
-     - 2,682
-     - 1,705
-     - 2,530
+     - 1,786
+     - 1,622
+     - 1,245
    * - Runs of 200,000 symbols of noise alone without a lock, of 3
      - 3
      - 3
      - 3
 
-All rows were measured on the design as it stands. With ki stepped by
-one in the gear steps the dropouts relocked 40, 40 and 39 of 40,
-and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
-symbols into the dropout and not relocked within 3,200 symbols, as
-before the loss statistic. The sets with the FLL on were not run again.
+All rows were measured on the design as it stands. The worst frame-synced
+data after the return leaves out the missed dropout. Each run on noise
+alone entered VERIFY 147 to 150 times, about twice as often as at the old
+dwells, and never passed. At the dwells of 384
+and 256 symbols the median frame lock of the cold starts was 3,193 symbols
+and the worst 5,246.
+The cold starts share their payload start per seed, so the frame syncs of
+a trial fall at the same symbols for every pair, which is why the medians
+agree.
+
+The missed dropout of pair {4/16,5/16} (seed 38) is flagged 111 symbols
+into the dropout and returns to TRACK at symbol 4,606, 0.013% of Rs off,
+but the frames that follow carry 6 to 12 wrong bytes each, and the NCO
+drifts to 0.045% of Rs off by symbol 5,244. It was not traced further. With ki stepped by one in the gear
+steps, at the old dwells, the dropouts relocked 40, 40 and 39 of 40, and
+the sets with the FLL on were not run again.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK, the frequency check, the gear steps and the
@@ -1004,8 +1023,9 @@ scope is given in the known issues under ``model:acq_threshold_scope``.
 Each pair has 200 seeded threshold cold starts, and a trial is framed when
 frame lock in TRACK comes within 6,000 symbols and a good frame within
 7,200. The counts below are out of 200 per pair, with the median frame
-lock of the framed trials in parentheses. Every row other than the first
-was measured with the options ``--search-dwell`` and ``--fine-dwell`` of
+lock of the framed trials in parentheses. The last row gives the top
+level on its own seeds for comparison. Every model row other than the
+first was measured with the options ``--search-dwell`` and ``--fine-dwell`` of
 the model, and the row with the kept integrator with ``--keep-timing``.
 
 .. list-table::
@@ -1032,6 +1052,10 @@ the model, and the row with the kept integrator with ``--keep-timing``.
      - 189 (2,388)
      - 196 (2,275)
      - 199 (2,233)
+   * - 160 and 128, threshold set of ``make acq-trials``, of 40
+     - 38 (2,175)
+     - 40 (2,175)
+     - 40 (2,175)
 
 The shorter dwells fail more first rounds. At 160 and 128 symbols the
 rounds of pair {4/16,5/16} ended 65 times on the verify sums and 17 times
