@@ -282,12 +282,12 @@ After a restart the frame search needs S new bits, so a restart one bit
 after the start of a pattern finds the next one F + S − 2 bits later, and
 the two checks add 2F bits (frame sync chapter, section 5.2). Frame-synced
 data is frame LOCK with the controller in TRACK, which is what the
-threshold cold starts measure. Each round of the bound holds one
-restart of VERIFY, for a hypothesis switch or for the frequency check,
-which is the most a round can hold (section 5.6 of the loops chapter). The
-bound covers every frame that FRAME_LEN accepts, and for the shortest
-frames at small traceback depths the entry to TRACK sets it. The cases of the bound are listed below
-against the 6,000 symbols of the specification.
+threshold cold starts measure. Each round of the bound holds one restart
+of VERIFY, for a hypothesis switch or for the frequency check, which is
+the most a round can hold (section 5.6 of the loops chapter). The bound
+covers every frame that FRAME_LEN accepts, and for the shortest frames at
+small traceback depths the entry to TRACK sets it. The cases of the bound
+are listed below against the 6,000 symbols of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -312,6 +312,10 @@ against the 6,000 symbols of the specification.
 
 The bound therefore holds for one retry, with a restart of VERIFY in each
 round, up to a 1,904-bit frame at every traceback depth and sync length.
+A 2,048-bit frame needs 6,210 symbols at T = 96 and S = 64. The frames are
+multiples of 8 bits. A third round starts at most 3,160 symbols after
+enable, and at F = 1,024 it fits within 6,000 symbols only when neither
+failed round restarted VERIFY.
 
 The first frame is delivered later than frame-synced data in two cases.
 ``sync_out_en`` is high only in TRACK, so a frame accepted before the entry
@@ -323,10 +327,6 @@ delivered frame up to (k + 1)F + S − 1 bits after the search starts, with k
 comes within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2) + 1)F + S −
 1)/2⌉) symbols. This is 4,022 symbols at F = 104, S = 64 and T = 96, and
 it stays within 6,000 symbols for every frame up to 1,904 bits.
-A 2,048-bit frame needs 6,210 symbols at T = 96 and S = 64. The frames
-are multiples of 8 bits. A third round starts at most 3,160 symbols after
-enable, and at F = 1,024 it fits within 6,000 symbols only when neither
-failed round restarted VERIFY.
 
 The dwells were chosen on the reference model of the controller (section
 10.4). The coarse dwell of 384 symbols and the fine dwell of 256 symbols
