@@ -805,8 +805,9 @@ of the design.
   symbols) before dwell 0 and discards its result, so that the AGC has
   settled from its reset gain. A probe not kept in the project traced the
   gain in seed 6 of pair {4/16,5/16}, where it came within 2% of its final
-  value about 350 symbols after enable. The extra dwell lasts 392 symbols
-  at the reset dwell length.
+  value about 350 symbols after enable. The extra dwell lasted 392 symbols
+  at the coarse dwell of 384 symbols then in use. At the coarse dwell of
+  160 symbols the AGC settles over the first two dwells.
 * The register settings were written by the acquisition test through its
   plusarg ``+TIM_ACQ`` before enable.
 
@@ -870,8 +871,8 @@ there. The missed seeds differ from one run to the next, so a difference
 of one or two trials in a set of 40 lies within the spread of the set.
 With ``+PN_RANDOM`` change B, alone or with A, framed 38 of 40 on that
 pair against 34, so the warm-up helps where the payload does not favour
-dwell 0. Change B also costs the budget of section 6, because every retry
-ends 392 symbols later. The sets whose first round runs on noise alone
+dwell 0. Change B also cost the budget of section 6 at those dwells,
+because every retry ended 392 symbols later. The sets whose first round runs on noise alone
 framed fewer trials with it, as listed below.
 
 .. list-table::
