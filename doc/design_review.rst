@@ -1430,6 +1430,35 @@ from the chapters and the frame sync rules. The findings are listed below.
        noise runs entered VERIFY 147 to 150 times each and never locked.
      - ``make acq-trials``, all sets
      - fixed
+   * - AF-4
+     - The bound of the first delivered frame gave its acceptance but
+       said that the frame ends there. At F = 1,904, T = 96 and S = 64
+       the frame accepted at 5,994 symbols ends at 6,914.
+     - moderate
+     - Both chapters now say that the first delivered frame is accepted
+       within the bound and ends F − S bits later, which keeps the
+       formula and the 1,904-bit limit of the acceptance.
+     - none
+     - fixed in the text
+   * - AF-5
+     - A dropout of pair {4/16,5/16} (seed 38) returns to TRACK 0.013% of
+       Rs off and then delivers frames with 6 to 12 wrong bytes each while
+       the NCO drifts to 0.045% off, a wrong lock that neither the lock
+       detectors nor the loss statistic flag. All 40 relocked at the old
+       dwells.
+     - moderate
+     - None yet. The case is listed among the known issues as data
+       delivered wrong, and its trace is open.
+     - relock set of ``make acq-trials``
+     - open, listed as ``acq:relock:pair0``
+   * - AF-6
+     - The interface gave the default frame bound at one traceback depth
+       only.
+     - minor
+     - The interface names the depth and pattern length of each figure
+       (4,594, 4,658 and 4,674 symbols).
+     - none
+     - fixed in the text
 
 2. Status
 =========

@@ -1310,15 +1310,17 @@ state in TRACK then comes within 2,402 + max(768, 512 + 2T + ⌈(3F + L −
 accepts. This is within 6,000 symbols for frames of up to 1,904 bits at
 every traceback depth and sync length, and of up to 1,960 bits at a
 traceback depth of 64 with a sync pattern of up to 32 bits. The default
-frame needs at most 4,594 symbols.
+frame needs at most 4,594 symbols at the reset traceback depth of 64, 4,658
+at a depth of 96 and 4,674 with a 64-bit pattern.
 
-The first frame delivered can end later, because frames are delivered only
-in TRACK and, when the payload span F − L − 32 is under 128 bits, only
-after the release described below. With k = ⌈128/(F − L −
-32)⌉ it ends within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2) + 1)F
-+ L − 1)/2⌉) symbols of the enable, which is within 6,000 symbols for the
-same frames. Frames whose payload span is under 128 bits come to at most
-4,022 symbols (F = 104, L = 64, T = 96).
+The first frame delivered can be accepted later, because frames are
+delivered only in TRACK and, when the payload span F − L − 32 is under 128
+bits, only after the release described below. With k = ⌈128/(F − L −
+32)⌉ it is accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
++ 1)F + L − 1)/2⌉) symbols of the enable, which is within 6,000 symbols
+for the same frames, and it ends F − L bits after its acceptance. Frames
+whose payload span is under 128 bits are accepted within 4,022 symbols
+(F = 104, L = 64, T = 96).
 
 A periodic payload that follows a lock released for delivery holds frame
 lock, and every frame of it is delivered and right. One periodic payload

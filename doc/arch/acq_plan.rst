@@ -319,14 +319,15 @@ failed round restarted VERIFY.
 
 The first frame is delivered later than frame-synced data in two cases.
 ``sync_out_en`` is high only in TRACK, so a frame accepted before the entry
-to TRACK is not delivered, and the first frame out can end up to F/2
-symbols after the entry. With a payload span F − S − 32 under 128 bits the
+to TRACK is not delivered, and the first frame out can be accepted up to
+F/2 symbols after the entry. With a payload span F − S − 32 under 128 bits the
 release of the frame sync chapter (section 5.3) accepts the first
 delivered frame up to (k + 1)F + S − 1 bits after the search starts, with k
-= ⌈128/(F − S − 32)⌉. After one retry the first delivered frame therefore
-comes within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2) + 1)F + S −
-1)/2⌉) symbols. This is 4,022 symbols at F = 104, S = 64 and T = 96, and
-it stays within 6,000 symbols for every frame up to 1,904 bits.
+= ⌈128/(F − S − 32)⌉. After one retry the first delivered frame is
+therefore accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
++ 1)F + S − 1)/2⌉) symbols, and it ends F − S bits later. The acceptance
+is 4,022 symbols at F = 104, S = 64 and T = 96, and it stays within 6,000
+symbols for every frame up to 1,904 bits.
 
 The dwells were chosen on the reference model of the controller (section
 10.4). The coarse dwell of 384 symbols and the fine dwell of 256 symbols
