@@ -369,6 +369,10 @@ emulation and the interface rules are listed below.
      - cold start on fill (+1, +3, -1, -3) at zero offset, alternating bits
        and alternating symbols (+1, -1) at an offset of Rs/64, and constant
        data. No frame may be delivered wrongly framed or with a wrong byte.
+   * - ``top_e2e_low_rate_fill``, ``top_e2e_low_rate_fill_offset``
+     - cold start on fill (+1, +3, -1, -3) at 0.5 Msym/s, at zero offset
+       and at 0.4% of Rs, where the DC estimate has the fewest symbols to
+       learn the payload's carrier line. Every frame must arrive right.
    * - ``accept_commit_rate``
      - commits in TRACK of the CIC factor (1 to 3), the half-band mode
        (bypass to decimate by 2), the Farrow step alone (1.25 to 1.5) and a
@@ -425,16 +429,17 @@ emulation and the interface rules are listed below.
        before LOCK, LOCK within four frame periods of the first CHECK, and
        30 good frames with no loss of lock after it.
 
-   * - ``top_blank_dropout_p12``, ``top_blank_dropout_p24``,
-       ``top_blank_dropout_p48``
+   * - ``top_blank_dropout_p10``, ``top_blank_dropout_p12``,
+       ``top_blank_dropout_p24``, ``top_blank_dropout_p48``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 at the top rate, then a
        500-symbol dropout in TRACK under 20 dB impulse bursts of 40 samples
-       every 12, 24 and 48 symbols, from 256 symbols ahead of the dropout
-       to its end. Each run ends by the hold below RMAX, so no lockout
-       follows it. Loss of lock must be flagged within 256 symbols of the
-       dropout start. The relock is printed, not judged.
+       every 10, 12, 24 and 48 symbols, from the dropout start to its end.
+       Each run ends by the hold below RMAX, so no lockout follows it.
+       Loss of lock must be flagged within 256 symbols of the dropout
+       start, and TRACK must not return while the signal is off. The
+       relock is printed, not judged.
    * - ``top_state_commit``, ``top_state_soft``,
-       ``top_state_commit_soft``
+       ``top_state_commit_soft``, ``top_state_restart``
      - a cold start at 30 dB held in each acquisition state from IDLE to
        LOST (LOST through a dropout after frame LOCK), where one action is
        taken. The commit carries an acquisition and a frame change
@@ -447,6 +452,10 @@ emulation and the interface rules are listed below.
        values, ``s_axis_tready`` low, the output drained and the counters
        and CTRL kept. The third row holds a commit pending by stopping the
        source, then sets SOFT_RST, and the commit must be taken by A+3.
+       The fourth writes CTRL.ACQ_RESTART (with ENABLE clear in IDLE), and
+       the state must read SEARCH (IDLE) at A+3 with the bit not stored. In
+       TRACK it waits for a valid Eb/N0 estimate first, and EBN0_VALID must
+       then be clear with the value field kept.
        Two good frames must follow each action within 6,000 symbols plus
        1,100 for the release.
    * - ``top_fifo_edges``
@@ -457,7 +466,8 @@ emulation and the interface rules are listed below.
        hold a frame's last or first byte across the boundary. Every byte of
        a locked frame that does not come out must be counted in
        CNT_DROP_BYTES, CNT_TRUNC must count at least the cut frames and at
-       most those and the frames lost whole, every frame out must be
+       most those and the frames lost whole, CNT_FRAMES must count the
+       whole frames that came out, every frame out must be
        framed and right and at least two bytes long, OVERFLOW must be set
        when bytes were dropped, short stalls must lose nothing, and the
        lock must hold.
@@ -476,6 +486,31 @@ emulation and the interface rules are listed below.
        before cycle L, or in cycle L itself, must leave the expiry at A+40
        and arm no second load, and a COMMIT_TIMEOUT write while a commit is
        pending must apply to the next commit only. The link must then lock.
+   * - ``top_soft_stall``
+     - after lock, the byte sink stalls as byte 0, 1, 64 or 127 of a frame
+       waits, and the soft reset is set 20, about 9,000 and about 26,000
+       clocks into the stall (before a frame has gathered, with about a
+       frame in the FIFO, and with it full), the stall running on for 3,000
+       clocks. The waiting byte must stay on the port unchanged (checker),
+       and once the stall ends the output must drain and fall with every
+       started frame closed by ``m_axis_tlast`` and no wrong byte. Two good
+       frames must follow each release of the soft reset.
+   * - ``top_sync_errors``
+     - after lock at 30 dB, 26 frames with 0 to 3 bit errors at seeded
+       positions of their sync pattern under the reset SYNC_CFG: syncs
+       with 1 or 2 errors found, single and triple misses carried by
+       FLYWHEEL, the fourth miss in a row ending in SEARCH with
+       FRAME_LOSS, and syncs with one error through SEARCH, CHECK and LOCK
+       again. CNT_SYNC_ERR must count the syncs found with errors in
+       CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
+       out right.
+   * - ``top_cap_soft``
+     - capture on the INPUT tap next to the soft reset: an ARM followed at
+       once by SOFT_RST and an ARM written while the datapath is held in
+       reset must leave the capture IDLE after the release, and an ARM
+       written in the first write after SOFT_RST is cleared, whose pulse
+       falls in the first cycle out of reset, must arm it. A software
+       trigger must then end in DONE with CAP_DATA served.
 
 Every top-level test runs the top checker, which asserts that every output
 port is known in every clock out of reset.
@@ -1282,15 +1317,6 @@ These assumptions are listed below.
        holds no frame (``a_start_when_idle`` in simulation), keeps L
        between 16 and 64 and F a multiple of 8 of at least 64, and changes
        them only in the clock after a cut, since a commit is a cut.
-
-``make formal`` with ``JOBS=2`` proved the seven proofs above on the
-design as it stands. ``reg_apb_release`` first failed on a CAP_DATA read
-set up in the chip reset, which the register block served with three wait
-states. It is now refused in the first clock after the release, and the
-case stays in ``unit_reg_cap_reset``. The twins ran in the unit,
-cross-check and top-level rows of ``dv/tests.list`` in the simulator and
-in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
-under Verilator.
    * - ``in_axis``
      - None but a reset in the first clock. ``s_axis_tvalid``, the data and
        every setting are free.
@@ -1306,6 +1332,15 @@ under Verilator.
      - The register block raises ``reg_cap_rd_req`` only in IDLE or DONE
        and at least four cycles apart. The macros start with any contents,
        and their read register takes any value in a write cycle.
+
+``make formal`` with ``JOBS=2`` proved the seven proofs above on the
+design as it stands. ``reg_apb_release`` first failed on a CAP_DATA read
+set up in the chip reset, which the register block served with three wait
+states. It is now refused in the first clock after the release, and the
+case stays in ``unit_reg_cap_reset``. The twins ran in the unit,
+cross-check and top-level rows of ``dv/tests.list`` in the simulator and
+in the unit testbenches of ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_fs``
+under Verilator.
 
 Mutation testing
 ================
@@ -1443,19 +1478,6 @@ not fail them. Further weaknesses found by reasoning are listed below.
   levels the wideband input, so at high sample ratios the statistics shrink
   with the share of noise in that level and verify fails at the threshold
   Eb/N0 (the 0.5 Msym/s trial).
-* The interface specification does not say whether a frame whose start
-  finds the output FIFO without two free entries, and which is therefore
-  dropped whole, counts as truncated. In ``top_fifo_edges`` such a frame
-  adds its 128 bytes to CNT_DROP_BYTES and sets IRQ_STATUS.OVERFLOW, but
-  CNT_TRUNC does not count it, while the interrupt table sets OVERFLOW
-  when a frame is truncated. The test accepts either count.
-* The specification does not say when STATUS.OVERFLOW is set or cleared.
-  It read 0 at every poll four frames after a stall that dropped bytes.
-* Outside IDLE and the soft reset the commit waits for a symbol boundary
-  of the resampler, for which the specification gives no bound short of
-  the timeout. At 20 clocks per symbol COMMIT first read 0 at cycles A+7
-  to A+33 (``top_state_commit``), so a commit can wait more than one
-  symbol period.
 * ``tb_x_mf`` drops ``vit_tent_valid`` at the end of a request row with no
   idle clock after it. Two adjacent request rows would lose the second
   request under Verilator (section Remaining gaps). The present streams

@@ -576,6 +576,57 @@ by up to 0.3% of a cycle per symbol. R follows that turn, so the detector
 keeps its slope through the fine dwell, where the PLL-referenced error was
 scaled by the cosine of an unlocked phase.
 
+The decisions of FINE are still poor, because the carrier is not steered,
+and at the acquisition pair the proportional path turns their errors into
+steps of up to an eighth of a sample per symbol, the limit of the
+correction. The tracking pair in FINE and a loop stopped in FINE were
+therefore compared with the design, which keeps the acquisition pair from
+FINE on. The clock-error analysis of the reference model (``make
+analysis`` with its options for the shifts of FINE, first acquisition
+round at the threshold Eb/N0 with the referenced error and its gate) ran
+the three settings on the same seeds, with the acquisition pair from PLL
+on in each. Its first-round locks, out of 80 rounds at each of +100, 0 and
+−100 ppm per pair, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Pair
+     - ``TIM_ACQ`` in FINE (the design)
+     - ``TIM_TRK`` in FINE
+     - Loop stopped in FINE
+   * - {4/16,5/16}
+     - 176 of 240
+     - 185 of 240
+     - 166 of 240
+   * - {5/16,6/16}
+     - 213 of 240
+     - 220 of 240
+     - 198 of 240
+   * - {9/16,10/16}
+     - 227 of 240
+     - 229 of 240
+     - 225 of 240
+
+Over the nine rows of pair and clock error the rms timing error at the
+start of PLL lies between 0.09 and 0.60 samples with the acquisition pair
+in FINE, between 0.04 and 0.49 with the tracking pair, and between 0.28
+and 0.59 with the loop stopped, which leaves the instant where the coarse
+pick and the drift put it. The gain of the tracking pair is about one
+standard deviation of a count of 240. A copy of the design with the
+tracking pair in FINE framed 36, 38 and 40 of 40 threshold cold starts in
+``make acq-trials``, where the design frames 38, 39 and 40 in the same
+set (acquisition chapter, section 10), and lost
+seeds 14 and 20 of pair {4/16,5/16}, which the design frames. In seed 14
+the instant left FINE closer than in the design, and then walked by 0.4
+symbol in PLL while the carrier was pulled in from 0.3% of Rs. Seed 20
+failed its first round in both, and with the tracking pair a verify
+restart delayed its retry, which then locked to a wrong frequency. The same
+copy framed one more trial in each of the fail_first sets of pairs
+{4/16,5/16} and {5/16,6/16} and the depth1 set of pair {4/16,5/16}. The
+acquisition pair therefore stays in FINE.
+
 3.5 Coasting
 ------------
 

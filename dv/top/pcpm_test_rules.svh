@@ -84,7 +84,8 @@ endtask
 // +ACTION=commit: an acquisition and a frame commit (FARROW_STEP one LSB up,
 // SYNC_CFG tolerance 3) in each state. +ACTION=soft: the soft reset in each
 // state. +ACTION=commit_soft: a commit held pending by a stopped source,
-// then the soft reset, in each state after IDLE.
+// then the soft reset, in each state after IDLE. +ACTION=restart:
+// CTRL.ACQ_RESTART in each state, in TRACK once an Eb/N0 estimate is valid.
 task automatic test_state_actions();
   pcpm_link_t      link   = default_link();
   string           action = "commit";
@@ -114,7 +115,7 @@ task automatic test_state_actions();
     apply_reset();
     @(posedge clk);
     program_link(link);
-    if (action != "soft") begin
+    if (action == "commit" || action == "commit_soft") begin
       host.write(PCPM_A_FARROW_STEP, farrow_step(link) + 32'd1);
       host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:14], 6'd3, PCPM_R_SYNC_CFG[7:0]});
     end
@@ -180,6 +181,34 @@ task automatic test_state_actions();
                         what, first_read[PCPM_ST_SOFT_RST], status[PCPM_ST_SOFT_RST]));
       end
 
+      "restart": begin
+        bit [31:0] estimate = 0;
+        if (target == PCPM_ACQ_TRACK) begin
+          longint unsigned limit = tx.symbol_count + 8000;
+          do begin
+            repeat (500) @(posedge clk);
+            host.read(PCPM_A_STATUS, status);
+          end while (!status[PCPM_ST_EBN0_VALID] && status[2:0] == PCPM_ACQ_TRACK && tx.symbol_count < limit);
+          host.read(PCPM_A_QM_EBN0, estimate);
+          check(status[2:0] == PCPM_ACQ_TRACK && estimate[31],
+                $sformatf("%s: a valid Eb/N0 estimate in TRACK ahead of the restart, %s, QM_EBN0 0x%08x", what,
+                          status_text(status), estimate));
+        end
+        host.write(PCPM_A_CTRL, (target == PCPM_ACQ_IDLE) ? 32'h4 : 32'h5);
+        host.read(PCPM_A_STATUS, first_read);
+        host.read(PCPM_A_STATUS, status);
+        check(status[2:0] == ((target == PCPM_ACQ_IDLE) ? PCPM_ACQ_IDLE : PCPM_ACQ_SEARCH),
+              $sformatf("%s: state at A+3 of the restart, %s", what, status_text(status)));
+        host.read_check(PCPM_A_CTRL, (target == PCPM_ACQ_IDLE) ? 32'h0 : 32'h1, 32'h7, {what, ": ACQ_RESTART not stored"});
+        if (target == PCPM_ACQ_TRACK) begin
+          host.read(PCPM_A_QM_EBN0, value);
+          check(!status[PCPM_ST_EBN0_VALID] && !value[31] && value[15:0] == estimate[15:0],
+                $sformatf("%s: EBN0_VALID %b, QM_EBN0 0x%08x after leaving TRACK, value 0x%04x kept wanted", what,
+                          status[PCPM_ST_EBN0_VALID], value, estimate[15:0]));
+        end
+        if (target == PCPM_ACQ_IDLE) host.write(PCPM_A_CTRL, 32'h0000_0001);
+      end
+
       default: begin
         source.enabled = 0;
         repeat (400) @(posedge clk);
@@ -230,6 +259,7 @@ endtask
 typedef struct {
   bit [31:0]   dropped;
   bit [31:0]   truncated;
+  bit [31:0]   complete;
   int unsigned received;
   int unsigned ok;
   int unsigned cut;
@@ -252,6 +282,7 @@ task automatic fifo_counts(output fifo_count_t counts);
   host.write(PCPM_A_CNT_CTRL, 32'h1);
   host.read(PCPM_A_CNT_DROP_BYTES, counts.dropped);
   host.read(PCPM_A_CNT_TRUNC, counts.truncated);
+  host.read(PCPM_A_CNT_FRAMES, counts.complete);
 endtask
 
 // Stalls of the byte sink that start as byte P of a frame waits, for P two
@@ -318,10 +349,12 @@ task automatic test_fifo_edges();
       check(closing.dropped - opening.dropped == expected,
             $sformatf("stall at byte %0d for %0d clocks: CNT_DROP_BYTES +%0d for %0d bytes not delivered",
                       positions[p], length, closing.dropped - opening.dropped, expected));
-      check(closing.truncated - opening.truncated >= closing.cut - opening.cut &&
-            closing.truncated - opening.truncated <= (closing.cut - opening.cut) + (closing.skipped - opening.skipped),
+      check(closing.truncated - opening.truncated == closing.cut - opening.cut,
             $sformatf("stall at byte %0d: CNT_TRUNC +%0d for %0d cut and %0d missing frames", positions[p],
                       closing.truncated - opening.truncated, closing.cut - opening.cut, closing.skipped - opening.skipped));
+      check(closing.complete - opening.complete == closing.ok - opening.ok,
+            $sformatf("stall at byte %0d: CNT_FRAMES +%0d for %0d whole frames out", positions[p],
+                      closing.complete - opening.complete, closing.ok - opening.ok));
       if (expected > 0)
         check(irq_status[PCPM_IRQ_OVERFLOW], $sformatf("stall at byte %0d: OVERFLOW interrupt", positions[p]));
       if (!long_stall)
@@ -588,4 +621,236 @@ task automatic test_commit_timeout();
   good = scoreboard.frames_ok;
   while (scoreboard.frames_ok < good + 2 && tx.symbol_count < 12_000) @(posedge clk);
   check(scoreboard.frames_ok >= good + 2, "good frames after the commits");
+endtask
+
+// ============================================================================
+// Soft reset behind a stalled sink
+// ============================================================================
+// The sink stalls as byte P of a frame waits, and the soft reset is set a
+// seeded number of clocks into the stall, before the FIFO holds a frame,
+// with about a frame in it, and with it full. The stall then runs on for
+// 3,000 clocks. The held byte must stay on the port, every frame must end
+// with tlast and carry right bytes, and the output must drain and fall.
+task automatic test_soft_stall();
+  pcpm_link_t  link        = default_link();
+  int unsigned positions[] = '{0, 1, 64, 127};
+  int unsigned delays[]    = '{20, 9_000, 26_000};
+  int unsigned framing;
+  int unsigned bad;
+  int unsigned cut;
+  int unsigned good;
+  bit [31:0]   status;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = cycle + longint'(200_000 * link.clocks_per_symbol);
+  run_link(link);
+
+  foreach (positions[p]) begin
+    foreach (delays[d]) begin
+      int unsigned delay = delays[d] + rng.next32() % 80;
+      string       what  = $sformatf("soft reset %0d clocks into a stall at byte %0d", delay, positions[p]);
+      while (!scoreboard.open_frame()) @(posedge clk);
+      while (scoreboard.open_frame()) @(posedge clk);
+      framing = scoreboard.framing_errors;
+      bad     = scoreboard.frames_bad;
+      cut     = scoreboard.frames_truncated;
+
+      // Stall, then the soft reset inside it
+      sink.event_every    = 1;
+      sink.event_position = positions[p];
+      sink.event_length   = delay + 3000;
+      sink.mode           = PCPM_STALL_POSITION;
+      while (sink.stall_left == 0) @(posedge clk);
+      sink.mode = PCPM_STALL_NONE;
+      repeat (delay) @(posedge clk);
+      host.write(PCPM_A_CTRL, 32'h0000_0003);
+      while (sink.stall_left > 0) @(posedge clk);
+      repeat (2000) @(posedge clk);
+
+      // Drained and closed
+      host.read(PCPM_A_STATUS, status);
+      check(status[PCPM_ST_SOFT_RST], $sformatf("%s: datapath in reset", what));
+      check(m_axis.tvalid === 1'b0 && !scoreboard.open_frame(),
+            $sformatf("%s: output drained (tvalid %b) and the open frame closed (%b)", what, m_axis.tvalid,
+                      scoreboard.open_frame()));
+      check(scoreboard.framing_errors == framing && scoreboard.frames_bad == bad,
+            $sformatf("%s: %0d framing errors, %0d bad frames", what, scoreboard.framing_errors - framing,
+                      scoreboard.frames_bad - bad));
+      note($sformatf("%s: %0d frames cut", what, scoreboard.frames_truncated - cut));
+
+      // Out of reset and locked again
+      host.write(PCPM_A_CTRL, 32'h0000_0001);
+      good = scoreboard.frames_ok;
+      while (scoreboard.frames_ok < good + 2 && cycle < watchdog_cycles - 50_000) @(posedge clk);
+      check(scoreboard.frames_ok >= good + 2, $sformatf("%s: good frames after the soft reset", what));
+    end
+  end
+  check(scoreboard.byte_errors == 0, $sformatf("%0d byte errors", scoreboard.byte_errors));
+endtask
+
+// ============================================================================
+// Sync errors in LOCK and FLYWHEEL
+// ============================================================================
+// Sync patterns sent with K bit errors at seeded positions, at 30 dB where
+// the link itself makes none. With the reset SYNC_CFG (2 errors tolerated,
+// 2 checks, 3 misses in FLYWHEEL) a sync with 1 or 2 errors is found, one
+// with 3 is missed, three misses in a row are carried by FLYWHEEL and the
+// fourth returns to SEARCH with FRAME_LOSS. The syncs after the loss carry
+// one error each, through SEARCH, both checks of CHECK and LOCK. CNT_SYNC_ERR
+// must count the syncs found with errors in CHECK, LOCK and FLYWHEEL, and
+// every frame up to the loss must come out right.
+localparam int SYNC_ERROR_PLAN[26] = '{0, 1, 0, 2, 0, 3, 0, 0, 3, 3, 3, 0, 0, 1, 2, 0, 3, 3, 3, 3, 1, 1, 1, 1, 0, 0};
+localparam int SYNC_LOSS_INDEX   = 19;
+
+function automatic bit [63:0] sync_flips(int unsigned count, int unsigned sync_bits);
+  bit [63:0] mask = 0;
+  while ($countones(mask) < count) mask[rng.next32() % sync_bits] = 1'b1;
+  return mask;
+endfunction
+
+task automatic test_sync_errors();
+  pcpm_link_t  link = default_link();
+  bit [31:0]   status;
+  bit [31:0]   last_status;
+  bit [31:0]   irq_status;
+  bit [31:0]   errors_before;
+  bit [31:0]   errors_after;
+  int          first_planned;
+  int          loss_frame;
+  int unsigned found_with_errors = 0;
+  int unsigned misses = 0;
+  int unsigned flywheel_entries = 0;
+  int unsigned lock_returns = 0;
+  int unsigned losses = 0;
+  int unsigned skipped;
+  int unsigned good;
+  string       states = "";
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  watchdog_cycles        = cycle + longint'(60_000 * link.clocks_per_symbol);
+  run_link(link);
+
+  // Plan from the next frame built
+  while (scoreboard.open_frame() || m_axis.tvalid === 1'b1) @(posedge clk);
+  first_planned = frames.frame_count;
+  foreach (SYNC_ERROR_PLAN[k]) begin
+    frames.sync_flip_plan.push_back(sync_flips(SYNC_ERROR_PLAN[k], frames.sync_len));
+    if (SYNC_ERROR_PLAN[k] > 2) misses++;
+    // The first sync after the loss is found in SEARCH, not counted
+    if (SYNC_ERROR_PLAN[k] > 0 && SYNC_ERROR_PLAN[k] <= 2 && k != SYNC_LOSS_INDEX + 1) found_with_errors++;
+  end
+  loss_frame = first_planned + SYNC_LOSS_INDEX;
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_SYNC_ERR, errors_before);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  skipped = scoreboard.frames_skipped;
+  note($sformatf("symbol %0d: sync errors planned for frames %0d to %0d", tx.symbol_count, first_planned, loss_frame));
+
+  // Frame states until the transmitter is past the plan
+  last_status = 32'h0000_0080;
+  while (frames.frame_count < first_planned + $size(SYNC_ERROR_PLAN) + 1) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[7:6] != last_status[7:6]) begin
+      states = {states, $sformatf(" %0d", status[7:6])};
+      note($sformatf("symbol %0d: frame state %0d, last frame out %0d", tx.symbol_count, status[7:6],
+                     scoreboard.last_match));
+      if (status[7:6] == PCPM_FRM_FLYWHEEL) flywheel_entries++;
+      if (status[7:6] == PCPM_FRM_LOCK && last_status[7:6] == PCPM_FRM_FLYWHEEL) lock_returns++;
+      if (status[7:6] == PCPM_FRM_SEARCH) losses++;
+      if (status[7:6] == PCPM_FRM_SEARCH) begin
+        check(scoreboard.last_match >= loss_frame - 1,
+              $sformatf("frame SEARCH with frame %0d out, before the fourth miss in frame %0d",
+                        scoreboard.last_match, loss_frame));
+        check(scoreboard.frames_skipped == skipped,
+              $sformatf("%0d frames missing before the loss", scoreboard.frames_skipped - skipped));
+      end
+    end
+    last_status = status;
+  end
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_SYNC_ERR, errors_after);
+  host.read(PCPM_A_IRQ_STATUS, irq_status);
+  note($sformatf("frame states after the plan start:%s", states));
+  note($sformatf("CNT_SYNC_ERR +%0d for %0d syncs found with errors in CHECK, LOCK or FLYWHEEL and %0d missed",
+                 errors_after - errors_before, found_with_errors, misses));
+  check(flywheel_entries == 3 && lock_returns == 2 && losses == 1,
+        $sformatf("%0d FLYWHEEL entries, %0d returns to LOCK and %0d losses, 3, 2 and 1 wanted", flywheel_entries,
+                  lock_returns, losses));
+  check(last_status[7:6] == PCPM_FRM_LOCK, $sformatf("LOCK again through syncs with one error, state %0d",
+                                                     last_status[7:6]));
+  check(irq_status[PCPM_IRQ_FRAME_LOSS], "FRAME_LOSS after the fourth miss");
+  check(errors_after - errors_before == found_with_errors,
+        $sformatf("CNT_SYNC_ERR +%0d, %0d syncs found with bit errors", errors_after - errors_before,
+                  found_with_errors));
+  check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
+
+  // Lock again
+  good = scoreboard.frames_ok;
+  while (scoreboard.frames_ok < good + 2 && cycle < watchdog_cycles - 50_000) @(posedge clk);
+  check(scoreboard.frames_ok >= good + 2, "good frames after the frame loss");
+endtask
+
+// ============================================================================
+// Capture ARM next to the soft reset
+// ============================================================================
+// INPUT tap, software trigger only. An ARM followed at once by SOFT_RST must
+// leave the capture IDLE, and so must an ARM written while the datapath is
+// held in reset, whose pulse meets a unit in reset. An ARM written in the
+// first write after SOFT_RST is cleared pulses in cycle A+3 of the clearing
+// write, the first cycle out of reset, and must arm the capture.
+task automatic cap_state_is(bit [1:0] wanted, string what);
+  bit [31:0] data;
+  host.read(PCPM_A_CAP_STATUS, data);
+  check(data[1:0] == wanted, $sformatf("%s: capture state %0d, %0d wanted", what, data[1:0], wanted));
+endtask
+
+task automatic test_cap_soft();
+  pcpm_link_t link = default_link();
+  bit [31:0]  data;
+  int         offset;
+
+  link.clocks_per_symbol = 20.0;
+  setup_link(link);
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_CAP_CFG, 32'h0010_0000);
+  host.write(PCPM_A_CTRL, 32'h1);
+  source.enabled = 1;
+  repeat (2000 + rng.next32() % 200) @(posedge clk);
+
+  // ARM, then SOFT_RST in the next write
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  host.write(PCPM_A_CTRL, 32'h3);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM followed by SOFT_RST, in reset");
+  host.write(PCPM_A_CTRL, 32'h1);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM followed by SOFT_RST, after the release");
+
+  // ARM while held in reset
+  host.write(PCPM_A_CTRL, 32'h3);
+  repeat (20 + rng.next32() % 20) @(posedge clk);
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  repeat (20) @(posedge clk);
+  cap_state_is(2'd0, "ARM in soft reset, in reset");
+
+  // ARM in the first write after the release
+  host.write(PCPM_A_CTRL, 32'h1);
+  mark_access();
+  host.write(PCPM_A_CAP_CTRL, 32'h1);
+  check(cycle_offset() == 2, $sformatf("ARM written in A+%0d of the release, A+2 wanted", cycle_offset()));
+  cap_state_is(2'd0, "ARM in soft reset, after the release");
+  cap_state_is(2'd1, "ARM pulsed in the first cycle out of reset");
+
+  // A capture still runs
+  host.write(PCPM_A_CAP_CTRL, 32'h2);
+  repeat (4000) @(posedge clk);
+  cap_state_is(2'd3, "software trigger after the release");
+  read_at(PCPM_A_CAP_DATA, data, offset);
+  check(host.last_waits == 2, $sformatf("CAP_DATA read in DONE with %0d wait states", host.last_waits));
 endtask
