@@ -1503,8 +1503,12 @@ from the chapters and the frame sync rules. The findings are listed below.
        detectors nor the loss statistic flag. All 40 relocked at the old
        dwells.
      - moderate
-     - None yet. The case is listed among the known issues as data
-       delivered wrong, and its trace is open.
+     - None yet. A trace shows the NCO held 0.010% below the ramping
+       carrier through LOST, a swing to 0.12% off at the acquisition
+       shifts of the first gear steps after the return, and a settling
+       0.04 to 0.05% off with every lock flag high. The case is listed
+       among the known issues as data delivered wrong, for the gear steps
+       and the LOST load.
      - relock set of ``make acq-trials``
      - open, listed as ``acq:relock:pair0``
    * - AF-6
