@@ -670,7 +670,11 @@ agree.
 The missed dropout of pair {4/16,5/16} (seed 38) is flagged 111 symbols
 into the dropout and returns to TRACK at symbol 4,606, 0.013% of Rs off,
 but the frames that follow carry 6 to 12 wrong bytes each, and the NCO
-drifts to 0.045% of Rs off by symbol 5,244. It was not traced further. With ki stepped by one in the gear
+drifts to 0.045% of Rs off by symbol 5,244. A trace shows the NCO held
+0.010% of Rs below the ramping carrier through LOST, a swing to 0.12% off
+at the acquisition shifts of the first gear steps after the return, and a
+settling 0.04 to 0.05% off with every lock flag high, so the trellis slips
+survivor-phase steps unseen (section 10.1). With ki stepped by one in the gear
 steps, at the old dwells, the dropouts relocked 40, 40 and 39 of 40, and
 the sets with the FLL on were not run again.
 
@@ -1027,8 +1031,9 @@ scope is given in the known issues under ``model:acq_threshold_scope``.
 Each pair has 200 seeded threshold cold starts, and a trial is framed when
 frame lock in TRACK comes within 6,000 symbols and a good frame within
 7,200. The counts below are out of 200 per pair, with the median frame
-lock of the framed trials in parentheses. The last row gives the top
-level on its own seeds for comparison. Every model row other than the
+lock of the framed trials in parentheses. The last two rows give the top
+level on its own seeds for comparison, the last one run with
+``scripts/acq_trials.py --sets threshold --trials 200``. Every model row other than the
 first was measured with the options ``--search-dwell`` and ``--fine-dwell`` of
 the model, and the row with the kept integrator with ``--keep-timing``.
 
@@ -1060,6 +1065,10 @@ the model, and the row with the kept integrator with ``--keep-timing``.
      - 38 (2,175)
      - 40 (2,175)
      - 40 (2,175)
+   * - 160 and 128, the same set over seeds 1 to 200
+     - 195 (2,175)
+     - not run
+     - not run
 
 The shorter dwells fail more first rounds. At 160 and 128 symbols the
 rounds of pair {4/16,5/16} ended 65 times on the verify sums and 17 times
