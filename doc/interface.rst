@@ -1371,7 +1371,7 @@ signal with another carrier phase. The early-late detector has no slope on
 it, and on every payload that repeats with a period of two symbols it has
 at most 22% of its slope on random data (2% for alternating symbols). For
 alternating bits (a constant symbol under the default bit map) a symbol
-clock 1/8 symbol late is separated from the right one by 2.5 N0 over one
+clock 1/8 symbol late is separated from the right one by 2.6 N0 over one
 coarse dwell of 160 symbols at 30 dB Eb/N0, below the 20 N0 that a
 decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
 payload decodes without error while each sync pattern carries 2 bit
