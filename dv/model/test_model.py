@@ -458,9 +458,9 @@ def fs_vary_fraction():
         flipped = np.array(base)
         for f in range(6):
             start = 24 + f * cfg.frame_bits + cfg.length
-            flips = list(range(16, body - 16 - 7, 8))
+            flips = list(range(fs.SPAN_HEAD, body - fs.SPAN_TAIL - 7, 8))
             if less:
-                flips[-1] = body - 17
+                flips[-1] = body - fs.SPAN_TAIL - 1
             for i in flips:
                 flipped[start + i] ^= 1
         model = run_fs(cfg, stimulus.bits_to_symbols(flipped, cfg))
@@ -485,9 +485,12 @@ def fs_release_wait():
         model = fs.FrameSync(cfg)
         end = None
         # bit by bit, as step() takes the two bits of a symbol
+        symbols = stimulus.bits_to_symbols(bits, cfg)
         for n, bit in enumerate(bits):
+            m = n // 2
+            steps = m >= 2 and abs(int(symbols[m]) - int(symbols[m - 2])) >= fs.STEP_MIN
             model.fifo_count = 0
-            model.sync_bit(int(bit), False, True)
+            model.sync_bit(int(bit), False, True, steps)
             if model.output and model.output[-1][2]:
                 end = n
                 break
@@ -502,6 +505,85 @@ def binomial_terms(n, p, values):
                         + i * math.log(p) + (n - i) * math.log(1 - p)) for i in values)
 
 
+def step_chain(weights):
+    """Distribution of the stepping bits along one chain of random symbols
+    two apart, a reference symbol ahead of the members, member j carrying
+    weights[j] counted bits."""
+    state = np.full((4, 1), 0.25)
+    for weight in weights:
+        grown = np.zeros((4, state.shape[1] + weight))
+        for a in range(4):
+            for b in range(4):
+                jump = weight if abs(a - b) >= fs.STEP_MIN else 0
+                grown[b, jump:jump + state.shape[1]] += 0.25 * state[a]
+        state = grown
+    return state.sum(axis=0)
+
+
+def step_span(span, lower):
+    """Stepping bits of one payload span of random symbols, which starts on
+    the lower bit of a symbol when `lower`. A bit cut by the span edge
+    counts when its symbol steps."""
+    weights = [1] if lower else []
+    rest = span - len(weights)
+    weights += [2] * (rest // 2) + [1] * (rest % 2)
+    return np.convolve(step_chain(weights[0::2]), step_chain(weights[1::2]))
+
+
+@test
+def fs_step_rule_bounds():
+    # Random data must pass the step test of every span of 8 to 300 bits at
+    # both alignments, a judgement summing whole frames. Even and odd
+    # symbols form two independent chains, and so do the spans of
+    # different frames.
+    worst_miss, worst_span = 0.0, None
+    for span in range(8, 301):
+        frames = -(-fs.JUDGE_MIN // span)
+        for lower in (False, True):
+            one = step_span(span, lower)
+            counts = one
+            for _ in range(frames - 1):
+                counts = np.convolve(counts, one)
+            miss = counts[:-(-frames * span // 8)].sum()
+            if miss > worst_miss:
+                worst_miss, worst_span = miss, (span, lower)
+    aligned = step_span(128, False)[:16].sum()
+    default = step_span(960, False)[:120].sum()
+    check(worst_miss < 2e-5, f"random payload misses the step test with probability {worst_miss:.2g} "
+          f"(span {worst_span})")
+    check(abs(aligned - 6.8e-6) < 1e-7, f"64 whole random symbols miss the step test with probability {aligned:.2g}")
+    check(default < 1e-25, f"random 960-bit span misses the step test with probability {default:.2g}")
+    # Payload without steps: an error event of up to two symbols makes at
+    # most four symbols step, eight bits; events at a third of the BER
+    short = binomial_terms(128, 1e-3 / 3, range(2, 129))
+    long = binomial_terms(960, 1e-2 / 3, range(15, 961))
+    check(short < 1e-3, f"128 bits without steps at BER 1e-3 pass with probability {short:.2g}")
+    check(long < 2e-6, f"960 bits without steps at BER 1e-2 pass with probability {long:.2g}")
+
+
+@test
+def fs_step_payloads():
+    # Fill bytes of period four without a step are held, those with one
+    # released, and a step-free payload at the quarter of varying bits too
+    rng = np.random.default_rng(37)
+    cfg = fs.config_from_registers()
+    bits, _ = stimulus.framed_bits(cfg, 8, rng, lead=40)
+    for fill, released in ((0x40, False), (0x10, False), (0xBF, False), (0x15, False), (0x1B, True),
+                           (0xE4, True), (0xB4, True), (0x7F, True)):
+        payload = np.array(bits)
+        for f in range(8):
+            start = 40 + f * cfg.frame_bits + cfg.length
+            body = cfg.frame_bits - cfg.length
+            payload[start:start + body] = np.resize([(fill >> (7 - i)) & 1 for i in range(8)], body)
+        model = run_fs(cfg, stimulus.bits_to_symbols(payload, cfg))
+        frames, _ = fs.frames_from_output(model.output)
+        if released:
+            check(len(frames) >= 5 and not model.frames_held, f"fill 0x{fill:02X}: {len(frames)} frames, released")
+        else:
+            check(not frames and model.frames_held and model.counters.frame_lock == 1,
+                  f"fill 0x{fill:02X}: {len(frames)} frames, held")
+
+
 @test
 def fs_vary_rule_binomial():
     # Worst judgement over every pattern length and frame length of the
@@ -513,7 +595,7 @@ def fs_vary_rule_binomial():
         for frame in range(64, 65536, 8):
             if frame < length + 40:
                 continue
-            span = frame - length - 2 * fs.SPAN_GUARD
+            span = frame - length - fs.SPAN_HEAD - fs.SPAN_TAIL
             size = span * -(-fs.JUDGE_MIN // span)
             sizes.add(min(size, 4096))
     for size in sorted(sizes):
@@ -537,7 +619,7 @@ def fs_vary_rule_errors():
         noisy = np.array(bits) ^ (rng.random(len(bits)) < 1e-3)
         model = run_fs(cfg, stimulus.bits_to_symbols(noisy, cfg))
         frames, _ = fs.frames_from_output(model.output)
-        span = frame - length - 2 * fs.SPAN_GUARD
+        span = frame - length - fs.SPAN_HEAD - fs.SPAN_TAIL
         expected = count - 1 - max(2, -(-fs.JUDGE_MIN // span))
         check(len(frames) >= expected - 1,
               f"random payload at BER 1e-3, L {length}, F {frame}: {len(frames)} frames, {expected} expected")
