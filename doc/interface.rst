@@ -1336,7 +1336,9 @@ delivered only in TRACK and, when the payload span F − L − 32 is under 128
 bits, only after the release described below. With k = ⌈128/(F − L −
 32)⌉ it is accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
 + 1)F + L − 1)/2⌉) symbols of the enable, which is within 6,000 symbols
-for the same frames, and it ends F − L bits after its acceptance. Frames
+for the same frames, and it ends F − L bits after its acceptance. This
+holds when the first judgement of the payload passes, which random data
+fails with a probability below 2e-5. Frames
 whose payload span is under 128 bits are accepted within 4,022 symbols
 (F = 104, L = 64, T = 96).
 

@@ -325,7 +325,8 @@ release of the frame sync chapter (section 5.3) accepts the first
 delivered frame up to (k + 1)F + S − 1 bits after the search starts, with k
 = ⌈128/(F − S − 32)⌉. After one retry the first delivered frame is
 therefore accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
-+ 1)F + S − 1)/2⌉) symbols, and it ends F − S bits later. The acceptance
++ 1)F + S − 1)/2⌉) symbols when the first judgement of the payload passes,
+and it ends F − S bits later. The acceptance
 is 4,022 symbols at F = 104, S = 64 and T = 96, and it stays within 6,000
 symbols for every frame up to 1,904 bits.
 
