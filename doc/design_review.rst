@@ -1620,6 +1620,21 @@ from the chapters and the frame sync rules. The findings are listed below.
        (4,594, 4,658 and 4,674 symbols).
      - none
      - fixed in the text
+   * - AF-7
+     - The interface (section 2.3, merged with this change) clears
+       STATUS.OVERFLOW when the packer holds no frame and no frame is open
+       at the FIFO, while the frame sync chapter (section 6.4) clears it
+       only when the packer holds no frame and frame sync is in SEARCH or
+       CHECK. With the host stalled in frame LOCK the first reading sets
+       the flag and the interrupt once per refused frame, the second once
+       for the whole stall.
+     - moderate
+     - None in this change, which does not touch the output. Listed as
+       ``fs:overflow_clear_rule`` for the owners of the frame sync output
+       and of that interface section. Which rule the RTL follows was not
+       checked.
+     - none
+     - open
 
 2. Status
 =========
