@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long ber-coast analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -90,6 +90,12 @@ analysis:
 	$(PYTHON) dv/model/analysis_hold.py
 	$(PYTHON) dv/model/analysis_ted.py
 	$(PYTHON) dv/model/analysis_threshold.py
+
+# Timing detector on every released payload of period four, and the closed
+# timing loop from the lock point over framed 0x02 and random data
+ted-periodic:
+	$(PYTHON) dv/model/analysis_ted.py --part released
+	$(PYTHON) dv/model/analysis_ted.py --part hold
 
 # Seeded acquisition trials of the top level: cold starts at 30 dB and at the
 # threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import itertools
 import sys
 
 import numpy as np
@@ -168,6 +169,219 @@ def periodic(pair, symbols, seed):
 
 
 # ----------------------------------------------------------------------------
+# Released periodic payloads
+# ----------------------------------------------------------------------------
+CURVE_OFFSETS  = (-1.0, -0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75, 1.0)
+CURVE_REPEATS  = 2                               # trials per payload and alignment
+RANDOM_TRIALS  = 16
+RUN_SETTING    = 2                               # TIM_INFO run setting at reset
+QUAD_RUN       = 4                               # period-four run that closes the proposed gate
+HOLD_SYMBOLS   = 8192
+HOLD_TRIALS    = 8
+HOLD_OFFSET    = 1 / 64                          # carrier offset of the cold-start rows, Rs
+
+
+def released_periods():
+    """Payloads of period four that the payload judgement of frame sync
+    releases, one per rotation class. Periods one and two never pass it."""
+    import analysis_patterns as patterns
+    out = []
+    for period in itertools.product(range(4), repeat=4):
+        turns = {period[r:] + period[:r] for r in range(4)}
+        if len(turns) < 4 or period[:2] == period[2:] or min(turns) != period:
+            continue
+        varies, steps = patterns.payload_judgement(period)
+        if 4 * varies >= 1 and 8 * steps >= 1:
+            out.append(period)
+    return out
+
+
+def gate_open(u, quad=False):
+    """Strobes the information gate lets through, from the decided symbols
+    [trials, n]. quad adds the proposed run on U(n) = U(n-4)."""
+    keep = np.ones(u.shape, dtype=bool)
+    run = np.zeros(u.shape[0], dtype=np.int64)
+    run4 = np.zeros(u.shape[0], dtype=np.int64)
+    for n in range(u.shape[1]):
+        same = u[:, n] == u[:, n - 2] if n >= 2 else np.zeros(u.shape[0], dtype=bool)
+        run = np.where(same, np.minimum(run + 1, 7), 0)
+        closed = run >= RUN_SETTING
+        if quad:
+            same4 = u[:, n] == u[:, n - 4] if n >= 4 else np.zeros(u.shape[0], dtype=bool)
+            run4 = np.where(same4, np.minimum(run4 + 1, 7), 0)
+            closed |= run4 >= QUAD_RUN
+        keep[:, n] = ~closed
+    return keep
+
+
+def gated_error(y, u, quad=False):
+    e = detectors(y, 0.0)[3]
+    return np.where(gate_open(u, quad)[:, WARM:], e, 0.0)
+
+
+def collect_payloads(pair, ebn0_db, offset, symbols, seed, payloads, repeats):
+    """As collect, with trial b carrying payloads[b // repeats], None for random data."""
+    rng = np.random.default_rng([seed, pair, int(1000 * offset) + 5000, int(10 * ebn0_db), 77])
+    trials = len(payloads) * repeats
+    link = acq.Link(pair, trials, symbols + WARM + 600, rng, ebn0_db, freq=0.0, delay=offset, max_ramp=0.0)
+    count = link.x.shape[1]
+    for b in range(trials):
+        payload = payloads[b // repeats]
+        if payload is None:
+            continue
+        link.data[b] = np.resize(np.asarray(payload), link.data.shape[1])
+        link.x[b] = cpm.modulate(link.data[b], pair, acq.OVERSAMPLE, 0, link.t0, num_samples=count)
+        link.x[b] *= np.exp(2j * np.pi * rng.random())
+    rx = acq.Receiver(link)
+    loops = acq.Loops(rx, fll=False, timing=False)
+    ys, us = [], []
+    for j in range(512 + WARM + symbols):
+        z = rx.step()
+        y, u = rx.decided()
+        loops.update(z, y, j >= acq.TENT_DEPTH + 2)
+        if j >= 512:
+            ys.append(y)
+            us.append(u)
+    return np.stack(ys, axis=-1), np.stack(us, axis=-1)
+
+
+def zero_and_slope(means, offsets):
+    """Stable zero nearest the lock point and the slope there (per sample)."""
+    best = None
+    for k in range(len(means) - 1):
+        if means[k] > 0.0 >= means[k + 1]:
+            lo, hi = offsets[k], offsets[k + 1]
+            point = lo + (hi - lo) * means[k] / (means[k] - means[k + 1])
+            slope = (means[k] - means[k + 1]) / (hi - lo)
+            if best is None or abs(point) < abs(best[0]):
+                best = (point, slope)
+    return best if best is not None else (float("nan"), float("nan"))
+
+
+def symbols_text(period):
+    return ",".join(f"{2 * u - 3:+d}" for u in period)
+
+
+def byte_text(period):
+    return f"0x{sum(u << (6 - 2 * i) for i, u in enumerate(period)):02X}"
+
+
+def released(pair, symbols, seed):
+    """S-curve of the gated referenced error on every released payload of
+    period four at 30 dB, both alignments to the index phase, with the
+    zero's offset from the random-data zero and the slope there."""
+    periods = released_periods()
+    payloads = [None] + [p[r:] + p[:r] for p in periods for r in (0, 1)]
+    repeats = [RANDOM_TRIALS] + [CURVE_REPEATS] * (len(payloads) - 1)
+    rows = np.repeat(np.arange(len(payloads)), repeats)
+    means = {False: np.zeros((len(payloads), len(CURVE_OFFSETS))),
+             True: np.zeros((len(payloads), len(CURVE_OFFSETS)))}
+    for i, offset in enumerate(CURVE_OFFSETS):
+        order = [payloads[r] for r in rows]
+        y, u = collect_payloads(pair, CLEAN_EBN0, offset, symbols, seed, order, 1)
+        for quad in (False, True):
+            e = gated_error(y, u, quad).mean(axis=1)
+            for k in range(len(payloads)):
+                means[quad][k, i] = e[rows == k].mean()
+    base_zero, base_slope = zero_and_slope(means[False][0], CURVE_OFFSETS)
+    print(f"Released period-four payloads, pair {pair}, {CLEAN_EBN0:.0f} dB, gated Re((Yl-Ye)R*) at offsets "
+          + " ".join(f"{o:+g}" for o in CURVE_OFFSETS) + " samples")
+    print(f"  random data zero {base_zero:+.3f} samples, slope {base_slope:.3f} per sample")
+    print("  byte  align  symbols        zero-lock  slope/random  open share (gate, proposed)  curve")
+    table = []
+    for k in range(1, len(payloads)):
+        zero, slope = zero_and_slope(means[False][k], CURVE_OFFSETS)
+        period = payloads[k]
+        base = periods[(k - 1) // 2]
+        align = (k - 1) % 2
+        u = np.resize(np.asarray(period), (1, 256))
+        share = gate_open(u)[:, 16:].mean(), gate_open(u, True)[:, 16:].mean()
+        table.append((abs(zero - base_zero) if np.isfinite(zero) else 9.0, base, align, zero - base_zero,
+                      slope / base_slope))
+        print(f"  {byte_text(base)}  {align}      {symbols_text(base):13s}  {zero - base_zero:+7.3f}"
+              f"    {slope / base_slope:7.3f}       {share[0]:5.3f} {share[1]:5.3f}          "
+              + " ".join(f"{m:+.3f}" for m in means[False][k]))
+    table.sort(key=lambda r: -r[0])
+    print("  largest offsets: " + "; ".join(f"{byte_text(b)}/{a} {z:+.3f}" for _, b, a, z, _ in table[:6]))
+    quad_mean = means[True][1:]
+    print(f"  proposed gate: largest |mean error| on a released payload {np.abs(quad_mean).max():.4f} "
+          f"against random-data slope {base_slope:.3f} per sample")
+    return table
+
+
+def hold(pair, ebn0_db, period, quad, gains, seed):
+    """Closed timing loop with the PLL over framed payload from the lock point.
+    Returns the sampling error per symbol [trials, n] in samples."""
+    import analysis_patterns as patterns
+    rng = np.random.default_rng([seed, pair, int(10 * ebn0_db), 91])
+    count = HOLD_SYMBOLS + 600
+    link = acq.Link(pair, HOLD_TRIALS, count, rng, ebn0_db, freq=HOLD_OFFSET, delay=0.0, max_ramp=0.0)
+    span = link.x.shape[1]
+    t = np.arange(span) / acq.OVERSAMPLE
+    for b in range(HOLD_TRIALS):
+        if period is None:
+            frames = link.data.shape[1] // patterns.FRAME_SYMBOLS + 2
+            data = np.concatenate([patterns.frame_symbols(tuple(rng.integers(0, 4, 496)))[:patterns.FRAME_SYMBOLS]
+                                   for _ in range(frames)])
+        else:
+            data = patterns.frame_symbols(period)
+        start = rng.integers(0, patterns.FRAME_SYMBOLS)
+        link.data[b] = np.resize(np.roll(data, -start), link.data.shape[1])
+        link.x[b] = cpm.modulate(link.data[b], pair, acq.OVERSAMPLE, 0, link.t0, num_samples=span)
+        link.x[b] *= np.exp(1j * (2 * np.pi * HOLD_OFFSET * t + 2 * np.pi * rng.random()))
+    rx = acq.Receiver(link)
+    rx.omega[:] = 2 * np.pi * HOLD_OFFSET / acq.SPS
+    loops = acq.Loops(rx, fll=False, timing=False)
+    tp, ti = gains
+    integ = np.zeros(HOLD_TRIALS)
+    level = np.full(HOLD_TRIALS, acq.REF_LEVEL, dtype=complex)
+    run = np.zeros(HOLD_TRIALS, dtype=np.int64)
+    run4 = np.zeros(HOLD_TRIALS, dtype=np.int64)
+    history = [np.zeros(HOLD_TRIALS, dtype=np.int64) for _ in range(4)]
+    pending = []
+    taus = []
+    for j in range(HOLD_SYMBOLS):
+        z = rx.step()
+        y, u = rx.decided()
+        loops.update(z, y, j >= acq.TENT_DEPTH + 2)
+        e = ((y[2] - y[1]) * np.conj(level)).real / acq.REF_LEVEL
+        level = level + (y[0] - level) / 2 ** REF_SHIFT
+        run = np.where(u == history[1], np.minimum(run + 1, 7), 0)
+        run4 = np.where(u == history[3], np.minimum(run4 + 1, 7), 0)
+        closed = run >= RUN_SETTING
+        if quad:
+            closed |= run4 >= QUAD_RUN
+        history = [u] + history[:3]
+        e = np.where(closed | (j < acq.TENT_DEPTH + 2 + WARM), 0.0, e)
+        integ += ti * e
+        pending.append(tp * e + integ)
+        if len(pending) > acq.LOOP_DELAY:
+            rx.tau += pending.pop(0)
+        taus.append(rx.tau.copy())
+    return np.stack(taus, axis=-1)
+
+
+def holding(pair, seed, periods=((0, 0, 0, 2),)):
+    """Sampling error over framed stretches of released payloads, current and
+    proposed gate, 30 dB and the threshold Eb/N0, and over random data."""
+    print(f"Hold from the lock point, pair {pair}, {HOLD_SYMBOLS} symbols, {HOLD_TRIALS} trials, "
+          f"carrier offset {HOLD_OFFSET:g} Rs, PLL locked, 1,024-bit frames with the sync pattern")
+    print("  payload     Eb/N0  gains        gate      mean    rms    lowest  highest (samples)")
+    for period in (None,) + tuple(periods):
+        for ebn0 in (CLEAN_EBN0, THRESHOLD_EBN0[pair]):
+            for label, gains in (("acquisition", TIM_GAINS_MODEL), ("tracking", tuple(g / 4 for g in TIM_GAINS_MODEL))):
+                for quad in (False, True):
+                    tau = hold(pair, ebn0, period, quad, gains, seed)[:, 1024:]
+                    name = "random" if period is None else byte_text(period)
+                    print(f"  {name:10s}  {ebn0:5.2f}  {label:11s}  {'proposed' if quad else 'current ':8s}  "
+                          f"{tau.mean():+.3f}  {np.sqrt((tau ** 2).mean()):.3f}  {tau.min():+.3f}  {tau.max():+.3f}",
+                          flush=True)
+
+
+TIM_GAINS_MODEL = acq.TIM_GAINS
+
+
+# ----------------------------------------------------------------------------
 # Loop gains, phase margins and coasting
 # ----------------------------------------------------------------------------
 def slopes(pair, symbols, seed):
@@ -252,7 +466,7 @@ def main(argv):
     parser.add_argument("--symbols", type=int, default=300)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
-    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "all"),
+    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "released", "hold", "all"),
                         default="all")
     args = parser.parse_args(argv)
     for pair in args.pairs:
@@ -266,6 +480,10 @@ def main(argv):
             margins(pair, args.symbols, args.seed)
         if args.part in ("periodic", "all"):
             periodic(pair, args.symbols, args.seed)
+        if args.part == "released":
+            released(pair, args.symbols, args.seed)
+        if args.part == "hold":
+            holding(pair, args.seed)
     return 0
 
 
