@@ -672,6 +672,195 @@ random data. The figures come from the linear model alone. No top-level run
 at the threshold Eb/N0 with a periodic payload has been made
 (Known issues, ``sync:coast_threshold``).
 
+3.6 Released periodic payloads
+------------------------------
+
+Frame sync releases a payload of period four when a quarter of its bits
+differ from the bit two symbols earlier and an eighth of its bits lie on
+symbols that step by two or more indices from the symbol two earlier
+(pcpm_fs frame synchronizer and byte stream output, section 5.3). No payload of
+period one or two passes, and on a released payload of period four the
+gate of section 3.2 stays open on every strobe. The loop therefore tracks
+on the referenced error of such a payload alone, and its lock point is
+where the mean error of that payload crosses zero.
+
+The S-curves of the gated detector were taken on all 39 released payloads
+of period four (one per rotation class), each at both alignments to the
+index phase, with the carrier locked by the PLL, the timing held at offsets
+from −1 to +1 sample in steps of 0.25 sample, decisions from the float
+trellis, 30 dB, no carrier offset, two trials of 300 symbols per payload
+and 16 random-data trials (``make ted-periodic``, first part). The zero of
+each curve is taken from the sign change nearest the lock point and is
+given against the zero of random data. The results per index pair are
+summarized below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 26 26
+
+   * - Pair
+     - Random zero
+     - Random slope
+     - Largest zero offset
+     - Slope against random
+   * - {4/16,5/16}
+     - +0.005
+     - 0.852
+     - 0.017 (0x29, alignment 0)
+     - 0.348 (0x19) to 1.884
+   * - {5/16,6/16}
+     - +0.003
+     - 1.224
+     - 0.012 (0x6F, alignment 1)
+     - 0.354 (0x7F) to 1.888
+   * - {9/16,10/16}
+     - +0.002
+     - 3.131
+     - 0.007 (0x7F, alignment 1)
+     - 0.314 (0x7F) to 1.802
+
+Zeros and offsets are in samples at 4 samples per symbol, and the slope is
+in the units of section 3.1 per sample. The fill byte 0x02 (symbols −3,
+−3, −3, +1) is listed below for both alignments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 22 22
+
+   * - Pair
+     - Alignment
+     - Zero offset
+     - Slope against random
+   * - {4/16,5/16}
+     - 0
+     - −0.000
+     - 0.534
+   * -
+     - 1
+     - +0.015
+     - 0.353
+   * - {5/16,6/16}
+     - 0
+     - −0.011
+     - 0.498
+   * -
+     - 1
+     - −0.002
+     - 0.370
+   * - {9/16,10/16}
+     - 0
+     - +0.002
+     - 0.396
+   * -
+     - 1
+     - −0.006
+     - 0.320
+
+Every zero lies within 0.017 sample (0.0043 symbol) of the random-data
+lock point. The model therefore does not support a detector bias on these
+payloads. The sampling phase cycle of ``accept_cold_fill02_idx0_seed2``
+spans about 0.17 symbol (0.67 sample) around the lock point, forty times
+the largest offset found. The curves hold their sign out to ±0.75 sample
+on most payloads, and some turn over at ±1 sample where the trellis
+decides another periodic sequence.
+
+A gate that also closes on period four was tried in the model. It counts
+the strobes whose U(n) equals U(n−4) in a run of its own and closes the
+gate from a run of 4, so it closes on every released payload of period
+four and on about 0.4% of random strobes. The closed loop was run from the
+lock point over 8,192 symbols of framed payload (1,024-bit frames with the
+sync pattern, carrier offset Rs/64, PLL locked, 8 trials) with the model
+gains of the acquisition gear and with those gains divided by 4 for the
+tracking gear (``make ted-periodic``, second part). The sampling error of
+pair {4/16,5/16} after the first 1,024 symbols is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 16 14 12 12 24
+
+   * - Payload
+     - Eb/N0
+     - Gains
+     - Gate
+     - Mean
+     - Rms
+     - Range
+   * - Random
+     - 30
+     - Tracking
+     - Present
+     - +0.002
+     - 0.009
+     - −0.029 to +0.034
+   * - 0x02
+     - 30
+     - Tracking
+     - Present
+     - −0.000
+     - 0.015
+     - −0.066 to +0.051
+   * - 0x02
+     - 30
+     - Tracking
+     - Period four
+     - −0.005
+     - 0.019
+     - −0.069 to +0.050
+   * - 0x02
+     - 30
+     - Acquisition
+     - Present
+     - −0.004
+     - 0.025
+     - −0.113 to +0.095
+   * - 0x02
+     - 30
+     - Acquisition
+     - Period four
+     - −13.2
+     - 33.7
+     - −150.5 to +2.4
+   * - Random
+     - 9.13
+     - Tracking
+     - Present
+     - +0.005
+     - 0.094
+     - −0.344 to +0.357
+   * - 0x02
+     - 9.13
+     - Tracking
+     - Present
+     - +0.007
+     - 0.189
+     - −0.620 to +0.682
+   * - 0x02
+     - 9.13
+     - Tracking
+     - Period four
+     - −2.21
+     - 7.55
+     - −38.2 to +0.96
+
+The present gate holds the lock point on 0x02 within 0.07 sample at 30 dB,
+and no cycle like that of the top level appears. The period-four gate
+leaves the loop to the 13 open strobes of each sync pattern, and in the
+model it loses the timing on 0x02 at the acquisition gains at 30 dB and at
+the tracking gains at the threshold. It is not built. At the threshold
+the acquisition gains of the model also lose the timing on random data
+(one or more trials slip), so those rows are not a test of the gate.
+
+The closed loop of the model differs from the design in the gear values,
+the fixed-point error and its scale, the AGC and the resampler, and it has
+no frequency loop. The cause of the top-level cycle is therefore still
+open. Its period of four frames and the swing of NCO_FREQ by about 1.1e−4
+Rs that comes with it point to the coupling of timing and carrier frequency
+on a payload whose mean symbol is not zero (−2 on 0x02), where a drift of
+the instant turns the decided phase like a frequency offset. A trace of
+e_r, R and the gate per strobe at the top level, set against the model's
+error on the same samples, is needed to find it (Known issues,
+``accept_cold_fill02_idx0_seed2``).
+
 4. Lock detectors
 =================
 
