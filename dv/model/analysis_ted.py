@@ -179,6 +179,8 @@ QUAD_RUN       = 4                               # period-four run that closes t
 HOLD_SYMBOLS   = 8192
 HOLD_TRIALS    = 8
 HOLD_OFFSET    = 1 / 64                          # carrier offset of the cold-start rows, Rs
+HOLD_GAINS     = {"acquisition": acq.TIM_GAINS,
+                  "tracking": tuple(g / 4 for g in acq.TIM_GAINS)}  # tracking shifts two steps lower
 
 
 def released_periods():
@@ -369,16 +371,13 @@ def holding(pair, seed, periods=((0, 0, 0, 2),)):
     print("  payload     Eb/N0  gains        gate      mean    rms    lowest  highest (samples)")
     for period in (None,) + tuple(periods):
         for ebn0 in (CLEAN_EBN0, THRESHOLD_EBN0[pair]):
-            for label, gains in (("acquisition", TIM_GAINS_MODEL), ("tracking", tuple(g / 4 for g in TIM_GAINS_MODEL))):
+            for label, gains in HOLD_GAINS.items():
                 for quad in (False, True):
                     tau = hold(pair, ebn0, period, quad, gains, seed)[:, 1024:]
                     name = "random" if period is None else byte_text(period)
                     print(f"  {name:10s}  {ebn0:5.2f}  {label:11s}  {'proposed' if quad else 'current ':8s}  "
                           f"{tau.mean():+.3f}  {np.sqrt((tau ** 2).mean()):.3f}  {tau.min():+.3f}  {tau.max():+.3f}",
                           flush=True)
-
-
-TIM_GAINS_MODEL = acq.TIM_GAINS
 
 
 # ----------------------------------------------------------------------------
@@ -466,7 +465,8 @@ def main(argv):
     parser.add_argument("--symbols", type=int, default=300)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
-    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "released", "hold", "all"),
+    parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "released",
+                                           "hold", "all"),
                         default="all")
     args = parser.parse_args(argv)
     for pair in args.pairs:
