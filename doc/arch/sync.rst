@@ -843,12 +843,19 @@ pair {4/16,5/16} after the first 1,024 symbols is listed below.
      - −38.2 to +0.96
 
 The present gate holds the lock point on 0x02 within 0.07 sample at 30 dB,
-and no cycle like that of the top level appears. The period-four gate
+and no cycle like that of the top level appears. At the tracking gains the
+same run of pair {5/16,6/16} stays within 0.051 sample at 30 dB and 0.49
+sample at 8.00 dB, and that of pair {9/16,10/16} within 0.037 and 0.48
+sample at 30 and 5.78 dB. At the acquisition gains pair {9/16,10/16}
+wanders over −0.86 to +0.93 sample on 0x02 at 30 dB against −0.28 to +0.19
+on random data. The period-four gate
 leaves the loop to the 13 open strobes of each sync pattern, and in the
 model it loses the timing on 0x02 at the acquisition gains at 30 dB and at
-the tracking gains at the threshold. It is not built. At the threshold
-the acquisition gains of the model also lose the timing on random data
-(one or more trials slip), so those rows are not a test of the gate.
+the tracking gains at the threshold on every pair, and at the tracking
+gains at 30 dB on pair {9/16,10/16}. It is not built. At the threshold the
+acquisition gains of the model also lose the timing on random data on
+every pair, and the tracking gains lose it in one trial of pair
+{9/16,10/16} with either gate, so those rows are not a test of the gate.
 
 The closed loop of the model differs from the design in the gear values,
 the fixed-point error and its scale, the AGC and the resampler, and it has
