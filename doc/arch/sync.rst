@@ -857,16 +857,164 @@ acquisition gains of the model also lose the timing on random data on
 every pair, and the tracking gains lose it in one trial of pair
 {9/16,10/16} with either gate, so those rows are not a test of the gate.
 
-The closed loop of the model differs from the design in the gear values,
-the fixed-point error and its scale, the AGC and the resampler, and it has
-no frequency loop. The cause of the top-level cycle is therefore still
-open. Its period of four frames and the swing of NCO_FREQ by about 1.1e−4
-Rs that comes with it point to the coupling of timing and carrier frequency
-on a payload whose mean symbol is not zero (−2 on 0x02), where a drift of
-the instant turns the decided phase like a frequency offset. A trace of
-e_r, R and the gate per strobe at the top level, set against the model's
-error on the same samples, is needed to find it (Known issues,
-``accept_cold_fill02_idx0_seed2``).
+The closed loop of the model has no DC removal, and the top-level cycle
+comes from it. A payload of period P symbols turns the carrier phase by
+Φ = Σ h_i a_i / 2 cycles per period, so at a carrier offset of f cycles
+per symbol the received signal is periodic and carries a spectral line at
+zero frequency whenever P·f + Φ is a whole number. For 0x02 on pair
+{4/16,5/16}, Φ = −17/16 and the line falls at zero at f = +1/64, which is
+the offset of the failing row. The DC removal of the input conditioning
+then tracks and cancels part of the wanted signal, and the timing and
+carrier loops follow the moving residue. Because Φ is a multiple of 1/32,
+the condition can only hold at offsets that are multiples of Rs/128, zero
+and ±Rs/64 among them. At each of those three offsets 5 to 10 of the 78
+released payloads and alignments meet it on every pair, and the line then
+carries between 3% and 88% of the unit envelope (0.375 for 0x02 on pair
+{4/16,5/16}, 0.093 for 0x1B on pair {9/16,10/16}). These counts and
+amplitudes were computed from the modulator of the model and are not part
+of a make target.
+
+The cycle was measured at the top level with ``+TRACE_SYMBOLS`` on the
+row ``accept_cold_fill02_idx0_seed2`` and on variants of it, pair
+{4/16,5/16} and testbench seed 2 unless noted. The IN_DC rows were run on a
+probe copy of the testbench that writes IN_DC after the link is set up,
+which is not part of the test list. The swings are taken from 2,048
+symbols after TRACK to the end of the run and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 24 18 18 18
+
+   * - Fill
+     - Offset
+     - Input conditioning
+     - TIMING_INT peak to peak
+     - NCO_FREQ peak to peak (Rs)
+     - Frames right
+   * - 0x02
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 669,942
+     - 1.7e−4
+     - 30 of 32
+   * - 0x02 (seed 1)
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 663,310
+     - 1.7e−4
+     - 32 of 32
+   * - 0xFD
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 636,894
+     - 1.6e−4
+     - 32 of 32
+   * - 0x02
+     - +Rs/64
+     - DC shift 9
+     - 2,043,824
+     - 4.8e−4
+     - none delivered
+   * - 0x02
+     - +Rs/64
+     - DC shift 15
+     - 79,692
+     - 1.9e−5
+     - 32 of 32
+   * - 0x02
+     - +Rs/64
+     - DC removal off
+     - 50,776
+     - 2.6e−6
+     - 32 of 32
+   * - 0x02 (seed 1)
+     - +Rs/64
+     - DC removal off
+     - 59,538
+     - 2.5e−6
+     - 32 of 32
+   * - 0x02
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 58,560
+     - 3.0e−6
+     - 32 of 32
+   * - 0x02
+     - 0
+     - DC shift 12 (reset)
+     - 45,646
+     - 1.5e−5
+     - 32 of 32
+   * - 0xFD
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 50,990
+     - 2.8e−6
+     - 32 of 32
+   * - 0x7F
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 53,236
+     - 3.0e−6
+     - 32 of 32
+   * - 0x2A
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 43,578
+     - 2.7e−6
+     - 32 of 32
+   * - 0x2A
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 209,784
+     - 1.6e−4
+     - 23 of 31
+   * - 0x2A
+     - −Rs/64
+     - DC removal off
+     - 45,900
+     - 2.7e−6
+     - 32 of 32
+   * - 0x2A (pair {5/16,6/16})
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 75,640
+     - 1.4e−4
+     - 21 of 28
+   * - 0x2A (pair {5/16,6/16})
+     - −Rs/64
+     - DC removal off
+     - 24,918
+     - 2.5e−6
+     - 32 of 32
+   * - 0x1B (pair {9/16,10/16})
+     - ±Rs/64
+     - DC shift 12 (reset)
+     - 23,930 and 22,230
+     - 3.3e−6 and 2.7e−6
+     - 32 of 32
+
+Where a strong line sits at zero, the loops are disturbed and frames are
+lost or delivered wrong, and with the DC removal off the same runs deliver
+every frame right. For 0x02 the disturbance is a cycle of about 1,960 symbols
+and TIMING_INT and NCO_FREQ move against each other (correlation −0.98 on
+seed 2). The decisions of the trellis on the payload are right throughout.
+In the failing run the only wrong decisions are four symbols of the sync
+pattern in two frames at the late end of the cycle, so the wrong bytes are
+the pattern bytes of frames accepted in FLYWHEEL. The cycle is already
+present between TRACK and frame LOCK, before the release.
+
+The wrong bytes of 0x2A at −Rs/64 lie in the payload as well as in the
+pattern. Fill 0x0F at zero offset, which also meets the condition, reaches
+no frame LOCK on pair {4/16,5/16} with the DC removal on or off, so that
+run does not separate the two causes.
+
+The timing detector is therefore not the cause, and no change of it or of
+its gate is proposed. The fix belongs to the DC removal of the input
+conditioning (for example holding the DC estimate once the controller
+reaches TRACK, or a slower estimator), with its own analysis of the DC
+offsets that the input must follow (Known issues,
+``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
 
 4. Lock detectors
 =================
