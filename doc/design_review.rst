@@ -1565,6 +1565,44 @@ under ``model:acq_threshold``. The findings are listed below.
        and noted that the sets which decided use the fixed seeds of the
        acceptance, listed under ``nco:gear_damping``
 
+1.20 Review of the timing detector on periodic payloads
+-------------------------------------------------------
+
+Section 3.6 of the loops chapter (timing detector on the released payloads
+of period four, and the period-four gate that was tried and not built) was
+reviewed from the requirements and the chapters alone, in its first form,
+when the cause of the 0x02 cycle was still open. The round found no fault.
+It confirmed the count of 39 released payloads, that the gate of section
+3.2 stays open on every payload of exact period four, the 0.4% closing
+rate of the trial gate on random data, and the size of the timing and
+carrier coupling. The points it left unchecked are listed below with what
+was done about them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 40 14
+
+   * - Ref
+     - Point not checked
+     - Action
+     - Status
+   * - TB-1
+     - The S-curve and closed-loop figures of the model.
+     - None. They are reproduced by ``make ted-periodic``.
+     - open
+   * - TB-2
+     - Whether the model, which cannot clear the design on 0x02, leaves out
+       the part of the loop that makes the cycle.
+     - The cycle was traced at the top level to the DC removal of the
+       input conditioning, which the model leaves out. The section now
+       gives the runs with the DC removal off and at other estimator
+       shifts, and the cause is listed as ``in:dc_line``.
+     - the later text is sent for review
+   * - TB-3
+     - The frame sync rule that lets the two wrong frames out.
+     - Left to the frame sync review (FL-6).
+     - open
+
 2. Status
 =========
 
