@@ -857,14 +857,13 @@ acquisition gains of the model also lose the timing on random data on
 every pair, and the tracking gains lose it in one trial of pair
 {9/16,10/16} with either gate, so those rows are not a test of the gate.
 
-The closed loop of the model has no DC removal, and the top-level cycle
-comes from it. A payload of period P symbols turns the carrier phase by
+The top-level cycle comes from the DC removal of the input conditioning,
+which the closed loop of the model leaves out. A payload of period P symbols turns the carrier phase by
 Φ = Σ h_i a_i / 2 cycles per period, so at a carrier offset of f cycles
 per symbol the received signal is periodic and carries a spectral line at
 zero frequency whenever P·f + Φ is a whole number. For 0x02 on pair
 {4/16,5/16}, Φ = −17/16 and the line falls at zero at f = +1/64, which is
-the offset of the failing row. The DC removal of the input conditioning
-then tracks and cancels part of the wanted signal, and the timing and
+the offset of the failing row. The DC removal then tracks and cancels part of the wanted signal, and the timing and
 carrier loops follow the moving residue. Because Φ is a multiple of 1/32,
 the condition can only hold at offsets that are multiples of Rs/128, zero
 and ±Rs/64 among them. At each of those three offsets 5 to 10 of the 78
