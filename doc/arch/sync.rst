@@ -672,6 +672,349 @@ random data. The figures come from the linear model alone. No top-level run
 at the threshold Eb/N0 with a periodic payload has been made
 (Known issues, ``sync:coast_threshold``).
 
+3.6 Released periodic payloads
+------------------------------
+
+Frame sync releases a payload of period four when a quarter of its bits
+differ from the bit two symbols earlier and an eighth of its bits lie on
+symbols that step by two or more indices from the symbol two earlier
+(pcpm_fs frame synchronizer and byte stream output, section 5.3). No payload of
+period one or two passes, and on a released payload of period four the
+gate of section 3.2 stays open on every strobe. The loop therefore tracks
+on the referenced error of such a payload alone, and its lock point is
+where the mean error of that payload crosses zero.
+
+The S-curves of the gated detector were taken on all 39 released payloads
+of period four (one per rotation class), each at both alignments to the
+index phase, with the carrier locked by the PLL, the timing held at offsets
+from −1 to +1 sample in steps of 0.25 sample, decisions from the float
+trellis, 30 dB, no carrier offset, two trials of 300 symbols per payload
+and 16 random-data trials (``make ted-periodic``, first part). The zero of
+each curve is taken from the sign change nearest the lock point and is
+given against the zero of random data. The results per index pair are
+summarized below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 26 26
+
+   * - Pair
+     - Random zero
+     - Random slope
+     - Largest zero offset
+     - Slope against random
+   * - {4/16,5/16}
+     - +0.005
+     - 0.852
+     - 0.017 (0x29, alignment 0)
+     - 0.348 (0x19) to 1.884
+   * - {5/16,6/16}
+     - +0.003
+     - 1.224
+     - 0.012 (0x6F, alignment 1)
+     - 0.354 (0x7F) to 1.888
+   * - {9/16,10/16}
+     - +0.002
+     - 3.131
+     - 0.007 (0x7F, alignment 1)
+     - 0.314 (0x7F) to 1.802
+
+Zeros and offsets are in samples at 4 samples per symbol, and the slope is
+in the units of section 3.1 per sample. The fill byte 0x02 (symbols −3,
+−3, −3, +1) is listed below for both alignments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 22 22
+
+   * - Pair
+     - Alignment
+     - Zero offset
+     - Slope against random
+   * - {4/16,5/16}
+     - 0
+     - −0.000
+     - 0.534
+   * -
+     - 1
+     - +0.015
+     - 0.353
+   * - {5/16,6/16}
+     - 0
+     - −0.011
+     - 0.498
+   * -
+     - 1
+     - −0.002
+     - 0.370
+   * - {9/16,10/16}
+     - 0
+     - +0.002
+     - 0.396
+   * -
+     - 1
+     - −0.006
+     - 0.320
+
+Every zero lies within 0.017 sample (0.0043 symbol) of the random-data
+lock point. The model therefore does not support a detector bias on these
+payloads. The sampling phase cycle of ``accept_cold_fill02_idx0_seed2``
+spans about 0.17 symbol (0.67 sample) around the lock point, forty times
+the largest offset found. The curves hold their sign out to ±0.75 sample
+on most payloads, and some turn over at ±1 sample where the trellis
+decides another periodic sequence.
+
+A gate that also closes on period four was tried in the model. It counts
+the strobes whose U(n) equals U(n−4) in a run of its own and closes the
+gate from a run of 4, so it closes on every released payload of period
+four and on about 0.4% of random strobes. The closed loop was run from the
+lock point over 8,192 symbols of framed payload (1,024-bit frames with the
+sync pattern, carrier offset Rs/64, PLL locked, 8 trials) with the model
+gains of the acquisition gear and with those gains divided by 4 for the
+tracking gear (``make ted-periodic``, second part). The sampling error of
+pair {4/16,5/16} after the first 1,024 symbols is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 16 14 12 12 24
+
+   * - Payload
+     - Eb/N0
+     - Gains
+     - Gate
+     - Mean
+     - Rms
+     - Range
+   * - Random
+     - 30
+     - Tracking
+     - Present
+     - +0.002
+     - 0.009
+     - −0.029 to +0.034
+   * - 0x02
+     - 30
+     - Tracking
+     - Present
+     - −0.000
+     - 0.015
+     - −0.066 to +0.051
+   * - 0x02
+     - 30
+     - Tracking
+     - Period four
+     - −0.005
+     - 0.019
+     - −0.069 to +0.050
+   * - 0x02
+     - 30
+     - Acquisition
+     - Present
+     - −0.004
+     - 0.025
+     - −0.113 to +0.095
+   * - 0x02
+     - 30
+     - Acquisition
+     - Period four
+     - −13.2
+     - 33.7
+     - −150.5 to +2.4
+   * - Random
+     - 9.13
+     - Tracking
+     - Present
+     - +0.005
+     - 0.094
+     - −0.344 to +0.357
+   * - 0x02
+     - 9.13
+     - Tracking
+     - Present
+     - +0.007
+     - 0.189
+     - −0.620 to +0.682
+   * - 0x02
+     - 9.13
+     - Tracking
+     - Period four
+     - −2.21
+     - 7.55
+     - −38.2 to +0.96
+
+The present gate holds the lock point on 0x02 within 0.07 sample at 30 dB,
+and no cycle like that of the top level appears. At the tracking gains the
+same run of pair {5/16,6/16} stays within 0.051 sample at 30 dB and 0.49
+sample at 8.00 dB, and that of pair {9/16,10/16} within 0.037 and 0.48
+sample at 30 and 5.78 dB. At the acquisition gains pair {9/16,10/16}
+wanders over −0.86 to +0.93 sample on 0x02 at 30 dB against −0.28 to +0.19
+on random data. The period-four gate
+leaves the loop to the 13 open strobes of each sync pattern, and in the
+model it loses the timing on 0x02 at the acquisition gains at 30 dB and at
+the tracking gains at the threshold on every pair, and at the tracking
+gains at 30 dB on pair {9/16,10/16}. It is not built. At the threshold the
+acquisition gains of the model also lose the timing on random data on
+every pair, and the tracking gains lose it in one trial of pair
+{9/16,10/16} with either gate, so those rows are not a test of the gate.
+
+The top-level cycle comes from the DC removal of the input conditioning,
+which the closed loop of the model leaves out. A payload of period P symbols turns the carrier phase by
+Φ = Σ h_i a_i / 2 cycles per period, so at a carrier offset of f cycles
+per symbol the received signal is periodic and carries a spectral line at
+zero frequency whenever P·f + Φ is a whole number. For 0x02 on pair
+{4/16,5/16}, Φ = −17/16 and the line falls at zero at f = +1/64, which is
+the offset of the failing row. The DC removal then tracks and cancels part of the wanted signal, and the timing and
+carrier loops follow the moving residue. Because Φ is a multiple of 1/32,
+the condition can only hold at offsets that are multiples of Rs/128, zero
+and ±Rs/64 among them. At each of those three offsets 5 to 10 of the 78
+released payloads and alignments meet it on every pair, and the line then
+carries between 3% and 88% of the unit envelope (0.375 for 0x02 on pair
+{4/16,5/16}, 0.093 for 0x1B on pair {9/16,10/16}). These counts and
+amplitudes were computed from the modulator of the model and are not part
+of a make target.
+
+The cycle was measured at the top level with ``+TRACE_SYMBOLS`` on the
+row ``accept_cold_fill02_idx0_seed2`` and on variants of it, pair
+{4/16,5/16} and testbench seed 2 unless noted. The IN_DC rows were run on a
+probe copy of the testbench that writes IN_DC after the link is set up,
+which is not part of the test list. The swings are taken from 2,048
+symbols after TRACK to the end of the run and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 24 18 18 18
+
+   * - Fill
+     - Offset
+     - Input conditioning
+     - TIMING_INT peak to peak
+     - NCO_FREQ peak to peak (Rs)
+     - Frames right
+   * - 0x02
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 669,942
+     - 1.7e−4
+     - 30 of 32
+   * - 0x02 (seed 1)
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 663,310
+     - 1.7e−4
+     - 32 of 32
+   * - 0xFD
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 636,894
+     - 1.6e−4
+     - 32 of 32
+   * - 0x02
+     - +Rs/64
+     - DC shift 9
+     - 2,043,824
+     - 4.8e−4
+     - none delivered
+   * - 0x02
+     - +Rs/64
+     - DC shift 15
+     - 79,692
+     - 1.9e−5
+     - 32 of 32
+   * - 0x02
+     - +Rs/64
+     - DC removal off
+     - 50,776
+     - 2.6e−6
+     - 32 of 32
+   * - 0x02 (seed 1)
+     - +Rs/64
+     - DC removal off
+     - 59,538
+     - 2.5e−6
+     - 32 of 32
+   * - 0x02
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 58,560
+     - 3.0e−6
+     - 32 of 32
+   * - 0x02
+     - 0
+     - DC shift 12 (reset)
+     - 45,646
+     - 1.5e−5
+     - 32 of 32
+   * - 0xFD
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 50,990
+     - 2.8e−6
+     - 32 of 32
+   * - 0x7F
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 53,236
+     - 3.0e−6
+     - 32 of 32
+   * - 0x2A
+     - +Rs/64
+     - DC shift 12 (reset)
+     - 43,578
+     - 2.7e−6
+     - 32 of 32
+   * - 0x2A
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 209,784
+     - 1.6e−4
+     - 23 of 31
+   * - 0x2A
+     - −Rs/64
+     - DC removal off
+     - 45,900
+     - 2.7e−6
+     - 32 of 32
+   * - 0x2A (pair {5/16,6/16})
+     - −Rs/64
+     - DC shift 12 (reset)
+     - 75,640
+     - 1.4e−4
+     - 21 of 28
+   * - 0x2A (pair {5/16,6/16})
+     - −Rs/64
+     - DC removal off
+     - 24,918
+     - 2.5e−6
+     - 32 of 32
+   * - 0x1B (pair {9/16,10/16})
+     - ±Rs/64
+     - DC shift 12 (reset)
+     - 23,930 and 22,230
+     - 3.3e−6 and 2.7e−6
+     - 32 of 32
+
+Where a strong line sits at zero, the loops are disturbed and frames are
+lost or delivered wrong, and with the DC removal off the same runs deliver
+every frame right. For 0x02 the disturbance is a cycle of about 1,960 symbols
+and TIMING_INT and NCO_FREQ move against each other (correlation −0.98 on
+seed 2). The decisions of the trellis on the payload are right throughout.
+In the failing run the only wrong decisions are four symbols of the sync
+pattern in two frames at the late end of the cycle, so the wrong bytes are
+the pattern bytes of frames accepted in FLYWHEEL. The cycle is already
+present between TRACK and frame LOCK, before the release.
+
+The wrong bytes of 0x2A at −Rs/64 lie in the payload as well as in the
+pattern. Fill 0x0F at zero offset, which also meets the condition, reaches
+no frame LOCK on pair {4/16,5/16} with the DC removal on or off, so that
+run does not separate the two causes.
+
+The timing detector is therefore not the cause, and no change of it or of
+its gate is proposed. The fix belongs to the DC removal of the input
+conditioning (for example holding the DC estimate once the controller
+reaches TRACK, or a slower estimator), with its own analysis of the DC
+offsets that the input must follow (Known issues,
+``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
+
 4. Lock detectors
 =================
 
