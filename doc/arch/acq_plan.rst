@@ -661,7 +661,9 @@ are listed below, and the README lists the rest.
 All rows were measured on the design before the gear steps that move ki
 by one in their first two steps. With those steps merged the threshold
 cold starts framed 40, 40 and 40 of 40 (median frame lock 2,175 symbols,
-worst 5,245, 4,729 and 3,193), and the other sets were not run again. The
+worst 5,245, 4,729 and 3,193), the fail_first and fail_first_long sets
+missed the same four seeds as before, and the other sets were not run
+again. The
 worst frame-synced
 data after the return leaves out the missed dropout. Each run on noise
 alone entered VERIFY 147 to 150 times, about twice as often as at the old
