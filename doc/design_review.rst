@@ -1586,11 +1586,11 @@ was done about them.
      - Point not checked
      - Action
      - Status
-   * - TB-1
+   * - TN-1
      - The S-curve and closed-loop figures of the model.
      - None. They are reproduced by ``make ted-periodic``.
      - open
-   * - TB-2
+   * - TN-2
      - Whether the model, which cannot clear the design on 0x02, leaves out
        the part of the loop that makes the cycle.
      - The cycle was traced at the top level to the DC removal of the
@@ -1598,10 +1598,44 @@ was done about them.
        gives the runs with the DC removal off and at other estimator
        shifts, and the cause is listed as ``in:dc_line``.
      - the later text is sent for review
-   * - TB-3
+   * - TN-3
      - The frame sync rule that lets the two wrong frames out.
      - Left to the frame sync review (FL-6).
      - open
+
+The second round reviewed the text that names the DC removal as the cause.
+It checked the line condition and the line amplitudes of 0x02 and 0x2A
+with a modulator of its own. Its findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - TB-1
+     - The exposure was counted over released payloads only, but a
+       released lock delivers every payload. Alternating symbols at
+       ±Rs/64 and (−1, −1, +1, +1) at zero offset carry lines of up to
+       0.998 and 0.93 of the envelope.
+     - medium
+     - The count now covers every payload of period one, two or four (22,
+       26 and 12 cases of 0.3 or more per pair) and names the two
+       strongest. Top-level rows for such stretches after a release on
+       random data were not added, and the fix of the DC removal is left
+       to the owner of the input conditioning (``in:dc_line``).
+     - fixed in the text, rows open
+   * - TB-2
+     - The offsets that can meet the condition were stated as multiples
+       of Rs/128, but on payloads of period two or four they are
+       multiples of Rs/64 only.
+     - low
+     - The text gives Φ as a multiple of 1/16 and names zero and ±Rs/64 as
+       the only such offsets within the acquisition range.
+     - fixed
 
 2. Status
 =========

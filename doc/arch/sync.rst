@@ -864,14 +864,20 @@ per symbol the received signal is periodic and carries a spectral line at
 zero frequency whenever P·f + Φ is a whole number. For 0x02 on pair
 {4/16,5/16}, Φ = −17/16 and the line falls at zero at f = +1/64, which is
 the offset of the failing row. The DC removal then tracks and cancels part of the wanted signal, and the timing and
-carrier loops follow the moving residue. Because Φ is a multiple of 1/32,
-the condition can only hold at offsets that are multiples of Rs/128, zero
-and ±Rs/64 among them. At each of those three offsets 5 to 10 of the 78
-released payloads and alignments meet it on every pair, and the line then
-carries between 3% and 88% of the unit envelope (0.375 for 0x02 on pair
-{4/16,5/16}, 0.093 for 0x1B on pair {9/16,10/16}). These counts and
-amplitudes were computed from the modulator of the model and are not part
-of a make target.
+carrier loops follow the moving residue. On a payload of period two or
+four the two symbols under each index add to an even number, so Φ is a
+multiple of 1/16 on every pair and the condition can only hold at
+multiples of Rs/64. Within the acquisition range of ±0.02 Rs these are
+exactly zero and ±Rs/64. Once a lock is released every payload is
+delivered, so the exposure covers every payload of period one, two or
+four, released or not. Of these 136 payload and alignment cases, 22, 26
+and 12 carry a line of 0.3 of the unit envelope or more at one of the
+three offsets for the three pairs (18, 22 and 8 of them released). The
+strongest are alternating symbols (0x99) at ±Rs/64 with 0.99 to 0.998 and
+(−1, −1, +1, +1) (0x5A) at zero offset with 0.69 to 0.93, against 0.375
+for 0x02 on pair {4/16,5/16}. These counts and amplitudes were computed
+from the modulator of the model and are not part of a make target, and
+payloads of longer period were not counted.
 
 The cycle was measured at the top level with ``+TRACE_SYMBOLS`` on the
 row ``accept_cold_fill02_idx0_seed2`` and on variants of it, pair
