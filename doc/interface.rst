@@ -554,7 +554,7 @@ given number of bits.
      - As TIM_ACQ, in tracking
    * - 0x0A4
      - ACQ_DWELL1
-     - 0x0100_0180
+     - 0x0080_00A0
      - ``[15:0]`` coarse search dwell per symbol phase, ``[31:16]`` fine
        search dwell (symbols). Each dwell follows a guard of 8 symbols.
    * - 0x0A8
@@ -617,10 +617,11 @@ given number of bits.
      - As ACQ_VERIFY0, index pair 2
    * - 0x0DC
      - ACQ_HOLD
-     - 0x0000_010B
+     - 0x0000_010A
      - ``[3:0]`` loss level, in sixteenths of the sum of the active pair's
        verify thresholds, ``[8]`` loss statistic enable. The statistic is
-       specified in pcpm_sync timing loop, lock and acquisition, section 4.5
+       specified in pcpm_sync timing loop, lock and acquisition, section
+       4.5, and its rates are given in section 12
    * - 0x0E0
      - IN_CLIP
      - 0x0000_0103
@@ -1319,18 +1320,32 @@ frame lock.
 ------------------
 
 Acquisition within the bound of the requirements (6,000 symbols) is
-specified for random payload, for frames of up to 1,048 bits (FRAME_LEN)
-at every traceback depth and sync length, and for frames of up to 1,112
-bits at a traceback depth of 64 with a sync pattern of up to 32 bits. The
-bound allows one retry of the acquisition and no restart of VERIFY, for a
-hypothesis switch or for its frequency check, each of which adds up to one
-verify window. With one such restart in the retry the bound holds for
-frames of up to 880 bits at every traceback depth and sync length, and of
-up to 944 bits at a traceback depth of 64 with a sync pattern of up to 32
-bits. The shortest frames that FRAME_LEN accepts (section 4.3) are within
-the bound as well. A periodic payload that follows a lock released for
-delivery holds frame lock, and every frame of it is delivered and right.
-One periodic payload leaves the carrier offset open, as follows.
+specified for random payload and allows one retry of the acquisition, with
+one restart of VERIFY (for a hypothesis switch or for its frequency check)
+in each round. At the reset dwells, with a traceback depth T, a sync
+pattern of L bits and a frame of F bits, frame LOCK with the acquisition
+state in TRACK then comes within 2,402 + max(768, 512 + 2T + ⌈(3F + L −
+1)/2⌉) symbols of the enable, for every FRAME_LEN that the register
+accepts. This is within 6,000 symbols for frames of up to 1,904 bits at
+every traceback depth and sync length, and of up to 1,960 bits at a
+traceback depth of 64 with a sync pattern of up to 32 bits. The default
+frame needs at most 4,594 symbols at the reset traceback depth of 64, 4,658
+at a depth of 96 and 4,674 with a 64-bit pattern.
+
+The first frame delivered can be accepted later, because frames are
+delivered only in TRACK and, when the payload span F − L − 32 is under 128
+bits, only after the release described below. With k = ⌈128/(F − L −
+32)⌉ it is accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
++ 1)F + L − 1)/2⌉) symbols of the enable, which is within 6,000 symbols
+for the same frames, and it ends F − L bits after its acceptance. This
+holds when the first judgement of the payload passes, which random data
+fails with a probability below 2e-5. Frames
+whose payload span is under 128 bits are accepted within 4,022 symbols
+(F = 104, L = 64, T = 96).
+
+A periodic payload that follows a lock released for delivery holds frame
+lock, and every frame of it is delivered and right. One periodic payload
+leaves the carrier offset open, as follows.
 
 A payload of alternating symbols (+1, -1, the byte 0x99 under the default
 bit map) with one index phase and carrier offset f is the same signal,
@@ -1345,8 +1360,8 @@ patterns settle them.
 A blind search, which does not know the sync pattern, scores both
 hypotheses alike over the payload. With the default frame (a 32-bit
 pattern in 1,024 bits) its decision then rests on the 16 symbols of a sync
-pattern, which a coarse dwell of 384 symbols holds at most once and in
-about a fifth of the dwells not at all. A trellis that reads the frames
+pattern, which a coarse dwell of 160 symbols holds at most once and in
+about seven of ten dwells not at all. A trellis that reads the frames
 under the other hypothesis decodes every payload bit right and 4 bits of
 each sync pattern wrong (index pair {4/16,5/16}), which exceeds the 2
 errors that SYNC_CFG tolerates by default, so frame sync rejects them.
@@ -1359,8 +1374,8 @@ signal with another carrier phase. The early-late detector has no slope on
 it, and on every payload that repeats with a period of two symbols it has
 at most 22% of its slope on random data (2% for alternating symbols). For
 alternating bits (a constant symbol under the default bit map) a symbol
-clock 1/8 symbol late is separated from the right one by 6 N0 over one
-coarse dwell of 384 symbols at 30 dB Eb/N0, below the 20 N0 that a
+clock 1/8 symbol late is separated from the right one by 2.6 N0 over one
+coarse dwell of 160 symbols at 30 dB Eb/N0, below the 20 N0 that a
 decision with an error rate of 1e-3 needs. Read a quarter symbol late, that
 payload decodes without error while each sync pattern carries 2 bit
 errors, which frame sync accepts. A cold start on such a payload can
@@ -1472,8 +1487,61 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
+
+In TRACK the acquisition controller declares a loss of lock when the
+carrier, timing or trellis lock flag falls, or when the loss statistic
+flags one (pcpm_sync timing loop, lock and acquisition, section 4.5). It
+then enters LOST, sets IRQ_STATUS.LOST and counts the loss. The
+statistic is the mean of the verify increments over the last 192
+symbols, each clipped to 4 times the sum P + Q of the active pair's
+verify thresholds, against the level ACQ_HOLD ``[3:0]`` in sixteenths of
+P + Q. It flags a dropout that the lock flags miss, because the AGC lifts
+noise alone to the level of a signal.
+
+A 500-symbol dropout must be flagged within 256 symbols. The statistic
+is designed so that a dropout is flagged later in under 0.1% of cases and
+a good lock is dropped at most 3 times per day at 28.75 Msym/s. With the
+reset registers at the float model's 1e-3 Eb/N0 of each pair, the
+late-flag chance per dropout and the false-loss rate of a good lock are
+listed below. Each is the worst over three seeds of the reference model and
+three of the top level, computed from the measured increment laws
+(``make analysis`` and ``make hold-hw``). False losses scale with the
+symbol rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 30 34
+
+   * - Index pair
+     - Eb/N0 (dB)
+     - Late flag per dropout
+     - False losses per hour at 28.75 Msym/s
+   * - {4/16,5/16}
+     - 9.1
+     - 1.04e-3
+     - 0.11
+   * - {5/16,6/16}
+     - 8.0
+     - 5.9e-4
+     - 5.1e-4
+   * - {9/16,10/16}
+     - 5.8
+     - 8.4e-5
+     - below 1e-9
+
+The late rate of pair {4/16,5/16} misses its goal by 4% on one of the
+three model seeds and meets it on the other five seeds (at most 8.2e-4).
+These rates hold for a settled lock. In the first 2,100 symbols after an
+entry to TRACK the reference model also shows stretches of weak
+increments that can end the lock, in 6 of its 432 trials (pcpm_sync
+timing loop, lock and acquisition, section 4.6). A lower level flags
+later and drops a lock less often.
+=======
 f ± Rs/32, and gives the figures of this section. The slopes of the payloads
 of period four are those of every such payload under either alignment to
 the index phase, split by the payload judgement, and the analysis fails
 when a payload that the judgement releases gives the detector less than a
 quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+12. Loss of lock
+=========

@@ -163,6 +163,12 @@ eased.
 Results
 =======
 
+The figures of this chapter were taken on the design before the last change
+of the payload judgement in the frame sync unit (``pcpm_fs_sync``) and the
+last change of the PLL gear steps in the carrier NCO (``pcpm_nco``), which
+were merged after these runs. The layouts of the merged designs are given
+in their own section below.
+
 Synthesis
 ---------
 
@@ -171,7 +177,7 @@ period cut by 10% (1565 ps), which leaves the margin that placement and
 wires need. Synthesis spends spare time on area, so its slack at the real
 period stays near zero. The slack below is read twice: on ideal clocks with
 wires by fan-out before any repair, and on the tool's estimate of the
-layout. The results on the design as it stands are listed below.
+layout. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +225,7 @@ with +6.4 ps.
 Layout
 ------
 
-The layout of the design as it stands was made with the committed settings
+The layout was made with the committed settings
 and constraints, on the netlist of the synthesis step of ``make pnr``
 (258,252 cells, 64,218 registers and 47,347 um2, with the units kept as
 modules). Its tree latencies are 376.5 to 428.2 ps at ``WC`` and 212.0 to
@@ -234,7 +240,7 @@ those of the last layout run of the design before its final loop changes.
    :widths: 40 30 30
 
    * - Result (``make pnr``)
-     - Design as it stands
+     - This run
      - Earlier design
    * - Standard cells, macros
      - 284,721, 3
@@ -280,8 +286,7 @@ The layout meets setup at ``WC`` and hold at ``BC`` at 1739 ps, with every
 net routed and no router violation, so ``make pnr`` passes. The worst setup
 path at ``WC`` runs from ``paddr[11]`` to ``u_reg/prdata[9]`` with
 +64.0 ps. Of its 928 ps from the input, 276 ps are nine hold buffers before
-the register, placed there by the hold check at ``WC`` against the ``BC``
-input latency (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
+the register (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
 runs from ``u_vit/u_tent.tent_hist_phase[247]`` to
 ``tent_hist_phase[311]`` with +11.5 ps, and the worst at ``WC`` from
 ``u_ssp/ssp_bm[426]`` to ``u_vit/u_acs.acs_bm_s0[426]`` with +38.8 ps.
@@ -298,9 +303,8 @@ Equivalence
 that the synthesis tool writes from that unit's RTL, with the macros as
 boxes compared at their pins and no reset named. The top is then checked
 with the twelve units as boxes, in the reference and in its copy of the
-routed netlist alike. The results on the routed netlist of the design as
-it stands are listed below, with the wall time of each check on one
-thread.
+routed netlist alike. The results on the routed netlist are listed
+below, with the wall time of each check on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +398,10 @@ so no job on a single unit can use them. Splitting ``pcpm_ssp`` into its
 rotator and decided-pair modules as boxes needs both kept as modules
 through synthesis and layout, which changes the netlist and was not done.
 No quieter machine was available, and every job above ran beside other
-simulations at a load average of 20 to 28 on 8 cores.
+simulations at a load average of 20 to 28 on 8 cores. A longer run,
+``rst_n`` held low on 2 threads with a budget of 2,000 s, was stopped after
+9 minutes to free the threads for the layout of the merged design, so it
+gave no answer.
 
 Netlist simulation
 ------------------
@@ -413,6 +420,54 @@ defined. It binds only the port checkers (``dv/gate/pcpm_gate_binds.sv``),
 adds the reset check of ``dv/gate/pcpm_gate_reset_chk.sv`` and leaves out
 the acquisition tests and the commit after a frame's last bit, which read
 signals inside the design.
+
+Merged designs
+==============
+
+``make pnr`` was run again with the same settings on the design with the
+frame sync change, and passes. Its synthesis step gave 258,296 cells, 64,246
+registers and 47,350 um2. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Result (``make pnr``)
+     - Value
+   * - Standard cells, macros
+     - 285,063, 3
+   * - Hold buffers, behind inputs, between registers
+     - 9,094, 302, 8,792
+   * - Standard cell area (um2), utilization of the core
+     - 42,688, 42.1%
+   * - Clock latency at ``WC``, ``BC`` (ps)
+     - 329.5 to 395.7, 202.0 to 246.4
+   * - Setup at ``WC``, worst and total negative slack (ps)
+     - +81.1, 0
+   * - Hold at ``BC``, worst and total negative slack (ps)
+     - +11.9, 0
+   * - Setup at ``BC``, hold at ``WC``, worst slack (ps)
+     - +395.7, +42.4
+   * - Detailed router violations, unrouted nets
+     - 0, 0
+   * - Worst static IR drop on ``VDD``
+     - 5.1 mV
+   * - Wall time on 3 threads, synthesis included
+     - 834 s
+
+The worst setup path at ``WC`` runs from ``pwdata[9]`` to
+``u_reg/pslverr`` and the worst hold path at ``BC`` inside the decided-pair
+rotation of ``pcpm_ssp``. The middles of its tree latencies are 362.6 ps at
+``WC`` and 224.2 ps at ``BC``, 37.4 ps and 5.8 ps below the committed
+values (known issue ``pnr:latency_value``).
+
+``make gate-sim`` on this layout gave the same result as above, frame
+lock at symbol 3,204 and four good frames with 98 checks passed, in 75 s.
+The equivalence jobs of ``make equiv`` were run on 2 threads with
+``pcpm_ssp`` last. The other eleven units and the top with the units as
+boxes are proved (exit 0), in 6 to 72 s each and 218 s in all. The job of
+``pcpm_ssp`` was stopped after 46 s to free the threads for the next
+layout, so it gave no answer.
 
 Rerun
 =====
@@ -447,7 +502,9 @@ on this design with the machine shared by other jobs.
      - 1,533 s
      - 1
 
-The steps were run from an empty ``build/`` folder. Each step writes its reports under ``build/``. ``make gate-sim`` and
+The steps were run from an empty ``build/`` folder. On the merged design
+``make pnr`` took 834 s, ``make gate-sim`` 75 s and the equivalence jobs
+other than that of ``pcpm_ssp`` 218 s on 2 threads. Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
 it. The time of ``make equiv`` is that of the measured run (503 s, with its
 ``pcpm_ssp`` job ended at 151 s) with the 1,181 s of that job alone in its

@@ -355,8 +355,8 @@ The gate closes for the strobe when TIM_INFO ``[0]`` is 1 and the new
 N_run is TIM_INFO ``[6:4]`` or more. A run setting of 0 closes the gate for
 every strobe. Reset sets N_run and the kept symbol to 0. The symbol of the
 previous strobe is used even where a dropped decision request or a commit left a
-gap between the two symbols. The gate acts on the loop error only. The
-timing lock value of section 4.1 is taken from every strobe.
+gap between the two symbols. The gate acts on the loop error, and the
+lock detectors and the resolver gate hold on it (sections 4.2 and 4.3).
 
 The outcomes at the reset run setting of 2 are listed below for the
 payloads of the acceptance tests, counted once a stretch has begun.
@@ -1067,6 +1067,37 @@ A flag otherwise keeps its value. Counted from the strobe of the closing
 value, ``sync_carrier_lock`` changes 5 clocks later, ``sync_timing_lock`` 6
 and ``sync_trellis_lock`` 5. A clear acts sooner (section 5.3).
 
+Over a payload of period one or two the detector values carry no lock
+information, so every detector holds while the information gate of
+section 3.2 is closed. The hold flag h of a strobe is the gate's decision
+for it, TIM_INFO ``[0]`` set and the new N_run at or above the run
+setting. A value is skipped as listed below, in addition to the marked
+symbols of section 4.7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Detector
+     - Value skipped
+   * - Carrier
+     - The value of a strobe with h set
+   * - Timing
+     - The value of a strobe with h set, two clocks later with its
+       ``tloop_err_valid``
+   * - Trellis
+     - Every ``vit_metric_valid`` while H is set. H is the h of the last
+       ``ssp_dec_valid``, taken two clocks after that strobe, and is set to
+       zero by reset only
+
+A skipped value neither adds to the sum nor counts toward the window, so
+a flag neither sets nor clears through a gated stretch and the window in
+progress resumes where it stopped. With varying data the gate closes for
+about 1/16 of the strobes, which lengthens a window by the same share.
+On noise alone the decided pairs are not periodic, so the windows keep
+running. A run setting of 0 closes the gate for every strobe and holds
+every detector at its cleared value, so the link cannot lock with it.
+
 4.3 Resolver gate
 -----------------
 
@@ -1092,6 +1123,33 @@ the switch margin. Without this rule the pair {5/16,6/16} at 8 dB lost a
 good lock one to two times in 100,000 symbols. On noise alone the reports
 are seldom firm, so a dropout is still flagged by its first strong report
 in nearly every case.
+
+On a payload of period one or two both index phases read the signal
+alike, and a report goes against the selection by chance. A count D of
+17 bits therefore tracks the share of gated strobes since the last
+report. One clock after each ``ssp_dec_valid`` D moves up by one when
+the strobe's h (section 4.2) is set and down by one otherwise, saturating
+at +65,535 and −65,535, so the rule holds for every window that the
+RESOLVER register allows. A report in clock r is dropped when D ≥ 0 in clock r,
+that is when at least half the strobes since the report before were
+gated. A dropped report does not reach the controller. It neither sets
+nor clears the resolver flag, switches no hypothesis, starts no verify
+window and does not count as the report before in TRACK. Every report,
+kept or dropped, restarts D from zero together with the step of its own
+clock. Reset sets D to zero and the clears leave it alone.
+
+With the default frame a stretch of fill keeps at most 16 open strobes in
+every 512 symbols (section 3.2), so every report whose window lies in it
+is dropped, and a report that straddles the start or end of a stretch is
+judged by the majority of its strobes. With varying data or noise alone
+the gate closes for about 1/16 of the strobes and a report is dropped
+only when the decisions repeat for half its window. A dropout is
+therefore still flagged by its first strong report. In ``make ber-coast``
+before this rule, strong reports against the selection with leads of
+17,866 to 74,083 inside fill stretches cleared the resolver flag and took
+the link from TRACK to LOST while the trellis detector's own flag stayed
+set (pair {4/16,5/16} seed 1, and pair {9/16,10/16} seed 3 with the loss
+statistic off).
 
 4.4 Defaults and scale
 ----------------------
@@ -1142,8 +1200,8 @@ In TRACK the controller also judges the lock from the verify increments of
 neighbours and the other hypothesis and so do not follow the AGC level.
 With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
 ``reg_hold_level``, each increment x = ``srch_peak_inc`` + ``srch_res_inc``
-is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is taken
-off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
+is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is
+taken off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
 at a limit gives the same increment clipped or not. For an increment whose
 ``srch_inc_valid`` comes in clock c, L and T are formed from P, Q and k of
 clock c − 2. Every increment keeps the L and T it was taken with, so a
@@ -1158,7 +1216,10 @@ so that it is decided in clock s + 1. An increment whose
 that ends, and one in clock s or later in the next part. The first part of
 TRACK counts the increments from the clock of the decision that enters
 TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
-negative H means that the clipped mean of x over the span is below T.
+negative H means that the clipped mean of x over the span is below T. A
+part is held in 32 bits and H in 35 bits. At the largest thresholds an
+increment reaches L + T = 647,158 in size and H 124,254,336, within 28
+bits.
 
 H includes the part ended in clock s + 1 from clock s + 3 on. The count
 of ended parts rises in the same clock, so the sixth part is in H from
@@ -1177,234 +1238,334 @@ the first 192 ticks of TRACK. With the statistic enabled, a verify window
 of more than 64 ticks also checks the last 64 ticks before the entry
 (section 5.6).
 
-The clip keeps a few large increments from holding a span up. On noise
-alone the increments spread about twice as wide as on a good lock (8.4
-against 4.0 times P + Q for pair {4/16,5/16}), while a good lock rarely
-passes the clip, so clipping narrows the noise spans much more than the
-signal spans. The plain mean, which the test used before, and the count of
-positive increments, which ignores the size, both separate the two sets
-less well (section 4.6).
+The clip keeps single large increments from holding a span up. After the
+clip the noise increments still spread wider than those of a good lock
+(3.0 to 3.2 against 2.0 to 2.2 times P + Q), and 38 to 48% of the noise
+increments and 32 to 41% of the good-lock increments reach it. The
+choice of L and k is set out in section 4.6.
 
 4.6 Loss level and rates
 ------------------------
 
-The statistic r is the clipped mean of x over a span in units of P + Q,
-which the test compares with k/16. The hold analysis of the reference
-model (``make analysis``) measured it on three seeds per pair, each with 48
-trials of 8,192 symbols of signal at the float model's 1e-3 Eb/N0 with the
-loops closed and 2,048 symbols of noise alone, levelled by an ideal AGC.
-Only spans that end on a part boundary are kept. A signal span is of a good
-lock when the symbol instant stayed within one sample and the NCO frequency
-within 0.05% of Rs through the span, and the others are listed as walked.
-The spans pooled over the three seeds are listed below.
+The level and the clip are set by two rates. A 500-symbol dropout must be
+flagged within 256 symbols, and the chance that it is flagged later is
+designed to stay below 0.1% per dropout. A good lock at the float model's
+1e-3 Eb/N0 must not be dropped more often than a few times per day at
+28.75 Msym/s, taken as at most 3 per day (0.125 per hour). The false rate
+per hour falls in proportion to the symbol rate. Both tails lie far
+beyond what a simulation can count (an hour is about 1e11 symbols), so
+they are computed from measured increment laws.
+
+The loss increments are measured on three seeds per pair in the reference
+model (``make analysis``, 48 trials per seed of 8,192 symbols of good lock
+in TRACK after the gear steps, then 2,048 symbols of AGC-levelled noise)
+and at the top level (``make hold-hw``, the TRACK increments of a
+200,000-bit BER run at the float 1e-3 point, the PLL and verify windows
+of 200,000 symbols of noise alone, and one relock trial). A model trial
+counts as a good lock when its symbol instant stayed within one sample
+and its frequency within 0.05% of Rs through all its signal. The 0 to 6
+trials per seed that never pulled in from the model's start are left out.
+The increments are compared in units of P + Q, clipped and less the
+level.
+
+The rates are computed as follows.
+
+* False loss. Neighbouring increments of a good lock are uncorrelated
+  (lag-one correlation within ±0.03) and whole parts spread 0.93 to 1.22
+  times as wide in variance as 32 independent draws. The chance that a
+  span ends below zero is computed for the sum of 192 independent draws
+  from the measured law, with the deviations from the mean widened by the
+  square root of that ratio where it exceeds one and every increment
+  rounded down to 1/256. The sum's law is computed exactly, by FFT after an
+  exponential tilt to the saddle point, which keeps the relative precision
+  of the far tail. The Chernoff bound of the same law is given beside it.
+  The rate per hour is that chance times the 3.23e9 part ends per hour,
+  which counts neighbouring spans as separate chances and so overstates
+  it.
+* Late flag. Noise increments are anti-correlated (lag one about −0.2),
+  while whole parts are not (within ±0.05), so noise spans are built from
+  independent parts drawn from the measured part law, each rounded up to
+  1/256. A dropout is flagged late only if every span wholly in the noise
+  that ends within 247 ticks of its start stays at or above zero. The 9
+  symbols that make up 256 are the top-level delay from the input to the
+  first noise increment (3 to 4 symbols) and the count of the relock
+  trial. For 24 of the 32 alignments of the parts two such spans exist,
+  which share five parts S, and both stay up with the chance
+  Σ P(S)·P(part ≥ −S)². For the other 8 only one span exists. The rate is
+  the mean over the alignments. The spans that still hold signal ticks
+  are left out, which only raises it.
+
+At the earlier reset level k = 11, pair {4/16,5/16} was dropped 0.57 to
+0.73 times per hour in the model and 0.48 to 1.19 times at the top level,
+about 15 to 30 times per day, which misses the false-loss goal. A lower
+level trades false losses for late flags, and so does the clip. The
+trade for that pair is listed below as the range over its three model
+seeds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 20 20 30 30
 
-   * - Pair
-     - Statistic
-     - Signal mean
-     - Signal std
-     - Noise mean
-     - Noise std
-     - Separation
-   * - {4/16,5/16}
-     - Plain mean
-     - 2.571
-     - 0.299
-     - -0.026
-     - 0.461
-     - 3.42
-   * - {4/16,5/16}
-     - Positive count
-     - 0.775
-     - 0.031
-     - 0.516
-     - 0.030
-     - 4.22
-   * - {4/16,5/16}
-     - Clipped mean
-     - 1.675
-     - 0.166
-     - 0.090
-     - 0.175
-     - 4.65
-   * - {5/16,6/16}
-     - Plain mean
-     - 2.917
-     - 0.320
-     - -0.014
-     - 0.367
-     - 4.27
-   * - {5/16,6/16}
-     - Positive count
-     - 0.799
-     - 0.030
-     - 0.515
-     - 0.030
-     - 4.73
-   * - {5/16,6/16}
-     - Clipped mean
-     - 1.879
-     - 0.168
-     - 0.076
-     - 0.167
-     - 5.39
-   * - {9/16,10/16}
-     - Plain mean
-     - 3.606
-     - 0.311
-     - 0.006
-     - 0.259
-     - 6.31
-   * - {9/16,10/16}
-     - Positive count
-     - 0.850
-     - 0.027
-     - 0.517
-     - 0.029
-     - 5.99
-   * - {9/16,10/16}
-     - Clipped mean
-     - 2.284
-     - 0.157
-     - 0.073
-     - 0.151
-     - 7.19
+   * - Clip (P + Q)
+     - Level k
+     - Late per dropout
+     - False per hour
+   * - 3.5
+     - 9
+     - 7.2e-04 to 1.2e-03
+     - 0.032 to 0.042
+   * - 3.5
+     - 10
+     - 1.7e-04 to 3.1e-04
+     - 0.45 to 0.57
+   * - 4
+     - 10
+     - 6.4e-04 to 1.0e-03
+     - 0.052 to 0.067
+   * - 4
+     - 11
+     - 1.7e-04 to 3.2e-04
+     - 0.57 to 0.73
+   * - 4.5
+     - 11
+     - 5.3e-04 to 8.6e-04
+     - 0.105 to 0.138
+   * - 4.5
+     - 12
+     - 1.6e-04 to 2.8e-04
+     - 0.97 to 1.25
+   * - 5
+     - 11
+     - 1.2e-03 to 1.8e-03
+     - 0.029 to 0.040
+   * - 5
+     - 12
+     - 4.3e-04 to 6.8e-04
+     - 0.25 to 0.34
 
-The separation is the difference of the means over the sum of the two
-spreads. The clipped mean gains 0.4 to 1.2 over the count and 0.9 to 1.2
-over the plain mean. The reset level k = 11 (0.69) sits three or more
-noise spreads above the noise mean of every pair and five or more signal
-spreads below the signal mean.
+No setting keeps both rates of the model within their goals on every seed
+with the 192-tick span. The two nearest are a clip of 4 with k = 10 and a
+clip of 4.5 with k = 11. At the top level the clip of 4.5 with k = 11
+computed 0.086 to 0.223 false losses per hour for pair {4/16,5/16}, while
+the clip of 4 with k = 10 keeps both rates within their goals on every
+top-level seed. The clip therefore stays at 4·(P + Q) and the reset level
+is k = 10 (ACQ_HOLD reads 0x0000_010A).
 
-The rates at k = 11 are listed below for each seed. They come from the
-normal law with the mean and spread measured on that seed, because the
-tails of interest lie far beyond what the trials can count. A flag later
-than 256 symbols needs at least the last span wholly in the noise that
-ends within 256 symbols to stay above the level, so the late rate is at
-most the chance that one noise span lies above it. The false rate is the
-chance that a good-lock span lies below the level, times the 3.23e9 spans
-per hour at 28.75 Msym/s, and each span counts alone, which overstates
-the rate because neighbouring spans share five of their six parts. The
-measured columns give the late flags of dropouts started at all 32
-alignments of the parts in each trial, and the good-lock and walked spans
-found below the level.
+The increments and rates at the reset level measured by the model are
+listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 6 12 12 10 14 14 9 9
+   :widths: 14 6 11 11 11 11 12 12 12
 
    * - Pair
      - Seed
-     - Late (computed)
-     - Late (measured)
-     - Worst flag
+     - Good mean
+     - Good std
+     - Noise mean
+     - Noise std
+     - Late per dropout
      - False per span
      - False per hour
-     - Good below
-     - Walked below
    * - {4/16,5/16}
      - 1
-     - 4.1e-04
-     - 0 of 1,536
-     - 183
-     - 1.6e-09
-     - 5.2e+00
-     - 0 of 11,982
-     - 0 of 66
+     - 1.092
+     - 2.185
+     - −0.534
+     - 3.162
+     - 6.4e-04
+     - 2.1e-11
+     - 0.067
    * - {4/16,5/16}
      - 2
-     - 2.0e-04
-     - 0 of 1,536
-     - 192
-     - 1.8e-09
-     - 5.8e+00
-     - 0 of 11,989
-     - 2 of 59
+     - 1.099
+     - 2.186
+     - −0.536
+     - 3.159
+     - 8.2e-04
+     - 1.6e-11
+     - 0.052
    * - {4/16,5/16}
      - 3
-     - 3.9e-04
-     - 0 of 1,536
-     - 192
-     - 1.0e-09
-     - 3.3e+00
-     - 1 of 11,951
-     - 1 of 97
+     - 1.095
+     - 2.185
+     - −0.525
+     - 3.161
+     - 1.0e-03
+     - 1.8e-11
+     - 0.059
    * - {5/16,6/16}
      - 1
-     - 1.7e-04
-     - 0 of 1,536
-     - 189
-     - 9.3e-13
-     - 3.0e-03
-     - 0 of 11,917
-     - 0 of 131
+     - 1.295
+     - 2.173
+     - −0.524
+     - 3.051
+     - 5.9e-04
+     - 6.3e-14
+     - 2.1e-04
    * - {5/16,6/16}
      - 2
+     - 1.295
+     - 2.169
+     - −0.540
+     - 3.055
+     - 3.1e-04
+     - 2.2e-14
+     - 7.0e-05
+   * - {5/16,6/16}
+     - 3
+     - 1.295
+     - 2.171
+     - −0.541
+     - 3.053
+     - 2.8e-04
+     - 4.1e-14
      - 1.3e-04
-     - 0 of 1,536
-     - 195
-     - 7.5e-13
-     - 2.4e-03
-     - 0 of 11,898
-     - 0 of 150
-   * - {5/16,6/16}
-     - 3
-     - 8.8e-05
-     - 0 of 1,536
-     - 198
-     - 3.9e-13
-     - 1.3e-03
-     - 0 of 11,905
-     - 0 of 143
    * - {9/16,10/16}
      - 1
-     - 1.7e-05
-     - 0 of 1,536
-     - 194
-     - 3.0e-24
-     - 9.7e-15
-     - 2 of 11,804
-     - 4 of 244
+     - 1.693
+     - 2.010
+     - −0.542
+     - 2.956
+     - 7.6e-05
+     - 4.0e-23
+     - 1.3e-13
    * - {9/16,10/16}
      - 2
-     - 3.6e-05
-     - 0 of 1,536
-     - 197
-     - 8.6e-26
-     - 2.8e-16
-     - 0 of 11,749
-     - 0 of 299
+     - 1.689
+     - 2.016
+     - −0.543
+     - 2.956
+     - 8.4e-05
+     - 1.8e-22
+     - 5.7e-13
    * - {9/16,10/16}
      - 3
-     - 2.0e-05
-     - 0 of 1,536
-     - 191
-     - 3.4e-24
-     - 1.1e-14
-     - 0 of 11,634
-     - 0 of 414
+     - 1.693
+     - 2.016
+     - −0.548
+     - 2.960
+     - 4.3e-05
+     - 1.2e-22
+     - 3.7e-13
 
-The design target of a late flag below 0.1% is met on every seed by the
-computed bound (at most 4.1e-4), and no dropout of the model was flagged
-later than 198 symbols. The false rate from the normal law is 3 to 6 per
-hour for pair {4/16,5/16} at 28.75 Msym/s, about 0.003 per hour for pair
-{5/16,6/16} and negligible for pair {9/16,10/16}, and it falls in
-proportion at lower symbol rates. The measured counts do not follow the
-normal law in the far tail, though. One good-lock span of pair
-{4/16,5/16} and two of pair {9/16,10/16}, of about 36,000 each, fell below
-the level in short dips of the increments while the symbol instant and the
-frequency held, and the cause of those dips was not traced. Taken as a
-rate, one span in 36,000 would be about 9e4 per hour at 28.75 Msym/s, so
-the normal figures are a lower bound on the false rate and not a measured
-one. The model also runs its loops at the acquisition gains in TRACK,
-where the design narrows them in steps (section 5.7). At the top level
-the 18 runs of ``make ber-hw`` on the design (three seeds per pair at the float model's
-1e-3 point and 0.4 dB above it, about 600,000 symbols of TRACK per pair)
-lost lock in none, which neither confirms nor excludes one false loss in
-about 1.2 million symbols.
+The same measured at the top level are listed below. The good-lock
+increments match the model within 0.03 of P + Q in mean and 0.02 in
+spread, and the noise increments within 0.04 in mean. The top-level noise
+spreads 0.10 to 0.13 narrower, and its late rates are lower.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 11 11 11 11 12 12 12
+
+   * - Pair
+     - Seed
+     - Good mean
+     - Good std
+     - Noise mean
+     - Noise std
+     - Late per dropout
+     - False per span
+     - False per hour
+   * - {4/16,5/16}
+     - 1
+     - 1.096
+     - 2.172
+     - −0.547
+     - 3.058
+     - 2.3e-04
+     - 1.3e-11
+     - 0.042
+   * - {4/16,5/16}
+     - 2
+     - 1.076
+     - 2.182
+     - −0.527
+     - 3.075
+     - 4.6e-04
+     - 3.4e-11
+     - 0.110
+   * - {4/16,5/16}
+     - 3
+     - 1.091
+     - 2.176
+     - −0.514
+     - 3.061
+     - 7.5e-04
+     - 1.7e-11
+     - 0.056
+   * - {5/16,6/16}
+     - 1
+     - 1.297
+     - 2.148
+     - −0.548
+     - 2.941
+     - 9.7e-05
+     - 9.3e-15
+     - 3.0e-05
+   * - {5/16,6/16}
+     - 2
+     - 1.295
+     - 2.153
+     - −0.553
+     - 2.953
+     - 1.4e-04
+     - 8.8e-15
+     - 2.8e-05
+   * - {5/16,6/16}
+     - 3
+     - 1.281
+     - 2.163
+     - −0.560
+     - 2.947
+     - 1.3e-04
+     - 1.6e-13
+     - 5.1e-04
+   * - {9/16,10/16}
+     - 1
+     - 1.635
+     - 2.022
+     - −0.559
+     - 2.839
+     - 1.1e-05
+     - 1.9e-20
+     - 6.1e-11
+   * - {9/16,10/16}
+     - 2
+     - 1.636
+     - 2.016
+     - −0.576
+     - 2.830
+     - 1.2e-05
+     - 2.3e-21
+     - 7.5e-12
+   * - {9/16,10/16}
+     - 3
+     - 1.651
+     - 2.008
+     - −0.563
+     - 2.843
+     - 2.9e-05
+     - 2.3e-22
+     - 7.6e-13
+
+Pair {4/16,5/16} is dropped at most 0.11 times per hour at the top level
+and 0.067 in the model, about 1 to 3 times per day. Its late rate reaches
+1.04e-3 on model seed 3, 4% above the goal, and at most 7.5e-4 at the top
+level (Known issues, ``sync:hold_late_flag``). Pairs {5/16,6/16} and
+{9/16,10/16} have a wide margin to both goals, and software can raise
+their level. The model flagged every one of its 1,536 dropouts per seed
+within 214 symbols.
+
+The measured counts do not follow the law in one respect. In 6 of the 432
+model trials the centre trellis fell behind its neighbours for about 100
+symbols while the instant stayed within 0.25 sample and the frequency
+within 0.002% of Rs, and 1 to 4 spans of that trial fell below the level.
+All six came 700 to 2,050 symbols after the entry to TRACK, none in the
+6,000 symbols of each trial after that, and the decided symbol phases
+spread about twice as wide through each of them. They are early-TRACK
+events of the loops, and the law above covers a settled lock only (Known
+issues, ``model:loss_good_lock``).
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -1710,9 +1871,11 @@ TRACK after a pass, and no increment comes in clock s(N).
 
 A dropout that covers the end of a window pulls the tail down, while the
 window sums, spread over all N ticks, can still pass, and the loss
-statistic would not see it before the first span of TRACK is complete. By
-the normal law with the noise spread of section 4.6 scaled to 64 ticks, a
-tail wholly in the noise still passes in about 1 to 2.5% of cases. In a
+statistic would not see it before the first span of TRACK is complete.
+By the law of two independent noise parts of section 4.6, which keeps the
+anti-correlation of the noise increments inside each part, a tail wholly
+in the noise still passes in 1.6 to 4.8% of cases at the reset level
+(model, three seeds per pair). In a
 window of 64 ticks or fewer the tail is the whole window. Both window sums
 at zero or more put the mean of x at P + Q or above, so the tail can then
 fail only where the clip takes more than that margin from large
@@ -1894,10 +2057,14 @@ cases are listed below.
        verify threshold raised mid-span apply from the write on
    * - ``track_loss_clip``
      - With the testbench thresholds P = 320, Q = 384 and k = 7, one
-       increment per part at 4·(P + Q) + 5,000 with the others 100 below
-       the level goes to LOST after six parts, which it would not without
-       the clip. One increment per part at −4·(P + Q) − 5,000 with the
-       others 110 above the level stays in TRACK for 400 ticks
+       increment per part at L + 5,000 with the others 100 below the level
+       goes to LOST after six parts, which it would not without the clip.
+       One increment per part at −L − 5,000 with the others 110 above the
+       level stays in TRACK for 400 ticks. Two more pin L at 2,816: one
+       increment per part at 3,000 with the others 85 below the level goes
+       to LOST, which a clip of 4.5·(P + Q) would not, and one at 2,800
+       with the others 77 below stays in TRACK, which a clip of
+       3.5·(P + Q) would not
    * - ``restart_by_register``, ``restart_by_commit``
      - Restart from TRACK clears the loops and searches again
    * - ``timing_loop_sign_and_limits``

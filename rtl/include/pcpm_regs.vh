@@ -244,7 +244,7 @@ localparam [31:0] PCPM_R_PLL_TRK         = 32'h0000_1006;
 localparam [31:0] PCPM_R_TIM_ACQ         = 32'h0000_0B03;
 localparam [31:0] PCPM_R_TIM_TRK         = 32'h0000_0D05;
 // ACQ_DWELL1: [15:0] coarse dwell per phase, [31:16] fine dwell (symbols)
-localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0100_0180;
+localparam [31:0] PCPM_R_ACQ_DWELL1      = 32'h0080_00A0;
 // ACQ_DWELL2: [15:0] PLL dwell, [31:16] verify window (symbols)
 localparam [31:0] PCPM_R_ACQ_DWELL2      = 32'h0100_0100;
 // ACQ_LOST: [15:0] lost timeout, [31:16] lost retry window (symbols)
@@ -268,7 +268,7 @@ localparam [31:0] PCPM_R_ACQ_VERIFY0     = 32'h0140_0140;
 localparam [31:0] PCPM_R_ACQ_VERIFY1     = 32'h0180_0200;
 localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
 // ACQ_HOLD: [3:0] loss level, sixteenths of the verify thresholds, [8] enable
-localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010B;
+localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010A;
 // IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
 localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
 // TIM_INFO: [0] information gate enable, [6:4] run setting, [10:8] reference shift
