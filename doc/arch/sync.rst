@@ -1001,7 +1001,11 @@ symbols after TRACK to the end of the run and are listed below.
 
 Where a strong line sits at zero, the loops are disturbed and frames are
 lost or delivered wrong, and with the DC removal off the same runs deliver
-every frame right. For 0x02 the disturbance is a cycle of about 1,960 symbols
+every frame right. The table was taken before the loop changes merged
+at the end of this round. On the merged design the reset DC removal gives
+8 of 34 wrong frames for 0x02, 14 of 30 for 0x2A on pair {4/16,5/16} and
+7 of 26 for 0x2A on pair {5/16,6/16} (seed 1 for the last), and every one
+of these runs delivers 34 right frames with the DC removal off. For 0x02 the disturbance is a cycle of about 1,960 symbols
 and TIMING_INT and NCO_FREQ move against each other (correlation −0.98 on
 seed 2). The decisions of the trellis on the payload are right throughout.
 In the failing run the only wrong decisions are four symbols of the sync
