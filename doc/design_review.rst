@@ -1852,6 +1852,10 @@ with a modulator of its own. Its findings are listed below.
        the only such offsets within the acquisition range.
      - fixed
 
+The third round found no new fault. It closed TB-2 and the text of TB-1,
+and kept the top-level rows for alternating symbols and 0x5A after a
+release, and the fix of the DC removal, open.
+
 2. Status
 =========
 
