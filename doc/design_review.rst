@@ -1774,11 +1774,11 @@ from the chapters and the frame sync rules. The findings are listed below.
        the flag and the interrupt once per refused frame, the second once
        for the whole stall.
      - moderate
-     - None in this change, which does not touch the output. Listed as
-       ``fs:overflow_clear_rule`` for the owners of the frame sync output
-       and of that interface section. Which rule the RTL follows was not
-       checked.
+     - The RTL follows the chapter (the clear waits for SEARCH or CHECK
+       besides an empty packer). The interface now states that rule and
+       that the flag stays set through a stall in LOCK and FLYWHEEL.
      - none
+     - fixed in the text
 
 1.23 Review of the timing detector on periodic payloads
 -------------------------------------------------------

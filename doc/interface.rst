@@ -150,8 +150,9 @@ STATUS.OVERFLOW is set in the cycle after the first byte is dropped for
 lack of FIFO space, and IRQ_STATUS.OVERFLOW is set with it. It is cleared
 when a frame is admitted to the FIFO, when a frame is cut (a loss of lock,
 a commit, a restart or the soft reset), and when the packer holds no frame
-and no frame is open at the FIFO. A frame refused while it is set does not set the interrupt
-again.
+while frame sync is in SEARCH or CHECK. In LOCK and FLYWHEEL it therefore
+stays set through a stall of the output until a frame is admitted. A frame
+refused while it is set does not set the interrupt again.
 
 2.4 APB4
 --------
