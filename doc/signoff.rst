@@ -477,7 +477,8 @@ slack at either corner, no router violation and no unrouted net. Its tree
 latencies are 315.6 to 386.2 ps at ``WC`` and 189.0 to 230.3 ps at ``BC``,
 whose middles lie 49.1 ps and 20.3 ps below the committed values (known
 issue ``pnr:latency_value``). The netlist simulation and the equivalence
-checks of this layout were not run for time.
+checks of this layout were not run for time. The changes to ``pcpm_sync``
+and its timing loop merged after it have not been laid out.
 
 Rerun
 =====
