@@ -122,7 +122,9 @@ The unit tests are listed below.
        cuts by loss of lock, commit and soft reset, restart, each cut right
        after a frame's last bit at a 64-bit pattern, frames held back on
        constant and alternating payloads until the delivery release, a
-       payload a quarter varying and one bit less, a payload that turns
+       payload a quarter varying and one bit less, fill 0x40 (period four
+       without a step) held and fill 0x1B released, a payload an eighth
+       stepping and four bits less, a payload that turns
        periodic after the release and is delivered, a cold start on a
        periodic payload released when it varies, a dropout that withdraws
        the release, the shortest frame that the registers accept and one
@@ -399,16 +401,28 @@ emulation and the interface rules are listed below.
    * - ``accept_cold_fill``, ``accept_cold_alt``, ``accept_cold_zero``,
        ``accept_cold_alt_symbols``, ``accept_cold_alt_symbols_idx1``,
        ``accept_cold_alt_symbols_idx2``, ``accept_cold_fill40_idx2``,
-       ``accept_cold_fill_word``
+       ``accept_cold_fill_word``, ``accept_cold_word5108_idx2``,
+       ``accept_cold_word1442_idx2``, ``accept_cold_fill02_idx0_seed2``
      - 20,000 symbols from a cold start on the payloads of the
        ``top_e2e`` rows above, and on alternating symbols with pairs
        {5/16,6/16} at -Rs/64 and {9/16,10/16} at Rs/64, lock not required.
        ``accept_cold_fill40_idx2`` runs the same on the byte 0x40 (symbols
-       -1, -3, -3, -3), a period-four payload with the weakest timing
-       detector slope of pair {9/16,10/16} in the model.
+       -1, -3, -3, -3), a period-four payload without a step and with one
+       of the weakest timing detector slopes of pair {9/16,10/16} in the
+       model, which the payload judgement must hold back.
        ``accept_cold_fill_word`` runs alternating symbols (0x99) with one
        0x6969 word at the midpoint of every frame at Rs/64, a payload of
        16 varying bits per frame that the payload judgement must hold back.
+       ``accept_cold_word5108_idx2`` and ``accept_cold_word1442_idx2``
+       repeat the 16-bit word 0x5108 (symbols -1, -1, -3, -1, -3, -3, +1,
+       -3) under both alignments to the index phase with pair {9/16,10/16}
+       at Rs/64. It is the released 16-bit fill word with the weakest timing
+       detector slope in the model (13.6% of random data), so the payload
+       judgement releases these cold starts.
+       ``accept_cold_fill02_idx0_seed2`` runs the fill 0x02 (symbols -3,
+       -3, -3, +1), a released period-four payload, with pair
+       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycles
+       after the release (a listed known issue).
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and
@@ -584,6 +598,115 @@ DC removal and the burst samples set to zero. The ratio of its BER to the
 clean BER on the same noise is the part of the bad-input BER that no
 receiver of this kind avoids, and it is written to
 ``dv/model/bursts_bound.txt`` for ``make ber-impair``.
+
+Collisions, counters and interrupts at the top level
+----------------------------------------------------
+
+The ``top_collide_*`` rows (``+TEST=collide``, one ``+PART`` each) check
+the rules of the interface specification's sections Shadow registers and
+commit, Collisions, Counters, Interrupts and the collisions of the capture
+memory through the ports, to the cycle where the ports allow it. Each
+access is placed at a stated offset from cycle A, the access phase of the
+write that starts the action, and the testbench checks that it landed
+there. A shadowed value that the datapath uses cannot be read back, so the
+CIC factor in force is measured instead: a capture of 64 words on the RSMP
+tap takes about 80 input samples at a factor of 1 and about 640 at a
+factor of 8. The counters are checked by sending the same seeded input
+twice from the chip reset, once with SNAPSHOT and CLEAR written together
+every 6 to 11 cycles through 20 impulse bursts and once with no counter
+write until the input has stopped. The snapshots of the first run must add
+up exactly to the single snapshot of the second, which holds whatever cycle
+an event meets a write. The rows are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Scope
+   * - ``top_collide_commit``
+     - with ENABLE set and no samples, a RATE write in cycle L-1 of a seeded
+       timeout is loaded and one in cycle L is not, the shadow keeping it for
+       the next commit. COMMIT and STATUS.COMMIT_PEND read 1 in A+1 and 0 in
+       A+2 in IDLE and in soft reset, and COMMIT_PEND 1 in A+N and 0 in A+N+1
+       by timeout. A COMMIT written two cycles after SOFT_RST is done in A+2, a
+       commit pending when SOFT_RST is written is done in A+3, and a RATE
+       committed in the soft reset is in force after the release. A COMMIT with
+       its byte strobe low arms nothing. The cycle in which ACQ_STATE follows
+       CTRL.ENABLE is printed.
+   * - ``top_collide_irq``
+     - ``irq`` one cycle after COMMIT_DONE first reads 1, and COMMIT_DONE first
+       read at the same offset from L by a seeded timeout as in IDLE. ``irq``
+       high in A+1 and low from A+2 after the W1C or the IRQ_ENABLE write that
+       clears the last pair, high after one that leaves a pair or has its
+       strobe low, unchanged through the soft reset, low in the chip reset
+   * - ``top_collide_counters``
+     - the two runs above on CNT_IMPULSE and CNT_BLANKED (over 7,000 writes),
+       snapshot reads constant while the counters run, CLEAR and SNAPSHOT with
+       their strobe low, CLEAR leaving the snapshots, the chip reset clearing
+       live counters and snapshots, and a read set up in A+1 of SNAPSHOT
+       returning the new snapshot
+   * - ``top_collide_cap``
+     - every CAP_CTRL action and pair of actions of sections States and trigger
+       and Collisions of the capture memory from each state where the
+       specification gives an outcome, with CAP_STATUS read in A+1 (old state)
+       and A+2 (new state) on a tap with no strobe, and IRQ_STATUS.CAP_DONE
+       from the cycle DONE is read after STOP, a W1C right after STOP clearing
+       it, and ``irq`` against back-to-back CAP_STATUS polls after 8
+       post-trigger words. Also STOP with TRIGGER keeping CAP_TRIG_ADDR,
+       post-trigger count 0, ARM in ARMED keeping WRAPPED and ARM in DONE clearing
+       it, and a tap change in ARMED stopping and resuming the writes
+   * - ``top_collide_pn``
+     - ``irq`` (LOCK) against back-to-back STATUS polls through a cold start,
+       then PN15 at 30 dB from a seeded start: PN_BITS_LO set up in A+1 of
+       CLEAR returns the count from before it and in A+2 the cleared one, CLEAR
+       and RESYNC together act in A+1 with no loss and nothing counted in
+       search, writes with every strobe low to QM_CFG, PN_CFG, PN_TAPS and
+       PN_LOSS change nothing, a write with its strobes to the last three
+       returns the tester to search without a loss, and ``irq`` (PN_SYNC)
+       against back-to-back PN_STATUS polls after 12 RESYNC writes
+   * - ``top_collide_link``
+     - after lock at 30 dB, ``irq`` (FRAME_LOCK) against back-to-back STATUS
+       polls after a SYNC_CFG commit restarts frame search, and ``irq``
+       (OVERFLOW) against STATUS.OVERFLOW with the byte sink stopped until the
+       output FIFO overflows
+
+The six rows were run on seeds 1, 2 and 3 with
+``scripts/run_tests.py --only '^top_collide_'``, each in under 16 s of wall
+time. ``top_collide_commit``, ``top_collide_irq`` and
+``top_collide_counters`` pass. ``top_collide_cap``, ``top_collide_pn`` and
+``top_collide_link`` fail on every seed because IRQ_STATUS.CAP_DONE,
+PN_SYNC, LOCK and FRAME_LOCK are set one cycle after the state they
+report, and are listed in ``dv/known_issues.txt``. Every other check of
+those rows passes, OVERFLOW included. At 30 dB the acquisition and frame
+search take the same number of cycles on every seed, so the seeds vary
+the payload, noise and gaps but not the cycles of these events.
+
+The rules of these sections that no top-level row checks to the cycle,
+and the test that does check them, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Rule
+     - Checked by
+   * - Commit at a symbol boundary, in the first cycle from A+1 on
+     - ``unit_reg`` and the ``reg_commit`` proof. The boundary is not
+       visible at the ports.
+   * - An event and a W1C of its IRQ_STATUS bit in one cycle, for the
+       quality monitor and capture sources
+     - ``unit_reg``, ``unit_qm``, ``unit_cap`` and the ``reg_apb`` proof.
+       Only COMMIT_DONE can be placed to the cycle at the ports
+       (``top_regs``).
+   * - A counter at saturation
+     - ``unit_reg``
+   * - Software and hardware trigger in one cycle, and a tap strobe in the
+       cycle of a trigger or of STOP
+     - ``unit_cap``. The strobe and trigger cycles are not visible at the
+       ports.
+   * - A PN bit counted in the setup cycle of a PN_BITS_LO read
+     - ``unit_qm``
 
 Long runs and periodic payloads
 -------------------------------

@@ -35,6 +35,8 @@ SYNC_TOLERANCE = 2                 # bit errors accepted in a sync pattern
 SEARCH_RANGE = 0.02                # acquisition range, fraction of the symbol rate
 DETECTOR_STEP = 1 / 16             # timing error of the detector slope, symbols
 WEAK_SLOPE = 0.10                  # detector slope below which a payload barely fixes the timing
+RELEASE_SLOPE = 0.25               # least detector slope of a released payload of period up to 4
+WORD_RELEASE_SLOPE = 0.13          # the same for 16-bit fill words, the weakest run as a cold start
 
 # Payloads of the testbench, as symbol indices under the default bit map
 PATTERNS = {
@@ -272,21 +274,120 @@ def detector_slopes(pair):
 
 def rule_slopes(pair):
     """Detector slope of every payload of period 1, 2 and 4 symbols against
-    random data. Frame sync counts a bit as varying when it differs from the
-    bit two symbols earlier, so only the period-4 payloads can show timing."""
+    random data, split by the payload judgement of frame sync. A payload
+    passes when a quarter of its bits differ from the bit two symbols
+    earlier and an eighth of its bits belong to symbols that step by two or
+    more from the symbol two earlier."""
     rng = np.random.default_rng(1)
     reference = detector_slope(cpm.random_symbols(1024, rng), pair, slice(64, -64))
-    slopes = {1: [], 2: [], 4: []}
+    released, held, held_varying = [], [], []
     for length in (1, 2, 4):
         for period in itertools.product(range(4), repeat=length):
             if len(set(rotations(list(period)))) < length or (length == 4 and period[:2] == period[2:]):
                 continue
             symbols = np.resize(np.asarray(period, dtype=np.int64), 1024)
-            slopes[length].append(abs(detector_slope(symbols, pair, slice(64, -64)) / reference))
-    weak = [v for v in slopes[4] if v < WEAK_SLOPE]
-    print(f"  index pair {cpm.PAIR_NAMES[pair]}: period 1 at most {max(slopes[1]):6.1%}, period 2 at most "
-          f"{max(slopes[2]):6.1%} (never varying), period 4 from {min(slopes[4]):6.1%} to {max(slopes[4]):6.1%} "
-          f"(varying), {len(weak)} of {len(slopes[4])} period-4 payloads under {WEAK_SLOPE:.0%}")
+            slope = abs(detector_slope(symbols, pair, slice(64, -64)) / reference)
+            varies, steps = payload_judgement(period)
+            if 4 * varies >= 1 and 8 * steps >= 1:
+                released.append((slope, period))
+            else:
+                held.append((slope, period))
+                if 4 * varies >= 1:
+                    held_varying.append((slope, period))
+    weakest = min(released)
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(released)} released, weakest {weakest[0]:6.1%} "
+          f"{weakest[1]}; {len(held)} held, strongest {max(held)[0]:6.1%}; {len(held_varying)} held that "
+          f"vary, from {min(held_varying)[0]:6.1%} to {max(held_varying)[0]:6.1%}, "
+          f"{sum(s < WEAK_SLOPE for s, _ in held_varying)} of them under {WEAK_SLOPE:.0%}")
+    return weakest[0]
+
+
+def payload_judgement(period):
+    """Fractions of the bits of a periodic payload that vary and that step,
+    under the default bit map (symbol index U gives the dibit U)."""
+    count = len(period)
+    varies = sum(bin(period[i] ^ period[(i - 2) % count]).count("1") for i in range(count))
+    steps = sum(2 * (abs(period[i] - period[(i - 2) % count]) >= 2) for i in range(count))
+    return varies / (2 * count), steps / (2 * count)
+
+
+# ----------------------------------------------------------------------------
+# Reach of the errors of an off timing next to the sync patterns
+# ----------------------------------------------------------------------------
+GUARD_PAYLOADS = ((0,), (2,), (2, 1), (1, 0, 0, 0), (0, 1, 0, 0), (0, 0, 1, 0), (0, 0, 0, 1))
+SPAN_HEAD_CLEAR = 15               # bits after a pattern clear of every counted bit and reference
+SPAN_TAIL_CLEAR = 12               # bits before a pattern clear of every counted bit
+
+
+def guard_reach(pair):
+    """Largest distance from a sync pattern of a bit error, on the right
+    carrier and index phase with the symbol clock 1/8 to 7/8 symbol late,
+    over the hypotheses whose frames pass the sync check. Payloads that the
+    judgement holds back: constant, alternating symbols, 0x40 at every
+    rotation."""
+    head = tail = 0
+    for period in GUARD_PAYLOADS:
+        symbols = frame_symbols(period)
+        sent = cpm.symbols_to_bits(symbols)
+        for step in range(1, TIMING_STEPS):
+            bits, _ = decode_frames(symbols, pair, 0.0, 0, step / TIMING_STEPS, 0.0)
+            errors, _ = frame_errors(bits, sent)
+            if errors[:SYNC_BITS].sum() / (FRAMES - 2) > SYNC_TOLERANCE:
+                continue
+            wrong = np.flatnonzero(errors[SYNC_BITS:]) + SYNC_BITS
+            head = max([head] + [p - SYNC_BITS + 1 for p in wrong if p < FRAME_BITS // 2])
+            tail = max([tail] + [FRAME_BITS - p for p in wrong if p >= FRAME_BITS // 2])
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: errors reach {head} bits after and {tail} bits before "
+          f"a pattern (clear: {SPAN_HEAD_CLEAR} and {SPAN_TAIL_CLEAR})")
+    return head <= SPAN_HEAD_CLEAR and tail <= SPAN_TAIL_CLEAR
+
+
+def period_six_slopes(pair):
+    """Detector slope of every payload of period three or six symbols that
+    the judgement releases, under both alignments to the index phase.
+    Returns the weakest."""
+    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
+    slopes = []
+    for period in itertools.product(range(4), repeat=6):
+        if min(rotations(list(period))) != period:
+            continue
+        varies, steps = payload_judgement(period)
+        if 4 * varies < 1 or 8 * steps < 1:
+            continue
+        for rotation in (0, 1):
+            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 256)
+            slopes.append((abs(detector_slope(symbols, pair, slice(64, -64)) / reference), period, rotation))
+    slopes.sort()
+    weakest = slopes[0]
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(slopes) // 2} released, weakest {weakest[0]:6.1%} "
+          f"{weakest[1]} alignment {weakest[2]}, {sum(v < WEAK_SLOPE for v, _, _ in slopes)} under "
+          f"{WEAK_SLOPE:.0%}", flush=True)
+    return weakest[0]
+
+
+def word_slopes(pair):
+    """Detector slope of every 16-bit fill word (period eight symbols) that
+    the judgement releases with a step fraction of 1/8 or 1/4, under both
+    alignments to the index phase. Returns the weakest."""
+    reference = detector_slope(cpm.random_symbols(1024, np.random.default_rng(1)), pair, slice(64, -64))
+    slopes = []
+    for word in range(1 << 16):
+        period = tuple((word >> (14 - 2 * i)) & 3 for i in range(8))
+        varies, steps = payload_judgement(period)
+        if 4 * varies < 1 or not 1 <= 8 * steps <= 2:
+            continue
+        for rotation in (0, 1):
+            # 32 periods are enough for the mean of a periodic payload
+            symbols = np.resize(np.asarray(period[rotation:] + period[:rotation], dtype=np.int64), 256)
+            slope = abs(detector_slope(symbols, pair, slice(64, -64)) / reference)
+            slopes.append((slope, word, rotation))
+    slopes.sort()
+    weakest = slopes[0]
+    print(f"  index pair {cpm.PAIR_NAMES[pair]}: {len(slopes) // 2} such words, weakest {weakest[0]:6.1%} "
+          f"(0x{weakest[1]:04X}, alignment {weakest[2]}), {sum(v < WEAK_SLOPE for v, _, _ in slopes)} under "
+          f"{WEAK_SLOPE:.0%}, {sum(v < RELEASE_SLOPE for v, _, _ in slopes)} under {RELEASE_SLOPE:.0%} "
+          f"of {len(slopes)}", flush=True)
+    return weakest[0]
 
 
 def main():
@@ -311,9 +412,28 @@ def main():
     for pair in args.pairs:
         detector_slopes(pair)
     print("Timing detector slope of every payload of period 1, 2 and 4 symbols against random data, "
-          "and whether the payload timing rule of frame sync counts it as varying")
-    for pair in args.pairs:
-        rule_slopes(pair)
+          "split by the payload judgement of frame sync")
+    weakest = min(rule_slopes(pair) for pair in args.pairs)
+    if weakest < RELEASE_SLOPE:
+        print(f"a released payload gives {weakest:.1%} of the random-data slope, under {RELEASE_SLOPE:.0%}")
+        return 1
+    print("Released payloads of period three and six symbols")
+    weakest = min(period_six_slopes(pair) for pair in args.pairs)
+    if weakest < WORD_RELEASE_SLOPE:
+        print(f"a released payload of period six gives {weakest:.1%} of the random-data slope, under "
+              f"{WORD_RELEASE_SLOPE:.0%}")
+        return 1
+    print("Released 16-bit fill words stepping in 1/8 or 1/4 of their symbols")
+    weakest = min(word_slopes(pair) for pair in args.pairs)
+    if weakest < WORD_RELEASE_SLOPE:
+        print(f"a released 16-bit word gives {weakest:.1%} of the random-data slope, under "
+              f"{WORD_RELEASE_SLOPE:.0%}")
+        return 1
+    print(f"Bit errors next to the sync patterns of frames that pass the sync check, symbol clock 1/"
+          f"{TIMING_STEPS} to {TIMING_STEPS - 1}/{TIMING_STEPS} symbol late")
+    if not all([guard_reach(pair) for pair in args.pairs]):
+        print("errors of an off timing reach the payload span or its references")
+        return 1
     if args.frames_only:
         return 0
 
