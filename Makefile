@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long ber-impair ber-impair-mid ber-impair-long ber-coast analysis acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long hold-hw ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -91,6 +91,12 @@ analysis:
 	$(PYTHON) dv/model/analysis_ted.py
 	$(PYTHON) dv/model/analysis_threshold.py
 
+# Timing detector on every released payload of period four, and the closed
+# timing loop from the lock point over framed 0x02 and random data
+ted-periodic:
+	$(PYTHON) dv/model/analysis_ted.py --part released
+	$(PYTHON) dv/model/analysis_ted.py --part hold
+
 # Seeded acquisition trials of the top level: cold starts at 30 dB and at the
 # threshold Eb/N0, dropouts, noise alone and the corner cases. ACQ_SETS picks
 # other sets, such as threshold_fll_on and relock_fll_on.
@@ -105,6 +111,12 @@ ber-hw:
 # The same on seeds 4 to 6, against the same target; outside make test
 ber-hw-long:
 	$(PYTHON) scripts/ber_hw.py --seeds 4 5 6 --build $(BUILD)/ber-long --jobs $(JOBS)
+
+# Loss increments of the top level on three seeds per pair (a BER run at the
+# float point, noise alone and a relock trial), against the model's table,
+# with the late and false-loss rates of the loss statistic; outside make test
+hold-hw:
+	$(PYTHON) scripts/hold_hw.py --build $(BUILD)/hold --jobs $(JOBS)
 
 # Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
 # to 1e-6 span of each index pair, within 1 dB of the channel

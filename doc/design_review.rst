@@ -1527,7 +1527,123 @@ those chapters alone. The findings are listed below.
      - ``accept_cold_fill02_idx0_seed2``
      - open
 
-1.19 Review of the lock hold on gated stretches
+1.19 Review of the carrier PLL gear steps
+-----------------------------------------
+
+The gear steps of the carrier NCO chapter (sections 5.1 and 6.1) and the
+sentence of the loops chapter (section 5.7) that follows them were
+reviewed in three rounds from the requirements and the chapters alone,
+first with ki stepping by one on the first two steps and by two after,
+then with the first step moved to the first update in TRACK, and last
+after the fix of GR-1. The first round found no fault. It noted that the model trial was run at the reset dwells of the
+coarse and fine search only, which is listed in ``dv/known_issues.txt``
+under ``model:acq_threshold``. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - GR-1
+     - The first step at update 0 was chosen on differences of one or two
+       trials per set, inside the spread of a set of 40, while the model
+       trial of 200 seeds pointed the other way, and the design misses the
+       cold start at 0.5 Msym/s and one more cold start at depth 1.
+     - medium
+     - The chapter gives the paired count between update 0 and update 63
+       over the model seeds (5 against 6, no separation) and states that
+       the threshold and relock sets decided, whose targets pass at update
+       0 and were missed at update 63. The two shortfalls are listed with
+       their causes as ``acq:low_rate:pair0`` and ``acq:depth1:pair0``.
+     - model trial of ``make analysis``, ``make acq-trials``
+     - fixed in the text, shortfalls listed. The third round closed it
+       and noted that the sets which decided use the fixed seeds of the
+       acceptance, listed under ``nco:gear_damping``
+
+1.20 Review of the loss level and rates
+---------------------------------------
+
+The sections of the loops chapter that set the clip and the level of the
+loss statistic from measured increment laws (sections 4.5 and 4.6) were
+reviewed from the requirements and the chapter alone, at the first choice
+of a clip of 4.5·(P + Q) with k = 11. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - LR-1
+     - The false-loss rate of the chosen clip rested on the model alone,
+       while at the clip of 4 the top level computed up to 1.6 times the
+       model's rate. Scaled the same way, the clip of 4.5 with k = 11
+       would give about 0.22 per hour at the top level, 75% above the goal.
+     - major
+     - The top level was measured at both settings (``make hold-hw``). The
+       clip of 4.5 with k = 11 gave 0.086 to 0.223 per hour for pair
+       {4/16,5/16}, and the clip of 4 with k = 10 gave 0.042 to 0.110 per
+       hour with late rates of at most 7.5e-4. The clip stays at 4 and the
+       reset level is 10. Its model late rate of 1.04e-3 on one seed is
+       listed as a known issue.
+     - ``make hold-hw``, ``make analysis``
+     - fixed
+   * - LR-2
+     - The ``track_loss_clip`` case passed with the old clip as well, so it
+       checked that a clip exists and not its value.
+     - minor
+     - Two stages pin L at 2,816 for the unit thresholds: an increment of
+       3,000 with the others 85 below the level must go to LOST, and one of
+       2,800 with the others 77 below must stay. Copies of the design with a
+       clip of 4.5 and 3.5 times P + Q each fail the case.
+     - ``unit_sync`` case ``track_loss_clip``
+     - fixed
+   * - LR-3
+     - The widths of a part and of H were not given, and a clip of 4.5
+       would need 29 bits for H at the largest thresholds.
+     - minor
+     - Section 4.5 gives 32 bits for a part and 35 for H. With the clip
+       of 4, H reaches 124,254,336 at the largest thresholds.
+     - reading of the design
+     - fixed in the text
+   * - LR-4
+     - The tail figure of section 5.6 was taken from the normal law of the
+       old noise spreads and no longer followed from section 4.6.
+     - minor
+     - Section 5.6 now gives 1.6 to 4.8% from the law of two independent
+       noise parts at the reset level, which keeps the anti-correlation of
+       the noise increments inside each part.
+     - ``make analysis`` (part law)
+     - fixed in the text
+   * - LR-5
+     - The reset value of ACQ_HOLD (0x0000_010A) changed only in the
+       documents. Headers holding 0x0000_010B would reset the block to
+       k = 11.
+     - major
+     - The register header, the software header, the register testbench
+       and the unit model reset the level to 10 in the same change as the
+       RTL.
+     - ``unit_reg``, ``make model``
+     - fixed
+   * - LR-6
+     - The interface rounded the late rate of pair {4/16,5/16} (1.04e-3 on
+       one model seed) onto its goal and did not state the goal.
+     - minor
+     - The interface gives 1.04e-3, states both goals and says that this
+       pair misses the late goal by 4% on one model seed.
+     - none
+     - fixed in the text
+
+1.21 Review of the lock hold on gated stretches
 -----------------------------------------------
 
 The sync chapter (sections 3.2, 4.2 and 4.3) was reviewed with the lock
@@ -1555,6 +1671,152 @@ merged. The finding is listed below.
      - none. ``xcheck_sync`` and ``unit_sync`` run windows of 64 symbols
        only
      - fixed, not run at a long window
+
+1.22 Review of the acquisition dwells and budget
+------------------------------------------------
+
+The acquisition chapter (sections 2, 6, 9, 10 and 10.4) and the interface
+specification (section Data patterns) were reviewed after the coarse and
+fine dwells were cut to 160 and 128 symbols and the budget was restated
+with a restart of VERIFY in each round. The review recomputed the budget
+from the chapters and the frame sync rules. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - AF-1
+     - The frame sync term 3F/2 + (S − 32) left out the pattern. A restart
+       one bit after the start of a pattern finds the next one F + S − 2
+       bits later, so LOCK comes up to 3F + S − 1 bits after the restart.
+       At T = 64, S = 32 and F = 1,968, stated to be within 6,000, one
+       retry reaches 6,009.5 symbols.
+     - moderate
+     - The budget and the interface use ⌈(3F + S − 1)/2⌉. The largest
+       frames become 1,960 bits at T = 64 with S up to 32 and 1,912 at T
+       = 96 with S = 32, and 1,904 bits at every depth and length is
+       unchanged.
+     - threshold, fail_first and fail_first_long sets of ``make
+       acq-trials``
+     - fixed in the text
+   * - AF-2
+     - The interface bound was said to hold for every FRAME_LEN, but it
+       left out the delivery release for payload spans under 128 bits and
+       the output enable, which is high only in TRACK. At F = 104, S = 64
+       and T = 32 the first delivered frame ends up to 3,894 symbols after
+       the enable against the 3,170 of the formula.
+     - moderate
+     - The bound is now stated for frame LOCK in TRACK, which is what the
+       cold starts measure, and the first delivered frame is bounded
+       apart with both rules, 4,022 symbols at worst for those frames and
+       within 6,000 symbols for every frame up to 1,904 bits.
+     - none at F = 104; the delivery rule has its own cases in ``unit_fs``
+     - fixed in the text
+   * - AF-3
+     - Sections 9 and 10 kept results of the dwells of 384 and 256
+       symbols as results of the design, above all the noise-alone runs,
+       which now hold 127 to 151 rounds in 200,000 symbols instead of 77
+       to 85. Section 10 also said that the 200-trial model count was not
+       available.
+     - moderate
+     - Section 9 gives the drift of the new dwells (0.24 sample from the
+       middle of dwell 0 to FINE at 100 ppm). Every set of ``make
+       acq-trials`` was run again at the new dwells, and section 10 gives
+       those figures and points to section 10.4 for the model count. The
+       noise runs entered VERIFY 147 to 150 times each and never locked.
+     - ``make acq-trials``, all sets
+     - fixed
+   * - AF-4
+     - The bound of the first delivered frame gave its acceptance but
+       said that the frame ends there. At F = 1,904, T = 96 and S = 64
+       the frame accepted at 5,994 symbols ends at 6,914.
+     - moderate
+     - Both chapters now say that the first delivered frame is accepted
+       within the bound and ends F − S bits later, which keeps the
+       formula and the 1,904-bit limit of the acceptance.
+     - none
+     - fixed in the text
+   * - AF-5
+     - A dropout of pair {4/16,5/16} (seed 38) returns to TRACK 0.013% of
+       Rs off and then delivers frames with 6 to 12 wrong bytes each while
+       the NCO drifts to 0.045% off, a wrong lock that neither the lock
+       detectors nor the loss statistic flag. All 40 relocked at the old
+       dwells.
+     - moderate
+     - None yet. A trace shows the NCO held 0.010% below the ramping
+       carrier through LOST, a swing to 0.12% off at the acquisition
+       shifts of the first gear steps after the return, and a settling
+       0.04 to 0.05% off with every lock flag high. The case is listed
+       among the known issues as data delivered wrong, for the gear steps
+       and the LOST load.
+     - relock set of ``make acq-trials``
+     - open, listed as ``acq:relock:pair0``
+   * - AF-6
+     - The interface gave the default frame bound at one traceback depth
+       only.
+     - minor
+     - The interface names the depth and pattern length of each figure
+       (4,594, 4,658 and 4,674 symbols).
+     - none
+     - fixed in the text
+   * - AF-7
+     - The interface (section 2.3, merged with this change) clears
+       STATUS.OVERFLOW when the packer holds no frame and no frame is open
+       at the FIFO, while the frame sync chapter (section 6.4) clears it
+       only when the packer holds no frame and frame sync is in SEARCH or
+       CHECK. With the host stalled in frame LOCK the first reading sets
+       the flag and the interrupt once per refused frame, the second once
+       for the whole stall.
+     - moderate
+     - None in this change, which does not touch the output. Listed as
+       ``fs:overflow_clear_rule`` for the owners of the frame sync output
+       and of that interface section. Which rule the RTL follows was not
+       checked.
+     - none
+
+1.23 Review of the timing detector on periodic payloads
+-------------------------------------------------------
+
+Section 3.6 of the loops chapter (timing detector on the released payloads
+of period four, and the period-four gate that was tried and not built) was
+reviewed from the requirements and the chapters alone, in its first form,
+when the cause of the 0x02 cycle was still open. The round found no fault.
+It confirmed the count of 39 released payloads, that the gate of section
+3.2 stays open on every payload of exact period four, the 0.4% closing
+rate of the trial gate on random data, and the size of the timing and
+carrier coupling. The points it left unchecked are listed below with what
+was done about them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 40 14
+
+   * - Ref
+     - Point not checked
+     - Action
+     - Status
+   * - TB-1
+     - The S-curve and closed-loop figures of the model.
+     - None. They are reproduced by ``make ted-periodic``.
+     - open
+   * - TB-2
+     - Whether the model, which cannot clear the design on 0x02, leaves out
+       the part of the loop that makes the cycle.
+     - The cycle was traced at the top level to the DC removal of the
+       input conditioning, which the model leaves out. The section now
+       gives the runs with the DC removal off and at other estimator
+       shifts, and the cause is listed as ``in:dc_line``.
+     - the later text is sent for review
+   * - TB-3
+     - The frame sync rule that lets the two wrong frames out.
+     - Left to the frame sync review (FL-6).
+     - open
 
 2. Status
 =========

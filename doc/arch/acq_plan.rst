@@ -45,18 +45,18 @@ of 0.6% and the fine step of 0.1% are of the symbol rate (Rs).
      - Symbols
      - Exit
    * - SEARCH
-     - For each symbol phase d = 0 to 3, a guard of 8 and a dwell of 384.
+     - For each symbol phase d = 0 to 3, a guard of 8 and a dwell of 160.
        16 trellises: 8 offsets (±0.3, ±0.9, ±1.5, ±2.1% of Rs) times both
        hypotheses. Contrast of d is the largest score less the mean of the
        16. The phase with the largest contrast wins, with its best offset
        and hypothesis
-     - 4 × 392
+     - 4 × 168
      - NCO loaded with the offset, phase slipped back, to FINE
    * - FINE
-     - Guard of 8 and dwell of 256 at the chosen phase. 15 trellises on
+     - Guard of 8 and dwell of 128 at the chosen phase. 15 trellises on
        the chosen hypothesis, offsets −0.7% to +0.7% of Rs in 0.1% steps.
        The timing loop runs at acquisition gains
-     - 264
+     - 136
      - best offset added to the NCO, to PLL
    * - PLL
      - Main trellis restarted, PLL and timing loop at acquisition gains,
@@ -242,7 +242,11 @@ and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
 The acquisition budget in symbols is as follows, for a traceback depth T, a
 frame of F bits and a sync pattern of S bits. Frame search runs on the
 decoded bits from the start of PLL, so the first sync and its checks
-overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
+overlap PLL and VERIFY. Every change of ``sync_hyp_sel`` restarts the
+decoded stream and with it the frame search (trellis chapter, section 8).
+The last switch of a round can come on the last tick of the first verify
+window, 512 symbols after the start of PLL, so the frame sync line counts
+from there.
 
 .. list-table::
    :header-rows: 1
@@ -250,71 +254,90 @@ overlap PLL and VERIFY. The frame sync line counts from the start of PLL.
 
    * - Step
      - Symbols
-   * - SEARCH, 4 phases of 8 + 384, and the return slips
-     - 1,572
-   * - FINE, 8 + 256
-     - 264
-   * - Start of PLL, first round
-     - 1,836
-   * - PLL and VERIFY
-     - 512
-   * - Lock, one round
-     - 2,348
+   * - SEARCH, 4 phases of 8 + 160, and the return slips
+     - 676
+   * - FINE, 8 + 128
+     - 136
+   * - Start of PLL, P
+     - 812
+   * - Failed round, P + PLL + two verify windows
+     - 1,580
+   * - Start of PLL in the retry, 1,580 + 812
+     - 2,392
    * - Dwell ends and state changes at the top rate, two rounds
      - 10
+   * - Entry to TRACK after the start of PLL, with one restart
+     - 768
+   * - Last hypothesis switch after the start of PLL
+     - 512
    * - Traceback latency, T plus two blocks of T/2
      - 2T
-   * - Frame sync, first sync plus two checks, from the start of PLL
-     - 3F/2 + (S − 32)
-   * - Frame-synced data after one retry, 2,348 + 1,836 + 10 + 2T +
-       3F/2 + (S − 32)
-     - 4,194 + 2T + 3F/2 + (S − 32)
-   * - One restart of VERIFY in the retry, for a hypothesis switch or the
-       frequency check
-     - 256
+   * - Frame sync, first sync plus two checks, 3F + S − 1 bits
+     - ⌈(3F + S − 1)/2⌉
+   * - Frame-synced data after one retry, 2,392 + 10 + max(768, 512 + 2T +
+       ⌈(3F + S − 1)/2⌉)
+     - 2,402 + max(768, 512 + 2T + ⌈(3F + S − 1)/2⌉)
 
-The sync term allows one symbol for each pattern bit above 32, which is
-more than the pattern itself occupies. The cases of the bound are listed
-below against the 6,000 symbols of the specification.
+After a restart the frame search needs S new bits, so a restart one bit
+after the start of a pattern finds the next one F + S − 2 bits later, and
+the two checks add 2F bits (frame sync chapter, section 5.2). Frame-synced
+data is frame LOCK with the controller in TRACK, which is what the
+threshold cold starts measure. Each round of the bound holds one restart
+of VERIFY, for a hypothesis switch or for the frequency check, which is
+the most a round can hold (section 5.6 of the loops chapter). The bound
+covers every frame that FRAME_LEN accepts, and for the shortest frames at
+small traceback depths the entry to TRACK sets it. The cases of the bound
+are listed below against the 6,000 symbols of the specification.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 26 25 25
+   :widths: 16 16 34 34
 
    * - T
      - S
      - After one retry at F = 1,024
      - Largest F within 6,000 (bits)
-     - The same with one restart
    * - 64
      - 32
-     - 5,858
-     - 1,112
-     - 944
+     - 4,594
+     - 1,960
    * - 96
      - 32
-     - 5,922
-     - 1,072
-     - 904
+     - 4,658
+     - 1,912
    * - 96
      - 64
-     - 5,954
-     - 1,048
-     - 880
+     - 4,674
+     - 1,904
 
-The bound therefore holds for one retry up to a 1,048-bit frame at every
-traceback depth and sync length, and a 2,048-bit frame needs 7,490 symbols
-at T = 96 and S = 64. A hypothesis switch in VERIFY adds up to one window
-(256 symbols) to its round, and so does the restart of the frequency
-check, of which a round holds at most one of either kind. With a restart
-in the retry the bound holds only up to an 880-bit frame at every depth
-and sync length, so a retry at the reset frame of 1,024 bits that also
-restarts VERIFY passes 6,000 symbols by up to 114 to 210 symbols. The
-frames are multiples of 8 bits. The PLL dwell must stay at 256 symbols. A coarse dwell of 320
-symbols would save 256 symbols per round, but in the threshold cold starts
-of ``make acq-trials`` run with ACQ_DWELL1 = 0x0100_0140 (plusarg
-``+DWELL1``) pair {4/16,5/16} framed only 36 of 40 against the 38
-required, so the dwell stays at 384.
+The bound therefore holds for one retry, with a restart of VERIFY in each
+round, up to a 1,904-bit frame at every traceback depth and sync length.
+A 2,048-bit frame needs 6,210 symbols at T = 96 and S = 64. The frames are
+multiples of 8 bits. A third round starts at most 3,160 symbols after
+enable, and at F = 1,024 it fits within 6,000 symbols only when neither
+failed round restarted VERIFY.
+
+The first frame is delivered later than frame-synced data in two cases.
+``sync_out_en`` is high only in TRACK, so a frame accepted before the entry
+to TRACK is not delivered, and the first frame out can be accepted up to
+F/2 symbols after the entry. With a payload span F − S − 32 under 128 bits the
+release of the frame sync chapter (section 5.3) accepts the first
+delivered frame up to (k + 1)F + S − 1 bits after the search starts, with k
+= ⌈128/(F − S − 32)⌉. After one retry the first delivered frame is
+therefore accepted within 2,402 + max(768 + F/2, 512 + 2T + ⌈((max(k, 2)
++ 1)F + S − 1)/2⌉) symbols when the first judgement of the payload passes,
+and it ends F − S bits later. The acceptance
+is 4,022 symbols at F = 104, S = 64 and T = 96, and it stays within 6,000
+symbols for every frame up to 1,904 bits.
+
+The dwells were chosen on the reference model of the controller (section
+10.4). The coarse dwell of 384 symbols and the fine dwell of 256 symbols
+gave a first round of 2,348 symbols, so a retry at the reset frame with
+one restart passed 6,000 symbols by up to 210 symbols, and the median
+frame lock in the threshold cold starts of ``make acq-trials`` was 3,193
+symbols. The shorter dwells fail more first rounds, but two full rounds
+and most of a third fit in the budget. The PLL dwell and the verify window
+stay at 256 symbols.
 
 7. Changes
 ==========
@@ -416,7 +439,7 @@ The register changes are listed below.
      - ``[4:0]`` FLL gain shift, ``[8]`` FLL enable
    * - 0x0A4
      - ACQ_DWELL1
-     - 0x0100_0180
+     - 0x0080_00A0
      - ``[15:0]`` search dwell per symbol phase, ``[31:16]`` fine dwell
    * - 0x0A8
      - ACQ_DWELL2
@@ -573,7 +596,9 @@ The following are not yet settled:
 * The early-late loop restores timing only within about ±0.75 sample. In
   the first round the symbol phase is picked during SEARCH and drifts with
   the clock error until FINE, where the timing loop starts. At 100 ppm the
-  drift from dwell 0 to FINE is about 0.55 sample. The clock-error analysis
+  drift from the middle of dwell 0 to FINE is about 0.24 sample (588
+  symbols) at the dwells of section 2, and it was 0.55 sample at the coarse
+  dwell of 384 symbols. The clock-error analysis
   of ``make analysis`` measures its cost, which the design review lists
   under finding AC-2.
 * The model is floating point. Metric and score widths of ``pcpm_srch``
@@ -589,8 +614,8 @@ The following are not yet settled:
 
 The acquisition of this chapter runs in the chain, with the FLL reset
 disabled. ``make acq-trials`` measured the use case 2 figures at the
-threshold Eb/N0 unless stated, which are listed below, and the README
-lists the rest.
+threshold Eb/N0 unless stated, at the dwells of 160 and 128 symbols, which
+are listed below, and the README lists the rest.
 
 .. list-table::
    :header-rows: 1
@@ -606,39 +631,59 @@ lists the rest.
      - 40
    * - Cold starts framed within 6,000 symbols, of 40
      - 38
-     - 39
      - 40
+     - 40
+   * - Median frame lock of the framed cold starts, symbols
+     - 2,175
+     - 2,175
+     - 2,175
+   * - Worst frame lock of the framed cold starts, symbols
+     - 4,220
+     - 4,220
+     - 2,684
    * - Dropouts relocked, of 40
-     - 40
+     - 39
      - 40
      - 40
    * - Worst loss flag after the dropout began, symbols
-     - 141
-     - 186
-     - 184
+     - 138
+     - 173
+     - 192
    * - Worst frame-synced data after the return, symbols
-     - 2,682
-     - 1,705
-     - 2,530
+     - 1,786
+     - 1,622
+     - 1,245
    * - Runs of 200,000 symbols of noise alone without a lock, of 3
      - 3
      - 3
      - 3
 
-All rows were measured on the design as it stands, the threshold cold
-starts again after the comparison of the timing shifts in FINE (loops
-chapter, section 3.4), with seeds 9 and 10 of pair {4/16,5/16} and seed 5
-of pair {5/16,6/16} missed. With ki stepped by
-one in the gear steps the dropouts relocked 40, 40 and 39 of 40,
-and the missed dropout of pair {9/16,10/16} (seed 18) was flagged 155
-symbols into the dropout and not relocked within 3,200 symbols, as
-before the loss statistic. The sets with the FLL on were not run again.
+All rows were measured on the design as it stands. The worst frame-synced
+data after the return leaves out the missed dropout. Each run on noise
+alone entered VERIFY 147 to 150 times, about twice as often as at the old
+dwells, and never passed. At the dwells of 384
+and 256 symbols the median frame lock of the cold starts was 3,193 symbols
+and the worst 5,246.
+The cold starts share their payload start per seed, so the frame syncs of
+a trial fall at the same symbols for every pair, which is why the medians
+agree.
+
+The missed dropout of pair {4/16,5/16} (seed 38) is flagged 111 symbols
+into the dropout and returns to TRACK at symbol 4,606, 0.013% of Rs off,
+but the frames that follow carry 6 to 12 wrong bytes each, and the NCO
+drifts to 0.045% of Rs off by symbol 5,244. A trace shows the NCO held
+0.010% of Rs below the ramping carrier through LOST, a swing to 0.12% off
+at the acquisition shifts of the first gear steps after the return, and a
+settling 0.04 to 0.05% off with every lock flag high, so the trellis slips
+survivor-phase steps unseen (section 10.1). With ki stepped by one in the gear
+steps, at the old dwells, the dropouts relocked 40, 40 and 39 of 40, and
+the sets with the FLL on were not run again.
 
 The floating-point analysis of section 8 predates the clock error, the
 averaged frequency at TRACK, the frequency check, the gear steps and the
-verify use of this chapter, and was not run again, so the model count of
-200 trials per pair that the acquisition target asks for is not
-available. The causes of the missed cold starts are given in sections
+verify use of this chapter, and was not run again. The model count of 200
+trials per pair that the acquisition target asks for is given in section
+10.4. The causes of the missed cold starts are given in sections
 10.1 and 10.3. The verify thresholds
 are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
 per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
@@ -766,8 +811,9 @@ of the design.
   symbols) before dwell 0 and discards its result, so that the AGC has
   settled from its reset gain. A probe not kept in the project traced the
   gain in seed 6 of pair {4/16,5/16}, where it came within 2% of its final
-  value about 350 symbols after enable. The extra dwell lasts 392 symbols
-  at the reset dwell length.
+  value about 350 symbols after enable. The extra dwell lasted 392 symbols
+  at the coarse dwell of 384 symbols then in use. At the coarse dwell of
+  160 symbols the AGC settles over the first two dwells.
 * The register settings were written by the acquisition test through its
   plusarg ``+TIM_ACQ`` before enable.
 
@@ -831,8 +877,8 @@ there. The missed seeds differ from one run to the next, so a difference
 of one or two trials in a set of 40 lies within the spread of the set.
 With ``+PN_RANDOM`` change B, alone or with A, framed 38 of 40 on that
 pair against 34, so the warm-up helps where the payload does not favour
-dwell 0. Change B also costs the budget of section 6, because every retry
-ends 392 symbols later. The sets whose first round runs on noise alone
+dwell 0. Change B also cost the budget of section 6 at those dwells,
+because every retry ended 392 symbols later. The sets whose first round runs on noise alone
 framed fewer trials with it, as listed below.
 
 .. list-table::
@@ -976,3 +1022,85 @@ the retry at symbols 4,720 to 4,978, too late for frame sync within 6,000
 symbols, and in the depth4 miss the frequency check restarted the verify
 window of the retry. The misses of fail_first_long fail verify in the
 retry. The retry path of section 6 was not shortened in this change.
+
+10.4 Dwells of SEARCH and FINE
+------------------------------
+
+The dwells of section 2 were chosen on the model of the controller
+(``dv/model/analysis_threshold.py``, run by ``make analysis``), whose
+scope is given in the known issues under ``model:acq_threshold_scope``.
+Each pair has 200 seeded threshold cold starts, and a trial is framed when
+frame lock in TRACK comes within 6,000 symbols and a good frame within
+7,200. The counts below are out of 200 per pair, with the median frame
+lock of the framed trials in parentheses. The last two rows give the top
+level on its own seeds for comparison, the last one run with
+``scripts/acq_trials.py --sets threshold --trials 200``. Every model row other than the
+first was measured with the options ``--search-dwell`` and ``--fine-dwell`` of
+the model, and the row with the kept integrator with ``--keep-timing``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Coarse and fine dwell (symbols)
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - 384 and 256 (the design before)
+     - 174
+     - 191
+     - 192
+   * - 192 and 128
+     - 190 (2,505)
+     - 193 (2,409)
+     - 200 (2,320)
+   * - 192 and 128, a retry keeps the timing integrator
+     - 184 (2,492)
+     - not run
+     - not run
+   * - 160 and 128 (the design)
+     - 189 (2,388)
+     - 196 (2,275)
+     - 199 (2,233)
+   * - 160 and 128, threshold set of ``make acq-trials``, of 40
+     - 38 (2,175)
+     - 40 (2,175)
+     - 40 (2,175)
+   * - 160 and 128, the same set over seeds 1 to 200
+     - 195 (2,175)
+     - not run
+     - not run
+
+The shorter dwells fail more first rounds. At 160 and 128 symbols the
+rounds of pair {4/16,5/16} ended 65 times on the verify sums and 17 times
+on the verify tail before framing, and 19 TRACK entries were dropped by
+the loss statistic. Because two full rounds and most of a third fit in the
+budget, more trials frame than before. The median frame lock falls below
+the 2,500 symbols aimed at only with the coarse dwell of 160 symbols on
+pair {4/16,5/16}. A retry that kept the timing integrator of the failed
+round framed 6 trials fewer than one that clears it, so the clear of
+section 5.3 of the loops chapter is kept.
+
+Pair {4/16,5/16} stays below the 196 trials that the 98% target needs.
+Its 11 misses are listed below.
+
+* In 5 trials (seeds 40, 70, 88, 105 and 117) the loss statistic dropped
+  a TRACK entry, 223 to 2,585 symbols after the first entry of the trial.
+* In 3 trials (seeds 146, 156 and 183) frame lock came in time but no good
+  frame followed.
+* In 3 trials (seeds 38, 42 and 171) three or four rounds failed verify and
+  TRACK came too late.
+
+The fail_first sets of ``make acq-trials`` keep the signal off for the
+first 2,400 symbols, which the first round of 2,348 symbols at the old
+dwells just filled. A round now lasts 1,324 symbols without a restart, so
+the second round runs its SEARCH and FINE on noise and fails as well, and
+the third round is the first on the signal. Its start of PLL comes at
+3,460 symbols, and a failed third round leaves too little of the budget
+for a fourth. With the signal off for the first 2,400 symbols (option
+``--fade``) the model framed 135 of 200 trials of pair {4/16,5/16}, with a
+median frame lock of 4,862 symbols. The other pairs and the old dwells
+were not run with the fade.
+
+The analysis of section 8 was run at the dwells of 384 and 256 symbols and
+was not repeated.

@@ -83,7 +83,7 @@ class SyncRegs:
     verify_res: int = 320
     fll_settle: int = 32
     hold_enable: int = 1
-    hold_level: int = 11
+    hold_level: int = 10
     tim_info_en: int = 1
     tim_info_run: int = 2
     tim_info_shift: int = 3
