@@ -55,18 +55,24 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   running mean of the on-time correlations, so that a carrier phase error
   does not read as timing error. An information gate on the decided
   symbols lets the timing loop coast on its integrator through periodic
-  payloads.
+  payloads, and while it is closed the lock detectors and the resolver
+  reports hold their state.
 - Carrier, timing and trellis lock detectors, and an acquisition
   controller whose coarse and fine frequency search runs 16 small trellises
-  under a grid of frequency offsets (`pcpm_srch`). Loss of lock in TRACK
-  is judged by a clipped mean of the search unit's verify increments, a
-  frequency check at the end of VERIFY restarts a drifting window once, and
-  a loss restores a 64-symbol mean of the timing integrator.
+  under a grid of frequency offsets (`pcpm_srch`), with coarse and fine
+  dwells of 160 and 128 symbols. Loss of lock in TRACK is judged by a
+  clipped mean of the search unit's verify increments, whose late-flag and
+  false-loss rates are computed from measured increment laws, a frequency
+  check at the end of VERIFY restarts a drifting window once, and a loss
+  restores a 64-symbol mean of the timing integrator. The PLL narrows in
+  gear steps from the first update in TRACK, ki by one on the first two
+  steps and by two after.
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
   `tlast`. After a cold start or a relock the first frame is delivered once
   the payload is seen to fix the symbol timing (a quarter of its bits
-  differ from those two symbols earlier); from then on every frame in LOCK
+  differ from those two symbols earlier, and an eighth lie on symbols that
+  step by two indices or more); from then on every frame in LOCK
   and FLYWHEEL is delivered, whatever its payload. Writes that would leave
   a frame shorter than the sync pattern plus 40 bits are refused with
   PSLVERR.
@@ -113,6 +119,9 @@ installs the Python and Debian packages the checks use before running
 | `make ber-hw-long` | the same on seeds 4 to 6; outside CI |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point on seeds 1 to 3, clean and with clipping at the converter's rail, DC offset and impulse bursts, with the losses of lock over all bursts |
 | `make ber-impair-mid`, `make ber-impair-long` | the same at 16 samples per symbol, and over seeds 1 to 24 (at least 480 bursts per pair); outside CI |
+| `make ber-coast` | top-level BER and losses of lock at the float model's 1e-3 point on random frames alternating with long stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33, seeds 1 to 3; outside CI |
+| `make hold-hw` | top-level increments of the loss statistic against the model's laws, and the late-flag and false-loss rates computed from them; outside CI |
+| `make ted-periodic` | model S-curves and closed-loop hold of the timing detector on the periodic payloads that frame sync releases; outside CI |
 | `make acq-trials` | seeded cold starts at 30 dB and at the threshold Eb/N0, dropouts, noise alone and corner cases at the top level (sets in `doc/verification.rst`) |
 | `make ebn0` | top-level Eb/N0 estimate in 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span |
 | `make synth` | synthesis of the top, or of one unit with `UNIT=name`, at the ASAP7 slow corner |
@@ -173,41 +182,43 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 The lines of `dv/known_issues.txt` give each item below in full.
 
-- A cold start on a payload of period four symbols (fill byte 0x40, pair
-  {9/16,10/16}, Rs/64) delivers one wrong sync byte in its first frame,
-  because the timing is still settling on a payload that gives the
-  detector about 5% of its random-data slope. This is data corruption and
-  blocks a release.
-- Acquisition at the threshold Eb/N0 meets the cold-start target, but a
-  retry after a failed first round does not fit in 6,000 symbols on pair
-  {4/16,5/16} (2 of 4, and 0 of 4 at depth 96), and two sets that passed
-  before this design's timing error, blank flag and gear steps were merged
-  now miss once each on that pair (relock 38 of 40, 0.5 Msym/s 0 of 1).
-  The reference model frames 174 to 192 of 200 against the 98% target.
-  The frame-lock median stays at 3,193 symbols.
-- The false-loss rate of a good lock is not bounded by a measurement.
-- On the bad-input channel pair {4/16,5/16} lost lock once in 61 bursts
-  and pair {5/16,6/16} reads 2.30 times its clean BER. The float detector
-  with ideal synchronization and ideal blanking reads 2.10 and 2.52 times
-  there, so twice clean is below the ideal receiver on those pairs. The
-  few clipped samples that pass ahead of the blanking are not marked.
+- The DC removal of the input conditioning follows a spectral line at zero
+  frequency. A periodic payload puts such a line there at zero offset or at
+  a multiple of Rs/64, so a cold start on the fill sequence at zero offset
+  does not acquire, and fill bytes 0x02 (pair {4/16,5/16}, +Rs/64) and 0x2A
+  (pairs {4/16,5/16} and {5/16,6/16}, -Rs/64) are delivered with wrong
+  bytes at 30 dB. This is data corruption and blocks a release.
+- With impulse bursts repeated every 10 or 12 symbols through a dropout,
+  every symbol is marked and the loss statistic adds nothing, so the loss
+  is not flagged (frames with wrong bytes are delivered through the
+  dropout) or LOST passes a verify window on noise. The frame open when a
+  dropout starts can also be cut with a wrong byte, because bytes decided
+  in the dropout reach the output before the loss is flagged.
+- At the float 1e-3 point a released link still loses lock on long
+  stretches of idle or fill bytes in 6 of 9 runs of `make ber-coast`,
+  because the timing loop coasting on its integrator drifts 0.2 to 0.4
+  symbol over a stretch of several thousand symbols.
+- A retry after a failed first round does not always fit in 6,000
+  symbols (fail_first and fail_first_long miss one trial on two pairs
+  each), relock misses 2 of 40 on pair {4/16,5/16}, and the reference
+  model frames 189 of 200 on that pair against the 98% target. The late
+  flag of the loss statistic is computed at 1.04e-3 per dropout on one
+  model seed of that pair, against the 0.1% it is designed for.
+- On the bad-input channel pairs {4/16,5/16} and {5/16,6/16} read 2.16
+  and 2.71 times their clean BER, above twice clean and above the float
+  detector with ideal synchronization and ideal blanking (2.10 and 2.52).
 - Payloads with a period of one or two symbols carry no timing
   information, so after a cold start or a relock their first frame waits
-  for a payload that fixes the timing (a limit of the specification). Once
-  a lock is released, the timing loop coasts on its integrator through
-  them; how far it drifts over a long periodic stretch at the threshold
-  Eb/N0 has not been measured. Cold starts on the fill sequence do not
-  acquire, because the search settles on a timing point about 0.6 symbol
-  off.
+  for a payload that fixes the timing (a limit of the specification).
+- Four interrupt bits (capture done, PN sync, lock, frame lock) are set one
+  cycle after the status they report, and CNT_SYNC_ERR counts by the frame
+  synchronizer chapter's rule, not the interface specification's.
 - The clipped-run detector sees only a clip at the converter's own rail
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The layout, its equivalence and the synthesis figures are of the design
-  before this version's loop changes, and were not rerun. One constraint
-  file serves both corners, so the hold check behind the inputs at WC is
-  pessimistic by about 190 ps. `pcpm_ssp` has not been proved equal to its
-  routed netlist.
+- The last change of the lock detectors was not laid out. One constraint
+  file serves both corners, and the port latencies of the constraints are
+  up to 49 ps above the tree of the latest layout. `pcpm_ssp` has not been
+  proved equal to its routed netlist.
 - The path-metric spread is proved only to depth 18.
-- `.ci/run` needs 156 CPU-minutes against the 150 it aims at, because
-  coverage runs every simulation again in the line-coverage simulator.
