@@ -1280,9 +1280,6 @@ below.
        count of a capture already triggered does not change.
    * - Write to CAP_ADDR in the cycle a CAP_DATA read completes
      - Not possible, because the read holds the bus until it completes.
-   * - ARM and STOP in one write
-     - In IDLE or DONE, ARM takes effect and STOP is ignored. In ARMED or
-       TRIGGERED, STOP takes effect and ARM is ignored.
    * - CAP_DATA read whose setup phase is cycle A+1 of an ARM write
      - Refused with ``pslverr`` and no wait state, CAP_ADDR unchanged.
 
@@ -1488,6 +1485,14 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
+f ± Rs/32, and gives the figures of this section. The slopes of the payloads
+of period four are those of every such payload under either alignment to
+the index phase, split by the payload judgement, and the analysis fails
+when a payload that the judgement releases gives the detector less than a
+quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+12. Loss of lock
+================
 
 In TRACK the acquisition controller declares a loss of lock when the
 carrier, timing or trellis lock flag falls, or when the loss statistic
@@ -1537,12 +1542,3 @@ entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync
 timing loop, lock and acquisition, section 4.6). A lower level flags
 later and drops a lock less often.
-=======
-f ± Rs/32, and gives the figures of this section. The slopes of the payloads
-of period four are those of every such payload under either alignment to
-the index phase, split by the payload judgement, and the analysis fails
-when a payload that the judgement releases gives the detector less than a
-quarter of its slope on random data, or a 16-bit fill word less than 13%.
-
-12. Loss of lock
-=========
