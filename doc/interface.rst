@@ -727,8 +727,9 @@ other counter register is read only.
    * - 0x160
      - CNT_SYNC_ERR
      - RO
-     - Sync patterns found with at least one bit error in CHECK, LOCK or
-       FLYWHEEL
+     - Sync checks in LOCK or FLYWHEEL at which the pattern differs in at
+       least one bit, a missed check included. Checks in CHECK are not
+       counted
 
 
 4.7 Quality monitor

@@ -515,9 +515,10 @@ emulation and the interface rules are listed below.
        with 1 or 2 errors found, single and triple misses carried by
        FLYWHEEL, the fourth miss in a row ending in SEARCH with
        FRAME_LOSS, and syncs with one error through SEARCH, CHECK and LOCK
-       again. CNT_SYNC_ERR must count the syncs found with errors in
-       CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
-       out right.
+       again. CNT_SYNC_ERR must count every check in LOCK or FLYWHEEL at
+       which the pattern differs in at least one bit, misses included, and
+       none in SEARCH or CHECK (13 of the 26), and every frame up to the
+       loss must come out right.
    * - ``top_cap_soft``
      - capture on the INPUT tap next to the soft reset: an ARM followed at
        once by SOFT_RST and an ARM written while the datapath is held in

@@ -698,10 +698,13 @@ endtask
 // with 3 is missed, three misses in a row are carried by FLYWHEEL and the
 // fourth returns to SEARCH with FRAME_LOSS. The syncs after the loss carry
 // one error each, through SEARCH, both checks of CHECK and LOCK. CNT_SYNC_ERR
-// must count the syncs found with errors in CHECK, LOCK and FLYWHEEL, and
-// every frame up to the loss must come out right.
+// must count every sync check in LOCK or FLYWHEEL at which the pattern
+// differs in at least one bit, a miss included, and none in SEARCH or CHECK,
+// and every frame up to the loss must come out right.
 localparam int SYNC_ERROR_PLAN[26] = '{0, 1, 0, 2, 0, 3, 0, 0, 3, 3, 3, 0, 0, 1, 2, 0, 3, 3, 3, 3, 1, 1, 1, 1, 0, 0};
 localparam int SYNC_LOSS_INDEX   = 19;
+// Checks of CHECK under the reset SYNC_CFG
+localparam int SYNC_CHECKS       = 2;
 
 function automatic bit [63:0] sync_flips(int unsigned count, int unsigned sync_bits);
   bit [63:0] mask = 0;
@@ -718,7 +721,7 @@ task automatic test_sync_errors();
   bit [31:0]   errors_after;
   int          first_planned;
   int          loss_frame;
-  int unsigned found_with_errors = 0;
+  int unsigned checked_with_errors = 0;
   int unsigned misses = 0;
   int unsigned flywheel_entries = 0;
   int unsigned lock_returns = 0;
@@ -738,8 +741,10 @@ task automatic test_sync_errors();
   foreach (SYNC_ERROR_PLAN[k]) begin
     frames.sync_flip_plan.push_back(sync_flips(SYNC_ERROR_PLAN[k], frames.sync_len));
     if (SYNC_ERROR_PLAN[k] > 2) misses++;
-    // The first sync after the loss is found in SEARCH, not counted
-    if (SYNC_ERROR_PLAN[k] > 0 && SYNC_ERROR_PLAN[k] <= 2 && k != SYNC_LOSS_INDEX + 1) found_with_errors++;
+    // Up to the loss every sync is checked in LOCK or FLYWHEEL; after it the
+    // first is found in SEARCH and the next SYNC_CHECKS are checked in CHECK
+    if (SYNC_ERROR_PLAN[k] > 0 && (k <= SYNC_LOSS_INDEX || k > SYNC_LOSS_INDEX + 1 + SYNC_CHECKS))
+      checked_with_errors++;
   end
   loss_frame = first_planned + SYNC_LOSS_INDEX;
   host.write(PCPM_A_CNT_CTRL, 32'h1);
@@ -774,17 +779,17 @@ task automatic test_sync_errors();
   host.read(PCPM_A_CNT_SYNC_ERR, errors_after);
   host.read(PCPM_A_IRQ_STATUS, irq_status);
   note($sformatf("frame states after the plan start:%s", states));
-  note($sformatf("CNT_SYNC_ERR +%0d for %0d syncs found with errors in CHECK, LOCK or FLYWHEEL and %0d missed",
-                 errors_after - errors_before, found_with_errors, misses));
+  note($sformatf("CNT_SYNC_ERR +%0d for %0d syncs checked with errors in LOCK or FLYWHEEL, %0d of them missed",
+                 errors_after - errors_before, checked_with_errors, misses));
   check(flywheel_entries == 3 && lock_returns == 2 && losses == 1,
         $sformatf("%0d FLYWHEEL entries, %0d returns to LOCK and %0d losses, 3, 2 and 1 wanted", flywheel_entries,
                   lock_returns, losses));
   check(last_status[7:6] == PCPM_FRM_LOCK, $sformatf("LOCK again through syncs with one error, state %0d",
                                                      last_status[7:6]));
   check(irq_status[PCPM_IRQ_FRAME_LOSS], "FRAME_LOSS after the fourth miss");
-  check(errors_after - errors_before == found_with_errors,
-        $sformatf("CNT_SYNC_ERR +%0d, %0d syncs found with bit errors", errors_after - errors_before,
-                  found_with_errors));
+  check(errors_after - errors_before == checked_with_errors,
+        $sformatf("CNT_SYNC_ERR +%0d, %0d syncs checked with bit errors in LOCK or FLYWHEEL",
+                  errors_after - errors_before, checked_with_errors));
   check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0,
         $sformatf("%0d bad frames, %0d byte errors", scoreboard.frames_bad, scoreboard.byte_errors));
 
