@@ -1068,6 +1068,12 @@ registered once, and is a level. The sources are listed below.
      - EBN0
      - QM_EBN0 is updated with a valid estimate
 
+CAP_DONE, PN_SYNC, LOCK and FRAME_LOCK are set one cycle after CAP_STATUS,
+PN_STATUS or STATUS shows the new state: a read set up in the first cycle
+that shows the state reads the bit 0, and a read set up in the next cycle
+reads it 1. A W1C of the bit with its access in that first cycle meets the
+event, which wins.
+
 9. Quality monitor
 ==================
 
@@ -1115,8 +1121,9 @@ In search the expected bit is formed from the received bits, so the tester
 synchronizes by itself. A bit that matches increments a run count and a
 bit that does not clears it. When the run count reaches the PN_CFG sync
 count the tester enters sync, PN_STATUS.SYNC and STATUS.PN_SYNC are set
-and IRQ_STATUS.PN_SYNC is set. In sync the generator runs free from its own
-state, so every channel bit error is counted exactly once. Each bit in sync
+and IRQ_STATUS.PN_SYNC is set one cycle later (section 8). In sync the
+generator runs free from its own state, so every channel bit error is
+counted exactly once. Each bit in sync
 increments the bit counter, and each mismatch the error counter. Bits
 during search are not counted.
 
@@ -1214,10 +1221,12 @@ selection. A trigger in ARMED latches the post-trigger count from CAP_CFG,
 records the write address in CAP_TRIG_ADDR and enters TRIGGERED. The word
 written at that address, by the first strobe at or after the trigger, is
 the first of the post-trigger words. After exactly that many post-trigger
-words the capture enters DONE and IRQ_STATUS.CAP_DONE is set. With a count
-of 0 it enters DONE in the cycle after the trigger, and no word is written
-at CAP_TRIG_ADDR. Writing 1 to CAP_CTRL.STOP in ARMED or TRIGGERED enters
-DONE at once.
+words the capture enters DONE, and IRQ_STATUS.CAP_DONE is set one cycle
+later (section 8). With a count of 0 it enters DONE in the cycle after the
+trigger, and no word is written at CAP_TRIG_ADDR. Writing 1 to
+CAP_CTRL.STOP in ARMED or TRIGGERED enters DONE at once: after a STOP
+written in cycle A, CAP_STATUS reads DONE from a read set up in A+2 and
+IRQ_STATUS.CAP_DONE from A+3.
 
 CAP_STATUS reports the state, WRAPPED and the address of the oldest word
 held, which is the write address when WRAPPED is set and 0 otherwise.

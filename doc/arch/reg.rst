@@ -192,6 +192,10 @@ of the event, are listed below.
      - event cycle + 1
    * - Event to ``irq``
      - event cycle + 2
+   * - IRQ_STATUS.CAP_DONE, PN_SYNC, LOCK and FRAME_LOCK, whose events come
+       in the first cycle in which CAP_STATUS, PN_STATUS or STATUS shows the
+       new state
+     - that cycle + 1
 
 6. Verification
 ===============

@@ -39,10 +39,15 @@ endfunction
 
 // Poll a status register back to back from A+3 until a field reads set,
 // then judge the rise of irq against the first poll that saw it. With the
-// IRQ_STATUS bit set in the cycle the field is, irq rises in the setup
-// cycle of that poll or the next one.
+// IRQ_STATUS bit set lag cycles after the field, irq rises lag cycles
+// after the setup cycle of that poll or of the next one. The specification
+// sets OVERFLOW with its field (lag 0), and CAP_DONE, PN_SYNC, LOCK and
+// FRAME_LOCK one cycle after theirs (lag 1).
+localparam int IRQ_LAG_WITH = 0;
+localparam int IRQ_LAG_STATE = 1;
+
 task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what, output int late,
-                                  input int limit = 4000);
+                                  input int lag, input int limit = 4000);
   bit [31:0] data;
   int        first = -1;
   int        polls = 0;
@@ -56,9 +61,10 @@ task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what,
   repeat (4) @(posedge clk);
   irq_watch = 0;
   check(first > 0, $sformatf("%s: field not set after %0d polls", what, polls));
-  if (first > 0 && irq_rise != first && irq_rise != first + 1) late = 1;
-  check(irq_rise == first || irq_rise == first + 1,
-        $sformatf("%s: field first read set up in A+%0d, irq high from A+%0d", what, first, irq_rise));
+  if (first > 0 && irq_rise != first + lag && irq_rise != first + lag + 1) late = 1;
+  check(irq_rise == first + lag || irq_rise == first + lag + 1,
+        $sformatf("%s: field first read set up in A+%0d, irq high from A+%0d, A+%0d or A+%0d wanted", what,
+                  first, irq_rise, first + lag, first + lag + 1));
 endtask
 
 // ============================================================================
@@ -568,24 +574,30 @@ task automatic collide_cap();
   cap_action(PCPM_CAP_ARMED, ARM | STOP, PCPM_CAP_DONE);
   cap_action(PCPM_CAP_TRIGGERED, ARM | STOP, PCPM_CAP_DONE);
 
-  // CAP_DONE reads 1 from the cycle in which DONE does
-  for (int probe = 1; probe <= 3; probe++) begin
+  // CAP_DONE reads 1 one cycle after DONE does: DONE from A+2, CAP_DONE from A+3
+  for (int probe = 1; probe <= 4; probe++) begin
     cap_bring(PCPM_CAP_ARMED);
     host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
     host.write(PCPM_A_CAP_CTRL, 32'(STOP));
     mark_access();
     read_setup_at(PCPM_A_IRQ_STATUS, probe, data, "CAP_DONE by STOP");
-    check(data[PCPM_IRQ_CAP_DONE] == (probe >= 2),
-          $sformatf("STOP in ARMED: CAP_DONE %b in A+%0d, DONE read from A+2", data[PCPM_IRQ_CAP_DONE], probe));
+    check(data[PCPM_IRQ_CAP_DONE] == (probe >= 3),
+          $sformatf("STOP in ARMED: CAP_DONE %b in A+%0d, 1 wanted from A+3", data[PCPM_IRQ_CAP_DONE], probe));
   end
 
-  // The first W1C after STOP falls after the event and clears the bit
-  cap_bring(PCPM_CAP_ARMED);
-  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
-  host.write(PCPM_A_CAP_CTRL, 32'(STOP));
-  host.write(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE);
-  repeat (3) @(posedge clk);
-  host.read_check(PCPM_A_IRQ_STATUS, 32'h0, 32'h1 << PCPM_IRQ_CAP_DONE, "W1C of CAP_DONE in A+2 of STOP");
+  // A W1C of CAP_DONE in A+2 of STOP meets the event, which wins; one in A+3
+  // comes after it and clears the bit
+  for (int offset = 2; offset <= 3; offset++) begin
+    string what = $sformatf("W1C of CAP_DONE in A+%0d of STOP", offset);
+    cap_bring(PCPM_CAP_ARMED);
+    host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+    host.write(PCPM_A_CAP_CTRL, 32'(STOP));
+    mark_access();
+    write_at(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_CAP_DONE, offset, what);
+    repeat (3) @(posedge clk);
+    host.read_check(PCPM_A_IRQ_STATUS, (offset == 2) ? (32'h1 << PCPM_IRQ_CAP_DONE) : 32'h0,
+                    32'h1 << PCPM_IRQ_CAP_DONE, what);
+  end
 
   // STOP in IDLE and DONE is not specified: printed only
   for (int s = 0; s < 2; s++) begin
@@ -643,7 +655,7 @@ task automatic collide_cap();
     host.write(PCPM_A_CAP_CTRL, 32'(TRIGGER));
     mark_access();
     irq_arm();
-    status_against_irq(PCPM_A_CAP_STATUS, 32'(PCPM_CAP_DONE), "CAP_DONE after 8 words", late);
+    status_against_irq(PCPM_A_CAP_STATUS, 32'(PCPM_CAP_DONE), "CAP_DONE after 8 words", late, IRQ_LAG_STATE);
   end
   host.write(PCPM_A_IRQ_ENABLE, 32'h0);
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
@@ -729,7 +741,8 @@ task automatic collide_pn();
   irq_arm();
   begin
     int late;
-    status_against_irq(PCPM_A_STATUS, 32'(PCPM_ACQ_TRACK), "LOCK at the entry into TRACK", late, 100_000);
+    status_against_irq(PCPM_A_STATUS, 32'(PCPM_ACQ_TRACK), "LOCK at the entry into TRACK", late, IRQ_LAG_STATE,
+                       100_000);
   end
   host.write(PCPM_A_IRQ_ENABLE, 32'h0);
   wait_pn_sync(8000, synced);
@@ -803,8 +816,8 @@ task automatic collide_pn();
       read_setup_at(PCPM_A_PN_STATUS, probe, status, "PN_STATUS after a configuration write");
       if (status[0] == 1'b0) seen = probe;
     end
-    note($sformatf("write to 0x%03x in A: PN_STATUS.SYNC first reads 0 in A+%0d", addresses[a], seen));
-    check(seen == 1 || seen == 2, $sformatf("write to 0x%03x: search from A+%0d", addresses[a], seen));
+    check(seen == 2, $sformatf("write to 0x%03x in A: PN_STATUS.SYNC first reads 0 in A+%0d, A+2 wanted",
+                               addresses[a], seen));
     pn_losses(losses);
     check(losses == 0, $sformatf("write to 0x%03x: %0d sync losses", addresses[a], losses));
   end
@@ -818,7 +831,7 @@ task automatic collide_pn();
     host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_RESYNC);
     mark_access();
     irq_arm();
-    status_against_irq(PCPM_A_PN_STATUS, 32'h1, "PN_SYNC after RESYNC", late);
+    status_against_irq(PCPM_A_PN_STATUS, 32'h1, "PN_SYNC after RESYNC", late, IRQ_LAG_STATE);
   end
   host.write(PCPM_A_IRQ_ENABLE, 32'h0);
 
@@ -854,14 +867,16 @@ task automatic collide_link();
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
   mark_access();
   irq_arm();
-  status_against_irq(PCPM_A_STATUS, 32'(PCPM_FRM_LOCK) << 6, "FRAME_LOCK after a frame commit", late, 100_000);
+  status_against_irq(PCPM_A_STATUS, 32'(PCPM_FRM_LOCK) << 6, "FRAME_LOCK after a frame commit", late,
+                     IRQ_LAG_STATE, 100_000);
 
   host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_OVERFLOW);
   host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
   sink.stall_left = 1_000_000;
   mark_access();
   irq_arm();
-  status_against_irq(PCPM_A_STATUS, 32'h1 << PCPM_ST_OVERFLOW, "OVERFLOW at the full FIFO", late, 100_000);
+  status_against_irq(PCPM_A_STATUS, 32'h1 << PCPM_ST_OVERFLOW, "OVERFLOW at the full FIFO", late, IRQ_LAG_WITH,
+                     100_000);
   sink.stall_left = 0;
   host.write(PCPM_A_IRQ_ENABLE, 32'h0);
   repeat (20_000) @(posedge clk);

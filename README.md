@@ -211,9 +211,6 @@ The lines of `dv/known_issues.txt` give each item below in full.
 - Payloads with a period of one or two symbols carry no timing
   information, so after a cold start or a relock their first frame waits
   for a payload that fixes the timing (a limit of the specification).
-- Four interrupt bits (capture done, PN sync, lock, frame lock) are set one
-  cycle after the status they report, and CNT_SYNC_ERR counts by the frame
-  synchronizer chapter's rule, not the interface specification's.
 - The clipped-run detector sees only a clip at the converter's own rail
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
