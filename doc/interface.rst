@@ -1335,10 +1335,21 @@ pattern of L bits and a frame of F bits, frame LOCK with the acquisition
 state in TRACK then comes within 2,402 + max(768, 512 + 2T + ⌈(3F + L −
 1)/2⌉) symbols of the enable, for every FRAME_LEN that the register
 accepts. This is within 6,000 symbols for frames of up to 1,904 bits at
-every traceback depth and sync length, and of up to 1,960 bits at a
-traceback depth of 64 with a sync pattern of up to 32 bits. The default
-frame needs at most 4,594 symbols at the reset traceback depth of 64, 4,658
-at a depth of 96 and 4,674 with a 64-bit pattern.
+every traceback depth, and of up to 1,960 bits at a traceback depth of 64
+with a sync pattern of up to 32 bits, for every sync length L and
+tolerance t at which random payload matches the pattern with a
+probability of at most 2e-5 per bit (at least 24 bits with 2 tolerated
+errors, or 16 bits with none). The default frame needs at most 4,594
+symbols at the reset traceback depth of 64, 4,658 at a depth of 96 and
+4,674 with a 64-bit pattern.
+
+The bound assumes that the payload does not match the pattern within the
+tolerance. Random payload does so with probability the sum over e ≤ t of
+C(L, e) / 2^L per bit, and each match taken in SEARCH adds one frame
+(section 11.1). A 16-bit pattern with 2 tolerated errors, for example, is
+matched with probability 137/65,536 per bit, about four times in a frame
+of 1,904 bits. A field that is the same in every frame can add an
+acquisition round, within 6,000 symbols at the default frame.
 
 The first frame delivered can be accepted later, because frames are
 delivered only in TRACK and, when the payload span F − L − 32 is under 128
@@ -1478,6 +1489,10 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
      - Within 2%
      - Not specified
 
+A cold start on a periodic payload has no time bound, also after the
+payload turns random. A lock held on the periodic payload may first run
+out the LOST timeout.
+
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
 link makes no bit errors. A frame is correctly framed when ``m_axis_tuser``
@@ -1486,7 +1501,9 @@ bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
 no frame until the sync patterns have settled the offset and the index
-phase, and the payload the symbol timing.
+phase, and the payload the symbol timing. The rule covers a link with its
+signal. In a dropout, the bytes decided before the loss is flagged are
+delivered in the open frame, which the loss then cuts (section 2.3).
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index
@@ -1552,3 +1569,11 @@ entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync
 timing loop, lock and acquisition, section 4.6). A lower level flags
 later and drops a lock less often.
+
+After a 500-symbol dropout frame-synced data must follow within 3,000
+symbols of the signal's return (the relock bound). A relock in the LOST
+retry window can be lost again, so one dropout can count two losses in
+CNT_LOSS. The relock bound is then judged on the last relock, still counted
+from the signal's return. After a dropout that outlasts the LOST timeout
+(ACQ_LOST ``[15:0]``), frame-synced data follows within 6,000 symbols of
+the signal's return.
