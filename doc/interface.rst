@@ -413,7 +413,9 @@ out-of-range value, while a read still returns the value as written.
      - 0x5000_0000
      - ``[31:0]`` nominal Farrow step, unsigned Q2.30 input samples per
        output sample (0x5000_0000 is 1.25, from 5 to 4 samples per
-       symbol). Not clamped.
+       symbol). Not clamped. Set R and the half-band mode so that the
+       Farrow input F is 4 to 8 samples per symbol, with the half-band in
+       filter mode when F exceeds 5, and FARROW_STEP = 2^30 · F / 4.
    * - 0x048
      - INDEX
      - 0x0000_0000
@@ -512,7 +514,10 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable
+     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable. The
+       estimate follows the input in IDLE, SEARCH and FINE. It is held
+       from PLL to LOST, so a DC offset that changes after acquisition is
+       not removed until the next acquisition.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -660,17 +665,20 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x100
      - NCO_FREQ
      - ``[31:0]`` carrier NCO frequency word, signed, cycles per resampler
-       sample times 2^32
+       sample times 2^32, positive for a positive carrier offset
    * - 0x104
      - AGC_GAIN
      - ``[15:0]`` AGC gain, unsigned Q4.12
    * - 0x108
      - TIMING_INT
-     - ``[31:0]`` timing loop integrator, signed, Farrow step LSBs
+     - ``[31:0]`` timing loop integrator, signed, Farrow step LSBs,
+       added to FARROW_STEP, negative for a transmitter clock that runs
+       fast
    * - 0x10C
      - RES_MARGIN
      - ``[23:0]`` last hypothesis resolver margin, signed, positive when
-       hypothesis B is ahead. ``[31]`` last winner (0 A, 1 B).
+       hypothesis B is ahead. ``[31]`` last winner (0 A, 1 B), 1 when
+       ``[23:0]`` is positive.
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
@@ -1144,7 +1152,8 @@ cycle A+1. Writing 1 to PN_CTRL.CLEAR zeroes the live counters at the end
 of cycle A+1, and a bit of cycle A+1 is counted after the clear. The
 snapshot is not cleared. A write to QM_CFG, PN_CFG, PN_TAPS or PN_LOSS
 takes effect from cycle A+1, and one to PN_CFG, PN_TAPS or PN_LOSS also
-returns the tester to search without counting a loss.
+returns the tester to search without counting a loss. PN_STATUS.SYNC reads
+0 from a read set up in cycle A+2 of such a write.
 
 10. Capture memory
 ==================
@@ -1170,7 +1179,8 @@ are listed below. Taps 7 to 15 have no strobe, so nothing is written.
      - Strobe
    * - 0
      - INPUT
-     - ``[15:0]`` I, ``[31:16]`` Q after DC removal, AGC and blanking
+     - ``[15:0]`` I, ``[31:16]`` Q after DC removal, AGC and blanking. A
+       blanked sample reads zero
      - each conditioned input sample
    * - 1
      - RSMP
@@ -1220,13 +1230,14 @@ software only. Writing 1 to CAP_CTRL.TRIGGER triggers whatever the
 selection. A trigger in ARMED latches the post-trigger count from CAP_CFG,
 records the write address in CAP_TRIG_ADDR and enters TRIGGERED. The word
 written at that address, by the first strobe at or after the trigger, is
-the first of the post-trigger words. After exactly that many post-trigger
-words the capture enters DONE, and IRQ_STATUS.CAP_DONE is set one cycle
-later (section 8). With a count of 0 it enters DONE in the cycle after the
-trigger, and no word is written at CAP_TRIG_ADDR. Writing 1 to
-CAP_CTRL.STOP in ARMED or TRIGGERED enters DONE at once: after a STOP
-written in cycle A, CAP_STATUS reads DONE from a read set up in A+2 and
-IRQ_STATUS.CAP_DONE from A+3.
+the first of the post-trigger words. With trigger 1 or 3, the word at
+CAP_TRIG_ADDR on the SYMBOLS tap is the first that shows TRACK or frame
+LOCK. After exactly that many post-trigger words the capture enters DONE,
+and IRQ_STATUS.CAP_DONE is set one cycle later (section 8). With a count
+of 0 it enters DONE in the cycle after the trigger, and no word is written
+at CAP_TRIG_ADDR. Writing 1 to CAP_CTRL.STOP in ARMED or TRIGGERED enters
+DONE at once: after a STOP written in cycle A, CAP_STATUS reads DONE from
+a read set up in A+2 and IRQ_STATUS.CAP_DONE from A+3.
 
 CAP_STATUS reports the state, WRAPPED and the address of the oldest word
 held, which is the write address when WRAPPED is set and 0 otherwise.
