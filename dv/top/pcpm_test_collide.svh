@@ -43,7 +43,7 @@ endfunction
 // after the setup cycle of that poll or of the next one. The specification
 // sets OVERFLOW with its field (lag 0), and CAP_DONE, PN_SYNC, LOCK and
 // FRAME_LOCK one cycle after theirs (lag 1).
-localparam int IRQ_LAG_WITH = 0;
+localparam int IRQ_LAG_WITH  = 0;
 localparam int IRQ_LAG_STATE = 1;
 
 task automatic status_against_irq(bit [11:0] addr, bit [31:0] mask, string what, output int late,
