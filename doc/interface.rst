@@ -413,7 +413,9 @@ out-of-range value, while a read still returns the value as written.
      - 0x5000_0000
      - ``[31:0]`` nominal Farrow step, unsigned Q2.30 input samples per
        output sample (0x5000_0000 is 1.25, from 5 to 4 samples per
-       symbol). Not clamped.
+       symbol). Not clamped. Set R and the half-band mode so that the
+       Farrow input F is 4 to 8 samples per symbol, with the half-band in
+       filter mode when F exceeds 5, and FARROW_STEP = 2^30 · F / 4.
    * - 0x048
      - INDEX
      - 0x0000_0000
@@ -512,7 +514,10 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable
+     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable. The
+       estimate follows the input in IDLE, SEARCH and FINE. It is held
+       from PLL to LOST, so a DC offset that changes after acquisition is
+       not removed until the next acquisition.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -660,17 +665,20 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x100
      - NCO_FREQ
      - ``[31:0]`` carrier NCO frequency word, signed, cycles per resampler
-       sample times 2^32
+       sample times 2^32, positive for a positive carrier offset
    * - 0x104
      - AGC_GAIN
      - ``[15:0]`` AGC gain, unsigned Q4.12
    * - 0x108
      - TIMING_INT
-     - ``[31:0]`` timing loop integrator, signed, Farrow step LSBs
+     - ``[31:0]`` timing loop integrator, signed, Farrow step LSBs,
+       added to FARROW_STEP, negative for a transmitter clock that runs
+       fast
    * - 0x10C
      - RES_MARGIN
      - ``[23:0]`` last hypothesis resolver margin, signed, positive when
-       hypothesis B is ahead. ``[31]`` last winner (0 A, 1 B).
+       hypothesis B is ahead. ``[31]`` last winner (0 A, 1 B), 1 when
+       ``[23:0]`` is positive.
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
@@ -727,8 +735,9 @@ other counter register is read only.
    * - 0x160
      - CNT_SYNC_ERR
      - RO
-     - Sync patterns found with at least one bit error in CHECK, LOCK or
-       FLYWHEEL
+     - Sync checks in LOCK or FLYWHEEL at which the pattern differs in at
+       least one bit, a missed check included. Checks in CHECK are not
+       counted
 
 
 4.7 Quality monitor
@@ -1067,6 +1076,12 @@ registered once, and is a level. The sources are listed below.
      - EBN0
      - QM_EBN0 is updated with a valid estimate
 
+CAP_DONE, PN_SYNC, LOCK and FRAME_LOCK are set one cycle after CAP_STATUS,
+PN_STATUS or STATUS shows the new state: a read set up in the first cycle
+that shows the state reads the bit 0, and a read set up in the next cycle
+reads it 1. A W1C of the bit with its access in that first cycle meets the
+event, which wins.
+
 9. Quality monitor
 ==================
 
@@ -1114,8 +1129,9 @@ In search the expected bit is formed from the received bits, so the tester
 synchronizes by itself. A bit that matches increments a run count and a
 bit that does not clears it. When the run count reaches the PN_CFG sync
 count the tester enters sync, PN_STATUS.SYNC and STATUS.PN_SYNC are set
-and IRQ_STATUS.PN_SYNC is set. In sync the generator runs free from its own
-state, so every channel bit error is counted exactly once. Each bit in sync
+and IRQ_STATUS.PN_SYNC is set one cycle later (section 8). In sync the
+generator runs free from its own state, so every channel bit error is
+counted exactly once. Each bit in sync
 increments the bit counter, and each mismatch the error counter. Bits
 during search are not counted.
 
@@ -1136,7 +1152,8 @@ cycle A+1. Writing 1 to PN_CTRL.CLEAR zeroes the live counters at the end
 of cycle A+1, and a bit of cycle A+1 is counted after the clear. The
 snapshot is not cleared. A write to QM_CFG, PN_CFG, PN_TAPS or PN_LOSS
 takes effect from cycle A+1, and one to PN_CFG, PN_TAPS or PN_LOSS also
-returns the tester to search without counting a loss.
+returns the tester to search without counting a loss. PN_STATUS.SYNC reads
+0 from a read set up in cycle A+2 of such a write.
 
 10. Capture memory
 ==================
@@ -1162,7 +1179,8 @@ are listed below. Taps 7 to 15 have no strobe, so nothing is written.
      - Strobe
    * - 0
      - INPUT
-     - ``[15:0]`` I, ``[31:16]`` Q after DC removal, AGC and blanking
+     - ``[15:0]`` I, ``[31:16]`` Q after DC removal, AGC and blanking. A
+       blanked sample reads zero
      - each conditioned input sample
    * - 1
      - RSMP
@@ -1212,11 +1230,14 @@ software only. Writing 1 to CAP_CTRL.TRIGGER triggers whatever the
 selection. A trigger in ARMED latches the post-trigger count from CAP_CFG,
 records the write address in CAP_TRIG_ADDR and enters TRIGGERED. The word
 written at that address, by the first strobe at or after the trigger, is
-the first of the post-trigger words. After exactly that many post-trigger
-words the capture enters DONE and IRQ_STATUS.CAP_DONE is set. With a count
+the first of the post-trigger words. With trigger 1 or 3, the word at
+CAP_TRIG_ADDR on the SYMBOLS tap is the first that shows TRACK or frame
+LOCK. After exactly that many post-trigger words the capture enters DONE,
+and IRQ_STATUS.CAP_DONE is set one cycle later (section 8). With a count
 of 0 it enters DONE in the cycle after the trigger, and no word is written
 at CAP_TRIG_ADDR. Writing 1 to CAP_CTRL.STOP in ARMED or TRIGGERED enters
-DONE at once.
+DONE at once: after a STOP written in cycle A, CAP_STATUS reads DONE from
+a read set up in A+2 and IRQ_STATUS.CAP_DONE from A+3.
 
 CAP_STATUS reports the state, WRAPPED and the address of the oldest word
 held, which is the write address when WRAPPED is set and 0 otherwise.
@@ -1280,9 +1301,6 @@ below.
        count of a capture already triggered does not change.
    * - Write to CAP_ADDR in the cycle a CAP_DATA read completes
      - Not possible, because the read holds the bus until it completes.
-   * - ARM and STOP in one write
-     - In IDLE or DONE, ARM takes effect and STOP is ignored. In ARMED or
-       TRIGGERED, STOP takes effect and ARM is ignored.
    * - CAP_DATA read whose setup phase is cycle A+1 of an ARM write
      - Refused with ``pslverr`` and no wait state, CAP_ADDR unchanged.
 
@@ -1328,10 +1346,21 @@ pattern of L bits and a frame of F bits, frame LOCK with the acquisition
 state in TRACK then comes within 2,402 + max(768, 512 + 2T + ⌈(3F + L −
 1)/2⌉) symbols of the enable, for every FRAME_LEN that the register
 accepts. This is within 6,000 symbols for frames of up to 1,904 bits at
-every traceback depth and sync length, and of up to 1,960 bits at a
-traceback depth of 64 with a sync pattern of up to 32 bits. The default
-frame needs at most 4,594 symbols at the reset traceback depth of 64, 4,658
-at a depth of 96 and 4,674 with a 64-bit pattern.
+every traceback depth, and of up to 1,960 bits at a traceback depth of 64
+with a sync pattern of up to 32 bits, for every sync length L and
+tolerance t at which random payload matches the pattern with a
+probability of at most 2e-5 per bit (at least 24 bits with 2 tolerated
+errors, or 16 bits with none). The default frame needs at most 4,594
+symbols at the reset traceback depth of 64, 4,658 at a depth of 96 and
+4,674 with a 64-bit pattern.
+
+The bound assumes that the payload does not match the pattern within the
+tolerance. Random payload does so with probability the sum over e ≤ t of
+C(L, e) / 2^L per bit, and each match taken in SEARCH adds one frame
+(section 11.1). A 16-bit pattern with 2 tolerated errors, for example, is
+matched with probability 137/65,536 per bit, about four times in a frame
+of 1,904 bits. A field that is the same in every frame can add an
+acquisition round, within 6,000 symbols at the default frame.
 
 The first frame delivered can be accepted later, because frames are
 delivered only in TRACK and, when the payload span F − L − 32 is under 128
@@ -1471,6 +1500,10 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
      - Within 2%
      - Not specified
 
+A cold start on a periodic payload has no time bound, also after the
+payload turns random. A lock held on the periodic payload may first run
+out the LOST timeout.
+
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
 link makes no bit errors. A frame is correctly framed when ``m_axis_tuser``
@@ -1479,7 +1512,9 @@ bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
 no frame until the sync patterns have settled the offset and the index
-phase, and the payload the symbol timing.
+phase, and the payload the symbol timing. The rule covers a link with its
+signal. In a dropout, the bytes decided before the loss is flagged are
+delivered in the open frame, which the loss then cuts (section 2.3).
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index
@@ -1488,6 +1523,14 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
+f ± Rs/32, and gives the figures of this section. The slopes of the payloads
+of period four are those of every such payload under either alignment to
+the index phase, split by the payload judgement, and the analysis fails
+when a payload that the judgement releases gives the detector less than a
+quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+12. Loss of lock
+================
 
 In TRACK the acquisition controller declares a loss of lock when the
 carrier, timing or trellis lock flag falls, or when the loss statistic
@@ -1537,12 +1580,11 @@ entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync
 timing loop, lock and acquisition, section 4.6). A lower level flags
 later and drops a lock less often.
-=======
-f ± Rs/32, and gives the figures of this section. The slopes of the payloads
-of period four are those of every such payload under either alignment to
-the index phase, split by the payload judgement, and the analysis fails
-when a payload that the judgement releases gives the detector less than a
-quarter of its slope on random data, or a 16-bit fill word less than 13%.
 
-12. Loss of lock
-=========
+After a 500-symbol dropout frame-synced data must follow within 3,000
+symbols of the signal's return (the relock bound). A relock in the LOST
+retry window can be lost again, so one dropout can count two losses in
+CNT_LOSS. The relock bound is then judged on the last relock, still counted
+from the signal's return. After a dropout that outlasts the LOST timeout
+(ACQ_LOST ``[15:0]``), frame-synced data follows within 6,000 symbols of
+the signal's return.
