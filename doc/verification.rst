@@ -518,6 +518,19 @@ emulation and the interface rules are listed below.
        again. CNT_SYNC_ERR must count the syncs found with errors in
        CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
        out right.
+   * - ``top_frame_nocheck_copy``
+     - random frames at 30 dB under SYNC_CFG tolerance 1, no checks and 3
+       flywheel misses, with the symbol timing, carrier phase and payload
+       start drawn from the seed. Once two right frames are out, one frame
+       carries a copy of the sync pattern at a seeded payload bit from 256
+       to 960, and a frame commit (flywheel 3 to 2) restarts frame search
+       as that frame's eighth byte leaves the port, after its pattern and
+       before its copy. No delivered frame may be misframed against the
+       sent frames (each must equal the start of a sent frame, and one
+       that does not is placed at its best bit alignment and reported with
+       its distance from the nearest frame start) or carry a wrong byte,
+       and two right frames sent after the copy must come out within
+       6,000 symbols of the commit.
    * - ``top_cap_soft``
      - capture on the INPUT tap next to the soft reset: an ARM followed at
        once by SOFT_RST and an ARM written while the datapath is held in

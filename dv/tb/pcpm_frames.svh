@@ -54,6 +54,10 @@ class pcpm_frame_gen;
   // the matching bits of its sync pattern
   bit [63:0]       sync_flip_plan[$];
 
+  // Pattern copies: each frame built takes the next entry, -1 for none and
+  // otherwise the payload bit at which a copy of the sync pattern starts
+  int              copy_plan[$];
+
   int unsigned     frame_count;
   pcpm_bytes_t     frames[$];
 
@@ -102,6 +106,7 @@ class pcpm_frame_gen;
   function void build_frame();
     pcpm_bytes_t packed_bytes;
     bit [63:0]   flip;
+    int          copy;
 
     // Planned payload
     if (payload_plan.size() > 0) begin
@@ -124,11 +129,14 @@ class pcpm_frame_gen;
     emulated.push_back(emulate_at);
 
     flip = (sync_flip_plan.size() > 0) ? sync_flip_plan.pop_front() : 64'h0;
+    copy = (copy_plan.size() > 0) ? copy_plan.pop_front() : -1;
     frame_bits = new[frame_len];
     for (int i = 0; i < frame_len; i++) begin
       if (i < sync_len) frame_bits[i] = sync_pattern[sync_len-1-i] ^ flip[sync_len-1-i];
       else              frame_bits[i] = payload_bit(i);
     end
+    if (copy >= int'(sync_len) && copy + sync_len <= frame_len)
+      for (int i = 0; i < sync_len; i++) frame_bits[copy+i] = sync_pattern[sync_len-1-i];
 
     packed_bytes = new[frame_len / 8];
     foreach (packed_bytes[b]) begin

@@ -178,6 +178,7 @@ module pcpm_tb;
       "commit_timeout":   test_commit_timeout();
       "soft_stall":       test_soft_stall();
       "sync_errors":      test_sync_errors();
+      "nocheck_copy":     test_nocheck_copy();
       "cap_soft":         test_cap_soft();
       "collide":          test_collide();
 `ifndef PCPM_GATE

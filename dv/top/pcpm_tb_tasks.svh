@@ -130,6 +130,16 @@ function automatic void seed_payload_start();
   note($sformatf("payload PN23 start 0x%06h", frames.pn_state));
 endfunction
 
+// Symbol timing and carrier phase of a trial on a generator of their own,
+// so that the channel draws of a seed stay the same, and the payload start
+function automatic void seed_trial_start();
+  pcpm_rng start_rng = new(seed + 17);
+  tx.position           = start_rng.uniform() - 1.0e-9;
+  channel.carrier_phase = pcpm_pi * (2.0 * start_rng.uniform() - 1.0);
+  seed_payload_start();
+  note($sformatf("trial start: timing %.3f symbol, carrier phase %.3f rad", tx.position, channel.carrier_phase));
+endfunction
+
 task automatic setup_link(pcpm_link_t link);
   tx.set_index_pair(link.index_pair);
   tx.sps                   = link.samples_per_symbol;

@@ -854,3 +854,222 @@ task automatic test_cap_soft();
   read_at(PCPM_A_CAP_DATA, data, offset);
   check(host.last_waits == 2, $sformatf("CAP_DATA read in DONE with %0d wait states", host.last_waits));
 endtask
+
+// ============================================================================
+// Framing of delivered random frames
+// ============================================================================
+// At 30 dB, where a locked link makes no bit errors, every delivered frame
+// must start with tuser, end with tlast, hold at most FRAME_LEN / 8 bytes
+// and equal the start of a sent frame byte for byte (interface
+// specification, sections Byte output and Data patterns). A frame that
+// does not is placed at its best bit alignment in the last eight frames
+// sent and reported with its distance from the nearest frame start.
+int unsigned framing_frames;
+int unsigned framing_misframed;
+int unsigned framing_wrong;
+int unsigned framing_long;
+int unsigned framing_unstarted;
+
+function automatic bit sent_stream_bit(int frame, int position);
+  return frames.frames[frame][position / 8][7 - position % 8];
+endfunction
+
+function automatic void place_in_stream(byte unsigned got[$], output int frame, output int offset,
+                                        output int errors);
+  int last   = frames.frames.size() - 1;
+  int first  = (last > 7) ? last - 7 : 0;
+  int length = frames.frame_len;
+  int total  = (last - first + 1) * length;
+  int bits   = 8 * got.size();
+  errors = bits + 1;
+  frame  = first;
+  offset = 0;
+  for (int s = 0; s + bits <= total; s++) begin
+    int count = 0;
+    for (int i = 0; i < bits && count < errors; i++) begin
+      int j = s + i;
+      count += got[i / 8][7 - i % 8] != sent_stream_bit(first + j / length, j % length);
+    end
+    if (count < errors) begin
+      errors = count;
+      frame  = first + s / length;
+      offset = s % length;
+    end
+  end
+endfunction
+
+function automatic void judge_framing(byte unsigned got[$], bit started);
+  int length = frames.frame_len / 8;
+  int last   = frames.frames.size() - 1;
+  int frame;
+  int offset;
+  int errors;
+  bit exact  = 0;
+  framing_frames++;
+  if (!started) begin
+    framing_unstarted++;
+    note($sformatf("delivered frame %0d at symbol %0d: %0d bytes without tuser on the first", framing_frames,
+                   tx.symbol_count, got.size()));
+  end
+  if (got.size() > length) begin
+    framing_long++;
+    note($sformatf("delivered frame %0d at symbol %0d: %0d bytes, %0d at most", framing_frames, tx.symbol_count,
+                   got.size(), length));
+  end
+  for (int k = last; k >= 0 && k >= last - 7 && !exact; k--) begin
+    bit same = got.size() <= frames.frames[k].size();
+    for (int b = 0; b < got.size() && same; b++) same = got[b] == frames.frames[k][b];
+    exact = same;
+  end
+  if (exact || got.size() == 0) return;
+  place_in_stream(got, frame, offset, errors);
+  if (offset != 0) begin
+    framing_misframed++;
+    note($sformatf("delivered frame %0d at symbol %0d: %0d bytes starting %0d bits into sent frame %0d (%0d bits from the nearest frame start) with %0d bit errors there",
+                   framing_frames, tx.symbol_count, got.size(), offset, frame,
+                   (offset < frames.frame_len - offset) ? offset : frames.frame_len - offset, errors));
+  end else begin
+    framing_wrong++;
+    note($sformatf("delivered frame %0d at symbol %0d: %0d bytes framed on sent frame %0d with %0d bit errors",
+                   framing_frames, tx.symbol_count, got.size(), frame, errors));
+  end
+endfunction
+
+task automatic watch_framing();
+  byte unsigned got[$];
+  bit           open    = 0;
+  bit           started = 0;
+  forever begin
+    @(posedge clk);
+    if (m_axis.tvalid === 1'b1 && m_axis.tready === 1'b1) begin
+      if (m_axis.tuser) begin
+        if (open) judge_framing(got, started);
+        got.delete();
+        open    = 1;
+        started = 1;
+      end else if (!open) begin
+        open    = 1;
+        started = 0;
+      end
+      got.push_back(m_axis.tdata);
+      if (m_axis.tlast) begin
+        judge_framing(got, started);
+        got.delete();
+        open = 0;
+      end
+    end
+  end
+endtask
+
+// ============================================================================
+// Lock without checks on a copy of the sync pattern
+// ============================================================================
+// Random frames at 30 dB under SYNC_CFG tolerance 1, no checks and 3
+// flywheel misses, the symbol timing, carrier phase and payload start drawn
+// from the seed. Once two right frames are out, one frame carries a copy of
+// the sync pattern at a seeded payload bit from 256 to 960, and a frame
+// commit (flywheel 3 to 2) restarts frame search once that frame's pattern
+// has passed the frame synchronizer, as its eighth byte leaves the port,
+// and before its copy has. SEARCH then meets the copy before the next
+// pattern. No delivered frame may be misframed against the sent frames, nor
+// carry a wrong byte, and two right frames sent after the copy must come
+// out within 6,000 symbols of the commit (a commit in TRACK, use case 4).
+task automatic test_nocheck_copy();
+  pcpm_link_t      link          = default_link();
+  pcpm_rng         copy_rng      = new(seed + 23);
+  bit [31:0]       cfg_nocheck   = 32'h0300_0120;
+  bit [31:0]       cfg_committed = 32'h0200_0120;
+  bit [31:0]       status;
+  bit [31:0]       last_status;
+  int unsigned     ok;
+  int unsigned     good          = 0;
+  int              copy_frame;
+  int              copy_bit;
+  int unsigned     bytes_out;
+  int unsigned     clocks;
+  longint unsigned commit_symbol;
+
+  link.clocks_per_symbol = 20.0;
+  link.frames_wanted     = 2;
+  link                   = link_overrides(link);
+  watchdog_cycles        = longint'(30_000 * link.clocks_per_symbol) + 200_000;
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_SYNC_CFG, cfg_nocheck);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  model.commit();
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+  fork
+    watch_framing();
+  join_none
+
+  wait_frames(link.frames_wanted, longint'(12_000 * link.clocks_per_symbol), status);
+  check(scoreboard.frames_ok >= link.frames_wanted,
+        $sformatf("%0d right frames before the copy, %0d wanted: %s", scoreboard.frames_ok, link.frames_wanted,
+                  status_text(status)));
+  if (scoreboard.frames_ok < link.frames_wanted) return;
+
+  // The copy goes into the frame after the next one built
+  copy_bit   = 256 + int'(copy_rng.next32() % 705);
+  copy_frame = frames.frame_count + 1;
+  frames.copy_plan.push_back(-1);
+  frames.copy_plan.push_back(copy_bit);
+  note($sformatf("symbol %0d: frame %0d carries a copy of the pattern at payload bit %0d", tx.symbol_count,
+                 copy_frame, copy_bit));
+
+  // Its eighth byte out, then the frame commit
+  clocks = 0;
+  while (!(scoreboard.last_match == copy_frame - 1 && scoreboard.open_frame() && sink.byte_in_frame >= 8) &&
+         clocks < 2_000 * link.clocks_per_symbol) begin
+    @(posedge clk);
+    clocks++;
+  end
+  check(scoreboard.last_match == copy_frame - 1 && scoreboard.open_frame(),
+        $sformatf("frame %0d coming out ahead of the commit, last frame out %0d", copy_frame,
+                  scoreboard.last_match));
+  bytes_out = sink.byte_in_frame;
+  host.write(PCPM_A_SYNC_CFG, cfg_committed);
+  host.write(PCPM_A_COMMIT, 32'h1);
+  do begin
+    host.read(PCPM_A_STATUS, status);
+  end while (status[PCPM_ST_COMMIT_PEND]);
+  model.commit();
+  commit_symbol = tx.symbol_count;
+  note($sformatf("symbol %0d: frame commit taken with %0d bytes of frame %0d out, the copy at bit %0d",
+                 commit_symbol, bytes_out, copy_frame, copy_bit));
+  check(8 * (bytes_out + 2) + 32 <= copy_bit,
+        $sformatf("testbench: commit with %0d bytes out, too close to the copy at bit %0d", bytes_out, copy_bit));
+
+  // Right frames sent after the copy, with the frame states on the way
+  last_status = status;
+  ok          = scoreboard.frames_ok;
+  while (good < 2 && tx.symbol_count < commit_symbol + 6000) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0] ||
+        status[PCPM_ST_FRM_HELD] != last_status[PCPM_ST_FRM_HELD])
+      note($sformatf("symbol %0d: %s held %b, last frame out %0d", tx.symbol_count, status_text(status),
+                     status[PCPM_ST_FRM_HELD], scoreboard.last_match));
+    last_status = status;
+    if (scoreboard.frames_ok != ok) begin
+      if (scoreboard.last_match > copy_frame) good++;
+      ok = scoreboard.frames_ok;
+    end
+  end
+  check(good >= 2, $sformatf("%0d right frames sent after the copy out within 6,000 symbols of the commit, 2 wanted",
+                             good));
+  note($sformatf("symbol %0d: %0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",
+                 tx.symbol_count, framing_frames, framing_misframed, framing_wrong, framing_unstarted, framing_long,
+                 scoreboard.summary()));
+  check(framing_misframed == 0 && framing_unstarted == 0 && framing_long == 0,
+        $sformatf("%0d of %0d delivered frames misframed against the sent frames, %0d without tuser, %0d too long",
+                  framing_misframed, framing_frames, framing_unstarted, framing_long));
+  check(framing_wrong == 0, $sformatf("%0d of %0d delivered frames with wrong bits at 30 dB", framing_wrong,
+                                      framing_frames));
+  check(scoreboard.framing_errors == 0, $sformatf("%0d framing errors", scoreboard.framing_errors));
+endtask
