@@ -190,6 +190,17 @@ chain to acquire and hold lock.
        every byte checked
    * - ``top_e2e_idx0_w14``, ``top_e2e_idx0_w12``
      - the cold start of ``top_e2e_idx0`` at sample widths 14 and 12
+   * - ``top_bound_frame_longest``, ``top_bound_frame_default``
+     - cold start at 30 dB, 1% offset and 100 ppm on random frames, with
+       the symbol timing, carrier phase, index phase and payload start
+       drawn from the seed and the first sync pattern sent at the enable,
+       with FRAME_LEN written as 0xFFFF (65,528 bits) and at its reset
+       value. Frame LOCK with TRACK, polled every 40 clocks, must come
+       within the bound of the interface specification (section Data
+       patterns) for the frame, pattern and traceback depth in use (101,350
+       and 4,594 symbols), the frame accepted then must come out right
+       within F/2 + 1,000 symbols, and every delivered frame must equal the
+       start of a sent frame
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12

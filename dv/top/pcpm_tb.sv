@@ -154,6 +154,7 @@ module pcpm_tb;
       "e2e_trellis":  test_e2e_trellis();
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
+      "frame_bound":  test_frame_bound();
       "ber":          test_ber();
       "qm_pn":        test_qm_pn();
       "qm_pn_ber":    test_qm_pn_ber();

@@ -130,14 +130,26 @@ function automatic void seed_payload_start();
   note($sformatf("payload PN23 start 0x%06h", frames.pn_state));
 endfunction
 
-// Symbol timing and carrier phase of a trial on a generator of their own,
-// so that the channel draws of a seed stay the same, and the payload start
+// Symbol timing, carrier phase and index phase of a trial on a generator of
+// their own, so that the channel draws of a seed stay the same, and the
+// payload start. Index phase 1 sends the first symbol with the second index
+// of the pair; +INDEX_PHASE overrides the draw. Called after setup_link.
 function automatic void seed_trial_start();
-  pcpm_rng start_rng = new(seed + 17);
+  pcpm_rng     start_rng = new(seed + 17);
+  int unsigned index_phase;
+  int unsigned k;
   tx.position           = start_rng.uniform() - 1.0e-9;
   channel.carrier_phase = pcpm_pi * (2.0 * start_rng.uniform() - 1.0);
+  index_phase           = start_rng.next32() % 2;
+  void'($value$plusargs("INDEX_PHASE=%d", index_phase));
+  if (index_phase % 2) begin
+    k     = tx.k0;
+    tx.k0 = tx.k1;
+    tx.k1 = k;
+  end
   seed_payload_start();
-  note($sformatf("trial start: timing %.3f symbol, carrier phase %.3f rad", tx.position, channel.carrier_phase));
+  note($sformatf("trial start: timing %.3f symbol, carrier phase %.3f rad, index phase %0d", tx.position,
+                 channel.carrier_phase, index_phase % 2));
 endfunction
 
 task automatic setup_link(pcpm_link_t link);

@@ -514,3 +514,104 @@ task automatic test_e2e_hold();
         $sformatf("%0d bad and %0d skipped frames, %0d byte errors", scoreboard.frames_bad,
                   scoreboard.frames_skipped, scoreboard.byte_errors));
 endtask
+
+// ============================================================================
+// Frame lock within the bound of the interface specification
+// ============================================================================
+// Cold start at 30 dB with the symbol timing, carrier phase and payload
+// start drawn from the seed, and the first sync pattern sent at the
+// enable. Frame LOCK with the acquisition state in TRACK must come within
+// the bound of the interface specification (section Data patterns),
+// 2,402 + max(768, 512 + 2T + ceil((3F + L - 1) / 2)) symbols of the enable
+// for a traceback depth T, a frame of F bits and a pattern of L bits, and
+// the frame accepted then must come out right within F/2 + 1,000 symbols
+// of the LOCK seen. Every delivered frame must be framed on a frame start
+// of the sent stream and right. +FRAME_LEN_REG writes FRAME_LEN (hex) as
+// given, +PAIR picks the index pair, and +DATA and the other channel
+// plusargs apply.
+function automatic longint unsigned frame_lock_bound(int unsigned frame_bits, int unsigned sync_bits,
+                                                     int unsigned depth);
+  longint unsigned check_span = 512 + 2 * depth + (3 * frame_bits + sync_bits - 1 + 1) / 2;
+  return 2402 + ((check_span > 768) ? check_span : 768);
+endfunction
+
+task automatic test_frame_bound();
+  pcpm_link_t      link      = default_link();
+  int unsigned     pair      = 0;
+  bit [31:0]       frame_reg = 32'h400;
+  bit [31:0]       status;
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  longint unsigned bound;
+  longint unsigned locked_at = 0;
+  longint unsigned start;
+  longint unsigned limit;
+
+  link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("FRAME_LEN_REG=%h", frame_reg));
+  link.index_pair = 2'(pair);
+  link.frame_len  = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
+  link            = link_overrides(link);
+  bound           = frame_lock_bound(link.frame_len, frames.sync_len, link.tb_depth);
+  limit           = bound + bound / 2 + link.frame_len / 2 + 2000;
+  watchdog_cycles = longint'(limit * link.clocks_per_symbol) + 400_000;
+  note($sformatf("bound link: pair %0d, Eb/N0 %.1f dB, offset %.4f of symbol rate, %.0f ppm, FRAME_LEN 0x%04h (%0d bits), sync %0d bits, traceback %0d",
+                 link.index_pair, link.ebn0_db, link.freq_offset, link.clock_ppm, frame_reg[15:0], link.frame_len,
+                 frames.sync_len, link.tb_depth));
+  note($sformatf("frame LOCK with TRACK allowed by symbol %0d of the enable", bound));
+
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  if (frame_reg != link.frame_len) begin
+    host.write(PCPM_A_FRAME_LEN, frame_reg);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    model.commit();
+  end
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  start          = tx.symbol_count;
+  source.enabled = 1;
+`ifndef PCPM_GATE
+  if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
+  fork
+    watch_framing();
+  join_none
+
+  // Frame LOCK with TRACK, polled every 40 clocks
+  while (locked_at == 0 && tx.symbol_count < start + limit) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
+      note($sformatf("symbol %0d: %s held %b", tx.symbol_count - start, status_text(status),
+                     status[PCPM_ST_FRM_HELD]));
+    last_status = status;
+    if (status[7:6] == PCPM_FRM_LOCK && status[2:0] == PCPM_ACQ_TRACK) locked_at = tx.symbol_count - start;
+  end
+  note($sformatf("frame LOCK with TRACK %s%0d symbols after the enable, %0d allowed",
+                 (locked_at == 0) ? "not seen in " : "", (locked_at == 0) ? limit : locked_at, bound));
+  check(locked_at > 0 && locked_at <= bound,
+        $sformatf("frame LOCK with TRACK %s%0d symbols after the enable, %0d allowed (interface specification, section Data patterns)",
+                  (locked_at == 0) ? "not seen in " : "at ", (locked_at == 0) ? limit : locked_at, bound));
+
+  // The frame accepted at LOCK comes out
+  if (locked_at > 0) begin
+    while (scoreboard.frames_ok == 0 && tx.symbol_count < start + locked_at + link.frame_len / 2 + 1000)
+      @(posedge clk);
+    check(scoreboard.frames_ok > 0, $sformatf("no right frame out by %0d symbols after the LOCK seen",
+                                              link.frame_len / 2 + 1000));
+  end
+  repeat (4) @(posedge clk);
+  note($sformatf("%0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",
+                 framing_frames, framing_misframed, framing_wrong, framing_unstarted, framing_long,
+                 scoreboard.summary()));
+  check(framing_misframed == 0 && framing_unstarted == 0 && framing_long == 0,
+        $sformatf("%0d of %0d delivered frames misframed against the sent frames, %0d without tuser, %0d too long",
+                  framing_misframed, framing_frames, framing_unstarted, framing_long));
+  check(framing_wrong == 0 && scoreboard.byte_errors == 0,
+        $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
+                  scoreboard.byte_errors));
+endtask
