@@ -246,6 +246,15 @@ chain to acquire and hold lock.
      - bits sent inverted on an error-free link: a window with exactly the
        PN_LOSS threshold of errors keeps sync, one with one more loses it,
        and every inverted bit is counted once
+   * - ``top_qm_pn_resync_count0``, ``top_qm_pn_resync_count1``,
+       ``top_qm_pn_resync_count2``, ``top_qm_pn_resync_count4_seed18``
+     - PN15 on the reset taps at 30 dB, with the symbol timing, carrier
+       phase, index phase and PN start drawn from the seed, the tester
+       enabled before ENABLE with a sync count of 0, 1, 2 and 4 (the last
+       on testbench seed 18). 500 symbols into TRACK, CLEAR and RESYNC are
+       written together, and in the next 1,000 symbols the tester must
+       count no error and no sync loss, count the bits sent to within 64
+       and be in sync at the end
    * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
      - at the float model's BER 1e-3 point of each index pair, the tester's
        error count equals the testbench's own count on the same bits

@@ -738,3 +738,84 @@ task automatic test_qm_pn_threshold();
   wait_pn_sync(2000, synced);
   check(synced, "in sync again after the loss");
 endtask
+
+// ============================================================================
+// RESYNC in TRACK at short sync counts
+// ============================================================================
+// PN15 on the reset taps at 30 dB, the symbol timing, the carrier phase and
+// the PN start drawn from the seed, the tester enabled before ENABLE with
+// the sync count of +SYNC_COUNT (0 acts as 1). Once the link has been in
+// TRACK for 500 symbols, CLEAR and RESYNC are written together. The link
+// makes no bit error, and the tester synchronizes on the received bits
+// alone (interface specification, section PN tester), so in the next 1,000
+// symbols it must count no error and no sync loss, count every bit once it
+// is in sync, and be in sync at the end.
+task automatic test_qm_pn_resync();
+  pcpm_link_t      link       = qm_link();
+  pcpm_rng         pn_rng     = new(seed + 13);
+  int unsigned     length     = 15;
+  int unsigned     sync_count = 0;
+  longint unsigned start;
+  longint unsigned expected;
+  longint unsigned bits;
+  longint unsigned errors;
+  bit [31:0]       losses;
+  bit [31:0]       status;
+  bit [31:0]       irq_status;
+  bit              tracked    = 0;
+
+  void'($value$plusargs("SYNC_COUNT=%d", sync_count));
+  watchdog_cycles = longint'(12_000 * link.clocks_per_symbol) + 200_000;
+
+  // Unframed PN15 from a seeded state
+  pn         = new(length, pn_taps_of(length));
+  pn.history = 31'(pn_rng.next32()) & ((31'h1 << length) - 31'h1);
+  if (pn.history == 0) pn.history = 31'h1;
+  tx.bits         = pn;
+  sink.scoreboard = null;
+  note($sformatf("link: pair %0d, Eb/N0 %.2f dB, offset %.3f of symbol rate, %.0f ppm, PN%0d taps 0x%08x from state 0x%04x, sync count %0d",
+                 link.index_pair, link.ebn0_db, link.freq_offset, link.clock_ppm, length, pn_taps_of(length),
+                 pn.history, sync_count));
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_PN_TAPS, {1'b0, pn_taps_of(length)});
+  host.write(PCPM_A_PN_CFG, pn_cfg_word(length, 0, 1, sync_count));
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+
+  // TRACK, then 500 symbols
+  start = tx.symbol_count;
+  while (!tracked && tx.symbol_count < start + 8000) begin
+    repeat (200) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    tracked = status[2:0] == PCPM_ACQ_TRACK;
+  end
+  note($sformatf("symbol %0d: %s, PN sync %b", tx.symbol_count, status_text(status), status[PCPM_ST_PN_SYNC]));
+  check(tracked, "TRACK within 8,000 symbols of the enable");
+  if (!tracked) return;
+  wait_symbols(500);
+
+  // CLEAR and RESYNC together, then 1,000 symbols
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_PN_CTRL, (32'h1 << PCPM_PN_CLEAR) | (32'h1 << PCPM_PN_RESYNC));
+  start = tx.symbol_count;
+  wait_symbols(1000);
+  expected = 2 * (tx.symbol_count - start);
+  read_pn(bits, errors, losses);
+  host.read(PCPM_A_STATUS, status);
+  host.read(PCPM_A_IRQ_STATUS, irq_status);
+  note($sformatf("symbol %0d: %0d bits, %0d errors, %0d sync losses in %0d symbols after CLEAR and RESYNC, %s, PN sync %b",
+                 tx.symbol_count, bits, errors, losses, tx.symbol_count - start, status_text(status),
+                 status[PCPM_ST_PN_SYNC]));
+  check(errors == 0 && losses == 0 && !irq_status[PCPM_IRQ_PN_LOSS],
+        $sformatf("sync count %0d: %0d errors and %0d sync losses in the 1,000 symbols after CLEAR and RESYNC on an error-free link",
+                  sync_count, errors, losses));
+  check(bits + 64 >= expected && bits <= expected + 64,
+        $sformatf("%0d bits counted in %0d symbols after CLEAR and RESYNC, %0d sent", bits,
+                  tx.symbol_count - start, expected));
+  check(status[PCPM_ST_PN_SYNC] && status[2:0] == PCPM_ACQ_TRACK,
+        $sformatf("at the end: %s, PN sync %b", status_text(status), status[PCPM_ST_PN_SYNC]));
+endtask
