@@ -472,6 +472,17 @@ emulation and the interface rules are listed below.
        Loss of lock must be flagged within 256 symbols of the dropout
        start, and TRACK must not return while the signal is off. The
        relock is printed, not judged.
+   * - ``top_coast_fill00_hold_seed3``
+     - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
+       1% offset and 100 ppm, with the symbol timing, carrier phase, index
+       phase and payload start drawn from testbench seed 3. Random frames
+       until frame LOCK in TRACK is released (STATUS.FRM_HELD clear and a
+       frame out), then 16 frames (8,192 symbols) of fill 0x00 and random
+       frames again. Polled every 40 clocks, the acquisition state must
+       stay in TRACK and the frame state in LOCK or FLYWHEEL, LOST and
+       FRAME_LOSS must stay clear, CNT_LOSS must read 0, and every frame of
+       the stretch must come out (interface specification, section Data
+       patterns)
    * - ``top_state_commit``, ``top_state_soft``,
        ``top_state_commit_soft``, ``top_state_restart``
      - a cold start at 30 dB held in each acquisition state from IDLE to

@@ -173,6 +173,7 @@ module pcpm_tb;
       "accept_emulate_random": test_accept_emulate_random();
       "accept_cold":      test_accept_cold();
       "coast":            test_coast();
+      "coast_fill_hold":  test_coast_fill_hold();
       "blank_dropout":    test_blank_dropout();
       "state_actions":    test_state_actions();
       "fifo_edges":       test_fifo_edges();

@@ -292,3 +292,112 @@ task automatic test_blank_dropout();
                        : $sformatf("loss of lock flagged %0d symbols into the dropout", flagged));
   check(false_tracks == 0, $sformatf("%0d entries to TRACK with the signal off", false_tracks));
 endtask
+
+// ============================================================================
+// Frame lock through a fill stretch at the threshold
+// ============================================================================
+// The threshold link (+PAIR at +EBN0, 1% offset, 100 ppm) with the symbol
+// timing, carrier phase and payload start drawn from the seed. Random
+// frames until frame LOCK in TRACK is released for delivery (STATUS.FRM_HELD
+// clear and a frame out), then +FILL_SYMBOLS symbols (8,000 by default,
+// whole frames) of the fill byte +FILL_BYTE (hex, 0x00 by default), then
+// random frames again. A periodic payload that follows a released lock
+// holds frame lock (interface specification, section Data patterns), and
+// lock is to be held through a flight, so no poll may see the acquisition
+// state leave TRACK or the frame state leave LOCK and FLYWHEEL, LOST and
+// FRAME_LOSS must stay clear, and every frame of the stretch must come out.
+task automatic test_coast_fill_hold();
+  pcpm_link_t      link         = threshold_link();
+  int unsigned     fill_symbols = 8000;
+  bit [7:0]        fill         = 8'h00;
+  int unsigned     fill_frames;
+  int              first_fill;
+  int              last_fill;
+  int unsigned     skipped;
+  bit              locked;
+  bit              released     = 0;
+  bit [31:0]       status;
+  bit [31:0]       last_status;
+  bit [31:0]       losses;
+  bit [31:0]       irq_status;
+  longint unsigned start;
+  longint unsigned fill_start   = 0;
+  longint unsigned left_track   = 0;
+  longint unsigned left_lock    = 0;
+  int unsigned     flywheels    = 0;
+
+  void'($value$plusargs("FILL_SYMBOLS=%d", fill_symbols));
+  void'($value$plusargs("FILL_BYTE=%h", fill));
+  fill_frames     = (2 * fill_symbols + link.frame_len - 1) / link.frame_len;
+  watchdog_cycles = longint'((20_000 + (fill_frames + 8) * link.frame_len / 2) * link.clocks_per_symbol) + 200_000;
+  note($sformatf("hold link: pair %0d, Eb/N0 %.2f dB, offset %.3f, %.0f ppm, %0d frames of fill 0x%02x after the release",
+                 link.index_pair, link.ebn0_db, link.freq_offset, link.clock_ppm, fill_frames, fill));
+
+  // Cold start on random data, to the release
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  source.enabled = 1;
+  wait_link_lock(16_000, locked);
+  check(locked, $sformatf("frame LOCK in TRACK on random data by symbol %0d", tx.symbol_count));
+  if (!locked) return;
+  start = tx.symbol_count;
+  while (!released && tx.symbol_count < start + 4000) begin
+    repeat (500) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    released = status[7:6] == PCPM_FRM_LOCK && status[2:0] == PCPM_ACQ_TRACK && !status[PCPM_ST_FRM_HELD] &&
+               scoreboard.frames_ok + scoreboard.frames_bad > 0;
+  end
+  check(released, $sformatf("lock released and a frame out by symbol %0d: %s", tx.symbol_count,
+                            status_text(status)));
+  if (!released) return;
+
+  // Fill from the next frame built
+  while (scoreboard.open_frame() || m_axis.tvalid === 1'b1) @(posedge clk);
+  first_fill = frames.frame_count;
+  last_fill  = first_fill + fill_frames - 1;
+  repeat (fill_frames) frames.payload_plan.push_back(fill);
+  repeat (2) frames.payload_plan.push_back(-1);
+  host.write(PCPM_A_CNT_CTRL, 32'h3);
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  skipped     = scoreboard.frames_skipped;
+  last_status = status;
+  note($sformatf("symbol %0d: lock released, fill in frames %0d to %0d", tx.symbol_count, first_fill, last_fill));
+
+  // Every 40 clocks until the first random frame after the stretch is out
+  start = tx.symbol_count;
+  while (scoreboard.last_match <= last_fill &&
+         tx.symbol_count < start + (fill_frames + 6) * link.frame_len / 2) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (fill_start == 0 && frames.frame_count > first_fill) fill_start = tx.symbol_count;
+    if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
+      note($sformatf("symbol %0d (%0d into the fill): %s, last frame out %0d", tx.symbol_count,
+                     (fill_start == 0) ? 0 : tx.symbol_count - fill_start, status_text(status),
+                     scoreboard.last_match));
+    if (status[7:6] == PCPM_FRM_FLYWHEEL && last_status[7:6] != PCPM_FRM_FLYWHEEL) flywheels++;
+    if (status[2:0] != PCPM_ACQ_TRACK && left_track == 0) left_track = tx.symbol_count;
+    if ((status[7:6] == PCPM_FRM_SEARCH || status[7:6] == PCPM_FRM_CHECK) && left_lock == 0)
+      left_lock = tx.symbol_count;
+    last_status = status;
+  end
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, losses);
+  host.read(PCPM_A_IRQ_STATUS, irq_status);
+  note($sformatf("symbol %0d: %0d FLYWHEEL entries, %0d losses of lock, %s", tx.symbol_count, flywheels, losses,
+                 scoreboard.summary()));
+
+  check(left_track == 0 && losses == 0 && !irq_status[PCPM_IRQ_LOST],
+        $sformatf("acquisition left TRACK %0d symbols into the fill, %0d losses of lock, LOST %b",
+                  (left_track == 0) ? 0 : left_track - fill_start, losses, irq_status[PCPM_IRQ_LOST]));
+  check(left_lock == 0 && !irq_status[PCPM_IRQ_FRAME_LOSS],
+        $sformatf("frame lock left %0d symbols into the fill (FRAME_LOSS %b)",
+                  (left_lock == 0) ? 0 : left_lock - fill_start, irq_status[PCPM_IRQ_FRAME_LOSS]));
+  check(scoreboard.last_match > last_fill && scoreboard.frames_skipped == skipped,
+        $sformatf("frames of the stretch out up to frame %0d, the stretch ends with frame %0d, %0d frames skipped",
+                  scoreboard.last_match, last_fill, scoreboard.frames_skipped - skipped));
+endtask
