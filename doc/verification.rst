@@ -201,6 +201,15 @@ chain to acquire and hold lock.
        and 4,594 symbols), the frame accepted then must come out right
        within F/2 + 1,000 symbols, and every delivered frame must equal the
        start of a sent frame
+   * - ``accept_cold_fill_bound_idx0``, ``accept_cold_fill_bound_idx1``,
+       ``accept_cold_fill_bound_idx2``
+     - the test of ``top_bound_frame_default`` on the fill sequence (+1,
+       +3, -1, -3), every payload byte 0xB4, at zero carrier offset and
+       100 ppm under the reset registers, one row per index pair. Frame
+       LOCK with TRACK must come within 4,594 symbols of the enable, the
+       frame accepted then must come out right, and every delivered frame
+       must be framed and right (interface specification, section Data
+       patterns, where acquisition on this fill is specified)
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
