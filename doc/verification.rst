@@ -560,8 +560,8 @@ emulation and the interface rules are listed below.
        out right.
    * - ``top_frame_nocheck_copy``
      - random frames at 30 dB under SYNC_CFG tolerance 1, no checks and 3
-       flywheel misses, with the symbol timing, carrier phase and payload
-       start drawn from the seed. Once two right frames are out, one frame
+       flywheel misses, with the symbol timing, carrier phase, index phase
+       and payload start drawn from the seed. Once two right frames are out, one frame
        carries a copy of the sync pattern at a seeded payload bit from 256
        to 960, and a frame commit (flywheel 3 to 2) restarts frame search
        as that frame's eighth byte leaves the port, after its pattern and

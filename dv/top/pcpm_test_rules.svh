@@ -965,8 +965,8 @@ endtask
 // Lock without checks on a copy of the sync pattern
 // ============================================================================
 // Random frames at 30 dB under SYNC_CFG tolerance 1, no checks and 3
-// flywheel misses, the symbol timing, carrier phase and payload start drawn
-// from the seed. Once two right frames are out, one frame carries a copy of
+// flywheel misses, the symbol timing, carrier phase, index phase and
+// payload start drawn from the seed. Once two right frames are out, one frame carries a copy of
 // the sync pattern at a seeded payload bit from 256 to 960, and a frame
 // commit (flywheel 3 to 2) restarts frame search once that frame's pattern
 // has passed the frame synchronizer, as its eighth byte leaves the port,
