@@ -12,6 +12,8 @@ import shlex
 import subprocess
 import sys
 
+import known_issues
+
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame (\d+) "
                       r"frames_good (\d+) frames_wrong (\d+) result (\w+)", re.M)
@@ -97,16 +99,6 @@ SETS = {
 }
 
 
-def parse_known(path):
-    known = {}
-    with open(path) as handle:
-        for line in handle:
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.strip().partition(" ")
-                known[name] = reason.strip()
-    return known
-
-
 def judge(name, pair, seed, ok, text):
     """Returns (passed, value) of one trial; value is the figure to print."""
     if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "fail_first_long", "wrong_hyp",
@@ -184,20 +176,25 @@ def main():
                 print(f"FAIL {name} pair {pair} seed {seed}", flush=True)
 
     # Targets: 38 of 40 for cold starts, every trial for relock and noise. A
-    # miss listed as a known issue (acq:SET:pairN) is reported, not counted.
-    known = parse_known(args.known) if not args.extra else {}
+    # set listed as a known issue (acq:SET:pairN) with a figure P/N is not
+    # counted while it passes at least P of its N trials.
+    known = known_issues.read(args.known) if not args.extra else {}
     failed_sets = 0
     known_sets = 0
+    notes = []
     for name in args.sets:
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
             passes = sum(r[1] for r in rows)
             needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on")
                       else len(rows))
-            met = passes >= needed and rows
-            listed = f"acq:{name}:pair{pair}" in known
-            failed_sets += not met and not listed
-            known_sets += not met and listed
+            met = passes >= needed and bool(rows)
+            state, suffix, note = known_issues.verdict(known, f"acq:{name}:pair{pair}", met, "passes",
+                                                       (passes, len(rows)))
+            failed_sets += state == "fail"
+            known_sets += state == "known"
+            if note:
+                notes.append(note)
             line = f"{name} pair {pair} {PAIR_NAMES[pair]}: {passes} of {len(rows)} passed, {needed} needed"
             if name in ("threshold", "threshold_fll_on", "low_rate", "fail_first", "fail_first_long", "wrong_hyp",
                         "depth1", "depth4"):
@@ -211,9 +208,11 @@ def main():
                     line += f", loss flagged worst {max(flags)} symbols"
                 if relocks:
                     line += f", frame-synced data worst {max(relocks)} symbols after return"
-            print(line + (": met" if met else ": missed, known issue" if listed else ": missed"))
+            print(line + (": met" if met else ": missed") + suffix)
             if rows:
                 print(f"  {name} pair {pair} by clock error: {sign_split(rows)}")
+    for note in notes:
+        print(note)
     total = len(args.sets) * len(args.pairs)
     print(f"acquisition: {total - failed_sets - known_sets} passed, {failed_sets} failed, "
           f"{known_sets} known issues")

@@ -13,11 +13,15 @@ import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import known_issues as known_list  # noqa: E402
 from ber_hw import FLOAT_POINTS, known_issues  # noqa: E402
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 CLASS_LINE = re.compile(r"^coast: pair (\d+) ebn0 (\S+) class (\S+) frames (\d+) bits (\d+) errors (\d+) "
                         r"missing (\d+)\s*$", re.M)
+ERROR_LINE = re.compile(r"^\[\d+\] ERROR: (.*)$", re.M)
+# Failed checks that a loss of lock fails by itself
+LOSS_CHECKS = re.compile(r"^(\d+ losses of lock|no loss of frame lock) through the periodic stretches$")
 LOCK_LINE = re.compile(r"^coast: pair (\d+) ebn0 (\S+) locked (\d)(?: losses (\d+) frame_losses (\d+))?\s*$", re.M)
 CLASSES = ("random", "fill_00", "fill_ff", "fill_55", "fill_33")
 FILLS = {"fill_00": 0x00, "fill_ff": 0xFF, "fill_55": 0x55, "fill_33": 0x33}
@@ -36,7 +40,9 @@ def run_hardware(template, pair, ebn0, seed, build):
     with open(log_path, errors="replace") as log:
         text = log.read()
     results = RESULT_LINE.findall(text)
-    result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path, "classes": {}}
+    result = {"ok": code == 0 and bool(results) and results[-1][1] == "0", "log": log_path, "classes": {},
+              "failed_checks": int(results[-1][1]) if results else None,
+              "loss_checks": sum(bool(LOSS_CHECKS.match(e)) for e in ERROR_LINE.findall(text))}
     for _, _, name, frames, bits, errors, missing in CLASS_LINE.findall(text):
         result["classes"][name] = (int(frames), int(bits), int(errors), int(missing))
     locks = LOCK_LINE.findall(text)
@@ -125,6 +131,7 @@ def main():
     known = known_issues()
     failed = 0
     listed = 0
+    notes = []
     for pair in args.pairs:
         point = FLOAT_POINTS[pair]
         for seed in args.seeds:
@@ -156,15 +163,23 @@ def main():
             if random_errors and periodic[0]:
                 ratio = f"{(periodic[1] / periodic[0]) / (random_errors / random_bits):.2f}"
             outcome = "pass" if not verdicts else "fail: " + ", ".join(verdicts)
-            if verdicts:
-                if name in known:
-                    outcome += " (known issue)"
-                    listed += 1
-                else:
-                    failed += 1
+            # A listed run is waived down to its figure of losses of lock when
+            # they are all that fails: every failed check of the test is one of
+            # the two that a loss of lock fails by itself
+            losses_only = (set(verdicts) <= {"lock lost", "test failed"} and result.get("losses")
+                           and result["failed_checks"] == result["loss_checks"])
+            state, suffix, note = known_list.verdict(known, name, not verdicts, "lost" if losses_only else None,
+                                                     result.get("losses"))
+            outcome += suffix
+            listed += state == "known"
+            failed += state == "fail"
+            if note:
+                notes.append(note)
             print(f"     pair {pair} seed {seed}: periodic {ber_text(periodic[1], periodic[0])} over "
                   f"{periodic[0]} bits, random {ber_text(random_errors, random_bits)}, ratio {ratio}, "
                   f"losses {result.get('losses', '-')}, {outcome}")
+    for note in notes:
+        print(note)
     if listed:
         print(f"known issues, not counted: {listed}")
     print(f"coasting at the threshold, every pair and seed: "

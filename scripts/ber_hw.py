@@ -14,6 +14,8 @@ import shlex
 import subprocess
 import sys
 
+import known_issues as known_list
+
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 BER_LINE = re.compile(r"^ber: pair (\d+) ebn0 (\S+) bits (\d+) errors (\d+) missing (\d+) "
                       r"frames (\d+) losses (\d+) locked (\d)\s*$", re.M)
@@ -143,17 +145,23 @@ def crossing(points):
 
 
 def known_issues(path="dv/known_issues.txt"):
-    # Rows such as "ber-hw:pair0:seed2 reason" name a measured miss that is
-    # listed and reported but does not fail the target; a reference row at
+    # Rows such as "ber-hw:pair0:seed2 0.45dB reason" name a measured miss that
+    # is not counted while it is no worse than its figure; a reference row at
     # the float point is named with ":reference" after the seed
-    names = set()
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    names.add(line.split()[0])
-    return names
+    return known_list.read(path) if os.path.exists(path) else {}
+
+
+def row_verdict(result, judged):
+    """Verdict of one row, with the kind of its miss for the known-issue figure."""
+    if not result.get("locked"):
+        return "no frame lock", None
+    if not result["ok"]:
+        return "count incomplete", None
+    if result.get("losses", 0):
+        return "lock lost", "lost"
+    if judged:
+        return ("pass" if ber_of(result) <= TARGET else "fail"), "loss"
+    return "pass", None
 
 
 def main():
@@ -213,33 +221,31 @@ def main():
     failed = 0
     listed = 0
     rows = 0
+    notes = []
     for pair in args.pairs:
         for seed in args.seeds:
+            top_crossing = crossing([(e, ber_of(hardware[(pair, e, seed)]))
+                                     for e in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss)])
+            loss = None if top_crossing is None else top_crossing - FLOAT_POINTS[pair]
             for ebn0 in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss):
                 result = hardware[(pair, ebn0, seed)]
                 ber = ber_of(result)
                 judged = ebn0 > FLOAT_POINTS[pair]
                 early = sum(b for _, b, age in result["frames"] if age < EARLY)
 
-                # Every row must hold lock; the BER is judged at float + loss
-                if not result.get("locked"):
-                    verdict = "no frame lock"
-                elif not result["ok"]:
-                    verdict = "count incomplete"
-                elif result.get("losses", 0):
-                    verdict = "lock lost"
-                elif judged:
-                    verdict = "pass" if ber <= TARGET else "fail"
-                else:
-                    verdict = "pass"
+                # Every row must hold lock; the BER is judged at float + loss. A
+                # listed row is waived down to its figure: the loss in dB of the
+                # two points, or the losses of lock
+                verdict, kind = row_verdict(result, judged)
                 rows += 1
                 name = f"ber-hw:pair{pair}:seed{seed}" + ("" if judged else ":reference")
-                if verdict != "pass":
-                    if name in known:
-                        verdict += " (known issue)"
-                        listed += 1
-                    else:
-                        failed += 1
+                value = loss if kind == "loss" else result.get("losses", 0)
+                state, suffix, note = known_list.verdict(known, name, verdict == "pass", kind, value)
+                verdict += suffix
+                listed += state == "known"
+                failed += state == "fail"
+                if note:
+                    notes.append(note)
                 if not judged:
                     verdict = "reference, " + verdict
                 freq = result.get("freq_error")
@@ -252,11 +258,9 @@ def main():
                 if worst and worst[1] >= 32:
                     print(f"{'':>20} worst frame {worst[0]}: {worst[1]} bit errors, "
                           f"{worst[2]} symbols after frame LOCK")
-            top_crossing = crossing([(e, ber_of(hardware[(pair, e, seed)]))
-                                     for e in (FLOAT_POINTS[pair], FLOAT_POINTS[pair] + args.loss)])
             if top_crossing is not None:
                 print(f"     pair {pair} seed {seed}: BER 1e-3 near {top_crossing:.2f} dB, float "
-                      f"{FLOAT_POINTS[pair]:.2f} dB, loss about {top_crossing - FLOAT_POINTS[pair]:.2f} dB")
+                      f"{FLOAT_POINTS[pair]:.2f} dB, loss about {loss:.2f} dB")
             else:
                 print(f"     pair {pair} seed {seed}: loss not found from the two points")
         if mlsd.get(pair) is not None and not math.isnan(mlsd[pair]):
@@ -265,6 +269,8 @@ def main():
         else:
             print(f"     pair {pair}: 256-state MLSD crossing not found in its grid")
 
+    for note in notes:
+        print(note)
     if listed:
         print(f"known issues, not counted: {listed}")
     print(f"implementation loss and lock, every row: {rows - failed - listed} passed, {failed} failed")

@@ -9,6 +9,7 @@ import os
 import re
 import sys
 
+import known_issues as known_list
 from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 
 ALLOWED_RATIO = 2.0
@@ -41,17 +42,18 @@ def erasure_bounds(path=BOUND_FILE):
 
 
 def verdict_of(clean_runs, impaired_runs, ratio, losses, clean_losses=0):
+    """Verdict of a pair, with the kind of its miss for the known-issue figure."""
     if not all(r.get("locked") for r in clean_runs + impaired_runs):
-        return "no frame lock"
+        return "no frame lock", None
     if not all(r["ok"] for r in clean_runs + impaired_runs):
-        return "count incomplete"
+        return "count incomplete", None
     if losses != 0:
-        return "lock lost"
+        return "lock lost", "lost"
     if clean_losses != 0:
-        return "clean lock lost"
+        return "clean lock lost", None
     if ratio is None:
-        return "no clean errors to compare"
-    return "pass" if ratio <= ALLOWED_RATIO else "fail"
+        return "no clean errors to compare", None
+    return ("pass" if ratio <= ALLOWED_RATIO else "fail"), "ratio"
 
 
 def main():
@@ -104,6 +106,7 @@ def main():
     bounds = erasure_bounds()
     failed = 0
     listed = 0
+    notes = []
     print(f"rate {args.rate}, seeds {seeds[0]} to {seeds[-1]}" if args.long else
           f"rate {args.rate}, seeds {' '.join(str(s) for s in seeds)}")
     print(f"ratio: bad-input BER over clean BER, target at most {ALLOWED_RATIO:.2f}; losses: bad-input run, "
@@ -142,20 +145,25 @@ def main():
         ratio = None
         if not args.long and clean_errors and bad_bits and clean_bits:
             ratio = (bad_errors / bad_bits) / (clean_errors / clean_bits)
+        # A listed pair is waived down to its figure: the ratio to clean, or
+        # the losses of lock of the long run
+        kind = None
         if not counted:
             verdict = "burst count missing"
         elif args.long and bursts < LONG_BURSTS:
             verdict = f"{bursts} bursts, {LONG_BURSTS} wanted"
         elif args.long:
-            verdict = verdict_of([], impaired_runs, 0.0, losses)
+            verdict, kind = verdict_of([], impaired_runs, 0.0, losses)
         else:
-            verdict = verdict_of(clean_runs, impaired_runs, ratio, losses, clean_losses)
+            verdict, kind = verdict_of(clean_runs, impaired_runs, ratio, losses, clean_losses)
         name = f"{key}:pair{pair}"
-        if verdict != "pass" and name in known:
-            verdict += " (known issue)"
-            listed += 1
-        elif verdict != "pass":
-            failed += 1
+        state, suffix, note = known_list.verdict(known, name, verdict == "pass", kind,
+                                                 ratio if kind == "ratio" else losses)
+        verdict += suffix
+        listed += state == "known"
+        failed += state == "fail"
+        if note:
+            notes.append(note)
         ratio_text = "-" if ratio is None else f"{ratio:.2f}"
         print(f"{pair:>4} {'all':>4} {FLOAT_POINTS[pair]:9.2f} {'':>10} {'':>14} {ratio_text:>6} "
               f"{bursts:>7} {str(losses) + '/' + (str(clean_losses) if not args.long else '-'):>7}  {verdict}")
@@ -166,6 +174,8 @@ def main():
             else:
                 print(f"{'':>10} float erasure bound of pair {pair} not found, run make analysis")
 
+    for note in notes:
+        print(note)
     if listed:
         print(f"known issues, not counted: {listed}")
     print(f"bad input: {len(args.pairs) - failed - listed} passed, {failed} failed")

@@ -12,6 +12,8 @@ import subprocess
 import sys
 import time
 
+import known_issues
+
 RESULT_LINE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
 
 
@@ -45,12 +47,10 @@ def parse_tests(path):
 
 
 def parse_known(path):
-    known = {}
-    if os.path.exists(path):
-        for row in read_table(path):
-            name, _, reason = row.partition(" ")
-            known[name] = reason.strip()
-    return known
+    """Reasons of the known-issue list by name; a row is listed or not."""
+    if not os.path.exists(path):
+        return {}
+    return {name: reason for name, (_, reason) in known_issues.read(path).items()}
 
 
 def expand_args(text, seed):
@@ -159,7 +159,7 @@ def main():
     known_failed = [r for r in results if not r["ok"] and r["name"] in known]
     for result in passed:
         if result["name"] in known:
-            print(f"note: {result['name']} is listed as a known issue but passed")
+            print(known_issues.note_passes(result["name"]))
     for result in known_failed:
         print(f"known issue, not counted: {result['name']}: {known[result['name']]}")
     print(f"tests: {len(passed)} passed, {len(failed)} failed")
