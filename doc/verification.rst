@@ -1545,24 +1545,26 @@ line each: the name, the figure the check gives now, and the reason. A
 simulation row of ``dv/tests.list`` is listed under its own name (a proof,
 a mutant or a coverage row under its ``formal:``, ``mutant:`` or
 ``coverage:`` name) with the figure ``-``, and is reported but not counted
-while it fails. The scripts of the use-case targets (``make
-acq-trials``, ``make ber-hw``, ``make ber-impair`` and its runs at other
-rates and seeds, ``make ber-coast``) name each judged set, for example
-``acq:relock:pair0``, ``ber-hw:pair0:seed3`` (``:reference`` for the row at
-the float point), ``ber-impair:pair1``, ``ber-impair:long:pair2`` or
+while it fails. The scripts of the use-case targets (``make acq-trials``,
+``make ber-hw``, ``make ber-impair`` with its runs at other rates and
+seeds, and ``make ber-coast``) name each judged set, for example
+``acq:relock:pair0``, ``ber-hw:pair0:seed3`` (``:reference`` for the row
+at the float point), ``ber-impair:pair1``, ``ber-impair:long:pair2`` or
 ``coast:pair0:seed1``, and waive a listed set only down to its figure:
 ``38/40`` (at least 38 passes of a set of exactly 40 trials), ``2.16x``
 (the pooled bad-input BER at most 2.16 times clean), ``0.45dB`` (the loss
 from the row's two points at most 0.45 dB) or ``lost<=3`` (at most three
-losses of lock, and no other failed check). A worse result, another kind of
-miss, or a figure of ``-`` on such a set fails the target. A listed check
-that meets its target prints the note "listed set passes", as a listed
-simulation row that passes does, and its line is then taken out; a result
-better than the figure prints a note to update the line. Each line states
-its figure once, as it stands now; how it came about is in the history of
-the list. ``python3 scripts/known_issues.py --self-test`` feeds the judging
-made-up results. Lines of other names (``model:``, ``sync:``, ``fs:``,
-``interface:`` and the like) record weaknesses that no script judges.
+losses of lock and no other failed check; in ``make ber-coast`` a payload
+may read above its line only where bits were missed while lock was lost).
+A worse result, another kind of miss, or a figure of ``-`` on such a set
+fails the target. A listed check that meets its target prints the note
+"listed set passes", as a listed simulation row that passes does, and its
+line is then taken out; a result better than the figure prints a note to
+update the line. Each line states its figure once, as it stands now; how
+it came about is in the history of the list. The shared reader of the list
+has a self-test that feeds the judging made-up results (``--self-test``).
+Lines of other names (``model:``, ``sync:``, ``fs:``, ``interface:`` and
+the like) record weaknesses that no script judges.
 Further weaknesses found by reasoning are listed below.
 
 * On seed 2 of ``make ber-hw``, frames 6 to 10 after frame lock carry

@@ -145,6 +145,7 @@ def main():
             if not result["ok"]:
                 verdicts.append("test failed")
             periodic = [0, 0]
+            above_without_loss = 0
             for payload in CLASSES:
                 frames, bits, errors, missing = result["classes"].get(payload, (0, 0, 0, 0))
                 line = model[(pair, round(point - args.loss, 2), payload)]
@@ -155,6 +156,7 @@ def main():
                 verdict = "-" if not bits else ("pass" if errors <= line * bits else "fail")
                 if verdict == "fail":
                     verdicts.append(f"{payload} above the line")
+                    above_without_loss += missing == 0
                 print(f"{pair:>4} {seed:>4} {payload:>8} {frames:>6} {bits:>7} {errors:>7} {missing:>7} "
                       f"{ber_text(errors, bits):>10} {own:10.3e} {line:10.3e}  {verdict}")
             random_bits = result["classes"].get("random", (0, 0, 0, 0))[1]
@@ -165,8 +167,11 @@ def main():
             outcome = "pass" if not verdicts else "fail: " + ", ".join(verdicts)
             # A listed run is waived down to its figure of losses of lock when
             # they are all that fails: every failed check of the test is one of
-            # the two that a loss of lock fails by itself
-            losses_only = (set(verdicts) <= {"lock lost", "test failed"} and result.get("losses")
+            # the two that a loss of lock fails by itself, and a payload is
+            # above its line only where bits were missed while lock was lost
+            losses_only = (all(v in ("lock lost", "test failed") or v.endswith(" above the line")
+                               for v in verdicts)
+                           and result.get("losses") and above_without_loss == 0
                            and result["failed_checks"] == result["loss_checks"])
             state, suffix, note = known_list.verdict(known, name, not verdicts, "lost" if losses_only else None,
                                                      result.get("losses"))
