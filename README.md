@@ -149,7 +149,7 @@ earlier design say so.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.12, 0.03, 0.45 dB (seed 3 misses, known issue); {5/16,6/16}: 0.06, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
-| The same on seeds 4 to 6 | not run on this design; on the design at the start of this version: 0.02, 0.27, 0.24 dB; -0.17, 0.31, -0.09 dB with the reference row of seed 5 losing lock twice; 0.37, 0.05, 0.57 dB (known issues) | `make ber-hw-long` |
+| The same on seeds 4 to 6 | {4/16,5/16}: 0.28, 0.32, 0.24 dB; {5/16,6/16}: 0.11, -0.08, -0.07 dB; {9/16,10/16}: 1.03, -0.01, 0.44 dB (seed 4 misses and is not listed, seed 6 misses, known issue); no loss of lock in any of the 18 rows | `make ber-hw-long` |
 | BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.71 and 1.86 times, no loss of lock over 188 bursts; the first two pairs are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel | 2.10, 2.52 and 1.93 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
