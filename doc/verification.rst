@@ -1554,7 +1554,8 @@ at the float point), ``ber-impair:pair1``, ``ber-impair:long:pair2`` or
 ``38/40`` (at least 38 passes of a set of exactly 40 trials), ``2.16x``
 (the pooled bad-input BER at most 2.16 times clean), ``0.45dB`` (the loss
 from the row's two points at most 0.45 dB) or ``lost<=3`` (at most three
-losses of lock and no other failed check; in ``make ber-coast`` a payload
+losses of lock and no other failed check; the BER ratio of a bad-input
+run that lost lock is not compared, and in ``make ber-coast`` a payload
 may read above its line only where bits were missed while lock was lost).
 A worse result, another kind of miss, or a figure of ``-`` on such a set
 fails the target. A listed check that meets its target prints the note
