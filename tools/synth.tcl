@@ -79,6 +79,14 @@ if {[info exists env(SYNTH_KEEP_MODULES)] && $env(SYNTH_KEEP_MODULES) ne ""} {
   set_keep_hierarchy -in_place {*}$env(SYNTH_KEEP_MODULES)
 }
 
+# Registers kept one for one with those of the text, constant and equal ones
+# included, so that the equivalence check pairs each register of a unit by
+# its name (set for the layout's synthesis)
+if {[info exists env(SYNTH_KEEP_REGISTERS)] && $env(SYNTH_KEEP_REGISTERS) eq "1"} {
+  set_register_policy keep
+  set_keep_registers
+}
+
 # The RAM macros have Liberty models and stay instances
 read_rtl -top $top {*}$includes {*}$sources
 set_design_rules -same_polarity -no_loops
