@@ -203,7 +203,7 @@ PNR_NETLIST   = $(PNR_SYNTH)/out/pcpm_top.v
 PNR_WORK      = $(PNR_BUILD)/flow
 PNR_RESULTS   = $(PNR_WORK)/results/asap7/pcpm_top/base
 PNR_REPORTS   = $(PNR_WORK)/reports/asap7/pcpm_top/base
-PNR_THREADS  ?= 4
+PNR_THREADS  ?= 3
 # Units kept as modules through synthesis and layout, and proved one by one
 PNR_UNITS     = in rsmp nco mf ssp srch vit sync fs reg cap qm
 PNR_ARGS      = DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_DIR=$(abspath syn/pnr) \
@@ -219,7 +219,7 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-synth:
-	SYNTH_KEEP_MODULES="$(addprefix pcpm_,$(PNR_UNITS))" $(PNR_SYNTH_CMD) pcpm_top $(PNR_SYNTH)/out - - $(PNR_SYNTH)/out/stages
+	SYNTH_KEEP_REGISTERS=1 SYNTH_KEEP_MODULES="$(addprefix pcpm_,$(PNR_UNITS))" $(PNR_SYNTH_CMD) pcpm_top $(PNR_SYNTH)/out - - $(PNR_SYNTH)/out/stages
 
 pnr-layout:
 	mkdir -p $(PNR_WORK)
