@@ -139,7 +139,9 @@ task automatic test_coast();
 
   // Cold start on random data
   start_threshold_link(link);
+`ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
   wait_link_lock(20_000, locked);
   check(locked, $sformatf("frame LOCK on random data by symbol %0d", tx.symbol_count));
   if (!locked) begin
