@@ -49,10 +49,11 @@ export PLACE_DENSITY    = 0.55
 # Timing repair
 # ----------------------------------------------------------------------------
 # The repairs before detailed routing see estimated wires, and the extracted
-# slack came out up to 35 ps worse for setup and 8 ps worse for hold, so the
+# slack came out up to 35 ps worse for setup and, under 50 ps of hold
+# uncertainty and 81,600 hold buffers, up to 17 ps worse for hold, so the
 # repairs aim at these margins above zero
 export SETUP_SLACK_MARGIN = 40
-export HOLD_SLACK_MARGIN  = 15
+export HOLD_SLACK_MARGIN  = 25
 
 # ----------------------------------------------------------------------------
 # Module ports and reset timing
