@@ -241,6 +241,7 @@ pnr-retime:
 	BC_LIB_FILES="$$(sed -n 's/^BC_LIB_FILES: //p' $(PNR_RETIME)/libraries.txt)" \
 	ODB_FILE=$(PNR_RESULTS)/6_final.odb SPEF_FILE=$(PNR_RESULTS)/6_final.spef \
 	SDC_FILE=$(abspath syn/pnr/pcpm_top.sdc) PNR_DIR=$(abspath syn/pnr) REPORTS_DIR=$(PNR_RETIME) \
+	NUM_CORES=$(PNR_THREADS) \
 	  $(PNR_TCL_CMD) syn/pnr/retime.tcl > $(PNR_RETIME)/retime.log 2>&1
 	cp $(PNR_REPORTS)/5_route_drc.rpt $(PNR_RETIME)/
 	$(PYTHON) scripts/pnr_report.py --reports $(PNR_RETIME)

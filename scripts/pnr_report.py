@@ -23,6 +23,7 @@ SINGLE_LINE = re.compile(rf"^({'|'.join(SINGLE)})\s+{NUMBER}$")
 DIE_LINE = re.compile(rf"^die_size\s+{NUMBER}\s+{NUMBER}$")
 LATENCY_LINE = re.compile(rf"^clock_latency\s+(\w+)\s+{NUMBER}\s+{NUMBER}$")
 NET_LINE = re.compile(r"^unrouted_net\s+\S+$")
+PORT_LINE = re.compile(rf"^port_(setup|hold)_(inputs|outputs)\s+(\w+)\s+{NUMBER}$")
 
 # Detailed router's violation report: one entry per marker
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
@@ -39,6 +40,7 @@ def read_signoff(path):
     single = {}
     die = None
     latency = {}
+    ports = {}
     unrouted_names = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
@@ -55,6 +57,10 @@ def read_signoff(path):
         match = DIE_LINE.match(text)
         if match:
             die = (float(match.group(1)), float(match.group(2)))
+            continue
+        match = PORT_LINE.match(text)
+        if match:
+            ports[(match.group(3), match.group(1), match.group(2))] = float(match.group(4))
             continue
         match = LATENCY_LINE.match(text)
         if match:
@@ -77,7 +83,12 @@ def read_signoff(path):
     missing = [corner for corner in (SLOW, FAST) if corner not in latency]
     if missing:
         raise ReportError(f"{path}: lacks clock_latency of {', '.join(missing)}")
-    return corners, single, die, latency, unrouted_names
+    missing = [f"port_{kind}_{side} {corner}" for corner in (SLOW, FAST)
+               for kind in ("setup", "hold") for side in ("inputs", "outputs")
+               if (corner, kind, side) not in ports]
+    if missing:
+        raise ReportError(f"{path}: lacks {', '.join(missing)}")
+    return corners, single, die, latency, ports, unrouted_names
 
 
 def count_drc(path):
@@ -129,7 +140,8 @@ def main():
     args = parser.parse_args()
 
     try:
-        corners, single, die, latency, unrouted_names = read_signoff(args.reports / "6_signoff.rpt")
+        corners, single, die, latency, ports, unrouted_names = read_signoff(
+            args.reports / "6_signoff.rpt")
         drc = count_drc(args.reports / "5_route_drc.rpt")
         worst_paths = read_paths(args.reports / "6_signoff_paths.rpt")
     except ReportError as error:
@@ -148,6 +160,10 @@ def main():
         print(f"pnr: {corner} hold worst, total  {values['hold_worst']:8.1f} ps {values['hold_total']:10.1f} ps")
     for corner in (SLOW, FAST):
         print(f"pnr: {corner} clock latency       {latency[corner][0]:8.1f} to {latency[corner][1]:.1f} ps")
+    for corner in (SLOW, FAST):
+        for kind in ("setup", "hold"):
+            print(f"pnr: {corner} {kind:5s} inputs, outputs {ports[(corner, kind, 'inputs')]:8.1f} ps "
+                  f"{ports[(corner, kind, 'outputs')]:8.1f} ps")
     print(f"pnr: hold buffers        {int(single['hold_buffers'])}")
     print(f"pnr:   behind inputs     {int(single['hold_buffers_inputs'])}")
     print(f"pnr:   before outputs    {int(single['hold_buffers_outputs'])}")

@@ -2,6 +2,11 @@
 # retime.tcl : routed layout timed again under the current constraints
 # ============================================================================
 
+# As many threads as the layout takes
+if {[info exists ::env(NUM_CORES)] && $::env(NUM_CORES) ne ""} {
+  set_thread_count $::env(NUM_CORES)
+}
+
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach library $::env(${corner}_LIB_FILES) {

@@ -73,6 +73,37 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Port paths per corner
+# ----------------------------------------------------------------------------
+# Worst setup and hold slack of the paths from the inputs and to the outputs,
+# which the constraints time from the reference clock pin of the SoC's flops
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    foreach side {inputs outputs} {
+      if {$side eq "inputs"} {
+        set ends [find_timing_paths -from [all_inputs -no_clocks] -corner $corner \
+                    -path_delay $check -group_path_count 1]
+      } else {
+        set ends [find_timing_paths -to [all_outputs] -corner $corner \
+                    -path_delay $check -group_path_count 1]
+      }
+      if {[llength $ends] == 0} {
+        error "signoff_report: no $check path of the $side at $corner"
+      }
+      set worst ""
+      foreach end $ends {
+        set slack [get_property $end slack]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      set kind [expr {$check eq "max" ? "setup" : "hold"}]
+      puts $report [format "port_%s_%s %s %.1f" $kind $side $corner $worst]
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Hold buffers
 # ----------------------------------------------------------------------------
 # The hold repair names its buffers hold<n>, and the port buffers of the
