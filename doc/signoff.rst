@@ -10,12 +10,14 @@ Flow
 
 The sign-off flow takes the top from RTL to a routed layout on ASAP7 and
 checks the netlists that it produces. The units below the top stay modules
-of their own through synthesis and layout, so that each routed unit can be
-proved equal to its RTL. The flow runs outside the per-landing CI, because
-the layout of the whole top takes about 20 minutes on 3 threads. The tool
-commands are in ``tools/`` and the layout settings in ``syn/pnr/``.
+of their own through synthesis and layout, and synthesis keeps every
+register of the RTL, so that each routed unit can be proved equal to its
+RTL. The flow runs outside the per-landing CI. The tool commands are in
+``tools/`` and the layout settings in ``syn/pnr/``.
 
-The flow is run by the make targets below.
+The flow is the three make targets below, run in this order from an empty
+``build/`` folder. ``make gate-sim`` and ``make equiv`` read the routed
+netlist of ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -24,16 +26,15 @@ The flow is run by the make targets below.
    * - Target
      - Steps
    * - ``make pnr``
-     - synthesis of the top at the slow corner with a stages folder and the
-       units kept as modules, the stock OpenROAD flow from floorplan to GDS
-       on that netlist, then ``scripts/pnr_report.py`` on the flow's reports
-   * - ``make pnr-retime``
-     - the routed layout of ``make pnr`` timed again under the current
-       constraints, then the same report
+     - synthesis of the top at the slow corner with a stages folder, the
+       units kept as modules and every register kept, the stock OpenROAD
+       flow from floorplan to GDS on that netlist at both corners (3
+       threads, ``PNR_THREADS``), then ``scripts/pnr_report.py`` on the
+       flow's reports
    * - ``make equiv``
      - equivalence of each unit of the routed netlist with a reference
        written from its RTL, then of the top with the units as boxes, the
-       RAM macros compared at their pins
+       RAM macros compared at their pins, one job at a time on one thread
    * - ``make gate-sim``
      - one top-level test (``GATE_TEST``, by default ``e2e_idx0``) on the
        routed netlist with the kit's RVT cell models, in four states from X
@@ -48,7 +49,8 @@ clock tree latency of each corner, the hold buffers and where they sit, and
 the worst path of each corner and check. ``make equiv`` passes only when
 every unit and the top end with the checker's exit code 0. ``make gate-sim``
 passes when the simulator exits 0, the log closes with ``N passed, 0
-failed`` and the reset release was seen.
+failed`` and the reset release was seen. ``make pnr-retime`` times a routed
+layout again under the current constraints, with the same report.
 
 Layout
 ======
@@ -69,16 +71,20 @@ own synthesis is not run. The settings are listed below.
    * - Platform
      - ASAP7, RVT cells
    * - Timing corners
-     - ``WC`` (slow, 0.63 V, 100 C) for setup, ``BC`` (fast, 0.77 V,
-       25 C) for hold, both checked for both
+     - ``WC`` (slow, 0.63 V, 100 C) and ``BC`` (fast, 0.77 V, 25 C), each
+       checked for setup and hold
    * - Clock
-     - 1739 ps at both corners, 50 ps uncertainty for setup, 20 ps for hold
+     - 1739 ps at both corners, 50 ps uncertainty for setup and 50 ps for
+       hold
    * - Hierarchy
      - ``pcpm_in``, ``pcpm_rsmp``, ``pcpm_nco``, ``pcpm_mf``, ``pcpm_ssp``,
        ``pcpm_srch``, ``pcpm_vit``, ``pcpm_sync``, ``pcpm_fs``,
        ``pcpm_reg``, ``pcpm_cap`` and ``pcpm_qm`` kept as modules with the
        ports of their RTL (``SYNTH_HIERARCHICAL``,
        ``OPENROAD_HIERARCHICAL``)
+   * - Registers
+     - every register of the RTL kept by synthesis, constant and equal ones
+       included (``SYNTH_KEEP_REGISTERS``)
    * - Core utilization, placement density
      - 40%, 0.55
    * - RAM macros
@@ -87,7 +93,7 @@ own synthesis is not run. The settings are listed below.
    * - Routing layers
      - M2 to M7, the platform's default
    * - Repair margins before detailed routing
-     - 40 ps for setup, 15 ps for hold
+     - 40 ps for setup, 25 ps for hold, above the uncertainties
 
 The macros are placed by the flow's macro placer. Their Liberty models are
 read at both corners, because the kit has them at one condition only, so
@@ -96,50 +102,61 @@ the macro pins are timed with the same arcs at ``WC`` and ``BC``.
 Every stage that changes the netlist keeps the units' ports, so new
 buffers, clock tree cells and rebuilt logic stay on one side of a port.
 The floorplan step removes logic whose outputs nothing reads, which would
-take the logic behind unit outputs that the top leaves unread (151 bits,
-for example the low word of the PN bit snapshot). The drivers of these
-outputs are marked to be kept during the floorplan step only, so every
-routed unit keeps each port of its RTL.
+take the logic behind unit outputs that the top leaves unread (for example
+the low word of the PN bit snapshot). The drivers of these outputs are
+marked to be kept during the floorplan step only, so every routed unit
+keeps each port of its RTL.
 
 Constraints
 -----------
 
+The constraints of the layout are ``syn/pnr/pcpm_top.sdc``, one file for
+both corners in which no value depends on the corner.
+
 The APB and AXI4-Stream ports are driven and read by flops of the same
-clock tree in the SoC. The port delays therefore carry the insertion
-latency of the tree, given once for each corner as the middle of the
-earliest and latest clock arrival at a register clock pin of the routed
-layout. The values are 400 ps at ``WC`` and 230 ps at ``BC``, taken from
-the last layout run of the design before its final loop changes. Before
-the tree is built the ideal clock carries the ``WC`` latency, so that the
-port delays are timed against the same edge as after it. The port delays are listed below.
+clock tree in the SoC, so their clock arrives with the insertion latency of
+the tree at the corner being timed. Every port delay is therefore timed
+from the arrival of the clock at the clock pin of the APB ready register
+of ``pcpm_reg``, a flop of that tree beside the ports (``-reference_pin``).
+After the tree is built this arrival is that of the routed tree at each
+corner, late for setup checks and early for hold checks; before it the
+clock is ideal and the port paths are timed against the same edge as the
+registers. The port delays are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 28 46 26
 
    * - Delay
      - Rule
-     - Value
+     - Value after the reference arrival
    * - Input, maximum
-     - 40% of the period on top of the ``WC`` latency
-     - 1095.6 ps
+     - 40% of the period for the SoC's logic after its flop
+     - 695.6 ps
    * - Input, minimum
-     - ``BC`` latency and the ``BC`` clock to output of the smallest flop
-       (34 ps)
-     - 264 ps
+     - the clock to output of the smallest flop at the fast corner
+       (``DFFHQNx1``), the earliest at either corner
+     - 34 ps
    * - Output, maximum
-     - 40% of the period less the ``WC`` latency of the receiving flop
-     - 295.6 ps
+     - 40% of the period for the SoC's logic before its flop
+     - 695.6 ps
    * - Output, minimum
-     - the ``BC`` latency of the receiving flop
-     - -230 ps
+     - capture at the flop's clock arrival
+     - 0 ps
 
-The clock keeps 50 ps of uncertainty for setup. Hold takes 20 ps, because
-jitter does not act between a launch and a capture on the same edge and
-the skew of the routed tree is computed. One SDC serves both corners, so
-the minimum input delay with the ``BC`` latency also holds at ``WC``. The
-timing exceptions are listed below. No other exception, margin or target is
-eased.
+Each input is driven by a ``BUFx2`` with a slew of 28 ps at its input, the
+output of a ``DFFHQNx1`` of the SoC at 0.72 fF at the slow corner, and the
+clock port takes the same slew. Each output carries 4.1 fF: 20 um of wire
+at the platform's mean signal wire capacitance (0.173 fF/um) and the D pin
+of a ``DFFHQNx1`` (0.62 fF). The synthesis constraints take the same drive
+and load.
+
+The clock keeps 50 ps of uncertainty for setup and 50 ps for hold. Jitter
+does not act between a launch and a capture on the same edge, but on-chip
+variation does, on the launch and capture branches of the tree and on the
+data path, and the kit's tables carry no variation of their own. The hold
+repair of the layout aims 25 ps above this margin. The timing exceptions
+are listed below. No other exception, margin or target is eased.
 
 .. list-table::
    :header-rows: 1
@@ -163,135 +180,111 @@ eased.
 Results
 =======
 
-The figures of this chapter were taken on the design before the last change
-of the payload judgement in the frame sync unit (``pcpm_fs_sync``) and the
-last change of the PLL gear steps in the carrier NCO (``pcpm_nco``), which
-were merged after these runs. The layouts of the merged designs are given
-in their own section below.
+The figures of this chapter were taken on the RTL of this version before
+its last round of repairs, with the settings and constraints above, from
+one run of ``make pnr``, ``make equiv`` and ``make gate-sim`` in turn. The
+final RTL is laid out once with the same three targets.
 
 Synthesis
 ---------
 
-The top is synthesized at the slow corner at the real period and with the
-period cut by 10% (1565 ps), which leaves the margin that placement and
-wires need. Synthesis spends spare time on area, so its slack at the real
-period stays near zero. The slack below is read twice: on ideal clocks with
-wires by fan-out before any repair, and on the tool's estimate of the
-layout. The results are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Result
-     - ``make synth``
-     - ``make synth-margin``
-   * - Period
-     - 1739 ps
-     - 1565 ps
-   * - Cells, registers
-     - 254,573, 64,131
-     - 258,162, 64,131
-   * - Area
-     - 46,986 um2
-     - 47,338 um2
-   * - Worst slack, ideal clocks, before repair
-     - -317.7 ps
-     - -156.6 ps
-   * - Worst slack, layout estimate
-     - +1.7 ps
-     - +2.0 ps
-   * - Wall time on 2 threads
-     - 131 s
-     - 170 s
-
-At 1739 ps the worst ideal-clock endpoints lie in the decided-pair
-rotation of ``pcpm_ssp`` (``u_ssp.u_dec.dec_late_is_lo_sb[25]`` from
-``dec_sin[2]``, -317.7 ps), followed by the search offsets of
-``pcpm_srch`` and the Farrow products of ``pcpm_rsmp``. The worst endpoint
-of ``u_nco`` is ``nco_qc_s3[30]`` at -96.5 ps, and no endpoint of
-``u_vit`` is among the 200 worst. The worst estimated path runs from
-``u_in.in_agc_acc[13]`` to ``u_in.in_part_hi_i_s2[23]``. None of these
-paths is negative in the routed layout, so no register stage was added.
-
-``make synth UNIT=vit`` builds the trellis alone under the unit
-constraints, with 30% of the period taken at each port. It gives 27,166
-cells, 7,279 registers and 4,566 um2. Its worst ideal-clock endpoints are
-``u_tent.vit_tent_phase[0]`` and ``[1]`` at -36.3 ps, from the input
-``reg_commit_acq``, and the resolver's pair difference
-(``u_res.res_pair_diff[17]``) reads +30.4 ps. Its layout estimate meets
-with +6.4 ps.
+The synthesis step of ``make pnr`` gives 279,831 cells, 70,491 registers
+and 50,649 um2 with the units kept as modules and every register kept.
+Its worst slack on ideal clocks, with wires by fan-out and before any
+repair, is -302.5 ps, and its estimate of the layout meets 1739 ps with
+5 ps to spare. The worst estimated path lies in the rotators of
+``pcpm_ssp`` (``g_rot[1].u_rot.rot_diff_s1[6]`` to ``rot_mc_c_s2[35]``).
 
 Layout
 ------
 
-The layout was made with the committed settings
-and constraints, on the netlist of the synthesis step of ``make pnr``
-(258,252 cells, 64,218 registers and 47,347 um2, with the units kept as
-modules). Its tree latencies are 376.5 to 428.2 ps at ``WC`` and 212.0 to
-254.7 ps at ``BC``, whose middles (402.4 ps and 233.4 ps) lie within 4 ps
-of the committed 400 ps and 230 ps, so the layout is timed under the same
-constraints as it was laid out with. Slack is read after detailed routing
-on the flow's extracted parasitics. The results are listed below beside
-those of the last layout run of the design before its final loop changes.
+Slack is read after detailed routing on the flow's extracted parasitics,
+with the clear and preset pins timed. The results are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 52 24 24
 
    * - Result (``make pnr``)
-     - This run
-     - Earlier design
-   * - Standard cells, macros
-     - 284,721, 3
-     - 281,199, 3
-   * - Hold buffers among them
-     - 8,634
-     - 9,332
-   * - Hold buffers behind inputs, between registers
-     - 322, 8,312
-     - 508, 8,824
-   * - Standard cell area, macro area (um2)
-     - 42,554, 7,125
-     - 41,922, 7,125
-   * - Die (um), utilization of the core
-     - 348.3 x 348.3, 42.0%
-     - 345.7 x 345.7, 42.1%
-   * - Clock latency at ``WC``, ``BC`` (ps)
-     - 376.5 to 428.2, 212.0 to 254.7
-     - 378 to 423, 211 to 248
-   * - Setup at ``WC``, worst and total negative slack (ps)
-     - +64.0, 0
-     - +26.9, 0
-   * - Setup at ``BC``, worst slack (ps)
-     - +372.7
-     - +357.0
-   * - Hold at ``BC``, worst and total negative slack (ps)
-     - +11.5, 0
-     - +10.4, 0
-   * - Hold at ``WC``, worst slack (ps)
-     - +38.8
-     - +37.9
-   * - Detailed router violations, unrouted nets
-     - 0, 0
-     - 0, 0
-   * - Worst static IR drop on ``VDD``
-     - 3.5 mV
-     - 2.3 mV
-   * - Layout time on 3 threads
-     - 19.7 min, synthesis included
-     - 21 min
+     - ``WC``
+     - ``BC``
+   * - Setup, worst and total negative slack (ps)
+     - +54.6, 0
+     - +569.7, 0
+   * - Hold, worst and total negative slack (ps)
+     - +35.4, 0
+     - +1.7, 0
+   * - Clock arrival at the register clock pins (ps)
+     - 357.3 to 410.8
+     - 205.6 to 247.5
+   * - Clock arrival at the reference pin of the port delays, late and
+       early (ps)
+     - 406.4, 381.4
+     - 236.5, 221.6
 
-The layout meets setup at ``WC`` and hold at ``BC`` at 1739 ps, with every
-net routed and no router violation, so ``make pnr`` passes. The worst setup
-path at ``WC`` runs from ``paddr[11]`` to ``u_reg/prdata[9]`` with
-+64.0 ps. Of its 928 ps from the input, 276 ps are nine hold buffers before
-the register (known issue ``pnr:one_sdc``). The worst hold path at ``BC``
-runs from ``u_vit/u_tent.tent_hist_phase[247]`` to
-``tent_hist_phase[311]`` with +11.5 ps, and the worst at ``WC`` from
-``u_ssp/ssp_bm[426]`` to ``u_vit/u_acs.acs_bm_s0[426]`` with +38.8 ps.
-Every endpoint of ``u_nco`` and ``u_vit`` therefore meets setup at ``WC``
-by at least 64.0 ps. No hold buffer sits before an output.
+.. list-table::
+   :header-rows: 1
+   :widths: 52 48
+
+   * - Result (``make pnr``)
+     - Value
+   * - Standard cells, macros
+     - 421,465, 3
+   * - Hold buffers among them, behind inputs, before outputs
+     - 118,401, 0, 0
+   * - Standard cell area, macro area (um2)
+     - 55,609, 7,125
+   * - Die (um), utilization of the core
+     - 360.1 x 360.1, 49.5%
+   * - Detailed router violations, unrouted nets
+     - 0, 0 (440,001 nets routed)
+   * - Worst static IR drop on ``VDD``
+     - 2.6 mV
+
+The layout meets setup and hold at both corners at 1739 ps, with every net
+routed and no router violation, so ``make pnr`` passes. The worst setup
+path at ``WC`` lies in the on-time rotator of ``pcpm_ssp``
+(``u_dec.u_rot_on.rot_sum_s1[0]`` to ``rot_pc_b_s2[34]``, +54.6 ps); the
+port paths meet with more. The worst hold path at ``BC`` lies in the same
+rotator (``rot_ys_a_s2[33]`` to ``rot_ys_s3[34]``, +1.7 ps), and the worst
+at ``WC`` runs from ``s_axis_tdata[13]`` to ``u_in.in_x_i_s0[13]``
+(+35.4 ps). No hold buffer sits behind an input or before an output.
+
+The worst port paths of each corner are listed below, as the report of
+``make pnr`` gives them; they were read by ``make pnr-retime`` on this
+layout. The worst setup path from an input runs from ``paddr[10]``
+to ``u_reg/prdata[28]``, and the worst hold paths from
+``s_axis_tdata[13]`` to ``u_in.in_x_i_s0[13]`` and from
+``u_fs/u_out.m_axis_tdata[1]`` to ``m_axis_tdata[1]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Port paths, worst slack (ps)
+     - ``WC``
+     - ``BC``
+   * - Setup from inputs, to outputs
+     - +137.6, +341.3
+     - +569.7, +711.1
+   * - Hold from inputs, to outputs
+     - +35.4, +101.4
+     - +12.5, +25.0
+
+The reference pin of the port delays (``u_reg/pready``) sits late in the
+tree: read late, its clock arrives 22.4 ps (``WC``) and 10.0 ps (``BC``)
+after the middle of the spread of register clock arrivals. Its arrivals in
+the table above were read from ``report_checks`` of a port path on the
+routed layout, outside the make targets.
+
+The hold buffers are the price of the 50 ps hold margin at ``BC``: every
+register to register path that is shorter than the margin and the repair's
+25 ps above it gets buffers, and the pipelined datapaths hold many such
+paths. They are 75,145 ``BUFx2``, 43,239 ``BUFx4`` and 17 ``BUFx3``
+cells and take 9,893 um2 of the 55,609 um2 of cells. The hold repair
+before detailed routing aims 25 ps above the margin, because the extracted
+hold slack came out up to 17 ps below the figure that the repair saw on
+global routes.
 
 Netlist checks
 ==============
@@ -303,105 +296,62 @@ Equivalence
 that the synthesis tool writes from that unit's RTL, with the macros as
 boxes compared at their pins and no reset named. The top is then checked
 with the twelve units as boxes, in the reference and in its copy of the
-routed netlist alike. The results on the routed netlist are listed
-below, with the wall time of each check on one thread.
+routed netlist alike. Registers are free, not paired one to one, and each
+design may power up in any state. The results on the routed netlist are
+listed below, with the wall time of each check on one thread.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 58 18
+   :widths: 30 50 20
 
    * - Unit
      - Answer of the checker
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 9 s
+     - 6 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 32 s
+     - 35 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 6 s
+     - 10 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 101 s
+     - 49 s
    * - ``pcpm_ssp``
-     - No answer (exit 2): no relation found between the registers,
-       5,208 registers without a partner, with the advice to name the
-       reset
-     - 1,181 s
+     - Equivalent (exit 0)
+     - 22 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 98 s
+     - 39 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 18 s
+     - 12 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 18 s
+     - 20 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 31 s
+     - 13 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 10 s
+     - 8 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 9 s
+     - 3 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 11 s
+     - 6 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
-     - 3 s
+     - 1 s
 
-The ``pcpm_ssp`` job of that run was ended by hand after 151 s by
-mistake, so its row gives the same job run again alone on the same netlist
-with the same command. No answer is no pass, so ``make equiv`` fails, and
-the equivalence of the routed ``pcpm_ssp`` stays open (known issue
-``equiv:ssp``). The other eleven units and the top are proved.
-
-The checker pairs most registers of ``pcpm_ssp`` but finds 39 compared
-points that differ, the first at the sign bits of the late rotator in the
-decided-pair rotation (``u_dec.u_rot_late.rot_yc_s4[33]``), where synthesis
-merged equal register bits. It found no run from any start in which the
-two designs part, so no fault is shown. The reset sets 997 register bits
-of the reference and 73 of the netlist, because most of the datapath has no
-reset and synthesis merged the constant and equal bits of the rest. The
-further jobs run on the routed ``pcpm_ssp`` are listed below, each on one
-thread with the job of ``make equiv`` otherwise unchanged.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Job
-     - Answer
-   * - ``rst_n`` held low for 3 clocks, both designs compared after the
-       reset, registers that the reset leaves unset coupled between them
-     - No answer, budget spent after 1,637 s
-   * - ``rst_n`` held low for 3 clocks, registers that the reset leaves
-       unset powering up as chosen after it (a weaker claim)
-     - No answer, budget spent after 1,699 s
-   * - No reset, the first 4 clocks left unseen (a weaker claim)
-     - No answer, budget spent after 1,445 s
-   * - ``pcpm_ssp`` inside the top with the other units as boxes, the
-       stages of the synthesis step of ``make pnr`` as hints, ``rst_n``
-       held low
-     - The checker read none of the stages, because they hold the other
-       units' logic where the reference has boxes. Ended by hand after
-       3 minutes.
-
-The stages of a synthesis run guide the checker only for a design that
-holds the same modules, and the stages of ``make pnr`` cover the whole top,
-so no job on a single unit can use them. Splitting ``pcpm_ssp`` into its
-rotator and decided-pair modules as boxes needs both kept as modules
-through synthesis and layout, which changes the netlist and was not done.
-No quieter machine was available, and every job above ran beside other
-simulations at a load average of 20 to 28 on 8 cores. A longer run,
-``rst_n`` held low on 2 threads with a budget of 2,000 s, was stopped after
-9 minutes to free the threads for the layout of the merged design, so it
-gave no answer.
+Every unit and the top are proved, so ``make equiv`` passes, in 227 s in
+all. The checker finds the partner of each register by its name because
+synthesis keeps every register of the RTL; where synthesis merges equal
+and constant register bits, the job of ``pcpm_ssp`` ends without an
+answer.
 
 Netlist simulation
 ------------------
@@ -411,81 +361,23 @@ its clock tree, hold buffers and resized cells, starting in X. Every
 control output (``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tuser``,
 ``m_axis_tlast``, ``pready``, ``pslverr``, ``irq``) was known when
 ``rst_n`` was released, and the port checkers reported nothing. Frame lock
-came at symbol 3,204 and four good frames (526 bytes) were delivered with
-no byte or framing error, 98 checks passed in 132,191 clocks. The run took
-89 s, the same result as on the routed netlists of the earlier design.
+came at symbol 2,243 and four good frames (522 bytes) were delivered with
+no byte or framing error; 85 checks passed in 106,165 clocks, so ``make
+gate-sim`` passes.
 
 The netlist testbench is the top-level testbench built with ``PCPM_GATE``
 defined. It binds only the port checkers (``dv/gate/pcpm_gate_binds.sv``),
 adds the reset check of ``dv/gate/pcpm_gate_reset_chk.sv`` and leaves out
-the acquisition tests and the commit after a frame's last bit, which read
-signals inside the design.
-
-Merged designs
-==============
-
-``make pnr`` was run again with the same settings on the design with the
-frame sync change, and passes. Its synthesis step gave 258,296 cells, 64,246
-registers and 47,350 um2. The results are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Result (``make pnr``)
-     - Value
-   * - Standard cells, macros
-     - 285,063, 3
-   * - Hold buffers, behind inputs, between registers
-     - 9,094, 302, 8,792
-   * - Standard cell area (um2), utilization of the core
-     - 42,688, 42.1%
-   * - Clock latency at ``WC``, ``BC`` (ps)
-     - 329.5 to 395.7, 202.0 to 246.4
-   * - Setup at ``WC``, worst and total negative slack (ps)
-     - +81.1, 0
-   * - Hold at ``BC``, worst and total negative slack (ps)
-     - +11.9, 0
-   * - Setup at ``BC``, hold at ``WC``, worst slack (ps)
-     - +395.7, +42.4
-   * - Detailed router violations, unrouted nets
-     - 0, 0
-   * - Worst static IR drop on ``VDD``
-     - 5.1 mV
-   * - Wall time on 3 threads, synthesis included
-     - 834 s
-
-The worst setup path at ``WC`` runs from ``pwdata[9]`` to
-``u_reg/pslverr`` and the worst hold path at ``BC`` inside the decided-pair
-rotation of ``pcpm_ssp``. The middles of its tree latencies are 362.6 ps at
-``WC`` and 224.2 ps at ``BC``, 37.4 ps and 5.8 ps below the committed
-values (known issue ``pnr:latency_value``).
-
-``make gate-sim`` on this layout gave the same result as above, frame
-lock at symbol 3,204 and four good frames with 98 checks passed, in 75 s.
-The equivalence jobs of ``make equiv`` were run on 2 threads with
-``pcpm_ssp`` last. The other eleven units and the top with the units as
-boxes are proved (exit 0), in 6 to 72 s each and 218 s in all. The job of
-``pcpm_ssp`` was stopped after 46 s to free the threads for the next
-layout, so it gave no answer.
-
-``make pnr`` was then run on the design that also holds the gear step
-change of ``pcpm_nco`` and passes, in 795 s on 3 threads. It gave 284,721
-cells with 7,263 hold buffers (455 behind inputs), 42,614 um2 of cells,
-+88.8 ps of setup at ``WC`` and +11.0 ps of hold at ``BC`` with no negative
-slack at either corner, no router violation and no unrouted net. Its tree
-latencies are 315.6 to 386.2 ps at ``WC`` and 189.0 to 230.3 ps at ``BC``,
-whose middles lie 49.1 ps and 20.3 ps below the committed values (known
-issue ``pnr:latency_value``). The netlist simulation and the equivalence
-checks of this layout were not run for time. The changes to ``pcpm_sync``
-and its timing loop merged after it have not been laid out.
+the acquisition tests, the acquisition trace and the commit after a frame's
+last bit, which read signals inside the design.
 
 Rerun
 =====
 
 The steps below, run from the repository root on an otherwise unchanged
-tree, reproduce every figure of this chapter. The wall times were measured
-on this design with the machine shared by other jobs.
+tree and an empty ``build/`` folder, reproduce every figure of this
+chapter. The wall times were measured on this design with the machine
+shared by other jobs (load average 35 to 43 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -494,35 +386,22 @@ on this design with the machine shared by other jobs.
    * - Command
      - Wall time
      - Threads
-   * - ``make synth``
-     - 131 s
-     - 2
-   * - ``make synth-margin``
-     - 170 s
-     - 2
-   * - ``make synth UNIT=vit``
-     - 14 s
-     - 2
-   * - ``make pnr PNR_THREADS=3``
-     - 1,181 s
-     - 3
+   * - ``make pnr``
+     - 1,262 s, of which synthesis about 240 s
+     - 3 (synthesis 2)
+   * - ``make equiv``
+     - 227 s
+     - 1, one job at a time
    * - ``make gate-sim``
-     - 89 s
+     - 57 s
      - 1
-   * - ``make equiv EQUIV_THREADS=1``
-     - 1,533 s
-     - 1
+   * - ``make pnr-retime`` (port path figures)
+     - 20 s
+     - 3
 
-The steps were run from an empty ``build/`` folder. On the merged design
-``make pnr`` took 834 s, ``make gate-sim`` 75 s and the equivalence jobs
-other than that of ``pcpm_ssp`` 218 s on 2 threads. Each step writes its reports under ``build/``. ``make gate-sim`` and
+Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
-it. The time of ``make equiv`` is that of the measured run (503 s, with its
-``pcpm_ssp`` job ended at 151 s) with the 1,181 s of that job alone in its
-place. A ``pcpm_ssp`` job that spends its whole budget of 1,800 s brings it
-to about 2,150 s. ``make equiv`` fails as long as ``pcpm_ssp`` ends without
-an answer, so a script that runs the steps in turn must not stop at its
-exit code.
+it.
 
 Steps not run
 =============
@@ -549,8 +428,7 @@ The steps below were not run, or not run in full.
      - The acquisition tests and the commit after a frame's last bit look
        inside the design, and the netlist has no such names.
    * - Equivalence of the flat top
-     - Replaced by the check unit by unit. The flat routed top of the
-       earlier design had no answer within 3600 s.
-   * - ``make pnr-retime``
-     - Not needed, because the layout was made under the committed
-       constraints.
+     - Replaced by the check unit by unit.
+   * - ``make synth``, ``make synth-margin``, ``make synth UNIT=vit``
+     - Not part of the sign-off flow and not run on this design; the
+       synthesis step of ``make pnr`` above is.
