@@ -608,6 +608,11 @@ The following are not yet settled:
   frequency wanders by 0.1 to 0.2% of Rs within a verify window (section
   10.1). The frequency check of VERIFY and the gear steps of TRACK act on
   it, and their figures are in section 10.3.
+* On the fill (+1, +3, −1, −3) a cold start frames in one round on 20,
+  24 and 14 of 64 model trials for the three pairs: the signal is
+  indistinguishable by the search scores from another payload a third of
+  a symbol early or at ±Rs/64, and on pair {9/16,10/16} the index-phase
+  resolver fails verify at the right instant (section 10.5).
 
 10. Integration status
 ======================
@@ -1110,3 +1115,146 @@ were not run with the fade.
 
 The analysis of section 8 was run at the dwells of 384 and 256 symbols and
 was not repeated.
+
+10.5 Coarse pick on the fill
+----------------------------
+
+A cold start on the fill (+1, +3, −1, −3) at 30 dB frames only when the
+first round ends at the right symbol phase and frequency. On this payload
+the timing loop has stable points at −1.32, 0 and +1.07 samples for pair
+{4/16,5/16}, −1.38, 0, +1.10 and +1.89 for {5/16,6/16} and −1.48, 0 and
++1.13 for {9/16,10/16} (timing detector part of ``make analysis``, carrier
+locked), and pulls in to the right one only from within about 0.6 sample.
+The coarse pick must therefore choose the phase nearest the right
+instant, and the coarse cell must lie within the ±0.7% of Rs that the fine
+search corrects. On this payload the scores of ``pcpm_srch`` give neither,
+because the signal itself is ambiguous.
+
+*Why.* The frequency pulses h_n·a_n of a payload (a, b, −a, −b) have no
+mean and no harmonic at half the symbol rate, and their first harmonic is
+2(h_0·a − j·h_1·b), h_0 and h_1 being the indices of the two symbol
+parities. Among the payloads of this form, (−1, +3, +1, −3) has the same
+magnitude as the fill, turned by π − 2·atan(3·h_1/h_0), which is a shift
+of the fill by 1.33, 1.38 and 1.48 samples for the three pairs. These are
+the early stable points of the timing loop, where the trellis decides that
+payload. The two signals differ only in the third harmonic of the
+frequency pulses, which the 3RC pulse shape takes down to 3.6% of the
+first. Noise-free and best aligned (shifts of −1.31, −1.38 and −1.50
+samples), the two signals lose only 0.020%, 0.029% and 0.096% of their
+correlation against each other, while rounding the carrier phase to 1/16
+cycle, as the search trellises do, loses 0.64% on average. No statistic
+of their scores therefore tells the two instants apart. The fill at zero
+offset also resembles payloads of period four that turn the carrier by
+1/16 cycle per period, seen at ±Rs/64, such as (−1, −3, +3, +1) at +Rs/64
+for pair {4/16,5/16} and (+1, −1, −3, +3) at −Rs/64 for the other two.
+These lose 1.60%, 2.09% and 4.86% of correlation against the fill, and on
+the first two pairs the coarse cells of ±1.5% of Rs often score best.
+
+*Figures.* The acquisition analysis of the model, run with its option
+``--fill``, gives the figures of this section. It runs 64 trials per pair
+on the fill at 30 dB and zero offset, with
+the timing and carrier phase drawn per trial, at the dwells of 160 and 128
+symbols. Beside it are random symbols at the 1e-3 point. The table gives
+the trials whose pick lies within 0.6 sample of the right instant under
+four statistics of the 16 coarse scores of each dwell: the contrast of
+``pcpm_srch`` (best less the mean of 16), the best score, the best less
+the mean of its own hypothesis, and the best less the best of the other
+hypothesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Of 64
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Fill, picks within 0.6 sample, by the four statistics
+     - 29, 18, 30, 26
+     - 40, 10, 27, 44
+     - 42, 23, 25, 21
+   * - Fill, best cell 1.2% of Rs or more off
+     - 26
+     - 16
+     - 0
+   * - Random symbols, picks within 0.6 sample
+     - 57, 30, 49, 54
+     - 56, 39, 44, 53
+     - 63, 61, 62, 61
+   * - Random symbols, best cell 1.2% of Rs or more off
+     - 1
+     - 2
+     - 0
+
+No statistic picks the right phase on the fill in more than 44 of 64
+trials. One acquisition round on the fill in the same analysis ended as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Of 64
+     - {4/16,5/16}
+     - {5/16,6/16}
+     - {9/16,10/16}
+   * - Right instant (within 0.5 sample) and frequency (within 0.5% of
+       Rs), verify passed, decided symbols right
+     - 20
+     - 24
+     - 14
+   * - Right instant and frequency, verify failed
+     - 2
+     - 8
+     - 32
+   * - Right frequency, verify passed 0.5 sample or more early
+     - 12 (−1.34 to −1.31 samples)
+     - 17 (−1.95 to −1.37)
+     - 0
+   * - Verify passed 0.5% of Rs or more off (1.56 to 2.34%)
+     - 29
+     - 10
+     - 0
+   * - Verify failed elsewhere
+     - 1
+     - 5
+     - 18
+
+Verify cannot reject the early point or the frequency ±Rs/64 off, since
+the trellis there follows another payload as closely as the right one. On
+pair {9/16,10/16} the index-phase resolver fails instead: the phase of the
+fill returns every four symbols, so a wrong index phase costs only a
+bounded error per symbol and never the growing one of random data, and at
+the right instant the resolver mean over the verify window lay between
+−0.18 and 2.18 times the model's threshold.
+
+*Top level.* The rows ``accept_cold_fill_bound_idx0`` to ``_idx2`` (30 dB,
+zero offset, +100 ppm) were run on seeds 1 to 4 with ``+TRACE_ACQ``, with
+DC removal on as listed and with IN_DC ``[8]`` cleared after the link is
+set up in a probe copy of the testbench that is not part of the project.
+They framed within the bound on 1, 1 and 0 seeds with DC removal on and on
+2, 2 and 0 with it off, and the traces of the runs with it off give the
+same three failure modes.
+
+* Pair {4/16,5/16} seed 4: the dwells at sampling phases 0.889, 0.156,
+  0.423 and 0.690 of a symbol, the right instant being 0.82, had
+  contrasts 131,963, 53,190, 148,193 and 122,928. The pick took 0.423,
+  and TRACK held 0.49 to 0.50 with the NCO within 0.002% of Rs.
+* Pair {4/16,5/16} seed 1: SEARCH and FINE left the NCO at −1.50% of Rs
+  with the carrier at zero, and TRACK held it at −2.34%, the instant at
+  0.77.
+* Pair {9/16,10/16} seed 2: all four rounds settled at the right instant
+  (0.823 to 0.825) with the NCO within 0.006% of Rs. The first three
+  failed verify on the resolver sum (−72,694, −30,117 and −64,134 at
+  the last trace, 246, 237 and 229 ticks into the window, means of about
+  0.62, 0.83 and 0.64 of the threshold of 768), and the fourth passed at
+  symbol 5,324, too late for the bound. Seeds 1, 3 and 4 failed verify
+  on the resolver sum in every round: seed 1 at 0.37 throughout, seeds 3
+  and 4 at 0.864 to 0.876 in their first two rounds and at 0.416 to 0.455
+  in the later ones.
+
+*Consequence.* A change of the coarse pick, or a second pick after FINE at
+the corrected frequency, scores the same ambiguous signal and does not
+remove these failures. Frame sync is the first stage that can tell the
+fill from the payloads it resembles, because its sync pattern has no
+period of four. The ambiguity is listed under Open items.
