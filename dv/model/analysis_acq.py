@@ -51,6 +51,14 @@ DIAG_FREQS      = (0.0025, 0.005, 0.01, 0.02)
 DIAG_PULL       = (0.0005, 0.001, 0.002, 0.004)
 DIAG_TIMING     = (-2.0, -1.5, -1.0, -0.5, 0.5, 1.0, 1.5, 2.0)
 
+# ----------------------------------------------------------------------------
+# Coarse pick on the fill
+# ----------------------------------------------------------------------------
+FILL            = (2, 3, 1, 0)   # (+1, +3, -1, -3), fill byte 0xB4 under the default bit map
+FILL_EBN0       = 30.0
+FILL_DWELLS     = (160, 128)     # coarse and fine dwells of the register defaults
+PULL_IN         = 0.6            # samples from which the timing loop reaches the right point
+
 
 def round_symbols():
     return 4 * (GUARD + SEARCH_DWELL) + GUARD + FINE_DWELL + PLL_DWELL + VERIFY_WIN
@@ -63,13 +71,19 @@ class Link:
     """Oversampled received signal of a batch of trials, read at any instant."""
 
     def __init__(self, pair, trials, symbols, rng, ebn0_db, freq=None, delay=None,
-                 phase=None, max_ramp=MAX_RAMP, ppm=0.0):
+                 phase=None, max_ramp=MAX_RAMP, ppm=0.0, payload=None):
         self.pair = pair
         self.ppm = ppm
         self.trials = trials
         self.rng = rng
         self.t0 = detect.first_sample() - 2.0
-        self.data = np.stack([cpm.random_symbols(symbols + 8, rng) for _ in range(trials)])
+        if payload is None:
+            self.data = np.stack([cpm.random_symbols(symbols + 8, rng) for _ in range(trials)])
+        else:
+            # a periodic payload at a random start within its period
+            period = len(payload)
+            self.data = np.stack([np.resize(np.roll(payload, -int(rng.integers(period))), symbols + 8)
+                                  for _ in range(trials)]).astype(np.int64)
         self.freq = rng.uniform(-MAX_OFFSET, MAX_OFFSET, trials) if freq is None else np.full(trials, freq)
         self.ramp = rng.choice([-1.0, 1.0], trials) * max_ramp
         self.delay = rng.uniform(0.0, SPS, trials) if delay is None else np.full(trials, float(delay))
@@ -289,8 +303,9 @@ def search(rx, freqs, dwell):
     return st.score
 
 
-def acquire(rx, link, fll=False):
+def acquire(rx, link, fll=False, dwells=None):
     """SEARCH, FINE, PLL and VERIFY from the current symbol. Returns a record."""
+    search_dwell, fine_dwell = (SEARCH_DWELL, FINE_DWELL) if dwells is None else dwells
     b = rx.trials
     rows = np.arange(b)
     rx.omega[:] = 0.0
@@ -302,7 +317,7 @@ def acquire(rx, link, fll=False):
     cell = np.zeros((4, b), dtype=np.int64)
     for d in range(4):
         rx.shift = base + d
-        score = search(rx, COARSE_GRID, SEARCH_DWELL).reshape(b, -1)
+        score = search(rx, COARSE_GRID, search_dwell).reshape(b, -1)
         contrast[d] = score.max(axis=1) - score.mean(axis=1)
         cell[d] = np.argmax(score, axis=1)
     best = np.argmax(contrast, axis=0)
@@ -312,7 +327,7 @@ def acquire(rx, link, fll=False):
     coarse_err = rx.frequency() - link.offset_at(rx.n)
 
     # fine search on the chosen hypothesis
-    score = search(rx, FINE_GRID, FINE_DWELL)
+    score = search(rx, FINE_GRID, fine_dwell)
     rx.omega = rx.omega + 2 * np.pi * FINE_GRID[np.argmax(score[rows, :, rx.hyp], axis=1)] / SPS
     fine_err = rx.frequency() - link.offset_at(rx.n)
 
@@ -329,7 +344,8 @@ def acquire(rx, link, fll=False):
     peak, resolver, carrier = sums / VERIFY_WIN
     passed = (peak > PEAK_ON[rx.pair]) & (resolver > RES_ON[rx.pair])
     return dict(passed=passed, peak=peak, resolver=resolver, carrier=carrier, coarse_err=coarse_err,
-                fine_err=fine_err, verify_err=rx.frequency() - link.offset_at(rx.n), loops=loops)
+                fine_err=fine_err, verify_err=rx.frequency() - link.offset_at(rx.n), loops=loops,
+                coarse_dwell=best, coarse_shift=base + best)
 
 
 def track(rx, link, loops, symbols):
@@ -456,8 +472,151 @@ def run_diagnostics(pair, trials, seed, symbols):
     return out
 
 
+def false_fill_shift(pair):
+    """Symbols by which a payload (a, b, -a, -b) of the same first harmonic lies from the fill.
+
+    The frequency pulses h_n a_n of (a, b, -a, -b) have no mean and no
+    harmonic at half the symbol rate, and their first harmonic is 2(h0 a - j h1 b).
+    (-1, +3, +1, -3) has the magnitude of the fill's (+1, +3, -1, -3), turned by
+    pi - 2 atan(3 h1 / h0), which is a shift of that over pi/2 symbols.
+    """
+    k0, k1 = cpm.pair_numerators(pair)
+    return (np.pi - 2 * np.arctan(3 * k1 / k0)) / (np.pi / 2)
+
+
+def fill_alias(pair, oversample=64, symbols=400):
+    """Shift in samples and correlation loss of (-1, +3, +1, -3) best aligned to the fill, noise-free."""
+    x = cpm.modulate(np.resize(FILL, symbols), pair, oversample, num_samples=oversample * symbols)
+    y = cpm.modulate(np.resize((1, 3, 2, 0), symbols), pair, oversample, num_samples=oversample * symbols)
+    span = slice(40 * oversample, (symbols - 100) * oversample)
+    best = (2.0, 0)
+    for shift in range(-SPS * oversample // 2, SPS * oversample // 2):
+        c = np.vdot(np.roll(y, shift)[span], x[span]) / np.vdot(x[span], x[span])
+        best = min(best, (1.0 - abs(c), shift))
+    return best[1] * SPS / oversample, best[0]
+
+
+def fill_offset_alias(pair, oversample=16, symbols=320):
+    """Closest payload of period four at +-Rs/64 to the fill at zero offset: correlation loss, payload, offset."""
+    x = cpm.modulate(np.resize(FILL, symbols), pair, oversample, num_samples=oversample * symbols)
+    span = slice(40 * oversample, (symbols - 40) * oversample)
+    energy = np.vdot(x[span], x[span]).real
+    ramp = np.exp(2j * np.pi * np.arange(oversample * symbols) / oversample / 64)
+    best = (2.0, None, 0)
+    for seq in np.ndindex(4, 4, 4, 4):
+        y0 = cpm.modulate(np.resize(seq, symbols), pair, oversample, num_samples=oversample * symbols)
+        for sign in (1, -1):
+            y = y0 * ramp ** sign
+            for shift in range(-2 * oversample, 2 * oversample):
+                loss = 1.0 - abs(np.vdot(np.roll(y, shift)[span], x[span])) / energy
+                best = min(best, (loss, tuple(2 * v - 3 for v in seq), sign), key=lambda b: b[0])
+    return best
+
+
+def pick_statistics(scores, timing):
+    """Picks of four phase statistics of the coarse scores [4, b, 16]; counts within the pull-in."""
+    rows = np.arange(scores.shape[1])
+    best = scores.argmax(axis=2)
+    per_hyp = scores.reshape(scores.shape[0], scores.shape[1], 8, 2)
+    same = np.take_along_axis(per_hyp, (best % 2)[..., None, None].repeat(8, axis=2), axis=3)[..., 0]
+    other = np.take_along_axis(per_hyp, (1 - best % 2)[..., None, None].repeat(8, axis=2), axis=3)[..., 0]
+    stats = {
+        "contrast": scores.max(axis=2) - scores.mean(axis=2),
+        "best": scores.max(axis=2),
+        "best-hyp mean": scores.max(axis=2) - same.mean(axis=2),
+        "best-other": scores.max(axis=2) - other.max(axis=2),
+    }
+    out = {}
+    for name, value in stats.items():
+        pick = value.argmax(axis=0)
+        out[name] = int(np.sum(np.abs(timing[pick, rows]) < PULL_IN))
+    pick = stats["contrast"].argmax(axis=0)
+    cell = COARSE_GRID[best[pick, rows] // 2]
+    return out, cell
+
+
+def run_fill(pair, trials, seed):
+    """Coarse pick and one acquisition round on the fill at 30 dB and zero offset.
+
+    Against it, the coarse pick on random symbols at the 1e-3 point.
+    """
+    out = {}
+    for name, payload, ebn0 in (("fill", FILL, FILL_EBN0), ("random", None, EBN0_1E3[pair])):
+        rng = np.random.default_rng([seed, pair, trials, 7])
+        link = Link(pair, trials, 4 * (GUARD + FILL_DWELLS[0]) + 64, rng, ebn0, freq=0.0, max_ramp=0.0,
+                    payload=payload)
+        rx = Receiver(link)
+        scores = np.zeros((4, trials, 16))
+        for d in range(4):
+            rx.shift = np.full(trials, d, dtype=np.int64)
+            scores[d] = search(rx, COARSE_GRID, FILL_DWELLS[0]).reshape(trials, -1)
+        timing = (np.arange(4)[:, None] + link.delay[None, :] + SPS / 2) % SPS - SPS / 2
+        picks, cell = pick_statistics(scores, timing)
+        out[(name, "picks")] = picks
+        out[(name, "far cell")] = int(np.sum(np.abs(cell) > 0.01))
+
+    # one round on the fill, timing error and frequency where VERIFY ends
+    rng = np.random.default_rng([seed, pair, trials, 8])
+    link = Link(pair, trials, round_symbols() + 600, rng, FILL_EBN0, freq=0.0, max_ramp=0.0, payload=FILL)
+    rx = Receiver(link)
+    rec = acquire(rx, link, dwells=FILL_DWELLS)
+    timing = (rx.shift + link.delay + rx.tau + SPS / 2) % SPS - SPS / 2
+    ser = track(rx, link, rec["loops"], 256)
+    freq_off = np.abs(rec["verify_err"]) > 0.005
+    right = ~freq_off & (np.abs(timing) < 0.5)
+    out["round"] = dict(
+        trials=trials,
+        framed=int(np.sum(right & rec["passed"] & (ser < 0.01))),
+        right_failed=int(np.sum(right & ~rec["passed"])),
+        early=int(np.sum(~freq_off & (timing <= -0.5) & rec["passed"])),
+        late=int(np.sum(~freq_off & (timing >= 0.5) & rec["passed"])),
+        off_rejected=int(np.sum(~right & ~rec["passed"])),
+        freq=int(np.sum(freq_off & rec["passed"])),
+        freq_err=np.abs(rec["verify_err"][freq_off & rec["passed"]]),
+        early_at=timing[~freq_off & (timing <= -0.5) & rec["passed"]],
+        resolver=rec["resolver"][right] / RES_ON[pair],
+        peak=rec["peak"][right] / PEAK_ON[pair],
+    )
+    return out
+
+
+def report_fill(results, pairs, trials):
+    print(f"coarse pick on the fill (+1, +3, -1, -3) at {FILL_EBN0:.0f} dB and zero offset, {trials} trials per pair, "
+          f"dwells {FILL_DWELLS[0]} and {FILL_DWELLS[1]}")
+    print(f"  picks within {PULL_IN} sample of the right instant by contrast / best score / best less the mean of "
+          "its hypothesis / best less the best of the other; random symbols at the 1e-3 point beside")
+    for pair in pairs:
+        r = results[("fill", pair)][0]
+        f, n = r[("fill", "picks")], r[("random", "picks")]
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} fill " + " / ".join(f"{v:2d}" for v in f.values())
+              + f", cell 1.2% or more off {r[('fill', 'far cell')]:2d};  random " + " / ".join(f"{v:2d}" for v in n.values())
+              + f", cell 1.2% or more off {r[('random', 'far cell')]:2d}")
+    print("  one round on the fill: framed / right instant failing verify / passed 0.5 sample or more early (where) / "
+          "0.5 sample or more late / passed at a frequency 0.5% of Rs or more off (how far) / rejected elsewhere")
+    for pair in pairs:
+        r = results[("fill", pair)][0]["round"]
+        early = f"{r['early_at'].min():+.2f} to {r['early_at'].max():+.2f}" if r["early_at"].size else "-"
+        far = f"{100 * r['freq_err'].min():.2f} to {100 * r['freq_err'].max():.2f}%" if r["freq_err"].size else "-"
+        res = f"{r['resolver'].min():.2f} to {r['resolver'].max():.2f}" if r["resolver"].size else "-"
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} {r['framed']:2d} / {r['right_failed']:2d} / {r['early']:2d} ({early}) / "
+              f"{r['late']:2d} / {r['freq']:2d} ({far}) / {r['off_rejected']:2d} of {r['trials']}; resolver mean "
+              f"over its threshold at the right instant {res}")
+    print("  a payload (a, b, -a, -b) of the fill's first harmonic lies "
+          + ", ".join(f"{SPS * false_fill_shift(p):.2f}" for p in pairs) + " samples from it")
+    alias = [fill_alias(p) for p in pairs]
+    print("  (-1, +3, +1, -3) best aligned to the fill: shift " + ", ".join(f"{a[0]:+.2f}" for a in alias)
+          + " samples, correlation loss " + ", ".join(f"{100 * a[1]:.3f}%" for a in alias)
+          + f"; rounding the carrier phase to 1/16 cycle loses {100 * (1 - np.sinc(1 / 16)):.2f}% on average")
+    for pair in pairs:
+        loss, seq, sign = fill_offset_alias(pair)
+        print(f"  {cpm.PAIR_NAMES[pair]:<13} closest payload of period four at {'+' if sign > 0 else '-'}Rs/64: "
+              f"{seq}, correlation loss {100 * loss:.2f}%")
+
+
 def job(args):
     kind, pair, trials, seed, size = args
+    if kind == "fill":
+        return kind, pair, run_fill(pair, trials, seed)
     if kind == "fll":
         return kind, pair, run_trials(pair, trials, seed, size, fll=True)
     if kind == "diag":
@@ -485,6 +644,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trials", type=int, default=40)
     parser.add_argument("--smoke", action="store_true")
+    parser.add_argument("--fill", action="store_true", help="only the coarse pick on the fill")
     args = parser.parse_args()
     trials = 8 if args.smoke else args.trials
     chunks = 1 if args.smoke else 2
@@ -493,6 +653,15 @@ def main():
     noise_trials = 8 if args.smoke else 48
     ideal = 512 if args.smoke else 2048
     pairs = list(cpm.INDEX_PAIRS)
+    fill_trials = 8 if args.smoke else 64
+
+    if args.fill:
+        with ProcessPoolExecutor(max_workers=min(2, os.cpu_count() or 1)) as pool:
+            results = {}
+            for kind, pair, value in pool.map(job, [("fill", p, fill_trials, args.seed, 0) for p in pairs]):
+                results.setdefault((kind, pair), []).append(value)
+        report_fill(results, pairs, fill_trials)
+        return 0
 
     jobs = []
     for pair in pairs:
