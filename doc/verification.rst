@@ -559,7 +559,15 @@ The measurement targets below run with ``make test``.
        A ratio above twice is printed with the float erasure bound of the
        pair, read from the file that ``make analysis`` writes. The bursts
        draw on a generator of their own, seeded with the seed plus 1,000,
-       so both runs see the same channel noise.
+       so both runs see the same channel noise. Each pair's line also
+       gives the bursts counted against the channel's one per 5,000
+       symbols over the counted symbols, and the bit errors added per
+       burst. The count starts at frame LOCK, shortly before the first
+       burst at symbol 3,000, so a count much shorter than 200,000 bits
+       holds more bursts than the channel's rate and reads a higher
+       ratio. ``scripts/ber_impair.py --impair`` with ``clip``, ``dc`` or
+       ``bursts`` runs one impairment alone (``+IMPAIR=clip`` and so on)
+       against the same clean runs.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
@@ -604,7 +612,9 @@ same DC offset, bursts and tracked clip level as the testbench, with ideal
 DC removal and the burst samples set to zero. The ratio of its BER to the
 clean BER on the same noise is the part of the bad-input BER that no
 receiver of this kind avoids, and it is written to
-``dv/model/bursts_bound.txt`` for ``make ber-impair``.
+``dv/model/bursts_bound.txt`` for ``make ber-impair``. The bit errors the
+bad input adds per burst are printed beside it, and ``--impair`` applies
+the clip, the DC offset or the bursts alone.
 
 Collisions, counters and interrupts at the top level
 ----------------------------------------------------

@@ -14,17 +14,19 @@ from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 ALLOWED_RATIO = 2.0
 LONG_BURSTS = 480          # bursts per pair that the long run must pass
 BOUND_FILE = os.path.join(os.path.dirname(__file__), "..", "dv", "model", "bursts_bound.txt")
-BURST_LINE = re.compile(r"^impair: bursts (\d+) clipped (\d+) samples (\d+)\s*$", re.M)
+BURST_LINE = re.compile(r"^impair: bursts (\d+) clipped (\d+) samples (\d+) symbols (\d+)\s*$", re.M)
+BURST_PERIOD = 5000        # symbols between the bursts of the bad-input channel
 LONG_SEEDS = list(range(1, 25))
 RATES = {"top": "", "mid": "+RATE=mid", "low": "+RATE=low"}
 
 
+# Bursts and symbols of the count of a bad-input run
 def bursts_of(result):
     with open(result["log"], errors="replace") as log:
         found = BURST_LINE.findall(log.read())
     if not found:
-        return None
-    return int(found[-1][0])
+        return None, None
+    return int(found[-1][0]), int(found[-1][3])
 
 
 # Float erasure bound of each pair, written by make analysis on the channel
@@ -69,6 +71,8 @@ def main():
     parser.add_argument("--burst-offset", type=int, default=1000,
                         help="the bursts' own generator is seeded with the seed plus this, which keeps "
                              "the noise that of the clean run")
+    parser.add_argument("--impair", choices=("all", "clip", "dc", "bursts"), default="all",
+                        help="impairments of the bad-input runs: all three, or one alone against clean")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -78,6 +82,7 @@ def main():
     modes = (True,) if args.long else (False, True)
     rate_args = RATES[args.rate]
     key = "ber-impair" + ("" if args.rate == "top" else f":{args.rate}") + (":long" if args.long else "")
+    key += "" if args.impair == "all" else f":{args.impair}"
 
     # Same seed and bits, clean and with the bad-input channel
     runs = {}
@@ -86,11 +91,14 @@ def main():
         for pair in args.pairs:
             for seed in seeds:
                 for impaired in modes:
-                    build = os.path.join(args.build, args.rate, "impaired" if impaired else "clean")
+                    build = os.path.join(args.build, args.rate,
+                                         ("impaired" if args.impair == "all" else args.impair)
+                                         if impaired else "clean")
                     os.makedirs(build, exist_ok=True)
                     extra = rate_args
                     if impaired:
-                        extra += f" +IMPAIR +BURST_SEED={seed + args.burst_offset}"
+                        extra += " +IMPAIR" if args.impair == "all" else f" +IMPAIR={args.impair}"
+                        extra += f" +BURST_SEED={seed + args.burst_offset}"
                     command = template.replace("{args}", "{args} " + extra) if extra else template
                     reuse = args.reuse if not extra else None
                     future = pool.submit(run_hardware, command, pair, FLOAT_POINTS[pair], args.bits,
@@ -112,15 +120,16 @@ def main():
           f"{'bursts':>7} {'losses':>7}  result")
     for pair in args.pairs:
         clean_errors = clean_bits = bad_errors = bad_bits = 0
-        bursts = losses = clean_losses = 0
+        bursts = losses = clean_losses = symbols = 0
         counted = True
         for seed in seeds:
             impaired = runs[(pair, seed, True)]
             clean = runs.get((pair, seed, False), {})
-            burst_count = bursts_of(impaired)
+            burst_count, burst_symbols = bursts_of(impaired)
             if burst_count is None:
                 counted = False
             bursts += burst_count or 0
+            symbols += burst_symbols or 0
             losses += impaired.get("losses", 0)
             clean_losses += clean.get("losses", 0)
             bad_errors += impaired.get("errors", 0)
@@ -159,6 +168,14 @@ def main():
         ratio_text = "-" if ratio is None else f"{ratio:.2f}"
         print(f"{pair:>4} {'all':>4} {FLOAT_POINTS[pair]:9.2f} {'':>10} {'':>14} {ratio_text:>6} "
               f"{bursts:>7} {str(losses) + '/' + (str(clean_losses) if not args.long else '-'):>7}  {verdict}")
+        # The count starts at frame LOCK, which comes shortly before the first
+        # burst, so a short count holds more bursts than the channel's rate
+        # and reads a higher ratio than a long one
+        if bursts and symbols and bad_bits and clean_bits:
+            added = bad_errors - clean_errors * bad_bits / clean_bits
+            print(f"{'':>10} {bursts} bursts in {symbols} counted symbols, "
+                  f"{bursts * BURST_PERIOD / symbols:.2f} times the channel's rate; "
+                  f"{added / bursts:.1f} bit errors added per burst")
         if args.rate == "top" and ratio is not None and ratio > ALLOWED_RATIO:
             if pair in bounds:
                 print(f"{'':>10} float 16-state detector, ideal synchronization and ideal blanking of the same "

@@ -73,6 +73,7 @@ task automatic test_ber();
   bit [31:0]       last_status = 32'hFFFF_FFFF;
   bit [31:0]       losses;
   longint unsigned burst_samples = 0;
+  longint unsigned count_symbols = 0;
   bit              locked = 0;
   string           rate = "default";
   bit [31:0]       in_clip;
@@ -144,6 +145,7 @@ task automatic test_ber();
     while (tx.symbol_count < start + settle) @(posedge clk);
     host.write(PCPM_A_CNT_CTRL, 32'h3);
     burst_samples = channel.impulse_count;
+    count_symbols = tx.symbol_count;
     scoreboard.tally_bits = 1;
     fork
       trace_frame_errors(frame_lock_symbol);
@@ -161,6 +163,7 @@ task automatic test_ber();
     end
     scoreboard.tally_bits = 0;
     burst_samples = channel.impulse_count - burst_samples;
+    count_symbols = tx.symbol_count - count_symbols;
     host.write(PCPM_A_CNT_CTRL, 32'h1);
     host.read(PCPM_A_CNT_LOSS, losses);
     check(scoreboard.payload_bits >= wanted,
@@ -173,8 +176,8 @@ task automatic test_ber();
            link.index_pair, link.ebn0_db, scoreboard.payload_bits, scoreboard.bit_errors,
            scoreboard.bits_missing, scoreboard.tally_frames, losses, locked);
   if ($test$plusargs("IMPAIR"))
-    $display("impair: bursts %0d clipped %0d samples %0d", burst_samples / channel.impulse_length,
-             channel.clipped_count, channel.sample_count);
+    $display("impair: bursts %0d clipped %0d samples %0d symbols %0d", burst_samples / channel.impulse_length,
+             channel.clipped_count, channel.sample_count, count_symbols);
   if (max_ber >= 0.0)
     check(real'(scoreboard.bit_errors) <= max_ber * real'(scoreboard.payload_bits),
           $sformatf("BER %0d errors in %0d bits, at most %g wanted", scoreboard.bit_errors,
