@@ -45,14 +45,16 @@ def tracked_clip(x, fraction, amplitude):
     return np.clip(x.real, -levels, levels) + 1j * np.clip(x.imag, -levels, levels), peaks > levels, levels
 
 
-def run(pair, ebn0_db, num_bits, seed):
+def run(pair, ebn0_db, num_bits, seed, impair=("clip", "dc", "bursts")):
     """Float 16-state BER with ideal synchronization, clean and on the
     bad-input channel of the top level with ideal DC removal and ideal
     blanking: samples at 5 per symbol with the DC offset added, 20 dB
     bursts of 50 samples every 5,000 symbols and 10% of the samples clipped
     at a tracked level, the DC taken off, the burst samples set to zero, and
     the cubic interpolation to 4 samples per symbol. Clean and bad input
-    share the data and the noise. Returns both BERs and the clipped share."""
+    share the data and the noise. impair names the impairments applied, so
+    that each can be taken alone. Returns both BERs, the clipped share and
+    the bit errors added per burst (None without bursts)."""
     rng = np.random.default_rng(seed)
     bursts = np.random.default_rng(seed + 1000)
     counted = BLOCK - detect.START_SYMBOL - detect.TAIL_SYMBOLS
@@ -66,6 +68,7 @@ def run(pair, ebn0_db, num_bits, seed):
     bits = 0
     clipped = 0
     samples = 0
+    burst_count = 0
     done = 0
     while done < num_blocks:
         size = min(64, num_blocks - done)
@@ -83,12 +86,18 @@ def run(pair, ebn0_db, num_bits, seed):
                 place = min(at - low, (counted - 4) * INPUT_SPS - INPUT_BURST)
                 place += INPUT_SPS * detect.START_SYMBOL + 2
                 burst[b, place:place + INPUT_BURST] = True
-        loud = noisy + INPUT_DC / INPUT_AMPLITUDE
+        if "bursts" not in impair:
+            burst[:] = False
+        burst_count += int(burst.sum()) // INPUT_BURST
+        loud = noisy + (INPUT_DC / INPUT_AMPLITUDE if "dc" in impair else 0.0)
         loud[burst] += 10.0 * channel.box_muller(int(burst.sum()), bursts)
-        flat, hit, _ = tracked_clip(loud.reshape(-1), INPUT_CLIP, 1.0)
-        flat = flat.reshape(x.shape)
-        clipped += int(hit.sum())
-        samples += hit.size
+        if "clip" in impair:
+            flat, hit, _ = tracked_clip(loud.reshape(-1), INPUT_CLIP, 1.0)
+            flat = flat.reshape(x.shape)
+            clipped += int(hit.sum())
+        else:
+            flat = loud
+        samples += flat.size
         flat = flat - np.mean(flat[~burst])
         flat[burst] = 0.0
 
@@ -99,7 +108,8 @@ def run(pair, ebn0_db, num_bits, seed):
             errors[k] += int(np.sum(cpm.symbols_to_bits(sent.reshape(-1)) != cpm.symbols_to_bits(got.reshape(-1))))
         bits += sent.size * cpm.BITS_PER_SYMBOL
         done += size
-    return errors[0] / bits, errors[1] / bits, clipped / samples
+    per_burst = (errors[1] - errors[0]) / burst_count if burst_count else None
+    return errors[0] / bits, errors[1] / bits, clipped / samples, per_burst
 
 
 def clipped_input(pair, ebn0_db, num_samples, seed, in_clip=CLIP_DETECTOR_OFF):
@@ -170,20 +180,27 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--input-samples", type=int, default=200000)
     parser.add_argument("--no-write", action="store_true", help="leave the bound file as it is")
+    parser.add_argument("--impair", nargs="+", choices=("clip", "dc", "bursts"), default=["clip", "dc", "bursts"],
+                        help="impairments of the bad-input channel, all three by default (the bound)")
     args = parser.parse_args()
 
     print(f"float 16-state detector, ideal synchronization, {args.bits} bits, the top-level bad-input channel "
           f"({INPUT_CLIP:.0%} clipped at a tracked level, DC {INPUT_DC.real / INPUT_AMPLITUDE:.2f}"
           f"{INPUT_DC.imag / INPUT_AMPLITUDE:+.2f}j of the amplitude, 20 dB bursts of {INPUT_BURST} samples every "
           f"{INPUT_PERIOD // INPUT_SPS} symbols at {INPUT_SPS} samples per symbol), DC removed and bursts set to zero")
-    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} {'clipped':>8}")
+    print(f"impairments applied: {', '.join(args.impair)}")
+    print(f"{'pair':>4} {'Eb/N0 dB':>9} {'clean BER':>10} {'bad-input BER':>14} {'ratio':>6} {'clipped':>8} "
+          f"{'per burst':>10}")
     ratios = {}
     for pair in args.pairs:
-        clean, bad, share = run(pair, FLOAT_POINTS[pair], args.bits, args.seed)
+        clean, bad, share, per_burst = run(pair, FLOAT_POINTS[pair], args.bits, args.seed, args.impair)
         ratios[pair] = bad / clean if clean else float("nan")
-        print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {clean:10.3e} {bad:14.3e} {ratios[pair]:6.2f} {share:8.3f}")
+        per_text = "-" if per_burst is None else f"{per_burst:.2f}"
+        print(f"{pair:>4} {FLOAT_POINTS[pair]:9.2f} {clean:10.3e} {bad:14.3e} {ratios[pair]:6.2f} {share:8.3f} "
+              f"{per_text:>10}")
+    print("per burst: all the bit errors that the bad input adds, over the bursts")
     print(f"a ratio above {ALLOWED_RATIO:.0f} is the cost of the channel alone, before any loss of the chain")
-    if not args.no_write:
+    if not args.no_write and set(args.impair) == {"clip", "dc", "bursts"}:
         with open(BOUND_FILE, "w") as handle:
             handle.write("# bursts_bound.txt : float erasure bound of the bad-input runs, written by analysis_bursts.py\n")
             handle.write(f"# pair, bad-input BER over clean BER; {args.bits} bits per pair, seed {args.seed}\n")
