@@ -1576,9 +1576,10 @@ not fail them. Further weaknesses found by reasoning are listed below.
   entry is taken as a missed check, and any other return as a restart of
   the decoded stream, which the ports do not show.
 * The bad-input target compares with the clean BER at the float model's
-  1e-3 point, where the blanked bursts alone add about 1.3e-3
-  (``analysis_bursts.py``), so no receiver of this kind stays within twice
-  the clean BER there.
+  1e-3 point, where the bad input adds 1.4e-3 to 1.5e-3 even with ideal
+  DC removal and ideal blanking, 2.36, 2.95 and 2.16 times the clean BER
+  over 400 bursts per pair (``analysis_bursts.py``), so no receiver of
+  this kind stays within twice the clean BER there.
 * A cut of an open frame acts at once while the byte packer runs 64 bits
   behind, so up to 8 bytes of a frame that has fully arrived are lost to a
   cut.

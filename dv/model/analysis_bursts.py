@@ -176,7 +176,9 @@ def clipped_table(pairs, num_samples, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
-    parser.add_argument("--bits", type=int, default=1000000)
+    # 400 bursts: one burst adds 0 to over 30 bit errors, so the ratio of
+    # 100 bursts (1,000,000 bits) moves by 0.2 to 0.4 between seeds
+    parser.add_argument("--bits", type=int, default=4000000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--input-samples", type=int, default=200000)
     parser.add_argument("--no-write", action="store_true", help="leave the bound file as it is")
