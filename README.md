@@ -205,14 +205,17 @@ The lines of `dv/known_issues.txt` give each item below in full.
   model frames 189 of 200 on that pair against the 98% target. The late
   flag of the loss statistic is computed at 1.04e-3 per dropout on one
   model seed of that pair, against the 0.1% it is designed for.
-- On the bad-input channel no pair stays within twice its clean BER at
-  the float 1e-3 point, and no receiver of this kind can: the float
-  detector with ideal synchronization, ideal DC removal and ideal
-  blanking reads 2.36, 2.95 and 2.16 times clean, because one blanked
+- Twice the clean BER on the bad-input channel is out of reach at the
+  float 1e-3 point for any receiver of this kind: the float detector with
+  ideal synchronization, ideal DC removal and ideal blanking reads 2.36,
+  2.95 and 2.16 times clean over 400 bursts per pair, because one blanked
   burst of 10 symbols adds 14 to 15 bit errors on average, more than the
-  clean link makes in the 5,000 symbols between bursts. A count much
+  clean link makes in the 5,000 symbols between bursts. The design adds
+  14.2, 18.4 and 13.2 bit errors per burst over seeds 1 to 3 (60 bursts
+  per pair, where one burst adds anywhere from none to over 30), and
+  17.8, 16.0 and 15.0 over seeds 1 to 24 at 40,000 bits. A count much
   shorter than 200,000 bits holds more bursts than one per 5,000 symbols
-  and reads higher still. On pair {4/16,5/16} a DC offset costs more
+  and reads a higher ratio. On pair {4/16,5/16} a DC offset costs more
   than ideal removal: with the offset alone the pair reads 1.18 times
   clean against 0.99, and 3 of 24 bad-input cold starts enter TRACK with
   the carrier 3.2e-4 to 5.4e-4 of Rs off, which the tracking PLL takes
