@@ -176,8 +176,9 @@ task automatic test_ber();
            link.index_pair, link.ebn0_db, scoreboard.payload_bits, scoreboard.bit_errors,
            scoreboard.bits_missing, scoreboard.tally_frames, losses, locked);
   if ($test$plusargs("IMPAIR"))
-    $display("impair: bursts %0d clipped %0d samples %0d symbols %0d", burst_samples / channel.impulse_length,
-             channel.clipped_count, channel.sample_count, count_symbols);
+    $display("impair: bursts %0d clipped %0d samples %0d symbols %0d",
+             burst_samples / channel.impulse_length, channel.clipped_count, channel.sample_count,
+             count_symbols);
   if (max_ber >= 0.0)
     check(real'(scoreboard.bit_errors) <= max_ber * real'(scoreboard.payload_bits),
           $sformatf("BER %0d errors in %0d bits, at most %g wanted", scoreboard.bit_errors,
