@@ -612,7 +612,15 @@ The measurement targets below run with ``make test``.
        A ratio above twice is printed with the float erasure bound of the
        pair, read from the file that ``make analysis`` writes. The bursts
        draw on a generator of their own, seeded with the seed plus 1,000,
-       so both runs see the same channel noise.
+       so both runs see the same channel noise. Each pair's line also
+       gives the bursts counted against the channel's one per 5,000
+       symbols over the counted symbols, and the bit errors added per
+       burst. The count starts at frame LOCK, shortly before the first
+       burst at symbol 3,000, so a count much shorter than 200,000 bits
+       holds more bursts than the channel's rate and reads a higher
+       ratio. ``scripts/ber_impair.py --impair`` with ``clip``, ``dc`` or
+       ``bursts`` runs one impairment alone (``+IMPAIR=clip`` and so on)
+       against the same clean runs.
    * - ``make acq-trials``
      - 40 seeded cold starts per index pair at 2% offset with a Doppler
        ramp
@@ -657,7 +665,9 @@ same DC offset, bursts and tracked clip level as the testbench, with ideal
 DC removal and the burst samples set to zero. The ratio of its BER to the
 clean BER on the same noise is the part of the bad-input BER that no
 receiver of this kind avoids, and it is written to
-``dv/model/bursts_bound.txt`` for ``make ber-impair``.
+``dv/model/bursts_bound.txt`` for ``make ber-impair``. The bit errors the
+bad input adds per burst are printed beside it, and ``--impair`` applies
+the clip, the DC offset or the bursts alone.
 
 Collisions, counters and interrupts at the top level
 ----------------------------------------------------
@@ -1643,9 +1653,10 @@ Further weaknesses found by reasoning are listed below.
   entry is taken as a missed check, and any other return as a restart of
   the decoded stream, which the ports do not show.
 * The bad-input target compares with the clean BER at the float model's
-  1e-3 point, where the blanked bursts alone add about 1.3e-3
-  (``analysis_bursts.py``), so no receiver of this kind stays within twice
-  the clean BER there.
+  1e-3 point, where the bad input adds 1.4e-3 to 1.5e-3 even with ideal
+  DC removal and ideal blanking, 2.36, 2.95 and 2.16 times the clean BER
+  over 400 bursts per pair (``analysis_bursts.py``), so no receiver of
+  this kind stays within twice the clean BER there.
 * A cut of an open frame acts at once while the byte packer runs 64 bits
   behind, so up to 8 bytes of a frame that has fully arrived are lost to a
   cut.
