@@ -512,7 +512,14 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable
+     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable. The
+       estimate of each rail follows the input mean with a time constant
+       of 2^shift input samples, up to a bound of 1/32 of the AGC
+       reference level after the AGC gain (4% of a constant envelope's
+       amplitude). It follows DC changes in the acquisition states IDLE,
+       SEARCH and FINE only, and is held from PLL on, so no DC change is
+       followed in PLL, VERIFY, TRACK or LOST. A DC offset beyond the
+       bound is reduced by the bound's value, not removed in full.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -674,7 +681,9 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
-       in the scale of the 16-bit left-justified input
+       in the scale of the 16-bit left-justified input. The magnitude of
+       each, times AGC_GAIN / 4096, passes 1/32 of the AGC reference level
+       by at most one estimator step while the gain is steady (IN_DC).
 
 4.6 Event counters
 ------------------

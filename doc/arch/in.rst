@@ -46,7 +46,8 @@ document.
    * - ``reg_agc_ref``
      - in
      - 16
-     - AGC reference level REF, in \|I\|+\|Q\| units
+     - AGC reference level REF, in \|I\|+\|Q\| units, which also sets
+       the DC estimate bound
    * - ``reg_agc_attack``, ``reg_agc_decay``
      - in
      - 4, 4
@@ -140,16 +141,117 @@ time.
 Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
 (E/2^16 input LSBs), reset to 0. The reported estimate is
 ``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). For a sample x, with E the
-estimate left by the previous sample:
+estimate and G the gain (section 4.2) left by the previous sample:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). If
-  ``sync_dc_freeze`` is 0 and the sample is not a sure blank (section
-  4.3), E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋, otherwise E is
-  kept.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). The step is
+  d = ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋. The rail is at the bound when
+  \|⌊E / 2^16⌋\|·G ≥ REF·2^7, and d is outward when it has the sign of E
+  (E ≥ 0 and d ≥ 0, or E < 0 and d < 0). E becomes E + d if
+  ``sync_dc_freeze`` is 0, the sample is not a sure blank (section 4.3)
+  and the rail is not both at the bound with d outward. Otherwise E is
+  kept. Each rail is decided on its own.
 * With ``reg_dc_enable`` = 0, y = x and E becomes 0.
 
 The update keeps E between its old value and x·2^16, so it needs no
-saturation. The time constant is 2^S\ :sub:`dc` samples.
+saturation. The time constant is 2^S\ :sub:`dc` samples, 4,096 at the
+reset shift of 12 (819 symbols at 5 samples per symbol, 102 at 40).
+
+The bound is REF/32 of each rail after the gain: since G/4096 is the gain,
+\|⌊E / 2^16⌋\|·G/4096 ≥ REF/32 is the condition above. For a
+constant-envelope input whose level the AGC has brought to REF the
+envelope is π·REF/4 after the gain, so the bound is 4/(32π) = 3.98% of the
+envelope on each rail, 5.6% as a vector at 45°. An estimate that reaches
+the bound stays within one step of it while the input mean lies beyond it,
+and moves back inside with the inward steps once the input mean does. A
+change of the gain moves the bound with it, and an estimate left beyond a
+bound that has fallen only takes inward steps until it is inside again.
+With REF = 0 every rail is at the bound, so E stays within one step of 0.
+
+The bound exists because the estimator cannot tell a converter offset from
+the signal's own spectral line. A periodic payload of P symbols that turns
+the carrier phase by Φ cycles per period has a line at zero frequency when
+P times the carrier offset (cycles per symbol) plus Φ is a whole number:
+the fill (+1, +3, −1, −3) at zero offset, and fills such as 0x02 and 0x2A
+at ±Rs/64. Any linear estimator of the mean learns such a line within a
+few time constants, and taking it out of the signal disturbs the
+acquisition and the timing and carrier loops. A slower estimator only
+delays this, and by fewer symbols at the lower rates. The bound keeps
+what a line can remove below REF/32 per rail at every rate, while a
+converter offset up to REF/32 per rail is removed in full and a larger one
+is reduced by REF/32.
+
+The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
+held from PLL on (``sync_dc_freeze``, the synchronization controller
+chapter), so in VERIFY, TRACK and LOST no DC change is followed. An estimate
+held at the bound stays there until the next acquisition.
+
+The reference model gives the figures below for cold starts at 30 dB
+Eb/N0 and 5 samples per symbol with the reset settings, an envelope of
+0.25 of full scale, after 4,594 symbols (the acquisition bound of the
+interface specification), seed 1 for the fills and seeds 1 and 2 for the
+bad input (``make analysis``). The line is the magnitude of the payload's
+mean, and the estimate is the vector magnitude, both in units of the
+envelope. The bad-input channel adds a DC
+offset of (0.02, −0.015) of full scale, 0.1 of the envelope, ahead of a
+clip of 10% of the samples, on random data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 12 20 20
+
+   * - Input
+     - Index pair
+     - Line
+     - Estimate without the bound
+     - Estimate with the bound
+   * - fill (+1, +3, −1, −3), zero offset
+     - {4/16,5/16}
+     - 0.604
+     - 0.603
+     - 0.054
+   * - fill (+1, +3, −1, −3), zero offset
+     - {5/16,6/16}
+     - 0.455
+     - 0.454
+     - 0.056
+   * - fill (+1, +3, −1, −3), zero offset
+     - {9/16,10/16}
+     - 0.133
+     - 0.133
+     - 0.055
+   * - fill 0x02, +Rs/64
+     - {4/16,5/16}
+     - 0.375
+     - 0.373
+     - 0.056
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}
+     - 0.883
+     - 0.880
+     - 0.055
+   * - fill 0x2A, −Rs/64
+     - {5/16,6/16}
+     - 0.821
+     - 0.818
+     - 0.045
+   * - bad input, zero offset
+     - each pair
+     - 0.004 to 0.022
+     - 0.065 to 0.110
+     - 0.030 to 0.052
+   * - bad input, +Rs/64
+     - {4/16,5/16}
+     - 0.010 to 0.016
+     - 0.114 to 0.141
+     - 0.045 to 0.048
+
+Without the bound the estimate takes out nearly the whole line. With it, at
+most 0.056 of the envelope is taken out of any of these payloads, and the
+bad-input offset is reduced by 0.03 to 0.05 of the envelope and not
+removed in full, which the clip also biases. The bound is set by the
+weakest of these cases: a top-level cold start on the fill at zero offset
+(pair {4/16,5/16}, seed 1) reaches no frame with a bound of REF/8 or
+REF/16 and delivers every frame with REF/32.
 
 4.2 Gain
 --------
@@ -414,10 +516,12 @@ takes the transfer.
      - at least 4 clocks apart
 
 The pipeline stages are: capture (0), DC correction, estimator error,
-full-scale comparison, clipped-run count and start (1), gain partial
-products by the upper and lower byte of G, estimator shift, clipped-run
-trigger and sure blank (2), sum of the partial products, rounding,
-saturation and estimate update (3), level error, gain step shift and
+estimate magnitude, full-scale comparison, clipped-run count and start
+(1), gain partial products by the upper and lower byte of G, bound partial
+products of the estimate magnitude by the same bytes, estimator shift,
+clipped-run trigger and sure blank (2), sum of the partial products,
+rounding, saturation, bound comparison as one three-input sum with the
+negated bound, and estimate update (3), level error, gain step shift and
 threshold comparison (4), blanker, gain update and output (5). At the
 highest input rate the gain of one sample is written at the edge just
 before the multiply of the next, and the estimate one clock before the
@@ -440,7 +544,8 @@ estimate with a reference model of sections 3 and 4, and checks the
 latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
 the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
-of every gain update, and the blanking run bound. The cases are listed
+of every gain update, the blanking run bound, and that a rail of the DC
+estimate at its bound never moves outward. The cases are listed
 below.
 
 .. list-table::
@@ -459,8 +564,13 @@ below.
      - ``s_axis_tready`` and ``in_valid`` low in reset, a transfer taken in
        the first cycle after it
    * - DC estimate
-     - converges on an offset, holds exactly while ``sync_dc_freeze`` is
-       high, converges again after it, clears when disabled
+     - converges on an offset inside the bound, holds exactly while
+       ``sync_dc_freeze`` is high, converges again after it
+   * - DC estimate bound
+     - an offset of 2/3 and 1/2 of a tone's amplitude leaves each rail's
+       estimate at 0.9 to 1.05 of REF/32 after the gain, with its sign; a
+       later offset inside the bound is followed again; the estimate
+       clears when disabled
    * - AGC settling
      - level within 15% of REF from a weak and a strong tone
    * - Gain limits
