@@ -46,12 +46,17 @@ module pcpm_in #(
   localparam integer SW = PCPM_SMP_W;
   localparam integer DC_W = 32;
   localparam integer DC_FRAC_W = 16;
+  localparam integer DC_MAG_W = 16;
+  localparam integer DC_PART_W = DC_MAG_W + PCPM_GAIN_W / 2;
+  localparam integer DC_BOUND_W = DC_MAG_W + PCPM_GAIN_W + 2;
+  localparam integer DC_BOUND_SHIFT = 5;
   localparam integer AGC_W = 20;
   localparam integer AGC_EXTRA_W = AGC_W - PCPM_GAIN_W;
   localparam integer PROD_W = 33;
   localparam integer GAIN_HALF_W = PCPM_GAIN_W / 2;
   localparam integer PART_W = SW + GAIN_HALF_W + 1;
   localparam integer GAIN_FRAC_W = 12;
+  localparam integer DC_BOUND_POS = GAIN_FRAC_W - DC_BOUND_SHIFT;
   localparam integer ERR_W = 18;
   localparam integer THR_W = 24;
   localparam integer LEVEL_W = SW + 1;
@@ -155,19 +160,28 @@ module pcpm_in #(
   // ==========================================================================
   // Stage 1: DC correction and estimator error
   // ==========================================================================
-  reg signed  [DC_W-1:0] in_dc_est_i;
-  reg signed  [DC_W-1:0] in_dc_est_q;
+  reg signed  [    DC_W-1:0] in_dc_est_i;
+  reg signed  [    DC_W-1:0] in_dc_est_q;
 
-  wire signed [    SW:0] in_dc_diff_i = in_x_i_s0 - $signed(in_dc_est_i[DC_W-1:DC_FRAC_W]);
-  wire signed [    SW:0] in_dc_diff_q = in_x_q_s0 - $signed(in_dc_est_q[DC_W-1:DC_FRAC_W]);
-  wire signed [  DC_W:0] in_dc_err_i = $signed({in_x_i_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_i;
-  wire signed [  DC_W:0] in_dc_err_q = $signed({in_x_q_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_q;
+  wire signed [        SW:0] in_dc_diff_i = in_x_i_s0 - $signed(in_dc_est_i[DC_W-1:DC_FRAC_W]);
+  wire signed [        SW:0] in_dc_diff_q = in_x_q_s0 - $signed(in_dc_est_q[DC_W-1:DC_FRAC_W]);
+  wire signed [      DC_W:0] in_dc_err_i = $signed({in_x_i_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_i;
+  wire signed [      DC_W:0] in_dc_err_q = $signed({in_x_q_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_q;
 
-  reg                    in_v_s1;
-  reg signed  [  SW-1:0] in_y_i_s1;
-  reg signed  [  SW-1:0] in_y_q_s1;
-  reg signed  [  DC_W:0] in_dc_err_i_s1;
-  reg signed  [  DC_W:0] in_dc_err_q_s1;
+  // |in_dc| for the bound; |-32768| = 32768 still fits 16 unsigned bits
+  wire        [DC_MAG_W-1:0] in_dc_old_i = in_dc_est_i[DC_W-1:DC_FRAC_W];
+  wire        [DC_MAG_W-1:0] in_dc_old_q = in_dc_est_q[DC_W-1:DC_FRAC_W];
+  wire        [DC_MAG_W-1:0] in_dc_mag_i = in_dc_old_i[DC_MAG_W-1] ? -in_dc_old_i : in_dc_old_i;
+  wire        [DC_MAG_W-1:0] in_dc_mag_q = in_dc_old_q[DC_MAG_W-1] ? -in_dc_old_q : in_dc_old_q;
+
+  reg                        in_v_s1;
+  reg signed  [      SW-1:0] in_y_i_s1;
+  reg signed  [      SW-1:0] in_y_q_s1;
+  reg signed  [      DC_W:0] in_dc_err_i_s1;
+  reg signed  [      DC_W:0] in_dc_err_q_s1;
+
+  reg         [DC_MAG_W-1:0] in_dc_mag_i_s1;
+  reg         [DC_MAG_W-1:0] in_dc_mag_q_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +190,8 @@ module pcpm_in #(
       in_y_q_s1      <= {SW{1'b0}};
       in_dc_err_i_s1 <= {(DC_W + 1) {1'b0}};
       in_dc_err_q_s1 <= {(DC_W + 1) {1'b0}};
+      in_dc_mag_i_s1 <= {DC_MAG_W{1'b0}};
+      in_dc_mag_q_s1 <= {DC_MAG_W{1'b0}};
     end else begin
       in_v_s1 <= in_v_s0;
       if (in_v_s0) begin
@@ -187,6 +203,8 @@ module pcpm_in #(
         ) : in_x_q_s0;
         in_dc_err_i_s1 <= in_dc_err_i;
         in_dc_err_q_s1 <= in_dc_err_q;
+        in_dc_mag_i_s1 <= in_dc_mag_i;
+        in_dc_mag_q_s1 <= in_dc_mag_q;
       end
     end
   end
@@ -265,31 +283,44 @@ module pcpm_in #(
   reg signed [         DC_W:0] in_dc_step_i_s2;
   reg signed [         DC_W:0] in_dc_step_q_s2;
 
+  reg        [  DC_PART_W-1:0] in_dc_part_hi_i_s2;
+  reg        [  DC_PART_W-1:0] in_dc_part_lo_i_s2;
+  reg        [  DC_PART_W-1:0] in_dc_part_hi_q_s2;
+  reg        [  DC_PART_W-1:0] in_dc_part_lo_q_s2;
+
   reg                          in_clip_s2;
   reg                          in_sure_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_v_s2         <= 1'b0;
-      in_part_hi_i_s2 <= {PART_W{1'b0}};
-      in_part_lo_i_s2 <= {PART_W{1'b0}};
-      in_part_hi_q_s2 <= {PART_W{1'b0}};
-      in_part_lo_q_s2 <= {PART_W{1'b0}};
-      in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
-      in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
-      in_clip_s2      <= 1'b0;
-      in_sure_s2      <= 1'b0;
+      in_v_s2            <= 1'b0;
+      in_part_hi_i_s2    <= {PART_W{1'b0}};
+      in_part_lo_i_s2    <= {PART_W{1'b0}};
+      in_part_hi_q_s2    <= {PART_W{1'b0}};
+      in_part_lo_q_s2    <= {PART_W{1'b0}};
+      in_dc_step_i_s2    <= {(DC_W + 1) {1'b0}};
+      in_dc_step_q_s2    <= {(DC_W + 1) {1'b0}};
+      in_dc_part_hi_i_s2 <= {DC_PART_W{1'b0}};
+      in_dc_part_lo_i_s2 <= {DC_PART_W{1'b0}};
+      in_dc_part_hi_q_s2 <= {DC_PART_W{1'b0}};
+      in_dc_part_lo_q_s2 <= {DC_PART_W{1'b0}};
+      in_clip_s2         <= 1'b0;
+      in_sure_s2         <= 1'b0;
     end else begin
       in_v_s2 <= in_v_s1;
       if (in_v_s1) begin
-        in_clip_s2      <= in_clip;
-        in_sure_s2      <= in_sure;
-        in_part_hi_i_s2 <= in_y_i_s1 * $signed(in_gain_high);
-        in_part_lo_i_s2 <= in_y_i_s1 * $signed(in_gain_low);
-        in_part_hi_q_s2 <= in_y_q_s1 * $signed(in_gain_high);
-        in_part_lo_q_s2 <= in_y_q_s1 * $signed(in_gain_low);
-        in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
-        in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
+        in_clip_s2         <= in_clip;
+        in_sure_s2         <= in_sure;
+        in_part_hi_i_s2    <= in_y_i_s1 * $signed(in_gain_high);
+        in_part_lo_i_s2    <= in_y_i_s1 * $signed(in_gain_low);
+        in_part_hi_q_s2    <= in_y_q_s1 * $signed(in_gain_high);
+        in_part_lo_q_s2    <= in_y_q_s1 * $signed(in_gain_low);
+        in_dc_step_i_s2    <= in_dc_err_i_s1 >>> in_dc_shift_s0;
+        in_dc_step_q_s2    <= in_dc_err_q_s1 >>> in_dc_shift_s0;
+        in_dc_part_hi_i_s2 <= in_dc_mag_i_s1 * in_gain[PCPM_GAIN_W-1:GAIN_HALF_W];
+        in_dc_part_lo_i_s2 <= in_dc_mag_i_s1 * in_gain[GAIN_HALF_W-1:0];
+        in_dc_part_hi_q_s2 <= in_dc_mag_q_s1 * in_gain[PCPM_GAIN_W-1:GAIN_HALF_W];
+        in_dc_part_lo_q_s2 <= in_dc_mag_q_s1 * in_gain[GAIN_HALF_W-1:0];
       end
     end
   end
@@ -309,8 +340,29 @@ module pcpm_in #(
   ) + {{(PROD_W - PART_W) {in_part_lo_q_s2[PART_W-1]}}, in_part_lo_q_s2}) + GAIN_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Bound of the estimate: |in_dc| G against REF 2^(12 - DC_BOUND_SHIFT),
+  // so that after the gain a rail's estimate stays near REF / 32. The partial
+  // products and the negated bound are summed as one three-input add, as the
+  // gain rounding is, and the sign of the sum tells the comparison.
+  wire [DC_BOUND_W-1:0] in_dc_bound = {{(DC_BOUND_W - 16) {1'b0}}, in_agc_ref_s0} << DC_BOUND_POS;
+  wire [DC_BOUND_W-1:0] in_dc_bound_neg = -in_dc_bound;
+  wire [DC_BOUND_W-1:0] in_dc_room_i = {2'b00, in_dc_part_hi_i_s2, {GAIN_HALF_W{1'b0}}} +
+      {{(DC_BOUND_W - DC_PART_W) {1'b0}}, in_dc_part_lo_i_s2} + in_dc_bound_neg;
+  wire [DC_BOUND_W-1:0] in_dc_room_q = {2'b00, in_dc_part_hi_q_s2, {GAIN_HALF_W{1'b0}}} +
+      {{(DC_BOUND_W - DC_PART_W) {1'b0}}, in_dc_part_lo_q_s2} + in_dc_bound_neg;
+  wire in_dc_at_bound_i = ~in_dc_room_i[DC_BOUND_W-1];
+  wire in_dc_at_bound_q = ~in_dc_room_q[DC_BOUND_W-1];
+  // A step is outward when it has the sign of the estimate; a zero step on
+  // a zero estimate counts as outward and changes nothing either way.
+  wire in_dc_out_i = in_dc_est_i[DC_W-1] == in_dc_step_i_s2[DC_W];
+  wire in_dc_out_q = in_dc_est_q[DC_W-1] == in_dc_step_q_s2[DC_W];
+  wire in_dc_move = ~in_dc_freeze_s0 & ~in_sure_s2;
+  wire in_dc_move_i = in_dc_move & ~(in_dc_at_bound_i & in_dc_out_i);
+  wire in_dc_move_q = in_dc_move & ~(in_dc_at_bound_q & in_dc_out_q);
+
   // The estimate moves toward the sample by a fraction of the error, so it
-  // stays inside the sample range and the sum needs no saturation.
+  // stays inside the sample range and the sum needs no saturation. At the
+  // bound it only moves back toward zero.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_dc_est_i <= {DC_W{1'b0}};
@@ -319,9 +371,13 @@ module pcpm_in #(
       if (!in_dc_enable_s0) begin
         in_dc_est_i <= {DC_W{1'b0}};
         in_dc_est_q <= {DC_W{1'b0}};
-      end else if (!in_dc_freeze_s0 && !in_sure_s2) begin
-        in_dc_est_i <= in_dc_next_i[DC_W-1:0];
-        in_dc_est_q <= in_dc_next_q[DC_W-1:0];
+      end else begin
+        if (in_dc_move_i) begin
+          in_dc_est_i <= in_dc_next_i[DC_W-1:0];
+        end
+        if (in_dc_move_q) begin
+          in_dc_est_q <= in_dc_next_q[DC_W-1:0];
+        end
       end
     end
   end

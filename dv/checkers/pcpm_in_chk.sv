@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_in_chk.sv : input pacing, spacing and AGC saturation assertions
+// pcpm_in_chk.sv : input pacing, spacing, AGC and DC bound assertions
 // ============================================================================
 
 module pcpm_in_chk (
@@ -22,6 +22,8 @@ module pcpm_in_chk (
     input logic               in_sure_s2,
     input logic signed [31:0] in_dc_est_i,
     input logic signed [31:0] in_dc_est_q,
+    input logic               in_dc_at_bound_i,
+    input logic               in_dc_at_bound_q,
     input logic               in_clip_s4,
     input logic               in_imp_enable_s3,
     input logic               in_locked,
@@ -111,6 +113,27 @@ module pcpm_in_chk (
       in_dc_est_q
   ))
   else $error("DC estimate moved on a sure blank");
+
+  // A rail at the bound never moves outward
+  a_dc_bound_i :
+  assert property (@(posedge clk) disable iff (!rst_n) in_v_s2 && in_dc_at_bound_i |=> ($past(
+      in_dc_est_i
+  ) >= 0 ? in_dc_est_i <= $past(
+      in_dc_est_i
+  ) : in_dc_est_i >= $past(
+      in_dc_est_i
+  )))
+  else $error("I DC estimate moved outward at the bound");
+
+  a_dc_bound_q :
+  assert property (@(posedge clk) disable iff (!rst_n) in_v_s2 && in_dc_at_bound_q |=> ($past(
+      in_dc_est_q
+  ) >= 0 ? in_dc_est_q <= $past(
+      in_dc_est_q
+  ) : in_dc_est_q >= $past(
+      in_dc_est_q
+  )))
+  else $error("Q DC estimate moved outward at the bound");
 
   a_clip_blank :
   assert property (
