@@ -647,11 +647,19 @@ def words_from_complex(x, bits=16):
 def in_dc_and_agc():
     rng = np.random.default_rng(100)
     n = 20000
-    x = 0.1 * np.exp(2j * np.pi * 0.1 * np.arange(n)) + (0.05 - 0.03j)
+    # An offset inside the bound (about 130 LSB per rail for this tone) is
+    # followed, and a large one leaves each rail at REF / 32 after the gain
+    x = 0.1 * np.exp(2j * np.pi * 0.1 * np.arange(n)) + (0.0035 - 0.002j)
     settings = conditioner.settings_from_registers(in_dc=0x10A)
     out = conditioner.run(words_from_complex(x), settings, {15000: {"dc_freeze": True}})
-    check(abs(out[14999]["dc_i"] - 0.05 * 32768) < 40 and abs(out[14999]["dc_q"] + 0.03 * 32768) < 40, "DC converges")
+    check(abs(out[14999]["dc_i"] - 0.0035 * 32768) < 15 and abs(out[14999]["dc_q"] + 0.002 * 32768) < 15,
+          "DC converges")
     check(all(o["dc_i"] == out[15000]["dc_i"] for o in out[15000:]), "DC held by the freeze")
+    big = conditioner.run(words_from_complex(x + (0.05 - 0.03j)), settings)
+    bound = 0x2000 / 32
+    after = [abs(big[-1][k]) * big[-1]["gain"] / 4096 / bound for k in ("dc_i", "dc_q")]
+    check(big[-1]["dc_i"] > 0 and big[-1]["dc_q"] < 0 and all(0.9 < a < 1.05 for a in after),
+          f"DC estimate at {after[0]:.3f}, {after[1]:.3f} of the bound")
     level = np.mean([abs(o["i"]) + abs(o["q"]) for o in out[-2000:]])
     check(abs(level - 0x2000) < 0.15 * 0x2000, f"AGC level {level:.0f}")
     off = conditioner.run(words_from_complex(x[:100]), conditioner.InputSettings(dc_enable=False, agc_enable=False))

@@ -6,6 +6,8 @@ from dataclasses import dataclass, field, replace
 
 A_MAX = (1 << 20) - 1
 FULL_SCALE = 0x7FF0
+GAIN_FRAC_W = 12
+DC_BOUND_SHIFT = 5         # estimate bound, REF / 2^5 after the gain
 
 
 def sat16(value):
@@ -71,19 +73,23 @@ class InputStage:
                 and ((clip and not locked) or (self.blanking and self.hold != 0)))
         self.clip_count = min(self.clip_count + 1, 255) if both else 0
 
-        # DC removal
+        # DC removal, bounded to REF / 2^DC_BOUND_SHIFT after the gain
+        gain = self.acc >> 4
+        bound = s.agc_ref << (GAIN_FRAC_W - DC_BOUND_SHIFT)
         y = []
         for rail in range(2):
             if s.dc_enable:
                 y.append(sat16(x[rail] - (self.est[rail] >> 16)))
-                if not s.dc_freeze and not sure:
-                    self.est[rail] += ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
+                step = ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
+                at_bound = abs(self.est[rail] >> 16) * gain >= bound
+                away = (self.est[rail] < 0) == (step < 0)
+                if not s.dc_freeze and not sure and not (at_bound and away):
+                    self.est[rail] += step
             else:
                 y.append(x[rail])
                 self.est[rail] = 0
 
         # gain and level
-        gain = self.acc >> 4
         g = [sat16((v * gain + 2048) >> 12) for v in y]
         level = abs(g[0]) + abs(g[1])
         error = s.agc_ref - level
