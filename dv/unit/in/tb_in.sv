@@ -175,6 +175,9 @@ module tb_in;
   localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
   localparam int FULL_SCALE = 16'h7FF0;
   localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
+  // DC estimate bound: REF / 32 after the gain, REF 2^7 against |E / 2^16| G
+  localparam int DC_BOUND_POS = 7;
+  localparam real DC_BOUND = real'(AGC_REF) / 32.0;
 
   function automatic void model_reset();
     m_dc_i = 0;
@@ -209,7 +212,8 @@ module tb_in;
   function automatic void model_sample(logic [31:0] data);
     expect_t e;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
-    longint p_i, p_q, sum;
+    longint p_i, p_q, sum, step_i, step_q, bound;
+    bit out_i, out_q;
     bit over, locked, trigger, want, level_step, blank;
     bit rail_i, rail_q, start, clip, sure;
 
@@ -226,14 +230,21 @@ module tb_in;
     sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
         ((clip && !locked) || (m_blanking && m_hold != 0));
 
-    // DC removal with the estimate before this sample
+    // DC removal with the estimate and the gain before this sample. A rail
+    // at the bound (|E / 2^16| G >= REF 2^7) takes only inward steps.
+    gain = m_acc >> 4;
     if (reg_dc_enable) begin
       y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
       y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
-      if (!sync_dc_freeze && !sure) begin
-        m_dc_i = m_dc_i + (((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift);
-        m_dc_q = m_dc_q + (((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift);
-      end
+      step_i = ((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift;
+      step_q = ((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift;
+      bound = longint'(reg_agc_ref) <<< DC_BOUND_POS;
+      out_i = (longint'(iabs(int'(m_dc_i >>> 16))) * gain >= bound) &&
+          ((m_dc_i < 0) == (step_i < 0));
+      out_q = (longint'(iabs(int'(m_dc_q >>> 16))) * gain >= bound) &&
+          ((m_dc_q < 0) == (step_q < 0));
+      if (!sync_dc_freeze && !sure && !out_i) m_dc_i = m_dc_i + step_i;
+      if (!sync_dc_freeze && !sure && !out_q) m_dc_q = m_dc_q + step_q;
     end else begin
       y_i = x_i;
       y_q = x_q;
@@ -242,7 +253,6 @@ module tb_in;
     end
 
     // Gain
-    gain = m_acc >> 4;
     p_i = longint'(y_i) * gain;
     p_q = longint'(y_q) * gain;
     g_i = sat16((p_i + 2048) >>> 12);
@@ -542,6 +552,10 @@ module tb_in;
     real level;
     int  held_i;
     int  held_q;
+    int  dc_i_now;
+    int  dc_q_now;
+    real bounded_i;
+    real bounded_q;
 
     // a falling edge at time 0 resets the DUT whatever its start state
     rst_n = 1'b0;
@@ -613,27 +627,61 @@ module tb_in;
     check(n_out > 0 && expected.size() == 0, "first sample after reset not delivered");
 
     // ------------------------------------------------------------------------
-    // DC estimate converges while free and holds while frozen
+    // DC estimate converges while free and holds while frozen. The offsets
+    // lie inside the bound, about 120 LSB per rail for this tone once the
+    // gain has settled. The tolerance of 40 LSB covers the tone's ripple
+    // through the estimator (about 13 LSB at a shift of 11), the noise and
+    // the flooring of a 12-bit code (16 LSB steps).
     // ------------------------------------------------------------------------
     do_reset(2);
-    reg_dc_shift   = 4'd10;
+    reg_dc_shift   = 4'd11;
     reg_imp_enable = 1'b0;
-    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
+    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 70.0, -50.0), 0.2);
     drain();
-    check(iabs($signed(in_dc_i) - 2000) < 60 && iabs($signed(in_dc_q) + 1500) < 60, $sformatf(
+    check(iabs($signed(in_dc_i) - 70) < 40 && iabs($signed(in_dc_q) + 50) < 40, $sformatf(
           "DC estimate %0d,%0d after convergence", $signed(in_dc_i), $signed(in_dc_q)));
     sync_dc_freeze = 1'b1;
     held_i = $signed(in_dc_i);
     held_q = $signed(in_dc_q);
-    for (int n = 0; n < 2000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
+    for (int n = 0; n < 2000; n++) send(tone(3000.0, 300.0, -80.0, 60.0), 0.2);
     drain();
     check($signed(in_dc_i) == held_i && $signed(in_dc_q) == held_q,
           "DC estimate moved while frozen");
     sync_dc_freeze = 1'b0;
-    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
+    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, -80.0, 60.0), 0.2);
     drain();
-    check(iabs($signed(in_dc_i) + 3000) < 60 && iabs($signed(in_dc_q) - 2500) < 60, $sformatf(
+    check(iabs($signed(in_dc_i) + 80) < 40 && iabs($signed(in_dc_q) - 60) < 40, $sformatf(
           "DC estimate %0d,%0d after release", $signed(in_dc_i), $signed(in_dc_q)));
+
+    // ------------------------------------------------------------------------
+    // DC estimate bound: an offset of 2/3 and 1/2 of the tone amplitude, as
+    // a payload's line at zero frequency can carry, leaves each rail's
+    // estimate at REF / 32 after the gain, and the estimate comes back inside
+    // when the offset falls
+    // ------------------------------------------------------------------------
+    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
+    drain();
+    dc_i_now  = $signed(in_dc_i);
+    dc_q_now  = $signed(in_dc_q);
+    bounded_i = real'(iabs(dc_i_now)) * real'(in_agc_gain) / 4096.0 / DC_BOUND;
+    bounded_q = real'(iabs(dc_q_now)) * real'(in_agc_gain) / 4096.0 / DC_BOUND;
+    $display("DC estimate at the bound: %0d,%0d at gain %0d, %0.3f,%0.3f of REF/32", dc_i_now,
+             dc_q_now, in_agc_gain, bounded_i, bounded_q);
+    check(dc_i_now > 0 && dc_q_now < 0, $sformatf("DC estimate %0d,%0d", dc_i_now, dc_q_now));
+    check(bounded_i > 0.9 && bounded_i < 1.05 && bounded_q > 0.9 && bounded_q < 1.05, $sformatf(
+          "DC estimate %0d,%0d at gain %0d is %0.3f,%0.3f of the bound",
+          dc_i_now,
+          dc_q_now,
+          in_agc_gain,
+          bounded_i,
+          bounded_q
+          ));
+    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 40.0, -30.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    check(iabs(dc_i_now - 40) < 40 && iabs(dc_q_now + 30) < 40, $sformatf(
+          "DC estimate %0d,%0d after the offset fell inside the bound", dc_i_now, dc_q_now));
     reg_dc_enable = 1'b0;
     send(tone(3000.0, 300.0), 0.0);
     drain();
