@@ -513,13 +513,17 @@ given number of bits.
      - IN_DC
      - 0x0000_010C
      - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable. The
-       estimate of each rail follows the input mean with a time constant
-       of 2^shift input samples, up to a bound of 1/32 of the AGC
-       reference level after the AGC gain (4% of a constant envelope's
-       amplitude). It follows DC changes in the acquisition states IDLE,
+       estimate of each rail is a constant-modulus estimate of the
+       converter offset: it follows a DC offset of the input, and not a
+       spectral line of a constant-envelope signal at zero frequency (at
+       30 dB Eb/N0 at most 0.016 of the envelope of such a line in the
+       cases of the input conditioning chapter; at lower Eb/N0 a part of
+       the line is followed, as that chapter gives).
+       Its time constant is about 0.81 times 2^shift input samples at the
+       reset AGC reference level, scaling as the inverse square of that
+       level. It follows DC changes in the acquisition states IDLE,
        SEARCH and FINE only, and is held from PLL on, so no DC change is
-       followed in PLL, VERIFY, TRACK or LOST. A DC offset beyond the
-       bound is reduced by the bound's value, not removed in full.
+       followed in PLL, VERIFY, TRACK or LOST.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -681,9 +685,7 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
-       in the scale of the 16-bit left-justified input. The magnitude of
-       each, times AGC_GAIN / 4096, passes 1/32 of the AGC reference level
-       by at most one estimator step while the gain is steady (IN_DC).
+       in the scale of the 16-bit left-justified input
 
 4.6 Event counters
 ------------------

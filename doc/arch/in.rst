@@ -8,10 +8,11 @@ pcpm_in sample input and conditioning
 ``pcpm_in`` takes complex samples from the AXI4-Stream input port, removes
 their DC offset, scales them with a digital AGC and blanks impulses. Each
 accepted sample passes a fixed five-stage pipeline and leaves as one strobe
-on ``in_valid``. The AGC gain and the DC estimate are updated once per
-sample, and each update completes before the next sample can need it, so
-the output depends only on the sequence of accepted samples and the
-settings captured with them, never on the spacing between them.
+on ``in_valid``. The AGC gain is updated once per sample, and each update
+completes before the next sample can need it. The DC estimate takes once
+per sample the step formed from the third sample before (section 4.1).
+The output therefore depends only on the sequence of accepted samples and
+the settings captured with them, never on the spacing between them.
 
 All arithmetic is two's complement. ⌊x⌋ is the floor, so an arithmetic
 right shift (``>>>``) of a negative value rounds toward −∞. sat16(x) clamps
@@ -46,8 +47,7 @@ document.
    * - ``reg_agc_ref``
      - in
      - 16
-     - AGC reference level REF, in \|I\|+\|Q\| units, which also sets
-       the DC estimate bound
+     - AGC reference level REF, in \|I\|+\|Q\| units
    * - ``reg_agc_attack``, ``reg_agc_decay``
      - in
      - 4, 4
@@ -140,118 +140,134 @@ time.
 
 Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
 (E/2^16 input LSBs), reset to 0. The reported estimate is
-``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). For a sample x, with E the
-estimate and G the gain (section 4.2) left by the previous sample:
+``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). A modulus mean M, a 32-bit
+unsigned value, is reset to 2^25. For sample m, with E and M as the
+earlier samples left them:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). The step is
-  d = ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋. The rail is at the bound when
-  \|⌊E / 2^16⌋\|·G ≥ REF·2^7, and d is outward when it has the sign of E
-  (E ≥ 0 and d ≥ 0, or E < 0 and d < 0). E becomes E + d if
-  ``sync_dc_freeze`` is 0, the sample is not a sure blank (section 4.3)
-  and the rail is not both at the bound with d outward. Otherwise E is
-  kept. Each rail is decided on its own.
-* With ``reg_dc_enable`` = 0, y = x and E becomes 0.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). With
+  ``reg_dc_enable`` = 0, y = x.
+* E then takes a step. With ``reg_dc_enable`` = 0, E becomes 0. Otherwise,
+  if ``sync_dc_freeze`` is 0, E becomes sat32(E + d\ :sub:`m−3`), where
+  d\ :sub:`m−3` is the step of the third sample before this one (0 for
+  the first three samples after reset) and sat32 clamps to
+  −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1, E is kept.
+* The step of this sample is formed from the gained sample g of section
+  4.2, before blanking: Q = g\ :sub:`I`\ ² + g\ :sub:`Q`\ ², e = Q − M and
+  ε = sat16(⌊e / 2^12⌋). If the sample is not blanked (section 4.3), M
+  becomes M + ⌊e / 2^6⌋. On each rail the step is
+  d = ⌊ε·y·2^3 / 2^S\ :sub:`dc`\ ⌋ if ``reg_dc_enable`` = 1,
+  ``sync_dc_freeze`` = 0 and the sample is not blanked, and d = 0
+  otherwise.
 
-The update keeps E between its old value and x·2^16, so it needs no
-saturation. The time constant is 2^S\ :sub:`dc` samples, 4,096 at the
-reset shift of 12 (819 symbols at 5 samples per symbol, 102 at 40).
+M moves toward Q by a fraction of the error, so it stays between its old
+value and Q and needs no saturation. The step of sample m is taken by
+sample m + 3 whatever the spacing of the samples, so the output still
+depends only on their sequence (section 5).
 
-The bound is REF/32 of each rail after the gain: since G/4096 is the gain,
-\|⌊E / 2^16⌋\|·G/4096 ≥ REF/32 is the condition above. For a
-constant-envelope input whose level the AGC has brought to REF the
-envelope is π·REF/4 after the gain, so the bound is 4/(32π) = 3.98% of the
-envelope on each rail, 5.6% as a vector at 45°. An estimate that reaches
-the bound stays within one step of it while the input mean lies beyond it,
-and moves back inside with the inward steps once the input mean does. A
-change of the gain moves the bound with it, and an estimate left beyond a
-bound that has fallen only takes inward steps until it is inside again.
-With REF = 0 every rail is at the bound, so E stays within one step of 0.
+This is a constant-modulus estimate. A CPM signal has a constant envelope,
+so the modulus of the corrected sample is constant when E equals the
+converter offset. An error δ of the estimate makes the squared modulus
+swing with the signal phase, and ε·y then averages to about −A²δ/2^12,
+where A is the envelope after the gain, so each step moves E toward the
+offset. A spectral line of the signal itself leaves the envelope constant
+and is not followed. An estimator of the input mean cannot tell the two
+apart: a periodic payload of P symbols that turns the carrier phase by Φ
+cycles per period has a line at zero frequency when P times the carrier
+offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
+−3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
+takes that line, up to 0.88 of the envelope, out of the signal.
 
-The bound exists because the estimator cannot tell a converter offset from
-the signal's own spectral line. A periodic payload of P symbols that turns
-the carrier phase by Φ cycles per period has a line at zero frequency when
-P times the carrier offset (cycles per symbol) plus Φ is a whole number:
-the fill (+1, +3, −1, −3) at zero offset, and fills such as 0x02 and 0x2A
-at ±Rs/64. Any linear estimator of the mean learns such a line within a
-few time constants, and taking it out of the signal disturbs the
-acquisition and the timing and carrier loops. A slower estimator only
-delays this, and by fewer symbols at the lower rates. The bound keeps
-what a line can remove below REF/32 per rail at every rate, while a
-converter offset up to REF/32 per rail is removed in full and a larger one
-is reduced by REF/32.
+Since the error is formed after the gain and the step from the input-scale
+sample, the loop gain does not depend on the input level. The time
+constant is about 2^(S\ :sub:`dc` + 25)/A² samples, with A = π·REF/4 for a
+constant-envelope input at the level the AGC sets: 0.81·2^S\ :sub:`dc`
+samples at the reset REF of 0x2000, 3,300 at the reset shift of 12 (660
+symbols at 5 samples per symbol, 83 at 40). It scales as 1/REF². A step
+is at most 4·y/2^S\ :sub:`dc` input LSBs, a sixteenth of y at a shift of
+6; shifts that small are for tests.
 
-The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
-held from PLL on (``sync_dc_freeze``, the synchronization controller
-chapter), so in VERIFY, TRACK and LOST no DC change is followed. An estimate
-held at the bound stays there until the next acquisition.
+Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
+where L is the mean of the signal, so at a low signal-to-noise ratio a part
+of a line is still followed, and more where the signal's phase covers less
+of the circle. On a payload whose phase covers only an arc the estimate
+also converges more slowly along the line, and from an estimate further
+from the offset than the envelope it can settle at another point: the unit
+test's phase swinging by ±60 degrees converges about 16 times more slowly
+along the line, and from an estimate 1.3 envelopes away it settled 0.62
+envelopes off.
 
-The reference model gives the figures below for cold starts at 30 dB
-Eb/N0 and 5 samples per symbol with the reset settings, an envelope of
-0.25 of full scale, after 4,594 symbols (the acquisition bound of the
-interface specification), seed 1 for the fills and seeds 1 and 2 for the
-bad input (``make analysis``). The line is the magnitude of the payload's
-mean, and the estimate is the vector magnitude, both in units of the
-envelope. The bad-input channel adds a DC
-offset of (0.02, −0.015) of full scale, 0.1 of the envelope, ahead of a
-clip of 10% of the samples, on random data.
+The reference model gives the figures below after 4,594 symbols (the
+acquisition bound of the interface specification) at 5 samples per symbol
+with the reset settings, an envelope of 0.25 of full scale and seeds 1 and
+2 (``make analysis``). Each is the magnitude of the estimate's error in
+units of the envelope, for the estimate of this section and for the input
+mean at the same shift. The bad-input channel adds a DC offset of (0.02,
+−0.015) of full scale, 0.1 of the envelope, ahead of a clip of 10% of the
+samples, on random data, at zero offset and at +Rs/64 (pair
+{4/16,5/16}).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 18 12 20 20
+   :widths: 28 16 10 10 18 18
 
    * - Input
      - Index pair
+     - Eb/N0
      - Line
-     - Estimate without the bound
-     - Estimate with the bound
+     - Input mean
+     - This estimate
    * - fill (+1, +3, −1, −3), zero offset
-     - {4/16,5/16}
-     - 0.604
-     - 0.603
-     - 0.054
-   * - fill (+1, +3, −1, −3), zero offset
-     - {5/16,6/16}
-     - 0.455
-     - 0.454
-     - 0.056
-   * - fill (+1, +3, −1, −3), zero offset
-     - {9/16,10/16}
-     - 0.133
-     - 0.133
-     - 0.055
+     - each pair
+     - 30 dB
+     - 0.13 to 0.60
+     - 0.133 to 0.603
+     - 0.000 to 0.007
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
+     - 30 dB
      - 0.375
-     - 0.373
-     - 0.056
+     - 0.373, 0.374
+     - 0.000, 0.001
    * - fill 0x2A, −Rs/64
-     - {4/16,5/16}
-     - 0.883
-     - 0.880
-     - 0.055
-   * - fill 0x2A, −Rs/64
-     - {5/16,6/16}
-     - 0.821
-     - 0.818
-     - 0.045
-   * - bad input, zero offset
-     - each pair
+     - {4/16,5/16}, {5/16,6/16}
+     - 30 dB
+     - 0.88, 0.82
+     - 0.818 to 0.880
+     - 0.012 to 0.016
+   * - bad input
+     - each pair, and +Rs/64
+     - 30 dB
      - 0.004 to 0.022
-     - 0.065 to 0.110
-     - 0.030 to 0.052
-   * - bad input, +Rs/64
+     - 0.013 to 0.060
+     - 0.002 to 0.005
+   * - bad input
+     - each pair, and +Rs/64
+     - 9.13 dB
+     - 0.004 to 0.022
+     - 0.012 to 0.066
+     - 0.003 to 0.022
+   * - fill (+1, +3, −1, −3), zero offset
+     - each pair
+     - 9.13 dB
+     - 0.13 to 0.60
+     - 0.134 to 0.611
+     - 0.032 to 0.402
+   * - fill 0x02, +Rs/64
      - {4/16,5/16}
-     - 0.010 to 0.016
-     - 0.114 to 0.141
-     - 0.045 to 0.048
+     - 9.13 dB
+     - 0.375
+     - 0.366, 0.373
+     - 0.083, 0.083
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}, {5/16,6/16}
+     - 9.13 dB
+     - 0.88, 0.82
+     - 0.811 to 0.878
+     - 0.709 to 0.831
 
-Without the bound the estimate takes out nearly the whole line. With it, at
-most 0.056 of the envelope is taken out of any of these payloads, and the
-bad-input offset is reduced by 0.03 to 0.05 of the envelope and not
-removed in full, which the clip also biases. The bound is set by the
-weakest of these cases: a top-level cold start on the fill at zero offset
-(pair {4/16,5/16}, seed 1) reaches no frame with a bound of REF/8 or
-REF/16 and delivers every frame with REF/32.
+The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
+held from PLL on (``sync_dc_freeze``, the synchronization controller
+chapter), so in VERIFY, TRACK and LOST no DC change is followed.
 
 4.2 Gain
 --------
@@ -298,8 +314,6 @@ each sample, with N the clipped-run length:
 * want = ``reg_imp_enable`` ∧ (trigger ∨ (b ∧ h ≠ 0)).
 * step = want ∧ (r ≥ RMAX).
 * blank = want ∧ ¬step.
-* sure = ``reg_imp_enable`` ∧ (r < RMAX) ∧ ((clip ∧ ¬locked) ∨
-  (b ∧ h ≠ 0)).
 
 The counts then change as follows, all from their values before the sample:
 
@@ -317,15 +331,11 @@ level step. With ``reg_imp_enable`` = 0 no sample is blanked, and the hold
 count is dropped. With ``reg_clip_enable`` = 0 only the level threshold
 triggers, and c still counts.
 
-A sure blank is a sample that is blanked whatever its level, which is
-known from x and the state before the sample alone. Every sure blank is
-also a blank. The DC estimate is held on sure blanks (section 4.1), and the
-gain is held on every blank (section 4.4). A run started by the clipped-run
-detector therefore leaves both the DC estimate and the gain untouched from
-its first blanked sample to its last. A run started by the level threshold
-still updates the DC estimate with its first sample, because the level is
-only known after the estimate update of that sample (section 5), and holds
-it for the rest of the run.
+No blanked sample gives a DC step or moves the modulus mean (section 4.1),
+and the gain is held on every blank (section 4.4). The gain is therefore
+untouched from the first blanked sample of a run to its last, and the DC
+estimate from the third: its first two samples still take the steps of the
+two samples before the run.
 
 A run is started only by samples with both halves at full scale, and only
 in the sample where c\ :sub:`new` first reaches N, so the first N − 1
@@ -515,25 +525,36 @@ takes the transfer.
    * - Output strobes
      - at least 4 clocks apart
 
-The pipeline stages are: capture (0), DC correction, estimator error,
-estimate magnitude, full-scale comparison, clipped-run count and start
-(1), gain partial products by the upper and lower byte of G, bound partial
-products of the estimate magnitude by the same bytes, estimator shift,
-clipped-run trigger and sure blank (2), sum of the partial products,
-rounding, saturation, bound comparison as one three-input sum with the
-negated bound, and estimate update (3), level error, gain step shift and
-threshold comparison (4), blanker, gain update and output (5). At the
-highest input rate the gain of one sample is written at the edge just
-before the multiply of the next, and the estimate one clock before the
-next correction, so neither needs a bypass. The blanker state of one
-sample is written at the edge after the next sample's capture, before that
-sample's stage 2 reads it for the clipped-run trigger and the sure blank.
+The pipeline stages are: capture (0), DC correction, full-scale
+comparison, clipped-run count and start (1), gain partial products by the
+upper and lower byte of G, clipped-run trigger (2), sum of the partial
+products, rounding, saturation and estimate update with the step taken
+(3), level error, gain step shift and threshold comparison (4), blanker,
+gain update and output (5). At the highest input rate the gain of one
+sample is written at the edge just before the multiply of the next, and the
+estimate one clock before the next correction, so neither needs a bypass.
+The blanker state of one sample is written at the edge after the next
+sample's capture, before that sample's stage 2 reads it for the
+clipped-run trigger.
+
+The DC step of a sample is formed by a pipeline of its own
+(``pcpm_in_dc``) from the gained sample, the corrected sample and the
+blanker decision of stage 5: partial products of the squares by the bytes
+of each half (c1), the squares (c2), Q (c3), e against M (c4), the update
+of M and ε (c5), partial products of ε by the bytes of y (c6), the
+products (c7), and the scaled step written into one of four slots (c8).
+M is written one clock after the error that reads it and three before the
+next. The step of a sample taken at edge n is written at edge n + 12, and
+the sample three later, taken at edge n + 12 at the earliest, reads it at
+its estimate update at edge n + 15. The slots are written and read in
+sample order, so the delay is three samples at every spacing.
 
 6. Reset
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
+E to 0, M to 2^25, the step slots to 0, A to 2^16, and h, r, k, b and
+c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -544,8 +565,9 @@ estimate with a reference model of sections 3 and 4, and checks the
 latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
 the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
-of every gain update, the blanking run bound, and that a rail of the DC
-estimate at its bound never moves outward. The cases are listed
+of every gain update, the blanking run bound, the DC estimate held while
+frozen and between updates, no step from a blanked sample, and that every
+step slot taken has been written. The cases are listed
 below.
 
 .. list-table::
@@ -564,13 +586,14 @@ below.
      - ``s_axis_tready`` and ``in_valid`` low in reset, a transfer taken in
        the first cycle after it
    * - DC estimate
-     - converges on an offset inside the bound, holds exactly while
-       ``sync_dc_freeze`` is high, converges again after it
-   * - DC estimate bound
-     - an offset of 2/3 and 1/2 of a tone's amplitude leaves each rail's
-       estimate at 0.9 to 1.05 of REF/32 after the gain, with its sign; a
-       later offset inside the bound is followed again; the estimate
-       clears when disabled
+     - converges on an offset of a tone, holds exactly while
+       ``sync_dc_freeze`` is high, converges again after it, clears when
+       disabled
+   * - DC estimate on a line
+     - from the cleared estimate, a constant envelope whose phase swings by
+       ±60 degrees (input mean 0.75 of the amplitude) leaves the estimate
+       within 100 LSB of 0 at an amplitude of 3,000 LSB, and an offset of
+       (500, −400) added to it is found within 60 LSB
    * - AGC settling
      - level within 15% of REF from a weak and a strong tone
    * - Gain limits
@@ -592,4 +615,5 @@ below.
        run, both rails at 0x7FEF, one rail continuing a
        run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
        both rails and one rail held past RMAX with no new run after the
-       lockout, DC estimate and gain held on every sure blank
+       lockout, gain held on every blanked sample and DC estimate from the
+       third
