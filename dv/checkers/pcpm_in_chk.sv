@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_in_chk.sv : input pacing, spacing, AGC and DC bound assertions
+// pcpm_in_chk.sv : input pacing, spacing, AGC and DC step assertions
 // ============================================================================
 
 module pcpm_in_chk (
@@ -19,11 +19,9 @@ module pcpm_in_chk (
     input logic               in_v_s4,
     input logic               in_blank_now,
     input logic               in_v_s2,
-    input logic               in_sure_s2,
+    input logic               in_dc_freeze_s0,
     input logic signed [31:0] in_dc_est_i,
     input logic signed [31:0] in_dc_est_q,
-    input logic               in_dc_at_bound_i,
-    input logic               in_dc_at_bound_q,
     input logic               in_clip_s4,
     input logic               in_imp_enable_s3,
     input logic               in_locked,
@@ -103,37 +101,24 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
-  // Sure blanks hold the DC estimate and are blanked
-  a_sure_dc_hold :
+  // The freeze holds the DC estimate exactly, and it moves only at updates
+  a_freeze_dc_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_v_s2 && in_sure_s2 |=> in_dc_est_i == $past(
+      in_v_s2 && in_dc_freeze_s0 |=> in_dc_est_i == $past(
       in_dc_est_i
   ) && in_dc_est_q == $past(
       in_dc_est_q
   ))
-  else $error("DC estimate moved on a sure blank");
+  else $error("DC estimate moved while frozen");
 
-  // A rail at the bound never moves outward
-  a_dc_bound_i :
-  assert property (@(posedge clk) disable iff (!rst_n) in_v_s2 && in_dc_at_bound_i |=> ($past(
+  a_dc_only_at_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_v_s2 |=> in_dc_est_i == $past(
       in_dc_est_i
-  ) >= 0 ? in_dc_est_i <= $past(
-      in_dc_est_i
-  ) : in_dc_est_i >= $past(
-      in_dc_est_i
-  )))
-  else $error("I DC estimate moved outward at the bound");
-
-  a_dc_bound_q :
-  assert property (@(posedge clk) disable iff (!rst_n) in_v_s2 && in_dc_at_bound_q |=> ($past(
+  ) && in_dc_est_q == $past(
       in_dc_est_q
-  ) >= 0 ? in_dc_est_q <= $past(
-      in_dc_est_q
-  ) : in_dc_est_q >= $past(
-      in_dc_est_q
-  )))
-  else $error("Q DC estimate moved outward at the bound");
+  ))
+  else $error("DC estimate moved outside its update");
 
   a_clip_blank :
   assert property (
@@ -215,5 +200,42 @@ module pcpm_in_cov (
 
 endmodule
 
+// DC step pipeline: a blanked, frozen or disabled sample writes a zero
+// step, and the slot taken by a sample was written by the third one before
+module pcpm_in_dc_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               dc_v_c7,
+    input logic               dc_move_c7,
+    input logic        [ 1:0] dc_put,
+    input logic        [ 1:0] dc_get,
+    input logic               dc_take,
+    input logic signed [34:0] dc_step_i,
+    input logic signed [34:0] dc_step_q,
+    input logic               dc_v_c1,
+    input logic               dc_valid,
+    input logic               dc_blank,
+    input logic               dc_move_c1
+);
+
+  a_blank_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && dc_blank |=> !dc_move_c1)
+  else $error("blanked sample would move the DC estimate");
+
+  // Between the step write of sample n and the take of sample n + 3 the
+  // write slot runs one to three ahead of the taken slot
+  a_slot_written :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_take |-> dc_put != dc_get)
+  else $error("DC step taken from a slot not yet written");
+
+  c_dc_step :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_take && dc_step_i != 0 && dc_step_q != 0);
+
+  c_dc_zero_write :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_v_c7 && !dc_move_c7);
+
+endmodule
+
 bind pcpm_in pcpm_in_chk u_in_chk (.*);
+bind pcpm_in_dc pcpm_in_dc_chk u_in_dc_chk (.*);
 bind pcpm_in pcpm_in_cov u_in_cov (.*);
