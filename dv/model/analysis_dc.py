@@ -5,11 +5,14 @@
 #
 # A periodic payload whose phase turn per period, together with the carrier
 # offset, is a whole number of cycles has a spectral line at zero frequency.
-# The DC estimator cannot tell it from a converter offset. This script runs
-# the conditioner of the model on such payloads and on the bad-input channel
-# (random data, a DC offset ahead of a 10% clip) for the acquisition span,
-# and gives the estimate as a fraction of the signal envelope, with and
-# without the bound of the estimate (input conditioning chapter, DC removal).
+# An estimator of the input mean cannot tell it from a converter offset; the
+# constant-modulus estimate of the conditioner can, because the signal's
+# envelope is constant and an offset is what breaks it. This script runs the
+# conditioner of the model on such payloads and on the bad-input channel
+# (random data, a DC offset ahead of a 10% clip) for the acquisition bound,
+# at 30 dB and at the float 1e-3 point of pair {4/16,5/16}, and gives the
+# estimate error as a fraction of the signal envelope, with the input mean
+# followed at the same time constant for comparison.
 
 import argparse
 
@@ -19,13 +22,13 @@ from pcpm_model import channel, conditioner, cpm
 
 SPS = 5                      # input samples per symbol at the top rate
 AMPLITUDE = 0.25             # signal envelope, fraction of full scale
-EBN0_DB = 30.0
 SPAN = 4594                  # acquisition bound, symbols
 FULL = 32767.0
 RS64 = 1.0 / 64.0
-UNBOUNDED = -32              # bound shift that no estimate reaches
+EBN0_POINTS = (30.0, 9.13)   # cold-start tests, float 1e-3 point of pair 0
+MEAN_SHIFT = 12              # reset DC shift, for the input mean
 
-# (label, pair, payload symbols or None for random, offset, dc, clip)
+# (label, pair, fill byte or None for random data, offset, dc, clip)
 CASES = [
     ("fill 0xB4, zero offset", 0, 0xB4, 0.0, 0j, 0.0),
     ("fill 0xB4, zero offset", 1, 0xB4, 0.0, 0j, 0.0),
@@ -47,15 +50,15 @@ def payload_symbols(fill, count, rng):
     return np.resize(cpm.bits_to_symbols(bits), count)
 
 
-def words_of(pair, fill, offset, dc, clip, seed):
-    """tdata words and the envelope and DC in input LSBs."""
+def words_of(pair, fill, offset, dc, clip, seed, ebn0_db):
+    """tdata words, the envelope and DC in input LSBs, and the line."""
     rng = np.random.default_rng(seed)
     symbols = payload_symbols(fill, SPAN + 8, rng)
     x = cpm.modulate(symbols, pair, SPS, num_samples=SPS * SPAN,
                      phase=rng.uniform(0, 2 * np.pi))
     x = AMPLITUDE * channel.carrier(x, SPS, offset)
-    x = channel.awgn(x, EBN0_DB, SPS, rng, amplitude=AMPLITUDE)
     line = abs(np.mean(x)) / AMPLITUDE
+    x = channel.awgn(x, ebn0_db, SPS, rng, amplitude=AMPLITUDE)
     scale = FULL
     x = x + dc
     if clip:
@@ -67,38 +70,35 @@ def words_of(pair, fill, offset, dc, clip, seed):
     return channel.pack_tdata(i, q), AMPLITUDE * scale, dc * scale, line
 
 
-def final_estimate(words, bound_shift):
-    conditioner.DC_BOUND_SHIFT = bound_shift
-    out = conditioner.run(words, conditioner.settings_from_registers())
-    return complex(out[-1]["dc_i"], out[-1]["dc_q"])
+def input_mean(words):
+    """The input mean followed at the reset time constant, in input LSBs."""
+    est = [0, 0]
+    for word in words:
+        for rail, raw in enumerate((int(word) & 0xFFFF, (int(word) >> 16) & 0xFFFF)):
+            x = (raw ^ 0x8000) - 0x8000
+            est[rail] += ((x << 16) - est[rail]) >> MEAN_SHIFT
+    return complex(est[0] >> 16, est[1] >> 16)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2])
-    parser.add_argument("--bounds", type=int, nargs="+", default=[3, 4, conditioner.DC_BOUND_SHIFT],
-                        help="bound shifts K (bound REF / 2^K) to compare")
     args = parser.parse_args()
-    product = conditioner.DC_BOUND_SHIFT
-    shifts = [UNBOUNDED] + args.bounds
-    names = ["no bound"] + ["REF/%d%s" % (1 << k, " (design)" if k == product else "")
-                            for k in args.bounds]
-    print("Estimate after %d symbols at %d samples per symbol, Eb/N0 %.0f dB, reset settings,"
-          % (SPAN, SPS, EBN0_DB))
-    print("as a fraction of the envelope (largest rail, and the vector); line = |mean| of the payload.")
-    print("%-32s %-13s %4s %6s %6s  " % ("case", "pair", "seed", "line", "DC")
-          + "".join("%-13s  " % n for n in names))
-    for label, pair, fill, offset, dc, clip in CASES:
-        for seed in args.seeds:
-            words, envelope, dc_lsb, line = words_of(pair, fill, offset, dc, clip, seed)
-            cells = []
-            for shift in shifts:
-                est = final_estimate(words, shift)
-                rail = max(abs(est.real), abs(est.imag)) / envelope
-                cells.append("%5.3f %5.3f  " % (rail, abs(est) / envelope))
-            print("%-32s %-13s %4d %6.3f %6.3f  " % (label, cpm.PAIR_NAMES[pair], seed, line,
-                                                    abs(dc_lsb) / envelope) + "".join(cells))
-    conditioner.DC_BOUND_SHIFT = product
+    print("DC estimate error after %d symbols at %d samples per symbol, reset settings, as a"
+          % (SPAN, SPS))
+    print("fraction of the envelope; line = |mean| of the noiseless payload, DC = the offset.")
+    print("%-32s %-13s %5s %4s %6s %6s  %-14s %-14s" % (
+        "case", "pair", "Eb/N0", "seed", "line", "DC", "input mean", "conditioner"))
+    for ebn0_db in EBN0_POINTS:
+        for label, pair, fill, offset, dc, clip in CASES:
+            for seed in args.seeds:
+                words, envelope, dc_lsb, line = words_of(pair, fill, offset, dc, clip, seed, ebn0_db)
+                out = conditioner.run(words, conditioner.settings_from_registers())
+                est = complex(out[-1]["dc_i"], out[-1]["dc_q"])
+                mean = input_mean(words)
+                print("%-32s %-13s %5.2f %4d %6.3f %6.3f  %-14.3f %-14.3f" % (
+                    label, cpm.PAIR_NAMES[pair], ebn0_db, seed, line, abs(dc_lsb) / envelope,
+                    abs(mean - dc_lsb) / envelope, abs(est - dc_lsb) / envelope))
 
 
 if __name__ == "__main__":

@@ -647,19 +647,11 @@ def words_from_complex(x, bits=16):
 def in_dc_and_agc():
     rng = np.random.default_rng(100)
     n = 20000
-    # An offset inside the bound (about 130 LSB per rail for this tone) is
-    # followed, and a large one leaves each rail at REF / 32 after the gain
-    x = 0.1 * np.exp(2j * np.pi * 0.1 * np.arange(n)) + (0.0035 - 0.002j)
+    x = 0.1 * np.exp(2j * np.pi * 0.1 * np.arange(n)) + (0.05 - 0.03j)
     settings = conditioner.settings_from_registers(in_dc=0x10A)
     out = conditioner.run(words_from_complex(x), settings, {15000: {"dc_freeze": True}})
-    check(abs(out[14999]["dc_i"] - 0.0035 * 32768) < 15 and abs(out[14999]["dc_q"] + 0.002 * 32768) < 15,
-          "DC converges")
+    check(abs(out[14999]["dc_i"] - 0.05 * 32768) < 40 and abs(out[14999]["dc_q"] + 0.03 * 32768) < 40, "DC converges")
     check(all(o["dc_i"] == out[15000]["dc_i"] for o in out[15000:]), "DC held by the freeze")
-    big = conditioner.run(words_from_complex(x + (0.05 - 0.03j)), settings)
-    bound = 0x2000 / 32
-    after = [abs(big[-1][k]) * big[-1]["gain"] / 4096 / bound for k in ("dc_i", "dc_q")]
-    check(big[-1]["dc_i"] > 0 and big[-1]["dc_q"] < 0 and all(0.9 < a < 1.05 for a in after),
-          f"DC estimate at {after[0]:.3f}, {after[1]:.3f} of the bound")
     level = np.mean([abs(o["i"]) + abs(o["q"]) for o in out[-2000:]])
     check(abs(level - 0x2000) < 0.15 * 0x2000, f"AGC level {level:.0f}")
     off = conditioner.run(words_from_complex(x[:100]), conditioner.InputSettings(dc_enable=False, agc_enable=False))
@@ -751,11 +743,15 @@ def in_clipped_runs():
             check(blank_runs(out) == expected, f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
             check(sum(o["impulse"] for o in out) == 2, f"W{width}: impulse events")
 
-            # DC estimate and gain held from the first blanked sample
+            # Gain held from the first blanked sample; DC estimate from the
+            # third, once the steps of the two samples before the run are in
             first, length = expected[1]
             held = out[first - 1]
-            check(all((o["dc_i"], o["dc_q"], o["gain"]) == (held["dc_i"], held["dc_q"], held["gain"])
-                      for o in out[first:first + length]), f"W{width}: DC estimate or gain moved in a run")
+            check(all(o["gain"] == held["gain"] for o in out[first:first + length]),
+                  f"W{width}: gain moved in a run")
+            held = out[first + 2]
+            check(all((o["dc_i"], o["dc_q"]) == (held["dc_i"], held["dc_q"])
+                      for o in out[first + 2:first + length]), f"W{width}: DC estimate moved in a run")
 
         # one half at full scale, or both just below it
         for value_i, value_q in passing:
@@ -817,7 +813,8 @@ def in_clipped_runs():
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, -32768), (4500, 10, 32767, 32767)], 5000), settings)
     check(blank_runs(out) == [(1002, rmax), (4502, 8 + hold)], f"held rails: runs {blank_runs(out)}")
     step = 1002 + rmax
-    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rails: DC estimate not updated by the level step")
+    # the level step's own DC step is taken by the third sample after it
+    check(out[step + 3]["dc_i"] != out[step + 2]["dc_i"], "held rails: DC estimate not updated by the level step")
     check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rails: DC estimate held in the lockout")
     no_lockout = conditioner.settings_from_registers(in_imp=0x014004FF, in_lockout=0)
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, 32767)], 5000), no_lockout)

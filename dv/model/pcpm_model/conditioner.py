@@ -6,12 +6,19 @@ from dataclasses import dataclass, field, replace
 
 A_MAX = (1 << 20) - 1
 FULL_SCALE = 0x7FF0
-GAIN_FRAC_W = 12
-DC_BOUND_SHIFT = 5         # estimate bound, REF / 2^5 after the gain
+P_RESET = 1 << 25          # power reference at reset
+P_SHIFT = 6                # power reference time constant, 2^6 samples
+E_SHIFT = 12               # modulus error to 16 bits
+STEP_LEFT = 3              # step scale ahead of the DC shift
+STEP_DELAY = 3             # samples from a step to the sample that applies it
 
 
 def sat16(value):
     return max(-32768, min(32767, value))
+
+
+def sat32(value):
+    return max(-(1 << 31), min((1 << 31) - 1, value))
 
 
 @dataclass
@@ -49,6 +56,8 @@ def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, i
 class InputStage:
     """Sample-by-sample model of pcpm_in from the accepted transfers."""
     est: list = field(default_factory=lambda: [0, 0])
+    power: int = P_RESET
+    steps: list = field(default_factory=lambda: [[0, 0]] * STEP_DELAY)
     acc: int = 1 << 16
     hold: int = 0
     run: int = 0
@@ -69,27 +78,20 @@ class InputStage:
         start = both and self.clip_count + 1 == s.clip_run
         clip = s.clip_enable and (start or (self.blanking and either))
         locked = self.lock != 0
-        sure = (s.imp_enable and self.run < s.imp_max_run
-                and ((clip and not locked) or (self.blanking and self.hold != 0)))
         self.clip_count = min(self.clip_count + 1, 255) if both else 0
 
-        # DC removal, bounded to REF / 2^DC_BOUND_SHIFT after the gain
-        gain = self.acc >> 4
-        bound = s.agc_ref << (GAIN_FRAC_W - DC_BOUND_SHIFT)
-        y = []
+        # DC removal with the estimate left by the earlier samples, then the
+        # step of the sample STEP_DELAY back
+        y = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.est)]
+        old = self.steps.pop(0)
         for rail in range(2):
-            if s.dc_enable:
-                y.append(sat16(x[rail] - (self.est[rail] >> 16)))
-                step = ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
-                at_bound = abs(self.est[rail] >> 16) * gain >= bound
-                away = (self.est[rail] < 0) == (step < 0)
-                if not s.dc_freeze and not sure and not (at_bound and away):
-                    self.est[rail] += step
-            else:
-                y.append(x[rail])
+            if not s.dc_enable:
                 self.est[rail] = 0
+            elif not s.dc_freeze:
+                self.est[rail] = sat32(self.est[rail] + old[rail])
 
         # gain and level
+        gain = self.acc >> 4
         g = [sat16((v * gain + 2048) >> 12) for v in y]
         level = abs(g[0]) + abs(g[1])
         error = s.agc_ref - level
@@ -111,6 +113,16 @@ class InputStage:
         elif locked:
             self.lock -= 1
         impulse = blank and not self.blanking
+
+        # DC step: constant-modulus error of the gained sample times the
+        # corrected sample, none on a blanked, frozen or disabled sample
+        power = g[0] * g[0] + g[1] * g[1]
+        modulus_error = power - self.power
+        if not blank:
+            self.power += modulus_error >> P_SHIFT
+        error16 = sat16(modulus_error >> E_SHIFT)
+        moves = s.dc_enable and not s.dc_freeze and not blank
+        self.steps.append([((error16 * v) << STEP_LEFT) >> s.dc_shift if moves else 0 for v in y])
         self.blanking = blank
 
         # gain update
