@@ -164,6 +164,9 @@ module tb_in;
 
   longint  m_dc_i;
   longint  m_dc_q;
+  longint  m_pow;
+  longint  m_step_i   [$];
+  longint  m_step_q   [$];
   int      m_acc;
   int      m_hold;
   int      m_run;
@@ -175,13 +178,24 @@ module tb_in;
   localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
   localparam int FULL_SCALE = 16'h7FF0;
   localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
-  // DC estimate bound: REF / 32 after the gain, REF 2^7 against |E / 2^16| G
-  localparam int DC_BOUND_POS = 7;
-  localparam real DC_BOUND = real'(AGC_REF) / 32.0;
+  // DC step: power mean reset and shift, error to 16 bits, step scale, and
+  // the samples from a step to the sample that takes it
+  localparam longint P_RESET = 64'h200_0000;
+  localparam int P_SHIFT = 6;
+  localparam int E_SHIFT = 12;
+  localparam int STEP_LEFT = 3;
+  localparam int STEP_DELAY = 3;
 
   function automatic void model_reset();
     m_dc_i = 0;
     m_dc_q = 0;
+    m_pow  = P_RESET;
+    m_step_i.delete();
+    m_step_q.delete();
+    repeat (STEP_DELAY) begin
+      m_step_i.push_back(0);
+      m_step_q.push_back(0);
+    end
     m_acc = 32'h1_0000;
     m_hold = 0;
     m_run = 0;
@@ -195,6 +209,12 @@ module tb_in;
     if (value > 32767) return 32767;
     if (value < -32768) return -32768;
     return int'(value);
+  endfunction
+
+  function automatic longint sat32(longint value);
+    if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+    if (value < -64'sh8000_0000) return -64'sh8000_0000;
+    return value;
   endfunction
 
   function automatic int iabs(int value);
@@ -212,47 +232,43 @@ module tb_in;
   function automatic void model_sample(logic [31:0] data);
     expect_t e;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
-    longint p_i, p_q, sum, step_i, step_q, bound;
-    bit out_i, out_q;
+    longint p_i, p_q, sum, old_i, old_q, power, merr;
+    int err16;
     bit over, locked, trigger, want, level_step, blank;
-    bit rail_i, rail_q, start, clip, sure;
+    bit rail_i, rail_q, start, clip, moves;
 
     x_i = field16(data[15:0]);
     x_q = field16(data[31:16]);
 
-    // Clipped run and sure blank, from the state before this sample
+    // Clipped run, from the state before this sample
     rail_i = x_i >= FULL_SCALE || x_i <= -FULL_SCALE;
     rail_q = x_q >= FULL_SCALE || x_q <= -FULL_SCALE;
     start = rail_i && rail_q && (m_clip_run + 1 == int'(reg_clip_run));
     m_clip_run = (rail_i && rail_q) ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
     clip = reg_clip_enable && (start || (m_blanking && (rail_i || rail_q)));
     locked = (m_lockout != 0);
-    sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
-        ((clip && !locked) || (m_blanking && m_hold != 0));
 
-    // DC removal with the estimate and the gain before this sample. A rail
-    // at the bound (|E / 2^16| G >= REF 2^7) takes only inward steps.
-    gain = m_acc >> 4;
+    // DC removal with the estimate left by the earlier samples, then the
+    // step of the third sample back
     if (reg_dc_enable) begin
       y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
       y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
-      step_i = ((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift;
-      step_q = ((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift;
-      bound = longint'(reg_agc_ref) <<< DC_BOUND_POS;
-      out_i = (longint'(iabs(int'(m_dc_i >>> 16))) * gain >= bound) &&
-          ((m_dc_i < 0) == (step_i < 0));
-      out_q = (longint'(iabs(int'(m_dc_q >>> 16))) * gain >= bound) &&
-          ((m_dc_q < 0) == (step_q < 0));
-      if (!sync_dc_freeze && !sure && !out_i) m_dc_i = m_dc_i + step_i;
-      if (!sync_dc_freeze && !sure && !out_q) m_dc_q = m_dc_q + step_q;
     end else begin
       y_i = x_i;
       y_q = x_q;
+    end
+    old_i = m_step_i.pop_front();
+    old_q = m_step_q.pop_front();
+    if (!reg_dc_enable) begin
       m_dc_i = 0;
       m_dc_q = 0;
+    end else if (!sync_dc_freeze) begin
+      m_dc_i = sat32(m_dc_i + old_i);
+      m_dc_q = sat32(m_dc_q + old_q);
     end
 
     // Gain
+    gain = m_acc >> 4;
     p_i = longint'(y_i) * gain;
     p_q = longint'(y_q) * gain;
     g_i = sat16((p_i + 2048) >>> 12);
@@ -277,6 +293,15 @@ module tb_in;
     if (level_step) m_lockout = reg_imp_lockout;
     else if (locked) m_lockout--;
     m_blanking = blank;
+
+    // DC step: modulus error of the gained sample times the corrected one
+    power = longint'(g_i) * g_i + longint'(g_q) * g_q;
+    merr = power - m_pow;
+    if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
+    err16 = sat16(merr >>> E_SHIFT);
+    moves = reg_dc_enable && !sync_dc_freeze && !blank;
+    m_step_i.push_back(moves ? ((longint'(err16) * y_i) <<< STEP_LEFT) >>> reg_dc_shift : 0);
+    m_step_q.push_back(moves ? ((longint'(err16) * y_q) <<< STEP_LEFT) >>> reg_dc_shift : 0);
 
     // Gain integrator
     if (reg_agc_enable && !blank) begin
@@ -464,6 +489,22 @@ module tb_in;
   endfunction
 
   // Impulse of fixed magnitude and random phase
+  // Constant envelope whose phase swings by +-60 degrees about zero, so its
+  // mean is a line of J0(pi/3) = 0.75 of the amplitude at zero frequency
+  function automatic logic [31:0] line_tone(real amplitude, real noise, real dc_i = 0.0,
+                                            real dc_q = 0.0);
+    real angle;
+    tone_phase += 2.0 * PI * 0.0173;
+    angle = PI / 3.0 * $sin(tone_phase);
+    return pack(
+        amplitude * $cos(
+            angle
+        ) + noise * gauss() + dc_i,
+        amplitude * $sin(
+            angle) + noise * gauss() + dc_q
+    );
+  endfunction
+
   function automatic logic [31:0] impulse(real amplitude);
     real angle;
     angle = 2.0 * PI * uniform();
@@ -554,8 +595,6 @@ module tb_in;
     int  held_q;
     int  dc_i_now;
     int  dc_q_now;
-    real bounded_i;
-    real bounded_q;
 
     // a falling edge at time 0 resets the DUT whatever its start state
     rst_n = 1'b0;
@@ -627,66 +666,55 @@ module tb_in;
     check(n_out > 0 && expected.size() == 0, "first sample after reset not delivered");
 
     // ------------------------------------------------------------------------
-    // DC estimate converges while free and holds while frozen. The offsets
-    // lie inside the bound, about 120 LSB per rail for this tone once the
-    // gain has settled. The tolerance of 40 LSB covers the tone's ripple
-    // through the estimator (about 13 LSB at a shift of 11), the noise and
-    // the flooring of a 12-bit code (16 LSB steps).
+    // DC estimate converges while free and holds while frozen
     // ------------------------------------------------------------------------
     do_reset(2);
-    reg_dc_shift   = 4'd11;
+    reg_dc_shift   = 4'd10;
     reg_imp_enable = 1'b0;
-    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 70.0, -50.0), 0.2);
+    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
     drain();
-    check(iabs($signed(in_dc_i) - 70) < 40 && iabs($signed(in_dc_q) + 50) < 40, $sformatf(
+    check(iabs($signed(in_dc_i) - 2000) < 60 && iabs($signed(in_dc_q) + 1500) < 60, $sformatf(
           "DC estimate %0d,%0d after convergence", $signed(in_dc_i), $signed(in_dc_q)));
     sync_dc_freeze = 1'b1;
     held_i = $signed(in_dc_i);
     held_q = $signed(in_dc_q);
-    for (int n = 0; n < 2000; n++) send(tone(3000.0, 300.0, -80.0, 60.0), 0.2);
+    for (int n = 0; n < 2000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
     drain();
     check($signed(in_dc_i) == held_i && $signed(in_dc_q) == held_q,
           "DC estimate moved while frozen");
     sync_dc_freeze = 1'b0;
-    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, -80.0, 60.0), 0.2);
+    for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, -3000.0, 2500.0), 0.2);
     drain();
-    check(iabs($signed(in_dc_i) + 80) < 40 && iabs($signed(in_dc_q) - 60) < 40, $sformatf(
+    check(iabs($signed(in_dc_i) + 3000) < 60 && iabs($signed(in_dc_q) - 2500) < 60, $sformatf(
           "DC estimate %0d,%0d after release", $signed(in_dc_i), $signed(in_dc_q)));
 
-    // ------------------------------------------------------------------------
-    // DC estimate bound: an offset of 2/3 and 1/2 of the tone amplitude, as
-    // a payload's line at zero frequency can carry, leaves each rail's
-    // estimate at REF / 32 after the gain, and the estimate comes back inside
-    // when the offset falls
-    // ------------------------------------------------------------------------
-    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
-    drain();
-    dc_i_now  = $signed(in_dc_i);
-    dc_q_now  = $signed(in_dc_q);
-    bounded_i = real'(iabs(dc_i_now)) * real'(in_agc_gain) / 4096.0 / DC_BOUND;
-    bounded_q = real'(iabs(dc_q_now)) * real'(in_agc_gain) / 4096.0 / DC_BOUND;
-    $display("DC estimate at the bound: %0d,%0d at gain %0d, %0.3f,%0.3f of REF/32", dc_i_now,
-             dc_q_now, in_agc_gain, bounded_i, bounded_q);
-    check(dc_i_now > 0 && dc_q_now < 0, $sformatf("DC estimate %0d,%0d", dc_i_now, dc_q_now));
-    check(bounded_i > 0.9 && bounded_i < 1.05 && bounded_q > 0.9 && bounded_q < 1.05, $sformatf(
-          "DC estimate %0d,%0d at gain %0d is %0.3f,%0.3f of the bound",
-          dc_i_now,
-          dc_q_now,
-          in_agc_gain,
-          bounded_i,
-          bounded_q
-          ));
-    for (int n = 0; n < 16000; n++) send(tone(3000.0, 300.0, 40.0, -30.0), 0.2);
-    drain();
-    dc_i_now = $signed(in_dc_i);
-    dc_q_now = $signed(in_dc_q);
-    check(iabs(dc_i_now - 40) < 40 && iabs(dc_q_now + 30) < 40, $sformatf(
-          "DC estimate %0d,%0d after the offset fell inside the bound", dc_i_now, dc_q_now));
     reg_dc_enable = 1'b0;
     send(tone(3000.0, 300.0), 0.0);
     drain();
     check(in_dc_i == 0 && in_dc_q == 0, "DC estimate not cleared when disabled");
-    reg_dc_enable  = 1'b1;
+    reg_dc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // A line of the signal is not taken for a DC offset: from the cleared
+    // estimate, on the swinging phase the estimate stays near zero where
+    // the input mean is 2,250 LSB, and an offset added to it is found
+    // ------------------------------------------------------------------------
+    for (int n = 0; n < 16000; n++) send(line_tone(3000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line of 2,250 LSB: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 100 && iabs(dc_q_now) < 100, $sformatf(
+          "DC estimate %0d,%0d on a line of the signal", dc_i_now, dc_q_now));
+    // Along the line the restoring force of a 120-degree arc is about a
+    // sixteenth of a full circle's, so this takes longer
+    for (int n = 0; n < 48000; n++) send(line_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line with an offset of 500,-400: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now - 500) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+          "DC estimate %0d,%0d on a line with an offset", dc_i_now, dc_q_now));
     reg_dc_shift   = 4'd12;
 
     // ------------------------------------------------------------------------
@@ -844,13 +872,16 @@ module tb_in;
             n_blanked - blanked_before
             ));
 
-      // DC estimate and gain held across the blanked part of a run
-      for (int n = 0; n < 6; n++) send(rail_word(1, 1));
+      // DC estimate and gain held across the blanked part of a run. The
+      // run starts at the sixth sample, and the steps of the two samples
+      // before it are taken by the first two after it, so the estimate is
+      // held from the eighth sample on.
+      for (int n = 0; n < 8; n++) send(rail_word(1, 1));
       drain();
       dc_before_i = $signed(in_dc_i);
       dc_before_q = $signed(in_dc_q);
       gain_before = in_agc_gain;
-      for (int n = 0; n < 30; n++) send(rail_word(1, 1));
+      for (int n = 0; n < 28; n++) send(rail_word(1, 1));
       drain();
       check($signed(in_dc_i) == dc_before_i && $signed(in_dc_q
             ) == dc_before_q && in_agc_gain == gain_before,
