@@ -152,12 +152,16 @@ earlier samples left them:
   the first three samples after reset) and sat32 clamps to
   −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1, E is kept.
 * The step of this sample is formed from the gained sample g of section
-  4.2, before blanking: Q = g\ :sub:`I`\ ² + g\ :sub:`Q`\ ², e = Q − M and
-  ε = sat16(⌊e / 2^12⌋). If the sample is not blanked (section 4.3), M
-  becomes M + ⌊e / 2^6⌋. On each rail the step is
-  d = ⌊ε·y·2^3 / 2^S\ :sub:`dc`\ ⌋ if ``reg_dc_enable`` = 1,
-  ``sync_dc_freeze`` = 0 and the sample is not blanked, and d = 0
-  otherwise.
+  4.2, before blanking: Q = g\ :sub:`I`\ ² + g\ :sub:`Q`\ ² and e = Q − M.
+  λ is the position of the leading one of M, at least 16 (λ = 16 for
+  M < 2^17), and the error is clamped to
+  e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
+  ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
+  4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
+  W = max(S\ :sub:`dc`, 5) + λ − 19, 2 to 27. On each rail the step is
+  d = sat35(⌊ε·y·2^9 / 2^W⌋), with sat35 clamping to −2^34..2^34 − 1, if
+  ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
+  blanked, and d = 0 otherwise.
 
 M moves toward Q by a fraction of the error, so it stays between its old
 value and Q and needs no saturation. The step of sample m is taken by
@@ -177,14 +181,29 @@ offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
 −3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
 takes that line, up to 0.88 of the envelope, out of the signal.
 
-Since the error is formed after the gain and the step from the input-scale
-sample, the loop gain does not depend on the input level. The time
-constant is about 2^(S\ :sub:`dc` + 25)/A² samples, with A = π·REF/4 for a
-constant-envelope input at the level the AGC sets: 0.81·2^S\ :sub:`dc`
-samples at the reset REF of 0x2000, 3,300 at the reset shift of 12 (660
-symbols at 5 samples per symbol, 83 at 40). It scales as 1/REF². A step
-is at most 4·y/2^S\ :sub:`dc` input LSBs, a sixteenth of y at a shift of
-6; shifts that small are for tests.
+The average step is A²δ/2^(S+λ) input LSBs, with S = max(S\ :sub:`dc`, 5),
+so the loop gain per sample is A²/2^(S+λ). M follows A² (its time
+constant is 64 samples), so A²/2^λ is between 1 and 2 and the gain is
+between 2^−S and 2^(1−S) at every input level and every REF, also while
+the AGC settles from its reset gain of 1.0 on a weak input, down to an
+envelope after the gain of 256 LSB (M of 2^16, 1/128 of full scale).
+Below that λ stays at 16 and the gain falls as A²/2^16. The time
+constant is 2^(S+λ)/A² samples, 2^(S−1) to 2^S: with A = π·REF/4 for a
+constant-envelope input at the level the AGC sets, A² = 2^25.3 at the
+reset REF of 0x2000 and the time constant is 0.81·2^S samples, 3,300 at
+the reset shift of 12 (660 symbols at 5 samples per symbol, 83 at 40).
+
+The step of a sample is taken three samples later, so the loop is
+unstable past a gain of 0.44, and the part of ε·y at twice the signal's
+frequency makes it wander at lower gains: in the model, at the level the
+AGC sets, a gain of 0.15 (a shift of 3) wanders by several times the
+offset, and 0.125 settles with a ripple of a tenth of the offset. Shifts
+0 to 4 therefore act as 5, a gain of at most 1/16. The clamp of e keeps
+a step, while M still follows a rise of the level, no larger than at the
+level of M: ε·y·2^(12−S−λ) is at most 2·y/2^S input LSBs, a sixteenth of
+y at the shift of 5. In the model a rise of 30 dB 600 samples into a
+cold start on a tone of 300 LSB left the estimate 0.005 of the new
+envelope off 3,000 samples later, and 0.06 without the clamp.
 
 Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
 where L is the mean of the signal, so at a low signal-to-noise ratio a part
@@ -196,15 +215,18 @@ test's phase swinging by ±60 degrees converges about 16 times more slowly
 along the line, and from an estimate 1.3 envelopes away it settled 0.62
 envelopes off.
 
-The reference model gives the figures below after 4,594 symbols (the
-acquisition bound of the interface specification) at 5 samples per symbol
-with the reset settings, an envelope of 0.25 of full scale and seeds 1 and
-2 (``make analysis``). Each is the magnitude of the estimate's error in
-units of the envelope, for the estimate of this section and for the input
-mean at the same shift. The bad-input channel adds a DC offset of (0.02,
-−0.015) of full scale, 0.1 of the envelope, ahead of a clip of 10% of the
-samples, on random data, at zero offset and at +Rs/64 (pair
-{4/16,5/16}).
+The estimate is held from the start of PLL, 812 symbols after the start
+of acquisition at the top rate (acquisition plan chapter), about 4,060
+samples at 5 samples per symbol: 1.2 time constants at the reset shift, so
+about 0.3 of an offset is still in the estimate's error then. The reference
+model gives the figures below at that point, at 5 samples per symbol, with
+the reset settings, an envelope of 0.25 of full scale and seeds 1 and 2
+(``make analysis``). Each is the magnitude of the estimate's error in units
+of the envelope, for the estimate of this section and for the input mean
+at the same shift. The bad-input channel adds a DC offset of (0.02, −0.015)
+of full scale, 0.1 of the envelope, ahead of a clip of 10% of the samples,
+on random data, at zero offset and at +Rs/64 (pair {4/16,5/16}). Each pair
+is given at 30 dB and at its threshold, the float model's 1e-3 point.
 
 .. list-table::
    :header-rows: 1
@@ -219,51 +241,113 @@ samples, on random data, at zero offset and at +Rs/64 (pair
    * - fill (+1, +3, −1, −3), zero offset
      - each pair
      - 30 dB
-     - 0.13 to 0.60
-     - 0.133 to 0.603
-     - 0.000 to 0.007
+     - 0.14 to 0.60
+     - 0.084 to 0.380
+     - 0.001 to 0.003
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 30 dB
      - 0.375
-     - 0.373, 0.374
-     - 0.000, 0.001
+     - 0.235
+     - 0.001
    * - fill 0x2A, −Rs/64
      - {4/16,5/16}, {5/16,6/16}
      - 30 dB
      - 0.88, 0.82
-     - 0.818 to 0.880
-     - 0.012 to 0.016
+     - 0.516 to 0.556
+     - 0.003 to 0.005
    * - bad input
      - each pair, and +Rs/64
      - 30 dB
-     - 0.004 to 0.022
-     - 0.013 to 0.060
-     - 0.002 to 0.005
-   * - bad input
-     - each pair, and +Rs/64
-     - 9.13 dB
-     - 0.004 to 0.022
-     - 0.012 to 0.066
-     - 0.003 to 0.022
+     - 0.015 to 0.053
+     - 0.012 to 0.058
+     - 0.035 to 0.041
    * - fill (+1, +3, −1, −3), zero offset
-     - each pair
+     - {4/16,5/16}
      - 9.13 dB
-     - 0.13 to 0.60
-     - 0.134 to 0.611
-     - 0.032 to 0.402
+     - 0.60
+     - 0.376, 0.388
+     - 0.150, 0.157
+   * - fill (+1, +3, −1, −3), zero offset
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.45
+     - 0.282, 0.294
+     - 0.125, 0.128
+   * - fill (+1, +3, −1, −3), zero offset
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.14
+     - 0.081, 0.091
+     - 0.042, 0.050
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 9.13 dB
      - 0.375
-     - 0.366, 0.373
-     - 0.083, 0.083
+     - 0.230, 0.236
+     - 0.054, 0.065
    * - fill 0x2A, −Rs/64
-     - {4/16,5/16}, {5/16,6/16}
+     - {4/16,5/16}
      - 9.13 dB
-     - 0.88, 0.82
-     - 0.811 to 0.878
-     - 0.709 to 0.831
+     - 0.88
+     - 0.547, 0.559
+     - 0.242, 0.243
+   * - fill 0x2A, −Rs/64
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.82
+     - 0.507, 0.521
+     - 0.245, 0.249
+   * - bad input
+     - {4/16,5/16}, and +Rs/64
+     - 9.13 dB
+     - 0.020 to 0.053
+     - 0.005 to 0.060
+     - 0.040 to 0.047
+   * - bad input
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.022, 0.038
+     - 0.024, 0.032
+     - 0.038, 0.039
+   * - bad input
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.015, 0.019
+     - 0.030, 0.047
+     - 0.027, 0.042
+
+On the lines the estimate's error is the part of the line it follows: at
+30 dB at most 0.005 of the envelope, and at each pair's threshold up to
+0.16 of the envelope on the fill at zero offset and 0.25 on 0x2A at
+−Rs/64, where the input mean follows 0.55. On the bad-input channel the
+rest of the offset, 0.027 to 0.047 of the envelope, is left because the
+estimate is held at 1.2 time constants; the input mean, which also takes
+the clip's and the data's mean, is 0.005 to 0.060 off.
+
+From the reset gain of 1.0 the part of the offset left at the start of PLL
+does not depend on the input level (the same channel without the clip,
+pair {4/16,5/16}, 30 dB, seeds 1 and 2):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Envelope (of full scale)
+     - Input mean (of the offset)
+     - This estimate (of the offset)
+   * - 0.25
+     - 0.477, 0.516
+     - 0.283, 0.294
+   * - 0.08
+     - 0.477, 0.519
+     - 0.285, 0.287
+   * - 0.05
+     - 0.482, 0.519
+     - 0.231, 0.258
+   * - 0.02
+     - 0.486, 0.532
+     - 0.268, 0.283
 
 The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
 held from PLL on (``sync_dc_freeze``, the synchronization controller
@@ -334,8 +418,8 @@ triggers, and c still counts.
 No blanked sample gives a DC step or moves the modulus mean (section 4.1),
 and the gain is held on every blank (section 4.4). The gain is therefore
 untouched from the first blanked sample of a run to its last, and the DC
-estimate from the third: its first two samples still take the steps of the
-two samples before the run.
+estimate from the fourth: its first three samples still take the steps of
+the three samples before the run.
 
 A run is started only by samples with both halves at full scale, and only
 in the sample where c\ :sub:`new` first reaches N, so the first N − 1
@@ -540,9 +624,10 @@ clipped-run trigger.
 The DC step of a sample is formed by a pipeline of its own
 (``pcpm_in_dc``) from the gained sample, the corrected sample and the
 blanker decision of stage 5: partial products of the squares by the bytes
-of each half (c1), the squares (c2), Q (c3), e against M (c4), the update
-of M and ε (c5), partial products of ε by the bytes of y (c6), the
-products (c7), and the scaled step written into one of four slots (c8).
+of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
+clamp's mask from the same M (c4), the update of M, ε and W (c5), partial
+products of ε by the bytes of y (c6), the products (c7), and the step
+shifted by W, saturated and written into one of four slots (c8).
 M is written one clock after the error that reads it and three before the
 next. The step of a sample taken at edge n is written at edge n + 12, and
 the sample three later, taken at edge n + 12 at the earliest, reads it at
@@ -589,6 +674,13 @@ below.
      - converges on an offset of a tone, holds exactly while
        ``sync_dc_freeze`` is high, converges again after it, clears when
        disabled
+   * - DC loop gain and shift range
+     - with the gain held at 1.0, a tone of 1,000 LSB (M of 2^20) finds
+       an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
+       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
+       settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600
+       samples into a cold start on a tone of 300 LSB leaves the estimate
+       within 150 LSB of 0
    * - DC estimate on a line
      - from the cleared estimate, a constant envelope whose phase swings by
        ±60 degrees (input mean 0.75 of the amplitude) leaves the estimate
@@ -616,4 +708,4 @@ below.
        run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
        both rails and one rail held past RMAX with no new run after the
        lockout, gain held on every blanked sample and DC estimate from the
-       third
+       fourth
