@@ -215,7 +215,13 @@ module pcpm_in_dc_chk (
     input logic               dc_v_c1,
     input logic               dc_valid,
     input logic               dc_blank,
-    input logic               dc_move_c1
+    input logic               dc_move_c1,
+    input logic        [ 3:0] dc_shift_c1,
+    input logic               dc_v_c4,
+    input logic        [31:0] dc_lim_c4,
+    input logic               dc_err_over,
+    input logic               dc_v_c5,
+    input logic        [ 4:0] dc_shift_c5
 );
 
   a_blank_no_step :
@@ -227,6 +233,28 @@ module pcpm_in_dc_chk (
   a_slot_written :
   assert property (@(posedge clk) disable iff (!rst_n) dc_take |-> dc_put != dc_get)
   else $error("DC step taken from a slot not yet written");
+
+  // The DC shift acts as at least 5, and the working shift from it and
+  // M's leading one (16 to 31) is 2 to 27
+  a_shift_min :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_v_c1 |-> dc_shift_c1 >= 4'd5)
+  else $error("DC shift below 5 in the step pipeline");
+
+  a_working_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c5 |-> dc_shift_c5 >= 5'd2 && dc_shift_c5 <= 5'd27)
+  else $error("working shift of the DC step out of range");
+
+  // The clamp of the modulus error is 2^(lead + 1) - 1: ones from bit 0 up,
+  // 17 to 27 of them
+  a_err_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c4 |-> ((dc_lim_c4 + 32'd1) & dc_lim_c4) == 32'd0 &&
+      dc_lim_c4 >= 32'h0001_FFFF && dc_lim_c4 <= 32'h07FF_FFFF)
+  else $error("modulus error limit not a mask of 17 to 27 ones");
+
+  c_err_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_v_c4 && dc_err_over);
 
   c_dc_step :
   cover property (@(posedge clk) disable iff (!rst_n) dc_take && dc_step_i != 0 && dc_step_q != 0);
