@@ -9,12 +9,35 @@ FULL_SCALE = 0x7FF0
 P_RESET = 1 << 25          # power reference at reset
 P_SHIFT = 6                # power reference time constant, 2^6 samples
 E_SHIFT = 12               # modulus error to 16 bits
-STEP_LEFT = 3              # step scale ahead of the DC shift
+STEP_LEFT = 9              # step scale ahead of the working shift
+LEAD_REF = 25              # leading one of M at which the step is not scaled
+LEAD_MIN = 16              # smallest leading one of M the step is scaled for
+SHIFT_MIN = 5              # smallest DC shift, with margin on stability
+STEP_MAX = (1 << 34) - 1   # step range, 35 bits
 STEP_DELAY = 3             # samples from a step to the sample that applies it
 
 
 def sat16(value):
     return max(-32768, min(32767, value))
+
+
+def sat_step(value):
+    return max(-STEP_MAX - 1, min(STEP_MAX, value))
+
+
+def working_shift(power, dc_shift):
+    """Right shift of the scaled step: the DC shift, at least SHIFT_MIN,
+    plus the leading one of the modulus mean M, at least LEAD_MIN, so that
+    the loop gain is M / 2^lead times 2^-shift whatever the level."""
+    lead = max(LEAD_MIN, power.bit_length() - 1)
+    return max(SHIFT_MIN, dc_shift) + lead - LEAD_REF + STEP_LEFT - 3
+
+
+def sat_modulus(error, power):
+    """Modulus error clamped to twice the power of two of M's leading one,
+    so that a step after a level rise is no larger than at the level of M."""
+    limit = 1 << (max(LEAD_MIN, power.bit_length() - 1) + 1)
+    return max(-limit, min(limit - 1, error))
 
 
 def sat32(value):
@@ -118,11 +141,13 @@ class InputStage:
         # corrected sample, none on a blanked, frozen or disabled sample
         power = g[0] * g[0] + g[1] * g[1]
         modulus_error = power - self.power
+        step_shift = working_shift(self.power, s.dc_shift)
+        error16 = sat16(sat_modulus(modulus_error, self.power) >> E_SHIFT)
         if not blank:
             self.power += modulus_error >> P_SHIFT
-        error16 = sat16(modulus_error >> E_SHIFT)
         moves = s.dc_enable and not s.dc_freeze and not blank
-        self.steps.append([((error16 * v) << STEP_LEFT) >> s.dc_shift if moves else 0 for v in y])
+        self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) if moves else 0
+                           for v in y])
         self.blanking = blank
 
         # gain update
