@@ -183,7 +183,11 @@ module tb_in;
   localparam longint P_RESET = 64'h200_0000;
   localparam int P_SHIFT = 6;
   localparam int E_SHIFT = 12;
-  localparam int STEP_LEFT = 3;
+  localparam int STEP_LEFT = 9;
+  localparam int LEAD_REF = 25;
+  localparam int LEAD_MIN = 16;
+  localparam int SHIFT_MIN = 5;
+  localparam longint STEP_MAX = (64'sd1 <<< 34) - 1;
   localparam int STEP_DELAY = 3;
 
   function automatic void model_reset();
@@ -217,6 +221,12 @@ module tb_in;
     return value;
   endfunction
 
+  function automatic longint sat_step(longint value);
+    if (value > STEP_MAX) return STEP_MAX;
+    if (value < -STEP_MAX - 1) return -STEP_MAX - 1;
+    return value;
+  endfunction
+
   function automatic int iabs(int value);
     return value < 0 ? -value : value;
   endfunction
@@ -234,6 +244,8 @@ module tb_in;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
     longint p_i, p_q, sum, old_i, old_q, power, merr;
     int err16;
+    int lead;
+    int wsh;
     bit over, locked, trigger, want, level_step, blank;
     bit rail_i, rail_q, start, clip, moves;
 
@@ -297,11 +309,20 @@ module tb_in;
     // DC step: modulus error of the gained sample times the corrected one
     power = longint'(g_i) * g_i + longint'(g_q) * g_q;
     merr = power - m_pow;
+    // working shift: DC shift of at least SHIFT_MIN, plus the leading one
+    // of M of at least LEAD_MIN
+    lead = LEAD_MIN;
+    for (int b = LEAD_MIN + 1; b < 32; b++) if (m_pow[b]) lead = b;
+    wsh = ((int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift)) + lead - LEAD_REF +
+        STEP_LEFT - 3;
     if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
+    // error clamped to twice the power of two of M's leading one
+    if (merr > (64'sd1 <<< (lead + 1)) - 1) merr = (64'sd1 <<< (lead + 1)) - 1;
+    if (merr < -(64'sd1 <<< (lead + 1))) merr = -(64'sd1 <<< (lead + 1));
     err16 = sat16(merr >>> E_SHIFT);
     moves = reg_dc_enable && !sync_dc_freeze && !blank;
-    m_step_i.push_back(moves ? ((longint'(err16) * y_i) <<< STEP_LEFT) >>> reg_dc_shift : 0);
-    m_step_q.push_back(moves ? ((longint'(err16) * y_q) <<< STEP_LEFT) >>> reg_dc_shift : 0);
+    m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) : 0);
+    m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) : 0);
 
     // Gain integrator
     if (reg_agc_enable && !blank) begin
@@ -718,6 +739,60 @@ module tb_in;
     reg_dc_shift   = 4'd12;
 
     // ------------------------------------------------------------------------
+    // DC loop gain at a weak input: with the gain held at 1.0, a tone of
+    // 1,000 LSB (squared modulus 2^20, a thirty-third of the reference's)
+    // finds an offset within four time constants of the reset reference
+    // level at a shift of 8 (1,024 samples); with a step not scaled by the
+    // modulus mean its time constant would be 8,600 samples
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_agc_enable = 1'b0;
+    reg_dc_shift   = 4'd8;
+    for (int n = 0; n < 1024; n++) send(tone(1000.0, 30.0, 100.0, -80.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate at 1,000 LSB after 1,024 samples, offset 100,-80: %0d,%0d", dc_i_now,
+             dc_q_now);
+    check(iabs(dc_i_now - 100) < 15 && iabs(dc_q_now + 80) < 15, $sformatf(
+          "DC estimate %0d,%0d at a weak input", dc_i_now, dc_q_now));
+    reg_agc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Shifts below 5 act as 5: at the level the AGC sets, shifts of 0 and 2
+    // (loop gains of 1.2 and 0.3 unscaled, where the loop, which takes its
+    // step three samples late, does not settle) settle on an offset
+    // ------------------------------------------------------------------------
+    for (int shift = 0; shift < 4; shift += 2) begin
+      do_reset(2);
+      reg_dc_shift = 4'(shift);
+      for (int n = 0; n < 2000; n++) send(tone(6400.0, 100.0, 600.0, -400.0), 0.2);
+      drain();
+      dc_i_now = $signed(in_dc_i);
+      dc_q_now = $signed(in_dc_q);
+      $display("DC estimate at shift %0d, offset 600,-400: %0d,%0d", shift, dc_i_now, dc_q_now);
+      check(iabs(dc_i_now - 600) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+            "DC estimate %0d,%0d at shift %0d", dc_i_now, dc_q_now, shift));
+    end
+    reg_dc_shift = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // A level rise of 30 dB while the AGC still rises from a weak tone: the
+    // modulus error is clamped at twice M's power of two, so the estimate
+    // is not pushed off by the steps before M follows (without the clamp it
+    // ends 600 LSB off, 0.06 of the envelope)
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    for (int n = 0; n < 600; n++) send(tone(300.0, 3.0), 0.2);
+    for (int n = 0; n < 3000; n++) send(tone(10000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate after a 30 dB rise in the AGC transient: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 150 && iabs(dc_q_now) < 150, $sformatf(
+          "DC estimate %0d,%0d after a level rise", dc_i_now, dc_q_now));
+
+    // ------------------------------------------------------------------------
     // AGC settling from a weak and a strong tone
     // ------------------------------------------------------------------------
     reg_imp_enable = 1'b1;
@@ -873,9 +948,9 @@ module tb_in;
             ));
 
       // DC estimate and gain held across the blanked part of a run. The
-      // run starts at the sixth sample, and the steps of the two samples
-      // before it are taken by the first two after it, so the estimate is
-      // held from the eighth sample on.
+      // run starts at the sixth sample, and the steps of the three samples
+      // before it are taken by its first three, so the estimate left by the
+      // eighth sample is held from the ninth, the run's fourth, on.
       for (int n = 0; n < 8; n++) send(rail_word(1, 1));
       drain();
       dc_before_i = $signed(in_dc_i);
