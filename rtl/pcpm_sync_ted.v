@@ -23,6 +23,7 @@ module pcpm_sync_ted (
     input  wire [17:0] ssp_yl_im,
     output reg         ted_valid,
     output reg  [15:0] ted_err,
+    output reg         ted_gate,
     output reg         ted_hold
 );
 
@@ -262,8 +263,10 @@ module pcpm_sync_ted (
     if (!rst_n) begin
       ted_valid <= 1'b0;
       ted_err   <= 16'd0;
+      ted_gate  <= 1'b0;
     end else begin
       ted_valid <= ted_valid_s4 & ted_keep;
+      ted_gate  <= ted_gate_s4;
       if (ted_gate_s4) ted_err <= 16'd0;
       else if (ted_scaled > ERR_MAX) ted_err <= ERR_MAX[15:0];
       else if (ted_scaled < ERR_MIN) ted_err <= ERR_MIN[15:0];

@@ -42,6 +42,12 @@ module pcpm_sync_tloop (
   localparam signed [31:0] CORR_MIN = -32'sd33554432;
   localparam signed [32:0] SUM_MAX = 33'sd33554431;
   localparam signed [32:0] SUM_MIN = -33'sd33554432;
+  localparam integer INT_W = 26;
+  localparam integer MEAN_FRAC = 6;
+  localparam integer MEAN_W = INT_W + MEAN_FRAC;
+  localparam [3:0] MEAN_SHIFT_FIRST = 4'd6;
+  localparam [3:0] MEAN_SHIFT_LAST = 4'd12;
+  localparam integer MEAN_COUNT_W = 11;
 
   wire        tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
 
@@ -50,6 +56,7 @@ module pcpm_sync_tloop (
   // ==========================================================================
   wire        ted_valid;
   wire [15:0] ted_err;
+  wire        ted_gate;
 
   pcpm_sync_ted u_ted (
       .clk               (clk),
@@ -70,6 +77,7 @@ module pcpm_sync_tloop (
       .ssp_yl_im         (ssp_yl_im),
       .ted_valid         (ted_valid),
       .ted_err           (ted_err),
+      .ted_gate          (ted_gate),
       .ted_hold          (tloop_hold)
   );
 
@@ -83,6 +91,7 @@ module pcpm_sync_tloop (
   reg signed  [18:0] tloop_diff_s0;
   reg         [ 4:0] tloop_kp_s1;
   reg         [ 4:0] tloop_ki_s1;
+  reg                tloop_gear_s1;
 
   // The shifts are held from the strobe to its gain stage, which comes
   // before the next strobe.
@@ -92,12 +101,14 @@ module pcpm_sync_tloop (
       tloop_diff_s0 <= 19'sd0;
       tloop_kp_s1   <= 5'd0;
       tloop_ki_s1   <= 5'd0;
+      tloop_gear_s1 <= 1'b0;
     end else begin
       tloop_meas_s0 <= ssp_dec_valid & ~tloop_meas_clear;
       if (ssp_dec_valid) begin
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
         tloop_kp_s1   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
         tloop_ki_s1   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+        tloop_gear_s1 <= sync_gear;
       end
     end
   end
@@ -119,19 +130,27 @@ module pcpm_sync_tloop (
   wire signed [15:0] tloop_err = ted_err;
   wire signed [31:0] tloop_wide_s1 = {{16{tloop_err[15]}}, tloop_err} <<< LOOP_SHIFT;
 
+  // A strobe of the tracking gear coasts when its gate is closed and feeds
+  // the mean of I when it is open (section Coasting of the loops chapter)
   reg                tloop_valid_s2;
   reg signed  [31:0] tloop_prop_s2;
   reg signed  [31:0] tloop_inc_s2;
+  reg                tloop_coast_s2;
+  reg                tloop_take_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tloop_valid_s2 <= 1'b0;
       tloop_prop_s2  <= 32'sd0;
       tloop_inc_s2   <= 32'sd0;
+      tloop_coast_s2 <= 1'b0;
+      tloop_take_s2  <= 1'b0;
     end else begin
       tloop_valid_s2 <= ted_valid & tloop_keep;
       tloop_prop_s2  <= tloop_wide_s1 >>> tloop_kp_s1;
       tloop_inc_s2   <= tloop_wide_s1 >>> tloop_ki_s1;
+      tloop_coast_s2 <= tloop_gear_s1 & ted_gate;
+      tloop_take_s2  <= tloop_gear_s1 & ~ted_gate;
     end
   end
 
@@ -144,7 +163,11 @@ module pcpm_sync_tloop (
   reg                tloop_valid_s3;
   reg signed  [32:0] tloop_sum_s3;
   reg signed  [31:0] tloop_prop_s3;
+  reg                tloop_coast_s3;
+  reg                tloop_take_s3;
   reg signed  [31:0] tloop_prop;
+  reg                tloop_coast;
+  reg                tloop_take;
   wire signed [31:0] tloop_int_ext = {{6{tloop_int[25]}}, tloop_int};
 
   always @(posedge clk or negedge rst_n) begin
@@ -152,40 +175,116 @@ module pcpm_sync_tloop (
       tloop_valid_s3 <= 1'b0;
       tloop_sum_s3   <= 33'sd0;
       tloop_prop_s3  <= 32'sd0;
+      tloop_coast_s3 <= 1'b0;
+      tloop_take_s3  <= 1'b0;
     end else begin
       tloop_valid_s3 <= tloop_valid_s2 & tloop_keep;
       tloop_sum_s3   <= {tloop_int_ext[31], tloop_int_ext} + {tloop_inc_s2[31], tloop_inc_s2};
       tloop_prop_s3  <= tloop_prop_s2;
+      tloop_coast_s3 <= tloop_coast_s2;
+      tloop_take_s3  <= tloop_take_s2;
     end
   end
 
   // The proportional term is kept between strobes because the correction is
   // a step rate. It is dropped while the loop is stopped, so a held step
-  // carries the integrator alone.
+  // carries the integrator alone. The coast flag and the mean's take pulse
+  // follow the same rules.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tloop_int  <= 26'sd0;
-      tloop_prop <= 32'sd0;
+      tloop_int   <= 26'sd0;
+      tloop_prop  <= 32'sd0;
+      tloop_coast <= 1'b0;
+      tloop_take  <= 1'b0;
     end else if (tloop_clear) begin
-      tloop_int  <= 26'sd0;
-      tloop_prop <= 32'sd0;
+      tloop_int   <= 26'sd0;
+      tloop_prop  <= 32'sd0;
+      tloop_coast <= 1'b0;
+      tloop_take  <= 1'b0;
     end else if (tloop_load) begin
-      tloop_int  <= tloop_load_value;
-      tloop_prop <= 32'sd0;
+      tloop_int   <= tloop_load_value;
+      tloop_prop  <= 32'sd0;
+      tloop_coast <= 1'b0;
+      tloop_take  <= 1'b0;
     end else if (!tloop_run) begin
-      tloop_prop <= 32'sd0;
+      tloop_prop  <= 32'sd0;
+      tloop_coast <= 1'b0;
+      tloop_take  <= 1'b0;
     end else if (tloop_valid_s3) begin
-      tloop_prop <= tloop_prop_s3;
+      tloop_prop  <= tloop_prop_s3;
+      tloop_coast <= tloop_coast_s3;
+      tloop_take  <= tloop_take_s3;
       if (tloop_sum_s3 > SUM_MAX) tloop_int <= CORR_MAX[25:0];
       else if (tloop_sum_s3 < SUM_MIN) tloop_int <= CORR_MIN[25:0];
       else tloop_int <= tloop_sum_s3[25:0];
+    end else begin
+      tloop_take <= 1'b0;
     end
   end
 
   // ==========================================================================
+  // Integrator mean of the tracking gear
+  // ==========================================================================
+  // While the gear is low the mean copies I. In the tracking gear each open
+  // strobe moves it towards the new I, with a shift that starts at
+  // MEAN_SHIFT_FIRST and grows by one after 2^shift strobes up to
+  // MEAN_SHIFT_LAST, so the mean is about that of every open strobe since
+  // the gear rose. The difference and the sum take one clock each, and the
+  // next strobe comes long after both.
+  reg signed [MEAN_W-1:0] tloop_mean;
+  reg signed [MEAN_W:0] tloop_mean_diff;
+  reg tloop_mean_step;
+  reg [3:0] tloop_mean_shift;
+  reg [MEAN_COUNT_W-1:0] tloop_mean_count;
+
+  wire signed [MEAN_W:0] tloop_int_scaled = {tloop_int[INT_W-1], tloop_int, {MEAN_FRAC{1'b0}}};
+  wire signed [MEAN_W:0] tloop_mean_ext = {tloop_mean[MEAN_W-1], tloop_mean};
+  // The mean lies between its old value and 2^6 I, so the top bit of the
+  // sum only repeats its sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MEAN_W:0] tloop_mean_sum = tloop_mean_ext + (tloop_mean_diff >>> tloop_mean_shift);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [MEAN_COUNT_W-1:0] tloop_mean_top = (({{(MEAN_COUNT_W-1){1'b0}}, 1'b1}) << tloop_mean_shift) -
+      {{(MEAN_COUNT_W-1){1'b0}}, 1'b1};
+  wire tloop_mean_last = tloop_mean_shift == MEAN_SHIFT_LAST;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tloop_mean       <= {MEAN_W{1'b0}};
+      tloop_mean_diff  <= {(MEAN_W + 1) {1'b0}};
+      tloop_mean_step  <= 1'b0;
+      tloop_mean_shift <= MEAN_SHIFT_FIRST;
+      tloop_mean_count <= {MEAN_COUNT_W{1'b0}};
+    end else if (!sync_gear) begin
+      tloop_mean       <= tloop_int_scaled[MEAN_W-1:0];
+      tloop_mean_step  <= 1'b0;
+      tloop_mean_shift <= MEAN_SHIFT_FIRST;
+      tloop_mean_count <= {MEAN_COUNT_W{1'b0}};
+    end else begin
+      tloop_mean_step <= tloop_take;
+      if (tloop_take) tloop_mean_diff <= tloop_int_scaled - tloop_mean_ext;
+      if (tloop_mean_step) begin
+        tloop_mean <= tloop_mean_sum[MEAN_W-1:0];
+        if (!tloop_mean_last) begin
+          if (tloop_mean_count == tloop_mean_top) begin
+            tloop_mean_shift <= tloop_mean_shift + 4'd1;
+            tloop_mean_count <= {MEAN_COUNT_W{1'b0}};
+          end else begin
+            tloop_mean_count <= tloop_mean_count + {{(MEAN_COUNT_W - 1) {1'b0}}, 1'b1};
+          end
+        end
+      end
+    end
+  end
+
+  wire signed [INT_W-1:0] tloop_mean_int = tloop_mean[MEAN_W-1:MEAN_FRAC];
+
+  // ==========================================================================
   // Step correction
   // ==========================================================================
-  wire signed [32:0] tloop_corr_sum = {tloop_int_ext[31], tloop_int_ext}
+  // A coasting strobe has p = 0, and the step takes the mean in place of I
+  wire signed [INT_W-1:0] tloop_base = tloop_coast ? tloop_mean_int : tloop_int;
+  wire signed [32:0] tloop_corr_sum = {{7{tloop_base[INT_W-1]}}, tloop_base}
                                     + {tloop_prop[31], tloop_prop};
 
   always @(posedge clk or negedge rst_n) begin

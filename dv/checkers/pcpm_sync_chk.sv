@@ -124,8 +124,18 @@ module pcpm_sync_tloop_chk (
     input logic               tloop_run,
     input logic               tloop_valid_s3,
     input logic signed [32:0] tloop_sum_s3,
-    input logic signed [25:0] tloop_int
+    input logic signed [25:0] tloop_int,
+    input logic               sync_gear,
+    input logic signed [31:0] tloop_prop,
+    input logic               tloop_coast,
+    input logic signed [31:0] tloop_mean,
+    input logic signed [32:0] tloop_mean_diff,
+    input logic               tloop_mean_step,
+    input logic        [25:0] sync_timing_corr
 );
+
+  localparam logic signed [32:0] MEAN_MAX = 33'sd33554431 <<< 6;
+  localparam logic signed [32:0] MEAN_MIN = -33'sd33554432 <<< 6;
 
   function automatic logic signed [25:0] clamp26(logic signed [32:0] value);
     if (value > 33'sd33554431) return 26'sd33554431;
@@ -167,6 +177,47 @@ module pcpm_sync_tloop_chk (
       tloop_int
   ))
   else $error("timing integrator moved while stopped");
+
+  // Coasting mean of I: a copy of I while the gear is low, each step lands
+  // between the old mean and 2^6 I of its take, and the mean never wraps
+  a_mean_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      33'(tloop_mean) <= MEAN_MAX && 33'(tloop_mean) >= MEAN_MIN)
+  else $error("coasting mean out of range");
+
+  a_mean_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sync_gear |=> tloop_mean == $past(32'(tloop_int) <<< 6))
+  else $error("coasting mean is no copy of I with the gear low");
+
+  logic signed [33:0] mean_delta;
+  logic signed [33:0] diff_past;
+
+  logic signed [31:0] mean_past;
+
+  always_ff @(posedge clk) begin
+    mean_past <= tloop_mean;
+    diff_past <= 34'(tloop_mean_diff);
+  end
+
+  always_comb mean_delta = 34'(tloop_mean) - 34'(mean_past);
+
+  a_mean_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_gear && tloop_mean_step |=>
+      (diff_past >= 0) ? (mean_delta >= 0 && mean_delta <= diff_past) :
+                         (mean_delta <= 0 && mean_delta >= diff_past))
+  else $error("coasting mean stepped past 2^6 I");
+
+  // A coasting step has no proportional term and takes the mean for I
+  a_coast_prop :
+  assert property (@(posedge clk) disable iff (!rst_n) tloop_coast |-> tloop_prop == 0)
+  else $error("proportional term while coasting");
+
+  a_coast_corr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tloop_coast |=> sync_timing_corr == $past(tloop_mean[31:6]))
+  else $error("coasting step is not the mean of I");
 
 endmodule
 

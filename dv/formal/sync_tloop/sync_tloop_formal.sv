@@ -1,5 +1,5 @@
 // ============================================================================
-// sync_tloop_formal.sv : timing integrator limits, formal wrapper
+// sync_tloop_formal.sv : timing integrator and its coasting mean, formal wrapper
 // ============================================================================
 
 module sync_tloop_formal (
@@ -35,6 +35,8 @@ module sync_tloop_formal (
   localparam int LATENCY = 3;
   localparam logic signed [32:0] INT_MAX = 33'sd33554431;
   localparam logic signed [32:0] INT_MIN = -33'sd33554432;
+  localparam logic signed [32:0] MEAN_MAX = 33'sd33554431 <<< 6;
+  localparam logic signed [32:0] MEAN_MIN = -33'sd33554432 <<< 6;
 
   logic        tloop_err_valid;
   logic [19:0] tloop_err_abs;
@@ -173,7 +175,10 @@ module sync_tloop_formal (
 
   assign int_now = sync_timing_int;
 
+  logic gear_past = 1'b0;
+
   always_ff @(posedge clk) begin
+    gear_past       <= sync_gear;
     int_past        <= int_now;
     clear_past      <= tloop_clear;
     load_past       <= tloop_load;
@@ -217,6 +222,28 @@ module sync_tloop_formal (
       if (dut.ted_valid && since_strobe == 5'(TED_LATENCY) && gate_last) assert (err == 16'sd0);
       // an error is handed on only for a strobe of the running loop
       if (dut.ted_valid) assert (since_strobe == 5'(TED_LATENCY));
+      // the coasting mean stays within 2^6 times the limits of I, and a
+      // pending step lands on 2^6 I of its take, inside them as well
+      assert (33'($signed(dut.tloop_mean)) <= MEAN_MAX && 33'($signed(dut.tloop_mean)) >= MEAN_MIN);
+      if (dut.tloop_mean_step) begin
+        assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_diff)) <= 34'(MEAN_MAX));
+        assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_diff)) >= 34'(MEAN_MIN));
+      end
+      assert (!(dut.tloop_take && dut.tloop_mean_step));
+      assert (dut.tloop_mean_shift >= 4'd6 && dut.tloop_mean_shift <= 4'd12);
+      // a closed gate gives a zero error, so a coasting step carries no
+      // proportional term
+      if (dut.ted_gate) assert (err == 16'sd0);
+      if (dut.tloop_coast_s2) assert (dut.tloop_prop_s2 == 32'sd0);
+      if (dut.tloop_coast_s3) assert (dut.tloop_prop_s3 == 32'sd0);
+      if (dut.tloop_coast) assert (dut.tloop_prop == 32'sd0);
+      // coasting and taking exclude each other
+      assert (!(dut.tloop_coast_s2 && dut.tloop_take_s2));
+      assert (!(dut.tloop_coast_s3 && dut.tloop_take_s3));
+    end
+    if (started && past_ok) begin
+      // with the gear low the mean is a copy of I
+      if (!gear_past) assert ($signed(dut.tloop_mean) == (int_past <<< 6));
     end
   end
 

@@ -31,6 +31,9 @@ HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
 MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick time constant
+COAST_FRAC = 6             # fraction bits of the coasting mean of I
+COAST_SHIFT_FIRST = 6      # first shift of the coasting mean, grows after 2^shift open strobes
+COAST_SHIFT_LAST = 12      # last shift of the coasting mean
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
@@ -223,6 +226,13 @@ class Sync:
         self.dec_s0 = False
         self.res_count = 0
         self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
+        self.coast = False                 # the last strobe in the filter coasts
+        self.coast_take = False            # the last strobe in the filter feeds the coasting mean
+        self.coast_mean = 0                # coasting mean of I with COAST_FRAC fraction bits
+        self.coast_diff = 0
+        self.coast_step = False
+        self.coast_shift = COAST_SHIFT_FIRST
+        self.coast_count = 0
         self.freq_avg = 0
         self.mark = 0
         self.drift = 0
@@ -281,6 +291,8 @@ class Sync:
         if timing:
             self.integ = 0
             self.prop = 0
+            self.coast = False
+            self.coast_take = False
         for when in list(self.events):
             self.events[when] = [e for e in self.events[when] if e[0] in keep]
 
@@ -317,13 +329,14 @@ class Sync:
         search_final = None
         inc_add = None
         integ_next, prop_next = self.integ, self.prop
+        coast_next, take_next = self.coast, False
         mean_step = None
         timing_load = None
         flag_writes = {}
         resolver_next = self.resolver
         for kind, value in pending:
             if kind == "loop":
-                integ_next, prop_next = value
+                integ_next, prop_next, coast_next, take_next = value
             elif kind == "flag":
                 flag_writes[value[0]] = value[1]
             elif kind == "report":
@@ -343,6 +356,7 @@ class Sync:
             elif kind == "load_timing":
                 # the load drops every strobe still in the loop pipeline
                 integ_next, prop_next = value, 0
+                coast_next, take_next = False, False
                 timing_load = value
                 for when in [w for w in self.events if w > c]:
                     self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
@@ -383,7 +397,9 @@ class Sync:
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
-                self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
+                shut = bool(gear) and (self.detector.gated or marked)
+                self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp, shut,
+                                                          bool(gear) and not shut))
             if not marked and not self.detector.gated:
                 self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
                 self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
@@ -458,8 +474,12 @@ class Sync:
         self.resolver = resolver_next
         if state not in TIMING_RUNS:
             prop_next = 0
-        self.corr = sat(self.integ + self.prop, 26)
+            coast_next, take_next = False, False
+        base = (self.coast_mean >> COAST_FRAC) if self.coast else self.integ
+        self.corr = sat(base + self.prop, 26)
+        self.coast_update(gear)
         self.integ, self.prop = integ_next, prop_next
+        self.coast, self.coast_take = coast_next, take_next
         if timing_load is not None:
             self.integ_mean = timing_load << MEAN_SHIFT
         elif clear and tim_clear:
@@ -480,6 +500,27 @@ class Sync:
         self.load_next = None
         self.cycle += 1
         return outputs
+
+    def coast_update(self, gear):
+        """Coasting mean of I at the end of a clock, from the values of the clock."""
+        if not gear:
+            self.coast_mean = self.integ << COAST_FRAC
+            self.coast_step = False
+            self.coast_shift = COAST_SHIFT_FIRST
+            self.coast_count = 0
+            return
+        step, diff = self.coast_step, self.coast_diff
+        self.coast_step = self.coast_take
+        if self.coast_take:
+            self.coast_diff = (self.integ << COAST_FRAC) - self.coast_mean
+        if step:
+            self.coast_mean += diff >> self.coast_shift
+            if self.coast_shift < COAST_SHIFT_LAST:
+                if self.coast_count == (1 << self.coast_shift) - 1:
+                    self.coast_shift += 1
+                    self.coast_count = 0
+                else:
+                    self.coast_count += 1
 
     def pending_integ(self, c):
         """Integrator value that a new strobe adds to, after writes in flight."""

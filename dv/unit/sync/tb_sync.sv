@@ -576,6 +576,14 @@ module tb_sync;
   bit        res_firm_model = 1'b0;
   longint    tim_int_model = 0;
   longint    tim_prop_model = 0;
+  // Coasting mean of I in the tracking gear (loops chapter, section 3.5):
+  // a copy of I while the gear is low, then one step per open strobe with a
+  // shift from 6 that grows after 2^shift steps up to 12. A closed strobe of
+  // the tracking gear makes the step take the mean in place of I.
+  longint    coast_mean_model = 0;
+  int        coast_shift_model = 6;
+  int        coast_count_model = 0;
+  bit        coast_model = 1'b0;
   longint    ted_ref_re = 0;
   longint    ted_ref_im = 0;
   int        ted_kept = 0;
@@ -689,6 +697,18 @@ module tb_sync;
     return tim_avg_before >>> 6;
   endfunction
 
+  always @(posedge clk) begin
+    if (!sync_gear) begin
+      coast_mean_model  = longint'($signed(sync_timing_int)) <<< 6;
+      coast_shift_model = 6;
+      coast_count_model = 0;
+    end
+  end
+
+  function automatic longint corr_model();
+    return sat((coast_model ? (coast_mean_model >>> 6) : tim_int_model) + tim_prop_model, CORR_MIN, CORR_MAX);
+  endfunction
+
   // Marks by symbol tag, as the loops chapter gives them
   bit model_marks[256];
 
@@ -713,6 +733,7 @@ module tb_sync;
         || (sync_loop_clear && (restart_pending || model_last_state != LOST))) begin
       tim_int_model   = 0;
       tim_prop_model  = 0;
+      coast_model     = 1'b0;
       restart_pending = 1'b0;
       tim_avg_model   = 0;
       tim_avg_due     = 1'b0;
@@ -750,6 +771,7 @@ module tb_sync;
     if (sync_ev_lost) begin
       tim_int_model   = tim_history[4];
       tim_prop_model  = 0;
+      coast_model     = 1'b0;
       lost_freq_model = freq_history[4];
       tim_avg_model   = tim_history[4] <<< 6;
       tim_avg_due     = 1'b0;
@@ -761,7 +783,10 @@ module tb_sync;
       res_ok_model   = 1'b1;
       res_firm_model = 1'b0;
     end else begin
-      if (!loop_runs(sync_state)) tim_prop_model = 0;
+      if (!loop_runs(sync_state)) begin
+        tim_prop_model = 0;
+        coast_model    = 1'b0;
+      end
       // A marked symbol reaches the timing loop with a zero error
       if (ssp_dec_valid) begin
         automatic longint re = $signed(ssp_yon_re);
@@ -778,6 +803,19 @@ module tb_sync;
           automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
+          coast_model    = sync_gear && (ted_hold_model || ssp_dec_blank);
+          if (sync_gear && !coast_model) begin
+            coast_mean_model = coast_mean_model +
+                (((tim_int_model <<< 6) - coast_mean_model) >>> coast_shift_model);
+            if (coast_shift_model < 12) begin
+              if (coast_count_model == (1 << coast_shift_model) - 1) begin
+                coast_shift_model++;
+                coast_count_model = 0;
+              end else begin
+                coast_count_model++;
+              end
+            end
+          end
         end
       end
       if (vit_metric_valid && !model_marks[vit_metric_sym_id] && !ted_hold_model) begin
@@ -817,20 +855,9 @@ module tb_sync;
         note_error($sformatf(
                    "timing integrator %0d, model %0d", $signed(sync_timing_int), tim_int_model));
       end
-      if ($signed(
-              sync_timing_corr
-          ) != sat(
-              tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
-          )) begin
-        note_error($sformatf(
-                   "timing correction %0d, model %0d",
-                   $signed(
-                       sync_timing_corr
-                   ),
-                   sat(
-                       tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
-                   )
-                   ));
+      if ($signed(sync_timing_corr) != corr_model()) begin
+        note_error($sformatf("timing correction %0d, model %0d", $signed(sync_timing_corr),
+                             corr_model()));
       end
     end
   end
@@ -1150,8 +1177,10 @@ module tb_sync;
     wait_symbols(300);
     if (sync_state != TRACK) note_error("blank hold: TRACK left on marked symbols");
     if (sync_timing_int != timing_before) note_error("blank hold: timing integrator moved");
-    if ($signed(sync_timing_corr) != $signed(sync_timing_int))
-      note_error("blank hold: proportional term kept over the marked symbols");
+    // In TRACK the marked symbols coast: no proportional term, and the step
+    // is the mean of I
+    if (!coast_model || $signed(sync_timing_corr) != (coast_mean_model >>> 6))
+      note_error("blank hold: the step is not the coasting mean over the marked symbols");
     if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock)
       note_error("blank hold: a lock flag fell on marked symbols");
     if (ev_lost_count != 0) note_error("blank hold: lost event");
@@ -1789,6 +1818,44 @@ module tb_sync;
     finish_case("timing_info_gate");
   endtask
 
+  // In TRACK a closed gate makes the step coast on the mean of I, which
+  // lags an I that has been pushed around; random data brings I + p back
+  task automatic case_coast_mean();
+    longint held;
+    bit     moved;
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    timing_bias_on = 1'b1;
+    timing_bias    = 6000;
+    wait_symbols(60);
+    timing_bias = -3000;
+    wait_symbols(20);
+    pair_first = 2'd2;
+    pair_mode  = 1;
+    wait_symbols(4);
+    held  = $signed(sync_timing_corr);
+    moved = 1'b0;
+    for (int k = 0; k < 40; k++) begin
+      wait_symbols(1);
+      if ($signed(sync_timing_corr) != held) moved = 1'b1;
+    end
+    if (moved) note_error("coast: the step moved on a closed gate");
+    if (!coast_model || held != (coast_mean_model >>> 6))
+      note_error($sformatf("coast: step %0d, mean of I %0d", held, coast_mean_model >>> 6));
+    if (held == $signed(sync_timing_int)) note_error("coast: the mean equals I, the case proves nothing");
+    pair_mode = 0;
+    wait_symbols(8);
+    if (coast_model) note_error("coast: random data left the loop coasting");
+    timing_bias_on = 1'b0;
+    stop();
+    finish_case("coast_mean");
+  endtask
+
   task automatic case_hysteresis();
     // Stay in SEARCH, where the detectors run uncleared, and hold each
     // carrier metric level for three windows
@@ -2051,6 +2118,7 @@ module tb_sync;
     case_disable_each_state();
     case_timing_loop();
     case_info_gate();
+    case_coast_mean();
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();
