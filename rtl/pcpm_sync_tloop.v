@@ -48,6 +48,10 @@ module pcpm_sync_tloop (
   localparam [3:0] MEAN_SHIFT_FIRST = 4'd6;
   localparam [3:0] MEAN_SHIFT_LAST = 4'd12;
   localparam integer MEAN_COUNT_W = 11;
+  localparam integer CLOSED_W = 5;
+  localparam [CLOSED_W-1:0] CLOSED_MAX = 5'd31;
+  localparam [CLOSED_W-1:0] CLOSED_STEP = 5'd4;
+  localparam [CLOSED_W-1:0] CLOSED_LIMIT = 5'd8;
 
   wire        tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
 
@@ -186,6 +190,30 @@ module pcpm_sync_tloop (
     end
   end
 
+  // Closed-strobe count of the tracking gear: up by CLOSED_STEP on a closed
+  // strobe, down by one on an open one, within 0 and CLOSED_MAX, and at
+  // CLOSED_MAX while the gear is low. Random data closes 1/16 of the strobes
+  // and keeps it near zero. A constant payload whose frames open the gate
+  // only on the sync pattern keeps it at 18 or more, so the mean takes no
+  // strobe there and the loop on those strobes cannot pull it.
+  reg  [CLOSED_W-1:0] tloop_closed;
+  wire                tloop_data_open = tloop_closed < CLOSED_LIMIT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tloop_closed <= CLOSED_MAX;
+    end else if (!sync_gear) begin
+      tloop_closed <= CLOSED_MAX;
+    end else if (tloop_valid_s3 & tloop_keep) begin
+      if (tloop_coast_s3) begin
+        if (tloop_closed > CLOSED_MAX - CLOSED_STEP) tloop_closed <= CLOSED_MAX;
+        else tloop_closed <= tloop_closed + CLOSED_STEP;
+      end else if (tloop_take_s3 && tloop_closed != {CLOSED_W{1'b0}}) begin
+        tloop_closed <= tloop_closed - {{(CLOSED_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
   // The proportional term is kept between strobes because the correction is
   // a step rate. It is dropped while the loop is stopped, so a held step
   // carries the integrator alone. The coast flag and the mean's take pulse
@@ -213,7 +241,7 @@ module pcpm_sync_tloop (
     end else if (tloop_valid_s3) begin
       tloop_prop  <= tloop_prop_s3;
       tloop_coast <= tloop_coast_s3;
-      tloop_take  <= tloop_take_s3;
+      tloop_take  <= tloop_take_s3 & tloop_data_open;
       if (tloop_sum_s3 > SUM_MAX) tloop_int <= CORR_MAX[25:0];
       else if (tloop_sum_s3 < SUM_MIN) tloop_int <= CORR_MIN[25:0];
       else tloop_int <= tloop_sum_s3[25:0];

@@ -11,7 +11,7 @@ import numpy as np
 
 import analysis_acq as acq
 import analysis_clock as clock
-from pcpm_model import cpm
+from pcpm_model import cpm, sync
 
 THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}     # float BER 1e-3 points
 CLEAN_EBN0     = 30.0
@@ -32,6 +32,11 @@ COAST_SYMBOLS  = 400000
 FILL           = (2, 3, 1, 0)                    # fill byte 0xB4 under the default bit map
 FILL_OFFSETS   = tuple(np.arange(-2.0, 2.01, 0.25))
 CLOCK_PPM      = 100.0
+COAST_FIRST    = 6                               # first shift of the coasting mean of I
+COAST_LAST     = 12                              # last shift, reached after 4,032 open strobes
+GATED_SYMBOLS  = 8000                            # gated stretch of the drift table
+TRACK_SYMBOLS  = (500, 1000, 2000, 4000, 12000)  # tracking symbols before the stretch
+DRIFT_TRIALS   = 1000
 
 
 # ----------------------------------------------------------------------------
@@ -413,26 +418,84 @@ def phase_margin(kp, ki, delay):
     return float(np.degrees(np.angle(loop[cross[0]])) + 180.0) % 360.0
 
 
+class CoastMean:
+    """Mean of I in the tracking gear: one step per open strobe while the
+    closed-strobe count is below its limit, the shift growing from
+    COAST_FIRST by one after 2^shift steps up to COAST_LAST."""
+
+    def __init__(self, integ):
+        self.value = np.array(integ, dtype=float)
+        self.shift = COAST_FIRST
+        self.count = 0
+        self.closed = sync.CLOSED_MAX
+        self.taken = 0
+
+    def strobe(self, integ, open_strobe):
+        if not open_strobe:
+            self.closed = min(self.closed + sync.CLOSED_STEP, sync.CLOSED_MAX)
+            return
+        take = self.closed < sync.CLOSED_LIMIT
+        self.closed = max(self.closed - 1, 0)
+        if take:
+            self.step(integ)
+
+    def step(self, integ):
+        self.taken += 1
+        self.value = self.value + (integ - self.value) / 2 ** self.shift
+        if self.shift < COAST_LAST:
+            if self.count == 2 ** self.shift - 1:
+                self.shift, self.count = self.shift + 1, 0
+            else:
+                self.count += 1
+
+
 def coast(kp, ki, sigma, delay, payload, rng):
-    """Linear tracking loop on noise of sigma samples per strobe. Returns the
-    rms rate jitter of I, and the rms and largest instant error, in samples."""
+    """Linear tracking loop on noise of sigma samples per strobe, coasting on
+    the mean of I through closed strobes. Returns the rms rate jitter of I
+    and of the mean, and the rms and largest instant error, in samples."""
     drift = CLOCK_PPM * 1e-6 * acq.SPS
     tau, integ = 0.0, drift
+    mean = CoastMean(integ)
     history = [0.0] * delay
     noise = rng.standard_normal(COAST_SYMBOLS) * sigma
     taus = np.zeros(COAST_SYMBOLS)
     rates = np.zeros(COAST_SYMBOLS)
+    means = np.zeros(COAST_SYMBOLS)
     for n in range(COAST_SYMBOLS):
         open_strobe = payload == "random" or n % FRAME_SYMBOLS < OPEN_IN_SYNC
         e = history[n % delay] + noise[n] if open_strobe else 0.0
         integ += ki * e
         history[n % delay] = tau
-        tau += drift - (kp * e + integ)
+        mean.strobe(integ, open_strobe)
+        tau += drift - (kp * e + integ if open_strobe else float(mean.value))
         taus[n] = tau
         rates[n] = integ
+        means[n] = mean.value
     keep = slice(COAST_SYMBOLS // 10, None)
-    return (float(np.std(rates[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
-            float(np.max(np.abs(taus[keep]))))
+    return (float(np.std(rates[keep])), float(np.std(means[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
+            float(np.max(np.abs(taus[keep]))), mean.taken / COAST_SYMBOLS)
+
+
+def coast_drift(kp, ki, sigma, delay, track, rng):
+    """Drift of the instant over GATED_SYMBOLS closed strobes after track
+    symbols of random data in the tracking gear (1/16 of them closed),
+    coasting on the last I and on the mean. Each trial enters the tracking
+    gear with I off by up to twice the clock error. Returns the drifts in
+    symbols, one per trial, for I and for the mean."""
+    drift = CLOCK_PPM * 1e-6 * acq.SPS
+    tau = np.zeros(DRIFT_TRIALS)
+    integ = drift * (1.0 + rng.uniform(-2.0, 2.0, DRIFT_TRIALS))
+    mean = CoastMean(integ)
+    history = np.zeros((delay, DRIFT_TRIALS))
+    for n in range(track):
+        open_strobe = n % 16 != 15
+        e = history[n % delay] + rng.standard_normal(DRIFT_TRIALS) * sigma if open_strobe else 0.0
+        integ = integ + ki * e
+        history[n % delay] = tau
+        mean.strobe(integ, open_strobe)
+        tau = tau + drift - (kp * e + integ if open_strobe else mean.value)
+    scale = GATED_SYMBOLS / acq.SPS
+    return (integ - drift) * scale, (mean.value - drift) * scale
 
 
 def margins(pair, symbols, seed):
@@ -453,10 +516,17 @@ def margins(pair, symbols, seed):
     rng = np.random.default_rng([seed, pair, 11])
     print(f"Coasting, pair {pair}, tracking pair at {THRESHOLD_EBN0[pair]} dB, depth 2, "
           f"{sigma:.3f} samples per strobe")
+    gain_p, gain_i = k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki)
     for payload in ("random", "constant"):
-        rate, rms, peak = coast(k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki), sigma, 6, payload, rng)
-        print(f"  {payload:9s} I jitter {rate:.2e} samples/symbol, instant rms {rms:.3f}, "
-              f"largest {peak:.3f} samples")
+        rate, mean_rate, rms, peak, taken = coast(gain_p, gain_i, sigma, 6, payload, rng)
+        print(f"  {payload:9s} I jitter {rate:.2e}, mean jitter {mean_rate:.2e} samples/symbol, "
+              f"instant rms {rms:.3f}, largest {peak:.3f} samples, mean takes {taken:.3f} of the strobes")
+    print(f"Drift over {GATED_SYMBOLS} gated symbols after n tracking symbols, symbols, "
+          f"{DRIFT_TRIALS} trials: rms and 99th percentile of |drift|")
+    for track in TRACK_SYMBOLS:
+        last, mean = coast_drift(gain_p, gain_i, sigma, 6, track, rng)
+        print(f"  n {track:6d}  last I {np.std(last):6.3f} {np.quantile(np.abs(last), 0.99):6.3f}   "
+              f"mean {np.std(mean):6.3f} {np.quantile(np.abs(mean), 0.99):6.3f}")
 
 
 def main(argv):

@@ -34,6 +34,9 @@ MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick
 COAST_FRAC = 6             # fraction bits of the coasting mean of I
 COAST_SHIFT_FIRST = 6      # first shift of the coasting mean, grows after 2^shift open strobes
 COAST_SHIFT_LAST = 12      # last shift of the coasting mean
+CLOSED_MAX = 31            # closed-strobe count of the tracking gear, its top and reset value
+CLOSED_STEP = 4            # its step on a closed strobe, down one on an open one
+CLOSED_LIMIT = 8           # the mean takes an open strobe only below this count
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
@@ -233,6 +236,7 @@ class Sync:
         self.coast_step = False
         self.coast_shift = COAST_SHIFT_FIRST
         self.coast_count = 0
+        self.coast_closed = CLOSED_MAX
         self.freq_avg = 0
         self.mark = 0
         self.drift = 0
@@ -330,6 +334,7 @@ class Sync:
         inc_add = None
         integ_next, prop_next = self.integ, self.prop
         coast_next, take_next = self.coast, False
+        closed_next = self.coast_closed
         mean_step = None
         timing_load = None
         flag_writes = {}
@@ -337,6 +342,11 @@ class Sync:
         for kind, value in pending:
             if kind == "loop":
                 integ_next, prop_next, coast_next, take_next = value
+                take_next = take_next and self.coast_closed < CLOSED_LIMIT
+                if coast_next:
+                    closed_next = min(self.coast_closed + CLOSED_STEP, CLOSED_MAX)
+                elif value[3]:
+                    closed_next = max(self.coast_closed - 1, 0)
             elif kind == "flag":
                 flag_writes[value[0]] = value[1]
             elif kind == "report":
@@ -357,6 +367,7 @@ class Sync:
                 # the load drops every strobe still in the loop pipeline
                 integ_next, prop_next = value, 0
                 coast_next, take_next = False, False
+                closed_next = self.coast_closed
                 timing_load = value
                 for when in [w for w in self.events if w > c]:
                     self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
@@ -472,11 +483,13 @@ class Sync:
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
         self.resolver = resolver_next
-        if state not in TIMING_RUNS:
+        if state not in TIMING_RUNS or (clear and tim_clear):
             prop_next = 0
             coast_next, take_next = False, False
+            closed_next = self.coast_closed
         base = (self.coast_mean >> COAST_FRAC) if self.coast else self.integ
         self.corr = sat(base + self.prop, 26)
+        self.coast_closed = closed_next
         self.coast_update(gear)
         self.integ, self.prop = integ_next, prop_next
         self.coast, self.coast_take = coast_next, take_next
@@ -508,6 +521,7 @@ class Sync:
             self.coast_step = False
             self.coast_shift = COAST_SHIFT_FIRST
             self.coast_count = 0
+            self.coast_closed = CLOSED_MAX
             return
         step, diff = self.coast_step, self.coast_diff
         self.coast_step = self.coast_take

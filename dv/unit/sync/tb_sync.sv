@@ -579,7 +579,10 @@ module tb_sync;
   // Coasting mean of I in the tracking gear (loops chapter, section 3.5):
   // a copy of I while the gear is low, then one step per open strobe with a
   // shift from 6 that grows after 2^shift steps up to 12. A closed strobe of
-  // the tracking gear makes the step take the mean in place of I.
+  // the tracking gear makes the step take the mean in place of I. The mean
+  // takes an open strobe only while a count of closed strobes (up 4, down 1,
+  // 0 to 31, 31 with the gear low) is below 8.
+  int        coast_closed_model = 31;
   longint    coast_mean_model = 0;
   int        coast_shift_model = 6;
   int        coast_count_model = 0;
@@ -699,9 +702,10 @@ module tb_sync;
 
   always @(posedge clk) begin
     if (!sync_gear) begin
-      coast_mean_model  = longint'($signed(sync_timing_int)) <<< 6;
-      coast_shift_model = 6;
-      coast_count_model = 0;
+      coast_mean_model   = longint'($signed(sync_timing_int)) <<< 6;
+      coast_shift_model  = 6;
+      coast_count_model  = 0;
+      coast_closed_model = 31;
     end
   end
 
@@ -804,7 +808,7 @@ module tb_sync;
           tim_prop_model = es >>> kp;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
           coast_model    = sync_gear && (ted_hold_model || ssp_dec_blank);
-          if (sync_gear && !coast_model) begin
+          if (sync_gear && !coast_model && coast_closed_model < 8) begin
             coast_mean_model = coast_mean_model +
                 (((tim_int_model <<< 6) - coast_mean_model) >>> coast_shift_model);
             if (coast_shift_model < 12) begin
@@ -816,6 +820,8 @@ module tb_sync;
               end
             end
           end
+          if (coast_model) coast_closed_model = (coast_closed_model > 27) ? 31 : coast_closed_model + 4;
+          else if (sync_gear && coast_closed_model > 0) coast_closed_model--;
         end
       end
       if (vit_metric_valid && !model_marks[vit_metric_sym_id] && !ted_hold_model) begin
