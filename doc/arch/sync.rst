@@ -340,7 +340,8 @@ Over a payload that repeats every one or two symbols a timing offset turns
 every decided correlation alike, the PLL follows it, and the error carries
 noise and carrier coupling but no timing. The gate therefore drops the
 error of a strobe that lies inside a stretch of period one or two, and the
-loop coasts on its integrator until the data varies again.
+loop coasts until the data varies again, in the tracking gear on a long
+mean of its integrator (section 3.5).
 
 Each strobe carries the decided pair ``ssp_dec_pair`` = {U(n−1), U(n)},
 U(n) in bits [1:0]. The detector keeps the earlier symbol of the pair of
@@ -407,12 +408,15 @@ the blank mark and TIM_INFO of clock c. With w = e·2^14,
 
    p \leftarrow \lfloor w / 2^{kp} \rfloor, \qquad
    I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
-   \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
+   \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(B + p).
 
 A strobe with the gate closed or with a blank mark enters the filter as
-e = 0, so p becomes 0 and I keeps its value. I never wraps, which the bound checker asserts. The
-proportional term p is kept until the next strobe, because the correction
-is a rate.
+e = 0, so p becomes 0 and I keeps its value. B is I, except after a strobe
+of the tracking gear that entered as e = 0, where B is ⌊M/2^6⌋, the
+coasting mean of section 3.5, until the next strobe. I and M never wrap,
+which the bound checker asserts and the formal proof of the timing
+integrator proves. The proportional term p and the choice of B are kept
+until the next strobe, because the correction is a rate.
 
 One multiplier of 19 by 18 bits, pipelined in two stages, forms both
 products of P on consecutive clocks. The pipeline is listed below. I and p
@@ -446,11 +450,13 @@ arrives.
    * - c + 7
      - I + ⌊w/2^ki⌋ into a 33-bit flop
    * - c + 8
-     - Saturation into I, p taken
+     - Saturation into I, p, the coast flag and the take of M (section
+       3.5), and the closed-strobe count moved
    * - c + 9
-     - I and p valid, sum I + p
+     - I, p and the coast flag valid, sum B + p. For a taken strobe the
+       difference 2^6·I − M
    * - c + 10
-     - ``sync_timing_corr``
+     - ``sync_timing_corr``. For a taken strobe M updated
 
 The added clocks stay within one symbol at every rate, so the loop delay
 counted in symbols is unchanged. In any other state the loop is stopped.
@@ -630,47 +636,185 @@ acquisition pair therefore stays in FINE.
 3.5 Coasting
 ------------
 
-Through a gated stretch the correction is I alone, so the instant drifts
-by the error of I. With the tracking shifts at the threshold Eb/N0 and
-tentative depth 2, a linear model of the loop driven by the spread per
-strobe of section 3.1 and a 100 ppm clock error gives the figures below
-over 360,000 symbols (``make analysis``, timing detector part). The
-constant payload keeps 13 open strobes in each default frame of 512
-symbols, those of the sync pattern. The instant is in samples at 4 per
-symbol.
+Through a gated stretch p is zero, so the instant drifts by the error of
+the rate that the step carries. The design keeps a drift budget of 0.15
+symbol over 8,000 gated symbols at the threshold Eb/N0 of each pair, a
+stretch that the sync patterns, with at most 13 open strobes in a frame,
+cannot be relied on to hold. The last I, which the step carried in the
+design before, misses it by a wide margin: its rate jitter at the
+threshold of pair {4/16,5/16} is 3.2e−4 samples per symbol (table below),
+so one sample, a quarter of a symbol, takes about 3,000 gated symbols at
+one sigma. ``make ber-coast`` lost lock on that pair 1, 3 and 5 times on
+seeds 1 to 3 in that way, the instant 0.25 to 0.44 symbol away from its
+value at TRACK entry at the first loss.
+
+The error of I is the loop's answer to the noise of the recent strobes and
+averages out over a few hundred symbols, whereas the true rate changes
+only with the clock error and the Doppler of the symbol clock. In the
+tracking gear the loop therefore keeps a mean M of I, with 6 fraction bits
+over the 26 bits of I, and a closed strobe steps on M instead of I.
+
+* While ``sync_gear`` is low, M takes 2^6·I in every clock, its shift k is
+  6, its step count is 0 and the closed-strobe count C is 31. A clear or
+  load of the loop therefore reaches M a clock after I.
+* Every strobe of the tracking gear (``sync_gear`` in its clock c) that
+  reaches the filter moves C in clock c + 8: to min(C + 4, 31) when it
+  enters as e = 0 (gate closed or blank mark), and to max(C − 1, 0)
+  otherwise.
+* Such an open strobe is taken by M when C is below 8 before its move. In
+  clock c + 9 the 33-bit difference d = 2^6·I − M is formed from the new
+  I, and M takes M + ⌊d/2^k⌋ at the end of clock c + 10. After 2^k taken
+  strobes k grows by one, up to 12, which it reaches after 4,032 taken
+  strobes, so M is about the mean of I over every taken strobe since
+  TRACK began and then a mean with a time constant of 4,096 strobes.
+* A strobe of the tracking gear that enters as e = 0 sets the coast flag in
+  clock c + 8, and the correction from clock c + 10 on is ⌊M/2^6⌋ (p is
+  zero). The next strobe that reaches the filter sets or clears the flag
+  again, and a timing clear, a load and a stopped loop clear it.
+
+M lies between its old value and 2^6·I of its take, so it stays within
+2^6 times the limits of I. The difference and the sum take one clock each,
+and the next strobe comes long after both.
+
+The count C keeps M off the sync patterns of a constant payload. Random
+data closes 1/16 of the strobes and keeps C near zero, so M takes nearly
+every open strobe. A constant or alternating payload in frames closes
+every strobe but the 13 of each sync pattern, which bring C from 31 down
+to 18 and no further, so M takes none of them. Were M to take them, the
+sync strobes would pull I and M after it, and the closed strobes, which
+step on M, would integrate I a second time: the linear model below ran
+away on that loop (instant rms of 45 samples over 360,000 symbols, pair
+{4/16,5/16}). With M held, the sync strobes steer the instant through
+I and p alone, a second-order loop with K_p and K_i scaled by the open
+share of the frame, whose steady state absorbs a constant error of M in
+I. A released payload of period four keeps the gate open and tracks as
+random data does (section 3.6).
+
+The figures below come from a linear model of the loop with the tracking
+shifts at the threshold Eb/N0 and tentative depth 2, driven by the spread
+per strobe of section 3.1 and a 100 ppm clock error (``make analysis``,
+timing detector part, which computes M and C as above). The first table
+runs 360,000 symbols of random data, which the model leaves ungated, and
+of constant payload in default frames of 512 symbols with 13 open strobes
+each, the instant in samples at 4 per symbol.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 16 14 14 14 14 14 14
 
    * - Pair
      - Rate jitter of I, samples per symbol
+     - Rate jitter of M, samples per symbol
      - Instant rms, random data
-     - Instant rms, constant payload
-     - Largest, constant payload
+     - Largest, random data
+     - Instant rms, framed constant payload
+     - Largest, framed constant payload
    * - {4/16,5/16}
      - 3.2e−4
+     - 1.1e−5
      - 0.095
-     - 0.32
-     - 1.01
+     - 0.43
+     - 0.10
+     - 0.34
    * - {5/16,6/16}
      - 2.1e−4
+     - 8.3e−6
      - 0.063
-     - 0.25
-     - 0.81
+     - 0.30
+     - 0.065
+     - 0.24
    * - {9/16,10/16}
      - 1.2e−4
+     - 4.7e−6
      - 0.037
-     - 0.12
-     - 0.38
+     - 0.16
+     - 0.036
+     - 0.13
 
-A stretch of L gated symbols without a sync pattern drifts by about
-L times the rate jitter at one sigma, so one sample takes about 3,000
-symbols for pair {4/16,5/16} at its threshold. On a periodic payload at
-the threshold Eb/N0 the instant therefore wanders three times as far as on
-random data. The figures come from the linear model alone. No top-level run
-at the threshold Eb/N0 with a periodic payload has been made
-(Known issues, ``sync:coast_threshold``).
+With the last I the framed constant payload gave an instant rms of 0.32,
+0.25 and 0.12 samples and a largest error of 1.01, 0.81 and 0.38 samples,
+because every closed strobe carried the noise that the sync strobes put
+into I.
+
+The second table gives the drift over a stretch of 8,000 gated symbols
+that starts n symbols after TRACK entry, in symbols, over 1,000 trials
+that enter TRACK with I off by up to twice the clock error, random data
+closing 1/16 of the strobes before the stretch. It lists the rms and the
+99th percentile of the drift with the step on the last I and on M, and
+the median and 99th percentile of the largest excursion over the same
+stretch of framed constant payload, where the sync strobes steer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 19 19 19
+
+   * - Pair
+     - n
+     - Last I, rms and 99%
+     - M, rms and 99%
+     - M, framed, median and 99%
+   * - {4/16,5/16}
+     - 500
+     - 0.63, 1.65
+     - 0.44, 0.99
+     - 0.12, 0.30
+   * -
+     - 1,000
+     - 0.65, 1.58
+     - 0.20, 0.49
+     - 0.062, 0.15
+   * -
+     - 2,000
+     - 0.64, 1.53
+     - 0.097, 0.24
+     - 0.046, 0.096
+   * -
+     - 4,000
+     - 0.66, 1.70
+     - 0.049, 0.12
+     - 0.041, 0.094
+   * -
+     - 12,000
+     - 0.62, 1.60
+     - 0.023, 0.057
+     - 0.041, 0.091
+   * - {5/16,6/16}
+     - 1,000
+     - 0.41, 1.03
+     - 0.17, 0.39
+     - 0.056, 0.15
+   * -
+     - 4,000
+     - 0.43, 1.12
+     - 0.036, 0.094
+     - 0.025, 0.060
+   * - {9/16,10/16}
+     - 1,000
+     - 0.26, 0.61
+     - 0.15, 0.32
+     - 0.049, 0.11
+   * -
+     - 4,000
+     - 0.25, 0.63
+     - 0.025, 0.068
+     - 0.016, 0.037
+
+From 1,000 symbols of TRACK on, a framed stretch stays within the budget
+at the 99th percentile on every pair, and from about 4,000 symbols on so
+does a stretch without any open strobe. Earlier, M still carries the
+settling of I after the gear step, and at n = 500 it is no better than
+the last I (0.45 and 0.42 symbol rms on pairs {5/16,6/16} and
+{9/16,10/16}, against 0.38 and 0.26): a stretch that begins within about
+1,000 symbols of TRACK entry is outside the budget (Known issues,
+``sync:coast_early``). M follows a change of the symbol rate with a time
+constant of up to 4,096 taken strobes, so a rate that changes during the
+link is followed with that lag; the carrier Doppler ramps of the
+acceptance rows do not move the symbol rate.
+
+At the top level, ``make ber-coast`` on pair {4/16,5/16}, seeds 1 to 3,
+holds lock through every stretch (no loss in any run, against 1, 3 and 5
+with the last I) with the bit error rate of every payload class under its
+line; the fill stretches read 1.24e−3, 6.3e−4 and 1.81e−3.
 
 3.6 Released periodic payloads
 ------------------------------

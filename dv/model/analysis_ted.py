@@ -481,7 +481,10 @@ def coast_drift(kp, ki, sigma, delay, track, rng):
     symbols of random data in the tracking gear (1/16 of them closed),
     coasting on the last I and on the mean. Each trial enters the tracking
     gear with I off by up to twice the clock error. Returns the drifts in
-    symbols, one per trial, for I and for the mean."""
+    symbols, one per trial, for I and for the mean, and the largest
+    excursion of the instant over the same stretch of a constant payload in
+    default frames, whose sync patterns open 13 strobes in 512, the closed
+    strobes coasting on the mean."""
     drift = CLOCK_PPM * 1e-6 * acq.SPS
     tau = np.zeros(DRIFT_TRIALS)
     integ = drift * (1.0 + rng.uniform(-2.0, 2.0, DRIFT_TRIALS))
@@ -494,8 +497,19 @@ def coast_drift(kp, ki, sigma, delay, track, rng):
         history[n % delay] = tau
         mean.strobe(integ, open_strobe)
         tau = tau + drift - (kp * e + integ if open_strobe else mean.value)
+    integ_track, mean_track = integ.copy(), mean.value.copy()
     scale = GATED_SYMBOLS / acq.SPS
-    return (integ - drift) * scale, (mean.value - drift) * scale
+    start = tau.copy()
+    largest = np.zeros(DRIFT_TRIALS)
+    for n in range(GATED_SYMBOLS):
+        open_strobe = n % FRAME_SYMBOLS < OPEN_IN_SYNC
+        e = history[n % delay] + rng.standard_normal(DRIFT_TRIALS) * sigma if open_strobe else 0.0
+        integ = integ + ki * e
+        history[n % delay] = tau
+        mean.strobe(integ, open_strobe)
+        tau = tau + drift - (kp * e + integ if open_strobe else mean.value)
+        largest = np.maximum(largest, np.abs(tau - start))
+    return (integ_track - drift) * scale, (mean_track - drift) * scale, largest / acq.SPS
 
 
 def margins(pair, symbols, seed):
@@ -522,11 +536,13 @@ def margins(pair, symbols, seed):
         print(f"  {payload:9s} I jitter {rate:.2e}, mean jitter {mean_rate:.2e} samples/symbol, "
               f"instant rms {rms:.3f}, largest {peak:.3f} samples, mean takes {taken:.3f} of the strobes")
     print(f"Drift over {GATED_SYMBOLS} gated symbols after n tracking symbols, symbols, "
-          f"{DRIFT_TRIALS} trials: rms and 99th percentile of |drift|")
+          f"{DRIFT_TRIALS} trials: rms and 99th percentile of |drift| coasting on the last I and on "
+          f"the mean, and median and 99th percentile of the largest excursion on framed constant payload")
     for track in TRACK_SYMBOLS:
-        last, mean = coast_drift(gain_p, gain_i, sigma, 6, track, rng)
+        last, mean, framed = coast_drift(gain_p, gain_i, sigma, 6, track, rng)
         print(f"  n {track:6d}  last I {np.std(last):6.3f} {np.quantile(np.abs(last), 0.99):6.3f}   "
-              f"mean {np.std(mean):6.3f} {np.quantile(np.abs(mean), 0.99):6.3f}")
+              f"mean {np.std(mean):6.3f} {np.quantile(np.abs(mean), 0.99):6.3f}   "
+              f"framed {np.median(framed):6.3f} {np.quantile(framed, 0.99):6.3f}")
 
 
 def main(argv):

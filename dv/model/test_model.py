@@ -1591,12 +1591,16 @@ def expected_timing(trace, regs, timing, marked=lambda n: False):
     """I and the correction after every strobe of sync_walk, from the loops
     chapter: error against the running mean R of Y_on at the pair's scale,
     zero where the gate on runs of repeated U(n-2) closes or the symbol is
-    marked."""
+    marked. In the tracking gear such a strobe steps on the coasting mean M
+    of I, which copies I while the gear is low and takes an open strobe
+    while the closed-strobe count is below 8."""
     decided = walk_symbols(len(trace) // 20)
     scale = {0: 14, 1: 15, 2: 16, 3: 14}[regs.index_pair]
     ref = [0, 0]
     run, kept = 0, 0
     integ = 0
+    mean, shift, count, closed = 0, 6, 0, 31
+    last = 0
     expected = {}
     for c in range(9, len(trace) - 10, 20):
         n = c // 20
@@ -1604,14 +1608,31 @@ def expected_timing(trace, regs, timing, marked=lambda n: False):
         e = max(-32767, min(32767, (d_re * ref[0]) >> scale))
         run = min(run + 1, 7) if decided[n + 1] == kept else 0
         kept = int(decided[n])
-        if (regs.tim_info_en and run >= regs.tim_info_run) or marked(n):
+        shut = bool(regs.tim_info_en and run >= regs.tim_info_run) or marked(n)
+        if shut:
             e = 0
         k = regs.tim_info_shift
         ref = [ref[0] + ((25600 - ref[0]) >> k), ref[1] + ((100 - ref[1]) >> k)]
+        # the mean copies I in every clock with the gear low
+        low = [t for t in range(last, c + 1) if not trace[t]["gear"]]
+        if low:
+            mean, shift, count, closed = trace[low[-1]]["timing_int"] << 6, 6, 0, 31
+        last = c + 1
         if trace[c]["state"] in sync.TIMING_RUNS:
-            ki, kp = (regs.tim_ki_trk, regs.tim_kp_trk) if trace[c]["gear"] else (regs.tim_ki_acq, regs.tim_kp_acq)
+            gear = trace[c]["gear"]
+            ki, kp = (regs.tim_ki_trk, regs.tim_kp_trk) if gear else (regs.tim_ki_acq, regs.tim_kp_acq)
             integ = sync.sat(integ + ((e << 14) >> ki), 26)
-            expected[c] = (integ, sync.sat(integ + ((e << 14) >> kp), 26), e)
+            base = integ
+            if gear and shut:
+                base = mean >> 6
+                closed = min(closed + 4, 31)
+            elif gear:
+                if closed < 8:
+                    mean += ((integ << 6) - mean) >> shift
+                    if shift < 12:
+                        shift, count = (shift + 1, 0) if count == (1 << shift) - 1 else (shift, count + 1)
+                closed = max(closed - 1, 0)
+            expected[c] = (integ, sync.sat(base + ((e << 14) >> kp), 26), e)
     return expected
 
 
@@ -1860,7 +1881,7 @@ def sync_information_gate():
 @test
 def sync_marked_symbols():
     # a marked symbol gives the timing loop a zero error: I holds and the
-    # correction falls back to I
+    # correction falls back to I, in the tracking gear to the mean of I
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     marked = lambda n: n % 7 == 3 or 150 <= n < 168
     timing = lambda n: 3000 + 37 * (n % 5) - 40
@@ -1869,9 +1890,11 @@ def sync_marked_symbols():
     for c, (integ, corr, _) in expected.items():
         check(trace[c + sync.LOOP_DELAY]["timing_int"] == integ, f"I at {c + sync.LOOP_DELAY}")
         check(trace[c + sync.LOOP_DELAY + 1]["timing_corr"] == corr, f"corr at {c + sync.LOOP_DELAY + 1}")
-        if marked(c // 20):
+        if marked(c // 20) and not trace[c]["gear"]:
             check(corr == integ, f"p cleared by the marked symbol at {c}")
     check(len(expected) > 100, f"{len(expected)} symbols taken")
+    coasting = [c for c, (integ, corr, _) in expected.items() if trace[c]["gear"] and marked(c // 20) and corr != integ]
+    check(len(coasting) > 4, f"{len(coasting)} marked symbols of TRACK step on a mean apart from I")
 
     # a dropout whose symbols are all marked leaves the locks, the verify
     # window and TRACK as they were
