@@ -257,11 +257,13 @@ module pcpm_sync_tloop (
   // strobe moves it towards the new I, with a shift that starts at
   // MEAN_SHIFT_FIRST and grows by one after 2^shift strobes up to
   // MEAN_SHIFT_LAST, so the mean is about that of every open strobe since
-  // the gear rose. The difference and the sum take one clock each, and the
-  // next strobe comes long after both.
+  // the gear rose. The difference, the shift and the sum take one clock
+  // each, and the next strobe comes long after them.
   reg signed [MEAN_W-1:0] tloop_mean;
   reg signed [MEAN_W:0] tloop_mean_diff;
   reg tloop_mean_step;
+  reg signed [MEAN_W:0] tloop_mean_inc;
+  reg tloop_mean_add;
   reg [3:0] tloop_mean_shift;
   reg [MEAN_COUNT_W-1:0] tloop_mean_count;
 
@@ -270,7 +272,7 @@ module pcpm_sync_tloop (
   // The mean lies between its old value and 2^6 I, so the top bit of the
   // sum only repeats its sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MEAN_W:0] tloop_mean_sum = tloop_mean_ext + (tloop_mean_diff >>> tloop_mean_shift);
+  wire signed [MEAN_W:0] tloop_mean_sum = tloop_mean_ext + tloop_mean_inc;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        [MEAN_COUNT_W-1:0] tloop_mean_top = (({{(MEAN_COUNT_W-1){1'b0}}, 1'b1}) << tloop_mean_shift) -
       {{(MEAN_COUNT_W-1){1'b0}}, 1'b1};
@@ -281,17 +283,22 @@ module pcpm_sync_tloop (
       tloop_mean       <= {MEAN_W{1'b0}};
       tloop_mean_diff  <= {(MEAN_W + 1) {1'b0}};
       tloop_mean_step  <= 1'b0;
+      tloop_mean_inc   <= {(MEAN_W + 1) {1'b0}};
+      tloop_mean_add   <= 1'b0;
       tloop_mean_shift <= MEAN_SHIFT_FIRST;
       tloop_mean_count <= {MEAN_COUNT_W{1'b0}};
     end else if (!sync_gear) begin
       tloop_mean       <= tloop_int_scaled[MEAN_W-1:0];
       tloop_mean_step  <= 1'b0;
+      tloop_mean_add   <= 1'b0;
       tloop_mean_shift <= MEAN_SHIFT_FIRST;
       tloop_mean_count <= {MEAN_COUNT_W{1'b0}};
     end else begin
       tloop_mean_step <= tloop_take;
+      tloop_mean_add  <= tloop_mean_step;
       if (tloop_take) tloop_mean_diff <= tloop_int_scaled - tloop_mean_ext;
-      if (tloop_mean_step) begin
+      if (tloop_mean_step) tloop_mean_inc <= tloop_mean_diff >>> tloop_mean_shift;
+      if (tloop_mean_add) begin
         tloop_mean <= tloop_mean_sum[MEAN_W-1:0];
         if (!tloop_mean_last) begin
           if (tloop_mean_count == tloop_mean_top) begin

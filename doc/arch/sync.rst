@@ -456,7 +456,9 @@ arrives.
      - I, p and the coast flag valid, sum B + p. For a taken strobe the
        difference 2^6·I − M
    * - c + 10
-     - ``sync_timing_corr``. For a taken strobe M updated
+     - ``sync_timing_corr``. For a taken strobe ⌊d/2^k⌋
+   * - c + 11
+     - For a taken strobe M updated
 
 The added clocks stay within one symbol at every rate, so the loop delay
 counted in symbols is unchanged. In any other state the loop is stopped.
@@ -663,7 +665,8 @@ over the 26 bits of I, and a closed strobe steps on M instead of I.
   otherwise.
 * Such an open strobe is taken by M when C is below 8 before its move. In
   clock c + 9 the 33-bit difference d = 2^6·I − M is formed from the new
-  I, and M takes M + ⌊d/2^k⌋ at the end of clock c + 10. After 2^k taken
+  I, in clock c + 10 the step ⌊d/2^k⌋, and M takes M + ⌊d/2^k⌋ at the end
+  of clock c + 11. After 2^k taken
   strobes k grows by one, up to 12, which it reaches after 4,032 taken
   strobes, so M is about the mean of I over every taken strobe since
   TRACK began and then a mean with a time constant of 4,096 strobes.
@@ -673,8 +676,8 @@ over the 26 bits of I, and a closed strobe steps on M instead of I.
   again, and a timing clear, a load and a stopped loop clear it.
 
 M lies between its old value and 2^6·I of its take, so it stays within
-2^6 times the limits of I. The difference and the sum take one clock each,
-and the next strobe comes long after both.
+2^6 times the limits of I. The difference, the shift and the sum take one
+clock each, and the next strobe comes long after them.
 
 The count C keeps M off the sync patterns of a constant payload. Random
 data closes 1/16 of the strobes and keeps C near zero, so M takes nearly

@@ -131,6 +131,8 @@ module pcpm_sync_tloop_chk (
     input logic signed [31:0] tloop_mean,
     input logic signed [32:0] tloop_mean_diff,
     input logic               tloop_mean_step,
+    input logic signed [32:0] tloop_mean_inc,
+    input logic               tloop_mean_add,
     input logic        [25:0] sync_timing_corr
 );
 
@@ -190,24 +192,19 @@ module pcpm_sync_tloop_chk (
       !sync_gear |=> tloop_mean == $past(32'(tloop_int) <<< 6))
   else $error("coasting mean is no copy of I with the gear low");
 
-  logic signed [33:0] mean_delta;
-  logic signed [33:0] diff_past;
-
-  logic signed [31:0] mean_past;
-
-  always_ff @(posedge clk) begin
-    mean_past <= tloop_mean;
-    diff_past <= 34'(tloop_mean_diff);
-  end
-
-  always_comb mean_delta = 34'(tloop_mean) - 34'(mean_past);
-
-  a_mean_step :
+  // The shifted difference has the sign of the difference and no more
+  // than its size, and the add takes exactly it
+  a_mean_shift :
   assert property (@(posedge clk) disable iff (!rst_n)
       sync_gear && tloop_mean_step |=>
-      (diff_past >= 0) ? (mean_delta >= 0 && mean_delta <= diff_past) :
-                         (mean_delta <= 0 && mean_delta >= diff_past))
-  else $error("coasting mean stepped past 2^6 I");
+      ($past(tloop_mean_diff) >= 0) ? (tloop_mean_inc >= 0 && tloop_mean_inc <= $past(tloop_mean_diff)) :
+                                      (tloop_mean_inc < 0 && tloop_mean_inc >= $past(tloop_mean_diff)))
+  else $error("coasting mean step past 2^6 I");
+
+  a_mean_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_gear && tloop_mean_add |=> 34'(tloop_mean) == 34'($past(tloop_mean)) + 34'($past(tloop_mean_inc)))
+  else $error("coasting mean did not take its step");
 
   // A coasting step has no proportional term and takes the mean for I
   a_coast_prop :

@@ -229,7 +229,13 @@ module sync_tloop_formal (
         assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_diff)) <= 34'(MEAN_MAX));
         assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_diff)) >= 34'(MEAN_MIN));
       end
+      if (dut.tloop_mean_add) begin
+        assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_inc)) <= 34'(MEAN_MAX));
+        assert (34'($signed(dut.tloop_mean)) + 34'($signed(dut.tloop_mean_inc)) >= 34'(MEAN_MIN));
+      end
       assert (!(dut.tloop_take && dut.tloop_mean_step));
+      assert (!(dut.tloop_take && dut.tloop_mean_add));
+      assert (!(dut.tloop_mean_step && dut.tloop_mean_add));
       assert (dut.tloop_mean_shift >= 4'd6 && dut.tloop_mean_shift <= 4'd12);
       // a closed gate gives a zero error, so a coasting step carries no
       // proportional term

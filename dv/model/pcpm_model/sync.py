@@ -234,6 +234,8 @@ class Sync:
         self.coast_mean = 0                # coasting mean of I with COAST_FRAC fraction bits
         self.coast_diff = 0
         self.coast_step = False
+        self.coast_inc = 0
+        self.coast_add = False
         self.coast_shift = COAST_SHIFT_FIRST
         self.coast_count = 0
         self.coast_closed = CLOSED_MAX
@@ -519,16 +521,20 @@ class Sync:
         if not gear:
             self.coast_mean = self.integ << COAST_FRAC
             self.coast_step = False
+            self.coast_add = False
             self.coast_shift = COAST_SHIFT_FIRST
             self.coast_count = 0
             self.coast_closed = CLOSED_MAX
             return
-        step, diff = self.coast_step, self.coast_diff
+        step, add, diff, inc = self.coast_step, self.coast_add, self.coast_diff, self.coast_inc
         self.coast_step = self.coast_take
+        self.coast_add = step
         if self.coast_take:
             self.coast_diff = (self.integ << COAST_FRAC) - self.coast_mean
         if step:
-            self.coast_mean += diff >> self.coast_shift
+            self.coast_inc = diff >> self.coast_shift
+        if add:
+            self.coast_mean += inc
             if self.coast_shift < COAST_SHIFT_LAST:
                 if self.coast_count == (1 << self.coast_shift) - 1:
                     self.coast_shift += 1
