@@ -170,7 +170,6 @@ module pcpm_sync_tloop (
   reg                tloop_coast_s3;
   reg                tloop_take_s3;
   reg signed  [31:0] tloop_prop;
-  reg                tloop_coast;
   reg                tloop_take;
   wire signed [31:0] tloop_int_ext = {{6{tloop_int[25]}}, tloop_int};
 
@@ -214,37 +213,33 @@ module pcpm_sync_tloop (
     end
   end
 
+  wire signed [INT_W-1:0] tloop_int_next = (tloop_sum_s3 > SUM_MAX) ? CORR_MAX[25:0] :
+      (tloop_sum_s3 < SUM_MIN) ? CORR_MIN[25:0] : tloop_sum_s3[25:0];
+
   // The proportional term is kept between strobes because the correction is
   // a step rate. It is dropped while the loop is stopped, so a held step
-  // carries the integrator alone. The coast flag and the mean's take pulse
-  // follow the same rules.
+  // carries the integrator alone. The mean's take pulse follows the same
+  // rules.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tloop_int   <= 26'sd0;
-      tloop_prop  <= 32'sd0;
-      tloop_coast <= 1'b0;
-      tloop_take  <= 1'b0;
+      tloop_int  <= 26'sd0;
+      tloop_prop <= 32'sd0;
+      tloop_take <= 1'b0;
     end else if (tloop_clear) begin
-      tloop_int   <= 26'sd0;
-      tloop_prop  <= 32'sd0;
-      tloop_coast <= 1'b0;
-      tloop_take  <= 1'b0;
+      tloop_int  <= 26'sd0;
+      tloop_prop <= 32'sd0;
+      tloop_take <= 1'b0;
     end else if (tloop_load) begin
-      tloop_int   <= tloop_load_value;
-      tloop_prop  <= 32'sd0;
-      tloop_coast <= 1'b0;
-      tloop_take  <= 1'b0;
+      tloop_int  <= tloop_load_value;
+      tloop_prop <= 32'sd0;
+      tloop_take <= 1'b0;
     end else if (!tloop_run) begin
-      tloop_prop  <= 32'sd0;
-      tloop_coast <= 1'b0;
-      tloop_take  <= 1'b0;
+      tloop_prop <= 32'sd0;
+      tloop_take <= 1'b0;
     end else if (tloop_valid_s3) begin
-      tloop_prop  <= tloop_prop_s3;
-      tloop_coast <= tloop_coast_s3;
-      tloop_take  <= tloop_take_s3 & tloop_data_open;
-      if (tloop_sum_s3 > SUM_MAX) tloop_int <= CORR_MAX[25:0];
-      else if (tloop_sum_s3 < SUM_MIN) tloop_int <= CORR_MIN[25:0];
-      else tloop_int <= tloop_sum_s3[25:0];
+      tloop_prop <= tloop_prop_s3;
+      tloop_take <= tloop_take_s3 & tloop_data_open;
+      tloop_int  <= tloop_int_next;
     end else begin
       tloop_take <= 1'b0;
     end
@@ -317,8 +312,26 @@ module pcpm_sync_tloop (
   // ==========================================================================
   // Step correction
   // ==========================================================================
-  // A coasting strobe has p = 0, and the step takes the mean in place of I
-  wire signed [INT_W-1:0] tloop_base = tloop_coast ? tloop_mean_int : tloop_int;
+  // The base B of the step is I, or the mean of I after a coasting strobe
+  // (whose p is 0). It is written in the clock that writes I, from the same
+  // cases, so the step takes no clock more. The mean does not move while the
+  // loop coasts.
+  reg signed  [INT_W-1:0] tloop_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tloop_base <= {INT_W{1'b0}};
+    end else if (tloop_clear) begin
+      tloop_base <= {INT_W{1'b0}};
+    end else if (tloop_load) begin
+      tloop_base <= tloop_load_value;
+    end else if (!tloop_run) begin
+      tloop_base <= tloop_int;
+    end else if (tloop_valid_s3) begin
+      tloop_base <= tloop_coast_s3 ? tloop_mean_int : tloop_int_next;
+    end
+  end
+
   wire signed [32:0] tloop_corr_sum = {{7{tloop_base[INT_W-1]}}, tloop_base}
                                     + {tloop_prop[31], tloop_prop};
 

@@ -411,12 +411,14 @@ the blank mark and TIM_INFO of clock c. With w = e·2^14,
    \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(B + p).
 
 A strobe with the gate closed or with a blank mark enters the filter as
-e = 0, so p becomes 0 and I keeps its value. B is I, except after a strobe
-of the tracking gear that entered as e = 0, where B is ⌊M/2^6⌋, the
-coasting mean of section 3.5, until the next strobe. I and M never wrap,
-which the bound checker asserts and the formal proof of the timing
-integrator proves. The proportional term p and the choice of B are kept
-until the next strobe, because the correction is a rate.
+e = 0, so p becomes 0 and I keeps its value. B is a register written with
+I, from the same cases: I, except after a strobe of the tracking gear that
+entered as e = 0, where it is ⌊M/2^6⌋, the coasting mean of section 3.5,
+until the next strobe. A timing clear sets it to 0, a load to the loaded
+value, and a stopped loop to I. I and M never wrap, which the bound checker
+asserts and the formal proof of the timing integrator proves. The
+proportional term p and B are kept until the next strobe, because the
+correction is a rate.
 
 One multiplier of 19 by 18 bits, pipelined in two stages, forms both
 products of P on consecutive clocks. The pipeline is listed below. I and p
@@ -450,10 +452,10 @@ arrives.
    * - c + 7
      - I + ⌊w/2^ki⌋ into a 33-bit flop
    * - c + 8
-     - Saturation into I, p, the coast flag and the take of M (section
-       3.5), and the closed-strobe count moved
+     - Saturation into I, B, p and the take of M (section 3.5), and the
+       closed-strobe count moved
    * - c + 9
-     - I, p and the coast flag valid, sum B + p. For a taken strobe the
+     - I, B and p valid, sum B + p. For a taken strobe the
        difference 2^6·I − M
    * - c + 10
      - ``sync_timing_corr``. For a taken strobe ⌊d/2^k⌋
@@ -670,10 +672,12 @@ over the 26 bits of I, and a closed strobe steps on M instead of I.
   strobes k grows by one, up to 12, which it reaches after 4,032 taken
   strobes, so M is about the mean of I over every taken strobe since
   TRACK began and then a mean with a time constant of 4,096 strobes.
-* A strobe of the tracking gear that enters as e = 0 sets the coast flag in
-  clock c + 8, and the correction from clock c + 10 on is ⌊M/2^6⌋ (p is
-  zero). The next strobe that reaches the filter sets or clears the flag
-  again, and a timing clear, a load and a stopped loop clear it.
+* A strobe of the tracking gear that enters as e = 0 sets the base B of
+  section 3.3 to ⌊M/2^6⌋ in clock c + 8, so the correction from clock
+  c + 10 on is the mean (p is zero). M does not move while the loop
+  coasts, because only an open strobe is taken. The next strobe that
+  reaches the filter writes B again, and a timing clear, a load and a
+  stopped loop set it as section 3.3 gives.
 
 M lies between its old value and 2^6·I of its take, so it stays within
 2^6 times the limits of I. The difference, the shift and the sum take one

@@ -127,7 +127,8 @@ module pcpm_sync_tloop_chk (
     input logic signed [25:0] tloop_int,
     input logic               sync_gear,
     input logic signed [31:0] tloop_prop,
-    input logic               tloop_coast,
+    input logic               tloop_coast_s3,
+    input logic signed [25:0] tloop_base,
     input logic signed [31:0] tloop_mean,
     input logic signed [32:0] tloop_mean_diff,
     input logic               tloop_mean_step,
@@ -206,15 +207,27 @@ module pcpm_sync_tloop_chk (
       sync_gear && tloop_mean_add |=> 34'(tloop_mean) == 34'($past(tloop_mean)) + 34'($past(tloop_mean_inc)))
   else $error("coasting mean did not take its step");
 
-  // A coasting step has no proportional term and takes the mean for I
-  a_coast_prop :
-  assert property (@(posedge clk) disable iff (!rst_n) tloop_coast |-> tloop_prop == 0)
-  else $error("proportional term while coasting");
-
-  a_coast_corr :
+  // A coasting strobe leaves no proportional term and a base of the mean
+  // of I, any other strobe a base of I, and the step is the saturated sum
+  a_coast_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tloop_coast |=> sync_timing_corr == $past(tloop_mean[31:6]))
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && tloop_coast_s3 |=>
+      tloop_prop == 0 && tloop_base == $past(tloop_mean[31:6]))
   else $error("coasting step is not the mean of I");
+
+  a_open_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && !tloop_coast_s3 |=> tloop_base == tloop_int)
+  else $error("step base is not I after an open strobe");
+
+  a_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> $signed(sync_timing_corr) == clamp26(33'($past(tloop_base)) + 33'($past(tloop_prop))))
+  else $error("step is not the saturated sum of its base and p");
+
+  a_base_prop :
+  assert property (@(posedge clk) disable iff (!rst_n) tloop_base != tloop_int |-> tloop_prop == 0)
+  else $error("proportional term on a base other than I");
 
 endmodule
 

@@ -242,7 +242,7 @@ module sync_tloop_formal (
       if (dut.ted_gate) assert (err == 16'sd0);
       if (dut.tloop_coast_s2) assert (dut.tloop_prop_s2 == 32'sd0);
       if (dut.tloop_coast_s3) assert (dut.tloop_prop_s3 == 32'sd0);
-      if (dut.tloop_coast) assert (dut.tloop_prop == 32'sd0);
+      if (dut.tloop_base != dut.tloop_int) assert (dut.tloop_prop == 32'sd0);
       // coasting and taking exclude each other
       assert (!(dut.tloop_coast_s2 && dut.tloop_take_s2));
       assert (!(dut.tloop_coast_s3 && dut.tloop_take_s3));

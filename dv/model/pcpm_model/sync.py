@@ -230,6 +230,7 @@ class Sync:
         self.res_count = 0
         self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
         self.coast = False                 # the last strobe in the filter coasts
+        self.base = 0                      # base of the step: I, or the mean of I while coasting
         self.coast_take = False            # the last strobe in the filter feeds the coasting mean
         self.coast_mean = 0                # coasting mean of I with COAST_FRAC fraction bits
         self.coast_diff = 0
@@ -299,6 +300,7 @@ class Sync:
             self.prop = 0
             self.coast = False
             self.coast_take = False
+            self.base = 0
         for when in list(self.events):
             self.events[when] = [e for e in self.events[when] if e[0] in keep]
 
@@ -337,6 +339,7 @@ class Sync:
         integ_next, prop_next = self.integ, self.prop
         coast_next, take_next = self.coast, False
         closed_next = self.coast_closed
+        base_next = self.base
         mean_step = None
         timing_load = None
         flag_writes = {}
@@ -345,6 +348,7 @@ class Sync:
             if kind == "loop":
                 integ_next, prop_next, coast_next, take_next = value
                 take_next = take_next and self.coast_closed < CLOSED_LIMIT
+                base_next = (self.coast_mean >> COAST_FRAC) if coast_next else integ_next
                 if coast_next:
                     closed_next = min(self.coast_closed + CLOSED_STEP, CLOSED_MAX)
                 elif value[3]:
@@ -370,6 +374,7 @@ class Sync:
                 integ_next, prop_next = value, 0
                 coast_next, take_next = False, False
                 closed_next = self.coast_closed
+                base_next = value
                 timing_load = value
                 for when in [w for w in self.events if w > c]:
                     self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
@@ -489,12 +494,13 @@ class Sync:
             prop_next = 0
             coast_next, take_next = False, False
             closed_next = self.coast_closed
-        base = (self.coast_mean >> COAST_FRAC) if self.coast else self.integ
-        self.corr = sat(base + self.prop, 26)
+            base_next = self.integ if timing_load is None else base_next
+        self.corr = sat(self.base + self.prop, 26)
         self.coast_closed = closed_next
         self.coast_update(gear)
         self.integ, self.prop = integ_next, prop_next
         self.coast, self.coast_take = coast_next, take_next
+        self.base = base_next
         if timing_load is not None:
             self.integ_mean = timing_load << MEAN_SHIFT
         elif clear and tim_clear:
