@@ -1176,6 +1176,51 @@ reaches TRACK, or a slower estimator), with its own analysis of the DC
 offsets that the input must follow (Known issues,
 ``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
 
+3.7 Fill stable points
+----------------------
+
+On the fill (+1, +3, −1, −3), a payload of the form (a, b, −a, −b), the
+timing loop has stable points about a third of a symbol on either side of
+the right one. The reference model (``make analysis``, timing detector
+part, fill at 30 dB, carrier locked, timing held at offsets from −2 to +2
+samples in steps of 0.25, 32 trials of 300 symbols) gives the stable
+points below for each detector form of section 3.1, in samples at 4 per
+symbol, together with the period that the trellis decides there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - Pair
+     - Early point, decided
+     - Late point, decided
+     - Detector forms
+   * - {4/16,5/16}
+     - −1.32, (+1, −3, −1, +3)
+     - +1.07, (−3, −3, +3, +3)
+     - all four within 0.05 sample
+   * - {5/16,6/16}
+     - −1.38, (+1, −3, −1, +3)
+     - +1.10 and +1.89, (−3, −3, +3, +3) and (−3, −1, +3, +1)
+     - all four within 0.05 sample
+   * - {9/16,10/16}
+     - −1.48, (+1, −3, −1, +3)
+     - +1.13, mixed
+     - all four within 0.05 sample
+
+From about 0.6 sample off the trellis decides another payload of period
+four that fits the shifted signal almost as well, and every detector of
+section 3.1, the non-coherent \|Y_l\|^2 − \|Y_e\|^2 included, takes its
+correlations along that decided branch and crosses zero again. The false
+points therefore belong to the decisions on this payload, not to the form
+of the detector, and no change of the detector or its gate removes them:
+the right point pulls in only from within about 0.6 sample, the sign
+changes lying between ±0.5 and ±0.75 sample on every pair. A cold start on
+the fill frames only when the instant leaves the fine search within that
+range, which rests on the coarse phase pick and on the acquisition gear in
+FINE, where the carrier is not yet steered. No change is made here (Known
+issues, ``sync:fill_stable_points``).
+
 4. Lock detectors
 =================
 

@@ -157,20 +157,29 @@ def patterns(pair, detector, symbols, seed):
 
 
 def periodic(pair, symbols, seed):
-    """Mean referenced error on the fill at each held offset, and its stable points."""
+    """Mean error of every detector on the fill at each held offset, the
+    stable points of the referenced one, and the period the trellis decides
+    there (the most common four symbols, as indices, at a fixed position)."""
     means = []
+    decided = []
     for offset in FILL_OFFSETS:
-        y, _ = collect(pair, CLEAN_EBN0, offset, symbols, seed, FILL)
-        means.append(detectors(y, 0.0)[3].mean())
-    print(f"Fill (a, b, -a, -b), pair {pair}, {CLEAN_EBN0:.0f} dB, referenced error over |Y_on| "
-          "at offsets " + " ".join(f"{o:+g}" for o in FILL_OFFSETS))
-    print("  " + " ".join(f"{m:+6.3f}" for m in means))
-    stable = []
-    for k in range(len(means) - 1):
-        if means[k] > 0.0 >= means[k + 1]:
-            lo, hi = FILL_OFFSETS[k], FILL_OFFSETS[k + 1]
-            stable.append(lo + (hi - lo) * means[k] / (means[k] - means[k + 1]))
-    print("  stable points (samples): " + " ".join(f"{p:+.2f}" for p in stable))
+        y, u = collect(pair, CLEAN_EBN0, offset, symbols, seed, FILL)
+        means.append([d.mean() for d in detectors(y, 0.0)])
+        windows = [tuple(int(v) for v in u[b, WARM + 20:WARM + 24]) for b in range(u.shape[0])]
+        common = max(set(windows), key=windows.count)
+        decided.append((common, windows.count(common)))
+    print(f"Fill (a, b, -a, -b), pair {pair}, {CLEAN_EBN0:.0f} dB, mean error over |Y_on| per detector, "
+          f"and the decided period (indices) in {TRIALS} trials")
+    print("  offset  " + "".join(f"{name:>17s}" for name in NAMES) + "  decided")
+    for offset, row, (common, count) in zip(FILL_OFFSETS, means, decided):
+        print(f"  {offset:+6.2f}  " + "".join(f"{v:17.3f}" for v in row) + f"  {common} in {count}")
+    for k, name in enumerate(NAMES):
+        stable = []
+        for j in range(len(means) - 1):
+            if means[j][k] > 0.0 >= means[j + 1][k]:
+                lo, hi = FILL_OFFSETS[j], FILL_OFFSETS[j + 1]
+                stable.append(lo + (hi - lo) * means[j][k] / (means[j][k] - means[j + 1][k]))
+        print(f"  stable points of {name} (samples): " + " ".join(f"{p:+.2f}" for p in stable))
 
 
 # ----------------------------------------------------------------------------
