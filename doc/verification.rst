@@ -190,6 +190,17 @@ chain to acquire and hold lock.
        every byte checked
    * - ``top_e2e_idx0_w14``, ``top_e2e_idx0_w12``
      - the cold start of ``top_e2e_idx0`` at sample widths 14 and 12
+   * - ``top_bound_frame_longest``, ``top_bound_frame_default``
+     - cold start at 30 dB, 1% offset and 100 ppm on random frames, with
+       the symbol timing, carrier phase, index phase and payload start
+       drawn from the seed and the first sync pattern sent at the enable,
+       with FRAME_LEN written as 0xFFFF (65,528 bits) and at its reset
+       value. Frame LOCK with TRACK, polled every 40 clocks, must come
+       within the bound of the interface specification (section Data
+       patterns) for the frame, pattern and traceback depth in use (101,350
+       and 4,594 symbols), the frame accepted then must come out right
+       within F/2 + 1,000 symbols, and every delivered frame must equal the
+       start of a sent frame
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
@@ -235,6 +246,15 @@ chain to acquire and hold lock.
      - bits sent inverted on an error-free link: a window with exactly the
        PN_LOSS threshold of errors keeps sync, one with one more loses it,
        and every inverted bit is counted once
+   * - ``top_qm_pn_resync_count0``, ``top_qm_pn_resync_count1``,
+       ``top_qm_pn_resync_count2``, ``top_qm_pn_resync_count4_seed18``
+     - PN15 on the reset taps at 30 dB, with the symbol timing, carrier
+       phase, index phase and PN start drawn from the seed, the tester
+       enabled before ENABLE with a sync count of 0, 1, 2 and 4 (the last
+       on testbench seed 18). 500 symbols into TRACK, CLEAR and RESYNC are
+       written together, and in the next 1,000 symbols the tester must
+       count no error and no sync loss, count the bits sent to within 64
+       and be in sync at the end
    * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
      - at the float model's BER 1e-3 point of each index pair, the tester's
        error count equals the testbench's own count on the same bits
@@ -452,6 +472,17 @@ emulation and the interface rules are listed below.
        Loss of lock must be flagged within 256 symbols of the dropout
        start, and TRACK must not return while the signal is off. The
        relock is printed, not judged.
+   * - ``top_coast_fill00_hold_seed3``
+     - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
+       1% offset and 100 ppm, with the symbol timing, carrier phase, index
+       phase and payload start drawn from testbench seed 3. Random frames
+       until frame LOCK in TRACK is released (STATUS.FRM_HELD clear and a
+       frame out), then 16 frames (8,192 symbols) of fill 0x00 and random
+       frames again. Polled every 40 clocks, the acquisition state must
+       stay in TRACK and the frame state in LOCK or FLYWHEEL, LOST and
+       FRAME_LOSS must stay clear, CNT_LOSS must read 0, and every frame of
+       the stretch must come out (interface specification, section Data
+       patterns)
    * - ``top_state_commit``, ``top_state_soft``,
        ``top_state_commit_soft``, ``top_state_restart``
      - a cold start at 30 dB held in each acquisition state from IDLE to
@@ -518,6 +549,19 @@ emulation and the interface rules are listed below.
        again. CNT_SYNC_ERR must count the syncs found with errors in
        CHECK, LOCK and FLYWHEEL, and every frame up to the loss must come
        out right.
+   * - ``top_frame_nocheck_copy``
+     - random frames at 30 dB under SYNC_CFG tolerance 1, no checks and 3
+       flywheel misses, with the symbol timing, carrier phase and payload
+       start drawn from the seed. Once two right frames are out, one frame
+       carries a copy of the sync pattern at a seeded payload bit from 256
+       to 960, and a frame commit (flywheel 3 to 2) restarts frame search
+       as that frame's eighth byte leaves the port, after its pattern and
+       before its copy. No delivered frame may be misframed against the
+       sent frames (each must equal the start of a sent frame, and one
+       that does not is placed at its best bit alignment and reported with
+       its distance from the nearest frame start) or carry a wrong byte,
+       and two right frames sent after the copy must come out within
+       6,000 symbols of the commit.
    * - ``top_cap_soft``
      - capture on the INPUT tap next to the soft reset: an ARM followed at
        once by SOFT_RST and an ARM written while the datapath is held in
