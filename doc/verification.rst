@@ -978,10 +978,17 @@ of the stated depth unless the row names PDR, which proves without a depth.
        leaves its 26-bit range. The detector's reference and gate state
        follow the ports, an error comes only six clocks after a strobe, and
        a closed gate hands on zero. The products themselves are checked by
-       the unit testbench and the bound checker, not by the proof
+       the unit testbench and the bound checker, not by the proof. The
+       coasting mean of the tracking gear copies I while the gear is low,
+       stays within 2^6 times that range, and a pending difference or
+       step lands inside it; p is zero whenever the base of the step is
+       not I
      - ``pcpm_sync_tloop``
      - ``sync_tloop``, induction, depth 24
-     - ``pcpm_sync_tloop_int_chk`` (from the ports, products included)
+     - ``pcpm_sync_tloop_int_chk`` (from the ports, products included),
+       ``pcpm_sync_tloop_chk`` (``a_mean_range``, ``a_mean_copy``,
+       ``a_mean_shift``, ``a_mean_add``, ``a_coast_base``,
+       ``a_open_base``, ``a_base_prop``, ``a_step``)
      - proved
 
 Traceback memory
