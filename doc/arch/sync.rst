@@ -1238,8 +1238,8 @@ lock point near 0.82 symbol of the trace's sampling phase. Pairs
 {4/16,5/16} and {5/16,6/16} framed within the bound on two seeds each. In
 three of their four misses (pair {4/16,5/16} seed 4, pair {5/16,6/16}
 seeds 3 and 4) the instant entered FINE at 0.40 to 0.44 symbol, that is
-0.38 to 0.42 symbol early and beyond the pull-in of the right point, and
-TRACK held it at 0.48 to 0.49, the early false point; in the fourth (pair
+0.38 to 0.43 symbol early and beyond the pull-in of the right point, and
+TRACK held it at 0.48 to 0.50, the early false point; in the fourth (pair
 {4/16,5/16} seed 1) TRACK held 0.77 and frame sync found no lock. Pair
 {9/16,10/16} framed on none of the four within the bound: seed 2 reached
 TRACK on the right point at symbol 5,735, and seeds 1, 3 and 4 failed
