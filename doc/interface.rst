@@ -1385,8 +1385,9 @@ the bytes next to them are decoded wrong while the frames still pass the
 sync check.
 
 Once the timing has been fixed by a payload that varies, the timing loop
-coasts on its integrator through a periodic stretch, which keeps the timing
-where the varying payload left it (timing loop, lock and acquisition
+coasts through a periodic stretch on a long mean of its integrator taken
+over the varying payload, which keeps the timing where the varying payload
+left it (timing loop, lock and acquisition
 chapter, section Timing loop). A periodic stretch in the middle of a link
 is therefore decoded right.
 

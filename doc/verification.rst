@@ -638,8 +638,8 @@ random data, and once frame LOCK is seen it sends four cycles of four
 random frames followed by eight frames (4,096 symbols) of each fill byte
 0x00, 0xFF, 0x55 and 0x33, in an order drawn from the seed per cycle. The
 fill bytes give payloads of period one or two symbols under the default
-bit map, so the timing loop coasts on its integrator through each
-stretch, with only the sync patterns open. The bit errors of every frame,
+bit map, so the timing loop coasts on the mean of its integrator through
+each stretch, with only the sync patterns open. The bit errors of every frame,
 and whole frames lost, are tallied by payload. The script runs the float
 16-state detector with ideal synchronization on each payload, random data
 included, at the same point and 0.4 dB lower, 200,000 bits each. A payload

@@ -302,8 +302,8 @@ symbols move only between neighbouring indices gives it as little as 5%
 a fraction of a symbol off, and the bytes next to each sync pattern come
 out wrong while the sync check still passes. Once a lock is released,
 every frame accepted in LOCK and FLYWHEEL is delivered whatever its
-payload. The timing loop coasts on its integrator through a periodic
-stretch (timing loop, lock and acquisition chapter, section Timing loop),
+payload. The timing loop coasts through a periodic stretch on a long mean
+of its integrator (timing loop, lock and acquisition chapter, section Timing loop),
 so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
 are delivered like any other.
 

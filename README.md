@@ -54,8 +54,8 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   in TRACK, and an early-late timing loop whose error is taken along a
   running mean of the on-time correlations, so that a carrier phase error
   does not read as timing error. An information gate on the decided
-  symbols lets the timing loop coast on its integrator through periodic
-  payloads, and while it is closed the lock detectors and the resolver
+  symbols lets the timing loop coast through periodic payloads on a long
+  mean of its integrator, and while it is closed the lock detectors and the resolver
   reports hold their state.
 - Carrier, timing and trellis lock detectors, and an acquisition
   controller whose coarse and fine frequency search runs 16 small trellises
