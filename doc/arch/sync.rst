@@ -643,35 +643,37 @@ acquisition pair therefore stays in FINE.
 Through a gated stretch p is zero, so the instant drifts by the error of
 the rate that the step carries. The design keeps a drift budget of 0.15
 symbol over 8,000 gated symbols at the threshold Eb/N0 of each pair, a
-stretch that the sync patterns, with at most 13 open strobes in a frame,
-cannot be relied on to hold. The last I, which the step carried in the
-design before, misses it by a wide margin: its rate jitter at the
-threshold of pair {4/16,5/16} is 3.2e−4 samples per symbol (table below),
-so one sample, a quarter of a symbol, takes about 3,000 gated symbols at
-one sigma. ``make ber-coast`` lost lock on that pair 1, 3 and 5 times on
-seeds 1 to 3 in that way, the instant 0.25 to 0.44 symbol away from its
-value at TRACK entry at the first loss.
+stretch that the sync patterns, with 13 open strobes in a frame of a 32-bit
+pattern and 29 of a 64-bit one, cannot be relied on to hold. The last I,
+which the step carried in the design before, misses it by a wide margin:
+its rate jitter at the threshold of pair {4/16,5/16} is 3.2e−4 samples per
+symbol (table below), so one sample, a quarter of a symbol, takes about
+3,000 gated symbols at one sigma. ``make ber-coast`` lost lock on that pair
+1, 3 and 5 times on seeds 1 to 3 in that way, the instant 0.25 to 0.44
+symbol away from its value at TRACK entry at the first loss.
 
 The error of I is the loop's answer to the noise of the recent strobes and
 averages out over a few hundred symbols, whereas the true rate changes
 only with the clock error and the Doppler of the symbol clock. In the
-tracking gear the loop therefore keeps a mean M of I, with 6 fraction bits
-over the 26 bits of I, and a closed strobe steps on M instead of I.
+tracking gear the loop therefore keeps a coasting mean M of I, with 6
+fraction bits over the 26 bits of I, and a closed strobe steps on M instead
+of I. M is distinct from the history mean H of section 4.8.
 
 * While ``sync_gear`` is low, M takes 2^6·I in every clock, its shift k is
-  6, its step count is 0 and the closed-strobe count C is 31. A clear or
-  load of the loop therefore reaches M a clock after I.
+  6, its step count is 0 and the closed-strobe count C is 63 (6 bits). A
+  clear or load of the loop therefore reaches M a clock after I.
 * Every strobe of the tracking gear (``sync_gear`` in its clock c) that
-  reaches the filter moves C in clock c + 8: to min(C + 4, 31) when it
+  reaches the filter moves C in clock c + 8: to min(C + 4, 63) when it
   enters as e = 0 (gate closed or blank mark), and to max(C − 1, 0)
   otherwise.
 * Such an open strobe is taken by M when C is below 8 before its move. In
   clock c + 9 the 33-bit difference d = 2^6·I − M is formed from the new
   I, in clock c + 10 the step ⌊d/2^k⌋, and M takes M + ⌊d/2^k⌋ at the end
-  of clock c + 11. After 2^k taken
-  strobes k grows by one, up to 12, which it reaches after 4,032 taken
-  strobes, so M is about the mean of I over every taken strobe since
-  TRACK began and then a mean with a time constant of 4,096 strobes.
+  of clock c + 11. After 2^k taken strobes k grows by one, up to 12, which
+  it reaches after 4,032 taken strobes, so M is about the mean of I over
+  every taken strobe since TRACK began and then a mean with a time
+  constant of 4,096 strobes. From k = 10, after 960 taken strobes, the
+  loop history takes M (section 4.8).
 * A strobe of the tracking gear that enters as e = 0 sets the base B of
   section 3.3 to ⌊M/2^6⌋ in clock c + 8, so the correction from clock
   c + 10 on is the mean (p is zero). M does not move while the loop
@@ -685,16 +687,18 @@ clock each, and the next strobe comes long after them.
 
 The count C keeps M off the sync patterns of a constant payload. Random
 data closes 1/16 of the strobes and keeps C near zero, so M takes nearly
-every open strobe. A constant or alternating payload in frames closes
-every strobe but the 13 of each sync pattern, which bring C from 31 down
-to 18 and no further, so M takes none of them. Were M to take them, the
-sync strobes would pull I and M after it, and the closed strobes, which
-step on M, would integrate I a second time: the linear model below ran
-away on that loop (instant rms of 45 samples over 360,000 symbols, pair
-{4/16,5/16}). With M held, the sync strobes steer the instant through
-I and p alone, a second-order loop with K_p and K_i scaled by the open
-share of the frame, whose steady state absorbs a constant error of M in
-I. A released payload of period four keeps the gate open and tracks as
+every open strobe. A constant or alternating payload in frames closes every
+strobe but those of each sync pattern, 13 of the default 32-bit pattern and
+29 of a 64-bit one, the longest that SYNC_LEN sets, which bring C from 63
+down to 50 or 34 and no further, so M takes none of them. After a periodic
+stretch random data takes 56 open strobes to bring C below 8. Were M to
+take them, the sync strobes would pull I and M after it, and the closed
+strobes, which step on M, would integrate I a second time: the linear model
+below ran away on that loop (instant rms of 45 samples over 360,000
+symbols, pair {4/16,5/16}). With M held, the sync strobes steer the instant
+through I and p alone, a second-order loop with K_p and K_i scaled by the
+open share of the frame, whose steady state absorbs a constant error of M
+in I. A released payload of period four keeps the gate open and tracks as
 random data does (section 3.6).
 
 The figures below come from a linear model of the loop with the tracking
@@ -703,7 +707,8 @@ per strobe of section 3.1 and a 100 ppm clock error (``make analysis``,
 timing detector part, which computes M and C as above). The first table
 runs 360,000 symbols of random data, which the model leaves ungated, and
 of constant payload in default frames of 512 symbols with 13 open strobes
-each, the instant in samples at 4 per symbol.
+each, after 40,000 symbols of random data, the instant in samples at 4 per
+symbol.
 
 .. list-table::
    :header-rows: 1
@@ -741,7 +746,9 @@ each, the instant in samples at 4 per symbol.
 With the last I the framed constant payload gave an instant rms of 0.32,
 0.25 and 0.12 samples and a largest error of 1.01, 0.81 and 0.38 samples,
 because every closed strobe carried the noise that the sync strobes put
-into I.
+into I. With a 64-bit sync pattern, 29 open strobes a frame, the framed
+constant payload gives 0.090, 0.059 and 0.036 samples rms and 0.33, 0.24
+and 0.13 samples at most, and M takes none of its strobes.
 
 The second table gives the drift over a stretch of 8,000 gated symbols
 that starts n symbols after TRACK entry, in symbols, over 1,000 trials
@@ -762,61 +769,72 @@ stretch of framed constant payload, where the sync strobes steer.
      - M, framed, median and 99%
    * - {4/16,5/16}
      - 500
-     - 0.63, 1.65
-     - 0.44, 0.99
+     - 0.62, 1.60
+     - 0.45, 1.02
      - 0.12, 0.30
    * -
      - 1,000
-     - 0.65, 1.58
-     - 0.20, 0.49
-     - 0.062, 0.15
+     - 0.64, 1.58
+     - 0.19, 0.48
+     - 0.059, 0.15
    * -
      - 2,000
-     - 0.64, 1.53
-     - 0.097, 0.24
-     - 0.046, 0.096
+     - 0.66, 1.63
+     - 0.090, 0.23
+     - 0.045, 0.10
    * -
      - 4,000
-     - 0.66, 1.70
-     - 0.049, 0.12
-     - 0.041, 0.094
+     - 0.66, 1.69
+     - 0.048, 0.13
+     - 0.042, 0.087
    * -
      - 12,000
-     - 0.62, 1.60
+     - 0.65, 1.69
      - 0.023, 0.057
-     - 0.041, 0.091
+     - 0.041, 0.092
    * - {5/16,6/16}
+     - 500
+     - 0.40, 1.02
+     - 0.42, 0.92
+     - 0.13, 0.33
+   * -
      - 1,000
-     - 0.41, 1.03
-     - 0.17, 0.39
-     - 0.056, 0.15
+     - 0.40, 1.00
+     - 0.16, 0.38
+     - 0.049, 0.14
    * -
      - 4,000
-     - 0.43, 1.12
-     - 0.036, 0.094
-     - 0.025, 0.060
+     - 0.42, 1.06
+     - 0.037, 0.10
+     - 0.025, 0.057
    * - {9/16,10/16}
+     - 500
+     - 0.25, 0.67
+     - 0.39, 0.79
+     - 0.11, 0.27
+   * -
      - 1,000
-     - 0.26, 0.61
-     - 0.15, 0.32
-     - 0.049, 0.11
+     - 0.24, 0.63
+     - 0.14, 0.30
+     - 0.042, 0.11
    * -
      - 4,000
-     - 0.25, 0.63
-     - 0.025, 0.068
-     - 0.016, 0.037
+     - 0.25, 0.66
+     - 0.024, 0.057
+     - 0.016, 0.034
 
 From 1,000 symbols of TRACK on, a framed stretch stays within the budget
-at the 99th percentile on every pair, and from about 4,000 symbols on so
-does a stretch without any open strobe. Earlier, M still carries the
-settling of I after the gear step, and at n = 500 it is no better than
-the last I (0.45 and 0.42 symbol rms on pairs {5/16,6/16} and
-{9/16,10/16}, against 0.38 and 0.26): a stretch that begins within about
-1,000 symbols of TRACK entry is outside the budget (Known issues,
-``sync:coast_early``). M follows a change of the symbol rate with a time
-constant of up to 4,096 taken strobes, so a rate that changes during the
-link is followed with that lag; the carrier Doppler ramps of the
-acceptance rows do not move the symbol rate.
+at the 99th percentile on pairs {5/16,6/16} and {9/16,10/16} and reaches
+0.15 symbol on pair {4/16,5/16}, from 2,000 on it stays within on every
+pair, and from about 4,000 symbols on so does a stretch without any open
+strobe. Earlier, M still carries the settling of I after the gear step,
+and at n = 500 it is no better than the last I on pairs {5/16,6/16} and
+{9/16,10/16} (0.42 and 0.39 symbol rms, against 0.40 and 0.25): a stretch
+that begins within about 2,000 symbols of TRACK entry is outside the
+budget (Known issues, ``sync:coast_early``). M follows a change of the
+symbol rate with a time constant of up to 4,096 taken strobes, so a rate
+that changes during the link is followed with that lag; the carrier
+Doppler ramps of the acceptance rows do not move the symbol rate.
 
 At the top level, ``make ber-coast`` on pair {4/16,5/16}, seeds 1 to 3,
 holds lock through every stretch (no loss in any run, against 1, 3 and 5
@@ -1874,28 +1892,46 @@ ticks, so a window takes 2^W unmarked values.
 4.8 Timing integrator mean
 --------------------------
 
-The loop history of the controller (section 5.7) takes a mean M of the
-timing integrator instead of I itself, and the I that a load on entry to
-LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
+The loop history of the controller (section 5.7) takes a history mean H of
+the timing integrator instead of I itself, or the coasting mean M of
+section 3.5 once its shift k is 10 or more, and the I that a load on entry
+to LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
 swings by about ±150,000 step LSBs around its mean, so a single copy of I
 could leave the sampling instant drifting through LOST, where the timing
 loop is stopped, until no LOST verify window passed after the signal's
 return. ``make acq-trials`` lost one dropout of 40 in this way on pairs
 {5/16,6/16} and {9/16,10/16}, and relocked all 120 with the mean.
 
-M is a signed value with 6 fraction bits over the 26 bits of I, formed in
+H is a signed value with 6 fraction bits over the 26 bits of I, formed in
 ``pcpm_sync`` by the rules below.
 
-* Reset and every timing clear set M to 0. The load on entry to LOST sets
-  M to 2^6 times the loaded value.
+* Reset and every timing clear set H to 0. The load on entry to LOST sets
+  H to 2^6 times the loaded value.
 * A tick whose ``ssp_srch_valid`` comes in clock t forms the 33-bit
-  difference d = 2^6·I − M from the I and M of clock t, which cannot wrap, and M takes M + ⌊d/2^6⌋ at the end of
-  clock t + 1, a time constant of 64 ticks. A tick in a clock with a clear
-  or load is dropped, and so is its update when the clear or load comes
-  in clock t + 1.
-* The controller reads ⌊M/2^6⌋ as I. A copy, or the fill on entry to
-  TRACK, decided one clock after a tick therefore takes M before that
-  tick's update.
+  difference d = 2^6·I − H from the I and H of clock t, which cannot wrap,
+  and H takes H + ⌊d/2^6⌋ at the end of clock t + 1, a time constant of 64
+  ticks. A tick in a clock with a clear or load is dropped, and so is its
+  update when the clear or load comes in clock t + 1.
+* The controller reads ⌊M/2^6⌋ as I while k of M is 10 or more, and
+  ⌊H/2^6⌋ otherwise. A copy, or the fill on entry to TRACK, decided one
+  clock after a tick therefore takes H before that tick's update. The
+  fill on entry to TRACK always takes H, because k is 6 there.
+
+Through a constant payload in frames the sync strobes steer I alone and
+the closed strobes step on M (section 3.5), so I settles where the step
+averaged over the frame is the true rate: I carries the error of M times
+the closed share over the open share, about 38 for a 32-bit pattern in
+frames of 512 symbols, and H follows I. M holds through such a stretch,
+and from k = 10 on it averages I over 1,024 or more taken strobes, which
+is why the history takes it from then on. k reaches 10 after 960 taken
+strobes, about 1,100 symbols of random data after TRACK entry; a history
+copied before then, or in a TRACK that meets framed periodic payloads
+before k reaches 10, holds H. In the model of section 3.5 (framed
+constant payload after random data, one run per pair) the rms rate error
+of H is 5.8e−4, 2.9e−4 and 2.4e−4 samples per symbol on the three pairs
+through the framed payload, against 2.3e−4, 1.6e−4 and 9.3e−5 on random
+data, whereas the M that the history copies is off by 1.2e−5, 5.4e−6 and
+5.7e−6, the one error it took into the framed payload.
 
 ``sync_timing_int`` and the correction are not affected.
 
@@ -2162,10 +2198,11 @@ integrator kept (carrier NCO chapter, section 5.1). A residual left at the entry
 wider loop, and the jitter of the integrator falls as the loop narrows.
 The timing loop changes its shifts at once.
 
-While in TRACK the controller copies the mean ⌊M/2^6⌋ of the timing
-integrator (section 4.8) and the frequency into a five-deep history on
+While in TRACK the controller copies a mean of the timing integrator
+(section 4.8: the coasting mean ⌊M/2^6⌋ once its shift is 10 or more, else
+the history mean ⌊H/2^6⌋) and the frequency into a five-deep history on
 every 64th tick, and fills all five entries on entry to TRACK with
-⌊M/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
+⌊H/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
 entry and raises ``sync_freq_load`` with the oldest frequency. After 256
 or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
 the last tick of TRACK, and so ahead of a dropout that the loss statistic
@@ -2308,8 +2345,17 @@ cases are listed below.
      - Reset in TRACK, then a full walk
    * - ``mean_tick_clear_and_load``
      - A restart written in the clock of a tick, so that the timing clear
-       comes in the clock after it, leaves M at 0 in that clock and
+       comes in the clock after it, leaves H at 0 in that clock and
        through SEARCH. Raising ``reg_hold_enable`` on a failing span in
        the clock of a tick, so that the LOST load comes in the clock after
-       it, leaves M at exactly 2^6 times the oldest history copy. Each
-       tick would have moved M (section 4.8)
+       it, leaves H at exactly 2^6 times the oldest history copy. Each
+       tick would have moved H (section 4.8)
+   * - ``coast_mean``
+     - In TRACK a timing bias pushes I, and then a constant stretch holds
+       the correction on M, which differs from I, for 40 symbols. Random
+       data ends the coasting (section 3.5)
+   * - ``history_long``
+     - 2,100 symbols of TRACK under a bias that turns after 800: the
+       coasting mean reaches k = 10, the history copies it, the oldest
+       copy differs from the history mean H, and a dropout loads it into I
+       (sections 3.5 and 4.8)
