@@ -149,6 +149,8 @@ module pcpm_sync (
   wire        tloop_err_valid;
   wire [19:0] tloop_err_abs;
   wire        tloop_hold;
+  wire [25:0] tloop_mean_int;
+  wire        tloop_mean_long;
 
   pcpm_sync_tloop u_tloop (
       .clk               (clk),
@@ -180,6 +182,8 @@ module pcpm_sync (
       .tloop_err_abs     (tloop_err_abs),
       .sync_timing_corr  (sync_timing_corr),
       .sync_timing_int   (sync_timing_int),
+      .tloop_mean_int    (tloop_mean_int),
+      .tloop_mean_long   (tloop_mean_long),
       .tloop_hold        (tloop_hold)
   );
 
@@ -223,7 +227,7 @@ module pcpm_sync (
   // ==========================================================================
   // Timing integrator mean
   // ==========================================================================
-  // The controller's loop history takes this mean of I instead of I itself,
+  // History mean H. The controller's loop history takes it instead of I,
   // because I wanders widely at the threshold Eb/N0 and a single copy loaded
   // on entry to LOST can leave the sampling instant drifting through LOST.
   // One update per symbol tick, in two clocks: the difference, then the sum.
@@ -266,7 +270,11 @@ module pcpm_sync (
     end
   end
 
-  wire [PCPM_TCORR_W-1:0] sync_tim_mean = sync_tim_avg[TIM_AVG_W-1:TIM_AVG_SHIFT];
+  // Once the coasting mean of the loop has a long window, the history takes
+  // it instead: through a constant payload in frames the sync strobes steer
+  // I alone, and I then carries the coasting mean's error many times over.
+  wire [PCPM_TCORR_W-1:0] sync_tim_mean = tloop_mean_long ? tloop_mean_int :
+      sync_tim_avg[TIM_AVG_W-1:TIM_AVG_SHIFT];
 
   // ==========================================================================
   // Carrier lock

@@ -34,6 +34,8 @@ module pcpm_sync_tloop (
     output reg  [19:0] tloop_err_abs,
     output reg  [25:0] sync_timing_corr,
     output wire [31:0] sync_timing_int,
+    output wire [25:0] tloop_mean_int,
+    output wire        tloop_mean_long,
     output wire        tloop_hold
 );
 
@@ -46,12 +48,13 @@ module pcpm_sync_tloop (
   localparam integer MEAN_FRAC = 6;
   localparam integer MEAN_W = INT_W + MEAN_FRAC;
   localparam [3:0] MEAN_SHIFT_FIRST = 4'd6;
+  localparam [3:0] MEAN_SHIFT_LONG = 4'd10;
   localparam [3:0] MEAN_SHIFT_LAST = 4'd12;
   localparam integer MEAN_COUNT_W = 11;
-  localparam integer CLOSED_W = 5;
-  localparam [CLOSED_W-1:0] CLOSED_MAX = 5'd31;
-  localparam [CLOSED_W-1:0] CLOSED_STEP = 5'd4;
-  localparam [CLOSED_W-1:0] CLOSED_LIMIT = 5'd8;
+  localparam integer CLOSED_W = 6;
+  localparam [CLOSED_W-1:0] CLOSED_MAX = 6'd63;
+  localparam [CLOSED_W-1:0] CLOSED_STEP = 6'd4;
+  localparam [CLOSED_W-1:0] CLOSED_LIMIT = 6'd8;
 
   wire        tloop_keep = tloop_run & ~tloop_clear & ~tloop_load;
 
@@ -193,8 +196,8 @@ module pcpm_sync_tloop (
   // strobe, down by one on an open one, within 0 and CLOSED_MAX, and at
   // CLOSED_MAX while the gear is low. Random data closes 1/16 of the strobes
   // and keeps it near zero. A constant payload whose frames open the gate
-  // only on the sync pattern keeps it at 18 or more, so the mean takes no
-  // strobe there and the loop on those strobes cannot pull it.
+  // only on a sync pattern of up to 64 bits keeps it at 34 or more, so the
+  // mean takes no strobe there and the loop on those strobes cannot pull it.
   reg  [CLOSED_W-1:0] tloop_closed;
   wire                tloop_data_open = tloop_closed < CLOSED_LIMIT;
 
@@ -248,10 +251,10 @@ module pcpm_sync_tloop (
   // ==========================================================================
   // Integrator mean of the tracking gear
   // ==========================================================================
-  // While the gear is low the mean copies I. In the tracking gear each open
+  // While the gear is low the mean copies I. In the tracking gear each taken
   // strobe moves it towards the new I, with a shift that starts at
   // MEAN_SHIFT_FIRST and grows by one after 2^shift strobes up to
-  // MEAN_SHIFT_LAST, so the mean is about that of every open strobe since
+  // MEAN_SHIFT_LAST, so the mean is about that of every taken strobe since
   // the gear rose. The difference, the shift and the sum take one clock
   // each, and the next strobe comes long after them.
   reg signed [MEAN_W-1:0] tloop_mean;
@@ -269,7 +272,7 @@ module pcpm_sync_tloop (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MEAN_W:0] tloop_mean_sum = tloop_mean_ext + tloop_mean_inc;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        [MEAN_COUNT_W-1:0] tloop_mean_top = (({{(MEAN_COUNT_W-1){1'b0}}, 1'b1}) << tloop_mean_shift) -
+  wire [MEAN_COUNT_W-1:0] tloop_mean_top = (({{(MEAN_COUNT_W-1){1'b0}}, 1'b1}) << tloop_mean_shift) -
       {{(MEAN_COUNT_W-1){1'b0}}, 1'b1};
   wire tloop_mean_last = tloop_mean_shift == MEAN_SHIFT_LAST;
 
@@ -307,7 +310,12 @@ module pcpm_sync_tloop (
     end
   end
 
-  wire signed [INT_W-1:0] tloop_mean_int = tloop_mean[MEAN_W-1:MEAN_FRAC];
+  wire signed [INT_W-1:0] tloop_mean_whole = tloop_mean[MEAN_W-1:MEAN_FRAC];
+
+  // The loop history of the controller takes the mean once its window is
+  // long (section Timing integrator mean of the loops chapter)
+  assign tloop_mean_int  = tloop_mean_whole;
+  assign tloop_mean_long = tloop_mean_shift >= MEAN_SHIFT_LONG;
 
   // ==========================================================================
   // Step correction
@@ -316,7 +324,7 @@ module pcpm_sync_tloop (
   // (whose p is 0). It is written in the clock that writes I, from the same
   // cases, so the step takes no clock more. The mean does not move while the
   // loop coasts.
-  reg signed  [INT_W-1:0] tloop_base;
+  reg signed [INT_W-1:0] tloop_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,7 +336,7 @@ module pcpm_sync_tloop (
     end else if (!tloop_run) begin
       tloop_base <= tloop_int;
     end else if (tloop_valid_s3) begin
-      tloop_base <= tloop_coast_s3 ? tloop_mean_int : tloop_int_next;
+      tloop_base <= tloop_coast_s3 ? tloop_mean_whole : tloop_int_next;
     end
   end
 

@@ -27,13 +27,13 @@ ERR_SHIFT      = {0: 14, 1: 15, 2: 16}           # scale of P per index pair
 SHIFTS         = {"TIM_ACQ": (3, 11), "TIM_TRK": (5, 13)}
 DEPTHS         = (1, 2, 4)
 FRAME_SYMBOLS  = 512                             # default frame, 1,024 bits
-OPEN_IN_SYNC   = 13                              # strobes of the sync pattern the gate keeps open
+OPEN_IN_SYNC   = {"constant": 13, "constant64": 29}  # strobes the gate keeps open in a 32- and 64-bit pattern
 COAST_SYMBOLS  = 400000
 FILL           = (2, 3, 1, 0)                    # fill byte 0xB4 under the default bit map
 FILL_OFFSETS   = tuple(np.arange(-2.0, 2.01, 0.25))
 CLOCK_PPM      = 100.0
-COAST_FIRST    = 6                               # first shift of the coasting mean of I
-COAST_LAST     = 12                              # last shift, reached after 4,032 open strobes
+COAST_LAST     = 12                              # last shift, reached after 4,032 taken strobes
+HISTORY_SHIFT  = 6                               # history mean H of I, 64-symbol time constant
 GATED_SYMBOLS  = 8000                            # gated stretch of the drift table
 TRACK_SYMBOLS  = (500, 1000, 2000, 4000, 12000)  # tracking symbols before the stretch
 DRIFT_TRIALS   = 1000
@@ -430,11 +430,11 @@ def phase_margin(kp, ki, delay):
 class CoastMean:
     """Mean of I in the tracking gear: one step per open strobe while the
     closed-strobe count is below its limit, the shift growing from
-    COAST_FIRST by one after 2^shift steps up to COAST_LAST."""
+    COAST_SHIFT_FIRST by one after 2^shift steps up to COAST_LAST."""
 
     def __init__(self, integ):
         self.value = np.array(integ, dtype=float)
-        self.shift = COAST_FIRST
+        self.shift = sync.COAST_SHIFT_FIRST
         self.count = 0
         self.closed = sync.CLOSED_MAX
         self.taken = 0
@@ -461,17 +461,24 @@ class CoastMean:
 def coast(kp, ki, sigma, delay, payload, rng):
     """Linear tracking loop on noise of sigma samples per strobe, coasting on
     the mean of I through closed strobes. Returns the rms rate jitter of I
-    and of the mean, and the rms and largest instant error, in samples."""
+    and of the mean, the rms and largest instant error, in samples, the
+    share of strobes taken, and the rms rate error of the history mean H
+    and of the value the loop history copies (M once its shift is
+    COAST_SHIFT_LONG or more, else H)."""
     drift = CLOCK_PPM * 1e-6 * acq.SPS
     tau, integ = 0.0, drift
     mean = CoastMean(integ)
+    hmean = integ
+    herr = np.zeros(COAST_SYMBOLS)
+    copied = np.zeros(COAST_SYMBOLS)
     history = [0.0] * delay
     noise = rng.standard_normal(COAST_SYMBOLS) * sigma
     taus = np.zeros(COAST_SYMBOLS)
     rates = np.zeros(COAST_SYMBOLS)
     means = np.zeros(COAST_SYMBOLS)
     for n in range(COAST_SYMBOLS):
-        open_strobe = payload == "random" or n % FRAME_SYMBOLS < OPEN_IN_SYNC
+        # a framed payload follows random data over the part left out of the figures
+        open_strobe = payload == "random" or n < COAST_SYMBOLS // 10 or n % FRAME_SYMBOLS < OPEN_IN_SYNC[payload]
         e = history[n % delay] + noise[n] if open_strobe else 0.0
         integ += ki * e
         history[n % delay] = tau
@@ -480,9 +487,13 @@ def coast(kp, ki, sigma, delay, payload, rng):
         taus[n] = tau
         rates[n] = integ
         means[n] = mean.value
+        hmean += (integ - hmean) / 2 ** HISTORY_SHIFT
+        herr[n] = hmean - drift
+        copied[n] = (float(mean.value) if mean.shift >= sync.COAST_SHIFT_LONG else hmean) - drift
     keep = slice(COAST_SYMBOLS // 10, None)
     return (float(np.std(rates[keep])), float(np.std(means[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
-            float(np.max(np.abs(taus[keep]))), mean.taken / COAST_SYMBOLS)
+            float(np.max(np.abs(taus[keep]))), mean.taken / COAST_SYMBOLS,
+            float(np.sqrt(np.mean(herr[keep] ** 2))), float(np.sqrt(np.mean(copied[keep] ** 2))))
 
 
 def coast_drift(kp, ki, sigma, delay, track, rng):
@@ -511,7 +522,7 @@ def coast_drift(kp, ki, sigma, delay, track, rng):
     start = tau.copy()
     largest = np.zeros(DRIFT_TRIALS)
     for n in range(GATED_SYMBOLS):
-        open_strobe = n % FRAME_SYMBOLS < OPEN_IN_SYNC
+        open_strobe = n % FRAME_SYMBOLS < OPEN_IN_SYNC["constant"]
         e = history[n % delay] + rng.standard_normal(DRIFT_TRIALS) * sigma if open_strobe else 0.0
         integ = integ + ki * e
         history[n % delay] = tau
@@ -540,10 +551,11 @@ def margins(pair, symbols, seed):
     print(f"Coasting, pair {pair}, tracking pair at {THRESHOLD_EBN0[pair]} dB, depth 2, "
           f"{sigma:.3f} samples per strobe")
     gain_p, gain_i = k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki)
-    for payload in ("random", "constant"):
-        rate, mean_rate, rms, peak, taken = coast(gain_p, gain_i, sigma, 6, payload, rng)
-        print(f"  {payload:9s} I jitter {rate:.2e}, mean jitter {mean_rate:.2e} samples/symbol, "
-              f"instant rms {rms:.3f}, largest {peak:.3f} samples, mean takes {taken:.3f} of the strobes")
+    for payload in ("random", "constant", "constant64"):
+        rate, mean_rate, rms, peak, taken, h_err, copy_err = coast(gain_p, gain_i, sigma, 6, payload, rng)
+        print(f"  {payload:10s} I jitter {rate:.2e}, mean jitter {mean_rate:.2e} samples/symbol, "
+              f"instant rms {rms:.3f}, largest {peak:.3f} samples, mean takes {taken:.3f} of the strobes, "
+              f"rate error of H {h_err:.2e}, of the history copy {copy_err:.2e}")
     print(f"Drift over {GATED_SYMBOLS} gated symbols after n tracking symbols, symbols, "
           f"{DRIFT_TRIALS} trials: rms and 99th percentile of |drift| coasting on the last I and on "
           f"the mean, and median and 99th percentile of the largest excursion on framed constant payload")

@@ -30,11 +30,12 @@ HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
-MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick time constant
-COAST_FRAC = 6             # fraction bits of the coasting mean of I
-COAST_SHIFT_FIRST = 6      # first shift of the coasting mean, grows after 2^shift open strobes
-COAST_SHIFT_LAST = 12      # last shift of the coasting mean
-CLOSED_MAX = 31            # closed-strobe count of the tracking gear, its top and reset value
+MEAN_SHIFT = 6             # history mean H of I, 64-tick time constant
+COAST_FRAC = 6             # fraction bits of the coasting mean M of I
+COAST_SHIFT_FIRST = 6      # first shift of M, grows after 2^shift taken strobes
+COAST_SHIFT_LAST = 12      # last shift of M
+COAST_SHIFT_LONG = 10      # from this shift of M on the loop history takes M instead of H
+CLOSED_MAX = 63            # closed-strobe count of the tracking gear, its top and reset value
 CLOSED_STEP = 4            # its step on a closed strobe, down one on an open one
 CLOSED_LIMIT = 8           # the mean takes an open strobe only below this count
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
@@ -228,7 +229,7 @@ class Sync:
         self.gate_s1 = False               # and two clocks on
         self.dec_s0 = False
         self.res_count = 0
-        self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
+        self.integ_mean = 0                # history mean H of I with MEAN_SHIFT fraction bits
         self.coast = False                 # the last strobe in the filter coasts
         self.base = 0                      # base of the step: I, or the mean of I while coasting
         self.coast_take = False            # the last strobe in the filter feeds the coasting mean
@@ -658,7 +659,7 @@ class Sync:
                 self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
             if tick and self.history_ticks % HISTORY_TICKS == 0:
-                self.history = [(self.integ_mean >> MEAN_SHIFT, self.nco_freq)] + self.history[:-1]
+                self.history = [(self.history_integ(), self.nco_freq)] + self.history[:-1]
             return
         if state == LOST:
             if tick:
@@ -685,8 +686,14 @@ class Sync:
         mean = self.freq_avg >> AVG_SHIFT
         self.go(TRACK)
         self.load_next = mean & MASK32
-        self.history = [(self.integ_mean >> MEAN_SHIFT, mean)] * HISTORY_DEPTH
+        self.history = [(self.history_integ(), mean)] * HISTORY_DEPTH
         self.history_ticks = 0
+
+    def history_integ(self):
+        # the coasting mean M once its window is long, else the history mean H
+        if self.coast_shift >= COAST_SHIFT_LONG:
+            return self.coast_mean >> COAST_FRAC
+        return self.integ_mean >> MEAN_SHIFT
 
     def switch(self, c):
         # The switching report sets the resolver flag in place of its own
