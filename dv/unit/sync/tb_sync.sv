@@ -581,8 +581,8 @@ module tb_sync;
   // shift from 6 that grows after 2^shift steps up to 12. A closed strobe of
   // the tracking gear makes the step take the mean in place of I. The mean
   // takes an open strobe only while a count of closed strobes (up 4, down 1,
-  // 0 to 31, 31 with the gear low) is below 8.
-  int        coast_closed_model = 31;
+  // 0 to 63, 63 with the gear low) is below 8.
+  int        coast_closed_model = 63;
   longint    coast_mean_model = 0;
   int        coast_shift_model = 6;
   int        coast_count_model = 0;
@@ -693,6 +693,17 @@ module tb_sync;
     return tim_avg_model >>> 6;
   endfunction
 
+  // The history copies the coasting mean instead once its shift is 10 or
+  // more (loops chapter, section 5.7). Strobes come 7 clocks into a symbol
+  // and the mean moves 11 clocks later, before the copy after the next tick.
+  bit     hist_long_seen = 1'b0;
+  longint tim_history_h   [5];
+
+  function automatic longint hist_copy();
+    if (coast_shift_model >= 10) return coast_mean_model >>> 6;
+    return tim_mean();
+  endfunction
+
   // TRACK is entered on the decision one clock after a tick, which reads
   // the mean before that tick's update, and sync_ev_lock follows a clock
   // later
@@ -705,7 +716,7 @@ module tb_sync;
       coast_mean_model   = longint'($signed(sync_timing_int)) <<< 6;
       coast_shift_model  = 6;
       coast_count_model  = 0;
-      coast_closed_model = 31;
+      coast_closed_model = 63;
     end
   end
 
@@ -751,8 +762,9 @@ module tb_sync;
         note_error($sformatf("TRACK frequency load %0d, model %0d", $signed(sync_freq_word), freq_mean()));
       end
       foreach (tim_history[k]) begin
-        tim_history[k]  = tim_mean_before();
-        freq_history[k] = freq_mean();
+        tim_history[k]   = tim_mean_before();
+        tim_history_h[k] = tim_mean_before();
+        freq_history[k]  = freq_mean();
       end
     end else if (sync_state == TRACK && tick_seen) begin
       history_ticks++;
@@ -761,8 +773,11 @@ module tb_sync;
           tim_history[k]  = tim_history[k-1];
           freq_history[k] = freq_history[k-1];
         end
-        tim_history[0]  = tim_mean();
+        tim_history[0]  = hist_copy();
         freq_history[0] = $signed(nco_freq);
+        for (int k = 4; k > 0; k--) tim_history_h[k] = tim_history_h[k-1];
+        tim_history_h[0] = tim_mean();
+        if (coast_shift_model >= 10) hist_long_seen = 1'b1;
       end
     end
     tim_avg_before = tim_avg_model;
@@ -820,7 +835,7 @@ module tb_sync;
               end
             end
           end
-          if (coast_model) coast_closed_model = (coast_closed_model > 27) ? 31 : coast_closed_model + 4;
+          if (coast_model) coast_closed_model = (coast_closed_model > 59) ? 63 : coast_closed_model + 4;
           else if (sync_gear && coast_closed_model > 0) coast_closed_model--;
         end
       end
@@ -1862,6 +1877,48 @@ module tb_sync;
     finish_case("coast_mean");
   endtask
 
+  // About 1,000 symbols into TRACK the coasting mean reaches a shift of 10,
+  // and the history copies it instead of the history mean from then on.
+  // A bias that turns midway makes the two differ, and a dropout loads the
+  // oldest copy.
+  task automatic case_history_long();
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    hist_long_seen = 1'b0;
+    timing_bias_on = 1'b1;
+    timing_bias    = 400;
+    wait_symbols(800);
+    timing_bias = -400;
+    wait_symbols(1300);
+    timing_bias_on = 1'b0;
+    if (sync_state != TRACK) note_error("history long: TRACK left before the dropout");
+    if (coast_shift_model < 10) begin
+      note_error($sformatf("history long: mean shift %0d after 2,100 symbols", coast_shift_model));
+    end
+    if (tim_history[4] == tim_history_h[4]) begin
+      note_error($sformatf("history long: oldest copy %0d equals the history mean, shift %0d, I %0d",
+                           tim_history[4], coast_shift_model, $signed(sync_timing_int)));
+    end
+    signal_on = 1'b0;
+    wait_state(LOST, 400);
+    if (!hist_long_seen) note_error("history long: no copy of the coasting mean taken");
+    // the clock after entry holds the loaded I; the step compare checks
+    // every clock as well
+    if ($signed(sync_timing_int) != tim_history[4]) begin
+      note_error($sformatf("history long: LOST loaded %0d, coasting mean copy %0d",
+                           $signed(sync_timing_int), tim_history[4]));
+    end
+    signal_on = 1'b1;
+    stop();
+    finish_case("history_long");
+  endtask
+
   task automatic case_hysteresis();
     // Stay in SEARCH, where the detectors run uncleared, and hold each
     // carrier metric level for three windows
@@ -2125,6 +2182,7 @@ module tb_sync;
     case_timing_loop();
     case_info_gate();
     case_coast_mean();
+    case_history_long();
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();
