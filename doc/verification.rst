@@ -990,8 +990,9 @@ of the stated depth unless the row names PDR, which proves without a depth.
        the unit testbench and the bound checker, not by the proof. The
        coasting mean of the tracking gear copies I while the gear is low,
        stays within 2^6 times that range, and a pending difference or
-       step lands inside it; p is zero whenever the base of the step is
-       not I
+       step lands inside it; its shift stays within 6 and 12, and the
+       flag that hands it to the loop history is high exactly from shift
+       10 on; p is zero whenever the base of the step is not I
      - ``pcpm_sync_tloop``
      - ``sync_tloop``, induction, depth 24
      - ``pcpm_sync_tloop_int_chk`` (from the ports, products included),

@@ -237,6 +237,8 @@ module sync_tloop_formal (
       assert (!(dut.tloop_take && dut.tloop_mean_add));
       assert (!(dut.tloop_mean_step && dut.tloop_mean_add));
       assert (dut.tloop_mean_shift >= 4'd6 && dut.tloop_mean_shift <= 4'd12);
+      // the loop history takes the mean only once its shift is 10 or more
+      assert (dut.tloop_mean_long == (dut.tloop_mean_shift >= 4'd10));
       // a closed gate gives a zero error, so a coasting step carries no
       // proportional term
       if (dut.ted_gate) assert (err == 16'sd0);
