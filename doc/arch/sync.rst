@@ -839,16 +839,19 @@ Doppler ramps of the acceptance rows do not move the symbol rate.
 At the top level, ``make ber-coast`` on pair {4/16,5/16}, seeds 1 to 3,
 holds lock through every stretch (no loss in any run, against 1, 3 and 5
 with the last I) with the bit error rate of every payload class under its
-line; the fill stretches read 1.24e−3, 6.3e−4 and 1.81e−3. Pair
-{5/16,6/16} loses lock in none of its three runs (against 0, 1 and 4).
-Pair {9/16,10/16} loses it once on each seed (against 0, 0 and 2), each
-time with the sampling instant within 0.02 symbol of its lock point
-(``+TRACE_ACQ``), flagged by the loss statistic on seeds 1 and 2 and with
-the trellis flag low on seed 3, so these losses do not come from the
-coasting drift (Known issues, ``sync:coast_threshold``). Over the run of
-pair {9/16,10/16} seed 1 the sampling instant in TRACK spans 0.80 to 0.85
-symbol (standard deviation 0.007), against 0.76 to 0.88 (0.016) with the
-last I.
+line; the fill stretches read 1.39e−3, 6.7e−4 and 1.91e−3. Pair {5/16,6/16}
+loses lock in none of its three runs (against 0, 1 and 4), and every class
+is under its line but fill 0x55 of seed 2 (Known issues,
+``coast:pair1:seed2``). Pair {9/16,10/16} loses it once on each seed
+(against 0, 0 and 2 with the last I), at symbols 82,054, 100,674 and 15,114
+in stretches of 0x00, 0x55 and 0x55. With the history still on H these
+losses came within 50 symbols of the same points, with the instant within
+0.02 symbol of its lock point (``+TRACE_ACQ``), flagged by the loss
+statistic on seeds 1 and 2 and with the trellis flag low on seed 3, so they
+do not come from the coasting drift (Known issues,
+``sync:coast_threshold``). Over that run of pair {9/16,10/16} seed 1 the
+sampling instant in TRACK spans 0.80 to 0.85 symbol (standard deviation
+0.007), against 0.76 to 0.88 (0.016) with the last I.
 
 3.6 Released periodic payloads
 ------------------------------

@@ -153,7 +153,7 @@ earlier design say so.
 | BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.71 and 1.86 times, no loss of lock over 188 bursts; the first two pairs are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel | 2.10, 2.52 and 1.93 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
-| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | 3 of 9 runs hold lock; the others lose it 1 to 5 times (known issues) | `make ber-coast` |
+| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues) | `make ber-coast` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
@@ -195,10 +195,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   frame open when a dropout starts can be cut with a wrong byte, because
   bytes decided in the dropout reach the output before the loss is
   flagged.
-- At the float 1e-3 point a released link still loses lock on long
-  stretches of idle or fill bytes in 6 of 9 runs of `make ber-coast`,
-  because the timing loop coasting on its integrator drifts 0.2 to 0.4
-  symbol over a stretch of several thousand symbols.
+- At the float 1e-3 point pair {9/16,10/16} loses lock once in each of
+  its 3 runs of `make ber-coast`, with the sampling instant on its lock
+  point (loss statistic or trellis flag), not by the coasting drift. A
+  gated stretch that starts within about 2,000 symbols of TRACK entry can
+  drift beyond the loop's budget of 0.15 symbol (linear model).
 - A retry after a failed first round does not always fit in 6,000
   symbols (fail_first and fail_first_long miss one trial on two pairs
   each), relock misses 2 of 40 on pair {4/16,5/16}, and the reference
