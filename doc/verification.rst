@@ -647,8 +647,8 @@ random data, and once frame LOCK is seen it sends four cycles of four
 random frames followed by eight frames (4,096 symbols) of each fill byte
 0x00, 0xFF, 0x55 and 0x33, in an order drawn from the seed per cycle. The
 fill bytes give payloads of period one or two symbols under the default
-bit map, so the timing loop coasts on its integrator through each
-stretch, with only the sync patterns open. The bit errors of every frame,
+bit map, so the timing loop coasts on the mean of its integrator through
+each stretch, with only the sync patterns open. The bit errors of every frame,
 and whole frames lost, are tallied by payload. The script runs the float
 16-state detector with ideal synchronization on each payload, random data
 included, at the same point and 0.4 dB lower, 200,000 bits each. A payload
@@ -1000,10 +1000,18 @@ of the stated depth unless the row names PDR, which proves without a depth.
        leaves its 26-bit range. The detector's reference and gate state
        follow the ports, an error comes only six clocks after a strobe, and
        a closed gate hands on zero. The products themselves are checked by
-       the unit testbench and the bound checker, not by the proof
+       the unit testbench and the bound checker, not by the proof. The
+       coasting mean of the tracking gear copies I while the gear is low,
+       stays within 2^6 times that range, and a pending difference or
+       step lands inside it; its shift stays within 6 and 12, and the
+       flag that hands it to the loop history is high exactly from shift
+       10 on; p is zero whenever the base of the step is not I
      - ``pcpm_sync_tloop``
      - ``sync_tloop``, induction, depth 24
-     - ``pcpm_sync_tloop_int_chk`` (from the ports, products included)
+     - ``pcpm_sync_tloop_int_chk`` (from the ports, products included),
+       ``pcpm_sync_tloop_chk`` (``a_mean_range``, ``a_mean_copy``,
+       ``a_mean_shift``, ``a_mean_add``, ``a_coast_base``,
+       ``a_open_base``, ``a_base_prop``, ``a_step``)
      - proved
 
 Traceback memory

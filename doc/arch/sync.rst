@@ -340,7 +340,8 @@ Over a payload that repeats every one or two symbols a timing offset turns
 every decided correlation alike, the PLL follows it, and the error carries
 noise and carrier coupling but no timing. The gate therefore drops the
 error of a strobe that lies inside a stretch of period one or two, and the
-loop coasts on its integrator until the data varies again.
+loop coasts until the data varies again, in the tracking gear on a long
+mean of its integrator (section 3.5).
 
 Each strobe carries the decided pair ``ssp_dec_pair`` = {U(n−1), U(n)},
 U(n) in bits [1:0]. The detector keeps the earlier symbol of the pair of
@@ -407,12 +408,17 @@ the blank mark and TIM_INFO of clock c. With w = e·2^14,
 
    p \leftarrow \lfloor w / 2^{kp} \rfloor, \qquad
    I \leftarrow \mathrm{sat}_{26}\left(I + \lfloor w / 2^{ki} \rfloor\right), \qquad
-   \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(I + p).
+   \texttt{sync\_timing\_corr} = \mathrm{sat}_{26}(B + p).
 
 A strobe with the gate closed or with a blank mark enters the filter as
-e = 0, so p becomes 0 and I keeps its value. I never wraps, which the bound checker asserts. The
-proportional term p is kept until the next strobe, because the correction
-is a rate.
+e = 0, so p becomes 0 and I keeps its value. B is a register written with
+I, from the same cases: I, except after a strobe of the tracking gear that
+entered as e = 0, where it is ⌊M/2^6⌋, the coasting mean of section 3.5,
+until the next strobe. A timing clear sets it to 0, a load to the loaded
+value, and a stopped loop to I. I and M never wrap, which the bound checker
+asserts and the formal proof of the timing integrator proves. The
+proportional term p and B are kept until the next strobe, because the
+correction is a rate.
 
 One multiplier of 19 by 18 bits, pipelined in two stages, forms both
 products of P on consecutive clocks. The pipeline is listed below. I and p
@@ -446,11 +452,15 @@ arrives.
    * - c + 7
      - I + ⌊w/2^ki⌋ into a 33-bit flop
    * - c + 8
-     - Saturation into I, p taken
+     - Saturation into I, B, p and the take of M (section 3.5), and the
+       closed-strobe count moved
    * - c + 9
-     - I and p valid, sum I + p
+     - I, B and p valid, sum B + p. For a taken strobe the
+       difference 2^6·I − M
    * - c + 10
-     - ``sync_timing_corr``
+     - ``sync_timing_corr``. For a taken strobe ⌊d/2^k⌋
+   * - c + 11
+     - For a taken strobe M updated
 
 The added clocks stay within one symbol at every rate, so the loop delay
 counted in symbols is unchanged. In any other state the loop is stopped.
@@ -630,47 +640,218 @@ acquisition pair therefore stays in FINE.
 3.5 Coasting
 ------------
 
-Through a gated stretch the correction is I alone, so the instant drifts
-by the error of I. With the tracking shifts at the threshold Eb/N0 and
-tentative depth 2, a linear model of the loop driven by the spread per
-strobe of section 3.1 and a 100 ppm clock error gives the figures below
-over 360,000 symbols (``make analysis``, timing detector part). The
-constant payload keeps 13 open strobes in each default frame of 512
-symbols, those of the sync pattern. The instant is in samples at 4 per
+Through a gated stretch p is zero, so the instant drifts by the error of
+the rate that the step carries. The design keeps a drift budget of 0.15
+symbol over 8,000 gated symbols at the threshold Eb/N0 of each pair, a
+stretch that the sync patterns, with 13 open strobes in a frame of a 32-bit
+pattern and 29 of a 64-bit one, cannot be relied on to hold. The last I,
+which the step carried in the design before, misses it by a wide margin:
+its rate jitter at the threshold of pair {4/16,5/16} is 3.2e−4 samples per
+symbol (table below), so one sample, a quarter of a symbol, takes about
+3,000 gated symbols at one sigma. ``make ber-coast`` lost lock on that pair
+1, 3 and 5 times on seeds 1 to 3 in that way, the instant 0.25 to 0.44
+symbol away from its value at TRACK entry at the first loss.
+
+The error of I is the loop's answer to the noise of the recent strobes and
+averages out over a few hundred symbols, whereas the true rate changes
+only with the clock error and the Doppler of the symbol clock. In the
+tracking gear the loop therefore keeps a coasting mean M of I, with 6
+fraction bits over the 26 bits of I, and a closed strobe steps on M instead
+of I. M is distinct from the history mean H of section 4.8.
+
+* While ``sync_gear`` is low, M takes 2^6·I in every clock, its shift k is
+  6, its step count is 0 and the closed-strobe count C is 63 (6 bits). A
+  clear or load of the loop therefore reaches M a clock after I.
+* Every strobe of the tracking gear (``sync_gear`` in its clock c) that
+  reaches the filter moves C in clock c + 8: to min(C + 4, 63) when it
+  enters as e = 0 (gate closed or blank mark), and to max(C − 1, 0)
+  otherwise.
+* Such an open strobe is taken by M when C is below 8 before its move. In
+  clock c + 9 the 33-bit difference d = 2^6·I − M is formed from the new
+  I, in clock c + 10 the step ⌊d/2^k⌋, and M takes M + ⌊d/2^k⌋ at the end
+  of clock c + 11. After 2^k taken strobes k grows by one, up to 12, which
+  it reaches after 4,032 taken strobes, so M is about the mean of I over
+  every taken strobe since TRACK began and then a mean with a time
+  constant of 4,096 strobes. From k = 10, after 960 taken strobes, the
+  loop history takes M (section 4.8).
+* A strobe of the tracking gear that enters as e = 0 sets the base B of
+  section 3.3 to ⌊M/2^6⌋ in clock c + 8, so the correction from clock
+  c + 10 on is the mean (p is zero). M does not move while the loop
+  coasts, because only an open strobe is taken. The next strobe that
+  reaches the filter writes B again, and a timing clear, a load and a
+  stopped loop set it as section 3.3 gives.
+
+M lies between its old value and 2^6·I of its take, so it stays within
+2^6 times the limits of I. The difference, the shift and the sum take one
+clock each, and the next strobe comes long after them.
+
+The count C keeps M off the sync patterns of a constant payload. Random
+data closes 1/16 of the strobes and keeps C near zero, so M takes nearly
+every open strobe. A constant or alternating payload in frames closes every
+strobe but those of each sync pattern, 13 of the default 32-bit pattern and
+29 of a 64-bit one, the longest that SYNC_LEN sets, which bring C from 63
+down to 50 or 34 and no further, so M takes none of them. After a periodic
+stretch random data takes 56 open strobes to bring C below 8. Were M to
+take them, the sync strobes would pull I and M after it, and the closed
+strobes, which step on M, would integrate I a second time: the linear model
+below ran away on that loop (instant rms of 45 samples over 360,000
+symbols, pair {4/16,5/16}). With M held, the sync strobes steer the instant
+through I and p alone, a second-order loop with K_p and K_i scaled by the
+open share of the frame, whose steady state absorbs a constant error of M
+in I. A released payload of period four keeps the gate open and tracks as
+random data does (section 3.6).
+
+The figures below come from a linear model of the loop with the tracking
+shifts at the threshold Eb/N0 and tentative depth 2, driven by the spread
+per strobe of section 3.1 and a 100 ppm clock error (``make analysis``,
+timing detector part, which computes M and C as above). The first table
+runs 360,000 symbols of random data, which the model leaves ungated, and
+of constant payload in default frames of 512 symbols with 13 open strobes
+each, after 40,000 symbols of random data, the instant in samples at 4 per
 symbol.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 20 20
+   :widths: 16 14 14 14 14 14 14
 
    * - Pair
      - Rate jitter of I, samples per symbol
+     - Rate jitter of M, samples per symbol
      - Instant rms, random data
-     - Instant rms, constant payload
-     - Largest, constant payload
+     - Largest, random data
+     - Instant rms, framed constant payload
+     - Largest, framed constant payload
    * - {4/16,5/16}
      - 3.2e−4
+     - 1.1e−5
      - 0.095
-     - 0.32
-     - 1.01
+     - 0.43
+     - 0.10
+     - 0.34
    * - {5/16,6/16}
      - 2.1e−4
+     - 8.3e−6
      - 0.063
-     - 0.25
-     - 0.81
+     - 0.30
+     - 0.065
+     - 0.24
    * - {9/16,10/16}
      - 1.2e−4
+     - 4.7e−6
      - 0.037
-     - 0.12
-     - 0.38
+     - 0.16
+     - 0.036
+     - 0.13
 
-A stretch of L gated symbols without a sync pattern drifts by about
-L times the rate jitter at one sigma, so one sample takes about 3,000
-symbols for pair {4/16,5/16} at its threshold. On a periodic payload at
-the threshold Eb/N0 the instant therefore wanders three times as far as on
-random data. The figures come from the linear model alone. No top-level run
-at the threshold Eb/N0 with a periodic payload has been made
-(Known issues, ``sync:coast_threshold``).
+With the last I the framed constant payload gave an instant rms of 0.32,
+0.25 and 0.12 samples and a largest error of 1.01, 0.81 and 0.38 samples,
+because every closed strobe carried the noise that the sync strobes put
+into I. With a 64-bit sync pattern, 29 open strobes a frame, the framed
+constant payload gives 0.090, 0.059 and 0.036 samples rms and 0.33, 0.24
+and 0.13 samples at most, and M takes none of its strobes.
+
+The second table gives the drift over a stretch of 8,000 gated symbols
+that starts n symbols after TRACK entry, in symbols, over 1,000 trials
+that enter TRACK with I off by up to twice the clock error, random data
+closing 1/16 of the strobes before the stretch. It lists the rms and the
+99th percentile of the drift with the step on the last I and on M, and
+the median and 99th percentile of the largest excursion over the same
+stretch of framed constant payload, where the sync strobes steer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 19 19 19
+
+   * - Pair
+     - n
+     - Last I, rms and 99%
+     - M, rms and 99%
+     - M, framed, median and 99%
+   * - {4/16,5/16}
+     - 500
+     - 0.62, 1.60
+     - 0.45, 1.02
+     - 0.12, 0.30
+   * -
+     - 1,000
+     - 0.64, 1.58
+     - 0.19, 0.48
+     - 0.059, 0.15
+   * -
+     - 2,000
+     - 0.66, 1.63
+     - 0.090, 0.23
+     - 0.045, 0.10
+   * -
+     - 4,000
+     - 0.66, 1.69
+     - 0.048, 0.13
+     - 0.042, 0.087
+   * -
+     - 12,000
+     - 0.65, 1.69
+     - 0.023, 0.057
+     - 0.041, 0.092
+   * - {5/16,6/16}
+     - 500
+     - 0.40, 1.02
+     - 0.42, 0.92
+     - 0.13, 0.33
+   * -
+     - 1,000
+     - 0.40, 1.00
+     - 0.16, 0.38
+     - 0.049, 0.14
+   * -
+     - 4,000
+     - 0.42, 1.06
+     - 0.037, 0.10
+     - 0.025, 0.057
+   * - {9/16,10/16}
+     - 500
+     - 0.25, 0.67
+     - 0.39, 0.79
+     - 0.11, 0.27
+   * -
+     - 1,000
+     - 0.24, 0.63
+     - 0.14, 0.30
+     - 0.042, 0.11
+   * -
+     - 4,000
+     - 0.25, 0.66
+     - 0.024, 0.057
+     - 0.016, 0.034
+
+From 1,000 symbols of TRACK on, a framed stretch stays within the budget
+at the 99th percentile on pairs {5/16,6/16} and {9/16,10/16} and reaches
+0.15 symbol on pair {4/16,5/16}, from 2,000 on it stays within on every
+pair, and from about 4,000 symbols on so does a stretch without any open
+strobe. Earlier, M still carries the settling of I after the gear step,
+and at n = 500 it is no better than the last I on pairs {5/16,6/16} and
+{9/16,10/16} (0.42 and 0.39 symbol rms, against 0.40 and 0.25): a stretch
+that begins within about 2,000 symbols of TRACK entry is outside the
+budget (Known issues, ``sync:coast_early``). M follows a change of the
+symbol rate with a time constant of up to 4,096 taken strobes, so a rate
+that changes during the link is followed with that lag; the carrier
+Doppler ramps of the acceptance rows do not move the symbol rate.
+
+At the top level, ``make ber-coast`` on pair {4/16,5/16}, seeds 1 to 3,
+holds lock through every stretch (no loss in any run, against 1, 3 and 5
+with the last I) with the bit error rate of every payload class under its
+line; the fill stretches read 1.39e−3, 6.7e−4 and 1.91e−3. Pair {5/16,6/16}
+loses lock in none of its three runs (against 0, 1 and 4), and every class
+is under its line but fill 0x55 of seed 2 (Known issues,
+``coast:pair1:seed2``). Pair {9/16,10/16} loses it once on each seed
+(against 0, 0 and 2 with the last I), at symbols 82,054, 100,674 and 15,114
+in stretches of 0x00, 0x55 and 0x55. With the history still on H these
+losses came within 50 symbols of the same points, with the instant within
+0.02 symbol of its lock point (``+TRACE_ACQ``), flagged by the loss
+statistic on seeds 1 and 2 and with the trellis flag low on seed 3, so they
+do not come from the coasting drift (Known issues,
+``sync:coast_threshold``). Over that run of pair {9/16,10/16} seed 1 the
+sampling instant in TRACK spans 0.80 to 0.85 symbol (standard deviation
+0.007), against 0.76 to 0.88 (0.016) with the last I.
 
 3.6 Released periodic payloads
 ------------------------------
@@ -1024,6 +1205,67 @@ conditioning (for example holding the DC estimate once the controller
 reaches TRACK, or a slower estimator), with its own analysis of the DC
 offsets that the input must follow (Known issues,
 ``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
+
+3.7 Fill stable points
+----------------------
+
+On the fill (+1, +3, −1, −3), a payload of the form (a, b, −a, −b), the
+timing loop has stable points about a third of a symbol on either side of
+the right one. The reference model (``make analysis``, timing detector
+part, fill at 30 dB, carrier locked, timing held at offsets from −2 to +2
+samples in steps of 0.25, 32 trials of 300 symbols) gives the stable
+points below for each detector form of section 3.1, in samples at 4 per
+symbol, together with the period that the trellis decides there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - Pair
+     - Early point, decided
+     - Late point, decided
+     - Detector forms
+   * - {4/16,5/16}
+     - −1.32, (+1, −3, −1, +3)
+     - +1.07, (−3, −3, +3, +3)
+     - all four within 0.05 sample
+   * - {5/16,6/16}
+     - −1.38, (+1, −3, −1, +3)
+     - +1.10 and +1.89, (−3, −3, +3, +3) and (−3, −1, +3, +1)
+     - all four within 0.05 sample
+   * - {9/16,10/16}
+     - −1.48, (+1, −3, −1, +3)
+     - +1.13, mixed
+     - all four within 0.05 sample
+
+From about 0.6 sample off the trellis decides another payload of period
+four that fits the shifted signal almost as well, and every detector of
+section 3.1, the non-coherent \|Y_l\|^2 − \|Y_e\|^2 included, takes its
+correlations along that decided branch and crosses zero again. The false
+points therefore belong to the decisions on this payload, not to the form
+of the detector, and no change of the detector or its gate removes them:
+the right point pulls in only from within about 0.6 sample, the sign
+changes lying between ±0.5 and ±0.75 sample on every pair. A cold start on
+the fill frames only when the instant leaves the fine search within that
+range, which rests on the coarse phase pick and on the acquisition gear in
+FINE, where the carrier is not yet steered. No change is made here (Known
+issues, ``sync:fill_stable_points``).
+
+The cold-start rows of the fill at zero offset and 30 dB
+(``accept_cold_fill_bound_idx0`` to ``_idx2``) were run with ``+TRACE_ACQ``
+on a probe copy of the testbench that clears IN_DC ``[8]`` after the link
+is set up, which is not part of the test list, on seeds 1 to 4, with the
+lock point near 0.82 symbol of the trace's sampling phase. Pairs
+{4/16,5/16} and {5/16,6/16} framed within the bound on two seeds each. In
+three of their four misses (pair {4/16,5/16} seed 4, pair {5/16,6/16}
+seeds 3 and 4) the instant entered FINE at 0.40 to 0.44 symbol, that is
+0.38 to 0.43 symbol early and beyond the pull-in of the right point, and
+TRACK held it at 0.48 to 0.50, the early false point; in the fourth (pair
+{4/16,5/16} seed 1) TRACK held 0.77 and frame sync found no lock. Pair
+{9/16,10/16} framed on none of the four within the bound: seed 2 reached
+TRACK on the right point at symbol 5,735, and seeds 1, 3 and 4 failed
+VERIFY, their retries settling at 0.37 to 0.46. Where the instant enters
+FINE decides these runs, which is the coarse phase pick.
 
 4. Lock detectors
 =================
@@ -1653,28 +1895,46 @@ ticks, so a window takes 2^W unmarked values.
 4.8 Timing integrator mean
 --------------------------
 
-The loop history of the controller (section 5.7) takes a mean M of the
-timing integrator instead of I itself, and the I that a load on entry to
-LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
+The loop history of the controller (section 5.7) takes a history mean H of
+the timing integrator instead of I itself, or the coasting mean M of
+section 3.5 once its shift k is 10 or more, and the I that a load on entry
+to LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
 swings by about ±150,000 step LSBs around its mean, so a single copy of I
 could leave the sampling instant drifting through LOST, where the timing
 loop is stopped, until no LOST verify window passed after the signal's
 return. ``make acq-trials`` lost one dropout of 40 in this way on pairs
 {5/16,6/16} and {9/16,10/16}, and relocked all 120 with the mean.
 
-M is a signed value with 6 fraction bits over the 26 bits of I, formed in
+H is a signed value with 6 fraction bits over the 26 bits of I, formed in
 ``pcpm_sync`` by the rules below.
 
-* Reset and every timing clear set M to 0. The load on entry to LOST sets
-  M to 2^6 times the loaded value.
+* Reset and every timing clear set H to 0. The load on entry to LOST sets
+  H to 2^6 times the loaded value.
 * A tick whose ``ssp_srch_valid`` comes in clock t forms the 33-bit
-  difference d = 2^6·I − M from the I and M of clock t, which cannot wrap, and M takes M + ⌊d/2^6⌋ at the end of
-  clock t + 1, a time constant of 64 ticks. A tick in a clock with a clear
-  or load is dropped, and so is its update when the clear or load comes
-  in clock t + 1.
-* The controller reads ⌊M/2^6⌋ as I. A copy, or the fill on entry to
-  TRACK, decided one clock after a tick therefore takes M before that
-  tick's update.
+  difference d = 2^6·I − H from the I and H of clock t, which cannot wrap,
+  and H takes H + ⌊d/2^6⌋ at the end of clock t + 1, a time constant of 64
+  ticks. A tick in a clock with a clear or load is dropped, and so is its
+  update when the clear or load comes in clock t + 1.
+* The controller reads ⌊M/2^6⌋ as I while k of M is 10 or more, and
+  ⌊H/2^6⌋ otherwise. A copy, or the fill on entry to TRACK, decided one
+  clock after a tick therefore takes H before that tick's update. The
+  fill on entry to TRACK always takes H, because k is 6 there.
+
+Through a constant payload in frames the sync strobes steer I alone and
+the closed strobes step on M (section 3.5), so I settles where the step
+averaged over the frame is the true rate: I carries the error of M times
+the closed share over the open share, about 38 for a 32-bit pattern in
+frames of 512 symbols, and H follows I. M holds through such a stretch,
+and from k = 10 on it averages I over 1,024 or more taken strobes, which
+is why the history takes it from then on. k reaches 10 after 960 taken
+strobes, about 1,100 symbols of random data after TRACK entry; a history
+copied before then, or in a TRACK that meets framed periodic payloads
+before k reaches 10, holds H. In the model of section 3.5 (framed
+constant payload after random data, one run per pair) the rms rate error
+of H is 5.8e−4, 2.9e−4 and 2.4e−4 samples per symbol on the three pairs
+through the framed payload, against 2.3e−4, 1.6e−4 and 9.3e−5 on random
+data, whereas the M that the history copies is off by 1.2e−5, 5.4e−6 and
+5.7e−6, the one error it took into the framed payload.
 
 ``sync_timing_int`` and the correction are not affected.
 
@@ -1941,10 +2201,11 @@ integrator kept (carrier NCO chapter, section 5.1). A residual left at the entry
 wider loop, and the jitter of the integrator falls as the loop narrows.
 The timing loop changes its shifts at once.
 
-While in TRACK the controller copies the mean ⌊M/2^6⌋ of the timing
-integrator (section 4.8) and the frequency into a five-deep history on
+While in TRACK the controller copies a mean of the timing integrator
+(section 4.8: the coasting mean ⌊M/2^6⌋ once its shift is 10 or more, else
+the history mean ⌊H/2^6⌋) and the frequency into a five-deep history on
 every 64th tick, and fills all five entries on entry to TRACK with
-⌊M/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
+⌊H/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
 entry and raises ``sync_freq_load`` with the oldest frequency. After 256
 or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
 the last tick of TRACK, and so ahead of a dropout that the loss statistic
@@ -2087,8 +2348,17 @@ cases are listed below.
      - Reset in TRACK, then a full walk
    * - ``mean_tick_clear_and_load``
      - A restart written in the clock of a tick, so that the timing clear
-       comes in the clock after it, leaves M at 0 in that clock and
+       comes in the clock after it, leaves H at 0 in that clock and
        through SEARCH. Raising ``reg_hold_enable`` on a failing span in
        the clock of a tick, so that the LOST load comes in the clock after
-       it, leaves M at exactly 2^6 times the oldest history copy. Each
-       tick would have moved M (section 4.8)
+       it, leaves H at exactly 2^6 times the oldest history copy. Each
+       tick would have moved H (section 4.8)
+   * - ``coast_mean``
+     - In TRACK a timing bias pushes I, and then a constant stretch holds
+       the correction on M, which differs from I, for 40 symbols. Random
+       data ends the coasting (section 3.5)
+   * - ``history_long``
+     - 2,100 symbols of TRACK under a bias that turns after 800: the
+       coasting mean reaches k = 10, the history copies it, the oldest
+       copy differs from the history mean H, and a dropout loads it into I
+       (sections 3.5 and 4.8)

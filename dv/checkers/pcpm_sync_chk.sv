@@ -124,8 +124,21 @@ module pcpm_sync_tloop_chk (
     input logic               tloop_run,
     input logic               tloop_valid_s3,
     input logic signed [32:0] tloop_sum_s3,
-    input logic signed [25:0] tloop_int
+    input logic signed [25:0] tloop_int,
+    input logic               sync_gear,
+    input logic signed [31:0] tloop_prop,
+    input logic               tloop_coast_s3,
+    input logic signed [25:0] tloop_base,
+    input logic signed [31:0] tloop_mean,
+    input logic signed [32:0] tloop_mean_diff,
+    input logic               tloop_mean_step,
+    input logic signed [32:0] tloop_mean_inc,
+    input logic               tloop_mean_add,
+    input logic        [25:0] sync_timing_corr
 );
+
+  localparam logic signed [32:0] MEAN_MAX = 33'sd33554431 <<< 6;
+  localparam logic signed [32:0] MEAN_MIN = -33'sd33554432 <<< 6;
 
   function automatic logic signed [25:0] clamp26(logic signed [32:0] value);
     if (value > 33'sd33554431) return 26'sd33554431;
@@ -167,6 +180,54 @@ module pcpm_sync_tloop_chk (
       tloop_int
   ))
   else $error("timing integrator moved while stopped");
+
+  // Coasting mean of I: a copy of I while the gear is low, each step lands
+  // between the old mean and 2^6 I of its take, and the mean never wraps
+  a_mean_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      33'(tloop_mean) <= MEAN_MAX && 33'(tloop_mean) >= MEAN_MIN)
+  else $error("coasting mean out of range");
+
+  a_mean_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sync_gear |=> tloop_mean == $past(32'(tloop_int) <<< 6))
+  else $error("coasting mean is no copy of I with the gear low");
+
+  // The shifted difference has the sign of the difference and no more
+  // than its size, and the add takes exactly it
+  a_mean_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_gear && tloop_mean_step |=>
+      ($past(tloop_mean_diff) >= 0) ? (tloop_mean_inc >= 0 && tloop_mean_inc <= $past(tloop_mean_diff)) :
+                                      (tloop_mean_inc < 0 && tloop_mean_inc >= $past(tloop_mean_diff)))
+  else $error("coasting mean step past 2^6 I");
+
+  a_mean_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_gear && tloop_mean_add |=> 34'(tloop_mean) == 34'($past(tloop_mean)) + 34'($past(tloop_mean_inc)))
+  else $error("coasting mean did not take its step");
+
+  // A coasting strobe leaves no proportional term and a base of the mean
+  // of I, any other strobe a base of I, and the step is the saturated sum
+  a_coast_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && tloop_coast_s3 |=>
+      tloop_prop == 0 && tloop_base == $past(tloop_mean[31:6]))
+  else $error("coasting step is not the mean of I");
+
+  a_open_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tloop_valid_s3 && tloop_run && !tloop_clear && !tloop_load && !tloop_coast_s3 |=> tloop_base == tloop_int)
+  else $error("step base is not I after an open strobe");
+
+  a_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> $signed(sync_timing_corr) == clamp26(33'($past(tloop_base)) + 33'($past(tloop_prop))))
+  else $error("step is not the saturated sum of its base and p");
+
+  a_base_prop :
+  assert property (@(posedge clk) disable iff (!rst_n) tloop_base != tloop_int |-> tloop_prop == 0)
+  else $error("proportional term on a base other than I");
 
 endmodule
 

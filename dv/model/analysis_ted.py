@@ -11,7 +11,7 @@ import numpy as np
 
 import analysis_acq as acq
 import analysis_clock as clock
-from pcpm_model import cpm
+from pcpm_model import cpm, sync
 
 THRESHOLD_EBN0 = {0: 9.13, 1: 8.00, 2: 5.78}     # float BER 1e-3 points
 CLEAN_EBN0     = 30.0
@@ -27,11 +27,16 @@ ERR_SHIFT      = {0: 14, 1: 15, 2: 16}           # scale of P per index pair
 SHIFTS         = {"TIM_ACQ": (3, 11), "TIM_TRK": (5, 13)}
 DEPTHS         = (1, 2, 4)
 FRAME_SYMBOLS  = 512                             # default frame, 1,024 bits
-OPEN_IN_SYNC   = 13                              # strobes of the sync pattern the gate keeps open
+OPEN_IN_SYNC   = {"constant": 13, "constant64": 29}  # strobes the gate keeps open in a 32- and 64-bit pattern
 COAST_SYMBOLS  = 400000
 FILL           = (2, 3, 1, 0)                    # fill byte 0xB4 under the default bit map
 FILL_OFFSETS   = tuple(np.arange(-2.0, 2.01, 0.25))
 CLOCK_PPM      = 100.0
+COAST_LAST     = 12                              # last shift, reached after 4,032 taken strobes
+HISTORY_SHIFT  = 6                               # history mean H of I, 64-symbol time constant
+GATED_SYMBOLS  = 8000                            # gated stretch of the drift table
+TRACK_SYMBOLS  = (500, 1000, 2000, 4000, 12000)  # tracking symbols before the stretch
+DRIFT_TRIALS   = 1000
 
 
 # ----------------------------------------------------------------------------
@@ -152,20 +157,29 @@ def patterns(pair, detector, symbols, seed):
 
 
 def periodic(pair, symbols, seed):
-    """Mean referenced error on the fill at each held offset, and its stable points."""
+    """Mean error of every detector on the fill at each held offset, the
+    stable points of the referenced one, and the period the trellis decides
+    there (the most common four symbols, as indices, at a fixed position)."""
     means = []
+    decided = []
     for offset in FILL_OFFSETS:
-        y, _ = collect(pair, CLEAN_EBN0, offset, symbols, seed, FILL)
-        means.append(detectors(y, 0.0)[3].mean())
-    print(f"Fill (a, b, -a, -b), pair {pair}, {CLEAN_EBN0:.0f} dB, referenced error over |Y_on| "
-          "at offsets " + " ".join(f"{o:+g}" for o in FILL_OFFSETS))
-    print("  " + " ".join(f"{m:+6.3f}" for m in means))
-    stable = []
-    for k in range(len(means) - 1):
-        if means[k] > 0.0 >= means[k + 1]:
-            lo, hi = FILL_OFFSETS[k], FILL_OFFSETS[k + 1]
-            stable.append(lo + (hi - lo) * means[k] / (means[k] - means[k + 1]))
-    print("  stable points (samples): " + " ".join(f"{p:+.2f}" for p in stable))
+        y, u = collect(pair, CLEAN_EBN0, offset, symbols, seed, FILL)
+        means.append([d.mean() for d in detectors(y, 0.0)])
+        windows = [tuple(int(v) for v in u[b, WARM + 20:WARM + 24]) for b in range(u.shape[0])]
+        common = max(set(windows), key=windows.count)
+        decided.append((common, windows.count(common)))
+    print(f"Fill (a, b, -a, -b), pair {pair}, {CLEAN_EBN0:.0f} dB, mean error over |Y_on| per detector, "
+          f"and the decided period (indices) in {TRIALS} trials")
+    print("  offset  " + "".join(f"{name:>17s}" for name in NAMES) + "  decided")
+    for offset, row, (common, count) in zip(FILL_OFFSETS, means, decided):
+        print(f"  {offset:+6.2f}  " + "".join(f"{v:17.3f}" for v in row) + f"  {common} in {count}")
+    for k, name in enumerate(NAMES):
+        stable = []
+        for j in range(len(means) - 1):
+            if means[j][k] > 0.0 >= means[j + 1][k]:
+                lo, hi = FILL_OFFSETS[j], FILL_OFFSETS[j + 1]
+                stable.append(lo + (hi - lo) * means[j][k] / (means[j][k] - means[j + 1][k]))
+        print(f"  stable points of {name} (samples): " + " ".join(f"{p:+.2f}" for p in stable))
 
 
 # ----------------------------------------------------------------------------
@@ -413,26 +427,109 @@ def phase_margin(kp, ki, delay):
     return float(np.degrees(np.angle(loop[cross[0]])) + 180.0) % 360.0
 
 
+class CoastMean:
+    """Mean of I in the tracking gear: one step per open strobe while the
+    closed-strobe count is below its limit, the shift growing from
+    COAST_SHIFT_FIRST by one after 2^shift steps up to COAST_LAST."""
+
+    def __init__(self, integ):
+        self.value = np.array(integ, dtype=float)
+        self.shift = sync.COAST_SHIFT_FIRST
+        self.count = 0
+        self.closed = sync.CLOSED_MAX
+        self.taken = 0
+
+    def strobe(self, integ, open_strobe):
+        if not open_strobe:
+            self.closed = min(self.closed + sync.CLOSED_STEP, sync.CLOSED_MAX)
+            return
+        take = self.closed < sync.CLOSED_LIMIT
+        self.closed = max(self.closed - 1, 0)
+        if take:
+            self.step(integ)
+
+    def step(self, integ):
+        self.taken += 1
+        self.value = self.value + (integ - self.value) / 2 ** self.shift
+        if self.shift < COAST_LAST:
+            if self.count == 2 ** self.shift - 1:
+                self.shift, self.count = self.shift + 1, 0
+            else:
+                self.count += 1
+
+
 def coast(kp, ki, sigma, delay, payload, rng):
-    """Linear tracking loop on noise of sigma samples per strobe. Returns the
-    rms rate jitter of I, and the rms and largest instant error, in samples."""
+    """Linear tracking loop on noise of sigma samples per strobe, coasting on
+    the mean of I through closed strobes. Returns the rms rate jitter of I
+    and of the mean, the rms and largest instant error, in samples, the
+    share of strobes taken, and the rms rate error of the history mean H
+    and of the value the loop history copies (M once its shift is
+    COAST_SHIFT_LONG or more, else H)."""
     drift = CLOCK_PPM * 1e-6 * acq.SPS
     tau, integ = 0.0, drift
+    mean = CoastMean(integ)
+    hmean = integ
+    herr = np.zeros(COAST_SYMBOLS)
+    copied = np.zeros(COAST_SYMBOLS)
     history = [0.0] * delay
     noise = rng.standard_normal(COAST_SYMBOLS) * sigma
     taus = np.zeros(COAST_SYMBOLS)
     rates = np.zeros(COAST_SYMBOLS)
+    means = np.zeros(COAST_SYMBOLS)
     for n in range(COAST_SYMBOLS):
-        open_strobe = payload == "random" or n % FRAME_SYMBOLS < OPEN_IN_SYNC
+        # a framed payload follows random data over the part left out of the figures
+        open_strobe = payload == "random" or n < COAST_SYMBOLS // 10 or n % FRAME_SYMBOLS < OPEN_IN_SYNC[payload]
         e = history[n % delay] + noise[n] if open_strobe else 0.0
         integ += ki * e
         history[n % delay] = tau
-        tau += drift - (kp * e + integ)
+        mean.strobe(integ, open_strobe)
+        tau += drift - (kp * e + integ if open_strobe else float(mean.value))
         taus[n] = tau
         rates[n] = integ
+        means[n] = mean.value
+        hmean += (integ - hmean) / 2 ** HISTORY_SHIFT
+        herr[n] = hmean - drift
+        copied[n] = (float(mean.value) if mean.shift >= sync.COAST_SHIFT_LONG else hmean) - drift
     keep = slice(COAST_SYMBOLS // 10, None)
-    return (float(np.std(rates[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
-            float(np.max(np.abs(taus[keep]))))
+    return (float(np.std(rates[keep])), float(np.std(means[keep])), float(np.sqrt(np.mean(taus[keep] ** 2))),
+            float(np.max(np.abs(taus[keep]))), mean.taken / COAST_SYMBOLS,
+            float(np.sqrt(np.mean(herr[keep] ** 2))), float(np.sqrt(np.mean(copied[keep] ** 2))))
+
+
+def coast_drift(kp, ki, sigma, delay, track, rng):
+    """Drift of the instant over GATED_SYMBOLS closed strobes after track
+    symbols of random data in the tracking gear (1/16 of them closed),
+    coasting on the last I and on the mean. Each trial enters the tracking
+    gear with I off by up to twice the clock error. Returns the drifts in
+    symbols, one per trial, for I and for the mean, and the largest
+    excursion of the instant over the same stretch of a constant payload in
+    default frames, whose sync patterns open 13 strobes in 512, the closed
+    strobes coasting on the mean."""
+    drift = CLOCK_PPM * 1e-6 * acq.SPS
+    tau = np.zeros(DRIFT_TRIALS)
+    integ = drift * (1.0 + rng.uniform(-2.0, 2.0, DRIFT_TRIALS))
+    mean = CoastMean(integ)
+    history = np.zeros((delay, DRIFT_TRIALS))
+    for n in range(track):
+        open_strobe = n % 16 != 15
+        e = history[n % delay] + rng.standard_normal(DRIFT_TRIALS) * sigma if open_strobe else 0.0
+        integ = integ + ki * e
+        history[n % delay] = tau
+        mean.strobe(integ, open_strobe)
+        tau = tau + drift - (kp * e + integ if open_strobe else mean.value)
+    integ_track, mean_track = integ.copy(), mean.value.copy()
+    scale = GATED_SYMBOLS / acq.SPS
+    start = tau.copy()
+    largest = np.zeros(DRIFT_TRIALS)
+    for n in range(GATED_SYMBOLS):
+        open_strobe = n % FRAME_SYMBOLS < OPEN_IN_SYNC["constant"]
+        e = history[n % delay] + rng.standard_normal(DRIFT_TRIALS) * sigma if open_strobe else 0.0
+        integ = integ + ki * e
+        history[n % delay] = tau
+        mean.strobe(integ, open_strobe)
+        tau = tau + drift - (kp * e + integ if open_strobe else mean.value)
+        largest = np.maximum(largest, np.abs(tau - start))
+    return (integ_track - drift) * scale, (mean_track - drift) * scale, largest / acq.SPS
 
 
 def margins(pair, symbols, seed):
@@ -453,10 +550,20 @@ def margins(pair, symbols, seed):
     rng = np.random.default_rng([seed, pair, 11])
     print(f"Coasting, pair {pair}, tracking pair at {THRESHOLD_EBN0[pair]} dB, depth 2, "
           f"{sigma:.3f} samples per strobe")
-    for payload in ("random", "constant"):
-        rate, rms, peak = coast(k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki), sigma, 6, payload, rng)
-        print(f"  {payload:9s} I jitter {rate:.2e} samples/symbol, instant rms {rms:.3f}, "
-              f"largest {peak:.3f} samples")
+    gain_p, gain_i = k_e * 2.0 ** (-14 - kp), k_e * 2.0 ** (-14 - ki)
+    for payload in ("random", "constant", "constant64"):
+        rate, mean_rate, rms, peak, taken, h_err, copy_err = coast(gain_p, gain_i, sigma, 6, payload, rng)
+        print(f"  {payload:10s} I jitter {rate:.2e}, mean jitter {mean_rate:.2e} samples/symbol, "
+              f"instant rms {rms:.3f}, largest {peak:.3f} samples, mean takes {taken:.3f} of the strobes, "
+              f"rate error of H {h_err:.2e}, of the history copy {copy_err:.2e}")
+    print(f"Drift over {GATED_SYMBOLS} gated symbols after n tracking symbols, symbols, "
+          f"{DRIFT_TRIALS} trials: rms and 99th percentile of |drift| coasting on the last I and on "
+          f"the mean, and median and 99th percentile of the largest excursion on framed constant payload")
+    for track in TRACK_SYMBOLS:
+        last, mean, framed = coast_drift(gain_p, gain_i, sigma, 6, track, rng)
+        print(f"  n {track:6d}  last I {np.std(last):6.3f} {np.quantile(np.abs(last), 0.99):6.3f}   "
+              f"mean {np.std(mean):6.3f} {np.quantile(np.abs(mean), 0.99):6.3f}   "
+              f"framed {np.median(framed):6.3f} {np.quantile(framed, 0.99):6.3f}")
 
 
 def main(argv):

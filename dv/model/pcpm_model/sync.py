@@ -30,7 +30,14 @@ HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
-MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick time constant
+MEAN_SHIFT = 6             # history mean H of I, 64-tick time constant
+COAST_FRAC = 6             # fraction bits of the coasting mean M of I
+COAST_SHIFT_FIRST = 6      # first shift of M, grows after 2^shift taken strobes
+COAST_SHIFT_LAST = 12      # last shift of M
+COAST_SHIFT_LONG = 10      # from this shift of M on the loop history takes M instead of H
+CLOSED_MAX = 63            # closed-strobe count of the tracking gear, its top and reset value
+CLOSED_STEP = 4            # its step on a closed strobe, down one on an open one
+CLOSED_LIMIT = 8           # the mean takes an open strobe only below this count
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
@@ -222,7 +229,18 @@ class Sync:
         self.gate_s1 = False               # and two clocks on
         self.dec_s0 = False
         self.res_count = 0
-        self.integ_mean = 0                # mean of I with MEAN_SHIFT fraction bits
+        self.integ_mean = 0                # history mean H of I with MEAN_SHIFT fraction bits
+        self.coast = False                 # the last strobe in the filter coasts
+        self.base = 0                      # base of the step: I, or the mean of I while coasting
+        self.coast_take = False            # the last strobe in the filter feeds the coasting mean
+        self.coast_mean = 0                # coasting mean of I with COAST_FRAC fraction bits
+        self.coast_diff = 0
+        self.coast_step = False
+        self.coast_inc = 0
+        self.coast_add = False
+        self.coast_shift = COAST_SHIFT_FIRST
+        self.coast_count = 0
+        self.coast_closed = CLOSED_MAX
         self.freq_avg = 0
         self.mark = 0
         self.drift = 0
@@ -281,6 +299,9 @@ class Sync:
         if timing:
             self.integ = 0
             self.prop = 0
+            self.coast = False
+            self.coast_take = False
+            self.base = 0
         for when in list(self.events):
             self.events[when] = [e for e in self.events[when] if e[0] in keep]
 
@@ -317,13 +338,22 @@ class Sync:
         search_final = None
         inc_add = None
         integ_next, prop_next = self.integ, self.prop
+        coast_next, take_next = self.coast, False
+        closed_next = self.coast_closed
+        base_next = self.base
         mean_step = None
         timing_load = None
         flag_writes = {}
         resolver_next = self.resolver
         for kind, value in pending:
             if kind == "loop":
-                integ_next, prop_next = value
+                integ_next, prop_next, coast_next, take_next = value
+                take_next = take_next and self.coast_closed < CLOSED_LIMIT
+                base_next = (self.coast_mean >> COAST_FRAC) if coast_next else integ_next
+                if coast_next:
+                    closed_next = min(self.coast_closed + CLOSED_STEP, CLOSED_MAX)
+                elif value[3]:
+                    closed_next = max(self.coast_closed - 1, 0)
             elif kind == "flag":
                 flag_writes[value[0]] = value[1]
             elif kind == "report":
@@ -343,6 +373,9 @@ class Sync:
             elif kind == "load_timing":
                 # the load drops every strobe still in the loop pipeline
                 integ_next, prop_next = value, 0
+                coast_next, take_next = False, False
+                closed_next = self.coast_closed
+                base_next = value
                 timing_load = value
                 for when in [w for w in self.events if w > c]:
                     self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
@@ -383,7 +416,9 @@ class Sync:
                 kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
-                self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp))
+                shut = bool(gear) and (self.detector.gated or marked)
+                self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp, shut,
+                                                          bool(gear) and not shut))
             if not marked and not self.detector.gated:
                 self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
                 self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
@@ -456,10 +491,17 @@ class Sync:
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
         self.resolver = resolver_next
-        if state not in TIMING_RUNS:
+        if state not in TIMING_RUNS or (clear and tim_clear):
             prop_next = 0
-        self.corr = sat(self.integ + self.prop, 26)
+            coast_next, take_next = False, False
+            closed_next = self.coast_closed
+            base_next = self.integ if timing_load is None else base_next
+        self.corr = sat(self.base + self.prop, 26)
+        self.coast_closed = closed_next
+        self.coast_update(gear)
         self.integ, self.prop = integ_next, prop_next
+        self.coast, self.coast_take = coast_next, take_next
+        self.base = base_next
         if timing_load is not None:
             self.integ_mean = timing_load << MEAN_SHIFT
         elif clear and tim_clear:
@@ -480,6 +522,32 @@ class Sync:
         self.load_next = None
         self.cycle += 1
         return outputs
+
+    def coast_update(self, gear):
+        """Coasting mean of I at the end of a clock, from the values of the clock."""
+        if not gear:
+            self.coast_mean = self.integ << COAST_FRAC
+            self.coast_step = False
+            self.coast_add = False
+            self.coast_shift = COAST_SHIFT_FIRST
+            self.coast_count = 0
+            self.coast_closed = CLOSED_MAX
+            return
+        step, add, diff, inc = self.coast_step, self.coast_add, self.coast_diff, self.coast_inc
+        self.coast_step = self.coast_take
+        self.coast_add = step
+        if self.coast_take:
+            self.coast_diff = (self.integ << COAST_FRAC) - self.coast_mean
+        if step:
+            self.coast_inc = diff >> self.coast_shift
+        if add:
+            self.coast_mean += inc
+            if self.coast_shift < COAST_SHIFT_LAST:
+                if self.coast_count == (1 << self.coast_shift) - 1:
+                    self.coast_shift += 1
+                    self.coast_count = 0
+                else:
+                    self.coast_count += 1
 
     def pending_integ(self, c):
         """Integrator value that a new strobe adds to, after writes in flight."""
@@ -591,7 +659,7 @@ class Sync:
                 self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
             if tick and self.history_ticks % HISTORY_TICKS == 0:
-                self.history = [(self.integ_mean >> MEAN_SHIFT, self.nco_freq)] + self.history[:-1]
+                self.history = [(self.history_integ(), self.nco_freq)] + self.history[:-1]
             return
         if state == LOST:
             if tick:
@@ -618,8 +686,14 @@ class Sync:
         mean = self.freq_avg >> AVG_SHIFT
         self.go(TRACK)
         self.load_next = mean & MASK32
-        self.history = [(self.integ_mean >> MEAN_SHIFT, mean)] * HISTORY_DEPTH
+        self.history = [(self.history_integ(), mean)] * HISTORY_DEPTH
         self.history_ticks = 0
+
+    def history_integ(self):
+        # the coasting mean M once its window is long, else the history mean H
+        if self.coast_shift >= COAST_SHIFT_LONG:
+            return self.coast_mean >> COAST_FRAC
+        return self.integ_mean >> MEAN_SHIFT
 
     def switch(self, c):
         # The switching report sets the resolver flag in place of its own

@@ -576,6 +576,17 @@ module tb_sync;
   bit        res_firm_model = 1'b0;
   longint    tim_int_model = 0;
   longint    tim_prop_model = 0;
+  // Coasting mean of I in the tracking gear (loops chapter, section 3.5):
+  // a copy of I while the gear is low, then one step per open strobe with a
+  // shift from 6 that grows after 2^shift steps up to 12. A closed strobe of
+  // the tracking gear makes the step take the mean in place of I. The mean
+  // takes an open strobe only while a count of closed strobes (up 4, down 1,
+  // 0 to 63, 63 with the gear low) is below 8.
+  int        coast_closed_model = 63;
+  longint    coast_mean_model = 0;
+  int        coast_shift_model = 6;
+  int        coast_count_model = 0;
+  bit        coast_model = 1'b0;
   longint    ted_ref_re = 0;
   longint    ted_ref_im = 0;
   int        ted_kept = 0;
@@ -682,11 +693,35 @@ module tb_sync;
     return tim_avg_model >>> 6;
   endfunction
 
+  // The history copies the coasting mean instead once its shift is 10 or
+  // more (loops chapter, section 5.7). Strobes come 7 clocks into a symbol
+  // and the mean moves 11 clocks later, before the copy after the next tick.
+  bit     hist_long_seen = 1'b0;
+  longint tim_history_h   [5];
+
+  function automatic longint hist_copy();
+    if (coast_shift_model >= 10) return coast_mean_model >>> 6;
+    return tim_mean();
+  endfunction
+
   // TRACK is entered on the decision one clock after a tick, which reads
   // the mean before that tick's update, and sync_ev_lock follows a clock
   // later
   function automatic longint tim_mean_before();
     return tim_avg_before >>> 6;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!sync_gear) begin
+      coast_mean_model   = longint'($signed(sync_timing_int)) <<< 6;
+      coast_shift_model  = 6;
+      coast_count_model  = 0;
+      coast_closed_model = 63;
+    end
+  end
+
+  function automatic longint corr_model();
+    return sat((coast_model ? (coast_mean_model >>> 6) : tim_int_model) + tim_prop_model, CORR_MIN, CORR_MAX);
   endfunction
 
   // Marks by symbol tag, as the loops chapter gives them
@@ -713,6 +748,7 @@ module tb_sync;
         || (sync_loop_clear && (restart_pending || model_last_state != LOST))) begin
       tim_int_model   = 0;
       tim_prop_model  = 0;
+      coast_model     = 1'b0;
       restart_pending = 1'b0;
       tim_avg_model   = 0;
       tim_avg_due     = 1'b0;
@@ -726,8 +762,9 @@ module tb_sync;
         note_error($sformatf("TRACK frequency load %0d, model %0d", $signed(sync_freq_word), freq_mean()));
       end
       foreach (tim_history[k]) begin
-        tim_history[k]  = tim_mean_before();
-        freq_history[k] = freq_mean();
+        tim_history[k]   = tim_mean_before();
+        tim_history_h[k] = tim_mean_before();
+        freq_history[k]  = freq_mean();
       end
     end else if (sync_state == TRACK && tick_seen) begin
       history_ticks++;
@@ -736,8 +773,11 @@ module tb_sync;
           tim_history[k]  = tim_history[k-1];
           freq_history[k] = freq_history[k-1];
         end
-        tim_history[0]  = tim_mean();
+        tim_history[0]  = hist_copy();
         freq_history[0] = $signed(nco_freq);
+        for (int k = 4; k > 0; k--) tim_history_h[k] = tim_history_h[k-1];
+        tim_history_h[0] = tim_mean();
+        if (coast_shift_model >= 10) hist_long_seen = 1'b1;
       end
     end
     tim_avg_before = tim_avg_model;
@@ -750,6 +790,7 @@ module tb_sync;
     if (sync_ev_lost) begin
       tim_int_model   = tim_history[4];
       tim_prop_model  = 0;
+      coast_model     = 1'b0;
       lost_freq_model = freq_history[4];
       tim_avg_model   = tim_history[4] <<< 6;
       tim_avg_due     = 1'b0;
@@ -761,7 +802,10 @@ module tb_sync;
       res_ok_model   = 1'b1;
       res_firm_model = 1'b0;
     end else begin
-      if (!loop_runs(sync_state)) tim_prop_model = 0;
+      if (!loop_runs(sync_state)) begin
+        tim_prop_model = 0;
+        coast_model    = 1'b0;
+      end
       // A marked symbol reaches the timing loop with a zero error
       if (ssp_dec_valid) begin
         automatic longint re = $signed(ssp_yon_re);
@@ -778,6 +822,21 @@ module tb_sync;
           automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
+          coast_model    = sync_gear && (ted_hold_model || ssp_dec_blank);
+          if (sync_gear && !coast_model && coast_closed_model < 8) begin
+            coast_mean_model = coast_mean_model +
+                (((tim_int_model <<< 6) - coast_mean_model) >>> coast_shift_model);
+            if (coast_shift_model < 12) begin
+              if (coast_count_model == (1 << coast_shift_model) - 1) begin
+                coast_shift_model++;
+                coast_count_model = 0;
+              end else begin
+                coast_count_model++;
+              end
+            end
+          end
+          if (coast_model) coast_closed_model = (coast_closed_model > 59) ? 63 : coast_closed_model + 4;
+          else if (sync_gear && coast_closed_model > 0) coast_closed_model--;
         end
       end
       if (vit_metric_valid && !model_marks[vit_metric_sym_id] && !ted_hold_model) begin
@@ -817,20 +876,9 @@ module tb_sync;
         note_error($sformatf(
                    "timing integrator %0d, model %0d", $signed(sync_timing_int), tim_int_model));
       end
-      if ($signed(
-              sync_timing_corr
-          ) != sat(
-              tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
-          )) begin
-        note_error($sformatf(
-                   "timing correction %0d, model %0d",
-                   $signed(
-                       sync_timing_corr
-                   ),
-                   sat(
-                       tim_int_model + tim_prop_model, CORR_MIN, CORR_MAX
-                   )
-                   ));
+      if ($signed(sync_timing_corr) != corr_model()) begin
+        note_error($sformatf("timing correction %0d, model %0d", $signed(sync_timing_corr),
+                             corr_model()));
       end
     end
   end
@@ -1150,8 +1198,10 @@ module tb_sync;
     wait_symbols(300);
     if (sync_state != TRACK) note_error("blank hold: TRACK left on marked symbols");
     if (sync_timing_int != timing_before) note_error("blank hold: timing integrator moved");
-    if ($signed(sync_timing_corr) != $signed(sync_timing_int))
-      note_error("blank hold: proportional term kept over the marked symbols");
+    // In TRACK the marked symbols coast: no proportional term, and the step
+    // is the mean of I
+    if (!coast_model || $signed(sync_timing_corr) != (coast_mean_model >>> 6))
+      note_error("blank hold: the step is not the coasting mean over the marked symbols");
     if (!sync_carrier_lock || !sync_timing_lock || !sync_trellis_lock)
       note_error("blank hold: a lock flag fell on marked symbols");
     if (ev_lost_count != 0) note_error("blank hold: lost event");
@@ -1789,6 +1839,86 @@ module tb_sync;
     finish_case("timing_info_gate");
   endtask
 
+  // In TRACK a closed gate makes the step coast on the mean of I, which
+  // lags an I that has been pushed around; random data brings I + p back
+  task automatic case_coast_mean();
+    longint held;
+    bit     moved;
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    timing_bias_on = 1'b1;
+    timing_bias    = 6000;
+    wait_symbols(60);
+    timing_bias = -3000;
+    wait_symbols(20);
+    pair_first = 2'd2;
+    pair_mode  = 1;
+    wait_symbols(4);
+    held  = $signed(sync_timing_corr);
+    moved = 1'b0;
+    for (int k = 0; k < 40; k++) begin
+      wait_symbols(1);
+      if ($signed(sync_timing_corr) != held) moved = 1'b1;
+    end
+    if (moved) note_error("coast: the step moved on a closed gate");
+    if (!coast_model || held != (coast_mean_model >>> 6))
+      note_error($sformatf("coast: step %0d, mean of I %0d", held, coast_mean_model >>> 6));
+    if (held == $signed(sync_timing_int)) note_error("coast: the mean equals I, the case proves nothing");
+    pair_mode = 0;
+    wait_symbols(8);
+    if (coast_model) note_error("coast: random data left the loop coasting");
+    timing_bias_on = 1'b0;
+    stop();
+    finish_case("coast_mean");
+  endtask
+
+  // About 1,000 symbols into TRACK the coasting mean reaches a shift of 10,
+  // and the history copies it instead of the history mean from then on.
+  // A bias that turns midway makes the two differ, and a dropout loads the
+  // oldest copy.
+  task automatic case_history_long();
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    hist_long_seen = 1'b0;
+    timing_bias_on = 1'b1;
+    timing_bias    = 400;
+    wait_symbols(800);
+    timing_bias = -400;
+    wait_symbols(1300);
+    timing_bias_on = 1'b0;
+    if (sync_state != TRACK) note_error("history long: TRACK left before the dropout");
+    if (coast_shift_model < 10) begin
+      note_error($sformatf("history long: mean shift %0d after 2,100 symbols", coast_shift_model));
+    end
+    if (tim_history[4] == tim_history_h[4]) begin
+      note_error($sformatf("history long: oldest copy %0d equals the history mean, shift %0d, I %0d",
+                           tim_history[4], coast_shift_model, $signed(sync_timing_int)));
+    end
+    signal_on = 1'b0;
+    wait_state(LOST, 400);
+    if (!hist_long_seen) note_error("history long: no copy of the coasting mean taken");
+    // the clock after entry holds the loaded I; the step compare checks
+    // every clock as well
+    if ($signed(sync_timing_int) != tim_history[4]) begin
+      note_error($sformatf("history long: LOST loaded %0d, coasting mean copy %0d",
+                           $signed(sync_timing_int), tim_history[4]));
+    end
+    signal_on = 1'b1;
+    stop();
+    finish_case("history_long");
+  endtask
+
   task automatic case_hysteresis();
     // Stay in SEARCH, where the detectors run uncleared, and hold each
     // carrier metric level for three windows
@@ -2051,6 +2181,8 @@ module tb_sync;
     case_disable_each_state();
     case_timing_loop();
     case_info_gate();
+    case_coast_mean();
+    case_history_long();
     case_hysteresis();
     case_reset_mid();
     case_reset_first_window();
