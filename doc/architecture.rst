@@ -76,9 +76,11 @@ There is one clock, ``clk``, at 575 MHz (1.739 ns). Samples, symbols and
 bits move on enable strobes in that domain.
 
 ``rst_n`` is the asynchronous chip reset, released through the two-flop
-synchronizer ``pcpm_rst_sync``. The datapath soft reset (CTRL.SOFT_RST)
-passes through a second synchronizer that the chip reset also asserts, so
-the datapath reset is asserted by either. It clears every unit except
+synchronizer ``pcpm_rst_sync``, the only flop chain that samples it. The
+datapath reset is a flop of the same wrapper beside the synchronizer's
+output stage, fed from its first stage and the soft reset (CTRL.SOFT_RST),
+so it is asserted by either and leaves the chip reset at the same edge as
+the registers. It clears every unit except
 ``pcpm_reg`` and the read side and output stage of ``pcpm_fs``.
 
 The rates that size the design are listed below.

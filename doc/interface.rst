@@ -195,7 +195,9 @@ cycle after the last such pair is cleared (section 8).
 The chip reset ``rst_n`` is asserted asynchronously and released through a
 synchronizer of two flops. The internal logic leaves reset at the second
 rising edge of ``clk`` after ``rst_n`` rises. It clears every register,
-counter and state of the block.
+counter and state of the block. One synchronizer takes ``rst_n``, and the
+datapath reset is derived from its output stage and the soft reset, so a
+release of ``rst_n`` close to a clock edge resolves once for both.
 
 The datapath soft reset is CTRL.SOFT_RST. While it is set, every unit is
 held in reset except the registers, whose configuration, status and

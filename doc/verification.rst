@@ -1423,6 +1423,13 @@ proof covers every word and every address at once.
      - ``pcpm_reg_chk``: ``a_release_one_wait``,
        ``a_early_cap_read_refused``
      - proved
+   * - The datapath reset is low while the chip reset is, and leaves it
+       at the same edge, whichever way the first synchronizer stage
+       resolves a release of ``rst_n``
+     - ``pcpm_rst_sync``
+     - ``reg_apb_release``, induction, k = 4
+     - ``pcpm_rst_chk``: ``a_dp_in_chip_reset``, ``a_dp_release_with_chip``
+     - proved
 
 Each proof assumes only what the neighbouring unit or the host guarantees.
 These assumptions are listed below.
@@ -1455,8 +1462,13 @@ These assumptions are listed below.
        reset holds the datapath in reset. Events, the symbol boundary and
        the acquisition state are free.
    * - ``reg_apb_release``
-     - As ``reg_apb``, and the datapath leaves reset at the same edge as
-       the chip, as the two reset synchronizers of the top do.
+     - As ``reg_apb``, with both resets taken from ``pcpm_rst_sync`` wired
+       as in the top, from a free reset pin. The first synchronizer stage
+       is a cut point: 0 while the pin is low, either value after the edge
+       that ends the cycle of the release, and 1 from the next edge on. The
+       proof asserts that the datapath reset is low with the chip reset and
+       rises at the same edge; a copy with one synchronizer per reset, each
+       with its own first stage, fails it at step 3.
    * - ``cap_port``
      - The register block raises ``reg_cap_rd_req`` only in IDLE or DONE
        and at least four cycles apart. The macros start with any contents,

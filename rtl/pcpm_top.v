@@ -46,18 +46,14 @@ module pcpm_top #(
   wire dp_rst_n;
   wire reg_soft_rst;
 
-  pcpm_rst_sync u_chip_rst (
-      .clk     (clk),
-      .arst_n  (rst_n),
-      .srst    (1'b0),
-      .rst_n_o (chip_rst_n)
-  );
-
-  pcpm_rst_sync u_dp_rst (
-      .clk     (clk),
-      .arst_n  (rst_n),
-      .srst    (reg_soft_rst),
-      .rst_n_o (dp_rst_n)
+  // One synchronizer releases the chip reset, and the datapath reset is
+  // derived from it and the soft reset.
+  pcpm_rst_sync u_rst (
+      .clk         (clk),
+      .arst_n      (rst_n),
+      .srst        (reg_soft_rst),
+      .chip_rst_n_o(chip_rst_n),
+      .dp_rst_n_o  (dp_rst_n)
   );
 
   // ==========================================================================

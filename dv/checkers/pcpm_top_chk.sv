@@ -86,6 +86,26 @@ module pcpm_top_chk #(
 endmodule
 
 // ============================================================================
+// Chip and datapath reset
+// ============================================================================
+// The datapath reset is asserted with the chip reset and leaves it at the
+// same edge (the simulation twin of the reg_apb_release proof). A failure
+// ends the run.
+module pcpm_rst_chk (
+    input logic clk,
+    input logic chip_rst_n,
+    input logic dp_rst_n
+);
+
+  a_dp_in_chip_reset: assert property (@(posedge clk) !chip_rst_n |-> !dp_rst_n)
+    else $fatal(1, "top: datapath out of reset while the chip reset holds");
+
+  a_dp_release_with_chip: assert property (@(posedge clk) $rose(chip_rst_n) |-> dp_rst_n)
+    else $fatal(1, "top: datapath reset released after the chip reset");
+
+endmodule
+
+// ============================================================================
 // Symbols into the trellis
 // ============================================================================
 // The path-metric bound of the trellis is tightest while its symbols

@@ -85,6 +85,12 @@ module pcpm_tb_binds;
       .irq           (irq)
   );
 
+  bind pcpm_top pcpm_rst_chk u_rst_chk (
+      .clk       (clk),
+      .chip_rst_n(chip_rst_n),
+      .dp_rst_n  (dp_rst_n)
+  );
+
   bind pcpm_reg_mon pcpm_cap_read_cov u_cap_read_cov (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -1,5 +1,5 @@
 // ============================================================================
-// reg_apb_release_formal.sv : APB4 transfer across the chip reset release
+// reg_apb_release_formal.sv : reset synchronizer and APB4 transfer across the release
 // ============================================================================
 
 `default_nettype none
@@ -8,6 +8,7 @@ module reg_apb_release_formal (
     input wire        clk,
     input wire        rst_n,
     input wire        dp_rst_n,
+    input wire        reg_soft_rst,
     input wire        psel,
     input wire        penable,
     input wire        pwrite,
@@ -24,22 +25,51 @@ module reg_apb_release_formal (
   localparam integer RELEASE_WAITS = 1;
 
   // ==========================================================================
-  // Reset and first clock
+  // Reset pin, synchronizer and first clock
   // ==========================================================================
-  // The datapath leaves reset with the chip, as both synchronizers of the
-  // top take the same reset pin.
+  // The registers take their resets from the synchronizer of the top, wired
+  // as there, from a reset pin that the proof drives freely. The first
+  // stage of the synchronizer is cut, so that the edge after a release of
+  // the pin may capture it either way: it reads 0 while the pin is low and
+  // at the edge that ends the cycle of the release, may read 0 or 1 after
+  // that edge, and reads 1 from the next edge on. Both resets must
+  // still leave reset at the same edge.
+  wire f_pin;
+  wire f_chip_rst_n;
+  wire f_dp_rst_n;
+
+  pcpm_rst_sync u_rst (
+      .clk         (clk),
+      .arst_n      (f_pin),
+      .srst        (reg_soft_rst),
+      .chip_rst_n_o(f_chip_rst_n),
+      .dp_rst_n_o  (f_dp_rst_n)
+  );
+
   reg f_first = 1'b1;
   reg f_run_d = 1'b0;
+  reg f_pin_d = 1'b0;
+  reg f_pin_dd = 1'b0;
 
   always @(posedge clk) begin
-    f_first <= 1'b0;
-    f_run_d <= rst_n;
+    f_first  <= 1'b0;
+    f_run_d  <= rst_n;
+    f_pin_d  <= f_pin;
+    f_pin_dd <= f_pin_d;
   end
 
   always @(*) begin
-    if (f_first) assume (!rst_n);
-    if (!rst_n) assume (!dp_rst_n);
-    if (rst_n && !f_run_d) assume (dp_rst_n);
+    if (f_first) assume (!f_pin);
+    assume (rst_n == f_chip_rst_n);
+    assume (dp_rst_n == f_dp_rst_n);
+    if (!f_pin || !f_pin_d) assume (!u_rst.sync_meta);
+    if (f_pin && f_pin_d && f_pin_dd) assume (u_rst.sync_meta);
+  end
+
+  // The datapath leaves the chip reset at the same edge as the registers
+  always @(*) begin
+    if (!rst_n) assert (!dp_rst_n);
+    if (rst_n && !f_run_d) assert (dp_rst_n);
   end
 
   // ==========================================================================
