@@ -1113,7 +1113,10 @@ acquisition and frame states, and clearing ENABLE returns it to search
 with its counters held.
 
 In search the expected bit is formed from the received bits, so the tester
-synchronizes by itself. A bit that matches increments a run count and a
+synchronizes by itself. Each search first takes as many received bits as
+the LFSR length (PN_CFG length, below 2 acts as 2) without comparing them,
+so that every expected bit it compares is formed from bits received in
+that search. After them a bit that matches increments a run count and a
 bit that does not clears it. When the run count reaches the PN_CFG sync
 count the tester enters sync, PN_STATUS.SYNC and STATUS.PN_SYNC are set
 and IRQ_STATUS.PN_SYNC is set. In sync the generator runs free from its own

@@ -37,6 +37,7 @@ module pcpm_qm_pn (
   localparam integer LSW = PCPM_PN_LOSS_W;
   localparam integer RW = PCPM_PN_RUN_W;
   localparam integer WW = PCPM_PN_WIN_W;
+  localparam integer LW = 5;
 
   integer          stage;
 
@@ -48,7 +49,8 @@ module pcpm_qm_pn (
   reg     [RW-1:0] pn_acq;
   reg     [WW-1:0] pn_win_last;
   reg     [WW-1:0] pn_threshold;
-  wire    [   4:0] pn_len_clamped;
+  reg     [LW-1:0] pn_len;
+  wire    [LW-1:0] pn_len_clamped;
 
   assign pn_len_clamped = (reg_pn_len < PCPM_PN_LEN_MIN) ? PCPM_PN_LEN_MIN : reg_pn_len;
 
@@ -59,6 +61,7 @@ module pcpm_qm_pn (
       pn_acq       <= {{(RW - 1) {1'b0}}, 1'b1};
       pn_win_last  <= {WW{1'b0}};
       pn_threshold <= {WW{1'b0}};
+      pn_len       <= PCPM_PN_LEN_MIN;
     end else begin
       for (stage = 0; stage < HW; stage = stage + 1) begin
         pn_taps[stage] <= reg_pn_taps[stage] && (stage < pn_len_clamped);
@@ -67,6 +70,7 @@ module pcpm_qm_pn (
       pn_acq       <= (reg_pn_acq == {RW{1'b0}}) ? {{(RW - 1) {1'b0}}, 1'b1} : reg_pn_acq;
       pn_win_last  <= (reg_pn_window == {WW{1'b0}}) ? {WW{1'b0}} : reg_pn_window - 1'b1;
       pn_threshold <= reg_pn_threshold;
+      pn_len       <= pn_len_clamped;
     end
   end
 
@@ -106,6 +110,7 @@ module pcpm_qm_pn (
   // ==========================================================================
   reg  [HW-1:0] pn_hist;
   reg  [RW-1:0] pn_run;
+  reg  [LW-1:0] pn_fill;
   reg  [WW-1:0] pn_win_bits;
   reg  [WW-1:0] pn_win_errs;
   reg           pn_count_bit_s2;
@@ -121,11 +126,16 @@ module pcpm_qm_pn (
   wire          pn_win_end = (pn_win_bits == pn_win_last);
   wire          pn_lose = pn_win_end && (pn_win_errs_next > pn_threshold);
   wire          pn_step = pn_bit_valid_s1 && !pn_restart;
+  // A search counts matches only once it has shifted in a full LFSR length
+  // of received bits, so that no expected bit is formed from the bits the
+  // free-running generator left in the history.
+  wire          pn_filled = (pn_fill >= pn_len);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pn_hist          <= {HW{1'b0}};
       pn_run           <= {RW{1'b0}};
+      pn_fill          <= {LW{1'b0}};
       pn_win_bits      <= {WW{1'b0}};
       pn_win_errs      <= {WW{1'b0}};
       qm_pn_sync       <= 1'b0;
@@ -144,9 +154,13 @@ module pcpm_qm_pn (
       if (pn_restart) begin
         qm_pn_sync <= 1'b0;
         pn_run     <= {RW{1'b0}};
+        pn_fill    <= {LW{1'b0}};
       end else if (pn_step && !qm_pn_sync) begin
         pn_hist <= {pn_hist[HW-2:0], pn_received};
-        if (pn_mismatch) begin
+        if (!pn_filled) begin
+          pn_fill <= pn_fill + 1'b1;
+          pn_run  <= {RW{1'b0}};
+        end else if (pn_mismatch) begin
           pn_run <= {RW{1'b0}};
         end else if (pn_run_next == pn_acq) begin
           pn_run        <= {RW{1'b0}};
@@ -165,6 +179,7 @@ module pcpm_qm_pn (
           if (pn_lose) begin
             qm_pn_sync    <= 1'b0;
             qm_ev_pn_loss <= 1'b1;
+            pn_fill       <= {LW{1'b0}};
           end
         end else begin
           pn_win_bits <= pn_win_bits + 1'b1;

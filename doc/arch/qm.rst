@@ -285,15 +285,19 @@ symbol per trellis column.
 -----------------
 
 The compare stage holds the 31-bit history H (H[0] the most recent bit),
-the state (SEARCH or SYNC), an 8-bit run count, and in SYNC a 16-bit window
-bit count and a 16-bit window error count. With len the PN_CFG length
+the state (SEARCH or SYNC), an 8-bit run count, a 5-bit fill count of the
+received bits shifted in since the last return to search, and in SYNC a
+16-bit window bit count and a 16-bit window error count. With len the PN_CFG length
 (below 2 acts as 2), the expected bit of the bit r in the stage is
 
     e = XOR over i < len with PN_TAPS bit i set of H[i]
 
 and the bit is a mismatch when r XOR INVERT differs from e. In SEARCH, H
-shifts in r XOR INVERT, a match increments the run count and a mismatch
-clears it. When the run count reaches the sync count S (PN_CFG ``[23:16]``,
+shifts in r XOR INVERT. While the fill count is below len, the bit only
+increments the fill count and the run count stays cleared, because e would
+be formed from bits of H that were not received in this search. From then
+on a match increments the run count and a mismatch clears it. When the run
+count reaches the sync count S (PN_CFG ``[23:16]``,
 0 acts as 1), the state becomes SYNC at the end of that cycle and both
 window counts are cleared. The bit that completes the run is not counted.
 
@@ -301,15 +305,18 @@ In SYNC, H shifts in e, so the generator runs free from its own state.
 Every bit is counted, and every mismatch is counted as an error. The window
 bit count runs from 0 to W - 1, with W the PN_LOSS window (0 acts as 1). On
 the last bit of a window, if the window's errors including that bit exceed
-the PN_LOSS threshold, the state returns to SEARCH with the run count
-cleared and a loss is counted. Otherwise a new window starts.
+the PN_LOSS threshold, the state returns to SEARCH with the run count and
+the fill count cleared and a loss is counted. Otherwise a new window starts.
 
 A return to search is forced in a cycle in which ``reg_pn_cfg_wr`` or
 ``reg_pn_resync`` is high or ``reg_pn_enable`` is low. It sets SEARCH with a
-cleared run count at the end of that cycle, and the bit in the compare
-stage in that cycle is dropped: it is not counted and does not enter H. No
-loss is counted. H is kept, so a search after RESYNC can sync on the next S
-matching bits.
+cleared run count and fill count at the end of that cycle, and the bit in
+the compare stage in that cycle is dropped: it is not counted and does not
+enter H. No loss is counted. H is kept but not used: in SYNC it holds the
+free-running generator's bits, which after a false sync are not the
+received sequence, so every search first shifts in len received bits and
+then syncs on the next S matching bits. A search therefore takes at least
+len + S bits, and the tester never syncs on bits it did not receive.
 
 The length, taps, invert, sync count, window and threshold are registered
 once before the compare stage. A write to them comes with a forced return

@@ -276,6 +276,8 @@ module tb_qm;
   logic   [30:0] pr_hist;
   logic          pr_sync;
   int            pr_run;
+  int            pr_fill;
+  int            pr_len;
   int            pr_win_bits;
   int            pr_win_errs;
   logic          pr_count_bit;
@@ -305,6 +307,8 @@ module tb_qm;
       pr_hist = '0;
       pr_sync = 0;
       pr_run = 0;
+      pr_fill = 0;
+      pr_len = 2;
       pr_win_bits = 0;
       pr_win_errs = 0;
       pr_count_bit = 0;
@@ -356,9 +360,14 @@ module tb_qm;
         if (pr_bit_valid) pr_dropped++;
         pr_sync = 0;
         pr_run  = 0;
+        pr_fill = 0;
       end else if (pr_bit_valid && !pr_sync) begin
         pr_hist = {pr_hist[29:0], received};
-        if (mismatch) begin
+        // matches count once a full LFSR length of received bits is in
+        if (pr_fill < pr_len) begin
+          pr_fill++;
+          pr_run = 0;
+        end else if (mismatch) begin
           pr_run = 0;
         end else if (pr_run + 1 == pr_acq) begin
           pr_run = 0;
@@ -376,6 +385,7 @@ module tb_qm;
             pr_sync = 0;
             pr_ev_loss = 1;
             pr_count_loss = 1;
+            pr_fill = 0;
           end
           pr_win_bits = 0;
           pr_win_errs = 0;
@@ -388,6 +398,7 @@ module tb_qm;
       // configuration, used from the next cycle
       len = (reg_pn_len < 2) ? 2 : reg_pn_len;
       for (int i = 0; i < 31; i++) pr_taps[i] = reg_pn_taps[i] && (i < len);
+      pr_len = len;
       pr_invert = reg_pn_invert;
       pr_acq = (reg_pn_acq == 0) ? 1 : reg_pn_acq;
       pr_win_last = (reg_pn_window == 0) ? 0 : reg_pn_window - 1;
@@ -617,6 +628,47 @@ module tb_qm;
     check(losses_seen >= 1 && qm_pn_loss_snap == losses_seen, $sformatf(
           "%s: %0d losses counted, %0d seen", name, qm_pn_loss_snap, losses_seen));
     check(qm_pn_sync, $sformatf("%s: back in sync on clean data", name));
+    finish_case(name);
+  endtask
+
+  // A false sync on bits that are not the sequence leaves the free-running
+  // generator's bits in the history. A RESYNC on the clean sequence must not
+  // sync again on those bits: with a sync count of 0 (acting as 1) the
+  // search counts matches only after a full LFSR length of received bits.
+  // Eight trials, each from a false sync on random bits.
+  task automatic case_pn_resync_history();
+    longint bits_before;
+    longint errs_before;
+    int trials_with_errors = 0;
+    int losses_before;
+    string name = "resync after a false sync, sync count 0";
+    start_case();
+    reg_bit_map = 8'hE4;
+    for (int trial = 0; trial < 8; trial++) begin
+      pn_configure(31'h6000, 15, 1'b0, 0, 1024, 64);
+      // random bits sync the tester falsely, and its generator runs free
+      src_start(31'h7FFF_FFFF, 31, 1'b0);
+      src_state = 31'h1357_9BDF ^ (31'h0246_8ACE * (trial + 1));
+      send_symbols(64);
+      check(qm_pn_sync, $sformatf("%s: trial %0d falsely in sync on random bits", name, trial));
+      // the clean sequence, then CLEAR and RESYNC together
+      src_start(31'h6000, 15, 1'b0);
+      send_symbols(20);
+      reg_pn_clear  = 1'b1;
+      reg_pn_resync = 1'b1;
+      @(negedge clk);
+      reg_pn_clear  = 1'b0;
+      reg_pn_resync = 1'b0;
+      losses_before = loss_events;
+      send_symbols(500);
+      repeat (4) @(negedge clk);
+      snapshot();
+      if (qm_pn_errs_snap != 0 || loss_events != losses_before) trials_with_errors++;
+      check(qm_pn_errs_snap == 0 && loss_events == losses_before && qm_pn_sync, $sformatf(
+            "%s: trial %0d, %0d errors and %0d losses in %0d bits of the clean sequence",
+            name, trial, qm_pn_errs_snap, loss_events - losses_before, qm_pn_bits_snap));
+    end
+    $display("  %s: %0d of 8 trials with errors", name, trials_with_errors);
     finish_case(name);
   endtask
 
@@ -1208,6 +1260,7 @@ module tb_qm;
     case_pn_errors();
     case_pn_loss();
     case_pn_controls();
+    case_pn_resync_history();
     case_pn_drop();
     case_pn_lengths();
     case_pn_short();
