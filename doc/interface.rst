@@ -385,8 +385,9 @@ The fields of STATUS are listed below. They are read live.
      - QM_EBN0 holds a valid estimate (section 9)
    * - ``[19]``
      - FRM_HELD
-     - Frame state LOCK or FLYWHEEL before the lock is released for
-       delivery (section 11.2)
+     - Frame state LOCK or FLYWHEEL while its frames are held back: before
+       the lock is released for delivery, or before a sync check has
+       confirmed its alignment (section 11)
 
 4.3 Shadowed configuration
 --------------------------
@@ -439,8 +440,10 @@ out-of-range value, while a read still returns the value as written.
      - 0x0302_0220
      - ``[6:0]`` sync length 16 to 64 bits (below 16 acts as 16, above 64
        as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
-       before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL. A
-       write can be refused by the frame length rule below.
+       before LOCK (0 enters LOCK on the first match, but no frame is
+       delivered before a sync check at its position matches, section
+       11.1). ``[27:24]`` missed syncs tolerated in FLYWHEEL. A write can
+       be refused by the frame length rule below.
    * - 0x05C
      - FRAME_LEN
      - 0x0000_0400
@@ -1305,6 +1308,14 @@ tested, once per FRAME_LEN bits, and no other position is searched. A miss
 in CHECK returns the state to SEARCH, which resumes with the bits after the
 missed check. In LOCK and FLYWHEEL only the expected position is tested.
 
+A frame is delivered only from an alignment that a sync check has
+confirmed: a check at the candidate's position that matched after the
+SEARCH match, in CHECK or in LOCK. With checks set, LOCK is entered only so.
+Without checks, LOCK is entered on the SEARCH match alone, and until a check
+in LOCK matches, a miss takes the state to FLYWHEEL (or SEARCH) as usual but
+accepts no frame. A chance match in SEARCH, a copy of the pattern in the
+payload included, therefore delivers no frame.
+
 The frame alignment taken is therefore the first candidate found in SEARCH
 that passes CHECK. This is the rule for sync pattern emulation in the
 payload, as follows.
@@ -1446,7 +1457,9 @@ with probability below 2e-5, and then the next judgement, at most 16 frames
 (832 symbols at F = 104) later, releases the lock. With the default frame
 the frame accepted on the entry to LOCK is delivered, and the release adds
 no wait (a 960-bit span fails with probability 2e-31). The first frame
-after a lock without checks (SYNC_CFG checks of zero) is not delivered.
+after a lock without checks (SYNC_CFG checks of zero) is not delivered, nor
+any frame of that lock before a sync check at its position has matched
+(section 11.1).
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1484,7 +1497,9 @@ bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
 no frame until the sync patterns have settled the offset and the index
-phase, and the payload the symbol timing.
+phase, and the payload the symbol timing. For every SYNC_CFG that the
+register accepts, checks of zero included, no frame is delivered from a
+lock whose alignment no sync check has confirmed (section 11.1).
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index

@@ -333,6 +333,8 @@ module pcpm_fs_sync (
   reg                   frame_next_loss;
   reg                   frame_next_err;
   reg                   frame_next_start;
+  reg                   frame_confirmed_s7;
+  reg                   frame_next_confirmed;
 
   wire                  frame_match;
   wire                  frame_exact;
@@ -374,7 +376,10 @@ module pcpm_fs_sync (
       (frame_span_count_s7[SPAN_W-1:JUDGE_MIN_LOG2] != {(SPAN_W - JUDGE_MIN_LOG2) {1'b0}});
   assign frame_varied = ({frame_vary_count_s7, 2'b00} >= {2'b00, frame_span_count_s7});
   assign frame_stepped = ({frame_step_count_s7, 3'b000} >= {3'b000, frame_span_count_s7});
-  assign frame_held_s7 = frame_tracking && !frame_timed_s7;
+  // Frames are accepted only from an alignment that a sync check has
+  // confirmed since SEARCH, which a SEARCH match alone does not do when
+  // no checks are set.
+  assign frame_held_s7 = frame_tracking && !(frame_timed_s7 && frame_confirmed_s7);
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -384,12 +389,14 @@ module pcpm_fs_sync (
     frame_next_loss = 1'b0;
     frame_next_err = 1'b0;
     frame_next_start = 1'b0;
+    frame_next_confirmed = frame_confirmed_s7;
 
     case (frame_state_s7)
       PCPM_FRM_SEARCH: begin
         if (frame_match && !hold) begin
           frame_next_position = {9'd0, cfg_len} - 16'd1;
           frame_next_count = 4'd0;
+          frame_next_confirmed = 1'b0;
           if (reg_check_count == 4'd0) begin
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_lock  = 1'b1;
@@ -406,10 +413,12 @@ module pcpm_fs_sync (
           end else if (frame_count_inc >= {1'b0, reg_check_count}) begin
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_count = 4'd0;
-            frame_next_lock  = 1'b1;
+            frame_next_lock = 1'b1;
+            frame_next_confirmed = 1'b1;
             frame_next_start = frame_timed_s7;
           end else begin
             frame_next_count = frame_count_inc[3:0];
+            frame_next_confirmed = 1'b1;
           end
         end
       end
@@ -420,6 +429,7 @@ module pcpm_fs_sync (
           if (frame_match) begin
             frame_next_state = PCPM_FRM_LOCK;
             frame_next_count = 4'd0;
+            frame_next_confirmed = 1'b1;
             frame_next_start = frame_timed_s7;
           end else if (frame_count_s7 >= reg_flywheel) begin
             frame_next_state = PCPM_FRM_SEARCH;
@@ -427,7 +437,7 @@ module pcpm_fs_sync (
           end else begin
             frame_next_state = PCPM_FRM_FLYWHEEL;
             frame_next_count = frame_count_inc[3:0];
-            frame_next_start = frame_timed_s7;
+            frame_next_start = frame_timed_s7 && frame_confirmed_s7;
           end
         end
       end
@@ -439,6 +449,7 @@ module pcpm_fs_sync (
       frame_state_s7     <= PCPM_FRM_SEARCH;
       frame_position_s7  <= 16'd0;
       frame_count_s7     <= 4'd0;
+      frame_confirmed_s7 <= 1'b0;
       frame_ev_lock_s7   <= 1'b0;
       frame_ev_loss_s7   <= 1'b0;
       frame_ev_err_s7    <= 1'b0;
@@ -449,6 +460,7 @@ module pcpm_fs_sync (
       frame_state_s7     <= PCPM_FRM_SEARCH;
       frame_position_s7  <= 16'd0;
       frame_count_s7     <= 4'd0;
+      frame_confirmed_s7 <= 1'b0;
       frame_ev_lock_s7   <= 1'b0;
       frame_ev_loss_s7   <= frame_tracking;
       frame_ev_err_s7    <= 1'b0;
@@ -465,6 +477,7 @@ module pcpm_fs_sync (
         frame_state_s7    <= frame_next_state;
         frame_position_s7 <= frame_next_position;
         frame_count_s7    <= frame_next_count;
+        frame_confirmed_s7 <= frame_next_confirmed;
         frame_ev_lock_s7  <= frame_next_lock;
         frame_ev_loss_s7  <= frame_next_loss;
         frame_ev_err_s7   <= frame_next_err;

@@ -141,7 +141,9 @@ and control inputs are those of the unit interfaces document.
    * - ``fs_frames_held``
      - out
      - 1
-     - LOCK or FLYWHEEL before the delivery release (section 5.3)
+     - LOCK or FLYWHEEL with frames held back: before the delivery
+       release (section 5.3) or before a check confirms the alignment
+       (section 5.2)
    * - ``fs_ev_drop_byte``
      - out
      - 1
@@ -183,7 +185,8 @@ values are registered, so a change takes effect one clock later.
    * - Tolerance
      - ``reg_sync_tol`` as is (0 to 63). A distance equal to it matches.
    * - Checks
-     - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK.
+     - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK,
+       and frames wait for a check to confirm the alignment (section 5.2).
    * - Flywheel
      - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss.
 
@@ -242,19 +245,19 @@ no sync is checked, so the state, check count and miss count hold.
    * - SEARCH
      - match, checks = 0
      - LOCK
-     - P = L-1, ``fs_ev_frame_lock``, frame accepted
+     - P = L-1, A = 0, ``fs_ev_frame_lock``, no frame accepted
    * - SEARCH
      - match, checks > 0
      - CHECK
-     - P = L-1, confirmed = 0
+     - P = L-1, A = 0, confirmed = 0
    * - CHECK
      - check matches, confirmed + 1 < checks
      - CHECK
-     - confirmed + 1
+     - A = 1, confirmed + 1
    * - CHECK
      - check matches, confirmed + 1 >= checks
      - LOCK
-     - ``fs_ev_frame_lock``, frame accepted
+     - A = 1, ``fs_ev_frame_lock``, frame accepted
    * - CHECK
      - check misses
      - SEARCH
@@ -262,11 +265,11 @@ no sync is checked, so the state, check count and miss count hold.
    * - LOCK, FLYWHEEL
      - check matches
      - LOCK
-     - misses = 0, frame accepted
+     - A = 1, misses = 0, frame accepted
    * - LOCK, FLYWHEEL
      - check misses, misses < flywheel
      - FLYWHEEL
-     - misses + 1, frame accepted
+     - misses + 1, frame accepted when A = 1
    * - LOCK, FLYWHEEL
      - check misses, misses >= flywheel
      - SEARCH
@@ -302,7 +305,7 @@ symbols move only between neighbouring indices gives it as little as 5%
 a fraction of a symbol off, and the bytes next to each sync pattern come
 out wrong while the sync check still passes. Once a lock is released,
 every frame accepted in LOCK and FLYWHEEL is delivered whatever its
-payload. The timing loop coasts on its integrator through a periodic
+payload, once a check has confirmed its alignment (section 5.2). The timing loop coasts on its integrator through a periodic
 stretch (timing loop, lock and acquisition chapter, section Timing loop),
 so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
 are delivered like any other.
@@ -392,8 +395,8 @@ a payload that fixes no timing holds its frames back until the payload
 varies and steps. A dropout (``sync_lost``) clears T while the frame state
 holds, because the timing can move during the dropout, so the frames after
 it wait for a new release. The transitions, the events and the counts of
-section 5.2 do not depend on T. LOCK or FLYWHEEL with T clear is shown as
-frames held back (``fs_frames_held``, STATUS.FRM_HELD).
+section 5.2 do not depend on T. LOCK or FLYWHEEL with T or A clear is
+shown as frames held back (``fs_frames_held``, STATUS.FRM_HELD).
 
 The thresholds were sized as follows. In random data the varying bits are
 independent with probability one half, and the bits of 3/8 of the symbols
@@ -434,7 +437,7 @@ probability below 2e-5 on random data), the next one comes k frames later,
 which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
 any F, and with F <= L+32 it has no span and holds every frame back. The
 first frame after a lock without checks (SYNC_CFG checks of zero) is never
-delivered, because T is clear at its SEARCH match.
+delivered, because T and A are clear at its SEARCH match.
 
 6. Frame output
 ===============
@@ -444,7 +447,8 @@ delivered, because T is clear at its SEARCH match.
 
 A frame starts at frame bit 0 and holds bits 0 to F-1. It is accepted
 when the sync checked at its bit L-1 leaves the state in LOCK or FLYWHEEL
-(the "frame accepted" rows of section 5.2) and T is set (section 5.3). A
+with A set (the "frame accepted" rows of section 5.2) and T is set
+(section 5.3). A
 frame is output when it was accepted and no cut (section 7) occurs from the
 clock after that check to the clock in which its last bit is packed. A cut
 ends the frame.

@@ -352,6 +352,29 @@ def fs_flywheel_and_loss():
 
 
 @test
+def fs_unconfirmed_lock():
+    # With no checks a SEARCH match locks at once, but frames come only from
+    # an alignment that a sync check has confirmed. Frame 2 carries a copy
+    # of the pattern at payload bit 300, and a frame commit between its own
+    # pattern and the copy restarts the search, which locks on the copy.
+    rng = np.random.default_rng(35)
+    cfg = fs.config_from_registers(sync_cfg=0x03000120)      # tolerance 1, checks 0, flywheel 3
+    lead = 2
+    bits, payloads = stimulus.framed_bits(cfg, 12, rng, lead=lead)
+    copy_at = lead + 2 * cfg.frame_bits + 300
+    bits[copy_at:copy_at + cfg.length] = stimulus.pattern_bits(cfg)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+    commit = np.zeros(len(symbols), dtype=bool)
+    commit[(lead + 2 * cfg.frame_bits + 100) // 2] = True
+    model = run_fs(cfg, symbols, commit_frame=commit)
+    frames, _ = fs.frames_from_output(model.output)
+    whole = [f for f in frames if len(f) == cfg.frame_bits // 8]
+    check(frame_numbers(whole, payloads) == [1, 8, 9, 10, 11],
+          f"frame 1, then frames 8 to 11 after the relock, got {frame_numbers(whole, payloads)}")
+    check(model.counters.frame_lock == 3, f"three locks, got {model.counters.frame_lock}")
+
+
+@test
 def fs_cut_and_overflow():
     rng = np.random.default_rng(32)
     cfg = fs.config_from_registers(sync_cfg=0x03000220, frame_len=512)

@@ -81,6 +81,7 @@ class FrameSync:
     count: int = 0                 # bits since the last restart
     position: int = 0
     confirmed: int = 0
+    aligned: bool = False          # a sync check has matched since the SEARCH match
     misses: int = 0
     counted: int = 0               # payload span bits since the last judgement
     varying: int = 0               # of which differ from the bit two symbols before
@@ -166,7 +167,7 @@ class FrameSync:
 
     @property
     def frames_held(self):
-        return self.state in (LOCK, FLYWHEEL) and not self.timed
+        return self.state in (LOCK, FLYWHEEL) and not (self.timed and self.aligned)
 
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
@@ -196,6 +197,7 @@ class FrameSync:
         elif self.state == SEARCH:
             if match:
                 self.position = length - 1
+                self.aligned = False
                 if cfg.checks == 0:
                     self.state = LOCK
                     self.misses = 0
@@ -206,6 +208,7 @@ class FrameSync:
         elif self.position == length - 1:
             if self.state == CHECK:
                 if match:
+                    self.aligned = True
                     if self.confirmed + 1 >= cfg.checks:
                         self.state = LOCK
                         self.misses = 0
@@ -219,15 +222,18 @@ class FrameSync:
             else:
                 if distance != 0 or not valid:
                     self.counters.sync_err += 1
+                # Frames come only from an alignment that a check has
+                # confirmed, which a SEARCH match without checks is not
                 if match:
                     self.state = LOCK
                     self.misses = 0
+                    self.aligned = True
                     if timed:
                         self.accept(n)
                 elif self.misses < cfg.flywheel:
                     self.state = FLYWHEEL
                     self.misses += 1
-                    if timed:
+                    if timed and self.aligned:
                         self.accept(n)
                 else:
                     self.enter_search()
@@ -274,6 +280,7 @@ class FrameSync:
         self.accepted = -1
         self.position = 0
         self.confirmed = 0
+        self.aligned = False
         self.misses = 0
         self.counted = 0
         self.varying = 0

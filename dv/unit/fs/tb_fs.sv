@@ -560,6 +560,7 @@ module tb_fs;
     int vary = 0;
     int steps = 0;
     bit timed = 1'b0;
+    bit confirmed = 1'b0;
     bit blind, in_span, varies, stepping, judge;
     bit match, exact, check, accept;
 
@@ -578,6 +579,7 @@ module tb_fs;
         if (log_restart[m] && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
         state = M_SEARCH;
         count = 0;
+        confirmed = 1'b0;
         fill  = 0;
         span  = 0;
         vary  = 0;
@@ -613,6 +615,7 @@ module tb_fs;
           if (match && !log_hold[m]) begin
             pos   = length - 1;
             count = 0;
+            confirmed = 1'b0;
             if (reg_check_count == 0) begin
               state = M_LOCK;
               exp_lock++;
@@ -629,18 +632,22 @@ module tb_fs;
               state = M_LOCK;
               count = 0;
               exp_lock++;
+              confirmed = 1'b1;
               accept = timed;
             end else begin
               count++;
+              confirmed = 1'b1;
             end
           end
         end
         default: begin
           if (check) begin
             if (!exact) exp_err++;
+            // frames only from an alignment that a check has confirmed
             if (match) begin
               state  = M_LOCK;
               count  = 0;
+              confirmed = 1'b1;
               accept = timed;
             end else if (count >= reg_flywheel) begin
               state = M_SEARCH;
@@ -648,7 +655,7 @@ module tb_fs;
             end else begin
               state = M_FLYWHEEL;
               count++;
-              accept = timed;
+              accept = timed && confirmed;
             end
           end
         end
@@ -682,7 +689,7 @@ module tb_fs;
     end
     model_cut();
     exp_state = state;
-    exp_held  = ((state == M_LOCK) || (state == M_FLYWHEEL)) && !timed;
+    exp_held  = ((state == M_LOCK) || (state == M_FLYWHEEL)) && !(timed && confirmed);
   endfunction
 
   // ==========================================================================
@@ -885,6 +892,60 @@ module tb_fs;
     finish_case("no checks, no flywheel", 1'b1);
     reg_check_count = 4'd2;
     reg_flywheel = 4'd3;
+  endtask
+
+  // With no checks, a SEARCH match enters LOCK at once, but no frame may be
+  // delivered before a check at its position has matched. Frame 2 carries a
+  // copy of the pattern in its payload, and a frame commit between its own
+  // pattern and the copy restarts the search, which locks on the copy. The
+  // checks a frame after it miss, so the flywheel accepts nothing from that
+  // alignment: after four misses the search finds a true pattern, locks
+  // again, and frames are delivered from the frame whose check confirms it.
+  task automatic case_unconfirmed_lock();
+    int errors[$];
+    int pad = 3;
+    int frame = cfg_frame();
+    int copy_at = 300;
+    int copy_packets;
+    int first;
+    int base;
+    reg_check_count = 4'd0;
+    reg_flywheel = 4'd3;
+    reg_sync_tol = 6'd1;
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    for (int i = 0; i < cfg_len(); i++) begin
+      stim_bits[pad+2*frame+copy_at+i] = reg_sync_pattern[cfg_len()-1-i];
+    end
+    ctl_commit_frame[(pad + 2 * frame + 100) / 2] = 1;
+    play();
+    finish_case("no checks, lock on a copy of the pattern", 1'b1);
+    // no packet may start anywhere but at a true pattern
+    copy_packets = 0;
+    base = 0;
+    for (int k = 0; k < rx_len.size(); k++) begin
+      first = -1;
+      // frames 0 to 11, and the flywheel frame on the random tail
+      for (int f = 0; f <= 12; f++) begin
+        bit same = 1'b1;
+        for (int m = 0; m < rx_len[k] && same; m++) begin
+          if (pad + f * frame + 8 * m + 7 >= stim_bits.size()) break;
+          same = (rx_data[base+m] == stim_byte(pad + f * frame, m));
+        end
+        if (same) first = f;
+      end
+      if (first < 0) copy_packets++;
+      base += rx_len[k];
+    end
+    check(copy_packets == 0 && rx_len.size() > 0, $sformatf(
+          "no checks, lock on a copy of the pattern: %0d of %0d packets start off a true pattern",
+          copy_packets, rx_len.size()));
+    check(cnt_lock == 3, $sformatf("no checks, lock on a copy of the pattern: %0d locks, 3 expected",
+                                   cnt_lock));
+    reg_check_count = 4'd2;
+    reg_sync_tol = 6'd2;
   endtask
 
   localparam int CUT_SOFT_RESET = 0;
@@ -1499,6 +1560,7 @@ module tb_fs;
     case_short_frames();
     case_errors();
     case_direct_lock();
+    case_unconfirmed_lock();
     case_fast();
     case_cuts();
     case_restart();
