@@ -1331,7 +1331,11 @@ payload, as follows.
 
 SEARCH starts after a chip or soft reset, a restart of the decoded stream
 by the acquisition controller, a frame or trellis commit, and a loss of
-frame lock.
+frame lock. While the acquisition state is SEARCH or FINE, frame search is
+held restarted, because the coarse search slips the symbol timing by a
+whole symbol after each of its dwells but the last, which moves every
+later bit of the decoded stream. Frame search therefore starts on the
+decoded bits from the start of PLL, which the last slip has reached.
 
 11.2 Data patterns
 ------------------

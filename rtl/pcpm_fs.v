@@ -20,6 +20,7 @@ module pcpm_fs (
     input  wire        vit_sym_valid,
     input  wire [ 1:0] vit_sym,
     input  wire        vit_sym_restart,
+    input  wire [ 2:0] sync_state,
     input  wire        sync_out_en,
     input  wire        sync_lost,
     output wire        m_axis_tvalid,
@@ -48,13 +49,20 @@ module pcpm_fs (
   // closes the open frame instead of clearing it. A frame whose last bit
   // has reached the packer is not cut.
   wire fs_restart;
+  wire fs_acq_search;
   wire fs_cut;
   wire fs_chip_cut;
   wire pack_whole_s8;
 
-  assign fs_restart  = vit_sym_restart || reg_commit_frame;
-  assign fs_cut      = fs_restart || reg_commit || !sync_out_en || sync_lost;
-  assign fs_chip_cut = (fs_cut && !pack_whole_s8) || !rst_n;
+  // The coarse search of the acquisition slips the symbol timing after
+  // each dwell but the last, which moves every later bit of the decoded
+  // stream. Frame search is therefore held restarted while the acquisition
+  // searches (SEARCH and FINE), and starts on the decoded bits from the
+  // start of PLL, which the last slip reached before FINE ended.
+  assign fs_acq_search = (sync_state == PCPM_ACQ_SEARCH) || (sync_state == PCPM_ACQ_FINE);
+  assign fs_restart    = vit_sym_restart || reg_commit_frame || fs_acq_search;
+  assign fs_cut        = fs_restart || reg_commit || !sync_out_en || sync_lost;
+  assign fs_chip_cut   = (fs_cut && !pack_whole_s8) || !rst_n;
 
   // ==========================================================================
   // Datapath reset domain

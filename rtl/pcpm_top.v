@@ -705,6 +705,7 @@ module pcpm_top #(
       .vit_sym_valid     (vit_sym_valid),
       .vit_sym           (vit_sym),
       .vit_sym_restart   (vit_sym_restart),
+      .sync_state        (sync_state),
       .sync_out_en       (sync_out_en),
       .sync_lost         (sync_lost),
       .m_axis_tvalid     (m_axis_tvalid),

@@ -94,6 +94,10 @@ and control inputs are those of the unit interfaces document.
      - in
      - 1
      - Decoded stream restarts. Restarts the frame search.
+   * - ``sync_state``
+     - in
+     - 3
+     - Acquisition state. SEARCH and FINE hold the frame search restarted.
    * - ``sync_out_en``
      - in
      - 1
@@ -283,15 +287,37 @@ Every check in LOCK or FLYWHEEL with D(n) not zero, a miss included, gives
 one ``fs_ev_sync_err`` strobe. The misses count is cleared when LOCK is
 entered.
 
+The flag A records that a sync check at the candidate's position has
+matched since the SEARCH match that set it, so that no frame comes from an
+alignment that no check has confirmed (interface specification, section
+Frame synchronization). With checks set, LOCK is entered with A set. Without
+checks, LOCK is entered on the SEARCH match with A clear: a chance match, a
+copy of the pattern in a payload among them, is then followed by misses
+that FLYWHEEL counts as usual, but no frame is accepted until a check
+matches. A restart or a datapath reset clears A.
+
 The frame alignment taken is the first candidate found in SEARCH that
 passes CHECK, which is the interface specification's rule for sync pattern
 emulation (section Frame synchronization). CHECK tests only the position
 set by its candidate, so a second position that also carries the pattern
 is not seen until the state returns to SEARCH.
 
-A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
-bits in flight and the bit count, so the search needs L new bits. A symbol
-in the same clock as the restart is the first symbol after it.
+A restart is ``vit_sym_restart``, ``reg_commit_frame`` or a clock in which
+``sync_state`` is SEARCH or FINE. It clears the bits in flight and the bit
+count, so the search needs L new bits. A symbol in the same clock as a
+restart strobe is the first symbol after it.
+
+The coarse search of the acquisition slips the symbol timing by four
+quarter symbols after each dwell but the last (timing loop, lock and
+acquisition chapter), which moves every later bit of the decoded stream by
+one symbol. A candidate found before a slip would be checked at a position
+the slip has moved. Frame search is therefore held restarted through SEARCH
+and FINE, and starts on the decoded bits from the start of PLL. The last
+dwell of SEARCH (8 + 160 symbols) and FINE (136 symbols) together exceed
+the traceback latency of at most 2T = 192 symbols, so the bits decoded
+from the start of PLL all come after the last slip. This is the start of
+frame search that the acquisition budget takes (acquisition plan, section
+Budget).
 
 5.3 Delivery release
 --------------------

@@ -31,6 +31,7 @@ module tb_x_fs;
   logic        vit_sym_valid = 1'b0;
   logic [ 1:0] vit_sym = '0;
   logic        vit_sym_restart = 1'b0;
+  logic [ 2:0] sync_state = 3'd5;  // TRACK: the acquisition does not search
   logic        sync_out_en = 1'b0;
   logic        sync_lost = 1'b0;
   logic        m_axis_tready = 1'b0;

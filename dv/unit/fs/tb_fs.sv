@@ -24,6 +24,7 @@ module tb_fs;
   logic        vit_sym_valid = 1'b0;
   logic [ 1:0] vit_sym = 2'd0;
   logic        vit_sym_restart = 1'b0;
+  logic [ 2:0] sync_state = 3'd5;
   logic        sync_out_en = 1'b1;
   logic        sync_lost = 1'b0;
   logic        m_axis_tvalid;
@@ -70,6 +71,7 @@ module tb_fs;
       .vit_sym_valid    (vit_sym_valid),
       .vit_sym          (vit_sym),
       .vit_sym_restart  (vit_sym_restart),
+      .sync_state       (sync_state),
       .sync_out_en      (sync_out_en),
       .sync_lost        (sync_lost),
       .m_axis_tvalid    (m_axis_tvalid),
@@ -162,6 +164,7 @@ module tb_fs;
   int ctl_consumer[int];
   int ctl_budget[int];
   int ctl_skip[int];
+  int ctl_acq[int];
 
   int sym_gap = 16;
 
@@ -177,6 +180,7 @@ module tb_fs;
     ctl_consumer.delete();
     ctl_budget.delete();
     ctl_skip.delete();
+    ctl_acq.delete();
   endfunction
 
   function automatic int cfg_len();
@@ -386,6 +390,7 @@ module tb_fs;
   bit log_cut[$];
   bit log_restart[$];
   bit log_reset[$];
+  bit log_drop[$];
 
   function automatic void log_clear();
     log_value.delete();
@@ -395,6 +400,7 @@ module tb_fs;
     log_cut.delete();
     log_restart.delete();
     log_reset.delete();
+    log_drop.delete();
   endfunction
 
   // ==========================================================================
@@ -426,6 +432,12 @@ module tb_fs;
   int pending_cut_mark;
   int first_cycle_checks;
 
+  // acquisition states that hold frame search restarted
+  localparam bit [2:0] ACQ_SEARCH = 3'd1;
+  localparam bit [2:0] ACQ_FINE = 3'd2;
+  localparam bit [2:0] ACQ_PLL = 3'd3;
+  localparam bit [2:0] ACQ_TRACK = 3'd5;
+
   task automatic play_symbol(int index, bit [1:0] u, bit [1:0] upper_lower);
     bit cut_mark;
     bit restart_mark;
@@ -438,6 +450,7 @@ module tb_fs;
     end
     if (ctl_lost.exists(index)) sync_lost = ctl_lost[index][0];
     if (ctl_oen.exists(index)) sync_out_en = ctl_oen[index][0];
+    if (ctl_acq.exists(index)) sync_state = ctl_acq[index][2:0];
 
     if (ctl_chip_reset.exists(index)) begin
       check(m_axis_tvalid, "a byte waits when the chip reset comes");
@@ -477,6 +490,7 @@ module tb_fs;
       log_cut.push_back(b == 0 && (cut_mark || pending_cut_mark != 0));
       log_restart.push_back(b == 0 && restart_mark);
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
+      log_drop.push_back(sync_state == ACQ_SEARCH || sync_state == ACQ_FINE);
     end
     pending_reset_mark = 0;
     pending_cut_mark   = 0;
@@ -573,10 +587,11 @@ module tb_fs;
     pk_open  = 0;
 
     for (int m = 0; m < log_value.size(); m++) begin
-      // cuts and restarts ahead of this bit
-      if (log_reset[m] || log_restart[m]) begin
+      // cuts and restarts ahead of this bit; a bit taken while the
+      // acquisition searches restarts the search and is dropped
+      if (log_reset[m] || log_restart[m] || log_drop[m]) begin
         model_cut();
-        if (log_restart[m] && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
+        if ((log_restart[m] || log_drop[m]) && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
         state = M_SEARCH;
         count = 0;
         confirmed = 1'b0;
@@ -589,6 +604,10 @@ module tb_fs;
         model_cut();
       end
       if (!log_gate[m]) model_cut();
+      if (log_drop[m]) begin
+        pos = 0;
+        continue;
+      end
 
       // distance of the window ending at bit m
       fill++;
@@ -946,6 +965,37 @@ module tb_fs;
                                    cnt_lock));
     reg_check_count = 4'd2;
     reg_sync_tol = 6'd2;
+  endtask
+
+  // The coarse search of the acquisition slips the symbol timing by a whole
+  // symbol after each dwell but the last. A sync found while it searches
+  // must not be kept across such a slip. The pattern of frame 0 arrives in
+  // SEARCH, one symbol is then lost to a slip, and the search ends before
+  // frame 1. Frame search starts at PLL, finds the pattern of frame 1 and
+  // locks after its two checks, so frame 3 is the first delivered.
+  task automatic case_acq_slip();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    string name = "sync found in the acquisition search, then a slip";
+    start_timing_case();
+    add_random(pad);
+    add_frames(8, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_acq[0] = ACQ_SEARCH;
+    ctl_oen[2] = 0;
+    ctl_skip[60] = 2;
+    ctl_acq[100] = ACQ_FINE;
+    ctl_acq[200] = ACQ_PLL;
+    ctl_acq[300] = ACQ_TRACK;
+    ctl_oen[300] = 1;
+    play();
+    finish_case(name, 1'b1);
+    // frames 3 to 7, and the flywheel frame on the random tail, cut short
+    check(cnt_lock == 1 && rx_len.size() == 6, $sformatf(
+          "%s: %0d locks and %0d packets, 1 and 6 expected", name, cnt_lock, rx_len.size()));
+    check_packet(0, pad + 3 * frame, name);
+    sync_state = ACQ_TRACK;
   endtask
 
   localparam int CUT_SOFT_RESET = 0;
@@ -1561,6 +1611,7 @@ module tb_fs;
     case_errors();
     case_direct_lock();
     case_unconfirmed_lock();
+    case_acq_slip();
     case_fast();
     case_cuts();
     case_restart();
