@@ -128,7 +128,10 @@ The unit tests are listed below.
        periodic after the release and is delivered, a cold start on a
        periodic payload released when it varies, a dropout that withdraws
        the release, the shortest frame that the registers accept and one
-       with no payload span, and the frames-held flag
+       with no payload span, the frames-held flag, a lock without checks
+       taken on a copy of the pattern that delivers nothing until a check
+       confirms an alignment, and a sync found while the acquisition
+       searches followed by a one-symbol slip
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        the frame length rule in both orders of writes and with byte
@@ -148,7 +151,8 @@ The unit tests are listed below.
      - every PN length from 2 to 31 on a maximal-length tap set, PN9,
        PN15, PN23 and PN31, inverted data and every bit map, planted
        errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
-       writes in every cycle of a symbol, forced counter saturation, Eb/N0
+       writes in every cycle of a symbol, CLEAR and RESYNC after a false
+       sync on random bits at a sync count of 0, forced counter saturation, Eb/N0
        window rules and arithmetic on synthetic Y_on, with and without
        marked results that the window must skip, reset in traffic
    * - ``*_rand``
