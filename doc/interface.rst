@@ -1314,7 +1314,10 @@ SEARCH match, in CHECK or in LOCK. With checks set, LOCK is entered only so.
 Without checks, LOCK is entered on the SEARCH match alone, and until a check
 in LOCK matches, a miss takes the state to FLYWHEEL (or SEARCH) as usual but
 accepts no frame. A chance match in SEARCH, a copy of the pattern in the
-payload included, therefore delivers no frame.
+payload included, therefore delivers no frame. A dropout (acquisition state
+LOST) withdraws the confirmation, because the symbol timing can drift
+through it, so after a dropout frames wait for a check at the lock's
+position to match.
 
 The frame alignment taken is therefore the first candidate found in SEARCH
 that passes CHECK. This is the rule for sync pattern emulation in the

@@ -378,7 +378,8 @@ module pcpm_fs_sync (
   assign frame_stepped = ({frame_step_count_s7, 3'b000} >= {3'b000, frame_span_count_s7});
   // Frames are accepted only from an alignment that a sync check has
   // confirmed since SEARCH, which a SEARCH match alone does not do when
-  // no checks are set.
+  // no checks are set. A dropout (hold) withdraws the confirmation, as the
+  // timing can move the alignment while it lasts.
   assign frame_held_s7 = frame_tracking && !(frame_timed_s7 && frame_confirmed_s7);
 
   always @(*) begin
@@ -389,7 +390,7 @@ module pcpm_fs_sync (
     frame_next_loss = 1'b0;
     frame_next_err = 1'b0;
     frame_next_start = 1'b0;
-    frame_next_confirmed = frame_confirmed_s7;
+    frame_next_confirmed = frame_confirmed_s7 && !hold;
 
     case (frame_state_s7)
       PCPM_FRM_SEARCH: begin

@@ -294,7 +294,10 @@ Frame synchronization). With checks set, LOCK is entered with A set. Without
 checks, LOCK is entered on the SEARCH match with A clear: a chance match, a
 copy of the pattern in a payload among them, is then followed by misses
 that FLYWHEEL counts as usual, but no frame is accepted until a check
-matches. A restart or a datapath reset clears A.
+matches. A bit taken with ``sync_lost`` high clears A, because the symbol
+timing can drift through a dropout by whole symbols and keep the index
+phase on an alignment that is off; after a dropout frames wait for a check
+at the lock's position to match. A restart or a datapath reset clears A.
 
 The frame alignment taken is the first candidate found in SEARCH that
 passes CHECK, which is the interface specification's rule for sync pattern

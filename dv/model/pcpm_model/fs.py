@@ -193,7 +193,7 @@ class FrameSync:
         timed = self.timed
 
         if lost:
-            pass
+            self.aligned = False
         elif self.state == SEARCH:
             if match:
                 self.position = length - 1

@@ -621,6 +621,9 @@ module tb_fs;
       pos    = (pos == frame - 1) ? 0 : pos + 1;
       check  = (pos == length - 1) && !log_hold[m];
 
+      // a dropout withdraws the confirmation of the alignment
+      if (log_hold[m]) confirmed = 1'b0;
+
       // payload timing, from the state before this bit
       blind   = (state == M_SEARCH) || log_hold[m];
       in_span = (pos >= length + 20) && (pos <= frame - 13);
@@ -913,6 +916,54 @@ module tb_fs;
     reg_flywheel = 4'd3;
   endtask
 
+  // Received packets that match no frame of the stream starting at bit
+  // pad + f * F, for f up to frames (the last one on the random tail)
+  function automatic int off_pattern_packets(int pad, int frames);
+    int frame = cfg_frame();
+    int base = 0;
+    int off = 0;
+    bit found;
+    for (int k = 0; k < rx_len.size(); k++) begin
+      found = 1'b0;
+      for (int f = 0; f <= frames && !found; f++) begin
+        bit same = 1'b1;
+        for (int m = 0; m < rx_len[k] && same; m++) begin
+          if (pad + f * frame + 8 * m + 7 >= stim_bits.size()) break;
+          same = (rx_data[base+m] == stim_byte(pad + f * frame, m));
+        end
+        found = same;
+      end
+      if (!found) off++;
+      base += rx_len[k];
+    end
+    return off;
+  endfunction
+
+  // A dropout in which the symbol timing drifts by two whole symbols keeps
+  // the index phase and frame LOCK on an alignment four bits off. The
+  // dropout withdraws the confirmation of the alignment, so the flywheel
+  // delivers nothing from it, and frames resume at the relock on the true
+  // patterns once its checks pass.
+  task automatic case_dropout_slip();
+    int errors[$];
+    int pad = 5;
+    int frame = cfg_frame();
+    int off;
+    string name = "dropout with a two-symbol drift";
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_lost[frame_symbol(pad, 3)+100] = 1;
+    ctl_skip[frame_symbol(pad, 3)+110] = 4;
+    ctl_lost[frame_symbol(pad, 3)+130] = 0;
+    play();
+    finish_case(name, 1'b1);
+    off = off_pattern_packets(pad, 12);
+    check(off == 0 && rx_len.size() > 0, $sformatf(
+          "%s: %0d of %0d packets start off a true pattern", name, off, rx_len.size()));
+  endtask
+
   // With no checks, a SEARCH match enters LOCK at once, but no frame may be
   // delivered before a check at its position has matched. Frame 2 carries a
   // copy of the pattern in its payload, and a frame commit between its own
@@ -926,8 +977,6 @@ module tb_fs;
     int frame = cfg_frame();
     int copy_at = 300;
     int copy_packets;
-    int first;
-    int base;
     reg_check_count = 4'd0;
     reg_flywheel = 4'd3;
     reg_sync_tol = 6'd1;
@@ -941,23 +990,7 @@ module tb_fs;
     ctl_commit_frame[(pad + 2 * frame + 100) / 2] = 1;
     play();
     finish_case("no checks, lock on a copy of the pattern", 1'b1);
-    // no packet may start anywhere but at a true pattern
-    copy_packets = 0;
-    base = 0;
-    for (int k = 0; k < rx_len.size(); k++) begin
-      first = -1;
-      // frames 0 to 11, and the flywheel frame on the random tail
-      for (int f = 0; f <= 12; f++) begin
-        bit same = 1'b1;
-        for (int m = 0; m < rx_len[k] && same; m++) begin
-          if (pad + f * frame + 8 * m + 7 >= stim_bits.size()) break;
-          same = (rx_data[base+m] == stim_byte(pad + f * frame, m));
-        end
-        if (same) first = f;
-      end
-      if (first < 0) copy_packets++;
-      base += rx_len[k];
-    end
+    copy_packets = off_pattern_packets(pad, 12);
     check(copy_packets == 0 && rx_len.size() > 0, $sformatf(
           "no checks, lock on a copy of the pattern: %0d of %0d packets start off a true pattern",
           copy_packets, rx_len.size()));
@@ -1607,6 +1640,7 @@ module tb_fs;
     case_turns_periodic();
     case_cold_periodic();
     case_dropout_release();
+    case_dropout_slip();
     case_short_frames();
     case_errors();
     case_direct_lock();
