@@ -130,7 +130,8 @@ The unit tests are listed below.
        the release, the shortest frame that the registers accept and one
        with no payload span, the frames-held flag, a lock without checks
        taken on a copy of the pattern that delivers nothing until a check
-       confirms an alignment, and a sync found while the acquisition
+       confirms an alignment, a dropout with a two-symbol drift that
+       delivers nothing misframed, and a sync found while the acquisition
        searches followed by a one-symbol slip
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
