@@ -73,7 +73,9 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   the payload is seen to fix the symbol timing (a quarter of its bits
   differ from those two symbols earlier, and an eighth lie on symbols that
   step by two indices or more); from then on every frame in LOCK
-  and FLYWHEEL is delivered, whatever its payload. Writes that would leave
+  and FLYWHEEL is delivered, whatever its payload, once a sync check at
+  the lock's position has matched (a lock without checks, or after a
+  dropout, waits for one). Writes that would leave
   a frame shorter than the sync pattern plus 40 bits are refused with
   PSLVERR.
 - Shadow registers committed at a symbol boundary, W1C interrupts, event
