@@ -369,6 +369,7 @@ module pcpm_fs_sync_cov (
     input logic       frame_bit_valid_s7,
     input logic       frame_start_s7,
     input logic       frame_held_s7,
+    input logic       frame_confirmed_s7,
     input logic       hold
 );
 
@@ -432,6 +433,11 @@ module pcpm_fs_sync_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       $past(frame_held_s7) && !frame_held_s7 && frame_state_s7 == LOCK);
 
+  // A missed check of a lock that no check has confirmed
+  c_fs_unconfirmed_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) == LOCK && frame_state_s7 == FLYWHEEL && !frame_confirmed_s7);
+
   // Frame start on the first and on the second bit of a dibit
   c_fs_align_first :
   cover property (@(posedge clk) disable iff (!rst_n) frame_start_s7 && !second_bit);
@@ -450,7 +456,9 @@ module pcpm_fs_sync_chk (
     input logic       restart,
     input logic       hold,
     input logic [1:0] frame_state_s7,
-    input logic       frame_timed_s7
+    input logic       frame_timed_s7,
+    input logic       frame_start_s7,
+    input logic       frame_confirmed_s7
 );
 
   localparam logic [1:0] SEARCH = 2'd0;
@@ -464,6 +472,14 @@ module pcpm_fs_sync_chk (
   else begin
     error_count++;
     $error("pcpm_fs_sync_chk: the delivery release fell in frame lock");
+  end
+
+  // A frame starts only from an alignment that a sync check has confirmed
+  a_start_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start_s7 |-> frame_confirmed_s7)
+  else begin
+    error_count++;
+    $error("pcpm_fs_sync_chk: a frame started on an alignment no check has confirmed");
   end
 
 endmodule
