@@ -196,8 +196,9 @@ The chip reset ``rst_n`` is asserted asynchronously and released through a
 synchronizer of two flops. The internal logic leaves reset at the second
 rising edge of ``clk`` after ``rst_n`` rises. It clears every register,
 counter and state of the block. One synchronizer takes ``rst_n``, and the
-datapath reset is derived from its output stage and the soft reset, so a
-release of ``rst_n`` close to a clock edge resolves once for both.
+datapath reset is a flop beside the output stage, fed from the first stage
+and the soft reset, so a release of ``rst_n`` close to a clock edge
+resolves once for both.
 
 The datapath soft reset is CTRL.SOFT_RST. While it is set, every unit is
 held in reset except the registers, whose configuration, status and
@@ -1310,14 +1311,17 @@ missed check. In LOCK and FLYWHEEL only the expected position is tested.
 
 A frame is delivered only from an alignment that a sync check has
 confirmed: a check at the candidate's position that matched after the
-SEARCH match, in CHECK or in LOCK. With checks set, LOCK is entered only so.
-Without checks, LOCK is entered on the SEARCH match alone, and until a check
-in LOCK matches, a miss takes the state to FLYWHEEL (or SEARCH) as usual but
-accepts no frame. A chance match in SEARCH, a copy of the pattern in the
-payload included, therefore delivers no frame. A dropout (acquisition state
-LOST) withdraws the confirmation, because the symbol timing can drift
-through it, so after a dropout frames wait for a check at the lock's
-position to match.
+SEARCH match, in CHECK, LOCK or FLYWHEEL. With checks set, LOCK is entered
+only so. Without checks, LOCK is entered on the SEARCH match alone, and
+accepts no frame until a check in LOCK matches. An alignment that no check
+has confirmed gets no flywheel: its first missed check returns the state to
+SEARCH, as a miss in CHECK does, counted as a loss of frame lock and as a
+sync error. A chance match in SEARCH, a copy of the pattern in the payload
+included, therefore delivers no frame and costs one frame period. A dropout
+(acquisition state LOST) withdraws the confirmation, because the symbol
+timing can drift through it, so after a dropout frames wait for a check at
+the lock's position to match, and the first check that misses there
+returns the state to SEARCH.
 
 The frame alignment taken is therefore the first candidate found in SEARCH
 that passes CHECK. This is the rule for sync pattern emulation in the
@@ -1336,9 +1340,12 @@ SEARCH starts after a chip or soft reset, a restart of the decoded stream
 by the acquisition controller, a frame or trellis commit, and a loss of
 frame lock. While the acquisition state is SEARCH or FINE, frame search is
 held restarted, because the coarse search slips the symbol timing by a
-whole symbol after each of its dwells but the last, which moves every
-later bit of the decoded stream. Frame search therefore starts on the
-decoded bits from the start of PLL, which the last slip has reached.
+whole symbol after each of its dwells but the last and in its return to
+the best phase, which moves every later bit of the decoded stream, and the
+decoded stream follows the trellis by up to twice the traceback depth.
+Frame search therefore stays restarted until 192 decoded symbols have come
+after FINE and starts on the 192nd, so that every bit it takes was decoded
+after the last slip at every traceback depth.
 
 11.2 Data patterns
 ------------------
@@ -1504,8 +1511,9 @@ bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
 no frame until the sync patterns have settled the offset and the index
-phase, and the payload the symbol timing. For every SYNC_CFG that the
-register accepts, checks of zero included, no frame is delivered from a
+phase, and the payload the symbol timing. For every SYNC_CFG whose
+pattern length and tolerance give a chance match of at most 2e-5 per bit
+of random data, checks of zero included, no frame is delivered from a
 lock whose alignment no sync check has confirmed (section 11.1).
 
 The model analysis of periodic payloads (``make analysis``) compares each

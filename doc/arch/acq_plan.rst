@@ -241,8 +241,9 @@ and 40 of 40 against 38, 39 and 39 with it off, and at gain shift 8 pair
 
 The acquisition budget in symbols is as follows, for a traceback depth T, a
 frame of F bits and a sync pattern of S bits. Frame search runs on the
-decoded bits from the start of PLL, so the first sync and its checks
-overlap PLL and VERIFY. Every change of ``sync_hyp_sel`` restarts the
+decoded bits from the 192nd decoded symbol after FINE, at least 191
+symbols into PLL (pcpm_fs frame synchronizer and byte stream output,
+section 5.2), so the first sync and its checks overlap PLL and VERIFY. Every change of ``sync_hyp_sel`` restarts the
 decoded stream and with it the frame search (trellis chapter, section 8).
 The last switch of a round can come on the last tick of the first verify
 window, 512 symbols after the start of PLL, so the frame sync line counts

@@ -97,7 +97,8 @@ and control inputs are those of the unit interfaces document.
    * - ``sync_state``
      - in
      - 3
-     - Acquisition state. SEARCH and FINE hold the frame search restarted.
+     - Acquisition state. SEARCH and FINE, and the decoded symbols after
+       them up to the 192nd, hold the frame search restarted.
    * - ``sync_out_en``
      - in
      - 1
@@ -192,7 +193,9 @@ values are registered, so a change takes effect one clock later.
      - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK,
        and frames wait for a check to confirm the alignment (section 5.2).
    * - Flywheel
-     - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss.
+     - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss. An
+       alignment that no check has confirmed leaves on its first miss
+       whatever the setting (section 5.2).
 
 4. Bit stream and sync detection
 ================================
@@ -271,11 +274,11 @@ no sync is checked, so the state, check count and miss count hold.
      - LOCK
      - A = 1, misses = 0, frame accepted
    * - LOCK, FLYWHEEL
-     - check misses, misses < flywheel
+     - check misses, A = 1, misses < flywheel
      - FLYWHEEL
-     - misses + 1, frame accepted when A = 1
+     - misses + 1, frame accepted
    * - LOCK, FLYWHEEL
-     - check misses, misses >= flywheel
+     - check misses, A = 0 or misses >= flywheel
      - SEARCH
      - ``fs_ev_frame_loss``
    * - any
@@ -291,13 +294,18 @@ The flag A records that a sync check at the candidate's position has
 matched since the SEARCH match that set it, so that no frame comes from an
 alignment that no check has confirmed (interface specification, section
 Frame synchronization). With checks set, LOCK is entered with A set. Without
-checks, LOCK is entered on the SEARCH match with A clear: a chance match, a
-copy of the pattern in a payload among them, is then followed by misses
-that FLYWHEEL counts as usual, but no frame is accepted until a check
-matches. A bit taken with ``sync_lost`` high clears A, because the symbol
-timing can drift through a dropout by whole symbols and keep the index
-phase on an alignment that is off; after a dropout frames wait for a check
-at the lock's position to match. A restart or a datapath reset clears A.
+checks, LOCK is entered on the SEARCH match with A clear, and no frame is
+accepted until a check matches. An alignment with A clear gets no
+flywheel: a missed check returns the state to SEARCH at once, as a miss in
+CHECK does, with ``fs_ev_frame_loss`` and ``fs_ev_sync_err`` as for any
+return from LOCK or FLYWHEEL, and SEARCH resumes with the bits after the
+missed check. A chance match, a copy of the pattern in a payload among
+them, therefore costs one frame period. A bit taken with ``sync_lost``
+high clears A, because the symbol timing can drift through a dropout by
+whole symbols and keep the index phase on an alignment that is off; after
+a dropout frames wait for a check at the lock's position to match, and the
+first check that misses there returns the state to SEARCH. A restart or a
+datapath reset clears A.
 
 The frame alignment taken is the first candidate found in SEARCH that
 passes CHECK, which is the interface specification's rule for sync pattern
@@ -305,22 +313,35 @@ emulation (section Frame synchronization). CHECK tests only the position
 set by its candidate, so a second position that also carries the pattern
 is not seen until the state returns to SEARCH.
 
-A restart is ``vit_sym_restart``, ``reg_commit_frame`` or a clock in which
-``sync_state`` is SEARCH or FINE. It clears the bits in flight and the bit
+A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from
+one in which ``sync_state`` is SEARCH or FINE up to the clock of the 192nd
+decoded symbol after the last such clock. It clears the bits in flight and the bit
 count, so the search needs L new bits. A symbol in the same clock as a
 restart strobe is the first symbol after it.
 
 The coarse search of the acquisition slips the symbol timing by four
-quarter symbols after each dwell but the last (timing loop, lock and
-acquisition chapter), which moves every later bit of the decoded stream by
-one symbol. A candidate found before a slip would be checked at a position
-the slip has moved. Frame search is therefore held restarted through SEARCH
-and FINE, and starts on the decoded bits from the start of PLL. The last
-dwell of SEARCH (8 + 160 symbols) and FINE (136 symbols) together exceed
-the traceback latency of at most 2T = 192 symbols, so the bits decoded
-from the start of PLL all come after the last slip. This is the start of
-frame search that the acquisition budget takes (acquisition plan, section
-Budget).
+quarter symbols after each dwell but the last, and the return slips after
+the last dwell bring it back to the best phase (timing loop, lock and
+acquisition chapter, section Coarse search). Each whole-symbol slip moves
+every later bit of the decoded stream by one symbol, and a candidate found
+before a slip would be checked at a position the slip has moved. A slip
+reaches the decoded stream up to the traceback latency later, at most 2T
+= 192 symbols at the largest traceback depth. FINE alone (136 symbols)
+lies between the last return slip and the start of PLL, so the first bits
+decoded in PLL can still come from trellis columns before that slip. Frame
+search is therefore held restarted through SEARCH and FINE and until 192
+decoded symbols have come after FINE, and starts on the 192nd of them.
+The decoded stream gives at most one symbol per symbol period, so that
+symbol comes at least 191 symbols into PLL and 327 after the last slip,
+beyond the traceback latency at every traceback depth, and every bit that
+frame search takes was decoded from trellis columns after the last slip.
+The acquisition budget counts the frame sync from the last hypothesis
+switch it allows, 512 symbols into PLL, plus the traceback latency
+(acquisition plan, section Budget). A switch pauses the decoded stream for
+at most TB + 32 symbols, so with the one switch a round allows the hold
+ends within 192 + 2T symbols of the start of PLL, inside the budget's 512
++ 2T, and the budget is unchanged. A datapath reset leaves no hold, so
+frame search outside an acquisition starts at once.
 
 5.3 Delivery release
 --------------------
