@@ -432,13 +432,15 @@ module pcpm_fs_sync (
             frame_next_count = 4'd0;
             frame_next_confirmed = 1'b1;
             frame_next_start = frame_timed_s7;
-          end else if (frame_count_s7 >= reg_flywheel) begin
+          end else if (!frame_confirmed_s7 || (frame_count_s7 >= reg_flywheel)) begin
+            // An alignment that no check has confirmed gets no flywheel: its
+            // first miss returns to SEARCH, as a miss in CHECK does.
             frame_next_state = PCPM_FRM_SEARCH;
             frame_next_loss  = 1'b1;
           end else begin
             frame_next_state = PCPM_FRM_FLYWHEEL;
             frame_next_count = frame_count_inc[3:0];
-            frame_next_start = frame_timed_s7 && frame_confirmed_s7;
+            frame_next_start = frame_timed_s7;
           end
         end
       end
