@@ -48,21 +48,45 @@ module pcpm_fs (
   // The output side takes the datapath reset as a cut, so a soft reset
   // closes the open frame instead of clearing it. A frame whose last bit
   // has reached the packer is not cut.
-  wire fs_restart;
-  wire fs_acq_search;
-  wire fs_cut;
-  wire fs_chip_cut;
-  wire pack_whole_s8;
+  // Decoded symbols after FINE up to the one that frame search starts on.
+  // The traceback latency is at most twice the largest traceback depth.
+  localparam integer ACQ_SKIP_W = 8;
+  localparam [ACQ_SKIP_W-1:0] ACQ_SKIP_SYMS = 8'd192;
+
+  wire                  fs_restart;
+  wire                  fs_acq_state;
+  wire                  fs_acq_skip;
+  wire                  fs_acq_search;
+  wire                  fs_cut;
+  wire                  fs_chip_cut;
+  wire                  pack_whole_s8;
+  reg  [ACQ_SKIP_W-1:0] fs_acq_count;
 
   // The coarse search of the acquisition slips the symbol timing after
-  // each dwell but the last, which moves every later bit of the decoded
-  // stream. Frame search is therefore held restarted while the acquisition
-  // searches (SEARCH and FINE), and starts on the decoded bits from the
-  // start of PLL, which the last slip reached before FINE ended.
-  assign fs_acq_search = (sync_state == PCPM_ACQ_SEARCH) || (sync_state == PCPM_ACQ_FINE);
+  // each dwell but the last, and the return slips end it, which moves every
+  // later bit of the decoded stream. Frame search is therefore held
+  // restarted while the acquisition searches (SEARCH and FINE) and until
+  // 192 decoded symbols have come after FINE. It starts on the 192nd, which
+  // comes at least 191 symbols into PLL and 136 more after the last slip,
+  // beyond the traceback latency, so no bit it takes was decoded from
+  // trellis columns before that slip. The count starts full, so a datapath
+  // reset holds nothing back.
+  assign fs_acq_state  = (sync_state == PCPM_ACQ_SEARCH) || (sync_state == PCPM_ACQ_FINE);
+  assign fs_acq_skip   = (fs_acq_count != ACQ_SKIP_SYMS);
+  assign fs_acq_search = fs_acq_state || fs_acq_skip;
   assign fs_restart    = vit_sym_restart || reg_commit_frame || fs_acq_search;
-  assign fs_cut        = fs_restart || reg_commit || !sync_out_en || sync_lost;
-  assign fs_chip_cut   = (fs_cut && !pack_whole_s8) || !rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_acq_count <= ACQ_SKIP_SYMS;
+    end else if (fs_acq_state) begin
+      fs_acq_count <= {ACQ_SKIP_W{1'b0}};
+    end else if (vit_sym_valid && fs_acq_skip) begin
+      fs_acq_count <= fs_acq_count + {{(ACQ_SKIP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+  assign fs_cut      = fs_restart || reg_commit || !sync_out_en || sync_lost;
+  assign fs_chip_cut = (fs_cut && !pack_whole_s8) || !rst_n;
 
   // ==========================================================================
   // Datapath reset domain
