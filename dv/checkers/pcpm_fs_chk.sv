@@ -433,10 +433,11 @@ module pcpm_fs_sync_cov (
   cover property (@(posedge clk) disable iff (!rst_n)
       $past(frame_held_s7) && !frame_held_s7 && frame_state_s7 == LOCK);
 
-  // A missed check of a lock that no check has confirmed
+  // A missed check of a lock that no check has confirmed returns to SEARCH
   c_fs_unconfirmed_miss :
   cover property (@(posedge clk) disable iff (!rst_n)
-      $past(frame_state_s7) == LOCK && frame_state_s7 == FLYWHEEL && !frame_confirmed_s7);
+      $past(frame_state_s7) == LOCK && frame_state_s7 == SEARCH && !$past(frame_confirmed_s7) &&
+      !$past(restart));
 
   // Frame start on the first and on the second bit of a dibit
   c_fs_align_first :
@@ -462,6 +463,7 @@ module pcpm_fs_sync_chk (
 );
 
   localparam logic [1:0] SEARCH = 2'd0;
+  localparam logic [1:0] FLYWHEEL = 2'd3;
 
   int unsigned error_count;
 
@@ -472,6 +474,16 @@ module pcpm_fs_sync_chk (
   else begin
     error_count++;
     $error("pcpm_fs_sync_chk: the delivery release fell in frame lock");
+  end
+
+  // FLYWHEEL is entered only from an alignment that a sync check has
+  // confirmed; an unconfirmed one returns to SEARCH on its first miss
+  a_flywheel_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(frame_state_s7) != FLYWHEEL && frame_state_s7 == FLYWHEEL |-> frame_confirmed_s7)
+  else begin
+    error_count++;
+    $error("pcpm_fs_sync_chk: FLYWHEEL entered on an alignment no check has confirmed");
   end
 
   // A frame starts only from an alignment that a sync check has confirmed

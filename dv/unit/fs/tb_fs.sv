@@ -316,6 +316,9 @@ module tb_fs;
   int rx_stray;
   int rx_restarted;
   int cnt_lock, cnt_loss, cnt_err, cnt_ovf, cnt_drop, cnt_trunc, cnt_done;
+  // frame states in the order entered
+  bit [1:0] st_trace[$];
+  bit [1:0] st_last;
 
   always @(posedge clk) begin
     if (!chip_rst_n) begin
@@ -342,6 +345,8 @@ module tb_fs;
       cnt_drop += fs_ev_drop_byte;
       cnt_trunc += fs_ev_trunc_frame;
       cnt_done += fs_ev_frame_done;
+      if (fs_state != st_last) st_trace.push_back(fs_state);
+      st_last = fs_state;
     end
   end
 
@@ -372,6 +377,8 @@ module tb_fs;
     bubbles      = 0;
     ovf_seen     = 1'b0;
     cnt_lock     = 0;
+    st_trace.delete();
+    st_last      = fs_state;
     cnt_loss     = 0;
     cnt_err      = 0;
     cnt_ovf      = 0;
@@ -406,6 +413,11 @@ module tb_fs;
   // ==========================================================================
   // Drivers
   // ==========================================================================
+  localparam int ACQ_SKIP = 192;
+  // decoded symbols since FINE, full after a reset
+  int acq_after = ACQ_SKIP;
+  bit acq_drop;
+
   task automatic chip_reset(int cycles);
     @(negedge clk);
     chip_rst_n = 1'b0;
@@ -415,6 +427,7 @@ module tb_fs;
     check(!m_axis_tvalid, "tvalid low during the chip reset");
     rx_clear();
     log_clear();
+    acq_after = ACQ_SKIP;
     chip_rst_n = 1'b1;
     rst_n = 1'b1;
   endtask
@@ -422,6 +435,7 @@ module tb_fs;
   task automatic soft_reset(int cycles);
     rst_n = 1'b0;
     vit_sym_valid = 1'b0;
+    acq_after = ACQ_SKIP;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -480,6 +494,16 @@ module tb_fs;
       restart_mark = 1'b1;
     end
 
+    // frame search is held restarted while the acquisition searches and
+    // starts on the 192nd decoded symbol after FINE
+    if (sync_state == ACQ_SEARCH || sync_state == ACQ_FINE) begin
+      acq_after = 0;
+      acq_drop  = 1'b1;
+    end else begin
+      if (acq_after < ACQ_SKIP) acq_after++;
+      acq_drop = (acq_after < ACQ_SKIP);
+    end
+
     vit_sym_valid = 1'b1;
     vit_sym = u;
     for (int b = 0; b < 2; b++) begin
@@ -490,7 +514,7 @@ module tb_fs;
       log_cut.push_back(b == 0 && (cut_mark || pending_cut_mark != 0));
       log_restart.push_back(b == 0 && restart_mark);
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
-      log_drop.push_back(sync_state == ACQ_SEARCH || sync_state == ACQ_FINE);
+      log_drop.push_back(acq_drop);
     end
     pending_reset_mark = 0;
     pending_cut_mark   = 0;
@@ -665,19 +689,20 @@ module tb_fs;
         default: begin
           if (check) begin
             if (!exact) exp_err++;
-            // frames only from an alignment that a check has confirmed
+            // frames only from an alignment that a check has confirmed,
+            // and no flywheel for an alignment that none has confirmed
             if (match) begin
               state  = M_LOCK;
               count  = 0;
               confirmed = 1'b1;
               accept = timed;
-            end else if (count >= reg_flywheel) begin
+            end else if (!confirmed || count >= reg_flywheel) begin
               state = M_SEARCH;
               exp_loss++;
             end else begin
               state = M_FLYWHEEL;
               count++;
-              accept = timed && confirmed;
+              accept = timed;
             end
           end
         end
@@ -939,11 +964,24 @@ module tb_fs;
     return off;
   endfunction
 
+  // The frame state entered after the n-th entry to LOCK (counted from 1),
+  // or -1 when there is none
+  function automatic int state_after_lock(int n);
+    int locks = 0;
+    for (int i = 0; i + 1 < st_trace.size(); i++) begin
+      if (st_trace[i] == M_LOCK) begin
+        locks++;
+        if (locks == n) return st_trace[i+1];
+      end
+    end
+    return -1;
+  endfunction
+
   // A dropout in which the symbol timing drifts by two whole symbols keeps
   // the index phase and frame LOCK on an alignment four bits off. The
-  // dropout withdraws the confirmation of the alignment, so the flywheel
-  // delivers nothing from it, and frames resume at the relock on the true
-  // patterns once its checks pass.
+  // dropout withdraws the confirmation of the alignment, so the first check
+  // after it misses and returns the state to SEARCH with no flywheel, and
+  // frames resume at the relock on the true patterns once its checks pass.
   task automatic case_dropout_slip();
     int errors[$];
     int pad = 5;
@@ -962,15 +1000,19 @@ module tb_fs;
     off = off_pattern_packets(pad, 12);
     check(off == 0 && rx_len.size() > 0, $sformatf(
           "%s: %0d of %0d packets start off a true pattern", name, off, rx_len.size()));
+    check(state_after_lock(1) == M_SEARCH && cnt_loss >= 1, $sformatf(
+          "%s: state %0d after the first miss of the lock, SEARCH expected", name,
+          state_after_lock(1)));
   endtask
 
   // With no checks, a SEARCH match enters LOCK at once, but no frame may be
   // delivered before a check at its position has matched. Frame 2 carries a
   // copy of the pattern in its payload, and a frame commit between its own
   // pattern and the copy restarts the search, which locks on the copy. The
-  // checks a frame after it miss, so the flywheel accepts nothing from that
-  // alignment: after four misses the search finds a true pattern, locks
-  // again, and frames are delivered from the frame whose check confirms it.
+  // check a frame after it misses, and with the alignment unconfirmed that
+  // miss returns the state to SEARCH at once: the search finds the next true
+  // pattern, locks again, and frames are delivered from the frame whose
+  // check confirms it.
   task automatic case_unconfirmed_lock();
     int errors[$];
     int pad = 3;
@@ -996,6 +1038,9 @@ module tb_fs;
           copy_packets, rx_len.size()));
     check(cnt_lock == 3, $sformatf("no checks, lock on a copy of the pattern: %0d locks, 3 expected",
                                    cnt_lock));
+    check(state_after_lock(2) == M_SEARCH && cnt_loss >= 2, $sformatf(
+          "no checks, lock on a copy of the pattern: state %0d after its miss, SEARCH expected",
+          state_after_lock(2)));
     reg_check_count = 4'd2;
     reg_sync_tol = 6'd2;
   endtask
@@ -1028,6 +1073,38 @@ module tb_fs;
     check(cnt_lock == 1 && rx_len.size() == 6, $sformatf(
           "%s: %0d locks and %0d packets, 1 and 6 expected", name, cnt_lock, rx_len.size()));
     check_packet(0, pad + 3 * frame, name);
+    sync_state = ACQ_TRACK;
+  endtask
+
+  // The return slips at the end of SEARCH reach the decoded stream up to
+  // the traceback latency later, which can lie in the first symbols of PLL.
+  // The pattern of frame 1 arrives 114 symbols into PLL, and a slip of one
+  // symbol follows it. Frame search starts on the 192nd decoded symbol
+  // after FINE, past the slip, so the pattern of frame 1 is never a
+  // candidate: frame 2 is found and locks after its two checks, and frame
+  // 4 is the first delivered. A candidate taken on frame 1 would miss its
+  // check and lock one frame later.
+  task automatic case_pll_start_slip();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    string name = "sync early in PLL, then a slip";
+    start_timing_case();
+    add_random(pad);
+    add_frames(8, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_acq[0] = ACQ_SEARCH;
+    ctl_oen[2] = 0;
+    ctl_acq[100] = ACQ_FINE;
+    ctl_acq[400] = ACQ_PLL;
+    ctl_skip[frame_symbol(pad, 1)+50] = 2;
+    ctl_acq[700] = ACQ_TRACK;
+    ctl_oen[700] = 1;
+    play();
+    finish_case(name, 1'b1);
+    check(cnt_lock == 1 && rx_len.size() > 0, $sformatf(
+          "%s: %0d locks and %0d packets, 1 and some expected", name, cnt_lock, rx_len.size()));
+    check_packet(0, pad + 4 * frame, name);
     sync_state = ACQ_TRACK;
   endtask
 
@@ -1646,6 +1723,7 @@ module tb_fs;
     case_direct_lock();
     case_unconfirmed_lock();
     case_acq_slip();
+    case_pll_start_slip();
     case_fast();
     case_cuts();
     case_restart();
