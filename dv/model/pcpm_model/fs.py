@@ -223,17 +223,19 @@ class FrameSync:
                 if distance != 0 or not valid:
                     self.counters.sync_err += 1
                 # Frames come only from an alignment that a check has
-                # confirmed, which a SEARCH match without checks is not
+                # confirmed, which a SEARCH match without checks is not, and
+                # an unconfirmed alignment gets no flywheel: its first miss
+                # returns to SEARCH, as a miss in CHECK does
                 if match:
                     self.state = LOCK
                     self.misses = 0
                     self.aligned = True
                     if timed:
                         self.accept(n)
-                elif self.misses < cfg.flywheel:
+                elif self.aligned and self.misses < cfg.flywheel:
                     self.state = FLYWHEEL
                     self.misses += 1
-                    if timed and self.aligned:
+                    if timed:
                         self.accept(n)
                 else:
                     self.enter_search()
