@@ -356,7 +356,10 @@ def fs_unconfirmed_lock():
     # With no checks a SEARCH match locks at once, but frames come only from
     # an alignment that a sync check has confirmed. Frame 2 carries a copy
     # of the pattern at payload bit 300, and a frame commit between its own
-    # pattern and the copy restarts the search, which locks on the copy.
+    # pattern and the copy restarts the search, which locks on the copy. Its
+    # first check misses, and with the alignment unconfirmed the state
+    # returns to SEARCH at once, which locks on frame 4 and confirms it at
+    # frame 5.
     rng = np.random.default_rng(35)
     cfg = fs.config_from_registers(sync_cfg=0x03000120)      # tolerance 1, checks 0, flywheel 3
     lead = 2
@@ -369,9 +372,11 @@ def fs_unconfirmed_lock():
     model = run_fs(cfg, symbols, commit_frame=commit)
     frames, _ = fs.frames_from_output(model.output)
     whole = [f for f in frames if len(f) == cfg.frame_bits // 8]
-    check(frame_numbers(whole, payloads) == [1, 8, 9, 10, 11],
-          f"frame 1, then frames 8 to 11 after the relock, got {frame_numbers(whole, payloads)}")
+    check(frame_numbers(whole, payloads) == [1, 5, 6, 7, 8, 9, 10, 11],
+          f"frame 1, then frames 5 to 11 after the relock, got {frame_numbers(whole, payloads)}")
     check(model.counters.frame_lock == 3, f"three locks, got {model.counters.frame_lock}")
+    check(model.counters.frame_loss == 2,
+          f"losses at the commit and at the miss of the copy, got {model.counters.frame_loss}")
 
 
 @test
