@@ -129,10 +129,12 @@ The unit tests are listed below.
        periodic payload released when it varies, a dropout that withdraws
        the release, the shortest frame that the registers accept and one
        with no payload span, the frames-held flag, a lock without checks
-       taken on a copy of the pattern that delivers nothing until a check
-       confirms an alignment, a dropout with a two-symbol drift that
-       delivers nothing misframed, and a sync found while the acquisition
-       searches followed by a one-symbol slip
+       taken on a copy of the pattern that returns to SEARCH on its first
+       miss and delivers nothing until a check confirms an alignment, a
+       dropout with a two-symbol drift that returns to SEARCH on its first
+       miss and delivers nothing misframed, a sync found while the
+       acquisition searches followed by a one-symbol slip, and a sync early
+       in PLL followed by a one-symbol slip, which frame search skips
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        the frame length rule in both orders of writes and with byte
