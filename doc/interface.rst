@@ -443,7 +443,8 @@ out-of-range value, while a read still returns the value as written.
        as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
        before LOCK (0 enters LOCK on the first match, but no frame is
        delivered before a sync check at its position matches, section
-       11.1). ``[27:24]`` missed syncs tolerated in FLYWHEEL. A write can
+       11.1). ``[27:24]`` missed syncs tolerated in FLYWHEEL, once a sync
+       check has confirmed the alignment (section 11.1). A write can
        be refused by the frame length rule below.
    * - 0x05C
      - FRAME_LEN
@@ -1315,13 +1316,13 @@ SEARCH match, in CHECK, LOCK or FLYWHEEL. With checks set, LOCK is entered
 only so. Without checks, LOCK is entered on the SEARCH match alone, and
 accepts no frame until a check in LOCK matches. An alignment that no check
 has confirmed gets no flywheel: its first missed check returns the state to
-SEARCH, as a miss in CHECK does, counted as a loss of frame lock and as a
-sync error. A chance match in SEARCH, a copy of the pattern in the payload
-included, therefore delivers no frame and costs one frame period. A dropout
-(acquisition state LOST) withdraws the confirmation, because the symbol
-timing can drift through it, so after a dropout frames wait for a check at
-the lock's position to match, and the first check that misses there
-returns the state to SEARCH.
+SEARCH, as a miss in CHECK does, with the FRAME_LOSS interrupt of any
+return from LOCK to SEARCH. A chance match in SEARCH, a copy of the
+pattern in the payload included, therefore delivers no frame and costs one
+frame period. A dropout (acquisition state LOST) withdraws the
+confirmation, because the symbol timing can drift through it, so after a
+dropout frames wait for a check at the lock's position to match, and the
+first check that misses there returns the state to SEARCH.
 
 The frame alignment taken is therefore the first candidate found in SEARCH
 that passes CHECK. This is the rule for sync pattern emulation in the
