@@ -313,11 +313,11 @@ emulation (section Frame synchronization). CHECK tests only the position
 set by its candidate, so a second position that also carries the pattern
 is not seen until the state returns to SEARCH.
 
-A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from
-one in which ``sync_state`` is SEARCH or FINE up to the clock of the 192nd
-decoded symbol after the last such clock. It clears the bits in flight and the bit
-count, so the search needs L new bits. A symbol in the same clock as a
-restart strobe is the first symbol after it.
+A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from one
+in which ``sync_state`` is SEARCH or FINE up to the clock of the 192nd
+decoded symbol after the last such clock. It clears the bits in flight and
+the bit count, so the search needs L new bits. A symbol in the same clock
+as a restart strobe is the first symbol after it.
 
 The coarse search of the acquisition slips the symbol timing by four
 quarter symbols after each dwell but the last, and the return slips after
@@ -325,23 +325,24 @@ the last dwell bring it back to the best phase (timing loop, lock and
 acquisition chapter, section Coarse search). Each whole-symbol slip moves
 every later bit of the decoded stream by one symbol, and a candidate found
 before a slip would be checked at a position the slip has moved. A slip
-reaches the decoded stream up to the traceback latency later, at most 2T
-= 192 symbols at the largest traceback depth. FINE alone (136 symbols)
-lies between the last return slip and the start of PLL, so the first bits
-decoded in PLL can still come from trellis columns before that slip. Frame
-search is therefore held restarted through SEARCH and FINE and until 192
-decoded symbols have come after FINE, and starts on the 192nd of them.
-The decoded stream gives at most one symbol per symbol period, so that
-symbol comes at least 191 symbols into PLL and 327 after the last slip,
-beyond the traceback latency at every traceback depth, and every bit that
-frame search takes was decoded from trellis columns after the last slip.
-The acquisition budget counts the frame sync from the last hypothesis
-switch it allows, 512 symbols into PLL, plus the traceback latency
-(acquisition plan, section Budget). A switch pauses the decoded stream for
-at most TB + 32 symbols, so with the one switch a round allows the hold
-ends within 192 + 2T symbols of the start of PLL, inside the budget's 512
-+ 2T, and the budget is unchanged. A datapath reset leaves no hold, so
-frame search outside an acquisition starts at once.
+reaches the decoded stream up to the traceback latency later, at most 2T =
+192 symbols at the largest traceback depth. FINE alone (136 symbols at the
+reset dwell) lies between the last return slip and the start of PLL, so the
+first bits decoded in PLL can still come from trellis columns before that
+slip. Frame search is therefore held restarted through SEARCH and FINE and
+until 192 decoded symbols have come after FINE, and starts on the 192nd of
+them. The decoded stream gives at most one symbol per symbol period, so
+that symbol comes at least 191 symbols into PLL and, with the guard of 8
+symbols that FINE keeps at any dwell, at least 199 after the last slip (327
+at the reset dwell), beyond the traceback latency at every traceback depth,
+and every bit that frame search takes was decoded from trellis columns
+after the last slip. The acquisition budget counts the frame sync from the
+last hypothesis switch it allows, 512 symbols into PLL, plus the traceback
+latency (acquisition plan, section Budget). A switch pauses the decoded
+stream for at most T + 32 symbols, so with the one switch a round allows
+the hold ends within 192 + 2T symbols of the start of PLL, inside the
+budget's 512 + 2T, and the budget is unchanged. A datapath reset leaves no
+hold, so frame search outside an acquisition starts at once.
 
 5.3 Delivery release
 --------------------
