@@ -195,7 +195,10 @@ cycle after the last such pair is cleared (section 8).
 The chip reset ``rst_n`` is asserted asynchronously and released through a
 synchronizer of two flops. The internal logic leaves reset at the second
 rising edge of ``clk`` after ``rst_n`` rises. It clears every register,
-counter and state of the block.
+counter and state of the block. One synchronizer takes ``rst_n``, and the
+datapath reset is a flop beside the output stage, fed from the first stage
+and the soft reset, so a release of ``rst_n`` close to a clock edge
+resolves once for both.
 
 The datapath soft reset is CTRL.SOFT_RST. While it is set, every unit is
 held in reset except the registers, whose configuration, status and
@@ -383,8 +386,9 @@ The fields of STATUS are listed below. They are read live.
      - QM_EBN0 holds a valid estimate (section 9)
    * - ``[19]``
      - FRM_HELD
-     - Frame state LOCK or FLYWHEEL before the lock is released for
-       delivery (section 11.2)
+     - Frame state LOCK or FLYWHEEL while its frames are held back: before
+       the lock is released for delivery, or before a sync check has
+       confirmed its alignment (section 11)
 
 4.3 Shadowed configuration
 --------------------------
@@ -439,8 +443,11 @@ out-of-range value, while a read still returns the value as written.
      - 0x0302_0220
      - ``[6:0]`` sync length 16 to 64 bits (below 16 acts as 16, above 64
        as 64). ``[13:8]`` tolerated bit errors. ``[19:16]`` syncs checked
-       before LOCK. ``[27:24]`` missed syncs tolerated in FLYWHEEL. A
-       write can be refused by the frame length rule below.
+       before LOCK (0 enters LOCK on the first match, but no frame is
+       delivered before a sync check at its position matches, section
+       11.1). ``[27:24]`` missed syncs tolerated in FLYWHEEL, once a sync
+       check has confirmed the alignment (section 11.1). A write can
+       be refused by the frame length rule below.
    * - 0x05C
      - FRAME_LEN
      - 0x0000_0400
@@ -1139,7 +1146,10 @@ acquisition and frame states, and clearing ENABLE returns it to search
 with its counters held.
 
 In search the expected bit is formed from the received bits, so the tester
-synchronizes by itself. A bit that matches increments a run count and a
+synchronizes by itself. Each search first takes as many received bits as
+the LFSR length (PN_CFG length, below 2 acts as 2) without comparing them,
+so that every expected bit it compares is formed from bits received in
+that search. After them a bit that matches increments a run count and a
 bit that does not clears it. When the run count reaches the PN_CFG sync
 count the tester enters sync, PN_STATUS.SYNC and STATUS.PN_SYNC are set
 and IRQ_STATUS.PN_SYNC is set one cycle later (section 8). In sync the
@@ -1331,6 +1341,20 @@ tested, once per FRAME_LEN bits, and no other position is searched. A miss
 in CHECK returns the state to SEARCH, which resumes with the bits after the
 missed check. In LOCK and FLYWHEEL only the expected position is tested.
 
+A frame is delivered only from an alignment that a sync check has
+confirmed: a check at the candidate's position that matched after the
+SEARCH match, in CHECK, LOCK or FLYWHEEL. With checks set, LOCK is entered
+only so. Without checks, LOCK is entered on the SEARCH match alone, and
+accepts no frame until a check in LOCK matches. An alignment that no check
+has confirmed gets no flywheel: its first missed check returns the state to
+SEARCH, as a miss in CHECK does, with the FRAME_LOSS interrupt of any
+return from LOCK to SEARCH. A chance match in SEARCH, a copy of the
+pattern in the payload included, therefore delivers no frame and costs one
+frame period. A dropout (acquisition state LOST) withdraws the
+confirmation, because the symbol timing can drift through it, so after a
+dropout frames wait for a check at the lock's position to match, and the
+first check that misses there returns the state to SEARCH.
+
 The frame alignment taken is therefore the first candidate found in SEARCH
 that passes CHECK. This is the rule for sync pattern emulation in the
 payload, as follows.
@@ -1346,7 +1370,14 @@ payload, as follows.
 
 SEARCH starts after a chip or soft reset, a restart of the decoded stream
 by the acquisition controller, a frame or trellis commit, and a loss of
-frame lock.
+frame lock. While the acquisition state is SEARCH or FINE, frame search is
+held restarted, because the coarse search slips the symbol timing by a
+whole symbol after each of its dwells but the last and in its return to
+the best phase, which moves every later bit of the decoded stream, and the
+decoded stream follows the trellis by up to twice the traceback depth.
+Frame search therefore stays restarted until 192 decoded symbols have come
+after FINE and starts on the 192nd, so that every bit it takes was decoded
+after the last slip at every traceback depth.
 
 11.2 Data patterns
 ------------------
@@ -1484,7 +1515,9 @@ with probability below 2e-5, and then the next judgement, at most 16 frames
 (832 symbols at F = 104) later, releases the lock. With the default frame
 the frame accepted on the entry to LOCK is delivered, and the release adds
 no wait (a 960-bit span fails with probability 2e-31). The first frame
-after a lock without checks (SYNC_CFG checks of zero) is not delivered.
+after a lock without checks (SYNC_CFG checks of zero) is not delivered, nor
+any frame of that lock before a sync check at its position has matched
+(section 11.1).
 
 The cases are summarized below for the default frame at 30 dB Eb/N0.
 
@@ -1526,9 +1559,13 @@ bytes unless cut short for one of the causes of section 2.3, and its first
 byte starts with the first bit of a sync pattern. A wrong byte inside a
 correctly framed frame also breaks the rule. The block may instead deliver
 no frame until the sync patterns have settled the offset and the index
-phase, and the payload the symbol timing. The rule covers a link with its
-signal. In a dropout, the bytes decided before the loss is flagged are
-delivered in the open frame, which the loss then cuts (section 2.3).
+phase, and the payload the symbol timing. For every SYNC_CFG whose
+pattern length and tolerance give a chance match of at most 2e-5 per bit
+of random data, checks of zero included, no frame is delivered from a
+lock whose alignment no sync check has confirmed (section 11.1). The rule
+covers a link with its signal. In a dropout, the bytes decided before the
+loss is flagged are delivered in the open frame, which the loss then cuts
+(section 2.3).
 
 The model analysis of periodic payloads (``make analysis``) compares each
 testbench payload with every payload of period up to 4, under either index

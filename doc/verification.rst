@@ -128,7 +128,13 @@ The unit tests are listed below.
        periodic after the release and is delivered, a cold start on a
        periodic payload released when it varies, a dropout that withdraws
        the release, the shortest frame that the registers accept and one
-       with no payload span, and the frames-held flag
+       with no payload span, the frames-held flag, a lock without checks
+       taken on a copy of the pattern that returns to SEARCH on its first
+       miss and delivers nothing until a check confirms an alignment, a
+       dropout with a two-symbol drift that returns to SEARCH on its first
+       miss and delivers nothing misframed, a sync found while the
+       acquisition searches followed by a one-symbol slip, and a sync early
+       in PLL followed by a one-symbol slip, which frame search skips
    * - ``unit_reg``
      - every field's reset value and access, byte strobes, error responses,
        the frame length rule in both orders of writes and with byte
@@ -148,7 +154,8 @@ The unit tests are listed below.
      - every PN length from 2 to 31 on a maximal-length tap set, PN9,
        PN15, PN23 and PN31, inverted data and every bit map, planted
        errors, loss and resync, RESYNC, CLEAR, snapshot and configuration
-       writes in every cycle of a symbol, forced counter saturation, Eb/N0
+       writes in every cycle of a symbol, CLEAR and RESYNC after a false
+       sync on random bits at a sync count of 0, forced counter saturation, Eb/N0
        window rules and arithmetic on synthetic Y_on, with and without
        marked results that the window must skip, reset in traffic
    * - ``*_rand``
@@ -1497,6 +1504,13 @@ proof covers every word and every address at once.
      - ``pcpm_reg_chk``: ``a_release_one_wait``,
        ``a_early_cap_read_refused``
      - proved
+   * - The datapath reset is low while the chip reset is, and leaves it
+       at the same edge, whichever way the first synchronizer stage
+       resolves a release of ``rst_n``
+     - ``pcpm_rst_sync``
+     - ``reg_apb_release``, induction, k = 4
+     - ``pcpm_rst_chk``: ``a_dp_in_chip_reset``, ``a_dp_release_with_chip``
+     - proved
 
 Each proof assumes only what the neighbouring unit or the host guarantees.
 These assumptions are listed below.
@@ -1529,8 +1543,13 @@ These assumptions are listed below.
        reset holds the datapath in reset. Events, the symbol boundary and
        the acquisition state are free.
    * - ``reg_apb_release``
-     - As ``reg_apb``, and the datapath leaves reset at the same edge as
-       the chip, as the two reset synchronizers of the top do.
+     - As ``reg_apb``, with both resets taken from ``pcpm_rst_sync`` wired
+       as in the top, from a free reset pin. The first synchronizer stage
+       is a cut point: 0 while the pin is low, either value after the edge
+       that ends the cycle of the release, and 1 from the next edge on. The
+       proof asserts that the datapath reset is low with the chip reset and
+       rises at the same edge; a copy with one synchronizer per reset, each
+       with its own first stage, fails it at step 3.
    * - ``cap_port``
      - The register block raises ``reg_cap_rd_req`` only in IDLE or DONE
        and at least four cycles apart. The macros start with any contents,

@@ -94,6 +94,11 @@ and control inputs are those of the unit interfaces document.
      - in
      - 1
      - Decoded stream restarts. Restarts the frame search.
+   * - ``sync_state``
+     - in
+     - 3
+     - Acquisition state. SEARCH and FINE, and the decoded symbols after
+       them up to the 192nd, hold the frame search restarted.
    * - ``sync_out_en``
      - in
      - 1
@@ -141,7 +146,9 @@ and control inputs are those of the unit interfaces document.
    * - ``fs_frames_held``
      - out
      - 1
-     - LOCK or FLYWHEEL before the delivery release (section 5.3)
+     - LOCK or FLYWHEEL with frames held back: before the delivery
+       release (section 5.3) or before a check confirms the alignment
+       (section 5.2)
    * - ``fs_ev_drop_byte``
      - out
      - 1
@@ -183,9 +190,12 @@ values are registered, so a change takes effect one clock later.
    * - Tolerance
      - ``reg_sync_tol`` as is (0 to 63). A distance equal to it matches.
    * - Checks
-     - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK.
+     - ``reg_check_count`` as is. Zero goes from SEARCH straight to LOCK,
+       and frames wait for a check to confirm the alignment (section 5.2).
    * - Flywheel
-     - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss.
+     - ``reg_flywheel`` as is. Zero leaves LOCK on the first miss. An
+       alignment that no check has confirmed leaves on its first miss
+       whatever the setting (section 5.2).
 
 4. Bit stream and sync detection
 ================================
@@ -242,19 +252,19 @@ no sync is checked, so the state, check count and miss count hold.
    * - SEARCH
      - match, checks = 0
      - LOCK
-     - P = L-1, ``fs_ev_frame_lock``, frame accepted
+     - P = L-1, A = 0, ``fs_ev_frame_lock``, no frame accepted
    * - SEARCH
      - match, checks > 0
      - CHECK
-     - P = L-1, confirmed = 0
+     - P = L-1, A = 0, confirmed = 0
    * - CHECK
      - check matches, confirmed + 1 < checks
      - CHECK
-     - confirmed + 1
+     - A = 1, confirmed + 1
    * - CHECK
      - check matches, confirmed + 1 >= checks
      - LOCK
-     - ``fs_ev_frame_lock``, frame accepted
+     - A = 1, ``fs_ev_frame_lock``, frame accepted
    * - CHECK
      - check misses
      - SEARCH
@@ -262,13 +272,13 @@ no sync is checked, so the state, check count and miss count hold.
    * - LOCK, FLYWHEEL
      - check matches
      - LOCK
-     - misses = 0, frame accepted
+     - A = 1, misses = 0, frame accepted
    * - LOCK, FLYWHEEL
-     - check misses, misses < flywheel
+     - check misses, A = 1, misses < flywheel
      - FLYWHEEL
      - misses + 1, frame accepted
    * - LOCK, FLYWHEEL
-     - check misses, misses >= flywheel
+     - check misses, A = 0 or misses >= flywheel
      - SEARCH
      - ``fs_ev_frame_loss``
    * - any
@@ -280,15 +290,59 @@ Every check in LOCK or FLYWHEEL with D(n) not zero, a miss included, gives
 one ``fs_ev_sync_err`` strobe. The misses count is cleared when LOCK is
 entered.
 
+The flag A records that a sync check at the candidate's position has
+matched since the SEARCH match that set it, so that no frame comes from an
+alignment that no check has confirmed (interface specification, section
+Frame synchronization). With checks set, LOCK is entered with A set. Without
+checks, LOCK is entered on the SEARCH match with A clear, and no frame is
+accepted until a check matches. An alignment with A clear gets no
+flywheel: a missed check returns the state to SEARCH at once, as a miss in
+CHECK does, with ``fs_ev_frame_loss`` and ``fs_ev_sync_err`` as for any
+return from LOCK or FLYWHEEL, and SEARCH resumes with the bits after the
+missed check. A chance match, a copy of the pattern in a payload among
+them, therefore costs one frame period. A bit taken with ``sync_lost``
+high clears A, because the symbol timing can drift through a dropout by
+whole symbols and keep the index phase on an alignment that is off; after
+a dropout frames wait for a check at the lock's position to match, and the
+first check that misses there returns the state to SEARCH. A restart or a
+datapath reset clears A.
+
 The frame alignment taken is the first candidate found in SEARCH that
 passes CHECK, which is the interface specification's rule for sync pattern
 emulation (section Frame synchronization). CHECK tests only the position
 set by its candidate, so a second position that also carries the pattern
 is not seen until the state returns to SEARCH.
 
-A restart is ``vit_sym_restart`` or ``reg_commit_frame``. It clears the
-bits in flight and the bit count, so the search needs L new bits. A symbol
-in the same clock as the restart is the first symbol after it.
+A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from one
+in which ``sync_state`` is SEARCH or FINE up to the clock of the 192nd
+decoded symbol after the last such clock. It clears the bits in flight and
+the bit count, so the search needs L new bits. A symbol in the same clock
+as a restart strobe is the first symbol after it.
+
+The coarse search of the acquisition slips the symbol timing by four
+quarter symbols after each dwell but the last, and the return slips after
+the last dwell bring it back to the best phase (timing loop, lock and
+acquisition chapter, section Coarse search). Each whole-symbol slip moves
+every later bit of the decoded stream by one symbol, and a candidate found
+before a slip would be checked at a position the slip has moved. A slip
+reaches the decoded stream up to the traceback latency later, at most 2T =
+192 symbols at the largest traceback depth. FINE alone (136 symbols at the
+reset dwell) lies between the last return slip and the start of PLL, so the
+first bits decoded in PLL can still come from trellis columns before that
+slip. Frame search is therefore held restarted through SEARCH and FINE and
+until 192 decoded symbols have come after FINE, and starts on the 192nd of
+them. The decoded stream gives at most one symbol per symbol period, so
+that symbol comes at least 191 symbols into PLL and, with the guard of 8
+symbols that FINE keeps at any dwell, at least 199 after the last slip (327
+at the reset dwell), beyond the traceback latency at every traceback depth,
+and every bit that frame search takes was decoded from trellis columns
+after the last slip. The acquisition budget counts the frame sync from the
+last hypothesis switch it allows, 512 symbols into PLL, plus the traceback
+latency (acquisition plan, section Budget). A switch pauses the decoded
+stream for at most T + 32 symbols, so with the one switch a round allows
+the hold ends within 192 + 2T symbols of the start of PLL, inside the
+budget's 512 + 2T, and the budget is unchanged. A datapath reset leaves no
+hold, so frame search outside an acquisition starts at once.
 
 5.3 Delivery release
 --------------------
@@ -302,8 +356,9 @@ symbols move only between neighbouring indices gives it as little as 5%
 a fraction of a symbol off, and the bytes next to each sync pattern come
 out wrong while the sync check still passes. Once a lock is released,
 every frame accepted in LOCK and FLYWHEEL is delivered whatever its
-payload. The timing loop coasts through a periodic stretch on a long mean
-of its integrator (timing loop, lock and acquisition chapter, section Timing loop),
+payload, once a check has confirmed its alignment (section 5.2). The
+timing loop coasts through a periodic stretch on a long mean of its
+integrator (timing loop, lock and acquisition chapter, section Timing loop),
 so idle and fill payloads (0x00, 0xFF, 0x55, 0x33) in the middle of a link
 are delivered like any other.
 
@@ -392,8 +447,8 @@ a payload that fixes no timing holds its frames back until the payload
 varies and steps. A dropout (``sync_lost``) clears T while the frame state
 holds, because the timing can move during the dropout, so the frames after
 it wait for a new release. The transitions, the events and the counts of
-section 5.2 do not depend on T. LOCK or FLYWHEEL with T clear is shown as
-frames held back (``fs_frames_held``, STATUS.FRM_HELD).
+section 5.2 do not depend on T. LOCK or FLYWHEEL with T or A clear is
+shown as frames held back (``fs_frames_held``, STATUS.FRM_HELD).
 
 The thresholds were sized as follows. In random data the varying bits are
 independent with probability one half, and the bits of 3/8 of the symbols
@@ -434,7 +489,7 @@ probability below 2e-5 on random data), the next one comes k frames later,
 which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
 any F, and with F <= L+32 it has no span and holds every frame back. The
 first frame after a lock without checks (SYNC_CFG checks of zero) is never
-delivered, because T is clear at its SEARCH match.
+delivered, because T and A are clear at its SEARCH match.
 
 6. Frame output
 ===============
@@ -444,7 +499,8 @@ delivered, because T is clear at its SEARCH match.
 
 A frame starts at frame bit 0 and holds bits 0 to F-1. It is accepted
 when the sync checked at its bit L-1 leaves the state in LOCK or FLYWHEEL
-(the "frame accepted" rows of section 5.2) and T is set (section 5.3). A
+with A set (the "frame accepted" rows of section 5.2) and T is set
+(section 5.3). A
 frame is output when it was accepted and no cut (section 7) occurs from the
 clock after that check to the clock in which its last bit is packed. A cut
 ends the frame.

@@ -24,6 +24,7 @@ module tb_fs;
   logic        vit_sym_valid = 1'b0;
   logic [ 1:0] vit_sym = 2'd0;
   logic        vit_sym_restart = 1'b0;
+  logic [ 2:0] sync_state = 3'd5;
   logic        sync_out_en = 1'b1;
   logic        sync_lost = 1'b0;
   logic        m_axis_tvalid;
@@ -70,6 +71,7 @@ module tb_fs;
       .vit_sym_valid    (vit_sym_valid),
       .vit_sym          (vit_sym),
       .vit_sym_restart  (vit_sym_restart),
+      .sync_state       (sync_state),
       .sync_out_en      (sync_out_en),
       .sync_lost        (sync_lost),
       .m_axis_tvalid    (m_axis_tvalid),
@@ -162,6 +164,7 @@ module tb_fs;
   int ctl_consumer[int];
   int ctl_budget[int];
   int ctl_skip[int];
+  int ctl_acq[int];
 
   int sym_gap = 16;
 
@@ -177,6 +180,7 @@ module tb_fs;
     ctl_consumer.delete();
     ctl_budget.delete();
     ctl_skip.delete();
+    ctl_acq.delete();
   endfunction
 
   function automatic int cfg_len();
@@ -312,6 +316,9 @@ module tb_fs;
   int rx_stray;
   int rx_restarted;
   int cnt_lock, cnt_loss, cnt_err, cnt_ovf, cnt_drop, cnt_trunc, cnt_done;
+  // frame states in the order entered
+  bit [1:0] st_trace[$];
+  bit [1:0] st_last;
 
   always @(posedge clk) begin
     if (!chip_rst_n) begin
@@ -338,6 +345,8 @@ module tb_fs;
       cnt_drop += fs_ev_drop_byte;
       cnt_trunc += fs_ev_trunc_frame;
       cnt_done += fs_ev_frame_done;
+      if (fs_state != st_last) st_trace.push_back(fs_state);
+      st_last = fs_state;
     end
   end
 
@@ -368,6 +377,8 @@ module tb_fs;
     bubbles      = 0;
     ovf_seen     = 1'b0;
     cnt_lock     = 0;
+    st_trace.delete();
+    st_last      = fs_state;
     cnt_loss     = 0;
     cnt_err      = 0;
     cnt_ovf      = 0;
@@ -386,6 +397,7 @@ module tb_fs;
   bit log_cut[$];
   bit log_restart[$];
   bit log_reset[$];
+  bit log_drop[$];
 
   function automatic void log_clear();
     log_value.delete();
@@ -395,11 +407,17 @@ module tb_fs;
     log_cut.delete();
     log_restart.delete();
     log_reset.delete();
+    log_drop.delete();
   endfunction
 
   // ==========================================================================
   // Drivers
   // ==========================================================================
+  localparam int ACQ_SKIP = 192;
+  // decoded symbols since FINE, full after a reset
+  int acq_after = ACQ_SKIP;
+  bit acq_drop;
+
   task automatic chip_reset(int cycles);
     @(negedge clk);
     chip_rst_n = 1'b0;
@@ -409,6 +427,7 @@ module tb_fs;
     check(!m_axis_tvalid, "tvalid low during the chip reset");
     rx_clear();
     log_clear();
+    acq_after = ACQ_SKIP;
     chip_rst_n = 1'b1;
     rst_n = 1'b1;
   endtask
@@ -416,6 +435,7 @@ module tb_fs;
   task automatic soft_reset(int cycles);
     rst_n = 1'b0;
     vit_sym_valid = 1'b0;
+    acq_after = ACQ_SKIP;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -425,6 +445,12 @@ module tb_fs;
   int pending_reset_mark;
   int pending_cut_mark;
   int first_cycle_checks;
+
+  // acquisition states that hold frame search restarted
+  localparam bit [2:0] ACQ_SEARCH = 3'd1;
+  localparam bit [2:0] ACQ_FINE = 3'd2;
+  localparam bit [2:0] ACQ_PLL = 3'd3;
+  localparam bit [2:0] ACQ_TRACK = 3'd5;
 
   task automatic play_symbol(int index, bit [1:0] u, bit [1:0] upper_lower);
     bit cut_mark;
@@ -438,6 +464,7 @@ module tb_fs;
     end
     if (ctl_lost.exists(index)) sync_lost = ctl_lost[index][0];
     if (ctl_oen.exists(index)) sync_out_en = ctl_oen[index][0];
+    if (ctl_acq.exists(index)) sync_state = ctl_acq[index][2:0];
 
     if (ctl_chip_reset.exists(index)) begin
       check(m_axis_tvalid, "a byte waits when the chip reset comes");
@@ -467,6 +494,16 @@ module tb_fs;
       restart_mark = 1'b1;
     end
 
+    // frame search is held restarted while the acquisition searches and
+    // starts on the 192nd decoded symbol after FINE
+    if (sync_state == ACQ_SEARCH || sync_state == ACQ_FINE) begin
+      acq_after = 0;
+      acq_drop  = 1'b1;
+    end else begin
+      if (acq_after < ACQ_SKIP) acq_after++;
+      acq_drop = (acq_after < ACQ_SKIP);
+    end
+
     vit_sym_valid = 1'b1;
     vit_sym = u;
     for (int b = 0; b < 2; b++) begin
@@ -477,6 +514,7 @@ module tb_fs;
       log_cut.push_back(b == 0 && (cut_mark || pending_cut_mark != 0));
       log_restart.push_back(b == 0 && restart_mark);
       log_reset.push_back(b == 0 && pending_reset_mark != 0);
+      log_drop.push_back(acq_drop);
     end
     pending_reset_mark = 0;
     pending_cut_mark   = 0;
@@ -560,6 +598,7 @@ module tb_fs;
     int vary = 0;
     int steps = 0;
     bit timed = 1'b0;
+    bit confirmed = 1'b0;
     bit blind, in_span, varies, stepping, judge;
     bit match, exact, check, accept;
 
@@ -572,12 +611,14 @@ module tb_fs;
     pk_open  = 0;
 
     for (int m = 0; m < log_value.size(); m++) begin
-      // cuts and restarts ahead of this bit
-      if (log_reset[m] || log_restart[m]) begin
+      // cuts and restarts ahead of this bit; a bit taken while the
+      // acquisition searches restarts the search and is dropped
+      if (log_reset[m] || log_restart[m] || log_drop[m]) begin
         model_cut();
-        if (log_restart[m] && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
+        if ((log_restart[m] || log_drop[m]) && (state == M_LOCK || state == M_FLYWHEEL)) exp_loss++;
         state = M_SEARCH;
         count = 0;
+        confirmed = 1'b0;
         fill  = 0;
         span  = 0;
         vary  = 0;
@@ -587,6 +628,10 @@ module tb_fs;
         model_cut();
       end
       if (!log_gate[m]) model_cut();
+      if (log_drop[m]) begin
+        pos = 0;
+        continue;
+      end
 
       // distance of the window ending at bit m
       fill++;
@@ -599,6 +644,9 @@ module tb_fs;
       accept = 1'b0;
       pos    = (pos == frame - 1) ? 0 : pos + 1;
       check  = (pos == length - 1) && !log_hold[m];
+
+      // a dropout withdraws the confirmation of the alignment
+      if (log_hold[m]) confirmed = 1'b0;
 
       // payload timing, from the state before this bit
       blind   = (state == M_SEARCH) || log_hold[m];
@@ -613,6 +661,7 @@ module tb_fs;
           if (match && !log_hold[m]) begin
             pos   = length - 1;
             count = 0;
+            confirmed = 1'b0;
             if (reg_check_count == 0) begin
               state = M_LOCK;
               exp_lock++;
@@ -629,20 +678,25 @@ module tb_fs;
               state = M_LOCK;
               count = 0;
               exp_lock++;
+              confirmed = 1'b1;
               accept = timed;
             end else begin
               count++;
+              confirmed = 1'b1;
             end
           end
         end
         default: begin
           if (check) begin
             if (!exact) exp_err++;
+            // frames only from an alignment that a check has confirmed,
+            // and no flywheel for an alignment that none has confirmed
             if (match) begin
               state  = M_LOCK;
               count  = 0;
+              confirmed = 1'b1;
               accept = timed;
-            end else if (count >= reg_flywheel) begin
+            end else if (!confirmed || count >= reg_flywheel) begin
               state = M_SEARCH;
               exp_loss++;
             end else begin
@@ -682,7 +736,7 @@ module tb_fs;
     end
     model_cut();
     exp_state = state;
-    exp_held  = ((state == M_LOCK) || (state == M_FLYWHEEL)) && !timed;
+    exp_held  = ((state == M_LOCK) || (state == M_FLYWHEEL)) && !(timed && confirmed);
   endfunction
 
   // ==========================================================================
@@ -885,6 +939,173 @@ module tb_fs;
     finish_case("no checks, no flywheel", 1'b1);
     reg_check_count = 4'd2;
     reg_flywheel = 4'd3;
+  endtask
+
+  // Received packets that match no frame of the stream starting at bit
+  // pad + f * F, for f up to frames (the last one on the random tail)
+  function automatic int off_pattern_packets(int pad, int frames);
+    int frame = cfg_frame();
+    int base = 0;
+    int off = 0;
+    bit found;
+    for (int k = 0; k < rx_len.size(); k++) begin
+      found = 1'b0;
+      for (int f = 0; f <= frames && !found; f++) begin
+        bit same = 1'b1;
+        for (int m = 0; m < rx_len[k] && same; m++) begin
+          if (pad + f * frame + 8 * m + 7 >= stim_bits.size()) break;
+          same = (rx_data[base+m] == stim_byte(pad + f * frame, m));
+        end
+        found = same;
+      end
+      if (!found) off++;
+      base += rx_len[k];
+    end
+    return off;
+  endfunction
+
+  // The frame state entered after the n-th entry to LOCK (counted from 1),
+  // or -1 when there is none
+  function automatic int state_after_lock(int n);
+    int locks = 0;
+    for (int i = 0; i + 1 < st_trace.size(); i++) begin
+      if (st_trace[i] == M_LOCK) begin
+        locks++;
+        if (locks == n) return st_trace[i+1];
+      end
+    end
+    return -1;
+  endfunction
+
+  // A dropout in which the symbol timing drifts by two whole symbols keeps
+  // the index phase and frame LOCK on an alignment four bits off. The
+  // dropout withdraws the confirmation of the alignment, so the first check
+  // after it misses and returns the state to SEARCH with no flywheel, and
+  // frames resume at the relock on the true patterns once its checks pass.
+  task automatic case_dropout_slip();
+    int errors[$];
+    int pad = 5;
+    int frame = cfg_frame();
+    int off;
+    string name = "dropout with a two-symbol drift";
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_lost[frame_symbol(pad, 3)+100] = 1;
+    ctl_skip[frame_symbol(pad, 3)+110] = 4;
+    ctl_lost[frame_symbol(pad, 3)+130] = 0;
+    play();
+    finish_case(name, 1'b1);
+    off = off_pattern_packets(pad, 12);
+    check(off == 0 && rx_len.size() > 0, $sformatf(
+          "%s: %0d of %0d packets start off a true pattern", name, off, rx_len.size()));
+    check(state_after_lock(1) == M_SEARCH && cnt_loss >= 1, $sformatf(
+          "%s: state %0d after the first miss of the lock, SEARCH expected", name,
+          state_after_lock(1)));
+  endtask
+
+  // With no checks, a SEARCH match enters LOCK at once, but no frame may be
+  // delivered before a check at its position has matched. Frame 2 carries a
+  // copy of the pattern in its payload, and a frame commit between its own
+  // pattern and the copy restarts the search, which locks on the copy. The
+  // check a frame after it misses, and with the alignment unconfirmed that
+  // miss returns the state to SEARCH at once: the search finds the next true
+  // pattern, locks again, and frames are delivered from the frame whose
+  // check confirms it.
+  task automatic case_unconfirmed_lock();
+    int errors[$];
+    int pad = 3;
+    int frame = cfg_frame();
+    int copy_at = 300;
+    int copy_packets;
+    reg_check_count = 4'd0;
+    reg_flywheel = 4'd3;
+    reg_sync_tol = 6'd1;
+    start_timing_case();
+    add_random(pad);
+    add_frames(12, DATA_RANDOM, errors);
+    add_random(70);
+    for (int i = 0; i < cfg_len(); i++) begin
+      stim_bits[pad+2*frame+copy_at+i] = reg_sync_pattern[cfg_len()-1-i];
+    end
+    ctl_commit_frame[(pad + 2 * frame + 100) / 2] = 1;
+    play();
+    finish_case("no checks, lock on a copy of the pattern", 1'b1);
+    copy_packets = off_pattern_packets(pad, 12);
+    check(copy_packets == 0 && rx_len.size() > 0, $sformatf(
+          "no checks, lock on a copy of the pattern: %0d of %0d packets start off a true pattern",
+          copy_packets, rx_len.size()));
+    check(cnt_lock == 3, $sformatf("no checks, lock on a copy of the pattern: %0d locks, 3 expected",
+                                   cnt_lock));
+    check(state_after_lock(2) == M_SEARCH && cnt_loss >= 2, $sformatf(
+          "no checks, lock on a copy of the pattern: state %0d after its miss, SEARCH expected",
+          state_after_lock(2)));
+    reg_check_count = 4'd2;
+    reg_sync_tol = 6'd2;
+  endtask
+
+  // The coarse search of the acquisition slips the symbol timing by a whole
+  // symbol after each dwell but the last. A sync found while it searches
+  // must not be kept across such a slip. The pattern of frame 0 arrives in
+  // SEARCH, one symbol is then lost to a slip, and the search ends before
+  // frame 1. Frame search starts at PLL, finds the pattern of frame 1 and
+  // locks after its two checks, so frame 3 is the first delivered.
+  task automatic case_acq_slip();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    string name = "sync found in the acquisition search, then a slip";
+    start_timing_case();
+    add_random(pad);
+    add_frames(8, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_acq[0] = ACQ_SEARCH;
+    ctl_oen[2] = 0;
+    ctl_skip[60] = 2;
+    ctl_acq[100] = ACQ_FINE;
+    ctl_acq[200] = ACQ_PLL;
+    ctl_acq[300] = ACQ_TRACK;
+    ctl_oen[300] = 1;
+    play();
+    finish_case(name, 1'b1);
+    // frames 3 to 7, and the flywheel frame on the random tail, cut short
+    check(cnt_lock == 1 && rx_len.size() == 6, $sformatf(
+          "%s: %0d locks and %0d packets, 1 and 6 expected", name, cnt_lock, rx_len.size()));
+    check_packet(0, pad + 3 * frame, name);
+    sync_state = ACQ_TRACK;
+  endtask
+
+  // The return slips at the end of SEARCH reach the decoded stream up to
+  // the traceback latency later, which can lie in the first symbols of PLL.
+  // The pattern of frame 1 arrives 114 symbols into PLL, and a slip of one
+  // symbol follows it. Frame search starts on the 192nd decoded symbol
+  // after FINE, past the slip, so the pattern of frame 1 is never a
+  // candidate: frame 2 is found and locks after its two checks, and frame
+  // 4 is the first delivered. A candidate taken on frame 1 would miss its
+  // check and lock one frame later.
+  task automatic case_pll_start_slip();
+    int errors[$];
+    int pad = 4;
+    int frame = cfg_frame();
+    string name = "sync early in PLL, then a slip";
+    start_timing_case();
+    add_random(pad);
+    add_frames(8, DATA_RANDOM, errors);
+    add_random(70);
+    ctl_acq[0] = ACQ_SEARCH;
+    ctl_oen[2] = 0;
+    ctl_acq[100] = ACQ_FINE;
+    ctl_acq[400] = ACQ_PLL;
+    ctl_skip[frame_symbol(pad, 1)+50] = 2;
+    ctl_acq[700] = ACQ_TRACK;
+    ctl_oen[700] = 1;
+    play();
+    finish_case(name, 1'b1);
+    check(cnt_lock == 1 && rx_len.size() > 0, $sformatf(
+          "%s: %0d locks and %0d packets, 1 and some expected", name, cnt_lock, rx_len.size()));
+    check_packet(0, pad + 4 * frame, name);
+    sync_state = ACQ_TRACK;
   endtask
 
   localparam int CUT_SOFT_RESET = 0;
@@ -1496,9 +1717,13 @@ module tb_fs;
     case_turns_periodic();
     case_cold_periodic();
     case_dropout_release();
+    case_dropout_slip();
     case_short_frames();
     case_errors();
     case_direct_lock();
+    case_unconfirmed_lock();
+    case_acq_slip();
+    case_pll_start_slip();
     case_fast();
     case_cuts();
     case_restart();
