@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long hold-hw ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long hold-hw hold-hw-ratios ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -114,9 +114,15 @@ ber-hw-long:
 
 # Loss increments of the top level on three seeds per pair (a BER run at the
 # float point, noise alone and a relock trial), against the model's table,
-# with the late and false-loss rates of the loss statistic; outside make test
+# with the late and false-loss rates of the loss statistic; outside make test.
+# HOLD_RATIO=low or high runs the lowest or highest input ratio of the rate
+# plan instead of the default link, and hold-hw-ratios runs both
 hold-hw:
-	$(PYTHON) scripts/hold_hw.py --build $(BUILD)/hold --jobs $(JOBS)
+	$(PYTHON) scripts/hold_hw.py --build $(BUILD)/hold --jobs $(JOBS) $(if $(HOLD_RATIO),--ratio $(HOLD_RATIO))
+
+hold-hw-ratios:
+	$(PYTHON) scripts/hold_hw.py --ratio low --build $(BUILD)/hold --jobs $(JOBS)
+	$(PYTHON) scripts/hold_hw.py --ratio high --build $(BUILD)/hold --jobs $(JOBS)
 
 # Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
 # to 1e-6 span of each index pair, within 1 dB of the channel

@@ -24,6 +24,11 @@ HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (
 LOSS_LINE = re.compile(r"^ber: pair \d+ ebn0 \S+ bits \d+ errors \d+ missing \d+ frames \d+ losses (\d+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair \d+ flagged (\d+) relocked (\d+)", re.M)
 PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
+# Input ratios of the rate plan: the default link of each test (5 input
+# samples per symbol, no half-band), and the lowest and highest Farrow input
+# ratios at 28.75 and 18.2 Msym/s (the latter with the half-band filtering at
+# the input rate, 143.75 MS/s)
+RATIOS = {"default": "", "low": "+SPS=4 +CPS=20", "high": "+SPS=7.9 +CPS=31.6 +HB_FILTER"}
 TRACK = 5
 TRACK_SKIP = 256           # increments after the entry to TRACK not taken, gear steps
 MEAN_TOLERANCE = 0.10      # of the model's mean and spread
@@ -84,14 +89,15 @@ def read_model_table():
     return {pair: np.mean(rows, axis=0) for pair, rows in table.items()}
 
 
-def trial(template, build, pair, seed, bits, keep):
+def trial(template, build, pair, seed, bits, keep, ratio):
     ebn0 = THRESHOLD_EBN0[pair]
     good_ok, good_text = run_sim(template, build, f"ber_pair{pair}_seed{seed}", seed,
-                                 f"+TEST=ber +PAIR={pair} +EBN0={ebn0:.2f} +BITS={bits}", keep)
+                                 f"+TEST=ber +PAIR={pair} +EBN0={ebn0:.2f} +BITS={bits} {ratio}", keep)
     noise_ok, noise_text = run_sim(template, build, f"noise_pair{pair}_seed{seed}", seed,
-                                   f"+TEST=acq_noise +PAIR={pair} +EBN0={ebn0:.2f}", keep)
+                                   f"+TEST=acq_noise +PAIR={pair} +EBN0={ebn0:.2f} {ratio}", keep)
     drop_ok, drop_text = run_sim(template, build, f"relock_pair{pair}_seed{seed}", seed,
-                                 f"+TEST=relock +PAIR={pair} +EBN0={ebn0:.2f} {trial_channel('relock', pair, seed)}", keep)
+                                 f"+TEST=relock +PAIR={pair} +EBN0={ebn0:.2f} {trial_channel('relock', pair, seed)} "
+                                 f"{ratio}", keep)
     out = {"ok": good_ok and noise_ok and drop_ok}
 
     # good lock: TRACK of the BER run after the gear steps
@@ -124,18 +130,22 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--bits", type=int, default=200000)
     parser.add_argument("--keep", action="store_true", help="read the logs already in the build folder")
+    parser.add_argument("--ratio", choices=sorted(RATIOS), default="default",
+                        help="input samples per symbol: the tests' default of 5, low (4) or high (7.9)")
     args = parser.parse_args()
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
         sys.exit("SIM_TEMPLATE is not set; run through make")
-    os.makedirs(args.build, exist_ok=True)
+    build = os.path.join(args.build, args.ratio) if args.ratio != "default" else args.build
+    os.makedirs(build, exist_ok=True)
     expected = read_model_table()
     per_hour = hold.RATE * 3600.0 / hold.PART
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(trial, template, args.build, p, s, args.bits, args.keep) for p in args.pairs for s in args.seeds]
+        futures = [pool.submit(trial, template, build, p, s, args.bits, args.keep, RATIOS[args.ratio]) for p in args.pairs for s in args.seeds]
         rows = sorted(f.result() for f in futures)
 
+    print(f"Input ratio: {args.ratio}")
     print("Loss increments of the top level in units of P + Q (clipped, less the level), the model's mean of "
           "three seeds in brackets. Good lock: TRACK of a BER run at the float 1e-3 point. Noise: the PLL and "
           "verify windows of 200,000 symbols of noise alone. Dropout: the fade of a relock trial")

@@ -80,11 +80,21 @@ endfunction
 // Plusargs override the channel of a link: +EBN0, +OFFSET (fraction of the
 // symbol rate), +PPM and +DATA (pn, zero, one, alt, alt_symbols, fill or
 // sync, with +FILL_BYTE, or +FILL_REPEAT for a 16-bit word, in hex for fill),
-// and the detector depths: +TB_DEPTH and +TENT_DEPTH
+// the detector depths: +TB_DEPTH and +TENT_DEPTH, and the input ratio:
+// +SPS sets the input samples per symbol at the same clocks per sample,
+// +CPS then sets the clocks per symbol, and +HB_FILTER runs the half-band
+// at the input rate (RATE 0x201 with a CIC factor of 1)
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   string    data = "pn";
   bit [7:0] fill;
   bit [15:0] word;
+  real      sps;
+  if ($value$plusargs("SPS=%f", sps)) begin
+    link.clocks_per_symbol  = link.clocks_per_symbol / link.samples_per_symbol * sps;
+    link.samples_per_symbol = sps;
+  end
+  void'($value$plusargs("CPS=%f", link.clocks_per_symbol));
+  if ($test$plusargs("HB_FILTER")) link.hb_mode = PCPM_HB_FILTER;
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
   void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
   void'($value$plusargs("EBN0=%f", link.ebn0_db));

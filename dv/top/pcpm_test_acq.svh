@@ -348,15 +348,15 @@ task automatic test_relock();
 endtask
 
 // Noise alone for 200,000 symbols, AGC running: no TRACK, no frame lock,
-// no byte out
+// no byte out. 20 clocks per symbol unless +CPS sets them
 task automatic test_acq_noise();
   pcpm_link_t link = acq_link();
   bit [31:0]  irq_status;
   bit         tracked = 0;
   bit         framed  = 0;
 
-  link.clocks_per_symbol = 20.0;
-  watchdog_cycles        = cycle + 200_000 * 20 + 200_000;
+  if (!$value$plusargs("CPS=%f", link.clocks_per_symbol)) link.clocks_per_symbol = 20.0;
+  watchdog_cycles = cycle + longint'(200_000 * link.clocks_per_symbol) + 200_000;
   channel.fades.push_back('{0, 64'hFFFF_FFFF_FFFF, -300.0});
   acq_start(link, 0);
   while (acq_symbol() < 200_000) begin
