@@ -352,6 +352,31 @@ module pcpm_sync (
   end
 
   // ==========================================================================
+  // Signal amplitude and the scaled verify thresholds
+  // ==========================================================================
+  wire [17:0] amp_verify_peak;
+  wire [17:0] amp_verify_res;
+  wire [ 3:0] amp_hold_level;
+
+  pcpm_sync_amp u_amp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .amp_clear      ((sync_state == PCPM_ACQ_IDLE) | reg_acq_restart | reg_commit_acq),
+      .amp_track      (sync_state == PCPM_ACQ_TRACK),
+      .reg_index_pair (reg_index_pair),
+      .reg_verify_peak(reg_verify_peak),
+      .reg_verify_res (reg_verify_res),
+      .reg_hold_level (reg_hold_level),
+      .ssp_dec_valid  (ssp_dec_valid),
+      .ssp_dec_blank  (ssp_dec_blank),
+      .ssp_yon_re     (ssp_yon_re),
+      .ssp_yon_im     (ssp_yon_im),
+      .amp_verify_peak(amp_verify_peak),
+      .amp_verify_res (amp_verify_res),
+      .amp_hold_level (amp_hold_level)
+  );
+
+  // ==========================================================================
   // Acquisition controller
   // ==========================================================================
   pcpm_sync_ctrl u_ctrl (
@@ -367,11 +392,11 @@ module pcpm_sync (
       .reg_lost_timeout   (reg_lost_timeout),
       .reg_lost_win       (reg_lost_win),
       .reg_res_switch     (reg_res_switch),
-      .reg_verify_peak    (reg_verify_peak),
-      .reg_verify_res     (reg_verify_res),
+      .amp_verify_peak    (amp_verify_peak),
+      .amp_verify_res     (amp_verify_res),
       .reg_fll_settle     (reg_fll_settle),
       .reg_hold_enable    (reg_hold_enable),
-      .reg_hold_level     (reg_hold_level),
+      .amp_hold_level     (amp_hold_level),
       .ssp_srch_valid     (ssp_srch_valid),
       .srch_done          (srch_done),
       .srch_index         (srch_index),

@@ -7,10 +7,10 @@
 module pcpm_sync_stat (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [15:0] reg_verify_peak,
-    input  wire [15:0] reg_verify_res,
+    input  wire [17:0] amp_verify_peak,
+    input  wire [17:0] amp_verify_res,
     input  wire        reg_hold_enable,
-    input  wire [ 3:0] reg_hold_level,
+    input  wire [ 3:0] amp_hold_level,
     input  wire        srch_inc_valid,
     input  wire [19:0] srch_peak_inc,
     input  wire [19:0] srch_res_inc,
@@ -27,10 +27,10 @@ module pcpm_sync_stat (
   // Constants
   // ==========================================================================
   localparam integer SUM_W = 38;
-  localparam integer INC_W = 22;
+  localparam integer INC_W = 23;
   localparam integer PART_W = 32;
   localparam integer SPAN_W = 35;
-  localparam integer TAIL_W = 29;
+  localparam integer TAIL_W = 31;
   localparam [4:0] PART_LAST_TICK = 5'd31;
   localparam [2:0] SPAN_PARTS = 3'd6;
 
@@ -54,8 +54,8 @@ module pcpm_sync_stat (
     end else begin
       stat_inc_valid_s0 <= srch_inc_valid;
       if (srch_inc_valid) begin
-        stat_peak_inc_s0 <= stat_peak_ext - $signed({5'd0, reg_verify_peak});
-        stat_res_inc_s0  <= stat_res_ext - $signed({5'd0, reg_verify_res});
+        stat_peak_inc_s0 <= stat_peak_ext - $signed({3'd0, amp_verify_peak});
+        stat_res_inc_s0  <= stat_res_ext - $signed({3'd0, amp_verify_res});
       end
     end
   end
@@ -78,34 +78,34 @@ module pcpm_sync_stat (
   // ==========================================================================
   // Level and clip
   // ==========================================================================
-  // P, Q and k are all taken two clocks ahead of the increment
-  reg [16:0] stat_both;
+  // P', Q' and k' are all taken two clocks ahead of the increment
+  reg [18:0] stat_both;
   reg [3:0] stat_level_k;
-  reg [16:0] stat_level;
-  reg [19:0] stat_clip;
+  reg [18:0] stat_level;
+  reg [20:0] stat_clip;
   reg signed [INC_W-1:0] stat_clip_high;
   reg signed [INC_W-1:0] stat_clip_low;
 
   // The four fraction bits of the level are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [20:0] stat_level_scaled = {4'd0, stat_both} * {17'd0, stat_level_k};
+  wire [22:0] stat_level_scaled = {4'd0, stat_both} * {19'd0, stat_level_k};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [INC_W-1:0] stat_level_ext = $signed({5'd0, stat_level});
+  wire signed [INC_W-1:0] stat_level_ext = $signed({4'd0, stat_level});
   wire signed [INC_W-1:0] stat_clip_ext = $signed({2'd0, stat_clip});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_both      <= 17'd0;
+      stat_both      <= 19'd0;
       stat_level_k   <= 4'd0;
-      stat_level     <= 17'd0;
-      stat_clip      <= 20'd0;
+      stat_level     <= 19'd0;
+      stat_clip      <= 21'd0;
       stat_clip_high <= {INC_W{1'b0}};
       stat_clip_low  <= {INC_W{1'b0}};
     end else begin
-      stat_both      <= {1'b0, reg_verify_peak} + {1'b0, reg_verify_res};
-      stat_level_k   <= reg_hold_level;
-      stat_level     <= stat_level_scaled[20:4];
-      stat_clip      <= {1'b0, stat_both, 2'b00};
+      stat_both      <= {1'b0, amp_verify_peak} + {1'b0, amp_verify_res};
+      stat_level_k   <= amp_hold_level;
+      stat_level     <= stat_level_scaled[22:4];
+      stat_clip      <= {stat_both, 2'b00};
       stat_clip_high <= stat_clip_ext - stat_level_ext;
       stat_clip_low  <= {INC_W{1'b0}} - stat_clip_ext - stat_level_ext;
     end
@@ -121,8 +121,8 @@ module pcpm_sync_stat (
   reg stat_over_s0;
   reg stat_under_s0;
 
-  wire signed [INC_W-1:0] stat_both_inc = {stat_peak_ext[20], stat_peak_ext}
-                                        + {stat_res_ext[20], stat_res_ext};
+  wire signed [INC_W-1:0] stat_both_inc = {{2{stat_peak_ext[20]}}, stat_peak_ext}
+                                        + {{2{stat_res_ext[20]}}, stat_res_ext};
   wire signed [INC_W-1:0] stat_above = stat_both_inc - stat_clip_ext;
   wire signed [INC_W-1:0] stat_below = stat_both_inc + stat_clip_ext;
 
