@@ -497,3 +497,56 @@ module pcpm_sync_mark_chk (
 endmodule
 
 bind pcpm_sync pcpm_sync_mark_chk u_sync_mark_chk (.*);
+
+// ============================================================================
+// Amplitude mean of the threshold scale
+// ============================================================================
+module pcpm_sync_amp_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        amp_clear,
+    input logic        amp_track,
+    input logic        amp_valid_s0,
+    input logic        amp_valid_s1,
+    input logic        amp_valid_s2,
+    input logic        amp_valid_s3,
+    input logic        amp_valid_s4,
+    input logic [ 3:0] amp_gear,
+    input logic [27:0] amp_mean_q
+);
+
+  localparam logic [3:0] GEAR_FIRST = 4'd6;
+  localparam logic [3:0] GEAR_LAST = 4'd12;
+
+  // One estimate in flight at a time, so each difference is taken from the
+  // mean that its update adds to
+  a_amp_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({amp_valid_s0, amp_valid_s1, amp_valid_s2, amp_valid_s3, amp_valid_s4}))
+  else $error("pcpm_sync_amp: two estimates in flight");
+
+  // Estimates of TRACK only
+  a_amp_track_only :
+  assert property (@(posedge clk) disable iff (!rst_n) amp_valid_s0 |-> $past(amp_track))
+  else $error("pcpm_sync_amp: estimate taken outside TRACK");
+
+  // The mean moves only with an update or a clear
+  a_amp_mean_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(amp_mean_q) |-> $past(amp_valid_s4 || amp_clear))
+  else $error("pcpm_sync_amp: mean moved without an update");
+
+  // The gear stays within its range once cleared and steps by one
+  a_amp_gear_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(amp_clear && rst_n) |-> amp_gear == GEAR_FIRST)
+  else $error("pcpm_sync_amp: gear %0d after a clear", amp_gear);
+
+  a_amp_gear_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(amp_clear) && $changed(amp_gear) |-> amp_gear == $past(amp_gear) + 4'd1 && amp_gear <= GEAR_LAST)
+  else $error("pcpm_sync_amp: gear stepped from %0d to %0d", $past(amp_gear), amp_gear);
+
+endmodule
+
+bind pcpm_sync_amp pcpm_sync_amp_chk u_sync_amp_chk (.*);

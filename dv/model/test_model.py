@@ -1979,7 +1979,9 @@ def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=
         if c % 20 == 9:
             # decided symbols of period three, which keep the information gate open
             pair = 4 * ((symbol + 2) % 3) + symbol % 3
-            inputs.dec = (25600, 100, 3000, 3000, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 0, 0, pair)
+            # an on-time magnitude estimate of exactly the reference of pair 0,
+            # so that the threshold scale stays at 1.0 in TRACK
+            inputs.dec = (25328, 100, 3000, 3000, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 0, 0, pair)
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
         if c % 20 == 13 and symbol % 64 == 63:
@@ -2069,7 +2071,7 @@ def sync_loss_clip():
 
 @test
 def sync_loss_settings_clock():
-    """L and T come from P, Q and k two clocks before the increment (loops chapter, section 4.5)."""
+    """L and T come from P, Q and k five clocks before the increment (loops chapter, section 4.5)."""
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
     level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
     track = entries(acq_walk(700, regs), sync.TRACK)[0]
@@ -2082,12 +2084,12 @@ def sync_loss_settings_clock():
 
     for change, lost_expected in (({"hold_level": 12}, True), ({"verify_peak": 330}, True),
                                   ({"verify_res": 322}, True), ({"hold_level": 9}, False)):
-        for back, used in ((1, False), (2, True), (3, False)):
+        for back, used in ((4, False), (5, True), (6, False)):
             trace = acq_walk(track // 20 + 260, regs, increments=at_level, settings=pulse(target - back, **change))
             flagged = bool(entries(trace, sync.LOST))
             check(flagged == (used and lost_expected), f"{change} {back} clocks before the increment: {flagged}")
 
-    # a clip limit from two clocks back: x = 2,564 and one loss of -2,162 in the same part
+    # a clip limit from five clocks back: x = 2,564 and one loss of -2,162 in the same part
     # give -2 with L = 2,560 and +2 with P + Q raised by one (L = 2,564, T unchanged)
     raised = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=regs.verify_res + 1)
     first = target // 20
@@ -2098,7 +2100,7 @@ def sync_loss_settings_clock():
         x = {first: 4 * (regs.verify_peak + raised.verify_res), first + 1: level - 2162}.get(symbol, level)
         return (regs.verify_peak, x - regs.verify_peak)
 
-    for back, stays in ((1, False), (2, True), (3, False)):
+    for back, stays in ((4, False), (5, True), (6, False)):
         pattern = {target - back: raised}
         trace = acq_walk(track // 20 + 260, regs, increments=increments, settings=pattern.get)
         check(bool(entries(trace, sync.LOST)) != stays, f"limit from {back} clocks before")

@@ -34,6 +34,14 @@ MEAN_SHIFT = 6             # timing integrator mean of the loop history, 64-tick
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
+AMP_MAG_MAX = 65535        # on-time magnitude estimate limit
+AMP_FRAC = 12              # fraction bits of the amplitude mean
+AMP_GEAR_FIRST = 6         # gear set by a clear, 64-symbol time constant
+AMP_GEAR_LAST = 12         # settled gear, 4,096-symbol time constant
+AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean update
+AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
+AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
+AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -228,6 +236,11 @@ class Sync:
         self.drift = 0
         self.freq_ok = False
         self.loss_regs = []
+        self.amp_mean = 0                  # amplitude mean with AMP_FRAC fraction bits
+        self.amp_gear = 0
+        self.amp_gear_count = 0
+        self.amp_pending = None            # (clock of the update, magnitude)
+        self.amp_hist = [(0, 0, 0, 0, 0)] * (2 * AMP_SCALE_DELAY)   # (P, Q, k, pair, mean) of past clocks
         self.history_ticks = 0
         self.hold_clear()
         self.start_state(IDLE)
@@ -404,11 +417,11 @@ class Sync:
             # clear or load falls in this clock
             if not (clear and tim_clear) and timing_load is None:
                 self.schedule(c + 1, "mean", ((self.integ << MEAN_SHIFT) - self.integ_mean) >> MEAN_SHIFT)
-        settings = (regs.verify_peak, regs.verify_res, regs.hold_level)
+        settings = self.amp_clock(c, state, inputs, regs, dec, marked)
         if not self.loss_regs:
             self.loss_regs = [settings] * LOSS_REG_DELAY
         if inc is not None:
-            self.schedule(c + INC_DELAY, "inc", (inc[0] - regs.verify_peak, inc[1] - regs.verify_res,
+            self.schedule(c + INC_DELAY, "inc", (inc[0] - settings[0], inc[1] - settings[1],
                                                  self.loss_increment(inc, regs)))
         self.loss_regs = [settings] + self.loss_regs[:LOSS_REG_DELAY - 1]
 
@@ -490,8 +503,40 @@ class Sync:
                     value = item[0]
         return value
 
+    def amp_clock(self, c, state, inputs, regs, dec, marked):
+        """Amplitude mean and scaled thresholds: returns P', Q' and k' of this clock."""
+        # P'(c) from P, Q, k and s of clock c - 3, s(t) from the mean and pair of
+        # clock t - 3; each entry of the history holds the values of one clock,
+        # the latest first, with the mean as it stood in that clock
+        peak, res, level_k, _, _ = self.amp_hist[AMP_SCALE_DELAY - 1]
+        _, _, _, pair, mean = self.amp_hist[2 * AMP_SCALE_DELAY - 1]
+        scale = ((mean >> AMP_FRAC) * AMP_RECIP[pair]) >> 15
+        out = ((peak * scale) >> 15, (res * scale) >> 15, level_k)
+        visible = self.amp_mean
+        if state == IDLE or inputs.restart or inputs.commit:
+            self.amp_mean = AMP_REF[regs.index_pair & 3] << AMP_FRAC
+            self.amp_gear, self.amp_gear_count = AMP_GEAR_FIRST, 0
+            self.amp_pending = None
+        else:
+            if self.amp_pending is not None and self.amp_pending[0] == c:
+                mag = self.amp_pending[1]
+                self.amp_mean += ((mag << AMP_FRAC) - self.amp_mean) >> self.amp_gear
+                if self.amp_gear != AMP_GEAR_LAST:
+                    if self.amp_gear_count == (1 << self.amp_gear) - 1:
+                        self.amp_gear, self.amp_gear_count = self.amp_gear + 1, 0
+                    else:
+                        self.amp_gear_count += 1
+                self.amp_pending = None
+            if dec is not None and not marked and state == TRACK:
+                re, im = abs(dec[0]), abs(dec[1])
+                mag = min(max(re, im) + (min(re, im) >> 1), AMP_MAG_MAX)
+                self.amp_pending = (c + AMP_UPDATE_DELAY, mag)
+        self.amp_hist = [(regs.verify_peak, regs.verify_res, regs.hold_level, regs.index_pair & 3,
+                          visible)] + self.amp_hist[:-1]
+        return out
+
     def loss_increment(self, inc, regs):
-        """Peak + resolver clipped to +-L less the level T, from P, Q and k two clocks back."""
+        """Peak + resolver clipped to +-L less the level T, from P', Q' and k' two clocks back."""
         peak, res, level_k = self.loss_regs[LOSS_REG_DELAY - 1]
         limit = LOSS_CLIP * (peak + res)
         return max(-limit, min(limit, inc[0] + inc[1])) - ((peak + res) * level_k >> 4)

@@ -281,6 +281,66 @@ module tb_sync;
   bit timing_bias_on = 1'b0;
   int carrier_level = 0;
   bit carrier_level_on = 1'b0;
+
+  // Amplitude mean and threshold scale. The other cases take the verify
+  // thresholds as written, with the scale held at 1.0; case_amp_scale
+  // releases it and drives on-time values around amp_level in TRACK, with
+  // one in 97 at full scale, and the model below follows the mean.
+  localparam logic [16:0] SCALE_ONE = 17'd32768;
+  localparam int AMP_MAG_MAX = 65535;
+  localparam int AMP_GEAR_FIRST = 6;
+  localparam int AMP_GEAR_LAST = 12;
+  localparam int AMP_FRAC = 12;
+  bit amp_pattern_on = 1'b0;
+  int amp_level = 30000;
+  int amp_span = 3000;
+  longint amp_mean_model = 0;
+  int amp_gear_model = 0;
+  int amp_gear_count_model = 0;
+
+  function automatic longint amp_ref_model(logic [1:0] pair);
+    case (pair)
+      2'd1: return 25008;
+      2'd2: return 23826;
+      default: return 25378;
+    endcase
+  endfunction
+
+  function automatic longint amp_recip_model(logic [1:0] pair);
+    case (pair)
+      2'd1: return 42936;
+      2'd2: return 45066;
+      default: return 42310;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (sync_state == IDLE || reg_acq_restart || reg_commit_acq) begin
+      amp_mean_model       = amp_ref_model(reg_index_pair) <<< AMP_FRAC;
+      amp_gear_model       = AMP_GEAR_FIRST;
+      amp_gear_count_model = 0;
+    end else if (ssp_dec_valid && !ssp_dec_blank && sync_state == TRACK) begin
+      automatic longint re = $signed(ssp_yon_re);
+      automatic longint im = $signed(ssp_yon_im);
+      automatic longint larger, smaller, mag, diff;
+      re      = (re < 0) ? -re : re;
+      im      = (im < 0) ? -im : im;
+      larger  = (re > im) ? re : im;
+      smaller = (re > im) ? im : re;
+      mag     = larger + (smaller >>> 1);
+      if (mag > AMP_MAG_MAX) mag = AMP_MAG_MAX;
+      diff = (mag <<< AMP_FRAC) - amp_mean_model;
+      amp_mean_model = amp_mean_model + (diff >>> amp_gear_model);
+      if (amp_gear_model != AMP_GEAR_LAST) begin
+        if (amp_gear_count_model == (1 << amp_gear_model) - 1) begin
+          amp_gear_model       = amp_gear_model + 1;
+          amp_gear_count_model = 0;
+        end else begin
+          amp_gear_count_model = amp_gear_count_model + 1;
+        end
+      end
+    end
+  end
   int metric_level = 0;
   bit metric_level_on = 1'b0;
 
@@ -396,6 +456,10 @@ module tb_sync;
         ssp_yon_im = 18'(rnd(20000));
         ssp_ye_re  = 18'((tick_count % 2) ? 20000 : -20000);
         ssp_yl_re  = 18'((tick_count % 2) ? -20000 : 20000);
+      end
+      if (amp_pattern_on) begin
+        ssp_yon_re = 18'((tick_count % 97 == 0) ? 131071 : amp_level + rnd(amp_span));
+        ssp_yon_im = 18'(rnd(amp_span));
       end
       if (carrier_level_on) begin
         ssp_yon_re = 18'(carrier_level + 100);
@@ -2018,10 +2082,104 @@ module tb_sync;
     finish_case("mean_tick_clear_and_load");
   endtask
 
+  // Amplitude mean, scale and scaled thresholds against the model, checked
+  // on every symbol one clock ahead of its decision strobe, over the gear
+  // steps, each index pair, a threshold and level write, the 16-bit limit of
+  // the magnitude and the clear in IDLE
+  task automatic amp_check(int symbols, output int mismatches);
+    mismatches = 0;
+    repeat (symbols) begin
+      automatic longint mean, scale, peak, res;
+      while (symbol_clock != DEC_OFFSET - 1) @(negedge clk);
+      mean  = amp_mean_model >>> AMP_FRAC;
+      scale = (mean * amp_recip_model(reg_index_pair)) >>> 15;
+      peak  = (longint'(reg_verify_peak) * scale) >>> 15;
+      res   = (longint'(reg_verify_res) * scale) >>> 15;
+      if (longint'(dut.u_amp.amp_mean) != mean || longint'(dut.u_amp.amp_scale) != scale ||
+          longint'(dut.u_amp.amp_verify_peak) != peak || longint'(dut.u_amp.amp_verify_res) != res ||
+          dut.u_amp.amp_hold_level != reg_hold_level) begin
+        if (mismatches < 5) begin
+          note_error($sformatf("amplitude: mean %0d scale %0d P' %0d Q' %0d k' %0d, expected %0d %0d %0d %0d %0d",
+                               dut.u_amp.amp_mean, dut.u_amp.amp_scale, dut.u_amp.amp_verify_peak,
+                               dut.u_amp.amp_verify_res, dut.u_amp.amp_hold_level, mean, scale, peak, res,
+                               reg_hold_level));
+        end
+        mismatches++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic case_amp_scale();
+    int mismatches;
+    int total = 0;
+    logic [15:0] peak_saved = reg_verify_peak;
+    logic [3:0] level_saved = reg_hold_level;
+    release dut.u_amp.amp_scale;
+    // The reference of each pair in IDLE, a scale of exactly 1.0
+    for (int pair = 3; pair >= 0; pair--) begin
+      reg_index_pair = 2'(pair);
+      amp_check(2, mismatches);
+      total += mismatches;
+      if (dut.u_amp.amp_scale != SCALE_ONE) note_error($sformatf("scale %0d in IDLE, pair %0d", dut.u_amp.amp_scale, pair));
+    end
+    // Held through the acquisition, then learnt in TRACK over the gear steps,
+    // marked symbols left out
+    true_phase = 1;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    start(1'b0);
+    for (int k = 0; k < 3000 && sync_state != TRACK; k++) begin
+      amp_check(1, mismatches);
+      total += mismatches;
+    end
+    amp_pattern_on = 1'b1;
+    amp_check(600, mismatches);
+    total += mismatches;
+    mark_all = 1'b1;
+    amp_check(8, mismatches);
+    total += mismatches;
+    mark_all = 1'b0;
+    amp_level = 22000;
+    amp_check(600, mismatches);
+    total += mismatches;
+    if (sync_state != TRACK) note_error("amplitude: TRACK left");
+    // Largest peak threshold and level, which the stub's increments follow
+    reg_verify_peak = 16'hFFFF;
+    reg_hold_level  = 4'd15;
+    amp_check(100, mismatches);
+    total += mismatches;
+    // Held outside TRACK
+    signal_on = 1'b0;
+    amp_check(300, mismatches);
+    total += mismatches;
+    if (sync_state == TRACK) note_error("amplitude: TRACK kept without signal");
+    signal_on = 1'b1;
+    reg_verify_peak = peak_saved;
+    reg_hold_level  = level_saved;
+    amp_check(20, mismatches);
+    total += mismatches;
+    // A restart sets the reference again
+    reg_acq_restart = 1'b1;
+    @(negedge clk);
+    reg_acq_restart = 1'b0;
+    amp_check(20, mismatches);
+    total += mismatches;
+    stop();
+    if (total != 0) note_error($sformatf("amplitude: %0d symbols off the model", total));
+    amp_pattern_on = 1'b0;
+    amp_level      = 30000;
+    force dut.u_amp.amp_scale = SCALE_ONE;
+    finish_case("amplitude_scale");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
+    force dut.u_amp.amp_scale = SCALE_ONE;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -2055,6 +2213,7 @@ module tb_sync;
     case_reset_mid();
     case_reset_first_window();
     case_mean_tick_load();
+    case_amp_scale();
 
     $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
