@@ -20,18 +20,22 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from acq_trials import THRESHOLD_EBN0, trial_channel                  # noqa: E402
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
-HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (\d+) level (\d+)\s*$", re.M)
+HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (\d+) level (\d+)"
+                       r"(?: amp (\d+) scale (\d+))?\s*$", re.M)
 LOSS_LINE = re.compile(r"^ber: pair \d+ ebn0 \S+ bits \d+ errors \d+ missing \d+ frames \d+ losses (\d+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair \d+ flagged (\d+) relocked (\d+)", re.M)
 PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
 # Input ratios of the rate plan: the default link of each test (5 input
-# samples per symbol, no half-band), and the lowest and highest Farrow input
+# samples per symbol, no half-band), the lowest and highest Farrow input
 # ratios at 28.75 and 18.2 Msym/s (the latter with the half-band filtering at
-# the input rate, 143.75 MS/s)
-RATIOS = {"default": "", "low": "+SPS=4 +CPS=20", "high": "+SPS=7.9 +CPS=31.6 +HB_FILTER"}
+# the input rate, 143.75 MS/s), and 16 input samples per symbol through CIC 2
+# and the half-band at 64 clocks per symbol
+RATIOS = {"default": "", "low": "+SPS=4 +CPS=20", "high": "+SPS=7.9 +CPS=31.6 +HB_FILTER",
+          "cic": "+SPS=16 +CPS=64 +CIC=2 +HB_DECIM"}
 TRACK = 5
 TRACK_SKIP = 256           # increments after the entry to TRACK not taken, gear steps
 MEAN_TOLERANCE = 0.10      # of the model's mean and spread
+SCALE_ONE = 32768          # threshold scale of 1.0
 
 
 def run_sim(template, build, name, seed, args, keep=False):
@@ -55,9 +59,30 @@ def run_sim(template, build, name, seed, args, keep=False):
     return code == 0 and bool(results) and results[-1][1] == "0", text
 
 
-def increments(text):
-    rows = np.array(HOLD_LINE.findall(text), dtype=np.int64).reshape(-1, 6)
-    return rows[:, 1], rows[:, 2], rows[:, 3] / rows[:, 4]
+def hold_rows(text):
+    """The trace rows; a trace without the scale reads as the scale of 1.0."""
+    rows = [[int(v) if v else (SCALE_ONE if i == 7 else 0) for i, v in enumerate(row)]
+            for row in HOLD_LINE.findall(text)]
+    return np.array(rows, dtype=np.int64).reshape(-1, 8)
+
+
+def increments(text, scale=None):
+    """State, fade flag and loss increments in units of P' + Q'. With a scale,
+    the increments are taken again against the thresholds of that scale, as
+    a dropout sees those that a lock has learnt."""
+    rows = hold_rows(text)
+    values = rows[:, 3] / rows[:, 4]
+    if scale is not None:
+        clipped = (rows[:, 3] + rows[:, 5]) / rows[:, 4] * rows[:, 7] / (scale * SCALE_ONE)
+        values = np.clip(clipped, -hold.CLIP, hold.CLIP) - hold.LEVEL_K / 16.0
+    return rows[:, 1], rows[:, 2], values
+
+
+def track_scale(text):
+    """Mean threshold scale of the TRACK increments, 1.0 at the reference."""
+    rows = hold_rows(text)
+    track = rows[rows[:, 1] == TRACK, 7]
+    return float(track.mean()) / SCALE_ONE if track.size else 1.0
 
 
 def contiguous_parts(state, values, states):
@@ -100,8 +125,9 @@ def trial(template, build, pair, seed, bits, keep, ratio):
                                  f"{ratio}", keep)
     out = {"ok": good_ok and noise_ok and drop_ok}
 
-    # good lock: TRACK of the BER run after the gear steps
+    # good lock: TRACK of the BER run after the gear steps, at the scale it learns
     state, _, values = increments(good_text)
+    out["scale"] = track_scale(good_text)
     track = values[state == TRACK][TRACK_SKIP:]
     parts = track[:track.size // hold.PART * hold.PART].reshape(-1, hold.PART).sum(axis=1)
     out["good"] = track
@@ -109,8 +135,9 @@ def trial(template, build, pair, seed, bits, keep, ratio):
     losses = LOSS_LINE.findall(good_text)
     out["losses"] = int(losses[-1]) if losses else -1
 
-    # noise alone: whole parts inside the PLL and verify windows
-    state, _, values = increments(noise_text)
+    # noise alone: whole parts inside the PLL and verify windows, judged
+    # against the thresholds that the good lock learnt
+    state, _, values = increments(noise_text, out["scale"])
     out["noise"] = values
     out["noise_parts"] = contiguous_parts(state, values, (3, 4))
 
@@ -131,7 +158,7 @@ def main():
     parser.add_argument("--bits", type=int, default=200000)
     parser.add_argument("--keep", action="store_true", help="read the logs already in the build folder")
     parser.add_argument("--ratio", choices=sorted(RATIOS), default="default",
-                        help="input samples per symbol: the tests' default of 5, low (4) or high (7.9)")
+                        help="input samples per symbol: the tests' default of 5, low (4), high (7.9) or cic (16)")
     args = parser.parse_args()
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
@@ -149,14 +176,17 @@ def main():
     print("Loss increments of the top level in units of P + Q (clipped, less the level), the model's mean of "
           "three seeds in brackets. Good lock: TRACK of a BER run at the float 1e-3 point. Noise: the PLL and "
           "verify windows of 200,000 symbols of noise alone. Dropout: the fade of a relock trial")
-    print(f"  {'pair':<13} {'seed':>4} {'good':>7} {'mean':>15} {'std':>15} {'ratio':>5} {'noise':>6} "
+    print("The noise increments are taken against the thresholds at the scale s that the good lock learnt "
+          "(the mean scale of its TRACK increments)")
+    print(f"  {'pair':<13} {'seed':>4} {'good':>7} {'mean':>15} {'std':>15} {'ratio':>5} {'s':>5} {'noise':>6} "
           f"{'mean':>16} {'std':>15} {'drop':>5} {'mean':>7} {'flag':>5}")
     failed = 0
     for pair, seed, f in rows:
         model = expected[pair]
         good, noise, drop = f["good"], f["noise"], f["drop"]
         print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {good.size:7d} {good.mean():7.3f} ({model[0]:5.3f}) "
-              f"{good.std():6.3f} ({model[1]:5.3f}) {f['good_ratio']:5.2f} {noise.size:6d} {noise.mean():7.3f} "
+              f"{good.std():6.3f} ({model[1]:5.3f}) {f['good_ratio']:5.2f} {f['scale']:5.3f} {noise.size:6d} "
+              f"{noise.mean():7.3f} "
               f"({model[2]:6.3f}) {noise.std():6.3f} ({model[3]:5.3f}) {drop.size:5d} {drop.mean():7.3f} "
               f"{f['flagged']:5d}")
 
@@ -177,9 +207,12 @@ def main():
             faults.append("good mean off the model")
         if abs(f["good"].std() - model[1]) > MEAN_TOLERANCE * model[1]:
             faults.append("good spread off the model")
-        if abs(f["noise"].mean() - model[2]) > MEAN_TOLERANCE * model[3]:
+        # The noise law is the model's at the default link only: at another
+        # ratio the AGC lifts noise alone by another factor, and the late
+        # rate below judges it
+        if args.ratio == "default" and abs(f["noise"].mean() - model[2]) > MEAN_TOLERANCE * model[3]:
             faults.append("noise mean off the model")
-        if abs(f["noise"].std() - model[3]) > MEAN_TOLERANCE * model[3]:
+        if args.ratio == "default" and abs(f["noise"].std() - model[3]) > MEAN_TOLERANCE * model[3]:
             faults.append("noise spread off the model")
         if hourly > hold.FALSE_GOAL or f["losses"] != 0:
             faults.append("false losses")

@@ -82,8 +82,9 @@ endfunction
 // sync, with +FILL_BYTE, or +FILL_REPEAT for a 16-bit word, in hex for fill),
 // the detector depths: +TB_DEPTH and +TENT_DEPTH, and the input ratio:
 // +SPS sets the input samples per symbol at the same clocks per sample,
-// +CPS then sets the clocks per symbol, and +HB_FILTER runs the half-band
-// at the input rate (RATE 0x201 with a CIC factor of 1)
+// +CPS then sets the clocks per symbol, +CIC the CIC factor, and
+// +HB_FILTER runs the half-band at the input rate (RATE 0x201 with a CIC
+// factor of 1) or +HB_DECIM decimates by 2 in it
 function automatic pcpm_link_t link_overrides(pcpm_link_t link);
   string    data = "pn";
   bit [7:0] fill;
@@ -94,7 +95,9 @@ function automatic pcpm_link_t link_overrides(pcpm_link_t link);
     link.samples_per_symbol = sps;
   end
   void'($value$plusargs("CPS=%f", link.clocks_per_symbol));
+  void'($value$plusargs("CIC=%d", link.cic_factor));
   if ($test$plusargs("HB_FILTER")) link.hb_mode = PCPM_HB_FILTER;
+  if ($test$plusargs("HB_DECIM")) link.hb_mode = PCPM_HB_DECIM;
   void'($value$plusargs("TB_DEPTH=%d", link.tb_depth));
   void'($value$plusargs("TENT_DEPTH=%d", link.tent_depth));
   void'($value$plusargs("EBN0=%f", link.ebn0_db));
@@ -232,9 +235,10 @@ task automatic trace_hold();
           channel.fades[f].gain_db <= -200.0)
         faded = 1;
     if (u_dut.u_sync.u_ctrl.u_stat.stat_inc_valid_s0)
-      $display("hold: sym %0d st %0d fade %0d inc %0d both %0d level %0d", tx.symbol_count, u_dut.sync_state,
-               faded, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_inc), u_dut.u_sync.u_ctrl.u_stat.stat_both,
-               u_dut.u_sync.u_ctrl.u_stat.stat_level);
+      $display("hold: sym %0d st %0d fade %0d inc %0d both %0d level %0d amp %0d scale %0d", tx.symbol_count,
+               u_dut.sync_state, faded, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_inc),
+               u_dut.u_sync.u_ctrl.u_stat.stat_both, u_dut.u_sync.u_ctrl.u_stat.stat_level,
+               u_dut.u_sync.u_amp.amp_mean, u_dut.u_sync.u_amp.amp_scale);
     if (step_seen)
       $display("hold_span: sym %0d parts %0d span %0d", tx.symbol_count, u_dut.u_sync.u_ctrl.u_stat.stat_parts,
                $signed(u_dut.u_sync.u_ctrl.u_stat.stat_span));
