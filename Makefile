@@ -115,14 +115,18 @@ ber-hw-long:
 # Loss increments of the top level on three seeds per pair (a BER run at the
 # float point, noise alone and a relock trial), against the model's table,
 # with the late and false-loss rates of the loss statistic; outside make test.
-# HOLD_RATIO=low or high runs the lowest or highest input ratio of the rate
-# plan instead of the default link, and hold-hw-ratios runs both
+# HOLD_RATIO=low, high or cic runs the lowest or highest Farrow input ratio
+# of the rate plan (4 and 7.9 samples per symbol) or 16 samples per symbol
+# through CIC 2 and the half-band instead of the default link, and
+# hold-hw-ratios runs all three, judged against the rates of the interface
+# specification's loss of lock section; outside make test
 hold-hw:
 	$(PYTHON) scripts/hold_hw.py --build $(BUILD)/hold --jobs $(JOBS) $(if $(HOLD_RATIO),--ratio $(HOLD_RATIO))
 
 hold-hw-ratios:
-	$(PYTHON) scripts/hold_hw.py --ratio low --build $(BUILD)/hold --jobs $(JOBS)
-	$(PYTHON) scripts/hold_hw.py --ratio high --build $(BUILD)/hold --jobs $(JOBS)
+	@status=0; for ratio in low high cic; do \
+	  $(PYTHON) scripts/hold_hw.py --ratio $$ratio --build $(BUILD)/hold --jobs $(JOBS) || status=1; \
+	done; exit $$status
 
 # Top-level Eb/N0 estimate in 0.5 dB steps over the float model's BER 1e-2
 # to 1e-6 span of each index pair, within 1 dB of the channel

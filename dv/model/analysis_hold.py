@@ -266,6 +266,34 @@ def late_flags(values, drop, level):
     return np.concatenate(times)
 
 
+def signal_share(ebn0_db, ratio):
+    """Amplitude share of the signal in the AGC level at ratio input samples per symbol."""
+    esn0 = 2.0 * 10.0 ** (ebn0_db / 10.0)
+    return math.sqrt(1.0 / (1.0 + ratio / esn0))
+
+
+def at_ratio(both, pair, symbols, ratio, fixed):
+    """Increments of another input ratio, in units of the thresholds in use.
+
+    The model's increments are those of the default link, INPUT_SPS input
+    samples per symbol. At ratio r the AGC gives the signal the share
+    g(r) of its level, so a good lock's increments scale by g(r)/g(INPUT_SPS),
+    and it lifts noise alone over r samples of band, so the noise at the
+    matched filter scales by sqrt(INPUT_SPS / r). Fixed thresholds see both
+    as they come. Thresholds scaled to the amplitude learnt in TRACK (loops
+    chapter, section 4.9) divide both by the same g(r)/g(INPUT_SPS), so the
+    good lock reads as at the default link and the noise by the ratio of the
+    two factors.
+    """
+    share = signal_share(EBN0_1E3[pair], ratio) / signal_share(EBN0_1E3[pair], INPUT_SPS)
+    noise = math.sqrt(INPUT_SPS / ratio)
+    drop = SETTLE + symbols
+    out = both.copy()
+    out[:, :drop] *= share if fixed else 1.0
+    out[:, drop:] *= noise if fixed else noise / share
+    return out
+
+
 def figures(both, held, symbols, level_k=LEVEL_K, clip=CLIP):
     """Increment moments, span laws and measured counts of one pair and seed."""
     level = level_k / 16.0
@@ -332,6 +360,10 @@ def main():
     parser.add_argument("--load", help="folder of kept increments, read instead of running the model")
     parser.add_argument("--level", type=int, default=LEVEL_K, help="level k, sixteenths of P + Q")
     parser.add_argument("--clip", type=float, default=CLIP, help="clip, times P + Q")
+    parser.add_argument("--ratio", type=float, default=INPUT_SPS,
+                        help="input samples per symbol ahead of the AGC, the default link's by default")
+    parser.add_argument("--fixed", action="store_true",
+                        help="thresholds fixed in branch-metric LSBs instead of scaled to the learnt amplitude")
     args = parser.parse_args()
     trials = 4 if args.smoke else args.trials
     symbols = 1024 if args.smoke else args.symbols
@@ -352,7 +384,12 @@ def main():
         for pair, seed, both, held in runs:
             np.savez(os.path.join(args.save, f"hold_pair{pair}_seed{seed}.npz"), both=both, held=held)
     level_k, clip = args.level, args.clip
+    if args.ratio != INPUT_SPS or args.fixed:
+        runs = [(pair, seed, at_ratio(both, pair, symbols, args.ratio, args.fixed), held)
+                for pair, seed, both, held in runs]
     rows = [(pair, seed, figures(both, held, symbols, level_k, clip)) for pair, seed, both, held in runs]
+    print(f"Input ratio {args.ratio:g} samples per symbol, thresholds "
+          f"{'fixed' if args.fixed else 'scaled to the learnt amplitude'}")
 
     print(f"Loss increments (peak + resolver clipped to {clip:g}(P + Q), less the level {level_k}/16), units of "
           f"P + Q. Good lock at the float 1e-3 Eb/N0 in TRACK with the gear steps, trials whose instant stayed within "
@@ -386,7 +423,7 @@ def main():
               f"{'  MISS' if miss else ''}")
     print(f"Goals: late below {LATE_GOAL:.0e} per dropout, false at most {FALSE_GOAL:.3f} per hour; "
           f"{len(rows) - failed} of {len(rows)} rows meet both")
-    if not args.smoke and (level_k, clip) == (LEVEL_K, CLIP):
+    if not args.smoke and (level_k, clip) == (LEVEL_K, CLIP) and args.ratio == INPUT_SPS and not args.fixed:
         write_table(rows, trials, symbols)
     return 0
 
