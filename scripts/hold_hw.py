@@ -222,6 +222,19 @@ def main():
         print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {false_span:10.2e} {hourly:10.2e} {false_chernoff * per_hour:9.2e} "
               f"{f['losses']:6d} {f['noise_parts'].size:5d} {late:9.2e} {one_span:9.2e}  "
               f"{'; '.join(faults) if faults else 'pass'}")
+    # The far tail of one seed's law moves by a factor of ten or more from
+    # seed to seed; the pooled law of each pair is printed beside the rows,
+    # which alone are judged
+    print("Pooled over the seeds of each pair (not judged)")
+    for pair in sorted({row[0] for row in rows}):
+        runs = [f for p, _, f in rows if p == pair]
+        good = np.concatenate([f["good"] for f in runs])
+        parts = np.concatenate([f["good"][:f["good"].size // hold.PART * hold.PART].reshape(-1, hold.PART).sum(axis=1)
+                                for f in runs])
+        ratio = float(parts.var() / (hold.PART * good.var()))
+        false_span, _, late, _ = hold.rates(good, ratio, np.concatenate([f["noise_parts"] for f in runs]))
+        print(f"  {PAIR_NAMES[pair]:<13} good mean {good.mean():6.3f} std {good.std():6.3f} false/span "
+              f"{false_span:9.2e} false/hour {false_span * per_hour:9.2e} late {late:9.2e}")
     print(f"{len(rows) - failed} of {len(rows)} rows pass")
     return 1 if failed else 0
 
