@@ -607,7 +607,10 @@ given number of bits.
      - ACQ_VERIFY0
      - 0x0140_0140
      - ``[15:0]`` verify peak threshold, ``[31:16]`` verify resolver
-       threshold, branch-metric LSBs, used while index pair 0 is active
+       threshold, branch-metric LSBs at the pair's reference amplitude,
+       used while index pair 0 is active. Both are scaled to the measured
+       signal amplitude (pcpm_sync timing loop, lock and acquisition,
+       section 4.9)
    * - 0x0D4
      - ACQ_VERIFY1
      - 0x0180_0200
@@ -620,7 +623,7 @@ given number of bits.
      - ACQ_HOLD
      - 0x0000_010A
      - ``[3:0]`` loss level, in sixteenths of the sum of the active pair's
-       verify thresholds, ``[8]`` loss statistic enable. The statistic is
+       scaled verify thresholds, ``[8]`` loss statistic enable. The statistic is
        specified in pcpm_sync timing loop, lock and acquisition, section
        4.5, and its rates are given in section 12
    * - 0x0E0
@@ -1488,16 +1491,30 @@ symbol rate apart. It finds the equivalence above as the only rival that
 cannot be told apart over 6,000 symbols at 30 dB Eb/N0. It then reads the
 framed payloads of the cold-start tests with a 16-state trellis under each
 index phase, symbol timing in steps of 1/8 symbol and carrier offsets f and
+f ± Rs/32, and gives the figures of this section. The slopes of the payloads
+of period four are those of every such payload under either alignment to
+the index phase, split by the payload judgement, and the analysis fails
+when a payload that the judgement releases gives the detector less than a
+quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+12. Loss of lock
+================
 
 In TRACK the acquisition controller declares a loss of lock when the
 carrier, timing or trellis lock flag falls, or when the loss statistic
 flags one (pcpm_sync timing loop, lock and acquisition, section 4.5). It
 then enters LOST, sets IRQ_STATUS.LOST and counts the loss. The
 statistic is the mean of the verify increments over the last 192
-symbols, each clipped to 4 times the sum P + Q of the active pair's
-verify thresholds, against the level ACQ_HOLD ``[3:0]`` in sixteenths of
-P + Q. It flags a dropout that the lock flags miss, because the AGC lifts
-noise alone to the level of a signal.
+symbols, each clipped to 4 times the sum P' + Q' of the active pair's
+scaled verify thresholds, against the level ACQ_HOLD ``[3:0]`` in
+sixteenths of P' + Q'. It flags a dropout that the lock flags miss,
+because the AGC lifts noise alone to the level of a signal. The
+thresholds of the verify windows and of the statistic are scaled to a
+mean of the on-time magnitude learnt in TRACK (section 4.9 of the same
+chapter), because the AGC levels the whole input band and the signal's
+share of its level falls as the input samples per symbol rise. A good
+lock's increments then keep the law of the default link at every input
+ratio.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and
@@ -1532,17 +1549,17 @@ symbol rate.
 
 The late rate of pair {4/16,5/16} misses its goal by 4% on one of the
 three model seeds and meets it on the other five seeds (at most 8.2e-4).
+The table holds for the default link, 5 input samples per symbol. The
+top level measured the same rates at 4 and 7.9 Farrow input samples per
+symbol and at 16 through CIC 2 and the half-band (``make
+hold-hw-ratios``, pcpm_sync timing loop, lock and acquisition, section
+4.6): every late rate lies below 5.8e-4, pairs {5/16,6/16} and
+{9/16,10/16} are dropped at most 2.7e-4 times per hour, and pair
+{4/16,5/16} at most 0.058 times at 4 samples per symbol and 0.12 and 0.29
+times pooled over three seeds at 7.9 and 16, where single seeds whose
+BER run itself reads about twice the float 1e-3 point reach 0.81 and 22.
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync
 timing loop, lock and acquisition, section 4.6). A lower level flags
 later and drops a lock less often.
-=======
-f ± Rs/32, and gives the figures of this section. The slopes of the payloads
-of period four are those of every such payload under either alignment to
-the index phase, split by the payload judgement, and the analysis fails
-when a payload that the judgement releases gives the detector less than a
-quarter of its slope on random data, or a 16-bit fill word less than 13%.
-
-12. Loss of lock
-=========

@@ -1603,10 +1603,12 @@ not fail them. Further weaknesses found by reasoning are listed below.
   ppm value until the resolver switches, and PLL must pull it back.
 * The symbol phase is not searched again after FINE, which the review of
   the acquisition redesign proposed for the drift at 100 ppm.
-* The verify thresholds are fixed numbers of branch-metric LSBs. The AGC
-  levels the wideband input, so at high sample ratios the statistics shrink
-  with the share of noise in that level and verify fails at the threshold
-  Eb/N0 (the 0.5 Msym/s trial).
+* The verify thresholds and the loss level follow the on-time amplitude
+  learnt in TRACK (loops chapter, section 4.9), but the acquisition after
+  IDLE, a restart or a commit verifies at the reference amplitude of the
+  pair. The AGC levels the wideband input, so at high sample ratios the
+  statistics of that first acquisition still shrink with the share of
+  noise in the level (the 0.5 Msym/s trial).
 * ``tb_x_mf`` drops ``vit_tent_valid`` at the end of a request row with no
   idle clock after it. Two adjacent request rows would lose the second
   request under Verilator (section Remaining gaps). The present streams

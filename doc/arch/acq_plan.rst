@@ -186,7 +186,8 @@ pair. It passes when both sums are zero or more at its last tick and all
 three lock flags are high, so each mean is compared with its threshold
 without a divide. The thresholds in LSB of the branch metric, with \|Y_on\|
 = 25,600 at the AGC reference, are listed below. Each pair has its own
-register, and the one of the committed pair is used.
+register, and the one of the committed pair is used, scaled to the
+measured signal amplitude (loops chapter, section 4.9).
 
 .. list-table::
    :header-rows: 1
@@ -691,10 +692,13 @@ verify use of this chapter, and was not run again. The model count of 200
 trials per pair that the acquisition target asks for is given in section
 10.4. The causes of the missed cold starts are given in sections
 10.1 and 10.3. The verify thresholds
-are fixed fractions of \|Y_on\| at the AGC reference, and at 40 samples
-per symbol noise fills most of the AGC level, so \|Y_on\| at the matched
-filter is lower there and the margin over the thresholds smaller. They do
-not follow the measured level.
+are fractions of \|Y_on\| at the reference amplitude of each pair, scaled
+to the on-time magnitude learnt in TRACK (loops chapter, section 4.9).
+At 40 samples per symbol noise fills most of the AGC level, so \|Y_on\|
+at the matched filter is lower there. The acquisition after IDLE, a
+restart or a commit verifies at the reference, with the smaller margin
+that this leaves at high input ratios, and every later one, in LOST
+included, at the learnt amplitude.
 
 10.1 Missed threshold cold starts
 ---------------------------------

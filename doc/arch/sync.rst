@@ -1201,17 +1201,20 @@ the loss statistic of section 4.5 flags a dropout instead.
 
 In TRACK the controller also judges the lock from the verify increments of
 ``pcpm_srch``, which measure how far the centre trellis outgrows its
-neighbours and the other hypothesis and so do not follow the AGC level.
-With P = ``reg_verify_peak``, Q = ``reg_verify_res`` and k =
-``reg_hold_level``, each increment x = ``srch_peak_inc`` + ``srch_res_inc``
-is clipped to ±L, L = 4·(P + Q), and the level T = ⌊k·(P + Q)/16⌋ is
-taken off, so the loss increment is min(max(x, −L), L) − T. A value of x exactly
-at a limit gives the same increment clipped or not. For an increment whose
-``srch_inc_valid`` comes in clock c, L and T are formed from P, Q and k of
-clock c − 2. Every increment keeps the L and T it was taken with, so a
-write to ACQ_HOLD or to the active ACQ_VERIFYn register in TRACK changes
-only the increments whose ``srch_inc_valid`` comes two or more clocks
-after the register changes.
+neighbours and the other hypothesis. They grow with the signal amplitude
+at the matched filter, so they are judged against thresholds scaled to its
+measured mean (section 4.9). With P' and Q' the scaled peak and resolver
+thresholds and k' the delayed ``reg_hold_level`` of section 4.9, each
+increment x = ``srch_peak_inc`` + ``srch_res_inc`` is clipped to ±L,
+L = 4·(P' + Q'), and the level T = ⌊k'·(P' + Q')/16⌋ is taken off, so the
+loss increment is min(max(x, −L), L) − T. A value of x exactly at a limit
+gives the same increment clipped or not. For an increment whose
+``srch_inc_valid`` comes in clock c, L and T are formed from P', Q' and k'
+of clock c − 2, and so from ``reg_verify_peak``, ``reg_verify_res``,
+``reg_hold_level`` and the scale s of clock c − 5. Every increment keeps
+the L and T it was taken with, so a write to ACQ_HOLD or to the active
+ACQ_VERIFYn register in TRACK changes only the increments whose
+``srch_inc_valid`` comes five or more clocks after the register changes.
 
 The ticks of TRACK are counted from its entry, and every 32nd tick ends a
 part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
@@ -1221,9 +1224,9 @@ that ends, and one in clock s or later in the next part. The first part of
 TRACK counts the increments from the clock of the decision that enters
 TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
 negative H means that the clipped mean of x over the span is below T. A
-part is held in 32 bits and H in 35 bits. At the largest thresholds an
-increment reaches L + T = 647,158 in size and H 124,254,336, within 28
-bits.
+part is held in 32 bits and H in 35 bits. P' and Q' are below 2^18, so
+an increment lies within −(L + T) > −2^22 and L − T < 2^21, and H within
+6·32·2^22 < 2^30.
 
 H includes the part ended in clock s + 1 from clock s + 3 on. The count
 of ended parts rises in the same clock, so the sixth part is in H from
@@ -1244,9 +1247,10 @@ of more than 64 ticks also checks the last 64 ticks before the entry
 
 The clip keeps single large increments from holding a span up. After the
 clip the noise increments still spread wider than those of a good lock
-(3.0 to 3.2 against 2.0 to 2.2 times P + Q), and 38 to 48% of the noise
+(3.0 to 3.2 against 2.0 to 2.2 times P' + Q'), and 38 to 48% of the noise
 increments and 32 to 41% of the good-lock increments reach it. The
-choice of L and k is set out in section 4.6.
+choice of L and k is set out in section 4.6. In sections 4.6 and 4.9
+increments are counted in units of P' + Q', clipped and less the level.
 
 4.6 Loss level and rates
 ------------------------
@@ -1453,10 +1457,13 @@ listed below.
      - 1.2e-22
      - 3.7e-13
 
-The same measured at the top level are listed below. The good-lock
-increments match the model within 0.03 of P + Q in mean and 0.02 in
-spread, and the noise increments within 0.04 in mean. The top-level noise
-spreads 0.10 to 0.13 narrower, and its late rates are lower.
+The same measured at the top level on the design with the threshold
+scale (the mean scale of TRACK reads 1.000 to 1.001 at this link) are
+listed below. The good-lock increments match the model within 0.06 of
+P' + Q' in mean and 0.03 in spread, and the noise increments within 0.03
+in mean. The top-level noise spreads 0.10 to 0.12 narrower, and its late
+rates are lower. The design before the scale read the same on pair
+{4/16,5/16} to within 0.002 in every mean and 3% in every rate.
 
 .. list-table::
    :header-rows: 1
@@ -1473,90 +1480,93 @@ spreads 0.10 to 0.13 narrower, and its late rates are lower.
      - False per hour
    * - {4/16,5/16}
      - 1
-     - 1.096
-     - 2.172
-     - −0.547
+     - 1.101
+     - 2.177
+     - −0.542
      - 3.058
-     - 2.3e-04
-     - 1.3e-11
-     - 0.042
+     - 3.4e-4
+     - 1.2e-11
+     - 0.039
    * - {4/16,5/16}
      - 2
-     - 1.076
-     - 2.182
+     - 1.096
+     - 2.170
      - −0.527
-     - 3.075
-     - 4.6e-04
-     - 3.4e-11
-     - 0.110
+     - 3.059
+     - 6.6e-4
+     - 1.3e-11
+     - 0.041
    * - {4/16,5/16}
      - 3
-     - 1.091
-     - 2.176
-     - −0.514
-     - 3.061
-     - 7.5e-04
-     - 1.7e-11
-     - 0.056
+     - 1.064
+     - 2.196
+     - −0.539
+     - 3.050
+     - 4.5e-4
+     - 7.0e-11
+     - 0.228
    * - {5/16,6/16}
      - 1
+     - 1.301
+     - 2.146
+     - −0.549
+     - 2.935
+     - 1.6e-4
+     - 2.8e-15
+     - 9.0e-6
+   * - {5/16,6/16}
+     - 2
      - 1.297
-     - 2.148
-     - −0.548
-     - 2.941
-     - 9.7e-05
+     - 2.156
+     - −0.565
+     - 2.929
+     - 9.8e-5
      - 9.3e-15
-     - 3.0e-05
-   * - {5/16,6/16}
-     - 2
-     - 1.295
-     - 2.153
-     - −0.553
-     - 2.953
-     - 1.4e-04
-     - 8.8e-15
-     - 2.8e-05
+     - 3.0e-5
    * - {5/16,6/16}
      - 3
-     - 1.281
-     - 2.163
-     - −0.560
-     - 2.947
-     - 1.3e-04
-     - 1.6e-13
-     - 5.1e-04
+     - 1.291
+     - 2.158
+     - −0.563
+     - 2.934
+     - 1.4e-4
+     - 4.2e-14
+     - 1.4e-4
    * - {9/16,10/16}
      - 1
-     - 1.635
-     - 2.022
-     - −0.559
-     - 2.839
-     - 1.1e-05
-     - 1.9e-20
-     - 6.1e-11
+     - 1.642
+     - 2.010
+     - −0.557
+     - 2.835
+     - 1.5e-5
+     - 5.9e-21
+     - 1.9e-11
    * - {9/16,10/16}
      - 2
-     - 1.636
+     - 1.639
      - 2.016
-     - −0.576
-     - 2.830
-     - 1.2e-05
-     - 2.3e-21
-     - 7.5e-12
+     - −0.563
+     - 2.837
+     - 3.0e-5
+     - 3.3e-21
+     - 1.1e-11
    * - {9/16,10/16}
      - 3
-     - 1.651
-     - 2.008
-     - −0.563
-     - 2.843
-     - 2.9e-05
-     - 2.3e-22
-     - 7.6e-13
+     - 1.645
+     - 2.015
+     - −0.567
+     - 2.839
+     - 1.5e-5
+     - 1.1e-22
+     - 3.5e-13
 
-Pair {4/16,5/16} is dropped at most 0.11 times per hour at the top level
-and 0.067 in the model, about 1 to 3 times per day. Its late rate reaches
-1.04e-3 on model seed 3, 4% above the goal, and at most 7.5e-4 at the top
-level (Known issues, ``sync:hold_late_flag``). Pairs {5/16,6/16} and
+Pair {4/16,5/16} is dropped 0.039 and 0.041 times per hour at the top
+level on seeds 1 and 2 and 0.067 at most in the model, about 1 to 2 times
+per day, but 0.228 times on top-level seed 3, above the goal, where the
+BER run itself reads 324 errors in 200,384 bits against 210 and 234 on
+the other seeds (Known issues, ``sync:hold_false_loss``). Its late rate
+reaches 1.04e-3 on model seed 3, 4% above the goal, and at most 6.6e-4 at
+the top level (Known issues, ``sync:hold_late_flag``). Pairs {5/16,6/16} and
 {9/16,10/16} have a wide margin to both goals, and software can raise
 their level. The model flagged every one of its 1,536 dropouts per seed
 within 214 symbols.
@@ -1570,6 +1580,114 @@ All six came 700 to 2,050 symbols after the entry to TRACK, none in the
 spread about twice as wide through each of them. They are early-TRACK
 events of the loops, and the law above covers a settled lock only (Known
 issues, ``model:loss_good_lock``).
+
+The rates above are those of the default link, 5 input samples per
+symbol. At another input ratio the thresholds follow the amplitude learnt
+in TRACK (section 4.9). The model, run with fixed thresholds and with
+scaled ones (``analysis_hold.py --ratio`` and ``--fixed`` on the
+increments of 24 trials per seed), gives the false losses per hour at
+28.75 Msym/s of pair {4/16,5/16} (and of pair {5/16,6/16} where it
+misses) as the range over its three seeds below. With scaled thresholds
+the good lock reads as at the default link at every ratio, and the late
+rate falls with the ratio, because the AGC lifts noise alone over a wider
+band and less of it reaches the matched filter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Input ratio
+     - False per hour, fixed
+     - False per hour, scaled
+     - Late per dropout, scaled
+   * - 4
+     - 0.043 to 0.098
+     - 0.055 to 0.122
+     - 6.2e-04 to 8.8e-04
+   * - 5
+     - 0.055 to 0.122
+     - 0.055 to 0.122
+     - 4.4e-04 to 6.3e-04
+   * - 7.9
+     - 0.107 to 0.226
+     - 0.055 to 0.122
+     - 2.0e-04 to 3.0e-04
+   * - 16
+     - 0.65 to 1.15
+     - 0.055 to 0.122
+     - 6.0e-05 to 9.4e-05
+   * - 40
+     - 60 to 96; {5/16,6/16} 0.49 to 0.75
+     - 0.055 to 0.122
+     - 1.6e-05 to 2.3e-05
+
+A link at r input samples per symbol runs at most at 143.75/r Msym/s, so
+its rate per hour is lower by that share (0.63 at 7.9, 0.09 at 40). The
+top level (``make hold-hw-ratios``, three seeds per pair, the noise
+increments taken against the thresholds that the good lock of the same
+seed learnt) measured the figures below before the scale (fixed) and
+with it, at 28.75 Msym/s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 26 26 22
+
+   * - Input ratio
+     - Pair
+     - False per hour, fixed, per seed (pooled)
+     - False per hour, scaled, per seed (pooled)
+     - Late per dropout, scaled
+   * - 4
+     - {4/16,5/16}
+     - 0.0055 to 0.051 (0.016)
+     - 0.0063 to 0.058 (0.018)
+     - 3.8e-4 to 5.8e-4
+   * - 4
+     - {5/16,6/16}
+     - 9.0e-7 (seed 1)
+     - 1.1e-6 to 3.1e-5
+     - 1.5e-4 to 2.6e-4
+   * - 4
+     - {9/16,10/16}
+     - not run
+     - below 1e-11
+     - 2.1e-5 to 2.8e-5
+   * - 7.9
+     - {4/16,5/16}
+     - 0.015 to 1.26 (0.19)
+     - 0.0088 to 0.81 (0.12)
+     - 1.3e-4 to 2.2e-4
+   * - 7.9
+     - {5/16,6/16}
+     - 4.3e-5 (seed 1)
+     - 2.1e-5 to 2.7e-4
+     - 2.1e-5 to 6.6e-5
+   * - 7.9
+     - {9/16,10/16}
+     - not run
+     - below 1e-12
+     - 5.1e-6 to 7.6e-6
+   * - 16
+     - {4/16,5/16}
+     - 0.084 to 118 (2.0)
+     - 0.0086 to 22 (0.29)
+     - 1.8e-5 to 3.4e-5
+
+The learnt scale read 1.014 at 4, 0.956, 0.944 and 0.919 at 7.9 for the
+three pairs, and 0.843 at 16 for pair {4/16,5/16}, and with it the mean of
+the good-lock increments of that pair came back from 1.054 to 1.086
+(pooled) at 7.9 and from 0.941 to 1.065 at 16, against 1.076 to 1.096 at
+the default link, at an unchanged spread. The late rate rises a little at
+7.9 and 16, where the thresholds of the dropout are those of the learnt
+scale, and stays below 2.2e-4. Pair {4/16,5/16} still misses the false
+goal on seeds 1 and 3 at 7.9 (0.17 and 0.81 per hour, 0.11 and 0.51 at the
+18.2 Msym/s that this ratio allows) and on seed 3 at 16 (22 per hour):
+those BER runs themselves read 473, 458 and 670 errors in 200,384 bits
+at 9.13 dB, where the others and the default link read 220 to 275, so
+their good lock is weaker than the float 1e-3 point assumes. The rate of
+a seed is a far tail of its measured law and moves by a factor of ten or
+more from seed to seed, which the pooled figures smooth. None of the
+top-level runs of this section saw a loss of lock.
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -1677,6 +1795,99 @@ M is a signed value with 6 fraction bits over the 26 bits of I, formed in
   tick's update.
 
 ``sync_timing_int`` and the correction are not affected.
+
+4.9 Threshold scale
+-------------------
+
+The verify increments are differences of trellis metric growths, so their
+mean and spread grow in proportion to the signal amplitude at the matched
+filter. That amplitude is the AGC gain times the signal, and the AGC
+levels the whole input band ahead of the resampler (input conditioning
+chapter), noise included. At a given Eb/N0 the signal's share of the AGC
+level therefore falls as the input samples per symbol r rise: the signal
+holds Es/(Es + r·N0) of the input power, and its amplitude share is the
+square root of that. At the float 1e-3 point of pair {5/16,6/16} (Es/N0 =
+11.0 dB) the share is 0.88 at r = 4, 0.85 at r = 5, 0.79 at r = 7.9 and
+about 0.5 at the 40 input samples per symbol of 0.5 Msym/s through CIC 5
+and the half-band. Thresholds fixed in branch-metric LSBs take a larger
+share of the increments as r rises, in the verify windows, their tail and
+the loss level alike, and the statistic then misses the rates of section
+4.6 at the high input ratios of the rate plan.
+
+The controller therefore scales P, Q and the level to a running mean Ā of
+the on-time magnitude of a good lock, which follows the same gain and
+signal share as the increments. For each ``ssp_dec_valid`` in TRACK
+without a blank mark it forms the magnitude estimate
+
+  m = min(max(\|Re Y_on\|, \|Im Y_on\|) + ⌊min(\|Re Y_on\|, \|Im Y_on\|)/2⌋,
+  65,535),
+
+which lies within 0 and +12% of \|Y_on\|, and moves Ā by
+⌊(2^12·m − Ā)/2^g⌋, Ā holding 12 fraction bits. Ā holds its value in
+every other state. IDLE, ``reg_acq_restart`` and ``reg_commit_acq`` set Ā
+to 2^12·A_n, the reference amplitude of the active pair, and the gear g to
+6, and drop an estimate in flight. g steps up by one after 2^g estimates
+until it reaches 12, so the time constant grows from 64 symbols to 4,096
+over the first 4,032 estimates of TRACK. From the integer part
+Ā_i = ⌊Ā/2^12⌋ the
+scale is s = ⌊Ā_i·R_n/2^15⌋ in units of 2^−15, R_n = ⌈2^30/A_n⌉, n being
+``reg_index_pair`` (the reserved value 3 takes pair 0), and the scaled
+thresholds are
+
+  P' = ⌊P·s/2^15⌋,  Q' = ⌊Q·s/2^15⌋,
+
+with P = ``reg_verify_peak`` and Q = ``reg_verify_res``. k' is
+``reg_hold_level`` delayed with them. P', Q' and k' of clock c are formed
+from P, Q, k and s of clock c − 3. For an estimate whose ``ssp_dec_valid``
+comes in clock d, Ā changes in clock d + 6, s in clock d + 9 and P' and Q'
+in clock d + 12. Ā_i and R_n are below 2^16, so s is below 4 and P' and
+Q' below 2^18. Each product is formed from two partial products of up to
+16 by 9 bits in one clock and their sum in the next.
+
+A_n is the mean of Ā_i in TRACK on the link of the BER runs (5 input
+samples per symbol, no half-band, 1% offset, 100 ppm) at the pair's float
+1e-3 point (seed 1 of ``make ber-hw`` at the first point). A mean of A_n
+gives s = 2^15 exactly, so the registers keep their meaning and the rates
+of section 4.6 hold at that link, and at any other ratio or Eb/N0 the
+thresholds keep the same share of the signal amplitude once the mean has
+settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Pair
+     - Eb/N0 (dB)
+     - A_n
+     - R_n
+   * - {4/16,5/16}
+     - 9.13
+     - 25,378
+     - 42,310
+   * - {5/16,6/16}
+     - 8.00
+     - 25,008
+     - 42,936
+   * - {9/16,10/16}
+     - 5.78
+     - 23,826
+     - 45,066
+
+The mean is learnt in TRACK alone because on noise alone the AGC lifts
+the noise to its level, and the on-time magnitude of noise is well below
+that of a signal: a mean taken in every state read 11,063 after 200,000
+symbols of noise alone, against 23,613 over a good lock of pair
+{5/16,6/16} at 7.9 input samples per symbol and 8.00 dB. A mean taken on
+noise would lower the thresholds of the very windows that must reject it.
+The acquisition that follows IDLE, a restart or a commit therefore
+verifies at the reference, as before the scale, and every later one
+(after a failed verify, a LOST timeout or in LOST) at the amplitude of the
+last lock. In TRACK a dropout moves Ā towards the noise magnitude for up
+to 256 symbols before it is flagged, by at most 6.1% of the way at the
+time constant of 4,096 symbols, so the span that flags it is judged
+against thresholds at most about 3% below those of the lock before it.
+A change of the signal level or of the AGC gain in TRACK is followed
+within a few thousand symbols.
 
 5. Acquisition controller
 =========================
@@ -1841,14 +2052,15 @@ which stops the search unit.
 
 A verify window keeps two 38-bit sums, cleared at its start, which hold
 any window of up to 65,535 increments without wrapping. Each
-``srch_inc_valid`` adds ``srch_peak_inc`` − ``reg_verify_peak`` to the peak
-sum and ``srch_res_inc`` − ``reg_verify_res`` to the resolver sum, which
-equals comparing the window means with the thresholds. An increment reaches
-the sums two clocks after its ``srch_inc_valid``. The window passes on its
-last tick when both sums, with every increment seen up to that clock, are
-zero or more and all three lock outputs are high. For an increment whose
-``srch_inc_valid`` comes in clock c, the sums subtract ``reg_verify_peak``
-and ``reg_verify_res`` of clock c.
+``srch_inc_valid`` adds ``srch_peak_inc`` − P' to the peak sum and
+``srch_res_inc`` − Q' to the resolver sum, P' and Q' being the scaled
+thresholds of section 4.9, which equals comparing the window means with
+the thresholds. An increment reaches the sums two clocks after its
+``srch_inc_valid``. The window passes on its last tick when both sums, with
+every increment seen up to that clock, are zero or more and all three lock
+outputs are high. For an increment whose ``srch_inc_valid`` comes in clock
+c, the sums subtract P' and Q' of clock c, formed from ``reg_verify_peak``,
+``reg_verify_res`` and the scale of clock c − 3.
 
 A window also keeps a tail sum, which adds the loss increment of section
 4.5 for every increment, with P, Q and k taken in the same clocks as
@@ -1856,7 +2068,7 @@ there. With
 ``reg_hold_enable`` high in the clock of the decision on the last tick,
 the window passes only if the tail sum is zero or more as well. The tail
 sum runs whatever the enable, so raising it during a window applies the
-tail to that window. The sum is 29 bits wide and holds 128 increments
+tail to that window. The sum is 31 bits wide and holds 128 increments
 without wrapping. It is cleared with the window sums, and in a window of
 N > 64 ticks it restarts on tick N − 64 the way a part of the loss span
 restarts on its last tick.
@@ -1980,8 +2192,10 @@ The unit testbench is the ``unit_sync`` row of ``dv/tests.list``, run by
 ``make test``. It drives
 synthetic symbol streams, answers each search dwell from a stub of
 ``pcpm_srch``, and models the lock detectors and the timing loop from this
-document, comparing them with the outputs on every symbol. The
-cases are listed below.
+document, comparing them with the outputs on every symbol. Every case but
+``amplitude_scale`` holds the threshold scale of section 4.9 at 1.0 by a
+force on its register, so that P' = P and Q' = Q there, with the latency
+of section 4.5. The cases are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2092,3 +2306,14 @@ cases are listed below.
        the clock of a tick, so that the LOST load comes in the clock after
        it, leaves M at exactly 2^6 times the oldest history copy. Each
        tick would have moved M (section 4.8)
+   * - ``amplitude_scale``
+     - With the scale released, a model of section 4.9 checks Ā, s, P',
+       Q' and k' one clock before every decided strobe: the reference and
+       a scale of exactly 1.0 in IDLE for every pair value, the mean held
+       through the acquisition, 1,200 symbols of TRACK at two amplitudes
+       across the gear steps with one value in 97 at full scale (the
+       16-bit limit) and eight marked symbols, the largest peak threshold
+       and level, the mean held through LOST, and the reference again
+       after a restart. Bound assertions check one estimate in flight,
+       estimates of TRACK only, a mean that moves only with an update or
+       a clear, and the gear steps
