@@ -1537,11 +1537,11 @@ symbol rate.
    * - {4/16,5/16}
      - 9.1
      - 1.04e-3
-     - 0.11
+     - 0.23
    * - {5/16,6/16}
      - 8.0
      - 5.9e-4
-     - 5.1e-4
+     - 2.1e-4
    * - {9/16,10/16}
      - 5.8
      - 8.4e-5
@@ -1549,6 +1549,9 @@ symbol rate.
 
 The late rate of pair {4/16,5/16} misses its goal by 4% on one of the
 three model seeds and meets it on the other five seeds (at most 8.2e-4).
+Its false-loss rate misses the goal on one top-level seed (0.23 per hour,
+a BER run of 324 errors in 200,384 bits against 210 and 234 on the other
+seeds) and meets it on the other five (at most 0.067).
 The table holds for the default link, 5 input samples per symbol. The
 top level measured the same rates at 4 and 7.9 Farrow input samples per
 symbol and at 16 through CIC 2 and the half-band (``make
