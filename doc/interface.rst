@@ -1557,7 +1557,7 @@ top level measured the same rates at 4 and 7.9 Farrow input samples per
 symbol and at 16 through CIC 2 and the half-band (``make
 hold-hw-ratios``, pcpm_sync timing loop, lock and acquisition, section
 4.6): every late rate lies below 5.8e-4, pairs {5/16,6/16} and
-{9/16,10/16} are dropped at most 2.7e-4 times per hour, and pair
+{9/16,10/16} are dropped at most 5.8e-4 times per hour, and pair
 {4/16,5/16} at most 0.058 times at 4 samples per symbol and 0.12 and 0.29
 times pooled over three seeds at 7.9 and 16, where single seeds whose
 BER run itself reads about twice the float 1e-3 point reach 0.81 and 22.

@@ -1672,9 +1672,20 @@ with it, at 28.75 Msym/s.
      - 0.084 to 118 (2.0)
      - 0.0086 to 22 (0.29)
      - 1.8e-5 to 3.4e-5
+   * - 16
+     - {5/16,6/16}
+     - not run
+     - 3.4e-6 to 5.8e-4
+     - 2.0e-6 to 3.9e-6
+   * - 16
+     - {9/16,10/16}
+     - not run
+     - below 1e-12
+     - 4.8e-7 to 7.7e-7
 
-The learnt scale read 1.014 at 4, 0.956, 0.944 and 0.919 at 7.9 for the
-three pairs, and 0.843 at 16 for pair {4/16,5/16}, and with it the mean of
+The learnt scale read 1.014 at 4, 0.956, 0.944 and 0.919 at 7.9 and
+0.843, 0.810 and 0.735 at 16 for the three pairs, close to the signal
+share of the AGC level, and with it the mean of
 the good-lock increments of that pair came back from 1.054 to 1.086
 (pooled) at 7.9 and from 0.941 to 1.065 at 16, against 1.076 to 1.096 at
 the default link, at an unchanged spread. The late rate rises a little at
