@@ -361,7 +361,7 @@ module pcpm_sync (
   pcpm_sync_amp u_amp (
       .clk            (clk),
       .rst_n          (rst_n),
-      .amp_clear      ((sync_state == PCPM_ACQ_IDLE) | reg_acq_restart | reg_commit_acq),
+      .amp_clear      ((sync_state != PCPM_ACQ_TRACK) | reg_acq_restart | reg_commit_acq),
       .amp_track      (sync_state == PCPM_ACQ_TRACK),
       .reg_index_pair (reg_index_pair),
       .reg_verify_peak(reg_verify_peak),

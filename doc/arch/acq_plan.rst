@@ -692,13 +692,12 @@ verify use of this chapter, and was not run again. The model count of 200
 trials per pair that the acquisition target asks for is given in section
 10.4. The causes of the missed cold starts are given in sections
 10.1 and 10.3. The verify thresholds
-are fractions of \|Y_on\| at the reference amplitude of each pair, scaled
-to the on-time magnitude learnt in TRACK (loops chapter, section 4.9).
-At 40 samples per symbol noise fills most of the AGC level, so \|Y_on\|
-at the matched filter is lower there. The acquisition after IDLE, a
-restart or a commit verifies at the reference, with the smaller margin
-that this leaves at high input ratios, and every later one, in LOST
-included, at the learnt amplitude.
+are fractions of \|Y_on\| at the reference amplitude of each pair, and
+only the loss statistic of TRACK scales them to the on-time magnitude
+learnt there (loops chapter, section 4.9). At 40 samples per symbol noise
+fills most of the AGC level, so \|Y_on\| at the matched filter is lower
+there, and every verify window, in LOST included, runs at the reference
+with the smaller margin that this leaves at high input ratios.
 
 10.1 Missed threshold cold starts
 ---------------------------------

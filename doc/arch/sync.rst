@@ -1834,11 +1834,12 @@ without a blank mark it forms the magnitude estimate
   65,535),
 
 which lies within 0 and +12% of \|Y_on\|, and moves Ā by
-⌊(2^12·m − Ā)/2^g⌋, Ā holding 12 fraction bits. Ā holds its value in
-every other state. IDLE, ``reg_acq_restart`` and ``reg_commit_acq`` set Ā
-to 2^12·A_n, the reference amplitude of the active pair, and the gear g to
-6, and drop an estimate in flight. g steps up by one after 2^g estimates
-until it reaches 12, so the time constant grows from 64 symbols to 4,096
+⌊(2^12·m − Ā)/2^g⌋, Ā holding 12 fraction bits. In every clock whose
+``sync_state`` is not TRACK, and on ``reg_acq_restart`` and
+``reg_commit_acq``, Ā is set to 2^12·A_n, the reference amplitude of the
+active pair, the gear g to 6, and an estimate in flight is dropped, also
+one whose ``ssp_dec_valid`` came in the last clocks of TRACK. g steps up
+by one after 2^g estimates until it reaches 12, so the time constant grows from 64 symbols to 4,096
 over the first 4,032 estimates of TRACK. From the integer part
 Ā_i = ⌊Ā/2^12⌋ the
 scale is s = ⌊Ā_i·R_n/2^15⌋ in units of 2^−15, R_n = ⌈2^30/A_n⌉, n being
@@ -1890,15 +1891,19 @@ that of a signal: a mean taken in every state read 11,063 after 200,000
 symbols of noise alone, against 23,613 over a good lock of pair
 {5/16,6/16} at 7.9 input samples per symbol and 8.00 dB. A mean taken on
 noise would lower the thresholds of the very windows that must reject it.
-The acquisition that follows IDLE, a restart or a commit therefore
-verifies at the reference, as before the scale, and every later one
-(after a failed verify, a LOST timeout or in LOST) at the amplitude of the
-last lock. In TRACK a dropout moves Ā towards the noise magnitude for up
-to 256 symbols before it is flagged, by at most 6.1% of the way at the
-time constant of 4,096 symbols, so the span that flags it is judged
-against thresholds at most about 3% below those of the lock before it.
-A change of the signal level or of the AGC gain in TRACK is followed
-within a few thousand symbols.
+For the same reason it is set back to the reference on leaving TRACK. A
+dropout in TRACK moves Ā towards the noise magnitude for up to 256 symbols
+before it is flagged, by up to 90% of the way when it starts at TRACK
+entry, where g is still 6, and by at most 6.1% once g has reached 12.
+The loss level falls with it, so a dropout that starts early in TRACK is
+judged against a level up to about half its reference value. Its
+late-flag rate was not computed (``sync:amp_early_dropout``). Every
+verify window, in PLL, VERIFY and
+LOST, therefore runs at the reference thresholds, as before the scale, and
+only the loss statistic of TRACK is scaled. At input ratios whose signal
+share is far below that of the reference link, a verify window can then
+fail on a good lock (``sync:verify_ratio``). A change of the signal level
+or of the AGC gain in TRACK is followed within a few thousand symbols.
 
 5. Acquisition controller
 =========================

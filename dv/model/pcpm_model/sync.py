@@ -513,7 +513,7 @@ class Sync:
         scale = ((mean >> AMP_FRAC) * AMP_RECIP[pair]) >> 15
         out = ((peak * scale) >> 15, (res * scale) >> 15, level_k)
         visible = self.amp_mean
-        if state == IDLE or inputs.restart or inputs.commit:
+        if state != TRACK or inputs.restart or inputs.commit:
             self.amp_mean = AMP_REF[regs.index_pair & 3] << AMP_FRAC
             self.amp_gear, self.amp_gear_count = AMP_GEAR_FIRST, 0
             self.amp_pending = None

@@ -315,7 +315,7 @@ module tb_sync;
   endfunction
 
   always @(posedge clk) begin
-    if (sync_state == IDLE || reg_acq_restart || reg_commit_acq) begin
+    if (sync_state != TRACK || reg_acq_restart || reg_commit_acq) begin
       amp_mean_model       = amp_ref_model(reg_index_pair) <<< AMP_FRAC;
       amp_gear_model       = AMP_GEAR_FIRST;
       amp_gear_count_model = 0;
