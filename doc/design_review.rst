@@ -1856,6 +1856,279 @@ The third round found no new fault. It closed TB-2 and the text of TB-1,
 and kept the top-level rows for alternating symbols and 0x5A after a
 release, and the fix of the DC removal, open.
 
+1.24 Review of the constant-modulus DC estimate
+-----------------------------------------------
+
+Section 4.1 of the input conditioning chapter (the DC estimate taken on the
+constant-modulus error in place of the input mean) and the IN_DC and
+DC_EST rows of the interface specification were reviewed from the
+requirements and those chapters alone. The reviewer checked the figures
+with a float model of the section. An earlier form that bounded the input
+mean at REF/32 was replaced before the review and is not covered by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DC-1
+     - The chapter gave the estimate after 4,594 symbols, but it is held
+       from PLL on (symbol 812 of the budget, 1.22 time constants at 5
+       samples per symbol), so 0.29 of a converter offset is left and
+       held, 0.03 of the envelope for the bad-input offset, against the
+       0.002 to 0.005 stated.
+     - moderate
+     - The figures are taken at the start of PLL at the top rate, and the
+       offset left there (0.23 to 0.29 of it) is stated as a limit
+       (``in:dc_pll_start``).
+     - ``make analysis`` (DC part)
+   * - DC-2
+     - The loop gain went with the square of the gained envelope, so a
+       weak input at the reset gain of a cold start converged slowly:
+       0.30, 0.45, 0.57 and 0.83 of an offset left at PLL start at input
+       levels of 0.25, 0.08, 0.05 and 0.02 of full scale, worse than the
+       input mean below 0.05.
+     - moderate
+     - The step is shifted by the leading one of the running modulus
+       mean, so the time constant is 2^(S−1) to 2^S samples at every
+       level and reference down to 1/128 of full scale; 0.23 to 0.29 left
+       at every level in the model. The modulus error is clamped to twice
+       that power of two, so a level step early in a cold start does not
+       throw the estimate.
+     - ``unit_in`` (weak tone and level-rise cases)
+   * - DC-3
+     - At each pair's threshold Eb/N0 the noise term still follows part
+       of a zero-frequency line (0.17, 0.14 and 0.06 of the envelope on
+       the fill, 0.25 to 0.30 on 0x2A at −Rs/64), and only one pair's
+       threshold was tabled.
+     - minor
+     - Per-pair rows at each threshold in the chapter, IN_DC reworded.
+       No top-level cold start at threshold on these fills was run
+       (``in:dc_line``).
+     - ``make analysis`` (DC part)
+   * - DC-4
+     - Shifts of 0 to 2, which the register accepts, make the loop
+       unstable (largest pole 1.24 at shift 0), and a step at shift 0 can
+       overflow its slot.
+     - minor
+     - Shifts 0 to 4 act as 5, stated in IN_DC and asserted in the
+       checker.
+     - ``unit_in`` (small-shift case)
+   * - DC-5
+     - Sections 4.3 and 7 said the estimate is held from the third sample
+       of a clipped run, but the three-sample step delay holds it from
+       the fourth.
+     - minor
+     - Text corrected in both sections.
+     - ``unit_in`` (clipped-run hold check)
+
+1.25 Review of the frame lock confirmation, PN search fill and reset release
+----------------------------------------------------------------------------
+
+The frame synchronizer chapter (the confirmation flag A, the frame search
+held restarted through SEARCH and FINE), the quality monitor chapter (the
+PN search fill), the architecture's reset text and sections 3, 4.3, 9.2
+and 11 of the interface specification were reviewed from the requirements
+and those chapters alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FS-1
+     - An alignment that no check had confirmed still got the flywheel. A
+       copy of the pattern taken with no checks set missed three checks
+       in FLYWHEEL and cost four frames (frame-synced data about 6,130
+       symbols after the enable at flywheel 3), and a dropout that slipped
+       the timing by a symbol kept LOCK at the old position for four
+       missed checks, so frame relock came about 3,599 symbols after the
+       return.
+     - moderate
+     - While A is clear, a missed check in LOCK or FLYWHEEL returns to
+       SEARCH with the frame loss and sync error events of any such
+       return, and FLYWHEEL is entered only with A set.
+     - ``unit_fs`` (no-checks copy and dropout-with-drift cases),
+       assertion ``a_flywheel_confirmed``, ``top_frame_nocheck_copy``
+   * - FS-2
+     - The latency argument assumed no slip after the last coarse dwell,
+       but the return slip after SEARCH leaves only FINE (136 symbols)
+       before PLL, less than two traceback depths at a depth of 96, so a
+       pattern decoded early in PLL could come from before the slip.
+     - minor
+     - Frame search is held restarted until the 192nd decoded symbol
+       after FINE, at least 199 symbols after the last slip. The hold ends
+       within the budget's 512 + 2T symbols of the start of PLL.
+     - ``unit_fs`` (sync early in PLL, then a slip)
+   * - FS-3
+     - "For every SYNC_CFG that the register accepts" included tolerances
+       that match random data on almost every bit (16-bit pattern with 16
+       errors tolerated).
+     - minor
+     - The rule is stated for settings whose chance match of random data
+       is at most 2e-5 per bit. The register is unchanged.
+     - none (text)
+   * - FS-4
+     - The interface specification derived the datapath reset from the
+       synchronizer's output stage, which would release it an edge late.
+     - minor
+     - Section 3 names a flop beside the output stage, fed from the first
+       stage and the soft reset, as built.
+     - ``reg_apb_release`` proof
+   * - FS-5
+     - Section 11.1 named confirming checks in CHECK or LOCK only, though
+       a match in FLYWHEEL also confirms.
+     - minor
+     - Wording corrected to CHECK, LOCK or FLYWHEEL.
+     - none (text)
+
+1.26 Review of the coasting mean of the timing integrator
+---------------------------------------------------------
+
+Sections 3.2, 3.3, 3.5 and 3.7 of the loops chapter (the timing loop
+coasting through gated stretches on a mean of its integrator, and the
+stable points of the loop on the fill) were reviewed from the requirements
+and the chapters alone. The reviewer rebuilt the chapter's linear loop
+model and reproduced its tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - TC-1
+     - The fill (+1, +3, −1, −3), which the interface specification lists
+       for acquisition within the bound, frames at zero offset on 2, 2
+       and 0 of 4 seeds per pair, and the chapter made no change for it.
+     - serious
+     - Traced to the coarse symbol-phase pick: the fill is a
+       first-harmonic alias of (−1, +3, +1, −3) a third of a symbol early,
+       which no search score or timing detector separates (acquisition
+       chapter, section 10.5). Not repaired; a step of the instant or the
+       frequency when frame sync finds no pattern after TRACK was not
+       built.
+     - ``accept_cold_fill_bound_idx0`` to ``idx2`` (known issues),
+       ``acq:fill_ambiguity``
+   * - TC-2
+     - In a framed constant payload the integrator absorbs the coasting
+       mean's error, so the mean of section 4.8 that fills the LOST
+       history carries a rate error of 5.4e-4 samples per symbol on pair
+       {4/16,5/16} (3.1e-4 before), and a dropout followed by 2,000
+       symbols of LOST drifts 0.27 symbol at one sigma.
+     - moderate
+     - Once the coasting mean's shift reaches 10, the LOST history copies
+       the coasting mean (M) instead of the history mean (H), whose names
+       are now distinct. A framed payload before that point is listed
+       (``sync:history_early``).
+     - ``unit_sync`` (``history_long``, fails on a planted copy with the
+       old selection), ``make analysis`` (timing part)
+   * - TC-3
+     - Early in TRACK the mean averages an integrator that is still
+       settling: a stretch 500 symbols after entry drifts 0.45 and 0.42
+       symbol rms on two pairs, no better than the last integrator value,
+       and the budget is missed until about 4,000 symbols, not 1,000.
+     - moderate
+     - Not repaired. The proposed copy of the integrator for the first
+       256 strobes of TRACK dropped relock on pair {4/16,5/16} to 38 of
+       40 and was taken out. The chapter gives the recomputed drift table
+       and the known issue ``sync:coast_early`` its scope.
+     - ``make analysis`` (timing part), ``make acq-trials`` (relock)
+   * - TC-4
+     - A 64-bit sync pattern opens 29 strobes a frame, so the five-bit
+       closed-strobe count reaches zero and the mean takes 5 to 8
+       sync-pattern strobes per frame.
+     - minor
+     - The count is six bits (0 to 63), and stops at 34 with the longest
+       pattern, so the mean takes none of them.
+     - ``make analysis`` (64-bit pattern row)
+   * - TC-5
+     - The interface specification still said the loop coasts on its
+       integrator.
+     - minor
+     - Wording corrected in the interface specification, the frame
+       synchronizer chapter, the verification plan and the README.
+     - none (text)
+
+1.27 Review of the loss statistic scale
+---------------------------------------
+
+Sections 4.5, 4.6, 4.9 and 5.6 of the loops chapter (the verify thresholds
+and loss level scaled to an amplitude learnt in TRACK), section 4 and 10
+of the acquisition chapter and section 12 of the interface specification
+were reviewed from the requirements and the chapters alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LS-1
+     - A dropout at TRACK entry, while the amplitude mean's gear is still
+       at 64 symbols, moves the mean 90% of the way to the noise
+       magnitude before it is flagged. LOST held that mean, so its verify
+       windows and those after the LOST timeout ran at about half their
+       thresholds and could pass on noise (about 0.5 to 1% per entry
+       against 2e-5).
+     - serious
+     - The mean is set back to the reference of the active pair in every
+       clock outside TRACK, so every verify window runs at the register
+       values and only the loss statistic of TRACK is scaled. The lowered
+       level for a dropout early in TRACK is listed
+       (``sync:amp_early_dropout``).
+     - ``unit_sync`` (``amplitude_scale``), ``make acq-trials`` (relock)
+   * - LS-2
+     - At high input ratios a good lock's verify increments fall below the
+       reference thresholds (pair {4/16,5/16} at 9.13 dB offers about
+       0.43 of the needed mean at 640 input samples per symbol), so a
+       cold start never passes VERIFY there, and the scale, learnt only
+       in TRACK, never helps.
+     - serious
+     - Not repaired: a start scale per input ratio was not built. The
+       verify windows keep their register values, as before the scale,
+       and the limit is listed (``sync:verify_ratio``).
+     - none
+   * - LS-3
+     - Section 12 claimed the default link's law at every input ratio,
+       but the chapter's own figures miss the false-loss goal on single
+       seeds of pair {4/16,5/16} at 7.9 and 16 input samples per symbol,
+       and ratios above 16 were not run.
+     - moderate
+     - Section 12 gives the measured rates per ratio and names the ratios
+       run, and the misses are listed (``sync:hold_false_loss``).
+     - ``make hold-hw-ratios``
+   * - LS-4
+     - The clock in which an estimate lands when the state leaves TRACK
+       was not specified.
+     - minor
+     - The mean is set to the reference in every clock outside TRACK, and
+       an estimate in flight is dropped, which the chapter states.
+     - ``unit_sync`` (``amplitude_scale``)
+   * - LS-5
+     - Numerical slips in the chapter (signal shares, the rate share at
+       40, one seed said to miss that does not, and P, Q and k named where
+       P', Q' and k' are meant).
+     - minor
+     - The shares (0.87 at 4, 0.78 at 7.9), the rate share at 40 (0.125)
+       and the names in section 5.6 are corrected. The remarks on seed 1
+       at 7.9 and on the model row at 5 were not rechecked.
+     - none (text)
+
 2. Status
 =========
 

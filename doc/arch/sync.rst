@@ -1864,7 +1864,7 @@ band and less of it reaches the matched filter.
      - 1.6e-05 to 2.3e-05
 
 A link at r input samples per symbol runs at most at 143.75/r Msym/s, so
-its rate per hour is lower by that share (0.63 at 7.9, 0.09 at 40). The
+its rate per hour is lower by that share (0.63 at 7.9, 0.125 at 40). The
 top level (``make hold-hw-ratios``, three seeds per pair, the noise
 increments taken against the thresholds that the good lock of the same
 seed learnt) measured the figures below before the scale (fixed) and
@@ -2078,7 +2078,7 @@ chapter), noise included. At a given Eb/N0 the signal's share of the AGC
 level therefore falls as the input samples per symbol r rise: the signal
 holds Es/(Es + r·N0) of the input power, and its amplitude share is the
 square root of that. At the float 1e-3 point of pair {5/16,6/16} (Es/N0 =
-11.0 dB) the share is 0.88 at r = 4, 0.85 at r = 5, 0.79 at r = 7.9 and
+11.0 dB) the share is 0.87 at r = 4, 0.85 at r = 5, 0.78 at r = 7.9 and
 about 0.5 at the 40 input samples per symbol of 0.5 Msym/s through CIC 5
 and the half-band. Thresholds fixed in branch-metric LSBs take a larger
 share of the increments as r rises, in the verify windows, their tail and
@@ -2339,7 +2339,7 @@ c, the sums subtract P' and Q' of clock c, formed from ``reg_verify_peak``,
 ``reg_verify_res`` and the scale of clock c − 3.
 
 A window also keeps a tail sum, which adds the loss increment of section
-4.5 for every increment, with P, Q and k taken in the same clocks as
+4.5 for every increment, with P', Q' and k' taken in the same clocks as
 there. With
 ``reg_hold_enable`` high in the clock of the decision on the last tick,
 the window passes only if the tail sum is zero or more as well. The tail
