@@ -40,10 +40,13 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   tentative decision at depth 1 to 4 for the loops. Path metrics of 22
   bits keep the modulo compare exact over the symbols that a timing slip
   of the acquisition leaves out.
-- DC removal, digital AGC and impulse blanking with level-step detection
-  and a clipped-run detector on the converter's rail (a run of samples with
-  I and Q both at full scale starts a blanking run, the DC estimate and gain
-  held across it); input pacing to one sample per 4 clocks. The blank flag
+- DC removal by a constant-modulus estimate, which takes out a converter
+  offset but not the spectral line that a periodic payload can put at zero
+  frequency, held from PLL on; digital AGC and impulse blanking with
+  level-step detection and a clipped-run detector on the converter's rail
+  (a run of samples with I and Q both at full scale starts a blanking run,
+  the DC estimate and gain held across it); input pacing to one sample per
+  4 clocks. The blank flag
   travels with each sample through the resampler, and a symbol whose
   matched-filter span holds a blanked sample updates no loop, lock
   detector, acquisition statistic or Eb/N0 moment.
@@ -61,7 +64,8 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   controller whose coarse and fine frequency search runs 16 small trellises
   under a grid of frequency offsets (`pcpm_srch`), with coarse and fine
   dwells of 160 and 128 symbols. Loss of lock in TRACK is judged by a
-  clipped mean of the search unit's verify increments, whose late-flag and
+  clipped mean of the search unit's verify increments against thresholds
+  scaled to the signal amplitude learnt in TRACK, whose late-flag and
   false-loss rates are computed from measured increment laws, a frequency
   check at the end of VERIFY restarts a drifting window once, and a loss
   restores a 64-symbol mean of the timing integrator. The PLL narrows in
@@ -82,7 +86,10 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   counters with snapshots.
 - Eb/N0 estimate from the moments of Y_on over 2^8 to 2^16 symbols, with
   a per-pair bias table and no divider, and a self-synchronizing PN tester
-  with a programmable LFSR of up to 31 bits and 48-bit counters.
+  with a programmable LFSR of up to 31 bits and 48-bit counters, whose
+  search counts matches only after a full LFSR length of received bits.
+- One reset synchronizer for the chip reset, with the datapath reset
+  derived from it and the soft reset.
 - 4,096 x 32 capture memory in two macros at one of seven taps, with
   software, lock, loss, frame-lock and impulse triggers, a post-trigger
   count and an indirect read port.
@@ -184,45 +191,50 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 The lines of `dv/known_issues.txt` give each item below in full.
 
-- The DC removal of the input conditioning follows a spectral line at zero
-  frequency. A periodic payload puts such a line there at zero offset or at
-  a multiple of Rs/64, so a cold start on the fill sequence at zero offset
-  does not acquire, and fill bytes 0x02 (pair {4/16,5/16}, +Rs/64) and 0x2A
-  (pairs {4/16,5/16} and {5/16,6/16}, -Rs/64) are delivered with wrong
-  bytes at 30 dB. This is data corruption and blocks a release.
-- A verify span whose symbols are all marked by the blanker sums to zero
-  and passes, so impulse bursts repeated closer than one blanking run's
-  marks can hide a dropout (the rows of bursts every 10 and 12 symbols
-  pass at seed 1 on this design, other seeds were not run again). The
-  frame open when a dropout starts can be cut with a wrong byte, because
-  bytes decided in the dropout reach the output before the loss is
-  flagged.
-- At the float 1e-3 point pair {9/16,10/16} loses lock once in each of
-  its 3 runs of `make ber-coast`, with the sampling instant on its lock
-  point (loss statistic or trellis flag), not by the coasting drift. A
-  gated stretch that starts within about 2,000 symbols of TRACK entry can
-  drift beyond the loop's budget of 0.15 symbol (linear model).
-- A retry after a failed first round does not always fit in 6,000
-  symbols (fail_first and fail_first_long miss one trial on two pairs
-  each), relock misses 2 of 40 on pair {4/16,5/16}, and the reference
-  model frames 189 of 200 on that pair against the 98% target. The late
-  flag of the loss statistic is computed at 1.04e-3 per dropout on one
-  model seed of that pair, against the 0.1% it is designed for.
+- A cold start on the fill (+1, +3, -1, -3) at zero offset does not
+  always reach frame lock within the bound: the coarse search scores
+  cannot tell the right symbol timing from a period-four payload a third of
+  a symbol early, and on pair {9/16,10/16} the index-phase resolver fails
+  verify on it. Pairs {4/16,5/16} and {5/16,6/16} frame in time on 2 of 4
+  seeds, pair {9/16,10/16} on none. No wrong byte is delivered.
+- The constant-modulus DC estimate is held from PLL on with 0.23 to 0.29
+  of a converter offset left at the top rate, and at each pair's threshold
+  Eb/N0 it still follows 0.04 to 0.25 of the envelope of a payload's line
+  at zero frequency (model; top-level cold starts on such fills were run
+  at 30 dB only). On the bad-input channel pair {4/16,5/16} reads a higher
+  ratio to clean than with the input mean (below), because the clean BER
+  fell more than the bad-input BER.
 - Twice the clean BER on the bad-input channel is out of reach at the
   float 1e-3 point for any receiver of this kind: the float detector with
   ideal synchronization, ideal DC removal and ideal blanking reads 2.36,
   2.95 and 2.16 times clean over 400 bursts per pair, because one blanked
   burst of 10 symbols adds 14 to 15 bit errors on average, more than the
-  clean link makes in the 5,000 symbols between bursts. The design adds
-  14.2, 18.4 and 13.2 bit errors per burst over seeds 1 to 3 (60 bursts
-  per pair, where one burst adds anywhere from none to over 30), and
-  17.8, 16.0 and 15.0 over seeds 1 to 24 at 40,000 bits. A count much
-  shorter than 200,000 bits holds more bursts than one per 5,000 symbols
-  and reads a higher ratio. On pair {4/16,5/16} a DC offset costs more
-  than ideal removal: with the offset alone the pair reads 1.18 times
-  clean against 0.99, and 3 of 24 bad-input cold starts enter TRACK with
-  the carrier 3.2e-4 to 5.4e-4 of Rs off, which the tracking PLL takes
-  thousands of symbols to remove.
+  clean link makes in the 5,000 symbols between bursts.
+- Pair {9/16,10/16} sits at the edge of the implementation-loss target:
+  over seeds 1 to 7 its loss averages 0.40 dB, with single seeds from
+  0.06 to 0.54 dB, so seeds 1 to 3 of `make ber-hw` miss the target.
+- A verify span whose symbols are all marked by the blanker sums to zero
+  and passes, so impulse bursts repeated closer than one blanking run's
+  marks can hide a dropout (`top_blank_dropout_p10` fails). The frame open
+  when a dropout starts is cut with wrong bytes decided in the dropout
+  before the loss is flagged, as the interface specification allows.
+- At the float 1e-3 point pair {9/16,10/16} loses lock once in each of
+  its 3 runs of `make ber-coast`, with the sampling instant on its lock
+  point, not by coasting drift. A gated stretch that starts within about
+  2,000 symbols of TRACK entry can drift beyond the loop's budget of 0.15
+  symbol (model).
+- The loss statistic's thresholds are scaled to the amplitude learnt in
+  TRACK, but the verify windows keep the register values, so at input
+  ratios far above the rate plan's 4 to 8 Farrow samples per symbol a cold
+  start cannot pass verify (found in review, not run). Pair {4/16,5/16}
+  still misses the false-loss goal on single seeds at 7.9 and 16 input
+  samples per symbol.
+- A retry after a failed first round does not always fit in 6,000
+  symbols (fail_first and fail_first_long miss one trial on two pairs
+  each), and the reference model frames 189 of 200 on pair {4/16,5/16}
+  against the 98% target. The late flag of the loss statistic is computed
+  at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
+  it is designed for.
 - Payloads with a period of one or two symbols carry no timing
   information, so after a cold start or a relock their first frame waits
   for a payload that fixes the timing (a limit of the specification).
@@ -230,8 +242,6 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The last change of the lock detectors was not laid out. One constraint
-  file serves both corners, and the port latencies of the constraints are
-  up to 49 ps above the tree of the latest layout. `pcpm_ssp` has not been
-  proved equal to its routed netlist.
+- The 50 ps hold margin of the layout takes over 100,000 hold buffers; a
+  derate with a stated basis was not tried.
 - The path-metric spread is proved only to depth 18.
