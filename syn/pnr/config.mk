@@ -50,10 +50,10 @@ export PLACE_DENSITY    = 0.55
 # ----------------------------------------------------------------------------
 # The repairs before detailed routing see estimated wires, and the extracted
 # slack came out up to 35 ps worse for setup and, under 50 ps of hold
-# uncertainty and 81,600 hold buffers, up to 17 ps worse for hold, so the
-# repairs aim at these margins above zero
+# uncertainty and about 120,000 hold buffers, up to 45 ps worse for hold, so
+# the repairs aim at these margins above zero
 export SETUP_SLACK_MARGIN = 40
-export HOLD_SLACK_MARGIN  = 25
+export HOLD_SLACK_MARGIN  = 45
 
 # ----------------------------------------------------------------------------
 # Module ports and reset timing
