@@ -1865,6 +1865,13 @@ DC_EST rows of the interface specification were reviewed from the
 requirements and those chapters alone. The reviewer checked the figures
 with a float model of the section. An earlier form that bounded the input
 mean at REF/32 was replaced before the review and is not covered by it.
+The findings below were fixed on the change, which was then withdrawn
+before it reached the design: on the merged design it lost acquisition
+trials that pass with the input mean (``wrong_hyp`` and ``low_rate`` of
+pair {4/16,5/16}, ``fail_first`` of pair {9/16,10/16}) and raised the
+bad-input ratio of pair {4/16,5/16} from 2.16 to 2.59 times clean. The
+input mean and its listed DC-line faults (``in:dc_line``) stay. The test
+column names the runs made on the change.
 
 .. list-table::
    :header-rows: 1

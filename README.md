@@ -40,9 +40,7 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   tentative decision at depth 1 to 4 for the loops. Path metrics of 22
   bits keep the modulo compare exact over the symbols that a timing slip
   of the acquisition leaves out.
-- DC removal by a constant-modulus estimate, which takes out a converter
-  offset but not the spectral line that a periodic payload can put at zero
-  frequency, held from PLL on; digital AGC and impulse blanking with
+- DC removal held from PLL on, digital AGC and impulse blanking with
   level-step detection and a clipped-run detector on the converter's rail
   (a run of samples with I and Q both at full scale starts a blanking run,
   the DC estimate and gain held across it); input pacing to one sample per
@@ -191,31 +189,32 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 The lines of `dv/known_issues.txt` give each item below in full.
 
-- A cold start on the fill (+1, +3, -1, -3) at zero offset does not
-  always reach frame lock within the bound: the coarse search scores
-  cannot tell the right symbol timing from a period-four payload a third of
-  a symbol early, and on pair {9/16,10/16} the index-phase resolver fails
-  verify on it. Pairs {4/16,5/16} and {5/16,6/16} frame in time on 2 of 4
-  seeds, pair {9/16,10/16} on none. No wrong byte is delivered.
-- The constant-modulus DC estimate is held from PLL on with 0.23 to 0.29
-  of a converter offset left at the top rate, and at each pair's threshold
-  Eb/N0 it still follows 0.04 to 0.25 of the envelope of a payload's line
-  at zero frequency (model; top-level cold starts on such fills were run
-  at 30 dB only). On the bad-input channel pair {4/16,5/16} reads a higher
-  ratio to clean than with the input mean (below), because the clean BER
-  fell more than the bad-input BER.
+- The DC removal of the input conditioning follows a spectral line at zero
+  frequency. A periodic payload puts such a line there at zero offset or at
+  a multiple of Rs/64, so a cold start on the fill sequence at zero offset
+  does not acquire, and fill bytes 0x02 (pair {4/16,5/16}, +Rs/64) and 0x2A
+  (pairs {4/16,5/16} and {5/16,6/16}, -Rs/64) are delivered with wrong
+  bytes at 30 dB. This is data corruption and blocks a release. A
+  constant-modulus estimate that removes the fault was built and reviewed,
+  and withdrawn because it lost acquisition trials that pass with the
+  input mean.
+- With the DC removal off, a cold start on the fill (+1, +3, -1, -3) at
+  zero offset still does not always frame within the bound: the coarse
+  search scores cannot tell the right symbol timing from a period-four
+  payload a third of a symbol early, and on pair {9/16,10/16} the
+  index-phase resolver fails verify on it.
 - Twice the clean BER on the bad-input channel is out of reach at the
   float 1e-3 point for any receiver of this kind: the float detector with
   ideal synchronization, ideal DC removal and ideal blanking reads 2.36,
   2.95 and 2.16 times clean over 400 bursts per pair, because one blanked
   burst of 10 symbols adds 14 to 15 bit errors on average, more than the
-  clean link makes in the 5,000 symbols between bursts.
-- Pair {9/16,10/16} sits at the edge of the implementation-loss target:
-  over seeds 1 to 7 its loss averages 0.40 dB, with single seeds from
-  0.06 to 0.54 dB, so seeds 1 to 3 of `make ber-hw` miss the target.
+  clean link makes in the 5,000 symbols between bursts. On pair
+  {4/16,5/16} a DC offset costs more than ideal removal (1.18 times clean
+  with the offset alone).
 - A verify span whose symbols are all marked by the blanker sums to zero
   and passes, so impulse bursts repeated closer than one blanking run's
-  marks can hide a dropout (`top_blank_dropout_p10` fails). The frame open
+  marks can hide a dropout (the rows of bursts every 10 and 12 symbols
+  pass at seed 1, and fail on other seeds). The frame open
   when a dropout starts is cut with wrong bytes decided in the dropout
   before the loss is flagged, as the interface specification allows.
 - At the float 1e-3 point pair {9/16,10/16} loses lock once in each of
