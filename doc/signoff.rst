@@ -180,20 +180,18 @@ are listed below. No other exception, margin or target is eased.
 Results
 =======
 
-The figures of this chapter were taken on the RTL of this version before
-its last round of repairs, with the settings and constraints above, from
-one run of ``make pnr``, ``make equiv`` and ``make gate-sim`` in turn. The
-final RTL is laid out once with the same three targets.
+The figures of this chapter were taken on the final RTL of this version,
+with the settings and constraints above, from one run of ``make pnr``,
+``make equiv`` and ``make gate-sim`` in turn. The layout took 610 s of
+flow stages on 3 threads after about 240 s of synthesis.
 
 Synthesis
 ---------
 
-The synthesis step of ``make pnr`` gives 279,831 cells, 70,491 registers
-and 50,649 um2 with the units kept as modules and every register kept.
-Its worst slack on ideal clocks, with wires by fan-out and before any
-repair, is -302.5 ps, and its estimate of the layout meets 1739 ps with
-5 ps to spare. The worst estimated path lies in the rotators of
-``pcpm_ssp`` (``g_rot[1].u_rot.rot_diff_s1[6]`` to ``rot_mc_c_s2[35]``).
+The synthesis step of ``make pnr`` keeps the units as modules and every
+register. The flat ``make synth`` of the same RTL gives 258,412 cells,
+64,815 registers and 47,615 um2, and its estimate of the layout meets
+1739 ps with 18 ps to spare.
 
 Layout
 ------
@@ -209,18 +207,20 @@ with the clear and preset pins timed. The results are listed below.
      - ``WC``
      - ``BC``
    * - Setup, worst and total negative slack (ps)
-     - +54.6, 0
-     - +569.7, 0
+     - +42.6, 0
+     - +567.4, 0
    * - Hold, worst and total negative slack (ps)
-     - +35.4, 0
-     - +1.7, 0
+     - +18.5, 0
+     - −13.1, −364.8
    * - Clock arrival at the register clock pins (ps)
-     - 357.3 to 410.8
-     - 205.6 to 247.5
-   * - Clock arrival at the reference pin of the port delays, late and
-       early (ps)
-     - 406.4, 381.4
-     - 236.5, 221.6
+     - 348.8 to 407.2
+     - 208.1 to 247.9
+   * - Port paths, setup from inputs, to outputs (ps)
+     - +116.1, +355.6
+     - +567.4, +687.6
+   * - Port paths, hold from inputs, to outputs (ps)
+     - +19.2, +92.5
+     - −1.8, +21.1
 
 .. list-table::
    :header-rows: 1
@@ -229,62 +229,28 @@ with the clear and preset pins timed. The results are listed below.
    * - Result (``make pnr``)
      - Value
    * - Standard cells, macros
-     - 421,465, 3
+     - 445,666, 3
    * - Hold buffers among them, behind inputs, before outputs
-     - 118,401, 0, 0
+     - 139,442, 18, 0
    * - Standard cell area, macro area (um2)
-     - 55,609, 7,125
+     - 57,686, 7,125
    * - Die (um), utilization of the core
-     - 360.1 x 360.1, 49.5%
+     - 362.3 x 362.3, 50.5%
    * - Detailed router violations, unrouted nets
-     - 0, 0 (440,001 nets routed)
-   * - Worst static IR drop on ``VDD``
-     - 2.6 mV
+     - 0, 0 (464,994 nets routed)
 
-The layout meets setup and hold at both corners at 1739 ps, with every net
-routed and no router violation, so ``make pnr`` passes. The worst setup
-path at ``WC`` lies in the on-time rotator of ``pcpm_ssp``
-(``u_dec.u_rot_on.rot_sum_s1[0]`` to ``rot_pc_b_s2[34]``, +54.6 ps); the
-port paths meet with more. The worst hold path at ``BC`` lies in the same
-rotator (``rot_ys_a_s2[33]`` to ``rot_ys_s3[34]``, +1.7 ps), and the worst
-at ``WC`` runs from ``s_axis_tdata[13]`` to ``u_in.in_x_i_s0[13]``
-(+35.4 ps). No hold buffer sits behind an input or before an output.
-
-The worst port paths of each corner are listed below, as the report of
-``make pnr`` gives them; they were read by ``make pnr-retime`` on this
-layout. The worst setup path from an input runs from ``paddr[10]``
-to ``u_reg/prdata[28]``, and the worst hold paths from
-``s_axis_tdata[13]`` to ``u_in.in_x_i_s0[13]`` and from
-``u_fs/u_out.m_axis_tdata[1]`` to ``m_axis_tdata[1]``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Port paths, worst slack (ps)
-     - ``WC``
-     - ``BC``
-   * - Setup from inputs, to outputs
-     - +137.6, +341.3
-     - +569.7, +711.1
-   * - Hold from inputs, to outputs
-     - +35.4, +101.4
-     - +12.5, +25.0
-
-The reference pin of the port delays (``u_reg/pready``) sits late in the
-tree: read late, its clock arrives 22.4 ps (``WC``) and 10.0 ps (``BC``)
-after the middle of the spread of register clock arrivals. Its arrivals in
-the table above were read from ``report_checks`` of a port path on the
-routed layout, outside the make targets.
-
-The hold buffers are the price of the 50 ps hold margin at ``BC``: every
-register to register path that is shorter than the margin and the repair's
-25 ps above it gets buffers, and the pipelined datapaths hold many such
-paths. They are 75,145 ``BUFx2``, 43,239 ``BUFx4`` and 17 ``BUFx3``
-cells and take 9,893 um2 of the 55,609 um2 of cells. The hold repair
-before detailed routing aims 25 ps above the margin, because the extracted
-hold slack came out up to 17 ps below the figure that the repair saw on
-global routes.
+Every net is routed with no router violation and setup is met at both
+corners, but hold misses at ``BC`` by 13.1 ps, so ``make pnr`` fails. The
+worst hold path runs between units, from ``u_ssp/u_dec.dec_out_pair[3]``
+to ``u_sync/u_tloop.u_ted.ted_kept_sym[1]``, and the worst input path by
+1.8 ps. The hold repair stops at its cap of buffers in both of its runs
+(63,246 buffers after the clock tree and 76,196 after global routing, each
+20% of the cells of the design), so the endpoints that remain are not
+repaired. The design before its last repairs met hold with a repair
+margin of 25 ps (+1.7 ps at ``BC``, 118,401 buffers); on the final RTL the
+margin of 25 ps gave −19.7 ps and the margin of 45 ps, the run above,
+−13.1 ps. A larger cap of the repair, or a hold margin from a derate with
+a stated basis in place of the flat 50 ps, were not tried.
 
 Netlist checks
 ==============
@@ -309,46 +275,45 @@ listed below, with the wall time of each check on one thread.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 6 s
+     - 2 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 35 s
+     - 12 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 10 s
+     - 2 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 49 s
+     - 32 s
    * - ``pcpm_ssp``
      - Equivalent (exit 0)
-     - 22 s
+     - 17 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 39 s
+     - 34 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 12 s
+     - 6 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 20 s
+     - 7 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 13 s
+     - 6 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 8 s
+     - 3 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 3 s
+     - 2 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 6 s
+     - 4 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
      - 1 s
 
-Every unit and the top are proved, so ``make equiv`` passes, in 227 s in
-all. The checker finds the partner of each register by its name because
+Every unit and the top are proved, so ``make equiv`` passes. The checker finds the partner of each register by its name because
 synthesis keeps every register of the RTL; where synthesis merges equal
 and constant register bits, the job of ``pcpm_ssp`` ends without an
 answer.
@@ -376,8 +341,8 @@ Rerun
 
 The steps below, run from the repository root on an otherwise unchanged
 tree and an empty ``build/`` folder, reproduce every figure of this
-chapter. The wall times were measured on this design with the machine
-shared by other jobs (load average 35 to 43 on 8 cores).
+chapter. The wall times were measured on the final design with the
+machine shared by other jobs (load average about 10 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +352,10 @@ shared by other jobs (load average 35 to 43 on 8 cores).
      - Wall time
      - Threads
    * - ``make pnr``
-     - 1,262 s, of which synthesis about 240 s
+     - about 900 s, of which synthesis about 240 s
      - 3 (synthesis 2)
    * - ``make equiv``
-     - 227 s
+     - about 130 s
      - 1, one job at a time
    * - ``make gate-sim``
      - 57 s
