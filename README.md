@@ -147,7 +147,7 @@ earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 128 rows pass; 15 listed known issues (dv/known_issues.txt), among them the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, top_sync_errors and the interrupt timing rows top_collide_cap, top_collide_pn and top_collide_link | `make test` |
+| Simulations, unit, model cross-check and top level | 140 rows pass; 14 listed known issues (dv/known_issues.txt): the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset, accept_cold_fill_bound_idx0 to idx2), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -155,31 +155,31 @@ earlier design say so.
 | `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | not yet measured in full on this design: lint, test, elab, formal and mutants took 15.4 minutes of wall time on 8 cores with the coverage step still running; the version before took 28.1 minutes with 156 CPU-minutes, so the CPU target was missed there | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.12, 0.03, 0.45 dB (seed 3 misses, known issue); {5/16,6/16}: 0.06, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
-| The same on seeds 4 to 6 | {4/16,5/16}: 0.28, 0.32, 0.24 dB; {5/16,6/16}: 0.11, -0.08, -0.07 dB; {9/16,10/16}: 1.03, -0.01, 0.44 dB (seed 4 misses and is not listed, seed 6 misses, known issue); no loss of lock in any of the 18 rows | `make ber-hw-long` |
-| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.71 and 1.86 times, no loss of lock over 188 bursts; the first two pairs are known issues | `make ber-impair` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
+| The same on seeds 4 to 7, pair {9/16,10/16} only | 1.03, -0.01, 0.44 and 0.46 dB (seeds 4 and 6 are known issues, seed 7 misses and is not listed), run on the timing loop change before the frame sync and loss scale merges; the other pairs were not run on this design | `make ber-hw-long` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel, 400 bursts per pair | 2.36, 2.95 and 2.16 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
-| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues) | `make ber-coast` |
+| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues); run on the timing loop change before the frame sync and loss scale merges | `make ber-coast` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 38 (known issue), 40 and 40 of 40; loss flagged at worst after 190, 173 and 192 symbols, frame-synced data at worst 1,586 and 1,245 symbols after the return for the last two pairs | `make acq-trials` |
-| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | top level: 2.3e-4 to 7.5e-4 and 0.042 to 0.110 per hour on pair {4/16,5/16}, at most 1.4e-4 and 5.1e-4 per hour on {5/16,6/16}, at most 2.9e-5 and 6.1e-11 per hour on {9/16,10/16}; the model reads up to 1.04e-3 late on one seed of the first pair (known issue); measured on the design before the lock hold was merged | `make hold-hw`, `make analysis` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
+| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 and 0.12 and 0.29 pooled at 7.9 and 16, with single seeds at 0.81 and 22 (known issue); the model reads up to 1.04e-3 late on one seed of the first pair (known issue); measured on the loss scale change before the timing loop and frame sync merges | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
 | Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial | `make acq-trials` |
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
-| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte, except the fills whose zero-frequency line the DC removal follows (0x02 at +Rs/64, 0x2A at -Rs/64; known issues) | `make test` (`accept_cold_*`) |
+| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte, except the fills whose zero-frequency line the DC removal follows (0x02 at +Rs/64, 0x2A at -Rs/64; known issues); the fill at zero offset frames within the bound on none of the three rows at seed 1 (known issues) | `make test` (`accept_cold_*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
-| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.33 and +0.20 dB | `make ebn0` |
+| Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | on the design at the start of this version: 254,573 cells, 64,131 registers, 46,986 um2, layout estimate met at 1739 ps with 1.7 ps and at 1565 ps with 2.0 ps to spare | `make synth`, `make synth-margin` |
-| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the design with the frame sync and gear step changes, before the lock hold, loss level and dwells: 284,721 cells with 7,263 hold buffers, WC setup +88.8 ps, BC hold +11.0 ps, no negative slack at either corner, 0 router violations, 0 unrouted nets; the design at the start of this version and the frame sync merge met too (+64.0 and +81.1 ps) | `make pnr` |
-| Equivalence of the routed netlist with the RTL, unit by unit | 11 of 12 units proved and the top with its units as boxes, on the design at the start of this version and on the frame sync merge; `pcpm_ssp` gave no answer in five tries (known issue) | `make equiv` |
-| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the design at the start of this version and on the frame sync merge: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
+| Synthesis of the top at the ASAP7 slow corner | 258,412 cells, 64,815 registers, 47,615 um2, layout estimate met at 1739 ps with 18 ps and at 1565 ps with 0 ps to spare | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | missed: BC hold -13.1 ps, total -364.8 ps, with the hold repair stopped at its buffer cap (known issue); WC setup +42.6 ps, WC hold +18.5 ps, BC setup +567.4 ps; 445,666 cells with 139,442 hold buffers, 0 router violations, 0 unrouted nets | `make pnr` |
+| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved | `make equiv` |
+| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -241,6 +241,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The 50 ps hold margin of the layout takes over 100,000 hold buffers; a
-  derate with a stated basis was not tried.
+- The layout misses hold at the fast corner by 13.1 ps (total -364.8 ps):
+  the 50 ps hold margin needs more buffers than the hold repair inserts
+  before it stops at its cap of 20% of the cells. A larger cap or a derate
+  with a stated basis was not tried.
+- Pair {9/16,10/16} sits at the edge of the implementation-loss target:
+  over seeds 1 to 7 its loss averages about 0.42 dB, with single seeds
+  from -0.01 to 1.03 dB.
 - The path-metric spread is proved only to depth 18.
