@@ -148,11 +148,11 @@ earlier design say so.
 | Result | Value | Target |
 |---|---|---|
 | Simulations, unit, model cross-check and top level | 140 rows pass; 14 listed known issues (dv/known_issues.txt): the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset, accept_cold_fill_bound_idx0 to idx2), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
-| Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
+| Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | not yet measured on this design: the coverage step of the final .ci/run was still running when this README was written (the version before read 99.9% of lines, 99.7% of branches and 72 of 72 cover points) | `make coverage` |
-| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | not yet measured in full on this design: lint, test, elab, formal and mutants took 15.4 minutes of wall time on 8 cores with the coverage step still running; the version before took 28.1 minutes with 156 CPU-minutes, so the CPU target was missed there | `.ci/run` |
+| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.9% of lines (2,895 of 2,898) and 99.6% of branches (2,103 of 2,111), 4 exclusions with their reasons, 73 of 73 cover points | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 35.8 minutes of wall time and 155 CPU-minutes on an otherwise idle 8-core machine (coverage 23.5 minutes, test 10.1, formal 1.8), so the 8-core and CPU targets are missed; the 2-core time was not measured (at least 78 minutes by CPU) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
