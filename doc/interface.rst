@@ -347,7 +347,7 @@ The fields of STATUS are listed below. They are read live.
    * - ``[2:0]``
      - ACQ_STATE
      - Acquisition state: 0 IDLE, 1 SEARCH, 2 FINE, 3 PLL, 4 VERIFY,
-       5 TRACK, 6 LOST
+       5 TRACK, 6 LOST, 7 STEP (section 11.3)
    * - ``[3]``
      - CAR_LOCK
      - Carrier lock detector
@@ -650,14 +650,16 @@ given number of bits.
        sample input and conditioning, section 4.3
    * - 0x0F0
      - TIM_INFO
-     - 0x0000_0321
+     - 0x0000_1321
      - ``[0]`` information gate enable, ``[6:4]`` run setting, ``[10:8]``
-       reference shift k of the timing detector. The timing error of a
+       reference shift k of the timing detector, ``[12]`` timing step
+       enable. The timing error of a
        strobe is dropped while the decided symbols have repeated with a
        period of one or two for that many strobes, and the detector's
        phase reference averages the on-time correlations over about 2^k
        symbols. The rules are in pcpm_sync timing loop, lock and
-       acquisition, sections 3.1 and 3.2
+       acquisition, sections 3.1 and 3.2. The timing step is described
+       in section 11.3, and a link without sync patterns clears it
 
 4.5 Measurements
 ----------------
@@ -1368,7 +1370,9 @@ the best phase, which moves every later bit of the decoded stream, and the
 decoded stream follows the trellis by up to twice the traceback depth.
 Frame search therefore stays restarted until 192 decoded symbols have come
 after FINE and starts on the 192nd, so that every bit it takes was decoded
-after the last slip at every traceback depth.
+after the last slip at every traceback depth. The timing step of section
+11.3 (acquisition state STEP) holds frame search restarted in the same
+way, up to the 192nd decoded symbol after STEP.
 
 11.2 Data patterns
 ------------------
@@ -1524,7 +1528,7 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
      - Specified
    * - Fill (+1, +3, -1, -3)
      - Within 2%
-     - Specified
+     - Specified, with the timing step of section 11.3
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
@@ -1541,6 +1545,18 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
 A cold start on a periodic payload has no time bound, also after the
 payload turns random. A lock held on the periodic payload may first run
 out the LOST timeout.
+
+On the fill the first round can end a third of a symbol early or late,
+where the signal is almost that of another payload of period four, and
+frame sync then finds no sync pattern. The timing step of section 11.3
+corrects this. At the default frame and traceback depth, frame LOCK with
+TRACK comes within 3,915 symbols of the enable after the first step (the
+early point) and within 5,350 after the second (the late point), when no
+hypothesis switch follows the start of frame search. The late point
+therefore stays within the 6,000 symbols of the requirements but not
+within the 4,594 symbols of random payload. A first round that ends 1.5%
+of the symbol rate or more off, which the fill also allows, is not
+corrected.
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1570,6 +1586,43 @@ of period four are those of every such payload under either alignment to
 the index phase, split by the payload judgement, and the analysis fails
 when a payload that the judgement releases gives the detector less than a
 quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+11.3 Timing step
+----------------
+
+The acquisition controller steps the symbol timing when a lock finds no
+sync pattern. It enters the acquisition state STEP in the clock after
+all of the following hold:
+
+* the acquisition state is TRACK and no loss of lock is declared,
+* TIM_INFO ``[12]`` is 1 (the reset value),
+* frame sync has tested W = F + ⌈L/2⌉ + 32 decoded symbols in SEARCH
+  since its search last started or returned to SEARCH, without a match,
+  F being the frame and L the pattern length in bits, and
+* fewer than two steps have been taken since the acquisition state last
+  entered SEARCH.
+
+W holds two whole sync patterns of random framed data from any start.
+A match in SEARCH starts the count again whether or not CHECK passes, and
+frame sync in CHECK, LOCK or FLYWHEEL counts nothing, so a lock that has
+found a pattern is not stepped. In LOST nothing is counted. With
+TIM_INFO ``[12]`` cleared STEP is never entered.
+
+The first step of a round moves the timing a third of a symbol later
+over 85 symbols, and the second two thirds of a symbol earlier over 171
+symbols. After STEP the round goes on through PLL and VERIFY to TRACK,
+with the carrier frequency and the hypothesis kept, or to SEARCH on a
+failed verify, which allows two more steps. While the state is STEP the
+output is disabled and frame search is held restarted up to the 192nd
+decoded symbol after STEP. A step is not a loss of lock, so IRQ_STATUS.LOST
+and CNT_LOSS do not move, and the entry to TRACK that follows sets
+IRQ_STATUS.LOCK like any other. The rules are in pcpm_sync timing loop, lock and acquisition,
+section 5.8.
+
+A link whose data carries no sync pattern (unframed data, a PN sequence)
+with TIM_INFO ``[12]`` set takes both steps in every round, and is out of
+TRACK for 597 and 683 symbols at the reset dwells before its TRACK is kept.
+Such a link clears TIM_INFO ``[12]`` to keep its lock undisturbed.
 
 12. Loss of lock
 ================

@@ -614,7 +614,9 @@ The following are not yet settled:
   24 and 14 of 64 model trials for the three pairs: the signal is
   indistinguishable by the search scores from another payload a third of
   a symbol early or at ±Rs/64, and on pair {9/16,10/16} the index-phase
-  resolver fails verify at the right instant (section 10.5).
+  resolver fails verify at the right instant (section 10.5). The timing
+  step of section 10.6 covers the ends a third of a symbol off. The ends
+  at ±Rs/64 and the resolver stay open.
 
 10. Integration status
 ======================
@@ -1261,4 +1263,73 @@ same three failure modes.
 the corrected frequency, scores the same ambiguous signal and does not
 remove these failures. Frame sync is the first stage that can tell the
 fill from the payloads it resembles, because its sync pattern has no
-period of four. The ambiguity is listed under Open items.
+period of four. The acquisition therefore steps the timing when frame
+sync finds no pattern in TRACK (section 10.6). The ambiguity is listed
+under Open items.
+
+10.6 Timing step on the fill
+----------------------------
+
+When a lock in TRACK has let frame search test W = F + ⌈S/2⌉ + 32
+decoded symbols without a match, the controller enters STEP, moves the
+symbol timing a third of a symbol later, and settles again through PLL
+and VERIFY. A second step in the same round moves it two thirds of a
+symbol earlier, and a round takes no more than two (loops chapter,
+section 5.8). The first step brings the early stable point of section 3.7
+of that chapter to within 0.2 sample of the right one, the second brings
+the late point there by way of the early point of the next symbol.
+
+*Window.* W holds two whole sync patterns from any start. Frame search
+starts at most 192 symbols into PLL, so with no hypothesis switch at
+least the second pattern is decoded after the PLL dwell, where the loops
+have settled. A lock on random framed data is stepped only when two
+patterns in a row carry more bit errors than SYNC_CFG tolerates. A window
+of one pattern would let a single pattern decoded in PLL, where the
+acquisition PLL still wanders at the threshold Eb/N0 (section 10.1), step
+a good lock.
+
+*Bound.* For a round whose PLL starts at P and whose frame search starts h
+symbols later (h = 192, or up to 512 + 2T after the switch of the round),
+the step comes at P + h + W or on the entry to TRACK, whichever is later,
+STEP lasts N = 85 or 171 symbols, and frame LOCK with TRACK follows within
+max(768, h' + ⌈(3F + S − 1)/2⌉) symbols of the next start of PLL, h'
+being that of the round after the step. With the 10 symbols of dwell
+ends and state changes of section 6, the cases at F = 1,024, S = 32 and
+T = 64 are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - End of the first round
+     - No switch after frame search starts
+     - A switch in every round
+   * - Right instant (no step)
+     - 2,566
+     - 3,014
+   * - Early point, one step
+     - 3,915
+     - 4,811
+   * - Late point, two steps
+     - 5,350
+     - 6,694
+   * - Failed first round, early point in the retry, one step
+     - 5,495
+     - 6,391
+
+The bound of 4,594 symbols therefore holds for the early point when no
+hypothesis switch follows the start of frame search, and the late point
+stays within the 6,000 symbols of the requirements in that case. The top
+level and the model saw the early point (sections 3.7 and 10.5), and the
+late point in none of the traced runs.
+
+*Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
+off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
+the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of
+±Rs/64 was not built. A third attempt could start only after the window
+of the second step, at least 4,860 symbols after the enable without a
+switch, and its frame lock would come after 6,000 symbols. Placed ahead
+of the timing steps it would push the early point, the case seen at the
+top level, past the bound. A step of Rs/64 from 2.34% also leaves 0.78%
+of Rs, outside the ±0.7% that the fine search corrects. These ends stay
+open items.

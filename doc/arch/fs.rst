@@ -97,8 +97,8 @@ and control inputs are those of the unit interfaces document.
    * - ``sync_state``
      - in
      - 3
-     - Acquisition state. SEARCH and FINE, and the decoded symbols after
-       them up to the 192nd, hold the frame search restarted.
+     - Acquisition state. SEARCH, FINE and STEP, and the decoded symbols
+       after them up to the 192nd, hold the frame search restarted.
    * - ``sync_out_en``
      - in
      - 1
@@ -166,6 +166,11 @@ and control inputs are those of the unit interfaces document.
      - 1
      - Strobe for each sync checked in LOCK or FLYWHEEL with one or more
        bit errors
+   * - ``fs_hunt_long``
+     - out
+     - 1
+     - Frame search has tested W decoded symbols without a match
+       (section 5.4)
 
 3. Configuration
 ================
@@ -314,8 +319,8 @@ set by its candidate, so a second position that also carries the pattern
 is not seen until the state returns to SEARCH.
 
 A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from one
-in which ``sync_state`` is SEARCH or FINE up to the clock of the 192nd
-decoded symbol after the last such clock. It clears the bits in flight and
+in which ``sync_state`` is SEARCH, FINE or STEP up to the clock of the
+192nd decoded symbol after the last such clock. It clears the bits in flight and
 the bit count, so the search needs L new bits. A symbol in the same clock
 as a restart strobe is the first symbol after it.
 
@@ -343,6 +348,11 @@ stream for at most T + 32 symbols, so with the one switch a round allows
 the hold ends within 192 + 2T symbols of the start of PLL, inside the
 budget's 512 + 2T, and the budget is unchanged. A datapath reset leaves no
 hold, so frame search outside an acquisition starts at once.
+
+The timing step of the acquisition (STEP) moves the symbol timing by a
+third or two thirds of a symbol over 85 or 171 symbols, and the bits
+decoded across it belong to no alignment. The same hold therefore covers
+STEP and the first 192 decoded symbols after it, which come in PLL.
 
 5.3 Delivery release
 --------------------
@@ -490,6 +500,26 @@ which adds at most 16F = 1,664 bits (832 symbols). The unit itself takes
 any F, and with F <= L+32 it has no span and holds every frame back. The
 first frame after a lock without checks (SYNC_CFG checks of zero) is never
 delivered, because T and A are clear at its SEARCH match.
+
+5.4 Search length
+-----------------
+
+The hunt count H tells the acquisition controller that frame search has
+run for two frames without finding a sync pattern (timing loop, lock and
+acquisition chapter, section Timing step). H counts each decoded symbol
+that the state machine takes in SEARCH with ``sync_lost`` low, up to W =
+F + ⌈L/2⌉ + 32, where it stays. It is cleared by a datapath reset, in the
+clock after a restart and in the clock after any clock in which the state
+is not SEARCH, so a match clears it whether or not CHECK passes. H and
+``fs_hunt_long`` are flops written in the same clock, and the flag is high
+exactly while H = W.
+
+W is the number of decoded symbols that hold two whole sync patterns of
+random framed data from any start, 2F + L − 1 bits, with 32 symbols of
+margin. A pattern missed for bit errors beyond the tolerance is thus
+covered by the next one. W is formed from F and L of section 3, and a
+change of either with ``reg_commit_frame`` restarts the search. H and W
+are 17 bits wide, enough for the largest F of 65,528 bits.
 
 6. Frame output
 ===============

@@ -212,6 +212,11 @@ The control signals from the acquisition controller are listed below.
    * - ``sync_out_en``, ``sync_lost``
      - 1, 1
      - Output enabled (TRACK), loss of lock declared (LOST).
+   * - ``fs_hunt_long``
+     - 1
+     - From ``pcpm_fs`` to ``pcpm_sync``: frame search has tested two
+       frames of decoded symbols without a match. In TRACK it starts the
+       timing step of the acquisition (STEP).
 
 The commit strobes from ``pcpm_reg`` all last one cycle. ``reg_commit``
 comes with every commit. ``reg_commit_acq`` comes with it when the rate or

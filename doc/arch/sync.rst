@@ -92,6 +92,16 @@ interfaces document.
      - in
      - 1, 4
      - Loss statistic enable and level in sixteenths (section 4.5)
+   * - ``reg_step_enable``, ``reg_farrow_step``
+     - in
+     - 1, 32
+     - Timing step enable, TIM_INFO ``[12]``, and the nominal Farrow step
+       that scales the step (section 5.8)
+   * - ``fs_hunt_long``
+     - in
+     - 1
+     - Frame search has found no sync pattern over its search length
+       (section 5.8)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -2247,7 +2257,16 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - stopped
      - 5.7
+   * - STEP
+     - verify
+     - 1
+     - 0
+     - 1
+     - 0
+     - stepped
+     - 5.8
 
+The state codes are those of STATUS.ACQ_STATE, STEP being 7.
 ``sync_fll_en`` is high in PLL from tick max(``reg_fll_settle``, 1) of the
 dwell, in VERIFY and in LOST, and low elsewhere. It changes one clock after
 the decision like the other outputs.
@@ -2456,6 +2475,78 @@ max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
 ``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
 entry to TRACK and to LOST.
 
+5.8 Timing step
+---------------
+
+On the fill (+1, +3, −1, −3) the link can reach TRACK a third of a symbol
+early or late, at the false stable points of section 3.7, and hold there
+with every lock flag high. Only frame sync sees that no sync pattern
+comes. The controller then steps the symbol timing by a third of a symbol
+and settles again through PLL and VERIFY, first late and then early, so
+that both false points reach the right one.
+
+TRACK goes to STEP in the clock after ``reg_step_enable``,
+``fs_hunt_long`` and TRACK hold together, while fewer than two steps have
+been taken in the round and no transition to LOST is due, which takes
+priority. ``fs_hunt_long`` is high while frame search has tested at least
+W decoded symbols since it last started searching, with no match (frame
+sync chapter, section 5.4). W covers two frames and a pattern with a
+margin, so random framed data matches twice over within it, and at least
+one of those patterns is decoded after the PLL dwell. A step count k,
+cleared in IDLE and on every entry to SEARCH, counts the entries to STEP.
+A round therefore holds at most two steps, and with
+``reg_step_enable`` low STEP is never entered.
+
+In the first clock of STEP the controller saves B = ``ctrl_tim_int``, the
+integrator mean of the history (section 4.8), and loads the timing
+integrator with sat_26(B + D), where D = ⌊``reg_farrow_step``/2^8⌋ for
+the first step (k = 0) and −D for the second. The loop is stopped, so the
+correction holds at the loaded value and the Farrow step is lengthened or
+shortened by 1/256. The symbol phase moves by 4·N/256 = N/64 samples of
+the Farrow output over N symbols. STEP is a dwell (section 5.1) of N = 85 ticks for the first
+step, +1.33 samples (0.332 symbol later), and N = 171 ticks for the
+second, −2.67 samples, each counted from the point where the loop held
+the timing when STEP was entered. On its last tick STEP goes to PLL and
+loads the timing integrator with B, and the loop runs again at the acquisition
+shifts. The entry to PLL raises ``sync_srch_start`` with
+``sync_srch_mode`` = 3 and keeps the NCO, the averaged frequency A and
+``sync_hyp_sel``. The round then goes on as from FINE: PLL, VERIFY, and
+TRACK or SEARCH. The outputs of STEP are those of LOST with
+``sync_lost`` low, so the carrier phase loop runs on a held frequency. The
+lock detectors are not cleared, and resolver reports do not switch the
+hypothesis in STEP.
+
+A positive correction lengthens the Farrow step, so every later output is
+taken later in the signal. The first step therefore moves the early false
+point (−1.32 to −1.48 samples) to within 0.2 sample of the right one,
+inside the pull-in of about ±0.5 sample. From the late false point
+(+1.07 to +1.13 samples) the first step leaves the timing 2.4 to 2.5
+samples late, 1.5 to 1.6 samples before the right point of the next
+symbol, where the loop settles at or near the early false point of that
+symbol (+2.5 to +2.7 samples). The second step, 2.67 samples earlier,
+then ends within 0.3 sample of the right point of the first symbol, so
+the index phase is the one the round started with. The third false point
+of pair {5/16,6/16} (+1.89 samples) is left 0.55 sample late by the
+second step if the first one does not move it.
+
+With ``reg_enable`` low the next state is IDLE, and a restart or commit
+makes it SEARCH, from STEP as from any state. STEP takes no other exit.
+``sync_ev_lock`` pulses again on the entry to TRACK that follows a step.
+
+5.9 Links without sync patterns
+-------------------------------
+
+The step reads only the frame search, which runs on every link. On a
+link whose data carries no sync pattern (unframed data, a PN sequence)
+``fs_hunt_long`` rises W decoded symbols after frame search starts, and
+each round takes both steps, each followed by PLL and VERIFY, before its
+TRACK is kept. On random data the timing loop pulls in from a third of a
+symbol (its false points belong to the fill alone), so the round returns
+to TRACK at the right instant, and for 597 and 683 symbols (STEP, PLL
+and VERIFY at the reset dwells) the link is out of TRACK. Software that
+runs such a link clears TIM_INFO ``[12]``. On a framed link every lock that finds a pattern within
+W keeps ``fs_hunt_long`` low and is never stepped.
+
 6. Reset
 ========
 
@@ -2572,6 +2663,14 @@ of section 4.5. The cases are listed below.
        first varying symbol. Run settings of 0, 1 and 7 and the gate
        disabled, at the error scale of pair {9/16,10/16}, with the model
        checking I and the correction on every symbol
+   * - ``timing_step``
+     - In TRACK a raised ``fs_hunt_long`` enters STEP one clock after the
+       decision, the integrator is loaded with B + D and held for exactly
+       85 ticks, and PLL is entered with I = B, a verify grid start and the
+       NCO and hypothesis kept. The next TRACK steps by −D for 171 ticks,
+       and a third raise in the same round is ignored. No step with
+       ``reg_step_enable`` low, none when a loss is due in the same clock,
+       and an entry to SEARCH allows two steps again
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
