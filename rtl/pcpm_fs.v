@@ -37,7 +37,8 @@ module pcpm_fs (
     output wire        fs_ev_drop_byte,
     output wire        fs_ev_trunc_frame,
     output wire        fs_ev_frame_done,
-    output wire        fs_ev_sync_err
+    output wire        fs_ev_sync_err,
+    output reg         fs_hunt_long
 );
 
   `include "pcpm_defs.vh"
@@ -66,12 +67,14 @@ module pcpm_fs (
   // each dwell but the last, and the return slips end it, which moves every
   // later bit of the decoded stream. Frame search is therefore held
   // restarted while the acquisition searches (SEARCH and FINE) and until
-  // 192 decoded symbols have come after FINE. It starts on the 192nd, which
+  // 192 decoded symbols have come after FINE. The timing step (STEP) moves
+  // the timing as well and is held the same way. It starts on the 192nd, which
   // comes at least 191 symbols into PLL and 136 more after the last slip,
   // beyond the traceback latency, so no bit it takes was decoded from
   // trellis columns before that slip. The count starts full, so a datapath
   // reset holds nothing back.
-  assign fs_acq_state  = (sync_state == PCPM_ACQ_SEARCH) || (sync_state == PCPM_ACQ_FINE);
+  assign fs_acq_state  = (sync_state == PCPM_ACQ_SEARCH) || (sync_state == PCPM_ACQ_FINE)
+                      || (sync_state == PCPM_ACQ_STEP);
   assign fs_acq_skip   = (fs_acq_count != ACQ_SKIP_SYMS);
   assign fs_acq_search = fs_acq_state || fs_acq_skip;
   assign fs_restart    = vit_sym_restart || reg_commit_frame || fs_acq_search;
@@ -144,6 +147,47 @@ module pcpm_fs (
       .pack_busy_s8      (pack_busy_s8),
       .pack_whole_s8     (pack_whole_s8)
   );
+
+  // ==========================================================================
+  // Search length
+  // ==========================================================================
+  // W = F + ceil(L/2) + 32 decoded symbols, two whole patterns of random
+  // framed data from any start
+  localparam integer HUNT_W = 17;
+  localparam [HUNT_W-1:0] HUNT_MARGIN = 17'd33;
+
+  reg  [HUNT_W-1:0] fs_hunt_limit;
+  reg  [HUNT_W-1:0] fs_hunt_count;
+
+  wire [HUNT_W-1:0] fs_hunt_half = {11'd0, frame_len[6:1]} + {16'd0, frame_len[0]};
+  wire [HUNT_W-1:0] fs_hunt_next = fs_hunt_count + {{(HUNT_W - 1) {1'b0}}, 1'b1};
+  wire              fs_hunt_search = fs_state == PCPM_FRM_SEARCH;
+  wire              fs_hunt_take = vit_sym_valid && !sync_lost;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_hunt_limit <= {HUNT_W{1'b1}};
+    end else begin
+      fs_hunt_limit <= {1'b0, frame_last_bit} + HUNT_MARGIN + fs_hunt_half;
+    end
+  end
+
+  // The symbol in the clock of a restart is the first one after it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs_hunt_count <= {HUNT_W{1'b0}};
+      fs_hunt_long  <= 1'b0;
+    end else if (!fs_hunt_search) begin
+      fs_hunt_count <= {HUNT_W{1'b0}};
+      fs_hunt_long  <= 1'b0;
+    end else if (fs_restart) begin
+      fs_hunt_count <= {{(HUNT_W - 1) {1'b0}}, fs_hunt_take};
+      fs_hunt_long  <= 1'b0;
+    end else if (fs_hunt_take && fs_hunt_count < fs_hunt_limit) begin
+      fs_hunt_count <= fs_hunt_next;
+      fs_hunt_long  <= fs_hunt_next >= fs_hunt_limit;
+    end
+  end
 
   // ==========================================================================
   // Chip reset domain

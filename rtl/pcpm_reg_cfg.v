@@ -65,6 +65,7 @@ module pcpm_reg_cfg (
     output wire        reg_tim_info_en,
     output wire [ 2:0] reg_tim_info_run,
     output wire [ 2:0] reg_tim_info_shift,
+    output wire        reg_step_enable,
     output wire [15:0] reg_search_dwell,
     output wire [15:0] reg_fine_dwell,
     output wire [15:0] reg_pll_dwell,
@@ -154,7 +155,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_LOCK_WIN = 32'h0000_0FFF;
   localparam [31:0] MASK_ACQ_HOLD = 32'h0000_010F;
   localparam [31:0] MASK_IN_CLIP = 32'h0000_01FF;
-  localparam [31:0] MASK_TIM_INFO = 32'h0000_0771;
+  localparam [31:0] MASK_TIM_INFO = 32'h0000_1771;
   localparam [31:0] MASK_WORD = 32'hFFFF_FFFF;
 
   // {word address, implemented bits, reset value}. Only evaluated at
@@ -496,6 +497,7 @@ module pcpm_reg_cfg (
   assign reg_tim_info_en  = direct_tim_info[0];
   assign reg_tim_info_run = direct_tim_info[6:4];
   assign reg_tim_info_shift = direct_tim_info[10:8];
+  assign reg_step_enable  = direct_tim_info[12];
   assign reg_search_dwell = direct_acq_dwell1[15:0];
   assign reg_fine_dwell   = direct_acq_dwell1[31:16];
   assign reg_pll_dwell    = direct_acq_dwell2[15:0];
@@ -555,7 +557,8 @@ module pcpm_reg_cfg (
                           direct_tim_trk[31:13], direct_tim_trk[7:5], direct_lock_win[31:12],
                           direct_fll_settle[31:16], direct_acq_side[31:16],
                           direct_acq_hold[31:9], direct_acq_hold[7:4], direct_in_clip[31:9],
-                          direct_tim_info[31:11], direct_tim_info[7], direct_tim_info[3:1]};
+                          direct_tim_info[31:13], direct_tim_info[11], direct_tim_info[7],
+                          direct_tim_info[3:1]};
 
 endmodule
 

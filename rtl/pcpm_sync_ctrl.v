@@ -32,6 +32,9 @@ module pcpm_sync_ctrl (
     input  wire [19:0] srch_res_inc,
     input  wire [31:0] nco_freq,
     input  wire [25:0] ctrl_tim_int,
+    input  wire        reg_step_enable,
+    input  wire [23:0] reg_farrow_step_hi,
+    input  wire        fs_hunt_long,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
     input  wire [23:0] vit_res_margin,
@@ -79,6 +82,13 @@ module pcpm_sync_ctrl (
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
+
+  // Timing step: the Farrow step is changed by 1/256 for N symbols, which
+  // moves the timing by N/64 samples at 4 per symbol
+  localparam integer TIM_W = 26;
+  localparam [1:0] STEP_MAX = 2'd2;
+  localparam [15:0] STEP_LATE_TICKS = 16'd85;
+  localparam [15:0] STEP_EARLY_TICKS = 16'd171;
 
   // ==========================================================================
   // Resolver report
@@ -160,6 +170,8 @@ module pcpm_sync_ctrl (
   reg                      ctrl_best_hyp;
   reg        [        2:0] ctrl_best_offset;
   reg        [        1:0] ctrl_align_left;
+  reg        [        1:0] ctrl_step_count;
+  reg                      ctrl_step_late;
 
   wire                     ctrl_restart = reg_acq_restart | reg_commit_acq;
 
@@ -175,6 +187,7 @@ module pcpm_sync_ctrl (
       PCPM_ACQ_PLL: ctrl_dwell = reg_pll_dwell;
       PCPM_ACQ_VERIFY: ctrl_dwell = reg_verify_win;
       PCPM_ACQ_LOST: ctrl_dwell = reg_lost_win;
+      PCPM_ACQ_STEP: ctrl_dwell = ctrl_step_late ? STEP_LATE_TICKS : STEP_EARLY_TICKS;
       default: ctrl_dwell = 16'd0;
     endcase
   end
@@ -189,6 +202,9 @@ module pcpm_sync_ctrl (
   wire ctrl_drift_ok;
 
   // Search pick, ties keep the earlier phase
+  // Frame search has found no pattern over two frames
+  wire ctrl_step_due = reg_step_enable & fs_hunt_long & (ctrl_step_count != STEP_MAX);
+
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
   wire ctrl_fine_end = (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step;
   wire [1:0] ctrl_pick_phase = ctrl_pick_better ? ctrl_srch_index : ctrl_best_phase;
@@ -227,6 +243,10 @@ module pcpm_sync_ctrl (
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
+          else if (ctrl_step_due) ctrl_state_next = PCPM_ACQ_STEP;
+        end
+        PCPM_ACQ_STEP: begin
+          if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_PLL;
         end
         PCPM_ACQ_LOST: begin
           if (ctrl_dwell_end && ctrl_lost_verify && ctrl_verify_pass) begin
@@ -351,6 +371,64 @@ module pcpm_sync_ctrl (
         endcase
       end
     end
+  end
+
+  // ==========================================================================
+  // Timing step
+  // ==========================================================================
+  wire ctrl_enter_step = ctrl_change & (ctrl_state_next == PCPM_ACQ_STEP);
+  wire ctrl_leave_step = ctrl_change & (ctrl_state == PCPM_ACQ_STEP)
+                       & (ctrl_state_next == PCPM_ACQ_PLL);
+
+  // Steps of the round
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_step_count <= 2'd0;
+      ctrl_step_late  <= 1'b1;
+    end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
+      ctrl_step_count <= 2'd0;
+    end else if (ctrl_enter_step) begin
+      ctrl_step_count <= ctrl_step_count + 2'd1;
+      ctrl_step_late  <= ctrl_step_count == 2'd0;
+    end
+  end
+
+  // Loads of B + D and B - D, ready two clocks after the mean B
+  reg signed [TIM_W-1:0] ctrl_step_mean_s0;
+  reg signed [TIM_W-1:0] ctrl_step_mean_s1;
+  reg signed [TIM_W-1:0] ctrl_step_mean_s2;
+  reg signed [  TIM_W:0] ctrl_step_delta_s0;
+  reg signed [  TIM_W:0] ctrl_step_late_s1;
+  reg signed [  TIM_W:0] ctrl_step_early_s1;
+  reg signed [TIM_W-1:0] ctrl_step_late_s2;
+  reg signed [TIM_W-1:0] ctrl_step_early_s2;
+  reg signed [TIM_W-1:0] ctrl_step_base;
+
+  wire signed [TIM_W:0] ctrl_step_mean_ext = {ctrl_step_mean_s0[TIM_W-1], ctrl_step_mean_s0};
+  wire signed [TIM_W-1:0] ctrl_tim_top = {1'b0, {(TIM_W - 1) {1'b1}}};
+  wire signed [TIM_W-1:0] ctrl_tim_bottom = {1'b1, {(TIM_W - 1) {1'b0}}};
+
+  always @(posedge clk) begin
+    ctrl_step_mean_s0  <= ctrl_tim_int;
+    ctrl_step_delta_s0 <= {3'd0, reg_farrow_step_hi};
+
+    ctrl_step_mean_s1  <= ctrl_step_mean_s0;
+    ctrl_step_late_s1  <= ctrl_step_mean_ext + ctrl_step_delta_s0;
+    ctrl_step_early_s1 <= ctrl_step_mean_ext - ctrl_step_delta_s0;
+
+    ctrl_step_mean_s2  <= ctrl_step_mean_s1;
+    if (ctrl_step_late_s1[TIM_W] != ctrl_step_late_s1[TIM_W-1]) begin
+      ctrl_step_late_s2 <= ctrl_step_late_s1[TIM_W] ? ctrl_tim_bottom : ctrl_tim_top;
+    end else begin
+      ctrl_step_late_s2 <= ctrl_step_late_s1[TIM_W-1:0];
+    end
+    if (ctrl_step_early_s1[TIM_W] != ctrl_step_early_s1[TIM_W-1]) begin
+      ctrl_step_early_s2 <= ctrl_step_early_s1[TIM_W] ? ctrl_tim_bottom : ctrl_tim_top;
+    end else begin
+      ctrl_step_early_s2 <= ctrl_step_early_s1[TIM_W-1:0];
+    end
+
+    if (ctrl_enter_step) ctrl_step_base <= ctrl_step_mean_s2;
   end
 
   // ==========================================================================
@@ -507,7 +585,9 @@ module pcpm_sync_ctrl (
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
-  wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost;
+  wire ctrl_next_step = ctrl_state_next == PCPM_ACQ_STEP;
+  wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost
+                       | ctrl_next_step;
 
   wire ctrl_slip_gap = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
                      & (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step
@@ -544,14 +624,14 @@ module pcpm_sync_ctrl (
       sync_dc_freeze <= ctrl_next_loops;
       sync_pll_en <= ctrl_next_loops;
       sync_gear <= ctrl_next_track;
-      sync_freq_hold <= ctrl_next_lost;
+      sync_freq_hold <= ctrl_next_lost | ctrl_next_step;
       sync_loop_clear <= ctrl_enter_idle | ctrl_enter_search;
       sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop
-                       | ctrl_leave_fine | ctrl_hyp_switch;
+                       | ctrl_leave_fine | ctrl_hyp_switch | ctrl_leave_step;
       if (ctrl_enter_search || ctrl_next_dwell) sync_srch_mode <= GRID_COARSE;
       else if (ctrl_enter_fine) sync_srch_mode <= GRID_FINE;
       else if (ctrl_search_stop) sync_srch_mode <= GRID_OFF;
-      else if (ctrl_leave_fine || ctrl_hyp_switch) sync_srch_mode <= GRID_VERIFY;
+      else if (ctrl_leave_fine || ctrl_hyp_switch || ctrl_leave_step) sync_srch_mode <= GRID_VERIFY;
       sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_track | ctrl_enter_lost;
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
@@ -569,8 +649,11 @@ module pcpm_sync_ctrl (
       // keeps it for the next search
       ctrl_tim_clear <= ctrl_next_idle
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
-      ctrl_tim_load <= ctrl_enter_lost;
+      ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
       if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist4;
+      else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
+      else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
+      else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;
       ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
     end
   end

@@ -106,6 +106,7 @@ module pcpm_top #(
   wire                       reg_tim_info_en;
   wire [2:0]                 reg_tim_info_run;
   wire [2:0]                 reg_tim_info_shift;
+  wire                       reg_step_enable;
   wire [15:0]                reg_search_dwell;
   wire [15:0]                reg_fine_dwell;
   wire [15:0]                reg_pll_dwell;
@@ -270,6 +271,7 @@ module pcpm_top #(
 
   // pcpm_fs
   wire [PCPM_FRM_W-1:0]      fs_state;
+  wire                       fs_hunt_long;
   wire                       fs_ev_frame_lock;
   wire                       fs_ev_frame_loss;
   wire                       fs_ev_overflow;
@@ -613,6 +615,9 @@ module pcpm_top #(
       .reg_tim_info_en   (reg_tim_info_en),
       .reg_tim_info_run  (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
+      .reg_step_enable   (reg_step_enable),
+      .reg_farrow_step_hi(reg_farrow_step[31:8]),
+      .fs_hunt_long      (fs_hunt_long),
       .reg_coarse_step   (reg_coarse_step),
       .reg_fine_step     (reg_fine_step),
       .reg_pll_dwell     (reg_pll_dwell),
@@ -722,7 +727,8 @@ module pcpm_top #(
       .fs_ev_drop_byte   (fs_ev_drop_byte),
       .fs_ev_trunc_frame (fs_ev_trunc_frame),
       .fs_ev_frame_done  (fs_ev_frame_done),
-      .fs_ev_sync_err    (fs_ev_sync_err)
+      .fs_ev_sync_err    (fs_ev_sync_err),
+      .fs_hunt_long      (fs_hunt_long)
   );
 
   // ==========================================================================
@@ -787,6 +793,7 @@ module pcpm_top #(
       .reg_tim_info_en    (reg_tim_info_en),
       .reg_tim_info_run   (reg_tim_info_run),
       .reg_tim_info_shift (reg_tim_info_shift),
+      .reg_step_enable    (reg_step_enable),
       .reg_search_dwell   (reg_search_dwell),
       .reg_fine_dwell     (reg_fine_dwell),
       .reg_pll_dwell      (reg_pll_dwell),

@@ -277,6 +277,8 @@
 #define PCPM_TIM_INFO_RUN_WIDTH   3
 #define PCPM_TIM_INFO_REF_SHIFT   8
 #define PCPM_TIM_INFO_REF_WIDTH   3
+#define PCPM_TIM_INFO_STEP_SHIFT  12
+#define PCPM_TIM_INFO_STEP_WIDTH  1
 #define PCPM_LOOP_KP_SHIFT        0
 #define PCPM_LOOP_KP_WIDTH        5
 #define PCPM_LOOP_KI_SHIFT        8
@@ -375,7 +377,7 @@
 #define PCPM_R_ACQ_VERIFY2        0x03000300u
 #define PCPM_R_ACQ_HOLD           0x0000010Au
 #define PCPM_R_IN_CLIP            0x00000103u
-#define PCPM_R_TIM_INFO           0x00000321u
+#define PCPM_R_TIM_INFO           0x00001321u
 #define PCPM_R_QM_CFG             0x0000000Cu
 #define PCPM_R_PN_CFG             0x0020000Fu
 #define PCPM_R_PN_TAPS            0x00006000u

@@ -70,6 +70,7 @@ localparam [2:0] PCPM_ACQ_PLL       = 3'd3;
 localparam [2:0] PCPM_ACQ_VERIFY    = 3'd4;
 localparam [2:0] PCPM_ACQ_TRACK     = 3'd5;
 localparam [2:0] PCPM_ACQ_LOST      = 3'd6;
+localparam [2:0] PCPM_ACQ_STEP      = 3'd7;
 
 // ----------------------------------------------------------------------------
 // Frame synchronizer states

@@ -271,8 +271,9 @@ localparam [31:0] PCPM_R_ACQ_VERIFY2     = 32'h0300_0300;
 localparam [31:0] PCPM_R_ACQ_HOLD        = 32'h0000_010A;
 // IN_CLIP: [7:0] clipped-run length, samples on both rails, [8] enable
 localparam [31:0] PCPM_R_IN_CLIP         = 32'h0000_0103;
-// TIM_INFO: [0] information gate enable, [6:4] run setting, [10:8] reference shift
-localparam [31:0] PCPM_R_TIM_INFO        = 32'h0000_0321;
+// TIM_INFO: [0] information gate enable, [6:4] run setting, [10:8] reference shift,
+// [12] timing step enable
+localparam [31:0] PCPM_R_TIM_INFO        = 32'h0000_1321;
 // QM_CFG: [4:0] Eb/N0 window, log2 symbols 8..16
 localparam [31:0] PCPM_R_QM_CFG          = 32'h0000_000C;
 // PN_CFG: [4:0] length, [8] invert, [9] enable, [23:16] bits to sync
