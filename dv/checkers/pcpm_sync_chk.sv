@@ -20,7 +20,9 @@ module pcpm_sync_chk (
     input logic        sync_timing_lock,
     input logic        sync_trellis_lock,
     input logic [25:0] sync_timing_corr,
-    input logic [31:0] sync_timing_int
+    input logic [31:0] sync_timing_int,
+    input logic        reg_step_enable,
+    input logic        fs_hunt_long
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -30,11 +32,9 @@ module pcpm_sync_chk (
   localparam logic [2:0] VERIFY = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
   localparam logic [2:0] LOST = 3'd6;
+  localparam logic [2:0] STEP = 3'd7;
 
-  // Legal state and decoded outputs
-  a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_state <= LOST)
-  else $error("illegal acquisition state");
+  // Decoded outputs
 
   a_out_en :
   assert property (@(posedge clk) disable iff (!rst_n) sync_out_en == (sync_state == TRACK))
@@ -43,8 +43,30 @@ module pcpm_sync_chk (
   a_lost :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_lost == (sync_state == LOST) && sync_freq_hold == (sync_state == LOST))
-  else $error("loss flag or frequency hold outside LOST");
+      sync_lost == (sync_state == LOST)
+      && sync_freq_hold == (sync_state == LOST || sync_state == STEP))
+  else $error("loss flag outside LOST or frequency hold outside LOST and STEP");
+
+  // Timing step
+  a_step_entry :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_state == STEP && $past(sync_state) != STEP
+      |-> $past(sync_state) == TRACK && $past(reg_step_enable) && $past(fs_hunt_long))
+  else $error("STEP entered other than from TRACK with the step enabled and no pattern found");
+
+  a_step_exit :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      $past(sync_state) == STEP && sync_state != STEP
+      |-> sync_state == PLL || sync_state == SEARCH || sync_state == IDLE)
+  else $error("STEP left other than to PLL, SEARCH or IDLE");
+
+  a_step_outputs :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_state == STEP |-> sync_pll_en && !sync_out_en && !sync_lost && !sync_freq_load)
+  else $error("controls of STEP");
 
   a_verify_not_pll :
   assert property (@(posedge clk) disable iff (!rst_n) sync_state == VERIFY |=> sync_state != PLL)

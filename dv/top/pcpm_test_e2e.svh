@@ -570,6 +570,8 @@ task automatic test_frame_bound();
     host.write(PCPM_A_COMMIT, 32'h1);
     model.commit();
   end
+  // DC removal off, to judge the acquisition apart from the DC estimate
+  if ($test$plusargs("DC_OFF")) host.write(PCPM_A_IN_DC, PCPM_R_IN_DC & ~(32'h1 << 8));
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   start          = tx.symbol_count;

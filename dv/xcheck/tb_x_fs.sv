@@ -50,6 +50,8 @@ module tb_x_fs;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;
   logic        fs_ev_sync_err;
+  // Read only by the acquisition controller
+  logic        fs_hunt_long;
 
   always #0.87 clk = ~clk;
 

@@ -29,6 +29,10 @@ module tb_x_sync;
   logic [ 1:0] reg_index_pair = 2'd0;
   logic [ 2:0] reg_tim_info_run = 3'd2;
   logic [ 2:0] reg_tim_info_shift = 3'd3;
+  // The vectors carry no frame search, so the timing step never starts
+  logic        reg_step_enable = 1'b1;
+  logic [23:0] reg_farrow_step_hi = 24'h50_0000;
+  logic        fs_hunt_long = 1'b0;
   logic [15:0] reg_coarse_step = '0;
   logic [15:0] reg_fine_step = '0;
   logic [15:0] reg_pll_dwell = '0;

@@ -42,6 +42,7 @@ module tb_fs;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;
   logic        fs_ev_sync_err;
+  logic        fs_hunt_long;
 
   always #1 clk = ~clk;
 
@@ -88,7 +89,8 @@ module tb_fs;
       .fs_ev_drop_byte  (fs_ev_drop_byte),
       .fs_ev_trunc_frame(fs_ev_trunc_frame),
       .fs_ev_frame_done (fs_ev_frame_done),
-      .fs_ev_sync_err   (fs_ev_sync_err)
+      .fs_ev_sync_err   (fs_ev_sync_err),
+      .fs_hunt_long     (fs_hunt_long)
   );
 
   // ==========================================================================
@@ -451,12 +453,17 @@ module tb_fs;
   localparam bit [2:0] ACQ_FINE = 3'd2;
   localparam bit [2:0] ACQ_PLL = 3'd3;
   localparam bit [2:0] ACQ_TRACK = 3'd5;
+  localparam bit [2:0] ACQ_STEP = 3'd7;
+
+  // First symbol played with fs_hunt_long already high
+  int hunt_rise = -1;
 
   task automatic play_symbol(int index, bit [1:0] u, bit [1:0] upper_lower);
     bit cut_mark;
     bit restart_mark;
     cut_mark = 1'b0;
     restart_mark = 1'b0;
+    if (fs_hunt_long && hunt_rise < 0) hunt_rise = index;
 
     if (ctl_consumer.exists(index)) begin
       cons_mode = ctl_consumer[index];
@@ -496,7 +503,7 @@ module tb_fs;
 
     // frame search is held restarted while the acquisition searches and
     // starts on the 192nd decoded symbol after FINE
-    if (sync_state == ACQ_SEARCH || sync_state == ACQ_FINE) begin
+    if (sync_state == ACQ_SEARCH || sync_state == ACQ_FINE || sync_state == ACQ_STEP) begin
       acq_after = 0;
       acq_drop  = 1'b1;
     end else begin
@@ -1501,6 +1508,46 @@ module tb_fs;
     held_released = 1'b0;
   endtask
 
+  // Search length W = F + ceil(L/2) + 32 symbols: data without a pattern
+  // raises fs_hunt_long after W symbols tested in SEARCH, a STEP of the
+  // acquisition holds the search restarted like FINE, and frames keep the
+  // flag low
+  function automatic int hunt_length();
+    return cfg_frame() + (cfg_len() + 1) / 2 + 32;
+  endfunction
+
+  task automatic case_hunt_length();
+    int errors[$];
+    int length = hunt_length();
+    start_timing_case();
+    hunt_rise = -1;
+    add_random(2 * length + 200);
+    play();
+    finish_case("no pattern, search length", 1'b1);
+    check(hunt_rise == length, $sformatf("no pattern: flag after %0d symbols, %0d expected", hunt_rise, length));
+    check(fs_hunt_long, "no pattern: flag held at the search length");
+
+    start_timing_case();
+    hunt_rise = -1;
+    add_random(2 * (600 + length));
+    ctl_acq[100] = ACQ_STEP;
+    ctl_acq[185] = ACQ_PLL;
+    ctl_acq[300] = ACQ_TRACK;
+    play();
+    finish_case("no pattern, timing step", 1'b1);
+    check(hunt_rise == 185 + 191 + length, $sformatf("timing step: flag after %0d symbols, %0d expected",
+                                                    hunt_rise, 185 + 191 + length));
+    sync_state = ACQ_TRACK;
+
+    start_timing_case();
+    hunt_rise = -1;
+    add_random(4);
+    add_frames(6, DATA_RANDOM, errors);
+    play();
+    finish_case("frames, search length", 1'b1);
+    check(hunt_rise < 0 && !fs_hunt_long, "frames: flag raised");
+  endtask
+
   // A payload with exactly a quarter of its span varying passes, and one
   // varying bit less holds every frame back.
   task automatic case_vary_fraction();
@@ -1724,6 +1771,7 @@ module tb_fs;
     case_unconfirmed_lock();
     case_acq_slip();
     case_pll_start_slip();
+    case_hunt_length();
     case_fast();
     case_cuts();
     case_restart();

@@ -25,6 +25,10 @@ module tb_sync;
   localparam logic [2:0] VERIFY = 3'd4;
   localparam logic [2:0] TRACK = 3'd5;
   localparam logic [2:0] LOST = 3'd6;
+  localparam logic [2:0] STEP = 3'd7;
+
+  localparam int STEP_LATE_TICKS = 85;
+  localparam int STEP_EARLY_TICKS = 171;
 
   localparam longint CORR_MAX = 33554431;
   localparam longint CORR_MIN = -33554432;
@@ -80,6 +84,9 @@ module tb_sync;
   logic        reg_hold_enable = 1'b1;
   logic [ 3:0] reg_hold_level = 4'd7;
   logic [15:0] reg_fll_settle = 16'd8;
+  logic        reg_step_enable = 1'b1;
+  logic [31:0] reg_farrow_step = 32'h5000_0000;
+  logic        fs_hunt_long = 1'b0;
 
   // ==========================================================================
   // DUT
@@ -171,6 +178,9 @@ module tb_sync;
       .reg_tim_info_en  (reg_tim_info_en),
       .reg_tim_info_run (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
+      .reg_step_enable  (reg_step_enable),
+      .reg_farrow_step_hi(reg_farrow_step[31:8]),
+      .fs_hunt_long     (fs_hunt_long),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_dec_pair     (ssp_dec_pair),
       .ssp_yon_re       (ssp_yon_re),
@@ -713,6 +723,13 @@ module tb_sync;
   endfunction
 
   logic [2:0] model_last_state = IDLE;
+  longint     step_base_model = 0;
+  int         step_count_model = 0;
+
+  // The controller forms B + D from the mean two clocks before its
+  // decision, and the new state shows one clock after it
+  localparam int STEP_BASE_AGE = 4;
+  longint     hist_delay[STEP_BASE_AGE];
 
   // IDLE, a restart, a commit and a failed verify clear the timing loop,
   // and a LOST timeout keeps it. TRACK keeps
@@ -851,6 +868,24 @@ module tb_sync;
       tim_avg_diff = ($signed(sync_timing_int) <<< 6) - tim_avg_model;
       tim_avg_due  = 1'b1;
     end
+    // The step loads B + D or B - D on entry and B on the way to PLL
+    if (sync_state == STEP && model_last_state == TRACK) begin
+      step_base_model = hist_delay[STEP_BASE_AGE-1];
+      step_count_model++;
+      tim_int_model   = sat(step_base_model + ((step_count_model == 1) ? 1 : -1)
+                            * longint'(reg_farrow_step[31:8]), CORR_MIN, CORR_MAX);
+      tim_prop_model  = 0;
+      coast_model     = 1'b0;
+      tim_avg_model   = tim_int_model <<< 6;
+      tim_avg_due     = 1'b0;
+    end
+    if (sync_state == PLL && model_last_state == STEP) begin
+      tim_int_model   = step_base_model;
+      tim_prop_model  = 0;
+      tim_avg_model   = step_base_model <<< 6;
+      tim_avg_due     = 1'b0;
+    end
+    if (sync_state == SEARCH && model_last_state != SEARCH) step_count_model = 0;
     if (sync_ev_lost) begin
       tim_int_model   = tim_history[4];
       tim_prop_model  = 0;
@@ -925,6 +960,8 @@ module tb_sync;
       end
     end
     if (rst_n && vit_res_valid) res_count_model = 0;
+    for (int k = STEP_BASE_AGE - 1; k > 0; k--) hist_delay[k] = hist_delay[k-1];
+    hist_delay[0] = hist_copy();
   end
 
   // Compare once per symbol, well after every update has landed
@@ -982,8 +1019,10 @@ module tb_sync;
         note_error("fll_en outside PLL, VERIFY and LOST");
       end
       if (!sync_fll_en && (sync_state == VERIFY || sync_state == LOST)) note_error("fll_en low");
-      if (sync_pll_en != (sync_state >= PLL && sync_state <= LOST)) note_error("pll_en");
-      if (sync_dc_freeze != (sync_state >= PLL && sync_state <= LOST)) note_error("dc_freeze");
+      if (sync_pll_en != (sync_state >= PLL)) note_error("pll_en");
+      if (sync_dc_freeze != (sync_state >= PLL)) note_error("dc_freeze");
+      if (sync_freq_hold != (sync_state == LOST || sync_state == STEP)) note_error("freq_hold");
+      if (sync_out_en != (sync_state == TRACK)) note_error("out_en");
       if (sync_gear != (sync_state == TRACK)) note_error("gear");
     end
   end
@@ -1007,6 +1046,7 @@ module tb_sync;
       VERIFY: return "VERIFY";
       TRACK: return "TRACK";
       LOST: return "LOST";
+      STEP: return "STEP";
       default: return "?";
     endcase
   endfunction
@@ -1237,6 +1277,81 @@ module tb_sync;
     if (ev_lock_count != 1) note_error("lock event on return");
     stop();
     finish_case("track_lost_track");
+  endtask
+
+  // Frame search finds no pattern in TRACK: a late step of 85 ticks, a
+  // settling round, an early step of 171, and no third step in the round.
+  // A restart allows two more, and the enable keeps them out.
+  task automatic case_timing_step();
+    int loads_before;
+    int starts_before;
+    bit hyp_before;
+    true_phase = 3;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    reg_step_enable = 1'b1;
+    fs_hunt_long    = 1'b0;
+    step_count_model = 0;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(100);
+    if (sync_state != TRACK) note_error("TRACK left without a step");
+
+    clear_log();
+    loads_before  = load_log.size();
+    starts_before = verify_starts;
+    hyp_before    = sync_hyp_sel;
+    while (symbol_clock != 12) @(negedge clk);
+    fs_hunt_long = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    if (sync_state != STEP) note_error("STEP not entered one clock after the decision");
+    wait_state(PLL, STEP_LATE_TICKS + 4);
+    if (verify_starts != starts_before + 1) note_error("no verify grid start on the way to PLL");
+    if (load_log.size() != loads_before) note_error("frequency load around STEP");
+    if (sync_hyp_sel != hyp_before) note_error("hypothesis moved by STEP");
+
+    // Kept high, the flag takes the second step at the next TRACK
+    wait_state(STEP, 2 * reg_pll_dwell + 2 * reg_verify_win + 40);
+    wait_state(PLL, STEP_EARLY_TICKS + 4);
+    wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
+    wait_symbols(300);
+    expect_walk('{STEP, PLL, VERIFY, TRACK, STEP, PLL, VERIFY, TRACK},
+                '{STEP_LATE_TICKS, reg_pll_dwell, -1, -1, STEP_EARLY_TICKS, reg_pll_dwell, -1, -1});
+    if (state_log.size() != 8) note_error($sformatf("%0d state changes, a third step taken", state_log.size()));
+    if (ev_lock_count != 2) note_error($sformatf("%0d lock events", ev_lock_count));
+    if (ev_lost_count != 0) note_error("loss event");
+
+    // A new round allows two steps again
+    clear_log();
+    fs_hunt_long = 1'b0;
+    start(1'b1);
+    wait_state(TRACK, 2000);
+    wait_symbols(20);
+    while (symbol_clock != 12) @(negedge clk);
+    fs_hunt_long = 1'b1;
+    wait_state(STEP, 4);
+    wait_state(PLL, STEP_LATE_TICKS + 4);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK, STEP, PLL}, '{-1, -1, -1, -1, -1, STEP_LATE_TICKS, -1});
+
+    // No step with the enable low
+    wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
+    fs_hunt_long = 1'b0;
+    reg_step_enable = 1'b0;
+    clear_log();
+    start(1'b1);
+    wait_state(TRACK, 2000);
+    fs_hunt_long = 1'b1;
+    wait_symbols(200);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK}, '{-1, -1, -1, -1, -1});
+    if (state_log.size() != 5) note_error("step taken with the enable low");
+    fs_hunt_long = 1'b0;
+    reg_step_enable = 1'b1;
+    stop();
+    finish_case("timing_step");
   endtask
 
   // A dropout whose every symbol carries a blank mark moves no loop and
@@ -2322,6 +2437,7 @@ module tb_sync;
     case_hyp_switch_verify();
     case_hyp_alternating();
     case_lost_and_back();
+    case_timing_step();
     case_blank_hold();
     case_track_resolver_firm();
     case_verify_statistics();
