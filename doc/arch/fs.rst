@@ -507,12 +507,15 @@ delivered, because T and A are clear at its SEARCH match.
 The hunt count H tells the acquisition controller that frame search has
 run for two frames without finding a sync pattern (timing loop, lock and
 acquisition chapter, section Timing step). H counts each decoded symbol
-that the state machine takes in SEARCH with ``sync_lost`` low, up to W =
-F + ⌈L/2⌉ + 32, where it stays. It is cleared by a datapath reset, in the
-clock after a restart and in the clock after any clock in which the state
-is not SEARCH, so a match clears it whether or not CHECK passes. H and
-``fs_hunt_long`` are flops written in the same clock, and the flag is high
-exactly while H = W.
+that comes with ``sync_lost`` low while ``fs_state`` reads SEARCH, up to
+W = F + ⌈L/2⌉ + 32, where it stays. A restart sets H to 1 when a symbol
+comes in its clock, that symbol being the first one after the restart,
+and to 0 otherwise. A datapath reset and every clock in which
+``fs_state`` is not SEARCH clear it, so a match clears it whether or not
+CHECK passes. H and ``fs_hunt_long`` are flops written in the same clock,
+and the flag is high exactly while H = W. With frame search starting on
+the 192nd decoded symbol after an acquisition hold, that symbol is the
+first one counted.
 
 W is the number of decoded symbols that hold two whole sync patterns of
 random framed data from any start, 2F + L − 1 bits, with 32 symbols of

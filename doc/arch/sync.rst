@@ -92,11 +92,11 @@ interfaces document.
      - in
      - 1, 4
      - Loss statistic enable and level in sixteenths (section 4.5)
-   * - ``reg_step_enable``, ``reg_farrow_step``
+   * - ``reg_step_enable``, ``reg_farrow_step_hi``
      - in
-     - 1, 32
-     - Timing step enable, TIM_INFO ``[12]``, and the nominal Farrow step
-       that scales the step (section 5.8)
+     - 1, 24
+     - Timing step enable, TIM_INFO ``[12]``, and bits ``[31:8]`` of the
+       committed nominal Farrow step, which scale the step (section 5.8)
    * - ``fs_hunt_long``
      - in
      - 1
@@ -2497,10 +2497,13 @@ cleared in IDLE and on every entry to SEARCH, counts the entries to STEP.
 A round therefore holds at most two steps, and with
 ``reg_step_enable`` low STEP is never entered.
 
-In the first clock of STEP the controller saves B = ``ctrl_tim_int``, the
-integrator mean of the history (section 4.8), and loads the timing
-integrator with sat_26(B + D), where D = ⌊``reg_farrow_step``/2^8⌋ for
-the first step (k = 0) and −D for the second. The loop is stopped, so the
+On the decision to enter STEP the controller saves B, the integrator mean
+that the history copies (section 4.8) as it stood three clocks before the
+decision, and in the first clock of STEP it loads the timing integrator
+with sat_26(B + D), where D = ``reg_farrow_step_hi`` (the nominal Farrow
+step divided by 2^8) for the first step (k = 0) and −D for the second.
+B + D and B − D are formed in two registered stages from the mean, which
+is why B is three clocks old. The loop is stopped, so the
 correction holds at the loaded value and the Farrow step is lengthened or
 shortened by 1/256. The symbol phase moves by 4·N/256 = N/64 samples of
 the Farrow output over N symbols. STEP is a dwell (section 5.1) of N = 85 ticks for the first
@@ -2669,8 +2672,8 @@ of section 4.5. The cases are listed below.
        85 ticks, and PLL is entered with I = B, a verify grid start and the
        NCO and hypothesis kept. The next TRACK steps by −D for 171 ticks,
        and a third raise in the same round is ignored. No step with
-       ``reg_step_enable`` low, none when a loss is due in the same clock,
-       and an entry to SEARCH allows two steps again
+       ``reg_step_enable`` low, and an entry to SEARCH allows two steps
+       again
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``

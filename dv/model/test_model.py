@@ -1544,7 +1544,7 @@ def firm_report(model, good=True):
 
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
-              dwells=(8, 16), wrong_hyp=0, marked=None, increments=None, drift=0):
+              dwells=(8, 16), wrong_hyp=0, marked=None, increments=None, drift=0, hunt=None):
     """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
     marked(symbol) gives the blank mark of a symbol, increments(symbol, model)
     the verify increments in TRACK, and drift moves the NCO frequency by that
@@ -1598,6 +1598,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
         if c % 20 == 0 and model.state in (sync.PLL, sync.VERIFY):
             nco_level[0] += drift
         inputs.freq = nco_level[0]
+        inputs.hunt_long = bool(hunt and hunt(symbol, model))
         out = model.clock(inputs, regs)
         stub.observe(c, inputs.tick, out)
         # the NCO follows each load and nothing else
@@ -2266,6 +2267,37 @@ def sync_one_restart_per_round():
 # ----------------------------------------------------------------------------
 # Runner
 # ----------------------------------------------------------------------------
+@test
+def sync_timing_step():
+    """Frame search without a pattern in TRACK: a late step of 85 ticks, a
+    new PLL and VERIFY, an early step of 171, then no more in the round."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    delta = regs.farrow_step >> sync.STEP_SHIFT
+    trace = sync_walk(3, 1, 1200, regs=regs, hunt=lambda symbol, model: symbol >= 300)
+    changes = state_changes(trace)
+    names = [name for _, name in changes]
+    check(names == ["SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "STEP", "PLL", "VERIFY", "TRACK", "STEP", "PLL",
+                    "VERIFY", "TRACK"], f"walk with steps {changes}")
+    # ticks come on clock 5 of each symbol
+    entries = [c for c in range(1, len(trace)) if trace[c]["state"] == sync.STEP and trace[c - 1]["state"] != sync.STEP]
+    check(entries and entries[0] // 20 == 300, f"first step at symbol {changes[5][0]}")
+    for k, begin in enumerate(entries):
+        end = next(c for c in range(begin, len(trace)) if trace[c]["state"] != sync.STEP)
+        ticks = sum(1 for c in range(begin, end) if c % 20 == 5)
+        check(ticks == sync.STEP_TICKS[k], f"step {k} lasted {ticks} ticks")
+        check(trace[end]["state"] == sync.PLL and trace[end]["srch_start"] and not trace[end]["freq_load"],
+              "PLL after a step, verify grid started, no frequency load")
+        stepped = trace[begin + 40]["timing_int"]
+        restored = trace[end + 3]["timing_int"]
+        check(stepped - restored == (delta if k == 0 else -delta), f"step {k}: {stepped} against {restored}")
+        check(all(t["freq_hold"] and not t["lost"] and not t["out_en"] for t in trace[begin + 1:end]),
+              "STEP controls")
+    check(sum(t["ev_lock"] for t in trace) == 3 and sum(t["ev_lost"] for t in trace) == 0, "events")
+    off = sync_walk(3, 1, 800, regs=sync.SyncRegs(pll_dwell=20, verify_win=64, step_enable=0),
+                    hunt=lambda symbol, model: symbol >= 300)
+    check(all(t["state"] != sync.STEP for t in off), "step taken with the enable low")
+
+
 def main():
     selected = sys.argv[1:]
     passed = failed = 0

@@ -280,11 +280,23 @@ function automatic int unsigned checker_errors();
          u_dut.u_apb_chk.error_count + u_dut.u_top_chk.error_count;
 endfunction
 
+// Entries to STEP, the timing step of the acquisition
+int unsigned acq_steps = 0;
+`ifndef PCPM_GATE
+logic [2:0] acq_step_last = 3'd0;
+
+always @(posedge clk) begin
+  if (u_dut.sync_state == PCPM_ACQ_STEP && acq_step_last != PCPM_ACQ_STEP) acq_steps++;
+  acq_step_last <= u_dut.sync_state;
+end
+`endif
+
 task automatic finish_test();
   int unsigned assertion_errors = checker_errors();
   int unsigned passed = checks_passed + host.passed;
   int unsigned failed = checks_failed + host.failed + assertion_errors;
   if (assertion_errors > 0) note($sformatf("%0d assertion failures", assertion_errors));
+  if (acq_steps > 0) note($sformatf("%0d timing steps of the acquisition", acq_steps));
   note($sformatf("test %s done at cycle %0d: %s", test_name, cycle, scoreboard.summary()));
   $display("%0d passed, %0d failed", passed, failed);
   if (failed > 0) $fatal(1, "test %s failed", test_name);

@@ -545,9 +545,13 @@ task automatic test_frame_bound();
   longint unsigned locked_at = 0;
   longint unsigned start;
   longint unsigned limit;
+  int unsigned     hold_symbols = 0;
+  int unsigned     steps_seen = 0;
+  bit              hold_broken = 1'b0;
 
   link.clocks_per_symbol = 20.0;
   void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("HOLD_SYMBOLS=%d", hold_symbols));
   void'($value$plusargs("FRAME_LEN_REG=%h", frame_reg));
   link.index_pair = 2'(pair);
   link.frame_len  = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
@@ -590,6 +594,7 @@ task automatic test_frame_bound();
     if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
       note($sformatf("symbol %0d: %s held %b", tx.symbol_count - start, status_text(status),
                      status[PCPM_ST_FRM_HELD]));
+    if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
     last_status = status;
     if (status[7:6] == PCPM_FRM_LOCK && status[2:0] == PCPM_ACQ_TRACK) locked_at = tx.symbol_count - start;
   end
@@ -606,6 +611,23 @@ task automatic test_frame_bound();
     check(scoreboard.frames_ok > 0, $sformatf("no right frame out by %0d symbols after the LOCK seen",
                                               link.frame_len / 2 + 1000));
   end
+  // The lock is kept, TRACK and frame LOCK or FLYWHEEL, for the stretch asked
+  if (locked_at > 0 && hold_symbols > 0) begin
+    longint unsigned hold_end = tx.symbol_count + hold_symbols;
+    while (tx.symbol_count < hold_end) begin
+      repeat (40) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
+      if (status[2:0] != PCPM_ACQ_TRACK || status[7:6] == PCPM_FRM_SEARCH || status[7:6] == PCPM_FRM_CHECK) begin
+        if (!hold_broken) note($sformatf("symbol %0d: lock left, %s", tx.symbol_count - start, status_text(status)));
+        hold_broken = 1'b1;
+      end
+      last_status = status;
+    end
+    check(!hold_broken, $sformatf("lock left within %0d symbols after frame LOCK", hold_symbols));
+  end
+  note($sformatf("%0d timing steps seen", steps_seen));
+  if ($test$plusargs("NO_STEP")) check(steps_seen == 0, $sformatf("%0d timing steps on this link", steps_seen));
   repeat (4) @(posedge clk);
   note($sformatf("%0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",
                  framing_frames, framing_misframed, framing_wrong, framing_unstarted, framing_long,

@@ -5,8 +5,8 @@
 from collections import defaultdict
 from dataclasses import dataclass
 
-IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST = range(7)
-STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST")
+IDLE, SEARCH, FINE, PLL, VERIFY, TRACK, LOST, STEP = range(8)
+STATE_NAMES = ("IDLE", "SEARCH", "FINE", "PLL", "VERIFY", "TRACK", "LOST", "STEP")
 RUNNING = (PLL, VERIFY, TRACK)
 TIMING_RUNS = (FINE, PLL, VERIFY, TRACK)
 LOOP_DELAY = 9             # strobe to I and p, corr one clock later
@@ -49,6 +49,10 @@ AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean u
 AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
+STEP_MAX = 2               # timing steps per round
+STEP_TICKS = (85, 171)     # ticks of the first (late) and second (early) step
+STEP_SHIFT = 8             # the step moves the Farrow step by 1/256 of its nominal value
+STEP_BASE_AGE = 3          # the mean B of a step is that of this many clocks before the decision
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
 MASK32 = (1 << 32) - 1
 
@@ -61,6 +65,7 @@ DECODE = {
     VERIFY: (MODE_VERIFY, 1, 0, 0, 0),
     TRACK: (MODE_VERIFY, 1, 1, 0, 1),
     LOST: (MODE_VERIFY, 1, 0, 1, 0),
+    STEP: (MODE_VERIFY, 1, 0, 1, 0),
 }
 # states whose entry starts a dwell of pcpm_srch
 STARTS = (IDLE, SEARCH, FINE, PLL)
@@ -103,6 +108,8 @@ class SyncRegs:
     tim_info_run: int = 2
     tim_info_shift: int = 3
     index_pair: int = 0
+    step_enable: int = 1
+    farrow_step: int = 0x50000000
 
 
 @dataclass
@@ -120,6 +127,7 @@ class SyncInputs:
     inc_blank: bool = False    # srch_inc_blank with inc
     rot: tuple = None          # (sym_id, blank) of ssp_rot_valid
     metric_id: int = None      # vit_metric_sym_id with metric
+    hunt_long: bool = False    # fs_hunt_long, frame search found no pattern over its length
 
 
 class Window:
@@ -260,6 +268,9 @@ class Sync:
         self.amp_pending = None            # (clock of the update, magnitude)
         self.amp_hist = [(0, 0, 0, 0, 0)] * (2 * AMP_SCALE_DELAY)   # (P, Q, k, pair, mean) of past clocks
         self.history_ticks = 0
+        self.steps = 0                     # timing steps of the round
+        self.step_base = 0
+        self.mean_line = [0] * (STEP_BASE_AGE + 1)
         self.hold_clear()
         self.start_state(IDLE)
 
@@ -461,6 +472,7 @@ class Sync:
         self.loss_regs = [settings] + self.loss_regs[:LOSS_REG_DELAY - 1]
 
         # controller
+        self.mean_line = [self.history_integ()] + self.mean_line[:-1]
         average = self.freq_avg >> AVG_SHIFT
         self.window_start = False
         self.tail_restart = False
@@ -618,6 +630,8 @@ class Sync:
         self.next_state_value = state
         self.next_state_entered = True
         self.start_state(state)
+        if state in (IDLE, SEARCH):
+            self.steps = 0
 
     def decide(self, c, tick, done, fine_end, inputs, regs, state, locks, report_seen):
         self.next_state_value = state
@@ -703,8 +717,25 @@ class Sync:
                 self.load_next = self.history[-1][1] & MASK32
                 self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
+            if regs.step_enable and inputs.hunt_long and self.steps < STEP_MAX:
+                # frame search has found no pattern: move the timing by
+                # N/64 samples, later on the first step and earlier on the second
+                delta = regs.farrow_step >> STEP_SHIFT
+                self.step_base = self.mean_line[STEP_BASE_AGE]
+                self.go(STEP)
+                self.steps += 1
+                self.schedule(c + 1, "load_timing",
+                              sat(self.step_base + (delta if self.steps == 1 else -delta), 26))
+                return
             if tick and self.history_ticks % HISTORY_TICKS == 0:
                 self.history = [(self.history_integ(), self.nco_freq)] + self.history[:-1]
+            return
+        if state == STEP:
+            if tick:
+                self.ticks += 1
+                if self.ticks >= STEP_TICKS[self.steps - 1]:
+                    self.go(PLL)
+                    self.schedule(c + 1, "load_timing", self.step_base)
             return
         if state == LOST:
             if tick:
