@@ -151,8 +151,8 @@ module pcpm_fs (
   // ==========================================================================
   // Search length
   // ==========================================================================
-  // W = F + ceil(L/2) + 32 decoded symbols, two whole patterns of random
-  // framed data from any start
+  // W = F/2 + ceil(L/2) + 32 decoded symbols of TRACK, a whole pattern of
+  // random framed data from any start
   localparam integer HUNT_W = 17;
   localparam [HUNT_W-1:0] HUNT_MARGIN = 17'd33;
 
@@ -161,14 +161,14 @@ module pcpm_fs (
 
   wire [HUNT_W-1:0] fs_hunt_half = {11'd0, frame_len[6:1]} + {16'd0, frame_len[0]};
   wire [HUNT_W-1:0] fs_hunt_next = fs_hunt_count + {{(HUNT_W - 1) {1'b0}}, 1'b1};
-  wire              fs_hunt_search = fs_state == PCPM_FRM_SEARCH;
-  wire              fs_hunt_take = vit_sym_valid && !sync_lost;
+  wire              fs_hunt_search = (fs_state == PCPM_FRM_SEARCH) && sync_out_en && !sync_lost;
+  wire              fs_hunt_take = vit_sym_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fs_hunt_limit <= {HUNT_W{1'b1}};
     end else begin
-      fs_hunt_limit <= {1'b0, frame_last_bit} + HUNT_MARGIN + fs_hunt_half;
+      fs_hunt_limit <= {2'b00, frame_last_bit[15:1]} + HUNT_MARGIN + fs_hunt_half;
     end
   end
 

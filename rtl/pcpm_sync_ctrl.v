@@ -35,6 +35,8 @@ module pcpm_sync_ctrl (
     input  wire        reg_step_enable,
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
+    input  wire        fs_frame_locked,
+    input  wire [25:0] ctrl_tim_corr,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
     input  wire [23:0] vit_res_margin,
@@ -83,12 +85,13 @@ module pcpm_sync_ctrl (
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
 
-  // Timing step: the Farrow step is changed by 1/256 for N symbols, which
-  // moves the timing by N/64 samples at 4 per symbol
+  // Timing step: the Farrow step is changed by D = 1/256 of its nominal
+  // value, which moves the timing by 1/64 sample per symbol at 4 per symbol
   localparam integer TIM_W = 26;
+  localparam integer MOVE_W = 48;
   localparam [1:0] STEP_MAX = 2'd2;
-  localparam [15:0] STEP_LATE_TICKS = 16'd85;
-  localparam [15:0] STEP_EARLY_TICKS = 16'd171;
+  localparam [15:0] STEP_LATE_TICKS = 16'd96;
+  localparam [15:0] STEP_EARLY_LIMIT = 16'd320;
 
   // ==========================================================================
   // Resolver report
@@ -172,6 +175,9 @@ module pcpm_sync_ctrl (
   reg        [        1:0] ctrl_align_left;
   reg        [        1:0] ctrl_step_count;
   reg                      ctrl_step_late;
+  reg                      ctrl_step_off;
+  reg                      ctrl_step_near;
+  reg                      ctrl_step_reached;
 
   wire                     ctrl_restart = reg_acq_restart | reg_commit_acq;
 
@@ -187,7 +193,7 @@ module pcpm_sync_ctrl (
       PCPM_ACQ_PLL: ctrl_dwell = reg_pll_dwell;
       PCPM_ACQ_VERIFY: ctrl_dwell = reg_verify_win;
       PCPM_ACQ_LOST: ctrl_dwell = reg_lost_win;
-      PCPM_ACQ_STEP: ctrl_dwell = ctrl_step_late ? STEP_LATE_TICKS : STEP_EARLY_TICKS;
+      PCPM_ACQ_STEP: ctrl_dwell = ctrl_step_late ? STEP_LATE_TICKS : STEP_EARLY_LIMIT;
       default: ctrl_dwell = 16'd0;
     endcase
   end
@@ -203,7 +209,10 @@ module pcpm_sync_ctrl (
 
   // Search pick, ties keep the earlier phase
   // Frame search has found no pattern over two frames
-  wire ctrl_step_due = reg_step_enable & fs_hunt_long & (ctrl_step_count != STEP_MAX);
+  wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~fs_frame_locked & ~ctrl_step_off
+                     & (ctrl_step_count != STEP_MAX);
+  // A lock that the first step left where it was is not at a false point
+  wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near;
 
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
   wire ctrl_fine_end = (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step;
@@ -243,10 +252,11 @@ module pcpm_sync_ctrl (
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
-          else if (ctrl_step_due) ctrl_state_next = PCPM_ACQ_STEP;
+          else if (ctrl_step_due && !ctrl_step_skip) ctrl_state_next = PCPM_ACQ_STEP;
         end
         PCPM_ACQ_STEP: begin
-          if (ctrl_dwell_end) ctrl_state_next = PCPM_ACQ_PLL;
+          if (ctrl_dwell_end || (ctrl_tick && !ctrl_step_late && ctrl_step_reached))
+            ctrl_state_next = PCPM_ACQ_PLL;
         end
         PCPM_ACQ_LOST: begin
           if (ctrl_dwell_end && ctrl_lost_verify && ctrl_verify_pass) begin
@@ -380,16 +390,21 @@ module pcpm_sync_ctrl (
   wire ctrl_leave_step = ctrl_change & (ctrl_state == PCPM_ACQ_STEP)
                        & (ctrl_state_next == PCPM_ACQ_PLL);
 
-  // Steps of the round
+  // Steps of the round. A frame lock or a skipped second step ends them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_step_count <= 2'd0;
       ctrl_step_late  <= 1'b1;
+      ctrl_step_off   <= 1'b0;
     end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
       ctrl_step_count <= 2'd0;
-    end else if (ctrl_enter_step) begin
-      ctrl_step_count <= ctrl_step_count + 2'd1;
-      ctrl_step_late  <= ctrl_step_count == 2'd0;
+      ctrl_step_off   <= 1'b0;
+    end else begin
+      if (ctrl_enter_step) begin
+        ctrl_step_count <= ctrl_step_count + 2'd1;
+        ctrl_step_late  <= ctrl_step_count == 2'd0;
+      end
+      if (fs_frame_locked || (ctrl_state == PCPM_ACQ_TRACK && ctrl_step_skip)) ctrl_step_off <= 1'b1;
     end
   end
 
@@ -429,6 +444,44 @@ module pcpm_sync_ctrl (
     end
 
     if (ctrl_enter_step) ctrl_step_base <= ctrl_step_mean_s2;
+  end
+
+  // Move of the timing since the first step, the sum over ticks of the
+  // correction less the first step's B, in correction LSBs: 64 D is one sample
+  reg signed [ TIM_W-1:0] ctrl_step_ref;
+  reg                     ctrl_step_hyp;
+  reg signed [   TIM_W:0] ctrl_step_diff;
+  reg signed [MOVE_W-1:0] ctrl_step_move;
+  reg signed [MOVE_W-1:0] ctrl_step_near_limit;
+  reg signed [MOVE_W-1:0] ctrl_step_target;
+
+  wire signed [TIM_W-1:0] ctrl_tim_corr_s = ctrl_tim_corr;
+  wire signed [MOVE_W-1:0] ctrl_step_d = {{(MOVE_W - 24) {1'b0}}, reg_farrow_step_hi};
+
+  always @(posedge clk) begin
+    ctrl_step_near_limit <= ctrl_step_d <<< 5;
+    ctrl_step_target     <= (ctrl_step_d <<< 6) + (ctrl_step_d <<< 4) + (ctrl_step_d <<< 2) + ctrl_step_d;
+    ctrl_step_diff       <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_step_ref[TIM_W-1], ctrl_step_ref};
+    if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+      ctrl_step_ref <= ctrl_step_mean_s2;
+      ctrl_step_hyp <= sync_hyp_sel;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_step_move    <= {MOVE_W{1'b0}};
+      ctrl_step_near    <= 1'b0;
+      ctrl_step_reached <= 1'b0;
+    end else begin
+      if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+        ctrl_step_move <= {MOVE_W{1'b0}};
+      end else if (ctrl_tick) begin
+        ctrl_step_move <= ctrl_step_move + {{(MOVE_W - TIM_W - 1) {ctrl_step_diff[TIM_W]}}, ctrl_step_diff};
+      end
+      ctrl_step_near    <= (ctrl_step_move < ctrl_step_near_limit) & (ctrl_step_move > -ctrl_step_near_limit);
+      ctrl_step_reached <= ctrl_step_move <= -ctrl_step_target;
+    end
   end
 
   // ==========================================================================
@@ -524,6 +577,9 @@ module pcpm_sync_ctrl (
       // found in it is therefore inverted.
       if (ctrl_state == PCPM_ACQ_SEARCH && ctrl_state_next == PCPM_ACQ_FINE) begin
         sync_hyp_sel <= ctrl_best_hyp ^ (ctrl_best_phase != LAST_DWELL);
+      end else if (ctrl_enter_step && ctrl_step_count == 2'd1) begin
+        // The second step returns to the symbols of the first one
+        sync_hyp_sel <= ctrl_step_hyp;
       end else if (ctrl_hyp_switch) begin
         sync_hyp_sel <= ~sync_hyp_sel;
       end
