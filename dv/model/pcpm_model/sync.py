@@ -50,7 +50,10 @@ AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 STEP_MAX = 2               # timing steps per round
-STEP_TICKS = (85, 171)     # ticks of the first (late) and second (early) step
+STEP_LATE_TICKS = 96       # ticks of the first step, 1.5 samples later
+STEP_EARLY_LIMIT = 320     # most ticks of the second step
+STEP_TARGET = 85           # the second step ends 85/64 sample before the first one's start
+STEP_NEAR = 32             # a move under 32/64 sample after the first step skips the second
 STEP_SHIFT = 8             # the step moves the Farrow step by 1/256 of its nominal value
 STEP_BASE_AGE = 3          # the mean B of a step is that of this many clocks before the decision
 MODE_OFF, MODE_COARSE, MODE_FINE, MODE_VERIFY = 0, 1, 2, 3
@@ -128,6 +131,7 @@ class SyncInputs:
     rot: tuple = None          # (sym_id, blank) of ssp_rot_valid
     metric_id: int = None      # vit_metric_sym_id with metric
     hunt_long: bool = False    # fs_hunt_long, frame search found no pattern over its length
+    frame_locked: bool = False # frame state LOCK or FLYWHEEL
 
 
 class Window:
@@ -269,7 +273,16 @@ class Sync:
         self.amp_hist = [(0, 0, 0, 0, 0)] * (2 * AMP_SCALE_DELAY)   # (P, Q, k, pair, mean) of past clocks
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
+        self.steps_off = False             # a frame lock or a skipped second step ends them
         self.step_base = 0
+        self.step_ref = 0                  # B of the first step
+        self.step_hyp = 0
+        self.step_move = 0                 # timing moved since the first step, sum of corr - B per tick
+        self.step_diff = 0
+        self.step_near = False
+        self.step_reached = False
+        self.step_tick = False
+        self.step_move_clear = False
         self.mean_line = [0] * (STEP_BASE_AGE + 1)
         self.hold_clear()
         self.start_state(IDLE)
@@ -505,6 +518,18 @@ class Sync:
         pll_kept = nxt == PLL and state == PLL and not self.next_state_entered
         self.fll_en_next = int((pll_kept and self.fll_on) or nxt in (VERIFY, LOST))
 
+        # timing move since the first step, two registers behind the correction
+        delta = regs.farrow_step >> STEP_SHIFT
+        self.step_near = -STEP_NEAR * delta < self.step_move < STEP_NEAR * delta
+        self.step_reached = self.step_move <= -STEP_TARGET * delta
+        if self.step_move_clear:
+            self.step_move = 0
+            self.step_move_clear = False
+        elif self.step_tick:
+            self.step_move += self.step_diff
+        self.step_tick = tick
+        self.step_diff = self.corr - self.step_ref
+
         # end of clock
         step = (1 if self.gate_s0 else -1) if self.dec_s0 else 0
         base = 0 if inputs.res is not None else self.res_count
@@ -632,12 +657,15 @@ class Sync:
         self.start_state(state)
         if state in (IDLE, SEARCH):
             self.steps = 0
+            self.steps_off = False
 
     def decide(self, c, tick, done, fine_end, inputs, regs, state, locks, report_seen):
         self.next_state_value = state
         self.next_state_entered = False
         tail_ok = not regs.hold_enable or self.tail >= 0
         passing = self.sums[0] >= 0 and self.sums[1] >= 0 and tail_ok and all(locks)
+        if inputs.frame_locked:
+            self.steps_off = True
 
         if not regs.enable:
             if state != IDLE:
@@ -717,11 +745,20 @@ class Sync:
                 self.load_next = self.history[-1][1] & MASK32
                 self.schedule(c + 1, "load_timing", self.history[-1][0])
                 return
-            if regs.step_enable and inputs.hunt_long and self.steps < STEP_MAX:
-                # frame search has found no pattern: move the timing by
-                # N/64 samples, later on the first step and earlier on the second
+            due = (regs.step_enable and inputs.hunt_long and not inputs.frame_locked and not self.steps_off
+                   and self.steps < STEP_MAX)
+            if due and self.steps == 1 and self.step_near:
+                self.steps_off = True
+            elif due:
+                # frame search has found no pattern: move the timing by 1/64
+                # sample per tick, later on the first step and earlier on the second
                 delta = regs.farrow_step >> STEP_SHIFT
                 self.step_base = self.mean_line[STEP_BASE_AGE]
+                if self.steps == 0:
+                    self.step_ref, self.step_hyp = self.step_base, self.hyp
+                    self.step_move_clear = True
+                else:
+                    self.hyp = self.step_hyp
                 self.go(STEP)
                 self.steps += 1
                 self.schedule(c + 1, "load_timing",
@@ -733,7 +770,8 @@ class Sync:
         if state == STEP:
             if tick:
                 self.ticks += 1
-                if self.ticks >= STEP_TICKS[self.steps - 1]:
+                limit = STEP_LATE_TICKS if self.steps == 1 else STEP_EARLY_LIMIT
+                if self.ticks >= limit or (self.steps == 2 and self.step_reached):
                     self.go(PLL)
                     self.schedule(c + 1, "load_timing", self.step_base)
             return

@@ -1508,12 +1508,12 @@ module tb_fs;
     held_released = 1'b0;
   endtask
 
-  // Search length W = F + ceil(L/2) + 32 symbols: data without a pattern
-  // raises fs_hunt_long after W symbols tested in SEARCH, a STEP of the
-  // acquisition holds the search restarted like FINE, and frames keep the
-  // flag low
+  // Search length W = F/2 + ceil(L/2) + 32 symbols: data without a pattern
+  // raises fs_hunt_long after W symbols tested in SEARCH with the output
+  // enabled (TRACK), a STEP of the acquisition holds the search restarted
+  // like FINE, and frames keep the flag low
   function automatic int hunt_length();
-    return cfg_frame() + (cfg_len() + 1) / 2 + 32;
+    return cfg_frame() / 2 + (cfg_len() + 1) / 2 + 32;
   endfunction
 
   task automatic case_hunt_length();
@@ -1523,9 +1523,12 @@ module tb_fs;
     hunt_rise = -1;
     add_random(2 * length + 200);
     play();
-    finish_case("no pattern, search length", 1'b1);
-    check(hunt_rise == length, $sformatf("no pattern: flag after %0d symbols, %0d expected", hunt_rise, length));
+    // the output is enabled from symbol 2 on
     check(fs_hunt_long, "no pattern: flag held at the search length");
+    finish_case("no pattern, search length", 1'b1);
+    check(hunt_rise == 2 + length, $sformatf("no pattern: flag after %0d symbols, %0d expected", hunt_rise,
+                                             2 + length));
+    check(!fs_hunt_long, "no pattern: flag kept with the output disabled");
 
     start_timing_case();
     hunt_rise = -1;

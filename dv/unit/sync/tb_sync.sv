@@ -27,8 +27,8 @@ module tb_sync;
   localparam logic [2:0] LOST = 3'd6;
   localparam logic [2:0] STEP = 3'd7;
 
-  localparam int STEP_LATE_TICKS = 85;
-  localparam int STEP_EARLY_TICKS = 171;
+  localparam int STEP_LATE_TICKS = 96;
+  localparam int STEP_TARGET = 85;
 
   localparam longint CORR_MAX = 33554431;
   localparam longint CORR_MIN = -33554432;
@@ -87,6 +87,7 @@ module tb_sync;
   logic        reg_step_enable = 1'b1;
   logic [31:0] reg_farrow_step = 32'h5000_0000;
   logic        fs_hunt_long = 1'b0;
+  logic        fs_frame_locked = 1'b0;
 
   // ==========================================================================
   // DUT
@@ -181,6 +182,7 @@ module tb_sync;
       .reg_step_enable  (reg_step_enable),
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long     (fs_hunt_long),
+      .fs_frame_locked  (fs_frame_locked),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_dec_pair     (ssp_dec_pair),
       .ssp_yon_re       (ssp_yon_re),
@@ -725,6 +727,20 @@ module tb_sync;
   logic [2:0] model_last_state = IDLE;
   longint     step_base_model = 0;
   int         step_count_model = 0;
+  // Timing move since the first step, the correction less its B summed
+  // per tick, and the tick at which the second step reaches its target
+  longint     step_ref_model = 0;
+  longint     step_move_model = 0;
+  int         step_reach_tick = -1;
+
+  always @(posedge clk) begin
+    if (ssp_srch_valid && step_count_model > 0) begin
+      step_move_model += longint'($signed(sync_timing_corr)) - step_ref_model;
+      if (sync_state == STEP && step_count_model == 2 && step_reach_tick < 0
+          && step_move_model <= -STEP_TARGET * longint'(reg_farrow_step[31:8]))
+        step_reach_tick = tick_count;
+    end
+  end
 
   // The controller forms B + D from the mean two clocks before its
   // decision, and the new state shows one clock after it
@@ -872,6 +888,11 @@ module tb_sync;
     if (sync_state == STEP && model_last_state == TRACK) begin
       step_base_model = hist_delay[STEP_BASE_AGE-1];
       step_count_model++;
+      if (step_count_model == 1) begin
+        step_ref_model  = step_base_model;
+        step_move_model = 0;
+      end
+      step_reach_tick = -1;
       tim_int_model   = sat(step_base_model + ((step_count_model == 1) ? 1 : -1)
                             * longint'(reg_farrow_step[31:8]), CORR_MIN, CORR_MAX);
       tim_prop_model  = 0;
@@ -1279,9 +1300,11 @@ module tb_sync;
     finish_case("track_lost_track");
   endtask
 
-  // Frame search finds no pattern in TRACK: a late step of 85 ticks, a
-  // settling round, an early step of 171, and no third step in the round.
-  // A restart allows two more, and the enable keeps them out.
+  // Frame search finds no pattern in TRACK: a late step of 96 ticks, a
+  // settling round, an early step that ends once the move since the first
+  // step reaches 85/64 sample early, and no third step in the round. A
+  // restart allows two more, a frame lock ends them, and the enable keeps
+  // them out.
   task automatic case_timing_step();
     int loads_before;
     int starts_before;
@@ -1314,14 +1337,18 @@ module tb_sync;
     if (load_log.size() != loads_before) note_error("frequency load around STEP");
     if (sync_hyp_sel != hyp_before) note_error("hypothesis moved by STEP");
 
-    // Kept high, the flag takes the second step at the next TRACK
+    // Kept high, the flag takes the second step at the next TRACK. The
+    // registered sum ends it one or two ticks after the target.
     wait_state(STEP, 2 * reg_pll_dwell + 2 * reg_verify_win + 40);
-    wait_state(PLL, STEP_EARLY_TICKS + 4);
+    wait_state(PLL, 400);
+    if (sync_hyp_sel != hyp_before) note_error("hypothesis not that of the first step");
     wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
     wait_symbols(300);
     expect_walk('{STEP, PLL, VERIFY, TRACK, STEP, PLL, VERIFY, TRACK},
-                '{STEP_LATE_TICKS, reg_pll_dwell, -1, -1, STEP_EARLY_TICKS, reg_pll_dwell, -1, -1});
+                '{STEP_LATE_TICKS, reg_pll_dwell, -1, -1, -1, reg_pll_dwell, -1, -1});
     if (state_log.size() != 8) note_error($sformatf("%0d state changes, a third step taken", state_log.size()));
+    else if (step_reach_tick < 0 || tick_log[5] - step_reach_tick < 1 || tick_log[5] - step_reach_tick > 2)
+      note_error($sformatf("second step ended at tick %0d, target reached at %0d", tick_log[5], step_reach_tick));
     if (ev_lock_count != 2) note_error($sformatf("%0d lock events", ev_lock_count));
     if (ev_lost_count != 0) note_error("loss event");
 
@@ -1334,8 +1361,22 @@ module tb_sync;
     while (symbol_clock != 12) @(negedge clk);
     fs_hunt_long = 1'b1;
     wait_state(STEP, 4);
+    fs_hunt_long = 1'b0;
     wait_state(PLL, STEP_LATE_TICKS + 4);
     expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK, STEP, PLL}, '{-1, -1, -1, -1, -1, STEP_LATE_TICKS, -1});
+
+    // A frame lock ends the steps of the round
+    wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
+    fs_hunt_long = 1'b0;
+    fs_frame_locked = 1'b1;
+    wait_symbols(4);
+    fs_frame_locked = 1'b0;
+    clear_log();
+    while (symbol_clock != 12) @(negedge clk);
+    fs_hunt_long = 1'b1;
+    wait_symbols(200);
+    if (state_log.size() != 0) note_error($sformatf("step taken after a frame lock: %s first",
+                                                    state_name(state_log[0])));
 
     // No step with the enable low
     wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
