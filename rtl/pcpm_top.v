@@ -615,7 +615,7 @@ module pcpm_top #(
       .reg_tim_info_en   (reg_tim_info_en),
       .reg_tim_info_run  (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
-      .reg_step_enable   (reg_step_enable),
+      .reg_step_enable   (reg_step_enable & ~reg_pn_enable),
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long      (fs_hunt_long),
       .fs_frame_locked   (fs_state[1]),
