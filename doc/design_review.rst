@@ -2143,3 +2143,118 @@ The status column gives the result of ``make test`` on the current design.
 A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
 statistics are measured by ``make acq-trials`` at 30 dB and at the
 threshold Eb/N0.
+
+1.28 Review of the timing step on the fill
+------------------------------------------
+
+Section 5.8 and 5.9 of the loops chapter (the state STEP), section 5.4 of
+the frame sync chapter (the search length), section 10.6 of the
+acquisition chapter and section 11.3 of the interface specification were
+reviewed from the requirements and the chapters alone, on the design
+whose first step was a third of a symbol over 85 symbols and whose second
+was two thirds of a symbol the other way, with a window of two frames
+counted from the start of frame search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FS-1
+     - From the late false point the first step leaves the timing near
+       the early point of the next symbol, whose index phase is the
+       other one, so the round between the steps needs a hypothesis
+       switch, and the second step, counted from where the loop settled,
+       returns to the first symbol with the switched hypothesis.
+     - serious
+     - The controller sums the correction less the first step's base
+       per tick, which measures the move of the timing. The second step
+       ends when the timing lies 1.33 samples before the start of the
+       first, and restores the hypothesis of the first step.
+     - ``unit_sync`` (``timing_step``), model self-test
+       (``sync_timing_step``)
+   * - FS-2
+     - A lock at the right instant (unframed data, or a step taken by
+       mistake) came back from the first step and was then moved 2.67
+       samples early, where the loop slips a whole symbol.
+     - serious
+     - The second step is skipped, and the steps of the round end, when
+       the measured move lies within half a sample of the first step's
+       start. The step is off while the PN tester is enabled, and the
+       interface specification tells unframed links to clear TIM_INFO
+       ``[12]``.
+     - ``accept_random_no_step_*`` rows; the skip itself is not reached
+       by a test (Known issues, ``sync:step_skip_untested``)
+   * - FS-3
+     - The model's early ends on pair {5/16,6/16} reach −1.95 samples,
+       which a step of 1.33 samples leaves outside the pull-in.
+     - moderate
+     - The first step is 96 symbols, 1.5 samples, which brings −1.32 to
+       −1.95 to within 0.5 sample.
+     - ``accept_cold_fill_bound_idx1`` with DC removal off
+   * - FS-4
+     - Whether VERIFY after a step has its own restart was not stated.
+     - moderate
+     - Every state change clears the restart, so it has. The loops
+       chapter says so.
+     - none
+   * - FS-5
+     - The hunt count ran across a dropout, so a relock could be stepped
+       after patterns that were never tested.
+     - moderate
+     - Only symbols decoded in TRACK count, and any other state or a
+       dropout clears the count.
+     - ``unit_fs`` (search length)
+   * - FS-6
+     - A dropout in STEP, or in the PLL and VERIFY after it, is not
+       flagged as a loss and ends in a cold start.
+     - moderate
+     - Not fixed (Known issues, ``sync:step_dropout``).
+     - none
+   * - FS-7
+     - With a restart of VERIFY both patterns of the two-frame window
+       could be decoded at the acquisition gains, so a good lock could be
+       stepped.
+     - moderate
+     - The window is one frame of TRACK only.
+     - ``accept_random_no_step_idx1_low``, ``_idx2_low``, ``make
+       acq-trials`` (threshold)
+   * - FS-8
+     - A frame commit in service, or a lock that framed and later lost
+       frame lock, could be stepped.
+     - moderate
+     - The first frame lock of a round ends its steps until the next
+       entry to SEARCH.
+     - ``unit_sync`` (``timing_step``)
+   * - FS-9
+     - Once both steps are spent a false lock (the frequency end) is held
+       in TRACK for good.
+     - moderate
+     - Not fixed. A return to SEARCH would cycle unframed links, and the
+       frequency end stays open (Known issues, ``acq:fill_ambiguity``).
+     - none
+   * - FS-10
+     - The fill bound was given only for the default frame.
+     - minor
+     - Section 10.6 of the acquisition chapter gives the largest frame
+       for each case.
+     - none
+   * - FS-11
+     - A resolver report formed partly over STEP can switch the
+       hypothesis in the PLL that follows.
+     - minor
+     - Not fixed. The switch is allowed and costs a restart of the
+       decoded stream (Known issues, ``sync:step_report``).
+     - none
+   * - FS-12
+     - A strobe in flight could overwrite the load of a step.
+     - minor
+     - No change: the load has priority over a strobe write, and the loop
+       is stopped through STEP, so no strobe in flight reaches I, as for
+       LOST. The loops chapter says so.
+     - ``unit_sync`` (``timing_step``, the second step entered one clock
+       after a tick)

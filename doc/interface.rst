@@ -1528,7 +1528,7 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
      - Specified
    * - Fill (+1, +3, -1, -3)
      - Within 2%
-     - Specified, with the timing step of section 11.3
+     - Specified
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
@@ -1549,14 +1549,7 @@ out the LOST timeout.
 On the fill the first round can end a third of a symbol early or late,
 where the signal is almost that of another payload of period four, and
 frame sync then finds no sync pattern. The timing step of section 11.3
-corrects this. At the default frame and traceback depth, frame LOCK with
-TRACK comes within 3,915 symbols of the enable after the first step (the
-early point) and within 5,350 after the second (the late point), when no
-hypothesis switch follows the start of frame search. The late point
-therefore stays within the 6,000 symbols of the requirements but not
-within the 4,594 symbols of random payload. A first round that ends 1.5%
-of the symbol rate or more off, which the fill also allows, is not
-corrected.
+moves the timing to the right instant within the bound above.
 
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
@@ -1595,34 +1588,38 @@ sync pattern. It enters the acquisition state STEP in the clock after
 all of the following hold:
 
 * the acquisition state is TRACK and no loss of lock is declared,
-* TIM_INFO ``[12]`` is 1 (the reset value),
-* frame sync has tested W = F + ⌈L/2⌉ + 32 decoded symbols in SEARCH
-  since its search last started or returned to SEARCH, without a match,
-  F being the frame and L the pattern length in bits, and
-* fewer than two steps have been taken since the acquisition state last
-  entered SEARCH.
+* TIM_INFO ``[12]`` is 1 (the reset value) and PN_CFG.ENABLE is 0,
+* frame sync has tested W = F/2 + ⌈L/2⌉ + 32 decoded symbols in SEARCH
+  while the acquisition state was TRACK, without a match and without
+  leaving TRACK, F being the frame and L the pattern length in bits,
+* the frame state has not been LOCK or FLYWHEEL since the acquisition
+  state last entered SEARCH, and
+* the first step of the round left the timing more than half a sample
+  from where it started, when one has been taken, and no second step has
+  been taken.
 
-W holds two whole sync patterns of random framed data from any start.
-A match in SEARCH starts the count again whether or not CHECK passes, and
-frame sync in CHECK, LOCK or FLYWHEEL counts nothing, so a lock that has
-found a pattern is not stepped. In LOST nothing is counted. With
-TIM_INFO ``[12]`` cleared STEP is never entered.
+W holds a whole sync pattern of random framed data from any start. A
+match in SEARCH starts the count again whether or not CHECK passes, so a
+lock that finds its pattern is never stepped. With TIM_INFO ``[12]``
+cleared STEP is never entered.
 
-The first step of a round moves the timing a third of a symbol later
-over 85 symbols, and the second two thirds of a symbol earlier over 171
-symbols. After STEP the round goes on through PLL and VERIFY to TRACK,
-with the carrier frequency and the hypothesis kept, or to SEARCH on a
-failed verify, which allows two more steps. While the state is STEP the
-output is disabled and frame search is held restarted up to the 192nd
-decoded symbol after STEP. A step is not a loss of lock, so IRQ_STATUS.LOST
-and CNT_LOSS do not move, and the entry to TRACK that follows sets
-IRQ_STATUS.LOCK like any other. The rules are in pcpm_sync timing loop, lock and acquisition,
-section 5.8.
+The first step of a round moves the timing 1.5 samples (3/8 symbol)
+later over 96 symbols. The second moves it, over up to 320 symbols, to
+1.33 samples (a third of a symbol) before where the first step started,
+and restores STATUS.HYP_SEL to its value at the first step. After STEP
+the round goes on through PLL and VERIFY to TRACK, with the carrier
+frequency kept, or to SEARCH on a failed verify, which allows two more
+steps. While the state is STEP the output is disabled and frame search is
+held restarted up to the 192nd decoded symbol after STEP. A step is not a
+loss of lock, so IRQ_STATUS.LOST and CNT_LOSS do not move, and the entry
+to TRACK that follows sets IRQ_STATUS.LOCK like any other. The rules are
+in pcpm_sync timing loop, lock and acquisition, section 5.8.
 
-A link whose data carries no sync pattern (unframed data, a PN sequence)
-with TIM_INFO ``[12]`` set takes both steps in every round, and is out of
-TRACK for 597 and 683 symbols at the reset dwells before its TRACK is kept.
-Such a link clears TIM_INFO ``[12]`` to keep its lock undisturbed.
+A link whose data carries no sync pattern with the PN tester off, such as
+unframed data checked elsewhere, takes the first step of each round and
+is out of TRACK for 608 symbols at the reset dwells, after which the
+second step is skipped and its TRACK is kept until the next entry to
+SEARCH. Such a link clears TIM_INFO ``[12]`` to keep its lock undisturbed.
 
 12. Loss of lock
 ================

@@ -112,13 +112,18 @@ The unit tests are listed below.
        retries and timeout, timing integrator kept or cleared on a retry,
        restart by ACQ_RESTART and by commit in PLL and in TRACK,
        loops and frequency loaded on entry to LOST and TRACK, FLL enable,
-       timing loop sign and saturation, lock hysteresis, first window
+       timing step (both steps, their lengths and loads, the measured end
+       of the second step, two per round, the end on a frame lock, the
+       enable), timing loop sign and saturation, lock hysteresis,
+       first window
        after reset, a dropout of marked symbols that moves no loop and
        drops no lock, and the mean of the timing integrator in the loop
        history
    * - ``unit_fs``
      - frame sync at both bit alignments, bit errors, pattern emulation,
-       every bit map, overflow at frame start, mid-frame and last byte,
+       the search length of the timing step (symbols of TRACK only) with
+       and without a STEP hold and its flag kept low by frames, every bit
+       map, overflow at frame start, mid-frame and last byte,
        cuts by loss of lock, commit and soft reset, restart, each cut right
        after a frame's last bit at a 64-bit pattern, frames held back on
        constant and alternating payloads until the delivery release, a
@@ -216,7 +221,23 @@ chain to acquire and hold lock.
        LOCK with TRACK must come within 4,594 symbols of the enable, the
        frame accepted then must come out right, and every delivered frame
        must be framed and right (interface specification, section Data
-       patterns, where acquisition on this fill is specified)
+       patterns, where acquisition on this fill is specified). The option
+       ``+DC_OFF`` clears IN_DC ``[8]`` after the setup, which judges the
+       acquisition apart from the DC estimate and is not used in the rows
+   * - ``accept_random_no_step_idx0``, ``accept_random_no_step_idx1_low``,
+       ``accept_random_no_step_idx2_low``
+     - the test of ``top_bound_frame_default`` on random frames, at 30 dB
+       on pair {4/16,5/16} and at the float model's 1e-3 point on the
+       other two. No timing step may be taken (interface specification,
+       section Timing step), and TRACK with frame LOCK or FLYWHEEL must
+       hold for 4,000 symbols after the frame LOCK
+   * - ``accept_unframed_one_step``, ``accept_unframed_step_off``
+     - random frames at 30 dB on pair {4/16,5/16} under a sync pattern
+       that the receiver is not given (SYNC_PAT_LO inverted), a link
+       without sync patterns, for 6,000 symbols. With TIM_INFO ``[12]`` at
+       reset exactly one timing step must be taken (the second is
+       skipped), and with it cleared none, and in both TRACK must be
+       reached and held from symbol 3,500 on
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12

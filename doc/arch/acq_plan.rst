@@ -1270,66 +1270,74 @@ under Open items.
 10.6 Timing step on the fill
 ----------------------------
 
-When a lock in TRACK has let frame search test W = F + ⌈S/2⌉ + 32
-decoded symbols without a match, the controller enters STEP, moves the
-symbol timing a third of a symbol later, and settles again through PLL
-and VERIFY. A second step in the same round moves it two thirds of a
-symbol earlier, and a round takes no more than two (loops chapter,
-section 5.8). The first step brings the early stable point of section 3.7
-of that chapter to within 0.2 sample of the right one, the second brings
-the late point there by way of the early point of the next symbol.
+When a lock in TRACK has let frame search test W = F/2 + ⌈S/2⌉ + 32
+decoded symbols of TRACK without a match, the controller enters STEP,
+moves the symbol timing 1.5 samples later over 96 symbols and settles
+again through PLL and VERIFY. If no pattern comes in the next TRACK
+either, and the first step did not come back within half a sample of its
+start, a second step moves the timing to 1.33 samples before the start of
+the first, by a move the controller measures from the correction, and
+restores the hypothesis of the first step. A frame lock ends the steps of
+the round, and a round takes no more than two (loops chapter, section
+5.8).
 
-*Window.* W holds two whole sync patterns from any start. Frame search
-starts at most 192 symbols into PLL, so with no hypothesis switch at
-least the second pattern is decoded after the PLL dwell, where the loops
-have settled. A lock on random framed data is stepped only when two
-patterns in a row carry more bit errors than SYNC_CFG tolerates. A window
-of one pattern would let a single pattern decoded in PLL, where the
-acquisition PLL still wanders at the threshold Eb/N0 (section 10.1), step
-a good lock.
+*Window.* W holds one whole sync pattern from any start, and only
+symbols decoded in TRACK count, at the tracking gains after VERIFY. A
+window of two frames counted from the start of frame search was built
+first. It put the first step 1,264 symbols after the start of PLL whatever
+the round, and with a restart of VERIFY both of its patterns could still
+be decoded at the acquisition gains. One frame in TRACK puts the step 512
++ W symbols after the start of PLL without a restart and keeps the early
+point within the bound.
 
-*Bound.* For a round whose PLL starts at P and whose frame search starts h
-symbols later (h = 192, or up to 512 + 2T after the switch of the round),
-the step comes at P + h + W or on the entry to TRACK, whichever is later,
-STEP lasts N = 85 or 171 symbols, and frame LOCK with TRACK follows within
-max(768, h' + ⌈(3F + S − 1)/2⌉) symbols of the next start of PLL, h'
-being that of the round after the step. With the 10 symbols of dwell
-ends and state changes of section 6, the cases at F = 1,024, S = 32 and
-T = 64 are as follows.
+*Bound.* Let P be the start of PLL of the round, with TRACK at P + 512,
+or P + 768 after a restart of VERIFY. The first step comes W symbols into
+TRACK and lasts 96 symbols, and frame LOCK with TRACK follows within
+max(768, h + ⌈(3F + S − 1)/2⌉) symbols of the next start of PLL, h being
+192, or 512 + 2T with a hypothesis switch after the step. With the 10
+symbols of dwell ends and state changes of section 6, the cases at F =
+1,024, S = 32 and T = 64 (W = 560) are as follows. The second step is
+taken as 186 symbols, the move from the settled point near +2.6 samples
+back to −0.23.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 16 16 16
 
    * - End of the first round
-     - No switch after frame search starts
-     - A switch in every round
-   * - Right instant (no step)
-     - 2,566
-     - 3,014
+     - No restart, no switch
+     - VERIFY restart in the first round
+     - And a switch after each step
    * - Early point, one step
-     - 3,915
-     - 4,811
+     - 3,734
+     - 3,990
+     - 4,438
    * - Late point, two steps
-     - 5,350
-     - 6,694
-   * - Failed first round, early point in the retry, one step
-     - 5,495
-     - 6,391
+     - 4,992
+     - 5,248
+     - 5,952
+   * - Failed first round, early point in the retry
+     - 5,314
+     - 5,570
+     - 6,018
 
-The bound of 4,594 symbols therefore holds for the early point when no
-hypothesis switch follows the start of frame search, and the late point
-stays within the 6,000 symbols of the requirements in that case. The top
-level and the model saw the early point (sections 3.7 and 10.5), and the
-late point in none of the traced runs.
+The bound of 4,594 symbols holds for the early point in every column. The
+late point misses it by 398 symbols without a restart or a switch and
+stays within the 6,000 symbols of the requirements in every column
+(Known issues, ``acq:fill_step_late``). The top level and the
+model saw the early point (sections 3.7 of the loops chapter and 10.5),
+and the late point in none of the traced runs. The early point stays
+within 4,594 symbols for frames up to 1,454 bits, and within 6,000 for
+those up to 1,904 bits like random payload. The late point stays within
+6,000 for frames up to 1,427 bits.
 
 *Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
 off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
 the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of
-±Rs/64 was not built. A third attempt could start only after the window
-of the second step, at least 4,860 symbols after the enable without a
-switch, and its frame lock would come after 6,000 symbols. Placed ahead
+±Rs/64 was not built. After the timing steps a third attempt would start
+after the window of the second step, at least 4,310 symbols after the
+enable, and its frame lock would come after 6,150 symbols. Placed ahead
 of the timing steps it would push the early point, the case seen at the
 top level, past the bound. A step of Rs/64 from 2.34% also leaves 0.78%
 of Rs, outside the ±0.7% that the fine search corrects. These ends stay
-open items.
+open items (Known issues, ``acq:fill_ambiguity``).

@@ -169,7 +169,7 @@ and control inputs are those of the unit interfaces document.
    * - ``fs_hunt_long``
      - out
      - 1
-     - Frame search has tested W decoded symbols without a match
+     - Frame search has tested W decoded symbols in TRACK without a match
        (section 5.4)
 
 3. Configuration
@@ -349,9 +349,9 @@ the hold ends within 192 + 2T symbols of the start of PLL, inside the
 budget's 512 + 2T, and the budget is unchanged. A datapath reset leaves no
 hold, so frame search outside an acquisition starts at once.
 
-The timing step of the acquisition (STEP) moves the symbol timing by a
-third or two thirds of a symbol over 85 or 171 symbols, and the bits
-decoded across it belong to no alignment. The same hold therefore covers
+The timing step of the acquisition (STEP) moves the symbol timing by up
+to a symbol over 96 to 320 symbols, and the bits decoded across it belong
+to no alignment. The same hold therefore covers
 STEP and the first 192 decoded symbols after it, which come in PLL.
 
 5.3 Delivery release
@@ -505,24 +505,26 @@ delivered, because T and A are clear at its SEARCH match.
 -----------------
 
 The hunt count H tells the acquisition controller that frame search has
-run for two frames without finding a sync pattern (timing loop, lock and
-acquisition chapter, section Timing step). H counts each decoded symbol
-that comes with ``sync_lost`` low while ``fs_state`` reads SEARCH, up to
-W = F + ⌈L/2⌉ + 32, where it stays. A restart sets H to 1 when a symbol
-comes in its clock, that symbol being the first one after the restart,
-and to 0 otherwise. A datapath reset and every clock in which
-``fs_state`` is not SEARCH clear it, so a match clears it whether or not
-CHECK passes. H and ``fs_hunt_long`` are flops written in the same clock,
-and the flag is high exactly while H = W. With frame search starting on
-the 192nd decoded symbol after an acquisition hold, that symbol is the
-first one counted.
+run through a whole frame of TRACK without finding a sync pattern (timing
+loop, lock and acquisition chapter, section Timing step). H counts each
+decoded symbol that comes while ``fs_state`` reads SEARCH,
+``sync_out_en`` is high and ``sync_lost`` is low, up to W = F/2 + ⌈L/2⌉
++ 32, where it stays. Every clock without all three, a datapath reset
+included, clears it, so a match clears it whether or not CHECK passes,
+and a dropout or any state other than TRACK starts it again. A restart
+sets H to 1 when a symbol comes in its clock, that symbol being the first
+one after the restart, and to 0 otherwise. H and ``fs_hunt_long`` are
+flops written in the same clock, and the flag is high exactly while H =
+W. With frame search starting on the 192nd decoded symbol after an
+acquisition hold, that symbol is the first one counted.
 
-W is the number of decoded symbols that hold two whole sync patterns of
-random framed data from any start, 2F + L − 1 bits, with 32 symbols of
-margin. A pattern missed for bit errors beyond the tolerance is thus
-covered by the next one. W is formed from F and L of section 3, and a
-change of either with ``reg_commit_frame`` restarts the search. H and W
-are 17 bits wide, enough for the largest F of 65,528 bits.
+W is the number of decoded symbols that hold a whole sync pattern of
+random framed data from any start, F + L − 1 bits, with 32 symbols of
+margin. Because only TRACK counts, that pattern is decoded at the tracking
+gains after VERIFY, and a lock is stepped on random framed data only when
+the pattern carries more bit errors than SYNC_CFG tolerates. W is formed
+from F and L of section 3, and a change of either with
+``reg_commit_frame`` restarts the search. H and W are 17 bits wide.
 
 6. Frame output
 ===============

@@ -214,9 +214,11 @@ The control signals from the acquisition controller are listed below.
      - Output enabled (TRACK), loss of lock declared (LOST).
    * - ``fs_hunt_long``
      - 1
-     - From ``pcpm_fs`` to ``pcpm_sync``: frame search has tested two
-       frames of decoded symbols without a match. In TRACK it starts the
-       timing step of the acquisition (STEP).
+     - From ``pcpm_fs`` to ``pcpm_sync``: frame search has tested a frame
+       of decoded symbols in TRACK without a match. It starts the timing
+       step of the acquisition (STEP). ``pcpm_sync`` also reads
+       ``fs_state`` bit 1 (LOCK or FLYWHEEL), which ends the steps of the
+       round.
 
 The commit strobes from ``pcpm_reg`` all last one cycle. ``reg_commit``
 comes with every commit. ``reg_commit_acq`` comes with it when the rate or

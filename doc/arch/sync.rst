@@ -95,13 +95,14 @@ interfaces document.
    * - ``reg_step_enable``, ``reg_farrow_step_hi``
      - in
      - 1, 24
-     - Timing step enable, TIM_INFO ``[12]``, and bits ``[31:8]`` of the
-       committed nominal Farrow step, which scale the step (section 5.8)
-   * - ``fs_hunt_long``
+     - Timing step enable, TIM_INFO ``[12]`` with the PN tester off, and
+       bits ``[31:8]`` of the committed nominal Farrow step, which scale
+       the step (section 5.8)
+   * - ``fs_hunt_long``, ``fs_frame_locked``
      - in
-     - 1
-     - Frame search has found no sync pattern over its search length
-       (section 5.8)
+     - 1, 1
+     - Frame search has found no sync pattern over its search length, and
+       the frame state is LOCK or FLYWHEEL (section 5.8)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -2481,74 +2482,96 @@ entry to TRACK and to LOST.
 On the fill (+1, +3, −1, −3) the link can reach TRACK a third of a symbol
 early or late, at the false stable points of section 3.7, and hold there
 with every lock flag high. Only frame sync sees that no sync pattern
-comes. The controller then steps the symbol timing by a third of a symbol
-and settles again through PLL and VERIFY, first late and then early, so
-that both false points reach the right one.
+comes. The controller then steps the symbol timing and settles again
+through PLL and VERIFY, first later and then, measured from the start of
+the first step, earlier, so that both false points reach the right one.
 
-TRACK goes to STEP in the clock after ``reg_step_enable``,
-``fs_hunt_long`` and TRACK hold together, while fewer than two steps have
-been taken in the round and no transition to LOST is due, which takes
-priority. ``fs_hunt_long`` is high while frame search has tested at least
-W decoded symbols since it last started searching, with no match (frame
-sync chapter, section 5.4). W covers two frames and a pattern with a
-margin, so random framed data matches twice over within it, and at least
-one of those patterns is decoded after the PLL dwell. A step count k,
-cleared in IDLE and on every entry to SEARCH, counts the entries to STEP.
-A round therefore holds at most two steps, and with
-``reg_step_enable`` low STEP is never entered.
+*Entry.* TRACK goes to STEP in the clock after ``reg_step_enable``,
+``fs_hunt_long`` and TRACK hold together, while ``fs_frame_locked`` is
+low, fewer than two steps have been taken in the round and the steps of
+the round have not been ended, and no transition to LOST is due, which
+takes priority. ``fs_hunt_long`` is high while frame search has tested W
+= F/2 + ⌈L/2⌉ + 32 decoded symbols in TRACK without a match (frame sync
+chapter, section 5.4), so a whole sync pattern decoded at the tracking
+gains was missed. A step count k, cleared in IDLE and on every entry to
+SEARCH, counts the entries to STEP. The steps of a round end, until the
+next entry to SEARCH, when ``fs_frame_locked`` is seen high in any state
+(a lock that framed is at the right instant) and when the second step is
+skipped (below). With ``reg_step_enable`` low STEP is never entered. At
+the top level ``reg_step_enable`` is TIM_INFO ``[12]`` with PN_CFG.ENABLE
+clear, because a PN link carries no sync pattern.
 
-On the decision to enter STEP the controller saves B, the integrator mean
-that the history copies (section 4.8) as it stood three clocks before the
-decision, and in the first clock of STEP it loads the timing integrator
-with sat_26(B + D), where D = ``reg_farrow_step_hi`` (the nominal Farrow
-step divided by 2^8) for the first step (k = 0) and −D for the second.
-B + D and B − D are formed in two registered stages from the mean, which
-is why B is three clocks old. The loop is stopped, so the
-correction holds at the loaded value and the Farrow step is lengthened or
-shortened by 1/256. The symbol phase moves by 4·N/256 = N/64 samples of
-the Farrow output over N symbols. STEP is a dwell (section 5.1) of N = 85 ticks for the first
-step, +1.33 samples (0.332 symbol later), and N = 171 ticks for the
-second, −2.67 samples, each counted from the point where the loop held
-the timing when STEP was entered. On its last tick STEP goes to PLL and
-loads the timing integrator with B, and the loop runs again at the acquisition
-shifts. The entry to PLL raises ``sync_srch_start`` with
+*Loads.* On the decision to enter STEP the controller saves B, the
+integrator mean that the history copies (section 4.8) as it stood three
+clocks before the decision. In the first clock of STEP it loads the timing
+integrator with sat_26(B + D) for the first step and sat_26(B − D) for the
+second, where D = ``reg_farrow_step_hi``, the nominal Farrow step divided
+by 2^8. B + D and B − D are formed in two registered stages from the mean,
+which is why B is three clocks old. The loop is stopped in STEP, so the
+correction holds at the loaded value, no strobe in flight reaches I (the
+load and the stopped loop drop it, as for LOST), and the Farrow step is
+lengthened or shortened by 1/256. The timing then moves by 4/256 = 1/64
+sample of the Farrow output per symbol. On the last tick STEP goes to PLL
+and loads the integrator with B, and the loop runs again at the
+acquisition shifts. The entry to PLL raises ``sync_srch_start`` with
 ``sync_srch_mode`` = 3 and keeps the NCO, the averaged frequency A and
-``sync_hyp_sel``. The round then goes on as from FINE: PLL, VERIFY, and
-TRACK or SEARCH. The outputs of STEP are those of LOST with
-``sync_lost`` low, so the carrier phase loop runs on a held frequency. The
-lock detectors are not cleared, and resolver reports do not switch the
-hypothesis in STEP.
+``sync_hyp_sel``, and the round goes on as from FINE: PLL, VERIFY, and
+TRACK or SEARCH. VERIFY after a step allows its own one restart, because
+every state change clears the restart of section 5.6. The outputs of STEP
+are those of LOST with ``sync_lost`` low, so the carrier phase loop runs
+on a held frequency. The lock detectors are not cleared, and resolver
+reports do not switch the hypothesis in STEP.
 
-A positive correction lengthens the Farrow step, so every later output is
-taken later in the signal. The first step therefore moves the early false
-point (−1.32 to −1.48 samples) to within 0.2 sample of the right one,
-inside the pull-in of about ±0.5 sample. From the late false point
-(+1.07 to +1.13 samples) the first step leaves the timing 2.4 to 2.5
-samples late, 1.5 to 1.6 samples before the right point of the next
-symbol, where the loop settles at or near the early false point of that
-symbol (+2.5 to +2.7 samples). The second step, 2.67 samples earlier,
-then ends within 0.3 sample of the right point of the first symbol, so
-the index phase is the one the round started with. The third false point
-of pair {5/16,6/16} (+1.89 samples) is left 0.55 sample late by the
-second step if the first one does not move it.
+*Move.* From the first clock of the first step the controller sums, once
+per tick, the correction ``sync_timing_corr`` less the B of the first
+step into a 48-bit move S, which measures how far the timing has moved
+since that step began: 64·D is one sample. The correction is registered
+in the clock of ``ssp_srch_valid`` and added in the next, and the flags
+below are registered from S one clock later again.
+
+*First step.* STEP is a dwell (section 5.1) of 96 ticks at B + D, which
+moves the timing 1.5 samples later. This takes the early false points of
+section 3.7 (−1.32 to −1.48 samples) and the early ends of the model's
+rounds on pair {5/16,6/16} (down to −1.95, acquisition plan, section
+10.5) to within 0.5 sample of the right point.
+
+*Second step.* When ``fs_hunt_long`` comes again in a TRACK of the same
+round and −32·D < S < 32·D, the first step left the timing within half a
+sample of where it began, so that point is the loop's own stable point
+and not a false point of the fill. The second step is then skipped and
+the steps of the round end, so a link without sync patterns is stepped
+once per round. Otherwise STEP runs at B − D and ends on the first tick
+decided with S ≤ −85·D (a registered flag, so one or two ticks past the
+crossing), or after 320 ticks, which leaves the timing 85/64 = 1.33
+samples earlier than where the first step began. The entry to this step
+also restores ``sync_hyp_sel`` to its value at the first step, because
+the timing returns to the symbols of the first step: from the late
+false point (+1.07 to +1.13 samples) the first step leaves the timing 2.6
+samples late, where the loop settles near the early point of the next
+symbol (+2.5 to +2.7), and the round between the steps can have switched
+the hypothesis for that symbol's index phase. The second step then ends
+0.2 to 0.3 sample early, within the pull-in of the right point.
 
 With ``reg_enable`` low the next state is IDLE, and a restart or commit
-makes it SEARCH, from STEP as from any state. STEP takes no other exit.
-``sync_ev_lock`` pulses again on the entry to TRACK that follows a step.
+makes it SEARCH, from STEP as from any state. STEP takes no other exit,
+so a dropout in STEP is not flagged as a loss (Known issues,
+``sync:step_dropout``). ``sync_ev_lock`` pulses again on the entry to
+TRACK that follows a step.
 
 5.9 Links without sync patterns
 -------------------------------
 
-The step reads only the frame search, which runs on every link. On a
-link whose data carries no sync pattern (unframed data, a PN sequence)
-``fs_hunt_long`` rises W decoded symbols after frame search starts, and
-each round takes both steps, each followed by PLL and VERIFY, before its
-TRACK is kept. On random data the timing loop pulls in from a third of a
-symbol (its false points belong to the fill alone), so the round returns
-to TRACK at the right instant, and for 597 and 683 symbols (STEP, PLL
-and VERIFY at the reset dwells) the link is out of TRACK. Software that
-runs such a link clears TIM_INFO ``[12]``. On a framed link every lock that finds a pattern within
-W keeps ``fs_hunt_long`` low and is never stepped.
+On a link whose data carries no sync pattern (unframed data) with the
+step enabled and the PN tester off, ``fs_hunt_long`` rises W decoded
+symbols into TRACK and the round takes the first step. On random data the
+loop pulls the timing back from 1.5 samples, its only stable point
+being the right one, so the round returns to TRACK at the right instant
+after 608 symbols out of TRACK (STEP, PLL and VERIFY at the reset dwells),
+the second step is skipped and the link is not stepped again before the
+next entry to SEARCH. Software that runs such a link clears TIM_INFO
+``[12]`` to avoid that one step. On a framed link a lock that matches a
+pattern within W keeps ``fs_hunt_long`` low, and its first frame lock
+ends the steps of the round.
 
 6. Reset
 ========
@@ -2669,11 +2692,15 @@ of section 4.5. The cases are listed below.
    * - ``timing_step``
      - In TRACK a raised ``fs_hunt_long`` enters STEP one clock after the
        decision, the integrator is loaded with B + D and held for exactly
-       85 ticks, and PLL is entered with I = B, a verify grid start and the
-       NCO and hypothesis kept. The next TRACK steps by −D for 171 ticks,
-       and a third raise in the same round is ignored. No step with
-       ``reg_step_enable`` low, and an entry to SEARCH allows two steps
-       again
+       96 ticks, and PLL is entered with I = B, a verify grid start and the
+       NCO and hypothesis kept. The next TRACK steps by −D until the move
+       summed by the testbench from the correction reaches −85·D, ending
+       one or two ticks after it with the hypothesis of the first step,
+       and a third raise in the same round is ignored. An entry to SEARCH
+       allows two steps again, a frame lock ends them, and none is taken
+       with ``reg_step_enable`` low. The skip of the second step is not
+       reached here, because the stub holds the timing where the first
+       step left it
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
