@@ -155,6 +155,7 @@ module pcpm_tb;
       "e2e_level":    test_e2e_level();
       "e2e_hold":     test_e2e_hold();
       "frame_bound":  test_frame_bound();
+      "unframed_step": test_unframed_step();
       "ber":          test_ber();
       "qm_pn":        test_qm_pn();
       "qm_pn_ber":    test_qm_pn_ber();

@@ -639,3 +639,58 @@ task automatic test_frame_bound();
         $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
                   scoreboard.byte_errors));
 endtask
+
+// Random frames under a sync pattern that the receiver is not given, a
+// link without sync patterns. With the step on, the first round steps once,
+// skips the second step and keeps TRACK. With +STEP_OFF (TIM_INFO [12]
+// cleared) it never steps.
+task automatic test_unframed_step();
+  pcpm_link_t      link        = default_link();
+  int unsigned     pair        = 0;
+  bit [31:0]       status;
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  longint unsigned start;
+  longint unsigned track_at    = 0;
+  longint unsigned left_at     = 0;
+  longint unsigned run_symbols = 6000;
+  longint unsigned hold_from   = 3500;
+  int unsigned     steps_seen  = 0;
+  bit              step_off    = $test$plusargs("STEP_OFF");
+
+  link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  link.index_pair = 2'(pair);
+  link            = link_overrides(link);
+  watchdog_cycles = longint'(run_symbols * link.clocks_per_symbol) + 400_000;
+
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_SYNC_PAT_LO, ~frames.sync_pattern[31:0]);
+  if (step_off) host.write(PCPM_A_TIM_INFO, PCPM_R_TIM_INFO & ~(32'h1 << 12));
+  host.write(PCPM_A_COMMIT, 32'h1);
+  model.commit();
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  start          = tx.symbol_count;
+  source.enabled = 1;
+
+  while (tx.symbol_count < start + run_symbols) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[2:0] != last_status[2:0])
+      note($sformatf("symbol %0d: %s", tx.symbol_count - start, status_text(status)));
+    if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
+    if (status[2:0] == PCPM_ACQ_TRACK && track_at == 0) track_at = tx.symbol_count - start;
+    if (tx.symbol_count >= start + hold_from && status[2:0] != PCPM_ACQ_TRACK && left_at == 0)
+      left_at = tx.symbol_count - start;
+    last_status = status;
+  end
+  note($sformatf("TRACK first at symbol %0d, %0d timing steps", track_at, steps_seen));
+  check(track_at > 0, "TRACK not reached");
+  check(steps_seen == (step_off ? 0 : 1),
+        $sformatf("%0d timing steps, %0d expected (interface specification, section Timing step)", steps_seen,
+                  step_off ? 0 : 1));
+  check(left_at == 0, $sformatf("TRACK left at symbol %0d", left_at));
+endtask
