@@ -68,7 +68,12 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   check at the end of VERIFY restarts a drifting window once, and a loss
   restores a 64-symbol mean of the timing integrator. The PLL narrows in
   gear steps from the first update in TRACK, ki by one on the first two
-  steps and by two after.
+  steps and by two after. When frame sync has searched a whole frame of
+  TRACK without finding its pattern, the controller steps the symbol
+  timing 1.5 samples later and settles again through PLL and VERIFY, and
+  if that fails moves it to a third of a symbol before the first step's
+  start, which takes a lock on the fill (+1, +3, -1, -3) off its false
+  timing points (TIM_INFO bit 12, off while the PN tester runs).
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
   `tlast`. After a cold start or a relock the first frame is delivered once
