@@ -36,6 +36,7 @@ module pcpm_sync_ctrl (
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
     input  wire        fs_frame_locked,
+    input  wire        qm_pn_sync,
     input  wire [25:0] ctrl_tim_corr,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
@@ -209,7 +210,8 @@ module pcpm_sync_ctrl (
 
   // Search pick, ties keep the earlier phase
   // Frame search has found no pattern over two frames
-  wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~fs_frame_locked & ~ctrl_step_off
+  wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
+  wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near;
@@ -390,7 +392,8 @@ module pcpm_sync_ctrl (
   wire ctrl_leave_step = ctrl_change & (ctrl_state == PCPM_ACQ_STEP)
                        & (ctrl_state_next == PCPM_ACQ_PLL);
 
-  // Steps of the round. A frame lock or a skipped second step ends them.
+  // Steps of the round. A frame lock, PN sync or a skipped second step ends
+  // them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_step_count <= 2'd0;
@@ -404,7 +407,7 @@ module pcpm_sync_ctrl (
         ctrl_step_count <= ctrl_step_count + 2'd1;
         ctrl_step_late  <= ctrl_step_count == 2'd0;
       end
-      if (fs_frame_locked || (ctrl_state == PCPM_ACQ_TRACK && ctrl_step_skip)) ctrl_step_off <= 1'b1;
+      if (ctrl_data_locked || (ctrl_state == PCPM_ACQ_TRACK && ctrl_step_skip)) ctrl_step_off <= 1'b1;
     end
   end
 

@@ -619,6 +619,7 @@ module pcpm_top #(
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long      (fs_hunt_long),
       .fs_frame_locked   (fs_state[1]),
+      .qm_pn_sync        (qm_pn_sync),
       .reg_coarse_step   (reg_coarse_step),
       .reg_fine_step     (reg_fine_step),
       .reg_pll_dwell     (reg_pll_dwell),
