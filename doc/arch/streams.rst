@@ -217,8 +217,8 @@ The control signals from the acquisition controller are listed below.
      - From ``pcpm_fs`` to ``pcpm_sync``: frame search has tested a frame
        of decoded symbols in TRACK without a match. It starts the timing
        step of the acquisition (STEP). ``pcpm_sync`` also reads
-       ``fs_state`` bit 1 (LOCK or FLYWHEEL), which ends the steps of the
-       round.
+       ``fs_state`` bit 1 (LOCK or FLYWHEEL) and ``qm_pn_sync``, either of
+       which ends the steps of the round.
 
 The commit strobes from ``pcpm_reg`` all last one cycle. ``reg_commit``
 comes with every commit. ``reg_commit_acq`` comes with it when the rate or

@@ -98,11 +98,12 @@ interfaces document.
      - Timing step enable, TIM_INFO ``[12]`` with the PN tester off, and
        bits ``[31:8]`` of the committed nominal Farrow step, which scale
        the step (section 5.8)
-   * - ``fs_hunt_long``, ``fs_frame_locked``
+   * - ``fs_hunt_long``, ``fs_frame_locked``, ``qm_pn_sync``
      - in
-     - 1, 1
-     - Frame search has found no sync pattern over its search length, and
-       the frame state is LOCK or FLYWHEEL (section 5.8)
+     - 1, 1, 1
+     - Frame search has found no sync pattern over its search length, the
+       frame state is LOCK or FLYWHEEL, and the PN tester is in sync
+       (section 5.8)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -2487,17 +2488,17 @@ through PLL and VERIFY, first later and then, measured from the start of
 the first step, earlier, so that both false points reach the right one.
 
 *Entry.* TRACK goes to STEP in the clock after ``reg_step_enable``,
-``fs_hunt_long`` and TRACK hold together, while ``fs_frame_locked`` is
-low, fewer than two steps have been taken in the round and the steps of
+``fs_hunt_long`` and TRACK hold together, while ``fs_frame_locked`` and
+``qm_pn_sync`` are low, fewer than two steps have been taken in the round and the steps of
 the round have not been ended, and no transition to LOST is due, which
 takes priority. ``fs_hunt_long`` is high while frame search has tested W
 = F/2 + ⌈L/2⌉ + 32 decoded symbols in TRACK without a match (frame sync
 chapter, section 5.4), so a whole sync pattern decoded at the tracking
 gains was missed. A step count k, cleared in IDLE and on every entry to
 SEARCH, counts the entries to STEP. The steps of a round end, until the
-next entry to SEARCH, when ``fs_frame_locked`` is seen high in any state
-(a lock that framed is at the right instant) and when the second step is
-skipped (below). With ``reg_step_enable`` low STEP is never entered. At
+next entry to SEARCH, when ``fs_frame_locked`` or ``qm_pn_sync`` is seen high in any
+state (a lock that framed, or whose PN sequence is in sync, is at the
+right instant) and when the second step is skipped (below). With ``reg_step_enable`` low STEP is never entered. At
 the top level ``reg_step_enable`` is TIM_INFO ``[12]`` with PN_CFG.ENABLE
 clear, because a PN link carries no sync pattern.
 

@@ -34,6 +34,7 @@ module tb_x_sync;
   logic [23:0] reg_farrow_step_hi = 24'h50_0000;
   logic        fs_hunt_long = 1'b0;
   logic        fs_frame_locked = 1'b0;
+  logic        qm_pn_sync = 1'b0;
   logic [15:0] reg_coarse_step = '0;
   logic [15:0] reg_fine_step = '0;
   logic [15:0] reg_pll_dwell = '0;

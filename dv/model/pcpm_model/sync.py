@@ -131,7 +131,7 @@ class SyncInputs:
     rot: tuple = None          # (sym_id, blank) of ssp_rot_valid
     metric_id: int = None      # vit_metric_sym_id with metric
     hunt_long: bool = False    # fs_hunt_long, frame search found no pattern over its length
-    frame_locked: bool = False # frame state LOCK or FLYWHEEL
+    frame_locked: bool = False # frame state LOCK or FLYWHEEL, or the PN tester in sync
 
 
 class Window:

@@ -183,6 +183,7 @@ module tb_sync;
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long     (fs_hunt_long),
       .fs_frame_locked  (fs_frame_locked),
+      .qm_pn_sync       (1'b0),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_dec_pair     (ssp_dec_pair),
       .ssp_yon_re       (ssp_yon_re),
