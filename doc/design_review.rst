@@ -2187,8 +2187,8 @@ counted from the start of frame search.
        start. The step is off while the PN tester is enabled, and the
        interface specification tells unframed links to clear TIM_INFO
        ``[12]``.
-     - ``accept_random_no_step_*`` rows; the skip itself is not reached
-       by a test (Known issues, ``sync:step_skip_untested``)
+     - ``accept_unframed_one_step``, ``accept_unframed_step_off``,
+       ``accept_random_no_step_*``
    * - FS-3
      - The model's early ends on pair {5/16,6/16} reach −1.95 samples,
        which a step of 1.33 samples leaves outside the pull-in.

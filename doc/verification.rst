@@ -230,7 +230,9 @@ chain to acquire and hold lock.
        on pair {4/16,5/16} and at the float model's 1e-3 point on the
        other two. No timing step may be taken (interface specification,
        section Timing step), and TRACK with frame LOCK or FLYWHEEL must
-       hold for 4,000 symbols after the frame LOCK
+       hold for 4,000 symbols after the frame LOCK. At the 1e-3 point
+       (``+BIT_ERRORS_OK``) delivered frames may carry bit errors, and only
+       their framing is checked
    * - ``accept_unframed_one_step``, ``accept_unframed_step_off``
      - random frames at 30 dB on pair {4/16,5/16} under a sync pattern
        that the receiver is not given (SYNC_PAT_LO inverted), a link

@@ -1331,6 +1331,21 @@ within 4,594 symbols for frames up to 1,454 bits, and within 6,000 for
 those up to 1,904 bits like random payload. The late point stays within
 6,000 for frames up to 1,427 bits.
 
+*Top level.* The rows ``accept_cold_fill_bound_idx0`` and ``_idx1`` (30
+dB, zero offset, +100 ppm) were run by hand on seeds 1 to 4 with DC
+removal on, and with it off (``+DC_OFF``). With it off they framed within
+the bound on 3 and 4 of 4 seeds, against 2 and 2 before the step. Seed 4
+of pair {4/16,5/16} and seeds 3 and 4 of pair {5/16,6/16} held the early
+point, took one step and framed at symbol 3,706, and seed 1 of pair
+{4/16,5/16} held the frequency end, took one step, skipped the second
+and did not frame. With DC removal on they framed within the bound on 1
+and 1 of 4, as before, because the DC removal follows the fill's line at
+zero offset. Seeds 3 and 4 of pair {5/16,6/16} then framed at symbols
+5,244 and 5,243 after one step, and the other misses took both steps
+without a frame. ``make acq-trials`` (sets threshold and cold30, 240
+trials) took no step and framed every trial, with the same frame lock
+times as before the step.
+
 *Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
 off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
 the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of

@@ -635,9 +635,11 @@ task automatic test_frame_bound();
   check(framing_misframed == 0 && framing_unstarted == 0 && framing_long == 0,
         $sformatf("%0d of %0d delivered frames misframed against the sent frames, %0d without tuser, %0d too long",
                   framing_misframed, framing_frames, framing_unstarted, framing_long));
-  check(framing_wrong == 0 && scoreboard.byte_errors == 0,
-        $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
-                  scoreboard.byte_errors));
+  // At the threshold Eb/N0 a locked link makes bit errors by design
+  if (!$test$plusargs("BIT_ERRORS_OK"))
+    check(framing_wrong == 0 && scoreboard.byte_errors == 0,
+          $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
+                    scoreboard.byte_errors));
 endtask
 
 // Random frames under a sync pattern that the receiver is not given, a
