@@ -208,14 +208,14 @@ module pcpm_sync_ctrl (
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
   wire ctrl_drift_ok;
 
-  // Search pick, ties keep the earlier phase
-  // Frame search has found no pattern over two frames
+  // Frame search has found no pattern in a frame of TRACK
   wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near;
 
+  // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
   wire ctrl_fine_end = (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step;
   wire [1:0] ctrl_pick_phase = ctrl_pick_better ? ctrl_srch_index : ctrl_best_phase;
@@ -455,15 +455,25 @@ module pcpm_sync_ctrl (
   reg                     ctrl_step_hyp;
   reg signed [   TIM_W:0] ctrl_step_diff;
   reg signed [MOVE_W-1:0] ctrl_step_move;
-  reg signed [MOVE_W-1:0] ctrl_step_near_limit;
+  reg signed [MOVE_W-1:0] ctrl_step_near_top;
+  reg signed [MOVE_W-1:0] ctrl_step_near_bottom;
+  reg signed [MOVE_W-1:0] ctrl_step_target_hi;
+  reg signed [MOVE_W-1:0] ctrl_step_target_lo;
   reg signed [MOVE_W-1:0] ctrl_step_target;
+  reg signed [MOVE_W-1:0] ctrl_step_target_neg;
 
   wire signed [TIM_W-1:0] ctrl_tim_corr_s = ctrl_tim_corr;
   wire signed [MOVE_W-1:0] ctrl_step_d = {{(MOVE_W - 24) {1'b0}}, reg_farrow_step_hi};
 
   always @(posedge clk) begin
-    ctrl_step_near_limit <= ctrl_step_d <<< 5;
-    ctrl_step_target     <= (ctrl_step_d <<< 6) + (ctrl_step_d <<< 4) + (ctrl_step_d <<< 2) + ctrl_step_d;
+    // Limits of +-32 D and -85 D, a few clocks behind the register
+    ctrl_step_near_top    <= ctrl_step_d <<< 5;
+    ctrl_step_near_bottom <= {MOVE_W{1'b0}} - ctrl_step_near_top;
+    ctrl_step_target_hi   <= (ctrl_step_d <<< 6) + (ctrl_step_d <<< 4);
+    ctrl_step_target_lo   <= (ctrl_step_d <<< 2) + ctrl_step_d;
+    ctrl_step_target      <= ctrl_step_target_hi + ctrl_step_target_lo;
+    ctrl_step_target_neg  <= {MOVE_W{1'b0}} - ctrl_step_target;
+
     ctrl_step_diff       <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_step_ref[TIM_W-1], ctrl_step_ref};
     if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
       ctrl_step_ref <= ctrl_step_mean_s2;
@@ -482,8 +492,8 @@ module pcpm_sync_ctrl (
       end else if (ctrl_tick) begin
         ctrl_step_move <= ctrl_step_move + {{(MOVE_W - TIM_W - 1) {ctrl_step_diff[TIM_W]}}, ctrl_step_diff};
       end
-      ctrl_step_near    <= (ctrl_step_move < ctrl_step_near_limit) & (ctrl_step_move > -ctrl_step_near_limit);
-      ctrl_step_reached <= ctrl_step_move <= -ctrl_step_target;
+      ctrl_step_near    <= (ctrl_step_move < ctrl_step_near_top) & (ctrl_step_move > ctrl_step_near_bottom);
+      ctrl_step_reached <= ctrl_step_move <= ctrl_step_target_neg;
     end
   end
 
