@@ -2184,9 +2184,9 @@ counted from the start of frame search.
      - serious
      - The second step is skipped, and the steps of the round end, when
        the measured move lies within half a sample of the first step's
-       start. The step is off while the PN tester is enabled, and the
-       interface specification tells unframed links to clear TIM_INFO
-       ``[12]``.
+       start. The step is off while the PN tester is enabled, PN sync
+       ends the steps of the round like a frame lock, and the interface
+       specification tells unframed links to clear TIM_INFO ``[12]``.
      - ``accept_unframed_one_step``, ``accept_unframed_step_off``,
        ``accept_random_no_step_*``
    * - FS-3
