@@ -347,7 +347,7 @@ The fields of STATUS are listed below. They are read live.
    * - ``[2:0]``
      - ACQ_STATE
      - Acquisition state: 0 IDLE, 1 SEARCH, 2 FINE, 3 PLL, 4 VERIFY,
-       5 TRACK, 6 LOST
+       5 TRACK, 6 LOST, 7 STEP (section 11.3)
    * - ``[3]``
      - CAR_LOCK
      - Carrier lock detector
@@ -650,14 +650,16 @@ given number of bits.
        sample input and conditioning, section 4.3
    * - 0x0F0
      - TIM_INFO
-     - 0x0000_0321
+     - 0x0000_1321
      - ``[0]`` information gate enable, ``[6:4]`` run setting, ``[10:8]``
-       reference shift k of the timing detector. The timing error of a
+       reference shift k of the timing detector, ``[12]`` timing step
+       enable. The timing error of a
        strobe is dropped while the decided symbols have repeated with a
        period of one or two for that many strobes, and the detector's
        phase reference averages the on-time correlations over about 2^k
        symbols. The rules are in pcpm_sync timing loop, lock and
-       acquisition, sections 3.1 and 3.2
+       acquisition, sections 3.1 and 3.2. The timing step is described
+       in section 11.3, and a link without sync patterns clears it
 
 4.5 Measurements
 ----------------
@@ -1368,7 +1370,9 @@ the best phase, which moves every later bit of the decoded stream, and the
 decoded stream follows the trellis by up to twice the traceback depth.
 Frame search therefore stays restarted until 192 decoded symbols have come
 after FINE and starts on the 192nd, so that every bit it takes was decoded
-after the last slip at every traceback depth.
+after the last slip at every traceback depth. The timing step of section
+11.3 (acquisition state STEP) holds frame search restarted in the same
+way, up to the 192nd decoded symbol after STEP.
 
 11.2 Data patterns
 ------------------
@@ -1542,6 +1546,11 @@ A cold start on a periodic payload has no time bound, also after the
 payload turns random. A lock held on the periodic payload may first run
 out the LOST timeout.
 
+On the fill the first round can end a third of a symbol early or late,
+where the signal is almost that of another payload of period four, and
+frame sync then finds no sync pattern. The timing step of section 11.3
+moves the timing to the right instant within the bound above.
+
 For every payload and offset the block must never deliver a frame that is
 wrongly framed, nor one with a wrong byte at 30 dB Eb/N0, where a locked
 link makes no bit errors. A frame is correctly framed when ``m_axis_tuser``
@@ -1570,6 +1579,47 @@ of period four are those of every such payload under either alignment to
 the index phase, split by the payload judgement, and the analysis fails
 when a payload that the judgement releases gives the detector less than a
 quarter of its slope on random data, or a 16-bit fill word less than 13%.
+
+11.3 Timing step
+----------------
+
+The acquisition controller steps the symbol timing when a lock finds no
+sync pattern. It enters the acquisition state STEP in the clock after
+all of the following hold:
+
+* the acquisition state is TRACK and no loss of lock is declared,
+* TIM_INFO ``[12]`` is 1 (the reset value) and PN_CFG.ENABLE is 0,
+* frame sync has tested W = F/2 + ⌈L/2⌉ + 32 decoded symbols in SEARCH
+  while the acquisition state was TRACK, without a match and without
+  leaving TRACK, F being the frame and L the pattern length in bits,
+* neither has the frame state been LOCK or FLYWHEEL nor the PN tester
+  in sync since the acquisition state last entered SEARCH, and
+* the first step of the round left the timing more than half a sample
+  from where it started, when one has been taken, and no second step has
+  been taken.
+
+W holds a whole sync pattern of random framed data from any start. A
+match in SEARCH starts the count again whether or not CHECK passes, so a
+lock that finds its pattern is never stepped. With TIM_INFO ``[12]``
+cleared STEP is never entered.
+
+The first step of a round moves the timing 1.5 samples (3/8 symbol)
+later over 96 symbols. The second moves it, over up to 320 symbols, to
+1.33 samples (a third of a symbol) before where the first step started,
+and restores STATUS.HYP_SEL to its value at the first step. After STEP
+the round goes on through PLL and VERIFY to TRACK, with the carrier
+frequency kept, or to SEARCH on a failed verify, which allows two more
+steps. While the state is STEP the output is disabled and frame search is
+held restarted up to the 192nd decoded symbol after STEP. A step is not a
+loss of lock, so IRQ_STATUS.LOST and CNT_LOSS do not move, and the entry
+to TRACK that follows sets IRQ_STATUS.LOCK like any other. The rules are
+in pcpm_sync timing loop, lock and acquisition, section 5.8.
+
+A link whose data carries no sync pattern with the PN tester off, such as
+unframed data checked elsewhere, takes the first step of each round and
+is out of TRACK for 608 symbols at the reset dwells, after which the
+second step is skipped and its TRACK is kept until the next entry to
+SEARCH. Such a link clears TIM_INFO ``[12]`` to keep its lock undisturbed.
 
 12. Loss of lock
 ================

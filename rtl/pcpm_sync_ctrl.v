@@ -32,6 +32,12 @@ module pcpm_sync_ctrl (
     input  wire [19:0] srch_res_inc,
     input  wire [31:0] nco_freq,
     input  wire [25:0] ctrl_tim_int,
+    input  wire        reg_step_enable,
+    input  wire [23:0] reg_farrow_step_hi,
+    input  wire        fs_hunt_long,
+    input  wire        fs_frame_locked,
+    input  wire        qm_pn_sync,
+    input  wire [25:0] ctrl_tim_corr,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
     input  wire [23:0] vit_res_margin,
@@ -79,6 +85,14 @@ module pcpm_sync_ctrl (
 
   localparam [1:0] LAST_DWELL = 2'd3;
   localparam integer SCORE_W = 36;
+
+  // Timing step: the Farrow step is changed by D = 1/256 of its nominal
+  // value, which moves the timing by 1/64 sample per symbol at 4 per symbol
+  localparam integer TIM_W = 26;
+  localparam integer MOVE_W = 48;
+  localparam [1:0] STEP_MAX = 2'd2;
+  localparam [15:0] STEP_LATE_TICKS = 16'd96;
+  localparam [15:0] STEP_EARLY_LIMIT = 16'd320;
 
   // ==========================================================================
   // Resolver report
@@ -160,6 +174,11 @@ module pcpm_sync_ctrl (
   reg                      ctrl_best_hyp;
   reg        [        2:0] ctrl_best_offset;
   reg        [        1:0] ctrl_align_left;
+  reg        [        1:0] ctrl_step_count;
+  reg                      ctrl_step_late;
+  reg                      ctrl_step_off;
+  reg                      ctrl_step_near;
+  reg                      ctrl_step_reached;
 
   wire                     ctrl_restart = reg_acq_restart | reg_commit_acq;
 
@@ -175,6 +194,7 @@ module pcpm_sync_ctrl (
       PCPM_ACQ_PLL: ctrl_dwell = reg_pll_dwell;
       PCPM_ACQ_VERIFY: ctrl_dwell = reg_verify_win;
       PCPM_ACQ_LOST: ctrl_dwell = reg_lost_win;
+      PCPM_ACQ_STEP: ctrl_dwell = ctrl_step_late ? STEP_LATE_TICKS : STEP_EARLY_LIMIT;
       default: ctrl_dwell = 16'd0;
     endcase
   end
@@ -187,6 +207,13 @@ module pcpm_sync_ctrl (
   wire ctrl_hold_fail;
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
   wire ctrl_drift_ok;
+
+  // Frame search has found no pattern in a frame of TRACK
+  wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
+  wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
+                     & (ctrl_step_count != STEP_MAX);
+  // A lock that the first step left where it was is not at a false point
+  wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near;
 
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
@@ -227,6 +254,11 @@ module pcpm_sync_ctrl (
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
+          else if (ctrl_step_due && !ctrl_step_skip) ctrl_state_next = PCPM_ACQ_STEP;
+        end
+        PCPM_ACQ_STEP: begin
+          if (ctrl_dwell_end || (ctrl_tick && !ctrl_step_late && ctrl_step_reached))
+            ctrl_state_next = PCPM_ACQ_PLL;
         end
         PCPM_ACQ_LOST: begin
           if (ctrl_dwell_end && ctrl_lost_verify && ctrl_verify_pass) begin
@@ -354,6 +386,118 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
+  // Timing step
+  // ==========================================================================
+  wire ctrl_enter_step = ctrl_change & (ctrl_state_next == PCPM_ACQ_STEP);
+  wire ctrl_leave_step = ctrl_change & (ctrl_state == PCPM_ACQ_STEP)
+                       & (ctrl_state_next == PCPM_ACQ_PLL);
+
+  // Steps of the round. A frame lock, PN sync or a skipped second step ends
+  // them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_step_count <= 2'd0;
+      ctrl_step_late  <= 1'b1;
+      ctrl_step_off   <= 1'b0;
+    end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
+      ctrl_step_count <= 2'd0;
+      ctrl_step_off   <= 1'b0;
+    end else begin
+      if (ctrl_enter_step) begin
+        ctrl_step_count <= ctrl_step_count + 2'd1;
+        ctrl_step_late  <= ctrl_step_count == 2'd0;
+      end
+      if (ctrl_data_locked || (ctrl_state == PCPM_ACQ_TRACK && ctrl_step_skip)) ctrl_step_off <= 1'b1;
+    end
+  end
+
+  // Loads of B + D and B - D, ready two clocks after the mean B
+  reg signed [TIM_W-1:0] ctrl_step_mean_s0;
+  reg signed [TIM_W-1:0] ctrl_step_mean_s1;
+  reg signed [TIM_W-1:0] ctrl_step_mean_s2;
+  reg signed [  TIM_W:0] ctrl_step_delta_s0;
+  reg signed [  TIM_W:0] ctrl_step_late_s1;
+  reg signed [  TIM_W:0] ctrl_step_early_s1;
+  reg signed [TIM_W-1:0] ctrl_step_late_s2;
+  reg signed [TIM_W-1:0] ctrl_step_early_s2;
+  reg signed [TIM_W-1:0] ctrl_step_base;
+
+  wire signed [TIM_W:0] ctrl_step_mean_ext = {ctrl_step_mean_s0[TIM_W-1], ctrl_step_mean_s0};
+  wire signed [TIM_W-1:0] ctrl_tim_top = {1'b0, {(TIM_W - 1) {1'b1}}};
+  wire signed [TIM_W-1:0] ctrl_tim_bottom = {1'b1, {(TIM_W - 1) {1'b0}}};
+
+  always @(posedge clk) begin
+    ctrl_step_mean_s0  <= ctrl_tim_int;
+    ctrl_step_delta_s0 <= {3'd0, reg_farrow_step_hi};
+
+    ctrl_step_mean_s1  <= ctrl_step_mean_s0;
+    ctrl_step_late_s1  <= ctrl_step_mean_ext + ctrl_step_delta_s0;
+    ctrl_step_early_s1 <= ctrl_step_mean_ext - ctrl_step_delta_s0;
+
+    ctrl_step_mean_s2  <= ctrl_step_mean_s1;
+    if (ctrl_step_late_s1[TIM_W] != ctrl_step_late_s1[TIM_W-1]) begin
+      ctrl_step_late_s2 <= ctrl_step_late_s1[TIM_W] ? ctrl_tim_bottom : ctrl_tim_top;
+    end else begin
+      ctrl_step_late_s2 <= ctrl_step_late_s1[TIM_W-1:0];
+    end
+    if (ctrl_step_early_s1[TIM_W] != ctrl_step_early_s1[TIM_W-1]) begin
+      ctrl_step_early_s2 <= ctrl_step_early_s1[TIM_W] ? ctrl_tim_bottom : ctrl_tim_top;
+    end else begin
+      ctrl_step_early_s2 <= ctrl_step_early_s1[TIM_W-1:0];
+    end
+
+    if (ctrl_enter_step) ctrl_step_base <= ctrl_step_mean_s2;
+  end
+
+  // Move of the timing since the first step, the sum over ticks of the
+  // correction less the first step's B, in correction LSBs: 64 D is one sample
+  reg signed [ TIM_W-1:0] ctrl_step_ref;
+  reg                     ctrl_step_hyp;
+  reg signed [   TIM_W:0] ctrl_step_diff;
+  reg signed [MOVE_W-1:0] ctrl_step_move;
+  reg signed [MOVE_W-1:0] ctrl_step_near_top;
+  reg signed [MOVE_W-1:0] ctrl_step_near_bottom;
+  reg signed [MOVE_W-1:0] ctrl_step_target_hi;
+  reg signed [MOVE_W-1:0] ctrl_step_target_lo;
+  reg signed [MOVE_W-1:0] ctrl_step_target;
+  reg signed [MOVE_W-1:0] ctrl_step_target_neg;
+
+  wire signed [TIM_W-1:0] ctrl_tim_corr_s = ctrl_tim_corr;
+  wire signed [MOVE_W-1:0] ctrl_step_d = {{(MOVE_W - 24) {1'b0}}, reg_farrow_step_hi};
+
+  always @(posedge clk) begin
+    // Limits of +-32 D and -85 D, a few clocks behind the register
+    ctrl_step_near_top    <= ctrl_step_d <<< 5;
+    ctrl_step_near_bottom <= {MOVE_W{1'b0}} - ctrl_step_near_top;
+    ctrl_step_target_hi   <= (ctrl_step_d <<< 6) + (ctrl_step_d <<< 4);
+    ctrl_step_target_lo   <= (ctrl_step_d <<< 2) + ctrl_step_d;
+    ctrl_step_target      <= ctrl_step_target_hi + ctrl_step_target_lo;
+    ctrl_step_target_neg  <= {MOVE_W{1'b0}} - ctrl_step_target;
+
+    ctrl_step_diff       <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_step_ref[TIM_W-1], ctrl_step_ref};
+    if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+      ctrl_step_ref <= ctrl_step_mean_s2;
+      ctrl_step_hyp <= sync_hyp_sel;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_step_move    <= {MOVE_W{1'b0}};
+      ctrl_step_near    <= 1'b0;
+      ctrl_step_reached <= 1'b0;
+    end else begin
+      if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+        ctrl_step_move <= {MOVE_W{1'b0}};
+      end else if (ctrl_tick) begin
+        ctrl_step_move <= ctrl_step_move + {{(MOVE_W - TIM_W - 1) {ctrl_step_diff[TIM_W]}}, ctrl_step_diff};
+      end
+      ctrl_step_near    <= (ctrl_step_move < ctrl_step_near_top) & (ctrl_step_move > ctrl_step_near_bottom);
+      ctrl_step_reached <= ctrl_step_move <= ctrl_step_target_neg;
+    end
+  end
+
+  // ==========================================================================
   // Search pick and frequency words
   // ==========================================================================
   // The first dwell always replaces the best
@@ -446,6 +590,9 @@ module pcpm_sync_ctrl (
       // found in it is therefore inverted.
       if (ctrl_state == PCPM_ACQ_SEARCH && ctrl_state_next == PCPM_ACQ_FINE) begin
         sync_hyp_sel <= ctrl_best_hyp ^ (ctrl_best_phase != LAST_DWELL);
+      end else if (ctrl_enter_step && ctrl_step_count == 2'd1) begin
+        // The second step returns to the symbols of the first one
+        sync_hyp_sel <= ctrl_step_hyp;
       end else if (ctrl_hyp_switch) begin
         sync_hyp_sel <= ~sync_hyp_sel;
       end
@@ -507,7 +654,9 @@ module pcpm_sync_ctrl (
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
-  wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost;
+  wire ctrl_next_step = ctrl_state_next == PCPM_ACQ_STEP;
+  wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost
+                       | ctrl_next_step;
 
   wire ctrl_slip_gap = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
                      & (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step
@@ -544,14 +693,14 @@ module pcpm_sync_ctrl (
       sync_dc_freeze <= ctrl_next_loops;
       sync_pll_en <= ctrl_next_loops;
       sync_gear <= ctrl_next_track;
-      sync_freq_hold <= ctrl_next_lost;
+      sync_freq_hold <= ctrl_next_lost | ctrl_next_step;
       sync_loop_clear <= ctrl_enter_idle | ctrl_enter_search;
       sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop
-                       | ctrl_leave_fine | ctrl_hyp_switch;
+                       | ctrl_leave_fine | ctrl_hyp_switch | ctrl_leave_step;
       if (ctrl_enter_search || ctrl_next_dwell) sync_srch_mode <= GRID_COARSE;
       else if (ctrl_enter_fine) sync_srch_mode <= GRID_FINE;
       else if (ctrl_search_stop) sync_srch_mode <= GRID_OFF;
-      else if (ctrl_leave_fine || ctrl_hyp_switch) sync_srch_mode <= GRID_VERIFY;
+      else if (ctrl_leave_fine || ctrl_hyp_switch || ctrl_leave_step) sync_srch_mode <= GRID_VERIFY;
       sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_track | ctrl_enter_lost;
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
@@ -569,8 +718,11 @@ module pcpm_sync_ctrl (
       // keeps it for the next search
       ctrl_tim_clear <= ctrl_next_idle
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
-      ctrl_tim_load <= ctrl_enter_lost;
+      ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
       if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist4;
+      else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
+      else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
+      else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;
       ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
     end
   end

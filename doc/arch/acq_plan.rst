@@ -614,7 +614,9 @@ The following are not yet settled:
   24 and 14 of 64 model trials for the three pairs: the signal is
   indistinguishable by the search scores from another payload a third of
   a symbol early or at ±Rs/64, and on pair {9/16,10/16} the index-phase
-  resolver fails verify at the right instant (section 10.5).
+  resolver fails verify at the right instant (section 10.5). The timing
+  step of section 10.6 covers the ends a third of a symbol off. The ends
+  at ±Rs/64 and the resolver stay open.
 
 10. Integration status
 ======================
@@ -1261,4 +1263,96 @@ same three failure modes.
 the corrected frequency, scores the same ambiguous signal and does not
 remove these failures. Frame sync is the first stage that can tell the
 fill from the payloads it resembles, because its sync pattern has no
-period of four. The ambiguity is listed under Open items.
+period of four. The acquisition therefore steps the timing when frame
+sync finds no pattern in TRACK (section 10.6). The ambiguity is listed
+under Open items.
+
+10.6 Timing step on the fill
+----------------------------
+
+When a lock in TRACK has let frame search test W = F/2 + ⌈S/2⌉ + 32
+decoded symbols of TRACK without a match, the controller enters STEP,
+moves the symbol timing 1.5 samples later over 96 symbols and settles
+again through PLL and VERIFY. If no pattern comes in the next TRACK
+either, and the first step did not come back within half a sample of its
+start, a second step moves the timing to 1.33 samples before the start of
+the first, by a move the controller measures from the correction, and
+restores the hypothesis of the first step. A frame lock ends the steps of
+the round, and a round takes no more than two (loops chapter, section
+5.8).
+
+*Window.* W holds one whole sync pattern from any start, and only
+symbols decoded in TRACK count, at the tracking gains after VERIFY. A
+window of two frames counted from the start of frame search was built
+first. It put the first step 1,264 symbols after the start of PLL whatever
+the round, and with a restart of VERIFY both of its patterns could still
+be decoded at the acquisition gains. One frame in TRACK puts the step 512
++ W symbols after the start of PLL without a restart and keeps the early
+point within the bound.
+
+*Bound.* Let P be the start of PLL of the round, with TRACK at P + 512,
+or P + 768 after a restart of VERIFY. The first step comes W symbols into
+TRACK and lasts 96 symbols, and frame LOCK with TRACK follows within
+max(768, h + ⌈(3F + S − 1)/2⌉) symbols of the next start of PLL, h being
+192, or 512 + 2T with a hypothesis switch after the step. With the 10
+symbols of dwell ends and state changes of section 6, the cases at F =
+1,024, S = 32 and T = 64 (W = 560) are as follows. The second step is
+taken as 186 symbols, the move from the settled point near +2.6 samples
+back to −0.23.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - End of the first round
+     - No restart, no switch
+     - VERIFY restart in the first round
+     - And a switch after each step
+   * - Early point, one step
+     - 3,734
+     - 3,990
+     - 4,438
+   * - Late point, two steps
+     - 4,992
+     - 5,248
+     - 5,952
+   * - Failed first round, early point in the retry
+     - 5,314
+     - 5,570
+     - 6,018
+
+The bound of 4,594 symbols holds for the early point in every column. The
+late point misses it by 398 symbols without a restart or a switch and
+stays within the 6,000 symbols of the requirements in every column
+(Known issues, ``acq:fill_step_late``). The top level and the
+model saw the early point (sections 3.7 of the loops chapter and 10.5),
+and the late point in none of the traced runs. The early point stays
+within 4,594 symbols for frames up to 1,454 bits, and within 6,000 for
+those up to 1,904 bits like random payload. The late point stays within
+6,000 for frames up to 1,427 bits.
+
+*Top level.* The rows ``accept_cold_fill_bound_idx0`` and ``_idx1`` (30
+dB, zero offset, +100 ppm) were run by hand on seeds 1 to 4 with DC
+removal on, and with it off (``+DC_OFF``). With it off they framed within
+the bound on 3 and 4 of 4 seeds, against 2 and 2 before the step. Seed 4
+of pair {4/16,5/16} and seeds 3 and 4 of pair {5/16,6/16} held the early
+point, took one step and framed at symbol 3,706, and seed 1 of pair
+{4/16,5/16} held the frequency end, took one step, skipped the second
+and did not frame. With DC removal on they framed within the bound on 1
+and 1 of 4, as before, because the DC removal follows the fill's line at
+zero offset. Seeds 3 and 4 of pair {5/16,6/16} then framed at symbols
+5,244 and 5,243 after one step, and the other misses took both steps
+without a frame. ``make acq-trials`` (sets threshold and cold30, 240
+trials) took no step and framed every trial, with the same frame lock
+times as before the step.
+
+*Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
+off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
+the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of
+±Rs/64 was not built. After the timing steps a third attempt would start
+after the window of the second step, at least 4,310 symbols after the
+enable, and its frame lock would come after 6,150 symbols. Placed ahead
+of the timing steps it would push the early point, the case seen at the
+top level, past the bound. A step of Rs/64 from 2.34% also leaves 0.78%
+of Rs, outside the ±0.7% that the fine search corrects. These ends stay
+open items (Known issues, ``acq:fill_ambiguity``).

@@ -92,6 +92,18 @@ interfaces document.
      - in
      - 1, 4
      - Loss statistic enable and level in sixteenths (section 4.5)
+   * - ``reg_step_enable``, ``reg_farrow_step_hi``
+     - in
+     - 1, 24
+     - Timing step enable, TIM_INFO ``[12]`` with the PN tester off, and
+       bits ``[31:8]`` of the committed nominal Farrow step, which scale
+       the step (section 5.8)
+   * - ``fs_hunt_long``, ``fs_frame_locked``, ``qm_pn_sync``
+     - in
+     - 1, 1, 1
+     - Frame search has found no sync pattern over its search length, the
+       frame state is LOCK or FLYWHEEL, and the PN tester is in sync
+       (section 5.8)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -2247,7 +2259,16 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - stopped
      - 5.7
+   * - STEP
+     - verify
+     - 1
+     - 0
+     - 1
+     - 0
+     - stepped
+     - 5.8
 
+The state codes are those of STATUS.ACQ_STATE, STEP being 7.
 ``sync_fll_en`` is high in PLL from tick max(``reg_fll_settle``, 1) of the
 dwell, in VERIFY and in LOST, and low elsewhere. It changes one clock after
 the decision like the other outputs.
@@ -2456,6 +2477,103 @@ max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
 ``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
 entry to TRACK and to LOST.
 
+5.8 Timing step
+---------------
+
+On the fill (+1, +3, −1, −3) the link can reach TRACK a third of a symbol
+early or late, at the false stable points of section 3.7, and hold there
+with every lock flag high. Only frame sync sees that no sync pattern
+comes. The controller then steps the symbol timing and settles again
+through PLL and VERIFY, first later and then, measured from the start of
+the first step, earlier, so that both false points reach the right one.
+
+*Entry.* TRACK goes to STEP in the clock after ``reg_step_enable``,
+``fs_hunt_long`` and TRACK hold together, while ``fs_frame_locked`` and
+``qm_pn_sync`` are low, fewer than two steps have been taken in the round and the steps of
+the round have not been ended, and no transition to LOST is due, which
+takes priority. ``fs_hunt_long`` is high while frame search has tested W
+= F/2 + ⌈L/2⌉ + 32 decoded symbols in TRACK without a match (frame sync
+chapter, section 5.4), so a whole sync pattern decoded at the tracking
+gains was missed. A step count k, cleared in IDLE and on every entry to
+SEARCH, counts the entries to STEP. The steps of a round end, until the
+next entry to SEARCH, when ``fs_frame_locked`` or ``qm_pn_sync`` is seen high in any
+state (a lock that framed, or whose PN sequence is in sync, is at the
+right instant) and when the second step is skipped (below). With ``reg_step_enable`` low STEP is never entered. At
+the top level ``reg_step_enable`` is TIM_INFO ``[12]`` with PN_CFG.ENABLE
+clear, because a PN link carries no sync pattern.
+
+*Loads.* On the decision to enter STEP the controller saves B, the
+integrator mean that the history copies (section 4.8) as it stood three
+clocks before the decision. In the first clock of STEP it loads the timing
+integrator with sat_26(B + D) for the first step and sat_26(B − D) for the
+second, where D = ``reg_farrow_step_hi``, the nominal Farrow step divided
+by 2^8. B + D and B − D are formed in two registered stages from the mean,
+which is why B is three clocks old. The loop is stopped in STEP, so the
+correction holds at the loaded value, no strobe in flight reaches I (the
+load and the stopped loop drop it, as for LOST), and the Farrow step is
+lengthened or shortened by 1/256. The timing then moves by 4/256 = 1/64
+sample of the Farrow output per symbol. On the last tick STEP goes to PLL
+and loads the integrator with B, and the loop runs again at the
+acquisition shifts. The entry to PLL raises ``sync_srch_start`` with
+``sync_srch_mode`` = 3 and keeps the NCO, the averaged frequency A and
+``sync_hyp_sel``, and the round goes on as from FINE: PLL, VERIFY, and
+TRACK or SEARCH. VERIFY after a step allows its own one restart, because
+every state change clears the restart of section 5.6. The outputs of STEP
+are those of LOST with ``sync_lost`` low, so the carrier phase loop runs
+on a held frequency. The lock detectors are not cleared, and resolver
+reports do not switch the hypothesis in STEP.
+
+*Move.* From the first clock of the first step the controller sums, once
+per tick, the correction ``sync_timing_corr`` less the B of the first
+step into a 48-bit move S, which measures how far the timing has moved
+since that step began: 64·D is one sample. The correction is registered
+in the clock of ``ssp_srch_valid`` and added in the next, and the flags
+below are registered from S one clock later again.
+
+*First step.* STEP is a dwell (section 5.1) of 96 ticks at B + D, which
+moves the timing 1.5 samples later. This takes the early false points of
+section 3.7 (−1.32 to −1.48 samples) and the early ends of the model's
+rounds on pair {5/16,6/16} (down to −1.95, acquisition plan, section
+10.5) to within 0.5 sample of the right point.
+
+*Second step.* When ``fs_hunt_long`` comes again in a TRACK of the same
+round and −32·D < S < 32·D, the first step left the timing within half a
+sample of where it began, so that point is the loop's own stable point
+and not a false point of the fill. The second step is then skipped and
+the steps of the round end, so a link without sync patterns is stepped
+once per round. Otherwise STEP runs at B − D and ends on the first tick
+decided with S ≤ −85·D (a registered flag, so one or two ticks past the
+crossing), or after 320 ticks, which leaves the timing 85/64 = 1.33
+samples earlier than where the first step began. The entry to this step
+also restores ``sync_hyp_sel`` to its value at the first step, because
+the timing returns to the symbols of the first step: from the late
+false point (+1.07 to +1.13 samples) the first step leaves the timing 2.6
+samples late, where the loop settles near the early point of the next
+symbol (+2.5 to +2.7), and the round between the steps can have switched
+the hypothesis for that symbol's index phase. The second step then ends
+0.2 to 0.3 sample early, within the pull-in of the right point.
+
+With ``reg_enable`` low the next state is IDLE, and a restart or commit
+makes it SEARCH, from STEP as from any state. STEP takes no other exit,
+so a dropout in STEP is not flagged as a loss (Known issues,
+``sync:step_dropout``). ``sync_ev_lock`` pulses again on the entry to
+TRACK that follows a step.
+
+5.9 Links without sync patterns
+-------------------------------
+
+On a link whose data carries no sync pattern (unframed data) with the
+step enabled and the PN tester off, ``fs_hunt_long`` rises W decoded
+symbols into TRACK and the round takes the first step. On random data the
+loop pulls the timing back from 1.5 samples, its only stable point
+being the right one, so the round returns to TRACK at the right instant
+after 608 symbols out of TRACK (STEP, PLL and VERIFY at the reset dwells),
+the second step is skipped and the link is not stepped again before the
+next entry to SEARCH. Software that runs such a link clears TIM_INFO
+``[12]`` to avoid that one step. On a framed link a lock that matches a
+pattern within W keeps ``fs_hunt_long`` low, and its first frame lock
+ends the steps of the round.
+
 6. Reset
 ========
 
@@ -2572,6 +2690,18 @@ of section 4.5. The cases are listed below.
        first varying symbol. Run settings of 0, 1 and 7 and the gate
        disabled, at the error scale of pair {9/16,10/16}, with the model
        checking I and the correction on every symbol
+   * - ``timing_step``
+     - In TRACK a raised ``fs_hunt_long`` enters STEP one clock after the
+       decision, the integrator is loaded with B + D and held for exactly
+       96 ticks, and PLL is entered with I = B, a verify grid start and the
+       NCO and hypothesis kept. The next TRACK steps by −D until the move
+       summed by the testbench from the correction reaches −85·D, ending
+       one or two ticks after it with the hypothesis of the first step,
+       and a third raise in the same round is ignored. An entry to SEARCH
+       allows two steps again, a frame lock ends them, and none is taken
+       with ``reg_step_enable`` low. The skip of the second step is not
+       reached here, because the stub holds the timing where the first
+       step left it
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``

@@ -545,9 +545,13 @@ task automatic test_frame_bound();
   longint unsigned locked_at = 0;
   longint unsigned start;
   longint unsigned limit;
+  int unsigned     hold_symbols = 0;
+  int unsigned     steps_seen = 0;
+  bit              hold_broken = 1'b0;
 
   link.clocks_per_symbol = 20.0;
   void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("HOLD_SYMBOLS=%d", hold_symbols));
   void'($value$plusargs("FRAME_LEN_REG=%h", frame_reg));
   link.index_pair = 2'(pair);
   link.frame_len  = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
@@ -570,6 +574,8 @@ task automatic test_frame_bound();
     host.write(PCPM_A_COMMIT, 32'h1);
     model.commit();
   end
+  // DC removal off, to judge the acquisition apart from the DC estimate
+  if ($test$plusargs("DC_OFF")) host.write(PCPM_A_IN_DC, PCPM_R_IN_DC & ~(32'h1 << 8));
   host.write(PCPM_A_IRQ_ENABLE, 32'h0000_00FF);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   start          = tx.symbol_count;
@@ -588,6 +594,7 @@ task automatic test_frame_bound();
     if (status[7:6] != last_status[7:6] || status[2:0] != last_status[2:0])
       note($sformatf("symbol %0d: %s held %b", tx.symbol_count - start, status_text(status),
                      status[PCPM_ST_FRM_HELD]));
+    if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
     last_status = status;
     if (status[7:6] == PCPM_FRM_LOCK && status[2:0] == PCPM_ACQ_TRACK) locked_at = tx.symbol_count - start;
   end
@@ -604,6 +611,23 @@ task automatic test_frame_bound();
     check(scoreboard.frames_ok > 0, $sformatf("no right frame out by %0d symbols after the LOCK seen",
                                               link.frame_len / 2 + 1000));
   end
+  // The lock is kept, TRACK and frame LOCK or FLYWHEEL, for the stretch asked
+  if (locked_at > 0 && hold_symbols > 0) begin
+    longint unsigned hold_end = tx.symbol_count + hold_symbols;
+    while (tx.symbol_count < hold_end) begin
+      repeat (40) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
+      if (status[2:0] != PCPM_ACQ_TRACK || status[7:6] == PCPM_FRM_SEARCH || status[7:6] == PCPM_FRM_CHECK) begin
+        if (!hold_broken) note($sformatf("symbol %0d: lock left, %s", tx.symbol_count - start, status_text(status)));
+        hold_broken = 1'b1;
+      end
+      last_status = status;
+    end
+    check(!hold_broken, $sformatf("lock left within %0d symbols after frame LOCK", hold_symbols));
+  end
+  note($sformatf("%0d timing steps seen", steps_seen));
+  if ($test$plusargs("NO_STEP")) check(steps_seen == 0, $sformatf("%0d timing steps on this link", steps_seen));
   repeat (4) @(posedge clk);
   note($sformatf("%0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",
                  framing_frames, framing_misframed, framing_wrong, framing_unstarted, framing_long,
@@ -611,7 +635,64 @@ task automatic test_frame_bound();
   check(framing_misframed == 0 && framing_unstarted == 0 && framing_long == 0,
         $sformatf("%0d of %0d delivered frames misframed against the sent frames, %0d without tuser, %0d too long",
                   framing_misframed, framing_frames, framing_unstarted, framing_long));
-  check(framing_wrong == 0 && scoreboard.byte_errors == 0,
-        $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
-                  scoreboard.byte_errors));
+  // At the threshold Eb/N0 a locked link makes bit errors by design
+  if (!$test$plusargs("BIT_ERRORS_OK"))
+    check(framing_wrong == 0 && scoreboard.byte_errors == 0,
+          $sformatf("%0d of %0d delivered frames with wrong bits, %0d byte errors", framing_wrong, framing_frames,
+                    scoreboard.byte_errors));
+endtask
+
+// Random frames under a sync pattern that the receiver is not given, a
+// link without sync patterns. With the step on, the first round steps once,
+// skips the second step and keeps TRACK. With +STEP_OFF (TIM_INFO [12]
+// cleared) it never steps.
+task automatic test_unframed_step();
+  pcpm_link_t      link        = default_link();
+  int unsigned     pair        = 0;
+  bit [31:0]       status;
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  longint unsigned start;
+  longint unsigned track_at    = 0;
+  longint unsigned left_at     = 0;
+  longint unsigned run_symbols = 6000;
+  longint unsigned hold_from   = 3500;
+  int unsigned     steps_seen  = 0;
+  bit              step_off    = $test$plusargs("STEP_OFF");
+
+  link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  link.index_pair = 2'(pair);
+  link            = link_overrides(link);
+  watchdog_cycles = longint'(run_symbols * link.clocks_per_symbol) + 400_000;
+
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.write(PCPM_A_SYNC_PAT_LO, ~frames.sync_pattern[31:0]);
+  if (step_off) host.write(PCPM_A_TIM_INFO, PCPM_R_TIM_INFO & ~(32'h1 << 12));
+  host.write(PCPM_A_COMMIT, 32'h1);
+  model.commit();
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  start          = tx.symbol_count;
+  source.enabled = 1;
+
+  while (tx.symbol_count < start + run_symbols) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[2:0] != last_status[2:0])
+      note($sformatf("symbol %0d: %s", tx.symbol_count - start, status_text(status)));
+    if (status[2:0] == PCPM_ACQ_STEP && last_status[2:0] != PCPM_ACQ_STEP) steps_seen++;
+    if (status[2:0] == PCPM_ACQ_TRACK && track_at == 0) track_at = tx.symbol_count - start;
+    if (tx.symbol_count >= start + hold_from && status[2:0] != PCPM_ACQ_TRACK && left_at == 0)
+      left_at = tx.symbol_count - start;
+    last_status = status;
+  end
+  note($sformatf("TRACK first at symbol %0d, %0d timing steps", track_at, steps_seen));
+  check(track_at > 0, "TRACK not reached");
+  check(steps_seen == (step_off ? 0 : 1),
+        $sformatf("%0d timing steps, %0d expected (interface specification, section Timing step)", steps_seen,
+                  step_off ? 0 : 1));
+  check(left_at == 0, $sformatf("TRACK left at symbol %0d", left_at));
 endtask
