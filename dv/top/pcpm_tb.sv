@@ -162,6 +162,7 @@ module pcpm_tb;
       "qm_pn_invert": test_qm_pn_invert();
       "qm_pn_threshold": test_qm_pn_threshold();
       "qm_pn_resync": test_qm_pn_resync();
+      "pn_hold":      test_pn_hold();
       "qm_ebn0":      test_qm_ebn0();
       "cap_post":     test_cap_post();
       "cap_trigger":  test_cap_trigger();

@@ -166,6 +166,7 @@ function automatic void seed_trial_start();
 endfunction
 
 task automatic setup_link(pcpm_link_t link);
+  int dc_code;
   tx.set_index_pair(link.index_pair);
   tx.sps                   = link.samples_per_symbol;
   tx.clock_ppm             = link.clock_ppm;
@@ -175,6 +176,11 @@ task automatic setup_link(pcpm_link_t link);
   channel.freq_offset      = link.freq_offset;
   // +RAMP: Doppler ramp in cycles per symbol, per symbol
   void'($value$plusargs("RAMP=%f", channel.freq_ramp));
+  // +DC_I, +DC_Q: converter offset in LSB of the 16-bit left-justified input
+  if ($value$plusargs("DC_I=%d", dc_code)) channel.dc_i = dc_code / 32768.0;
+  if ($value$plusargs("DC_Q=%d", dc_code)) channel.dc_q = dc_code / 32768.0;
+  if (channel.dc_i != 0.0 || channel.dc_q != 0.0)
+    note($sformatf("converter offset %.0f %.0f LSB", channel.dc_i * 32768.0, channel.dc_q * 32768.0));
   frames.frame_len         = link.frame_len;
   sink.frame_bytes         = link.frame_len / 8;
   source.clocks_per_sample = link.clocks_per_symbol / link.samples_per_symbol;

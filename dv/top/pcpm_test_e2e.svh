@@ -528,7 +528,9 @@ endtask
 // of the LOCK seen. Every delivered frame must be framed on a frame start
 // of the sent stream and right. +FRAME_LEN_REG writes FRAME_LEN (hex) as
 // given, +PAIR picks the index pair, and +DATA and the other channel
-// plusargs apply.
+// plusargs apply. +HOLD_FRAMES=N then watches N more frame periods, in
+// which every poll must read frame LOCK with TRACK and N - 1 more right
+// frames must come out.
 function automatic longint unsigned frame_lock_bound(int unsigned frame_bits, int unsigned sync_bits,
                                                      int unsigned depth);
   longint unsigned check_span = 512 + 2 * depth + (3 * frame_bits + sync_bits - 1 + 1) / 2;
@@ -545,16 +547,18 @@ task automatic test_frame_bound();
   longint unsigned locked_at = 0;
   longint unsigned start;
   longint unsigned limit;
+  int unsigned     hold_frames = 0;
 
   link.clocks_per_symbol = 20.0;
   void'($value$plusargs("PAIR=%d", pair));
   void'($value$plusargs("FRAME_LEN_REG=%h", frame_reg));
+  void'($value$plusargs("HOLD_FRAMES=%d", hold_frames));
   link.index_pair = 2'(pair);
   link.frame_len  = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
   link            = link_overrides(link);
   bound           = frame_lock_bound(link.frame_len, frames.sync_len, link.tb_depth);
   limit           = bound + bound / 2 + link.frame_len / 2 + 2000;
-  watchdog_cycles = longint'(limit * link.clocks_per_symbol) + 400_000;
+  watchdog_cycles = longint'((limit + hold_frames * link.frame_len / 2) * link.clocks_per_symbol) + 400_000;
   note($sformatf("bound link: pair %0d, Eb/N0 %.1f dB, offset %.4f of symbol rate, %.0f ppm, FRAME_LEN 0x%04h (%0d bits), sync %0d bits, traceback %0d",
                  link.index_pair, link.ebn0_db, link.freq_offset, link.clock_ppm, frame_reg[15:0], link.frame_len,
                  frames.sync_len, link.tb_depth));
@@ -593,6 +597,7 @@ task automatic test_frame_bound();
   end
   note($sformatf("frame LOCK with TRACK %s%0d symbols after the enable, %0d allowed",
                  (locked_at == 0) ? "not seen in " : "", (locked_at == 0) ? limit : locked_at, bound));
+  if (locked_at == 0) note_cold_state("no frame LOCK");
   check(locked_at > 0 && locked_at <= bound,
         $sformatf("frame LOCK with TRACK %s%0d symbols after the enable, %0d allowed (interface specification, section Data patterns)",
                   (locked_at == 0) ? "not seen in " : "at ", (locked_at == 0) ? limit : locked_at, bound));
@@ -603,6 +608,27 @@ task automatic test_frame_bound();
       @(posedge clk);
     check(scoreboard.frames_ok > 0, $sformatf("no right frame out by %0d symbols after the LOCK seen",
                                               link.frame_len / 2 + 1000));
+  end
+
+  // Lock held over the next frames, each one delivered
+  if (locked_at > 0 && hold_frames > 0) begin
+    longint unsigned from    = tx.symbol_count;
+    int unsigned     first   = scoreboard.frames_ok;
+    int unsigned     dropped = 0;
+    while (tx.symbol_count < from + hold_frames * link.frame_len / 2) begin
+      repeat (2000) @(posedge clk);
+      host.read(PCPM_A_STATUS, status);
+      if (status[7:6] != PCPM_FRM_LOCK || status[2:0] != PCPM_ACQ_TRACK) begin
+        if (dropped == 0) note($sformatf("symbol %0d: %s", tx.symbol_count - start, status_text(status)));
+        dropped++;
+      end
+    end
+    note($sformatf("%0d right frames in the %0d frame periods after the first, %0d polls out of LOCK or TRACK",
+                   scoreboard.frames_ok - first, hold_frames, dropped));
+    check(dropped == 0, $sformatf("%0d polls out of frame LOCK with TRACK after the first frame", dropped));
+    check(scoreboard.frames_ok - first + 1 >= hold_frames,
+          $sformatf("%0d right frames in %0d frame periods after the first", scoreboard.frames_ok - first,
+                    hold_frames));
   end
   repeat (4) @(posedge clk);
   note($sformatf("%0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",

@@ -819,3 +819,91 @@ task automatic test_qm_pn_resync();
   check(status[PCPM_ST_PN_SYNC] && status[2:0] == PCPM_ACQ_TRACK,
         $sformatf("at the end: %s, PN sync %b", status_text(status), status[PCPM_ST_PN_SYNC]));
 endtask
+
+// ============================================================================
+// Unframed link held with the timing step off
+// ============================================================================
+// PN23 from a seeded point of the sequence, with the symbol timing, carrier
+// phase and index phase drawn from the seed, and TIM_INFO [12] cleared
+// before the enable, as a link whose data carries no sync pattern does to
+// keep its lock (interface specification, section Timing step). Once the
+// PN tester has synchronized again after the link settled, +SYMBOLS
+// (30,000 by default) follow in which every poll of STATUS, each 40 clocks,
+// must read TRACK. IRQ_STATUS.LOCK and LOST must stay clear over the
+// stretch, CNT_LOSS must not move, and the PN tester must count every bit
+// without an error or a loss of sync.
+task automatic test_pn_hold();
+  pcpm_link_t      link    = qm_link();
+  pcpm_rng         pn_rng  = new(seed + 29);
+  longint unsigned symbols = 30_000;
+  longint unsigned start;
+  longint unsigned bits;
+  longint unsigned errors;
+  bit [31:0]       losses;
+  bit [31:0]       status;
+  bit [31:0]       info;
+  bit [31:0]       events;
+  bit [31:0]       loss_count;
+  int unsigned     off_track = 0;
+  bit              synced;
+
+  void'($value$plusargs("SYMBOLS=%d", symbols));
+  watchdog_cycles = longint'((12_000 + symbols) * link.clocks_per_symbol) + 400_000;
+
+  // Link without sync patterns
+  pn      = new(23, pn_taps_of(23));
+  pn.skip = pn_rng.next32() % 32'h1_0000;
+  tx.bits = pn;
+  sink.scoreboard = null;
+  note($sformatf("link: pair %0d, Eb/N0 %.2f dB, offset %.4f of symbol rate, %.0f ppm, PN23 after %0d bits",
+                 link.index_pair, link.ebn0_db, link.freq_offset, link.clock_ppm, pn.skip));
+  setup_link(link);
+  seed_trial_start();
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+  host.read(PCPM_A_TIM_INFO, info);
+  host.write(PCPM_A_TIM_INFO, info & ~(32'h1 << 12));
+  note($sformatf("TIM_INFO 0x%08x read, 0x%08x written", info, info & ~(32'h1 << 12)));
+  host.write(PCPM_A_PN_TAPS, {1'b0, pn_taps_of(23)});
+  host.write(PCPM_A_PN_CFG,  pn_cfg_word(23, 0));
+  host.write(PCPM_A_CTRL,    32'h0000_0001);
+  source.enabled = 1;
+
+  // Settled lock
+  wait_pn_sync(8000, synced);
+  check(synced, "PN tester in sync within 8,000 symbols of a cold start");
+  wait_symbols(2000);
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_RESYNC);
+  wait_pn_sync(2000, synced);
+  host.read(PCPM_A_STATUS, status);
+  check(synced && status[2:0] == PCPM_ACQ_TRACK, $sformatf("after RESYNC: %s, PN sync %b", status_text(status),
+                                                           synced));
+
+  // Held stretch
+  host.write(PCPM_A_IRQ_STATUS, 32'hFFF);
+  host.write(PCPM_A_CNT_CTRL, 32'h2);
+  host.write(PCPM_A_PN_CTRL, 32'h1 << PCPM_PN_CLEAR);
+  start = tx.symbol_count;
+  while (tx.symbol_count < start + symbols) begin
+    repeat (40) @(posedge clk);
+    host.read(PCPM_A_STATUS, status);
+    if (status[2:0] != PCPM_ACQ_TRACK) begin
+      if (off_track == 0) note($sformatf("symbol %0d of the stretch: %s", tx.symbol_count - start,
+                                         status_text(status)));
+      off_track++;
+    end
+  end
+  read_pn(bits, errors, losses);
+  host.read(PCPM_A_IRQ_STATUS, events);
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, loss_count);
+  note($sformatf("stretch of %0d symbols: %0d polls out of TRACK, IRQ_STATUS 0x%03x, CNT_LOSS %0d, PN %0d bits %0d errors %0d losses",
+                 tx.symbol_count - start, off_track, events, loss_count, bits, errors, losses));
+  check(off_track == 0, $sformatf("%0d polls out of TRACK in the stretch", off_track));
+  check(events[PCPM_IRQ_LOCK] == 0 && events[PCPM_IRQ_LOST] == 0,
+        $sformatf("IRQ_STATUS 0x%03x: LOCK or LOST set in the stretch", events));
+  check(loss_count == 0, $sformatf("CNT_LOSS %0d in the stretch", loss_count));
+  check(bits + 64 >= 2 * symbols && errors == 0 && losses == 0,
+        $sformatf("PN: %0d bits of %0d, %0d errors, %0d losses of sync", bits, 2 * symbols, errors, losses));
+endtask
