@@ -639,8 +639,10 @@ function automatic bit fill_line_at_dc(real offset);
   for (int n = 0; n < 4; n++)
     alpha[n] = 2 * tx.dibit_to_index(frames.fill_byte[7 - 2 * n -: 2]) - 3;
   sum = tx.k0 * (alpha[0] + alpha[2]) + tx.k1 * (alpha[1] + alpha[3]);
-  for (int m = -8; m <= 8; m++)
-    if ($abs(real'(sum + 32 * m) / 128.0 + offset) < 1.0e-6) return 1;
+  for (int m = -8; m <= 8; m++) begin
+    real error = real'(sum + 32 * m) / 128.0 + offset;
+    if (error < 1.0e-6 && error > -1.0e-6) return 1;
+  end
   return 0;
 endfunction
 
