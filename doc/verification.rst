@@ -217,6 +217,26 @@ chain to acquire and hold lock.
        frame accepted then must come out right, and every delivered frame
        must be framed and right (interface specification, section Data
        patterns, where acquisition on this fill is specified)
+   * - ``accept_cold_fill_bound_idx0_n1p9`` to
+       ``accept_cold_fill_bound_idx2_p1p9``
+     - the same cold start on the fill at carrier offsets of -1.9%, -Rs/64,
+       +0.7%, +Rs/64 and +1.9% of the symbol rate, five rows per index
+       pair (suffixes ``n1p9``, ``n1p56``, ``p0p7``, ``p1p56`` and
+       ``p1p9``). After the first right frame, eight more frame periods
+       follow (``+HOLD_FRAMES=8``), in which every poll must read frame
+       LOCK with TRACK and seven more right frames must come out
+   * - ``top_bound_dc_offset_idx0``, ``top_bound_dc_offset_idx1``,
+       ``top_bound_dc_offset_idx2``
+     - the test of ``top_bound_frame_default`` on random frames at zero
+       carrier offset with a converter offset of +800 LSB on I and -800
+       LSB on Q (16-bit scale, ``+DC_I`` and ``+DC_Q``), one row per index
+       pair, with the eight frame periods held as above
+   * - ``top_bound_hold_idx0``, ``top_bound_hold_idx2``
+     - the test of ``top_bound_frame_default`` on random frames with pairs
+       {4/16,5/16} and {9/16,10/16}, then 60 frame periods (30,720
+       symbols) held as above with TIM_INFO at its reset value, so that
+       a lock that has found its sync pattern must never be stepped
+       (interface specification, section Timing step)
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
@@ -271,6 +291,16 @@ chain to acquire and hold lock.
        written together, and in the next 1,000 symbols the tester must
        count no error and no sync loss, count the bits sent to within 64
        and be in sync at the end
+   * - ``top_pn_hold_idx0``, ``top_pn_hold_idx1``, ``top_pn_hold_idx2``
+     - unframed PN23 at 30 dB, 1% offset and 100 ppm, one row per index
+       pair, with the symbol timing, carrier phase, index phase and PN
+       start drawn from the seed, and TIM_INFO ``[12]`` cleared by a
+       read-modify-write before ENABLE, as a link without sync patterns
+       does to keep its lock. After PN sync, 2,000 symbols and a RESYNC,
+       30,000 symbols follow in which every STATUS poll (each 40 clocks)
+       must read TRACK, IRQ_STATUS.LOCK and LOST must stay clear, CNT_LOSS
+       must not move, and the PN tester must count every bit with no error
+       and no loss of sync (interface specification, section Timing step)
    * - ``top_qm_pn_ber_idx0`` to ``top_qm_pn_ber_idx2``
      - at the float model's BER 1e-3 point of each index pair, the tester's
        error count equals the testbench's own count on the same bits
@@ -459,6 +489,26 @@ emulation and the interface rules are listed below.
        -3, -3, +1), a released period-four payload, with pair
        {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycles
        after the release (a listed known issue).
+       The rows ``accept_cold_line<byte>_idx<pair>_<sign>`` run released
+       fills of period four symbols at the carrier offset that puts one of
+       their spectral lines at zero frequency, with the symbol timing,
+       carrier phase, index phase and payload start drawn from the seed
+       (``+SEEDED_START``). A byte of symbols (a0, a1, a2, a3) sent with
+       indices k0/16 on a0 and a2 and k1/16 on a1 and a3 has lines at
+       (k0 (a0 + a2) + k1 (a1 + a3)) / 128 Rs + m Rs/4, so within 2% of
+       Rs a line falls at zero frequency only at offsets of 0 and
+       +-Rs/64. With ``+LINE_AT_DC`` the index phase is turned from its
+       draw when only the other one puts a line there. The bytes are 0x02
+       (-3, -3, -3, +1) with pair {4/16,5/16} at +Rs/64, the only pair and
+       offset at which it has a line at zero frequency, and for every pair
+       0x2A (-3, +1, +1, +1) at -Rs/64, its mirror 0xD5 at +Rs/64, 0x1B
+       (-3, -1, +1, +3) and 0xE4 (+3, +1, -1, -3) at -Rs/64, and 0xF0 (+3,
+       +3, -3, -3) with pair {9/16,10/16} at zero offset. 0x2A and 0xD5
+       carry the strongest such line of every pair at +-Rs/64 (0.88, 0.82
+       and 0.48 of the envelope), and 0xF0 the strongest at zero offset
+       for pair {9/16,10/16} (0.39). Each of these rows was run by hand on
+       testbench seeds 1 to 4, and ``accept_cold_lineE4_idx0_neg_seed4``
+       keeps the one seed that failed where seed 1 passes.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and
