@@ -525,6 +525,9 @@ given number of bits.
        estimate follows the input in IDLE, SEARCH and FINE. It is held
        from PLL to LOST, so a DC offset that changes after acquisition is
        not removed until the next acquisition.
+       The shift is set with the input rate, 12 at 5 input samples per
+       symbol and one more per doubling of the ratio up to 15 (section
+       3 of the resampler chapter).
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -1634,6 +1637,10 @@ hold-hw-ratios``, pcpm_sync timing loop, lock and acquisition, section
 {4/16,5/16} at most 0.058 times at 4 samples per symbol and 0.12 and 0.29
 times pooled over three seeds at 7.9 and 16, where single seeds whose
 BER run itself reads about twice the float 1e-3 point reach 0.81 and 22.
+These figures were taken with the reset DC estimator shift at every
+ratio. The rate plan now sets the shift with the ratio, because a held
+DC estimate averaged over too few symbols weakens the lock (pcpm_sync
+timing loop, lock and acquisition, section 4.10).
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync

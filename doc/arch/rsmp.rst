@@ -106,6 +106,16 @@ The reference model (``make analysis``) puts the folded-noise loss of the
 unfiltered cubic at 0.38 to 0.52 dB for F = 6 and under 0.1 dB for F = 5,
 so bypass above 5 would take the whole implementation-loss budget.
 
+The DC estimator of the input conditioning unit averages over a fixed
+number of input samples, and its estimate is held from PLL on. Software
+therefore sets its shift (IN_DC ``[3:0]``) with the rate, so that the
+average spans about 820 symbols at every ratio, as the reset value 12 does
+at 5 input samples per symbol:
+S\ :sub:`dc` = min(max(12 + round(log2(F\ :sub:`in` / 5)), 12), 15). A
+shorter average holds more of the signal's own low-frequency content and
+weakens the lock at high ratios (pcpm_sync timing loop, lock and
+acquisition, section 4.10).
+
 Typical settings are listed below. Together they cover F\ :sub:`in` from 4
 to 640.
 

@@ -1940,7 +1940,11 @@ at 9.13 dB, where the others and the default link read 220 to 275, so
 their good lock is weaker than the float 1e-3 point assumes. The rate of
 a seed is a far tail of its measured law and moves by a factor of ten or
 more from seed to seed, which the pooled figures smooth. None of the
-top-level runs of this section saw a loss of lock.
+top-level runs of this section saw a loss of lock. These figures were
+taken with the DC estimator shift at its reset value at every ratio.
+Section 4.10 traces the weak locks to the held DC estimate and to a
+frequency error at the entry to TRACK, and gives the shift of the rate
+plan.
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -2164,6 +2168,103 @@ only the loss statistic of TRACK is scaled. At input ratios whose signal
 share is far below that of the reference link, a verify window can then
 fail on a good lock (``sync:verify_ratio``). A change of the signal level
 or of the AGC gain in TRACK is followed within a few thousand symbols.
+
+4.10 Input ratio
+----------------
+
+Once the thresholds follow the learnt amplitude, the law of a settled good
+lock no longer depends on the input ratio, because the increments and Ā
+both scale with the signal at the matched filter and the noise there is
+set by Eb/N0 alone. The ratio enters through two errors that the loops
+carry into TRACK and that weaken the lock itself, so the statistic reads
+a weaker lock correctly and the measured law gains a low tail.
+
+The first is the held DC estimate. The input conditioning unit averages
+the input over 2^S\ :sub:`dc` samples and holds the estimate from PLL to
+LOST (input conditioning chapter, section 4.1). With the reset shift of
+12 the average spans about 820 symbols at 5 input samples per symbol but
+only 256 at 16. The held value then carries the low-frequency content of
+the signal itself (the carrier offset puts the CPM spectrum across zero
+frequency) and of the noise, and its error grows with the square root of
+the ratio. It is removed from every sample up to the next acquisition,
+and after the carrier NCO it is a tone at minus the carrier offset that
+every correlation of the trellis takes. The top-level BER runs of pair
+{4/16,5/16} at 9.13 dB (seeds 1 to 3, 1% offset, 100 ppm) held the
+estimates listed below, in input LSBs against a signal amplitude of
+8,192, with the errors of the first 24,800 bits where they were counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 22 34
+
+   * - Input ratio
+     - Seed
+     - Shift
+     - Held estimate (I, Q)
+     - Errors in 24,800 bits
+   * - 5
+     - 1
+     - 12
+     - 202, 44
+     - not counted
+   * - 16, CIC 2
+     - 1
+     - 12
+     - 370, 114
+     - not counted
+   * - 16, CIC 2
+     - 3
+     - 12
+     - 777, 291
+     - 95
+   * - 16, CIC 2
+     - 3
+     - 14
+     - 326, 145
+     - 48
+   * - 7.9
+     - 1
+     - 12
+     - 234, 59
+     - 969 and one loss of lock
+   * - 7.9
+     - 1
+     - 14
+     - 90, 15
+     - 1,009 and one loss of lock
+
+Seed 3 at 16 is the seed that read 670 errors in 200,384 bits and 22
+false losses per hour in section 4.6. Its held estimate is 10% of the
+signal amplitude, and a shift of 14 brings it to 4.4% and halves its
+errors. The rate plan therefore sets the shift by the input ratio F\
+:sub:`in`, so that the average spans about 820 symbols at every ratio:
+
+.. math::
+
+   S_{dc} = \min(\max(12 + \mathrm{round}(\log_2(F_{in}/5)), 12), 15),
+
+which gives 12 up to 7, 13 from 7.1 to 14 (7.9 included), 14 from 14.2
+to 28 (16 included) and 15 above. The
+register keeps its reset value and its meaning, the setting is written
+by software with the rate (resampler chapter, section 3, and the IN_DC
+register), and no logic changes. A DC offset of the converter is then
+learnt over the same number of symbols at every ratio, so the dwells of
+SEARCH and FINE see the same settling as at the default link.
+
+The second is a frequency error at the entry to TRACK. Seed 1 at 7.9
+entered TRACK with the NCO frequency 8.8% below the 1% offset (8.8e-4 of
+Rs), well beyond the jitter that the average A of section 5.7 leaves, and
+the tracking PLL took about 2,000 symbols to remove it. Its decisions
+were wrong in 2.7% of the bits over that stretch, the loss statistic
+flagged it at symbol 4,320 and the relock entered TRACK within 0.2% of
+the offset. The same happens with a DC shift of 14, so it is not an
+effect of the DC estimate. This is a true loss of a weak lock, not a
+false loss of a settled one, and its cause in the acquisition was not
+traced (Known issues, ``sync:track_entry_freq``). The statistic itself
+is unchanged.
+
+The rates of section 4.6 at 7.9 and 16 are measured again with the
+shift of the rate plan (``make hold-hw-ratios``, which programs it).
 
 5. Acquisition controller
 =========================
