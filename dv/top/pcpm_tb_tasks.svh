@@ -180,8 +180,20 @@ task automatic setup_link(pcpm_link_t link);
   source.clocks_per_sample = link.clocks_per_symbol / link.samples_per_symbol;
 endtask
 
+// DC estimator shift of the rate plan: the reset 12 at 5 input samples per
+// symbol, one more per doubling of the ratio, so that the time constant stays
+// near 820 symbols
+function automatic int unsigned dc_shift(pcpm_link_t link);
+  int shift = 12 + $rtoi($floor($ln(link.samples_per_symbol / 5.0) / $ln(2.0) + 0.5));
+  if (shift < 12) shift = 12;
+  if (shift > 15) shift = 15;
+  return shift;
+endfunction
+
 task automatic program_link(pcpm_link_t link);
   host.write(PCPM_A_RATE,        {22'h0, link.hb_mode, 8'(link.cic_factor)});
+  if (dc_shift(link) != (PCPM_R_IN_DC & 32'hF))
+    host.write(PCPM_A_IN_DC,     (PCPM_R_IN_DC & ~32'hF) | dc_shift(link));
   host.write(PCPM_A_FARROW_STEP, farrow_step(link));
   host.write(PCPM_A_INDEX,       {30'h0, link.index_pair});
   host.write(PCPM_A_BIT_MAP,     {24'h0, link.bit_map});
