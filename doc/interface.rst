@@ -419,7 +419,8 @@ out-of-range value, while a read still returns the value as written.
        output sample (0x5000_0000 is 1.25, from 5 to 4 samples per
        symbol). Not clamped. Set R and the half-band mode so that the
        Farrow input F is 4 to 8 samples per symbol, with the half-band in
-       filter mode when F exceeds 5, and FARROW_STEP = 2^30 · F / 4.
+       filter mode when F exceeds 5, and FARROW_STEP = 2^30 · F / 4. The
+       DC estimator shift of IN_DC is set with the rate.
    * - 0x048
      - INDEX
      - 0x0000_0000
@@ -525,9 +526,11 @@ given number of bits.
        estimate follows the input in IDLE, SEARCH and FINE. It is held
        from PLL to LOST, so a DC offset that changes after acquisition is
        not removed until the next acquisition.
-       The shift is set with the input rate, 12 at 5 input samples per
-       symbol and one more per doubling of the ratio up to 15 (section
-       3 of the resampler chapter).
+       Software sets the shift with the rate and writes it before the
+       commit of RATE and FARROW_STEP: min(max(12 + round(log2(F_in / 5)),
+       12), 15) for F_in input samples per symbol, so 12 at 5, 13 at 7.9
+       and 14 at 16 (section 3 of the resampler chapter). A write takes
+       effect at once and does not move the estimate.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -1634,13 +1637,14 @@ symbol and at 16 through CIC 2 and the half-band (``make
 hold-hw-ratios``, pcpm_sync timing loop, lock and acquisition, section
 4.6): every late rate lies below 5.8e-4, pairs {5/16,6/16} and
 {9/16,10/16} are dropped at most 5.8e-4 times per hour, and pair
-{4/16,5/16} at most 0.058 times at 4 samples per symbol and 0.12 and 0.29
-times pooled over three seeds at 7.9 and 16, where single seeds whose
-BER run itself reads about twice the float 1e-3 point reach 0.81 and 22.
-These figures were taken with the reset DC estimator shift at every
-ratio. The rate plan now sets the shift with the ratio, because a held
-DC estimate averaged over too few symbols weakens the lock (pcpm_sync
-timing loop, lock and acquisition, section 4.10).
+{4/16,5/16} at most 0.058 times at 4 samples per symbol. At 7.9 and 16
+these rates need the DC estimator shift of the rate plan (IN_DC), because
+a DC estimate held over too few symbols weakens the lock (pcpm_sync timing
+loop, lock and acquisition, section 4.10). With it pair {4/16,5/16} is
+dropped at most 0.084 and 0.035 times per hour (0.018 and 0.0059
+pooled over three seeds), and with the reset shift single seeds reached
+0.79 and 21. The other pairs were run at 7.9 and 16 with the
+reset shift only.
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync

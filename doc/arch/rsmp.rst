@@ -108,41 +108,47 @@ so bypass above 5 would take the whole implementation-loss budget.
 
 The DC estimator of the input conditioning unit averages over a fixed
 number of input samples, and its estimate is held from PLL on. Software
-therefore sets its shift (IN_DC ``[3:0]``) with the rate, so that the
-average spans about 820 symbols at every ratio, as the reset value 12 does
-at 5 input samples per symbol:
+therefore sets its shift S\ :sub:`dc` (IN_DC ``[3:0]``) with the rate,
+before the commit, so that the average spans about 820 symbols as the
+reset value 12 does at 5 input samples per symbol:
 S\ :sub:`dc` = min(max(12 + round(log2(F\ :sub:`in` / 5)), 12), 15). A
 shorter average holds more of the signal's own low-frequency content and
 weakens the lock at high ratios (pcpm_sync timing loop, lock and
-acquisition, section 4.10).
+acquisition, section 4.10). Above 40 input samples per symbol the 4-bit
+shift cannot keep the span, which falls to 51 symbols at 640.
 
 Typical settings are listed below. Together they cover F\ :sub:`in` from 4
 to 640.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 20 30
+   :widths: 26 18 20 18 18
 
    * - F\ :sub:`in`
      - R
      - Mode
      - F
+     - S\ :sub:`dc`
    * - 4 to 5
      - 1
      - bypass or filter
      - F\ :sub:`in`
+     - 12
    * - above 5 to 8
      - 1
      - filter
      - F\ :sub:`in`
+     - 12 to 7.07, then 13
    * - above 8 to 512
      - ⌈F\ :sub:`in` / 8⌉
      - filter
      - above 4 to 8
+     - 13 to 14.1, 14 to 28.3, then 15
    * - above 512 to 640
      - 64
      - decimate
      - above 4 to 5
+     - 15
 
 4. Settings and flush
 =====================

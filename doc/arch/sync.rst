@@ -1044,8 +1044,9 @@ which the closed loop of the model leaves out. A payload of period P symbols tur
 per symbol the received signal is periodic and carries a spectral line at
 zero frequency whenever P·f + Φ is a whole number. For 0x02 on pair
 {4/16,5/16}, Φ = −17/16 and the line falls at zero at f = +1/64, which is
-the offset of the failing row. The DC removal then tracks and cancels part of the wanted signal, and the timing and
-carrier loops follow the moving residue. On a payload of period two or
+the offset of the failing row. The DC removal then learns part of the
+line in SEARCH and FINE and holds it from PLL on, so part of the wanted
+signal is cancelled, and the timing and carrier loops follow the residue. On a payload of period two or
 four the two symbols under each index add to an even number, so Φ is a
 multiple of 1/16 on every pair and the condition can only hold at
 multiples of Rs/64. Within the acquisition range of ±0.02 Rs these are
@@ -1201,8 +1202,8 @@ run does not separate the two causes.
 
 The timing detector is therefore not the cause, and no change of it or of
 its gate is proposed. The fix belongs to the DC removal of the input
-conditioning (for example holding the DC estimate once the controller
-reaches TRACK, or a slower estimator), with its own analysis of the DC
+conditioning (for example an estimator that does not learn the line
+before the hold), with its own analysis of the DC
 offsets that the input must follow (Known issues,
 ``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
 
@@ -1942,9 +1943,8 @@ a seed is a far tail of its measured law and moves by a factor of ten or
 more from seed to seed, which the pooled figures smooth. None of the
 top-level runs of this section saw a loss of lock. These figures were
 taken with the DC estimator shift at its reset value at every ratio.
-Section 4.10 traces the weak locks to the held DC estimate and to a
-frequency error at the entry to TRACK, and gives the shift of the rate
-plan.
+Section 4.10 traces the weak locks of seed 3 to the held DC estimate,
+gives the shift of the rate plan and the rates measured with it.
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -2174,97 +2174,167 @@ or of the AGC gain in TRACK is followed within a few thousand symbols.
 
 Once the thresholds follow the learnt amplitude, the law of a settled good
 lock no longer depends on the input ratio, because the increments and Ā
-both scale with the signal at the matched filter and the noise there is
-set by Eb/N0 alone. The ratio enters through two errors that the loops
-carry into TRACK and that weaken the lock itself, so the statistic reads
-a weaker lock correctly and the measured law gains a low tail.
+both scale with the signal at the matched filter. The noise density there
+is set by Eb/N0 alone (the resampler passes the band within 0.5 Rs at
+every ratio of the rate plan within 2% in gain and 1.5% in noise
+density, a review estimate). The ratio enters through the DC estimate
+that the input conditioning unit holds from PLL to LOST (input
+conditioning chapter, section 4.1). It weakens the lock itself, so the
+statistic reads a weaker lock correctly and the measured law gains a low
+tail.
 
-The first is the held DC estimate. The input conditioning unit averages
-the input over 2^S\ :sub:`dc` samples and holds the estimate from PLL to
-LOST (input conditioning chapter, section 4.1). With the reset shift of
-12 the average spans about 820 symbols at 5 input samples per symbol but
-only 256 at 16. The held value then carries the low-frequency content of
-the signal itself (the carrier offset puts the CPM spectrum across zero
-frequency) and of the noise, and its error grows with the square root of
-the ratio. It is removed from every sample up to the next acquisition,
-and after the carrier NCO it is a tone at minus the carrier offset that
-every correlation of the trellis takes. The top-level BER runs of pair
-{4/16,5/16} at 9.13 dB (seeds 1 to 3, 1% offset, 100 ppm) held the
-estimates listed below, in input LSBs against a signal amplitude of
-8,192, with the errors of the first 24,800 bits where they were counted.
+The estimator averages the input over 2^S\ :sub:`dc` input samples. With
+the reset shift of 12 the average spans about 820 symbols at 5 input
+samples per symbol, 520 at 7.9 and 256 at 16. The held value carries the
+low-frequency content of the signal itself (the carrier offset puts the
+CPM spectrum across zero frequency), and its error grows with the square
+root of the ratio. A review Monte Carlo of the input mean (pair
+{4/16,5/16}, 1% offset, 9.13 dB, held after 810 symbols) gives an rms of
+226 input LSBs at 5 and 546 at 16 with the shift of 12, against a signal
+amplitude of 8,192, with a noise part of only 0.6% of the amplitude, and
+the error depends on the span in symbols alone. The held value is removed
+from every sample up to the next acquisition, and after the carrier NCO
+it is a tone at minus the carrier offset that every correlation of the
+trellis takes.
+
+The BER runs of pair {4/16,5/16} at 9.13 dB (1% offset, 100 ppm, 200,384
+bits) on the design of this section are listed below, with the shift of
+12 and with the shift of the rate plan given further on. The false rate
+is that of the good-lock law of the run (``make hold-hw-ratios``, and
+the same command line with IN_DC written by hand for the shift of 12).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 22 34
+   :widths: 12 8 8 20 22 30
 
    * - Input ratio
      - Seed
      - Shift
      - Held estimate (I, Q)
-     - Errors in 24,800 bits
-   * - 5
-     - 1
-     - 12
-     - 202, 44
-     - not counted
-   * - 16, CIC 2
-     - 1
-     - 12
-     - 370, 114
-     - not counted
-   * - 16, CIC 2
-     - 3
-     - 12
-     - 777, 291
-     - 95
-   * - 16, CIC 2
-     - 3
-     - 14
-     - 326, 145
-     - 48
+     - Errors
+     - False per hour
    * - 7.9
      - 1
      - 12
      - 234, 59
-     - 969 and one loss of lock
+     - 1,143, one loss of lock
+     - 0.091 (TRACK after the relock)
    * - 7.9
      - 1
+     - 13
+     - 152, 32
+     - 183
+     - 0.011
+   * - 7.9
+     - 2
+     - 13
+     - 93, −54
+     - 237
+     - 0.0065
+   * - 7.9
+     - 3
+     - 12
+     - 534, 168
+     - 458
+     - 0.79
+   * - 7.9
+     - 3
+     - 13
+     - 331, 106
+     - 356
+     - 0.084
+   * - 16
+     - 1
+     - 12
+     - 370, 114
+     - 220
+     - 0.021
+   * - 16
+     - 1
      - 14
-     - 90, 15
-     - 1,009 and one loss of lock
+     - 163, 41
+     - 188
+     - 0.0045
+   * - 16
+     - 2
+     - 14
+     - 125, −31
+     - 231
+     - 0.0034
+   * - 16
+     - 3
+     - 12
+     - 777, 291
+     - 665
+     - 21
+   * - 16
+     - 3
+     - 14
+     - 326, 145
+     - 292
+     - 0.035
 
-Seed 3 at 16 is the seed that read 670 errors in 200,384 bits and 22
-false losses per hour in section 4.6. Its held estimate is 10% of the
-signal amplitude, and a shift of 14 brings it to 4.4% and halves its
-errors. The rate plan therefore sets the shift by the input ratio F\
-:sub:`in`, so that the average spans about 820 symbols at every ratio:
+Seed 3 is the seed that missed the false goal at both ratios in section
+4.6. Its held estimate is 6.8% of the signal amplitude at 7.9 and 10.1%
+at 16 with the shift of 12, and 4.2% and 4.4% with the shift of the rate
+plan, which brings its errors to 292 at 16, within the range of the
+default link (210 to 324), and to 356 at 7.9, and its false rate within
+the goal at both. The runs with the shift of 12 repeat the figures of
+section 4.6 on this design. With the shift of the rate plan, ``make
+hold-hw-ratios`` on pair {4/16,5/16} gives 0.0065 to 0.084 false losses
+per hour (0.018 pooled) at 7.9 and 0.0034 to 0.035 (0.0059 pooled) at 16,
+late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, and a
+flag within 134 symbols in every relock trial.
+
+Seed 1 at 7.9 with the shift of 12 read the NCO frequency 8.8% below the
+1% offset (8.8e-4 of Rs) 64 symbols after its entry to TRACK. The
+tracking PLL took about 2,000 symbols to remove it, the decisions were wrong in 2.7% of the bits
+over that stretch, the loss statistic flagged it at symbol 4,320 and the
+relock entered TRACK within 0.2% of the offset. The same seed gave
+the same reading with a shift of 14 and the right frequency with 13,
+so the error is a chance of the acquisition and not an effect of the DC
+estimate. Its held estimate, 2.9% of the amplitude, is close to that of
+the default link (2.5%). This is a true loss of a weak lock. Whether the
+error comes from the acquisition or from the first gear steps of the PLL
+(Known issues, ``nco:gear_damping``) was not traced
+(``sync:track_entry_freq``). Section 4.6 saw no loss on this seed because it was measured on an
+earlier design.
+
+The rate plan therefore sets the shift by the input ratio F\ :sub:`in`, so
+that the average of the input mean spans about 820 symbols up to 40 input
+samples per symbol:
 
 .. math::
 
    S_{dc} = \min(\max(12 + \mathrm{round}(\log_2(F_{in}/5)), 12), 15),
 
-which gives 12 up to 7, 13 from 7.1 to 14 (7.9 included), 14 from 14.2
-to 28 (16 included) and 15 above. The
-register keeps its reset value and its meaning, the setting is written
-by software with the rate (resampler chapter, section 3, and the IN_DC
-register), and no logic changes. A DC offset of the converter is then
-learnt over the same number of symbols at every ratio, so the dwells of
-SEARCH and FINE see the same settling as at the default link.
+which gives 12 up to 7.07, 13 up to 14.1 (7.9 included), 14 up to 28.3
+(16 included) and 15 above. The register keeps its reset value and its
+meaning, and software writes the setting before the commit of the rate
+(resampler chapter, section 3, and the IN_DC register). No logic changes.
+The estimator keeps its state in input LSBs with 16 fraction bits, so a
+write of the shift does not move the estimate. The rule is derived for
+the input mean, and an estimator of another kind needs its own.
 
-The second is a frequency error at the entry to TRACK. Seed 1 at 7.9
-entered TRACK with the NCO frequency 8.8% below the 1% offset (8.8e-4 of
-Rs), well beyond the jitter that the average A of section 5.7 leaves, and
-the tracking PLL took about 2,000 symbols to remove it. Its decisions
-were wrong in 2.7% of the bits over that stretch, the loss statistic
-flagged it at symbol 4,320 and the relock entered TRACK within 0.2% of
-the offset. The same happens with a DC shift of 14, so it is not an
-effect of the DC estimate. This is a true loss of a weak lock, not a
-false loss of a settled one, and its cause in the acquisition was not
-traced (Known issues, ``sync:track_entry_freq``). The statistic itself
-is unchanged.
+The rule has three limits (Known issues, ``sync:dc_shift_ratio``).
 
-The rates of section 4.6 at 7.9 and 16 are measured again with the
-shift of the rate plan (``make hold-hw-ratios``, which programs it).
+* The 4-bit shift stops at 15, so above 40 input samples per symbol the
+  span falls to 328 symbols at 100, 228 at 143.75 and 51 at 640, and the
+  held error grows again (707 input LSBs rms, 8.6% of the amplitude, at
+  287.5 in the review Monte Carlo). These ratios were not run.
+* A converter offset that has not settled when PLL is entered is held
+  with its residue. The time from enable to PLL is about 810 symbols, so
+  the rule holds the share that the default link already holds (about
+  0.37) at every ratio up to 40, where the shift of 12 held 0.04 at 16.
+  At 16 with the offset of the bad-input channel (0.02 and −0.015 of full
+  scale from the first sample, seed 1, ``+IMPAIR=dc``) the BER run reads
+  241 errors with the rule (1.28 times its clean run) and 218 with the
+  shift of 12 (0.99 times), within the spread of such runs. The held
+  estimate lies 294 input LSBs from the offset with the rule and 367 with
+  12, so on this seed the longer average gains more than the residue
+  costs. Other seeds and larger offsets were not run.
+* A spectral line of the payload at zero frequency is held at any shift
+  (section 3.6 and Known issues, ``in:dc_line``).
 
 5. Acquisition controller
 =========================
