@@ -2136,6 +2136,112 @@ were reviewed from the requirements and the chapters alone.
        at 7.9 and on the model row at 5 were not rechecked.
      - none (text)
 
+1.28 Review of the input ratio and the DC estimator shift
+---------------------------------------------------------
+
+Section 4.10 of the loops chapter (the weak locks at high input ratios
+traced to the held DC estimate), the DC estimator shift of the rate plan
+in the resampler chapter and the IN_DC, RATE and FARROW_STEP registers of
+the interface specification were reviewed from the requirements and the
+chapters alone, with a Monte Carlo of the held input mean and of the
+resampler's noise density.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - IR-1
+     - The shift stops at 15, so the span of the average falls to 328
+       symbols at 100 input samples per symbol, 114 at 287.5 and 51 at
+       640 (held error about 8.6% of the amplitude at 287.5), and the
+       rule's claim of 820 symbols at every ratio was false above 40.
+     - serious
+     - Not repaired. The rule is stated up to 40 input samples per
+       symbol, the spans above are given, and the limit is listed
+       (``sync:dc_shift_ratio``). Keeping the span needs a change of the
+       estimator's logic (a wider shift, or an update on decimated
+       samples).
+     - none (not run above 16)
+   * - IR-2
+     - A converter offset that has not settled at PLL entry is held with
+       a larger residue under the rule (0.45 of the offset at 16 against
+       0.04 with the shift of 12), above the held error that doubled the
+       errors of seed 3 at 16.
+     - serious
+     - Measured on one seed and listed, not repaired. The rule holds the
+       share that the default link already holds (about 0.37). At 16 the
+       bad-input channel's DC offset reads 241 errors (1.28 times clean)
+       with the rule and 218 (0.99 times) with the shift of 12, with held
+       errors of 294 and 367 input LSBs. A gear of the estimator, or a
+       hold from TRACK only, belongs to the estimator's logic
+       (``sync:dc_shift_ratio``).
+     - BER run at 16, seed 1, ``+IMPAIR=dc``
+   * - IR-3
+     - The stated causes did not explain the rates at 7.9: seed 1 held a
+       DC estimate close to that of the default link and kept its errors
+       at a shift of 14, its 24,800-bit run lost lock where section 4.6
+       saw none, seed 3 was not examined and the rule's shift of 13 was
+       not run.
+     - moderate
+     - Seeds 1 to 3 were run at 7.9 with the shift of 13, and seeds 1
+       and 3 with 12 on the same design. Seed 3 reads 458 errors and 0.79
+       false losses per hour with 12 (the figures of section 4.6) and 356
+       and 0.084 with 13. The loss of seed 1 comes from a frequency error
+       at TRACK entry that appears with shifts 12 and 14 and not with 13,
+       a chance of the acquisition that is stated as untraced. Section 4.6
+       was measured on an earlier design, which section 4.10 now says.
+     - ``make hold-hw-ratios`` (7.9, pair {4/16,5/16}) and the BER runs
+       with IN_DC by hand
+   * - IR-4
+     - The shift of 14 did not bring seed 3 at 16 within the goal on the
+       chapter's own 24,800-bit figure (about 388 errors per 200,384
+       bits).
+     - moderate
+     - Measured over 200,384 bits: 292 errors and 0.035 false losses per
+       hour with 14, against 665 errors and 21 with 12 on the same
+       design. The held estimate of every run is given beside its rate.
+     - ``make hold-hw-ratios`` (16, pair {4/16,5/16})
+   * - IR-5
+     - A user who keeps the reset shift, or writes it after the
+       acquisition has begun, holds the short average for the whole
+       TRACK. The IN_DC row gave a different rule from the chapter, and
+       the RATE and FARROW_STEP rows did not mention it.
+     - moderate
+     - The IN_DC row gives the exact formula and says to write it before
+       the commit, the FARROW_STEP row points to it, and the rate plan
+       table has a column for the shift. A shift derived in logic from the
+       committed rate was not built (estimator logic).
+     - none (text)
+   * - IR-6
+     - The rule does not carry over to a constant-modulus estimate,
+       whose time constant and share of the signal's own content both
+       change with the ratio.
+     - moderate
+     - Section 4.10 says that the rule is derived for the input mean and
+       that another estimator needs its own.
+     - none (text)
+   * - IR-7
+     - Section 3.6 said that the DC removal tracks the line in TRACK and
+       proposed a hold from TRACK, while the estimate is held from PLL on.
+     - minor
+     - Section 3.6 now says that the line is learnt in SEARCH and FINE
+       and held from PLL on, and the stale proposal is replaced.
+     - none (text)
+   * - IR-8
+     - A spectral line at zero frequency is held at any shift (62% of
+       the amplitude for alternating symbols at +Rs/64 from a cold
+       estimate), which the shift does not bound.
+     - moderate
+     - Not repaired here. Section 4.10 names it as a limit of the rule,
+       and the line belongs to ``in:dc_line``. The cold start on 0x99 at
+       +Rs/64 followed by random data was not added.
+     - none
+
 2. Status
 =========
 
