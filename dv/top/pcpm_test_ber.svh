@@ -127,6 +127,7 @@ task automatic test_ber();
   program_link(link);
   if ($value$plusargs("IN_CLIP=%h", in_clip)) host.write(PCPM_A_IN_CLIP, in_clip);
   if ($value$plusargs("IN_DC=%h", in_dc)) host.write(PCPM_A_IN_DC, in_dc);
+  if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 
