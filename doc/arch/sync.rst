@@ -2286,19 +2286,23 @@ per hour (0.018 pooled) at 7.9 and 0.0034 to 0.035 (0.0059 pooled) at 16,
 late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, and a
 flag within 134 symbols in every relock trial.
 
-Seed 1 at 7.9 with the shift of 12 read the NCO frequency 8.8% below the
-1% offset (8.8e-4 of Rs) 64 symbols after its entry to TRACK. The
-tracking PLL took about 2,000 symbols to remove it, the decisions were wrong in 2.7% of the bits
-over that stretch, the loss statistic flagged it at symbol 4,320 and the
-relock entered TRACK within 0.2% of the offset. The same seed gave
-the same reading with a shift of 14 and the right frequency with 13,
-so the error is a chance of the acquisition and not an effect of the DC
-estimate. Its held estimate, 2.9% of the amplitude, is close to that of
-the default link (2.5%). This is a true loss of a weak lock. Whether the
-error comes from the acquisition or from the first gear steps of the PLL
-(Known issues, ``nco:gear_damping``) was not traced
-(``sync:track_entry_freq``). Section 4.6 saw no loss on this seed because it was measured on an
-earlier design.
+Seed 1 at 7.9 with the shift of 12 lost its lock for another reason. It
+entered TRACK at symbol 1,334 with the averaged frequency 3.8% above the
+1% offset, and in the first 120 symbols of the gear steps the NCO
+frequency fell to 11% below it (1.1e-3 of Rs), where it stayed for about
+3,000 symbols, pulled back by only about 1e-5 of Rs per 64 symbols. The
+decisions were wrong in 2.7% of the bits over that stretch, the loss
+statistic flagged it at symbol 4,320 and the relock entered TRACK within
+0.2% of the offset. With the shift of 13 the same seed restarted its
+VERIFY window on the frequency check and entered TRACK on another
+average, and with 14 it lost its lock as with 12, so the walk is a chance
+of the PLL at its first gear steps and not an effect of the DC estimate
+(``+TRACE_ACQ``). Its held estimate, 2.9% of the amplitude, is close to
+that of the default link (2.5%). This is a true loss of a weak lock, of
+the kind listed for the first gear steps (Known issues,
+``nco:gear_damping``), and was not traced further
+(``sync:track_entry_freq``). Section 4.6 saw no loss on this seed
+because it was measured on an earlier design.
 
 The rate plan therefore sets the shift by the input ratio F\ :sub:`in`, so
 that the average of the input mean spans about 820 symbols up to 40 input
