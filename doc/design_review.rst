@@ -2191,10 +2191,13 @@ resampler's noise density.
      - Seeds 1 to 3 were run at 7.9 with the shift of 13, and seeds 1
        and 3 with 12 on the same design. Seed 3 reads 458 errors and 0.79
        false losses per hour with 12 (the figures of section 4.6) and 356
-       and 0.084 with 13. The loss of seed 1 comes from a frequency error
-       at TRACK entry that appears with shifts 12 and 14 and not with 13,
-       a chance of the acquisition that is stated as untraced. Section 4.6
-       was measured on an earlier design, which section 4.10 now says.
+       and 0.084 with 13. The loss of seed 1 comes from a walk of the
+       NCO frequency to 1.1e-3 of Rs below the offset in the first 120
+       symbols of the PLL's gear steps (``+TRACE_ACQ``), which appears
+       with shifts 12 and 14 and not with 13, where VERIFY restarts. It
+       is listed as a chance of the PLL (``sync:track_entry_freq``).
+       Section 4.6 was measured on an earlier design, which section 4.10
+       now says.
      - ``make hold-hw-ratios`` (7.9, pair {4/16,5/16}) and the BER runs
        with IN_DC by hand
    * - IR-4
