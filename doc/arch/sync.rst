@@ -2339,7 +2339,11 @@ The rule has three limits (Known issues, ``sync:dc_shift_ratio``).
   shift of 12 (0.99 times), within the spread of such runs. The held
   estimate lies 294 input LSBs from the offset with the rule and 367 with
   12, so on this seed the longer average gains more than the residue
-  costs. Other seeds and larger offsets were not run.
+  costs. ``make ber-impair-mid`` with the rule reads 1.48 times clean on
+  pair {4/16,5/16} (1.21 with the reset shift, whose clean runs held the
+  weak lock of seed 3) and 2.14 on pair {5/16,6/16}, above the target of
+  2, with no loss of lock where the reset shift lost one (Known issues,
+  ``ber-impair:mid:pair1``). Larger offsets were not run.
 * A spectral line of the payload at zero frequency is held at any shift
   (section 3.6 and Known issues, ``in:dc_line``).
 
