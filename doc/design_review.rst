@@ -2177,10 +2177,13 @@ resampler's noise density.
        share that the default link already holds (about 0.37). At 16 the
        bad-input channel's DC offset reads 241 errors (1.28 times clean)
        with the rule and 218 (0.99 times) with the shift of 12, with held
-       errors of 294 and 367 input LSBs. A gear of the estimator, or a
-       hold from TRACK only, belongs to the estimator's logic
-       (``sync:dc_shift_ratio``).
-     - BER run at 16, seed 1, ``+IMPAIR=dc``
+       errors of 294 and 367 input LSBs. ``make ber-impair-mid`` reads
+       1.48 and 2.14 times clean on pairs {4/16,5/16} and {5/16,6/16}
+       with no loss of lock (1.21 and 3.76 with one loss before). A gear
+       of the estimator, or a hold from TRACK only, belongs to the
+       estimator's logic (``sync:dc_shift_ratio``).
+     - BER run at 16, seed 1, ``+IMPAIR=dc``; ``make ber-impair-mid``
+       (pairs {4/16,5/16} and {5/16,6/16})
    * - IR-3
      - The stated causes did not explain the rates at 7.9: seed 1 held a
        DC estimate close to that of the default link and kept its errors
