@@ -1643,9 +1643,9 @@ a DC estimate held over too few symbols weakens the lock (pcpm_sync timing
 loop, lock and acquisition, section 4.10). With it pair {4/16,5/16} is
 dropped at most 0.084 and 0.035 times per hour (0.018 and 0.0059
 pooled over three seeds), and with the reset shift single seeds reached
-0.79 and 21. Pair {5/16,6/16} is dropped at most 8.1e-5 times per hour
-at 7.9 and 4.9e-6 on one run at 16 with it, and pair {9/16,10/16} was
-run at 7.9 and 16 with the reset shift only.
+0.79 and 21. Pair {5/16,6/16} is dropped at most 8.1e-5 and 9.9e-6
+times per hour at 7.9 and 16 with it, and pair {9/16,10/16} was run at
+7.9 and 16 with the reset shift only.
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync

@@ -2284,12 +2284,11 @@ section 4.6 on this design. With the shift of the rate plan, ``make
 hold-hw-ratios`` on pair {4/16,5/16} gives 0.0065 to 0.084 false losses
 per hour (0.018 pooled) at 7.9 and 0.0034 to 0.035 (0.0059 pooled) at 16,
 late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, and a
-flag within 134 symbols in every relock trial. At 7.9 pair {5/16,6/16}
-reads 1.4e-5 to 8.1e-5 false losses per hour (2.9e-5 pooled) and late
-rates of 3.6e-5 to 7.6e-5, with every dropout flagged within 173
-symbols, and one BER run of it at 16 (seed 1) gives 4.9e-6. Pair
-{9/16,10/16}, and pair {5/16,6/16} at 16 beyond that run, were not run
-again.
+flag within 134 symbols in every relock trial. Pair {5/16,6/16} reads
+1.4e-5 to 8.1e-5 false losses per hour (2.9e-5 pooled) at 7.9 and
+3.1e-6 to 9.9e-6 (5.4e-6 pooled) at 16, with late rates of 3.6e-5 to
+7.6e-5 and 4.1e-6 to 1.0e-5 and every dropout flagged within 173
+symbols. Pair {9/16,10/16} was not run again.
 
 Seed 1 at 7.9 with the shift of 12 lost its lock for another reason. It
 entered TRACK at symbol 1,334 with the averaged frequency 3.8% above the
