@@ -165,7 +165,7 @@ earlier design say so.
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
-| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 at most 8.1e-5 false losses per hour and 7.6e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
+| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
