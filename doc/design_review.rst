@@ -2256,7 +2256,7 @@ A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
 statistics are measured by ``make acq-trials`` at 30 dB and at the
 threshold Eb/N0.
 
-1.28 Review of the timing step on the fill
+1.29 Review of the timing step on the fill
 ------------------------------------------
 
 Section 5.8 and 5.9 of the loops chapter (the state STEP), section 5.4 of
