@@ -2,8 +2,12 @@
 # tools.mk : commands of the team's simulator and synthesis tools
 # ============================================================================
 
-# Simulator, one test: {filelist} {top} {seed} {args} are filled in by the runner
-SIM_TEMPLATE   ?= poppy sim -f {filelist} --top {top} --seed {seed} {args}
+# Simulator, one test: {filelist} {top} {seed} {args} are filled in by the runner.
+# Rows of one top and option set load the compiled image from the cache
+# instead of compiling again. The simulator checks the image against the
+# text of every source and include, so an edit or a mutant copy recompiles.
+SIM_CACHE      ?= $(abspath $(BUILD))/sim-cache
+SIM_TEMPLATE   ?= poppy sim --cache $(SIM_CACHE) -f {filelist} --top {top} --seed {seed} {args}
 SIM_BUILD_TEMPLATE ?= poppy sim --lint-only -f {filelist} --top {top} {args}
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {module}
 
