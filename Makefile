@@ -164,8 +164,11 @@ ber-model:
 # ----------------------------------------------------------------------------
 # Line, branch and cover-point coverage in Verilator
 # ----------------------------------------------------------------------------
+# Rows start longest first, by the times of make test until coverage has
+# timed them itself
 coverage:
-	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build $(BUILD)/coverage \
+	  --times $(BUILD)/test/times.txt
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets

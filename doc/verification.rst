@@ -38,7 +38,13 @@ unless the row sets its own, and the testbench draws every random value
 from generators seeded by it, so the simulator and Verilator see the same
 stimulus. A test passes when the simulator exits 0 and its log closes with
 ``N passed, 0 failed``. A row with ``random-init:MODULE`` starts that
-module from a random register state.
+module from a random register state. The runner starts the rows it expects
+to take longest first, by the times it saved in ``build/test/times.txt`` on
+its last run, else by their wall-clock limits, and the acquisition trials
+do the same from their own build folder. The simulator keeps the compiled
+image of each testbench and option set in ``build/sim-cache``, so the rows
+of one testbench compile once. It checks an image against the text of
+every source before it uses it.
 
 ``make ci`` runs its targets in turn and writes one line per target, and
 one per part of ``make test``, with its wall time and the CPU time of all
@@ -1184,8 +1190,11 @@ file of the lines and sources annotated with their counts.
 The unit and cross-check testbenches are compiled without C++ optimization,
 because their compile takes far longer than their runs, and the top-level
 testbench keeps Verilator's default optimization, because its rows run for
-minutes. The top-level testbench is built first, with every job, and its
-rows start before the unit builds. A row that fails here counts as a
+minutes. Every build starts ahead of every run, the build with the most
+expected run time first, and the builds of the top-level testbench share
+the jobs among them. The rows then start longest first, by the times of the
+last coverage run in ``build/coverage/times.txt``, else by those of ``make
+test``, else by their wall-clock limits. A row that fails here counts as a
 failure of the target unless ``dv/known_issues.txt`` lists it under its own
 name or as ``coverage:NAME`` (a row that fails under Verilator alone). The
 data of a failed row is merged when the run wrote it.

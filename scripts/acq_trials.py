@@ -11,8 +11,10 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 
 import known_issues
+import run_times
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame (\d+) "
@@ -55,6 +57,12 @@ def run_sim(template, build, name, seed, args):
     results = RESULT_LINE.findall(text)
     ok = code == 0 and bool(results) and results[-1][1] == "0"
     return ok, text
+
+
+def timed_sim(*args):
+    start = time.monotonic()
+    ok, text = run_sim(*args)
+    return ok, text, time.monotonic() - start
 
 
 # ----------------------------------------------------------------------------
@@ -162,18 +170,28 @@ def main():
             for seed in range(1, count + 1):
                 jobs.append((name, pair, seed, f"{make_args(pair, seed)} {args.extra}"))
 
+    # Longest trials first, by the times of the last run in this folder
+    times_path = os.path.join(args.build, "times.txt")
+    def trial_name(job):
+        return f"{job[0]}_pair{job[1]}_seed{job[2]}"
+
+    jobs = run_times.longest_first(jobs, trial_name, run_times.load(times_path), lambda job: 1)
+    measured = {}
+
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s, a)
+        futures = {pool.submit(timed_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s, a)
                    for n, p, s, a in jobs}
         for future in concurrent.futures.as_completed(futures):
             name, pair, seed, trial_args = futures[future]
-            ok, text = future.result()
+            ok, text, elapsed = future.result()
+            measured[trial_name((name, pair, seed))] = elapsed
             passed, value = judge(name, pair, seed, ok, text)
             ppm = clock_error(text, trial_args)
             results.setdefault((name, pair), []).append((seed, passed, value, ppm))
             if not passed:
                 print(f"FAIL {name} pair {pair} seed {seed}", flush=True)
+    run_times.save(times_path, measured)
 
     # Targets: 38 of 40 for cold starts, every trial for relock and noise. A
     # set listed as a known issue (acq:SET:pairN) with a figure P/N is not

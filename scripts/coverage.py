@@ -4,16 +4,20 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import glob
+import heapq
+import itertools
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_times  # noqa: E402
 from run_tests import RESULT_LINE, parse_known, parse_tests, read_table  # noqa: E402
 
 TARGET = 90.0
@@ -39,6 +43,51 @@ UNITS = ["in", "rsmp", "nco", "mf", "ssp", "vit", "sync", "srch", "fs", "qm",
 def fail(text):
     print(f"coverage: {text}", file=sys.stderr)
     sys.exit(1)
+
+
+# ----------------------------------------------------------------------------
+# Pool that starts the most urgent task first
+# ----------------------------------------------------------------------------
+class Pool:
+    def __init__(self, workers):
+        self.tasks = []
+        self.count = itertools.count()
+        self.ready = threading.Condition()
+        self.results = queue.Queue()
+        self.pending = 0
+        self.workers = workers
+        for _ in range(workers):
+            threading.Thread(target=self.work, daemon=True).start()
+
+    def submit(self, urgency, function, *args):
+        with self.ready:
+            heapq.heappush(self.tasks, (-urgency, next(self.count), function, args))
+            self.pending += 1
+            self.ready.notify()
+
+    def work(self):
+        while True:
+            with self.ready:
+                while not self.tasks:
+                    self.ready.wait()
+                _, _, function, args = heapq.heappop(self.tasks)
+            if function is None:
+                return
+            try:
+                self.results.put((True, function(*args)))
+            except BaseException as error:  # noqa: B902
+                self.results.put((False, error))
+
+    def outcomes(self):
+        # Submit is called only from the loop that reads the outcomes
+        while self.pending:
+            ok, value = self.results.get()
+            self.pending -= 1
+            if not ok:
+                raise value
+            yield value
+        for _ in range(self.workers):
+            self.submit(float("-inf"), None)
 
 
 # ----------------------------------------------------------------------------
@@ -216,6 +265,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--times", help="times file of make test, used to order the rows"
+                        " until coverage has timed them itself")
     args = parser.parse_args()
 
     for tool in ("verilator", "verilator_coverage"):
@@ -243,38 +294,44 @@ def main():
         for stale in glob.glob(os.path.join(dat_dir, "*.dat")):
             os.remove(stale)
         start = time.monotonic()
-        # The top-level testbench is built first with every job, so that its
-        # long rows start ahead of the unit builds
-        order = sorted(jobs.values(), key=lambda j: len(j["tests"]), reverse=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            pending = {pool.submit(build, order[0], args.jobs)}
-            waiting = order[1:]
-            while pending:
-                done, pending = concurrent.futures.wait(
-                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
-                for future in done:
-                    result = future.result()
-                    if len(result) == 3:
-                        job, ok, elapsed = result
-                        print(f"{'BUILT' if ok else 'FAIL':5} {os.path.basename(job['dir']):32}"
-                              f" {elapsed:7.1f} s", flush=True)
-                        if ok:
-                            pending |= {pool.submit(run, t, job, args.seed, dat_dir)
-                                        for t in job["tests"]}
-                        else:
-                            failed.append(f"build {job['dir']} ({job['dir']}.log)")
-                        pending |= {pool.submit(build, other, 1) for other in waiting}
-                        waiting = []
-                        continue
-                    test, reason, elapsed, log_path = result
-                    state = "PASS" if reason is None else "FAIL"
-                    # A row may fail here alone, listed as coverage:NAME
-                    if reason and (test["name"] in known or "coverage:" + test["name"] in known):
-                        state = "KNOWN"
-                    elif reason:
-                        failed.append(f"{test['name']}: {reason} ({log_path})")
-                    detail = f" ({reason}, {log_path})" if reason else ""
-                    print(f"{state:5} {test['name']:32} {elapsed:7.1f} s{detail}", flush=True)
+
+        # Every build goes ahead of every run, the build with the most
+        # expected run time first. Each row then starts longest first, by
+        # the times of the last coverage run, else of make test, else by
+        # its wall-clock limit.
+        times_path = os.path.join(args.build, "times.txt")
+        times = run_times.load(args.times, times_path)
+        measured = {}
+        urgency = run_times.estimates(tests, lambda t: t["name"], times, lambda t: t["timeout"])
+        tops = [j for j in jobs.values() if j["top"] in OPTIMIZED_TOPS]
+        top_threads = max(1, args.jobs // max(1, len(tops)))
+        pool = Pool(args.jobs)
+        for job in jobs.values():
+            expected = sum(urgency[t["name"]] for t in job["tests"])
+            threads = top_threads if job in tops else 1
+            pool.submit(1e9 + expected, build, job, threads)
+        for result in pool.outcomes():
+            if len(result) == 3:
+                job, ok, elapsed = result
+                print(f"{'BUILT' if ok else 'FAIL':5} {os.path.basename(job['dir']):32}"
+                      f" {elapsed:7.1f} s", flush=True)
+                if ok:
+                    for test in job["tests"]:
+                        pool.submit(urgency[test["name"]], run, test, job, args.seed, dat_dir)
+                else:
+                    failed.append(f"build {job['dir']} ({job['dir']}.log)")
+                continue
+            test, reason, elapsed, log_path = result
+            measured[test["name"]] = elapsed
+            state = "PASS" if reason is None else "FAIL"
+            # A row may fail here alone, listed as coverage:NAME
+            if reason and (test["name"] in known or "coverage:" + test["name"] in known):
+                state = "KNOWN"
+            elif reason:
+                failed.append(f"{test['name']}: {reason} ({log_path})")
+            detail = f" ({reason}, {log_path})" if reason else ""
+            print(f"{state:5} {test['name']:32} {elapsed:7.1f} s{detail}", flush=True)
+        run_times.save(times_path, measured)
         print(f"coverage: builds and runs took {time.monotonic() - start:.0f} s"
               f" on {args.jobs} jobs")
 

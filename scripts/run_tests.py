@@ -13,6 +13,7 @@ import sys
 import time
 
 import known_issues
+import run_times
 
 RESULT_LINE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
 
@@ -125,6 +126,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--times", help="times file of earlier runs, by default times.txt "
+                        "in the build folder, which every run updates")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -138,6 +141,11 @@ def main():
         sys.exit("no test selected")
     known = parse_known(args.known)
     os.makedirs(args.build, exist_ok=True)
+
+    # Longest rows first, by the last measured times or else by their limits
+    times_path = args.times or os.path.join(args.build, "times.txt")
+    tests = run_times.longest_first(tests, lambda t: t["name"], run_times.load(times_path),
+                                    lambda t: t["timeout"])
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -153,6 +161,8 @@ def main():
             detail = "" if result["ok"] else f" ({result['reason']}, {result['log']})"
             print(f"{state:5} {result['name']:32} {result['elapsed']:7.1f} s{detail}",
                   flush=True)
+
+    run_times.save(times_path, {r["name"]: r["elapsed"] for r in results})
 
     passed = [r for r in results if r["ok"]]
     failed = [r for r in results if not r["ok"] and r["name"] not in known]
