@@ -21,8 +21,9 @@ import run_times  # noqa: E402
 from run_tests import RESULT_LINE, parse_known, parse_tests, read_table  # noqa: E402
 
 TARGET = 90.0
+# As --binary, with the C++ build run by the script
 BUILD_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
@@ -31,7 +32,12 @@ RANDOM_INIT = "+verilator+rand+reset+2"
 # so they are compiled without optimization. The top-level rows run for
 # minutes, so that testbench keeps Verilator's default optimization.
 OPTIMIZED_TOPS = {"pcpm_tb"}
-UNOPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+UNOPTIMIZED = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# A fast-path file over this size holds the top-level testbench's test
+# sequence as one coroutine of about 100,000 lines. The compiler spends over
+# a quarter of an hour on it at -Os and about a minute unoptimized, and the
+# model spends little time in it, so it is moved to the slow-path list.
+LARGE_FAST_FILE = 4 << 20
 
 # Decision arms among Verilator's line points, and its branch points
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
@@ -110,17 +116,51 @@ def build_name(test, defines):
     return test["top"] + suffix
 
 
+def class_lists(path):
+    # VM_CLASSES_FAST and VM_CLASSES_SLOW of Verilator's class list
+    lists, current = {"VM_CLASSES_FAST": [], "VM_CLASSES_SLOW": []}, None
+    with open(path) as handle:
+        for line in handle:
+            words = line.replace("\\", " ").split()
+            if len(words) >= 2 and words[1] == "+=":
+                current = words[0] if words[0] in lists else None
+                words = words[2:]
+            elif not words:
+                current = None
+            if current:
+                lists[current] += words
+    return lists
+
+
+def make_arguments(job):
+    if job["top"] not in OPTIMIZED_TOPS:
+        return UNOPTIMIZED
+    lists = class_lists(os.path.join(job["dir"], f"V{job['top']}_classes.mk"))
+    large = [name for name in lists["VM_CLASSES_FAST"]
+             if os.path.getsize(os.path.join(job["dir"], name + ".cpp")) > LARGE_FAST_FILE]
+    if not large:
+        return []
+    fast = [name for name in lists["VM_CLASSES_FAST"] if name not in large]
+    return ["VM_CLASSES_FAST=" + " ".join(fast),
+            "VM_CLASSES_SLOW=" + " ".join(lists["VM_CLASSES_SLOW"] + large)]
+
+
 def build(job, build_jobs):
     os.makedirs(job["dir"], exist_ok=True)
     command = (["verilator"] + BUILD_FLAGS
                + ["-j", str(build_jobs), "--top-module", job["top"],
                   "-f", job["filelist"], "-Mdir", job["dir"]]
                + job["defines"])
-    if job["top"] not in OPTIMIZED_TOPS:
-        command += UNOPTIMIZED
     start = time.monotonic()
     with open(job["dir"] + ".log", "w") as log:
         code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+        if code == 0:
+            compile_command = (["make", "-C", job["dir"], "-f", f"V{job['top']}.mk",
+                                "-j", str(build_jobs)] + make_arguments(job))
+            log.write(" ".join(compile_command) + "\n")
+            log.flush()
+            code = subprocess.run(compile_command, stdout=log,
+                                  stderr=subprocess.STDOUT).returncode
     binary = os.path.join(job["dir"], "V" + job["top"])
     ok = code == 0 and os.path.exists(binary)
     return job, ok, time.monotonic() - start
