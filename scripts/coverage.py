@@ -37,7 +37,10 @@ UNOPTIMIZED = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 # sequence as one coroutine of about 100,000 lines. The compiler spends over
 # a quarter of an hour on it at -Os and about a minute unoptimized, and the
 # model spends little time in it, so it is moved to the slow-path list.
+# Grouping is turned off for that build, because a group that takes the file
+# in would hide it.
 LARGE_FAST_FILE = 4 << 20
+UNGROUPED = ["--output-groups", "0"]
 
 # Decision arms among Verilator's line points, and its branch points
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
@@ -151,6 +154,8 @@ def build(job, build_jobs):
                + ["-j", str(build_jobs), "--top-module", job["top"],
                   "-f", job["filelist"], "-Mdir", job["dir"]]
                + job["defines"])
+    if job["top"] in OPTIMIZED_TOPS:
+        command += UNGROUPED
     start = time.monotonic()
     with open(job["dir"] + ".log", "w") as log:
         code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
