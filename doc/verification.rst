@@ -1193,16 +1193,18 @@ testbench keeps Verilator's default optimization, because its rows run for
 minutes. Verilator writes that testbench's test sequence as one coroutine
 of about 107,000 lines in a fast-path file of its own, which the C++
 compiler took about 17 CPU-minutes to compile at ``-Os`` against one
-unoptimized. ``scripts/coverage.py`` therefore runs the C++ build itself
-and compiles every fast-path file over 4 MiB with the slow-path files,
-without optimization. Every build starts ahead of every run, the build with
-the most expected run time first, and the builds of the top-level testbench
-share the jobs among them. The rows then start longest first, by the times
-of the last coverage run in ``build/coverage/times.txt``, else by those of
-``make test``, else by their wall-clock limits. A row that fails here
-counts as a failure of the target unless ``dv/known_issues.txt`` lists it
-under its own name or as ``coverage:NAME`` (a row that fails under
-Verilator alone). The data of a failed row is merged when the run wrote it.
+unoptimized. ``scripts/coverage.py`` therefore turns off Verilator's
+grouping of the generated files for that testbench, runs the C++ build
+itself and compiles every fast-path file over 4 MiB with the slow-path
+files, without optimization. Every build starts ahead of every run, the
+build with the most expected run time first, and the builds of the
+top-level testbench share the jobs among them. The rows then start longest
+first, by the times of the last coverage run in
+``build/coverage/times.txt``, else by those of ``make test``, else by their
+wall-clock limits. A row that fails here counts as a failure of the target
+unless ``dv/known_issues.txt`` lists it under its own name or as
+``coverage:NAME`` (a row that fails under Verilator alone). The data of a
+failed row is merged when the run wrote it.
 
 The measures are defined below.
 
