@@ -48,12 +48,17 @@ export PLACE_DENSITY    = 0.55
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
-# The repairs before detailed routing see estimated wires, and the extracted
-# slack came out up to 35 ps worse for setup and, under 50 ps of hold
-# uncertainty and about 120,000 hold buffers, up to 45 ps worse for hold, so
-# the repairs aim at these margins above zero
+# The repairs before detailed routing see estimated wires. The extracted
+# setup slack came out up to 35 ps worse, so setup repair aims 40 ps above
+# zero. Extracted hold slack came out no worse than the estimate once the
+# hold repair could finish, and hold repair aims 30 ps above the 50 ps of
+# hold uncertainty.
 export SETUP_SLACK_MARGIN = 40
-export HOLD_SLACK_MARGIN  = 45
+export HOLD_SLACK_MARGIN  = 30
+
+# Cap on the hold repair's buffers, in percent of the cells. The default of
+# 20% stopped both repairs short; hold_repair.tcl passes this one.
+export HOLD_BUFFER_PERCENT = 60
 
 # ----------------------------------------------------------------------------
 # Module ports and reset timing
@@ -70,8 +75,8 @@ export PRE_GLOBAL_PLACE_TCL             = $(PNR_PORTS_HOOK)
 export PRE_RESIZE_TCL                   = $(PNR_DIR)/reset_timing.tcl
 export PRE_DETAIL_PLACE_TCL             = $(PNR_DIR)/reset_timing.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timing.tcl
-export PRE_CTS_TCL                      = $(PNR_DIR)/reset_timing.tcl
-export PRE_GLOBAL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
+export PRE_CTS_TCL                      = $(PNR_DIR)/pre_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(PNR_DIR)/hold_repair.tcl
 export PRE_DETAIL_ROUTE_TCL             = $(PNR_PORTS_HOOK)
 
 # ----------------------------------------------------------------------------
