@@ -127,7 +127,9 @@ task automatic test_ber();
   program_link(link);
   if ($value$plusargs("IN_CLIP=%h", in_clip)) host.write(PCPM_A_IN_CLIP, in_clip);
   if ($value$plusargs("IN_DC=%h", in_dc)) host.write(PCPM_A_IN_DC, in_dc);
+`ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 
