@@ -79,6 +79,7 @@ model:
 # through the acquisition controller
 analysis:
 	$(PYTHON) dv/model/analysis_agc.py
+	$(PYTHON) dv/model/analysis_dc.py
 	$(PYTHON) dv/model/analysis_fll.py
 	$(PYTHON) dv/model/analysis_search.py
 	$(PYTHON) dv/model/analysis_farrow.py

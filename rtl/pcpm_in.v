@@ -46,6 +46,8 @@ module pcpm_in #(
   localparam integer SW = PCPM_SMP_W;
   localparam integer DC_W = 32;
   localparam integer DC_FRAC_W = 16;
+  localparam integer DC_STEP_W = 35;
+  localparam integer DC_SUM_W = DC_STEP_W + 1;
   localparam integer AGC_W = 20;
   localparam integer AGC_EXTRA_W = AGC_W - PCPM_GAIN_W;
   localparam integer PROD_W = 33;
@@ -66,6 +68,8 @@ module pcpm_in #(
   localparam signed [SW-1:0] RAIL_POS = 16'sh7FF0;
   localparam signed [SW-1:0] RAIL_NEG = -16'sh7FF0;
   localparam [7:0] CLIP_CNT_MAX = 8'hFF;
+  localparam signed [DC_W-1:0] DC_MAX = 32'sh7FFF_FFFF;
+  localparam signed [DC_W-1:0] DC_MIN = -32'sh8000_0000;
 
   // ==========================================================================
   // Input port and pacing
@@ -153,29 +157,23 @@ module pcpm_in #(
   end
 
   // ==========================================================================
-  // Stage 1: DC correction and estimator error
+  // Stage 1: DC correction
   // ==========================================================================
   reg signed  [DC_W-1:0] in_dc_est_i;
   reg signed  [DC_W-1:0] in_dc_est_q;
 
   wire signed [    SW:0] in_dc_diff_i = in_x_i_s0 - $signed(in_dc_est_i[DC_W-1:DC_FRAC_W]);
   wire signed [    SW:0] in_dc_diff_q = in_x_q_s0 - $signed(in_dc_est_q[DC_W-1:DC_FRAC_W]);
-  wire signed [  DC_W:0] in_dc_err_i = $signed({in_x_i_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_i;
-  wire signed [  DC_W:0] in_dc_err_q = $signed({in_x_q_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_q;
 
   reg                    in_v_s1;
   reg signed  [  SW-1:0] in_y_i_s1;
   reg signed  [  SW-1:0] in_y_q_s1;
-  reg signed  [  DC_W:0] in_dc_err_i_s1;
-  reg signed  [  DC_W:0] in_dc_err_q_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_v_s1        <= 1'b0;
-      in_y_i_s1      <= {SW{1'b0}};
-      in_y_q_s1      <= {SW{1'b0}};
-      in_dc_err_i_s1 <= {(DC_W + 1) {1'b0}};
-      in_dc_err_q_s1 <= {(DC_W + 1) {1'b0}};
+      in_v_s1   <= 1'b0;
+      in_y_i_s1 <= {SW{1'b0}};
+      in_y_q_s1 <= {SW{1'b0}};
     end else begin
       in_v_s1 <= in_v_s0;
       if (in_v_s0) begin
@@ -185,8 +183,6 @@ module pcpm_in #(
         in_y_q_s1 <= in_dc_enable_s0 ? sat_sample(
             {{4{in_dc_diff_q[SW]}}, in_dc_diff_q}
         ) : in_x_q_s0;
-        in_dc_err_i_s1 <= in_dc_err_i;
-        in_dc_err_q_s1 <= in_dc_err_q;
       end
     end
   end
@@ -231,23 +227,20 @@ module pcpm_in #(
   // Blanker state ahead of the level
   // ==========================================================================
   // The previous sample's blanker state is written by the time this sample
-  // reaches stage 2, so the clipped-run trigger and the sure blank are formed
-  // there, ahead of the DC update.
+  // reaches stage 2, so the clipped-run trigger is formed there.
   reg  [ 7:0] in_hold_cnt;
   reg  [ 7:0] in_run_cnt;
   reg  [15:0] in_lockout_cnt;
   wire        in_locked;
   wire        in_held;
   wire        in_clip;
-  wire        in_sure;
 
   assign in_locked = in_lockout_cnt != 16'd0;
-  assign in_held = in_blanking & (in_hold_cnt != 8'd0);
-  assign in_clip = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
-  assign in_sure   = in_imp_enable_s0 & (in_run_cnt < in_imp_max_run_s0) & ((in_clip & ~in_locked) | in_held);
+  assign in_held   = in_blanking & (in_hold_cnt != 8'd0);
+  assign in_clip   = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
 
   // ==========================================================================
-  // Stage 2: gain partial products and DC step
+  // Stage 2: gain partial products
   // ==========================================================================
   // The gain is multiplied in two byte halves here and summed with the
   // rounding in stage 3, so the loop from the gain update back to the
@@ -262,11 +255,10 @@ module pcpm_in #(
   reg signed [     PART_W-1:0] in_part_lo_i_s2;
   reg signed [     PART_W-1:0] in_part_hi_q_s2;
   reg signed [     PART_W-1:0] in_part_lo_q_s2;
-  reg signed [         DC_W:0] in_dc_step_i_s2;
-  reg signed [         DC_W:0] in_dc_step_q_s2;
+  reg signed [         SW-1:0] in_y_i_s2;
+  reg signed [         SW-1:0] in_y_q_s2;
 
   reg                          in_clip_s2;
-  reg                          in_sure_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,21 +267,19 @@ module pcpm_in #(
       in_part_lo_i_s2 <= {PART_W{1'b0}};
       in_part_hi_q_s2 <= {PART_W{1'b0}};
       in_part_lo_q_s2 <= {PART_W{1'b0}};
-      in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
-      in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
+      in_y_i_s2       <= {SW{1'b0}};
+      in_y_q_s2       <= {SW{1'b0}};
       in_clip_s2      <= 1'b0;
-      in_sure_s2      <= 1'b0;
     end else begin
       in_v_s2 <= in_v_s1;
       if (in_v_s1) begin
         in_clip_s2      <= in_clip;
-        in_sure_s2      <= in_sure;
         in_part_hi_i_s2 <= in_y_i_s1 * $signed(in_gain_high);
         in_part_lo_i_s2 <= in_y_i_s1 * $signed(in_gain_low);
         in_part_hi_q_s2 <= in_y_q_s1 * $signed(in_gain_high);
         in_part_lo_q_s2 <= in_y_q_s1 * $signed(in_gain_low);
-        in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
-        in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
+        in_y_i_s2       <= in_y_i_s1;
+        in_y_q_s2       <= in_y_q_s1;
       end
     end
   end
@@ -299,8 +289,6 @@ module pcpm_in #(
   // ==========================================================================
   // The top sum bit and the rounded-off product bits are dropped by design
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DC_W:0] in_dc_next_i = in_dc_est_i + in_dc_step_i_s2;
-  wire signed [DC_W:0] in_dc_next_q = in_dc_est_q + in_dc_step_q_s2;
   wire signed [PROD_W-1:0] in_round_i = ($signed(
       {{(PROD_W - PART_W - GAIN_HALF_W) {in_part_hi_i_s2[PART_W-1]}}, in_part_hi_i_s2, {GAIN_HALF_W{1'b0}}}
   ) + {{(PROD_W - PART_W) {in_part_lo_i_s2[PART_W-1]}}, in_part_lo_i_s2}) + GAIN_HALF;
@@ -309,8 +297,17 @@ module pcpm_in #(
   ) + {{(PROD_W - PART_W) {in_part_lo_q_s2[PART_W-1]}}, in_part_lo_q_s2}) + GAIN_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The estimate moves toward the sample by a fraction of the error, so it
-  // stays inside the sample range and the sum needs no saturation.
+  // Each sample takes the step of the third sample before it (pcpm_in_dc),
+  // which is written by then at the highest input rate. The sum saturates.
+  wire signed [DC_STEP_W-1:0] in_dc_step_i;
+  wire signed [DC_STEP_W-1:0] in_dc_step_q;
+  wire signed [DC_SUM_W-1:0] in_dc_sum_i = $signed(
+      {{(DC_SUM_W - DC_W) {in_dc_est_i[DC_W-1]}}, in_dc_est_i}
+  ) + in_dc_step_i;
+  wire signed [DC_SUM_W-1:0] in_dc_sum_q = $signed(
+      {{(DC_SUM_W - DC_W) {in_dc_est_q[DC_W-1]}}, in_dc_est_q}
+  ) + in_dc_step_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_dc_est_i <= {DC_W{1'b0}};
@@ -319,9 +316,9 @@ module pcpm_in #(
       if (!in_dc_enable_s0) begin
         in_dc_est_i <= {DC_W{1'b0}};
         in_dc_est_q <= {DC_W{1'b0}};
-      end else if (!in_dc_freeze_s0 && !in_sure_s2) begin
-        in_dc_est_i <= in_dc_next_i[DC_W-1:0];
-        in_dc_est_q <= in_dc_next_q[DC_W-1:0];
+      end else if (!in_dc_freeze_s0) begin
+        in_dc_est_i <= sat_estimate(in_dc_sum_i);
+        in_dc_est_q <= sat_estimate(in_dc_sum_q);
       end
     end
   end
@@ -341,6 +338,10 @@ module pcpm_in #(
   reg                    in_imp_enable_s3;
   reg        [     15:0] in_imp_lockout_s3;
   reg                    in_clip_s3;
+  reg signed [   SW-1:0] in_y_i_s3;
+  reg signed [   SW-1:0] in_y_q_s3;
+  reg                    in_dc_move_s3;
+  reg        [      3:0] in_dc_shift_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,6 +357,10 @@ module pcpm_in #(
       in_imp_enable_s3  <= 1'b0;
       in_imp_lockout_s3 <= 16'd0;
       in_clip_s3        <= 1'b0;
+      in_y_i_s3         <= {SW{1'b0}};
+      in_y_q_s3         <= {SW{1'b0}};
+      in_dc_move_s3     <= 1'b0;
+      in_dc_shift_s3    <= 4'd0;
     end else begin
       in_v_s3 <= in_v_s2;
       if (in_v_s2) begin
@@ -370,6 +375,10 @@ module pcpm_in #(
         in_imp_enable_s3  <= in_imp_enable_s0;
         in_imp_lockout_s3 <= in_imp_lockout_s0;
         in_clip_s3        <= in_clip_s2;
+        in_y_i_s3         <= in_y_i_s2;
+        in_y_q_s3         <= in_y_q_s2;
+        in_dc_move_s3     <= in_dc_enable_s0 & ~in_dc_freeze_s0;
+        in_dc_shift_s3    <= in_dc_shift_s0;
       end
     end
   end
@@ -401,6 +410,8 @@ module pcpm_in #(
   reg signed [ERR_W-1:0] in_agc_step_s4;
   reg in_over_s4;
   reg in_clip_s4;
+  reg signed [SW-1:0] in_y_i_s4;
+  reg signed [SW-1:0] in_y_q_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,6 +421,8 @@ module pcpm_in #(
       in_agc_step_s4 <= {ERR_W{1'b0}};
       in_over_s4     <= 1'b0;
       in_clip_s4     <= 1'b0;
+      in_y_i_s4      <= {SW{1'b0}};
+      in_y_q_s4      <= {SW{1'b0}};
     end else begin
       in_v_s4 <= in_v_s3;
       if (in_v_s3) begin
@@ -418,6 +431,8 @@ module pcpm_in #(
         in_agc_step_s4 <= in_level_err[ERR_W-1] ? in_step_attack : in_step_decay;
         in_over_s4     <= in_over;
         in_clip_s4     <= in_clip_s3;
+        in_y_i_s4      <= in_y_i_s3;
+        in_y_q_s4      <= in_y_q_s3;
       end
     end
   end
@@ -484,6 +499,27 @@ module pcpm_in #(
   assign in_agc_gain = in_gain;
 
   // ==========================================================================
+  // Stage 5: DC step from the gained sample and its blanker decision
+  // ==========================================================================
+  pcpm_in_dc #(
+      .STEP_W(DC_STEP_W)
+  ) u_dc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dc_valid (in_v_s4),
+      .dc_g_i   (in_g_i_s4),
+      .dc_g_q   (in_g_q_s4),
+      .dc_y_i   (in_y_i_s4),
+      .dc_y_q   (in_y_q_s4),
+      .dc_blank (in_blank_now),
+      .dc_move  (in_dc_move_s3),
+      .dc_shift (in_dc_shift_s3),
+      .dc_take  (in_v_s2),
+      .dc_step_i(in_dc_step_i),
+      .dc_step_q(in_dc_step_q)
+  );
+
+  // ==========================================================================
   // Output
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -509,6 +545,19 @@ module pcpm_in #(
   // ==========================================================================
   // Functions
   // ==========================================================================
+  function automatic [DC_W-1:0] sat_estimate;
+    input signed [DC_SUM_W-1:0] value;
+    begin
+      if (value > $signed({{(DC_SUM_W - DC_W) {1'b0}}, DC_MAX})) begin
+        sat_estimate = DC_MAX;
+      end else if (value < $signed({{(DC_SUM_W - DC_W) {1'b1}}, DC_MIN})) begin
+        sat_estimate = DC_MIN;
+      end else begin
+        sat_estimate = value[DC_W-1:0];
+      end
+    end
+  endfunction
+
   function automatic [SW-1:0] sat_sample;
     input signed [20:0] value;
     begin

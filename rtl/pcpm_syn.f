@@ -8,6 +8,7 @@ rtl/pcpm_fs_out.v
 rtl/pcpm_fs_pack.v
 rtl/pcpm_fs_sync.v
 rtl/pcpm_in.v
+rtl/pcpm_in_dc.v
 rtl/pcpm_mf.v
 rtl/pcpm_mf_cmul.v
 rtl/pcpm_mf_el.v

@@ -8,10 +8,11 @@ pcpm_in sample input and conditioning
 ``pcpm_in`` takes complex samples from the AXI4-Stream input port, removes
 their DC offset, scales them with a digital AGC and blanks impulses. Each
 accepted sample passes a fixed five-stage pipeline and leaves as one strobe
-on ``in_valid``. The AGC gain and the DC estimate are updated once per
-sample, and each update completes before the next sample can need it, so
-the output depends only on the sequence of accepted samples and the
-settings captured with them, never on the spacing between them.
+on ``in_valid``. The AGC gain is updated once per sample, and each update
+completes before the next sample can need it. The DC estimate takes once
+per sample the step formed from the third sample before (section 4.1).
+The output therefore depends only on the sequence of accepted samples and
+the settings captured with them, never on the spacing between them.
 
 All arithmetic is two's complement. ⌊x⌋ is the floor, so an arithmetic
 right shift (``>>>``) of a negative value rounds toward −∞. sat16(x) clamps
@@ -139,17 +140,218 @@ time.
 
 Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
 (E/2^16 input LSBs), reset to 0. The reported estimate is
-``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). For a sample x, with E the
-estimate left by the previous sample:
+``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). A modulus mean M, a 32-bit
+unsigned value, is reset to 2^25. For sample m, with E and M as the
+earlier samples left them:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). If
-  ``sync_dc_freeze`` is 0 and the sample is not a sure blank (section
-  4.3), E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋, otherwise E is
-  kept.
-* With ``reg_dc_enable`` = 0, y = x and E becomes 0.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). With
+  ``reg_dc_enable`` = 0, y = x.
+* E then takes a step. With ``reg_dc_enable`` = 0, E becomes 0. Otherwise,
+  if ``sync_dc_freeze`` is 0, E becomes sat32(E + d\ :sub:`m−3`), where
+  d\ :sub:`m−3` is the step of the third sample before this one (0 for
+  the first three samples after reset) and sat32 clamps to
+  −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1, E is kept.
+* The step of this sample is formed from the gained sample g of section
+  4.2, before blanking: Q = g\ :sub:`I`\ ² + g\ :sub:`Q`\ ² and e = Q − M.
+  λ is the position of the leading one of M, at least 16 (λ = 16 for
+  M < 2^17), and the error is clamped to
+  e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
+  ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
+  4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
+  W = max(S\ :sub:`dc`, 5) + λ − 19, 2 to 27. On each rail the step is
+  d = sat35(⌊ε·y·2^9 / 2^W⌋), with sat35 clamping to −2^34..2^34 − 1, if
+  ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
+  blanked, and d = 0 otherwise.
 
-The update keeps E between its old value and x·2^16, so it needs no
-saturation. The time constant is 2^S\ :sub:`dc` samples.
+M moves toward Q by a fraction of the error, so it stays between its old
+value and Q and needs no saturation. The step of sample m is taken by
+sample m + 3 whatever the spacing of the samples, so the output still
+depends only on their sequence (section 5).
+
+This is a constant-modulus estimate. A CPM signal has a constant envelope,
+so the modulus of the corrected sample is constant when E equals the
+converter offset. An error δ of the estimate makes the squared modulus
+swing with the signal phase, and ε·y then averages to about −A²δ/2^12,
+where A is the envelope after the gain, so each step moves E toward the
+offset. A spectral line of the signal itself leaves the envelope constant
+and is not followed. An estimator of the input mean cannot tell the two
+apart: a periodic payload of P symbols that turns the carrier phase by Φ
+cycles per period has a line at zero frequency when P times the carrier
+offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
+−3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
+takes that line, up to 0.88 of the envelope, out of the signal.
+
+The average step is A²δ/2^(S+λ) input LSBs, with S = max(S\ :sub:`dc`, 5),
+so the loop gain per sample is A²/2^(S+λ). M follows A² (its time
+constant is 64 samples), so A²/2^λ is between 1 and 2 and the gain is
+between 2^−S and 2^(1−S) at every input level and every REF, also while
+the AGC settles from its reset gain of 1.0 on a weak input, down to an
+envelope after the gain of 256 LSB (M of 2^16, 1/128 of full scale).
+Below that λ stays at 16 and the gain falls as A²/2^16. The time
+constant is 2^(S+λ)/A² samples, 2^(S−1) to 2^S: with A = π·REF/4 for a
+constant-envelope input at the level the AGC sets, A² = 2^25.3 at the
+reset REF of 0x2000 and the time constant is 0.81·2^S samples, 3,300 at
+the reset shift of 12 (660 symbols at 5 samples per symbol, 83 at 40).
+
+The step of a sample is taken three samples later, so the loop is
+unstable past a gain of 0.44, and the part of ε·y at twice the signal's
+frequency makes it wander at lower gains: in the model, at the level the
+AGC sets, a gain of 0.15 (a shift of 3) wanders by several times the
+offset, and 0.125 settles with a ripple of a tenth of the offset. Shifts
+0 to 4 therefore act as 5, a gain of at most 1/16. The clamp of e keeps
+a step, while M still follows a rise of the level, no larger than at the
+level of M: ε·y·2^(12−S−λ) is at most 2·y/2^S input LSBs, a sixteenth of
+y at the shift of 5. In the model a rise of 30 dB 600 samples into a
+cold start on a tone of 300 LSB left the estimate 0.005 of the new
+envelope off 3,000 samples later, and 0.06 without the clamp.
+
+Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
+where L is the mean of the signal, so at a low signal-to-noise ratio a part
+of a line is still followed, and more where the signal's phase covers less
+of the circle. On a payload whose phase covers only an arc the estimate
+also converges more slowly along the line, and from an estimate further
+from the offset than the envelope it can settle at another point: the unit
+test's phase swinging by ±60 degrees converges about 16 times more slowly
+along the line, and from an estimate 1.3 envelopes away it settled 0.62
+envelopes off.
+
+The estimate is held from the start of PLL, 812 symbols after the start
+of acquisition at the top rate (acquisition plan chapter), about 4,060
+samples at 5 samples per symbol: 1.2 time constants at the reset shift, so
+about 0.3 of an offset is still in the estimate's error then. The reference
+model gives the figures below at that point, at 5 samples per symbol, with
+the reset settings, an envelope of 0.25 of full scale and seeds 1 and 2
+(``make analysis``). Each is the magnitude of the estimate's error in units
+of the envelope, for the estimate of this section and for the input mean
+at the same shift. The bad-input channel adds a DC offset of (0.02, −0.015)
+of full scale, 0.1 of the envelope, ahead of a clip of 10% of the samples,
+on random data, at zero offset and at +Rs/64 (pair {4/16,5/16}). Each pair
+is given at 30 dB and at its threshold, the float model's 1e-3 point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 10 10 18 18
+
+   * - Input
+     - Index pair
+     - Eb/N0
+     - Line
+     - Input mean
+     - This estimate
+   * - fill (+1, +3, −1, −3), zero offset
+     - each pair
+     - 30 dB
+     - 0.14 to 0.60
+     - 0.084 to 0.380
+     - 0.001 to 0.003
+   * - fill 0x02, +Rs/64
+     - {4/16,5/16}
+     - 30 dB
+     - 0.375
+     - 0.235
+     - 0.001
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}, {5/16,6/16}
+     - 30 dB
+     - 0.88, 0.82
+     - 0.516 to 0.556
+     - 0.003 to 0.005
+   * - bad input
+     - each pair, and +Rs/64
+     - 30 dB
+     - 0.015 to 0.053
+     - 0.012 to 0.058
+     - 0.035 to 0.041
+   * - fill (+1, +3, −1, −3), zero offset
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.60
+     - 0.376, 0.388
+     - 0.150, 0.157
+   * - fill (+1, +3, −1, −3), zero offset
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.45
+     - 0.282, 0.294
+     - 0.125, 0.128
+   * - fill (+1, +3, −1, −3), zero offset
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.14
+     - 0.081, 0.091
+     - 0.042, 0.050
+   * - fill 0x02, +Rs/64
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.375
+     - 0.230, 0.236
+     - 0.054, 0.065
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.88
+     - 0.547, 0.559
+     - 0.242, 0.243
+   * - fill 0x2A, −Rs/64
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.82
+     - 0.507, 0.521
+     - 0.245, 0.249
+   * - bad input
+     - {4/16,5/16}, and +Rs/64
+     - 9.13 dB
+     - 0.020 to 0.053
+     - 0.005 to 0.060
+     - 0.040 to 0.047
+   * - bad input
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.022, 0.038
+     - 0.024, 0.032
+     - 0.038, 0.039
+   * - bad input
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.015, 0.019
+     - 0.030, 0.047
+     - 0.027, 0.042
+
+On the lines the estimate's error is the part of the line it follows: at
+30 dB at most 0.005 of the envelope, and at each pair's threshold up to
+0.16 of the envelope on the fill at zero offset and 0.25 on 0x2A at
+−Rs/64, where the input mean follows 0.55. On the bad-input channel the
+rest of the offset, 0.027 to 0.047 of the envelope, is left because the
+estimate is held at 1.2 time constants; the input mean, which also takes
+the clip's and the data's mean, is 0.005 to 0.060 off.
+
+From the reset gain of 1.0 the part of the offset left at the start of PLL
+does not depend on the input level (the same channel without the clip,
+pair {4/16,5/16}, 30 dB, seeds 1 and 2):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Envelope (of full scale)
+     - Input mean (of the offset)
+     - This estimate (of the offset)
+   * - 0.25
+     - 0.477, 0.516
+     - 0.283, 0.294
+   * - 0.08
+     - 0.477, 0.519
+     - 0.285, 0.287
+   * - 0.05
+     - 0.482, 0.519
+     - 0.231, 0.258
+   * - 0.02
+     - 0.486, 0.532
+     - 0.268, 0.283
+
+The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
+held from PLL on (``sync_dc_freeze``, the synchronization controller
+chapter), so in VERIFY, TRACK and LOST no DC change is followed.
 
 4.2 Gain
 --------
@@ -196,8 +398,6 @@ each sample, with N the clipped-run length:
 * want = ``reg_imp_enable`` ∧ (trigger ∨ (b ∧ h ≠ 0)).
 * step = want ∧ (r ≥ RMAX).
 * blank = want ∧ ¬step.
-* sure = ``reg_imp_enable`` ∧ (r < RMAX) ∧ ((clip ∧ ¬locked) ∨
-  (b ∧ h ≠ 0)).
 
 The counts then change as follows, all from their values before the sample:
 
@@ -215,15 +415,11 @@ level step. With ``reg_imp_enable`` = 0 no sample is blanked, and the hold
 count is dropped. With ``reg_clip_enable`` = 0 only the level threshold
 triggers, and c still counts.
 
-A sure blank is a sample that is blanked whatever its level, which is
-known from x and the state before the sample alone. Every sure blank is
-also a blank. The DC estimate is held on sure blanks (section 4.1), and the
-gain is held on every blank (section 4.4). A run started by the clipped-run
-detector therefore leaves both the DC estimate and the gain untouched from
-its first blanked sample to its last. A run started by the level threshold
-still updates the DC estimate with its first sample, because the level is
-only known after the estimate update of that sample (section 5), and holds
-it for the rest of the run.
+No blanked sample gives a DC step or moves the modulus mean (section 4.1),
+and the gain is held on every blank (section 4.4). The gain is therefore
+untouched from the first blanked sample of a run to its last, and the DC
+estimate from the fourth: its first three samples still take the steps of
+the three samples before the run.
 
 A run is started only by samples with both halves at full scale, and only
 in the sample where c\ :sub:`new` first reaches N, so the first N − 1
@@ -413,23 +609,37 @@ takes the transfer.
    * - Output strobes
      - at least 4 clocks apart
 
-The pipeline stages are: capture (0), DC correction, estimator error,
-full-scale comparison, clipped-run count and start (1), gain partial
-products by the upper and lower byte of G, estimator shift, clipped-run
-trigger and sure blank (2), sum of the partial products, rounding,
-saturation and estimate update (3), level error, gain step shift and
-threshold comparison (4), blanker, gain update and output (5). At the
-highest input rate the gain of one sample is written at the edge just
-before the multiply of the next, and the estimate one clock before the
-next correction, so neither needs a bypass. The blanker state of one
-sample is written at the edge after the next sample's capture, before that
-sample's stage 2 reads it for the clipped-run trigger and the sure blank.
+The pipeline stages are: capture (0), DC correction, full-scale
+comparison, clipped-run count and start (1), gain partial products by the
+upper and lower byte of G, clipped-run trigger (2), sum of the partial
+products, rounding, saturation and estimate update with the step taken
+(3), level error, gain step shift and threshold comparison (4), blanker,
+gain update and output (5). At the highest input rate the gain of one
+sample is written at the edge just before the multiply of the next, and the
+estimate one clock before the next correction, so neither needs a bypass.
+The blanker state of one sample is written at the edge after the next
+sample's capture, before that sample's stage 2 reads it for the
+clipped-run trigger.
+
+The DC step of a sample is formed by a pipeline of its own
+(``pcpm_in_dc``) from the gained sample, the corrected sample and the
+blanker decision of stage 5: partial products of the squares by the bytes
+of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
+clamp's mask from the same M (c4), the update of M, ε and W (c5), partial
+products of ε by the bytes of y (c6), the products (c7), and the step
+shifted by W, saturated and written into one of four slots (c8).
+M is written one clock after the error that reads it and three before the
+next. The step of a sample taken at edge n is written at edge n + 12, and
+the sample three later, taken at edge n + 12 at the earliest, reads it at
+its estimate update at edge n + 15. The slots are written and read in
+sample order, so the delay is three samples at every spacing.
 
 6. Reset
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
+E to 0, M to 2^25, the step slots to 0, A to 2^16, and h, r, k, b and
+c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -440,7 +650,9 @@ estimate with a reference model of sections 3 and 4, and checks the
 latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
 the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
-of every gain update, and the blanking run bound. The cases are listed
+of every gain update, the blanking run bound, the DC estimate held while
+frozen and between updates, no step from a blanked sample, and that every
+step slot taken has been written. The cases are listed
 below.
 
 .. list-table::
@@ -459,8 +671,21 @@ below.
      - ``s_axis_tready`` and ``in_valid`` low in reset, a transfer taken in
        the first cycle after it
    * - DC estimate
-     - converges on an offset, holds exactly while ``sync_dc_freeze`` is
-       high, converges again after it, clears when disabled
+     - converges on an offset of a tone, holds exactly while
+       ``sync_dc_freeze`` is high, converges again after it, clears when
+       disabled
+   * - DC loop gain and shift range
+     - with the gain held at 1.0, a tone of 1,000 LSB (M of 2^20) finds
+       an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
+       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
+       settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600
+       samples into a cold start on a tone of 300 LSB leaves the estimate
+       within 150 LSB of 0
+   * - DC estimate on a line
+     - from the cleared estimate, a constant envelope whose phase swings by
+       ±60 degrees (input mean 0.75 of the amplitude) leaves the estimate
+       within 100 LSB of 0 at an amplitude of 3,000 LSB, and an offset of
+       (500, −400) added to it is found within 60 LSB
    * - AGC settling
      - level within 15% of REF from a weak and a strong tone
    * - Gain limits
@@ -482,4 +707,5 @@ below.
        run, both rails at 0x7FEF, one rail continuing a
        run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
        both rails and one rail held past RMAX with no new run after the
-       lockout, DC estimate and gain held on every sure blank
+       lockout, gain held on every blanked sample and DC estimate from the
+       fourth

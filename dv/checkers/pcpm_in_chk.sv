@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_in_chk.sv : input pacing, spacing and AGC saturation assertions
+// pcpm_in_chk.sv : input pacing, spacing, AGC and DC step assertions
 // ============================================================================
 
 module pcpm_in_chk (
@@ -19,7 +19,7 @@ module pcpm_in_chk (
     input logic               in_v_s4,
     input logic               in_blank_now,
     input logic               in_v_s2,
-    input logic               in_sure_s2,
+    input logic               in_dc_freeze_s0,
     input logic signed [31:0] in_dc_est_i,
     input logic signed [31:0] in_dc_est_q,
     input logic               in_clip_s4,
@@ -101,16 +101,24 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
-  // Sure blanks hold the DC estimate and are blanked
-  a_sure_dc_hold :
+  // The freeze holds the DC estimate exactly, and it moves only at updates
+  a_freeze_dc_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_v_s2 && in_sure_s2 |=> in_dc_est_i == $past(
+      in_v_s2 && in_dc_freeze_s0 |=> in_dc_est_i == $past(
       in_dc_est_i
   ) && in_dc_est_q == $past(
       in_dc_est_q
   ))
-  else $error("DC estimate moved on a sure blank");
+  else $error("DC estimate moved while frozen");
+
+  a_dc_only_at_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_v_s2 |=> in_dc_est_i == $past(
+      in_dc_est_i
+  ) && in_dc_est_q == $past(
+      in_dc_est_q
+  ))
+  else $error("DC estimate moved outside its update");
 
   a_clip_blank :
   assert property (
@@ -192,5 +200,70 @@ module pcpm_in_cov (
 
 endmodule
 
+// DC step pipeline: a blanked, frozen or disabled sample writes a zero
+// step, and the slot taken by a sample was written by the third one before
+module pcpm_in_dc_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               dc_v_c7,
+    input logic               dc_move_c7,
+    input logic        [ 1:0] dc_put,
+    input logic        [ 1:0] dc_get,
+    input logic               dc_take,
+    input logic signed [34:0] dc_step_i,
+    input logic signed [34:0] dc_step_q,
+    input logic               dc_v_c1,
+    input logic               dc_valid,
+    input logic               dc_blank,
+    input logic               dc_move_c1,
+    input logic        [ 3:0] dc_shift_c1,
+    input logic               dc_v_c4,
+    input logic        [31:0] dc_lim_c4,
+    input logic               dc_err_over,
+    input logic               dc_v_c5,
+    input logic        [ 4:0] dc_shift_c5
+);
+
+  a_blank_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_valid && dc_blank |=> !dc_move_c1)
+  else $error("blanked sample would move the DC estimate");
+
+  // Between the step write of sample n and the take of sample n + 3 the
+  // write slot runs one to three ahead of the taken slot
+  a_slot_written :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_take |-> dc_put != dc_get)
+  else $error("DC step taken from a slot not yet written");
+
+  // The DC shift acts as at least 5, and the working shift from it and
+  // M's leading one (16 to 31) is 2 to 27
+  a_shift_min :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_v_c1 |-> dc_shift_c1 >= 4'd5)
+  else $error("DC shift below 5 in the step pipeline");
+
+  a_working_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c5 |-> dc_shift_c5 >= 5'd2 && dc_shift_c5 <= 5'd27)
+  else $error("working shift of the DC step out of range");
+
+  // The clamp of the modulus error is 2^(lead + 1) - 1: ones from bit 0 up,
+  // 17 to 27 of them
+  a_err_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c4 |-> ((dc_lim_c4 + 32'd1) & dc_lim_c4) == 32'd0 &&
+      dc_lim_c4 >= 32'h0001_FFFF && dc_lim_c4 <= 32'h07FF_FFFF)
+  else $error("modulus error limit not a mask of 17 to 27 ones");
+
+  c_err_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_v_c4 && dc_err_over);
+
+  c_dc_step :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_take && dc_step_i != 0 && dc_step_q != 0);
+
+  c_dc_zero_write :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_v_c7 && !dc_move_c7);
+
+endmodule
+
 bind pcpm_in pcpm_in_chk u_in_chk (.*);
+bind pcpm_in_dc pcpm_in_dc_chk u_in_dc_chk (.*);
 bind pcpm_in pcpm_in_cov u_in_cov (.*);

@@ -771,11 +771,15 @@ def in_clipped_runs():
             check(blank_runs(out) == expected, f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
             check(sum(o["impulse"] for o in out) == 2, f"W{width}: impulse events")
 
-            # DC estimate and gain held from the first blanked sample
+            # Gain held from the first blanked sample; DC estimate from the
+            # third, once the steps of the two samples before the run are in
             first, length = expected[1]
             held = out[first - 1]
-            check(all((o["dc_i"], o["dc_q"], o["gain"]) == (held["dc_i"], held["dc_q"], held["gain"])
-                      for o in out[first:first + length]), f"W{width}: DC estimate or gain moved in a run")
+            check(all(o["gain"] == held["gain"] for o in out[first:first + length]),
+                  f"W{width}: gain moved in a run")
+            held = out[first + 2]
+            check(all((o["dc_i"], o["dc_q"]) == (held["dc_i"], held["dc_q"])
+                      for o in out[first + 2:first + length]), f"W{width}: DC estimate moved in a run")
 
         # one half at full scale, or both just below it
         for value_i, value_q in passing:
@@ -837,7 +841,8 @@ def in_clipped_runs():
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, -32768), (4500, 10, 32767, 32767)], 5000), settings)
     check(blank_runs(out) == [(1002, rmax), (4502, 8 + hold)], f"held rails: runs {blank_runs(out)}")
     step = 1002 + rmax
-    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rails: DC estimate not updated by the level step")
+    # the level step's own DC step is taken by the third sample after it
+    check(out[step + 3]["dc_i"] != out[step + 2]["dc_i"], "held rails: DC estimate not updated by the level step")
     check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rails: DC estimate held in the lockout")
     no_lockout = conditioner.settings_from_registers(in_imp=0x014004FF, in_lockout=0)
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, 32767)], 5000), no_lockout)

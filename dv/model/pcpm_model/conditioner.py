@@ -6,10 +6,42 @@ from dataclasses import dataclass, field, replace
 
 A_MAX = (1 << 20) - 1
 FULL_SCALE = 0x7FF0
+P_RESET = 1 << 25          # power reference at reset
+P_SHIFT = 6                # power reference time constant, 2^6 samples
+E_SHIFT = 12               # modulus error to 16 bits
+STEP_LEFT = 9              # step scale ahead of the working shift
+LEAD_REF = 25              # leading one of M at which the step is not scaled
+LEAD_MIN = 16              # smallest leading one of M the step is scaled for
+SHIFT_MIN = 5              # smallest DC shift, with margin on stability
+STEP_MAX = (1 << 34) - 1   # step range, 35 bits
+STEP_DELAY = 3             # samples from a step to the sample that applies it
 
 
 def sat16(value):
     return max(-32768, min(32767, value))
+
+
+def sat_step(value):
+    return max(-STEP_MAX - 1, min(STEP_MAX, value))
+
+
+def working_shift(power, dc_shift):
+    """Right shift of the scaled step: the DC shift, at least SHIFT_MIN,
+    plus the leading one of the modulus mean M, at least LEAD_MIN, so that
+    the loop gain is M / 2^lead times 2^-shift whatever the level."""
+    lead = max(LEAD_MIN, power.bit_length() - 1)
+    return max(SHIFT_MIN, dc_shift) + lead - LEAD_REF + STEP_LEFT - 3
+
+
+def sat_modulus(error, power):
+    """Modulus error clamped to twice the power of two of M's leading one,
+    so that a step after a level rise is no larger than at the level of M."""
+    limit = 1 << (max(LEAD_MIN, power.bit_length() - 1) + 1)
+    return max(-limit, min(limit - 1, error))
+
+
+def sat32(value):
+    return max(-(1 << 31), min((1 << 31) - 1, value))
 
 
 @dataclass
@@ -47,6 +79,8 @@ def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, i
 class InputStage:
     """Sample-by-sample model of pcpm_in from the accepted transfers."""
     est: list = field(default_factory=lambda: [0, 0])
+    power: int = P_RESET
+    steps: list = field(default_factory=lambda: [[0, 0]] * STEP_DELAY)
     acc: int = 1 << 16
     hold: int = 0
     run: int = 0
@@ -67,20 +101,17 @@ class InputStage:
         start = both and self.clip_count + 1 == s.clip_run
         clip = s.clip_enable and (start or (self.blanking and either))
         locked = self.lock != 0
-        sure = (s.imp_enable and self.run < s.imp_max_run
-                and ((clip and not locked) or (self.blanking and self.hold != 0)))
         self.clip_count = min(self.clip_count + 1, 255) if both else 0
 
-        # DC removal
-        y = []
+        # DC removal with the estimate left by the earlier samples, then the
+        # step of the sample STEP_DELAY back
+        y = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.est)]
+        old = self.steps.pop(0)
         for rail in range(2):
-            if s.dc_enable:
-                y.append(sat16(x[rail] - (self.est[rail] >> 16)))
-                if not s.dc_freeze and not sure:
-                    self.est[rail] += ((x[rail] << 16) - self.est[rail]) >> s.dc_shift
-            else:
-                y.append(x[rail])
+            if not s.dc_enable:
                 self.est[rail] = 0
+            elif not s.dc_freeze:
+                self.est[rail] = sat32(self.est[rail] + old[rail])
 
         # gain and level
         gain = self.acc >> 4
@@ -105,6 +136,18 @@ class InputStage:
         elif locked:
             self.lock -= 1
         impulse = blank and not self.blanking
+
+        # DC step: constant-modulus error of the gained sample times the
+        # corrected sample, none on a blanked, frozen or disabled sample
+        power = g[0] * g[0] + g[1] * g[1]
+        modulus_error = power - self.power
+        step_shift = working_shift(self.power, s.dc_shift)
+        error16 = sat16(sat_modulus(modulus_error, self.power) >> E_SHIFT)
+        if not blank:
+            self.power += modulus_error >> P_SHIFT
+        moves = s.dc_enable and not s.dc_freeze and not blank
+        self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) if moves else 0
+                           for v in y])
         self.blanking = blank
 
         # gain update

@@ -164,6 +164,9 @@ module tb_in;
 
   longint  m_dc_i;
   longint  m_dc_q;
+  longint  m_pow;
+  longint  m_step_i   [$];
+  longint  m_step_q   [$];
   int      m_acc;
   int      m_hold;
   int      m_run;
@@ -175,10 +178,28 @@ module tb_in;
   localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
   localparam int FULL_SCALE = 16'h7FF0;
   localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
+  // DC step: power mean reset and shift, error to 16 bits, step scale, and
+  // the samples from a step to the sample that takes it
+  localparam longint P_RESET = 64'h200_0000;
+  localparam int P_SHIFT = 6;
+  localparam int E_SHIFT = 12;
+  localparam int STEP_LEFT = 9;
+  localparam int LEAD_REF = 25;
+  localparam int LEAD_MIN = 16;
+  localparam int SHIFT_MIN = 5;
+  localparam longint STEP_MAX = (64'sd1 <<< 34) - 1;
+  localparam int STEP_DELAY = 3;
 
   function automatic void model_reset();
     m_dc_i = 0;
     m_dc_q = 0;
+    m_pow  = P_RESET;
+    m_step_i.delete();
+    m_step_q.delete();
+    repeat (STEP_DELAY) begin
+      m_step_i.push_back(0);
+      m_step_q.push_back(0);
+    end
     m_acc = 32'h1_0000;
     m_hold = 0;
     m_run = 0;
@@ -192,6 +213,18 @@ module tb_in;
     if (value > 32767) return 32767;
     if (value < -32768) return -32768;
     return int'(value);
+  endfunction
+
+  function automatic longint sat32(longint value);
+    if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+    if (value < -64'sh8000_0000) return -64'sh8000_0000;
+    return value;
+  endfunction
+
+  function automatic longint sat_step(longint value);
+    if (value > STEP_MAX) return STEP_MAX;
+    if (value < -STEP_MAX - 1) return -STEP_MAX - 1;
+    return value;
   endfunction
 
   function automatic int iabs(int value);
@@ -209,36 +242,41 @@ module tb_in;
   function automatic void model_sample(logic [31:0] data);
     expect_t e;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
-    longint p_i, p_q, sum;
+    longint p_i, p_q, sum, old_i, old_q, power, merr;
+    int err16;
+    int lead;
+    int wsh;
     bit over, locked, trigger, want, level_step, blank;
-    bit rail_i, rail_q, start, clip, sure;
+    bit rail_i, rail_q, start, clip, moves;
 
     x_i = field16(data[15:0]);
     x_q = field16(data[31:16]);
 
-    // Clipped run and sure blank, from the state before this sample
+    // Clipped run, from the state before this sample
     rail_i = x_i >= FULL_SCALE || x_i <= -FULL_SCALE;
     rail_q = x_q >= FULL_SCALE || x_q <= -FULL_SCALE;
     start = rail_i && rail_q && (m_clip_run + 1 == int'(reg_clip_run));
     m_clip_run = (rail_i && rail_q) ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
     clip = reg_clip_enable && (start || (m_blanking && (rail_i || rail_q)));
     locked = (m_lockout != 0);
-    sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
-        ((clip && !locked) || (m_blanking && m_hold != 0));
 
-    // DC removal with the estimate before this sample
+    // DC removal with the estimate left by the earlier samples, then the
+    // step of the third sample back
     if (reg_dc_enable) begin
       y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
       y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
-      if (!sync_dc_freeze && !sure) begin
-        m_dc_i = m_dc_i + (((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift);
-        m_dc_q = m_dc_q + (((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift);
-      end
     end else begin
       y_i = x_i;
       y_q = x_q;
+    end
+    old_i = m_step_i.pop_front();
+    old_q = m_step_q.pop_front();
+    if (!reg_dc_enable) begin
       m_dc_i = 0;
       m_dc_q = 0;
+    end else if (!sync_dc_freeze) begin
+      m_dc_i = sat32(m_dc_i + old_i);
+      m_dc_q = sat32(m_dc_q + old_q);
     end
 
     // Gain
@@ -267,6 +305,24 @@ module tb_in;
     if (level_step) m_lockout = reg_imp_lockout;
     else if (locked) m_lockout--;
     m_blanking = blank;
+
+    // DC step: modulus error of the gained sample times the corrected one
+    power = longint'(g_i) * g_i + longint'(g_q) * g_q;
+    merr = power - m_pow;
+    // working shift: DC shift of at least SHIFT_MIN, plus the leading one
+    // of M of at least LEAD_MIN
+    lead = LEAD_MIN;
+    for (int b = LEAD_MIN + 1; b < 32; b++) if (m_pow[b]) lead = b;
+    wsh = ((int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift)) + lead - LEAD_REF +
+        STEP_LEFT - 3;
+    if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
+    // error clamped to twice the power of two of M's leading one
+    if (merr > (64'sd1 <<< (lead + 1)) - 1) merr = (64'sd1 <<< (lead + 1)) - 1;
+    if (merr < -(64'sd1 <<< (lead + 1))) merr = -(64'sd1 <<< (lead + 1));
+    err16 = sat16(merr >>> E_SHIFT);
+    moves = reg_dc_enable && !sync_dc_freeze && !blank;
+    m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) : 0);
+    m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) : 0);
 
     // Gain integrator
     if (reg_agc_enable && !blank) begin
@@ -454,6 +510,22 @@ module tb_in;
   endfunction
 
   // Impulse of fixed magnitude and random phase
+  // Constant envelope whose phase swings by +-60 degrees about zero, so its
+  // mean is a line of J0(pi/3) = 0.75 of the amplitude at zero frequency
+  function automatic logic [31:0] line_tone(real amplitude, real noise, real dc_i = 0.0,
+                                            real dc_q = 0.0);
+    real angle;
+    tone_phase += 2.0 * PI * 0.0173;
+    angle = PI / 3.0 * $sin(tone_phase);
+    return pack(
+        amplitude * $cos(
+            angle
+        ) + noise * gauss() + dc_i,
+        amplitude * $sin(
+            angle) + noise * gauss() + dc_q
+    );
+  endfunction
+
   function automatic logic [31:0] impulse(real amplitude);
     real angle;
     angle = 2.0 * PI * uniform();
@@ -542,6 +614,8 @@ module tb_in;
     real level;
     int  held_i;
     int  held_q;
+    int  dc_i_now;
+    int  dc_q_now;
 
     // a falling edge at time 0 resets the DUT whatever its start state
     rst_n = 1'b0;
@@ -634,12 +708,89 @@ module tb_in;
     drain();
     check(iabs($signed(in_dc_i) + 3000) < 60 && iabs($signed(in_dc_q) - 2500) < 60, $sformatf(
           "DC estimate %0d,%0d after release", $signed(in_dc_i), $signed(in_dc_q)));
+
     reg_dc_enable = 1'b0;
     send(tone(3000.0, 300.0), 0.0);
     drain();
     check(in_dc_i == 0 && in_dc_q == 0, "DC estimate not cleared when disabled");
-    reg_dc_enable  = 1'b1;
+    reg_dc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // A line of the signal is not taken for a DC offset: from the cleared
+    // estimate, on the swinging phase the estimate stays near zero where
+    // the input mean is 2,250 LSB, and an offset added to it is found
+    // ------------------------------------------------------------------------
+    for (int n = 0; n < 16000; n++) send(line_tone(3000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line of 2,250 LSB: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 100 && iabs(dc_q_now) < 100, $sformatf(
+          "DC estimate %0d,%0d on a line of the signal", dc_i_now, dc_q_now));
+    // Along the line the restoring force of a 120-degree arc is about a
+    // sixteenth of a full circle's, so this takes longer
+    for (int n = 0; n < 48000; n++) send(line_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line with an offset of 500,-400: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now - 500) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+          "DC estimate %0d,%0d on a line with an offset", dc_i_now, dc_q_now));
     reg_dc_shift   = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // DC loop gain at a weak input: with the gain held at 1.0, a tone of
+    // 1,000 LSB (squared modulus 2^20, a thirty-third of the reference's)
+    // finds an offset within four time constants of the reset reference
+    // level at a shift of 8 (1,024 samples); with a step not scaled by the
+    // modulus mean its time constant would be 8,600 samples
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_agc_enable = 1'b0;
+    reg_dc_shift   = 4'd8;
+    for (int n = 0; n < 1024; n++) send(tone(1000.0, 30.0, 100.0, -80.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate at 1,000 LSB after 1,024 samples, offset 100,-80: %0d,%0d", dc_i_now,
+             dc_q_now);
+    check(iabs(dc_i_now - 100) < 15 && iabs(dc_q_now + 80) < 15, $sformatf(
+          "DC estimate %0d,%0d at a weak input", dc_i_now, dc_q_now));
+    reg_agc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Shifts below 5 act as 5: at the level the AGC sets, shifts of 0 and 2
+    // (loop gains of 1.2 and 0.3 unscaled, where the loop, which takes its
+    // step three samples late, does not settle) settle on an offset
+    // ------------------------------------------------------------------------
+    for (int shift = 0; shift < 4; shift += 2) begin
+      do_reset(2);
+      reg_dc_shift = 4'(shift);
+      for (int n = 0; n < 2000; n++) send(tone(6400.0, 100.0, 600.0, -400.0), 0.2);
+      drain();
+      dc_i_now = $signed(in_dc_i);
+      dc_q_now = $signed(in_dc_q);
+      $display("DC estimate at shift %0d, offset 600,-400: %0d,%0d", shift, dc_i_now, dc_q_now);
+      check(iabs(dc_i_now - 600) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+            "DC estimate %0d,%0d at shift %0d", dc_i_now, dc_q_now, shift));
+    end
+    reg_dc_shift = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // A level rise of 30 dB while the AGC still rises from a weak tone: the
+    // modulus error is clamped at twice M's power of two, so the estimate
+    // is not pushed off by the steps before M follows (without the clamp it
+    // ends 600 LSB off, 0.06 of the envelope)
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    for (int n = 0; n < 600; n++) send(tone(300.0, 3.0), 0.2);
+    for (int n = 0; n < 3000; n++) send(tone(10000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate after a 30 dB rise in the AGC transient: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 150 && iabs(dc_q_now) < 150, $sformatf(
+          "DC estimate %0d,%0d after a level rise", dc_i_now, dc_q_now));
 
     // ------------------------------------------------------------------------
     // AGC settling from a weak and a strong tone
@@ -796,13 +947,16 @@ module tb_in;
             n_blanked - blanked_before
             ));
 
-      // DC estimate and gain held across the blanked part of a run
-      for (int n = 0; n < 6; n++) send(rail_word(1, 1));
+      // DC estimate and gain held across the blanked part of a run. The
+      // run starts at the sixth sample, and the steps of the three samples
+      // before it are taken by its first three, so the estimate left by the
+      // eighth sample is held from the ninth, the run's fourth, on.
+      for (int n = 0; n < 8; n++) send(rail_word(1, 1));
       drain();
       dc_before_i = $signed(in_dc_i);
       dc_before_q = $signed(in_dc_q);
       gain_before = in_agc_gain;
-      for (int n = 0; n < 30; n++) send(rail_word(1, 1));
+      for (int n = 0; n < 28; n++) send(rail_word(1, 1));
       drain();
       check($signed(in_dc_i) == dc_before_i && $signed(in_dc_q
             ) == dc_before_q && in_agc_gain == gain_before,
