@@ -158,7 +158,7 @@ earlier samples left them:
   e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
   ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
   4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
-  W = max(S\ :sub:`dc`, 5) + λ − 19, 2 to 27. On each rail the step is
+  W = max(S\ :sub:`dc`, 6) + λ − 20, 2 to 26. On each rail the step is
   d = sat35(⌊ε·y·2^9 / 2^W⌋), with sat35 clamping to −2^34..2^34 − 1, if
   ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
   blanked, and d = 0 otherwise.
@@ -175,35 +175,46 @@ swing with the signal phase, and ε·y then averages to about −A²δ/2^12,
 where A is the envelope after the gain, so each step moves E toward the
 offset. A spectral line of the signal itself leaves the envelope constant
 and is not followed. An estimator of the input mean cannot tell the two
-apart: a periodic payload of P symbols that turns the carrier phase by Φ
+apart. A periodic payload of P symbols that turns the carrier phase by Φ
 cycles per period has a line at zero frequency when P times the carrier
 offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
 −3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
 takes that line, up to 0.88 of the envelope, out of the signal.
 
-The average step is A²δ/2^(S+λ) input LSBs, with S = max(S\ :sub:`dc`, 5),
-so the loop gain per sample is A²/2^(S+λ). M follows A² (its time
+The average step is A²δ/2^(S+λ−1) input LSBs, with S = max(S\ :sub:`dc`,
+6), so the loop gain per sample is A²/2^(S+λ−1). M follows A² (its time
 constant is 64 samples), so A²/2^λ is between 1 and 2 and the gain is
-between 2^−S and 2^(1−S) at every input level and every REF, also while
-the AGC settles from its reset gain of 1.0 on a weak input, down to an
-envelope after the gain of 256 LSB (M of 2^16, 1/128 of full scale).
-Below that λ stays at 16 and the gain falls as A²/2^16. The time
-constant is 2^(S+λ)/A² samples, 2^(S−1) to 2^S: with A = π·REF/4 for a
+between 2^(1−S) and 2^(2−S) at every input level and every REF, also
+while the AGC settles from its reset gain of 1.0 on a weak input, down to
+an envelope after the gain of 256 LSB (M of 2^16, 1/128 of full scale).
+Below that λ stays at 16 and the gain falls as A²/2^15. The time constant
+is 2^(S+λ−1)/A² samples, 2^(S−2) to 2^(S−1). With A = π·REF/4 for a
 constant-envelope input at the level the AGC sets, A² = 2^25.3 at the
-reset REF of 0x2000 and the time constant is 0.81·2^S samples, 3,300 at
-the reset shift of 12 (660 symbols at 5 samples per symbol, 83 at 40).
+reset REF of 0x2000, and the time constant is 0.81·2^(S−1) samples, 1,650
+at the reset shift of 12 (330 symbols at 5 samples per symbol, 41 at 40).
+
+The time constant is half that of an input mean at the same shift. On
+random data the constant-modulus error is far quieter than the input at
+a high signal-to-noise ratio, and at each pair's threshold its wander at
+this time constant is that of the input mean at the same shift (table
+below). The shorter time constant leaves less of an offset in the
+estimate when it is held at the start of PLL.
 
 The step of a sample is taken three samples later, so the loop is
 unstable past a gain of 0.44, and the part of ε·y at twice the signal's
 frequency makes it wander at lower gains: in the model, at the level the
-AGC sets, a gain of 0.15 (a shift of 3) wanders by several times the
-offset, and 0.125 settles with a ripple of a tenth of the offset. Shifts
-0 to 4 therefore act as 5, a gain of at most 1/16. The clamp of e keeps
-a step, while M still follows a rise of the level, no larger than at the
-level of M: ε·y·2^(12−S−λ) is at most 2·y/2^S input LSBs, a sixteenth of
-y at the shift of 5. In the model a rise of 30 dB 600 samples into a
-cold start on a tone of 300 LSB left the estimate 0.005 of the new
-envelope off 3,000 samples later, and 0.06 without the clamp.
+AGC sets, a gain of 0.15 wanders by several times the offset, and 0.125
+settles with a ripple of a tenth of the offset. Shifts 0 to 5 therefore
+act as 6, a gain of at most 1/16. The clamp of e keeps a step, while M
+still follows a rise of the level, no larger than at the level of M:
+ε·y·2^(13−S−λ) is at most 2·y/2^(S−1) input LSBs, a sixteenth of y at the
+shift of 6.
+
+Samples on the converter's rail are kept in the step and in M. A clipped
+sample breaks the constant envelope, but noise decides which samples
+reach the rail, and leaving them out biases the estimate more than the
+clip does. In the model, leaving them out raises the error on the
+bad-input channel at each pair's threshold.
 
 Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
 where L is the mean of the signal, so at a low signal-to-noise ratio a part
@@ -213,20 +224,31 @@ also converges more slowly along the line, and from an estimate further
 from the offset than the envelope it can settle at another point: the unit
 test's phase swinging by ±60 degrees converges about 16 times more slowly
 along the line, and from an estimate 1.3 envelopes away it settled 0.62
-envelopes off.
+envelopes off. Along the line of such a payload the noise term therefore
+outweighs the restoring step, and at a pair's threshold the estimate is
+still moving toward the line when it is held. After 4,000 symbols at 5
+samples per symbol it has followed 0.84 of the envelope on fill 0x2A at
+−Rs/64 and 0.40 on the fill at zero offset (pair {4/16,5/16}, 9.13 dB,
+seed 1), against 0.88 and 0.60 for the input mean, which follows the
+whole line. At 30 dB it stays within 0.027 of the envelope over the same
+span. At 40 samples per symbol the estimate is held after about 20 time
+constants, so at a pair's threshold it follows the line of such a payload
+nearly as far as the input mean does.
 
 The estimate is held from the start of PLL, 812 symbols after the start
 of acquisition at the top rate (acquisition plan chapter), about 4,060
-samples at 5 samples per symbol: 1.2 time constants at the reset shift, so
-about 0.3 of an offset is still in the estimate's error then. The reference
-model gives the figures below at that point, at 5 samples per symbol, with
-the reset settings, an envelope of 0.25 of full scale and seeds 1 and 2
-(``make analysis``). Each is the magnitude of the estimate's error in units
-of the envelope, for the estimate of this section and for the input mean
-at the same shift. The bad-input channel adds a DC offset of (0.02, −0.015)
-of full scale, 0.1 of the envelope, ahead of a clip of 10% of the samples,
-on random data, at zero offset and at +Rs/64 (pair {4/16,5/16}). Each pair
-is given at 30 dB and at its threshold, the float model's 1e-3 point.
+samples at 5 samples per symbol. That is 2.5 time constants at the reset
+shift, so up to 0.09 of an offset is still in the estimate's error then.
+The reference model gives the figures below at that point, at 5 samples
+per symbol, with the reset settings, an envelope of 0.25 of full scale
+and seeds 1 to 4 (``make analysis``). Each is the magnitude of the
+estimate's error in units of the envelope, for the estimate of this
+section and for the input mean at the same shift. The bad-input channel
+adds a DC offset of (0.02, −0.015) of full scale, 0.1 of the envelope,
+ahead of a clip of 10% of the samples, on random data, at zero offset and
+at +Rs/64 (pair {4/16,5/16}). The line of random data is the mean of the
+noiseless payload over the same span. Each pair is given at 30 dB and at
+its threshold, the float model's 1e-3 point.
 
 .. list-table::
    :header-rows: 1
@@ -243,91 +265,114 @@ is given at 30 dB and at its threshold, the float model's 1e-3 point.
      - 30 dB
      - 0.14 to 0.60
      - 0.084 to 0.380
-     - 0.001 to 0.003
+     - 0.001 to 0.005
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 30 dB
      - 0.375
      - 0.235
-     - 0.001
+     - at most 0.001
    * - fill 0x2A, −Rs/64
      - {4/16,5/16}, {5/16,6/16}
      - 30 dB
      - 0.88, 0.82
      - 0.516 to 0.556
-     - 0.003 to 0.005
+     - 0.006 to 0.012
+   * - random data, no offset
+     - each pair
+     - 30 dB
+     - 0.015 to 0.062
+     - 0.008 to 0.039
+     - at most 0.003
    * - bad input
      - each pair, and +Rs/64
      - 30 dB
-     - 0.015 to 0.053
-     - 0.012 to 0.058
-     - 0.035 to 0.041
+     - 0.015 to 0.076
+     - 0.001 to 0.072
+     - 0.012 to 0.019
    * - fill (+1, +3, −1, −3), zero offset
      - {4/16,5/16}
      - 9.13 dB
      - 0.60
-     - 0.376, 0.388
-     - 0.150, 0.157
+     - 0.376 to 0.388
+     - 0.252 to 0.267
    * - fill (+1, +3, −1, −3), zero offset
      - {5/16,6/16}
      - 8.00 dB
      - 0.45
-     - 0.282, 0.294
-     - 0.125, 0.128
+     - 0.282 to 0.294
+     - 0.200 to 0.213
    * - fill (+1, +3, −1, −3), zero offset
      - {9/16,10/16}
      - 5.78 dB
      - 0.14
-     - 0.081, 0.091
-     - 0.042, 0.050
+     - 0.081 to 0.091
+     - 0.026 to 0.071
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 9.13 dB
      - 0.375
-     - 0.230, 0.236
-     - 0.054, 0.065
+     - 0.230 to 0.236
+     - 0.054 to 0.080
    * - fill 0x2A, −Rs/64
      - {4/16,5/16}
      - 9.13 dB
      - 0.88
-     - 0.547, 0.559
-     - 0.242, 0.243
+     - 0.547 to 0.559
+     - 0.446 to 0.453
    * - fill 0x2A, −Rs/64
      - {5/16,6/16}
      - 8.00 dB
      - 0.82
-     - 0.507, 0.521
-     - 0.245, 0.249
+     - 0.507 to 0.521
+     - 0.430 to 0.439
+   * - random data, no offset
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.016 to 0.053
+     - 0.012 to 0.043
+     - 0.002 to 0.030
+   * - random data, no offset
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.022 to 0.038
+     - 0.010 to 0.034
+     - 0.013 to 0.020
+   * - random data, no offset
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.015 to 0.062
+     - 0.009 to 0.038
+     - 0.016 to 0.036
    * - bad input
      - {4/16,5/16}, and +Rs/64
      - 9.13 dB
-     - 0.020 to 0.053
-     - 0.005 to 0.060
-     - 0.040 to 0.047
+     - 0.016 to 0.076
+     - 0.005 to 0.074
+     - 0.019 to 0.046
    * - bad input
      - {5/16,6/16}
      - 8.00 dB
-     - 0.022, 0.038
-     - 0.024, 0.032
-     - 0.038, 0.039
+     - 0.022 to 0.038
+     - 0.024 to 0.068
+     - 0.014 to 0.040
    * - bad input
      - {9/16,10/16}
      - 5.78 dB
-     - 0.015, 0.019
-     - 0.030, 0.047
-     - 0.027, 0.042
+     - 0.015 to 0.062
+     - 0.003 to 0.047
+     - 0.012 to 0.030
 
-On the lines the estimate's error is the part of the line it follows: at
-30 dB at most 0.005 of the envelope, and at each pair's threshold up to
-0.16 of the envelope on the fill at zero offset and 0.25 on 0x2A at
-−Rs/64, where the input mean follows 0.55. On the bad-input channel the
-rest of the offset, 0.027 to 0.047 of the envelope, is left because the
-estimate is held at 1.2 time constants; the input mean, which also takes
-the clip's and the data's mean, is 0.005 to 0.060 off.
+At 30 dB the estimate follows at most 0.012 of the envelope of a line. At
+each pair's threshold it follows up to 0.27 of the envelope on the fill at
+zero offset and 0.45 on 0x2A at −Rs/64, where the input mean follows
+0.56. On random data and on the bad-input channel its error at the
+threshold is within the spread of the input mean's, and at 30 dB it is
+smaller.
 
 From the reset gain of 1.0 the part of the offset left at the start of PLL
 does not depend on the input level (the same channel without the clip,
-pair {4/16,5/16}, 30 dB, seeds 1 and 2):
+pair {4/16,5/16}, 30 dB, seeds 1 to 4):
 
 .. list-table::
    :header-rows: 1
@@ -337,17 +382,17 @@ pair {4/16,5/16}, 30 dB, seeds 1 and 2):
      - Input mean (of the offset)
      - This estimate (of the offset)
    * - 0.25
-     - 0.477, 0.516
-     - 0.283, 0.294
+     - 0.264 to 0.557
+     - 0.074 to 0.091
    * - 0.08
-     - 0.477, 0.519
-     - 0.285, 0.287
+     - 0.265 to 0.558
+     - 0.074 to 0.088
    * - 0.05
-     - 0.482, 0.519
-     - 0.231, 0.258
+     - 0.265 to 0.561
+     - 0.054 to 0.067
    * - 0.02
-     - 0.486, 0.532
-     - 0.268, 0.283
+     - 0.256 to 0.555
+     - 0.063 to 0.076
 
 The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
 held from PLL on (``sync_dc_freeze``, the synchronization controller
@@ -677,7 +722,7 @@ below.
    * - DC loop gain and shift range
      - with the gain held at 1.0, a tone of 1,000 LSB (M of 2^20) finds
        an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
-       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
+       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 6)
        settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600
        samples into a cold start on a tone of 300 LSB leaves the estimate
        within 150 LSB of 0
