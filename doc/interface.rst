@@ -521,23 +521,25 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift S, 0 to 15, where 0 to 5 act as 6,
+     - ``[3:0]`` DC estimator shift S, 0 to 15, where 0 to 4 act as 5,
        ``[8]`` DC removal enable. The estimate of each rail is a
        constant-modulus estimate of the converter offset. It follows a DC
        offset of the input, and a spectral line of a constant-envelope
        signal at zero frequency only in part. At the start of PLL at the
        top rate, in the cases of the input conditioning chapter, it has
-       followed at most 0.012 of the envelope of such a line at 30 dB
-       Eb/N0, and at each index pair's threshold Eb/N0 up to 0.27 of the
-       envelope on the fill at zero offset and 0.45 on fill 0x2A at
+       followed at most 0.002 of the envelope of such a line at 30 dB
+       Eb/N0, and at each index pair's threshold Eb/N0 up to 0.22 of the
+       envelope on the fill at zero offset and 0.35 on fill 0x2A at
        −Rs/64. At a pair's threshold and a high input ratio, where the
        estimate runs for many time constants before PLL, it follows such a
        line nearly as far as an input mean does. Its time constant is
-       2^(S−2) to 2^(S−1) input samples at every input level and AGC
-       reference level, about 0.81 times 2^(S−1) at the reset reference,
-       down to a signal envelope of 1/128 of full scale after the gain,
-       and at the reset shift up to 0.09 of an offset is left at the start
-       of PLL at the top rate. It follows DC changes in the acquisition
+       2^(S−1) to 2^S input samples at every input level and AGC
+       reference level, about 0.81 times 2^S at the reset reference, down
+       to a signal envelope of 1/128 of full scale after the gain. After
+       reset, and after DC removal was off, it is halved for 2^(S−1)
+       samples, once 256 samples have passed, with the shift not below 5.
+       At the reset shift about 0.16 of an offset is left at the start of
+       PLL at the top rate. It follows DC changes in the acquisition
        states IDLE, SEARCH and FINE only. It is held from PLL on, in PLL,
        VERIFY, TRACK and LOST, so no DC change after acquisition is
        followed, and a DC offset that changes then is not removed until

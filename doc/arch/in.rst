@@ -158,7 +158,8 @@ earlier samples left them:
   e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
   ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
   4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
-  W = max(S\ :sub:`dc`, 6) + λ − 20, 2 to 26. On each rail the step is
+  W = S\ :sub:`g` + λ − 19, 2 to 27, with the geared shift S\ :sub:`g`
+  given below. On each rail the step is
   d = sat35(⌊ε·y·2^9 / 2^W⌋), with sat35 clamping to −2^34..2^34 − 1, if
   ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
   blanked, and d = 0 otherwise.
@@ -167,6 +168,15 @@ M moves toward Q by a fraction of the error, so it stays between its old
 value and Q and needs no saturation. The step of sample m is taken by
 sample m + 3 whatever the spacing of the samples, so the output still
 depends only on their sequence (section 5).
+
+The geared shift starts from S = max(S\ :sub:`dc`, 5). A gear k, 0 to 2,
+is set to 2 by reset and by every sample with ``reg_dc_enable`` = 0. Gear
+2 gives S\ :sub:`g` = S and lasts 256 moving samples, gear 1 gives
+S\ :sub:`g` = max(S − 1, 5) and lasts 2^S\ :sub:`g` moving samples, and
+gear 0 gives S\ :sub:`g` = S from then on. A moving sample is one whose
+step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
+blanked), and the gear falls by one after the last moving sample of its
+count, which takes the shift of the gear it ends.
 
 This is a constant-modulus estimate. A CPM signal has a constant envelope,
 so the modulus of the corrected sample is constant when E equals the
@@ -181,34 +191,42 @@ offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
 −3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
 takes that line, up to 0.88 of the envelope, out of the signal.
 
-The average step is A²δ/2^(S+λ−1) input LSBs, with S = max(S\ :sub:`dc`,
-6), so the loop gain per sample is A²/2^(S+λ−1). M follows A² (its time
-constant is 64 samples), so A²/2^λ is between 1 and 2 and the gain is
-between 2^(1−S) and 2^(2−S) at every input level and every REF, also
-while the AGC settles from its reset gain of 1.0 on a weak input, down to
-an envelope after the gain of 256 LSB (M of 2^16, 1/128 of full scale).
-Below that λ stays at 16 and the gain falls as A²/2^15. The time constant
-is 2^(S+λ−1)/A² samples, 2^(S−2) to 2^(S−1). With A = π·REF/4 for a
-constant-envelope input at the level the AGC sets, A² = 2^25.3 at the
-reset REF of 0x2000, and the time constant is 0.81·2^(S−1) samples, 1,650
-at the reset shift of 12 (330 symbols at 5 samples per symbol, 41 at 40).
+The average step is A²δ/2^(S\ :sub:`g`\ +λ) input LSBs, so the loop gain
+per sample is A²/2^(S\ :sub:`g`\ +λ). M follows A² (its time constant is
+64 samples), so A²/2^λ is between 1 and 2 and the gain is between
+2^−S\ :sub:`g` and 2^(1−S\ :sub:`g`) at every input level and every
+REF, also while the AGC settles from its reset gain of 1.0 on a weak
+input, down to an envelope after the gain of 256 LSB (M of 2^16, 1/128 of
+full scale). Below that λ stays at 16 and the gain falls as A²/2^16. The
+time constant is 2^(S\ :sub:`g`\ +λ)/A² samples, 2^(S\ :sub:`g`\ −1) to
+2^S\ :sub:`g`. With A = π·REF/4 for a constant-envelope input at the
+level the AGC sets, A² = 2^25.3 at the reset REF of 0x2000, and the time
+constant is 0.81·2^S\ :sub:`g` samples: 3,300 at the reset shift of 12
+(660 symbols at 5 samples per symbol, 83 at 40), and 1,650 in gear 1.
 
-The time constant is half that of an input mean at the same shift. On
-random data the constant-modulus error is far quieter than the input at
-a high signal-to-noise ratio, and at each pair's threshold its wander at
-this time constant is that of the input mean at the same shift (table
-below). The shorter time constant leaves less of an offset in the
-estimate when it is held at the start of PLL.
+Gear 1 halves the time constant for 1.2 of its time constants, so more of
+an offset is removed before the estimate is held at the start of PLL. At
+the reset shift the gears end 2,304 samples after reset (461 symbols at 5
+samples per symbol), within the first coarse search. Gear 2 first lets M
+come from its reset value to within 2% of A² (four of its time
+constants). While M is far from A², e has a mean of its own, and ε·y then
+follows the input mean, or moves away from it, in proportion to the loop
+gain. Without gear 2 a weak tone with the gain held at 1.0 ended further
+off than with no gear at all, and more of a line was followed at 30 dB.
+On random data the constant-modulus error is far quieter than the input
+at a high signal-to-noise ratio, and at each pair's threshold its wander
+at the start of PLL is within that of the input mean at the same shift
+(table below).
 
 The step of a sample is taken three samples later, so the loop is
 unstable past a gain of 0.44, and the part of ε·y at twice the signal's
 frequency makes it wander at lower gains: in the model, at the level the
 AGC sets, a gain of 0.15 wanders by several times the offset, and 0.125
-settles with a ripple of a tenth of the offset. Shifts 0 to 5 therefore
-act as 6, a gain of at most 1/16. The clamp of e keeps a step, while M
-still follows a rise of the level, no larger than at the level of M:
-ε·y·2^(13−S−λ) is at most 2·y/2^(S−1) input LSBs, a sixteenth of y at the
-shift of 6.
+settles with a ripple of a tenth of the offset. Shifts 0 to 4 therefore
+act as 5, and gear 1 does not go below 5, a gain of at most 1/16. The
+clamp of e keeps a step, while M still follows a rise of the level, no
+larger than at the level of M: ε·y·2^(12−S\ :sub:`g`\ −λ) is at most
+2·y/2^S\ :sub:`g` input LSBs, a sixteenth of y at the shift of 5.
 
 Samples on the converter's rail are kept in the step and in M. A clipped
 sample breaks the constant envelope, but noise decides which samples
@@ -227,18 +245,19 @@ along the line, and from an estimate 1.3 envelopes away it settled 0.62
 envelopes off. Along the line of such a payload the noise term therefore
 outweighs the restoring step, and at a pair's threshold the estimate is
 still moving toward the line when it is held. After 4,000 symbols at 5
-samples per symbol it has followed 0.84 of the envelope on fill 0x2A at
-−Rs/64 and 0.40 on the fill at zero offset (pair {4/16,5/16}, 9.13 dB,
-seed 1), against 0.88 and 0.60 for the input mean, which follows the
-whole line. At 30 dB it stays within 0.027 of the envelope over the same
-span. At 40 samples per symbol the estimate is held after about 20 time
-constants, so at a pair's threshold it follows the line of such a payload
-nearly as far as the input mean does.
+samples per symbol it has followed 0.79 of the envelope on fill 0x2A at
+−Rs/64 and 0.38 on the fill at zero offset (pair {4/16,5/16}, 9.13 dB,
+seed 1, the DC part of ``make analysis`` over that span), against 0.88
+and 0.60 for the input mean, which follows the whole line. At 30 dB it
+stays within 0.010 of the envelope over the same span. At 40 samples per
+symbol the estimate is held after about 10 time constants, so at a
+pair's threshold it follows the line of such a payload nearly as far as
+the input mean does.
 
 The estimate is held from the start of PLL, 812 symbols after the start
 of acquisition at the top rate (acquisition plan chapter), about 4,060
-samples at 5 samples per symbol. That is 2.5 time constants at the reset
-shift, so up to 0.09 of an offset is still in the estimate's error then.
+samples at 5 samples per symbol. With the gears at the reset shift about
+0.16 of an offset is still in the estimate's error then.
 The reference model gives the figures below at that point, at 5 samples
 per symbol, with the reset settings, an envelope of 0.25 of full scale
 and seeds 1 to 4 (``make analysis``). Each is the magnitude of the
@@ -265,7 +284,7 @@ its threshold, the float model's 1e-3 point.
      - 30 dB
      - 0.14 to 0.60
      - 0.084 to 0.380
-     - 0.001 to 0.005
+     - at most 0.002
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 30 dB
@@ -277,98 +296,98 @@ its threshold, the float model's 1e-3 point.
      - 30 dB
      - 0.88, 0.82
      - 0.516 to 0.556
-     - 0.006 to 0.012
+     - at most 0.002
    * - random data, no offset
      - each pair
      - 30 dB
      - 0.015 to 0.062
      - 0.008 to 0.039
-     - at most 0.003
+     - at most 0.002
    * - bad input
      - each pair, and +Rs/64
      - 30 dB
      - 0.015 to 0.076
      - 0.001 to 0.072
-     - 0.012 to 0.019
+     - 0.020 to 0.027
    * - fill (+1, +3, −1, −3), zero offset
      - {4/16,5/16}
      - 9.13 dB
      - 0.60
      - 0.376 to 0.388
-     - 0.252 to 0.267
+     - 0.200 to 0.216
    * - fill (+1, +3, −1, −3), zero offset
      - {5/16,6/16}
      - 8.00 dB
      - 0.45
      - 0.282 to 0.294
-     - 0.200 to 0.213
+     - 0.162 to 0.173
    * - fill (+1, +3, −1, −3), zero offset
      - {9/16,10/16}
      - 5.78 dB
      - 0.14
      - 0.081 to 0.091
-     - 0.026 to 0.071
+     - 0.028 to 0.062
    * - fill 0x02, +Rs/64
      - {4/16,5/16}
      - 9.13 dB
      - 0.375
      - 0.230 to 0.236
-     - 0.054 to 0.080
+     - 0.053 to 0.077
    * - fill 0x2A, −Rs/64
      - {4/16,5/16}
      - 9.13 dB
      - 0.88
      - 0.547 to 0.559
-     - 0.446 to 0.453
+     - 0.345 to 0.353
    * - fill 0x2A, −Rs/64
      - {5/16,6/16}
      - 8.00 dB
      - 0.82
      - 0.507 to 0.521
-     - 0.430 to 0.439
+     - 0.342 to 0.349
    * - random data, no offset
      - {4/16,5/16}
      - 9.13 dB
      - 0.016 to 0.053
      - 0.012 to 0.043
-     - 0.002 to 0.030
+     - 0.004 to 0.024
    * - random data, no offset
      - {5/16,6/16}
      - 8.00 dB
      - 0.022 to 0.038
      - 0.010 to 0.034
-     - 0.013 to 0.020
+     - 0.010 to 0.018
    * - random data, no offset
      - {9/16,10/16}
      - 5.78 dB
      - 0.015 to 0.062
      - 0.009 to 0.038
-     - 0.016 to 0.036
+     - 0.019 to 0.032
    * - bad input
      - {4/16,5/16}, and +Rs/64
      - 9.13 dB
      - 0.016 to 0.076
      - 0.005 to 0.074
-     - 0.019 to 0.046
+     - 0.025 to 0.046
    * - bad input
      - {5/16,6/16}
      - 8.00 dB
      - 0.022 to 0.038
      - 0.024 to 0.068
-     - 0.014 to 0.040
+     - 0.025 to 0.042
    * - bad input
      - {9/16,10/16}
      - 5.78 dB
      - 0.015 to 0.062
      - 0.003 to 0.047
-     - 0.012 to 0.030
+     - 0.012 to 0.047
 
-At 30 dB the estimate follows at most 0.012 of the envelope of a line. At
-each pair's threshold it follows up to 0.27 of the envelope on the fill at
-zero offset and 0.45 on 0x2A at −Rs/64, where the input mean follows
+At 30 dB the estimate follows at most 0.002 of the envelope of a line. At
+each pair's threshold it follows up to 0.22 of the envelope on the fill at
+zero offset and 0.35 on 0x2A at −Rs/64, where the input mean follows
 0.56. On random data and on the bad-input channel its error at the
 threshold is within the spread of the input mean's, and at 30 dB it is
-smaller.
+smaller than the input mean's largest.
 
 From the reset gain of 1.0 the part of the offset left at the start of PLL
 does not depend on the input level (the same channel without the clip,
@@ -383,16 +402,16 @@ pair {4/16,5/16}, 30 dB, seeds 1 to 4):
      - This estimate (of the offset)
    * - 0.25
      - 0.264 to 0.557
-     - 0.074 to 0.091
+     - 0.143 to 0.166
    * - 0.08
      - 0.265 to 0.558
-     - 0.074 to 0.088
+     - 0.119 to 0.131
    * - 0.05
      - 0.265 to 0.561
-     - 0.054 to 0.067
+     - 0.106 to 0.119
    * - 0.02
      - 0.256 to 0.555
-     - 0.063 to 0.076
+     - 0.110 to 0.124
 
 The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
 held from PLL on (``sync_dc_freeze``, the synchronization controller
@@ -668,8 +687,8 @@ clipped-run trigger.
 
 The DC step of a sample is formed by a pipeline of its own
 (``pcpm_in_dc``) from the gained sample, the corrected sample and the
-blanker decision of stage 5: partial products of the squares by the bytes
-of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
+blanker decision of stage 5: the geared shift and the gear's count, and
+partial products of the squares by the bytes of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
 clamp's mask from the same M (c4), the update of M, ε and W (c5), partial
 products of ε by the bytes of y (c6), the products (c7), and the step
 shifted by W, saturated and written into one of four slots (c8).
@@ -683,8 +702,8 @@ sample order, so the delay is three samples at every spacing.
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, M to 2^25, the step slots to 0, A to 2^16, and h, r, k, b and
-c to 0. ``s_axis_tready`` is low during
+E to 0, M to 2^25, the step slots to 0, the gear to 2 with its count
+at 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -722,7 +741,7 @@ below.
    * - DC loop gain and shift range
      - with the gain held at 1.0, a tone of 1,000 LSB (M of 2^20) finds
        an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
-       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 6)
+       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
        settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600
        samples into a cold start on a tone of 300 LSB leaves the estimate
        within 150 LSB of 0
