@@ -43,6 +43,9 @@ CASES = [
     ("bad input, random data", 1, None, 0.0, 0.02 - 0.015j, 0.10),
     ("bad input, random data", 2, None, 0.0, 0.02 - 0.015j, 0.10),
     ("bad input, random data, +Rs/64", 0, None, RS64, 0.02 - 0.015j, 0.10),
+    ("random data, no offset", 0, None, 0.0, 0j, 0.0),
+    ("random data, no offset", 1, None, 0.0, 0j, 0.0),
+    ("random data, no offset", 2, None, 0.0, 0j, 0.0),
 ]
 
 

@@ -15,6 +15,8 @@ LEAD_MIN = 16              # smallest leading one of M the step is scaled for
 SHIFT_MIN = 5              # smallest DC shift, with margin on stability
 STEP_MAX = (1 << 34) - 1   # step range, 35 bits
 STEP_DELAY = 3             # samples from a step to the sample that applies it
+GEAR_START = 2             # gear after reset and while disabled
+GEAR_WAIT = 256            # moving samples of gear 2, for M to settle
 
 
 def sat16(value):
@@ -25,12 +27,19 @@ def sat_step(value):
     return max(-STEP_MAX - 1, min(STEP_MAX, value))
 
 
-def working_shift(power, dc_shift):
-    """Right shift of the scaled step: the DC shift, at least SHIFT_MIN,
-    plus the leading one of the modulus mean M, at least LEAD_MIN, so that
-    the loop gain is M / 2^lead times 2^-shift whatever the level."""
+def geared_shift(dc_shift, gear):
+    """DC shift in use: the register's, at least SHIFT_MIN, one lower in
+    gear 1 and never below SHIFT_MIN."""
+    shift = max(SHIFT_MIN, dc_shift)
+    return shift - 1 if gear == 1 and shift > SHIFT_MIN else shift
+
+
+def working_shift(power, shift):
+    """Right shift of the scaled step: the geared DC shift plus the leading
+    one of the modulus mean M, at least LEAD_MIN, so that the loop gain is
+    M / 2^lead times 2^-shift whatever the level."""
     lead = max(LEAD_MIN, power.bit_length() - 1)
-    return max(SHIFT_MIN, dc_shift) + lead - LEAD_REF + STEP_LEFT - 3
+    return shift + lead - LEAD_REF + STEP_LEFT - 3
 
 
 def sat_modulus(error, power):
@@ -81,6 +90,8 @@ class InputStage:
     est: list = field(default_factory=lambda: [0, 0])
     power: int = P_RESET
     steps: list = field(default_factory=lambda: [[0, 0]] * STEP_DELAY)
+    gear: int = GEAR_START
+    gear_count: int = 0
     acc: int = 1 << 16
     hold: int = 0
     run: int = 0
@@ -141,11 +152,24 @@ class InputStage:
         # corrected sample, none on a blanked, frozen or disabled sample
         power = g[0] * g[0] + g[1] * g[1]
         modulus_error = power - self.power
-        step_shift = working_shift(self.power, s.dc_shift)
+        shift = geared_shift(s.dc_shift, self.gear)
+        step_shift = working_shift(self.power, shift)
         error16 = sat16(sat_modulus(modulus_error, self.power) >> E_SHIFT)
         if not blank:
             self.power += modulus_error >> P_SHIFT
         moves = s.dc_enable and not s.dc_freeze and not blank
+
+        # gear: GEAR_START while disabled, 2 for GEAR_WAIT moving samples,
+        # 1 for 2^shift, then 0
+        if not s.dc_enable:
+            self.gear = GEAR_START
+            self.gear_count = 0
+        elif moves and self.gear != 0:
+            if self.gear_count == (GEAR_WAIT if self.gear == 2 else 1 << shift) - 1:
+                self.gear -= 1
+                self.gear_count = 0
+            else:
+                self.gear_count += 1
         self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) if moves else 0
                            for v in y])
         self.blanking = blank
