@@ -340,6 +340,7 @@ module pcpm_in #(
   reg                    in_clip_s3;
   reg signed [   SW-1:0] in_y_i_s3;
   reg signed [   SW-1:0] in_y_q_s3;
+  reg                    in_dc_enable_s3;
   reg                    in_dc_move_s3;
   reg        [      3:0] in_dc_shift_s3;
 
@@ -359,6 +360,7 @@ module pcpm_in #(
       in_clip_s3        <= 1'b0;
       in_y_i_s3         <= {SW{1'b0}};
       in_y_q_s3         <= {SW{1'b0}};
+      in_dc_enable_s3   <= 1'b0;
       in_dc_move_s3     <= 1'b0;
       in_dc_shift_s3    <= 4'd0;
     end else begin
@@ -377,6 +379,7 @@ module pcpm_in #(
         in_clip_s3        <= in_clip_s2;
         in_y_i_s3         <= in_y_i_s2;
         in_y_q_s3         <= in_y_q_s2;
+        in_dc_enable_s3   <= in_dc_enable_s0;
         in_dc_move_s3     <= in_dc_enable_s0 & ~in_dc_freeze_s0;
         in_dc_shift_s3    <= in_dc_shift_s0;
       end
@@ -512,6 +515,7 @@ module pcpm_in #(
       .dc_y_i   (in_y_i_s4),
       .dc_y_q   (in_y_q_s4),
       .dc_blank (in_blank_now),
+      .dc_enable(in_dc_enable_s3),
       .dc_move  (in_dc_move_s3),
       .dc_shift (in_dc_shift_s3),
       .dc_take  (in_v_s2),

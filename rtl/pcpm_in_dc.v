@@ -9,7 +9,10 @@
 // of the signal itself is not. The step is scaled by a power of two from the
 // leading one of the running mean, so that the loop gain does not depend on
 // the signal level, and the DC shift is taken as at least SHIFT_MIN, which
-// keeps the loop stable with margin. The step of sample n is taken by sample
+// keeps the loop stable with margin. After reset, and after DC removal was
+// off, the shift is lowered by one for 2^shift moving samples, once M has
+// had 256 samples to settle, so that more of an offset is removed by the
+// start of PLL. The step of sample n is taken by sample
 // n + 3 at its estimate update, so the result does not depend on the spacing
 // of the samples.
 
@@ -28,6 +31,7 @@ module pcpm_in_dc #(
     input  wire signed [      15:0] dc_y_i,
     input  wire signed [      15:0] dc_y_q,
     input  wire                     dc_blank,
+    input  wire                     dc_enable,
     input  wire                     dc_move,
     input  wire        [       3:0] dc_shift,
     // One strobe per sample at its estimate update, taking a step
@@ -70,6 +74,42 @@ module pcpm_in_dc #(
   // least 2^17 and at most 2^27, the most a 16-bit error after E_SHIFT holds
   localparam [POW_W-1:0] LIM_FLOOR = 32'h0001_FFFF;
   localparam [POW_W-1:0] LIM_CEIL = 32'h07FF_FFFF;
+  localparam [1:0] GEAR_START = 2'd2;
+  localparam integer GEAR_CNT_W = 15;
+  // Samples of the first gear, four time constants of M from its reset value
+  localparam [GEAR_CNT_W-1:0] GEAR_WAIT_LAST = 15'd255;
+
+  // ==========================================================================
+  // Gear of the DC shift
+  // ==========================================================================
+  // Gear 2 keeps the shift while M settles, gear 1 lowers it by one for
+  // 2^shift moving samples, and gear 0 keeps it from then on.
+  reg  [           1:0] dc_gear;
+  reg  [GEAR_CNT_W-1:0] dc_gear_cnt;
+  wire [   SHIFT_W-1:0] dc_shift_floor = (dc_shift < SHIFT_MIN) ? SHIFT_MIN : dc_shift;
+  wire                  dc_gear_fast = (dc_gear == 2'd1) && (dc_shift_floor != SHIFT_MIN);
+  wire [   SHIFT_W-1:0] dc_shift_geared = dc_gear_fast ? dc_shift_floor - 1'b1 : dc_shift_floor;
+  // Last count of gear 1: 2^shift - 1, the shift at most 14
+  wire [GEAR_CNT_W-1:0] dc_gear_last = (dc_gear == 2'd2) ? GEAR_WAIT_LAST :
+      ({{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_shift_geared) - 1'b1;
+  wire                  dc_gear_moves = dc_valid & dc_move & ~dc_blank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_gear     <= GEAR_START;
+      dc_gear_cnt <= {GEAR_CNT_W{1'b0}};
+    end else if (dc_valid && !dc_enable) begin
+      dc_gear     <= GEAR_START;
+      dc_gear_cnt <= {GEAR_CNT_W{1'b0}};
+    end else if (dc_gear_moves && dc_gear != 2'd0) begin
+      if (dc_gear_cnt == dc_gear_last) begin
+        dc_gear     <= dc_gear - 2'd1;
+        dc_gear_cnt <= {GEAR_CNT_W{1'b0}};
+      end else begin
+        dc_gear_cnt <= dc_gear_cnt + 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Stage 1: partial products of the squares by the bytes of each half
@@ -108,7 +148,7 @@ module pcpm_in_dc #(
         dc_y_q_c1     <= dc_y_q;
         dc_blank_c1   <= dc_blank;
         dc_move_c1    <= dc_move & ~dc_blank;
-        dc_shift_c1   <= (dc_shift < SHIFT_MIN) ? SHIFT_MIN : dc_shift;
+        dc_shift_c1   <= dc_shift_geared;
       end
     end
   end

@@ -165,6 +165,8 @@ module tb_in;
   longint  m_dc_i;
   longint  m_dc_q;
   longint  m_pow;
+  int      m_gear;
+  int      m_gear_cnt;
   longint  m_step_i   [$];
   longint  m_step_q   [$];
   int      m_acc;
@@ -189,11 +191,15 @@ module tb_in;
   localparam int SHIFT_MIN = 5;
   localparam longint STEP_MAX = (64'sd1 <<< 34) - 1;
   localparam int STEP_DELAY = 3;
+  localparam int GEAR_START = 2;
+  localparam int GEAR_WAIT = 256;
 
   function automatic void model_reset();
     m_dc_i = 0;
     m_dc_q = 0;
     m_pow  = P_RESET;
+    m_gear = GEAR_START;
+    m_gear_cnt = 0;
     m_step_i.delete();
     m_step_q.delete();
     repeat (STEP_DELAY) begin
@@ -246,6 +252,7 @@ module tb_in;
     int err16;
     int lead;
     int wsh;
+    int dsh;
     bit over, locked, trigger, want, level_step, blank;
     bit rail_i, rail_q, start, clip, moves;
 
@@ -309,18 +316,31 @@ module tb_in;
     // DC step: modulus error of the gained sample times the corrected one
     power = longint'(g_i) * g_i + longint'(g_q) * g_q;
     merr = power - m_pow;
-    // working shift: DC shift of at least SHIFT_MIN, plus the leading one
-    // of M of at least LEAD_MIN
+    // working shift: DC shift of at least SHIFT_MIN, one lower in gear 1
+    // but still at least SHIFT_MIN, plus the leading one of M of at least
+    // LEAD_MIN
     lead = LEAD_MIN;
     for (int b = LEAD_MIN + 1; b < 32; b++) if (m_pow[b]) lead = b;
-    wsh = ((int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift)) + lead - LEAD_REF +
-        STEP_LEFT - 3;
+    dsh = (int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift);
+    if (m_gear == 1 && dsh > SHIFT_MIN) dsh--;
+    wsh = dsh + lead - LEAD_REF + STEP_LEFT - 3;
     if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
     // error clamped to twice the power of two of M's leading one
     if (merr > (64'sd1 <<< (lead + 1)) - 1) merr = (64'sd1 <<< (lead + 1)) - 1;
     if (merr < -(64'sd1 <<< (lead + 1))) merr = -(64'sd1 <<< (lead + 1));
     err16 = sat16(merr >>> E_SHIFT);
     moves = reg_dc_enable && !sync_dc_freeze && !blank;
+    if (!reg_dc_enable) begin
+      m_gear     = GEAR_START;
+      m_gear_cnt = 0;
+    end else if (moves && m_gear != 0) begin
+      if (m_gear_cnt == ((m_gear == 2) ? GEAR_WAIT : 1 << dsh) - 1) begin
+        m_gear--;
+        m_gear_cnt = 0;
+      end else begin
+        m_gear_cnt++;
+      end
+    end
     m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) : 0);
     m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) : 0);
 
