@@ -68,10 +68,12 @@ real acq_sample_phase_base;
 real acq_input_ratio = 1.0;
 
 function automatic string acq_trace_loops();
-  return $sformatf("NCO %0.5f true %0.5f average %0.5f of Rs, timing integrator %0d, sampling phase %0.3f",
+  return $sformatf({"NCO %0.5f true %0.5f average %0.5f of Rs, timing integrator %0d, sampling phase %0.3f, ",
+                    "DC %0d %0d, gain %0d"},
                    real'($signed(u_dut.nco_freq)) * 4.0 / 4294967296.0, channel.freq_offset,
                    real'($signed(u_dut.u_sync.u_ctrl.u_freq.freq_mean)) * 4.0 / 4294967296.0,
-                   $signed(u_dut.sync_timing_int), acq_sample_phase);
+                   $signed(u_dut.sync_timing_int), acq_sample_phase, $signed(u_dut.in_dc_i),
+                   $signed(u_dut.in_dc_q), u_dut.in_agc_gain);
 endfunction
 
 task automatic acq_trace();
