@@ -532,7 +532,7 @@ given number of bits.
        envelope on the fill at zero offset and 0.35 on fill 0x2A at
        −Rs/64. At a pair's threshold and a high input ratio, where the
        estimate runs for many time constants before PLL, it follows such a
-       line nearly as far as an input mean does. Its time constant is
+       line as far as an input mean does. Its time constant is
        2^(S−1) to 2^S input samples at every input level and AGC
        reference level, about 0.81 times 2^S at the reset reference, down
        to a signal envelope of 1/128 of full scale after the gain. After
@@ -543,7 +543,8 @@ given number of bits.
        states IDLE, SEARCH and FINE only. It is held from PLL on, in PLL,
        VERIFY, TRACK and LOST, so no DC change after acquisition is
        followed, and a DC offset that changes then is not removed until
-       the next acquisition.
+       the next acquisition. A line of the payload that was followed
+       before PLL stays in the held estimate for the whole lock.
    * - 0x084
      - IN_AGC
      - 0x0166_2000

@@ -204,6 +204,13 @@ level the AGC sets, A² = 2^25.3 at the reset REF of 0x2000, and the time
 constant is 0.81·2^S\ :sub:`g` samples: 3,300 at the reset shift of 12
 (660 symbols at 5 samples per symbol, 83 at 40), and 1,650 in gear 1.
 
+Noise does not lengthen these time constants. M takes in the noise power
+σ² per sample, and so does the restoring part of ε·y, which averages to
+(A² + σ²)δ for a circular noise. In the model the part of an offset left
+at the start of PLL at the float 1e-3 points of pairs {4/16,5/16} and
+{9/16,10/16} is 0.11 and 0.16, against 0.15 at 30 dB (random data, 5
+samples per symbol, mean error over seeds 1 to 8).
+
 Gear 1 halves the time constant for 1.2 of its time constants, so more of
 an offset is removed before the estimate is held at the start of PLL. At
 the reset shift the gears end 2,304 samples after reset (461 symbols at 5
@@ -251,8 +258,22 @@ seed 1, the DC part of ``make analysis`` over that span), against 0.88
 and 0.60 for the input mean, which follows the whole line. At 30 dB it
 stays within 0.010 of the envelope over the same span. At 40 samples per
 symbol the estimate is held after about 10 time constants, so at a
-pair's threshold it follows the line of such a payload nearly as far as
-the input mean does.
+pair's threshold it follows the line of such a payload as far as the
+input mean does, 0.79 to 0.89 of the envelope of 0x2A. The noise per sample also grows with the input
+ratio, so at 40 samples per symbol and the reset shift the estimate has
+followed 0.17 of the envelope of fill 0x2A at −Rs/64 at 30 dB by the
+start of PLL, and on random data at the float 1e-3 point of pair
+{4/16,5/16} it wanders 0.08 to 0.09 of the envelope. A shift of 15 brings
+these to 0.031 and 0.013 to 0.030 (the DC part of ``make analysis`` at 40
+samples per symbol, seeds 1 and 2).
+
+While the AGC gain moves, M lags Q, and the step follows the input mean
+in proportion to the mean of e. From the reset gain on a weak input this
+leaves 0.06 of the envelope of fill 0x2A followed at 30 dB at 0.005 of
+full scale, against at most 0.002 at 0.25. A burst that the blanker does
+not catch while the gain still rises lifts M far above A², and the step
+then works against the input mean until M has come back, which moves the
+estimate along a line.
 
 The estimate is held from the start of PLL, 812 symbols after the start
 of acquisition at the top rate (acquisition plan chapter), about 4,060
@@ -415,7 +436,10 @@ pair {4/16,5/16}, 30 dB, seeds 1 to 4):
 
 The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
 held from PLL on (``sync_dc_freeze``, the synchronization controller
-chapter), so in VERIFY, TRACK and LOST no DC change is followed.
+chapter), so in PLL, VERIFY, TRACK and LOST no DC change is followed. A
+line of the payload that was followed before PLL stays in the held
+estimate for the whole lock, where it is a tone at the carrier offset
+after derotation, until a loss of lock or a restart.
 
 4.2 Gain
 --------
