@@ -87,11 +87,16 @@ def input_mean(words):
 
 
 def main():
+    global SPS, MEAN_SHIFT
     parser = argparse.ArgumentParser()
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2])
     parser.add_argument("--span", type=int, default=SPAN, help="symbols to the freeze")
+    parser.add_argument("--sps", type=int, default=SPS, help="input samples per symbol")
+    parser.add_argument("--shift", type=int, default=MEAN_SHIFT, help="DC shift of both estimators")
+    parser.add_argument("--only", help="run only the cases whose label starts with this")
     args = parser.parse_args()
-    settings = conditioner.settings_from_registers()
+    SPS, MEAN_SHIFT = args.sps, args.shift
+    settings = conditioner.settings_from_registers(in_dc=0x100 | args.shift)
     print("DC estimate error after %d symbols at %d samples per symbol, reset settings, as a"
           % (args.span, SPS))
     print("fraction of the envelope; line = |mean| of the noiseless payload, DC = the offset.")
@@ -99,6 +104,8 @@ def main():
         "case", "pair", "Eb/N0", "seed", "line", "DC", "input mean", "conditioner"))
     for threshold in (False, True):
         for label, pair, fill, offset, dc, clip in CASES:
+            if args.only and not label.startswith(args.only):
+                continue
             ebn0_db = THRESHOLD_EBN0[pair] if threshold else 30.0
             for seed in args.seeds:
                 words, envelope, dc_lsb, line = words_of(pair, fill, offset, dc, clip, seed,
