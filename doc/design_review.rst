@@ -2136,6 +2136,110 @@ were reviewed from the requirements and the chapters alone.
        at 7.9 and on the model row at 5 were not rechecked.
      - none (text)
 
+1.28 Review of the constant-modulus DC estimate, second round
+-------------------------------------------------------------
+
+Section 4.1 of the input conditioning chapter and the IN_DC and DC_EST
+rows of the interface specification were reviewed from the requirements
+and those chapters alone, in the form that restored the constant-modulus
+estimate of section 1.24 at half its time constant. The reviewer checked
+the figures with an integer model of the section and a float transmitter
+with noise, DC offset, clipping and bursts. That form failed the unit case
+of an offset on a swinging phase (65 LSB off against 60), so before the
+findings were answered it was replaced by a gear on the shift: the time
+constant of section 1.24, halved for 2^(S−1) moving samples once the
+modulus mean has had 256 samples to settle after reset. The answers give
+the figures of the geared estimate, and the hold from PLL on is unchanged.
+The test column names the runs made on the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DC-A
+     - At 40 input samples per symbol the noise per sample is eight times
+       that at 5, and the estimate follows 0.29 to 0.32 of the envelope
+       of fill 0x2A at −Rs/64 at 30 dB by the start of PLL, and wanders
+       0.08 to 0.15 on random data at each pair's threshold, which is
+       then held for the lock.
+     - serious
+     - Not repaired. The geared estimate follows 0.17 and wanders 0.08
+       to 0.09 at the reset shift. A shift of 15, which a change of the
+       rate plan under way sets at 40 samples per symbol, gives 0.031
+       and 0.013 to 0.030. The sums over R input samples that the
+       reviewer proposed were not built. The figures are in the chapter
+       and the limit is listed (``in:dc_line``).
+     - ``make analysis`` (DC part at 40 samples per symbol)
+   * - DC-B
+     - A line followed before PLL is held for the whole lock: 0.45 of
+       the envelope on 0x2A at the threshold of pair {4/16,5/16}, about
+       6 dB below the operating point once the payload turns to data.
+     - serious
+     - Not repaired, because the hold from PLL on is required. The
+       geared estimate holds up to 0.35 of the envelope there. The
+       chapter and IN_DC state that a followed line stays for the lock,
+       and the limit is listed (``in:dc_hold_line``).
+     - ``make analysis`` (DC part)
+   * - DC-C
+     - While the AGC gain moves, M lags Q, and the step follows the input
+       mean: a cold start on 0x2A at 30 dB leaves 0.026, 0.065 and 0.117
+       of the envelope at 0.02, 0.01 and 0.005 of full scale, and a
+       +20 dB level step 412 symbols before PLL leaves 0.10.
+     - moderate
+     - In part. Gear 2 keeps the register's shift while M settles from
+       its reset value, which leaves 0.013 to 0.019 at 0.01 and 0.02 of
+       full scale, 0.06 at 0.005 and 0.014 after the level step (model,
+       seeds 1 and 2). The scaling of M by each gain change was not
+       built. Stated in the chapter and listed (``in:dc_agc_bias``).
+     - ``unit_in`` (weak tone), reference model by hand
+   * - DC-D
+     - A 20 dB burst under the blanker's level while the AGC still rises
+       on a weak input lifts M about fifty-fold, and the step then works
+       against the input mean: 0.13 to 0.18 of the envelope on 0x2A at
+       0.02 of full scale.
+     - moderate
+     - Not repaired. The proposed gate (no step and no M update for Q
+       above 8 M, M loaded after 64 such samples) brought the burst
+       cases to 0.009 to 0.058 in the model but raised the level step
+       case of DC-C from 0.014 to 0.061, so it was not built. Stated in
+       the chapter and listed (``in:dc_burst_weak``).
+     - reference model by hand
+   * - DC-E
+     - The AGC sets the total level, so M includes the noise power, and
+       the loop was said to slow by A²/(A² + σ²) at the threshold
+       (0.128 of an offset left at PLL against up to 0.09 stated).
+     - minor
+     - Not confirmed on the geared estimate. The restoring part of ε·y
+       also takes the noise power, and the model leaves 0.11 and 0.16 of
+       an offset at the float 1e-3 points of pairs {4/16,5/16} and
+       {9/16,10/16} against 0.15 at 30 dB. The chapter states these
+       figures and IN_DC the 0.16 of the reset shift.
+     - reference model by hand (seeds 1 to 8)
+   * - DC-F
+     - The time constant was called half that of an input mean at the
+       same shift, where the ratio is a quarter to a half.
+     - minor
+     - The sentence went with the halved time constant.
+     - none (text)
+
+The acquisition trials that the estimate of section 1.24 lost were traced
+against the input mean on the same seeds. Each turned on a round that
+passed or failed at the threshold, after the two estimates had wandered
+apart by no more than both wander on random data (about 2% of the
+envelope at 5 input samples per symbol and 8% at 40): a timing walk in
+PLL that entered TRACK on a wound-up integrator and lost lock
+(``wrong_hyp`` of pair {4/16,5/16}), a first verify that restarted and
+ended 150 symbols later, so that the fourth round came too late
+(``low_rate`` of pair {4/16,5/16}), and the outcome of the rounds on noise
+alone relative to the end of the fade (``fail_first`` of pair
+{9/16,10/16}). The geared estimate passes those trials and misses seed 3
+of ``fail_first`` of pair {5/16,6/16} instead (``acq:fail_first:pair1``).
+
 2. Status
 =========
 
