@@ -2240,6 +2240,18 @@ alone relative to the end of the fade (``fail_first`` of pair
 {9/16,10/16}). The geared estimate passes those trials and misses seed 3
 of ``fail_first`` of pair {5/16,6/16} instead (``acq:fail_first:pair1``).
 
+The bad-input ratio of pair {4/16,5/16} was split on the geared estimate:
+2.56 times clean with every impairment on seeds 1 to 3, 1.13 with the DC
+offset alone (1.18 on the input mean), 1.07 with the clip alone and 2.19
+with the bursts alone, whose runs hold the same estimate as the clean
+ones. Over seeds 1 to 24 at 40,000 bits the geared estimate reads 2.59
+times clean with 15.6 errors added per burst and the input mean 2.61 with
+17.9, with lower clean and bad-input BER on the geared estimate, so the
+rise on three seeds is their draw and not the estimate (``in:dc_ber``).
+Leaving the rail samples out of the update, the first idea against the
+clip, leaves more of the offset in the model at every clip fraction from
+10% to 40%, and was not built.
+
 2. Status
 =========
 
