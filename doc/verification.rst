@@ -457,8 +457,9 @@ emulation and the interface rules are listed below.
        judgement releases these cold starts.
        ``accept_cold_fill02_idx0_seed2`` runs the fill 0x02 (symbols -3,
        -3, -3, +1), a released period-four payload, with pair
-       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycles
-       after the release (a listed known issue).
+       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycled
+       after the release while the DC removal took the input mean and
+       followed the fill's line.
        Each delivered frame is checked on its own: tuser on its first byte,
        tlast on its last, the full length unless a poll saw a loss or an
        overflow, its bits aligned with a frame start of the sent stream and

@@ -1203,8 +1203,9 @@ The timing detector is therefore not the cause, and no change of it or of
 its gate is proposed. The fix belongs to the DC removal of the input
 conditioning (for example holding the DC estimate once the controller
 reaches TRACK, or a slower estimator), with its own analysis of the DC
-offsets that the input must follow (Known issues,
-``accept_cold_fill02_idx0_seed2`` and ``in:dc_line``).
+offsets that the input must follow (Known issues, ``in:dc_line``). The
+constant-modulus DC estimate of the input conditioning chapter (section
+4.1) does not follow the line at 30 dB, and the row passes on it.
 
 3.7 Fill stable points
 ----------------------
