@@ -2171,9 +2171,12 @@ The test column names the runs made on the change.
      - Not repaired. The geared estimate follows 0.17 and wanders 0.08
        to 0.09 at the reset shift. A shift of 15, which a change of the
        rate plan under way sets at 40 samples per symbol, gives 0.031
-       and 0.013 to 0.030. The sums over R input samples that the
-       reviewer proposed were not built. The figures are in the chapter
-       and the limit is listed (``in:dc_line``).
+       and 0.013 to 0.030, but the shift field stops at 15, so above 40
+       samples per symbol the span in symbols falls again (92 symbols at
+       287.5). The sums over R input samples that the reviewer proposed,
+       which would hold the span at every ratio, were not built. The
+       figures are in the chapter and the limit is listed
+       (``in:dc_line``).
      - ``make analysis`` (DC part at 40 samples per symbol)
    * - DC-B
      - A line followed before PLL is held for the whole lock: 0.45 of
