@@ -242,30 +242,30 @@ clip does. In the model, leaving them out raises the error on the
 bad-input channel at each pair's threshold.
 
 Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
-where L is the mean of the signal, so at a low signal-to-noise ratio a part
-of a line is still followed, and more where the signal's phase covers less
-of the circle. On a payload whose phase covers only an arc the estimate
-also converges more slowly along the line, and from an estimate further
-from the offset than the envelope it can settle at another point: the unit
-test's phase swinging by ±60 degrees converges about 16 times more slowly
-along the line, and from an estimate 1.3 envelopes away it settled 0.62
-envelopes off. Along the line of such a payload the noise term therefore
-outweighs the restoring step, and at a pair's threshold the estimate is
-still moving toward the line when it is held. After 4,000 symbols at 5
-samples per symbol it has followed 0.79 of the envelope on fill 0x2A at
-−Rs/64 and 0.38 on the fill at zero offset (pair {4/16,5/16}, 9.13 dB,
-seed 1, the DC part of ``make analysis`` over that span), against 0.88
-and 0.60 for the input mean, which follows the whole line. At 30 dB it
-stays within 0.010 of the envelope over the same span. At 40 samples per
-symbol the estimate is held after about 10 time constants, so at a
-pair's threshold it follows the line of such a payload as far as the
-input mean does, 0.79 to 0.89 of the envelope of 0x2A. The noise per sample also grows with the input
-ratio, so at 40 samples per symbol and the reset shift the estimate has
-followed 0.17 of the envelope of fill 0x2A at −Rs/64 at 30 dB by the
-start of PLL, and on random data at the float 1e-3 point of pair
-{4/16,5/16} it wanders 0.08 to 0.09 of the envelope. A shift of 15 brings
-these to 0.031 and 0.013 to 0.030 (the DC part of ``make analysis`` at 40
-samples per symbol, seeds 1 and 2).
+where L is the mean of the signal, so at a low signal-to-noise ratio a
+part of a line is still followed, and more where the signal's phase covers
+less of the circle. On a payload whose phase covers only an arc the
+estimate also converges more slowly along the line, and from an estimate
+further from the offset than the envelope it can settle at another point:
+the unit test's phase swinging by ±60 degrees converges about 16 times
+more slowly along the line, and from an estimate 1.3 envelopes away it
+settled 0.62 envelopes off. Along the line of such a payload the noise
+term therefore outweighs the restoring step, and at a pair's threshold the
+estimate is still moving toward the line when it is held. After 4,000
+symbols at 5 samples per symbol it has followed 0.79 of the envelope on
+fill 0x2A at −Rs/64 and 0.38 on the fill at zero offset (pair {4/16,5/16},
+9.13 dB, seed 1, the DC part of ``make analysis`` over that span), against
+0.88 and 0.60 for the input mean, which follows the whole line. At 30 dB
+it stays within 0.010 of the envelope over the same span. At 40 samples
+per symbol the estimate is held after about 10 time constants, so at a
+pair's threshold it follows the line of such a payload as far as the input
+mean does, 0.79 to 0.89 of the envelope of 0x2A. The noise per sample also
+grows with the input ratio, so at 40 samples per symbol and the reset
+shift the estimate has followed 0.17 of the envelope of fill 0x2A at
+−Rs/64 at 30 dB by the start of PLL, and on random data at the float 1e-3
+point of pair {4/16,5/16} it wanders 0.08 to 0.09 of the envelope. A shift
+of 15 brings these to 0.031 and 0.013 to 0.030 (the DC part of ``make
+analysis`` at 40 samples per symbol, seeds 1 and 2).
 
 While the AGC gain moves, M lags Q, and the step follows the input mean
 in proportion to the mean of e. From the reset gain on a weak input this
