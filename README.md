@@ -161,15 +161,15 @@ earlier design say so.
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel, 400 bursts per pair | 2.36, 2.95 and 2.16 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
 | Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues); run on the timing loop change before the frame sync and loss scale merges | `make ber-coast` |
-| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
+| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40; the same on the constant-modulus DC estimate | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193; on the constant-modulus DC estimate 40, 40 and 40 of 40, frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return; on the constant-modulus DC estimate 40, 40 and 40 of 40, loss flagged at worst after 171, 190 and 202 symbols, frame-synced data at worst 2,801, 1,586 and 2,127 symbols after the return | `make acq-trials` |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 and 0.12 and 0.29 pooled at 7.9 and 16, with single seeds at 0.81 and 22 (known issue); the model reads up to 1.04e-3 late on one seed of the first pair (known issue); measured on the loss scale change before the timing loop and frame sync merges | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
-| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues); the first set alone on the constant-modulus DC estimate: 3, 3, 4 of 4 (known issues) | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found; the first set on the constant-modulus DC estimate: 6 of 6 | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial; at 0.5 Msym/s also on the constant-modulus DC estimate, the depth sets not run on it | `make acq-trials` |
+| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs, also on the constant-modulus DC estimate | `make acq-trials` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues); on the constant-modulus DC estimate 3, 3, 4 of 4 and 4, 3, 4 of 4 (known issues) | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found; on the constant-modulus DC estimate 6 of 6 and 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial, also on the constant-modulus DC estimate | `make acq-trials` |
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
 | Cold starts on periodic payloads, every pair, 30 dB | no wrong byte: the fills with a zero-frequency line (0x02 at +Rs/64, 0x2A at -Rs/64, and the fill at zero offset in `top_e2e_fill` and the two low-rate rows) pass on the constant-modulus DC estimate; the fill at zero offset frames within the bound on pair {5/16,6/16} and not on the other two at seed 1 (known issues); these rows alone were run on that estimate | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
