@@ -384,6 +384,10 @@ The fields of STATUS are listed below. They are read live.
    * - ``[16]``
      - EBN0_VALID
      - QM_EBN0 holds a valid estimate (section 9)
+   * - ``[17]``
+     - DC_SEL
+     - The constant-modulus DC estimate is removed in place of the input
+       mean (IN_DC)
    * - ``[19]``
      - FRM_HELD
      - Frame state LOCK or FLYWHEEL while its frames are held back: before
@@ -521,30 +525,24 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift S, 0 to 15, where 0 to 4 act as 5,
-       ``[8]`` DC removal enable. The estimate of each rail is a
-       constant-modulus estimate of the converter offset. It follows a DC
-       offset of the input, and a spectral line of a constant-envelope
-       signal at zero frequency only in part. At the start of PLL at the
-       top rate, in the cases of the input conditioning chapter, it has
-       followed at most 0.002 of the envelope of such a line at 30 dB
-       Eb/N0, and at each index pair's threshold Eb/N0 up to 0.22 of the
-       envelope on the fill at zero offset and 0.35 on fill 0x2A at
-       −Rs/64. At a pair's threshold and a high input ratio, where the
-       estimate runs for many time constants before PLL, it follows such a
-       line as far as an input mean does. Its time constant is
-       2^(S−1) to 2^S input samples at every input level and AGC
-       reference level, about 0.81 times 2^S at the reset reference, down
-       to a signal envelope of 1/128 of full scale after the gain. After
-       reset, and after DC removal was off, it is halved for 2^(S−1)
-       samples, once 256 samples have passed, with the shift not below 5.
-       At the reset shift about 0.16 of an offset is left at the start of
-       PLL at the top rate. It follows DC changes in the acquisition
-       states IDLE, SEARCH and FINE only. It is held from PLL on, in PLL,
-       VERIFY, TRACK and LOST, so no DC change after acquisition is
-       followed, and a DC offset that changes then is not removed until
-       the next acquisition. A line of the payload that was followed
-       before PLL stays in the held estimate for the whole lock.
+     - ``[3:0]`` DC estimator shift S, ``[8]`` DC removal enable. Each
+       rail has two estimates of the converter offset, an input mean with
+       a time constant of 2^S input samples and a constant-modulus
+       estimate with a time constant of 2^(S−1) to 2^S samples (S of 0 to
+       4 acting as 5 for it), about 0.81 times 2^S at the reset AGC
+       reference, halved for 2^(S−1) samples after the first 256 samples
+       after reset or after DC removal was off. The input mean is removed
+       unless the two differ by more than 1/8 of the signal envelope, in
+       which case the constant-modulus estimate is removed
+       (STATUS.DC_SEL). The input mean follows a spectral line of the
+       signal at zero frequency as well as an offset, and the
+       constant-modulus estimate follows such a line only in part, at most
+       0.002 of its envelope at 30 dB Eb/N0 by the start of PLL at the top
+       rate. Both estimates and the selection follow the input in IDLE,
+       SEARCH and FINE and are held from PLL to LOST, so a DC offset that
+       changes after acquisition is not removed until the next
+       acquisition, and a line of the payload that was followed before PLL
+       stays in the held estimate for the whole lock.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
@@ -713,7 +711,9 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
-       in the scale of the 16-bit left-justified input
+       in the scale of the 16-bit left-justified input. This is the
+       estimate that is removed, the input mean or the constant-modulus
+       estimate as STATUS.DC_SEL shows.
 
 4.6 Event counters
 ------------------

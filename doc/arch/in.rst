@@ -8,9 +8,11 @@ pcpm_in sample input and conditioning
 ``pcpm_in`` takes complex samples from the AXI4-Stream input port, removes
 their DC offset, scales them with a digital AGC and blanks impulses. Each
 accepted sample passes a fixed five-stage pipeline and leaves as one strobe
-on ``in_valid``. The AGC gain is updated once per sample, and each update
-completes before the next sample can need it. The DC estimate takes once
-per sample the step formed from the third sample before (section 4.1).
+on ``in_valid``. The AGC gain and the input mean are updated once per sample,
+and each update completes before the next sample can need it. The
+constant-modulus DC estimate takes once per sample the step formed from
+the third sample before, and the choice between the two DC estimates is
+the compare of the third sample before (section 4.1).
 The output therefore depends only on the sequence of accepted samples and
 the settings captured with them, never on the spacing between them.
 
@@ -138,21 +140,50 @@ time.
 4.1 DC removal
 --------------
 
-Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
-(E/2^16 input LSBs), reset to 0. The reported estimate is
-``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). A modulus mean M, a 32-bit
-unsigned value, is reset to 2^25. For sample m, with E and M as the
-earlier samples left them:
+Each rail has two estimates of the converter offset, the input mean
+E\ :sub:`a` and the constant-modulus estimate E\ :sub:`c`, each a 32-bit
+signed value with 16 fraction bits (E/2^16 input LSBs), reset to 0. A
+selection flag u, reset to 0, chooses the estimate E\ :sub:`u` that is
+removed (u = 0 the input mean, u = 1 the constant-modulus estimate). The
+reported estimate is ``in_dc`` = ⌊E\ :sub:`u` / 2^16⌋ (the upper 16 bits).
+For sample m, with the estimates, M and u as the earlier samples left
+them:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). With
-  ``reg_dc_enable`` = 0, y = x.
-* E then takes a step. With ``reg_dc_enable`` = 0, E becomes 0. Otherwise,
-  if ``sync_dc_freeze`` is 0, E becomes sat32(E + d\ :sub:`m−3`), where
-  d\ :sub:`m−3` is the step of the third sample before this one (0 for
-  the first three samples after reset) and sat32 clamps to
-  −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1, E is kept.
-* The step of this sample is formed from the gained sample g of section
-  4.2, before blanking: Q = g\ :sub:`I`\ ² + g\ :sub:`Q`\ ² and e = Q − M.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E\ :sub:`u` / 2^16⌋),
+  y\ :sub:`a` = sat16(x − ⌊E\ :sub:`a` / 2^16⌋) and
+  y\ :sub:`c` = sat16(x − ⌊E\ :sub:`c` / 2^16⌋), so y is y\ :sub:`u`.
+  With ``reg_dc_enable`` = 0, y = y\ :sub:`a` = y\ :sub:`c` = x.
+* g\ :sub:`a` and g\ :sub:`c` are y\ :sub:`a` and y\ :sub:`c` scaled by
+  the gain of this sample as in section 4.2. The gained sample g of the
+  output path is g\ :sub:`u`.
+
+The output path sees only y, so with u = 0 it is the same, sample for
+sample, as with the input mean alone.
+
+4.1.1 Input mean
+~~~~~~~~~~~~~~~~
+
+With ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and a sample that is
+not a sure blank (section 4.3), E\ :sub:`a` becomes
+E\ :sub:`a` + ⌊(x·2^16 − E\ :sub:`a`) / 2^S\ :sub:`dc`\ ⌋. Otherwise
+E\ :sub:`a` is kept, and with ``reg_dc_enable`` = 0 it becomes 0. The
+update keeps E\ :sub:`a` between its old value and x·2^16, so it needs no
+saturation. The time constant is 2^S\ :sub:`dc` samples. Shifts 0 to 4
+are used as written.
+
+4.1.2 Constant-modulus estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
+
+* E\ :sub:`c` takes a step. With ``reg_dc_enable`` = 0, E\ :sub:`c`
+  becomes 0. Otherwise, if ``sync_dc_freeze`` is 0, E\ :sub:`c` becomes
+  sat32(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
+  the third sample before this one (0 for the first three samples after
+  reset) and sat32 clamps to −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1,
+  E\ :sub:`c` is kept.
+* The step of this sample is formed from g\ :sub:`c`, before blanking:
+  Q = g\ :sub:`c,I`\ ² + g\ :sub:`c,Q`\ ² and e = Q − M.
   λ is the position of the leading one of M, at least 16 (λ = 16 for
   M < 2^17), and the error is clamped to
   e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
@@ -160,9 +191,12 @@ earlier samples left them:
   4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
   W = S\ :sub:`g` + λ − 19, 2 to 27, with the geared shift S\ :sub:`g`
   given below. On each rail the step is
-  d = sat35(⌊ε·y·2^9 / 2^W⌋), with sat35 clamping to −2^34..2^34 − 1, if
-  ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
-  blanked, and d = 0 otherwise.
+  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋), with sat35 clamping to
+  −2^34..2^34 − 1, if ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and
+  the sample is not blanked, and d = 0 otherwise.
+
+The constant-modulus loop sees only its own corrected sample and the gain,
+so it runs the same whichever estimate is selected.
 
 M moves toward Q by a fraction of the error, so it stays between its old
 value and Q and needs no saturation. The step of sample m is taken by
@@ -178,11 +212,11 @@ step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
 blanked), and the gear falls by one after the last moving sample of its
 count, which takes the shift of the gear it ends.
 
-This is a constant-modulus estimate. A CPM signal has a constant envelope,
-so the modulus of the corrected sample is constant when E equals the
+E\ :sub:`c` is a constant-modulus estimate. A CPM signal has a constant envelope,
+so the modulus of the corrected sample is constant when E\ :sub:`c` equals the
 converter offset. An error δ of the estimate makes the squared modulus
 swing with the signal phase, and ε·y then averages to about −A²δ/2^12,
-where A is the envelope after the gain, so each step moves E toward the
+where A is the envelope after the gain, so each step moves E\ :sub:`c` toward the
 offset. A spectral line of the signal itself leaves the envelope constant
 and is not followed. An estimator of the input mean cannot tell the two
 apart. A periodic payload of P symbols that turns the carrier phase by Φ
@@ -282,8 +316,8 @@ samples at 5 samples per symbol. With the gears at the reset shift about
 The reference model gives the figures below at that point, at 5 samples
 per symbol, with the reset settings, an envelope of 0.25 of full scale
 and seeds 1 to 4 (``make analysis``). Each is the magnitude of the
-estimate's error in units of the envelope, for the estimate of this
-section and for the input mean at the same shift. The bad-input channel
+estimate's error in units of the envelope, for the constant-modulus
+estimate and for the input mean. The bad-input channel
 adds a DC offset of (0.02, −0.015) of full scale, 0.1 of the envelope,
 ahead of a clip of 10% of the samples, on random data, at zero offset and
 at +Rs/64 (pair {4/16,5/16}). The line of random data is the mean of the
@@ -299,7 +333,7 @@ its threshold, the float model's 1e-3 point.
      - Eb/N0
      - Line
      - Input mean
-     - This estimate
+     - Constant-modulus
    * - fill (+1, +3, −1, −3), zero offset
      - each pair
      - 30 dB
@@ -420,7 +454,7 @@ pair {4/16,5/16}, 30 dB, seeds 1 to 4):
 
    * - Envelope (of full scale)
      - Input mean (of the offset)
-     - This estimate (of the offset)
+     - Constant-modulus (of the offset)
    * - 0.25
      - 0.264 to 0.557
      - 0.143 to 0.166
@@ -434,12 +468,130 @@ pair {4/16,5/16}, 30 dB, seeds 1 to 4):
      - 0.256 to 0.555
      - 0.110 to 0.124
 
-The estimate runs in the acquisition states IDLE, SEARCH and FINE and is
-held from PLL on (``sync_dc_freeze``, the synchronization controller
-chapter), so in PLL, VERIFY, TRACK and LOST no DC change is followed. A
-line of the payload that was followed before PLL stays in the held
-estimate for the whole lock, where it is a tone at the carrier offset
-after derotation, until a loss of lock or a restart.
+4.1.3 Selection
+~~~~~~~~~~~~~~~
+
+For sample m the difference of the two gained samples is
+D = g\ :sub:`a` − g\ :sub:`c` on each rail, which is the difference of the
+two estimates in gained LSBs, and the compare is
+c\ :sub:`m` = (64·(D\ :sub:`I`\ ² + D\ :sub:`Q`\ ²) > M), with M as the
+earlier samples left it. With ``reg_dc_enable`` = 0, u becomes 0. Otherwise,
+if ``sync_dc_freeze`` is 0, u becomes c\ :sub:`m−3` (0 for the first
+three samples after reset), and if ``sync_dc_freeze`` is 1, u is kept. The
+constant-modulus estimate is therefore removed while the two estimates
+differ by more than 1/8 of the envelope after the gain, √M, and the
+selection is held with the estimates from PLL on. There is no hysteresis.
+The compare of sample m is used by sample m + 3 at every spacing of the
+samples, in the same way as the step of E\ :sub:`c`.
+
+Both sides of the compare are taken after the gain, so the fraction does
+not depend on the input level or on the AGC reference. Saturation of a
+gained sample only brings D\ :sub:`I` or D\ :sub:`Q` closer to 0, and the
+rounding of the gain adds at most one LSB to each.
+
+The input mean follows the mean of the payload over its time constant as
+well as the offset, and on random data that mean wanders. The fraction 1/8
+was chosen from the model, which gives the largest ratio
+√(D\ :sub:`I`\ ² + D\ :sub:`Q`\ ²)/√M over the whole span from reset to
+the start of PLL in the table below (the selection part of ``make
+analysis``). The span is 812 symbols at every input ratio, with the reset
+settings and an envelope of 0.25 of full scale. Random data is given over
+seeds 1 to 8 and the three index pairs, with no offset and with the offset
+of the bad-input channel without its clip, and the bad-input channel of
+section 4.1.2 over seeds 1 to 4. The lines are given over seeds 1 and 2 as
+the smallest ratio at the end of the span.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 13 13 13 13
+
+   * - Input (samples per symbol)
+     - 4
+     - 5
+     - 7.9
+     - 16
+     - 40
+   * - random data, threshold, largest
+     - 0.040
+     - 0.038
+     - 0.045
+     - 0.050
+     - 0.060
+   * - random data, offset of 0.1, threshold, largest
+     - 0.053
+     - 0.053
+     - 0.045
+     - 0.051
+     - 0.059
+   * - bad input, threshold, largest
+     - 0.039
+     - 0.042
+     - 0.041
+     - 0.051
+     - 0.049
+   * - random data, 30 dB, largest
+     - 0.046
+     - 0.054
+     - 0.075
+     - 0.117
+     - 0.209
+   * - fill 0x02, +Rs/64, {4/16,5/16}, 30 dB, smallest
+     - 0.206
+     - 0.235
+     - 0.292
+     - 0.356
+     - 0.362
+   * - fill 0x2A, −Rs/64, {4/16,5/16} and {5/16,6/16}, 30 dB, smallest
+     - 0.451
+     - 0.515
+     - 0.648
+     - 0.776
+     - 0.761
+   * - fill 0x2A, −Rs/64, {4/16,5/16}, threshold, smallest
+     - 0.234
+     - 0.222
+     - 0.163
+     - 0.032
+     - 0.004
+   * - fill (+1, +3, −1, −3), zero offset, {4/16,5/16}, 30 dB, smallest
+     - 0.331
+     - 0.377
+     - 0.472
+     - 0.569
+     - 0.553
+
+Random data at each pair's threshold, with or without an offset and on
+the bad-input channel, stays below the fraction by a factor of 2.0 or more
+at every input ratio, and at 30 dB by 1.07 or more up to 16
+samples per symbol. At 40 samples per symbol and the reset shift the time
+constant of the input mean is about 100 symbols, and its wander on random
+data at 30 dB reaches 0.21 of the envelope, so the constant-modulus
+estimate can be selected there for part of the acquisition. The output is
+then no longer the same as with the input mean alone. The DC-line
+payloads at 30 dB are above the fraction by a factor of 1.65 (fill 0x02 at
+4 samples per symbol) or more. At the threshold of {4/16,5/16} they cross
+it up to 7.9 samples per symbol. At the threshold of {5/16,6/16} fill 0x2A
+crosses it at 4 and 5 samples per symbol, and the fill at zero offset,
+0.10 to 0.11, does not. At 16 and 40 samples per symbol both estimates
+have followed a line about as far by the start of PLL at a threshold
+(section 4.1.2), so either may be selected. The fill at zero offset on
+{9/16,10/16}, a line of 0.14 of the envelope, gives 0.07 to 0.14 at
+30 dB and is selected only at 16 and 40 samples per symbol.
+
+A fraction of 1/16 would be crossed by random data at the thresholds at
+40 samples per symbol, and 1/4 would miss fill 0x02 at 4 and 5 samples per
+symbol at 30 dB.
+
+4.1.4 Hold
+~~~~~~~~~~
+
+Both estimates and the selection run in the acquisition states IDLE,
+SEARCH and FINE and are held from PLL on (``sync_dc_freeze``, the
+synchronization controller chapter), so in PLL, VERIFY, TRACK and LOST no
+DC change is followed and the estimate removed stays the same. A line of
+the payload that was followed before PLL stays in the held estimate for
+the whole lock, where it is a tone at the carrier offset after
+derotation, until a loss of lock or a restart.
 
 4.2 Gain
 --------
@@ -486,6 +638,8 @@ each sample, with N the clipped-run length:
 * want = ``reg_imp_enable`` ∧ (trigger ∨ (b ∧ h ≠ 0)).
 * step = want ∧ (r ≥ RMAX).
 * blank = want ∧ ¬step.
+* sure = ``reg_imp_enable`` ∧ (r < RMAX) ∧ ((clip ∧ ¬locked) ∨
+  (b ∧ h ≠ 0)).
 
 The counts then change as follows, all from their values before the sample:
 
@@ -503,11 +657,19 @@ level step. With ``reg_imp_enable`` = 0 no sample is blanked, and the hold
 count is dropped. With ``reg_clip_enable`` = 0 only the level threshold
 triggers, and c still counts.
 
-No blanked sample gives a DC step or moves the modulus mean (section 4.1),
-and the gain is held on every blank (section 4.4). The gain is therefore
-untouched from the first blanked sample of a run to its last, and the DC
-estimate from the fourth: its first three samples still take the steps of
-the three samples before the run.
+A sure blank is a sample that is blanked whatever its level, which is
+known from x and the state before the sample alone. Every sure blank is
+also a blank. The input mean is held on sure blanks (section 4.1.1), no
+blanked sample gives a step of the constant-modulus estimate or moves M
+(section 4.1.2), and the gain is held on every blank (section 4.4). A run
+started by the clipped-run detector therefore leaves the input mean and
+the gain untouched from its first blanked sample to its last. A run
+started by the level threshold still updates the input mean with its
+first sample, because the level is only known after the estimate update of
+that sample (section 5), and holds it for the rest of the run. The
+constant-modulus estimate is untouched from the fourth sample of a run,
+because its first three samples still take the steps of the three samples
+before the run.
 
 A run is started only by samples with both halves at full scale, and only
 in the sample where c\ :sub:`new` first reaches N, so the first N − 1
@@ -697,24 +859,34 @@ takes the transfer.
    * - Output strobes
      - at least 4 clocks apart
 
-The pipeline stages are: capture (0), DC correction, full-scale
-comparison, clipped-run count and start (1), gain partial products by the
-upper and lower byte of G, clipped-run trigger (2), sum of the partial
-products, rounding, saturation and estimate update with the step taken
-(3), level error, gain step shift and threshold comparison (4), blanker,
-gain update and output (5). At the highest input rate the gain of one
-sample is written at the edge just before the multiply of the next, and the
-estimate one clock before the next correction, so neither needs a bypass.
-The blanker state of one sample is written at the edge after the next
-sample's capture, before that sample's stage 2 reads it for the
-clipped-run trigger.
+The pipeline stages are: capture (0), DC correction by the selected and
+by the other estimate, input mean error, full-scale comparison,
+clipped-run count and start (1), gain partial products of both corrected
+samples by the upper and lower byte of G, input mean shift, clipped-run
+trigger and sure blank (2), sum of the partial products, rounding,
+saturation, and the update of both estimates (3), level error, gain step
+shift, threshold comparison and the difference D (4), blanker, gain update
+and output (5). At the highest input rate the gain of one sample is written
+at the edge just before the multiply of the next, and the estimates one
+clock before the next correction, so neither needs a bypass. The blanker
+state of one sample is written at the edge after the next sample's
+capture, before that sample's stage 2 reads it for the clipped-run trigger
+and the sure blank.
+
+The squares of D are formed by one multiplier by the bytes of each half, I
+in the clock after stage 4 and Q in the next, and their sum is compared
+with M at the edge where the constant-modulus pipeline of the same sample
+updates M (c5 below), against the value before that update. The compare of
+a sample taken at edge n is written into one of four slots at edge n + 9,
+and the sample three later, taken at edge n + 12 at the earliest, reads it
+at its correction at edge n + 13.
 
 The DC step of a sample is formed by a pipeline of its own
-(``pcpm_in_dc``) from the gained sample, the corrected sample and the
-blanker decision of stage 5: the geared shift and the gear's count, and
+(``pcpm_in_dc``) from g\ :sub:`c`, y\ :sub:`c` and the blanker
+decision of stage 5: the geared shift and the gear's count, and
 partial products of the squares by the bytes of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
 clamp's mask from the same M (c4), the update of M, ε and W (c5), partial
-products of ε by the bytes of y (c6), the products (c7), and the step
+products of ε by the bytes of y\ :sub:`c` (c6), the products (c7), and the step
 shifted by W, saturated and written into one of four slots (c8).
 M is written one clock after the error that reads it and three before the
 next. The step of a sample taken at edge n is written at edge n + 12, and
@@ -726,8 +898,8 @@ sample order, so the delay is three samples at every spacing.
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, M to 2^25, the step slots to 0, the gear to 2 with its count
-at 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
+both estimates to 0, M to 2^25, the step slots and the compare slots
+to 0, u to 0, the gear to 2 with its count at 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -738,9 +910,11 @@ estimate with a reference model of sections 3 and 4, and checks the
 latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
 the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
-of every gain update, the blanking run bound, the DC estimate held while
-frozen and between updates, no step from a blanked sample, and that every
-step slot taken has been written. The cases are listed
+of every gain update, the blanking run bound, both DC estimates and the
+selection held while frozen and between updates, the selection cleared
+while DC removal is off, the reported estimate equal to the selected one,
+no step from a blanked sample, and that every step slot and compare slot
+taken has been written. The cases are listed
 below.
 
 .. list-table::
@@ -774,6 +948,12 @@ below.
        ±60 degrees (input mean 0.75 of the amplitude) leaves the estimate
        within 100 LSB of 0 at an amplitude of 3,000 LSB, and an offset of
        (500, −400) added to it is found within 60 LSB
+   * - DC selection
+     - the constant-modulus estimate is selected on the ±60 degree swing
+       and the output follows it; on random CPM data at 30 dB with no
+       offset and with an offset of (600, −400) the selection stays 0 and
+       the output equals the input-mean path; the selection is kept while
+       ``sync_dc_freeze`` is high and cleared when DC removal is disabled
    * - AGC settling
      - level within 15% of REF from a weak and a strong tone
    * - Gain limits
