@@ -33,6 +33,7 @@ module pcpm_in #(
     output wire [15:0] in_agc_gain,
     output wire [15:0] in_dc_i,
     output wire [15:0] in_dc_q,
+    output wire        in_dc_sel,
     output reg         in_ev_impulse,
     output reg         in_ev_blanked,
     output reg         in_blanking
@@ -53,6 +54,7 @@ module pcpm_in #(
   localparam integer PROD_W = 33;
   localparam integer GAIN_HALF_W = PCPM_GAIN_W / 2;
   localparam integer PART_W = SW + GAIN_HALF_W + 1;
+  localparam integer HALF_W = SW / 2;
   localparam integer GAIN_FRAC_W = 12;
   localparam integer ERR_W = 18;
   localparam integer THR_W = 24;
@@ -70,6 +72,14 @@ module pcpm_in #(
   localparam [7:0] CLIP_CNT_MAX = 8'hFF;
   localparam signed [DC_W-1:0] DC_MAX = 32'sh7FFF_FFFF;
   localparam signed [DC_W-1:0] DC_MIN = -32'sh8000_0000;
+  localparam integer SQ_W = 2 * SW;
+  localparam integer SQ_SUM_W = SQ_W + 1;
+  localparam integer POW_W = 32;
+  // M / 64: the selection fraction of 1/8 of the envelope, squared
+  localparam integer SEL_SHIFT = 6;
+  localparam integer SEL_SLOTS = 4;
+  localparam integer SEL_SLOT_W = 2;
+  localparam [SEL_SLOT_W-1:0] SEL_TAKE_RESET = 2'd1;
 
   // ==========================================================================
   // Input port and pacing
@@ -157,23 +167,47 @@ module pcpm_in #(
   end
 
   // ==========================================================================
-  // Stage 1: DC correction
+  // Stage 1: DC correction by both estimates
   // ==========================================================================
+  // y is corrected by the selected estimate and z by the other one. The
+  // output path only ever sees y, as with the input mean alone.
   reg signed  [DC_W-1:0] in_dc_est_i;
   reg signed  [DC_W-1:0] in_dc_est_q;
+  reg signed  [DC_W-1:0] in_cm_est_i;
+  reg signed  [DC_W-1:0] in_cm_est_q;
+  reg                    in_dc_use_cm;
 
-  wire signed [    SW:0] in_dc_diff_i = in_x_i_s0 - $signed(in_dc_est_i[DC_W-1:DC_FRAC_W]);
-  wire signed [    SW:0] in_dc_diff_q = in_x_q_s0 - $signed(in_dc_est_q[DC_W-1:DC_FRAC_W]);
+  wire signed [  SW-1:0] in_use_i = in_dc_use_cm ? in_cm_est_i[DC_W-1:DC_FRAC_W] : in_dc_est_i[DC_W-1:DC_FRAC_W];
+  wire signed [  SW-1:0] in_use_q = in_dc_use_cm ? in_cm_est_q[DC_W-1:DC_FRAC_W] : in_dc_est_q[DC_W-1:DC_FRAC_W];
+  wire signed [  SW-1:0] in_alt_i = in_dc_use_cm ? in_dc_est_i[DC_W-1:DC_FRAC_W] : in_cm_est_i[DC_W-1:DC_FRAC_W];
+  wire signed [  SW-1:0] in_alt_q = in_dc_use_cm ? in_dc_est_q[DC_W-1:DC_FRAC_W] : in_cm_est_q[DC_W-1:DC_FRAC_W];
+
+  wire signed [    SW:0] in_dc_diff_i = in_x_i_s0 - in_use_i;
+  wire signed [    SW:0] in_dc_diff_q = in_x_q_s0 - in_use_q;
+  wire signed [    SW:0] in_alt_diff_i = in_x_i_s0 - in_alt_i;
+  wire signed [    SW:0] in_alt_diff_q = in_x_q_s0 - in_alt_q;
+  wire signed [  DC_W:0] in_dc_err_i = $signed({in_x_i_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_i;
+  wire signed [  DC_W:0] in_dc_err_q = $signed({in_x_q_s0, {DC_FRAC_W{1'b0}}}) - in_dc_est_q;
 
   reg                    in_v_s1;
   reg signed  [  SW-1:0] in_y_i_s1;
   reg signed  [  SW-1:0] in_y_q_s1;
+  reg signed  [  SW-1:0] in_z_i_s1;
+  reg signed  [  SW-1:0] in_z_q_s1;
+  reg                    in_sel_s1;
+  reg signed  [  DC_W:0] in_dc_err_i_s1;
+  reg signed  [  DC_W:0] in_dc_err_q_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_v_s1   <= 1'b0;
-      in_y_i_s1 <= {SW{1'b0}};
-      in_y_q_s1 <= {SW{1'b0}};
+      in_v_s1        <= 1'b0;
+      in_y_i_s1      <= {SW{1'b0}};
+      in_y_q_s1      <= {SW{1'b0}};
+      in_z_i_s1      <= {SW{1'b0}};
+      in_z_q_s1      <= {SW{1'b0}};
+      in_sel_s1      <= 1'b0;
+      in_dc_err_i_s1 <= {(DC_W + 1) {1'b0}};
+      in_dc_err_q_s1 <= {(DC_W + 1) {1'b0}};
     end else begin
       in_v_s1 <= in_v_s0;
       if (in_v_s0) begin
@@ -183,6 +217,15 @@ module pcpm_in #(
         in_y_q_s1 <= in_dc_enable_s0 ? sat_sample(
             {{4{in_dc_diff_q[SW]}}, in_dc_diff_q}
         ) : in_x_q_s0;
+        in_z_i_s1 <= in_dc_enable_s0 ? sat_sample(
+            {{4{in_alt_diff_i[SW]}}, in_alt_diff_i}
+        ) : in_x_i_s0;
+        in_z_q_s1 <= in_dc_enable_s0 ? sat_sample(
+            {{4{in_alt_diff_q[SW]}}, in_alt_diff_q}
+        ) : in_x_q_s0;
+        in_sel_s1      <= in_dc_use_cm;
+        in_dc_err_i_s1 <= in_dc_err_i;
+        in_dc_err_q_s1 <= in_dc_err_q;
       end
     end
   end
@@ -227,17 +270,20 @@ module pcpm_in #(
   // Blanker state ahead of the level
   // ==========================================================================
   // The previous sample's blanker state is written by the time this sample
-  // reaches stage 2, so the clipped-run trigger is formed there.
+  // reaches stage 2, so the clipped-run trigger and the sure blank are formed
+  // there, ahead of the input mean's update.
   reg  [ 7:0] in_hold_cnt;
   reg  [ 7:0] in_run_cnt;
   reg  [15:0] in_lockout_cnt;
   wire        in_locked;
   wire        in_held;
   wire        in_clip;
+  wire        in_sure;
 
   assign in_locked = in_lockout_cnt != 16'd0;
   assign in_held   = in_blanking & (in_hold_cnt != 8'd0);
   assign in_clip   = in_clip_enable_s0 & (in_clip_start_s1 | (in_blanking & in_clip_either_s1));
+  assign in_sure   = in_imp_enable_s0 & (in_run_cnt < in_imp_max_run_s0) & ((in_clip & ~in_locked) | in_held);
 
   // ==========================================================================
   // Stage 2: gain partial products
@@ -255,10 +301,20 @@ module pcpm_in #(
   reg signed [     PART_W-1:0] in_part_lo_i_s2;
   reg signed [     PART_W-1:0] in_part_hi_q_s2;
   reg signed [     PART_W-1:0] in_part_lo_q_s2;
+  reg signed [     PART_W-1:0] in_alt_hi_i_s2;
+  reg signed [     PART_W-1:0] in_alt_lo_i_s2;
+  reg signed [     PART_W-1:0] in_alt_hi_q_s2;
+  reg signed [     PART_W-1:0] in_alt_lo_q_s2;
   reg signed [         SW-1:0] in_y_i_s2;
   reg signed [         SW-1:0] in_y_q_s2;
+  reg signed [         SW-1:0] in_z_i_s2;
+  reg signed [         SW-1:0] in_z_q_s2;
+  reg                          in_sel_s2;
+  reg signed [         DC_W:0] in_dc_step_i_s2;
+  reg signed [         DC_W:0] in_dc_step_q_s2;
 
   reg                          in_clip_s2;
+  reg                          in_sure_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,19 +323,39 @@ module pcpm_in #(
       in_part_lo_i_s2 <= {PART_W{1'b0}};
       in_part_hi_q_s2 <= {PART_W{1'b0}};
       in_part_lo_q_s2 <= {PART_W{1'b0}};
+      in_alt_hi_i_s2  <= {PART_W{1'b0}};
+      in_alt_lo_i_s2  <= {PART_W{1'b0}};
+      in_alt_hi_q_s2  <= {PART_W{1'b0}};
+      in_alt_lo_q_s2  <= {PART_W{1'b0}};
       in_y_i_s2       <= {SW{1'b0}};
       in_y_q_s2       <= {SW{1'b0}};
+      in_z_i_s2       <= {SW{1'b0}};
+      in_z_q_s2       <= {SW{1'b0}};
+      in_sel_s2       <= 1'b0;
+      in_dc_step_i_s2 <= {(DC_W + 1) {1'b0}};
+      in_dc_step_q_s2 <= {(DC_W + 1) {1'b0}};
       in_clip_s2      <= 1'b0;
+      in_sure_s2      <= 1'b0;
     end else begin
       in_v_s2 <= in_v_s1;
       if (in_v_s1) begin
         in_clip_s2      <= in_clip;
+        in_sure_s2      <= in_sure;
         in_part_hi_i_s2 <= in_y_i_s1 * $signed(in_gain_high);
         in_part_lo_i_s2 <= in_y_i_s1 * $signed(in_gain_low);
         in_part_hi_q_s2 <= in_y_q_s1 * $signed(in_gain_high);
         in_part_lo_q_s2 <= in_y_q_s1 * $signed(in_gain_low);
+        in_alt_hi_i_s2  <= in_z_i_s1 * $signed(in_gain_high);
+        in_alt_lo_i_s2  <= in_z_i_s1 * $signed(in_gain_low);
+        in_alt_hi_q_s2  <= in_z_q_s1 * $signed(in_gain_high);
+        in_alt_lo_q_s2  <= in_z_q_s1 * $signed(in_gain_low);
         in_y_i_s2       <= in_y_i_s1;
         in_y_q_s2       <= in_y_q_s1;
+        in_z_i_s2       <= in_z_i_s1;
+        in_z_q_s2       <= in_z_q_s1;
+        in_sel_s2       <= in_sel_s1;
+        in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
+        in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
       end
     end
   end
@@ -295,19 +371,18 @@ module pcpm_in #(
   wire signed [PROD_W-1:0] in_round_q = ($signed(
       {{(PROD_W - PART_W - GAIN_HALF_W) {in_part_hi_q_s2[PART_W-1]}}, in_part_hi_q_s2, {GAIN_HALF_W{1'b0}}}
   ) + {{(PROD_W - PART_W) {in_part_lo_q_s2[PART_W-1]}}, in_part_lo_q_s2}) + GAIN_HALF;
+  wire signed [PROD_W-1:0] in_alt_round_i = ($signed(
+      {{(PROD_W - PART_W - GAIN_HALF_W) {in_alt_hi_i_s2[PART_W-1]}}, in_alt_hi_i_s2, {GAIN_HALF_W{1'b0}}}
+  ) + {{(PROD_W - PART_W) {in_alt_lo_i_s2[PART_W-1]}}, in_alt_lo_i_s2}) + GAIN_HALF;
+  wire signed [PROD_W-1:0] in_alt_round_q = ($signed(
+      {{(PROD_W - PART_W - GAIN_HALF_W) {in_alt_hi_q_s2[PART_W-1]}}, in_alt_hi_q_s2, {GAIN_HALF_W{1'b0}}}
+  ) + {{(PROD_W - PART_W) {in_alt_lo_q_s2[PART_W-1]}}, in_alt_lo_q_s2}) + GAIN_HALF;
+  wire signed [DC_W:0] in_dc_next_i = in_dc_est_i + in_dc_step_i_s2;
+  wire signed [DC_W:0] in_dc_next_q = in_dc_est_q + in_dc_step_q_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Each sample takes the step of the third sample before it (pcpm_in_dc),
-  // which is written by then at the highest input rate. The sum saturates.
-  wire signed [DC_STEP_W-1:0] in_dc_step_i;
-  wire signed [DC_STEP_W-1:0] in_dc_step_q;
-  wire signed [DC_SUM_W-1:0] in_dc_sum_i = $signed(
-      {{(DC_SUM_W - DC_W) {in_dc_est_i[DC_W-1]}}, in_dc_est_i}
-  ) + in_dc_step_i;
-  wire signed [DC_SUM_W-1:0] in_dc_sum_q = $signed(
-      {{(DC_SUM_W - DC_W) {in_dc_est_q[DC_W-1]}}, in_dc_est_q}
-  ) + in_dc_step_q;
-
+  // The input mean moves toward the sample by a fraction of the error, so it
+  // stays inside the sample range and its sum needs no saturation.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_dc_est_i <= {DC_W{1'b0}};
@@ -316,15 +391,62 @@ module pcpm_in #(
       if (!in_dc_enable_s0) begin
         in_dc_est_i <= {DC_W{1'b0}};
         in_dc_est_q <= {DC_W{1'b0}};
-      end else if (!in_dc_freeze_s0) begin
-        in_dc_est_i <= sat_estimate(in_dc_sum_i);
-        in_dc_est_q <= sat_estimate(in_dc_sum_q);
+      end else if (!in_dc_freeze_s0 && !in_sure_s2) begin
+        in_dc_est_i <= in_dc_next_i[DC_W-1:0];
+        in_dc_est_q <= in_dc_next_q[DC_W-1:0];
       end
     end
   end
 
-  assign in_dc_i = in_dc_est_i[DC_W-1:DC_FRAC_W];
-  assign in_dc_q = in_dc_est_q[DC_W-1:DC_FRAC_W];
+  // Each sample takes the step of the third sample before it (pcpm_in_dc),
+  // which is written by then at the highest input rate. The sum saturates.
+  wire signed [DC_STEP_W-1:0] in_cm_step_i;
+  wire signed [DC_STEP_W-1:0] in_cm_step_q;
+  wire signed [DC_SUM_W-1:0] in_cm_sum_i = $signed(
+      {{(DC_SUM_W - DC_W) {in_cm_est_i[DC_W-1]}}, in_cm_est_i}
+  ) + in_cm_step_i;
+  wire signed [DC_SUM_W-1:0] in_cm_sum_q = $signed(
+      {{(DC_SUM_W - DC_W) {in_cm_est_q[DC_W-1]}}, in_cm_est_q}
+  ) + in_cm_step_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cm_est_i <= {DC_W{1'b0}};
+      in_cm_est_q <= {DC_W{1'b0}};
+    end else if (in_v_s2) begin
+      if (!in_dc_enable_s0) begin
+        in_cm_est_i <= {DC_W{1'b0}};
+        in_cm_est_q <= {DC_W{1'b0}};
+      end else if (!in_dc_freeze_s0) begin
+        in_cm_est_i <= sat_estimate(in_cm_sum_i);
+        in_cm_est_q <= sat_estimate(in_cm_sum_q);
+      end
+    end
+  end
+
+  // Selection: each sample takes the compare of the third sample before it,
+  // in the same way as the constant-modulus step
+  reg [SEL_SLOTS-1:0] in_sel_slot;
+  reg [SEL_SLOT_W-1:0] in_sel_put;
+  reg [SEL_SLOT_W-1:0] in_sel_get;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_dc_use_cm <= 1'b0;
+      in_sel_get   <= SEL_TAKE_RESET;
+    end else if (in_v_s2) begin
+      in_sel_get <= in_sel_get + 1'b1;
+      if (!in_dc_enable_s0) begin
+        in_dc_use_cm <= 1'b0;
+      end else if (!in_dc_freeze_s0) begin
+        in_dc_use_cm <= in_sel_slot[in_sel_get];
+      end
+    end
+  end
+
+  assign in_dc_i = in_dc_use_cm ? in_cm_est_i[DC_W-1:DC_FRAC_W] : in_dc_est_i[DC_W-1:DC_FRAC_W];
+  assign in_dc_q = in_dc_use_cm ? in_cm_est_q[DC_W-1:DC_FRAC_W] : in_dc_est_q[DC_W-1:DC_FRAC_W];
+  assign in_dc_sel = in_dc_use_cm;
 
   reg                    in_v_s3;
   reg signed [   SW-1:0] in_g_i_s3;
@@ -340,6 +462,11 @@ module pcpm_in #(
   reg                    in_clip_s3;
   reg signed [   SW-1:0] in_y_i_s3;
   reg signed [   SW-1:0] in_y_q_s3;
+  reg signed [   SW-1:0] in_h_i_s3;
+  reg signed [   SW-1:0] in_h_q_s3;
+  reg signed [   SW-1:0] in_z_i_s3;
+  reg signed [   SW-1:0] in_z_q_s3;
+  reg                    in_sel_s3;
   reg                    in_dc_enable_s3;
   reg                    in_dc_move_s3;
   reg        [      3:0] in_dc_shift_s3;
@@ -360,6 +487,11 @@ module pcpm_in #(
       in_clip_s3        <= 1'b0;
       in_y_i_s3         <= {SW{1'b0}};
       in_y_q_s3         <= {SW{1'b0}};
+      in_h_i_s3         <= {SW{1'b0}};
+      in_h_q_s3         <= {SW{1'b0}};
+      in_z_i_s3         <= {SW{1'b0}};
+      in_z_q_s3         <= {SW{1'b0}};
+      in_sel_s3         <= 1'b0;
       in_dc_enable_s3   <= 1'b0;
       in_dc_move_s3     <= 1'b0;
       in_dc_shift_s3    <= 4'd0;
@@ -379,6 +511,11 @@ module pcpm_in #(
         in_clip_s3        <= in_clip_s2;
         in_y_i_s3         <= in_y_i_s2;
         in_y_q_s3         <= in_y_q_s2;
+        in_h_i_s3         <= sat_sample(in_alt_round_i[PROD_W-1:GAIN_FRAC_W]);
+        in_h_q_s3         <= sat_sample(in_alt_round_q[PROD_W-1:GAIN_FRAC_W]);
+        in_z_i_s3         <= in_z_i_s2;
+        in_z_q_s3         <= in_z_q_s2;
+        in_sel_s3         <= in_sel_s2;
         in_dc_enable_s3   <= in_dc_enable_s0;
         in_dc_move_s3     <= in_dc_enable_s0 & ~in_dc_freeze_s0;
         in_dc_shift_s3    <= in_dc_shift_s0;
@@ -413,8 +550,16 @@ module pcpm_in #(
   reg signed [ERR_W-1:0] in_agc_step_s4;
   reg in_over_s4;
   reg in_clip_s4;
-  reg signed [SW-1:0] in_y_i_s4;
-  reg signed [SW-1:0] in_y_q_s4;
+  reg signed [SW-1:0] in_cm_g_i_s4;
+  reg signed [SW-1:0] in_cm_g_q_s4;
+  reg signed [SW-1:0] in_cm_y_i_s4;
+  reg signed [SW-1:0] in_cm_y_q_s4;
+  reg [SW-1:0] in_gap_i_s4;
+  reg [SW-1:0] in_gap_q_s4;
+
+  // |g - h| of each rail, the two estimates apart in gained LSBs
+  wire signed [SW:0] in_gap_i = in_g_i_s3 - in_h_i_s3;
+  wire signed [SW:0] in_gap_q = in_g_q_s3 - in_h_q_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,8 +569,12 @@ module pcpm_in #(
       in_agc_step_s4 <= {ERR_W{1'b0}};
       in_over_s4     <= 1'b0;
       in_clip_s4     <= 1'b0;
-      in_y_i_s4      <= {SW{1'b0}};
-      in_y_q_s4      <= {SW{1'b0}};
+      in_cm_g_i_s4   <= {SW{1'b0}};
+      in_cm_g_q_s4   <= {SW{1'b0}};
+      in_cm_y_i_s4   <= {SW{1'b0}};
+      in_cm_y_q_s4   <= {SW{1'b0}};
+      in_gap_i_s4    <= {SW{1'b0}};
+      in_gap_q_s4    <= {SW{1'b0}};
     end else begin
       in_v_s4 <= in_v_s3;
       if (in_v_s3) begin
@@ -434,8 +583,12 @@ module pcpm_in #(
         in_agc_step_s4 <= in_level_err[ERR_W-1] ? in_step_attack : in_step_decay;
         in_over_s4     <= in_over;
         in_clip_s4     <= in_clip_s3;
-        in_y_i_s4      <= in_y_i_s3;
-        in_y_q_s4      <= in_y_q_s3;
+        in_cm_g_i_s4   <= in_sel_s3 ? in_g_i_s3 : in_h_i_s3;
+        in_cm_g_q_s4   <= in_sel_s3 ? in_g_q_s3 : in_h_q_s3;
+        in_cm_y_i_s4   <= in_sel_s3 ? in_y_i_s3 : in_z_i_s3;
+        in_cm_y_q_s4   <= in_sel_s3 ? in_y_q_s3 : in_z_q_s3;
+        in_gap_i_s4    <= magnitude(in_gap_i);
+        in_gap_q_s4    <= magnitude(in_gap_q);
       end
     end
   end
@@ -502,26 +655,106 @@ module pcpm_in #(
   assign in_agc_gain = in_gain;
 
   // ==========================================================================
-  // Stage 5: DC step from the gained sample and its blanker decision
+  // Stage 5: constant-modulus step from its gained sample and the blank
   // ==========================================================================
+  // The strobe is only compared with the compare's own by the checker, and
+  // the low bits of M fall below the fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                in_power_valid;
+  wire [   POW_W-1:0] in_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pcpm_in_dc #(
       .STEP_W(DC_STEP_W)
   ) u_dc (
       .clk      (clk),
       .rst_n    (rst_n),
       .dc_valid (in_v_s4),
-      .dc_g_i   (in_g_i_s4),
-      .dc_g_q   (in_g_q_s4),
-      .dc_y_i   (in_y_i_s4),
-      .dc_y_q   (in_y_q_s4),
+      .dc_g_i   (in_cm_g_i_s4),
+      .dc_g_q   (in_cm_g_q_s4),
+      .dc_y_i   (in_cm_y_i_s4),
+      .dc_y_q   (in_cm_y_q_s4),
       .dc_blank (in_blank_now),
       .dc_enable(in_dc_enable_s3),
       .dc_move  (in_dc_move_s3),
       .dc_shift (in_dc_shift_s3),
       .dc_take  (in_v_s2),
-      .dc_step_i(in_dc_step_i),
-      .dc_step_q(in_dc_step_q)
+      .dc_step_i(in_cm_step_i),
+      .dc_step_q(in_cm_step_q),
+      .dc_power_valid(in_power_valid),
+      .dc_power (in_power)
   );
+
+  // ==========================================================================
+  // Selection compare
+  // ==========================================================================
+  // One multiplier squares I in the clock after stage 4 and Q in the next,
+  // by bytes of the magnitude. The sum meets M in the clock where the
+  // constant-modulus pipeline of the same sample reads it (c4).
+
+  reg                 in_sq_v_k1;
+  reg                 in_sq_v_k2;
+  reg                 in_sq_v_k3;
+  reg                 in_sq_v_k4;
+  reg  [      SW-1:0] in_gap_q_k1;
+  reg  [SW+HALF_W-1:0] in_sq_hi;
+  reg  [SW+HALF_W-1:0] in_sq_lo;
+  reg  [    SQ_W-1:0] in_sq_i_k2;
+  reg  [    SQ_W-1:0] in_sq_q_k3;
+  reg  [    SQ_W-1:0] in_sq_i_k3;
+  reg  [SQ_SUM_W-1:0] in_sq_sum_k4;
+
+  wire [      SW-1:0] in_sq_in = in_sq_v_k1 ? in_gap_q_k1 : in_gap_i_s4;
+  wire [    SQ_W-1:0] in_sq = {in_sq_hi, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, in_sq_lo};
+  wire in_sel_far = in_sq_sum_k4 > {{(SQ_SUM_W - POW_W + SEL_SHIFT) {1'b0}}, in_power[POW_W-1:SEL_SHIFT]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sq_v_k1   <= 1'b0;
+      in_sq_v_k2   <= 1'b0;
+      in_sq_v_k3   <= 1'b0;
+      in_sq_v_k4   <= 1'b0;
+      in_gap_q_k1  <= {SW{1'b0}};
+      in_sq_hi     <= {(SW + HALF_W) {1'b0}};
+      in_sq_lo     <= {(SW + HALF_W) {1'b0}};
+      in_sq_i_k2   <= {SQ_W{1'b0}};
+      in_sq_i_k3   <= {SQ_W{1'b0}};
+      in_sq_q_k3   <= {SQ_W{1'b0}};
+      in_sq_sum_k4 <= {SQ_SUM_W{1'b0}};
+    end else begin
+      in_sq_v_k1 <= in_v_s4;
+      in_sq_v_k2 <= in_sq_v_k1;
+      in_sq_v_k3 <= in_sq_v_k2;
+      in_sq_v_k4 <= in_sq_v_k3;
+      if (in_v_s4) begin
+        in_gap_q_k1 <= in_gap_q_s4;
+      end
+      if (in_v_s4 || in_sq_v_k1) begin
+        in_sq_hi <= in_sq_in * in_sq_in[SW-1:HALF_W];
+        in_sq_lo <= in_sq_in * in_sq_in[HALF_W-1:0];
+      end
+      if (in_sq_v_k1) begin
+        in_sq_i_k2 <= in_sq;
+      end
+      if (in_sq_v_k2) begin
+        in_sq_i_k3 <= in_sq_i_k2;
+        in_sq_q_k3 <= in_sq;
+      end
+      if (in_sq_v_k3) begin
+        in_sq_sum_k4 <= {1'b0, in_sq_i_k3} + {1'b0, in_sq_q_k3};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sel_slot <= {SEL_SLOTS{1'b0}};
+      in_sel_put  <= {SEL_SLOT_W{1'b0}};
+    end else if (in_sq_v_k4) begin
+      in_sel_slot[in_sel_put] <= in_sel_far;
+      in_sel_put              <= in_sel_put + 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Output
@@ -559,6 +792,14 @@ module pcpm_in #(
       end else begin
         sat_estimate = value[DC_W-1:0];
       end
+    end
+  endfunction
+
+  // |value| for a value of -65535 to 65535
+  function automatic [SW-1:0] magnitude;
+    input signed [SW:0] value;
+    begin
+      magnitude = value[SW] ? -value[SW-1:0] : value[SW-1:0];
     end
   endfunction
 

@@ -37,7 +37,10 @@ module pcpm_in_dc #(
     // One strobe per sample at its estimate update, taking a step
     input  wire                     dc_take,
     output wire signed [STEP_W-1:0] dc_step_i,
-    output wire signed [STEP_W-1:0] dc_step_q
+    output wire signed [STEP_W-1:0] dc_step_q,
+    // M as the earlier samples left it, in the clock before a sample's update
+    output wire                     dc_power_valid,
+    output wire        [      31:0] dc_power
 );
 
   // ==========================================================================
@@ -452,6 +455,9 @@ module pcpm_in_dc #(
       dc_get <= dc_get + 1'b1;
     end
   end
+
+  assign dc_power_valid = dc_v_c4;
+  assign dc_power = dc_pow_mean;
 
   assign dc_step_i = dc_slot_i[dc_get];
   assign dc_step_q = dc_slot_q[dc_get];

@@ -124,6 +124,7 @@ module pcpm_reg (
     input wire [15:0] in_agc_gain,
     input wire [15:0] in_dc_i,
     input wire [15:0] in_dc_q,
+    input wire        in_dc_sel,
     input wire        in_ev_impulse,
     input wire        in_ev_blanked,
     input wire        in_blanking,
@@ -558,12 +559,13 @@ module pcpm_reg (
   assign reg_status_s0[PCPM_ST_PN_SYNC] = qm_pn_sync;
   assign reg_status_s0[PCPM_ST_CAP_LSB+:CAP_STATE_W] = cap_state;
   assign reg_status_s0[PCPM_ST_EBN0_VALID] = qm_ebn0_valid;
+  assign reg_status_s0[PCPM_ST_DC_SEL] = in_dc_sel;
   assign reg_status_s0[PCPM_ST_FRM_HELD] = fs_frames_held;
   assign reg_status_s0[31:PCPM_ST_FRM_HELD+1] = {(31 - PCPM_ST_FRM_HELD) {1'b0}};
 
   // unused status bits
-  assign reg_status_s0[PCPM_ST_FRM_HELD-1:PCPM_ST_EBN0_VALID+1] =
-      {(PCPM_ST_FRM_HELD - PCPM_ST_EBN0_VALID - 1) {1'b0}};
+  assign reg_status_s0[PCPM_ST_FRM_HELD-1:PCPM_ST_DC_SEL+1] =
+      {(PCPM_ST_FRM_HELD - PCPM_ST_DC_SEL - 1) {1'b0}};
 
   always @(*) begin
     reg_rd_hit_s0    = 1'b1;

@@ -147,6 +147,7 @@ module pcpm_top #(
   wire [PCPM_GAIN_W-1:0]     in_agc_gain;
   wire [PCPM_SMP_W-1:0]      in_dc_i;
   wire [PCPM_SMP_W-1:0]      in_dc_q;
+  wire                       in_dc_sel;
   wire                       in_ev_impulse;
   wire                       in_ev_blanked;
   wire                       in_blanking;
@@ -356,6 +357,7 @@ module pcpm_top #(
       .in_agc_gain     (in_agc_gain),
       .in_dc_i         (in_dc_i),
       .in_dc_q         (in_dc_q),
+      .in_dc_sel       (in_dc_sel),
       .in_ev_impulse   (in_ev_impulse),
       .in_ev_blanked   (in_ev_blanked),
       .in_blanking     (in_blanking)
@@ -839,6 +841,7 @@ module pcpm_top #(
       .in_agc_gain        (in_agc_gain),
       .in_dc_i            (in_dc_i),
       .in_dc_q            (in_dc_q),
+      .in_dc_sel          (in_dc_sel),
       .in_ev_impulse      (in_ev_impulse),
       .in_ev_blanked      (in_ev_blanked),
       .in_blanking        (in_blanking),

@@ -142,6 +142,7 @@
 #define PCPM_ST_PN_SYNC           13
 #define PCPM_ST_CAP_LSB           14
 #define PCPM_ST_EBN0_VALID        16
+#define PCPM_ST_DC_SEL            17
 #define PCPM_ST_FRM_HELD          19
 
 /* IRQ_STATUS and IRQ_ENABLE */

@@ -130,6 +130,7 @@ localparam integer PCPM_ST_BLANKING      = 12;
 localparam integer PCPM_ST_PN_SYNC       = 13;
 localparam integer PCPM_ST_CAP_LSB       = 14;  // [15:14]
 localparam integer PCPM_ST_EBN0_VALID    = 16;
+localparam integer PCPM_ST_DC_SEL        = 17;
 localparam integer PCPM_ST_FRM_HELD      = 19;
 
 // IRQ_STATUS and IRQ_ENABLE
