@@ -17,6 +17,7 @@ STEP_MAX = (1 << 34) - 1   # step range, 35 bits
 STEP_DELAY = 3             # samples from a step to the sample that applies it
 GEAR_START = 2             # gear after reset and while disabled
 GEAR_WAIT = 256            # moving samples of gear 2, for M to settle
+SEL_SHIFT = 6              # selection: estimates apart by more than sqrt(M / 2^6)
 
 
 def sat16(value):
@@ -88,6 +89,9 @@ def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, i
 class InputStage:
     """Sample-by-sample model of pcpm_in from the accepted transfers."""
     est: list = field(default_factory=lambda: [0, 0])
+    mean: list = field(default_factory=lambda: [0, 0])
+    use_cm: bool = False
+    compares: list = field(default_factory=lambda: [False] * STEP_DELAY)
     power: int = P_RESET
     steps: list = field(default_factory=lambda: [[0, 0]] * STEP_DELAY)
     gear: int = GEAR_START
@@ -112,21 +116,43 @@ class InputStage:
         start = both and self.clip_count + 1 == s.clip_run
         clip = s.clip_enable and (start or (self.blanking and either))
         locked = self.lock != 0
+        sure = (s.imp_enable and self.run < s.imp_max_run
+                and ((clip and not locked) or (self.blanking and self.hold != 0)))
         self.clip_count = min(self.clip_count + 1, 255) if both else 0
 
-        # DC removal with the estimate left by the earlier samples, then the
-        # step of the sample STEP_DELAY back
-        y = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.est)]
+        # DC removal by the input mean (ya) and the constant-modulus estimate
+        # (yc) as the earlier samples left them; the output path takes the
+        # selected one
+        ya = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.mean)]
+        yc = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.est)]
+        cm_now = self.use_cm
+
+        # input mean update, held on a sure blank
+        for rail in range(2):
+            if not s.dc_enable:
+                self.mean[rail] = 0
+            elif not s.dc_freeze and not sure:
+                self.mean[rail] += ((x[rail] << 16) - self.mean[rail]) >> s.dc_shift
+
+        # constant-modulus estimate takes the step of the sample STEP_DELAY
+        # back, and the selection the compare of that sample
         old = self.steps.pop(0)
+        far = self.compares.pop(0)
         for rail in range(2):
             if not s.dc_enable:
                 self.est[rail] = 0
             elif not s.dc_freeze:
                 self.est[rail] = sat32(self.est[rail] + old[rail])
+        if not s.dc_enable:
+            self.use_cm = False
+        elif not s.dc_freeze:
+            self.use_cm = far
 
         # gain and level
         gain = self.acc >> 4
-        g = [sat16((v * gain + 2048) >> 12) for v in y]
+        ga = [sat16((v * gain + 2048) >> 12) for v in ya]
+        gc = [sat16((v * gain + 2048) >> 12) for v in yc]
+        g = gc if cm_now else ga
         level = abs(g[0]) + abs(g[1])
         error = s.agc_ref - level
 
@@ -148,9 +174,12 @@ class InputStage:
             self.lock -= 1
         impulse = blank and not self.blanking
 
-        # DC step: constant-modulus error of the gained sample times the
-        # corrected sample, none on a blanked, frozen or disabled sample
-        power = g[0] * g[0] + g[1] * g[1]
+        # DC step: constant-modulus error of its gained sample times its
+        # corrected sample, none on a blanked, frozen or disabled sample;
+        # selection compare against M before this sample's update
+        power = gc[0] * gc[0] + gc[1] * gc[1]
+        gap = (ga[0] - gc[0]) ** 2 + (ga[1] - gc[1]) ** 2
+        self.compares.append((gap << SEL_SHIFT) > self.power)
         modulus_error = power - self.power
         shift = geared_shift(s.dc_shift, self.gear)
         step_shift = working_shift(self.power, shift)
@@ -171,7 +200,7 @@ class InputStage:
             else:
                 self.gear_count += 1
         self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) if moves else 0
-                           for v in y])
+                           for v in yc])
         self.blanking = blank
 
         # gain update
@@ -180,9 +209,10 @@ class InputStage:
             self.acc = max(0, min(A_MAX, self.acc + (error >> shift)))
 
         out = (0, 0) if blank else (g[0], g[1])
+        removed = self.est if self.use_cm else self.mean
         return {"i": out[0], "q": out[1], "blank": int(blank), "impulse": int(impulse),
-                "gain": self.acc >> 4, "dc_i": self.est[0] >> 16, "dc_q": self.est[1] >> 16,
-                "blanking": int(self.blanking)}
+                "gain": self.acc >> 4, "dc_i": removed[0] >> 16, "dc_q": removed[1] >> 16,
+                "dc_sel": int(self.use_cm), "blanking": int(self.blanking)}
 
 
 def run(words, settings, per_sample=None):
