@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_in_chk.sv : input pacing, spacing, AGC and DC step assertions
+// pcpm_in_chk.sv : input pacing, AGC, DC step and selection assertions
 // ============================================================================
 
 module pcpm_in_chk (
@@ -22,6 +22,16 @@ module pcpm_in_chk (
     input logic               in_dc_freeze_s0,
     input logic signed [31:0] in_dc_est_i,
     input logic signed [31:0] in_dc_est_q,
+    input logic signed [31:0] in_cm_est_i,
+    input logic signed [31:0] in_cm_est_q,
+    input logic               in_dc_use_cm,
+    input logic               in_dc_enable_s0,
+    input logic        [15:0] in_dc_i,
+    input logic        [15:0] in_dc_q,
+    input logic               in_sq_v_k4,
+    input logic               in_power_valid,
+    input logic        [ 1:0] in_sel_put,
+    input logic        [ 1:0] in_sel_get,
     input logic               in_clip_s4,
     input logic               in_imp_enable_s3,
     input logic               in_locked,
@@ -119,6 +129,49 @@ module pcpm_in_chk (
       in_dc_est_q
   ))
   else $error("DC estimate moved outside its update");
+
+  // Both estimates and the selection hold while frozen and between updates
+  a_freeze_cm_hold :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      in_v_s2 && in_dc_freeze_s0 |=> in_cm_est_i == $past(in_cm_est_i) &&
+      in_cm_est_q == $past(in_cm_est_q) && in_dc_use_cm == $past(in_dc_use_cm))
+  else $error("constant-modulus estimate or DC selection moved while frozen");
+
+  a_sel_only_at_update :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      !in_v_s2 |=> in_cm_est_i == $past(in_cm_est_i) && in_cm_est_q == $past(in_cm_est_q) &&
+      in_dc_use_cm == $past(in_dc_use_cm))
+  else $error("constant-modulus estimate or DC selection moved outside its update");
+
+  a_sel_cleared :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) in_v_s2 && !in_dc_enable_s0 |=> !in_dc_use_cm)
+  else $error("DC selection not cleared with DC removal off");
+
+  a_dc_reported :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      {in_dc_q, in_dc_i} == (in_dc_use_cm ? {in_cm_est_q[31:16], in_cm_est_i[31:16]}
+                                          : {in_dc_est_q[31:16], in_dc_est_i[31:16]}))
+  else $error("reported DC estimate is not the selected one");
+
+  // The compare meets M in the clock where the same sample's error reads it
+  a_sel_power_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sq_v_k4 == in_power_valid)
+  else $error("selection compare not aligned with M");
+
+  // The compare slot taken by a sample was written by the third one before
+  a_sel_slot_written :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) in_v_s2 |-> in_sel_get != in_sel_put)
+  else $error("DC selection taken from a slot not yet written");
+
+  c_dc_use_cm :
+  cover property (@(posedge clk) disable iff (!rst_n) in_v_s2 ##1 in_dc_use_cm && !$past(
+      in_dc_use_cm
+  ));
 
   a_clip_blank :
   assert property (

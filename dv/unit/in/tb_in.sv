@@ -51,6 +51,7 @@ module tb_in;
   logic [15:0] in_agc_gain;
   logic [15:0] in_dc_i;
   logic [15:0] in_dc_q;
+  logic        in_dc_sel;
   logic        in_ev_impulse;
   logic        in_ev_blanked;
   logic        in_blanking;
@@ -96,6 +97,7 @@ module tb_in;
       .in_agc_gain    (in_agc_gain),
       .in_dc_i        (in_dc_i),
       .in_dc_q        (in_dc_q),
+      .in_dc_sel      (in_dc_sel),
       .in_ev_impulse  (in_ev_impulse),
       .in_ev_blanked  (in_ev_blanked),
       .in_blanking    (in_blanking)
@@ -157,6 +159,7 @@ module tb_in;
     int     gain;
     int     dc_i;
     int     dc_q;
+    bit     dc_sel;
     longint due;
   } expect_t;
 
@@ -164,6 +167,10 @@ module tb_in;
 
   longint  m_dc_i;
   longint  m_dc_q;
+  longint  m_mean_i;
+  longint  m_mean_q;
+  bit      m_use_cm;
+  bit      m_far      [$];
   longint  m_pow;
   int      m_gear;
   int      m_gear_cnt;
@@ -193,10 +200,16 @@ module tb_in;
   localparam int STEP_DELAY = 3;
   localparam int GEAR_START = 2;
   localparam int GEAR_WAIT = 256;
+  localparam int SEL_SHIFT = 6;
 
   function automatic void model_reset();
     m_dc_i = 0;
     m_dc_q = 0;
+    m_mean_i = 0;
+    m_mean_q = 0;
+    m_use_cm = 0;
+    m_far.delete();
+    repeat (STEP_DELAY) m_far.push_back(0);
     m_pow  = P_RESET;
     m_gear = GEAR_START;
     m_gear_cnt = 0;
@@ -248,7 +261,10 @@ module tb_in;
   function automatic void model_sample(logic [31:0] data);
     expect_t e;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
-    longint p_i, p_q, sum, old_i, old_q, power, merr;
+    int a_i, a_q, c_i, c_q, ga_i, ga_q, gc_i, gc_q;
+    longint gap;
+    bit sure, cm_now, far;
+    longint sum, old_i, old_q, power, merr;
     int err16;
     int lead;
     int wsh;
@@ -266,32 +282,57 @@ module tb_in;
     m_clip_run = (rail_i && rail_q) ? ((m_clip_run < 255) ? m_clip_run + 1 : 255) : 0;
     clip = reg_clip_enable && (start || (m_blanking && (rail_i || rail_q)));
     locked = (m_lockout != 0);
+    sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
+        ((clip && !locked) || (m_blanking && m_hold != 0));
 
-    // DC removal with the estimate left by the earlier samples, then the
-    // step of the third sample back
+    // DC removal by the input mean (a) and the constant-modulus estimate
+    // (c) left by the earlier samples; the output takes the selected one
     if (reg_dc_enable) begin
-      y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
-      y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
+      a_i = sat16(longint'(x_i) - (m_mean_i >>> 16));
+      a_q = sat16(longint'(x_q) - (m_mean_q >>> 16));
+      c_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
+      c_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
     end else begin
-      y_i = x_i;
-      y_q = x_q;
+      a_i = x_i;
+      a_q = x_q;
+      c_i = x_i;
+      c_q = x_q;
     end
+    cm_now = m_use_cm;
+
+    // Input mean, held on a sure blank
+    if (!reg_dc_enable) begin
+      m_mean_i = 0;
+      m_mean_q = 0;
+    end else if (!sync_dc_freeze && !sure) begin
+      m_mean_i = m_mean_i + (((longint'(x_i) <<< 16) - m_mean_i) >>> reg_dc_shift);
+      m_mean_q = m_mean_q + (((longint'(x_q) <<< 16) - m_mean_q) >>> reg_dc_shift);
+    end
+
+    // Constant-modulus step and compare of the third sample back
     old_i = m_step_i.pop_front();
     old_q = m_step_q.pop_front();
+    far = m_far.pop_front();
     if (!reg_dc_enable) begin
       m_dc_i = 0;
       m_dc_q = 0;
+      m_use_cm = 0;
     end else if (!sync_dc_freeze) begin
       m_dc_i = sat32(m_dc_i + old_i);
       m_dc_q = sat32(m_dc_q + old_q);
+      m_use_cm = far;
     end
 
     // Gain
     gain = m_acc >> 4;
-    p_i = longint'(y_i) * gain;
-    p_q = longint'(y_q) * gain;
-    g_i = sat16((p_i + 2048) >>> 12);
-    g_q = sat16((p_q + 2048) >>> 12);
+    ga_i = sat16(((longint'(a_i) * gain) + 2048) >>> 12);
+    ga_q = sat16(((longint'(a_q) * gain) + 2048) >>> 12);
+    gc_i = sat16(((longint'(c_i) * gain) + 2048) >>> 12);
+    gc_q = sat16(((longint'(c_q) * gain) + 2048) >>> 12);
+    g_i = cm_now ? gc_i : ga_i;
+    g_q = cm_now ? gc_q : ga_q;
+    y_i = c_i;
+    y_q = c_q;
     level = iabs(g_i) + iabs(g_q);
     err = int'(reg_agc_ref) - level;
     over = (longint'(level) * 16) > (longint'(reg_imp_mult) * reg_agc_ref);
@@ -313,8 +354,12 @@ module tb_in;
     else if (locked) m_lockout--;
     m_blanking = blank;
 
-    // DC step: modulus error of the gained sample times the corrected one
-    power = longint'(g_i) * g_i + longint'(g_q) * g_q;
+    // DC step: modulus error of the gained sample times the corrected one,
+    // both of the constant-modulus estimate; compare against M before its
+    // update
+    power = longint'(gc_i) * gc_i + longint'(gc_q) * gc_q;
+    gap = longint'(ga_i - gc_i) * (ga_i - gc_i) + longint'(ga_q - gc_q) * (ga_q - gc_q);
+    m_far.push_back((gap <<< SEL_SHIFT) > m_pow);
     merr = power - m_pow;
     // working shift: DC shift of at least SHIFT_MIN, one lower in gear 1
     // but still at least SHIFT_MIN, plus the leading one of M of at least
@@ -358,8 +403,9 @@ module tb_in;
     e.blank = blank;
     e.blanking = blank;
     e.gain = m_acc >> 4;
-    e.dc_i = int'(m_dc_i >>> 16);
-    e.dc_q = int'(m_dc_q >>> 16);
+    e.dc_i = int'((m_use_cm ? m_dc_i : m_mean_i) >>> 16);
+    e.dc_q = int'((m_use_cm ? m_dc_q : m_mean_q) >>> 16);
+    e.dc_sel = m_use_cm;
     e.due = cycle + LATENCY;
     expected.push_back(e);
   endfunction
@@ -380,6 +426,7 @@ module tb_in;
   int     pace_errors = 0;
   bit     fifo_source = 0;
   int     gain_low = 0;
+  int     n_sel = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -421,6 +468,8 @@ module tb_in;
                 e.out_q,
                 e.blank
                 ));
+          check(in_dc_sel == e.dc_sel, $sformatf("sample %0d: DC selection %0b want %0b",
+                n_out, in_dc_sel, e.dc_sel));
           check(in_agc_gain == e.gain[15:0] && $signed(in_dc_i) == e.dc_i && $signed(in_dc_q
                 ) == e.dc_q, $sformatf(
                 "sample %0d: gain %0d dc %0d,%0d want %0d dc %0d,%0d",
@@ -441,6 +490,7 @@ module tb_in;
         run_now = in_blank ? run_now + 1 : 0;
         if (run_now > run_longest) run_longest = run_now;
         if (in_ev_impulse) n_impulse++;
+        if (in_dc_sel) n_sel++;
         if (in_blank) n_blanked++;
         if (in_agc_gain < gain_low) gain_low = in_agc_gain;
         if (!in_blank) begin
@@ -544,6 +594,23 @@ module tb_in;
         amplitude * $sin(
             angle) + noise * gauss() + dc_q
     );
+  endfunction
+
+  // Constant envelope with the phase of random full-response CPM, index
+  // 5/16 and 5 samples per symbol, whose mean wanders only a little
+  int cpm_left = 0;
+  real cpm_turn = 0.0;
+
+  function automatic logic [31:0] cpm_tone(real amplitude, real noise, real dc_i = 0.0,
+                                           real dc_q = 0.0);
+    if (cpm_left == 0) begin
+      cpm_turn = PI * 0.3125 * real'(2 * int'(rnd32() % 4) - 3) / 5.0;
+      cpm_left = 5;
+    end
+    cpm_left--;
+    tone_phase += cpm_turn;
+    return pack(amplitude * $cos(tone_phase) + noise * gauss() + dc_i,
+                amplitude * $sin(tone_phase) + noise * gauss() + dc_q);
   endfunction
 
   function automatic logic [31:0] impulse(real amplitude);
@@ -756,9 +823,51 @@ module tb_in;
     $display("DC estimate on a line with an offset of 500,-400: %0d,%0d", dc_i_now, dc_q_now);
     check(iabs(dc_i_now - 500) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
           "DC estimate %0d,%0d on a line with an offset", dc_i_now, dc_q_now));
+    check(in_dc_sel, "constant-modulus estimate not selected on a line");
+
+    // ------------------------------------------------------------------------
+    // DC selection: held while frozen, back to the input mean once the line
+    // has gone, cleared when disabled
+    // ------------------------------------------------------------------------
+    reg_dc_shift = 4'd12;
+    sync_dc_freeze = 1'b1;
+    for (int n = 0; n < 4000; n++) send(cpm_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    check(in_dc_sel && $signed(in_dc_i) == dc_i_now && $signed(in_dc_q) == dc_q_now,
+          "DC selection or estimate moved while frozen");
+    sync_dc_freeze = 1'b0;
+    for (int n = 0; n < 16000; n++) send(cpm_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    check(!in_dc_sel, "input mean not selected again after the line");
+    for (int n = 0; n < 4000; n++) send(line_tone(3000.0, 100.0), 0.2);
+    drain();
+    check(in_dc_sel, "constant-modulus estimate not selected on a second line");
+    reg_dc_enable = 1'b0;
+    send(tone(3000.0, 300.0), 0.0);
+    drain();
+    check(!in_dc_sel && in_dc_i == 0 && in_dc_q == 0, "DC selection not cleared when disabled");
+    reg_dc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // No selection on random CPM data at the reset shift, with no offset and
+    // with an offset of (600, -400), at an envelope of 8,000 LSB
+    // ------------------------------------------------------------------------
+    reg_dc_shift = 4'd12;
+    for (int pass = 0; pass < 2; pass++) begin
+      do_reset(2);
+      n_sel = 0;
+      for (int n = 0; n < 24000; n++)
+        send(cpm_tone(8000.0, 250.0, pass * 600.0, pass * -400.0), 0.2);
+      drain();
+      $display("DC selection on random CPM data, offset %0d: %0d samples", pass, n_sel);
+      check(n_sel == 0, $sformatf("DC selection on random CPM data (offset %0d): %0d samples",
+                                  pass, n_sel));
+    end
     reg_dc_shift   = 4'd12;
 
     // ------------------------------------------------------------------------
+    // Constant-modulus loop, read inside the DUT because the input mean may
+    // be the estimate removed in these cases
     // DC loop gain at a weak input: with the gain held at 1.0, a tone of
     // 1,000 LSB (squared modulus 2^20, a thirty-third of the reference's)
     // finds an offset within four time constants of the reset reference
@@ -770,8 +879,8 @@ module tb_in;
     reg_dc_shift   = 4'd8;
     for (int n = 0; n < 1024; n++) send(tone(1000.0, 30.0, 100.0, -80.0), 0.2);
     drain();
-    dc_i_now = $signed(in_dc_i);
-    dc_q_now = $signed(in_dc_q);
+    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
     $display("DC estimate at 1,000 LSB after 1,024 samples, offset 100,-80: %0d,%0d", dc_i_now,
              dc_q_now);
     check(iabs(dc_i_now - 100) < 15 && iabs(dc_q_now + 80) < 15, $sformatf(
@@ -788,8 +897,8 @@ module tb_in;
       reg_dc_shift = 4'(shift);
       for (int n = 0; n < 2000; n++) send(tone(6400.0, 100.0, 600.0, -400.0), 0.2);
       drain();
-      dc_i_now = $signed(in_dc_i);
-      dc_q_now = $signed(in_dc_q);
+      dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+      dc_q_now = $signed(dut.in_cm_est_q[31:16]);
       $display("DC estimate at shift %0d, offset 600,-400: %0d,%0d", shift, dc_i_now, dc_q_now);
       check(iabs(dc_i_now - 600) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
             "DC estimate %0d,%0d at shift %0d", dc_i_now, dc_q_now, shift));
@@ -806,8 +915,8 @@ module tb_in;
     for (int n = 0; n < 600; n++) send(tone(300.0, 3.0), 0.2);
     for (int n = 0; n < 3000; n++) send(tone(10000.0, 100.0), 0.2);
     drain();
-    dc_i_now = $signed(in_dc_i);
-    dc_q_now = $signed(in_dc_q);
+    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
     $display("DC estimate after a 30 dB rise in the AGC transient: %0d,%0d", dc_i_now, dc_q_now);
     check(iabs(dc_i_now) < 150 && iabs(dc_q_now) < 150, $sformatf(
           "DC estimate %0d,%0d after a level rise", dc_i_now, dc_q_now));
