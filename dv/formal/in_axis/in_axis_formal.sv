@@ -36,6 +36,7 @@ module in_axis_formal (
   wire [15:0] in_agc_gain;
   wire [15:0] in_dc_i;
   wire [15:0] in_dc_q;
+  wire        in_dc_sel;
   wire        in_ev_impulse;
   wire        in_ev_blanked;
   wire        in_blanking;
@@ -65,6 +66,7 @@ module in_axis_formal (
       .in_agc_gain    (in_agc_gain),
       .in_dc_i        (in_dc_i),
       .in_dc_q        (in_dc_q),
+      .in_dc_sel      (in_dc_sel),
       .in_ev_impulse  (in_ev_impulse),
       .in_ev_blanked  (in_ev_blanked),
       .in_blanking    (in_blanking)

@@ -283,6 +283,7 @@ module tb_reg;
   logic [15:0] in_agc_gain;
   logic [15:0] in_dc_i;
   logic [15:0] in_dc_q;
+  logic        in_dc_sel;
   logic        in_ev_impulse;
   logic        in_ev_blanked;
   logic        in_blanking;
@@ -501,6 +502,7 @@ module tb_reg;
       .in_agc_gain       (in_agc_gain),
       .in_dc_i           (in_dc_i),
       .in_dc_q           (in_dc_q),
+      .in_dc_sel         (in_dc_sel),
       .in_ev_impulse     (in_ev_impulse),
       .in_ev_blanked     (in_ev_blanked),
       .in_blanking       (in_blanking),
@@ -748,6 +750,7 @@ module tb_reg;
     value[13] = qm_pn_sync;
     value[15:14] = cap_state;
     value[16] = qm_ebn0_valid;
+    value[17] = in_dc_sel;
     value[19] = fs_frames_held;
     return value;
   endfunction
@@ -1311,6 +1314,7 @@ module tb_reg;
     in_agc_gain = '0;
     in_dc_i = '0;
     in_dc_q = '0;
+    in_dc_sel = 1'b0;
     in_ev_impulse = 1'b0;
     in_ev_blanked = 1'b0;
     in_blanking = 1'b0;
@@ -2047,6 +2051,7 @@ module tb_reg;
     sync_hyp_sel = 1'b1;
     fs_overflow = 1'b1;
     in_blanking = 1'b1;
+    in_dc_sel = 1'b1;
     read(A_NCO_FREQ, value);
     check(value == 32'h8765_4321, "NCO_FREQ");
     read(A_AGC_GAIN, value);
@@ -2058,7 +2063,7 @@ module tb_reg;
     read(A_DC_EST, value);
     check(value == 32'h5678_1234, "DC_EST");
     read(A_STATUS, value);
-    check(value == 32'h0000_19FE, "STATUS fields");
+    check(value == 32'h0002_19FE, "STATUS fields");
     clear_inputs();
     sync_state = 3'd5;
     end_case();
