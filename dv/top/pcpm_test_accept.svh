@@ -502,7 +502,10 @@ endtask
 // byte, tlast on the last, the full length unless a loss or overflow cut it,
 // its bits best aligned with a frame start of the sent stream, and every
 // byte right. The run lasts 20,000 symbols, the payload comes from +DATA and
-// the index pair from +PAIR.
+// the index pair from +PAIR. +SEEDED_START draws the symbol timing, carrier
+// phase, index phase and payload start from the seed, and +LINE_AT_DC then
+// turns the index phase where needed so that a spectral line of the fill
+// falls at zero frequency at the offset in use.
 int unsigned cold_frames;
 int unsigned cold_misframed;
 int unsigned cold_wrong;
@@ -625,6 +628,24 @@ task automatic note_cold_state(string when);
                  lead, margin[31], $signed(timing), sync_errors));
 endtask
 
+// A fill byte on four whole symbols repeats every four symbols, so its
+// spectrum holds lines at (k0 (a0 + a2) + k1 (a1 + a3)) / 128 Rs + m Rs/4,
+// with indices k0 and k1 in sixteenths on the byte's first and second
+// symbols. True when one of them falls at zero frequency after a carrier
+// offset of the given fraction of Rs.
+function automatic bit fill_line_at_dc(real offset);
+  int alpha[4];
+  int sum;
+  for (int n = 0; n < 4; n++)
+    alpha[n] = 2 * tx.dibit_to_index(frames.fill_byte[7 - 2 * n -: 2]) - 3;
+  sum = tx.k0 * (alpha[0] + alpha[2]) + tx.k1 * (alpha[1] + alpha[3]);
+  for (int m = -8; m <= 8; m++) begin
+    real error = real'(sum + 32 * m) / 128.0 + offset;
+    if (error < 1.0e-6 && error > -1.0e-6) return 1;
+  end
+  return 0;
+endfunction
+
 task automatic test_accept_cold();
   pcpm_link_t      link = default_link();
   bit [31:0]       status;
@@ -654,6 +675,21 @@ task automatic test_accept_cold();
   watchdog_cycles        = 21_000 * 20 + 200_000;
   link = link_overrides(link);
   setup_link(link);
+  if ($test$plusargs("SEEDED_START")) seed_trial_start();
+
+  // Index phase turned when the drawn one leaves the fill's line off zero
+  if ($test$plusargs("LINE_AT_DC")) begin
+    int unsigned k = tx.k0;
+    if (!fill_line_at_dc(link.freq_offset)) begin
+      tx.k0 = tx.k1;
+      tx.k1 = k;
+      note("index phase turned to put the fill's line at zero frequency");
+    end
+    check(fill_line_at_dc(link.freq_offset),
+          $sformatf("fill 0x%02x has no line at zero frequency at an offset of %.6f Rs under either index phase",
+                    frames.fill_byte, link.freq_offset));
+  end
+
   apply_reset();
   @(posedge clk);
   program_link(link);
