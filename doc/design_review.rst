@@ -2255,6 +2255,113 @@ Leaving the rail samples out of the update, the first idea against the
 clip, leaves more of the offset in the model at every clip fraction from
 10% to 40%, and was not built.
 
+1.29 Review of the DC selection between the input mean and the constant-modulus estimate
+----------------------------------------------------------------------------------------
+
+Section 4.1 of the input conditioning chapter and the IN_DC, DC_EST and
+STATUS rows of the interface specification were reviewed from the
+requirements and those chapters alone, in the form that keeps the input
+mean and removes the constant-modulus estimate of section 1.28 while the
+two differ by more than 1/8 of √M. The reviewer checked the figures with a
+float model of sections 4.1, 4.2 and 4.4 and a CPM transmitter of his own,
+which reproduced the largest ratio of the chapter at 16 samples per symbol
+(0.121 against 0.117). The slot timing, the first samples after reset, the
+freeze and DC enable were worked through without a fault. The findings
+below were answered in the text only; the design was not changed for them
+within the time given to the change. The test column names the runs made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SEL-1
+     - The estimates converge on an offset at different rates, so the
+       constant-modulus estimate is up to 0.30 of the offset ahead (0.21
+       at the start of PLL at 5 samples per symbol). An offset above
+       about 0.42 of the envelope changes the selection on random data,
+       which a fixed offset in LSB does on a weak input or after a level
+       fall (0.02 of full scale with an offset of (300, −200) LSB held
+       u = 1 at PLL).
+     - moderate
+     - Not fixed. The chapter lists the case. A gear on the input mean
+       would change its arithmetic from that of the main design, and
+       gating the compare until after the gear leaves no compare before
+       PLL at 5 samples per symbol. Listed (``in:dc_sel_offset``).
+     - reviewer's model
+   * - SEL-2
+     - With no hysteresis the selection changes from sample to sample
+       near the fraction (42 changes in 900 samples with an offset of
+       0.61 of the envelope at 9.13 dB), each a DC step of about 0.15 of
+       the envelope, and the estimate held is the last one selected.
+     - moderate
+     - Not fixed. The chapter states that there is no hysteresis and what
+       follows. A set and clear pair (64 and 256 times the squared
+       distance against M) with a dwell was proposed and not built.
+       Listed (``in:dc_sel_chatter``).
+     - reviewer's model
+   * - SEL-3
+     - The 30 dB margin at 16 samples per symbol is the largest of 8
+       seeds. Over 400 seeds the input mean crosses 1/8 before PLL in
+       11.3% of acquisitions of {4/16,5/16} (2.5% and 0.3% for the other
+       pairs), and none at 8 samples per symbol.
+     - moderate
+     - Not fixed. The chapter gives the crossing rate. A fraction set from
+       a tail quantile at every input ratio, or a slower input mean for
+       the compare, was not built. Listed (``in:dc_sel_wander``).
+     - reviewer's model (400 seeds)
+   * - SEL-4
+     - With S below 10 the input mean follows the payload, and the
+       selection changes often on random data (39 changes at S = 8,
+       u = 1 throughout at S of 2 or less), so the output is no longer
+       the input mean at that shift.
+     - moderate
+     - Not fixed. The chapter states the behaviour for S below 10. Listed
+       (``in:dc_sel_low_shift``).
+     - reviewer's model
+   * - SEL-5
+     - The threshold is 1/8 of √M, and M holds the noise power, so it is
+       0.14 to 0.31 of the envelope at the thresholds, not the 1/8 that
+       IN_DC and the chapter gave.
+     - minor
+     - Fixed in the text. The chapter and IN_DC give the rule against the
+       rms level after the gain, with the fractions of the envelope at
+       the thresholds.
+     - none (text)
+   * - SEL-6
+     - D is formed from the corrected samples after saturation, so a
+       clipped sample shrinks D and can return the third sample after it
+       to the input mean (38 single-sample returns with 24% of samples
+       clipped on a selected line).
+     - minor
+     - Not fixed. Forming D from the estimates and the gain alone needs a
+       multiply of its own. The chapter lists the case. Listed
+       (``in:dc_sel_clip``).
+     - reviewer's model
+   * - SEL-7
+     - At a pair's threshold the selected constant-modulus estimate still
+       holds 0.35 of the envelope of 0x2A on {4/16,5/16}, and at 16 and
+       40 samples per symbol nothing is selected while the input mean
+       holds 0.55 or more. The held line costs about 4.8 dB of effective
+       signal-to-noise ratio for the lock.
+     - moderate
+     - Not fixed. The hold from PLL on is required. A slower
+       constant-modulus estimate kept running in lock was proposed and not
+       built. Listed with the held line (``in:dc_hold_line``).
+     - reviewer's model, chapter tables
+   * - SEL-8
+     - The length of gear 1 is not given when S changes during it.
+     - minor
+     - The chapter now states the design: the count is compared for
+       equality, so a limit moved below the count lets gear 1 run until
+       the 15-bit count wraps. Not changed and not tested. Listed
+       (``in:dc_gear_shift_change``).
+     - none (text)
+
 2. Status
 =========
 

@@ -532,17 +532,17 @@ given number of bits.
        4 acting as 5 for it), about 0.81 times 2^S at the reset AGC
        reference, halved for 2^(S−1) samples after the first 256 samples
        after reset or after DC removal was off. The input mean is removed
-       unless the two differ by more than 1/8 of the signal envelope, in
-       which case the constant-modulus estimate is removed
-       (STATUS.DC_SEL). The input mean follows a spectral line of the
-       signal at zero frequency as well as an offset, and the
-       constant-modulus estimate follows such a line only in part, at most
-       0.002 of its envelope at 30 dB Eb/N0 by the start of PLL at the top
-       rate. Both estimates and the selection follow the input in IDLE,
-       SEARCH and FINE and are held from PLL to LOST, so a DC offset that
-       changes after acquisition is not removed until the next
-       acquisition, and a line of the payload that was followed before PLL
-       stays in the held estimate for the whole lock.
+       while the two differ by no more than 1/8 of the rms level after
+       the gain (signal and noise), and the constant-modulus estimate
+       while they differ by more (STATUS.DC_SEL). The input mean follows
+       a spectral line of the signal at zero frequency as well as an
+       offset, and the constant-modulus estimate follows such a line only
+       in part, at most 0.002 of its envelope at 30 dB Eb/N0 by the start
+       of PLL at the top rate. Both estimates and the selection follow
+       the input in IDLE, SEARCH and FINE and are held from PLL to LOST,
+       so a DC offset that changes after acquisition is not removed until
+       the next acquisition, and a line of the payload that was followed
+       before PLL stays in the held estimate for the whole lock.
    * - 0x084
      - IN_AGC
      - 0x0166_2000

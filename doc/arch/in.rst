@@ -210,7 +210,10 @@ S\ :sub:`g` = max(S − 1, 5) and lasts 2^S\ :sub:`g` moving samples, and
 gear 0 gives S\ :sub:`g` = S from then on. A moving sample is one whose
 step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
 blanked), and the gear falls by one after the last moving sample of its
-count, which takes the shift of the gear it ends.
+count, which takes the shift of the gear it ends. The count is compared
+for equality with its last value, so a change of S during gear 1 that
+puts that value below the count lets gear 1 run on until the 15-bit count
+wraps.
 
 E\ :sub:`c` is a constant-modulus estimate. A CPM signal has a constant envelope,
 so the modulus of the corrected sample is constant when E\ :sub:`c` equals the
@@ -479,10 +482,15 @@ earlier samples left it. With ``reg_dc_enable`` = 0, u becomes 0. Otherwise,
 if ``sync_dc_freeze`` is 0, u becomes c\ :sub:`m−3` (0 for the first
 three samples after reset), and if ``sync_dc_freeze`` is 1, u is kept. The
 constant-modulus estimate is therefore removed while the two estimates
-differ by more than 1/8 of the envelope after the gain, √M, and the
-selection is held with the estimates from PLL on. There is no hysteresis.
-The compare of sample m is used by sample m + 3 at every spacing of the
-samples, in the same way as the step of E\ :sub:`c`.
+differ by more than 1/8 of √M, and the selection is held with the
+estimates from PLL on. M is the mean of the squared modulus after the
+gain, signal and noise together (A² + σ²), so at a low signal-to-noise
+ratio the fraction of the envelope A is larger: 0.14·A at the threshold of
+{4/16,5/16} at 5 samples per symbol, and 0.23·A to 0.31·A at the
+thresholds at 40. There is no hysteresis.
+The compare of sample m is taken into u by sample m + 3 at every spacing
+of the samples, in the same way as the step of E\ :sub:`c`, and acts on
+the output from sample m + 4.
 
 Both sides of the compare are taken after the gain, so the fraction does
 not depend on the input level or on the AGC reference. Saturation of a
@@ -490,8 +498,12 @@ gained sample only brings D\ :sub:`I` or D\ :sub:`Q` closer to 0, and the
 rounding of the gain adds at most one LSB to each.
 
 The input mean follows the mean of the payload over its time constant as
-well as the offset, and on random data that mean wanders. The fraction 1/8
-was chosen from the model, which gives the largest ratio
+well as the offset, and on random data that mean wanders. The two
+estimates also converge on an offset at different rates, and the compare
+takes D from the corrected samples after their saturation. The cases in
+which random data changes the selection are listed at the end of this
+section. The fraction 1/8 was chosen from the model, which gives the
+largest ratio
 √(D\ :sub:`I`\ ² + D\ :sub:`Q`\ ²)/√M over the whole span from reset to
 the start of PLL in the table below (the selection part of ``make
 analysis``). The span is 812 symbols at every input ratio, with the reset
@@ -581,6 +593,29 @@ have followed a line about as far by the start of PLL at a threshold
 A fraction of 1/16 would be crossed by random data at the thresholds at
 40 samples per symbol, and 1/4 would miss fill 0x02 at 4 and 5 samples per
 symbol at 30 dB.
+
+Random data changes the selection in the following cases, so the output
+is then no longer that of the input mean alone:
+
+* While both estimates converge on a converter offset from reset, the
+  constant-modulus estimate is ahead by up to 0.30 of the offset (0.21 at
+  the start of PLL at 5 samples per symbol), so an offset of more than
+  about 0.4 of the envelope crosses the fraction. An offset is fixed in
+  LSB, so on a weak input or after a fall of the level a small offset is
+  enough.
+* The input mean's wander grows as its time constant in symbols falls. At
+  16 samples per symbol and 30 dB about one acquisition in nine of
+  {4/16,5/16} crosses the fraction somewhere before PLL (reviewer's model
+  over 400 seeds), and at 40 more do.
+* With S below 10 the input mean follows the payload itself, while the
+  constant-modulus estimate does not go below a shift of 5, and the
+  selection changes often. With S of 2 or less the constant-modulus
+  estimate is removed throughout.
+* There is no hysteresis, so a difference near the fraction changes u
+  from sample to sample, with a DC step in the output at each change, and
+  the estimate held at PLL is the one selected last.
+* A corrected sample that saturates shrinks D for that sample, and u of
+  the third sample after it can fall back to the input mean.
 
 4.1.4 Hold
 ~~~~~~~~~~
@@ -878,8 +913,8 @@ in the clock after stage 4 and Q in the next, and their sum is compared
 with M at the edge where the constant-modulus pipeline of the same sample
 updates M (c5 below), against the value before that update. The compare of
 a sample taken at edge n is written into one of four slots at edge n + 9,
-and the sample three later, taken at edge n + 12 at the earliest, reads it
-at its correction at edge n + 13.
+and the sample three later, taken at edge n + 12 at the earliest, takes it
+into u at its estimate update at edge n + 15.
 
 The DC step of a sample is formed by a pipeline of its own
 (``pcpm_in_dc``) from g\ :sub:`c`, y\ :sub:`c` and the blanker
