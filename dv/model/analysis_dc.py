@@ -15,6 +15,9 @@
 # signal envelope, with the input mean followed at the same time constant
 # for comparison. A second table gives the part of the bad-input offset left
 # at the start of PLL at several input levels, from the reset gain of 1.0.
+# A third gives the distance between the input mean and the constant-modulus
+# estimate, in units of the envelope after the gain, against which the
+# conditioner selects the estimate it removes.
 
 import argparse
 
@@ -60,7 +63,7 @@ def words_of(pair, fill, offset, dc, clip, seed, ebn0_db, span, amplitude=AMPLIT
     """tdata words, the envelope and DC in input LSBs, and the line."""
     rng = np.random.default_rng(seed)
     symbols = payload_symbols(fill, span + 8, rng)
-    x = cpm.modulate(symbols, pair, SPS, num_samples=SPS * span,
+    x = cpm.modulate(symbols, pair, SPS, num_samples=int(SPS * span),
                      phase=rng.uniform(0, 2 * np.pi))
     x = amplitude * channel.carrier(x, SPS, offset)
     line = abs(np.mean(x)) / amplitude
@@ -86,6 +89,77 @@ def input_mean(words):
     return complex(est[0] >> 16, est[1] >> 16)
 
 
+SELECTION_SPS = (4.0, 5.0, 7.9, 16.0, 40.0)
+SELECTION_RANDOM = [  # label, dc, clip, 30 dB as well, seeds
+    ("random data", 0j, 0.0, True, range(1, 9)),
+    ("random data, offset of 0.1", 0.02 - 0.015j, 0.0, False, range(1, 9)),
+    ("bad input", 0.02 - 0.015j, 0.10, False, range(1, 5)),
+]
+SELECTION_LINES = [  # label, fill, offset, pairs, 30 dB or threshold
+    ("fill 0x02, +Rs/64", 0x02, RS64, (0,), False),
+    ("fill 0x2A, -Rs/64", 0x2A, -RS64, (0, 1), False),
+    ("fill 0x2A, -Rs/64", 0x2A, -RS64, (0,), True),
+    ("fill 0xB4, zero offset", 0xB4, 0.0, (0,), False),
+]
+
+
+def selection_distance(words, shift=12):
+    """Largest and last distance of the two estimates over the span, in
+    units of sqrt(M), as the selection compare sees them."""
+    settings = conditioner.settings_from_registers(in_dc=0x100 | shift)
+    stage = conditioner.InputStage()
+    largest = last = 0.0
+    for word in words:
+        stage.sample(int(word), settings)
+        gain = (stage.acc >> 4) / 4096.0
+        d_i = (stage.mean[0] >> 16) - (stage.est[0] >> 16)
+        d_q = (stage.mean[1] >> 16) - (stage.est[1] >> 16)
+        last = float(np.hypot(d_i, d_q)) * gain / np.sqrt(stage.power)
+        largest = max(largest, last)
+    return largest, last
+
+
+def selection_table(span):
+    global SPS
+    print()
+    print("Distance of the input mean from the constant-modulus estimate over %d symbols, in" % span)
+    print("units of the envelope after the gain (selection at 1/8): largest for random data,")
+    print("smallest at the end of the span for the lines.")
+    print("%-46s" % "input" + "".join("%8.1f" % sps for sps in SELECTION_SPS))
+    rows = []
+    for label, dc, clip, loud, seeds in SELECTION_RANDOM:
+        for ebn0 in ((None, 30.0) if loud else (None,)):
+            cells = []
+            for sps in SELECTION_SPS:
+                SPS = sps
+                worst = 0.0
+                for pair in (0, 1, 2):
+                    for seed in seeds:
+                        e = THRESHOLD_EBN0[pair] if ebn0 is None else ebn0
+                        words = words_of(pair, None, 0.0, dc, clip, seed, e, span)[0]
+                        worst = max(worst, selection_distance(words)[0])
+                cells.append(worst)
+            rows.append(("%s, %s, largest" % (label, "threshold" if ebn0 is None else "30 dB"),
+                         cells))
+    for label, fill, offset, pairs, threshold in SELECTION_LINES:
+        cells = []
+        for sps in SELECTION_SPS:
+            SPS = sps
+            least = None
+            for pair in pairs:
+                for seed in (1, 2):
+                    e = THRESHOLD_EBN0[pair] if threshold else 30.0
+                    words = words_of(pair, fill, offset, 0j, 0.0, seed, e, span)[0]
+                    end = selection_distance(words)[1]
+                    least = end if least is None else min(least, end)
+            cells.append(least)
+        names = "+".join(cpm.PAIR_NAMES[p] for p in pairs)
+        rows.append(("%s, %s, %s, smallest" % (label, names, "threshold" if threshold else "30 dB"),
+                     cells))
+    for label, cells in rows:
+        print("%-46s" % label + "".join("%8.3f" % c for c in cells))
+
+
 def main():
     global SPS, MEAN_SHIFT
     parser = argparse.ArgumentParser()
@@ -94,7 +168,12 @@ def main():
     parser.add_argument("--sps", type=int, default=SPS, help="input samples per symbol")
     parser.add_argument("--shift", type=int, default=MEAN_SHIFT, help="DC shift of both estimators")
     parser.add_argument("--only", help="run only the cases whose label starts with this")
+    parser.add_argument("--selection", action="store_true",
+                        help="give only the distance table of the DC selection")
     args = parser.parse_args()
+    if args.selection:
+        selection_table(args.span)
+        return
     SPS, MEAN_SHIFT = args.sps, args.shift
     settings = conditioner.settings_from_registers(in_dc=0x100 | args.shift)
     print("DC estimate error after %d symbols at %d samples per symbol, reset settings, as a"
@@ -131,6 +210,7 @@ def main():
             mean = input_mean(words)
             print("%-8.2f %4d  %-14.3f %-14.3f" % (
                 level, seed, abs(mean - dc_lsb) / abs(dc_lsb), abs(est - dc_lsb) / abs(dc_lsb)))
+    selection_table(args.span)
 
 
 if __name__ == "__main__":
