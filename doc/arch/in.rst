@@ -527,26 +527,26 @@ the smallest ratio at the end of the span.
      - 0.040
      - 0.038
      - 0.045
-     - 0.050
-     - 0.060
+     - 0.049
+     - 0.058
    * - random data, offset of 0.1, threshold, largest
      - 0.053
      - 0.053
      - 0.045
-     - 0.051
-     - 0.059
+     - 0.052
+     - 0.056
    * - bad input, threshold, largest
-     - 0.039
-     - 0.042
+     - 0.043
+     - 0.043
      - 0.041
-     - 0.051
+     - 0.049
      - 0.049
    * - random data, 30 dB, largest
      - 0.046
      - 0.054
      - 0.075
-     - 0.117
-     - 0.209
+     - 0.116
+     - 0.210
    * - fill 0x02, +Rs/64, {4/16,5/16}, 30 dB, smallest
      - 0.206
      - 0.235
@@ -558,11 +558,11 @@ the smallest ratio at the end of the span.
      - 0.515
      - 0.648
      - 0.776
-     - 0.761
+     - 0.760
    * - fill 0x2A, −Rs/64, {4/16,5/16}, threshold, smallest
-     - 0.234
-     - 0.222
-     - 0.163
+     - 0.221
+     - 0.210
+     - 0.154
      - 0.032
      - 0.004
    * - fill (+1, +3, −1, −3), zero offset, {4/16,5/16}, 30 dB, smallest
@@ -573,22 +573,21 @@ the smallest ratio at the end of the span.
      - 0.553
 
 Random data at each pair's threshold, with or without an offset and on
-the bad-input channel, stays below the fraction by a factor of 2.0 or more
-at every input ratio, and at 30 dB by 1.07 or more up to 16
+the bad-input channel, stays below the fraction by a factor of 2.1 or more
+at every input ratio, and at 30 dB by 1.08 or more up to 16
 samples per symbol. At 40 samples per symbol and the reset shift the time
 constant of the input mean is about 100 symbols, and its wander on random
 data at 30 dB reaches 0.21 of the envelope, so the constant-modulus
 estimate can be selected there for part of the acquisition. The output is
 then no longer the same as with the input mean alone. The DC-line
 payloads at 30 dB are above the fraction by a factor of 1.65 (fill 0x02 at
-4 samples per symbol) or more. At the threshold of {4/16,5/16} they cross
-it up to 7.9 samples per symbol. At the threshold of {5/16,6/16} fill 0x2A
-crosses it at 4 and 5 samples per symbol, and the fill at zero offset,
-0.10 to 0.11, does not. At 16 and 40 samples per symbol both estimates
-have followed a line about as far by the start of PLL at a threshold
-(section 4.1.2), so either may be selected. The fill at zero offset on
-{9/16,10/16}, a line of 0.14 of the envelope, gives 0.07 to 0.14 at
-30 dB and is selected only at 16 and 40 samples per symbol.
+4 samples per symbol) or more. At the threshold of {4/16,5/16} fill 0x2A
+crosses it up to 7.9 samples per symbol. At 16 and 40 samples per symbol
+both estimates have followed the line about as far by the start of PLL at
+a threshold (section 4.1.2), and the input mean stays selected. A weaker
+line, such as that of the fill at zero offset on {9/16,10/16} (0.14 of
+the envelope), need not cross the fraction at all, and the input mean
+then takes it.
 
 A fraction of 1/16 would be crossed by random data at the thresholds at
 40 samples per symbol, and 1/4 would miss fill 0x02 at 4 and 5 samples per
