@@ -40,7 +40,8 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   tentative decision at depth 1 to 4 for the loops. Path metrics of 22
   bits keep the modulo compare exact over the symbols that a timing slip
   of the acquisition leaves out.
-- Constant-modulus DC removal held from PLL on, digital AGC and impulse blanking with
+- DC removal by the input mean, or by a constant-modulus estimate while the two
+  differ by more than 1/8 of the rms level, held from PLL on, digital AGC and impulse blanking with
   level-step detection and a clipped-run detector on the converter's rail
   (a run of samples with I and Q both at full scale starts a blanking run,
   the DC estimate and gain held across it); input pacing to one sample per
@@ -147,7 +148,7 @@ earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 140 rows pass; 14 listed known issues (dv/known_issues.txt): the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset, accept_cold_fill_bound_idx0 to idx2), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b; on the constant-modulus DC estimate the six DC-line and fill rows and `accept_cold_fill_bound_idx1` pass and left the list, and the input unit, cross-check and DC rows were run, not the whole of `make test` | `make test` |
+| Simulations, unit, model cross-check and top level | 140 rows pass; 14 listed known issues (dv/known_issues.txt): the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset, accept_cold_fill_bound_idx0 to idx2), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b; with the DC selection the six DC-line and fill rows, four rows with a fill line placed at zero frequency (`accept_cold_line*`) and `accept_cold_fill_bound_idx1` pass and the first six and the last left the list, and the input and register unit rows, the DC-line rows and the fill bound rows of pairs {4/16,5/16} and {5/16,6/16} were run, not the whole of `make test` | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -155,24 +156,24 @@ earlier design say so.
 | `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 35.8 minutes of wall time and 155 CPU-minutes on an otherwise idle 8-core machine (coverage 23.5 minutes, test 10.1, formal 1.8), so the 8-core and CPU targets are missed; the 2-core time was not measured (at least 78 minutes by CPU) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included; on the constant-modulus DC estimate, pair {9/16,10/16} alone: 0.53, 0.52 and 0.42 dB, no loss of lock (the check fails) | `make ber-hw` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included; with the DC selection, pair {9/16,10/16} alone: 0.26, 0.36 and 0.39 dB, the simulation logs equal to those of the input mean alone | `make ber-hw` |
 | The same on seeds 4 to 7, pair {9/16,10/16} only | 1.03, -0.01, 0.44 and 0.46 dB (seeds 4 and 6 are known issues, seed 7 misses and is not listed), run on the timing loop change before the frame sync and loss scale merges; the other pairs were not run on this design | `make ber-hw-long` |
-| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues; on the constant-modulus DC estimate, pair {4/16,5/16} alone: 2.56 times (16.1 errors added per burst), and with one impairment at a time 1.13 (DC offset), 1.07 (clipping) and 2.19 (bursts), no loss of lock (the check fails); over seeds 1 to 24 at 40,000 bits 2.59 times on it against 2.61 on the input mean (`scripts/ber_impair.py --pairs 0 --seeds 1 ... 24 --bits 40000`) | `make ber-impair` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues; with the DC selection, pair {4/16,5/16} alone: 2.16 times (2.26, 2.37 and 1.95 per seed, 14.1 errors added per burst), no loss of lock, the figures of the input mean alone | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel, 400 bursts per pair | 2.36, 2.95 and 2.16 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
 | Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues); run on the timing loop change before the frame sync and loss scale merges | `make ber-coast` |
-| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40; the same on the constant-modulus DC estimate | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193; on the constant-modulus DC estimate 40, 40 and 40 of 40, frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
+| Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return; on the constant-modulus DC estimate 40, 40 and 40 of 40, loss flagged at worst after 171, 190 and 202 symbols, frame-synced data at worst 2,801, 1,586 and 2,127 symbols after the return | `make acq-trials` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 and 0.12 and 0.29 pooled at 7.9 and 16, with single seeds at 0.81 and 22 (known issue); the model reads up to 1.04e-3 late on one seed of the first pair (known issue); measured on the loss scale change before the timing loop and frame sync merges | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
-| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs, also on the constant-modulus DC estimate | `make acq-trials` |
-| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues); on the constant-modulus DC estimate 3, 3, 4 of 4 and 4, 3, 4 of 4 (known issues) | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found; on the constant-modulus DC estimate 6 of 6 and 6 of 6 found | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial, also on the constant-modulus DC estimate | `make acq-trials` |
+| Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues); with the DC selection 3, 4, 3 of 4 with logs equal to those of the input mean alone, and 3, 3, 4 of 4 at depth 96, missing the seeds listed for the input mean | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found; with the DC selection the wrong-hypothesis set alone, logs equal to those of the input mean alone | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial; with the DC selection the set at 0.5 Msym/s alone, logs equal to those of the input mean alone | `make acq-trials` |
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
-| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte: the fills with a zero-frequency line (0x02 at +Rs/64, 0x2A at -Rs/64, and the fill at zero offset in `top_e2e_fill` and the two low-rate rows) pass on the constant-modulus DC estimate; the fill at zero offset frames within the bound on pair {5/16,6/16} and not on the other two at seed 1 (known issues); these rows alone were run on that estimate | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
+| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte: the fills with a zero-frequency line (0x02 at +Rs/64, 0x2A at -Rs/64, and the fill at zero offset in `top_e2e_fill` and the two low-rate rows) pass with the DC selection, as do the rows with the line of 0x02, 0x2A and 0xD5 placed at zero frequency from a seeded start; the fill at zero offset frames within the bound on pair {5/16,6/16} and not on the other two at seed 1 (known issues); these rows alone were run on that estimate | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
@@ -189,19 +190,18 @@ The sign-off flow and its settings are described in `doc/signoff.rst`.
 
 The lines of `dv/known_issues.txt` give each item below in full.
 
-- The DC estimate of the input conditioning is a constant-modulus
-  estimate, so at 30 dB it does not follow the spectral line that a
-  periodic payload puts at zero frequency at zero offset or at a multiple
-  of Rs/64. At the threshold Eb/N0, and more at high input ratios, noise
-  still carries it part of the way along such a line before it is held at
-  the start of PLL, and a line followed then stays in the held estimate
-  for the whole lock. On this estimate `make ber-impair` reads 2.56 times
-  clean for pair {4/16,5/16} against 2.16 with the input mean, while over
-  seeds 1 to 24 the two read 2.59 and 2.61 times, with lower clean and
-  bad-input BER on this estimate. `make ber-hw` reads losses of 0.53,
-  0.52 and 0.42 dB for pair {9/16,10/16} on seeds 1 to 3, beyond the
-  0.4 dB target and within the spread of that pair's seeds 1 to 7 on the
-  input mean. Both checks fail on this branch.
+- The input conditioning removes the input mean, and a constant-modulus
+  DC estimate, which does not follow the spectral line that a periodic
+  payload puts at zero frequency, while the two differ by more than 1/8 of
+  the rms level after the gain. At the threshold Eb/N0, and more at high
+  input ratios, noise still carries the constant-modulus estimate part of
+  the way along such a line, and at 16 and 40 input samples per symbol the
+  two follow it about as far, so the input mean stays selected. A line
+  followed before PLL stays in the held estimate for the whole lock. The
+  selection has no hysteresis, and on random data a large converter
+  offset, a low DC shift or the wander of the input mean at high input
+  ratios can change it, so such runs are not those of the input mean
+  alone (design review, section 1.29).
 - With the DC removal off, a cold start on the fill (+1, +3, -1, -3) at
   zero offset still does not always frame within the bound: the coarse
   search scores cannot tell the right symbol timing from a period-four
