@@ -971,7 +971,8 @@ below.
        ``sync_dc_freeze`` is high, converges again after it, clears when
        disabled
    * - DC loop gain and shift range
-     - with the gain held at 1.0, a tone of 1,000 LSB (M of 2^20) finds
+     - read from the constant-modulus estimate itself: with the gain held
+       at 1.0, a tone of 1,000 LSB (M of 2^20) finds
        an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
        of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
        settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600

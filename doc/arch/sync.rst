@@ -1205,7 +1205,8 @@ conditioning (for example holding the DC estimate once the controller
 reaches TRACK, or a slower estimator), with its own analysis of the DC
 offsets that the input must follow (Known issues, ``in:dc_line``). The
 constant-modulus DC estimate of the input conditioning chapter (section
-4.1) does not follow the line at 30 dB, and the row passes on it.
+4.1) does not follow the line at 30 dB and is removed in place of the
+input mean when the two differ, and the row passes with it.
 
 3.7 Fill stable points
 ----------------------
