@@ -253,12 +253,21 @@ def prove_equivalent(row, work):
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     original = os.path.abspath(row["file"])
     include = os.path.abspath("rtl/include")
+    # The unit's other RTL files (its submodules), unmutated on both sides
+    others = ""
+    file_list = os.path.join("dv", "unit", row["unit"], "files.f")
+    if os.path.exists(file_list):
+        with open(file_list) as handle:
+            for entry in handle:
+                entry = entry.split("//", 1)[0].strip()
+                if entry.startswith("rtl/") and entry.endswith(".v") and entry != row["file"]:
+                    others += " " + os.path.abspath(entry)
     script = os.path.join(work, "equivalence.ys")
     with open(script, "w") as handle:
         handle.write(
-            f"read_verilog -sv -I{include} {original}\n"
+            f"read_verilog -sv -I{include} {original}{others}\n"
             f"prep -top {module}\nrename {module} gold\ndesign -stash golddesign\n"
-            f"read_verilog -sv -I{include} {row['file']}\n"
+            f"read_verilog -sv -I{include} {row['file']}{others}\n"
             f"prep -top {module}\nrename {module} gate\ndesign -stash gatedesign\n"
             "design -copy-from golddesign -as gold gold\n"
             "design -copy-from gatedesign -as gate gate\n"
