@@ -74,6 +74,7 @@ module tb_x_in;
   logic [15:0] in_agc_gain;
   logic [15:0] in_dc_i;
   logic [15:0] in_dc_q;
+  logic        in_dc_sel;
   logic        in_ev_impulse;
   logic        in_ev_blanked;
   logic        in_blanking;
