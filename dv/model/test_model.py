@@ -691,6 +691,28 @@ def in_dc_and_agc():
 
 
 @test
+def in_dc_selection():
+    # A phase swinging by +-60 degrees has a line of 0.75 of its amplitude,
+    # so the constant-modulus estimate is selected; random CPM data with an
+    # offset of 0.1 of the envelope keeps the input mean
+    n = 24000
+    angle = np.pi / 3 * np.sin(2 * np.pi * 0.0173 * np.arange(n))
+    x = 0.1 * np.exp(1j * angle)
+    settings = conditioner.settings_from_registers(in_dc=0x10C)
+    out = conditioner.run(words_from_complex(x), settings, {20000: {"dc_freeze": True}})
+    check(out[19999]["dc_sel"] == 1 and abs(out[19999]["dc_i"]) < 0.02 * 3277,
+          f"line: selection {out[19999]['dc_sel']}, estimate {out[19999]['dc_i']}")
+    check(all(o["dc_sel"] == 1 and o["dc_i"] == out[20000]["dc_i"] for o in out[20000:]),
+          "selection and estimate held by the freeze")
+    rng = np.random.default_rng(101)
+    symbols = cpm.random_symbols(4000, rng)
+    y = 0.25 * cpm.modulate(symbols, 0, 5, num_samples=20000) + (0.02 - 0.015j)
+    y = channel.awgn(y, 30.0, 5, rng, amplitude=0.25)
+    rand = conditioner.run(words_from_complex(y), settings)
+    check(not any(o["dc_sel"] for o in rand), "random data with an offset keeps the input mean")
+
+
+@test
 def in_impulse_bursts_and_steps():
     rng = np.random.default_rng(101)
     n = 24000
