@@ -2370,3 +2370,237 @@ counted from the start of frame search.
        LOST. The loops chapter says so.
      - ``unit_sync`` (``timing_step``, the second step entered one clock
        after a tick)
+
+1.30 Review of the constant-modulus DC estimate, second round
+-------------------------------------------------------------
+
+Section 4.1 of the input conditioning chapter and the IN_DC and DC_EST
+rows of the interface specification were reviewed from the requirements
+and those chapters alone, in the form that restored the constant-modulus
+estimate of section 1.24 at half its time constant. The reviewer checked
+the figures with an integer model of the section and a float transmitter
+with noise, DC offset, clipping and bursts. That form failed the unit case
+of an offset on a swinging phase (65 LSB off against 60), so before the
+findings were answered it was replaced by a gear on the shift: the time
+constant of section 1.24, halved for 2^(S−1) moving samples once the
+modulus mean has had 256 samples to settle after reset. The answers give
+the figures of the geared estimate, and the hold from PLL on is unchanged.
+The test column names the runs made on the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DC-A
+     - At 40 input samples per symbol the noise per sample is eight times
+       that at 5, and the estimate follows 0.29 to 0.32 of the envelope
+       of fill 0x2A at −Rs/64 at 30 dB by the start of PLL, and wanders
+       0.08 to 0.15 on random data at each pair's threshold, which is
+       then held for the lock.
+     - serious
+     - Not repaired. The geared estimate follows 0.17 and wanders 0.08
+       to 0.09 at the reset shift. A shift of 15, which a change of the
+       rate plan under way sets at 40 samples per symbol, gives 0.031
+       and 0.013 to 0.030, but the shift field stops at 15, so above 40
+       samples per symbol the span in symbols falls again (92 symbols at
+       287.5). The sums over R input samples that the reviewer proposed,
+       which would hold the span at every ratio, were not built. The
+       figures are in the chapter and the limit is listed
+       (``in:dc_line``).
+     - ``make analysis`` (DC part at 40 samples per symbol)
+   * - DC-B
+     - A line followed before PLL is held for the whole lock: 0.45 of
+       the envelope on 0x2A at the threshold of pair {4/16,5/16}, about
+       6 dB below the operating point once the payload turns to data.
+     - serious
+     - Not repaired, because the hold from PLL on is required. The
+       geared estimate holds up to 0.35 of the envelope there. The
+       chapter and IN_DC state that a followed line stays for the lock,
+       and the limit is listed (``in:dc_hold_line``).
+     - ``make analysis`` (DC part)
+   * - DC-C
+     - While the AGC gain moves, M lags Q, and the step follows the input
+       mean: a cold start on 0x2A at 30 dB leaves 0.026, 0.065 and 0.117
+       of the envelope at 0.02, 0.01 and 0.005 of full scale, and a
+       +20 dB level step 412 symbols before PLL leaves 0.10.
+     - moderate
+     - In part. Gear 2 keeps the register's shift while M settles from
+       its reset value, which leaves 0.013 to 0.019 at 0.01 and 0.02 of
+       full scale, 0.06 at 0.005 and 0.014 after the level step (model,
+       seeds 1 and 2). The scaling of M by each gain change was not
+       built. Stated in the chapter and listed (``in:dc_agc_bias``).
+     - ``unit_in`` (weak tone), reference model by hand
+   * - DC-D
+     - A 20 dB burst under the blanker's level while the AGC still rises
+       on a weak input lifts M about fifty-fold, and the step then works
+       against the input mean: 0.13 to 0.18 of the envelope on 0x2A at
+       0.02 of full scale.
+     - moderate
+     - Not repaired. The proposed gate (no step and no M update for Q
+       above 8 M, M loaded after 64 such samples) brought the burst
+       cases to 0.009 to 0.058 in the model but raised the level step
+       case of DC-C from 0.014 to 0.061, so it was not built. Stated in
+       the chapter and listed (``in:dc_burst_weak``).
+     - reference model by hand
+   * - DC-E
+     - The AGC sets the total level, so M includes the noise power, and
+       the loop was said to slow by A²/(A² + σ²) at the threshold
+       (0.128 of an offset left at PLL against up to 0.09 stated).
+     - minor
+     - Not confirmed on the geared estimate. The restoring part of ε·y
+       also takes the noise power, and the model leaves 0.11 and 0.16 of
+       an offset at the float 1e-3 points of pairs {4/16,5/16} and
+       {9/16,10/16} against 0.15 at 30 dB. The chapter states these
+       figures and IN_DC the 0.16 of the reset shift.
+     - reference model by hand (seeds 1 to 8)
+   * - DC-F
+     - The time constant was called half that of an input mean at the
+       same shift, where the ratio is a quarter to a half.
+     - minor
+     - The sentence went with the halved time constant.
+     - none (text)
+
+The acquisition trials that the estimate of section 1.24 lost were traced
+against the input mean on the same seeds. Each turned on a round that
+passed or failed at the threshold, after the two estimates had wandered
+apart by no more than both wander on random data (about 2% of the
+envelope at 5 input samples per symbol and 8% at 40): a timing walk in
+PLL that entered TRACK on a wound-up integrator and lost lock
+(``wrong_hyp`` of pair {4/16,5/16}), a first verify that restarted and
+ended 150 symbols later, so that the fourth round came too late
+(``low_rate`` of pair {4/16,5/16}), and the outcome of the rounds on noise
+alone relative to the end of the fade (``fail_first`` of pair
+{9/16,10/16}). The geared estimate passes those trials and misses seed 3
+of ``fail_first`` of pair {5/16,6/16} instead (``acq:fail_first:pair1``).
+
+The bad-input ratio of pair {4/16,5/16} was split on the geared estimate:
+2.56 times clean with every impairment on seeds 1 to 3, 1.13 with the DC
+offset alone (1.18 on the input mean), 1.07 with the clip alone and 2.19
+with the bursts alone, whose runs hold the same estimate as the clean
+ones. Over seeds 1 to 24 at 40,000 bits the geared estimate reads 2.59
+times clean with 15.6 errors added per burst and the input mean 2.61 with
+17.9, with lower clean and bad-input BER on the geared estimate, so the
+rise on three seeds is their draw and not the estimate (``in:dc_ber``).
+Leaving the rail samples out of the update, the first idea against the
+clip, leaves more of the offset in the model at every clip fraction from
+10% to 40%, and was not built.
+
+1.31 Review of the DC selection between the input mean and the constant-modulus estimate
+----------------------------------------------------------------------------------------
+
+Section 4.1 of the input conditioning chapter and the IN_DC, DC_EST and
+STATUS rows of the interface specification were reviewed from the
+requirements and those chapters alone, in the form that keeps the input
+mean and removes the constant-modulus estimate of section 1.30 while the
+two differ by more than 1/8 of √M. The reviewer checked the figures with a
+float model of sections 4.1, 4.2 and 4.4 and a CPM transmitter written for the review,
+which reproduced the largest ratio of the chapter at 16 samples per symbol
+(0.121 against 0.117). The slot timing, the first samples after reset, the
+freeze and DC enable were worked through without a fault. The findings
+below were answered in the text only; the design was not changed for them
+within the time given to the change. The test column names the runs made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SEL-1
+     - The estimates converge on an offset at different rates, so the
+       constant-modulus estimate is up to 0.30 of the offset ahead (0.21
+       at the start of PLL at 5 samples per symbol). An offset above
+       about 0.42 of the envelope changes the selection on random data,
+       which a fixed offset in LSB does on a weak input or after a level
+       fall (0.02 of full scale with an offset of (300, −200) LSB held
+       u = 1 at PLL).
+     - moderate
+     - Not fixed. The chapter lists the case. A gear on the input mean
+       would change its arithmetic from that of the main design, and
+       gating the compare until after the gear leaves no compare before
+       PLL at 5 samples per symbol. Listed (``in:dc_sel_offset``).
+     - reviewer's model
+   * - SEL-2
+     - With no hysteresis the selection changes from sample to sample
+       near the fraction (42 changes in 900 samples with an offset of
+       0.61 of the envelope at 9.13 dB), each a DC step of about 0.15 of
+       the envelope, and the estimate held is the last one selected.
+     - moderate
+     - Not fixed. The chapter states that there is no hysteresis and what
+       follows. A set and clear pair (64 and 256 times the squared
+       distance against M) with a dwell was proposed and not built.
+       Listed (``in:dc_sel_chatter``).
+     - reviewer's model
+   * - SEL-3
+     - The 30 dB margin at 16 samples per symbol is the largest of 8
+       seeds. Over 400 seeds the input mean crosses 1/8 before PLL in
+       11.3% of acquisitions of {4/16,5/16} (2.5% and 0.3% for the other
+       pairs), and none at 8 samples per symbol.
+     - moderate
+     - Not fixed. The chapter gives the crossing rate. A fraction set from
+       a tail quantile at every input ratio, or a slower input mean for
+       the compare, was not built. Listed (``in:dc_sel_wander``).
+     - reviewer's model (400 seeds)
+   * - SEL-4
+     - With S below 10 the input mean follows the payload, and the
+       selection changes often on random data (39 changes at S = 8,
+       u = 1 throughout at S of 2 or less), so the output is no longer
+       the input mean at that shift.
+     - moderate
+     - Not fixed. The chapter states the behaviour for S below 10. Listed
+       (``in:dc_sel_low_shift``).
+     - reviewer's model
+   * - SEL-5
+     - The threshold is 1/8 of √M, and M holds the noise power, so it is
+       0.14 to 0.31 of the envelope at the thresholds, not the 1/8 that
+       IN_DC and the chapter gave.
+     - minor
+     - Fixed in the text. The chapter and IN_DC give the rule against the
+       rms level after the gain, with the fractions of the envelope at
+       the thresholds.
+     - none (text)
+   * - SEL-6
+     - D is formed from the corrected samples after saturation, so a
+       clipped sample shrinks D and can return the third sample after it
+       to the input mean (38 single-sample returns with 24% of samples
+       clipped on a selected line).
+     - minor
+     - Not fixed. Forming D from the estimates and the gain alone needs a
+       multiply of its own. The chapter lists the case. Listed
+       (``in:dc_sel_clip``).
+     - reviewer's model
+   * - SEL-7
+     - At a pair's threshold the selected constant-modulus estimate still
+       holds 0.35 of the envelope of 0x2A on {4/16,5/16}, and at 16 and
+       40 samples per symbol nothing is selected while the input mean
+       holds 0.55 or more. The held line costs about 4.8 dB of effective
+       signal-to-noise ratio for the lock.
+     - moderate
+     - Not fixed. The hold from PLL on is required. A slower
+       constant-modulus estimate kept running in lock was proposed and not
+       built. Listed with the held line (``in:dc_hold_line``).
+     - reviewer's model, chapter tables
+   * - SEL-8
+     - The length of gear 1 is not given when S changes during it.
+     - minor
+     - The chapter now states the design: the count is compared for
+       equality, so a limit moved below the count lets gear 1 run until
+       the 15-bit count wraps. Not changed and not tested. Listed
+       (``in:dc_gear_shift_change``).
+     - none (text)
+
+2. Status
+=========
+
+The status column gives the result of ``make test`` on the current design.
+A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
+statistics are measured by ``make acq-trials`` at 30 dB and at the
+threshold Eb/N0.

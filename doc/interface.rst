@@ -384,6 +384,10 @@ The fields of STATUS are listed below. They are read live.
    * - ``[16]``
      - EBN0_VALID
      - QM_EBN0 holds a valid estimate (section 9)
+   * - ``[17]``
+     - DC_SEL
+     - The constant-modulus DC estimate is removed in place of the input
+       mean (IN_DC)
    * - ``[19]``
      - FRM_HELD
      - Frame state LOCK or FLYWHEEL while its frames are held back: before
@@ -522,10 +526,24 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift, ``[8]`` DC removal enable. The
-       estimate follows the input in IDLE, SEARCH and FINE. It is held
-       from PLL to LOST, so a DC offset that changes after acquisition is
-       not removed until the next acquisition.
+     - ``[3:0]`` DC estimator shift S, ``[8]`` DC removal enable. Each
+       rail has two estimates of the converter offset, an input mean with
+       a time constant of 2^S input samples and a constant-modulus
+       estimate with a time constant of 2^(S−1) to 2^S samples (S of 0 to
+       4 acting as 5 for it), about 0.81 times 2^S at the reset AGC
+       reference, halved for 2^(S−1) samples after the first 256 samples
+       after reset or after DC removal was off. The input mean is removed
+       while the two differ by no more than 1/8 of the rms level after
+       the gain (signal and noise), and the constant-modulus estimate
+       while they differ by more (STATUS.DC_SEL). The input mean follows
+       a spectral line of the signal at zero frequency as well as an
+       offset, and the constant-modulus estimate follows such a line only
+       in part, at most 0.002 of its envelope at 30 dB Eb/N0 by the start
+       of PLL at the top rate. Both estimates and the selection follow
+       the input in IDLE, SEARCH and FINE and are held from PLL to LOST,
+       so a DC offset that changes after acquisition is not removed until
+       the next acquisition, and a line of the payload that was followed
+       before PLL stays in the held estimate for the whole lock.
        Software sets the shift with the rate and writes it before the
        commit of RATE and FARROW_STEP: min(max(12 + round(log2(F_in / 5)),
        12), 15) for F_in input samples per symbol, so 12 at 5, 13 at 7.9
@@ -701,7 +719,9 @@ except for AGC_GAIN, which reads 0x0000_1000 (a gain of 1.0).
    * - 0x110
      - DC_EST
      - ``[15:0]`` DC estimate of I, ``[31:16]`` DC estimate of Q, signed,
-       in the scale of the 16-bit left-justified input
+       in the scale of the 16-bit left-justified input. This is the
+       estimate that is removed, the input mean or the constant-modulus
+       estimate as STATUS.DC_SEL shows.
 
 4.6 Event counters
 ------------------

@@ -93,7 +93,9 @@ own synthesis is not run. The settings are listed below.
    * - Routing layers
      - M2 to M7, the platform's default
    * - Repair margins before detailed routing
-     - 40 ps for setup, 25 ps for hold, above the uncertainties
+     - 40 ps for setup, 30 ps for hold, above the uncertainties
+   * - Hold repair buffer cap
+     - 60% of the cells, after the clock tree and after global routing
 
 The macros are placed by the flow's macro placer. Their Liberty models are
 read at both corners, because the kit has them at one condition only, so
@@ -155,7 +157,7 @@ The clock keeps 50 ps of uncertainty for setup and 50 ps for hold. Jitter
 does not act between a launch and a capture on the same edge, but on-chip
 variation does, on the launch and capture branches of the tree and on the
 data path, and the kit's tables carry no variation of their own. The hold
-repair of the layout aims 25 ps above this margin. The timing exceptions
+repair of the layout aims 30 ps above this margin. The timing exceptions
 are listed below. No other exception, margin or target is eased.
 
 .. list-table::
@@ -207,20 +209,20 @@ with the clear and preset pins timed. The results are listed below.
      - ``WC``
      - ``BC``
    * - Setup, worst and total negative slack (ps)
-     - +42.6, 0
-     - +567.4, 0
+     - +43.0, 0
+     - +582.4, 0
    * - Hold, worst and total negative slack (ps)
-     - +18.5, 0
-     - −13.1, −364.8
+     - +63.7, 0
+     - +5.5, 0
    * - Clock arrival at the register clock pins (ps)
-     - 348.8 to 407.2
-     - 208.1 to 247.9
+     - 358.6 to 421.4
+     - 209.8 to 245.6
    * - Port paths, setup from inputs, to outputs (ps)
-     - +116.1, +355.6
-     - +567.4, +687.6
+     - +132.9, +502.0
+     - +582.4, +777.4
    * - Port paths, hold from inputs, to outputs (ps)
-     - +19.2, +92.5
-     - −1.8, +21.1
+     - +65.0, +126.6
+     - +23.3, +31.2
 
 .. list-table::
    :header-rows: 1
@@ -229,28 +231,27 @@ with the clear and preset pins timed. The results are listed below.
    * - Result (``make pnr``)
      - Value
    * - Standard cells, macros
-     - 445,666, 3
+     - 441,578, 3
    * - Hold buffers among them, behind inputs, before outputs
-     - 139,442, 18, 0
+     - 131,352, 56, 8
    * - Standard cell area, macro area (um2)
-     - 57,686, 7,125
+     - 58,417, 7,125
    * - Die (um), utilization of the core
-     - 362.3 x 362.3, 50.5%
+     - 363.4 x 363.4, 50.8%
    * - Detailed router violations, unrouted nets
-     - 0, 0 (464,994 nets routed)
+     - 0, 0 (460,776 nets routed)
 
-Every net is routed with no router violation and setup is met at both
-corners, but hold misses at ``BC`` by 13.1 ps, so ``make pnr`` fails. The
-worst hold path runs between units, from ``u_ssp/u_dec.dec_out_pair[3]``
-to ``u_sync/u_tloop.u_ted.ted_kept_sym[1]``, and the worst input path by
-1.8 ps. The hold repair stops at its cap of buffers in both of its runs
-(63,246 buffers after the clock tree and 76,196 after global routing, each
-20% of the cells of the design), so the endpoints that remain are not
-repaired. The design before its last repairs met hold with a repair
-margin of 25 ps (+1.7 ps at ``BC``, 118,401 buffers); on the final RTL the
-margin of 25 ps gave −19.7 ps and the margin of 45 ps, the run above,
-−13.1 ps. A larger cap of the repair, or a hold margin from a derate with
-a stated basis in place of the flat 50 ps, were not tried.
+Every net is routed with no router violation, and setup and hold are met
+at both corners, so ``make pnr`` passes. The worst hold path at ``BC``
+runs inside a rotator of ``u_ssp`` (``u_dec.u_rot_late.rot_yc_a_s2[34]``
+to ``rot_yc_ab_s3[34]``), where a short path and the long carry chain meet
+at the last adder's sum output, so a hold buffer there also costs ``WC``
+setup (``pnr:hold_setup_conflict``). Most of the hold buffers are needed
+by the 50 ps margin itself: with an ideal clock 26,652 endpoints miss
+``BC`` hold, because direct register to register paths fall 10 to 20 ps
+short of it at a clock-to-output delay of about 38 ps. The hold repair
+runs with a cap of 60% of the cells and stops with an error if it reaches
+the cap. A cap of 20% left −13.1 ps on this design's earlier RTL.
 
 Netlist checks
 ==============

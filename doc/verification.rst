@@ -517,8 +517,9 @@ emulation and the interface rules are listed below.
        judgement releases these cold starts.
        ``accept_cold_fill02_idx0_seed2`` runs the fill 0x02 (symbols -3,
        -3, -3, +1), a released period-four payload, with pair
-       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycles
-       after the release (a listed known issue).
+       {4/16,5/16} at Rs/64 on testbench seed 2, where the timing cycled
+       after the release while the DC removal took the input mean and
+       followed the fill's line.
        The rows ``accept_cold_line<byte>_idx<pair>_<sign>`` run released
        fills of period four symbols at the carrier offset that puts one of
        their spectral lines at zero frequency, with the symbol timing,

@@ -8,10 +8,13 @@ pcpm_in sample input and conditioning
 ``pcpm_in`` takes complex samples from the AXI4-Stream input port, removes
 their DC offset, scales them with a digital AGC and blanks impulses. Each
 accepted sample passes a fixed five-stage pipeline and leaves as one strobe
-on ``in_valid``. The AGC gain and the DC estimate are updated once per
-sample, and each update completes before the next sample can need it, so
-the output depends only on the sequence of accepted samples and the
-settings captured with them, never on the spacing between them.
+on ``in_valid``. The AGC gain and the input mean are updated once per sample,
+and each update completes before the next sample can need it. The
+constant-modulus DC estimate takes once per sample the step formed from
+the third sample before, and the choice between the two DC estimates is
+the compare of the third sample before (section 4.1).
+The output therefore depends only on the sequence of accepted samples and
+the settings captured with them, never on the spacing between them.
 
 All arithmetic is two's complement. ⌊x⌋ is the floor, so an arithmetic
 right shift (``>>>``) of a negative value rounds toward −∞. sat16(x) clamps
@@ -137,19 +140,492 @@ time.
 4.1 DC removal
 --------------
 
-Each rail has an estimate E, a 32-bit signed value with 16 fraction bits
-(E/2^16 input LSBs), reset to 0. The reported estimate is
-``in_dc`` = ⌊E / 2^16⌋ (the upper 16 bits). For a sample x, with E the
-estimate left by the previous sample:
+Each rail has two estimates of the converter offset, the input mean
+E\ :sub:`a` and the constant-modulus estimate E\ :sub:`c`, each a 32-bit
+signed value with 16 fraction bits (E/2^16 input LSBs), reset to 0. A
+selection flag u, reset to 0, chooses the estimate E\ :sub:`u` that is
+removed (u = 0 the input mean, u = 1 the constant-modulus estimate). The
+reported estimate is ``in_dc`` = ⌊E\ :sub:`u` / 2^16⌋ (the upper 16 bits).
+For sample m, with the estimates, M and u as the earlier samples left
+them:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E / 2^16⌋). If
-  ``sync_dc_freeze`` is 0 and the sample is not a sure blank (section
-  4.3), E becomes E + ⌊(x·2^16 − E) / 2^S\ :sub:`dc`\ ⌋, otherwise E is
-  kept.
-* With ``reg_dc_enable`` = 0, y = x and E becomes 0.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E\ :sub:`u` / 2^16⌋),
+  y\ :sub:`a` = sat16(x − ⌊E\ :sub:`a` / 2^16⌋) and
+  y\ :sub:`c` = sat16(x − ⌊E\ :sub:`c` / 2^16⌋), so y is y\ :sub:`u`.
+  With ``reg_dc_enable`` = 0, y = y\ :sub:`a` = y\ :sub:`c` = x.
+* g\ :sub:`a` and g\ :sub:`c` are y\ :sub:`a` and y\ :sub:`c` scaled by
+  the gain of this sample as in section 4.2. The gained sample g of the
+  output path is g\ :sub:`u`.
 
-The update keeps E between its old value and x·2^16, so it needs no
-saturation. The time constant is 2^S\ :sub:`dc` samples.
+The output path sees only y, so with u = 0 it is the same, sample for
+sample, as with the input mean alone.
+
+4.1.1 Input mean
+~~~~~~~~~~~~~~~~
+
+With ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and a sample that is
+not a sure blank (section 4.3), E\ :sub:`a` becomes
+E\ :sub:`a` + ⌊(x·2^16 − E\ :sub:`a`) / 2^S\ :sub:`dc`\ ⌋. Otherwise
+E\ :sub:`a` is kept, and with ``reg_dc_enable`` = 0 it becomes 0. The
+update keeps E\ :sub:`a` between its old value and x·2^16, so it needs no
+saturation. The time constant is 2^S\ :sub:`dc` samples. Shifts 0 to 4
+are used as written.
+
+4.1.2 Constant-modulus estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
+
+* E\ :sub:`c` takes a step. With ``reg_dc_enable`` = 0, E\ :sub:`c`
+  becomes 0. Otherwise, if ``sync_dc_freeze`` is 0, E\ :sub:`c` becomes
+  sat32(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
+  the third sample before this one (0 for the first three samples after
+  reset) and sat32 clamps to −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1,
+  E\ :sub:`c` is kept.
+* The step of this sample is formed from g\ :sub:`c`, before blanking:
+  Q = g\ :sub:`c,I`\ ² + g\ :sub:`c,Q`\ ² and e = Q − M.
+  λ is the position of the leading one of M, at least 16 (λ = 16 for
+  M < 2^17), and the error is clamped to
+  e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
+  ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
+  4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
+  W = S\ :sub:`g` + λ − 19, 2 to 27, with the geared shift S\ :sub:`g`
+  given below. On each rail the step is
+  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋), with sat35 clamping to
+  −2^34..2^34 − 1, if ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and
+  the sample is not blanked, and d = 0 otherwise.
+
+The constant-modulus loop sees only its own corrected sample and the gain,
+so it runs the same whichever estimate is selected.
+
+M moves toward Q by a fraction of the error, so it stays between its old
+value and Q and needs no saturation. The step of sample m is taken by
+sample m + 3 whatever the spacing of the samples, so the output still
+depends only on their sequence (section 5).
+
+The geared shift starts from S = max(S\ :sub:`dc`, 5). A gear k, 0 to 2,
+is set to 2 by reset and by every sample with ``reg_dc_enable`` = 0. Gear
+2 gives S\ :sub:`g` = S and lasts 256 moving samples, gear 1 gives
+S\ :sub:`g` = max(S − 1, 5) and lasts 2^S\ :sub:`g` moving samples, and
+gear 0 gives S\ :sub:`g` = S from then on. A moving sample is one whose
+step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
+blanked), and the gear falls by one after the last moving sample of its
+count, which takes the shift of the gear it ends. The count is compared
+for equality with its last value, so a change of S during gear 1 that
+puts that value below the count lets gear 1 run on until the 15-bit count
+wraps.
+
+E\ :sub:`c` is a constant-modulus estimate. A CPM signal has a constant envelope,
+so the modulus of the corrected sample is constant when E\ :sub:`c` equals the
+converter offset. An error δ of the estimate makes the squared modulus
+swing with the signal phase, and ε·y then averages to about −A²δ/2^12,
+where A is the envelope after the gain, so each step moves E\ :sub:`c` toward the
+offset. A spectral line of the signal itself leaves the envelope constant
+and is not followed. An estimator of the input mean cannot tell the two
+apart. A periodic payload of P symbols that turns the carrier phase by Φ
+cycles per period has a line at zero frequency when P times the carrier
+offset (cycles per symbol) plus Φ is a whole number (the fill (+1, +3, −1,
+−3) at zero offset, fills such as 0x02 and 0x2A at ±Rs/64), and the mean
+takes that line, up to 0.88 of the envelope, out of the signal.
+
+The average step is A²δ/2^(S\ :sub:`g`\ +λ) input LSBs, so the loop gain
+per sample is A²/2^(S\ :sub:`g`\ +λ). M follows A² (its time constant is
+64 samples), so A²/2^λ is between 1 and 2 and the gain is between
+2^−S\ :sub:`g` and 2^(1−S\ :sub:`g`) at every input level and every
+REF, also while the AGC settles from its reset gain of 1.0 on a weak
+input, down to an envelope after the gain of 256 LSB (M of 2^16, 1/128 of
+full scale). Below that λ stays at 16 and the gain falls as A²/2^16. The
+time constant is 2^(S\ :sub:`g`\ +λ)/A² samples, 2^(S\ :sub:`g`\ −1) to
+2^S\ :sub:`g`. With A = π·REF/4 for a constant-envelope input at the
+level the AGC sets, A² = 2^25.3 at the reset REF of 0x2000, and the time
+constant is 0.81·2^S\ :sub:`g` samples: 3,300 at the reset shift of 12
+(660 symbols at 5 samples per symbol, 83 at 40), and 1,650 in gear 1.
+
+Noise does not lengthen these time constants. M takes in the noise power
+σ² per sample, and so does the restoring part of ε·y, which averages to
+(A² + σ²)δ for a circular noise. In the model the part of an offset left
+at the start of PLL at the float 1e-3 points of pairs {4/16,5/16} and
+{9/16,10/16} is 0.11 and 0.16, against 0.15 at 30 dB (random data, 5
+samples per symbol, mean error over seeds 1 to 8).
+
+Gear 1 halves the time constant for 1.2 of its time constants, so more of
+an offset is removed before the estimate is held at the start of PLL. At
+the reset shift the gears end 2,304 samples after reset (461 symbols at 5
+samples per symbol), within the first coarse search. Gear 2 first lets M
+come from its reset value to within 2% of A² (four of its time
+constants). While M is far from A², e has a mean of its own, and ε·y then
+follows the input mean, or moves away from it, in proportion to the loop
+gain. Without gear 2 a weak tone with the gain held at 1.0 ended further
+off than with no gear at all, and more of a line was followed at 30 dB.
+On random data the constant-modulus error is far quieter than the input
+at a high signal-to-noise ratio, and at each pair's threshold its wander
+at the start of PLL is within that of the input mean at the same shift
+(table below).
+
+The step of a sample is taken three samples later, so the loop is
+unstable past a gain of 0.44, and the part of ε·y at twice the signal's
+frequency makes it wander at lower gains: in the model, at the level the
+AGC sets, a gain of 0.15 wanders by several times the offset, and 0.125
+settles with a ripple of a tenth of the offset. Shifts 0 to 4 therefore
+act as 5, and gear 1 does not go below 5, a gain of at most 1/16. The
+clamp of e keeps a step, while M still follows a rise of the level, no
+larger than at the level of M: ε·y·2^(12−S\ :sub:`g`\ −λ) is at most
+2·y/2^S\ :sub:`g` input LSBs, a sixteenth of y at the shift of 5.
+
+Samples on the converter's rail are kept in the step and in M. A clipped
+sample breaks the constant envelope, but noise decides which samples
+reach the rail, and leaving them out biases the estimate more than the
+clip does. In the model, leaving them out raises the error on the
+bad-input channel at each pair's threshold.
+
+Noise of variance σ² per sample adds σ²·L to the average of ε·y·2^12,
+where L is the mean of the signal, so at a low signal-to-noise ratio a
+part of a line is still followed, and more where the signal's phase covers
+less of the circle. On a payload whose phase covers only an arc the
+estimate also converges more slowly along the line, and from an estimate
+further from the offset than the envelope it can settle at another point:
+the unit test's phase swinging by ±60 degrees converges about 16 times
+more slowly along the line, and from an estimate 1.3 envelopes away it
+settled 0.62 envelopes off. Along the line of such a payload the noise
+term therefore outweighs the restoring step, and at a pair's threshold the
+estimate is still moving toward the line when it is held. After 4,000
+symbols at 5 samples per symbol it has followed 0.79 of the envelope on
+fill 0x2A at −Rs/64 and 0.38 on the fill at zero offset (pair {4/16,5/16},
+9.13 dB, seed 1, the DC part of ``make analysis`` over that span), against
+0.88 and 0.60 for the input mean, which follows the whole line. At 30 dB
+it stays within 0.010 of the envelope over the same span. At 40 samples
+per symbol the estimate is held after about 10 time constants, so at a
+pair's threshold it follows the line of such a payload as far as the input
+mean does, 0.79 to 0.89 of the envelope of 0x2A. The noise per sample also
+grows with the input ratio, so at 40 samples per symbol and the reset
+shift the estimate has followed 0.17 of the envelope of fill 0x2A at
+−Rs/64 at 30 dB by the start of PLL, and on random data at the float 1e-3
+point of pair {4/16,5/16} it wanders 0.08 to 0.09 of the envelope. A shift
+of 15 brings these to 0.031 and 0.013 to 0.030 (the DC part of ``make
+analysis`` at 40 samples per symbol, seeds 1 and 2).
+
+While the AGC gain moves, M lags Q, and the step follows the input mean
+in proportion to the mean of e. From the reset gain on a weak input this
+leaves 0.06 of the envelope of fill 0x2A followed at 30 dB at 0.005 of
+full scale, against at most 0.002 at 0.25. A burst that the blanker does
+not catch while the gain still rises lifts M far above A², and the step
+then works against the input mean until M has come back, which moves the
+estimate along a line.
+
+The estimate is held from the start of PLL, 812 symbols after the start
+of acquisition at the top rate (acquisition plan chapter), about 4,060
+samples at 5 samples per symbol. With the gears at the reset shift about
+0.16 of an offset is still in the estimate's error then.
+The reference model gives the figures below at that point, at 5 samples
+per symbol, with the reset settings, an envelope of 0.25 of full scale
+and seeds 1 to 4 (``make analysis``). Each is the magnitude of the
+estimate's error in units of the envelope, for the constant-modulus
+estimate and for the input mean. The bad-input channel
+adds a DC offset of (0.02, −0.015) of full scale, 0.1 of the envelope,
+ahead of a clip of 10% of the samples, on random data, at zero offset and
+at +Rs/64 (pair {4/16,5/16}). The line of random data is the mean of the
+noiseless payload over the same span. Each pair is given at 30 dB and at
+its threshold, the float model's 1e-3 point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 10 10 18 18
+
+   * - Input
+     - Index pair
+     - Eb/N0
+     - Line
+     - Input mean
+     - Constant-modulus
+   * - fill (+1, +3, −1, −3), zero offset
+     - each pair
+     - 30 dB
+     - 0.14 to 0.60
+     - 0.084 to 0.380
+     - at most 0.002
+   * - fill 0x02, +Rs/64
+     - {4/16,5/16}
+     - 30 dB
+     - 0.375
+     - 0.235
+     - at most 0.001
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}, {5/16,6/16}
+     - 30 dB
+     - 0.88, 0.82
+     - 0.516 to 0.556
+     - at most 0.002
+   * - random data, no offset
+     - each pair
+     - 30 dB
+     - 0.015 to 0.062
+     - 0.008 to 0.039
+     - at most 0.002
+   * - bad input
+     - each pair, and +Rs/64
+     - 30 dB
+     - 0.015 to 0.076
+     - 0.001 to 0.072
+     - 0.020 to 0.027
+   * - fill (+1, +3, −1, −3), zero offset
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.60
+     - 0.376 to 0.388
+     - 0.200 to 0.216
+   * - fill (+1, +3, −1, −3), zero offset
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.45
+     - 0.282 to 0.294
+     - 0.162 to 0.173
+   * - fill (+1, +3, −1, −3), zero offset
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.14
+     - 0.081 to 0.091
+     - 0.028 to 0.062
+   * - fill 0x02, +Rs/64
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.375
+     - 0.230 to 0.236
+     - 0.053 to 0.077
+   * - fill 0x2A, −Rs/64
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.88
+     - 0.547 to 0.559
+     - 0.345 to 0.353
+   * - fill 0x2A, −Rs/64
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.82
+     - 0.507 to 0.521
+     - 0.342 to 0.349
+   * - random data, no offset
+     - {4/16,5/16}
+     - 9.13 dB
+     - 0.016 to 0.053
+     - 0.012 to 0.043
+     - 0.004 to 0.024
+   * - random data, no offset
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.022 to 0.038
+     - 0.010 to 0.034
+     - 0.010 to 0.018
+   * - random data, no offset
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.015 to 0.062
+     - 0.009 to 0.038
+     - 0.019 to 0.032
+   * - bad input
+     - {4/16,5/16}, and +Rs/64
+     - 9.13 dB
+     - 0.016 to 0.076
+     - 0.005 to 0.074
+     - 0.025 to 0.046
+   * - bad input
+     - {5/16,6/16}
+     - 8.00 dB
+     - 0.022 to 0.038
+     - 0.024 to 0.068
+     - 0.025 to 0.042
+   * - bad input
+     - {9/16,10/16}
+     - 5.78 dB
+     - 0.015 to 0.062
+     - 0.003 to 0.047
+     - 0.012 to 0.047
+
+At 30 dB the estimate follows at most 0.002 of the envelope of a line. At
+each pair's threshold it follows up to 0.22 of the envelope on the fill at
+zero offset and 0.35 on 0x2A at −Rs/64, where the input mean follows
+0.56. On random data and on the bad-input channel its error at the
+threshold is within the spread of the input mean's, and at 30 dB it is
+smaller than the input mean's largest.
+
+From the reset gain of 1.0 the part of the offset left at the start of PLL
+does not depend on the input level (the same channel without the clip,
+pair {4/16,5/16}, 30 dB, seeds 1 to 4):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Envelope (of full scale)
+     - Input mean (of the offset)
+     - Constant-modulus (of the offset)
+   * - 0.25
+     - 0.264 to 0.557
+     - 0.143 to 0.166
+   * - 0.08
+     - 0.265 to 0.558
+     - 0.119 to 0.131
+   * - 0.05
+     - 0.265 to 0.561
+     - 0.106 to 0.119
+   * - 0.02
+     - 0.256 to 0.555
+     - 0.110 to 0.124
+
+4.1.3 Selection
+~~~~~~~~~~~~~~~
+
+For sample m the difference of the two gained samples is
+D = g\ :sub:`a` − g\ :sub:`c` on each rail, which is the difference of the
+two estimates in gained LSBs, and the compare is
+c\ :sub:`m` = (64·(D\ :sub:`I`\ ² + D\ :sub:`Q`\ ²) > M), with M as the
+earlier samples left it. With ``reg_dc_enable`` = 0, u becomes 0. Otherwise,
+if ``sync_dc_freeze`` is 0, u becomes c\ :sub:`m−3` (0 for the first
+three samples after reset), and if ``sync_dc_freeze`` is 1, u is kept. The
+constant-modulus estimate is therefore removed while the two estimates
+differ by more than 1/8 of √M, and the selection is held with the
+estimates from PLL on. M is the mean of the squared modulus after the
+gain, signal and noise together (A² + σ²), so at a low signal-to-noise
+ratio the fraction of the envelope A is larger: 0.14·A at the threshold of
+{4/16,5/16} at 5 samples per symbol, and 0.23·A to 0.31·A at the
+thresholds at 40. There is no hysteresis.
+The compare of sample m is taken into u by sample m + 3 at every spacing
+of the samples, in the same way as the step of E\ :sub:`c`, and acts on
+the output from sample m + 4.
+
+Both sides of the compare are taken after the gain, so the fraction does
+not depend on the input level or on the AGC reference. Saturation of a
+gained sample only brings D\ :sub:`I` or D\ :sub:`Q` closer to 0, and the
+rounding of the gain adds at most one LSB to each.
+
+The input mean follows the mean of the payload over its time constant as
+well as the offset, and on random data that mean wanders. The two
+estimates also converge on an offset at different rates, and the compare
+takes D from the corrected samples after their saturation. The cases in
+which random data changes the selection are listed at the end of this
+section. The fraction 1/8 was chosen from the model, which gives the
+largest ratio
+√(D\ :sub:`I`\ ² + D\ :sub:`Q`\ ²)/√M over the whole span from reset to
+the start of PLL in the table below (the selection part of ``make
+analysis``). The span is 812 symbols at every input ratio, with the reset
+settings and an envelope of 0.25 of full scale. Random data is given over
+seeds 1 to 8 and the three index pairs, with no offset and with the offset
+of the bad-input channel without its clip, and the bad-input channel of
+section 4.1.2 over seeds 1 to 4. The lines are given over seeds 1 and 2 as
+the smallest ratio at the end of the span.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 13 13 13 13
+
+   * - Input (samples per symbol)
+     - 4
+     - 5
+     - 7.9
+     - 16
+     - 40
+   * - random data, threshold, largest
+     - 0.040
+     - 0.038
+     - 0.045
+     - 0.049
+     - 0.058
+   * - random data, offset of 0.1, threshold, largest
+     - 0.053
+     - 0.053
+     - 0.045
+     - 0.052
+     - 0.056
+   * - bad input, threshold, largest
+     - 0.043
+     - 0.043
+     - 0.041
+     - 0.049
+     - 0.049
+   * - random data, 30 dB, largest
+     - 0.046
+     - 0.054
+     - 0.075
+     - 0.116
+     - 0.210
+   * - fill 0x02, +Rs/64, {4/16,5/16}, 30 dB, smallest
+     - 0.206
+     - 0.235
+     - 0.292
+     - 0.356
+     - 0.362
+   * - fill 0x2A, −Rs/64, {4/16,5/16} and {5/16,6/16}, 30 dB, smallest
+     - 0.451
+     - 0.515
+     - 0.648
+     - 0.776
+     - 0.760
+   * - fill 0x2A, −Rs/64, {4/16,5/16}, threshold, smallest
+     - 0.221
+     - 0.210
+     - 0.154
+     - 0.032
+     - 0.004
+   * - fill (+1, +3, −1, −3), zero offset, {4/16,5/16}, 30 dB, smallest
+     - 0.331
+     - 0.377
+     - 0.472
+     - 0.569
+     - 0.553
+
+Random data at each pair's threshold, with or without an offset and on
+the bad-input channel, stays below the fraction by a factor of 2.1 or more
+at every input ratio, and at 30 dB by 1.08 or more up to 16
+samples per symbol. At 40 samples per symbol and the reset shift the time
+constant of the input mean is about 100 symbols, and its wander on random
+data at 30 dB reaches 0.21 of the envelope, so the constant-modulus
+estimate can be selected there for part of the acquisition. The output is
+then no longer the same as with the input mean alone. The DC-line
+payloads at 30 dB are above the fraction by a factor of 1.65 (fill 0x02 at
+4 samples per symbol) or more. At the threshold of {4/16,5/16} fill 0x2A
+crosses it up to 7.9 samples per symbol. At 16 and 40 samples per symbol
+both estimates have followed the line about as far by the start of PLL at
+a threshold (section 4.1.2), and the input mean stays selected. A weaker
+line, such as that of the fill at zero offset on {9/16,10/16} (0.14 of
+the envelope), need not cross the fraction at all, and the input mean
+then takes it.
+
+A fraction of 1/16 would be crossed by random data at the thresholds at
+40 samples per symbol, and 1/4 would miss fill 0x02 at 4 and 5 samples per
+symbol at 30 dB.
+
+Random data changes the selection in the following cases, so the output
+is then no longer that of the input mean alone:
+
+* While both estimates converge on a converter offset from reset, the
+  constant-modulus estimate is ahead by up to 0.30 of the offset (0.21 at
+  the start of PLL at 5 samples per symbol), so an offset of more than
+  about 0.4 of the envelope crosses the fraction. An offset is fixed in
+  LSB, so on a weak input or after a fall of the level a small offset is
+  enough.
+* The input mean's wander grows as its time constant in symbols falls. At
+  16 samples per symbol and 30 dB about one acquisition in nine of
+  {4/16,5/16} crosses the fraction somewhere before PLL (reviewer's model
+  over 400 seeds), and at 40 more do.
+* With S below 10 the input mean follows the payload itself, while the
+  constant-modulus estimate does not go below a shift of 5, and the
+  selection changes often. With S of 2 or less the constant-modulus
+  estimate is removed throughout.
+* There is no hysteresis, so a difference near the fraction changes u
+  from sample to sample, with a DC step in the output at each change, and
+  the estimate held at PLL is the one selected last.
+* A corrected sample that saturates shrinks D for that sample, and u of
+  the third sample after it can fall back to the input mean.
+
+4.1.4 Hold
+~~~~~~~~~~
+
+Both estimates and the selection run in the acquisition states IDLE,
+SEARCH and FINE and are held from PLL on (``sync_dc_freeze``, the
+synchronization controller chapter), so in PLL, VERIFY, TRACK and LOST no
+DC change is followed and the estimate removed stays the same. A line of
+the payload that was followed before PLL stays in the held estimate for
+the whole lock, where it is a tone at the carrier offset after
+derotation, until a loss of lock or a restart.
 
 4.2 Gain
 --------
@@ -217,13 +693,17 @@ triggers, and c still counts.
 
 A sure blank is a sample that is blanked whatever its level, which is
 known from x and the state before the sample alone. Every sure blank is
-also a blank. The DC estimate is held on sure blanks (section 4.1), and the
-gain is held on every blank (section 4.4). A run started by the clipped-run
-detector therefore leaves both the DC estimate and the gain untouched from
-its first blanked sample to its last. A run started by the level threshold
-still updates the DC estimate with its first sample, because the level is
-only known after the estimate update of that sample (section 5), and holds
-it for the rest of the run.
+also a blank. The input mean is held on sure blanks (section 4.1.1), no
+blanked sample gives a step of the constant-modulus estimate or moves M
+(section 4.1.2), and the gain is held on every blank (section 4.4). A run
+started by the clipped-run detector therefore leaves the input mean and
+the gain untouched from its first blanked sample to its last. A run
+started by the level threshold still updates the input mean with its
+first sample, because the level is only known after the estimate update of
+that sample (section 5), and holds it for the rest of the run. The
+constant-modulus estimate is untouched from the fourth sample of a run,
+because its first three samples still take the steps of the three samples
+before the run.
 
 A run is started only by samples with both halves at full scale, and only
 in the sample where c\ :sub:`new` first reaches N, so the first N − 1
@@ -413,23 +893,47 @@ takes the transfer.
    * - Output strobes
      - at least 4 clocks apart
 
-The pipeline stages are: capture (0), DC correction, estimator error,
-full-scale comparison, clipped-run count and start (1), gain partial
-products by the upper and lower byte of G, estimator shift, clipped-run
+The pipeline stages are: capture (0), DC correction by the selected and
+by the other estimate, input mean error, full-scale comparison,
+clipped-run count and start (1), gain partial products of both corrected
+samples by the upper and lower byte of G, input mean shift, clipped-run
 trigger and sure blank (2), sum of the partial products, rounding,
-saturation and estimate update (3), level error, gain step shift and
-threshold comparison (4), blanker, gain update and output (5). At the
-highest input rate the gain of one sample is written at the edge just
-before the multiply of the next, and the estimate one clock before the
-next correction, so neither needs a bypass. The blanker state of one
-sample is written at the edge after the next sample's capture, before that
-sample's stage 2 reads it for the clipped-run trigger and the sure blank.
+saturation, and the update of both estimates (3), level error, gain step
+shift, threshold comparison and the difference D (4), blanker, gain update
+and output (5). At the highest input rate the gain of one sample is written
+at the edge just before the multiply of the next, and the estimates one
+clock before the next correction, so neither needs a bypass. The blanker
+state of one sample is written at the edge after the next sample's
+capture, before that sample's stage 2 reads it for the clipped-run trigger
+and the sure blank.
+
+The squares of D are formed by one multiplier by the bytes of each half, I
+in the clock after stage 4 and Q in the next, and their sum is compared
+with M at the edge where the constant-modulus pipeline of the same sample
+updates M (c5 below), against the value before that update. The compare of
+a sample taken at edge n is written into one of four slots at edge n + 9,
+and the sample three later, taken at edge n + 12 at the earliest, takes it
+into u at its estimate update at edge n + 15.
+
+The DC step of a sample is formed by a pipeline of its own
+(``pcpm_in_dc``) from g\ :sub:`c`, y\ :sub:`c` and the blanker
+decision of stage 5: the geared shift and the gear's count, and
+partial products of the squares by the bytes of each half (c1), the squares (c2), Q (c3), e against M, and λ and the
+clamp's mask from the same M (c4), the update of M, ε and W (c5), partial
+products of ε by the bytes of y\ :sub:`c` (c6), the products (c7), and the step
+shifted by W, saturated and written into one of four slots (c8).
+M is written one clock after the error that reads it and three before the
+next. The step of a sample taken at edge n is written at edge n + 12, and
+the sample three later, taken at edge n + 12 at the earliest, reads it at
+its estimate update at edge n + 15. The slots are written and read in
+sample order, so the delay is three samples at every spacing.
 
 6. Reset
 ========
 
 ``rst_n`` clears the pipeline, so samples in flight are lost, and returns
-E to 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
+both estimates to 0, M to 2^25, the step slots and the compare slots
+to 0, u to 0, the gear to 2 with its count at 0, A to 2^16, and h, r, k, b and c to 0. ``s_axis_tready`` is low during
 the reset and high in the first cycle after it.
 
 7. Verification
@@ -440,7 +944,11 @@ estimate with a reference model of sections 3 and 4, and checks the
 latency of section 5. It runs at ``SAMPLE_W`` 16, 14 and 12, and so does
 the cross-check against the model's streams. The bound checker
 asserts the tready pacing, the output spacing, the saturation and direction
-of every gain update, and the blanking run bound. The cases are listed
+of every gain update, the blanking run bound, both DC estimates and the
+selection held while frozen and between updates, the selection cleared
+while DC removal is off, the reported estimate equal to the selected one,
+no step from a blanked sample, and that every step slot and compare slot
+taken has been written. The cases are listed
 below.
 
 .. list-table::
@@ -459,8 +967,28 @@ below.
      - ``s_axis_tready`` and ``in_valid`` low in reset, a transfer taken in
        the first cycle after it
    * - DC estimate
-     - converges on an offset, holds exactly while ``sync_dc_freeze`` is
-       high, converges again after it, clears when disabled
+     - converges on an offset of a tone, holds exactly while
+       ``sync_dc_freeze`` is high, converges again after it, clears when
+       disabled
+   * - DC loop gain and shift range
+     - read from the constant-modulus estimate itself: with the gain held
+       at 1.0, a tone of 1,000 LSB (M of 2^20) finds
+       an offset of (100, −80) within 15 LSB in 1,024 samples at a shift
+       of 8; at the level the AGC sets, shifts of 0 and 2 (acting as 5)
+       settle within 60 LSB on an offset of (600, −400); a 30 dB rise 600
+       samples into a cold start on a tone of 300 LSB leaves the estimate
+       within 150 LSB of 0
+   * - DC estimate on a line
+     - from the cleared estimate, a constant envelope whose phase swings by
+       ±60 degrees (input mean 0.75 of the amplitude) leaves the estimate
+       within 100 LSB of 0 at an amplitude of 3,000 LSB, and an offset of
+       (500, −400) added to it is found within 60 LSB
+   * - DC selection
+     - the constant-modulus estimate is selected on the ±60 degree swing
+       and the output follows it; on random CPM data at 30 dB with no
+       offset and with an offset of (600, −400) the selection stays 0 and
+       the output equals the input-mean path; the selection is kept while
+       ``sync_dc_freeze`` is high and cleared when DC removal is disabled
    * - AGC settling
      - level within 15% of REF from a weak and a strong tone
    * - Gain limits
@@ -482,4 +1010,5 @@ below.
        run, both rails at 0x7FEF, one rail continuing a
        run, gaps of H and H + 1, N of 0, 1 and 255, detection disabled,
        both rails and one rail held past RMAX with no new run after the
-       lockout, DC estimate and gain held on every sure blank
+       lockout, gain held on every blanked sample and DC estimate from the
+       fourth

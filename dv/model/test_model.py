@@ -691,6 +691,28 @@ def in_dc_and_agc():
 
 
 @test
+def in_dc_selection():
+    # A phase swinging by +-60 degrees has a line of 0.75 of its amplitude,
+    # so the constant-modulus estimate is selected; random CPM data with an
+    # offset of 0.1 of the envelope keeps the input mean
+    n = 24000
+    angle = np.pi / 3 * np.sin(2 * np.pi * 0.0173 * np.arange(n))
+    x = 0.1 * np.exp(1j * angle)
+    settings = conditioner.settings_from_registers(in_dc=0x10C)
+    out = conditioner.run(words_from_complex(x), settings, {20000: {"dc_freeze": True}})
+    check(out[19999]["dc_sel"] == 1 and abs(out[19999]["dc_i"]) < 0.02 * 3277,
+          f"line: selection {out[19999]['dc_sel']}, estimate {out[19999]['dc_i']}")
+    check(all(o["dc_sel"] == 1 and o["dc_i"] == out[20000]["dc_i"] for o in out[20000:]),
+          "selection and estimate held by the freeze")
+    rng = np.random.default_rng(101)
+    symbols = cpm.random_symbols(4000, rng)
+    y = 0.25 * cpm.modulate(symbols, 0, 5, num_samples=20000) + (0.02 - 0.015j)
+    y = channel.awgn(y, 30.0, 5, rng, amplitude=0.25)
+    rand = conditioner.run(words_from_complex(y), settings)
+    check(not any(o["dc_sel"] for o in rand), "random data with an offset keeps the input mean")
+
+
+@test
 def in_impulse_bursts_and_steps():
     rng = np.random.default_rng(101)
     n = 24000
@@ -771,11 +793,15 @@ def in_clipped_runs():
             check(blank_runs(out) == expected, f"W{width} {value_i} {value_q}: runs {blank_runs(out)}")
             check(sum(o["impulse"] for o in out) == 2, f"W{width}: impulse events")
 
-            # DC estimate and gain held from the first blanked sample
+            # Gain held from the first blanked sample; DC estimate from the
+            # third, once the steps of the two samples before the run are in
             first, length = expected[1]
             held = out[first - 1]
-            check(all((o["dc_i"], o["dc_q"], o["gain"]) == (held["dc_i"], held["dc_q"], held["gain"])
-                      for o in out[first:first + length]), f"W{width}: DC estimate or gain moved in a run")
+            check(all(o["gain"] == held["gain"] for o in out[first:first + length]),
+                  f"W{width}: gain moved in a run")
+            held = out[first + 2]
+            check(all((o["dc_i"], o["dc_q"]) == (held["dc_i"], held["dc_q"])
+                      for o in out[first + 2:first + length]), f"W{width}: DC estimate moved in a run")
 
         # one half at full scale, or both just below it
         for value_i, value_q in passing:
@@ -837,7 +863,8 @@ def in_clipped_runs():
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, -32768), (4500, 10, 32767, 32767)], 5000), settings)
     check(blank_runs(out) == [(1002, rmax), (4502, 8 + hold)], f"held rails: runs {blank_runs(out)}")
     step = 1002 + rmax
-    check(out[step]["dc_i"] != out[step - 1]["dc_i"], "held rails: DC estimate not updated by the level step")
+    # the level step's own DC step is taken by the third sample after it
+    check(out[step + 3]["dc_i"] != out[step + 2]["dc_i"], "held rails: DC estimate not updated by the level step")
     check(out[step + 100]["dc_i"] != out[step + 1]["dc_i"], "held rails: DC estimate held in the lockout")
     no_lockout = conditioner.settings_from_registers(in_imp=0x014004FF, in_lockout=0)
     out = conditioner.run(clip_words(16, [(1000, 3000, 32767, 32767)], 5000), no_lockout)

@@ -51,6 +51,7 @@ module tb_in;
   logic [15:0] in_agc_gain;
   logic [15:0] in_dc_i;
   logic [15:0] in_dc_q;
+  logic        in_dc_sel;
   logic        in_ev_impulse;
   logic        in_ev_blanked;
   logic        in_blanking;
@@ -96,6 +97,7 @@ module tb_in;
       .in_agc_gain    (in_agc_gain),
       .in_dc_i        (in_dc_i),
       .in_dc_q        (in_dc_q),
+      .in_dc_sel      (in_dc_sel),
       .in_ev_impulse  (in_ev_impulse),
       .in_ev_blanked  (in_ev_blanked),
       .in_blanking    (in_blanking)
@@ -157,6 +159,7 @@ module tb_in;
     int     gain;
     int     dc_i;
     int     dc_q;
+    bit     dc_sel;
     longint due;
   } expect_t;
 
@@ -164,6 +167,15 @@ module tb_in;
 
   longint  m_dc_i;
   longint  m_dc_q;
+  longint  m_mean_i;
+  longint  m_mean_q;
+  bit      m_use_cm;
+  bit      m_far      [$];
+  longint  m_pow;
+  int      m_gear;
+  int      m_gear_cnt;
+  longint  m_step_i   [$];
+  longint  m_step_q   [$];
   int      m_acc;
   int      m_hold;
   int      m_run;
@@ -175,10 +187,38 @@ module tb_in;
   localparam int RAIL = ((1 << (SAMPLE_W - 1)) - 1) << (16 - SAMPLE_W);
   localparam int FULL_SCALE = 16'h7FF0;
   localparam int CODE_STEP = 1 << (16 - SAMPLE_W);
+  // DC step: power mean reset and shift, error to 16 bits, step scale, and
+  // the samples from a step to the sample that takes it
+  localparam longint P_RESET = 64'h200_0000;
+  localparam int P_SHIFT = 6;
+  localparam int E_SHIFT = 12;
+  localparam int STEP_LEFT = 9;
+  localparam int LEAD_REF = 25;
+  localparam int LEAD_MIN = 16;
+  localparam int SHIFT_MIN = 5;
+  localparam longint STEP_MAX = (64'sd1 <<< 34) - 1;
+  localparam int STEP_DELAY = 3;
+  localparam int GEAR_START = 2;
+  localparam int GEAR_WAIT = 256;
+  localparam int SEL_SHIFT = 6;
 
   function automatic void model_reset();
     m_dc_i = 0;
     m_dc_q = 0;
+    m_mean_i = 0;
+    m_mean_q = 0;
+    m_use_cm = 0;
+    m_far.delete();
+    repeat (STEP_DELAY) m_far.push_back(0);
+    m_pow  = P_RESET;
+    m_gear = GEAR_START;
+    m_gear_cnt = 0;
+    m_step_i.delete();
+    m_step_q.delete();
+    repeat (STEP_DELAY) begin
+      m_step_i.push_back(0);
+      m_step_q.push_back(0);
+    end
     m_acc = 32'h1_0000;
     m_hold = 0;
     m_run = 0;
@@ -192,6 +232,18 @@ module tb_in;
     if (value > 32767) return 32767;
     if (value < -32768) return -32768;
     return int'(value);
+  endfunction
+
+  function automatic longint sat32(longint value);
+    if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
+    if (value < -64'sh8000_0000) return -64'sh8000_0000;
+    return value;
+  endfunction
+
+  function automatic longint sat_step(longint value);
+    if (value > STEP_MAX) return STEP_MAX;
+    if (value < -STEP_MAX - 1) return -STEP_MAX - 1;
+    return value;
   endfunction
 
   function automatic int iabs(int value);
@@ -209,14 +261,21 @@ module tb_in;
   function automatic void model_sample(logic [31:0] data);
     expect_t e;
     int x_i, x_q, y_i, y_q, gain, g_i, g_q, level, err, shift;
-    longint p_i, p_q, sum;
+    int a_i, a_q, c_i, c_q, ga_i, ga_q, gc_i, gc_q;
+    longint gap;
+    bit sure, cm_now, far;
+    longint sum, old_i, old_q, power, merr;
+    int err16;
+    int lead;
+    int wsh;
+    int dsh;
     bit over, locked, trigger, want, level_step, blank;
-    bit rail_i, rail_q, start, clip, sure;
+    bit rail_i, rail_q, start, clip, moves;
 
     x_i = field16(data[15:0]);
     x_q = field16(data[31:16]);
 
-    // Clipped run and sure blank, from the state before this sample
+    // Clipped run, from the state before this sample
     rail_i = x_i >= FULL_SCALE || x_i <= -FULL_SCALE;
     rail_q = x_q >= FULL_SCALE || x_q <= -FULL_SCALE;
     start = rail_i && rail_q && (m_clip_run + 1 == int'(reg_clip_run));
@@ -226,27 +285,54 @@ module tb_in;
     sure = reg_imp_enable && (m_run < reg_imp_max_run) &&
         ((clip && !locked) || (m_blanking && m_hold != 0));
 
-    // DC removal with the estimate before this sample
+    // DC removal by the input mean (a) and the constant-modulus estimate
+    // (c) left by the earlier samples; the output takes the selected one
     if (reg_dc_enable) begin
-      y_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
-      y_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
-      if (!sync_dc_freeze && !sure) begin
-        m_dc_i = m_dc_i + (((longint'(x_i) <<< 16) - m_dc_i) >>> reg_dc_shift);
-        m_dc_q = m_dc_q + (((longint'(x_q) <<< 16) - m_dc_q) >>> reg_dc_shift);
-      end
+      a_i = sat16(longint'(x_i) - (m_mean_i >>> 16));
+      a_q = sat16(longint'(x_q) - (m_mean_q >>> 16));
+      c_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
+      c_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
     end else begin
-      y_i = x_i;
-      y_q = x_q;
+      a_i = x_i;
+      a_q = x_q;
+      c_i = x_i;
+      c_q = x_q;
+    end
+    cm_now = m_use_cm;
+
+    // Input mean, held on a sure blank
+    if (!reg_dc_enable) begin
+      m_mean_i = 0;
+      m_mean_q = 0;
+    end else if (!sync_dc_freeze && !sure) begin
+      m_mean_i = m_mean_i + (((longint'(x_i) <<< 16) - m_mean_i) >>> reg_dc_shift);
+      m_mean_q = m_mean_q + (((longint'(x_q) <<< 16) - m_mean_q) >>> reg_dc_shift);
+    end
+
+    // Constant-modulus step and compare of the third sample back
+    old_i = m_step_i.pop_front();
+    old_q = m_step_q.pop_front();
+    far = m_far.pop_front();
+    if (!reg_dc_enable) begin
       m_dc_i = 0;
       m_dc_q = 0;
+      m_use_cm = 0;
+    end else if (!sync_dc_freeze) begin
+      m_dc_i = sat32(m_dc_i + old_i);
+      m_dc_q = sat32(m_dc_q + old_q);
+      m_use_cm = far;
     end
 
     // Gain
     gain = m_acc >> 4;
-    p_i = longint'(y_i) * gain;
-    p_q = longint'(y_q) * gain;
-    g_i = sat16((p_i + 2048) >>> 12);
-    g_q = sat16((p_q + 2048) >>> 12);
+    ga_i = sat16(((longint'(a_i) * gain) + 2048) >>> 12);
+    ga_q = sat16(((longint'(a_q) * gain) + 2048) >>> 12);
+    gc_i = sat16(((longint'(c_i) * gain) + 2048) >>> 12);
+    gc_q = sat16(((longint'(c_q) * gain) + 2048) >>> 12);
+    g_i = cm_now ? gc_i : ga_i;
+    g_q = cm_now ? gc_q : ga_q;
+    y_i = c_i;
+    y_q = c_q;
     level = iabs(g_i) + iabs(g_q);
     err = int'(reg_agc_ref) - level;
     over = (longint'(level) * 16) > (longint'(reg_imp_mult) * reg_agc_ref);
@@ -268,6 +354,41 @@ module tb_in;
     else if (locked) m_lockout--;
     m_blanking = blank;
 
+    // DC step: modulus error of the gained sample times the corrected one,
+    // both of the constant-modulus estimate; compare against M before its
+    // update
+    power = longint'(gc_i) * gc_i + longint'(gc_q) * gc_q;
+    gap = longint'(ga_i - gc_i) * (ga_i - gc_i) + longint'(ga_q - gc_q) * (ga_q - gc_q);
+    m_far.push_back((gap <<< SEL_SHIFT) > m_pow);
+    merr = power - m_pow;
+    // working shift: DC shift of at least SHIFT_MIN, one lower in gear 1
+    // but still at least SHIFT_MIN, plus the leading one of M of at least
+    // LEAD_MIN
+    lead = LEAD_MIN;
+    for (int b = LEAD_MIN + 1; b < 32; b++) if (m_pow[b]) lead = b;
+    dsh = (int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift);
+    if (m_gear == 1 && dsh > SHIFT_MIN) dsh--;
+    wsh = dsh + lead - LEAD_REF + STEP_LEFT - 3;
+    if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
+    // error clamped to twice the power of two of M's leading one
+    if (merr > (64'sd1 <<< (lead + 1)) - 1) merr = (64'sd1 <<< (lead + 1)) - 1;
+    if (merr < -(64'sd1 <<< (lead + 1))) merr = -(64'sd1 <<< (lead + 1));
+    err16 = sat16(merr >>> E_SHIFT);
+    moves = reg_dc_enable && !sync_dc_freeze && !blank;
+    if (!reg_dc_enable) begin
+      m_gear     = GEAR_START;
+      m_gear_cnt = 0;
+    end else if (moves && m_gear != 0) begin
+      if (m_gear_cnt == ((m_gear == 2) ? GEAR_WAIT : 1 << dsh) - 1) begin
+        m_gear--;
+        m_gear_cnt = 0;
+      end else begin
+        m_gear_cnt++;
+      end
+    end
+    m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) : 0);
+    m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) : 0);
+
     // Gain integrator
     if (reg_agc_enable && !blank) begin
       shift = (err < 0) ? reg_agc_attack : reg_agc_decay;
@@ -282,8 +403,9 @@ module tb_in;
     e.blank = blank;
     e.blanking = blank;
     e.gain = m_acc >> 4;
-    e.dc_i = int'(m_dc_i >>> 16);
-    e.dc_q = int'(m_dc_q >>> 16);
+    e.dc_i = int'((m_use_cm ? m_dc_i : m_mean_i) >>> 16);
+    e.dc_q = int'((m_use_cm ? m_dc_q : m_mean_q) >>> 16);
+    e.dc_sel = m_use_cm;
     e.due = cycle + LATENCY;
     expected.push_back(e);
   endfunction
@@ -304,6 +426,7 @@ module tb_in;
   int     pace_errors = 0;
   bit     fifo_source = 0;
   int     gain_low = 0;
+  int     n_sel = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -345,6 +468,8 @@ module tb_in;
                 e.out_q,
                 e.blank
                 ));
+          check(in_dc_sel == e.dc_sel, $sformatf("sample %0d: DC selection %0b want %0b",
+                n_out, in_dc_sel, e.dc_sel));
           check(in_agc_gain == e.gain[15:0] && $signed(in_dc_i) == e.dc_i && $signed(in_dc_q
                 ) == e.dc_q, $sformatf(
                 "sample %0d: gain %0d dc %0d,%0d want %0d dc %0d,%0d",
@@ -365,6 +490,7 @@ module tb_in;
         run_now = in_blank ? run_now + 1 : 0;
         if (run_now > run_longest) run_longest = run_now;
         if (in_ev_impulse) n_impulse++;
+        if (in_dc_sel) n_sel++;
         if (in_blank) n_blanked++;
         if (in_agc_gain < gain_low) gain_low = in_agc_gain;
         if (!in_blank) begin
@@ -454,6 +580,39 @@ module tb_in;
   endfunction
 
   // Impulse of fixed magnitude and random phase
+  // Constant envelope whose phase swings by +-60 degrees about zero, so its
+  // mean is a line of J0(pi/3) = 0.75 of the amplitude at zero frequency
+  function automatic logic [31:0] line_tone(real amplitude, real noise, real dc_i = 0.0,
+                                            real dc_q = 0.0);
+    real angle;
+    tone_phase += 2.0 * PI * 0.0173;
+    angle = PI / 3.0 * $sin(tone_phase);
+    return pack(
+        amplitude * $cos(
+            angle
+        ) + noise * gauss() + dc_i,
+        amplitude * $sin(
+            angle) + noise * gauss() + dc_q
+    );
+  endfunction
+
+  // Constant envelope with the phase of random full-response CPM, index
+  // 5/16 and 5 samples per symbol, whose mean wanders only a little
+  int cpm_left = 0;
+  real cpm_turn = 0.0;
+
+  function automatic logic [31:0] cpm_tone(real amplitude, real noise, real dc_i = 0.0,
+                                           real dc_q = 0.0);
+    if (cpm_left == 0) begin
+      cpm_turn = PI * 0.3125 * real'(2 * int'(rnd32() % 4) - 3) / 5.0;
+      cpm_left = 5;
+    end
+    cpm_left--;
+    tone_phase += cpm_turn;
+    return pack(amplitude * $cos(tone_phase) + noise * gauss() + dc_i,
+                amplitude * $sin(tone_phase) + noise * gauss() + dc_q);
+  endfunction
+
   function automatic logic [31:0] impulse(real amplitude);
     real angle;
     angle = 2.0 * PI * uniform();
@@ -542,6 +701,8 @@ module tb_in;
     real level;
     int  held_i;
     int  held_q;
+    int  dc_i_now;
+    int  dc_q_now;
 
     // a falling edge at time 0 resets the DUT whatever its start state
     rst_n = 1'b0;
@@ -634,12 +795,131 @@ module tb_in;
     drain();
     check(iabs($signed(in_dc_i) + 3000) < 60 && iabs($signed(in_dc_q) - 2500) < 60, $sformatf(
           "DC estimate %0d,%0d after release", $signed(in_dc_i), $signed(in_dc_q)));
+
     reg_dc_enable = 1'b0;
     send(tone(3000.0, 300.0), 0.0);
     drain();
     check(in_dc_i == 0 && in_dc_q == 0, "DC estimate not cleared when disabled");
-    reg_dc_enable  = 1'b1;
+    reg_dc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // A line of the signal is not taken for a DC offset: from the cleared
+    // estimate, on the swinging phase the estimate stays near zero where
+    // the input mean is 2,250 LSB, and an offset added to it is found
+    // ------------------------------------------------------------------------
+    for (int n = 0; n < 16000; n++) send(line_tone(3000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line of 2,250 LSB: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 100 && iabs(dc_q_now) < 100, $sformatf(
+          "DC estimate %0d,%0d on a line of the signal", dc_i_now, dc_q_now));
+    // Along the line the restoring force of a 120-degree arc is about a
+    // sixteenth of a full circle's, so this takes longer
+    for (int n = 0; n < 48000; n++) send(line_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    dc_i_now = $signed(in_dc_i);
+    dc_q_now = $signed(in_dc_q);
+    $display("DC estimate on a line with an offset of 500,-400: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now - 500) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+          "DC estimate %0d,%0d on a line with an offset", dc_i_now, dc_q_now));
+    check(in_dc_sel, "constant-modulus estimate not selected on a line");
+
+    // ------------------------------------------------------------------------
+    // DC selection: held while frozen, back to the input mean once the line
+    // has gone, cleared when disabled
+    // ------------------------------------------------------------------------
+    reg_dc_shift = 4'd12;
+    sync_dc_freeze = 1'b1;
+    for (int n = 0; n < 4000; n++) send(cpm_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    check(in_dc_sel && $signed(in_dc_i) == dc_i_now && $signed(in_dc_q) == dc_q_now,
+          "DC selection or estimate moved while frozen");
+    sync_dc_freeze = 1'b0;
+    for (int n = 0; n < 16000; n++) send(cpm_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    check(!in_dc_sel, "input mean not selected again after the line");
+    for (int n = 0; n < 4000; n++) send(line_tone(3000.0, 100.0), 0.2);
+    drain();
+    check(in_dc_sel, "constant-modulus estimate not selected on a second line");
+    reg_dc_enable = 1'b0;
+    send(tone(3000.0, 300.0), 0.0);
+    drain();
+    check(!in_dc_sel && in_dc_i == 0 && in_dc_q == 0, "DC selection not cleared when disabled");
+    reg_dc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // No selection on random CPM data at the reset shift, with no offset and
+    // with an offset of (600, -400), at an envelope of 8,000 LSB
+    // ------------------------------------------------------------------------
+    reg_dc_shift = 4'd12;
+    for (int pass = 0; pass < 2; pass++) begin
+      do_reset(2);
+      n_sel = 0;
+      for (int n = 0; n < 24000; n++)
+        send(cpm_tone(8000.0, 250.0, pass * 600.0, pass * -400.0), 0.2);
+      drain();
+      $display("DC selection on random CPM data, offset %0d: %0d samples", pass, n_sel);
+      check(n_sel == 0, $sformatf("DC selection on random CPM data (offset %0d): %0d samples",
+                                  pass, n_sel));
+    end
     reg_dc_shift   = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // Constant-modulus loop, read inside the DUT because the input mean may
+    // be the estimate removed in these cases
+    // DC loop gain at a weak input: with the gain held at 1.0, a tone of
+    // 1,000 LSB (squared modulus 2^20, a thirty-third of the reference's)
+    // finds an offset within four time constants of the reset reference
+    // level at a shift of 8 (1,024 samples); with a step not scaled by the
+    // modulus mean its time constant would be 8,600 samples
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_agc_enable = 1'b0;
+    reg_dc_shift   = 4'd8;
+    for (int n = 0; n < 1024; n++) send(tone(1000.0, 30.0, 100.0, -80.0), 0.2);
+    drain();
+    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+    $display("DC estimate at 1,000 LSB after 1,024 samples, offset 100,-80: %0d,%0d", dc_i_now,
+             dc_q_now);
+    check(iabs(dc_i_now - 100) < 15 && iabs(dc_q_now + 80) < 15, $sformatf(
+          "DC estimate %0d,%0d at a weak input", dc_i_now, dc_q_now));
+    reg_agc_enable = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // Shifts below 5 act as 5: at the level the AGC sets, shifts of 0 and 2
+    // (loop gains of 1.2 and 0.3 unscaled, where the loop, which takes its
+    // step three samples late, does not settle) settle on an offset
+    // ------------------------------------------------------------------------
+    for (int shift = 0; shift < 4; shift += 2) begin
+      do_reset(2);
+      reg_dc_shift = 4'(shift);
+      for (int n = 0; n < 2000; n++) send(tone(6400.0, 100.0, 600.0, -400.0), 0.2);
+      drain();
+      dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+      dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+      $display("DC estimate at shift %0d, offset 600,-400: %0d,%0d", shift, dc_i_now, dc_q_now);
+      check(iabs(dc_i_now - 600) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
+            "DC estimate %0d,%0d at shift %0d", dc_i_now, dc_q_now, shift));
+    end
+    reg_dc_shift = 4'd12;
+
+    // ------------------------------------------------------------------------
+    // A level rise of 30 dB while the AGC still rises from a weak tone: the
+    // modulus error is clamped at twice M's power of two, so the estimate
+    // is not pushed off by the steps before M follows (without the clamp it
+    // ends 600 LSB off, 0.06 of the envelope)
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    for (int n = 0; n < 600; n++) send(tone(300.0, 3.0), 0.2);
+    for (int n = 0; n < 3000; n++) send(tone(10000.0, 100.0), 0.2);
+    drain();
+    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
+    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+    $display("DC estimate after a 30 dB rise in the AGC transient: %0d,%0d", dc_i_now, dc_q_now);
+    check(iabs(dc_i_now) < 150 && iabs(dc_q_now) < 150, $sformatf(
+          "DC estimate %0d,%0d after a level rise", dc_i_now, dc_q_now));
 
     // ------------------------------------------------------------------------
     // AGC settling from a weak and a strong tone
@@ -796,13 +1076,16 @@ module tb_in;
             n_blanked - blanked_before
             ));
 
-      // DC estimate and gain held across the blanked part of a run
-      for (int n = 0; n < 6; n++) send(rail_word(1, 1));
+      // DC estimate and gain held across the blanked part of a run. The
+      // run starts at the sixth sample, and the steps of the three samples
+      // before it are taken by its first three, so the estimate left by the
+      // eighth sample is held from the ninth, the run's fourth, on.
+      for (int n = 0; n < 8; n++) send(rail_word(1, 1));
       drain();
       dc_before_i = $signed(in_dc_i);
       dc_before_q = $signed(in_dc_q);
       gain_before = in_agc_gain;
-      for (int n = 0; n < 30; n++) send(rail_word(1, 1));
+      for (int n = 0; n < 28; n++) send(rail_word(1, 1));
       drain();
       check($signed(in_dc_i) == dc_before_i && $signed(in_dc_q
             ) == dc_before_q && in_agc_gain == gain_before,
