@@ -251,7 +251,11 @@ by the 50 ps margin itself: with an ideal clock 26,652 endpoints miss
 ``BC`` hold, because direct register to register paths fall 10 to 20 ps
 short of it at a clock-to-output delay of about 38 ps. The hold repair
 runs with a cap of 60% of the cells and stops with an error if it reaches
-the cap. A cap of 20% left −13.1 ps on this design's earlier RTL.
+the cap. A cap of 20% left −13.1 ps on this design's earlier RTL. The layout, the
+equivalence checks and the netlist simulation of this chapter ran on the
+RTL before the DC selection of the input conditioning (``pcpm_in``, the
+DC_SEL status bit of ``pcpm_reg`` and its wiring in ``pcpm_top``), which
+has not been laid out.
 
 Netlist checks
 ==============
@@ -276,40 +280,40 @@ listed below, with the wall time of each check on one thread.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 2 s
+     - 6 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 12 s
+     - 21 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 2 s
+     - 6 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 32 s
+     - 74 s
    * - ``pcpm_ssp``
      - Equivalent (exit 0)
-     - 17 s
+     - 21 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 34 s
+     - 36 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 6 s
+     - 10 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 7 s
+     - 14 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 6 s
+     - 12 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 3 s
+     - 5 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 2 s
+     - 4 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 4 s
+     - 6 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
      - 1 s
