@@ -40,12 +40,12 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   tentative decision at depth 1 to 4 for the loops. Path metrics of 22
   bits keep the modulo compare exact over the symbols that a timing slip
   of the acquisition leaves out.
-- DC removal by the input mean, or by a constant-modulus estimate while the two
-  differ by more than 1/8 of the rms level, held from PLL on, digital AGC and impulse blanking with
-  level-step detection and a clipped-run detector on the converter's rail
-  (a run of samples with I and Q both at full scale starts a blanking run,
-  the DC estimate and gain held across it); input pacing to one sample per
-  4 clocks. The blank flag
+- DC removal by the input mean, or by a constant-modulus estimate while
+  the two differ by more than 1/8 of the rms level, held from PLL on,
+  digital AGC and impulse blanking with level-step detection and a
+  clipped-run detector on the converter's rail (a run of samples with I
+  and Q both at full scale starts a blanking run, the DC estimate and gain
+  held across it); input pacing to one sample per 4 clocks. The blank flag
   travels with each sample through the resampler, and a symbol whose
   matched-filter span holds a blanked sample updates no loop, lock
   detector, acquisition statistic or Eb/N0 moment.
@@ -207,11 +207,17 @@ The lines of `dv/known_issues.txt` give each item below in full.
   offset, a low DC shift or the wander of the input mean at high input
   ratios can change it, so such runs are not those of the input mean
   alone (design review, section 1.31).
-- With the DC removal off, a cold start on the fill (+1, +3, -1, -3) at
-  zero offset still does not always frame within the bound: the coarse
-  search scores cannot tell the right symbol timing from a period-four
-  payload a third of a symbol early, and on pair {9/16,10/16} the
-  index-phase resolver fails verify on it.
+- A cold start on the fill (+1, +3, -1, -3) does not always frame within
+  the bound. The search cannot tell the right symbol timing from a
+  period-four payload a third of a symbol away, nor the right frequency
+  from one 1.56% of the symbol rate or more away. The timing step corrects
+  the first case, within the bound from the early false point and only by
+  4,992 symbols from the late one, but a lock at a wrong frequency is kept.
+  On pair {9/16,10/16} the index-phase resolver fails verify on this fill.
+  Of the 18 fill rows across the acquisition range, 3 frame within the
+  bound at seed 1. No wrong byte is delivered. A dropout during a timing
+  step is not flagged as a loss, and the link then relocks by a cold
+  start.
 - Twice the clean BER on the bad-input channel is out of reach at the
   float 1e-3 point for any receiver of this kind: the float detector with
   ideal synchronization, ideal DC removal and ideal blanking reads 2.36,
@@ -251,10 +257,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The layout misses hold at the fast corner by 13.1 ps (total -364.8 ps):
-  the 50 ps hold margin needs more buffers than the hold repair inserts
-  before it stops at its cap of 20% of the cells. A larger cap or a derate
-  with a stated basis was not tried.
+- The layout meets the 50 ps hold margin with 131,352 hold buffers, 30%
+  of its cells, and about 15 adder outputs in the rotators of `pcpm_ssp`
+  can be padded only after global routing. The layout, its equivalence
+  checks and the netlist test ran on the RTL before the DC selection of
+  the input conditioning, which has not been laid out.
 - Pair {9/16,10/16} sits at the edge of the implementation-loss target:
   over seeds 1 to 7 its loss averages about 0.42 dB, with single seeds
   from -0.01 to 1.03 dB.
