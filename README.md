@@ -153,7 +153,7 @@ earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 140 rows pass; 14 listed known issues (dv/known_issues.txt): the DC-line fills (accept_cold_fill02_idx0_seed2, accept_cold_fill2A_idx0_neg, accept_cold_fill2A_idx1_neg), the fill cold starts (top_e2e_fill, top_e2e_low_rate_fill, top_e2e_low_rate_fill_offset, accept_cold_fill_bound_idx0 to idx2), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b; with the DC selection the six DC-line and fill rows, four rows with a fill line placed at zero frequency (`accept_cold_line*`) and `accept_cold_fill_bound_idx1` pass and the first six and the last left the list, and the input and register unit rows, the DC-line rows and the fill bound rows of pairs {4/16,5/16} and {5/16,6/16} were run, not the whole of `make test` | `make test` |
+| Simulations, unit, model cross-check and top level | 177 rows pass; 20 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 13 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -161,9 +161,9 @@ earlier design say so.
 | `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 35.8 minutes of wall time and 155 CPU-minutes on an otherwise idle 8-core machine (coverage 23.5 minutes, test 10.1, formal 1.8), so the 8-core and CPU targets are missed; the 2-core time was not measured (at least 78 minutes by CPU) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
-| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included; with the DC selection, pair {9/16,10/16} alone: 0.26, 0.36 and 0.39 dB, the simulation logs equal to those of the input mean alone | `make ber-hw` |
+| Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
 | The same on seeds 4 to 7, pair {9/16,10/16} only | 1.03, -0.01, 0.44 and 0.46 dB (seeds 4 and 6 are known issues, seed 7 misses and is not listed), run on the timing loop change before the frame sync and loss scale merges; the other pairs were not run on this design | `make ber-hw-long` |
-| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues; with the DC selection, pair {4/16,5/16} alone: 2.16 times (2.26, 2.37 and 1.95 per seed, 14.1 errors added per burst), no loss of lock, the figures of the input mean alone | `make ber-impair` |
+| BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel, 400 bursts per pair | 2.36, 2.95 and 2.16 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
 | Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues); run on the timing loop change before the frame sync and loss scale merges | `make ber-coast` |
@@ -173,19 +173,19 @@ earlier design say so.
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
-| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues); with the DC selection 3, 4, 3 of 4 with logs equal to those of the input mean alone, and 3, 3, 4 of 4 at depth 96, missing the seeds listed for the input mean | `make acq-trials` |
-| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found; with the DC selection the wrong-hypothesis set alone, logs equal to those of the input mean alone | `make acq-trials` |
-| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial; with the DC selection the set at 0.5 Msym/s alone, logs equal to those of the input mean alone | `make acq-trials` |
+| First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
+| Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
+| Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial | `make acq-trials` |
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
-| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte: the fills with a zero-frequency line (0x02 at +Rs/64, 0x2A at -Rs/64, and the fill at zero offset in `top_e2e_fill` and the two low-rate rows) pass with the DC selection, as do the rows with the line of 0x02, 0x2A and 0xD5 placed at zero frequency from a seeded start; the fill at zero offset frames within the bound on pair {5/16,6/16} and not on the other two at seed 1 (known issues); these rows alone were run on that estimate | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
+| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte; the fills with a line at zero frequency (0x02 at +Rs/64, 0x2A at -Rs/64, 0xD5 at +Rs/64 and the fill at zero offset, also at 0.5 Msym/s) are delivered right with the DC selection; the fill frames within the bound at zero offset on pair {5/16,6/16} only, and on 3 of the 18 fill rows across the acquisition range (known issues) | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 258,412 cells, 64,815 registers, 47,615 um2, layout estimate met at 1739 ps with 18 ps and at 1565 ps with 0 ps to spare | `make synth`, `make synth-margin` |
-| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | missed: BC hold -13.1 ps, total -364.8 ps, with the hold repair stopped at its buffer cap (known issue); WC setup +42.6 ps, WC hold +18.5 ps, BC setup +567.4 ps; 445,666 cells with 139,442 hold buffers, 0 router violations, 0 unrouted nets | `make pnr` |
-| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved | `make equiv` |
-| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
+| Synthesis of the top at the ASAP7 slow corner | 258,412 cells, 64,815 registers, 47,615 um2, layout estimate met at 1739 ps with 18 ps and at 1565 ps with 0 ps to spare, on the design before the timing step and the DC selection (not run on this design; the changed units alone met 1739 ps with 1 ps to spare) | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL before the DC selection of the input conditioning: WC setup +43.0 ps, WC hold +63.7 ps, BC setup +582.4 ps, BC hold +5.5 ps, no negative total; 441,578 cells with 131,352 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets; the DC selection (pcpm_in, STATUS.DC_SEL) was not laid out (known issue) | `make pnr` |
+| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above | `make equiv` |
+| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
