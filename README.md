@@ -148,8 +148,10 @@ installs the Python and Debian packages the checks use before running
 Each figure below names the make target that measured it. The figures of
 `make ci` were taken by one run of `.ci/run` on the design as it stands, in
 a fresh clone with an empty HOME on an otherwise idle 8-core machine, at
-seed 1 unless the row says otherwise. Rows that name another run or an
-earlier design say so.
+seed 1 unless the row says otherwise. That run passed lint, test, elab,
+formal and mutants and stopped at coverage on a stale line number of a
+coverage exclusion, which was then corrected. Rows that name another run
+or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
@@ -157,8 +159,8 @@ earlier design say so.
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.9% of lines (2,895 of 2,898) and 99.6% of branches (2,103 of 2,111), 4 exclusions with their reasons, 73 of 73 cover points | `make coverage` |
-| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 35.8 minutes of wall time and 155 CPU-minutes on an otherwise idle 8-core machine (coverage 23.5 minutes, test 10.1, formal 1.8), so the 8-core and CPU targets are missed; the 2-core time was not measured (at least 78 minutes by CPU) | `.ci/run` |
+| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.8% of lines (3,013 of 3,020) and 99.5% of branches (2,265 of 2,277), 4 exclusions with their reasons, 73 of 73 cover points (run alone after the exclusion fix) | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | lint, test, elab, formal and mutants took 33.6 minutes of wall time and 228 CPU-minutes on an otherwise idle 8-core machine (test 29.0 minutes and 215 CPU-minutes, of which acq-trials 14.1 and 111), before coverage stopped; coverage run alone after the fix 20.0 minutes and 156 CPU-minutes, about 54 minutes and 384 CPU-minutes in all; so the 8-core and CPU targets are missed, and the 2-core time was not measured (known issue) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
