@@ -111,11 +111,12 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
-  // The freeze holds the DC estimate exactly, and it moves only at updates
+  // The freeze holds the DC estimate exactly, and it moves only at updates.
+  // DC removal off clears it whether frozen or not.
   a_freeze_dc_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_v_s2 && in_dc_freeze_s0 |=> in_dc_est_i == $past(
+      in_v_s2 && in_dc_enable_s0 && in_dc_freeze_s0 |=> in_dc_est_i == $past(
       in_dc_est_i
   ) && in_dc_est_q == $past(
       in_dc_est_q
@@ -134,7 +135,7 @@ module pcpm_in_chk (
   a_freeze_cm_hold :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      in_v_s2 && in_dc_freeze_s0 |=> in_cm_est_i == $past(in_cm_est_i) &&
+      in_v_s2 && in_dc_enable_s0 && in_dc_freeze_s0 |=> in_cm_est_i == $past(in_cm_est_i) &&
       in_cm_est_q == $past(in_cm_est_q) && in_dc_use_cm == $past(in_dc_use_cm))
   else $error("constant-modulus estimate or DC selection moved while frozen");
 

@@ -842,11 +842,19 @@ module tb_in;
     for (int n = 0; n < 4000; n++) send(line_tone(3000.0, 100.0), 0.2);
     drain();
     check(in_dc_sel, "constant-modulus estimate not selected on a second line");
+
+    // Disabled while frozen, as a write of IN_DC in TRACK does: both
+    // estimates and the selection clear, and stay clear when enabled again
+    sync_dc_freeze = 1'b1;
     reg_dc_enable = 1'b0;
     send(tone(3000.0, 300.0), 0.0);
     drain();
     check(!in_dc_sel && in_dc_i == 0 && in_dc_q == 0, "DC selection not cleared when disabled");
     reg_dc_enable = 1'b1;
+    for (int n = 0; n < 400; n++) send(line_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
+    drain();
+    check(!in_dc_sel && in_dc_i == 0 && in_dc_q == 0, "DC estimate moved while frozen after enable");
+    sync_dc_freeze = 1'b0;
 
     // ------------------------------------------------------------------------
     // No selection on random CPM data at the reset shift, with no offset and
