@@ -944,8 +944,9 @@ count, so in soft reset or IDLE the commit takes effect in cycle A+2.
 
 The resampler marks one boundary per symbol of its output. While samples
 arrive without gaps the wait for a boundary is therefore about one symbol
-period. A slip of the symbol phase in SEARCH lengthens one symbol by a
-quarter symbol, and a gap in the input lengthens the wait by the gap.
+period. The first boundary after ENABLE can come up to two symbol periods
+after the write. A slip of the symbol phase in SEARCH lengthens one symbol
+by a quarter symbol, and a gap in the input lengthens the wait by the gap.
 
 The commit timeout is loaded from COMMIT_TIMEOUT at the end of cycle A and
 counts the cycles from A+1 on. With COMMIT_TIMEOUT = N (0 acts as 1), it
