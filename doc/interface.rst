@@ -548,7 +548,11 @@ given number of bits.
        commit of RATE and FARROW_STEP: min(max(12 + round(log2(F_in / 5)),
        12), 15) for F_in input samples per symbol, so 12 at 5, 13 at 7.9
        and 14 at 16 (section 3 of the resampler chapter). A write takes
-       effect at once and does not move the estimate.
+       effect at once. A change of the shift does not move the estimates.
+       With DC removal off both estimates are 0 from the next input
+       sample and the selection is the input mean, held or not, and DC
+       removal turned on while they are held leaves them at 0 until the
+       hold ends.
    * - 0x084
      - IN_AGC
      - 0x0166_2000
