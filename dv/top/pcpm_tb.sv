@@ -100,6 +100,7 @@ module pcpm_tb;
   `include "pcpm_test_collide.svh"
 `ifndef PCPM_GATE
   `include "pcpm_test_acq.svh"
+  `include "pcpm_test_defects.svh"
 `endif
 
   // ==========================================================================
@@ -190,6 +191,8 @@ module pcpm_tb;
       "acq":          test_acq();
       "relock":       test_relock();
       "acq_noise":    test_acq_noise();
+      "ratio":        test_ratio();
+      "in_dc_write":  test_in_dc_write();
 `endif
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase
