@@ -24,9 +24,10 @@ FRAME_LINE = re.compile(r"^frame errors: frame (\d+) bits (\d+) age (\d+) symbol
 LOOPS_LINE = re.compile(r"^loops: symbol (\d+) acq \d+ frame \d+ hyp \d+ timing \S+ freq (\S+)", re.M)
 EARLY = 3000               # symbols after frame LOCK counted as early
 
-# NCO_FREQ of the testbench's 1% offset: cycles per resampler sample (4 per
-# symbol) times 2^32
-NCO_TRUTH = 0.01 / 4 * 2 ** 32
+# NCO_FREQ of the carrier offset in fractions of the symbol rate: cycles per
+# resampler sample (4 per symbol) times 2^32
+def nco_truth(offset):
+    return offset / 4 * 2 ** 32
 
 # Eb/N0 in dB at BER 1e-3 of the float 16-state model, 200,000 bits per point
 FLOAT_POINTS = {0: 9.13, 1: 8.00, 2: 5.78}
@@ -53,10 +54,19 @@ def sources_digest():
 # A run whose log, exit code and key (command and sources) are kept beside it
 # in another build folder is read from there instead of being run again, so
 # that targets sharing a simulation run it once.
-def run_hardware(template, pair, ebn0, bits, seed, settle, build, reuse=None):
+# A sample width or a carrier offset other than the testbench's (16 bits, 1%
+# of the symbol rate) is given as a define and a plusarg, and named in the log.
+def run_hardware(template, pair, ebn0, bits, seed, settle, build, reuse=None, sample_w=None, offset=None):
     args = f"+TEST=ber +PAIR={pair} +SEED={seed} +EBN0={ebn0:.2f} +BITS={bits} +SETTLE={settle} +TRACE"
+    variant = ""
+    if offset is not None:
+        args += f" +OFFSET={offset}"
+        variant += f"_offset{offset}"
+    if sample_w is not None:
+        args += f" +define+SAMPLE_W={sample_w}"
+        variant += f"_w{sample_w}"
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
-    name = f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}.log"
+    name = f"pair{pair}_ebn0_{ebn0:.2f}_seed{seed}{variant}.log"
     log_path = os.path.join(build, name)
     key = hashlib.sha256((command + "\n" + sources_digest()).encode()).hexdigest()
     code = None
@@ -88,7 +98,8 @@ def run_hardware(template, pair, ebn0, bits, seed, settle, build, reuse=None):
     loops = LOOPS_LINE.findall(text)
     if loops:
         # Carrier frequency error at the first poll of the count, cycles per symbol
-        result["freq_error"] = (int(loops[0][1]) - NCO_TRUTH) * 4 / 2 ** 32
+        truth = nco_truth(0.01 if offset is None else offset)
+        result["freq_error"] = (int(loops[0][1]) - truth) * 4 / 2 ** 32
     if counts:
         _, _, bits_counted, errors, missing, frames, losses, locked = counts[-1]
         result.update(bits=int(bits_counted), errors=int(errors), missing=int(missing),
@@ -171,6 +182,8 @@ def main():
     parser.add_argument("--loss", type=float, default=0.4, help="allowed implementation loss, dB")
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--settle", type=int, default=0, help="symbols skipped after frame lock")
+    parser.add_argument("--sample-w", type=int, default=None, help="SAMPLE_W of the design, 12 to 16")
+    parser.add_argument("--offset", type=float, default=None, help="carrier offset, fraction of Rs")
     parser.add_argument("--build", default="build/ber")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
@@ -192,7 +205,8 @@ def main():
     spawn = multiprocessing.get_context("spawn")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
          concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs, mp_context=spawn) as workers:
-        sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build)
+        sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build,
+                            sample_w=args.sample_w, offset=args.offset)
                 for p, e, seed in points]
         floats = [pool.submit(run_float, p, e, args.bits, seed) for p, e, seed in points]
         fixed_runs = [workers.submit(run_fixed, p, e, args.bits, seed) for p, e, seed in points]
