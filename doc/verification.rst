@@ -273,6 +273,32 @@ chain to acquire and hold lock.
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
+   * - ``top_ratio288_idx0``, ``top_ratio288_idx1``, ``top_ratio288_idx2``,
+       ``top_ratio160_idx2``, ``top_ratio288_30db_idx0``
+     - cold starts at 288 and 160 input samples per symbol, one sample per
+       4 clocks, through the CIC (36 and 20) and the half-band, at +1% of
+       Rs and +100 ppm, at 9.54, 8.27 and 6.25 dB for the three pairs and
+       at 30 dB (``+TEST=ratio``). RATE, FARROW_STEP and IN_DC must read
+       the values of the rate plan. Frame LOCK with TRACK and a
+       frame-synced frame must come within 6,000 symbols, no delivered
+       frame may fail the frame-synced rule of the acquisition trials, and
+       at 30 dB every byte must be right
+   * - ``top_in_dc_off_track``, ``top_in_dc_on_track``,
+       ``top_in_dc_off_pll``, ``top_in_dc_off_verify``,
+       ``top_in_dc_on_verify``
+     - IN_DC written at 30 dB with no converter offset, DC removal turned
+       off at the first read of TRACK, PLL or VERIFY and, in the ``on``
+       rows, back on 500 symbols later in TRACK or at the first read of
+       VERIFY (``+TEST=in_dc_write``). No assertion may fire, frame LOCK
+       with TRACK must come within 6,000 symbols, and TRACK (from a write
+       in TRACK) and frame LOCK must hold for 2,000 symbols after the last
+       write with every byte right
+   * - ``top_relock_early_s1``, ``top_relock_early_s2``,
+       ``top_relock_early_s3``, ``top_relock_early_s4``,
+       ``top_relock_early_s48``
+     - draws of the ``relock_early`` acquisition trial set: a 500-symbol
+       dropout 185 to 426 symbols after TRACK is first read at the ports
+       (``+DROP_AFTER_TRACK``), judged as the ``relock`` set
    * - ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
      - the top rate at tentative depths 1 and 4, and at depth 4 with
        hypothesis B selected at the end (``+HYP=1``)
@@ -1014,6 +1040,13 @@ when it matches a transmitted frame with a payload bit error rate under
      - 1
      - a threshold cold start at 0.5 Msym/s, 40 samples per symbol through
        CIC 5 and the half-band
+   * - ``relock_early``
+     - 48
+     - as ``relock`` with the dropout 185 to 426 symbols after TRACK is
+       first read, the offset within ±2% and the clock error within ±100
+       ppm both drawn uniformly, run on pair {4/16,5/16} by
+       ``scripts/acq_trials.py --sets relock_early --pairs 0`` and not by
+       ``make test``
    * - ``threshold_fll_on``, ``relock_fll_on``
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run
