@@ -645,9 +645,9 @@ given number of bits.
      - ``[15:0]`` verify peak threshold, ``[31:16]`` verify resolver
        threshold, branch-metric LSBs at the pair's reference amplitude,
        used while index pair 0 is active. Both are scaled to the measured
-       signal amplitude in the loss statistic of TRACK (pcpm_sync timing
-       loop, lock and acquisition, section 4.9). Verify windows use them
-       unscaled
+       signal amplitude, learnt in TRACK for the loss statistic and
+       clamped to a floor set by the input ratio for the verify windows
+       (pcpm_sync timing loop, lock and acquisition, section 4.9)
    * - 0x0D4
      - ACQ_VERIFY1
      - 0x0180_0200
@@ -1660,10 +1660,13 @@ scaled verify thresholds, against the level ACQ_HOLD ``[3:0]`` in
 sixteenths of P' + Q'. It flags a dropout that the lock flags miss,
 because the AGC lifts noise alone to the level of a signal. The
 thresholds of the statistic are scaled to a mean of the on-time magnitude
-learnt in TRACK and set back to their register values on leaving TRACK
-(section 4.9 of the same chapter), because the AGC levels the whole input
-band and the signal's share of its level falls as the input samples per
-symbol rise. The verify windows use the register values.
+learnt in TRACK (section 4.9 of the same chapter), because the AGC levels
+the whole input band and the signal's share of its level falls as the
+input samples per symbol rise. Outside TRACK the verify windows use a
+mean of the same magnitude clamped between the reference and a floor set
+by the committed input ratio, and the carrier and trellis lock thresholds
+and the resolver margin are scaled by that floor. At 5 input samples per
+symbol and below every scaled value equals its register.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and

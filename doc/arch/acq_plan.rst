@@ -700,12 +700,13 @@ verify use of this chapter, and was not run again. The model count of 200
 trials per pair that the acquisition target asks for is given in section
 10.4. The causes of the missed cold starts are given in sections
 10.1 and 10.3. The verify thresholds
-are fractions of \|Y_on\| at the reference amplitude of each pair, and
-only the loss statistic of TRACK scales them to the on-time magnitude
-learnt there (loops chapter, section 4.9). At 40 samples per symbol noise
-fills most of the AGC level, so \|Y_on\| at the matched filter is lower
-there, and every verify window, in LOST included, runs at the reference
-with the smaller margin that this leaves at high input ratios.
+are fractions of \|Y_on\| at the reference amplitude of each pair. The
+loss statistic of TRACK scales them to the on-time magnitude learnt there,
+and the verify windows of PLL, VERIFY and LOST to a mean of the same
+magnitude clamped between the reference and a floor set by the committed
+input ratio (loops chapter, section 4.9). At high input ratios noise fills
+most of the AGC level and \|Y_on\| at the matched filter is lower, and the
+floor keeps a good lock at the pair's design point above the thresholds.
 
 10.1 Missed threshold cold starts
 ---------------------------------

@@ -92,6 +92,12 @@ interfaces document.
      - in
      - 1, 4
      - Loss statistic enable and level in sixteenths (section 4.5)
+   * - ``reg_cic_factor``, ``reg_hb_mode``
+     - in
+     - 7, 2
+     - Committed CIC factor and half-band mode, which with
+       ``reg_farrow_step_hi`` give the input ratio of the threshold floor
+       (section 4.9)
    * - ``reg_step_enable``, ``reg_farrow_step_hi``
      - in
      - 1, 24
@@ -1447,6 +1453,10 @@ same order. They are listed below.
        over 64 symbols at 30 dB and 40,000 at 10 dB Eb/N0, and a false lock
        rarely passes 25,000.
 
+Above 5 input samples per symbol the carrier and trellis thresholds and
+the resolver margin are scaled to the committed input ratio (section 4.9),
+because their values fall with the signal's share of the AGC level.
+
 The windows keep their default of 2^6 symbols, so a dropout is flagged within
 two windows (128 symbols) when the values fall. The AGC brings noise alone
 up to its reference level, and on that noise the carrier and trellis values
@@ -2114,9 +2124,10 @@ without a blank mark it forms the magnitude estimate
 which lies within 0 and +12% of \|Y_on\|, and moves Ā by
 ⌊(2^12·m − Ā)/2^g⌋, Ā holding 12 fraction bits. In every clock whose
 ``sync_state`` is not TRACK, and on ``reg_acq_restart`` and
-``reg_commit_acq``, Ā is set to 2^12·A_n, the reference amplitude of the
-active pair, the gear g to 6, and an estimate in flight is dropped, also
-one whose ``ssp_dec_valid`` came in the last clocks of TRACK. g steps up
+``reg_commit_acq``, Ā is set to 2^12·A_c, the clamped acquisition
+amplitude given below, the gear g to 6, and an estimate in flight is
+dropped, also one whose ``ssp_dec_valid`` came in the last clocks of
+TRACK. g steps up
 by one after 2^g estimates until it reaches 12, so the time constant grows from 64 symbols to 4,096
 over the first 4,032 estimates of TRACK. From the integer part
 Ā_i = ⌊Ā/2^12⌋ the
@@ -2163,25 +2174,105 @@ settled.
      - 23,826
      - 45,066
 
-The mean is learnt in TRACK alone because on noise alone the AGC lifts
-the noise to its level, and the on-time magnitude of noise is well below
-that of a signal: a mean taken in every state read 11,063 after 200,000
-symbols of noise alone, against 23,613 over a good lock of pair
-{5/16,6/16} at 7.9 input samples per symbol and 8.00 dB. A mean taken on
-noise would lower the thresholds of the very windows that must reject it.
-For the same reason it is set back to the reference on leaving TRACK. A
-dropout in TRACK moves Ā towards the noise magnitude for up to 256 symbols
-before it is flagged, by up to 90% of the way when it starts at TRACK
-entry, where g is still 6, and by at most 6.1% once g has reached 12.
-The loss level falls with it, so a dropout that starts early in TRACK is
-judged against a level up to about half its reference value. Its
-late-flag rate was not computed (``sync:amp_early_dropout``). Every
-verify window, in PLL, VERIFY and
-LOST, therefore runs at the reference thresholds, as before the scale, and
-only the loss statistic of TRACK is scaled. At input ratios whose signal
-share is far below that of the reference link, a verify window can then
-fail on a good lock (``sync:verify_ratio``). A change of the signal level
-or of the AGC gain in TRACK is followed within a few thousand symbols.
+Outside TRACK the scale follows a second mean V of the same magnitude
+estimate, which serves the verify windows of PLL, VERIFY and LOST. V
+takes every estimate without a blank mark in SEARCH, FINE, PLL, VERIFY
+and LOST, moves by ⌊(2^12·m − V)/2^6⌋ (a time constant of 64 symbols),
+and is set to 2^12·A_n in IDLE and TRACK, on ``reg_acq_restart`` and on
+``reg_commit_acq``. Its integer part is clamped between a floor A_f and
+the reference,
+
+  A_c = min(max(⌊V/2^12⌋, A_f), A_n),  A_f = ⌊A_n·f/2^15⌋,
+
+and A_c is registered one clock after V. A verify window therefore runs
+at the reference thresholds whenever the measured amplitude reaches A_n,
+as on a strong signal at any ratio, and never below the floor, which
+holds on noise alone and on a lock weaker than the pair's design point.
+
+The floor f is the amplitude share of a signal at the pair's float 1e-3
+point at the committed input ratio, relative to that share at the
+reference link of 5 input samples per symbol. With E_n the linear Es/N0
+of that point and r the input samples per symbol, the share ratio is
+sqrt((E_n + 5)/(E_n + r)). In hardware r is taken in units of 1/16,
+
+  r_q = ⌊R·h·D/2^16⌋,
+
+with R the committed CIC factor (0 taken as 1 and values above 64 as 64),
+h = 2 for half-band mode 1 and 1 otherwise, and D = ``reg_farrow_step_hi``.
+With e_n = round(16·E_n) the floor is
+
+  f = 2^15 when r_q ≤ 80, else f = ⌊sqrt(⌊2^30·(e_n + 80)/(e_n + r_q)⌋)⌋,
+
+so f = 2^15 exactly at 5 input samples per symbol and below. The values of
+e_n are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Pair
+     - Eb/N0 (dB)
+     - E_n
+     - e_n
+   * - {4/16,5/16}
+     - 9.13
+     - 16.37
+     - 262
+   * - {5/16,6/16}
+     - 8.00
+     - 12.62
+     - 202
+   * - {9/16,10/16}
+     - 5.78
+     - 7.57
+     - 121
+
+The quotient and the root are formed by a restoring division of 30 steps
+and a digit-by-digit square root of 15 steps, one step a clock, in a pass
+of 48 clocks that repeats without end on r_q and e_n registered at its
+start. f is reset to 2^15 and updated at the end of each pass, so it
+follows a change of the rate or the pair within 96 clocks. The floor is
+0.94, 0.81, 0.35 and 0.27 of the reference at 7.9, 16, 160 and 288 input
+samples per symbol on pair {4/16,5/16}, and 0.90, 0.73, 0.27 and 0.21 on
+pair {9/16,10/16}.
+
+Noise alone is lifted by the AGC over the whole input band, so its
+magnitude at the matched filter falls as sqrt(5/r) relative to the
+reference link, while f is above sqrt(5/r) at every ratio above 5. On
+noise alone V reads about half the signal magnitude (11,063 against
+23,613 over 200,000 symbols at 7.9 input samples per symbol, pair
+{5/16,6/16}), so the clamp holds A_c at A_f, and the verify windows that
+must reject noise keep at least the margin of the reference link. A mean
+taken on noise without the floor would lower the thresholds of exactly
+those windows.
+
+The carrier and trellis lock thresholds (``reg_car_on``, ``reg_car_off``,
+``reg_trl_on``, ``reg_trl_off``) and the resolver switch margin
+``reg_res_switch`` are scaled by the floor alone, in every state, as
+⌊T·f/2^15⌋. Their values fall with the signal share as the verify
+increments do, and section 4.4 shows that they do not reject noise, so a
+fixed scale costs little there and keeps TRACK at the reference link
+exactly as it was. One multiplier of 16 by 16 bits, in two partial
+products of 16 by 8 bits, serves the five thresholds and A_n in turn, one
+a clock, and each scaled value follows a write of its register within 9
+clocks. The timing detector keeps its register thresholds, because its
+value is good when low and a smaller signal only lowers it.
+
+At the reference link f = 2^15, A_f = A_n and every scaled threshold
+equals its register, so acquisition, the lock flags and the loss
+statistic there are unchanged. Above 5 input samples per symbol the
+floor, V and the entry value of Ā move with the ratio, so acquisition and
+hold figures measured at 7.9 and 16 before this scale were taken on
+another design.
+
+A dropout in TRACK moves Ā towards the noise magnitude for up to 256
+symbols before it is flagged, by up to 90% of the way when it starts at
+TRACK entry, where g is still 6, and by at most 6.1% once g has reached
+12. The loss level falls with it, so a dropout that starts early in TRACK
+is judged against a level up to about half its reference value. Its
+late-flag rate was not computed (``sync:amp_early_dropout``). A change of
+the signal level or of the AGC gain in TRACK is followed within a few
+thousand symbols.
 
 4.10 Input ratio
 ----------------
@@ -2536,7 +2627,8 @@ A verify window keeps two 38-bit sums, cleared at its start, which hold
 any window of up to 65,535 increments without wrapping. Each
 ``srch_inc_valid`` adds ``srch_peak_inc`` − P' to the peak sum and
 ``srch_res_inc`` − Q' to the resolver sum, P' and Q' being the scaled
-thresholds of section 4.9, which equals comparing the window means with
+thresholds of section 4.9 (from the clamped acquisition amplitude A_c
+outside TRACK), which equals comparing the window means with
 the thresholds. An increment reaches the sums two clocks after its
 ``srch_inc_valid``. The window passes on its last tick when both sums, with
 every increment seen up to that clock, are zero or more and all three lock
