@@ -18,6 +18,8 @@ module pcpm_sync (
     input  wire        reg_tim_info_en,
     input  wire [ 2:0] reg_tim_info_run,
     input  wire [ 2:0] reg_tim_info_shift,
+    input  wire [ 6:0] reg_cic_factor,
+    input  wire [ 1:0] reg_hb_mode,
     input  wire        reg_step_enable,
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
@@ -107,6 +109,11 @@ module pcpm_sync (
   wire        ctrl_tim_load;
   wire [25:0] ctrl_tim_load_value;
   wire        ctrl_tim_run;
+  wire [15:0] amp_car_on;
+  wire [15:0] amp_car_off;
+  wire [15:0] amp_trl_on;
+  wire [15:0] amp_trl_off;
+  wire [15:0] amp_res_switch;
 
   `include "pcpm_defs.vh"
 
@@ -312,8 +319,8 @@ module pcpm_sync (
       .lock_valid(sync_car_valid_s0 & ~tloop_hold),
       .lock_value(sync_car_value_s0),
       .lock_win  (reg_car_win),
-      .lock_on   (reg_car_on),
-      .lock_off  (reg_car_off),
+      .lock_on   (amp_car_on),
+      .lock_off  (amp_car_off),
       .lock_flag (sync_carrier_lock)
   );
 
@@ -349,8 +356,8 @@ module pcpm_sync (
       .lock_valid(sync_metric_kept & ~sync_hold_s1),
       .lock_value(vit_metric_inc),
       .lock_win  (reg_trl_win),
-      .lock_on   (reg_trl_on),
-      .lock_off  (reg_trl_off),
+      .lock_on   (amp_trl_on),
+      .lock_off  (amp_trl_off),
       .lock_flag (sync_trl_flag)
   );
 
@@ -365,7 +372,7 @@ module pcpm_sync (
   end
 
   // ==========================================================================
-  // Signal amplitude and the scaled verify thresholds
+  // Signal amplitude and the scaled thresholds
   // ==========================================================================
   wire [17:0] amp_verify_peak;
   wire [17:0] amp_verify_res;
@@ -376,17 +383,33 @@ module pcpm_sync (
       .rst_n          (rst_n),
       .amp_clear      ((sync_state != PCPM_ACQ_TRACK) | reg_acq_restart | reg_commit_acq),
       .amp_track      (sync_state == PCPM_ACQ_TRACK),
+      .amp_acq_clear  ((sync_state == PCPM_ACQ_IDLE) | (sync_state == PCPM_ACQ_TRACK)
+          | (sync_state == PCPM_ACQ_STEP)
+          | reg_acq_restart | reg_commit_acq),
       .reg_index_pair (reg_index_pair),
+      .reg_cic_factor (reg_cic_factor),
+      .reg_hb_mode    (reg_hb_mode),
+      .reg_farrow_step_hi(reg_farrow_step_hi),
       .reg_verify_peak(reg_verify_peak),
       .reg_verify_res (reg_verify_res),
       .reg_hold_level (reg_hold_level),
+      .reg_car_on     (reg_car_on),
+      .reg_car_off    (reg_car_off),
+      .reg_trl_on     (reg_trl_on),
+      .reg_trl_off    (reg_trl_off),
+      .reg_res_switch (reg_res_switch),
       .ssp_dec_valid  (ssp_dec_valid),
       .ssp_dec_blank  (ssp_dec_blank),
       .ssp_yon_re     (ssp_yon_re),
       .ssp_yon_im     (ssp_yon_im),
       .amp_verify_peak(amp_verify_peak),
       .amp_verify_res (amp_verify_res),
-      .amp_hold_level (amp_hold_level)
+      .amp_hold_level (amp_hold_level),
+      .amp_car_on     (amp_car_on),
+      .amp_car_off    (amp_car_off),
+      .amp_trl_on     (amp_trl_on),
+      .amp_trl_off    (amp_trl_off),
+      .amp_res_switch (amp_res_switch)
   );
 
   // ==========================================================================
@@ -404,7 +427,7 @@ module pcpm_sync (
       .reg_verify_win     (reg_verify_win),
       .reg_lost_timeout   (reg_lost_timeout),
       .reg_lost_win       (reg_lost_win),
-      .reg_res_switch     (reg_res_switch),
+      .reg_res_switch     (amp_res_switch),
       .amp_verify_peak    (amp_verify_peak),
       .amp_verify_res     (amp_verify_res),
       .reg_fll_settle     (reg_fll_settle),

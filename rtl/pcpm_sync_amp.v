@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_sync_amp.v : signal amplitude mean and the scaled verify thresholds
+// pcpm_sync_amp.v : signal amplitude means and the scaled thresholds
 // ============================================================================
 
 `default_nettype none
@@ -9,17 +9,31 @@ module pcpm_sync_amp (
     input  wire        rst_n,
     input  wire        amp_clear,
     input  wire        amp_track,
+    input  wire        amp_acq_clear,
     input  wire [ 1:0] reg_index_pair,
+    input  wire [ 6:0] reg_cic_factor,
+    input  wire [ 1:0] reg_hb_mode,
+    input  wire [23:0] reg_farrow_step_hi,
     input  wire [15:0] reg_verify_peak,
     input  wire [15:0] reg_verify_res,
     input  wire [ 3:0] reg_hold_level,
+    input  wire [15:0] reg_car_on,
+    input  wire [15:0] reg_car_off,
+    input  wire [15:0] reg_trl_on,
+    input  wire [15:0] reg_trl_off,
+    input  wire [15:0] reg_res_switch,
     input  wire        ssp_dec_valid,
     input  wire        ssp_dec_blank,
     input  wire [17:0] ssp_yon_re,
     input  wire [17:0] ssp_yon_im,
     output reg  [17:0] amp_verify_peak,
     output reg  [17:0] amp_verify_res,
-    output reg  [ 3:0] amp_hold_level
+    output reg  [ 3:0] amp_hold_level,
+    output reg  [15:0] amp_car_on,
+    output reg  [15:0] amp_car_off,
+    output reg  [15:0] amp_trl_on,
+    output reg  [15:0] amp_trl_off,
+    output reg  [15:0] amp_res_switch
 );
 
   // ==========================================================================
@@ -38,6 +52,17 @@ module pcpm_sync_amp (
   localparam [GEAR_W-1:0] GEAR_LAST = 4'd12;
   localparam integer GEAR_COUNT_W = 11;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+  localparam integer ACQ_SHIFT = 6;
+  localparam integer RATIO_W = 16;
+  localparam integer QUOT_W = 30;
+  localparam integer ROOT_W = 15;
+  localparam integer FLOOR_W = 16;
+  localparam [FLOOR_W-1:0] FLOOR_ONE = 16'h8000;
+  localparam [RATIO_W-1:0] RATIO_REF = 16'd80;
+  localparam integer STEP_W = 6;
+  localparam [STEP_W-1:0] STEP_DIV_LAST = 6'd30;
+  localparam [STEP_W-1:0] STEP_ROOT_LAST = 6'd45;
+  localparam [STEP_W-1:0] STEP_WRITE = 6'd46;
 
   // Reference amplitude A_n of each index pair and its reciprocal
   // ceil(2^30 / A_n), so that a mean of A_n gives a scale of exactly 1.0.
@@ -51,13 +76,30 @@ module pcpm_sync_amp (
   localparam [REF_W-1:0] REF_RECIP_PAIR1 = 16'd42936;
   localparam [REF_W-1:0] REF_RECIP_PAIR2 = 16'd45066;
 
-  reg [MAG_W-1:0] amp_ref;
+  // Linear Es/N0 of each pair's float 1e-3 point in sixteenths
+  localparam [RATIO_W-1:0] ESN0_PAIR0 = 16'd262;
+  localparam [RATIO_W-1:0] ESN0_PAIR1 = 16'd202;
+  localparam [RATIO_W-1:0] ESN0_PAIR2 = 16'd121;
+
+  reg [  MAG_W-1:0] amp_ref;
+  reg [RATIO_W-1:0] amp_esn0;
+  reg [  MAG_W-1:0] acq_clamp;
+  reg [  MAG_W-1:0] floor_amp;
 
   always @* begin
     case (reg_index_pair)
-      2'd1:    amp_ref = REF_PAIR1;
-      2'd2:    amp_ref = REF_PAIR2;
-      default: amp_ref = REF_PAIR0;
+      2'd1: begin
+        amp_ref  = REF_PAIR1;
+        amp_esn0 = ESN0_PAIR1;
+      end
+      2'd2: begin
+        amp_ref  = REF_PAIR2;
+        amp_esn0 = ESN0_PAIR2;
+      end
+      default: begin
+        amp_ref  = REF_PAIR0;
+        amp_esn0 = ESN0_PAIR0;
+      end
     endcase
   end
 
@@ -71,6 +113,9 @@ module pcpm_sync_amp (
   reg              amp_valid_s1;
   reg              amp_valid_s2;
   reg              amp_valid_s3;
+  reg              acq_valid_s0;
+  reg              acq_valid_s1;
+  reg              acq_valid_s2;
   reg  [     17:0] amp_abs_re_s0;
   reg  [     17:0] amp_abs_im_s0;
   reg  [     17:0] amp_big_s1;
@@ -87,6 +132,9 @@ module pcpm_sync_amp (
       amp_valid_s0  <= 1'b0;
       amp_valid_s1  <= 1'b0;
       amp_valid_s2  <= 1'b0;
+      acq_valid_s0  <= 1'b0;
+      acq_valid_s1  <= 1'b0;
+      acq_valid_s2  <= 1'b0;
       amp_abs_re_s0 <= 18'd0;
       amp_abs_im_s0 <= 18'd0;
       amp_big_s1    <= 18'd0;
@@ -96,22 +144,25 @@ module pcpm_sync_amp (
       amp_valid_s0 <= ssp_dec_valid & ~ssp_dec_blank & amp_track & ~amp_clear;
       amp_valid_s1 <= amp_valid_s0 & ~amp_clear;
       amp_valid_s2 <= amp_valid_s1 & ~amp_clear;
+      acq_valid_s0 <= ssp_dec_valid & ~ssp_dec_blank & ~amp_acq_clear;
+      acq_valid_s1 <= acq_valid_s0 & ~amp_acq_clear;
+      acq_valid_s2 <= acq_valid_s1 & ~amp_acq_clear;
       if (ssp_dec_valid) begin
         amp_abs_re_s0 <= amp_re_abs;
         amp_abs_im_s0 <= amp_im_abs;
       end
-      if (amp_valid_s0) begin
+      if (amp_valid_s0 | acq_valid_s0) begin
         amp_big_s1  <= (amp_abs_re_s0 > amp_abs_im_s0) ? amp_abs_re_s0 : amp_abs_im_s0;
         amp_half_s1 <= (amp_abs_re_s0 > amp_abs_im_s0) ? amp_abs_im_s0[17:1] : amp_abs_re_s0[17:1];
       end
-      if (amp_valid_s1) amp_mag_s2 <= amp_over_s1 ? MAG_MAX : amp_sum_s1[MAG_W-1:0];
+      if (amp_valid_s1 | acq_valid_s1) amp_mag_s2 <= amp_over_s1 ? MAG_MAX : amp_sum_s1[MAG_W-1:0];
     end
   end
 
   // ==========================================================================
   // Running mean with a gear
   // ==========================================================================
-  // The clear sets the mean to the reference of the active pair. Gear g then
+  // The clear sets the mean to the clamped acquisition amplitude. Gear g then
   // takes 1/2^g of each difference for 2^g symbols and steps up, from a time
   // constant of 2^GEAR_FIRST symbols to 2^GEAR_LAST after 4,032 symbols
   reg [MEAN_W-1:0] amp_mean_q;
@@ -142,7 +193,7 @@ module pcpm_sync_amp (
     end else if (amp_clear) begin
       amp_valid_s3   <= 1'b0;
       amp_valid_s4   <= 1'b0;
-      amp_mean_q     <= {amp_ref, {FRAC_W{1'b0}}};
+      amp_mean_q     <= {acq_clamp, {FRAC_W{1'b0}}};
       amp_gear       <= GEAR_FIRST;
       amp_gear_count <= {GEAR_COUNT_W{1'b0}};
     end else begin
@@ -164,6 +215,200 @@ module pcpm_sync_amp (
   end
 
   wire [MAG_W-1:0] amp_mean = amp_mean_q[MEAN_W-1:FRAC_W];
+
+  // ==========================================================================
+  // Acquisition mean and its clamp
+  // ==========================================================================
+  reg [MEAN_W-1:0] acq_mean_q;
+  reg signed [DIFF_W-1:0] acq_diff_s3;
+  reg [MEAN_W-1:0] acq_step_s4;
+  reg acq_valid_s3;
+  reg acq_valid_s4;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] acq_step_full = acq_diff_s3 >>> ACQ_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MAG_W-1:0] acq_mean = acq_mean_q[MEAN_W-1:FRAC_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_valid_s3 <= 1'b0;
+      acq_valid_s4 <= 1'b0;
+      acq_diff_s3  <= {DIFF_W{1'b0}};
+      acq_step_s4  <= {MEAN_W{1'b0}};
+      acq_mean_q   <= {MEAN_W{1'b0}};
+    end else if (amp_acq_clear) begin
+      acq_valid_s3 <= 1'b0;
+      acq_valid_s4 <= 1'b0;
+      acq_mean_q   <= {amp_ref, {FRAC_W{1'b0}}};
+    end else begin
+      acq_valid_s3 <= acq_valid_s2;
+      acq_valid_s4 <= acq_valid_s3;
+      if (acq_valid_s2)
+        acq_diff_s3 <= $signed({1'b0, amp_mag_s2, {FRAC_W{1'b0}}}) - $signed({1'b0, acq_mean_q});
+      if (acq_valid_s3) acq_step_s4 <= acq_step_full[MEAN_W-1:0];
+      if (acq_valid_s4) acq_mean_q <= acq_mean_q + acq_step_s4;
+    end
+  end
+
+  // At the reference ratio the floor equals the reference, so the clamp
+  // gives A_n whatever the mean holds. The upper bound is applied last
+  // because A_f lags a change of the pair by up to 9 clocks.
+  wire [MAG_W-1:0] acq_raised = (acq_mean < floor_amp) ? floor_amp : acq_mean;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_clamp <= {MAG_W{1'b0}};
+    end else begin
+      acq_clamp <= (acq_raised > amp_ref) ? amp_ref : acq_raised;
+    end
+  end
+
+  // ==========================================================================
+  // Input ratio
+  // ==========================================================================
+  // r in sixteenths of an input sample per symbol, R h D / 2^16
+  reg  [        6:0] ratio_cic;
+  reg  [        7:0] ratio_decim;
+  reg  [RATIO_W-1:0] ratio_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       31:0] ratio_prod = ratio_decim * reg_farrow_step_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    if (reg_cic_factor == 7'd0) ratio_cic = 7'd1;
+    else if (reg_cic_factor > 7'd64) ratio_cic = 7'd64;
+    else ratio_cic = reg_cic_factor;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ratio_decim <= 8'd0;
+      ratio_q     <= {RATIO_W{1'b0}};
+    end else begin
+      ratio_decim <= (reg_hb_mode == 2'd1) ? {ratio_cic, 1'b0} : {1'b0, ratio_cic};
+      ratio_q     <= ratio_prod[31:16];
+    end
+  end
+
+  // ==========================================================================
+  // Floor
+  // ==========================================================================
+  // One pass: load on step 0, restoring division on steps 1 to 30, square
+  // root digits on steps 31 to 45 and the write on step 46
+  reg  [ STEP_W-1:0] floor_step;
+  reg                floor_small;
+  reg  [RATIO_W-1:0] floor_den;
+  reg  [RATIO_W-1:0] floor_rem;
+  reg  [ QUOT_W-1:0] floor_quot;
+  reg  [ ROOT_W-1:0] floor_root;
+  reg  [   ROOT_W:0] floor_root_rem;
+  reg  [FLOOR_W-1:0] floor_scale;
+
+  wire [  RATIO_W:0] floor_rem_up = {floor_rem, 1'b0};
+  wire               floor_div_take = floor_rem_up >= {1'b0, floor_den};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  RATIO_W:0] floor_rem_sub = floor_rem_up - {1'b0, floor_den};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ ROOT_W+2:0] floor_root_up = {floor_root_rem, floor_quot[QUOT_W-1:QUOT_W-2]};
+  wire [ ROOT_W+2:0] floor_trial = {1'b0, floor_root, 2'b01};
+  wire               floor_root_take = floor_root_up >= floor_trial;
+  // The remainder stays at or below twice the root, within 16 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ ROOT_W+2:0] floor_root_sub = floor_root_up - floor_trial;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_step     <= {STEP_W{1'b0}};
+      floor_small    <= 1'b1;
+      floor_den      <= {RATIO_W{1'b0}};
+      floor_rem      <= {RATIO_W{1'b0}};
+      floor_quot     <= {QUOT_W{1'b0}};
+      floor_root     <= {ROOT_W{1'b0}};
+      floor_root_rem <= {(ROOT_W + 1) {1'b0}};
+      floor_scale    <= FLOOR_ONE;
+    end else begin
+      floor_step <= (floor_step == STEP_WRITE) ? {STEP_W{1'b0}} : floor_step + 1'b1;
+
+      if (floor_step == {STEP_W{1'b0}}) begin
+        floor_small    <= ratio_q <= RATIO_REF;
+        floor_den      <= amp_esn0 + ratio_q;
+        floor_rem      <= amp_esn0 + RATIO_REF;
+        floor_quot     <= {QUOT_W{1'b0}};
+        floor_root     <= {ROOT_W{1'b0}};
+        floor_root_rem <= {(ROOT_W + 1) {1'b0}};
+      end else if (floor_step <= STEP_DIV_LAST) begin
+        floor_rem  <= floor_div_take ? floor_rem_sub[RATIO_W-1:0] : floor_rem_up[RATIO_W-1:0];
+        floor_quot <= {floor_quot[QUOT_W-2:0], floor_div_take};
+      end else if (floor_step <= STEP_ROOT_LAST) begin
+        floor_root_rem <= floor_root_take ? floor_root_sub[ROOT_W:0] : floor_root_up[ROOT_W:0];
+        floor_root     <= {floor_root[ROOT_W-2:0], floor_root_take};
+        floor_quot     <= {floor_quot[QUOT_W-3:0], 2'b00};
+      end else begin
+        floor_scale <= floor_small ? FLOOR_ONE : {1'b0, floor_root};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Floor-scaled values
+  // ==========================================================================
+  // One 16 by 16-bit product a clock serves the lock thresholds, the
+  // resolver margin and A_f in turn
+  reg [2:0] fix_index;
+  reg [2:0] fix_index_s0;
+  reg [2:0] fix_index_s1;
+  reg [15:0] fix_value_s0;
+  reg [23:0] fix_lo_s1;
+  reg [23:0] fix_hi_s1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] fix_prod = {fix_hi_s1, 8'd0} + {8'd0, fix_lo_s1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] fix_scaled = fix_prod[30:15];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_index      <= 3'd0;
+      fix_index_s0   <= 3'd0;
+      fix_index_s1   <= 3'd0;
+      fix_value_s0   <= 16'd0;
+      fix_lo_s1      <= 24'd0;
+      fix_hi_s1      <= 24'd0;
+      amp_car_on     <= 16'd0;
+      amp_car_off    <= 16'd0;
+      amp_trl_on     <= 16'd0;
+      amp_trl_off    <= 16'd0;
+      amp_res_switch <= 16'd0;
+      floor_amp      <= {MAG_W{1'b0}};
+    end else begin
+      fix_index    <= (fix_index == 3'd5) ? 3'd0 : fix_index + 1'b1;
+      fix_index_s0 <= fix_index;
+      case (fix_index)
+        3'd0:    fix_value_s0 <= reg_car_on;
+        3'd1:    fix_value_s0 <= reg_car_off;
+        3'd2:    fix_value_s0 <= reg_trl_on;
+        3'd3:    fix_value_s0 <= reg_trl_off;
+        3'd4:    fix_value_s0 <= reg_res_switch;
+        default: fix_value_s0 <= amp_ref;
+      endcase
+
+      fix_index_s1 <= fix_index_s0;
+      fix_lo_s1    <= fix_value_s0 * floor_scale[7:0];
+      fix_hi_s1    <= fix_value_s0 * floor_scale[15:8];
+
+      case (fix_index_s1)
+        3'd0:    amp_car_on <= fix_scaled;
+        3'd1:    amp_car_off <= fix_scaled;
+        3'd2:    amp_trl_on <= fix_scaled;
+        3'd3:    amp_trl_off <= fix_scaled;
+        3'd4:    amp_res_switch <= fix_scaled;
+        default: floor_amp <= fix_scaled;
+      endcase
+    end
+  end
 
   // ==========================================================================
   // Scale

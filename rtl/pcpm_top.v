@@ -618,6 +618,8 @@ module pcpm_top #(
       .reg_tim_info_run  (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
       .reg_step_enable   (reg_step_enable & ~reg_pn_enable),
+      .reg_cic_factor    (reg_cic_factor),
+      .reg_hb_mode       (reg_hb_mode),
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long      (fs_hunt_long),
       .fs_frame_locked   (fs_state[1]),

@@ -2178,8 +2178,8 @@ Outside TRACK the scale follows a second mean V of the same magnitude
 estimate, which serves the verify windows of PLL, VERIFY and LOST. V
 takes every estimate without a blank mark in SEARCH, FINE, PLL, VERIFY
 and LOST, moves by ⌊(2^12·m − V)/2^6⌋ (a time constant of 64 symbols),
-and is set to 2^12·A_n in IDLE and TRACK, on ``reg_acq_restart`` and on
-``reg_commit_acq``. Its integer part is clamped between a floor A_f and
+and is set to 2^12·A_n in IDLE, TRACK and STEP, on ``reg_acq_restart``
+and on ``reg_commit_acq``. Its integer part is clamped between a floor A_f and
 the reference,
 
   A_c = min(max(⌊V/2^12⌋, A_f), A_n),  A_f = ⌊A_n·f/2^15⌋,
@@ -2229,9 +2229,9 @@ e_n are listed below.
 
 The quotient and the root are formed by a restoring division of 30 steps
 and a digit-by-digit square root of 15 steps, one step a clock, in a pass
-of 48 clocks that repeats without end on r_q and e_n registered at its
-start. f is reset to 2^15 and updated at the end of each pass, so it
-follows a change of the rate or the pair within 96 clocks. The floor is
+of 47 clocks that repeats without end on r_q and e_n taken at its start.
+f is reset to 2^15 and updated at the end of each pass, so it follows a
+change of the rate or the pair within 96 clocks. The floor is
 0.94, 0.81, 0.35 and 0.27 of the reference at 7.9, 16, 160 and 288 input
 samples per symbol on pair {4/16,5/16}, and 0.90, 0.73, 0.27 and 0.21 on
 pair {9/16,10/16}.

@@ -633,3 +633,94 @@ module pcpm_sync_amp_chk (
 endmodule
 
 bind pcpm_sync_amp pcpm_sync_amp_chk u_sync_amp_chk (.*);
+
+// ============================================================================
+// Acquisition mean and the input-ratio floor
+// ============================================================================
+module pcpm_sync_floor_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        amp_valid_s0,
+    input logic        amp_valid_s1,
+    input logic        amp_valid_s2,
+    input logic        acq_valid_s0,
+    input logic        acq_valid_s1,
+    input logic        acq_valid_s2,
+    input logic        acq_valid_s3,
+    input logic        acq_valid_s4,
+    input logic [ 1:0] reg_index_pair,
+    input logic [15:0] reg_car_on,
+    input logic [15:0] reg_car_off,
+    input logic [15:0] reg_trl_on,
+    input logic [15:0] reg_trl_off,
+    input logic [15:0] reg_res_switch,
+    input logic [15:0] amp_car_on,
+    input logic [15:0] amp_car_off,
+    input logic [15:0] amp_trl_on,
+    input logic [15:0] amp_trl_off,
+    input logic [15:0] amp_res_switch,
+    input logic [15:0] amp_ref,
+    input logic [15:0] floor_amp,
+    input logic [15:0] acq_clamp,
+    input logic [ 5:0] floor_step,
+    input logic        floor_small,
+    input logic [15:0] floor_den,
+    input logic [15:0] floor_rem,
+    input logic [14:0] floor_root,
+    input logic [15:0] floor_root_rem,
+    input logic [15:0] floor_scale
+);
+
+  localparam logic [15:0] ONE = 16'h8000;
+  localparam int SETTLE = 10;
+
+  // The two means share the magnitude stages, so at most one estimate is in
+  // them, and one acquisition estimate is in flight at a time
+  a_acq_shared_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({amp_valid_s0, acq_valid_s0}) && $onehot0({amp_valid_s1, acq_valid_s1})
+      && $onehot0({amp_valid_s2, acq_valid_s2}))
+  else $error("pcpm_sync_amp: estimates of both means in the magnitude stages");
+
+  a_acq_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({acq_valid_s0, acq_valid_s1, acq_valid_s2, acq_valid_s3, acq_valid_s4}))
+  else $error("pcpm_sync_amp: two acquisition estimates in flight");
+
+  // Floor iteration
+  a_floor_range :
+  assert property (@(posedge clk) disable iff (!rst_n) floor_scale <= ONE)
+  else $error("pcpm_sync_amp: floor 0x%04x above 1.0", floor_scale);
+
+  a_floor_div_rem :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !floor_small && floor_step >= 6'd1 && floor_step <= 6'd31 |-> floor_rem < floor_den)
+  else $error("pcpm_sync_amp: division remainder %0d not below %0d", floor_rem, floor_den);
+
+  a_floor_root_rem :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      floor_step >= 6'd31 && floor_step <= 6'd46 |-> {1'b0, floor_root_rem} <= {floor_root, 2'b00})
+  else $error("pcpm_sync_amp: root remainder %0d above twice the root %0d", floor_root_rem, floor_root);
+
+  a_floor_small_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      floor_step == 6'd46 && floor_small |=> floor_scale == ONE)
+  else $error("pcpm_sync_amp: floor 0x%04x at or below the reference ratio", floor_scale);
+
+  // The clamp never exceeds the reference of the pair one clock before
+  a_acq_clamp_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_clamp <= $past(amp_ref))
+  else $error("pcpm_sync_amp: clamped amplitude %0d above the reference %0d", acq_clamp, $past(amp_ref));
+
+  // At a floor of 1.0 every scaled value equals its register once settled
+  a_floor_one_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (floor_scale == ONE && $stable(reg_car_on) && $stable(reg_car_off) && $stable(reg_trl_on)
+       && $stable(reg_trl_off) && $stable(reg_res_switch) && $stable(reg_index_pair)) [* SETTLE]
+      |-> amp_car_on == reg_car_on && amp_car_off == reg_car_off && amp_trl_on == reg_trl_on
+          && amp_trl_off == reg_trl_off && amp_res_switch == reg_res_switch && floor_amp == amp_ref)
+  else $error("pcpm_sync_amp: a scaled value differs from its register at a floor of 1.0");
+
+endmodule
+
+bind pcpm_sync_amp pcpm_sync_floor_chk u_sync_floor_chk (.*);

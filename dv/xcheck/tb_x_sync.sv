@@ -31,6 +31,8 @@ module tb_x_sync;
   logic [ 2:0] reg_tim_info_shift = 3'd3;
   // The vectors carry no frame search, so the timing step never starts
   logic        reg_step_enable = 1'b1;
+  logic [ 6:0] reg_cic_factor = 7'd1;
+  logic [ 1:0] reg_hb_mode = 2'd0;
   logic [23:0] reg_farrow_step_hi = 24'h50_0000;
   logic        fs_hunt_long = 1'b0;
   logic        fs_frame_locked = 1'b0;

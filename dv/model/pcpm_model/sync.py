@@ -2,6 +2,7 @@
 # sync.py : timing loop, lock detectors and acquisition controller
 # ============================================================================
 
+import math
 from collections import defaultdict
 from dataclasses import dataclass
 
@@ -49,6 +50,10 @@ AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean u
 AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
+ACQ_SHIFT = 6              # acquisition mean V, 64-symbol time constant
+ESN0_Q = {0: 262, 1: 202, 2: 121, 3: 262}    # Es/N0 of each pair's float 1e-3 point, sixteenths
+RATIO_REF_Q = 80           # 5 input samples per symbol in sixteenths
+FLOOR_ONE = 1 << 15        # floor scale of 1.0
 STEP_MAX = 2               # timing steps per round
 STEP_LATE_TICKS = 96       # ticks of the first step, 1.5 samples later
 STEP_EARLY_LIMIT = 320     # most ticks of the second step
@@ -113,6 +118,35 @@ class SyncRegs:
     index_pair: int = 0
     step_enable: int = 1
     farrow_step: int = 0x50000000
+    cic_factor: int = 1
+    hb_mode: int = 0
+
+
+def magnitude(dec):
+    """On-time magnitude estimate max + min/2, limited to 16 bits."""
+    re, im = abs(dec[0]), abs(dec[1])
+    return min(max(re, im) + (min(re, im) >> 1), AMP_MAG_MAX)
+
+
+def input_ratio_q(regs):
+    """Committed input samples per symbol in sixteenths, R h D / 2^16."""
+    cic = min(max(regs.cic_factor, 1), 64)
+    decim = 2 * cic if regs.hb_mode == 1 else cic
+    return (decim * (regs.farrow_step >> 8)) >> 16
+
+
+def floor_scale(regs):
+    """Threshold floor f in units of 2^-15: the pair's signal amplitude share at
+    the committed input ratio relative to that at 5 input samples per symbol."""
+    ratio = input_ratio_q(regs)
+    if ratio <= RATIO_REF_Q:
+        return FLOOR_ONE
+    esn0 = ESN0_Q[regs.index_pair & 3]
+    return math.isqrt(((esn0 + RATIO_REF_Q) << 30) // (esn0 + ratio))
+
+
+def floor_scaled(value, regs):
+    return (value * floor_scale(regs)) >> 15
 
 
 @dataclass
@@ -271,6 +305,9 @@ class Sync:
         self.amp_gear_count = 0
         self.amp_pending = None            # (clock of the update, magnitude)
         self.amp_hist = [(0, 0, 0, 0, 0)] * (2 * AMP_SCALE_DELAY)   # (P, Q, k, pair, mean) of past clocks
+        self.acq_mean = 0                  # acquisition mean V with AMP_FRAC fraction bits
+        self.acq_pending = None
+        self.acq_clamp = 0                 # A_c, one clock behind V
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
         self.steps_off = False             # a frame lock or a skipped second step ends them
@@ -457,17 +494,20 @@ class Sync:
                 self.schedule(c + LOOP_DELAY - 1, "loop", (sat(base + (w >> ki), 26), w >> kp, shut,
                                                           bool(gear) and not shut))
             if not marked and not self.detector.gated:
-                self.detect("car", yon_re - abs(yon_im), regs.car_win, regs.car_on, regs.car_off, c)
+                self.detect("car", yon_re - abs(yon_im), regs.car_win, floor_scaled(regs.car_on, regs),
+                            floor_scaled(regs.car_off, regs), c)
                 self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
         if metric is not None and not clear and not self.gate_s1:
-            self.detect("trl", metric, regs.trl_win, regs.trl_on, regs.trl_off, c)
+            self.detect("trl", metric, regs.trl_win, floor_scaled(regs.trl_on, regs),
+                        floor_scaled(regs.trl_off, regs), c)
         # A report is dropped when at least half the strobes since the last
         # one were gated
         if inputs.res is not None and not clear and self.res_count < 0:
             winner, margin = inputs.res
             lead = margin if self.hyp == 0 else -margin
-            firm = winner == self.hyp and -lead >= regs.res_switch
-            strong = winner != self.hyp and lead >= regs.res_switch
+            switch = floor_scaled(regs.res_switch, regs)
+            firm = winner == self.hyp and -lead >= switch
+            strong = winner != self.hyp and lead >= switch
             self.schedule(c + RESOLVER_DELAY - 1, "resolver", int(not strong))
             self.schedule(c + REPORT_DELAY, "report", (firm, strong))
         if inputs.tick:
@@ -618,8 +658,20 @@ class Sync:
         scale = ((mean >> AMP_FRAC) * AMP_RECIP[pair]) >> 15
         out = ((peak * scale) >> 15, (res * scale) >> 15, level_k)
         visible = self.amp_mean
+        reference = AMP_REF[regs.index_pair & 3]
+        clamp = self.acq_clamp
+        self.acq_clamp = min(max(self.acq_mean >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        if state in (IDLE, TRACK, STEP) or inputs.restart or inputs.commit:
+            self.acq_mean = reference << AMP_FRAC
+            self.acq_pending = None
+        else:
+            if self.acq_pending is not None and self.acq_pending[0] == c:
+                self.acq_mean += ((self.acq_pending[1] << AMP_FRAC) - self.acq_mean) >> ACQ_SHIFT
+                self.acq_pending = None
+            if dec is not None and not marked:
+                self.acq_pending = (c + AMP_UPDATE_DELAY, magnitude(dec))
         if state != TRACK or inputs.restart or inputs.commit:
-            self.amp_mean = AMP_REF[regs.index_pair & 3] << AMP_FRAC
+            self.amp_mean = clamp << AMP_FRAC
             self.amp_gear, self.amp_gear_count = AMP_GEAR_FIRST, 0
             self.amp_pending = None
         else:
@@ -633,9 +685,7 @@ class Sync:
                         self.amp_gear_count += 1
                 self.amp_pending = None
             if dec is not None and not marked and state == TRACK:
-                re, im = abs(dec[0]), abs(dec[1])
-                mag = min(max(re, im) + (min(re, im) >> 1), AMP_MAG_MAX)
-                self.amp_pending = (c + AMP_UPDATE_DELAY, mag)
+                self.amp_pending = (c + AMP_UPDATE_DELAY, magnitude(dec))
         self.amp_hist = [(regs.verify_peak, regs.verify_res, regs.hold_level, regs.index_pair & 3,
                           visible)] + self.amp_hist[:-1]
         return out

@@ -180,6 +180,8 @@ module tb_sync;
       .reg_tim_info_run (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
       .reg_step_enable  (reg_step_enable),
+      .reg_cic_factor    (7'd1),
+      .reg_hb_mode       (2'd0),
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long     (fs_hunt_long),
       .fs_frame_locked  (fs_frame_locked),
