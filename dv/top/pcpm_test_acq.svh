@@ -270,6 +270,7 @@ endtask
 // Cold start. +FADE_FIRST keeps the signal off for that many symbols, so
 // the first round runs on noise alone and fails. +WRONG_HYP starts on the
 // wrong hypothesis. +EDGE passes when no wrong data comes out, found or not.
+// +NO_WRONG_FRAMES also fails on any delivered frame that is not the sent one.
 task automatic test_acq();
   pcpm_link_t      link  = acq_link();
   longint unsigned fade  = 0;
@@ -296,6 +297,8 @@ task automatic test_acq();
     check(found, $sformatf("frame-synced data within %0d symbols: TRACK at %0d, frame LOCK at %0d, good frame at %0d",
                            limit, acq_first_track, acq_first_frame_lock, acq_first_good));
   end
+  if ($test$plusargs("NO_WRONG_FRAMES"))
+    check(acq_frames_wrong == 0, $sformatf("%0d delivered frames not frame-synced data", acq_frames_wrong));
 endtask
 
 // A 500-symbol dropout once frame-synced data flows. Loss must be flagged
