@@ -273,6 +273,14 @@ chain to acquire and hold lock.
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
+   * - ``top_ratio_288_idx0`` to ``top_ratio_288_idx2``,
+       ``top_ratio_160_idx2``, ``top_ratio_288_30db_idx0``
+     - cold start at the top input ratios of the rate plan, 288 input
+       samples per symbol through CIC 36 and the decimating half-band and
+       160 through CIC 20, at 1% offset and 100 ppm, at each pair's float
+       1e-3 point plus 0.4 dB (9.54, 8.27 and 6.25 dB) and at 30 dB. Frame
+       LOCK with TRACK and frame-synced data must come within 6,000
+       symbols, and every delivered frame must be the sent one
    * - ``top_e2e_d1``, ``top_e2e_d4``, ``top_e2e_d4_hyp_b``
      - the top rate at tentative depths 1 and 4, and at depth 4 with
        hypothesis B selected at the end (``+HYP=1``)
