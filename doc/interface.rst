@@ -1664,9 +1664,12 @@ learnt in TRACK (section 4.9 of the same chapter), because the AGC levels
 the whole input band and the signal's share of its level falls as the
 input samples per symbol rise. Outside TRACK the verify windows use a
 mean of the same magnitude clamped between the reference and a floor set
-by the committed input ratio, and the carrier and trellis lock thresholds
-and the resolver margin are scaled by that floor. At 5 input samples per
-symbol and below every scaled value equals its register.
+by the committed input ratio, the carrier and trellis lock thresholds
+and the resolver margin are scaled by that floor, and the timing lock
+thresholds by the clamped mean. At 5 input samples per symbol and below
+the thresholds of acquisition and of the lock flags equal their
+registers, while the loss statistic follows the learnt mean at every
+ratio.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and

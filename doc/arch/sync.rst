@@ -1453,9 +1453,9 @@ same order. They are listed below.
        over 64 symbols at 30 dB and 40,000 at 10 dB Eb/N0, and a false lock
        rarely passes 25,000.
 
-Above 5 input samples per symbol the carrier and trellis thresholds and
-the resolver margin are scaled to the committed input ratio (section 4.9),
-because their values fall with the signal's share of the AGC level.
+Above 5 input samples per symbol every threshold of this table is scaled
+to the signal's share of the AGC level (section 4.9), because the values
+fall with it.
 
 The windows keep their default of 2^6 symbols, so a dropout is flagged within
 two windows (128 symbols) when the values fall. The AGC brings noise alone
@@ -2177,14 +2177,19 @@ settled.
 Outside TRACK the scale follows a second mean V of the same magnitude
 estimate, which serves the verify windows of PLL, VERIFY and LOST. V
 takes every estimate without a blank mark in SEARCH, FINE, PLL, VERIFY
-and LOST, moves by ⌊(2^12·m − V)/2^6⌋ (a time constant of 64 symbols),
-and is set to 2^12·A_n in IDLE, TRACK and STEP, on ``reg_acq_restart``
-and on ``reg_commit_acq``. Its integer part is clamped between a floor A_f and
-the reference,
+and LOST and moves by ⌊(2^12·m − V)/2^6⌋ (a time constant of 64
+symbols). It is set to 2^12·A_n in IDLE and STEP, on ``reg_acq_restart``
+and on ``reg_commit_acq``, and to 2^12·A_c in TRACK. An estimate in flight
+is dropped in the same way as for Ā, by any of these clocks up to its
+update. The integer part of V, or of Ā in TRACK, is clamped between a
+floor A_f and the reference,
 
   A_c = min(max(⌊V/2^12⌋, A_f), A_n),  A_f = ⌊A_n·f/2^15⌋,
 
-and A_c is registered one clock after V. A verify window therefore runs
+and A_c is registered one clock after the mean, so V leaves TRACK at the
+learnt amplitude. For an estimate whose ``ssp_dec_valid`` comes in clock d
+outside TRACK, V changes in clock d + 6, A_c in d + 7, Ā in d + 8, s in
+d + 11 and P' and Q' in d + 14. A verify window therefore runs
 at the reference thresholds whenever the measured amplitude reaches A_n,
 as on a strong signal at any ratio, and never below the floor, which
 holds on noise alone and on a lock weaker than the pair's design point.
@@ -2198,8 +2203,9 @@ sqrt((E_n + 5)/(E_n + r)). In hardware r is taken in units of 1/16,
   r_q = ⌊R·h·D/2^16⌋,
 
 with R the committed CIC factor (0 taken as 1 and values above 64 as 64),
-h = 2 for half-band mode 1 and 1 otherwise, and D = ``reg_farrow_step_hi``.
-With e_n = round(16·E_n) the floor is
+h = 2 for half-band mode 1 and 1 for modes 0, 2 and 3, and D =
+``reg_farrow_step_hi``. With e_n = round(16·E_n) (the reserved pair value 3
+takes pair 0) the floor is
 
   f = 2^15 when r_q ≤ 80, else f = ⌊sqrt(⌊2^30·(e_n + 80)/(e_n + r_q)⌋)⌋,
 
@@ -2231,7 +2237,8 @@ The quotient and the root are formed by a restoring division of 30 steps
 and a digit-by-digit square root of 15 steps, one step a clock, in a pass
 of 47 clocks that repeats without end on r_q and e_n taken at its start.
 f is reset to 2^15 and updated at the end of each pass, so it follows a
-change of the rate or the pair within 96 clocks. The floor is
+change of the rate or the pair within 96 clocks, and the values scaled by
+it follow within another 12. The floor is
 0.94, 0.81, 0.35 and 0.27 of the reference at 7.9, 16, 160 and 288 input
 samples per symbol on pair {4/16,5/16}, and 0.90, 0.73, 0.27 and 0.21 on
 pair {9/16,10/16}.
@@ -2252,15 +2259,26 @@ The carrier and trellis lock thresholds (``reg_car_on``, ``reg_car_off``,
 ⌊T·f/2^15⌋. Their values fall with the signal share as the verify
 increments do, and section 4.4 shows that they do not reject noise, so a
 fixed scale costs little there and keeps TRACK at the reference link
-exactly as it was. One multiplier of 16 by 16 bits, in two partial
-products of 16 by 8 bits, serves the five thresholds and A_n in turn, one
-a clock, and each scaled value follows a write of its register within 9
-clocks. The timing detector keeps its register thresholds, because its
-value is good when low and a smaller signal only lowers it.
+exactly as it was.
 
-At the reference link f = 2^15, A_f = A_n and every scaled threshold
-equals its register, so acquisition, the lock flags and the loss
-statistic there are unchanged. Above 5 input samples per symbol the
+The timing thresholds ``reg_tim_on`` and ``reg_tim_off`` are scaled by the
+acquisition scale s_a = ⌊A_c·R_n/2^15⌋ as it stood in the last clock
+outside TRACK, so in TRACK they keep the value of the entry. The timing
+value is good when low, and a smaller signal lowers it at every timing
+error, so with register thresholds the flag could no longer fall at high
+ratios (at 288 input samples per symbol on pair {9/16,10/16} the unlock
+level would lie above any early-late value).
+
+One multiplier of 16 by 16 bits, in two partial products of 16 by 8 bits,
+forms the five floor-scaled thresholds, A_f, s_a and the two timing
+thresholds in turn, one a clock, and each scaled value follows its inputs
+within 12 clocks. The gear of Ā steps with the estimate that completes
+its count, and the shift of that estimate is the gear before the step.
+
+At the reference link f = 2^15, A_f = A_n = A_c, s_a = 2^15 and every
+scaled threshold equals its register, so acquisition, the lock flags and
+the loss statistic there are unchanged. The loss statistic follows Ā at
+every ratio. Above 5 input samples per symbol the
 floor, V and the entry value of Ā move with the ratio, so acquisition and
 hold figures measured at 7.9 and 16 before this scale were taken on
 another design.
@@ -2269,8 +2287,10 @@ A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at
 TRACK entry, where g is still 6, and by at most 6.1% once g has reached
 12. The loss level falls with it, so a dropout that starts early in TRACK
-is judged against a level up to about half its reference value. Its
-late-flag rate was not computed (``sync:amp_early_dropout``). A change of
+is judged against a level of about 0.6 of its reference value at 5 input
+samples per symbol, and a review model puts its late-flag rate at 2 to
+2.8 times the goal of the interface specification for a dropout 16 to 48
+ticks after the entry (``sync:amp_early_dropout``). A change of
 the signal level or of the AGC gain in TRACK is followed within a few
 thousand symbols.
 
