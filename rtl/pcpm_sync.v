@@ -114,6 +114,8 @@ module pcpm_sync (
   wire [15:0] amp_trl_on;
   wire [15:0] amp_trl_off;
   wire [15:0] amp_res_switch;
+  wire [15:0] amp_tim_on;
+  wire [15:0] amp_tim_off;
 
   `include "pcpm_defs.vh"
 
@@ -337,8 +339,8 @@ module pcpm_sync (
       .lock_valid(tloop_err_valid & ~sync_tim_mark_s1 & ~sync_hold_s1),
       .lock_value(tloop_err_abs),
       .lock_win  (reg_tim_win),
-      .lock_on   (reg_tim_on),
-      .lock_off  (reg_tim_off),
+      .lock_on   (amp_tim_on),
+      .lock_off  (amp_tim_off),
       .lock_flag (sync_timing_lock)
   );
 
@@ -398,6 +400,8 @@ module pcpm_sync (
       .reg_trl_on     (reg_trl_on),
       .reg_trl_off    (reg_trl_off),
       .reg_res_switch (reg_res_switch),
+      .reg_tim_on     (reg_tim_on),
+      .reg_tim_off    (reg_tim_off),
       .ssp_dec_valid  (ssp_dec_valid),
       .ssp_dec_blank  (ssp_dec_blank),
       .ssp_yon_re     (ssp_yon_re),
@@ -409,7 +413,9 @@ module pcpm_sync (
       .amp_car_off    (amp_car_off),
       .amp_trl_on     (amp_trl_on),
       .amp_trl_off    (amp_trl_off),
-      .amp_res_switch (amp_res_switch)
+      .amp_res_switch (amp_res_switch),
+      .amp_tim_on     (amp_tim_on),
+      .amp_tim_off    (amp_tim_off)
   );
 
   // ==========================================================================

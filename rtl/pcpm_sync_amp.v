@@ -22,6 +22,8 @@ module pcpm_sync_amp (
     input  wire [15:0] reg_trl_on,
     input  wire [15:0] reg_trl_off,
     input  wire [15:0] reg_res_switch,
+    input  wire [15:0] reg_tim_on,
+    input  wire [15:0] reg_tim_off,
     input  wire        ssp_dec_valid,
     input  wire        ssp_dec_blank,
     input  wire [17:0] ssp_yon_re,
@@ -33,7 +35,9 @@ module pcpm_sync_amp (
     output reg  [15:0] amp_car_off,
     output reg  [15:0] amp_trl_on,
     output reg  [15:0] amp_trl_off,
-    output reg  [15:0] amp_res_switch
+    output reg  [15:0] amp_res_switch,
+    output reg  [15:0] amp_tim_on,
+    output reg  [15:0] amp_tim_off
 );
 
   // ==========================================================================
@@ -82,6 +86,7 @@ module pcpm_sync_amp (
   localparam [RATIO_W-1:0] ESN0_PAIR2 = 16'd121;
 
   reg [  MAG_W-1:0] amp_ref;
+  reg [  REF_W-1:0] amp_ref_recip;
   reg [RATIO_W-1:0] amp_esn0;
   reg [  MAG_W-1:0] acq_clamp;
   reg [  MAG_W-1:0] floor_amp;
@@ -89,16 +94,19 @@ module pcpm_sync_amp (
   always @* begin
     case (reg_index_pair)
       2'd1: begin
-        amp_ref  = REF_PAIR1;
-        amp_esn0 = ESN0_PAIR1;
+        amp_ref       = REF_PAIR1;
+        amp_ref_recip = REF_RECIP_PAIR1;
+        amp_esn0      = ESN0_PAIR1;
       end
       2'd2: begin
-        amp_ref  = REF_PAIR2;
-        amp_esn0 = ESN0_PAIR2;
+        amp_ref       = REF_PAIR2;
+        amp_ref_recip = REF_RECIP_PAIR2;
+        amp_esn0      = ESN0_PAIR2;
       end
       default: begin
-        amp_ref  = REF_PAIR0;
-        amp_esn0 = ESN0_PAIR0;
+        amp_ref       = REF_PAIR0;
+        amp_ref_recip = REF_RECIP_PAIR0;
+        amp_esn0      = ESN0_PAIR0;
       end
     endcase
   end
@@ -240,7 +248,7 @@ module pcpm_sync_amp (
     end else if (amp_acq_clear) begin
       acq_valid_s3 <= 1'b0;
       acq_valid_s4 <= 1'b0;
-      acq_mean_q   <= {amp_ref, {FRAC_W{1'b0}}};
+      acq_mean_q   <= {(amp_track & ~amp_clear) ? acq_clamp : amp_ref, {FRAC_W{1'b0}}};
     end else begin
       acq_valid_s3 <= acq_valid_s2;
       acq_valid_s4 <= acq_valid_s3;
@@ -251,10 +259,12 @@ module pcpm_sync_amp (
     end
   end
 
-  // At the reference ratio the floor equals the reference, so the clamp
-  // gives A_n whatever the mean holds. The upper bound is applied last
-  // because A_f lags a change of the pair by up to 9 clocks.
-  wire [MAG_W-1:0] acq_raised = (acq_mean < floor_amp) ? floor_amp : acq_mean;
+  // In TRACK the clamp takes the TRACK mean, so that V leaves TRACK at the
+  // learnt amplitude. At the reference ratio the floor equals the reference
+  // and the clamp gives A_n whatever the means hold. The upper bound is
+  // applied last because A_f lags a change of the pair by up to 12 clocks.
+  wire [MAG_W-1:0] acq_source = amp_track ? amp_mean : acq_mean;
+  wire [MAG_W-1:0] acq_raised = (acq_source < floor_amp) ? floor_amp : acq_source;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,12 +365,17 @@ module pcpm_sync_amp (
   // ==========================================================================
   // Floor-scaled values
   // ==========================================================================
-  // One 16 by 16-bit product a clock serves the lock thresholds, the
-  // resolver margin and A_f in turn
-  reg [2:0] fix_index;
-  reg [2:0] fix_index_s0;
-  reg [2:0] fix_index_s1;
+  // One 16 by 16-bit product a clock serves, in turn, the carrier and
+  // trellis thresholds, the resolver margin and A_f by the floor, the
+  // acquisition scale A_c / A_n, and the timing thresholds by that scale as
+  // it stood at the last clock outside TRACK
+  reg [3:0] fix_index;
+  reg [3:0] fix_index_s0;
+  reg [3:0] fix_index_s1;
   reg [15:0] fix_value_s0;
+  reg [15:0] fix_factor_s0;
+  reg [15:0] acq_scale;
+  reg [15:0] tim_scale;
   reg [23:0] fix_lo_s1;
   reg [23:0] fix_hi_s1;
 
@@ -371,10 +386,15 @@ module pcpm_sync_amp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fix_index      <= 3'd0;
-      fix_index_s0   <= 3'd0;
-      fix_index_s1   <= 3'd0;
+      fix_index      <= 4'd0;
+      fix_index_s0   <= 4'd0;
+      fix_index_s1   <= 4'd0;
       fix_value_s0   <= 16'd0;
+      fix_factor_s0  <= 16'd0;
+      acq_scale      <= FLOOR_ONE;
+      tim_scale      <= FLOOR_ONE;
+      amp_tim_on     <= 16'd0;
+      amp_tim_off    <= 16'd0;
       fix_lo_s1      <= 24'd0;
       fix_hi_s1      <= 24'd0;
       amp_car_on     <= 16'd0;
@@ -384,29 +404,42 @@ module pcpm_sync_amp (
       amp_res_switch <= 16'd0;
       floor_amp      <= {MAG_W{1'b0}};
     end else begin
-      fix_index    <= (fix_index == 3'd5) ? 3'd0 : fix_index + 1'b1;
+      fix_index    <= (fix_index == 4'd8) ? 4'd0 : fix_index + 1'b1;
       fix_index_s0 <= fix_index;
       case (fix_index)
-        3'd0:    fix_value_s0 <= reg_car_on;
-        3'd1:    fix_value_s0 <= reg_car_off;
-        3'd2:    fix_value_s0 <= reg_trl_on;
-        3'd3:    fix_value_s0 <= reg_trl_off;
-        3'd4:    fix_value_s0 <= reg_res_switch;
-        default: fix_value_s0 <= amp_ref;
+        4'd0:    fix_value_s0 <= reg_car_on;
+        4'd1:    fix_value_s0 <= reg_car_off;
+        4'd2:    fix_value_s0 <= reg_trl_on;
+        4'd3:    fix_value_s0 <= reg_trl_off;
+        4'd4:    fix_value_s0 <= reg_res_switch;
+        4'd5:    fix_value_s0 <= amp_ref;
+        4'd6:    fix_value_s0 <= acq_clamp;
+        4'd7:    fix_value_s0 <= reg_tim_on;
+        default: fix_value_s0 <= reg_tim_off;
+      endcase
+      case (fix_index)
+        4'd6:          fix_factor_s0 <= amp_ref_recip;
+        4'd7, 4'd8:    fix_factor_s0 <= tim_scale;
+        default:       fix_factor_s0 <= floor_scale;
       endcase
 
       fix_index_s1 <= fix_index_s0;
-      fix_lo_s1    <= fix_value_s0 * floor_scale[7:0];
-      fix_hi_s1    <= fix_value_s0 * floor_scale[15:8];
+      fix_lo_s1    <= fix_value_s0 * fix_factor_s0[7:0];
+      fix_hi_s1    <= fix_value_s0 * fix_factor_s0[15:8];
 
       case (fix_index_s1)
-        3'd0:    amp_car_on <= fix_scaled;
-        3'd1:    amp_car_off <= fix_scaled;
-        3'd2:    amp_trl_on <= fix_scaled;
-        3'd3:    amp_trl_off <= fix_scaled;
-        3'd4:    amp_res_switch <= fix_scaled;
-        default: floor_amp <= fix_scaled;
+        4'd0:    amp_car_on <= fix_scaled;
+        4'd1:    amp_car_off <= fix_scaled;
+        4'd2:    amp_trl_on <= fix_scaled;
+        4'd3:    amp_trl_off <= fix_scaled;
+        4'd4:    amp_res_switch <= fix_scaled;
+        4'd5:    floor_amp <= fix_scaled;
+        4'd6:    acq_scale <= fix_scaled;
+        4'd7:    amp_tim_on <= fix_scaled;
+        default: amp_tim_off <= fix_scaled;
       endcase
+
+      if (!amp_track) tim_scale <= acq_scale;
     end
   end
 

@@ -654,11 +654,15 @@ module pcpm_sync_floor_chk (
     input logic [15:0] reg_trl_on,
     input logic [15:0] reg_trl_off,
     input logic [15:0] reg_res_switch,
+    input logic [15:0] reg_tim_on,
+    input logic [15:0] reg_tim_off,
     input logic [15:0] amp_car_on,
     input logic [15:0] amp_car_off,
     input logic [15:0] amp_trl_on,
     input logic [15:0] amp_trl_off,
     input logic [15:0] amp_res_switch,
+    input logic [15:0] amp_tim_on,
+    input logic [15:0] amp_tim_off,
     input logic [15:0] amp_ref,
     input logic [15:0] floor_amp,
     input logic [15:0] acq_clamp,
@@ -672,7 +676,9 @@ module pcpm_sync_floor_chk (
 );
 
   localparam logic [15:0] ONE = 16'h8000;
-  localparam int SETTLE = 10;
+  // Register, floor, A_f, clamp, acquisition scale and timing thresholds
+  // each take up to 12 clocks in turn
+  localparam int SETTLE = 40;
 
   // The two means share the magnitude stages, so at most one estimate is in
   // them, and one acquisition estimate is in flight at a time
@@ -716,9 +722,11 @@ module pcpm_sync_floor_chk (
   a_floor_one_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       (floor_scale == ONE && $stable(reg_car_on) && $stable(reg_car_off) && $stable(reg_trl_on)
-       && $stable(reg_trl_off) && $stable(reg_res_switch) && $stable(reg_index_pair)) [* SETTLE]
+       && $stable(reg_trl_off) && $stable(reg_res_switch) && $stable(reg_tim_on) && $stable(reg_tim_off)
+       && $stable(reg_index_pair)) [* SETTLE]
       |-> amp_car_on == reg_car_on && amp_car_off == reg_car_off && amp_trl_on == reg_trl_on
-          && amp_trl_off == reg_trl_off && amp_res_switch == reg_res_switch && floor_amp == amp_ref)
+          && amp_trl_off == reg_trl_off && amp_res_switch == reg_res_switch && floor_amp == amp_ref
+          && acq_clamp == amp_ref && amp_tim_on == reg_tim_on && amp_tim_off == reg_tim_off)
   else $error("pcpm_sync_amp: a scaled value differs from its register at a floor of 1.0");
 
 endmodule

@@ -308,6 +308,7 @@ class Sync:
         self.acq_mean = 0                  # acquisition mean V with AMP_FRAC fraction bits
         self.acq_pending = None
         self.acq_clamp = 0                 # A_c, one clock behind V
+        self.tim_scale = FLOOR_ONE         # A_c / A_n at the last clock outside TRACK
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
         self.steps_off = False             # a frame lock or a skipped second step ends them
@@ -496,7 +497,8 @@ class Sync:
             if not marked and not self.detector.gated:
                 self.detect("car", yon_re - abs(yon_im), regs.car_win, floor_scaled(regs.car_on, regs),
                             floor_scaled(regs.car_off, regs), c)
-                self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, regs.tim_on, regs.tim_off, c)
+                self.detect("tim", abs(dec[3] - dec[2]), regs.tim_win, (regs.tim_on * self.tim_scale) >> 15,
+                            (regs.tim_off * self.tim_scale) >> 15, c)
         if metric is not None and not clear and not self.gate_s1:
             self.detect("trl", metric, regs.trl_win, floor_scaled(regs.trl_on, regs),
                         floor_scaled(regs.trl_off, regs), c)
@@ -660,9 +662,13 @@ class Sync:
         visible = self.amp_mean
         reference = AMP_REF[regs.index_pair & 3]
         clamp = self.acq_clamp
-        self.acq_clamp = min(max(self.acq_mean >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        source = self.amp_mean if state == TRACK else self.acq_mean
+        self.acq_clamp = min(max(source >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        if state != TRACK:
+            self.tim_scale = (clamp * AMP_RECIP[regs.index_pair & 3]) >> 15
         if state in (IDLE, TRACK, STEP) or inputs.restart or inputs.commit:
-            self.acq_mean = reference << AMP_FRAC
+            held = state == TRACK and not (inputs.restart or inputs.commit)
+            self.acq_mean = (clamp if held else reference) << AMP_FRAC
             self.acq_pending = None
         else:
             if self.acq_pending is not None and self.acq_pending[0] == c:
