@@ -2597,6 +2597,97 @@ within the time given to the change. The test column names the runs made.
        (``in:dc_gear_shift_change``).
      - none (text)
 
+1.NN Review of the input-ratio floor of the verify and lock thresholds
+----------------------------------------------------------------------
+
+Sections 2, 4.4, 4.9 and 5.6 of the loops chapter, the ACQ_VERIFY rows and
+the loss-of-lock section of the interface specification and section 10 of
+the acquisition chapter were reviewed from the requirements and those
+chapters alone, with a model of the loss statistic early in TRACK written
+for the review. The widths, the divider and root, the floor figures, the
+clamp on noise alone and the per-clock logic at 1739 ps were checked
+without a fault. SC-2, SC-5, SC-6 and SC-8 were fixed before the RTL was
+merged, and the others were answered in the text and the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SC-1
+     - V follows whatever is locked, so a false lock at high Eb/N0 and a
+       high ratio (pair {4/16,5/16} at 160 and 30 dB, on-time magnitude
+       0.55 of the true lock's) sets A_c to about 0.60·A_n and passes
+       verify windows that would reject it at 5 input samples per symbol.
+       The lock thresholds and the resolver margin sit at f at every
+       Eb/N0.
+     - moderate
+     - Not fixed. A lock-independent share, the power at the resampler
+       output against the AGC reference, was proposed and not built
+       within the time of the change. Listed (``sync:floor_high_ebn0``).
+     - ``top_ratio_288_30db_idx0`` (true lock only)
+   * - SC-2
+     - With register thresholds the timing flag cannot fall at high
+       ratios, because every timing value shrinks with the signal share
+       (pair {9/16,10/16} from 40 input samples per symbol on).
+     - moderate
+     - Fixed. The timing thresholds are scaled by s_a = A_c/A_n as it
+       stood in the last clock outside TRACK.
+     - ``unit_sync``, ``xcheck_sync``, ``top_ratio_*`` rows
+   * - SC-3
+     - A dropout 16 to 48 ticks after the entry to TRACK is flagged late
+       in 1.9e-3 to 2.8e-3 of cases at 4 and 5 input samples per symbol
+       in the review model, against the goal of 1e-3.
+     - moderate
+     - Not fixed. Forming s from max(Ā_i, A_f) would move the loss
+       statistic of the reference link. The chapter gives the review
+       figures and corrects "about half". Listed
+       (``sync:amp_early_dropout``).
+     - reviewer's model
+   * - SC-4
+     - At 287.5 input samples per symbol the DC estimate spans 114
+       symbols, and its held error (8.6% of the amplitude rms) exceeds
+       that of the seed that tripled the BER at 16.
+     - moderate
+     - Not fixed. A 5-bit IN_DC shift changes the register map and the
+       estimator. Listed (``sync:dc_shift_ratio``), with the BER run at
+       288 below.
+     - BER run at 288, loops chapter section 4.9
+   * - SC-5
+     - V is held at A_n through TRACK, so at 288 the first LOST verify
+       windows run at up to 4.9 times the lock's amplitude and a relock
+       waits two or three LOST pairs longer.
+     - minor
+     - Fixed. In TRACK V is set to the clamped TRACK mean.
+     - ``unit_sync``, ``xcheck_sync`` (no dropout run at a high ratio)
+   * - SC-6
+     - The interface specification said that every scaled value equals
+       its register at 5 input samples per symbol and below, but the loss
+       statistic follows Ā at every ratio.
+     - minor
+     - Fixed in the text.
+     - none (text)
+   * - SC-7
+     - The hold figures at 7.9 and 16 predate the change, and none is
+       given at 160 or 288.
+     - minor
+     - Cold start and BER figures at 160 and 288 were added to section
+       4.9. The 7.9 and 16 figures are marked as taken before the floor
+       and were not run again (``sync:ratio_figures``). The input ratio
+       of the acquisition chapter's runs was not added.
+     - loops chapter section 4.9
+   * - SC-8
+     - The in-flight rule and latencies of V, h for half-band modes 2 and
+       3, e_n of the reserved pair, the settling of the shared multiplier
+       and the gear step order were not given.
+     - minor
+     - Fixed in the text of section 4.9.
+     - none (text)
+
 2. Status
 =========
 

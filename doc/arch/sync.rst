@@ -2283,6 +2283,66 @@ floor, V and the entry value of Ā move with the ratio, so acquisition and
 hold figures measured at 7.9 and 16 before this scale were taken on
 another design.
 
+The cold starts and BER runs at the top ratios of the rate plan are
+listed below, at 1% offset and 100 ppm with the default frame. The cold
+starts ran ``+TEST=acq`` of the top-level testbench at each pair's float
+1e-3 point + 0.4 dB as the customer gives it (9.54, 8.27 and 6.25 dB) with
+``+SPS=288 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CIC=20 +HB_DECIM`` and
+``+SEED=`` 1 to 3 (seed 1 is the row ``top_ratio_*`` of ``dv/tests.list``).
+A start counts when frame-synced data comes within 6,000 symbols, and a
+wrong frame is a delivered frame with 1% of its bits or more in error
+before the first right one. The BER runs ran ``+TEST=ber +BITS=200000``
+on seed 1 at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40
+and 6.18 dB). Pair {5/16,6/16} at 160 had no BER run, nor pair
+{4/16,5/16} at 160 and pair {5/16,6/16} at 288.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 30 40
+
+   * - Input ratio
+     - Pair
+     - Cold starts framed
+     - BER run (errors, missing bits, losses of lock in 200,384 bits)
+   * - 160
+     - {4/16,5/16}
+     - 2 of 2 (seeds 1, 2), no wrong frame
+     - not run
+   * - 160
+     - {5/16,6/16}
+     - 2 of 2 (seeds 1, 2), no wrong frame
+     - not run
+   * - 160
+     - {9/16,10/16}
+     - 3 of 3, a wrong frame first on seed 3
+     - 109, 0, 0
+   * - 288
+     - {4/16,5/16}
+     - 3 of 3, a wrong frame first on seeds 2 and 3
+     - 1,541, 1,296, 1
+   * - 288
+     - {5/16,6/16}
+     - 1 of 3 (seed 2)
+     - not run
+   * - 288
+     - {9/16,10/16}
+     - 2 of 3 (seeds 1, 3)
+     - 16,894, 16,384, 6
+
+Use case 1 is met at 160 on pair {9/16,10/16} and missed at 288. The runs
+at 288 that miss or deliver a wrong frame enter TRACK near symbol 1,325
+and lose the lock or deliver errored frames within about 1,300 symbols.
+On seed 1 of pair {5/16,6/16} the sampling phase walks with about 0.8 of
+the clock error through TRACK, and with both timing shifts 2 lower
+(TIM_ACQ 0x0901, TIM_TRK 0x0B03) the same start holds TRACK and frames at
+symbol 3,170, so the timing loop gain, which falls with the signal share,
+is a cause (Known issues, ``sync:ratio_loop_gain``). The DC estimate held
+over 114 symbols at this ratio weakens the lock by a review estimate
+(``sync:dc_shift_ratio``), but with DC removal off the same start failed
+in the same way. Neither lies in the thresholds of this section. The BER runs ran before the
+timing thresholds were scaled, and the cold starts gave the same outcome
+before and after.
+
 A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at
 TRACK entry, where g is still 6, and by at most 6.1% once g has reached

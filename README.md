@@ -239,13 +239,17 @@ The lines of `dv/known_issues.txt` give each item below in full.
   point, not by coasting drift. A gated stretch that starts within about
   2,000 symbols of TRACK entry can drift beyond the loop's budget of 0.15
   symbol (model).
-- The loss statistic's thresholds are scaled to the amplitude learnt in
-  TRACK, but the verify windows keep the register values, so at input
-  ratios far above the rate plan's 4 to 8 Farrow samples per symbol a cold
-  start cannot pass verify (found in review, not run). The DC estimator
-  shift must be set with the input ratio (rate plan), and above 40 input
-  samples per symbol the 4-bit shift no longer keeps the held average
-  long enough (not run).
+- Above 5 input samples per symbol the verify and lock thresholds are
+  scaled to the signal's share of the AGC level, clamped to a floor set by
+  the committed input ratio. Cold starts now pass verify at 160 and 288
+  input samples per symbol, but at 288 the lock is weak: 6 of 9 cold
+  starts frame within 6,000 symbols and the BER at the float 1e-3 point
+  + 0.4 dB is about 7.7e-3 on pair {4/16,5/16} and 8.4e-2 with six losses
+  of lock on pair {9/16,10/16}. The timing loop gain, which falls with the
+  signal share, was found to be a cause, and by a review estimate the
+  4-bit DC estimator shift no longer keeps the held average long enough
+  above 40 input samples per symbol (loops chapter, section 4.9). The DC estimator shift must be set
+  with the input ratio (rate plan).
 - A retry after a failed first round does not always fit in 6,000
   symbols (fail_first and fail_first_long miss one trial on two pairs
   each), and the reference model frames 189 of 200 on pair {4/16,5/16}
