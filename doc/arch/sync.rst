@@ -2293,8 +2293,7 @@ A start counts when frame-synced data comes within 6,000 symbols, and a
 wrong frame is a delivered frame with 1% of its bits or more in error
 before the first right one. The BER runs ran ``+TEST=ber +BITS=200000``
 on seed 1 at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40
-and 6.18 dB). Pair {5/16,6/16} at 160 had no BER run, nor pair
-{4/16,5/16} at 160 and pair {5/16,6/16} at 288.
+and 6.18 dB). Pair {5/16,6/16} at 288 had no BER run.
 
 .. list-table::
    :header-rows: 1
@@ -2307,11 +2306,11 @@ and 6.18 dB). Pair {5/16,6/16} at 160 had no BER run, nor pair
    * - 160
      - {4/16,5/16}
      - 2 of 2 (seeds 1, 2), no wrong frame
-     - not run
+     - 109, 0, 0
    * - 160
      - {5/16,6/16}
      - 2 of 2 (seeds 1, 2), no wrong frame
-     - not run
+     - 97, 0, 0
    * - 160
      - {9/16,10/16}
      - 3 of 3, a wrong frame first on seed 3
@@ -2329,7 +2328,7 @@ and 6.18 dB). Pair {5/16,6/16} at 160 had no BER run, nor pair
      - 2 of 3 (seeds 1, 3)
      - 16,894, 16,384, 6
 
-Use case 1 is met at 160 on pair {9/16,10/16} and missed at 288. The runs
+Use case 1 is met at 160 on every pair and missed at 288. The runs
 at 288 that miss or deliver a wrong frame enter TRACK near symbol 1,325
 and lose the lock or deliver errored frames within about 1,300 symbols.
 On seed 1 of pair {5/16,6/16} the sampling phase walks with about 0.8 of
@@ -2339,9 +2338,9 @@ symbol 3,170, so the timing loop gain, which falls with the signal share,
 is a cause (Known issues, ``sync:ratio_loop_gain``). The DC estimate held
 over 114 symbols at this ratio weakens the lock by a review estimate
 (``sync:dc_shift_ratio``), but with DC removal off the same start failed
-in the same way. Neither lies in the thresholds of this section. The BER runs ran before the
-timing thresholds were scaled, and the cold starts gave the same outcome
-before and after.
+in the same way. Neither lies in the thresholds of this section. The BER runs at 288 and of pair
+{9/16,10/16} at 160 ran before the timing thresholds were scaled, and the
+cold starts gave the same outcome before and after.
 
 A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at

@@ -242,7 +242,8 @@ The lines of `dv/known_issues.txt` give each item below in full.
 - Above 5 input samples per symbol the verify and lock thresholds are
   scaled to the signal's share of the AGC level, clamped to a floor set by
   the committed input ratio. Cold starts now pass verify at 160 and 288
-  input samples per symbol, but at 288 the lock is weak: 6 of 9 cold
+  input samples per symbol, and at 160 every pair frames and meets the
+  BER of use case 1, but at 288 the lock is weak: 6 of 9 cold
   starts frame within 6,000 symbols and the BER at the float 1e-3 point
   + 0.4 dB is about 7.7e-3 on pair {4/16,5/16} and 8.4e-2 with six losses
   of lock on pair {9/16,10/16}. The timing loop gain, which falls with the
