@@ -2629,7 +2629,7 @@ merged, and the others were answered in the text and the known issues.
      - Not fixed. A lock-independent share, the power at the resampler
        output against the AGC reference, was proposed and not built
        within the time of the change. Listed (``sync:floor_high_ebn0``).
-     - ``top_ratio_288_30db_idx0`` (true lock only)
+     - ``top_ratio288_30db_idx0`` (true lock only)
    * - SC-2
      - With register thresholds the timing flag cannot fall at high
        ratios, because every timing value shrinks with the signal share
