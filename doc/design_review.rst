@@ -2637,7 +2637,7 @@ merged, and the others were answered in the text and the known issues.
      - moderate
      - Fixed. The timing thresholds are scaled by s_a = A_c/A_n as it
        stood in the last clock outside TRACK.
-     - ``unit_sync``, ``xcheck_sync``, ``top_ratio_*`` rows
+     - ``unit_sync``, ``xcheck_sync``, ``top_ratio*`` rows
    * - SC-3
      - A dropout 16 to 48 ticks after the entry to TRACK is flagged late
        in 1.9e-3 to 2.8e-3 of cases at 4 and 5 input samples per symbol

@@ -2288,7 +2288,7 @@ listed below, at 1% offset and 100 ppm with the default frame. The cold
 starts ran ``+TEST=acq`` of the top-level testbench at each pair's float
 1e-3 point + 0.4 dB as the customer gives it (9.54, 8.27 and 6.25 dB) with
 ``+SPS=288 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CIC=20 +HB_DECIM`` and
-``+SEED=`` 1 to 3 (seed 1 is the row ``top_ratio_*`` of ``dv/tests.list``).
+``+SEED=`` 1 to 3 (seed 1 is the row ``top_ratio*`` of ``dv/tests.list``).
 A start counts when frame-synced data comes within 6,000 symbols, and a
 wrong frame is a delivered frame with 1% of its bits or more in error
 before the first right one. The BER runs ran ``+TEST=ber +BITS=200000``
