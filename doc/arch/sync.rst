@@ -411,10 +411,12 @@ is a yes or no on the run and no weights are applied.
 3.3 Loop filter
 ---------------
 
-The loop runs while the state is FINE, PLL, VERIFY or TRACK. For a strobe
-in clock c the shifts are taken in clock c, the tracking pair when
-``sync_gear`` is high, and the gate of section 3.2 is decided from the pair,
-the blank mark and TIM_INFO of clock c. With w = e·2^14,
+The loop runs while the state is FINE, PLL, VERIFY or TRACK, and in LOST
+in every clock after one in which ``sync_carrier_lock`` is high (section
+5.7). For a strobe in clock c the shifts are taken in clock c, the
+tracking pair when ``sync_gear`` is high or the state is LOST, and the
+gate of section 3.2 is decided from the pair, the blank mark and TIM_INFO
+of clock c. With w = e·2^14,
 
 .. math::
 
@@ -475,11 +477,13 @@ arrives.
      - For a taken strobe M updated
 
 The added clocks stay within one symbol at every rate, so the loop delay
-counted in symbols is unchanged. In any other state the loop is stopped.
-p is zero from the clock after the state leaves FINE, PLL, VERIFY and
-TRACK, and I is held. In SEARCH and LOST the Farrow step therefore carries
-I alone. A timing clear (section 5.3) sets I and p to zero, and a strobe
-in the clear clock or in flight is dropped. A load on entry to LOST
+counted in symbols is unchanged. In any other state, and in LOST while the
+carrier lock was low in the clock before, the loop is stopped. p is zero
+from the first clock in which the loop is stopped, I is held, and a strobe
+in flight in that clock is dropped. In SEARCH, and in LOST without the
+carrier lock, the Farrow step therefore carries I alone. A timing clear
+(section 5.3) sets I and p to zero, and a strobe in the clear clock or in
+flight is dropped. A load on entry to LOST
 (section 5.7) sets I to the copy and p to zero in the clock after the
 entry, and a strobe in flight is dropped. A strobe is in flight from its
 clock c to clock c + 8.
@@ -2047,10 +2051,10 @@ the timing integrator instead of I itself, or the coasting mean M of
 section 3.5 once its shift k is 10 or more, and the I that a load on entry
 to LOST restores is therefore a mean. At the threshold Eb/N0 the tracking I
 swings by about ±150,000 step LSBs around its mean, so a single copy of I
-could leave the sampling instant drifting through LOST, where the timing
-loop is stopped, until no LOST verify window passed after the signal's
-return. ``make acq-trials`` lost one dropout of 40 in this way on pairs
-{5/16,6/16} and {9/16,10/16}, and relocked all 120 with the mean.
+could leave the sampling instant drifting through LOST while the timing
+loop was stopped there, so that no LOST verify window passed after the
+signal's return. ``make acq-trials`` lost one dropout of 40 in this way on
+pairs {5/16,6/16} and {9/16,10/16}, and relocked all 120 with the mean.
 
 H is a signed value with 6 fraction bits over the 26 bits of I, formed in
 ``pcpm_sync`` by the rules below.
@@ -2442,7 +2446,7 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - 1
      - 0
-     - stopped
+     - runs on carrier lock
      - 5.7
    * - STEP
      - verify
@@ -2648,14 +2652,65 @@ left in the clock of the decision on a 64th tick, because no copy is
 taken in that clock. After a shorter TRACK the oldest entry still holds
 the values of the entry. The tracking timing loop keeps integrating on
 noise, so an entry taken inside the dropout can hold a walked I, and the
-symbol timing then drifts through LOST, where the loop is stopped. With a
-three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
+symbol timing then drifts through LOST until the carrier lock returns.
+With a three-deep history (128 to 192 ticks) 5 of the 40 dropouts of pair
 {9/16,10/16} were flagged in time but not relocked within 3,000 symbols.
 With five entries of I itself all 40 relocked on the design of that time,
 and one of 40 was lost on pairs {5/16,6/16} and {9/16,10/16} once the
 referenced timing error and the blank marks were added, which the mean of
 section 4.8 removed. A single set of 40 trials cannot separate one trial
 from the spread, so these counts show the direction only.
+
+In LOST the timing loop runs at its tracking shifts in every clock after
+one in which ``sync_carrier_lock`` is high, and is stopped in the others
+(section 3.3). The frequency stays held. The loop runs because the
+restored I is only as good as the lock it was copied from. In traced
+dropouts of the kind below (``+TRACE_ACQ``) the acquisition loop left I 400,000 to
+500,000 step LSBs off its settled value, and the tracking loop took about
+1,000 symbols to remove that error, so the history of a lock lost in its
+first 450 symbols still carried most of it. With the loop stopped through
+LOST, the sampling instant then drifted by 0.09 to 0.17 symbol every 500
+symbols, and after the signal's return no verify window passed before the
+timeout. The carrier lock is low on noise, so the loop keeps the
+restored I through the dropout. After the return the carrier lock rises
+first, the loop pulls the sampling instant in and moves I towards its
+right value, and H follows I, so a relock fills the history on entry to
+TRACK with the corrected mean.
+
+The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
+after the entry into TRACK (``python3 scripts/acq_trials.py --sets
+relock_early --pairs 0``: pair {4/16,5/16} at 9.13 dB, offset within 2%,
+±100 ppm, 48 trials). The counts of trials that missed the relock bound
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Timing loop in LOST
+     - Missed, of 48
+     - Worst relock of the others (symbols)
+   * - Stopped
+     - 6
+     - 2,128
+   * - Runs on the carrier lock at the tracking shifts (the design)
+     - 1
+     - 2,176
+   * - Runs on the carrier lock at the acquisition shifts
+     - 3
+     - 2,176
+   * - Runs throughout at the tracking shifts
+     - 12
+     - 2,504
+
+At the acquisition shifts the loop swung I well past its right value
+within 60 symbols of the return and could enter TRACK on it, and a loop
+running throughout LOST walks the sampling instant on noise. The trial
+that the design misses (seed 31) restored an I about 400,000 step LSBs
+off, and the sampling instant drifted 0.18 symbol in the 400 symbols of
+dropout in LOST. After the return the loop moved it further off, through
+a whole symbol, and LOST timed out (Known issues,
+``acq:relock_early:pair0``).
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
