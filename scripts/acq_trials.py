@@ -41,6 +41,11 @@ def trial_channel(name, pair, seed):
     return f"+OFFSET={offset:.6f} +RAMP={ramp:.3e} +PPM={ppm:.0f}"
 
 
+def early_drop(name, pair, seed):
+    """Dropout start in symbols after TRACK is first read, within the first gear steps."""
+    return random.Random(f"{name}-drop-{pair}-{seed}").randint(185, 426)
+
+
 def run_sim(template, build, name, seed, args):
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed,
                               args=f"+SEED={seed} {args}")
@@ -85,6 +90,10 @@ SETS = {
     "threshold": (40, threshold, "cold starts at threshold Eb/N0"),
     "relock": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
                                  f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
+    "relock_early": (48, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
+                                       f"{trial_channel('relock_early', p, s)} "
+                                       f"+DROP_AFTER_TRACK={early_drop('relock_early', p, s)}"),
+                     "500-symbol dropouts 185 to 426 symbols into TRACK"),
     "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
               "200,000 symbols of noise alone"),
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),

@@ -309,20 +309,33 @@ task automatic test_relock();
   longint unsigned flagged = 0;
   longint unsigned relocked;
   longint unsigned wait_symbols;
+  longint unsigned after_track;
 
   watchdog_cycles = cycle + longint'(24_000 * link.clocks_per_symbol) + 200_000;
   acq_start(link, 0);
 
-  while (acq_symbol() < 16_000 && acq_first_good == 0) @(posedge clk);
-  if (acq_first_good == 0) begin
-    $display("relock: pair %0d no lock before the dropout", link.index_pair);
-    check(0, "frame-synced data within 16,000 symbols before the dropout");
-    return;
-  end
+  // +DROP_AFTER_TRACK=N starts the dropout N symbols after TRACK is first
+  // read at the ports, whether or not frames have arrived by then.
+  if ($value$plusargs("DROP_AFTER_TRACK=%d", after_track)) begin
+    while (acq_symbol() < 16_000 && acq_first_track == 0) @(posedge clk);
+    if (acq_first_track == 0) begin
+      $display("relock: pair %0d no lock before the dropout", link.index_pair);
+      check(0, "TRACK within 16,000 symbols before the dropout");
+      return;
+    end
+    while (acq_symbol() < acq_first_track + after_track) @(posedge clk);
+  end else begin
+    while (acq_symbol() < 16_000 && acq_first_good == 0) @(posedge clk);
+    if (acq_first_good == 0) begin
+      $display("relock: pair %0d no lock before the dropout", link.index_pair);
+      check(0, "frame-synced data within 16,000 symbols before the dropout");
+      return;
+    end
 
-  // Dropout at a random point of the frame
-  wait_symbols = 64 + rng.next32() % 512;
-  while (acq_symbol() < acq_first_good + wait_symbols) @(posedge clk);
+    // Dropout at a random point of the frame
+    wait_symbols = 64 + rng.next32() % 512;
+    while (acq_symbol() < acq_first_good + wait_symbols) @(posedge clk);
+  end
   fade.start   = channel.sample_count + 1;
   fade.length  = longint'(500 * link.samples_per_symbol);
   fade.gain_db = -300.0;
