@@ -166,6 +166,7 @@ module pcpm_sync (
       .tloop_load_value  (ctrl_tim_load_value),
       .tloop_run         (ctrl_tim_run),
       .sync_gear         (sync_gear),
+      .sync_lost         (sync_lost),
       .reg_index_pair    (reg_index_pair),
       .reg_tim_kp_acq    (reg_tim_kp_acq),
       .reg_tim_ki_acq    (reg_tim_ki_acq),

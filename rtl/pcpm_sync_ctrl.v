@@ -723,7 +723,10 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
       else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;
-      ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track;
+      // On noise the carrier lock is low, so the loop holds the restored
+      // integrator in LOST and does not walk the sampling instant
+      ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track
+                    | (ctrl_next_lost & ctrl_car_lock);
     end
   end
 

@@ -13,6 +13,7 @@ module pcpm_sync_tloop (
     input  wire [25:0] tloop_load_value,
     input  wire        tloop_run,
     input  wire        sync_gear,
+    input  wire        sync_lost,
     input  wire [ 1:0] reg_index_pair,
     input  wire [ 4:0] reg_tim_kp_acq,
     input  wire [ 4:0] reg_tim_ki_acq,
@@ -101,7 +102,8 @@ module pcpm_sync_tloop (
   reg                tloop_gear_s1;
 
   // The shifts are held from the strobe to its gain stage, which comes
-  // before the next strobe.
+  // before the next strobe. LOST takes the tracking pair, which walks the
+  // sampling instant least when the carrier lock reads high on noise.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tloop_meas_s0 <= 1'b0;
@@ -113,8 +115,8 @@ module pcpm_sync_tloop (
       tloop_meas_s0 <= ssp_dec_valid & ~tloop_meas_clear;
       if (ssp_dec_valid) begin
         tloop_diff_s0 <= {tloop_yl[17], tloop_yl} - {tloop_ye[17], tloop_ye};
-        tloop_kp_s1   <= sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
-        tloop_ki_s1   <= sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+        tloop_kp_s1   <= (sync_gear | sync_lost) ? reg_tim_kp_trk : reg_tim_kp_acq;
+        tloop_ki_s1   <= (sync_gear | sync_lost) ? reg_tim_ki_trk : reg_tim_ki_acq;
         tloop_gear_s1 <= sync_gear;
       end
     end

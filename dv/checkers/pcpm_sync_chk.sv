@@ -264,6 +264,7 @@ module pcpm_sync_tloop_int_chk (
     input logic [25:0] tloop_load_value,
     input logic        tloop_run,
     input logic        sync_gear,
+    input logic        sync_lost,
     input logic [ 1:0] reg_index_pair,
     input logic [ 4:0] reg_tim_ki_acq,
     input logic [ 4:0] reg_tim_ki_trk,
@@ -326,7 +327,7 @@ module pcpm_sync_tloop_int_chk (
     else if (scaled > 24'sd32767) err = 16'sd32767;
     else if (scaled < -24'sd32767) err = -16'sd32767;
     else err = scaled[15:0];
-    inc = (32'(err) <<< 14) >>> (sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq);
+    inc = (32'(err) <<< 14) >>> ((sync_gear || sync_lost) ? reg_tim_ki_trk : reg_tim_ki_acq);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,6 +11,7 @@ module sync_tloop_formal (
     input logic [25:0] tloop_load_value,
     input logic        tloop_run,
     input logic        sync_gear,
+    input logic        sync_lost,
     input logic [ 1:0] reg_index_pair,
     input logic [ 4:0] reg_tim_kp_acq,
     input logic [ 4:0] reg_tim_ki_acq,
@@ -52,6 +53,7 @@ module sync_tloop_formal (
       .tloop_load_value(tloop_load_value),
       .tloop_run       (tloop_run),
       .sync_gear       (sync_gear),
+      .sync_lost       (sync_lost),
       .reg_index_pair  (reg_index_pair),
       .reg_tim_kp_acq  (reg_tim_kp_acq),
       .reg_tim_ki_acq  (reg_tim_ki_acq),
@@ -144,7 +146,7 @@ module sync_tloop_formal (
     err  = dut.ted_err;
     wide = 32'(err) <<< 14;
     inc  = wide >>> ki_last;
-    ki   = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+    ki   = (sync_gear || sync_lost) ? reg_tim_ki_trk : reg_tim_ki_acq;
   end
 
   // live: the error is still in flight, with the loop running throughout

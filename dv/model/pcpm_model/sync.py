@@ -348,6 +348,13 @@ class Sync:
         pending = self.events.pop(c, [])
         locks = self.locks()
         mode, pll_en, gear, freq_hold, out_en = DECODE[state]
+        # In LOST the timing loop runs on the carrier lock of the clock before.
+        # A clock with the loop stopped drops every strobe in its pipeline.
+        timing_run = state in TIMING_RUNS or (state == LOST and bool(self.lock_prev[0]))
+        if not timing_run:
+            pending = [e for e in pending if e[0] != "loop"]
+            for when in [w for w in self.events if w > c]:
+                self.events[when] = [e for e in self.events[when] if e[0] != "loop"]
         start = (self.entered and state in STARTS) or c in self.start_at
         outputs = {
             "state": state, "srch_mode": mode, "srch_start": int(start),
@@ -448,9 +455,10 @@ class Sync:
         # loop filter
         if dec is not None and not clear:
             yon_re, yon_im = dec[:2]
-            if state in TIMING_RUNS:
+            if timing_run and timing_load is None:
                 e = self.last_error
-                kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if gear else (regs.tim_kp_acq, regs.tim_ki_acq)
+                narrow = gear or state == LOST
+                kp, ki = (regs.tim_kp_trk, regs.tim_ki_trk) if narrow else (regs.tim_kp_acq, regs.tim_ki_acq)
                 w = e << 14
                 base = self.pending_integ(c)
                 shut = bool(gear) and (self.detector.gated or marked)
@@ -541,7 +549,7 @@ class Sync:
         for name, flag in flag_writes.items():
             self.detectors[name].flag = flag
         self.resolver = resolver_next
-        if state not in TIMING_RUNS or (clear and tim_clear):
+        if not timing_run or (clear and tim_clear):
             prop_next = 0
             coast_next, take_next = False, False
             closed_next = self.coast_closed

@@ -725,6 +725,14 @@ module tb_sync;
     return s == FINE || s == PLL || s == VERIFY || s == TRACK;
   endfunction
 
+  // In LOST the loop runs on the carrier lock of the clock before, at the
+  // tracking shifts
+  logic car_lock_last = 1'b0;
+
+  function automatic bit loop_on();
+    return loop_runs(sync_state) || (sync_state == LOST && car_lock_last);
+  endfunction
+
   logic [2:0] model_last_state = IDLE;
   longint     step_base_model = 0;
   int         step_count_model = 0;
@@ -923,7 +931,7 @@ module tb_sync;
       res_ok_model   = 1'b1;
       res_firm_model = 1'b0;
     end else begin
-      if (!loop_runs(sync_state)) begin
+      if (!loop_on()) begin
         tim_prop_model = 0;
         coast_model    = 1'b0;
       end
@@ -937,10 +945,11 @@ module tb_sync;
                         reg_car_off, 1'b1);
           detector_step(tim_model, (e < 0) ? -e : e, reg_tim_win, reg_tim_on, reg_tim_off, 1'b0);
         end
-        if (loop_runs(sync_state)) begin
+        if (loop_on() && !sync_ev_lost) begin
           automatic longint es = ted_err_model <<< 14;
-          automatic int kp = sync_gear ? reg_tim_kp_trk : reg_tim_kp_acq;
-          automatic int ki = sync_gear ? reg_tim_ki_trk : reg_tim_ki_acq;
+          automatic bit narrow = sync_gear || sync_state == LOST;
+          automatic int kp = narrow ? reg_tim_kp_trk : reg_tim_kp_acq;
+          automatic int ki = narrow ? reg_tim_ki_trk : reg_tim_ki_acq;
           tim_prop_model = es >>> kp;
           tim_int_model  = sat(tim_int_model + (es >>> ki), CORR_MIN, CORR_MAX);
           coast_model    = sync_gear && (ted_hold_model || ssp_dec_blank);
@@ -984,6 +993,7 @@ module tb_sync;
     if (rst_n && vit_res_valid) res_count_model = 0;
     for (int k = STEP_BASE_AGE - 1; k > 0; k--) hist_delay[k] = hist_delay[k-1];
     hist_delay[0] = hist_copy();
+    car_lock_last = rst_n && sync_carrier_lock;
   end
 
   // Compare once per symbol, well after every update has landed
