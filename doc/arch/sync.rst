@@ -412,7 +412,8 @@ is a yes or no on the run and no weights are applied.
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK, and in LOST
-in every clock after one in which ``sync_carrier_lock`` is high (section
+in every clock after one in which ``sync_carrier_lock`` is high, once the
+carrier lock has been low in an earlier clock of the same LOST (section
 5.7). For a strobe in clock c the shifts are taken in clock c, the
 tracking pair when ``sync_gear`` is high or the state is LOST, and the
 gate of section 3.2 is decided from the pair, the blank mark and TIM_INFO
@@ -477,8 +478,8 @@ arrives.
      - For a taken strobe M updated
 
 The added clocks stay within one symbol at every rate, so the loop delay
-counted in symbols is unchanged. In any other state, and in LOST while the
-carrier lock was low in the clock before, the loop is stopped. p is zero
+counted in symbols is unchanged. In any other state, and in the other
+clocks of LOST, the loop is stopped. p is zero
 from the first clock in which the loop is stopped, I is held, and a strobe
 in flight in that clock is dropped. In SEARCH, and in LOST without the
 carrier lock, the Farrow step therefore carries I alone. A timing clear
@@ -2662,26 +2663,30 @@ section 4.8 removed. A single set of 40 trials cannot separate one trial
 from the spread, so these counts show the direction only.
 
 In LOST the timing loop runs at its tracking shifts in every clock after
-one in which ``sync_carrier_lock`` is high, and is stopped in the others
-(section 3.3). The frequency stays held. The loop runs because the
-restored I is only as good as the lock it was copied from. In traced
-dropouts of the kind below (``+TRACE_ACQ``) the acquisition loop left I 400,000 to
-500,000 step LSBs off its settled value, and the tracking loop took about
+one in which ``sync_carrier_lock`` is high, once the carrier lock has been
+low in an earlier clock of the same LOST, and is stopped in the others
+(section 3.3). The frequency stays held. ``sync_gear`` is low, so a
+strobe with the gate closed keeps B equal to I, and M copies I. The loop
+runs because the restored I is only as good as the lock it was copied
+from. In traced dropouts of the kind below (``+TRACE_ACQ``) the
+acquisition loop left I 400,000 to 500,000 step LSBs off its settled value, and the tracking loop took about
 1,000 symbols to remove that error, so the history of a lock lost in its
 first 450 symbols still carried most of it. With the loop stopped through
 LOST, the sampling instant then drifted by 0.09 to 0.17 symbol every 500
 symbols, and after the signal's return no verify window passed before the
-timeout. The carrier lock is low on noise, so the loop keeps the
-restored I through the dropout. After the return the carrier lock rises
-first, the loop pulls the sampling instant in and moves I towards its
-right value, and H follows I, so a relock fills the history on entry to
-TRACK with the corrected mean.
+timeout. A loss flagged by the loss statistic leaves TRACK with the
+carrier lock still high on noise, which is why the loop waits for the
+lock to fall first. A carrier lock that stays high through the whole
+dropout keeps the loop stopped, as before. After the return the carrier
+lock rises first, the loop pulls the sampling instant in and moves I towards
+its right value, and H follows I, so a relock fills the history on entry
+to TRACK with the corrected mean.
 
 The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
 after the entry into TRACK (``python3 scripts/acq_trials.py --sets
-relock_early --pairs 0``: pair {4/16,5/16} at 9.13 dB, offset within 2%,
-±100 ppm, 48 trials). The counts of trials that missed the relock bound
-are listed below.
+relock_early --pairs 0``: pair {4/16,5/16} at 9.13 dB, offset and clock
+error uniform within ±2% and ±100 ppm, 48 trials). The counts of trials
+that missed the relock bound are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2691,26 +2696,36 @@ are listed below.
      - Missed, of 48
      - Worst relock of the others (symbols)
    * - Stopped
-     - 6
-     - 2,128
-   * - Runs on the carrier lock at the tracking shifts (the design)
-     - 1
-     - 2,176
+     - 7
+     - 2,452
+   * - Runs at the tracking shifts on the carrier lock once it has fallen
+       in LOST (the design)
+     - 2
+     - 2,376
+   * - Runs at the tracking shifts on the carrier lock
+     - 2
+     - 2,376
    * - Runs on the carrier lock at the acquisition shifts
      - 3
-     - 2,176
+     - 2,663
    * - Runs throughout at the tracking shifts
-     - 12
-     - 2,504
+     - 19
+     - 2,166
 
 At the acquisition shifts the loop swung I well past its right value
 within 60 symbols of the return and could enter TRACK on it, and a loop
-running throughout LOST walks the sampling instant on noise. The trial
-that the design misses (seed 31) restored an I about 400,000 step LSBs
-off, and the sampling instant drifted 0.18 symbol in the 400 symbols of
-dropout in LOST. After the return the loop moved it further off, through
-a whole symbol, and LOST timed out (Known issues,
-``acq:relock_early:pair0``).
+running throughout LOST walks the sampling instant on noise. The same set
+of pair {5/16,6/16} misses 3 of 48 with the design and 4 with the loop
+stopped, and that of pair {9/16,10/16} missed none with the loop on the
+carrier lock without the wait for its fall (not run on the design or with
+the loop stopped). The relock set of ``make acq-trials`` relocks every
+trial of the three pairs with the design.
+
+The two trials of pair {4/16,5/16} that the design misses are known
+issues (``acq:relock_early:pair0``). In seed 3 the restored I drifts the
+sampling instant 0.2 symbol before the return, beyond the pull-in of the
+tracking shifts. Seed 27 leaves TRACK 185 symbols after its entry, ahead
+of the dropout, with the frequency 3.4e−4 of Rs off.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
