@@ -654,6 +654,7 @@ module pcpm_sync_ctrl (
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
+  reg  ctrl_lost_armed;
   wire ctrl_next_step = ctrl_state_next == PCPM_ACQ_STEP;
   wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost
                        | ctrl_next_step;
@@ -688,6 +689,7 @@ module pcpm_sync_ctrl (
       ctrl_tim_load       <= 1'b0;
       ctrl_tim_load_value <= 26'd0;
       ctrl_tim_run        <= 1'b0;
+      ctrl_lost_armed     <= 1'b0;
     end else begin
       sync_state <= ctrl_state_next;
       sync_dc_freeze <= ctrl_next_loops;
@@ -723,10 +725,12 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
       else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;
-      // On noise the carrier lock is low, so the loop holds the restored
-      // integrator in LOST and does not walk the sampling instant
+      // A loss flagged by the statistic leaves the carrier lock high on
+      // noise, so LOST runs the loop only once the lock has fallen and risen
       ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track
-                    | (ctrl_next_lost & ctrl_car_lock);
+                    | (ctrl_next_lost & ctrl_lost_armed & ctrl_car_lock);
+      if (ctrl_enter_lost) ctrl_lost_armed <= 1'b0;
+      else if (!ctrl_car_lock) ctrl_lost_armed <= 1'b1;
     end
   end
 

@@ -229,6 +229,7 @@ class Sync:
         self.firm_last = False
         self.events = defaultdict(list)
         self.lock_prev = (0, 0, 0)
+        self.lost_armed = False
         self.slip_at = set()
         self.start_at = set()
         self.word = 0
@@ -348,9 +349,11 @@ class Sync:
         pending = self.events.pop(c, [])
         locks = self.locks()
         mode, pll_en, gear, freq_hold, out_en = DECODE[state]
-        # In LOST the timing loop runs on the carrier lock of the clock before.
-        # A clock with the loop stopped drops every strobe in its pipeline.
-        timing_run = state in TIMING_RUNS or (state == LOST and bool(self.lock_prev[0]))
+        # In LOST the timing loop runs on the carrier lock of the clock before,
+        # once the lock has been low in this LOST. A clock with the loop
+        # stopped drops every strobe in its pipeline.
+        timing_run = state in TIMING_RUNS or (state == LOST and self.lost_armed and bool(self.lock_prev[0]))
+        armed_next = False if (self.entered and state == LOST) else (self.lost_armed or not self.lock_prev[0])
         if not timing_run:
             pending = [e for e in pending if e[0] != "loop"]
             for when in [w for w in self.events if w > c]:
@@ -570,6 +573,7 @@ class Sync:
             self.clear_all(c, tim_clear)
         self.fll_en = self.fll_en_next
         self.lock_prev = locks
+        self.lost_armed = armed_next
         self.entered = self.next_state_entered
         if self.entered:
             self.entry += 1

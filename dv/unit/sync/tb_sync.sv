@@ -726,11 +726,12 @@ module tb_sync;
   endfunction
 
   // In LOST the loop runs on the carrier lock of the clock before, at the
-  // tracking shifts
+  // tracking shifts, once the lock has been low in this LOST
   logic car_lock_last = 1'b0;
+  logic lost_armed_last = 1'b0;
 
   function automatic bit loop_on();
-    return loop_runs(sync_state) || (sync_state == LOST && car_lock_last);
+    return loop_runs(sync_state) || (sync_state == LOST && lost_armed_last && car_lock_last);
   endfunction
 
   logic [2:0] model_last_state = IDLE;
@@ -993,7 +994,8 @@ module tb_sync;
     if (rst_n && vit_res_valid) res_count_model = 0;
     for (int k = STEP_BASE_AGE - 1; k > 0; k--) hist_delay[k] = hist_delay[k-1];
     hist_delay[0] = hist_copy();
-    car_lock_last = rst_n && sync_carrier_lock;
+    lost_armed_last = rst_n && !sync_ev_lost && (lost_armed_last || !car_lock_last);
+    car_lock_last   = rst_n && sync_carrier_lock;
   end
 
   // Compare once per symbol, well after every update has landed
