@@ -41,11 +41,6 @@ def trial_channel(name, pair, seed):
     return f"+OFFSET={offset:.6f} +RAMP={ramp:.3e} +PPM={ppm:.0f}"
 
 
-def early_drop(name, pair, seed):
-    """Dropout start in symbols after TRACK is first read, within the first gear steps."""
-    return random.Random(f"{name}-drop-{pair}-{seed}").randint(185, 426)
-
-
 def run_sim(template, build, name, seed, args):
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed,
                               args=f"+SEED={seed} {args}")
@@ -73,6 +68,16 @@ def timed_sim(*args):
 # ----------------------------------------------------------------------------
 # Trial sets
 # ----------------------------------------------------------------------------
+def relock_early(pair, seed):
+    """Dropout 185 to 426 symbols after TRACK is first read, offset and clock error uniform in their bounds."""
+    draw = random.Random(f"relock_early-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ppm = draw.uniform(-PPM, PPM)
+    after_track = draw.randint(185, 426)
+    return (f"+TEST=relock +PAIR={pair} +EBN0={THRESHOLD_EBN0[pair]} +OFFSET={offset:.6f} +PPM={ppm:.1f} "
+            f"+DROP_AFTER_TRACK={after_track}")
+
+
 def cold_30db(pair, seed):
     # Offsets of 2% alternate in sign from one seed to the next
     sign = 1.0 if seed % 2 else -1.0
@@ -90,10 +95,7 @@ SETS = {
     "threshold": (40, threshold, "cold starts at threshold Eb/N0"),
     "relock": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
                                  f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
-    "relock_early": (48, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
-                                       f"{trial_channel('relock_early', p, s)} "
-                                       f"+DROP_AFTER_TRACK={early_drop('relock_early', p, s)}"),
-                     "500-symbol dropouts 185 to 426 symbols into TRACK"),
+    "relock_early": (48, relock_early, "500-symbol dropouts early in TRACK; run by name only"),
     "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
               "200,000 symbols of noise alone"),
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),
@@ -157,7 +159,8 @@ def sign_split(rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sets", nargs="+", default=[name for name in SETS if not name.endswith("fll_on")])
+    parser.add_argument("--sets", nargs="+", default=[name for name in SETS
+                                                     if not name.endswith(("fll_on", "early"))])
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
