@@ -297,6 +297,11 @@ chain to acquire and hold lock.
        commits, traceback depth commits, input level steps with the AGC
        gain within 10% of its settled value 3,000 symbols after the -20 dB
        step, each after lock
+   * - ``top_relock_early_s5``, ``top_relock_early_s14``,
+       ``top_relock_early_s27``, ``top_relock_early_s35``
+     - draws of the ``relock_early`` acquisition trial set: a 500-symbol
+       dropout 185 to 426 symbols after TRACK is first read at the ports
+       (``+DROP_AFTER_TRACK``), judged as the ``relock`` set
    * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
      - unframed PN stream of each length at 30 dB: PN sync and its
        interrupt, bits counted against the symbols sent, no error and no
