@@ -2597,6 +2597,100 @@ within the time given to the change. The test column names the runs made.
        (``in:dc_gear_shift_change``).
      - none (text)
 
+1.NN Review of the timing loop in LOST
+--------------------------------------
+
+Sections 3.3, 4.8, 5.1 and 5.7 of the loops chapter were reviewed from the
+requirements and those sections alone, in the form in which the timing
+loop ran in LOST on the carrier lock of the clock before. The reviewer
+checked the figures with a linear model of the tracking loop and a walk
+model of the detector on noise, and found the gains, margins, history age
+and pipeline of the chapter correct. RL-1 was fixed in the design, RL-6 in
+the text, and the others are listed. The test column names the runs made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RL-1
+     - A loss flagged by the loss statistic leaves TRACK with the carrier
+       lock high on noise, so the loop runs from the first clock of LOST
+       and walks I and the sampling instant on noise (176,000 LSB and
+       0.25 sample rms in 256 symbols in the reviewer's model), replacing
+       the history value that was kept to avoid such a walk.
+     - blocker
+     - Fixed. The loop runs in LOST only once the carrier lock has been
+       low in an earlier clock of the same LOST, so a lock that stays
+       high keeps the loop stopped as before. Seed 3 of the early set ran
+       on noise in this way and walked 0.3 symbol.
+     - ``relock_early`` pair 0: 46 of 48 (41 before the change), relock
+       set 120 of 120, ``unit_sync``, ``xcheck_sync``
+   * - RL-2
+     - Seed 31 of the first early set: the restored I, taken before the
+       acquisition error was removed, drifts the sampling instant 0.18
+       symbol before the return, beyond the pull-in of the tracking
+       shifts, and LOST times out.
+     - blocker
+     - Not fixed. The acquisition proportional shift with the tracking
+       integral shift in the first window after the rise, or a new pick
+       of the symbol phase after an entry-fill history, were not built
+       within the time of the change. On the set as drawn now seeds 3
+       and 27 miss (27 leaves TRACK before its dropout). Listed
+       (``acq:relock_early:pair0``, ``top_relock_early_s27``).
+     - ``relock_early`` pair 0
+   * - RL-3
+     - A LOST timeout keeps I for SEARCH, so an I moved by the LOST loop
+       on noise reaches SEARCH and FINE as a rate.
+     - moderate
+     - Not fixed. With RL-1 the loop runs only after the carrier lock has
+       fallen and risen. Loading or clearing I on the timeout was not
+       built. Listed (``sync:lost_timeout_int``).
+     - none
+   * - RL-4
+     - A relock by a LOST window 300 to 500 symbols after the return
+       fills the history from H, which still follows the overshoot of I
+       (91,000 to 169,000 LSB off in the reviewer's model), so a second
+       loss soon after restores a poor I.
+     - moderate
+     - Not fixed. A slower mean for the fill was not built. Listed
+       (``sync:lost_relock_fill``).
+     - reviewer's model
+   * - RL-5
+     - On framed constant payload the gate closes most strobes, and the
+       loop in LOST cannot hold a restored I error of 400,000 LSB.
+     - moderate
+     - Not fixed and not run. Listed (``sync:lost_loop_gated``).
+     - none
+   * - RL-6
+     - The text did not say whether a closed strobe in LOST coasts on M,
+       which the LOST load does not set.
+     - minor
+     - Fixed in the text: ``sync_gear`` is low in LOST, so B stays equal
+       to I and M copies I, as the design does.
+     - ``unit_sync``, ``xcheck_sync``
+   * - RL-7
+     - The clock of the LOST load is named in two ways, and the text does
+       not list which per-strobe updates a stopped loop drops.
+     - minor
+     - Not changed in the text. The design and the reference model agree
+       on every clock of the cross-check vectors. Listed
+       (``sync:lost_load_text``).
+     - ``xcheck_sync``
+   * - RL-8
+     - The frequency average A is not set on entry to LOST, so under a
+       large Doppler ramp a quick pass loads a stale average on entry to
+       TRACK, and the text gives both an FLL enable and a held frequency
+       in LOST.
+     - minor
+     - Not fixed. The rule predates this change. Listed
+       (``sync:lost_freq_avg``).
+     - none
+
 2. Status
 =========
 
