@@ -1465,7 +1465,10 @@ thresholds and k' the delayed ``reg_hold_level`` of section 4.9, each
 increment x = ``srch_peak_inc`` + ``srch_res_inc`` is clipped to ±L,
 L = 4·(P' + Q'), and the level T = ⌊k'·(P' + Q')/16⌋ is taken off, so the
 loss increment is min(max(x, −L), L) − T. A value of x exactly at a limit
-gives the same increment clipped or not. For an increment whose
+gives the same increment clipped or not. In the settling guard after a
+blank run (section 4.7) the lower limit is 0 instead of −L, so a guarded
+increment is min(max(x, 0), L) − T and never falls below −T. The verify
+windows and the verify tail always take the unguarded increment. For an increment whose
 ``srch_inc_valid`` comes in clock c, L and T are formed from P', Q' and k'
 of clock c − 2, and so from ``reg_verify_peak``, ``reg_verify_res``,
 ``reg_hold_level`` and the scale s of clock c − 5. Every increment keeps
@@ -2036,8 +2039,43 @@ symbols alone.
 
 Branch metrics, the trellis, the tentative decisions, the search dwells of
 SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
-symbol, marked or not. The lock detectors' windows count values, not
-ticks, so a window takes 2^W unmarked values.
+symbol, marked or not.
+
+The verify trellises take the blanked symbols as well. A blanked stretch
+gives every branch the same metric, so each trellis spreads its best
+metric over all its states and has to find the phase again once the
+signal returns. For 10 to 30 symbols after the stretch the centre trellis
+then grows no faster than its frequency neighbours and the other
+hypothesis, and single increments often reach −L, although the carrier
+and timing loops hold. Over 36 bursts of the bad-input channel at the
+float 1e-3 points (``+TEST=ber +IMPAIR +TRACE_HOLD``, pairs {5/16,6/16} and
+{9/16,10/16} on seeds 1 to 3, pair {4/16,5/16} on seed 1, pair {5/16,6/16}
+on seed 14) the 20 increments after the blank run had a mean of about 360,
+against about 1,500 before the bursts. In a few bursts the increments sat
+at −L for tens of symbols and took more than half of the usual span sum,
+and a weak stretch of noise in the same span then flagged a false loss with
+every lock flag set (pair {5/16,6/16}, 7.87 dB, seed 14, one loss in 96
+cold starts of 37,900 bits).
+
+The loss statistic therefore floors the increments of a settling guard at
+−T (section 4.5). The guard count q and the spacing count r are changed
+by every ``srch_inc_valid`` in TRACK, marked or not, from their values
+before that clock. A marked increment with r at zero starts a guard,
+which sets q to 64 and r to 512. Any other increment lowers q and r by
+one while they are above zero, and an unmarked increment with q above
+zero is guarded. A guard therefore covers the rest of the blank run
+and the unmarked increments that follow it, 64 increments from its first
+mark in all. q and r are cleared by reset and in every clock outside
+TRACK. A guard is started at most once per 512 increments, so repeated
+bursts in a dropout get at most 64 guarded increments in every 512 and
+the loss increments of the others keep their full weight. A guarded
+increment is still −T whenever x is at or below zero, so a guard slows the
+flag of a dropout but does not stop it. With no blank mark in TRACK the
+statistic is the same as without the guard, and so are the false-loss
+rates of section 4.6.
+
+The lock detectors' windows count values, not ticks, so a window takes
+2^W unmarked values.
 
 4.8 Timing integrator mean
 --------------------------
