@@ -2061,16 +2061,21 @@ The loss statistic therefore floors the increments of a settling guard at
 −T (section 4.5). The guard count q and the spacing count r are changed
 by every ``srch_inc_valid`` in TRACK, marked or not, from their values
 before that clock. A marked increment with r at zero starts a guard,
-which sets q to 64 and r to 512. Any other increment lowers q and r by
+which sets q to 32 and r to 512. Any other increment lowers q and r by
 one while they are above zero, and an unmarked increment with q above
 zero is guarded. A guard therefore covers the rest of the blank run
-and the unmarked increments that follow it, 64 increments from its first
+and the unmarked increments that follow it, 32 increments from its first
 mark in all. q and r are cleared by reset and in every clock outside
 TRACK. A guard is started at most once per 512 increments, so repeated
-bursts in a dropout get at most 64 guarded increments in every 512 and
+bursts in a dropout get at most 32 guarded increments in every 512 and
 the loss increments of the others keep their full weight. A guarded
 increment is still −T whenever x is at or below zero, so a guard slows the
-flag of a dropout but does not stop it. With no blank mark in TRACK the
+flag of a dropout but does not stop it. With 40-sample bursts every 12 and
+24 symbols through a 500-symbol dropout (``+TEST=blank_dropout`` at
+9.13 dB, seeds 1 to 6) the flag came at most 35 symbols later than without
+the guard, and at most 229 symbols into the dropout. A guard of 64 cut
+the worst span sum after a burst further but brought one of those flags
+to 260 symbols, past the 256 of the interface specification. With no blank mark in TRACK the
 statistic is the same as without the guard, and so are the false-loss
 rates of section 4.6.
 
