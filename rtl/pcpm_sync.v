@@ -416,6 +416,7 @@ module pcpm_sync (
       .srch_hyp           (srch_hyp),
       .srch_contrast      (srch_contrast),
       .srch_inc_valid     (sync_inc_kept),
+      .srch_inc_mark      (srch_inc_valid & srch_inc_blank),
       .srch_peak_inc      (srch_peak_inc),
       .srch_res_inc       (srch_res_inc),
       .nco_freq           (nco_freq),

@@ -12,6 +12,7 @@ module pcpm_sync_stat (
     input  wire        reg_hold_enable,
     input  wire [ 3:0] amp_hold_level,
     input  wire        srch_inc_valid,
+    input  wire        srch_inc_mark,
     input  wire [19:0] srch_peak_inc,
     input  wire [19:0] srch_res_inc,
     input  wire        ctrl_tick,
@@ -33,6 +34,8 @@ module pcpm_sync_stat (
   localparam integer TAIL_W = 31;
   localparam [4:0] PART_LAST_TICK = 5'd31;
   localparam [2:0] SPAN_PARTS = 3'd6;
+  localparam [6:0] GUARD_LEN = 7'd32;
+  localparam [9:0] GUARD_SPACE = 10'd512;
 
   // ==========================================================================
   // Window increments
@@ -143,6 +146,50 @@ module pcpm_sync_stat (
   wire signed [INC_W-1:0] stat_first = stat_inc_valid_s0 ? stat_inc : {INC_W{1'b0}};
 
   // ==========================================================================
+  // Settling guard after a blank run
+  // ==========================================================================
+  // The verify trellises lose their phase over blanked symbols, so for a
+  // while after a run their increments say little about the lock. A guarded
+  // increment of the hold parts is floored at -T. A guard starts at most
+  // once per GUARD_SPACE increments, so repeated bursts in a dropout cannot
+  // hold a span up.
+  reg        [6:0] stat_guard_count;
+  reg        [9:0] stat_guard_space;
+  reg              stat_floor_s0;
+  reg signed [INC_W-1:0] stat_floor_value_s0;
+
+  wire stat_guard_start = srch_inc_mark & (stat_guard_space == 10'd0);
+  wire stat_inc_any = srch_inc_valid | srch_inc_mark;
+  wire stat_both_neg = stat_both_inc[INC_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_guard_count    <= 7'd0;
+      stat_guard_space    <= 10'd0;
+      stat_floor_s0       <= 1'b0;
+      stat_floor_value_s0 <= {INC_W{1'b0}};
+    end else begin
+      if (!ctrl_track) begin
+        stat_guard_count <= 7'd0;
+        stat_guard_space <= 10'd0;
+      end else if (stat_guard_start) begin
+        stat_guard_count <= GUARD_LEN;
+        stat_guard_space <= GUARD_SPACE;
+      end else if (stat_inc_any) begin
+        if (stat_guard_count != 7'd0) stat_guard_count <= stat_guard_count - 1'b1;
+        if (stat_guard_space != 10'd0) stat_guard_space <= stat_guard_space - 1'b1;
+      end
+      if (srch_inc_valid) begin
+        stat_floor_s0       <= (stat_guard_count != 7'd0) & stat_both_neg;
+        stat_floor_value_s0 <= {INC_W{1'b0}} - stat_level_ext;
+      end
+    end
+  end
+
+  wire signed [INC_W-1:0] stat_hold_inc = stat_floor_s0 ? stat_floor_value_s0 : stat_inc;
+  wire signed [INC_W-1:0] stat_hold_first = stat_inc_valid_s0 ? stat_hold_inc : {INC_W{1'b0}};
+
+  // ==========================================================================
   // Verify tail
   // ==========================================================================
   // The restart count and its match are registered, so both lag the tick
@@ -226,7 +273,7 @@ module pcpm_sync_stat (
       if (ctrl_tick) stat_ticks <= stat_ticks + 1'b1;
 
       if (stat_part_end) begin
-        stat_part  <= {{(PART_W - INC_W) {stat_first[INC_W-1]}}, stat_first};
+        stat_part  <= {{(PART_W - INC_W) {stat_hold_first[INC_W-1]}}, stat_hold_first};
         stat_part0 <= stat_part;
         stat_part1 <= stat_part0;
         stat_part2 <= stat_part1;
@@ -235,7 +282,7 @@ module pcpm_sync_stat (
         stat_part5 <= stat_part4;
         stat_delta <= {stat_part[PART_W-1], stat_part} - {stat_part5[PART_W-1], stat_part5};
       end else if (stat_inc_valid_s0) begin
-        stat_part <= stat_part + {{(PART_W - INC_W) {stat_inc[INC_W-1]}}, stat_inc};
+        stat_part <= stat_part + {{(PART_W - INC_W) {stat_hold_inc[INC_W-1]}}, stat_hold_inc};
       end
       stat_step <= stat_part_end;
 

@@ -532,7 +532,53 @@ module pcpm_sync_ctrl_cov (
 
 endmodule
 
+// ============================================================================
+// Settling guard of the loss statistic
+// ============================================================================
+module pcpm_sync_stat_chk (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              ctrl_track,
+    input logic              srch_inc_valid,
+    input logic              srch_inc_mark,
+    input logic        [6:0] stat_guard_count,
+    input logic        [9:0] stat_guard_space,
+    input logic              stat_floor_s0,
+    input logic              stat_inc_valid_s0,
+    input logic signed [22:0] stat_hold_inc,
+    input logic signed [22:0] stat_inc,
+    input logic signed [22:0] stat_floor_value_s0
+);
+
+  // The counts start together and fall together, so a guard never outlasts
+  // its spacing and at most 32 of every 512 increments are guarded
+  a_stat_guard_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_guard_count <= 7'd32 && (stat_guard_count == 7'd0 || stat_guard_space >= 10'd480 + stat_guard_count))
+  else $error("settling guard longer than its spacing");
+
+  a_stat_guard_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctrl_track |=> stat_guard_count == 7'd0 && stat_guard_space == 10'd0)
+  else $error("settling guard kept outside TRACK");
+
+  a_stat_mark_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(srch_inc_valid && srch_inc_mark))
+  else $error("an increment both kept and marked");
+
+  // A guarded increment only ever rises, and to -T at most
+  a_stat_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_inc_valid_s0 && stat_floor_s0 |-> stat_hold_inc == stat_floor_value_s0 && stat_inc <= stat_hold_inc)
+  else $error("guarded increment below the unguarded one");
+
+  c_stat_guard_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) stat_inc_valid_s0 && stat_floor_s0);
+
+endmodule
+
 bind pcpm_sync pcpm_sync_chk u_sync_chk (.*);
+bind pcpm_sync_stat pcpm_sync_stat_chk u_stat_chk (.*);
 bind pcpm_sync_ctrl pcpm_sync_ctrl_cov u_ctrl_cov (.*);
 bind pcpm_sync pcpm_sync_cov u_sync_cov (.*);
 bind pcpm_sync_tloop pcpm_sync_tloop_chk u_tloop_chk (.*);

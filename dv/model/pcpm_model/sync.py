@@ -30,6 +30,8 @@ HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
+GUARD_LEN = 32             # increments of a settling guard from the first mark of a run
+GUARD_SPACE = 512          # increments from one guard start to the next possible one
 MEAN_SHIFT = 6             # history mean H of I, 64-tick time constant
 COAST_FRAC = 6             # fraction bits of the coasting mean M of I
 COAST_SHIFT_FIRST = 6      # first shift of M, grows after 2^shift taken strobes
@@ -244,6 +246,8 @@ class Sync:
         self.tim_clear_on_search = True
         self.history = [(0, 0)] * HISTORY_DEPTH
         self.marks = [0] * MARK_ENTRIES
+        self.guard = 0                     # settling guard count q of the loss statistic
+        self.guard_space = 0               # spacing count r of the guard starts
         self.detector = TimingDetector()
         self.gate_s0 = False               # gate of the last strobe, one clock on
         self.gate_s1 = False               # and two clocks on
@@ -479,9 +483,23 @@ class Sync:
         settings = self.amp_clock(c, state, inputs, regs, dec, marked)
         if not self.loss_regs:
             self.loss_regs = [settings] * LOSS_REG_DELAY
+        # Settling guard: an unmarked increment within 64 of the first mark of
+        # a run is floored at -T in the hold parts
+        floor = False
+        if state != TRACK:
+            self.guard = 0
+            self.guard_space = 0
+        elif inputs.inc is not None:
+            floor = not inputs.inc_blank and self.guard > 0 and inputs.inc[0] + inputs.inc[1] < 0
+            if inputs.inc_blank and self.guard_space == 0:
+                self.guard, self.guard_space = GUARD_LEN, GUARD_SPACE
+            else:
+                self.guard = max(self.guard - 1, 0)
+                self.guard_space = max(self.guard_space - 1, 0)
         if inc is not None:
-            self.schedule(c + INC_DELAY, "inc", (inc[0] - settings[0], inc[1] - settings[1],
-                                                 self.loss_increment(inc, regs)))
+            loss = self.loss_increment(inc, regs)
+            self.schedule(c + INC_DELAY, "inc", (inc[0] - settings[0], inc[1] - settings[1], loss,
+                                                 -self.loss_level() if floor else loss))
         self.loss_regs = [settings] + self.loss_regs[:LOSS_REG_DELAY - 1]
 
         # controller
@@ -511,7 +529,7 @@ class Sync:
         elif inc_add is not None:
             self.tail += inc_add[2]
         if state == TRACK:
-            self.hold_update(tick, None if inc_add is None else inc_add[2])
+            self.hold_update(tick, None if inc_add is None else inc_add[3])
         else:
             self.hold_clear()
         nxt = self.next_state_value
@@ -642,9 +660,14 @@ class Sync:
 
     def loss_increment(self, inc, regs):
         """Peak + resolver clipped to +-L less the level T, from P', Q' and k' two clocks back."""
-        peak, res, level_k = self.loss_regs[LOSS_REG_DELAY - 1]
+        peak, res, _ = self.loss_regs[LOSS_REG_DELAY - 1]
         limit = LOSS_CLIP * (peak + res)
-        return max(-limit, min(limit, inc[0] + inc[1])) - ((peak + res) * level_k >> 4)
+        return max(-limit, min(limit, inc[0] + inc[1])) - self.loss_level()
+
+    def loss_level(self):
+        """The level T of an increment of this clock."""
+        peak, res, level_k = self.loss_regs[LOSS_REG_DELAY - 1]
+        return (peak + res) * level_k >> 4
 
     def detect(self, name, value, log2, on, off, c):
         flag = self.detectors[name].add(value, log2, on, off)
