@@ -14,7 +14,8 @@
 // samples per symbol through CIC 5 and the half-band at 0.5 Msym/s, and
 // +RATE=mid 16 samples per symbol through CIC 2 and the half-band at 64
 // clocks per symbol, where a 50-sample burst spans about 3 symbols.
-// The rate is judged by the BER script, or here against +MAX_BER when given.
+// The rate is judged by the BER script, or here against +MAX_BER when given,
+// and +MAX_LOSSES bounds the losses of lock counted with the bits.
 // Per-symbol loop trace: sampling phase as in the acquisition trace, early
 // and late difference, timing integrator, PLL error and frequency, the
 // tentative pair and the resolver
@@ -66,6 +67,7 @@ task automatic test_ber();
   longint unsigned wanted = 200_000;
   longint unsigned settle = 0;
   real             max_ber = -1.0;
+  int              max_losses = -1;
   longint unsigned acquire_budget;
   longint unsigned count_budget;
   longint unsigned start;
@@ -85,6 +87,7 @@ task automatic test_ber();
   void'($value$plusargs("BITS=%d", wanted));
   void'($value$plusargs("SETTLE=%d", settle));
   void'($value$plusargs("MAX_BER=%f", max_ber));
+  void'($value$plusargs("MAX_LOSSES=%d", max_losses));
   void'($value$plusargs("RATE=%s", rate));
   if (rate == "low") begin
     link.clocks_per_symbol  = 1150.0;
@@ -184,6 +187,9 @@ task automatic test_ber();
     $display("impair: bursts %0d clipped %0d samples %0d symbols %0d",
              burst_samples / channel.impulse_length, channel.clipped_count, channel.sample_count,
              count_symbols);
+  if (max_losses >= 0)
+    check(locked && losses <= max_losses,
+          $sformatf("%0d losses of lock while counting, at most %0d wanted", losses, max_losses));
   if (max_ber >= 0.0)
     check(real'(scoreboard.bit_errors) <= max_ber * real'(scoreboard.payload_bits),
           $sformatf("BER %0d errors in %0d bits, at most %g wanted", scoreboard.bit_errors,
