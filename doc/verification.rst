@@ -270,6 +270,10 @@ chain to acquire and hold lock.
    * - ``top_ber_idx0``, ``top_ber_idx0_w14``, ``top_ber_idx0_w12``
      - pair {4/16,5/16} at the float model's 1e-3 point plus 0.4 dB, BER at
        most 1e-3 over 200,000 bits, at sample widths 16, 14 and 12
+   * - ``top_w12_ber_idx1``
+     - pair {5/16,6/16} at the float model's 1e-3 point plus 0.4 dB
+       (8.27 dB), −1% offset and +100 ppm, BER at most 1e-3 over 200,000
+       bits at 12-bit samples
    * - ``top_e2e_top_rate``, ``top_e2e_low_rate``
      - cold start at 20 clocks per symbol, and at 100 samples per symbol
        through the CIC and half-band
@@ -569,6 +573,13 @@ emulation and the interface rules are listed below.
        Loss of lock must be flagged within 256 symbols of the dropout
        start, and TRACK must not return while the signal is off. The
        relock is printed, not judged.
+   * - ``top_badin_loss_idx1_seed14``
+     - pair {5/16,6/16} at 7.87 dB on the bad-input channel of
+       ``make ber-impair`` (``+IMPAIR``, burst seed 1,014), seed 14, counted
+       to 30,000 bits after frame LOCK. No loss of lock is allowed
+       (``+MAX_LOSSES=0``). The burst at symbol 18,000 leaves the verify
+       increments at −L for tens of symbols, which dropped this lock
+       before the settling guard of the loss statistic.
    * - ``top_coast_fill00_hold_seed3``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
        1% offset and 100 ppm, with the symbol timing, carrier phase, index
@@ -943,13 +954,12 @@ the periodic payload cannot give again, so the rest of the stretch is not
 delivered.
 
 The rows ``top_blank_dropout_p10`` to ``top_blank_dropout_p48`` on seed 1
-flag the loss at 194, 148 and 117 symbols for bursts every 12, 24 and 48
-symbols, and not at all for bursts every 10 symbols, where every symbol
-is marked and TRACK holds through the dropout. With bursts every 12
-symbols LOST passes a verify window 449 symbols into the dropout and
-enters TRACK with the signal off. The same rows on seeds 2 to 6 flag the
-loss at 189 to 271 symbols (every 12 symbols) and 128 to 179 symbols
-(every 24 symbols).
+flag the loss at 199, 199, 163 and 163 symbols for bursts every 10, 12, 24
+and 48 symbols. Run by hand on seeds 2 to 6 (``+SEED``), bursts every 10
+symbols are never flagged in the dropout, where nearly every symbol is
+marked and TRACK holds through it, and bursts every 12 and 24 symbols are
+flagged at 193 to 229 and 153 to 194 symbols. The settling guard of the
+loss statistic moves these flags by 0 to 35 symbols.
 
 Acquisition trials
 ------------------
