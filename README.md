@@ -48,7 +48,9 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   held across it); input pacing to one sample per 4 clocks. The blank flag
   travels with each sample through the resampler, and a symbol whose
   matched-filter span holds a blanked sample updates no loop, lock
-  detector, acquisition statistic or Eb/N0 moment.
+  detector, acquisition statistic or Eb/N0 moment. After a blanking run
+  the loss statistic floors the next verify increments at its level while
+  the verify trellises find the phase again.
 - CIC decimation by 1 to 64, half-band filter (bypass, decimate by 2, or
   filter at the input rate) and a cubic Farrow interpolator that can emit two
   outputs for one input.
