@@ -1663,7 +1663,12 @@ thresholds of the statistic are scaled to a mean of the on-time magnitude
 learnt in TRACK and set back to their register values on leaving TRACK
 (section 4.9 of the same chapter), because the AGC levels the whole input
 band and the signal's share of its level falls as the input samples per
-symbol rise. The verify windows use the register values.
+symbol rise. The verify windows use the register values. Symbols whose
+matched-filter span holds a blanked sample add nothing to the mean. After
+the first such symbol of a blanking run, the increments of the next 32
+symbols that are not blanked are taken as no lower than zero, because the
+trellises find their phase again over them (same chapter, section 4.7).
+Such a guard starts at most once per 513 symbols.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and

@@ -2005,7 +2005,8 @@ the strobe of a marked symbol and takes the zero error of section 3.1.
    * - Verify window sums, verify tail and hold test parts of the
        controller
      - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
-       increment port
+       increment port. The settling guard of the loss statistic takes
+       ``srch_inc_valid`` ∧ ``srch_inc_blank`` on a port of its own
    * - Trellis lock detector
      - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
        ``vit_metric_sym_id``
@@ -2059,25 +2060,33 @@ cold starts of 37,900 bits).
 
 The loss statistic therefore floors the increments of a settling guard at
 −T (section 4.5). The guard count q and the spacing count r are changed
-by every ``srch_inc_valid`` in TRACK, marked or not, from their values
-before that clock. A marked increment with r at zero starts a guard,
-which sets q to 32 and r to 512. Any other increment lowers q and r by
-one while they are above zero, and an unmarked increment with q above
-zero is guarded. A guard therefore covers the rest of the blank run
-and the unmarked increments that follow it, 32 increments from its first
-mark in all. q and r are cleared by reset and in every clock outside
-TRACK. A guard is started at most once per 512 increments, so repeated
-bursts in a dropout get at most 32 guarded increments in every 512 and
-the loss increments of the others keep their full weight. A guarded
+by every ``srch_inc_valid``, marked or not, in every state, from their
+values before that clock, and are cleared by reset alone. A marked
+increment with r at zero starts a guard, which sets q to 32 and r to 512.
+Any other increment lowers q and r by one while they are above zero, and
+an unmarked increment with q above zero is guarded. Counting the first
+mark as increment 0, the unmarked ones among increments 1 to 32 are
+guarded, and the next guard can start at increment 513. Because the
+counts run outside TRACK as well, a run that ends in VERIFY or LOST just
+before the entry to TRACK still guards the first span. Only the hold
+parts of TRACK use the guard. A guard covers the rest of the blank run
+and what follows it within 32 increments, so a long run leaves fewer
+guarded increments after it: about 19 after a 50-sample burst at 5
+samples per symbol, and 10 after a run of RMAX samples at 4 samples per
+symbol with the half-band in filter mode. Runs closer than 513 increments
+after a guard's start get no guard of their own. Repeated bursts in a
+dropout therefore get at most 32 guarded increments in every 513, and the
+loss increments of the others keep their full weight. A guarded
 increment is still −T whenever x is at or below zero, so a guard slows the
 flag of a dropout but does not stop it. With 40-sample bursts every 12 and
 24 symbols through a 500-symbol dropout (``+TEST=blank_dropout`` at
 9.13 dB, seeds 1 to 6) the flag came at most 35 symbols later than without
 the guard, and at most 229 symbols into the dropout. A guard of 64 cut
 the worst span sum after a burst further but brought one of those flags
-to 260 symbols, past the 256 of the interface specification. With no blank mark in TRACK the
-statistic is the same as without the guard, and so are the false-loss
-rates of section 4.6.
+to 260 symbols, past the 256 of the interface specification. Without blank marks the statistic
+is the same as without the guard, and so are the false-loss rates of
+section 4.6. The late-flag rate of a dropout that meets a guard and the
+false-loss rate of a lock under repeated bursts were not computed.
 
 The lock detectors' windows count values, not ticks, so a window takes
 2^W unmarked values.
