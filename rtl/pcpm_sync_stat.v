@@ -151,8 +151,9 @@ module pcpm_sync_stat (
   // The verify trellises lose their phase over blanked symbols, so for a
   // while after a run their increments say little about the lock. A guarded
   // increment of the hold parts is floored at -T. A guard starts at most
-  // once per GUARD_SPACE increments, so repeated bursts in a dropout cannot
-  // hold a span up.
+  // once per GUARD_SPACE + 1 increments, so repeated bursts in a dropout
+  // cannot hold a span up. The counts run in every state, so a run that
+  // ends just before TRACK still guards the first span.
   reg        [6:0] stat_guard_count;
   reg        [9:0] stat_guard_space;
   reg              stat_floor_s0;
@@ -169,10 +170,7 @@ module pcpm_sync_stat (
       stat_floor_s0       <= 1'b0;
       stat_floor_value_s0 <= {INC_W{1'b0}};
     end else begin
-      if (!ctrl_track) begin
-        stat_guard_count <= 7'd0;
-        stat_guard_space <= 10'd0;
-      end else if (stat_guard_start) begin
+      if (stat_guard_start) begin
         stat_guard_count <= GUARD_LEN;
         stat_guard_space <= GUARD_SPACE;
       end else if (stat_inc_any) begin

@@ -538,7 +538,6 @@ endmodule
 module pcpm_sync_stat_chk (
     input logic              clk,
     input logic              rst_n,
-    input logic              ctrl_track,
     input logic              srch_inc_valid,
     input logic              srch_inc_mark,
     input logic        [6:0] stat_guard_count,
@@ -556,11 +555,6 @@ module pcpm_sync_stat_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       stat_guard_count <= 7'd32 && (stat_guard_count == 7'd0 || stat_guard_space >= 10'd480 + stat_guard_count))
   else $error("settling guard longer than its spacing");
-
-  a_stat_guard_track :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !ctrl_track |=> stat_guard_count == 7'd0 && stat_guard_space == 10'd0)
-  else $error("settling guard kept outside TRACK");
 
   a_stat_mark_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(srch_inc_valid && srch_inc_mark))

@@ -486,10 +486,7 @@ class Sync:
         # Settling guard: an unmarked increment within 64 of the first mark of
         # a run is floored at -T in the hold parts
         floor = False
-        if state != TRACK:
-            self.guard = 0
-            self.guard_space = 0
-        elif inputs.inc is not None:
+        if inputs.inc is not None:
             floor = not inputs.inc_blank and self.guard > 0 and inputs.inc[0] + inputs.inc[1] < 0
             if inputs.inc_blank and self.guard_space == 0:
                 self.guard, self.guard_space = GUARD_LEN, GUARD_SPACE
