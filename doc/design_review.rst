@@ -2597,6 +2597,104 @@ within the time given to the change. The test column names the runs made.
        (``in:dc_gear_shift_change``).
      - none (text)
 
+1.NN Review of the settling guard of the loss statistic
+-------------------------------------------------------
+
+Sections 4.5 and 4.7 of the loops chapter were reviewed from the
+requirements and those sections alone, in the form with a guard of 32
+increments floored at −T and cleared outside TRACK. The reviewer fitted
+clipped Gaussian laws to the increment figures of section 4.6, reproduced
+its late-flag and false-loss figures (5.0e-4 per dropout and 1.9e-11 per
+span), and worked the widths, the flag timing and the timing budget
+through without a fault. The findings and their answers are listed below.
+The test column names the runs made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - BG-1
+     - The guard counts 32 increments from the first mark, so a long run
+       leaves few guarded increments after it (10 after an RMAX run at 4
+       samples per symbol in filter mode), and a settling stretch at −L
+       beyond them can still drop the lock, in the model with 2e-2 per
+       such burst.
+     - blocker
+     - Not fixed. A guard of 32 unmarked increments after the run, and
+       one of 48 increments from the first mark, both skipping their
+       increments, were built and brought two repeated-burst dropout
+       flags (burst period 12, seeds 2 and 5) from 194 and 224 to 260
+       symbols, past the 256 of the interface specification, and read a
+       worse span sum after the traced burst (24,491 against 37,997). The
+       chapter states the reach of the guard. Listed
+       (``sync:guard_reach``).
+     - ``+TEST=blank_dropout`` seeds 1 to 6, ``+TEST=ber +IMPAIR +TRACE_HOLD``
+       seed 14
+   * - BG-2
+     - A guarded noise increment has a positive mean (+0.85 of P' + Q'),
+       so a dropout that meets a guard is flagged late with about 7e-3 in
+       the reviewer's model, above the 0.1% goal.
+     - moderate
+     - Not fixed. Skipping the guarded increments was tried only with the
+       longer guards of BG-1. Measured with the floor: the flags of 12
+       repeated-burst dropouts come at most 35 symbols later and at most
+       229 symbols in. The rate was not computed. Listed
+       (``sync:guard_late_flag``).
+     - ``+TEST=blank_dropout`` periods 12 and 24, seeds 1 to 6
+   * - BG-3
+     - Runs closer than 513 increments after a guard's start get no guard,
+       so bursts every 400 symbols are guarded only every other time.
+     - moderate
+     - The limit is stated in the chapter and in the interface
+       specification. Not changed, because a shorter spacing gives
+       repeated bursts in a dropout more guarded increments. Listed
+       (``sync:guard_reach``).
+     - none (text)
+   * - BG-4
+     - The guard was cleared outside TRACK, so a run that ends just before
+       the entry to TRACK left its settling increments unguarded in the
+       first span.
+     - moderate
+     - Fixed. The counts run in every state and are cleared by reset
+       alone. Only the hold parts of TRACK use them.
+     - ``unit_sync``, ``xcheck_sync``, ``top_badin_loss_idx1_seed14``
+   * - BG-5
+     - No false-loss rate is given for the bad-input channel. A guarded
+       burst still makes a span negative with about 1e-9, which at a burst
+       every 5,000 symbols at 28.75 Msym/s gives 0.1 to 0.2 false losses
+       per hour, and a lock at twice the clean BER is weaker than the
+       locks of section 4.6.
+     - moderate
+     - Not fixed. The chapter states that the rate was not computed.
+       Listed (``sync:guard_false_rate``).
+     - none
+   * - BG-6
+     - The consumer table gave the controller only the masked increment
+       strobe, from which no guard can start.
+     - minor
+     - Fixed in the text. The design already took the marked strobe on a
+       port of its own (``srch_inc_mark``).
+     - ``top_badin_loss_idx1_seed14``
+   * - BG-7
+     - The guard length read as 32 or 33 increments, depending on which q
+       is read.
+     - minor
+     - Fixed in the text: the unmarked increments among 1 to 32 after the
+       first mark are guarded, and the next guard can start at increment
+       513. The checker asserts the spacing.
+     - ``unit_sync``
+   * - BG-8
+     - The loss-of-lock section of the interface specification did not
+       describe marked or guarded increments.
+     - minor
+     - Fixed in the text.
+     - none (text)
+
 2. Status
 =========
 
