@@ -1480,7 +1480,10 @@ thresholds and k' the delayed ``reg_hold_level`` of section 4.9, each
 increment x = ``srch_peak_inc`` + ``srch_res_inc`` is clipped to ±L,
 L = 4·(P' + Q'), and the level T = ⌊k'·(P' + Q')/16⌋ is taken off, so the
 loss increment is min(max(x, −L), L) − T. A value of x exactly at a limit
-gives the same increment clipped or not. For an increment whose
+gives the same increment clipped or not. In the settling guard after a
+blank run (section 4.7) the lower limit is 0 instead of −L, so a guarded
+increment is min(max(x, 0), L) − T and never falls below −T. The verify
+windows and the verify tail always take the unguarded increment. For an increment whose
 ``srch_inc_valid`` comes in clock c, L and T are formed from P', Q' and k'
 of clock c − 2, and so from ``reg_verify_peak``, ``reg_verify_res``,
 ``reg_hold_level`` and the scale s of clock c − 5. Every increment keeps
@@ -2017,7 +2020,8 @@ the strobe of a marked symbol and takes the zero error of section 3.1.
    * - Verify window sums, verify tail and hold test parts of the
        controller
      - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
-       increment port
+       increment port. The settling guard of the loss statistic takes
+       ``srch_inc_valid`` ∧ ``srch_inc_blank`` on a port of its own
    * - Trellis lock detector
      - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
        ``vit_metric_sym_id``
@@ -2051,8 +2055,56 @@ symbols alone.
 
 Branch metrics, the trellis, the tentative decisions, the search dwells of
 SEARCH and FINE, the hypothesis resolver and the symbol ticks take every
-symbol, marked or not. The lock detectors' windows count values, not
-ticks, so a window takes 2^W unmarked values.
+symbol, marked or not.
+
+The verify trellises take the blanked symbols as well. A blanked stretch
+gives every branch the same metric, so each trellis spreads its best
+metric over all its states and has to find the phase again once the
+signal returns. For 10 to 30 symbols after the stretch the centre trellis
+then grows no faster than its frequency neighbours and the other
+hypothesis, and single increments often reach −L, although the carrier
+and timing loops hold. Over 36 bursts of the bad-input channel at the
+float 1e-3 points (``+TEST=ber +IMPAIR +TRACE_HOLD``, pairs {5/16,6/16} and
+{9/16,10/16} on seeds 1 to 3, pair {4/16,5/16} on seed 1, pair {5/16,6/16}
+on seed 14) the 20 increments after the blank run had a mean of about 360,
+against about 1,500 before the bursts. In a few bursts the increments sat
+at −L for tens of symbols and took more than half of the usual span sum,
+and a weak stretch of noise in the same span then flagged a false loss with
+every lock flag set (pair {5/16,6/16}, 7.87 dB, seed 14, one loss in 96
+cold starts of 37,900 bits).
+
+The loss statistic therefore floors the increments of a settling guard at
+−T (section 4.5). The guard count q and the spacing count r are changed
+by every ``srch_inc_valid``, marked or not, in every state, from their
+values before that clock, and are cleared by reset alone. A marked
+increment with r at zero starts a guard, which sets q to 32 and r to 512.
+Any other increment lowers q and r by one while they are above zero, and
+an unmarked increment with q above zero is guarded. Counting the first
+mark as increment 0, the unmarked ones among increments 1 to 32 are
+guarded, and the next guard can start at increment 513. Because the
+counts run outside TRACK as well, a run that ends in VERIFY or LOST just
+before the entry to TRACK still guards the first span. Only the hold
+parts of TRACK use the guard. A guard covers the rest of the blank run
+and what follows it within 32 increments, so a long run leaves fewer
+guarded increments after it: about 19 after a 50-sample burst at 5
+samples per symbol, and 10 after a run of RMAX samples at 4 samples per
+symbol with the half-band in filter mode. Runs closer than 513 increments
+after a guard's start get no guard of their own. Repeated bursts in a
+dropout therefore get at most 32 guarded increments in every 513, and the
+loss increments of the others keep their full weight. A guarded
+increment is still −T whenever x is at or below zero, so a guard slows the
+flag of a dropout but does not stop it. With 40-sample bursts every 12 and
+24 symbols through a 500-symbol dropout (``+TEST=blank_dropout`` at
+9.13 dB, seeds 1 to 6) the flag came at most 35 symbols later than without
+the guard, and at most 229 symbols into the dropout. A guard of 64 cut
+the worst span sum after a burst further but brought one of those flags
+to 260 symbols, past the 256 of the interface specification. Without blank marks the statistic
+is the same as without the guard, and so are the false-loss rates of
+section 4.6. The late-flag rate of a dropout that meets a guard and the
+false-loss rate of a lock under repeated bursts were not computed.
+
+The lock detectors' windows count values, not ticks, so a window takes
+2^W unmarked values.
 
 4.8 Timing integrator mean
 --------------------------
