@@ -1346,13 +1346,55 @@ without a frame. ``make acq-trials`` (sets threshold and cold30, 240
 trials) took no step and framed every trial, with the same frame lock
 times as before the step.
 
-*Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
-off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
-the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of
-±Rs/64 was not built. After the timing steps a third attempt would start
-after the window of the second step, at least 4,310 symbols after the
-enable, and its frame lock would come after 6,150 symbols. Placed ahead
-of the timing steps it would push the early point, the case seen at the
-top level, past the bound. A step of Rs/64 from 2.34% also leaves 0.78%
-of Rs, outside the ±0.7% that the fine search corrects. These ends stay
-open items (Known issues, ``acq:fill_ambiguity``).
+*Frequency.* A round on the fill can also end at a carrier error of a
+whole multiple of Rs/128, and the timing steps do not move it. The
+controller then takes one frequency step instead of the first step due,
+by the alias it reads from the survivor phase (loops chapter, section
+5.10). The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
+step, entered TRACK at the errors in the table below (one figure per
+TRACK entry), and each matched e = c − V of the decided stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Row
+     - Channel (% of Rs)
+     - Error e (Rs/128)
+     - Survivor phase advance V over 8 symbols
+   * - ``accept_cold_fill_bound_idx0``
+     - 0
+     - +3, +3
+     - 3
+   * - ``accept_cold_fill_bound_idx0_n1p9``
+     - −1.9
+     - +3, +5, +5
+     - 3, 1
+   * - ``accept_cold_fill_bound_idx0_p0p7``
+     - +0.7
+     - −3, −3
+     - 9
+   * - ``accept_cold_fill_bound_idx0_p1p9``
+     - +1.9
+     - −5, −5
+     - 11
+   * - ``accept_cold_fill_bound_idx1_n1p9``
+     - −1.9
+     - +6, +6, +6
+     - 12
+   * - ``accept_cold_fill_bound_idx1_p1p9``
+     - +1.9
+     - −2, −2, −2
+     - 4
+
+The rows that framed held V = c (6 for pair {4/16,5/16}, 2 for
+{5/16,6/16}). A frequency step takes the place of the first timing step
+of the bound above and lasts 16 symbols, so a lock held only by the alias
+frames within W + 26 + max(768, h + ⌈(3F + S − 1)/2⌉) = 2,330 symbols of
+its entry to TRACK, by symbol 3,664 after a first TRACK at symbol 1,334
+as in these rows. A lock that is off in
+both frequency and timing takes the frequency step and then the timing
+steps, and its bound is that of the table plus one TRACK window, W + 26
++ 512 symbols, which exceeds 4,594 (Known issues,
+``acq:fill_step_late``).

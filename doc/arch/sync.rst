@@ -116,6 +116,10 @@ interfaces document.
      - in
      - 1
      - Blank mark of the decided correlations (section 4.7)
+   * - ``mf_dec_valid``, ``mf_dec_phase``
+     - in
+     - 1, 4
+     - Survivor phase of the decided pair in 1/16 cycle (section 5.10)
    * - ``ssp_rot_valid``, ``ssp_rot_sym_id``, ``ssp_rot_blank``
      - in
      - 1, 8, 1
@@ -2758,6 +2762,53 @@ next entry to SEARCH. Software that runs such a link clears TIM_INFO
 ``[12]`` to avoid that one step. On a framed link a lock that matches a
 pattern within W keeps ``fs_hunt_long`` low, and its first frame lock
 ends the steps of the round.
+
+5.10 Frequency step
+-------------------
+
+On the fill (+1, +3, −1, −3) the link can also reach TRACK at a carrier
+error that is a whole multiple of Rs/128, where the trellis explains the
+extra turn of the carrier by a decided stream of period eight that is
+not the fill. Every lock flag stays high and no sync pattern comes. The
+error can be read from the decisions, so a step that is due (section
+5.8) moves the NCO to the channel when the decisions show such an alias,
+and moves the timing otherwise.
+
+*Alias measure.* On every ``mf_dec_valid`` in TRACK the controller keeps
+the last nine survivor phases P(n) of ``mf_dec_phase`` and forms the
+advance V(n) = P(n) − P(n−8) modulo 16. A run count, cleared on every
+entry to TRACK and on every strobe whose V differs from the one before,
+counts the strobes with an unchanged V up to 64. The decided stream has
+period eight exactly when V holds still, so a random payload never
+reaches the count. With the trellis phase tilted as in the trellis
+chapter, the fill at the channel's frequency gives V = c, with c = 6, 2
+and 2 for pairs {4/16,5/16}, {5/16,6/16} and {9/16,10/16} (6(k_a + k_b)
+modulo 16), and a carrier error of e·Rs/128 gives V = c − e. The alias
+is e = c − V taken as a signed number from −8 to +7.
+
+*Decision.* When a step is due, the run count is 64 and e is not zero,
+the step is a frequency step. Otherwise it is a timing step as in section
+5.8. A frequency step is taken at most once per round and is not counted
+in k, so the two timing steps remain for the next TRACK. The end of the
+steps of a round (a frame lock, PN sync or a skipped second step) also
+ends the frequency step.
+
+*Loads.* In the first clock of STEP the controller raises
+``sync_freq_load`` with ``nco_freq`` − e·2^23, which is e·Rs/128 at the
+NCO's scale, and sets A to the same word. The timing integrator is loaded
+with B and the Farrow step is left nominal, so the timing does not move,
+and the move S of section 5.8 is not summed. STEP then lasts 16 ticks, for
+the carrier phase loop to settle on the new word, and goes to PLL as
+after a timing step, keeping ``sync_hyp_sel``. The word is formed in one
+registered stage from ``nco_freq`` as it stood on the decision.
+
+*Gate.* The run count uses only decisions of TRACK, and the step needs
+``fs_hunt_long`` like a timing step, so a payload of period eight whose
+own turn is not zero (for example 0x02) and that frames at the right
+frequency is never moved. Such a payload held at a false timing point
+would be moved by e and fail its next VERIFY or TRACK, which costs a
+round and cannot deliver a wrong byte, because frame sync has not found a
+pattern.
 
 6. Reset
 ========
