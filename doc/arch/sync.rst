@@ -2796,11 +2796,19 @@ ends the frequency step.
 *Loads.* In the first clock of STEP the controller raises
 ``sync_freq_load`` with ``nco_freq`` − e·2^23, which is e·Rs/128 at the
 NCO's scale, and sets A to the same word. The timing integrator is loaded
-with B and the Farrow step is left nominal, so the timing does not move,
-and the move S of section 5.8 is not summed. STEP then lasts 16 ticks, for
-the carrier phase loop to settle on the new word, and goes to PLL as
-after a timing step, keeping ``sync_hyp_sel``. The word is formed in one
-registered stage from ``nco_freq`` as it stood on the decision.
+with B, so the correction holds and the timing does not move. STEP then
+lasts 16 ticks, for the carrier phase loop to settle on the new word, and
+goes to PLL as after a timing step. The word is formed in one registered
+stage from ``nco_freq`` a clock before the decision.
+
+*Hypothesis.* The entry to a frequency step inverts ``sync_hyp_sel``. At
+every alias of the table in the acquisition chapter, section 10.6, the
+trellis had fitted the other index phase, and after the step the resolver
+read against the kept one in every VERIFY. The first resolver report that
+comes after STEP was summed partly at the alias and would switch the
+hypothesis back in PLL, so it is dropped, for the switch and for the
+resolver flag. A wrong inversion is corrected by the switch of PLL and
+VERIFY from the reports after it.
 
 *Gate.* The run count uses only decisions of TRACK, and the step needs
 ``fs_hunt_long`` like a timing step, so a payload of period eight whose
