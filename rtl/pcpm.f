@@ -33,6 +33,7 @@ rtl/pcpm_ssp_dec.v
 rtl/pcpm_ssp_rot.v
 rtl/pcpm_sync.v
 rtl/pcpm_sync_freq.v
+rtl/pcpm_sync_alias.v
 rtl/pcpm_sync_amp.v
 rtl/pcpm_sync_stat.v
 rtl/pcpm_sync_ctrl.v

@@ -53,6 +53,8 @@ module pcpm_sync (
     input  wire [17:0] ssp_yl_re,
     input  wire [17:0] ssp_yl_im,
     input  wire        ssp_dec_blank,
+    input  wire        mf_dec_valid,
+    input  wire [ 3:0] mf_dec_phase,
     input  wire        ssp_srch_valid,
     input  wire        ssp_rot_valid,
     // The upper tag bits are read only by the bound checker
@@ -390,6 +392,23 @@ module pcpm_sync (
   );
 
   // ==========================================================================
+  // Carrier alias of the decided stream
+  // ==========================================================================
+  wire       sync_alias_seen;
+  wire [3:0] sync_alias_error;
+
+  pcpm_sync_alias u_alias (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_index_pair(reg_index_pair),
+      .alias_run     (sync_state == PCPM_ACQ_TRACK),
+      .mf_dec_valid  (mf_dec_valid),
+      .mf_dec_phase  (mf_dec_phase),
+      .alias_seen    (sync_alias_seen),
+      .alias_error   (sync_alias_error)
+  );
+
+  // ==========================================================================
   // Acquisition controller
   // ==========================================================================
   pcpm_sync_ctrl u_ctrl (
@@ -425,6 +444,8 @@ module pcpm_sync (
       .fs_hunt_long       (fs_hunt_long),
       .fs_frame_locked    (fs_frame_locked),
       .qm_pn_sync         (qm_pn_sync),
+      .alias_seen         (sync_alias_seen),
+      .alias_error        (sync_alias_error),
       .ctrl_tim_corr      (sync_timing_corr),
       .vit_res_valid      (sync_res_kept),
       .vit_res_winner     (vit_res_winner),

@@ -37,6 +37,8 @@ module pcpm_sync_ctrl (
     input  wire        fs_hunt_long,
     input  wire        fs_frame_locked,
     input  wire        qm_pn_sync,
+    input  wire        alias_seen,
+    input  wire [ 3:0] alias_error,
     input  wire [25:0] ctrl_tim_corr,
     input  wire        vit_res_valid,
     input  wire        vit_res_winner,
@@ -93,6 +95,7 @@ module pcpm_sync_ctrl (
   localparam [1:0] STEP_MAX = 2'd2;
   localparam [15:0] STEP_LATE_TICKS = 16'd96;
   localparam [15:0] STEP_EARLY_LIMIT = 16'd320;
+  localparam [15:0] STEP_FREQ_TICKS = 16'd16;
 
   // ==========================================================================
   // Resolver report
@@ -122,7 +125,11 @@ module pcpm_sync_ctrl (
     end
   end
 
-  wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1;
+  // The first report after a frequency step was summed partly at the alias,
+  // where the other hypothesis fits, so it is dropped
+  reg                      ctrl_res_stale;
+
+  wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1 & ~ctrl_res_stale;
 
   // ==========================================================================
   // Symbol tick and search result
@@ -179,6 +186,8 @@ module pcpm_sync_ctrl (
   reg                      ctrl_step_off;
   reg                      ctrl_step_near;
   reg                      ctrl_step_reached;
+  reg                      ctrl_step_freq;
+  reg                      ctrl_freq_stepped;
 
   wire                     ctrl_restart = reg_acq_restart | reg_commit_acq;
 
@@ -194,7 +203,11 @@ module pcpm_sync_ctrl (
       PCPM_ACQ_PLL: ctrl_dwell = reg_pll_dwell;
       PCPM_ACQ_VERIFY: ctrl_dwell = reg_verify_win;
       PCPM_ACQ_LOST: ctrl_dwell = reg_lost_win;
-      PCPM_ACQ_STEP: ctrl_dwell = ctrl_step_late ? STEP_LATE_TICKS : STEP_EARLY_LIMIT;
+      PCPM_ACQ_STEP: begin
+        if (ctrl_step_freq) ctrl_dwell = STEP_FREQ_TICKS;
+        else if (ctrl_step_late) ctrl_dwell = STEP_LATE_TICKS;
+        else ctrl_dwell = STEP_EARLY_LIMIT;
+      end
       default: ctrl_dwell = 16'd0;
     endcase
   end
@@ -212,8 +225,11 @@ module pcpm_sync_ctrl (
   wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
+  // A decided stream that shows a carrier alias takes a frequency step first
+  wire ctrl_freq_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
+                     & ~ctrl_freq_stepped & alias_seen;
   // A lock that the first step left where it was is not at a false point
-  wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near;
+  wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near & ~ctrl_freq_due;
 
   // Search pick, ties keep the earlier phase
   wire ctrl_pick_better = (ctrl_srch_index == 2'd0) | (ctrl_done_contrast > ctrl_best);
@@ -254,10 +270,11 @@ module pcpm_sync_ctrl (
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
-          else if (ctrl_step_due && !ctrl_step_skip) ctrl_state_next = PCPM_ACQ_STEP;
+          else if (ctrl_freq_due || (ctrl_step_due && !ctrl_step_skip))
+            ctrl_state_next = PCPM_ACQ_STEP;
         end
         PCPM_ACQ_STEP: begin
-          if (ctrl_dwell_end || (ctrl_tick && !ctrl_step_late && ctrl_step_reached))
+          if (ctrl_dwell_end || (ctrl_tick && !ctrl_step_freq && !ctrl_step_late && ctrl_step_reached))
             ctrl_state_next = PCPM_ACQ_PLL;
         end
         PCPM_ACQ_LOST: begin
@@ -386,24 +403,46 @@ module pcpm_sync_ctrl (
   end
 
   // ==========================================================================
-  // Timing step
+  // Timing and frequency steps
   // ==========================================================================
   wire ctrl_enter_step = ctrl_change & (ctrl_state_next == PCPM_ACQ_STEP);
+  wire ctrl_enter_freq = ctrl_enter_step & ctrl_freq_due;
+  wire ctrl_enter_tstep = ctrl_enter_step & ~ctrl_freq_due;
   wire ctrl_leave_step = ctrl_change & (ctrl_state == PCPM_ACQ_STEP)
                        & (ctrl_state_next == PCPM_ACQ_PLL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_res_stale <= 1'b0;
+    end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
+      ctrl_res_stale <= 1'b0;
+    end else if (ctrl_enter_freq) begin
+      ctrl_res_stale <= 1'b1;
+    end else if (ctrl_res_valid_s1 && ctrl_state != PCPM_ACQ_STEP) begin
+      ctrl_res_stale <= 1'b0;
+    end
+  end
 
   // Steps of the round. A frame lock, PN sync or a skipped second step ends
   // them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_step_count <= 2'd0;
-      ctrl_step_late  <= 1'b1;
-      ctrl_step_off   <= 1'b0;
+      ctrl_step_count   <= 2'd0;
+      ctrl_step_late    <= 1'b1;
+      ctrl_step_off     <= 1'b0;
+      ctrl_step_freq    <= 1'b0;
+      ctrl_freq_stepped <= 1'b0;
     end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
-      ctrl_step_count <= 2'd0;
-      ctrl_step_off   <= 1'b0;
+      ctrl_step_count   <= 2'd0;
+      ctrl_step_off     <= 1'b0;
+      ctrl_step_freq    <= 1'b0;
+      ctrl_freq_stepped <= 1'b0;
     end else begin
-      if (ctrl_enter_step) begin
+      if (ctrl_enter_freq) begin
+        ctrl_step_freq    <= 1'b1;
+        ctrl_freq_stepped <= 1'b1;
+      end else if (ctrl_enter_tstep) begin
+        ctrl_step_freq  <= 1'b0;
         ctrl_step_count <= ctrl_step_count + 2'd1;
         ctrl_step_late  <= ctrl_step_count == 2'd0;
       end
@@ -475,7 +514,7 @@ module pcpm_sync_ctrl (
     ctrl_step_target_neg  <= {MOVE_W{1'b0}} - ctrl_step_target;
 
     ctrl_step_diff       <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_step_ref[TIM_W-1], ctrl_step_ref};
-    if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+    if (ctrl_enter_tstep && ctrl_step_count == 2'd0) begin
       ctrl_step_ref <= ctrl_step_mean_s2;
       ctrl_step_hyp <= sync_hyp_sel;
     end
@@ -487,7 +526,7 @@ module pcpm_sync_ctrl (
       ctrl_step_near    <= 1'b0;
       ctrl_step_reached <= 1'b0;
     end else begin
-      if (ctrl_enter_step && ctrl_step_count == 2'd0) begin
+      if (ctrl_enter_tstep && ctrl_step_count == 2'd0) begin
         ctrl_step_move <= {MOVE_W{1'b0}};
       end else if (ctrl_tick) begin
         ctrl_step_move <= ctrl_step_move + {{(MOVE_W - TIM_W - 1) {ctrl_step_diff[TIM_W]}}, ctrl_step_diff};
@@ -528,6 +567,13 @@ module pcpm_sync_ctrl (
     ctrl_coarse_word <= {{11{ctrl_coarse_prod[20]}}, ctrl_coarse_prod} <<< 13;
     ctrl_fine_prod   <= ctrl_fine_factor * $signed({1'b0, reg_fine_step});
     ctrl_fine_word   <= ctrl_coarse_word + ({{11{ctrl_fine_prod[20]}}, ctrl_fine_prod} <<< 14);
+  end
+
+  // Frequency step word, the NCO less e Rs/128 (2^23 at 4 samples per symbol)
+  reg signed [31:0] ctrl_freq_step_word;
+
+  always @(posedge clk) begin
+    ctrl_freq_step_word <= nco_freq - {{5{alias_error[3]}}, alias_error, 23'd0};
   end
 
   // ==========================================================================
@@ -590,7 +636,9 @@ module pcpm_sync_ctrl (
       // found in it is therefore inverted.
       if (ctrl_state == PCPM_ACQ_SEARCH && ctrl_state_next == PCPM_ACQ_FINE) begin
         sync_hyp_sel <= ctrl_best_hyp ^ (ctrl_best_phase != LAST_DWELL);
-      end else if (ctrl_enter_step && ctrl_step_count == 2'd1) begin
+      end else if (ctrl_enter_freq) begin
+        sync_hyp_sel <= ~sync_hyp_sel;
+      end else if (ctrl_enter_tstep && ctrl_step_count == 2'd1) begin
         // The second step returns to the symbols of the first one
         sync_hyp_sel <= ctrl_step_hyp;
       end else if (ctrl_hyp_switch) begin
@@ -621,8 +669,9 @@ module pcpm_sync_ctrl (
       .nco_freq(nco_freq),
       .ctrl_tim_int(ctrl_tim_int),
       .ctrl_tick(ctrl_tick),
-      .ctrl_fine_load((ctrl_state == PCPM_ACQ_FINE) & (ctrl_state_next == PCPM_ACQ_PLL)),
-      .ctrl_fine_word(ctrl_fine_word),
+      .ctrl_fine_load(((ctrl_state == PCPM_ACQ_FINE) & (ctrl_state_next == PCPM_ACQ_PLL))
+                      | ctrl_enter_freq),
+      .ctrl_fine_word(ctrl_enter_freq ? ctrl_freq_step_word : ctrl_fine_word),
       .ctrl_avg_run     ((ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY)
                          | (ctrl_state == PCPM_ACQ_LOST)),
       .ctrl_verify_start(ctrl_verify_start),
@@ -701,8 +750,10 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_fine) sync_srch_mode <= GRID_FINE;
       else if (ctrl_search_stop) sync_srch_mode <= GRID_OFF;
       else if (ctrl_leave_fine || ctrl_hyp_switch || ctrl_leave_step) sync_srch_mode <= GRID_VERIFY;
-      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_track | ctrl_enter_lost;
+      sync_freq_load <= ctrl_enter_fine | ctrl_leave_fine | ctrl_enter_track | ctrl_enter_lost
+                      | ctrl_enter_freq;
       if (ctrl_enter_fine) sync_freq_word <= ctrl_coarse_word;
+      else if (ctrl_enter_freq) sync_freq_word <= ctrl_freq_step_word;
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
       else if (ctrl_enter_track) sync_freq_word <= ctrl_freq_mean;
       else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist4;
@@ -720,6 +771,7 @@ module pcpm_sync_ctrl (
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
       ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
       if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist4;
+      else if (ctrl_enter_freq) ctrl_tim_load_value <= ctrl_step_mean_s2;
       else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
       else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;

@@ -652,6 +652,8 @@ module pcpm_top #(
       .ssp_yl_re         (ssp_yl_re),
       .ssp_yl_im         (ssp_yl_im),
       .ssp_dec_blank     (ssp_dec_blank),
+      .mf_dec_valid      (mf_dec_valid),
+      .mf_dec_phase      (mf_dec_phase),
       .ssp_srch_valid    (ssp_srch_valid),
       .ssp_rot_valid     (ssp_rot_valid),
       .ssp_rot_sym_id    (ssp_rot_sym_id),

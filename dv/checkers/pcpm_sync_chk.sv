@@ -65,8 +65,15 @@ module pcpm_sync_chk (
   a_step_outputs :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_state == STEP |-> sync_pll_en && !sync_out_en && !sync_lost && !sync_freq_load)
+      sync_state == STEP |-> sync_pll_en && !sync_out_en && !sync_lost)
   else $error("controls of STEP");
+
+  // A frequency step loads the NCO in the first clock of STEP only
+  a_step_freq_load :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+      sync_state == STEP && sync_freq_load |-> $past(sync_state) == TRACK)
+  else $error("frequency load in STEP after its first clock");
 
   a_verify_not_pll :
   assert property (@(posedge clk) disable iff (!rst_n) sync_state == VERIFY |=> sync_state != PLL)
@@ -80,8 +87,9 @@ module pcpm_sync_chk (
   a_freq_load :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      sync_freq_load |-> sync_state == FINE || sync_state == PLL || sync_ev_lock || sync_ev_lost)
-  else $error("frequency load outside the search and the entries to TRACK and LOST");
+      sync_freq_load |-> sync_state == FINE || sync_state == PLL || sync_state == STEP
+                         || sync_ev_lock || sync_ev_lost)
+  else $error("frequency load outside the search, STEP and the entries to TRACK and LOST");
 
   a_slip_in_search :
   assert property (@(posedge clk) disable iff (!rst_n) sync_slip |-> sync_state == SEARCH)

@@ -4,6 +4,7 @@ rtl/pcpm_sync_ted.v
 rtl/pcpm_sync_tloop.v
 rtl/pcpm_sync_lock.v
 rtl/pcpm_sync_freq.v
+rtl/pcpm_sync_alias.v
 rtl/pcpm_sync_amp.v
 rtl/pcpm_sync_stat.v
 rtl/pcpm_sync_ctrl.v

@@ -116,6 +116,8 @@ module tb_x_sync;
 
   // blank marks
   logic        ssp_dec_blank = 1'b0;
+  logic        mf_dec_valid = 1'b0;
+  logic [ 3:0] mf_dec_phase = 4'd0;
   logic        ssp_rot_valid = 1'b0;
   logic [ 7:0] ssp_rot_sym_id = '0;
   logic        ssp_rot_blank = 1'b0;

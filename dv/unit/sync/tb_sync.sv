@@ -193,6 +193,8 @@ module tb_sync;
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
       .ssp_dec_blank    (ssp_dec_blank),
+      .mf_dec_valid     (1'b0),
+      .mf_dec_phase     (4'd0),
       .ssp_srch_valid   (ssp_srch_valid),
       .ssp_rot_valid    (ssp_rot_valid),
       .ssp_rot_sym_id   (ssp_rot_sym_id),

@@ -1,0 +1,87 @@
+// ============================================================================
+// pcpm_sync_alias.v : carrier alias of a period-eight decided stream
+// ============================================================================
+
+`default_nettype none
+
+module pcpm_sync_alias (
+    input  wire       clk,
+    input  wire       rst_n,
+    input  wire [1:0] reg_index_pair,
+    input  wire       alias_run,
+    input  wire       mf_dec_valid,
+    input  wire [3:0] mf_dec_phase,
+    output reg        alias_seen,
+    output reg  [3:0] alias_error
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam integer RUN_W = 7;
+  localparam [RUN_W-1:0] RUN_FULL = 7'd64;
+
+  // Advance of the fill at the channel's frequency, 6 (k_a + k_b) mod 16
+  localparam [3:0] FILL_ADVANCE_PAIR0 = 4'd6;
+  localparam [3:0] FILL_ADVANCE_PAIR12 = 4'd2;
+
+  reg [3:0] alias_fill_advance;
+
+  always @* begin
+    case (reg_index_pair)
+      2'd1, 2'd2: alias_fill_advance = FILL_ADVANCE_PAIR12;
+      default:    alias_fill_advance = FILL_ADVANCE_PAIR0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Phase history and advance over eight strobes
+  // ==========================================================================
+  reg [31:0] alias_history;
+  reg        alias_valid_s0;
+  reg [ 3:0] alias_advance_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alias_history    <= 32'd0;
+      alias_valid_s0   <= 1'b0;
+      alias_advance_s0 <= 4'd0;
+    end else begin
+      alias_valid_s0 <= mf_dec_valid & alias_run;
+      if (mf_dec_valid) begin
+        alias_history    <= {alias_history[27:0], mf_dec_phase};
+        alias_advance_s0 <= mf_dec_phase - alias_history[31:28];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Run of an unchanged advance
+  // ==========================================================================
+  reg [RUN_W-1:0] alias_run_count;
+  reg [      3:0] alias_advance_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alias_run_count    <= {RUN_W{1'b0}};
+      alias_advance_last <= 4'd0;
+      alias_seen         <= 1'b0;
+      alias_error        <= 4'd0;
+    end else begin
+      if (!alias_run) begin
+        alias_run_count <= {RUN_W{1'b0}};
+      end else if (alias_valid_s0) begin
+        alias_advance_last <= alias_advance_s0;
+        if (alias_advance_s0 != alias_advance_last) alias_run_count <= {RUN_W{1'b0}};
+        else if (alias_run_count != RUN_FULL) alias_run_count <= alias_run_count + 1'b1;
+      end
+
+      alias_error <= alias_fill_advance - alias_advance_last;
+      alias_seen  <= alias_run & (alias_run_count == RUN_FULL)
+                   & (alias_fill_advance != alias_advance_last);
+    end
+  end
+
+endmodule
+
+`default_nettype wire
