@@ -2710,7 +2710,10 @@ TRACK or SEARCH. VERIFY after a step allows its own one restart, because
 every state change clears the restart of section 5.6. The outputs of STEP
 are those of LOST with ``sync_lost`` low, so the carrier phase loop runs
 on a held frequency. The lock detectors are not cleared, and resolver
-reports do not switch the hypothesis in STEP.
+reports do not switch the hypothesis in STEP. The first report that
+comes after STEP was summed partly before the step and is dropped, for
+the switch and for the resolver flag, so only reports of the new timing
+can switch the hypothesis in the PLL that follows.
 
 *Move.* From the first clock of the first step the controller sums, once
 per tick, the correction ``sync_timing_corr`` less the B of the first
@@ -2804,11 +2807,11 @@ stage from ``nco_freq`` a clock before the decision.
 *Hypothesis.* The entry to a frequency step inverts ``sync_hyp_sel``. At
 every alias of the table in the acquisition chapter, section 10.6, the
 trellis had fitted the other index phase, and after the step the resolver
-read against the kept one in every VERIFY. The first resolver report that
-comes after STEP was summed partly at the alias and would switch the
-hypothesis back in PLL, so it is dropped, for the switch and for the
-resolver flag. A wrong inversion is corrected by the switch of PLL and
-VERIFY from the reports after it.
+read against the kept one in every VERIFY. The first report after STEP
+is dropped as after a timing step (section 5.8), because it was summed
+partly at the alias and would switch the hypothesis back. A wrong
+inversion is corrected by the switch of PLL and VERIFY from the reports
+after it.
 
 *Gate.* The run count uses only decisions of TRACK, and the step needs
 ``fs_hunt_long`` like a timing step, so a payload of period eight whose
