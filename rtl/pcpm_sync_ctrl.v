@@ -125,8 +125,8 @@ module pcpm_sync_ctrl (
     end
   end
 
-  // The first report after a frequency step was summed partly at the alias,
-  // where the other hypothesis fits, so it is dropped
+  // The first report after STEP was summed partly before the step, so it is
+  // dropped
   reg                      ctrl_res_stale;
 
   wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1 & ~ctrl_res_stale;
@@ -416,7 +416,7 @@ module pcpm_sync_ctrl (
       ctrl_res_stale <= 1'b0;
     end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
       ctrl_res_stale <= 1'b0;
-    end else if (ctrl_enter_freq) begin
+    end else if (ctrl_enter_step) begin
       ctrl_res_stale <= 1'b1;
     end else if (ctrl_res_valid_s1 && ctrl_state != PCPM_ACQ_STEP) begin
       ctrl_res_stale <= 1'b0;
