@@ -56,15 +56,26 @@ module pcpm_sync_alias (
   end
 
   // ==========================================================================
-  // Run of an unchanged advance
+  // Run of an unchanged advance and latched alias
   // ==========================================================================
+  // The latch keeps the error of the last full run of the TRACK, because a
+  // sync pattern clears the run shortly before frame search gives up.
   reg [RUN_W-1:0] alias_run_count;
   reg [      3:0] alias_advance_last;
+  reg             alias_run_full_s1;
+  reg [      3:0] alias_error_s1;
+
+  // Errors beyond 6 Rs/128 are outside the traced aliases, and +8 cannot be
+  // told from -8
+  wire            alias_error_near = (alias_error_s1 != 4'd0) & (alias_error_s1 != 4'd7)
+                                   & (alias_error_s1 != 4'd8) & (alias_error_s1 != 4'd9);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alias_run_count    <= {RUN_W{1'b0}};
       alias_advance_last <= 4'd0;
+      alias_run_full_s1  <= 1'b0;
+      alias_error_s1     <= 4'd0;
       alias_seen         <= 1'b0;
       alias_error        <= 4'd0;
     end else begin
@@ -76,9 +87,16 @@ module pcpm_sync_alias (
         else if (alias_run_count != RUN_FULL) alias_run_count <= alias_run_count + 1'b1;
       end
 
-      alias_error <= alias_fill_advance - alias_advance_last;
-      alias_seen  <= alias_run & (alias_run_count == RUN_FULL)
-                   & (alias_fill_advance != alias_advance_last);
+      alias_run_full_s1 <= alias_run & (alias_run_count == RUN_FULL);
+      alias_error_s1    <= alias_fill_advance - alias_advance_last;
+
+      if (!alias_run) begin
+        alias_seen  <= 1'b0;
+        alias_error <= 4'd0;
+      end else if (alias_run_full_s1) begin
+        alias_seen  <= alias_error_near;
+        alias_error <= alias_error_s1;
+      end
     end
   end
 

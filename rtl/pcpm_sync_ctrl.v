@@ -188,6 +188,7 @@ module pcpm_sync_ctrl (
   reg                      ctrl_step_reached;
   reg                      ctrl_step_freq;
   reg                      ctrl_freq_stepped;
+  reg                      ctrl_data_seen;
 
   wire                     ctrl_restart = reg_acq_restart | reg_commit_acq;
 
@@ -226,7 +227,8 @@ module pcpm_sync_ctrl (
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
   // A decided stream that shows a carrier alias takes a frequency step first
-  wire ctrl_freq_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
+  // A skipped second step does not end it, a lock that framed does
+  wire ctrl_freq_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_data_seen
                      & ~ctrl_freq_stepped & alias_seen;
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near & ~ctrl_freq_due;
@@ -432,12 +434,15 @@ module pcpm_sync_ctrl (
       ctrl_step_off     <= 1'b0;
       ctrl_step_freq    <= 1'b0;
       ctrl_freq_stepped <= 1'b0;
+      ctrl_data_seen    <= 1'b0;
     end else if ((ctrl_state_next == PCPM_ACQ_IDLE) || ctrl_enter_search) begin
       ctrl_step_count   <= 2'd0;
       ctrl_step_off     <= 1'b0;
       ctrl_step_freq    <= 1'b0;
       ctrl_freq_stepped <= 1'b0;
+      ctrl_data_seen    <= 1'b0;
     end else begin
+      if (ctrl_data_locked) ctrl_data_seen <= 1'b1;
       if (ctrl_enter_freq) begin
         ctrl_step_freq    <= 1'b1;
         ctrl_freq_stepped <= 1'b1;
@@ -514,9 +519,13 @@ module pcpm_sync_ctrl (
     ctrl_step_target_neg  <= {MOVE_W{1'b0}} - ctrl_step_target;
 
     ctrl_step_diff       <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_step_ref[TIM_W-1], ctrl_step_ref};
+    // A frequency step between the timing steps inverts the hypothesis that
+    // the second one restores
     if (ctrl_enter_tstep && ctrl_step_count == 2'd0) begin
       ctrl_step_ref <= ctrl_step_mean_s2;
       ctrl_step_hyp <= sync_hyp_sel;
+    end else if (ctrl_enter_freq && ctrl_step_count == 2'd1) begin
+      ctrl_step_hyp <= ~ctrl_step_hyp;
     end
   end
 
