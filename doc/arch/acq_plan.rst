@@ -1321,10 +1321,12 @@ back to −0.23.
      - 5,570
      - 6,018
 
-The bound of 4,594 symbols holds for the early point in every column. The
-late point misses it by 398 symbols without a restart or a switch and
-stays within the 6,000 symbols of the requirements in every column
-(Known issues, ``acq:fill_step_late``). The top level and the
+The bound of 4,594 symbols holds for the early point of a first round in
+every column. The late point misses it by 398 symbols without a restart
+or a switch and stays within the 6,000 symbols of the requirements in
+every column. The early point in a retry after a failed first round
+misses 4,594 in every column and 6,000 by 18 symbols with a switch after
+each step (Known issues, ``acq:fill_step_late``). The top level and the
 model saw the early point (sections 3.7 of the loops chapter and 10.5),
 and the late point in none of the traced runs. The early point stays
 within 4,594 symbols for frames up to 1,454 bits, and within 6,000 for
@@ -1395,6 +1397,16 @@ frames within W + 26 + max(768, h + ⌈(3F + S − 1)/2⌉) = 2,330 symbols of
 its entry to TRACK, by symbol 3,664 after a first TRACK at symbol 1,334
 as in these rows. A lock that is off in
 both frequency and timing takes the frequency step and then the timing
-steps, and its bound is that of the table plus one TRACK window, W + 26
-+ 512 symbols, which exceeds 4,594 (Known issues,
-``acq:fill_step_late``).
+steps, and its bound is that of the table plus W + 26 + 512 = 1,098
+symbols: 6,090, 6,346 and 7,050 for the late point in the three columns,
+and 6,412, 6,668 and 7,116 for the early point in a retry. These miss
+both 4,594 and the 6,000 of the requirements (Known issues,
+``acq:fill_step_late``). An alias alone in a retry round frames by
+5,244, or 5,500 with a restart. With the frequency step, 7 of the 18 fill rows
+(``python3 scripts/run_tests.py --only accept_cold_fill``, testbench seed
+1) frame within the bound, against 3 before it. Of the others, four rows
+of pairs {4/16,5/16} and {5/16,6/16} hold the timing alias after a first
+timing step that the loop undoes (two of them after the frequency step),
+one misses the bound by 136 symbols
+after a failed first round, and the six rows of pair {9/16,10/16} fail
+VERIFY on the resolver in every round.

@@ -178,8 +178,8 @@ interfaces document.
    * - ``sync_freq_load``, ``sync_freq_word``
      - out
      - 1, 32
-     - Loads the NCO frequency integrator after a search and on entry to
-       TRACK and LOST
+     - Loads the NCO frequency integrator after a search, on entry to
+       TRACK and LOST and in the first clock of a frequency step
    * - ``sync_timing_corr``, ``sync_timing_int``
      - out
      - 26, 32
@@ -2626,7 +2626,9 @@ The acquisition PLL leaves the frequency integrator jittering by several
 hundredths of a percent of the symbol rate at the threshold Eb/N0, and the
 tracking gains take thousands of symbols to remove an error of that size.
 The controller therefore keeps an average A of ``nco_freq`` with 6
-fraction bits. A is set to the fine word on entry to PLL, and each tick in
+fraction bits. A is set to the fine word on entry to PLL from FINE and to
+the new word on entry to a frequency step (section 5.10), and is kept
+across a timing step, and each tick in
 PLL, VERIFY and LOST adds ⌊(2^6·``nco_freq`` − A)/2^6⌋ to it, a time
 constant of 64 symbols. Every entry to TRACK raises ``sync_freq_load`` with
 ⌊A/2^6⌋.
@@ -2710,10 +2712,12 @@ TRACK or SEARCH. VERIFY after a step allows its own one restart, because
 every state change clears the restart of section 5.6. The outputs of STEP
 are those of LOST with ``sync_lost`` low, so the carrier phase loop runs
 on a held frequency. The lock detectors are not cleared, and resolver
-reports do not switch the hypothesis in STEP. The first report that
-comes after STEP was summed partly before the step and is dropped, for
-the switch and for the resolver flag, so only reports of the new timing
-can switch the hypothesis in the PLL that follows.
+reports do not switch the hypothesis in STEP. The first report decided
+after STEP, the first whose registered report (two clocks after
+``vit_res_valid``) falls in a clock outside STEP, was summed partly before
+the step and is dropped, for the switch and for the resolver flag, so
+only reports of the new timing can switch the hypothesis in the PLL that
+follows.
 
 *Move.* From the first clock of the first step the controller sums, once
 per tick, the correction ``sync_timing_corr`` less the B of the first
@@ -2761,8 +2765,9 @@ loop pulls the timing back from 1.5 samples, its only stable point
 being the right one, so the round returns to TRACK at the right instant
 after 608 symbols out of TRACK (STEP, PLL and VERIFY at the reset dwells),
 the second step is skipped and the link is not stepped again before the
-next entry to SEARCH. Software that runs such a link clears TIM_INFO
-``[12]`` to avoid that one step. On a framed link a lock that matches a
+next entry to SEARCH. A periodic payload whose own turn is not zero can
+also be moved in frequency once per round (section 5.10). Software that
+runs such a link clears TIM_INFO ``[12]`` to avoid these steps. On a framed link a lock that matches a
 pattern within W keeps ``fs_hunt_long`` low, and its first frame lock
 ends the steps of the round.
 
@@ -2777,49 +2782,65 @@ error can be read from the decisions, so a step that is due (section
 5.8) moves the NCO to the channel when the decisions show such an alias,
 and moves the timing otherwise.
 
-*Alias measure.* On every ``mf_dec_valid`` in TRACK the controller keeps
-the last nine survivor phases P(n) of ``mf_dec_phase`` and forms the
-advance V(n) = P(n) − P(n−8) modulo 16. A run count, cleared on every
-entry to TRACK and on every strobe whose V differs from the one before,
+*Alias measure.* On every ``mf_dec_valid`` the controller keeps the last
+nine survivor phases P(n) of ``mf_dec_phase`` and forms the advance V(n)
+= P(n) − P(n−8) modulo 16. In TRACK a run count, held at zero outside
+TRACK and cleared on every strobe whose V differs from the one before,
 counts the strobes with an unchanged V up to 64. The decided stream has
 period eight exactly when V holds still, so a random payload never
 reaches the count. With the trellis phase tilted as in the trellis
 chapter, the fill at the channel's frequency gives V = c, with c = 6, 2
 and 2 for pairs {4/16,5/16}, {5/16,6/16} and {9/16,10/16} (6(k_a + k_b)
-modulo 16), and a carrier error of e·Rs/128 gives V = c − e. The alias
-is e = c − V taken as a signed number from −8 to +7.
+modulo 16), and a carrier error of e·Rs/128 gives V = c − e, e taken as
+a signed number from −8 to +7. Each time the count reaches 64 the alias
+latch takes e and is set when 1 ≤ \|e\| ≤ 6, and clear otherwise. The
+latch is cleared outside TRACK. A sync pattern clears the run some 20
+strobes before frame search gives up, which is why the latch, not the
+count, decides the step. An error of 7 or 8 lies beyond the traced
+aliases, and +8 cannot be told from −8.
 
-*Decision.* When a step is due, the run count is 64 and e is not zero,
-the step is a frequency step. Otherwise it is a timing step as in section
-5.8. A frequency step is taken at most once per round and is not counted
-in k, so the two timing steps remain for the next TRACK. The end of the
-steps of a round (a frame lock, PN sync or a skipped second step) also
-ends the frequency step.
+*Decision.* When a step is due and the latch is set, the step is a
+frequency step, and otherwise a timing step as in section 5.8. A
+frequency step is taken at most once per round and is not counted in k,
+so the two timing steps remain for later TRACKs. The frequency step wins
+over the skip of the second timing step, which is tested only at an
+``fs_hunt_long`` that takes no frequency step, and a skipped second step
+does not end a frequency step not yet taken. A frame lock or PN sync
+ends both kinds. The flag of the step taken is cleared like k.
 
 *Loads.* In the first clock of STEP the controller raises
-``sync_freq_load`` with ``nco_freq`` − e·2^23, which is e·Rs/128 at the
-NCO's scale, and sets A to the same word. The timing integrator is loaded
-with B, so the correction holds and the timing does not move. STEP then
-lasts 16 ticks, for the carrier phase loop to settle on the new word, and
-goes to PLL as after a timing step. The word is formed in one registered
-stage from ``nco_freq`` a clock before the decision.
+``sync_freq_load`` with ``nco_freq`` − e·2^23 and sets A to the same
+word. The NCO advances once per sample at 4 samples per symbol (carrier
+NCO chapter, section 1), so 2^23 is Rs/128 at every symbol rate and
+decimation. The timing integrator is loaded with B, so the correction
+holds and the timing does not move. The B of a frequency step is used
+only for this load and the one on leaving STEP, and S keeps the B of the
+first timing step. STEP then lasts 16 ticks, for the carrier phase loop
+to settle on the new word, and goes to PLL as after a timing step, with
+A kept as loaded. The word is formed in one registered stage from
+``nco_freq`` a clock before the decision.
 
 *Hypothesis.* The entry to a frequency step inverts ``sync_hyp_sel``. At
 every alias of the table in the acquisition chapter, section 10.6, the
 trellis had fitted the other index phase, and after the step the resolver
-read against the kept one in every VERIFY. The first report after STEP
-is dropped as after a timing step (section 5.8), because it was summed
-partly at the alias and would switch the hypothesis back. A wrong
-inversion is corrected by the switch of PLL and VERIFY from the reports
-after it.
+read against the kept one in every VERIFY. A frequency step taken between
+the two timing steps also inverts the hypothesis that the second timing
+step restores. The first report after STEP is dropped as after a timing
+step (section 5.8), because it was summed partly at the alias and would
+switch the hypothesis back. A wrong inversion is corrected by the switch
+of PLL and VERIFY from the reports after it.
 
 *Gate.* The run count uses only decisions of TRACK, and the step needs
-``fs_hunt_long`` like a timing step, so a payload of period eight whose
-own turn is not zero (for example 0x02) and that frames at the right
-frequency is never moved. Such a payload held at a false timing point
-would be moved by e and fail its next VERIFY or TRACK, which costs a
-round and cannot deliver a wrong byte, because frame sync has not found a
-pattern.
+``fs_hunt_long`` like a timing step, so a payload of period eight that
+frames at the right frequency is never moved. A payload of period four
+or eight whose own turn is not zero, for example (+3, +3, −1, −1), reads
+as an alias at the right frequency. On a link without sync patterns such
+a payload is moved off a right lock once per round, and because the
+decided stream then shows V = c, the move is not undone in that round.
+On a framed link it is moved only when it is held at a false timing
+point, where the frequency step takes the place of the timing step. In
+both cases frame sync has found no pattern, so no wrong byte is
+delivered (Known issues, ``sync:alias_period``).
 
 6. Reset
 ========
