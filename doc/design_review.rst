@@ -2597,6 +2597,125 @@ within the time given to the change. The test column names the runs made.
        (``in:dc_gear_shift_change``).
      - none (text)
 
+1.NN Review of the frequency step on the fill
+---------------------------------------------
+
+Section 5.10 of the loops chapter (the frequency step and the alias
+measure), the port table and section 5.8 of the same chapter (the
+resolver report dropped after a step), and section 10.6 of the
+acquisition chapter (the alias table and the bound) were reviewed from
+the requirements and the chapters alone, on the design that decided the
+step from the run count in the clock of the decision. The reviewer
+recomputed the survivor phase advance of each payload, the bound and the
+run count across a sync pattern with models of its own. The rows named
+below are the top-level rows ``accept_cold_fill_bound_*`` at testbench
+seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FQ-1
+     - The run count is cleared by a sync pattern some 20 strobes before
+       frame search gives up, so at the decision it is below 64 for 15
+       to 17% of alias starts, the step becomes a timing step, and the
+       skip then ends the round's steps with the alias held.
+     - blocker
+     - The alias is latched from the last full run of the TRACK and
+       cleared outside it, and the decision reads the latch.
+     - ``accept_cold_fill_bound_idx1_p1p9``, which took a timing step at
+       the alias before the latch and now frames within the bound
+   * - FQ-2
+     - The skip of the second timing step and a frequency step could
+       meet at one ``fs_hunt_long`` with no rule, and the skip ended a
+       frequency step not yet taken.
+     - blocker
+     - The frequency step wins, the skip is tested only where none is
+       taken, and only a frame lock or PN sync ends a frequency step not
+       yet taken.
+     - none (no row reaches the order)
+   * - FQ-3
+     - The scale 2^23 = Rs/128 holds only if the NCO advances at 4
+       samples per symbol.
+     - blocker
+     - No change. The NCO runs after the resampler at 4 samples per
+       symbol (carrier NCO chapter, section 1), and section 5.10 now says
+       so.
+     - none (text)
+   * - FQ-4
+     - A lock off in both frequency and timing frames by 6,090 to 7,116
+       symbols, over 6,000.
+     - blocker
+     - Not fixed. The figures are given in section 10.6 and listed
+       (``acq:fill_step_late``). A return from the frequency step through
+       VERIFY alone (256 symbols less) was not built.
+     - ``accept_cold_fill_bound_idx0_p1p9``, ``_idx1_n1p9`` (listed)
+   * - FQ-5
+     - The early point in a retry frames by 5,314 to 6,018 symbols,
+       over 4,594, which the chapter claimed for every column.
+     - moderate
+     - The sentence is corrected and the retry figures are listed
+       (``acq:fill_step_late``).
+     - none (text)
+   * - FQ-6
+     - A frequency step between the timing steps inverts the hypothesis,
+       and the second timing step restored the one fitted at the alias.
+     - moderate
+     - The saved hypothesis is inverted by a frequency step taken after
+       the first timing step.
+     - none (no row reaches the order)
+   * - FQ-7
+     - A payload of period four or eight with a turn of its own, for
+       example (+3, +3, −1, −1), reads as an alias at the right frequency
+       and is moved off a right lock on a link without sync patterns.
+     - moderate
+     - Not fixed. Reloading the word from before the step would undo the
+       right frequency on the rows off in both frequency and timing.
+       Sections 5.9 and 5.10 state the case, and it is listed
+       (``sync:alias_period``).
+     - none
+   * - FQ-8
+     - The late point of pair {5/16,6/16} at +1.89 samples is not shown
+       to be brought within the pull-in by the two timing steps.
+     - moderate
+     - Not fixed, and not from this change. Listed
+       (``sync:late_point_189``).
+     - none
+   * - FQ-9
+     - An error of +8 Rs/128 reads as −8 and moves the NCO by 12.5% of
+       Rs.
+     - minor
+     - The latch is set only for 1 to 6 in magnitude, and 7 and 8 take a
+       timing step.
+     - none
+   * - FQ-10
+     - The reference of S, the rule for A across a step, the clear of the
+       step-taken flag, the decision clock of the dropped report, the
+       STEP load in the port table and the clock of the count at the
+       decision were not stated.
+     - minor
+     - Stated in sections 5.7, 5.8, 5.10 and the port table. The latch
+       removes the last case.
+     - none (text)
+   * - FQ-11
+     - The figure of 4,674 symbols with a 64-bit pattern, the frame
+       limits of 1,454 and 1,427 bits, the symbol S for the pattern in
+       section 10.6 and the conditions of the fill row in the interface
+       specification.
+     - minor
+     - Not fixed, being figures of the earlier text. S is the pattern
+       length throughout the acquisition chapter and is kept. Listed
+       (``acq:fill_figures``).
+     - none
+
+The frequency step answers FS-9 of section 1.29 for a lock held at an
+alias, and the resolver report dropped after every step answers FS-11.
+
 2. Status
 =========
 
