@@ -74,7 +74,9 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   timing 1.5 samples later and settles again through PLL and VERIFY, and
   if that fails moves it to a third of a symbol before the first step's
   start, which takes a lock on the fill (+1, +3, -1, -3) off its false
-  timing points (TIM_INFO bit 12, off while the PN tester runs).
+  timing points (TIM_INFO bit 12, off while the PN tester runs). When the
+  decided stream shows that the lock is a whole multiple of Rs/128 off the
+  carrier, the first such step moves the NCO by that error instead.
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
   `tlast`. After a cold start or a relock the first frame is delivered once
@@ -155,7 +157,7 @@ or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 177 rows pass; 20 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 13 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
+| Simulations, unit, model cross-check and top level | 181 rows pass; 16 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -212,14 +214,16 @@ The lines of `dv/known_issues.txt` give each item below in full.
 - A cold start on the fill (+1, +3, -1, -3) does not always frame within
   the bound. The search cannot tell the right symbol timing from a
   period-four payload a third of a symbol away, nor the right frequency
-  from one 1.56% of the symbol rate or more away. The timing step corrects
-  the first case, within the bound from the early false point and only by
-  4,992 symbols from the late one, but a lock at a wrong frequency is kept.
-  On pair {9/16,10/16} the index-phase resolver fails verify on this fill.
-  Of the 18 fill rows across the acquisition range, 3 frame within the
-  bound at seed 1. No wrong byte is delivered. A dropout during a timing
-  step is not flagged as a loss, and the link then relocks by a cold
-  start.
+  from one 1.56% of the symbol rate or more away. The frequency step
+  corrects the second case within the bound. The timing step corrects the
+  first from the early false point, and only by 4,992 symbols from the
+  late one, but a lock whose first timing step the loop undoes keeps the
+  false point, and a lock off in both frequency and timing can take more
+  than 6,000 symbols. On pair {9/16,10/16} the index-phase resolver fails
+  verify on this fill. Of the 18 fill rows across the acquisition range, 7
+  frame within the bound at seed 1. No wrong byte is delivered. A dropout
+  during a step is not flagged as a loss, and the link then relocks by a
+  cold start.
 - Twice the clean BER on the bad-input channel is out of reach at the
   float 1e-3 point for any receiver of this kind: the float detector with
   ideal synchronization, ideal DC removal and ideal blanking reads 2.36,
