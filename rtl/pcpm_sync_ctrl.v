@@ -226,8 +226,8 @@ module pcpm_sync_ctrl (
   wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
-  // A decided stream that shows a carrier alias takes a frequency step first
-  // A skipped second step does not end it, a lock that framed does
+  // A carrier alias takes a frequency step first, once per round. A skipped
+  // second timing step does not end it, a lock that framed does.
   wire ctrl_freq_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_data_seen
                      & ~ctrl_freq_stepped & alias_seen;
   // A lock that the first step left where it was is not at a false point
@@ -425,8 +425,8 @@ module pcpm_sync_ctrl (
     end
   end
 
-  // Steps of the round. A frame lock, PN sync or a skipped second step ends
-  // them.
+  // Steps of the round. A frame lock or PN sync ends both kinds, a skipped
+  // second step ends the timing steps.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_step_count   <= 2'd0;
