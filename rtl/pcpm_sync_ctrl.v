@@ -125,11 +125,13 @@ module pcpm_sync_ctrl (
     end
   end
 
-  // The first report after STEP was summed partly before the step, so it is
-  // dropped
+  // The first report decided after STEP was summed partly before the step,
+  // so it is dropped. Reports in STEP clear the flag as before.
   reg                      ctrl_res_stale;
+  reg        [        2:0] ctrl_state;
 
-  wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1 & ~ctrl_res_stale;
+  wire                     ctrl_res_drop = ctrl_res_stale & (ctrl_state != PCPM_ACQ_STEP);
+  wire                     ctrl_res_switch = ctrl_res_valid_s1 & ctrl_res_strong_s1 & ~ctrl_res_drop;
 
   // ==========================================================================
   // Symbol tick and search result
@@ -166,7 +168,6 @@ module pcpm_sync_ctrl (
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg        [        2:0] ctrl_state;
   reg        [        2:0] ctrl_state_next;
   reg        [       15:0] ctrl_count;
   reg        [       15:0] ctrl_lost_count;
