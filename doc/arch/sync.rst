@@ -2970,6 +2970,14 @@ of section 4.5. The cases are listed below.
        with ``reg_step_enable`` low. The skip of the second step is not
        reached here, because the stub holds the timing where the first
        step left it
+   * - ``freq_step``
+     - Survivor phases that advance by 3 every eight symbols on pair
+       {4/16,5/16} (e = +3): a raised ``fs_hunt_long`` in TRACK enters
+       STEP one clock after the decision with one frequency load of
+       ``nco_freq`` − 3·2^23, the hypothesis inverted and I loaded with
+       B, and STEP lasts 16 ticks. The next due step of the round is a
+       timing step of 96 ticks with no load. In a new round an advance of
+       −1 (e = 7) takes a timing step and no load
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``

@@ -94,6 +94,8 @@ module tb_sync;
   // ==========================================================================
   logic        ssp_dec_valid = 1'b0;
   logic [ 3:0] ssp_dec_pair = '0;
+  logic        mf_dec_valid = 1'b0;
+  logic [ 3:0] mf_dec_phase = '0;
   logic [17:0] ssp_yon_re = '0;
   logic [17:0] ssp_yon_im = '0;
   logic [17:0] ssp_ye_re = '0;
@@ -193,8 +195,8 @@ module tb_sync;
       .ssp_yl_re        (ssp_yl_re),
       .ssp_yl_im        (ssp_yl_im),
       .ssp_dec_blank    (ssp_dec_blank),
-      .mf_dec_valid     (1'b0),
-      .mf_dec_phase     (4'd0),
+      .mf_dec_valid     (mf_dec_valid),
+      .mf_dec_phase     (mf_dec_phase),
       .ssp_srch_valid   (ssp_srch_valid),
       .ssp_rot_valid    (ssp_rot_valid),
       .ssp_rot_sym_id   (ssp_rot_sym_id),
@@ -434,6 +436,12 @@ module tb_sync;
 
   always @(posedge clk) clock_count <= clock_count + 1;
 
+  // Survivor phases of a decided stream of period eight that advances by
+  // alias_advance every eight symbols
+  bit alias_on = 1'b0;
+  int alias_index = 0;
+  int alias_advance = 0;
+
   // Blank marks on every symbol while mark_all is set
   bit mark_all = 1'b0;
   logic [7:0] mark_tag = '0;
@@ -457,6 +465,12 @@ module tb_sync;
       track_ticks = (sync_state == TRACK) ? track_ticks + 1 : 0;
       verify_ticks = (sync_state == VERIFY) ? verify_ticks + 1 : 0;
       if (track_ticks == hold_mark_tick) hold_mark_clock = clock_count;
+    end
+    mf_dec_valid = 1'b0;
+    if (symbol_clock == DEC_OFFSET && alias_on) begin
+      alias_index  = (alias_index + 1) % 8;
+      mf_dec_valid = 1'b1;
+      mf_dec_phase = mf_dec_phase + ((alias_index == 0) ? 4'(alias_advance) : 4'd0);
     end
     if (symbol_clock == DEC_OFFSET) begin
       ssp_dec_valid = 1'b1;
@@ -853,7 +867,7 @@ module tb_sync;
       tim_avg_model   = 0;
       tim_avg_due     = 1'b0;
     end
-    if (sync_freq_load && sync_state == PLL) begin
+    if (sync_freq_load && (sync_state == PLL || sync_state == STEP)) begin
       freq_avg_model = longint'($signed(sync_freq_word)) <<< 6;
     end
     if (sync_ev_lock) begin
@@ -887,8 +901,16 @@ module tb_sync;
       tim_avg_diff = ($signed(sync_timing_int) <<< 6) - tim_avg_model;
       tim_avg_due  = 1'b1;
     end
-    // The step loads B + D or B - D on entry and B on the way to PLL
-    if (sync_state == STEP && model_last_state == TRACK) begin
+    // A timing step loads B + D or B - D on entry and B on the way to PLL,
+    // a frequency step (the NCO load in its first clock) B on both
+    if (sync_state == STEP && model_last_state == TRACK && sync_freq_load) begin
+      step_base_model = hist_delay[STEP_BASE_AGE-1];
+      tim_int_model   = step_base_model;
+      tim_prop_model  = 0;
+      coast_model     = 1'b0;
+      tim_avg_model   = tim_int_model <<< 6;
+      tim_avg_due     = 1'b0;
+    end else if (sync_state == STEP && model_last_state == TRACK) begin
       step_base_model = hist_delay[STEP_BASE_AGE-1];
       step_count_model++;
       if (step_count_model == 1) begin
@@ -1032,7 +1054,7 @@ module tb_sync;
       if (sync_loop_clear) clear_count++;
       // Controls decoded from the state
       if (sync_freq_load && sync_state != FINE && sync_state != PLL && sync_state != LOST
-          && sync_state != TRACK) begin
+          && sync_state != TRACK && !(sync_state == STEP && last_state == TRACK)) begin
         note_error("freq_load");
       end
       if (sync_freq_load && sync_state == LOST && $signed(sync_freq_word) != lost_freq_model) begin
@@ -1396,6 +1418,81 @@ module tb_sync;
     reg_step_enable = 1'b1;
     stop();
     finish_case("timing_step");
+  endtask
+
+
+  // A steady advance of c - e on pair {4/16,5/16} (c = 6) takes one
+  // frequency step of e Rs/128 with the hypothesis inverted, and the next
+  // step of the round is a timing step. An error of 7 takes a timing step.
+  task automatic case_freq_step();
+    longint word;
+    bit hyp_before;
+    true_phase = 3;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    reg_index_pair  = 2'd0;
+    reg_step_enable = 1'b1;
+    fs_hunt_long    = 1'b0;
+    step_count_model = 0;
+    alias_advance = 3;
+    alias_on      = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(100);
+    if (sync_state != TRACK) note_error("TRACK left without a step");
+
+    clear_log();
+    hyp_before = sync_hyp_sel;
+    while (symbol_clock != 12) @(negedge clk);
+    word = longint'($signed(nco_freq)) - 3 * (longint'(1) << 23);
+    fs_hunt_long = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    if (sync_state != STEP) note_error("STEP not entered one clock after the decision");
+    if (load_log.size() != 1) note_error($sformatf("%0d frequency loads at the frequency step", load_log.size()));
+    else if ($signed(load_log[0]) != word)
+      note_error($sformatf("frequency step word %0d, expected %0d", $signed(load_log[0]), word));
+    if (sync_hyp_sel == hyp_before) note_error("hypothesis not inverted by the frequency step");
+    // Off the alias the other index phase fits, as on the fill
+    true_hyp     = ~true_hyp;
+    search_hyp   = true_hyp;
+    fs_hunt_long = 1'b0;
+    wait_state(PLL, 20);
+
+    // The second due step of the round moves the timing
+    wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
+    wait_symbols(100);
+    while (symbol_clock != 12) @(negedge clk);
+    fs_hunt_long = 1'b1;
+    wait_state(STEP, 4);
+    fs_hunt_long = 1'b0;
+    wait_state(PLL, STEP_LATE_TICKS + 4);
+    expect_walk('{STEP, PLL, VERIFY, TRACK, STEP, PLL}, '{16, -1, -1, -1, STEP_LATE_TICKS, -1});
+    if (load_log.size() != 2) note_error($sformatf("%0d frequency loads, a second frequency step", load_log.size()));
+
+    // An error of 7 Rs/128 takes no frequency step
+    wait_state(TRACK, reg_pll_dwell + 2 * reg_verify_win + 40);
+    alias_advance = 6 - 7;
+    clear_log();
+    start(1'b1);
+    wait_state(TRACK, 2000);
+    wait_symbols(100);
+    clear_log();
+    while (symbol_clock != 12) @(negedge clk);
+    fs_hunt_long = 1'b1;
+    wait_state(STEP, 4);
+    fs_hunt_long = 1'b0;
+    wait_state(PLL, STEP_LATE_TICKS + 4);
+    expect_walk('{STEP, PLL}, '{STEP_LATE_TICKS, -1});
+    if (load_log.size() != 0) note_error("frequency load at an error of 7");
+    alias_on   = 1'b0;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    stop();
+    finish_case("freq_step");
   endtask
 
   // A dropout whose every symbol carries a blank mark moves no loop and
@@ -2482,6 +2579,7 @@ module tb_sync;
     case_hyp_alternating();
     case_lost_and_back();
     case_timing_step();
+    case_freq_step();
     case_blank_hold();
     case_track_resolver_firm();
     case_verify_statistics();
