@@ -2629,7 +2629,8 @@ seed 1.
      - The alias is latched from the last full run of the TRACK and
        cleared outside it, and the decision reads the latch.
      - ``accept_cold_fill_bound_idx1_p1p9``, which took a timing step at
-       the alias before the latch and now frames within the bound
+       the alias before the latch and now frames within the bound,
+       ``unit_sync`` (``freq_step``)
    * - FQ-2
      - The skip of the second timing step and a frequency step could
        meet at one ``fs_hunt_long`` with no rule, and the skip ended a
@@ -2692,7 +2693,7 @@ seed 1.
      - minor
      - The latch is set only for 1 to 6 in magnitude, and 7 and 8 take a
        timing step.
-     - none
+     - ``unit_sync`` (``freq_step``, an error of 7)
    * - FQ-10
      - The reference of S, the rule for A across a step, the clear of the
        step-taken flag, the decision clock of the dropped report, the
