@@ -1322,10 +1322,12 @@ back to −0.23.
      - 5,570
      - 6,018
 
-The bound of 4,594 symbols holds for the early point in every column. The
-late point misses it by 398 symbols without a restart or a switch and
-stays within the 6,000 symbols of the requirements in every column
-(Known issues, ``acq:fill_step_late``). The top level and the
+The bound of 4,594 symbols holds for the early point of a first round in
+every column. The late point misses it by 398 symbols without a restart
+or a switch and stays within the 6,000 symbols of the requirements in
+every column. The early point in a retry after a failed first round
+misses 4,594 in every column and 6,000 by 18 symbols with a switch after
+each step (Known issues, ``acq:fill_step_late``). The top level and the
 model saw the early point (sections 3.7 of the loops chapter and 10.5),
 and the late point in none of the traced runs. The early point stays
 within 4,594 symbols for frames up to 1,454 bits, and within 6,000 for
@@ -1347,13 +1349,65 @@ without a frame. ``make acq-trials`` (sets threshold and cold30, 240
 trials) took no step and framed every trial, with the same frame lock
 times as before the step.
 
-*Frequency.* In the model one round on the fill ends 1.56 to 2.34% of Rs
-off in 29 and 10 of 64 trials for pairs {4/16,5/16} and {5/16,6/16}, and
-the top level on pair {4/16,5/16} seed 1 held 2.34%. A frequency step of
-±Rs/64 was not built. After the timing steps a third attempt would start
-after the window of the second step, at least 4,310 symbols after the
-enable, and its frame lock would come after 6,150 symbols. Placed ahead
-of the timing steps it would push the early point, the case seen at the
-top level, past the bound. A step of Rs/64 from 2.34% also leaves 0.78%
-of Rs, outside the ±0.7% that the fine search corrects. These ends stay
-open items (Known issues, ``acq:fill_ambiguity``).
+*Frequency.* A round on the fill can also end at a carrier error of a
+whole multiple of Rs/128, and the timing steps do not move it. The
+controller then takes one frequency step instead of the first step due,
+by the alias it reads from the survivor phase (loops chapter, section
+5.10). The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
+step, entered TRACK at the errors in the table below (one figure per
+TRACK entry), and each matched e = c − V of the decided stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Row
+     - Channel (% of Rs)
+     - Error e (Rs/128)
+     - Survivor phase advance V over 8 symbols
+   * - ``accept_cold_fill_bound_idx0``
+     - 0
+     - +3, +3
+     - 3
+   * - ``accept_cold_fill_bound_idx0_n1p9``
+     - −1.9
+     - +3, +5, +5
+     - 3, 1
+   * - ``accept_cold_fill_bound_idx0_p0p7``
+     - +0.7
+     - −3, −3
+     - 9
+   * - ``accept_cold_fill_bound_idx0_p1p9``
+     - +1.9
+     - −5, −5
+     - 11
+   * - ``accept_cold_fill_bound_idx1_n1p9``
+     - −1.9
+     - +6, +6, +6
+     - 12
+   * - ``accept_cold_fill_bound_idx1_p1p9``
+     - +1.9
+     - −2, −2, −2
+     - 4
+
+The rows that framed held V = c (6 for pair {4/16,5/16}, 2 for
+{5/16,6/16}). A frequency step takes the place of the first timing step
+of the bound above and lasts 16 symbols, so a lock held only by the alias
+frames within W + 26 + max(768, h + ⌈(3F + S − 1)/2⌉) = 2,330 symbols of
+its entry to TRACK, by symbol 3,664 after a first TRACK at symbol 1,334
+as in these rows. A lock that is off in
+both frequency and timing takes the frequency step and then the timing
+steps, and its bound is that of the table plus W + 26 + 512 = 1,098
+symbols: 6,090, 6,346 and 7,050 for the late point in the three columns,
+and 6,412, 6,668 and 7,116 for the early point in a retry. These miss
+both 4,594 and the 6,000 of the requirements (Known issues,
+``acq:fill_step_late``). An alias alone in a retry round frames by
+5,244, or 5,500 with a restart. With the frequency step, 7 of the 18 fill rows
+(``python3 scripts/run_tests.py --only accept_cold_fill``, testbench seed
+1) frame within the bound, against 3 before it. Of the others, four rows
+of pairs {4/16,5/16} and {5/16,6/16} hold the timing alias after a first
+timing step that the loop undoes (two of them after the frequency step),
+one misses the bound by 136 symbols
+after a failed first round, and the six rows of pair {9/16,10/16} fail
+VERIFY on the resolver in every round.
