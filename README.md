@@ -67,9 +67,14 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   dwells of 160 and 128 symbols. Loss of lock in TRACK is judged by a
   clipped mean of the search unit's verify increments against thresholds
   scaled to the signal amplitude learnt in TRACK, whose late-flag and
-  false-loss rates are computed from measured increment laws, a frequency
-  check at the end of VERIFY restarts a drifting window once, and a loss
-  restores a 64-symbol mean of the timing integrator. The PLL narrows in
+  false-loss rates are computed from measured increment laws. Outside
+  TRACK the verify windows and the lock thresholds follow the signal's
+  share of the AGC level, clamped to a floor set by the committed input
+  ratio, and equal their registers at 5 input samples per symbol and
+  below. A frequency check at the end of VERIFY restarts a drifting window
+  once, and a loss restores a 64-symbol mean of the timing integrator,
+  which then runs in LOST at the tracking shifts once the carrier lock has
+  fallen and returned. The PLL narrows in
   gear steps from the first update in TRACK, ki by one on the first two
   steps and by two after. When frame sync has searched a whole frame of
   TRACK without finding its pattern, the controller steps the symbol
