@@ -15,6 +15,7 @@ import time
 
 import known_issues
 import run_times
+from cores import Cores
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame (\d+) "
@@ -41,13 +42,13 @@ def trial_channel(name, pair, seed):
     return f"+OFFSET={offset:.6f} +RAMP={ramp:.3e} +PPM={ppm:.0f}"
 
 
-def run_sim(template, build, name, seed, args):
+def run_sim(template, build, name, seed, args, cores):
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed,
                               args=f"+SEED={seed} {args}")
     log_path = os.path.join(build, f"{name}_seed{seed}.log")
     try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(shlex.split(command), stdout=log,
+        with open(log_path, "w") as log, cores.pinned(shlex.split(command)) as argv:
+            proc = subprocess.run(argv, stdout=log,
                                   stderr=subprocess.STDOUT, timeout=1800)
         code = proc.returncode
     except subprocess.TimeoutExpired:
@@ -179,8 +180,10 @@ def main():
     measured = {}
 
     results = {}
+    # One core a trial, as in run_tests.py
+    cores = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(timed_sim, template, args.build, f"{n}_pair{p}", s, a): (n, p, s, a)
+        futures = {pool.submit(timed_sim, template, args.build, f"{n}_pair{p}", s, a, cores): (n, p, s, a)
                    for n, p, s, a in jobs}
         for future in concurrent.futures.as_completed(futures):
             name, pair, seed, trial_args = futures[future]

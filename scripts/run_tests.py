@@ -14,6 +14,7 @@ import time
 
 import known_issues
 import run_times
+from cores import Cores
 
 RESULT_LINE = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed\s*$")
 
@@ -70,7 +71,7 @@ def expand_args(text, seed):
     return " ".join(words)
 
 
-def run_one(test, template, seed, build_dir):
+def run_one(test, template, seed, build_dir, cores):
     log_path = os.path.join(build_dir, test["name"] + ".log")
     command = template.format(
         filelist=test["filelist"],
@@ -80,9 +81,9 @@ def run_one(test, template, seed, build_dir):
     )
     start = time.monotonic()
     try:
-        with open(log_path, "w") as log:
+        with open(log_path, "w") as log, cores.pinned(shlex.split(command)) as argv:
             proc = subprocess.run(
-                shlex.split(command),
+                argv,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 timeout=test["timeout"],
@@ -148,9 +149,13 @@ def main():
                                     lambda t: t["timeout"])
 
     results = []
+    # Each simulation runs on a core of its own, where the simulator starts
+    # one thread. Unpinned, it starts one a core, and with every core busy
+    # those threads about double the CPU time of a short run.
+    cores = Cores(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [
-            pool.submit(run_one, t, template, args.seed, args.build) for t in tests
+            pool.submit(run_one, t, template, args.seed, args.build, cores) for t in tests
         ]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
