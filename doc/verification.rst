@@ -41,10 +41,12 @@ stimulus. A test passes when the simulator exits 0 and its log closes with
 module from a random register state. The runner starts the rows it expects
 to take longest first, by the times it saved in ``build/test/times.txt`` on
 its last run, else by their wall-clock limits, and the acquisition trials
-do the same from their own build folder. The simulator keeps the compiled
-image of each testbench and option set in ``build/sim-cache``, so the rows
-of one testbench compile once. It checks an image against the text of
-every source before it uses it.
+do the same from their own build folder. Both run each simulation pinned
+to a core of its own, where the simulator starts a single thread. The
+simulator keeps the compiled image of a unit testbench and option set in
+``build/sim-cache`` and checks it against the text of every source before
+it uses it. It keeps none of the top-level testbench, which is built anew
+for every run in about 0.7 CPU-seconds.
 
 ``make ci`` runs its targets in turn and writes one line per target, and
 one per part of ``make test``, with its wall time and the CPU time of all
