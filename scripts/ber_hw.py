@@ -14,6 +14,7 @@ import shlex
 import subprocess
 import sys
 
+import cores
 import known_issues as known_list
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
@@ -81,8 +82,8 @@ def run_hardware(template, pair, ebn0, bits, seed, settle, build, reuse=None, sa
             pass
     if code is None:
         try:
-            with open(log_path, "w") as log:
-                proc = subprocess.run(shlex.split(command), stdout=log,
+            with open(log_path, "w") as log, cores.pin(shlex.split(command)) as argv:
+                proc = subprocess.run(argv, stdout=log,
                                       stderr=subprocess.STDOUT, timeout=3600)
             code = proc.returncode
         except subprocess.TimeoutExpired:
@@ -203,6 +204,7 @@ def main():
     # processes. The processes are spawned, not forked, because a fork taken
     # while the simulation threads run can copy a held lock and hang.
     spawn = multiprocessing.get_context("spawn")
+    cores.setup(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
          concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs, mp_context=spawn) as workers:
         sims = [pool.submit(run_hardware, template, p, e, args.bits, seed, args.settle, args.build,

@@ -9,6 +9,7 @@ import os
 import re
 import sys
 
+import cores
 import known_issues as known_list
 from ber_hw import FLOAT_POINTS, ber_of, known_issues, run_hardware, text_of
 
@@ -76,6 +77,7 @@ def main():
     parser.add_argument("--impair", choices=("all", "clip", "dc", "bursts"), default="all",
                         help="impairments of the bad-input runs: all three, or one alone against clean")
     args = parser.parse_args()
+    cores.setup(args.jobs)
 
     template = os.environ.get("SIM_TEMPLATE")
     if not template:

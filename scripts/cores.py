@@ -27,3 +27,22 @@ class Cores:
             yield ["taskset", "-c", str(core)] + argv
         finally:
             self.free.put(core)
+
+
+# One pool for the runners whose simulations are started from several
+# functions: set up once in main, then every pinned call draws from it
+_shared = None
+
+
+def setup(jobs):
+    global _shared
+    _shared = Cores(jobs)
+
+
+@contextlib.contextmanager
+def pin(argv):
+    if _shared is None:
+        yield argv
+    else:
+        with _shared.pinned(argv) as pinned_argv:
+            yield pinned_argv

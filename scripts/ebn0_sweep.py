@@ -11,6 +11,8 @@ import shlex
 import subprocess
 import sys
 
+import cores
+
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 ESTIMATE_LINE = re.compile(r"^ebn0: pair (\d+) truth (\S+) estimate (\S+) error (\S+) window (\d+)\s*$", re.M)
 POINT_LINE = re.compile(r"^ebn0 point: pair (\d+) truth (\S+) estimates (\d+) mean_error (\S+) "
@@ -47,8 +49,8 @@ def run_point(template, pair, ebn0, windows, seed, build):
     command = template.format(filelist="dv/top/files.f", top="pcpm_tb", seed=seed, args=args)
     log_path = os.path.join(build, f"pair{pair}_ebn0_{ebn0:.2f}.log")
     try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT, timeout=1800)
+        with open(log_path, "w") as log, cores.pin(shlex.split(command)) as argv:
+            proc = subprocess.run(argv, stdout=log, stderr=subprocess.STDOUT, timeout=1800)
         code = proc.returncode
     except subprocess.TimeoutExpired:
         code = -1
@@ -71,6 +73,7 @@ def main():
     parser.add_argument("--build", default="build/ebn0")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    cores.setup(args.jobs)
 
     template = os.environ.get("SIM_TEMPLATE")
     if not template:

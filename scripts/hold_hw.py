@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import analysis_hold as hold                                          # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cores                                                          # noqa: E402
 from acq_trials import THRESHOLD_EBN0, trial_channel                  # noqa: E402
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
@@ -48,8 +49,8 @@ def run_sim(template, build, name, seed, args, keep=False):
         results = RESULT_LINE.findall(text)
         return bool(results) and results[-1][1] == "0", text
     try:
-        with open(log_path, "w") as log:
-            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT, timeout=3600)
+        with open(log_path, "w") as log, cores.pin(shlex.split(command)) as argv:
+            proc = subprocess.run(argv, stdout=log, stderr=subprocess.STDOUT, timeout=3600)
         code = proc.returncode
     except subprocess.TimeoutExpired:
         code = -1
@@ -160,6 +161,7 @@ def main():
     parser.add_argument("--ratio", choices=sorted(RATIOS), default="default",
                         help="input samples per symbol: the tests' default of 5, low (4), high (7.9) or cic (16)")
     args = parser.parse_args()
+    cores.setup(args.jobs)
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
         sys.exit("SIM_TEMPLATE is not set; run through make")

@@ -17,6 +17,7 @@ import sys
 import tempfile
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cores  # noqa: E402
 from run_tests import expand_args  # noqa: E402
 
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
@@ -232,9 +233,9 @@ def run_row(row, build, template):
     command = template.format(filelist=filelist, top=top, seed=1, args=extra)
     log_path = os.path.join(work, "run.log")
     try:
-        with open(log_path, "w") as log:
+        with open(log_path, "w") as log, cores.pin(shlex.split(command)) as argv:
             proc = subprocess.run(
-                shlex.split(command),
+                argv,
                 cwd=work,
                 stdout=log,
                 stderr=subprocess.STDOUT,
@@ -350,6 +351,7 @@ def main():
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    cores.setup(getattr(args, "jobs", 1))
     return draw(args) if args.command == "draw" else run(args)
 
 
