@@ -182,24 +182,51 @@ are listed below. No other exception, margin or target is eased.
 Results
 =======
 
-The figures of this chapter were taken on the final RTL of this version,
-with the settings and constraints above, from one run of ``make pnr``,
-``make equiv`` and ``make gate-sim`` in turn. The layout took 610 s of
-flow stages on 3 threads after about 240 s of synthesis.
+The design laid out is the RTL of commit ``fd395f2``, the final RTL of
+this version. The figures of this chapter were taken on it, with the
+settings and constraints above, from one run of ``make pnr`` with
+``PNR_THREADS=4``, then ``make equiv`` and ``make gate-sim``, and from one
+run each of ``make synth`` and ``make synth-margin``.
 
 Synthesis
 ---------
 
 The synthesis step of ``make pnr`` keeps the units as modules and every
-register. The flat ``make synth`` of the same RTL gives 258,412 cells,
-64,815 registers and 47,615 um2, and its estimate of the layout meets
-1739 ps with 18 ps to spare.
+register, and the flat ``make synth`` and ``make synth-margin`` build the
+same RTL without either. Their results at the slow corner are listed
+below. The estimate of the layout counts wires, the clock tree and port
+buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 14 24
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (um2)
+     - Estimated slack (ps)
+   * - ``make pnr``, synthesis step, 1739 ps
+     - 297,497
+     - 74,053
+     - 53,610
+     - +10
+   * - ``make synth``, 1739 ps
+     - 272,709
+     - 67,505
+     - 49,865
+     - +1
+   * - ``make synth-margin``, 1565 ps
+     - 275,053
+     - 67,505
+     - 50,193
+     - +7
 
 Layout
 ------
 
 Slack is read after detailed routing on the flow's extracted parasitics,
-with the clear and preset pins timed. The results are listed below.
+with the clear and preset pins timed. The timing results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -209,20 +236,22 @@ with the clear and preset pins timed. The results are listed below.
      - ``WC``
      - ``BC``
    * - Setup, worst and total negative slack (ps)
-     - +43.0, 0
-     - +582.4, 0
+     - +44.6, 0
+     - +551.3, 0
    * - Hold, worst and total negative slack (ps)
-     - +63.7, 0
-     - +5.5, 0
+     - +73.9, 0
+     - +12.2, 0
    * - Clock arrival at the register clock pins (ps)
-     - 358.6 to 421.4
-     - 209.8 to 245.6
+     - 395.3 to 440.7
+     - 220.4 to 256.2
    * - Port paths, setup from inputs, to outputs (ps)
-     - +132.9, +502.0
-     - +582.4, +777.4
+     - +92.5, +280.1
+     - +551.3, +671.9
    * - Port paths, hold from inputs, to outputs (ps)
-     - +65.0, +126.6
-     - +23.3, +31.2
+     - +74.9, +110.1
+     - +26.1, +29.3
+
+The size of the layout is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -231,31 +260,64 @@ with the clear and preset pins timed. The results are listed below.
    * - Result (``make pnr``)
      - Value
    * - Standard cells, macros
-     - 441,578, 3
+     - 457,136, 3
    * - Hold buffers among them, behind inputs, before outputs
-     - 131,352, 56, 8
+     - 136,849, 17, 7
    * - Standard cell area, macro area (um2)
-     - 58,417, 7,125
+     - 60,798, 7,125
    * - Die (um), utilization of the core
-     - 363.4 x 363.4, 50.8%
+     - 370.4 x 370.4, 50.6%
    * - Detailed router violations, unrouted nets
-     - 0, 0 (460,776 nets routed)
+     - 0, 0 (478,011 nets routed)
 
 Every net is routed with no router violation, and setup and hold are met
-at both corners, so ``make pnr`` passes. The worst hold path at ``BC``
-runs inside a rotator of ``u_ssp`` (``u_dec.u_rot_late.rot_yc_a_s2[34]``
-to ``rot_yc_ab_s3[34]``), where a short path and the long carry chain meet
-at the last adder's sum output, so a hold buffer there also costs ``WC``
-setup (``pnr:hold_setup_conflict``). Most of the hold buffers are needed
-by the 50 ps margin itself: with an ideal clock 26,652 endpoints miss
-``BC`` hold, because direct register to register paths fall 10 to 20 ps
-short of it at a clock-to-output delay of about 38 ps. The hold repair
-runs with a cap of 60% of the cells and stops with an error if it reaches
-the cap. A cap of 20% left −13.1 ps on this design's earlier RTL. The layout, the
-equivalence checks and the netlist simulation of this chapter ran on the
-RTL before the DC selection of the input conditioning (``pcpm_in``, the
-DC_SEL status bit of ``pcpm_reg`` and its wiring in ``pcpm_top``), which
-has not been laid out.
+at both corners, so ``make pnr`` passes. The worst ``WC`` setup path and
+the worst ``BC`` hold path both end on bit 34 of an adder in a rotator of
+``u_ssp`` (``g_rot[1].u_rot.rot_yc_ab_s3[34]`` and
+``g_rot[0].u_rot.rot_xc_ab_s3[34]``). There a short path and the long
+carry chain meet at the sum output of the last full adder, so a hold
+buffer there also costs ``WC`` setup (``pnr:hold_setup_conflict``). The
+hold repair after the clock tree left one endpoint of this kind at
+-10.8 ps at ``BC``, because setup repair could not win back the slack of
+its buffer. The repair after global routing closed it (+10.9 ps
+estimated), and detailed routing left +12.2 ps.
+
+Most of the hold buffers are needed by the 50 ps margin itself. Before
+the repair after the clock tree, 29,785 endpoints missed hold (``BC``
+worst -34.8 ps), and that repair inserted 135,021 buffers. The repair
+after global routing inserted 1,828 more. The hold repair stops with an
+error if it reaches its cap of 60% of the cells, and this layout used 30%.
+
+The stage times of the flow are listed below. They were measured on 4
+threads with the machine shared by other jobs (load average 18 to 21 on
+8 cores).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Stage (``make pnr``)
+     - Wall time (s)
+   * - Synthesis with a stages folder
+     - 152
+   * - Netlist read into the flow
+     - 2
+   * - Floorplan, macro placement, taps and power grid
+     - 38
+   * - Global placement, resizing and detailed placement
+     - 125
+   * - Clock tree and hold repair
+     - 141
+   * - Global routing and hold repair
+     - 65
+   * - Detailed routing
+     - 42
+   * - Fill, GDS merge and reports
+     - 68
+   * - Flow stages in all, synthesis excluded
+     - 481
+   * - ``make pnr`` from start to end
+     - 681
 
 Netlist checks
 ==============
@@ -280,48 +342,48 @@ listed below, with the wall time of each check on one thread.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 6 s
+     - 4 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 21 s
+     - 12 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 6 s
+     - 3 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 74 s
+     - 34 s
    * - ``pcpm_ssp``
      - Equivalent (exit 0)
-     - 21 s
+     - 17 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
      - 36 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 10 s
+     - 5 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 14 s
+     - 8 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 12 s
+     - 4 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 5 s
+     - 4 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 4 s
+     - 2 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 6 s
+     - 4 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
      - 1 s
 
-Every unit and the top are proved, so ``make equiv`` passes. The checker finds the partner of each register by its name because
-synthesis keeps every register of the RTL; where synthesis merges equal
-and constant register bits, the job of ``pcpm_ssp`` ends without an
-answer.
+Every unit and the top are proved, so ``make equiv`` passes. The checker
+finds the partner of each register by its name because synthesis keeps
+every register of the RTL. Where synthesis merges equal and constant
+register bits, the job of ``pcpm_ssp`` ends without an answer.
 
 Netlist simulation
 ------------------
@@ -346,8 +408,10 @@ Rerun
 
 The steps below, run from the repository root on an otherwise unchanged
 tree and an empty ``build/`` folder, reproduce every figure of this
-chapter. The wall times were measured on the final design with the
-machine shared by other jobs (load average about 10 on 8 cores).
+chapter. The wall times were measured on the RTL of ``fd395f2`` with the
+machine shared by other jobs (load average 18 to 21 on 8 cores).
+``make synth`` and ``make synth-margin`` ran beside ``make pnr``, and
+``make equiv`` beside ``make gate-sim``.
 
 .. list-table::
    :header-rows: 1
@@ -356,22 +420,25 @@ machine shared by other jobs (load average about 10 on 8 cores).
    * - Command
      - Wall time
      - Threads
-   * - ``make pnr``
-     - about 900 s, of which synthesis about 240 s
-     - 3 (synthesis 2)
+   * - ``make pnr PNR_THREADS=4``
+     - 681 s, of which synthesis 152 s
+     - 4 (synthesis 2)
    * - ``make equiv``
-     - about 130 s
+     - 137 s
      - 1, one job at a time
    * - ``make gate-sim``
-     - 57 s
+     - 38 s
      - 1
-   * - ``make pnr-retime`` (port path figures)
-     - 20 s
-     - 3
+   * - ``make synth``
+     - 134 s
+     - 2
+   * - ``make synth-margin``
+     - 123 s
+     - 2
 
 Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
-it.
+it. The port path figures come from the report of ``make pnr``.
 
 Steps not run
 =============
@@ -399,6 +466,6 @@ The steps below were not run, or not run in full.
        inside the design, and the netlist has no such names.
    * - Equivalence of the flat top
      - Replaced by the check unit by unit.
-   * - ``make synth``, ``make synth-margin``, ``make synth UNIT=vit``
-     - Not part of the sign-off flow and not run on this design; the
-       synthesis step of ``make pnr`` above is.
+   * - ``make synth UNIT=vit``, ``make pnr-retime``
+     - Not part of the sign-off flow and not run on this design. The
+       report of ``make pnr`` already holds the port path figures.

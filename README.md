@@ -188,8 +188,8 @@ or an earlier design say so.
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 258,412 cells, 64,815 registers, 47,615 um2, layout estimate met at 1739 ps with 18 ps and at 1565 ps with 0 ps to spare, on the design before the timing step and the DC selection (not run on this design; the changed units alone met 1739 ps with 1 ps to spare) | `make synth`, `make synth-margin` |
-| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL before the DC selection of the input conditioning: WC setup +43.0 ps, WC hold +63.7 ps, BC setup +582.4 ps, BC hold +5.5 ps, no negative total; 441,578 cells with 131,352 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets; the DC selection (pcpm_in, STATUS.DC_SEL) was not laid out (known issue) | `make pnr` |
+| Synthesis of the top at the ASAP7 slow corner | 272,709 cells, 67,505 registers, 49,865 um2, layout estimate met at 1739 ps with 1 ps and at 1565 ps with 7 ps to spare, on the RTL of commit fd395f2 | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL of commit fd395f2: WC setup +44.6 ps, WC hold +73.9 ps, BC setup +551.3 ps, BC hold +12.2 ps, no negative total; 457,136 cells (60,798 um2, 50.6% of the core) with 136,849 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets | `make pnr` |
 | Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above | `make equiv` |
 | The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
 
