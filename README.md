@@ -270,11 +270,9 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The layout meets the 50 ps hold margin with 131,352 hold buffers, 30%
-  of its cells, and about 15 adder outputs in the rotators of `pcpm_ssp`
-  can be padded only after global routing. The layout, its equivalence
-  checks and the netlist test ran on the RTL before the DC selection of
-  the input conditioning, which has not been laid out.
+- The layout meets the 50 ps hold margin with 136,849 hold buffers, 30%
+  of its cells, and the top adder bits in the rotators of `pcpm_ssp` can
+  be padded only after global routing.
 - Pair {9/16,10/16} sits at the edge of the implementation-loss target:
   over seeds 1 to 7 its loss averages about 0.42 dB, with single seeds
   from -0.01 to 1.03 dB.
