@@ -435,10 +435,14 @@ machine shared by other jobs (load average 18 to 21 on 8 cores).
    * - ``make synth-margin``
      - 123 s
      - 2
+   * - ``make pnr-retime PNR_THREADS=4``
+     - 13 s
+     - 4
 
 Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
-it. The port path figures come from the report of ``make pnr``.
+it. The port path figures come from the report of ``make pnr``, and
+``make pnr-retime`` on the routed layout gave the same figures.
 
 Steps not run
 =============
@@ -466,6 +470,5 @@ The steps below were not run, or not run in full.
        inside the design, and the netlist has no such names.
    * - Equivalence of the flat top
      - Replaced by the check unit by unit.
-   * - ``make synth UNIT=vit``, ``make pnr-retime``
-     - Not part of the sign-off flow and not run on this design. The
-       report of ``make pnr`` already holds the port path figures.
+   * - ``make synth UNIT=vit``
+     - Not part of the sign-off flow and not run on this design.
