@@ -268,6 +268,18 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
+- A dropout early in TRACK can still miss the 3,000-symbol relock: with
+  the timing loop running in LOST, 46 of 48 early dropouts of pair
+  {4/16,5/16} and 45 of 48 of pair {5/16,6/16} relock in time (the
+  `relock_early` set of the acquisition trials, run by name).
+- After a blanking run the loss statistic's guard covers 32 increments
+  from the run's first mark, so a long run leaves few guarded increments,
+  and a second run within 513 increments gets no guard. No loss came in
+  96 bad-input cold starts, but the false-loss rate per hour on that
+  channel is not computed and by the review's model is near the goal.
+- Pair {5/16,6/16} at 12-bit samples reads 1.04e-3 on one of 14 seeds at
+  its float 1e-3 point + 0.4 dB, with the same error bursts at 16 bits
+  (pooled 6.4e-4 over the 14 seeds).
 - Payloads with a period of one or two symbols carry no timing
   information, so after a cold start or a relock their first frame waits
   for a payload that fixes the timing (a limit of the specification).
