@@ -25,6 +25,9 @@ REF_SHIFT      = 3                               # reference average, 1/8 per sy
 RTL_UNIT       = 6400.0                          # |Y_on| of 25,600 at the AGC reference over REF_LEVEL
 ERR_SHIFT      = {0: 14, 1: 15, 2: 16}           # scale of P per index pair
 SHIFTS         = {"TIM_ACQ": (3, 11), "TIM_TRK": (5, 13)}
+PLL_SHIFTS     = {"PLL_ACQ": (3, 11), "PLL_TRK": (6, 16)}  # PLL_ACQ as applied at depth 3 and 4
+RATIOS         = (5.0, 7.9, 16.0, 40.0, 100.0, 160.0, 288.0)
+TIMING_STEP_LAST = 3                             # last timing step of the rate plan
 DEPTHS         = (1, 2, 4)
 FRAME_SYMBOLS  = 512                             # default frame, 1,024 bits
 OPEN_IN_SYNC   = {"constant": 13, "constant64": 29}  # strobes the gate keeps open in a 32- and 64-bit pattern
@@ -566,6 +569,67 @@ def margins(pair, symbols, seed):
               f"framed {np.median(framed):6.3f} {np.quantile(framed, 0.99):6.3f}")
 
 
+# Loop gains at high input ratios
+# ----------------------------------------------------------------------------
+def share(ebn0_db, ratio):
+    esn0 = 2.0 * 10.0 ** (ebn0_db / 10.0)
+    return np.sqrt(esn0 / (esn0 + ratio))
+
+
+def rate_plan_steps(pair, ratio):
+    """Shift steps of the rate plan: timing by the squared share loss at the
+    float 1e-3 point, stopped at TIMING_STEP_LAST, PLL by the share loss."""
+    loss = (share(THRESHOLD_EBN0[pair], 5.0) / share(THRESHOLD_EBN0[pair], ratio)) ** 2
+    timing = max(0, min(int(np.floor(np.log2(loss) + 0.5)), TIMING_STEP_LAST))
+    pll = max(0, int(np.floor(0.5 * np.log2(loss) + 0.5)))
+    return timing, pll
+
+
+def loop_figures(kp, ki, delay):
+    """Crossover (rad/symbol), phase margin (degrees) and damping of a PI loop."""
+    w = np.linspace(1e-5, np.pi, 200000)
+    z = np.exp(1j * w)
+    loop = (kp + ki / (1 - 1 / z)) * z ** (-delay) / (1 - 1 / z)
+    cross = np.nonzero(np.abs(loop) < 1.0)[0]
+    if len(cross) == 0:
+        return float("nan"), float("nan"), kp / (2.0 * np.sqrt(ki))
+    margin = (float(np.degrees(np.angle(loop[cross[0]]))) + 180.0) % 360.0
+    if margin > 180.0:
+        margin -= 360.0
+    return float(w[cross[0]]), margin, kp / (2.0 * np.sqrt(ki))
+
+
+def ratio_gains(pair, symbols, seed):
+    """Timing and PLL loops at each input ratio, at the float 1e-3 point and
+    at 30 dB, with the reset shifts and with the steps of the rate plan (one
+    step for the acquisition pairs, which the rate plan leaves at reset)."""
+    table = slopes(pair, symbols, seed)
+    print(f"Gains by input ratio, pair {pair}: crossover rad/symbol, phase margin, damping; "
+          f"timing at depth 4 (9 symbols), PLL at depth 4 (8 symbols)")
+    for ratio in RATIOS:
+        timing, pll = rate_plan_steps(pair, ratio)
+        print(f"  ratio {ratio:6.1f}  steps: timing {timing}, PLL {pll}")
+        for ebn0, (slope, _) in table.items():
+            k_e5, g5 = rtl_slope(pair, slope, ebn0)
+            g = share(ebn0, ratio) * g5 / share(ebn0, 5.0)
+            k_e = k_e5 * (g / g5) ** 2
+            for name, (kp, ki) in list(SHIFTS.items()) + list(PLL_SHIFTS.items()):
+                if name.startswith("TIM"):
+                    gain = k_e * 2.0 ** -14
+                    step = timing if name == "TIM_TRK" else 1
+                    delay, pi_ratio = 9, 1.0
+                else:
+                    gain = 2.0 * np.pi * 25600.0 * g * 2.0 ** -18
+                    step = pll if name == "PLL_TRK" else 1
+                    delay, pi_ratio = 8, 4.0
+                cells = []
+                for lowered in sorted({0, step}):
+                    kp_l, ki_l = max(kp - lowered, 0), max(ki - lowered, 0)
+                    w, pm, zeta = loop_figures(gain * 2.0 ** -kp_l, pi_ratio * gain * 2.0 ** -ki_l, delay)
+                    cells.append(f"-{lowered}: {w:6.4f} {pm:6.1f} {zeta:5.2f}")
+                print(f"    {ebn0:5.2f} dB  g {g:5.3f}  {name}  " + "   ".join(cells))
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
@@ -573,7 +637,7 @@ def main(argv):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--detector", type=int, default=3, help="detector of the pattern table")
     parser.add_argument("--part", choices=("curves", "noise", "patterns", "margins", "periodic", "released",
-                                           "hold", "all"),
+                                           "hold", "ratio", "all"),
                         default="all")
     args = parser.parse_args(argv)
     for pair in args.pairs:
@@ -591,6 +655,8 @@ def main(argv):
             released(pair, args.symbols, args.seed)
         if args.part == "hold":
             holding(pair, args.seed)
+        if args.part == "ratio":
+            ratio_gains(pair, args.symbols, args.seed)
     return 0
 
 
