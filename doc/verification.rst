@@ -278,8 +278,8 @@ chain to acquire and hold lock.
      - cold starts at 288 and 160 input samples per symbol, one sample per
        4 clocks, through the CIC (36 and 20) and the half-band, at +1% of
        Rs and +100 ppm, at 9.54, 8.27 and 6.25 dB for the three pairs and
-       at 30 dB (``+TEST=ratio``). RATE, FARROW_STEP and IN_DC must read
-       the values of the rate plan. Frame LOCK with TRACK and a
+       at 30 dB (``+TEST=ratio``). RATE, FARROW_STEP, IN_DC and the four
+       loop shift registers must read the values of the rate plan. Frame LOCK with TRACK and a
        frame-synced frame must come within 6,000 symbols, no delivered
        frame may fail the frame-synced rule of the acquisition trials, and
        at 30 dB every byte must be right

@@ -22,11 +22,12 @@ endfunction
 // Input ratio
 // ============================================================================
 // Cold start at the rate plan given by +SPS, +CPS, +CIC and +HB_DECIM, with
-// the channel plusargs of the trials. +RATE_REG, +FARROW_REG and +IN_DC_REG
-// (hex) are the register values that the interface specification gives for
-// the ratio, read back after the start. Frame LOCK with TRACK must come
-// within 6,000 symbols with frame-synced data, and every delivered frame
-// must be frame-synced data. At 20 dB and above every byte must be right.
+// the channel plusargs of the trials. +RATE_REG, +FARROW_REG, +IN_DC_REG and
+// +TIM_ACQ_REG to +PLL_TRK_REG (hex) are the register values that the
+// interface specification gives for the ratio, read back after the start.
+// Frame LOCK with TRACK must come within 6,000 symbols with frame-synced
+// data, and every delivered frame must be frame-synced data. At 20 dB and
+// above every byte must be right.
 task automatic test_ratio();
   pcpm_link_t      link  = acq_link();
   longint unsigned limit = 6000;
@@ -50,6 +51,22 @@ task automatic test_ratio();
   if ($value$plusargs("IN_DC_REG=%h", expected)) begin
     host.read(PCPM_A_IN_DC, value);
     check(value == expected, $sformatf("IN_DC 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("TIM_ACQ_REG=%h", expected)) begin
+    host.read(PCPM_A_TIM_ACQ, value);
+    check(value == expected, $sformatf("TIM_ACQ 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("TIM_TRK_REG=%h", expected)) begin
+    host.read(PCPM_A_TIM_TRK, value);
+    check(value == expected, $sformatf("TIM_TRK 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("PLL_ACQ_REG=%h", expected)) begin
+    host.read(PCPM_A_PLL_ACQ, value);
+    check(value == expected, $sformatf("PLL_ACQ 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("PLL_TRK_REG=%h", expected)) begin
+    host.read(PCPM_A_PLL_TRK, value);
+    check(value == expected, $sformatf("PLL_TRK 0x%08x, rate plan 0x%08x", value, expected));
   end
 
   while (acq_frames_good < wanted && acq_symbol() < limit + 3000 &&
