@@ -398,6 +398,12 @@ default shifts at \|Y_on\| = 25,600, are listed below.
 
 With the register shifts unchanged, D = 3 and 4 would leave 21° and 12°.
 
+\|Y_on\| falls with the signal's share of the AGC level as the input ratio
+rises, to 0.16 to 0.23 of 25,600 at 288 input samples per symbol at the
+float 1e-3 points, so the rate plan lowers both ``PLL_TRK`` shifts by two
+there (loops chapter, section 3.4). The acquisition pair keeps its reset
+value, because at 30 dB one step lowers its margin at D = 4 from 45° to 18°.
+
 The phase detector repeats every 2π/16, because the trellis absorbs a
 phase error of one survivor-phase step as a change of path. The PLL
 therefore pulls in an offset directly only while it stays below about

@@ -655,6 +655,105 @@ copy framed one more trial in each of the fail_first sets of pairs
 {4/16,5/16} and {5/16,6/16} and the depth1 set of pair {4/16,5/16}. The
 acquisition pair therefore stays in FINE.
 
+The share g falls as the input ratio rises, because the AGC levels the
+whole input band (section 4.9). Relative to the reference link the
+timing gain falls with g^2 and the PLL gain with g (carrier NCO chapter,
+section 6). At a pair's float 1e-3 point g is 0.23, 0.21 and 0.16 at 288
+input samples per symbol, so the timing gain there is 0.04 to 0.07 of its
+design value, and the tracking pair crosses over at 0.0013 to 0.0018
+rad/symbol with 17 to 24 degrees of margin and a damping of 0.16 to 0.22.
+
+The rate plan therefore lowers the tracking shifts with the rate, both
+shifts of a pair by the same step so that the damping is kept. With q the
+share at the float 1e-3 point relative to that at 5 input samples per
+symbol,
+
+.. math::
+
+   n_{tim} = \min(\mathrm{round}(\log_2 q^{-2}), 3), \qquad
+   n_{pll} = \mathrm{round}(\log_2 q^{-1}),
+
+and software writes ``TIM_TRK`` and ``PLL_TRK`` lowered by n_tim and n_pll
+(interface specification, the ``TIM_TRK`` and ``PLL_TRK`` rows). At 5
+input samples per symbol both steps are 0. At 160 and 288 they are 3 and
+2 on every pair (``TIM_TRK`` 0x0A02, ``PLL_TRK`` 0x0E04), and near 16
+the timing step is 1 and the PLL step 0.
+
+The rule is set at the design Eb/N0, and at high Eb/N0 the share is near
+1 at every ratio, so there the loops run 2^n times wider than designed.
+A fourth timing step leaves the tracking loop at 30 dB unstable, or
+within 8 degrees of it, at 160 and 288, so the timing step stops at 3,
+and pair {9/16,10/16} at 288 keeps 0.43 of the reference crossover at its
+float point. The acquisition pairs have too little gain margin at 30 dB
+for any step (one step gives the timing acquisition pair 26 degrees at
+30 dB and 16 input samples per symbol, and the PLL acquisition pair 18
+degrees at 40), so ``TIM_ACQ``
+and ``PLL_ACQ`` keep their reset values. The tracking loops at 288 input
+samples per symbol are listed below as crossover (rad/symbol), phase
+margin (degrees) and damping, at depth 4 (``python3
+dv/model/analysis_ted.py --part ratio``, which also gives 7.9, 16, 40,
+100 and 160).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 20 20 19 19
+
+   * - Pair
+     - Eb/N0
+     - ``TIM_TRK`` reset
+     - ``TIM_TRK`` lowered by 3
+     - ``PLL_TRK`` reset
+     - ``PLL_TRK`` lowered by 2
+   * - {4/16,5/16}
+     - 9.13
+     - 0.0018, 24.1, 0.22
+     - 0.0070, 57.3, 0.62
+     - 0.0034, 39.7, 0.38
+     - 0.0096, 63.8, 0.75
+   * -
+     - 30
+     - 0.0146, 67.9, 0.95
+     - 0.113, 33.1, 2.68
+     - 0.0097, 63.9, 0.76
+     - 0.0361, 68.3, 1.51
+   * - {5/16,6/16}
+     - 8.00
+     - 0.0014, 19.2, 0.17
+     - 0.0049, 49.0, 0.49
+     - 0.0032, 37.6, 0.35
+     - 0.0086, 62.0, 0.71
+   * -
+     - 30
+     - 0.0110, 65.1, 0.81
+     - 0.083, 46.9, 2.30
+     - 0.0097, 63.9, 0.76
+     - 0.0361, 68.3, 1.51
+   * - {9/16,10/16}
+     - 5.78
+     - 0.0013, 17.4, 0.16
+     - 0.0042, 45.3, 0.45
+     - 0.0027, 33.7, 0.31
+     - 0.0070, 58.0, 0.63
+   * -
+     - 30
+     - 0.0139, 67.6, 0.92
+     - 0.107, 35.8, 2.61
+     - 0.0097, 63.9, 0.76
+     - 0.0361, 68.3, 1.51
+
+At 160 the lowered timing pair has 55.6 to 65.2 degrees at the float
+points and 29.9 to 44.7 at 30 dB. The cost at high Eb/N0 is a timing
+tracking loop about 7 times wider than at the reference link, with 30 to
+47 degrees of margin where the reference link has 65 to 69, and a PLL
+tracking loop 3.5 times wider.
+The detector noise at 30 dB is small, and the cold start at 30 dB and
+288 input samples per symbol delivers every frame without error
+(``top_ratio288_30db_idx0``). Lowering the acquisition pairs as well, by
+the same steps without the stop at 3, left that start without TRACK in
+6,000 symbols. A detector error scaled by the learnt amplitude (R_n/A_c
+of section 4.9) would hold the gains at every ratio and Eb/N0, and needs
+a change of the logic (Known issues, ``sync:ratio_loop_gain``).
+
 3.5 Coasting
 ------------
 
@@ -2284,63 +2383,72 @@ hold figures measured at 7.9 and 16 before this scale were taken on
 another design.
 
 The cold starts and BER runs at the top ratios of the rate plan are
-listed below, at 1% offset and 100 ppm with the default frame. The cold
-starts ran ``+TEST=acq`` of the top-level testbench at each pair's float
-1e-3 point + 0.4 dB as the customer gives it (9.54, 8.27 and 6.25 dB) with
-``+SPS=288 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CIC=20 +HB_DECIM`` and
-``+SEED=`` 1 to 3 (seed 1 is the row ``top_ratio_*`` of ``dv/tests.list``).
-A start counts when frame-synced data comes within 6,000 symbols, and a
-wrong frame is a delivered frame with 1% of its bits or more in error
-before the first right one. The BER runs ran ``+TEST=ber +BITS=200000``
-on seed 1 at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40
-and 6.18 dB). Pair {5/16,6/16} at 288 had no BER run.
+listed below, at 1% offset and 100 ppm with the default frame, with the
+tracking shifts of the rate plan (section 3.4). The cold starts ran the
+rows ``top_ratio288_idx0`` to ``_idx2`` and ``top_ratio160_idx2`` of
+``dv/tests.list`` (``+TEST=ratio`` at each pair's float 1e-3 point + 0.4
+dB, 9.54, 8.27 and 6.25 dB), and the last with ``+PAIR=0 +EBN0=9.54`` and
+``+PAIR=1 +EBN0=8.27``, each with ``+SEED=`` 1 to 3, and again with
+``+TIM_STEPS=0 +PLL_STEPS=0`` for the reset shifts. A
+start counts when frame-synced data comes within 6,000 symbols, and a
+wrong frame is a delivered frame with 1% of its bits or more in error.
+The BER runs ran ``+TEST=ber +BITS=200000 +SEED=1`` with ``+SPS=288
++CPS=1152 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CPS=640 +CIC=20 +HB_DECIM``
+at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40 and 6.18
+dB), where use case 1 allows 200 errors.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 18 30 40
+   :widths: 10 16 26 22 26
 
    * - Input ratio
      - Pair
-     - Cold starts framed
-     - BER run (errors, missing bits, losses of lock in 200,384 bits)
+     - Cold starts framed, rate plan
+     - Reset shifts
+     - BER run, rate plan (errors, missing bits, losses of lock)
    * - 160
      - {4/16,5/16}
-     - 2 of 2 (seeds 1, 2), no wrong frame
-     - 109, 0, 0
-   * - 160
-     - {5/16,6/16}
-     - 2 of 2 (seeds 1, 2), no wrong frame
-     - 97, 0, 0
-   * - 160
-     - {9/16,10/16}
-     - 3 of 3, a wrong frame first on seed 3
-     - 109, 0, 0
-   * - 288
-     - {4/16,5/16}
-     - 3 of 3, a wrong frame first on seeds 2 and 3
-     - 1,541, 1,296, 1
-   * - 288
-     - {5/16,6/16}
-     - 1 of 3 (seed 2)
+     - 3 of 3, a wrong frame on seed 1
      - not run
+     - 158, 0, 0
+   * - 160
+     - {5/16,6/16}
+     - 3 of 3, no wrong frame
+     - not run
+     - 91, 0, 0
+   * - 160
+     - {9/16,10/16}
+     - 3 of 3, no wrong frame
+     - 3 of 3, 2 wrong frames on seed 3
+     - 76, 0, 0
+   * - 288
+     - {4/16,5/16}
+     - 3 of 3, 1, 1 and 3 wrong frames
+     - 3 of 3, the same frames
+     - 231, 0, 0
+   * - 288
+     - {5/16,6/16}
+     - 3 of 3, a wrong frame on seed 3
+     - 2 of 3
+     - 318, 0, 0
    * - 288
      - {9/16,10/16}
-     - 2 of 3 (seeds 1, 3)
-     - 16,894, 16,384, 6
+     - 3 of 3, a wrong frame on seed 3
+     - 2 of 3
+     - 14,336, 13,920, 5
 
-Use case 1 is met at 160 on every pair and missed at 288. The runs
-at 288 that miss or deliver a wrong frame enter TRACK near symbol 1,325
-and lose the lock or deliver errored frames within about 1,300 symbols.
-On seed 1 of pair {5/16,6/16} the sampling phase walks with about 0.8 of
-the clock error through TRACK, and with both timing shifts 2 lower
-(TIM_ACQ 0x0901, TIM_TRK 0x0B03) the same start holds TRACK and frames at
-symbol 3,170, so the timing loop gain, which falls with the signal share,
-is a cause (Known issues, ``sync:ratio_loop_gain``). The DC estimate held
-over 114 symbols at this ratio weakens the lock by a review estimate
-(``sync:dc_shift_ratio``), but with DC removal off the same start failed
-in the same way. Neither lies in the thresholds of this section. The BER runs at 288 and of pair
-{9/16,10/16} at 160 ran before the timing thresholds were scaled, and the
-cold starts gave the same outcome before and after.
+Use case 2 is met on every seed at both ratios with the rate plan, where
+the reset shifts missed seed 1 of pair {5/16,6/16} (no good frame) and
+seed 2 of pair {9/16,10/16} (first good frame at symbol 6,754) at 288.
+The first good frame comes at symbol 2,658 to 3,171, and at 4,195 on
+seed 3 of pair {9/16,10/16} at 288, whose first round fails verify.
+Use case 1 is met at 160 on every pair and missed at 288 on every pair
+(Known issues, ``sync:ratio_loop_gain``). The wrong frames of pair
+{4/16,5/16} at 288 are the same with both settings, most of them after
+the first good frame, and the DC estimate held over 114 symbols at this
+ratio (``sync:dc_shift_ratio``) is the likelier cause there. The row
+``top_ratio288_30db_idx0`` delivers every frame without error with both
+settings.
 
 A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at
@@ -2506,7 +2614,10 @@ meaning, and software writes the setting before the commit of the rate
 (resampler chapter, section 3, and the IN_DC register). No logic changes.
 The estimator keeps its state in input LSBs with 16 fraction bits, so a
 write of the shift does not move the estimate. The rule is derived for
-the input mean, and an estimator of another kind needs its own.
+the input mean, and an estimator of another kind needs its own. The
+tracking shifts of ``TIM_TRK`` and ``PLL_TRK`` are set with the rate in
+the same way, by the signal's share at the pair's float 1e-3 point
+(section 3.4).
 
 The rule has three limits (Known issues, ``sync:dc_shift_ratio``).
 
