@@ -2443,7 +2443,11 @@ seed 2 of pair {9/16,10/16} (first good frame at symbol 6,754) at 288.
 The first good frame comes at symbol 2,658 to 3,171, and at 4,195 on
 seed 3 of pair {9/16,10/16} at 288, whose first round fails verify.
 Use case 1 is met at 160 on every pair and missed at 288 on every pair
-(Known issues, ``sync:ratio_loop_gain``). The wrong frames of pair
+(Known issues, ``sync:ratio_loop_gain``). With ``PLL_TRK`` at reset
+(``+PLL_STEPS=0``) pair {9/16,10/16} at 288 reads 353 errors with no loss
+of lock and pairs {4/16,5/16} and {5/16,6/16} 227 and 322, while the
+cold starts of pair {5/16,6/16} deliver a wrong frame on two seeds more
+(``sync:ratio_pll_step``). The wrong frames of pair
 {4/16,5/16} at 288 are the same with both settings, most of them after
 the first good frame, and the DC estimate held over 114 symbols at this
 ratio (``sync:dc_shift_ratio``) is the likelier cause there. The row
