@@ -252,16 +252,18 @@ The lines of `dv/known_issues.txt` give each item below in full.
   symbol (model).
 - Above 5 input samples per symbol the verify and lock thresholds are
   scaled to the signal's share of the AGC level, clamped to a floor set by
-  the committed input ratio. Cold starts now pass verify at 160 and 288
-  input samples per symbol, and at 160 every pair frames and meets the
-  BER of use case 1, but at 288 the lock is weak: 6 of 9 cold
-  starts frame within 6,000 symbols and the BER at the float 1e-3 point
-  + 0.4 dB is about 7.7e-3 on pair {4/16,5/16} and 8.4e-2 with six losses
-  of lock on pair {9/16,10/16}. The timing loop gain, which falls with the
-  signal share, was found to be a cause, and by a review estimate the
-  4-bit DC estimator shift no longer keeps the held average long enough
-  above 40 input samples per symbol (loops chapter, section 4.9). The DC estimator shift must be set
-  with the input ratio (rate plan).
+  the committed input ratio, and software lowers the tracking shifts of
+  the timing loop and the PLL with the rate (interface specification,
+  TIM_TRK and PLL_TRK). At 160 and 288 input samples per symbol every
+  cold start run frames within 6,000 symbols (3 seeds a pair at +1% and
+  +100 ppm), and at 160 every pair meets the BER of use case 1, but at 288
+  none does: 231, 318 and 14,336 errors in 200,384 bits with 5 losses of
+  lock on pair {9/16,10/16}, and some cold starts deliver a frame with
+  more than 1% of its bits wrong before the lock settles. The loop gains
+  still fall with the signal share where the shifts cannot follow it, and
+  by a review estimate the 4-bit DC estimator shift no longer keeps the
+  held average long enough above 40 input samples per symbol (loops
+  chapter, sections 4.9 and 4.10).
 - A retry after a failed first round does not always fit in 6,000
   symbols (fail_first and fail_first_long miss one trial on two pairs
   each), and the reference model frames 189 of 200 on pair {4/16,5/16}
