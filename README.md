@@ -157,19 +157,17 @@ installs the Python and Debian packages the checks use before running
 Each figure below names the make target that measured it. The figures of
 `make ci` were taken by one run of `.ci/run` on the design as it stands, in
 a fresh clone with an empty HOME on an otherwise idle 8-core machine, at
-seed 1 unless the row says otherwise. That run passed lint, test, elab,
-formal and mutants and stopped at coverage on a stale line number of a
-coverage exclusion, which was then corrected. Rows that name another run
-or an earlier design say so.
+seed 1 unless the row says otherwise, and that run passed. Rows that name
+another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 181 rows pass; 16 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout and top_e2e_d4_hyp_b | `make test` |
+| Simulations, unit, model cross-check and top level | 199 rows pass; 19 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, two early dropouts that relock late (top_relock_early_s3, top_relock_early_s27) and a cold start at 288 input samples per symbol that delivers a wrong frame (top_ratio288_idx0) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.8% of lines (3,013 of 3,020) and 99.5% of branches (2,265 of 2,277), 4 exclusions with their reasons, 73 of 73 cover points (run alone after the exclusion fix) | `make coverage` |
-| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | lint, test, elab, formal and mutants took 33.6 minutes of wall time and 228 CPU-minutes on an otherwise idle 8-core machine (test 29.0 minutes and 215 CPU-minutes, of which acq-trials 14.1 and 111), before coverage stopped; coverage run alone after the fix 20.0 minutes and 156 CPU-minutes, about 54 minutes and 384 CPU-minutes in all; so the 8-core and CPU targets are missed, and the 2-core time was not measured (known issue) | `.ci/run` |
+| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.8% of lines (3,126 of 3,133) and 99.4% of branches (2,376 of 2,390), 4 exclusions with their reasons, 73 of 73 cover points | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 18.4 minutes of wall time and 125 CPU-minutes on an otherwise idle 8-core machine (test 7.8 minutes and 51.8 CPU-minutes, of which acq-trials 2.5 and 19.4; coverage 8.7 and 68.3); the 2-core time was not measured (about 63 minutes by CPU time) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
@@ -181,15 +179,18 @@ or an earlier design say so.
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 192 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
-| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 46 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
+| Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, tracking shifts of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | every start frames at both ratios; some starts deliver a frame with more than 1% of its bits wrong before the lock settles (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
+| BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 158, 91 and 76 errors, no loss of lock; 288: 231, 318 and 14,336 errors with 5 losses of lock on pair {9/16,10/16} (known issue) | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
+| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue); the figures above 5 input samples per symbol predate the verify floor and the tracking shifts of the rate plan, and hold-hw was not run on this design | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
 | Threshold cold starts at tentative depths 1 and 4, 4 per pair; at 0.5 Msym/s, 1 per pair | every trial | `make acq-trials` |
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
-| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte; the fills with a line at zero frequency (0x02 at +Rs/64, 0x2A at -Rs/64, 0xD5 at +Rs/64 and the fill at zero offset, also at 0.5 Msym/s) are delivered right with the DC selection; the fill frames within the bound at zero offset on pair {5/16,6/16} only, and on 3 of the 18 fill rows across the acquisition range (known issues) | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
+| Cold starts on periodic payloads, every pair, 30 dB | no wrong byte; the fills with a line at zero frequency (0x02 at +Rs/64, 0x2A at -Rs/64, 0xD5 at +Rs/64 and the fill at zero offset, also at 0.5 Msym/s) are delivered right with the DC selection; the fill frames within the bound on 7 of the 18 fill rows across the acquisition range (known issues) | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
