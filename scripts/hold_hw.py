@@ -22,7 +22,7 @@ from acq_trials import THRESHOLD_EBN0, trial_channel                  # noqa: E4
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (\d+) level (\d+)"
-                       r"(?: amp (\d+) scale (\d+))?\s*$", re.M)
+                       r"(?: amp (\d+) scale (\d+))?(?: peak -?\d+ res -?\d+)?\s*$", re.M)
 LOSS_LINE = re.compile(r"^ber: pair \d+ ebn0 \S+ bits \d+ errors \d+ missing \d+ frames \d+ losses (\d+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair \d+ flagged (\d+) relocked (\d+)", re.M)
 PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
@@ -200,6 +200,11 @@ def main():
           f"{'parts':>5} {'late':>9} {'one span':>9}  result")
     for pair, seed, f in rows:
         model = expected[pair]
+        # A run whose trace was not read fails here, before the rates
+        if f["good"].size == 0 or f["noise"].size == 0 or f["drop"].size == 0:
+            failed += 1
+            print(f"  {PAIR_NAMES[pair]:<13} {seed:4d}  no hold trace read")
+            continue
         false_span, false_chernoff, late, one_span = hold.rates(f["good"], f["good_ratio"], f["noise_parts"])
         hourly = false_span * per_hour
         faults = []
