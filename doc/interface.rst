@@ -1728,23 +1728,19 @@ symbol rate.
 The late rate of pair {4/16,5/16} misses its goal by 4% on one of the
 three model seeds and meets it on the other five seeds (at most 8.2e-4).
 Its false-loss rate misses the goal on one top-level seed (0.23 per hour,
-a BER run of 324 errors in 200,384 bits against 210 and 234 on the other
+a BER run of 320 errors in 200,384 bits against 210 and 234 on the other
 seeds) and meets it on the other five (at most 0.067).
-The table holds for the default link, 5 input samples per symbol. The
-top level measured the same rates at 4 and 7.9 Farrow input samples per
-symbol and at 16 through CIC 2 and the half-band (``make
-hold-hw-ratios``, pcpm_sync timing loop, lock and acquisition, section
-4.6): every late rate lies below 5.8e-4, pairs {5/16,6/16} and
-{9/16,10/16} are dropped at most 5.8e-4 times per hour, and pair
-{4/16,5/16} at most 0.058 times at 4 samples per symbol. At 7.9 and 16
-these rates need the DC estimator shift of the rate plan (IN_DC), because
-a DC estimate held over too few symbols weakens the lock (pcpm_sync timing
-loop, lock and acquisition, section 4.10). With it pair {4/16,5/16} is
-dropped at most 0.084 and 0.035 times per hour (0.018 and 0.0059
-pooled over three seeds), and with the reset shift single seeds reached
-0.79 and 21. Pair {5/16,6/16} is dropped at most 8.1e-5 and 9.9e-6
-times per hour at 7.9 and 16 with it, and pair {9/16,10/16} was run at
-7.9 and 16 with the reset shift only.
+The table holds for the default link, 5 input samples per symbol. With
+the DC estimator and tracking shifts of the rate plan the top level
+measured the same rates at 4 and 7.9 Farrow input samples per symbol and
+at 16 through CIC 2 and the half-band (``make hold-hw-ratios`` on the
+design of commit 12b5c00, pcpm_sync timing loop, lock and acquisition,
+section 4.6). Every late rate is at most 5.8e-4. Pair {4/16,5/16} is dropped at most 0.058, 0.084 and 0.048
+times per hour at 4, 7.9 and 16, and the other pairs at most 8.1e-5
+times. The DC estimator shift is needed at 7.9 and 16, because a DC
+estimate held over too few symbols weakens the lock (pcpm_sync timing
+loop, lock and acquisition, section 4.10). With the reset shift single
+seeds of pair {4/16,5/16} reached 0.79 and 21 per hour there.
 These rates hold for a settled lock. In the first 2,100 symbols after an
 entry to TRACK the reference model also shows stretches of weak
 increments that can end the lock, in 6 of its 432 trials (pcpm_sync

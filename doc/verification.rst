@@ -915,9 +915,9 @@ and the test that does check them, are listed below.
 Long runs and periodic payloads
 -------------------------------
 
-The long targets were run once on the design as it stands, at 2 jobs. The
-figures of ``make ber-hw-long`` (seeds 4 to 6) are listed below as the
-loss at BER 1e-3 read from the two points of each seed.
+The long targets were run once at 2 jobs. ``make ber-hw-long`` (seeds 4
+to 6) on the design of commit 12b5c00 gave the losses below at BER 1e-3,
+read from the two points of each seed. No row of the 18 loses lock.
 
 .. list-table::
    :header-rows: 1
@@ -927,15 +927,15 @@ loss at BER 1e-3 read from the two points of each seed.
      - Loss, seeds 4, 5, 6 (dB)
      - Lock and result
    * - {4/16,5/16}
-     - 0.02, 0.27, 0.24
-     - every row holds lock, pass
+     - 0.28, 0.32, 0.24
+     - pass
    * - {5/16,6/16}
-     - -0.17, 0.31, -0.09
-     - the reference row of seed 5 (8.00 dB) loses lock twice and reads
-       1.19e-2, so it fails
+     - 0.12, -0.08, -0.07
+     - pass
    * - {9/16,10/16}
-     - 0.37, 0.05, 0.57
-     - seed 6 reads 1.25e-3 at 6.18 dB and fails, with no loss of lock
+     - 1.03, -0.01, 0.44
+     - seeds 4 and 6 read 1.42e-3 and 1.08e-3 at 6.18 dB and fail
+       (Known issues, ``ber-hw:pair2:seed4`` and ``ber-hw:pair2:seed6``)
 
 ``make ber-impair-long`` counted 486, 480 and 480 bursts for the three
 pairs and lost lock 1, 3 and 1 times (pair {4/16,5/16} seed 3, pair
@@ -945,46 +945,42 @@ burst, and the others 1,656 to 3,818 symbols after the last one, with
 every lock flag high. The bad-input BER per seed lies between 2.08e-3 and
 3.86e-3 on the seeds that hold lock.
 
-``make ber-coast`` gave the results below, summed over seeds 1 to 3. Lost
-frames count as bit errors. Every run lost lock at least twice, so every
-pair and seed fails.
+``make ber-coast`` on the design of commit 12b5c00 gave the results
+below, as the range over seeds 1 to 3 of the per-payload BER. Lost frames
+count as bit errors. Pair {4/16,5/16} passes on every seed. Pair
+{5/16,6/16} fails on seed 2 (fill 0x55 above its line) and seed 3 (one
+loss of lock), and pair {9/16,10/16} loses lock once on every seed (Known
+issues, ``coast:*``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 20 16 22 22 20
 
    * - Index pair
      - Losses of lock
      - Random frames, BER
      - Fill frames, BER
-     - Fill frames delivered, BER
      - Float, random data
    * - {4/16,5/16}
-     - 9, 4, 6
-     - 0.16 to 0.62
-     - 0.15 to 0.58
-     - 0 to 5.3e-3
+     - 0, 0, 0
+     - 9.5e-4 to 1.8e-3
+     - 1.3e-4 to 4.3e-3
      - 1.06e-3
    * - {5/16,6/16}
-     - 6, 4, 8
-     - 0.09 to 0.13
-     - 0.03 to 0.13
-     - 0 to 4.7e-3
+     - 0, 0, 1
+     - 2.5e-4 to 1.7e-2
+     - 0 to 0.10
      - 1.00e-3
    * - {9/16,10/16}
-     - 3, 2, 2
-     - 0.03 to 0.14
-     - 0.06 to 0.17
-     - 0 to 2.4e-3
+     - 1, 1, 1
+     - 1.8e-3 to 1.7e-2
+     - 0 to 8.7e-2
      - 0.98e-3
 
-The last but one column counts only the frames that came out. Those stay
-near the float detector on their own payload, which reads 0 to 5.8e-3 at
-the same points (0 for 0x00 and 0xFF on pair {5/16,6/16}). The losses,
-not the coasting of the timing loop, make the figures. The first loss of
-every run falls in a stretch of period one, and LOST withdraws the delivery release, which
-the periodic payload cannot give again, so the rest of the stretch is not
-delivered.
+The highest figures of the last two pairs come from the runs that lost
+lock. Each loss falls in a stretch of fill 0x00 or 0x55, with every lock
+flag set but on seed 3 of pair {9/16,10/16}, where the trellis flag is
+low.
 
 The rows ``top_blank_dropout_p10`` to ``top_blank_dropout_p48`` on seed 1
 flag the loss at 199, 199, 163 and 163 symbols for bursts every 10, 12, 24

@@ -977,7 +977,10 @@ statistic on seeds 1 and 2 and with the trellis flag low on seed 3, so they
 do not come from the coasting drift (Known issues,
 ``sync:coast_threshold``). Over that run of pair {9/16,10/16} seed 1 the
 sampling instant in TRACK spans 0.80 to 0.85 symbol (standard deviation
-0.007), against 0.76 to 0.88 (0.016) with the last I.
+0.007), against 0.76 to 0.88 (0.016) with the last I. On the design of
+commit 12b5c00 every run reads as above but seed 3 of pair {5/16,6/16},
+which loses lock once at symbol 64,068 in a stretch of 0x55 with every
+lock flag set (Known issues, ``coast:pair1:seed3``, not traced).
 
 3.6 Released periodic payloads
 ------------------------------
@@ -2001,85 +2004,85 @@ band and less of it reaches the matched filter.
 
 A link at r input samples per symbol runs at most at 143.75/r Msym/s, so
 its rate per hour is lower by that share (0.63 at 7.9, 0.125 at 40). The
-top level (``make hold-hw-ratios``, three seeds per pair, the noise
-increments taken against the thresholds that the good lock of the same
-seed learnt) measured the figures below before the scale (fixed) and
-with it, at 28.75 Msym/s.
+top level (``make hold-hw-ratios`` on the design of commit 12b5c00, three
+seeds per pair, the noise increments taken against the thresholds that
+the good lock of the same seed learnt) measured the figures below at
+28.75 Msym/s, with the DC estimator and tracking shifts of the rate plan.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 26 26 22
+   :widths: 10 16 30 22 22
 
    * - Input ratio
      - Pair
-     - False per hour, fixed, per seed (pooled)
-     - False per hour, scaled, per seed (pooled)
-     - Late per dropout, scaled
+     - False per hour, per seed (pooled)
+     - Late per dropout
+     - Latest flag (symbols)
    * - 4
      - {4/16,5/16}
-     - 0.0055 to 0.051 (0.016)
      - 0.0063 to 0.058 (0.018)
      - 3.8e-4 to 5.8e-4
+     - 118
    * - 4
      - {5/16,6/16}
-     - 9.0e-7 (seed 1)
-     - 1.1e-6 to 3.1e-5
+     - 1.0e-6 to 2.9e-5 (9.8e-6)
      - 1.5e-4 to 2.6e-4
+     - 176
    * - 4
      - {9/16,10/16}
-     - not run
      - below 1e-11
      - 2.1e-5 to 2.8e-5
+     - 180
    * - 7.9
      - {4/16,5/16}
-     - 0.015 to 1.26 (0.19)
-     - 0.0088 to 0.81 (0.12)
-     - 1.3e-4 to 2.2e-4
+     - 0.0065 to 0.084 (0.018)
+     - 1.3e-4 to 3.2e-4
+     - 134
    * - 7.9
      - {5/16,6/16}
-     - 4.3e-5 (seed 1)
-     - 2.1e-5 to 2.7e-4
-     - 2.1e-5 to 6.6e-5
+     - 1.4e-5 to 8.1e-5 (2.9e-5)
+     - 1.5e-5 to 3.2e-5
+     - 173
    * - 7.9
      - {9/16,10/16}
-     - not run
      - below 1e-12
-     - 5.1e-6 to 7.6e-6
+     - 3.0e-6 to 3.5e-6
+     - 191
    * - 16
      - {4/16,5/16}
-     - 0.084 to 118 (2.0)
-     - 0.0086 to 22 (0.29)
-     - 1.8e-5 to 3.4e-5
+     - 0.0051 to 0.048 (0.0087)
+     - 1.1e-5 to 2.0e-5
+     - 185
    * - 16
      - {5/16,6/16}
-     - not run
-     - 3.4e-6 to 5.8e-4
-     - 2.0e-6 to 3.9e-6
+     - 3.0e-6 to 2.4e-5 (7.5e-6)
+     - 2.9e-6 to 4.6e-6
+     - 194
    * - 16
      - {9/16,10/16}
-     - not run
-     - below 1e-12
-     - 4.8e-7 to 7.7e-7
+     - below 1e-13
+     - 2.0e-7 to 1.4e-6
+     - 171
 
-The learnt scale read 1.014 at 4, 0.956, 0.944 and 0.919 at 7.9 and
-0.843, 0.810 and 0.735 at 16 for the three pairs, close to the signal
-share of the AGC level, and with it the mean of
-the good-lock increments of that pair came back from 1.054 to 1.086
-(pooled) at 7.9 and from 0.941 to 1.065 at 16, against 1.076 to 1.096 at
-the default link, at an unchanged spread. The late rate rises a little at
-7.9 and 16, where the thresholds of the dropout are those of the learnt
-scale, and stays below 2.2e-4. Pair {4/16,5/16} still misses the false
-goal on seeds 1 and 3 at 7.9 (0.17 and 0.81 per hour, 0.11 and 0.51 at the
-18.2 Msym/s that this ratio allows) and on seed 3 at 16 (22 per hour):
-those BER runs themselves read 473, 458 and 670 errors in 200,384 bits
-at 9.13 dB, where the others and the default link read 220 to 275, so
-their good lock is weaker than the float 1e-3 point assumes. The rate of
-a seed is a far tail of its measured law and moves by a factor of ten or
-more from seed to seed, which the pooled figures smooth. None of the
-top-level runs of this section saw a loss of lock. These figures were
-taken with the DC estimator shift at its reset value at every ratio.
-Section 4.10 traces the weak locks of seed 3 to the held DC estimate,
-gives the shift of the rate plan and the rates measured with it.
+The learnt scale read 1.014 to 1.026 at 4, 0.956, 0.944 and 0.920 at 7.9
+and 0.843, 0.809 and 0.735 at 16 for the three pairs, close to the signal
+share of the AGC level, and with it the pooled mean of the good-lock
+increments of pair {4/16,5/16} reads 1.111 at 7.9 and 1.112 at 16,
+against 1.088 at the default link, at an unchanged spread. The late rate
+falls with the ratio, and every seed of every pair meets the false goal
+at every ratio. Two runs at 16 miss their targets (Known issues,
+``hold-hw:cic:pair0:seed1`` and ``hold-hw:cic:pair1:seed2``). The BER run
+of pair {5/16,6/16} on seed 2 loses its lock once with every lock flag
+set, 126 symbols before TRACK is entered again, after the NCO frequency
+and the timing integrator rose together within about 130 symbols. The
+relock trial of pair {4/16,5/16} on seed 1 flags the dropout and enters
+TRACK again, but every frame after it reads 7 to 15 of 128 bytes wrong,
+so no frame-synced data comes within the relock bound. Neither was
+traced. Before the threshold scale, on an earlier design and with the
+reset DC estimator shift, fixed thresholds read up to 1.26 false losses
+per hour at 7.9 and 118 at 16 on pair {4/16,5/16}. Section 4.10 traces
+the weak locks of that design to the held DC estimate and gives the
+shift of the rate plan.
 
 The top-level figures of the statistic come from ``make acq-trials`` (the
 relock set, which prints the latest flag of each pair) and are given in
@@ -2555,10 +2558,12 @@ it is a tone at minus the carrier offset that every correlation of the
 trellis takes.
 
 The BER runs of pair {4/16,5/16} at 9.13 dB (1% offset, 100 ppm, 200,384
-bits) on the design of this section are listed below, with the shift of
-12 and with the shift of the rate plan given further on. The false rate
-is that of the good-lock law of the run (``make hold-hw-ratios``, and
-the same command line with IN_DC written by hand for the shift of 12).
+bits) are listed below, with the shift of 12 and with the shift of the
+rate plan given further on. The false rate is that of the good-lock law
+of the run (``make hold-hw-ratios``, and the same command line with IN_DC
+written by hand for the shift of 12). The rows with the shift of the rate
+plan were run on the design of commit 12b5c00, and the rows with the
+shift of 12 on the design that introduced the rule.
 
 .. list-table::
    :header-rows: 1
@@ -2610,14 +2615,14 @@ the same command line with IN_DC written by hand for the shift of 12).
      - 1
      - 14
      - 163, 41
-     - 188
-     - 0.0045
+     - 190
+     - 0.0066
    * - 16
      - 2
      - 14
      - 125, −31
-     - 231
-     - 0.0034
+     - 238
+     - 0.0051
    * - 16
      - 3
      - 12
@@ -2628,24 +2633,16 @@ the same command line with IN_DC written by hand for the shift of 12).
      - 3
      - 14
      - 326, 145
-     - 292
-     - 0.035
+     - 324
+     - 0.048
 
-Seed 3 is the seed that missed the false goal at both ratios in section
-4.6. Its held estimate is 6.8% of the signal amplitude at 7.9 and 10.1%
+Seed 3 is the seed that missed the false goal at both ratios with the
+shift of 12. Its held estimate is 6.8% of the signal amplitude at 7.9 and 10.1%
 at 16 with the shift of 12, and 4.2% and 4.4% with the shift of the rate
-plan, which brings its errors to 292 at 16, within the range of the
+plan, which brings its errors to 324 at 16, the top of the range of the
 default link (210 to 324), and to 356 at 7.9, and its false rate within
-the goal at both. The runs with the shift of 12 repeat the figures of
-section 4.6 on this design. With the shift of the rate plan, ``make
-hold-hw-ratios`` on pair {4/16,5/16} gives 0.0065 to 0.084 false losses
-per hour (0.018 pooled) at 7.9 and 0.0034 to 0.035 (0.0059 pooled) at 16,
-late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, and a
-flag within 134 symbols in every relock trial. Pair {5/16,6/16} reads
-1.4e-5 to 8.1e-5 false losses per hour (2.9e-5 pooled) at 7.9 and
-3.1e-6 to 9.9e-6 (5.4e-6 pooled) at 16, with late rates of 3.6e-5 to
-7.6e-5 and 4.1e-6 to 1.0e-5 and every dropout flagged within 173
-symbols. Pair {9/16,10/16} was not run again.
+the goal at both. The rates of every pair with the shift of the rate plan
+are those of section 4.6.
 
 Seed 1 at 7.9 with the shift of 12 lost its lock for another reason. It
 entered TRACK at symbol 1,334 with the averaged frequency 3.8% above the
@@ -2662,8 +2659,8 @@ of the PLL at its first gear steps and not an effect of the DC estimate
 that of the default link (2.5%). This is a true loss of a weak lock, of
 the kind listed for the first gear steps (Known issues,
 ``nco:gear_damping``), and was not traced further
-(``sync:track_entry_freq``). Section 4.6 saw no loss on this seed
-because it was measured on an earlier design.
+(``sync:track_entry_freq``). Section 4.6 saw no loss on this seed,
+because it runs the shift of 13 there.
 
 The rate plan therefore sets the shift by the input ratio F\ :sub:`in`, so
 that the average of the input mean spans about 820 symbols up to 40 input

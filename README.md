@@ -171,11 +171,11 @@ another run or an earlier design say so.
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
-| The same on seeds 4 to 7, pair {9/16,10/16} only | 1.03, -0.01, 0.44 and 0.46 dB (seeds 4 and 6 are known issues, seed 7 misses and is not listed), run on the timing loop change before the frame sync and loss scale merges; the other pairs were not run on this design | `make ber-hw-long` |
+| The same on seeds 4 to 6 | {4/16,5/16}: 0.28, 0.32, 0.24 dB. {5/16,6/16}: 0.12, -0.08, -0.07 dB. {9/16,10/16}: 1.03, -0.01, 0.44 dB (seeds 4 and 6 are known issues). No loss of lock in any of the 18 rows. Run on the design of commit 12b5c00. Seed 7 of the last pair read 0.46 dB on an earlier design and was not run again | `make ber-hw-long` |
 | BER with 10% clipping at the converter's rail, DC offset and 20 dB 50-sample bursts every 5,000 symbols, against clean, same seed, bits and noise, seeds 1 to 3 pooled (target at most twice, no loss of lock) | 2.16, 2.78 and 1.86 times, no loss of lock over 188 bursts; 14.1, 18.3 and 13.2 bit errors added per burst; the first two pairs are known issues | `make ber-impair` |
 | Float 16-state detector with ideal synchronization and ideal blanking of the same bursts, on the top-level channel, 400 bursts per pair | 2.36, 2.95 and 2.16 times clean | `make analysis` |
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
-| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16} and {5/16,6/16}: no loss of lock in 6 runs, every class under its line but fill 0x55 of {5/16,6/16} seed 2; {9/16,10/16}: 1 loss of lock on each seed, the sampling instant on its lock point (known issues); run on the timing loop change before the frame sync and loss scale merges | `make ber-coast` |
+| Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16}: no loss of lock in 3 runs, every class under its line. {5/16,6/16}: 1 loss of lock on seed 3 in fill 0x55, and fill 0x55 of seed 2 above its line. {9/16,10/16}: 1 loss of lock on each seed, at the symbols of the design before (known issues). Run on the design of commit 12b5c00 | `make ber-coast` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
@@ -183,7 +183,7 @@ another run or an earlier design say so.
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 46 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, tracking shifts of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | every start frames at both ratios; some starts deliver a frame with more than 1% of its bits wrong before the lock settles (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 158, 91 and 76 errors, no loss of lock; 288: 231, 318 and 14,336 errors with 5 losses of lock on pair {9/16,10/16} (known issue) | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
-| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue); the figures above 5 input samples per symbol predate the verify floor and the tracking shifts of the rate plan, and hold-hw was not run on this design | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
+| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols. At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue). Run on the design of commit 12b5c00 | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
@@ -248,7 +248,8 @@ The lines of `dv/known_issues.txt` give each item below in full.
   before the loss is flagged, as the interface specification allows.
 - At the float 1e-3 point pair {9/16,10/16} loses lock once in each of
   its 3 runs of `make ber-coast`, with the sampling instant on its lock
-  point, not by coasting drift. A gated stretch that starts within about
+  point, not by coasting drift, and pair {5/16,6/16} loses it once in 3
+  runs (not traced). A gated stretch that starts within about
   2,000 symbols of TRACK entry can drift beyond the loop's budget of 0.15
   symbol (model).
 - Above 5 input samples per symbol the verify and lock thresholds are
