@@ -613,6 +613,22 @@ emulation and the interface rules are listed below.
        (``+MAX_LOSSES=0``). The burst at symbol 18,000 leaves the verify
        increments at −L for tens of symbols, which dropped this lock
        before the settling guard of the loss statistic.
+   * - ``top_ratio288_ber_idx0``, ``top_ratio288_ber_idx1``,
+       ``top_ratio288_ber_idx2`` and their ``_s2`` rows
+     - cold start at 288 input samples per symbol (the rate plan's
+       registers read back as in ``top_ratio288_idx0``), +1% of Rs and
+       +100 ppm, at the float model's 1e-3 point plus 0.4 dB (9.53, 8.40
+       and 6.18 dB), testbench seeds 1 and 2. From frame LOCK 20,000
+       payload bits are counted, with no loss of lock (``+MAX_LOSSES=0``)
+       and a BER of at most 5e-3. Errors come in long events, so a
+       20,000-bit count spreads widely. The float model's 16-state
+       detector at its 1e-3 point stands for a design at the 0.4 dB limit.
+       On pair {9/16,10/16} it exceeds 5e-3 in 4 of 1,000 counts of
+       20,120 bits and 2e-3 in 17% of them
+       (``python3 dv/model/analysis_ber_spread.py --pair 2``), and on the
+       other pairs it exceeds 5e-3 in none of 500 (``--pair 0 --counts 500
+       --seed 21``, ``--pair 1 --counts 500 --seed 31``). One skipped frame
+       (992 bits counted as errors) fails the bound alone
    * - ``top_coast_fill00_hold_seed3``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
        1% offset and 100 ppm, with the symbol timing, carrier phase, index

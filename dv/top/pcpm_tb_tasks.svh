@@ -254,6 +254,45 @@ task automatic program_link(pcpm_link_t link);
 endtask
 
 // ============================================================================
+// Rate plan
+// ============================================================================
+// +RATE_REG, +FARROW_REG, +IN_DC_REG and +TIM_ACQ_REG to +PLL_TRK_REG (hex)
+// are the register values that the interface specification gives for the
+// input ratio, read back and compared
+task automatic check_rate_plan();
+  bit [31:0] value;
+  bit [31:0] expected;
+  if ($value$plusargs("RATE_REG=%h", expected)) begin
+    host.read(PCPM_A_RATE, value);
+    check(value == expected, $sformatf("RATE 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("FARROW_REG=%h", expected)) begin
+    host.read(PCPM_A_FARROW_STEP, value);
+    check(value == expected, $sformatf("FARROW_STEP 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("IN_DC_REG=%h", expected)) begin
+    host.read(PCPM_A_IN_DC, value);
+    check(value == expected, $sformatf("IN_DC 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("TIM_ACQ_REG=%h", expected)) begin
+    host.read(PCPM_A_TIM_ACQ, value);
+    check(value == expected, $sformatf("TIM_ACQ 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("TIM_TRK_REG=%h", expected)) begin
+    host.read(PCPM_A_TIM_TRK, value);
+    check(value == expected, $sformatf("TIM_TRK 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("PLL_ACQ_REG=%h", expected)) begin
+    host.read(PCPM_A_PLL_ACQ, value);
+    check(value == expected, $sformatf("PLL_ACQ 0x%08x, rate plan 0x%08x", value, expected));
+  end
+  if ($value$plusargs("PLL_TRK_REG=%h", expected)) begin
+    host.read(PCPM_A_PLL_TRK, value);
+    check(value == expected, $sformatf("PLL_TRK 0x%08x, rate plan 0x%08x", value, expected));
+  end
+endtask
+
+// ============================================================================
 // Status
 // ============================================================================
 function automatic string status_text(bit [31:0] status);

@@ -15,7 +15,9 @@
 // +RATE=mid 16 samples per symbol through CIC 2 and the half-band at 64
 // clocks per symbol, where a 50-sample burst spans about 3 symbols.
 // The rate is judged by the BER script, or here against +MAX_BER when given,
-// and +MAX_LOSSES bounds the losses of lock counted with the bits.
+// and +MAX_LOSSES bounds the losses of lock counted with the bits. +SPS and
+// the other ratio plusargs set the input ratio, and +RATE_REG and the other
+// register plusargs of the ratio cold starts check its registers.
 // Per-symbol loop trace: sampling phase as in the acquisition trace, early
 // and late difference, timing integrator, PLL error and frequency, the
 // tentative pair and the resolver
@@ -130,6 +132,7 @@ task automatic test_ber();
   program_link(link);
   if ($value$plusargs("IN_CLIP=%h", in_clip)) host.write(PCPM_A_IN_CLIP, in_clip);
   if ($value$plusargs("IN_DC=%h", in_dc)) host.write(PCPM_A_IN_DC, in_dc);
+  check_rate_plan();
 `ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
 `endif

@@ -32,42 +32,13 @@ task automatic test_ratio();
   pcpm_link_t      link  = acq_link();
   longint unsigned limit = 6000;
   int unsigned     wanted = 4;
-  bit [31:0]       value;
-  bit [31:0]       expected;
   bit              found;
 
   watchdog_cycles = cycle + longint'((limit + 4000) * link.clocks_per_symbol) + 200_000;
   acq_start(link, 0);
 
   between_polls();
-  if ($value$plusargs("RATE_REG=%h", expected)) begin
-    host.read(PCPM_A_RATE, value);
-    check(value == expected, $sformatf("RATE 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("FARROW_REG=%h", expected)) begin
-    host.read(PCPM_A_FARROW_STEP, value);
-    check(value == expected, $sformatf("FARROW_STEP 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("IN_DC_REG=%h", expected)) begin
-    host.read(PCPM_A_IN_DC, value);
-    check(value == expected, $sformatf("IN_DC 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("TIM_ACQ_REG=%h", expected)) begin
-    host.read(PCPM_A_TIM_ACQ, value);
-    check(value == expected, $sformatf("TIM_ACQ 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("TIM_TRK_REG=%h", expected)) begin
-    host.read(PCPM_A_TIM_TRK, value);
-    check(value == expected, $sformatf("TIM_TRK 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("PLL_ACQ_REG=%h", expected)) begin
-    host.read(PCPM_A_PLL_ACQ, value);
-    check(value == expected, $sformatf("PLL_ACQ 0x%08x, rate plan 0x%08x", value, expected));
-  end
-  if ($value$plusargs("PLL_TRK_REG=%h", expected)) begin
-    host.read(PCPM_A_PLL_TRK, value);
-    check(value == expected, $sformatf("PLL_TRK 0x%08x, rate plan 0x%08x", value, expected));
-  end
+  check_rate_plan();
 
   while (acq_frames_good < wanted && acq_symbol() < limit + 3000 &&
          !(acq_first_frame_lock == 0 && acq_symbol() > limit))
