@@ -613,6 +613,20 @@ emulation and the interface rules are listed below.
        (``+MAX_LOSSES=0``). The burst at symbol 18,000 leaves the verify
        increments at −L for tens of symbols, which dropped this lock
        before the settling guard of the loss statistic.
+   * - ``top_badin_filed_idx1_s1``, ``top_badin_filed_idx2_s1``,
+       ``top_badin_filed_idx1_s11``, ``top_badin_filed_idx1_s11_clip``
+     - cold start at the top rate, +1% of Rs and +100 ppm, pair
+       {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, with the
+       symbol timing, carrier phase, index phase and payload start drawn
+       from the seed, on a bad-input channel of its own: a gain that puts
+       10% of samples at the rail, a DC offset of (+800, −800) LSB added
+       before that gain, and 50-sample bursts at ten times the signal
+       amplitude every 5,000 symbols from symbol 2,500, drawn on a
+       generator of their own (``+TEST=badin_filed``). TRACK must be
+       reached within 12,000 symbols, and no loss of lock may follow it
+       (each rise of ``irq`` with only IRQ_STATUS.LOST enabled, and
+       CNT_LOSS must agree). ``+BADIN`` keeps one impairment (the
+       ``_clip`` row keeps the clipping) and ``+CLEAN`` none
    * - ``top_ratio288_ber_idx0``, ``top_ratio288_ber_idx1``,
        ``top_ratio288_ber_idx2`` and their ``_s2`` rows
      - cold start at 288 input samples per symbol (the rate plan's

@@ -193,6 +193,7 @@ module pcpm_tb;
       "acq_noise":    test_acq_noise();
       "ratio":        test_ratio();
       "in_dc_write":  test_in_dc_write();
+      "badin_filed":  test_badin_filed();
 `endif
       default:        check(0, $sformatf("unknown test %s", test_name));
     endcase

@@ -1,5 +1,5 @@
 // ============================================================================
-// pcpm_test_defects.svh : input ratio cold starts and IN_DC writes in lock
+// pcpm_test_defects.svh : input ratio, IN_DC writes and bad-input lock
 // ============================================================================
 
 // Host transfers while acq_watch runs are made just after one of its STATUS
@@ -165,4 +165,124 @@ task automatic test_in_dc_write();
   check(scoreboard.frames_bad == 0 && scoreboard.byte_errors == 0 && scoreboard.framing_errors == 0,
         $sformatf("%0d bad frames, %0d byte errors, %0d framing errors", scoreboard.frames_bad,
                   scoreboard.byte_errors, scoreboard.framing_errors));
+endtask
+
+// ============================================================================
+// Bad input on a good lock
+// ============================================================================
+// Cold start at the top rate (20 clocks and 5 samples per symbol) on the
+// pair given by +PAIR at +EBN0, offset 1% of Rs and +100 ppm, with symbol
+// timing, carrier phase, index phase and payload start drawn from the seed.
+// The bad-input channel: a gain that puts 10% of samples at the rail, a DC
+// offset of (+800, -800) LSB added before that gain, and bursts of 50
+// samples at ten times the signal amplitude every 5,000 symbols from symbol
+// 2,500, on a generator of their own so that the noise is that of the clean
+// run of the seed. +BADIN=clip, dc or bursts keeps one of the three, and
+// +CLEAN drops them all. The run lasts +SYMBOLS (12,000).
+// TRACK must be reached, and no loss of lock may follow it.
+task automatic test_badin_filed();
+  pcpm_link_t      link = default_link();
+  int unsigned     pair = 0;
+  longint unsigned symbols = 12_000;
+  real             step;
+  string           which = "all";
+  longint unsigned base;
+  longint unsigned now;
+  longint unsigned first_track = 0;
+  longint unsigned first_lock = 0;
+  longint unsigned burst;
+  bit [31:0]       status;
+  bit [31:0]       last_status = 32'hFFFF_FFFF;
+  bit [31:0]       irq_status;
+  bit [31:0]       cnt_loss;
+  int unsigned     losses = 0;
+  int unsigned     track_exits = 0;
+  int unsigned     polls = 0;
+  bit              irq_was = 0;
+  bit              rose;
+
+  link.clocks_per_symbol = 20.0;
+  void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("SYMBOLS=%d", symbols));
+  link.index_pair = 2'(pair);
+  link = link_overrides(link);
+  watchdog_cycles = cycle + longint'((symbols + 200) * link.clocks_per_symbol) + 100_000;
+
+  // Channel
+  setup_link(link);
+  seed_trial_start();
+  step = (1.0 + link.clock_ppm * 1.0e-6) / link.samples_per_symbol;
+  void'($value$plusargs("BADIN=%s", which));
+  if ($test$plusargs("CLEAN")) which = "none";
+  if (which == "all" || which == "clip") channel.clip_fraction = 0.10;
+  if (which == "all" || which == "dc") begin
+    channel.dc_i = 800.0 / 32768.0;
+    channel.dc_q = -800.0 / 32768.0;
+  end
+  if (which == "all" || which == "bursts") begin
+    channel.impulse_start  = longint'(2500.0 / step + 0.5);
+    channel.impulse_period = longint'(5000.0 / step + 0.5);
+    channel.impulse_length = 50;
+    channel.impulse_db     = 20.0;
+    channel.impulse_rng    = new(seed + 1000);
+  end
+  note($sformatf("badin: pair %0d, Eb/N0 %.2f dB, offset %.3f of Rs, %.0f ppm, impairments %s", link.index_pair,
+                 link.ebn0_db, link.freq_offset, link.clock_ppm, which));
+  note($sformatf("badin: clip %.2f, DC %.0f %.0f LSB, bursts from sample %0d every %0d", channel.clip_fraction,
+                 channel.dc_i * 32768.0, channel.dc_q * 32768.0, channel.impulse_start, channel.impulse_period));
+
+  // Cold start
+  apply_reset();
+  @(posedge clk);
+  program_link(link);
+`ifndef PCPM_GATE
+  if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
+`endif
+  host.write(PCPM_A_IRQ_ENABLE, 32'h1 << PCPM_IRQ_LOST);
+  host.write(PCPM_A_CTRL, 32'h0000_0001);
+  base = tx.symbol_count;
+  source.enabled = 1;
+
+  // Every change of STATUS is logged. A loss raises irq, and STATUS is read
+  // at once, because LOST can be left again before the next poll. Each rise
+  // of irq is one loss, since it falls only a clock after the clear.
+  while (tx.symbol_count - base < symbols) begin
+    @(posedge clk);
+    now = tx.symbol_count - base;
+    rose    = irq === 1'b1 && !irq_was;
+    irq_was = irq === 1'b1;
+    if (rose) begin
+      host.read(PCPM_A_STATUS, status);
+      host.read(PCPM_A_IRQ_STATUS, irq_status);
+      host.write(PCPM_A_IRQ_STATUS, 32'h1 << PCPM_IRQ_LOST);
+      losses++;
+      burst = 0;
+      if (channel.impulse_period > 0 && channel.sample_count > channel.impulse_start)
+        burst = 2500 + 5000 * ((channel.sample_count - channel.impulse_start) / channel.impulse_period);
+      note($sformatf("badin: LOST at symbol %0d, %0d symbols after the burst at %0d, STATUS 0x%08x (%s)", now,
+                     (burst > 0) ? now - burst : 0, burst, status, status_text(status)));
+      last_status = status;
+      continue;
+    end
+    if (++polls % 200 != 0) continue;
+    host.read(PCPM_A_STATUS, status);
+    if (status[2:0] == PCPM_ACQ_TRACK && first_track == 0) first_track = now;
+    if (status[7:6] == PCPM_FRM_LOCK && first_lock == 0) first_lock = now;
+    if (first_track > 0 && last_status[2:0] == PCPM_ACQ_TRACK && status[2:0] != PCPM_ACQ_TRACK) track_exits++;
+    if (status[8:0] != last_status[8:0])
+      note($sformatf("badin: symbol %0d: STATUS 0x%08x (%s), %s", now, status, status_text(status),
+                     scoreboard.summary()));
+    last_status = status;
+  end
+
+  // Verdict
+  host.write(PCPM_A_CNT_CTRL, 32'h1);
+  host.read(PCPM_A_CNT_LOSS, cnt_loss);
+  note(scoreboard.summary());
+  $display("badin: pair %0d ebn0 %.2f track %0d frame_lock %0d losses %0d cnt_loss %0d track_exits %0d clipped %0d of %0d bursts %0d",
+           link.index_pair, link.ebn0_db, first_track, first_lock, losses, cnt_loss, track_exits,
+           channel.clipped_count, channel.sample_count, channel.impulse_count / 50);
+  check(first_track > 0, $sformatf("no TRACK within %0d symbols", symbols));
+  check(losses == 0, $sformatf("%0d losses of lock after TRACK at symbol %0d", losses, first_track));
+  check(cnt_loss == losses, $sformatf("CNT_LOSS %0d, %0d losses signalled on irq", cnt_loss, losses));
 endtask
