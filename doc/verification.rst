@@ -614,7 +614,10 @@ emulation and the interface rules are listed below.
        increments at −L for tens of symbols, which dropped this lock
        before the settling guard of the loss statistic.
    * - ``top_badin_filed_idx1_s1``, ``top_badin_filed_idx2_s1``,
-       ``top_badin_filed_idx1_s11``, ``top_badin_filed_idx1_s11_clip``
+       ``top_badin_filed_idx1_s11``, ``top_badin_filed_idx1_s11_clip``,
+       ``top_badin_filed_idx1_s74``, ``top_badin_filed_idx1_s103``,
+       ``top_badin_filed_idx1_s103_clean``, ``top_badin_filed_idx1_s109``,
+       ``top_badin_filed_idx1_s121``
      - cold start at the top rate, +1% of Rs and +100 ppm, pair
        {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, with the
        symbol timing, carrier phase, index phase and payload start drawn

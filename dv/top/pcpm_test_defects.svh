@@ -259,8 +259,12 @@ task automatic test_badin_filed();
       burst = 0;
       if (channel.impulse_period > 0 && channel.sample_count > channel.impulse_start)
         burst = 2500 + 5000 * ((channel.sample_count - channel.impulse_start) / channel.impulse_period);
-      note($sformatf("badin: LOST at symbol %0d, %0d symbols after the burst at %0d, STATUS 0x%08x (%s)", now,
-                     (burst > 0) ? now - burst : 0, burst, status, status_text(status)));
+      if (burst > 0)
+        note($sformatf("badin: LOST at symbol %0d, %0d symbols after the burst at %0d, STATUS 0x%08x (%s)", now,
+                       now - burst, burst, status, status_text(status)));
+      else
+        note($sformatf("badin: LOST at symbol %0d, no burst before it, STATUS 0x%08x (%s)", now, status,
+                       status_text(status)));
       last_status = status;
       continue;
     end
