@@ -11,19 +11,23 @@ bit trace_loops;
 // every 5,000 symbols. +IMPAIR alone sets all three, and +IMPAIR=clip, dc or
 // bursts sets one of them. +BURST_SEED gives the bursts a generator of their
 // own, so the channel noise stays that of the clean run on the same seed.
+// +BURST_FROM moves the first burst from symbol 3,000, and +DC_I and +DC_Q
+// given with the channel replace its offset.
 function automatic void apply_impairments();
   string       which = "all";
   int unsigned burst_seed;
+  int unsigned burst_from = 3000;
   if (!$test$plusargs("IMPAIR")) return;
   void'($value$plusargs("IMPAIR=%s", which));
   if (which == "all" || which == "clip") channel.clip_fraction = 0.10;
-  if (which == "all" || which == "dc") begin
+  if ((which == "all" || which == "dc") && !$test$plusargs("DC_I") && !$test$plusargs("DC_Q")) begin
     channel.dc_i = 0.02;
     channel.dc_q = -0.015;
   end
   if (which == "all" || which == "bursts") begin
     channel.impulse_period = longint'(5000 * tx.sps);
-    channel.impulse_start  = longint'(3000 * tx.sps);
+    void'($value$plusargs("BURST_FROM=%d", burst_from));
+    channel.impulse_start  = longint'(burst_from * tx.sps);
     channel.impulse_length = 50;
     channel.impulse_db     = 20.0;
     if ($value$plusargs("BURST_SEED=%d", burst_seed)) channel.impulse_rng = new(burst_seed);
