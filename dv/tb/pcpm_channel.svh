@@ -37,6 +37,8 @@ class pcpm_channel;
   longint unsigned sample_count;
   longint unsigned clipped_count;
   longint unsigned impulse_count;
+  real             output_sum_i;
+  real             output_sum_q;
 
   function new(pcpm_cpm_tx tx, pcpm_rng rng);
     this.tx  = tx;
@@ -155,6 +157,8 @@ class pcpm_channel;
       i_value = rot_i + dc_i;
       q_value = rot_q + dc_q;
     end
+    output_sum_i += i_value;
+    output_sum_q += q_value;
     sample_count++;
   endfunction
 

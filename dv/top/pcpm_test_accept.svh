@@ -47,10 +47,12 @@ task automatic trace_loop_state(bit [31:0] status);
   host.read(PCPM_A_RES_MARGIN, margin);
   host.read(PCPM_A_DC_EST, dc);
   host.read(PCPM_A_AGC_GAIN, gain);
-  $display("loops: symbol %0d acq %0d frame %0d hyp %0d timing %0d freq %0d margin %0d dc %0d %0d gain %0d",
+  $display("loops: symbol %0d acq %0d frame %0d hyp %0d timing %0d freq %0d margin %0d dc %0d %0d gain %0d mean %0.0f %0.0f",
            tx.symbol_count, status[2:0], status[7:6], status[PCPM_ST_HYP_SEL],
            $signed(timing), $signed(frequency), $signed(margin[23:0]),
-           $signed(dc[15:0]), $signed(dc[31:16]), gain[15:0]);
+           $signed(dc[15:0]), $signed(dc[31:16]), gain[15:0],
+           channel.output_sum_i * 32768.0 / real'(channel.sample_count),
+           channel.output_sum_q * 32768.0 / real'(channel.sample_count));
 endtask
 
 // One line per counted frame that carries errors, with its age from frame
