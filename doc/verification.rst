@@ -613,6 +613,14 @@ emulation and the interface rules are listed below.
        (``+MAX_LOSSES=0``). The burst at symbol 18,000 leaves the verify
        increments at −L for tens of symbols, which dropped this lock
        before the settling guard of the loss statistic.
+   * - ``top_badin_filed_idx1_seed3``, ``top_badin_filed_idx1_seed4``,
+       ``top_badin_filed_idx1_seed24``
+     - pair {5/16,6/16} at 7.87 dB on the bad-input channel with its first
+       burst at symbol 2,500 (``+BURST_FROM=2500``), the bursts drawn from
+       the noise generator and a converter offset of (+800, −800) LSB ahead
+       of the gain (``+DC_I``, ``+DC_Q``), counted past symbols 27,657,
+       78,961 and 71,523, where the lock was dropped. No loss of lock is
+       allowed (``+MAX_LOSSES=0``).
    * - ``top_coast_fill00_hold_seed3``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
        1% offset and 100 ppm, with the symbol timing, carrier phase, index
