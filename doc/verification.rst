@@ -646,6 +646,14 @@ emulation and the interface rules are listed below.
        other pairs it exceeds 5e-3 in none of 500 (``--pair 0 --counts 500
        --seed 21``, ``--pair 1 --counts 500 --seed 31``). One skipped frame
        (992 bits counted as errors) fails the bound alone
+   * - ``top_badin_filed_idx1_seed3``, ``top_badin_filed_idx1_seed4``,
+       ``top_badin_filed_idx1_seed24``
+     - pair {5/16,6/16} at 7.87 dB on the bad-input channel with its first
+       burst at symbol 2,500 (``+BURST_FROM=2500``), the bursts drawn from
+       the noise generator and a converter offset of (+800, −800) LSB ahead
+       of the gain (``+DC_I``, ``+DC_Q``), counted past symbols 27,657,
+       78,961 and 71,523, where the lock was dropped. No loss of lock is
+       allowed (``+MAX_LOSSES=0``).
    * - ``top_coast_fill00_hold_seed3``
      - pair {4/16,5/16} at its float 1e-3 Eb/N0 (9.13 dB) at the top rate,
        1% offset and 100 ppm, with the symbol timing, carrier phase, index
