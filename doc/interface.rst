@@ -424,8 +424,7 @@ out-of-range value, while a read still returns the value as written.
        symbol). Not clamped. Set R and the half-band mode so that the
        Farrow input F is 4 to 8 samples per symbol, with the half-band in
        filter mode when F exceeds 5, and FARROW_STEP = 2^30 · F / 4. The
-       DC estimator shift of IN_DC and the tracking shifts of TIM_TRK and
-       PLL_TRK are set with the rate.
+       DC estimator shift of IN_DC is set with the rate.
    * - 0x048
      - INDEX
      - 0x0000_0000
@@ -584,14 +583,8 @@ given number of bits.
    * - 0x098
      - PLL_TRK
      - 0x0000_1006
-     - As PLL_ACQ, in tracking. Software lowers both shifts with the rate
-       by round(log2(1/q)), each held at 0, and writes them before the
-       commit of RATE and FARROW_STEP. q is the signal's amplitude share
-       at the pair's float 1e-3 point relative to its share at 5 input
-       samples per symbol, q = sqrt((E_n + 5)/(E_n + F_in)) for F_in input
-       samples per symbol, with E_n the linear Es/N0 of that point (16.37,
-       12.62 and 7.57 for pairs 0, 1 and 2). The reset value holds up to
-       17 input samples per symbol, and 0x0E04 holds at 160 and 288.
+     - As PLL_ACQ, in tracking. The PLL error is scaled by the learnt
+       amplitude, so the reset value holds at every rate
    * - 0x09C
      - TIM_ACQ
      - 0x0000_0B03
@@ -600,11 +593,8 @@ given number of bits.
    * - 0x0A0
      - TIM_TRK
      - 0x0000_0D05
-     - As TIM_ACQ, in tracking. Software lowers both shifts with the rate
-       by min(round(log2(1/q^2)), 3), with q as for PLL_TRK, and writes
-       them with PLL_TRK. The reset value holds up to 10 input samples per
-       symbol, 0x0C04 near 16 and 0x0A02 at 160 and 288. TIM_ACQ and
-       PLL_ACQ keep their reset values at every rate.
+     - As TIM_ACQ, in tracking. The timing error is scaled by the
+       learnt amplitude, so the reset value holds at every rate
    * - 0x0A4
      - ACQ_DWELL1
      - 0x0080_00A0

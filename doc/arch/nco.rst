@@ -72,6 +72,10 @@ document.
      - in
      - 1
      - Selects the tracking shifts
+   * - ``sync_scale_mant``, ``sync_scale_exp``
+     - in
+     - 9, 2
+     - Mantissa and exponent of the loop scale A_n/A_c (section 5.1)
    * - ``sync_freq_hold``
      - in
      - 1
@@ -236,7 +240,14 @@ so the error is pinned to full scale instead.
    * - Im(Y_on) < −32767
      - −32767
    * - otherwise
-     - Im(Y_on)
+     - max(min(⌊Im(Y_on)·q·2^m/2^8⌋, 32767), −32767)
+
+q and m are the mantissa and exponent of the loop scale A_n/A_c of
+``pcpm_sync`` (``sync_scale_mant``, ``sync_scale_exp``, loops chapter,
+section 4.9), taken in the same clock. The product of Im(Y_on) and q is
+registered in clock d + 1 and shifted and limited in clock d + 2 together
+with the gain shifts of section 5.2, so P keeps its timing. At q = 256 and
+m = 0 the error is Im(Y_on) limited to ±32767, as without the scale.
 
 The shifts kp and ki are taken in the same clock, the gear pair when
 ``sync_gear`` is high and the acquisition pair otherwise. At a tentative
@@ -400,9 +411,11 @@ With the register shifts unchanged, D = 3 and 4 would leave 21° and 12°.
 
 \|Y_on\| falls with the signal's share of the AGC level as the input ratio
 rises, to 0.16 to 0.23 of 25,600 at 288 input samples per symbol at the
-float 1e-3 points, so the rate plan lowers both ``PLL_TRK`` shifts by two
-there (loops chapter, section 3.4). The acquisition pair keeps its reset
-value, because at 30 dB one step lowers its margin at D = 4 from 45° to 18°.
+float 1e-3 points. The error is therefore scaled by A_n/A_c (section 5.1),
+which brings the effective \|Y_on\| back to that of the reference link once
+the amplitude mean has settled, and the register shifts hold at every
+input ratio. On a strong signal A_c = A_n and the scale is one, so at 30 dB
+the margins are those of the table above at every ratio.
 
 The phase detector repeats every 2π/16, because the trellis absorbs a
 phase error of one survivor-phase step as a change of path. The PLL

@@ -181,6 +181,10 @@ interfaces document.
      - out
      - 1
      - Lets the FLL of ``pcpm_nco`` steer the frequency
+   * - ``sync_scale_mant``, ``sync_scale_exp``
+     - out
+     - 9, 2
+     - Mantissa and exponent of the loop scale A_n/A_c (section 4.9)
    * - ``sync_freq_load``, ``sync_freq_word``
      - out
      - 1, 32
@@ -215,10 +219,12 @@ Y_e and Y_l, and R = (R_re, R_im) as it stands before the strobe,
 .. math::
 
    D = Y_l - Y_e, \qquad
-   P = \mathrm{Re}(D)\,R_{re} + \mathrm{Im}(D)\,R_{im}, \qquad
+   P = \mathrm{Re}(D)\,T_{re} + \mathrm{Im}(D)\,T_{im}, \qquad
    e_r = \max(\min(\lfloor P / 2^{s} \rfloor, 32767), -32767).
 
-The parts of D are 19 bits wide, R has 18-bit parts and P is exact. The
+T is R scaled by the square of the loop scale of section 4.9, formed
+between strobes, so the error keeps its slope at every input ratio. The
+parts of D are 19 bits wide, T has 24-bit parts and P is exact. The
 scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
 15 for {5/16,6/16} and 16 for {9/16,10/16}, taken from ``reg_index_pair``
 with the strobe, because the detector slope grows with the modulation
@@ -666,102 +672,36 @@ acquisition pair therefore stays in FINE.
 
 The share g falls as the input ratio rises, because the AGC levels the
 whole input band (section 4.9). Relative to the reference link the
-timing gain falls with g^2 and the PLL gain with g (carrier NCO chapter,
-section 6). At a pair's float 1e-3 point g is 0.23, 0.21 and 0.16 at 288
-input samples per symbol, so the timing gain there is 0.04 to 0.07 of its
-design value, and the tracking pair crosses over at 0.0013 to 0.0018
-rad/symbol with 17 to 24 degrees of margin and a damping of 0.16 to 0.22.
+detector slope falls with g^2 and the PLL slope with g (carrier NCO
+chapter, section 6). At a pair's float 1e-3 point g is 0.23, 0.21 and
+0.16 at 288 input samples per symbol, which would leave the timing gain at
+0.04 to 0.07 of its design value. The detector therefore takes the
+reference T = R·(A_n/A_c)^2 and the PLL the error e·A_n/A_c, A_c being
+the clamped amplitude of section 4.9. Once the mean has settled the loop
+gains are those of the table above at every input ratio and Eb/N0, for
+the acquisition and the tracking pairs alike, and software writes the
+reset ``TIM_TRK`` and ``PLL_TRK`` at every rate. At the reference link
+A_c = A_n, the scale is exactly one and every value of the loops is as
+before.
 
-The rate plan therefore lowers the tracking shifts with the rate, both
-shifts of a pair by the same step so that the damping is kept. With q the
-share at the float 1e-3 point relative to that at 5 input samples per
-symbol,
-
-.. math::
-
-   n_{tim} = \min(\mathrm{round}(\log_2 q^{-2}), 3), \qquad
-   n_{pll} = \mathrm{round}(\log_2 q^{-1}),
-
-and software writes ``TIM_TRK`` and ``PLL_TRK`` lowered by n_tim and n_pll
-(interface specification, the ``TIM_TRK`` and ``PLL_TRK`` rows). At 5
-input samples per symbol both steps are 0. At 160 and 288 they are 3 and
-2 on every pair (``TIM_TRK`` 0x0A02, ``PLL_TRK`` 0x0E04), and near 16
-the timing step is 1 and the PLL step 0.
-
-The rule is set at the design Eb/N0, and at high Eb/N0 the share is near
-1 at every ratio, so there the loops run 2^n times wider than designed.
-A fourth timing step leaves the tracking loop at 30 dB unstable, or
-within 8 degrees of it, at 160 and 288, so the timing step stops at 3,
-and pair {9/16,10/16} at 288 keeps 0.43 of the reference crossover at its
-float point. The acquisition pairs have too little gain margin at 30 dB
-for any step (one step gives the timing acquisition pair 26 degrees at
-30 dB and 16 input samples per symbol, and the PLL acquisition pair 18
-degrees at 40), so ``TIM_ACQ``
-and ``PLL_ACQ`` keep their reset values. The tracking loops at 288 input
-samples per symbol are listed below as crossover (rad/symbol), phase
-margin (degrees) and damping, at depth 4 (``python3
-dv/model/analysis_ted.py --part ratio``, which also gives 7.9, 16, 40,
-100 and 160).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 8 20 20 19 19
-
-   * - Pair
-     - Eb/N0
-     - ``TIM_TRK`` reset
-     - ``TIM_TRK`` lowered by 3
-     - ``PLL_TRK`` reset
-     - ``PLL_TRK`` lowered by 2
-   * - {4/16,5/16}
-     - 9.13
-     - 0.0018, 24.1, 0.22
-     - 0.0070, 57.3, 0.62
-     - 0.0034, 39.7, 0.38
-     - 0.0096, 63.8, 0.75
-   * -
-     - 30
-     - 0.0146, 67.9, 0.95
-     - 0.113, 33.1, 2.68
-     - 0.0097, 63.9, 0.76
-     - 0.0361, 68.3, 1.51
-   * - {5/16,6/16}
-     - 8.00
-     - 0.0014, 19.2, 0.17
-     - 0.0049, 49.0, 0.49
-     - 0.0032, 37.6, 0.35
-     - 0.0086, 62.0, 0.71
-   * -
-     - 30
-     - 0.0110, 65.1, 0.81
-     - 0.083, 46.9, 2.30
-     - 0.0097, 63.9, 0.76
-     - 0.0361, 68.3, 1.51
-   * - {9/16,10/16}
-     - 5.78
-     - 0.0013, 17.4, 0.16
-     - 0.0042, 45.3, 0.45
-     - 0.0027, 33.7, 0.31
-     - 0.0070, 58.0, 0.63
-   * -
-     - 30
-     - 0.0139, 67.6, 0.92
-     - 0.107, 35.8, 2.61
-     - 0.0097, 63.9, 0.76
-     - 0.0361, 68.3, 1.51
-
-At 160 the lowered timing pair has 55.6 to 65.2 degrees at the float
-points and 29.9 to 44.7 at 30 dB. The cost at high Eb/N0 is a timing
-tracking loop about 7 times wider than at the reference link, with 30 to
-47 degrees of margin where the reference link has 65 to 69, and a PLL
-tracking loop 3.5 times wider.
-The detector noise at 30 dB is small, and the cold start at 30 dB and
-288 input samples per symbol delivers every frame without error
-(``top_ratio288_30db_idx0``). Lowering the acquisition pairs as well, by
-the same steps without the stop at 3, left that start without TRACK in
-6,000 symbols. A detector error scaled by the learnt amplitude (R_n/A_c
-of section 4.9) would hold the gains at every ratio and Eb/N0, and needs
-a change of the logic (Known issues, ``sync:ratio_loop_gain``).
+Outside TRACK the scale follows V with a time constant of 64 symbols, and
+on a strong signal at any ratio A_c reaches A_n and the scale is one, so
+the loops at 30 dB run as at the reference link. A_c never falls below
+the floor A_f, so the timing scale is at most 1/f^2 and the PLL scale
+1/f (22.7 and 4.8 at 288 input samples per symbol on pair {9/16,10/16}).
+On noise alone A_c sits at the floor, and the noise at the matched filter
+falls as sqrt(5/r) relative to the reference link while f stays above
+sqrt(5/r). The scaled noise error of the PLL is therefore at most
+sqrt(5/r)/f and that of the detector at most 5/(r·f^2) of the noise error
+of the reference link, so in LOST and in a dropout before the loss flag
+the loops walk no faster than they do at the reference link. In a
+dropout in TRACK the scale rises as Ā falls towards the noise (section
+4.9, last paragraph), which again stays within the noise error of the
+reference link. The frequency average, the drift check of VERIFY and the
+alias unit take frequency words and decided phases, which do not depend
+on the signal level, and need no scale. The FLL discriminator is a
+difference of search metrics, whose slope also falls with the share, and
+is not scaled (Known issues, ``sync:ratio_fll_gain``).
 
 3.5 Coasting
 ------------
@@ -2443,6 +2383,34 @@ floor, V and the entry value of Ā move with the ratio, so acquisition and
 hold figures measured at 7.9 and 16 before this scale were taken on
 another design.
 
+The loops are scaled by the quotient
+
+  Q = min(⌊2^13·A_n/A_c⌋, 2^16 − 1),  Q ≥ 2^13,
+
+a restoring division of 16 steps, one step a clock, in a pass of 18
+clocks that repeats without end on A_n and A_c taken at its start (a
+quotient below 2^13, which a change of the pair can give for one pass,
+is taken as 2^13). Q is reset to 2^13. It is split into an exponent m and
+a 9-bit mantissa q,
+
+  m = 2 if Q ≥ 2^15, 1 if Q ≥ 2^14, else 0,  q = ⌊Q/2^(m+5)⌋,
+
+so 256 ≤ q ≤ 511 and Q/2^13 lies within q·2^(m−8) and 0.4% above it. The
+timing reference of section 3.1 is formed from R in every clock, each part
+by itself,
+
+  T = ⌊⌊R·q/2^8⌋·q/2^8⌋·2^(2m),
+
+from R, q and m of clock t − 2 in clock t, with one product of 18 by 9
+bits and one of 19 by 9 bits a clock. R settles two clocks after a strobe
+and strobes come at least 15 clocks apart, so every strobe meets the T of
+its own R. T has 24-bit parts. The PLL error of the carrier NCO chapter,
+section 5.1, is scaled by q·2^(m−8) in the same way. At A_c = A_n, Q =
+2^13, q = 256 and m = 0, so T = R and every error is exactly as without
+the scale, which the bound checker asserts. A_c changes one clock after
+its mean, so Q follows an update within 38 clocks and the loops within
+another 3.
+
 The cold starts and BER runs at the top ratios of the rate plan are
 listed below, at 1% offset and 100 ppm with the default frame, with the
 tracking shifts of the rate plan (section 3.4). The cold starts ran the
@@ -2679,10 +2647,7 @@ meaning, and software writes the setting before the commit of the rate
 (resampler chapter, section 3, and the IN_DC register). No logic changes.
 The estimator keeps its state in input LSBs with 16 fraction bits, so a
 write of the shift does not move the estimate. The rule is derived for
-the input mean, and an estimator of another kind needs its own. The
-tracking shifts of ``TIM_TRK`` and ``PLL_TRK`` are set with the rate in
-the same way, by the signal's share at the pair's float 1e-3 point
-(section 3.4).
+the input mean, and an estimator of another kind needs its own.
 
 The rule has three limits (Known issues, ``sync:dc_shift_ratio``).
 
