@@ -31,6 +31,8 @@ module pcpm_nco (
     input  wire [ 1:0] rsmp_sym_phase,
     input  wire        rsmp_parity,
     input  wire        rsmp_blank,
+    input  wire [ 8:0] sync_scale_mant,
+    input  wire [ 1:0] sync_scale_exp,
     input  wire        ssp_dec_valid,
     input  wire [17:0] ssp_yon_re,
     input  wire [17:0] ssp_yon_im,
@@ -362,36 +364,62 @@ module pcpm_nco (
     end
   end
 
-  reg               nco_pll_valid_s0;
-  reg signed [15:0] nco_pll_err_s0;
-  reg        [ 4:0] nco_pll_kp_s0;
-  reg        [ 4:0] nco_pll_ki_s0;
+  // The error is Im(Y_on) times the loop scale q 2^(m-8), limited to 16
+  // bits. The product is registered and the shift and limit are done in
+  // the gain stage, so the phase offset keeps its timing.
+  localparam integer PLL_PROD_W = 28;
+
+  reg                         nco_pll_valid_s0;
+  reg                         nco_pll_pin_s0;
+  reg                         nco_pll_neg_s0;
+  reg  signed [PLL_PROD_W-1:0] nco_pll_prod_s0;
+  reg         [          1:0] nco_pll_exp_s0;
+  reg         [          4:0] nco_pll_kp_s0;
+  reg         [          4:0] nco_pll_ki_s0;
+
+  wire signed [PLL_PROD_W-1:0] nco_pll_prod = nco_yon_im * $signed({1'b0, sync_scale_mant});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_pll_valid_s0 <= 1'b0;
-      nco_pll_err_s0   <= 16'sd0;
+      nco_pll_pin_s0   <= 1'b0;
+      nco_pll_neg_s0   <= 1'b0;
+      nco_pll_prod_s0  <= {PLL_PROD_W{1'b0}};
+      nco_pll_exp_s0   <= 2'd0;
       nco_pll_kp_s0    <= 5'd0;
       nco_pll_ki_s0    <= 5'd0;
     end else if (nco_clear) begin
       nco_pll_valid_s0 <= 1'b0;
-      nco_pll_err_s0   <= 16'sd0;
+      nco_pll_pin_s0   <= 1'b0;
+      nco_pll_neg_s0   <= 1'b0;
+      nco_pll_prod_s0  <= {PLL_PROD_W{1'b0}};
+      nco_pll_exp_s0   <= 2'd0;
       nco_pll_kp_s0    <= 5'd0;
       nco_pll_ki_s0    <= 5'd0;
     end else begin
       nco_pll_valid_s0 <= ssp_dec_valid & sync_pll_en;
       nco_pll_kp_s0    <= sync_gear ? nco_gear_kp : nco_kp_acq;
       nco_pll_ki_s0    <= sync_gear ? nco_gear_ki : nco_ki_acq;
-      if (nco_yon_re < 18'sd0) begin
-        nco_pll_err_s0 <= nco_yon_im[17] ? ERR_MIN : ERR_MAX;
-      end else if (nco_yon_im > 18'sd32767) begin
-        nco_pll_err_s0 <= ERR_MAX;
-      end else if (nco_yon_im < -18'sd32767) begin
-        nco_pll_err_s0 <= ERR_MIN;
-      end else begin
-        nco_pll_err_s0 <= nco_yon_im[15:0];
-      end
+      nco_pll_pin_s0   <= nco_yon_re < 18'sd0;
+      nco_pll_neg_s0   <= nco_yon_im[17];
+      nco_pll_prod_s0  <= nco_pll_prod;
+      nco_pll_exp_s0   <= sync_scale_exp;
     end
+  end
+
+  // Scale and limit. The product is below 2^26 in size and the shift at
+  // least 6, so the scaled value fits 21 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PLL_PROD_W-1:0] nco_pll_shifted = nco_pll_prod_s0 >>> (4'd8 - {2'b00, nco_pll_exp_s0});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [20:0] nco_pll_scaled = nco_pll_shifted[20:0];
+  reg signed  [15:0] nco_pll_err_s0;
+
+  always @* begin
+    if (nco_pll_pin_s0) nco_pll_err_s0 = nco_pll_neg_s0 ? ERR_MIN : ERR_MAX;
+    else if (nco_pll_scaled > 21'sd32767) nco_pll_err_s0 = ERR_MAX;
+    else if (nco_pll_scaled < -21'sd32767) nco_pll_err_s0 = ERR_MIN;
+    else nco_pll_err_s0 = nco_pll_scaled[15:0];
   end
 
   // ==========================================================================

@@ -92,6 +92,8 @@ module pcpm_sync (
     output wire        sync_freq_load,
     output wire [31:0] sync_freq_word,
     output wire        sync_fll_en,
+    output wire [ 8:0] sync_scale_mant,
+    output wire [ 1:0] sync_scale_exp,
     output wire [25:0] sync_timing_corr,
     output wire [31:0] sync_timing_int,
     output wire        sync_slip,
@@ -186,6 +188,8 @@ module pcpm_sync (
       .reg_tim_info_en   (reg_tim_info_en),
       .reg_tim_info_run  (reg_tim_info_run),
       .reg_tim_info_shift(reg_tim_info_shift),
+      .amp_scale_mant    (sync_scale_mant),
+      .amp_scale_exp     (sync_scale_exp),
       .ssp_dec_valid     (ssp_dec_valid),
       .ssp_dec_blank     (ssp_dec_blank),
       .ssp_dec_pair      (ssp_dec_pair),
@@ -418,7 +422,9 @@ module pcpm_sync (
       .amp_trl_off    (amp_trl_off),
       .amp_res_switch (amp_res_switch),
       .amp_tim_on     (amp_tim_on),
-      .amp_tim_off    (amp_tim_off)
+      .amp_tim_off    (amp_tim_off),
+      .amp_scale_mant (sync_scale_mant),
+      .amp_scale_exp  (sync_scale_exp)
   );
 
   // ==========================================================================

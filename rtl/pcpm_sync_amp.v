@@ -37,7 +37,9 @@ module pcpm_sync_amp (
     output reg  [15:0] amp_trl_off,
     output reg  [15:0] amp_res_switch,
     output reg  [15:0] amp_tim_on,
-    output reg  [15:0] amp_tim_off
+    output reg  [15:0] amp_tim_off,
+    output reg  [ 8:0] amp_scale_mant,
+    output reg  [ 1:0] amp_scale_exp
 );
 
   // ==========================================================================
@@ -359,6 +361,83 @@ module pcpm_sync_amp (
       end else begin
         floor_scale <= floor_small ? FLOOR_ONE : {1'b0, floor_root};
       end
+    end
+  end
+
+  // ==========================================================================
+  // Loop scale
+  // ==========================================================================
+  // Q = 2^13 A_n / A_c by restoring division: load on step 0, quotient bits
+  // on steps 1 to 16 and the write on step 17. A_c lies at or below A_n, but
+  // a change of the pair can give one pass with A_c above it, which is taken
+  // as a scale of one.
+  localparam integer LOOP_Q_W = 16;
+  localparam [LOOP_Q_W-1:0] LOOP_ONE = 16'h2000;
+  localparam [LOOP_Q_W-1:0] LOOP_MAX = 16'hFFFF;
+  localparam [4:0] LOOP_STEP_LAST = 5'd17;
+
+  reg  [         4:0] loop_step;
+  reg                 loop_over;
+  reg                 loop_under;
+  reg  [   MAG_W-1:0] loop_den;
+  reg  [   MAG_W-1:0] loop_rem;
+  reg  [LOOP_Q_W-1:0] loop_tail;
+  reg  [LOOP_Q_W-1:0] loop_quot;
+  // The five low quotient bits lie below every mantissa
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [LOOP_Q_W-1:0] loop_scale;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [     MAG_W:0] loop_rem_up = {loop_rem, loop_tail[LOOP_Q_W-1]};
+  wire                loop_take = loop_rem_up >= {1'b0, loop_den};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     MAG_W:0] loop_rem_sub = loop_rem_up - {1'b0, loop_den};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step  <= 5'd0;
+      loop_over  <= 1'b0;
+      loop_under <= 1'b0;
+      loop_den   <= {MAG_W{1'b0}};
+      loop_rem   <= {MAG_W{1'b0}};
+      loop_tail  <= {LOOP_Q_W{1'b0}};
+      loop_quot  <= {LOOP_Q_W{1'b0}};
+      loop_scale <= LOOP_ONE;
+    end else begin
+      loop_step <= (loop_step == LOOP_STEP_LAST) ? 5'd0 : loop_step + 5'd1;
+
+      if (loop_step == 5'd0) begin
+        loop_over  <= {acq_clamp, 3'b000} <= {3'b000, amp_ref};
+        loop_under <= amp_ref < acq_clamp;
+        loop_den   <= acq_clamp;
+        loop_rem   <= {3'b000, amp_ref[MAG_W-1:3]};
+        loop_tail  <= {amp_ref[2:0], 13'd0};
+        loop_quot  <= {LOOP_Q_W{1'b0}};
+      end else if (loop_step != LOOP_STEP_LAST) begin
+        loop_rem  <= loop_take ? loop_rem_sub[MAG_W-1:0] : loop_rem_up[MAG_W-1:0];
+        loop_tail <= {loop_tail[LOOP_Q_W-2:0], 1'b0};
+        loop_quot <= {loop_quot[LOOP_Q_W-2:0], loop_take};
+      end else begin
+        loop_scale <= loop_over ? LOOP_MAX : loop_under ? LOOP_ONE : loop_quot;
+      end
+    end
+  end
+
+  // Mantissa q in [256, 511] and exponent m with Q = q 2^(m+5)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_scale_mant <= 9'd256;
+      amp_scale_exp  <= 2'd0;
+    end else if (loop_scale[15]) begin
+      amp_scale_mant <= loop_scale[15:7];
+      amp_scale_exp  <= 2'd2;
+    end else if (loop_scale[14]) begin
+      amp_scale_mant <= loop_scale[14:6];
+      amp_scale_exp  <= 2'd1;
+    end else begin
+      amp_scale_mant <= loop_scale[13:5];
+      amp_scale_exp  <= 2'd0;
     end
   end
 

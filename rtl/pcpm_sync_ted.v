@@ -12,6 +12,8 @@ module pcpm_sync_ted (
     input  wire        reg_tim_info_en,
     input  wire [ 2:0] reg_tim_info_run,
     input  wire [ 2:0] reg_tim_info_shift,
+    input  wire [ 8:0] amp_scale_mant,
+    input  wire [ 1:0] amp_scale_exp,
     input  wire        ssp_dec_valid,
     input  wire        ssp_dec_blank,
     input  wire [ 3:0] ssp_dec_pair,
@@ -31,9 +33,11 @@ module pcpm_sync_ted (
 
   localparam integer Y_W = 18;
   localparam integer D_W = Y_W + 1;
-  localparam integer PROD_W = D_W + Y_W;
+  localparam integer T_W = 24;
+  localparam integer PROD_W = D_W + T_W;
   localparam integer SUM_W = PROD_W + 1;
-  localparam integer SPLIT = 9;
+  localparam integer SPLIT = 8;
+  localparam integer MANT_SHIFT = 8;
   localparam integer ERR_SHIFT = 14;
   localparam [2:0] RUN_MAX = 3'd7;
   localparam integer SCALED_W = SUM_W - ERR_SHIFT;
@@ -96,6 +100,50 @@ module pcpm_sync_ted (
   end
 
   // ==========================================================================
+  // Scaled reference
+  // ==========================================================================
+  // T = R q^2 2^(2m - 16), formed in every clock from R two clocks earlier.
+  // R settles two clocks after a strobe, so T is ready long before the next.
+  localparam integer T1_W = Y_W + 1;
+  localparam integer T2_W = T1_W + 1;
+
+  reg signed [T1_W-1:0] ted_t1_re;
+  reg signed [T1_W-1:0] ted_t1_im;
+  reg        [     8:0] ted_t1_mant;
+  reg        [     1:0] ted_t1_exp;
+  reg signed [ T_W-1:0] ted_t_re;
+  reg signed [ T_W-1:0] ted_t_im;
+
+  // Each product drops its low byte. The mantissa is below 2^9, so R q / 2^8
+  // fits 19 bits and its product with q 20 bits.
+  wire signed [Y_W+9:0] ted_p1_re = ted_ref_re * $signed({1'b0, amp_scale_mant});
+  wire signed [Y_W+9:0] ted_p1_im = ted_ref_im * $signed({1'b0, amp_scale_mant});
+  wire signed [T1_W+9:0] ted_p2_re = ted_t1_re * $signed({1'b0, ted_t1_mant});
+  wire signed [T1_W+9:0] ted_p2_im = ted_t1_im * $signed({1'b0, ted_t1_mant});
+  wire signed [T2_W-1:0] ted_t2_re = ted_p2_re[T2_W+MANT_SHIFT-1:MANT_SHIFT];
+  wire signed [T2_W-1:0] ted_t2_im = ted_p2_im[T2_W+MANT_SHIFT-1:MANT_SHIFT];
+  wire signed [T_W-1:0] ted_t2_re_ext = {{(T_W - T2_W) {ted_t2_re[T2_W-1]}}, ted_t2_re};
+  wire signed [T_W-1:0] ted_t2_im_ext = {{(T_W - T2_W) {ted_t2_im[T2_W-1]}}, ted_t2_im};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_t1_re   <= {T1_W{1'b0}};
+      ted_t1_im   <= {T1_W{1'b0}};
+      ted_t1_mant <= 9'd256;
+      ted_t1_exp  <= 2'd0;
+      ted_t_re    <= {T_W{1'b0}};
+      ted_t_im    <= {T_W{1'b0}};
+    end else begin
+      ted_t1_re   <= ted_p1_re[Y_W+MANT_SHIFT:MANT_SHIFT];
+      ted_t1_im   <= ted_p1_im[Y_W+MANT_SHIFT:MANT_SHIFT];
+      ted_t1_mant <= amp_scale_mant;
+      ted_t1_exp  <= amp_scale_exp;
+      ted_t_re    <= ted_t2_re_ext <<< {ted_t1_exp, 1'b0};
+      ted_t_im    <= ted_t2_im_ext <<< {ted_t1_exp, 1'b0};
+    end
+  end
+
+  // ==========================================================================
   // Information gate
   // ==========================================================================
   reg  [1:0] ted_kept_sym;
@@ -133,8 +181,8 @@ module pcpm_sync_ted (
   reg         [    1:0] ted_pair_s0;
   reg signed  [D_W-1:0] ted_diff_re_s0;
   reg signed  [D_W-1:0] ted_diff_im_s0;
-  reg signed  [Y_W-1:0] ted_ref_re_s0;
-  reg signed  [Y_W-1:0] ted_ref_im_s0;
+  reg signed  [T_W-1:0] ted_ref_re_s0;
+  reg signed  [T_W-1:0] ted_ref_im_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,8 +192,8 @@ module pcpm_sync_ted (
       ted_pair_s0    <= 2'd0;
       ted_diff_re_s0 <= {D_W{1'b0}};
       ted_diff_im_s0 <= {D_W{1'b0}};
-      ted_ref_re_s0  <= {Y_W{1'b0}};
-      ted_ref_im_s0  <= {Y_W{1'b0}};
+      ted_ref_re_s0  <= {T_W{1'b0}};
+      ted_ref_im_s0  <= {T_W{1'b0}};
     end else begin
       ted_valid_s0 <= ssp_dec_valid & ted_keep;
       ted_first_s0 <= ssp_dec_valid;
@@ -154,8 +202,8 @@ module pcpm_sync_ted (
         ted_pair_s0    <= reg_index_pair;
         ted_diff_re_s0 <= {ted_yl_re[Y_W-1], ted_yl_re} - {ted_ye_re[Y_W-1], ted_ye_re};
         ted_diff_im_s0 <= {ted_yl_im[Y_W-1], ted_yl_im} - {ted_ye_im[Y_W-1], ted_ye_im};
-        ted_ref_re_s0  <= ted_ref_re;
-        ted_ref_im_s0  <= ted_ref_im;
+        ted_ref_re_s0  <= ted_t_re;
+        ted_ref_im_s0  <= ted_t_im;
       end
     end
   end
@@ -164,28 +212,32 @@ module pcpm_sync_ted (
   // Multiplier, real products first
   // ==========================================================================
   // Both products go through one multiplier on consecutive clocks. The
-  // reference is split so that each stage holds one partial product.
-  wire signed [      D_W-1:0] ted_mul_a = ted_first_s0 ? ted_diff_re_s0 : ted_diff_im_s0;
-  wire signed [      Y_W-1:0] ted_mul_b = ted_first_s0 ? ted_ref_re_s0 : ted_ref_im_s0;
-  wire signed [      SPLIT:0] ted_mul_b_lo = {1'b0, ted_mul_b[SPLIT-1:0]};
-  wire signed [Y_W-SPLIT-1:0] ted_mul_b_hi = ted_mul_b[Y_W-1:SPLIT];
+  // reference is split into three bytes, one partial product each.
+  wire signed [        D_W-1:0] ted_mul_a = ted_first_s0 ? ted_diff_re_s0 : ted_diff_im_s0;
+  wire signed [        T_W-1:0] ted_mul_b = ted_first_s0 ? ted_ref_re_s0 : ted_ref_im_s0;
+  wire signed [        SPLIT:0] ted_mul_b_lo = {1'b0, ted_mul_b[SPLIT-1:0]};
+  wire signed [        SPLIT:0] ted_mul_b_mid = {1'b0, ted_mul_b[2*SPLIT-1:SPLIT]};
+  wire signed [T_W-2*SPLIT-1:0] ted_mul_b_hi = ted_mul_b[T_W-1:2*SPLIT];
 
-  reg                         ted_valid_s1;
-  reg                         ted_gate_s1;
-  reg signed  [   PROD_W-1:0] ted_part_lo_s1;
-  reg signed  [   PROD_W-1:0] ted_part_hi_s1;
+  reg                           ted_valid_s1;
+  reg                           ted_gate_s1;
+  reg signed  [     PROD_W-1:0] ted_part_lo_s1;
+  reg signed  [     PROD_W-1:0] ted_part_mid_s1;
+  reg signed  [     PROD_W-1:0] ted_part_hi_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ted_valid_s1   <= 1'b0;
       ted_gate_s1    <= 1'b0;
-      ted_part_lo_s1 <= {PROD_W{1'b0}};
-      ted_part_hi_s1 <= {PROD_W{1'b0}};
+      ted_part_lo_s1  <= {PROD_W{1'b0}};
+      ted_part_mid_s1 <= {PROD_W{1'b0}};
+      ted_part_hi_s1  <= {PROD_W{1'b0}};
     end else begin
       ted_valid_s1   <= ted_valid_s0 & ted_keep;
       ted_gate_s1    <= ted_gate_s0;
-      ted_part_lo_s1 <= ted_mul_a * ted_mul_b_lo;
-      ted_part_hi_s1 <= ted_mul_a * ted_mul_b_hi;
+      ted_part_lo_s1  <= ted_mul_a * ted_mul_b_lo;
+      ted_part_mid_s1 <= ted_mul_a * ted_mul_b_mid;
+      ted_part_hi_s1  <= ted_mul_a * ted_mul_b_hi;
     end
   end
 
@@ -201,7 +253,7 @@ module pcpm_sync_ted (
     end else begin
       ted_valid_s2 <= ted_valid_s1 & ted_keep;
       ted_gate_s2  <= ted_gate_s1;
-      ted_prod_s2  <= (ted_part_hi_s1 <<< SPLIT) + ted_part_lo_s1;
+      ted_prod_s2  <= (ted_part_hi_s1 <<< (2 * SPLIT)) + (ted_part_mid_s1 <<< SPLIT) + ted_part_lo_s1;
     end
   end
 
@@ -257,7 +309,10 @@ module pcpm_sync_ted (
 
   // The floor of the scale and the top bits of the reference update, which
   // stay within the range of Y_on, are dropped
-  wire ted_unused = &{1'b0, ted_sum_s4[ERR_SHIFT-1:0], ted_ref_next_re[Y_W], ted_ref_next_im[Y_W]};
+  wire ted_unused = &{1'b0, ted_sum_s4[ERR_SHIFT-1:0], ted_ref_next_re[Y_W], ted_ref_next_im[Y_W],
+      ted_p1_re[Y_W+9], ted_p1_im[Y_W+9], ted_p1_re[MANT_SHIFT-1:0], ted_p1_im[MANT_SHIFT-1:0],
+      ted_p2_re[T1_W+9:T2_W+MANT_SHIFT], ted_p2_im[T1_W+9:T2_W+MANT_SHIFT],
+      ted_p2_re[MANT_SHIFT-1:0], ted_p2_im[MANT_SHIFT-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -258,6 +258,8 @@ module pcpm_top #(
   wire                       sync_freq_load;
   wire [PCPM_NCO_W-1:0]      sync_freq_word;
   wire                       sync_fll_en;
+  wire [8:0]                 sync_scale_mant;
+  wire [1:0]                 sync_scale_exp;
   wire [PCPM_TCORR_W-1:0]    sync_timing_corr;
   wire [31:0]                sync_timing_int;
   wire                       sync_slip;
@@ -416,6 +418,8 @@ module pcpm_top #(
       .reg_fll_shift   (reg_fll_shift),
       .reg_fll_enable  (reg_fll_enable),
       .sync_fll_en     (sync_fll_en),
+      .sync_scale_mant (sync_scale_mant),
+      .sync_scale_exp  (sync_scale_exp),
       .srch_inc_valid  (srch_inc_kept),
       .srch_fll_inc    (srch_fll_inc),
       .rsmp_valid      (rsmp_valid),
@@ -686,6 +690,8 @@ module pcpm_top #(
       .sync_freq_load    (sync_freq_load),
       .sync_freq_word    (sync_freq_word),
       .sync_fll_en       (sync_fll_en),
+      .sync_scale_mant   (sync_scale_mant),
+      .sync_scale_exp    (sync_scale_exp),
       .sync_timing_corr  (sync_timing_corr),
       .sync_timing_int   (sync_timing_int),
       .sync_slip         (sync_slip),

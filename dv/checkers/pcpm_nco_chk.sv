@@ -310,3 +310,35 @@ module pcpm_nco_blank_chk (
 endmodule
 
 bind pcpm_nco pcpm_nco_blank_chk u_nco_blank_chk (.*);
+
+// ============================================================================
+// Loop scale of the PLL error
+// ============================================================================
+module pcpm_nco_scale_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               nco_clear,
+    input logic        [ 8:0] sync_scale_mant,
+    input logic        [ 1:0] sync_scale_exp,
+    input logic        [17:0] ssp_yon_re,
+    input logic        [17:0] ssp_yon_im,
+    input logic signed [15:0] nco_pll_err_s0
+);
+
+  function automatic logic signed [15:0] unscaled(logic signed [17:0] re, logic signed [17:0] im);
+    if (re < 0) return im < 0 ? -16'sd32767 : 16'sd32767;
+    if (im > 18'sd32767) return 16'sd32767;
+    if (im < -18'sd32767) return -16'sd32767;
+    return im[15:0];
+  endfunction
+
+  // A scale of one gives the error of Y_on as it is
+  a_pll_unity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !$past(nco_clear) && $past(sync_scale_mant) == 9'd256 && $past(sync_scale_exp) == 2'd0
+      |-> nco_pll_err_s0 == unscaled($past(ssp_yon_re), $past(ssp_yon_im)))
+  else $error("pcpm_nco: PLL error %0d at a scale of one", nco_pll_err_s0);
+
+endmodule
+
+bind pcpm_nco pcpm_nco_scale_chk u_nco_scale_chk (.*);

@@ -781,3 +781,73 @@ module pcpm_sync_floor_chk (
 endmodule
 
 bind pcpm_sync_amp pcpm_sync_floor_chk u_sync_floor_chk (.*);
+
+// ============================================================================
+// Loop scale
+// ============================================================================
+module pcpm_sync_loop_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] amp_ref,
+    input logic [15:0] acq_clamp,
+    input logic [ 8:0] amp_scale_mant,
+    input logic [ 1:0] amp_scale_exp
+);
+
+  localparam int SETTLE = 40;
+
+  // A pass of 18 clocks and the normalization follow A_c within 38 clocks
+  int unsigned equal_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) equal_run <= 0;
+    else if (acq_clamp != amp_ref) equal_run <= 0;
+    else if (equal_run < SETTLE) equal_run <= equal_run + 1;
+  end
+
+  // At the reference amplitude the scale is exactly one
+  a_loop_unity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      equal_run == SETTLE |-> amp_scale_mant == 9'd256 && amp_scale_exp == 2'd0)
+  else $error("pcpm_sync_amp: loop scale %0d * 2^%0d with A_c = A_n", amp_scale_mant, amp_scale_exp);
+
+  a_loop_mant_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amp_scale_mant[8] && amp_scale_exp != 2'd3)
+  else $error("pcpm_sync_amp: loop scale mantissa %0d exponent %0d", amp_scale_mant, amp_scale_exp);
+
+  c_loop_scaled :
+  cover property (@(posedge clk) disable iff (!rst_n) amp_scale_exp != 2'd0);
+
+endmodule
+
+bind pcpm_sync_amp pcpm_sync_loop_chk u_sync_loop_chk (.*);
+
+// ============================================================================
+// Scaled timing reference
+// ============================================================================
+module pcpm_sync_tref_chk (
+    input logic               clk,
+    input logic               rst_n,
+    input logic        [ 8:0] amp_scale_mant,
+    input logic        [ 1:0] amp_scale_exp,
+    input logic signed [17:0] ted_ref_re,
+    input logic signed [17:0] ted_ref_im,
+    input logic signed [23:0] ted_t_re,
+    input logic signed [23:0] ted_t_im
+);
+
+  wire unity = amp_scale_mant == 9'd256 && amp_scale_exp == 2'd0;
+
+  // A scale of one leaves the reference exactly as it is
+  a_tref_unity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 2) && $past(rst_n) && $past(unity, 2) && $past(unity, 1) && $stable(ted_ref_re) && $stable(ted_ref_im)
+      && $past(ted_ref_re, 1) == $past(ted_ref_re, 2) && $past(ted_ref_im, 1) == $past(ted_ref_im, 2)
+      |-> ted_t_re == 24'(ted_ref_re) && ted_t_im == 24'(ted_ref_im))
+  else $error("pcpm_sync_ted: scaled reference %0d, %0d against R %0d, %0d at a scale of one",
+              ted_t_re, ted_t_im, ted_ref_re, ted_ref_im);
+
+endmodule
+
+bind pcpm_sync_ted pcpm_sync_tref_chk u_sync_tref_chk (.*);

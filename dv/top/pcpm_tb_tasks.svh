@@ -196,31 +196,17 @@ function automatic int unsigned dc_shift(pcpm_link_t link);
   return shift;
 endfunction
 
-// Tracking shift steps of the rate plan: the inverse square of the signal's
-// share of the AGC level at the pair's float 1e-3 point, relative to 5 input
-// samples per symbol. The timing gain falls with the square of the share and
-// the PLL gain with the share, so the steps are its log2 and half of that.
-function automatic real share_loss(pcpm_link_t link);
-  real es_n0;
-  case (link.index_pair)
-    1:       es_n0 = 12.62;
-    2:       es_n0 = 7.57;
-    default: es_n0 = 16.37;
-  endcase
-  return (es_n0 + link.samples_per_symbol) / (es_n0 + 5.0);
-endfunction
-
-// The timing steps stop at 3, because a fourth leaves the tracking loop
-// unstable at 30 dB. +TIM_STEPS and +PLL_STEPS set other steps for trials.
-function automatic int unsigned timing_steps(pcpm_link_t link);
-  int steps = $rtoi($floor($ln(share_loss(link)) / $ln(2.0) + 0.5));
-  if (steps > 3) steps = 3;
+// The loop errors follow the learnt amplitude, so the tracking shifts keep
+// their reset values at every rate. +TIM_STEPS and +PLL_STEPS lower them for
+// trials.
+function automatic int unsigned timing_steps();
+  int steps = 0;
   void'($value$plusargs("TIM_STEPS=%d", steps));
   return (steps < 0) ? 0 : steps;
 endfunction
 
-function automatic int unsigned pll_steps(pcpm_link_t link);
-  int steps = $rtoi($floor(0.5 * $ln(share_loss(link)) / $ln(2.0) + 0.5));
+function automatic int unsigned pll_steps();
+  int steps = 0;
   void'($value$plusargs("PLL_STEPS=%d", steps));
   return (steps < 0) ? 0 : steps;
 endfunction
@@ -238,10 +224,10 @@ task automatic program_link(pcpm_link_t link);
   host.write(PCPM_A_RATE,        {22'h0, link.hb_mode, 8'(link.cic_factor)});
   if (dc_shift(link) != (PCPM_R_IN_DC & 32'hF))
     host.write(PCPM_A_IN_DC,     (PCPM_R_IN_DC & ~32'hF) | dc_shift(link));
-  if (timing_steps(link) > 0)
-    host.write(PCPM_A_TIM_TRK,   lower_shifts(PCPM_R_TIM_TRK, timing_steps(link)));
-  if (pll_steps(link) > 0)
-    host.write(PCPM_A_PLL_TRK,   lower_shifts(PCPM_R_PLL_TRK, pll_steps(link)));
+  if (timing_steps() > 0)
+    host.write(PCPM_A_TIM_TRK,   lower_shifts(PCPM_R_TIM_TRK, timing_steps()));
+  if (pll_steps() > 0)
+    host.write(PCPM_A_PLL_TRK,   lower_shifts(PCPM_R_PLL_TRK, pll_steps()));
   host.write(PCPM_A_FARROW_STEP, farrow_step(link));
   host.write(PCPM_A_INDEX,       {30'h0, link.index_pair});
   host.write(PCPM_A_BIT_MAP,     {24'h0, link.bit_map});

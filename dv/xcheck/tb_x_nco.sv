@@ -31,6 +31,8 @@ module tb_x_nco;
   logic [ 4:0] reg_fll_shift = 5'd12;
   logic        reg_fll_enable = 1'b0;
   logic        sync_fll_en = 1'b0;
+  logic [ 8:0] sync_scale_mant = 9'd256;
+  logic [ 1:0] sync_scale_exp = 2'd0;
   logic        srch_inc_valid = 1'b0;
   logic [19:0] srch_fll_inc = '0;
   logic        rsmp_valid = 1'b0;

@@ -88,6 +88,8 @@ module tb_x_sync;
   logic        sync_freq_load;
   logic [31:0] sync_freq_word;
   logic        sync_fll_en;
+  logic [ 8:0] sync_scale_mant;
+  logic [ 1:0] sync_scale_exp;
   logic        sync_pll_en;
   logic        sync_gear;
   logic        sync_freq_hold;

@@ -57,10 +57,11 @@ def ramp_step(index_pair):
     return cpm.ramp_step(index_pair if index_pair != 3 else 0)
 
 
-def pll_error(yon_re, yon_im):
+def pll_error(yon_re, yon_im, mant=256, exp=0):
+    """Im(Y_on) times the loop scale mant 2^(exp-8), limited to 16 bits."""
     if yon_re < 0:
         return 32767 if yon_im >= 0 else -32767
-    return max(-32767, min(32767, yon_im))
+    return max(-32767, min(32767, (yon_im * mant) >> (8 - exp)))
 
 
 def acquisition_shifts(ctl):
@@ -96,6 +97,8 @@ class NcoControls:
     pll_en: bool = False
     gear: bool = False
     freq_hold: bool = False
+    scale_mant: int = 256
+    scale_exp: int = 0
 
 
 class Nco:
@@ -153,7 +156,7 @@ class Nco:
         if ctl.gear:
             gear_next, count_next, taken_next = self.gear, self.gear_count, self.gear_taken
         if yon is not None and ctl.pll_en:
-            e = pll_error(int(yon[0]), int(yon[1]))
+            e = pll_error(int(yon[0]), int(yon[1]), ctl.scale_mant, ctl.scale_exp)
             kp, ki = self.gear if ctl.gear else acquisition_shifts(ctl)
             w = e << 14
             self.schedule(c + P_VISIBLE - 1, "P", w >> kp)

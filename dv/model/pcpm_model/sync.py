@@ -214,7 +214,7 @@ class TimingDetector:
         self.kept = 0
         self.gated = False
 
-    def strobe(self, dec, regs, marked=False):
+    def strobe(self, dec, regs, marked=False, scale=(256, 0)):
         """dec is (yon_re, yon_im, ye_re, yl_re[, ye_im, yl_im, pair]).
         Returns the loop error e of the strobe, zero for a marked one, which
         still moves R and the run count."""
@@ -222,8 +222,9 @@ class TimingDetector:
         ye_im, yl_im, pair = dec[4:7] if len(dec) >= 7 else (0, 0, 0)
         d_re, d_im = yl_re - ye_re, yl_im - ye_im
         ref_re, ref_im = self.reference
-        scale = ERROR_SCALE[regs.index_pair & 3]
-        e_ref = max(-32767, min(32767, (d_re * ref_re + d_im * ref_im) >> scale))
+        t_re, t_im = (scaled_reference(part, *scale) for part in self.reference)
+        shift = ERROR_SCALE[regs.index_pair & 3]
+        e_ref = max(-32767, min(32767, (d_re * t_re + d_im * t_im) >> shift))
 
         # run of strobes whose U(n) repeats U(n-2)
         self.run = min(self.run + 1, RUN_MAX) if (pair & 3) == self.kept else 0
@@ -233,6 +234,23 @@ class TimingDetector:
         k = regs.tim_info_shift
         self.reference = (ref_re + ((yon_re - ref_re) >> k), ref_im + ((yon_im - ref_im) >> k))
         return 0 if self.gated or marked else e_ref
+
+
+def loop_scale(clamp, reference):
+    """Mantissa q and exponent m of Q = 2^13 A_n / A_c, q = Q / 2^(m+5)."""
+    if clamp * 8 <= reference:
+        quotient = 0xFFFF
+    elif reference < clamp:
+        quotient = 1 << 13
+    else:
+        quotient = (reference << 13) // clamp
+    exp = 2 if quotient >= 1 << 15 else 1 if quotient >= 1 << 14 else 0
+    return quotient >> (exp + 5), exp
+
+
+def scaled_reference(value, mant, exp):
+    """One part of T = R q^2 2^(2m - 16), each product floored."""
+    return (((value * mant) >> 8) * mant >> 8) << (2 * exp)
 
 
 def coarse_word(index, step):
@@ -314,6 +332,7 @@ class Sync:
         self.acq_pending = None
         self.acq_clamp = 0                 # A_c, one clock behind V
         self.tim_scale = FLOOR_ONE         # A_c / A_n at the last clock outside TRACK
+        self.loop_scale = (256, 0)         # (q, m) of A_n / A_c; the 18-clock pass is not timed
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
         self.steps_off = False             # a frame lock or a skipped second step ends them
@@ -495,7 +514,7 @@ class Sync:
         # Timing detector and information gate take every strobe, whatever
         # the state and the clears
         if dec is not None:
-            self.last_error = self.detector.strobe(dec, regs, marked)
+            self.last_error = self.detector.strobe(dec, regs, marked, self.loop_scale)
 
         # loop filter
         if dec is not None and not clear:
@@ -691,6 +710,7 @@ class Sync:
         clamp = self.acq_clamp
         source = self.amp_mean if state == TRACK else self.acq_mean
         self.acq_clamp = min(max(source >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        self.loop_scale = loop_scale(clamp, reference)
         if state != TRACK:
             self.tim_scale = (clamp * AMP_RECIP[regs.index_pair & 3]) >> 15
         if state in (IDLE, TRACK, STEP) or inputs.restart or inputs.commit:

@@ -48,6 +48,8 @@ module tb_nco;
   logic [ 4:0] reg_fll_shift = 5'd8;
   logic        reg_fll_enable = 1'b1;
   logic        sync_fll_en = 1'b0;
+  logic [ 8:0] sync_scale_mant = 9'd256;
+  logic [ 1:0] sync_scale_exp = 2'd0;
   logic        srch_inc_valid = 1'b0;
   logic [19:0] srch_fll_inc = '0;
   logic        rsmp_valid = 1'b0;
@@ -91,6 +93,8 @@ module tb_nco;
       .reg_fll_shift  (reg_fll_shift),
       .reg_fll_enable (reg_fll_enable),
       .sync_fll_en    (sync_fll_en),
+      .sync_scale_mant(sync_scale_mant),
+      .sync_scale_exp (sync_scale_exp),
       .srch_inc_valid (srch_inc_valid),
       .srch_fll_inc   (srch_fll_inc),
       .rsmp_valid     (rsmp_valid),

@@ -134,6 +134,8 @@ module tb_sync;
   wire         sync_freq_load;
   wire  [31:0] sync_freq_word;
   wire         sync_fll_en;
+  wire [ 8:0]  sync_scale_mant;
+  wire [ 1:0]  sync_scale_exp;
   wire  [25:0] sync_timing_corr;
   wire  [31:0] sync_timing_int;
   wire         sync_slip;
@@ -229,6 +231,8 @@ module tb_sync;
       .sync_freq_load   (sync_freq_load),
       .sync_freq_word   (sync_freq_word),
       .sync_fll_en      (sync_fll_en),
+      .sync_scale_mant  (sync_scale_mant),
+      .sync_scale_exp   (sync_scale_exp),
       .sync_timing_corr (sync_timing_corr),
       .sync_timing_int  (sync_timing_int),
       .sync_slip        (sync_slip),
