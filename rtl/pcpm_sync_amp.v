@@ -126,6 +126,9 @@ module pcpm_sync_amp (
   reg              acq_valid_s0;
   reg              acq_valid_s1;
   reg              acq_valid_s2;
+  reg              loop_valid_s0;
+  reg              loop_valid_s1;
+  reg              loop_valid_s2;
   reg  [     17:0] amp_abs_re_s0;
   reg  [     17:0] amp_abs_im_s0;
   reg  [     17:0] amp_big_s1;
@@ -145,6 +148,9 @@ module pcpm_sync_amp (
       acq_valid_s0  <= 1'b0;
       acq_valid_s1  <= 1'b0;
       acq_valid_s2  <= 1'b0;
+      loop_valid_s0 <= 1'b0;
+      loop_valid_s1 <= 1'b0;
+      loop_valid_s2 <= 1'b0;
       amp_abs_re_s0 <= 18'd0;
       amp_abs_im_s0 <= 18'd0;
       amp_big_s1    <= 18'd0;
@@ -157,15 +163,18 @@ module pcpm_sync_amp (
       acq_valid_s0 <= ssp_dec_valid & ~ssp_dec_blank & ~amp_acq_clear;
       acq_valid_s1 <= acq_valid_s0 & ~amp_acq_clear;
       acq_valid_s2 <= acq_valid_s1 & ~amp_acq_clear;
+      loop_valid_s0 <= ssp_dec_valid & ~ssp_dec_blank;
+      loop_valid_s1 <= loop_valid_s0;
+      loop_valid_s2 <= loop_valid_s1;
       if (ssp_dec_valid) begin
         amp_abs_re_s0 <= amp_re_abs;
         amp_abs_im_s0 <= amp_im_abs;
       end
-      if (amp_valid_s0 | acq_valid_s0) begin
+      if (loop_valid_s0) begin
         amp_big_s1  <= (amp_abs_re_s0 > amp_abs_im_s0) ? amp_abs_re_s0 : amp_abs_im_s0;
         amp_half_s1 <= (amp_abs_re_s0 > amp_abs_im_s0) ? amp_abs_im_s0[17:1] : amp_abs_re_s0[17:1];
       end
-      if (amp_valid_s1 | acq_valid_s1) amp_mag_s2 <= amp_over_s1 ? MAG_MAX : amp_sum_s1[MAG_W-1:0];
+      if (loop_valid_s1) amp_mag_s2 <= amp_over_s1 ? MAG_MAX : amp_sum_s1[MAG_W-1:0];
     end
   end
 
@@ -365,11 +374,52 @@ module pcpm_sync_amp (
   end
 
   // ==========================================================================
+  // Loop amplitude
+  // ==========================================================================
+  // A short mean of every unmarked estimate in every state, so that the loop
+  // scale falls back to one within a few symbols of a signal that returns
+  // after a dropout or a fade. The slow means would hold the scale high for
+  // hundreds of symbols and leave the loops unstable.
+  localparam integer LOOP_SHIFT = 3;
+
+  reg [MEAN_W-1:0] loop_mean_q;
+  reg signed [DIFF_W-1:0] loop_diff_s3;
+  reg [MEAN_W-1:0] loop_inc_s4;
+  reg loop_valid_s3;
+  reg loop_valid_s4;
+  reg [MAG_W-1:0] loop_clamp;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] loop_inc_full = loop_diff_s3 >>> LOOP_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MAG_W-1:0] loop_mean = loop_mean_q[MEAN_W-1:FRAC_W];
+  wire [MAG_W-1:0] loop_raised = (loop_mean < floor_amp) ? floor_amp : loop_mean;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid_s3 <= 1'b0;
+      loop_valid_s4 <= 1'b0;
+      loop_diff_s3  <= {DIFF_W{1'b0}};
+      loop_inc_s4   <= {MEAN_W{1'b0}};
+      loop_mean_q   <= {MEAN_W{1'b0}};
+      loop_clamp    <= {MAG_W{1'b0}};
+    end else begin
+      loop_valid_s3 <= loop_valid_s2;
+      loop_valid_s4 <= loop_valid_s3;
+      if (loop_valid_s2)
+        loop_diff_s3 <= $signed({1'b0, amp_mag_s2, {FRAC_W{1'b0}}}) - $signed({1'b0, loop_mean_q});
+      if (loop_valid_s3) loop_inc_s4 <= loop_inc_full[MEAN_W-1:0];
+      if (loop_valid_s4) loop_mean_q <= loop_mean_q + loop_inc_s4;
+      loop_clamp <= (loop_raised > amp_ref) ? amp_ref : loop_raised;
+    end
+  end
+
+  // ==========================================================================
   // Loop scale
   // ==========================================================================
-  // Q = 2^13 A_n / A_c by restoring division: load on step 0, quotient bits
-  // on steps 1 to 16 and the write on step 17. A_c lies at or below A_n, but
-  // a change of the pair can give one pass with A_c above it, which is taken
+  // Q = 2^13 A_n / A_l by restoring division: load on step 0, quotient bits
+  // on steps 1 to 16 and the write on step 17. A_l lies at or below A_n, but
+  // a change of the pair can give one pass with A_l above it, which is taken
   // as a scale of one.
   localparam integer LOOP_Q_W = 16;
   localparam [LOOP_Q_W-1:0] LOOP_ONE = 16'h2000;
@@ -408,9 +458,9 @@ module pcpm_sync_amp (
       loop_step <= (loop_step == LOOP_STEP_LAST) ? 5'd0 : loop_step + 5'd1;
 
       if (loop_step == 5'd0) begin
-        loop_over  <= {acq_clamp, 3'b000} <= {3'b000, amp_ref};
-        loop_under <= amp_ref < acq_clamp;
-        loop_den   <= acq_clamp;
+        loop_over  <= {loop_clamp, 3'b000} <= {3'b000, amp_ref};
+        loop_under <= amp_ref < loop_clamp;
+        loop_den   <= loop_clamp;
         loop_rem   <= {3'b000, amp_ref[MAG_W-1:3]};
         loop_tail  <= {amp_ref[2:0], 13'd0};
         loop_quot  <= {LOOP_Q_W{1'b0}};

@@ -789,19 +789,19 @@ module pcpm_sync_loop_chk (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] amp_ref,
-    input logic [15:0] acq_clamp,
+    input logic [15:0] loop_clamp,
     input logic [ 8:0] amp_scale_mant,
     input logic [ 1:0] amp_scale_exp
 );
 
   localparam int SETTLE = 40;
 
-  // A pass of 18 clocks and the normalization follow A_c within 38 clocks
+  // A pass of 18 clocks and the normalization follow A_l within 38 clocks
   int unsigned equal_run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) equal_run <= 0;
-    else if (acq_clamp != amp_ref) equal_run <= 0;
+    else if (loop_clamp != amp_ref) equal_run <= 0;
     else if (equal_run < SETTLE) equal_run <= equal_run + 1;
   end
 
@@ -809,7 +809,7 @@ module pcpm_sync_loop_chk (
   a_loop_unity :
   assert property (@(posedge clk) disable iff (!rst_n)
       equal_run == SETTLE |-> amp_scale_mant == 9'd256 && amp_scale_exp == 2'd0)
-  else $error("pcpm_sync_amp: loop scale %0d * 2^%0d with A_c = A_n", amp_scale_mant, amp_scale_exp);
+  else $error("pcpm_sync_amp: loop scale %0d * 2^%0d with A_l = A_n", amp_scale_mant, amp_scale_exp);
 
   a_loop_mant_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,6 +51,7 @@ AMP_GEAR_LAST = 12         # settled gear, 4,096-symbol time constant
 AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean update
 AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
+LOOP_SHIFT = 3                                          # shift of the loop amplitude mean
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 ACQ_SHIFT = 6              # acquisition mean V, 64-symbol time constant
 ESN0_Q = {0: 262, 1: 202, 2: 121, 3: 262}    # Es/N0 of each pair's float 1e-3 point, sixteenths
@@ -237,7 +238,7 @@ class TimingDetector:
 
 
 def loop_scale(clamp, reference):
-    """Mantissa q and exponent m of Q = 2^13 A_n / A_c, q = Q / 2^(m+5)."""
+    """Mantissa q and exponent m of Q = 2^13 A_n / A_l, q = Q / 2^(m+5)."""
     if clamp * 8 <= reference:
         quotient = 0xFFFF
     elif reference < clamp:
@@ -332,7 +333,10 @@ class Sync:
         self.acq_pending = None
         self.acq_clamp = 0                 # A_c, one clock behind V
         self.tim_scale = FLOOR_ONE         # A_c / A_n at the last clock outside TRACK
-        self.loop_scale = (256, 0)         # (q, m) of A_n / A_c; the 18-clock pass is not timed
+        self.loop_scale = (256, 0)         # (q, m) of A_n / A_l; the 18-clock pass is not timed
+        self.loop_mean = 0                 # short mean of every unmarked estimate, AMP_FRAC fraction bits
+        self.loop_pending = None
+        self.loop_clamp = 0                # A_l
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
         self.steps_off = False             # a frame lock or a skipped second step ends them
@@ -710,7 +714,13 @@ class Sync:
         clamp = self.acq_clamp
         source = self.amp_mean if state == TRACK else self.acq_mean
         self.acq_clamp = min(max(source >> AMP_FRAC, floor_scaled(reference, regs)), reference)
-        self.loop_scale = loop_scale(clamp, reference)
+        self.loop_scale = loop_scale(self.loop_clamp, reference)
+        self.loop_clamp = min(max(self.loop_mean >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        if self.loop_pending is not None and self.loop_pending[0] == c:
+            self.loop_mean += ((self.loop_pending[1] << AMP_FRAC) - self.loop_mean) >> LOOP_SHIFT
+            self.loop_pending = None
+        if dec is not None and not marked:
+            self.loop_pending = (c + AMP_UPDATE_DELAY, magnitude(dec))
         if state != TRACK:
             self.tim_scale = (clamp * AMP_RECIP[regs.index_pair & 3]) >> 15
         if state in (IDLE, TRACK, STEP) or inputs.restart or inputs.commit:
