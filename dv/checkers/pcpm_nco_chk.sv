@@ -94,6 +94,8 @@ module pcpm_nco_freq_chk (
     input logic        sync_fll_en,
     input logic        srch_inc_valid,
     input logic [19:0] srch_fll_inc,
+    input logic [ 8:0] sync_scale_mant,
+    input logic [ 1:0] sync_scale_exp,
     input logic        ssp_dec_valid,
     input logic [17:0] ssp_yon_re,
     input logic [17:0] ssp_yon_im,
@@ -106,6 +108,7 @@ module pcpm_nco_freq_chk (
   // increments of a strobe
   wire                clear = sync_loop_clear || reg_commit_acq;
   logic signed [15:0] pll_err;
+  logic signed [31:0] pll_scaled;
   logic        [ 5:0] ki_deep;
   logic        [ 4:0] ki;
   logic signed [31:0] pll_inc;
@@ -146,10 +149,11 @@ module pcpm_nco_freq_chk (
   end
 
   always_comb begin
+    pll_scaled = (32'($signed(ssp_yon_im)) * 32'($signed({1'b0, sync_scale_mant}))) >>> (4'd8 - 4'(sync_scale_exp));
     if ($signed(ssp_yon_re) < 0) pll_err = ssp_yon_im[17] ? -16'sd32767 : 16'sd32767;
-    else if ($signed(ssp_yon_im) > 18'sd32767) pll_err = 16'sd32767;
-    else if ($signed(ssp_yon_im) < -18'sd32767) pll_err = -16'sd32767;
-    else pll_err = ssp_yon_im[15:0];
+    else if (pll_scaled > 32'sd32767) pll_err = 16'sd32767;
+    else if (pll_scaled < -32'sd32767) pll_err = -16'sd32767;
+    else pll_err = pll_scaled[15:0];
     ki = sync_gear ? gear_ki : ki_acq;
     pll_inc = (32'(pll_err) <<< 14) >>> ki;
     fll_inc = (34'($signed(srch_fll_inc)) <<< 14) >>> reg_fll_shift;

@@ -279,6 +279,8 @@ module pcpm_sync_tloop_int_chk (
     input logic        reg_tim_info_en,
     input logic [ 2:0] reg_tim_info_run,
     input logic [ 2:0] reg_tim_info_shift,
+    input logic [ 8:0] amp_scale_mant,
+    input logic [ 1:0] amp_scale_exp,
     input logic        ssp_dec_valid,
     input logic        ssp_dec_blank,
     input logic [ 3:0] ssp_dec_pair,
@@ -302,7 +304,27 @@ module pcpm_sync_tloop_int_chk (
     return 32'(value);
   endfunction
 
-  // reference and gate state, as the detector keeps them
+  // reference and gate state, as the detector keeps them, and the loop
+  // scale two clocks back, which the scaled reference of a strobe takes
+  logic signed [ 9:0] mant_q1;
+  logic signed [ 9:0] mant_q2;
+  logic        [ 1:0] exp_q1;
+  logic        [ 1:0] exp_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mant_q1 <= 10'sd256;
+      mant_q2 <= 10'sd256;
+      exp_q1  <= 2'd0;
+      exp_q2  <= 2'd0;
+    end else begin
+      mant_q1 <= $signed({1'b0, amp_scale_mant});
+      mant_q2 <= mant_q1;
+      exp_q1  <= amp_scale_exp;
+      exp_q2  <= exp_q1;
+    end
+  end
+
   logic signed [17:0] ref_re;
   logic signed [17:0] ref_im;
   logic        [ 1:0] kept;
@@ -311,8 +333,10 @@ module pcpm_sync_tloop_int_chk (
   // increment of a strobe
   logic signed [18:0] diff_re;
   logic signed [18:0] diff_im;
-  logic signed [37:0] prod;
-  logic signed [23:0] scaled;
+  logic signed [23:0] t_re;
+  logic signed [23:0] t_im;
+  logic signed [43:0] prod;
+  logic signed [31:0] scaled;
   logic signed [15:0] err;
   logic        [ 2:0] run_next;
   logic signed [31:0] inc;
@@ -323,17 +347,19 @@ module pcpm_sync_tloop_int_chk (
   always_comb begin
     diff_re = $signed({ssp_yl_re[17], ssp_yl_re}) - $signed({ssp_ye_re[17], ssp_ye_re});
     diff_im = $signed({ssp_yl_im[17], ssp_yl_im}) - $signed({ssp_ye_im[17], ssp_ye_im});
-    prod = 38'(diff_re) * 38'(ref_re) + 38'(diff_im) * 38'(ref_im);
+    t_re = 24'(((32'(ref_re) * 32'(mant_q2)) >>> 8) * 32'(mant_q2) >>> 8) <<< (2 * exp_q2);
+    t_im = 24'(((32'(ref_im) * 32'(mant_q2)) >>> 8) * 32'(mant_q2) >>> 8) <<< (2 * exp_q2);
+    prod = 44'(diff_re) * 44'(t_re) + 44'(diff_im) * 44'(t_im);
     case (reg_index_pair)
-      2'd1: scaled = 24'(prod >>> 15);
-      2'd2: scaled = 24'(prod >>> 16);
-      default: scaled = 24'(prod >>> 14);
+      2'd1: scaled = 32'(prod >>> 15);
+      2'd2: scaled = 32'(prod >>> 16);
+      default: scaled = 32'(prod >>> 14);
     endcase
     if (ssp_dec_pair[1:0] != kept) run_next = 3'd0;
     else run_next = (run == 3'd7) ? 3'd7 : run + 3'd1;
     if (ssp_dec_blank || (reg_tim_info_en && run_next >= reg_tim_info_run)) err = 16'sd0;
-    else if (scaled > 24'sd32767) err = 16'sd32767;
-    else if (scaled < -24'sd32767) err = -16'sd32767;
+    else if (scaled > 32'sd32767) err = 16'sd32767;
+    else if (scaled < -32'sd32767) err = -16'sd32767;
     else err = scaled[15:0];
     inc = (32'(err) <<< 14) >>> ((sync_gear || sync_lost) ? reg_tim_ki_trk : reg_tim_ki_acq);
   end
