@@ -2992,6 +2992,75 @@ seed 1.
 The frequency step answers FS-9 of section 1.29 for a lock held at an
 alias, and the resolver report dropped after every step answers FS-11.
 
+1.NN Review of the loop scale
+-----------------------------
+
+Sections 3.1, 3.4, 4.9 and 4.10 of the loops chapter, sections 5.1 and 6
+of the carrier NCO chapter and the ``TIM_TRK`` and ``PLL_TRK`` rows of the
+interface specification (the timing and PLL errors scaled by the learnt
+amplitude) were reviewed from the requirements and the changed sections
+alone. The reviewer rebuilt the loop models of both chapters, reproduced
+their margin tables and ran a time-domain model of the timing loop with
+the detector flat beyond half a sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LG-1
+     - The scale was taken from A_c, which follows the slow means V and
+       Ā. After a 500-symbol dropout at 288 input samples per symbol on
+       pair {9/16,10/16} A_c sits at the floor, and a strong signal that
+       returns meets a timing gain of about 20 and a PLL gain of about 4.5
+       times the 30 dB value, beyond every gain margin, for tens of
+       symbols. A fade in TRACK that is not flagged does the same for
+       longer.
+     - blocker
+     - The loops take a loop amplitude A_l of their own, a mean of every
+       unmarked estimate in every state with a time constant of 8
+       symbols, clamped like A_c (loops chapter, section 4.9). The scale
+       falls back near one within about 16 symbols of the signal's return.
+       The reference link still reads a scale of exactly one. The
+       dropout and fade rows at 288 and 30 dB that the reviewer asked
+       for were not written (``sync:loop_scale_return``).
+     - ``unit_sync`` (``a_loop_unity``), none at 288
+   * - LG-2
+     - The results table of section 4.9 was that of the design before
+       the scale, with the rate-plan shifts and a reset-shift column, and
+       missed use case 1 at 288 on every pair.
+     - blocker
+     - The rate-plan rule is gone and the table was rerun on this design
+       with the reset shifts (section 4.9). What it still misses is
+       listed there and in the known issues.
+     - ``top_ratio288_idx0`` to ``_idx2``, ``top_ratio288_ber_idx2``
+   * - LG-3
+     - The correction is counted in Farrow input samples, so the timing
+       gain per symbol goes as 5/F, 1.25 times the reference at F = 4 and
+       0.625 at F = 8, which the amplitude scale does not touch.
+     - moderate
+     - Not fixed. The F dependence and the margins at F = 4 and 8 are
+       stated in section 3.4 (``sync:farrow_gain``).
+     - none
+   * - LG-4
+     - 1/f^2 at 288 on pair {9/16,10/16} was quoted as 22.7 from a
+       rounded f. The exact value is 23.5.
+     - minor
+     - Quoted as 23.5 at 287.5 input samples per symbol.
+     - none
+   * - LG-5
+     - The text did not say whether the lock values take the scaled
+       errors, which would correct their thresholds twice.
+     - minor
+     - The lock values take the unscaled correlations (the timing value
+       is |Re(Y_l) − Re(Y_e)| and the scaled PLL error stays inside
+       ``pcpm_nco``), stated in section 3.4.
+     - none
+
 2. Status
 =========
 

@@ -75,7 +75,7 @@ document.
    * - ``sync_scale_mant``, ``sync_scale_exp``
      - in
      - 9, 2
-     - Mantissa and exponent of the loop scale A_n/A_c (section 5.1)
+     - Mantissa and exponent of the loop scale A_n/A_l (section 5.1)
    * - ``sync_freq_hold``
      - in
      - 1
@@ -242,7 +242,7 @@ so the error is pinned to full scale instead.
    * - otherwise
      - max(min(⌊Im(Y_on)·q·2^m/2^8⌋, 32767), −32767)
 
-q and m are the mantissa and exponent of the loop scale A_n/A_c of
+q and m are the mantissa and exponent of the loop scale A_n/A_l of
 ``pcpm_sync`` (``sync_scale_mant``, ``sync_scale_exp``, loops chapter,
 section 4.9), taken in the same clock. The product of Im(Y_on) and q is
 registered in clock d + 1 and shifted and limited in clock d + 2 together
@@ -411,10 +411,10 @@ With the register shifts unchanged, D = 3 and 4 would leave 21° and 12°.
 
 \|Y_on\| falls with the signal's share of the AGC level as the input ratio
 rises, to 0.16 to 0.23 of 25,600 at 288 input samples per symbol at the
-float 1e-3 points. The error is therefore scaled by A_n/A_c (section 5.1),
+float 1e-3 points. The error is therefore scaled by A_n/A_l (section 5.1),
 which brings the effective \|Y_on\| back to that of the reference link once
-the amplitude mean has settled, and the register shifts hold at every
-input ratio. On a strong signal A_c = A_n and the scale is one, so at 30 dB
+the loop amplitude has settled (within about 16 symbols), and the register
+shifts hold at every input ratio. On a strong signal A_l = A_n and the scale is one, so at 30 dB
 the margins are those of the table above at every ratio.
 
 The phase detector repeats every 2π/16, because the trellis absorbs a

@@ -184,7 +184,7 @@ interfaces document.
    * - ``sync_scale_mant``, ``sync_scale_exp``
      - out
      - 9, 2
-     - Mantissa and exponent of the loop scale A_n/A_c (section 4.9)
+     - Mantissa and exponent of the loop scale A_n/A_l (section 4.9)
    * - ``sync_freq_load``, ``sync_freq_word``
      - out
      - 1, 32
@@ -222,7 +222,7 @@ Y_e and Y_l, and R = (R_re, R_im) as it stands before the strobe,
    P = \mathrm{Re}(D)\,T_{re} + \mathrm{Im}(D)\,T_{im}, \qquad
    e_r = \max(\min(\lfloor P / 2^{s} \rfloor, 32767), -32767).
 
-T is R scaled by the square of the loop scale of section 4.9, formed
+T is R scaled by the square of the loop scale A_n/A_l of section 4.9, formed
 between strobes, so the error keeps its slope at every input ratio. The
 parts of D are 19 bits wide, T has 24-bit parts and P is exact. The
 scale s is 14 for the index pair {4/16,5/16} (and the reserved value 3),
@@ -676,32 +676,40 @@ detector slope falls with g^2 and the PLL slope with g (carrier NCO
 chapter, section 6). At a pair's float 1e-3 point g is 0.23, 0.21 and
 0.16 at 288 input samples per symbol, which would leave the timing gain at
 0.04 to 0.07 of its design value. The detector therefore takes the
-reference T = R·(A_n/A_c)^2 and the PLL the error e·A_n/A_c, A_c being
-the clamped amplitude of section 4.9. Once the mean has settled the loop
-gains are those of the table above at every input ratio and Eb/N0, for
-the acquisition and the tracking pairs alike, and software writes the
-reset ``TIM_TRK`` and ``PLL_TRK`` at every rate. At the reference link
-A_c = A_n, the scale is exactly one and every value of the loops is as
-before.
+reference T = R·(A_n/A_l)^2 and the PLL the error e·A_n/A_l, A_l being the
+loop amplitude of section 4.9, a short mean of the on-time magnitude. The
+loop gains are then those of the table above at every input ratio and
+Eb/N0, for the acquisition and the tracking pairs alike, and software
+writes the reset ``TIM_TRK`` and ``PLL_TRK`` at every rate. At the
+reference link A_l = A_n, the scale is exactly one and every value of the
+loops is as before. The lock values (the timing value of section 4.1 and
+the carrier and trellis values) take the unscaled correlations, so their
+thresholds keep the scale of section 4.9 and are not corrected twice.
 
-Outside TRACK the scale follows V with a time constant of 64 symbols, and
-on a strong signal at any ratio A_c reaches A_n and the scale is one, so
-the loops at 30 dB run as at the reference link. A_c never falls below
-the floor A_f, so the timing scale is at most 1/f^2 and the PLL scale
-1/f (22.7 and 4.8 at 288 input samples per symbol on pair {9/16,10/16}).
-On noise alone A_c sits at the floor, and the noise at the matched filter
-falls as sqrt(5/r) relative to the reference link while f stays above
-sqrt(5/r). The scaled noise error of the PLL is therefore at most
-sqrt(5/r)/f and that of the detector at most 5/(r·f^2) of the noise error
-of the reference link, so in LOST and in a dropout before the loss flag
-the loops walk no faster than they do at the reference link. In a
-dropout in TRACK the scale rises as Ā falls towards the noise (section
-4.9, last paragraph), which again stays within the noise error of the
-reference link. The frequency average, the drift check of VERIFY and the
-alias unit take frequency words and decided phases, which do not depend
-on the signal level, and need no scale. The FLL discriminator is a
-difference of search metrics, whose slope also falls with the share, and
-is not scaled (Known issues, ``sync:ratio_fll_gain``).
+The step correction is counted in Farrow input samples, so the timing gain
+per symbol also goes as 5/F, F being the Farrow input rate of 4 to 8
+samples per symbol, which the amplitude scale leaves alone. At F = 4 (160
+and 288 input samples per symbol with the half-band decimating) the gain
+is 1.25 times that of the reference link, and at F = 8 (16 input samples
+per symbol) 0.625 times. The acquisition pair of {4/16,5/16} at 30 dB and
+depth 4 then keeps 48 degrees of margin at F = 4 and 65 at F = 8 against
+55 at F = 5 (Known issues, ``sync:farrow_gain``).
+
+A_l follows the signal within a few symbols, so a signal that returns
+after a dropout or a fade meets a scale near one within about 16 symbols.
+A_l never falls below the floor A_f, so the timing scale is at most 1/f^2
+and the PLL scale 1/f (23.5 and 4.8 at 287.5 input samples per symbol on
+pair {9/16,10/16}). On noise alone A_l sits at the floor, and the noise at
+the matched filter falls as sqrt(5/r) relative to the reference link while
+f stays above sqrt(5/r). The scaled noise error of the PLL is therefore at
+most sqrt(5/r)/f and that of the detector at most 5/(r·f^2) of the noise
+error of the reference link, so in LOST and in a dropout before the loss
+flag the loops walk no faster than they do at the reference link. The
+frequency average, the drift check of VERIFY and the alias unit take
+frequency words and decided phases, which do not depend on the signal
+level, and need no scale. The FLL discriminator is a difference of search
+metrics, whose slope also falls with the share, and is not scaled (Known
+issues, ``sync:ratio_fll_gain``).
 
 3.5 Coasting
 ------------
@@ -2383,12 +2391,17 @@ floor, V and the entry value of Ā move with the ratio, so acquisition and
 hold figures measured at 7.9 and 16 before this scale were taken on
 another design.
 
-The loops are scaled by the quotient
+The loops are scaled by a loop amplitude A_l of their own, because V and
+Ā follow a returning signal only over tens to hundreds of symbols. A mean
+L takes every estimate m without a blank mark in every state and moves by
+⌊(2^12·m − L)/2^3⌋ (a time constant of 8 symbols), in the clock where V
+would, and is reset to zero. A_l = min(max(⌊L/2^12⌋, A_f), A_n) is
+registered one clock after L. The quotient
 
-  Q = min(⌊2^13·A_n/A_c⌋, 2^16 − 1),  Q ≥ 2^13,
+  Q = min(⌊2^13·A_n/A_l⌋, 2^16 − 1),  Q ≥ 2^13,
 
-a restoring division of 16 steps, one step a clock, in a pass of 18
-clocks that repeats without end on A_n and A_c taken at its start (a
+is formed by a restoring division of 16 steps, one step a clock, in a pass of 18
+clocks that repeats without end on A_n and A_l taken at its start (a
 quotient below 2^13, which a change of the pair can give for one pass,
 is taken as 2^13). Q is reset to 2^13. It is split into an exponent m and
 a 9-bit mantissa q,
@@ -2402,86 +2415,64 @@ by itself,
   T = ⌊⌊R·q/2^8⌋·q/2^8⌋·2^(2m),
 
 from R, q and m of clock t − 2 in clock t, with one product of 18 by 9
-bits and one of 19 by 9 bits a clock. R settles two clocks after a strobe
+bits and one of 19 by 9 bits a clock. The detector product of section 3.1
+takes T in three partial products of 19 by 9 bits in one clock and their
+sum in the next. R settles two clocks after a strobe
 and strobes come at least 15 clocks apart, so every strobe meets the T of
 its own R. T has 24-bit parts. The PLL error of the carrier NCO chapter,
-section 5.1, is scaled by q·2^(m−8) in the same way. At A_c = A_n, Q =
+section 5.1, is scaled by q·2^(m−8) in the same way. At A_l = A_n, Q =
 2^13, q = 256 and m = 0, so T = R and every error is exactly as without
-the scale, which the bound checker asserts. A_c changes one clock after
-its mean, so Q follows an update within 38 clocks and the loops within
-another 3.
+the scale, which the bound checker asserts. At the reference link A_f =
+A_n, so A_l = A_n whatever L holds. Q follows a change of A_l within 38
+clocks and the loops within another 3.
 
 The cold starts and BER runs at the top ratios of the rate plan are
-listed below, at 1% offset and 100 ppm with the default frame, with the
-tracking shifts of the rate plan (section 3.4). The cold starts ran the
-rows ``top_ratio288_idx0`` to ``_idx2`` and ``top_ratio160_idx2`` of
-``dv/tests.list`` (``+TEST=ratio`` at each pair's float 1e-3 point + 0.4
-dB, 9.54, 8.27 and 6.25 dB), and the last with ``+PAIR=0 +EBN0=9.54`` and
-``+PAIR=1 +EBN0=8.27``, each with ``+SEED=`` 1 to 3, and again with
-``+TIM_STEPS=0 +PLL_STEPS=0`` for the reset shifts. A
-start counts when frame-synced data comes within 6,000 symbols, and a
-wrong frame is a delivered frame with 1% of its bits or more in error.
-The BER runs ran ``+TEST=ber +BITS=200000 +SEED=1`` with ``+SPS=288
-+CPS=1152 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CPS=640 +CIC=20 +HB_DECIM``
-at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40 and 6.18
-dB), where use case 1 allows 200 errors.
+listed below, at 1% offset and 100 ppm with the default frame and the
+reset tracking shifts. The cold starts ran the rows ``top_ratio288_idx0``
+to ``_idx2`` and ``top_ratio160_idx2`` of ``dv/tests.list`` (``+TEST=ratio``
+at each pair's float 1e-3 point + 0.4 dB, 9.54, 8.27 and 6.25 dB) with
+``scripts/run_tests.py --seed`` 1 to 3. A start counts when frame-synced
+data comes within 6,000 symbols, and a wrong frame is a delivered frame
+with 1% of its bits or more in error. The BER run ran ``+TEST=ber
++BITS=200000 +SEED=1 +PAIR=2 +EBN0=6.18 +SPS=288 +CPS=1152 +CIC=36
++HB_DECIM``, where use case 1 allows 200 errors, and the row
+``top_ratio288_ber_idx2`` the first 60,000 bits of the same run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 26 22 26
+   :widths: 12 18 40 30
 
    * - Input ratio
      - Pair
-     - Cold starts framed, rate plan
-     - Reset shifts
-     - BER run, rate plan (errors, missing bits, losses of lock)
-   * - 160
-     - {4/16,5/16}
-     - 3 of 3, a wrong frame on seed 1
-     - not run
-     - 158, 0, 0
-   * - 160
-     - {5/16,6/16}
-     - 3 of 3, no wrong frame
-     - not run
-     - 91, 0, 0
-   * - 160
-     - {9/16,10/16}
-     - 3 of 3, no wrong frame
-     - 3 of 3, 2 wrong frames on seed 3
-     - 76, 0, 0
+     - Cold starts (first good frame, wrong frames)
+     - BER run (errors, losses of lock)
    * - 288
      - {4/16,5/16}
-     - 3 of 3, 1, 1 and 3 wrong frames
-     - 3 of 3, the same frames
-     - 231, 0, 0
+     - 2,658 and 1; 3,171 and 1; 6,242 and 7
+     - not run
    * - 288
      - {5/16,6/16}
-     - 3 of 3, a wrong frame on seed 3
-     - 2 of 3
-     - 318, 0, 0
+     - 3,170 and 1; 2,658 and 0; 2,658 and 1
+     - not run
    * - 288
      - {9/16,10/16}
-     - 3 of 3, a wrong frame on seed 3
-     - 2 of 3
-     - 14,336, 13,920, 5
+     - 2,658 and 0; 2,658 and 0; 4,706 and 1 (frame LOCK at 3,699)
+     - 312, 0
+   * - 160
+     - {9/16,10/16}
+     - 2,658 and 0; 2,659 and 0; 2,658 and 0
+     - not run
 
-Use case 2 is met on every seed at both ratios with the rate plan, where
-the reset shifts missed seed 1 of pair {5/16,6/16} (no good frame) and
-seed 2 of pair {9/16,10/16} (first good frame at symbol 6,754) at 288.
-The first good frame comes at symbol 2,658 to 3,171, and at 4,195 on
-seed 3 of pair {9/16,10/16} at 288, whose first round fails verify.
-Use case 1 is met at 160 on every pair and missed at 288 on every pair
-(Known issues, ``sync:ratio_loop_gain``). With ``PLL_TRK`` at reset
-(``+PLL_STEPS=0``) pair {9/16,10/16} at 288 reads 353 errors with no loss
-of lock and pairs {4/16,5/16} and {5/16,6/16} 227 and 322, while the
-cold starts of pair {5/16,6/16} deliver a wrong frame on two seeds more
-(``sync:ratio_pll_step``). The wrong frames of pair
-{4/16,5/16} at 288 are the same with both settings, most of them after
-the first good frame, and the DC estimate held over 114 symbols at this
-ratio (``sync:dc_shift_ratio``) is the likelier cause there. The row
-``top_ratio288_30db_idx0`` delivers every frame without error with both
-settings.
+Pair {9/16,10/16} at 288 no longer loses lock: the design with the
+rate-plan shifts read 14,336 errors, 13,920 missing bits and 5 losses of
+lock on the same run, and with the reset shifts 15,791 errors and 8
+losses. Its error count still misses use case 1, and seed 3 of pair
+{4/16,5/16} at 288 gives its first good frame after 6,000 symbols, with
+wrong frames from frame 4 on (Known issues, ``sync:ratio_loop_gain``).
+The runs of pairs {4/16,5/16} and {5/16,6/16} at 288 and of every pair at
+160 were not repeated on this design, and neither were the acquisition
+trials at the reference link, whose values the bound checkers hold equal
+through the scale of one.
 
 A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at
