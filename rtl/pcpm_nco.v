@@ -408,17 +408,17 @@ module pcpm_nco (
   end
 
   // Scale and limit. The product is below 2^26 in size and the shift at
-  // least 6, so the scaled value fits 21 bits.
+  // least 5, so the scaled value fits 22 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PLL_PROD_W-1:0] nco_pll_shifted = nco_pll_prod_s0 >>> (4'd8 - {2'b00, nco_pll_exp_s0});
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [20:0] nco_pll_scaled = nco_pll_shifted[20:0];
+  wire signed [21:0] nco_pll_scaled = nco_pll_shifted[21:0];
   reg signed  [15:0] nco_pll_err_s0;
 
   always @* begin
     if (nco_pll_pin_s0) nco_pll_err_s0 = nco_pll_neg_s0 ? ERR_MIN : ERR_MAX;
-    else if (nco_pll_scaled > 21'sd32767) nco_pll_err_s0 = ERR_MAX;
-    else if (nco_pll_scaled < -21'sd32767) nco_pll_err_s0 = ERR_MIN;
+    else if (nco_pll_scaled > 22'sd32767) nco_pll_err_s0 = ERR_MAX;
+    else if (nco_pll_scaled < -22'sd32767) nco_pll_err_s0 = ERR_MIN;
     else nco_pll_err_s0 = nco_pll_scaled[15:0];
   end
 

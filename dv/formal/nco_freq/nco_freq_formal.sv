@@ -100,6 +100,7 @@ module nco_freq_formal (
   // ==========================================================================
   wire                clear = sync_loop_clear || reg_commit_acq;
   logic signed [15:0] pll_err;
+  logic signed [31:0] pll_scaled;
   logic        [ 5:0] ki_deep;
   logic        [ 4:0] ki;
   logic signed [31:0] pll_inc;
@@ -140,10 +141,11 @@ module nco_freq_formal (
   end
 
   always_comb begin
+    pll_scaled = (32'($signed(ssp_yon_im)) * 32'($signed({1'b0, sync_scale_mant}))) >>> (4'd8 - 4'(sync_scale_exp));
     if ($signed(ssp_yon_re) < 0) pll_err = ssp_yon_im[17] ? -16'sd32767 : 16'sd32767;
-    else if ($signed(ssp_yon_im) > 18'sd32767) pll_err = 16'sd32767;
-    else if ($signed(ssp_yon_im) < -18'sd32767) pll_err = -16'sd32767;
-    else pll_err = ssp_yon_im[15:0];
+    else if (pll_scaled > 32'sd32767) pll_err = 16'sd32767;
+    else if (pll_scaled < -32'sd32767) pll_err = -16'sd32767;
+    else pll_err = pll_scaled[15:0];
     ki = sync_gear ? gear_ki : ki_acq;
     pll_inc = (32'(pll_err) <<< 14) >>> ki;
     fll_inc = (34'($signed(srch_fll_inc)) <<< 14) >>> reg_fll_shift;
