@@ -2988,8 +2988,11 @@ While in TRACK the controller copies a mean of the timing integrator
 (section 4.8: the coasting mean ⌊M/2^6⌋ once its shift is 10 or more, else
 the history mean ⌊H/2^6⌋) and the frequency into a five-deep history on
 every 64th tick, and fills all five entries on entry to TRACK with
-⌊H/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it loads I from the oldest
-entry and raises ``sync_freq_load`` with the oldest frequency. After 256
+⌊H/2^6⌋ and ⌊A/2^6⌋. In the first clock of LOST it raises
+``sync_freq_load`` with the oldest frequency and loads I from the oldest
+entry when the shift k of the coasting mean is 10 or more in the clock of
+the decision to leave TRACK, and otherwise from the mean that a copy would
+take in that clock, which is then ⌊H/2^6⌋ (young lock, below). After 256
 or more ticks of TRACK the oldest entry was taken 256 to 320 ticks before
 the last tick of TRACK, and so ahead of a dropout that the loss statistic
 flags within 256 symbols of its start. The age is 320 ticks when TRACK is
@@ -3005,6 +3008,27 @@ and one of 40 was lost on pairs {5/16,6/16} and {9/16,10/16} once the
 referenced timing error and the blank marks were added, which the mean of
 section 4.8 removed. A single set of 40 trials cannot separate one trial
 from the spread, so these counts show the direction only.
+
+A young lock, one whose coasting mean has not yet reached k = 10 (about
+1,100 symbols of random data after TRACK entry), restores the current
+history mean instead of the oldest entry. The acquisition gear leaves I
+several hundred thousand step LSBs off its settled value, the tracking
+loop removes that error over about 1,000 symbols, and H lags I by its own
+time constant, so the oldest entry of a young lock carries most of the
+acquisition error. In the traced miss of pair {4/16,5/16} (seed 3 of the
+set below, TRACK left 480 symbols after its entry) the oldest entry was
+−526,660 while I had reached about −200,000 at the loss and was still
+rising, and the sampling instant drifted 0.14 symbol in the 345 symbols
+of LOST before the return, beyond the pull-in of the right point. The
+current mean holds up to 256 symbols of noise when the loss is flagged
+late, and on a young lock that walk is smaller than the error left by the
+acquisition. From k = 10 on the history holds copies of M and the oldest
+entry is used as before. A loss soon after a relock by LOST is that of a
+young lock too, since k starts again at 6, so it does not restore the fill
+taken from a mean that may still follow an overshoot of I. The frequency
+is restored from the oldest entry
+in both cases, because the average A that fills the history has followed
+the acquisition PLL for 64 symbols or more at the entry.
 
 In LOST the timing loop runs at its tracking shifts in every clock after
 one in which ``sync_carrier_lock`` is high, once the carrier lock has been
