@@ -470,6 +470,7 @@ module pcpm_sync (
       .srch_res_inc       (srch_res_inc),
       .nco_freq           (nco_freq),
       .ctrl_tim_int       (sync_tim_mean),
+      .ctrl_tim_long      (tloop_mean_long),
       .reg_step_enable    (reg_step_enable),
       .reg_farrow_step_hi (reg_farrow_step_hi),
       .fs_hunt_long       (fs_hunt_long),

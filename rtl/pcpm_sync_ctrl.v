@@ -33,6 +33,7 @@ module pcpm_sync_ctrl (
     input  wire [19:0] srch_res_inc,
     input  wire [31:0] nco_freq,
     input  wire [25:0] ctrl_tim_int,
+    input  wire        ctrl_tim_long,
     input  wire        reg_step_enable,
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
@@ -784,7 +785,10 @@ module pcpm_sync_ctrl (
       ctrl_tim_clear <= ctrl_next_idle
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
       ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
-      if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_hist4;
+      // A young lock restores its current mean, because its oldest copy
+      // still carries the acquisition error of the integrator
+      if (ctrl_enter_lost && ctrl_tim_long) ctrl_tim_load_value <= ctrl_tim_hist4;
+      else if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_int;
       else if (ctrl_enter_freq) ctrl_tim_load_value <= ctrl_step_mean_s2;
       else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
