@@ -781,3 +781,33 @@ module pcpm_sync_floor_chk (
 endmodule
 
 bind pcpm_sync_amp pcpm_sync_floor_chk u_sync_floor_chk (.*);
+
+// ============================================================================
+// LOST load
+// ============================================================================
+module pcpm_sync_lost_load_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctrl_enter_lost,
+    input logic        ctrl_tim_long,
+    input logic [25:0] ctrl_tim_int,
+    input logic [25:0] ctrl_tim_hist4,
+    input logic        ctrl_tim_load,
+    input logic [25:0] ctrl_tim_load_value
+);
+
+  // Settled lock takes the oldest copy
+  a_lost_load_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_enter_lost && ctrl_tim_long |=> ctrl_tim_load && ctrl_tim_load_value == $past(ctrl_tim_hist4))
+  else $error("pcpm_sync_ctrl: LOST of a settled lock did not load the oldest copy");
+
+  // Young lock takes the current mean
+  a_lost_load_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_enter_lost && !ctrl_tim_long |=> ctrl_tim_load && ctrl_tim_load_value == $past(ctrl_tim_int))
+  else $error("pcpm_sync_ctrl: LOST of a young lock did not load the current mean");
+
+endmodule
+
+bind pcpm_sync_ctrl pcpm_sync_lost_load_chk u_lost_load_chk (.*);

@@ -25,7 +25,7 @@ PICK_DELAY = 4             # srch_done of dwell 3 to the first tick decision tha
 SRCH_GUARD = 8             # guard of every dwell of pcpm_srch, symbols
 INC_DELAY = 1              # srch_inc_valid to its add into the verify sums
 HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
-HISTORY_DEPTH = 5          # copies kept, LOST loads the oldest
+HISTORY_DEPTH = 5          # copies kept, LOST of a settled lock loads the oldest
 AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
 HOLD_PARTS = 6             # parts in the hold span
@@ -829,9 +829,11 @@ class Sync:
             hold_fail = regs.hold_enable and self.hold_count == HOLD_PARTS and self.hold_span < 0
             if not all(locks) or hold_fail:
                 self.go(LOST)
-                # the oldest copy predates the loss
+                # the oldest copy predates the loss, but that of a young lock
+                # still carries the acquisition error of I
                 self.load_next = self.history[-1][1] & MASK32
-                self.schedule(c + 1, "load_timing", self.history[-1][0])
+                young = self.coast_shift < COAST_SHIFT_LONG
+                self.schedule(c + 1, "load_timing", self.history_integ() if young else self.history[-1][0])
                 return
             due = (regs.step_enable and inputs.hunt_long and not inputs.frame_locked and not self.steps_off
                    and self.steps < STEP_MAX)

@@ -824,6 +824,13 @@ module tb_sync;
   bit     hist_long_seen = 1'b0;
   longint tim_history_h   [5];
 
+  // A young lock, whose coasting mean is still short in the clock of the
+  // loss decision, loads the current mean instead of the oldest copy. The
+  // shift is taken from the clock before, because the gear falls with the
+  // entry to LOST and resets the shift model in the same clock.
+  bit     coast_long_last = 1'b0;
+  longint lost_tim_model = 0;
+
   function automatic longint hist_copy();
     if (coast_shift_model >= 10) return coast_mean_model >>> 6;
     return tim_mean();
@@ -944,13 +951,15 @@ module tb_sync;
     end
     if (sync_state == SEARCH && model_last_state != SEARCH) step_count_model = 0;
     if (sync_ev_lost) begin
-      tim_int_model   = tim_history[4];
+      lost_tim_model  = coast_long_last ? tim_history[4] : tim_mean_before();
+      tim_int_model   = lost_tim_model;
       tim_prop_model  = 0;
       coast_model     = 1'b0;
       lost_freq_model = freq_history[4];
-      tim_avg_model   = tim_history[4] <<< 6;
+      tim_avg_model   = lost_tim_model <<< 6;
       tim_avg_due     = 1'b0;
     end
+    coast_long_last = coast_shift_model >= 10;
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
       detector_clear(tim_model);
@@ -1691,8 +1700,8 @@ module tb_sync;
         note_error("hold loss did not load the oldest frequency copy");
       end
       @(negedge clk);
-      if ($signed(sync_timing_int) != tim_history[4]) begin
-        note_error("hold loss did not load the oldest timing copy");
+      if ($signed(sync_timing_int) != lost_tim_model) begin
+        note_error($sformatf("hold loss loaded %0d, expected %0d", $signed(sync_timing_int), lost_tim_model));
       end
     end
 
@@ -2472,8 +2481,8 @@ module tb_sync;
     reg_hold_enable = 1'b1;
     if (!dut.ctrl_tim_load) note_error("load not in the clock after the tick");
     if (update == 0) note_error("tick with no update of the mean");
-    expected = tim_history[4] <<< 6;
     @(negedge clk);
+    expected = lost_tim_model <<< 6;
     if (longint'(dut.sync_tim_avg) != expected) begin
       note_error($sformatf("mean %0d after a LOST load, expected %0d", dut.sync_tim_avg, expected));
     end
