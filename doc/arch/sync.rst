@@ -3019,14 +3019,13 @@ acquisition error. In the traced miss of pair {4/16,5/16} (seed 3 of the
 set below, TRACK left 480 symbols after its entry) the oldest entry was
 −526,660 while I had reached about −200,000 at the loss and was still
 rising, and the sampling instant drifted 0.14 symbol in the 345 symbols
-of LOST before the return, beyond the pull-in of the right point. The
-current mean holds up to 256 symbols of noise when the loss is flagged
+of LOST before the return, beyond the pull-in of the right point. With
+the current mean it relocks 1,383 symbols after the return. The current
+mean holds up to 256 symbols of noise when the loss is flagged
 late, and on a young lock that walk is smaller than the error left by the
 acquisition. From k = 10 on the history holds copies of M and the oldest
 entry is used as before. A loss soon after a relock by LOST is that of a
-young lock too, since k starts again at 6, so it does not restore the fill
-taken from a mean that may still follow an overshoot of I. The frequency
-is restored from the oldest entry
+young lock too, since k starts again at 6. The frequency is restored from the oldest entry
 in both cases, because the average A that fills the history has followed
 the acquisition PLL for 64 symbols or more at the entry.
 
@@ -3053,8 +3052,9 @@ to TRACK with the corrected mean.
 The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
 after the entry into TRACK (``python3 scripts/acq_trials.py --sets
 relock_early --pairs 0``: pair {4/16,5/16} at 9.13 dB, offset and clock
-error uniform within ±2% and ±100 ppm, 48 trials). The counts of trials
-that missed the relock bound are listed below.
+error uniform within ±2% and ±100 ppm, 48 trials), with the oldest entry
+restored on every loss. The counts of trials that missed the relock bound
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3067,7 +3067,7 @@ that missed the relock bound are listed below.
      - 7
      - 2,452
    * - Runs at the tracking shifts on the carrier lock once it has fallen
-       in LOST (the design)
+       in LOST (the loop of the design)
      - 2
      - 2,376
    * - Runs at the tracking shifts on the carrier lock
@@ -3089,11 +3089,49 @@ carrier lock without the wait for its fall (not run on the design or with
 the loop stopped). The relock set of ``make acq-trials`` relocks every
 trial of the three pairs with the design.
 
-The two trials of pair {4/16,5/16} that the design misses are known
-issues (``acq:relock_early:pair0``). In seed 3 the restored I drifts the
-sampling instant 0.2 symbol before the return, beyond the pull-in of the
-tracking shifts. Seed 27 leaves TRACK 185 symbols after its entry, ahead
-of the dropout, with the frequency 3.4e−4 of Rs off.
+The restore of a young lock was chosen on the same set with the loop of
+the design. The counts are listed below. A mean of the correction B + p
+in place of H lags the large moves of the instant in PLL and VERIFY, and
+restoring the current mean on every loss gives back the walk on noise
+that the history was kept to avoid on long locks, so neither was taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Timing integrator loaded on entry to LOST
+     - Missed, of 48
+     - Worst relock of the others (symbols)
+   * - Oldest entry on every loss
+     - 2
+     - 2,376
+   * - Current mean of a young lock, oldest entry otherwise (the design)
+     - 1
+     - 2,387
+   * - Current mean on every loss
+     - 1
+     - 2,387
+   * - Oldest entry, the history taking a mean of B + p with a time
+       constant of 64 ticks instead of H
+     - 4
+     - 2,376
+   * - As above, time constant 256 ticks
+     - 2
+     - 2,376
+
+With the design the same set of pair {5/16,6/16} misses 3 of 48 (seeds 4,
+15 and 16) and the relock set of ``make acq-trials`` relocks all 120
+trials of the three pairs, every loss flagged within 202 symbols and the
+worst relock 2,288 symbols after the return.
+
+The misses that remain are known issues (``acq:relock_early:pair0`` and
+``pair1``). In seed 27 of pair {4/16,5/16} and seeds 4 and 16 of pair
+{5/16,6/16} TRACK is entered with the sampling instant 0.07 to 0.14 symbol
+early and drifting, because the acquisition timing slipped in the last
+window of VERIFY, and TRACK is left on the lock flags before the dropout
+with the instant beyond the pull-in, which no restored rate corrects. In
+seed 15 of pair {5/16,6/16} the loops relock 76 symbols after the return,
+and frame search does not lock in time.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.

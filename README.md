@@ -180,7 +180,7 @@ another run or an earlier design say so.
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
-| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 46 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, tracking shifts of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | every start frames at both ratios; some starts deliver a frame with more than 1% of its bits wrong before the lock settles (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 158, 91 and 76 errors, no loss of lock; 288: 231, 318 and 14,336 errors with 5 losses of lock on pair {9/16,10/16} (known issue) | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue); the figures above 5 input samples per symbol predate the verify floor and the tracking shifts of the rate plan, and hold-hw was not run on this design | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
@@ -271,10 +271,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
-- A dropout early in TRACK can still miss the 3,000-symbol relock: with
-  the timing loop running in LOST, 46 of 48 early dropouts of pair
-  {4/16,5/16} and 45 of 48 of pair {5/16,6/16} relock in time (the
-  `relock_early` set of the acquisition trials, run by name).
+- A dropout early in TRACK can still miss the 3,000-symbol relock: 47 of
+  48 early dropouts of pair {4/16,5/16} and 45 of 48 of pair {5/16,6/16}
+  relock in time (the `relock_early` set of the acquisition trials, run
+  by name). Most misses enter TRACK on a slipping sampling instant and
+  lose it before the dropout.
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
