@@ -709,6 +709,9 @@ module pcpm_sync_ctrl (
   wire ctrl_search_stop = ctrl_enter_idle;
   wire ctrl_enter_lost = ctrl_change & (ctrl_state_next == PCPM_ACQ_LOST)
                        & (ctrl_state == PCPM_ACQ_TRACK);
+  // A young lock restores its current mean, because its oldest copy still
+  // carries the acquisition error of the integrator
+  wire [25:0] ctrl_tim_restore = ctrl_tim_long ? ctrl_tim_hist4 : ctrl_tim_int;
   wire ctrl_next_pll = ctrl_state_next == PCPM_ACQ_PLL;
   wire ctrl_next_pll_keep = ctrl_next_pll & (ctrl_state == PCPM_ACQ_PLL) & ~ctrl_change;
   wire ctrl_next_fine = ctrl_state_next == PCPM_ACQ_FINE;
@@ -785,10 +788,7 @@ module pcpm_sync_ctrl (
       ctrl_tim_clear <= ctrl_next_idle
                       | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
       ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
-      // A young lock restores its current mean, because its oldest copy
-      // still carries the acquisition error of the integrator
-      if (ctrl_enter_lost && ctrl_tim_long) ctrl_tim_load_value <= ctrl_tim_hist4;
-      else if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_int;
+      if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_restore;
       else if (ctrl_enter_freq) ctrl_tim_load_value <= ctrl_step_mean_s2;
       else if (ctrl_enter_step && ctrl_step_count == 2'd0) ctrl_tim_load_value <= ctrl_step_late_s2;
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
