@@ -2992,6 +2992,83 @@ seed 1.
 The frequency step answers FS-9 of section 1.29 for a lock held at an
 alias, and the resolver report dropped after every step answers FS-11.
 
+1.NN Review of the young-lock restore in LOST
+---------------------------------------------
+
+Sections 4.5, 4.8 and 5.7 of the loops chapter were reviewed from the
+requirements and those sections alone, in the form that first stated the
+young-lock restore, before its figures were added. The reviewer checked
+the history ages, the load clocks and the widths with a model of its own.
+No finding was fixed in the design. RE-1 and RE-2 were answered by the
+figures added to section 5.7, and the others are listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RE-1
+     - The early set misses relocks on pairs {4/16,5/16} and {5/16,6/16},
+       the misses of pair {5/16,6/16} were not named, pair {9/16,10/16}
+       was not run on the design, and the loop rows give no evidence for
+       the wait for the carrier lock to fall.
+     - blocker
+     - Figures stated: 47 and 45 of 48 on the two pairs, both listed
+       (``acq:relock_early:pair0``, ``pair1``). Pair {9/16,10/16} was not
+       run on the early set. The wait rule answers RL-1 and is unchanged.
+     - ``relock_early`` pairs 0 and 1, relock set 120 of 120
+   * - RE-2
+     - No row compared the oldest entry with the current mean on the same
+       seeds, and seed 3 seemed to drift faster with the design.
+     - moderate
+     - Table of restore rules added to section 5.7. Seed 3 relocks 1,383
+       symbols after the return with the design; the drift of 0.2 symbol
+       was that of the design before.
+     - ``relock_early`` pair 0, ``top_relock_early_s3``
+   * - RE-3
+     - Young is decided by the shift of M, so a lock on framed constant
+       payload stays young for about 35,000 symbols and restores a mean
+       walked on noise long after the acquisition error is gone, as does
+       a random-data lock between about 900 and 1,100 symbols.
+     - moderate
+     - Not fixed. A tick count of TRACK for the select, and a dropout on
+       framed constant payload, were not built. Listed
+       (``sync:lost_young_rule``).
+     - none
+   * - RE-4
+     - A is not set on entry to LOST, so a quick pass after a Doppler
+       ramp in TRACK loads a frequency 1.35e−3 of Rs off, and a second
+       loss restores it.
+     - blocker
+     - Not fixed, and not from this change (RL-8). Listed
+       (``sync:lost_freq_avg``).
+     - reviewer's model
+   * - RE-5
+     - A young lock restores the fill frequency of the acquisition PLL
+       and holds it through LOST (seed 27, 3.4e−4 of Rs off).
+     - moderate
+     - Not fixed. Seed 27 is lost on a slipping sampling instant before
+       the dropout (``+TRACE_ACQ``), which the frequency alone does not
+       recover. Listed (``top_relock_early_s27``).
+     - ``relock_early`` pair 0
+   * - RE-6
+     - For 256 to 320 ticks after k reaches 10 the oldest entry is still
+       an H copy, which the text does not say.
+     - minor
+     - Not fixed. Listed (``sync:lost_young_rule``).
+     - none
+   * - RE-7
+     - The text does not give the sign and width of A and of its
+       difference.
+     - minor
+     - Not changed in the text. The design sign-extends the word and
+       keeps A signed in 38 bits. Listed (``sync:lost_freq_avg``).
+     - none
+
 2. Status
 =========
 
