@@ -527,7 +527,8 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift S, ``[8]`` DC removal enable. Each
+     - ``[4:0]`` DC estimator shift S (20 to 31 act as 19), ``[8]`` DC
+       removal enable. Each
        rail has two estimates of the converter offset, an input mean with
        a time constant of 2^S input samples and a constant-modulus
        estimate with a time constant of 2^(S−1) to 2^S samples (S of 0 to
@@ -547,8 +548,10 @@ given number of bits.
        before PLL stays in the held estimate for the whole lock.
        Software sets the shift with the rate and writes it before the
        commit of RATE and FARROW_STEP: min(max(12 + round(log2(F_in / 5)),
-       12), 15) for F_in input samples per symbol, so 12 at 5, 13 at 7.9
-       and 14 at 16 (section 3 of the resampler chapter). A write takes
+       12), 19) for F_in input samples per symbol, so 12 at 5, 13 at 7.9,
+       14 at 16, 18 at 288 and 19 at 640, which keeps the input mean's
+       time constant between 580 and 1,160 symbols (section 3 of the
+       resampler chapter). A write takes
        effect at once. A change of the shift does not move the estimates.
        With DC removal off both estimates are 0 from the next input
        sample and the selection is the input mean, held or not, and DC

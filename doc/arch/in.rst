@@ -44,7 +44,7 @@ document.
      - Sample input, I in ``[15:0]`` and Q in ``[31:16]``
    * - ``reg_dc_shift``, ``reg_dc_enable``
      - in
-     - 4, 1
+     - 5, 1
      - DC estimator shift S\ :sub:`dc`, DC removal enable
    * - ``reg_agc_ref``
      - in
@@ -141,17 +141,19 @@ time.
 --------------
 
 Each rail has two estimates of the converter offset, the input mean
-E\ :sub:`a` and the constant-modulus estimate E\ :sub:`c`, each a 32-bit
-signed value with 16 fraction bits (E/2^16 input LSBs), reset to 0. A
+E\ :sub:`a` and the constant-modulus estimate E\ :sub:`c`, each a 35-bit
+signed value with 19 fraction bits (E/2^19 input LSBs), reset to 0. A
 selection flag u, reset to 0, chooses the estimate E\ :sub:`u` that is
 removed (u = 0 the input mean, u = 1 the constant-modulus estimate). The
-reported estimate is ``in_dc`` = ⌊E\ :sub:`u` / 2^16⌋ (the upper 16 bits).
+reported estimate is ``in_dc`` = ⌊E\ :sub:`u` / 2^19⌋ (the upper 16 bits).
+The DC shift S\ :sub:`dc` is ``reg_dc_shift`` held at 19 at most, so
+shifts 20 to 31 act as 19.
 For sample m, with the estimates, M and u as the earlier samples left
 them:
 
-* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E\ :sub:`u` / 2^16⌋),
-  y\ :sub:`a` = sat16(x − ⌊E\ :sub:`a` / 2^16⌋) and
-  y\ :sub:`c` = sat16(x − ⌊E\ :sub:`c` / 2^16⌋), so y is y\ :sub:`u`.
+* With ``reg_dc_enable`` = 1, y = sat16(x − ⌊E\ :sub:`u` / 2^19⌋),
+  y\ :sub:`a` = sat16(x − ⌊E\ :sub:`a` / 2^19⌋) and
+  y\ :sub:`c` = sat16(x − ⌊E\ :sub:`c` / 2^19⌋), so y is y\ :sub:`u`.
   With ``reg_dc_enable`` = 0, y = y\ :sub:`a` = y\ :sub:`c` = x.
 * g\ :sub:`a` and g\ :sub:`c` are y\ :sub:`a` and y\ :sub:`c` scaled by
   the gain of this sample as in section 4.2. The gained sample g of the
@@ -165,11 +167,22 @@ sample, as with the input mean alone.
 
 With ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and a sample that is
 not a sure blank (section 4.3), E\ :sub:`a` becomes
-E\ :sub:`a` + ⌊(x·2^16 − E\ :sub:`a`) / 2^S\ :sub:`dc`\ ⌋. Otherwise
-E\ :sub:`a` is kept, and with ``reg_dc_enable`` = 0 it becomes 0. The
-update keeps E\ :sub:`a` between its old value and x·2^16, so it needs no
-saturation. The time constant is 2^S\ :sub:`dc` samples. Shifts 0 to 4
-are used as written.
+E\ :sub:`a` + ⌊(x·2^19 − E\ :sub:`a`) / 2^T⌋·2^(T−S\ :sub:`dc`), with
+T = min(S\ :sub:`dc` + 3, 19). Otherwise E\ :sub:`a` is kept, and with
+``reg_dc_enable`` = 0 it becomes 0. The update keeps E\ :sub:`a` between
+its old value and x·2^19, so it needs no saturation. The time constant is
+2^S\ :sub:`dc` samples, which the rate plan holds near 820 symbols at
+every input ratio (resampler chapter, section 3). Shifts 0 to 4 are used
+as written.
+
+Up to a shift of 16 every step is a multiple of 8, so the three lowest
+bits of E\ :sub:`a` stay 0 from reset and the estimate is the one of a
+16-bit fraction, bit for bit. Above 16 the step keeps 19 − S\ :sub:`dc`
+fewer of those bits. The floor of the step biases the estimate by half
+its resolution in the error, 2^(T−20) input LSBs, so the bias is at most
+half an LSB at every shift. With a 16-bit fraction it would reach 2 LSBs
+at the shift of 18 and 4 at 19, 2.4% of the envelope of an input at
+0.005 of full scale.
 
 4.1.2 Constant-modulus estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -178,9 +191,9 @@ A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
 
 * E\ :sub:`c` takes a step. With ``reg_dc_enable`` = 0, E\ :sub:`c`
   becomes 0. Otherwise, if ``sync_dc_freeze`` is 0, E\ :sub:`c` becomes
-  sat32(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
+  sat35(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
   the third sample before this one (0 for the first three samples after
-  reset) and sat32 clamps to −2^31..2^31 − 1. If ``sync_dc_freeze`` is 1,
+  reset) and sat35 clamps to −2^34..2^34 − 1. If ``sync_dc_freeze`` is 1,
   E\ :sub:`c` is kept.
 * The step of this sample is formed from g\ :sub:`c`, before blanking:
   Q = g\ :sub:`c,I`\ ² + g\ :sub:`c,Q`\ ² and e = Q − M.
@@ -188,12 +201,20 @@ A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
   M < 2^17), and the error is clamped to
   e\ :sub:`c` = clamp(e, −2^(λ+1), 2^(λ+1) − 1) and taken to
   ε = sat16(⌊e\ :sub:`c` / 2^12⌋). If the sample is not blanked (section
-  4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). The working shift is
-  W = S\ :sub:`g` + λ − 19, 2 to 27, with the geared shift S\ :sub:`g`
-  given below. On each rail the step is
-  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋), with sat35 clamping to
-  −2^34..2^34 − 1, if ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and
-  the sample is not blanked, and d = 0 otherwise.
+  4.3), M becomes M + ⌊e / 2^6⌋ (the unclamped error). With the geared
+  shift S\ :sub:`g` given below, the fine part is
+  U = max(S\ :sub:`g` − 16, 0) and the working shift is
+  W = S\ :sub:`g` − U + λ − 19, 2 to 28. On each rail the step is
+  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋)·2^(3−U), if
+  ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
+  blanked, and d = 0 otherwise.
+
+Up to a geared shift of 16 the step is 8 times the step of a 16-bit
+fraction, so E\ :sub:`c` is that estimate bit for bit. Above 16 the step
+is formed U bits finer with the same loop gain, and the floor's bias stays
+within an input LSB. The clamp of sat35 then
+holds a step to 2^(18−U) LSBs, far above the largest step of
+2·y/2^S\ :sub:`g` set by the clamp of e.
 
 The constant-modulus loop sees only its own corrected sample and the gain,
 so it runs the same whichever estimate is selected.
@@ -212,7 +233,7 @@ step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
 blanked), and the gear falls by one after the last moving sample of its
 count, which takes the shift of the gear it ends. The count is compared
 for equality with its last value, so a change of S during gear 1 that
-puts that value below the count lets gear 1 run on until the 15-bit count
+puts that value below the count lets gear 1 run on until the 18-bit count
 wraps.
 
 E\ :sub:`c` is a constant-modulus estimate. A CPM signal has a constant envelope,

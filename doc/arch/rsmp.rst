@@ -108,14 +108,15 @@ so bypass above 5 would take the whole implementation-loss budget.
 
 The DC estimator of the input conditioning unit averages over a fixed
 number of input samples, and its estimate is held from PLL on. Software
-therefore sets its shift S\ :sub:`dc` (IN_DC ``[3:0]``) with the rate,
+therefore sets its shift S\ :sub:`dc` (IN_DC ``[4:0]``) with the rate,
 before the commit, so that the average spans about 820 symbols as the
 reset value 12 does at 5 input samples per symbol:
-S\ :sub:`dc` = min(max(12 + round(log2(F\ :sub:`in` / 5)), 12), 15). A
+S\ :sub:`dc` = min(max(12 + round(log2(F\ :sub:`in` / 5)), 12), 19). A
 shorter average holds more of the signal's own low-frequency content and
 weakens the lock at high ratios (pcpm_sync timing loop, lock and
-acquisition, section 4.10). Above 40 input samples per symbol the 4-bit
-shift cannot keep the span, which falls to 51 symbols at 640.
+acquisition, section 4.10). The span 2^S\ :sub:`dc` / F\ :sub:`in` lies
+between 580 and 1,160 symbols from 4 to 640 input samples per symbol
+(910 at 288).
 
 Typical settings are listed below. Together they cover F\ :sub:`in` from 4
 to 640.
@@ -143,12 +144,13 @@ to 640.
      - ⌈F\ :sub:`in` / 8⌉
      - filter
      - above 4 to 8
-     - 13 to 14.1, 14 to 28.3, then 15
+     - 13 to 14.1, 14 to 28.3, 15 to 56.6, 16 to 113, 17 to 226, 18 to
+       452, then 19
    * - above 512 to 640
      - 64
      - decimate
      - above 4 to 5
-     - 15
+     - 19
 
 4. Settings and flush
 =====================

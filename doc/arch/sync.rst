@@ -2666,30 +2666,28 @@ the kind listed for the first gear steps (Known issues,
 because it was measured on an earlier design.
 
 The rate plan therefore sets the shift by the input ratio F\ :sub:`in`, so
-that the average of the input mean spans about 820 symbols up to 40 input
-samples per symbol:
+that the average of the input mean spans 580 to 1,160 symbols at every
+input ratio:
 
 .. math::
 
-   S_{dc} = \min(\max(12 + \mathrm{round}(\log_2(F_{in}/5)), 12), 15),
+   S_{dc} = \min(\max(12 + \mathrm{round}(\log_2(F_{in}/5)), 12), 19),
 
 which gives 12 up to 7.07, 13 up to 14.1 (7.9 included), 14 up to 28.3
-(16 included) and 15 above. The register keeps its reset value and its
-meaning, and software writes the setting before the commit of the rate
-(resampler chapter, section 3, and the IN_DC register). No logic changes.
-The estimator keeps its state in input LSBs with 16 fraction bits, so a
-write of the shift does not move the estimate. The rule is derived for
+(16 included), one more per doubling, 18 up to 452 (288 included) and 19
+above. The shift field of IN_DC is 5 bits wide, and the register keeps
+its reset value. Software writes the setting before the commit of the
+rate (resampler chapter, section 3, and the IN_DC register). The
+estimators keep their state in input LSBs with 19 fraction bits, so a
+write of the shift does not move the estimate (input conditioning
+chapter, section 4.1). The rule is derived for
 the input mean, and an estimator of another kind needs its own. The
 tracking shifts of ``TIM_TRK`` and ``PLL_TRK`` are set with the rate in
 the same way, by the signal's share at the pair's float 1e-3 point
 (section 3.4).
 
-The rule has three limits (Known issues, ``sync:dc_shift_ratio``).
+The rule has two limits (Known issues, ``sync:dc_shift_ratio``).
 
-* The 4-bit shift stops at 15, so above 40 input samples per symbol the
-  span falls to 328 symbols at 100, 228 at 143.75 and 51 at 640, and the
-  held error grows again (707 input LSBs rms, 8.6% of the amplitude, at
-  287.5 in the review Monte Carlo). These ratios were not run.
 * A converter offset that has not settled when PLL is entered is held
   with its residue. The time from enable to PLL is about 810 symbols, so
   the rule holds the share that the default link already holds (about
