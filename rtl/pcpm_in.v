@@ -12,7 +12,7 @@ module pcpm_in #(
     input  wire        s_axis_tvalid,
     output wire        s_axis_tready,
     input  wire [31:0] s_axis_tdata,
-    input  wire [ 3:0] reg_dc_shift,
+    input  wire [ 4:0] reg_dc_shift,
     input  wire        reg_dc_enable,
     input  wire [15:0] reg_agc_ref,
     input  wire [ 3:0] reg_agc_attack,
@@ -45,9 +45,9 @@ module pcpm_in #(
   // Constants
   // ==========================================================================
   localparam integer SW = PCPM_SMP_W;
-  localparam integer DC_W = 32;
-  localparam integer DC_FRAC_W = 16;
-  localparam integer DC_STEP_W = 35;
+  localparam integer DC_W = 35;
+  localparam integer DC_FRAC_W = 19;
+  localparam integer DC_STEP_W = 38;
   localparam integer DC_SUM_W = DC_STEP_W + 1;
   localparam integer AGC_W = 20;
   localparam integer AGC_EXTRA_W = AGC_W - PCPM_GAIN_W;
@@ -70,8 +70,10 @@ module pcpm_in #(
   localparam signed [SW-1:0] RAIL_POS = 16'sh7FF0;
   localparam signed [SW-1:0] RAIL_NEG = -16'sh7FF0;
   localparam [7:0] CLIP_CNT_MAX = 8'hFF;
-  localparam signed [DC_W-1:0] DC_MAX = 32'sh7FFF_FFFF;
-  localparam signed [DC_W-1:0] DC_MIN = -32'sh8000_0000;
+  // The upper clamp is a multiple of 8, as with 16 fraction bits
+  localparam signed [DC_W-1:0] DC_MAX = 35'sh3_FFFF_FFF8;
+  localparam signed [DC_W-1:0] DC_MIN = -35'sh4_0000_0000;
+  localparam [4:0] DC_SHIFT_MAX = 5'd19;
   localparam integer SQ_W = 2 * SW;
   localparam integer SQ_SUM_W = SQ_W + 1;
   localparam integer POW_W = 32;
@@ -109,7 +111,8 @@ module pcpm_in #(
   reg                 in_v_s0;
   reg signed [SW-1:0] in_x_i_s0;
   reg signed [SW-1:0] in_x_q_s0;
-  reg        [   3:0] in_dc_shift_s0;
+  reg        [   4:0] in_dc_shift_s0;
+  reg        [   1:0] in_dc_clear_s0;
   reg                 in_dc_enable_s0;
   reg                 in_dc_freeze_s0;
   reg        [  15:0] in_agc_ref_s0;
@@ -124,12 +127,19 @@ module pcpm_in #(
   reg        [   7:0] in_clip_run_s0;
   reg                 in_clip_enable_s0;
 
+  // Shift clamp and step grid. Up to a shift of 16 the input mean steps by
+  // multiples of 8, which keeps it equal to a 16-bit fraction; 17 to 19
+  // clear 2, 1 and 0 low bits.
+  wire [4:0] in_dc_shift_held = (reg_dc_shift > DC_SHIFT_MAX) ? DC_SHIFT_MAX : reg_dc_shift;
+  wire [1:0] in_dc_clear = (in_dc_shift_held <= 5'd16) ? 2'd3 : 2'd3 - in_dc_shift_held[1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_v_s0           <= 1'b0;
       in_x_i_s0         <= {SW{1'b0}};
       in_x_q_s0         <= {SW{1'b0}};
-      in_dc_shift_s0    <= 4'd0;
+      in_dc_shift_s0    <= 5'd0;
+      in_dc_clear_s0    <= 2'd3;
       in_dc_enable_s0   <= 1'b0;
       in_dc_freeze_s0   <= 1'b0;
       in_agc_ref_s0     <= 16'd0;
@@ -148,7 +158,8 @@ module pcpm_in #(
       if (in_accept) begin
         in_x_i_s0         <= s_axis_tdata[15:0] & IN_MASK;
         in_x_q_s0         <= s_axis_tdata[31:16] & IN_MASK;
-        in_dc_shift_s0    <= reg_dc_shift;
+        in_dc_shift_s0    <= in_dc_shift_held;
+        in_dc_clear_s0    <= in_dc_clear;
         in_dc_enable_s0   <= reg_dc_enable;
         in_dc_freeze_s0   <= sync_dc_freeze;
         in_agc_ref_s0     <= reg_agc_ref;
@@ -310,6 +321,8 @@ module pcpm_in #(
   reg signed [         SW-1:0] in_z_i_s2;
   reg signed [         SW-1:0] in_z_q_s2;
   reg                          in_sel_s2;
+  // Signed, so that the shift of the error stays arithmetic
+  wire signed [         DC_W:0] in_dc_grid = {(DC_W + 1) {1'b1}} << in_dc_clear_s0;
   reg signed [         DC_W:0] in_dc_step_i_s2;
   reg signed [         DC_W:0] in_dc_step_q_s2;
 
@@ -354,8 +367,8 @@ module pcpm_in #(
         in_z_i_s2       <= in_z_i_s1;
         in_z_q_s2       <= in_z_q_s1;
         in_sel_s2       <= in_sel_s1;
-        in_dc_step_i_s2 <= in_dc_err_i_s1 >>> in_dc_shift_s0;
-        in_dc_step_q_s2 <= in_dc_err_q_s1 >>> in_dc_shift_s0;
+        in_dc_step_i_s2 <= (in_dc_err_i_s1 >>> in_dc_shift_s0) & in_dc_grid;
+        in_dc_step_q_s2 <= (in_dc_err_q_s1 >>> in_dc_shift_s0) & in_dc_grid;
       end
     end
   end
@@ -379,10 +392,13 @@ module pcpm_in #(
   ) + {{(PROD_W - PART_W) {in_alt_lo_q_s2[PART_W-1]}}, in_alt_lo_q_s2}) + GAIN_HALF;
   wire signed [DC_W:0] in_dc_next_i = in_dc_est_i + in_dc_step_i_s2;
   wire signed [DC_W:0] in_dc_next_q = in_dc_est_q + in_dc_step_q_s2;
+  wire signed [DC_SUM_W-1:0] in_dc_wide_i = {{(DC_SUM_W - DC_W - 1) {in_dc_next_i[DC_W]}}, in_dc_next_i};
+  wire signed [DC_SUM_W-1:0] in_dc_wide_q = {{(DC_SUM_W - DC_W - 1) {in_dc_next_q[DC_W]}}, in_dc_next_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The input mean moves toward the sample by a fraction of the error, so it
-  // stays inside the sample range and its sum needs no saturation.
+  // The input mean moves toward the sample by a fraction of the error. Fine
+  // bits left by a shift above 16 can carry a coarser step up to 7 below
+  // the sample, so the sum is clamped to avoid a wrap on the negative rail.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_dc_est_i <= {DC_W{1'b0}};
@@ -392,8 +408,8 @@ module pcpm_in #(
         in_dc_est_i <= {DC_W{1'b0}};
         in_dc_est_q <= {DC_W{1'b0}};
       end else if (!in_dc_freeze_s0 && !in_sure_s2) begin
-        in_dc_est_i <= in_dc_next_i[DC_W-1:0];
-        in_dc_est_q <= in_dc_next_q[DC_W-1:0];
+        in_dc_est_i <= sat_estimate(in_dc_wide_i);
+        in_dc_est_q <= sat_estimate(in_dc_wide_q);
       end
     end
   end
@@ -469,7 +485,7 @@ module pcpm_in #(
   reg                    in_sel_s3;
   reg                    in_dc_enable_s3;
   reg                    in_dc_move_s3;
-  reg        [      3:0] in_dc_shift_s3;
+  reg        [      4:0] in_dc_shift_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,7 +510,7 @@ module pcpm_in #(
       in_sel_s3         <= 1'b0;
       in_dc_enable_s3   <= 1'b0;
       in_dc_move_s3     <= 1'b0;
-      in_dc_shift_s3    <= 4'd0;
+      in_dc_shift_s3    <= 5'd0;
     end else begin
       in_v_s3 <= in_v_s2;
       if (in_v_s2) begin

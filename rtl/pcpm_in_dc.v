@@ -14,13 +14,16 @@
 // had 256 samples to settle, so that more of an offset is removed by the
 // start of PLL. The step of sample n is taken by sample
 // n + 3 at its estimate update, so the result does not depend on the spacing
-// of the samples.
+// of the samples. The step has 19 fraction bits, and up to a geared shift of
+// 16 it is a multiple of 8. Above 16 the working shift stops and the step
+// is placed U = shift - 16 bits finer, which keeps the loop gain.
 
 `default_nettype none
 
 module pcpm_in_dc #(
-    // Step width: the scaled step saturates to this width
-    parameter integer STEP_W = 35
+    // Step width: the scaled step saturates to STEP_W - 3 bits before it is
+    // placed on the 19-bit fraction
+    parameter integer STEP_W = 38
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -33,7 +36,7 @@ module pcpm_in_dc #(
     input  wire                     dc_blank,
     input  wire                     dc_enable,
     input  wire                     dc_move,
-    input  wire        [       3:0] dc_shift,
+    input  wire        [       4:0] dc_shift,
     // One strobe per sample at its estimate update, taking a step
     input  wire                     dc_take,
     output wire signed [STEP_W-1:0] dc_step_i,
@@ -57,16 +60,19 @@ module pcpm_in_dc #(
   localparam integer STEP_LEFT = 9;
   localparam integer WIDE_W = PROD_W + STEP_LEFT;
   localparam integer LEAD_W = 5;
-  localparam integer SHIFT_W = 4;
+  localparam integer SHIFT_W = 5;
+  localparam integer FINE_W = 2;
+  localparam integer COARSE_W = STEP_W - 3;
   localparam integer WSH_W = 5;
   // Smallest leading one of M the step is scaled for
   localparam [LEAD_W-1:0] LEAD_MIN = 5'd16;
-  // Working shift = DC shift + lead - WSH_OFFSET, with WSH_OFFSET = 25 -
+  // Working shift = coarse DC shift + lead - WSH_OFFSET, with WSH_OFFSET = 25 -
   // (STEP_LEFT - 3): at a lead of 25 the step is scaled as 2^3 / 2^shift
   localparam [WSH_W:0] WSH_OFFSET = 6'd19;
-  localparam [SHIFT_W-1:0] SHIFT_MIN = 4'd5;
-  localparam signed [STEP_W-1:0] STEP_MAX = {1'b0, {(STEP_W - 1) {1'b1}}};
-  localparam signed [STEP_W-1:0] STEP_MIN = {1'b1, {(STEP_W - 1) {1'b0}}};
+  localparam [SHIFT_W-1:0] SHIFT_MIN = 5'd5;
+  localparam [SHIFT_W-1:0] SHIFT_COARSE_MAX = 5'd16;
+  localparam signed [COARSE_W-1:0] STEP_MAX = {1'b0, {(COARSE_W - 1) {1'b1}}};
+  localparam signed [COARSE_W-1:0] STEP_MIN = {1'b1, {(COARSE_W - 1) {1'b0}}};
   localparam integer P_SHIFT = 6;
   localparam integer E_SHIFT = 12;
   localparam [POW_W-1:0] P_RESET = 32'h0200_0000;
@@ -78,21 +84,22 @@ module pcpm_in_dc #(
   localparam [POW_W-1:0] LIM_FLOOR = 32'h0001_FFFF;
   localparam [POW_W-1:0] LIM_CEIL = 32'h07FF_FFFF;
   localparam [1:0] GEAR_START = 2'd2;
-  localparam integer GEAR_CNT_W = 15;
+  localparam integer GEAR_CNT_W = 18;
   // Samples of the first gear, four time constants of M from its reset value
-  localparam [GEAR_CNT_W-1:0] GEAR_WAIT_LAST = 15'd255;
+  localparam [GEAR_CNT_W-1:0] GEAR_WAIT_LAST = 18'd255;
 
   // ==========================================================================
   // Gear of the DC shift
   // ==========================================================================
   // Gear 2 keeps the shift while M settles, gear 1 lowers it by one for
-  // 2^shift moving samples, and gear 0 keeps it from then on.
+  // 2^shift moving samples, and gear 0 keeps it from then on. The count ends
+  // at or past its last value, so a shift lowered in gear 1 ends it at once.
   reg  [           1:0] dc_gear;
   reg  [GEAR_CNT_W-1:0] dc_gear_cnt;
   wire [   SHIFT_W-1:0] dc_shift_floor = (dc_shift < SHIFT_MIN) ? SHIFT_MIN : dc_shift;
   wire                  dc_gear_fast = (dc_gear == 2'd1) && (dc_shift_floor != SHIFT_MIN);
   wire [   SHIFT_W-1:0] dc_shift_geared = dc_gear_fast ? dc_shift_floor - 1'b1 : dc_shift_floor;
-  // Last count of gear 1: 2^shift - 1, the shift at most 14
+  // Last count of gear 1: 2^shift - 1, the shift at most 18
   wire [GEAR_CNT_W-1:0] dc_gear_last = (dc_gear == 2'd2) ? GEAR_WAIT_LAST :
       ({{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << dc_shift_geared) - 1'b1;
   wire                  dc_gear_moves = dc_valid & dc_move & ~dc_blank;
@@ -105,7 +112,7 @@ module pcpm_in_dc #(
       dc_gear     <= GEAR_START;
       dc_gear_cnt <= {GEAR_CNT_W{1'b0}};
     end else if (dc_gear_moves && dc_gear != 2'd0) begin
-      if (dc_gear_cnt == dc_gear_last) begin
+      if (dc_gear_cnt >= dc_gear_last) begin
         dc_gear     <= dc_gear - 2'd1;
         dc_gear_cnt <= {GEAR_CNT_W{1'b0}};
       end else begin
@@ -126,7 +133,13 @@ module pcpm_in_dc #(
   reg signed [    SW-1:0] dc_y_q_c1;
   reg                     dc_blank_c1;
   reg                     dc_move_c1;
-  reg        [       3:0] dc_shift_c1;
+  reg        [ SHIFT_W-1:0] dc_shift_c1;
+  reg        [  FINE_W-1:0] dc_fine_c1;
+  wire       [ SHIFT_W-1:0] dc_shift_coarse = (dc_shift_geared > SHIFT_COARSE_MAX) ? SHIFT_COARSE_MAX :
+      dc_shift_geared;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [ SHIFT_W-1:0] dc_shift_fine = dc_shift_geared - dc_shift_coarse;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +152,8 @@ module pcpm_in_dc #(
       dc_y_q_c1     <= {SW{1'b0}};
       dc_blank_c1   <= 1'b0;
       dc_move_c1    <= 1'b0;
-      dc_shift_c1   <= 4'd0;
+      dc_shift_c1   <= {SHIFT_W{1'b0}};
+      dc_fine_c1    <= {FINE_W{1'b0}};
     end else begin
       dc_v_c1 <= dc_valid;
       if (dc_valid) begin
@@ -151,7 +165,8 @@ module pcpm_in_dc #(
         dc_y_q_c1     <= dc_y_q;
         dc_blank_c1   <= dc_blank;
         dc_move_c1    <= dc_move & ~dc_blank;
-        dc_shift_c1   <= dc_shift_geared;
+        dc_shift_c1   <= dc_shift_coarse;
+        dc_fine_c1    <= dc_shift_fine[FINE_W-1:0];
       end
     end
   end
@@ -183,7 +198,8 @@ module pcpm_in_dc #(
   reg signed [SW-1:0] dc_y_q_c2;
   reg dc_blank_c2;
   reg dc_move_c2;
-  reg [3:0] dc_shift_c2;
+  reg [SHIFT_W-1:0] dc_shift_c2;
+  reg [FINE_W-1:0] dc_fine_c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +210,8 @@ module pcpm_in_dc #(
       dc_y_q_c2   <= {SW{1'b0}};
       dc_blank_c2 <= 1'b0;
       dc_move_c2  <= 1'b0;
-      dc_shift_c2 <= 4'd0;
+      dc_shift_c2 <= {SHIFT_W{1'b0}};
+      dc_fine_c2  <= {FINE_W{1'b0}};
     end else begin
       dc_v_c2 <= dc_v_c1;
       if (dc_v_c1) begin
@@ -205,6 +222,7 @@ module pcpm_in_dc #(
         dc_blank_c2 <= dc_blank_c1;
         dc_move_c2  <= dc_move_c1;
         dc_shift_c2 <= dc_shift_c1;
+        dc_fine_c2  <= dc_fine_c1;
       end
     end
   end
@@ -219,7 +237,8 @@ module pcpm_in_dc #(
   reg signed [   SW-1:0] dc_y_q_c3;
   reg                    dc_blank_c3;
   reg                    dc_move_c3;
-  reg        [      3:0] dc_shift_c3;
+  reg        [SHIFT_W-1:0] dc_shift_c3;
+  reg        [ FINE_W-1:0] dc_fine_c3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +248,8 @@ module pcpm_in_dc #(
       dc_y_q_c3   <= {SW{1'b0}};
       dc_blank_c3 <= 1'b0;
       dc_move_c3  <= 1'b0;
-      dc_shift_c3 <= 4'd0;
+      dc_shift_c3 <= {SHIFT_W{1'b0}};
+      dc_fine_c3  <= {FINE_W{1'b0}};
     end else begin
       dc_v_c3 <= dc_v_c2;
       if (dc_v_c2) begin
@@ -239,6 +259,7 @@ module pcpm_in_dc #(
         dc_blank_c3 <= dc_blank_c2;
         dc_move_c3  <= dc_move_c2;
         dc_shift_c3 <= dc_shift_c2;
+        dc_fine_c3  <= dc_fine_c2;
       end
     end
   end
@@ -252,7 +273,8 @@ module pcpm_in_dc #(
   reg signed [    SW-1:0] dc_y_q_c4;
   reg                     dc_blank_c4;
   reg                     dc_move_c4;
-  reg        [       3:0] dc_shift_c4;
+  reg        [ SHIFT_W-1:0] dc_shift_c4;
+  reg        [  FINE_W-1:0] dc_fine_c4;
   reg        [LEAD_W-1:0] dc_lead_c4;
   wire       [LEAD_W-1:0] dc_lead = lead_one(dc_pow_mean);
   reg        [ POW_W-1:0] dc_lim_c4;
@@ -266,7 +288,8 @@ module pcpm_in_dc #(
       dc_y_q_c4   <= {SW{1'b0}};
       dc_blank_c4 <= 1'b0;
       dc_move_c4  <= 1'b0;
-      dc_shift_c4 <= 4'd0;
+      dc_shift_c4 <= {SHIFT_W{1'b0}};
+      dc_fine_c4  <= {FINE_W{1'b0}};
       dc_lead_c4  <= LEAD_MIN;
       dc_lim_c4   <= LIM_FLOOR;
     end else begin
@@ -278,6 +301,7 @@ module pcpm_in_dc #(
         dc_blank_c4 <= dc_blank_c3;
         dc_move_c4  <= dc_move_c3;
         dc_shift_c4 <= dc_shift_c3;
+        dc_fine_c4  <= dc_fine_c3;
         dc_lead_c4  <= (dc_lead < LEAD_MIN) ? LEAD_MIN : dc_lead;
         dc_lim_c4   <= dc_lim;
       end
@@ -320,9 +344,10 @@ module pcpm_in_dc #(
   reg signed [   SW-1:0] dc_y_q_c5;
   reg                    dc_move_c5;
   reg        [WSH_W-1:0] dc_shift_c5;
-  // DC shift 5 to 15 plus lead 16 to 31 less 19: 2 to 27
+  reg        [FINE_W-1:0] dc_fine_c5;
+  // Coarse shift 5 to 16 plus lead 16 to 31 less 19: 2 to 28
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [  WSH_W:0] dc_wsh = {2'b00, dc_shift_c4} + {1'b0, dc_lead_c4} - WSH_OFFSET;
+  wire       [  WSH_W:0] dc_wsh = {1'b0, dc_shift_c4} + {1'b0, dc_lead_c4} - WSH_OFFSET;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -333,6 +358,7 @@ module pcpm_in_dc #(
       dc_y_q_c5   <= {SW{1'b0}};
       dc_move_c5  <= 1'b0;
       dc_shift_c5 <= {WSH_W{1'b0}};
+      dc_fine_c5  <= {FINE_W{1'b0}};
     end else begin
       dc_v_c5 <= dc_v_c4;
       if (dc_v_c4) begin
@@ -341,6 +367,7 @@ module pcpm_in_dc #(
         dc_y_q_c5   <= dc_y_q_c4;
         dc_move_c5  <= dc_move_c4;
         dc_shift_c5 <= dc_wsh[WSH_W-1:0];
+        dc_fine_c5  <= dc_fine_c4;
       end
     end
   end
@@ -355,6 +382,7 @@ module pcpm_in_dc #(
   reg signed [PART_W-1:0] dc_pr_lo_q_c6;
   reg                     dc_move_c6;
   reg        [ WSH_W-1:0] dc_shift_c6;
+  reg        [FINE_W-1:0] dc_fine_c6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,6 +393,7 @@ module pcpm_in_dc #(
       dc_pr_lo_q_c6 <= {PART_W{1'b0}};
       dc_move_c6    <= 1'b0;
       dc_shift_c6   <= {WSH_W{1'b0}};
+      dc_fine_c6    <= {FINE_W{1'b0}};
     end else begin
       dc_v_c6 <= dc_v_c5;
       if (dc_v_c5) begin
@@ -374,6 +403,7 @@ module pcpm_in_dc #(
         dc_pr_lo_q_c6 <= dc_err_c5 * $signed({1'b0, dc_y_q_c5[HALF_W-1:0]});
         dc_move_c6    <= dc_move_c5;
         dc_shift_c6   <= dc_shift_c5;
+        dc_fine_c6    <= dc_fine_c5;
       end
     end
   end
@@ -401,6 +431,7 @@ module pcpm_in_dc #(
   reg signed [PROD_W-1:0] dc_prod_q_c7;
   reg dc_move_c7;
   reg [WSH_W-1:0] dc_shift_c7;
+  reg [FINE_W-1:0] dc_fine_c7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,6 +440,7 @@ module pcpm_in_dc #(
       dc_prod_q_c7 <= {PROD_W{1'b0}};
       dc_move_c7   <= 1'b0;
       dc_shift_c7  <= {WSH_W{1'b0}};
+      dc_fine_c7   <= {FINE_W{1'b0}};
     end else begin
       dc_v_c7 <= dc_v_c6;
       if (dc_v_c6) begin
@@ -416,14 +448,18 @@ module pcpm_in_dc #(
         dc_prod_q_c7 <= dc_prod_q;
         dc_move_c7   <= dc_move_c6;
         dc_shift_c7  <= dc_shift_c6;
+        dc_fine_c7   <= dc_fine_c6;
       end
     end
   end
 
   wire signed [WIDE_W-1:0] dc_wide_i = $signed({dc_prod_i_c7, {STEP_LEFT{1'b0}}}) >>> dc_shift_c7;
   wire signed [WIDE_W-1:0] dc_wide_q = $signed({dc_prod_q_c7, {STEP_LEFT{1'b0}}}) >>> dc_shift_c7;
-  wire signed [STEP_W-1:0] dc_new_i = sat_step(dc_wide_i);
-  wire signed [STEP_W-1:0] dc_new_q = sat_step(dc_wide_q);
+  wire signed [COARSE_W-1:0] dc_sat_i = sat_step(dc_wide_i);
+  wire signed [COARSE_W-1:0] dc_sat_q = sat_step(dc_wide_q);
+  wire [1:0] dc_place = 2'd3 - dc_fine_c7;
+  wire signed [STEP_W-1:0] dc_new_i = $signed({{3{dc_sat_i[COARSE_W-1]}}, dc_sat_i}) <<< dc_place;
+  wire signed [STEP_W-1:0] dc_new_q = $signed({{3{dc_sat_q[COARSE_W-1]}}, dc_sat_q}) <<< dc_place;
 
   // Four slots hold the steps of the last samples, written in sample order
   // and taken three samples later. A blanked, frozen or disabled sample
@@ -492,16 +528,16 @@ module pcpm_in_dc #(
     end
   endfunction
 
-  // Scaled step saturated to STEP_W bits
-  function automatic [STEP_W-1:0] sat_step;
+  // Scaled step saturated to COARSE_W bits
+  function automatic [COARSE_W-1:0] sat_step;
     input signed [WIDE_W-1:0] value;
     begin
-      if (value > $signed({{(WIDE_W - STEP_W) {1'b0}}, STEP_MAX})) begin
+      if (value > $signed({{(WIDE_W - COARSE_W) {1'b0}}, STEP_MAX})) begin
         sat_step = STEP_MAX;
-      end else if (value < $signed({{(WIDE_W - STEP_W) {1'b1}}, STEP_MIN})) begin
+      end else if (value < $signed({{(WIDE_W - COARSE_W) {1'b1}}, STEP_MIN})) begin
         sat_step = STEP_MIN;
       end else begin
-        sat_step = value[STEP_W-1:0];
+        sat_step = value[COARSE_W-1:0];
       end
     end
   endfunction

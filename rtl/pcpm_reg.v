@@ -47,7 +47,7 @@ module pcpm_reg (
     output wire [ 2:0] reg_tent_depth,
 
     // Direct
-    output wire [ 3:0] reg_dc_shift,
+    output wire [ 4:0] reg_dc_shift,
     output wire        reg_dc_enable,
     output wire [15:0] reg_agc_ref,
     output wire [ 3:0] reg_agc_attack,

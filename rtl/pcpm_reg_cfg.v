@@ -41,7 +41,7 @@ module pcpm_reg_cfg (
     output reg [ 2:0] reg_tent_depth,
 
     // Direct
-    output wire [ 3:0] reg_dc_shift,
+    output wire [ 4:0] reg_dc_shift,
     output wire        reg_dc_enable,
     output wire [15:0] reg_agc_ref,
     output wire [ 3:0] reg_agc_attack,
@@ -147,7 +147,7 @@ module pcpm_reg_cfg (
   localparam [31:0] MASK_SYNC_CFG = 32'h0F0F_3F7F;
   localparam [31:0] MASK_HALF = 32'h0000_FFFF;
   localparam [31:0] MASK_TRELLIS = 32'h0000_077F;
-  localparam [31:0] MASK_IN_DC = 32'h0000_010F;
+  localparam [31:0] MASK_IN_DC = 32'h0000_011F;
   localparam [31:0] MASK_IN_AGC = 32'h01FF_FFFF;
   localparam [31:0] MASK_IN_IMP = 32'h01FF_FFFF;
   localparam [31:0] MASK_NCO_FLL = 32'h0000_011F;
@@ -473,7 +473,7 @@ module pcpm_reg_cfg (
   wire [31:0] direct_acq_hold = reg_cfg_flat[32*IDX_ACQ_HOLD+:32];
   wire [31:0] direct_tim_info = reg_cfg_flat[32*IDX_TIM_INFO+:32];
 
-  assign reg_dc_shift     = direct_in_dc[3:0];
+  assign reg_dc_shift     = direct_in_dc[4:0];
   assign reg_dc_enable    = direct_in_dc[8];
   assign reg_agc_ref      = direct_in_agc[15:0];
   assign reg_agc_attack   = direct_in_agc[19:16];
@@ -549,7 +549,7 @@ module pcpm_reg_cfg (
                           shadow_bit_map[31:8], shadow_sync_cfg[31:28], shadow_sync_cfg[23:20],
                           shadow_sync_cfg[15:14], shadow_sync_cfg[7], shadow_frame_len[31:16],
                           shadow_frame_len[2:0], shadow_trellis[31:11], shadow_trellis[7],
-                          direct_in_dc[31:9], direct_in_dc[7:4], direct_in_agc[31:25],
+                          direct_in_dc[31:9], direct_in_dc[7:5], direct_in_agc[31:25],
                           direct_in_imp[31:25], direct_in_lockout[31:16], direct_nco_fll[31:9],
                           direct_nco_fll[7:5],
                           direct_pll_acq[31:13], direct_pll_acq[7:5], direct_pll_trk[31:13],

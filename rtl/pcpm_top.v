@@ -82,7 +82,7 @@ module pcpm_top #(
   wire [2:0]                 reg_tent_depth;
 
   // direct
-  wire [3:0]                 reg_dc_shift;
+  wire [4:0]                 reg_dc_shift;
   wire                       reg_dc_enable;
   wire [15:0]                reg_agc_ref;
   wire [3:0]                 reg_agc_attack;

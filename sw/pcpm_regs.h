@@ -249,7 +249,7 @@
 #define PCPM_TRELLIS_TENT_WIDTH   3
 
 #define PCPM_IN_DC_SHIFT_SHIFT    0
-#define PCPM_IN_DC_SHIFT_WIDTH    4
+#define PCPM_IN_DC_SHIFT_WIDTH    5
 #define PCPM_IN_DC_EN_SHIFT       8
 #define PCPM_IN_DC_EN_WIDTH       1
 #define PCPM_IN_AGC_REF_SHIFT     0

@@ -20,10 +20,14 @@ module pcpm_in_chk (
     input logic               in_blank_now,
     input logic               in_v_s2,
     input logic               in_dc_freeze_s0,
-    input logic signed [31:0] in_dc_est_i,
-    input logic signed [31:0] in_dc_est_q,
-    input logic signed [31:0] in_cm_est_i,
-    input logic signed [31:0] in_cm_est_q,
+    input logic signed [34:0] in_dc_est_i,
+    input logic signed [34:0] in_dc_est_q,
+    input logic signed [34:0] in_cm_est_i,
+    input logic signed [34:0] in_cm_est_q,
+    input logic        [ 4:0] in_dc_shift_s0,
+    input logic        [ 1:0] in_dc_clear_s0,
+    input logic signed [35:0] in_dc_step_i_s2,
+    input logic signed [35:0] in_dc_step_q_s2,
     input logic               in_dc_use_cm,
     input logic               in_dc_enable_s0,
     input logic        [15:0] in_dc_i,
@@ -111,6 +115,26 @@ module pcpm_in_chk (
   ))
   else $error("blanking run past its maximum");
 
+  // Shift clamp and step grid of the input mean. Up to a shift of 16 the
+  // step is a multiple of 8, which keeps the estimate on a 16-bit fraction.
+  a_dc_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_dc_shift_s0 <= 5'd19)
+  else $error("DC shift above 19 in the input mean");
+
+  a_dc_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_dc_clear_s0 == ((in_dc_shift_s0 <= 5'd16) ? 2'd3 : 2'(5'd19 - in_dc_shift_s0)))
+  else $error("step grid of the input mean does not match its shift");
+
+  a_dc_step_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_v_s2 && in_dc_shift_s0 <= 5'd16 |->
+      in_dc_step_i_s2[2:0] == 3'd0 && in_dc_step_q_s2[2:0] == 3'd0)
+  else $error("step of the input mean off the 16-bit fraction at a shift of 16 or less");
+
+  c_dc_fine_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) in_v_s2 && in_dc_shift_s0 == 5'd19 && in_dc_step_i_s2[0]);
+
   // The freeze holds the DC estimate exactly, and it moves only at updates.
   // DC removal off clears it whether frozen or not.
   a_freeze_dc_hold :
@@ -154,8 +178,8 @@ module pcpm_in_chk (
   a_dc_reported :
   assert property (
     @(posedge clk) disable iff (!rst_n)
-      {in_dc_q, in_dc_i} == (in_dc_use_cm ? {in_cm_est_q[31:16], in_cm_est_i[31:16]}
-                                          : {in_dc_est_q[31:16], in_dc_est_i[31:16]}))
+      {in_dc_q, in_dc_i} == (in_dc_use_cm ? {in_cm_est_q[34:19], in_cm_est_i[34:19]}
+                                          : {in_dc_est_q[34:19], in_dc_est_i[34:19]}))
   else $error("reported DC estimate is not the selected one");
 
   // The compare meets M in the clock where the same sample's error reads it
@@ -264,13 +288,14 @@ module pcpm_in_dc_chk (
     input logic        [ 1:0] dc_put,
     input logic        [ 1:0] dc_get,
     input logic               dc_take,
-    input logic signed [34:0] dc_step_i,
-    input logic signed [34:0] dc_step_q,
+    input logic signed [37:0] dc_step_i,
+    input logic signed [37:0] dc_step_q,
     input logic               dc_v_c1,
     input logic               dc_valid,
     input logic               dc_blank,
     input logic               dc_move_c1,
-    input logic        [ 3:0] dc_shift_c1,
+    input logic        [ 4:0] dc_shift_c1,
+    input logic        [ 1:0] dc_fine_c1,
     input logic               dc_v_c4,
     input logic        [31:0] dc_lim_c4,
     input logic               dc_err_over,
@@ -288,15 +313,25 @@ module pcpm_in_dc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dc_take |-> dc_put != dc_get)
   else $error("DC step taken from a slot not yet written");
 
-  // The DC shift acts as at least 5, and the working shift from it and
-  // M's leading one (16 to 31) is 2 to 27
+  // The DC shift acts as at least 5. Its coarse part stops at 16 and the
+  // fine part (at most 3) is nonzero only there, so the working shift from
+  // it and M's leading one (16 to 31) is 2 to 28
   a_shift_min :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_v_c1 |-> dc_shift_c1 >= 4'd5)
-  else $error("DC shift below 5 in the step pipeline");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c1 |-> dc_shift_c1 >= 5'd5 && dc_shift_c1 <= 5'd16)
+  else $error("coarse DC shift outside 5 to 16 in the step pipeline");
+
+  a_shift_fine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_v_c1 && dc_fine_c1 != 2'd0 |-> dc_shift_c1 == 5'd16)
+  else $error("fine DC shift below a coarse shift of 16");
+
+  c_shift_fine :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_v_c1 && dc_fine_c1 == 2'd3);
 
   a_working_shift :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dc_v_c5 |-> dc_shift_c5 >= 5'd2 && dc_shift_c5 <= 5'd27)
+      dc_v_c5 |-> dc_shift_c5 >= 5'd2 && dc_shift_c5 <= 5'd28)
   else $error("working shift of the DC step out of range");
 
   // The clamp of the modulus error is 2^(lead + 1) - 1: ones from bit 0 up,

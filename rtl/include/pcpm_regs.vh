@@ -226,7 +226,7 @@ localparam [31:0] PCPM_R_FRAME_LEN       = 32'h0000_0400;
 localparam integer PCPM_FRAME_MARGIN     = 40;
 // TRELLIS: [6:0] traceback depth 32..96, [10:8] tentative depth 1..4
 localparam [31:0] PCPM_R_TRELLIS         = 32'h0000_0240;
-// IN_DC: [3:0] shift, [8] enable
+// IN_DC: [4:0] shift, 20 to 31 acting as 19, [8] enable
 localparam [31:0] PCPM_R_IN_DC           = 32'h0000_010C;
 // IN_AGC: [15:0] reference, [19:16] attack shift, [23:20] decay shift,
 // [24] enable

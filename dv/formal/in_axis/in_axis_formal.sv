@@ -9,7 +9,7 @@ module in_axis_formal (
     input wire        rst_n,
     input wire        s_axis_tvalid,
     input wire [31:0] s_axis_tdata,
-    input wire [ 3:0] reg_dc_shift,
+    input wire [ 4:0] reg_dc_shift,
     input wire        reg_dc_enable,
     input wire [15:0] reg_agc_ref,
     input wire [ 3:0] reg_agc_attack,
