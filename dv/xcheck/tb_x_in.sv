@@ -52,7 +52,7 @@ module tb_x_in;
   logic        s_axis_tvalid = 1'b0;
   logic        s_axis_tready;
   logic [31:0] s_axis_tdata = '0;
-  logic [ 3:0] reg_dc_shift = PCPM_R_IN_DC[3:0];
+  logic [ 4:0] reg_dc_shift = PCPM_R_IN_DC[4:0];
   logic        reg_dc_enable = PCPM_R_IN_DC[8];
   logic [15:0] reg_agc_ref = PCPM_R_IN_AGC[15:0];
   logic [ 3:0] reg_agc_attack = PCPM_R_IN_AGC[19:16];

@@ -13,7 +13,11 @@ STEP_LEFT = 9              # step scale ahead of the working shift
 LEAD_REF = 25              # leading one of M at which the step is not scaled
 LEAD_MIN = 16              # smallest leading one of M the step is scaled for
 SHIFT_MIN = 5              # smallest DC shift, with margin on stability
-STEP_MAX = (1 << 34) - 1   # step range, 35 bits
+STEP_MAX = (1 << 34) - 1   # step range ahead of its placement, 35 bits
+DC_FRAC = 19               # fraction bits of both DC estimates
+DC_SHIFT_MAX = 19          # larger DC shifts act as 19
+COARSE_MAX = 16            # working shift stops here, finer steps above
+EST_MAX = (1 << 34) - 8    # clamp of the constant-modulus estimate
 STEP_DELAY = 3             # samples from a step to the sample that applies it
 GEAR_START = 2             # gear after reset and while disabled
 GEAR_WAIT = 256            # moving samples of gear 2, for M to settle
@@ -31,7 +35,7 @@ def sat_step(value):
 def geared_shift(dc_shift, gear):
     """DC shift in use: the register's, at least SHIFT_MIN, one lower in
     gear 1 and never below SHIFT_MIN."""
-    shift = max(SHIFT_MIN, dc_shift)
+    shift = max(SHIFT_MIN, min(DC_SHIFT_MAX, dc_shift))
     return shift - 1 if gear == 1 and shift > SHIFT_MIN else shift
 
 
@@ -50,8 +54,15 @@ def sat_modulus(error, power):
     return max(-limit, min(limit - 1, error))
 
 
-def sat32(value):
-    return max(-(1 << 31), min((1 << 31) - 1, value))
+def sat_estimate(value):
+    return max(-(1 << 34), min(EST_MAX, value))
+
+
+def mean_step(error, shift):
+    """Step of the input mean: the error over 2^shift, on a grid of 8 up
+    to a shift of 16 (a 16-bit fraction), finer by one bit per shift above."""
+    clear = min(3, DC_FRAC - shift)
+    return (error >> (shift + clear)) << clear
 
 
 @dataclass
@@ -77,7 +88,7 @@ def settings_from_registers(in_dc=0x10C, in_agc=0x01662000, in_imp=0x01400430, i
                             in_clip=0x103, sample_w=16, dc_freeze=False):
     return InputSettings(
         sample_w=sample_w,
-        dc_shift=in_dc & 0xF, dc_enable=bool((in_dc >> 8) & 1),
+        dc_shift=in_dc & 0x1F, dc_enable=bool((in_dc >> 8) & 1),
         agc_ref=in_agc & 0xFFFF, agc_attack=(in_agc >> 16) & 0xF, agc_decay=(in_agc >> 20) & 0xF,
         agc_enable=bool((in_agc >> 24) & 1),
         imp_mult=in_imp & 0xFF, imp_hold=(in_imp >> 8) & 0xFF, imp_max_run=(in_imp >> 16) & 0xFF,
@@ -123,8 +134,8 @@ class InputStage:
         # DC removal by the input mean (ya) and the constant-modulus estimate
         # (yc) as the earlier samples left them; the output path takes the
         # selected one
-        ya = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.mean)]
-        yc = [sat16(v - (e >> 16)) if s.dc_enable else v for v, e in zip(x, self.est)]
+        ya = [sat16(v - (e >> DC_FRAC)) if s.dc_enable else v for v, e in zip(x, self.mean)]
+        yc = [sat16(v - (e >> DC_FRAC)) if s.dc_enable else v for v, e in zip(x, self.est)]
         cm_now = self.use_cm
 
         # input mean update, held on a sure blank
@@ -132,7 +143,8 @@ class InputStage:
             if not s.dc_enable:
                 self.mean[rail] = 0
             elif not s.dc_freeze and not sure:
-                self.mean[rail] += ((x[rail] << 16) - self.mean[rail]) >> s.dc_shift
+                self.mean[rail] = sat_estimate(self.mean[rail] + mean_step(
+                    (x[rail] << DC_FRAC) - self.mean[rail], min(DC_SHIFT_MAX, s.dc_shift)))
 
         # constant-modulus estimate takes the step of the sample STEP_DELAY
         # back, and the selection the compare of that sample
@@ -142,7 +154,7 @@ class InputStage:
             if not s.dc_enable:
                 self.est[rail] = 0
             elif not s.dc_freeze:
-                self.est[rail] = sat32(self.est[rail] + old[rail])
+                self.est[rail] = sat_estimate(self.est[rail] + old[rail])
         if not s.dc_enable:
             self.use_cm = False
         elif not s.dc_freeze:
@@ -182,7 +194,8 @@ class InputStage:
         self.compares.append((gap << SEL_SHIFT) > self.power)
         modulus_error = power - self.power
         shift = geared_shift(s.dc_shift, self.gear)
-        step_shift = working_shift(self.power, shift)
+        fine = max(0, shift - COARSE_MAX)
+        step_shift = working_shift(self.power, shift - fine)
         error16 = sat16(sat_modulus(modulus_error, self.power) >> E_SHIFT)
         if not blank:
             self.power += modulus_error >> P_SHIFT
@@ -194,13 +207,13 @@ class InputStage:
             self.gear = GEAR_START
             self.gear_count = 0
         elif moves and self.gear != 0:
-            if self.gear_count == (GEAR_WAIT if self.gear == 2 else 1 << shift) - 1:
+            if self.gear_count >= (GEAR_WAIT if self.gear == 2 else 1 << shift) - 1:
                 self.gear -= 1
                 self.gear_count = 0
             else:
                 self.gear_count += 1
-        self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) if moves else 0
-                           for v in yc])
+        self.steps.append([sat_step(((error16 * v) << STEP_LEFT) >> step_shift) << (3 - fine)
+                           if moves else 0 for v in yc])
         self.blanking = blank
 
         # gain update
@@ -211,7 +224,7 @@ class InputStage:
         out = (0, 0) if blank else (g[0], g[1])
         removed = self.est if self.use_cm else self.mean
         return {"i": out[0], "q": out[1], "blank": int(blank), "impulse": int(impulse),
-                "gain": self.acc >> 4, "dc_i": removed[0] >> 16, "dc_q": removed[1] >> 16,
+                "gain": self.acc >> 4, "dc_i": removed[0] >> DC_FRAC, "dc_q": removed[1] >> DC_FRAC,
                 "dc_sel": int(self.use_cm), "blanking": int(self.blanking)}
 
 

@@ -30,7 +30,7 @@ module tb_in;
   logic        s_axis_tvalid = 1'b0;
   logic        s_axis_tready;
   logic [31:0] s_axis_tdata = '0;
-  logic [ 3:0] reg_dc_shift = 4'd6;
+  logic [ 4:0] reg_dc_shift = 5'd6;
   logic        reg_dc_enable = 1'b1;
   logic [15:0] reg_agc_ref = AGC_REF;
   logic [ 3:0] reg_agc_attack = AGC_ATTACK;
@@ -197,6 +197,11 @@ module tb_in;
   localparam int LEAD_MIN = 16;
   localparam int SHIFT_MIN = 5;
   localparam longint STEP_MAX = (64'sd1 <<< 34) - 1;
+  // Both estimates carry 19 fraction bits; shifts above 19 act as 19, and
+  // the working shift stops at a DC shift of 16
+  localparam int DC_FRAC = 19;
+  localparam int DC_SHIFT_MAX = 19;
+  localparam int COARSE_MAX = 16;
   localparam int STEP_DELAY = 3;
   localparam int GEAR_START = 2;
   localparam int GEAR_WAIT = 256;
@@ -234,10 +239,20 @@ module tb_in;
     return int'(value);
   endfunction
 
-  function automatic longint sat32(longint value);
-    if (value > 64'sh7FFF_FFFF) return 64'sh7FFF_FFFF;
-    if (value < -64'sh8000_0000) return -64'sh8000_0000;
+  function automatic longint sat_estimate(longint value);
+    if (value > 64'sh3_FFFF_FFF8) return 64'sh3_FFFF_FFF8;
+    if (value < -64'sh4_0000_0000) return -64'sh4_0000_0000;
     return value;
+  endfunction
+
+  // Step of the input mean on the grid of its shift: 8 up to 16, then finer
+  function automatic longint mean_step(longint error, int shift);
+    int clear = (DC_FRAC - shift < 3) ? DC_FRAC - shift : 3;
+    return (error >>> (shift + clear)) <<< clear;
+  endfunction
+
+  function automatic int held_shift();
+    return (int'(reg_dc_shift) > DC_SHIFT_MAX) ? DC_SHIFT_MAX : int'(reg_dc_shift);
   endfunction
 
   function automatic longint sat_step(longint value);
@@ -269,6 +284,7 @@ module tb_in;
     int lead;
     int wsh;
     int dsh;
+    int fine;
     bit over, locked, trigger, want, level_step, blank;
     bit rail_i, rail_q, start, clip, moves;
 
@@ -288,10 +304,10 @@ module tb_in;
     // DC removal by the input mean (a) and the constant-modulus estimate
     // (c) left by the earlier samples; the output takes the selected one
     if (reg_dc_enable) begin
-      a_i = sat16(longint'(x_i) - (m_mean_i >>> 16));
-      a_q = sat16(longint'(x_q) - (m_mean_q >>> 16));
-      c_i = sat16(longint'(x_i) - (m_dc_i >>> 16));
-      c_q = sat16(longint'(x_q) - (m_dc_q >>> 16));
+      a_i = sat16(longint'(x_i) - (m_mean_i >>> DC_FRAC));
+      a_q = sat16(longint'(x_q) - (m_mean_q >>> DC_FRAC));
+      c_i = sat16(longint'(x_i) - (m_dc_i >>> DC_FRAC));
+      c_q = sat16(longint'(x_q) - (m_dc_q >>> DC_FRAC));
     end else begin
       a_i = x_i;
       a_q = x_q;
@@ -305,8 +321,8 @@ module tb_in;
       m_mean_i = 0;
       m_mean_q = 0;
     end else if (!sync_dc_freeze && !sure) begin
-      m_mean_i = m_mean_i + (((longint'(x_i) <<< 16) - m_mean_i) >>> reg_dc_shift);
-      m_mean_q = m_mean_q + (((longint'(x_q) <<< 16) - m_mean_q) >>> reg_dc_shift);
+      m_mean_i = sat_estimate(m_mean_i + mean_step((longint'(x_i) <<< DC_FRAC) - m_mean_i, held_shift()));
+      m_mean_q = sat_estimate(m_mean_q + mean_step((longint'(x_q) <<< DC_FRAC) - m_mean_q, held_shift()));
     end
 
     // Constant-modulus step and compare of the third sample back
@@ -318,8 +334,8 @@ module tb_in;
       m_dc_q = 0;
       m_use_cm = 0;
     end else if (!sync_dc_freeze) begin
-      m_dc_i = sat32(m_dc_i + old_i);
-      m_dc_q = sat32(m_dc_q + old_q);
+      m_dc_i = sat_estimate(m_dc_i + old_i);
+      m_dc_q = sat_estimate(m_dc_q + old_q);
       m_use_cm = far;
     end
 
@@ -366,9 +382,10 @@ module tb_in;
     // LEAD_MIN
     lead = LEAD_MIN;
     for (int b = LEAD_MIN + 1; b < 32; b++) if (m_pow[b]) lead = b;
-    dsh = (int'(reg_dc_shift) < SHIFT_MIN) ? SHIFT_MIN : int'(reg_dc_shift);
+    dsh = (held_shift() < SHIFT_MIN) ? SHIFT_MIN : held_shift();
     if (m_gear == 1 && dsh > SHIFT_MIN) dsh--;
-    wsh = dsh + lead - LEAD_REF + STEP_LEFT - 3;
+    fine = (dsh > COARSE_MAX) ? dsh - COARSE_MAX : 0;
+    wsh = dsh - fine + lead - LEAD_REF + STEP_LEFT - 3;
     if (!blank) m_pow = m_pow + (merr >>> P_SHIFT);
     // error clamped to twice the power of two of M's leading one
     if (merr > (64'sd1 <<< (lead + 1)) - 1) merr = (64'sd1 <<< (lead + 1)) - 1;
@@ -379,15 +396,15 @@ module tb_in;
       m_gear     = GEAR_START;
       m_gear_cnt = 0;
     end else if (moves && m_gear != 0) begin
-      if (m_gear_cnt == ((m_gear == 2) ? GEAR_WAIT : 1 << dsh) - 1) begin
+      if (m_gear_cnt >= ((m_gear == 2) ? GEAR_WAIT : 1 << dsh) - 1) begin
         m_gear--;
         m_gear_cnt = 0;
       end else begin
         m_gear_cnt++;
       end
     end
-    m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) : 0);
-    m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) : 0);
+    m_step_i.push_back(moves ? sat_step(((longint'(err16) * y_i) <<< STEP_LEFT) >>> wsh) <<< (3 - fine) : 0);
+    m_step_q.push_back(moves ? sat_step(((longint'(err16) * y_q) <<< STEP_LEFT) >>> wsh) <<< (3 - fine) : 0);
 
     // Gain integrator
     if (reg_agc_enable && !blank) begin
@@ -403,8 +420,8 @@ module tb_in;
     e.blank = blank;
     e.blanking = blank;
     e.gain = m_acc >> 4;
-    e.dc_i = int'((m_use_cm ? m_dc_i : m_mean_i) >>> 16);
-    e.dc_q = int'((m_use_cm ? m_dc_q : m_mean_q) >>> 16);
+    e.dc_i = int'((m_use_cm ? m_dc_i : m_mean_i) >>> DC_FRAC);
+    e.dc_q = int'((m_use_cm ? m_dc_q : m_mean_q) >>> DC_FRAC);
     e.dc_sel = m_use_cm;
     e.due = cycle + LATENCY;
     expected.push_back(e);
@@ -562,6 +579,24 @@ module tb_in;
     model_reset();
     repeat (clocks) @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Input mean after a run of samples with an offset of (2000, -1500)
+  task automatic span_case(logic [4:0] shift, int samples, real share);
+    int mean_i;
+    int mean_q;
+    do_reset(2);
+    reg_dc_shift   = shift;
+    reg_imp_enable = 1'b0;
+    for (int n = 0; n < samples; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0));
+    drain();
+    mean_i = $signed(dut.in_dc_est_i[34:19]);
+    mean_q = $signed(dut.in_dc_est_q[34:19]);
+    $display("input mean at shift %0d after %0d samples: %0d,%0d, expected %.0f,%.0f", shift, samples,
+             mean_i, mean_q, 2000.0 * share, -1500.0 * share);
+    check(iabs(mean_i - $rtoi(2000.0 * share)) < 30 && iabs(mean_q + $rtoi(1500.0 * share)) < 30,
+          $sformatf("input mean %0d,%0d at shift %0d after %0d samples", mean_i, mean_q, shift, samples));
+    reg_imp_enable = 1'b1;
   endtask
 
   // Constant-envelope tone with noise, amplitude in LSBs
@@ -777,7 +812,7 @@ module tb_in;
     // DC estimate converges while free and holds while frozen
     // ------------------------------------------------------------------------
     do_reset(2);
-    reg_dc_shift   = 4'd10;
+    reg_dc_shift   = 5'd10;
     reg_imp_enable = 1'b0;
     for (int n = 0; n < 8000; n++) send(tone(3000.0, 300.0, 2000.0, -1500.0), 0.2);
     drain();
@@ -829,7 +864,7 @@ module tb_in;
     // DC selection: held while frozen, back to the input mean once the line
     // has gone, cleared when disabled
     // ------------------------------------------------------------------------
-    reg_dc_shift = 4'd12;
+    reg_dc_shift = 5'd12;
     sync_dc_freeze = 1'b1;
     for (int n = 0; n < 4000; n++) send(cpm_tone(3000.0, 100.0, 500.0, -400.0), 0.2);
     drain();
@@ -860,7 +895,7 @@ module tb_in;
     // No selection on random CPM data at the reset shift, with no offset and
     // with an offset of (600, -400), at an envelope of 8,000 LSB
     // ------------------------------------------------------------------------
-    reg_dc_shift = 4'd12;
+    reg_dc_shift = 5'd12;
     for (int pass = 0; pass < 2; pass++) begin
       do_reset(2);
       n_sel = 0;
@@ -871,7 +906,7 @@ module tb_in;
       check(n_sel == 0, $sformatf("DC selection on random CPM data (offset %0d): %0d samples",
                                   pass, n_sel));
     end
-    reg_dc_shift   = 4'd12;
+    reg_dc_shift   = 5'd12;
 
     // ------------------------------------------------------------------------
     // Constant-modulus loop, read inside the DUT because the input mean may
@@ -884,11 +919,11 @@ module tb_in;
     // ------------------------------------------------------------------------
     do_reset(2);
     reg_agc_enable = 1'b0;
-    reg_dc_shift   = 4'd8;
+    reg_dc_shift   = 5'd8;
     for (int n = 0; n < 1024; n++) send(tone(1000.0, 30.0, 100.0, -80.0), 0.2);
     drain();
-    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
-    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+    dc_i_now = $signed(dut.in_cm_est_i[34:19]);
+    dc_q_now = $signed(dut.in_cm_est_q[34:19]);
     $display("DC estimate at 1,000 LSB after 1,024 samples, offset 100,-80: %0d,%0d", dc_i_now,
              dc_q_now);
     check(iabs(dc_i_now - 100) < 15 && iabs(dc_q_now + 80) < 15, $sformatf(
@@ -902,16 +937,16 @@ module tb_in;
     // ------------------------------------------------------------------------
     for (int shift = 0; shift < 4; shift += 2) begin
       do_reset(2);
-      reg_dc_shift = 4'(shift);
+      reg_dc_shift = 5'(shift);
       for (int n = 0; n < 2000; n++) send(tone(6400.0, 100.0, 600.0, -400.0), 0.2);
       drain();
-      dc_i_now = $signed(dut.in_cm_est_i[31:16]);
-      dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+      dc_i_now = $signed(dut.in_cm_est_i[34:19]);
+      dc_q_now = $signed(dut.in_cm_est_q[34:19]);
       $display("DC estimate at shift %0d, offset 600,-400: %0d,%0d", shift, dc_i_now, dc_q_now);
       check(iabs(dc_i_now - 600) < 60 && iabs(dc_q_now + 400) < 60, $sformatf(
             "DC estimate %0d,%0d at shift %0d", dc_i_now, dc_q_now, shift));
     end
-    reg_dc_shift = 4'd12;
+    reg_dc_shift = 5'd12;
 
     // ------------------------------------------------------------------------
     // A level rise of 30 dB while the AGC still rises from a weak tone: the
@@ -923,8 +958,8 @@ module tb_in;
     for (int n = 0; n < 600; n++) send(tone(300.0, 3.0), 0.2);
     for (int n = 0; n < 3000; n++) send(tone(10000.0, 100.0), 0.2);
     drain();
-    dc_i_now = $signed(dut.in_cm_est_i[31:16]);
-    dc_q_now = $signed(dut.in_cm_est_q[31:16]);
+    dc_i_now = $signed(dut.in_cm_est_i[34:19]);
+    dc_q_now = $signed(dut.in_cm_est_q[34:19]);
     $display("DC estimate after a 30 dB rise in the AGC transient: %0d,%0d", dc_i_now, dc_q_now);
     check(iabs(dc_i_now) < 150 && iabs(dc_q_now) < 150, $sformatf(
           "DC estimate %0d,%0d after a level rise", dc_i_now, dc_q_now));
@@ -1034,7 +1069,7 @@ module tb_in;
       int gain_before;
 
       do_reset(2);
-      reg_dc_shift = 4'd6;
+      reg_dc_shift = 5'd6;
       reg_imp_mult = 8'hFF;
       reg_clip_run = 8'd6;
       for (int n = 0; n < 6000; n++) send(tone(12000.0, 200.0), 0.1);
@@ -1173,7 +1208,18 @@ module tb_in;
             ));
 
       reg_imp_mult = 8'h30;
-      reg_dc_shift = 4'd12;
+      reg_dc_shift = 5'd12;
+    end
+
+    // ------------------------------------------------------------------------
+    // Span of the input mean at high input ratios (+SPAN): 2^S samples of an
+    // offset take the input mean to 1 - 1/e of it at the shift of 18, and a
+    // shift of 31 acts as 19. At a 4-bit shift both settle at once.
+    // ------------------------------------------------------------------------
+    if ($test$plusargs("SPAN")) begin
+      span_case(5'd18, 1 << 18, 1.0 - $exp(-1.0));
+      span_case(5'd31, 1 << 17, 1.0 - $exp(-0.25));
+      reg_dc_shift = 5'd12;
     end
 
     // ------------------------------------------------------------------------

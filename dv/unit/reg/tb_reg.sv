@@ -167,7 +167,7 @@ module tb_reg;
       32'h0F0F_3F7F,
       32'h0000_FFFF,
       32'h0000_077F,
-      32'h0000_010F,
+      32'h0000_011F,
       32'h01FF_FFFF,
       32'h01FF_FFFF,
       32'h0000_FFFF,
@@ -329,7 +329,7 @@ module tb_reg;
   wire  [15:0] reg_frame_len;
   wire  [ 6:0] reg_tb_depth;
   wire  [ 2:0] reg_tent_depth;
-  wire  [ 3:0] reg_dc_shift;
+  wire  [ 4:0] reg_dc_shift;
   wire         reg_dc_enable;
   wire  [15:0] reg_agc_ref;
   wire  [ 3:0] reg_agc_attack;
@@ -1113,7 +1113,7 @@ module tb_reg;
       mismatch("active trellis", 64'({reg_tb_depth, reg_tent_depth}), 64'({m_tb, m_tent}));
     end
     if ({reg_dc_shift, reg_dc_enable, reg_agc_ref, reg_agc_attack, reg_agc_decay,
-         reg_agc_enable} !== {d[9][3:0], d[9][8], d[10][15:0], d[10][19:16], d[10][23:20],
+         reg_agc_enable} !== {d[9][4:0], d[9][8], d[10][15:0], d[10][19:16], d[10][23:20],
                               d[10][24]}) begin
       mismatch("IN_DC or IN_AGC outputs", 64'(d[9]), 64'(d[10]));
     end
@@ -1627,7 +1627,7 @@ module tb_reg;
     check(value == 32'h0000_0105, "registers persist in soft reset");
     write(A_IN_DC, 32'h0000_0103);
     @(negedge clk);
-    check(reg_dc_shift == 4'd3, "direct write during soft reset");
+    check(reg_dc_shift == 5'd3, "direct write during soft reset");
     write(A_CTRL, 32'h1);
     t0 = last_access;
     @(negedge clk);
