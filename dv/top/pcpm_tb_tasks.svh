@@ -187,12 +187,12 @@ task automatic setup_link(pcpm_link_t link);
 endtask
 
 // DC estimator shift of the rate plan: the reset 12 at 5 input samples per
-// symbol, one more per doubling of the ratio, so that the time constant stays
-// near 820 symbols
+// symbol, one more per doubling of the ratio up to 19, so that the time
+// constant stays near 820 symbols
 function automatic int unsigned dc_shift(pcpm_link_t link);
   int shift = 12 + $rtoi($floor($ln(link.samples_per_symbol / 5.0) / $ln(2.0) + 0.5));
   if (shift < 12) shift = 12;
-  if (shift > 15) shift = 15;
+  if (shift > 19) shift = 19;
   return shift;
 endfunction
 
@@ -235,14 +235,17 @@ function automatic bit [31:0] lower_shifts(bit [31:0] value, int unsigned steps)
 endfunction
 
 task automatic program_link(pcpm_link_t link);
+  bit [31:0] in_dc;
+
   host.write(PCPM_A_RATE,        {22'h0, link.hb_mode, 8'(link.cic_factor)});
-  if (dc_shift(link) != (PCPM_R_IN_DC & 32'hF))
-    host.write(PCPM_A_IN_DC,     (PCPM_R_IN_DC & ~32'hF) | dc_shift(link));
+  if (dc_shift(link) != (PCPM_R_IN_DC & 32'h1F))
+    host.write(PCPM_A_IN_DC,     (PCPM_R_IN_DC & ~32'h1F) | dc_shift(link));
   if (timing_steps(link) > 0)
     host.write(PCPM_A_TIM_TRK,   lower_shifts(PCPM_R_TIM_TRK, timing_steps(link)));
   if (pll_steps(link) > 0)
     host.write(PCPM_A_PLL_TRK,   lower_shifts(PCPM_R_PLL_TRK, pll_steps(link)));
   host.write(PCPM_A_FARROW_STEP, farrow_step(link));
+  if ($value$plusargs("IN_DC=%h", in_dc)) host.write(PCPM_A_IN_DC, in_dc);
   host.write(PCPM_A_INDEX,       {30'h0, link.index_pair});
   host.write(PCPM_A_BIT_MAP,     {24'h0, link.bit_map});
   host.write(PCPM_A_SYNC_PAT_LO, frames.sync_pattern[31:0]);

@@ -79,7 +79,6 @@ task automatic test_ber();
   bit              locked = 0;
   string           rate = "default";
   bit [31:0]       in_clip;
-  bit [31:0]       in_dc;
 
   link.clocks_per_symbol  = 20.0;
   link.samples_per_symbol = 5.0;
@@ -129,7 +128,6 @@ task automatic test_ber();
   @(posedge clk);
   program_link(link);
   if ($value$plusargs("IN_CLIP=%h", in_clip)) host.write(PCPM_A_IN_CLIP, in_clip);
-  if ($value$plusargs("IN_DC=%h", in_dc)) host.write(PCPM_A_IN_DC, in_dc);
 `ifndef PCPM_GATE
   if ($test$plusargs("TRACE_ACQ")) start_acq_trace(link);
 `endif

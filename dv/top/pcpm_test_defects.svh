@@ -127,8 +127,8 @@ task automatic test_in_dc_write();
   check(off_state != PCPM_ACQ_IDLE, $sformatf("+DC_OFF_AT=%s names no state", off_name));
   watchdog_cycles = cycle + longint'((limit + on_after + hold + 3000) * link.clocks_per_symbol) + 200_000;
   acq_start(link, 0);
-  dc_on  = {23'h0, 1'b1, 4'h0, 4'(dc_shift(link))};
-  dc_off = {23'h0, 1'b0, 4'h0, 4'(dc_shift(link))};
+  dc_on  = {23'h0, 1'b1, 3'h0, 5'(dc_shift(link))};
+  dc_off = {23'h0, 1'b0, 3'h0, 5'(dc_shift(link))};
 
   // Removal off
   while (acq_state != off_state && acq_symbol() < limit) @(posedge clk);
