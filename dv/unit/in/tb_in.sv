@@ -1212,6 +1212,22 @@ module tb_in;
     end
 
     // ------------------------------------------------------------------------
+    // A shift lowered during gear 1 ends it at the next moving sample
+    // ------------------------------------------------------------------------
+    do_reset(2);
+    reg_dc_shift   = 5'd14;
+    reg_imp_enable = 1'b0;
+    for (int n = 0; n < 256 + 3000; n++) send(tone(3000.0, 300.0));
+    drain();
+    check(dut.u_dc.dc_gear == 2'd1, $sformatf("gear %0d after 3,000 samples of gear 1", dut.u_dc.dc_gear));
+    reg_dc_shift = 5'd12;
+    send(tone(3000.0, 300.0));
+    drain();
+    check(dut.u_dc.dc_gear == 2'd0, $sformatf("gear %0d after a lower shift in gear 1", dut.u_dc.dc_gear));
+    reg_imp_enable = 1'b1;
+    reg_dc_shift   = 5'd12;
+
+    // ------------------------------------------------------------------------
     // Span of the input mean at high input ratios (+SPAN): 2^S samples of an
     // offset take the input mean to 1 - 1/e of it at the shift of 18, and a
     // shift of 31 acts as 19. At a 4-bit shift both settle at once.
