@@ -534,7 +534,8 @@ given number of bits.
        estimate with a time constant of 2^(S−1) to 2^S samples (S of 0 to
        4 acting as 5 for it), about 0.81 times 2^S at the reset AGC
        reference, halved for 2^(S−1) samples after the first 256 samples
-       after reset or after DC removal was off. The input mean is removed
+       after reset or after DC removal was off (a lower S written in that
+       time ends it at the next sample). The input mean is removed
        while the two differ by no more than 1/8 of the rms level after
        the gain (signal and noise), and the constant-modulus estimate
        while they differ by more (STATUS.DC_SEL). The input mean follows

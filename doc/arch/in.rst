@@ -168,16 +168,20 @@ sample, as with the input mean alone.
 With ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and a sample that is
 not a sure blank (section 4.3), E\ :sub:`a` becomes
 E\ :sub:`a` + ⌊(x·2^19 − E\ :sub:`a`) / 2^T⌋·2^(T−S\ :sub:`dc`), with
-T = min(S\ :sub:`dc` + 3, 19). Otherwise E\ :sub:`a` is kept, and with
-``reg_dc_enable`` = 0 it becomes 0. The update keeps E\ :sub:`a` between
-its old value and x·2^19, so it needs no saturation. The time constant is
+T = min(S\ :sub:`dc` + 3, 19), clamped by clampE (section 4.1.2).
+Otherwise E\ :sub:`a` is kept, and with ``reg_dc_enable`` = 0 it becomes 0. The update keeps
+E\ :sub:`a` between its old value and x·2^19 while its low T − S\ :sub:`dc`
+bits are 0. Bits left by a shift above 16 can take a coarser step up to 7
+below x·2^19, and the clamp keeps that from wrapping on the negative rail.
+The time constant is
 2^S\ :sub:`dc` samples, which the rate plan holds near 820 symbols at
 every input ratio (resampler chapter, section 3). Shifts 0 to 4 are used
 as written.
 
-Up to a shift of 16 every step is a multiple of 8, so the three lowest
-bits of E\ :sub:`a` stay 0 from reset and the estimate is the one of a
-16-bit fraction, bit for bit. Above 16 the step keeps 19 − S\ :sub:`dc`
+Up to a shift of 16 every step is a multiple of 8. While the shift has
+stayed at 16 or below since reset or since DC removal was off, the three
+lowest bits of E\ :sub:`a` are therefore 0 and the estimate is the one of
+a 16-bit fraction, bit for bit. Above 16 the step keeps 19 − S\ :sub:`dc`
 fewer of those bits. The floor of the step biases the estimate by half
 its resolution in the error, 2^(T−20) input LSBs, so the bias is at most
 half an LSB at every shift. With a 16-bit fraction it would reach 2 LSBs
@@ -191,9 +195,10 @@ A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
 
 * E\ :sub:`c` takes a step. With ``reg_dc_enable`` = 0, E\ :sub:`c`
   becomes 0. Otherwise, if ``sync_dc_freeze`` is 0, E\ :sub:`c` becomes
-  sat35(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
+  clampE(E\ :sub:`c` + d\ :sub:`m−3`), where d\ :sub:`m−3` is the step of
   the third sample before this one (0 for the first three samples after
-  reset) and sat35 clamps to −2^34..2^34 − 1. If ``sync_dc_freeze`` is 1,
+  reset) and clampE clamps to −2^34..2^34 − 8, eight times the range of
+  a 16-bit fraction. If ``sync_dc_freeze`` is 1,
   E\ :sub:`c` is kept.
 * The step of this sample is formed from g\ :sub:`c`, before blanking:
   Q = g\ :sub:`c,I`\ ² + g\ :sub:`c,Q`\ ² and e = Q − M.
@@ -205,12 +210,14 @@ A modulus mean M, a 32-bit unsigned value, is reset to 2^25. For sample m:
   shift S\ :sub:`g` given below, the fine part is
   U = max(S\ :sub:`g` − 16, 0) and the working shift is
   W = S\ :sub:`g` − U + λ − 19, 2 to 28. On each rail the step is
-  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋)·2^(3−U), if
+  d = sat35(⌊ε·y\ :sub:`c`\ ·2^9 / 2^W⌋)·2^(3−U), with sat35 clamping
+  to −2^34..2^34 − 1, if
   ``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0 and the sample is not
   blanked, and d = 0 otherwise.
 
 Up to a geared shift of 16 the step is 8 times the step of a 16-bit
-fraction, so E\ :sub:`c` is that estimate bit for bit. Above 16 the step
+fraction, so under the same condition as for E\ :sub:`a` the estimate
+E\ :sub:`c` is that estimate bit for bit. Above 16 the step
 is formed U bits finer with the same loop gain, and the floor's bias stays
 within an input LSB. The clamp of sat35 then
 holds a step to 2^(18−U) LSBs, far above the largest step of
@@ -231,10 +238,9 @@ S\ :sub:`g` = max(S − 1, 5) and lasts 2^S\ :sub:`g` moving samples, and
 gear 0 gives S\ :sub:`g` = S from then on. A moving sample is one whose
 step is formed (``reg_dc_enable`` = 1, ``sync_dc_freeze`` = 0, not
 blanked), and the gear falls by one after the last moving sample of its
-count, which takes the shift of the gear it ends. The count is compared
-for equality with its last value, so a change of S during gear 1 that
-puts that value below the count lets gear 1 run on until the 18-bit count
-wraps.
+count, which takes the shift of the gear it ends. The gear ends on a
+count at or past its last value, so a lower S written during gear 1 ends
+it at the next moving sample.
 
 E\ :sub:`c` is a constant-modulus estimate. A CPM signal has a constant envelope,
 so the modulus of the corrected sample is constant when E\ :sub:`c` equals the
