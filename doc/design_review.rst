@@ -2992,6 +2992,82 @@ seed 1.
 The frequency step answers FS-9 of section 1.29 for a lock held at an
 alias, and the resolver report dropped after every step answers FS-11.
 
+1.NN Review of the DC estimator shift above 40 input samples per symbol
+-----------------------------------------------------------------------
+
+The IN_DC row of the interface specification (section 4.4), sections 2
+and 4.1 of the input conditioning chapter, section 3 of the resampler
+chapter and section 4.10 of the loops chapter were reviewed from the
+requirements and the chapters alone, on the 5-bit shift with estimates of
+19 fraction bits. The reviewer modelled the input mean held at the start
+of PLL over 120 seeds at 9.13 dB and the integer update of E\ :sub:`a`.
+The rows named below ran at testbench seed 1 unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DS-1
+     - The span of 580 to 1,160 symbols holds 0.25 to 0.50 of a step
+       offset at the start of PLL, so on the bad-input channel at 7.9
+       samples per symbol the rule holds 431 LSB rms against 370 with the
+       reset shift, and 0.14 of the envelope at 16 on an input at 0.08 of
+       full scale.
+     - blocker
+     - Not fixed. A rule of 12 + floor(log2(F\ :sub:`in`/5)) or a later
+       hold was not built or run. The residue per ratio is now given in
+       the loops chapter, section 4.10, and the case is listed
+       (``sync:dc_shift_ratio``).
+     - none
+   * - DS-2
+     - The loss at 7.9 samples per symbol is not shown to be under 0.4 dB,
+       and pair {9/16,10/16} was not run with the rule.
+     - moderate
+     - Not fixed, and not from this change. Listed
+       (``hold:ratio_ber_pair0``).
+     - none
+   * - DS-3
+     - The selection and constant-modulus figures at 7.9, 16 and 40 in
+       section 4.1.2 and 4.1.3 are for the reset shift.
+     - minor
+     - Not fixed. The DC and selection parts of ``make analysis`` were not
+       rerun with the rule's shifts. Listed (``in:dc_figures_ratio``).
+     - none
+   * - DS-4
+     - Fine bits left by a shift above 16 let a coarser step carry
+       E\ :sub:`a` below −2^34 on the negative rail, where it wrapped, and
+       the bit-for-bit claim held only without such a history.
+     - minor
+     - The input mean's sum is clamped like E\ :sub:`c`, and the claim is
+       limited to a shift that has stayed at 16 or below since reset or
+       since DC removal was off.
+     - ``unit_in`` (model match of every sample), no row drives the rail
+       at a shift above 16
+   * - DS-5
+     - A lower shift written during gear 1 ran it on until the 18-bit
+       count wrapped, up to 52,800 symbols at a shift of 11.
+     - minor
+     - Gear 1 ends on a count at or past its last value, stated in
+       section 4.1.2 and in IN_DC.
+     - ``unit_in`` (model match), no row writes the shift in gear 1
+   * - DS-6
+     - Shift 19 and the row above 512 cover ratios the input port cannot
+       carry at 0.5 Msym/s.
+     - minor
+     - No change. The rate plan of the resampler chapter covers
+       F\ :sub:`in` up to 640, and the 19th fraction bit costs three
+       flops per estimate.
+     - none (text)
+
+The span at 288 input samples per symbol is checked by ``unit_in_span``
+against the time constant of 2^S samples, and ``top_ratio288_idx0`` runs
+with the shift of 18.
+
 2. Status
 =========
 

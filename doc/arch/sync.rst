@@ -2456,7 +2456,10 @@ wrong frame is a delivered frame with 1% of its bits or more in error.
 The BER runs ran ``+TEST=ber +BITS=200000 +SEED=1`` with ``+SPS=288
 +CPS=1152 +CIC=36 +HB_DECIM`` or ``+SPS=160 +CPS=640 +CIC=20 +HB_DECIM``
 at the float 1e-3 point + 0.4 dB of ``make ber-hw`` (9.53, 8.40 and 6.18
-dB), where use case 1 allows 200 errors.
+dB), where use case 1 allows 200 errors. The cold starts with the rate
+plan ran with its DC estimator shift of 17 at 160 and 18 at 288 (section
+4.10). The starts with the reset shifts and the BER runs were measured
+with the earlier shift of 15 and were not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -2469,7 +2472,7 @@ dB), where use case 1 allows 200 errors.
      - BER run, rate plan (errors, missing bits, losses of lock)
    * - 160
      - {4/16,5/16}
-     - 3 of 3, a wrong frame on seed 1
+     - 3 of 3, no wrong frame
      - not run
      - 158, 0, 0
    * - 160
@@ -2484,7 +2487,7 @@ dB), where use case 1 allows 200 errors.
      - 76, 0, 0
    * - 288
      - {4/16,5/16}
-     - 3 of 3, 1, 1 and 3 wrong frames
+     - 3 of 3, no wrong frame
      - 3 of 3, the same frames
      - 231, 0, 0
    * - 288
@@ -2494,24 +2497,29 @@ dB), where use case 1 allows 200 errors.
      - 318, 0, 0
    * - 288
      - {9/16,10/16}
-     - 3 of 3, a wrong frame on seed 3
+     - 3 of 3, no wrong frame
      - 2 of 3
      - 14,336, 13,920, 5
 
 Use case 2 is met on every seed at both ratios with the rate plan, where
 the reset shifts missed seed 1 of pair {5/16,6/16} (no good frame) and
 seed 2 of pair {9/16,10/16} (first good frame at symbol 6,754) at 288.
-The first good frame comes at symbol 2,658 to 3,171, and at 4,195 on
-seed 3 of pair {9/16,10/16} at 288, whose first round fails verify.
+The first good frame comes at symbol 2,658 or 2,659, and at 4,195 on
+seed 3 of pair {9/16,10/16} at 288, whose first round fails verify, and
+on seed 1 of pair {4/16,5/16} at 160.
 Use case 1 is met at 160 on every pair and missed at 288 on every pair
 (Known issues, ``sync:ratio_loop_gain``). With ``PLL_TRK`` at reset
 (``+PLL_STEPS=0``) pair {9/16,10/16} at 288 reads 353 errors with no loss
 of lock and pairs {4/16,5/16} and {5/16,6/16} 227 and 322, while the
 cold starts of pair {5/16,6/16} deliver a wrong frame on two seeds more
-(``sync:ratio_pll_step``). The wrong frames of pair
-{4/16,5/16} at 288 are the same with both settings, most of them after
-the first good frame, and the DC estimate held over 114 symbols at this
-ratio (``sync:dc_shift_ratio``) is the likelier cause there. The row
+(``sync:ratio_pll_step``). The wrong frames at 288 come from the held
+DC estimate. With the shift of 15 (a span of 114 symbols) pair
+{4/16,5/16} held (508, 111) input LSBs on seed 1 and delivered 1 to 3
+wrong frames on every seed with either loop setting, and with DC removal
+off (``+IN_DC=00F``, the channel has no offset) seeds 1 and 3 delivered
+none. With the shift of 18 seed 1 holds (106, 44) and no seed delivers
+a wrong frame. Seed 3 of pair {5/16,6/16} still delivers one, which DC
+removal off also removes (``acq:probe:ratio_wrong_frames``). The row
 ``top_ratio288_30db_idx0`` delivers every frame without error with both
 settings.
 
@@ -2690,8 +2698,9 @@ The rule has two limits (Known issues, ``sync:dc_shift_ratio``).
 
 * A converter offset that has not settled when PLL is entered is held
   with its residue. The time from enable to PLL is about 810 symbols, so
-  the rule holds the share that the default link already holds (about
-  0.37) at every ratio up to 40, where the shift of 12 held 0.04 at 16.
+  the rule holds exp(−810/span) of a step offset, 0.25 to 0.50 by ratio
+  (0.37 at 5 and 40, 0.46 at 7.9 and 16, 0.41 at 288), where the shift of
+  12 held 0.04 at 16.
   At 16 with the offset of the bad-input channel (0.02 and −0.015 of full
   scale from the first sample, seed 1, ``+IMPAIR=dc``) the BER run reads
   241 errors with the rule (1.28 times its clean run) and 218 with the

@@ -162,7 +162,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 199 rows pass; 19 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, two early dropouts that relock late (top_relock_early_s3, top_relock_early_s27) and a cold start at 288 input samples per symbol that delivers a wrong frame (top_ratio288_idx0) | `make test` |
+| Simulations, unit, model cross-check and top level | 199 rows passed and 19 were listed known issues (dv/known_issues.txt) on the last full run: the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, and two early dropouts that relock late (top_relock_early_s3, top_relock_early_s27). Since then top_ratio288_idx0 passes and the row unit_in_span was added, and make test was not rerun | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -181,7 +181,7 @@ another run or an earlier design say so.
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 46 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
-| Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, tracking shifts of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | every start frames at both ratios; some starts deliver a frame with more than 1% of its bits wrong before the lock settles (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
+| Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, tracking shifts of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | every start frames at both ratios; with the 5-bit DC shift only seed 3 of pair {5/16,6/16} at 288 delivers a frame with more than 1% of its bits wrong (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 158, 91 and 76 errors, no loss of lock; 288: 231, 318 and 14,336 errors with 5 losses of lock on pair {9/16,10/16} (known issue) | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | default link, top level: 3.4e-4 to 6.6e-4 late and 0.039 to 0.228 false losses per hour on pair {4/16,5/16}; at 4, 7.9 and 16 input samples per symbol every late rate at most 5.8e-4, pairs {5/16,6/16} and {9/16,10/16} at most 5.8e-4 false losses per hour, pair {4/16,5/16} at most 0.058 at 4 (measured on the loss scale change before the timing loop and frame sync merges); with the DC estimator shift of the rate plan, pair {4/16,5/16} at 7.9 and 16 reads 0.0065 to 0.084 (0.018 pooled) and 0.0034 to 0.035 (0.0059 pooled) false losses per hour and late rates of 9.6e-5 to 1.9e-4 and 3.2e-5 to 5.4e-5 per dropout, every dropout flagged within 134 symbols, where the reset shift read 0.79 and 21 on seed 3, and pair {5/16,6/16} at 7.9 and 16 at most 8.1e-5 and 9.9e-6 false losses per hour and 7.6e-5 and 1.0e-5 late; the model reads up to 1.04e-3 late on one seed of the first pair (known issue); the figures above 5 input samples per symbol predate the verify floor and the tracking shifts of the rate plan, and hold-hw was not run on this design | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
@@ -257,14 +257,14 @@ The lines of `dv/known_issues.txt` give each item below in full.
   the timing loop and the PLL with the rate (interface specification,
   TIM_TRK and PLL_TRK). At 160 and 288 input samples per symbol every
   cold start run frames within 6,000 symbols (3 seeds a pair at +1% and
-  +100 ppm), and at 160 every pair meets the BER of use case 1, but at 288
-  none does: 231, 318 and 14,336 errors in 200,384 bits with 5 losses of
-  lock on pair {9/16,10/16}, and some cold starts deliver a frame with
-  more than 1% of its bits wrong before the lock settles. The loop gains
-  still fall with the signal share where the shifts cannot follow it, and
-  by a review estimate the 4-bit DC estimator shift no longer keeps the
-  held average long enough above 40 input samples per symbol (loops
-  chapter, sections 4.9 and 4.10).
+  +100 ppm), and at 160 every pair meets the BER of use case 1. At 288
+  the BER runs, measured before the DC estimator shift was widened to 5
+  bits, read 231, 318 and 14,336 errors in 200,384 bits with 5 losses of
+  lock on pair {9/16,10/16}, and were not rerun. With the shift of 18 one
+  of the nine cold starts at 288 still delivers a frame with more than 1%
+  of its bits wrong (loops chapter, sections 4.9 and 4.10). The loop
+  gains still fall with the signal share where the shifts cannot follow
+  it.
 - A retry after a failed first round does not always fit in 6,000
   symbols (fail_first and fail_first_long miss one trial on two pairs
   each), and the reference model frames 189 of 200 on pair {4/16,5/16}
