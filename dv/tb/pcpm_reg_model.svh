@@ -87,7 +87,7 @@ class pcpm_reg_model;
     add("TRELLIS",        PCPM_A_TRELLIS,        PCPM_RW,  PCPM_R_TRELLIS,        32'h0000_077F, 1);
 
     // Direct configuration
-    add("IN_DC",          PCPM_A_IN_DC,          PCPM_RW,  PCPM_R_IN_DC,          32'h0000_010F);
+    add("IN_DC",          PCPM_A_IN_DC,          PCPM_RW,  PCPM_R_IN_DC,          32'h0000_011F);
     add("IN_AGC",         PCPM_A_IN_AGC,         PCPM_RW,  PCPM_R_IN_AGC,         32'h01FF_FFFF);
     add("IN_IMP",         PCPM_A_IN_IMP,         PCPM_RW,  PCPM_R_IN_IMP,         32'h01FF_FFFF);
     add("IN_LOCKOUT",     PCPM_A_IN_LOCKOUT,     PCPM_RW,  PCPM_R_IN_LOCKOUT,     32'h0000_FFFF);
