@@ -526,13 +526,15 @@ given number of bits.
    * - 0x080
      - IN_DC
      - 0x0000_010C
-     - ``[3:0]`` DC estimator shift S, ``[8]`` DC removal enable. Each
+     - ``[4:0]`` DC estimator shift S (20 to 31 act as 19), ``[8]`` DC
+       removal enable. Each
        rail has two estimates of the converter offset, an input mean with
        a time constant of 2^S input samples and a constant-modulus
        estimate with a time constant of 2^(S−1) to 2^S samples (S of 0 to
        4 acting as 5 for it), about 0.81 times 2^S at the reset AGC
        reference, halved for 2^(S−1) samples after the first 256 samples
-       after reset or after DC removal was off. The input mean is removed
+       after reset or after DC removal was off (a lower S written in that
+       time ends it at the next sample). The input mean is removed
        while the two differ by no more than 1/8 of the rms level after
        the gain (signal and noise), and the constant-modulus estimate
        while they differ by more (STATUS.DC_SEL). The input mean follows
@@ -546,8 +548,10 @@ given number of bits.
        before PLL stays in the held estimate for the whole lock.
        Software sets the shift with the rate and writes it before the
        commit of RATE and FARROW_STEP: min(max(12 + round(log2(F_in / 5)),
-       12), 15) for F_in input samples per symbol, so 12 at 5, 13 at 7.9
-       and 14 at 16 (section 3 of the resampler chapter). A write takes
+       12), 19) for F_in input samples per symbol, so 12 at 5, 13 at 7.9,
+       14 at 16, 18 at 288 and 19 at 640, which keeps the input mean's
+       time constant between 580 and 1,160 symbols (section 3 of the
+       resampler chapter). A write takes
        effect at once. A change of the shift does not move the estimates.
        With DC removal off both estimates are 0 from the next input
        sample and the selection is the input mean, held or not, and DC
