@@ -171,13 +171,17 @@ are listed below. No other exception, margin or target is eased.
        two-flop synchronizers (interface specification, section 3), so no
        path from the port is timed.
    * - False path to every clear and preset pin, up to the resize step
-     - The synchronized resets drive about 12,400 flops unbuffered until
-       the resize step buffers them. Their recovery and removal checks
-       would otherwise dominate the floorplan and placement repairs. The
-       exception is taken off by ``syn/pnr/reset_timing.tcl`` before the
-       resize, detailed placement, post-placement repair and clock tree
-       steps, because each of them reloads the floorplan's constraints, so
-       these pins are timed in every routed figure.
+     - The two synchronized resets drive the clear or preset pins of
+       17,412 flops unbuffered until the resize step buffers them, and
+       ``rst_n`` drives the 4 flops of the synchronizer. Every flop with an
+       asynchronous reset is a ``DFFASRHQNx1``, whose unused clear or
+       preset pin is tied high, and the exception matches both pins, so it
+       holds 34,832 pins for 17,416 flops. Their recovery and removal
+       checks would otherwise dominate the floorplan and placement
+       repairs. The exception is taken off by ``syn/pnr/reset_timing.tcl``
+       before the resize, detailed placement, post-placement repair and
+       clock tree steps, because each of them reloads the floorplan's
+       constraints, so these pins are timed in every routed figure.
 
 Results
 =======
