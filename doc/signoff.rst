@@ -186,7 +186,7 @@ are listed below. No other exception, margin or target is eased.
 Results
 =======
 
-The design laid out is the RTL of commit ``fd395f2``, the final RTL of
+The design laid out is the RTL of commit ``7f5d489``, the final RTL of
 this version. The figures of this chapter were taken on it, with the
 settings and constraints above, from one run of ``make pnr`` with
 ``PNR_THREADS=4``, then ``make equiv`` and ``make gate-sim``, and from one
@@ -211,20 +211,20 @@ buffers.
      - Area (um2)
      - Estimated slack (ps)
    * - ``make pnr``, synthesis step, 1739 ps
-     - 297,497
-     - 74,053
-     - 53,610
-     - +10
+     - 301,002
+     - 74,502
+     - 54,151
+     - +19
    * - ``make synth``, 1739 ps
-     - 272,709
-     - 67,505
-     - 49,865
-     - +1
-   * - ``make synth-margin``, 1565 ps
-     - 275,053
-     - 67,505
-     - 50,193
+     - 275,932
+     - 67,925
+     - 50,438
      - +7
+   * - ``make synth-margin``, 1565 ps
+     - 279,999
+     - 67,925
+     - 50,806
+     - +1
 
 Layout
 ------
@@ -240,20 +240,20 @@ with the clear and preset pins timed. The timing results are listed below.
      - ``WC``
      - ``BC``
    * - Setup, worst and total negative slack (ps)
-     - +44.6, 0
-     - +551.3, 0
+     - +44.5, 0
+     - +555.7, 0
    * - Hold, worst and total negative slack (ps)
-     - +73.9, 0
-     - +12.2, 0
+     - +65.8, 0
+     - +4.7, 0
    * - Clock arrival at the register clock pins (ps)
-     - 395.3 to 440.7
-     - 220.4 to 256.2
+     - 370.9 to 422.7
+     - 212.6 to 248.0
    * - Port paths, setup from inputs, to outputs (ps)
-     - +92.5, +280.1
-     - +551.3, +671.9
+     - +99.1, +219.0
+     - +555.7, +648.1
    * - Port paths, hold from inputs, to outputs (ps)
-     - +74.9, +110.1
-     - +26.1, +29.3
+     - +65.8, +129.5
+     - +24.0, +34.2
 
 The size of the layout is listed below.
 
@@ -264,36 +264,38 @@ The size of the layout is listed below.
    * - Result (``make pnr``)
      - Value
    * - Standard cells, macros
-     - 457,136, 3
+     - 463,859, 3
    * - Hold buffers among them, behind inputs, before outputs
-     - 136,849, 17, 7
+     - 135,995, 8, 0
    * - Standard cell area, macro area (um2)
-     - 60,798, 7,125
+     - 61,406, 7,125
    * - Die (um), utilization of the core
-     - 370.4 x 370.4, 50.6%
+     - 372.2 x 372.2, 50.6%
    * - Detailed router violations, unrouted nets
-     - 0, 0 (478,011 nets routed)
+     - 0, 0 (485,013 nets routed)
 
 Every net is routed with no router violation, and setup and hold are met
 at both corners, so ``make pnr`` passes. The worst ``WC`` setup path and
 the worst ``BC`` hold path both end on bit 34 of an adder in a rotator of
-``u_ssp`` (``g_rot[1].u_rot.rot_yc_ab_s3[34]`` and
-``g_rot[0].u_rot.rot_xc_ab_s3[34]``). There a short path and the long
+``u_ssp`` (``g_rot[0].u_rot.rot_yc_ab_s3[34]`` and
+``u_dec.u_rot_early.rot_xc_ab_s3[34]``). There a short path and the long
 carry chain meet at the sum output of the last full adder, so a hold
 buffer there also costs ``WC`` setup (``pnr:hold_setup_conflict``). The
-hold repair after the clock tree left one endpoint of this kind at
--10.8 ps at ``BC``, because setup repair could not win back the slack of
-its buffer. The repair after global routing closed it (+10.9 ps
-estimated), and detailed routing left +12.2 ps.
+hold repair after the clock tree left four endpoints of the rotators
+below zero at ``BC`` (worst -6.4 ps at
+``u_dec.u_rot_on.rot_xc_b_s2[34]``), because setup repair could not win
+back the slack of their buffers. The repair after global routing brought
+every endpoint above zero but not to its 30 ps target (+4.7 ps
+estimated), and detailed routing left +4.7 ps.
 
 Most of the hold buffers are needed by the 50 ps margin itself. Before
-the repair after the clock tree, 29,785 endpoints missed hold (``BC``
-worst -34.8 ps), and that repair inserted 135,021 buffers. The repair
-after global routing inserted 1,828 more. The hold repair stops with an
-error if it reaches its cap of 60% of the cells, and this layout used 30%.
+the repair after the clock tree, 28,080 endpoints missed hold (``BC``
+worst -33.7 ps), and that repair inserted 134,287 buffers. The repair
+after global routing inserted 1,709 more. The hold repair stops with an
+error if it reaches its cap of 60% of the cells, and this layout used 29%.
 
 The stage times of the flow are listed below. They were measured on 4
-threads with the machine shared by other jobs (load average 18 to 21 on
+threads with the machine shared by other jobs (load average 4 to 5 on
 8 cores).
 
 .. list-table::
@@ -303,25 +305,25 @@ threads with the machine shared by other jobs (load average 18 to 21 on
    * - Stage (``make pnr``)
      - Wall time (s)
    * - Synthesis with a stages folder
-     - 152
+     - 84
    * - Netlist read into the flow
-     - 2
+     - 1
    * - Floorplan, macro placement, taps and power grid
-     - 38
+     - 16
    * - Global placement, resizing and detailed placement
-     - 125
+     - 64
    * - Clock tree and hold repair
-     - 141
+     - 96
    * - Global routing and hold repair
-     - 65
+     - 54
    * - Detailed routing
-     - 42
+     - 38
    * - Fill, GDS merge and reports
-     - 68
+     - 58
    * - Flow stages in all, synthesis excluded
-     - 481
+     - 327
    * - ``make pnr`` from start to end
-     - 681
+     - 451
 
 Netlist checks
 ==============
@@ -346,40 +348,40 @@ listed below, with the wall time of each check on one thread.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 4 s
+     - 5 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 12 s
+     - 13 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 3 s
+     - 2 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 34 s
+     - 35 s
    * - ``pcpm_ssp``
      - Equivalent (exit 0)
      - 17 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 36 s
+     - 25 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 5 s
+     - 6 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 8 s
+     - 10 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
      - 4 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 4 s
+     - 2 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
      - 2 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 4 s
+     - 3 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
      - 1 s
@@ -412,10 +414,9 @@ Rerun
 
 The steps below, run from the repository root on an otherwise unchanged
 tree and an empty ``build/`` folder, reproduce every figure of this
-chapter. The wall times were measured on the RTL of ``fd395f2`` with the
-machine shared by other jobs (load average 18 to 21 on 8 cores).
-``make synth`` and ``make synth-margin`` ran beside ``make pnr``, and
-``make equiv`` beside ``make gate-sim``.
+chapter. The wall times were measured on the RTL of ``7f5d489`` with the
+machine shared by other jobs (load average 4 to 5 on 8 cores), one
+command at a time in the order of the table.
 
 .. list-table::
    :header-rows: 1
@@ -425,22 +426,22 @@ machine shared by other jobs (load average 18 to 21 on 8 cores).
      - Wall time
      - Threads
    * - ``make pnr PNR_THREADS=4``
-     - 681 s, of which synthesis 152 s
+     - 451 s, of which synthesis 84 s
      - 4 (synthesis 2)
    * - ``make equiv``
-     - 137 s
+     - 130 s
      - 1, one job at a time
    * - ``make gate-sim``
-     - 38 s
+     - 36 s
      - 1
    * - ``make synth``
-     - 134 s
+     - 73 s
      - 2
    * - ``make synth-margin``
-     - 123 s
+     - 76 s
      - 2
    * - ``make pnr-retime PNR_THREADS=4``
-     - 13 s
+     - 10 s
      - 4
 
 Each step writes its reports under ``build/``. ``make gate-sim`` and

@@ -194,10 +194,10 @@ another run or an earlier design say so.
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 272,709 cells, 67,505 registers, 49,865 um2, layout estimate met at 1739 ps with 1 ps and at 1565 ps with 7 ps to spare, on the RTL of commit fd395f2 | `make synth`, `make synth-margin` |
-| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL of commit fd395f2: WC setup +44.6 ps, WC hold +73.9 ps, BC setup +551.3 ps, BC hold +12.2 ps, no negative total; 457,136 cells (60,798 um2, 50.6% of the core) with 136,849 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets | `make pnr` |
-| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above | `make equiv` |
-| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above: every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
+| Synthesis of the top at the ASAP7 slow corner | 275,932 cells, 67,925 registers, 50,438 um2, layout estimate met at 1739 ps with 7 ps and at 1565 ps with 1 ps to spare, on the RTL of commit 7f5d489 | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL of commit 7f5d489: WC setup +44.5 ps, WC hold +65.8 ps, BC setup +555.7 ps, BC hold +4.7 ps, no negative total; 463,859 cells (61,406 um2, 50.6% of the core) with 135,995 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets | `make pnr` |
+| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above (RTL of commit 7f5d489) | `make equiv` |
+| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above (RTL of commit 7f5d489): every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -290,9 +290,10 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The layout meets the 50 ps hold margin with 136,849 hold buffers, 30%
+- The layout meets the 50 ps hold margin with 135,995 hold buffers, 29%
   of its cells, and the top adder bits in the rotators of `pcpm_ssp` can
-  be padded only after global routing.
+  be padded only after global routing, where the fast corner keeps only
+  +4.7 ps.
 - Pair {9/16,10/16} sits at the edge of the implementation-loss target:
   over seeds 1 to 7 its loss averages about 0.42 dB, with single seeds
   from -0.01 to 1.03 dB.
