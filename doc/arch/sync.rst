@@ -2430,16 +2430,20 @@ A_n, so A_l = A_n whatever L holds. Q follows a change of A_l within 38
 clocks and the loops within another 3.
 
 The cold starts and BER runs at the top ratios of the rate plan are
-listed below, at 1% offset and 100 ppm with the default frame and the
-reset tracking shifts. The cold starts ran the rows ``top_ratio288_idx0``
-to ``_idx2`` and ``top_ratio160_idx2`` of ``dv/tests.list`` (``+TEST=ratio``
-at each pair's float 1e-3 point + 0.4 dB, 9.54, 8.27 and 6.25 dB) with
+listed below, at 1% offset and 100 ppm with the default frame, the reset
+tracking shifts and the DC estimator shift of the rate plan (18 at 288,
+17 at 160). The cold starts ran the rows ``top_ratio288_idx0`` to
+``_idx2`` and ``top_ratio160_idx2`` of ``dv/tests.list`` (``+TEST=ratio``
+at each pair's float 1e-3 point + 0.4 dB, 9.54, 8.27 and 6.25 dB), and
+the last with ``+PAIR=0 +EBN0=9.54`` and ``+PAIR=1 +EBN0=8.27``, with
 ``scripts/run_tests.py --seed`` 1 to 3. A start counts when frame-synced
 data comes within 6,000 symbols, and a wrong frame is a delivered frame
-with 1% of its bits or more in error. The BER run ran ``+TEST=ber
-+BITS=200000 +SEED=1 +PAIR=2 +EBN0=6.18 +SPS=288 +CPS=1152 +CIC=36
-+HB_DECIM``, where use case 1 allows 200 errors, and the row
-``top_ratio288_uc1_idx2`` the first 60,000 bits of the same run.
+with 1% of its bits or more in error. The BER runs ran ``+TEST=ber
++BITS=200000 +SEED=1`` with ``+SPS=288 +CPS=1152 +CIC=36 +HB_DECIM`` or
+``+SPS=160 +CPS=640 +CIC=20 +HB_DECIM`` at the float 1e-3 point + 0.4 dB
+of ``make ber-hw`` (9.53, 8.40 and 6.18 dB), where use case 1 allows 200
+errors. The row ``top_ratio288_uc1_idx2`` takes the first 60,000 bits of
+the run of pair {9/16,10/16} at 288.
 
 .. list-table::
    :header-rows: 1
@@ -2447,35 +2451,39 @@ with 1% of its bits or more in error. The BER run ran ``+TEST=ber
 
    * - Input ratio
      - Pair
-     - Cold starts (first good frame, wrong frames)
+     - Cold starts, seeds 1 to 3 (first good frame, wrong frames)
      - BER run (errors, losses of lock)
    * - 288
      - {4/16,5/16}
-     - 2,658 and 1; 3,171 and 1; 6,242 and 7
-     - not run
+     - 2,658 and 0; 3,171 and 1; 2,658 and 0
+     - 112, 0
    * - 288
      - {5/16,6/16}
-     - 3,170 and 1; 2,658 and 0; 2,658 and 1
-     - not run
+     - 2,658 and 0; 2,658 and 0; 2,658 and 1
+     - 56, 0
    * - 288
      - {9/16,10/16}
-     - 2,658 and 0; 2,658 and 0; 4,706 and 1 (frame LOCK at 3,699)
-     - 312, 0
+     - 2,658 and 0; 2,658 and 0; 4,195 and 1 (frame LOCK at 3,699)
+     - 388, 0
+   * - 160
+     - {4/16,5/16}
+     - 3,170 and 1; 2,659 and 0; 2,658 and 0
+     - 110, 0
+   * - 160
+     - {5/16,6/16}
+     - 2,658 and 0; 2,659 and 0; 2,658 and 0
+     - 58, 0
    * - 160
      - {9/16,10/16}
      - 2,658 and 0; 2,659 and 0; 2,658 and 0
-     - not run
+     - 94, 0
 
-Pair {9/16,10/16} at 288 no longer loses lock: the design with the
-rate-plan shifts read 14,336 errors, 13,920 missing bits and 5 losses of
-lock on the same run, and with the reset shifts 15,791 errors and 8
-losses. Its error count still misses use case 1, and seed 3 of pair
-{4/16,5/16} at 288 gives its first good frame after 6,000 symbols, with
-wrong frames from frame 4 on (Known issues, ``sync:ratio_loop_gain``).
-The runs of pairs {4/16,5/16} and {5/16,6/16} at 288 and of every pair at
-160 were not repeated on this design, and neither were the acquisition
-trials at the reference link, whose values the bound checkers hold equal
-through the scale of one.
+Use case 2 is met on every seed at both ratios, and use case 1 on every
+pair at 160 and on pairs {4/16,5/16} and {5/16,6/16} at 288. Pair
+{9/16,10/16} at 288 no longer loses lock (the design with the rate-plan
+shifts read 14,336 errors, 13,920 missing bits and 5 losses of lock on
+the same run), but its 388 errors still miss use case 1 (Known issues,
+``sync:ratio_loop_gain``).
 
 A dropout in TRACK moves Ā towards the noise magnitude for up to 256
 symbols before it is flagged, by up to 90% of the way when it starts at

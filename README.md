@@ -162,7 +162,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 199 rows pass; 19 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, two early dropouts that relock late (top_relock_early_s3, top_relock_early_s27) and cold starts at 288 input samples per symbol that deliver a wrong frame (top_ratio288_idx0, top_ratio288_idx1) | `make test` |
+| Simulations, unit, model cross-check and top level | 211 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_s27) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -181,8 +181,8 @@ another run or an earlier design say so.
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
-| Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols); at 160 pair {9/16,10/16} only | 11 of 12 frame in time; seed 3 of pair {4/16,5/16} at 288 at symbol 6,242; some starts deliver a frame with more than 1% of its bits wrong (known issues) | `top_ratio*` rows of `make test` with `+SEED` (loops chapter, section 4.9) |
-| BER at 288 on pair {9/16,10/16} at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors); other pairs and 160 not run on this design | 312 errors, no loss of lock (known issue); the row top_ratio288_uc1_idx2 reads 34 in its 60,512 bits | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
+| Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
+| BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols. At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue). Run on the design of commit 12b5c00 | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
@@ -254,16 +254,16 @@ The lines of `dv/known_issues.txt` give each item below in full.
   symbol (model).
 - Above 5 input samples per symbol the verify and lock thresholds are
   scaled to the signal's share of the AGC level, clamped to a floor set by
-  the committed input ratio, and the timing and PLL errors are scaled by
-  a short mean of the signal amplitude, so the tracking shifts keep their
-  reset values at every rate. At 288 input samples per symbol pair
-  {9/16,10/16} holds lock over 200,384 bits but reads 312 errors against
-  the 200 of use case 1, and seed 3 of pair {4/16,5/16} gives its first
-  good frame at symbol 6,242, after the 6,000 of use case 2. Other runs at
-  160 and 288 were not repeated on this design (loops chapter, sections
-  3.4 and 4.9, and known issues). By a review estimate the 4-bit DC
-  estimator shift no longer keeps the held average long enough above 40
-  input samples per symbol (loops chapter, section 4.10).
+  the committed input ratio, the timing and PLL errors are scaled by a
+  short mean of the signal amplitude, so the tracking shifts keep their
+  reset values at every rate, and the 5-bit DC estimator shift keeps the
+  held average near its span in symbols up to 640 input samples per
+  symbol. At 288 input samples per symbol pair {9/16,10/16} holds lock
+  over 200,384 bits but reads 388 errors against the 200 of use case 1,
+  and 4 of 18 cold starts at 160 and 288 deliver one wrong frame before
+  the lock settles (loops chapter, section 4.9, and known issues). The
+  FLL is not scaled, and the held DC estimate keeps 0.25 to 0.50 of a
+  converter offset that has not settled by PLL (known issues).
 - A retry after a failed first round does not always fit in 6,000
   symbols (fail_first and fail_first_long miss one trial on two pairs
   each), and the reference model frames 189 of 200 on pair {4/16,5/16}
