@@ -15,7 +15,7 @@ RTL_LIST     = rtl/pcpm.f
 LINT_UNIT_TOPS =
 export SIM_TEMPLATE SIM_BUILD_TEMPLATE SIM_RANDOM_INIT
 
-.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long hold-hw hold-hw-ratios ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
+.PHONY: all ci lint test elab coverage mutants mutants-draw model ber-model ber-hw ber-hw-long test-ratio hold-hw hold-hw-ratios ber-impair ber-impair-mid ber-impair-long ber-coast analysis ted-periodic acq-trials ebn0 ebn0-range regs formal synth synth-margin clean
 
 all: ci
 
@@ -108,6 +108,10 @@ acq-trials:
 # bits per point, on three seeds
 ber-hw:
 	$(PYTHON) scripts/ber_hw.py --build $(BUILD)/ber --jobs $(JOBS)
+
+# Long BER rows at 288 input samples per symbol; outside make test
+test-ratio:
+	$(PYTHON) scripts/run_tests.py --list dv/tests_ratio.list --build $(BUILD)/test-ratio --jobs $(JOBS)
 
 # The same on seeds 4 to 6, against the same target; outside make test
 ber-hw-long:

@@ -3037,7 +3037,7 @@ the detector flat beyond half a sample.
      - The rate-plan rule is gone and the table was rerun on this design
        with the reset shifts (section 4.9). What it still misses is
        listed there and in the known issues.
-     - ``top_ratio288_idx0`` to ``_idx2``, ``top_ratio288_ber_idx2``
+     - ``top_ratio288_idx0`` to ``_idx2``, ``top_ratio288_uc1_idx2`` (``make test-ratio``)
    * - LG-3
      - The correction is counted in Farrow input samples, so the timing
        gain per symbol goes as 5/F, 1.25 times the reference at F = 4 and

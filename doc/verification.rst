@@ -630,8 +630,9 @@ emulation and the interface rules are listed below.
        (each rise of ``irq`` with only IRQ_STATUS.LOST enabled, and
        CNT_LOSS must agree). ``+BADIN`` keeps one impairment (the
        ``_clip`` row keeps the clipping) and ``+CLEAN`` none
-   * - ``top_ratio288_ber_idx0``, ``top_ratio288_ber_idx1``,
-       ``top_ratio288_ber_idx2`` and their ``_s2`` rows
+   * - ``top_ratio288_ber_idx2`` (``make test``), and
+       ``top_ratio288_ber_idx0``, ``top_ratio288_ber_idx1`` and the ``_s2``
+       rows of all three (``make test-ratio``, outside CI)
      - cold start at 288 input samples per symbol (the rate plan's
        registers read back as in ``top_ratio288_idx0``), +1% of Rs and
        +100 ppm, at the float model's 1e-3 point plus 0.4 dB (9.53, 8.40

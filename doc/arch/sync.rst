@@ -2442,8 +2442,8 @@ with 1% of its bits or more in error. The BER runs ran ``+TEST=ber
 +BITS=200000 +SEED=1`` with ``+SPS=288 +CPS=1152 +CIC=36 +HB_DECIM`` or
 ``+SPS=160 +CPS=640 +CIC=20 +HB_DECIM`` at the float 1e-3 point + 0.4 dB
 of ``make ber-hw`` (9.53, 8.40 and 6.18 dB), where use case 1 allows 200
-errors. The row ``top_ratio288_uc1_idx2`` takes the first 60,000 bits of
-the run of pair {9/16,10/16} at 288.
+errors. The row ``top_ratio288_uc1_idx2`` of ``make test-ratio`` takes
+the first 60,000 bits of the run of pair {9/16,10/16} at 288.
 
 .. list-table::
    :header-rows: 1

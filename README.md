@@ -139,6 +139,7 @@ installs the Python and Debian packages the checks use before running
 | `make analysis` | model analyses of the FLL, phase search, Farrow folding, the trellis-scored acquisition and its clock-error drift, periodic and framed payloads, blanked and clipped bursts, AGC settling and the hold test |
 | `make ber-hw` | top-level BER at the float model's 1e-3 point and 0.4 dB above, per index pair, on seeds 1 to 3, with the loss of lock of every row judged |
 | `make ber-hw-long` | the same on seeds 4 to 6; outside CI |
+| `make test-ratio` | the long BER rows at 288 input samples per symbol (dv/tests_ratio.list); outside CI |
 | `make ber-impair` | top-level BER at the float model's 1e-3 point on seeds 1 to 3, clean and with clipping at the converter's rail, DC offset and impulse bursts, with the losses of lock over all bursts |
 | `make ber-impair-mid`, `make ber-impair-long` | the same at 16 samples per symbol, and over seeds 1 to 24 (at least 480 bursts per pair); outside CI |
 | `make ber-coast` | top-level BER and losses of lock at the float model's 1e-3 point on random frames alternating with long stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33, seeds 1 to 3; outside CI |
@@ -177,7 +178,7 @@ another run or an earlier design say so.
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
 | Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16}: no loss of lock in 3 runs, every class under its line. {5/16,6/16}: 1 loss of lock on seed 3 in fill 0x55, and fill 0x55 of seed 2 above its line. {9/16,10/16}: 1 loss of lock on each seed, at the symbols of the design before (known issues). Run on the design of commit 12b5c00 | `make ber-coast` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 5,245, 4,729 and 3,193 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 39, 40 and 40 of 40 (seed 33 of pair {4/16,5/16} missed, known issue); frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
