@@ -1534,7 +1534,15 @@ symbols, the fill bytes 0x40, 0x10, 0x15 and 0xBF are of this kind. A frame
 whose first bit falls on the lower bit of a symbol reads them as other
 symbols, which step and are released. A 16-bit fill word (period eight
 symbols) can pass with an eighth of its bits stepping, and every such word
-gives the detector at least 13% of its slope. The figures are those of the
+gives the detector at least 13% of its slope. A payload of period four or eight
+whose symbols turn the carrier phase by other than the fill's turn over
+eight symbols reads as the fill at a carrier alias, a whole multiple of
+Rs/128 off (for example 0xE4 on pair {5/16,6/16}, which is the fill at
++Rs/64). It is held back like a payload of period two, and so is the
+fill when the carrier locks at such an alias, because only the sync
+patterns tell the two apart. A lock held back so whose sync checks carry
+bit errors is moved once per acquisition round by the alias that the
+decisions show, which brings the fill to the right frequency. The figures are those of the
 model analysis at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
@@ -1575,6 +1583,11 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
        (0x40 with each byte on four whole symbols)
      - Within 2%
      - Not specified, no frame is delivered until the payload steps
+   * - Period of four or eight symbols that reads as the fill at a carrier
+       alias, such as 0xE4 on pair {5/16,6/16}
+     - Within 2%
+     - Not specified, no frame is delivered until the payload varies
+       without reading as an alias
    * - Any other periodic payload, a 16-bit fill word for example
      - Within 2%
      - Not specified

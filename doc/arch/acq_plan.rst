@@ -1353,7 +1353,10 @@ times as before the step.
 whole multiple of Rs/128, and the timing steps do not move it. The
 controller then takes one frequency step instead of the first step due,
 by the alias it reads from the survivor phase (loops chapter, section
-5.10). The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+5.10). Where the sync patterns decode at the alias within the tolerance,
+frame sync locks but holds the lock back, and the step is taken as soon
+as a check of that lock carried bit errors and a judgement was held back
+by the alias. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
 ``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
 step, entered TRACK at the errors in the table below (one figure per
 TRACK entry), and each matched e = c − V of the decided stream.

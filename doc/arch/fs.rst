@@ -107,6 +107,10 @@ and control inputs are those of the unit interfaces document.
      - in
      - 1
      - Loss of lock. Holds the frame state and suppresses output.
+   * - ``sync_alias_mark``
+     - in
+     - 1
+     - The decided stream reads as a carrier alias (section 5.3)
    * - ``m_axis_tvalid``, ``m_axis_tready``
      - out, in
      - 1, 1
@@ -171,6 +175,11 @@ and control inputs are those of the unit interfaces document.
      - 1
      - Frame search has tested W decoded symbols in TRACK without a match
        (section 5.4)
+   * - ``fs_alias_held``
+     - out
+     - 1
+     - LOCK or FLYWHEEL held back by alias marks, with a sync check of the
+       lock that carried bit errors (section 5.3)
 
 3. Configuration
 ================
@@ -426,6 +435,36 @@ this payload, and the release rule cannot hold back frames of a released
 lock. The bit test is kept, because its bounds on payloads of period
 one and two and on a short varying word stay valid whatever the bit map.
 
+A payload of period four or eight can also read as another payload of
+that period at a carrier alias, a whole multiple of Rs/128 off the
+channel. For pair {5/16,6/16} at an error of +Rs/64 the fill (+1, +3, −1,
+−3) decodes as the byte 0xE4, which varies and steps, while each sync
+pattern decodes with 2 bit errors, within the default tolerance. The
+judgement therefore also reads the alias mark ``sync_alias_mark`` of the
+acquisition controller, which is high while the decided stream holds the
+phase advance of an alias (timing loop, lock and acquisition chapter,
+section 5.10). Two flags keep it. M0 is set by the mark in any clock, and
+at each judgement M1 takes M0 and M0 is cleared. A judgement passes only
+when M0, M1 and the mark are all clear, that is when no mark has come
+since the judgement before the previous one. The mark needs 72 decided
+symbols of a periodic run, and on a relock after a dropout the first
+judgement can come sooner, which is why the interval before is read too.
+SEARCH and ``sync_lost`` leave M0 and M1 as they are, so the marks of the
+lock before are still seen. A payload that reads as an alias at the
+channel's frequency, 0xE4 sent on pair {5/16,6/16} for example, is held
+back in the same way, because the decisions cannot tell the two apart
+and only the sync patterns can. The run ends at each sync pattern, so
+frames with fewer than 160 bits between the end of one pattern and the
+start of the next (F − L < 160) get no mark (Known issues,
+``fs:alias_short_frame``).
+
+Two more flags tell the controller that a held lock is probably at an
+alias. A is set by a judgement that fails on the marks and cleared by a
+judgement that does not. E is set by a sync check in CHECK, LOCK or
+FLYWHEEL that matches with one or more bit errors. Both are cleared in
+SEARCH. ``fs_alias_held`` is high in LOCK and FLYWHEEL while T is clear
+and A and E are set, and the controller then takes a frequency step.
+
 Three counts are kept, N counted bits, V varying bits and S stepping bits
 among them. They and T are updated for every bit taken, as listed below.
 
@@ -436,16 +475,18 @@ among them. They and T are updated for every bit taken, as listed below.
    * - Bit taken
      - Action
    * - Taken in SEARCH, or with ``sync_lost`` high
-     - N = 0, V = 0, S = 0, T = 0
+     - N = 0, V = 0, S = 0, T = 0. In SEARCH also A = 0 and E = 0
    * - P in the payload span
      - N + 1, V + 1 when the bit varies, S + 1 when it steps
    * - P = 0, N >= 128
-     - T = 1 when 4V >= N and 8S >= N, a failed judgement leaves T as it
-       is. Then N = 0, V = 0, S = 0
+     - T = 1 when 4V >= N, 8S >= N and M0, M1 and the mark are clear, a
+       failed judgement leaves T as it is. A = 1 when M0, M1 or the mark
+       is set, and A = 0 otherwise. Then N = 0, V = 0, S = 0, M1 = M0 or
+       the mark, M0 = 0
    * - P = 0, N < 128
      - No change, the next frame adds to the counts
    * - Restart or datapath reset
-     - N = 0, V = 0, S = 0, T = 0
+     - N = 0, V = 0, S = 0, T = 0, M0 = 0, M1 = 0, A = 0, E = 0
 
 The payload is judged at the end of every frame that brings N to 128 or
 more. A span of 128 bits or more (the default frame has 960) is judged

@@ -110,6 +110,11 @@ interfaces document.
      - Frame search has found no sync pattern over its search length, the
        frame state is LOCK or FLYWHEEL, and the PN tester is in sync
        (section 5.8)
+   * - ``fs_alias_held``
+     - in
+     - 1
+     - Frame sync holds a lock back because its payload reads as a carrier
+       alias and a sync check of the lock carried bit errors (section 5.10)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -181,6 +186,11 @@ interfaces document.
      - out
      - 1
      - Lets the FLL of ``pcpm_nco`` steer the frequency
+   * - ``sync_alias_mark``
+     - out
+     - 1
+     - The decided stream of PLL, VERIFY or TRACK reads as a carrier alias
+       (section 5.10)
    * - ``sync_scale_mant``, ``sync_scale_exp``
      - out
      - 9, 2
@@ -3217,29 +3227,54 @@ and moves the timing otherwise.
 
 *Alias measure.* On every ``mf_dec_valid`` the controller keeps the last
 nine survivor phases P(n) of ``mf_dec_phase`` and forms the advance V(n)
-= P(n) − P(n−8) modulo 16. In TRACK a run count, held at zero outside
-TRACK and cleared on every strobe whose V differs from the one before,
-counts the strobes with an unchanged V up to 64. The decided stream has
-period eight exactly when V holds still, so a random payload never
-reaches the count. With the trellis phase tilted as in the trellis
-chapter, the fill at the channel's frequency gives V = c, with c = 6, 2
-and 2 for pairs {4/16,5/16}, {5/16,6/16} and {9/16,10/16} (6(k_a + k_b)
-modulo 16), and a carrier error of e·Rs/128 gives V = c − e, e taken as
-a signed number from −8 to +7. Each time the count reaches 64 the alias
-latch takes e and is set when 1 ≤ \|e\| ≤ 6, and clear otherwise. The
-latch is cleared outside TRACK. A sync pattern clears the run some 20
-strobes before frame search gives up, which is why the latch, not the
-count, decides the step. An error of 7 or 8 lies beyond the traced
-aliases, and +8 cannot be told from −8.
+= P(n) − P(n−8) modulo 16. In PLL, VERIFY and TRACK a run count, held at
+zero in the other states and cleared on every strobe whose V differs from
+the one before, counts the strobes with an unchanged V up to 64. The
+decided stream has period eight exactly when V holds still, so a random
+payload never reaches the count. With the trellis phase tilted as in the
+trellis chapter, the fill at the channel's frequency gives V = c, with c
+= 6, 2 and 2 for pairs {4/16,5/16}, {5/16,6/16} and {9/16,10/16} (6(k_a +
+k_b) modulo 16), and a carrier error of e·Rs/128 gives V = c − e, e taken
+as a signed number from −8 to +7. An alias is near when 1 ≤ \|e\| ≤ 6.
+
+The mark ``sync_alias_mark`` is high while the count stands at 64 and its
+e is near. A sync pattern ends the run, so on a framed link the mark rises
+once per frame, 72 strobes after the pattern, and stays high to the next
+pattern. Frame sync holds back the release of a lock while marks come
+(frame sync chapter, section 5.3).
+
+In TRACK the alias latch takes e in every clock in which the count stands
+at 64, and is set when e is near and cleared otherwise. The latch is
+cleared outside TRACK. A sync pattern clears the run some 20 strobes
+before frame search gives up, which is why the latch, not the count,
+decides the step. The search spans 2% of Rs on either side of zero and
+the channel lies within 2% of it, so a lock lies at most 4% of Rs (5.1
+Rs/128) from the channel and every reachable alias is near. An error of 7
+or 8 is left alone, and +8 cannot be told from −8.
+
+The fill at the channel's frequency and the payload that the fill reads
+as at the alias, sent at the channel's frequency, give the same V, so V
+cannot tell them apart. For pair {5/16,6/16} at e = +2 that payload is
+the byte 0xE4 (+3, +1, −1, −3). Only the sync patterns differ: at the
+alias they decode with bit errors, at the channel's frequency without
+errors at 30 dB Eb/N0.
 
 *Decision.* When a step is due and the latch is set, the step is a
 frequency step, and otherwise a timing step as in section 5.8. A
+frequency step is also due, without ``fs_hunt_long``, when the latch is
+set in TRACK while ``fs_alias_held`` is high, no loss is due and no frame
+lock released for delivery or PN sync has been seen in the round. Such a
+lock matched its sync patterns within the tolerance, its payload reads as
+an alias, and at least one of its checks carried bit errors, which a lock
+at the channel's frequency does not show at 30 dB. A
 frequency step is taken at most once per round and is not counted in k,
 so the two timing steps remain for later TRACKs. The frequency step wins
 over the skip of the second timing step, which is tested only at an
 ``fs_hunt_long`` that takes no frequency step, and a skipped second step
 does not end a frequency step not yet taken. A frame lock or PN sync
-ends both kinds. The flag of the step taken is cleared like k.
+ends the timing steps. A frame lock ends the frequency step only once it
+is released for delivery, and PN sync ends it at once. The flag of the
+step taken is cleared like k.
 
 *Loads.* In the first clock of STEP the controller raises
 ``sync_freq_load`` with ``nco_freq`` − e·2^23 and sets A to the same
@@ -3250,7 +3285,13 @@ holds and the timing does not move. The B of a frequency step is used
 only for this load and the one on leaving STEP, and S keeps the B of the
 first timing step. STEP then lasts 16 ticks, for the carrier phase loop
 to settle on the new word, and goes to PLL as after a timing step, with
-A kept as loaded. The word is formed in one registered stage from
+A kept as loaded. The PLL that follows a frequency step holds the word:
+``sync_freq_hold`` stays high and ``sync_fll_en`` low for the whole PLL
+dwell, so only the phase of the carrier loop moves. Under the wrong index
+phase the trellis at the channel's frequency fits the alias better, and
+with the frequency free the PLL and the FLL walked the NCO back to the
+alias within about 130 symbols, before the resolver could switch the
+hypothesis. VERIFY runs the loops as usual. The word is formed in one registered stage from
 ``nco_freq`` a clock before the decision.
 
 *Hypothesis.* The entry to a frequency step inverts ``sync_hyp_sel``. At
@@ -3263,17 +3304,19 @@ step (section 5.8), because it was summed partly at the alias and would
 switch the hypothesis back. A wrong inversion is corrected by the switch
 of PLL and VERIFY from the reports after it.
 
-*Gate.* The run count uses only decisions of TRACK, and the step needs
-``fs_hunt_long`` like a timing step, so a payload of period eight that
-frames at the right frequency is never moved. A payload of period four
+*Gate.* The latch uses only decisions of TRACK, and the step needs
+``fs_hunt_long`` like a timing step, or a held lock whose checks carried
+bit errors, so a payload of period eight that frames at the right
+frequency without bit errors is never moved. A payload of period four
 or eight whose own turn is not zero, for example (+3, +3, −1, −1), reads
 as an alias at the right frequency. On a link without sync patterns such
 a payload is moved off a right lock once per round, and because the
 decided stream then shows V = c, the move is not undone in that round.
 On a framed link it is moved only when it is held at a false timing
-point, where the frequency step takes the place of the timing step. In
-both cases frame sync has found no pattern, so no wrong byte is
-delivered (Known issues, ``sync:alias_period``).
+point, where the frequency step takes the place of the timing step, or
+when its sync checks carried bit errors. No wrong byte is delivered in
+any of these cases, because a lock whose payload reads as an alias is
+not released (Known issues, ``sync:alias_period``).
 
 6. Reset
 ========
