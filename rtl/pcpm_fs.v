@@ -23,6 +23,7 @@ module pcpm_fs (
     input  wire [ 2:0] sync_state,
     input  wire        sync_out_en,
     input  wire        sync_lost,
+    input  wire        sync_alias_mark,
     output wire        m_axis_tvalid,
     input  wire        m_axis_tready,
     output wire [ 7:0] m_axis_tdata,
@@ -34,6 +35,7 @@ module pcpm_fs (
     output wire        fs_ev_overflow,
     output wire        fs_overflow,
     output wire        fs_frames_held,
+    output wire        fs_alias_held,
     output wire        fs_ev_drop_byte,
     output wire        fs_ev_trunc_frame,
     output wire        fs_ev_frame_done,
@@ -117,6 +119,7 @@ module pcpm_fs (
       .reg_frame_len     (reg_frame_len),
       .restart           (fs_restart),
       .hold              (sync_lost),
+      .alias_mark        (sync_alias_mark),
       .vit_sym_valid     (vit_sym_valid),
       .vit_sym           (vit_sym),
       .frame_state_s7    (fs_state),
@@ -127,6 +130,7 @@ module pcpm_fs (
       .frame_bit_valid_s7(frame_bit_valid_s7),
       .frame_bit_s7      (frame_bit_s7),
       .frame_held_s7     (fs_frames_held),
+      .frame_alias_held_s7(fs_alias_held),
       .frame_len         (frame_len),
       .frame_last_bit    (frame_last_bit)
   );

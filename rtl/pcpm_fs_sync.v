@@ -16,6 +16,7 @@ module pcpm_fs_sync (
     input  wire [15:0] reg_frame_len,
     input  wire        restart,
     input  wire        hold,
+    input  wire        alias_mark,
     input  wire        vit_sym_valid,
     input  wire [ 1:0] vit_sym,
     output reg  [ 1:0] frame_state_s7,
@@ -26,6 +27,7 @@ module pcpm_fs_sync (
     output reg         frame_bit_valid_s7,
     output reg         frame_bit_s7,
     output wire        frame_held_s7,
+    output wire        frame_alias_held_s7,
     output reg  [ 6:0] frame_len,
     output reg  [15:0] frame_last_bit
 );
@@ -348,6 +350,10 @@ module pcpm_fs_sync (
   reg  [    SPAN_W-1:0] frame_vary_count_s7;
   reg  [    SPAN_W-1:0] frame_step_count_s7;
   reg                   frame_timed_s7;
+  reg                   frame_mark_now_s7;
+  reg                   frame_mark_last_s7;
+  reg                   frame_aliased_s7;
+  reg                   frame_inexact_s7;
 
   wire                  frame_blind;
   wire                  frame_in_span;
@@ -381,6 +387,13 @@ module pcpm_fs_sync (
   // no checks are set. A dropout (hold) withdraws the confirmation, as the
   // timing can move the alignment while it lasts.
   assign frame_held_s7 = frame_tracking && !(frame_timed_s7 && frame_confirmed_s7);
+
+  // A payload that reads as a carrier alias is held back while marks come,
+  // back to the judgement before the last, because a relock can judge
+  // before the run behind the mark is full
+  wire frame_marked = frame_mark_now_s7 | frame_mark_last_s7 | alias_mark;
+  assign frame_alias_held_s7 = frame_tracking && !frame_timed_s7 && frame_aliased_s7 &&
+      frame_inexact_s7;
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -511,12 +524,45 @@ module pcpm_fs_sync (
         frame_span_count_s7 <= {SPAN_W{1'b0}};
         frame_vary_count_s7 <= {SPAN_W{1'b0}};
         frame_step_count_s7 <= {SPAN_W{1'b0}};
-        frame_timed_s7      <= frame_timed_s7 | (frame_varied & frame_stepped);
+        frame_timed_s7      <= frame_timed_s7 | (frame_varied & frame_stepped & !frame_marked);
       end else if (frame_in_span) begin
         frame_span_count_s7 <= frame_span_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
         frame_vary_count_s7 <= frame_vary_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_vary_s6};
         frame_step_count_s7 <= frame_step_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_step_s6};
       end
+    end
+  end
+
+  // alias marks and checks with bit errors
+  wire frame_searching = (frame_state_s7 == PCPM_FRM_SEARCH);
+  wire frame_judged = frame_valid_s6 && !frame_blind && frame_judge;
+  wire frame_check_inexact = frame_valid_s6 && !frame_searching && frame_at_check && frame_match &&
+      !frame_exact;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_mark_now_s7  <= 1'b0;
+      frame_mark_last_s7 <= 1'b0;
+      frame_aliased_s7   <= 1'b0;
+      frame_inexact_s7   <= 1'b0;
+    end else if (restart) begin
+      frame_mark_now_s7  <= 1'b0;
+      frame_mark_last_s7 <= 1'b0;
+      frame_aliased_s7   <= 1'b0;
+      frame_inexact_s7   <= 1'b0;
+    end else begin
+      if (frame_judged) begin
+        frame_mark_now_s7  <= 1'b0;
+        frame_mark_last_s7 <= frame_mark_now_s7 | alias_mark;
+      end else if (alias_mark) begin
+        frame_mark_now_s7 <= 1'b1;
+      end
+
+      if (frame_valid_s6 && frame_searching) frame_aliased_s7 <= 1'b0;
+      else if (frame_judged) frame_aliased_s7 <= frame_marked;
+
+      if (frame_valid_s6 && frame_searching) frame_inexact_s7 <= 1'b0;
+      else if (frame_check_inexact) frame_inexact_s7 <= 1'b1;
     end
   end
 

@@ -24,6 +24,7 @@ module pcpm_sync (
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
     input  wire        fs_frame_locked,
+    input  wire        fs_alias_held,
     input  wire        qm_pn_sync,
     input  wire [15:0] reg_coarse_step,
     input  wire [15:0] reg_fine_step,
@@ -92,6 +93,7 @@ module pcpm_sync (
     output wire        sync_freq_load,
     output wire [31:0] sync_freq_word,
     output wire        sync_fll_en,
+    output wire        sync_alias_mark,
     output wire [ 8:0] sync_scale_mant,
     output wire [ 1:0] sync_scale_exp,
     output wire [25:0] sync_timing_corr,
@@ -432,14 +434,18 @@ module pcpm_sync (
   // ==========================================================================
   wire       sync_alias_seen;
   wire [3:0] sync_alias_error;
+  wire       sync_alias_run = (sync_state == PCPM_ACQ_PLL) | (sync_state == PCPM_ACQ_VERIFY)
+                            | (sync_state == PCPM_ACQ_TRACK);
 
   pcpm_sync_alias u_alias (
       .clk           (clk),
       .rst_n         (rst_n),
       .reg_index_pair(reg_index_pair),
-      .alias_run     (sync_state == PCPM_ACQ_TRACK),
+      .alias_run     (sync_alias_run),
+      .alias_track   (sync_state == PCPM_ACQ_TRACK),
       .mf_dec_valid  (mf_dec_valid),
       .mf_dec_phase  (mf_dec_phase),
+      .alias_mark    (sync_alias_mark),
       .alias_seen    (sync_alias_seen),
       .alias_error   (sync_alias_error)
   );
@@ -481,6 +487,7 @@ module pcpm_sync (
       .reg_farrow_step_hi (reg_farrow_step_hi),
       .fs_hunt_long       (fs_hunt_long),
       .fs_frame_locked    (fs_frame_locked),
+      .fs_alias_held      (fs_alias_held),
       .qm_pn_sync         (qm_pn_sync),
       .alias_seen         (sync_alias_seen),
       .alias_error        (sync_alias_error),

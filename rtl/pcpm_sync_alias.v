@@ -9,8 +9,10 @@ module pcpm_sync_alias (
     input  wire       rst_n,
     input  wire [1:0] reg_index_pair,
     input  wire       alias_run,
+    input  wire       alias_track,
     input  wire       mf_dec_valid,
     input  wire [3:0] mf_dec_phase,
+    output reg        alias_mark,
     output reg        alias_seen,
     output reg  [3:0] alias_error
 );
@@ -56,10 +58,12 @@ module pcpm_sync_alias (
   end
 
   // ==========================================================================
-  // Run of an unchanged advance and latched alias
+  // Run of an unchanged advance, mark and latched alias
   // ==========================================================================
-  // The latch keeps the error of the last full run of the TRACK, because a
-  // sync pattern clears the run shortly before frame search gives up.
+  // The run counts from PLL on, so that the mark can hold back a frame
+  // release in VERIFY. The latch keeps the error of the last full run of
+  // the TRACK, because a sync pattern clears the run shortly before frame
+  // search gives up.
   reg [RUN_W-1:0] alias_run_count;
   reg [      3:0] alias_advance_last;
   reg             alias_run_full_s1;
@@ -76,6 +80,7 @@ module pcpm_sync_alias (
       alias_advance_last <= 4'd0;
       alias_run_full_s1  <= 1'b0;
       alias_error_s1     <= 4'd0;
+      alias_mark         <= 1'b0;
       alias_seen         <= 1'b0;
       alias_error        <= 4'd0;
     end else begin
@@ -90,7 +95,9 @@ module pcpm_sync_alias (
       alias_run_full_s1 <= alias_run & (alias_run_count == RUN_FULL);
       alias_error_s1    <= alias_fill_advance - alias_advance_last;
 
-      if (!alias_run) begin
+      alias_mark <= alias_run_full_s1 & alias_error_near;
+
+      if (!alias_track) begin
         alias_seen  <= 1'b0;
         alias_error <= 4'd0;
       end else if (alias_run_full_s1) begin

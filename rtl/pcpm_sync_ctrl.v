@@ -38,6 +38,7 @@ module pcpm_sync_ctrl (
     input  wire [23:0] reg_farrow_step_hi,
     input  wire        fs_hunt_long,
     input  wire        fs_frame_locked,
+    input  wire        fs_alias_held,
     input  wire        qm_pn_sync,
     input  wire        alias_seen,
     input  wire [ 3:0] alias_error,
@@ -230,9 +231,12 @@ module pcpm_sync_ctrl (
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
   // A carrier alias takes a frequency step first, once per round. A skipped
-  // second timing step does not end it, a lock that framed does.
-  wire ctrl_freq_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_data_seen
-                     & ~ctrl_freq_stepped & alias_seen;
+  // second timing step does not end it, a lock that framed does, unless
+  // frame sync holds it back on the alias with bit errors in its checks.
+  wire ctrl_freq_hunt = fs_hunt_long & ~ctrl_data_locked & ~ctrl_data_seen;
+  wire ctrl_freq_held = fs_alias_held & ~qm_pn_sync;
+  wire ctrl_freq_due = reg_step_enable & (ctrl_freq_hunt | ctrl_freq_held) & ~ctrl_freq_stepped
+                     & alias_seen;
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near & ~ctrl_freq_due;
 
@@ -715,7 +719,8 @@ module pcpm_sync_ctrl (
   wire ctrl_next_pll = ctrl_state_next == PCPM_ACQ_PLL;
   wire ctrl_next_pll_keep = ctrl_next_pll & (ctrl_state == PCPM_ACQ_PLL) & ~ctrl_change;
   wire ctrl_next_fine = ctrl_state_next == PCPM_ACQ_FINE;
-  wire ctrl_fll_pll = ctrl_next_pll_keep & (ctrl_fll_on | (ctrl_tick & (ctrl_count_inc >= reg_fll_settle)));
+  wire ctrl_fll_pll = ctrl_next_pll_keep & ~ctrl_step_freq
+                    & (ctrl_fll_on | (ctrl_tick & (ctrl_count_inc >= reg_fll_settle)));
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
@@ -760,7 +765,9 @@ module pcpm_sync_ctrl (
       sync_dc_freeze <= ctrl_next_loops;
       sync_pll_en <= ctrl_next_loops;
       sync_gear <= ctrl_next_track;
-      sync_freq_hold <= ctrl_next_lost | ctrl_next_step;
+      // The PLL after a frequency step holds the stepped word, because under
+      // the wrong index phase both loops walk back to the alias
+      sync_freq_hold <= ctrl_next_lost | ctrl_next_step | (ctrl_next_pll & ctrl_step_freq);
       sync_loop_clear <= ctrl_enter_idle | ctrl_enter_search;
       sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop
                        | ctrl_leave_fine | ctrl_hyp_switch | ctrl_leave_step;

@@ -275,6 +275,8 @@ module pcpm_top #(
   // pcpm_fs
   wire [PCPM_FRM_W-1:0]      fs_state;
   wire                       fs_hunt_long;
+  wire                       fs_alias_held;
+  wire                       sync_alias_mark;
   wire                       fs_ev_frame_lock;
   wire                       fs_ev_frame_loss;
   wire                       fs_ev_overflow;
@@ -627,6 +629,7 @@ module pcpm_top #(
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long      (fs_hunt_long),
       .fs_frame_locked   (fs_state[1]),
+      .fs_alias_held     (fs_alias_held),
       .qm_pn_sync        (qm_pn_sync),
       .reg_coarse_step   (reg_coarse_step),
       .reg_fine_step     (reg_fine_step),
@@ -690,6 +693,7 @@ module pcpm_top #(
       .sync_freq_load    (sync_freq_load),
       .sync_freq_word    (sync_freq_word),
       .sync_fll_en       (sync_fll_en),
+      .sync_alias_mark   (sync_alias_mark),
       .sync_scale_mant   (sync_scale_mant),
       .sync_scale_exp    (sync_scale_exp),
       .sync_timing_corr  (sync_timing_corr),
@@ -727,6 +731,7 @@ module pcpm_top #(
       .sync_state        (sync_state),
       .sync_out_en       (sync_out_en),
       .sync_lost         (sync_lost),
+      .sync_alias_mark   (sync_alias_mark),
       .m_axis_tvalid     (m_axis_tvalid),
       .m_axis_tready     (m_axis_tready),
       .m_axis_tdata      (m_axis_tdata),
@@ -738,6 +743,7 @@ module pcpm_top #(
       .fs_ev_overflow    (fs_ev_overflow),
       .fs_overflow       (fs_overflow),
       .fs_frames_held    (fs_frames_held),
+      .fs_alias_held     (fs_alias_held),
       .fs_ev_drop_byte   (fs_ev_drop_byte),
       .fs_ev_trunc_frame (fs_ev_trunc_frame),
       .fs_ev_frame_done  (fs_ev_frame_done),

@@ -22,7 +22,8 @@ module pcpm_sync_chk (
     input logic [25:0] sync_timing_corr,
     input logic [31:0] sync_timing_int,
     input logic        reg_step_enable,
-    input logic        fs_hunt_long
+    input logic        fs_hunt_long,
+    input logic        fs_alias_held
 );
 
   localparam logic [2:0] IDLE = 3'd0;
@@ -40,20 +41,41 @@ module pcpm_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sync_out_en == (sync_state == TRACK))
   else $error("output enable outside TRACK");
 
+  // The PLL after a frequency step holds the frequency. A frequency step
+  // loads the NCO in its first clock.
+  logic       step_was_freq;
+  logic       pll_after_freq;
+  logic [2:0] state_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_was_freq  <= 1'b0;
+      pll_after_freq <= 1'b0;
+      state_last     <= IDLE;
+    end else begin
+      state_last <= sync_state;
+      if (sync_state == STEP && state_last != STEP) step_was_freq <= sync_freq_load;
+      if (sync_state == STEP) pll_after_freq <= step_was_freq;
+      else if (sync_state != PLL) pll_after_freq <= 1'b0;
+    end
+  end
+
   a_lost :
   assert property (
     @(posedge clk) disable iff (!rst_n)
       sync_lost == (sync_state == LOST)
-      && sync_freq_hold == (sync_state == LOST || sync_state == STEP))
-  else $error("loss flag outside LOST or frequency hold outside LOST and STEP");
+      && sync_freq_hold == (sync_state == LOST || sync_state == STEP
+                            || (sync_state == PLL && pll_after_freq)))
+  else $error("loss flag outside LOST, or frequency hold outside LOST, STEP and the PLL after a frequency step");
 
   // Timing step
   a_step_entry :
   assert property (
     @(posedge clk) disable iff (!rst_n)
       sync_state == STEP && $past(sync_state) != STEP
-      |-> $past(sync_state) == TRACK && $past(reg_step_enable) && $past(fs_hunt_long))
-  else $error("STEP entered other than from TRACK with the step enabled and no pattern found");
+      |-> $past(sync_state) == TRACK && $past(reg_step_enable)
+          && ($past(fs_hunt_long) || ($past(fs_alias_held) && sync_freq_load)))
+  else $error("STEP entered other than from TRACK with the step enabled and no pattern found or an aliased lock");
 
   a_step_exit :
   assert property (

@@ -34,6 +34,7 @@ module tb_x_fs;
   logic [ 2:0] sync_state = 3'd5;  // TRACK: the acquisition does not search
   logic        sync_out_en = 1'b0;
   logic        sync_lost = 1'b0;
+  logic        sync_alias_mark = 1'b0;
   logic        m_axis_tready = 1'b0;
 
   logic        m_axis_tvalid;
@@ -46,6 +47,7 @@ module tb_x_fs;
   logic        fs_ev_overflow;
   logic        fs_overflow;
   logic        fs_frames_held;
+  logic        fs_alias_held;
   logic        fs_ev_drop_byte;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;

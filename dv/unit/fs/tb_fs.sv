@@ -38,6 +38,7 @@ module tb_fs;
   logic        fs_ev_overflow;
   logic        fs_overflow;
   logic        fs_frames_held;
+  logic        fs_alias_held;
   logic        fs_ev_drop_byte;
   logic        fs_ev_trunc_frame;
   logic        fs_ev_frame_done;
@@ -75,6 +76,7 @@ module tb_fs;
       .sync_state       (sync_state),
       .sync_out_en      (sync_out_en),
       .sync_lost        (sync_lost),
+      .sync_alias_mark  (1'b0),
       .m_axis_tvalid    (m_axis_tvalid),
       .m_axis_tready    (m_axis_tready),
       .m_axis_tdata     (m_axis_tdata),
@@ -86,6 +88,7 @@ module tb_fs;
       .fs_ev_overflow   (fs_ev_overflow),
       .fs_overflow      (fs_overflow),
       .fs_frames_held   (fs_frames_held),
+      .fs_alias_held    (fs_alias_held),
       .fs_ev_drop_byte  (fs_ev_drop_byte),
       .fs_ev_trunc_frame(fs_ev_trunc_frame),
       .fs_ev_frame_done (fs_ev_frame_done),

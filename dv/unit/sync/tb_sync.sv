@@ -88,6 +88,7 @@ module tb_sync;
   logic [31:0] reg_farrow_step = 32'h5000_0000;
   logic        fs_hunt_long = 1'b0;
   logic        fs_frame_locked = 1'b0;
+  logic        fs_alias_held = 1'b0;
 
   // ==========================================================================
   // DUT
@@ -134,6 +135,7 @@ module tb_sync;
   wire         sync_freq_load;
   wire  [31:0] sync_freq_word;
   wire         sync_fll_en;
+  wire         sync_alias_mark;
   wire [ 8:0]  sync_scale_mant;
   wire [ 1:0]  sync_scale_exp;
   wire  [25:0] sync_timing_corr;
@@ -189,6 +191,7 @@ module tb_sync;
       .reg_farrow_step_hi(reg_farrow_step[31:8]),
       .fs_hunt_long     (fs_hunt_long),
       .fs_frame_locked  (fs_frame_locked),
+      .fs_alias_held    (fs_alias_held),
       .qm_pn_sync       (1'b0),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_dec_pair     (ssp_dec_pair),
@@ -231,6 +234,7 @@ module tb_sync;
       .sync_freq_load   (sync_freq_load),
       .sync_freq_word   (sync_freq_word),
       .sync_fll_en      (sync_fll_en),
+      .sync_alias_mark  (sync_alias_mark),
       .sync_scale_mant  (sync_scale_mant),
       .sync_scale_exp   (sync_scale_exp),
       .sync_timing_corr (sync_timing_corr),
@@ -1066,12 +1070,19 @@ module tb_sync;
   int         ev_lost_count = 0;
   int         clear_count = 0;
   logic [2:0] last_state = IDLE;
+  logic       step_was_freq = 1'b0;
+  logic       pll_after_freq = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_state <= IDLE;
+      last_state     <= IDLE;
+      step_was_freq  <= 1'b0;
+      pll_after_freq <= 1'b0;
     end else begin
       last_state <= sync_state;
+      if (sync_state == STEP && last_state != STEP) step_was_freq <= sync_freq_load;
+      if (sync_state == STEP) pll_after_freq <= step_was_freq;
+      else if (sync_state != PLL) pll_after_freq <= 1'b0;
       if (sync_state != last_state) begin
         state_log.push_back(sync_state);
         tick_log.push_back(tick_count);
@@ -1094,7 +1105,9 @@ module tb_sync;
       if (!sync_fll_en && (sync_state == VERIFY || sync_state == LOST)) note_error("fll_en low");
       if (sync_pll_en != (sync_state >= PLL)) note_error("pll_en");
       if (sync_dc_freeze != (sync_state >= PLL)) note_error("dc_freeze");
-      if (sync_freq_hold != (sync_state == LOST || sync_state == STEP)) note_error("freq_hold");
+      if (sync_freq_hold != (sync_state == LOST || sync_state == STEP || (sync_state == PLL && pll_after_freq)))
+        note_error("freq_hold");
+      if (sync_fll_en && sync_state == PLL && pll_after_freq) note_error("fll_en in the PLL after a frequency step");
       if (sync_out_en != (sync_state == TRACK)) note_error("out_en");
       if (sync_gear != (sync_state == TRACK)) note_error("gear");
     end
@@ -1520,6 +1533,65 @@ module tb_sync;
     search_hyp = 1'b0;
     stop();
     finish_case("freq_step");
+  endtask
+
+  // A frame lock held back on the alias takes the frequency step without a
+  // failed frame search, and the PLL after it holds the word
+  task automatic case_freq_step_held();
+    longint word;
+    true_phase = 3;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    slips      = 0;
+    signal_on  = 1'b1;
+    reg_index_pair  = 2'd0;
+    reg_step_enable = 1'b1;
+    fs_hunt_long    = 1'b0;
+    step_count_model = 0;
+    alias_advance = 4;
+    alias_on      = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_symbols(100);
+
+    // A frame lock that is not held back ends nothing and steps nothing
+    fs_frame_locked = 1'b1;
+    wait_symbols(20);
+    if (sync_state != TRACK) note_error("TRACK left on a frame lock");
+
+    clear_log();
+    while (symbol_clock != 12) @(negedge clk);
+    word = longint'($signed(nco_freq)) - 2 * (longint'(1) << 23);
+    fs_alias_held = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    if (sync_state != STEP) note_error("STEP not entered one clock after the held lock");
+    if (load_log.size() != 1) note_error($sformatf("%0d frequency loads at the held-lock step", load_log.size()));
+    else if ($signed(load_log[0]) != word)
+      note_error($sformatf("held-lock step word %0d, expected %0d", $signed(load_log[0]), word));
+    fs_alias_held   = 1'b0;
+    fs_frame_locked = 1'b0;
+    true_hyp   = ~true_hyp;
+    search_hyp = true_hyp;
+    wait_state(PLL, 20);
+    wait_state(VERIFY, reg_pll_dwell + 20);
+    expect_walk('{STEP, PLL, VERIFY}, '{16, -1, -1});
+
+    // Once per round: a second held lock in the same round does not step
+    wait_state(TRACK, 2 * reg_verify_win + 40);
+    wait_symbols(100);
+    fs_frame_locked = 1'b1;
+    fs_alias_held   = 1'b1;
+    wait_symbols(20);
+    if (sync_state != TRACK) note_error("a second frequency step in the round");
+    fs_alias_held   = 1'b0;
+    fs_frame_locked = 1'b0;
+    alias_on   = 1'b0;
+    true_hyp   = 1'b0;
+    search_hyp = 1'b0;
+    stop();
+    finish_case("freq_step_held");
   endtask
 
   // A dropout whose every symbol carries a blank mark moves no loop and
@@ -2607,6 +2679,7 @@ module tb_sync;
     case_lost_and_back();
     case_timing_step();
     case_freq_step();
+    case_freq_step_held();
     case_blank_hold();
     case_track_resolver_firm();
     case_verify_statistics();
