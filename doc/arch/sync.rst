@@ -3262,9 +3262,8 @@ errors at 30 dB Eb/N0.
 *Decision.* When a step is due and the latch is set, the step is a
 frequency step, and otherwise a timing step as in section 5.8. A
 frequency step is also due, without ``fs_hunt_long``, when the latch is
-set in TRACK while ``fs_alias_held`` is high, no loss is due and no frame
-lock released for delivery or PN sync has been seen in the round. Such a
-lock matched its sync patterns within the tolerance, its payload reads as
+set in TRACK while ``fs_alias_held`` is high, ``qm_pn_sync`` is low and
+no loss is due. Such a lock matched its sync patterns within the tolerance, its payload reads as
 an alias, and at least one of its checks carried bit errors, which a lock
 at the channel's frequency does not show at 30 dB. A
 frequency step is taken at most once per round and is not counted in k,
@@ -3272,9 +3271,9 @@ so the two timing steps remain for later TRACKs. The frequency step wins
 over the skip of the second timing step, which is tested only at an
 ``fs_hunt_long`` that takes no frequency step, and a skipped second step
 does not end a frequency step not yet taken. A frame lock or PN sync
-ends the timing steps. A frame lock ends the frequency step only once it
-is released for delivery, and PN sync ends it at once. The flag of the
-step taken is cleared like k.
+ends the timing steps and the frequency step due on ``fs_hunt_long``, but
+not the one due on ``fs_alias_held``. The flag of the step taken is
+cleared like k.
 
 *Loads.* In the first clock of STEP the controller raises
 ``sync_freq_load`` with ``nco_freq`` − e·2^23 and sets A to the same
