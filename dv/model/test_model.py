@@ -337,6 +337,25 @@ def fs_lock_and_bytes():
 
 
 @test
+def fs_alias_mark_holds():
+    rng = np.random.default_rng(36)
+    cfg = fs.config_from_registers()
+    bits, payloads = stimulus.framed_bits(cfg, 10, rng, sync_errors={3: [0]}, lead=101)
+    symbols = stimulus.bits_to_symbols(bits, cfg)
+    count = len(symbols)
+    model = run_fs(cfg, symbols, alias_mark=[True] * count)
+    check(not model.output, "no byte out while every symbol is marked")
+    check(model.alias_held(), "held lock with an inexact check read as aliased")
+    # Marks up to frame 5: two clean judgements are needed before the release
+    until = (101 + 5 * cfg.frame_bits) // 2
+    model = run_fs(cfg, symbols, alias_mark=[i < until for i in range(count)])
+    frames, _ = fs.frames_from_output(model.output)
+    numbers = frame_numbers(frames, payloads)
+    check(numbers and numbers[0] == 7, f"first frame after the marks {numbers[:1]}, 7 expected")
+    check(not model.alias_held(), "released lock not held")
+
+
+@test
 def fs_flywheel_and_loss():
     rng = np.random.default_rng(31)
     cfg = fs.config_from_registers(sync_cfg=0x01000220)      # checks 0, flywheel 1

@@ -88,6 +88,10 @@ class FrameSync:
     stepping: int = 0              # of which belong to a symbol that steps
     symbols: tuple = (0, 0)        # the last two decided symbols, older first
     timed: bool = False            # lock released for delivery by a passing judgement
+    mark_now: bool = False         # alias mark since the last judgement
+    mark_last: bool = False        # alias mark in the interval before it
+    aliased: bool = False          # the last judgement was held back by marks
+    inexact: bool = False          # a check of this lock matched with bit errors
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -169,12 +173,16 @@ class FrameSync:
     def frames_held(self):
         return self.state in (LOCK, FLYWHEEL) and not (self.timed and self.aligned)
 
+    def alias_held(self):
+        return (self.state in (LOCK, FLYWHEEL) and not self.timed and self.aliased
+                and self.inexact)
+
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
             self.counters.frame_loss += 1
         self.state = SEARCH
 
-    def sync_bit(self, bit, lost, gate, steps=False):
+    def sync_bit(self, bit, lost, gate, steps=False, mark=False):
         cfg = self.cfg
         length = cfg.length
         n = len(self.bits)
@@ -191,6 +199,10 @@ class FrameSync:
         in_span = length + SPAN_HEAD <= self.position <= cfg.frame_bits - 1 - SPAN_TAIL
         varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
         timed = self.timed
+        searching = self.state == SEARCH
+        checked = not lost and not searching and self.position == length - 1
+        if checked and match and distance != 0:
+            self.inexact = True
 
         if lost:
             self.aligned = False
@@ -243,21 +255,34 @@ class FrameSync:
         # The first judgement with a quarter of the payload varying and an
         # eighth stepping releases the lock; a failed one leaves the release
         # as it is
+        # A judgement passes only without alias marks back to the judgement
+        # before the last
+        if searching:
+            self.aliased = False
+            self.inexact = False
         if blind:
             self.counted = 0
             self.varying = 0
             self.stepping = 0
             self.timed = False
+            self.mark_now = self.mark_now or mark
         elif judge:
+            marked = self.mark_now or self.mark_last or mark
             self.timed = self.timed or (4 * self.varying >= self.counted
-                                        and 8 * self.stepping >= self.counted)
+                                        and 8 * self.stepping >= self.counted
+                                        and not marked)
+            self.aliased = marked
+            self.mark_last = self.mark_now or mark
+            self.mark_now = mark
             self.counted = 0
             self.varying = 0
             self.stepping = 0
-        elif in_span:
-            self.counted += 1
-            self.varying += int(varies)
-            self.stepping += int(steps)
+        else:
+            self.mark_now = self.mark_now or mark
+            if in_span:
+                self.counted += 1
+                self.varying += int(varies)
+                self.stepping += int(steps)
         self.trace.append((n, self.state, self.position, distance if valid else -1))
 
         # An accepted frame takes its first L bits at once, so its bytes
@@ -288,9 +313,14 @@ class FrameSync:
         self.varying = 0
         self.stepping = 0
         self.timed = False
+        self.mark_now = False
+        self.mark_last = False
+        self.aliased = False
+        self.inexact = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
-             commit_frame=False, restart=False, ready=True, soft_reset=False):
+             commit_frame=False, restart=False, ready=True, soft_reset=False,
+             alias_mark=False):
         if ready:
             self.fifo_count = 0
         if soft_reset:
@@ -304,8 +334,8 @@ class FrameSync:
         dibit = (self.cfg.bit_map >> (2 * symbol)) & 3
         steps = abs(symbol - self.symbols[0]) >= STEP_MIN
         self.symbols = (self.symbols[1], symbol)
-        self.sync_bit(dibit >> 1, lost, gate, steps)
-        self.sync_bit(dibit & 1, lost, gate, steps)
+        self.sync_bit(dibit >> 1, lost, gate, steps, alias_mark)
+        self.sync_bit(dibit & 1, lost, gate, steps, alias_mark)
 
 
 def frames_from_output(output):
