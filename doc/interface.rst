@@ -1536,14 +1536,18 @@ symbols, which step and are released. A 16-bit fill word (period eight
 symbols) can pass with an eighth of its bits stepping, and every such word
 gives the detector at least 13% of its slope. A payload of period four or eight
 whose symbols turn the carrier phase by other than the fill's turn over
-eight symbols reads as the fill at a carrier alias, a whole multiple of
-Rs/128 off (for example 0xE4 on pair {5/16,6/16}, which is the fill at
-+Rs/64). It is held back like a payload of period two, and so is the
-fill when the carrier locks at such an alias, because only the sync
-patterns tell the two apart. A lock held back so whose sync checks carry
-bit errors is moved once per acquisition round by the alias that the
-decisions show, which brings the fill to the right frequency. The figures are those of the
-model analysis at the end of this section.
+eight symbols reads, to the decisions, like the fill at a carrier alias a
+whole multiple of Rs/128 off (the fill at +Rs/64 on pair {5/16,6/16}
+decodes as 0xE4 or 0xB1, and the sign of the alias depends on the
+alignment of the payload to the index phase). Such a payload is held back
+like a payload of period two, and so is the fill when the carrier locks
+at such an alias, because only the sync patterns tell the two apart. A
+payload that repeats every eight symbols is, in addition, released only
+after a sync pattern has decoded without error. A lock held back at an
+alias whose last sync match carried bit errors is moved once per
+acquisition round by the alias that the decisions show, which brings the
+fill to the right frequency. The figures are those of the model analysis
+at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
 payload span holds F - L - 32 bits, at least 8 bits by the rule of section

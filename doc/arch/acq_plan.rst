@@ -1354,9 +1354,15 @@ whole multiple of Rs/128, and the timing steps do not move it. The
 controller then takes one frequency step instead of the first step due,
 by the alias it reads from the survivor phase (loops chapter, section
 5.10). Where the sync patterns decode at the alias within the tolerance,
-frame sync locks but holds the lock back, and the step is taken as soon
-as a check of that lock carried bit errors and a judgement was held back
-by the alias. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+frame sync locks but holds the lock back, and the step is taken at the
+first payload judgement after the SEARCH match, which the alias holds
+back, when the last match carried bit errors. With frame search starting
+at P + 192 the first whole pattern ends by P + 719 and its judgement
+comes by P + 1,216, 144 symbols after the P + 1,072 at which W would
+have run out. A lock held only by the alias then frames within 2,474
+symbols of its entry to TRACK, and an alias alone in a retry round by
+5,388, or 5,644 with a restart, within the 6,000 symbols of the
+requirements but not within 4,594. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
 ``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
 step, entered TRACK at the errors in the table below (one figure per
 TRACK entry), and each matched e = c − V of the decided stream.

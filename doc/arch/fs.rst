@@ -178,8 +178,8 @@ and control inputs are those of the unit interfaces document.
    * - ``fs_alias_held``
      - out
      - 1
-     - LOCK or FLYWHEEL held back by alias marks, with a sync check of the
-       lock that carried bit errors (section 5.3)
+     - CHECK, LOCK or FLYWHEEL held back by alias marks, with bit errors in
+       the last sync match (section 5.3)
 
 3. Configuration
 ================
@@ -439,31 +439,52 @@ A payload of period four or eight can also read as another payload of
 that period at a carrier alias, a whole multiple of Rs/128 off the
 channel. For pair {5/16,6/16} at an error of +Rs/64 the fill (+1, +3, −1,
 −3) decodes as the byte 0xE4, which varies and steps, while each sync
-pattern decodes with 2 bit errors, within the default tolerance. The
-judgement therefore also reads the alias mark ``sync_alias_mark`` of the
-acquisition controller, which is high while the decided stream holds the
-phase advance of an alias (timing loop, lock and acquisition chapter,
-section 5.10). Two flags keep it. M0 is set by the mark in any clock, and
-at each judgement M1 takes M0 and M0 is cleared. A judgement passes only
-when M0, M1 and the mark are all clear, that is when no mark has come
-since the judgement before the previous one. The mark needs 72 decided
-symbols of a periodic run, and on a relock after a dropout the first
-judgement can come sooner, which is why the interval before is read too.
-SEARCH and ``sync_lost`` leave M0 and M1 as they are, so the marks of the
-lock before are still seen. A payload that reads as an alias at the
+pattern decodes with 2 bit errors, within the default tolerance. Two
+tests hold such a lock back.
+
+The first reads the alias mark ``sync_alias_mark`` of the acquisition
+controller, which is high while the decided stream holds the phase
+advance of an alias (timing loop, lock and acquisition chapter, section
+5.10). Two flags keep it. M0 is set by the mark in any clock, and at each
+judgement M1 takes M0 and M0 is cleared. A judgement passes only when M0,
+M1 and the mark are all clear, that is when no mark has come since the
+judgement before the previous one. The mark needs 72 decided symbols of a
+periodic run, and on a relock after a dropout the first judgement can
+come sooner, which is why the interval before is read too. SEARCH and
+``sync_lost`` leave M0 and M1 as they are, so the marks of the lock before
+a dropout are still seen. A payload that reads as an alias at the
 channel's frequency, 0xE4 sent on pair {5/16,6/16} for example, is held
-back in the same way, because the decisions cannot tell the two apart
-and only the sync patterns can. The run ends at each sync pattern, so
-frames with fewer than 160 bits between the end of one pattern and the
-start of the next (F − L < 160) get no mark (Known issues,
-``fs:alias_short_frame``).
+back in the same way, because the decisions cannot tell the two apart.
+
+The second needs no mark and also covers frames too short for one (F − L
+< 160, where a sync pattern ends every run before it is full). A payload
+repeats when every counted bit from 36 bits after the pattern on equals
+the bit 16 bits (eight symbols) earlier, both of them in the span. Q is
+set by an exact sync match, the SEARCH match or a check in CHECK, LOCK or
+FLYWHEEL, and R by a counted bit that differs from its reference. Both
+are cleared at each judgement and while the bits are blind. A judgement
+passes only when R or Q is set, so a repeating payload is released only
+on a lock whose patterns have decoded without error since the judgement
+before. At the channel's frequency at 30 dB every pattern is exact. At an
+alias the patterns decode with bit errors (2 of 32 in the case above),
+so a right lock that a frequency step moves to an alias, where it reads
+as the fill and shows no mark, is held back by this test. A span without any compared bit (F − L < 49) counts as
+repeating.
 
 Two more flags tell the controller that a held lock is probably at an
 alias. A is set by a judgement that fails on the marks and cleared by a
-judgement that does not. E is set by a sync check in CHECK, LOCK or
-FLYWHEEL that matches with one or more bit errors. Both are cleared in
-SEARCH. ``fs_alias_held`` is high in LOCK and FLYWHEEL while T is clear
-and A and E are set, and the controller then takes a frequency step.
+judgement that does not, and by any bit taken in SEARCH without a match.
+E is set by a sync match with one or more bit errors, the SEARCH match
+included, and cleared by an exact match, by a bit taken in SEARCH without
+a match and by ``sync_lost``, so it reflects the last match of the lock.
+``fs_alias_held`` is high in CHECK, LOCK and FLYWHEEL while T is clear and
+A and E are set, and the controller then takes a frequency step.
+
+The restart of frame search (a restart of the decoded stream, a frame or
+trellis commit, and the acquisition hold of SEARCH, FINE and STEP up to
+the 192nd decoded symbol after them) clears M0, M1, Q, R, A and E with
+the counts, so the marks of a lock before a frequency step do not hold
+back the lock after it.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
 among them. They and T are updated for every bit taken, as listed below.
@@ -475,18 +496,21 @@ among them. They and T are updated for every bit taken, as listed below.
    * - Bit taken
      - Action
    * - Taken in SEARCH, or with ``sync_lost`` high
-     - N = 0, V = 0, S = 0, T = 0. In SEARCH also A = 0 and E = 0
+     - N = 0, V = 0, S = 0, T = 0, Q = 0 (unless the bit is an exact
+       match), R = 0. In SEARCH without a match also A = 0 and E = 0
    * - P in the payload span
-     - N + 1, V + 1 when the bit varies, S + 1 when it steps
+     - N + 1, V + 1 when the bit varies, S + 1 when it steps, R = 1 when
+       P >= L+36 and the bit differs from the bit 16 earlier
    * - P = 0, N >= 128
-     - T = 1 when 4V >= N, 8S >= N and M0, M1 and the mark are clear, a
-       failed judgement leaves T as it is. A = 1 when M0, M1 or the mark
-       is set, and A = 0 otherwise. Then N = 0, V = 0, S = 0, M1 = M0 or
-       the mark, M0 = 0
+     - T = 1 when 4V >= N, 8S >= N, M0, M1 and the mark are clear, and
+       Q or R is set. A failed judgement leaves T as it is. A = 1 when M0,
+       M1 or the mark is set, and A = 0 otherwise. Then N = 0, V = 0, S =
+       0, Q = 0, R = 0, M1 = M0 or the mark, M0 = 0
    * - P = 0, N < 128
      - No change, the next frame adds to the counts
    * - Restart or datapath reset
-     - N = 0, V = 0, S = 0, T = 0, M0 = 0, M1 = 0, A = 0, E = 0
+     - N = 0, V = 0, S = 0, T = 0, M0 = 0, M1 = 0, Q = 0, R = 0, A = 0,
+       E = 0
 
 The payload is judged at the end of every frame that brings N to 128 or
 more. A span of 128 bits or more (the default frame has 960) is judged

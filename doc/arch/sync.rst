@@ -110,11 +110,12 @@ interfaces document.
      - Frame search has found no sync pattern over its search length, the
        frame state is LOCK or FLYWHEEL, and the PN tester is in sync
        (section 5.8)
-   * - ``fs_alias_held``
+   * - ``fs_alias_held``, ``fs_frames_held``
      - in
-     - 1
+     - 1, 1
      - Frame sync holds a lock back because its payload reads as a carrier
-       alias and a sync check of the lock carried bit errors (section 5.10)
+       alias and its last sync match carried bit errors, and frame sync
+       holds a frame lock back for any cause (sections 5.8 and 5.10)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -2735,7 +2736,7 @@ one clock after the decision. The outputs of each state are listed below.
      - verify
      - 1
      - 0
-     - 0
+     - 0, 1 after a frequency step
      - 0
      - runs
      - 5.5
@@ -2743,7 +2744,7 @@ one clock after the decision. The outputs of each state are listed below.
      - verify
      - 1
      - 0
-     - 0
+     - 0, 1 after a frequency step
      - 0
      - runs
      - 5.6
@@ -2774,7 +2775,9 @@ one clock after the decision. The outputs of each state are listed below.
 
 The state codes are those of STATUS.ACQ_STATE, STEP being 7.
 ``sync_fll_en`` is high in PLL from tick max(``reg_fll_settle``, 1) of the
-dwell, in VERIFY and in LOST, and low elsewhere. It changes one clock after
+dwell, in VERIFY and in LOST, and low elsewhere. In the PLL and VERIFY that
+follow a frequency step it stays low and ``sync_freq_hold`` is high
+(section 5.10). ``sync_lost`` is high in LOST only. It changes one clock after
 the decision like the other outputs.
 
 5.2 Enable and restart
@@ -3122,8 +3125,8 @@ through PLL and VERIFY, first later and then, measured from the start of
 the first step, earlier, so that both false points reach the right one.
 
 *Entry.* TRACK goes to STEP in the clock after ``reg_step_enable``,
-``fs_hunt_long`` and TRACK hold together, while ``fs_frame_locked`` and
-``qm_pn_sync`` are low, fewer than two steps have been taken in the round and the steps of
+``fs_hunt_long`` and TRACK hold together, while ``qm_pn_sync`` is low and
+no released frame lock is seen, fewer than two steps have been taken in the round and the steps of
 the round have not been ended, and no transition to LOST is due, which
 takes priority. ``fs_hunt_long`` is high while frame search has tested W
 = F/2 + ⌈L/2⌉ + 32 decoded symbols in TRACK without a match (frame sync
@@ -3132,7 +3135,9 @@ gains was missed. A step count k, cleared in IDLE and on every entry to
 SEARCH, counts the entries to STEP. The steps of a round end, until the
 next entry to SEARCH, when ``fs_frame_locked`` or ``qm_pn_sync`` is seen high in any
 state (a lock that framed, or whose PN sequence is in sync, is at the
-right instant) and when the second step is skipped (below). With ``reg_step_enable`` low STEP is never entered. At
+right instant) and when the second step is skipped (below). A frame lock
+counts here only once it is released for delivery (``fs_frames_held``
+low), because a lock held back can sit at a carrier alias (section 5.10). With ``reg_step_enable`` low STEP is never entered. At
 the top level ``reg_step_enable`` is TIM_INFO ``[12]`` with PN_CFG.ENABLE
 clear, because a PN link carries no sync pattern.
 
@@ -3220,8 +3225,9 @@ ends the steps of the round.
 On the fill (+1, +3, −1, −3) the link can also reach TRACK at a carrier
 error that is a whole multiple of Rs/128, where the trellis explains the
 extra turn of the carrier by a decided stream of period eight that is
-not the fill. Every lock flag stays high and no sync pattern comes. The
-error can be read from the decisions, so a step that is due (section
+not the fill. Every lock flag stays high, and no sync pattern comes or
+the patterns decode with bit errors within the tolerance. The error can
+be read from the decisions, so a step that is due (section
 5.8) moves the NCO to the channel when the decisions show such an alias,
 and moves the timing otherwise.
 
@@ -3238,84 +3244,101 @@ k_b) modulo 16), and a carrier error of e·Rs/128 gives V = c − e, e taken
 as a signed number from −8 to +7. An alias is near when 1 ≤ \|e\| ≤ 6.
 
 The mark ``sync_alias_mark`` is high while the count stands at 64 and its
-e is near. A sync pattern ends the run, so on a framed link the mark rises
-once per frame, 72 strobes after the pattern, and stays high to the next
-pattern. Frame sync holds back the release of a lock while marks come
-(frame sync chapter, section 5.3).
+e is not zero, 7 and 8 included. A sync pattern ends the run, so on a
+framed link the mark rises once per frame, 72 strobes after the pattern,
+and stays high to the next pattern. Frame sync holds back the release of
+a lock while marks come (frame sync chapter, section 5.3).
 
 In TRACK the alias latch takes e in every clock in which the count stands
 at 64, and is set when e is near and cleared otherwise. The latch is
 cleared outside TRACK. A sync pattern clears the run some 20 strobes
 before frame search gives up, which is why the latch, not the count,
-decides the step. The search spans 2% of Rs on either side of zero and
-the channel lies within 2% of it, so a lock lies at most 4% of Rs (5.1
-Rs/128) from the channel and every reachable alias is near. An error of 7
-or 8 is left alone, and +8 cannot be told from −8.
+decides the step. Errors of 7 and 8 take no step, because they lie beyond
+the traced aliases and +8 cannot be told from −8, but they still mark.
 
-The fill at the channel's frequency and the payload that the fill reads
-as at the alias, sent at the channel's frequency, give the same V, so V
-cannot tell them apart. For pair {5/16,6/16} at e = +2 that payload is
-the byte 0xE4 (+3, +1, −1, −3). Only the sync patterns differ: at the
-alias they decode with bit errors, at the channel's frequency without
-errors at 30 dB Eb/N0.
+The fill at the channel's frequency and a payload that the fill reads as
+at the alias, sent at the channel's frequency, give the same V, so V
+cannot tell them apart. Which payload that is, and the sign of its e,
+depend on its alignment to the index phase, and one alias can decode as
+more than one byte. On pair {5/16,6/16} the byte 0xE4 (+3, +1, −1, −3)
+gives e = +2 with 5/16 on +3 and −1 and e = −2 with 6/16 there, and the
+fill at +Rs/64 decodes as 0xE4 or as 0xB1 (+1, +3, −3, −1). Only the sync
+patterns differ: at the alias they decode with bit errors, at the
+channel's frequency without errors at 30 dB Eb/N0.
 
 *Decision.* When a step is due and the latch is set, the step is a
 frequency step, and otherwise a timing step as in section 5.8. A
 frequency step is also due, without ``fs_hunt_long``, when the latch is
-set in TRACK while ``fs_alias_held`` is high, ``qm_pn_sync`` is low and
-no loss is due. Such a lock matched its sync patterns within the tolerance, its payload reads as
-an alias, and at least one of its checks carried bit errors, which a lock
-at the channel's frequency does not show at 30 dB. A
-frequency step is taken at most once per round and is not counted in k,
-so the two timing steps remain for later TRACKs. The frequency step wins
-over the skip of the second timing step, which is tested only at an
-``fs_hunt_long`` that takes no frequency step, and a skipped second step
-does not end a frequency step not yet taken. A frame lock or PN sync
-ends the timing steps and the frequency step due on ``fs_hunt_long``, but
-not the one due on ``fs_alias_held``. The flag of the step taken is
-cleared like k.
+set in TRACK while ``reg_step_enable`` and ``fs_alias_held`` are high,
+``qm_pn_sync`` is low and no loss is due. Such a lock, in CHECK, LOCK or
+FLYWHEEL, matched its sync pattern within the tolerance with bit errors
+at its last match, and its last payload judgement was held back by
+marks. With ``reg_step_enable`` low the lock stays held and delivers
+nothing. A frequency step is taken at most once per round and is not
+counted in k, so the two timing steps remain for later TRACKs. The
+frequency step wins over the skip of the second timing step, which is
+tested only at an ``fs_hunt_long`` that takes no frequency step, and a
+skipped second step does not end a frequency step not yet taken. A
+released frame lock or PN sync ends the timing steps and the frequency
+step due on ``fs_hunt_long``, but not the one due on ``fs_alias_held``.
+The flag of the step taken is cleared like k.
+
+When a frequency step has been taken in the round and TRACK again finds
+the latch set while a frequency step would be due, the next state is
+SEARCH, which starts a new round. The alias then came back after the
+step, either because the loops returned to it or because the step was
+taken under the wrong index phase, and the round has no other way out of
+it.
 
 *Loads.* In the first clock of STEP the controller raises
 ``sync_freq_load`` with ``nco_freq`` − e·2^23 and sets A to the same
 word. The NCO advances once per sample at 4 samples per symbol (carrier
 NCO chapter, section 1), so 2^23 is Rs/128 at every symbol rate and
-decimation. The timing integrator is loaded with B, so the correction
-holds and the timing does not move. The B of a frequency step is used
-only for this load and the one on leaving STEP, and S keeps the B of the
-first timing step. STEP then lasts 16 ticks, for the carrier phase loop
-to settle on the new word, and goes to PLL as after a timing step, with
-A kept as loaded. The PLL that follows a frequency step holds the word:
-``sync_freq_hold`` stays high and ``sync_fll_en`` low for the whole PLL
-dwell, so only the phase of the carrier loop moves. Under the wrong index
-phase the trellis at the channel's frequency fits the alias better, and
-with the frequency free the PLL and the FLL walked the NCO back to the
-alias within about 130 symbols, before the resolver could switch the
-hypothesis. VERIFY runs the loops as usual. The word is formed in one registered stage from
-``nco_freq`` a clock before the decision.
+decimation. The word is formed in one registered stage from ``nco_freq``
+a clock before the decision. The timing integrator is loaded with B, so
+the correction holds and the timing does not move. The B of a frequency
+step is used only for this load and the one on leaving STEP, and S keeps
+the B of the first timing step. STEP then lasts 16 ticks, for the carrier
+phase loop to settle on the new word, and goes to PLL as after a timing
+step, with A kept as loaded.
+
+The PLL and the VERIFY that follow a frequency step hold the word.
+``sync_freq_hold`` stays high and ``sync_fll_en`` low through both, so
+only the phase of the carrier loop moves, and the frequency check of
+VERIFY sees no drift. Under the wrong index phase the trellis at the
+channel's frequency fits the alias better, and with the frequency free
+the PLL and the FLL walked the NCO back to the alias within about 130
+symbols, before the resolver could switch the hypothesis. TRACK runs the
+loops as usual.
 
 *Hypothesis.* The entry to a frequency step inverts ``sync_hyp_sel``. At
 every alias of the table in the acquisition chapter, section 10.6, the
 trellis had fitted the other index phase, and after the step the resolver
-read against the kept one in every VERIFY. A frequency step taken between
-the two timing steps also inverts the hypothesis that the second timing
-step restores. The first report after STEP is dropped as after a timing
-step (section 5.8), because it was summed partly at the alias and would
-switch the hypothesis back. A wrong inversion is corrected by the switch
-of PLL and VERIFY from the reports after it.
+read against the kept one in every VERIFY. The inversion is not right at
+every alias, because the two index phases fit an alias stream almost
+equally well. A frequency step taken between the two timing steps also
+inverts the hypothesis that the second timing step restores. The first
+report after STEP is dropped as after a timing step (section 5.8),
+because it was summed partly at the alias and would switch the hypothesis
+back. A wrong inversion is corrected by the switch of PLL and VERIFY from
+the reports after it, while the word is held.
 
 *Gate.* The latch uses only decisions of TRACK, and the step needs
-``fs_hunt_long`` like a timing step, or a held lock whose checks carried
-bit errors, so a payload of period eight that frames at the right
-frequency without bit errors is never moved. A payload of period four
-or eight whose own turn is not zero, for example (+3, +3, −1, −1), reads
-as an alias at the right frequency. On a link without sync patterns such
-a payload is moved off a right lock once per round, and because the
+``fs_hunt_long`` like a timing step, or a held lock whose last sync match
+carried bit errors, so a payload of period eight that frames at the right
+frequency without bit errors is never moved. A payload of period four or
+eight whose own turn is not zero, for example (+3, +3, −1, −1), reads as
+an alias at the right frequency. On a link without sync patterns such a
+payload is moved off a right lock once per round, and because the
 decided stream then shows V = c, the move is not undone in that round.
 On a framed link it is moved only when it is held at a false timing
 point, where the frequency step takes the place of the timing step, or
-when its sync checks carried bit errors. No wrong byte is delivered in
-any of these cases, because a lock whose payload reads as an alias is
-not released (Known issues, ``sync:alias_period``).
+when its last sync match carried bit errors. No wrong byte is delivered at
+30 dB in any of these cases. A lock whose payload reads as an alias is
+not released, and a payload that repeats every eight symbols, which is
+what every moved payload becomes, is released only after an exact sync
+match (frame sync chapter, section 5.3, and Known issues,
+``sync:alias_period``).
 
 6. Reset
 ========
