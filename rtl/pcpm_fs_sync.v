@@ -44,6 +44,10 @@ module pcpm_fs_sync (
   localparam [6:0] LEN_MAX = 7'd64;
   localparam [15:0] FRAME_MIN = 16'd64;
   localparam integer VARY_LAG = 4;
+  localparam integer REPEAT_LAG = 16;
+  // The repeat test starts 16 bits into the span, so that the bit it
+  // compares with is a counted one too
+  localparam [15:0] REPEAT_HEAD = 16'd36;
   // The span opens 20 bits after the pattern, so that the references of
   // its first bits, two symbols back, stay clear of the first 15 after it.
   localparam [15:0] SPAN_HEAD = 16'd20;
@@ -63,6 +67,7 @@ module pcpm_fs_sync (
   // payload span, as the position of the bit before
   reg     [        15:0] cfg_span_first;
   reg     [        15:0] cfg_span_last;
+  reg     [        15:0] cfg_repeat_first;
 
   wire    [         6:0] len_clamped;
   wire    [        15:0] frame_rounded;
@@ -81,6 +86,7 @@ module pcpm_fs_sync (
       cfg_pattern    <= {WINDOW_W{1'b0}};
       cfg_span_first <= {9'd0, LEN_MAX} + SPAN_HEAD - 16'd1;
       cfg_span_last  <= FRAME_MIN - 16'd2 - SPAN_TAIL;
+      cfg_repeat_first <= {9'd0, LEN_MAX} + REPEAT_HEAD - 16'd1;
       frame_len      <= LEN_MAX;
       frame_last_bit <= FRAME_MIN - 16'd1;
     end else begin
@@ -92,6 +98,7 @@ module pcpm_fs_sync (
       end
       cfg_span_first <= {9'd0, len_clamped} + SPAN_HEAD - 16'd1;
       cfg_span_last  <= frame_clamped - 16'd2 - SPAN_TAIL;
+      cfg_repeat_first <= {9'd0, len_clamped} + REPEAT_HEAD - 16'd1;
       frame_len      <= len_clamped;
       frame_last_bit <= frame_clamped - 16'd1;
     end
@@ -195,9 +202,13 @@ module pcpm_fs_sync (
   // ==========================================================================
   reg [  WINDOW_W-1:0] frame_diff_s3;
   reg                  frame_vary_s3;
+  reg                  frame_new_s3;
   reg                  frame_vary_s4;
+  reg                  frame_new_s4;
   reg                  frame_vary_s5;
+  reg                  frame_new_s5;
   reg                  frame_vary_s6;
+  reg                  frame_new_s6;
   reg                  frame_step_s3;
   reg                  frame_step_s4;
   reg                  frame_step_s5;
@@ -246,6 +257,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_diff_s3  <= {WINDOW_W{1'b0}};
       frame_vary_s3  <= 1'b0;
+      frame_new_s3   <= 1'b0;
       frame_step_s3  <= 1'b0;
       frame_full_s3  <= 1'b0;
       frame_valid_s3 <= 1'b0;
@@ -253,6 +265,7 @@ module pcpm_fs_sync (
     end else begin
       frame_diff_s3  <= (frame_history_s2[WINDOW_W-1:0] ^ cfg_pattern) & cfg_mask;
       frame_vary_s3  <= frame_history_s2[0] ^ frame_history_s2[VARY_LAG];
+      frame_new_s3   <= frame_history_s2[0] ^ frame_history_s2[REPEAT_LAG];
       frame_step_s3  <= frame_step_s2;
       frame_full_s3  <= (frame_fill_s2 >= cfg_len);
       frame_valid_s3 <= frame_valid_s2 & ~restart;
@@ -265,6 +278,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_nibble_s4 <= {(3 * NIBBLES) {1'b0}};
       frame_vary_s4 <= 1'b0;
+      frame_new_s4 <= 1'b0;
       frame_step_s4 <= 1'b0;
       frame_full_s4 <= 1'b0;
       frame_valid_s4 <= 1'b0;
@@ -274,6 +288,7 @@ module pcpm_fs_sync (
         frame_nibble_s4[3*k+:3] <= count_ones(frame_diff_s3[4*k+:4]);
       end
       frame_vary_s4  <= frame_vary_s3;
+      frame_new_s4   <= frame_new_s3;
       frame_step_s4  <= frame_step_s3;
       frame_full_s4  <= frame_full_s3;
       frame_valid_s4 <= frame_valid_s3 & ~restart;
@@ -286,6 +301,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_quarter_s5 <= {(5 * QUARTERS) {1'b0}};
       frame_vary_s5 <= 1'b0;
+      frame_new_s5 <= 1'b0;
       frame_step_s5 <= 1'b0;
       frame_full_s5 <= 1'b0;
       frame_valid_s5 <= 1'b0;
@@ -295,6 +311,7 @@ module pcpm_fs_sync (
         frame_quarter_s5[5*k+:5] <= sum_nibbles(frame_nibble_s4[12*k+:12]);
       end
       frame_vary_s5  <= frame_vary_s4;
+      frame_new_s5   <= frame_new_s4;
       frame_step_s5  <= frame_step_s4;
       frame_full_s5  <= frame_full_s4;
       frame_valid_s5 <= frame_valid_s4 & ~restart;
@@ -307,6 +324,7 @@ module pcpm_fs_sync (
     if (!rst_n) begin
       frame_distance_s6 <= 7'd0;
       frame_vary_s6 <= 1'b0;
+      frame_new_s6 <= 1'b0;
       frame_step_s6 <= 1'b0;
       frame_full_s6 <= 1'b0;
       frame_valid_s6 <= 1'b0;
@@ -314,6 +332,7 @@ module pcpm_fs_sync (
     end else begin
       frame_distance_s6 <= sum_quarters(frame_quarter_s5);
       frame_vary_s6 <= frame_vary_s5;
+      frame_new_s6 <= frame_new_s5;
       frame_step_s6 <= frame_step_s5;
       frame_full_s6 <= frame_full_s5;
       frame_valid_s6 <= frame_valid_s5 & ~restart;
@@ -354,6 +373,8 @@ module pcpm_fs_sync (
   reg                   frame_mark_last_s7;
   reg                   frame_aliased_s7;
   reg                   frame_inexact_s7;
+  reg                   frame_exact_seen_s7;
+  reg                   frame_unrepeated_s7;
 
   wire                  frame_blind;
   wire                  frame_in_span;
@@ -392,8 +413,11 @@ module pcpm_fs_sync (
   // back to the judgement before the last, because a relock can judge
   // before the run behind the mark is full
   wire frame_marked = frame_mark_now_s7 | frame_mark_last_s7 | alias_mark;
-  assign frame_alias_held_s7 = frame_tracking && !frame_timed_s7 && frame_aliased_s7 &&
-      frame_inexact_s7;
+  assign frame_alias_held_s7 = (frame_state_s7 != PCPM_FRM_SEARCH) && !frame_timed_s7 &&
+      frame_aliased_s7 && frame_inexact_s7;
+  // A payload that repeats every eight symbols is released only on an exact
+  // sync match, because at a carrier alias its patterns decode with errors
+  wire frame_sync_ok = frame_unrepeated_s7 | frame_exact_seen_s7;
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -524,7 +548,8 @@ module pcpm_fs_sync (
         frame_span_count_s7 <= {SPAN_W{1'b0}};
         frame_vary_count_s7 <= {SPAN_W{1'b0}};
         frame_step_count_s7 <= {SPAN_W{1'b0}};
-        frame_timed_s7      <= frame_timed_s7 | (frame_varied & frame_stepped & !frame_marked);
+        frame_timed_s7      <= frame_timed_s7 |
+            (frame_varied & frame_stepped & !frame_marked & frame_sync_ok);
       end else if (frame_in_span) begin
         frame_span_count_s7 <= frame_span_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
         frame_vary_count_s7 <= frame_vary_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_vary_s6};
@@ -533,23 +558,28 @@ module pcpm_fs_sync (
     end
   end
 
-  // alias marks and checks with bit errors
+  // alias marks, repeats and sync matches
   wire frame_searching = (frame_state_s7 == PCPM_FRM_SEARCH);
   wire frame_judged = frame_valid_s6 && !frame_blind && frame_judge;
-  wire frame_check_inexact = frame_valid_s6 && !frame_searching && frame_at_check && frame_match &&
-      !frame_exact;
+  wire frame_synced = frame_valid_s6 && !hold &&
+      (frame_searching ? frame_match : (frame_at_check && frame_match));
+  wire frame_repeat_bit = frame_in_span && (frame_position_s7 >= cfg_repeat_first);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_mark_now_s7  <= 1'b0;
-      frame_mark_last_s7 <= 1'b0;
-      frame_aliased_s7   <= 1'b0;
-      frame_inexact_s7   <= 1'b0;
+      frame_mark_now_s7   <= 1'b0;
+      frame_mark_last_s7  <= 1'b0;
+      frame_aliased_s7    <= 1'b0;
+      frame_inexact_s7    <= 1'b0;
+      frame_exact_seen_s7 <= 1'b0;
+      frame_unrepeated_s7 <= 1'b0;
     end else if (restart) begin
-      frame_mark_now_s7  <= 1'b0;
-      frame_mark_last_s7 <= 1'b0;
-      frame_aliased_s7   <= 1'b0;
-      frame_inexact_s7   <= 1'b0;
+      frame_mark_now_s7   <= 1'b0;
+      frame_mark_last_s7  <= 1'b0;
+      frame_aliased_s7    <= 1'b0;
+      frame_inexact_s7    <= 1'b0;
+      frame_exact_seen_s7 <= 1'b0;
+      frame_unrepeated_s7 <= 1'b0;
     end else begin
       if (frame_judged) begin
         frame_mark_now_s7  <= 1'b0;
@@ -558,11 +588,19 @@ module pcpm_fs_sync (
         frame_mark_now_s7 <= 1'b1;
       end
 
-      if (frame_valid_s6 && frame_searching) frame_aliased_s7 <= 1'b0;
-      else if (frame_judged) frame_aliased_s7 <= frame_marked;
+      if (frame_valid_s6) begin
+        if (frame_searching && !frame_match) frame_aliased_s7 <= 1'b0;
+        else if (frame_judged) frame_aliased_s7 <= frame_marked;
 
-      if (frame_valid_s6 && frame_searching) frame_inexact_s7 <= 1'b0;
-      else if (frame_check_inexact) frame_inexact_s7 <= 1'b1;
+        if (frame_synced) frame_inexact_s7 <= !frame_exact;
+        else if (frame_searching || hold) frame_inexact_s7 <= 1'b0;
+
+        if (frame_synced && frame_exact) frame_exact_seen_s7 <= 1'b1;
+        else if (frame_judged || frame_blind) frame_exact_seen_s7 <= 1'b0;
+
+        if (frame_judged || frame_blind) frame_unrepeated_s7 <= 1'b0;
+        else if (frame_repeat_bit && frame_new_s6) frame_unrepeated_s7 <= 1'b1;
+      end
     end
   end
 

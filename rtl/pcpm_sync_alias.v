@@ -95,7 +95,8 @@ module pcpm_sync_alias (
       alias_run_full_s1 <= alias_run & (alias_run_count == RUN_FULL);
       alias_error_s1    <= alias_fill_advance - alias_advance_last;
 
-      alias_mark <= alias_run_full_s1 & alias_error_near;
+      // Every alias marks, also the errors of 7 and 8 that take no step
+      alias_mark <= alias_run_full_s1 & (alias_error_s1 != 4'd0);
 
       if (!alias_track) begin
         alias_seen  <= 1'b0;

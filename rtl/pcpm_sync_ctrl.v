@@ -39,6 +39,7 @@ module pcpm_sync_ctrl (
     input  wire        fs_hunt_long,
     input  wire        fs_frame_locked,
     input  wire        fs_alias_held,
+    input  wire        fs_frames_held,
     input  wire        qm_pn_sync,
     input  wire        alias_seen,
     input  wire [ 3:0] alias_error,
@@ -226,8 +227,9 @@ module pcpm_sync_ctrl (
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
   wire ctrl_drift_ok;
 
-  // Frame search has found no pattern in a frame of TRACK
-  wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
+  // Frame search has found no pattern in a frame of TRACK. A frame lock
+  // that is held back ends no step, because it can sit at an alias.
+  wire ctrl_data_locked = (fs_frame_locked & ~fs_frames_held) | qm_pn_sync;
   wire ctrl_step_due = reg_step_enable & fs_hunt_long & ~ctrl_data_locked & ~ctrl_step_off
                      & (ctrl_step_count != STEP_MAX);
   // A carrier alias takes a frequency step first, once per round. A skipped
@@ -237,6 +239,10 @@ module pcpm_sync_ctrl (
   wire ctrl_freq_held = fs_alias_held & ~qm_pn_sync;
   wire ctrl_freq_due = reg_step_enable & (ctrl_freq_hunt | ctrl_freq_held) & ~ctrl_freq_stepped
                      & alias_seen;
+  // An alias read again after the frequency step of the round starts a new
+  // round, as the step was undone or taken under the wrong index phase
+  wire ctrl_alias_again = reg_step_enable & (ctrl_freq_hunt | ctrl_freq_held) & ctrl_freq_stepped
+                        & alias_seen;
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near & ~ctrl_freq_due;
 
@@ -279,6 +285,7 @@ module pcpm_sync_ctrl (
         end
         PCPM_ACQ_TRACK: begin
           if (!ctrl_flags_all || ctrl_hold_fail) ctrl_state_next = PCPM_ACQ_LOST;
+          else if (ctrl_alias_again) ctrl_state_next = PCPM_ACQ_SEARCH;
           else if (ctrl_freq_due || (ctrl_step_due && !ctrl_step_skip))
             ctrl_state_next = PCPM_ACQ_STEP;
         end
@@ -722,6 +729,7 @@ module pcpm_sync_ctrl (
   wire ctrl_fll_pll = ctrl_next_pll_keep & ~ctrl_step_freq
                     & (ctrl_fll_on | (ctrl_tick & (ctrl_count_inc >= reg_fll_settle)));
   wire ctrl_next_verify = ctrl_state_next == PCPM_ACQ_VERIFY;
+  wire ctrl_next_settle = ctrl_next_pll | ctrl_next_verify;
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
   reg  ctrl_lost_armed;
@@ -765,9 +773,9 @@ module pcpm_sync_ctrl (
       sync_dc_freeze <= ctrl_next_loops;
       sync_pll_en <= ctrl_next_loops;
       sync_gear <= ctrl_next_track;
-      // The PLL after a frequency step holds the stepped word, because under
-      // the wrong index phase both loops walk back to the alias
-      sync_freq_hold <= ctrl_next_lost | ctrl_next_step | (ctrl_next_pll & ctrl_step_freq);
+      // PLL and VERIFY after a frequency step hold the stepped word, because
+      // under the wrong index phase both loops walk back to the alias
+      sync_freq_hold <= ctrl_next_lost | ctrl_next_step | (ctrl_next_settle & ctrl_step_freq);
       sync_loop_clear <= ctrl_enter_idle | ctrl_enter_search;
       sync_srch_start <= ctrl_enter_search | ctrl_next_dwell | ctrl_enter_fine | ctrl_search_stop
                        | ctrl_leave_fine | ctrl_hyp_switch | ctrl_leave_step;
@@ -782,7 +790,7 @@ module pcpm_sync_ctrl (
       else if (ctrl_leave_fine) sync_freq_word <= ctrl_fine_word;
       else if (ctrl_enter_track) sync_freq_word <= ctrl_freq_mean;
       else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist4;
-      sync_fll_en <= ctrl_fll_pll | ctrl_next_verify | ctrl_next_lost;
+      sync_fll_en <= ctrl_fll_pll | (ctrl_next_verify & ~ctrl_step_freq) | ctrl_next_lost;
       sync_slip <= ctrl_slip_gap | ctrl_slip_align;
       sync_out_en <= ctrl_next_track;
       sync_lost <= ctrl_next_lost;

@@ -630,6 +630,7 @@ module pcpm_top #(
       .fs_hunt_long      (fs_hunt_long),
       .fs_frame_locked   (fs_state[1]),
       .fs_alias_held     (fs_alias_held),
+      .fs_frames_held    (fs_frames_held),
       .qm_pn_sync        (qm_pn_sync),
       .reg_coarse_step   (reg_coarse_step),
       .reg_fine_step     (reg_fine_step),

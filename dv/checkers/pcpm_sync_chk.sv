@@ -41,22 +41,22 @@ module pcpm_sync_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sync_out_en == (sync_state == TRACK))
   else $error("output enable outside TRACK");
 
-  // The PLL after a frequency step holds the frequency. A frequency step
+  // PLL and VERIFY after a frequency step hold the frequency. A frequency step
   // loads the NCO in its first clock.
   logic       step_was_freq;
-  logic       pll_after_freq;
+  logic       settle_after_freq;
   logic [2:0] state_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_was_freq  <= 1'b0;
-      pll_after_freq <= 1'b0;
+      settle_after_freq <= 1'b0;
       state_last     <= IDLE;
     end else begin
       state_last <= sync_state;
       if (sync_state == STEP && state_last != STEP) step_was_freq <= sync_freq_load;
-      if (sync_state == STEP) pll_after_freq <= step_was_freq;
-      else if (sync_state != PLL) pll_after_freq <= 1'b0;
+      if (sync_state == STEP) settle_after_freq <= step_was_freq;
+      else if (sync_state != PLL && sync_state != VERIFY) settle_after_freq <= 1'b0;
     end
   end
 
@@ -65,8 +65,8 @@ module pcpm_sync_chk (
     @(posedge clk) disable iff (!rst_n)
       sync_lost == (sync_state == LOST)
       && sync_freq_hold == (sync_state == LOST || sync_state == STEP
-                            || (sync_state == PLL && pll_after_freq)))
-  else $error("loss flag outside LOST, or frequency hold outside LOST, STEP and the PLL after a frequency step");
+                            || ((sync_state == PLL || sync_state == VERIFY) && settle_after_freq)))
+  else $error("loss flag outside LOST, or frequency hold outside LOST, STEP and the PLL and VERIFY after a frequency step");
 
   // Timing step
   a_step_entry :

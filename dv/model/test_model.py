@@ -340,7 +340,7 @@ def fs_lock_and_bytes():
 def fs_alias_mark_holds():
     rng = np.random.default_rng(36)
     cfg = fs.config_from_registers()
-    bits, payloads = stimulus.framed_bits(cfg, 10, rng, sync_errors={3: [0]}, lead=101)
+    bits, payloads = stimulus.framed_bits(cfg, 10, rng, sync_errors={f: [0] for f in range(10)}, lead=101)
     symbols = stimulus.bits_to_symbols(bits, cfg)
     count = len(symbols)
     model = run_fs(cfg, symbols, alias_mark=[True] * count)
@@ -353,6 +353,27 @@ def fs_alias_mark_holds():
     numbers = frame_numbers(frames, payloads)
     check(numbers and numbers[0] == 7, f"first frame after the marks {numbers[:1]}, 7 expected")
     check(not model.alias_held(), "released lock not held")
+
+
+@test
+def fs_repeat_needs_exact_sync():
+    rng = np.random.default_rng(37)
+    cfg = fs.config_from_registers()
+    sync = list(stimulus.pattern_bits(cfg))
+    fill = [int(c) for c in format(0xB4, "08b")] * ((cfg.frame_bits - cfg.length) // 8)
+    for inexact in (False, True):
+        bits = list(rng.integers(0, 2, size=100))
+        for _ in range(10):
+            head = list(sync)
+            if inexact:
+                head[0] ^= 1
+                head[9] ^= 1
+            bits.extend(head + fill)
+        bits.extend([0] * 80)
+        model = run_fs(cfg, stimulus.bits_to_symbols(np.array(bits, dtype=np.int64), cfg))
+        check(bool(model.output) != inexact,
+              f"fill with {'inexact' if inexact else 'exact'} patterns {'released' if inexact else 'held'}")
+        check(not model.alias_held(), "no alias held without marks")
 
 
 @test

@@ -37,6 +37,7 @@ module tb_x_sync;
   logic        fs_hunt_long = 1'b0;
   logic        fs_frame_locked = 1'b0;
   logic        fs_alias_held = 1'b0;
+  logic        fs_frames_held = 1'b0;
   logic        qm_pn_sync = 1'b0;
   logic [15:0] reg_coarse_step = '0;
   logic [15:0] reg_fine_step = '0;

@@ -9,6 +9,7 @@ STATE_NAMES = ("SEARCH", "CHECK", "LOCK", "FLYWHEEL")
 FIFO_DEPTH = 256
 ADMIT_LIMIT = 254          # largest FIFO count that still admits a byte
 VARY_LAG = 4               # bits, two symbols
+REPEAT_LAG = 16            # bits, eight symbols, of the repeat test of the judgement
 SPAN_HEAD = 20             # bits after a sync pattern left out of the payload span
 SPAN_TAIL = 12             # bits before a sync pattern left out of the payload span
 JUDGE_MIN = 128            # counted bits of one payload judgement
@@ -91,7 +92,9 @@ class FrameSync:
     mark_now: bool = False         # alias mark since the last judgement
     mark_last: bool = False        # alias mark in the interval before it
     aliased: bool = False          # the last judgement was held back by marks
-    inexact: bool = False          # a check of this lock matched with bit errors
+    inexact: bool = False          # the last sync match had bit errors
+    exact_seen: bool = False       # an exact sync match since the last judgement
+    unrepeated: bool = False       # a span bit differed from the bit 16 earlier
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -174,7 +177,7 @@ class FrameSync:
         return self.state in (LOCK, FLYWHEEL) and not (self.timed and self.aligned)
 
     def alias_held(self):
-        return (self.state in (LOCK, FLYWHEEL) and not self.timed and self.aliased
+        return (self.state != SEARCH and not self.timed and self.aliased
                 and self.inexact)
 
     def enter_search(self):
@@ -200,9 +203,13 @@ class FrameSync:
         varies = n >= VARY_LAG and bit != self.bits[n - VARY_LAG]
         timed = self.timed
         searching = self.state == SEARCH
-        checked = not lost and not searching and self.position == length - 1
-        if checked and match and distance != 0:
-            self.inexact = True
+        synced = not lost and match and (searching or self.position == length - 1)
+        repeat_bit = in_span and self.position >= length + SPAN_HEAD + REPEAT_LAG
+        differs = n >= REPEAT_LAG and bit != self.bits[n - REPEAT_LAG]
+        if synced:
+            self.inexact = distance != 0
+        elif searching or lost:
+            self.inexact = False
 
         if lost:
             self.aligned = False
@@ -257,20 +264,27 @@ class FrameSync:
         # as it is
         # A judgement passes only without alias marks back to the judgement
         # before the last
-        if searching:
+        if searching and not match:
             self.aliased = False
-            self.inexact = False
+        exact_now = synced and distance == 0
         if blind:
             self.counted = 0
             self.varying = 0
             self.stepping = 0
             self.timed = False
             self.mark_now = self.mark_now or mark
+            self.exact_seen = exact_now
+            self.unrepeated = False
         elif judge:
+            # A payload that repeats every eight symbols needs an exact sync
+            # match, because at a carrier alias its patterns carry errors
             marked = self.mark_now or self.mark_last or mark
             self.timed = self.timed or (4 * self.varying >= self.counted
                                         and 8 * self.stepping >= self.counted
-                                        and not marked)
+                                        and not marked
+                                        and (self.unrepeated or self.exact_seen))
+            self.exact_seen = False
+            self.unrepeated = False
             self.aliased = marked
             self.mark_last = self.mark_now or mark
             self.mark_now = mark
@@ -279,6 +293,8 @@ class FrameSync:
             self.stepping = 0
         else:
             self.mark_now = self.mark_now or mark
+            self.exact_seen = self.exact_seen or exact_now
+            self.unrepeated = self.unrepeated or (repeat_bit and differs)
             if in_span:
                 self.counted += 1
                 self.varying += int(varies)
@@ -317,6 +333,8 @@ class FrameSync:
         self.mark_last = False
         self.aliased = False
         self.inexact = False
+        self.exact_seen = False
+        self.unrepeated = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
              commit_frame=False, restart=False, ready=True, soft_reset=False,

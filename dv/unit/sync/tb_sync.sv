@@ -89,6 +89,7 @@ module tb_sync;
   logic        fs_hunt_long = 1'b0;
   logic        fs_frame_locked = 1'b0;
   logic        fs_alias_held = 1'b0;
+  logic        fs_frames_held = 1'b0;
 
   // ==========================================================================
   // DUT
@@ -192,6 +193,7 @@ module tb_sync;
       .fs_hunt_long     (fs_hunt_long),
       .fs_frame_locked  (fs_frame_locked),
       .fs_alias_held    (fs_alias_held),
+      .fs_frames_held   (fs_frames_held),
       .qm_pn_sync       (1'b0),
       .ssp_dec_valid    (ssp_dec_valid),
       .ssp_dec_pair     (ssp_dec_pair),
@@ -1071,18 +1073,18 @@ module tb_sync;
   int         clear_count = 0;
   logic [2:0] last_state = IDLE;
   logic       step_was_freq = 1'b0;
-  logic       pll_after_freq = 1'b0;
+  logic       settle_after_freq = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_state     <= IDLE;
       step_was_freq  <= 1'b0;
-      pll_after_freq <= 1'b0;
+      settle_after_freq <= 1'b0;
     end else begin
       last_state <= sync_state;
       if (sync_state == STEP && last_state != STEP) step_was_freq <= sync_freq_load;
-      if (sync_state == STEP) pll_after_freq <= step_was_freq;
-      else if (sync_state != PLL) pll_after_freq <= 1'b0;
+      if (sync_state == STEP) settle_after_freq <= step_was_freq;
+      else if (sync_state != PLL && sync_state != VERIFY) settle_after_freq <= 1'b0;
       if (sync_state != last_state) begin
         state_log.push_back(sync_state);
         tick_log.push_back(tick_count);
@@ -1102,12 +1104,14 @@ module tb_sync;
       if (sync_fll_en && !(sync_state >= PLL && sync_state <= LOST && sync_state != TRACK)) begin
         note_error("fll_en outside PLL, VERIFY and LOST");
       end
-      if (!sync_fll_en && (sync_state == VERIFY || sync_state == LOST)) note_error("fll_en low");
+      if (!sync_fll_en && ((sync_state == VERIFY && !settle_after_freq) || sync_state == LOST)) note_error("fll_en low");
       if (sync_pll_en != (sync_state >= PLL)) note_error("pll_en");
       if (sync_dc_freeze != (sync_state >= PLL)) note_error("dc_freeze");
-      if (sync_freq_hold != (sync_state == LOST || sync_state == STEP || (sync_state == PLL && pll_after_freq)))
+      if (sync_freq_hold != (sync_state == LOST || sync_state == STEP
+                             || ((sync_state == PLL || sync_state == VERIFY) && settle_after_freq)))
         note_error("freq_hold");
-      if (sync_fll_en && sync_state == PLL && pll_after_freq) note_error("fll_en in the PLL after a frequency step");
+      if (sync_fll_en && (sync_state == PLL || sync_state == VERIFY) && settle_after_freq)
+        note_error("fll_en in PLL or VERIFY after a frequency step");
       if (sync_out_en != (sync_state == TRACK)) note_error("out_en");
       if (sync_gear != (sync_state == TRACK)) note_error("gear");
     end
@@ -1496,10 +1500,12 @@ module tb_sync;
     else if ($signed(load_log[0]) != word)
       note_error($sformatf("frequency step word %0d, expected %0d", $signed(load_log[0]), word));
     if (sync_hyp_sel == hyp_before) note_error("hypothesis not inverted by the frequency step");
-    // Off the alias the other index phase fits, as on the fill
-    true_hyp     = ~true_hyp;
-    search_hyp   = true_hyp;
-    fs_hunt_long = 1'b0;
+    // Off the alias the other index phase fits, as on the fill, and the
+    // decided stream advances as the fill does at the channel's frequency
+    true_hyp      = ~true_hyp;
+    search_hyp    = true_hyp;
+    fs_hunt_long  = 1'b0;
+    alias_advance = 6;
     wait_state(PLL, 20);
 
     // The second due step of the round moves the timing
@@ -1536,7 +1542,8 @@ module tb_sync;
   endtask
 
   // A frame lock held back on the alias takes the frequency step without a
-  // failed frame search, and the PLL after it holds the word
+  // failed frame search, PLL and VERIFY after it hold the word, and the
+  // alias read again starts a new round
   task automatic case_freq_step_held();
     longint word;
     true_phase = 3;
@@ -1563,7 +1570,8 @@ module tb_sync;
     clear_log();
     while (symbol_clock != 12) @(negedge clk);
     word = longint'($signed(nco_freq)) - 2 * (longint'(1) << 23);
-    fs_alias_held = 1'b1;
+    fs_frames_held = 1'b1;
+    fs_alias_held  = 1'b1;
     @(negedge clk);
     @(negedge clk);
     if (sync_state != STEP) note_error("STEP not entered one clock after the held lock");
@@ -1571,6 +1579,7 @@ module tb_sync;
     else if ($signed(load_log[0]) != word)
       note_error($sformatf("held-lock step word %0d, expected %0d", $signed(load_log[0]), word));
     fs_alias_held   = 1'b0;
+    fs_frames_held  = 1'b0;
     fs_frame_locked = 1'b0;
     true_hyp   = ~true_hyp;
     search_hyp = true_hyp;
@@ -1578,14 +1587,17 @@ module tb_sync;
     wait_state(VERIFY, reg_pll_dwell + 20);
     expect_walk('{STEP, PLL, VERIFY}, '{16, -1, -1});
 
-    // Once per round: a second held lock in the same round does not step
+    // The alias read again after the step of the round starts a new round
     wait_state(TRACK, 2 * reg_verify_win + 40);
     wait_symbols(100);
+    clear_log();
     fs_frame_locked = 1'b1;
+    fs_frames_held  = 1'b1;
     fs_alias_held   = 1'b1;
-    wait_symbols(20);
-    if (sync_state != TRACK) note_error("a second frequency step in the round");
+    wait_state(SEARCH, 20);
+    if (load_log.size() != 0) note_error("a second frequency step in the round");
     fs_alias_held   = 1'b0;
+    fs_frames_held  = 1'b0;
     fs_frame_locked = 1'b0;
     alias_on   = 1'b0;
     true_hyp   = 1'b0;
