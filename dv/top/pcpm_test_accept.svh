@@ -660,6 +660,7 @@ task automatic test_accept_cold();
                           (32'h1 << PCPM_IRQ_OVERFLOW);
   bit [1:0]        state = PCPM_FRM_SEARCH;
   int              pair  = 0;
+  bit [31:0]       frame_reg = 32'h400;
   longint unsigned start;
 
   // The alignment check must place a frame that starts one byte late
@@ -677,7 +678,9 @@ task automatic test_accept_cold();
 
   link.clocks_per_symbol = 20.0;
   void'($value$plusargs("PAIR=%d", pair));
+  void'($value$plusargs("FRAME_LEN_REG=%h", frame_reg));
   link.index_pair        = pair;
+  link.frame_len         = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
   watchdog_cycles        = 21_000 * 20 + 200_000;
   link = link_overrides(link);
   setup_link(link);
@@ -699,6 +702,11 @@ task automatic test_accept_cold();
   apply_reset();
   @(posedge clk);
   program_link(link);
+  if (frame_reg != link.frame_len) begin
+    host.write(PCPM_A_FRAME_LEN, frame_reg);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    model.commit();
+  end
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 `ifndef PCPM_GATE
