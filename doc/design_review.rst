@@ -3214,6 +3214,107 @@ The span at 288 input samples per symbol is checked by ``unit_in_span``
 against the time constant of 2^S samples, and ``top_ratio288_idx0`` runs
 with the shift of 18.
 
+1.39 Review of the alias hold and the frequency step on the fill
+----------------------------------------------------------------
+
+Sections 2, 5.1 and 5.8 to 5.10 of the loops chapter, sections 2, 5.3
+and 5.4 of the frame sync chapter, section 11.2 of the interface
+specification and section 10.6 of the acquisition plan were reviewed from
+the requirements and the chapters alone, on the first form of the alias
+hold (marks for 1 to 6 Rs/128, a sticky check-error flag and a frequency
+step from a held LOCK). The reviewer fitted periodic payloads to the fill
+with a waveform model of quaternary 3RC at 16 samples per symbol. The
+rows named below ran at testbench seed 1 unless stated, and the fixes
+are those of the chapters after the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FA-1
+     - 0xE4 at the channel's frequency with a pattern hit by a dropout
+       sets the sticky error flag, the relock reads the mark, and the
+       frequency step moves the right lock to −Rs/64, where it reads as
+       the fill, shows no mark and is released with wrong bytes.
+     - blocker
+     - A payload that repeats every eight symbols is released only after
+       an exact sync match since the judgement before, and every moved
+       payload repeats. E reflects the last sync match only and is
+       cleared by ``sync_lost`` (frame sync chapter, section 5.3). The
+       dropout case itself was not run (``sync:alias_period``).
+     - model case ``fs_repeat_needs_exact_sync``
+   * - FA-2
+     - The held alias lock ends the timing steps of the round, so after
+       the frequency step a late false timing point hangs in TRACK.
+     - blocker
+     - A frame lock ends the steps only once it is released
+       (``fs_frames_held`` low, loops chapter, section 5.8).
+     - none directly, no traced run reached the late point after a
+       frequency step
+   * - FA-3
+     - A wrong inversion of the hypothesis lets VERIFY walk back to the
+       alias, and the held lock then has no exit.
+     - blocker
+     - PLL and VERIFY after a frequency step hold the word with the FLL
+       off, and an alias read again after the step of the round starts
+       a new round (section 5.10). Letting the first report switch was
+       not built (``sync:alias_hyp``).
+     - ``unit_sync`` case ``freq_step_held``
+   * - FA-4
+     - Frames with F − L < 160 get no mark and deliver the fill at an
+       alias with wrong bytes.
+     - blocker
+     - The repeat test of FA-1 holds them, as it needs no mark. They take
+       no frequency step (``fs:alias_short_frame``).
+     - ``accept_cold_fill_alias_short_idx1_seed8`` (FRAME_LEN 184), which
+       delivered 202 wrong frames on the design before
+   * - FA-5
+     - The step on a held lock waits for LOCK, which adds 672 symbols to
+       the bound of a lock held only by the alias.
+     - major
+     - The step is taken from CHECK at the first judgement after the
+       SEARCH match, whose match sets E. The bound is restated as 2,474
+       symbols from the entry to TRACK, 144 over the W path
+       (acquisition plan, section 10.6, ``acq:fill_alias_bound``).
+     - frame_bound at −0.61% of Rs, pair {5/16,6/16}, 30 dB, seeds 5 and
+       8, framed at 3,195 and 3,196 symbols (run by hand)
+   * - FA-6
+     - A lock up to 4.69% of Rs from the channel was seen, so an error of
+       7 is reachable and raised no mark.
+     - major
+     - Every nonzero error marks, 7 and 8 included, and the claim of a 4%
+       limit is withdrawn. Errors of 7 and 8 take no step
+       (``sync:alias_far``).
+     - none, no run reached an error of 7
+   * - FA-7
+     - It is not stated whether the acquisition hold of frame search
+       clears M0, M1, A and E.
+     - minor
+     - The hold is a restart of frame search and clears them with the
+       counts (frame sync chapter, section 5.3).
+     - none (text)
+   * - FA-8
+     - Section 5.1 gives no frequency hold in PLL after a frequency step,
+       and the need of ``reg_step_enable`` on the held path is not
+       stated.
+     - minor
+     - Table and text of section 5.1 take the exception, and section 5.10
+       states that the held path needs ``reg_step_enable`` and that the
+       lock otherwise stays held.
+     - ``unit_sync`` (freq_hold and fll_en checked on every symbol)
+   * - FA-9
+     - Which alias 0xE4 reads as depends on its alignment, and the fill
+       at +Rs/64 also decodes as 0xB1.
+     - minor
+     - Stated in section 5.10 of the loops chapter and in the interface
+       specification, section 11.2.
+     - none (text)
+
 2. Status
 =========
 

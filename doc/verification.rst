@@ -257,6 +257,23 @@ chain to acquire and hold lock.
        ``p1p9``). After the first right frame, eight more frame periods
        follow (``+HOLD_FRAMES=8``), in which every poll must read frame
        LOCK with TRACK and seven more right frames must come out
+   * - ``accept_cold_fill_alias_idx1_n0p61_seed5``,
+       ``accept_cold_fill_alias_idx1_n0p61_seed8``,
+       ``accept_cold_fill_alias_idx1_n0p67_clean_seed5``,
+       ``accept_cold_fill_alias_idx1_n1p31_clean_seed5``,
+       ``accept_cold_fill_alias_short_idx1_seed8``
+     - the cold start on the fill of ``accept_cold`` on pair {5/16,6/16},
+       with the start drawn from the seed, at offsets (−0.61% at 30 dB,
+       −0.67% and −1.31% without noise) and seeds at which the carrier
+       locks Rs/64 off the channel, where the fill decodes as 0xE4 and
+       each sync pattern with 2 bit errors. The last row uses a frame of
+       184 bits (``+FRAME_LEN_REG=B8``), too short for the alias mark. No
+       frame may be wrongly framed or carry a wrong byte in 20,000
+       symbols
+   * - ``accept_cold_fill_bound_alias_idx1_seed5``
+     - the test of ``accept_cold_fill_bound_idx1`` at −0.61% of Rs on
+       seed 5, whose first TRACK locks at that alias, with eight frame
+       periods held after the first right frame
    * - ``top_bound_dc_offset_idx0``, ``top_bound_dc_offset_idx1``,
        ``top_bound_dc_offset_idx2``
      - the test of ``top_bound_frame_default`` on random frames at zero

@@ -3476,6 +3476,14 @@ of section 4.5. The cases are listed below.
        B, and STEP lasts 16 ticks. The next due step of the round is a
        timing step of 96 ticks with no load. In a new round an advance of
        −1 (e = 7) takes a timing step and no load
+   * - ``freq_step_held``
+     - Survivor phases that advance by 4 every eight symbols on pair
+       {4/16,5/16} (e = +2): a raised ``fs_alias_held`` with frame lock
+       held back enters STEP one clock after the decision with one load
+       of ``nco_freq`` − 2·2^23 and no ``fs_hunt_long``. PLL and VERIFY
+       follow with the frequency held and the FLL off, checked on every
+       symbol. The same alias read again in the next TRACK enters SEARCH
+       with no second load
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
