@@ -1646,8 +1646,9 @@ all of the following hold:
 * frame sync has tested W = F/2 + ⌈L/2⌉ + 32 decoded symbols in SEARCH
   while the acquisition state was TRACK, without a match and without
   leaving TRACK, F being the frame and L the pattern length in bits,
-* neither has the frame state been LOCK or FLYWHEEL nor the PN tester
-  in sync since the acquisition state last entered SEARCH, and
+* neither has the frame state been LOCK or FLYWHEEL with frames
+  delivered (STATUS.FRM_HELD clear) nor the PN tester in sync since the
+  acquisition state last entered SEARCH, and
 * the first step of the round left the timing more than half a sample
   from where it started, when one has been taken, and no second step has
   been taken.
