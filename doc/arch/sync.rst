@@ -427,10 +427,10 @@ is a yes or no on the run and no weights are applied.
 3.3 Loop filter
 ---------------
 
-The loop runs while the state is FINE, PLL, VERIFY or TRACK, and in LOST
-in every clock after one in which ``sync_carrier_lock`` is high, once the
-carrier lock has been low in an earlier clock of the same LOST (section
-5.7). For a strobe in clock c the shifts are taken in clock c, the
+The loop runs while the state is FINE, PLL, VERIFY or TRACK. In a LOST
+entered from a young lock (section 5.7) it also runs in every clock after
+one in which ``sync_carrier_lock`` is high, once the carrier lock has been
+low in an earlier clock of the same LOST. For a strobe in clock c the shifts are taken in clock c, the
 tracking pair when ``sync_gear`` is high or the state is LOST, and the
 gate of section 3.2 is decided from the pair, the blank mark and TIM_INFO
 of clock c. With w = e·2^14,
@@ -497,12 +497,12 @@ The added clocks stay within one symbol at every rate, so the loop delay
 counted in symbols is unchanged. In any other state, and in the other
 clocks of LOST, the loop is stopped. p is zero
 from the first clock in which the loop is stopped, I is held, and a strobe
-in flight in that clock is dropped. In SEARCH, and in LOST without the
-carrier lock, the Farrow step therefore carries I alone. A timing clear
+in flight in that clock is dropped. In SEARCH, and in LOST while the loop
+is stopped, the Farrow step therefore carries I alone. A timing clear
 (section 5.3) sets I and p to zero, and a strobe in the clear clock or in
 flight is dropped. A load on entry to LOST
-(section 5.7) sets I to the copy and p to zero in the clock after the
-entry, and a strobe in flight is dropped. A strobe is in flight from its
+or on the LOST timeout (section 5.7) sets I to the loaded value and p to
+zero in the clock after the entry, and a strobe in flight is dropped. A strobe is in flight from its
 clock c to clock c + 8.
 
 3.4 Gains
@@ -2751,7 +2751,7 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - 1
      - 0
-     - runs on carrier lock
+     - young lock, on carrier lock
      - 5.7
    * - STEP
      - verify
@@ -2782,10 +2782,10 @@ goes to SEARCH in the first clock of ``reg_enable``.
 another state and in the first clock of each entry to SEARCH. The lock
 detectors are cleared in those clocks and in every clock of IDLE. The
 timing loop is cleared in every clock of IDLE and on every entry to SEARCH
-except one caused by the LOST timeout. A failed verify may leave I walked
-by a wrong lock, while I in LOST was loaded from TRACK (section 5.7) and
-holds the clock error, so the search that follows a LOST timeout starts
-with it. A clear discards every value presented in its clock or before,
+except one caused by the LOST timeout, which loads I instead (section
+5.7). A failed verify may leave I walked by a wrong lock, while the value
+restored on entry to LOST was taken from TRACK and holds the clock error,
+so the search that follows a LOST timeout starts with it. A clear discards every value presented in its clock or before,
 resets the detector flags and sets the resolver flag to 1. For a clear in
 clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
 ``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
@@ -2992,10 +2992,13 @@ young lock too, since k starts again at 6. The frequency is restored from the ol
 in both cases, because the average A that fills the history has followed
 the acquisition PLL for 64 symbols or more at the entry.
 
-In LOST the timing loop runs at its tracking shifts in every clock after
-one in which ``sync_carrier_lock`` is high, once the carrier lock has been
-low in an earlier clock of the same LOST, and is stopped in the others
-(section 3.3). The frequency stays held. ``sync_gear`` is low, so a
+A LOST entered from a young lock runs the timing loop at its tracking
+shifts in every clock after one in which ``sync_carrier_lock`` is high,
+once the carrier lock has been low in an earlier clock of the same LOST,
+and stops it in the others (section 3.3). Young is decided in the clock of
+the decision to leave TRACK, by the same shift k that selects the restore.
+A LOST entered from a settled lock keeps the loop stopped throughout. The
+frequency stays held. ``sync_gear`` is low, so a
 strobe with the gate closed keeps B equal to I, and M copies I. The loop
 runs because the restored I is only as good as the lock it was copied
 from. In traced dropouts of the kind below (``+TRACE_ACQ``) the
@@ -3011,6 +3014,17 @@ dropout keeps the loop stopped, as before. After the return the carrier
 lock rises first, the loop pulls the sampling instant in and moves I towards
 its right value, and H follows I, so a relock fills the history on entry
 to TRACK with the corrected mean.
+
+A settled lock restores a copy of M taken ahead of the dropout, which
+already holds the rate, so the loop has nothing to correct in LOST. It is
+kept stopped because the AGC raises its gain through a dropout at a high
+Eb/N0, by about six times at 30 dB (``+TRACE_ACQ``), and the signal then
+returns at several times its level for a few hundred symbols. The loop
+running at that level moved I from −109,139 to over 1,300,000 step LSBs
+within 128 symbols of the return in row ``top_relock_30db_pair2`` of
+``make test``, the sampling instant settled on a false point and no LOST
+verify window passed before the timeout. With the loop stopped for the
+settled lock that row relocks 1,219 symbols after the return.
 
 The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
 after the entry into TRACK (``python3 scripts/acq_trials.py --sets
@@ -3030,7 +3044,8 @@ are listed below.
      - 7
      - 2,452
    * - Runs at the tracking shifts on the carrier lock once it has fallen
-       in LOST (the loop of the design)
+       in LOST (the loop of the design, every loss of the set being that
+       of a young lock)
      - 2
      - 2,376
    * - Runs at the tracking shifts on the carrier lock
@@ -3097,7 +3112,12 @@ seed 15 of pair {5/16,6/16} the loops relock 76 symbols after the return,
 and frame search does not lock in time.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
-max(``reg_lost_timeout``, 1) unless a pass falls on the same tick.
+max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. The
+controller then loads I again with the value that it restored on entry to
+LOST, in the clock after the entry to SEARCH (section 3.3), so an I that
+the loop moved in LOST never reaches the next acquisition round. A LOST of
+a settled lock leaves I unchanged in this way, because its loop was
+stopped.
 ``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
 entry to TRACK and to LOST.
 
