@@ -2911,11 +2911,40 @@ same way as after a switch, except that the verify grid is not restarted
 and ``sync_hyp_sel`` keeps its value. The PLL thereby gets one more window
 to settle before TRACK, and A has followed it over that window. The LOST verify windows do not use the check.
 
-Only one restart, for a switch or for the frequency check, is allowed in a
+The timing check measures how far the sampling instant moved over the
+last 64 ticks of the window, the span of the tail sum. On the decision on
+tick N − 64 of a window of N > 64 ticks, or at the start of a shorter
+window, the controller copies the mean that the loop history reads
+(section 4.8) into a reference R and clears a 48-bit move S. On the
+decision on every later tick it adds the correction ``sync_timing_corr``
+less R, both registered one clock earlier, so S is the move of the
+instant against the rate held at the start of the span, in correction
+LSBs, and 64·D of it is one sample, D being ``reg_farrow_step_hi``. The
+check passes while −24·D ≤ S ≤ 24·D, 3/8 of a sample, and a decision in
+clock d sees S of clock d − 1, which holds ticks N − 63 to N − 1. A VERIFY
+window whose sums and flags pass while either check fails starts again as
+above.
+
+The span and the limit were set on threshold cold starts and on the
+early dropouts of section 5.7, without the check (``+TRACE_ACQ`` prints S
+at every window end). In 24 cold starts of ``python3
+scripts/acq_trials.py --sets threshold --trials 8`` the 23 windows that
+ended without a restart before them held S between −10.1·D and 21.4·D.
+The two locks of the early set that entered TRACK on a slipping instant
+with their restart unused (seed 27 of pair {4/16,5/16} and seed 16 of
+pair {5/16,6/16}) ended their windows at −30.2·D and −33.2·D, after the
+instant had slipped about 0.15 symbol in the last 70 ticks. With the
+check the threshold set of ``make acq-trials`` frames 40 of 40 trials on
+each pair, with the frame lock median at 2,175 symbols and the worst at
+4,220, 4,729 and 3,193 symbols, as without it. The margin between 21.4·D
+and the limit is small, so a good lock can take the second window now and
+then, at a cost of one window of time.
+
+Only one restart, for a switch or for either check, is allowed in a
 round. A strong report seen in VERIFY after a restart fails the round to
 SEARCH at once, and a window that passes after a restart goes to TRACK
-whatever the check, so VERIFY never lasts more than two windows. The check
-therefore never rejects a lock. It only delays the entry to TRACK by one
+whatever the check, so VERIFY never lasts more than two windows. The checks
+therefore never reject a lock. They only delay the entry to TRACK by one
 window, because in the threshold cold starts a rule that failed the round
 instead lost good locks of pair {5/16,6/16} whose frequency moved in both
 windows.
@@ -3026,6 +3055,20 @@ within 128 symbols of the return in row ``top_relock_30db_pair2`` of
 verify window passed before the timeout. With the loop stopped for the
 settled lock that row relocks 1,219 symbols after the return.
 
+A young lock meets the same gain at a high Eb/N0, where its restored mean
+is close to the right rate because the acquisition error is small, and
+its loop still runs at the return. The early dropouts at 30 dB (``python3
+scripts/acq_trials.py --sets relock30_early``, 185 to 1,100 symbols after
+TRACK, offset and clock error drawn as in the set above) relock 38, 38 and
+40 of 40 trials, every loss flagged within 163 symbols, as on the design
+before the settled lock kept its loop stopped. In each of the four misses
+the loop moved I by about a million step LSBs within 70 symbols of the
+carrier lock's rise, as in the settled case (listed,
+``acq:relock30_early``). The loop scale of section 4.9 is never below one,
+so nothing in the loops takes out a signal above its reference level. A
+wait for the timing lock as well missed five of the 120, because the lock
+can fall in the middle of a swing and stop the loop there.
+
 The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
 after the entry into TRACK (``python3 scripts/acq_trials.py --sets
 relock_early --pairs 0``: pair {4/16,5/16} at 9.13 dB, offset and clock
@@ -3097,19 +3140,25 @@ that the history was kept to avoid on long locks, so neither was taken.
      - 2
      - 2,376
 
-With the design the same set of pair {5/16,6/16} misses 3 of 48 (seeds 4,
-15 and 16) and the relock set of ``make acq-trials`` relocks all 120
-trials of the three pairs, every loss flagged within 202 symbols and the
-worst relock 2,288 symbols after the return.
+Both tables were run before the timing check of section 5.6 was added.
+With the design, the check included, the set relocks 48 of 48 trials of
+pair {4/16,5/16}, 46 of 48 of pair {5/16,6/16} and 48 of 48 of pair
+{9/16,10/16}, every loss flagged within 173, 199 and 207 symbols and the
+worst relock of the others 2,387, 2,187 and 2,168 symbols after the return
+(``python3 scripts/acq_trials.py --sets relock_early``). Seed 27 of pair
+{4/16,5/16} and seed 16 of pair {5/16,6/16} had entered TRACK with the
+sampling instant 0.14 and 0.13 symbol early and drifting, because the
+acquisition timing slipped in the last window of VERIFY, and left TRACK on
+the lock flags before the dropout with the instant beyond the pull-in.
+The timing check now gives them a second window, and they relock 1,006
+and 763 symbols after the return.
 
-The misses that remain are known issues (``acq:relock_early:pair0`` and
-``pair1``). In seed 27 of pair {4/16,5/16} and seeds 4 and 16 of pair
-{5/16,6/16} TRACK is entered with the sampling instant 0.07 to 0.14 symbol
-early and drifting, because the acquisition timing slipped in the last
-window of VERIFY, and TRACK is left on the lock flags before the dropout
-with the instant beyond the pull-in, which no restored rate corrects. In
-seed 15 of pair {5/16,6/16} the loops relock 76 symbols after the return,
-and frame search does not lock in time.
+The two misses are a known issue (``acq:relock_early:pair1``). In seed 4
+the instant slipped by about half a symbol and the frequency average by
+4·10^−3 of Rs over a window that had restarted on a resolver switch, so
+neither check applied, and TRACK, entered 0.07 symbol early, is left on
+the lock flags before the dropout. In seed 15 the loops relock 76 symbols
+after the return, and frame search does not lock in time.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. The
