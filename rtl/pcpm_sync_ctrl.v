@@ -99,6 +99,13 @@ module pcpm_sync_ctrl (
   localparam [15:0] STEP_EARLY_LIMIT = 16'd320;
   localparam [15:0] STEP_FREQ_TICKS = 16'd16;
 
+  // Timing check of VERIFY over the span of the tail sum
+  localparam [15:0] MOVE_TICKS = 16'd64;
+
+  // A young mean this far from the oldest copy still carries the
+  // acquisition error, which the loop then pulls out in LOST
+  localparam signed [TIM_W:0] PULL_MIN = 27'sd65536;
+
   // ==========================================================================
   // Resolver report
   // ==========================================================================
@@ -224,6 +231,7 @@ module pcpm_sync_ctrl (
   wire ctrl_hold_fail;
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
   wire ctrl_drift_ok;
+  reg  ctrl_move_ok;
 
   // Frame search has found no pattern in a frame of TRACK
   wire ctrl_data_locked = fs_frame_locked | qm_pn_sync;
@@ -267,7 +275,8 @@ module pcpm_sync_ctrl (
         PCPM_ACQ_VERIFY: begin
           if (ctrl_res_switch && ctrl_verify_switched) ctrl_state_next = PCPM_ACQ_SEARCH;
           else if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
-          else if (ctrl_dwell_end && ctrl_verify_pass && (ctrl_drift_ok || ctrl_verify_switched))
+          else if (ctrl_dwell_end && ctrl_verify_pass
+                   && ((ctrl_drift_ok && ctrl_move_ok) || ctrl_verify_switched))
             ctrl_state_next = PCPM_ACQ_TRACK;
           else if (ctrl_dwell_end && ctrl_verify_pass && !ctrl_verify_switched) begin
             ctrl_state_next = PCPM_ACQ_VERIFY;
@@ -304,7 +313,7 @@ module pcpm_sync_ctrl (
   wire ctrl_hyp_switch = ctrl_res_switch & ~ctrl_change
                        & ((ctrl_state == PCPM_ACQ_PLL) | (ctrl_state == PCPM_ACQ_VERIFY));
   wire ctrl_drift_restart = ~ctrl_change & ~ctrl_res_switch & (ctrl_state == PCPM_ACQ_VERIFY)
-                          & ctrl_dwell_end & ctrl_verify_pass & ~ctrl_drift_ok;
+                          & ctrl_dwell_end & ctrl_verify_pass & ~(ctrl_drift_ok & ctrl_move_ok);
   wire ctrl_window_restart = (ctrl_hyp_switch & (ctrl_state == PCPM_ACQ_VERIFY)) | ctrl_drift_restart;
 
   // ==========================================================================
@@ -596,6 +605,42 @@ module pcpm_sync_ctrl (
                          | (~ctrl_change & (ctrl_state == PCPM_ACQ_LOST)
                             & ctrl_dwell_end & ~ctrl_lost_verify);
 
+  // Move of the sampling instant over the last ticks of a verify window, the
+  // sum of the correction less the mean taken where the span starts
+  wire ctrl_move_start = ctrl_verify_start
+                       | (~ctrl_change & ctrl_tick & (ctrl_state == PCPM_ACQ_VERIFY)
+                          & (ctrl_dwell > MOVE_TICKS) & (ctrl_count_inc == ctrl_dwell - MOVE_TICKS));
+
+  reg signed [ TIM_W-1:0] ctrl_move_ref;
+  reg signed [   TIM_W:0] ctrl_move_diff;
+  reg signed [MOVE_W-1:0] ctrl_move_sum;
+  reg signed [MOVE_W-1:0] ctrl_move_top;
+  reg signed [MOVE_W-1:0] ctrl_move_bottom;
+
+  wire signed [TIM_W-1:0] ctrl_tim_mean_s = ctrl_tim_int;
+
+  // Limits of +-24 D, 3/8 sample
+  always @(posedge clk) begin
+    ctrl_move_top    <= (ctrl_step_d <<< 4) + (ctrl_step_d <<< 3);
+    ctrl_move_bottom <= {MOVE_W{1'b0}} - ctrl_move_top;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_move_ref  <= {TIM_W{1'b0}};
+      ctrl_move_diff <= {(TIM_W + 1) {1'b0}};
+      ctrl_move_sum <= {MOVE_W{1'b0}};
+      ctrl_move_ok   <= 1'b1;
+    end else begin
+      if (ctrl_move_start) ctrl_move_ref <= ctrl_tim_mean_s;
+      ctrl_move_diff <= {ctrl_tim_corr_s[TIM_W-1], ctrl_tim_corr_s} - {ctrl_move_ref[TIM_W-1], ctrl_move_ref};
+      if (ctrl_move_start) ctrl_move_sum <= {MOVE_W{1'b0}};
+      else if (ctrl_tick)
+        ctrl_move_sum <= ctrl_move_sum + {{(MOVE_W - TIM_W - 1) {ctrl_move_diff[TIM_W]}}, ctrl_move_diff};
+      ctrl_move_ok <= (ctrl_move_sum <= ctrl_move_top) & (ctrl_move_sum >= ctrl_move_bottom);
+    end
+  end
+
   pcpm_sync_stat u_stat (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -720,14 +765,18 @@ module pcpm_sync_ctrl (
   wire ctrl_next_track = ctrl_state_next == PCPM_ACQ_TRACK;
   wire ctrl_next_lost = ctrl_state_next == PCPM_ACQ_LOST;
   reg  ctrl_lost_armed;
+  reg  ctrl_lost_pull;
+  reg  ctrl_lost_far;
   wire ctrl_next_step = ctrl_state_next == PCPM_ACQ_STEP;
+  wire signed [TIM_W:0] ctrl_lost_gap = $signed({ctrl_tim_int[TIM_W-1], ctrl_tim_int})
+                                      - $signed({ctrl_tim_hist4[TIM_W-1], ctrl_tim_hist4});
   wire ctrl_next_loops = ctrl_next_pll | ctrl_next_verify | ctrl_next_track | ctrl_next_lost
                        | ctrl_next_step;
 
-  wire ctrl_slip_gap = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
+  wire ctrl_move_gap = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
                      & (ctrl_srch_mode == SRCH_PICK) & ctrl_pick_step
                      & (ctrl_srch_index != LAST_DWELL);
-  wire ctrl_slip_align = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
+  wire ctrl_move_align = ~ctrl_change & (ctrl_state == PCPM_ACQ_SEARCH)
                        & (ctrl_srch_mode == SRCH_ALIGN) & ctrl_tick
                        & (ctrl_align_left != 2'd0);
 
@@ -755,6 +804,8 @@ module pcpm_sync_ctrl (
       ctrl_tim_load_value <= 26'd0;
       ctrl_tim_run        <= 1'b0;
       ctrl_lost_armed     <= 1'b0;
+      ctrl_lost_pull      <= 1'b0;
+      ctrl_lost_far       <= 1'b0;
     end else begin
       sync_state <= ctrl_state_next;
       sync_dc_freeze <= ctrl_next_loops;
@@ -776,17 +827,17 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_track) sync_freq_word <= ctrl_freq_mean;
       else if (ctrl_enter_lost) sync_freq_word <= ctrl_freq_hist4;
       sync_fll_en <= ctrl_fll_pll | ctrl_next_verify | ctrl_next_lost;
-      sync_slip <= ctrl_slip_gap | ctrl_slip_align;
+      sync_slip <= ctrl_move_gap | ctrl_move_align;
       sync_out_en <= ctrl_next_track;
       sync_lost <= ctrl_next_lost;
       sync_ev_lock <= ctrl_next_track & (ctrl_state != PCPM_ACQ_TRACK);
       sync_ev_lost <= ctrl_next_lost & (ctrl_state != PCPM_ACQ_LOST);
       ctrl_det_clear <= ctrl_next_idle | ctrl_enter_search;
       // A failed verify may leave the timing integrator walked by a wrong
-      // lock, so only a LOST timeout, whose integrator came from TRACK,
-      // keeps it for the next search
+      // lock, so only a LOST timeout whose loop stayed stopped, and whose
+      // integrator still holds the copy from TRACK, keeps it for the search
       ctrl_tim_clear <= ctrl_next_idle
-                      | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST)));
+                      | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST) | ctrl_lost_pull));
       ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
       if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_restore;
       else if (ctrl_enter_freq) ctrl_tim_load_value <= ctrl_step_mean_s2;
@@ -794,11 +845,16 @@ module pcpm_sync_ctrl (
       else if (ctrl_enter_step) ctrl_tim_load_value <= ctrl_step_early_s2;
       else if (ctrl_leave_step) ctrl_tim_load_value <= ctrl_step_base;
       // A loss flagged by the statistic leaves the carrier lock high on
-      // noise, so LOST runs the loop only once the lock has fallen and risen
+      // noise, so LOST runs the loop only once the lock has fallen and risen.
+      // Only a young lock whose mean is still far from its oldest copy runs
+      // it, because a signal that returns at a high Eb/N0 meets the gain
+      // that the AGC raised through the dropout.
       ctrl_tim_run <= ctrl_next_fine | ctrl_next_pll | ctrl_next_verify | ctrl_next_track
-                    | (ctrl_next_lost & ctrl_lost_armed & ctrl_car_lock);
+                    | (ctrl_next_lost & ctrl_lost_pull & ctrl_lost_armed & ctrl_car_lock);
       if (ctrl_enter_lost) ctrl_lost_armed <= 1'b0;
       else if (!ctrl_car_lock) ctrl_lost_armed <= 1'b1;
+      ctrl_lost_far <= (ctrl_lost_gap >= PULL_MIN) | (ctrl_lost_gap <= -PULL_MIN);
+      if (ctrl_enter_lost) ctrl_lost_pull <= ~ctrl_tim_long & ctrl_lost_far;
     end
   end
 
