@@ -889,8 +889,16 @@ module pcpm_sync_lost_load_chk (
     input logic [25:0] ctrl_tim_int,
     input logic [25:0] ctrl_tim_hist4,
     input logic        ctrl_tim_load,
-    input logic [25:0] ctrl_tim_load_value
+    input logic [25:0] ctrl_tim_load_value,
+    input logic        ctrl_enter_search,
+    input logic        ctrl_restart,
+    input logic        ctrl_lost_pull,
+    input logic        ctrl_tim_clear,
+    input logic        ctrl_tim_run,
+    input logic [ 2:0] ctrl_state
 );
+
+  localparam logic [2:0] LOST = 3'd6;
 
   // Settled lock takes the oldest copy
   a_lost_load_settled :
@@ -903,6 +911,18 @@ module pcpm_sync_lost_load_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_enter_lost && !ctrl_tim_long |=> ctrl_tim_load && ctrl_tim_load_value == $past(ctrl_tim_int))
   else $error("pcpm_sync_ctrl: LOST of a young lock did not load the current mean");
+
+  // Timeout clears the loop when it ran in LOST
+  a_lost_timeout_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_enter_search && ctrl_state == LOST && !ctrl_restart |=> ctrl_tim_clear == $past(ctrl_lost_pull))
+  else $error("pcpm_sync_ctrl: LOST timeout clear does not follow the loop of LOST");
+
+  // Loop stopped in LOST unless it pulls
+  a_lost_loop_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_state == LOST && ctrl_tim_run && !ctrl_tim_load |-> ctrl_lost_pull)
+  else $error("pcpm_sync_ctrl: timing loop runs in a LOST that does not pull");
 
 endmodule
 

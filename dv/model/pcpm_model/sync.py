@@ -44,6 +44,8 @@ CLOSED_LIMIT = 8           # the mean takes an open strobe only below this count
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
+MOVE_LIMIT = 24            # timing check of VERIFY, in steps of 1/64 sample
+PULL_MIN = 1 << 16         # young mean this far from the oldest copy runs the loop in LOST
 AMP_MAG_MAX = 65535        # on-time magnitude estimate limit
 AMP_FRAC = 12              # fraction bits of the amplitude mean
 AMP_GEAR_FIRST = 6         # gear set by a clear, 64-symbol time constant
@@ -285,6 +287,8 @@ class Sync:
         self.events = defaultdict(list)
         self.lock_prev = (0, 0, 0)
         self.lost_armed = False
+        self.lost_pull = False
+        self.lost_far = False
         self.slip_at = set()
         self.start_at = set()
         self.word = 0
@@ -348,6 +352,10 @@ class Sync:
         self.step_near = False
         self.step_reached = False
         self.step_tick = False
+        self.move_ref = 0                  # mean where the timing check's span starts
+        self.move_diff = 0
+        self.move_sum = 0
+        self.move_ok = True
         self.step_move_clear = False
         self.mean_line = [0] * (STEP_BASE_AGE + 1)
         self.hold_clear()
@@ -414,10 +422,11 @@ class Sync:
         pending = self.events.pop(c, [])
         locks = self.locks()
         mode, pll_en, gear, freq_hold, out_en = DECODE[state]
-        # In LOST the timing loop runs on the carrier lock of the clock before,
-        # once the lock has been low in this LOST. A clock with the loop
-        # stopped drops every strobe in its pipeline.
-        timing_run = state in TIMING_RUNS or (state == LOST and self.lost_armed and bool(self.lock_prev[0]))
+        # In a LOST that pulls the timing loop runs on the carrier lock of the
+        # clock before, once the lock has been low in this LOST. A clock with
+        # the loop stopped drops every strobe in its pipeline.
+        timing_run = state in TIMING_RUNS or (state == LOST and self.lost_pull and self.lost_armed
+                                              and bool(self.lock_prev[0]))
         armed_next = False if (self.entered and state == LOST) else (self.lost_armed or not self.lock_prev[0])
         if not timing_run:
             pending = [e for e in pending if e[0] != "loop"]
@@ -575,7 +584,8 @@ class Sync:
                                                  -self.loss_level() if floor else loss))
         self.loss_regs = [settings] + self.loss_regs[:LOSS_REG_DELAY - 1]
 
-        # controller
+        # controller, the gap of the clock before
+        far_next = abs(self.history_integ() - self.history[-1][0]) >= PULL_MIN
         self.mean_line = [self.history_integ()] + self.mean_line[:-1]
         average = self.freq_avg >> AVG_SHIFT
         self.window_start = False
@@ -583,6 +593,19 @@ class Sync:
         if search_final is not None and search_final == self.entry and state == SEARCH:
             self.search["phase"] = "final"
         self.decide(c, tick, inputs.done, fine_end, inputs, regs, state, locks, report_seen)
+
+        # timing check over the last 64 ticks of a verify window, the move
+        # one register behind, the difference two
+        delta_move = regs.farrow_step >> STEP_SHIFT
+        move_start = self.window_start or (state == VERIFY and self.tail_restart)
+        self.move_ok = -MOVE_LIMIT * delta_move <= self.move_sum <= MOVE_LIMIT * delta_move
+        if move_start:
+            self.move_sum = 0
+        elif tick:
+            self.move_sum += self.move_diff
+        self.move_diff = self.corr - self.move_ref
+        if move_start:
+            self.move_ref = self.history_integ()
 
         # frequency check, two registers behind the average and the mark
         self.freq_ok = -FREQ_LIMIT <= self.drift <= FREQ_LIMIT
@@ -654,6 +677,7 @@ class Sync:
         self.fll_en = self.fll_en_next
         self.lock_prev = locks
         self.lost_armed = armed_next
+        self.lost_far = far_next
         self.entered = self.next_state_entered
         if self.entered:
             self.entry += 1
@@ -841,11 +865,12 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing and (self.freq_ok or self.restarted):
+                    if passing and ((self.freq_ok and self.move_ok) or self.restarted):
                         self.enter_track()
                     elif passing:
-                        # A drifting frequency gets one more window on the same grid and
-                        # hypothesis. After a restart the check is not applied again.
+                        # A drifting frequency or a slipping instant gets one more window
+                        # on the same grid and hypothesis. After a restart the checks
+                        # are not applied again.
                         self.restarted = True
                         self.ticks = 0
                         self.window_start = True
@@ -863,6 +888,7 @@ class Sync:
                 # still carries the acquisition error of I
                 self.load_next = self.history[-1][1] & MASK32
                 young = self.coast_shift < COAST_SHIFT_LONG
+                self.lost_pull = young and self.lost_far
                 self.schedule(c + 1, "load_timing", self.history_integ() if young else self.history[-1][0])
                 return
             due = (regs.step_enable and inputs.hunt_long and not inputs.frame_locked and not self.steps_off
@@ -912,8 +938,9 @@ class Sync:
                 if passed:
                     self.enter_track()
                 elif self.lost_ticks >= max(regs.lost_timeout, 1):
+                    # the search keeps the restored value unless the loop moved it
                     self.go(SEARCH)
-                    self.tim_clear_on_search = False
+                    self.tim_clear_on_search = self.lost_pull
 
     def enter_track(self):
         # the averaged acquisition frequency replaces the last one

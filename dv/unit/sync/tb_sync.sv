@@ -747,13 +747,17 @@ module tb_sync;
     return s == FINE || s == PLL || s == VERIFY || s == TRACK;
   endfunction
 
-  // In LOST the loop runs on the carrier lock of the clock before, at the
-  // tracking shifts, once the lock has been low in this LOST
+  // In a LOST that pulls (a young lock whose mean lies 2^16 or more from the
+  // oldest copy) the loop runs on the carrier lock of the clock before, at
+  // the tracking shifts, once the lock has been low in this LOST
   logic car_lock_last = 1'b0;
   logic lost_armed_last = 1'b0;
+  logic lost_pull_model = 1'b0;
+  bit   lost_far_last = 1'b0;
 
   function automatic bit loop_on();
-    return loop_runs(sync_state) || (sync_state == LOST && lost_armed_last && car_lock_last);
+    return loop_runs(sync_state)
+        || (sync_state == LOST && lost_pull_model && lost_armed_last && car_lock_last);
   endfunction
 
   logic [2:0] model_last_state = IDLE;
@@ -881,7 +885,7 @@ module tb_sync;
     end
     if (reg_acq_restart || reg_commit_acq) restart_pending = 1'b1;
     if (!rst_n || sync_state == IDLE
-        || (sync_loop_clear && (restart_pending || model_last_state != LOST))) begin
+        || (sync_loop_clear && (restart_pending || model_last_state != LOST || lost_pull_model))) begin
       tim_int_model   = 0;
       tim_prop_model  = 0;
       coast_model     = 1'b0;
@@ -955,6 +959,7 @@ module tb_sync;
     end
     if (sync_state == SEARCH && model_last_state != SEARCH) step_count_model = 0;
     if (sync_ev_lost) begin
+      lost_pull_model = !coast_long_last && lost_far_last;
       lost_tim_model  = coast_long_last ? tim_history[4] : tim_mean_before();
       tim_int_model   = lost_tim_model;
       tim_prop_model  = 0;
@@ -964,6 +969,10 @@ module tb_sync;
       tim_avg_due     = 1'b0;
     end
     coast_long_last = coast_shift_model >= 10;
+    begin
+      automatic longint gap = hist_copy() - tim_history[4];
+      lost_far_last = (gap >= 65536) || (gap <= -65536);
+    end
     if (!rst_n || sync_state == IDLE || sync_loop_clear) begin
       detector_clear(car_model);
       detector_clear(tim_model);
