@@ -79,6 +79,16 @@ def relock_early(pair, seed):
             f"+DROP_AFTER_TRACK={after_track}")
 
 
+def relock30_early(pair, seed):
+    """Dropout at 30 dB 185 to 1,100 symbols after TRACK is first read, while the lock is young."""
+    draw = random.Random(f"relock30_early-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ppm = draw.uniform(-PPM, PPM)
+    after_track = draw.randint(185, 1100)
+    return (f"+TEST=relock +PAIR={pair} +EBN0=30 +OFFSET={offset:.6f} +PPM={ppm:.1f} "
+            f"+DROP_AFTER_TRACK={after_track}")
+
+
 def cold_30db(pair, seed):
     # Offsets of 2% alternate in sign from one seed to the next
     sign = 1.0 if seed % 2 else -1.0
@@ -97,6 +107,7 @@ SETS = {
     "relock": (40, lambda p, s: (f"+TEST=relock +PAIR={p} +EBN0={THRESHOLD_EBN0[p]} "
                                  f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
     "relock_early": (48, relock_early, "500-symbol dropouts early in TRACK; run by name only"),
+    "relock30_early": (40, relock30_early, "500-symbol dropouts at 30 dB early in TRACK; run by name only"),
     "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
               "200,000 symbols of noise alone"),
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),

@@ -76,6 +76,11 @@ function automatic string acq_trace_loops();
                    $signed(u_dut.in_dc_q), u_dut.in_agc_gain);
 endfunction
 
+// Timing move of the last ticks of a verify window, in steps D
+function automatic real acq_timing_move();
+  return real'(u_dut.u_sync.u_ctrl.ctrl_move_sum) / real'(u_dut.u_sync.u_ctrl.reg_farrow_step_hi);
+endfunction
+
 task automatic acq_trace();
   real             instants[$];
   real             instant;
@@ -113,6 +118,10 @@ task automatic acq_trace();
       state = u_dut.u_sync.u_ctrl.ctrl_state;
       note($sformatf("symbol %0d: state %0d, hypothesis %0d, %s", acq_symbol(), state, u_dut.sync_hyp_sel,
                      acq_trace_loops()));
+      if (state == PCPM_ACQ_LOST)
+        note($sformatf("symbol %0d: LOST restores %0d, oldest copy %0d, pulls %b", acq_symbol(),
+                       $signed(u_dut.u_sync.u_ctrl.ctrl_tim_load_value), $signed(u_dut.u_sync.u_ctrl.ctrl_tim_hist4),
+                       u_dut.u_sync.u_ctrl.ctrl_lost_pull));
     end
     // Trellis flag, resolver flag and strong reports
     if (trace_hold && state == PCPM_ACQ_TRACK) begin
@@ -176,11 +185,12 @@ task automatic acq_watch();
       end
       if (u_dut.u_sync.u_ctrl.ctrl_state == PCPM_ACQ_VERIFY
           && u_dut.u_sync.u_ctrl.ctrl_state_next != PCPM_ACQ_VERIFY)
-        note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b",
+        note($sformatf("symbol %0d: verify window ends, peak sum %0d, resolver sum %0d, flags %b%b%b, timing move %0.2f D",
                        acq_symbol(), u_dut.u_sync.u_ctrl.u_stat.stat_peak_sum, u_dut.u_sync.u_ctrl.u_stat.stat_res_sum,
-                       u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock));
+                       u_dut.sync_carrier_lock, u_dut.sync_timing_lock, u_dut.sync_trellis_lock, acq_timing_move()));
       if (u_dut.u_sync.u_ctrl.ctrl_drift_restart)
-        note($sformatf("symbol %0d: verify window restarts on the frequency check", acq_symbol()));
+        note($sformatf("symbol %0d: verify window restarts on the %s check, timing move %0.2f D", acq_symbol(),
+                       u_dut.u_sync.u_ctrl.ctrl_drift_ok ? "timing" : "frequency", acq_timing_move()));
     end
     forever begin
       repeat (200) @(posedge clk);
