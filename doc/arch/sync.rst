@@ -428,9 +428,10 @@ is a yes or no on the run and no weights are applied.
 ---------------
 
 The loop runs while the state is FINE, PLL, VERIFY or TRACK. In a LOST
-entered from a young lock (section 5.7) it also runs in every clock after
-one in which ``sync_carrier_lock`` is high, once the carrier lock has been
-low in an earlier clock of the same LOST. For a strobe in clock c the shifts are taken in clock c, the
+that pulls (section 5.7) it also runs in every clock after one in which
+``sync_carrier_lock`` is high, once the carrier lock has been low in an
+earlier clock of the same LOST. For a strobe in clock c the shifts are
+taken in clock c, the
 tracking pair when ``sync_gear`` is high or the state is LOST, and the
 gate of section 3.2 is decided from the pair, the blank mark and TIM_INFO
 of clock c. With w = e·2^14,
@@ -501,8 +502,8 @@ in flight in that clock is dropped. In SEARCH, and in LOST while the loop
 is stopped, the Farrow step therefore carries I alone. A timing clear
 (section 5.3) sets I and p to zero, and a strobe in the clear clock or in
 flight is dropped. A load on entry to LOST
-or on the LOST timeout (section 5.7) sets I to the loaded value and p to
-zero in the clock after the entry, and a strobe in flight is dropped. A strobe is in flight from its
+(section 5.7) sets I to the copy and p to zero in the clock after the
+entry, and a strobe in flight is dropped. A strobe is in flight from its
 clock c to clock c + 8.
 
 3.4 Gains
@@ -2751,7 +2752,7 @@ one clock after the decision. The outputs of each state are listed below.
      - 0
      - 1
      - 0
-     - young lock, on carrier lock
+     - pulls on carrier lock
      - 5.7
    * - STEP
      - verify
@@ -2782,10 +2783,15 @@ goes to SEARCH in the first clock of ``reg_enable``.
 another state and in the first clock of each entry to SEARCH. The lock
 detectors are cleared in those clocks and in every clock of IDLE. The
 timing loop is cleared in every clock of IDLE and on every entry to SEARCH
-except one caused by the LOST timeout, which loads I instead (section
-5.7). A failed verify may leave I walked by a wrong lock, while the value
-restored on entry to LOST was taken from TRACK and holds the clock error,
-so the search that follows a LOST timeout starts with it. A clear discards every value presented in its clock or before,
+except one caused by the timeout of a LOST whose loop did not pull
+(section 5.7). A failed verify may leave I walked by a wrong lock, while I
+in such a LOST still holds the copy from TRACK and the clock error, so the
+search that follows starts with it. A LOST that pulled ran its loop on
+the returning signal, so its I may have walked, and the search starts
+from zero as after a failed verify. An entry to SEARCH on
+``reg_acq_restart`` or ``reg_commit_acq`` clears the loop whatever the
+state, also in the clock of a LOST timeout. A clear discards every value
+presented in its clock or before,
 resets the detector flags and sets the resolver flag to 1. For a clear in
 clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
 ``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
@@ -2915,21 +2921,21 @@ The timing check measures how far the sampling instant moved over the
 last 64 ticks of the window, the span of the tail sum. On the decision on
 tick N − 64 of a window of N > 64 ticks, or at the start of a shorter
 window, the controller copies the mean that the loop history reads
-(section 4.8) into a reference R and clears a 48-bit move S. On the
+(section 4.8) into a reference R_t and clears a 48-bit move S_t. On the
 decision on every later tick it adds the correction ``sync_timing_corr``
-less R, both registered one clock earlier, so S is the move of the
-instant against the rate held at the start of the span, in correction
-LSBs, and 64·D of it is one sample, D being ``reg_farrow_step_hi``. The
-check passes while −24·D ≤ S ≤ 24·D, 3/8 of a sample, and a decision in
-clock d sees S of clock d − 1, which holds ticks N − 63 to N − 1. A VERIFY
-window whose sums and flags pass while either check fails starts again as
-above.
+less R_t, both of the clock before, so S_t is the move of the instant
+against the rate held at the start of the span, in correction LSBs, and
+64·D of it is one sample, D being the step of section 5.8
+(``reg_farrow_step_hi``). The check passes while −24·D ≤ S_t ≤ 24·D, 3/8
+of a sample, and a decision in clock d sees S_t of clock d − 1, which
+holds ticks N − 63 to N − 1. A VERIFY window whose sums and flags pass
+while either check fails starts again as above.
 
 The span and the limit were set on threshold cold starts and on the
-early dropouts of section 5.7, without the check (``+TRACE_ACQ`` prints S
+early dropouts of section 5.7, without the check (``+TRACE_ACQ`` prints S_t
 at every window end). In 24 cold starts of ``python3
 scripts/acq_trials.py --sets threshold --trials 8`` the 23 windows that
-ended without a restart before them held S between −10.1·D and 21.4·D.
+ended without a restart before them held S_t between −10.1·D and 21.4·D.
 The two locks of the early set that entered TRACK on a slipping instant
 with their restart unused (seed 27 of pair {4/16,5/16} and seed 16 of
 pair {5/16,6/16}) ended their windows at −30.2·D and −33.2·D, after the
@@ -3021,13 +3027,15 @@ young lock too, since k starts again at 6. The frequency is restored from the ol
 in both cases, because the average A that fills the history has followed
 the acquisition PLL for 64 symbols or more at the entry.
 
-A LOST entered from a young lock runs the timing loop at its tracking
-shifts in every clock after one in which ``sync_carrier_lock`` is high,
-once the carrier lock has been low in an earlier clock of the same LOST,
-and stops it in the others (section 3.3). Young is decided in the clock of
-the decision to leave TRACK, by the same shift k that selects the restore.
-A LOST entered from a settled lock keeps the loop stopped throughout. The
-frequency stays held. ``sync_gear`` is low, so a
+A LOST pulls when the lock is young in the clock of the decision to leave
+TRACK (the shift k that selects the restore is below 10) and, in the
+clock before that decision, the mean that a copy would take lies 2^16 or
+more step LSBs from the oldest entry of the history. A LOST that pulls
+runs the timing loop at its tracking shifts in every clock after one in
+which ``sync_carrier_lock`` is high, once the carrier lock has been low in
+an earlier clock of the same LOST, and stops it in the others (section
+3.3). Every other LOST keeps the loop stopped throughout. The frequency
+stays held. ``sync_gear`` is low, so a
 strobe with the gate closed keeps B equal to I, and M copies I. The loop
 runs because the restored I is only as good as the lock it was copied
 from. In traced dropouts of the kind below (``+TRACE_ACQ``) the
@@ -3042,32 +3050,45 @@ lock to fall first. A carrier lock that stays high through the whole
 dropout keeps the loop stopped, as before. After the return the carrier
 lock rises first, the loop pulls the sampling instant in and moves I towards
 its right value, and H follows I, so a relock fills the history on entry
-to TRACK with the corrected mean.
+to TRACK with the corrected mean. Within 320 ticks of the entry the oldest
+entry is the fill, so the gap between the mean and the oldest entry is the
+part of the acquisition error that the tracking loop has removed so far.
+Later in a young lock it is the move of the mean over the last 256 to 320
+ticks. A gap of 2^16 or more shows that I is still moving towards a value
+that the restore does not hold. In the early set below (``+TRACE_ACQ``
+prints the restore and the oldest entry on entry to LOST) 73 of the 144
+losses of the three pairs had a gap of 2^16 or more, up to 546,395, while
+116 of the 120 losses of the 30 dB set had a gap below 2^16 and the
+largest of the others was 527,667. With a bound of 2^17 seed 48 of pair
+{4/16,5/16} (gap 68,113, TRACK entered on an instant 0.08 symbol early)
+kept its loop stopped and drifted 0.2 symbol through LOST, and with 2^16
+every trial of both sets with a gap between 60,000 and 131,072 relocks.
 
-A settled lock restores a copy of M taken ahead of the dropout, which
-already holds the rate, so the loop has nothing to correct in LOST. It is
-kept stopped because the AGC raises its gain through a dropout at a high
-Eb/N0, by about six times at 30 dB (``+TRACE_ACQ``), and the signal then
-returns at several times its level for a few hundred symbols. The loop
-running at that level moved I from −109,139 to over 1,300,000 step LSBs
-within 128 symbols of the return in row ``top_relock_30db_pair2`` of
-``make test``, the sampling instant settled on a false point and no LOST
-verify window passed before the timeout. With the loop stopped for the
-settled lock that row relocks 1,219 symbols after the return.
+A LOST that does not pull restores a value that already holds the rate,
+so the loop has nothing to correct there. It is kept stopped because the
+AGC raises its gain through a dropout at a high Eb/N0, by about six times
+at 30 dB (``+TRACE_ACQ``), and the signal then returns at several times
+its level for a few hundred symbols. The loop scale of section 4.9 is
+never below one, so the timing loop then runs at many times its gain. In
+row ``top_relock_30db_pair2`` of ``make test``, a settled lock with the
+loop running in LOST as before this rule, I went from its restored
+−97,615 to +1,307,079 step LSBs within 130 symbols of the return, the
+sampling instant drifted off its lock point and no LOST verify window
+passed before the timeout. With the loop stopped that row relocks 1,219
+symbols after the return. A young lock at 30 dB has a small acquisition
+error, so its mean lies close to the fill and its loop stays stopped in
+the same way.
 
-A young lock meets the same gain at a high Eb/N0, where its restored mean
-is close to the right rate because the acquisition error is small, and
-its loop still runs at the return. The early dropouts at 30 dB (``python3
-scripts/acq_trials.py --sets relock30_early``, 185 to 1,100 symbols after
-TRACK, offset and clock error drawn as in the set above) relock 38, 38 and
-40 of 40 trials, every loss flagged within 163 symbols, as on the design
-before the settled lock kept its loop stopped. In each of the four misses
-the loop moved I by about a million step LSBs within 70 symbols of the
-carrier lock's rise, as in the settled case (listed,
-``acq:relock30_early``). The loop scale of section 4.9 is never below one,
-so nothing in the loops takes out a signal above its reference level. A
-wait for the timing lock as well missed five of the 120, because the lock
-can fall in the middle of a swing and stop the loop there.
+The early dropouts at 30 dB (``python3 scripts/acq_trials.py --sets
+relock30_early``: 185 to 1,100 symbols after TRACK is first read, 40 per
+pair, offset and clock error drawn as in the set below) relock 40 of 40
+trials on each pair, every loss flagged within 158, 153 and 163 symbols
+and the worst relock 2,161, 2,207 and 1,635 symbols after the return.
+The design before this rule, which ran the loop in every LOST, missed 4
+of the 120, each with the loop moving I by about a million step LSBs
+within 70 symbols of the carrier lock's rise. A wait for the timing lock instead of the gap was
+tried and missed five of the 120, because the lock can fall in the middle
+of a swing and stop the loop there.
 
 The rule was chosen on 500-symbol dropouts starting 185 to 426 symbols
 after the entry into TRACK (``python3 scripts/acq_trials.py --sets
@@ -3087,8 +3108,7 @@ are listed below.
      - 7
      - 2,452
    * - Runs at the tracking shifts on the carrier lock once it has fallen
-       in LOST (the loop of the design, every loss of the set being that
-       of a young lock)
+       in LOST (the loop of a LOST that pulls)
      - 2
      - 2,376
    * - Runs at the tracking shifts on the carrier lock
@@ -3140,12 +3160,16 @@ that the history was kept to avoid on long locks, so neither was taken.
      - 2
      - 2,376
 
-Both tables were run before the timing check of section 5.6 was added.
+Both tables were run before the timing check of section 5.6 and the gap
+rule above were added.
 With the design, the check included, the set relocks 48 of 48 trials of
 pair {4/16,5/16}, 46 of 48 of pair {5/16,6/16} and 48 of 48 of pair
 {9/16,10/16}, every loss flagged within 173, 199 and 207 symbols and the
-worst relock of the others 2,387, 2,187 and 2,168 symbols after the return
-(``python3 scripts/acq_trials.py --sets relock_early``). Seed 27 of pair
+worst relock of the others 2,387, 2,333 and 2,168 symbols after the return
+(``python3 scripts/acq_trials.py --sets relock_early``). The relock set of
+``make acq-trials`` relocks all 120 trials of the three pairs, every loss
+flagged within 183, 190 and 202 symbols and the worst relock 2,180, 2,145
+and 2,137 symbols after the return. Seed 27 of pair
 {4/16,5/16} and seed 16 of pair {5/16,6/16} had entered TRACK with the
 sampling instant 0.14 and 0.13 symbol early and drifting, because the
 acquisition timing slipped in the last window of VERIFY, and left TRACK on
@@ -3162,11 +3186,9 @@ after the return, and frame search does not lock in time.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. The
-controller then loads I again with the value that it restored on entry to
-LOST, in the clock after the entry to SEARCH (section 3.3), so an I that
-the loop moved in LOST never reaches the next acquisition round. A LOST of
-a settled lock leaves I unchanged in this way, because its loop was
-stopped.
+search keeps I after a LOST that did not pull, whose I is still the
+restored value, and clears it after one that pulled (section 5.3), so an
+I that the loop moved in LOST never reaches the next acquisition round.
 ``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
 entry to TRACK and to LOST.
 
