@@ -3214,6 +3214,121 @@ The span at 288 input samples per symbol is checked by ``unit_in_span``
 against the time constant of 2^S samples, and ``top_ratio288_idx0`` runs
 with the shift of 18.
 
+1.40 Review of the loop in LOST at a high Eb/N0 and the timing check
+--------------------------------------------------------------------
+
+Sections 3.3, 5.1, 5.3, 5.6 and 5.7 of the loops chapter were reviewed
+from the requirements and the chapter, in a form that ran the loop in
+every young LOST, waited for the timing lock as well and reloaded the
+restored value on the LOST timeout. The reviewer checked the figures with
+a model of the coasting-mean schedule and with the scales of the traced
+cases. LT-1, LT-2, LT-6, LT-9 and LT-12 were fixed in the design or the
+text, and the others are listed. The test column names the runs made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LT-1
+     - Young locks at 30 dB and the early set of pair {5/16,6/16} missed
+       the relock bound, and the young loop met the raised AGC gain at
+       the return although its restore was already close to the rate.
+     - blocker
+     - Fixed for the 30 dB case. A young LOST runs its loop only when its
+       mean lies 2^16 or more from the oldest entry, and the wait for
+       the timing lock was dropped. Seeds 4 and 15 of pair {5/16,6/16}
+       still miss (``acq:relock_early:pair1``, ``top_relock_early_p1_s4``).
+     - ``relock30_early`` 120 of 120, ``relock_early`` 48, 46 and 48 of 48,
+       ``top_relock_30db_young_pair0`` and ``pair2``
+   * - LT-2
+     - The timeout reload did nothing after a settled LOST and put a
+       young restore, up to 620 ppm off, back after the loop had
+       corrected it.
+     - major
+     - Fixed. The timeout clears the loop after a LOST that pulled and
+       keeps I after one that did not, whose I is still the restore.
+     - ``unit_sync`` (timeout case), ``xcheck_sync``, bound checker
+       ``a_lost_timeout_clear``
+   * - LT-3
+     - A lock on framed constant payload stays young and restores an H
+       that carries 38 to 101 times the rate error of M.
+     - major
+     - Not fixed. Restoring M for a gated young lock was not built, and
+       no relock row on framed constant payload was added. Listed
+       (``sync:lost_young_rule``, ``sync:lost_loop_gated``).
+     - none
+   * - LT-4
+     - A second loss soon after a relock from a settled LOST is young and
+       ran the young loop at the raised gain.
+     - major
+     - Partly answered. The fill of that TRACK is the restore, so a second
+       loss pulls only if its mean has moved 2^16 since the oldest entry.
+       No double-dropout row was run. Listed (``sync:lost_second_loss``).
+     - none
+   * - LT-5
+     - A loss on a lock flag with the signal present never arms the loop,
+       because the carrier lock does not fall.
+     - major
+     - Not fixed. Seed 4 of the early set of pair {5/16,6/16} is such a
+       loss. Listed (``sync:lost_armed_flag``).
+     - ``top_relock_early_p1_s4`` (fails, listed)
+   * - LT-6
+     - The timeout load left H at its LOST value, which the timing check
+       of the next VERIFY then reads.
+     - minor
+     - Fixed with LT-2. The clear after a LOST that pulled sets H to 0,
+       and after one that did not H still equals the restore.
+     - ``unit_sync``, ``xcheck_sync``
+   * - LT-7
+     - A settled decision can restore an oldest entry that is still a copy
+       of H for 256 to 320 ticks after k reaches 10.
+     - minor
+     - Not fixed. Listed (``sync:lost_young_rule``, RE-6).
+     - none
+   * - LT-8
+     - The young boundary was given on the dropout start, not on the
+       decision.
+     - minor
+     - Fixed in the text of section 5.7, which decides youth and the gap
+       in the clocks of the decision. The 30 dB set is described by its
+       dropout start.
+     - none (text)
+   * - LT-9
+     - Section 5.1 and the relock table did not describe the loop of the
+       design.
+     - minor
+     - Fixed in the text. Section 5.1 reads "pulls on carrier lock", the
+       table row names the loop of a LOST that pulls, and every set was
+       run again on the design.
+     - ``relock_early``, ``relock30_early``, ``relock``
+   * - LT-10
+     - H, M and D each name two or three quantities in the chapter.
+     - minor
+     - Partly fixed. The move of the timing check is S_t and its step is
+       D of section 5.8. The other names were not changed. Listed
+       (``sync:chapter_symbols``).
+     - none (text)
+   * - LT-11
+     - A commit in LOST, or a commit on the timeout tick, was not defined
+       for the restored value.
+     - minor
+     - Fixed in the text of section 5.3. No value is held for the
+       timeout any more, and a restart or commit clears the loop in any
+       state, the timeout clock included.
+     - ``unit_sync``
+   * - LT-12
+     - The traced figures of the 30 dB settled case did not match the
+       case of the report.
+     - minor
+     - Fixed in the text. Section 5.7 quotes the traced restore −97,615
+       and +1,307,079 of one run of ``top_relock_30db_pair2``.
+     - ``top_relock_30db_pair2``
+
 2. Status
 =========
 

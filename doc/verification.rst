@@ -334,6 +334,16 @@ chain to acquire and hold lock.
      - draws of the ``relock_early`` acquisition trial set: a 500-symbol
        dropout 185 to 426 symbols after TRACK is first read at the ports
        (``+DROP_AFTER_TRACK``), judged as the ``relock`` set
+   * - ``top_relock_early_p1_s4``, ``top_relock_early_p1_s16``
+     - the same for pair {5/16,6/16} at 8.00 dB, two draws whose TRACK is
+       entered on a slipping sampling instant
+   * - ``top_relock_30db_pair2``, ``top_relock_30db_pair2_w12``
+     - a 500-symbol dropout at 30 dB 1,139 symbols after TRACK is first
+       read, pair {9/16,10/16} at −1.62% of Rs and +73 ppm, at 16 and 12
+       bits, judged as the ``relock`` set
+   * - ``top_relock_30db_young_pair0``, ``top_relock_30db_young_pair2``
+     - the same at 30 dB for young locks, dropouts 655 and 853 symbols
+       after TRACK is first read
    * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
      - unframed PN stream of each length at 30 dB: PN sync and its
        interrupt, bits counted against the symbols sent, no error and no
@@ -1102,6 +1112,11 @@ when it matches a transmitted frame with a payload bit error rate under
        ppm both drawn uniformly, run on pair {4/16,5/16} by
        ``scripts/acq_trials.py --sets relock_early --pairs 0`` and not by
        ``make test``
+   * - ``relock30_early``
+     - 40
+     - as ``relock_early`` at 30 dB with the dropout 185 to 1,100 symbols
+       after TRACK is first read, run by ``scripts/acq_trials.py --sets
+       relock30_early`` and not by ``make test``
    * - ``threshold_fll_on``, ``relock_fll_on``
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run

@@ -163,7 +163,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 205 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_s27) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
+| Simulations, unit, model cross-check and top level | 205 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout of pair {5/16,6/16} whose TRACK is entered on a slipping instant after a restart (top_relock_early_p1_s4) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel). On the design with the LOST and VERIFY changes of the loops chapter (sections 5.6 and 5.7) only the controller's rows were run again (unit_sync, unit_sync_rand, xcheck_sync, top_e2e_dropout and the 18 top_relock rows, six of them new): all pass except top_relock_early_p1_s4 and top_e2e_dropout, both listed; the counts above are those of the full list before that change | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -180,8 +180,9 @@ another run or an earlier design say so.
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 39, 40 and 40 of 40 (seed 33 of pair {4/16,5/16} missed, known issue); frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
-| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
-| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
+| 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 46 and 48 of 48 (seeds 4 and 15 of pair {5/16,6/16} miss, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,333 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
+| The same at 30 dB with the dropout 185 to 1,100 symbols after the entry into TRACK, 40 per pair | 40, 40 and 40 of 40, every loss flagged within 163 symbols, frame-synced data at worst 2,161, 2,207 and 1,635 symbols after the return | `scripts/acq_trials.py --sets relock30_early` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols. At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue). Run on the design of commit 12b5c00 | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
@@ -271,11 +272,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
-- A dropout early in TRACK can still miss the 3,000-symbol relock: 47 of
-  48 early dropouts of pair {4/16,5/16} and 45 of 48 of pair {5/16,6/16}
-  relock in time (the `relock_early` set of the acquisition trials, run
-  by name). Most misses enter TRACK on a slipping sampling instant and
-  lose it before the dropout.
+- A dropout early in TRACK can still miss the 3,000-symbol relock: 46 of
+  48 early dropouts of pair {5/16,6/16} relock in time (the `relock_early`
+  set of the acquisition trials, run by name). One miss enters TRACK on a
+  slipping sampling instant after its one verify restart was used, and in
+  the other frame search locks late.
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
