@@ -2942,7 +2942,10 @@ pair {5/16,6/16}) ended their windows at −30.2·D and −33.2·D, after the
 instant had slipped about 0.15 symbol in the last 70 ticks. With the
 check the threshold set of ``make acq-trials`` frames 40 of 40 trials on
 each pair, with the frame lock median at 2,175 symbols and the worst at
-4,220, 4,729 and 3,193 symbols, as without it. The margin between 21.4·D
+4,220, 4,729 and 3,193 symbols, as without it, and seed 33 of pair
+{4/16,5/16}, which missed without the check, frames at symbol 3,710 after
+its first round ends in SEARCH. The cold starts at 30 dB frame 40 of 40 on
+each pair. The margin between 21.4·D
 and the limit is small, so a good lock can take the second window now and
 then, at a cost of one window of time.
 

@@ -178,7 +178,7 @@ another run or an earlier design say so.
 | The same over seeds 1 to 24 (target no loss of lock) | not run on this design; on the design at the start of this version 1, 3 and 1 losses of lock over 486, 480 and 480 bursts (known issues) | `make ber-impair-long` |
 | Random frames alternating with 4,096-symbol stretches of fill bytes 0x00, 0xFF, 0x55 and 0x33 at the float 1e-3 point, seeds 1 to 3 (target no loss of lock, BER within the loss target) | {4/16,5/16}: no loss of lock in 3 runs, every class under its line. {5/16,6/16}: 1 loss of lock on seed 3 in fill 0x55, and fill 0x55 of seed 2 above its line. {9/16,10/16}: 1 loss of lock on each seed, at the symbols of the design before (known issues). Run on the design of commit 12b5c00 | `make ber-coast` |
 | Cold starts framed within 6,000 symbols at 30 dB, 40 per pair, 2% offset with a Doppler ramp, 100 ppm (target 38 of 40) | 40, 40 and 40 of 40 | `make acq-trials` |
-| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 39, 40 and 40 of 40 (seed 33 of pair {4/16,5/16} missed, known issue); frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
+| Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 46 and 48 of 48 (seeds 4 and 15 of pair {5/16,6/16} miss, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,333 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
