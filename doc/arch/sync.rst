@@ -3087,7 +3087,9 @@ relock30_early``: 185 to 1,100 symbols after TRACK is first read, 40 per
 pair, offset and clock error drawn as in the set below) relock 40 of 40
 trials on each pair, every loss flagged within 158, 153 and 163 symbols
 and the worst relock 2,161, 2,207 and 1,635 symbols after the return.
-The design before this rule, which ran the loop in every LOST, missed 4
+With 12-bit samples (``--extra +define+SAMPLE_W=12``) the set also
+relocks 120 of 120, the worst relock 2,222, 2,207 and 2,162 symbols after
+the return. The design before this rule, which ran the loop in every LOST, missed 4
 of the 120, each with the loop moving I by about a million step LSBs
 within 70 symbols of the carrier lock's rise. A wait for the timing lock instead of the gap was
 tried and missed five of the 120, because the lock can fall in the middle
