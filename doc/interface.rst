@@ -1669,7 +1669,14 @@ statistic is the mean of the verify increments over the last 192
 symbols, each clipped to 4 times the sum P' + Q' of the active pair's
 scaled verify thresholds, against the level ACQ_HOLD ``[3:0]`` in
 sixteenths of P' + Q'. It flags a dropout that the lock flags miss,
-because the AGC lifts noise alone to the level of a signal. The
+because the AGC lifts noise alone to the level of a signal. The mean
+over 192 symbols flags a loss only while a 32-symbol mean of the on-time
+magnitude, with blanked symbols taken as zero, is below 3/4 of the
+magnitude of a signal at the pair's float 1e-3 point and the committed
+input ratio. A stretch of poor decisions on a held lock keeps the signal
+in the on-time correlation and is therefore not taken for a dropout. The
+same mean over the last 512 symbols flags a loss whatever the magnitude.
+The
 thresholds of the statistic are scaled to a mean of the on-time magnitude
 learnt in TRACK (section 4.9 of the same chapter), because the AGC levels
 the whole input band and the signal's share of its level falls as the

@@ -1551,28 +1551,67 @@ so that it is decided in clock s + 1. An increment whose
 ``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
 that ends, and one in clock s or later in the next part. The first part of
 TRACK counts the increments from the clock of the decision that enters
-TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
-negative H means that the clipped mean of x over the span is below T. A
-part is held in 32 bits and H in 35 bits. P' and Q' are below 2^18, so
-an increment lies within −(L + T) > −2^22 and L − T < 2^21, and H within
-6·32·2^22 < 2^30.
+TRACK. The short span sum H is the sum of the last six parts (192 ticks)
+and the long span sum G the sum of the last sixteen (512 ticks), so a
+negative sum means that the clipped mean of x over its span is below T.
+A part is held in 32 bits, H in 35 bits and G in 37 bits. P' and Q' are
+below 2^18, so an increment lies within −(L + T) > −2^22 and
+L − T < 2^21, H within 6·32·2^22 < 2^30 and G within 16·32·2^22 = 2^31.
 
-H includes the part ended in clock s + 1 from clock s + 3 on. The count
-of ended parts rises in the same clock, so the sixth part is in H from
-the first clock in which the count reads six. The statistic flags a loss
-in every clock of TRACK in which ``reg_hold_enable`` is high, six parts
-have ended since the entry to TRACK and H is negative, and TRACK goes to
-LOST in the next clock (section 5.7). A span found negative at the end of
-a part therefore enters LOST in clock s + 4. In that clock ``sync_state``
-reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load`` pulses with the
-restored frequency. ``sync_timing_int`` reads the restored integrator from
-clock s + 5. Raising ``reg_hold_enable`` in TRACK while H is negative
-after six parts enters LOST one clock later. The parts run whatever the
-enable. They, H and the tick count are cleared in every clock outside
-TRACK, so each entry to TRACK starts them afresh and no loss is flagged in
-the first 192 ticks of TRACK. With the statistic enabled, a verify window
-of more than 64 ticks also checks the last 64 ticks before the entry
-(section 5.6).
+H and G include the part ended in clock s + 1 from clock s + 3 on. The
+count of ended parts rises in the same clock and stops at sixteen, so the
+sixth part is in H from the first clock in which the count reads six, and
+the sixteenth is in G from the first clock in which it reads sixteen. The
+statistic flags a loss in every clock of TRACK in which
+``reg_hold_enable`` is high and one of the two conditions below holds.
+TRACK then goes to LOST in the next clock (section 5.7).
+
+* Short span: six or more parts have ended since the entry to TRACK, H is
+  negative and the quiet flag q is set.
+* Long span: sixteen parts have ended since the entry to TRACK and G is
+  negative.
+
+A span found negative at the end of a part, with q already set for a
+short span, therefore enters LOST in clock s + 4. In that clock
+``sync_state`` reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load``
+pulses with the restored frequency. ``sync_timing_int`` reads the restored
+integrator from clock s + 5. A q that rises while H is negative after six
+parts, or a raise of ``reg_hold_enable`` in TRACK while either condition
+holds, enters LOST one clock later. The parts run whatever the enable.
+They, H, G and the tick count are cleared in every clock outside TRACK,
+so each entry to TRACK starts them afresh, no loss is flagged in the
+first 192 ticks of TRACK and no loss with q clear in the first 512. With
+the statistic enabled, a verify window of more than 64 ticks also checks
+the last 64 ticks before the entry (section 5.6).
+
+The quiet flag tells a dropout from a stretch of poor decisions on a
+held lock. A dropout takes the signal out of the on-time correlation,
+whereas in such a stretch the carrier and timing loops hold and the
+on-time magnitude stays at the signal's. The flag compares a mean U of
+the magnitude estimate m of section 4.9 with 3/4 of the floor amplitude
+A_f of the same section. For every ``ssp_dec_valid``, in every state, U
+moves by ⌊(2^12·m − U)/2^5⌋, a time constant of 32 symbols, with m taken
+as zero for a strobe with a blank mark. U holds 12 fraction bits and is
+reset to zero. In every clock q is set when
+
+  ⌊U/2^12⌋ < A_f − ⌊A_f/4⌋,
+
+and cleared otherwise, with A_f one clock older than U. For a strobe in
+clock d, U changes in clock d + 6 and q in clock d + 7. A blank mark
+counts as no signal because a dropout can be filled with bursts whose
+marks cover nearly every symbol (section 4.7), and a mean that skipped
+them would stay at the signal's magnitude. After a single burst on a
+held lock U falls for the marked symbols and q can be set for a few
+symbols after the run, during which the short span acts as it would
+without the flag.
+
+At 5 input samples per symbol A_f equals the reference A_n, so the level
+is 19,034, 18,756 and 17,870 for the three pairs. On noise alone the AGC
+lifts the whole input band to its reference, and less of it reaches the
+matched filter than of a signal (section 4.9), so U stays well below the
+level. At higher ratios A_f and the noise magnitude both fall, the noise
+faster (section 4.9). The figures of U and of the flag are given in
+section 4.6.
 
 The clip keeps single large increments from holding a span up. After the
 clip the noise increments still spread wider than those of a good lock
@@ -1910,6 +1949,69 @@ spread about twice as wide through each of them. They are early-TRACK
 events of the loops, and the law above covers a settled lock only (Known
 issues, ``model:loss_good_lock``).
 
+At the top level the same episodes also come in settled locks, and the
+bad input of use case 3 (clipping, a converter offset and bursts) makes
+them frequent. Through each of them the decided phases spread 17 to 26
+degrees rms against 10 to 14 before, the sampling instant drifts by 0.03
+to 0.05 symbol, the lock flags stay set and the loops return within about
+130 symbols. Three parts of −0.8 to −1.7 take the short span below zero.
+The on-time magnitude does not fall through them, so q stays clear and the
+short span does not flag them (section 4.5). In the episode of
+``+TEST=badin_filed`` on pair {5/16,6/16}, seed 11, H stayed negative
+for five part ends while U read 23,961 to 26,345 against the level of
+18,756. G fell from 555,677 before the episode to 265,467 at its lowest,
+because the long span holds ten or more parts of the lock around the
+episode.
+
+The short span flags only where a span of the rule above is negative, so
+its false-loss rate is at most the rate above, lowered further by the
+chance that q is set on a good lock. The long span is judged without q,
+and its false-loss rate is computed as above for the sum of 512
+independent draws. A dropout is flagged late by the short span either
+when its spans stay at or above zero, as above, or when q stays clear in
+every clock in which H is negative. The first span wholly in the noise
+ends 192 ticks or more after the start of the dropout. By then U keeps
+less than e^−6 of its distance from the signal's magnitude, so q is that
+of noise alone.
+The chance that U of noise alone is at or above the level in one clock is
+taken from a normal law with the mean and spread that U has over the
+200,000 symbols of noise alone of ``make hold-hw``, and is added to the
+late rate. The figures of pair {4/16,5/16} on seed 1 of the noise run
+(``+TEST=acq_noise +TRACE_HOLD``, the first 2,048 increments left out)
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Input ratio
+     - Level
+     - U mean
+     - U rms
+     - U largest
+     - Chance in one clock
+     - Margin (rms)
+   * - 4
+     - 19,034
+     - 14,846
+     - 888
+     - 18,322
+     - 1.2e-6
+     - 4.7
+   * - 5
+     - 19,034
+     - 13,455
+     - 789
+     - 16,638
+     - 7.7e-13
+     - 7.1
+
+Above 5 input samples per symbol the noise magnitude falls as sqrt(5/r)
+and the level as the floor f, which stays above sqrt(5/r), so the margin
+grows with the ratio. At 4 input samples per symbol and below f is one,
+while the noise reaching the matched filter grows, and the margin falls
+to 4.7 rms at the lowest ratio of the rate plan.
+
 The rates above are those of the default link, 5 input samples per
 symbol. At another input ratio the thresholds follow the amplitude learnt
 in TRACK (section 4.9). The model, run with fixed thresholds and with
@@ -2076,6 +2178,9 @@ the strobe of a marked symbol and takes the zero error of section 3.1.
      - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
        increment port. The settling guard of the loss statistic takes
        ``srch_inc_valid`` ∧ ``srch_inc_blank`` on a port of its own
+   * - Quiet mean U of the loss statistic
+     - ``ssp_dec_valid``, with the magnitude taken as zero when
+       ``ssp_dec_blank`` is set (section 4.5)
    * - Trellis lock detector
      - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
        ``vit_metric_sym_id``
