@@ -386,6 +386,7 @@ module pcpm_sync (
   wire [17:0] amp_verify_peak;
   wire [17:0] amp_verify_res;
   wire [ 3:0] amp_hold_level;
+  wire        amp_quiet;
 
   pcpm_sync_amp u_amp (
       .clk            (clk),
@@ -424,7 +425,8 @@ module pcpm_sync (
       .amp_tim_on     (amp_tim_on),
       .amp_tim_off    (amp_tim_off),
       .amp_scale_mant (sync_scale_mant),
-      .amp_scale_exp  (sync_scale_exp)
+      .amp_scale_exp  (sync_scale_exp),
+      .amp_quiet      (amp_quiet)
   );
 
   // ==========================================================================
@@ -465,6 +467,7 @@ module pcpm_sync (
       .reg_fll_settle     (reg_fll_settle),
       .reg_hold_enable    (reg_hold_enable),
       .amp_hold_level     (amp_hold_level),
+      .amp_quiet          (amp_quiet),
       .ssp_srch_valid     (ssp_srch_valid),
       .srch_done          (srch_done),
       .srch_index         (srch_index),

@@ -39,7 +39,8 @@ module pcpm_sync_amp (
     output reg  [15:0] amp_tim_on,
     output reg  [15:0] amp_tim_off,
     output reg  [ 8:0] amp_scale_mant,
-    output reg  [ 1:0] amp_scale_exp
+    output reg  [ 1:0] amp_scale_exp,
+    output reg         amp_quiet
 );
 
   // ==========================================================================
@@ -411,6 +412,68 @@ module pcpm_sync_amp (
       if (loop_valid_s3) loop_inc_s4 <= loop_inc_full[MEAN_W-1:0];
       if (loop_valid_s4) loop_mean_q <= loop_mean_q + loop_inc_s4;
       loop_clamp <= (loop_raised > amp_ref) ? amp_ref : loop_raised;
+    end
+  end
+
+  // ==========================================================================
+  // Quiet flag
+  // ==========================================================================
+  // A mean of the on-time magnitude with a time constant of 32 symbols, held
+  // against 3/4 of the floor amplitude. A dropout takes the signal out of
+  // this magnitude, while a stretch of poor decisions on a held lock leaves
+  // it in place. A marked symbol counts as a magnitude of zero, because a
+  // dropout filled with bursts would otherwise hold the mean at the signal.
+  localparam integer QUIET_SHIFT = 5;
+
+  reg              quiet_valid_s0;
+  reg              quiet_valid_s1;
+  reg              quiet_valid_s2;
+  reg              quiet_valid_s3;
+  reg              quiet_valid_s4;
+  reg              quiet_mark_s0;
+  reg              quiet_mark_s1;
+  reg              quiet_mark_s2;
+  reg [MEAN_W-1:0] quiet_mean_q;
+  reg signed [DIFF_W-1:0] quiet_diff_s3;
+  reg [MEAN_W-1:0] quiet_inc_s4;
+  reg [MAG_W-1:0] quiet_level;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] quiet_inc_full = quiet_diff_s3 >>> QUIET_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MAG_W-1:0] quiet_mag_s2 = quiet_mark_s2 ? {MAG_W{1'b0}} : amp_mag_s2;
+  wire [MAG_W-1:0] quiet_mean = quiet_mean_q[MEAN_W-1:FRAC_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_valid_s0 <= 1'b0;
+      quiet_valid_s1 <= 1'b0;
+      quiet_valid_s2 <= 1'b0;
+      quiet_valid_s3 <= 1'b0;
+      quiet_valid_s4 <= 1'b0;
+      quiet_mark_s0  <= 1'b0;
+      quiet_mark_s1  <= 1'b0;
+      quiet_mark_s2  <= 1'b0;
+      quiet_diff_s3  <= {DIFF_W{1'b0}};
+      quiet_inc_s4   <= {MEAN_W{1'b0}};
+      quiet_mean_q   <= {MEAN_W{1'b0}};
+      quiet_level    <= {MAG_W{1'b0}};
+      amp_quiet      <= 1'b0;
+    end else begin
+      quiet_valid_s0 <= ssp_dec_valid;
+      quiet_valid_s1 <= quiet_valid_s0;
+      quiet_valid_s2 <= quiet_valid_s1;
+      quiet_valid_s3 <= quiet_valid_s2;
+      quiet_valid_s4 <= quiet_valid_s3;
+      if (ssp_dec_valid) quiet_mark_s0 <= ssp_dec_blank;
+      if (quiet_valid_s0) quiet_mark_s1 <= quiet_mark_s0;
+      if (quiet_valid_s1) quiet_mark_s2 <= quiet_mark_s1;
+      if (quiet_valid_s2)
+        quiet_diff_s3 <= $signed({1'b0, quiet_mag_s2, {FRAC_W{1'b0}}}) - $signed({1'b0, quiet_mean_q});
+      if (quiet_valid_s3) quiet_inc_s4 <= quiet_inc_full[MEAN_W-1:0];
+      if (quiet_valid_s4) quiet_mean_q <= quiet_mean_q + quiet_inc_s4;
+      quiet_level <= floor_amp - {2'b00, floor_amp[MAG_W-1:2]};
+      amp_quiet   <= quiet_mean < quiet_level;
     end
   end
 

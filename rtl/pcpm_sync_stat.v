@@ -11,6 +11,7 @@ module pcpm_sync_stat (
     input  wire [17:0] amp_verify_res,
     input  wire        reg_hold_enable,
     input  wire [ 3:0] amp_hold_level,
+    input  wire        amp_quiet,
     input  wire        srch_inc_valid,
     input  wire        srch_inc_mark,
     input  wire [19:0] srch_peak_inc,
@@ -33,7 +34,10 @@ module pcpm_sync_stat (
   localparam integer SPAN_W = 35;
   localparam integer TAIL_W = 31;
   localparam [4:0] PART_LAST_TICK = 5'd31;
-  localparam [2:0] SPAN_PARTS = 3'd6;
+  localparam integer LONG_W = 37;
+  localparam integer LATE_PARTS = 10;
+  localparam [4:0] SPAN_PARTS = 5'd6;
+  localparam [4:0] LONG_PARTS = 5'd16;
   localparam [6:0] GUARD_LEN = 7'd32;
   localparam [9:0] GUARD_SPACE = 10'd512;
 
@@ -235,11 +239,16 @@ module pcpm_sync_stat (
   reg signed [  PART_W:0] stat_delta;
   reg                     stat_step;
   reg signed [SPAN_W-1:0] stat_span;
-  reg        [       2:0] stat_parts;
+  reg signed [PART_W-1:0] stat_late     [0:LATE_PARTS-1];
+  reg signed [  PART_W:0] stat_long_delta;
+  reg signed [LONG_W-1:0] stat_long;
+  reg        [       4:0] stat_parts;
+  integer                 stat_index;
 
   wire                    stat_part_end = ctrl_track & ctrl_tick & (stat_ticks == PART_LAST_TICK);
 
-  // Parts of 32 ticks, then the span of the last six two clocks later
+  // Parts of 32 ticks, then the spans of the last six and the last sixteen
+  // two clocks later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_ticks <= 5'd0;
@@ -253,7 +262,11 @@ module pcpm_sync_stat (
       stat_delta <= {(PART_W + 1) {1'b0}};
       stat_step  <= 1'b0;
       stat_span  <= {SPAN_W{1'b0}};
-      stat_parts <= 3'd0;
+      for (stat_index = 0; stat_index < LATE_PARTS; stat_index = stat_index + 1)
+        stat_late[stat_index] <= {PART_W{1'b0}};
+      stat_long_delta <= {(PART_W + 1) {1'b0}};
+      stat_long  <= {LONG_W{1'b0}};
+      stat_parts <= 5'd0;
     end else if (!ctrl_track) begin
       stat_ticks <= 5'd0;
       stat_part  <= {PART_W{1'b0}};
@@ -266,7 +279,11 @@ module pcpm_sync_stat (
       stat_delta <= {(PART_W + 1) {1'b0}};
       stat_step  <= 1'b0;
       stat_span  <= {SPAN_W{1'b0}};
-      stat_parts <= 3'd0;
+      for (stat_index = 0; stat_index < LATE_PARTS; stat_index = stat_index + 1)
+        stat_late[stat_index] <= {PART_W{1'b0}};
+      stat_long_delta <= {(PART_W + 1) {1'b0}};
+      stat_long  <= {LONG_W{1'b0}};
+      stat_parts <= 5'd0;
     end else begin
       if (ctrl_tick) stat_ticks <= stat_ticks + 1'b1;
 
@@ -279,6 +296,11 @@ module pcpm_sync_stat (
         stat_part4 <= stat_part3;
         stat_part5 <= stat_part4;
         stat_delta <= {stat_part[PART_W-1], stat_part} - {stat_part5[PART_W-1], stat_part5};
+        stat_late[0] <= stat_part5;
+        for (stat_index = 1; stat_index < LATE_PARTS; stat_index = stat_index + 1)
+          stat_late[stat_index] <= stat_late[stat_index-1];
+        stat_long_delta <= {stat_part[PART_W-1], stat_part}
+                         - {stat_late[LATE_PARTS-1][PART_W-1], stat_late[LATE_PARTS-1]};
       end else if (stat_inc_valid_s0) begin
         stat_part <= stat_part + {{(PART_W - INC_W) {stat_hold_inc[INC_W-1]}}, stat_hold_inc};
       end
@@ -286,12 +308,18 @@ module pcpm_sync_stat (
 
       if (stat_step) begin
         stat_span <= stat_span + {{(SPAN_W - PART_W - 1) {stat_delta[PART_W]}}, stat_delta};
-        if (stat_parts != SPAN_PARTS) stat_parts <= stat_parts + 1'b1;
+        stat_long <= stat_long + {{(LONG_W - PART_W - 1) {stat_long_delta[PART_W]}}, stat_long_delta};
+        if (stat_parts != LONG_PARTS) stat_parts <= stat_parts + 1'b1;
       end
     end
   end
 
-  assign stat_loss = reg_hold_enable & (stat_parts == SPAN_PARTS) & stat_span[SPAN_W-1];
+  // The short span flags a loss only while the signal has left the on-time
+  // magnitude. The long span flags any loss that leaves the magnitude up.
+  wire stat_short_loss = (stat_parts >= SPAN_PARTS) & stat_span[SPAN_W-1] & amp_quiet;
+  wire stat_long_loss = (stat_parts == LONG_PARTS) & stat_long[LONG_W-1];
+
+  assign stat_loss = reg_hold_enable & (stat_short_loss | stat_long_loss);
 
 endmodule
 
