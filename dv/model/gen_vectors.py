@@ -576,7 +576,9 @@ def sync_generate(out, seed, length):
     that matches the model.
     Restarts wait until no slip or dwell start is due. In one stretch the
     verify increments in TRACK sum to about the hold level, so the hold
-    test fails some spans and passes others. In another the last 64 ticks
+    test fails some spans and passes others, and in its second half three
+    decided symbols in four are marked, which sets the quiet flag of the
+    short span. In another the last 64 ticks
     of each verify window sit about the hold level after a strong start,
     so the tail decides the window. Runs of 1 to 18 marked symbols take
     their decided correlations, increments and metric growth off the loops.
@@ -640,6 +642,7 @@ def sync_generate(out, seed, length):
         period = periods[n]
         good = not (0.45 * symbols <= n < 0.55 * symbols) and not (0.7 * symbols <= n < 0.85 * symbols)
         hold_stretch = 0.05 * symbols <= n < 0.45 * symbols
+        quiet_stretch = 0.25 * symbols <= n < 0.45 * symbols and n % 4 != 0
         tail_stretch = n < 0.2 * symbols
         for k in range(period):
             inputs = sync.SyncInputs()
@@ -661,7 +664,7 @@ def sync_generate(out, seed, length):
             if k == 6:
                 inputs.metric = int(rng.normal(20000 if good else 0, 3000))
                 inputs.metric_id = (n - 2) % 256
-            inputs.dec_blank = inputs.dec is not None and n in marked
+            inputs.dec_blank = inputs.dec is not None and (n in marked or quiet_stretch)
             if k == 3:
                 inputs.freq = nco_level(n)
             # Verify increments pass on the hypothesis the stream settles on

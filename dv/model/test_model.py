@@ -1572,11 +1572,13 @@ def firm_report(model, good=True):
 
 def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, report=None, contrasts=None,
               dwells=(8, 16), wrong_hyp=0, marked=None, increments=None, drift=0, hunt=None,
-              frame_locked=None):
+              frame_locked=None, quiet=False):
     """Synthetic symbol strobes every 20 clocks, the coarse peak at one phase.
     marked(symbol) gives the blank mark of a symbol, increments(symbol, model)
     the verify increments in TRACK, and drift moves the NCO frequency by that
-    much per symbol in PLL and VERIFY."""
+    much per symbol in PLL and VERIFY. With quiet every decided symbol of
+    TRACK carries a blank mark of its own, which sets the quiet flag of the
+    loss statistic and leaves the increments unmarked."""
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
     model = sync.Sync()
@@ -1611,7 +1613,7 @@ def sync_walk(target, best_hyp, symbols, drop=None, regs=None, timing=None, repo
             late = timing(symbol) if timing else 3000
             pair = 4 * int(decided[symbol]) + int(decided[symbol + 1])
             inputs.dec = (25600, 100, 3000, late, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 700, -300, pair)
-            inputs.dec_blank = mark
+            inputs.dec_blank = mark or (quiet and model.state == sync.TRACK)
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
             inputs.metric_id = symbol % 256
@@ -1831,10 +1833,10 @@ def sync_track_loss_clip():
     low = lambda n, model: ((-4 * total - 5000, 0) if n % 32 == 0 else (level + 110, 0))
     plain = state_changes(sync_walk(1, 0, 900))
     track = plain[4][0]
-    changes = state_changes(sync_walk(1, 0, 900, increments=high))
+    changes = state_changes(sync_walk(1, 0, 900, increments=high, quiet=True))
     check(changes[4] == plain[4] and changes[5][1] == "LOST" and track + 192 <= changes[5][0] <= track + 200,
           f"clipped high increments: {changes[4:6]}")
-    changes = state_changes(sync_walk(1, 0, track + 420, increments=low))
+    changes = state_changes(sync_walk(1, 0, track + 420, increments=low, quiet=True))
     check(changes[-1] == plain[4], f"clipped low increments: {changes[4:]}")
     # without the clip the first would hold: 6 parts of 31 (level - 100) and one of 4(P + Q) + 5,000
     check(31 * -100 + 4 * total + 5000 - level > 0, "the case needs the clip")
@@ -2026,13 +2028,15 @@ def vectors_in_clipped():
 # ----------------------------------------------------------------------------
 # Acquisition controller: loss statistic and frequency check
 # ----------------------------------------------------------------------------
-def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=None, settings=None, right_hyp=1):
+def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=None, settings=None, right_hyp=1,
+             quiet=False):
     """The walk of sync_walk (coarse peak at phase 1, hypothesis 0) with hooks.
 
     increments(symbol, state, right) gives the verify increment or None for
     the default, level(symbol, state, loaded) the NCO frequency, which
     otherwise follows each load, and settings(clock) the registers of a
-    clock or None for regs.
+    clock or None for regs. With quiet every decided symbol of TRACK
+    carries a blank mark, as in sync_walk.
     """
     regs = regs or sync.SyncRegs(pll_dwell=20, verify_win=64)
     report = report or (lambda symbol, model, good: firm_report(model, good))
@@ -2063,6 +2067,7 @@ def acq_walk(symbols, regs=None, increments=None, level=None, report=None, drop=
             # an on-time magnitude estimate of exactly the reference of pair 0,
             # so that the threshold scale stays at 1.0 in TRACK
             inputs.dec = (25328, 100, 3000, 3000, 0, 0, pair) if good else (-2000, 5000, 3000, 9000, 0, 0, pair)
+            inputs.dec_blank = quiet and model.state == sync.TRACK
         if c % 20 == 11:
             inputs.metric = 20000 if good else -500
         if c % 20 == 13 and symbol % 64 == 63:
@@ -2107,11 +2112,11 @@ def sync_loss_clip():
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64, verify_res=384, hold_level=7)
     limit, level = 4 * (320 + 384), (320 + 384) * 7 >> 4
     track = entries(acq_walk(700, regs), sync.TRACK)[0]
-    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    trace = acq_walk(track // 20 + 300, regs, quiet=True, increments=track_pattern(regs, level - 100, limit + 5000))
     check(entries(trace, sync.LOST), "one clipped increment per part, the others 100 below: LOST")
-    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit))
+    trace = acq_walk(track // 20 + 300, regs, quiet=True, increments=track_pattern(regs, level - 100, limit))
     check(entries(trace, sync.LOST), "the same at the limit")
-    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    trace = acq_walk(track // 20 + 420, regs, quiet=True, increments=track_pattern(regs, level + 110, -limit - 5000))
     check(not entries(trace, sync.LOST), "one increment per part below -L, the others 110 above: TRACK")
 
     regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
@@ -2124,14 +2129,14 @@ def sync_loss_clip():
     track = plain[0]
 
     # one clipped increment per part lifts no span that the others pull down
-    trace = acq_walk(track // 20 + 300, regs, increments=track_pattern(regs, level - 100, limit + 5000))
+    trace = acq_walk(track // 20 + 300, regs, quiet=True, increments=track_pattern(regs, level - 100, limit + 5000))
     lost = entries(trace, sync.LOST)
     tick_192 = 20 * ((track - 7) // 20 + 192) + 5
     check(entries(trace, sync.TRACK) == [track] and lost and lost[0] == tick_192 + 4,
           f"LOST four clocks after tick 192 of TRACK: {lost[:1]}, tick at {tick_192}")
 
     # a negative one is held at -L, so the others carry the span
-    trace = acq_walk(track // 20 + 420, regs, increments=track_pattern(regs, level + 110, -limit - 5000))
+    trace = acq_walk(track // 20 + 420, regs, quiet=True, increments=track_pattern(regs, level + 110, -limit - 5000))
     check(not entries(trace, sync.LOST) and trace[-1]["state"] == sync.TRACK, "stays in TRACK for 400 ticks")
 
     # at the limits: 31 (T - 69) + L - T = +21 stays, 31 (T - 70) + L - T = -10 goes
@@ -2139,14 +2144,14 @@ def sync_loss_clip():
                                   (level - 70, limit, False), (level - 70, limit + 1, False),
                                   (level + 96, -limit, True), (level + 96, -limit - 9000, True),
                                   (level + 95, -limit - 1, False)):
-        trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, others, single))
+        trace = acq_walk(track // 20 + 260, regs, quiet=True, increments=track_pattern(regs, others, single))
         check(bool(entries(trace, sync.LOST)) != stays, f"others {others}, one {single}: stays {stays}")
 
     # x exactly at T keeps the span at zero; the statistic disabled flags nothing
-    trace = acq_walk(track // 20 + 260, regs, increments=track_pattern(regs, level, level))
+    trace = acq_walk(track // 20 + 260, regs, quiet=True, increments=track_pattern(regs, level, level))
     check(not entries(trace, sync.LOST), "span of zero stays")
     quiet = sync.SyncRegs(pll_dwell=20, verify_win=64, hold_enable=0)
-    trace = acq_walk(track // 20 + 260, quiet, increments=track_pattern(quiet, level - 100, level - 100))
+    trace = acq_walk(track // 20 + 260, quiet, quiet=True, increments=track_pattern(quiet, level - 100, level - 100))
     check(not entries(trace, sync.LOST), "nothing flagged with the statistic disabled")
 
 
@@ -2166,7 +2171,7 @@ def sync_loss_settings_clock():
     for change, lost_expected in (({"hold_level": 12}, True), ({"verify_peak": 330}, True),
                                   ({"verify_res": 322}, True), ({"hold_level": 9}, False)):
         for back, used in ((4, False), (5, True), (6, False)):
-            trace = acq_walk(track // 20 + 260, regs, increments=at_level, settings=pulse(target - back, **change))
+            trace = acq_walk(track // 20 + 260, regs, quiet=True, increments=at_level, settings=pulse(target - back, **change))
             flagged = bool(entries(trace, sync.LOST))
             check(flagged == (used and lost_expected), f"{change} {back} clocks before the increment: {flagged}")
 
@@ -2183,8 +2188,32 @@ def sync_loss_settings_clock():
 
     for back, stays in ((4, False), (5, True), (6, False)):
         pattern = {target - back: raised}
-        trace = acq_walk(track // 20 + 260, regs, increments=increments, settings=pattern.get)
+        trace = acq_walk(track // 20 + 260, regs, quiet=True, increments=increments, settings=pattern.get)
         check(bool(entries(trace, sync.LOST)) != stays, f"limit from {back} clocks before")
+
+
+@test
+def sync_loss_quiet():
+    """The short span needs the quiet flag, the long span does not (loops chapter, section 4.5)."""
+    regs = sync.SyncRegs(pll_dwell=20, verify_win=64)
+    level = (regs.verify_peak + regs.verify_res) * regs.hold_level >> 4
+    track = entries(acq_walk(700, regs), sync.TRACK)[0]
+    first_tick = (track - 7) // 20
+    below = track_pattern(regs, level - 1, level - 1)
+    trace = acq_walk(track // 20 + 700, regs, quiet=True, increments=below)
+    lost = entries(trace, sync.LOST)
+    check(lost and lost[0] == 20 * (first_tick + 192) + 5 + 4, f"quiet: LOST {lost[:1]}, tick 192 expected")
+    trace = acq_walk(track // 20 + 700, regs, increments=below)
+    lost = entries(trace, sync.LOST)
+    check(lost and lost[0] == 20 * (first_tick + 512) + 5 + 4, f"signal: LOST {lost[:1]}, tick 512 expected")
+    # the quiet mean at the reference of pair 0 and at a quarter below it
+    model = sync.Sync()
+    model.quiet_mean = 19034 << sync.AMP_FRAC
+    model.amp_clock(0, sync.TRACK, sync.SyncInputs(), regs, None, False)
+    check(not model.quiet_next, "U at the level: q clear")
+    model.quiet_mean = 19033 << sync.AMP_FRAC
+    model.amp_clock(1, sync.TRACK, sync.SyncInputs(), regs, None, False)
+    check(model.quiet_next, "U one below the level: q set")
 
 
 def drift_after_verify(delta, ticks, shift=sync.AVG_SHIFT):

@@ -28,7 +28,8 @@ HISTORY_TICKS = 64         # ticks between copies of the loops in TRACK
 HISTORY_DEPTH = 5          # copies kept, LOST of a settled lock loads the oldest
 AVG_SHIFT = 6              # frequency average for TRACK, 64-tick time constant
 HOLD_PART = 32             # ticks per part of the hold span
-HOLD_PARTS = 6             # parts in the hold span
+HOLD_PARTS = 6             # parts in the short hold span
+HOLD_LONG_PARTS = 16       # parts in the long hold span, judged without the quiet flag
 TAIL_TICKS = 64            # last ticks of a verify window held to the hold level
 MARK_ENTRIES = 16          # blank marks of the latest symbols, by tag
 GUARD_LEN = 32             # increments of a settling guard from the first mark of a run
@@ -52,6 +53,7 @@ AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean u
 AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 LOOP_SHIFT = 3                                          # shift of the loop amplitude mean
+QUIET_SHIFT = 5                                         # shift of the quiet mean U
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 ACQ_SHIFT = 6              # acquisition mean V, 64-symbol time constant
 ESN0_Q = {0: 262, 1: 202, 2: 121, 3: 262}    # Es/N0 of each pair's float 1e-3 point, sixteenths
@@ -337,6 +339,10 @@ class Sync:
         self.loop_mean = 0                 # short mean of every unmarked estimate, AMP_FRAC fraction bits
         self.loop_pending = None
         self.loop_clamp = 0                # A_l
+        self.quiet_mean = 0                # U, every estimate with a marked one as zero, AMP_FRAC fraction bits
+        self.quiet_pending = None
+        self.quiet_next = False            # the quiet flag of the next clock
+        self.quiet = False                 # the quiet flag of this clock
         self.history_ticks = 0
         self.steps = 0                     # timing steps of the round
         self.steps_off = False             # a frame lock or a skipped second step ends them
@@ -356,22 +362,26 @@ class Sync:
     def hold_clear(self):
         self.hold_ticks = 0
         self.hold_part = 0
-        self.hold_parts = [0] * HOLD_PARTS
+        self.hold_parts = [0] * HOLD_LONG_PARTS
         self.hold_delta = 0
+        self.hold_long_delta = 0
         self.hold_step = False
         self.hold_span = 0
+        self.hold_long = 0
         self.hold_count = 0
 
     def hold_update(self, tick, inc):
-        """Parts of the hold span at the end of a TRACK clock. The span follows one clock later."""
+        """Parts of the hold spans at the end of a TRACK clock. The spans follow one clock later."""
         part_end = tick and self.hold_ticks == HOLD_PART - 1
         if tick:
             self.hold_ticks = (self.hold_ticks + 1) % HOLD_PART
         if self.hold_step:
             self.hold_span += self.hold_delta
-            self.hold_count = min(self.hold_count + 1, HOLD_PARTS)
+            self.hold_long += self.hold_long_delta
+            self.hold_count = min(self.hold_count + 1, HOLD_LONG_PARTS)
         if part_end:
-            self.hold_delta = self.hold_part - self.hold_parts[-1]
+            self.hold_delta = self.hold_part - self.hold_parts[HOLD_PARTS - 1]
+            self.hold_long_delta = self.hold_part - self.hold_parts[-1]
             self.hold_parts = [self.hold_part] + self.hold_parts[:-1]
             self.hold_part = inc if inc is not None else 0
         elif inc is not None:
@@ -716,6 +726,15 @@ class Sync:
         self.acq_clamp = min(max(source >> AMP_FRAC, floor_scaled(reference, regs)), reference)
         self.loop_scale = loop_scale(self.loop_clamp, reference)
         self.loop_clamp = min(max(self.loop_mean >> AMP_FRAC, floor_scaled(reference, regs)), reference)
+        # q of this clock was formed from U and A_f of the clock before
+        self.quiet = self.quiet_next
+        level = floor_scaled(reference, regs)
+        self.quiet_next = (self.quiet_mean >> AMP_FRAC) < level - (level >> 2)
+        if self.quiet_pending is not None and self.quiet_pending[0] == c:
+            self.quiet_mean += ((self.quiet_pending[1] << AMP_FRAC) - self.quiet_mean) >> QUIET_SHIFT
+            self.quiet_pending = None
+        if dec is not None:
+            self.quiet_pending = (c + AMP_UPDATE_DELAY, 0 if marked else magnitude(dec))
         if self.loop_pending is not None and self.loop_pending[0] == c:
             self.loop_mean += ((self.loop_pending[1] << AMP_FRAC) - self.loop_mean) >> LOOP_SHIFT
             self.loop_pending = None
@@ -856,7 +875,9 @@ class Sync:
         if state == TRACK:
             if tick:
                 self.history_ticks += 1
-            hold_fail = regs.hold_enable and self.hold_count == HOLD_PARTS and self.hold_span < 0
+            short_fail = self.hold_count >= HOLD_PARTS and self.hold_span < 0 and self.quiet
+            long_fail = self.hold_count == HOLD_LONG_PARTS and self.hold_long < 0
+            hold_fail = regs.hold_enable and (short_fail or long_fail)
             if not all(locks) or hold_fail:
                 self.go(LOST)
                 # the oldest copy predates the loss, but that of a young lock

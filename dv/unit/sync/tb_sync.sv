@@ -2588,11 +2588,56 @@ module tb_sync;
     finish_case("amplitude_scale");
   endtask
 
+  // The other cases hold the quiet flag set. Here a span below the level
+  // from the entry to TRACK is flagged by the short span at tick 192 while
+  // the on-time magnitude sits below 3/4 of the reference, and only by the
+  // long span at tick 512 while it sits above.
+  task automatic case_track_hold_quiet();
+    int lost_tick;
+    release dut.u_amp.amp_quiet;
+    true_phase = 2;
+    true_hyp   = 1'b1;
+    search_hyp = 1'b1;
+    slips      = 0;
+    signal_on  = 1'b1;
+    hold_peak  = int'(reg_verify_peak) + 200;
+    hold_sum   = hold_level() - 1;
+    amp_span   = 500;
+
+    // Low magnitude
+    amp_level      = 12000;
+    amp_pattern_on = 1'b1;
+    hold_values_on = 1'b1;
+    clear_log();
+    start(1'b0);
+    wait_state(TRACK, 2000);
+    wait_lost_after(600, lost_tick);
+    if (lost_tick != 192) begin
+      note_error($sformatf("quiet magnitude: LOST at TRACK tick %0d, expected 192", lost_tick));
+    end
+
+    // Signal magnitude
+    amp_level = 30000;
+    wait_state(TRACK, 600);
+    wait_lost_after(700, lost_tick);
+    if (lost_tick != 512) begin
+      note_error($sformatf("signal magnitude: LOST at TRACK tick %0d, expected 512", lost_tick));
+    end
+
+    hold_values_on = 1'b0;
+    amp_pattern_on = 1'b0;
+    amp_span       = 3000;
+    stop();
+    force dut.u_amp.amp_quiet = 1'b1;
+    finish_case("track_hold_quiet");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
     force dut.u_amp.amp_scale = SCALE_ONE;
+    force dut.u_amp.amp_quiet = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -2631,6 +2676,7 @@ module tb_sync;
     case_reset_first_window();
     case_mean_tick_load();
     case_amp_scale();
+    case_track_hold_quiet();
 
     $display("cycles: %0d", watchdog_cycles);
     $display("%0d passed, %0d failed", passed, failed);
