@@ -5,6 +5,7 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import re
 import shlex
@@ -22,7 +23,8 @@ from acq_trials import THRESHOLD_EBN0, trial_channel                  # noqa: E4
 
 RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 HOLD_LINE = re.compile(r"^hold: sym (\d+) st (\d+) fade (\d+) inc (-?\d+) both (\d+) level (\d+)"
-                       r"(?: amp (\d+) scale (\d+))?(?: peak -?\d+ res -?\d+)?\s*$", re.M)
+                       r"(?: amp (\d+) scale (\d+))?(?: peak -?\d+ res -?\d+)?(?: .*)?$", re.M)
+QUIET_LINE = re.compile(r"^hold: sym \d+ st (\d+) .* quiet_amp (\d+) quiet (\d+) quiet_level (\d+)\s*$", re.M)
 LOSS_LINE = re.compile(r"^ber: pair \d+ ebn0 \S+ bits \d+ errors \d+ missing \d+ frames \d+ losses (\d+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair \d+ flagged (\d+) relocked (\d+)", re.M)
 PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
@@ -34,6 +36,8 @@ PAIR_NAMES = {0: "{4/16,5/16}", 1: "{5/16,6/16}", 2: "{9/16,10/16}"}
 RATIOS = {"default": "", "low": "+SPS=4 +CPS=20", "high": "+SPS=7.9 +CPS=31.6 +HB_FILTER",
           "cic": "+SPS=16 +CPS=64 +CIC=2 +HB_DECIM"}
 TRACK = 5
+LONG_SPAN = 512           # ticks of the long span, judged without the quiet flag
+QUIET_SKIP = 2048          # noise increments before the quiet mean has settled, not taken
 TRACK_SKIP = 256           # increments after the entry to TRACK not taken, gear steps
 MEAN_TOLERANCE = 0.10      # of the model's mean and spread
 SCALE_ONE = 32768          # threshold scale of 1.0
@@ -86,6 +90,20 @@ def track_scale(text):
     return float(track.mean()) / SCALE_ONE if track.size else 1.0
 
 
+def quiet_rows(text):
+    """State, quiet mean, quiet flag and its level of every trace row."""
+    rows = QUIET_LINE.findall(text)
+    return np.array(rows, dtype=np.int64).reshape(-1, 4)
+
+
+def quiet_clear(mean, level):
+    """Chance that the quiet mean of noise alone is at or above its level in
+    one clock, from a normal law of the measured mean and spread."""
+    if mean.size == 0:
+        return 1.0
+    return 0.5 * math.erfc((level - mean.mean()) / (mean.std() * math.sqrt(2.0)))
+
+
 def contiguous_parts(state, values, states):
     """Sums of 32 increments within each run of increments in the given states."""
     inside = np.isin(state, states)
@@ -133,6 +151,9 @@ def trial(template, build, pair, seed, bits, keep, ratio):
     parts = track[:track.size // hold.PART * hold.PART].reshape(-1, hold.PART).sum(axis=1)
     out["good"] = track
     out["good_ratio"] = float(parts.var() / (hold.PART * track.var())) if track.size else 0.0
+    quiet = quiet_rows(good_text)
+    out["quiet_good"] = quiet[quiet[:, 0] == TRACK][TRACK_SKIP:, 1]
+    out["quiet_good_set"] = int(quiet[quiet[:, 0] == TRACK][TRACK_SKIP:, 2].sum())
     losses = LOSS_LINE.findall(good_text)
     out["losses"] = int(losses[-1]) if losses else -1
 
@@ -141,6 +162,9 @@ def trial(template, build, pair, seed, bits, keep, ratio):
     state, _, values = increments(noise_text, out["scale"])
     out["noise"] = values
     out["noise_parts"] = contiguous_parts(state, values, (3, 4))
+    quiet = quiet_rows(noise_text)
+    out["quiet_noise"] = quiet[QUIET_SKIP:, 1]
+    out["quiet_level"] = int(quiet[-1, 3]) if quiet.size else 0
 
     # dropout: increments inside the fade, and the flag
     _, faded, values = increments(drop_text)
@@ -196,8 +220,12 @@ def main():
           f"model: false losses from the {hold.SPAN}-fold law of a good lock's increments, {per_hour:.3e} part ends "
           f"per hour at {hold.RATE / 1e6:.2f} Msym/s; late flags from the laws of noise spans built of "
           f"independent parts")
-    print(f"  {'pair':<13} {'seed':>4} {'false/span':>10} {'false/hour':>10} {'Chernoff':>9} {'losses':>6} "
-          f"{'parts':>5} {'late':>9} {'one span':>9}  result")
+    print(f"The short span flags only with the quiet flag set, so its false rate is at most the one above. "
+          f"The long span of {LONG_SPAN} ticks flags without it, from the {LONG_SPAN}-fold law (long/hour). "
+          f"A dropout is also late when the quiet mean of noise alone stays at or above its level (quiet/clock, "
+          f"normal tail of the mean over the noise run), which late+quiet adds")
+    print(f"  {'pair':<13} {'seed':>4} {'false/span':>10} {'false/hour':>10} {'Chernoff':>9} {'long/hour':>9} "
+          f"{'losses':>6} {'parts':>5} {'late':>9} {'one span':>9} {'quiet/clk':>9} {'late+quiet':>10}  result")
     for pair, seed, f in rows:
         model = expected[pair]
         # A run whose trace was not read fails here, before the rates
@@ -207,6 +235,8 @@ def main():
             continue
         false_span, false_chernoff, late, one_span = hold.rates(f["good"], f["good_ratio"], f["noise_parts"])
         hourly = false_span * per_hour
+        long_span, _ = hold.span_tail(hold.stretch(f["good"], f["good_ratio"]), LONG_SPAN, below=True)
+        clear = quiet_clear(f["quiet_noise"], f["quiet_level"])
         faults = []
         if not f["ok"]:
             faults.append("simulation failed")
@@ -223,11 +253,14 @@ def main():
             faults.append("noise spread off the model")
         if hourly > hold.FALSE_GOAL or f["losses"] != 0:
             faults.append("false losses")
-        if late >= hold.LATE_GOAL or not 0 < f["flagged"] <= hold.LIMIT:
+        if long_span * per_hour > hold.FALSE_GOAL:
+            faults.append("false losses of the long span")
+        if late + clear >= hold.LATE_GOAL or not 0 < f["flagged"] <= hold.LIMIT:
             faults.append("late flags")
         failed += bool(faults)
         print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {false_span:10.2e} {hourly:10.2e} {false_chernoff * per_hour:9.2e} "
-              f"{f['losses']:6d} {f['noise_parts'].size:5d} {late:9.2e} {one_span:9.2e}  "
+              f"{long_span * per_hour:9.2e} {f['losses']:6d} {f['noise_parts'].size:5d} {late:9.2e} {one_span:9.2e} "
+              f"{clear:9.2e} {late + clear:10.2e}  "
               f"{'; '.join(faults) if faults else 'pass'}")
     # The far tail of one seed's law moves by a factor of ten or more from
     # seed to seed; the pooled law of each pair is printed beside the rows,
@@ -242,6 +275,17 @@ def main():
         false_span, _, late, _ = hold.rates(good, ratio, np.concatenate([f["noise_parts"] for f in runs]))
         print(f"  {PAIR_NAMES[pair]:<13} good mean {good.mean():6.3f} std {good.std():6.3f} false/span "
               f"{false_span:9.2e} false/hour {false_span * per_hour:9.2e} late {late:9.2e}")
+    print("Quiet mean: noise alone after its first 2,048 increments, and TRACK of the BER run, against the level")
+    print(f"  {'pair':<13} {'seed':>4} {'level':>6} {'noise mean':>10} {'std':>6} {'max':>6} {'good mean':>9} "
+          f"{'std':>6} {'min':>6} {'q set':>6}")
+    for pair, seed, f in rows:
+        noise, good = f["quiet_noise"], f["quiet_good"]
+        if noise.size == 0 or good.size == 0:
+            failed += 1
+            print(f"  {PAIR_NAMES[pair]:<13} {seed:4d}  no quiet trace read")
+            continue
+        print(f"  {PAIR_NAMES[pair]:<13} {seed:4d} {f['quiet_level']:6d} {noise.mean():10.0f} {noise.std():6.0f} "
+              f"{noise.max():6d} {good.mean():9.0f} {good.std():6.0f} {good.min():6d} {f['quiet_good_set']:6d}")
     print(f"{len(rows) - failed} of {len(rows)} rows pass")
     return 1 if failed else 0
 

@@ -331,7 +331,8 @@ task automatic trace_symbols();
 endtask
 
 // +TRACE_HOLD: every loss increment of the controller with the channel's
-// dropout state, and the span of the statistic after each part in TRACK
+// dropout state and the quiet mean, and both spans of the statistic after
+// each part in TRACK
 task automatic trace_hold();
   bit faded;
   bit step_seen = 0;
@@ -345,15 +346,18 @@ task automatic trace_hold();
           channel.fades[f].gain_db <= -200.0)
         faded = 1;
     if (u_dut.u_sync.u_ctrl.u_stat.stat_inc_valid_s0)
-      $display("hold: sym %0d st %0d fade %0d inc %0d both %0d level %0d amp %0d scale %0d peak %0d res %0d guarded %0d held %0d",
+      $display("hold: sym %0d st %0d fade %0d inc %0d both %0d level %0d amp %0d scale %0d peak %0d res %0d guarded %0d held %0d loop_amp %0d quiet_amp %0d quiet %0d quiet_level %0d",
                tx.symbol_count, u_dut.sync_state, faded, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_inc),
                u_dut.u_sync.u_ctrl.u_stat.stat_both, u_dut.u_sync.u_ctrl.u_stat.stat_level,
                u_dut.u_sync.u_amp.amp_mean, u_dut.u_sync.u_amp.amp_scale,
                u_dut.u_sync.u_ctrl.u_stat.stat_peak_inc_s0, u_dut.u_sync.u_ctrl.u_stat.stat_res_inc_s0,
-               u_dut.u_sync.u_ctrl.u_stat.stat_floor_s0, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_hold_inc));
+               u_dut.u_sync.u_ctrl.u_stat.stat_floor_s0, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_hold_inc),
+               u_dut.u_sync.u_amp.loop_mean, u_dut.u_sync.u_amp.quiet_mean, u_dut.u_sync.u_amp.amp_quiet,
+               u_dut.u_sync.u_amp.quiet_level);
     if (step_seen)
-      $display("hold_span: sym %0d parts %0d span %0d", tx.symbol_count, u_dut.u_sync.u_ctrl.u_stat.stat_parts,
-               $signed(u_dut.u_sync.u_ctrl.u_stat.stat_span));
+      $display("hold_span: sym %0d parts %0d span %0d long %0d", tx.symbol_count,
+               u_dut.u_sync.u_ctrl.u_stat.stat_parts, $signed(u_dut.u_sync.u_ctrl.u_stat.stat_span),
+               $signed(u_dut.u_sync.u_ctrl.u_stat.stat_long));
     step_seen = u_dut.u_sync.u_ctrl.u_stat.stat_step;
   end
 `endif
