@@ -1588,13 +1588,13 @@ The quiet flag tells a dropout from a stretch of poor decisions on a
 held lock. A dropout takes the signal out of the on-time correlation,
 whereas in such a stretch the carrier and timing loops hold and the
 on-time magnitude stays at the signal's. The flag compares a mean U of
-the magnitude estimate m of section 4.9 with 3/4 of the floor amplitude
+the magnitude estimate m of section 4.9 with 13/16 of the floor amplitude
 A_f of the same section. For every ``ssp_dec_valid``, in every state, U
-moves by ⌊(2^12·m − U)/2^5⌋, a time constant of 32 symbols, with m taken
+moves by ⌊(2^12·m − U)/2^6⌋, a time constant of 64 symbols, with m taken
 as zero for a strobe with a blank mark. U holds 12 fraction bits and is
 reset to zero. In every clock q is set when
 
-  ⌊U/2^12⌋ < A_f − ⌊A_f/4⌋,
+  ⌊U/2^12⌋ < A_f − ⌊A_f/8⌋ − ⌊A_f/16⌋,
 
 and cleared otherwise, with A_f one clock older than U. For a strobe in
 clock d, U changes in clock d + 6 and q in clock d + 7. A blank mark
@@ -1606,7 +1606,7 @@ symbols after the run, during which the short span acts as it would
 without the flag.
 
 At 5 input samples per symbol A_f equals the reference A_n, so the level
-is 19,034, 18,756 and 17,870 for the three pairs. On noise alone the AGC
+is 20,620, 20,319 and 19,359 for the three pairs. On noise alone the AGC
 lifts the whole input band to its reference, and less of it reaches the
 matched filter than of a signal (section 4.9), so U stays well below the
 level. At higher ratios A_f and the noise magnitude both fall, the noise
@@ -1971,46 +1971,66 @@ independent draws. A dropout is flagged late by the short span either
 when its spans stay at or above zero, as above, or when q stays clear in
 every clock in which H is negative. The first span wholly in the noise
 ends 192 ticks or more after the start of the dropout. By then U keeps
-less than e^−6 of its distance from the signal's magnitude, so q is that
-of noise alone.
-The chance that U of noise alone is at or above the level in one clock is
-taken from a normal law with the mean and spread that U has over the
-200,000 symbols of noise alone of ``make hold-hw``, and is added to the
-late rate. The figures of pair {4/16,5/16} on seed 1 of the noise run
-(``+TEST=acq_noise +TRACE_HOLD``, the first 2,048 increments left out)
-are listed below.
+e^−3 (5%) or less of its distance from the signal's magnitude. The chance
+that U is at or above the level in that clock is taken from a normal law
+with the mean and spread of U over the 200,000 symbols of noise alone of
+``make hold-hw``, raised by that 5% of the distance to the good lock's
+mean, and is added to the late rate. ``make hold-hw`` on the design of
+this section gives the figures below, as ranges over seeds 1 to 3 of
+each pair, with the first 2,048 noise increments and the first 256 TRACK
+increments left out. The late and false-loss rates of the six-part span
+are those of the table above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 14 10 16 16 16 14 14
 
-   * - Input ratio
+   * - Pair
      - Level
-     - U mean
-     - U rms
-     - U largest
-     - Chance in one clock
-     - Margin (rms)
-   * - 4
-     - 19,034
-     - 14,846
-     - 888
-     - 18,322
-     - 1.2e-6
-     - 4.7
-   * - 5
-     - 19,034
-     - 13,455
-     - 789
-     - 16,638
-     - 7.7e-13
-     - 7.1
+     - U on noise, mean (rms, largest)
+     - U on the good lock, mean (rms, least)
+     - Chance that q is clear, per dropout
+     - q set on the good lock (increments)
+     - Long span, false per hour
+   * - {4/16,5/16}
+     - 20,620
+     - 13,182 to 13,229 (612 to 616, 15,942)
+     - 25,373 to 25,401 (305 to 312, 23,863)
+     - below 2e-28
+     - 0
+     - below 2e-16
+   * - {5/16,6/16}
+     - 20,319
+     - 13,666 to 13,679 (606 to 608, 16,049)
+     - 25,000 to 25,016 (338 to 343, 23,580)
+     - below 8e-24
+     - 0
+     - below 7e-25
+   * - {9/16,10/16}
+     - 19,359
+     - 14,948 to 14,996 (603 to 609, 17,188)
+     - 23,805 to 23,813 (421 to 432, 21,476)
+     - below 6e-11
+     - 0
+     - below 7e-43
+
+The late rate with the chance added is therefore that of the six-part
+span to three figures on every seed. Every good lock of the BER runs keeps
+q clear through its TRACK, so the short span never acts there. The relock
+trials of the same run flag their dropouts within 183 symbols.
 
 Above 5 input samples per symbol the noise magnitude falls as sqrt(5/r)
 and the level as the floor f, which stays above sqrt(5/r), so the margin
 grows with the ratio. At 4 input samples per symbol and below f is one,
-while the noise reaching the matched filter grows, and the margin falls
-to 4.7 rms at the lowest ratio of the rate plan.
+while more of the noise reaches the matched filter. On 200,000 symbols of
+noise alone at 4 input samples per symbol (``+TEST=acq_noise +SPS=4
++CPS=20 +TRACE_HOLD``, seed 1 of each pair) U read 14,567, 14,979 and
+16,281 (rms 693, 672 and 684, largest 17,056, 17,270 and 18,687). With the
+5% of the distance to the good lock's mean at 5 input samples per symbol
+the chance that q is clear per dropout is 9e-16, 3e-13 and 3.9e-5, so
+pair {9/16,10/16} adds up to 3.9e-5 to its late rate at this ratio. The
+good lock and the relock trials were not run at 4 input samples per
+symbol on this design.
 
 The rates above are those of the default link, 5 input samples per
 symbol. At another input ratio the thresholds follow the amplitude learnt
