@@ -418,12 +418,12 @@ module pcpm_sync_amp (
   // ==========================================================================
   // Quiet flag
   // ==========================================================================
-  // A mean of the on-time magnitude with a time constant of 32 symbols, held
-  // against 3/4 of the floor amplitude. A dropout takes the signal out of
+  // A mean of the on-time magnitude with a time constant of 64 symbols, held
+  // against 13/16 of the floor amplitude. A dropout takes the signal out of
   // this magnitude, while a stretch of poor decisions on a held lock leaves
   // it in place. A marked symbol counts as a magnitude of zero, because a
   // dropout filled with bursts would otherwise hold the mean at the signal.
-  localparam integer QUIET_SHIFT = 5;
+  localparam integer QUIET_SHIFT = 6;
 
   reg              quiet_valid_s0;
   reg              quiet_valid_s1;
@@ -472,7 +472,7 @@ module pcpm_sync_amp (
         quiet_diff_s3 <= $signed({1'b0, quiet_mag_s2, {FRAC_W{1'b0}}}) - $signed({1'b0, quiet_mean_q});
       if (quiet_valid_s3) quiet_inc_s4 <= quiet_inc_full[MEAN_W-1:0];
       if (quiet_valid_s4) quiet_mean_q <= quiet_mean_q + quiet_inc_s4;
-      quiet_level <= floor_amp - {2'b00, floor_amp[MAG_W-1:2]};
+      quiet_level <= floor_amp - {3'b000, floor_amp[MAG_W-1:3]} - {4'b0000, floor_amp[MAG_W-1:4]};
       amp_quiet   <= quiet_mean < quiet_level;
     end
   end
