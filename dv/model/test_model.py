@@ -2208,10 +2208,10 @@ def sync_loss_quiet():
     check(lost and lost[0] == 20 * (first_tick + 512) + 5 + 4, f"signal: LOST {lost[:1]}, tick 512 expected")
     # the quiet mean at the reference of pair 0 and at a quarter below it
     model = sync.Sync()
-    model.quiet_mean = 19034 << sync.AMP_FRAC
+    model.quiet_mean = 20620 << sync.AMP_FRAC
     model.amp_clock(0, sync.TRACK, sync.SyncInputs(), regs, None, False)
     check(not model.quiet_next, "U at the level: q clear")
-    model.quiet_mean = 19033 << sync.AMP_FRAC
+    model.quiet_mean = 20619 << sync.AMP_FRAC
     model.amp_clock(1, sync.TRACK, sync.SyncInputs(), regs, None, False)
     check(model.quiet_next, "U one below the level: q set")
 

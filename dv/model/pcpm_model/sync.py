@@ -53,7 +53,7 @@ AMP_UPDATE_DELAY = 5       # ssp_dec_valid to the end of the clock of the mean u
 AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P', Q', k'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 LOOP_SHIFT = 3                                          # shift of the loop amplitude mean
-QUIET_SHIFT = 5                                         # shift of the quiet mean U
+QUIET_SHIFT = 6                                         # shift of the quiet mean U
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 ACQ_SHIFT = 6              # acquisition mean V, 64-symbol time constant
 ESN0_Q = {0: 262, 1: 202, 2: 121, 3: 262}    # Es/N0 of each pair's float 1e-3 point, sixteenths
@@ -729,7 +729,7 @@ class Sync:
         # q of this clock was formed from U and A_f of the clock before
         self.quiet = self.quiet_next
         level = floor_scaled(reference, regs)
-        self.quiet_next = (self.quiet_mean >> AMP_FRAC) < level - (level >> 2)
+        self.quiet_next = (self.quiet_mean >> AMP_FRAC) < level - (level >> 3) - (level >> 4)
         if self.quiet_pending is not None and self.quiet_pending[0] == c:
             self.quiet_mean += ((self.quiet_pending[1] << AMP_FRAC) - self.quiet_mean) >> QUIET_SHIFT
             self.quiet_pending = None
