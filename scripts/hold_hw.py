@@ -38,6 +38,7 @@ RATIOS = {"default": "", "low": "+SPS=4 +CPS=20", "high": "+SPS=7.9 +CPS=31.6 +H
 TRACK = 5
 LONG_SPAN = 512           # ticks of the long span, judged without the quiet flag
 QUIET_SKIP = 2048          # noise increments before the quiet mean has settled, not taken
+QUIET_SHIFT = 6            # time constant of the quiet mean, 2^6 symbols
 TRACK_SKIP = 256           # increments after the entry to TRACK not taken, gear steps
 MEAN_TOLERANCE = 0.10      # of the model's mean and spread
 SCALE_ONE = 32768          # threshold scale of 1.0
@@ -96,12 +97,15 @@ def quiet_rows(text):
     return np.array(rows, dtype=np.int64).reshape(-1, 4)
 
 
-def quiet_clear(mean, level):
-    """Chance that the quiet mean of noise alone is at or above its level in
-    one clock, from a normal law of the measured mean and spread."""
-    if mean.size == 0:
+def quiet_clear(noise, good, level):
+    """Chance that the quiet mean is at or above its level in one clock at
+    the end of the first span wholly in the noise, from a normal law of the
+    measured mean and spread of noise alone, with the share of the signal's
+    mean that the quiet mean still keeps after SPAN ticks of noise."""
+    if noise.size == 0 or good.size == 0:
         return 1.0
-    return 0.5 * math.erfc((level - mean.mean()) / (mean.std() * math.sqrt(2.0)))
+    kept = math.exp(-hold.SPAN / 2.0 ** QUIET_SHIFT) * (good.mean() - noise.mean())
+    return 0.5 * math.erfc((level - noise.mean() - kept) / (noise.std() * math.sqrt(2.0)))
 
 
 def contiguous_parts(state, values, states):
@@ -223,7 +227,8 @@ def main():
     print(f"The short span flags only with the quiet flag set, so its false rate is at most the one above. "
           f"The long span of {LONG_SPAN} ticks flags without it, from the {LONG_SPAN}-fold law (long/hour). "
           f"A dropout is also late when the quiet mean of noise alone stays at or above its level (quiet/clock, "
-          f"normal tail of the mean over the noise run), which late+quiet adds")
+          f"normal tail of the mean over the noise run, with the signal's share left after {hold.SPAN} ticks), "
+          f"which late+quiet adds")
     print(f"  {'pair':<13} {'seed':>4} {'false/span':>10} {'false/hour':>10} {'Chernoff':>9} {'long/hour':>9} "
           f"{'losses':>6} {'parts':>5} {'late':>9} {'one span':>9} {'quiet/clk':>9} {'late+quiet':>10}  result")
     for pair, seed, f in rows:
@@ -236,7 +241,7 @@ def main():
         false_span, false_chernoff, late, one_span = hold.rates(f["good"], f["good_ratio"], f["noise_parts"])
         hourly = false_span * per_hour
         long_span, _ = hold.span_tail(hold.stretch(f["good"], f["good_ratio"]), LONG_SPAN, below=True)
-        clear = quiet_clear(f["quiet_noise"], f["quiet_level"])
+        clear = quiet_clear(f["quiet_noise"], f["quiet_good"], f["quiet_level"])
         faults = []
         if not f["ok"]:
             faults.append("simulation failed")
