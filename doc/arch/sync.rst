@@ -1958,8 +1958,8 @@ to 0.05 symbol, the lock flags stay set and the loops return within about
 The on-time magnitude does not fall through them, so q stays clear and the
 short span does not flag them (section 4.5). In the episode of
 ``+TEST=badin_filed`` on pair {5/16,6/16}, seed 11, H stayed negative
-for five part ends while U read 23,961 to 26,345 against the level of
-18,756. G fell from 555,677 before the episode to 265,467 at its lowest,
+for five part ends while U read 24,348 to 25,742 against the level of
+20,319. G fell from 555,677 before the episode to 265,467 at its lowest,
 because the long span holds ten or more parts of the lock around the
 episode.
 
@@ -2275,7 +2275,9 @@ increment is still −T whenever x is at or below zero, so a guard slows the
 flag of a dropout but does not stop it. With 40-sample bursts every 12 and
 24 symbols through a 500-symbol dropout (``+TEST=blank_dropout`` at
 9.13 dB, seeds 1 to 6) the flag came at most 35 symbols later than without
-the guard, and at most 229 symbols into the dropout. A guard of 64 cut
+the guard, and at most 229 symbols into the dropout. With the quiet flag
+of section 4.5 the same runs flag at 193 to 229 symbols (period 12) and
+153 to 194 symbols (period 24). A guard of 64 cut
 the worst span sum after a burst further but brought one of those flags
 to 260 symbols, past the 256 of the interface specification. Without blank marks the statistic
 is the same as without the guard, and so are the false-loss rates of
