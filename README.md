@@ -67,7 +67,11 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   dwells of 160 and 128 symbols. Loss of lock in TRACK is judged by a
   clipped mean of the search unit's verify increments against thresholds
   scaled to the signal amplitude learnt in TRACK, whose late-flag and
-  false-loss rates are computed from measured increment laws. Outside
+  false-loss rates are computed from measured increment laws. The mean
+  over 192 symbols counts only while a 64-symbol mean of the on-time
+  magnitude shows the signal gone, and the mean over 512 symbols counts
+  whatever the magnitude, so a stretch of poor decisions on a held lock
+  is not taken for a dropout. Outside
   TRACK the verify windows and the lock thresholds follow the signal's
   share of the AGC level, clamped to a floor set by the committed input
   ratio, and equal their registers at 5 input samples per symbol and
@@ -163,7 +167,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 205 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_s27) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
+| Simulations, unit, model cross-check and top level | 205 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_s27) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel), at the last full run. Since the quiet flag of the loss statistic seven of those ten pass and are no longer listed, and top_badin_filed_idx1_s74, _s109 and _s121 still lose lock; make test has not been run in full on this design | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -184,7 +188,7 @@ another run or an earlier design say so.
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
-| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols. At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue). Run on the design of commit 12b5c00 | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
+| Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false; the quiet flag adds under 6e-11 per dropout and the 512-symbol span under 2e-16 false losses per hour. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols (on the design of commit 12b5c00, before the quiet flag). At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
 | Noise alone, 200,000 symbols, AGC running, 3 seeds per pair (target no TRACK, frame lock or byte) | none on any of the 9 runs | `make acq-trials` |
 | First round failed on purpose (signal off for 2,400 symbols), 4 per pair, and the same at traceback depth 96 with a 64-bit pattern (target every trial) | 3, 4, 3 of 4 and 3, 3, 4 of 4 (known issues) | `make acq-trials` |
 | Search started on the wrong hypothesis, 2 per pair; offset of 2.5%, 2 per pair | 6 of 6; 6 of 6 found | `make acq-trials` |
@@ -276,6 +280,13 @@ The lines of `dv/known_issues.txt` give each item below in full.
   relock in time (the `relock_early` set of the acquisition trials, run
   by name). Most misses enter TRACK on a slipping sampling instant and
   lose it before the dropout.
+- On the bad-input channel of use case 3, 3 of 150 cold starts of pair
+  {5/16,6/16} at 7.87 dB still lose lock (`+TEST=badin_filed`, seeds 74,
+  109 and 121 of seeds 1 to 150, against 5 before the quiet flag of the
+  loss statistic). Two are dropped by the 512-symbol span on locks whose
+  verify increments do not lead the level from the entry to TRACK on, and
+  one by its trellis lock flag. Pair {9/16,10/16} at 5.85 dB holds on all
+  150 (known issues).
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
