@@ -1671,7 +1671,8 @@ scaled verify thresholds, against the level ACQ_HOLD ``[3:0]`` in
 sixteenths of P' + Q'. It flags a dropout that the lock flags miss,
 because the AGC lifts noise alone to the level of a signal. The mean
 over 192 symbols flags a loss only while a 64-symbol mean of the on-time
-magnitude, with blanked symbols taken as zero, is below 13/16 of the
+magnitude, with blanked symbols taken as zero except those of a lone
+blanking run, is below 13/16 of the
 magnitude of a signal at the pair's float 1e-3 point and the committed
 input ratio. A stretch of poor decisions on a held lock keeps the signal
 in the on-time correlation and is therefore not taken for a dropout. The

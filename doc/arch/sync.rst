@@ -1591,7 +1591,8 @@ on-time magnitude stays at the signal's. The flag compares a mean U of
 the magnitude estimate m of section 4.9 with 13/16 of the floor amplitude
 A_f of the same section. For every ``ssp_dec_valid``, in every state, U
 moves by ⌊(2^12·m − U)/2^6⌋, a time constant of 64 symbols, with m taken
-as zero for a strobe with a blank mark. U holds 12 fraction bits and is
+as zero for a strobe with a blank mark, except that U skips the marked
+strobes of a lone run as given below. U holds 12 fraction bits and is
 reset to zero. In every clock q is set when
 
   ⌊U/2^12⌋ < A_f − ⌊A_f/8⌋ − ⌊A_f/16⌋,
@@ -1600,10 +1601,22 @@ and cleared otherwise, with A_f one clock older than U. For a strobe in
 clock d, U changes in clock d + 6 and q in clock d + 7. A blank mark
 counts as no signal because a dropout can be filled with bursts whose
 marks cover nearly every symbol (section 4.7), and a mean that skipped
-them would stay at the signal's magnitude. After a single burst on a
-held lock U falls for the marked symbols and q can be set for a few
-symbols after the run, during which the short span acts as it would
-without the flag.
+them would stay at the signal's magnitude.
+
+A single burst on a held lock must not set q, or a stretch of poor
+decisions that meets it would still be flagged. U therefore skips the
+marks of a lone run with the rule of the settling guard of section 4.7,
+counted on ``ssp_dec_valid``. A run count and a spacing count are changed
+by every ``ssp_dec_valid`` from their values before that strobe and are
+cleared by reset alone. A marked strobe with the spacing count at zero
+starts a run, which sets the run count to 32 and the spacing count to
+512. Any other strobe lowers each count by one while it is above zero.
+The strobe that starts a run, and every marked strobe while the run count
+is above zero, leave U unchanged. Every other marked strobe moves U
+towards zero. A 50-sample burst at 5 input samples per symbol therefore
+leaves U where it was, while in a dropout filled with bursts every run
+after the first within 513 strobes counts as zero, and the marks of one
+long run count as zero from its 33rd strobe on.
 
 At 5 input samples per symbol A_f equals the reference A_n, so the level
 is 20,620, 20,319 and 19,359 for the three pairs. On noise alone the AGC
@@ -2200,7 +2213,8 @@ the strobe of a marked symbol and takes the zero error of section 3.1.
        ``srch_inc_valid`` ∧ ``srch_inc_blank`` on a port of its own
    * - Quiet mean U of the loss statistic
      - ``ssp_dec_valid``, with the magnitude taken as zero when
-       ``ssp_dec_blank`` is set (section 4.5)
+       ``ssp_dec_blank`` is set, and the marked strobes of a lone run
+       skipped (section 4.5)
    * - Trellis lock detector
      - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
        ``vit_metric_sym_id``
