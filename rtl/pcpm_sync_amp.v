@@ -423,7 +423,33 @@ module pcpm_sync_amp (
   // this magnitude, while a stretch of poor decisions on a held lock leaves
   // it in place. A marked symbol counts as a magnitude of zero, because a
   // dropout filled with bursts would otherwise hold the mean at the signal.
+  // The marks of a lone run are skipped instead, so that a single burst on a
+  // held lock does not set the flag: a mark with the spacing count at zero
+  // starts a run window, and marks within the next 32 strobes are skipped.
   localparam integer QUIET_SHIFT = 6;
+  localparam [5:0] QUIET_RUN_LEN = 6'd32;
+  localparam [9:0] QUIET_RUN_SPACE = 10'd512;
+
+  reg [5:0] quiet_run_count;
+  reg [9:0] quiet_run_space;
+
+  wire quiet_run_start = ssp_dec_blank & (quiet_run_space == 10'd0);
+  wire quiet_free = quiet_run_start | (ssp_dec_blank & (quiet_run_count != 6'd0));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_run_count <= 6'd0;
+      quiet_run_space <= 10'd0;
+    end else if (ssp_dec_valid) begin
+      if (quiet_run_start) begin
+        quiet_run_count <= QUIET_RUN_LEN;
+        quiet_run_space <= QUIET_RUN_SPACE;
+      end else begin
+        if (quiet_run_count != 6'd0) quiet_run_count <= quiet_run_count - 1'b1;
+        if (quiet_run_space != 10'd0) quiet_run_space <= quiet_run_space - 1'b1;
+      end
+    end
+  end
 
   reg              quiet_valid_s0;
   reg              quiet_valid_s1;
@@ -460,7 +486,7 @@ module pcpm_sync_amp (
       quiet_level    <= {MAG_W{1'b0}};
       amp_quiet      <= 1'b0;
     end else begin
-      quiet_valid_s0 <= ssp_dec_valid;
+      quiet_valid_s0 <= ssp_dec_valid & ~quiet_free;
       quiet_valid_s1 <= quiet_valid_s0;
       quiet_valid_s2 <= quiet_valid_s1;
       quiet_valid_s3 <= quiet_valid_s2;
