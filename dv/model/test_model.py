@@ -2214,6 +2214,18 @@ def sync_loss_quiet():
     model.quiet_mean = 20619 << sync.AMP_FRAC
     model.amp_clock(1, sync.TRACK, sync.SyncInputs(), regs, None, False)
     check(model.quiet_next, "U one below the level: q set")
+    # the first mark of a lone run leaves U alone, a mark within the spacing counts as zero
+    model = sync.Sync()
+    start = 25000 << sync.AMP_FRAC
+    model.quiet_mean = start
+    dec = (25328, 100, 3000, 3000, 0, 0, 0)
+    for c in range(8):
+        model.amp_clock(c, sync.TRACK, sync.SyncInputs(), regs, dec if c == 0 else None, c == 0)
+    check(model.quiet_mean == start and model.quiet_run == 32, "first mark of a run skipped")
+    model.quiet_run = 0
+    for c in range(8, 16):
+        model.amp_clock(c, sync.TRACK, sync.SyncInputs(), regs, dec if c == 8 else None, c == 8)
+    check(model.quiet_mean == start - (start >> sync.QUIET_SHIFT), "mark within the spacing taken as zero")
 
 
 def drift_after_verify(delta, ticks, shift=sync.AVG_SHIFT):

@@ -54,6 +54,8 @@ AMP_SCALE_DELAY = 3        # mean and pair to the scale, and P, Q, k and s to P'
 AMP_REF = {0: 25378, 1: 25008, 2: 23826, 3: 25378}     # reference amplitude A_n per index pair
 LOOP_SHIFT = 3                                          # shift of the loop amplitude mean
 QUIET_SHIFT = 6                                         # shift of the quiet mean U
+QUIET_RUN_LEN = 32         # strobes after the first mark of a lone run whose marks U skips
+QUIET_RUN_SPACE = 512      # strobes from one such run start to the next possible one
 AMP_RECIP = {0: 42310, 1: 42936, 2: 45066, 3: 42310}   # ceil(2^30 / A_n)
 ACQ_SHIFT = 6              # acquisition mean V, 64-symbol time constant
 ESN0_Q = {0: 262, 1: 202, 2: 121, 3: 262}    # Es/N0 of each pair's float 1e-3 point, sixteenths
@@ -341,6 +343,8 @@ class Sync:
         self.loop_clamp = 0                # A_l
         self.quiet_mean = 0                # U, every estimate with a marked one as zero, AMP_FRAC fraction bits
         self.quiet_pending = None
+        self.quiet_run = 0                 # strobes left in which U skips a mark
+        self.quiet_space = 0               # strobes before the next run can start
         self.quiet_next = False            # the quiet flag of the next clock
         self.quiet = False                 # the quiet flag of this clock
         self.history_ticks = 0
@@ -734,7 +738,15 @@ class Sync:
             self.quiet_mean += ((self.quiet_pending[1] << AMP_FRAC) - self.quiet_mean) >> QUIET_SHIFT
             self.quiet_pending = None
         if dec is not None:
-            self.quiet_pending = (c + AMP_UPDATE_DELAY, 0 if marked else magnitude(dec))
+            start = marked and self.quiet_space == 0
+            free = start or (marked and self.quiet_run > 0)
+            if start:
+                self.quiet_run, self.quiet_space = QUIET_RUN_LEN, QUIET_RUN_SPACE
+            else:
+                self.quiet_run = max(self.quiet_run - 1, 0)
+                self.quiet_space = max(self.quiet_space - 1, 0)
+            if not free:
+                self.quiet_pending = (c + AMP_UPDATE_DELAY, 0 if marked else magnitude(dec))
         if self.loop_pending is not None and self.loop_pending[0] == c:
             self.loop_mean += ((self.loop_pending[1] << AMP_FRAC) - self.loop_mean) >> LOOP_SHIFT
             self.loop_pending = None
