@@ -1690,11 +1690,13 @@ the thresholds of acquisition and of the lock flags equal their
 registers, while the loss statistic follows the learnt mean at every
 ratio.
 Symbols whose
-matched-filter span holds a blanked sample add nothing to the mean. After
-the first such symbol of a blanking run, the increments of the next 32
-symbols that are not blanked are taken as no lower than zero, because the
-trellises find their phase again over them (same chapter, section 4.7).
-Such a guard starts at most once per 513 symbols.
+matched-filter span holds a blanked sample add nothing to the mean.
+Counting the first such symbol of a blanking run as symbol 0, the symbols
+1 to 32 that are not blanked take the sum of their two increments as no
+lower than zero, so that each adds no less than minus the level, because
+the trellises find their phase again over them (same chapter, section
+4.7). Such a guard starts at most once per 513 symbols, so a long run
+leaves fewer guarded symbols after it.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and

@@ -1550,8 +1550,9 @@ part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
 so that it is decided in clock s + 1. An increment whose
 ``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
 that ends, and one in clock s or later in the next part. The first part of
-TRACK counts the increments from the clock of the decision that enters
-TRACK. The short span sum H is the sum of the last six parts (192 ticks)
+TRACK counts the increments whose ``srch_inc_valid`` comes in the clock of
+the decision that enters TRACK or later, which reach the part from the
+first clock of TRACK on. The short span sum H is the sum of the last six parts (192 ticks)
 and the long span sum G the sum of the last sixteen (512 ticks), so a
 negative sum means that the clipped mean of x over its span is below T.
 A part is held in 32 bits, H in 35 bits and G in 37 bits. P' and Q' are
@@ -1559,7 +1560,7 @@ below 2^18, so an increment lies within −(L + T) > −2^22 and
 L − T < 2^21, H within 6·32·2^22 < 2^30 and G within 16·32·2^22 = 2^31.
 
 H and G include the part ended in clock s + 1 from clock s + 3 on. The
-count of ended parts rises in the same clock and stops at sixteen, so the
+count of ended parts rises in clock s + 3 and stops at sixteen, so the
 sixth part is in H from the first clock in which the count reads six, and
 the sixteenth is in G from the first clock in which it reads sixteen. The
 statistic flags a loss in every clock of TRACK in which
@@ -1967,7 +1968,8 @@ bad input of use case 3 (clipping, a converter offset and bursts) makes
 them frequent. Through each of them the decided phases spread 17 to 26
 degrees rms against 10 to 14 before, the sampling instant drifts by 0.03
 to 0.05 symbol, the lock flags stay set and the loops return within about
-130 symbols. Three parts of −0.8 to −1.7 take the short span below zero.
+130 symbols. Parts of −0.8 to −1.7 take the short span below zero once
+three of them average below about −1.3 on pair {5/16,6/16}.
 The on-time magnitude does not fall through them, so q stays clear and the
 short span does not flag them (section 4.5). In the episode of
 ``+TEST=badin_filed`` on pair {5/16,6/16}, seed 11, H stayed negative
