@@ -3214,6 +3214,118 @@ The span at 288 input samples per symbol is checked by ``unit_in_span``
 against the time constant of 2^S samples, and ``top_ratio288_idx0`` runs
 with the shift of 18.
 
+1.41 Review of the quiet flag and the long span of the loss statistic
+-------------------------------------------------------------------
+
+Sections 4.5 to 4.7 of the loops chapter and section 12 of the interface
+specification were reviewed from the requirements and the chapters alone,
+on the first version of the rule (a quiet mean over 32 symbols against
+3/4 of the floor amplitude). The reviewer modelled the quiet mean after a
+burst, burst-filled and guarded dropouts with a part law calibrated to
+section 4.6, and the noise tail of the quiet mean. The findings and their
+outcome are listed below. The rows named ran at testbench seed 1 unless
+stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LS-1
+     - A single 50-sample burst on a held lock took the quiet mean below
+       its level for about 13 symbols, so an episode of poor decisions that
+       met a burst was still flagged, about one long episode in 29.
+     - major
+     - Fixed. The quiet mean skips the marks of a lone run, counted like
+       the settling guard (32 strobes from the first mark, a new run at
+       most every 513), and counts the other marks as zero.
+     - ``top_blank_dropout_p10`` to ``_p48``, ``unit_sync``,
+       ``xcheck_sync``, model test ``sync_loss_quiet``, the bad-input
+       sweep of seeds 1 to 150
+   * - LS-2
+     - A dropout with every decided symbol marked adds nothing to any
+       part, so neither span goes negative and the dropout is never
+       flagged, and with few unmarked symbols the flag is often late.
+     - major
+     - Not fixed. The rule predates the quiet flag, which is set in such
+       a dropout. A marked increment adding −T to the hold parts was not
+       built. Listed (``sync:marked_dropout``).
+     - ``top_blank_dropout_p10`` to ``_p48``, periods 12 and 24 on seeds
+       1 to 6 (at most 229 symbols)
+   * - LS-3
+     - A dropout that meets a settling guard is flagged late with about
+       1.2e-3 over all dropouts at a burst every 5,000 symbols.
+     - major
+     - Not fixed, and not from this change. Listed with the reviewer's
+       figures (``sync:guard_late_flag``).
+     - none
+   * - LS-4
+     - At 4 input samples per symbol the noise margin of the quiet mean
+       is 3.4 rms on pair {9/16,10/16} at the level of 3/4.
+     - major
+     - Fixed. The level is 13/16 of the floor amplitude and the time
+       constant 64 symbols. Section 4.6 gives the make hold-hw figures of
+       every pair and the noise at 4 input samples per symbol (4.5 rms,
+       3.9e-5 per dropout on that pair). The skewed tail was not computed
+       (``sync:quiet_tail``).
+     - ``make hold-hw``, ``+TEST=acq_noise +SPS=4 +CPS=20`` on each pair
+   * - LS-5
+     - One traced episode took half of the long span, so two close
+       episodes drop the lock through it with every flag set.
+     - major
+     - Not fixed. The long span against T/2 was not built, and the
+       episode rate on the bad-input channel was not measured. Listed
+       (``sync:long_span_episodes``).
+     - the bad-input sweep of seeds 1 to 150 and the four 60,000-symbol
+       rows of the verifier
+   * - LS-6
+     - A fade that leaves part of the signal keeps q clear, and the text
+       gives no depth at which the 256-symbol flag holds.
+     - minor
+     - Not fixed. Use case 2 defines a dropout as the signal gone. Listed
+       (``sync:quiet_fade_depth``).
+     - none
+   * - LS-7
+     - The bad-input figures at 7.87 dB and the rates at 8.00 dB use two
+       design points.
+     - minor
+     - No change. The rates are those of the float 1e-3 point, and 7.87 dB
+       is the Eb/N0 of the bad-input channel of the filed cases.
+     - none (text)
+   * - LS-8
+     - The interface described the settling guard unlike section 4.7.
+     - minor
+     - Fixed in the interface specification, section 12.
+     - none (text)
+   * - LS-9
+     - The clock of the first counted increment and of the part count were
+       unclear.
+     - minor
+     - Fixed in section 4.5.
+     - ``unit_sync`` (``track_hold_loss``, ``track_hold_quiet``)
+   * - LS-10
+     - q, H, T and L have other meanings in neighbouring sections.
+     - minor
+     - Not changed. Each section defines its symbols where it uses them.
+     - none (text)
+   * - LS-11
+     - The relock figures predated the change.
+     - minor
+     - Run again. The relock set of ``make acq-trials`` relocks 120 of 120
+       on the final rule, loss flagged within 183, 190 and 202 symbols,
+       frame-synced data within 2,180, 2,288 and 2,137 symbols of the
+       return. The ``relock_early`` set was not run again.
+     - ``make acq-trials`` (relock set)
+   * - LS-12
+     - Three parts of −0.8 do not take the short span below zero.
+     - minor
+     - Fixed in section 4.6.
+     - none (text)
+
 2. Status
 =========
 
