@@ -2032,7 +2032,12 @@ are those of the table above.
 The late rate with the chance added is therefore that of the six-part
 span to three figures on every seed. Every good lock of the BER runs keeps
 q clear through its TRACK, so the short span never acts there. The relock
-trials of the same run flag their dropouts within 183 symbols.
+trials of the same run flag their dropouts within 183 symbols. That run
+was taken before the quiet mean skipped the marks of a lone run, which
+leaves its BER runs and noise runs unchanged, because they hold no
+marks. The relock set of ``make acq-trials``, whose fades are marked at
+their edges, was run on the final rule and flags every dropout within
+183, 190 and 202 symbols on the three pairs.
 
 Above 5 input samples per symbol the noise magnitude falls as sqrt(5/r)
 and the level as the floor f, which stays above sqrt(5/r), so the margin
