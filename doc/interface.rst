@@ -1687,7 +1687,15 @@ statistic is the mean of the verify increments over the last 192
 symbols, each clipped to 4 times the sum P' + Q' of the active pair's
 scaled verify thresholds, against the level ACQ_HOLD ``[3:0]`` in
 sixteenths of P' + Q'. It flags a dropout that the lock flags miss,
-because the AGC lifts noise alone to the level of a signal. The
+because the AGC lifts noise alone to the level of a signal. The mean
+over 192 symbols flags a loss only while a 64-symbol mean of the on-time
+magnitude, with blanked symbols taken as zero except those of a lone
+blanking run, is below 13/16 of the
+magnitude of a signal at the pair's float 1e-3 point and the committed
+input ratio. A stretch of poor decisions on a held lock keeps the signal
+in the on-time correlation and is therefore not taken for a dropout. The
+same mean over the last 512 symbols flags a loss whatever the magnitude.
+The
 thresholds of the statistic are scaled to a mean of the on-time magnitude
 learnt in TRACK (section 4.9 of the same chapter), because the AGC levels
 the whole input band and the signal's share of its level falls as the
@@ -1700,11 +1708,13 @@ the thresholds of acquisition and of the lock flags equal their
 registers, while the loss statistic follows the learnt mean at every
 ratio.
 Symbols whose
-matched-filter span holds a blanked sample add nothing to the mean. After
-the first such symbol of a blanking run, the increments of the next 32
-symbols that are not blanked are taken as no lower than zero, because the
-trellises find their phase again over them (same chapter, section 4.7).
-Such a guard starts at most once per 513 symbols.
+matched-filter span holds a blanked sample add nothing to the mean.
+Counting the first such symbol of a blanking run as symbol 0, the symbols
+1 to 32 that are not blanked take the sum of their two increments as no
+lower than zero, so that each adds no less than minus the level, because
+the trellises find their phase again over them (same chapter, section
+4.7). Such a guard starts at most once per 513 symbols, so a long run
+leaves fewer guarded symbols after it.
 
 A 500-symbol dropout must be flagged within 256 symbols. The statistic
 is designed so that a dropout is flagged later in under 0.1% of cases and

@@ -1562,29 +1562,82 @@ part. Let the tick that ends a part have its ``ssp_srch_valid`` in clock s,
 so that it is decided in clock s + 1. An increment whose
 ``srch_inc_valid`` comes in clock s − 1 or earlier is counted in the part
 that ends, and one in clock s or later in the next part. The first part of
-TRACK counts the increments from the clock of the decision that enters
-TRACK. The span sum H is the sum of the last six parts (192 ticks), so a
-negative H means that the clipped mean of x over the span is below T. A
-part is held in 32 bits and H in 35 bits. P' and Q' are below 2^18, so
-an increment lies within −(L + T) > −2^22 and L − T < 2^21, and H within
-6·32·2^22 < 2^30.
+TRACK counts the increments whose ``srch_inc_valid`` comes in the clock of
+the decision that enters TRACK or later, which reach the part from the
+first clock of TRACK on. The short span sum H is the sum of the last six parts (192 ticks)
+and the long span sum G the sum of the last sixteen (512 ticks), so a
+negative sum means that the clipped mean of x over its span is below T.
+A part is held in 32 bits, H in 35 bits and G in 37 bits. P' and Q' are
+below 2^18, so an increment lies within −(L + T) > −2^22 and
+L − T < 2^21, H within 6·32·2^22 < 2^30 and G within 16·32·2^22 = 2^31.
 
-H includes the part ended in clock s + 1 from clock s + 3 on. The count
-of ended parts rises in the same clock, so the sixth part is in H from
-the first clock in which the count reads six. The statistic flags a loss
-in every clock of TRACK in which ``reg_hold_enable`` is high, six parts
-have ended since the entry to TRACK and H is negative, and TRACK goes to
-LOST in the next clock (section 5.7). A span found negative at the end of
-a part therefore enters LOST in clock s + 4. In that clock ``sync_state``
-reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load`` pulses with the
-restored frequency. ``sync_timing_int`` reads the restored integrator from
-clock s + 5. Raising ``reg_hold_enable`` in TRACK while H is negative
-after six parts enters LOST one clock later. The parts run whatever the
-enable. They, H and the tick count are cleared in every clock outside
-TRACK, so each entry to TRACK starts them afresh and no loss is flagged in
-the first 192 ticks of TRACK. With the statistic enabled, a verify window
-of more than 64 ticks also checks the last 64 ticks before the entry
-(section 5.6).
+H and G include the part ended in clock s + 1 from clock s + 3 on. The
+count of ended parts rises in clock s + 3 and stops at sixteen, so the
+sixth part is in H from the first clock in which the count reads six, and
+the sixteenth is in G from the first clock in which it reads sixteen. The
+statistic flags a loss in every clock of TRACK in which
+``reg_hold_enable`` is high and one of the two conditions below holds.
+TRACK then goes to LOST in the next clock (section 5.7).
+
+* Short span: six or more parts have ended since the entry to TRACK, H is
+  negative and the quiet flag q is set.
+* Long span: sixteen parts have ended since the entry to TRACK and G is
+  negative.
+
+A span found negative at the end of a part, with q already set for a
+short span, therefore enters LOST in clock s + 4. In that clock
+``sync_state`` reads LOST, ``sync_ev_lost`` pulses and ``sync_freq_load``
+pulses with the restored frequency. ``sync_timing_int`` reads the restored
+integrator from clock s + 5. A q that rises while H is negative after six
+parts, or a raise of ``reg_hold_enable`` in TRACK while either condition
+holds, enters LOST one clock later. The parts run whatever the enable.
+They, H, G and the tick count are cleared in every clock outside TRACK,
+so each entry to TRACK starts them afresh, no loss is flagged in the
+first 192 ticks of TRACK and no loss with q clear in the first 512. With
+the statistic enabled, a verify window of more than 64 ticks also checks
+the last 64 ticks before the entry (section 5.6).
+
+The quiet flag tells a dropout from a stretch of poor decisions on a
+held lock. A dropout takes the signal out of the on-time correlation,
+whereas in such a stretch the carrier and timing loops hold and the
+on-time magnitude stays at the signal's. The flag compares a mean U of
+the magnitude estimate m of section 4.9 with 13/16 of the floor amplitude
+A_f of the same section. For every ``ssp_dec_valid``, in every state, U
+moves by ⌊(2^12·m − U)/2^6⌋, a time constant of 64 symbols, with m taken
+as zero for a strobe with a blank mark, except that U skips the marked
+strobes of a lone run as given below. U holds 12 fraction bits and is
+reset to zero. In every clock q is set when
+
+  ⌊U/2^12⌋ < A_f − ⌊A_f/8⌋ − ⌊A_f/16⌋,
+
+and cleared otherwise, with A_f one clock older than U. For a strobe in
+clock d, U changes in clock d + 6 and q in clock d + 7. A blank mark
+counts as no signal because a dropout can be filled with bursts whose
+marks cover nearly every symbol (section 4.7), and a mean that skipped
+them would stay at the signal's magnitude.
+
+A single burst on a held lock must not set q, or a stretch of poor
+decisions that meets it would still be flagged. U therefore skips the
+marks of a lone run with the rule of the settling guard of section 4.7,
+counted on ``ssp_dec_valid``. A run count and a spacing count are changed
+by every ``ssp_dec_valid`` from their values before that strobe and are
+cleared by reset alone. A marked strobe with the spacing count at zero
+starts a run, which sets the run count to 32 and the spacing count to
+512. Any other strobe lowers each count by one while it is above zero.
+The strobe that starts a run, and every marked strobe while the run count
+is above zero, leave U unchanged. Every other marked strobe moves U
+towards zero. A 50-sample burst at 5 input samples per symbol therefore
+leaves U where it was, while in a dropout filled with bursts every run
+after the first within 513 strobes counts as zero, and the marks of one
+long run count as zero from its 33rd strobe on.
+
+At 5 input samples per symbol A_f equals the reference A_n, so the level
+is 20,620, 20,319 and 19,359 for the three pairs. On noise alone the AGC
+lifts the whole input band to its reference, and less of it reaches the
+matched filter than of a signal (section 4.9), so U stays well below the
+level. At higher ratios A_f and the noise magnitude both fall, the noise
+faster (section 4.9). The figures of U and of the flag are given in
+section 4.6.
 
 The clip keeps single large increments from holding a span up. After the
 clip the noise increments still spread wider than those of a good lock
@@ -1922,6 +1975,95 @@ spread about twice as wide through each of them. They are early-TRACK
 events of the loops, and the law above covers a settled lock only (Known
 issues, ``model:loss_good_lock``).
 
+At the top level the same episodes also come in settled locks, and the
+bad input of use case 3 (clipping, a converter offset and bursts) makes
+them frequent. Through each of them the decided phases spread 17 to 26
+degrees rms against 10 to 14 before, the sampling instant drifts by 0.03
+to 0.05 symbol, the lock flags stay set and the loops return within about
+130 symbols. Parts of −0.8 to −1.7 take the short span below zero once
+three of them average below about −1.3 on pair {5/16,6/16}.
+The on-time magnitude does not fall through them, so q stays clear and the
+short span does not flag them (section 4.5). In the episode of
+``+TEST=badin_filed`` on pair {5/16,6/16}, seed 11, H stayed negative
+for five part ends while U read 24,348 to 25,742 against the level of
+20,319. G fell from 555,677 before the episode to 265,467 at its lowest,
+because the long span holds ten or more parts of the lock around the
+episode.
+
+The short span flags only where a span of the rule above is negative, so
+its false-loss rate is at most the rate above, lowered further by the
+chance that q is set on a good lock. The long span is judged without q,
+and its false-loss rate is computed as above for the sum of 512
+independent draws. A dropout is flagged late by the short span either
+when its spans stay at or above zero, as above, or when q stays clear in
+every clock in which H is negative. The first span wholly in the noise
+ends 192 ticks or more after the start of the dropout. By then U keeps
+e^−3 (5%) or less of its distance from the signal's magnitude. The chance
+that U is at or above the level in that clock is taken from a normal law
+with the mean and spread of U over the 200,000 symbols of noise alone of
+``make hold-hw``, raised by that 5% of the distance to the good lock's
+mean, and is added to the late rate. ``make hold-hw`` on the design of
+this section gives the figures below, as ranges over seeds 1 to 3 of
+each pair, with the first 2,048 noise increments and the first 256 TRACK
+increments left out. The late and false-loss rates of the six-part span
+are those of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 16 16 16 14 14
+
+   * - Pair
+     - Level
+     - U on noise, mean (rms, largest)
+     - U on the good lock, mean (rms, least)
+     - Chance that q is clear, per dropout
+     - q set on the good lock (increments)
+     - Long span, false per hour
+   * - {4/16,5/16}
+     - 20,620
+     - 13,182 to 13,229 (612 to 616, 15,942)
+     - 25,373 to 25,401 (305 to 312, 23,863)
+     - below 2e-28
+     - 0
+     - below 2e-16
+   * - {5/16,6/16}
+     - 20,319
+     - 13,666 to 13,679 (606 to 608, 16,049)
+     - 25,000 to 25,016 (338 to 343, 23,580)
+     - below 8e-24
+     - 0
+     - below 7e-25
+   * - {9/16,10/16}
+     - 19,359
+     - 14,948 to 14,996 (603 to 609, 17,188)
+     - 23,805 to 23,813 (421 to 432, 21,476)
+     - below 6e-11
+     - 0
+     - below 7e-43
+
+The late rate with the chance added is therefore that of the six-part
+span to three figures on every seed. Every good lock of the BER runs keeps
+q clear through its TRACK, so the short span never acts there. The relock
+trials of the same run flag their dropouts within 183 symbols. That run
+was taken before the quiet mean skipped the marks of a lone run, which
+leaves its BER runs and noise runs unchanged, because they hold no
+marks. The relock set of ``make acq-trials``, whose fades are marked at
+their edges, was run on the final rule and flags every dropout within
+183, 190 and 202 symbols on the three pairs.
+
+Above 5 input samples per symbol the noise magnitude falls as sqrt(5/r)
+and the level as the floor f, which stays above sqrt(5/r), so the margin
+grows with the ratio. At 4 input samples per symbol and below f is one,
+while more of the noise reaches the matched filter. On 200,000 symbols of
+noise alone at 4 input samples per symbol (``+TEST=acq_noise +SPS=4
++CPS=20 +TRACE_HOLD``, seed 1 of each pair) U read 14,567, 14,979 and
+16,281 (rms 693, 672 and 684, largest 17,056, 17,270 and 18,687). With the
+5% of the distance to the good lock's mean at 5 input samples per symbol
+the chance that q is clear per dropout is 9e-16, 3e-13 and 3.9e-5, so
+pair {9/16,10/16} adds up to 3.9e-5 to its late rate at this ratio. The
+good lock and the relock trials were not run at 4 input samples per
+symbol on this design.
+
 The rates above are those of the default link, 5 input samples per
 symbol. At another input ratio the thresholds follow the amplitude learnt
 in TRACK (section 4.9). The model, run with fixed thresholds and with
@@ -2088,6 +2230,10 @@ the strobe of a marked symbol and takes the zero error of section 3.1.
      - ``srch_inc_valid`` ∧ ¬``srch_inc_blank`` on the controller's
        increment port. The settling guard of the loss statistic takes
        ``srch_inc_valid`` ∧ ``srch_inc_blank`` on a port of its own
+   * - Quiet mean U of the loss statistic
+     - ``ssp_dec_valid``, with the magnitude taken as zero when
+       ``ssp_dec_blank`` is set, and the marked strobes of a lone run
+       skipped (section 4.5)
    * - Trellis lock detector
      - ``vit_metric_valid`` ∧ ¬m, with m the mark of the symbol
        ``vit_metric_sym_id``
@@ -2162,7 +2308,9 @@ increment is still −T whenever x is at or below zero, so a guard slows the
 flag of a dropout but does not stop it. With 40-sample bursts every 12 and
 24 symbols through a 500-symbol dropout (``+TEST=blank_dropout`` at
 9.13 dB, seeds 1 to 6) the flag came at most 35 symbols later than without
-the guard, and at most 229 symbols into the dropout. A guard of 64 cut
+the guard, and at most 229 symbols into the dropout. With the quiet flag
+of section 4.5 the same runs flag at 193 to 229 symbols (period 12) and
+153 to 194 symbols (period 24). A guard of 64 cut
 the worst span sum after a burst further but brought one of those flags
 to 260 symbols, past the 256 of the interface specification. Without blank marks the statistic
 is the same as without the guard, and so are the false-loss rates of
