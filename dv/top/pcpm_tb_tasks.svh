@@ -171,7 +171,8 @@ task automatic setup_link(pcpm_link_t link);
   tx.sps                   = link.samples_per_symbol;
   tx.clock_ppm             = link.clock_ppm;
   tx.bit_map               = link.bit_map;
-  channel.noise_on         = 1;
+  // +NO_NOISE: the signal alone, as at an infinite Eb/N0
+  channel.noise_on         = !$test$plusargs("NO_NOISE");
   channel.ebn0_db          = link.ebn0_db;
   channel.freq_offset      = link.freq_offset;
   // +RAMP: Doppler ramp in cycles per symbol, per symbol
@@ -240,6 +241,43 @@ task automatic program_link(pcpm_link_t link);
   host.write(PCPM_A_TRELLIS,     {21'h0, 3'(link.tent_depth), 1'b0, 7'(link.tb_depth)});
   host.write(PCPM_A_COMMIT,      32'h1);
   model.commit();
+endtask
+
+// ============================================================================
+// Sync pattern
+// ============================================================================
+// +SYNC_BITS picks the pattern of that length (16, 24, 32, 48 or 64) and
+// +SYNC_TOL the tolerated errors, both written with a commit. Every pattern
+// lies 6 or more bits from every other window of a frame of the fill 0xB4.
+function automatic void sync_overrides();
+  int unsigned bits = 32;
+  void'($value$plusargs("SYNC_BITS=%d", bits));
+  case (bits)
+    16:      frames.sync_pattern = 64'hEB90;
+    24:      frames.sync_pattern = 64'hFA_F320;
+    48:      frames.sync_pattern = 64'hFE6B_2840_3C5A;
+    64:      frames.sync_pattern = 64'h95D4_83A6_086D_1EC5;
+    default: begin
+      frames.sync_pattern = 64'hFE6B_2840;
+      bits                = 32;
+    end
+  endcase
+  frames.sync_len = bits;
+endfunction
+
+task automatic program_sync();
+  bit [31:0]   sync_cfg  = {PCPM_R_SYNC_CFG[31:7], 7'(frames.sync_len)};
+  int unsigned tolerance = PCPM_R_SYNC_CFG[13:8];
+  void'($value$plusargs("SYNC_TOL=%d", tolerance));
+  sync_cfg[13:8] = 6'(tolerance);
+  if (sync_cfg == PCPM_R_SYNC_CFG) return;
+  host.write(PCPM_A_SYNC_PAT_LO, frames.sync_pattern[31:0]);
+  host.write(PCPM_A_SYNC_PAT_HI, frames.sync_pattern[63:32]);
+  host.write(PCPM_A_SYNC_CFG,    sync_cfg);
+  host.write(PCPM_A_COMMIT,      32'h1);
+  model.commit();
+  note($sformatf("sync pattern 0x%016h, %0d bits, %0d errors tolerated", frames.sync_pattern, frames.sync_len,
+                 tolerance));
 endtask
 
 // ============================================================================

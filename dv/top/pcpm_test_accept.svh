@@ -507,8 +507,9 @@ endtask
 // wrong byte. Every delivered frame is checked on its own: tuser on the first
 // byte, tlast on the last, the full length unless a loss or overflow cut it,
 // its bits best aligned with a frame start of the sent stream, and every
-// byte right. The run lasts 20,000 symbols, the payload comes from +DATA and
-// the index pair from +PAIR. +SEEDED_START draws the symbol timing, carrier
+// byte right. The run lasts 20,000 symbols (+SYMBOLS), the payload comes
+// from +DATA, the index pair from +PAIR and the sync pattern from
+// +SYNC_BITS and +SYNC_TOL. +SEEDED_START draws the symbol timing, carrier
 // phase, index phase and payload start from the seed, and +LINE_AT_DC then
 // turns the index phase where needed so that a spectral line of the fill
 // falls at zero frequency at the offset in use.
@@ -575,13 +576,13 @@ task automatic judge_cold_frame(byte unsigned got[$], bit started);
   foreach (got[b]) begin
     if (b < sent.size() && got[b] != sent[b]) begin
       count++;
-      wrong = {wrong, $sformatf(" %0d (0x%02x for 0x%02x, bits %0d to %0d)", b, got[b], sent[b],
+      if (count <= 8) wrong = {wrong, $sformatf(" %0d (0x%02x for 0x%02x, bits %0d to %0d)", b, got[b], sent[b],
                                 8 * b - int'(frames.sync_len), 8 * b + 7 - int'(frames.sync_len))};
     end
   end
   if (count > 0) begin
     cold_wrong++;
-    note($sformatf("cold frame %0d at symbol %0d: %0d wrong bytes, at byte (payload bits):%s",
+    note($sformatf("cold frame %0d at symbol %0d: %0d wrong bytes, the first at byte (payload bits):%s",
                    cold_frames, tx.symbol_count, count, wrong));
   end
 endtask
@@ -661,6 +662,8 @@ task automatic test_accept_cold();
   bit [1:0]        state = PCPM_FRM_SEARCH;
   int              pair  = 0;
   longint unsigned start;
+  longint unsigned first_lock  = 0;
+  int unsigned     run_symbols = 20_000;
 
   // The alignment check must place a frame that starts one byte late
   begin
@@ -678,8 +681,10 @@ task automatic test_accept_cold();
   link.clocks_per_symbol = 20.0;
   void'($value$plusargs("PAIR=%d", pair));
   link.index_pair        = pair;
-  watchdog_cycles        = 21_000 * 20 + 200_000;
+  void'($value$plusargs("SYMBOLS=%d", run_symbols));
+  watchdog_cycles        = (run_symbols + 1_000) * 20 + 200_000;
   link = link_overrides(link);
+  sync_overrides();
   setup_link(link);
   if ($test$plusargs("SEEDED_START")) seed_trial_start();
 
@@ -699,6 +704,7 @@ task automatic test_accept_cold();
   apply_reset();
   @(posedge clk);
   program_link(link);
+  program_sync();
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 `ifndef PCPM_GATE
@@ -709,21 +715,24 @@ task automatic test_accept_cold();
   join_none
 
   start = tx.symbol_count;
-  while (tx.symbol_count < start + 20_000) begin
+  while (tx.symbol_count < start + run_symbols) begin
     repeat (2000) @(posedge clk);
     host.read(PCPM_A_STATUS, status);
     host.read(PCPM_A_IRQ_STATUS, events);
     host.write(PCPM_A_IRQ_STATUS, events);
     if (events & cuts) cold_cuts++;
     if (status[7:6] != state) begin
+      if (status[7:6] == PCPM_FRM_LOCK && first_lock == 0) first_lock = tx.symbol_count - start;
       if (status[7:6] == PCPM_FRM_LOCK) note_cold_state("frame LOCK");
       else note($sformatf("symbol %0d: %s", tx.symbol_count, status_text(status)));
       state = status[7:6];
     end
   end
   note_cold_state("end of run");
-  note($sformatf("after 20,000 symbols: %0d frames delivered, %0d misframed, %0d with wrong bytes, %0d short, %s",
-                 cold_frames, cold_misframed, cold_wrong, cold_short, scoreboard.summary()));
+  note($sformatf("after %0d symbols: %0d frames delivered, %0d misframed, %0d with wrong bytes, %0d short, %s",
+                 run_symbols, cold_frames, cold_misframed, cold_wrong, cold_short, scoreboard.summary()));
+  $display("cold: pair %0d lock %0d frames %0d wrong %0d misframed %0d", pair, first_lock, cold_frames,
+           cold_wrong, cold_misframed);
 
   check(cold_misframed == 0, $sformatf("%0d of %0d frames wrongly framed", cold_misframed, cold_frames));
   check(cold_short <= cold_cuts,

@@ -527,8 +527,8 @@ endtask
 // the frame accepted then must come out right within F/2 + 1,000 symbols
 // of the LOCK seen. Every delivered frame must be framed on a frame start
 // of the sent stream and right. +FRAME_LEN_REG writes FRAME_LEN (hex) as
-// given, +PAIR picks the index pair, and +DATA and the other channel
-// plusargs apply. +HOLD_FRAMES=N then watches N more frame periods, in
+// given, +PAIR picks the index pair, +SYNC_BITS and +SYNC_TOL the sync
+// pattern, and +DATA and the other channel plusargs apply. +HOLD_FRAMES=N then watches N more frame periods, in
 // which every poll must read frame LOCK with TRACK and N - 1 more right
 // frames must come out.
 function automatic longint unsigned frame_lock_bound(int unsigned frame_bits, int unsigned sync_bits,
@@ -560,6 +560,7 @@ task automatic test_frame_bound();
   link.index_pair = 2'(pair);
   link.frame_len  = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
   link            = link_overrides(link);
+  sync_overrides();
   bound           = frame_lock_bound(link.frame_len, frames.sync_len, link.tb_depth);
   limit           = bound + bound / 2 + link.frame_len / 2 + 2000;
   watchdog_cycles = longint'((limit + hold_frames * link.frame_len / 2) * link.clocks_per_symbol) + 400_000;
@@ -573,6 +574,7 @@ task automatic test_frame_bound();
   apply_reset();
   @(posedge clk);
   program_link(link);
+  program_sync();
   if (frame_reg != link.frame_len) begin
     host.write(PCPM_A_FRAME_LEN, frame_reg);
     host.write(PCPM_A_COMMIT, 32'h1);
@@ -658,6 +660,9 @@ task automatic test_frame_bound();
   note($sformatf("%0d frames delivered, %0d misframed, %0d with wrong bits, %0d without tuser, %0d too long, %s",
                  framing_frames, framing_misframed, framing_wrong, framing_unstarted, framing_long,
                  scoreboard.summary()));
+  $display("bound: pair %0d lock %0d bound %0d frames %0d wrong %0d byte_errors %0d misframed %0d",
+           link.index_pair, locked_at, bound, framing_frames, framing_wrong, scoreboard.byte_errors,
+           framing_misframed + framing_unstarted + framing_long);
   check(framing_misframed == 0 && framing_unstarted == 0 && framing_long == 0,
         $sformatf("%0d of %0d delivered frames misframed against the sent frames, %0d without tuser, %0d too long",
                   framing_misframed, framing_frames, framing_unstarted, framing_long));
