@@ -90,6 +90,46 @@ def threshold(pair, seed, extra=""):
             f"{trial_channel('acq', pair, seed)} {extra}")
 
 
+# Fill cold starts. The alias grid holds the channel offsets of the defect
+# draws (-1.31%, -0.67%, -0.61%) and their mirrors, +-Rs/128, +-Rs/64, +-1.9%
+# and zero, so that the Rs/64 aliases above and below the channel both lie in
+# the acquisition range for some offsets and one of them for the others.
+# +-3 Rs/128 lies outside the range and is not run.
+ALIAS_OFFSETS = (-0.019, -0.015625, -0.0131, -0.0078125, -0.0067, -0.0061, 0.0,
+                 0.0061, 0.0067, 0.0078125, 0.0131, 0.015625, 0.019)
+SYNC_OFFSETS = (-0.0131, -0.0067, 0.0, 0.0067, 0.0131)
+# Sync lengths and tolerances besides the reset 32 bits with 2 errors: none,
+# the reset 2 and the most at which random data matches at most 2e-5 per bit
+SYNC_CONFIGS = ((16, 0), (16, 2), (32, 0), (32, 4), (64, 0), (64, 2), (64, 15))
+FILL_SYMBOLS = 8000
+
+
+def fill_cell(seed, offsets, configs):
+    """Offset, sync length, tolerance and noise of one grid cell; the seed runs over the cells."""
+    cell = seed - 1
+    noise, cell = cell % 2, cell // 2
+    offset, cell = offsets[cell % len(offsets)], cell // len(offsets)
+    bits, tolerance = configs[cell % len(configs)]
+    return offset, bits, tolerance, noise == 1
+
+
+def fill_alias_args(offsets, configs):
+    def make(pair, seed):
+        offset, bits, tolerance, clean = fill_cell(seed, offsets, configs)
+        return (f"+TEST=accept_cold +DATA=fill +PAIR={pair} +OFFSET={offset:.7f} +PPM=0 +SEEDED_START "
+                f"+SYMBOLS={FILL_SYMBOLS} +SYNC_BITS={bits} +SYNC_TOL={tolerance}" + (" +NO_NOISE" if clean else ""))
+    return make
+
+
+def fill_bound(clean):
+    """Offset uniform within 2% of Rs, the same draw with and without noise, no clock error."""
+    def make(pair, seed):
+        offset = random.Random(f"fill_bound-{pair}-{seed}").uniform(-MAX_OFFSET, MAX_OFFSET)
+        return (f"+TEST=frame_bound +DATA=fill +PAIR={pair} +OFFSET={offset:.6f} +PPM=0 +HOLD_FRAMES=4"
+                + (" +NO_NOISE" if clean else ""))
+    return make
+
+
 SETS = {
     # name: (trials per pair, arguments, what it measures)
     "cold30": (40, cold_30db, "cold starts at 30 dB Eb/N0, 2% offset"),
@@ -116,7 +156,17 @@ SETS = {
                       "500-symbol dropouts in TRACK, FLL on at gain shift 12"),
     "depth1": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=1"), "cold starts at tentative depth 1"),
     "depth4": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=4"), "cold starts at tentative depth 4"),
+    "fill_alias": (2 * len(ALIAS_OFFSETS), fill_alias_args(ALIAS_OFFSETS, ((32, 2),)),
+                   "fill cold starts on the alias grid, reset sync, 30 dB and no noise; run by name only"),
+    "fill_alias_sync": (2 * len(SYNC_OFFSETS) * len(SYNC_CONFIGS), fill_alias_args(SYNC_OFFSETS, SYNC_CONFIGS),
+                        "fill cold starts at other sync lengths and tolerances; run by name only"),
+    "fill_bound": (20, fill_bound(False), "fill cold starts within 2%, 30 dB; run by name only"),
+    "fill_bound_clean": (20, fill_bound(True), "fill cold starts within 2%, no noise; run by name only"),
 }
+FILL_SETS = ("fill_alias", "fill_alias_sync", "fill_bound", "fill_bound_clean")
+COLD_LINE = re.compile(r"^cold: pair (\d+) lock (\d+) frames (\d+) wrong (\d+) misframed (\d+)", re.M)
+BOUND_LINE = re.compile(r"^bound: pair (\d+) lock (\d+) bound (\d+) frames (\d+) wrong (\d+) "
+                        r"byte_errors (\d+) misframed (\d+)", re.M)
 
 
 def judge(name, pair, seed, ok, text):
@@ -133,6 +183,18 @@ def judge(name, pair, seed, ok, text):
         if not found:
             return False, None
         return ok, (int(found[-1][1]), int(found[-1][2]))
+    # Fill sets: (frame LOCK symbol, frames delivered wrong or misframed)
+    if name.startswith("fill_alias"):
+        found = COLD_LINE.findall(text)
+        if not found:
+            return False, None
+        return ok, (int(found[-1][1]), int(found[-1][3]) + int(found[-1][4]))
+    if name.startswith("fill_bound"):
+        found = BOUND_LINE.findall(text)
+        if not found:
+            return False, None
+        wrong = int(found[-1][4]) + int(found[-1][6]) + (int(found[-1][5]) > 0 and int(found[-1][4]) == 0)
+        return ok, (int(found[-1][1]), wrong)
     return ok, None
 
 
@@ -161,7 +223,8 @@ def sign_split(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sets", nargs="+", default=[name for name in SETS
-                                                     if not name.endswith(("fll_on", "early"))])
+                                                     if not name.endswith(("fll_on", "early"))
+                                                     and name not in FILL_SETS])
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
@@ -219,9 +282,11 @@ def main():
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
             passes = sum(r[1] for r in rows)
-            needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on")
+            needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on", "fill_bound",
+                                                              "fill_bound_clean")
                       else len(rows))
-            met = passes >= needed and bool(rows)
+            wrong_seeds = [str(r[0]) for r in rows if name in FILL_SETS and r[2] and r[2][1] > 0]
+            met = passes >= needed and bool(rows) and not wrong_seeds
             state, suffix, note = known_issues.verdict(known, f"acq:{name}:pair{pair}", met, "passes",
                                                        (passes, len(rows)))
             failed_sets += state == "fail"
@@ -234,6 +299,12 @@ def main():
                 times = sorted(r[2] for r in rows if r[1] and r[2])
                 if times:
                     line += f", frame lock median {times[len(times) // 2]} worst {times[-1]} symbols"
+            if name in FILL_SETS:
+                locks = sorted(r[2][0] for r in rows if r[2] and r[2][0] and r[2][1] == 0)
+                if locks:
+                    line += f", frame lock median {locks[len(locks) // 2]} worst {locks[-1]} symbols"
+                if wrong_seeds:
+                    line += f", wrong or misframed frames at seeds {' '.join(wrong_seeds)}"
             if name.startswith("relock"):
                 flags = [r[2][0] for r in rows if r[2]]
                 relocks = [r[2][1] for r in rows if r[2]]
