@@ -583,6 +583,24 @@ emulation and the interface rules are listed below.
        every byte right (interface specification, section Data patterns).
        No frame at all also passes. STATUS, NCO_FREQ, RES_MARGIN,
        TIMING_INT and CNT_SYNC_ERR are logged at each frame LOCK.
+   * - ``accept_cold_fill_alias_idx1_n0p61``,
+       ``accept_cold_fill_alias_idx1_n0p67_clean``,
+       ``accept_cold_fill_alias_idx1_p0p67_clean``,
+       ``accept_cold_fill_alias_idx1_p0p67_step_clean``,
+       ``accept_cold_fill_alias_idx1_n1p31_clean``,
+       ``accept_cold_fill_alias_idx1_n1p31``
+     - the check of ``accept_cold_fill`` on the fill (+1, +3, -1, -3)
+       with pair {5/16,6/16}, no clock error and the symbol timing, carrier
+       phase, index phase and payload start drawn from the seed, at carrier
+       offsets of -0.61%, -0.67%, +0.67% and -1.31% of the symbol rate.
+       The suffix ``_clean`` marks a run without noise (``+NO_NOISE``), the
+       others run at 30 dB. These are draws on which frame sync has locked
+       with the NCO Rs/64 from the channel, where the fill decodes as
+       another payload of period four while the sync patterns pass within
+       their tolerance. The row at -0.61% is testbench seed 1 at 30 dB, and
+       ``_step`` marks a draw that locks only after a frequency step of
+       the acquisition. No frame may be delivered wrong or wrongly framed
+       in 20,000 symbols (interface specification, section Data patterns)
    * - ``top_e2e_emulate``, ``accept_emulate``
      - every frame carries a copy of the sync pattern at its midpoint, at 25
        and 20 clocks per symbol, checked against the rule of the interface
@@ -1106,6 +1124,34 @@ when it matches a transmitted frame with a payload bit error rate under
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run
        by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
+   * - ``fill_alias``
+     - 26
+     - cold starts on the fill (+1, +3, -1, -3) through ``+TEST=accept_cold``
+       for 8,000 symbols, no clock error, at 13 carrier offsets (0,
+       +-0.61%, +-0.67%, +-Rs/128, +-1.31%, +-Rs/64 and +-1.9% of the
+       symbol rate), each at 30 dB and without noise, under the reset sync
+       pattern: no frame delivered wrong or wrongly framed in any trial.
+       The offsets place an alias Rs/64 from the channel above it, below
+       it or on both sides within the acquisition range. Offsets of
+       +-3 Rs/128 lie outside it and are not run. The four fill sets run
+       by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
+   * - ``fill_alias_sync``
+     - 70
+     - as ``fill_alias`` at -1.31%, -0.67%, 0, +0.67% and +1.31%, with the
+       sync patterns of 16, 32 and 64 bits at tolerances of 0 and 2 errors
+       and the most that keeps the chance match of random data at 2e-5
+       per bit (0, 4 and 15 errors), ``+SYNC_BITS`` and ``+SYNC_TOL``. The
+       patterns are 0xEB90, 0xFE6B2840 and 0x95D483A6086D1EC5, each at
+       least 6 bits from every other window of a frame of the fill
+   * - ``fill_bound``, ``fill_bound_clean``
+     - 20
+     - cold starts on the fill through ``+TEST=frame_bound`` at an offset
+       drawn uniformly within +-2% of the symbol rate, no clock error and
+       a random symbol timing, carrier phase, index phase and payload
+       start, at 30 dB and without noise on the same draws. Frame LOCK with
+       TRACK within 4,594 symbols, the first frame right and four frame
+       periods held in lock, at least 38 of 40 as for random payload, and
+       no wrong or wrongly framed frame in any trial
 
 Formal proofs of the detector and loops
 =======================================
