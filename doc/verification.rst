@@ -594,13 +594,36 @@ emulation and the interface rules are listed below.
        phase, index phase and payload start drawn from the seed, at carrier
        offsets of -0.61%, -0.67%, +0.67% and -1.31% of the symbol rate.
        The suffix ``_clean`` marks a run without noise (``+NO_NOISE``), the
-       others run at 30 dB. These are draws on which frame sync has locked
-       with the NCO Rs/64 from the channel, where the fill decodes as
-       another payload of period four while the sync patterns pass within
-       their tolerance. The row at -0.61% is testbench seed 1 at 30 dB, and
-       ``_step`` marks a draw that locks only after a frequency step of
-       the acquisition. No frame may be delivered wrong or wrongly framed
+       others run at 30 dB. On these draws the carrier can settle at an
+       alias Rs/64 from the channel, where the fill decodes as another
+       payload of period four while the sync patterns pass within their
+       tolerance. The row at -0.61% is testbench seed 1 at 30 dB, and
+       ``_step`` marks a draw that takes several frequency steps of the
+       acquisition. No frame may be delivered wrong or wrongly framed
        in 20,000 symbols (interface specification, section Data patterns)
+   * - ``accept_cold_fill_alias_idx1_zero_s13``,
+       ``accept_cold_fill_alias_idx1_p1p9_s25``,
+       ``accept_cold_fill_alias_idx0_sync16t2_n1p31_s11``,
+       ``accept_cold_fill_alias_idx0_sync16t2_p0p67_clean_s18``,
+       ``accept_cold_fill_alias_idx0_sync16t0_n1p31_clean_s2``,
+       ``accept_cold_fill_alias_idx0_sync32t4_p0p67_clean_s38``,
+       ``accept_cold_fill_alias_idx1_sync32t4_n1p31_s31``,
+       ``accept_cold_fill_alias_idx1_sync32t4_p0p67_s37``,
+       ``accept_cold_fill_alias_idx2_sync64t15_n0p67_s63``
+     - draws of the ``fill_alias`` and ``fill_alias_sync`` acquisition
+       trial sets with the check of the rows above, run for 20,000
+       symbols. The name gives the pair, the sync length and tolerance
+       where they differ from the reset (``sync16t2`` is a 16-bit pattern
+       with 2 errors tolerated), the offset, ``_clean`` for a run without
+       noise and the testbench seed
+   * - ``accept_cold_fill_bound_clean_idx0_s1``,
+       ``accept_cold_fill_bound_clean_idx0_s2``,
+       ``accept_cold_fill_bound_clean_idx1_s10``,
+       ``accept_cold_fill_bound_idx1_s13``,
+       ``accept_cold_fill_bound_clean_idx2_s2``
+     - draws of the ``fill_bound`` and ``fill_bound_clean`` acquisition
+       trial sets with the check of ``accept_cold_fill_bound_idx0``, no
+       clock error and four frame periods held after the first right frame
    * - ``top_e2e_emulate``, ``accept_emulate``
      - every frame carries a copy of the sync pattern at its midpoint, at 25
        and 20 clocks per symbol, checked against the rule of the interface
