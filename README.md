@@ -196,8 +196,8 @@ another run or an earlier design say so.
 | Commits in TRACK (CIC factor, half-band mode, Farrow step, rate in mid-frame, index pair, bit map, sync pattern), from the COMMIT write to frame LOCK (target 6,000 symbols) | every `accept_commit_*` row relocks within the bound with every frame after the change right | `make test` |
 | Periodic payloads (constant, alternating bit, alternating symbol) and fill after lock, 20,000 symbols each at offsets of 1%, zero and Rs/64, at +100 and -100 ppm and on a Doppler ramp, 30 dB | every frame delivered with every byte right, at least 38 per payload, no loss of lock | `make test` (`accept_patterns*`) |
 | Cold starts on periodic payloads, every pair, 30 dB | no wrong byte; the fills with a line at zero frequency (0x02 at +Rs/64, 0x2A at -Rs/64, 0xD5 at +Rs/64 and the fill at zero offset, also at 0.5 Msym/s) are delivered right with the DC selection; the fill frames within the bound on 7 of the 18 fill rows across the acquisition range (known issues) | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
-| Cold starts on the fill (+1, +3, -1, -3) without clock error at 13 offsets within 2%, 30 dB and no noise, each pair, under the reset sync pattern, and at 5 offsets with 16, 32 and 64-bit patterns at 0, 2 and the most allowed tolerated errors (target no frame wrong or wrongly framed) | 26, 26 and 26 of 26 under the reset pattern; 66, 66 and 70 of 70 over the patterns, the 8 misses at 16 bits with 2 errors and 32 bits with 4 (known issues) | `make acq-trials ACQ_SETS="fill_alias fill_alias_sync"` |
-| Cold starts on the fill at an offset drawn within 2%, no clock error, random timing, phase and payload start, 20 per pair at 30 dB and the same draws without noise (target frame LOCK with TRACK within 4,594 symbols in 38 of 40, no wrong frame) | 12, 14 and 8 of 20 at 30 dB and 11, 13 and 6 of 20 without noise, no wrong frame (known issues) | `make acq-trials ACQ_SETS="fill_bound fill_bound_clean"` |
+| Cold starts on the fill (+1, +3, -1, -3) without clock error at 13 offsets within 2%, 30 dB and no noise, each pair, under the reset sync pattern, and at 5 offsets with 16, 32 and 64-bit patterns at 0, 2 and the most allowed tolerated errors (target no frame wrong or wrongly framed) | 26, 26 and 26 of 26 under the reset pattern; 70, 70 and 70 of 70 over the patterns | `make acq-trials ACQ_SETS="fill_alias fill_alias_sync"` |
+| Cold starts on the fill at an offset drawn within 2%, no clock error, random timing, phase and payload start, 20 per pair at 30 dB and the same draws without noise (target frame LOCK with TRACK within 4,594 symbols in 38 of 40, no wrong frame) | 13, 14 and 8 of 20 at 30 dB and 11, 13 and 6 of 20 without noise, no wrong frame (known issues) | `make acq-trials ACQ_SETS="fill_bound fill_bound_clean"` |
 | Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
@@ -240,10 +240,8 @@ The lines of `dv/known_issues.txt` give each item below in full.
   the fill decodes as another payload of period four and the sync
   patterns within the tolerance, delivers nothing, and so does a payload
   that reads as such an alias at the right frequency (0xE4 on pair
-  {5/16,6/16}) after a cold start or relock. Under the reset SYNC_CFG no
-  wrong byte is delivered (`make test`, the `accept_cold_fill_alias_*`
-  rows), while a 16-bit pattern with 2 tolerated errors or a 32-bit one
-  with 4 lets a lock with the timing off deliver wrong frames. Frames with fewer
+  {5/16,6/16}) after a cold start or relock. No wrong byte is delivered
+  (`make test`, the `accept_cold_fill_alias_*` rows). Frames with fewer
   than 160 bits between sync patterns take no frequency step. A dropout
   during a step is not flagged as a loss, and the link then relocks by a
   cold start.
