@@ -21,6 +21,7 @@ RESULT_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.M)
 ACQ_LINE = re.compile(r"^acq: pair (\d+) track (\d+) frame_lock (\d+) good_frame (\d+) "
                       r"frames_good (\d+) frames_wrong (\d+) result (\w+)", re.M)
 RELOCK_LINE = re.compile(r"^relock: pair (\d+) flagged (\d+) relocked (\d+)", re.M)
+BADIN_LINE = re.compile(r"^badin: pair (\d+) ebn0 \S+ track (\d+) frame_lock (\d+) losses (\d+)", re.M)
 NOISE_LINE = re.compile(r"^noise: pair (\d+) track (\d+) frame_lock (\d+) bytes (\d+)", re.M)
 PPM_LOG = re.compile(r"[ ,]([-+]?\d+) ppm\b")
 PPM_ARG = re.compile(r"\+PPM=([-+]?[\d.]+)")
@@ -79,6 +80,27 @@ def relock_early(pair, seed):
             f"+DROP_AFTER_TRACK={after_track}")
 
 
+def relock_30db(pair, seed, extra=""):
+    """Dropout anywhere in TRACK at 30 dB: odd seeds 185 to 600 symbols after TRACK is first read, even seeds
+    600 to 4,000."""
+    draw = random.Random(f"relock30-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ppm = draw.uniform(-PPM, PPM)
+    after_track = draw.randint(185, 600) if seed % 2 else draw.randint(600, 4000)
+    return (f"+TEST=relock +PAIR={pair} +EBN0=30 +OFFSET={offset:.6f} +PPM={ppm:.1f} "
+            f"+DROP_AFTER_TRACK={after_track} {extra}")
+
+
+# Eb/N0 of the bad-input channel per index pair, that of the filed losses
+BADIN_EBN0 = {1: 7.87, 2: 5.85}
+
+
+def badin(pair, seed):
+    if pair not in BADIN_EBN0:
+        return None
+    return f"+TEST=badin_filed +PAIR={pair} +EBN0={BADIN_EBN0[pair]}"
+
+
 def cold_30db(pair, seed):
     # Offsets of 2% alternate in sign from one seed to the next
     sign = 1.0 if seed % 2 else -1.0
@@ -116,7 +138,21 @@ SETS = {
                       "500-symbol dropouts in TRACK, FLL on at gain shift 12"),
     "depth1": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=1"), "cold starts at tentative depth 1"),
     "depth4": (4, lambda p, s: threshold(p, s, "+TENT_DEPTH=4"), "cold starts at tentative depth 4"),
+    "relock30": (32, relock_30db, "500-symbol dropouts early and late in TRACK at 30 dB; run by name only"),
+    "relock30_w12": (32, lambda p, s: relock_30db(p, s, "+define+SAMPLE_W=12"),
+                     "as relock30 on 12-bit samples; run by name only"),
+    "badin": (40, badin, "cold starts on the bad-input channel, no loss of lock; run by name only"),
 }
+BY_NAME = ("relock_early", "relock30", "relock30_w12", "badin")
+
+# Seeds 1 to 150 of the bad-input channel ran as single rows, so the set
+# starts past them
+FIRST_SEED = {"badin": 151}
+
+
+def make_pair_args(name, pair):
+    """Arguments of the first trial of a set for a pair, None where the set skips the pair."""
+    return SETS[name][1](pair, FIRST_SEED.get(name, 1))
 
 
 def judge(name, pair, seed, ok, text):
@@ -133,6 +169,11 @@ def judge(name, pair, seed, ok, text):
         if not found:
             return False, None
         return ok, (int(found[-1][1]), int(found[-1][2]))
+    if name == "badin":
+        found = BADIN_LINE.findall(text)
+        if not found:
+            return False, None
+        return ok, int(found[-1][3])
     return ok, None
 
 
@@ -161,7 +202,7 @@ def sign_split(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sets", nargs="+", default=[name for name in SETS
-                                                     if not name.endswith(("fll_on", "early"))])
+                                                     if not name.endswith("fll_on") and name not in BY_NAME])
     parser.add_argument("--pairs", type=int, nargs="+", default=[0, 1, 2])
     parser.add_argument("--trials", type=int, default=None, help="trials per pair, overriding each set")
     parser.add_argument("--build", default="build/acq")
@@ -180,8 +221,11 @@ def main():
         count, make_args, _ = SETS[name]
         count = args.trials or count
         for pair in args.pairs:
-            for seed in range(1, count + 1):
-                jobs.append((name, pair, seed, f"{make_args(pair, seed)} {args.extra}"))
+            first = FIRST_SEED.get(name, 1)
+            for seed in range(first, first + count):
+                trial_args = make_args(pair, seed)
+                if trial_args is not None:
+                    jobs.append((name, pair, seed, f"{trial_args} {args.extra}"))
 
     # Longest trials first, by the times of the last run in this folder
     times_path = os.path.join(args.build, "times.txt")
@@ -214,10 +258,14 @@ def main():
     known = known_issues.read(args.known) if not args.extra else {}
     failed_sets = 0
     known_sets = 0
+    total = 0
     notes = []
     for name in args.sets:
         for pair in args.pairs:
             rows = sorted(results.get((name, pair), []))
+            if not rows and make_pair_args(name, pair) is None:
+                continue
+            total += 1
             passes = sum(r[1] for r in rows)
             needed = ((38 * len(rows) + 39) // 40 if name in ("cold30", "threshold", "threshold_fll_on")
                       else len(rows))
@@ -241,12 +289,14 @@ def main():
                     line += f", loss flagged worst {max(flags)} symbols"
                 if relocks:
                     line += f", frame-synced data worst {max(relocks)} symbols after return"
+            if name == "badin":
+                losses = [r[2] for r in rows if r[2] is not None]
+                line += f", {sum(losses)} losses of lock in {sum(1 for v in losses if v)} runs"
             print(line + (": met" if met else ": missed") + suffix)
             if rows:
                 print(f"  {name} pair {pair} by clock error: {sign_split(rows)}")
     for note in notes:
         print(note)
-    total = len(args.sets) * len(args.pairs)
     print(f"acquisition: {total - failed_sets - known_sets} passed, {failed_sets} failed, "
           f"{known_sets} known issues")
     return 1 if failed_sets else 0
