@@ -334,6 +334,18 @@ chain to acquire and hold lock.
      - draws of the ``relock_early`` acquisition trial set: a 500-symbol
        dropout 185 to 426 symbols after TRACK is first read at the ports
        (``+DROP_AFTER_TRACK``), judged as the ``relock`` set
+   * - ``top_relock30_idx1_s17``, ``top_relock30_idx2_s18``,
+       ``top_relock30_idx2_s19``, ``top_relock30_idx2_s30``,
+       ``top_relock30_w12_idx0_s11``
+     - draws of the ``relock30`` and ``relock30_w12`` acquisition trial
+       sets: a 500-symbol dropout at 30 dB Eb/N0 set after TRACK is first
+       read at the ports, judged as the ``relock`` set, the last row on
+       12-bit samples
+   * - ``top_relock30_idx2_report_s1``, ``top_relock30_idx2_report_s4``,
+       ``top_relock30_idx2_report_late``
+     - pair {9/16,10/16} at 30 dB, −1.62% of Rs and +73 ppm, with the
+       dropout 1,139 symbols after TRACK is first read on seeds 1 and 4,
+       and 2,833 symbols after it on seed 1, judged as the ``relock`` set
    * - ``top_qm_pn9``, ``top_qm_pn15``, ``top_qm_pn23``, ``top_qm_pn31``
      - unframed PN stream of each length at 30 dB: PN sync and its
        interrupt, bits counted against the symbols sent, no error and no
@@ -617,7 +629,9 @@ emulation and the interface rules are listed below.
        ``top_badin_filed_idx1_s11``, ``top_badin_filed_idx1_s11_clip``,
        ``top_badin_filed_idx1_s74``, ``top_badin_filed_idx1_s103``,
        ``top_badin_filed_idx1_s103_clean``, ``top_badin_filed_idx1_s109``,
-       ``top_badin_filed_idx1_s121``
+       ``top_badin_filed_idx1_s121``, ``top_badin_filed_idx1_s177``,
+       ``top_badin_filed_idx1_s1_long``, ``top_badin_filed_idx2_s1_long``,
+       ``top_badin_filed_idx2_s174_long``
      - cold start at the top rate, +1% of Rs and +100 ppm, pair
        {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, with the
        symbol timing, carrier phase, index phase and payload start drawn
@@ -629,7 +643,8 @@ emulation and the interface rules are listed below.
        reached within 12,000 symbols, and no loss of lock may follow it
        (each rise of ``irq`` with only IRQ_STATUS.LOST enabled, and
        CNT_LOSS must agree). ``+BADIN`` keeps one impairment (the
-       ``_clip`` row keeps the clipping) and ``+CLEAN`` none
+       ``_clip`` row keeps the clipping) and ``+CLEAN`` none. The
+       ``_long`` rows run 60,000 symbols (``+SYMBOLS``)
    * - ``top_ratio288_ber_idx2`` (``make test``), and
        ``top_ratio288_ber_idx0``, ``top_ratio288_ber_idx1`` and the ``_s2``
        rows of all three (``make test-ratio``, outside CI)
@@ -1106,6 +1121,22 @@ when it matches a transmitted frame with a payload bit error rate under
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run
        by ``make acq-trials ACQ_SETS=...`` and not by ``make test``
+   * - ``relock30``, ``relock30_w12``
+     - 32
+     - as ``relock`` at 30 dB Eb/N0 with the dropout 185 to 600 symbols
+       after TRACK is first read on odd seeds and 600 to 4,000 symbols on
+       even seeds, the offset within ±2% and the clock error within ±100
+       ppm both drawn uniformly. ``relock30_w12`` runs the same draws on
+       12-bit samples. Run by ``scripts/acq_trials.py --sets relock30
+       relock30_w12`` and not by ``make test``
+   * - ``badin``
+     - 40
+     - cold starts of pairs {5/16,6/16} at 7.87 dB and {9/16,10/16} at
+       5.85 dB on the bad-input channel of the ``top_badin_filed`` rows,
+       seeds 151 to 190: TRACK within 12,000 symbols and no loss of lock
+       after it in every trial. The losses of lock are counted. Run by
+       ``scripts/acq_trials.py --sets badin --pairs 1 2`` and not by
+       ``make test``
 
 Formal proofs of the detector and loops
 =======================================

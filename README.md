@@ -182,6 +182,8 @@ another run or an earlier design say so.
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
+| 500-symbol dropouts at 30 dB, 32 per pair, 185 to 600 or 600 to 4,000 symbols after the entry into TRACK, offset within 2%, clock error within 100 ppm, on 16-bit and on 12-bit samples (target every trial) | 16 bits: 32, 31 and 29 of 32; 12 bits: 31, 32 and 32 of 32 (known issues); every loss flagged within 196 symbols | `scripts/acq_trials.py --sets relock30 relock30_w12` |
+| Cold starts on the bad-input channel of the `top_badin_filed` rows, pair {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, +1% offset, +100 ppm, seeds 151 to 190, 12,000 symbols each (target no loss of lock) | 39 and 40 of 40 hold lock, one loss of lock in all (known issue) | `scripts/acq_trials.py --sets badin --pairs 1 2` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols. At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue). Run on the design of commit 12b5c00 | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
@@ -276,6 +278,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   relock in time (the `relock_early` set of the acquisition trials, run
   by name). Most misses enter TRACK on a slipping sampling instant and
   lose it before the dropout.
+- A 500-symbol dropout at 30 dB can miss the 3,000-symbol relock at any
+  point of TRACK: 4 of 96 draws on 16-bit samples and 1 of 96 on 12-bit
+  samples miss (the `relock30` sets, run by name). In each, the carrier
+  lock rises again soon after the return, the timing loop runs in LOST
+  and its integrator walks far from its value at the loss.
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
