@@ -334,6 +334,11 @@ chain to acquire and hold lock.
      - draws of the ``relock_early`` acquisition trial set: a 500-symbol
        dropout 185 to 426 symbols after TRACK is first read at the ports
        (``+DROP_AFTER_TRACK``), judged as the ``relock`` set
+   * - ``top_relock_early_idx1_s4``, ``top_relock_early_idx1_s15``,
+       ``top_relock_early_idx1_s16``
+     - draws of the ``relock_early`` acquisition trial set on pair
+       {5/16,6/16} at its float 1e-3 Eb/N0 (8.00 dB), judged as the
+       ``relock`` set
    * - ``top_relock30_idx1_s17``, ``top_relock30_idx2_s18``,
        ``top_relock30_idx2_s19``, ``top_relock30_idx2_s30``,
        ``top_relock30_w12_idx0_s11``
@@ -1114,9 +1119,8 @@ when it matches a transmitted frame with a payload bit error rate under
      - 48
      - as ``relock`` with the dropout 185 to 426 symbols after TRACK is
        first read, the offset within ±2% and the clock error within ±100
-       ppm both drawn uniformly, run on pair {4/16,5/16} by
-       ``scripts/acq_trials.py --sets relock_early --pairs 0`` and not by
-       ``make test``
+       ppm both drawn uniformly, run by ``scripts/acq_trials.py --sets
+       relock_early`` and not by ``make test``
    * - ``threshold_fll_on``, ``relock_fll_on``
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run

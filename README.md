@@ -181,7 +181,7 @@ another run or an earlier design say so.
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 39, 40 and 40 of 40 (seed 33 of pair {4/16,5/16} missed, known issue); frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,288 and 2,137 symbols after the return | `make acq-trials` |
-| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47 and 45 of 48 on pairs {4/16,5/16} and {5/16,6/16} (known issues), every loss flagged within 199 symbols; pair {9/16,10/16} 48 of 48 on the design before the timing loop waited for the carrier lock to fall, not run again | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 47, 45 and 48 of 48 (known issues), every loss flagged within 207 symbols, the worst relock of pair {9/16,10/16} 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
 | 500-symbol dropouts at 30 dB, 32 per pair, 185 to 600 or 600 to 4,000 symbols after the entry into TRACK, offset within 2%, clock error within 100 ppm, on 16-bit and on 12-bit samples (target every trial) | 16 bits: 32, 31 and 29 of 32; 12 bits: 31, 32 and 32 of 32 (known issues); every loss flagged within 196 symbols | `scripts/acq_trials.py --sets relock30 relock30_w12` |
 | Cold starts on the bad-input channel of the `top_badin_filed` rows, pair {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, +1% offset, +100 ppm, seeds 151 to 190, 12,000 symbols each (target no loss of lock) | 39 and 40 of 40 hold lock, one loss of lock in all (known issue) | `scripts/acq_trials.py --sets badin --pairs 1 2` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
