@@ -3351,7 +3351,7 @@ text, and the others are listed. The test column names the runs made.
      - Fixed for the 30 dB case. A young LOST runs its loop only when its
        mean lies 2^16 or more from the oldest entry, and the wait for
        the timing lock was dropped. Seeds 4 and 15 of pair {5/16,6/16}
-       still miss (``acq:relock_early:pair1``, ``top_relock_early_p1_s4``).
+       still miss (``acq:relock_early:pair1``, ``top_relock_early_idx1_s4``).
      - ``relock30_early`` 120 of 120, ``relock_early`` 48, 46 and 48 of 48,
        ``top_relock_30db_young_pair0`` and ``pair2``
    * - LT-2
@@ -3385,7 +3385,7 @@ text, and the others are listed. The test column names the runs made.
      - major
      - Not fixed. Seed 4 of the early set of pair {5/16,6/16} is such a
        loss. Listed (``sync:lost_armed_flag``).
-     - ``top_relock_early_p1_s4`` (fails, listed)
+     - ``top_relock_early_idx1_s4`` (fails, listed)
    * - LT-6
      - The timeout load left H at its LOST value, which the timing check
        of the next VERIFY then reads.
@@ -3435,8 +3435,8 @@ text, and the others are listed. The test column names the runs made.
        case of the report.
      - minor
      - Fixed in the text. Section 5.7 quotes the traced restore −97,615
-       and +1,307,079 of one run of ``top_relock_30db_pair2``.
-     - ``top_relock_30db_pair2``
+       and +1,307,079 of one run of ``top_relock30_idx2_report_s4``.
+     - ``top_relock30_idx2_report_s4``
 
 2. Status
 =========

@@ -3234,7 +3234,7 @@ AGC raises its gain through a dropout at a high Eb/N0, by about six times
 at 30 dB (``+TRACE_ACQ``), and the signal then returns at several times
 its level for a few hundred symbols. The loop scale of section 4.9 is
 never below one, so the timing loop then runs at many times its gain. In
-row ``top_relock_30db_pair2`` of ``make test``, a settled lock with the
+row ``top_relock30_idx2_report_s4`` of ``make test``, a settled lock with the
 loop running in LOST as before this rule, I went from its restored
 −97,615 to +1,307,079 step LSBs within 130 symbols of the return, the
 sampling instant drifted off its lock point and no LOST verify window
