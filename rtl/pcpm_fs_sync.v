@@ -54,6 +54,11 @@ module pcpm_fs_sync (
   localparam [15:0] SPAN_TAIL = 16'd12;
   localparam integer SPAN_W = 17;
   localparam integer JUDGE_MIN_LOG2 = 7;
+  // A payload counts as varying over eight symbols only when a quarter of
+  // its compared bits, and 16 at least, differ, so that bit errors and one
+  // pattern inside the span leave a fill repeating
+  localparam [SPAN_W-1:0] DIFFER_MIN = 17'd16;
+  localparam [6:0] DISTANCE_NONE = 7'h7F;
 
   integer                k;
 
@@ -374,13 +379,21 @@ module pcpm_fs_sync (
   reg                   frame_aliased_s7;
   reg                   frame_inexact_s7;
   reg                   frame_exact_seen_s7;
-  reg                   frame_unrepeated_s7;
+  reg     [SPAN_W-1:0]  frame_compare_count_s7;
+  reg     [SPAN_W-1:0]  frame_differ_count_s7;
+  reg     [        6:0] frame_best_s7;
+  reg                   frame_copied_s7;
 
   wire                  frame_blind;
   wire                  frame_in_span;
   wire                  frame_judge;
   wire                  frame_varied;
   wire                  frame_stepped;
+
+  wire                  frame_other;
+  wire                  frame_better;
+  wire                  frame_rematch;
+  wire                  frame_unrepeated;
 
   assign frame_match = frame_full_s6 && (frame_distance_s6 <= {1'b0, reg_sync_tol});
   assign frame_exact = frame_full_s6 && (frame_distance_s6 == 7'd0);
@@ -391,12 +404,20 @@ module pcpm_fs_sync (
   assign frame_tracking = (frame_state_s7 == PCPM_FRM_LOCK) ||
       (frame_state_s7 == PCPM_FRM_FLYWHEEL);
 
+  // A window off the lock's own check position that matches better than
+  // every match of the lock shows the lock wrongly framed, and the window
+  // is taken as the new candidate
+  assign frame_other = (frame_state_s7 != PCPM_FRM_SEARCH) && !hold &&
+      (frame_position_s7 != {9'd0, cfg_len_minus2}) && frame_match;
+  assign frame_better = frame_distance_s6 < frame_best_s7;
+  assign frame_rematch = frame_other && frame_better;
+
   // A lock delivers frames once the payload has fixed the symbol timing. On
   // a payload of period two, or of period four without index steps, the
   // timing of a fresh lock can sit off, and the bytes around each sync come
   // out wrong while the sync check still passes. The release then holds
   // until SEARCH or a dropout.
-  assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold;
+  assign frame_blind = (frame_state_s7 == PCPM_FRM_SEARCH) || hold || frame_rematch;
   assign frame_in_span = (frame_position_s7 >= cfg_span_first) &&
       (frame_position_s7 <= cfg_span_last);
   assign frame_judge = frame_at_end &&
@@ -416,8 +437,11 @@ module pcpm_fs_sync (
   assign frame_alias_held_s7 = (frame_state_s7 != PCPM_FRM_SEARCH) && !frame_timed_s7 &&
       frame_aliased_s7 && frame_inexact_s7;
   // A payload that repeats every eight symbols is released only on an exact
-  // sync match, because at a carrier alias its patterns decode with errors
-  wire frame_sync_ok = frame_unrepeated_s7 | frame_exact_seen_s7;
+  // sync match, because at a carrier alias its patterns decode with errors,
+  // and only when no other window matches as well as the lock's own
+  assign frame_unrepeated = (frame_differ_count_s7 >= DIFFER_MIN) &&
+      ({frame_differ_count_s7, 2'b00} >= {2'b00, frame_compare_count_s7});
+  wire frame_sync_ok = frame_unrepeated | (frame_exact_seen_s7 & !frame_copied_s7);
 
   always @(*) begin
     frame_next_state = frame_state_s7;
@@ -429,59 +453,72 @@ module pcpm_fs_sync (
     frame_next_start = 1'b0;
     frame_next_confirmed = frame_confirmed_s7 && !hold;
 
-    case (frame_state_s7)
-      PCPM_FRM_SEARCH: begin
-        if (frame_match && !hold) begin
-          frame_next_position = {9'd0, cfg_len} - 16'd1;
-          frame_next_count = 4'd0;
-          frame_next_confirmed = 1'b0;
-          if (reg_check_count == 4'd0) begin
-            frame_next_state = PCPM_FRM_LOCK;
-            frame_next_lock  = 1'b1;
-          end else begin
-            frame_next_state = PCPM_FRM_CHECK;
-          end
-        end
+    if (frame_rematch) begin
+      frame_next_position = {9'd0, cfg_len} - 16'd1;
+      frame_next_count = 4'd0;
+      frame_next_confirmed = 1'b0;
+      frame_next_loss = frame_tracking;
+      if (reg_check_count == 4'd0) begin
+        frame_next_state = PCPM_FRM_LOCK;
+        frame_next_lock  = 1'b1;
+      end else begin
+        frame_next_state = PCPM_FRM_CHECK;
       end
-
-      PCPM_FRM_CHECK: begin
-        if (frame_at_check) begin
-          if (!frame_match) begin
-            frame_next_state = PCPM_FRM_SEARCH;
-          end else if (frame_count_inc >= {1'b0, reg_check_count}) begin
-            frame_next_state = PCPM_FRM_LOCK;
+    end else begin
+      case (frame_state_s7)
+        PCPM_FRM_SEARCH: begin
+          if (frame_match && !hold) begin
+            frame_next_position = {9'd0, cfg_len} - 16'd1;
             frame_next_count = 4'd0;
-            frame_next_lock = 1'b1;
-            frame_next_confirmed = 1'b1;
-            frame_next_start = frame_timed_s7;
-          end else begin
-            frame_next_count = frame_count_inc[3:0];
-            frame_next_confirmed = 1'b1;
+            frame_next_confirmed = 1'b0;
+            if (reg_check_count == 4'd0) begin
+              frame_next_state = PCPM_FRM_LOCK;
+              frame_next_lock  = 1'b1;
+            end else begin
+              frame_next_state = PCPM_FRM_CHECK;
+            end
           end
         end
-      end
 
-      default: begin
-        if (frame_at_check) begin
-          frame_next_err = !frame_exact;
-          if (frame_match) begin
-            frame_next_state = PCPM_FRM_LOCK;
-            frame_next_count = 4'd0;
-            frame_next_confirmed = 1'b1;
-            frame_next_start = frame_timed_s7;
-          end else if (!frame_confirmed_s7 || (frame_count_s7 >= reg_flywheel)) begin
-            // An alignment that no check has confirmed gets no flywheel: its
-            // first miss returns to SEARCH, as a miss in CHECK does.
-            frame_next_state = PCPM_FRM_SEARCH;
-            frame_next_loss  = 1'b1;
-          end else begin
-            frame_next_state = PCPM_FRM_FLYWHEEL;
-            frame_next_count = frame_count_inc[3:0];
-            frame_next_start = frame_timed_s7;
+        PCPM_FRM_CHECK: begin
+          if (frame_at_check) begin
+            if (!frame_match) begin
+              frame_next_state = PCPM_FRM_SEARCH;
+            end else if (frame_count_inc >= {1'b0, reg_check_count}) begin
+              frame_next_state = PCPM_FRM_LOCK;
+              frame_next_count = 4'd0;
+              frame_next_lock = 1'b1;
+              frame_next_confirmed = 1'b1;
+              frame_next_start = frame_timed_s7;
+            end else begin
+              frame_next_count = frame_count_inc[3:0];
+              frame_next_confirmed = 1'b1;
+            end
           end
         end
-      end
-    endcase
+
+        default: begin
+          if (frame_at_check) begin
+            frame_next_err = !frame_exact;
+            if (frame_match) begin
+              frame_next_state = PCPM_FRM_LOCK;
+              frame_next_count = 4'd0;
+              frame_next_confirmed = 1'b1;
+              frame_next_start = frame_timed_s7;
+            end else if (!frame_confirmed_s7 || (frame_count_s7 >= reg_flywheel)) begin
+              // An alignment that no check has confirmed gets no flywheel: its
+              // first miss returns to SEARCH, as a miss in CHECK does.
+              frame_next_state = PCPM_FRM_SEARCH;
+              frame_next_loss  = 1'b1;
+            end else begin
+              frame_next_state = PCPM_FRM_FLYWHEEL;
+              frame_next_count = frame_count_inc[3:0];
+              frame_next_start = frame_timed_s7;
+            end
+          end
+        end
+      endcase
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -562,7 +599,7 @@ module pcpm_fs_sync (
   wire frame_searching = (frame_state_s7 == PCPM_FRM_SEARCH);
   wire frame_judged = frame_valid_s6 && !frame_blind && frame_judge;
   wire frame_synced = frame_valid_s6 && !hold &&
-      (frame_searching ? frame_match : (frame_at_check && frame_match));
+      (frame_searching ? frame_match : ((frame_at_check || frame_rematch) && frame_match));
   wire frame_repeat_bit = frame_in_span && (frame_position_s7 >= cfg_repeat_first);
 
   always @(posedge clk or negedge rst_n) begin
@@ -572,14 +609,20 @@ module pcpm_fs_sync (
       frame_aliased_s7    <= 1'b0;
       frame_inexact_s7    <= 1'b0;
       frame_exact_seen_s7 <= 1'b0;
-      frame_unrepeated_s7 <= 1'b0;
+      frame_compare_count_s7 <= {SPAN_W{1'b0}};
+      frame_differ_count_s7 <= {SPAN_W{1'b0}};
+      frame_best_s7       <= DISTANCE_NONE;
+      frame_copied_s7     <= 1'b0;
     end else if (restart) begin
       frame_mark_now_s7   <= 1'b0;
       frame_mark_last_s7  <= 1'b0;
       frame_aliased_s7    <= 1'b0;
       frame_inexact_s7    <= 1'b0;
       frame_exact_seen_s7 <= 1'b0;
-      frame_unrepeated_s7 <= 1'b0;
+      frame_compare_count_s7 <= {SPAN_W{1'b0}};
+      frame_differ_count_s7 <= {SPAN_W{1'b0}};
+      frame_best_s7       <= DISTANCE_NONE;
+      frame_copied_s7     <= 1'b0;
     end else begin
       if (frame_judged) begin
         frame_mark_now_s7  <= 1'b0;
@@ -598,8 +641,19 @@ module pcpm_fs_sync (
         if (frame_synced && frame_exact) frame_exact_seen_s7 <= 1'b1;
         else if (frame_judged || frame_blind) frame_exact_seen_s7 <= 1'b0;
 
-        if (frame_judged || frame_blind) frame_unrepeated_s7 <= 1'b0;
-        else if (frame_repeat_bit && frame_new_s6) frame_unrepeated_s7 <= 1'b1;
+        if (frame_judged || frame_blind) begin
+          frame_compare_count_s7 <= {SPAN_W{1'b0}};
+          frame_differ_count_s7  <= {SPAN_W{1'b0}};
+        end else if (frame_repeat_bit) begin
+          frame_compare_count_s7 <= frame_compare_count_s7 + {{(SPAN_W - 1) {1'b0}}, 1'b1};
+          frame_differ_count_s7  <= frame_differ_count_s7 + {{(SPAN_W - 1) {1'b0}}, frame_new_s6};
+        end
+
+        if (frame_synced && (frame_searching || frame_rematch || frame_better))
+          frame_best_s7 <= frame_distance_s6;
+
+        if (frame_judged || frame_blind) frame_copied_s7 <= 1'b0;
+        else if (frame_other && (frame_distance_s6 == frame_best_s7)) frame_copied_s7 <= 1'b1;
       end
     end
   end
