@@ -14,6 +14,8 @@ SPAN_HEAD = 20             # bits after a sync pattern left out of the payload s
 SPAN_TAIL = 12             # bits before a sync pattern left out of the payload span
 JUDGE_MIN = 128            # counted bits of one payload judgement
 STEP_MIN = 2               # index change against the symbol two before that counts as a step
+DIFFER_MIN = 16            # compared bits that must differ from the bit 16 earlier
+DISTANCE_NONE = 127        # best match of a lock before its first
 
 
 # ----------------------------------------------------------------------------
@@ -94,7 +96,10 @@ class FrameSync:
     aliased: bool = False          # the last judgement was held back by marks
     inexact: bool = False          # the last sync match had bit errors
     exact_seen: bool = False       # an exact sync match since the last judgement
-    unrepeated: bool = False       # a span bit differed from the bit 16 earlier
+    compared: int = 0              # span bits compared with the bit 16 earlier
+    differing: int = 0             # of which differ from it
+    best: int = DISTANCE_NONE      # fewest bit errors of a match of the lock
+    copied: bool = False           # another window matched as well as the best
     frame_start: int = -1          # first bit of the frame in the packer
     frame_bytes: list = field(default_factory=list)
     dropping: bool = False
@@ -206,6 +211,17 @@ class FrameSync:
         synced = not lost and match and (searching or self.position == length - 1)
         repeat_bit = in_span and self.position >= length + SPAN_HEAD + REPEAT_LAG
         differs = n >= REPEAT_LAG and bit != self.bits[n - REPEAT_LAG]
+        # A window off the check position that matches better than every
+        # match of the lock becomes the new candidate
+        other = (not searching and not lost and self.position != length - 1 and match)
+        rematch = other and distance < self.best
+        if rematch:
+            if self.state in (LOCK, FLYWHEEL):
+                self.counters.frame_loss += 1
+            self.state = SEARCH
+            searching = True
+            blind = True
+            synced = True
         if synced:
             self.inexact = distance != 0
         elif searching or lost:
@@ -267,6 +283,9 @@ class FrameSync:
         if searching and not match:
             self.aliased = False
         exact_now = synced and distance == 0
+        if synced and (searching or distance < self.best):
+            self.best = distance
+        copied_now = other and not rematch and distance == self.best
         if blind:
             self.counted = 0
             self.varying = 0
@@ -274,17 +293,22 @@ class FrameSync:
             self.timed = False
             self.mark_now = self.mark_now or mark
             self.exact_seen = exact_now
-            self.unrepeated = False
+            self.compared = 0
+            self.differing = 0
+            self.copied = False
         elif judge:
             # A payload that repeats every eight symbols needs an exact sync
             # match, because at a carrier alias its patterns carry errors
             marked = self.mark_now or self.mark_last or mark
+            unrepeated = self.differing >= DIFFER_MIN and 4 * self.differing >= self.compared
             self.timed = self.timed or (4 * self.varying >= self.counted
                                         and 8 * self.stepping >= self.counted
                                         and not marked
-                                        and (self.unrepeated or self.exact_seen))
+                                        and (unrepeated or (self.exact_seen and not self.copied)))
             self.exact_seen = False
-            self.unrepeated = False
+            self.compared = 0
+            self.differing = 0
+            self.copied = False
             self.aliased = marked
             self.mark_last = self.mark_now or mark
             self.mark_now = mark
@@ -294,7 +318,10 @@ class FrameSync:
         else:
             self.mark_now = self.mark_now or mark
             self.exact_seen = self.exact_seen or exact_now
-            self.unrepeated = self.unrepeated or (repeat_bit and differs)
+            self.copied = self.copied or copied_now
+            if repeat_bit:
+                self.compared += 1
+                self.differing += int(differs)
             if in_span:
                 self.counted += 1
                 self.varying += int(varies)
@@ -334,7 +361,10 @@ class FrameSync:
         self.aliased = False
         self.inexact = False
         self.exact_seen = False
-        self.unrepeated = False
+        self.compared = 0
+        self.differing = 0
+        self.best = DISTANCE_NONE
+        self.copied = False
 
     def step(self, symbol, out_en=True, lost=False, commit=False,
              commit_frame=False, restart=False, ready=True, soft_reset=False,

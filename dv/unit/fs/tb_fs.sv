@@ -155,6 +155,8 @@ module tb_fs;
   localparam int DATA_FILL_STEP = 11;
   localparam int DATA_STEP_EIGHTH = 12;
   localparam int DATA_STEP_LESS = 13;
+  localparam int DATA_FILL_B4 = 14;
+  localparam int DATA_FILL_B4_ERROR = 15;
 
   bit stim_bits[$];
 
@@ -230,6 +232,7 @@ module tb_fs;
         // fill bytes 0x40 and 0x1B, on the symbol grid of the stream
         DATA_FILL_FLAT, DATA_STEP_EIGHTH, DATA_STEP_LESS: stim_bits.push_back(8'h40 >> (7 - (start + i) % 8));
         DATA_FILL_STEP: stim_bits.push_back(8'h1B >> (7 - (start + i) % 8));
+        DATA_FILL_B4, DATA_FILL_B4_ERROR: stim_bits.push_back(8'hB4 >> (7 - (start + i) % 8));
         default:   stim_bits.push_back(rng_next() >> 31);
       endcase
     end
@@ -263,6 +266,8 @@ module tb_fs;
         end
       end
     end
+    // one bit error in the middle of the span
+    if (mode == DATA_FILL_B4_ERROR) stim_bits[start+count/2] = !stim_bits[start+count/2];
     // a copy of the pattern inside the payload, at an odd offset
     if (mode == DATA_EMULATE && count > length + 101) begin
       for (int i = 0; i < length; i++) stim_bits[start+101+i] = reg_sync_pattern[length-1-i];
@@ -611,6 +616,12 @@ module tb_fs;
     bit confirmed = 1'b0;
     bit blind, in_span, varies, stepping, judge;
     bit match, exact, check, accept;
+    int compared = 0;
+    int differing = 0;
+    int best = 127;
+    bit exact_seen = 1'b0;
+    bit copied = 1'b0;
+    bit other, rematch, synced, searching, repeat_bit, judged, unrepeated;
 
     exp_data.delete();
     exp_len.delete();
@@ -634,6 +645,11 @@ module tb_fs;
         vary  = 0;
         steps = 0;
         timed = 1'b0;
+        compared = 0;
+        differing = 0;
+        best = 127;
+        exact_seen = 1'b0;
+        copied = 1'b0;
       end else if (log_cut[m]) begin
         model_cut();
       end
@@ -665,6 +681,19 @@ module tb_fs;
       stepping = (m >= 4) && ((log_symbol[m] > log_symbol[m-4]) ? (log_symbol[m] - log_symbol[m-4] >= 2) :
                                                                  (log_symbol[m-4] - log_symbol[m] >= 2));
       judge   = (pos == 0) && (span >= 128);
+      repeat_bit = in_span && (pos >= length + 36);
+
+      // a better match off the check position becomes the candidate
+      searching = (state == M_SEARCH);
+      other   = !searching && !log_hold[m] && (pos != length - 1) && match;
+      rematch = other && (distance < best);
+      synced  = !log_hold[m] && match && (searching || check || rematch);
+      if (rematch) begin
+        blind = 1'b1;
+        if (state == M_LOCK || state == M_FLYWHEEL) exp_loss++;
+        state = M_SEARCH;
+      end
+      judged = !blind && judge;
 
       case (state)
         M_SEARCH: begin
@@ -718,13 +747,16 @@ module tb_fs;
         end
       endcase
 
+      // a payload that repeats every eight symbols needs an exact match and
+      // no other window as good as the lock's own
+      unrepeated = (differing >= 16) && (4 * differing >= compared);
       if (blind) begin
         span  = 0;
         vary  = 0;
         steps = 0;
         timed = 1'b0;
       end else if (judge) begin
-        timed = timed || (4 * vary >= span && 8 * steps >= span);
+        timed = timed || (4 * vary >= span && 8 * steps >= span && (unrepeated || (exact_seen && !copied)));
         span  = 0;
         vary  = 0;
         steps = 0;
@@ -733,6 +765,19 @@ module tb_fs;
         vary  += varies;
         steps += stepping;
       end
+
+      if (synced && exact) exact_seen = 1'b1;
+      else if (judged || blind) exact_seen = 1'b0;
+      if (judged || blind) begin
+        compared  = 0;
+        differing = 0;
+      end else if (repeat_bit) begin
+        compared++;
+        differing += (m >= 16) && (log_value[m] != log_value[m-16]);
+      end
+      if (synced && (searching || rematch || distance < best)) best = distance;
+      if (judged || blind) copied = 1'b0;
+      else if (other && distance == best) copied = 1'b1;
 
       // packer: an accepted frame takes its first L bits at once, and a
       // frame whose last bit is in is never cut
@@ -1697,6 +1742,60 @@ module tb_fs;
     check_packet(4, pad + 10 * frame, "periodic frame after the new release");
   endtask
 
+  // The fill 0xB4 with every pattern 2 bits off, as at a carrier alias, is
+  // held back although one bit error per frame makes a span bit differ
+  // from the bit 16 earlier. With exact patterns it is released.
+  task automatic case_fill_repeat();
+    int errors[$];
+    int pad = 3;
+    for (int f = 0; f < 9; f++) errors.push_back(2);
+    start_timing_case();
+    add_random(pad);
+    add_frames(9, DATA_FILL_B4_ERROR, errors);
+    add_random(70);
+    play();
+    finish_case("fill with inexact patterns and a bit error", 1'b1);
+    check(rx_len.size() == 0 && fs_frames_held, $sformatf(
+          "fill with inexact patterns and a bit error: %0d packets, frames held %0b", rx_len.size(),
+          fs_frames_held));
+
+    errors.delete();
+    start_timing_case();
+    add_random(pad);
+    add_frames(7, DATA_FILL_B4, errors);
+    add_random(70);
+    play();
+    finish_case("fill with exact patterns", 1'b1);
+    check(rx_len.size() == 6 && !held_seen, $sformatf(
+          "fill with exact patterns: %0d packets, 6 expected, held seen %0b", rx_len.size(), held_seen));
+    check_packet(0, pad + cfg_frame(), "fill with exact patterns");
+  endtask
+
+  // The 16-bit pattern 0x2D2C lies 1 bit from the fill window 0x2D2D, so
+  // the search takes a copy in the fill ahead of the first pattern. The
+  // exact pattern inside the candidate's frame replaces it, and every
+  // delivered frame starts at a pattern.
+  task automatic case_fill_copy();
+    int errors[$];
+    int pad = 200;
+    int frame;
+    reg_sync_len = 7'd16;
+    reg_sync_pattern = 64'h2D2C;
+    frame = cfg_frame();
+    start_timing_case();
+    add_payload(pad, DATA_FILL_B4);
+    add_frames(8, DATA_FILL_B4, errors);
+    add_random(70);
+    play();
+    finish_case("pattern copied by the fill", 1'b1);
+    check(rx_len.size() >= 5, $sformatf("pattern copied by the fill: %0d packets, 5 or more expected",
+                                        rx_len.size()));
+    for (int k = 0; k < rx_len.size() && k < 5; k++)
+      check_packet(k, pad + (8 - rx_len.size() + k) * frame, "pattern copied by the fill");
+    reg_sync_len = 7'd32;
+    reg_sync_pattern = 64'hFE6B_2840;
+  endtask
+
   // At F = L + 40, the shortest frame the registers accept, the span holds
   // 8 bits and 16 frames make the first judgement. The unit itself takes
   // F = L + 32, which has no span and delivers nothing.
@@ -1772,6 +1871,8 @@ module tb_fs;
     case_dropout_release();
     case_dropout_slip();
     case_short_frames();
+    case_fill_repeat();
+    case_fill_copy();
     case_errors();
     case_direct_lock();
     case_unconfirmed_lock();
