@@ -662,6 +662,7 @@ task automatic test_accept_cold();
   int              pair  = 0;
   bit [31:0]       frame_reg = 32'h400;
   longint unsigned start;
+  int unsigned     sync_tol = PCPM_R_SYNC_CFG[13:8];
 
   // The alignment check must place a frame that starts one byte late
   begin
@@ -682,6 +683,10 @@ task automatic test_accept_cold();
   link.index_pair        = pair;
   link.frame_len         = (frame_reg[15:0] < 64) ? 64 : {frame_reg[15:3], 3'b000};
   watchdog_cycles        = 21_000 * 20 + 200_000;
+  // +SYNC_PAT (hex), +SYNC_BITS and +SYNC_TOL replace the reset pattern
+  void'($value$plusargs("SYNC_PAT=%h", frames.sync_pattern));
+  void'($value$plusargs("SYNC_BITS=%d", frames.sync_len));
+  void'($value$plusargs("SYNC_TOL=%d", sync_tol));
   link = link_overrides(link);
   setup_link(link);
   if ($test$plusargs("SEEDED_START")) seed_trial_start();
@@ -704,6 +709,13 @@ task automatic test_accept_cold();
   program_link(link);
   if (frame_reg != link.frame_len) begin
     host.write(PCPM_A_FRAME_LEN, frame_reg);
+    host.write(PCPM_A_COMMIT, 32'h1);
+    model.commit();
+  end
+
+  // Pattern length and tolerance other than the reset ones
+  if (frames.sync_len != PCPM_R_SYNC_CFG[6:0] || sync_tol != PCPM_R_SYNC_CFG[13:8]) begin
+    host.write(PCPM_A_SYNC_CFG, {PCPM_R_SYNC_CFG[31:14], 6'(sync_tol), 1'b0, 7'(frames.sync_len)});
     host.write(PCPM_A_COMMIT, 32'h1);
     model.commit();
   end
