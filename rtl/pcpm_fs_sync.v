@@ -59,6 +59,10 @@ module pcpm_fs_sync (
   // pattern inside the span leave a fill repeating
   localparam [SPAN_W-1:0] DIFFER_MIN = 17'd16;
   localparam [6:0] DISTANCE_NONE = 7'h7F;
+  // A lock reads as aliased after two sync matches in a row with bit
+  // errors, because at an alias every pattern carries them while a burst
+  // or a rare bit error at the channel's frequency hits one
+  localparam [1:0] INEXACT_RUN = 2'd2;
 
   integer                k;
 
@@ -377,7 +381,7 @@ module pcpm_fs_sync (
   reg                   frame_mark_now_s7;
   reg                   frame_mark_last_s7;
   reg                   frame_aliased_s7;
-  reg                   frame_inexact_s7;
+  reg     [        1:0] frame_inexact_s7;
   reg                   frame_exact_seen_s7;
   reg     [SPAN_W-1:0]  frame_compare_count_s7;
   reg     [SPAN_W-1:0]  frame_differ_count_s7;
@@ -435,7 +439,7 @@ module pcpm_fs_sync (
   // before the run behind the mark is full
   wire frame_marked = frame_mark_now_s7 | frame_mark_last_s7 | alias_mark;
   assign frame_alias_held_s7 = (frame_state_s7 != PCPM_FRM_SEARCH) && !frame_timed_s7 &&
-      frame_aliased_s7 && frame_inexact_s7;
+      frame_aliased_s7 && (frame_inexact_s7 == INEXACT_RUN);
   // A payload that repeats every eight symbols is released only on an exact
   // sync match, because at a carrier alias its patterns decode with errors,
   // and only when no other window matches as well as the lock's own
@@ -607,7 +611,7 @@ module pcpm_fs_sync (
       frame_mark_now_s7   <= 1'b0;
       frame_mark_last_s7  <= 1'b0;
       frame_aliased_s7    <= 1'b0;
-      frame_inexact_s7    <= 1'b0;
+      frame_inexact_s7    <= 2'd0;
       frame_exact_seen_s7 <= 1'b0;
       frame_compare_count_s7 <= {SPAN_W{1'b0}};
       frame_differ_count_s7 <= {SPAN_W{1'b0}};
@@ -617,7 +621,7 @@ module pcpm_fs_sync (
       frame_mark_now_s7   <= 1'b0;
       frame_mark_last_s7  <= 1'b0;
       frame_aliased_s7    <= 1'b0;
-      frame_inexact_s7    <= 1'b0;
+      frame_inexact_s7    <= 2'd0;
       frame_exact_seen_s7 <= 1'b0;
       frame_compare_count_s7 <= {SPAN_W{1'b0}};
       frame_differ_count_s7 <= {SPAN_W{1'b0}};
@@ -635,8 +639,11 @@ module pcpm_fs_sync (
         if (frame_searching && !frame_match) frame_aliased_s7 <= 1'b0;
         else if (frame_judged) frame_aliased_s7 <= frame_marked;
 
-        if (frame_synced) frame_inexact_s7 <= !frame_exact;
-        else if (frame_searching || hold) frame_inexact_s7 <= 1'b0;
+        if (frame_synced && frame_exact) frame_inexact_s7 <= 2'd0;
+        else if (frame_synced && frame_rematch) frame_inexact_s7 <= 2'd1;
+        else if (frame_synced && (frame_inexact_s7 != INEXACT_RUN))
+          frame_inexact_s7 <= frame_inexact_s7 + 2'd1;
+        else if (!frame_synced && (frame_searching || hold)) frame_inexact_s7 <= 2'd0;
 
         if (frame_synced && frame_exact) frame_exact_seen_s7 <= 1'b1;
         else if (frame_judged || frame_blind) frame_exact_seen_s7 <= 1'b0;

@@ -22,6 +22,11 @@ module pcpm_sync_alias (
   // ==========================================================================
   localparam integer RUN_W = 7;
   localparam [RUN_W-1:0] RUN_FULL = 7'd64;
+  // A framed payload of period eight refills the run within L/2 + 72
+  // strobes of each pattern, so a latch that no full run has refreshed for
+  // 256 strobes belongs to a payload that has changed
+  localparam integer AGE_W = 9;
+  localparam [AGE_W-1:0] AGE_LIMIT = 9'd256;
 
   // Advance of the fill at the channel's frequency, 6 (k_a + k_b) mod 16
   localparam [3:0] FILL_ADVANCE_PAIR0 = 4'd6;
@@ -68,6 +73,7 @@ module pcpm_sync_alias (
   reg [      3:0] alias_advance_last;
   reg             alias_run_full_s1;
   reg [      3:0] alias_error_s1;
+  reg [AGE_W-1:0] alias_age;
 
   // Errors beyond 6 Rs/128 are outside the traced aliases, and +8 cannot be
   // told from -8
@@ -83,6 +89,7 @@ module pcpm_sync_alias (
       alias_mark         <= 1'b0;
       alias_seen         <= 1'b0;
       alias_error        <= 4'd0;
+      alias_age          <= {AGE_W{1'b0}};
     end else begin
       if (!alias_run) begin
         alias_run_count <= {RUN_W{1'b0}};
@@ -98,12 +105,18 @@ module pcpm_sync_alias (
       // Every alias marks, also the errors of 7 and 8 that take no step
       alias_mark <= alias_run_full_s1 & (alias_error_s1 != 4'd0);
 
+      if (alias_run_full_s1) alias_age <= {AGE_W{1'b0}};
+      else if (alias_valid_s0 && (alias_age != AGE_LIMIT)) alias_age <= alias_age + 1'b1;
+
       if (!alias_track) begin
         alias_seen  <= 1'b0;
         alias_error <= 4'd0;
       end else if (alias_run_full_s1) begin
         alias_seen  <= alias_error_near;
         alias_error <= alias_error_s1;
+      end else if (alias_age == AGE_LIMIT) begin
+        alias_seen  <= 1'b0;
+        alias_error <= 4'd0;
       end
     end
   end
