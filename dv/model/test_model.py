@@ -377,6 +377,63 @@ def fs_repeat_needs_exact_sync():
 
 
 @test
+def fs_repeat_counts_differing():
+    rng = np.random.default_rng(38)
+    cfg = fs.config_from_registers()
+    sync = list(stimulus.pattern_bits(cfg))
+    body = (cfg.frame_bits - cfg.length) // 8
+    fill = [int(c) for c in format(0xB4, "08b")] * body
+    for random_payload in (False, True):
+        bits = list(rng.integers(0, 2, size=100))
+        for _ in range(10):
+            head = list(sync)
+            head[0] ^= 1
+            head[9] ^= 1
+            payload = list(rng.integers(0, 2, size=len(fill))) if random_payload else list(fill)
+            if not random_payload:
+                payload[len(payload) // 2] ^= 1
+            bits.extend(head + payload)
+        bits.extend([0] * 80)
+        model = run_fs(cfg, stimulus.bits_to_symbols(np.array(bits, dtype=np.int64), cfg))
+        check(bool(model.output) == random_payload,
+              f"{'random payload' if random_payload else 'fill with a bit error'} and inexact patterns "
+              f"{'held' if random_payload else 'released'}")
+
+
+@test
+def fs_better_match_replaces():
+    cfg = fs.config_from_registers(pattern_lo=0x2D2C, sync_cfg=0x03020210)
+    sync = [(0x2D2C >> (15 - i)) & 1 for i in range(16)]
+    fill = [int(c) for c in format(0xB4, "08b")] * ((cfg.frame_bits - cfg.length) // 8)
+    bits = [int(c) for c in format(0xB4, "08b")] * 25
+    payloads = []
+    for _ in range(8):
+        bits.extend(sync + fill)
+        payloads.append(bytes([0x2D, 0x2C] + [0xB4] * (len(fill) // 8)))
+    bits.extend([0] * 80)
+    model = run_fs(cfg, stimulus.bits_to_symbols(np.array(bits, dtype=np.int64), cfg))
+    frames, _ = fs.frames_from_output(model.output)
+    whole = [f for f in frames if len(f) == cfg.frame_bits // 8]
+    check(len(whole) >= 5, f"{len(whole)} whole frames, 5 or more expected")
+    check(all(bytes(d for d, _ in f) == payloads[0] for f in whole), "every frame starts at a pattern")
+
+
+@test
+def fs_alias_needs_two_inexact():
+    rng = np.random.default_rng(39)
+    cfg = fs.config_from_registers()
+    for errored in ([4], [4, 5]):
+        bits, _ = stimulus.framed_bits(cfg, 10, rng, sync_errors={f: [0] for f in errored}, lead=101)
+        model = fs.FrameSync(cfg)
+        held = False
+        for u in stimulus.bits_to_symbols(bits, cfg):
+            model.step(int(u), alias_mark=True)
+            held = held or model.alias_held()
+        check(held == (len(errored) == 2),
+              f"marked lock with inexact checks in frames {errored} {'not ' if len(errored) == 2 else ''}read as aliased")
+
+
+@test
 def fs_flywheel_and_loss():
     rng = np.random.default_rng(31)
     cfg = fs.config_from_registers(sync_cfg=0x01000220)      # checks 0, flywheel 1

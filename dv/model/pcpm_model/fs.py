@@ -16,6 +16,7 @@ JUDGE_MIN = 128            # counted bits of one payload judgement
 STEP_MIN = 2               # index change against the symbol two before that counts as a step
 DIFFER_MIN = 16            # compared bits that must differ from the bit 16 earlier
 DISTANCE_NONE = 127        # best match of a lock before its first
+INEXACT_RUN = 2            # inexact sync matches in a row that read as an alias
 
 
 # ----------------------------------------------------------------------------
@@ -94,7 +95,7 @@ class FrameSync:
     mark_now: bool = False         # alias mark since the last judgement
     mark_last: bool = False        # alias mark in the interval before it
     aliased: bool = False          # the last judgement was held back by marks
-    inexact: bool = False          # the last sync match had bit errors
+    inexact: int = 0               # sync matches in a row with bit errors, up to INEXACT_RUN
     exact_seen: bool = False       # an exact sync match since the last judgement
     compared: int = 0              # span bits compared with the bit 16 earlier
     differing: int = 0             # of which differ from it
@@ -183,7 +184,7 @@ class FrameSync:
 
     def alias_held(self):
         return (self.state != SEARCH and not self.timed and self.aliased
-                and self.inexact)
+                and self.inexact == INEXACT_RUN)
 
     def enter_search(self):
         if self.state in (LOCK, FLYWHEEL):
@@ -223,9 +224,10 @@ class FrameSync:
             blind = True
             synced = True
         if synced:
-            self.inexact = distance != 0
+            run = 0 if rematch else self.inexact
+            self.inexact = 0 if distance == 0 else min(run + 1, INEXACT_RUN)
         elif searching or lost:
-            self.inexact = False
+            self.inexact = 0
 
         if lost:
             self.aligned = False
@@ -359,7 +361,7 @@ class FrameSync:
         self.mark_now = False
         self.mark_last = False
         self.aliased = False
-        self.inexact = False
+        self.inexact = 0
         self.exact_seen = False
         self.compared = 0
         self.differing = 0
