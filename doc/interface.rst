@@ -1369,7 +1369,11 @@ position that matches becomes the candidate, and the state moves to CHECK
 (or to LOCK when SYNC_CFG sets no checks). In CHECK only that candidate is
 tested, once per FRAME_LEN bits, and no other position is searched. A miss
 in CHECK returns the state to SEARCH, which resumes with the bits after the
-missed check. In LOCK and FLYWHEEL only the expected position is tested.
+missed check. In LOCK and FLYWHEEL only the expected position is tested
+as a check. Every other position is still compared with the pattern, and
+a position that matches with fewer bit errors than every match of the
+candidate so far replaces it, exactly as a new SEARCH match would
+(FRAME_LOSS is raised when the state was LOCK or FLYWHEEL).
 
 A frame is delivered only from an alignment that a sync check has
 confirmed: a check at the candidate's position that matched after the
@@ -1386,17 +1390,24 @@ dropout frames wait for a check at the lock's position to match, and the
 first check that misses there returns the state to SEARCH.
 
 The frame alignment taken is therefore the first candidate found in SEARCH
-that passes CHECK. This is the rule for sync pattern emulation in the
-payload, as follows.
+that passes CHECK and that no other position matches better. This is the
+rule for sync pattern emulation in the payload, as follows.
 
 * A copy of the pattern that repeats at the frame period at another
-  position passes CHECK as well as the true pattern. Both alignments are
-  valid, and the one that reaches the synchronizer first after SEARCH
-  starts is taken.
+  position, with at least as many bit errors as the true pattern, passes
+  CHECK as well as the true pattern. On a payload that varies both
+  alignments are valid, and the one that reaches the synchronizer first
+  after SEARCH starts is taken. A payload that repeats every eight
+  symbols (section 11.2) is not delivered from either while its frame
+  holds such a copy as good as the lock's own match.
+* A copy with more bit errors than the true pattern is left at the true
+  pattern, which replaces it within one frame.
 * A copy of the pattern in a single frame, taken in SEARCH, fails its
-  first check and costs one frame period. Lock then comes at most one frame
-  later than without the copy.
-* A copy of the pattern never moves a synchronizer in LOCK or FLYWHEEL.
+  first check or is replaced by the true pattern, and costs at most one
+  frame period.
+* A copy of the pattern never moves a synchronizer whose patterns have
+  decoded without error since SEARCH, because no position can match it
+  with fewer errors.
 
 SEARCH starts after a chip or soft reset, a restart of the decoded stream
 by the acquisition controller, a frame or trellis commit, and a loss of
@@ -1542,11 +1553,15 @@ decodes as 0xE4 or 0xB1, and the sign of the alias depends on the
 alignment of the payload to the index phase). Such a payload is held back
 like a payload of period two, and so is the fill when the carrier locks
 at such an alias, because only the sync patterns tell the two apart. A
-payload that repeats every eight symbols is, in addition, released only
-after a sync pattern has decoded without error. A lock held back at an
-alias whose last sync match carried bit errors is moved once per
-acquisition round by the alias that the decisions show, which brings the
-fill to the right frequency. The figures are those of the model analysis
+payload repeats every eight symbols when fewer than 16, or fewer than a
+quarter, of its counted bits from 36 bits after the pattern on differ
+from the bit 16 bits earlier. Such a payload is, in addition, released
+only after a sync pattern has decoded without error and while no other
+position of its frame matches the pattern with as few errors. A lock
+held back at an alias whose last two sync matches carried bit errors is
+moved once per acquisition round by the alias that the decisions show,
+which brings the fill to the right frequency (section 11.4). With
+TIM_INFO ``[12]`` clear the lock is not moved and stays held. The figures are those of the model analysis
 at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
@@ -1575,9 +1590,18 @@ The cases are summarized below for the default frame at 30 dB Eb/N0.
    * - Random
      - Within 2%
      - Specified
-   * - Fill (+1, +3, -1, -3)
+   * - Fill (+1, +3, -1, -3), round ending at the channel's frequency
+       and the right timing
      - Within 2%
      - Specified
+   * - Fill (+1, +3, -1, -3), round ending at a carrier alias or a false
+       timing point
+     - Within 2%
+     - Not specified. With TIM_INFO ``[12]`` set the timing and frequency
+       steps of sections 11.3 and 11.4 move the lock, and frame LOCK
+       comes later than the bound above, in some cases after 6,000
+       symbols (acquisition plan, section 10.6). With it clear a lock at
+       an alias stays held. No wrong frame is delivered
    * - Constant, alternating symbols (+1, -1), any other period of two
        symbols
      - Within 2%
@@ -1675,6 +1699,35 @@ unframed data checked elsewhere, takes the first step of each round and
 is out of TRACK for 608 symbols at the reset dwells, after which the
 second step is skipped and its TRACK is kept until the next entry to
 SEARCH. Such a link clears TIM_INFO ``[12]`` to keep its lock undisturbed.
+
+11.4 Frequency step
+-------------------
+
+On the fill the carrier can lock a whole multiple e of Rs/128 off the
+channel, where the decided stream reads as another payload of period
+eight. The acquisition controller reads e from the survivor phases of
+TRACK and, where 1 ≤ \|e\| ≤ 6, takes a frequency step in place of the
+first step due. A frequency step is due in either of the following
+cases, in TRACK with TIM_INFO ``[12]`` set, PN_CFG.ENABLE clear and no
+loss of lock due:
+
+* a timing step of section 11.3 would be due, or
+* frame sync holds a lock back (STATUS.FRM_HELD) because its payload
+  reads as an alias and its last two sync matches carried bit errors,
+  without W having run out.
+
+The state is then STEP for 16 symbols. In its first clock the NCO
+frequency is loaded with NCO_FREQ − e·2^23 and STATUS.HYP_SEL is
+inverted, and the timing is not moved. PLL and VERIFY follow, in which
+the frequency is held at the loaded word and only the carrier phase
+moves. A frequency step is taken at most once per round, does not count
+as one of the two timing steps and is not a loss of lock, so
+IRQ_STATUS.LOST and CNT_LOSS do not move. When TRACK reads the alias again
+after the step of its round and a frequency step would be due, the state
+goes to SEARCH without LOST and without a count in CNT_LOSS, and a new
+round starts. Frame search is held restarted through STEP as after a
+timing step. The rules are in pcpm_sync timing loop, lock and
+acquisition, section 5.10.
 
 12. Loss of lock
 ================

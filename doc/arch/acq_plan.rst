@@ -1355,14 +1355,51 @@ controller then takes one frequency step instead of the first step due,
 by the alias it reads from the survivor phase (loops chapter, section
 5.10). Where the sync patterns decode at the alias within the tolerance,
 frame sync locks but holds the lock back, and the step is taken at the
-first payload judgement after the SEARCH match, which the alias holds
-back, when the last match carried bit errors. With frame search starting
-at P + 192 the first whole pattern ends by P + 719 and its judgement
-comes by P + 1,216, 144 symbols after the P + 1,072 at which W would
-have run out. A lock held only by the alias then frames within 2,474
-symbols of its entry to TRACK, and an alias alone in a retry round by
-5,388, or 5,644 with a restart, within the 6,000 symbols of the
-requirements but not within 4,594. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+first sync check after the payload judgement that the alias holds back,
+when that check and the match before it carried bit errors. With frame
+search starting at P + 192 the first whole pattern ends by P + 719, its
+judgement comes by P + 1,216 and the next check L/2 = 16 symbols later,
+by P + 1,232, which is 160 symbols after the P + 1,072 at which W would
+have run out. With the 26 symbols of STEP and the start of PLL after it,
+the lock then frames by P + 1,232 + 26 + max(768, h + ⌈(3F + S − 1)/2⌉),
+with h = 192 without a switch after the step and h = 512 + 2T with one.
+This gives the figures below for the default frame, computed from this
+section and not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Alias held in frame sync
+     - No restart, no switch
+     - VERIFY restart after the step
+     - Switch after the step
+   * - From the entry to TRACK at P + 512
+     - 2,490
+     - 2,746
+     - 2,938
+   * - From the enable, first TRACK at symbol 1,334
+     - 3,824
+     - 4,080
+     - 4,272
+   * - Alias alone in a retry round (P = 2,402), T = 64
+     - 5,404
+     - 5,660
+     - 5,852
+   * - Alias alone in a retry round, T = 96
+     - 5,404
+     - 5,660
+     - 5,916
+
+Where the patterns at the alias miss the tolerance, the step comes on
+``fs_hunt_long`` W = 560 symbols after the entry to TRACK, at symbol
+3,474 in a retry round (3,730 after a VERIFY restart in that round). The
+lock then frames by 5,244 without a restart or a switch, 5,500 with the
+restart, 5,692 with a switch after the step (5,756 at T = 96), and 5,948
+with both (6,012 at T = 96, which misses the 6,000 symbols of the
+requirements, Known issues, ``acq:fill_alias_bound``). A first round
+that ends at an alias meets the 4,594 of the interface specification
+only without a restart or a switch after the step. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
 ``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
 step, entered TRACK at the errors in the table below (one figure per
 TRACK entry), and each matched e = c − V of the decided stream.
@@ -1401,18 +1438,15 @@ TRACK entry), and each matched e = c − V of the decided stream.
      - 4
 
 The rows that framed held V = c (6 for pair {4/16,5/16}, 2 for
-{5/16,6/16}). A frequency step takes the place of the first timing step
-of the bound above and lasts 16 symbols, so a lock held only by the alias
-frames within W + 26 + max(768, h + ⌈(3F + S − 1)/2⌉) = 2,330 symbols of
-its entry to TRACK, by symbol 3,664 after a first TRACK at symbol 1,334
-as in these rows. A lock that is off in
-both frequency and timing takes the frequency step and then the timing
-steps, and its bound is that of the table plus W + 26 + 512 = 1,098
-symbols: 6,090, 6,346 and 7,050 for the late point in the three columns,
-and 6,412, 6,668 and 7,116 for the early point in a retry. These miss
-both 4,594 and the 6,000 of the requirements (Known issues,
-``acq:fill_step_late``). An alias alone in a retry round frames by
-5,244, or 5,500 with a restart. With the frequency step, 7 of the 18 fill rows
+{5/16,6/16}). A lock that is off in both frequency and timing takes the
+frequency step and then the timing steps. The frequency step comes 1,232
+− 512 = 720 symbols into TRACK, the alias fit leaves the timing 0.19 to
+0.375 symbol late, and TRACK resumes 26 + 512 symbols later, so its
+bound is that of the timing-step table plus 720 + 26 + 512 = 1,258
+symbols: 6,250, 6,506 and
+7,210 for the late point in the three columns, and 6,572, 6,828 and
+7,276 for the early point in a retry. These miss both 4,594 and the
+6,000 of the requirements (Known issues, ``acq:fill_step_late``). With the frequency step, 7 of the 18 fill rows
 (``python3 scripts/run_tests.py --only accept_cold_fill``, testbench seed
 1) frame within the bound, against 3 before it. Of the others, four rows
 of pairs {4/16,5/16} and {5/16,6/16} hold the timing alias after a first

@@ -179,7 +179,7 @@ and control inputs are those of the unit interfaces document.
      - out
      - 1
      - CHECK, LOCK or FLYWHEEL held back by alias marks, with bit errors in
-       the last sync match (section 5.3)
+       the last two sync matches (section 5.3)
 
 3. Configuration
 ================
@@ -295,6 +295,10 @@ no sync is checked, so the state, check count and miss count hold.
      - check misses, A = 0 or misses >= flywheel
      - SEARCH
      - ``fs_ev_frame_loss``
+   * - CHECK, LOCK, FLYWHEEL
+     - better match off the check position
+     - CHECK, or LOCK without checks
+     - as a SEARCH match, ``fs_ev_frame_loss`` from LOCK or FLYWHEEL
    * - any
      - restart
      - SEARCH
@@ -321,11 +325,23 @@ a dropout frames wait for a check at the lock's position to match, and the
 first check that misses there returns the state to SEARCH. A restart or a
 datapath reset clears A.
 
-The frame alignment taken is the first candidate found in SEARCH that
-passes CHECK, which is the interface specification's rule for sync pattern
-emulation (section Frame synchronization). CHECK tests only the position
-set by its candidate, so a second position that also carries the pattern
-is not seen until the state returns to SEARCH.
+The lock keeps B, the fewest bit errors of its matches, set by the SEARCH
+match and lowered by every check that matches with fewer errors. In CHECK,
+LOCK and FLYWHEEL every bit that does not land on P = L-1 is still
+compared with the pattern, and a window that matches within the tolerance
+with fewer than B errors is taken as a new candidate, exactly as a SEARCH
+match in that bit would be. A payload that copies the pattern with errors
+(the fill 0xB4 holds 0x2D2D, one bit from the 16-bit pattern 0x2D2C) is
+therefore left for the true pattern as soon as that pattern comes, which
+is within the first frame after the copy. A copy can never replace a lock
+whose patterns have decoded without error, because no window has fewer
+than zero errors.
+
+The frame alignment taken is thus the first candidate found in SEARCH
+that passes CHECK and that no window matches better, which is the
+interface specification's rule for sync pattern emulation (section Frame
+synchronization). A second position that carries the pattern with as
+many errors as B or more does not move the candidate.
 
 A restart is ``vit_sym_restart``, ``reg_commit_frame``, or a clock from one
 in which ``sync_state`` is SEARCH, FINE or STEP up to the clock of the
@@ -457,34 +473,55 @@ channel's frequency, 0xE4 sent on pair {5/16,6/16} for example, is held
 back in the same way, because the decisions cannot tell the two apart.
 
 The second needs no mark and also covers frames too short for one (F − L
-< 160, where a sync pattern ends every run before it is full). A payload
-repeats when every counted bit from 36 bits after the pattern on equals
-the bit 16 bits (eight symbols) earlier, both of them in the span. Q is
-set by an exact sync match, the SEARCH match or a check in CHECK, LOCK or
-FLYWHEEL, and R by a counted bit that differs from its reference. Both
-are cleared at each judgement and while the bits are blind. A judgement
-passes only when R or Q is set, so a repeating payload is released only
-on a lock whose patterns have decoded without error since the judgement
-before. At the channel's frequency at 30 dB every pattern is exact. At an
+< 160, where a sync pattern ends every run before it is full). Every
+counted bit from 36 bits after the pattern on is compared with the bit 16
+bits (eight symbols) earlier, both of them in the span. C counts the
+compared bits and D those that differ. The payload varies over eight
+symbols (R) when D >= 16 and 4D >= C at the judgement. Random data gives
+D near C/2. A bit error makes at most two compared bits differ, and a
+burst of 12.5 symbols or a copy of a 32-bit pattern at most 50 and 64,
+so a fill with a few errors or with one pattern inside its span still
+repeats. Random data fails R with probability 2e-9 at C = 128, 1e-5 at C
+= 64 and 0.43 at C = 32 (exact binomial sums), and every span of F − L <
+49 has no compared bit, so a judgement over few compared bits is passed
+mostly by Q.
+
+Q is set by an exact sync match, the SEARCH match or a check in CHECK,
+LOCK or FLYWHEEL. Y is set by a window off the check position that
+matches within the tolerance with exactly B errors, so a payload that
+holds copies of the pattern as good as the lock's own match cannot tell
+the true alignment from the copies. Q and Y, with C and D, are cleared at
+each judgement and by the rows of the table below that clear the counts.
+A judgement passes only when R is set, or Q is set and Y is clear, so a
+repeating payload is released only on a lock whose patterns have decoded
+without error since the judgement before and whose span holds no copy as
+good. At the channel's frequency at 30 dB every pattern is exact. At an
 alias the patterns decode with bit errors (2 of 32 in the case above),
 so a right lock that a frequency step moves to an alias, where it reads
-as the fill and shows no mark, is held back by this test. A span without any compared bit (F − L < 49) counts as
-repeating.
+as the fill and shows no mark, is held back by this test.
 
 Two more flags tell the controller that a held lock is probably at an
-alias. A is set by a judgement that fails on the marks and cleared by a
+alias. G is set by a judgement that fails on the marks and cleared by a
 judgement that does not, and by any bit taken in SEARCH without a match.
-E is set by a sync match with one or more bit errors, the SEARCH match
-included, and cleared by an exact match, by a bit taken in SEARCH without
-a match and by ``sync_lost``, so it reflects the last match of the lock.
-``fs_alias_held`` is high in CHECK, LOCK and FLYWHEEL while T is clear and
-A and E are set, and the controller then takes a frequency step.
+E counts the sync matches in a row with one or more bit errors, the
+SEARCH match included, up to 2. An exact match, a bit taken in SEARCH
+without a match and ``sync_lost`` clear it, and a better match that
+replaces the candidate (section 5.2) sets it to 1 when inexact.
+``fs_alias_held`` is high in CHECK, LOCK and FLYWHEEL while T is clear, G
+is set and E stands at 2, and the controller then takes a frequency step.
+At an alias every pattern carries bit errors, so E reaches 2 at the first
+check after the SEARCH match. At the channel's frequency a burst of
+impulse noise hits at most one pattern in a row. G is not
+the confirmation flag A of section 5.2.
 
 The restart of frame search (a restart of the decoded stream, a frame or
 trellis commit, and the acquisition hold of SEARCH, FINE and STEP up to
-the 192nd decoded symbol after them) clears M0, M1, Q, R, A and E with
-the counts, so the marks of a lock before a frequency step do not hold
-back the lock after it.
+the 192nd decoded symbol after them) clears M0, M1, Q, Y, C, D, G and E
+with the counts and sets B to its largest value, so the marks of a lock
+before a frequency step do not hold back the lock after it. A restart
+wins over ``sync_alias_mark`` in the same clock, so M0 stays clear while
+the hold lasts, and a mark that is still high after it sets M0 in the
+first clock after the hold.
 
 Three counts are kept, N counted bits, V varying bits and S stepping bits
 among them. They and T are updated for every bit taken, as listed below.
@@ -495,22 +532,25 @@ among them. They and T are updated for every bit taken, as listed below.
 
    * - Bit taken
      - Action
-   * - Taken in SEARCH, or with ``sync_lost`` high
+   * - Taken in SEARCH, with ``sync_lost`` high, or as a better match
      - N = 0, V = 0, S = 0, T = 0, Q = 0 (unless the bit is an exact
-       match), R = 0. In SEARCH without a match also A = 0 and E = 0
+       match), C = 0, D = 0, Y = 0. In SEARCH without a match also G = 0
+       and E = 0
    * - P in the payload span
-     - N + 1, V + 1 when the bit varies, S + 1 when it steps, R = 1 when
-       P >= L+36 and the bit differs from the bit 16 earlier
+     - N + 1, V + 1 when the bit varies, S + 1 when it steps. When P >=
+       L+36 also C + 1, and D + 1 when the bit differs from the bit 16
+       earlier
    * - P = 0, N >= 128
      - T = 1 when 4V >= N, 8S >= N, M0, M1 and the mark are clear, and
-       Q or R is set. A failed judgement leaves T as it is. A = 1 when M0,
-       M1 or the mark is set, and A = 0 otherwise. Then N = 0, V = 0, S =
-       0, Q = 0, R = 0, M1 = M0 or the mark, M0 = 0
+       D >= 16 with 4D >= C, or Q set with Y clear. A failed judgement
+       leaves T as it is. G = 1 when M0, M1 or the mark is set, and G =
+       0 otherwise. Then N = 0, V = 0, S = 0, C = 0, D = 0, Q = 0, Y = 0,
+       M1 = M0 or the mark, M0 = 0
    * - P = 0, N < 128
      - No change, the next frame adds to the counts
    * - Restart or datapath reset
-     - N = 0, V = 0, S = 0, T = 0, M0 = 0, M1 = 0, Q = 0, R = 0, A = 0,
-       E = 0
+     - N = 0, V = 0, S = 0, C = 0, D = 0, T = 0, M0 = 0, M1 = 0, Q = 0,
+       Y = 0, G = 0, E = 0, B largest
 
 The payload is judged at the end of every frame that brings N to 128 or
 more. A span of 128 bits or more (the default frame has 960) is judged

@@ -114,8 +114,8 @@ interfaces document.
      - in
      - 1, 1
      - Frame sync holds a lock back because its payload reads as a carrier
-       alias and its last sync match carried bit errors, and frame sync
-       holds a frame lock back for any cause (sections 5.8 and 5.10)
+       alias and its last two sync matches carried bit errors, and frame
+       sync holds a frame lock back for any cause (sections 5.8 and 5.10)
    * - ``ssp_dec_valid``, ``ssp_yon_*``, ``ssp_ye_*``, ``ssp_yl_*``
      - in
      - 1, 18 per part
@@ -3347,7 +3347,10 @@ a lock while marks come (frame sync chapter, section 5.3).
 
 In TRACK the alias latch takes e in every clock in which the count stands
 at 64, and is set when e is near and cleared otherwise. The latch is
-cleared outside TRACK. A sync pattern clears the run some 20 strobes
+cleared outside TRACK, and when the count has not stood at 64 for 256
+strobes. A framed payload of period eight fills the run again within L/2
++ 72 strobes of each pattern, so the latch lasts through every pattern of
+such a payload but not past a change to a payload that never fills it. A sync pattern clears the run some 20 strobes
 before frame search gives up, which is why the latch, not the count,
 decides the step. Errors of 7 and 8 take no step, because they lie beyond
 the traced aliases and +8 cannot be told from −8, but they still mark.
@@ -3368,9 +3371,11 @@ frequency step is also due, without ``fs_hunt_long``, when the latch is
 set in TRACK while ``reg_step_enable`` and ``fs_alias_held`` are high,
 ``qm_pn_sync`` is low and no loss is due. Such a lock, in CHECK, LOCK or
 FLYWHEEL, matched its sync pattern within the tolerance with bit errors
-at its last match, and its last payload judgement was held back by
-marks. With ``reg_step_enable`` low the lock stays held and delivers
-nothing. A frequency step is taken at most once per round and is not
+at its last two matches in a row, and its last payload judgement was
+held back by marks. One errored check at the channel's frequency, from a
+burst or a rare bit error, therefore moves no lock. With
+``reg_step_enable`` low (TIM_INFO ``[12]`` clear) the lock stays held and
+delivers nothing. A frequency step is taken at most once per round and is not
 counted in k, so the two timing steps remain for later TRACKs. The
 frequency step wins over the skip of the second timing step, which is
 tested only at an ``fs_hunt_long`` that takes no frequency step, and a
@@ -3420,8 +3425,8 @@ back. A wrong inversion is corrected by the switch of PLL and VERIFY from
 the reports after it, while the word is held.
 
 *Gate.* The latch uses only decisions of TRACK, and the step needs
-``fs_hunt_long`` like a timing step, or a held lock whose last sync match
-carried bit errors, so a payload of period eight that frames at the right
+``fs_hunt_long`` like a timing step, or a held lock whose last two sync
+matches carried bit errors, so a payload of period eight that frames at the right
 frequency without bit errors is never moved. A payload of period four or
 eight whose own turn is not zero, for example (+3, +3, −1, −1), reads as
 an alias at the right frequency. On a link without sync patterns such a
@@ -3429,7 +3434,7 @@ payload is moved off a right lock once per round, and because the
 decided stream then shows V = c, the move is not undone in that round.
 On a framed link it is moved only when it is held at a false timing
 point, where the frequency step takes the place of the timing step, or
-when its last sync match carried bit errors. No wrong byte is delivered at
+when its last two sync matches carried bit errors. No wrong byte is delivered at
 30 dB in any of these cases. A lock whose payload reads as an alias is
 not released, and a payload that repeats every eight symbols, which is
 what every moved payload becomes, is released only after an exact sync
