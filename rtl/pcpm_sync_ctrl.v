@@ -249,8 +249,12 @@ module pcpm_sync_ctrl (
                      & alias_seen;
   // An alias read again after the frequency step of the round starts a new
   // round, as the step was undone or taken under the wrong index phase
-  wire ctrl_alias_again = reg_step_enable & (ctrl_freq_hunt | ctrl_freq_held) & ctrl_freq_stepped
-                        & alias_seen;
+  // A held lock at an error of 7 or 8, which takes no step, also starts a
+  // new round. A hunt there still takes the timing steps, so that a link
+  // without patterns keeps its TRACK.
+  wire ctrl_alias_far = (alias_error == 4'd7) | (alias_error == 4'd8) | (alias_error == 4'd9);
+  wire ctrl_alias_again = reg_step_enable & (((ctrl_freq_hunt | ctrl_freq_held) & ctrl_freq_stepped
+                        & alias_seen) | (ctrl_freq_held & ctrl_alias_far));
   // A lock that the first step left where it was is not at a false point
   wire ctrl_step_skip = ctrl_step_due & (ctrl_step_count == 2'd1) & ctrl_step_near & ~ctrl_freq_due;
 
