@@ -1608,6 +1608,23 @@ module tb_sync;
     fs_alias_held   = 1'b0;
     fs_frames_held  = 1'b0;
     fs_frame_locked = 1'b0;
+
+    // A lock held at an error of 7 Rs/128 takes no step and starts a new
+    // round
+    true_hyp      = 1'b0;
+    search_hyp    = 1'b0;
+    alias_advance = 6 - 7;
+    wait_state(TRACK, reg_pll_dwell + 4 * reg_verify_win + 4000);
+    wait_symbols(100);
+    clear_log();
+    fs_frame_locked = 1'b1;
+    fs_frames_held  = 1'b1;
+    fs_alias_held   = 1'b1;
+    wait_state(SEARCH, 20);
+    if (load_log.size() != 0) note_error("frequency load on a held lock at an error of 7");
+    fs_alias_held   = 1'b0;
+    fs_frames_held  = 1'b0;
+    fs_frame_locked = 1'b0;
     alias_on   = 1'b0;
     true_hyp   = 1'b0;
     search_hyp = 1'b0;
