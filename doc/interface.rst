@@ -1725,7 +1725,8 @@ as one of the two timing steps and is not a loss of lock, so
 IRQ_STATUS.LOST and CNT_LOSS do not move. When TRACK reads the alias again
 after the step of its round and a frequency step would be due, the state
 goes to SEARCH without LOST and without a count in CNT_LOSS, and a new
-round starts. Frame search is held restarted through STEP as after a
+round starts. A lock that frame sync holds back as aliased at an error of
+7 or 8 Rs/128, which takes no step, goes to SEARCH in the same way. Frame search is held restarted through STEP as after a
 timing step. The rules are in pcpm_sync timing loop, lock and
 acquisition, section 5.10.
 

@@ -3354,6 +3354,7 @@ such a payload but not past a change to a payload that never fills it. A sync pa
 before frame search gives up, which is why the latch, not the count,
 decides the step. Errors of 7 and 8 take no step, because they lie beyond
 the traced aliases and +8 cannot be told from −8, but they still mark.
+The latch keeps such an e as well, with the latch flag clear.
 
 The fill at the channel's frequency and a payload that the fill reads as
 at the alias, sent at the channel's frequency, give the same V, so V
@@ -3386,7 +3387,11 @@ The flag of the step taken is cleared like k.
 
 When a frequency step has been taken in the round and TRACK again finds
 the latch set while a frequency step would be due, the next state is
-SEARCH, which starts a new round. The alias then came back after the
+SEARCH, which starts a new round. SEARCH is also next when
+``fs_alias_held`` is high in TRACK with the step enabled, ``qm_pn_sync``
+low and the latch holding an e of 7 or 8, because no step can move such
+a lock. An ``fs_hunt_long`` at those errors takes the timing steps, so
+that a link without sync patterns keeps its TRACK. The alias then came back after the
 step, either because the loops returned to it or because the step was
 taken under the wrong index phase, and the round has no other way out of
 it.
@@ -3584,7 +3589,8 @@ of section 4.5. The cases are listed below.
        of ``nco_freq`` − 2·2^23 and no ``fs_hunt_long``. PLL and VERIFY
        follow with the frequency held and the FLL off, checked on every
        symbol. The same alias read again in the next TRACK enters SEARCH
-       with no second load
+       with no second load, and so does a held lock at e = +7 in the
+       round after it
    * - ``carrier_lock_hysteresis``
      - Carrier flag across both thresholds in both directions
    * - ``reset_mid_track``
