@@ -3315,6 +3315,124 @@ are those of the chapters after the review.
        specification, section 11.2.
      - none (text)
 
+A second round read sections 3.7, 5.1 and 5.8 to 5.10 of the loops
+chapter, sections 5.1 to 5.4 of the frame sync chapter, sections 11.1 to
+11.3 of the interface specification and section 10.6 of the acquisition
+plan on the design with the exact-match release and the frequency step
+from a held CHECK, without simulation. The findings and their fixes are
+listed in the table below. The rows named ran at testbench seed 1, and
+the unit and model cases fail on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FB-1
+     - Short frames (FRAME_LEN 184) at an alias: no mark and no latch,
+       the patterns match within the tolerance, and the held lock keeps
+       TRACK with no step due.
+     - blocker
+     - None. A held lock delivers no wrong byte, and the case is listed as
+       a miss of the acquisition bound on the fill
+       (``fs:alias_short_frame``).
+     - not run
+   * - FB-2
+     - Fill at the channel's frequency with the 16-bit pattern 0x2D2C at
+       tolerance 2 (or 24-bit 0xB4B4B0): the search takes a fill copy,
+       the true pattern in the span sets R, and every frame is released
+       wrongly framed.
+     - blocker
+     - A window off the check position that matches with fewer errors
+       than every match of the lock replaces the candidate, and a
+       repeating payload needs an exact match with no copy as good (frame
+       sync chapter, sections 5.2 and 5.3, interface specification,
+       section 11.1).
+     - ``accept_cold_fill_copy16_idx1``, ``accept_cold_fill_copy24_idx1``
+       (35 and 34 wrongly framed frames before, 33 and 34 right frames
+       after), unit case fill_copy, model case
+       ``fs_better_match_replaces``
+   * - FB-3
+     - 0xE4 at the channel's frequency: a burst on one pattern sets E, the
+       frequency step moves the right lock to −Rs/64, and the next bit
+       error in a span sets R and releases the fill with every byte wrong.
+     - blocker
+     - R needs 16 differing compared bits and a quarter of them, and E
+       needs two inexact matches in a row (frame sync chapter, section
+       5.3). A lock moved at a BER of 1e-3 stays held for the round
+       (``sync:alias_period``).
+     - unit case fill_repeat, model cases ``fs_repeat_counts_differing``
+       and ``fs_alias_needs_two_inexact``; the burst chain itself not run
+   * - FB-4
+     - A latch set on 0xE4 is kept after the payload turns random, so an
+       errored check soon after moves a right lock.
+     - major
+     - The latch is cleared 256 strobes after the count last stood at 64
+       (loops chapter, section 5.10). The 256 strobes left are listed
+       (``sync:alias_latch_age``).
+     - ``unit_sync`` (freq_step, freq_step_held keep the latch); the
+       ageing itself not run
+   * - FB-5
+     - An alias alone in a retry round with a switch after the step
+       misses 6,000 symbols.
+     - major
+     - Figures restated with the switch column (acquisition plan, section
+       10.6), and the miss is listed (``acq:fill_alias_bound``).
+     - none (text, computed)
+   * - FB-6
+     - A held lock at an alias error of 7 or 8 marks and is held, but no
+       step moves it.
+     - major
+     - Such a held lock goes to SEARCH (loops chapter, section 5.10). With
+       its patterns missing it still takes the timing steps and keeps
+       TRACK (``sync:alias_far``).
+     - ``unit_sync`` freq_step_held (fails before the change)
+   * - FB-7
+     - The letter A names both the confirmation flag and the alias flag.
+     - major
+     - The alias flag is G (frame sync chapter, section 5.3).
+     - none (text)
+   * - FB-8
+     - The interface specification does not give the frequency step.
+     - major
+     - Section 11.4 of the interface specification gives its entries, its
+       16 symbols, the word, the hold in PLL and VERIFY, the inversion, the
+       new round on a second alias and the counters.
+     - none (text)
+   * - FB-9
+     - After the frequency step the timing sits at the alias fit, so a
+       lock off in both misses 6,000 symbols.
+     - major
+     - Figures restated (table plus 1,258 symbols) and the fill row of the
+       interface specification, section 11.2, is split by where the round
+       ends. Moving the timing with the step was not built
+       (``acq:fill_step_late``).
+     - none (text, computed)
+   * - FB-10
+     - Section 10.6 of the acquisition plan gives two sets of figures for
+       one bound.
+     - minor
+     - One derivation kept, with the step at P + 1,232.
+     - none (text)
+   * - FB-11
+     - The outcome of a restart and a mark in one clock, and the word
+       "blind", are not stated.
+     - minor
+     - A restart wins over the mark, and the clears name the rows of the
+       table (frame sync chapter, section 5.3).
+     - none (text)
+   * - FB-12
+     - With TIM_INFO ``[12]`` clear the fill at an alias stays held, which
+       the fill row of section 11.2 does not say.
+     - minor
+     - The row names the condition (interface specification, section
+       11.2), and the case is listed (``fs:alias_no_exit_clear``).
+     - none (text)
+
 2. Status
 =========
 
