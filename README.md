@@ -84,15 +84,18 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   timing points (TIM_INFO bit 12, off while the PN tester runs). When the
   decided stream shows that the lock is a whole multiple of Rs/128 off the
   carrier, the first such step moves the NCO by that error instead, and
-  so does a frame lock held back at such an alias whose last sync match
-  carried bit errors. PLL and VERIFY after that step hold the new word.
+  so does a frame lock held back at such an alias whose last two sync
+  matches carried bit errors. PLL and VERIFY after that step hold the new
+  word.
 - Programmable dibit map, 16- to 64-bit frame sync with error tolerance and
   flywheel, 256-entry output FIFO in which every started frame ends with
   `tlast`. After a cold start or a relock the first frame is delivered once
   the payload is seen to fix the symbol timing (a quarter of its bits
   differ from those two symbols earlier, and an eighth lie on symbols that
   step by two indices or more), is not read as a carrier alias, and, when
-  it repeats every eight symbols, after an exact sync match; from then on
+  it repeats every eight symbols, after an exact sync match that no other
+  window of its frame equals. A window that matches the pattern with
+  fewer bit errors than the lock's own matches replaces the candidate; from then on
   every frame in LOCK
   and FLYWHEEL is delivered, whatever its payload, once a sync check at
   the lock's position has matched (a lock without checks, or after a
@@ -240,8 +243,11 @@ The lines of `dv/known_issues.txt` give each item below in full.
   patterns within the tolerance, delivers nothing, and so does a payload
   that reads as such an alias at the right frequency (0xE4 on pair
   {5/16,6/16}) after a cold start or relock. No wrong byte is delivered
-  (`make test`, the `accept_cold_fill_alias_*` rows). Frames with fewer
-  than 160 bits between sync patterns take no frequency step. A dropout
+  and no frame is wrongly framed, also with a pattern that a fill window
+  copies within the tolerance (`make test`, the `accept_cold_fill_alias_*`
+  and `accept_cold_fill_copy*` rows). Frames with fewer than 160 bits
+  between sync patterns take no frequency step, and a lock held there at
+  an alias keeps TRACK without frames. A dropout
   during a step is not flagged as a loss, and the link then relocks by a
   cold start.
 - Twice the clean BER on the bad-input channel is out of reach at the
