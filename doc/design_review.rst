@@ -3372,8 +3372,8 @@ the unit and model cases fail on the design before the fix.
        errored check soon after moves a right lock.
      - major
      - The latch is cleared 256 strobes after the count last stood at 64
-       (loops chapter, section 5.10). The 256 strobes left are listed
-       (``sync:alias_latch_age``).
+       (loops chapter, section 5.10). A step within those 256 strobes is
+       still possible and is listed (``sync:alias_latch_age``).
      - ``unit_sync`` (freq_step, freq_step_held keep the latch); the
        ageing itself not run
    * - FB-5
