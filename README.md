@@ -170,7 +170,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 211 rows pass; 27 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_s27) and ten cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
+| Simulations, unit, model cross-check and top level | 220 rows pass; 26 rows fail as listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_p1_s4) and nine cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
