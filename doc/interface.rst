@@ -1561,7 +1561,8 @@ position of its frame matches the pattern with as few errors. A lock
 held back at an alias whose last two sync matches carried bit errors is
 moved once per acquisition round by the alias that the decisions show,
 which brings the fill to the right frequency (section 11.4). With
-TIM_INFO ``[12]`` clear the lock is not moved and stays held. The figures are those of the model analysis
+TIM_INFO ``[12]`` clear the lock is not moved and stays held. The
+figures are those of the model analysis
 at the end of this section.
 
 With random payload in a frame of F bits and a pattern of L bits the
@@ -1726,7 +1727,8 @@ IRQ_STATUS.LOST and CNT_LOSS do not move. When TRACK reads the alias again
 after the step of its round and a frequency step would be due, the state
 goes to SEARCH without LOST and without a count in CNT_LOSS, and a new
 round starts. A lock that frame sync holds back as aliased at an error of
-7 or 8 Rs/128, which takes no step, goes to SEARCH in the same way. Frame search is held restarted through STEP as after a
+7 or 8 Rs/128, which takes no step, goes to SEARCH in the same way.
+Frame search is held restarted through STEP as after a
 timing step. The rules are in pcpm_sync timing loop, lock and
 acquisition, section 5.10.
 

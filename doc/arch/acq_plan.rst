@@ -1399,7 +1399,8 @@ restart, 5,692 with a switch after the step (5,756 at T = 96), and 5,948
 with both (6,012 at T = 96, which misses the 6,000 symbols of the
 requirements, Known issues, ``acq:fill_alias_bound``). A first round
 that ends at an alias meets the 4,594 of the interface specification
-only without a restart or a switch after the step. The top-level rows ``accept_cold_fill_bound_*``, run by hand with
+only without a restart or a switch after the step. The top-level rows
+``accept_cold_fill_bound_*``, run by hand with
 ``+TRACE_ACQ`` on testbench seed 1 on the design before the frequency
 step, entered TRACK at the errors in the table below (one figure per
 TRACK entry), and each matched e = c − V of the decided stream.
@@ -1446,7 +1447,8 @@ bound is that of the timing-step table plus 720 + 26 + 512 = 1,258
 symbols: 6,250, 6,506 and
 7,210 for the late point in the three columns, and 6,572, 6,828 and
 7,276 for the early point in a retry. These miss both 4,594 and the
-6,000 of the requirements (Known issues, ``acq:fill_step_late``). With the frequency step, 7 of the 18 fill rows
+6,000 of the requirements (Known issues, ``acq:fill_step_late``). With
+the frequency step, 7 of the 18 fill rows
 (``python3 scripts/run_tests.py --only accept_cold_fill``, testbench seed
 1) frame within the bound, against 3 before it. Of the others, four rows
 of pairs {4/16,5/16} and {5/16,6/16} hold the timing alias after a first

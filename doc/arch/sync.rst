@@ -3350,7 +3350,8 @@ at 64, and is set when e is near and cleared otherwise. The latch is
 cleared outside TRACK, and when the count has not stood at 64 for 256
 strobes. A framed payload of period eight fills the run again within L/2
 + 72 strobes of each pattern, so the latch lasts through every pattern of
-such a payload but not past a change to a payload that never fills it. A sync pattern clears the run some 20 strobes
+such a payload but not past a change to a payload that never fills it. A
+sync pattern clears the run some 20 strobes
 before frame search gives up, which is why the latch, not the count,
 decides the step. Errors of 7 and 8 take no step, because they lie beyond
 the traced aliases and +8 cannot be told from −8, but they still mark.
@@ -3391,7 +3392,8 @@ SEARCH, which starts a new round. SEARCH is also next when
 ``fs_alias_held`` is high in TRACK with the step enabled, ``qm_pn_sync``
 low and the latch holding an e of 7 or 8, because no step can move such
 a lock. An ``fs_hunt_long`` at those errors takes the timing steps, so
-that a link without sync patterns keeps its TRACK. The alias then came back after the
+that a link without sync patterns keeps its TRACK. The alias then came
+back after the
 step, either because the loops returned to it or because the step was
 taken under the wrong index phase, and the round has no other way out of
 it.
@@ -3431,7 +3433,8 @@ the reports after it, while the word is held.
 
 *Gate.* The latch uses only decisions of TRACK, and the step needs
 ``fs_hunt_long`` like a timing step, or a held lock whose last two sync
-matches carried bit errors, so a payload of period eight that frames at the right
+matches carried bit errors, so a payload of period eight that frames at
+the right
 frequency without bit errors is never moved. A payload of period four or
 eight whose own turn is not zero, for example (+3, +3, −1, −1), reads as
 an alias at the right frequency. On a link without sync patterns such a
@@ -3439,7 +3442,8 @@ payload is moved off a right lock once per round, and because the
 decided stream then shows V = c, the move is not undone in that round.
 On a framed link it is moved only when it is held at a false timing
 point, where the frequency step takes the place of the timing step, or
-when its last two sync matches carried bit errors. No wrong byte is delivered at
+when its last two sync matches carried bit errors. No wrong byte is
+delivered at
 30 dB in any of these cases. A lock whose payload reads as an alias is
 not released, and a payload that repeats every eight symbols, which is
 what every moved payload becomes, is released only after an exact sync
