@@ -249,6 +249,7 @@ endtask
 // +SYNC_BITS picks the pattern of that length (16, 24, 32, 48 or 64) and
 // +SYNC_TOL the tolerated errors, both written with a commit. Every pattern
 // lies 6 or more bits from every other window of a frame of the fill 0xB4.
+// +SYNC_PAT (hex) replaces the pattern of the length.
 function automatic void sync_overrides();
   int unsigned bits = 32;
   void'($value$plusargs("SYNC_BITS=%d", bits));
@@ -262,6 +263,7 @@ function automatic void sync_overrides();
       bits                = 32;
     end
   endcase
+  void'($value$plusargs("SYNC_PAT=%h", frames.sync_pattern));
   frames.sync_len = bits;
 endfunction
 
@@ -270,7 +272,7 @@ task automatic program_sync();
   int unsigned tolerance = PCPM_R_SYNC_CFG[13:8];
   void'($value$plusargs("SYNC_TOL=%d", tolerance));
   sync_cfg[13:8] = 6'(tolerance);
-  if (sync_cfg == PCPM_R_SYNC_CFG) return;
+  if (sync_cfg == PCPM_R_SYNC_CFG && frames.sync_pattern == {PCPM_R_SYNC_PAT_HI, PCPM_R_SYNC_PAT_LO}) return;
   host.write(PCPM_A_SYNC_PAT_LO, frames.sync_pattern[31:0]);
   host.write(PCPM_A_SYNC_PAT_HI, frames.sync_pattern[63:32]);
   host.write(PCPM_A_SYNC_CFG,    sync_cfg);

@@ -713,6 +713,7 @@ task automatic test_accept_cold();
     host.write(PCPM_A_COMMIT, 32'h1);
     model.commit();
   end
+
   host.write(PCPM_A_CTRL, 32'h0000_0001);
   source.enabled = 1;
 `ifndef PCPM_GATE
