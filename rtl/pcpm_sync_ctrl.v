@@ -233,6 +233,7 @@ module pcpm_sync_ctrl (
   wire ctrl_hold_fail;
   wire ctrl_verify_pass = ctrl_window_ok & ctrl_flags_all;
   wire ctrl_drift_ok;
+  wire ctrl_drift_near;
   reg  ctrl_move_ok;
 
   // Frame search has found no pattern in a frame of TRACK. A frame lock
@@ -286,7 +287,7 @@ module pcpm_sync_ctrl (
           if (ctrl_res_switch && ctrl_verify_switched) ctrl_state_next = PCPM_ACQ_SEARCH;
           else if (ctrl_res_switch) ctrl_state_next = PCPM_ACQ_VERIFY;
           else if (ctrl_dwell_end && ctrl_verify_pass
-                   && ((ctrl_drift_ok && ctrl_move_ok) || ctrl_verify_switched))
+                   && ((ctrl_drift_ok && ctrl_move_ok) || (ctrl_verify_switched && ctrl_drift_near)))
             ctrl_state_next = PCPM_ACQ_TRACK;
           else if (ctrl_dwell_end && ctrl_verify_pass && !ctrl_verify_switched) begin
             ctrl_state_next = PCPM_ACQ_VERIFY;
@@ -749,6 +750,7 @@ module pcpm_sync_ctrl (
       .ctrl_change(ctrl_change),
       .freq_mean(ctrl_freq_mean),
       .freq_drift_ok(ctrl_drift_ok),
+      .freq_drift_near(ctrl_drift_near),
       .freq_tim_oldest(ctrl_tim_hist4),
       .freq_word_oldest(ctrl_freq_hist4)
   );
@@ -780,6 +782,7 @@ module pcpm_sync_ctrl (
   reg  ctrl_lost_armed;
   reg  ctrl_lost_pull;
   reg  ctrl_lost_far;
+  reg  ctrl_lost_young;
   wire ctrl_next_step = ctrl_state_next == PCPM_ACQ_STEP;
   wire signed [TIM_W:0] ctrl_lost_gap = $signed({ctrl_tim_int[TIM_W-1], ctrl_tim_int})
                                       - $signed({ctrl_tim_hist4[TIM_W-1], ctrl_tim_hist4});
@@ -819,6 +822,7 @@ module pcpm_sync_ctrl (
       ctrl_lost_armed     <= 1'b0;
       ctrl_lost_pull      <= 1'b0;
       ctrl_lost_far       <= 1'b0;
+      ctrl_lost_young     <= 1'b0;
     end else begin
       sync_state <= ctrl_state_next;
       sync_dc_freeze <= ctrl_next_loops;
@@ -849,10 +853,10 @@ module pcpm_sync_ctrl (
       sync_ev_lost <= ctrl_next_lost & (ctrl_state != PCPM_ACQ_LOST);
       ctrl_det_clear <= ctrl_next_idle | ctrl_enter_search;
       // A failed verify may leave the timing integrator walked by a wrong
-      // lock, so only a LOST timeout whose loop stayed stopped, and whose
-      // integrator still holds the copy from TRACK, keeps it for the search
+      // lock, and a young restore can still hold the acquisition error, so
+      // only the timeout of a settled LOST keeps its copy for the search
       ctrl_tim_clear <= ctrl_next_idle
-                      | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST) | ctrl_lost_pull));
+                      | (ctrl_enter_search & (ctrl_restart | (ctrl_state != PCPM_ACQ_LOST) | ctrl_lost_young));
       ctrl_tim_load <= ctrl_enter_lost | ctrl_enter_step | ctrl_leave_step;
       if (ctrl_enter_lost) ctrl_tim_load_value <= ctrl_tim_restore;
       else if (ctrl_enter_freq) ctrl_tim_load_value <= ctrl_step_mean_s2;
@@ -870,6 +874,7 @@ module pcpm_sync_ctrl (
       else if (!ctrl_car_lock) ctrl_lost_armed <= 1'b1;
       ctrl_lost_far <= (ctrl_lost_gap >= PULL_MIN) | (ctrl_lost_gap <= -PULL_MIN);
       if (ctrl_enter_lost) ctrl_lost_pull <= ~ctrl_tim_long & ctrl_lost_far;
+      if (ctrl_enter_lost) ctrl_lost_young <= ~ctrl_tim_long;
     end
   end
 

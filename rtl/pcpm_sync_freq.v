@@ -19,6 +19,7 @@ module pcpm_sync_freq (
     input  wire        ctrl_change,
     output wire [31:0] freq_mean,
     output reg         freq_drift_ok,
+    output reg         freq_drift_near,
     output reg  [25:0] freq_tim_oldest,
     output reg  [31:0] freq_word_oldest
 );
@@ -30,6 +31,7 @@ module pcpm_sync_freq (
   localparam integer AVG_SHIFT = 6;
   localparam integer AVG_W = 32 + AVG_SHIFT;
   localparam signed [32:0] DRIFT_LIMIT = 33'sd524288;
+  localparam signed [32:0] DRIFT_GROSS = 33'sd2097152;
 
   // ==========================================================================
   // Frequency average for TRACK
@@ -63,16 +65,19 @@ module pcpm_sync_freq (
   reg signed  [32:0] freq_drift;
 
   wire signed [32:0] freq_limit = DRIFT_LIMIT;
+  wire signed [32:0] freq_gross = DRIFT_GROSS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_mark     <= 32'd0;
-      freq_drift    <= 33'sd0;
-      freq_drift_ok <= 1'b1;
+      freq_mark       <= 32'd0;
+      freq_drift      <= 33'sd0;
+      freq_drift_ok   <= 1'b1;
+      freq_drift_near <= 1'b1;
     end else begin
       if (ctrl_verify_start) freq_mark <= freq_mean;
-      freq_drift    <= $signed({freq_mean[31], freq_mean}) - $signed({freq_mark[31], freq_mark});
-      freq_drift_ok <= (freq_drift <= freq_limit) & (freq_drift >= -freq_limit);
+      freq_drift      <= $signed({freq_mean[31], freq_mean}) - $signed({freq_mark[31], freq_mark});
+      freq_drift_ok   <= (freq_drift <= freq_limit) & (freq_drift >= -freq_limit);
+      freq_drift_near <= (freq_drift <= freq_gross) & (freq_drift >= -freq_gross);
     end
   end
 
