@@ -915,6 +915,7 @@ module pcpm_sync_lost_load_chk (
     input logic        ctrl_enter_search,
     input logic        ctrl_restart,
     input logic        ctrl_lost_pull,
+    input logic        ctrl_lost_young,
     input logic        ctrl_tim_clear,
     input logic        ctrl_tim_run,
     input logic [ 2:0] ctrl_state
@@ -934,11 +935,11 @@ module pcpm_sync_lost_load_chk (
       ctrl_enter_lost && !ctrl_tim_long |=> ctrl_tim_load && ctrl_tim_load_value == $past(ctrl_tim_int))
   else $error("pcpm_sync_ctrl: LOST of a young lock did not load the current mean");
 
-  // Timeout clears the loop when it ran in LOST
+  // Timeout clears the loop of a young lock
   a_lost_timeout_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_enter_search && ctrl_state == LOST && !ctrl_restart |=> ctrl_tim_clear == $past(ctrl_lost_pull))
-  else $error("pcpm_sync_ctrl: LOST timeout clear does not follow the loop of LOST");
+      ctrl_enter_search && ctrl_state == LOST && !ctrl_restart |=> ctrl_tim_clear == $past(ctrl_lost_young))
+  else $error("pcpm_sync_ctrl: LOST timeout clear does not follow the class of the lock");
 
   // Loop stopped in LOST unless it pulls
   a_lost_loop_stopped :

@@ -44,6 +44,7 @@ CLOSED_LIMIT = 8           # the mean takes an open strobe only below this count
 LOSS_CLIP = 4              # peak + resolver clipped to this many times P + Q
 LOSS_REG_DELAY = 2         # P, Q and k of the loss increment, clocks before it
 FREQ_LIMIT = 1 << 19       # frequency check of VERIFY, 0.049% of Rs
+FREQ_GROSS = 1 << 21       # frequency move that fails a window after a restart
 MOVE_LIMIT = 24            # timing check of VERIFY, in steps of 1/64 sample
 PULL_MIN = 1 << 16         # young mean this far from the oldest copy runs the loop in LOST
 AMP_MAG_MAX = 65535        # on-time magnitude estimate limit
@@ -289,6 +290,7 @@ class Sync:
         self.lost_armed = False
         self.lost_pull = False
         self.lost_far = False
+        self.lost_young = False
         self.slip_at = set()
         self.start_at = set()
         self.word = 0
@@ -327,6 +329,7 @@ class Sync:
         self.mark = 0
         self.drift = 0
         self.freq_ok = False
+        self.freq_near = False
         self.loss_regs = []
         self.amp_mean = 0                  # amplitude mean with AMP_FRAC fraction bits
         self.amp_gear = 0
@@ -609,6 +612,7 @@ class Sync:
 
         # frequency check, two registers behind the average and the mark
         self.freq_ok = -FREQ_LIMIT <= self.drift <= FREQ_LIMIT
+        self.freq_near = -FREQ_GROSS <= self.drift <= FREQ_GROSS
         self.drift = average - self.mark
         if self.window_start:
             self.mark = average
@@ -865,12 +869,12 @@ class Sync:
                 self.ticks += 1
                 self.tail_restart = regs.verify_win > TAIL_TICKS and self.ticks == regs.verify_win - TAIL_TICKS
                 if self.ticks >= max(regs.verify_win, 1):
-                    if passing and ((self.freq_ok and self.move_ok) or self.restarted):
+                    if passing and ((self.freq_ok and self.move_ok) or (self.restarted and self.freq_near)):
                         self.enter_track()
                     elif passing:
                         # A drifting frequency or a slipping instant gets one more window
-                        # on the same grid and hypothesis. After a restart the checks
-                        # are not applied again.
+                        # on the same grid and hypothesis. After a restart only a gross
+                        # frequency move fails the round.
                         self.restarted = True
                         self.ticks = 0
                         self.window_start = True
@@ -888,6 +892,7 @@ class Sync:
                 # still carries the acquisition error of I
                 self.load_next = self.history[-1][1] & MASK32
                 young = self.coast_shift < COAST_SHIFT_LONG
+                self.lost_young = young
                 self.lost_pull = young and self.lost_far
                 self.schedule(c + 1, "load_timing", self.history_integ() if young else self.history[-1][0])
                 return
@@ -938,9 +943,9 @@ class Sync:
                 if passed:
                     self.enter_track()
                 elif self.lost_ticks >= max(regs.lost_timeout, 1):
-                    # the search keeps the restored value unless the loop moved it
+                    # only a settled lock keeps its restored copy for the search
                     self.go(SEARCH)
-                    self.tim_clear_on_search = self.lost_pull
+                    self.tim_clear_on_search = self.lost_young
 
     def enter_track(self):
         # the averaged acquisition frequency replaces the last one

@@ -759,6 +759,7 @@ module tb_sync;
   logic car_lock_last = 1'b0;
   logic lost_armed_last = 1'b0;
   logic lost_pull_model = 1'b0;
+  logic lost_young_model = 1'b0;
   bit   lost_far_last = 1'b0;
 
   function automatic bit loop_on();
@@ -891,7 +892,7 @@ module tb_sync;
     end
     if (reg_acq_restart || reg_commit_acq) restart_pending = 1'b1;
     if (!rst_n || sync_state == IDLE
-        || (sync_loop_clear && (restart_pending || model_last_state != LOST || lost_pull_model))) begin
+        || (sync_loop_clear && (restart_pending || model_last_state != LOST || lost_young_model))) begin
       tim_int_model   = 0;
       tim_prop_model  = 0;
       coast_model     = 1'b0;
@@ -965,7 +966,8 @@ module tb_sync;
     end
     if (sync_state == SEARCH && model_last_state != SEARCH) step_count_model = 0;
     if (sync_ev_lost) begin
-      lost_pull_model = !coast_long_last && lost_far_last;
+      lost_pull_model  = !coast_long_last && lost_far_last;
+      lost_young_model = !coast_long_last;
       lost_tim_model  = coast_long_last ? tim_history[4] : tim_mean_before();
       tim_int_model   = lost_tim_model;
       tim_prop_model  = 0;
@@ -2055,6 +2057,15 @@ module tb_sync;
     wait_state(TRACK, 2000);
     wait_symbols(1);
     expect_walk('{SEARCH, FINE, PLL, VERIFY, TRACK}, '{-1, -1, -1, reg_verify_win, -1});
+    stop();
+
+    // Gross move in the window after the restart
+    freq_step = 48000;
+    clear_log();
+    start(1'b0);
+    wait_state(VERIFY, 2000);
+    wait_symbols(2 * reg_verify_win + 8);
+    expect_walk('{SEARCH, FINE, PLL, VERIFY, SEARCH}, '{-1, -1, -1, 2 * reg_verify_win, -1});
     stop();
     freq_step = 1031;
     finish_case("verify_drift");
