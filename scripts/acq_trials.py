@@ -89,6 +89,17 @@ def relock30_early(pair, seed):
             f"+DROP_AFTER_TRACK={after_track}")
 
 
+def relock_very_early(pair, seed, ebn0=None, name="relock_very_early"):
+    """Dropout 0 to 185 symbols after TRACK is first read, at the threshold unless ebn0 is given."""
+    draw = random.Random(f"{name}-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ppm = draw.uniform(-PPM, PPM)
+    after_track = draw.randint(0, 185)
+    level = THRESHOLD_EBN0[pair] if ebn0 is None else ebn0
+    return (f"+TEST=relock +PAIR={pair} +EBN0={level} +OFFSET={offset:.6f} +PPM={ppm:.1f} "
+            f"+DROP_AFTER_TRACK={after_track}")
+
+
 def cold_30db(pair, seed):
     # Offsets of 2% alternate in sign from one seed to the next
     sign = 1.0 if seed % 2 else -1.0
@@ -108,6 +119,10 @@ SETS = {
                                  f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
     "relock_early": (48, relock_early, "500-symbol dropouts early in TRACK; run by name only"),
     "relock30_early": (40, relock30_early, "500-symbol dropouts at 30 dB early in TRACK; run by name only"),
+    "relock_very_early": (48, relock_very_early,
+                          "500-symbol dropouts in the first 185 symbols of TRACK; run by name only"),
+    "relock30_very_early": (48, lambda p, s: relock_very_early(p, s, 30, "relock30_very_early"),
+                            "500-symbol dropouts at 30 dB in the first 185 symbols of TRACK; run by name only"),
     "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
               "200,000 symbols of noise alone"),
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),
