@@ -99,8 +99,9 @@ trellises at ±0.4% cannot see, and TRACK was then entered 0.05 to 0.18% of
 Rs off (section 10.1). Two measures act on it. VERIFY measures how far the
 averaged frequency moved over its window and, when it moved by more than
 0.049% of Rs, runs the window once more instead of entering TRACK, so the
-PLL gets 256 more symbols to settle. After a restart for any cause the
-check is not applied again, so it never rejects a lock. In TRACK the PLL narrows in steps from
+PLL gets 256 more symbols to settle. After a restart for any cause only
+a move of more than four times that limit fails the round, and a smaller
+one enters TRACK. In TRACK the PLL narrows in steps from
 the acquisition to the tracking shifts, one step every 64 symbols, with
 its integrator kept, so a residual left at the entry is pulled in by the
 wider loop instead of over thousands of symbols. The timing and the rules

@@ -2796,19 +2796,24 @@ goes to SEARCH in the first clock of ``reg_enable``.
 another state and in the first clock of each entry to SEARCH. The lock
 detectors are cleared in those clocks and in every clock of IDLE. The
 timing loop is cleared in every clock of IDLE and on every entry to SEARCH
-except one caused by the timeout of a LOST whose loop did not pull
-(section 5.7). A failed verify may leave I walked by a wrong lock, while I
-in such a LOST still holds the copy from TRACK and the clock error, so the
-search that follows starts with it. A LOST that pulled ran its loop on
-the returning signal, so its I may have walked, and the search starts
-from zero as after a failed verify. An entry to SEARCH on
+except one caused by the timeout of a LOST of a settled lock (section
+5.7). A failed verify may leave I walked by a wrong lock. The I of a
+settled LOST that timed out is still its restore, the oldest history
+entry, which holds the clock error, so the search that follows starts with
+it. A young lock restores a mean that can still carry several hundred ppm
+of acquisition error, and its loop may have run in LOST, so the search
+after its timeout starts from zero as after a failed verify, within the
+±100 ppm over which the cold starts are run. An entry to SEARCH on
 ``reg_acq_restart`` or ``reg_commit_acq`` clears the loop whatever the
-state, also in the clock of a LOST timeout. A clear discards every value
-presented in its clock or before,
-resets the detector flags and sets the resolver flag to 1. For a clear in
-clock k, ``sync_carrier_lock``, ``sync_timing_lock`` and
-``sync_trellis_lock`` all read 0 in clock k + 1. Reset leaves the controller
-in IDLE without a strobe.
+state, also in the clock of a LOST timeout. A commit that changes the CIC
+factor, the half-band mode, the Farrow step or the index pair raises
+``reg_commit_acq`` (register chapter, section 3), so an I kept in step
+LSBs of an earlier input ratio never reaches a search. A clear discards
+every value presented in its clock or before, resets the detector flags
+and sets the resolver flag to 1. For a clear in clock n,
+``sync_carrier_lock``, ``sync_timing_lock`` and ``sync_trellis_lock`` all
+read 0 in clock n + 1. Reset leaves the controller in IDLE without a
+strobe.
 
 5.4 Coarse search
 -----------------
@@ -2921,28 +2926,32 @@ tick 1 of the new window, whose tail restarts on its own tick N − 64.
 The frequency check measures how far the averaged frequency A of section
 5.7 moved during the window. Every clock in which a verify window starts
 (the entry to VERIFY, a restart, or the start of a LOST verify window)
-copies ⌊A/2^6⌋ into a mark M. In each clock the controller registers D =
-⌊A/2^6⌋ − M as a 33-bit signed value, and in the next clock it registers
-whether −2^19 ≤ D ≤ 2^19, so a decision in clock d sees A and M of clock
-d − 2. The limit 2^19 is 0.049% of Rs at 4 samples per symbol. A VERIFY
-window whose sums and flags pass while the check fails starts again in the
-same way as after a switch, except that the verify grid is not restarted
-and ``sync_hyp_sel`` keeps its value. The PLL thereby gets one more window
-to settle before TRACK, and A has followed it over that window. The LOST verify windows do not use the check.
+copies ⌊A/2^6⌋ into a mark A_m. In each clock the controller registers
+the move ΔA = ⌊A/2^6⌋ − A_m as a 33-bit signed value, and in the next
+clock it registers whether −2^19 ≤ ΔA ≤ 2^19 and whether −2^21 ≤ ΔA ≤
+2^21, so a decision in clock d sees A and A_m of clock d − 2. The limit
+2^19 is 0.049% of Rs at 4 samples per symbol. A VERIFY window whose sums
+and flags pass while the check fails starts again in the same way as
+after a switch, except that the verify grid is not restarted and
+``sync_hyp_sel`` keeps its value. The PLL thereby gets one more window to
+settle before TRACK, and A has followed it over that window.
 
-The timing check measures how far the sampling instant moved over the
-last 64 ticks of the window, the span of the tail sum. On the decision on
-tick N − 64 of a window of N > 64 ticks, or at the start of a shorter
-window, the controller copies the mean that the loop history reads
-(section 4.8) into a reference R_t and clears a 48-bit move S_t. On the
-decision on every later tick it adds the correction ``sync_timing_corr``
-less R_t, both of the clock before, so S_t is the move of the instant
-against the rate held at the start of the span, in correction LSBs, and
-64·D of it is one sample, D being the step of section 5.8
-(``reg_farrow_step_hi``). The check passes while −24·D ≤ S_t ≤ 24·D, 3/8
-of a sample, and a decision in clock d sees S_t of clock d − 1, which
-holds ticks N − 63 to N − 1. A VERIFY window whose sums and flags pass
-while either check fails starts again as above.
+The timing check measures how far the sampling instant moved over the 63
+ticks N − 63 to N − 1 of a window of N ticks, inside the span of the tail
+sum. On the decision on tick N − 64 of a window of N > 64 ticks, or at
+the start of a shorter window, the controller copies the mean that the
+loop history reads (section 4.8) into a reference R_t and clears a 48-bit
+move S_t. On the decision on every later tick it adds the correction
+``sync_timing_corr`` less R_t, both of the clock before, so S_t is the
+move of the instant against the rate held at the start of the span, in
+correction LSBs. One sample is 64·D of it, D being the step of section
+5.8 (``reg_farrow_step_hi``). The check passes while −24·D ≤ S_t ≤ 24·D,
+3/8 of a sample, and a decision in clock d sees S_t of clock d − 1. A
+VERIFY window whose sums and flags pass while either check fails starts
+again as above.
+
+The LOST verify windows use neither check and never restart. Their pass
+depends on the sums, the tail and the flags alone.
 
 The span and the limit were set on threshold cold starts and on the
 early dropouts of section 5.7, without the check (``+TRACE_ACQ`` prints S_t
@@ -2952,24 +2961,32 @@ ended without a restart before them held S_t between −10.1·D and 21.4·D.
 The two locks of the early set that entered TRACK on a slipping instant
 with their restart unused (seed 27 of pair {4/16,5/16} and seed 16 of
 pair {5/16,6/16}) ended their windows at −30.2·D and −33.2·D, after the
-instant had slipped about 0.15 symbol in the last 70 ticks. With the
-check the threshold set of ``make acq-trials`` frames 40 of 40 trials on
-each pair, with the frame lock median at 2,175 symbols and the worst at
-4,220, 4,729 and 3,193 symbols, as without it, and seed 33 of pair
-{4/16,5/16}, which missed without the check, frames at symbol 3,710 after
-its first round ends in SEARCH. The cold starts at 30 dB frame 40 of 40 on
-each pair. The margin between 21.4·D
-and the limit is small, so a good lock can take the second window now and
-then, at a cost of one window of time.
+instant had slipped about 0.15 symbol in the last 70 ticks. The margin
+between 21.4·D and the limit is small, so a good lock can take the second
+window now and then, at a cost of one window (``reg_verify_win``, 256
+ticks at reset). The rate of such restarts was not counted.
 
-Only one restart, for a switch or for either check, is allowed in a
-round. A strong report seen in VERIFY after a restart fails the round to
-SEARCH at once, and a window that passes after a restart goes to TRACK
-whatever the check, so VERIFY never lasts more than two windows. The checks
-therefore never reject a lock. They only delay the entry to TRACK by one
-window, because in the threshold cold starts a rule that failed the round
-instead lost good locks of pair {5/16,6/16} whose frequency moved in both
-windows.
+Only one restart, for a switch or for either check, is allowed in a round,
+so VERIFY never lasts more than two windows. A strong report seen in
+VERIFY after a restart fails the round to SEARCH at once. A window that
+passes its sums and flags after a restart goes to TRACK when −2^21 ≤ ΔA ≤
+2^21 and to SEARCH otherwise, whatever the timing check. The wider bound,
+four times the limit of the frequency check, catches a PLL that is still
+running away after its extra window. In seed 4 of the early set of pair
+{5/16,6/16} (section 5.7) the instant slipped about half a symbol and ΔA
+reached 8.2 times the limit of the frequency check in a window that
+followed a resolver switch, and TRACK, entered 0.07 symbol early, was lost
+before the dropout. A round that only fails the narrow limits in both
+windows still goes to TRACK, because in the threshold cold starts a rule
+that failed every such round lost good locks of pair {5/16,6/16} whose
+frequency moved in both windows. The checks can thus fail a round whose
+last window passed its sums and flags, as in seed 4, and such a round
+costs a new acquisition round.
+
+With both checks the threshold set of ``make acq-trials`` frames 40 of 40
+trials on each pair, with the frame lock median at 2,175 symbols and the
+worst at 4,220, 4,729 and 3,193 symbols. The cold starts at 30 dB
+(``--sets cold30``) frame 40 of 40 on each pair.
 
 5.7 Track and lost
 ------------------
@@ -3037,72 +3054,124 @@ of LOST before the return, beyond the pull-in of the right point. With
 the current mean it relocks 1,383 symbols after the return. The current
 mean holds up to 256 symbols of noise when the loss is flagged
 late, and on a young lock that walk is smaller than the error left by the
-acquisition. From k = 10 on the history holds copies of M and the oldest
-entry is used as before. A loss soon after a relock by LOST is that of a
+acquisition. From k = 10 on the history takes copies of M and the oldest
+entry is restored, although for 256 to 320 ticks after k reaches 10 that
+entry is still a copy of H. A loss soon after a relock by LOST is that of a
 young lock too, since k starts again at 6. The frequency is restored from the oldest entry
 in both cases, because the average A that fills the history has followed
 the acquisition PLL for 64 symbols or more at the entry.
 
 A LOST pulls when the lock is young in the clock of the decision to leave
-TRACK (the shift k that selects the restore is below 10) and, in the
-clock before that decision, the mean that a copy would take lies 2^16 or
-more step LSBs from the oldest entry of the history. A LOST that pulls
-runs the timing loop at its tracking shifts in every clock after one in
-which ``sync_carrier_lock`` is high, once the carrier lock has been low in
-an earlier clock of the same LOST, and stops it in the others (section
-3.3). Every other LOST keeps the loop stopped throughout. The frequency
-stays held. ``sync_gear`` is low, so a
-strobe with the gate closed keeps B equal to I, and M copies I. The loop
-runs because the restored I is only as good as the lock it was copied
-from. In traced dropouts of the kind below (``+TRACE_ACQ``) the
-acquisition loop left I 400,000 to 500,000 step LSBs off its settled value, and the tracking loop took about
-1,000 symbols to remove that error, so the history of a lock lost in its
-first 450 symbols still carried most of it. With the loop stopped through
-LOST, the sampling instant then drifted by 0.09 to 0.17 symbol every 500
-symbols, and after the signal's return no verify window passed before the
-timeout. A loss flagged by the loss statistic leaves TRACK with the
-carrier lock still high on noise, which is why the loop waits for the
-lock to fall first. A carrier lock that stays high through the whole
-dropout keeps the loop stopped, as before. After the return the carrier
-lock rises first, the loop pulls the sampling instant in and moves I towards
-its right value, and H follows I, so a relock fills the history on entry
-to TRACK with the corrected mean. Within 320 ticks of the entry the oldest
-entry is the fill, so the gap between the mean and the oldest entry is the
-part of the acquisition error that the tracking loop has removed so far.
-Later in a young lock it is the move of the mean over the last 256 to 320
-ticks. A gap of 2^16 or more shows that I is still moving towards a value
-that the restore does not hold. In the early set below (``+TRACE_ACQ``
-prints the restore and the oldest entry on entry to LOST) 73 of the 144
-losses of the three pairs had a gap of 2^16 or more, up to 546,395, while
-116 of the 120 losses of the 30 dB set had a gap below 2^16 and the
-largest of the others was 527,667. With a bound of 2^17 seed 48 of pair
-{4/16,5/16} (gap 68,113, TRACK entered on an instant 0.08 symbol early)
-kept its loop stopped and drifted 0.2 symbol through LOST, and with 2^16
-every trial of both sets with a gap between 60,000 and 131,072 relocks.
+TRACK (the shift k that selects the restore is below 10) and, in the clock
+before that decision, the mean that a copy would take lies 2^16 or more
+step LSBs from the oldest entry of the history. Pulling is a class fixed
+at that decision, and the loop of a LOST that pulls need not run at all.
+Such a LOST runs the timing loop at its tracking shifts in every clock
+after one in which ``sync_carrier_lock`` is high, once the carrier lock
+has been low in an earlier clock of the same LOST, and stops it in the
+others (section 3.3). Every other LOST keeps the loop stopped throughout.
+The frequency stays held. ``sync_gear`` is low, so a strobe with the gate
+closed keeps B equal to I, and M copies I. The loop runs because the
+restored I is only as good as the lock it was copied from. In traced
+dropouts of the kind below (``+TRACE_ACQ``) the acquisition loop left I
+400,000 to 500,000 step LSBs off its settled value, and the tracking loop
+took about 1,000 symbols to remove that error, so the history of a lock
+lost in its first 450 symbols still carried most of it. With the loop
+stopped through LOST, the sampling instant then drifted by 0.09 to 0.17
+symbol every 500 symbols, and after the signal's return no verify window
+passed before the timeout. A loss flagged by the loss statistic leaves
+TRACK with the carrier lock still high on noise, which is why the loop
+waits for the lock to fall first. A carrier lock that stays high through
+the whole dropout keeps the loop of a LOST that pulls stopped throughout.
+After the return the carrier lock rises first, the loop pulls the sampling
+instant in and moves I towards its right value, and H follows I, so a
+relock fills the history on entry to TRACK with the corrected mean. Within
+320 ticks of the entry the oldest entry is the fill, so the gap between
+the mean and the oldest entry is the part of the acquisition error that
+the tracking loop has removed so far. Later in a young lock it is the move
+of the mean over the last 256 to 320 ticks. A gap of 2^16 or more shows
+that I is still moving towards a value that the restore does not hold. In
+the early set below (``+TRACE_ACQ`` prints the restore and the oldest
+entry on entry to LOST) 73 of the 144 losses of the three pairs had a gap
+of 2^16 or more, up to 546,395, while 116 of the 120 losses of the 30 dB
+set had a gap below 2^16 and the largest of the others was 527,667. With a
+bound of 2^17 seed 48 of pair {4/16,5/16} (gap 68,113, TRACK entered on an
+instant 0.08 symbol early) kept its loop stopped and drifted 0.2 symbol
+through LOST, and with 2^16 every trial of both sets with a gap between
+60,000 and 131,072 relocks. The bound is a fixed number of step LSBs, 48.8
+ppm of clock error at the 5 input samples per symbol of the sets and 61
+ppm at 4.
+
+The gap shows only the part of the acquisition error that the tracking
+loop has already removed. A lock lost within about its first 150 ticks
+has removed little of it, so its gap stays below 2^16 whatever the error,
+its loop stays stopped and the restore carries that error. The dropouts
+of ``python3 scripts/acq_trials.py --sets relock_very_early`` start 0 to
+185 symbols after TRACK is first read (48 per pair at the threshold,
+offset and clock error drawn as in the early set below). The set relocks
+46 of 48 trials of pair {4/16,5/16}, 48 of 48 of pair {5/16,6/16} and 47
+of 48 of pair {9/16,10/16}, every loss flagged within 183, 201 and 205
+symbols and the worst relock of the others 2,864, 2,807 and 2,344
+symbols after the return. The three misses are known issues
+(``acq:relock_very_early:pair0`` and ``pair2``). In seed 42 of pair
+{4/16,5/16} TRACK was entered with I about 1.5 million step LSBs off,
+more than the loop of LOST pulls in. In seed 46 the loop stayed stopped,
+the instant drifted 0.09 symbol and no LOST window passed. In seed 44 of
+pair {9/16,10/16} the carrier lock stayed high through the dropout, so
+the loop never ran. Both of these timed out, and the round after the
+timeout starts from I = 0 (section 5.3) but does not frame within the
+bound. Running the loop in every LOST that leaves TRACK within 320 ticks,
+while the oldest entry is the fill, was tried on the set at the threshold
+on the design before the frequency bound of section 5.6. It relocked 45,
+47 and 47 of 48, as without it, gaining seed 46 and losing seed 28 of
+pair {4/16,5/16}, whose restore held the rate and whose loop swung at the
+return, so it was not taken. At 30 dB (``--sets relock30_very_early``)
+the set relocks 48 of 48 trials on each pair, every loss flagged within
+140, 187 and 184 symbols and the worst relock 2,248, 2,292 and 2,186
+symbols after the return.
 
 A LOST that does not pull restores a value that already holds the rate,
 so the loop has nothing to correct there. It is kept stopped because the
-AGC raises its gain through a dropout at a high Eb/N0, by about six times
-at 30 dB (``+TRACE_ACQ``), and the signal then returns at several times
-its level for a few hundred symbols. The loop scale of section 4.9 is
-never below one, so the timing loop then runs at many times its gain. In
-row ``top_relock_30db_pair2`` of ``make test``, a settled lock with the
-loop running in LOST as before this rule, I went from its restored
-−97,615 to +1,307,079 step LSBs within 130 symbols of the return, the
-sampling instant drifted off its lock point and no LOST verify window
-passed before the timeout. With the loop stopped that row relocks 1,219
-symbols after the return. A young lock at 30 dB has a small acquisition
-error, so its mean lies close to the fill and its loop stays stopped in
-the same way.
+AGC raises its gain through a dropout at a high Eb/N0, and the signal
+then returns at several times its level for a few hundred symbols. The
+loop scale of section 4.9 is never below one, so the timing loop then
+runs at many times its gain. Row ``top_relock_30db_pair2`` of ``make
+test`` is a settled lock at 30 dB whose loop, when it ran in LOST, moved
+I by more than a million step LSBs within 130 symbols of the return, so
+that no LOST verify window passed before the timeout. With the loop
+stopped the row relocks 1,219 symbols after the return. A young lock at
+30 dB has a small acquisition error, so its mean lies close to the fill
+and its loop stays stopped in the same way.
+
+The size of that rise depends on the input ratio, and the trial sets of
+this section run at 5 input samples per symbol (25 clocks per symbol)
+unless stated. The AGC moves once per input sample (input chapter, section
+1), and at 30 dB and 5 samples per symbol its gain rose 5.8 times over a
+500-symbol dropout and was still rising at the return (seed 1 of pair
+{9/16,10/16} of the 30 dB early set, ``+TRACE_ACQ``). At 9.13 dB it rose
+2.1 times (seed 46 of pair {4/16,5/16} of the set of dropouts in the first
+185 symbols). The rise through a dropout is thus set by the rate of the
+AGC at low input ratios, which is lower at 4 samples per symbol, and by
+its settled level at high ones, which falls towards 2.8 times at 288
+samples per symbol by the model of the design review, section 1.43.
+Between the two, at about 8 to 57 samples per symbol, the rise can exceed
+the 5.8 times of the trials. At 4 input samples per symbol (``--extra
++SPS=4``, 20 clocks per symbol) the first 24 trials per pair of the 30 dB
+early set and of the 30 dB set of dropouts in the first 185 symbols above
+relock 72 of 72 each. At 12 samples per symbol (``--extra +SPS=12``, 60
+clocks per symbol) the gain of the same seed rose 9.3 times over the
+dropout, and the first 8 trials per pair of the 30 dB early set relock 24
+of 24. Neither 20 dB nor 288 samples per symbol was run.
 
 The early dropouts at 30 dB (``python3 scripts/acq_trials.py --sets
 relock30_early``: 185 to 1,100 symbols after TRACK is first read, 40 per
 pair, offset and clock error drawn as in the set below) relock 40 of 40
 trials on each pair, every loss flagged within 158, 153 and 163 symbols
 and the worst relock 2,161, 2,207 and 1,635 symbols after the return.
-With 12-bit samples (``--extra +define+SAMPLE_W=12``) the set also
-relocks 120 of 120, the worst relock 2,222, 2,207 and 2,162 symbols after
-the return. The design before this rule, which ran the loop in every LOST, missed 4
+With 12-bit samples (``--extra +define+SAMPLE_W=12``) the set relocked
+120 of 120, the worst relock 2,222, 2,207 and 2,162 symbols after the
+return, on the design before the timeout clear of every young LOST and
+the frequency bound after a restart, and was not run again. The design before this rule, which ran the loop in every LOST, missed 4
 of the 120, each with the loop moving I by about a million step LSBs
 within 70 symbols of the carrier lock's rise. A wait for the timing lock instead of the gap was
 tried and missed five of the 120, because the lock can fall in the middle
@@ -3179,34 +3248,31 @@ that the history was kept to avoid on long locks, so neither was taken.
      - 2,376
 
 Both tables were run before the timing check of section 5.6 and the gap
-rule above were added.
-With the design, the check included, the set relocks 48 of 48 trials of
-pair {4/16,5/16}, 46 of 48 of pair {5/16,6/16} and 48 of 48 of pair
-{9/16,10/16}, every loss flagged within 173, 199 and 207 symbols and the
-worst relock of the others 2,387, 2,333 and 2,168 symbols after the return
-(``python3 scripts/acq_trials.py --sets relock_early``). The relock set of
-``make acq-trials`` relocks all 120 trials of the three pairs, every loss
-flagged within 183, 190 and 202 symbols and the worst relock 2,180, 2,145
-and 2,137 symbols after the return. Seed 27 of pair
-{4/16,5/16} and seed 16 of pair {5/16,6/16} had entered TRACK with the
-sampling instant 0.14 and 0.13 symbol early and drifting, because the
-acquisition timing slipped in the last window of VERIFY, and left TRACK on
-the lock flags before the dropout with the instant beyond the pull-in.
-The timing check now gives them a second window, and they relock 1,006
-and 763 symbols after the return.
+rule above were added. With the design, both checks included, the set
+relocks 48 of 48 trials of pair {4/16,5/16}, 47 of 48 of pair {5/16,6/16}
+and 48 of 48 of pair {9/16,10/16}, every loss flagged within 173, 199 and
+207 symbols and the worst relock of the others 2,387, 2,859 and 2,168
+symbols after the return (``python3 scripts/acq_trials.py --sets
+relock_early``). The relock set of ``make acq-trials`` relocks all 120
+trials of the three pairs, every loss flagged within 183, 190 and 202
+symbols and the worst relock 2,180, 2,145 and 2,137 symbols after the
+return. Seed 27 of pair {4/16,5/16} and seed 16 of pair {5/16,6/16} had
+entered TRACK with the sampling instant 0.14 and 0.13 symbol early and
+drifting, because the acquisition timing slipped in the last window of
+VERIFY, and left TRACK on the lock flags before the dropout with the
+instant beyond the pull-in. The timing check gives them a second
+window, and they relock 1,006 and 763 symbols after the return.
 
-The two misses are a known issue (``acq:relock_early:pair1``). In seed 4
-the instant slipped by about half a symbol and the frequency average by
-4·10^−3 of Rs over a window that had restarted on a resolver switch, so
-neither check applied, and TRACK, entered 0.07 symbol early, is left on
-the lock flags before the dropout. In seed 15 the loops relock 76 symbols
-after the return, and frame search does not lock in time.
+Seed 4 of pair {5/16,6/16} fails its first round on the frequency move
+after a restart (section 5.6) and relocks 2,859 symbols after the return.
+The miss of seed 15 is a known issue (``acq:relock_early:pair1``). Its
+loops relock 76 symbols after the return, and frame search does not lock
+in time.
 
 The LOST timeout counts ticks from entry and goes to SEARCH on tick
 max(``reg_lost_timeout``, 1) unless a pass falls on the same tick. The
-search keeps I after a LOST that did not pull, whose I is still the
-restored value, and clears it after one that pulled (section 5.3), so an
-I that the loop moved in LOST never reaches the next acquisition round.
+search keeps I after the timeout of a settled LOST, whose I is still the
+oldest entry, and clears it after that of a young one (section 5.3).
 ``sync_ev_lock`` and ``sync_ev_lost`` pulse in the first clock of each
 entry to TRACK and to LOST.
 
@@ -3493,8 +3559,9 @@ of section 4.5. The cases are listed below.
    * - ``verify_drift``
      - With the testbench verify window of 64 ticks, an NCO frequency
        moving by 20,000 LSB per tick restarts the window once and enters
-       TRACK after exactly two windows. At 4,000 LSB per tick the first
-       window passes to TRACK
+       TRACK after exactly two windows. At 48,000 LSB per tick the window
+       restarts and then fails the round to SEARCH after exactly two
+       windows. At 4,000 LSB per tick the first window passes to TRACK
    * - ``verify_tail_switch``
      - In a 192-tick window on the wrong hypothesis, whose increments lie
        well below the level, the switch comes after tick 128. The
@@ -3503,8 +3570,9 @@ of section 4.5. The cases are listed below.
    * - ``track_lost_track``, ``lost_timeout_search``,
        ``verify_timeout_search``
      - Entry to LOST loads I and the NCO frequency from the copy of 256 to
-       320 ticks before, entry to TRACK loads the averaged frequency, a
-       LOST timeout keeps I and a failed verify clears it. The timing model
+       320 ticks before, entry to TRACK loads the averaged frequency, and
+       the LOST timeout of these young locks and a failed verify clear I.
+       The timing model
        checks I and the correction on every symbol of every case
    * - ``track_lost_track``
      - Signal loss, LOST controls, one frequency load on entry to LOST,
