@@ -3438,6 +3438,153 @@ text, and the others are listed. The test column names the runs made.
        and +1,307,079 of one run of ``top_relock_30db_pair2``.
      - ``top_relock_30db_pair2``
 
+1.43 Second review of the loop in LOST
+--------------------------------------
+
+Sections 3.3, 5.1, 5.3, 5.6 and 5.7 of the loops chapter were reviewed
+again after the changes of section 1.40, against the first-round findings
+and the requirements, with a model of the pull-out of the acquisition
+error, of the AGC rise through a dropout and of the spread of S_t. The
+table below gives one row for each new finding and for each first-round
+finding whose status changed. The test column names the runs made on the
+design after the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LU-1
+     - A dropout in the first 130 to 165 ticks of TRACK gives a gap below
+       2^16, so the loop stays stopped, the restore keeps the acquisition
+       error and the timeout kept it into SEARCH.
+     - blocker
+     - Partly fixed. The timeout of every young LOST now clears the
+       timing loop, so the next search starts within the ±100 ppm of the
+       cold starts. Arming the loop in every LOST that leaves TRACK
+       within 320 ticks was tried and relocked the same count on the new
+       set, so it was not taken. The misses are listed
+       (``acq:relock_very_early:pair0`` to ``pair2`` and their rows).
+     - ``relock_very_early`` 46, 48 and 47 of 48,
+       ``relock30_very_early`` 48 of 48 each, ``top_relock_very_early_*``
+       (s42, s46 and p2_s44 fail, listed)
+   * - LU-2
+     - At 30 dB and low input ratios the AGC rise was modelled at 22
+       times, and the loop of a LOST that pulls would run at many times
+       its gain.
+     - major
+     - Not fixed in the design. Section 5.7 gives the input ratio of the
+       sets (5 samples per symbol) and the measured rise (5.8 times at
+       30 dB over 500 symbols, still rising at the return). The AGC moves
+       once per sample, so the rise is smaller at 4 samples per symbol
+       and larger at middle ratios (9.3 times at 12). 20 dB and 288
+       samples per symbol were not run. Listed
+       (``sync:lost_pull_high_snr``).
+     - ``relock30_early`` and ``relock30_very_early`` at ``+SPS=4``, 24
+       per pair: 72 of 72 each. ``relock30_early`` at ``+SPS=12``, 8
+       per pair: 24 of 24, with an AGC rise of 9.3 times
+   * - LU-3
+     - After a restart neither check applied, and seed 4 of pair
+       {5/16,6/16} entered TRACK on a slipping instant.
+     - major
+     - Fixed for the frequency move. A window after a restart fails the
+       round to SEARCH when ΔA lies outside ±2^21, four times the limit.
+       Seed 4 (8.2 times) now fails its first round and relocks 2,859
+       symbols after the return. No timing bound was added after a
+       restart, because the last 64 ticks of seed 4 moved only 20.5·D.
+     - ``top_relock_early_p1_s4``, ``unit_sync`` (``verify_drift``),
+       ``threshold``, ``relock_early``
+   * - LU-4
+     - The timing limit of 24·D passes a slip of 0.07 symbol and lies
+       close to the 21.4·D of good locks.
+     - major
+     - Not fixed. A direct measure of the instant offset was not built.
+       Listed (``sync:verify_timing_margin``).
+     - none
+   * - LU-5
+     - False restarts were not bounded, and "the checks never reject a
+       lock" was false.
+     - minor
+     - Text fixed in section 5.6, which now says that the checks can
+       fail a round and gives the default window of 256 ticks. The rate
+       of false restarts was not counted. Listed
+       (``sync:verify_timing_margin``).
+     - ``threshold`` 40, 40 and 40 of 40
+   * - LU-6
+     - "A LOST that pulled" named both the class and a LOST whose loop
+       ran, and the timeout clear differed between the two.
+     - minor
+     - Fixed. The timeout clear follows the class of the lock (young or
+       settled), stated once in section 5.3, and section 5.7 says that
+       pulling is a class fixed at the decision.
+     - ``unit_sync``, bound checker ``a_lost_timeout_clear``
+   * - LU-7
+     - The gap bound is a fixed 2^16 step LSBs, while D follows the input
+       ratio.
+     - minor
+     - Not fixed. The bound is 48.8 ppm of clock error at 5 samples per
+       symbol and 61 ppm at 4. Listed (``sync:lost_gap_scale``).
+     - none
+   * - LU-8
+     - Section 5.6 did not say whether the LOST windows use the checks,
+       and gave the span as 64 and as 63 ticks.
+     - minor
+     - Fixed in the text. The LOST windows use neither check and never
+       restart, and the span is ticks N − 63 to N − 1.
+     - none (text)
+   * - LT-1
+     - The early set of pair {5/16,6/16} missed seeds 4 and 15.
+     - blocker
+     - Partly fixed. Seed 4 relocks with the fix of LU-3. Seed 15 still
+       misses on frame search (``acq:relock_early:pair1``).
+     - ``relock_early`` 48, 47 and 48 of 48, ``top_relock_early_p1_s4``
+   * - LT-2
+     - A young LOST that did not pull kept its restore into SEARCH.
+     - major
+     - Fixed with LU-1.
+     - ``unit_sync``, ``xcheck_sync``
+   * - LT-5
+     - A loss with the carrier lock high never arms the loop.
+     - major
+     - Not fixed. Seed 4 no longer depends on it, and seed 44 of pair
+       {9/16,10/16} of the new set is such a loss. Listed
+       (``sync:lost_armed_flag``).
+     - ``top_relock_very_early_p2_s44`` (fails, listed)
+   * - LT-7
+     - The oldest entry stays an H copy for 256 to 320 ticks after k
+       reaches 10.
+     - minor
+     - Fixed in the text of section 5.7. The rule is unchanged
+       (``sync:lost_young_rule``).
+     - none (text)
+   * - LT-10
+     - D and M named the frequency move and mark of section 5.6 next to
+       the step D and the coasting mean M, and section 5.3 used k for a
+       clock.
+     - minor
+     - Fixed in section 5.6 (A_m and ΔA) and 5.3 (clock n). H and the
+       detector D keep two meanings (``sync:chapter_symbols``).
+     - none (text)
+   * - LT-11
+     - A commit of the input ratio might reach SEARCH with I kept in step
+       LSBs of the old D.
+     - minor
+     - Fixed in the text of section 5.3. A change of the CIC factor, the
+       half-band mode, the Farrow step or the index pair raises
+       ``reg_commit_acq``, which clears the loop.
+     - none (text)
+   * - LT-12
+     - The walk quoted for ``top_relock_30db_pair2`` differed from the
+       case of the change.
+     - minor
+     - Fixed in the text. Section 5.7 no longer quotes the walk and gives
+       the relock of the row on the design.
+     - ``top_relock_30db_pair2``
+
 2. Status
 =========
 

@@ -354,6 +354,12 @@ chain to acquire and hold lock.
    * - ``top_relock_early_p1_s4``, ``top_relock_early_p1_s16``
      - the same for pair {5/16,6/16} at 8.00 dB, two draws whose TRACK is
        entered on a slipping sampling instant
+   * - ``top_relock_very_early_s28``, ``top_relock_very_early_s37``,
+       ``top_relock_very_early_s42``, ``top_relock_very_early_s46``,
+       ``top_relock_very_early_p1_s41``, ``top_relock_very_early_p2_s44``
+     - draws of the ``relock_very_early`` set, a 500-symbol dropout 0 to
+       185 symbols after TRACK is first read, each pair at its float 1e-3
+       point
    * - ``top_relock_30db_pair2``, ``top_relock_30db_pair2_w12``
      - a 500-symbol dropout at 30 dB 1,139 symbols after TRACK is first
        read, pair {9/16,10/16} at −1.62% of Rs and +73 ppm, at 16 and 12
@@ -1134,6 +1140,12 @@ when it matches a transmitted frame with a payload bit error rate under
      - as ``relock_early`` at 30 dB with the dropout 185 to 1,100 symbols
        after TRACK is first read, run by ``scripts/acq_trials.py --sets
        relock30_early`` and not by ``make test``
+   * - ``relock_very_early``, ``relock30_very_early``
+     - 48
+     - as ``relock_early`` with the dropout 0 to 185 symbols after TRACK is
+       first read, at each pair's float 1e-3 point and at 30 dB, run by
+       ``scripts/acq_trials.py --sets relock_very_early
+       relock30_very_early`` and not by ``make test``
    * - ``threshold_fll_on``, ``relock_fll_on``
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run

@@ -185,7 +185,8 @@ another run or an earlier design say so.
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
-| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 46 and 48 of 48 (seeds 4 and 15 of pair {5/16,6/16} miss, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,333 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 47 and 48 of 48 (seed 15 of pair {5/16,6/16} misses, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,859 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 0 to 185 symbols after the entry into TRACK, 48 per pair | 46, 48 and 47 of 48 (seeds 42 and 46 of pair {4/16,5/16} and 44 of pair {9/16,10/16} miss, known issues), every loss flagged within 205 symbols, frame-synced data at worst 2,864, 2,807 and 2,344 symbols after the return; 48 of 48 on each pair at 30 dB | `scripts/acq_trials.py --sets relock_very_early relock30_very_early` | `scripts/acq_trials.py --sets relock_very_early` |
 | The same at 30 dB with the dropout 185 to 1,100 symbols after the entry into TRACK, 40 per pair | 40, 40 and 40 of 40, every loss flagged within 163 symbols, frame-synced data at worst 2,161, 2,207 and 1,635 symbols after the return; the same with 12-bit samples | `scripts/acq_trials.py --sets relock30_early`, with `--extra +define+SAMPLE_W=12` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
@@ -282,11 +283,14 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
-- A dropout early in TRACK can still miss the 3,000-symbol relock: 46 of
-  48 early dropouts of pair {5/16,6/16} relock in time (the `relock_early`
-  set of the acquisition trials, run by name). One miss enters TRACK on a
-  slipping sampling instant after its one verify restart was used, and in
-  the other frame search locks late.
+- A dropout early in TRACK can still miss the 3,000-symbol relock.
+  Of the dropouts in the first 185 symbols of TRACK at the threshold, 46,
+  48 and 47 of 48 relock in time (the `relock_very_early` set, run by
+  name): a lock whose acquisition left the timing integrator far off, or
+  whose carrier lock stays high on noise, can time out of LOST. Of the dropouts 185 to 426 symbols after the entry, 47 of 48 of
+  pair {5/16,6/16} relock in time (the `relock_early` set of the
+  acquisition trials, run by name), and in the miss frame search locks
+  late.
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
