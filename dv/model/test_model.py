@@ -2307,15 +2307,26 @@ def sync_one_restart_per_round():
             return firm_report(model, good)
         return report
 
-    def steady(symbol, state, loaded):
-        return loaded + 60000 * symbol if state == sync.VERIFY else loaded
+    def drifting(rate):
+        def level(symbol, state, loaded):
+            return loaded + rate * symbol if state == sync.VERIFY else loaded
+        return level
 
-    # switch, then a window that passes with a drifting frequency: TRACK, the check is not applied again
+    # about twice the limit over a window, and about six times
+    steady = drifting(16000)
+    gross = drifting(60000)
+
+    # switch, then a window that passes with a drifting frequency: TRACK, the narrow check is not applied
+    # again, while a move beyond 2^21 fails the round
     window_end = 20 * (first_report + 64) + 7
     trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), right_hyp=0)
     check(entries(trace, sync.TRACK) == [window_end], "switch, then TRACK without drift")
     trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), level=steady, right_hyp=0)
     check(entries(trace, sync.TRACK) == [window_end], "switch then drift: TRACK at the end of the second window")
+    trace = acq_walk(verify // 20 + 300, regs, report=strong_at({first_report}), level=gross, right_hyp=0)
+    search = [c for c in entries(trace, sync.SEARCH) if c > verify]
+    check(not entries(trace, sync.TRACK) and search and search[0] == window_end,
+          f"switch then gross drift: SEARCH at the end of the second window {search[:1]}")
 
     # frequency restart, then a strong report in the second window: SEARCH at once
     second = verify + 20 * 64

@@ -871,7 +871,7 @@ class Sync:
                 if self.ticks >= max(regs.verify_win, 1):
                     if passing and ((self.freq_ok and self.move_ok) or (self.restarted and self.freq_near)):
                         self.enter_track()
-                    elif passing:
+                    elif passing and not self.restarted:
                         # A drifting frequency or a slipping instant gets one more window
                         # on the same grid and hypothesis. After a restart only a gross
                         # frequency move fails the round.
