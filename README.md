@@ -283,14 +283,14 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
-- A dropout early in TRACK can still miss the 3,000-symbol relock.
-  Of the dropouts in the first 185 symbols of TRACK at the threshold, 46,
-  48 and 47 of 48 relock in time (the `relock_very_early` set, run by
-  name): a lock whose acquisition left the timing integrator far off, or
-  whose carrier lock stays high on noise, can time out of LOST. Of the dropouts 185 to 426 symbols after the entry, 47 of 48 of
-  pair {5/16,6/16} relock in time (the `relock_early` set of the
-  acquisition trials, run by name), and in the miss frame search locks
-  late.
+- A dropout early in TRACK can still miss the 3,000-symbol relock. Of
+  the dropouts in the first 185 symbols of TRACK at the threshold, 46, 48
+  and 47 of 48 relock in time (the `relock_very_early` set of the
+  acquisition trials, run by name). A lock whose acquisition left the
+  timing integrator far off, or whose carrier lock stays high on noise,
+  can time out of LOST. Of the dropouts 185 to 426 symbols after the
+  entry, 47 of 48 of pair {5/16,6/16} relock in time (the `relock_early`
+  set), and in the miss frame search locks late.
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
