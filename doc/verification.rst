@@ -370,6 +370,12 @@ chain to acquire and hold lock.
        and 2,833 symbols after it on seed 1, judged as the ``relock`` set
    * - ``top_relock_30db_pair2_w12``
      - ``top_relock30_idx2_report_s4`` on 12-bit samples
+   * - ``top_relock_very_early_s28``, ``top_relock_very_early_s37``,
+       ``top_relock_very_early_s42``, ``top_relock_very_early_s46``,
+       ``top_relock_very_early_p1_s41``, ``top_relock_very_early_p2_s44``
+     - draws of the ``relock_very_early`` set, a 500-symbol dropout 0 to
+       185 symbols after TRACK is first read, each pair at its float 1e-3
+       point
    * - ``top_relock_30db_young_pair0``, ``top_relock_30db_young_pair2``
      - the same at 30 dB for young locks, dropouts 655 and 853 symbols
        after TRACK is first read
@@ -1189,6 +1195,12 @@ when it matches a transmitted frame with a payload bit error rate under
      - as ``relock_early`` at 30 dB with the dropout 185 to 1,100 symbols
        after TRACK is first read, run by ``scripts/acq_trials.py --sets
        relock30_early`` and not by ``make test``
+   * - ``relock_very_early``, ``relock30_very_early``
+     - 48
+     - as ``relock_early`` with the dropout 0 to 185 symbols after TRACK is
+       first read, at each pair's float 1e-3 point and at 30 dB, run by
+       ``scripts/acq_trials.py --sets relock_very_early
+       relock30_very_early`` and not by ``make test``
    * - ``threshold_fll_on``, ``relock_fll_on``
      - 40
      - the threshold and relock sets with the FLL on at gain shift 12, run

@@ -111,6 +111,17 @@ def badin(pair, seed):
     return f"+TEST=badin_filed +PAIR={pair} +EBN0={BADIN_EBN0[pair]}"
 
 
+def relock_very_early(pair, seed, ebn0=None, name="relock_very_early"):
+    """Dropout 0 to 185 symbols after TRACK is first read, at the threshold unless ebn0 is given."""
+    draw = random.Random(f"{name}-{pair}-{seed}")
+    offset = draw.uniform(-MAX_OFFSET, MAX_OFFSET)
+    ppm = draw.uniform(-PPM, PPM)
+    after_track = draw.randint(0, 185)
+    level = THRESHOLD_EBN0[pair] if ebn0 is None else ebn0
+    return (f"+TEST=relock +PAIR={pair} +EBN0={level} +OFFSET={offset:.6f} +PPM={ppm:.1f} "
+            f"+DROP_AFTER_TRACK={after_track}")
+
+
 def cold_30db(pair, seed):
     # Offsets of 2% alternate in sign from one seed to the next
     sign = 1.0 if seed % 2 else -1.0
@@ -170,6 +181,10 @@ SETS = {
                                  f"{trial_channel('relock', p, s)}"), "500-symbol dropouts in TRACK"),
     "relock_early": (48, relock_early, "500-symbol dropouts early in TRACK; run by name only"),
     "relock30_early": (40, relock30_early, "500-symbol dropouts at 30 dB early in TRACK; run by name only"),
+    "relock_very_early": (48, relock_very_early,
+                          "500-symbol dropouts in the first 185 symbols of TRACK; run by name only"),
+    "relock30_very_early": (48, lambda p, s: relock_very_early(p, s, 30, "relock30_very_early"),
+                            "500-symbol dropouts at 30 dB in the first 185 symbols of TRACK; run by name only"),
     "noise": (3, lambda p, s: f"+TEST=acq_noise +PAIR={p} +EBN0={THRESHOLD_EBN0[p]}",
               "200,000 symbols of noise alone"),
     "low_rate": (1, lambda p, s: threshold(p, s, "+RATE=low"), "cold starts at 0.5 Msym/s"),
@@ -204,7 +219,8 @@ FILL_SETS = ("fill_alias", "fill_alias_sync", "fill_bound", "fill_bound_clean")
 COLD_LINE = re.compile(r"^cold: pair (\d+) lock (\d+) frames (\d+) wrong (\d+) misframed (\d+)", re.M)
 BOUND_LINE = re.compile(r"^bound: pair (\d+) lock (\d+) bound (\d+) frames (\d+) wrong (\d+) "
                         r"byte_errors (\d+) misframed (\d+)", re.M)
-BY_NAME = ("relock_early", "relock30_early", "relock30", "relock30_w12", "badin") + FILL_SETS
+BY_NAME = ("relock_early", "relock30_early", "relock_very_early", "relock30_very_early", "relock30", "relock30_w12",
+           "badin") + FILL_SETS
 
 # Seeds 1 to 150 of the bad-input channel ran as single rows, so the set
 # starts past them

@@ -174,7 +174,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 220 rows pass; 26 rows fail as listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_p1_s4) and nine cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
+| Simulations, unit, model cross-check and top level | 220 rows pass; 26 rows fail as listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_idx1_s4) and nine cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -192,7 +192,8 @@ another run or an earlier design say so.
 | Cold starts with frame-synced data within 6,000 symbols at the float BER 1e-3 Eb/N0, 40 per pair, offset within 2% with a ramp, +-100 ppm, random timing, phase and payload start (target 38 of 40) | 40, 40 and 40 of 40; frame lock median 2,175 symbols on each pair, worst 4,220, 4,729 and 3,193 | `make acq-trials` |
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
-| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 46 and 48 of 48 (seeds 4 and 15 of pair {5/16,6/16} miss, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,333 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 47 and 48 of 48 (seed 15 of pair {5/16,6/16} misses, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,859 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
+| The same with the dropout 0 to 185 symbols after the entry into TRACK, 48 per pair | 46, 48 and 47 of 48 (seeds 42 and 46 of pair {4/16,5/16} and 44 of pair {9/16,10/16} miss, known issues), every loss flagged within 205 symbols, frame-synced data at worst 2,864, 2,807 and 2,344 symbols after the return; 48 of 48 on each pair at 30 dB | `scripts/acq_trials.py --sets relock_very_early relock30_very_early` | `scripts/acq_trials.py --sets relock_very_early` |
 | The same at 30 dB with the dropout 185 to 1,100 symbols after the entry into TRACK, 40 per pair | 40, 40 and 40 of 40, every loss flagged within 163 symbols, frame-synced data at worst 2,161, 2,207 and 1,635 symbols after the return; the same with 12-bit samples | `scripts/acq_trials.py --sets relock30_early`, with `--extra +define+SAMPLE_W=12` |
 | 500-symbol dropouts at 30 dB, 32 per pair, 185 to 600 or 600 to 4,000 symbols after the entry into TRACK, offset within 2%, clock error within 100 ppm, on 16-bit and on 12-bit samples (target every trial) | 16 bits: 32, 31 and 29 of 32; 12 bits: 31, 32 and 32 of 32 (known issues); every loss flagged within 196 symbols | `scripts/acq_trials.py --sets relock30 relock30_w12` |
 | Cold starts on the bad-input channel of the `top_badin_filed` rows, pair {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, +1% offset, +100 ppm, seeds 151 to 190, 12,000 symbols each (target no loss of lock) | 39 and 40 of 40 hold lock, one loss of lock in all (known issue) | `scripts/acq_trials.py --sets badin --pairs 1 2` |
@@ -296,11 +297,14 @@ The lines of `dv/known_issues.txt` give each item below in full.
   against the 98% target. The late flag of the loss statistic is computed
   at 1.04e-3 per dropout on one model seed of that pair, against the 0.1%
   it is designed for.
-- A dropout early in TRACK can still miss the 3,000-symbol relock: 46 of
-  48 early dropouts of pair {5/16,6/16} relock in time (the `relock_early`
-  set of the acquisition trials, run by name). One miss enters TRACK on a
-  slipping sampling instant after its one verify restart was used, and in
-  the other frame search locks late.
+- A dropout early in TRACK can still miss the 3,000-symbol relock. Of
+  the dropouts in the first 185 symbols of TRACK at the threshold, 46, 48
+  and 47 of 48 relock in time (the `relock_very_early` set of the
+  acquisition trials, run by name). A lock whose acquisition left the
+  timing integrator far off, or whose carrier lock stays high on noise,
+  can time out of LOST. Of the dropouts 185 to 426 symbols after the
+  entry, 47 of 48 of pair {5/16,6/16} relock in time (the `relock_early`
+  set), and in the miss frame search locks late.
 - On the bad-input channel of use case 3, 3 of 150 cold starts of pair
   {5/16,6/16} at 7.87 dB still lose lock (`+TEST=badin_filed`, seeds 74,
   109 and 121 of seeds 1 to 150, against 5 before the quiet flag of the
