@@ -172,11 +172,11 @@ are listed below. No other exception, margin or target is eased.
        path from the port is timed.
    * - False path to every clear and preset pin, up to the resize step
      - The two synchronized resets drive the clear or preset pins of
-       17,412 flops unbuffered until the resize step buffers them, and
+       18,108 flops unbuffered until the resize step buffers them, and
        ``rst_n`` drives the 4 flops of the synchronizer. Every flop with an
        asynchronous reset is a ``DFFASRHQNx1``, whose unused clear or
        preset pin is tied high, and the exception matches both pins, so it
-       holds 34,832 pins for 17,416 flops. Their recovery and removal
+       holds 36,224 pins for 18,112 flops. Their recovery and removal
        checks would otherwise dominate the floorplan and placement
        repairs. The exception is taken off by ``syn/pnr/reset_timing.tcl``
        before the resize, detailed placement, post-placement repair and
@@ -186,11 +186,14 @@ are listed below. No other exception, margin or target is eased.
 Results
 =======
 
-The design laid out is the RTL of commit ``7f5d489``, the final RTL of
+The design laid out is the RTL of commit ``4172b0e``, the final RTL of
 this version. The figures of this chapter were taken on it, with the
 settings and constraints above, from one run of ``make pnr`` with
 ``PNR_THREADS=4``, then ``make equiv`` and ``make gate-sim``, and from one
-run each of ``make synth`` and ``make synth-margin``.
+run each of ``make synth`` and ``make synth-margin``, all with
+``BUILD=build/so``. The commands ran one at a time on cores 0 to 3 while
+trial simulations ran on 3 other cores, with a load average of 6 to 8 on
+8 cores. Wall times below were measured under this load.
 
 Synthesis
 ---------
@@ -211,20 +214,24 @@ buffers.
      - Area (um2)
      - Estimated slack (ps)
    * - ``make pnr``, synthesis step, 1739 ps
-     - 301,002
-     - 74,502
-     - 54,151
-     - +19
+     - 303,582
+     - 75,294
+     - 54,637
+     - -2
    * - ``make synth``, 1739 ps
-     - 275,932
-     - 67,925
-     - 50,438
-     - +7
+     - 280,557
+     - 68,741
+     - 51,007
+     - +6
    * - ``make synth-margin``, 1565 ps
-     - 279,999
-     - 67,925
-     - 50,806
-     - +1
+     - 283,019
+     - 68,741
+     - 51,301
+     - +13
+
+The estimate for the synthesis step of ``make pnr`` misses the period by
+2 ps (0.1%), which is well inside the spread between the estimate and a
+routed layout. The routed layout meets setup at both corners.
 
 Layout
 ------
@@ -240,20 +247,20 @@ with the clear and preset pins timed. The timing results are listed below.
      - ``WC``
      - ``BC``
    * - Setup, worst and total negative slack (ps)
-     - +44.5, 0
-     - +555.7, 0
+     - +50.8, 0
+     - +550.8, 0
    * - Hold, worst and total negative slack (ps)
-     - +65.8, 0
-     - +4.7, 0
+     - +69.4, 0
+     - +4.8, 0
    * - Clock arrival at the register clock pins (ps)
-     - 370.9 to 422.7
-     - 212.6 to 248.0
+     - 386.3 to 442.1
+     - 223.3 to 264.2
    * - Port paths, setup from inputs, to outputs (ps)
-     - +99.1, +219.0
-     - +555.7, +648.1
+     - +87.7, +371.1
+     - +550.8, +708.5
    * - Port paths, hold from inputs, to outputs (ps)
-     - +65.8, +129.5
-     - +24.0, +34.2
+     - +72.4, +105.7
+     - +26.8, +28.5
 
 The size of the layout is listed below.
 
@@ -264,39 +271,42 @@ The size of the layout is listed below.
    * - Result (``make pnr``)
      - Value
    * - Standard cells, macros
-     - 463,859, 3
+     - 470,934, 3
    * - Hold buffers among them, behind inputs, before outputs
-     - 135,995, 8, 0
+     - 140,289, 23, 4
    * - Standard cell area, macro area (um2)
-     - 61,406, 7,125
+     - 62,299, 7,125
    * - Die (um), utilization of the core
-     - 372.2 x 372.2, 50.6%
+     - 373.8 x 373.8, 50.8%
    * - Detailed router violations, unrouted nets
-     - 0, 0 (485,013 nets routed)
+     - 0, 0 (492,415 nets routed)
 
 Every net is routed with no router violation, and setup and hold are met
-at both corners, so ``make pnr`` passes. The worst ``WC`` setup path and
-the worst ``BC`` hold path both end on bit 34 of an adder in a rotator of
-``u_ssp`` (``g_rot[0].u_rot.rot_yc_ab_s3[34]`` and
-``u_dec.u_rot_early.rot_xc_ab_s3[34]``). There a short path and the long
+at both corners, so ``make pnr`` passes. The worst ``WC`` setup path ends
+on bit 34 of an adder in a rotator of ``u_ssp``
+(``g_rot[1].u_rot.rot_xc_ab_s3[34]``). There a short path and the long
 carry chain meet at the sum output of the last full adder, so a hold
 buffer there also costs ``WC`` setup (``pnr:hold_setup_conflict``). The
-hold repair after the clock tree left four endpoints of the rotators
-below zero at ``BC`` (worst -6.4 ps at
-``u_dec.u_rot_on.rot_xc_b_s2[34]``), because setup repair could not win
-back the slack of their buffers. The repair after global routing brought
-every endpoint above zero but not to its 30 ps target (+4.7 ps
-estimated), and detailed routing left +4.7 ps.
+hold repair after the clock tree took back the buffers of nine
+endpoints, because setup repair could not win back the slack they took,
+and left six endpoints below zero at ``BC`` (worst -20.5 ps at
+``u_dec.u_rot_on.rot_ys_b_s2[34]``). The repair after global routing
+brought every endpoint above zero but not to its 30 ps target (+28.6 ps
+estimated). After detailed routing the smallest ``BC`` hold slack is
++4.8 ps, from ``u_cap/cap_wr_pend_data[14]`` to the write data pin
+``wd_in[14]`` of the lower capture RAM (``u_cap/u_ram_lo``), whose model
+asks 50 ps of hold time at both corners.
 
 Most of the hold buffers are needed by the 50 ps margin itself. Before
-the repair after the clock tree, 28,080 endpoints missed hold (``BC``
-worst -33.7 ps), and that repair inserted 134,287 buffers. The repair
-after global routing inserted 1,709 more. The hold repair stops with an
-error if it reaches its cap of 60% of the cells, and this layout used 29%.
+the repair after the clock tree, 29,376 endpoints missed hold (``BC``
+worst -44.8 ps), and that repair inserted 137,607 buffers. The repair
+after global routing inserted 2,702 more in six rounds. The hold repair
+stops with an error if it reaches its cap of 60% of the cells, and this
+layout used 30%.
 
 The stage times of the flow are listed below. They were measured on 4
-threads with the machine shared by other jobs (load average 4 to 5 on
-8 cores).
+threads under the load given in section 3. The synthesis time runs from
+the start of ``make pnr`` to the last output file of synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -305,25 +315,25 @@ threads with the machine shared by other jobs (load average 4 to 5 on
    * - Stage (``make pnr``)
      - Wall time (s)
    * - Synthesis with a stages folder
-     - 84
+     - 112
    * - Netlist read into the flow
-     - 1
+     - 2
    * - Floorplan, macro placement, taps and power grid
-     - 16
+     - 22
    * - Global placement, resizing and detailed placement
-     - 64
+     - 76
    * - Clock tree and hold repair
-     - 96
+     - 142
    * - Global routing and hold repair
-     - 54
+     - 127
    * - Detailed routing
-     - 38
+     - 44
    * - Fill, GDS merge and reports
-     - 58
+     - 67
    * - Flow stages in all, synthesis excluded
-     - 327
+     - 480
    * - ``make pnr`` from start to end
-     - 451
+     - 633
 
 Netlist checks
 ==============
@@ -348,40 +358,40 @@ listed below, with the wall time of each check on one thread.
      - Wall time
    * - ``pcpm_in``
      - Equivalent (exit 0)
-     - 5 s
+     - 4 s
    * - ``pcpm_rsmp``
      - Equivalent (exit 0)
-     - 13 s
+     - 14 s
    * - ``pcpm_nco``
      - Equivalent (exit 0)
-     - 2 s
+     - 3 s
    * - ``pcpm_mf``
      - Equivalent (exit 0)
-     - 35 s
+     - 36 s
    * - ``pcpm_ssp``
      - Equivalent (exit 0)
-     - 17 s
+     - 18 s
    * - ``pcpm_srch``
      - Equivalent (exit 0)
-     - 25 s
+     - 32 s
    * - ``pcpm_vit``
      - Equivalent (exit 0)
-     - 6 s
+     - 8 s
    * - ``pcpm_sync``
      - Equivalent (exit 0)
-     - 10 s
+     - 24 s
    * - ``pcpm_fs``
      - Equivalent (exit 0)
-     - 4 s
+     - 6 s
    * - ``pcpm_reg``
      - Equivalent (exit 0)
-     - 2 s
+     - 5 s
    * - ``pcpm_cap``
      - Equivalent (exit 0)
-     - 2 s
+     - 4 s
    * - ``pcpm_qm``
      - Equivalent (exit 0)
-     - 3 s
+     - 5 s
    * - ``pcpm_top``, units as boxes
      - Equivalent (exit 0)
      - 1 s
@@ -414,9 +424,8 @@ Rerun
 
 The steps below, run from the repository root on an otherwise unchanged
 tree and an empty ``build/`` folder, reproduce every figure of this
-chapter. The wall times were measured on the RTL of ``7f5d489`` with the
-machine shared by other jobs (load average 4 to 5 on 8 cores), one
-command at a time in the order of the table.
+chapter. The wall times were measured on the RTL of ``4172b0e`` under the
+load given in section 3, one command at a time in the order of the table.
 
 .. list-table::
    :header-rows: 1
@@ -426,28 +435,24 @@ command at a time in the order of the table.
      - Wall time
      - Threads
    * - ``make pnr PNR_THREADS=4``
-     - 451 s, of which synthesis 84 s
+     - 633 s, of which synthesis 112 s
      - 4 (synthesis 2)
    * - ``make equiv``
-     - 130 s
+     - 160 s
      - 1, one job at a time
    * - ``make gate-sim``
-     - 36 s
+     - 38 s
      - 1
    * - ``make synth``
-     - 73 s
+     - 85 s
      - 2
    * - ``make synth-margin``
-     - 76 s
+     - 87 s
      - 2
-   * - ``make pnr-retime PNR_THREADS=4``
-     - 10 s
-     - 4
 
 Each step writes its reports under ``build/``. ``make gate-sim`` and
 ``make equiv`` read the routed netlist of ``make pnr``, so they run after
-it. The port path figures come from the report of ``make pnr``, and
-``make pnr-retime`` on the routed layout gave the same figures.
+it. The port path figures come from the report of ``make pnr``.
 
 Steps not run
 =============
@@ -475,5 +480,8 @@ The steps below were not run, or not run in full.
        inside the design, and the netlist has no such names.
    * - Equivalence of the flat top
      - Replaced by the check unit by unit.
+   * - ``make pnr-retime`` on this layout
+     - Not run on the layout of ``4172b0e``. No figure of this chapter
+       depends on it.
    * - ``make synth UNIT=vit``
      - Not part of the sign-off flow and not run on this design.
