@@ -3823,6 +3823,275 @@ design after the change.
        the relock of the row on the design.
      - ``top_relock30_idx2_report_s4``
 
+1.43 Third review of the loop in LOST
+-------------------------------------
+
+Sections 3.3, 4.8, 5.1, 5.3, 5.6 and 5.7 of the loops chapter and the state
+table of the acquisition plan were reviewed a third time after the changes
+of section 1.42, against the second-round findings and the requirements.
+The reviewer checked the figures with a model of the frequency limits
+against the input ratio, of the AGC rise under two per-sample laws fitted
+to the measured 5.8 times, of the removal of the acquisition error by a
+critically damped loop and of the budget of the timeout path. No design
+change follows from the review in this version. Each row names the place
+in the final text that answers the finding, or the known issue that lists
+it, and no case of the review was run on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - LV-1
+     - Pair {4/16,5/16} at 9.13 dB, +100 ppm, TRACK entered with I about
+       450,000 step LSBs off and a dropout 60 ticks later: the gap stays
+       below 2^16, the restore is about 324 ppm off and no LOST window
+       passes. The timeout path needs 1,320 ticks before frame search,
+       so it meets 3,000 symbols only for a timeout of at most 1,118 to
+       1,175 ticks and a median round, and never with the worst cold
+       starts of 3,193 to 4,729 symbols.
+     - blocker
+     - Not fixed in this version. Replacing a young restore larger than
+       100 ppm (2.56e−2·D step LSBs) by zero, and arming the loop on the
+       first LOST verify window whose peak sum is zero or more, were
+       proposed and not built. Listed (``acq:relock_very_early:pair0``,
+       ``sync:lost_armed_flag``).
+     - ``relock_very_early`` 46, 48 and 47 of 48 (section 5.7), the
+       timeout budget is the reviewer's model, not run
+   * - LV-2
+     - Seed 15 of pair {5/16,6/16} needed more than 2,924 symbols of frame
+       search with the loops locked, and the worst relock of the others
+       (2,859 symbols) leaves 141 symbols, less than one 512-symbol frame.
+       The sync length, tolerance and frame length of the sets are not
+       stated.
+     - blocker
+     - Not fixed in this version. Seed 15 was not traced, and the set was
+       not run at 16 and 64 bits or at a traceback depth of 96. Listed
+       (``acq:relock_early:pair1``).
+     - ``relock_early`` 47 of 48 on pair {5/16,6/16}
+       (``top_relock_early_idx1_s15`` fails, listed)
+   * - LV-3
+     - The limits 2^19 and 2^21 are fixed NCO LSBs per input sample, so
+       they are 0.125 and 0.500% of Rs at 10.25 samples per symbol and
+       3.52 and 14.1% at 288, where the whole ±2% range (298,262 LSBs)
+       lies inside 2^19. At 4 samples per symbol they are 20% tighter
+       than at the 5 of the sets.
+     - major
+     - Not fixed in this version. Scaling both limits at commit
+       (N_cic·N_hb·D/2^3 and four times that) was proposed and not
+       built. Listed (``sync:verify_freq_scale``).
+     - none (reviewer's model, not run)
+   * - LV-4
+     - A good lock of pair {5/16,6/16} that fails the narrow frequency
+       limit in window 1 and then slips as seeds 16 and 27 did (S_t of
+       −33.2·D and −30.2·D) passes window 2 and enters TRACK on the slip,
+       because the timing check is skipped after a restart. A round that
+       switches in window 1 takes the same path.
+     - major
+     - Not fixed in this version. The 24·D limit in the window after a
+       restart was proposed and not built. Listed
+       (``sync:verify_restart_timing``).
+     - none (reviewer's model, not run)
+   * - LV-5
+     - Pair {9/16,10/16} at 30 dB, young loss with a gap of 2^16 or more,
+       8 to 16 input samples per symbol: the AGC rise exceeds the tested
+       5.8 times from just above 5 to 61 samples per symbol, 8.2 to 15.8
+       times for a constant slew and 6.7 to 9.7 times for a first-order
+       AGC at 6 to 16.
+     - major
+     - Not fixed in this version. Listed with the reviewer's figures
+       (``sync:lost_pull_high_snr``).
+     - ``relock30_early`` at ``+SPS=12``, 24 of 24 (section 5.7), the
+       other ratios are the reviewer's model, not run
+   * - LV-6
+     - A commit of the symbol rate or the index pair enters SEARCH with a
+       clear, and the threshold cold starts frame at worst at 4,220,
+       4,729 and 3,193 symbols, over the 3,000 symbols that use case 4
+       takes from use case 2. The use of the timing step of STEP is then
+       not shown.
+     - major
+     - Not fixed in this version. Which commits go through STEP and which
+       through SEARCH is not stated, and the reconfiguration relock was
+       not run at the threshold. Listed (``acq:commit_relock``).
+     - none (reviewer's reading of the text)
+   * - LV-7
+     - Four result placeholders stood in sections 5.6 and 5.7, among them
+       the very-early set and the 30 dB cold starts.
+     - major
+     - Answered by the final text. Section 5.7 gives the counts, flag
+       times and worst relocks of ``relock_very_early`` and
+       ``relock30_very_early``, the 4 and 12 samples per symbol runs and
+       the ``relock_early`` result, and section 5.6 gives the 30 dB cold
+       starts (40 of 40 on each pair). The spread of S_t in the 30 dB
+       rounds is not given, which is listed
+       (``sync:verify_timing_margin``).
+     - the sets named in sections 5.6 and 5.7
+   * - LV-8
+     - The acquisition plan keeps the timing integrator after every LOST
+       timeout, names only the frequency check in the VERIFY exit and
+       fails a round only on a second report, against sections 5.3 and
+       5.6 of the loops chapter.
+     - minor
+     - Not fixed in this version. Listed (``acq:plan_verify_rules``).
+     - none (text)
+   * - LV-9
+     - "A young lock at 30 dB has a small acquisition error" stands next
+       to 30 dB gaps of up to 527,667.
+     - minor
+     - Not fixed in this version. The spread of I at TRACK entry at 30 dB
+       was not measured. Listed (``sync:lost_pull_high_snr``).
+     - none (text)
+   * - LV-10
+     - The 4 times gross bound has no ΔA of good locks that moved in both
+       windows, and the order of a strong report and a pass on the same
+       last tick after a restart is not given.
+     - minor
+     - Not fixed in this version. Listed (``sync:verify_gross_bound``).
+     - none (text)
+   * - LV-11
+     - Section 5.3 called every settled restore a copy of M, although the
+       oldest entry is still an H copy for 256 to 320 ticks after k
+       reaches 10.
+     - minor
+     - Answered by the final text. Section 5.3 calls the kept I the oldest
+       history entry, and section 5.7 says that this entry is still a copy
+       of H for those ticks.
+     - none (text)
+   * - LV-12
+     - The AGC paragraph cited a section 1.43 of the design review that did
+       not exist.
+     - minor
+     - Answered by the final text. Section 5.7 cites section 1.42, where
+       the model of the AGC equilibrium stands. The 2.8 times at 288
+       samples per symbol is a model figure, and section 5.7 says that
+       288 samples per symbol was not run.
+     - none (text)
+
+1.44 Third review of the alias hold and the frame candidate
+-----------------------------------------------------------
+
+Sections 2 and 5 of the frame sync chapter, section 5.10 of the loops
+chapter, section 11 of the interface specification and section 10.6 of the
+acquisition plan were reviewed a third time after the changes of section
+1.39, on the better-match replacement of the candidate, the counted repeat
+test, the tie flag and the aging alias latch. The reviewer had no
+simulation of the design and checked the figures with binomial sums and
+with a bit-level model of the rules of sections 5.2 and 5.3 of the frame
+sync chapter on an ideal decided stream at the channel's frequency. No
+design change follows from the review in this version, so every row is
+listed as a known issue, and no case of the review was run on the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - FC-1
+     - Pair {5/16,6/16}, fill at e = +2, 30 dB, L = 32, t = 2, F = 184:
+       no mark and no latch, the patterns match with 2 errors, G stays
+       clear because no judgement fails on marks, and every lock flag
+       stays high, so TRACK is kept without frames and without an exit.
+       This holds for every L with F − L below about 146 to 160 bits.
+     - blocker
+     - Not fixed in this version. Setting G at a judgement that fails the
+       repeat test while E = 2, or refusing F − L < 160 with TIM_INFO
+       ``[12]`` set, was proposed and not built. Listed
+       (``fs:alias_short_frame``).
+     - none (reviewer's model, not run)
+   * - FC-2
+     - Fill at the channel's frequency, 30 dB, L = 16, t = 0, pattern
+       0x2D2D (the fill 0xB4 read from bit 2), F = 104: a fill copy is
+       taken with B = 0, the true pattern only sets Y and sets R against
+       the fill at the copy, the judgement passes and every later frame
+       is delivered wrongly framed. The model finds the same for
+       F = 72 to 128 (0x2D2D), 72 to 160 (0x6969) and at L = 32, t = 4,
+       F = 112 and 144.
+     - blocker
+     - Not fixed in this version. Refusing a candidate within t of the
+       bits 8 or 16 earlier, or leaving windows near a match out of the
+       repeat test, was proposed and not built. Listed
+       (``fs:copy_tie``).
+     - none (reviewer's model, not run)
+   * - FC-3
+     - Fill, L = 16, t = 2, pattern 0x2D2C, BER 1e-2: a lucky exact check
+       takes B of the fill copy to 0 before the true pattern replaces it
+       (1.5e-3 per cold start, 1.6e-5 at 1e-3), T is set while the fill
+       lasts, and when random data follows the copy flywheels up to 15
+       wrongly framed frames as accepted.
+     - major
+     - Not fixed in this version. Keeping the larger error count of the
+       last two matches in B, and clearing A on a better window off the
+       check position, were proposed and not built. Listed
+       (``fs:copy_lock_in``).
+     - none (reviewer's model, not run)
+   * - FC-4
+     - Random payload, L = 16, F − L = 40, 30 dB: C = 0, so the first
+       judgement needs Y clear, and Y is set with 9.7e-3, about 500 times
+       the 2e-5 of section 11.2. Other lengths reach 3.8e-5 to 3.9e-3.
+     - major
+     - Not fixed in this version. A frame-to-frame repeat test for spans
+       under 128 bits was proposed and not built. Listed
+       (``fs:release_short_span``).
+     - none (reviewer's model, not run)
+   * - FC-5
+     - Pair {5/16,6/16}, 0xE4 at the channel's frequency, L = 32, t = 2,
+       marks present: two errored checks in a row move the right lock
+       after about 1,000 frames at BER 1e-3, 17 frames at 1e-2 and 6
+       frames at L = 64 and 1e-2, and the moved lock has no way back in
+       the round.
+     - major
+     - Not fixed in this version. Counting in E only matches with the
+       same nonzero error vector was proposed and not built. Listed
+       (``sync:alias_period``, ``sync:alias_latch_age``).
+     - none (reviewer's model, not run)
+   * - FC-6
+     - Section 11.4 of the interface specification conditions the step on
+       STATUS.FRM_HELD, which is clear in CHECK, while the step is taken
+       in CHECK at P + 1,232. A model built from section 11.4 steps 512
+       symbols later.
+     - major
+     - Not fixed in this version. Listed (``fs:alias_held_status``).
+     - none (text)
+   * - FC-7
+     - Pair {5/16,6/16}, fill, NCO at channel + 7·Rs/128, L = 32, t = 2,
+       alias patterns beyond t: E stays 0, the two timing steps run and
+       TRACK is then kept with no frame and no LOST.
+     - major
+     - Not fixed in this version. Clamping the frequency integrator below
+       3.47% of Rs plus the Doppler margin was proposed and not built.
+       Listed (``sync:alias_far``).
+     - none (reviewer's model, not run)
+   * - FC-8
+     - The step time P + 1,232 holds for L = 32 only. It is P + 192 + F +
+       L/2, so at L = 64 every alias figure of section 10.6 is 16 symbols
+       later (5,932 instead of 5,916 at T = 96 with a switch).
+     - minor
+     - Not fixed in this version. Listed (``acq:fill_alias_bound``).
+     - none (text)
+   * - FC-9
+     - The alias-held retry round with a VERIFY restart and a switch after
+       the step frames by 6,108 symbols at T = 64 and 6,172 at T = 96,
+       over 6,000, and is missing from section 10.6.
+     - minor
+     - Not fixed in this version. Listed with the figures
+       (``acq:fill_alias_bound``).
+     - none (text)
+   * - FC-10
+     - A replacement in LOCK leaves unstated whether the open frame is cut
+       or completed, whether ``fs_ev_frame_lock`` pulses on LOCK to LOCK
+       with checks of 0, and whether a miss breaks the row of E.
+     - minor
+     - Not fixed in this version. Listed (``fs:replace_outcomes``).
+     - none (text)
+
 2. Status
 =========
 
