@@ -3057,7 +3057,7 @@ the detector flat beyond half a sample.
        errors, which would correct their thresholds twice.
      - minor
      - The lock values take the unscaled correlations (the timing value
-       is |Re(Y_l) − Re(Y_e)| and the scaled PLL error stays inside
+       is ``|Re(Y_l) − Re(Y_e)|`` and the scaled PLL error stays inside
        ``pcpm_nco``), stated in section 3.4.
      - none
 
@@ -3433,14 +3433,6 @@ the unit and model cases fail on the design before the fix.
        11.2), and the case is listed (``fs:alias_no_exit_clear``).
      - none (text)
 
-2. Status
-=========
-
-The status column gives the result of ``make test`` on the current design.
-A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
-statistics are measured by ``make acq-trials`` at 30 dB and at the
-threshold Eb/N0.
-
 1.40 Review of the loop in LOST at a high Eb/N0 and the timing check
 --------------------------------------------------------------------
 
@@ -3556,16 +3548,8 @@ text, and the others are listed. The test column names the runs made.
        and +1,307,079 of one run of ``top_relock30_idx2_report_s4``.
      - ``top_relock30_idx2_report_s4``
 
-2. Status
-=========
-
-The status column gives the result of ``make test`` on the current design.
-A known issue is a test listed in ``dv/known_issues.txt``. The acquisition
-statistics are measured by ``make acq-trials`` at 30 dB and at the
-threshold Eb/N0.
-
 1.41 Review of the quiet flag and the long span of the loss statistic
--------------------------------------------------------------------
+---------------------------------------------------------------------
 
 Sections 4.5 to 4.7 of the loops chapter and section 12 of the interface
 specification were reviewed from the requirements and the chapters alone,
