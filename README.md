@@ -193,10 +193,10 @@ another run or an earlier design say so.
 | The reference model on the same channel, 200 seeds per pair (target 98%) | 189, 196 and 199 of 200 at the dwells of the design with the gear steps before their last change (known issue) | `make analysis` |
 | 500-symbol dropouts in TRACK at the same Eb/N0, 40 per pair (target every trial: loss flagged within 256 symbols, frame-synced data within 3,000 of the return) | 40, 40 and 40 of 40; loss flagged at worst after 183, 190 and 202 symbols, frame-synced data at worst 2,180, 2,145 and 2,137 symbols after the return | `make acq-trials` |
 | The same with the dropout 185 to 426 symbols after the entry into TRACK, 48 per pair | 48, 47 and 48 of 48 (seed 15 of pair {5/16,6/16} misses, known issue), every loss flagged within 207 symbols, frame-synced data at worst 2,387, 2,859 and 2,168 symbols after the return | `scripts/acq_trials.py --sets relock_early` |
-| The same with the dropout 0 to 185 symbols after the entry into TRACK, 48 per pair | 46, 48 and 47 of 48 (seeds 42 and 46 of pair {4/16,5/16} and 44 of pair {9/16,10/16} miss, known issues), every loss flagged within 205 symbols, frame-synced data at worst 2,864, 2,807 and 2,344 symbols after the return; 48 of 48 on each pair at 30 dB | `scripts/acq_trials.py --sets relock_very_early relock30_very_early` | `scripts/acq_trials.py --sets relock_very_early` |
-| The same at 30 dB with the dropout 185 to 1,100 symbols after the entry into TRACK, 40 per pair | 40, 40 and 40 of 40, every loss flagged within 163 symbols, frame-synced data at worst 2,161, 2,207 and 1,635 symbols after the return; the same with 12-bit samples | `scripts/acq_trials.py --sets relock30_early`, with `--extra +define+SAMPLE_W=12` |
-| 500-symbol dropouts at 30 dB, 32 per pair, 185 to 600 or 600 to 4,000 symbols after the entry into TRACK, offset within 2%, clock error within 100 ppm, on 16-bit and on 12-bit samples (target every trial) | 16 bits: 32, 31 and 29 of 32; 12 bits: 31, 32 and 32 of 32 (known issues); every loss flagged within 196 symbols | `scripts/acq_trials.py --sets relock30 relock30_w12` |
-| Cold starts on the bad-input channel of the `top_badin_filed` rows, pair {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, +1% offset, +100 ppm, seeds 151 to 190, 12,000 symbols each (target no loss of lock) | 39 and 40 of 40 hold lock, one loss of lock in all (known issue) | `scripts/acq_trials.py --sets badin --pairs 1 2` |
+| The same with the dropout 0 to 185 symbols after the entry into TRACK, 48 per pair | 46, 48 and 47 of 48 (seeds 42 and 46 of pair {4/16,5/16} and 44 of pair {9/16,10/16} miss, known issues), every loss flagged within 205 symbols, frame-synced data at worst 2,864, 2,807 and 2,344 symbols after the return; 48 of 48 on each pair at 30 dB | `scripts/acq_trials.py --sets relock_very_early relock30_very_early` |
+| The same at 30 dB with the dropout 185 to 1,100 symbols after the entry into TRACK, 40 per pair | 40, 40 and 40 of 40, every loss flagged within 163 symbols, frame-synced data at worst 2,161, 2,207 and 1,635 symbols after the return; with 12-bit samples 40, 40 and 40 of 40 on the design before the timeout clear of every young lock and the frequency bound after a verify restart, not run again | `scripts/acq_trials.py --sets relock30_early`, with `--extra +define+SAMPLE_W=12` for 12 bits |
+| 500-symbol dropouts at 30 dB, 32 per pair, 185 to 600 or 600 to 4,000 symbols after the entry into TRACK, offset within 2%, clock error within 100 ppm, on 16-bit and on 12-bit samples (target every trial) | 16 bits: 32, 32 and 32 of 32, frame-synced data at worst 1,350, 1,643 and 2,655 symbols after the return; 12 bits: 32, 32 and 32 of 32, at worst 2,279, 1,643 and 2,655; every loss flagged within 196 symbols | `scripts/acq_trials.py --sets relock30 relock30_w12` |
+| Cold starts on the bad-input channel of the `top_badin_filed` rows, pair {5/16,6/16} at 7.87 dB and pair {9/16,10/16} at 5.85 dB, +1% offset, +100 ppm, seeds 151 to 190, 12,000 symbols each (target no loss of lock) | 40 and 40 of 40 hold lock, no loss of lock | `scripts/acq_trials.py --sets badin --pairs 1 2` |
 | Cold starts at 160 and 288 input samples per symbol (CIC 20 and 36, half-band decimating, reset tracking shifts, DC estimator shift of the rate plan), each pair's float 1e-3 point + 0.4 dB as 9.54, 8.27 and 6.25 dB, +1% offset, +100 ppm, seeds 1 to 3 (target frame-synced data within 6,000 symbols) | 18 of 18 frame in time, the first good frame at 2,658 to 4,195 symbols; 4 starts deliver one frame with more than 1% of its bits wrong before the lock settles (known issue) | `top_ratio*` rows of `make test` with `--seed` (loops chapter, section 4.9) |
 | BER at those ratios at the float 1e-3 point + 0.4 dB, 200,384 bits, seed 1 (target under 1e-3, 200 errors) | 160: 110, 58 and 94 errors; 288: 112, 56 and 388 errors, the last a miss (known issue); no loss of lock | top-level `+TEST=ber` runs of the loops chapter, section 4.9 |
 | Loss statistic, late flag (over 256 symbols) per 500-symbol dropout and false loss of a good lock at the float 1e-3 Eb/N0 per hour at 28.75 Msym/s, from measured increment laws of 3 seeds per pair (design figures 0.1% and a few per day) | Default link: pair {4/16,5/16} 3.4e-4 to 6.6e-4 late and 0.038 to 0.225 false losses per hour (seed 3 misses, known issue), the other pairs at most 1.6e-4 late and 1.4e-4 false; the quiet flag adds under 6e-11 per dropout and the 512-symbol span under 2e-16 false losses per hour. At 4, 7.9 and 16 input samples per symbol with the rate plan: every late rate at most 5.8e-4, pair {4/16,5/16} at most 0.058, 0.084 and 0.048 false losses per hour (0.018, 0.018 and 0.0087 pooled), the other pairs at most 8.1e-5, every dropout flagged within 194 symbols (on the design of commit 12b5c00, before the quiet flag). At 16 a BER run of {5/16,6/16} loses lock once and a relock of {4/16,5/16} misses the relock bound (known issues). The model reads up to 1.04e-3 late on one seed of the first pair (known issue) | `make hold-hw`, `make hold-hw-ratios`, `make analysis` |
@@ -209,13 +209,13 @@ another run or an earlier design say so.
 | Cold starts on periodic payloads, every pair, 30 dB | no wrong byte; the fills with a line at zero frequency (0x02 at +Rs/64, 0x2A at -Rs/64, 0xD5 at +Rs/64 and the fill at zero offset, also at 0.5 Msym/s) are delivered right with the DC selection; the fill frames within the bound on 7 of the 18 fill rows across the acquisition range (known issues) | `make test` (`accept_cold_*`, `top_e2e_*fill*`) |
 | Cold starts on the fill (+1, +3, -1, -3) without clock error at 13 offsets within 2%, 30 dB and no noise, each pair, under the reset sync pattern, and at 5 offsets with 16, 32 and 64-bit patterns at 0, 2 and the most allowed tolerated errors (target no frame wrong or wrongly framed) | 26, 26 and 26 of 26 under the reset pattern; 70, 70 and 70 of 70 over the patterns | `make acq-trials ACQ_SETS="fill_alias fill_alias_sync"` |
 | Cold starts on the fill at an offset drawn within 2%, no clock error, random timing, phase and payload start, 20 per pair at 30 dB and the same draws without noise (target frame LOCK with TRACK within 4,594 symbols in 38 of 40, no wrong frame) | 13, 14 and 8 of 20 at 30 dB and 11, 13 and 6 of 20 without noise, no wrong frame (known issues) | `make acq-trials ACQ_SETS="fill_bound fill_bound_clean"` |
-| Sync pattern emulation, periodic and at random positions | the first candidate found in SEARCH that passes CHECK is taken, and no locked frame moved | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
+| Sync pattern emulation, periodic and at random positions | every frame delivered right; a candidate that passes CHECK is kept unless a window of its frames matches the pattern with fewer bit errors (interface specification, section 11.1) | `make test` (`top_e2e_emulate`, `accept_emulate*`) |
 | Eb/N0 estimate against the channel, 0.5 dB steps over each pair's float BER 1e-2 to 1e-6 span, loops closed, offset and 100 ppm (target within 1 dB) | 33 of 33 points; worst -0.16, -0.29 and +0.20 dB | `make ebn0` |
 | PN tester against the testbench's own error count at the BER 1e-3 points, 100,124 bits | equal on every pair | `make test` (`top_qm_pn_ber_*`) |
-| Synthesis of the top at the ASAP7 slow corner | 275,932 cells, 67,925 registers, 50,438 um2, layout estimate met at 1739 ps with 7 ps and at 1565 ps with 1 ps to spare, on the RTL of commit 7f5d489 | `make synth`, `make synth-margin` |
-| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL of commit 7f5d489: WC setup +44.5 ps, WC hold +65.8 ps, BC setup +555.7 ps, BC hold +4.7 ps, no negative total; 463,859 cells (61,406 um2, 50.6% of the core) with 135,995 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets | `make pnr` |
-| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above (RTL of commit 7f5d489) | `make equiv` |
-| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above (RTL of commit 7f5d489): every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
+| Synthesis of the top at the ASAP7 slow corner | 280,557 cells, 68,741 registers, 51,007 um2, layout estimate met at 1739 ps with 6 ps and at 1565 ps with 13 ps to spare, on the RTL of commit 4172b0e | `make synth`, `make synth-margin` |
+| Layout of the whole top with the units kept as modules, ASAP7, 1739 ps at the slow (WC) and fast (BC) corners, port delays on each corner's own tree, 50 ps hold margin, port drive and load (target every net routed, no router DRC violation, no negative setup or hold slack) | met on the RTL of commit 4172b0e: WC setup +50.8 ps, WC hold +69.4 ps, BC setup +550.8 ps, BC hold +4.8 ps, no negative total; 470,934 cells (62,299 um2, 50.8% of the core) with 140,289 hold buffers (hold repair capped at 60% of the cells), 0 router violations, 0 unrouted nets | `make pnr` |
+| Equivalence of the routed netlist with the RTL, unit by unit | all 12 units, `pcpm_ssp` included, and the top with its units as boxes proved, on the layout above (RTL of commit 4172b0e) | `make equiv` |
+| The routed netlist in the simulator from X with the kit's cell models, `e2e_idx0` | pass on the layout above (RTL of commit 4172b0e): every control output known at the reset release, 4 good frames and every byte right | `make gate-sim` |
 
 The synthesis tool spends any spare time on area, so the slack at the real
 period stays near zero and the margin is read from `make synth-margin`.
@@ -251,12 +251,17 @@ The lines of `dv/known_issues.txt` give each item below in full.
   the fill decodes as another payload of period four and the sync
   patterns within the tolerance, delivers nothing, and so does a payload
   that reads as such an alias at the right frequency (0xE4 on pair
-  {5/16,6/16}) after a cold start or relock. No wrong byte is delivered
-  and no frame is wrongly framed, also with a pattern that a fill window
+  {5/16,6/16}) after a cold start or relock. No run delivered a wrong
+  byte or a wrongly framed frame, also with a pattern that a fill window
   copies within the tolerance (`make test`, the `accept_cold_fill_alias_*`
-  and `accept_cold_fill_copy*` rows). Frames with fewer than 160 bits
-  between sync patterns take no frequency step, and a lock held there at
-  an alias keeps TRACK without frames. A dropout
+  and `accept_cold_fill_copy*` rows, and the fill sets of the
+  acquisition trials). By the design review's model, not run, a sync
+  pattern that is itself a slice of the fill can still be delivered
+  wrongly framed in frames of about 72 to 160 bits at 30 dB, and a fill
+  copy can be locked and then flywheel wrongly framed frames about 1.5e-3
+  of cold starts at a BER of 1e-2 (design review, section 1.44). Frames
+  with fewer than 160 bits between sync patterns take no frequency step,
+  and a lock held there at an alias keeps TRACK without frames. A dropout
   during a step is not flagged as a loss, and the link then relocks by a
   cold start.
 - Twice the clean BER on the bad-input channel is out of reach at the
@@ -327,10 +332,9 @@ The lines of `dv/known_issues.txt` give each item below in full.
   (|v| of 0x7FF0 or more with I and Q both there), so a clip inside the
   code range ahead of the input port is passed. An input with one half
   held at full scale turns a run on the other half into a level step.
-- The layout meets the 50 ps hold margin with 135,995 hold buffers, 29%
-  of its cells, and the top adder bits in the rotators of `pcpm_ssp` can
-  be padded only after global routing, where the fast corner keeps only
-  +4.7 ps.
+- The layout meets the 50 ps hold margin with 140,289 hold buffers, 30%
+  of its cells, and the fast corner keeps only +4.8 ps of hold slack, on
+  a write-data bit of the capture memory into its macro.
 - Pair {9/16,10/16} sits at the edge of the implementation-loss target:
   over seeds 1 to 7 its loss averages about 0.42 dB, with single seeds
   from -0.01 to 1.03 dB.
