@@ -75,10 +75,12 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   TRACK the verify windows and the lock thresholds follow the signal's
   share of the AGC level, clamped to a floor set by the committed input
   ratio, and equal their registers at 5 input samples per symbol and
-  below. A frequency check at the end of VERIFY restarts a drifting window
-  once, and a loss restores a 64-symbol mean of the timing integrator,
-  which then runs in LOST at the tracking shifts once the carrier lock has
-  fallen and returned. The PLL narrows in
+  below. Frequency and timing checks at the end of VERIFY restart a
+  drifting window once, and a window after a restart that moved the
+  frequency four times the limit ends the round. A loss restores a
+  64-symbol mean of the timing integrator, whose loop runs in LOST only
+  for a young lock still pulling in its acquisition error, and a LOST
+  timeout of a young lock clears the loop for the next search. The PLL narrows in
   gear steps from the first update in TRACK, ki by one on the first two
   steps and by two after. When frame sync has searched a whole frame of
   TRACK without finding its pattern, the controller steps the symbol
@@ -99,8 +101,8 @@ a level interrupt. It handles quaternary 3RC signals with the index pairs
   step by two indices or more), is not read as a carrier alias, and, when
   it repeats every eight symbols, after an exact sync match that no other
   window of its frame equals. A window that matches the pattern with
-  fewer bit errors than the lock's own matches replaces the candidate; from then on
-  every frame in LOCK
+  fewer bit errors than the lock's own matches replaces the candidate.
+  From then on every frame in LOCK
   and FLYWHEEL is delivered, whatever its payload, once a sync check at
   the lock's position has matched (a lock without checks, or after a
   dropout, waits for one). Writes that would leave
@@ -174,7 +176,7 @@ another run or an earlier design say so.
 
 | Result | Value | Target |
 |---|---|---|
-| Simulations, unit, model cross-check and top level | 220 rows pass; 26 rows fail as listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, and 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, an early dropout that relocks late (top_relock_early_idx1_s4) and nine cold starts on the bad-input channel that lose lock (the top_badin_filed rows, pair {5/16,6/16} at 7.87 dB, one of them also on the clean channel) | `make test` |
+| Simulations, unit, model cross-check and top level | 259 rows pass; 25 listed known issues (dv/known_issues.txt): the fill cold starts that miss the bound (accept_cold_fill_bound_idx0 and idx2 at zero offset, 9 of the 15 rows at -1.9%, -Rs/64, +0.7%, +Rs/64 and +1.9% of Rs, and three draws of the fill_bound_clean set), the periodic cold starts that the specification does not deliver (top_e2e_alt, top_e2e_zero, top_e2e_alt_symbols), top_e2e_dropout, top_e2e_d4_hyp_b, four early dropouts that relock late (top_relock_early_idx1_s15, top_relock_very_early_s42, _s46 and _p2_s44) and two cold starts on the bad-input channel that lose lock (top_badin_filed_idx1_s109 and _s121) | `make test` |
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
@@ -310,13 +312,15 @@ The lines of `dv/known_issues.txt` give each item below in full.
   can time out of LOST. Of the dropouts 185 to 426 symbols after the
   entry, 47 of 48 of pair {5/16,6/16} relock in time (the `relock_early`
   set), and in the miss frame search locks late.
-- On the bad-input channel of use case 3, 3 of 150 cold starts of pair
-  {5/16,6/16} at 7.87 dB still lose lock (`+TEST=badin_filed`, seeds 74,
-  109 and 121 of seeds 1 to 150, against 5 before the quiet flag of the
-  loss statistic). Two are dropped by the 512-symbol span on locks whose
-  verify increments do not lead the level from the entry to TRACK on, and
-  one by its trellis lock flag. Pair {9/16,10/16} at 5.85 dB holds on all
-  150 (known issues).
+- On the bad-input channel of use case 3 the loss rule alone held 147 of
+  150 cold starts of pair {5/16,6/16} at 7.87 dB (`+TEST=badin_filed`,
+  seeds 1 to 150, against 145 before the quiet flag of the loss
+  statistic) and all 150 of pair {9/16,10/16} at 5.85 dB. On the
+  integrated design seed 74 holds as well, and seeds 109 and 121 still
+  lose lock, one on the 512-symbol span of a lock whose verify increments
+  never lead the level and one on its trellis lock flag (known issues).
+  The other seeds of that sweep were not run again, and seeds 151 to 190
+  of both pairs hold lock (`scripts/acq_trials.py --sets badin`).
 - After a blanking run the loss statistic's guard covers 32 increments
   from the run's first mark, so a long run leaves few guarded increments,
   and a second run within 513 increments gets no guard. No loss came in
