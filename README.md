@@ -180,8 +180,8 @@ another run or an earlier design say so.
 | Formal proofs, each with its SVA twin in a bound checker | 13 pass: 11 unbounded by k-induction (output FIFO and packer, sample-input handshake, APB4 rules and W1C race, commit, reset release with the synchronizer's first stage free to resolve either way, capture port, traceback RAM schedule at every depth, matched-filter buffer, NCO and timing integrators); the path-metric spread with alternating and with one lost symbol bounded to depth 18 only | `make formal` |
 | Mutants, 30 drawn across the units | 27 killed, 1 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Lint at sample widths 16, 14 and 12, elaboration | clean | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.8% of lines (3,162 of 3,169) and 99.4% of branches (2,414 of 2,429), 4 exclusions with their reasons, 73 of 73 cover points, with the test list of this tree (7.8 minutes on 8 jobs) | `make coverage` |
-| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 31.0 minutes of wall time and 214 CPU-minutes on an otherwise idle 8-core machine with the long 288 rows still in the test list (test 11.8 minutes and 75.1 CPU-minutes, coverage 17.2 and 133.9), when coverage failed on the wall-clock limit of the 60,000-bit row; those rows then moved to `make test-ratio` and the run was not repeated; the 2-core time was not measured | `.ci/run` |
+| Line and branch coverage of `rtl/` (target 90% each, and every cover point) | 99.8% of lines (3,223 of 3,231) and 99.4% of branches (2,486 of 2,501), 4 exclusions with their reasons, 73 of 73 cover points (12.5 minutes on 8 jobs) | `make coverage` |
+| `.ci/run` time (targets: half an hour on 8 cores, 150 CPU-minutes, under 100 minutes on 2 cores) | 24.4 minutes of wall time and 168 CPU-minutes in a fresh clone with an empty HOME on an 8-core machine idle but for two documentation edits (test 9.9 minutes and 64.9 CPU-minutes, coverage 12.5 and 97.8, formal 1.7 and 4.3); over the aim of 150 CPU-minutes; the 2-core time was not measured (at 168 CPU-minutes it cannot be under 84 minutes) | `.ci/run` |
 | Float 16-state detector, Eb/N0 at BER 1e-3, pairs {4,5}, {5,6}, {9,10}/16 | 9.13, 8.00, 5.78 dB (earlier run, model unchanged) | `make ber-model` |
 | Gap of that detector to 256-state MLSD at BER 1e-3 (printed, not enforced) | 0.60, 1.28, 1.93 dB | `make ber-hw` |
 | Implementation loss at BER 1e-3, all loops closed, 1% offset, 100 ppm, 200,384 bits per point, seeds 1, 2, 3 (target under 0.4 dB, no loss of lock in any row) | {4/16,5/16}: 0.09, 0.03, 0.41 dB (seed 3 misses, known issue); {5/16,6/16}: -0.04, 0.04, 0.20 dB; {9/16,10/16}: 0.26, 0.36, 0.39 dB; no loss of lock in any of the 18 rows, reference rows included | `make ber-hw` |
